@@ -1,0 +1,26 @@
+pkg/vgd_pkg.sv
+if/vgd_stream_if.sv
+if/vgd_tag_if.sv
+if/vgd_cfg_if.sv
+if/vgd_ring_ctrl_if.sv
+if/vgd_xlate_if.sv
+if/vgd_utlb_if.sv
+if/vgd_inv_if.sv
+if/vgd_axi_wr_if.sv
+if/vgd_axi_rd_if.sv
+if/vgd_stats_if.sv
+lib/vgd_clock_gate.sv
+lib/vgd_fifo.sv
+lib/vgd_skid.sv
+lib/vgd_ram_1p.sv
+lib/vgd_ram_1r1w.sv
+regs/vgd_regs.sv
+ring/vgd_ring.sv
+split/vgd_split.sv
+atc/vgd_atc.sv
+sub/vgd_sub.sv
+inb/vgd_inb.sv
+cpl/vgd_cpl.sv
+port/vgd_mem_port.sv
+port/vgd_up_port.sv
+top/vgd_top.sv

@@ -1,0 +1,23 @@
+interface vgd_cfg_if;
+  import vgd_pkg::*;
+
+  logic                    enable;
+  logic       [63:APERTURE_SHIFT] aperture_base;
+  logic       [63:12]      hbm_base;
+  logic       [63:12]      hbm_limit;
+  logic       [REPLAY_W-1:0] replay_limit;
+  logic       [PRG_W:0]    prg_credits;
+  logic                    flush_on_quiesce;
+  logic       [15:0]       hysteresis;
+  ring_cfg_t               ring     [NUM_RINGS];
+  drive_cfg_t              drive    [NUM_DRIVES];
+
+  modport regs(
+      output enable, aperture_base, hbm_base, hbm_limit, replay_limit, prg_credits,
+      output flush_on_quiesce, hysteresis, ring, drive
+  );
+  modport unit(
+      input enable, aperture_base, hbm_base, hbm_limit, replay_limit, prg_credits,
+      input flush_on_quiesce, hysteresis, ring, drive
+  );
+endinterface
