@@ -1,0 +1,704 @@
+Viborg-GDS interface specification
+==================================
+
+Viborg-GDS moves NVMe read data from up to eight drives straight into accelerator
+memory (HBM) or host memory. GPU kernels post 64-byte read descriptors into 64
+request rings in accelerator memory and ring a doorbell. The bridge fetches the
+descriptors, cuts each request into NVMe commands, translates destination
+addresses through its ATS translation cache, and places the commands in NVMe
+submission queues held in its own SRAM. The drives fetch the commands and write
+their data peer-to-peer into a 128 MiB BAR aperture owned by the bridge. Each
+inbound write is mapped from its command tag and offset to a virtual address,
+translated, and forwarded to HBM or upstream. When every command of a request is
+done, the bridge writes a 16-byte completion record and raises the ring group's
+interrupt.
+
+This document specifies what is seen at the ports and registers. Unit internals
+are described in the unit documents under ``doc/units``.
+
+Clock, reset and builds
+-----------------------
+
+The block has one clock, ``clk``, the accelerator fabric clock at 333 MHz, and one
+synchronous active-low reset, ``rst_n``. There is no second clock or reset domain,
+so a reset of the clock domain is a reset of the whole block.
+
+While ``rst_n`` is low:
+
+* every valid and ready output is low, including ``m_mem_bready``,
+  ``m_mem_rready``, ``m_up_bready`` and ``m_up_rready``;
+* ``irq_group`` is zero;
+* every transfer offered on an input port is ignored.
+
+Reset returns every register to its reset value and forgets every request,
+command, translation and queue. Transfers in flight on any port when reset is
+asserted are abandoned; the environment must abandon its side of them too.
+
+In the first cycle after ``rst_n`` rises, the AXI4-Lite port accepts an access,
+the translation-completion port may already accept a completion for a request it
+never sent, which is dropped, and the inbound port answers any access according to
+the register values, which are at reset (aperture base zero, no drive enabled), so
+an access is refused with SLVERR or DECERR. The tag and request free lists are
+filled during the first 1,024 cycles after reset; descriptors are not fetched
+before then, which is invisible to software because the driver must first program
+the rings.
+
+Two builds ship from one source. The read-only build (``rtl/vgd_ro.f``) accepts
+READ descriptors only. The read-write build (``rtl/vgd_rw.f``, top parameter
+``WRITE_PATH = 1``) adds NVMe Write. The write path is not yet built; see
+`Features not yet built`_.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Valid/ready handshakes follow the AXI rule:
+a transfer happens in a cycle where valid and ready are both high, and a source
+never withdraws valid or changes its payload before the transfer.
+
+Registers: AXI4-Lite slave
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ====== ========= ==========================================
+Signal              Dir    Width     Notes
+=================== ====== ========= ==========================================
+s_axil_aw*          in     16 addr   ``awprot`` is ignored
+s_axil_w*           in     32 data   ``wstrb`` must be ``4'hf``
+s_axil_b*           out    2 resp
+s_axil_ar*          in     16 addr   ``arprot`` is ignored
+s_axil_r*           out    32 data
+=================== ====== ========= ==========================================
+
+AW and W may arrive in either order. One write and one read are handled at a time.
+Accesses must be 32-bit aligned.
+
+Inbound: AXI4 slave ``s_axi``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Drive traffic to the aperture: reads of submission queues and PRP lists, and
+writes of data and completion queue entries.
+
+============ ===== ===================================================
+Field        Width Notes
+============ ===== ===================================================
+AxID         8     returned on B and R
+AxADDR       64    byte address, inside the aperture
+AxLEN        8     at most 3 (4 beats)
+AxSIZE       3     must be 7 (128-byte beats)
+AxBURST      2     must be INCR
+AxUSER       16    PCIe requester ID of the drive
+WDATA, RDATA 1024
+WSTRB        128   any pattern, per beat
+============ ===== ===================================================
+
+Exactly one B response is returned per write burst, after its last W beat, in the
+order the bursts were accepted on AW, for all IDs together. Read data is returned
+in the order the reads were accepted on AR, a whole burst at a time. The bridge
+answers a data write's B as soon as its last beat is accepted (the write is
+posted); the B does not wait for the write to reach memory.
+
+Accelerator memory: AXI4 master ``m_mem``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Descriptor reads, data writes and completion-record writes to physical addresses
+in the local HBM window. IDs are 8 bits; the bridge may use any ID and may have
+several bursts of one ID outstanding, so the memory must keep AXI ordering within
+an ID. Bursts are INCR with AxSIZE 7, except as noted in `Doorbells`_. Write data
+follows AW order. ``m_mem_bready`` and ``m_mem_rready`` are high whenever the block
+is out of reset; responses are never refused.
+
+Upstream: AXI4 master ``m_up``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Translated data and record writes to host memory, and drive doorbell writes. The
+signals are those of ``m_mem`` plus AxUSER:
+
+=========== ===== =============================================================
+AxUSER      Value Meaning
+=========== ===== =============================================================
+``2'b00``   0     untranslated address (drive doorbells)
+``2'b10``   2     translated address (data and completion records)
+=========== ===== =============================================================
+
+The read channel of ``m_up`` is used only by the write path and stays idle in the
+read-only build. The upstream link must not make its progress depend on the
+inbound port: the bridge accepts B responses at once, and the link model in the
+testbench never waits on ``s_axi`` to accept an upstream write.
+
+Translation requests and completions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The PCIe controller delivers ATS messages already decoded. Each channel is a
+valid/ready channel with the fields below.
+
+``ats_treq`` (out), a translation request:
+
+============== ===== ==========================================================
+Field          Width Meaning
+============== ===== ==========================================================
+id             5     request identifier, echoed by the completion
+pasid_valid    1     always 1
+pasid          20    process address space ID
+vpn            52    untranslated address bits [63:12]
+no_write       1     1 if only read permission is needed
+============== ===== ==========================================================
+
+``ats_tcpl`` (in), a translation completion:
+
+============== ===== ==========================================================
+Field          Width Meaning
+============== ===== ==========================================================
+id             5     id of the request answered
+status         2     0 success, 1 unsupported request, 2 completer abort
+ppn            52    translated page base bits [63:12], aligned to the page size
+page_size      2     0 4 KiB, 1 64 KiB, 2 2 MiB
+read, write    1, 1  permissions granted
+============== ===== ==========================================================
+
+At most 32 requests are outstanding; each id is used by one request at a time and
+every request receives exactly one completion. A completion whose id has no
+request outstanding is dropped. The bridge accepts a completion within a bounded
+number of cycles whatever the state of the inbound port and the output masters.
+
+``ats_inv`` (in) and ``ats_invcpl`` (out), invalidation requests and completions:
+
+============== ===== ==========================================================
+Field          Width Meaning
+============== ===== ==========================================================
+itag           5     invalidation tag, one of 32
+pasid_valid    1     0 invalidates every PASID
+pasid          20
+global         1     1 invalidates every entry of every PASID
+vpn            52    untranslated address bits [63:12], aligned to the size
+size_log2      6     range is 2^size_log2 bytes, 12 to 63
+itags          32    completion: one bit per invalidation completed
+============== ===== ==========================================================
+
+``ats_prq`` (out) and ``ats_prgrsp`` (in), page requests and page-request group
+responses:
+
+============== ===== ==========================================================
+Field          Width Meaning
+============== ===== ==========================================================
+prg_index      9     page-request group index
+pasid          20
+vpn            52    page address bits [63:12]
+read, write    1, 1  access needed
+last           1     last request of the group
+code           4     response: 0 success, 1 invalid request, 15 response failure
+============== ===== ==========================================================
+
+The invalidation and page-request channels are held idle in this release (ready
+and valid low); see `Features not yet built`_.
+
+Q-channel and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``qreqn`` (in), ``qacceptn``, ``qdeny`` and ``qactive`` (out) form an AMBA
+Q-channel. In this release the bridge never enters the stopped state: ``qacceptn``
+stays high, ``qdeny`` low and ``qactive`` high.
+
+``irq_group[g]`` (out) is a level interrupt for rings 8g to 8g+7. It is high while
+any of those rings' bits in IRQ_STATUS is set, and is registered.
+
+Register map
+------------
+
+Addresses are byte offsets on the AXI4-Lite port. Unlisted offsets and bits read
+zero. A read of an unmapped offset returns zero with SLVERR. A write to an unmapped
+or read-only offset, or with ``wstrb`` other than ``4'hf``, changes nothing and is
+answered SLVERR. W1C bits are cleared by writing one.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+========= ================ ====== ========= ========================================
+Offset    Name             Access Reset     Fields
+========= ================ ====== ========= ========================================
+0x0000    ID               RO     0x56474401
+0x0004    CAPS             RO               [7:0] rings (64), [15:8] drives (8),
+                                            [16] write path present
+0x0008    CTRL             RW     0         [0] enable: descriptors are fetched
+                                            only while set
+0x0010    APERTURE_LO      RW     0         [31:27] aperture base bits [31:27]
+0x0014    APERTURE_HI      RW     0         aperture base bits [63:32]
+0x0018    HBM_BASE_LO      RW     0         [31:12] local window base [31:12]
+0x001c    HBM_BASE_HI      RW     0         base [63:32]
+0x0020    HBM_LIMIT_LO     RW     0         [31:12] local window limit [31:12]
+0x0024    HBM_LIMIT_HI     RW     0         limit [63:32]
+0x0028    REPLAY_LIMIT     RW     4         [3:0] replays before a request fails
+0x002c    PRG_CREDITS      RW     16        [9:0] page-request groups in flight
+0x0030    POWER_POLICY     RW     0x01000000 [0] flush the ATC on quiesce,
+                                            [31:16] idle hysteresis in cycles
+0x0040    IRQ_STATUS_LO    W1C    0         bit r for ring r, rings 0 to 31
+0x0044    IRQ_STATUS_HI    W1C    0         bit r-32 for ring r, rings 32 to 63
+0x0050    EVENT_STATUS     W1C    0         [0] stale CQE dropped, [1] duplicate
+                                            CQE dropped, [2] inbound access
+                                            refused, [3] command marked for replay
+0x0054    STALE_CQE_COUNT  RO     0         saturating count
+0x0058    DUP_CQE_COUNT    RO     0         saturating count
+0x005c    REJECT_COUNT     RO     0         inbound accesses refused (SLVERR or
+                                            DECERR), saturating
+0x0060    REPLAY_COUNT     RO     0         commands marked for replay, saturating
+0x0064    CONTAINED        RO     0         [7:0] one bit per contained drive
+========= ================ ====== ========= ========================================
+
+A physical page P is local when HBM_BASE <= P < HBM_LIMIT (both compared as
+addresses with bits [11:0] zero). Local writes go to ``m_mem``, all others to
+``m_up`` as translated writes.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+Ring r has a block at 0x1000 + 0x40 r.
+
+======= ============ ====== ===== ============================================
+Offset  Name         Access Reset Fields
+======= ============ ====== ===== ============================================
+0x00    BASE_LO      RW     0     [31:12] ring base [31:12], 4 KiB aligned
+0x04    BASE_HI      RW     0     ring base [63:32]
+0x08    SIZE         RW     0     [4:0] log2 of the number of entries, 3 to 15
+0x0c    PASID        RW     0     [19:0] PASID of every descriptor of the ring
+0x10    WEIGHT       RW     1     [7:0] arbitration weight, 0 acts as 1
+0x14    CREDIT       RW     0     [10:0] maximum requests in flight
+0x18    CTRL         RW     0     [0] enable, [1] interrupt enable
+0x1c    HEAD         RW     0     [15:0] head index; writable only while the
+                                  ring is disabled, and a write sets both head
+                                  and tail
+0x20    TAIL         RO     0     [15:0] tail index
+0x24    STATUS       RW     0     [0] halted (write 1 to clear the halt),
+                                  [15:8] halt cause, [26:16] requests in
+                                  flight (RO)
+======= ============ ====== ===== ============================================
+
+Ring indices are 16-bit and free-running. The ring holds tail - head (mod 65,536)
+pending descriptors, at most 2^SIZE. Index i lives at BASE + 64 (i mod 2^SIZE),
+a physical address in accelerator memory read through ``m_mem``. A ring with
+CREDIT zero fetches nothing.
+
+Doorbells
+~~~~~~~~~
+
+The doorbell of ring r is at 0x2000 + 4 r. A write of [15:0] sets the ring's tail.
+A read returns the tail. A doorbell to a disabled ring is recorded and acted on
+when the ring is enabled.
+
+Drive registers
+~~~~~~~~~~~~~~~
+
+Drive d has a block at 0x3000 + 0x80 d. Queue and format registers must be
+written while the drive is disabled.
+
+======= ============ ====== ===== ============================================
+Offset  Name         Access Reset Fields
+======= ============ ====== ===== ============================================
+0x00    CTRL         RW     0     [0] enable, [1] contained (RO)
+0x04    REQUESTER    RW     0     [15:0] PCIe requester ID of the drive
+0x08    SQ_DB_LO     RW     0     [31:2] I/O SQ tail doorbell address
+0x0c    SQ_DB_HI     RW     0     doorbell address [63:32]
+0x10    CQ_DB_LO     RW     0     [31:2] I/O CQ head doorbell address
+0x14    CQ_DB_HI     RW     0
+0x18    ASQ_DB_LO    RW     0     [31:2] admin SQ tail doorbell address
+0x1c    ASQ_DB_HI    RW     0
+0x20    ACQ_DB_LO    RW     0     [31:2] admin CQ head doorbell address
+0x24    ACQ_DB_HI    RW     0
+0x28    QUEUE        RW     0     [15:0] I/O queue ID, [22:16] I/O queue
+                                  depth minus one (1 to 127)
+0x2c    NS_COUNT     RW     0     valid namespace IDs are 1 to NS_COUNT
+0x30    FORMAT       RW     0     [3:0] log2 LBA size (9 to 12), [11:8] MDTS
+                                  (0: no limit below 128 KiB, n: 2^n x 4 KiB),
+                                  [19:16] Abort Command Limit (0-based)
+0x34    TIMEOUT      RW     0     command timeout in cycles, 0 disables
+======= ============ ====== ===== ============================================
+
+Enabling a drive (CTRL[0] from 0 to 1) starts its I/O and admin queues empty:
+submission tails and heads at zero, completion heads at zero with an expected
+phase of one. The driver must create the drive's queues at the aperture addresses
+given in `Aperture map`_ before enabling it, with the same depth.
+
+Admin mailbox
+~~~~~~~~~~~~~
+
+Drive d has a mailbox at 0x4000 + 0x80 d, through which the driver sends admin
+commands (queue creation, Abort) to the drive's admin queue held by the bridge.
+
+======= ============ ====== ===== ============================================
+Offset  Name         Access Reset Fields
+======= ============ ====== ===== ============================================
+0x00    SQE0..SQE15  RW     0     the 64-byte submission entry, dword 0 first
+0x40    SUBMIT       WO           any write submits; SLVERR while busy
+0x44    STATUS       RW     0     [0] busy (RO), [1] done (W1C)
+0x50    CQE0..CQE3   RO     0     the completion entry of the last command
+======= ============ ====== ===== ============================================
+
+The bridge replaces the command identifier (dword 0 bits [31:16]) with 0x8000,
+places the entry at the admin SQ tail and rings the admin doorbell. When the drive
+posts the completion with CID 0x8000, the entry is copied to CQE0..CQE3, busy
+clears and done is set. Only one mailbox command per drive is in flight.
+
+Descriptor and completion record
+--------------------------------
+
+Descriptor
+~~~~~~~~~~
+
+Descriptors are 64 bytes, little-endian.
+
+====== ====== ============ ======================================================
+Bytes  Width  Field        Meaning
+====== ====== ============ ======================================================
+0      8      opcode       0x02 READ; 0x01 WRITE in the read-write build
+1      8      flags        [0] interrupt on completion; other bits reserved
+2      8      ssd          drive index, 0 to 7
+3      8      reserved
+4-7    32     nsid         namespace ID
+8-15   64     slba         first logical block
+16-17  16     nlb          number of logical blocks minus one
+18-19  16     reserved
+20-23  32     pasid        [19:0] PASID, [31:20] reserved
+24-31  64     dst_va       destination virtual address
+32-39  64     cpl_va       completion record virtual address
+40-41  16     cpl_tag      copied to the record
+42-63         reserved
+====== ====== ============ ======================================================
+
+A request transfers (nlb + 1) x 2^FORMAT.lba_size bytes from drive ssd starting at
+slba to dst_va in the address space of pasid.
+
+Completion record
+~~~~~~~~~~~~~~~~~
+
+The record is 16 bytes, little-endian, written as one 16-byte aligned write.
+
+====== ============ ============================================================
+Bytes  Field        Meaning
+====== ============ ============================================================
+0-1    cpl_tag      from the descriptor
+2      status       bridge status, below
+3      done         always 1
+4-5    nvme_status  [14:0] the status field (CQE dword 3 bits [31:17]) of the
+                    first failing NVMe command, else zero
+6      ring         ring index
+7      detail       validation failure code for status INVALID, else zero
+8-15   reserved     zero
+====== ============ ============================================================
+
+====== ====================== =================================================
+Code   Status                 Meaning
+====== ====================== =================================================
+0x00   SUCCESS                all data written and acknowledged
+0x01   INVALID                the descriptor failed validation
+0x02   DRIVE_ERROR            a command ended with a non-zero NVMe status
+0x03   TRANSLATION_FAULT      a destination page could not be translated
+0x04   TIMEOUT                a command timed out and was aborted
+0x05   DRIVE_CONTAINED        the drive was contained
+0x06   REPLAY_EXHAUSTED       data was discarded more often than REPLAY_LIMIT
+====== ====================== =================================================
+
+When several commands of a request fail, the status is that of the first failure
+observed by the bridge.
+
+Request processing
+------------------
+
+Fetch and arbitration
+~~~~~~~~~~~~~~~~~~~~~
+
+A ring takes part in arbitration when CTRL.enable is set, the ring is enabled and
+not halted, it has pending descriptors, and its requests in flight are fewer than
+CREDIT. Rings are served by weighted round robin: the granted ring keeps the grant
+until it has taken WEIGHT descriptors in the current round or has no more work or
+credit, then the next eligible ring in index order is granted. Over a long run
+with every ring backlogged and enough credit, ring r's share of accepted
+descriptors is WEIGHT(r) over the sum of weights, within one batch per round.
+
+Descriptors are read in batches of up to eight, one read per batch, with up to
+four reads outstanding. A batch never crosses a 512-byte boundary of the ring,
+never goes past the tail, and never holds more descriptors than the ring's
+remaining credit.
+
+Validation
+~~~~~~~~~~
+
+Each descriptor is checked in the order below; the first failure decides. A
+descriptor that fails takes a request slot and completes at once with status
+INVALID and the detail code, with no drive access.
+
+====== ============ ============================================================
+Detail Name         Check
+====== ============ ============================================================
+0x01   RESERVED     every reserved field and flag bit is zero
+0x02   OPCODE       opcode is READ (or WRITE in the read-write build)
+0x03   DRIVE        ssd is below 8 and the drive is enabled
+0x04   NSID         1 <= nsid <= NS_COUNT of the drive
+0x05   PASID        pasid equals the ring's PASID
+0x06   DST_ALIGN    dst_va is a multiple of the drive's LBA size
+0x07   LENGTH       slba + nlb and dst_va + length - 1 do not overflow 64 bits
+====== ============ ============================================================
+
+A descriptor whose cpl_va is not 16-byte aligned halts the ring with cause
+CPL_ALIGN instead. It is not consumed: HEAD stays at it, it takes no request slot,
+and no record is written. Descriptors fetched after it are discarded and fetched
+again once the halt is cleared.
+
+Commands
+~~~~~~~~
+
+A valid request first has its completion address checked: cpl_va must translate
+with write permission. If it does not, the request is dropped without a record,
+its slot is freed and the ring halts with cause CPL_FAULT. HEAD is already past
+the descriptor.
+
+The destination range is then cut into NVMe commands. Each command starts where
+the previous one ended and ends at the first of:
+
+* the end of the request;
+* the end of the translation page that holds its first byte (4 KiB, 64 KiB or
+  2 MiB, as reported by the translation agent);
+* the next 128 KiB boundary of the virtual address;
+* the drive's MDTS limit, when FORMAT.mdts is non-zero.
+
+Each command gets one of 1,024 tags and a 6-bit generation. Its NVMe command
+identifier is CID = {generation, tag}. A command is given to the drive's I/O SQ
+as an NVMe Read:
+
+====== ====================================================================
+Dwords Contents
+====== ====================================================================
+0      opcode 0x02 in [7:0], PRP data pointers (PSDT 0), CID in [31:16]
+1      NSID
+6-7    PRP1
+8-9    PRP2
+10-11  SLBA of the command
+12     [15:0] number of blocks minus one
+other  zero
+====== ====================================================================
+
+The SQ never holds more than depth - 1 entries. The bridge tracks the SQ head from
+the SQHD field of completions. After placing entries it writes the new tail to the
+drive's SQ doorbell (see `Doorbells`_).
+
+Tags are freed as soon as their own command is done, so a request may have more
+than 1,024 commands. Up to 1,024 commands are in flight across all drives.
+
+Completion
+~~~~~~~~~~
+
+A command is done when its completion queue entry has arrived and every data
+write that the drive made to the command's window has been acknowledged by the
+memory it went to. When every command of a request is done, cpl_va is translated
+again and the record is written to the physical address it gives, to ``m_mem`` or
+``m_up`` by the local window. After the record's B response, the ring's bit in
+IRQ_STATUS is set if the descriptor's interrupt flag and the ring's interrupt
+enable are both set, and the request slot is freed (the ring's credit is returned).
+Records of different requests are written in any order.
+
+If the record's address cannot be translated, or its B response is not OKAY, no
+interrupt is raised for it, the slot is freed, and the ring halts with cause
+RECORD_FAULT or RECORD_ERROR.
+
+Completion queues
+~~~~~~~~~~~~~~~~~
+
+The drive writes 16-byte completion entries into the CQ in the aperture. The
+bridge consumes each queue in order from its head. The entry at the head is new
+when its phase bit (dword 3 bit 16) equals the expected phase, which is one after
+the drive is enabled and toggles each time the head wraps. The bridge writes the
+new head to the drive's CQ doorbell after consuming entries.
+
+An I/O completion whose CID names a tag with no command, or whose generation does
+not match the tag's current command, is stale: it is dropped, counted in
+STALE_CQE_COUNT and EVENT_STATUS[0]. A second completion for a command that
+already has one is dropped and counted in DUP_CQE_COUNT and EVENT_STATUS[1]. Its
+SQHD is still used.
+
+A completion with a non-zero status field makes the request fail with DRIVE_ERROR.
+Retry of retryable statuses is not yet built.
+
+Doorbells
+~~~~~~~~~
+
+SQ tail and CQ head doorbells are 4-byte writes on ``m_up`` with AxUSER 0
+(untranslated) and AxSIZE 2, to the address in the drive registers, carrying the
+new index in bits [15:0] of the addressed dword. Doorbells are coalesced per queue:
+at most one doorbell write per queue is outstanding, and when its B response
+arrives a new one is written if the index has moved. The last doorbell written for
+a queue always carries its latest index.
+
+Aperture map
+------------
+
+The aperture is 128 MiB at APERTURE (aligned to 128 MiB). An aperture offset
+splits into the tag in bits [26:17] and the byte offset within the tag's 128 KiB
+window in bits [16:0]. A command never crosses a 128 KiB boundary of its virtual
+address, so the virtual address of a byte at window offset o of tag t is the
+command's virtual base with bits [16:0] replaced by o.
+
+Control chunks
+~~~~~~~~~~~~~~
+
+The upper 64 KiB of the windows of tags 1016 to 1023 hold the queues of drive
+d = tag - 1016 and the PRP lists. Those eight tags are only given commands that lie
+in the lower 64 KiB of their window, so all 1,024 tags stay usable.
+
+========= ========= ================================ ==========================
+Chunk     Size      Contents                         Access
+offset
+========= ========= ================================ ==========================
+0x0000    8 KiB     I/O SQ, 128 x 64 B               read by drive d
+0x2000    2 KiB     I/O CQ, 128 x 16 B               written by drive d
+0x3000    512 B     admin SQ, 8 x 64 B               read by drive d
+0x4000    128 B     admin CQ, 8 x 16 B               written by drive d
+0x8000    32 KiB    PRP lists of tags 128 d to       read by the tag's drive
+                    128 d + 127, 256 B each
+========= ========= ================================ ==========================
+
+Entries at or beyond the configured depth, and every other chunk offset, are
+reserved.
+
+PRP entries
+~~~~~~~~~~~
+
+PRP1 is the aperture address of the command's first byte. When the command
+touches one 4 KiB page, PRP2 is zero. When it touches two, PRP2 is the aperture
+address of the second page. When it touches three or more, PRP2 points to the
+command's PRP list at APERTURE + ((1016 + t / 128) << 17) + 0x18000 +
+256 (t mod 128). Entry i of the list (8 bytes) is the aperture address of page
+i + 2 of the command's window, for every page after the first two; later entries
+read zero. Lists are synthesized when read and never stored.
+
+Inbound access rules
+~~~~~~~~~~~~~~~~~~~~
+
+The requester of an access is the enabled drive whose REQUESTER matches AxUSER.
+
+================================================ ==============================
+Access                                           Outcome
+================================================ ==============================
+address outside the aperture                     DECERR, data discarded
+no enabled drive matches AxUSER                  SLVERR, data discarded
+AxSIZE not 7, AxBURST not INCR, more than four   SLVERR, data discarded
+beats, or crossing 4 KiB
+write to a data window whose tag has no live     SLVERR, data discarded
+command, or of another drive, or outside the
+command's byte range
+write to a command marked for replay             OKAY, data discarded
+write to a data window otherwise                 OKAY, data forwarded
+write to the drive's own CQ or admin CQ, whole   OKAY, entries consumed
+16-byte entries
+CQ write with a partial entry, or to another     SLVERR, discarded
+drive's chunk or a reserved offset
+read of the drive's own SQ or admin SQ           OKAY, queue contents
+read of a PRP list of a live tag of the drive    OKAY, synthesized entries
+read of a data window (read-only build)          SLVERR
+any other read in the aperture                   SLVERR
+================================================ ==============================
+
+Refused read bursts return every beat with the error and zero data. Each refused
+access is counted in REJECT_COUNT and EVENT_STATUS[2].
+
+A tag is live from the moment its command is placed in the SQ until the command is
+done. Writes that arrive for a tag after it is done are refused, so a drive that
+writes after posting its completion entry loses that data and gets SLVERR.
+
+Translation
+-----------
+
+Every destination address and every completion address is translated through the
+ATC, which asks the translation agent on ``ats_treq`` when it has no entry. The
+ATC holds 2,048 entries of 4 KiB, 64 KiB and 2 MiB pages, tagged by PASID. A
+translation completion with the needed write permission is cached. A completion
+without it means the page is not present. An error completion fails the access.
+
+A destination page that is not present, or whose translation fails, ends the
+request with TRANSLATION_FAULT once its submitted commands are done. Page requests
+are not yet built, so no page request is sent.
+
+An inbound write whose translation is not cached waits in the 128 KiB staging
+buffer. If it has waited more than 256 cycles, or its translation comes back not
+present or failed, it is discarded and its command is marked for replay
+(EVENT_STATUS[3], REPLAY_COUNT). Later writes to a marked command are discarded.
+Replay is not yet built, so a marked command ends its request with
+REPLAY_EXHAUSTED, as if REPLAY_LIMIT were zero.
+
+An inbound write with a translation from the agent that arrives within 800 ns
+(267 cycles) is therefore discarded unless the translation was already requested,
+for example by the pre-translation of its command.
+
+Ordering
+--------
+
+The rules below fix the outcome wherever two operations meet on one address or
+resource.
+
+* Doorbells of one ring are applied in the order the register writes complete;
+  the last tail written wins.
+* Descriptors of one ring are validated and submitted in ring order. Requests of
+  different rings, and records of different requests, complete in any order.
+* Commands of one request may be submitted to the drive in any order, and the
+  drive may execute them in any order.
+* Inbound writes are counted against their command when their AW is accepted, so a
+  drive that posts its completion entry after its data writes always has that data
+  counted before the entry is seen. Data written after the entry is refused.
+* Two data writes to the same virtual address in one command both reach memory, in
+  inbound order when both translations were cached, in any order otherwise.
+  Writes to different addresses reach memory in any order.
+* A request's record is written only after every data write of the request has
+  been acknowledged, and its interrupt only after the record's B response.
+* A stale or duplicate completion entry never changes a request's outcome.
+* Translation completions are accepted whatever the state of the inbound port,
+  staging and the output masters.
+* Drive reads of SQ entries and PRP lists never wait behind inbound writes.
+* Completion queue writes are never queued behind staged data.
+* Completion records and doorbells share the master ports with data under
+  round-robin arbitration, so none of them is starved.
+
+Errors
+------
+
+============================================== ================================
+Event                                          Outcome
+============================================== ================================
+descriptor validation failure                  record INVALID with the detail
+cpl_va not 16-byte aligned                     ring halts, CPL_ALIGN
+cpl_va cannot be translated before submission  ring halts, CPL_FAULT, no record
+descriptor read answered with an error         ring halts, FETCH_ERROR; HEAD
+                                               stays at the first descriptor of
+                                               the read
+destination translation fails or page absent   record TRANSLATION_FAULT
+NVMe completion with non-zero status           record DRIVE_ERROR, nvme_status
+staging timeout or failed inbound translation  record REPLAY_EXHAUSTED
+data write answered with an error B            command marked for replay
+record translation fails                       ring halts, RECORD_FAULT
+record write answered with an error B          ring halts, RECORD_ERROR
+stale or duplicate completion entry            dropped and counted
+refused inbound access                         SLVERR or DECERR, counted
+============================================== ================================
+
+A halted ring sets its IRQ_STATUS bit whether or not its interrupt enable is set,
+and fetches nothing until the halt is cleared. Requests already accepted complete
+normally.
+
+Halt causes in the ring STATUS register:
+
+====== ===============
+Code   Cause
+====== ===============
+0x01   FETCH_ERROR
+0x02   CPL_ALIGN
+0x03   CPL_FAULT
+0x04   RECORD_FAULT
+0x05   RECORD_ERROR
+====== ===============
+
+Features not yet built
+----------------------
+
+The following parts of the design are specified in the architecture but not in
+this release, and the ports they use are held idle:
+
+* invalidation requests and completions, and the epoch drain they wait for;
+* page requests and page-request group responses;
+* replay of discarded commands and of retryable NVMe statuses;
+* command timeouts, Abort and drive containment;
+* the power manager and the Q-channel;
+* the write path and NVMe Write.
