@@ -1,0 +1,44 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+ROOT := $(abspath .)
+BUILD := $(ROOT)/build
+RTL := $(ROOT)/rtl
+BUILDS := ro
+
+include tools/tools.mk
+
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab model clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "verilator lint: vgd_$$b"; \
+	  (cd $(RTL) && verilator --lint-only -Wall -F vgd_$$b.f --top-module vgd_top); \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "slang: vgd_$$b"; \
+	  (cd $(RTL) && slang --quiet -F vgd_$$b.f --top vgd_top); \
+	done
+
+test:
+	@dv/run_tests.sh
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for b in $(BUILDS); do \
+	  echo "elaboration check: vgd_$$b"; \
+	  $(ELAB_CMD) -F $(RTL)/vgd_$$b.f > $(BUILD)/elab/vgd_$$b.log 2>&1 || { cat $(BUILD)/elab/vgd_$$b.log; exit 1; }; \
+	  tail -n 3 $(BUILD)/elab/vgd_$$b.log; \
+	done
+
+model:
+	@dv/model/run_models.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,179 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below was shown with a concrete failing
+case. The plan was then fixed. A second reading of the plan produced the cases
+in the second table. The last column names the test or run that covers each
+case, or says that it is not yet built.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A burst hits page P in the micro-TLB in stage two in the cycle the last
+       clear of a batch removes P. It would be counted in its epoch only in
+       stage three, so the old epoch reads zero and P's invalidation completes
+       before the burst issues to the old address.
+     - high
+     - The burst is counted in its epoch in the cycle of the read that gives its
+       translation, and against its tag on the AW handshake.
+     - pipeline model (make model); ATC unit test of epoch counting; the
+       invalidation top-level test is not yet built
+   * - 2
+     - cpl_va is translated at the start of a long request and the physical
+       address kept. An invalidation of that page mid-request either waits for
+       the whole request or the record goes to a stale address.
+     - high
+     - The early translation only checks and warms the ATC. The record is
+       translated again when it is written, under the epoch rule.
+     - the record is translated at completion in every top-level test; the
+       invalidation test is not yet built
+   * - 3
+     - A micro-TLB miss reads P from the SRAM, a probe clears P the next cycle,
+       and the refill installs P after the clear. Later bursts hit the stale
+       entry.
+     - high
+     - Any install whose read came before a covering clear is dropped, whether
+       or not the epoch has moved.
+     - pipeline model (make model); ATC unit test of refill against probe and
+       sweep
+   * - 4
+     - Tags held until the whole request completes: 32 requests of 256 KiB in
+       4 KiB pages exhaust the 1,024 tags, and one 8 MiB request needs 2,048.
+     - high
+     - A tag is freed when its own command is done. The request slot is held
+       until the request completes.
+     - splitter unit test of a request of more than 1,024 commands; top-level
+       tests of a large request and of 32 concurrent large requests
+   * - 5
+     - Requests waiting for page responses or for SQ space on a stalled drive
+       hold every splitter slot, and all drives stop.
+     - high
+     - SQ space is reserved before a tag is taken, and a request that waits on
+       anything but a translation moves to a wait list and frees its slot.
+     - splitter unit test of a stalled drive beside a running one
+   * - 6
+     - Four small invalidation batches apply within one slow write's latency and
+       the 2-bit epoch returns to the slow write's epoch.
+     - high
+     - The epoch never advances into an epoch whose counter is non-zero. New
+       invalidations join the open batch until it can.
+     - pipeline model (make model); ATC unit test of the advance rule; the
+       top-level test with long B latency is not yet built
+   * - 7
+     - 32 invalidations of 64 KiB need 18 probes each, over 1,000 cycles at one
+       SRAM grant in two.
+     - high
+     - Only ranges of at most 4 KiB are probed (three probes). Everything else
+       joins the sweep, 352 reads in the worst case.
+     - not yet built (invalidation engine)
+   * - 8
+     - At 800 ns translation latency an inbound burst that needs the agent waits
+       longer than the 256-cycle staging limit and is replayed; evicting pinned
+       ways made such misses common.
+     - medium
+     - A valid pinned way is never evicted, a cleared pinned entry is requested
+       again at once, and the replay limit is a register.
+     - ATC unit tests of replacement and re-request; the cold-page throughput
+       target in make test
+   * - 9
+     - One beat in and one beat out of staging per cycle needs two accesses on a
+       one-port macro.
+     - medium
+     - Staging is organized so that one beat in and one out proceed every cycle
+       from one-port macros without write masks.
+     - inbound router unit test with every burst staged
+   * - 10
+     - The 1,024 x 11-bit outstanding-write counters exceed 4,096 bits and get up
+       to three updates in a cycle.
+     - medium
+     - The counters sit in a RAM wrapper and updates queue, because B responses
+       are never refused.
+     - inbound router unit test with acknowledgments on both masters in the same
+       cycles; the throughput target
+   * - 11
+     - A hung drive's hundred timed-out commands need Aborts, but the admin SQ
+       holds eight and NVMe limits outstanding Aborts.
+     - medium
+     - Outstanding Aborts per drive are capped by a register, and an Abort that
+       times out contains the drive.
+     - not yet built (recovery)
+   * - 12
+     - A way is invalidated and refilled, its pin count reset, and the old
+       commands' unpins drive it below zero.
+     - medium
+     - Pin counts change only by pin and unpin.
+     - ATC unit test of invalidate and refill of a pinned way, with an assertion
+       that counts never wrap
+   * - 13
+     - A contained drive that was not dead writes into a tag reused after it is
+       re-enabled.
+     - medium
+     - The driver resets the drive before re-enabling it. Until then its traffic
+       is refused by requester ID.
+     - not yet built (recovery)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A miss for an address in a 2 MiB page is outstanding when a 4 KiB
+       invalidation elsewhere in that 2 MiB region arrives. The miss's own page
+       does not overlap it, so the miss is not marked stale, and the late 2 MiB
+       completion installs a translation the invalidation covered.
+     - high
+     - An outstanding miss is marked stale when an invalidation overlaps the
+       2 MiB-aligned region of its address.
+     - message model (make model); ATC unit test
+   * - 2
+     - After a 2 MiB page is split, a re-request returns a 4 KiB page, and every
+       waiter merged on the 2 MiB page is given it, including bursts outside it.
+     - high
+     - A completion releases only the waiters whose addresses lie in the
+       returned page. The others are requested again at their own addresses.
+     - message model (make model); ATC unit test
+   * - 3
+     - Staged bursts handed a translation by a completion that could not be
+       installed (set full of pinned ways) are never counted in an epoch, so an
+       invalidation of that page completes while they still drain.
+     - high
+     - A miss entry stays subject to invalidation until its last waiter leaves,
+       and each waiter is counted in the current epoch when it takes the
+       translation.
+     - message model (make model); ATC unit test
+   * - 4
+     - A contained drive's requests still waiting for SQ space never complete,
+       hold ring credit and block quiescence.
+     - medium
+     - On containment, uncut ranges and pending replays of the drive are
+       cancelled, and each request completes with DRIVE_CONTAINED once its
+       submitted commands have drained.
+     - not yet built (recovery); the rule is in the specification's plan for
+       recovery
+   * - 5
+     - A page is present but read-only. The hit without write permission starts a
+       page request, the host grants write in place without an invalidation, and
+       the retry hits the read-only entry again, forever.
+     - medium
+     - A hit without the needed permission is treated as a miss, and a
+       completion with the permission replaces the entry.
+     - message model (make model); ATC unit test
