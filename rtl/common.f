@@ -1,3 +1,4 @@
+-F ../dv/macros/macros.f
 pkg/vgd_pkg.sv
 if/vgd_stream_if.sv
 if/vgd_tag_if.sv
