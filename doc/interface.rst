@@ -702,3 +702,19 @@ this release, and the ports they use are held idle:
 * command timeouts, Abort and drive containment;
 * the power manager and the Q-channel;
 * the write path and NVMe Write.
+
+Rules fixed for the parts not yet built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These rules bind the later releases and their tests.
+
+* When a drive is contained, every uncut range and every pending replay of its
+  requests is cancelled, including those waiting for translation, SQ space or a
+  tag. Each such request completes exactly once with DRIVE_CONTAINED after its
+  submitted commands have drained.
+* A successful page response always leads to a new translation request, whose
+  completion replaces any cached entry for the page. A cached entry without the
+  needed permission is never used; it counts as a miss.
+* An invalidation completion is sent only after every access counted under a
+  translation it covers has been acknowledged, including staged writes that were
+  handed a translation that could not be cached.
