@@ -17,9 +17,9 @@ lib/vgd_ram_1p.sv
 lib/vgd_ram_1r1w.sv
 regs/vgd_regs.sv
 ring/vgd_ring.sv
-split/vgd_split.sv
+-F split/split.f
 atc/vgd_atc.sv
-sub/vgd_sub.sv
+-F sub/sub.f
 inb/vgd_inb.sv
 cpl/vgd_cpl.sv
 port/vgd_mem_port.sv

@@ -1,0 +1,168 @@
+Splitter and pre-translator (vgd_split)
+=======================================
+
+The splitter takes each accepted request from the ring front end, checks that its
+completion address translates, and cuts its destination range into NVMe
+commands. Every command is translated and pinned in the ATC, given a tag and an
+SQ slot, written to the tag table and passed to the submission engine.
+
+Structure
+---------
+
+Per-request state is kept in memories indexed by RID, so the splitter can hold
+every request the ring front end can send and a stalled drive never blocks
+intake. A request is always in exactly one place: the run queue, a translation
+slot, the engine, or one wait list.
+
+================ ================= ================================================
+Memory           Size              Contents
+================ ================= ================================================
+context          1,024 x 220 bits  opcode, drive, nsid, PASID, next VA, next SLBA,
+                                   bytes left
+lookup           1,024 x 73 bits   PASID, page to look up next, cpl_va checked
+run queue        1,024 x 10 bits   RIDs waiting for a translation slot
+wait links       1,024 x 10 bits   next RID in the same wait list
+tag free list    1,024 x 16 bits   free tags 0 to 1015 with their generation
+tag generations  1,024 x 6 bits    generation of each main tag as last given out
+================ ================= ================================================
+
+The run queue and the tag free list are memory-backed FIFOs with the head fetched
+ahead into a register (``vgd_split_fifo``). A pop is followed by one cycle
+without a head. The tag free list is filled with tags 0 to 1015 at generation 0
+over 1,016 cycles after reset, and ``request.ready`` and ``tag_free.ready`` stay
+low until it is full. Tags 1016 to 1023 form the control class, held in flops
+with their generations. Their windows hold the queues and PRP lists in the upper
+64 KiB.
+
+Translation
+-----------
+
+Up to 32 requests are in translation at once (PRE_SLOTS), one lookup each. A RID
+popped from the run queue takes the lowest free slot, its lookup row is read,
+and the request goes out on ``xlate`` with the slot number as its ID and
+``need_write`` set. The first lookup of a request is of cpl_va with ``pin`` clear.
+Every later lookup is of the page of the next command start with ``pin`` set.
+Answers go into a 32-entry queue with the RID and phase of their slot. A slot is
+freed only when the engine takes its answer, which bounds the queue.
+
+Engine
+------
+
+One engine handles answers and wake-ups one at a time, alternating between the
+two when both are waiting. An answer takes three cycles: the context row is read,
+the command length is computed and registered, and the command is committed or
+parked.
+
+The command ends at the first of the request end, the end of the translation
+page holding its first byte, the next 128 KiB virtual boundary and the drive's
+MDTS limit (128 KiB when ``mdts`` is zero, otherwise 2^mdts x 4 KiB). The SLBA
+advances by length >> lba_shift, and nlb is that block count minus one.
+
+Commit follows this order:
+
+#. A tag is chosen. A command whose window range lies in the lower 64 KiB takes a
+   control-class tag if one is free, otherwise any command takes the head of the
+   main free list.
+#. The reservation is offered on ``sq_reserve`` for one cycle.
+#. When it is granted, in the same cycle the tag is taken, ``tag_write`` is
+   written, and the command and its cut are pushed into two-entry output queues.
+   The context and lookup rows advance and the RID returns to the run queue,
+   unless this was the final command.
+
+A request that cannot commit holds nothing. Without a free tag, or without a
+granted reservation, its pin is dropped on ``unpin`` and the RID joins the tag
+list or its drive's SQ list. It is translated and pinned again when woken. The
+reservation is offered only after a tag is known to be available, so a granted
+slot is always used in that cycle and no reservation is ever returned.
+
+Wait lists
+----------
+
+Ten linked lists share the wait-link memory: one per drive for SQ space, one for
+tags and one for NOPIN answers. Waking a list moves its head RID to the run
+queue.
+
+=========== ==========================================================================
+List        Woken when
+=========== ==========================================================================
+SQ, drive d a tag last used by drive d is freed, or every 256 cycles
+tag         the main free list is not empty, or a control tag has been freed
+NOPIN       once per freed tag and once every 256 cycles (credit counter up to 31)
+=========== ==========================================================================
+
+The splitter does not see the SQ head, so the freed tag of a drive stands in for
+SQ space on that drive, and the timer covers every other case.
+
+Answers other than a hit
+------------------------
+
+======================= ========================== ==================================
+Answer                  cpl_va check               data page
+======================= ========================== ==================================
+HIT                     request goes on            command cut and committed
+NOPIN                   request goes on            RID joins the NOPIN list
+NOT_PRESENT, FAULT      cut halt=1, last=1         cut command=0, last=1, status
+                                                   TRANSLATION_FAULT
+======================= ========================== ==================================
+
+Commands already issued for a failing request still complete. Page requests are
+not built, so a data page that is not present ends the request at once.
+
+Throughput
+----------
+
+An answer that hits commits in three engine cycles plus one idle cycle. The
+translation path issues a lookup every three cycles. In the
+``split_32_concurrent_large_requests`` test of ``dv/unit/split/run.sh`` (ATC
+latency up to 40 cycles, tag returns up to 2,000 cycles) the splitter cut 6,172
+commands in 40,447 cycles, about one command per 6.6 cycles against the one per
+49 cycles needed at 28 GB/s of 4 KiB commands.
+
+Assertions
+----------
+
+============================= ===================================================
+Property                      Meaning
+============================= ===================================================
+a_request_held_in_init        no request is accepted while the free list fills
+a_xlate_stable, a_command_*,  outputs stay stable until taken
+a_cut_stable, a_unpin_stable
+a_answer_room                 an answer always finds room in the answer queue
+a_answer_for_slot             answers arrive only while a slot is busy
+a_xlate_slot_held             a lookup carries the ID of a busy slot
+a_run_room                    the run queue never overflows
+a_tag_unique                  a tag is never given out while in use
+a_tag_free_in_use             only tags in use are returned
+a_control_tag_low_half        tags 1016 to 1023 only cover the lower 64 KiB
+a_length_range                0 < length <= 128 KiB
+a_inside_window               a command never crosses its 128 KiB window
+a_lba_boundary                command start and length are whole LBAs
+a_command_nlb                 (nlb + 1) << lba_shift equals the length
+a_cut_shape                   a halt cut is last and carries no command
+============================= ===================================================
+
+Unit testbench
+--------------
+
+``dv/unit/split/run.sh`` builds the unit with its checker and runs six tests on
+fixed seeds. The harness models the ATC (random latency, page sizes of 4 KiB,
+64 KiB and 2 MiB per 2 MiB region, NOPIN, NOT_PRESENT and FAULT), the submission
+engine (reservations granted at random, one drive can be stalled) and the
+completion engine (tags freed after a random delay, with their pins). Every
+``tag_write``, command and cut is compared with an independent cutting model
+built from the request when it is created. The harness also checks tag
+uniqueness and generations, the low-half rule, and that every pin taken is
+dropped exactly once by ``unpin`` or by the completion model.
+
+===================================== ==============================================
+Test                                  Content
+===================================== ==============================================
+split_random_light_backpressure       400 mixed requests with faults, 90% ready
+split_random_heavy_backpressure       300 mixed requests with faults, 30% ready
+split_request_over_1024_commands      one request of 1,500 commands of 4 KiB
+split_32_concurrent_large_requests    32 requests of 1.2 to 2 MiB at once
+split_stalled_drive_wait_list         drive 0 refuses every reservation while 200
+                                      requests on the other drives complete
+split_reset_mid_traffic               three resets under traffic, then a request
+                                      offered in the first cycle after reset
+===================================== ==============================================

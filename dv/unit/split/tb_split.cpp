@@ -1,0 +1,621 @@
+#include <verilated.h>
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_split_top.h"
+
+namespace {
+
+constexpr int kDrives = 8;
+constexpr int kTags = 1024;
+constexpr int kRids = 1024;
+constexpr uint64_t kWindow = 128 * 1024;
+
+template <typename W>
+void put_bits(W& w, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) w[bit / 32] |= mask;
+    else w[bit / 32] &= ~mask;
+  }
+}
+
+template <typename W>
+uint64_t get_bits(const W& w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    if ((w[bit / 32] >> (bit % 32)) & 1) v |= uint64_t(1) << i;
+  }
+  return v;
+}
+
+uint64_t mix(uint64_t x) {
+  x ^= x >> 31;
+  x *= 0x9e3779b97f4a7c15ull;
+  x ^= x >> 29;
+  return x;
+}
+
+struct Cmd {
+  uint64_t va, length, slba;
+  int page_size;
+};
+
+struct Request {
+  int rid, drive, pasid;
+  uint32_t nsid;
+  uint64_t slba, dst_va, cpl_va, bytes;
+  int nlb;
+  bool cpl_fault = false;
+  uint64_t fault_vpn = ~0ull;
+  std::vector<Cmd> expect;
+  bool ends_in_fault = false;
+  size_t cut_commands = 0, tag_writes = 0;
+  bool done = false;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {
+    ctx_.randReset(0);
+    top_ = new Vtb_split_top(&ctx_);
+  }
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  std::mt19937_64 rng_;
+  std::string failure;
+  uint64_t cycle = 0, since_reset = 0;
+  Vtb_split_top* top_;
+  VerilatedContext ctx_;
+
+  // knobs
+  double p_nopin = 0.05, p_reserve = 0.7, p_command_ready = 0.8, p_cut_ready = 0.8, p_xlate_ready = 0.8;
+  double p_unpin_ready = 0.8, p_free_ready = 1.0;
+  int atc_latency_max = 30, free_delay_max = 300;
+  int lba_shift[kDrives], mdts[kDrives];
+  int page_salt = 0;
+  bool small_pages = false;
+  int stalled_drive = -1;
+
+  // requests and outstanding state
+  std::map<int, Request> live;  // by rid
+  std::deque<Request> pending_requests;
+  bool request_busy = false;
+  Request current;
+  std::vector<int> free_rids;
+  uint64_t requests_done = 0, commands_done = 0;
+  uint64_t done_by_drive[kDrives] = {};
+  std::map<int, int> pasid_rid;
+
+  struct Answer {
+    uint64_t at;
+    int id, result, page_size, slot;
+  };
+  std::vector<Answer> answers;
+  std::map<int, int> pins;  // slot -> count
+  int next_slot = 0;
+  bool tag_used[kTags] = {};
+  int tag_gen[kTags] = {};
+  int tag_slot[kTags] = {};
+  std::deque<std::pair<uint64_t, int>> frees;  // cycle, tag
+  std::deque<std::vector<uint64_t>> tag_write_fifo;  // tag, gen, drive, va, length
+  int control_tags_used = 0;
+  int outstanding_xlate = 0;
+
+  bool fail(const std::string& why) {
+    if (failure.empty()) failure = "cycle " + std::to_string(cycle) + ": " + why;
+    return false;
+  }
+  int rnd(int n) { return int(rng_() % uint64_t(n)); }
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+
+  // page size the translation agent reports for an address: 0 4 KiB, 1 64 KiB, 2 2 MiB
+  int page_size_of(uint64_t va) const {
+    if (small_pages) return 0;
+    uint64_t h = mix((va >> 21) ^ uint64_t(page_salt));
+    return int(h % 3);
+  }
+  static uint64_t page_bytes(int size) { return size == 0 ? 4096 : size == 1 ? 65536 : 2097152; }
+
+  void configure() {
+    for (int d = 0; d < kDrives; d++) {
+      lba_shift[d] = 9 + rnd(4);
+      mdts[d] = rnd(3) == 0 ? 1 + rnd(6) : 0;
+    }
+    apply_config();
+  }
+  void apply_config() {
+    top_->drive_enable = 0xff;
+    for (int d = 0; d < kDrives; d++) {
+      top_->drive_lba_shift[d] = lba_shift[d];
+      top_->drive_mdts[d] = mdts[d];
+    }
+  }
+
+  // independent cutting model
+  void plan(Request& r) {
+    uint64_t va = r.dst_va, end = r.dst_va + r.bytes, slba = r.slba;
+    uint64_t limit = mdts[r.drive] == 0 ? kWindow : std::min<uint64_t>(kWindow, uint64_t(4096) << mdts[r.drive]);
+    r.expect.clear();
+    while (va < end) {
+      if ((va >> 12) >= r.fault_vpn) {
+        r.ends_in_fault = true;
+        break;
+      }
+      int ps = page_size_of(va);
+      uint64_t pb = page_bytes(ps);
+      uint64_t n = end - va;
+      n = std::min(n, pb - (va % pb));
+      n = std::min(n, kWindow - (va % kWindow));
+      n = std::min(n, limit);
+      r.expect.push_back({va, n, slba, ps});
+      slba += n >> lba_shift[r.drive];
+      va += n;
+    }
+  }
+
+  Request make_request(int drive, uint64_t bytes_hint, double p_fault, double p_cpl_fault) {
+    Request r{};
+    r.rid = free_rids.back();
+    free_rids.pop_back();
+    r.drive = drive;
+    r.pasid = (r.rid | (rnd(1024) << 10)) & 0xfffff;
+    r.nsid = 1 + rnd(4);
+    r.slba = rng_() >> 20;
+    int shift = lba_shift[drive];
+    uint64_t blocks = std::max<uint64_t>(1, bytes_hint >> shift);
+    if (blocks > 65536) blocks = 65536;
+    r.nlb = int(blocks - 1);
+    r.bytes = blocks << shift;
+    r.dst_va = ((rng_() & 0x7fffffffull) << 20) + (uint64_t(rnd(1 << 20)) & ~((uint64_t(1) << shift) - 1));
+    r.cpl_va = (rng_() & 0xffffffffffull) << 4;
+    r.cpl_fault = chance(p_cpl_fault);
+    if (chance(p_fault)) r.fault_vpn = (r.dst_va + (rng_() % r.bytes)) >> 12;
+    plan(r);
+    return r;
+  }
+
+  void put_request(const Request& r) {
+    auto& w = top_->request_data;
+    put_bits(w, 0, 64, r.cpl_va);
+    put_bits(w, 64, 20, uint64_t(r.pasid));
+    put_bits(w, 84, 64, r.dst_va);
+    put_bits(w, 148, 16, uint64_t(r.nlb));
+    put_bits(w, 164, 64, r.slba);
+    put_bits(w, 228, 32, r.nsid);
+    put_bits(w, 260, 3, uint64_t(r.drive));
+    put_bits(w, 263, 8, 2);
+    put_bits(w, 271, 6, uint64_t(r.rid % 64));
+    put_bits(w, 277, 10, uint64_t(r.rid));
+  }
+
+  void reset(int cycles) {
+    top_->rst_n = 0;
+    top_->request_valid = 0;
+    top_->xlate_req_ready = 0;
+    top_->xlate_rsp_valid = 0;
+    top_->unpin_ready = 0;
+    top_->reserve_ready = 0;
+    top_->command_ready = 0;
+    top_->cut_ready = 0;
+    top_->tag_free_valid = 0;
+    for (int i = 0; i < cycles; i++) {
+      top_->clk = 0;
+      top_->eval();
+      top_->clk = 1;
+      top_->eval();
+      cycle++;
+    }
+    top_->rst_n = 1;
+    live.clear();
+    pasid_rid.clear();
+    request_busy = false;
+    answers.clear();
+    pins.clear();
+    frees.clear();
+    tag_write_fifo.clear();
+    outstanding_xlate = 0;
+    for (int t = 0; t < kTags; t++) {
+      tag_used[t] = false;
+      tag_gen[t] = 0;
+    }
+    free_rids.clear();
+    for (int i = kRids - 1; i >= 0; i--) free_rids.push_back(i);
+    since_reset = 0;
+  }
+
+  bool cycle_once() {
+    if (!failure.empty()) return false;
+    since_reset++;
+
+    // request source
+    if (!request_busy && !pending_requests.empty()) {
+      current = pending_requests.front();
+      pending_requests.pop_front();
+      request_busy = true;
+    }
+    top_->request_valid = request_busy;
+    if (request_busy) put_request(current);
+
+    // translation agent and cache model
+    top_->xlate_req_ready = chance(p_xlate_ready);
+    top_->xlate_rsp_valid = 0;
+    int answer_index = -1;
+    for (size_t i = 0; i < answers.size(); i++) {
+      if (answers[i].at <= cycle) {
+        answer_index = int(i);
+        break;
+      }
+    }
+    if (answer_index >= 0) {
+      const Answer& a = answers[answer_index];
+      top_->xlate_rsp_valid = 1;
+      auto& w = top_->xlate_rsp;
+      put_bits(w, 0, 2, 0);
+      put_bits(w, 2, 11, uint64_t(a.slot));
+      put_bits(w, 13, 2, uint64_t(a.page_size));
+      put_bits(w, 15, 52, 0x1234);
+      put_bits(w, 67, 2, uint64_t(a.result));
+      put_bits(w, 69, 5, uint64_t(a.id));
+    }
+
+    top_->unpin_ready = chance(p_unpin_ready);
+    int reserve_drive = int(top_->reserve_drive);
+    top_->command_ready = chance(p_command_ready);
+    top_->cut_ready = chance(p_cut_ready);
+
+    // completion engine returns tags after a delay
+    top_->tag_free_valid = 0;
+    if (!frees.empty() && frees.front().first <= cycle && chance(p_free_ready)) {
+      top_->tag_free_valid = 1;
+      top_->tag_free_data = frees.front().second;
+    }
+
+    top_->clk = 0;
+    top_->eval();
+    reserve_drive = int(top_->reserve_drive);
+    top_->reserve_ready = top_->reserve_valid && reserve_drive != stalled_drive && chance(p_reserve);
+    top_->eval();
+
+    bool request_fire = top_->request_valid && top_->request_ready;
+    bool xlate_fire = top_->xlate_req_valid && top_->xlate_req_ready;
+    bool unpin_fire = top_->unpin_valid && top_->unpin_ready;
+    bool command_fire = top_->command_valid && top_->command_ready;
+    bool cut_fire = top_->cut_valid && top_->cut_ready;
+    bool free_fire = top_->tag_free_valid && top_->tag_free_ready;
+    if (top_->tag_free_valid && !top_->tag_free_ready && since_reset > 1100) return fail("tag_free refused after init");
+
+    uint64_t xreq_vpn = 0;
+    int xreq_id = 0, xreq_pasid = 0, xreq_pin = 0, xreq_write = 0;
+    if (xlate_fire) {
+      xreq_pin = int(get_bits(top_->xlate_req, 0, 1));
+      xreq_write = int(get_bits(top_->xlate_req, 1, 1));
+      xreq_vpn = get_bits(top_->xlate_req, 2, 52);
+      xreq_pasid = int(get_bits(top_->xlate_req, 54, 20));
+      xreq_id = int(get_bits(top_->xlate_req, 74, 5));
+    }
+    int unpin_slot = unpin_fire ? int(top_->unpin_data) : 0;
+    std::vector<uint64_t> tw;
+    if (top_->tag_write_valid) {
+      auto& w = top_->tag_write_data;
+      tw = {get_bits(w, 143, 10), get_bits(w, 12, 6), get_bits(w, 130, 3), get_bits(w, 58, 64), get_bits(w, 40, 18),
+            get_bits(w, 133, 10), get_bits(w, 122, 8), get_bits(w, 20, 20), get_bits(w, 18, 2), get_bits(w, 1, 11),
+            get_bits(w, 0, 1)};
+    }
+    std::vector<uint64_t> cm;
+    if (command_fire) {
+      auto& w = top_->command_data;
+      cm = {get_bits(w, 164, 10), get_bits(w, 158, 6), get_bits(w, 155, 3), get_bits(w, 147, 8), get_bits(w, 115, 32),
+            get_bits(w, 51, 64), get_bits(w, 35, 16), get_bits(w, 18, 17), get_bits(w, 0, 18)};
+    }
+    uint64_t cut_word = cut_fire ? uint64_t(top_->cut_data) : 0;
+    int free_tag = free_fire ? int(top_->tag_free_data) : 0;
+
+    top_->clk = 1;
+    top_->eval();
+    cycle++;
+
+    if (answer_index >= 0) {
+      answers.erase(answers.begin() + answer_index);
+      outstanding_xlate--;
+    }
+    if (request_fire) {
+      if (live.count(current.rid)) return fail("rid reused while live");
+      live[current.rid] = current;
+      pasid_rid[current.pasid] = current.rid;
+      request_busy = false;
+    }
+    if (xlate_fire && !on_xlate(xreq_id, xreq_pasid, xreq_vpn, xreq_pin, xreq_write)) return false;
+    if (unpin_fire) {
+      if (pins[unpin_slot] <= 0) return fail("unpin of a slot with no pin");
+      pins[unpin_slot]--;
+    }
+    if (!tw.empty() && !on_tag_write(tw)) return false;
+    if (!cm.empty() && !on_command(cm)) return false;
+    if (cut_fire && !on_cut(cut_word)) return false;
+    if (free_fire) {
+      frees.pop_front();
+      tag_used[free_tag] = false;
+      tag_gen[free_tag] = (tag_gen[free_tag] + 1) & 63;
+      if (pins[tag_slot[free_tag]] <= 0) return fail("completion unpin with no pin");
+      pins[tag_slot[free_tag]]--;
+    }
+    return true;
+  }
+
+  bool on_xlate(int id, int pasid, uint64_t vpn, int pin, int need_write) {
+    if (!need_write) return fail("translation without need_write");
+    if (++outstanding_xlate > 32) return fail("more than 32 translations outstanding");
+    for (auto& a : answers)
+      if (a.id == id) return fail("translation id reused while outstanding");
+    auto it = pasid_rid.find(pasid);
+    if (it == pasid_rid.end() || !live.count(it->second)) return fail("translation for unknown pasid");
+    Request& r = live[it->second];
+    Answer a{cycle + 1 + uint64_t(rnd(atc_latency_max)), id, 0, 0, 0};
+    if (!pin) {
+      if (vpn != (r.cpl_va >> 12)) return fail("unpinned lookup not of cpl_va");
+      a.result = r.cpl_fault ? 2 + rnd(2) : (chance(0.2) ? 1 : 0);
+    } else {
+      uint64_t va = vpn << 12;
+      if (va < (r.dst_va & ~0xfffull) || va >= r.dst_va + r.bytes) return fail("pinned lookup outside the request");
+      if (vpn >= r.fault_vpn) a.result = 2 + rnd(2);
+      else if (chance(p_nopin)) a.result = 1;
+      else {
+        a.result = 0;
+        a.page_size = page_size_of(va);
+        a.slot = next_slot;
+        next_slot = (next_slot + 1) % 2048;
+        pins[a.slot]++;
+      }
+    }
+    answers.push_back(a);
+    return true;
+  }
+
+  bool on_tag_write(const std::vector<uint64_t>& tw) {
+    int tag = int(tw[0]);
+    if (tag_used[tag]) return fail("tag " + std::to_string(tag) + " given twice");
+    tag_used[tag] = true;
+    if (int(tw[1]) != tag_gen[tag]) return fail("tag generation");
+    int rid = int(tw[5]);
+    if (!live.count(rid)) return fail("tag_write for a request not live");
+    Request& r = live[rid];
+    size_t k = r.tag_writes++;
+    if (k >= r.expect.size()) return fail("more commands than the cutting model");
+    const Cmd& c = r.expect[k];
+    if (tw[3] != c.va || tw[4] != c.length) {
+      char m[200];
+      snprintf(m, sizeof m, "cut %zu of rid %d: va %llx len %llu, model va %llx len %llu", k, rid, (unsigned long long)tw[3],
+               (unsigned long long)tw[4], (unsigned long long)c.va, (unsigned long long)c.length);
+      return fail(m);
+    }
+    if (int(tw[2]) != r.drive || tw[6] != 2 || int(tw[7]) != r.pasid || int(tw[8]) != c.page_size || tw[10] != 1)
+      return fail("tag entry fields");
+    if (pins[int(tw[9])] <= 0) return fail("tag entry slot not pinned");
+    if (tag >= 1016) {
+      control_tags_used++;
+      if ((c.va % kWindow) + c.length > kWindow / 2) return fail("control tag given a command in the upper half");
+    }
+    tag_slot[tag] = int(tw[9]);
+    tag_write_fifo.push_back({tw[0], tw[1], tw[2], tw[3], tw[4], tw[5], c.slba, r.nsid, uint64_t(lba_shift[r.drive])});
+    frees.push_back({cycle + 10 + uint64_t(rnd(free_delay_max)), tag});
+    std::sort(frees.begin(), frees.end());
+    return true;
+  }
+
+  bool on_command(const std::vector<uint64_t>& cm) {
+    if (tag_write_fifo.empty()) return fail("command without tag_write");
+    auto w = tag_write_fifo.front();
+    tag_write_fifo.pop_front();
+    if (cm[0] != w[0] || cm[1] != w[1] || cm[2] != w[2]) return fail("command tag, generation or drive");
+    int shift = int(w[8]);
+    if (cm[3] != 2 || cm[4] != w[7]) return fail("command opcode or nsid");
+    if (cm[5] != w[6]) return fail("command slba");
+    if (cm[6] != (w[4] >> shift) - 1) return fail("command nlb");
+    if (cm[7] != (w[3] % kWindow) || cm[8] != w[4]) return fail("command offset or length");
+    commands_done++;
+    return true;
+  }
+
+  bool on_cut(uint64_t word) {
+    int status = int(word & 0xff), halt = int((word >> 8) & 1), last = int((word >> 9) & 1), command = int((word >> 10) & 1);
+    int rid = int(word >> 11);
+    if (!live.count(rid)) return fail("cut for a request not live");
+    Request& r = live[rid];
+    if (r.cpl_fault) {
+      if (!halt || command || !last || r.tag_writes) return fail("cpl fault cut");
+    } else if (halt) {
+      return fail("halt cut for a good cpl_va");
+    } else if (command) {
+      r.cut_commands++;
+      if (r.cut_commands > r.tag_writes) return fail("cut before its tag_write");
+      bool final_one = !r.ends_in_fault && r.cut_commands == r.expect.size();
+      if (last != final_one || status != 0) return fail("command cut last or status");
+    } else {
+      if (!r.ends_in_fault || !last || status != 3 || r.cut_commands != r.expect.size()) return fail("fault cut");
+    }
+    if (last) {
+      r.done = true;
+      done_by_drive[r.drive]++;
+      requests_done++;
+      pasid_rid.erase(r.pasid);
+      free_rids.push_back(rid);
+      live.erase(rid);
+    }
+    return true;
+  }
+
+  bool run_until(std::function<bool()> done, uint64_t limit) {
+    for (uint64_t i = 0; i < limit; i++) {
+      if (!cycle_once()) return false;
+      if (done()) return true;
+    }
+    return fail("watchdog: not finished after " + std::to_string(limit) + " cycles (live " + std::to_string(live.size()) + ")");
+  }
+
+  bool quiet() const { return live.empty() && pending_requests.empty() && !request_busy && frees.empty(); }
+
+  bool final_checks() {
+    for (int i = 0; i < 64; i++)
+      if (!cycle_once()) return false;
+    for (auto& p : pins)
+      if (p.second != 0) return fail("pin left on slot " + std::to_string(p.first));
+    if (!answers.empty()) return fail("translations still outstanding");
+    return true;
+  }
+};
+
+struct Result {
+  bool pass;
+  std::string why;
+};
+
+Result verdict(Bench& b, bool ok, const std::string& extra = "") {
+  if (ok && b.failure.empty() && extra.empty()) return {true, ""};
+  return {false, !b.failure.empty() ? b.failure : extra.empty() ? "failed" : extra};
+}
+
+uint64_t random_size(Bench& b) {
+  int k = b.rnd(4);
+  if (k == 0) return 512 * (1 + b.rnd(16));
+  if (k == 1) return 4096 * (1 + b.rnd(8));
+  if (k == 2) return 4096 * (1 + b.rnd(100));
+  return 65536 * (1 + b.rnd(16));
+}
+
+Result test_random(uint32_t seed, double backpressure, int count) {
+  Bench b(seed);
+  b.configure();
+  b.p_command_ready = b.p_cut_ready = b.p_xlate_ready = b.p_unpin_ready = backpressure;
+  b.reset(4);
+  bool ok = true;
+  for (int i = 0; i < count && ok; i++) {
+    while (b.free_rids.size() < 2 && ok) ok = b.cycle_once();
+    b.pending_requests.push_back(b.make_request(b.rnd(kDrives), random_size(b), 0.08, 0.04));
+    for (int k = 0; k < 20 && ok; k++) ok = b.cycle_once();
+  }
+  ok = ok && b.run_until([&] { return b.quiet(); }, 2000000) && b.final_checks();
+  if (ok && b.control_tags_used == 0) return {false, "control tags never used"};
+  return verdict(b, ok);
+}
+
+Result test_large(uint32_t seed) {
+  Bench b(seed);
+  b.configure();
+  for (int d = 0; d < kDrives; d++) b.mdts[d] = 0;
+  b.lba_shift[3] = 12;
+  b.small_pages = true;
+  b.apply_config();
+  b.reset(4);
+  b.atc_latency_max = 8;
+  b.free_delay_max = 100;
+  Request r = b.make_request(3, 1500ull * 4096, 0, 0);
+  size_t n = r.expect.size();
+  b.pending_requests.push_back(r);
+  bool ok = b.run_until([&] { return b.quiet(); }, 3000000) && b.final_checks();
+  if (ok && n <= 1024) return {false, "request had only " + std::to_string(n) + " commands"};
+  return verdict(b, ok);
+}
+
+Result test_concurrent(uint32_t seed) {
+  Bench b(seed);
+  b.configure();
+  b.reset(4);
+  b.p_nopin = 0.02;
+  b.atc_latency_max = 40;
+  b.free_delay_max = 2000;
+  for (int i = 0; i < 32; i++) b.pending_requests.push_back(b.make_request(i % kDrives, 4096ull * (300 + b.rnd(200)), 0, 0));
+  uint64_t start = b.cycle;
+  bool ok = b.run_until([&] { return b.quiet(); }, 5000000) && b.final_checks();
+  if (ok) printf("  info: %llu commands in %llu cycles\n", (unsigned long long)b.commands_done, (unsigned long long)(b.cycle - start));
+  return verdict(b, ok);
+}
+
+Result test_stalled_drive(uint32_t seed) {
+  Bench b(seed);
+  b.configure();
+  b.reset(4);
+  b.stalled_drive = 0;
+  bool ok = true;
+  // drive 0 takes no reservation while other drives keep completing requests
+  for (int i = 0; i < 40; i++) b.pending_requests.push_back(b.make_request(0, 4096ull * (1 + b.rnd(40)), 0, 0));
+  for (int i = 0; i < 200; i++) b.pending_requests.push_back(b.make_request(1 + b.rnd(7), random_size(b), 0, 0));
+  uint64_t others = 0;
+  ok = b.run_until([&] {
+    others = 0;
+    for (int d = 1; d < kDrives; d++) others += b.done_by_drive[d];
+    return others == 200;
+  }, 2000000);
+  if (ok && b.done_by_drive[0] != 0) ok = b.fail("stalled drive completed a request");
+  b.stalled_drive = -1;
+  ok = ok && b.run_until([&] { return b.quiet(); }, 2000000) && b.final_checks();
+  return verdict(b, ok);
+}
+
+Result test_reset(uint32_t seed) {
+  Bench b(seed);
+  b.configure();
+  b.reset(4);
+  bool ok = true;
+  for (int round = 0; round < 3 && ok; round++) {
+    for (int i = 0; i < 60; i++) b.pending_requests.push_back(b.make_request(b.rnd(kDrives), random_size(b), 0.05, 0.02));
+    for (int i = 0; i < 4000 + 1000 * round && ok; i++) ok = b.cycle_once();
+    b.pending_requests.clear();
+    b.reset(1 + round);
+    // a request offered in the first cycle after reset is held until the tag list is filled
+    b.pending_requests.push_back(b.make_request(b.rnd(kDrives), 65536, 0, 0));
+    uint64_t first_accept = 0;
+    ok = ok && b.run_until([&] {
+      if (!first_accept && !b.request_busy && b.live.size()) first_accept = b.since_reset;
+      return b.quiet();
+    }, 400000);
+    if (ok && first_accept < 1000) ok = b.fail("request accepted before the tag list was filled");
+  }
+  ok = ok && b.final_checks();
+  return verdict(b, ok);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  struct Case {
+    const char* name;
+    std::function<Result()> fn;
+  };
+  std::vector<Case> cases = {
+      {"split_random_light_backpressure", [] { return test_random(21, 0.9, 400); }},
+      {"split_random_heavy_backpressure", [] { return test_random(22, 0.3, 300); }},
+      {"split_request_over_1024_commands", [] { return test_large(23); }},
+      {"split_32_concurrent_large_requests", [] { return test_concurrent(24); }},
+      {"split_stalled_drive_wait_list", [] { return test_stalled_drive(25); }},
+      {"split_reset_mid_traffic", [] { return test_reset(26); }},
+  };
+  int passed = 0, failed = 0;
+  for (auto& c : cases) {
+    Result r = c.fn();
+    if (r.pass) {
+      printf("PASS %s\n", c.name);
+      passed++;
+    } else {
+      printf("FAIL %s %s\n", c.name, r.why.c_str());
+      failed++;
+    }
+    fflush(stdout);
+  }
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

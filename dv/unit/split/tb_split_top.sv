@@ -1,0 +1,112 @@
+module tb_split_top
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_DRIVES-1:0] drive_enable,
+    input logic [           3:0] drive_lba_shift[NUM_DRIVES],
+    input logic [           3:0] drive_mdts     [NUM_DRIVES],
+
+    input  logic     request_valid,
+    output logic     request_ready,
+    input  request_t request_data,
+
+    output logic       xlate_req_valid,
+    input  logic       xlate_req_ready,
+    output xlate_req_t xlate_req,
+    input  logic       xlate_rsp_valid,
+    input  xlate_rsp_t xlate_rsp,
+
+    output logic              unpin_valid,
+    input  logic              unpin_ready,
+    output logic [SLOT_W-1:0] unpin_data,
+
+    output logic               reserve_valid,
+    input  logic               reserve_ready,
+    output logic [DRIVE_W-1:0] reserve_drive,
+
+    output logic     command_valid,
+    input  logic     command_ready,
+    output command_t command_data,
+
+    output logic       tag_write_valid,
+    output tag_write_t tag_write_data,
+
+    output logic cut_valid,
+    input  logic cut_ready,
+    output cut_t cut_data,
+
+    input  logic             tag_free_valid,
+    output logic             tag_free_ready,
+    input  logic [TAG_W-1:0] tag_free_data
+);
+  vgd_cfg_if cfg ();
+  vgd_stream_if #(.T(request_t)) request ();
+  vgd_xlate_if xlate ();
+  vgd_stream_if #(.T(logic [SLOT_W-1:0])) unpin ();
+  vgd_stream_if #(.T(logic [DRIVE_W-1:0])) sq_reserve ();
+  vgd_stream_if #(.T(command_t)) command ();
+  vgd_tag_if tag_write ();
+  vgd_stream_if #(.T(cut_t)) cut ();
+  vgd_stream_if #(.T(logic [TAG_W-1:0])) tag_free ();
+
+  always_comb begin
+    cfg.enable = 1'b1;
+    cfg.aperture_base = '0;
+    cfg.hbm_base = '0;
+    cfg.hbm_limit = '0;
+    cfg.replay_limit = REPLAY_LIMIT_RESET;
+    cfg.prg_credits = PRG_CREDITS_RESET;
+    cfg.flush_on_quiesce = 1'b0;
+    cfg.hysteresis = HYSTERESIS_RESET;
+    for (int r = 0; r < NUM_RINGS; r++) cfg.ring[r] = '0;
+    for (int d = 0; d < NUM_DRIVES; d++) begin
+      cfg.drive[d] = '0;
+      cfg.drive[d].enable = drive_enable[d];
+      cfg.drive[d].lba_shift = drive_lba_shift[d];
+      cfg.drive[d].mdts = drive_mdts[d];
+      cfg.drive[d].depth_m1 = 7'd127;
+    end
+  end
+
+  assign request.valid = request_valid;
+  assign request.data = request_data;
+  assign request_ready = request.ready;
+  assign xlate_req_valid = xlate.req_valid;
+  assign xlate_req = xlate.req;
+  assign xlate.req_ready = xlate_req_ready;
+  assign xlate.rsp_valid = xlate_rsp_valid;
+  assign xlate.rsp = xlate_rsp;
+  assign unpin_valid = unpin.valid;
+  assign unpin_data = unpin.data;
+  assign unpin.ready = unpin_ready;
+  assign reserve_valid = sq_reserve.valid;
+  assign reserve_drive = sq_reserve.data;
+  assign sq_reserve.ready = reserve_ready;
+  assign command_valid = command.valid;
+  assign command_data = command.data;
+  assign command.ready = command_ready;
+  assign tag_write_valid = tag_write.valid;
+  assign tag_write_data = tag_write.data;
+  assign cut_valid = cut.valid;
+  assign cut_data = cut.data;
+  assign cut.ready = cut_ready;
+  assign tag_free.valid = tag_free_valid;
+  assign tag_free.data = tag_free_data;
+  assign tag_free_ready = tag_free.ready;
+
+  vgd_split u_split (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .request(request),
+      .xlate(xlate),
+      .unpin(unpin),
+      .sq_reserve(sq_reserve),
+      .command(command),
+      .tag_write(tag_write),
+      .cut(cut),
+      .tag_free(tag_free)
+  );
+endmodule

@@ -1,0 +1,3 @@
+vgd_split_fifo.sv
+vgd_split_tags.sv
+vgd_split.sv

@@ -1,0 +1,104 @@
+module vgd_split_checker
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                       request_ready,
+    input logic                       tags_ready,
+    input logic                       xlate_req_valid,
+    input logic                       xlate_req_ready,
+    input xlate_req_t                 xlate_req,
+    input logic                       xlate_rsp_valid,
+    input logic       [PRE_SLOTS-1:0] slot_busy,
+    input logic                       answer_room,
+    input logic                       run_push,
+    input logic                       run_full,
+
+    input logic                   tag_write_valid,
+    input tag_write_t             tag_write_data,
+    input logic                   tag_free_valid,
+    input logic                   tag_free_ready,
+    input logic       [TAG_W-1:0] tag_free_data,
+    input logic       [      3:0] write_lba_shift,
+    input logic       [      3:0] command_lba_shift,
+
+    input logic                  command_valid,
+    input logic                  command_ready,
+    input command_t              command_data,
+    input logic                  cut_valid,
+    input logic                  cut_ready,
+    input cut_t                  cut_data,
+    input logic                  unpin_valid,
+    input logic                  unpin_ready,
+    input logic     [SLOT_W-1:0] unpin_data
+);
+  // handshakes
+  a_request_held_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !tags_ready |-> !request_ready);
+  a_xlate_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xlate_req_valid && !xlate_req_ready |=> xlate_req_valid && $stable(
+      xlate_req
+  ));
+  a_command_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_valid && !command_ready |=> command_valid && $stable(
+      command_data
+  ));
+  a_cut_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_valid && !cut_ready |=> cut_valid && $stable(
+      cut_data
+  ));
+  a_unpin_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) unpin_valid && !unpin_ready |=> unpin_valid && $stable(
+      unpin_data
+  ));
+
+  // answers never lost and the run queue never overflows
+  a_answer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) xlate_rsp_valid |-> answer_room);
+  a_answer_for_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) xlate_rsp_valid |-> slot_busy != '0);
+  a_run_room :
+  assert property (@(posedge clk) disable iff (!rst_n) run_push |-> !run_full);
+  a_xlate_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) xlate_req_valid |-> slot_busy[xlate_req.id]);
+
+  // tag ownership
+  logic [NUM_TAGS-1:0] in_use;
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_use <= '0;
+    else begin
+      if (tag_write_valid) in_use[tag_write_data.tag] <= 1'b1;
+      if (tag_free_valid && tag_free_ready) in_use[tag_free_data] <= 1'b0;
+    end
+  end
+
+  a_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_write_valid |-> !in_use[tag_write_data.tag]);
+  a_tag_free_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_free_valid && tag_free_ready |-> in_use[tag_free_data]);
+  a_control_tag_low_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write_valid && tag_write_data.tag >= CONTROL_TAG_FIRST
+      |-> 32'(tag_write_data.entry.va[WINDOW_SHIFT-1:0]) + 32'(tag_write_data.entry.length) <= HALF_WINDOW_BYTES);
+
+  // cut shape
+  a_length_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write_valid |-> tag_write_data.entry.length != '0 && 32'(tag_write_data.entry.length) <= WINDOW_BYTES);
+  a_inside_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write_valid |-> 32'(tag_write_data.entry.va[WINDOW_SHIFT-1:0]) + 32'(tag_write_data.entry.length)
+      <= WINDOW_BYTES);
+  a_lba_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write_valid |-> ((32'(tag_write_data.entry.length) | 32'(tag_write_data.entry.va[WINDOW_SHIFT-1:0]))
+      & ((32'd1 << write_lba_shift) - 1)) == 0);
+  a_command_nlb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_valid |-> (32'(command_data.nlb) + 1) << command_lba_shift == 32'(command_data.length));
+  a_cut_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_valid && cut_data.halt |-> !cut_data.command && cut_data.last);
+endmodule
