@@ -1,0 +1,144 @@
+Submission engine (vgd_sub)
+===========================
+
+The submission engine owns the I/O and admin submission queues of the eight
+drives. It turns each command from the splitter into an NVMe Read entry, writes
+it at the drive's SQ tail, rings the drive's SQ tail doorbell upstream and answers
+the drives' reads of their queues and PRP lists.
+
+Queue accounting
+----------------
+
+Each drive has a tail, a head and a held count in flops. The held count is the
+number of reserved slots plus the entries in the queue. A reservation is granted
+while held is below ``depth_m1``, so the queue never holds more than depth - 1
+entries. A command moves a slot from reserved to occupied and leaves held
+unchanged. A new head from ``sq_head`` lowers held by the entries it frees,
+counted modulo the configured depth. While a drive is disabled its tail, head,
+held count, admin indices and last doorbell value are held at zero, so a
+re-enabled drive starts with empty queues.
+
+``sq_reserve.ready`` is a combinational function of the presented drive. The
+splitter offers a reservation for one cycle and takes the offer back when it is
+not granted. This differs from the generic stream rule and is used only on this
+channel. ``admin_sqe.ready`` is likewise a function of the presented drive and is
+low while that drive's admin SQ holds seven entries. ``command`` and ``sq_head``
+are always accepted once out of reset.
+
+Entry build
+-----------
+
+The entry is built in the cycle the command is accepted and written the same
+cycle. PRP1 is the aperture address of the first byte. PRP2 depends on the 4 KiB
+pages the command touches in its window:
+
+======== ===========================================================
+Pages    PRP2
+======== ===========================================================
+1        zero
+2        aperture address of the second page of the window
+3 or more list pointer, chunk of tag / 128, offset 0x18000 + 256 (tag mod 128)
+======== ===========================================================
+
+All three are concatenations of the aperture base, the tag and page bits, so no
+adder sits on the write path apart from the last-byte sum and a 5-bit page increment. The first and last
+window page of the tag are written to a 1,024 x 10 bit memory at the same time.
+A list read returns entry i as the page first + 1 + i while that page is at most
+the last page, and zero after it. Entry 0 is therefore the second page of the
+command, as NVMe requires when PRP2 is a list pointer.
+
+Admin entries from the register mailbox are written at the admin tail with dword
+0 bits [31:16] replaced by the mailbox CID (0x8000).
+
+Memories
+--------
+
+=================== ================ ============================================
+Memory              Size             Use
+=================== ================ ============================================
+I/O SQ, even bank   512 x 512 bits   entries with even index, row {drive, index/2}
+I/O SQ, odd bank    512 x 512 bits   entries with odd index
+admin SQ, two banks 32 x 512 bits    same split for the admin queues
+list pages          1,024 x 10 bits  first and last window page per tag
+=================== ================ ============================================
+
+Every memory is a one-read one-write wrapper. The even and odd banks let one
+128-byte read beat take two entries in one cycle, and commands and mailbox
+entries only use the write ports, so drive reads never wait on writes.
+
+Aperture reads
+--------------
+
+The reader takes one ``aperture_read`` at a time and steps its beat address once
+per issued beat. The chunk offset selects the I/O SQ (0x0000), the admin SQ
+(0x3000) or the PRP lists (0x8000). Any other offset is answered with zero data
+and SLVERR, although the inbound router is expected to have refused it already.
+The memories are read in the issue cycle, and the beat is assembled from the
+memory outputs in the next cycle and pushed into a three-entry output queue.
+A beat is issued only while the queue has room for it and the beat already in
+flight. That sustains one beat per cycle while ``aperture_rdata`` is ready and
+stops at once when it is not. ``aperture_read.ready`` rises in the cycle the last
+beat of the current burst issues, so single-beat reads also run back to back.
+Bytes are returned at their aperture byte lanes and a beat always carries the
+whole 128-byte line.
+
+Doorbells
+---------
+
+Sixteen queues (eight I/O SQs and eight admin SQs) share one write engine. A
+queue is due when its drive is enabled, its tail differs from the value last
+written and no doorbell of the queue is outstanding. A round-robin picker loads
+one due queue into the AW and W registers, records the tail it sends and marks
+the queue outstanding until a B with its ID returns. The AXI ID is the queue
+number. The write is a single 4-byte beat (``aw_size`` 2, ``aw_len`` 0,
+``aw_user`` untranslated) to the configured doorbell address with the tail in
+bits [15:0] of the addressed dword and strobes for those four bytes only. When
+the B returns and the tail has moved on, the queue is due again, so the last
+doorbell of a queue always carries its newest tail.
+
+Assertions
+----------
+
+The checker ``vgd_sub_checker`` is bound to the unit in simulation:
+
+============================= ===================================================
+Property                      Meaning
+============================= ===================================================
+a_held_limit                  held never exceeds depth_m1 on an enabled drive
+a_occupied_within_held        occupied entries never exceed held
+a_tail_in_depth               the tail stays inside the configured depth
+a_command_reserved            every command lands on a reserved slot
+a_admin_room                  no admin entry is written into a full admin SQ
+a_reserve_enabled             no reservation is granted on a disabled drive
+a_rdata_stable                read beats stay stable until taken
+a_aw_stable, a_w_stable       doorbell channels stay stable until taken
+a_one_doorbell_per_queue      at most one doorbell per queue is outstanding
+a_doorbell_id                 doorbell IDs name one of the sixteen queues
+============================= ===================================================
+
+Unit testbench
+--------------
+
+``dv/unit/sub/run.sh`` builds the unit with its checker and runs six tests on
+fixed seeds. The harness plays the splitter, the completion engine, the drives'
+queue reads and the upstream port. It checks every reservation against its own
+occupancy model (granted exactly while occupied + reserved < depth - 1), every
+entry and list entry read back through the aperture against entries it builds
+from the command, every doorbell's fields and strobes, that no queue has two
+doorbells outstanding, and that after traffic stops the last doorbell of every
+queue carries its tail.
+
+===================================== ==============================================
+Test                                  Content
+===================================== ==============================================
+sub_random_light_backpressure         random traffic, 90% ready on the outputs
+sub_random_heavy_backpressure         random traffic, 25% ready, long B delays
+sub_reservation_limits                depths 2 to 128, reserve until refused, free
+sub_admin_mailbox                     fill every admin SQ to seven, entry held
+sub_reenable_restarts_queues          disable and re-enable two drives, new depth
+sub_reset_mid_traffic                 three resets under traffic, accesses in the
+                                      first cycle after each
+===================================== ==============================================
+
+Entries of the I/O SQ are compared only while they lie between head and tail,
+and a list is compared only for a tag whose command is still in the queue.

@@ -1,0 +1,3 @@
+vgd_sub_reader.sv
+vgd_sub_doorbell.sv
+vgd_sub.sv

@@ -1,0 +1,309 @@
+module vgd_sub
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    vgd_cfg_if.unit      cfg,
+    vgd_stream_if.sink   sq_reserve,
+    vgd_stream_if.sink   command,
+    vgd_stream_if.sink   sq_head,
+    vgd_stream_if.sink   admin_sqe,
+    vgd_stream_if.sink   aperture_read,
+    vgd_stream_if.source aperture_rdata,
+    vgd_axi_wr_if.master up_wr
+);
+  localparam int unsigned SQ_ROWS = NUM_DRIVES * SQ_DEPTH / 2;
+  localparam int unsigned ADMIN_ROWS = NUM_DRIVES * ADMIN_DEPTH / 2;
+  localparam int unsigned SQ_ROW_W = $clog2(SQ_ROWS);
+  localparam int unsigned ADMIN_ROW_W = $clog2(ADMIN_ROWS);
+  localparam int unsigned PAGE_INDEX_W = WINDOW_SHIFT - PAGE_SHIFT;
+  localparam int unsigned HELD_W = SQ_IDX_W + 1;
+
+  logic running;
+  logic [NUM_DRIVES-1:0] drive_enable;
+  logic [SQ_IDX_W-1:0] depth_m1[NUM_DRIVES];
+
+  // per-drive queue state
+  logic [SQ_IDX_W-1:0] sq_tail[NUM_DRIVES];
+  logic [SQ_IDX_W-1:0] sq_head_index[NUM_DRIVES];
+  logic [HELD_W-1:0] held[NUM_DRIVES];
+  logic [ADMIN_IDX_W-1:0] admin_tail[NUM_DRIVES];
+  logic [ADMIN_IDX_W-1:0] admin_head[NUM_DRIVES];
+
+  logic reserve_fire;
+  logic command_fire;
+  logic head_fire;
+  logic admin_fire;
+  command_t cmd;
+  sq_head_t head_msg;
+  admin_sqe_t admin_msg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
+  // reservations
+  // ready is a function of the presented drive: the splitter offers a reservation for
+  // one cycle and takes it back when it is not granted.
+  logic [DRIVE_W-1:0] reserve_drive;
+  assign reserve_drive = sq_reserve.data;
+  assign sq_reserve.ready = running && cfg.drive[reserve_drive].enable
+      && (held[reserve_drive] < HELD_W'(depth_m1[reserve_drive]));
+  assign reserve_fire = sq_reserve.valid && sq_reserve.ready;
+
+  assign command.ready = running;
+  assign sq_head.ready = running;
+  assign cmd = command.data;
+  assign head_msg = sq_head.data;
+  assign command_fire = command.valid && command.ready;
+  assign head_fire = sq_head.valid && sq_head.ready;
+
+  assign admin_msg = admin_sqe.data;
+  assign admin_sqe.ready = running && cfg.drive[admin_msg.drive].enable
+      && ((admin_tail[admin_msg.drive] - admin_head[admin_msg.drive]) != ADMIN_IDX_W'(ADMIN_DEPTH - 1));
+  assign admin_fire = admin_sqe.valid && admin_sqe.ready;
+
+  // entries freed by a new head, modulo the configured depth
+  function automatic logic [HELD_W-1:0] freed_entries(
+      logic [SQ_IDX_W-1:0] new_head, logic [SQ_IDX_W-1:0] old_head, logic [SQ_IDX_W-1:0] last_index);
+    if (new_head >= old_head) freed_entries = HELD_W'(new_head) - HELD_W'(old_head);
+    else freed_entries = HELD_W'(new_head) + HELD_W'(last_index) + 1'b1 - HELD_W'(old_head);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 0; d < NUM_DRIVES; d++) begin
+        sq_tail[d] <= '0;
+        sq_head_index[d] <= '0;
+        held[d] <= '0;
+        admin_tail[d] <= '0;
+        admin_head[d] <= '0;
+      end
+    end else begin
+      for (int d = 0; d < NUM_DRIVES; d++) begin
+        if (!cfg.drive[d].enable) begin
+          sq_tail[d] <= '0;
+          sq_head_index[d] <= '0;
+          held[d] <= '0;
+          admin_tail[d] <= '0;
+          admin_head[d] <= '0;
+        end else begin
+          logic [HELD_W-1:0] freed;
+          freed = '0;
+          if (head_fire && !head_msg.admin && head_msg.drive == DRIVE_W'(d)) begin
+            freed = freed_entries(head_msg.head, sq_head_index[d], depth_m1[d]);
+            sq_head_index[d] <= head_msg.head;
+          end
+          if (head_fire && head_msg.admin && head_msg.drive == DRIVE_W'(d)) begin
+            admin_head[d] <= head_msg.head[ADMIN_IDX_W-1:0];
+          end
+          held[d] <= held[d] + HELD_W'(reserve_fire && reserve_drive == DRIVE_W'(d)) - freed;
+          if (command_fire && cmd.drive == DRIVE_W'(d)) begin
+            if (sq_tail[d] == depth_m1[d]) sq_tail[d] <= '0;
+            else sq_tail[d] <= sq_tail[d] + 1'b1;
+          end
+          if (admin_fire && admin_msg.drive == DRIVE_W'(d)) begin
+            admin_tail[d] <= admin_tail[d] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // sqe build
+  logic [SQ_IDX_W-1:0] write_slot;
+  logic [PAGE_INDEX_W-1:0] first_page;
+  logic [PAGE_INDEX_W-1:0] last_page;
+  logic [PAGE_INDEX_W-1:0] extra_pages;
+  logic [63:0] prp1;
+  logic [63:0] prp2;
+  logic [SQE_W-1:0] sqe;
+  cid_t cid;
+
+  assign write_slot = sq_tail[cmd.drive];
+  assign first_page = cmd.offset[WINDOW_SHIFT-1:PAGE_SHIFT];
+  assign last_page = PAGE_INDEX_W'((CMD_LEN_W'(cmd.offset) + cmd.length - 1'b1) >> PAGE_SHIFT);
+  assign extra_pages = last_page - first_page;
+  assign cid = '{generation: cmd.generation, tag: cmd.tag};
+  assign prp1 = {cfg.aperture_base, cmd.tag, cmd.offset};
+
+  always_comb begin
+    if (extra_pages == '0) prp2 = '0;
+    else if (extra_pages == PAGE_INDEX_W'(1)) prp2 = {cfg.aperture_base, cmd.tag, first_page + 1'b1, 12'h000};
+    else
+      prp2 = {
+        cfg.aperture_base,
+        CONTROL_TAG_FIRST[TAG_W-1:DRIVE_W],
+        cmd.tag[TAG_W-1:SQ_IDX_W],
+        2'b11,
+        cmd.tag[SQ_IDX_W-1:0],
+        8'h00
+      };
+  end
+
+  always_comb begin
+    sqe = '0;
+    sqe[7:0] = cmd.opcode;
+    sqe[31:16] = cid;
+    sqe[63:32] = cmd.nsid;
+    sqe[255:192] = prp1;
+    sqe[319:256] = prp2;
+    sqe[383:320] = cmd.slba;
+    sqe[399:384] = cmd.nlb;
+  end
+
+  // admin entry with the mailbox identifier
+  logic [SQE_W-1:0] admin_entry;
+  logic [ADMIN_IDX_W-1:0] admin_slot;
+
+  always_comb begin
+    admin_entry = admin_msg.entry;
+    admin_entry[31:16] = MAILBOX_CID;
+  end
+  assign admin_slot = admin_tail[admin_msg.drive];
+
+  // queue memories, even and odd entries in separate banks so a read beat takes both
+  logic sq_read;
+  logic [SQ_ROW_W-1:0] sq_read_row;
+  logic [SQE_W-1:0] sq_even_data;
+  logic [SQE_W-1:0] sq_odd_data;
+  logic admin_read;
+  logic [ADMIN_ROW_W-1:0] admin_read_row;
+  logic [SQE_W-1:0] admin_even_data;
+  logic [SQE_W-1:0] admin_odd_data;
+  logic list_read;
+  logic [TAG_W-1:0] list_read_tag;
+  logic [2*PAGE_INDEX_W-1:0] list_data;
+
+  vgd_ram_1r1w #(
+      .DEPTH(SQ_ROWS),
+      .WIDTH(SQE_W)
+  ) u_sq_even (
+      .clk(clk),
+      .write(command_fire && !write_slot[0]),
+      .write_addr({cmd.drive, write_slot[SQ_IDX_W-1:1]}),
+      .write_data(sqe),
+      .read(sq_read),
+      .read_addr(sq_read_row),
+      .read_data(sq_even_data)
+  );
+
+  vgd_ram_1r1w #(
+      .DEPTH(SQ_ROWS),
+      .WIDTH(SQE_W)
+  ) u_sq_odd (
+      .clk(clk),
+      .write(command_fire && write_slot[0]),
+      .write_addr({cmd.drive, write_slot[SQ_IDX_W-1:1]}),
+      .write_data(sqe),
+      .read(sq_read),
+      .read_addr(sq_read_row),
+      .read_data(sq_odd_data)
+  );
+
+  vgd_ram_1r1w #(
+      .DEPTH(ADMIN_ROWS),
+      .WIDTH(SQE_W)
+  ) u_admin_even (
+      .clk(clk),
+      .write(admin_fire && !admin_slot[0]),
+      .write_addr({admin_msg.drive, admin_slot[ADMIN_IDX_W-1:1]}),
+      .write_data(admin_entry),
+      .read(admin_read),
+      .read_addr(admin_read_row),
+      .read_data(admin_even_data)
+  );
+
+  vgd_ram_1r1w #(
+      .DEPTH(ADMIN_ROWS),
+      .WIDTH(SQE_W)
+  ) u_admin_odd (
+      .clk(clk),
+      .write(admin_fire && admin_slot[0]),
+      .write_addr({admin_msg.drive, admin_slot[ADMIN_IDX_W-1:1]}),
+      .write_data(admin_entry),
+      .read(admin_read),
+      .read_addr(admin_read_row),
+      .read_data(admin_odd_data)
+  );
+
+  // first and last window page of each tag, for list reads
+  vgd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(2 * PAGE_INDEX_W)
+  ) u_pages (
+      .clk(clk),
+      .write(command_fire),
+      .write_addr(cmd.tag),
+      .write_data({first_page, last_page}),
+      .read(list_read),
+      .read_addr(list_read_tag),
+      .read_data(list_data)
+  );
+
+  vgd_sub_reader u_reader (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aperture_base(cfg.aperture_base),
+      .read_valid(aperture_read.valid),
+      .read_ready(aperture_read.ready),
+      .read_request(aperture_read.data),
+      .beat_valid(aperture_rdata.valid),
+      .beat_ready(aperture_rdata.ready),
+      .beat(aperture_rdata.data),
+      .sq_read(sq_read),
+      .sq_read_row(sq_read_row),
+      .sq_even_data(sq_even_data),
+      .sq_odd_data(sq_odd_data),
+      .admin_read(admin_read),
+      .admin_read_row(admin_read_row),
+      .admin_even_data(admin_even_data),
+      .admin_odd_data(admin_odd_data),
+      .list_read(list_read),
+      .list_read_tag(list_read_tag),
+      .list_data(list_data)
+  );
+
+  // doorbells
+  logic [SQ_IDX_W-1:0] doorbell_sq_tail[NUM_DRIVES];
+  logic [ADMIN_IDX_W-1:0] doorbell_admin_tail[NUM_DRIVES];
+  logic [63:2] sq_doorbell_address[NUM_DRIVES];
+  logic [63:2] admin_doorbell_address[NUM_DRIVES];
+
+  always_comb begin
+    for (int d = 0; d < NUM_DRIVES; d++) begin
+      drive_enable[d] = cfg.drive[d].enable;
+      depth_m1[d] = cfg.drive[d].depth_m1;
+      doorbell_sq_tail[d] = sq_tail[d];
+      doorbell_admin_tail[d] = admin_tail[d];
+      sq_doorbell_address[d] = cfg.drive[d].sq_doorbell;
+      admin_doorbell_address[d] = cfg.drive[d].asq_doorbell;
+    end
+  end
+
+  vgd_sub_doorbell u_doorbell (
+      .clk(clk),
+      .rst_n(rst_n),
+      .drive_enable(drive_enable),
+      .sq_tail(doorbell_sq_tail),
+      .admin_tail(doorbell_admin_tail),
+      .sq_address(sq_doorbell_address),
+      .admin_address(admin_doorbell_address),
+      .aw_valid(up_wr.aw_valid),
+      .aw_ready(up_wr.aw_ready),
+      .aw_id(up_wr.aw_id),
+      .aw_addr(up_wr.aw_addr),
+      .aw_len(up_wr.aw_len),
+      .aw_size(up_wr.aw_size),
+      .aw_user(up_wr.aw_user),
+      .w_valid(up_wr.w_valid),
+      .w_ready(up_wr.w_ready),
+      .w_data(up_wr.w_data),
+      .w_strb(up_wr.w_strb),
+      .w_last(up_wr.w_last),
+      .b_valid(up_wr.b_valid),
+      .b_id(up_wr.b_id)
+  );
+endmodule
