@@ -562,9 +562,10 @@ PRP1 is the aperture address of the command's first byte. When the command
 touches one 4 KiB page, PRP2 is zero. When it touches two, PRP2 is the aperture
 address of the second page. When it touches three or more, PRP2 points to the
 command's PRP list at APERTURE + ((1016 + t / 128) << 17) + 0x18000 +
-256 (t mod 128). Entry i of the list (8 bytes) is the aperture address of page
-i + 2 of the command's window, for every page after the first two; later entries
-read zero. Lists are synthesized when read and never stored.
+256 (t mod 128). Entry i of the list (8 bytes) is the aperture address of the
+command's page i + 2, counting its first page as page 1, for every page after
+the first; later entries read zero. Lists are synthesized when read and never
+stored.
 
 Inbound access rules
 ~~~~~~~~~~~~~~~~~~~~
