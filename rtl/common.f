@@ -15,10 +15,10 @@ lib/vgd_fifo.sv
 lib/vgd_skid.sv
 lib/vgd_ram_1p.sv
 lib/vgd_ram_1r1w.sv
-regs/vgd_regs.sv
-ring/vgd_ring.sv
+-F regs/regs.f
+-F ring/ring.f
 -F split/split.f
-atc/vgd_atc.sv
+-F atc/atc.f
 -F sub/sub.f
 inb/vgd_inb.sv
 cpl/vgd_cpl.sv

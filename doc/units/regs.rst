@@ -1,0 +1,185 @@
+Registers (vgd_regs)
+====================
+
+``vgd_regs`` is the AXI4-Lite slave of the bridge. It holds every configuration
+register, drives the configuration interface seen by the other units, forwards
+doorbells, head writes and halt clears to the ring front end, owns the interrupt
+and event status, and runs the eight admin mailboxes. The register map itself is
+specified in the interface specification, section Register map. This page
+describes how the unit implements it.
+
+Access handling
+---------------
+
+The write and read channels are independent. Each holds at most one access.
+
+* A write latches AW and W separately, in either order or in the same cycle. AW
+  and W ready drop once their half is held and rise again after the B handshake.
+  When both halves are held the address is decoded and the write is applied at
+  the next clock edge, which also raises ``bvalid``. The response stays until
+  ``bready``.
+* A read latches AR, decodes and selects the data in the next cycle, and
+  registers ``rdata`` and ``rresp`` together with ``rvalid``. The data stays until
+  ``rready``.
+
+All ready outputs are ``rst_n`` combined with the holding flag, so they are low
+during reset and high in the first cycle after it. A transfer offered in that
+cycle is accepted.
+
+Both channels share one decoder that maps a byte address to a field code and a
+ring, drive or dword index. The decoder answers "unmapped" for an address with
+bits [1:0] non-zero, for any offset that the map does not list, and for ring,
+drive and mailbox indices outside the implemented range.
+
+============================ ===================================================
+Condition                    Response
+============================ ===================================================
+unmapped or unaligned read   zero data, SLVERR
+unmapped or unaligned write  SLVERR, nothing changes
+write to a read-only field   SLVERR, nothing changes (ID, CAPS, counters,
+                             CONTAINED, ring TAIL, mailbox CQE)
+write with ``wstrb != 4'hf`` SLVERR, nothing changes
+ring HEAD write while the    SLVERR, no head write is forwarded
+ring is enabled
+SUBMIT while the mailbox is  SLVERR, nothing is sent
+busy
+============================ ===================================================
+
+Reads of the mailbox SUBMIT offset return zero with OKAY.
+
+Storage
+-------
+
+Ring and drive fields are kept in one flop array per field, so every array stays
+below the 4,096-bit limit for flops. The configuration interface needs all 64
+rings and all 8 drives in parallel, so none of them can sit in a RAM.
+
+=============================== ============ ===========
+Array                           Entries      Bits
+=============================== ============ ===========
+ring base [63:12]               64           3,328
+ring size, PASID, weight,       64 each      5, 20, 8,
+credit, enable, irq enable                   11, 1, 1
+drive fields (13 arrays)        8 each       2,912 total
+mailbox SQE dwords              8 x 16       4,096
+mailbox CQE dwords              8 x 4        1,024
+=============================== ============ ===========
+
+The ring HEAD, TAIL and STATUS fields are not stored here. Reads take them from
+the ring front end through ``vgd_ring_ctrl_if``, and a doorbell read returns the
+ring's tail the same way.
+
+Ring control
+------------
+
+Doorbell, head and halt-clear writes become one-cycle pulses on
+``vgd_ring_ctrl_if``, registered at the edge that applies the write and so
+visible in the cycle in which ``bvalid`` rises. The ring front end updates its
+state at the next edge, so a read issued after the B handshake sees the new value.
+
+=================== ================================================
+Write               Pulse
+=================== ================================================
+DOORBELL r          ``doorbell_valid``, ring r, tail = wdata[15:0]
+ring HEAD r         ``head_write_valid``, ring r, value = wdata[15:0]
+                    (only while the ring is disabled)
+ring STATUS r, [0]  ``halt_clear_valid``, ring r
+=================== ================================================
+
+Interrupts and events
+---------------------
+
+IRQ_STATUS has one bit per ring. A bit is set by an ``irq`` transfer from the
+completion engine (the sink is always ready out of reset) or by
+``halt_event_valid`` from the ring front end. EVENT_STATUS bits are set by the
+four ``vgd_stats_if`` pulses. Both are cleared by writing one. A set and a clear
+of the same bit in one cycle leave the bit set, so no event is lost.
+
+``irq_group[g]`` is the OR of IRQ_STATUS bits 8g to 8g+7, registered once. It
+follows IRQ_STATUS by one cycle and is low in reset.
+
+The four event counters increment by one on their pulse and stop at
+0xffffffff. A write to EVENT_STATUS does not clear them.
+
+Admin mailbox
+-------------
+
+Each drive has 16 writable SQE dwords, a busy and a done flag, and four CQE
+dwords. One output register feeds ``admin_sqe``.
+
+1. A write to SUBMIT of an idle mailbox copies the 16 dwords into the output
+   register, with dword 0 bits [31:16] replaced by the mailbox CID 0x8000, sets
+   busy and clears done. The entry sent is the one present at SUBMIT. Later
+   writes to the SQE dwords do not change it.
+2. ``admin_sqe.valid`` stays high until the submission engine accepts the entry.
+3. An ``admin_cqe`` transfer (always accepted out of reset) copies the entry into
+   the drive's CQE dwords, clears busy and sets done.
+
+Only one entry can wait in the output register. A SUBMIT to another idle mailbox
+while it is occupied is held, with its B response delayed, until the register
+empties. This keeps the sent entry equal to the one written without a second copy
+of each mailbox.
+
+Configuration outputs
+---------------------
+
+``vgd_cfg_if`` is driven straight from the flops. Ring WEIGHT is passed as
+written, and the ring front end treats zero as one. SIZE is passed as written,
+and the ring front end clamps it to 3..15. CONTAINED and drive CTRL[1] read zero
+because recovery is not built.
+
+Assertions
+----------
+
+``vgd_regs_checker`` is bound to every ``vgd_regs`` instance by
+``vgd_regs_bind.sv`` and watches the following.
+
+===================== ==========================================================
+Property              Meaning
+===================== ==========================================================
+a_b_stable            B stays valid with the same response until ``bready``
+a_r_stable            R stays valid with the same data until ``rready``
+a_admin_sqe_stable    ``admin_sqe`` holds valid and data until ready
+a_bresp_legal         B is OKAY or SLVERR
+a_b_after_aw_and_w    B only after both AW and W were accepted
+a_r_after_ar          R only after AR was accepted
+a_no_second_aw        no second AW while a write is held
+a_no_second_ar        no second AR while a read is held
+a_quiet_in_reset      every ready and valid output and ``irq_group`` low in reset
+===================== ==========================================================
+
+Unit testbench
+--------------
+
+``dv/unit/regs/run.sh`` builds the unit with its checker under Verilator and runs
+eleven tests on fixed seeds. Expected values come from a table of the register
+map written from the interface specification and from a model of the
+configuration fields, not from the RTL.
+
+====================== =========================================================
+Test                   What is checked
+====================== =========================================================
+reset_values           every register's reset value, CAPS, mailbox status,
+                       configuration outputs, ``irq_group``
+read_write             every RW register with random and inverted data through
+                       its write mask, and the matching configuration field
+slverr                 unmapped, unaligned, read-only and partial-strobe accesses,
+                       with no side effect
+w1c_and_counters       IRQ_STATUS from ``irq`` and halt events, W1C, EVENT_STATUS
+                       and the four counters, set winning over clear
+irq_group              group output per ring group, one cycle behind the status
+ring_control           HEAD, TAIL, STATUS and doorbell reads, doorbell, head-write
+                       and halt-clear pulses, HEAD refused while enabled
+mailbox                SQE round trip with CID replacement, busy, SUBMIT refused
+                       while busy, CQE capture, done W1C, two back-to-back
+                       submits
+channel_order          AW before W, W before AW, same cycle
+backpressure           random B and R ready delays on random registers
+reset_mid_access       reset with AW held and R pending, an access in the first
+                       cycle after reset, a stale W dropped by reset
+random_traffic         2,000 random reads, writes, partial writes and refused
+                       accesses against the model
+====================== =========================================================
+
+Counter saturation at 0xffffffff is not exercised, because reaching it takes
+2^32 pulses and the testbench has no access to the counter flops.

@@ -1,0 +1,1 @@
+vgd_regs.sv

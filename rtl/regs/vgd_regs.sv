@@ -1,0 +1,706 @@
+module vgd_regs
+  import vgd_pkg::*;
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [LITE_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [            2:0] s_axil_awprot,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    input  logic [LITE_DATA_W-1:0] s_axil_wdata,
+    input  logic [            3:0] s_axil_wstrb,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    output logic [            1:0] s_axil_bresp,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    input  logic [LITE_ADDR_W-1:0] s_axil_araddr,
+    input  logic [            2:0] s_axil_arprot,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+    output logic [LITE_DATA_W-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+
+    vgd_cfg_if.regs       cfg,
+    vgd_ring_ctrl_if.regs ring_ctrl,
+    vgd_stream_if.sink    irq,
+    vgd_stream_if.source  admin_sqe,
+    vgd_stream_if.sink    admin_cqe,
+    vgd_stats_if.regs     stats,
+
+    output logic [NUM_GROUPS-1:0] irq_group
+);
+  localparam int unsigned SQE_WORDS = SQE_W / 32;
+  localparam int unsigned CQE_WORDS = CQE_W / 32;
+  localparam int unsigned RINGS_PER_GROUP = NUM_RINGS / NUM_GROUPS;
+
+  // field select, shared by the read and write decode
+  typedef enum logic [5:0] {
+    FIELD_NONE,
+    FIELD_ID,
+    FIELD_CAPS,
+    FIELD_CTRL,
+    FIELD_APERTURE_LO,
+    FIELD_APERTURE_HI,
+    FIELD_HBM_BASE_LO,
+    FIELD_HBM_BASE_HI,
+    FIELD_HBM_LIMIT_LO,
+    FIELD_HBM_LIMIT_HI,
+    FIELD_REPLAY_LIMIT,
+    FIELD_PRG_CREDITS,
+    FIELD_POWER_POLICY,
+    FIELD_IRQ_STATUS_LO,
+    FIELD_IRQ_STATUS_HI,
+    FIELD_EVENT_STATUS,
+    FIELD_STALE_CQE_COUNT,
+    FIELD_DUP_CQE_COUNT,
+    FIELD_REJECT_COUNT,
+    FIELD_REPLAY_COUNT,
+    FIELD_CONTAINED,
+    FIELD_RING_BASE_LO,
+    FIELD_RING_BASE_HI,
+    FIELD_RING_SIZE,
+    FIELD_RING_PASID,
+    FIELD_RING_WEIGHT,
+    FIELD_RING_CREDIT,
+    FIELD_RING_CTRL,
+    FIELD_RING_HEAD,
+    FIELD_RING_TAIL,
+    FIELD_RING_STATUS,
+    FIELD_DOORBELL,
+    FIELD_DRIVE_CTRL,
+    FIELD_DRIVE_REQUESTER,
+    FIELD_DRIVE_SQ_DB_LO,
+    FIELD_DRIVE_SQ_DB_HI,
+    FIELD_DRIVE_CQ_DB_LO,
+    FIELD_DRIVE_CQ_DB_HI,
+    FIELD_DRIVE_ASQ_DB_LO,
+    FIELD_DRIVE_ASQ_DB_HI,
+    FIELD_DRIVE_ACQ_DB_LO,
+    FIELD_DRIVE_ACQ_DB_HI,
+    FIELD_DRIVE_QUEUE,
+    FIELD_DRIVE_NS_COUNT,
+    FIELD_DRIVE_FORMAT,
+    FIELD_DRIVE_TIMEOUT,
+    FIELD_MAILBOX_SQE,
+    FIELD_MAILBOX_SUBMIT,
+    FIELD_MAILBOX_STATUS,
+    FIELD_MAILBOX_CQE
+  } field_e;
+
+  typedef struct packed {
+    field_e field;
+    logic [RING_W-1:0] ring;
+    logic [DRIVE_W-1:0] drive;
+    logic [3:0] word;
+  } decode_t;
+
+  function automatic decode_t decode(logic [LITE_ADDR_W-1:0] addr);
+    decode_t result;
+    logic [7:0] ring_offset;
+    logic [7:0] drive_offset;
+    result = '{field: FIELD_NONE, ring: addr[11:6], drive: addr[9:7], word: addr[5:2]};
+    ring_offset = {2'b00, addr[5:0]};
+    drive_offset = {1'b0, addr[6:0]};
+    if (addr[1:0] == 2'b00) begin
+      unique case (addr[15:12])
+        4'h0: begin
+          if (addr[11:8] == 4'h0) begin
+            unique case (addr)
+              REG_ID: result.field = FIELD_ID;
+              REG_CAPS: result.field = FIELD_CAPS;
+              REG_CTRL: result.field = FIELD_CTRL;
+              REG_APERTURE_LO: result.field = FIELD_APERTURE_LO;
+              REG_APERTURE_HI: result.field = FIELD_APERTURE_HI;
+              REG_HBM_BASE_LO: result.field = FIELD_HBM_BASE_LO;
+              REG_HBM_BASE_HI: result.field = FIELD_HBM_BASE_HI;
+              REG_HBM_LIMIT_LO: result.field = FIELD_HBM_LIMIT_LO;
+              REG_HBM_LIMIT_HI: result.field = FIELD_HBM_LIMIT_HI;
+              REG_REPLAY_LIMIT: result.field = FIELD_REPLAY_LIMIT;
+              REG_PRG_CREDITS: result.field = FIELD_PRG_CREDITS;
+              REG_POWER_POLICY: result.field = FIELD_POWER_POLICY;
+              REG_IRQ_STATUS_LO: result.field = FIELD_IRQ_STATUS_LO;
+              REG_IRQ_STATUS_HI: result.field = FIELD_IRQ_STATUS_HI;
+              REG_EVENT_STATUS: result.field = FIELD_EVENT_STATUS;
+              REG_STALE_CQE_COUNT: result.field = FIELD_STALE_CQE_COUNT;
+              REG_DUP_CQE_COUNT: result.field = FIELD_DUP_CQE_COUNT;
+              REG_REJECT_COUNT: result.field = FIELD_REJECT_COUNT;
+              REG_REPLAY_COUNT: result.field = FIELD_REPLAY_COUNT;
+              REG_CONTAINED: result.field = FIELD_CONTAINED;
+              default: result.field = FIELD_NONE;
+            endcase
+          end
+        end
+        4'h1: begin
+          unique case (ring_offset)
+            RING_BASE_LO: result.field = FIELD_RING_BASE_LO;
+            RING_BASE_HI: result.field = FIELD_RING_BASE_HI;
+            RING_SIZE: result.field = FIELD_RING_SIZE;
+            RING_PASID: result.field = FIELD_RING_PASID;
+            RING_WEIGHT: result.field = FIELD_RING_WEIGHT;
+            RING_CREDIT: result.field = FIELD_RING_CREDIT;
+            RING_CTRL: result.field = FIELD_RING_CTRL;
+            RING_HEAD: result.field = FIELD_RING_HEAD;
+            RING_TAIL: result.field = FIELD_RING_TAIL;
+            RING_STATUS: result.field = FIELD_RING_STATUS;
+            default: result.field = FIELD_NONE;
+          endcase
+        end
+        4'h2: begin
+          result.ring = addr[7:2];
+          if (addr[11:8] == 4'h0) result.field = FIELD_DOORBELL;
+        end
+        4'h3: begin
+          if (addr[11:10] == 2'b00) begin
+            unique case (drive_offset)
+              DRIVE_CTRL: result.field = FIELD_DRIVE_CTRL;
+              DRIVE_REQUESTER: result.field = FIELD_DRIVE_REQUESTER;
+              DRIVE_SQ_DB_LO: result.field = FIELD_DRIVE_SQ_DB_LO;
+              DRIVE_SQ_DB_HI: result.field = FIELD_DRIVE_SQ_DB_HI;
+              DRIVE_CQ_DB_LO: result.field = FIELD_DRIVE_CQ_DB_LO;
+              DRIVE_CQ_DB_HI: result.field = FIELD_DRIVE_CQ_DB_HI;
+              DRIVE_ASQ_DB_LO: result.field = FIELD_DRIVE_ASQ_DB_LO;
+              DRIVE_ASQ_DB_HI: result.field = FIELD_DRIVE_ASQ_DB_HI;
+              DRIVE_ACQ_DB_LO: result.field = FIELD_DRIVE_ACQ_DB_LO;
+              DRIVE_ACQ_DB_HI: result.field = FIELD_DRIVE_ACQ_DB_HI;
+              DRIVE_QUEUE: result.field = FIELD_DRIVE_QUEUE;
+              DRIVE_NS_COUNT: result.field = FIELD_DRIVE_NS_COUNT;
+              DRIVE_FORMAT: result.field = FIELD_DRIVE_FORMAT;
+              DRIVE_TIMEOUT: result.field = FIELD_DRIVE_TIMEOUT;
+              default: result.field = FIELD_NONE;
+            endcase
+          end
+        end
+        4'h4: begin
+          if (addr[11:10] == 2'b00) begin
+            if (drive_offset < MAILBOX_SUBMIT) result.field = FIELD_MAILBOX_SQE;
+            else if (drive_offset == MAILBOX_SUBMIT) result.field = FIELD_MAILBOX_SUBMIT;
+            else if (drive_offset == MAILBOX_STATUS) result.field = FIELD_MAILBOX_STATUS;
+            else if (drive_offset[6:4] == MAILBOX_CQE[6:4]) result.field = FIELD_MAILBOX_CQE;
+          end
+        end
+        default: result.field = FIELD_NONE;
+      endcase
+    end
+    return result;
+  endfunction
+
+  // global registers
+  logic ctrl_enable;
+  logic [63:APERTURE_SHIFT] aperture_base;
+  logic [63:12] hbm_base;
+  logic [63:12] hbm_limit;
+  logic [REPLAY_W-1:0] replay_limit;
+  logic [PRG_W:0] prg_credits;
+  logic flush_on_quiesce;
+  logic [15:0] hysteresis;
+  logic [NUM_RINGS-1:0] irq_status;
+  logic [3:0] event_status;
+  logic [31:0] stale_cqe_count;
+  logic [31:0] dup_cqe_count;
+  logic [31:0] reject_count;
+  logic [31:0] replay_count;
+
+  // ring registers, one array per field
+  logic [63:12] ring_base[NUM_RINGS];
+  logic [4:0] ring_size[NUM_RINGS];
+  logic [PASID_W-1:0] ring_pasid[NUM_RINGS];
+  logic [7:0] ring_weight[NUM_RINGS];
+  logic [CREDIT_W-1:0] ring_credit[NUM_RINGS];
+  logic ring_enable[NUM_RINGS];
+  logic ring_irq_enable[NUM_RINGS];
+
+  // drive registers
+  logic drive_enable[NUM_DRIVES];
+  logic [15:0] drive_requester[NUM_DRIVES];
+  logic [63:2] drive_sq_db[NUM_DRIVES];
+  logic [63:2] drive_cq_db[NUM_DRIVES];
+  logic [63:2] drive_asq_db[NUM_DRIVES];
+  logic [63:2] drive_acq_db[NUM_DRIVES];
+  logic [15:0] drive_queue_id[NUM_DRIVES];
+  logic [SQ_IDX_W-1:0] drive_depth_m1[NUM_DRIVES];
+  logic [31:0] drive_ns_count[NUM_DRIVES];
+  logic [3:0] drive_lba_shift[NUM_DRIVES];
+  logic [3:0] drive_mdts[NUM_DRIVES];
+  logic [3:0] drive_acl[NUM_DRIVES];
+  logic [31:0] drive_timeout[NUM_DRIVES];
+
+  // mailboxes
+  logic [31:0] mailbox_sqe[NUM_DRIVES][SQE_WORDS];
+  logic [31:0] mailbox_cqe[NUM_DRIVES][CQE_WORDS];
+  logic [NUM_DRIVES-1:0] mailbox_busy;
+  logic [NUM_DRIVES-1:0] mailbox_done;
+  logic admin_sqe_valid;
+  admin_sqe_t admin_sqe_data;
+
+  // write channel
+  logic aw_held;
+  logic w_held;
+  logic [LITE_ADDR_W-1:0] write_addr;
+  logic [LITE_DATA_W-1:0] write_data;
+  logic [3:0] write_strb;
+  logic b_valid;
+  logic [1:0] b_resp;
+  decode_t write_decode;
+  logic write_allowed;
+  logic write_wait;
+  logic write_execute;
+  logic write_apply;
+  logic [RING_W-1:0] write_ring;
+  logic [DRIVE_W-1:0] write_drive;
+
+  assign s_axil_awready = rst_n && !aw_held;
+  assign s_axil_wready  = rst_n && !w_held;
+  assign s_axil_bvalid  = b_valid;
+  assign s_axil_bresp   = b_resp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held <= 1'b0;
+      w_held  <= 1'b0;
+      b_valid <= 1'b0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) aw_held <= 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_held <= 1'b1;
+      if (write_execute) b_valid <= 1'b1;
+      if (b_valid && s_axil_bready) begin
+        b_valid <= 1'b0;
+        aw_held <= 1'b0;
+        w_held  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) write_addr <= s_axil_awaddr;
+    if (s_axil_wvalid && s_axil_wready) begin
+      write_data <= s_axil_wdata;
+      write_strb <= s_axil_wstrb;
+    end
+    if (write_execute) b_resp <= write_apply ? RESP_OKAY : RESP_SLVERR;
+  end
+
+  assign write_decode = decode(write_addr);
+  assign write_ring   = write_decode.ring;
+  assign write_drive  = write_decode.drive;
+
+  always_comb begin
+    unique case (write_decode.field)
+      FIELD_NONE, FIELD_ID, FIELD_CAPS, FIELD_STALE_CQE_COUNT, FIELD_DUP_CQE_COUNT, FIELD_REJECT_COUNT,
+          FIELD_REPLAY_COUNT, FIELD_CONTAINED, FIELD_RING_TAIL, FIELD_MAILBOX_CQE:
+      write_allowed = 1'b0;
+      FIELD_RING_HEAD: write_allowed = !ring_enable[write_ring];
+      FIELD_MAILBOX_SUBMIT: write_allowed = !mailbox_busy[write_drive];
+      default: write_allowed = 1'b1;
+    endcase
+  end
+
+  // a submit waits for the previous mailbox entry to leave, so the entry sent is the one written
+  assign write_wait = (write_decode.field == FIELD_MAILBOX_SUBMIT) && write_allowed && admin_sqe_valid;
+  assign write_execute = aw_held && w_held && !b_valid && !write_wait;
+  assign write_apply = write_execute && write_allowed && (write_strb == 4'hf);
+
+  // global register writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_enable <= 1'b0;
+      aperture_base <= '0;
+      hbm_base <= '0;
+      hbm_limit <= '0;
+      replay_limit <= REPLAY_LIMIT_RESET;
+      prg_credits <= PRG_CREDITS_RESET;
+      flush_on_quiesce <= 1'b0;
+      hysteresis <= HYSTERESIS_RESET;
+    end else if (write_apply) begin
+      unique case (write_decode.field)
+        FIELD_CTRL: ctrl_enable <= write_data[0];
+        FIELD_APERTURE_LO: aperture_base[31:APERTURE_SHIFT] <= write_data[31:APERTURE_SHIFT];
+        FIELD_APERTURE_HI: aperture_base[63:32] <= write_data;
+        FIELD_HBM_BASE_LO: hbm_base[31:12] <= write_data[31:12];
+        FIELD_HBM_BASE_HI: hbm_base[63:32] <= write_data;
+        FIELD_HBM_LIMIT_LO: hbm_limit[31:12] <= write_data[31:12];
+        FIELD_HBM_LIMIT_HI: hbm_limit[63:32] <= write_data;
+        FIELD_REPLAY_LIMIT: replay_limit <= write_data[REPLAY_W-1:0];
+        FIELD_PRG_CREDITS: prg_credits <= write_data[PRG_W:0];
+        FIELD_POWER_POLICY: begin
+          flush_on_quiesce <= write_data[0];
+          hysteresis <= write_data[31:16];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // interrupt and event status
+  logic [NUM_RINGS-1:0] irq_set;
+  logic [NUM_RINGS-1:0] irq_clear;
+  logic [3:0] event_set;
+  logic [3:0] event_clear;
+
+  always_comb begin
+    irq_set = '0;
+    if (irq.valid && irq.ready) irq_set[irq.data] = 1'b1;
+    if (ring_ctrl.halt_event_valid) irq_set[ring_ctrl.halt_event_ring] = 1'b1;
+    irq_clear = '0;
+    if (write_apply && write_decode.field == FIELD_IRQ_STATUS_LO) irq_clear[31:0] = write_data;
+    if (write_apply && write_decode.field == FIELD_IRQ_STATUS_HI) irq_clear[63:32] = write_data;
+    event_set   = {stats.replay_mark, stats.reject, stats.duplicate_cqe, stats.stale_cqe};
+    event_clear = '0;
+    if (write_apply && write_decode.field == FIELD_EVENT_STATUS) event_clear = write_data[3:0];
+  end
+
+  assign irq.ready = rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+      event_status <= '0;
+      irq_group <= '0;
+    end else begin
+      irq_status   <= (irq_status & ~irq_clear) | irq_set;
+      event_status <= (event_status & ~event_clear) | event_set;
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        irq_group[g] <= |irq_status[g*RINGS_PER_GROUP+:RINGS_PER_GROUP];
+      end
+    end
+  end
+
+  // saturating event counters
+  function automatic logic [31:0] saturating_increment(logic [31:0] count, logic pulse);
+    return (pulse && count != '1) ? count + 32'd1 : count;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_cqe_count <= '0;
+      dup_cqe_count <= '0;
+      reject_count <= '0;
+      replay_count <= '0;
+    end else begin
+      stale_cqe_count <= saturating_increment(stale_cqe_count, stats.stale_cqe);
+      dup_cqe_count <= saturating_increment(dup_cqe_count, stats.duplicate_cqe);
+      reject_count <= saturating_increment(reject_count, stats.reject);
+      replay_count <= saturating_increment(replay_count, stats.replay_mark);
+    end
+  end
+
+  // ring register writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        ring_base[r] <= '0;
+        ring_size[r] <= '0;
+        ring_pasid[r] <= '0;
+        ring_weight[r] <= 8'd1;
+        ring_credit[r] <= '0;
+        ring_enable[r] <= 1'b0;
+        ring_irq_enable[r] <= 1'b0;
+      end
+    end else if (write_apply) begin
+      unique case (write_decode.field)
+        FIELD_RING_BASE_LO: ring_base[write_ring][31:12] <= write_data[31:12];
+        FIELD_RING_BASE_HI: ring_base[write_ring][63:32] <= write_data;
+        FIELD_RING_SIZE: ring_size[write_ring] <= write_data[4:0];
+        FIELD_RING_PASID: ring_pasid[write_ring] <= write_data[PASID_W-1:0];
+        FIELD_RING_WEIGHT: ring_weight[write_ring] <= write_data[7:0];
+        FIELD_RING_CREDIT: ring_credit[write_ring] <= write_data[CREDIT_W-1:0];
+        FIELD_RING_CTRL: begin
+          ring_enable[write_ring] <= write_data[0];
+          ring_irq_enable[write_ring] <= write_data[1];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ring control pulses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_ctrl.doorbell_valid   <= 1'b0;
+      ring_ctrl.head_write_valid <= 1'b0;
+      ring_ctrl.halt_clear_valid <= 1'b0;
+    end else begin
+      ring_ctrl.doorbell_valid   <= write_apply && write_decode.field == FIELD_DOORBELL;
+      ring_ctrl.head_write_valid <= write_apply && write_decode.field == FIELD_RING_HEAD;
+      ring_ctrl.halt_clear_valid <= write_apply && write_decode.field == FIELD_RING_STATUS && write_data[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ring_ctrl.doorbell_ring <= write_ring;
+    ring_ctrl.doorbell_tail <= write_data[RING_IDX_W-1:0];
+    ring_ctrl.head_write_ring <= write_ring;
+    ring_ctrl.head_write_value <= write_data[RING_IDX_W-1:0];
+    ring_ctrl.halt_clear_ring <= write_ring;
+  end
+
+  // drive register writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 0; d < NUM_DRIVES; d++) begin
+        drive_enable[d] <= 1'b0;
+        drive_requester[d] <= '0;
+        drive_sq_db[d] <= '0;
+        drive_cq_db[d] <= '0;
+        drive_asq_db[d] <= '0;
+        drive_acq_db[d] <= '0;
+        drive_queue_id[d] <= '0;
+        drive_depth_m1[d] <= '0;
+        drive_ns_count[d] <= '0;
+        drive_lba_shift[d] <= '0;
+        drive_mdts[d] <= '0;
+        drive_acl[d] <= '0;
+        drive_timeout[d] <= '0;
+      end
+    end else if (write_apply) begin
+      unique case (write_decode.field)
+        FIELD_DRIVE_CTRL: drive_enable[write_drive] <= write_data[0];
+        FIELD_DRIVE_REQUESTER: drive_requester[write_drive] <= write_data[15:0];
+        FIELD_DRIVE_SQ_DB_LO: drive_sq_db[write_drive][31:2] <= write_data[31:2];
+        FIELD_DRIVE_SQ_DB_HI: drive_sq_db[write_drive][63:32] <= write_data;
+        FIELD_DRIVE_CQ_DB_LO: drive_cq_db[write_drive][31:2] <= write_data[31:2];
+        FIELD_DRIVE_CQ_DB_HI: drive_cq_db[write_drive][63:32] <= write_data;
+        FIELD_DRIVE_ASQ_DB_LO: drive_asq_db[write_drive][31:2] <= write_data[31:2];
+        FIELD_DRIVE_ASQ_DB_HI: drive_asq_db[write_drive][63:32] <= write_data;
+        FIELD_DRIVE_ACQ_DB_LO: drive_acq_db[write_drive][31:2] <= write_data[31:2];
+        FIELD_DRIVE_ACQ_DB_HI: drive_acq_db[write_drive][63:32] <= write_data;
+        FIELD_DRIVE_QUEUE: begin
+          drive_queue_id[write_drive] <= write_data[15:0];
+          drive_depth_m1[write_drive] <= write_data[16+:SQ_IDX_W];
+        end
+        FIELD_DRIVE_NS_COUNT: drive_ns_count[write_drive] <= write_data;
+        FIELD_DRIVE_FORMAT: begin
+          drive_lba_shift[write_drive] <= write_data[3:0];
+          drive_mdts[write_drive] <= write_data[11:8];
+          drive_acl[write_drive] <= write_data[19:16];
+        end
+        FIELD_DRIVE_TIMEOUT: drive_timeout[write_drive] <= write_data;
+        default: ;
+      endcase
+    end
+  end
+
+  // mailbox entries
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 0; d < NUM_DRIVES; d++) begin
+        for (int w = 0; w < SQE_WORDS; w++) mailbox_sqe[d][w] <= '0;
+        for (int w = 0; w < CQE_WORDS; w++) mailbox_cqe[d][w] <= '0;
+      end
+    end else begin
+      if (write_apply && write_decode.field == FIELD_MAILBOX_SQE) begin
+        mailbox_sqe[write_drive][write_decode.word] <= write_data;
+      end
+      if (admin_cqe.valid && admin_cqe.ready) begin
+        for (int w = 0; w < CQE_WORDS; w++) begin
+          mailbox_cqe[admin_cqe.data.drive][w] <= admin_cqe.data.entry[w*32+:32];
+        end
+      end
+    end
+  end
+
+  // mailbox submit and completion
+  logic mailbox_submit;
+  logic [NUM_DRIVES-1:0] mailbox_done_clear;
+  logic [SQE_W-1:0] submit_entry;
+
+  assign mailbox_submit = write_apply && write_decode.field == FIELD_MAILBOX_SUBMIT;
+
+  always_comb begin
+    mailbox_done_clear = '0;
+    if (write_apply && write_decode.field == FIELD_MAILBOX_STATUS && write_data[1]) begin
+      mailbox_done_clear[write_drive] = 1'b1;
+    end
+    for (int w = 0; w < SQE_WORDS; w++) submit_entry[w*32+:32] = mailbox_sqe[write_drive][w];
+    submit_entry[31:16] = MAILBOX_CID;
+  end
+
+  assign admin_cqe.ready = rst_n;
+  assign admin_sqe.valid = admin_sqe_valid;
+  assign admin_sqe.data  = admin_sqe_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mailbox_busy <= '0;
+      mailbox_done <= '0;
+      admin_sqe_valid <= 1'b0;
+    end else begin
+      if (admin_sqe.valid && admin_sqe.ready) admin_sqe_valid <= 1'b0;
+      if (mailbox_submit) admin_sqe_valid <= 1'b1;
+      mailbox_done <= mailbox_done & ~mailbox_done_clear;
+      if (admin_cqe.valid && admin_cqe.ready) begin
+        mailbox_busy[admin_cqe.data.drive] <= 1'b0;
+        mailbox_done[admin_cqe.data.drive] <= 1'b1;
+      end
+      if (mailbox_submit) begin
+        mailbox_busy[write_drive] <= 1'b1;
+        mailbox_done[write_drive] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mailbox_submit) begin
+      admin_sqe_data.drive <= write_drive;
+      admin_sqe_data.entry <= submit_entry;
+    end
+  end
+
+  // configuration outputs
+  assign cfg.enable = ctrl_enable;
+  assign cfg.aperture_base = aperture_base;
+  assign cfg.hbm_base = hbm_base;
+  assign cfg.hbm_limit = hbm_limit;
+  assign cfg.replay_limit = replay_limit;
+  assign cfg.prg_credits = prg_credits;
+  assign cfg.flush_on_quiesce = flush_on_quiesce;
+  assign cfg.hysteresis = hysteresis;
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_cfg
+    assign cfg.ring[r].base = ring_base[r];
+    assign cfg.ring[r].size_log2 = ring_size[r];
+    assign cfg.ring[r].pasid = ring_pasid[r];
+    assign cfg.ring[r].weight = ring_weight[r];
+    assign cfg.ring[r].credit = ring_credit[r];
+    assign cfg.ring[r].enable = ring_enable[r];
+    assign cfg.ring[r].irq_enable = ring_irq_enable[r];
+  end
+
+  for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive_cfg
+    assign cfg.drive[d].enable = drive_enable[d];
+    assign cfg.drive[d].requester = drive_requester[d];
+    assign cfg.drive[d].sq_doorbell = drive_sq_db[d];
+    assign cfg.drive[d].cq_doorbell = drive_cq_db[d];
+    assign cfg.drive[d].asq_doorbell = drive_asq_db[d];
+    assign cfg.drive[d].acq_doorbell = drive_acq_db[d];
+    assign cfg.drive[d].queue_id = drive_queue_id[d];
+    assign cfg.drive[d].depth_m1 = drive_depth_m1[d];
+    assign cfg.drive[d].ns_count = drive_ns_count[d];
+    assign cfg.drive[d].lba_shift = drive_lba_shift[d];
+    assign cfg.drive[d].mdts = drive_mdts[d];
+    assign cfg.drive[d].acl = drive_acl[d];
+    assign cfg.drive[d].timeout = drive_timeout[d];
+  end
+
+  // read channel
+  logic ar_held;
+  logic [LITE_ADDR_W-1:0] read_addr;
+  logic r_valid;
+  logic [LITE_DATA_W-1:0] r_data;
+  logic [1:0] r_resp;
+  decode_t read_decode;
+  logic [LITE_DATA_W-1:0] read_value;
+  logic read_mapped;
+  logic [RING_W-1:0] read_ring;
+  logic [DRIVE_W-1:0] read_drive;
+
+  assign s_axil_arready = rst_n && !ar_held;
+  assign s_axil_rvalid = r_valid;
+  assign s_axil_rdata = r_data;
+  assign s_axil_rresp = r_resp;
+
+  assign read_decode = decode(read_addr);
+  assign read_ring = read_decode.ring;
+  assign read_drive = read_decode.drive;
+
+  always_comb begin
+    read_value  = '0;
+    read_mapped = 1'b1;
+    unique case (read_decode.field)
+      FIELD_ID: read_value = ID_VALUE;
+      FIELD_CAPS: begin
+        read_value[7:0]  = 8'(NUM_RINGS);
+        read_value[15:8] = 8'(NUM_DRIVES);
+        read_value[16]   = WRITE_PATH;
+      end
+      FIELD_CTRL: read_value[0] = ctrl_enable;
+      FIELD_APERTURE_LO: read_value[31:APERTURE_SHIFT] = aperture_base[31:APERTURE_SHIFT];
+      FIELD_APERTURE_HI: read_value = aperture_base[63:32];
+      FIELD_HBM_BASE_LO: read_value[31:12] = hbm_base[31:12];
+      FIELD_HBM_BASE_HI: read_value = hbm_base[63:32];
+      FIELD_HBM_LIMIT_LO: read_value[31:12] = hbm_limit[31:12];
+      FIELD_HBM_LIMIT_HI: read_value = hbm_limit[63:32];
+      FIELD_REPLAY_LIMIT: read_value[REPLAY_W-1:0] = replay_limit;
+      FIELD_PRG_CREDITS: read_value[PRG_W:0] = prg_credits;
+      FIELD_POWER_POLICY: read_value = {hysteresis, 15'd0, flush_on_quiesce};
+      FIELD_IRQ_STATUS_LO: read_value = irq_status[31:0];
+      FIELD_IRQ_STATUS_HI: read_value = irq_status[63:32];
+      FIELD_EVENT_STATUS: read_value[3:0] = event_status;
+      FIELD_STALE_CQE_COUNT: read_value = stale_cqe_count;
+      FIELD_DUP_CQE_COUNT: read_value = dup_cqe_count;
+      FIELD_REJECT_COUNT: read_value = reject_count;
+      FIELD_REPLAY_COUNT: read_value = replay_count;
+      FIELD_CONTAINED: read_value = '0;
+      FIELD_RING_BASE_LO: read_value[31:12] = ring_base[read_ring][31:12];
+      FIELD_RING_BASE_HI: read_value = ring_base[read_ring][63:32];
+      FIELD_RING_SIZE: read_value[4:0] = ring_size[read_ring];
+      FIELD_RING_PASID: read_value[PASID_W-1:0] = ring_pasid[read_ring];
+      FIELD_RING_WEIGHT: read_value[7:0] = ring_weight[read_ring];
+      FIELD_RING_CREDIT: read_value[CREDIT_W-1:0] = ring_credit[read_ring];
+      FIELD_RING_CTRL: read_value[1:0] = {ring_irq_enable[read_ring], ring_enable[read_ring]};
+      FIELD_RING_HEAD: read_value[RING_IDX_W-1:0] = ring_ctrl.head[read_ring];
+      FIELD_RING_TAIL, FIELD_DOORBELL: read_value[RING_IDX_W-1:0] = ring_ctrl.tail[read_ring];
+      FIELD_RING_STATUS: begin
+        read_value[0] = ring_ctrl.halted[read_ring];
+        read_value[15:8] = ring_ctrl.halt_cause[read_ring];
+        read_value[16+:CREDIT_W] = ring_ctrl.outstanding[read_ring];
+      end
+      FIELD_DRIVE_CTRL: read_value[0] = drive_enable[read_drive];
+      FIELD_DRIVE_REQUESTER: read_value[15:0] = drive_requester[read_drive];
+      FIELD_DRIVE_SQ_DB_LO: read_value[31:2] = drive_sq_db[read_drive][31:2];
+      FIELD_DRIVE_SQ_DB_HI: read_value = drive_sq_db[read_drive][63:32];
+      FIELD_DRIVE_CQ_DB_LO: read_value[31:2] = drive_cq_db[read_drive][31:2];
+      FIELD_DRIVE_CQ_DB_HI: read_value = drive_cq_db[read_drive][63:32];
+      FIELD_DRIVE_ASQ_DB_LO: read_value[31:2] = drive_asq_db[read_drive][31:2];
+      FIELD_DRIVE_ASQ_DB_HI: read_value = drive_asq_db[read_drive][63:32];
+      FIELD_DRIVE_ACQ_DB_LO: read_value[31:2] = drive_acq_db[read_drive][31:2];
+      FIELD_DRIVE_ACQ_DB_HI: read_value = drive_acq_db[read_drive][63:32];
+      FIELD_DRIVE_QUEUE: begin
+        read_value[15:0] = drive_queue_id[read_drive];
+        read_value[16+:SQ_IDX_W] = drive_depth_m1[read_drive];
+      end
+      FIELD_DRIVE_NS_COUNT: read_value = drive_ns_count[read_drive];
+      FIELD_DRIVE_FORMAT: begin
+        read_value[3:0]   = drive_lba_shift[read_drive];
+        read_value[11:8]  = drive_mdts[read_drive];
+        read_value[19:16] = drive_acl[read_drive];
+      end
+      FIELD_DRIVE_TIMEOUT: read_value = drive_timeout[read_drive];
+      FIELD_MAILBOX_SQE: read_value = mailbox_sqe[read_drive][read_decode.word];
+      FIELD_MAILBOX_SUBMIT: read_value = '0;
+      FIELD_MAILBOX_STATUS: read_value[1:0] = {mailbox_done[read_drive], mailbox_busy[read_drive]};
+      FIELD_MAILBOX_CQE: read_value = mailbox_cqe[read_drive][read_decode.word[1:0]];
+      default: read_mapped = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_held <= 1'b0;
+      r_valid <= 1'b0;
+    end else begin
+      if (s_axil_arvalid && s_axil_arready) ar_held <= 1'b1;
+      if (ar_held && !r_valid) r_valid <= 1'b1;
+      if (r_valid && s_axil_rready) begin
+        r_valid <= 1'b0;
+        ar_held <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s_axil_arvalid && s_axil_arready) read_addr <= s_axil_araddr;
+    if (ar_held && !r_valid) begin
+      r_data <= read_value;
+      r_resp <= read_mapped ? RESP_OKAY : RESP_SLVERR;
+    end
+  end
+
+  logic unused_prot;
+  assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
+endmodule

@@ -1,0 +1,23 @@
+bind vgd_regs vgd_regs_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .awvalid(s_axil_awvalid),
+    .awready(s_axil_awready),
+    .wvalid(s_axil_wvalid),
+    .wready(s_axil_wready),
+    .bvalid(s_axil_bvalid),
+    .bready(s_axil_bready),
+    .bresp(s_axil_bresp),
+    .arvalid(s_axil_arvalid),
+    .arready(s_axil_arready),
+    .rvalid(s_axil_rvalid),
+    .rready(s_axil_rready),
+    .rdata(s_axil_rdata),
+    .rresp(s_axil_rresp),
+    .admin_sqe_valid(admin_sqe.valid),
+    .admin_sqe_ready(admin_sqe.ready),
+    .admin_sqe_data(admin_sqe.data),
+    .irq_ready(irq.ready),
+    .admin_cqe_ready(admin_cqe.ready),
+    .irq_group(irq_group)
+);

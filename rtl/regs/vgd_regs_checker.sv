@@ -1,0 +1,82 @@
+module vgd_regs_checker
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   awvalid,
+    input logic                   awready,
+    input logic                   wvalid,
+    input logic                   wready,
+    input logic                   bvalid,
+    input logic                   bready,
+    input logic [            1:0] bresp,
+    input logic                   arvalid,
+    input logic                   arready,
+    input logic                   rvalid,
+    input logic                   rready,
+    input logic [LITE_DATA_W-1:0] rdata,
+    input logic [            1:0] rresp,
+
+    input logic                        admin_sqe_valid,
+    input logic                        admin_sqe_ready,
+    input admin_sqe_t                  admin_sqe_data,
+    input logic                        irq_ready,
+    input logic                        admin_cqe_ready,
+    input logic       [NUM_GROUPS-1:0] irq_group
+);
+  logic [1:0] writes_accepted;
+  logic reads_accepted;
+
+  // responses hold until taken
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(bresp));
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+      rdata
+  ) && $stable(
+      rresp
+  ));
+
+  a_admin_sqe_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admin_sqe_valid && !admin_sqe_ready |=> admin_sqe_valid && $stable(
+      admin_sqe_data
+  ));
+
+  a_bresp_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bresp == RESP_OKAY || bresp == RESP_SLVERR);
+
+  // one write and one read at a time
+  a_b_after_aw_and_w :
+  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> writes_accepted == 2'b11);
+
+  a_r_after_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> reads_accepted);
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) $past(
+      !rst_n
+  ) && !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid && !admin_sqe_valid && !irq_ready &&
+      !admin_cqe_ready && irq_group == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_accepted <= '0;
+      reads_accepted  <= 1'b0;
+    end else begin
+      if (awvalid && awready) writes_accepted[0] <= 1'b1;
+      if (wvalid && wready) writes_accepted[1] <= 1'b1;
+      if (bvalid && bready) writes_accepted <= '0;
+      if (arvalid && arready) reads_accepted <= 1'b1;
+      if (rvalid && rready) reads_accepted <= 1'b0;
+    end
+  end
+
+  a_no_second_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_accepted[0] |-> !awready);
+
+  a_no_second_ar :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_accepted |-> !arready);
+endmodule
