@@ -1,0 +1,275 @@
+Ring front end (vgd_ring)
+=========================
+
+``vgd_ring`` holds the state of the 64 request rings, chooses which ring to fetch
+from, reads descriptors in batches over ``mem_rd``, validates them in order and
+hands each one to the completion engine (``open``) and, when valid, to the
+splitter (``request``) with a request ID (RID). It also keeps the per-ring count
+of requests in flight and raises halts.
+
+Datapath
+--------
+
+A descriptor moves through five stages.
+
+1. Arbitration picks a ring and sizes a batch of up to eight descriptors.
+2. One AXI read fetches the batch into a buffer slot.
+3. When the oldest slot is complete, its descriptors are streamed one per cycle
+   through a three-stage check pipeline.
+4. The last stage consumes the descriptor (HEAD advances) or halts the ring.
+5. A consumed descriptor waits in a four-entry queue until a RID is free and the
+   completion engine takes the open. A valid one then goes through a two-entry
+   queue to the splitter.
+
+Ring state
+----------
+
+==================== ========= =================================================
+State                Width     Meaning
+==================== ========= =================================================
+head                 16        next descriptor to consume (HEAD register)
+tail                 16        last doorbell value (TAIL register)
+fetch pointer        16        next descriptor to read from memory
+halted, halt cause   1, 8      STATUS[0] and STATUS[15:8]
+outstanding          11        descriptors consumed and not yet released
+balance              10        signed arbitration balance
+==================== ========= =================================================
+
+Descriptors between head and the fetch pointer are in flight in memory reads or
+buffers. Outstanding rises when the check pipeline consumes a descriptor, valid
+or not, and falls on ``release_rid``. It therefore covers the short time between
+consumption and the RID grant, which keeps the credit limit exact.
+
+A ring is a candidate for arbitration when every condition below holds. The
+candidate vector is registered, so it lags the state by one cycle.
+
+* CTRL.enable, the ring's enable and the RID list initialization are done;
+* the ring is not halted;
+* tail differs from the fetch pointer;
+* outstanding plus in-flight descriptors is below CREDIT.
+
+Weighted round robin
+--------------------
+
+Arbitration is deficit round robin over the rings in index order. Each ring has
+a signed balance, initially zero. WEIGHT zero counts as one.
+
+1. The arbiter grants the next candidate after the current ring, wrapping at 63.
+   On the grant the ring's WEIGHT is added to its balance. If the balance is then
+   zero or less, the ring passes its turn and the arbiter moves on.
+2. While the granted ring is a candidate and its balance is positive, it issues
+   one batch at a time, and each batch of n descriptors subtracts n from the
+   balance. The balance can end as low as -7, and that debt is carried into the
+   ring's next turn.
+3. The grant moves on when the balance is no longer positive or the ring stops
+   being a candidate. A ring that leaves for lack of work or credit with a
+   positive balance loses that balance, so an idle ring does not save up turns.
+
+A batch is never cut to the remaining balance, so batching holds at any weight.
+With every ring backlogged and enough credit, ring r takes WEIGHT(r) descriptors
+per round on average, and after any number of rounds its count differs from that
+by less than one batch (eight descriptors) plus its own weight.
+
+Batch sizing and fetch
+----------------------
+
+The arbiter is a small state machine (pick, grant, load, size, issue) that
+issues at most one read every four cycles, while each read carries up to eight
+descriptors. Load reads the ring's state and configuration. Size computes:
+
+* n = min(8 - (slot mod 8), tail - fetch pointer, CREDIT - outstanding -
+  in-flight), with slot = fetch pointer mod 2^SIZE;
+* the address, aligned down to 128 bytes: base + 128 x (slot div 2);
+* ``ar_len`` = ((slot mod 2) + n - 1) div 2, with ``ar_size`` 7.
+
+The first term keeps a batch inside one 512-byte group of the ring, which also
+keeps it inside the ring because the ring holds at least eight entries. SIZE
+values below 3 are treated as 3 and values above 15 as 15. When the first slot is
+odd the read also returns the descriptor before it, and when the batch ends on an
+even slot the read returns the one after it. Both are ignored.
+
+A read needs a free buffer slot. There are eight slots, so up to eight reads are
+outstanding, and the read ID is the slot number. R beats of different IDs may
+interleave and are written into the buffer as they arrive. The R channel is never
+stalled. A non-OKAY response on any beat marks the whole slot as failed.
+
+==================== ========================== ===============================
+Memory               Size                       Port use
+==================== ========================== ===============================
+descriptor buffer    32 x 1,024 bits            write one R beat, read one row
+(vgd_ram_1r1w)       (8 slots x 4 beats)        per descriptor
+RID free list        1,024 x 10 bits            write on init and release,
+(vgd_ram_1r1w)                                  read to refill a 4-entry queue
+==================== ========================== ===============================
+
+The RID free list is written with 0 to 1,023 during the first 1,024 cycles after
+reset. ``release_rid.ready`` stays low and no ring is a candidate until that ends.
+
+Check pipeline
+--------------
+
+Slots are retired in the order they were allocated, so descriptors of a ring are
+checked in ring order. A slot is streamed only when all of its beats have
+arrived. Streaming also waits until the consumed-descriptor queue has room for
+every descriptor already in the pipeline, so the pipeline never stalls.
+
+============ ================================================================
+Stage        Work
+============ ================================================================
+P1           buffer row read, half select
+P2           ring PASID and interrupt enable, drive enable, NS_COUNT and LBA
+             size of the descriptor's drive
+P3           validation checks and their priority
+accept       consume, mark invalid, or halt
+============ ================================================================
+
+The first failing check sets the detail code. The completion address check comes
+first, because a record cannot be written to a misaligned cpl_va.
+
+===== ============ ===========================================================
+Order Result       Check
+===== ============ ===========================================================
+1     CPL_ALIGN    cpl_va[3:0] is not zero: the ring halts instead
+2     RESERVED     flags[7:1], byte 3, bytes 18-19, pasid[31:20] or bytes 42-63
+                   non-zero
+3     OPCODE       opcode is not READ (nor WRITE in the read-write build)
+4     DRIVE        ssd >= 8 or the drive is disabled
+5     NSID         nsid is 0 or above NS_COUNT
+6     PASID        pasid differs from the ring's PASID
+7     DST_ALIGN    dst_va not a multiple of 2^lba_shift
+8     LENGTH       slba + nlb, or dst_va + (nlb + 1) x 2^lba_shift - 1,
+                   exceeds 2^64 - 1
+===== ============ ===========================================================
+
+Both overflow checks look only at a carry out of the low part (16 bits for slba,
+32 bits for dst_va) together with all upper bits set, because nlb is 16 bits and
+the byte span is below 2^32.
+
+The open carries the ring's PASID rather than the descriptor's, so a record is
+never written into another address space. ``irq`` is flags[0] and the ring's
+interrupt enable, for invalid descriptors too. An invalid descriptor gets status
+INVALID with ``immediate`` set and is not sent to the splitter.
+
+Rewind
+------
+
+Any of the events below rewinds a ring. The fetch pointer returns to the head,
+every buffer slot of that ring is marked to drop, and check pipeline entries of
+that ring are cancelled. The descriptors are read again later.
+
+* a CPL_ALIGN halt in the accept stage (the head stays at that descriptor);
+* a failed slot reaching the front of the retire order (FETCH_ERROR), handled
+  only when the check pipeline is empty so that earlier descriptors of the ring
+  are consumed first and the head is the first descriptor of the failed read;
+* a halt from the completion engine;
+* a head write;
+* every cycle in which the ring is disabled or halted.
+
+The level rewind of disabled and halted rings also cancels a fetch that was sized
+from a candidate bit one cycle old. If ``ar_valid`` is already high, the read
+completes on the bus and its slot is dropped.
+
+An entry in the accept stage is not consumed in a cycle in which its ring is
+rewound by any other event. So at most one halt source acts on a ring per cycle,
+and a cpl halt always wins over the ring's own halt of the same cycle.
+
+Halts
+-----
+
+A halt sets the halted flag and, if the ring was not already halted, the cause.
+A second halt of a halted ring keeps the first cause. A halt clear resets both,
+and a halt in the same cycle as the clear wins. Every halt also sets a bit in a
+64-bit pending vector. The lowest pending ring is sent as one
+``halt_event_valid`` pulse per cycle, so halts of several rings in one cycle are
+all reported. Two halts of one ring before its event leaves give one event.
+
+Descriptors consumed before a halt complete normally. A halted or disabled ring
+consumes nothing and fetches nothing. A doorbell to a disabled ring only updates
+the tail, so the ring fetches once enabled. A head write sets head, tail and
+fetch pointer to the value. Clearing CTRL.enable stops new reads but lets
+descriptors already read be consumed.
+
+Assertions
+----------
+
+``vgd_ring_checker`` is bound by ``vgd_ring_bind.sv``.
+
+=================== ===========================================================
+Property            Meaning
+=================== ===========================================================
+a_ar_stable         AR holds valid, ID, address and length until ready
+a_ar_shape          size 7, at most four beats, 128-byte aligned, inside one
+                    512-byte group
+a_r_allocated       every R beat belongs to a busy slot that has not seen its
+                    last beat
+a_open_stable       ``open`` holds valid and data until ready
+a_request_stable    ``request`` holds valid and data until ready
+a_request_opened    a request's RID was opened (non-immediate) before it
+a_accepted_room     the consumed-descriptor queue has room on every push
+a_release_count     no release for a ring with no request outstanding
+a_rid_count         never more than 1,024 free RIDs
+a_quiet_in_reset    AR, open and request valid and both readies low in reset
+=================== ===========================================================
+
+Unit testbench
+--------------
+
+``dv/unit/ring/run.sh`` builds the unit with its checker under Verilator and runs
+fifteen tests on fixed seeds. The C++ harness models ring memory (descriptors
+made from a hash of seed, ring and index, with per-index overrides), random AR
+acceptance, random latency with interleaved R beats and injected error beats, the
+completion engine (random open and request ready, RID release after a random
+delay, random halts) and the registers (doorbells, head writes, halt clears).
+An independent model of the validation rules classifies each descriptor.
+
+Every test checks continuously:
+
+* opens arrive for each ring in ring order and only for consumed descriptors,
+  with the fields, status, detail, PASID and interrupt flag of the model;
+* each valid open is followed by a request with the same RID and fields, no RID
+  is used twice, and requests in flight never exceed a ring's CREDIT;
+* every read is 128-byte aligned, four beats at most, inside one 512-byte group
+  and inside its ring, uses an ID not outstanding, and none starts before 1,024
+  cycles after reset;
+* no read is raised for a halted ring, HEAD does not move while halted, every
+  halt has a halt event, a completion-engine halt sets its cause, and a ring's
+  own halt is either CPL_ALIGN on a misaligned cpl_va at HEAD or FETCH_ERROR with
+  a failed read that covered HEAD;
+* at the end every descriptor written was consumed exactly once and every RID
+  came back.
+
+=========================== ===================================================
+Test                        Stimulus
+=========================== ===================================================
+basic_flow                  four rings, batches of 1 to 32
+init_window                 doorbell during RID initialization
+validation                  31 edited descriptors reaching every detail code,
+                            priority between checks and boundary values
+cpl_align_halt              three misaligned cpl_va, fixed and cleared
+fetch_error                 15% of reads with an error beat
+cpl_halt                    completion-engine halts, one on a halted ring
+credit                      CREDIT 1, 3 and 0, then raised
+batching                    memory latency 150 to 250 cycles, at least four
+                            reads outstanding, 120 descriptors in 15 reads
+wrr_shares                  eight backlogged rings, weights 1, 2, 3, 4, 8, 16,
+                            0 and 5, shares checked against the bound above
+disable_and_head_write      doorbell to a disabled ring, disable in mid-traffic,
+                            head write, restart
+global_enable               CTRL.enable low holds every read
+random_traffic_a, _b, _c    64 rings with random size, credit, weight and
+                            enable, 15% invalid descriptors, misaligned cpl_va,
+                            fetch errors, random halts, back-pressure
+reset_mid_traffic           reset under traffic, doorbell in the first cycle
+                            after reset, traffic again
+=========================== ===================================================
+
+Known limits
+------------
+
+* The accept stage can consume a descriptor and push it to the RID queue whose
+  RID grant then waits on the completion engine, so HEAD may lead the opens seen
+  by the completion engine by up to four descriptors plus the request queue.
+* A tail written more than 2^SIZE ahead of HEAD is a driver error. The unit then
+  fetches whatever the slots hold.
+* The descriptor buffer (32 x 1,024 bits) and RID free list use the RAM wrapper's
+  macro mapping. Their area and timing have not been run through synthesis.

@@ -1,0 +1,3 @@
+vgd_ring_check.sv
+vgd_ring_rid_pool.sv
+vgd_ring.sv

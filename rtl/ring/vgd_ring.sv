@@ -1,0 +1,671 @@
+module vgd_ring
+  import vgd_pkg::*;
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    vgd_cfg_if.unit       cfg,
+    vgd_ring_ctrl_if.ring ring_ctrl,
+    vgd_axi_rd_if.master  mem_rd,
+    vgd_stream_if.source  request,
+    vgd_stream_if.source  open,
+    vgd_stream_if.sink    release_rid,
+    vgd_stream_if.sink    halt
+);
+  localparam int unsigned BUFFERS = 2 * DESC_READS;
+  localparam int unsigned BUFFER_W = $clog2(BUFFERS);
+  localparam int unsigned BEATS_PER_BATCH = DESC_BATCH / 2;
+  localparam int unsigned BEAT_W = $clog2(BEATS_PER_BATCH);
+  localparam int unsigned ROWS = BUFFERS * BEATS_PER_BATCH;
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned BATCH_W = $clog2(DESC_BATCH + 1);
+  localparam int unsigned BALANCE_W = 10;
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned REQUEST_DEPTH = 2;
+  localparam int unsigned MIN_SIZE_LOG2 = 3;
+  localparam int unsigned MAX_SIZE_LOG2 = 15;
+
+  typedef struct packed {
+    logic [RING_W-1:0] ring;
+    logic [15:0] cpl_tag;
+    logic [63:0] cpl_va;
+    logic [PASID_W-1:0] pasid;
+    logic irq;
+    logic immediate;
+    logic [7:0] status;
+    logic [7:0] detail;
+    logic [7:0] opcode;
+    logic [DRIVE_W-1:0] drive;
+    logic [31:0] nsid;
+    logic [63:0] slba;
+    logic [NLB_W-1:0] nlb;
+    logic [63:0] dst_va;
+  } accepted_t;
+
+  typedef enum logic [2:0] {
+    FETCH_PICK,
+    FETCH_GRANT,
+    FETCH_LOAD,
+    FETCH_SIZE,
+    FETCH_ISSUE
+  } fetch_state_e;
+
+  function automatic logic [RING_IDX_W-1:0] slot_mask(logic [4:0] size_log2);
+    logic [4:0] size;
+    if (size_log2 < 5'(MIN_SIZE_LOG2)) size = 5'(MIN_SIZE_LOG2);
+    else if (size_log2 > 5'(MAX_SIZE_LOG2)) size = 5'(MAX_SIZE_LOG2);
+    else size = size_log2;
+    return RING_IDX_W'((17'd1 << size) - 17'd1);
+  endfunction
+
+  function automatic logic [BATCH_W-1:0] min_count(logic [BATCH_W-1:0] a, logic [BATCH_W-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // ring state
+  logic [RING_IDX_W-1:0] head[NUM_RINGS];
+  logic [RING_IDX_W-1:0] tail[NUM_RINGS];
+  logic [RING_IDX_W-1:0] fetch_ptr[NUM_RINGS];
+  logic halted[NUM_RINGS];
+  logic [7:0] halt_cause[NUM_RINGS];
+  logic [OUTSTANDING_W-1:0] outstanding[NUM_RINGS];
+  logic signed [BALANCE_W-1:0] balance[NUM_RINGS];
+  logic [NUM_RINGS-1:0] eligible;
+  logic [NUM_RINGS-1:0] halt_pending;
+
+  // events of this cycle
+  logic cpl_halt;
+  logic release_fire;
+  logic error_halt;
+  logic [RING_W-1:0] error_ring;
+  logic align_halt;
+  logic consume;
+  logic issue_fire;
+  logic [NUM_RINGS-1:0] rewind_base;
+  logic [NUM_RINGS-1:0] rewind_ext;
+  logic [NUM_RINGS-1:0] rewind;
+  logic [NUM_RINGS-1:0] halt_set;
+
+  // rid pool
+  logic init_done;
+  logic rid_valid;
+  logic rid_take;
+  logic [RID_W-1:0] rid_next;
+  logic [RID_W:0] rid_free_count;
+
+  vgd_ring_rid_pool u_rid_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(init_done),
+      .take_valid(rid_valid),
+      .take(rid_take),
+      .take_rid(rid_next),
+      .give(release_fire),
+      .give_rid(release_rid.data.rid),
+      .free_count(rid_free_count)
+  );
+
+  assign halt.ready = rst_n;
+  assign release_rid.ready = rst_n && init_done;
+  assign cpl_halt = halt.valid && halt.ready;
+  assign release_fire = release_rid.valid && release_rid.ready;
+
+  // fetch state machine
+  fetch_state_e fetch_state;
+  logic grant_valid;
+  logic [RING_W-1:0] grant_ring;
+  logic [RING_W-1:0] pick_ring;
+  logic pick_found;
+  logic grant_keep;
+  logic signed [BALANCE_W-1:0] granted_balance;
+  logic issue_killed;
+  logic [RING_IDX_W-1:0] load_fetch;
+  logic [RING_IDX_W-1:0] load_unfetched;
+  logic [RING_IDX_W-1:0] load_inflight;
+  logic [OUTSTANDING_W-1:0] load_outstanding;
+  logic [CREDIT_W-1:0] load_credit;
+  logic [63:12] load_base;
+  logic [RING_IDX_W-1:0] load_mask;
+  logic [RING_IDX_W-1:0] size_slot;
+  logic signed [RING_IDX_W+2:0] size_credit_left;
+  logic [BATCH_W-1:0] size_boundary;
+  logic [BATCH_W-1:0] size_unfetched;
+  logic [BATCH_W-1:0] size_credit;
+  logic [BATCH_W-1:0] size_count;
+  logic [BATCH_W-1:0] issue_count;
+  logic issue_odd;
+  logic [RING_IDX_W-1:0] issue_first;
+  logic ar_valid;
+  logic [ADDR_W-1:0] ar_addr;
+  logic [LEN_W-1:0] ar_len;
+
+  // buffer slots, allocated and retired in order
+  logic buffer_busy[BUFFERS];
+  logic [RING_W-1:0] buffer_ring[BUFFERS];
+  logic [RING_IDX_W-1:0] buffer_first[BUFFERS];
+  logic [BATCH_W-1:0] buffer_count[BUFFERS];
+  logic buffer_odd[BUFFERS];
+  logic [BEAT_W-1:0] buffer_beats[BUFFERS];
+  logic buffer_done[BUFFERS];
+  logic buffer_error[BUFFERS];
+  logic buffer_drop[BUFFERS];
+  logic [BUFFER_W-1:0] alloc_ptr;
+  logic [BUFFER_W-1:0] retire_ptr;
+  logic [BUFFER_W:0] buffers_used;
+  logic buffer_free;
+
+  assign buffer_free = buffers_used != (BUFFER_W + 1)'(BUFFERS);
+
+  // next eligible ring after the current grant, in index order
+  always_comb begin
+    logic [NUM_RINGS-1:0] above;
+    above = eligible & ~((NUM_RINGS'(2) << grant_ring) - NUM_RINGS'(1));
+    pick_found = 1'b0;
+    pick_ring = '0;
+    for (int r = NUM_RINGS - 1; r >= 0; r--) begin
+      if (eligible[r]) begin
+        pick_found = 1'b1;
+        pick_ring  = RING_W'(r);
+      end
+    end
+    for (int r = NUM_RINGS - 1; r >= 0; r--) begin
+      if (above[r]) pick_ring = RING_W'(r);
+    end
+  end
+
+  assign grant_keep = grant_valid && eligible[grant_ring] && (balance[grant_ring] > 0);
+  assign granted_balance = balance[grant_ring] + BALANCE_W'(cfg.ring[grant_ring].weight == 8'd0 ?
+      8'd1 : cfg.ring[grant_ring].weight);
+
+  // batch size: boundary of 512 bytes, entries not yet fetched and credit left
+  assign size_slot = load_fetch & load_mask;
+  assign size_boundary = BATCH_W'(DESC_BATCH) - BATCH_W'(size_slot[2:0]);
+  assign size_unfetched = (load_unfetched > RING_IDX_W'(DESC_BATCH)) ? BATCH_W'(DESC_BATCH) :
+      BATCH_W'(load_unfetched);
+  assign size_credit_left = $signed(
+      {3'b000, RING_IDX_W'(load_credit)}
+  ) - $signed(
+      {3'b000, RING_IDX_W'(load_outstanding)}
+  ) - $signed(
+      {3'b000, load_inflight}
+  );
+  assign size_credit = (size_credit_left <= 0) ? '0 :
+      (size_credit_left > (RING_IDX_W + 3)'(DESC_BATCH)) ? BATCH_W'(DESC_BATCH) : BATCH_W'(size_credit_left);
+  assign size_count = min_count(size_boundary, min_count(size_unfetched, size_credit));
+
+  assign issue_fire = ar_valid && mem_rd.ar_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_state <= FETCH_PICK;
+      grant_valid <= 1'b0;
+      grant_ring <= RING_W'(NUM_RINGS - 1);
+      ar_valid <= 1'b0;
+      issue_killed <= 1'b0;
+      for (int r = 0; r < NUM_RINGS; r++) balance[r] <= '0;
+    end else begin
+      if (rewind[grant_ring]) issue_killed <= 1'b1;
+      unique case (fetch_state)
+        FETCH_PICK: begin
+          issue_killed <= 1'b0;
+          if (grant_keep) begin
+            fetch_state <= FETCH_LOAD;
+          end else begin
+            if (grant_valid && balance[grant_ring] > 0) balance[grant_ring] <= '0;
+            grant_valid <= pick_found;
+            if (pick_found) begin
+              grant_ring  <= pick_ring;
+              fetch_state <= FETCH_GRANT;
+            end
+          end
+        end
+        FETCH_GRANT: begin
+          balance[grant_ring] <= granted_balance;
+          fetch_state <= (granted_balance > 0) ? FETCH_LOAD : FETCH_PICK;
+        end
+        FETCH_LOAD: fetch_state <= FETCH_SIZE;
+        FETCH_SIZE: fetch_state <= (size_count == '0 || issue_killed) ? FETCH_PICK : FETCH_ISSUE;
+        FETCH_ISSUE: begin
+          if (!ar_valid) begin
+            if (issue_killed) fetch_state <= FETCH_PICK;
+            else if (buffer_free) ar_valid <= 1'b1;
+          end else if (mem_rd.ar_ready) begin
+            ar_valid <= 1'b0;
+            balance[grant_ring] <= balance[grant_ring] - BALANCE_W'(issue_count);
+            fetch_state <= FETCH_PICK;
+          end
+        end
+        default: fetch_state <= FETCH_PICK;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_state == FETCH_LOAD) begin
+      load_fetch <= fetch_ptr[grant_ring];
+      load_unfetched <= tail[grant_ring] - fetch_ptr[grant_ring];
+      load_inflight <= fetch_ptr[grant_ring] - head[grant_ring];
+      load_outstanding <= outstanding[grant_ring];
+      load_credit <= cfg.ring[grant_ring].credit;
+      load_base <= cfg.ring[grant_ring].base;
+      load_mask <= slot_mask(cfg.ring[grant_ring].size_log2);
+    end
+    if (fetch_state == FETCH_SIZE) begin
+      issue_count <= size_count;
+      issue_odd <= size_slot[0];
+      issue_first <= load_fetch;
+      ar_addr <= {load_base, 12'h000} + {42'd0, size_slot[RING_IDX_W-1:1], 7'h00};
+      ar_len <= (LEN_W'(size_slot[0]) + LEN_W'(size_count) - 1'b1) >> 1;
+    end
+  end
+
+  assign mem_rd.ar_valid = ar_valid;
+  assign mem_rd.ar_id = CLIENT_ID_W'(alloc_ptr);
+  assign mem_rd.ar_addr = ar_addr;
+  assign mem_rd.ar_len = ar_len;
+  assign mem_rd.ar_size = SIZE_W'(BEAT_SHIFT);
+  assign mem_rd.ar_user = '0;
+
+  // descriptor buffer, one row per beat
+  logic [BUFFER_W-1:0] beat_buffer;
+  logic beat_write;
+  logic [ROW_W-1:0] beat_row;
+  logic row_read;
+  logic [ROW_W-1:0] read_row;
+  logic [DATA_W-1:0] row_data;
+
+  assign beat_buffer = mem_rd.r_id[BUFFER_W-1:0];
+  assign beat_write = mem_rd.r_valid;
+  assign beat_row = {beat_buffer, buffer_beats[beat_buffer]};
+
+  vgd_ram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(DATA_W)
+  ) u_buffer (
+      .clk(clk),
+      .write(beat_write),
+      .write_addr(beat_row),
+      .write_data(mem_rd.r_data),
+      .read(row_read),
+      .read_addr(read_row),
+      .read_data(row_data)
+  );
+
+  // retire side: stream descriptors of the oldest buffer into the check pipeline
+  logic [BATCH_W-1:0] stream_pos;
+  logic [BATCH_W-1:0] stream_offset;
+  logic retire_ready;
+  logic retire_drop;
+  logic retire_free;
+  logic pipe_empty;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic [2:0] pipe_count;
+  logic stream_issue;
+  logic p1_valid;
+  logic [RING_W-1:0] p1_ring;
+  logic [RING_IDX_W-1:0] p1_index;
+  logic p1_half;
+  logic p2_valid;
+  logic [RING_W-1:0] p2_ring;
+  logic [RING_IDX_W-1:0] p2_index;
+  descriptor_t p2_desc;
+  logic [PASID_W-1:0] p2_ring_pasid;
+  logic p2_irq_enable;
+  logic p2_drive_enable;
+  logic [31:0] p2_ns_count;
+  logic [3:0] p2_lba_shift;
+  logic p3_valid;
+  logic [RING_W-1:0] p3_ring;
+  logic [RING_IDX_W-1:0] p3_index;
+  descriptor_t p3_desc;
+  logic [PASID_W-1:0] p3_ring_pasid;
+  logic p3_irq_enable;
+  detail_e p3_detail;
+  logic p3_cpl_misaligned;
+  detail_e check_detail;
+  logic check_cpl_misaligned;
+  descriptor_t p1_desc;
+
+  assign pipe_count = 3'(p1_valid) + 3'(p2_valid) + 3'(p3_valid);
+  assign pipe_empty = pipe_count == '0;
+  assign retire_ready = buffer_busy[retire_ptr] && buffer_done[retire_ptr];
+  assign retire_drop = buffer_drop[retire_ptr] || rewind_base[buffer_ring[retire_ptr]];
+  assign stream_offset = BATCH_W'(buffer_odd[retire_ptr]) + stream_pos;
+  assign stream_issue = retire_ready && !retire_drop && !buffer_error[retire_ptr] &&
+      (3'(out_count) + pipe_count) < 3'(OUT_DEPTH);
+  assign error_halt = retire_ready && !retire_drop && buffer_error[retire_ptr] && pipe_empty;
+  assign error_ring = buffer_ring[retire_ptr];
+  assign retire_free = retire_ready && (retire_drop || error_halt ||
+      (stream_issue && stream_pos == buffer_count[retire_ptr] - 1'b1));
+  assign row_read = stream_issue;
+  assign read_row = {retire_ptr, stream_offset[BEAT_W:1]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_pos <= '0;
+    end else if (retire_free) begin
+      stream_pos <= '0;
+    end else if (stream_issue) begin
+      stream_pos <= stream_pos + 1'b1;
+    end
+  end
+
+  // buffer bookkeeping
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_ptr <= '0;
+      retire_ptr <= '0;
+      buffers_used <= '0;
+      for (int b = 0; b < BUFFERS; b++) buffer_busy[b] <= 1'b0;
+    end else begin
+      buffers_used <= buffers_used + (BUFFER_W + 1)'(issue_fire) - (BUFFER_W + 1)'(retire_free);
+      if (issue_fire) begin
+        alloc_ptr <= alloc_ptr + 1'b1;
+        buffer_busy[alloc_ptr] <= 1'b1;
+      end
+      if (retire_free) begin
+        retire_ptr <= retire_ptr + 1'b1;
+        buffer_busy[retire_ptr] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BUFFERS; b++) begin
+      if (buffer_busy[b] && rewind[buffer_ring[b]]) buffer_drop[b] <= 1'b1;
+    end
+    if (beat_write) begin
+      buffer_beats[beat_buffer] <= buffer_beats[beat_buffer] + 1'b1;
+      if (mem_rd.r_resp != RESP_OKAY) buffer_error[beat_buffer] <= 1'b1;
+      if (mem_rd.r_last) buffer_done[beat_buffer] <= 1'b1;
+    end
+    if (issue_fire) begin
+      buffer_ring[alloc_ptr]  <= grant_ring;
+      buffer_first[alloc_ptr] <= issue_first;
+      buffer_count[alloc_ptr] <= issue_count;
+      buffer_odd[alloc_ptr]   <= issue_odd;
+      buffer_beats[alloc_ptr] <= '0;
+      buffer_done[alloc_ptr]  <= 1'b0;
+      buffer_error[alloc_ptr] <= 1'b0;
+      buffer_drop[alloc_ptr]  <= issue_killed || rewind[grant_ring];
+    end
+  end
+
+  // check pipeline: row read, operand select, checks, accept
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+      p2_valid <= 1'b0;
+      p3_valid <= 1'b0;
+    end else begin
+      p1_valid <= stream_issue && !rewind[buffer_ring[retire_ptr]];
+      p2_valid <= p1_valid && !rewind[p1_ring];
+      p3_valid <= p2_valid && !rewind[p2_ring];
+    end
+  end
+
+  assign p1_desc = p1_half ? row_data[DATA_W-1:DESC_W] : row_data[DESC_W-1:0];
+
+  always_ff @(posedge clk) begin
+    p1_ring <= buffer_ring[retire_ptr];
+    p1_index <= buffer_first[retire_ptr] + RING_IDX_W'(stream_pos);
+    p1_half <= stream_offset[0];
+
+    p2_ring <= p1_ring;
+    p2_index <= p1_index;
+    p2_desc <= p1_desc;
+    p2_ring_pasid <= cfg.ring[p1_ring].pasid;
+    p2_irq_enable <= cfg.ring[p1_ring].irq_enable;
+    p2_drive_enable <= cfg.drive[p1_desc.drive[DRIVE_W-1:0]].enable;
+    p2_ns_count <= cfg.drive[p1_desc.drive[DRIVE_W-1:0]].ns_count;
+    p2_lba_shift <= cfg.drive[p1_desc.drive[DRIVE_W-1:0]].lba_shift;
+
+    p3_ring <= p2_ring;
+    p3_index <= p2_index;
+    p3_desc <= p2_desc;
+    p3_ring_pasid <= p2_ring_pasid;
+    p3_irq_enable <= p2_irq_enable;
+    p3_detail <= check_detail;
+    p3_cpl_misaligned <= check_cpl_misaligned;
+  end
+
+  vgd_ring_check #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_check (
+      .desc(p2_desc),
+      .ring_pasid(p2_ring_pasid),
+      .drive_enable(p2_drive_enable),
+      .drive_ns_count(p2_ns_count),
+      .drive_lba_shift(p2_lba_shift),
+      .detail(check_detail),
+      .cpl_misaligned(check_cpl_misaligned)
+  );
+
+  // a misaligned completion address halts the ring ahead of every validation result
+  assign align_halt = p3_valid && !rewind_ext[p3_ring] && p3_cpl_misaligned;
+  assign consume = p3_valid && !rewind_ext[p3_ring] && !p3_cpl_misaligned;
+
+  // rewind: in-flight descriptors of the ring are dropped and fetched again from the head. a disabled or
+  // halted ring rewinds every cycle, which also cancels a fetch sized from a stale candidate vector.
+  always_comb begin
+    rewind_base = '0;
+    for (int r = 0; r < NUM_RINGS; r++) rewind_base[r] = !cfg.ring[r].enable || halted[r];
+    if (cpl_halt) rewind_base[halt.data.ring] = 1'b1;
+    if (ring_ctrl.head_write_valid) rewind_base[ring_ctrl.head_write_ring] = 1'b1;
+  end
+
+  always_comb begin
+    rewind_ext = rewind_base;
+    if (error_halt) rewind_ext[error_ring] = 1'b1;
+  end
+
+  always_comb begin
+    rewind = rewind_ext;
+    if (align_halt) rewind[p3_ring] = 1'b1;
+  end
+
+  always_comb begin
+    halt_set = '0;
+    if (cpl_halt) halt_set[halt.data.ring] = 1'b1;
+    if (error_halt) halt_set[error_ring] = 1'b1;
+    if (align_halt) halt_set[p3_ring] = 1'b1;
+  end
+
+  // per-ring indices, halt state and outstanding requests
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        head[r] <= '0;
+        tail[r] <= '0;
+        fetch_ptr[r] <= '0;
+        halted[r] <= 1'b0;
+        halt_cause[r] <= HALT_NONE;
+        outstanding[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (ring_ctrl.head_write_valid && ring_ctrl.head_write_ring == RING_W'(r)) begin
+          head[r] <= ring_ctrl.head_write_value;
+          tail[r] <= ring_ctrl.head_write_value;
+          fetch_ptr[r] <= ring_ctrl.head_write_value;
+        end else begin
+          if (ring_ctrl.doorbell_valid && ring_ctrl.doorbell_ring == RING_W'(r)) begin
+            tail[r] <= ring_ctrl.doorbell_tail;
+          end
+          if (consume && p3_ring == RING_W'(r)) head[r] <= head[r] + 1'b1;
+          if (rewind[r]) begin
+            fetch_ptr[r] <= head[r];
+          end else if (issue_fire && !issue_killed && grant_ring == RING_W'(r)) begin
+            fetch_ptr[r] <= fetch_ptr[r] + RING_IDX_W'(issue_count);
+          end
+        end
+
+        if (ring_ctrl.halt_clear_valid && ring_ctrl.halt_clear_ring == RING_W'(r)) begin
+          halted[r] <= 1'b0;
+          halt_cause[r] <= HALT_NONE;
+        end
+        if (halt_set[r]) begin
+          halted[r] <= 1'b1;
+          if (!halted[r] || (ring_ctrl.halt_clear_valid && ring_ctrl.halt_clear_ring == RING_W'(r))) begin
+            if (cpl_halt && halt.data.ring == RING_W'(r)) halt_cause[r] <= halt.data.cause;
+            else if (error_halt && error_ring == RING_W'(r)) halt_cause[r] <= HALT_FETCH_ERROR;
+            else halt_cause[r] <= HALT_CPL_ALIGN;
+          end
+        end
+
+        outstanding[r] <= outstanding[r] + OUTSTANDING_W'(consume && p3_ring == RING_W'(r)) -
+            OUTSTANDING_W'(release_fire && release_rid.data.ring == RING_W'(r));
+      end
+    end
+  end
+
+  // arbitration candidates, one cycle behind the state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eligible <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        logic [RING_IDX_W-1:0] inflight;
+        logic [  RING_IDX_W:0] held;
+        inflight = fetch_ptr[r] - head[r];
+        held = (RING_IDX_W + 1)'(outstanding[r]) + (RING_IDX_W + 1)'(inflight);
+        eligible[r] <= cfg.enable && init_done && cfg.ring[r].enable && !halted[r] &&
+            (tail[r] != fetch_ptr[r]) && (held < (RING_IDX_W + 1)'(cfg.ring[r].credit));
+      end
+    end
+  end
+
+  // halt events to the registers, one ring per cycle
+  logic [NUM_RINGS-1:0] halt_emit;
+
+  always_comb begin
+    halt_emit = '0;
+    for (int r = NUM_RINGS - 1; r >= 0; r--) begin
+      if (halt_pending[r]) halt_emit = NUM_RINGS'(1) << r;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      halt_pending <= '0;
+      ring_ctrl.halt_event_valid <= 1'b0;
+      ring_ctrl.halt_event_ring <= '0;
+    end else begin
+      halt_pending <= (halt_pending & ~halt_emit) | halt_set;
+      ring_ctrl.halt_event_valid <= halt_emit != '0;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (halt_emit[r]) ring_ctrl.halt_event_ring <= RING_W'(r);
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_state_out
+    assign ring_ctrl.head[r] = head[r];
+    assign ring_ctrl.tail[r] = tail[r];
+    assign ring_ctrl.halted[r] = halted[r];
+    assign ring_ctrl.halt_cause[r] = halt_cause[r];
+    assign ring_ctrl.outstanding[r] = outstanding[r];
+  end
+
+  // accepted descriptors wait here for a rid
+  accepted_t accepted;
+  accepted_t out_head;
+  logic out_valid;
+  logic out_push_ready;
+  logic open_fire;
+  request_t request_entry;
+  logic request_push_ready;
+  logic [1:0] request_count;
+
+  always_comb begin
+    accepted.ring = p3_ring;
+    accepted.cpl_tag = p3_desc.cpl_tag;
+    accepted.cpl_va = p3_desc.cpl_va;
+    accepted.pasid = p3_ring_pasid;
+    accepted.irq = p3_desc.flags[FLAG_IRQ] && p3_irq_enable;
+    accepted.immediate = p3_detail != DETAIL_NONE;
+    accepted.status = (p3_detail != DETAIL_NONE) ? STATUS_INVALID : STATUS_SUCCESS;
+    accepted.detail = p3_detail;
+    accepted.opcode = p3_desc.opcode;
+    accepted.drive = p3_desc.drive[DRIVE_W-1:0];
+    accepted.nsid = p3_desc.nsid;
+    accepted.slba = p3_desc.slba;
+    accepted.nlb = p3_desc.nlb;
+    accepted.dst_va = p3_desc.dst_va;
+  end
+
+  vgd_fifo #(
+      .WIDTH($bits(accepted_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_accepted (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(consume),
+      .push_ready(out_push_ready),
+      .push_data(accepted),
+      .pop_valid(out_valid),
+      .pop_ready(open_fire),
+      .pop_data(out_head),
+      .count(out_count)
+  );
+
+  assign open.valid = out_valid && rid_valid && (out_head.immediate || request_push_ready);
+  assign open.data.rid = rid_next;
+  assign open.data.ring = out_head.ring;
+  assign open.data.cpl_tag = out_head.cpl_tag;
+  assign open.data.cpl_va = out_head.cpl_va;
+  assign open.data.pasid = out_head.pasid;
+  assign open.data.irq = out_head.irq;
+  assign open.data.immediate = out_head.immediate;
+  assign open.data.status = out_head.status;
+  assign open.data.detail = out_head.detail;
+  assign open_fire = open.valid && open.ready;
+  assign rid_take = open_fire;
+
+  always_comb begin
+    request_entry.rid = rid_next;
+    request_entry.ring = out_head.ring;
+    request_entry.opcode = out_head.opcode;
+    request_entry.drive = out_head.drive;
+    request_entry.nsid = out_head.nsid;
+    request_entry.slba = out_head.slba;
+    request_entry.nlb = out_head.nlb;
+    request_entry.dst_va = out_head.dst_va;
+    request_entry.pasid = out_head.pasid;
+    request_entry.cpl_va = out_head.cpl_va;
+  end
+
+  vgd_fifo #(
+      .WIDTH($bits(request_t)),
+      .DEPTH(REQUEST_DEPTH)
+  ) u_request (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(open_fire && !out_head.immediate),
+      .push_ready(request_push_ready),
+      .push_data(request_entry),
+      .pop_valid(request.valid),
+      .pop_ready(request.ready),
+      .pop_data(request.data),
+      .count(request_count)
+  );
+
+  // observed by the bound checker
+  logic [BUFFERS-1:0] buffer_busy_vector;
+  logic [BUFFERS-1:0] buffer_done_vector;
+  logic release_underflow;
+
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer_vector
+    assign buffer_busy_vector[b] = buffer_busy[b];
+    assign buffer_done_vector[b] = buffer_done[b];
+  end
+
+  assign release_underflow = release_fire && outstanding[release_rid.data.ring] == '0;
+
+  logic unused_ring;
+  assign unused_ring = ^{out_push_ready, stream_offset[BATCH_W-1], p3_desc, rid_free_count, p3_index, mem_rd.r_id, request_count, buffer_busy_vector,
+                         buffer_done_vector, release_underflow};
+endmodule

@@ -1,0 +1,97 @@
+module vgd_ring_checker
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   ar_valid,
+    input logic                   ar_ready,
+    input logic [CLIENT_ID_W-1:0] ar_id,
+    input logic [     ADDR_W-1:0] ar_addr,
+    input logic [      LEN_W-1:0] ar_len,
+    input logic [     SIZE_W-1:0] ar_size,
+    input logic                   r_valid,
+    input logic [CLIENT_ID_W-1:0] r_id,
+    input logic [            7:0] buffer_busy,
+    input logic [            7:0] buffer_done,
+
+    input logic          open_valid,
+    input logic          open_ready,
+    input request_open_t open_data,
+    input logic          request_valid,
+    input logic          request_ready,
+    input request_t      request_data,
+    input logic          release_valid,
+    input logic          release_ready,
+    input rid_release_t  release_data,
+    input logic          halt_ready,
+
+    input logic           consume,
+    input logic           accepted_push_ready,
+    input logic [RID_W:0] rid_free_count,
+    input logic           release_underflow
+);
+  logic [NUM_RIDS-1:0] opened;
+
+  // descriptor reads
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(
+      ar_id
+  ) && $stable(
+      ar_addr
+  ) && $stable(
+      ar_len
+  ));
+
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_valid |-> ar_size == SIZE_W'(BEAT_SHIFT) && ar_len <= 8'd3 && ar_addr[6:0] == 7'h00 &&
+        ({1'b0, ar_addr[8:7]} + ar_len[2:0]) <= 3'd3);
+
+  a_r_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r_valid |-> buffer_busy[r_id[2:0]] && !buffer_done[r_id[2:0]]);
+
+  // output handshakes
+  a_open_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) open_valid && !open_ready |=> open_valid && $stable(
+      open_data
+  ));
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    request_valid && !request_ready |=> request_valid && $stable(
+      request_data
+  ));
+
+  a_accepted_room :
+  assert property (@(posedge clk) disable iff (!rst_n) consume |-> accepted_push_ready);
+
+  a_release_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !release_underflow);
+
+  a_rid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) rid_free_count <= (RID_W + 1)'(NUM_RIDS));
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) $past(
+      !rst_n
+  ) && !rst_n |-> !ar_valid && !open_valid && !request_valid && !release_ready && !halt_ready);
+
+  // a request follows the accepted open of its rid
+  a_request_opened :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    request_valid && request_ready |-> opened[request_data.rid]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      opened <= '0;
+    end else begin
+      if (request_valid && request_ready) opened[request_data.rid] <= 1'b0;
+      if (open_valid && open_ready && !open_data.immediate) opened[open_data.rid] <= 1'b1;
+    end
+  end
+
+  logic unused_release;
+  assign unused_release = ^{release_valid, release_data, r_id[CLIENT_ID_W-1:3]};
+endmodule
