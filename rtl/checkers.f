@@ -2,3 +2,9 @@ split/vgd_split_checker.sv
 split/vgd_split_bind.sv
 sub/vgd_sub_checker.sv
 sub/vgd_sub_bind.sv
+regs/vgd_regs_checker.sv
+regs/vgd_regs_bind.sv
+ring/vgd_ring_checker.sv
+ring/vgd_ring_bind.sv
+atc/vgd_atc_checker.sv
+atc/vgd_atc_bind.sv

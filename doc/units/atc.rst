@@ -1,0 +1,217 @@
+ATC
+===
+
+The ATC (``vgd_atc``) caches ATS translations for the splitter, the completion
+engine and the inbound router. It holds 2,048 entries in 256 sets of 8 ways, a
+16-entry micro-TLB per inbound stream, a 32-entry miss table with merging, the
+pin counts and the epoch counters.
+
+Structure
+---------
+
+================ ================================================== ==========================
+Submodule        Contents                                           Storage
+================ ================================================== ==========================
+vgd_atc          port arbiter, two-stage SRAM pipeline, valid bits, valid 256 x 8 flops,
+                 tree pseudo-LRU, answers, re-request buffer          LRU 256 x 7 flops
+vgd_atc_array    one bank per way, one set per row                  8 x vgd_ram_1p 256 x 128
+vgd_atc_utlb     one micro-TLB (instantiated once per stream)       16 entries in flops
+vgd_atc_miss     miss table, agent requests, install and waiter     32 entries in flops,
+                 walk                                               waiters and links in
+                                                                    vgd_ram_1r1w 576 deep
+vgd_atc_pin      pin and unpin queues, read-modify-write of counts  vgd_ram_1r1w 2,048 x 11
+vgd_atc_epoch    current epoch and four access counters             4 x 16-bit counters
+================ ================================================== ==========================
+
+An SRAM entry holds the PASID, the virtual page at its own size, the physical page,
+the page size and the read and write permissions (128 bits). One bank per way lets
+a fill write its entry in one cycle, because the RAM wrapper has no write mask. The
+set index is ``atc_set_index(pasid, vpn, size)`` from the package.
+
+SRAM pipeline
+-------------
+
+One operation is granted per cycle, in this order: invalidation work, fill read or
+fill write, inbound lookup, pre and record lookups. Invalidation work is held back
+in a cycle that follows an invalidation grant whenever another requester waits, so
+it gets exactly one cycle in two under load. In the first stage the granted
+operation reads the set (or writes one bank for a fill). In the second stage the
+row is compared with the valid bits as they stand in that cycle, and the result is
+applied.
+
+================= ==================================================================
+Operation         Second stage
+================= ==================================================================
+inbound lookup    tag, size and write permission compare. A hit answers ``fill`` with
+                  HIT, refills the stream's micro-TLB and counts the access. A miss
+                  goes to the miss table.
+pre or record     three reads in turn (2 MiB, 64 KiB, 4 KiB sets). The first read
+                  with a permitted hit answers at once, the later ones are ignored.
+                  A record hit is counted. After the third read without a hit the
+                  request goes to the miss table.
+fill read         finds an entry for the same page to replace in place
+INV_PROBE,        clears the matching ways of the set, the matching micro-TLB entries
+INV_SWEEP         and marks overlapping miss-table entries
+INV_GLOBAL        clears every valid bit and micro-TLB entry (no SRAM read)
+================= ==================================================================
+
+A way matches invalidation work when the PASID matches (or ``pasid_valid`` is 0)
+and its page overlaps the work's range. The range is taken as aligned to its size,
+as ``ats_inv`` delivers it. ``work_done`` is asserted in the cycle after the second
+stage, when the clears are visible. A hit is answered in the second stage, so a
+clear applied after the read always finds the answer already counted in the old
+epoch, and a read after the clear sees the cleared valid bit.
+
+An inbound or pre/record lookup is started only while the miss table has a free
+entry for each lookup still in flight, so a miss never finds the table full.
+
+Micro-TLBs
+----------
+
+The lookup compares the stream's 16 entries with the request in the same cycle
+(PASID, size and page) and returns the physical page and the current epoch. A hit
+is counted in that cycle. A refill replaces an entry for the same page, else a free
+entry, else the round-robin victim. Only translations with write permission are
+installed, at the size the inbound request gave.
+
+Fills and replacement
+---------------------
+
+A fill is installed only if the completion grants read or write permission. The
+way is chosen in the write cycle from flops: the entry for the same page found by
+the fill read, else the first invalid way, else the pseudo-LRU way among unpinned
+ways. A pin taken in the same cycle counts as pinned. If every way is valid and
+pinned the fill is not installed. A fill is dropped if its entry was hit by an
+invalidation since the completion was accepted, including one applied in the write
+cycle itself.
+
+Miss table
+----------
+
+Each entry holds the PASID, the requested page, the merge key size, the completion
+and the head and tail of its waiter list. A new miss merges into an open entry of
+the same PASID whose key region (the inbound request's page size, or 4 KiB for pre
+and record lookups) contains its address. Otherwise it takes a free entry and a
+request is queued for ``ats_treq`` (id = entry index, ``no_write`` = 0).
+
+Waiters are numbered 0 to 511 (inbound tickets), 512 to 543 (pre ids) and 544 to
+575 (record ids). Their address, hint size, permission and pin request are written
+into a RAM when they join, and the lists are linked through a second RAM, so no RAM
+is searched.
+
+================= ===================================================================
+Entry state       Event
+================= ===================================================================
+open, not sent    merges allowed. Invalidations are ignored because the request has
+                  not left.
+open, sent        an invalidation overlapping the 2 MiB region of the requested
+                  address marks the entry stale. A stale completion is discarded and
+                  the request is sent again.
+done              completion stored, queued for the engine. No merges. An overlapping
+                  invalidation marks the entry invalidated.
+================= ===================================================================
+
+The engine takes one done entry at a time: fill read, fill write, then a walk of
+its waiters at one per cycle. Each waiter is answered only if the entry is not
+invalidated and the waiter's address lies in the returned page (the requested 4 KiB
+page for an error completion). Other waiters are relinked into a new list, and the
+entry reopens with the first kept waiter's address, so they are requested again
+without needing another entry. A walk answer waits a cycle when the second stage
+answers on the same port, and a relink waits when a merge uses the link RAM.
+
+============================================ =================
+Waiter and completion                        Result
+============================================ =================
+error completion (UR or CA)                  FAULT
+needed permission missing                    NOT_PRESENT
+inbound, returned page smaller than its hint NOT_PRESENT
+pre with pin, fill not installed             NOPIN
+otherwise                                    HIT
+============================================ =================
+
+An inbound HIT returns the physical page at the hint size within the returned page,
+refills the micro-TLB and is counted in the epoch current at the answer. A record
+HIT is counted the same way.
+
+Pins and re-requests
+--------------------
+
+Pins come from pre answers with ``pin`` set. Unpins come from ``unpin_split`` and
+``unpin_cpl``. One update per cycle is made to the count RAM, pins first, with a
+bypass for an update of the slot written in the previous cycle. A flop per slot
+records a non-zero count for replacement. The counts are cleared in the 2,048
+cycles after reset, and ``pre.req_ready`` stays low until then.
+
+When an invalidation clears pinned ways, their translations are placed in a
+re-request buffer and requested once no invalidation work is pending (an earlier
+request would be made stale by the rest of the same invalidation). A second burst
+of pinned clears replaces re-requests not yet made. This costs only a later miss,
+because pins and re-requests do not affect correctness.
+
+Epochs
+------
+
+The counters take up to three increments (micro-TLB hit, inbound fill HIT, record
+HIT, all in the current epoch) and three releases per cycle. ``epoch_idle[e]`` is
+counter e equal to zero. ``advance`` moves to the next epoch only if that epoch is
+idle, and is ignored otherwise.
+
+Assertions
+----------
+
+``vgd_atc_checker`` is bound to ``vgd_atc`` by ``vgd_atc_bind.sv``:
+
+* a miss never finds the miss table full, and its free count stays in range;
+* an unpin never finds a count of zero and a pin never wraps a count;
+* the pin queue never overflows;
+* ``advance`` is asserted only when the next epoch is idle, and no epoch counter wraps;
+* ``ats_treq`` and ``inv.work`` hold valid and data until ready;
+* a micro-TLB hit only answers a lookup;
+* every valid and ready output is low in the cycle after a reset cycle.
+
+Deviations and limits
+---------------------
+
+* ``unpin_split`` and ``unpin_cpl`` are queued 16 deep and ready drops when a queue
+  is full. The pin RAM takes one update per cycle, so a sustained combined unpin
+  rate above one per cycle is not absorbed.
+* A completion granting read but not write permission is cached with its
+  permissions. A write lookup treats it as a miss.
+* A global invalidation does not re-request pinned entries.
+
+Verification
+------------
+
+The unit testbench is ``dv/unit/atc/run.sh``. Its C++ harness keeps an agent page
+table in 2 MiB regions of 4 KiB, 64 KiB or 2 MiB pages, answers requests after a
+random latency with back-pressure on ``ats_treq_ready``, and acts as the ATS engine
+(three probes for a range of at most 64 KiB, a 256-set sweep for a 2 MiB range,
+global). Every answer is checked against the current page table and the tables
+replaced by invalidations whose work is not yet all done. A translation from a
+replaced table is an error from the cycle its last ``work_done`` is seen. The
+harness also models the four epoch counters and checks ``epoch``, ``epoch_idle``
+and the epoch of every counted answer each cycle.
+
+========================== =============================================================
+Test                       Checks
+========================== =============================================================
+inbound_basic              agent fill, micro-TLB refill per stream, SRAM hit for a second stream
+probe_sizes                pre and record lookups of each page size, cached after the first
+miss_merge                 20 misses to one page make one request
+invalidate_probe           probe clears the SRAM entry and the micro-TLB
+invalidate_global          global clear of SRAM and micro-TLBs
+refill_race                SRAM refill against a probe at eight offsets
+nopin                      ninth pin in a full set is NOPIN, then HIT after unpins
+pinned_rerequest           clearing a pinned entry requests it again, and it is installed
+epochs                     counts, releases and advances with one epoch held busy
+case1_stale_region         invalidation in the 2 MiB region of an outstanding miss
+case2_covered_waiters      waiter outside the returned page requested at its own address
+case3_walk_invalidate      invalidation during the walk of 48 waiters
+case5_permission_upgrade   hit without write permission goes to the agent and is replaced
+reset_mid_traffic          reset in random traffic, lookup and record request in the first cycle
+random_seed_1 to 3         30,000 cycles each of random traffic, remaps and invalidations
+========================== =============================================================
+
+``dv/unit/atc/plan_rules.sh`` applies the earlier rule for each of the four review
+cases to a copy of the RTL and checks that the case's test fails on it. It is not
+part of ``run.sh`` because it builds four models (about four minutes).

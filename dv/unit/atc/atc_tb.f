@@ -1,0 +1,14 @@
+-F ../../macros/macros.f
+../../../rtl/pkg/vgd_pkg.sv
+../../../rtl/if/vgd_stream_if.sv
+../../../rtl/if/vgd_cfg_if.sv
+../../../rtl/if/vgd_xlate_if.sv
+../../../rtl/if/vgd_utlb_if.sv
+../../../rtl/if/vgd_inv_if.sv
+../../../rtl/lib/vgd_fifo.sv
+../../../rtl/lib/vgd_ram_1p.sv
+../../../rtl/lib/vgd_ram_1r1w.sv
+-F ../../../rtl/atc/atc.f
+../../../rtl/atc/vgd_atc_checker.sv
+../../../rtl/atc/vgd_atc_bind.sv
+tb_atc_top.sv

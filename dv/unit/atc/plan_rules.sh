@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# Applies the first plan's rule for each review case to a copy of the RTL and checks that the case's test fails.
+set -u
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${BUILD_DIR:-$root/build/unit/atc}/plan_rules
+source "$root/dv/common/verilator_flags.sh"
+
+# name@test@file@original text@plan's text
+rules=(
+  "stale_by_page@case1_stale_region@vgd_atc_miss.sv@& page_mask(PAGE_2M) & ~snoop_mask@& page_mask(entry_key[i]) & ~snoop_mask"
+  "release_all@case2_covered_waiters@vgd_atc_miss.sv@assign node_keep = !engine_usable || !node_covered;@assign node_keep = !engine_usable;"
+  "count_at_completion@case3_walk_invalidate@vgd_atc_miss.sv@assign node_keep = !engine_usable || !node_covered;@assign node_keep = !node_covered;"
+  "hit_ignores_permission@case5_permission_upgrade@vgd_atc.sv@&& (b_probe_req.need_write ? row[way].write : row[way].read)@&& 1'b1"
+)
+
+status=0
+for rule in "${rules[@]}"; do
+  IFS='@' read -r name test file original replacement <<<"$rule"
+  copy="$build/$name"
+  rm -rf "$copy"
+  mkdir -p "$copy/rtl/atc"
+  cp "$root"/rtl/atc/*.sv "$root/rtl/atc/atc.f" "$copy/rtl/atc/"
+  python3 -c 'import sys; p, a, b = sys.argv[1:]; t = open(p).read(); open(p, "w").write(t.replace(a, b, 1))' \
+    "$copy/rtl/atc/$file" "$original" "$replacement"
+  if cmp -s "$root/rtl/atc/$file" "$copy/rtl/atc/$file"; then
+    echo "FAIL $name rule not applied"
+    status=1
+    continue
+  fi
+  sed "s#../../../rtl/atc/#$copy/rtl/atc/#; s#-F ../../macros#-F $root/dv/macros#; s#../../../rtl/#$root/rtl/#; s#^tb_atc_top.sv#$here/tb_atc_top.sv#" \
+    "$here/atc_tb.f" >"$copy/tb.f"
+  if ! $VERILATOR $VERILATOR_FLAGS -Wno-lint -Wno-style --top-module tb_atc_top -Mdir "$copy/obj" -o tb_atc \
+      -F "$copy/tb.f" "$here/tb_atc.cpp" >"$copy/build.log" 2>&1; then
+    echo "FAIL $name build"
+    status=1
+    continue
+  fi
+  if ATC_TEST="$test" "$copy/obj/tb_atc" | grep -q "^FAIL $test"; then
+    echo "PASS $name caught by $test"
+  else
+    echo "FAIL $name not caught by $test"
+    status=1
+  fi
+done
+exit $status

@@ -1,0 +1,17 @@
+#!/usr/bin/env bash
+set -u
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../../.." && pwd)
+build=${BUILD_DIR:-$root/build/unit/atc}
+source "$root/dv/common/verilator_flags.sh"
+mkdir -p "$build"
+
+if ! $VERILATOR $VERILATOR_FLAGS -Wno-lint -Wno-style --top-module tb_atc_top -Mdir "$build" -o tb_atc \
+    -F "$here/atc_tb.f" "$here/tb_atc.cpp" >"$build/build.log" 2>&1; then
+  tail -n 30 "$build/build.log"
+  echo "FAIL build see $build/build.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+"$build/tb_atc"

@@ -1,0 +1,1297 @@
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_atc_top.h"
+#include "verilated.h"
+
+namespace {
+
+// page sizes and results as numbered at the ports
+constexpr int PAGE_4K = 0;
+constexpr int PAGE_64K = 1;
+constexpr int PAGE_2M = 2;
+constexpr int HIT = 0;
+constexpr int NOPIN = 1;
+constexpr int NOT_PRESENT = 2;
+constexpr int FAULT = 3;
+constexpr int INV_PROBE = 0;
+constexpr int INV_SWEEP = 1;
+constexpr int INV_GLOBAL = 2;
+constexpr int TICKETS = 512;
+constexpr int IDS = 32;
+constexpr int EPOCHS = 4;
+constexpr int PIN_INIT_CYCLES = 2100;
+constexpr uint64_t VPN_MASK = (uint64_t(1) << 52) - 1;
+
+int size_shift(int size) { return size == PAGE_2M ? 9 : (size == PAGE_64K ? 4 : 0); }
+uint64_t page_mask(int size) { return VPN_MASK & ~((uint64_t(1) << size_shift(size)) - 1); }
+
+// set index as the ATS engine computes it for probes
+unsigned set_index(uint32_t pasid, uint64_t vpn, int size) {
+  uint64_t page = vpn >> size_shift(size);
+  unsigned index = (page & 0xff) ^ ((page >> 8) & 0xff) ^ ((page >> 16) & 0xff) ^ (pasid & 0xff) ^
+                   ((pasid >> 8) & 0xff) ^ ((pasid >> 16) & 0xf) ^ unsigned(size);
+  return index & 0xff;
+}
+
+// agent page table: each 2 MiB region holds one layout of equal pages
+struct PageEntry {
+  uint64_t ppn = 0;
+  bool read = false;
+  bool write = false;
+  bool fault = false;
+};
+
+struct Layout {
+  int size = PAGE_4K;
+  std::vector<PageEntry> pages;
+  const PageEntry& at(uint64_t vpn) const { return pages[(vpn & 0x1ff) >> size_shift(size)]; }
+};
+
+struct Region {
+  Layout current;
+  std::vector<std::pair<Layout, int>> retired;  // allowed until invalidation id completes
+};
+
+struct AgentAnswer {
+  int status = 0;
+  uint64_t ppn = 0;
+  int size = 0;
+  bool read = false;
+  bool write = false;
+};
+
+struct WorkItem {
+  int kind;
+  unsigned set;
+  bool pasid_valid;
+  uint32_t pasid;
+  uint64_t vpn;
+  unsigned size_log2;
+  int inv_id;
+};
+
+struct Ticket {
+  bool busy = false;
+  uint32_t pasid;
+  uint64_t vpn;
+  int hint;
+  int stream;
+};
+
+struct Request {
+  bool busy = false;
+  uint32_t pasid;
+  uint64_t vpn;
+  bool need_write;
+  bool pin;
+};
+
+struct Pending {
+  uint64_t due;
+  int id;
+  AgentAnswer answer;
+};
+
+struct Release {
+  uint64_t due;
+  int port;
+  int epoch;
+};
+
+struct Unpin {
+  uint64_t due;
+  unsigned slot;
+};
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context) : context_(context) { top_ = std::make_unique<Vtb_atc_top>(context); }
+
+  // configuration of a test
+  uint64_t seed = 1;
+  int latency_min = 5;
+  int latency_max = 60;
+  int treq_ready_percent = 100;
+  bool hold_agent = false;
+  std::string error;
+
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  int treq_count = 0;
+  int tcpl_count = 0;
+  int lookup_hits = 0;
+  int fill_hits = 0;
+  int pre_hits = 0;
+  int record_hits = 0;
+  int nopins = 0;
+  int not_presents = 0;
+  int faults = 0;
+  std::vector<uint64_t> treq_vpns;
+
+  std::map<std::pair<uint32_t, uint64_t>, Region> table;
+  std::map<int, int> inv_items_left;
+  int next_inv_id = 1;
+  std::deque<WorkItem> work_queue;
+  std::deque<WorkItem> work_applied;
+  std::vector<Ticket> tickets = std::vector<Ticket>(TICKETS);
+  std::vector<Request> pre = std::vector<Request>(IDS);
+  std::vector<Request> record = std::vector<Request>(IDS);
+  std::map<int, std::pair<uint32_t, uint64_t>> agent_outstanding;
+  std::vector<Pending> agent_pending;
+  std::deque<Pending> agent_ready;
+  std::vector<Release> releases;
+  std::vector<Release> fresh_releases;
+  std::vector<Unpin> unpins;
+  bool hold_pins = false;
+  std::vector<unsigned> held_pins;
+  std::map<unsigned, int> pin_counts;
+  long epoch_count[EPOCHS] = {0, 0, 0, 0};
+  int epoch = 0;
+  int previous_epoch = 0;
+  bool advance_random = false;
+
+  // stimulus held until accepted
+  bool miss_pending = false;
+  int miss_ticket = 0;
+  bool pre_pending = false;
+  int pre_id = 0;
+  bool record_pending = false;
+  int record_id = 0;
+  bool tcpl_pending = false;
+  Pending tcpl_current;
+
+  Vtb_atc_top* dut() { return top_.get(); }
+
+  void fail(const std::string& message) {
+    if (error.empty()) error = "cycle " + std::to_string(cycle) + ": " + message;
+  }
+
+  // page table
+  Layout make_layout(int size, bool allow_holes) {
+    Layout layout;
+    layout.size = size;
+    int pages = 512 >> size_shift(size);
+    for (int i = 0; i < pages; i++) {
+      PageEntry entry;
+      entry.ppn = ((rng() & 0xffffffull) << 9) | (uint64_t(i) << size_shift(size));
+      unsigned pick = rng() % 100;
+      entry.read = true;
+      entry.write = true;
+      if (allow_holes && pick < 8) entry.write = false;
+      if (allow_holes && pick >= 8 && pick < 12) entry.read = entry.write = false;
+      if (allow_holes && pick >= 12 && pick < 14) entry.fault = true;
+      layout.pages.push_back(entry);
+    }
+    return layout;
+  }
+
+  Region& region(uint32_t pasid, uint64_t vpn) {
+    auto key = std::make_pair(pasid, vpn >> 9);
+    auto found = table.find(key);
+    if (found == table.end()) {
+      Region fresh;
+      fresh.current = make_layout(int(rng() % 3), false);
+      found = table.emplace(key, fresh).first;
+    }
+    return found->second;
+  }
+
+  // same translations at a smaller page size, so no invalidation is needed
+  Layout split(const Layout& layout, int size) {
+    Layout result;
+    result.size = size;
+    int pages = 512 >> size_shift(size);
+    for (int i = 0; i < pages; i++) {
+      uint64_t offset = uint64_t(i) << size_shift(size);
+      PageEntry entry = layout.at(offset);
+      entry.ppn = entry.ppn | (offset & ~page_mask(layout.size));
+      result.pages.push_back(entry);
+    }
+    return result;
+  }
+
+  void set_layout(uint32_t pasid, uint64_t vpn, const Layout& layout) {
+    Region& r = region(pasid, vpn);
+    r.current = layout;
+  }
+
+  AgentAnswer agent_answer(uint32_t pasid, uint64_t vpn) {
+    Region& r = region(pasid, vpn);
+    const PageEntry& entry = r.current.at(vpn);
+    AgentAnswer answer;
+    answer.size = r.current.size;
+    if (entry.fault) {
+      answer.status = 1;
+      return answer;
+    }
+    answer.ppn = entry.ppn;
+    answer.read = entry.read;
+    answer.write = entry.write;
+    return answer;
+  }
+
+  // every layout a lookup may still reflect: the current one and those whose invalidation is not done
+  bool any_layout(uint32_t pasid, uint64_t vpn, const std::function<bool(const Layout&, const PageEntry&)>& test) {
+    Region& r = region(pasid, vpn);
+    if (test(r.current, r.current.at(vpn))) return true;
+    for (auto& [layout, id] : r.retired) {
+      if (test(layout, layout.at(vpn))) return true;
+    }
+    return false;
+  }
+
+  void check_inbound(const char* what, uint32_t pasid, uint64_t vpn, int hint, int result, uint64_t ppn) {
+    bool ok = false;
+    if (result == HIT) {
+      ok = any_layout(pasid, vpn, [&](const Layout& layout, const PageEntry& e) {
+        if (e.fault || !e.write || layout.size < hint) return false;
+        uint64_t expected = e.ppn | (vpn & ~page_mask(layout.size) & page_mask(hint));
+        return expected == ppn;
+      });
+    } else if (result == NOT_PRESENT) {
+      ok = any_layout(pasid, vpn, [&](const Layout& layout, const PageEntry& e) {
+        return !e.fault && (!e.write || layout.size < hint);
+      });
+    } else if (result == FAULT) {
+      ok = any_layout(pasid, vpn, [&](const Layout&, const PageEntry& e) { return e.fault; });
+    }
+    if (!ok) {
+      char text[200];
+      snprintf(text, sizeof text, "%s: result %d ppn %llx for pasid %u vpn %llx hint %d not allowed", what, result,
+               (unsigned long long)ppn, pasid, (unsigned long long)vpn, hint);
+      fail(text);
+    }
+  }
+
+  void check_xlate(const char* what, const Request& request, int result, uint64_t ppn, int size) {
+    bool ok = false;
+    auto permitted = [&](const PageEntry& e) { return request.need_write ? e.write : e.read; };
+    if (result == HIT || result == NOPIN) {
+      ok = any_layout(request.pasid, request.vpn, [&](const Layout& layout, const PageEntry& e) {
+        return !e.fault && permitted(e) && layout.size == size && e.ppn == ppn;
+      });
+    } else if (result == NOT_PRESENT) {
+      ok = any_layout(request.pasid, request.vpn,
+                      [&](const Layout&, const PageEntry& e) { return !e.fault && !permitted(e); });
+    } else {
+      ok = any_layout(request.pasid, request.vpn, [&](const Layout&, const PageEntry& e) { return e.fault; });
+    }
+    if (!ok) {
+      char text[200];
+      snprintf(text, sizeof text, "%s: result %d ppn %llx size %d for pasid %u vpn %llx not allowed", what, result,
+               (unsigned long long)ppn, size, request.pasid, (unsigned long long)request.vpn);
+      fail(text);
+    }
+  }
+
+  // invalidation as the ATS engine sends it
+  int invalidate(uint32_t pasid, uint64_t vpn, int size_log2) {
+    int id = next_inv_id++;
+    std::vector<WorkItem> items;
+    uint64_t base = vpn & ~((uint64_t(1) << (size_log2 - 12)) - 1);
+    if (size_log2 <= 16) {
+      std::set<unsigned> sets;
+      int pages = 1 << (size_log2 - 12);
+      for (int i = 0; i < pages; i++) sets.insert(set_index(pasid, base + i, PAGE_4K));
+      std::vector<std::pair<unsigned, int>> probes;
+      for (unsigned s : sets) probes.push_back({s, PAGE_4K});
+      probes.push_back({set_index(pasid, base, PAGE_64K), PAGE_64K});
+      probes.push_back({set_index(pasid, base, PAGE_2M), PAGE_2M});
+      for (auto& [s, sz] : probes) items.push_back({INV_PROBE, s, true, pasid, base, unsigned(size_log2), id});
+    } else {
+      for (unsigned s = 0; s < 256; s++) items.push_back({INV_SWEEP, s, true, pasid, base, unsigned(size_log2), id});
+    }
+    for (auto& item : items) work_queue.push_back(item);
+    inv_items_left[id] = int(items.size());
+    return id;
+  }
+
+  int invalidate_global() {
+    int id = next_inv_id++;
+    work_queue.push_back({INV_GLOBAL, 0, false, 0, 0, 12, id});
+    inv_items_left[id] = 1;
+    for (auto& [key, r] : table) {
+      r.retired.push_back({r.current, id});
+    }
+    return id;
+  }
+
+  // change the agent's table and queue the matching invalidation
+  int remap_region(uint32_t pasid, uint64_t vpn, const Layout& layout) {
+    Region& r = region(pasid, vpn);
+    int id = invalidate(pasid, vpn & page_mask(PAGE_2M), 21);
+    r.retired.push_back({r.current, id});
+    r.current = layout;
+    return id;
+  }
+
+  int remap_page(uint32_t pasid, uint64_t vpn, int page_size_log2, const Layout& layout) {
+    Region& r = region(pasid, vpn);
+    int id = invalidate(pasid, vpn, page_size_log2);
+    r.retired.push_back({r.current, id});
+    r.current = layout;
+    return id;
+  }
+
+  bool invalidation_done(int id) { return inv_items_left.count(id) == 0; }
+
+  void retire_done(int id) {
+    for (auto& [key, r] : table) {
+      std::vector<std::pair<Layout, int>> keep;
+      for (auto& entry : r.retired) {
+        if (entry.second != id) keep.push_back(entry);
+      }
+      r.retired.swap(keep);
+    }
+  }
+
+  // clock
+  void eval_low() {
+    top_->clk = 0;
+    top_->eval();
+  }
+
+  void posedge() {
+    top_->clk = 1;
+    top_->eval();
+    cycle++;
+    if (context_->gotError()) {
+      fail("assertion failed in the checker");
+      context_->gotError(false);
+    }
+  }
+
+  void clear_inputs() {
+    auto* d = top_.get();
+    d->pre_req_valid = 0;
+    d->record_req_valid = 0;
+    d->lookup_valid = 0;
+    d->miss_valid = 0;
+    d->unpin_split_valid = 0;
+    d->unpin_cpl_valid = 0;
+    d->release_mem_valid = 0;
+    d->release_up_valid = 0;
+    d->release_record_valid = 0;
+    d->work_valid = 0;
+    d->advance = 0;
+    d->treq_ready = 0;
+    d->tcpl_valid = 0;
+  }
+
+  void forget_traffic() {
+    for (auto& t : tickets) t.busy = false;
+    for (auto& r : pre) r.busy = false;
+    for (auto& r : record) r.busy = false;
+    agent_outstanding.clear();
+    agent_pending.clear();
+    agent_ready.clear();
+    releases.clear();
+    fresh_releases.clear();
+    unpins.clear();
+    held_pins.clear();
+    pin_counts.clear();
+    for (auto& c : epoch_count) c = 0;
+    epoch = 0;
+    previous_epoch = 0;
+    work_queue.clear();
+    work_applied.clear();
+    inv_items_left.clear();
+    for (auto& [key, r] : table) r.retired.clear();
+    miss_pending = pre_pending = record_pending = tcpl_pending = false;
+  }
+
+  void reset(int cycles) {
+    clear_inputs();
+    top_->rst_n = 0;
+    for (int i = 0; i < cycles; i++) {
+      eval_low();
+      if (top_->pre_req_ready || top_->record_req_ready || top_->miss_ready || top_->work_ready ||
+          top_->treq_valid || top_->fill_valid || top_->pre_rsp_valid || top_->record_rsp_valid ||
+          top_->tcpl_ready || top_->release_ready || top_->unpin_split_ready || top_->unpin_cpl_ready) {
+        if (i > 0) fail("valid or ready high during reset");
+      }
+      posedge();
+    }
+    forget_traffic();
+    top_->rst_n = 1;
+  }
+
+  // requests from the tests
+  bool issue_miss(int stream, uint32_t pasid, uint64_t vpn, int hint) {
+    if (miss_pending) return false;
+    for (int t = 0; t < TICKETS; t++) {
+      int ticket = (t + int(rng() % TICKETS)) % TICKETS;
+      if (!tickets[ticket].busy) {
+        tickets[ticket] = {true, pasid, vpn, hint, stream};
+        miss_pending = true;
+        miss_ticket = ticket;
+        return true;
+      }
+    }
+    return false;
+  }
+
+  bool issue_pre(uint32_t pasid, uint64_t vpn, bool need_write, bool pin) {
+    if (pre_pending) return false;
+    for (int i = 0; i < IDS; i++) {
+      if (!pre[i].busy) {
+        pre[i] = {true, pasid, vpn, need_write, pin};
+        pre_pending = true;
+        pre_id = i;
+        return true;
+      }
+    }
+    return false;
+  }
+
+  bool issue_record(uint32_t pasid, uint64_t vpn) {
+    if (record_pending) return false;
+    for (int i = 0; i < IDS; i++) {
+      if (!record[i].busy) {
+        record[i] = {true, pasid, vpn, true, false};
+        record_pending = true;
+        record_id = i;
+        return true;
+      }
+    }
+    return false;
+  }
+
+  int hint_for(uint32_t pasid, uint64_t vpn) { return region(pasid, vpn).current.size; }
+
+  void count(int e) { epoch_count[e]++; }
+
+  void schedule_release(int port, int e) {
+    fresh_releases.push_back({cycle + 1 + rng() % 80, port, e});
+  }
+
+  // lookup presented by the inbound pipeline in the next cycle
+  int lookup_valid = 0;
+  int lookup_stream = 0;
+  uint32_t lookup_pasid = 0;
+  uint64_t lookup_vpn = 0;
+  int lookup_hint = 0;
+
+  void present_lookup(int stream, uint32_t pasid, uint64_t vpn, int hint) {
+    lookup_valid = 1;
+    lookup_stream = stream;
+    lookup_pasid = pasid;
+    lookup_vpn = vpn;
+    lookup_hint = hint;
+  }
+
+  bool last_lookup_hit = false;
+
+  // one clock cycle of every neighbour model
+  void step() {
+    auto* d = top_.get();
+    clear_inputs();
+
+    // inbound
+    d->lookup_valid = lookup_valid;
+    d->lookup_stream = lookup_stream;
+    d->lookup_pasid = lookup_pasid;
+    d->lookup_vpn = lookup_vpn;
+    d->lookup_page_size = lookup_hint;
+    if (miss_pending) {
+      const Ticket& t = tickets[miss_ticket];
+      d->miss_valid = 1;
+      d->miss_ticket = miss_ticket;
+      d->miss_stream = t.stream;
+      d->miss_pasid = t.pasid;
+      d->miss_vpn = t.vpn;
+      d->miss_page_size = t.hint;
+    }
+    if (pre_pending) {
+      const Request& r = pre[pre_id];
+      d->pre_req_valid = 1;
+      d->pre_req_id = pre_id;
+      d->pre_req_pasid = r.pasid;
+      d->pre_req_vpn = r.vpn;
+      d->pre_req_need_write = r.need_write;
+      d->pre_req_pin = r.pin;
+    }
+    if (record_pending) {
+      const Request& r = record[record_id];
+      d->record_req_valid = 1;
+      d->record_req_id = record_id;
+      d->record_req_pasid = r.pasid;
+      d->record_req_vpn = r.vpn;
+      d->record_req_need_write = 1;
+    }
+
+    // invalidation work
+    if (!work_queue.empty()) {
+      const WorkItem& w = work_queue.front();
+      d->work_valid = 1;
+      d->work_kind = w.kind;
+      d->work_set = w.set;
+      d->work_pasid_valid = w.pasid_valid;
+      d->work_pasid = w.pasid;
+      d->work_vpn = w.vpn;
+      d->work_size_log2 = w.size_log2;
+    }
+
+    // releases and unpins that are due, one per port
+    bool release_ports_used[3] = {false, false, false};
+    std::vector<Release> later_releases;
+    std::vector<Release> offered_releases;
+    for (auto& r : releases) {
+      if (r.due <= cycle && !release_ports_used[r.port]) {
+        release_ports_used[r.port] = true;
+        offered_releases.push_back(r);
+        if (r.port == 0) {
+          d->release_mem_valid = 1;
+          d->release_mem_epoch = r.epoch;
+        } else if (r.port == 1) {
+          d->release_up_valid = 1;
+          d->release_up_epoch = r.epoch;
+        } else {
+          d->release_record_valid = 1;
+          d->release_record_epoch = r.epoch;
+        }
+      } else {
+        later_releases.push_back(r);
+      }
+    }
+    bool split_used = false;
+    bool cpl_used = false;
+    std::vector<Unpin> later_unpins;
+    std::vector<Unpin> offered;
+    for (auto& u : unpins) {
+      if (u.due <= cycle && !split_used && (u.slot & 1)) {
+        split_used = true;
+        d->unpin_split_valid = 1;
+        d->unpin_split_slot = u.slot;
+        offered.push_back(u);
+      } else if (u.due <= cycle && !cpl_used && !(u.slot & 1)) {
+        cpl_used = true;
+        d->unpin_cpl_valid = 1;
+        d->unpin_cpl_slot = u.slot;
+        offered.push_back(u);
+      } else {
+        later_unpins.push_back(u);
+      }
+    }
+
+    // agent
+    d->treq_ready = (rng() % 100) < unsigned(treq_ready_percent);
+    if (!hold_agent) {
+      std::vector<Pending> still;
+      for (auto& p : agent_pending) {
+        if (p.due <= cycle) agent_ready.push_back(p);
+        else still.push_back(p);
+      }
+      agent_pending.swap(still);
+    }
+    if (!tcpl_pending && !agent_ready.empty()) {
+      tcpl_current = agent_ready.front();
+      agent_ready.pop_front();
+      tcpl_pending = true;
+    }
+    if (tcpl_pending) {
+      d->tcpl_valid = 1;
+      d->tcpl_id = tcpl_current.id;
+      d->tcpl_status = tcpl_current.answer.status;
+      d->tcpl_ppn = tcpl_current.answer.ppn;
+      d->tcpl_page_size = tcpl_current.answer.size;
+      d->tcpl_read = tcpl_current.answer.read;
+      d->tcpl_write = tcpl_current.answer.write;
+    }
+
+    // epoch advance, only into an idle epoch
+    int next = (epoch + 1) % EPOCHS;
+    if (advance_random && (rng() % 16) == 0 && epoch_count[next] == 0) d->advance = 1;
+
+    eval_low();
+
+    // completed invalidation work is visible from this cycle on
+    if (d->work_done) {
+      if (work_applied.empty()) {
+        fail("work_done without work");
+      } else {
+        int id = work_applied.front().inv_id;
+        work_applied.pop_front();
+        if (--inv_items_left[id] == 0) {
+          inv_items_left.erase(id);
+          retire_done(id);
+        }
+      }
+    }
+
+    // registered answers, counted in the cycle before they appear
+    if (d->fill_valid) {
+      Ticket& t = tickets[d->fill_ticket];
+      if (!t.busy) {
+        fail("fill for a ticket not outstanding");
+      } else {
+        check_inbound("fill", t.pasid, t.vpn, t.hint, d->fill_result, d->fill_ppn);
+        if (d->fill_result == HIT) {
+          fill_hits++;
+          if (int(d->fill_epoch) != previous_epoch) fail("fill counted in the wrong epoch");
+          count(d->fill_epoch);
+          schedule_release(rng() % 2, d->fill_epoch);
+        } else if (d->fill_result == NOT_PRESENT) {
+          not_presents++;
+        } else if (d->fill_result == FAULT) {
+          faults++;
+        } else {
+          fail("fill result NOPIN");
+        }
+        t.busy = false;
+      }
+    }
+    if (d->pre_rsp_valid) {
+      Request& r = pre[d->pre_rsp_id];
+      if (!r.busy) {
+        fail("pre answer for an id not outstanding");
+      } else {
+        check_xlate("pre", r, d->pre_rsp_result, d->pre_rsp_ppn, d->pre_rsp_page_size);
+        if (d->pre_rsp_result == HIT) {
+          pre_hits++;
+          if (r.pin) {
+            unsigned slot = d->pre_rsp_slot;
+            unsigned expected_set = set_index(r.pasid, r.vpn & page_mask(d->pre_rsp_page_size), d->pre_rsp_page_size);
+            if ((slot >> 3) != expected_set) fail("pinned slot in the wrong set");
+            pin_counts[slot]++;
+            if (hold_pins) held_pins.push_back(slot);
+            else later_unpins.push_back({cycle + 20 + rng() % 400, slot});
+          }
+        } else if (d->pre_rsp_result == NOPIN) {
+          nopins++;
+          if (!r.pin) fail("NOPIN without a pin request");
+        } else if (d->pre_rsp_result == NOT_PRESENT) {
+          not_presents++;
+        } else {
+          faults++;
+        }
+        r.busy = false;
+      }
+    }
+    if (d->record_rsp_valid) {
+      Request& r = record[d->record_rsp_id];
+      if (!r.busy) {
+        fail("record answer for an id not outstanding");
+      } else {
+        check_xlate("record", r, d->record_rsp_result, d->record_rsp_ppn, d->record_rsp_page_size);
+        if (d->record_rsp_result == HIT) {
+          record_hits++;
+          if (int(d->record_rsp_epoch) != previous_epoch) fail("record counted in the wrong epoch");
+          count(d->record_rsp_epoch);
+          schedule_release(2, d->record_rsp_epoch);
+        } else if (d->record_rsp_result == NOPIN) {
+          fail("record result NOPIN");
+        }
+        r.busy = false;
+      }
+    }
+
+    // counters as of the last edge
+    if (int(d->epoch) != epoch) fail("epoch differs from the model");
+    for (int e = 0; e < EPOCHS; e++) {
+      bool idle = (d->epoch_idle >> e) & 1;
+      if (idle != (epoch_count[e] == 0)) {
+        fail("epoch_idle[" + std::to_string(e) + "] differs from the model count " + std::to_string(epoch_count[e]));
+      }
+    }
+
+    // combinational micro-TLB answer
+    last_lookup_hit = false;
+    if (lookup_valid) {
+      if (int(d->lookup_epoch) != epoch) fail("lookup epoch differs from the current epoch");
+      if (d->lookup_hit) {
+        last_lookup_hit = true;
+        lookup_hits++;
+        check_inbound("lookup", lookup_pasid, lookup_vpn, lookup_hint, HIT, d->lookup_ppn);
+        count(epoch);
+        schedule_release(rng() % 2, epoch);
+      }
+    } else if (d->lookup_hit) {
+      fail("lookup hit without lookup");
+    }
+
+    // handshakes
+    if (d->miss_valid && d->miss_ready) miss_pending = false;
+    if (d->pre_req_valid && d->pre_req_ready) pre_pending = false;
+    if (d->record_req_valid && d->record_req_ready) record_pending = false;
+    if (d->work_valid && d->work_ready) {
+      work_applied.push_back(work_queue.front());
+      work_queue.pop_front();
+    }
+    if (d->tcpl_valid && d->tcpl_ready) {
+      tcpl_pending = false;
+      tcpl_count++;
+    }
+    if (d->treq_valid && d->treq_ready) {
+      treq_count++;
+      int id = d->treq_id;
+      if (agent_outstanding.count(id)) fail("translation request id reused while outstanding");
+      if (!d->treq_pasid_valid || d->treq_no_write) fail("translation request fields");
+      agent_outstanding[id] = {d->treq_pasid, d->treq_vpn};
+      Pending p;
+      p.id = id;
+      p.answer = agent_answer(d->treq_pasid, d->treq_vpn);
+      p.due = cycle + latency_min + rng() % (latency_max - latency_min + 1);
+      agent_pending.push_back(p);
+      treq_vpns.push_back(d->treq_vpn);
+    }
+    if (d->tcpl_valid && d->tcpl_ready) agent_outstanding.erase(int(d->tcpl_id));
+    for (auto& r : offered_releases) {
+      if (d->release_ready) epoch_count[r.epoch]--;
+      else later_releases.push_back(r);
+    }
+    for (auto& u : offered) {
+      bool taken = (u.slot & 1) ? d->unpin_split_ready : d->unpin_cpl_ready;
+      if (taken) {
+        if (--pin_counts[u.slot] < 0) fail("unpin below zero in the model");
+      } else {
+        later_unpins.push_back(u);
+      }
+    }
+    unpins.swap(later_unpins);
+    for (auto& r : fresh_releases) later_releases.push_back(r);
+    fresh_releases.clear();
+    releases.swap(later_releases);
+    previous_epoch = epoch;
+    if (d->advance && epoch_count[(epoch + 1) % EPOCHS] == 0) epoch = (epoch + 1) % EPOCHS;
+
+    posedge();
+    lookup_valid = 0;
+  }
+
+  bool busy() {
+    if (miss_pending || pre_pending || record_pending || tcpl_pending) return true;
+    for (auto& t : tickets) {
+      if (t.busy) return true;
+    }
+    for (auto& r : pre) {
+      if (r.busy) return true;
+    }
+    for (auto& r : record) {
+      if (r.busy) return true;
+    }
+    return !work_queue.empty() || !work_applied.empty() || !agent_pending.empty() || !agent_ready.empty();
+  }
+
+  // runs until every request is answered
+  bool drain(int limit) {
+    for (int i = 0; i < limit && error.empty(); i++) {
+      if (!busy()) return true;
+      step();
+    }
+    if (error.empty()) {
+      int t = 0, p = 0, r = 0;
+      for (auto& x : tickets) t += x.busy;
+      for (auto& x : pre) p += x.busy;
+      for (auto& x : record) r += x.busy;
+      fail("watchdog: traffic did not drain (tickets " + std::to_string(t) + ", pre " + std::to_string(p) +
+           ", record " + std::to_string(r) + ", work " + std::to_string(work_queue.size()) + "/" +
+           std::to_string(work_applied.size()) + ", agent " + std::to_string(agent_pending.size()) + "/" +
+           std::to_string(agent_ready.size()) + (pre_pending ? ", pre held" : "") +
+           (record_pending ? ", record held" : "") + (miss_pending ? ", miss held" : "") + ")");
+    }
+    return false;
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles && error.empty(); i++) step();
+  }
+
+  void settle_releases() {
+    for (int i = 0; i < 2000 && (!releases.empty() || !unpins.empty()) && error.empty(); i++) step();
+  }
+
+ private:
+  VerilatedContext* context_;
+  std::unique_ptr<Vtb_atc_top> top_;
+};
+
+}  // namespace
+
+namespace {
+
+constexpr uint32_t PASID_A = 17;
+constexpr uint32_t PASID_B = 23;
+constexpr uint64_t REGION0 = 0x7f2000000ull;
+
+uint64_t region_vpn(int region) { return REGION0 + uint64_t(region) * 512; }
+
+bool wait_for(Bench& b, const std::function<bool()>& done, int limit) {
+  for (int i = 0; i < limit && b.error.empty(); i++) {
+    if (done()) return true;
+    b.step();
+  }
+  if (b.error.empty()) b.fail("watchdog: condition not reached");
+  return false;
+}
+
+void expect(Bench& b, bool condition, const std::string& message) {
+  if (!condition) b.fail(message);
+}
+
+void finish(Bench& b) {
+  b.drain(20000);
+  b.settle_releases();
+  for (int e = 0; e < EPOCHS; e++) {
+    if (b.epoch_count[e] != 0) b.fail("epoch " + std::to_string(e) + " not drained");
+  }
+}
+
+void start(Bench& b, uint64_t seed, bool wait_pins) {
+  b.seed = seed;
+  b.rng.seed(seed);
+  b.table.clear();
+  b.latency_min = 5;
+  b.latency_max = 60;
+  b.treq_ready_percent = 100;
+  b.hold_agent = false;
+  b.advance_random = false;
+  b.hold_pins = false;
+  b.reset(4);
+  b.treq_count = b.tcpl_count = 0;
+  b.lookup_hits = b.fill_hits = b.pre_hits = b.record_hits = 0;
+  b.nopins = b.not_presents = b.faults = 0;
+  b.treq_vpns.clear();
+  if (wait_pins) b.run(PIN_INIT_CYCLES);
+}
+
+// translation of one ticket answered by the agent, then by the micro-TLB and by the SRAM for another stream
+void test_inbound_basic(Bench& b) {
+  start(b, 11, false);
+  uint64_t page = region_vpn(0) + 5;
+  b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+  b.issue_miss(3, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 1 && b.treq_count == 1, "first miss not filled by the agent");
+  b.present_lookup(3, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, b.last_lookup_hit, "micro-TLB not refilled");
+  b.present_lookup(4, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, !b.last_lookup_hit, "micro-TLB of another stream hit");
+  b.issue_miss(4, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 2 && b.treq_count == 1, "SRAM hit went to the agent");
+  finish(b);
+}
+
+// lookups without a size find each page size, the second time in the SRAM
+void test_probe_sizes(Bench& b) {
+  start(b, 12, true);
+  int sizes[3] = {PAGE_2M, PAGE_64K, PAGE_4K};
+  for (int i = 0; i < 3; i++) {
+    uint64_t vpn = region_vpn(i) + 0x35;
+    b.set_layout(PASID_B, vpn, b.make_layout(sizes[i], false));
+    int before = b.treq_count;
+    b.issue_pre(PASID_B, vpn, true, false);
+    b.drain(2000);
+    b.issue_pre(PASID_B, vpn, true, false);
+    b.drain(2000);
+    b.issue_record(PASID_B, vpn);
+    b.drain(2000);
+    expect(b, b.treq_count == before + 1, "size " + std::to_string(sizes[i]) + " not cached");
+  }
+  expect(b, b.pre_hits == 6 && b.record_hits == 3, "probe answers missing");
+  finish(b);
+}
+
+// many misses to one page make one request
+void test_miss_merge(Bench& b) {
+  start(b, 13, false);
+  uint64_t page = region_vpn(1) + 9;
+  b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+  b.hold_agent = true;
+  for (int i = 0; i < 20; i++) {
+    b.issue_miss(i % 8, PASID_A, page, PAGE_4K);
+    wait_for(b, [&] { return !b.miss_pending; }, 100);
+  }
+  b.run(40);
+  expect(b, b.treq_count == 1, "misses to one page not merged");
+  b.hold_agent = false;
+  finish(b);
+  expect(b, b.fill_hits == 20, "merged waiters not all answered");
+}
+
+// a probe clears the entry and the micro-TLB, and the next miss asks the agent
+void test_invalidate_probe(Bench& b) {
+  start(b, 14, false);
+  uint64_t page = region_vpn(2) + 0x40;
+  b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+  b.issue_miss(1, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  Layout changed = b.region(PASID_A, page).current;
+  changed.pages[page & 0x1ff].ppn ^= 0x5000;
+  int id = b.remap_page(PASID_A, page, 12, changed);
+  wait_for(b, [&] { return b.invalidation_done(id); }, 200);
+  b.present_lookup(1, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, !b.last_lookup_hit, "micro-TLB entry survived the probe");
+  b.issue_miss(1, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.treq_count == 2, "SRAM entry survived the probe");
+  finish(b);
+}
+
+// a global invalidation empties the SRAM and every micro-TLB
+void test_invalidate_global(Bench& b) {
+  start(b, 15, true);
+  for (int i = 0; i < 6; i++) {
+    uint64_t vpn = region_vpn(i % 3) + 17 * i;
+    b.issue_miss(i, PASID_B, vpn, b.hint_for(PASID_B, vpn));
+    b.drain(2000);
+    b.issue_pre(PASID_B, vpn, true, false);
+    b.drain(2000);
+  }
+  int before = b.treq_count;
+  int id = b.invalidate_global();
+  wait_for(b, [&] { return b.invalidation_done(id); }, 200);
+  for (int i = 0; i < 6; i++) {
+    uint64_t vpn = region_vpn(i % 3) + 17 * i;
+    b.present_lookup(i, PASID_B, vpn, b.hint_for(PASID_B, vpn));
+    b.step();
+    expect(b, !b.last_lookup_hit, "micro-TLB entry survived the global invalidation");
+    b.issue_pre(PASID_B, vpn, true, false);
+    b.drain(2000);
+  }
+  expect(b, b.treq_count > before, "SRAM entries survived the global invalidation");
+  finish(b);
+}
+
+// an SRAM refill read before a probe must not install after it, at every offset between the two
+void test_refill_race(Bench& b) {
+  start(b, 16, true);
+  for (int offset = 0; offset < 8 && b.error.empty(); offset++) {
+    uint64_t page = region_vpn(3) + 0x80 + offset;
+    b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+    b.issue_pre(PASID_A, page, true, false);
+    b.drain(2000);
+    for (int i = 0; i < offset; i++) b.step();
+    b.issue_miss(offset % 8, PASID_A, page, PAGE_4K);
+    Layout changed = b.region(PASID_A, page).current;
+    changed.pages[page & 0x1ff].ppn ^= 0x9000;
+    for (int i = 0; i < 8 - offset; i++) b.step();
+    int id = b.remap_page(PASID_A, page, 12, changed);
+    wait_for(b, [&] { return b.invalidation_done(id); }, 200);
+    for (int i = 0; i < 20; i++) {
+      b.present_lookup(offset % 8, PASID_A, page, PAGE_4K);
+      b.step();
+    }
+    b.drain(2000);
+  }
+  finish(b);
+}
+
+// nine pages of one set: the ninth pin finds every way pinned
+void test_nopin(Bench& b) {
+  start(b, 17, true);
+  std::vector<uint64_t> pages;
+  unsigned target = set_index(PASID_A, region_vpn(0), PAGE_4K);
+  for (uint64_t vpn = region_vpn(0); pages.size() < 9; vpn++) {
+    if (set_index(PASID_A, vpn, PAGE_4K) == target) pages.push_back(vpn);
+  }
+  for (auto vpn : pages) {
+    if (b.region(PASID_A, vpn).current.size != PAGE_4K) b.set_layout(PASID_A, vpn, b.make_layout(PAGE_4K, false));
+  }
+  b.hold_pins = true;
+  for (int i = 0; i < 8; i++) {
+    b.issue_pre(PASID_A, pages[i], true, true);
+    b.drain(2000);
+  }
+  expect(b, b.pre_hits == 8, "first eight pins not granted");
+  b.issue_pre(PASID_A, pages[8], true, true);
+  b.drain(2000);
+  expect(b, b.nopins == 1, "ninth pin in a full set not answered NOPIN (hits " + std::to_string(b.pre_hits) + ")");
+  b.issue_pre(PASID_A, pages[8], true, false);
+  b.drain(2000);
+  expect(b, b.pre_hits == 9, "lookup without pin not answered HIT");
+  for (unsigned slot : b.held_pins) b.unpins.push_back({b.cycle, slot});
+  b.held_pins.clear();
+  b.hold_pins = false;
+  b.settle_releases();
+  b.issue_pre(PASID_A, pages[8], true, true);
+  b.drain(2000);
+  expect(b, b.nopins == 1 && b.pre_hits == 10, "pin after unpins not granted");
+  finish(b);
+}
+
+// clearing a pinned entry asks the agent again without any lookup
+void test_pinned_rerequest(Bench& b) {
+  start(b, 18, true);
+  uint64_t page = region_vpn(1) + 0x123;
+  b.set_layout(PASID_B, page, b.make_layout(PAGE_4K, false));
+  b.hold_pins = true;
+  b.issue_pre(PASID_B, page, true, true);
+  b.drain(2000);
+  int before = b.treq_count;
+  Layout changed = b.region(PASID_B, page).current;
+  changed.pages[page & 0x1ff].ppn ^= 0x3000;
+  int id = b.remap_page(PASID_B, page, 12, changed);
+  wait_for(b, [&] { return b.invalidation_done(id); }, 200);
+  b.run(30);
+  expect(b, b.treq_count == before + 1 && b.treq_vpns.back() == page, "pinned entry not requested again");
+  b.drain(2000);
+  b.issue_pre(PASID_B, page, true, false);
+  b.drain(2000);
+  expect(b, b.treq_count == before + 1, "re-requested translation not installed");
+  for (unsigned slot : b.held_pins) b.unpins.push_back({b.cycle, slot});
+  b.held_pins.clear();
+  finish(b);
+}
+
+// counts follow the epoch of each access and drain on release
+void test_epochs(Bench& b) {
+  start(b, 19, true);
+  uint64_t page = region_vpn(0) + 0x11;
+  b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+  b.issue_miss(0, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  // hold the first access so epoch 0 stays busy while the others turn over
+  b.settle_releases();
+  b.present_lookup(0, PASID_A, page, PAGE_4K);
+  b.step();
+  Release held = b.releases.back();
+  b.releases.pop_back();
+  b.advance_random = true;
+  for (int i = 0; i < 200; i++) {
+    b.present_lookup(i % 2, PASID_A, page, PAGE_4K);
+    b.step();
+  }
+  b.issue_record(PASID_A, page);
+  b.drain(2000);
+  b.advance_random = false;
+  expect(b, !(b.dut()->epoch_idle & 1), "epoch 0 idle while an access is counted in it");
+  held.due = b.cycle;
+  b.releases.push_back(held);
+  finish(b);
+  expect(b, b.dut()->epoch_idle == 0xf, "epochs not idle after every release");
+}
+
+// case 1: an invalidation inside the 2 MiB region of an outstanding miss makes it stale
+void test_stale_region(Bench& b) {
+  start(b, 21, true);
+  uint64_t base = region_vpn(2);
+  uint64_t a = base + 3;
+  uint64_t c = base + 100;
+  b.set_layout(PASID_A, base, b.make_layout(PAGE_2M, false));
+  b.hold_agent = true;
+  b.issue_pre(PASID_A, a, true, false);
+  wait_for(b, [&] { return b.treq_count == 1; }, 200);
+  Layout changed = b.split(b.region(PASID_A, base).current, PAGE_4K);
+  changed.pages[c & 0x1ff].ppn ^= 0x40000;
+  int id = b.remap_page(PASID_A, c, 12, changed);
+  wait_for(b, [&] { return b.invalidation_done(id); }, 200);
+  b.hold_agent = false;
+  b.drain(2000);
+  expect(b, b.treq_count == 2, "completion of a stale miss was used");
+  b.issue_pre(PASID_A, c, true, false);
+  b.drain(2000);
+  b.issue_record(PASID_A, c);
+  b.drain(2000);
+  finish(b);
+}
+
+// case 2: only waiters inside the returned page are released
+void test_covered_waiters(Bench& b) {
+  start(b, 22, true);
+  uint64_t base = region_vpn(3);
+  uint64_t a = base + 1;
+  uint64_t c = base + 300;
+  b.set_layout(PASID_B, base, b.make_layout(PAGE_2M, false));
+  b.treq_ready_percent = 0;
+  b.issue_miss(2, PASID_B, a, PAGE_2M);
+  wait_for(b, [&] { return !b.miss_pending; }, 100);
+  b.run(10);
+  b.issue_pre(PASID_B, c, true, false);
+  wait_for(b, [&] { return !b.pre_pending; }, 100);
+  b.run(10);
+  b.set_layout(PASID_B, base, b.split(b.region(PASID_B, base).current, PAGE_4K));
+  b.treq_ready_percent = 100;
+  b.drain(3000);
+  expect(b, b.treq_count == 2, "uncovered waiter not requested at its own address");
+  expect(b, b.pre_hits == 1, "uncovered waiter not answered HIT");
+  finish(b);
+}
+
+// case 3: an invalidation during the waiter walk sends the rest back to the agent
+void test_walk_invalidate(Bench& b) {
+  start(b, 23, true);
+  uint64_t page = region_vpn(0) + 0x1f0;
+  b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+  b.hold_agent = true;
+  for (int i = 0; i < 48; i++) {
+    b.issue_miss(i % 8, PASID_A, page, PAGE_4K);
+    wait_for(b, [&] { return !b.miss_pending; }, 100);
+  }
+  b.run(20);
+  expect(b, b.treq_count == 1, "waiters not merged");
+  b.hold_agent = false;
+  wait_for(b, [&] { return b.tcpl_count == 1; }, 200);
+  b.run(10);
+  int answered = b.fill_hits;
+  Layout changed = b.region(PASID_A, page).current;
+  changed.pages[page & 0x1ff].ppn ^= 0x7000;
+  int id = b.remap_page(PASID_A, page, 12, changed);
+  wait_for(b, [&] { return b.invalidation_done(id); }, 200);
+  b.drain(3000);
+  expect(b, answered > 0 && answered < 48, "walk not under way when the invalidation was applied");
+  expect(b, b.treq_count == 2, "remaining waiters not requested again");
+  expect(b, b.fill_hits == 48, "waiters lost");
+  finish(b);
+}
+
+// case 5: a hit without write permission goes to the agent and the answer replaces the entry
+void test_permission_upgrade(Bench& b) {
+  start(b, 25, true);
+  uint64_t page = region_vpn(1) + 0x77;
+  Layout layout = b.make_layout(PAGE_4K, false);
+  layout.pages[page & 0x1ff].write = false;
+  b.set_layout(PASID_A, page, layout);
+  b.issue_pre(PASID_A, page, false, false);
+  b.drain(2000);
+  expect(b, b.pre_hits == 1 && b.treq_count == 1, "read-only translation not answered");
+  b.region(PASID_A, page).current.pages[page & 0x1ff].write = true;
+  b.issue_pre(PASID_A, page, true, false);
+  b.drain(2000);
+  expect(b, b.pre_hits == 2 && b.treq_count == 2, "hit without write permission not sent to the agent");
+  b.issue_pre(PASID_A, page, true, false);
+  b.drain(2000);
+  b.issue_miss(5, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.pre_hits == 3 && b.fill_hits == 1 && b.treq_count == 2, "upgraded entry not installed");
+  finish(b);
+}
+
+// random traffic with back-pressure, page-table changes and invalidations
+void random_traffic(Bench& b, int cycles, int reset_at) {
+  b.advance_random = true;
+  b.latency_max = 300;
+  b.treq_ready_percent = 60;
+  uint64_t hot[8];
+  uint32_t hot_pasid[8];
+  for (int s = 0; s < 8; s++) {
+    hot[s] = region_vpn(int(b.rng() % 4)) + b.rng() % 512;
+    hot_pasid[s] = (b.rng() & 1) ? PASID_A : PASID_B;
+  }
+  for (int c = 0; c < cycles && b.error.empty(); c++) {
+    if (c == reset_at) {
+      b.reset(3);
+      // first cycle after reset: a lookup and a record request
+      b.present_lookup(0, hot_pasid[0], hot[0], b.hint_for(hot_pasid[0], hot[0]));
+      b.issue_record(hot_pasid[0], hot[0]);
+      b.step();
+      expect(b, !b.last_lookup_hit, "micro-TLB hit in the first cycle after reset");
+      continue;
+    }
+    unsigned pick = b.rng() % 1000;
+    int s = int(b.rng() % 8);
+    if (b.rng() % 50 == 0) {
+      hot[s] = region_vpn(int(b.rng() % 4)) + b.rng() % 512;
+      hot_pasid[s] = (b.rng() & 1) ? PASID_A : PASID_B;
+    }
+    if (pick < 600) {
+      uint64_t vpn = hot[s] + (b.rng() % 4 == 0 ? b.rng() % 3 : 0);
+      int hint = b.hint_for(hot_pasid[s], vpn);
+      b.present_lookup(s, hot_pasid[s], vpn, hint);
+    }
+    if (pick >= 600 && pick < 650) b.issue_pre(hot_pasid[s], hot[s] + b.rng() % 2, b.rng() % 10 != 0, b.rng() % 2);
+    if (pick >= 650 && pick < 670) b.issue_record(hot_pasid[s], hot[s]);
+    if (pick == 700 && b.work_queue.size() < 8) {
+      uint32_t pasid = (b.rng() & 1) ? PASID_A : PASID_B;
+      uint64_t vpn = region_vpn(int(b.rng() % 4)) + b.rng() % 512;
+      Region& r = b.region(pasid, vpn);
+      unsigned kind = b.rng() % 10;
+      if (kind < 6 && r.current.size != PAGE_2M) {
+        Layout changed = r.current;
+        PageEntry& e = changed.pages[(vpn & 0x1ff) >> size_shift(changed.size)];
+        e.ppn ^= uint64_t(1 + b.rng() % 0xfff) << 9;
+        e.write = b.rng() % 8 != 0;
+        e.fault = b.rng() % 16 == 0;
+        b.remap_page(pasid, vpn, 12 + size_shift(changed.size), changed);
+      } else if (kind < 9) {
+        b.remap_region(pasid, vpn, b.make_layout(int(b.rng() % 3), true));
+      } else if (b.rng() % 4 == 0) {
+        b.invalidate_global();
+      }
+    }
+    b.step();
+    if (b.last_lookup_hit || !b.dut()->lookup_valid) continue;
+    if (!b.miss_pending && b.dut()->lookup_valid) {
+      b.issue_miss(b.dut()->lookup_stream, uint32_t(b.dut()->lookup_pasid), b.dut()->lookup_vpn,
+                   b.dut()->lookup_page_size);
+    }
+  }
+  b.advance_random = false;
+  finish(b);
+  expect(b, b.lookup_hits > 0 && b.fill_hits > 0 && b.pre_hits > 0 && b.record_hits > 0, "traffic too thin");
+}
+
+void test_random(Bench& b, uint64_t seed) {
+  start(b, seed, true);
+  random_traffic(b, 30000, -1);
+}
+
+void test_reset_mid_traffic(Bench& b) {
+  start(b, 31, true);
+  random_traffic(b, 12000, 5000);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  Bench bench(context.get());
+
+  struct Test {
+    const char* name;
+    std::function<void(Bench&)> body;
+  };
+  std::vector<Test> tests = {
+      {"inbound_basic", test_inbound_basic},
+      {"probe_sizes", test_probe_sizes},
+      {"miss_merge", test_miss_merge},
+      {"invalidate_probe", test_invalidate_probe},
+      {"invalidate_global", test_invalidate_global},
+      {"refill_race", test_refill_race},
+      {"nopin", test_nopin},
+      {"pinned_rerequest", test_pinned_rerequest},
+      {"epochs", test_epochs},
+      {"case1_stale_region", test_stale_region},
+      {"case2_covered_waiters", test_covered_waiters},
+      {"case3_walk_invalidate", test_walk_invalidate},
+      {"case5_permission_upgrade", test_permission_upgrade},
+      {"reset_mid_traffic", test_reset_mid_traffic},
+      {"random_seed_1", [](Bench& b) { test_random(b, 101); }},
+      {"random_seed_2", [](Bench& b) { test_random(b, 202); }},
+      {"random_seed_3", [](Bench& b) { test_random(b, 303); }},
+  };
+
+  const char* only = getenv("ATC_TEST");
+  int passed = 0;
+  int failed = 0;
+  for (auto& test : tests) {
+    if (only && std::string(only) != test.name) continue;
+    bench.error.clear();
+    test.body(bench);
+    if (bench.error.empty()) {
+      printf("PASS %s\n", test.name);
+      passed++;
+    } else {
+      printf("FAIL %s %s\n", test.name, bench.error.c_str());
+      failed++;
+    }
+    fflush(stdout);
+  }
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,30 @@
+bind vgd_atc vgd_atc_checker #(
+    .COUNT_W(COUNT_W)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_lost(alloc_lost),
+    .free_count(free_count),
+    .pin_queue_overflow(pin_queue_overflow),
+    .pin_update_valid(pin_update_valid),
+    .pin_update_increment(pin_update_increment),
+    .pin_update_old(pin_update_old),
+    .advance(inv.advance),
+    .epoch(epoch),
+    .epoch_idle(inv.epoch_idle),
+    .epoch_count(epoch_count),
+    .ats_treq_valid(ats_treq_valid),
+    .ats_treq_ready(ats_treq_ready),
+    .ats_treq(ats_treq),
+    .work_valid(inv.work_valid),
+    .work_ready(inv.work_ready),
+    .work(inv.work),
+    .pre_req_ready(pre.req_ready),
+    .record_req_ready(record.req_ready),
+    .miss_ready(utlb.miss_ready),
+    .fill_valid(utlb.fill_valid),
+    .pre_rsp_valid(pre.rsp_valid),
+    .record_rsp_valid(record.rsp_valid),
+    .lookup_hit(utlb.lookup_hit),
+    .lookup_valid(utlb.lookup_valid)
+);

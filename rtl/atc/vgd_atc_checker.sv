@@ -1,0 +1,86 @@
+module vgd_atc_checker
+  import vgd_pkg::*;
+#(
+    parameter int unsigned COUNT_W = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               alloc_lost,
+    input logic [MISS_ID_W:0] free_count,
+    input logic               pin_queue_overflow,
+    input logic               pin_update_valid,
+    input logic               pin_update_increment,
+    input logic [  PIN_W-1:0] pin_update_old,
+
+    input logic                               advance,
+    input logic [   EPOCH_W-1:0]              epoch,
+    input logic [NUM_EPOCHS-1:0]              epoch_idle,
+    input logic [NUM_EPOCHS-1:0][COUNT_W-1:0] epoch_count,
+
+    input logic      ats_treq_valid,
+    input logic      ats_treq_ready,
+    input ats_treq_t ats_treq,
+    input logic      work_valid,
+    input logic      work_ready,
+    input inv_work_t work,
+    input logic      pre_req_ready,
+    input logic      record_req_ready,
+    input logic      miss_ready,
+    input logic      fill_valid,
+    input logic      pre_rsp_valid,
+    input logic      record_rsp_valid,
+    input logic      lookup_hit,
+    input logic      lookup_valid
+);
+  localparam logic [EPOCH_W-1:0] EPOCH_ONE = 1;
+
+  // miss table
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_lost)
+  else $error("miss dropped with the miss table full");
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_count <= (MISS_ID_W + 1)'(MISS_ENTRIES))
+  else $error("miss table free count out of range");
+
+  // pin counts
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pin_update_valid && !pin_update_increment |-> pin_update_old != '0)
+  else $error("unpin of a slot with no pin");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pin_update_valid && pin_update_increment |-> pin_update_old != '1)
+  else $error("pin count wraps");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !pin_queue_overflow)
+  else $error("pin queue overflow");
+
+  // epochs
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> epoch_idle[epoch+EPOCH_ONE])
+  else $error("epoch advance into a busy epoch");
+
+  for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_epoch
+    assert property (@(posedge clk) disable iff (!rst_n) epoch_count[e] != '1)
+    else $error("epoch counter wraps");
+  end
+
+  // handshakes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ats_treq_valid && !ats_treq_ready |=> ats_treq_valid && $stable(
+      ats_treq
+  ))
+  else $error("translation request dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) work_valid && !work_ready |=> work_valid && $stable(
+      work
+  ))
+  else $error("invalidation work dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_hit |-> lookup_valid)
+  else $error("micro-TLB hit without a lookup");
+
+  // valid and ready low in reset
+
+  assert property (@(posedge clk) !rst_n |-> ##1 (rst_n || !(ats_treq_valid || fill_valid || pre_rsp_valid
+      || record_rsp_valid || pre_req_ready || record_req_ready || miss_ready || work_ready)))
+  else $error("valid or ready high in reset");
+endmodule

@@ -1,0 +1,526 @@
+module vgd_atc_miss
+  import vgd_pkg::*;
+#(
+    parameter int unsigned WAITER_W = 10
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // new miss or re-request, at most one per cycle
+    input  logic                      alloc_valid,
+    input  logic       [ PASID_W-1:0] alloc_pasid,
+    input  logic       [   VPN_W-1:0] alloc_vpn,
+    input  page_size_e                alloc_size,
+    input  logic                      alloc_waiter_valid,
+    input  logic       [WAITER_W-1:0] alloc_waiter,
+    input  logic                      alloc_need_write,
+    input  logic                      alloc_pin,
+    input  logic       [ DRIVE_W-1:0] alloc_stream,
+    output logic       [ MISS_ID_W:0] free_count,
+    output logic                      alloc_lost,
+
+    // invalidation applied this cycle
+    input logic               snoop_valid,
+    input logic               snoop_global,
+    input logic               snoop_pasid_valid,
+    input logic [PASID_W-1:0] snoop_pasid,
+    input logic [  VPN_W-1:0] snoop_vpn,
+    input logic [  VPN_W-1:0] snoop_mask,
+
+    // translation agent
+    output logic      ats_treq_valid,
+    input  logic      ats_treq_ready,
+    output ats_treq_t ats_treq,
+    input  logic      ats_tcpl_valid,
+    input  ats_tcpl_t ats_tcpl,
+
+    // install into the SRAM
+    output logic                     fill_read_request,
+    input  logic                     fill_read_grant,
+    input  logic                     fill_match_valid,
+    input  logic                     fill_match_hit,
+    input  logic       [  WAY_W-1:0] fill_match_way,
+    output logic                     fill_write_request,
+    input  logic                     fill_write_grant,
+    input  logic                     fill_installed,
+    input  logic       [  WAY_W-1:0] fill_installed_way,
+    output logic       [  SET_W-1:0] fill_set,
+    output logic       [PASID_W-1:0] fill_pasid,
+    output logic       [  VPN_W-1:0] fill_vpn,
+    output logic       [  VPN_W-1:0] fill_ppn,
+    output page_size_e               fill_size,
+    output logic                     fill_read_permission,
+    output logic                     fill_write_permission,
+    output logic                     fill_drop,
+    output logic                     fill_prefer_valid,
+    output logic       [  WAY_W-1:0] fill_prefer_way,
+
+    // answers to waiters
+    output logic                         walk_valid,
+    output logic          [WAITER_W-1:0] walk_waiter,
+    output xlate_result_e                walk_result,
+    output logic          [   VPN_W-1:0] walk_ppn,
+    output page_size_e                   walk_size,
+    output logic          [  SLOT_W-1:0] walk_slot,
+    output logic                         walk_pin,
+    output logic          [ PASID_W-1:0] walk_pasid,
+    output logic          [   VPN_W-1:0] walk_vpn,
+    output logic          [ DRIVE_W-1:0] walk_stream,
+    input  logic                         walk_accept
+);
+  localparam int unsigned WAITERS = STAGE_TICKETS + 2 * PRE_SLOTS;
+  localparam int unsigned PRE_BASE = STAGE_TICKETS;
+
+  typedef enum logic [1:0] {
+    ENTRY_FREE,
+    ENTRY_OPEN,
+    ENTRY_DONE
+  } entry_state_e;
+
+  typedef enum logic [2:0] {
+    ENGINE_IDLE,
+    ENGINE_FILL_READ,
+    ENGINE_FILL_MATCH,
+    ENGINE_FILL_WRITE,
+    ENGINE_WALK_START,
+    ENGINE_WALK,
+    ENGINE_FINISH
+  } engine_state_e;
+
+  typedef struct packed {
+    logic [VPN_W-1:0] vpn;
+    page_size_e hint;
+    logic need_write;
+    logic pin;
+    logic [DRIVE_W-1:0] stream;
+  } waiter_t;
+
+  // entry state
+  entry_state_e                     state            [MISS_ENTRIES];
+  logic          [MISS_ENTRIES-1:0] pending;
+  logic          [MISS_ENTRIES-1:0] sent;
+  logic          [MISS_ENTRIES-1:0] stale;
+  logic          [MISS_ENTRIES-1:0] invalidated;
+  logic          [MISS_ENTRIES-1:0] has_waiters;
+  logic          [     PASID_W-1:0] entry_pasid      [MISS_ENTRIES];
+  logic          [       VPN_W-1:0] entry_vpn        [MISS_ENTRIES];
+  page_size_e                       entry_key        [MISS_ENTRIES];
+  logic          [    WAITER_W-1:0] entry_head       [MISS_ENTRIES];
+  logic          [    WAITER_W-1:0] entry_tail       [MISS_ENTRIES];
+  tcpl_status_e                     entry_status     [MISS_ENTRIES];
+  logic          [       VPN_W-1:0] entry_ppn        [MISS_ENTRIES];
+  page_size_e                       entry_size       [MISS_ENTRIES];
+  logic          [MISS_ENTRIES-1:0] entry_read;
+  logic          [MISS_ENTRIES-1:0] entry_write;
+
+  logic          [MISS_ENTRIES-1:0] snoop_hit;
+  logic          [MISS_ENTRIES-1:0] alloc_match;
+  logic          [MISS_ENTRIES-1:0] free_vector;
+  logic                             match_found;
+  logic          [   MISS_ID_W-1:0] match_index;
+  logic                             free_found;
+  logic          [   MISS_ID_W-1:0] free_index;
+  logic                             alloc_new;
+  logic                             alloc_merge;
+
+  logic                             append_link;
+  logic          [    WAITER_W-1:0] append_after;
+
+  logic                             tcpl_accept;
+  logic                             tcpl_expected;
+  logic                             tcpl_discard;
+  logic                             done_push;
+  logic                             done_valid;
+  logic                             done_pop;
+  logic          [   MISS_ID_W-1:0] done_index;
+
+  logic                             request_load;
+  logic          [   MISS_ID_W-1:0] request_index;
+  logic                             request_found;
+
+  engine_state_e                    engine_state;
+  logic          [   MISS_ID_W-1:0] engine_index;
+  tcpl_status_e                     engine_status;
+  logic          [     PASID_W-1:0] engine_pasid;
+  logic          [       VPN_W-1:0] engine_vpn;
+  logic          [       VPN_W-1:0] engine_ppn;
+  page_size_e                       engine_size;
+  logic                             engine_read;
+  logic                             engine_write;
+  logic                             engine_installed;
+  logic          [      SLOT_W-1:0] engine_slot;
+  logic                             engine_finish;
+  logic                             engine_usable;
+
+  logic                             node_valid;
+  logic          [    WAITER_W-1:0] node_index;
+  waiter_t                          node;
+  logic          [    WAITER_W-1:0] node_next;
+  logic                             node_covered;
+  logic                             node_keep;
+  logic                             node_proceed;
+  logic                             node_last;
+  logic                             node_inbound;
+  logic                             node_pre;
+  logic                             walk_read;
+  logic          [    WAITER_W-1:0] walk_read_index;
+
+  logic                             kept_any;
+  logic          [    WAITER_W-1:0] kept_head;
+  logic          [    WAITER_W-1:0] kept_tail;
+  logic          [       VPN_W-1:0] kept_vpn;
+  page_size_e                       kept_key;
+
+  logic                             next_write;
+  logic          [    WAITER_W-1:0] next_write_index;
+  logic          [    WAITER_W-1:0] next_write_value;
+  waiter_t                          alloc_node;
+
+  // invalidation compare over the 2 MiB region of each miss address
+  always_comb begin
+    for (int i = 0; i < MISS_ENTRIES; i++) begin
+      snoop_hit[i] = snoop_valid && (state[i] != ENTRY_FREE) && (snoop_global
+          || ((!snoop_pasid_valid || (entry_pasid[i] == snoop_pasid))
+          && (((entry_vpn[i] ^ snoop_vpn) & page_mask(PAGE_2M) & ~snoop_mask) == '0)));
+    end
+  end
+
+  // merge or allocate
+  always_comb begin
+    for (int i = 0; i < MISS_ENTRIES; i++) begin
+      alloc_match[i] = (state[i] == ENTRY_OPEN) && (entry_pasid[i] == alloc_pasid)
+          && (((entry_vpn[i] ^ alloc_vpn) & page_mask(entry_key[i])) == '0);
+      free_vector[i] = (state[i] == ENTRY_FREE);
+    end
+    match_found = |alloc_match;
+    free_found  = |free_vector;
+    match_index = '0;
+    free_index  = '0;
+    for (int i = MISS_ENTRIES - 1; i >= 0; i--) begin
+      if (alloc_match[i]) match_index = MISS_ID_W'(i);
+      if (free_vector[i]) free_index = MISS_ID_W'(i);
+    end
+  end
+
+  assign alloc_merge = alloc_valid && match_found;
+  assign alloc_new = alloc_valid && !match_found && free_found;
+  assign alloc_lost = alloc_valid && !match_found && !free_found;
+  assign append_link = alloc_merge && alloc_waiter_valid && has_waiters[match_index];
+  assign append_after = entry_tail[match_index];
+
+  // agent completion
+  assign tcpl_accept = ats_tcpl_valid;
+  assign tcpl_expected = (state[ats_tcpl.id] == ENTRY_OPEN) && sent[ats_tcpl.id] && !pending[ats_tcpl.id];
+  assign tcpl_discard = stale[ats_tcpl.id] || snoop_hit[ats_tcpl.id];
+  assign done_push = tcpl_accept && tcpl_expected && !tcpl_discard;
+
+  vgd_fifo #(
+      .WIDTH(MISS_ID_W),
+      .DEPTH(MISS_ENTRIES)
+  ) u_done_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(done_push),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // an entry is queued at most once, so the queue never fills
+      .push_ready(),
+      .push_data(ats_tcpl.id),
+      .pop_valid(done_valid),
+      .pop_ready(done_pop),
+      .pop_data(done_index),
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // request issue
+  always_comb begin
+    request_found = |pending;
+    request_index = '0;
+    for (int i = MISS_ENTRIES - 1; i >= 0; i--) begin
+      if (pending[i]) request_index = MISS_ID_W'(i);
+    end
+  end
+
+  assign request_load = request_found && (!ats_treq_valid || ats_treq_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ats_treq_valid <= 1'b0;
+    end else if (!ats_treq_valid || ats_treq_ready) begin
+      ats_treq_valid <= request_found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_load) begin
+      ats_treq.id <= request_index;
+      ats_treq.pasid_valid <= 1'b1;
+      ats_treq.pasid <= entry_pasid[request_index];
+      ats_treq.vpn <= entry_vpn[request_index];
+      ats_treq.no_write <= 1'b0;
+    end
+  end
+
+  // entry control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < MISS_ENTRIES; i++) state[i] <= ENTRY_FREE;
+      pending <= '0;
+      sent <= '0;
+      stale <= '0;
+      invalidated <= '0;
+      has_waiters <= '0;
+      free_count <= (MISS_ID_W + 1)'(MISS_ENTRIES);
+    end else begin
+      for (int i = 0; i < MISS_ENTRIES; i++) begin
+        if (snoop_hit[i] && (state[i] == ENTRY_OPEN) && sent[i]) stale[i] <= 1'b1;
+        if (snoop_hit[i] && (state[i] == ENTRY_DONE)) invalidated[i] <= 1'b1;
+      end
+
+      if (request_load) begin
+        pending[request_index] <= 1'b0;
+        sent[request_index] <= 1'b1;
+      end
+
+      if (tcpl_accept && tcpl_expected) begin
+        if (tcpl_discard) begin
+          stale[ats_tcpl.id] <= 1'b0;
+          sent[ats_tcpl.id] <= 1'b0;
+          pending[ats_tcpl.id] <= 1'b1;
+        end else begin
+          state[ats_tcpl.id] <= ENTRY_DONE;
+          invalidated[ats_tcpl.id] <= 1'b0;
+        end
+      end
+
+      if (alloc_merge && alloc_waiter_valid) has_waiters[match_index] <= 1'b1;
+
+      if (alloc_new) begin
+        state[free_index] <= ENTRY_OPEN;
+        pending[free_index] <= 1'b1;
+        sent[free_index] <= 1'b0;
+        stale[free_index] <= 1'b0;
+        invalidated[free_index] <= 1'b0;
+        has_waiters[free_index] <= alloc_waiter_valid;
+      end
+
+      if (engine_finish) begin
+        sent[engine_index] <= 1'b0;
+        stale[engine_index] <= 1'b0;
+        invalidated[engine_index] <= 1'b0;
+        has_waiters[engine_index] <= kept_any;
+        pending[engine_index] <= kept_any;
+        state[engine_index] <= kept_any ? ENTRY_OPEN : ENTRY_FREE;
+      end
+
+      free_count <= free_count - (MISS_ID_W + 1)'(alloc_new) + (MISS_ID_W + 1)'(engine_finish && !kept_any);
+    end
+  end
+
+  // entry contents
+  always_ff @(posedge clk) begin
+    if (alloc_merge && alloc_waiter_valid) begin
+      entry_tail[match_index] <= alloc_waiter;
+      if (!has_waiters[match_index]) entry_head[match_index] <= alloc_waiter;
+    end
+    if (alloc_new) begin
+      entry_pasid[free_index] <= alloc_pasid;
+      entry_vpn[free_index]   <= alloc_vpn;
+      entry_key[free_index]   <= alloc_size;
+      entry_head[free_index]  <= alloc_waiter;
+      entry_tail[free_index]  <= alloc_waiter;
+    end
+    if (tcpl_accept && tcpl_expected && !tcpl_discard) begin
+      entry_status[ats_tcpl.id] <= ats_tcpl.status;
+      entry_ppn[ats_tcpl.id] <= ats_tcpl.ppn;
+      entry_size[ats_tcpl.id] <= ats_tcpl.page_size;
+      entry_read[ats_tcpl.id] <= ats_tcpl.read;
+      entry_write[ats_tcpl.id] <= ats_tcpl.write;
+    end
+    if (engine_finish && kept_any) begin
+      entry_head[engine_index] <= kept_head;
+      entry_tail[engine_index] <= kept_tail;
+      entry_vpn[engine_index]  <= kept_vpn;
+      entry_key[engine_index]  <= kept_key;
+    end
+  end
+
+  // waiter lists
+  assign alloc_node.vpn = alloc_vpn;
+  assign alloc_node.hint = alloc_size;
+  assign alloc_node.need_write = alloc_need_write;
+  assign alloc_node.pin = alloc_pin;
+  assign alloc_node.stream = alloc_stream;
+
+  vgd_ram_1r1w #(
+      .DEPTH(WAITERS),
+      .WIDTH($bits(waiter_t))
+  ) u_waiters (
+      .clk(clk),
+      .write(alloc_valid && (alloc_merge || alloc_new) && alloc_waiter_valid),
+      .write_addr(alloc_waiter),
+      .write_data(alloc_node),
+      .read(walk_read),
+      .read_addr(walk_read_index),
+      .read_data(node)
+  );
+
+  vgd_ram_1r1w #(
+      .DEPTH(WAITERS),
+      .WIDTH(WAITER_W)
+  ) u_links (
+      .clk(clk),
+      .write(next_write),
+      .write_addr(next_write_index),
+      .write_data(next_write_value),
+      .read(walk_read),
+      .read_addr(walk_read_index),
+      .read_data(node_next)
+  );
+
+  // engine: install, then walk the waiters
+  assign engine_usable = !invalidated[engine_index] && !snoop_hit[engine_index];
+  assign done_pop = (engine_state == ENGINE_IDLE) && done_valid;
+  assign fill_read_request = (engine_state == ENGINE_FILL_READ);
+  assign fill_write_request = (engine_state == ENGINE_FILL_WRITE);
+  assign fill_set = atc_set_index(engine_pasid, engine_vpn & page_mask(engine_size), engine_size);
+  assign fill_pasid = engine_pasid;
+  assign fill_vpn = engine_vpn & page_mask(engine_size);
+  assign fill_ppn = engine_ppn;
+  assign fill_size = engine_size;
+  assign fill_read_permission = engine_read;
+  assign fill_write_permission = engine_write;
+  assign fill_drop = !engine_usable;
+  assign engine_finish = (engine_state == ENGINE_FINISH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_state <= ENGINE_IDLE;
+      node_valid   <= 1'b0;
+    end else begin
+      unique case (engine_state)
+        ENGINE_IDLE: begin
+          if (done_valid) begin
+            if ((entry_status[done_index] == TCPL_SUCCESS) && (entry_read[done_index] || entry_write[done_index]))
+              engine_state <= ENGINE_FILL_READ;
+            else engine_state <= ENGINE_WALK_START;
+          end
+        end
+        ENGINE_FILL_READ: if (fill_read_grant) engine_state <= ENGINE_FILL_MATCH;
+        ENGINE_FILL_MATCH: if (fill_match_valid) engine_state <= ENGINE_FILL_WRITE;
+        ENGINE_FILL_WRITE: if (fill_write_grant) engine_state <= ENGINE_WALK_START;
+        ENGINE_WALK_START: begin
+          if (has_waiters[engine_index]) begin
+            engine_state <= ENGINE_WALK;
+            node_valid   <= 1'b1;
+          end else begin
+            engine_state <= ENGINE_FINISH;
+          end
+        end
+        ENGINE_WALK: begin
+          if (node_proceed && node_last) begin
+            engine_state <= ENGINE_FINISH;
+            node_valid   <= 1'b0;
+          end
+        end
+        default: engine_state <= ENGINE_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_pop) begin
+      engine_index <= done_index;
+      engine_status <= entry_status[done_index];
+      engine_pasid <= entry_pasid[done_index];
+      engine_vpn <= entry_vpn[done_index];
+      engine_ppn <= entry_ppn[done_index] & page_mask(entry_size[done_index]);
+      engine_size <= entry_size[done_index];
+      engine_read <= entry_read[done_index];
+      engine_write <= entry_write[done_index];
+      engine_installed <= 1'b0;
+    end
+    if (fill_match_valid && (engine_state == ENGINE_FILL_MATCH)) begin
+      fill_prefer_valid <= fill_match_hit;
+      fill_prefer_way   <= fill_match_way;
+    end
+    if (fill_write_grant && (engine_state == ENGINE_FILL_WRITE)) begin
+      engine_installed <= fill_installed;
+      engine_slot <= {fill_set, fill_installed_way};
+    end
+  end
+
+  // waiter decision
+  assign node_inbound = (node_index < WAITER_W'(PRE_BASE));
+  assign node_pre = !node_inbound && (node_index < WAITER_W'(PRE_BASE + PRE_SLOTS));
+  assign node_last = (node_index == entry_tail[engine_index]);
+  assign node_covered = (engine_status != TCPL_SUCCESS) ? (node.vpn == engine_vpn)
+      : (((node.vpn ^ engine_vpn) & page_mask(
+      engine_size
+  )) == '0);
+  assign node_keep = !engine_usable || !node_covered;
+
+  always_comb begin
+    if (engine_status != TCPL_SUCCESS) walk_result = XLATE_FAULT;
+    else if (!(node.need_write ? engine_write : engine_read)) walk_result = XLATE_NOT_PRESENT;
+    else if (node_inbound && (engine_size < node.hint)) walk_result = XLATE_NOT_PRESENT;
+    else if (node_pre && node.pin && !engine_installed) walk_result = XLATE_NOPIN;
+    else walk_result = XLATE_HIT;
+  end
+
+  assign walk_valid = (engine_state == ENGINE_WALK) && node_valid && !node_keep;
+  assign walk_waiter = node_index;
+  assign walk_size = node_inbound ? node.hint : engine_size;
+  assign walk_ppn = node_inbound ? (engine_ppn | (node.vpn & ~page_mask(
+      engine_size
+  ) & page_mask(
+      node.hint
+  ))) : engine_ppn;
+  assign walk_slot = engine_slot;
+  assign walk_pin = node_pre && node.pin && engine_installed && (walk_result == XLATE_HIT);
+  assign walk_pasid = engine_pasid;
+  assign walk_vpn = node.vpn & page_mask(walk_size);
+  assign walk_stream = node.stream;
+
+  // a kept waiter is relinked, which needs the link RAM write port that a merge may hold
+  assign node_proceed = (engine_state == ENGINE_WALK) && node_valid
+      && (node_keep ? !(kept_any && append_link) : walk_accept);
+
+  always_comb begin
+    walk_read = 1'b0;
+    walk_read_index = node_next;
+    if ((engine_state == ENGINE_WALK_START) && has_waiters[engine_index]) begin
+      walk_read = 1'b1;
+      walk_read_index = entry_head[engine_index];
+    end else if (node_proceed && !node_last) begin
+      walk_read = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_read) node_index <= walk_read_index;
+    if (engine_state == ENGINE_WALK_START) kept_any <= 1'b0;
+    if (node_proceed && node_keep) begin
+      kept_any  <= 1'b1;
+      kept_tail <= node_index;
+      if (!kept_any) begin
+        kept_head <= node_index;
+        kept_vpn  <= node.vpn;
+        kept_key  <= node_inbound ? node.hint : PAGE_4K;
+      end
+    end
+  end
+
+  always_comb begin
+    next_write = 1'b0;
+    next_write_index = append_after;
+    next_write_value = alloc_waiter;
+    if (append_link) begin
+      next_write = 1'b1;
+    end else if (node_proceed && node_keep && kept_any) begin
+      next_write = 1'b1;
+      next_write_index = kept_tail;
+      next_write_value = node_index;
+    end
+  end
+endmodule
