@@ -7,8 +7,9 @@ RTL := $(ROOT)/rtl
 BUILDS := ro
 
 include tools/tools.mk
+include dv/model/Makefile.model
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab model clean
+.PHONY: all lint lint-verilator lint-slang test elab clean
 
 all: lint test elab
 
@@ -36,9 +37,6 @@ elab:
 	  $(ELAB_CMD) -F $(RTL)/vgd_$$b.f > $(BUILD)/elab/vgd_$$b.log 2>&1 || { cat $(BUILD)/elab/vgd_$$b.log; exit 1; }; \
 	  tail -n 3 $(BUILD)/elab/vgd_$$b.log; \
 	done
-
-model:
-	@dv/model/run_models.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,325 @@
+Protocol models
+===============
+
+The invalidation, in-flight translated write and replay protocol of the bridge is
+checked in two small Murphi models before its RTL is written. The message model
+(``dv/model/vgd_inval_msg.m``) follows the messages between the translation agent, the
+ATC, the inbound write router and the completion engine. The pipeline model
+(``dv/model/vgd_inval_pipe.m``) follows the inbound hit pipeline, the SRAM port and the
+epoch logic cycle by cycle. Both are explicit-state models for rumur.
+
+The method is that of *Formal verification of the TTCAN protocol* (Leen and Heffernan),
+sections "Criteria and restriction used in the verification of the TTCAN protocol" and
+"Verification of the TTCAN protocol model": every restriction of a model is written
+down, always and never invariants are checked over every reachable state, and the
+models are checked for deadlock. Rumur liveness properties are added. A liveness
+property holds when a state satisfying it can be reached from every reachable state,
+which catches livelock as well as deadlock.
+
+Running the models
+------------------
+
+``make model`` runs ``dv/model/run_models.sh`` through the make fragment
+``dv/model/Makefile.model``. It runs outside CI. It needs rumur (the Debian package
+``rumur``) and a C compiler and fails at once if rumur is missing. It installs nothing.
+The generated C is compiled with ``-O2 -mcx16``. Build products go to ``$MODEL_BUILD``
+(default ``$TMPDIR/vgd_model``), and the summary table is written to
+``summary.txt`` there.
+
+Each model runs once with its default rules, which must report no error. Each earlier
+rule that the models found faulty is kept behind a boolean constant, and the
+script runs every such variant as well. A variant must fail with its own property, so a
+model that stops finding a known fault also fails the target. Every run is stopped after
+300 seconds, and a run stopped that way is a failure. Deadlock detection is
+``stuck``: a state with no enabled rule is a deadlock. The message model has an explicit
+``quiescent`` rule for the state in which the request has completed and every channel is
+empty.
+
+Message model
+-------------
+
+Contents
+~~~~~~~~
+
+The translation agent holds the page table of one 2 MiB region made of two 4 KiB pages.
+The region starts either as one 2 MiB page or as two 4 KiB pages, with read-only or
+read-write permission. Each page has two physical frames, one mapped and one free. The
+agent can split the 2 MiB page, remap one 4 KiB page to its free frame (which splits a
+2 MiB page first), and remove write permission. Each of these sends one invalidation
+(4 KiB for one page, 2 MiB for the region). The old frame of a remapped page is freed
+when the agent receives the completion of that invalidation. The agent answers
+translation requests at any later time with the mapping current at that time, and it
+answers page requests with Success (after granting write permission), Invalid Request or
+Response Failure. It gives the same answer for every page request of one run.
+
+The bridge side holds:
+
+* the ATC as one set of one way, with its pin count;
+* one micro-TLB entry, refilled on an SRAM hit;
+* one miss-table entry with stale marking and miss merging;
+* invalidation slots, applied on receipt, batched into epochs and completed once the
+  older epochs drain;
+* the 2-bit epoch with one counter per epoch;
+* one command of two inbound writes, one to each page, with its per-tag outstanding-write
+  count, its CQE, its replay mark and one replay.
+
+Pre-translation looks up page 0 without a known size. It pins the entry it finds and
+records the page size in the tag table. Inbound lookups use the recorded size for the
+SRAM and any size for the micro-TLB. A miss merges into an outstanding entry for the
+same 4 KiB page, or for any page when both are 2 MiB lookups. A completion without write
+permission counts as a page that is not present. For pre-translation it sends a page
+request and holds the command. For an inbound write it discards the write, marks the
+command for replay and sends a page request. The command is done when its CQE has
+arrived and its count is zero. It then completes, or is replayed once, or completes with
+a translation fault if a page request failed.
+
+A translation carries a ghost field, the number of invalidations the agent had sent when
+it made the translation. A translation is revoked once the completion of an invalidation
+sent after it and overlapping it has been sent. ATS semantics apply: an invalidation of
+any part of a translation covers the whole translation.
+
+Sizes
+~~~~~
+
+========================== =====
+item                       size
+========================== =====
+pages (4 KiB, one region)  2
+frames per page            2
+inbound writes             2
+invalidations              2
+epochs                     4
+miss-table entries         1
+ATC ways                   1
+micro-TLB entries          1
+replays                    1
+========================== =====
+
+Restrictions
+~~~~~~~~~~~~
+
+1. The agent sends invalidations only after a page-table change. Spontaneous
+   invalidations of unchanged pages are left out, because they cost a factor of two in
+   states and only clear more than needed.
+2. The agent never unmaps a page. A read-only page stands for a page without the needed
+   permission, because a not-present page and a read-only page take the same path for a
+   write.
+3. Translation completions with an error status are left out.
+4. Each invalidation is applied to the ATC and the micro-TLB when it is received. Probes,
+   the sweep and SRAM port arbitration are in the pipeline model.
+5. The completion of an invalidation is received by the agent in the same step in which
+   it is sent.
+6. Writes are not split, reordered by the drive or retried by the link. A write is
+   accepted, looked up, staged or held, issued and acknowledged in separate steps.
+7. The staging timeout is a nondeterministic event on any staged write. A not-present
+   inbound write is discarded at once instead of waiting in staging for the timeout.
+8. A replay starts only after the page response of the write that marked the command.
+9. The request has one command, which spans both pages whatever page size pre-translation
+   found. A write outside the pre-translated page misses and requests its own
+   translation. This adds misses and does not remove any.
+10. Re-requests after a pinned entry is cleared are left out. They affect throughput
+    only.
+11. One miss-table entry. A write that finds the entry busy with another page waits in
+    staging until it frees or the timeout fires. The model with two entries has
+    15.8 million states without the liveness check, and with it the run exceeds five
+    minutes.
+
+Properties
+~~~~~~~~~~
+
+================================================================ ============
+property                                                         kind
+================================================================ ============
+no write holds a translation after its invalidation completion   always
+no cached translation survives its invalidation completion       always
+epoch counters match the counted writes                          always
+command count matches its writes in flight                       always
+every frame is mapped by exactly one page version                always
+completion entry only after every write was sent                 always
+write issued without write permission                            never
+write lands in another page                                      never
+write lands in a frame the agent has freed                       never
+request completes with writes outstanding or data unacknowledged never
+request completes twice                                          never
+successful request with a byte not written                       never
+translation completion for an entry that is not waiting          never
+page response with no page request waiting                       never
+second translation request on one miss entry                     never
+no deadlock                                                      deadlock
+every request completes                                          liveness
+every invalidation completes                                     liveness
+================================================================ ============
+
+A message that its receiver does not expect ends the run with an error. The
+receive rules for translation completions, invalidation requests and page responses are
+guarded only by the presence of the message. No inbound write state can hold them back,
+and the liveness property on invalidations shows that every invalidation completes from
+every reachable state. Together these check that inbound posted traffic never blocks
+translation completions or invalidations.
+
+Four cover properties show that the four cases listed under Counterexamples are reached with the
+fixed rules: a late 2 MiB completion after a 4 KiB invalidation elsewhere in the region,
+a merged waiter outside a returned 4 KiB page, a waiter taking a translation that was not
+installed, and a successful page response while a read-only entry is cached. An unreached
+cover is an error.
+
+Pipeline model
+--------------
+
+Contents
+~~~~~~~~
+
+One rule firing is one clock cycle. The inputs of the cycle are chosen by rule
+parameters: an inbound burst to either page, an invalidation request (a 4 KiB probe of
+either page or a sweep), a translation completion, a write response, a staging timeout
+and whether the master accepts the stage 3 write.
+
+================ ==============================================================
+stage            work in the cycle
+================ ==============================================================
+stage 1          aperture decode and tag table read
+stage 2          micro-TLB lookup, and on a hit the count in the current epoch
+stage 3          physical address and issue, held while the master is not ready
+staged lookup    SRAM read, counted in the current epoch in the cycle of the read
+staged drain     issue in the cycle after the SRAM read
+refill           micro-TLB install two cycles after the SRAM read
+================ ==============================================================
+
+A stage 3 stall holds stages 1 and 2 and the arrival of a new burst. A micro-TLB miss
+leaves the pipeline for staging and stalls nothing. The SRAM has one port. Invalidation
+work goes first, but gives way every other cycle while a fill or a staged lookup waits.
+Fills go before staged lookups. A probe clears its page's set in one cycle. A sweep
+clears one set per granted cycle from the shared sweep pointer and completes one lap
+after it joined. The micro-TLB entries of a set are cleared in the cycle that the SRAM
+set is cleared. A refill is dropped when a clear of its page falls between its SRAM read
+and its install. One translation request is outstanding at a time. It is marked stale
+when an invalidation arrives, and a stale fill is dropped and requested again.
+
+An invalidation whose clears are done joins the open batch in the next cycle. The epoch
+advances from the registered counters when the batch is not empty and the next epoch's
+counter is zero. The batch then waits for every epoch that was non-zero at the advance,
+other than the new one. A waited epoch is released once its registered counter reads
+zero. Completions are sent when every waited epoch is released.
+
+Sizes
+~~~~~
+
+=========================== =====
+item                        size
+=========================== =====
+pages (4 KiB)               2
+SRAM sets, one way each     2
+micro-TLB entries           1
+bursts                      2
+invalidations               2
+epochs                      4
+outstanding translations    1
+refill pipeline             2 cycles
+=========================== =====
+
+Restrictions
+~~~~~~~~~~~~
+
+1. The staging timeout of 256 cycles is a nondeterministic event on any staged burst.
+   The model has no cycle counter.
+2. One page size. Page sizes, splits and merging are in the message model, and a 4 KiB
+   probe stands for the three probes of one request.
+3. The translation agent is a ghost. It returns translations of the current generation,
+   and a translation is revoked once the completion of a later overlapping invalidation
+   has been sent.
+4. Replay, command completion and the per-tag counters are left out. A discarded burst
+   simply finishes.
+5. The staged drain has its own path to the master and is never held.
+6. The SRAM holds one way per set. Pins and replacement are in the message model.
+
+Properties
+~~~~~~~~~~
+
+========================================================================== ==========
+property                                                                   kind
+========================================================================== ==========
+no write in flight under a translation whose invalidation has completed    always
+no cached translation survives its invalidation completion                 always
+entries sit in their own set                                               always
+epoch counters match the counted writes                                    always
+at most three epochs drain at once                                         always
+write issued under a revoked translation                                   never
+staged write issued under a revoked translation                            never
+every burst finishes                                                       liveness
+every invalidation completes                                               liveness
+========================================================================== ==========
+
+The clock rule is always enabled, so deadlock is checked by the two liveness properties.
+
+Results
+-------
+
+The figures below were measured by ``make model`` on an 8-core machine with rumur
+2025.02.02. Run times include liveness checking and vary by about a factor of two between
+runs on a loaded machine. The verifiers were generated with ``--pack-state off``. CEX means the variant failed with its expected property.
+
+================ ======================= ====== =========== =======
+model            variant                 result states      seconds
+================ ======================= ====== =========== =======
+vgd_inval_msg    default                 PASS   3,862,454   98
+vgd_inval_msg    stale_by_address        CEX    3,734       0
+vgd_inval_msg    release_all_waiters     CEX    195,830     1
+vgd_inval_msg    count_at_fill           CEX    107,868     0
+vgd_inval_msg    retry_read_only_hit     CEX    2,564,454   54
+vgd_inval_pipe   default                 PASS   21,433      5
+vgd_inval_pipe   count_at_issue          CEX    2,380       1
+vgd_inval_pipe   keep_stale_install      CEX    6,736       0
+================ ======================= ====== =========== =======
+
+The whole target took 4 minutes 20 seconds. The default runs explore the full state
+space and are the same in every run. A failing variant stops at its first error, and
+with several checker threads the number of states explored before it varies from run to
+run.
+
+Counterexamples and the rules that close them
+---------------------------------------------
+
+Each variant below keeps the earlier rule behind a constant, and false selects it. The
+default is the fixed rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - variant (constant)
+     - failing property
+     - case and closing rule
+   * - ``STALE_BY_REGION``
+     - no cached translation survives its invalidation completion
+     - A 2 MiB page and a pre-translation miss on page 0. The agent answers with the 2 MiB page, then remaps page 1 and invalidates 4 KiB at page 1. The invalidation arrives first. The miss address does not overlap it, so the miss is not marked stale, and the late completion installs the 2 MiB entry after the invalidation was applied. The invalidation completes with that entry still cached, and the entry maps the freed frame of page 1. Closed by marking a miss stale when an invalidation overlaps the 2 MiB-aligned region of its address.
+   * - ``RELEASE_COVERED_ONLY``
+     - write lands in another page
+     - Pre-translation finds the 2 MiB page. The agent splits it and the invalidation clears the entry. Both writes miss at 2 MiB and merge. The completion returns the 4 KiB page of page 0, and the write to page 1 takes it. Closed by releasing only the waiters inside the returned page and requesting again for the others.
+   * - ``COUNT_AT_TAKE``
+     - no write holds a translation after its invalidation completion
+     - Pre-translation pins a 4 KiB entry of page 0 in the only way. The write to page 1 misses. Its completion finds the way valid and pinned, and it is handed to the write without being installed or counted. The agent remaps page 1, and the invalidation completes while the write is held. Closed by keeping the miss entry subject to invalidation until its last waiter leaves, counting each waiter in the current epoch when it takes the translation, and requesting again when the entry is invalidated first.
+   * - ``PERM_HIT_IS_MISS``
+     - every request completes (liveness)
+     - A read-only page. Pre-translation installs the read-only entry and sends a page request. After Success the retry hits the same read-only entry and sends another page request, forever. Closed by treating a hit without the needed permission as a miss, and by forcing a new translation request, which replaces the entry, after every successful page response.
+   * - ``COUNT_AT_READ`` (pipeline)
+     - no write in flight under a translation whose invalidation has completed
+     - A burst hits the micro-TLB in stage 2 just before a probe clears its page. Counted only at issue, it is missed by the epoch advance, and the completion is sent while the write is in flight. Closed by counting in the cycle of the read that gives the translation.
+   * - ``DROP_STALE_INSTALL`` (pipeline)
+     - no cached translation survives its invalidation completion
+     - A staged burst reads page 1 from the SRAM. A probe of page 1 clears the set in the next cycle, and the refill installs page 1 in the micro-TLB a cycle later. Closed by dropping an install when a covering clear fell between its read and its install.
+
+The counterexample traces are in the ``.log`` file of each variant under
+``$MODEL_BUILD``.
+
+What the models leave out
+-------------------------
+
+* Timing. Neither model measures the 1,000-cycle invalidation bound or throughput.
+* The 64 KiB page size, PASIDs other than one, global invalidations and whole-PASID
+  invalidations in the message model.
+* More than one command, request or drive, and therefore tag reuse, CID generations,
+  stale CQEs, aborts, timeouts and drive containment.
+* Completion records and their translation, and the write path of the read-write build.
+* Page-request group credits beyond one outstanding request.
+* Q-channel quiescence and the always-on wake slice.
+* Reset.
