@@ -8,3 +8,7 @@ ring/vgd_ring_checker.sv
 ring/vgd_ring_bind.sv
 atc/vgd_atc_checker.sv
 atc/vgd_atc_bind.sv
+cpl/vgd_cpl_checker.sv
+cpl/vgd_cpl_bind.sv
+port/vgd_port_checker.sv
+port/vgd_port_bind.sv

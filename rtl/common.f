@@ -13,6 +13,7 @@ if/vgd_stats_if.sv
 lib/vgd_clock_gate.sv
 lib/vgd_fifo.sv
 lib/vgd_skid.sv
+lib/vgd_rr_arbiter.sv
 lib/vgd_ram_1p.sv
 lib/vgd_ram_1r1w.sv
 -F regs/regs.f
@@ -21,7 +22,6 @@ lib/vgd_ram_1r1w.sv
 -F atc/atc.f
 -F sub/sub.f
 inb/vgd_inb.sv
-cpl/vgd_cpl.sv
-port/vgd_mem_port.sv
-port/vgd_up_port.sv
+-F cpl/cpl.f
+-F port/port.f
 top/vgd_top.sv

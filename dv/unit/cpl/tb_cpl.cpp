@@ -1,0 +1,1236 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vtb_cpl_top.h"
+#include "verilated.h"
+
+namespace {
+
+// values from the package and the specification
+constexpr unsigned kStatusSuccess = 0x00, kStatusInvalid = 0x01, kStatusDriveError = 0x02;
+constexpr unsigned kStatusTranslationFault = 0x03, kStatusReplayExhausted = 0x06;
+constexpr unsigned kHaltCplFault = 0x03, kHaltRecordFault = 0x04, kHaltRecordError = 0x05;
+constexpr unsigned kHit = 0, kNotPresent = 2, kFault = 3;
+constexpr unsigned kMailboxCid = 0x8000;
+constexpr uint64_t kDoorbellBase = 0xfe000000ULL;
+constexpr uint64_t kHbmBase = 0x100000, kHbmLimit = 0x200000;  // pages
+constexpr uint64_t kNever = ~0ULL;
+constexpr unsigned kSlack = 24;
+constexpr long kDupQueued = -2;  // duplicate entry waiting in the drive, not yet posted  // cycles an event may take to reach the request table
+
+struct Rng {
+  uint64_t s;
+  explicit Rng(uint64_t seed) : s(seed * 0x9e3779b97f4a7c15ULL + 7) {}
+  uint64_t next() {
+    s ^= s << 13;
+    s ^= s >> 7;
+    s ^= s << 17;
+    return s;
+  }
+  unsigned below(unsigned n) { return static_cast<unsigned>(next() % n); }
+  bool chance(unsigned percent) { return below(100) < percent; }
+};
+
+template <typename W>
+void put_bits(W& wide, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) wide[bit / 32] |= mask;
+    else wide[bit / 32] &= ~mask;
+  }
+}
+
+template <typename W>
+uint64_t get_bits(const W& wide, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    v |= static_cast<uint64_t>((wide[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return v;
+}
+
+struct Failure {
+  uint64_t lo, hi;
+  unsigned status, nvme;
+};
+
+enum class Kind { Normal, Fault, Halt, Immediate };
+
+struct Request {
+  unsigned rid, ring, cpl_tag, pasid;
+  uint64_t cpl_va;
+  bool irq;
+  Kind kind;
+  unsigned detail = 0;
+  unsigned planned = 0;  // commands to cut
+  unsigned cut = 0;
+  unsigned done = 0;
+  bool last_cut = false;
+  bool opened = false;
+  std::vector<Failure> failures;
+  bool xlate_sent = false, answered = false, hit = false;
+  unsigned epoch = 0;
+  uint64_t pa = 0;
+  bool record_seen = false, b_seen = false, b_ok = false;
+  bool release_record_seen = false, irq_expected = false, irq_seen = false;
+  unsigned halt_expected = 0;
+  bool halt_seen = false;
+};
+
+struct Tag {
+  bool busy = false;
+  unsigned generation = 0;
+  unsigned rid = 0, drive = 0, slot = 0;
+  bool pinned = false;
+  bool posted = false, armed = false, fenced = false;
+  long dup_ordinal = -1;
+};
+
+struct Post {
+  bool admin;
+  unsigned cid, status, sqhd;
+  uint32_t dw0, dw1;
+  int kind;  // 0 normal, 1 stale, 2 duplicate, 3 mailbox, 4 other admin
+  unsigned tag;
+  uint64_t ready_cycle;
+};
+
+struct Queue {
+  unsigned depth = 0, tail = 0, phase = 1, db_head = 0;
+  bool db_busy = false;
+  uint64_t posted_count = 0;
+  std::deque<Post> pending;
+};
+
+struct Drive {
+  Queue io, admin;
+  std::deque<std::pair<bool, unsigned>> sq_expect;  // admin, sqhd
+  std::deque<std::pair<bool, unsigned>> sq_expect_admin;
+  std::deque<std::vector<uint32_t>> admin_expect;
+  uint64_t io_ordinal_posted = 0, io_ordinal_seen = 0;
+  std::map<uint64_t, std::pair<unsigned, size_t>> failing;  // io ordinal -> rid, failure index
+};
+
+struct Answer {
+  uint64_t cycle;
+  unsigned id, result, page_size, epoch;
+  uint64_t ppn;
+};
+
+struct Write {
+  bool have_aw = false;
+  uint64_t addr = 0;
+  unsigned id = 0, size = 0, user = 0, len = 0;
+  std::deque<std::pair<std::vector<uint32_t>, std::vector<uint32_t>>> w;
+  std::deque<std::tuple<uint64_t, unsigned, unsigned, unsigned>> aw;  // addr, id, size, user
+  std::deque<std::tuple<uint64_t, unsigned, unsigned>> b;             // cycle, id, resp
+};
+
+struct Options {
+  uint64_t seed = 1;
+  unsigned requests = 300;
+  unsigned max_live = 48;
+  unsigned max_commands = 4;
+  unsigned drives = 8;
+  unsigned depth_lo = 2, depth_hi = 128;
+  unsigned error_percent = 10;
+  unsigned stale_percent = 4, dup_percent = 4;
+  unsigned ready_percent = 70;
+  unsigned immediate_percent = 10, fault_percent = 5, halt_percent = 3;
+  unsigned xlate_fault_percent = 6, b_error_percent = 5, replay_percent = 4;
+  unsigned admin_percent = 2;
+  unsigned resets = 0;
+  bool reenable = false;
+  unsigned max_latency = 200;
+  uint64_t watchdog = 400000;
+};
+
+class Bench {
+ public:
+  Options o;
+  Rng rng;
+  std::unique_ptr<Vtb_cpl_top> top;
+  uint64_t cycle = 0;
+  std::string error;
+
+  std::map<unsigned, Request> live;  // by rid
+  std::vector<unsigned> free_rids;
+  std::vector<Tag> tags = std::vector<Tag>(1024);
+  std::vector<unsigned> free_tags;
+  std::vector<Drive> drives = std::vector<Drive>(8);
+  unsigned created = 0, completed = 0, records = 0;
+  uint64_t stale_expect = 0, dup_expect = 0, stale_seen = 0, dup_seen = 0;
+  uint64_t next_page = 0x7f0000000ULL;
+  unsigned enabled_mask = 0;
+  std::vector<bool> ring_irq = std::vector<bool>(64);
+
+  // stream offers held until accepted
+  bool open_offer = false;
+  unsigned open_rid = 0;
+  bool cut_offer = false;
+  unsigned cut_rid = 0;
+  bool cut_command = false, cut_last = false, cut_halt = false;
+  unsigned cut_status = 0;
+  bool tw_pending = false;
+  unsigned tw_tag = 0;
+  std::deque<std::pair<uint64_t, unsigned>> to_drive;  // cycle, tag
+  bool cqe_offer = false;
+  unsigned cqe_drive = 0;
+  bool cqe_admin = false;
+  Post cqe_post{};
+  unsigned cqe_slot = 0, cqe_phase = 0;
+  std::vector<std::pair<uint64_t, unsigned>> fence_wait;  // cycle, tag
+  bool fence_offer = false;
+  unsigned fence_tag = 0;
+  bool fence_replay = false;
+  std::vector<unsigned> unpin_expect;
+  std::map<unsigned, unsigned> xlate_out;  // id -> rid
+  std::vector<Answer> answers;
+  std::vector<unsigned> epoch_count = std::vector<unsigned>(4);
+  Write mem, up;
+  std::map<unsigned, std::pair<bool, unsigned>> doorbell_ids;  // not used for matching
+  uint64_t last_progress = 0;
+
+  explicit Bench(const Options& options) : o(options), rng(options.seed) {
+    top = std::make_unique<Vtb_cpl_top>();
+    for (unsigned r = 0; r < 1024; r++) free_rids.push_back(r);
+    for (unsigned t = 0; t < 1024; t++) free_tags.push_back(t);
+    for (unsigned r = 0; r < 64; r++) ring_irq[r] = rng.chance(80);
+    enabled_mask = (1u << o.drives) - 1;
+    configure();
+  }
+
+  void fail(const std::string& text) {
+    if (error.empty()) error = "cycle " + std::to_string(cycle) + ": " + text;
+  }
+
+  void configure() {
+    auto& t = *top;
+    t.drive_depth_m1 = 0;
+    for (unsigned d = 0; d < 8; d++) {
+      unsigned depth = o.depth_lo + rng.below(o.depth_hi - o.depth_lo + 1);
+      drives[d].io.depth = depth;
+      drives[d].admin.depth = 8;
+      t.drive_depth_m1 |= static_cast<uint64_t>(depth - 1) << (d * 7);
+    }
+    t.hbm_base = kHbmBase;
+    t.hbm_limit = kHbmLimit;
+    t.ring_irq_enable = 0;
+    for (unsigned r = 0; r < 64; r++) t.ring_irq_enable |= static_cast<uint64_t>(ring_irq[r]) << r;
+    t.doorbell_base = kDoorbellBase;
+    t.drive_enable = enabled_mask;
+  }
+
+  void restart_drive(unsigned d) {
+    Drive& dr = drives[d];
+    for (Queue* q : {&dr.io, &dr.admin}) {
+      q->tail = 0;
+      q->phase = 1;
+      q->db_head = 0;
+      q->db_busy = false;
+      q->pending.clear();
+    }
+    dr.sq_expect.clear();
+    dr.sq_expect_admin.clear();
+    dr.admin_expect.clear();
+    dr.failing.clear();
+    dr.io_ordinal_posted = dr.io_ordinal_seen = 0;
+  }
+
+  void reset_models() {
+    live.clear();
+    free_rids.clear();
+    for (unsigned r = 0; r < 1024; r++) free_rids.push_back(r);
+    free_tags.clear();
+    for (unsigned t = 0; t < 1024; t++) {
+      if (tags[t].busy) tags[t].generation = (tags[t].generation + 1) % 64;
+      unsigned g = tags[t].generation;
+      tags[t] = Tag();
+      tags[t].generation = g;
+      free_tags.push_back(t);
+    }
+    for (unsigned d = 0; d < 8; d++) restart_drive(d);
+    open_offer = cut_offer = tw_pending = cqe_offer = fence_offer = false;
+    to_drive.clear();
+    fence_wait.clear();
+    unpin_expect.clear();
+    xlate_out.clear();
+    answers.clear();
+    std::fill(epoch_count.begin(), epoch_count.end(), 0);
+    std::fill(rr_unclaimed.begin(), rr_unclaimed.end(), 0);
+    std::fill(irq_unclaimed.begin(), irq_unclaimed.end(), 0);
+    halt_unclaimed.clear();
+    pending_b.clear();
+    mem = Write();
+    up = Write();
+    stale_expect = dup_expect = stale_seen = dup_seen = 0;
+  }
+
+  // ring side: open a new request
+  void make_open() {
+    if (open_offer || created >= o.requests || live.size() >= o.max_live || !rng.chance(30)) return;
+    unsigned pick = rng.below(free_rids.size());
+    unsigned rid = free_rids[pick];
+    free_rids.erase(free_rids.begin() + pick);
+    Request r;
+    r.rid = rid;
+    r.ring = rng.below(64);
+    r.cpl_tag = rng.below(65536);
+    r.pasid = rng.below(1 << 20);
+    r.cpl_va = (next_page++ << 12) | (rng.below(256) << 4);
+    r.irq = rng.chance(70);
+    unsigned roll = rng.below(100);
+    if (roll < o.immediate_percent) {
+      r.kind = Kind::Immediate;
+      r.detail = 1 + rng.below(7);
+    } else if (roll < o.immediate_percent + o.fault_percent) {
+      r.kind = Kind::Fault;
+      r.planned = rng.below(o.max_commands);
+    } else if (roll < o.immediate_percent + o.fault_percent + o.halt_percent) {
+      r.kind = Kind::Halt;
+    } else {
+      r.kind = Kind::Normal;
+      r.planned = 1 + rng.below(o.max_commands);
+    }
+    if (r.kind == Kind::Halt) r.halt_expected = kHaltCplFault;
+    live[rid] = r;
+    open_offer = true;
+    open_rid = rid;
+    created++;
+  }
+
+  // splitter: tag writes and cuts, one action at a time
+  void make_cut() {
+    if (cut_offer || tw_pending || !rng.chance(40)) return;
+    std::vector<unsigned> ready;
+    for (auto& [rid, r] : live) {
+      if (r.opened && !r.last_cut && r.kind != Kind::Immediate) ready.push_back(rid);
+    }
+    if (ready.empty()) return;
+    Request& r = live[ready[rng.below(ready.size())]];
+    if (r.kind == Kind::Halt || (r.cut == r.planned && r.kind == Kind::Fault)) {
+      cut_offer = true;
+      cut_rid = r.rid;
+      cut_command = false;
+      cut_last = true;
+      cut_halt = (r.kind == Kind::Halt);
+      cut_status = (r.kind == Kind::Fault) ? kStatusTranslationFault : 0;
+      return;
+    }
+    if (free_tags.empty()) return;
+    unsigned pick = rng.below(free_tags.size());
+    unsigned t = free_tags[pick];
+    free_tags.erase(free_tags.begin() + pick);
+    unsigned drive;
+    do drive = rng.below(8);
+    while (!((enabled_mask >> drive) & 1));
+    Tag& tag = tags[t];
+    tag.busy = true;
+    tag.rid = r.rid;
+    tag.drive = drive;
+    tag.slot = rng.below(2048);
+    tag.pinned = rng.chance(70);
+    tag.posted = tag.armed = tag.fenced = false;
+    tag.dup_ordinal = -1;
+    tw_pending = true;
+    tw_tag = t;
+    cut_offer = true;
+    cut_rid = r.rid;
+    cut_command = true;
+    cut_last = (r.kind == Kind::Normal && r.cut + 1 == r.planned);
+    cut_halt = false;
+    cut_status = 0;
+  }
+
+  // drives: post completion entries in queue order when there is room
+  void queue_post(unsigned d, bool admin, Post p) {
+    (admin ? drives[d].admin : drives[d].io).pending.push_back(p);
+  }
+
+  void make_cqe() {
+    if (cqe_offer) return;
+    unsigned start = rng.below(16);
+    for (unsigned k = 0; k < 16; k++) {
+      unsigned q = (start + k) % 16;
+      unsigned d = q % 8;
+      bool admin = q >= 8;
+      if (!((enabled_mask >> d) & 1)) continue;
+      Queue& queue = admin ? drives[d].admin : drives[d].io;
+      if (queue.pending.empty() || queue.pending.front().ready_cycle > cycle) continue;
+      unsigned used = (queue.tail + queue.depth - queue.db_head) % queue.depth;
+      if (used >= queue.depth - 1) continue;
+      cqe_offer = true;
+      cqe_drive = d;
+      cqe_admin = admin;
+      cqe_post = queue.pending.front();
+      queue.pending.pop_front();
+      cqe_slot = queue.tail;
+      cqe_phase = queue.phase;
+      queue.tail++;
+      if (queue.tail == queue.depth) {
+        queue.tail = 0;
+        queue.phase ^= 1;
+      }
+      return;
+    }
+  }
+
+  void cqe_accepted() {
+    Drive& dr = drives[cqe_drive];
+    const Post& p = cqe_post;
+    (cqe_admin ? dr.sq_expect_admin : dr.sq_expect).push_back({cqe_admin, p.sqhd});
+    if (cqe_admin) {
+      if (p.kind == 3) dr.admin_expect.push_back(entry_words());
+      else stale_expect++;
+      return;
+    }
+    uint64_t ordinal = dr.io_ordinal_posted++;
+    if (p.kind == 1) stale_expect++;
+    if (p.kind == 2) dup_expect++;
+    if (p.kind == 0) {
+      Tag& tag = tags[p.tag];
+      tag.posted = true;
+      if (p.status != 0) {
+        Request& r = live[tag.rid];
+        r.failures.push_back({cycle, kNever, kStatusDriveError, p.status});
+        dr.failing[ordinal] = {tag.rid, r.failures.size() - 1};
+      }
+    }
+    if (p.kind == 2) tags[p.tag].dup_ordinal = static_cast<long>(ordinal);
+  }
+
+  std::vector<uint32_t> entry_words() const {
+    const Post& p = cqe_post;
+    return {p.dw0, p.dw1, p.sqhd, (p.status << 17) | (cqe_phase << 16) | p.cid};
+  }
+
+  void schedule_drive_work() {
+    while (!to_drive.empty() && to_drive.front().first <= cycle) {
+      unsigned t = to_drive.front().second;
+      to_drive.pop_front();
+      Tag& tag = tags[t];
+      Post p{};
+      p.admin = false;
+      p.kind = 0;
+      p.tag = t;
+      p.cid = (tag.generation << 10) | t;
+      p.status = rng.chance(o.error_percent) ? 1 + rng.below(0x7fff) : 0;
+      p.sqhd = rng.below(128);
+      p.dw0 = static_cast<uint32_t>(rng.next());
+      p.dw1 = static_cast<uint32_t>(rng.next());
+      p.ready_cycle = cycle + rng.below(o.max_latency);
+      queue_post(tag.drive, false, p);
+      if (rng.chance(o.dup_percent)) {
+        Post dup = p;
+        dup.kind = 2;
+        dup.status = rng.chance(50) ? 0x1234 : 0;
+        dup.sqhd = rng.below(128);
+        queue_post(tag.drive, false, dup);
+        tag.dup_ordinal = kDupQueued;
+      }
+    }
+    if (rng.chance(o.stale_percent)) {
+      unsigned d = rng.below(8);
+      if ((enabled_mask >> d) & 1) {
+        unsigned t = rng.below(1024);
+        Post p{};
+        p.kind = 1;
+        p.tag = t;
+        // a generation that never matches the tag's current command
+        p.cid = (((tags[t].generation + 32) % 64) << 10) | t;
+        p.status = rng.chance(50) ? 0x55 : 0;
+        p.sqhd = rng.below(128);
+        p.dw0 = static_cast<uint32_t>(rng.next());
+        p.dw1 = 0;
+        p.ready_cycle = cycle;
+        queue_post(d, false, p);
+      }
+    }
+    if (rng.chance(o.admin_percent)) {
+      unsigned d = rng.below(8);
+      if ((enabled_mask >> d) & 1) {
+        Post p{};
+        p.admin = true;
+        p.kind = rng.chance(70) ? 3 : 4;
+        p.cid = p.kind == 3 ? kMailboxCid : rng.below(0x8000);
+        p.status = rng.below(4);
+        p.sqhd = rng.below(8);
+        p.dw0 = static_cast<uint32_t>(rng.next());
+        p.dw1 = static_cast<uint32_t>(rng.next());
+        p.ready_cycle = cycle;
+        queue_post(d, true, p);
+      }
+    }
+  }
+
+  void make_fence() {
+    if (fence_offer || fence_wait.empty()) return;
+    size_t i = rng.below(fence_wait.size());
+    auto [when, t] = fence_wait[i];
+    if (when > cycle) return;
+    const Tag& tag = tags[t];
+    if (tag.dup_ordinal == kDupQueued) return;
+    if (tag.dup_ordinal >= 0 && static_cast<long>(drives[tag.drive].io_ordinal_seen) <= tag.dup_ordinal) return;
+    fence_wait.erase(fence_wait.begin() + i);
+    fence_offer = true;
+    fence_tag = t;
+    fence_replay = rng.chance(o.replay_percent);
+  }
+
+  uint64_t page_mask(unsigned size) const {
+    if (size == 1) return ~0xfULL;
+    if (size == 2) return ~0x1ffULL;
+    return ~0ULL;
+  }
+
+  bool request_finished(const Request& r) const {
+    return r.kind == Kind::Immediate || (r.last_cut && r.done == r.cut);
+  }
+
+  void check_status(const Request& r, unsigned status, unsigned nvme, unsigned detail) {
+    if (r.kind == Kind::Immediate) {
+      if (status != kStatusInvalid || detail != r.detail || nvme != 0) fail("immediate record fields differ");
+      return;
+    }
+    if (detail != 0) fail("detail set on a non-immediate record");
+    if (r.failures.empty()) {
+      if (status != kStatusSuccess || nvme != 0) fail("record fails a request with no failure, status " +
+                                                      std::to_string(status));
+      return;
+    }
+    bool ok = false;
+    for (const Failure& x : r.failures) {
+      if (x.status != status || (status == kStatusDriveError ? x.nvme != nvme : nvme != 0)) continue;
+      bool beaten = false;
+      for (const Failure& y : r.failures) {
+        if (y.hi != kNever && y.hi < x.lo) beaten = true;
+      }
+      if (!beaten) ok = true;
+    }
+    if (!ok) fail("record status " + std::to_string(status) + " nvme " + std::to_string(nvme) +
+                  " is not the first failure of rid " + std::to_string(r.rid));
+  }
+
+  // records and doorbells leaving on the write masters
+  void match_writes(Write& m, bool is_up) {
+    while (!m.aw.empty() && !m.w.empty()) {
+      auto [addr, id, size, user] = m.aw.front();
+      auto [data, strb] = m.w.front();
+      m.aw.pop_front();
+      m.w.pop_front();
+      bool doorbell = is_up && size == 2;
+      if (doorbell) {
+        if (user != 0) fail("doorbell not untranslated");
+        uint64_t off = addr - kDoorbellBase;
+        unsigned d = static_cast<unsigned>(off / 16);
+        bool admin = (off % 16) == 8;
+        if (off >= 128 || (off % 8) != 0) {
+          fail("doorbell to unknown address");
+          return;
+        }
+        unsigned lane = static_cast<unsigned>(addr & 127);
+        for (unsigned byte = 0; byte < 128; byte++) {
+          bool on = (strb[byte / 32] >> (byte % 32)) & 1;
+          if (on != (byte >= lane && byte < lane + 4)) fail("doorbell strobes wrong");
+        }
+        uint32_t value = data[lane / 4];
+        Queue& q = admin ? drives[d].admin : drives[d].io;
+        if (q.db_busy) fail("second doorbell outstanding on one queue");
+        unsigned used = (q.tail + q.depth - q.db_head) % q.depth;
+        unsigned delta = (value + q.depth - q.db_head) % q.depth;
+        if (value >= q.depth || delta == 0 || delta > used) {
+          fail("doorbell value " + std::to_string(value) + " beyond posted entries, drive " + std::to_string(d));
+        }
+        q.db_head = value;
+        q.db_busy = true;
+        m.b.push_back({cycle + 1 + rng.below(20), id, 0});
+        continue;
+      }
+      if (size != 7) fail("record AxSIZE is not 7");
+      if (is_up && user != 2) fail("upstream record not translated");
+      Request* found = nullptr;
+      for (auto& [rid, r] : live) {
+        if (r.answered && r.hit && !r.record_seen && r.pa == addr) found = &r;
+      }
+      if (!found) {
+        fail("record write to an unexpected address");
+        return;
+      }
+      Request& r = *found;
+      bool mem_route = ((r.pa >> 12) >= kHbmBase && (r.pa >> 12) < kHbmLimit);
+      if (mem_route == is_up) fail("record on the wrong port");
+      if (!request_finished(r)) fail("record written before every command is done");
+      r.record_seen = true;
+      records++;
+      unsigned lane = static_cast<unsigned>(addr & 127);
+      for (unsigned byte = 0; byte < 128; byte++) {
+        bool on = (strb[byte / 32] >> (byte % 32)) & 1;
+        if (on != (byte >= lane && byte < lane + 16)) fail("record strobes wrong");
+      }
+      auto byte_at = [&](unsigned b) { return (data[(lane + b) / 4] >> (((lane + b) % 4) * 8)) & 0xff; };
+      unsigned tag = byte_at(0) | (byte_at(1) << 8);
+      unsigned status = byte_at(2), done = byte_at(3), nvme = byte_at(4) | (byte_at(5) << 8);
+      unsigned ring = byte_at(6), detail = byte_at(7);
+      for (unsigned b = 8; b < 16; b++) {
+        if (byte_at(b) != 0) fail("record reserved bytes not zero");
+      }
+      if (tag != r.cpl_tag || done != 1 || ring != r.ring) fail("record tag, done or ring differ");
+      check_status(r, status, nvme, detail);
+      unsigned resp = rng.chance(o.b_error_percent) ? 2 : 0;
+      m.b.push_back({cycle + 1 + rng.below(30), id, resp});
+      if (!m.b.empty()) {
+        std::sort(m.b.begin(), m.b.end());
+      }
+      pending_b[{is_up, id}] = r.rid;
+      pending_resp[{is_up, id}] = resp;
+    }
+  }
+
+  std::map<std::pair<bool, unsigned>, unsigned> pending_b;
+  std::vector<unsigned> rr_unclaimed = std::vector<unsigned>(4);
+  std::vector<unsigned> irq_unclaimed = std::vector<unsigned>(64);
+  std::map<std::pair<unsigned, unsigned>, unsigned> halt_unclaimed;
+  std::map<std::pair<bool, unsigned>, unsigned> pending_resp;
+
+  void b_delivered(bool is_up, unsigned id, unsigned resp) {
+    if (is_up && (id & 32)) {
+      unsigned q = id & 15;
+      Queue& queue = q >= 8 ? drives[q % 8].admin : drives[q % 8].io;
+      queue.db_busy = false;
+      return;
+    }
+    auto it = pending_b.find({is_up, id});
+    if (it == pending_b.end()) return;
+    Request& r = live[it->second];
+    pending_b.erase(it);
+    r.b_seen = true;
+    r.b_ok = (resp == 0);
+    r.irq_expected = r.b_ok && r.irq && ring_irq[r.ring];
+    if (!r.b_ok) r.halt_expected = kHaltRecordError;
+  }
+
+  void step(bool reset) {
+    auto& t = *top;
+    t.rst_n = !reset;
+
+    if (!reset) {
+      make_open();
+      make_cut();
+      schedule_drive_work();
+      make_cqe();
+      make_fence();
+    }
+
+    // drive the inputs
+    t.open_valid = open_offer;
+    if (open_offer) {
+      Request& r = live[open_rid];
+      t.open_rid = r.rid;
+      t.open_ring = r.ring;
+      t.open_cpl_tag = r.cpl_tag;
+      t.open_cpl_va = r.cpl_va;
+      t.open_pasid = r.pasid;
+      t.open_irq = r.irq;
+      t.open_immediate = r.kind == Kind::Immediate;
+      t.open_status = r.kind == Kind::Immediate ? kStatusInvalid : rng.below(256);
+      t.open_detail = r.kind == Kind::Immediate ? r.detail : rng.below(256);
+    }
+    t.cut_valid = cut_offer;
+    t.cut_rid = cut_rid;
+    t.cut_command = cut_command;
+    t.cut_last = cut_last;
+    t.cut_halt = cut_halt;
+    t.cut_status = cut_status;
+    t.tw_valid = tw_pending;
+    if (tw_pending) {
+      const Tag& tag = tags[tw_tag];
+      t.tw_tag = tw_tag;
+      t.tw_rid = tag.rid;
+      t.tw_drive = tag.drive;
+      t.tw_generation = tag.generation;
+      t.tw_slot = tag.slot;
+      t.tw_pinned = tag.pinned;
+    }
+    t.cqe_valid = cqe_offer;
+    if (cqe_offer) {
+      t.cqe_drive = cqe_drive;
+      t.cqe_admin = cqe_admin;
+      t.cqe_slot = cqe_slot;
+      std::vector<uint32_t> words = entry_words();
+      for (int i = 0; i < 4; i++) t.cqe_entry[i] = words[i];
+    }
+    t.fence_done_valid = fence_offer;
+    t.fence_done_tag = fence_tag;
+    t.fence_done_replay = fence_replay;
+    unsigned rp = o.ready_percent;
+    t.fence_arm_ready = rng.chance(rp);
+    t.tag_free_ready = rng.chance(rp);
+    t.unpin_ready = rng.chance(rp);
+    t.xreq_ready = rng.chance(rp);
+    t.release_record_ready = rng.chance(rp);
+    t.sq_head_ready = rng.chance(rp);
+    t.admin_cqe_ready = rng.chance(rp);
+    t.irq_ready = rng.chance(rp);
+    t.release_rid_ready = rng.chance(rp);
+    t.halt_ready = rng.chance(rp);
+    t.mem_aw_ready = rng.chance(rp);
+    t.mem_w_ready = rng.chance(rp);
+    t.up_aw_ready = rng.chance(rp);
+    t.up_w_ready = rng.chance(rp);
+    t.xrsp_valid = 0;
+    for (size_t i = 0; i < answers.size(); i++) {
+      if (answers[i].cycle <= cycle) {
+        const Answer& a = answers[i];
+        t.xrsp_valid = 1;
+        t.xrsp_id = a.id;
+        t.xrsp_result = a.result;
+        t.xrsp_ppn = a.ppn;
+        t.xrsp_page_size = a.page_size;
+        t.xrsp_epoch = a.epoch;
+        break;
+      }
+    }
+    t.mem_b_valid = 0;
+    if (!mem.b.empty() && std::get<0>(mem.b.front()) <= cycle) {
+      t.mem_b_valid = 1;
+      t.mem_b_id = std::get<1>(mem.b.front());
+      t.mem_b_resp = std::get<2>(mem.b.front());
+    }
+    t.up_b_valid = 0;
+    if (!up.b.empty() && std::get<0>(up.b.front()) <= cycle) {
+      t.up_b_valid = 1;
+      t.up_b_id = std::get<1>(up.b.front());
+      t.up_b_resp = std::get<2>(up.b.front());
+    }
+
+    t.clk = 0;
+    t.eval();
+
+    if (reset) {
+      if (t.open_ready || t.cut_ready || t.cqe_ready || t.fence_done_ready || t.fence_arm_valid ||
+          t.tag_free_valid || t.unpin_valid || t.xreq_valid || t.release_record_valid || t.sq_head_valid ||
+          t.admin_cqe_valid || t.irq_valid || t.release_rid_valid || t.halt_valid || t.mem_aw_valid ||
+          t.mem_w_valid || t.up_aw_valid || t.up_w_valid) {
+        fail("valid or ready high in reset");
+      }
+    } else {
+      sample();
+    }
+
+    t.clk = 1;
+    t.eval();
+    cycle++;
+    if (reset) reset_models();
+  }
+
+  void sample() {
+    auto& t = *top;
+    if (open_offer && t.open_ready) {
+      live[open_rid].opened = true;
+      open_offer = false;
+    }
+    if (tw_pending) tw_pending = false;  // tag writes are always taken
+    if (cut_offer && t.cut_ready) {
+      Request& r = live[cut_rid];
+      if (getenv("TB_TRACE")) printf("%lu cut rid %u cmd %d last %d tag %u\n", cycle, cut_rid, cut_command, cut_last, tw_tag);
+      if (cut_command) {
+        r.cut++;
+        to_drive.push_back({cycle + 1 + rng.below(o.max_latency), tw_tag});
+      }
+      if (cut_last) r.last_cut = true;
+      if (cut_status) r.failures.push_back({cycle, cycle + kSlack, cut_status, 0});
+      cut_offer = false;
+    }
+    if (cqe_offer && t.cqe_ready) {
+      cqe_accepted();
+      cqe_offer = false;
+    }
+    if (fence_offer && t.fence_done_ready) {
+      Tag& tag = tags[fence_tag];
+      Request& r = live[tag.rid];
+      if (getenv("TB_TRACE")) printf("%lu fence_done tag %u rid %u\n", cycle, fence_tag, tag.rid);
+      tag.fenced = true;
+      r.done++;
+      if (fence_replay) r.failures.push_back({cycle, cycle + kSlack, kStatusReplayExhausted, 0});
+      if (tag.pinned) unpin_expect.push_back(tag.slot);
+      fence_offer = false;
+      last_progress = cycle;
+    }
+    if (t.fence_arm_valid && t.fence_arm_ready) {
+      Tag& tag = tags[t.fence_arm_tag];
+      if (getenv("TB_TRACE")) printf("%lu fence_arm tag %u rid %u\n", cycle, t.fence_arm_tag, tag.rid);
+      if (!tag.busy || !tag.posted || tag.armed) fail("fence_arm for tag " + std::to_string(t.fence_arm_tag) +
+                                                      " without a fresh completion");
+      tag.armed = true;
+      fence_wait.push_back({cycle + rng.below(30), t.fence_arm_tag});
+    }
+    if (t.tag_free_valid && t.tag_free_ready) {
+      unsigned n = t.tag_free_tag;
+      Tag& tag = tags[n];
+      if (!tag.busy || !tag.fenced) fail("tag_free for a tag that is not done");
+      tag.busy = false;
+      tag.generation = (tag.generation + 1) % 64;
+      free_tags.push_back(n);
+    }
+    if (t.unpin_valid && t.unpin_ready) {
+      auto it = std::find(unpin_expect.begin(), unpin_expect.end(), t.unpin_slot);
+      if (it == unpin_expect.end()) fail("unexpected unpin");
+      else unpin_expect.erase(it);
+    }
+    if (t.sq_head_valid && t.sq_head_ready) {
+      Drive& dr = drives[t.sq_head_drive];
+      auto& expect = t.sq_head_admin ? dr.sq_expect_admin : dr.sq_expect;
+      if (expect.empty()) {
+        fail("sq_head with no completion consumed");
+      } else {
+        auto [admin, sqhd] = expect.front();
+        expect.pop_front();
+        if (admin != static_cast<bool>(t.sq_head_admin) || sqhd != t.sq_head_head) fail("sq_head differs");
+        if (!admin) {
+          uint64_t ordinal = dr.io_ordinal_seen++;
+          auto it = dr.failing.find(ordinal);
+          if (it != dr.failing.end()) {
+            live[it->second.first].failures[it->second.second].hi = cycle + kSlack;
+            dr.failing.erase(it);
+          }
+        }
+      }
+    }
+    if (t.admin_cqe_valid && t.admin_cqe_ready) {
+      Drive& dr = drives[t.admin_cqe_drive];
+      if (dr.admin_expect.empty()) {
+        fail("unexpected admin_cqe");
+      } else {
+        for (int i = 0; i < 4; i++) {
+          if (t.admin_cqe_entry[i] != dr.admin_expect.front()[i]) fail("admin_cqe entry differs");
+        }
+        dr.admin_expect.pop_front();
+      }
+    }
+    if (t.stale_cqe) stale_seen++;
+    if (t.duplicate_cqe) dup_seen++;
+
+    // translation of the record address
+    if (t.xreq_valid && t.xreq_ready) {
+      Request* found = nullptr;
+      for (auto& [rid, r] : live) {
+        if ((r.cpl_va >> 12) == t.xreq_vpn && r.pasid == t.xreq_pasid && !r.xlate_sent) found = &r;
+      }
+      if (!found) {
+        fail("record translation for no finished request");
+      } else if (xlate_out.count(t.xreq_id)) {
+        fail("translation id reused while outstanding");
+      } else {
+        Request& r = *found;
+        if (!request_finished(r)) {
+          fail("record translated before rid " + std::to_string(r.rid) + " is done: cut " + std::to_string(r.cut) +
+               " done " + std::to_string(r.done) + " last " + std::to_string(r.last_cut) + " kind " +
+               std::to_string(static_cast<int>(r.kind)));
+        }
+        if (r.kind == Kind::Halt) fail("translation for a dropped request");
+        if (!t.xreq_need_write || t.xreq_pin) fail("record translation flags wrong");
+        r.xlate_sent = true;
+        xlate_out[t.xreq_id] = r.rid;
+        Answer a{};
+        a.cycle = cycle + 1 + rng.below(40);
+        a.id = t.xreq_id;
+        unsigned roll = rng.below(100);
+        a.result = roll < o.xlate_fault_percent / 2 ? kNotPresent : roll < o.xlate_fault_percent ? kFault : kHit;
+        a.page_size = rng.below(3);
+        a.ppn = (0x80000 + rng.below(0x200000)) & page_mask(a.page_size);
+        a.epoch = rng.below(4);
+        answers.push_back(a);
+      }
+    }
+    if (t.xrsp_valid) {
+      for (size_t i = 0; i < answers.size(); i++) {
+        if (answers[i].cycle <= cycle) {
+          Answer a = answers[i];
+          answers.erase(answers.begin() + i);
+          Request& r = live[xlate_out[a.id]];
+          xlate_out.erase(a.id);
+          r.answered = true;
+          r.hit = a.result == kHit;
+          r.epoch = a.epoch;
+          if (r.hit) {
+            uint64_t page = (a.ppn & page_mask(a.page_size)) | ((r.cpl_va >> 12) & ~page_mask(a.page_size));
+            r.pa = (page << 12) | (r.cpl_va & 0xfff);
+            epoch_count[a.epoch]++;
+          } else {
+            r.halt_expected = kHaltRecordFault;
+          }
+          break;
+        }
+      }
+    }
+
+    if (getenv("TB_TRACE") && (t.mem_b_valid || t.up_b_valid)) {
+      printf("%lu B mem %d id %u up %d id %u\n", cycle, t.mem_b_valid, t.mem_b_id, t.up_b_valid, t.up_b_id);
+    }
+    if (t.mem_b_valid) {
+      b_delivered(false, t.mem_b_id, t.mem_b_resp);
+      mem.b.pop_front();
+    }
+    if (t.up_b_valid) {
+      b_delivered(true, t.up_b_id, t.up_b_resp);
+      up.b.pop_front();
+    }
+
+    // write masters
+    for (auto [m, is_up] : {std::make_pair(&mem, false), std::make_pair(&up, true)}) {
+      bool awv = is_up ? t.up_aw_valid : t.mem_aw_valid;
+      bool awr = is_up ? t.up_aw_ready : t.mem_aw_ready;
+      bool wv = is_up ? t.up_w_valid : t.mem_w_valid;
+      bool wr = is_up ? t.up_w_ready : t.mem_w_ready;
+      if (awv && awr && getenv("TB_TRACE")) {
+        printf("%lu AW %s id %u addr %lx size %u\n", cycle, is_up ? "up" : "mem", is_up ? t.up_aw_id : t.mem_aw_id,
+               is_up ? t.up_aw_addr : t.mem_aw_addr, is_up ? t.up_aw_size : t.mem_aw_size);
+      }
+      if (awv && awr) {
+        unsigned len = is_up ? t.up_aw_len : t.mem_aw_len;
+        if (len != 0) fail("write longer than one beat");
+        m->aw.push_back({is_up ? t.up_aw_addr : t.mem_aw_addr, is_up ? t.up_aw_id : t.mem_aw_id,
+                         is_up ? t.up_aw_size : t.mem_aw_size, is_up ? t.up_aw_user : 0u});
+      }
+      if (wv && wr) {
+        std::vector<uint32_t> data(32), strb(4);
+        for (int i = 0; i < 32; i++) data[i] = is_up ? t.up_w_data[i] : t.mem_w_data[i];
+        for (int i = 0; i < 4; i++) strb[i] = is_up ? t.up_w_strb[i] : t.mem_w_strb[i];
+        if (!(is_up ? t.up_w_last : t.mem_w_last)) fail("single beat without w_last");
+        m->w.push_back({data, strb});
+      }
+      match_writes(*m, is_up);
+    }
+
+    // retirement
+    if (t.release_record_valid && t.release_record_ready) {
+      unsigned e = t.release_record_epoch, owed = 0;
+      for (auto& [rid, r] : live) owed += r.b_seen && r.hit && r.epoch == e;
+      if (epoch_count[e] == 0 || ++rr_unclaimed[e] > owed) fail("release_record not owed");
+      else epoch_count[e]--;
+    }
+    if (t.irq_valid && t.irq_ready) {
+      unsigned owed = 0;
+      for (auto& [rid, r] : live) owed += r.irq_expected && r.ring == t.irq_ring;
+      if (++irq_unclaimed[t.irq_ring] > owed) fail("irq for ring " + std::to_string(t.irq_ring) + " not owed");
+    }
+    if (t.halt_valid && t.halt_ready) {
+      unsigned owed = 0;
+      for (auto& [rid, r] : live) {
+        bool reached = (r.kind == Kind::Halt && r.last_cut) || (r.answered && !r.hit) || (r.b_seen && !r.b_ok);
+        owed += reached && r.halt_expected == t.halt_cause && r.ring == t.halt_ring;
+      }
+      if (++halt_unclaimed[{t.halt_ring, t.halt_cause}] > owed) {
+        fail("halt ring " + std::to_string(t.halt_ring) + " cause " + std::to_string(t.halt_cause) + " not owed");
+      }
+    }
+    if (t.release_rid_valid && t.release_rid_ready) {
+      auto it = live.find(t.release_rid_rid);
+      if (it == live.end()) {
+        fail("release of rid " + std::to_string(t.release_rid_rid) + " that is not open");
+      } else {
+        Request& r = it->second;
+        auto claim = [](unsigned& counter) {
+          if (counter == 0) return false;
+          counter--;
+          return true;
+        };
+        if (r.hit && r.b_seen) r.release_record_seen = claim(rr_unclaimed[r.epoch]);
+        if (r.irq_expected) r.irq_seen = claim(irq_unclaimed[r.ring]);
+        if (r.halt_expected) r.halt_seen = claim(halt_unclaimed[{r.ring, r.halt_expected}]);
+        bool ok = r.ring == t.release_rid_ring;
+        if (r.kind == Kind::Halt) ok = ok && r.halt_seen && !r.xlate_sent;
+        else if (r.answered && !r.hit) ok = ok && r.halt_seen && !r.record_seen;
+        else ok = ok && r.b_seen && r.release_record_seen && (!r.irq_expected || r.irq_seen) &&
+                  (r.b_ok ? !r.halt_expected : r.halt_seen);
+        if (!ok) {
+          char text[200];
+          snprintf(text, sizeof text, "release of rid %u before its completion steps (kind %d b %d ok %d rr %d irq %d/%d halt %u/%d)",
+                   r.rid, static_cast<int>(r.kind), r.b_seen, r.b_ok, r.release_record_seen, r.irq_expected, r.irq_seen,
+                   r.halt_expected, r.halt_seen);
+          fail(text);
+        }
+        free_rids.push_back(r.rid);
+        live.erase(it);
+        completed++;
+        last_progress = cycle;
+      }
+    }
+  }
+
+  bool quiet() const {
+    if (!live.empty() || open_offer || cut_offer || cqe_offer || fence_offer) return false;
+    for (unsigned d = 0; d < 8; d++) {
+      if (!((enabled_mask >> d) & 1)) continue;
+      for (const Queue* q : {&drives[d].io, &drives[d].admin}) {
+        if (!q->pending.empty() || q->db_busy || q->db_head != q->tail) return false;
+      }
+      if (!drives[d].sq_expect.empty() || !drives[d].sq_expect_admin.empty() || !drives[d].admin_expect.empty()) {
+        return false;
+      }
+    }
+    return true;
+  }
+
+  void final_checks() {
+    if (!error.empty()) return;
+    for (const Tag& tag : tags) {
+      if (tag.busy) fail("tag still busy at the end");
+    }
+    if (!unpin_expect.empty()) fail("unpins missing");
+    for (unsigned e = 0; e < 4; e++) {
+      if (rr_unclaimed[e]) fail("release_record without a request");
+    }
+    for (unsigned r = 0; r < 64; r++) {
+      if (irq_unclaimed[r]) fail("irq without a request");
+    }
+    for (auto& [key, n] : halt_unclaimed) {
+      if (n) fail("halt without a request");
+    }
+    for (unsigned e = 0; e < 4; e++) {
+      if (epoch_count[e]) fail("record accesses not released in epoch " + std::to_string(e));
+    }
+    if (stale_seen != stale_expect) fail("stale count " + std::to_string(stale_seen) + " expected " +
+                                         std::to_string(stale_expect));
+    if (dup_seen != dup_expect) fail("duplicate count " + std::to_string(dup_seen) + " expected " +
+                                     std::to_string(dup_expect));
+  }
+
+  // run until every request has completed and the queues have drained
+  void run() {
+    for (int i = 0; i < 3; i++) step(true);
+    unsigned resets_left = o.resets;
+    uint64_t next_reset = o.resets ? 3000 + rng.below(5000) : kNever;
+    uint64_t next_toggle = o.reenable ? 4000 : kNever;
+    last_progress = cycle;
+    while (error.empty()) {
+      if (created >= o.requests && quiet()) break;
+      if (cycle - last_progress > 20000 || cycle > o.watchdog) {
+        fail("watchdog: no progress, " + std::to_string(live.size()) + " requests open");
+        break;
+      }
+      if (cycle == next_reset) {
+        unsigned hold = 1 + rng.below(3);
+        for (unsigned i = 0; i < hold; i++) step(true);
+        first_cycle_after_reset();
+        resets_left--;
+        next_reset = resets_left ? cycle + 3000 + rng.below(5000) : kNever;
+        continue;
+      }
+      if (cycle >= next_toggle) {
+        next_toggle = toggle_drive() ? cycle + 4000 : cycle + 50;
+      }
+      step(false);
+    }
+    final_checks();
+  }
+
+  // an open and a mailbox completion offered in the very first cycle out of reset
+  void first_cycle_after_reset() {
+    unsigned rid = free_rids.back();
+    free_rids.pop_back();
+    Request r;
+    r.rid = rid;
+    r.ring = 1;
+    r.cpl_tag = 0xabcd;
+    r.pasid = 5;
+    r.cpl_va = (next_page++ << 12) | 0x40;
+    r.irq = true;
+    r.kind = Kind::Immediate;
+    r.detail = 3;
+    live[rid] = r;
+    open_offer = true;
+    open_rid = rid;
+    created++;
+    unsigned d = 0;
+    while (!((enabled_mask >> d) & 1)) d++;
+    Post p{};
+    p.admin = true;
+    p.kind = 3;
+    p.cid = kMailboxCid;
+    p.sqhd = 1;
+    p.dw0 = 0x11111111;
+    p.dw1 = 0x22222222;
+    Queue& q = drives[d].admin;
+    cqe_offer = true;
+    cqe_drive = d;
+    cqe_admin = true;
+    cqe_post = p;
+    cqe_slot = q.tail;
+    cqe_phase = q.phase;
+    q.tail++;
+    step(false);
+    if (open_offer) fail("open not accepted in the first cycles after reset");
+  }
+
+  // take one idle drive down and bring it back, its queues restart empty
+  bool toggle_drive() {
+    unsigned d = rng.below(8);
+    if (!((enabled_mask >> d) & 1)) return false;
+    for (const Tag& tag : tags) {
+      if (tag.busy && tag.drive == d) return false;
+    }
+    for (const Queue* q : {&drives[d].io, &drives[d].admin}) {
+      if (!q->pending.empty() || q->db_busy || q->db_head != q->tail) return false;
+    }
+    if (cqe_offer || !drives[d].sq_expect.empty() || !drives[d].sq_expect_admin.empty() ||
+        !drives[d].admin_expect.empty()) {
+      return false;
+    }
+    enabled_mask &= ~(1u << d);
+    top->drive_enable = enabled_mask;
+    for (int i = 0; i < 5; i++) step(false);
+    restart_drive(d);
+    enabled_mask |= 1u << d;
+    top->drive_enable = enabled_mask;
+    toggles++;
+    return true;
+  }
+  unsigned toggles = 0;
+};
+
+std::string run(const Options& o, unsigned min_records = 1) {
+  Bench b(o);
+  b.run();
+  if (b.error.empty() && b.records < min_records) b.fail("only " + std::to_string(b.records) + " records written");
+  if (b.error.empty() && o.reenable && b.toggles == 0) b.fail("no drive was re-enabled");
+  return b.error;
+}
+
+std::string run_rate() {
+  Options o;
+  o.seed = 77;
+  o.requests = 400;
+  o.max_live = 64;
+  o.immediate_percent = 100;
+  o.ready_percent = 100;
+  o.xlate_fault_percent = 0;
+  o.b_error_percent = 0;
+  o.stale_percent = o.dup_percent = o.admin_percent = 0;
+  Bench b(o);
+  for (int i = 0; i < 3; i++) b.step(true);
+  // open everything first, then measure how fast the records drain
+  uint64_t start = 0;
+  unsigned start_completed = 0;
+  while (b.error.empty() && !(b.created >= o.requests && b.quiet())) {
+    if (start == 0 && b.completed >= 50) {
+      start = b.cycle;
+      start_completed = b.completed;
+    }
+    if (b.cycle > 100000) {
+      b.fail("watchdog");
+      break;
+    }
+    b.step(false);
+  }
+  b.final_checks();
+  if (b.error.empty()) {
+    double per = static_cast<double>(b.cycle - start) / (b.completed - start_completed);
+    printf("  rate: %.2f cycles per completed request\n", per);
+    if (per > 4.0) b.fail("completion rate below one request every four cycles");
+  }
+  return b.error;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  struct Entry {
+    const char* name;
+    std::function<std::string()> test;
+  };
+  std::vector<Entry> tests;
+  tests.push_back({"directed_one_drive", [] {
+                     Options o;
+                     o.seed = 1;
+                     o.requests = 40;
+                     o.drives = 1;
+                     o.ready_percent = 100;
+                     o.error_percent = o.stale_percent = o.dup_percent = 0;
+                     o.immediate_percent = o.fault_percent = o.halt_percent = 0;
+                     o.xlate_fault_percent = o.b_error_percent = o.replay_percent = o.admin_percent = 0;
+                     return run(o, 40);
+                   }});
+  tests.push_back({"random_traffic", [] {
+                     Options o;
+                     o.seed = 2;
+                     o.requests = 1500;
+                     return run(o, 1000);
+                   }});
+  tests.push_back({"small_queues_wrap", [] {
+                     Options o;
+                     o.seed = 3;
+                     o.requests = 1200;
+                     o.depth_lo = 2;
+                     o.depth_hi = 4;
+                     o.max_latency = 40;
+                     return run(o, 800);
+                   }});
+  tests.push_back({"errors_and_halts", [] {
+                     Options o;
+                     o.seed = 4;
+                     o.requests = 1000;
+                     o.error_percent = 30;
+                     o.immediate_percent = 20;
+                     o.fault_percent = 15;
+                     o.halt_percent = 10;
+                     o.xlate_fault_percent = 20;
+                     o.b_error_percent = 20;
+                     o.replay_percent = 20;
+                     o.stale_percent = 10;
+                     o.dup_percent = 15;
+                     return run(o, 300);
+                   }});
+  tests.push_back({"backpressure", [] {
+                     Options o;
+                     o.seed = 5;
+                     o.requests = 800;
+                     o.ready_percent = 25;
+                     return run(o, 500);
+                   }});
+  tests.push_back({"reset_mid_traffic", [] {
+                     Options o;
+                     o.seed = 6;
+                     o.requests = 1500;
+                     o.resets = 4;
+                     return run(o, 500);
+                   }});
+  tests.push_back({"drive_reenable", [] {
+                     Options o;
+                     o.seed = 7;
+                     o.requests = 1200;
+                     o.drives = 4;
+                     o.depth_lo = 3;
+                     o.depth_hi = 9;
+                     o.max_live = 8;
+                     o.reenable = true;
+                     return run(o, 500);
+                   }});
+  tests.push_back({"completion_rate", [] { return run_rate(); }});
+  unsigned passed = 0, failed = 0;
+  const char* only = getenv("TB_TEST");
+  for (auto& t : tests) {
+    if (only && std::string(only) != t.name) continue;
+    std::string error = t.test();
+    if (error.empty()) {
+      printf("PASS %s\n", t.name);
+      passed++;
+    } else {
+      printf("FAIL %s %s\n", t.name, error.c_str());
+      failed++;
+    }
+  }
+  printf("%u passed, %u failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

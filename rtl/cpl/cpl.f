@@ -1,0 +1,5 @@
+vgd_cpl_cq.sv
+vgd_cpl_tag.sv
+vgd_cpl_req.sv
+vgd_cpl_record.sv
+vgd_cpl.sv

@@ -1,0 +1,345 @@
+module vgd_cpl
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    vgd_cfg_if.unit         cfg,
+    vgd_stream_if.sink      open,
+    vgd_stream_if.sink      cut,
+    vgd_tag_if.reader       tag_write,
+    vgd_stream_if.sink      cqe,
+    vgd_stream_if.source    fence_arm,
+    vgd_stream_if.sink      fence_done,
+    vgd_stream_if.source    tag_free,
+    vgd_stream_if.source    unpin,
+    vgd_xlate_if.client     record,
+    vgd_stream_if.source    release_record,
+    vgd_stream_if.source    sq_head,
+    vgd_stream_if.source    admin_cqe,
+    vgd_stream_if.source    irq,
+    vgd_stream_if.source    release_rid,
+    vgd_stream_if.source    halt,
+    vgd_axi_wr_if.master    mem_wr,
+    vgd_axi_wr_if.master    up_wr,
+    vgd_stats_if.completion stats
+);
+  localparam int unsigned STATUS_FIELD_W = 15;
+  localparam int unsigned QUEUES = 2 * NUM_DRIVES;
+  localparam int unsigned QUEUE_W = $clog2(QUEUES);
+
+  // configuration
+  logic [NUM_DRIVES-1:0] drive_enable;
+  logic [NUM_DRIVES-1:0][SQ_IDX_W-1:0] drive_depth_m1;
+  logic [NUM_DRIVES-1:0][63:2] cq_doorbell;
+  logic [NUM_DRIVES-1:0][63:2] acq_doorbell;
+  logic [NUM_RINGS-1:0] ring_irq_enable;
+
+  // inputs behind skid buffers
+  logic open_in_ready;
+  logic open_valid;
+  logic open_ready;
+  request_open_t open_data;
+  logic cut_in_ready;
+  logic cut_valid;
+  logic cut_ready;
+  cut_t cut_data;
+
+  // completion queues
+  logic entry_valid;
+  logic entry_ready;
+  logic entry_admin;
+  logic [DRIVE_W-1:0] entry_drive;
+  logic [CQE_W-1:0] entry_data;
+  logic [QUEUES-1:0] doorbell_request;
+  logic [QUEUES-1:0][SQ_IDX_W-1:0] doorbell_head;
+  logic doorbell_issue;
+  logic [QUEUE_W-1:0] doorbell_issue_queue;
+  logic doorbell_done;
+  logic [QUEUE_W-1:0] doorbell_done_queue;
+
+  // tag events
+  logic status_valid;
+  logic status_ready;
+  logic [RID_W-1:0] status_rid;
+  logic [TAG_W-1:0] status_tag;
+  logic [STATUS_FIELD_W-1:0] status_field;
+  logic done_valid;
+  logic done_ready;
+  logic [RID_W-1:0] done_rid;
+  logic done_replay;
+  logic sq_head_valid;
+  logic admin_cqe_valid;
+  logic tag_free_valid;
+  logic unpin_valid;
+  logic fence_arm_valid;
+
+  // finished requests
+  logic finish_valid;
+  logic finish_ready;
+  logic [RID_W-1:0] finish_rid;
+  logic [RING_W-1:0] finish_ring;
+  logic [15:0] finish_cpl_tag;
+  logic [63:4] finish_cpl_va;
+  logic [PASID_W-1:0] finish_pasid;
+  logic finish_irq;
+  logic [7:0] finish_status;
+  logic [7:0] finish_detail;
+  logic [STATUS_FIELD_W-1:0] finish_nvme_status;
+  logic finish_drop;
+  logic table_underflow;
+  logic table_overflow;
+
+  // record and doorbell writes
+  logic xlate_valid;
+  logic mem_aw_valid;
+  logic mem_w_valid;
+  logic [RECORD_W-1:0] mem_w_word;
+  logic up_aw_valid;
+  logic up_w_valid;
+  logic [RECORD_W-1:0] up_w_word;
+  logic release_record_valid;
+  logic irq_valid;
+  logic halt_valid;
+  logic release_rid_valid;
+  logic unexpected_answer;
+  logic unexpected_response;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DRIVES; d++) begin
+      drive_enable[d] = cfg.drive[d].enable;
+      drive_depth_m1[d] = cfg.drive[d].depth_m1;
+      cq_doorbell[d] = cfg.drive[d].cq_doorbell;
+      acq_doorbell[d] = cfg.drive[d].acq_doorbell;
+    end
+    for (int r = 0; r < NUM_RINGS; r++) ring_irq_enable[r] = cfg.ring[r].irq_enable;
+  end
+
+  vgd_skid #(
+      .WIDTH($bits(request_open_t))
+  ) u_open_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(open.valid && rst_n),
+      .in_ready(open_in_ready),
+      .in_data(open.data),
+      .out_valid(open_valid),
+      .out_ready(open_ready),
+      .out_data(open_data)
+  );
+
+  vgd_skid #(
+      .WIDTH($bits(cut_t))
+  ) u_cut_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(cut.valid && rst_n),
+      .in_ready(cut_in_ready),
+      .in_data(cut.data),
+      .out_valid(cut_valid),
+      .out_ready(cut_ready),
+      .out_data(cut_data)
+  );
+
+  assign open.ready = open_in_ready && rst_n;
+  assign cut.ready  = cut_in_ready && rst_n;
+  assign cqe.ready  = rst_n;
+
+  vgd_cpl_cq u_cq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .drive_enable(drive_enable),
+      .drive_depth_m1(drive_depth_m1),
+      .write_valid(cqe.valid && rst_n),
+      .write_entry(cqe.data),
+      .entry_valid(entry_valid),
+      .entry_ready(entry_ready),
+      .entry_admin(entry_admin),
+      .entry_drive(entry_drive),
+      .entry_data(entry_data),
+      .doorbell_request(doorbell_request),
+      .doorbell_head(doorbell_head),
+      .doorbell_issue(doorbell_issue),
+      .doorbell_issue_queue(doorbell_issue_queue),
+      .doorbell_done(doorbell_done),
+      .doorbell_done_queue(doorbell_done_queue)
+  );
+
+  vgd_cpl_tag u_tag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_write_valid(tag_write.valid && rst_n),
+      .tag_write(tag_write.data),
+      .entry_valid(entry_valid),
+      .entry_ready(entry_ready),
+      .entry_admin(entry_admin),
+      .entry_drive(entry_drive),
+      .entry_data(entry_data),
+      .sq_head_valid(sq_head_valid),
+      .sq_head_ready(sq_head.ready),
+      .sq_head(sq_head.data),
+      .admin_cqe_valid(admin_cqe_valid),
+      .admin_cqe_ready(admin_cqe.ready),
+      .admin_cqe(admin_cqe.data),
+      .status_valid(status_valid),
+      .status_ready(status_ready),
+      .status_rid(status_rid),
+      .status_tag(status_tag),
+      .status_field(status_field),
+      .stale_cqe(stats.stale_cqe),
+      .duplicate_cqe(stats.duplicate_cqe),
+      .fence_valid(fence_done.valid && rst_n),
+      .fence_ready(fence_done.ready),
+      .fence(fence_done.data),
+      .tag_free_valid(tag_free_valid),
+      .tag_free_ready(tag_free.ready),
+      .tag_free(tag_free.data),
+      .unpin_valid(unpin_valid),
+      .unpin_ready(unpin.ready),
+      .unpin(unpin.data),
+      .done_valid(done_valid),
+      .done_ready(done_ready),
+      .done_rid(done_rid),
+      .done_replay(done_replay)
+  );
+
+  vgd_cpl_req u_req (
+      .clk(clk),
+      .rst_n(rst_n),
+      .open_valid(open_valid),
+      .open_ready(open_ready),
+      .open(open_data),
+      .cut_valid(cut_valid),
+      .cut_ready(cut_ready),
+      .cut(cut_data),
+      .status_valid(status_valid),
+      .status_ready(status_ready),
+      .status_rid(status_rid),
+      .status_tag(status_tag),
+      .status_field(status_field),
+      .done_valid(done_valid),
+      .done_ready(done_ready),
+      .done_rid(done_rid),
+      .done_replay(done_replay),
+      .fence_arm_valid(fence_arm_valid),
+      .fence_arm_ready(fence_arm.ready),
+      .fence_arm(fence_arm.data),
+      .finish_valid(finish_valid),
+      .finish_ready(finish_ready),
+      .finish_rid(finish_rid),
+      .finish_ring(finish_ring),
+      .finish_cpl_tag(finish_cpl_tag),
+      .finish_cpl_va(finish_cpl_va),
+      .finish_pasid(finish_pasid),
+      .finish_irq(finish_irq),
+      .finish_status(finish_status),
+      .finish_detail(finish_detail),
+      .finish_nvme_status(finish_nvme_status),
+      .finish_drop(finish_drop),
+      .underflow(table_underflow),
+      .overflow(table_overflow)
+  );
+
+  vgd_cpl_record u_record (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hbm_base(cfg.hbm_base),
+      .hbm_limit(cfg.hbm_limit),
+      .ring_irq_enable(ring_irq_enable),
+      .cq_doorbell(cq_doorbell),
+      .acq_doorbell(acq_doorbell),
+      .finish_valid(finish_valid),
+      .finish_ready(finish_ready),
+      .finish_rid(finish_rid),
+      .finish_ring(finish_ring),
+      .finish_cpl_tag(finish_cpl_tag),
+      .finish_cpl_va(finish_cpl_va),
+      .finish_pasid(finish_pasid),
+      .finish_irq(finish_irq),
+      .finish_status(finish_status),
+      .finish_detail(finish_detail),
+      .finish_nvme_status(finish_nvme_status),
+      .finish_drop(finish_drop),
+      .doorbell_request(doorbell_request),
+      .doorbell_head(doorbell_head),
+      .doorbell_issue(doorbell_issue),
+      .doorbell_issue_queue(doorbell_issue_queue),
+      .doorbell_done(doorbell_done),
+      .doorbell_done_queue(doorbell_done_queue),
+      .xlate_valid(xlate_valid),
+      .xlate_ready(record.req_ready),
+      .xlate(record.req),
+      .answer_valid(record.rsp_valid && rst_n),
+      .answer(record.rsp),
+      .mem_aw_valid(mem_aw_valid),
+      .mem_aw_ready(mem_wr.aw_ready),
+      .mem_aw_id(mem_wr.aw_id),
+      .mem_aw_addr(mem_wr.aw_addr),
+      .mem_w_valid(mem_w_valid),
+      .mem_w_ready(mem_wr.w_ready),
+      .mem_w_word(mem_w_word),
+      .mem_w_strb(mem_wr.w_strb),
+      .mem_b_valid(mem_wr.b_valid && rst_n),
+      .mem_b_id(mem_wr.b_id),
+      .mem_b_resp(mem_wr.b_resp),
+      .up_aw_valid(up_aw_valid),
+      .up_aw_ready(up_wr.aw_ready),
+      .up_aw_id(up_wr.aw_id),
+      .up_aw_addr(up_wr.aw_addr),
+      .up_aw_size(up_wr.aw_size),
+      .up_aw_user(up_wr.aw_user),
+      .up_w_valid(up_w_valid),
+      .up_w_ready(up_wr.w_ready),
+      .up_w_word(up_w_word),
+      .up_w_strb(up_wr.w_strb),
+      .up_b_valid(up_wr.b_valid && rst_n),
+      .up_b_id(up_wr.b_id),
+      .up_b_resp(up_wr.b_resp),
+      .release_record_valid(release_record_valid),
+      .release_record_ready(release_record.ready),
+      .release_record(release_record.data),
+      .irq_valid(irq_valid),
+      .irq_ready(irq.ready),
+      .irq(irq.data),
+      .halt_valid(halt_valid),
+      .halt_ready(halt.ready),
+      .halt(halt.data),
+      .release_rid_valid(release_rid_valid),
+      .release_rid_ready(release_rid.ready),
+      .release_rid(release_rid.data),
+      .unexpected_answer(unexpected_answer),
+      .unexpected_response(unexpected_response)
+  );
+
+  // watched by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_flags;
+  assign unused_flags = ^{table_underflow, table_overflow, unexpected_answer, unexpected_response};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // single-beat writes, the word repeated in every lane and picked by the strobes
+  assign mem_wr.aw_len = '0;
+  assign mem_wr.aw_size = SIZE_W'(BEAT_SHIFT);
+  assign mem_wr.aw_user = '0;
+  assign mem_wr.w_data = {(DATA_W / RECORD_W) {mem_w_word}};
+  assign mem_wr.w_last = 1'b1;
+  assign up_wr.aw_len = '0;
+  assign up_wr.w_data = {(DATA_W / RECORD_W) {up_w_word}};
+  assign up_wr.w_last = 1'b1;
+
+  // valid outputs are held low through the first cycle of reset as well
+  assign fence_arm.valid = fence_arm_valid && rst_n;
+  assign tag_free.valid = tag_free_valid && rst_n;
+  assign unpin.valid = unpin_valid && rst_n;
+  assign sq_head.valid = sq_head_valid && rst_n;
+  assign admin_cqe.valid = admin_cqe_valid && rst_n;
+  assign record.req_valid = xlate_valid && rst_n;
+  assign release_record.valid = release_record_valid && rst_n;
+  assign irq.valid = irq_valid && rst_n;
+  assign halt.valid = halt_valid && rst_n;
+  assign release_rid.valid = release_rid_valid && rst_n;
+  assign mem_wr.aw_valid = mem_aw_valid && rst_n;
+  assign mem_wr.w_valid = mem_w_valid && rst_n;
+  assign up_wr.aw_valid = up_aw_valid && rst_n;
+  assign up_wr.w_valid = up_w_valid && rst_n;
+endmodule

@@ -1,0 +1,143 @@
+module vgd_cpl_checker
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                       fence_arm_valid,
+    input logic                       fence_arm_ready,
+    input logic         [  TAG_W-1:0] fence_arm_data,
+    input logic                       tag_free_valid,
+    input logic                       tag_free_ready,
+    input logic         [  TAG_W-1:0] tag_free_data,
+    input logic                       unpin_valid,
+    input logic                       unpin_ready,
+    input logic         [ SLOT_W-1:0] unpin_data,
+    input logic                       sq_head_valid,
+    input logic                       sq_head_ready,
+    input sq_head_t                   sq_head_data,
+    input logic                       admin_cqe_valid,
+    input logic                       admin_cqe_ready,
+    input admin_cqe_t                 admin_cqe_data,
+    input logic                       release_record_valid,
+    input logic                       release_record_ready,
+    input logic         [EPOCH_W-1:0] release_record_data,
+    input logic                       irq_valid,
+    input logic                       irq_ready,
+    input logic         [ RING_W-1:0] irq_data,
+    input logic                       halt_valid,
+    input logic                       halt_ready,
+    input ring_halt_t                 halt_data,
+    input logic                       release_rid_valid,
+    input logic                       release_rid_ready,
+    input rid_release_t               release_rid_data,
+    input logic                       xlate_valid,
+    input logic                       xlate_ready,
+    input xlate_req_t                 xlate_data,
+
+    input logic                   mem_aw_valid,
+    input logic                   mem_aw_ready,
+    input logic [     ADDR_W-1:0] mem_aw_addr,
+    input logic [CLIENT_ID_W-1:0] mem_aw_id,
+    input logic [      LEN_W-1:0] mem_aw_len,
+    input logic                   mem_w_valid,
+    input logic                   mem_w_ready,
+    input logic [     STRB_W-1:0] mem_w_strb,
+    input logic                   up_aw_valid,
+    input logic                   up_aw_ready,
+    input logic [     ADDR_W-1:0] up_aw_addr,
+    input logic [CLIENT_ID_W-1:0] up_aw_id,
+    input logic [      LEN_W-1:0] up_aw_len,
+    input logic [     SIZE_W-1:0] up_aw_size,
+    input logic [  UP_USER_W-1:0] up_aw_user,
+    input logic                   up_w_valid,
+    input logic                   up_w_ready,
+    input logic [     STRB_W-1:0] up_w_strb,
+
+    input logic open_ready,
+    input logic cut_ready,
+    input logic cqe_ready,
+    input logic fence_done_ready,
+
+    input logic table_underflow,
+    input logic table_overflow,
+    input logic unexpected_answer,
+    input logic unexpected_response
+);
+  // sources hold valid and data until the transfer
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_arm_valid && !fence_arm_ready |=> fence_arm_valid && $stable(
+      fence_arm_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_free_valid && !tag_free_ready |=> tag_free_valid && $stable(
+      tag_free_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) unpin_valid && !unpin_ready |=> unpin_valid && $stable(
+      unpin_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_head_valid && !sq_head_ready |=> sq_head_valid && $stable(
+      sq_head_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admin_cqe_valid && !admin_cqe_ready |=> admin_cqe_valid && $stable(
+      admin_cqe_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_record_valid && !release_record_ready |=> release_record_valid
+      && $stable(
+      release_record_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) irq_valid && !irq_ready |=> irq_valid && $stable(
+      irq_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) halt_valid && !halt_ready |=> halt_valid && $stable(
+      halt_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_rid_valid && !release_rid_ready |=> release_rid_valid && $stable(
+      release_rid_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) xlate_valid && !xlate_ready |=> xlate_valid && $stable(
+      xlate_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_aw_valid && !mem_aw_ready |=> mem_aw_valid && $stable(
+      {mem_aw_addr, mem_aw_id}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) mem_w_valid && !mem_w_ready |=> mem_w_valid && $stable(
+      mem_w_strb
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) up_aw_valid && !up_aw_ready |=> up_aw_valid && $stable(
+      {up_aw_addr, up_aw_id, up_aw_size}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) up_w_valid && !up_w_ready |=> up_w_valid && $stable(
+      up_w_strb
+  ));
+
+  // request pass and record state
+  assert property (@(posedge clk) disable iff (!rst_n) !table_underflow);
+  assert property (@(posedge clk) disable iff (!rst_n) !table_overflow);
+  assert property (@(posedge clk) disable iff (!rst_n) !unexpected_answer);
+  assert property (@(posedge clk) disable iff (!rst_n) !unexpected_response);
+  assert property (@(posedge clk) disable iff (!rst_n) release_rid_valid |-> !halt_valid && !irq_valid);
+
+  // write shapes
+  assert property (@(posedge clk) disable iff (!rst_n) mem_aw_valid |-> mem_aw_len == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) up_aw_valid |-> up_aw_len == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_aw_valid && up_aw_id[CLIENT_ID_W-1] |-> up_aw_size == 3'd2 && up_aw_user == AT_UNTRANSLATED);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_aw_valid && !up_aw_id[CLIENT_ID_W-1] |-> up_aw_user == AT_TRANSLATED && up_aw_addr[3:0] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) mem_aw_valid |-> mem_aw_addr[3:0] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) mem_w_valid |-> $countones(
+      mem_w_strb
+  ) == RECORD_BYTES);
+
+  // nothing offered or accepted in reset
+  assert property (@(posedge clk) !rst_n |-> !(fence_arm_valid || tag_free_valid || unpin_valid
+      || sq_head_valid || admin_cqe_valid || release_record_valid || irq_valid || halt_valid
+      || release_rid_valid || xlate_valid || mem_aw_valid || mem_w_valid || up_aw_valid || up_w_valid));
+  assert property (@(posedge clk) !rst_n |-> !(open_ready || cut_ready || cqe_ready || fence_done_ready));
+endmodule

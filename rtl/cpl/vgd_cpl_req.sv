@@ -1,0 +1,278 @@
+module vgd_cpl_req
+  import vgd_pkg::*;
+#(
+    localparam int unsigned STATUS_FIELD_W = 15
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                               open_valid,
+    output logic                               open_ready,
+    input  request_open_t                      open,
+    input  logic                               cut_valid,
+    output logic                               cut_ready,
+    input  cut_t                               cut,
+    input  logic                               status_valid,
+    output logic                               status_ready,
+    input  logic          [         RID_W-1:0] status_rid,
+    input  logic          [         TAG_W-1:0] status_tag,
+    input  logic          [STATUS_FIELD_W-1:0] status_field,
+    input  logic                               done_valid,
+    output logic                               done_ready,
+    input  logic          [         RID_W-1:0] done_rid,
+    input  logic                               done_replay,
+
+    output logic             fence_arm_valid,
+    input  logic             fence_arm_ready,
+    output logic [TAG_W-1:0] fence_arm,
+
+    output logic                      finish_valid,
+    input  logic                      finish_ready,
+    output logic [         RID_W-1:0] finish_rid,
+    output logic [        RING_W-1:0] finish_ring,
+    output logic [              15:0] finish_cpl_tag,
+    output logic [              63:4] finish_cpl_va,
+    output logic [       PASID_W-1:0] finish_pasid,
+    output logic                      finish_irq,
+    output logic [               7:0] finish_status,
+    output logic [               7:0] finish_detail,
+    output logic [STATUS_FIELD_W-1:0] finish_nvme_status,
+    output logic                      finish_drop,
+
+    output logic underflow,
+    output logic overflow
+);
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned SOURCES = 4;
+
+  typedef enum logic [1:0] {
+    EVENT_OPEN   = 2'd0,
+    EVENT_CUT    = 2'd1,
+    EVENT_STATUS = 2'd2,
+    EVENT_DONE   = 2'd3
+  } event_e;
+
+  typedef struct packed {
+    logic [RING_W-1:0] ring;
+    logic [15:0] cpl_tag;
+    logic [63:4] cpl_va;
+    logic [PASID_W-1:0] pasid;
+    logic irq;
+    logic [7:0] status;
+    logic [7:0] detail;
+    logic [STATUS_FIELD_W-1:0] nvme_status;
+    logic [OUTSTANDING_W-1:0] outstanding;
+    logic last;
+    logic drop;
+  } row_t;
+
+  logic space;
+  logic [SOURCES-2:0] request;
+  logic [SOURCES-2:0] others_grant;
+  logic [1:0] others_index;
+  logic others_valid;
+  logic [SOURCES-1:0] grant;
+  logic [1:0] grant_index;
+  logic grant_valid;
+
+  // read-modify-write stage
+  logic update_valid;
+  event_e update_kind;
+  logic [RID_W-1:0] update_rid;
+  request_open_t update_open;
+  cut_t update_cut;
+  logic [TAG_W-1:0] update_tag;
+  logic [STATUS_FIELD_W-1:0] update_field;
+  logic update_replay;
+  row_t read_row;
+  row_t old_row;
+  row_t new_row;
+  logic update_done;
+  logic last_valid;
+  logic [RID_W-1:0] last_rid;
+  row_t last_row;
+
+  logic [COUNT_W-1:0] fence_arm_count;
+  logic [COUNT_W-1:0] finish_count;
+  logic [1:0] push_ready;
+  row_t finish_row;
+
+  // one event per cycle, chosen round robin
+  assign space = rst_n
+      && ((fence_arm_count + COUNT_W'(update_valid)) < COUNT_W'(FIFO_DEPTH))
+      && ((finish_count + COUNT_W'(update_valid)) < COUNT_W'(FIFO_DEPTH));
+  // an accepted open goes first, because the cuts of its request can follow it closely
+  assign request = {done_valid, status_valid, cut_valid} & {(SOURCES - 1) {space && !open_valid}};
+
+  vgd_rr_arbiter #(
+      .WIDTH(SOURCES - 1)
+  ) u_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(request),
+      .advance(1'b1),
+      .grant(others_grant),
+      .grant_index(others_index),
+      .grant_valid(others_valid)
+  );
+
+  assign grant = {others_grant, open_valid && space};
+  assign grant_index = (open_valid && space) ? 2'(EVENT_OPEN) : others_index + 2'd1;
+  assign grant_valid = others_valid || (open_valid && space);
+
+  assign open_ready = grant[EVENT_OPEN];
+  assign cut_ready = grant[EVENT_CUT];
+  assign status_ready = grant[EVENT_STATUS];
+  assign done_ready = grant[EVENT_DONE];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      update_valid <= 1'b0;
+    end else begin
+      update_valid <= grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_valid) begin
+      update_kind <= event_e'(grant_index);
+      unique case (event_e'(grant_index))
+        EVENT_OPEN: update_rid <= open.rid;
+        EVENT_CUT: update_rid <= cut.rid;
+        EVENT_STATUS: update_rid <= status_rid;
+        default: update_rid <= done_rid;
+      endcase
+      update_open <= open;
+      update_cut <= cut;
+      update_tag <= status_tag;
+      update_field <= status_field;
+      update_replay <= done_replay;
+    end
+  end
+
+  vgd_ram_1r1w #(
+      .DEPTH(NUM_RIDS),
+      .WIDTH($bits(row_t))
+  ) u_table (
+      .clk(clk),
+      .write(update_valid),
+      .write_addr(update_rid),
+      .write_data(new_row),
+      .read(grant_valid),
+      .read_addr(grant[EVENT_OPEN] ? open.rid : grant[EVENT_CUT] ? cut.rid
+                 : grant[EVENT_STATUS] ? status_rid : done_rid),
+      .read_data(read_row)
+  );
+
+  // the previous update has not reached the ram yet when its row is read again
+  assign old_row = (last_valid && last_rid == update_rid) ? last_row : read_row;
+
+  always_comb begin
+    new_row = old_row;
+    update_done = 1'b0;
+    underflow = 1'b0;
+    overflow = 1'b0;
+    unique case (update_kind)
+      EVENT_OPEN: begin
+        new_row.ring = update_open.ring;
+        new_row.cpl_tag = update_open.cpl_tag;
+        new_row.cpl_va = update_open.cpl_va[63:4];
+        new_row.pasid = update_open.pasid;
+        new_row.irq = update_open.irq;
+        new_row.status = update_open.immediate ? update_open.status : STATUS_SUCCESS;
+        new_row.detail = update_open.immediate ? update_open.detail : DETAIL_NONE;
+        new_row.nvme_status = '0;
+        new_row.outstanding = '0;
+        new_row.last = update_open.immediate;
+        new_row.drop = 1'b0;
+        update_done = update_open.immediate;
+      end
+      EVENT_CUT: begin
+        new_row.outstanding = old_row.outstanding + OUTSTANDING_W'(update_cut.command);
+        new_row.last = old_row.last || update_cut.last;
+        if (update_cut.halt) new_row.drop = 1'b1;
+        if (!update_cut.halt && update_cut.status != STATUS_SUCCESS && old_row.status == STATUS_SUCCESS) begin
+          new_row.status = update_cut.status;
+        end
+        update_done = update_cut.last && !old_row.last && new_row.outstanding == '0;
+        overflow = update_valid && (old_row.last || (update_cut.command && old_row.outstanding == '1));
+      end
+      EVENT_STATUS: begin
+        if (update_field != '0 && old_row.status == STATUS_SUCCESS) begin
+          new_row.status = STATUS_DRIVE_ERROR;
+          new_row.nvme_status = update_field;
+        end
+      end
+      default: begin
+        new_row.outstanding = old_row.outstanding - 1'b1;
+        if (update_replay && old_row.status == STATUS_SUCCESS) begin
+          new_row.status = STATUS_REPLAY_EXHAUSTED;
+        end
+        update_done = old_row.last && new_row.outstanding == '0;
+        underflow   = update_valid && old_row.outstanding == '0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_valid <= 1'b0;
+    end else begin
+      last_valid <= update_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_rid <= update_rid;
+    last_row <= new_row;
+  end
+
+  // results
+  vgd_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fence_arm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(update_valid && update_kind == EVENT_STATUS),
+      .push_ready(push_ready[0]),
+      .push_data(update_tag),
+      .pop_valid(fence_arm_valid),
+      .pop_ready(fence_arm_ready),
+      .pop_data(fence_arm),
+      .count(fence_arm_count)
+  );
+
+  vgd_fifo #(
+      .WIDTH(RID_W + $bits(row_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_finish (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(update_valid && update_done),
+      .push_ready(push_ready[1]),
+      .push_data({update_rid, new_row}),
+      .pop_valid(finish_valid),
+      .pop_ready(finish_ready),
+      .pop_data({finish_rid, finish_row}),
+      .count(finish_count)
+  );
+
+  assign finish_ring = finish_row.ring;
+  assign finish_cpl_tag = finish_row.cpl_tag;
+  assign finish_cpl_va = finish_row.cpl_va;
+  assign finish_pasid = finish_row.pasid;
+  assign finish_irq = finish_row.irq;
+  assign finish_status = finish_row.status;
+  assign finish_detail = finish_row.detail;
+  assign finish_nvme_status = finish_row.nvme_status;
+  assign finish_drop = finish_row.drop;
+
+  // space keeps both fifos from overflowing
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_bits;
+  assign unused_bits = ^{push_ready, finish_row.outstanding, finish_row.last, update_open.rid,
+                         update_open.cpl_va[3:0], update_cut.rid};
+  /* verilator lint_on UNUSEDSIGNAL */
+endmodule
