@@ -1,0 +1,185 @@
+module vgd_mem_port
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    vgd_axi_rd_if.slave ring_rd,
+    vgd_axi_wr_if.slave inb_wr,
+    vgd_axi_wr_if.slave cpl_wr,
+
+    output logic              m_mem_awvalid,
+    input  logic              m_mem_awready,
+    output logic [M_ID_W-1:0] m_mem_awid,
+    output logic [ADDR_W-1:0] m_mem_awaddr,
+    output logic [ LEN_W-1:0] m_mem_awlen,
+    output logic [SIZE_W-1:0] m_mem_awsize,
+    output logic [       1:0] m_mem_awburst,
+    output logic              m_mem_wvalid,
+    input  logic              m_mem_wready,
+    output logic [DATA_W-1:0] m_mem_wdata,
+    output logic [STRB_W-1:0] m_mem_wstrb,
+    output logic              m_mem_wlast,
+    input  logic              m_mem_bvalid,
+    output logic              m_mem_bready,
+    input  logic [M_ID_W-1:0] m_mem_bid,
+    input  logic [       1:0] m_mem_bresp,
+    output logic              m_mem_arvalid,
+    input  logic              m_mem_arready,
+    output logic [M_ID_W-1:0] m_mem_arid,
+    output logic [ADDR_W-1:0] m_mem_araddr,
+    output logic [ LEN_W-1:0] m_mem_arlen,
+    output logic [SIZE_W-1:0] m_mem_arsize,
+    output logic [       1:0] m_mem_arburst,
+    input  logic              m_mem_rvalid,
+    output logic              m_mem_rready,
+    input  logic [M_ID_W-1:0] m_mem_rid,
+    input  logic [DATA_W-1:0] m_mem_rdata,
+    input  logic [       1:0] m_mem_rresp,
+    input  logic              m_mem_rlast
+);
+  localparam logic [1:0] CLIENT_RING = 2'd0;
+  localparam logic [1:0] CLIENT_INB = 2'd1;
+  localparam logic [1:0] CLIENT_CPL = 2'd2;
+  localparam int unsigned WRITERS = 2;
+  localparam int unsigned AR_W = M_ID_W + ADDR_W + LEN_W + SIZE_W;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  logic [WRITERS-1:0] aw_valid;
+  logic [WRITERS-1:0] aw_ready;
+  logic [WRITERS-1:0][CLIENT_ID_W-1:0] aw_id;
+  logic [WRITERS-1:0][ADDR_W-1:0] aw_addr;
+  logic [WRITERS-1:0][LEN_W-1:0] aw_len;
+  logic [WRITERS-1:0][SIZE_W-1:0] aw_size;
+  logic [WRITERS-1:0][0:0] aw_user;
+  logic [WRITERS-1:0] w_valid;
+  logic [WRITERS-1:0] w_ready;
+  logic [WRITERS-1:0][DATA_W-1:0] w_data;
+  logic [WRITERS-1:0][STRB_W-1:0] w_strb;
+  logic [WRITERS-1:0] w_last;
+  logic [WRITERS-1:0] b_valid;
+  logic [CLIENT_ID_W-1:0] b_id;
+  logic [1:0] b_resp;
+  logic [0:0] m_mem_awuser;
+
+  logic ar_skid_ready;
+  logic ar_out_valid;
+  logic [AR_W-1:0] ar_out;
+  logic r_hold_valid;
+  logic [M_ID_W-1:0] r_hold_id;
+  logic [DATA_W-1:0] r_hold_data;
+  logic [1:0] r_hold_resp;
+  logic r_hold_last;
+
+  // write clients
+  assign aw_valid = {cpl_wr.aw_valid, inb_wr.aw_valid};
+  assign aw_id = {cpl_wr.aw_id, inb_wr.aw_id};
+  assign aw_addr = {cpl_wr.aw_addr, inb_wr.aw_addr};
+  assign aw_len = {cpl_wr.aw_len, inb_wr.aw_len};
+  assign aw_size = {cpl_wr.aw_size, inb_wr.aw_size};
+  assign aw_user = {cpl_wr.aw_user, inb_wr.aw_user};
+  assign w_valid = {cpl_wr.w_valid, inb_wr.w_valid};
+  assign w_data = {cpl_wr.w_data, inb_wr.w_data};
+  assign w_strb = {cpl_wr.w_strb, inb_wr.w_strb};
+  assign w_last = {cpl_wr.w_last, inb_wr.w_last};
+
+  assign inb_wr.aw_ready = aw_ready[0];
+  assign inb_wr.w_ready = w_ready[0];
+  assign inb_wr.b_valid = b_valid[0];
+  assign inb_wr.b_id = b_id;
+  assign inb_wr.b_resp = b_resp;
+  assign cpl_wr.aw_ready = aw_ready[1];
+  assign cpl_wr.w_ready = w_ready[1];
+  assign cpl_wr.b_valid = b_valid[1];
+  assign cpl_wr.b_id = b_id;
+  assign cpl_wr.b_resp = b_resp;
+
+  vgd_port_write #(
+      .CLIENTS(WRITERS),
+      .USER_W(1),
+      .CLIENT_NUMBER({CLIENT_CPL, CLIENT_INB})
+  ) u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_valid(aw_valid),
+      .aw_ready(aw_ready),
+      .aw_id(aw_id),
+      .aw_addr(aw_addr),
+      .aw_len(aw_len),
+      .aw_size(aw_size),
+      .aw_user(aw_user),
+      .w_valid(w_valid),
+      .w_ready(w_ready),
+      .w_data(w_data),
+      .w_strb(w_strb),
+      .w_last(w_last),
+      .b_valid(b_valid),
+      .b_id(b_id),
+      .b_resp(b_resp),
+      .m_awvalid(m_mem_awvalid),
+      .m_awready(m_mem_awready),
+      .m_awid(m_mem_awid),
+      .m_awaddr(m_mem_awaddr),
+      .m_awlen(m_mem_awlen),
+      .m_awsize(m_mem_awsize),
+      .m_awuser(m_mem_awuser),
+      .m_wvalid(m_mem_wvalid),
+      .m_wready(m_mem_wready),
+      .m_wdata(m_mem_wdata),
+      .m_wstrb(m_mem_wstrb),
+      .m_wlast(m_mem_wlast),
+      .m_bvalid(m_mem_bvalid),
+      .m_bid(m_mem_bid),
+      .m_bresp(m_mem_bresp)
+  );
+
+  assign m_mem_awburst = BURST_INCR;
+  assign m_mem_bready  = rst_n;
+
+  // descriptor reads
+  vgd_skid #(
+      .WIDTH(AR_W)
+  ) u_ar_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ring_rd.ar_valid && rst_n),
+      .in_ready(ar_skid_ready),
+      .in_data({CLIENT_RING, ring_rd.ar_id, ring_rd.ar_addr, ring_rd.ar_len, ring_rd.ar_size}),
+      .out_valid(ar_out_valid),
+      .out_ready(m_mem_arready),
+      .out_data(ar_out)
+  );
+
+  assign ring_rd.ar_ready = ar_skid_ready && rst_n;
+  assign m_mem_arvalid = ar_out_valid && rst_n;
+  assign {m_mem_arid, m_mem_araddr, m_mem_arlen, m_mem_arsize} = ar_out;
+  assign m_mem_arburst = BURST_INCR;
+  assign m_mem_rready = rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_hold_valid <= 1'b0;
+    end else begin
+      r_hold_valid <= m_mem_rvalid && (m_mem_rid[M_ID_W-1-:2] == CLIENT_RING);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_hold_id   <= m_mem_rid;
+    r_hold_data <= m_mem_rdata;
+    r_hold_resp <= m_mem_rresp;
+    r_hold_last <= m_mem_rlast;
+  end
+
+  assign ring_rd.r_valid = r_hold_valid && rst_n;
+  assign ring_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
+  assign ring_rd.r_data = r_hold_data;
+  assign ring_rd.r_resp = r_hold_resp;
+  assign ring_rd.r_last = r_hold_last;
+
+  // ring reads carry no user bits, and the memory port has no write user
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_bits;
+  assign unused_bits = ^{ring_rd.ar_user, m_mem_awuser, r_hold_id[M_ID_W-1-:2]};
+  /* verilator lint_on UNUSEDSIGNAL */
+endmodule

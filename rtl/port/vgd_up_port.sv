@@ -1,0 +1,149 @@
+module vgd_up_port
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    vgd_axi_wr_if.slave inb_wr,
+    vgd_axi_wr_if.slave cpl_wr,
+    vgd_axi_wr_if.slave sub_wr,
+
+    output logic                 m_up_awvalid,
+    input  logic                 m_up_awready,
+    output logic [   M_ID_W-1:0] m_up_awid,
+    output logic [   ADDR_W-1:0] m_up_awaddr,
+    output logic [    LEN_W-1:0] m_up_awlen,
+    output logic [   SIZE_W-1:0] m_up_awsize,
+    output logic [          1:0] m_up_awburst,
+    output logic [UP_USER_W-1:0] m_up_awuser,
+    output logic                 m_up_wvalid,
+    input  logic                 m_up_wready,
+    output logic [   DATA_W-1:0] m_up_wdata,
+    output logic [   STRB_W-1:0] m_up_wstrb,
+    output logic                 m_up_wlast,
+    input  logic                 m_up_bvalid,
+    output logic                 m_up_bready,
+    input  logic [   M_ID_W-1:0] m_up_bid,
+    input  logic [          1:0] m_up_bresp,
+    output logic                 m_up_arvalid,
+    input  logic                 m_up_arready,
+    output logic [   M_ID_W-1:0] m_up_arid,
+    output logic [   ADDR_W-1:0] m_up_araddr,
+    output logic [    LEN_W-1:0] m_up_arlen,
+    output logic [   SIZE_W-1:0] m_up_arsize,
+    output logic [          1:0] m_up_arburst,
+    output logic [UP_USER_W-1:0] m_up_aruser,
+    input  logic                 m_up_rvalid,
+    output logic                 m_up_rready,
+    input  logic [   M_ID_W-1:0] m_up_rid,
+    input  logic [   DATA_W-1:0] m_up_rdata,
+    input  logic [          1:0] m_up_rresp,
+    input  logic                 m_up_rlast
+);
+  localparam logic [1:0] CLIENT_INB = 2'd1;
+  localparam logic [1:0] CLIENT_CPL = 2'd2;
+  localparam logic [1:0] CLIENT_SUB = 2'd3;
+  localparam int unsigned WRITERS = 3;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  logic [WRITERS-1:0] aw_valid;
+  logic [WRITERS-1:0] aw_ready;
+  logic [WRITERS-1:0][CLIENT_ID_W-1:0] aw_id;
+  logic [WRITERS-1:0][ADDR_W-1:0] aw_addr;
+  logic [WRITERS-1:0][LEN_W-1:0] aw_len;
+  logic [WRITERS-1:0][SIZE_W-1:0] aw_size;
+  logic [WRITERS-1:0][UP_USER_W-1:0] aw_user;
+  logic [WRITERS-1:0] w_valid;
+  logic [WRITERS-1:0] w_ready;
+  logic [WRITERS-1:0][DATA_W-1:0] w_data;
+  logic [WRITERS-1:0][STRB_W-1:0] w_strb;
+  logic [WRITERS-1:0] w_last;
+  logic [WRITERS-1:0] b_valid;
+  logic [CLIENT_ID_W-1:0] b_id;
+  logic [1:0] b_resp;
+
+  // write clients
+  assign aw_valid = {sub_wr.aw_valid, cpl_wr.aw_valid, inb_wr.aw_valid};
+  assign aw_id = {sub_wr.aw_id, cpl_wr.aw_id, inb_wr.aw_id};
+  assign aw_addr = {sub_wr.aw_addr, cpl_wr.aw_addr, inb_wr.aw_addr};
+  assign aw_len = {sub_wr.aw_len, cpl_wr.aw_len, inb_wr.aw_len};
+  assign aw_size = {sub_wr.aw_size, cpl_wr.aw_size, inb_wr.aw_size};
+  assign aw_user = {sub_wr.aw_user, cpl_wr.aw_user, inb_wr.aw_user};
+  assign w_valid = {sub_wr.w_valid, cpl_wr.w_valid, inb_wr.w_valid};
+  assign w_data = {sub_wr.w_data, cpl_wr.w_data, inb_wr.w_data};
+  assign w_strb = {sub_wr.w_strb, cpl_wr.w_strb, inb_wr.w_strb};
+  assign w_last = {sub_wr.w_last, cpl_wr.w_last, inb_wr.w_last};
+
+  assign inb_wr.aw_ready = aw_ready[0];
+  assign inb_wr.w_ready = w_ready[0];
+  assign inb_wr.b_valid = b_valid[0];
+  assign inb_wr.b_id = b_id;
+  assign inb_wr.b_resp = b_resp;
+  assign cpl_wr.aw_ready = aw_ready[1];
+  assign cpl_wr.w_ready = w_ready[1];
+  assign cpl_wr.b_valid = b_valid[1];
+  assign cpl_wr.b_id = b_id;
+  assign cpl_wr.b_resp = b_resp;
+  assign sub_wr.aw_ready = aw_ready[2];
+  assign sub_wr.w_ready = w_ready[2];
+  assign sub_wr.b_valid = b_valid[2];
+  assign sub_wr.b_id = b_id;
+  assign sub_wr.b_resp = b_resp;
+
+  vgd_port_write #(
+      .CLIENTS(WRITERS),
+      .USER_W(UP_USER_W),
+      .CLIENT_NUMBER({CLIENT_SUB, CLIENT_CPL, CLIENT_INB})
+  ) u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_valid(aw_valid),
+      .aw_ready(aw_ready),
+      .aw_id(aw_id),
+      .aw_addr(aw_addr),
+      .aw_len(aw_len),
+      .aw_size(aw_size),
+      .aw_user(aw_user),
+      .w_valid(w_valid),
+      .w_ready(w_ready),
+      .w_data(w_data),
+      .w_strb(w_strb),
+      .w_last(w_last),
+      .b_valid(b_valid),
+      .b_id(b_id),
+      .b_resp(b_resp),
+      .m_awvalid(m_up_awvalid),
+      .m_awready(m_up_awready),
+      .m_awid(m_up_awid),
+      .m_awaddr(m_up_awaddr),
+      .m_awlen(m_up_awlen),
+      .m_awsize(m_up_awsize),
+      .m_awuser(m_up_awuser),
+      .m_wvalid(m_up_wvalid),
+      .m_wready(m_up_wready),
+      .m_wdata(m_up_wdata),
+      .m_wstrb(m_up_wstrb),
+      .m_wlast(m_up_wlast),
+      .m_bvalid(m_up_bvalid),
+      .m_bid(m_up_bid),
+      .m_bresp(m_up_bresp)
+  );
+
+  assign m_up_awburst = BURST_INCR;
+  assign m_up_bready = rst_n;
+
+  // no reads in the read-only build
+  assign m_up_arvalid = 1'b0;
+  assign m_up_arid = '0;
+  assign m_up_araddr = '0;
+  assign m_up_arlen = '0;
+  assign m_up_arsize = '0;
+  assign m_up_arburst = BURST_INCR;
+  assign m_up_aruser = '0;
+  assign m_up_rready = rst_n;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_read;
+  assign unused_read = ^{m_up_arready, m_up_rvalid, m_up_rid, m_up_rdata, m_up_rresp, m_up_rlast};
+  /* verilator lint_on UNUSEDSIGNAL */
+endmodule
