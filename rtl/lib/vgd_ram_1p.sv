@@ -21,9 +21,11 @@ module vgd_ram_1p #(
     int unsigned best = 0;
     longint unsigned best_bits = 64'hffff_ffff_ffff_ffff;
     for (int unsigned k = 0; k < NUM_KINDS; k++) begin
-      longint unsigned rows = (DEPTH + KIND_DEPTH[k] - 1) / KIND_DEPTH[k];
-      longint unsigned columns = (WIDTH + KIND_WIDTH[k] - 1) / KIND_WIDTH[k];
-      longint unsigned bits = rows * columns * KIND_DEPTH[k] * KIND_WIDTH[k];
+      longint unsigned kind_depth = longint'(KIND_DEPTH[k]);
+      longint unsigned kind_width = longint'(KIND_WIDTH[k]);
+      longint unsigned rows = (longint'(DEPTH) + kind_depth - 1) / kind_depth;
+      longint unsigned columns = (longint'(WIDTH) + kind_width - 1) / kind_width;
+      longint unsigned bits = rows * columns * kind_depth * kind_width;
       if (bits < best_bits) begin
         best = k;
         best_bits = bits;

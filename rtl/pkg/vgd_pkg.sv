@@ -75,11 +75,11 @@ package vgd_pkg;
   localparam int unsigned WINDOW_BYTES = 1 << WINDOW_SHIFT;
   localparam int unsigned HALF_WINDOW_BYTES = WINDOW_BYTES / 2;
   localparam logic [TAG_W-1:0] CONTROL_TAG_FIRST = 10'd1016;
-  localparam int unsigned CHUNK_SQ_OFFSET = 16'h0000;
-  localparam int unsigned CHUNK_CQ_OFFSET = 16'h2000;
-  localparam int unsigned CHUNK_ASQ_OFFSET = 16'h3000;
-  localparam int unsigned CHUNK_ACQ_OFFSET = 16'h4000;
-  localparam int unsigned CHUNK_PRP_OFFSET = 16'h8000;
+  localparam logic [15:0] CHUNK_SQ_OFFSET = 16'h0000;
+  localparam logic [15:0] CHUNK_CQ_OFFSET = 16'h2000;
+  localparam logic [15:0] CHUNK_ASQ_OFFSET = 16'h3000;
+  localparam logic [15:0] CHUNK_ACQ_OFFSET = 16'h4000;
+  localparam logic [15:0] CHUNK_PRP_OFFSET = 16'h8000;
   localparam int unsigned PRP_LIST_BYTES = 256;
   localparam int unsigned PRP_TAGS_PER_CHUNK = 128;
 

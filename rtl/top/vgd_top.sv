@@ -142,6 +142,8 @@ module vgd_top
     input  logic                   ats_tcpl_write,
 
     // invalidation requests and completions
+    /* verilator lint_off UNUSEDSIGNAL */
+    // held idle until the invalidation and page-request engines are built
     input  logic                   ats_inv_valid,
     output logic                   ats_inv_ready,
     input  logic [ITAG_W-1:0]      ats_inv_itag,
@@ -168,6 +170,7 @@ module vgd_top
     input  logic [PRG_W-1:0]       ats_prgrsp_prg_index,
     input  logic [PASID_W-1:0]     ats_prgrsp_pasid,
     input  logic [3:0]             ats_prgrsp_code,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // quiescence
     input  logic                   qreqn,
