@@ -12,3 +12,5 @@ cpl/vgd_cpl_checker.sv
 cpl/vgd_cpl_bind.sv
 port/vgd_port_checker.sv
 port/vgd_port_bind.sv
+inb/vgd_inb_checker.sv
+inb/vgd_inb_bind.sv

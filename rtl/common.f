@@ -21,7 +21,7 @@ lib/vgd_ram_1r1w.sv
 -F split/split.f
 -F atc/atc.f
 -F sub/sub.f
-inb/vgd_inb.sv
+-F inb/inb.f
 -F cpl/cpl.f
 -F port/port.f
 top/vgd_top.sv

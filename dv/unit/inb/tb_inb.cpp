@@ -1,0 +1,1248 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "Vtb_inb_top.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kDrives = 8;
+constexpr uint64_t kAperture = 0x40000000ull;  // 128 MiB aligned
+constexpr uint64_t kHbmBase = 0x100000ull;      // pages
+constexpr uint64_t kHbmLimit = 0x200000ull;
+constexpr int kTimeout = 256;
+constexpr int kOkay = 0, kSlverr = 2, kDecerr = 3;
+constexpr int kHit = 0, kNotPresent = 2, kFault = 3;
+
+struct Rng {
+  uint64_t s;
+  explicit Rng(uint64_t seed) : s(seed * 0x9e3779b97f4a7c15ull + 1) {}
+  uint64_t next() {
+    s ^= s << 13;
+    s ^= s >> 7;
+    s ^= s << 17;
+    return s;
+  }
+  uint32_t below(uint32_t n) { return n ? uint32_t(next() % n) : 0; }
+  bool chance(int pct) { return below(100) < uint32_t(pct); }
+};
+
+uint8_t pattern(uint64_t serial, int beat, int lane) {
+  uint64_t x = serial * 0x100000001b3ull ^ (uint64_t(beat) << 8) ^ uint64_t(lane);
+  x ^= x >> 29;
+  x *= 0xbf58476d1ce4e5b9ull;
+  x ^= x >> 32;
+  return uint8_t(x);
+}
+
+template <typename W>
+void set_byte(W& w, int i, uint8_t v) {
+  w[i / 4] = (w[i / 4] & ~(0xffu << (8 * (i % 4)))) | (uint32_t(v) << (8 * (i % 4)));
+}
+template <typename W>
+uint8_t get_byte(const W& w, int i) {
+  return uint8_t(w[i / 4] >> (8 * (i % 4)));
+}
+template <typename W>
+void set_bit(W& w, int i, bool v) {
+  if (v) w[i / 32] |= 1u << (i % 32);
+  else w[i / 32] &= ~(1u << (i % 32));
+}
+template <typename W>
+bool get_bit(const W& w, int i) {
+  return (w[i / 32] >> (i % 32)) & 1;
+}
+
+struct Beat {
+  uint8_t data[128];
+  bool strb[128];
+};
+
+struct WriteBurst {
+  uint64_t serial;
+  uint8_t id;
+  uint64_t addr;
+  uint8_t len, size, burst;
+  uint16_t user;
+  std::vector<Beat> beats;
+};
+
+struct ReadBurst {
+  uint8_t id;
+  uint64_t addr;
+  uint8_t len, size, burst;
+  uint16_t user;
+};
+
+struct Command {
+  uint64_t serial;
+  bool live = false;
+  int drive;
+  uint64_t va;
+  uint32_t length;
+  uint32_t pasid;
+  int page_size;
+  bool tainted = false;
+  bool armed = false;
+  bool done = false;
+};
+
+struct Expected {
+  uint8_t value;
+  uint64_t command;
+  uint64_t burst;
+  bool landed = false;
+};
+
+struct OutBurst {
+  uint8_t id;
+  uint64_t addr;
+  int len;
+  int user;
+  std::vector<Beat> beats;
+  bool seen_w_last = false;
+};
+
+struct PendingB {
+  uint64_t due;
+  uint8_t id;
+  int resp;
+  uint64_t command;
+};
+
+struct Fill {
+  uint64_t due;
+  uint16_t ticket;
+  int result;
+  uint64_t ppn;
+  int epoch;
+};
+
+struct Policy {
+  int hit_pct = 100;
+  int fault_pct = 0;  // of misses
+  int not_present_pct = 0;
+  int fill_min = 5, fill_max = 40;
+  int slow_fill_pct = 0;  // fills beyond the timeout
+  int miss_ready_pct = 100;
+  int aw_ready_pct = 100, w_ready_pct = 100;
+  int b_min = 2, b_max = 30;
+  int b_error_pct = 0;
+  int bready_pct = 100, rready_pct = 100, cqe_ready_pct = 100;
+  int read_ready_pct = 100, rdata_pct = 100, fence_ready_pct = 100;
+};
+
+class Bench {
+ public:
+  std::unique_ptr<Vtb_inb_top> dut;
+  Rng rng;
+  Policy policy;
+  uint64_t cycle = 0;
+  std::vector<std::string> errors;
+
+  // configuration seen by the unit
+  bool drive_on[kDrives];
+  uint16_t requester[kDrives];
+  int depth_m1[kDrives];
+  uint64_t aperture = kAperture;
+
+  // model state
+  std::map<int, Command> tags;
+  std::map<uint64_t, Command*> by_serial;
+  std::map<std::pair<uint32_t, uint64_t>, uint64_t> region_owner;  // (pasid, va >> 17) -> serial
+  uint64_t next_serial = 1;
+  std::map<std::pair<int, uint64_t>, Expected> expect;  // (route, physical byte)
+  std::set<uint64_t> bursts_out;                        // input bursts seen at an output
+  std::deque<WriteBurst> aw_queue;
+  std::deque<std::pair<WriteBurst, int>> w_queue;  // burst, next beat
+  std::deque<std::pair<uint8_t, int>> b_expect;
+  int w_bursts_done = 0, b_seen = 0;
+  std::deque<ReadBurst> ar_queue;
+  std::deque<std::tuple<uint8_t, uint64_t, int>> read_expect;  // id, offset, len for sub
+  std::deque<std::tuple<uint8_t, int, bool, uint64_t>> r_expect;  // id, resp, forwarded, request key
+  std::deque<std::vector<std::array<uint32_t, 32>>> r_data_expect;
+  std::deque<std::tuple<uint8_t, uint64_t, int, int>> sub_pending;  // accepted reads: id offset len next
+  int r_beat = 0;
+  bool sub_offering = false;
+  std::deque<std::tuple<int, int, int, std::vector<uint8_t>>> cqe_expect;
+  std::deque<std::pair<int, int>> fence_queue;  // tag, bursts that must be written first
+  int bursts_sent = 0;
+  uint64_t expected_rejects = 0, rejects = 0, replay_marks = 0;
+  int64_t epoch_count[4] = {0, 0, 0, 0};
+  int current_epoch = 0;
+  std::vector<Fill> fills;
+  std::map<uint16_t, bool> ticket_open;
+  std::deque<OutBurst> out_aw[2];
+  std::deque<Beat> out_w[2];
+  std::deque<bool> out_w_last[2];
+  std::vector<PendingB> pending_b[2];
+  std::map<uint8_t, uint64_t> out_id_command[2];
+  std::map<uint64_t, int> out_outstanding;  // per command
+  uint64_t wready_low = 0, wvalid_cycles = 0;
+  bool measuring = false;
+  std::function<void()> on_cycle;
+
+  explicit Bench(uint64_t seed) : dut(new Vtb_inb_top), rng(seed) {
+    for (int d = 0; d < kDrives; d++) {
+      drive_on[d] = true;
+      requester[d] = uint16_t(0x100 + 3 * d);
+      depth_m1[d] = 15 + 16 * d;
+    }
+  }
+
+  void fail(const std::string& what) {
+    if (errors.size() < 8) errors.push_back("cycle " + std::to_string(cycle) + ": " + what);
+  }
+
+  // translation agent view: page base of a virtual page
+  static uint64_t page_base(uint32_t pasid, uint64_t vpn, int size) {
+    int shift = size == 1 ? 4 : size == 2 ? 9 : 0;
+    // odd multiplier keeps distinct pages on distinct frames
+    uint64_t page = (vpn >> shift) + pasid;
+    uint64_t x = (page * 0x9e3779b1ull) & ((1ull << (20 - shift)) - 1);
+    bool local = ((page * 0x2545f491ull) >> 7) & 1;
+    return (local ? kHbmBase : 0x3000000ull) + (x << shift);
+  }
+  static uint64_t physical(uint32_t pasid, uint64_t va, int size) {
+    uint64_t mask = size == 1 ? 0xffff : size == 2 ? 0x1fffff : 0xfff;
+    return (page_base(pasid, va >> 12, size) << 12) | (va & mask);
+  }
+
+  void apply_config() {
+    dut->aperture_base = aperture >> 27;
+    dut->hbm_base = kHbmBase;
+    dut->hbm_limit = kHbmLimit;
+    uint32_t en = 0;
+    uint64_t depth = 0;
+    for (int d = 0; d < kDrives; d++) {
+      if (drive_on[d]) en |= 1u << d;
+      depth |= uint64_t(depth_m1[d]) << (8 * d);
+      dut->drive_requester[d / 2] = (dut->drive_requester[d / 2] & ~(0xffffu << (16 * (d % 2)))) |
+                                    (uint32_t(requester[d]) << (16 * (d % 2)));
+    }
+    dut->drive_enable = en;
+    dut->drive_depth_m1 = depth;
+  }
+
+  void clear_inputs() {
+    dut->s_axi_awvalid = 0;
+    dut->s_axi_wvalid = 0;
+    dut->s_axi_arvalid = 0;
+    dut->tag_write_valid = 0;
+    dut->fill_valid = 0;
+    dut->fence_arm_valid = 0;
+    dut->rdata_valid = 0;
+    dut->mem_b_valid = 0;
+    dut->up_b_valid = 0;
+  }
+
+  void forget_traffic() {
+    tags.clear();
+    by_serial.clear();
+    region_owner.clear();
+    expect.clear();
+    bursts_out.clear();
+    aw_queue.clear();
+    w_queue.clear();
+    b_expect.clear();
+    ar_queue.clear();
+    read_expect.clear();
+    r_expect.clear();
+    r_data_expect.clear();
+    sub_pending.clear();
+    r_beat = 0;
+    sub_offering = false;
+    cqe_expect.clear();
+    fence_queue.clear();
+    fills.clear();
+    ticket_open.clear();
+    for (int m = 0; m < 2; m++) {
+      out_aw[m].clear();
+      out_w[m].clear();
+      out_w_last[m].clear();
+      pending_b[m].clear();
+      out_id_command[m].clear();
+    }
+    out_outstanding.clear();
+    w_bursts_done = b_seen = bursts_sent = 0;
+    for (auto& e : epoch_count) e = 0;
+  }
+
+  void reset(int cycles) {
+    forget_traffic();
+    clear_inputs();
+    apply_config();
+    dut->rst_n = 0;
+    for (int i = 0; i < cycles; i++) {
+      dut->clk = 0;
+      dut->eval();
+      if (i > 0) check_quiet();
+      dut->clk = 1;
+      dut->eval();
+      cycle++;
+    }
+    dut->rst_n = 1;
+  }
+
+  void check_quiet() {
+    if (dut->s_axi_awready || dut->s_axi_wready || dut->s_axi_bvalid || dut->s_axi_arready ||
+        dut->s_axi_rvalid || dut->lookup_valid || dut->miss_valid || dut->release_mem_valid ||
+        dut->release_up_valid || dut->fence_arm_ready || dut->fence_done_valid || dut->cqe_valid ||
+        dut->read_valid || dut->rdata_ready || dut->mem_aw_valid || dut->mem_w_valid ||
+        dut->up_aw_valid || dut->up_w_valid)
+      fail("valid or ready output high during reset");
+  }
+
+  // commands
+  Command& open_command(int tag, int drive, uint32_t offset, uint32_t length, int page_size,
+                        uint32_t pasid = 17) {
+    Command& c = tags[tag];
+    c = Command();
+    c.serial = next_serial++;
+    c.live = true;
+    c.drive = drive;
+    uint64_t region = 0x7f0000000ull + (c.serial << 4) + (page_size == 2 ? 0 : 0);
+    c.va = (region << 17) | offset;
+    c.length = length;
+    c.pasid = pasid;
+    c.page_size = page_size;
+    by_serial[c.serial] = &c;
+    region_owner[{pasid, c.va >> 17}] = c.serial;
+    dut->tag_write_valid = 1;
+    dut->tag_write_tag = tag;
+    dut->tag_write_drive = drive;
+    dut->tag_write_va = c.va;
+    dut->tag_write_length = length;
+    dut->tag_write_pasid = pasid;
+    dut->tag_write_page_size = page_size;
+    step();
+    dut->tag_write_valid = 0;
+    return c;
+  }
+
+  WriteBurst make_write(int drive, uint64_t addr, int len, uint64_t strobe_seed = 0) {
+    WriteBurst b;
+    b.serial = next_serial++;
+    b.id = uint8_t(rng.below(256));
+    b.addr = addr;
+    b.len = uint8_t(len);
+    b.size = 7;
+    b.burst = 1;
+    b.user = drive >= 0 ? requester[drive] : 0x7777;
+    for (int k = 0; k <= len; k++) {
+      Beat beat;
+      for (int j = 0; j < 128; j++) {
+        beat.data[j] = pattern(b.serial, k, j);
+        beat.strb[j] = strobe_seed ? ((strobe_seed >> ((j + k) % 64)) & 1) : true;
+      }
+      b.beats.push_back(beat);
+    }
+    if (len > 15) b.beats.resize(len + 1);
+    return b;
+  }
+
+  uint64_t data_addr(int tag, uint32_t offset) const {
+    return aperture + (uint64_t(tag) << 17) + offset;
+  }
+  uint64_t chunk_addr(int drive, uint32_t offset) const {
+    return aperture + (uint64_t(1016 + drive) << 17) + 0x10000 + offset;
+  }
+
+  void send_write(const WriteBurst& b) {
+    bursts_sent++;
+    aw_queue.push_back(b);
+    w_queue.push_back({b, 0});
+  }
+
+  // the contract's outcome of a write, judged when its AW is accepted
+  void judge_write(const WriteBurst& b) {
+    int resp = kOkay;
+    int requester_drive = -1;
+    for (int d = kDrives - 1; d >= 0; d--)
+      if (drive_on[d] && requester[d] == b.user) requester_drive = d;
+    uint64_t off = b.addr - aperture;
+    bool legal = b.burst == 1 && b.size == 7 && b.len <= 3 && ((b.addr >> 7) & 31) + b.len <= 31;
+    if ((b.addr >> 27) != (aperture >> 27)) {
+      resp = kDecerr;
+    } else if (requester_drive < 0 || !legal) {
+      resp = kSlverr;
+    } else {
+      int tag = int(off >> 17);
+      uint32_t woff = uint32_t(off & 0x1ffff);
+      if (tag >= 1016 && (woff & 0x10000)) {
+        int d = tag - 1016;
+        uint32_t co = woff & 0xffff;
+        bool cq = (co >= 0x2000 && co < 0x2800) || (co >= 0x4000 && co < 0x4080);
+        if (d != requester_drive || !cq) {
+          resp = kSlverr;
+        } else {
+          std::vector<std::tuple<int, int, int, std::vector<uint8_t>>> entries;
+          for (int k = 0; k <= b.len && resp == kOkay; k++) {
+            uint32_t beat = ((co >> 7) + k) << 7;
+            bool io = beat >= 0x2000 && beat < 0x2800, admin = beat == 0x4000;
+            for (int e = 0; e < 8; e++) {
+              int set = 0;
+              for (int j = 0; j < 16; j++) set += b.beats[k].strb[16 * e + j];
+              if (set == 0) continue;
+              int slot = admin ? e : int((beat - 0x2000) / 16) + e;
+              if (set != 16 || (!io && !admin) || (io && slot > depth_m1[d])) {
+                resp = kSlverr;
+                break;
+              }
+              std::vector<uint8_t> v(b.beats[k].data + 16 * e, b.beats[k].data + 16 * e + 16);
+              entries.push_back({d, admin, slot, v});
+            }
+          }
+          if (resp == kOkay)
+            for (auto& e : entries) cqe_expect.push_back(e);
+        }
+      } else {
+        auto it = tags.find(tag);
+        uint64_t span_last = (woff & ~127u) + 128u * (b.len + 1) - 1;
+        if (it == tags.end() || !it->second.live || it->second.drive != requester_drive ||
+            woff < (it->second.va & 0x1ffff) || span_last >= (it->second.va & 0x1ffff) + it->second.length) {
+          resp = kSlverr;
+        } else {
+          Command& c = it->second;
+          for (int k = 0; k <= b.len; k++) {
+            for (int j = 0; j < 128; j++) {
+              if (!b.beats[k].strb[j]) continue;
+              uint64_t va = (c.va & ~0x1ffffull) | (((woff & ~127u) + 128u * k + j) & 0x1ffff);
+              uint64_t pa = physical(c.pasid, va, c.page_size);
+              int route = ((pa >> 12) >= kHbmBase && (pa >> 12) < kHbmLimit) ? 0 : 1;
+              auto key = std::make_pair(route, pa);
+              if (expect.count(key)) fail("test wrote one physical byte twice");
+              expect[key] = Expected{b.beats[k].data[j], c.serial, b.serial, false};
+            }
+          }
+        }
+      }
+    }
+    if (resp != kOkay) expected_rejects++;
+    b_expect.push_back({b.id, resp});
+  }
+
+  void send_read(int drive, uint64_t addr, int len, int size = 7, int burst = 1) {
+    ReadBurst r{uint8_t(rng.below(256)), addr, uint8_t(len), uint8_t(size), uint8_t(burst),
+                uint16_t(drive >= 0 ? requester[drive] : 0x7777)};
+    ar_queue.push_back(r);
+  }
+
+  void judge_read(const ReadBurst& r) {
+    int resp = kSlverr;
+    bool forward = false;
+    int requester_drive = -1;
+    for (int d = kDrives - 1; d >= 0; d--)
+      if (drive_on[d] && requester[d] == r.user) requester_drive = d;
+    uint64_t off = r.addr - aperture;
+    bool legal = r.burst == 1 && r.size == 7 && r.len <= 3 && ((r.addr >> 7) & 31) + r.len <= 31;
+    if ((r.addr >> 27) != (aperture >> 27)) {
+      resp = kDecerr;
+    } else if (requester_drive >= 0 && legal) {
+      int tag = int(off >> 17);
+      uint32_t woff = uint32_t(off & 0x1ffff);
+      if (tag >= 1016 && (woff & 0x10000)) {
+        int d = tag - 1016;
+        uint32_t co = woff & 0xffff;
+        uint32_t last_beat = ((co >> 7) + r.len) << 7;
+        if (co < 0x2000 && d == requester_drive) {
+          forward = (co / 64) <= uint32_t(depth_m1[d]) && (last_beat / 64) <= uint32_t(depth_m1[d]);
+        } else if (co >= 0x3000 && co < 0x3200 && d == requester_drive) {
+          forward = last_beat < 0x3200;
+        } else if (co >= 0x8000) {
+          forward = true;
+          for (uint32_t beat = co & ~127u; beat <= last_beat; beat += 128) {
+            int t = d * 128 + int((beat - 0x8000) / 256);
+            auto it = tags.find(t);
+            if (it == tags.end() || !it->second.live || it->second.drive != requester_drive) forward = false;
+          }
+        }
+      }
+      if (forward) resp = kOkay;
+    }
+    if (!forward) expected_rejects++;
+    r_expect.push_back({r.id, resp, forward, off});
+    if (forward) read_expect.push_back({r.id, off, r.len});
+  }
+
+  static void sub_beat(uint64_t offset, int k, std::array<uint32_t, 32>& w) {
+    for (int i = 0; i < 32; i++) w[i] = uint32_t(pattern(offset + 7, k, i) * 0x01010101u) ^ uint32_t(i);
+  }
+
+  void arm_fence(int tag) { fence_queue.push_back({tag, bursts_sent}); }
+
+  // one clock cycle: drive, settle, sample, edge
+  void step() {
+    apply_config();
+    // inbound stimulus
+    if (!aw_queue.empty()) {
+      const WriteBurst& b = aw_queue.front();
+      dut->s_axi_awvalid = 1;
+      dut->s_axi_awid = b.id;
+      dut->s_axi_awaddr = b.addr;
+      dut->s_axi_awlen = b.len;
+      dut->s_axi_awsize = b.size;
+      dut->s_axi_awburst = b.burst;
+      dut->s_axi_awuser = b.user;
+    } else {
+      dut->s_axi_awvalid = 0;
+    }
+    if (!w_queue.empty()) {
+      auto& [b, k] = w_queue.front();
+      dut->s_axi_wvalid = 1;
+      for (int j = 0; j < 128; j++) {
+        set_byte(dut->s_axi_wdata, j, b.beats[k].data[j]);
+        set_bit(dut->s_axi_wstrb, j, b.beats[k].strb[j]);
+      }
+      dut->s_axi_wlast = k == int(b.beats.size()) - 1;
+    } else {
+      dut->s_axi_wvalid = 0;
+    }
+    if (!ar_queue.empty()) {
+      const ReadBurst& r = ar_queue.front();
+      dut->s_axi_arvalid = 1;
+      dut->s_axi_arid = r.id;
+      dut->s_axi_araddr = r.addr;
+      dut->s_axi_arlen = r.len;
+      dut->s_axi_arsize = r.size;
+      dut->s_axi_arburst = r.burst;
+      dut->s_axi_aruser = r.user;
+    } else {
+      dut->s_axi_arvalid = 0;
+    }
+    dut->s_axi_bready = rng.chance(policy.bready_pct);
+    dut->s_axi_rready = rng.chance(policy.rready_pct);
+    dut->cqe_ready = rng.chance(policy.cqe_ready_pct);
+    dut->fence_done_ready = rng.chance(policy.fence_ready_pct);
+    dut->read_ready = rng.chance(policy.read_ready_pct);
+    dut->miss_ready = rng.chance(policy.miss_ready_pct);
+    dut->release_mem_ready = 1;
+    dut->release_up_ready = 1;
+    dut->mem_aw_ready = rng.chance(policy.aw_ready_pct);
+    dut->up_aw_ready = rng.chance(policy.aw_ready_pct);
+    dut->mem_w_ready = rng.chance(policy.w_ready_pct);
+    dut->up_w_ready = rng.chance(policy.w_ready_pct);
+    if (!fence_queue.empty() && w_bursts_done >= fence_queue.front().second) {
+      dut->fence_arm_valid = 1;
+      dut->fence_arm_tag = fence_queue.front().first;
+    } else {
+      dut->fence_arm_valid = 0;
+    }
+    // fills due this cycle, one at a time
+    dut->fill_valid = 0;
+    for (size_t i = 0; i < fills.size(); i++) {
+      if (fills[i].due <= cycle) {
+        dut->fill_valid = 1;
+        dut->fill_ticket = fills[i].ticket;
+        dut->fill_result = fills[i].result;
+        dut->fill_ppn = fills[i].ppn;
+        dut->fill_epoch = fills[i].epoch;
+        if (fills[i].result == kHit) epoch_count[fills[i].epoch]++;
+        ticket_open.erase(fills[i].ticket);
+        fills.erase(fills.begin() + i);
+        break;
+      }
+    }
+    // submission engine beats
+    dut->rdata_valid = 0;
+    if (!sub_pending.empty() && (sub_offering || rng.chance(policy.rdata_pct))) {
+      sub_offering = true;
+      auto& [id, offset, len, next] = sub_pending.front();
+      std::array<uint32_t, 32> w;
+      sub_beat(offset, next, w);
+      dut->rdata_valid = 1;
+      dut->rdata_id = id;
+      for (int i = 0; i < 32; i++) dut->rdata_data[i] = w[i];
+      dut->rdata_resp = 0;
+      dut->rdata_last = next == len;
+    }
+    // write responses from the masters
+    for (int m = 0; m < 2; m++) {
+      bool sent = false;
+      std::set<uint8_t> blocked;
+      for (size_t i = 0; i < pending_b[m].size() && !sent; i++) {
+        PendingB& p = pending_b[m][i];
+        if (blocked.count(p.id)) continue;
+        blocked.insert(p.id);
+        if (p.due > cycle) continue;
+        if (m == 0) {
+          dut->mem_b_valid = 1;
+          dut->mem_b_id = p.id;
+          dut->mem_b_resp = p.resp;
+        } else {
+          dut->up_b_valid = 1;
+          dut->up_b_id = p.id;
+          dut->up_b_resp = p.resp;
+        }
+        if (p.resp != kOkay) taint(p.command);
+        out_outstanding[p.command]--;
+        pending_b[m].erase(pending_b[m].begin() + i);
+        sent = true;
+      }
+      if (!sent) {
+        if (m == 0) dut->mem_b_valid = 0;
+        else dut->up_b_valid = 0;
+      }
+    }
+
+    dut->clk = 0;
+    dut->eval();
+    // micro-TLB answers in the same cycle
+    dut->lookup_hit = 0;
+    if (dut->lookup_valid) {
+      if (rng.chance(policy.hit_pct)) {
+        dut->lookup_hit = 1;
+        dut->lookup_ppn = page_base(dut->lookup_pasid, dut->lookup_vpn, dut->lookup_page_size);
+        dut->lookup_epoch = current_epoch;
+        epoch_count[current_epoch]++;
+      }
+    }
+    dut->eval();
+    sample();
+    if (on_cycle) on_cycle();
+    dut->clk = 1;
+    dut->eval();
+    cycle++;
+    if (rng.chance(1)) current_epoch = rng.below(4);
+  }
+
+  void taint(uint64_t serial) {
+    auto it = by_serial.find(serial);
+    if (it != by_serial.end()) it->second->tainted = true;
+  }
+
+  void sample() {
+    if (measuring && dut->s_axi_wvalid) {
+      wvalid_cycles++;
+      if (!dut->s_axi_wready) wready_low++;
+    }
+    if (dut->s_axi_awvalid && dut->s_axi_awready) {
+      judge_write(aw_queue.front());
+      aw_queue.pop_front();
+    }
+    if (dut->s_axi_wvalid && dut->s_axi_wready) {
+      auto& [b, k] = w_queue.front();
+      if (++k == int(b.beats.size())) {
+        w_queue.pop_front();
+        w_bursts_done++;
+      }
+    }
+    if (dut->s_axi_bvalid && dut->s_axi_bready) {
+      if (b_expect.empty() || b_seen >= w_bursts_done) {
+        fail("B without a finished burst");
+      } else {
+        auto [id, resp] = b_expect.front();
+        if (dut->s_axi_bid != id || dut->s_axi_bresp != resp)
+          fail("B id/resp " + std::to_string(dut->s_axi_bid) + "/" + std::to_string(dut->s_axi_bresp) +
+               " expected " + std::to_string(id) + "/" + std::to_string(resp));
+        b_expect.pop_front();
+        b_seen++;
+      }
+    }
+    if (dut->s_axi_arvalid && dut->s_axi_arready) {
+      judge_read(ar_queue.front());
+      ar_queue.pop_front();
+    }
+    if (dut->read_valid && dut->read_ready) {
+      if (read_expect.empty()) {
+        fail("unexpected aperture read");
+      } else {
+        auto [id, offset, len] = read_expect.front();
+        if (dut->read_id != id || dut->read_offset != offset || dut->read_len != len)
+          fail("aperture read fields");
+        read_expect.pop_front();
+        sub_pending.push_back({id, offset, len, 0});
+      }
+    }
+    if (dut->rdata_valid && dut->rdata_ready) {
+      sub_offering = false;
+      auto& [id, offset, len, next] = sub_pending.front();
+      std::vector<std::array<uint32_t, 32>> none;
+      if (++next > len) sub_pending.pop_front();
+    }
+    if (dut->s_axi_rvalid && dut->s_axi_rready) check_r();
+    if (dut->cqe_valid && dut->cqe_ready) {
+      if (cqe_expect.empty()) {
+        fail("unexpected cqe");
+      } else {
+        auto [d, admin, slot, v] = cqe_expect.front();
+        bool same = dut->cqe_drive == d && dut->cqe_admin == admin && dut->cqe_slot == slot;
+        for (int j = 0; j < 16; j++) same = same && get_byte(dut->cqe_entry, j) == v[j];
+        if (!same) fail("cqe out of order or wrong");
+        cqe_expect.pop_front();
+      }
+    }
+    if (dut->fence_arm_valid && dut->fence_arm_ready) {
+      auto it = tags.find(fence_queue.front().first);
+      if (it != tags.end()) it->second.armed = true;
+      fence_queue.pop_front();
+    }
+    if (dut->fence_done_valid && dut->fence_done_ready) check_fence();
+    if (dut->lookup_valid) {
+      // nothing beyond the same-cycle answer
+    }
+    if (dut->miss_valid && dut->miss_ready) {
+      if (ticket_open.count(dut->miss_ticket)) fail("ticket reused before its fill");
+      ticket_open[dut->miss_ticket] = true;
+      Fill f;
+      f.ticket = dut->miss_ticket;
+      int latency = policy.fill_min + int(rng.below(policy.fill_max - policy.fill_min + 1));
+      if (rng.chance(policy.slow_fill_pct)) latency = kTimeout + 20 + int(rng.below(100));
+      int roll = int(rng.below(100));
+      f.result = roll < policy.fault_pct ? kFault : roll < policy.fault_pct + policy.not_present_pct ? kNotPresent : kHit;
+      f.ppn = page_base(dut->miss_pasid, dut->miss_vpn, dut->miss_page_size);
+      f.epoch = current_epoch;
+      f.due = cycle + latency;
+      uint64_t va = dut->miss_vpn << 12;
+      auto owner = region_owner.find({dut->miss_pasid, va >> 17});
+      if (owner == region_owner.end()) fail("miss for a page of no command");
+      else if (f.result != kHit || latency > kTimeout) taint(owner->second);
+      fills.push_back(f);
+    }
+    if (dut->release_mem_valid && dut->release_mem_ready) release(dut->release_mem_epoch);
+    if (dut->release_up_valid && dut->release_up_ready) release(dut->release_up_epoch);
+    if (dut->stats_reject) rejects++;
+    if (dut->stats_replay_mark) replay_marks++;
+    for (int m = 0; m < 2; m++) sample_master(m);
+  }
+
+  void release(int epoch) {
+    if (--epoch_count[epoch] < 0) fail("epoch released more often than counted");
+  }
+
+  void check_r() {
+    if (r_expect.empty()) {
+      fail("unexpected R beat");
+      return;
+    }
+    auto [id, resp, forward, offset] = r_expect.front();
+    if (dut->s_axi_rid != id) fail("R id");
+    if (forward) {
+      std::array<uint32_t, 32> w;
+      sub_beat(offset, r_beat, w);
+      if (dut->s_axi_rresp != kOkay) fail("R resp on forwarded read");
+      for (int i = 0; i < 32; i++)
+        if (dut->s_axi_rdata[i] != w[i]) {
+          fail("R data of a forwarded read");
+          break;
+        }
+    } else {
+      if (dut->s_axi_rresp != resp) fail("R resp " + std::to_string(dut->s_axi_rresp));
+      for (int i = 0; i < 32; i++)
+        if (dut->s_axi_rdata[i] != 0) fail("refused read with data");
+    }
+    r_beat++;
+    if (dut->s_axi_rlast) {
+      r_expect.pop_front();
+      r_beat = 0;
+    }
+  }
+
+  void check_fence() {
+    int tag = dut->fence_done_tag;
+    auto it = tags.find(tag);
+    if (it == tags.end() || !it->second.armed || it->second.done) {
+      fail("fence_done for a tag not armed " + std::to_string(tag));
+      return;
+    }
+    Command& c = it->second;
+    if (out_outstanding[c.serial] != 0) fail("fence_done with writes unacknowledged");
+    for (auto& [key, e] : expect)
+      if (e.command == c.serial && !e.landed && !c.tainted) {
+        fail("fence_done before data landed, tag " + std::to_string(tag));
+        break;
+      }
+    if (bool(dut->fence_done_replay) != c.tainted)
+      fail("fence replay " + std::to_string(dut->fence_done_replay) + " tag " + std::to_string(tag));
+    c.done = true;
+    c.live = false;
+  }
+
+  void sample_master(int m) {
+    bool aw_valid = m ? dut->up_aw_valid : dut->mem_aw_valid;
+    bool aw_ready = m ? dut->up_aw_ready : dut->mem_aw_ready;
+    if (aw_valid && aw_ready) {
+      OutBurst o;
+      o.id = m ? dut->up_aw_id : dut->mem_aw_id;
+      o.addr = m ? dut->up_aw_addr : dut->mem_aw_addr;
+      o.len = m ? dut->up_aw_len : dut->mem_aw_len;
+      o.user = m ? dut->up_aw_user : dut->mem_aw_user;
+      int size = m ? dut->up_aw_size : dut->mem_aw_size;
+      if (size != 7 || o.len > 3) fail("output burst shape");
+      if (o.user != (m ? 2 : 0)) fail("output aw_user");
+      out_aw[m].push_back(o);
+    }
+    bool w_valid = m ? dut->up_w_valid : dut->mem_w_valid;
+    bool w_ready = m ? dut->up_w_ready : dut->mem_w_ready;
+    if (w_valid && w_ready) {
+      Beat b;
+      for (int j = 0; j < 128; j++) {
+        b.data[j] = m ? get_byte(dut->up_w_data, j) : get_byte(dut->mem_w_data, j);
+        b.strb[j] = m ? get_bit(dut->up_w_strb, j) : get_bit(dut->mem_w_strb, j);
+      }
+      out_w[m].push_back(b);
+      out_w_last[m].push_back(m ? dut->up_w_last : dut->mem_w_last);
+    }
+    // match beats to bursts in AW order
+    while (!out_aw[m].empty() && out_w[m].size() >= size_t(out_aw[m].front().len + 1)) {
+      OutBurst o = out_aw[m].front();
+      out_aw[m].pop_front();
+      uint64_t command = 0;
+      std::set<uint64_t> inputs;
+      for (int k = 0; k <= o.len; k++) {
+        Beat b = out_w[m].front();
+        bool last = out_w_last[m].front();
+        out_w[m].pop_front();
+        out_w_last[m].pop_front();
+        if (last != (k == o.len)) fail("output w_last");
+        for (int j = 0; j < 128; j++) {
+          if (!b.strb[j]) continue;
+          uint64_t pa = (o.addr & ~127ull) + 128ull * k + j;
+          auto it = expect.find({m, pa});
+          if (it == expect.end()) {
+            fail("byte at unexpected address or route " + std::to_string(pa));
+            return;
+          }
+          if (it->second.landed) fail("byte landed twice");
+          if (it->second.value != b.data[j]) fail("byte value");
+          it->second.landed = true;
+          command = it->second.command;
+          inputs.insert(it->second.burst);
+          auto c = by_serial.find(command);
+          if (c != by_serial.end() && c->second->done) fail("write issued after its fence_done");
+        }
+      }
+      if (inputs.size() > 1) fail("output burst merges input bursts");
+      for (uint64_t i : inputs) {
+        if (bursts_out.count(i)) fail("input burst split over output bursts");
+        bursts_out.insert(i);
+      }
+      PendingB p;
+      p.due = cycle + policy.b_min + rng.below(policy.b_max - policy.b_min + 1);
+      p.id = o.id;
+      p.resp = rng.chance(policy.b_error_pct) ? kSlverr : kOkay;
+      p.command = command;
+      out_outstanding[command]++;
+      pending_b[m].push_back(p);
+    }
+  }
+
+  bool idle() const {
+    for (auto& [t, c] : tags)
+      if (c.armed && !c.done) return false;
+    return aw_queue.empty() && w_queue.empty() && b_expect.empty() && ar_queue.empty() && r_expect.empty() &&
+           cqe_expect.empty() && fence_queue.empty() && fills.empty() && pending_b[0].empty() &&
+           pending_b[1].empty() && out_aw[0].empty() && out_aw[1].empty() && sub_pending.empty();
+  }
+
+  bool run_until_idle(int limit) {
+    for (int i = 0; i < limit; i++) {
+      if (idle()) {
+        for (int j = 0; j < 40; j++) step();
+        if (idle()) return true;
+      }
+      step();
+    }
+    fail("watchdog: traffic did not drain");
+    return false;
+  }
+
+  void final_checks(bool strict_landing = true) {
+    for (auto& [key, e] : expect) {
+      auto c = by_serial.find(e.command);
+      bool tainted = c != by_serial.end() && c->second->tainted;
+      if (!e.landed && !tainted && strict_landing) {
+        fail("byte never landed");
+        break;
+      }
+    }
+    for (int e = 0; e < 4; e++)
+      if (epoch_count[e] != 0) fail("epoch " + std::to_string(e) + " count left " + std::to_string(epoch_count[e]));
+    if (rejects != expected_rejects)
+      fail("reject pulses " + std::to_string(rejects) + " expected " + std::to_string(expected_rejects));
+    uint64_t tainted = 0;
+    for (auto& [s, c] : by_serial) tainted += c->tainted;
+    if (replay_marks != tainted)
+      fail("replay marks " + std::to_string(replay_marks) + " expected " + std::to_string(tainted));
+    for (auto& [t, c] : tags)
+      if (c.armed && !c.done) fail("fence never done for tag " + std::to_string(t));
+  }
+};
+
+// tests
+
+using Test = std::function<void(Bench&)>;
+
+void test_decode_errors(Bench& b) {
+  b.reset(4);
+  b.open_command(5, 2, 0x1000, 0x2000, 0);
+  b.send_write(b.make_write(2, 0x12345000ull, 0));                 // outside the aperture
+  b.send_write(b.make_write(-1, b.data_addr(5, 0x1000), 0));       // unknown requester
+  auto w = b.make_write(2, b.data_addr(5, 0x1000), 0);
+  w.size = 6;
+  b.send_write(w);                                                  // narrow beats
+  w = b.make_write(2, b.data_addr(5, 0x1000), 1);
+  w.burst = 2;
+  b.send_write(w);                                                  // wrap burst
+  b.send_write(b.make_write(2, b.data_addr(5, 0x1000), 4));        // five beats
+  b.send_write(b.make_write(2, b.data_addr(5, 0x1f00), 2));        // crosses 4 KiB
+  b.send_write(b.make_write(2, b.data_addr(6, 0x1000), 0));        // tag without a command
+  b.send_write(b.make_write(3, b.data_addr(5, 0x1000), 0));        // another drive
+  b.send_write(b.make_write(2, b.data_addr(5, 0x0f80), 0));        // below the range
+  b.send_write(b.make_write(2, b.data_addr(5, 0x2f80), 1));        // runs past the range
+  b.send_write(b.make_write(2, b.chunk_addr(3, 0x2000), 0));       // another drive's chunk
+  b.send_write(b.make_write(2, b.chunk_addr(2, 0x6000), 0));       // reserved chunk offset
+  b.send_write(b.make_write(2, b.chunk_addr(2, 0x0000), 0));       // write to the SQ
+  b.send_write(b.make_write(2, b.data_addr(5, 0x1080), 1));        // a good one in between
+  b.run_until_idle(3000);
+  b.final_checks();
+}
+
+void test_hit_routes(Bench& b) {
+  b.reset(4);
+  for (int size = 0; size < 3; size++) {
+    int tag = 100 + size;
+    b.open_command(tag, size + 1, 0x4000, 0x8000, size);
+    for (int i = 0; i < 16; i++) b.send_write(b.make_write(size + 1, b.data_addr(tag, 0x4000 + 0x200 * i), 1));
+    b.send_write(b.make_write(size + 1, b.data_addr(tag, 0x7000 + 0x10), 0, 0x00ff00ff0f0f3c3cull));
+  }
+  b.run_until_idle(4000);
+  for (int size = 0; size < 3; size++) b.arm_fence(100 + size);
+  b.run_until_idle(2000);
+  b.final_checks();
+}
+
+void test_cqe(Bench& b) {
+  b.reset(4);
+  b.policy.cqe_ready_pct = 60;
+  auto entries = [&](int drive, uint32_t offset, uint64_t lanes) {
+    WriteBurst w = b.make_write(drive, b.chunk_addr(drive, offset), 0);
+    for (int e = 0; e < 8; e++)
+      for (int j = 0; j < 16; j++) w.beats[0].strb[16 * e + j] = (lanes >> e) & 1;
+    return w;
+  };
+  b.send_write(entries(1, 0x2000, 0x01));
+  b.send_write(entries(1, 0x2010, 0x06));
+  b.send_write(entries(1, 0x2080, 0xff));
+  b.send_write(entries(0, 0x4000, 0x81));  // admin CQ
+  b.send_write(entries(0, 0x2000, 0x30));  // drive 0 depth 16: slots 4, 5
+  b.send_write(entries(0, 0x2080, 0x01));  // slot 16 is past the depth
+  auto partial = entries(4, 0x2000, 0x03);
+  partial.beats[0].strb[20] = false;
+  b.send_write(partial);                   // partial entry
+  b.send_write(entries(5, 0x2100, 0x0c));
+  b.run_until_idle(3000);
+  b.final_checks();
+}
+
+void test_reads(Bench& b) {
+  b.reset(4);
+  b.policy.rdata_pct = 50;
+  b.policy.rready_pct = 70;
+  b.open_command(130, 1, 0, 0x4000, 0);  // list in chunk 1
+  b.open_command(131, 2, 0, 0x4000, 0);
+  b.send_read(1, b.chunk_addr(1, 0x0000), 1);   // SQ entries 0 to 3
+  b.send_read(1, b.chunk_addr(1, 0x3000), 3);   // admin SQ
+  b.send_read(2, b.chunk_addr(1, 0x0000), 0);   // another drive's SQ
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 2 * 256), 1);  // list of tag 130
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 3 * 256), 0);  // list of tag 131, drive 2
+  b.send_read(2, b.chunk_addr(1, 0x8000 + 3 * 256 + 128), 0);
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 9 * 256), 0);  // list of a free tag
+  b.send_read(1, b.data_addr(130, 0), 0);       // data window
+  b.send_read(1, 0x1000, 0);                    // outside the aperture
+  b.send_read(1, b.chunk_addr(1, 0x0000 + 64 * 16), 0);  // entry 16 of 32
+  b.send_read(1, b.chunk_addr(1, 0x2000), 0);   // CQ is not readable
+  b.send_read(1, b.chunk_addr(1, 0x0780), 3, 7, 1);      // runs past depth
+  b.run_until_idle(3000);
+  b.final_checks();
+}
+
+void test_fence(Bench& b) {
+  b.reset(4);
+  b.open_command(7, 0, 0, 0x2000, 0);
+  b.arm_fence(7);
+  uint64_t start = b.cycle;
+  bool done = false;
+  b.on_cycle = [&] {
+    if (b.dut->fence_done_valid && b.dut->fence_done_ready) done = true;
+  };
+  for (int i = 0; i < 12 && !done; i++) b.step();
+  if (!done) b.fail("fence of an idle tag not answered within 12 cycles");
+  (void)start;
+  // held responses keep the fence open
+  b.open_command(8, 0, 0, 0x2000, 0);
+  b.policy.b_min = 200;
+  b.policy.b_max = 220;
+  for (int i = 0; i < 4; i++) b.send_write(b.make_write(0, b.data_addr(8, 0x400 * i), 1));
+  for (int i = 0; i < 60; i++) b.step();
+  done = false;
+  b.arm_fence(8);
+  for (int i = 0; i < 100; i++) b.step();
+  if (done) b.fail("fence answered with responses outstanding");
+  b.run_until_idle(2000);
+  if (!done) b.fail("fence not answered after responses");
+  b.on_cycle = nullptr;
+  b.send_write(b.make_write(0, b.data_addr(8, 0x1000), 0));  // after the fence
+  b.run_until_idle(1000);
+  b.final_checks();
+}
+
+void test_miss_fill(Bench& b) {
+  b.reset(4);
+  b.policy.hit_pct = 0;
+  b.policy.fill_min = 20;
+  b.policy.fill_max = 120;
+  b.open_command(20, 3, 0, 0x10000, 0);
+  b.open_command(21, 4, 0, 0x10000, 1);
+  for (int i = 0; i < 12; i++) {
+    b.send_write(b.make_write(3, b.data_addr(20, 0x1000 * i), 1));
+    b.send_write(b.make_write(4, b.data_addr(21, 0x1000 * i + 0x100), 0));
+  }
+  b.run_until_idle(20000);
+  b.arm_fence(20);
+  b.arm_fence(21);
+  b.run_until_idle(2000);
+  b.final_checks();
+}
+
+void test_miss_fault(Bench& b) {
+  b.reset(4);
+  b.policy.hit_pct = 0;
+  b.policy.not_present_pct = 50;
+  b.policy.fault_pct = 50;
+  b.open_command(30, 5, 0, 0x4000, 0);
+  b.send_write(b.make_write(5, b.data_addr(30, 0x0), 1));
+  b.run_until_idle(2000);
+  b.policy.not_present_pct = 0;
+  b.policy.fault_pct = 0;
+  b.policy.hit_pct = 100;
+  // later writes of the marked command are answered OKAY and discarded
+  auto late = b.make_write(5, b.data_addr(30, 0x1000), 1);
+  b.aw_queue.push_back(late);
+  b.w_queue.push_back({late, 0});
+  b.run_until_idle(2000);
+  b.arm_fence(30);
+  b.run_until_idle(2000);
+  b.final_checks();
+}
+
+void test_timeout(Bench& b) {
+  b.reset(4);
+  b.policy.hit_pct = 0;
+  b.policy.slow_fill_pct = 100;
+  b.open_command(40, 6, 0, 0x4000, 0);
+  b.open_command(41, 7, 0, 0x4000, 0);
+  b.send_write(b.make_write(6, b.data_addr(40, 0x0), 1));
+  b.send_write(b.make_write(7, b.data_addr(41, 0x0), 0));
+  uint64_t start = b.cycle;
+  b.run_until_idle(5000);
+  if (b.cycle - start < 2 * kTimeout) b.fail("timed-out bursts resolved too early");
+  b.arm_fence(40);
+  b.arm_fence(41);
+  b.run_until_idle(2000);
+  b.final_checks();
+}
+
+void test_b_error(Bench& b) {
+  b.reset(4);
+  b.policy.b_error_pct = 50;
+  b.open_command(50, 0, 0, 0x8000, 0);
+  b.open_command(51, 1, 0, 0x8000, 0);
+  for (int i = 0; i < 6; i++) {
+    b.send_write(b.make_write(0, b.data_addr(50, 0x1000 * i), 1));
+    b.send_write(b.make_write(1, b.data_addr(51, 0x1000 * i), 1));
+  }
+  b.run_until_idle(3000);
+  b.arm_fence(50);
+  b.arm_fence(51);
+  b.run_until_idle(2000);
+  b.final_checks();
+}
+
+void random_traffic(Bench& b, int bursts, bool with_errors) {
+  std::vector<int> open;
+  std::map<int, uint32_t> cursor;
+  int next_tag = 0;
+  for (int i = 0; i < bursts; i++) {
+    if (open.size() < 6 || b.rng.chance(5)) {
+      int tag = (next_tag * 37 + 11) % 1000;
+      next_tag++;
+      int drive = int(b.rng.below(kDrives));
+      uint32_t offset = 0x200 * b.rng.below(16);
+      b.open_command(tag, drive, offset, 0x10000, int(b.rng.below(2)));
+      open.push_back(tag);
+      cursor[tag] = offset;
+    }
+    int pick = open[b.rng.below(uint32_t(open.size()))];
+    Command& c = b.tags[pick];
+    int len = int(b.rng.below(2));
+    uint32_t end = uint32_t(c.va & 0x1ffff) + c.length;
+    uint32_t at = cursor[pick];
+    if (((at >> 7) & 31) + len > 31) len = 0;
+    if (at + 128 * (len + 1) > end) {
+      b.arm_fence(pick);
+      open.erase(std::find(open.begin(), open.end(), pick));
+      continue;
+    }
+    uint64_t strobes = b.rng.chance(20) ? b.rng.next() | 1 : 0;
+    b.send_write(b.make_write(c.drive, b.data_addr(pick, at), len, strobes));
+    cursor[pick] = at + 128 * (len + 1);
+    if (with_errors && b.rng.chance(8)) b.send_write(b.make_write(int(b.rng.below(kDrives)), b.data_addr(999, 0), 0));
+    if (b.rng.chance(10)) {
+      int d = int(b.rng.below(kDrives));
+      WriteBurst w = b.make_write(d, b.chunk_addr(d, 0x2000 + 16 * b.rng.below(8)), 0);
+      uint32_t first = uint32_t((w.addr & 0x7f) / 16);
+      for (int e = 0; e < 8; e++)
+        for (int j = 0; j < 16; j++) w.beats[0].strb[16 * e + j] = e == int(first);
+      b.send_write(w);
+    }
+    if (b.rng.chance(10)) b.send_read(int(b.rng.below(kDrives)), b.chunk_addr(int(b.rng.below(kDrives)), 0x80 * b.rng.below(4)), int(b.rng.below(2)));
+    int gap = int(b.rng.below(3));
+    while (b.aw_queue.size() > 4) b.step();
+    for (int g = 0; g < gap; g++) b.step();
+  }
+  for (int t : open) b.arm_fence(t);
+}
+
+void test_random(Bench& b, uint64_t seed, bool misses) {
+  b.rng = Rng(seed);
+  b.reset(4);
+  b.policy.aw_ready_pct = 70;
+  b.policy.w_ready_pct = 70;
+  b.policy.bready_pct = 80;
+  b.policy.rready_pct = 80;
+  b.policy.cqe_ready_pct = 80;
+  b.policy.read_ready_pct = 70;
+  b.policy.rdata_pct = 70;
+  b.policy.fence_ready_pct = 60;
+  b.policy.b_min = 1;
+  b.policy.b_max = 80;
+  if (misses) {
+    b.policy.hit_pct = 85;
+    b.policy.fill_min = 4;
+    b.policy.fill_max = 200;
+    b.policy.fault_pct = 3;
+    b.policy.not_present_pct = 3;
+    b.policy.slow_fill_pct = 3;
+    b.policy.b_error_pct = 2;
+  }
+  random_traffic(b, 1500, true);
+  b.run_until_idle(200000);
+  b.final_checks();
+}
+
+void test_throughput(Bench& b, int len, double* low_fraction) {
+  b.reset(4);
+  b.open_command(200, 0, 0, 0x20000, 0);
+  b.open_command(201, 1, 0, 0x20000, 0);
+  for (int i = 0; i < 2048 / (len + 1); i++) {
+    int tag = 200 + (i & 1);
+    b.send_write(b.make_write(tag - 200, b.data_addr(tag, 128 * (len + 1) * (i / 2)), len));
+  }
+  for (int i = 0; i < 50; i++) b.step();
+  b.measuring = true;
+  while (!b.w_queue.empty() && b.cycle < 20000) b.step();
+  b.measuring = false;
+  b.run_until_idle(4000);
+  b.arm_fence(200);
+  b.arm_fence(201);
+  b.run_until_idle(2000);
+  b.final_checks();
+  *low_fraction = b.wvalid_cycles ? double(b.wready_low) / double(b.wvalid_cycles) : 1.0;
+  if (*low_fraction >= 0.01) b.fail("inbound ready low on " + std::to_string(*low_fraction * 100) + "% of cycles");
+}
+
+void test_reset(Bench& b) {
+  b.reset(4);
+  b.policy.b_min = 30;
+  b.policy.b_max = 90;
+  b.policy.hit_pct = 70;
+  b.policy.fill_min = 10;
+  b.policy.fill_max = 60;
+  random_traffic(b, 200, false);
+  for (int i = 0; i < 20; i++) b.step();
+  // reset in mid-traffic; the registers return to their reset values
+  for (int d = 0; d < kDrives; d++) b.drive_on[d] = false;
+  uint64_t saved = b.aperture;
+  b.aperture = 0;
+  b.reset(3);
+  b.rejects = b.expected_rejects = b.replay_marks = 0;
+  b.send_write(b.make_write(0, 0x10000, 0));
+  b.send_read(0, 0x20000, 1);
+  b.send_write(b.make_write(0, 0x20000000, 0));
+  bool first = false;
+  b.on_cycle = [&] {
+    if (!first && !(b.dut->s_axi_awready && b.dut->s_axi_arready)) b.fail("access not accepted in the first cycle after reset");
+    first = true;
+  };
+  b.run_until_idle(2000);
+  b.on_cycle = nullptr;
+  b.final_checks();
+  b.aperture = saved;
+  for (int d = 0; d < kDrives; d++) b.drive_on[d] = true;
+  b.reset(3);
+  b.rejects = b.expected_rejects = b.replay_marks = 0;
+  random_traffic(b, 200, false);
+  b.run_until_idle(20000);
+  b.final_checks();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  int passed = 0, failed = 0;
+  auto run = [&](const std::string& name, const Test& test, const std::string& note = "") {
+    Bench b(0x5eed);
+    test(b);
+    if (b.errors.empty()) {
+      printf("PASS %s%s\n", name.c_str(), note.empty() ? "" : (" " + note).c_str());
+      passed++;
+    } else {
+      printf("FAIL %s %s\n", name.c_str(), b.errors[0].c_str());
+      for (size_t i = 1; i < b.errors.size(); i++) printf("     %s\n", b.errors[i].c_str());
+      failed++;
+    }
+    fflush(stdout);
+  };
+  run("decode_errors", test_decode_errors);
+  run("hit_routes", test_hit_routes);
+  run("cqe_forward", test_cqe);
+  run("aperture_reads", test_reads);
+  run("fence", test_fence);
+  run("miss_fill", test_miss_fill);
+  run("miss_fault_replay", test_miss_fault);
+  run("stage_timeout", test_timeout);
+  run("b_error_replay", test_b_error);
+  for (uint64_t seed : {1, 2, 3}) run("random_hits_seed" + std::to_string(seed), [&](Bench& b) { test_random(b, seed, false); });
+  for (uint64_t seed : {4, 5, 6}) run("random_misses_seed" + std::to_string(seed), [&](Bench& b) { test_random(b, seed, true); });
+  for (int len : {0, 1}) {
+    double low = 1.0;
+    Bench b(0x5eed);
+    test_throughput(b, len, &low);
+    char note[96];
+    snprintf(note, sizeof note, "wready low %.3f%% of W cycles", low * 100);
+    std::string name = "throughput_" + std::to_string((len + 1) * 128) + "B";
+    if (b.errors.empty()) {
+      printf("PASS %s %s\n", name.c_str(), note);
+      passed++;
+    } else {
+      printf("FAIL %s %s (%s)\n", name.c_str(), b.errors[0].c_str(), note);
+      failed++;
+    }
+  }
+  run("reset_mid_traffic", test_reset);
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

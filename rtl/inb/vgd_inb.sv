@@ -1,0 +1,370 @@
+module vgd_inb
+  import vgd_pkg::*;
+#(
+    // data-window reads of the write path are not built, so both builds refuse them
+    /* verilator lint_off UNUSEDPARAM */
+    parameter bit WRITE_PATH = 1'b0
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                s_axi_awvalid,
+    output logic                s_axi_awready,
+    input  logic [  S_ID_W-1:0] s_axi_awid,
+    input  logic [  ADDR_W-1:0] s_axi_awaddr,
+    input  logic [   LEN_W-1:0] s_axi_awlen,
+    input  logic [  SIZE_W-1:0] s_axi_awsize,
+    input  logic [         1:0] s_axi_awburst,
+    input  logic [S_USER_W-1:0] s_axi_awuser,
+    input  logic                s_axi_wvalid,
+    output logic                s_axi_wready,
+    input  logic [  DATA_W-1:0] s_axi_wdata,
+    input  logic [  STRB_W-1:0] s_axi_wstrb,
+    input  logic                s_axi_wlast,
+    output logic                s_axi_bvalid,
+    input  logic                s_axi_bready,
+    output logic [  S_ID_W-1:0] s_axi_bid,
+    output logic [         1:0] s_axi_bresp,
+    input  logic                s_axi_arvalid,
+    output logic                s_axi_arready,
+    input  logic [  S_ID_W-1:0] s_axi_arid,
+    input  logic [  ADDR_W-1:0] s_axi_araddr,
+    input  logic [   LEN_W-1:0] s_axi_arlen,
+    input  logic [  SIZE_W-1:0] s_axi_arsize,
+    input  logic [         1:0] s_axi_arburst,
+    input  logic [S_USER_W-1:0] s_axi_aruser,
+    output logic                s_axi_rvalid,
+    input  logic                s_axi_rready,
+    output logic [  S_ID_W-1:0] s_axi_rid,
+    output logic [  DATA_W-1:0] s_axi_rdata,
+    output logic [         1:0] s_axi_rresp,
+    output logic                s_axi_rlast,
+
+    vgd_cfg_if.unit      cfg,
+    vgd_tag_if.reader    tag_write,
+    vgd_utlb_if.inbound  utlb,
+    vgd_stream_if.source release_mem,
+    vgd_stream_if.source release_up,
+    vgd_stream_if.sink   fence_arm,
+    vgd_stream_if.source fence_done,
+    vgd_stream_if.source cqe,
+    vgd_stream_if.source aperture_read,
+    vgd_stream_if.sink   aperture_rdata,
+    vgd_axi_wr_if.master mem_wr,
+    vgd_axi_wr_if.master up_wr,
+    vgd_stats_if.inbound stats
+);
+  // configuration
+  logic [NUM_DRIVES-1:0] drive_enable;
+  logic [15:0] drive_requester[NUM_DRIVES];
+  logic [SQ_IDX_W-1:0] drive_depth_m1[NUM_DRIVES];
+
+  always_comb begin
+    for (int d = 0; d < NUM_DRIVES; d++) begin
+      drive_enable[d] = cfg.drive[d].enable;
+      drive_requester[d] = cfg.drive[d].requester;
+      drive_depth_m1[d] = cfg.drive[d].depth_m1;
+    end
+  end
+
+  // hit pipeline
+  logic [TAG_W-1:0] write_lookup_tag;
+  logic write_lookup_live;
+  logic write_lookup_replay;
+  logic inc_valid;
+  logic [TAG_W-1:0] inc_tag;
+  logic decided_valid;
+  logic decided_ready;
+  vgd_inb_pkg::decided_t decided;
+
+  vgd_inb_decode u_decode (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aw_valid(s_axi_awvalid),
+      .aw_ready(s_axi_awready),
+      .aw_id(s_axi_awid),
+      .aw_addr(s_axi_awaddr),
+      .aw_len(s_axi_awlen),
+      .aw_size(s_axi_awsize),
+      .aw_burst(s_axi_awburst),
+      .aw_user(s_axi_awuser),
+      .aperture_base(cfg.aperture_base),
+      .hbm_base(cfg.hbm_base),
+      .hbm_limit(cfg.hbm_limit),
+      .drive_enable(drive_enable),
+      .drive_requester(drive_requester),
+      .drive_depth_m1(drive_depth_m1),
+      .tag_write_valid(tag_write.valid && rst_n),
+      .tag_write(tag_write.data),
+      .lookup_tag(write_lookup_tag),
+      .lookup_live(write_lookup_live),
+      .lookup_replay(write_lookup_replay),
+      .utlb_valid(utlb.lookup_valid),
+      .utlb_request(utlb.lookup),
+      .utlb_hit(utlb.lookup_hit),
+      .utlb_ppn(utlb.lookup_ppn),
+      .utlb_epoch(utlb.lookup_epoch),
+      .inc_valid(inc_valid),
+      .inc_tag(inc_tag),
+      .decided_valid(decided_valid),
+      .decided_ready(decided_ready),
+      .decided(decided)
+  );
+
+  // write data, misses and responses
+  logic late_release_valid;
+  logic late_release_ready;
+  logic [EPOCH_W-1:0] late_release_epoch;
+  logic start_valid[2];
+  logic start_ready[2];
+  logic [ADDR_W-1:0] start_addr;
+  logic [LEN_W-1:0] start_len;
+  logic [TAG_W-1:0] start_tag;
+  logic [EPOCH_W-1:0] start_epoch;
+  logic beat_valid[2];
+  logic beat_ready[2];
+  logic dec_valid[3];
+  logic dec_ready[3];
+  logic [TAG_W-1:0] dec_tag[3];
+  logic dec_mark[3];
+  logic write_reject;
+  logic b_valid;
+
+  vgd_inb_write u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hbm_base(cfg.hbm_base),
+      .hbm_limit(cfg.hbm_limit),
+      .decided_valid(decided_valid),
+      .decided_ready(decided_ready),
+      .decided(decided),
+      .w_valid(s_axi_wvalid),
+      .w_ready(s_axi_wready),
+      .w_data(s_axi_wdata),
+      .w_strb(s_axi_wstrb),
+      .w_last(s_axi_wlast),
+      .b_valid(b_valid),
+      .b_ready(s_axi_bready),
+      .b_id(s_axi_bid),
+      .b_resp(s_axi_bresp),
+      .miss_valid(utlb.miss_valid),
+      .miss_ready(utlb.miss_ready),
+      .miss(utlb.miss),
+      .fill_valid(utlb.fill_valid && rst_n),
+      .fill(utlb.fill),
+      .late_release_valid(late_release_valid),
+      .late_release_ready(late_release_ready),
+      .late_release_epoch(late_release_epoch),
+      .cqe_valid(cqe.valid),
+      .cqe_ready(cqe.ready),
+      .cqe(cqe.data),
+      .start_valid(start_valid),
+      .start_ready(start_ready),
+      .start_addr(start_addr),
+      .start_len(start_len),
+      .start_tag(start_tag),
+      .start_epoch(start_epoch),
+      .beat_valid(beat_valid),
+      .beat_ready(beat_ready),
+      .discard_valid(dec_valid[2]),
+      .discard_ready(dec_ready[2]),
+      .discard_tag(dec_tag[2]),
+      .reject(write_reject)
+  );
+
+  assign s_axi_bvalid = b_valid && rst_n;
+  assign dec_mark[2]  = 1'b1;
+
+  // output masters
+  logic mem_release_valid;
+  logic [EPOCH_W-1:0] mem_release_epoch;
+  logic up_release_valid;
+  logic [EPOCH_W-1:0] up_release_epoch;
+  logic mem_aw_valid;
+  logic mem_w_valid;
+  logic up_aw_valid;
+  logic up_w_valid;
+
+  vgd_inb_issue #(
+      .USER_W(1),
+      .USER  (1'b0)
+  ) u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_valid(start_valid[0]),
+      .start_ready(start_ready[0]),
+      .start_addr(start_addr),
+      .start_len(start_len),
+      .start_tag(start_tag),
+      .start_epoch(start_epoch),
+      .beat_valid(beat_valid[0]),
+      .beat_ready(beat_ready[0]),
+      .beat_data(s_axi_wdata),
+      .beat_strb(s_axi_wstrb),
+      .beat_last(s_axi_wlast),
+      .aw_valid(mem_aw_valid),
+      .aw_ready(mem_wr.aw_ready),
+      .aw_id(mem_wr.aw_id),
+      .aw_addr(mem_wr.aw_addr),
+      .aw_len(mem_wr.aw_len),
+      .aw_size(mem_wr.aw_size),
+      .aw_user(mem_wr.aw_user),
+      .w_valid(mem_w_valid),
+      .w_ready(mem_wr.w_ready),
+      .w_data(mem_wr.w_data),
+      .w_strb(mem_wr.w_strb),
+      .w_last(mem_wr.w_last),
+      .b_valid(mem_wr.b_valid && rst_n),
+      .b_id(mem_wr.b_id),
+      .b_resp(mem_wr.b_resp),
+      .release_valid(mem_release_valid),
+      .release_epoch(mem_release_epoch),
+      .dec_valid(dec_valid[0]),
+      .dec_ready(dec_ready[0]),
+      .dec_tag(dec_tag[0]),
+      .dec_mark(dec_mark[0])
+  );
+
+  vgd_inb_issue #(
+      .USER_W(UP_USER_W),
+      .USER  (AT_TRANSLATED)
+  ) u_up (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start_valid(start_valid[1]),
+      .start_ready(start_ready[1]),
+      .start_addr(start_addr),
+      .start_len(start_len),
+      .start_tag(start_tag),
+      .start_epoch(start_epoch),
+      .beat_valid(beat_valid[1]),
+      .beat_ready(beat_ready[1]),
+      .beat_data(s_axi_wdata),
+      .beat_strb(s_axi_wstrb),
+      .beat_last(s_axi_wlast),
+      .aw_valid(up_aw_valid),
+      .aw_ready(up_wr.aw_ready),
+      .aw_id(up_wr.aw_id),
+      .aw_addr(up_wr.aw_addr),
+      .aw_len(up_wr.aw_len),
+      .aw_size(up_wr.aw_size),
+      .aw_user(up_wr.aw_user),
+      .w_valid(up_w_valid),
+      .w_ready(up_wr.w_ready),
+      .w_data(up_wr.w_data),
+      .w_strb(up_wr.w_strb),
+      .w_last(up_wr.w_last),
+      .b_valid(up_wr.b_valid && rst_n),
+      .b_id(up_wr.b_id),
+      .b_resp(up_wr.b_resp),
+      .release_valid(up_release_valid),
+      .release_epoch(up_release_epoch),
+      .dec_valid(dec_valid[1]),
+      .dec_ready(dec_ready[1]),
+      .dec_tag(dec_tag[1]),
+      .dec_mark(dec_mark[1])
+  );
+
+  assign mem_wr.aw_valid = mem_aw_valid && rst_n;
+  assign mem_wr.w_valid  = mem_w_valid && rst_n;
+  assign up_wr.aw_valid  = up_aw_valid && rst_n;
+  assign up_wr.w_valid   = up_w_valid && rst_n;
+
+  // epoch releases; a late release takes whichever port is idle
+  always_comb begin
+    release_mem.valid = rst_n && (mem_release_valid || late_release_valid);
+    release_mem.data = mem_release_valid ? mem_release_epoch : late_release_epoch;
+    release_up.valid = rst_n && (up_release_valid || (late_release_valid && mem_release_valid));
+    release_up.data = up_release_valid ? up_release_epoch : late_release_epoch;
+    late_release_ready = !mem_release_valid || !up_release_valid;
+  end
+
+  // counters and fence
+  logic read_lookup_live[3];
+  logic [DRIVE_W-1:0] read_lookup_drive[3];
+  logic [TAG_W-1:0] read_lookup_tag[3];
+  logic fence_done_valid;
+  logic replay_mark;
+
+  vgd_inb_count u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_write_valid(tag_write.valid && rst_n),
+      .tag_write_tag(tag_write.data.tag),
+      .tag_write_drive(tag_write.data.entry.drive),
+      .inc_valid(inc_valid),
+      .inc_tag(inc_tag),
+      .fence_arm_valid(fence_arm.valid),
+      .fence_arm_ready(fence_arm.ready),
+      .fence_arm_tag(fence_arm.data),
+      .dec_valid(dec_valid),
+      .dec_ready(dec_ready),
+      .dec_tag(dec_tag),
+      .dec_mark(dec_mark),
+      .fence_done_valid(fence_done_valid),
+      .fence_done_ready(fence_done.ready),
+      .fence_done_tag(fence_done.data.tag),
+      .fence_done_replay(fence_done.data.replay),
+      .write_lookup_tag(write_lookup_tag),
+      .write_lookup_live(write_lookup_live),
+      .write_lookup_replay(write_lookup_replay),
+      .read_lookup_tag(read_lookup_tag),
+      .read_lookup_live(read_lookup_live),
+      .read_lookup_drive(read_lookup_drive),
+      .replay_mark(replay_mark)
+  );
+
+  assign fence_done.valid = fence_done_valid && rst_n;
+
+  // aperture reads
+  logic read_reject;
+
+  vgd_inb_read u_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ar_valid(s_axi_arvalid),
+      .ar_ready(s_axi_arready),
+      .ar_id(s_axi_arid),
+      .ar_addr(s_axi_araddr),
+      .ar_len(s_axi_arlen),
+      .ar_size(s_axi_arsize),
+      .ar_burst(s_axi_arburst),
+      .ar_user(s_axi_aruser),
+      .r_valid(s_axi_rvalid),
+      .r_ready(s_axi_rready),
+      .r_id(s_axi_rid),
+      .r_data(s_axi_rdata),
+      .r_resp(s_axi_rresp),
+      .r_last(s_axi_rlast),
+      .aperture_base(cfg.aperture_base),
+      .drive_enable(drive_enable),
+      .drive_requester(drive_requester),
+      .drive_depth_m1(drive_depth_m1),
+      .lookup_tag(read_lookup_tag),
+      .lookup_live(read_lookup_live),
+      .lookup_drive(read_lookup_drive),
+      .request_valid(aperture_read.valid),
+      .request_ready(aperture_read.ready),
+      .request(aperture_read.data),
+      .beat_valid(aperture_rdata.valid),
+      .beat_ready(aperture_rdata.ready),
+      .beat(aperture_rdata.data),
+      .reject(read_reject)
+  );
+
+  // refusals from both channels can meet in one cycle, so the pulses are queued
+  logic [15:0] rejects_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rejects_pending <= '0;
+      stats.reject <= 1'b0;
+    end else begin
+      rejects_pending <= rejects_pending + 16'(write_reject) + 16'(read_reject) - 16'(rejects_pending != '0);
+      stats.reject <= rejects_pending != '0;
+    end
+  end
+
+  assign stats.replay_mark = replay_mark;
+endmodule

@@ -1,0 +1,126 @@
+module vgd_inb_checker
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic              s_axi_awready,
+    input logic              s_axi_wready,
+    input logic              s_axi_arready,
+    input logic              s_axi_bvalid,
+    input logic              s_axi_bready,
+    input logic [S_ID_W-1:0] s_axi_bid,
+    input logic [       1:0] s_axi_bresp,
+    input logic              s_axi_rvalid,
+    input logic              s_axi_rready,
+    input logic [S_ID_W-1:0] s_axi_rid,
+    input logic [       1:0] s_axi_rresp,
+    input logic              s_axi_rlast,
+
+    input logic           miss_valid,
+    input logic           miss_ready,
+    input inbound_miss_t  miss,
+    input logic           lookup_valid,
+    input logic           release_mem_valid,
+    input logic           release_mem_ready,
+    input logic           release_up_valid,
+    input logic           release_up_ready,
+    input logic           fence_arm_ready,
+    input logic           fence_done_valid,
+    input logic           fence_done_ready,
+    input fence_done_t    fence_done,
+    input logic           cqe_valid,
+    input logic           cqe_ready,
+    input cqe_write_t     cqe,
+    input logic           read_valid,
+    input logic           read_ready,
+    input aperture_read_t read,
+    input logic           rdata_ready,
+
+    input logic              mem_aw_valid,
+    input logic              mem_aw_ready,
+    input logic [ADDR_W-1:0] mem_aw_addr,
+    input logic              mem_w_valid,
+    input logic              mem_w_ready,
+    input logic              mem_w_last,
+    input logic              up_aw_valid,
+    input logic              up_aw_ready,
+    input logic [ADDR_W-1:0] up_aw_addr,
+    input logic              up_w_valid,
+    input logic              up_w_ready,
+    input logic              up_w_last,
+
+    input logic decided_push_valid,
+    input logic decided_push_ready,
+    input logic b_push_valid,
+    input logic b_push_ready,
+    input logic mem_dec_push_valid,
+    input logic mem_dec_push_ready,
+    input logic up_dec_push_valid,
+    input logic up_dec_push_ready,
+    input logic late_push_valid,
+    input logic late_push_ready,
+    input logic request_push_valid,
+    input logic request_push_ready,
+    input logic order_push_valid,
+    input logic order_push_ready
+);
+  // quiet in reset
+  assert property (@(posedge clk) !rst_n |-> !(s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid
+      || s_axi_rvalid || miss_valid || lookup_valid || release_mem_valid || release_up_valid || fence_arm_ready
+      || fence_done_valid || cqe_valid || read_valid || rdata_ready || mem_aw_valid || mem_w_valid
+      || up_aw_valid || up_w_valid));
+
+  // sources hold their offer
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
+      s_axi_bid
+  ) && $stable(
+      s_axi_bresp
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
+      s_axi_rid
+  ) && $stable(
+      s_axi_rresp
+  ) && $stable(
+      s_axi_rlast
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) miss_valid && !miss_ready |=> miss_valid && $stable(
+      miss
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_done_valid && !fence_done_ready |=> fence_done_valid && $stable(
+      fence_done
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) cqe_valid && !cqe_ready |=> cqe_valid && $stable(cqe));
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid && $stable(
+      read
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_aw_valid && !mem_aw_ready |=> mem_aw_valid && $stable(
+      mem_aw_addr
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) up_aw_valid && !up_aw_ready |=> up_aw_valid && $stable(
+      up_aw_addr
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) mem_w_valid && !mem_w_ready |=> mem_w_valid && $stable(
+      mem_w_last
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) up_w_valid && !up_w_ready |=> up_w_valid && $stable(
+      up_w_last
+  ));
+
+  // epoch releases are never refused
+  assert property (@(posedge clk) disable iff (!rst_n) release_mem_valid |-> release_mem_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) release_up_valid |-> release_up_ready);
+
+  // internal queues are sized so that no push is ever refused
+  assert property (@(posedge clk) disable iff (!rst_n) decided_push_valid |-> decided_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) b_push_valid |-> b_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) mem_dec_push_valid |-> mem_dec_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) up_dec_push_valid |-> up_dec_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) late_push_valid |-> late_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) request_push_valid |-> request_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) order_push_valid |-> order_push_ready);
+endmodule

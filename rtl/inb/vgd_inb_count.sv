@@ -1,0 +1,338 @@
+module vgd_inb_count
+  import vgd_pkg::*;
+#(
+    parameter int unsigned DEC_SOURCES = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               tag_write_valid,
+    input logic [  TAG_W-1:0] tag_write_tag,
+    input logic [DRIVE_W-1:0] tag_write_drive,
+
+    input logic             inc_valid,
+    input logic [TAG_W-1:0] inc_tag,
+
+    input  logic             fence_arm_valid,
+    output logic             fence_arm_ready,
+    input  logic [TAG_W-1:0] fence_arm_tag,
+
+    input  logic             dec_valid[DEC_SOURCES],
+    output logic             dec_ready[DEC_SOURCES],
+    input  logic [TAG_W-1:0] dec_tag  [DEC_SOURCES],
+    input  logic             dec_mark [DEC_SOURCES],
+
+    output logic             fence_done_valid,
+    input  logic             fence_done_ready,
+    output logic [TAG_W-1:0] fence_done_tag,
+    output logic             fence_done_replay,
+
+    input  logic [TAG_W-1:0] write_lookup_tag,
+    output logic             write_lookup_live,
+    output logic             write_lookup_replay,
+
+    input  logic [  TAG_W-1:0] read_lookup_tag  [3],
+    output logic               read_lookup_live [3],
+    output logic [DRIVE_W-1:0] read_lookup_drive[3],
+
+    output logic replay_mark
+);
+  localparam int unsigned COUNT_W = OUTSTANDING_W;
+  localparam int unsigned GROUPS = NUM_TAGS / 32;
+  localparam int unsigned SOURCE_W = $clog2(DEC_SOURCES);
+
+  // per-tag state in flops
+  logic [NUM_TAGS-1:0] live;
+  logic [NUM_TAGS-1:0] replay;
+  logic [NUM_TAGS-1:0] armed;
+  logic [NUM_TAGS-1:0] done;
+  logic [NUM_TAGS-1:0] inc_fresh;
+  logic [NUM_TAGS-1:0] dec_fresh;
+  logic [ DRIVE_W-1:0] tag_drive [NUM_TAGS];
+
+  assign write_lookup_live   = live[write_lookup_tag];
+  assign write_lookup_replay = replay[write_lookup_tag];
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      read_lookup_live[i]  = live[read_lookup_tag[i]];
+      read_lookup_drive[i] = tag_drive[read_lookup_tag[i]];
+    end
+  end
+
+  // increment and fence issue
+  logic issue_valid;
+  logic issue_fence;
+  logic [TAG_W-1:0] issue_tag;
+
+  // a fence waits for a cycle without an increment, so every burst counted before it is applied first
+  assign fence_arm_ready = rst_n && !inc_valid;
+  assign issue_valid = inc_valid || fence_arm_valid;
+  assign issue_fence = !inc_valid;
+  assign issue_tag = inc_valid ? inc_tag : fence_arm_tag;
+
+  // decrement issue, round robin over the sources
+  logic [SOURCE_W-1:0] last_source;
+  logic [SOURCE_W-1:0] pick;
+  logic pick_valid;
+  logic [TAG_W-1:0] pick_tag;
+  logic pick_mark;
+
+  always_comb begin
+    pick = last_source;
+    pick_valid = 1'b0;
+    for (int k = 1; k <= DEC_SOURCES; k++) begin
+      logic [SOURCE_W:0] source;
+      source = (SOURCE_W + 1)'(last_source) + (SOURCE_W + 1)'(k);
+      if (source >= (SOURCE_W + 1)'(DEC_SOURCES)) source = source - (SOURCE_W + 1)'(DEC_SOURCES);
+      if (!pick_valid && dec_valid[SOURCE_W'(source)]) begin
+        pick_valid = 1'b1;
+        pick = SOURCE_W'(source);
+      end
+    end
+    for (int s = 0; s < DEC_SOURCES; s++) begin
+      dec_ready[s] = rst_n && pick_valid && (pick == SOURCE_W'(s));
+    end
+    pick_tag  = dec_tag[pick];
+    pick_mark = dec_mark[pick];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_source <= '0;
+    else if (pick_valid) last_source <= pick;
+  end
+
+  // counter copies: A is read by its own pipeline, B by the other one
+  logic [COUNT_W-1:0] inc_a_data;
+  logic [COUNT_W-1:0] inc_b_data;
+  logic [COUNT_W-1:0] dec_a_data;
+  logic [COUNT_W-1:0] dec_b_data;
+  logic inc_write;
+  logic [TAG_W-1:0] inc_write_tag;
+  logic [COUNT_W-1:0] inc_write_value;
+  logic dec_write;
+  logic [TAG_W-1:0] dec_write_tag;
+  logic [COUNT_W-1:0] dec_write_value;
+
+  vgd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(COUNT_W)
+  ) u_inc_a (
+      .clk(clk),
+      .write(inc_write),
+      .write_addr(inc_write_tag),
+      .write_data(inc_write_value),
+      .read(issue_valid),
+      .read_addr(issue_tag),
+      .read_data(inc_a_data)
+  );
+
+  vgd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(COUNT_W)
+  ) u_dec_b (
+      .clk(clk),
+      .write(dec_write),
+      .write_addr(dec_write_tag),
+      .write_data(dec_write_value),
+      .read(issue_valid),
+      .read_addr(issue_tag),
+      .read_data(dec_b_data)
+  );
+
+  vgd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(COUNT_W)
+  ) u_dec_a (
+      .clk(clk),
+      .write(dec_write),
+      .write_addr(dec_write_tag),
+      .write_data(dec_write_value),
+      .read(pick_valid),
+      .read_addr(pick_tag),
+      .read_data(dec_a_data)
+  );
+
+  vgd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(COUNT_W)
+  ) u_inc_b (
+      .clk(clk),
+      .write(inc_write),
+      .write_addr(inc_write_tag),
+      .write_data(inc_write_value),
+      .read(pick_valid),
+      .read_addr(pick_tag),
+      .read_data(inc_b_data)
+  );
+
+  // update stage registers
+  logic inc_stage_valid;
+  logic inc_stage_fence;
+  logic [TAG_W-1:0] inc_stage_tag;
+  logic dec_stage_valid;
+  logic dec_stage_mark;
+  logic [TAG_W-1:0] dec_stage_tag;
+
+  // writes of the previous cycle, missed by this cycle's read
+  logic inc_last_valid;
+  logic [TAG_W-1:0] inc_last_tag;
+  logic [COUNT_W-1:0] inc_last_value;
+  logic dec_last_valid;
+  logic [TAG_W-1:0] dec_last_tag;
+  logic [COUNT_W-1:0] dec_last_value;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inc_stage_valid <= 1'b0;
+      dec_stage_valid <= 1'b0;
+      inc_last_valid  <= 1'b0;
+      dec_last_valid  <= 1'b0;
+    end else begin
+      inc_stage_valid <= issue_valid;
+      dec_stage_valid <= pick_valid;
+      inc_last_valid  <= inc_write;
+      dec_last_valid  <= dec_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    inc_stage_fence <= issue_fence;
+    inc_stage_tag <= issue_tag;
+    dec_stage_mark <= pick_mark;
+    dec_stage_tag <= pick_tag;
+    inc_last_tag <= inc_write_tag;
+    inc_last_value <= inc_write_value;
+    dec_last_tag <= dec_write_tag;
+    dec_last_value <= dec_write_value;
+  end
+
+  // increment stage
+  logic [COUNT_W-1:0] inc_old;
+  logic [COUNT_W-1:0] dec_seen_by_fence;
+  logic fence_zero;
+
+  always_comb begin
+    if (inc_last_valid && inc_last_tag == inc_stage_tag) inc_old = inc_last_value;
+    else if (inc_fresh[inc_stage_tag]) inc_old = inc_a_data;
+    else inc_old = '0;
+
+    if (dec_write && dec_write_tag == inc_stage_tag) dec_seen_by_fence = dec_write_value;
+    else if (dec_last_valid && dec_last_tag == inc_stage_tag) dec_seen_by_fence = dec_last_value;
+    else if (dec_fresh[inc_stage_tag]) dec_seen_by_fence = dec_b_data;
+    else dec_seen_by_fence = '0;
+  end
+
+  assign inc_write = inc_stage_valid && !inc_stage_fence;
+  assign inc_write_tag = inc_stage_tag;
+  assign inc_write_value = inc_old + 1'b1;
+  assign fence_zero = inc_stage_valid && inc_stage_fence && (inc_old == dec_seen_by_fence);
+
+  // decrement stage
+  logic [COUNT_W-1:0] dec_old;
+  logic [COUNT_W-1:0] inc_seen_by_dec;
+  logic dec_zero;
+
+  always_comb begin
+    if (dec_last_valid && dec_last_tag == dec_stage_tag) dec_old = dec_last_value;
+    else if (dec_fresh[dec_stage_tag]) dec_old = dec_a_data;
+    else dec_old = '0;
+
+    if (inc_write && inc_write_tag == dec_stage_tag) inc_seen_by_dec = inc_write_value;
+    else if (inc_last_valid && inc_last_tag == dec_stage_tag) inc_seen_by_dec = inc_last_value;
+    else if (inc_fresh[dec_stage_tag]) inc_seen_by_dec = inc_b_data;
+    else inc_seen_by_dec = '0;
+  end
+
+  assign dec_write = dec_stage_valid;
+  assign dec_write_tag = dec_stage_tag;
+  assign dec_write_value = dec_old + 1'b1;
+  assign dec_zero = dec_stage_valid && armed[dec_stage_tag] && (dec_write_value == inc_seen_by_dec);
+
+  // fence done, picked 32 x 32
+  logic [GROUPS-1:0] group_any;
+  logic [4:0] group_pick;
+  logic [4:0] bit_pick;
+  logic [31:0] group_bits;
+  logic any_done;
+  logic [TAG_W-1:0] done_pick;
+  logic load_done;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) group_any[g] = |done[g*32+:32];
+    group_pick = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) if (group_any[g]) group_pick = 5'(g);
+    group_bits = done[32*group_pick+:32];
+    bit_pick   = '0;
+    for (int b = 31; b >= 0; b--) if (group_bits[b]) bit_pick = 5'(b);
+  end
+
+  assign any_done  = |group_any;
+  assign done_pick = {group_pick, bit_pick};
+  assign load_done = any_done && (!fence_done_valid || fence_done_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fence_done_valid <= 1'b0;
+    end else if (!fence_done_valid || fence_done_ready) begin
+      fence_done_valid <= any_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_done) begin
+      fence_done_tag <= done_pick;
+      fence_done_replay <= replay[done_pick];
+    end
+  end
+
+  // replay marks
+  logic new_mark;
+
+  assign new_mark = dec_stage_valid && dec_stage_mark && !replay[dec_stage_tag];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) replay_mark <= 1'b0;
+    else replay_mark <= new_mark;
+  end
+
+  // tag state updates
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live <= '0;
+      replay <= '0;
+      armed <= '0;
+      done <= '0;
+      inc_fresh <= '0;
+      dec_fresh <= '0;
+    end else begin
+      if (inc_write) inc_fresh[inc_write_tag] <= 1'b1;
+      if (dec_write) dec_fresh[dec_write_tag] <= 1'b1;
+      if (dec_stage_valid && dec_stage_mark) replay[dec_stage_tag] <= 1'b1;
+      if (inc_stage_valid && inc_stage_fence) begin
+        if (fence_zero) done[inc_stage_tag] <= 1'b1;
+        else armed[inc_stage_tag] <= 1'b1;
+      end
+      if (dec_zero) begin
+        done[dec_stage_tag]  <= 1'b1;
+        armed[dec_stage_tag] <= 1'b0;
+      end
+      if (load_done) begin
+        done[done_pick] <= 1'b0;
+        live[done_pick] <= 1'b0;
+      end
+      if (tag_write_valid) begin
+        live[tag_write_tag] <= 1'b1;
+        replay[tag_write_tag] <= 1'b0;
+        armed[tag_write_tag] <= 1'b0;
+        done[tag_write_tag] <= 1'b0;
+        inc_fresh[tag_write_tag] <= 1'b0;
+        dec_fresh[tag_write_tag] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_write_valid) tag_drive[tag_write_tag] <= tag_write_drive;
+  end
+endmodule

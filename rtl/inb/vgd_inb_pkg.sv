@@ -1,0 +1,47 @@
+package vgd_inb_pkg;
+  import vgd_pkg::*;
+
+  localparam int unsigned DECIDED_DEPTH = 8;
+  localparam int unsigned OUT_IDS = 1 << CLIENT_ID_W;
+  localparam int unsigned CQE_PER_BEAT = BEAT_BYTES / 16;
+  localparam int unsigned BEAT_ADDR_W = 9;
+  localparam int unsigned WAIT_W = 9;
+
+  // beat numbers of the completion queues within a control chunk
+  localparam logic [BEAT_ADDR_W-1:0] CQ_FIRST_BEAT = BEAT_ADDR_W'(CHUNK_CQ_OFFSET >> BEAT_SHIFT);
+  localparam logic [BEAT_ADDR_W-1:0] CQ_END_BEAT = BEAT_ADDR_W'((int'(CHUNK_CQ_OFFSET) + SQ_DEPTH * 16) >> BEAT_SHIFT);
+  localparam logic [BEAT_ADDR_W-1:0] ACQ_BEAT = BEAT_ADDR_W'(CHUNK_ACQ_OFFSET >> BEAT_SHIFT);
+
+  typedef enum logic [1:0] {
+    BURST_DISCARD = 2'd0,
+    BURST_CQ      = 2'd1,
+    BURST_DATA    = 2'd2
+  } burst_kind_e;
+
+  // burst decided by the hit pipeline, waiting for its write data
+  typedef struct packed {
+    burst_kind_e kind;
+    logic [1:0] resp;
+    logic [S_ID_W-1:0] id;
+    logic [LEN_W-1:0] len;
+    logic [TAG_W-1:0] tag;
+    logic translated;
+    logic [ADDR_W-1:0] address;
+    logic local_route;
+    logic [EPOCH_W-1:0] epoch;
+    logic [DRIVE_W-1:0] stream;
+    logic [PASID_W-1:0] pasid;
+    page_size_e page_size;
+    logic [BEAT_ADDR_W-1:0] beat;
+    logic [SQ_IDX_W-1:0] depth_m1;
+  } decided_t;
+
+  // physical page from the page base and the virtual page
+  function automatic logic [VPN_W-1:0] physical_page(logic [VPN_W-1:0] ppn, logic [VPN_W-1:0] vpn,
+                                                     page_size_e size);
+    logic [VPN_W-1:0] mask;
+    mask = page_mask(size);
+    physical_page = (ppn & mask) | (vpn & ~mask);
+  endfunction
+
+endpackage

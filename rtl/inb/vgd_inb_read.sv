@@ -1,0 +1,249 @@
+module vgd_inb_read
+  import vgd_pkg::*;
+  import vgd_inb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                ar_valid,
+    output logic                ar_ready,
+    input  logic [  S_ID_W-1:0] ar_id,
+    input  logic [  ADDR_W-1:0] ar_addr,
+    input  logic [   LEN_W-1:0] ar_len,
+    input  logic [  SIZE_W-1:0] ar_size,
+    input  logic [         1:0] ar_burst,
+    input  logic [S_USER_W-1:0] ar_user,
+
+    output logic              r_valid,
+    input  logic              r_ready,
+    output logic [S_ID_W-1:0] r_id,
+    output logic [DATA_W-1:0] r_data,
+    output logic [       1:0] r_resp,
+    output logic              r_last,
+
+    input logic [63:APERTURE_SHIFT] aperture_base,
+    input logic [   NUM_DRIVES-1:0] drive_enable,
+    input logic [             15:0] drive_requester[NUM_DRIVES],
+    input logic [     SQ_IDX_W-1:0] drive_depth_m1 [NUM_DRIVES],
+
+    output logic [  TAG_W-1:0] lookup_tag  [3],
+    input  logic               lookup_live [3],
+    input  logic [DRIVE_W-1:0] lookup_drive[3],
+
+    output logic           request_valid,
+    input  logic           request_ready,
+    output aperture_read_t request,
+
+    input  logic           beat_valid,
+    output logic           beat_ready,
+    // the id is taken from the order queue, so the beat's own copy is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  aperture_beat_t beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic reject
+);
+  localparam int unsigned ORDER_DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam logic [6:0] ASQ_BLOCK = 7'(CHUNK_ASQ_OFFSET >> 9);
+
+  typedef struct packed {
+    logic [S_ID_W-1:0] id;
+    logic [LEN_W-1:0] len;
+    logic forward;
+    logic [1:0] resp;
+  } order_t;
+
+  logic r1_valid;
+  logic [S_ID_W-1:0] r1_id;
+  logic [ADDR_W-1:0] r1_addr;
+  logic [LEN_W-1:0] r1_len;
+  logic [SIZE_W-1:0] r1_size;
+  logic [1:0] r1_burst;
+  logic [S_USER_W-1:0] r1_user;
+  logic [COUNT_W-1:0] order_count;
+  logic [COUNT_W-1:0] request_count;
+
+  assign ar_ready = rst_n && (32'(order_count) + 32'(r1_valid) < ORDER_DEPTH)
+      && (32'(request_count) + 32'(r1_valid) < ORDER_DEPTH);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) r1_valid <= 1'b0;
+    else r1_valid <= ar_valid && ar_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_valid && ar_ready) begin
+      r1_id <= ar_id;
+      r1_addr <= ar_addr;
+      r1_len <= ar_len;
+      r1_size <= ar_size;
+      r1_burst <= ar_burst;
+      r1_user <= ar_user;
+    end
+  end
+
+  // decode
+  logic [TAG_W-1:0] tag;
+  logic [WINDOW_SHIFT-1:0] offset;
+  logic in_aperture;
+  logic requester_found;
+  logic [DRIVE_W-1:0] requester;
+  logic burst_legal;
+  logic page_cross;
+  logic control;
+  logic [DRIVE_W-1:0] chunk_drive;
+  logic [BEAT_ADDR_W-1:0] first_beat;
+  logic [BEAT_ADDR_W-1:0] last_beat;
+  logic own_chunk;
+  logic sq_ok;
+  logic asq_ok;
+  logic list_ok;
+  logic [SQ_IDX_W-1:0] depth_m1;
+
+  assign tag = r1_addr[APERTURE_SHIFT-1:WINDOW_SHIFT];
+  assign offset = r1_addr[WINDOW_SHIFT-1:0];
+  assign in_aperture = r1_addr[63:APERTURE_SHIFT] == aperture_base;
+
+  always_comb begin
+    requester_found = 1'b0;
+    requester = '0;
+    for (int d = NUM_DRIVES - 1; d >= 0; d--) begin
+      if (drive_enable[d] && drive_requester[d] == r1_user) begin
+        requester_found = 1'b1;
+        requester = DRIVE_W'(d);
+      end
+    end
+  end
+
+  assign page_cross = (6'(r1_addr[PAGE_SHIFT-1:BEAT_SHIFT]) + 6'(r1_len[1:0])) > 6'd31;
+  assign burst_legal = (r1_burst == 2'b01) && (r1_size == SIZE_W'(BEAT_SHIFT)) && (r1_len < 8'd4)
+      && !page_cross;
+
+  assign control = (tag >= CONTROL_TAG_FIRST) && offset[WINDOW_SHIFT-1];
+  assign chunk_drive = tag[DRIVE_W-1:0];
+  assign own_chunk = chunk_drive == requester;
+  assign depth_m1 = drive_depth_m1[chunk_drive];
+  assign first_beat = offset[15:BEAT_SHIFT];
+  assign last_beat = first_beat + BEAT_ADDR_W'(r1_len[1:0]);
+
+  // a beat is inside a queue when the first entry it addresses is inside
+  assign sq_ok = own_chunk && offset[15:13] == 3'b000 && offset[12:6] <= depth_m1
+      && {last_beat[5:0], 1'b0} <= depth_m1;
+  assign asq_ok = own_chunk && offset[15:9] == ASQ_BLOCK && last_beat[8:2] == ASQ_BLOCK;
+
+  // lists touched by the burst: at most three, consecutive
+  assign lookup_tag[0] = {chunk_drive, first_beat[7:1]};
+  assign lookup_tag[1] = {chunk_drive, first_beat[7:1] + 7'd1};
+  assign lookup_tag[2] = {chunk_drive, last_beat[7:1]};
+
+  always_comb begin
+    list_ok = offset[15] && lookup_live[0] && lookup_drive[0] == requester
+        && lookup_live[2] && lookup_drive[2] == requester;
+    if (first_beat[7:1] != last_beat[7:1] && !(lookup_live[1] && lookup_drive[1] == requester)) begin
+      list_ok = 1'b0;
+    end
+  end
+
+  order_t order_in;
+  logic   forward;
+
+  always_comb begin
+    order_in.id = r1_id;
+    order_in.len = r1_len;
+    order_in.forward = 1'b0;
+    order_in.resp = RESP_SLVERR;
+    if (!in_aperture) order_in.resp = RESP_DECERR;
+    else if (requester_found && burst_legal && control && (sq_ok || asq_ok || list_ok)) begin
+      order_in.forward = 1'b1;
+      order_in.resp = RESP_OKAY;
+    end
+  end
+
+  assign forward = order_in.forward;
+  assign reject  = r1_valid && !forward;
+
+  // requests to the submission engine
+  aperture_read_t request_in;
+
+  assign request_in.id = r1_id;
+  assign request_in.drive = requester;
+  assign request_in.offset = r1_addr[APERTURE_SHIFT-1:0];
+  assign request_in.len = r1_len;
+
+  logic request_pop_valid;
+  logic request_push_valid;
+
+  assign request_push_valid = r1_valid && forward;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // admission keeps room for the decode stage; the checker watches it
+  logic request_push_ready;
+  logic order_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vgd_fifo #(
+      .WIDTH($bits(aperture_read_t)),
+      .DEPTH(ORDER_DEPTH)
+  ) u_request (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(request_push_valid),
+      .push_ready(request_push_ready),
+      .push_data(request_in),
+      .pop_valid(request_pop_valid),
+      .pop_ready(request_ready),
+      .pop_data(request),
+      .count(request_count)
+  );
+
+  assign request_valid = request_pop_valid && rst_n;
+
+  // read data in AR order
+  logic head_valid;
+  order_t head;
+  logic [LEN_W-1:0] beat_count;
+  logic head_done;
+
+  vgd_fifo #(
+      .WIDTH($bits(order_t)),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(r1_valid),
+      .push_ready(order_push_ready),
+      .push_data(order_in),
+      .pop_valid(head_valid),
+      .pop_ready(head_done),
+      .pop_data(head),
+      .count(order_count)
+  );
+
+  always_comb begin
+    r_valid = 1'b0;
+    r_id = head.id;
+    r_data = '0;
+    r_resp = head.resp;
+    r_last = beat_count == head.len;
+    beat_ready = 1'b0;
+    if (rst_n && head_valid) begin
+      if (head.forward) begin
+        r_valid = beat_valid;
+        r_data = beat.data;
+        r_resp = beat.resp;
+        r_last = beat.last;
+        beat_ready = r_ready;
+      end else begin
+        r_valid = 1'b1;
+      end
+    end
+  end
+
+  assign head_done = r_valid && r_ready && r_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) beat_count <= '0;
+    else if (head_done) beat_count <= '0;
+    else if (r_valid && r_ready) beat_count <= beat_count + 1'b1;
+  end
+endmodule
