@@ -4,10 +4,13 @@ interface vgd_inv_if;
   logic                 work_valid;
   logic                 work_ready;
   inv_work_t            work;
+  // read by the invalidation engine, which is built later
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                 work_done;
   logic                 advance;
   logic [EPOCH_W-1:0]   epoch;
   logic [NUM_EPOCHS-1:0] epoch_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   modport ats(
       output work_valid, work, input work_ready, input work_done,

@@ -1,3 +1,5 @@
+// the package also carries the register map and aperture layout for software and the testbench
+/* verilator lint_off UNUSEDPARAM */
 package vgd_pkg;
 
   // sizes
@@ -501,7 +503,10 @@ package vgd_pkg;
   // ATC set index: the page number at its own size, folded and mixed with the PASID
   function automatic logic [SET_W-1:0] atc_set_index(logic [PASID_W-1:0] pasid, logic [VPN_W-1:0] vpn,
                                                      page_size_e size);
+    // only the low 24 bits of the page number feed the index
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [VPN_W-1:0] page;
+    /* verilator lint_on UNUSEDSIGNAL */
     unique case (size)
       PAGE_64K: page = {4'h0, vpn[VPN_W-1:4]};
       PAGE_2M:  page = {9'h000, vpn[VPN_W-1:9]};
@@ -512,3 +517,4 @@ package vgd_pkg;
   endfunction
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

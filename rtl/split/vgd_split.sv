@@ -112,7 +112,10 @@ module vgd_split
   logic run_valid;
   logic [RID_W-1:0] run_rid;
   logic run_pop;
+  // at most one entry per rid and one answer per lookup slot, so neither fifo can overflow
+  /* verilator lint_off UNUSEDSIGNAL */
   logic run_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   vgd_split_fifo #(
       .WIDTH(RID_W),
@@ -149,7 +152,9 @@ module vgd_split
   answer_t answer;
   logic answer_valid;
   logic answer_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic answer_room;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PRE_SLOTS-1:0] slot_busy;
   logic [RID_W-1:0] slot_rid[PRE_SLOTS];
   logic [PRE_SLOTS-1:0] slot_precheck;

@@ -173,7 +173,10 @@ module vgd_top
     /* verilator lint_on UNUSEDSIGNAL */
 
     // quiescence
+    /* verilator lint_off UNUSEDSIGNAL */
+    // held idle until the power manager is built
     input  logic                   qreqn,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                   qacceptn,
     output logic                   qdeny,
     output logic                   qactive,
