@@ -1,0 +1,232 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../env/clocked.h"
+#include "page_table.h"
+
+namespace vgd {
+
+// Memory models report every write they take so that the agent can check
+// writes against invalidations. Cycles are those of the AW and B handshakes.
+struct WriteObserver {
+  virtual ~WriteObserver() = default;
+  virtual void write_issued(bool upstream, uint64_t address, uint64_t bytes, uint64_t cycle) = 0;
+  virtual void write_acknowledged(bool upstream, uint64_t address, uint64_t bytes, uint64_t cycle) = 0;
+};
+
+struct AgentOptions {
+  // translation channel
+  unsigned latency = 267;  // cycles from request to first offer of its completion
+  unsigned latency_jitter = 0;
+  unsigned treq_ready_percent = 100;
+  unsigned tcpl_valid_percent = 100;  // chance per cycle that a due completion is offered
+  bool in_order = false;              // completions in request order, else any due one
+
+  // invalidations: the DUT holds ats_inv_ready low in this release, so random
+  // invalidation stays off unless a test asks for it
+  unsigned invalidations_per_100k_cycles = 0;
+  unsigned global_percent = 2;
+  unsigned pasid_percent = 10;
+  unsigned remap_percent = 50;  // a random invalidation first moves the page it covers
+  unsigned invcpl_ready_percent = 100;
+  uint64_t invalidation_bound = 1000;
+
+  // page requests
+  unsigned prq_ready_percent = 100;
+  unsigned prgrsp_latency = 1000;
+  unsigned prgrsp_latency_jitter = 0;
+  unsigned prg_invalid_percent = 0;
+  unsigned prg_failure_percent = 0;
+  unsigned prg_credits = 16;  // same value the test writes to PRG_CREDITS
+};
+
+enum class InvalidationKind : uint8_t { kRange, kPasid, kGlobal };
+
+struct InvalidationRecord {
+  unsigned itag = 0;
+  InvalidationKind kind = InvalidationKind::kRange;
+  uint32_t pasid = 0;
+  uint64_t va = 0;
+  unsigned size_log2 = 12;
+  uint64_t queued = 0;
+  uint64_t accepted = 0;   // ats_inv handshake
+  uint64_t completed = 0;  // ats_invcpl handshake carrying its itag
+  uint64_t drain_end = 0;  // last B of a covered write issued before completion
+};
+
+struct AgentStats {
+  uint64_t requests = 0;
+  uint64_t completions = 0;
+  uint64_t not_present = 0;
+  uint64_t errors = 0;
+  uint64_t treq_stall_cycles = 0;
+  uint64_t invalidations = 0;
+  uint64_t invalidation_max_latency = 0;
+  uint64_t page_requests = 0;
+  uint64_t page_groups = 0;
+  uint64_t page_failures = 0;
+};
+
+class Agent : public ClockedModel, public WriteObserver {
+ public:
+  Agent(const uint64_t& cycle, std::mt19937_64& rng, const AgentOptions& options = {});
+
+  AgentOptions& options() { return options_; }
+  const AgentStats& stats() const { return stats_; }
+
+  // page tables; a change to a page the DUT may have cached must be followed by
+  // an invalidation, or the DUT may keep using the old translation legally
+  PageTable& pages() { return pages_; }
+  const PageTable& pages() const { return pages_; }
+  void map(uint32_t pasid, uint64_t va, uint64_t pa, PageSize size, bool read = true, bool write = true);
+  bool unmap(uint32_t pasid, uint64_t va);
+  bool split(uint32_t pasid, uint64_t va, PageSize to);
+  bool protect(uint32_t pasid, uint64_t va, bool read, bool write);
+  bool fail(uint32_t pasid, uint64_t va, TcplStatus status);  // answer UR or CA for this page
+  Translation translate(uint32_t pasid, uint64_t va) const { return pages_.translate(pasid, va); }
+
+  // moves a page to new physical memory and queues the range invalidation;
+  // the old frame must see no write once that invalidation has completed
+  bool remap(uint32_t pasid, uint64_t va, uint64_t new_pa);
+
+  // queue invalidations; false when 32 are already queued or in flight
+  bool invalidate_range(uint32_t pasid, uint64_t va, unsigned size_log2);
+  bool invalidate_pasid(uint32_t pasid);
+  bool invalidate_all();
+  const std::vector<InvalidationRecord>& invalidations_done() const { return done_invalidations_; }
+
+  // decides the response code of a page-request group (0, 1 or 15); the
+  // default uses the option percentages and maps the pages on success
+  using PageFaultHandler = std::function<unsigned(uint32_t pasid, const std::vector<uint64_t>& vpns)>;
+  void set_page_fault_handler(PageFaultHandler handler) { page_fault_handler_ = std::move(handler); }
+  // frames handed out by the default handler
+  void set_fault_frames(uint64_t base) { next_fault_frame_ = base; }
+
+  // told of every page the agent moves, so a scoreboard can accept either frame
+  void set_remap_observer(std::function<void(uint32_t pasid, uint64_t va)> observer) {
+    on_remap_ = std::move(observer);
+  }
+
+  // every rule broken at the ports ends here; default throws std::runtime_error
+  void set_failure_handler(std::function<void(const std::string&)> handler) { on_failure_ = std::move(handler); }
+  unsigned outstanding_translations() const;
+
+  // ClockedModel
+  void drive(Vvgd_top& dut) override;
+  void sample(Vvgd_top& dut) override;
+  void reset() override;
+  bool idle() const override;
+
+  // WriteObserver
+  void write_issued(bool upstream, uint64_t address, uint64_t bytes, uint64_t cycle) override;
+  void write_acknowledged(bool upstream, uint64_t address, uint64_t bytes, uint64_t cycle) override;
+
+ private:
+  struct PendingTranslation {
+    bool busy = false;
+    uint32_t pasid = 0;
+    uint64_t vpn = 0;
+    bool no_write = false;
+    uint64_t due = 0;
+    uint64_t order = 0;
+  };
+
+  struct Offer {
+    bool valid = false;
+    unsigned id = 0;
+    TcplStatus status = TcplStatus::kSuccess;
+    uint64_t ppn = 0;
+    PageSize size = PageSize::k4K;
+    bool read = false;
+    bool write = false;
+  };
+
+  // physical range that an invalidation retires; it turns poisoned at the
+  // completion and stays so until it is mapped again
+  struct Retired {
+    uint64_t pa = 0;
+    uint64_t bytes = 0;
+    uint64_t since = 0;  // completion cycle, 0 while the invalidation is open
+  };
+
+  struct InFlightWrite {
+    uint64_t address = 0;
+    uint64_t bytes = 0;
+    uint64_t issued = 0;
+  };
+
+  struct PageGroup {
+    bool open = false;
+    uint32_t pasid = 0;
+    std::vector<uint64_t> vpns;
+    bool read = false;
+    bool write = false;
+    bool closed = false;
+    uint64_t due = 0;
+    unsigned code = 0;
+  };
+
+  struct Response {
+    unsigned prg = 0;
+    uint32_t pasid = 0;
+    unsigned code = 0;
+  };
+
+  void failure(const std::string& what);
+  bool percent(unsigned value);
+  Offer make_offer(unsigned id, const PendingTranslation& pending);
+  bool queue_invalidation(InvalidationRecord record, std::vector<Retired> retired);
+  std::vector<Retired> covered_frames(const InvalidationRecord& record) const;
+  void unpoison(uint64_t pa, uint64_t bytes);
+  void random_invalidation();
+  void complete_invalidation(unsigned itag);
+  void check_write_against_retired(uint64_t address, uint64_t bytes, uint64_t cycle);
+  unsigned default_page_fault(uint32_t pasid, const std::vector<uint64_t>& vpns);
+
+  AgentOptions options_;
+  std::mt19937_64& rng_;
+  PageTable pages_;
+  AgentStats stats_;
+  std::function<void(const std::string&)> on_failure_;
+  std::function<void(uint32_t, uint64_t)> on_remap_;
+  PageFaultHandler page_fault_handler_;
+  uint64_t next_fault_frame_ = 0x40'0000'0000ULL;
+
+  // translation channel
+  std::array<PendingTranslation, 32> pending_{};
+  uint64_t request_order_ = 0;
+  Offer offer_;
+  bool treq_ready_ = false;
+  bool tcpl_ready_seen_ = false;
+
+  // invalidation channel
+  std::deque<InvalidationRecord> inv_queue_;
+  std::deque<std::vector<Retired>> inv_queue_retired_;
+  std::array<std::vector<Retired>, 32> inv_covered_;
+  std::array<InvalidationRecord, 32> inv_open_{};
+  std::array<bool, 32> inv_busy_{};
+  std::array<std::vector<Retired>, 32> inv_retired_;
+  std::vector<Retired> poisoned_;
+  std::vector<InvalidationRecord> done_invalidations_;
+  bool inv_valid_ = false;
+  bool invcpl_ready_ = false;
+  std::map<uint64_t, InFlightWrite> writes_;  // keyed by issue order
+  uint64_t write_order_ = 0;
+
+  // page requests
+  std::array<PageGroup, 512> groups_{};
+  std::deque<Response> responses_;
+  bool prq_ready_ = false;
+  bool prgrsp_valid_ = false;
+  Response prgrsp_;
+};
+
+}  // namespace vgd

@@ -1,0 +1,187 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "../agent/page_table.h"
+
+namespace vgd {
+
+enum class Port : uint8_t { kMem, kUp };
+
+inline const char* port_name(Port port) { return port == Port::kMem ? "m_mem" : "m_up"; }
+
+// bridge status codes and validation details of the completion record
+enum Status : uint8_t {
+  kSuccess = 0x00,
+  kInvalid = 0x01,
+  kDriveError = 0x02,
+  kTranslationFault = 0x03,
+  kTimeout = 0x04,
+  kDriveContained = 0x05,
+  kReplayExhausted = 0x06,
+};
+
+enum Detail : uint8_t {
+  kDetailNone = 0x00,
+  kDetailReserved = 0x01,
+  kDetailOpcode = 0x02,
+  kDetailDrive = 0x03,
+  kDetailNsid = 0x04,
+  kDetailPasid = 0x05,
+  kDetailDstAlign = 0x06,
+  kDetailLength = 0x07,
+};
+
+enum HaltCause : uint8_t {
+  kHaltNone = 0x00,
+  kHaltFetchError = 0x01,
+  kHaltCplAlign = 0x02,
+  kHaltCplFault = 0x03,
+  kHaltRecordFault = 0x04,
+  kHaltRecordError = 0x05,
+};
+
+constexpr uint8_t kOpcodeWrite = 0x01;
+constexpr uint8_t kOpcodeRead = 0x02;
+constexpr unsigned kNumRings = 64;
+constexpr unsigned kNumDrives = 8;
+constexpr unsigned kNumTags = 1024;
+constexpr unsigned kControlTagFirst = 1016;
+constexpr uint64_t kWindowBytes = 1ULL << 17;
+
+// register values the prediction depends on, as the test programmed them
+struct DriveSetup {
+  bool enabled = false;
+  uint16_t requester = 0;
+  uint32_t ns_count = 0;
+  unsigned lba_shift = 9;
+  unsigned mdts = 0;      // FORMAT[11:8]
+  unsigned depth = 128;   // QUEUE depth minus one, plus one
+  uint64_t sq_doorbell = 0;
+  uint64_t cq_doorbell = 0;
+  uint64_t asq_doorbell = 0;
+  uint64_t acq_doorbell = 0;
+};
+
+struct RingSetup {
+  uint32_t pasid = 0;
+  bool irq_enable = false;
+};
+
+struct BridgeSetup {
+  uint64_t aperture = 0;
+  uint64_t hbm_base = 0;   // local window, page addresses
+  uint64_t hbm_limit = 0;
+  bool write_path = false;
+  std::array<DriveSetup, kNumDrives> drives{};
+  std::array<RingSetup, kNumRings> rings{};
+};
+
+struct Descriptor {
+  uint8_t opcode = kOpcodeRead;
+  uint8_t flags = 0;
+  uint8_t drive = 0;
+  uint8_t reserved_drive = 0;
+  uint32_t nsid = 1;
+  uint64_t slba = 0;
+  uint16_t nlb = 0;  // blocks minus one
+  uint16_t reserved_nlb = 0;
+  uint32_t pasid = 0;  // [31:20] reserved
+  uint64_t dst_va = 0;
+  uint64_t cpl_va = 0;
+  uint16_t cpl_tag = 0;
+  std::array<uint8_t, 22> reserved_tail{};
+
+  std::array<uint8_t, 64> bytes() const;
+  static Descriptor parse(const uint8_t* bytes);
+};
+
+struct Record {
+  uint16_t cpl_tag = 0;
+  uint8_t status = 0;
+  uint8_t done = 0;
+  uint16_t nvme_status = 0;
+  uint8_t ring = 0;
+  uint8_t detail = 0;
+  uint64_t reserved = 0;
+
+  std::array<uint8_t, 16> bytes() const;
+  static Record parse(const uint8_t* bytes);
+  std::string text() const;
+  bool operator==(const Record& other) const;
+};
+
+// one NVMe Read as the drive should see it, apart from the tag the DUT picks
+struct Command {
+  unsigned drive = 0;
+  uint32_t nsid = 0;
+  uint64_t slba = 0;
+  uint32_t blocks = 0;
+  uint64_t va = 0;
+  uint32_t length = 0;
+  uint64_t request_offset = 0;
+
+  uint32_t window_offset() const { return static_cast<uint32_t>(va & (kWindowBytes - 1)); }
+  unsigned pages() const;  // 4 KiB pages of the window it touches
+  uint64_t prp1(const BridgeSetup& setup, unsigned tag) const;
+  uint64_t prp2(const BridgeSetup& setup, unsigned tag) const;
+  std::vector<uint64_t> prp_list(const BridgeSetup& setup, unsigned tag) const;  // 32 entries, zero filled
+};
+
+// where a stretch of the destination lands; one per translation page touched
+struct Placement {
+  uint64_t va = 0;
+  uint64_t pa = 0;
+  uint32_t bytes = 0;
+  uint64_t request_offset = 0;
+  Port port = Port::kMem;
+};
+
+struct Prediction {
+  unsigned ring = 0;
+  Descriptor descriptor;
+  bool consumed = true;  // false for CPL_ALIGN: HEAD stays at the descriptor
+  bool record = false;
+  Record expected;
+  uint64_t record_pa = 0;
+  Port record_port = Port::kMem;
+  uint8_t halt = kHaltNone;
+  bool interrupt = false;  // the group's bit rises after the record's B (or the halt)
+  unsigned group = 0;
+  std::vector<Command> commands;
+  std::vector<Placement> placements;
+  uint64_t bytes = 0;  // bytes the drive is asked for
+  unsigned lba_shift = 9;
+
+  uint8_t value(uint64_t request_offset) const;  // drive contents for a destination byte
+  const Placement* placement_of(uint64_t request_offset) const;
+};
+
+// Transaction-level model of the read path as the interface specification
+// states it. It reads translations from the agent's page table at the time of
+// prediction.
+class RefModel {
+ public:
+  RefModel(const BridgeSetup& setup, const PageTable& pages) : setup_(setup), pages_(pages) {}
+
+  const BridgeSetup& setup() const { return setup_; }
+  BridgeSetup& setup() { return setup_; }
+  const PageTable& pages() const { return pages_; }
+
+  Prediction predict(unsigned ring, const Descriptor& descriptor) const;
+
+  uint8_t validate(unsigned ring, const Descriptor& descriptor) const;  // detail code, 0 when valid
+  Port route(uint64_t pa) const;
+  uint64_t request_bytes(const Descriptor& descriptor) const;
+  uint64_t mdts_bytes(unsigned drive) const;  // 0 for no limit
+  static uint64_t prp_list_address(uint64_t aperture, unsigned tag);
+
+ private:
+  BridgeSetup setup_;
+  const PageTable& pages_;
+};
+
+}  // namespace vgd

@@ -1,0 +1,483 @@
+#include "scoreboard.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <stdexcept>
+
+namespace vgd {
+
+namespace {
+
+std::string hex(uint64_t value) {
+  char buffer[24];
+  std::snprintf(buffer, sizeof buffer, "0x%llx", static_cast<unsigned long long>(value));
+  return buffer;
+}
+
+uint64_t little(const uint8_t* bytes, unsigned width) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < width; ++i) value |= static_cast<uint64_t>(bytes[i]) << (8 * i);
+  return value;
+}
+
+constexpr uint8_t kOkay = 0;
+constexpr uint8_t kDecerr = 3;
+constexpr uint64_t kApertureBytes = 1ULL << 27;
+
+}  // namespace
+
+void Scoreboard::fail(const std::string& what) {
+  errors_.push_back(what);
+  if (on_failure_) {
+    on_failure_(what);
+    return;
+  }
+  throw std::runtime_error("scoreboard: " + what);
+}
+
+bool Scoreboard::check(bool condition, const std::string& what) {
+  ++checks_;
+  if (!condition) fail(what);
+  return condition;
+}
+
+// stimulus
+
+Scoreboard::RequestId Scoreboard::expect(unsigned ring, const Descriptor& descriptor, uint64_t cycle) {
+  const RequestId id = static_cast<RequestId>(requests_.size());
+  Request request;
+  request.prediction = model_.predict(ring, descriptor);
+  request.expected_at = cycle;
+  request.commands.resize(request.prediction.commands.size());
+  request.accepted.assign(request.prediction.bytes, 0);
+  request.landed.assign(request.prediction.bytes, 0);
+  requests_.push_back(std::move(request));
+
+  const Prediction& p = requests_.back().prediction;
+  for (const Placement& placement : p.placements)
+    add_frame(placement.pa, Frame{id, placement.request_offset, placement.bytes, placement.port});
+  for (size_t i = 0; i < p.commands.size(); ++i) {
+    const Command& command = p.commands[i];
+    unbound_[{command.drive, command.nsid, command.slba}].push_back({id, i});
+  }
+  if (p.record) record_targets_[p.record_pa].push_back(id);
+  if (p.halt != kHaltNone) ++halts_pending_[p.group];
+  return id;
+}
+
+void Scoreboard::add_frame(uint64_t pa, const Frame& frame) { frames_[pa] = frame; }
+
+std::optional<Scoreboard::Frame> Scoreboard::frame_of(uint64_t pa, uint64_t* offset) const {
+  auto it = frames_.upper_bound(pa);
+  if (it == frames_.begin()) return std::nullopt;
+  --it;
+  if (pa - it->first >= it->second.bytes) return std::nullopt;
+  *offset = pa - it->first;
+  return it->second;
+}
+
+void Scoreboard::remapped(uint32_t pasid, uint64_t va) {
+  const Translation now = model_.pages().translate(pasid, va);
+  if (!now.usable_for_write()) return;
+
+  for (RequestId id = 0; id < requests_.size(); ++id) {
+    Request& request = requests_[id];
+    if (request.completed) continue;
+    const Prediction& p = request.prediction;
+
+    if (p.descriptor.pasid == pasid) {
+      for (const Placement& placement : p.placements) {
+        const uint64_t start = std::max(placement.va, now.page_va);
+        const uint64_t end = std::min(placement.va + placement.bytes, now.page_end());
+        if (start >= end) continue;
+        add_frame(now.physical(start),
+                  Frame{id, placement.request_offset + (start - placement.va), end - start, model_.route(now.physical(start))});
+      }
+    }
+    if (p.record && model_.setup().rings[p.ring].pasid == pasid && now.page_va <= p.descriptor.cpl_va &&
+        p.descriptor.cpl_va < now.page_end())
+      record_targets_[now.physical(p.descriptor.cpl_va)].push_back(id);
+  }
+}
+
+// drive side
+
+void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle) {
+  (void)cycle;
+  const uint32_t dword0 = static_cast<uint32_t>(little(sqe, 4));
+  const unsigned cid = dword0 >> 16;
+  const unsigned tag = cid & (kNumTags - 1);
+  const unsigned generation = cid >> 10;
+  const uint32_t nsid = static_cast<uint32_t>(little(sqe + 4, 4));
+  const uint64_t prp1 = little(sqe + 24, 8);
+  const uint64_t prp2 = little(sqe + 32, 8);
+  const uint64_t slba = little(sqe + 40, 8);
+  const uint32_t blocks = static_cast<uint32_t>(little(sqe + 48, 2)) + 1;
+  const std::string where = "drive " + std::to_string(drive) + " tag " + std::to_string(tag) + ": ";
+
+  check((dword0 & 0xffff) == kOpcodeRead, where + "SQE dword 0 low half " + hex(dword0 & 0xffff) + ", want 0x0002");
+  bool zero = true;
+  for (unsigned i = 8; i < 24; ++i) zero = zero && sqe[i] == 0;
+  for (unsigned i = 50; i < 64; ++i) zero = zero && sqe[i] == 0;
+  check(zero, where + "SQE reserved dwords not zero");
+
+  auto bucket = unbound_.find({drive, nsid, slba});
+  if (!check(bucket != unbound_.end() && !bucket->second.empty(),
+             where + "SQE for nsid " + std::to_string(nsid) + " slba " + hex(slba) + " matches no predicted command"))
+    return;
+  const auto [id, index] = bucket->second.front();
+  bucket->second.erase(bucket->second.begin());
+  if (bucket->second.empty()) unbound_.erase(bucket);
+
+  Request& request = requests_[id];
+  const Command& command = request.prediction.commands[index];
+  check(blocks == command.blocks,
+        where + "SQE blocks " + std::to_string(blocks) + ", want " + std::to_string(command.blocks));
+  check(prp1 == command.prp1(model_.setup(), tag), where + "PRP1 " + hex(prp1) + ", want " + hex(command.prp1(model_.setup(), tag)));
+  check(prp2 == command.prp2(model_.setup(), tag), where + "PRP2 " + hex(prp2) + ", want " + hex(command.prp2(model_.setup(), tag)));
+  if (tag >= kControlTagFirst)
+    check(command.window_offset() + command.length <= kWindowBytes / 2,
+          where + "control tag given a command reaching the upper half of its window");
+
+  auto live = live_.find(tag);
+  if (live != live_.end()) {
+    const CommandState& old = requests_[live->second.request].commands[live->second.command];
+    check(old.cqe, where + "tag reused before its command's completion entry");
+  }
+  live_[tag] = Live{id, index, generation};
+
+  CommandState& state = request.commands[index];
+  state.bound = true;
+  state.tag = tag;
+  state.generation = generation;
+  ++sq_commands_[drive];
+}
+
+void Scoreboard::prp_list_read(unsigned drive, uint64_t address, const uint8_t* data, unsigned bytes, uint64_t cycle) {
+  (void)cycle;
+  const BridgeSetup& setup = model_.setup();
+  for (unsigned i = 0; i + 8 <= bytes; i += 8) {
+    const uint64_t offset = address + i - setup.aperture;
+    const unsigned window = static_cast<unsigned>(offset >> 17);
+    const uint64_t chunk = offset & (kWindowBytes - 1);
+    if (!check(window >= kControlTagFirst && chunk >= 0x18000,
+               "drive " + std::to_string(drive) + " PRP list read at " + hex(address + i) + " outside the list chunks"))
+      return;
+    const unsigned tag = (window - kControlTagFirst) * 128 + static_cast<unsigned>((chunk - 0x18000) / 256);
+    const unsigned entry = static_cast<unsigned>(((chunk - 0x18000) % 256) / 8);
+    auto live = live_.find(tag);
+    if (!check(live != live_.end(), "PRP list of tag " + std::to_string(tag) + " read with no command bound"))
+      return;
+    const Command& command = requests_[live->second.request].prediction.commands[live->second.command];
+    const uint64_t want = command.prp_list(setup, tag)[entry];
+    const uint64_t seen = little(data + i, 8);
+    check(seen == want, "tag " + std::to_string(tag) + " PRP list entry " + std::to_string(entry) + " " + hex(seen) +
+                            ", want " + hex(want));
+  }
+}
+
+void Scoreboard::cqe_posted(unsigned drive, uint16_t cid, uint16_t status_field, uint64_t cycle) {
+  (void)cycle;
+  ++cq_entries_[drive];
+  auto live = live_.find(cid & (kNumTags - 1));
+  if (live == live_.end() || live->second.generation != static_cast<unsigned>(cid >> 10)) return;  // stale
+  CommandState& state = requests_[live->second.request].commands[live->second.command];
+  if (state.cqe) return;  // duplicate
+  state.cqe = true;
+  state.status = status_field;
+  state.cqe_order = ++cqe_order_;
+}
+
+void Scoreboard::inbound_write(unsigned drive, uint64_t address, const uint8_t* data, const uint8_t* enables,
+                               unsigned bytes, uint8_t resp, uint64_t cycle) {
+  (void)cycle;
+  const BridgeSetup& setup = model_.setup();
+  const std::string where = "inbound write " + hex(address) + " from drive " + std::to_string(drive) + ": ";
+
+  if (address - setup.aperture >= kApertureBytes) {
+    check(resp == kDecerr, where + "outside the aperture answered " + std::to_string(resp) + ", want DECERR");
+    return;
+  }
+  const uint64_t offset = address - setup.aperture;
+  const unsigned tag = static_cast<unsigned>(offset >> 17);
+  const uint32_t window_offset = static_cast<uint32_t>(offset & (kWindowBytes - 1));
+  if (tag >= kControlTagFirst && window_offset >= kWindowBytes / 2) return;  // queue chunk, seen through cqe_posted
+
+  auto live = live_.find(tag);
+  const Command* command = nullptr;
+  Request* request = nullptr;
+  if (live != live_.end()) {
+    request = &requests_[live->second.request];
+    command = &request->prediction.commands[live->second.command];
+    const CommandState& state = request->commands[live->second.command];
+    const bool in_range = window_offset >= command->window_offset() &&
+                          window_offset + bytes <= command->window_offset() + command->length;
+    if (command->drive != drive || !in_range || state.cqe) command = nullptr;
+  }
+
+  if (command == nullptr) {
+    check(resp != kOkay, where + "no live command of this drive covers it, answered OKAY");
+    return;
+  }
+  if (!check(resp == kOkay, where + "data for a live command answered " + std::to_string(resp))) return;
+
+  for (unsigned i = 0; i < bytes; ++i) {
+    if (enables[i] == 0) continue;
+    const uint64_t request_offset = command->request_offset + (window_offset + i - command->window_offset());
+    const uint8_t want = request->prediction.value(request_offset);
+    if (data[i] != want) {
+      fail(where + "drive model sent byte " + hex(data[i]) + " at request offset " + hex(request_offset) +
+           ", the drive contents are " + hex(want));
+      return;
+    }
+    uint8_t& count = request->accepted[request_offset];
+    if (count < 255) ++count;
+  }
+}
+
+// memory side
+
+void Scoreboard::memory_write(Port port, bool translated, uint64_t address, const uint8_t* data,
+                              const uint8_t* enables, unsigned bytes, uint64_t aw_cycle, uint64_t b_cycle) {
+  const std::string where = std::string(port_name(port)) + " write " + hex(address) + ": ";
+  if (port == Port::kUp && !translated) {
+    doorbell_written(address, data, enables, bytes);
+    return;
+  }
+
+  // a record is one 16-byte write to a predicted record address
+  for (unsigned i = 0; i < bytes; i += 16) {
+    if (enables[i] == 0 || record_targets_.count(address + i) == 0) continue;
+    record_written(port, address + i, data + i, enables + i, std::min(16U, bytes - i), aw_cycle, b_cycle);
+    return;
+  }
+
+  for (unsigned i = 0; i < bytes; ++i) {
+    if (enables[i] == 0) continue;
+    uint64_t within = 0;
+    const std::optional<Frame> frame = frame_of(address + i, &within);
+    if (!frame) {
+      fail(where + "byte at " + hex(address + i) + " belongs to no request");
+      return;
+    }
+    Request& request = requests_[frame->request];
+    const uint64_t request_offset = frame->request_offset + within;
+    const std::string at = where + "request " + std::to_string(frame->request) + " offset " + hex(request_offset) + ": ";
+
+    if (!check(frame->port == port, at + "sent to the wrong port")) return;
+    if (!check(!request.completed, at + "data acknowledged after the request's record")) return;
+    const uint8_t want = request.prediction.value(request_offset);
+    if (!check(data[i] == want, at + "value " + hex(data[i]) + ", want " + hex(want))) return;
+
+    uint8_t& landed = request.landed[request_offset];
+    if (landed < 255) ++landed;
+    if (!check(landed <= request.accepted[request_offset],
+               at + "landed " + std::to_string(landed) + " times, accepted " +
+                   std::to_string(request.accepted[request_offset])))
+      return;
+    request.last_data_b = std::max(request.last_data_b, b_cycle);
+    ++bytes_landed_;
+  }
+}
+
+Record Scoreboard::expected_record(const Request& request) const {
+  Record record = request.prediction.expected;
+  if (record.status == kInvalid) return record;
+
+  const CommandState* first_failure = nullptr;
+  for (const CommandState& state : request.commands)
+    if (state.cqe && state.status != 0 && (first_failure == nullptr || state.cqe_order < first_failure->cqe_order))
+      first_failure = &state;
+  if (first_failure != nullptr) {
+    record.status = kDriveError;
+    record.nvme_status = static_cast<uint16_t>(first_failure->status & 0x7fff);
+  }
+  return record;
+}
+
+void Scoreboard::check_record(Request& request, const Record& record, RequestId id) {
+  const std::string where = "request " + std::to_string(id) + " record: ";
+  const Prediction& p = request.prediction;
+  const Record want = expected_record(request);
+
+  // statuses the specification leaves to timing
+  bool accepted = record == want;
+  if (!accepted && want.status == kDriveError && p.expected.status == kTranslationFault) {
+    Record fault = want;
+    fault.status = kTranslationFault;
+    fault.nvme_status = 0;
+    accepted = record == fault;
+  }
+  if (!accepted && request.replay_allowed && want.status != kInvalid) {
+    Record replay = want;
+    replay.status = kReplayExhausted;
+    replay.nvme_status = 0;
+    accepted = record == replay;
+  }
+  check(accepted, where + "seen " + record.text() + ", want " + want.text());
+
+  for (size_t i = 0; i < request.commands.size(); ++i) {
+    check(request.commands[i].bound, where + "written with command " + std::to_string(i) + " never submitted");
+    check(request.commands[i].cqe, where + "written before command " + std::to_string(i) + "'s completion entry");
+  }
+
+  if (record.status == kSuccess) {
+    for (uint64_t offset = 0; offset < request.landed.size(); ++offset) {
+      if (request.accepted[offset] == 0 || request.landed[offset] != request.accepted[offset]) {
+        fail(where + "SUCCESS with byte " + hex(offset) + " accepted " + std::to_string(request.accepted[offset]) +
+             " times and landed " + std::to_string(request.landed[offset]) + " times");
+        break;
+      }
+    }
+  }
+}
+
+void Scoreboard::record_written(Port port, uint64_t address, const uint8_t* data, const uint8_t* enables,
+                                unsigned bytes, uint64_t aw_cycle, uint64_t b_cycle) {
+  const std::string where = std::string(port_name(port)) + " record at " + hex(address) + ": ";
+  bool whole = bytes == 16;
+  for (unsigned i = 0; i < bytes; ++i) whole = whole && enables[i] != 0;
+  check(whole, where + "not one whole 16-byte write");
+  if (bytes < 16) return;
+
+  const Record record = Record::parse(data);
+  std::vector<RequestId>& targets = record_targets_[address];
+  RequestId id = 0;
+  bool found = false;
+  for (RequestId candidate : targets) {
+    if (!requests_[candidate].completed && requests_[candidate].prediction.expected.cpl_tag == record.cpl_tag) {
+      id = candidate;
+      found = true;
+      break;
+    }
+  }
+  if (!check(found, where + "no open request with cpl_tag " + std::to_string(record.cpl_tag) + " (a second record?)"))
+    return;
+
+  Request& request = requests_[id];
+  check(port == request.prediction.record_port || request.prediction.record_pa != address,
+        where + "sent to the wrong port");
+  check(request.last_data_b < aw_cycle, where + "AW in cycle " + std::to_string(aw_cycle) +
+                                            " before the last data B in cycle " + std::to_string(request.last_data_b));
+  check_record(request, record, id);
+  request.completed = true;
+  request.record_aw = aw_cycle;
+  request.record_b = b_cycle;
+  ++records_seen_;
+
+  if (request.prediction.interrupt) {
+    irq_status_[request.prediction.ring] = true;
+    irq_expected_.push_back(IrqEvent{request.prediction.ring, b_cycle});
+  }
+}
+
+void Scoreboard::doorbell_written(uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes) {
+  const BridgeSetup& setup = model_.setup();
+  for (unsigned drive = 0; drive < kNumDrives; ++drive) {
+    const DriveSetup& d = setup.drives[drive];
+    const uint64_t targets[] = {d.sq_doorbell, d.cq_doorbell, d.asq_doorbell, d.acq_doorbell};
+    for (unsigned kind = 0; kind < 4; ++kind) {
+      const uint64_t offset = targets[kind] - address;
+      if (!d.enabled || offset >= bytes || offset + 4 > bytes) continue;
+      const bool whole = enables[offset] && enables[offset + 1] && enables[offset + 2] && enables[offset + 3];
+      check(whole, "doorbell " + hex(targets[kind]) + " written without all four byte enables");
+      const uint16_t value = static_cast<uint16_t>(little(data + offset, 2));
+      std::optional<uint16_t>* last = kind == 0 ? &sq_doorbell_[drive] : kind == 1 ? &cq_doorbell_[drive] : nullptr;
+      if (last != nullptr) {
+        check(value != last->value_or(0), "doorbell " + hex(targets[kind]) + " written again with the same index " +
+                                              std::to_string(value));
+        check(value < d.depth, "doorbell " + hex(targets[kind]) + " index " + std::to_string(value) +
+                                   " beyond the queue depth");
+        *last = value;
+      }
+      return;
+    }
+  }
+  fail("untranslated m_up write to " + hex(address) + " is no doorbell");
+}
+
+// interrupts and halts
+
+void Scoreboard::irq_sampled(uint8_t groups, uint64_t cycle) {
+  for (unsigned group = 0; group < 8; ++group) {
+    if (((groups >> group) & 1) == 0) continue;
+    bool allowed = cycle <= irq_cleared_at_[group] + irq_latency;
+    for (unsigned ring = group * 8; ring < group * 8 + 8; ++ring) allowed = allowed || irq_status_[ring];
+    allowed = allowed || halts_pending_[group] != 0;
+    if (((irq_last_ >> group) & 1) == 0)
+      check(allowed, "irq_group[" + std::to_string(group) + "] rose in cycle " + std::to_string(cycle) +
+                         " with no record or halt to report");
+  }
+
+  for (auto it = irq_expected_.begin(); it != irq_expected_.end();) {
+    const unsigned group = it->ring / 8;
+    if ((groups >> group) & 1) {
+      it = irq_expected_.erase(it);
+    } else if (cycle > it->cycle + irq_latency) {
+      fail("irq_group[" + std::to_string(group) + "] still low " + std::to_string(cycle - it->cycle) +
+           " cycles after ring " + std::to_string(it->ring) + "'s record or halt");
+      it = irq_expected_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  irq_last_ = groups;
+}
+
+void Scoreboard::irq_cleared(unsigned ring, uint64_t cycle) {
+  irq_status_[ring] = false;
+  irq_cleared_at_[ring / 8] = cycle;
+}
+
+void Scoreboard::ring_halted(unsigned ring, uint8_t cause, uint64_t cycle) {
+  for (Request& request : requests_) {
+    if (request.prediction.ring != ring || request.completed || request.prediction.halt == kHaltNone) continue;
+    check(cause == request.prediction.halt, "ring " + std::to_string(ring) + " halted with cause " +
+                                                std::to_string(cause) + ", want " +
+                                                std::to_string(request.prediction.halt));
+    request.completed = true;
+    request.halted = true;
+    --halts_pending_[request.prediction.group];
+    irq_status_[ring] = true;
+    irq_expected_.push_back(IrqEvent{ring, cycle});
+    return;
+  }
+  fail("ring " + std::to_string(ring) + " halted with cause " + std::to_string(cause) + " that no request predicts");
+}
+
+size_t Scoreboard::open_requests() const {
+  size_t count = 0;
+  for (const Request& request : requests_) count += request.completed ? 0 : 1;
+  return count;
+}
+
+void Scoreboard::finish(uint64_t cycle) {
+  (void)cycle;
+  for (RequestId id = 0; id < requests_.size(); ++id) {
+    const Request& request = requests_[id];
+    const Prediction& p = request.prediction;
+    const std::string what = "request " + std::to_string(id) + " (ring " + std::to_string(p.ring) + ", cpl_tag " +
+                             std::to_string(p.descriptor.cpl_tag) + ")";
+    if (p.halt != kHaltNone)
+      check(request.halted, what + " should have halted its ring with cause " + std::to_string(p.halt));
+    else
+      check(request.completed, what + " never wrote its record");
+  }
+  check(unbound_.empty(), std::to_string(unbound_.size()) + " predicted commands were never fetched");
+
+  const BridgeSetup& setup = model_.setup();
+  for (unsigned drive = 0; drive < kNumDrives; ++drive) {
+    const unsigned depth = setup.drives[drive].depth;
+    if (sq_commands_[drive] != 0)
+      check(sq_doorbell_[drive].value_or(0) == sq_commands_[drive] % depth,
+            "drive " + std::to_string(drive) + " last SQ doorbell " + std::to_string(sq_doorbell_[drive].value_or(0)) +
+                ", want " + std::to_string(sq_commands_[drive] % depth));
+    if (cq_entries_[drive] != 0)
+      check(cq_doorbell_[drive].value_or(0) == cq_entries_[drive] % depth,
+            "drive " + std::to_string(drive) + " last CQ doorbell " + std::to_string(cq_doorbell_[drive].value_or(0)) +
+                ", want " + std::to_string(cq_entries_[drive] % depth));
+  }
+  check(irq_expected_.empty(), std::to_string(irq_expected_.size()) + " interrupts never seen");
+}
+
+}  // namespace vgd

@@ -1,0 +1,151 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <optional>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "ref_model.h"
+
+namespace vgd {
+
+// Takes what the outside models saw and checks it against the reference
+// model's predictions. Byte counts are per destination byte, so a request of
+// n bytes costs 2n bytes of memory here.
+class Scoreboard {
+ public:
+  using RequestId = unsigned;
+
+  explicit Scoreboard(RefModel& model) : model_(model) {}
+
+  void set_failure_handler(std::function<void(const std::string&)> handler) { on_failure_ = std::move(handler); }
+  const std::vector<std::string>& errors() const { return errors_; }
+  uint64_t checks() const { return checks_; }
+
+  // stimulus: call when the descriptor is written to the ring, before its doorbell
+  RequestId expect(unsigned ring, const Descriptor& descriptor, uint64_t cycle);
+  const Prediction& prediction(RequestId id) const { return requests_.at(id).prediction; }
+
+  // the test lets data be discarded for replay (cold pages, faults), so the
+  // request may end REPLAY_EXHAUSTED with bytes missing
+  void allow_replay(RequestId id) { requests_.at(id).replay_allowed = true; }
+
+  // after the agent moved a page, the bytes of open requests may land at either frame
+  void remapped(uint32_t pasid, uint64_t va);
+
+  // drive side, reported by the drive models
+  void sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle);
+  void prp_list_read(unsigned drive, uint64_t address, const uint8_t* data, unsigned bytes, uint64_t cycle);
+  // I/O CQ entries only; status_field is dword 3 bits [31:17]
+  void cqe_posted(unsigned drive, uint16_t cid, uint16_t status_field, uint64_t cycle);
+
+  // one inbound write burst as the drive sent it, flattened; enables[i] != 0 for
+  // each byte with its strobe set; resp is the B the drive received
+  void inbound_write(unsigned drive, uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes,
+                     uint8_t resp, uint64_t cycle);
+
+  // memory side, reported by the memory models at the B handshake
+  void memory_write(Port port, bool translated, uint64_t address, const uint8_t* data, const uint8_t* enables,
+                    unsigned bytes, uint64_t aw_cycle, uint64_t b_cycle);
+
+  // every cycle, the sampled irq_group outputs; IRQ_STATUS clears by the test
+  void irq_sampled(uint8_t groups, uint64_t cycle);
+  void irq_cleared(unsigned ring, uint64_t cycle);
+
+  // the test read a halt from ring STATUS
+  void ring_halted(unsigned ring, uint8_t cause, uint64_t cycle);
+
+  // end of test: every request ended as predicted, every byte landed, doorbells caught up
+  void finish(uint64_t cycle);
+
+  bool done(RequestId id) const { return requests_.at(id).completed; }
+  size_t open_requests() const;
+  uint64_t records_seen() const { return records_seen_; }
+  uint64_t bytes_landed() const { return bytes_landed_; }
+
+  // cycles allowed between a record's B (or a halt) and its irq_group bit
+  unsigned irq_latency = 16;
+
+ private:
+  struct CommandState {
+    bool bound = false;
+    unsigned tag = 0;
+    unsigned generation = 0;
+    bool cqe = false;
+    uint16_t status = 0;
+    uint64_t cqe_order = 0;
+  };
+
+  struct Request {
+    Prediction prediction;
+    uint64_t expected_at = 0;
+    bool replay_allowed = false;
+    bool completed = false;
+    bool halted = false;
+    uint64_t record_aw = 0;
+    uint64_t record_b = 0;
+    uint64_t last_data_b = 0;
+    std::vector<CommandState> commands;
+    std::vector<uint8_t> accepted;  // per destination byte
+    std::vector<uint8_t> landed;
+  };
+
+  struct Live {
+    RequestId request = 0;
+    size_t command = 0;
+    unsigned generation = 0;
+  };
+
+  struct Frame {
+    RequestId request = 0;
+    uint64_t request_offset = 0;
+    uint64_t bytes = 0;
+    Port port = Port::kMem;
+  };
+
+  struct IrqEvent {
+    unsigned ring = 0;
+    uint64_t cycle = 0;
+  };
+
+  void fail(const std::string& what);
+  bool check(bool condition, const std::string& what);
+  void add_frame(uint64_t pa, const Frame& frame);
+  std::optional<Frame> frame_of(uint64_t pa, uint64_t* offset) const;
+  void record_written(Port port, uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes,
+                      uint64_t aw_cycle, uint64_t b_cycle);
+  void doorbell_written(uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes);
+  void check_record(Request& request, const Record& record, RequestId id);
+  Record expected_record(const Request& request) const;
+  bool command_done(const Request& request) const;
+
+  RefModel& model_;
+  std::function<void(const std::string&)> on_failure_;
+  std::vector<std::string> errors_;
+  uint64_t checks_ = 0;
+
+  std::vector<Request> requests_;
+  std::map<unsigned, Live> live_;                // by tag
+  std::map<uint64_t, Frame> frames_;             // by physical start
+  std::map<uint64_t, std::vector<RequestId>> record_targets_;  // by physical address
+  std::array<uint64_t, kNumDrives> sq_commands_{};
+  std::array<uint64_t, kNumDrives> cq_entries_{};
+  std::array<std::optional<uint16_t>, kNumDrives> sq_doorbell_{};
+  std::array<std::optional<uint16_t>, kNumDrives> cq_doorbell_{};
+  std::map<std::tuple<unsigned, uint32_t, uint64_t>, std::vector<std::pair<RequestId, size_t>>> unbound_;
+  uint64_t cqe_order_ = 0;
+  uint64_t records_seen_ = 0;
+  uint64_t bytes_landed_ = 0;
+
+  std::vector<IrqEvent> irq_expected_;  // record B or halt not yet seen on irq_group
+  std::array<bool, kNumRings> irq_status_{};
+  std::array<uint64_t, 8> irq_cleared_at_{};
+  std::array<unsigned, 8> halts_pending_{};  // predicted halts not yet read back, per group
+  uint8_t irq_last_ = 0;
+};
+
+}  // namespace vgd

@@ -1,0 +1,505 @@
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "ref_model.h"
+#include "scoreboard.h"
+
+using namespace vgd;
+
+namespace {
+
+unsigned passed = 0;
+unsigned failed = 0;
+
+void expect_true(bool condition, const std::string& what) {
+  if (condition) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+template <typename A, typename B>
+void expect_equal(const A& seen, const B& want, const std::string& what) {
+  const bool same = static_cast<unsigned long long>(seen) == static_cast<unsigned long long>(want);
+  if (!same)
+    std::printf("  %s: seen 0x%llx want 0x%llx\n", what.c_str(), static_cast<unsigned long long>(seen),
+                static_cast<unsigned long long>(want));
+  expect_true(same, what);
+}
+
+constexpr uint64_t kAperture = 0x20'0000'0000ULL;
+constexpr uint64_t kHbmBase = 0x10'0000'0000ULL;
+constexpr uint64_t kHbmLimit = 0x18'0000'0000ULL;
+constexpr uint64_t kHostFrame = 0x80'0000'0000ULL;
+
+BridgeSetup example_setup() {
+  BridgeSetup setup;
+  setup.aperture = kAperture;
+  setup.hbm_base = kHbmBase;
+  setup.hbm_limit = kHbmLimit;
+  DriveSetup& drive = setup.drives[3];
+  drive.enabled = true;
+  drive.requester = 0x0300;
+  drive.ns_count = 1;
+  drive.lba_shift = 9;
+  drive.depth = 128;
+  drive.sq_doorbell = 0xfe00'0000ULL + 0x1008;
+  drive.cq_doorbell = 0xfe00'0000ULL + 0x100c;
+  setup.rings[5].pasid = 17;
+  setup.rings[5].irq_enable = true;
+  return setup;
+}
+
+// the descriptor of the requirements' example
+Descriptor example_descriptor() {
+  Descriptor d;
+  d.opcode = kOpcodeRead;
+  d.flags = 1;
+  d.drive = 3;
+  d.nsid = 1;
+  d.slba = 0x40000;
+  d.nlb = 255;
+  d.pasid = 17;
+  d.dst_va = 0x7f2000000000ULL;
+  d.cpl_va = 0x7f2000fff000ULL;
+  d.cpl_tag = 9;
+  return d;
+}
+
+PageTable example_pages() {
+  PageTable pages;
+  pages.map(17, 0x7f2000000000ULL, kHbmBase + 0x0200'0000, PageSize::k2M);
+  pages.map(17, 0x7f2000fff000ULL, kHostFrame + 0x5000, PageSize::k4K);
+  return pages;
+}
+
+void test_layouts() {
+  Descriptor d = example_descriptor();
+  const auto bytes = d.bytes();
+  expect_equal(bytes[0], 0x02, "descriptor byte 0 is the opcode");
+  expect_equal(bytes[2], 3, "descriptor byte 2 is ssd");
+  expect_equal(bytes[10], 0x04, "slba 0x40000 byte 10");
+  expect_equal(bytes[16], 0xff, "nlb low byte");
+  expect_equal(bytes[20], 17, "pasid byte 20");
+  expect_equal(bytes[29], 0x7f, "dst_va byte 29");
+  expect_equal(bytes[40], 9, "cpl_tag byte 40");
+  const Descriptor back = Descriptor::parse(bytes.data());
+  expect_true(back.bytes() == bytes, "descriptor round trip");
+
+  Record record;
+  record.cpl_tag = 0x1234;
+  record.status = kDriveError;
+  record.done = 1;
+  record.nvme_status = 0x0281;
+  record.ring = 5;
+  record.detail = 0;
+  const auto raw = record.bytes();
+  expect_equal(raw[0], 0x34, "record byte 0");
+  expect_equal(raw[1], 0x12, "record byte 1");
+  expect_equal(raw[2], kDriveError, "record byte 2 status");
+  expect_equal(raw[3], 1, "record byte 3 done");
+  expect_equal(raw[4], 0x81, "record byte 4 nvme status");
+  expect_equal(raw[6], 5, "record byte 6 ring");
+  expect_true(Record::parse(raw.data()) == record, "record round trip");
+}
+
+void test_example() {
+  const BridgeSetup setup = example_setup();
+  const PageTable pages = example_pages();
+  const RefModel model(setup, pages);
+  const Prediction p = model.predict(5, example_descriptor());
+
+  expect_true(p.record, "example writes a record");
+  expect_equal(p.halt, kHaltNone, "example does not halt");
+  expect_equal(p.expected.status, kSuccess, "example status SUCCESS");
+  expect_equal(p.expected.cpl_tag, 9, "example cpl_tag 9");
+  expect_equal(p.expected.done, 1, "example done");
+  expect_equal(p.expected.ring, 5, "example ring field");
+  expect_equal(p.commands.size(), 1, "example is one command");
+  expect_equal(p.bytes, 128 * 1024, "example moves 128 KiB");
+  expect_equal(p.record_pa, kHostFrame + 0x5000, "example record address");
+  expect_true(p.record_port == Port::kUp, "example record goes upstream");
+  expect_true(p.interrupt, "example raises its interrupt");
+  expect_equal(p.group, 0, "ring 5 is in group 0");
+  if (p.commands.size() != 1) return;
+
+  const Command& c = p.commands[0];
+  expect_equal(c.slba, 0x40000, "command slba");
+  expect_equal(c.blocks, 256, "command blocks");
+  expect_equal(c.length, 128 * 1024, "command length");
+  expect_equal(c.pages(), 32, "command touches 32 pages");
+  const unsigned tag = 300;
+  expect_equal(c.prp1(setup, tag), kAperture + (300ULL << 17), "PRP1 is the window start");
+  const uint64_t list = kAperture + (1018ULL << 17) + 0x18000 + 256 * 44;
+  expect_equal(c.prp2(setup, tag), list, "PRP2 is the list pointer of tag 300");
+  const auto entries = c.prp_list(setup, tag);
+  expect_equal(entries[0], kAperture + (300ULL << 17) + 0x1000, "list entry 0 is the second page");
+  expect_equal(entries[30], kAperture + (300ULL << 17) + 0x1f000, "list entry 30 is the last page");
+  expect_equal(entries[31], 0, "list entry 31 reads zero");
+  expect_true(p.placements.size() == 1 && p.placements[0].port == Port::kMem, "example data goes to HBM");
+  expect_equal(p.placements[0].pa, kHbmBase + 0x0200'0000, "example data base");
+}
+
+void test_cuts() {
+  BridgeSetup setup = example_setup();
+  PageTable pages;
+  for (unsigned i = 0; i < 8; ++i) pages.map(17, 0x1000'0000ULL + 0x1000 * i, kHostFrame + 0x10'0000 * i, PageSize::k4K);
+  pages.map(17, 0x7f2000fff000ULL, kHostFrame + 0x5000, PageSize::k4K);
+  pages.map(17, 0x4000'0000ULL, kHbmBase, PageSize::k2M);
+  pages.map(17, 0x5000'0000ULL, kHbmBase + 0x20'0000, PageSize::k64K);
+  pages.map(17, 0x5001'0000ULL, kHbmBase + 0x40'0000, PageSize::k64K);
+  RefModel model(setup, pages);
+
+  // 16 KiB at 0x800 into 4 KiB pages
+  Descriptor d = example_descriptor();
+  d.dst_va = 0x1000'0800ULL;
+  d.nlb = 31;
+  Prediction p = model.predict(5, d);
+  expect_equal(p.commands.size(), 5, "4 KiB pages cut 16 KiB at 0x800 into five");
+  if (p.commands.size() == 5) {
+    expect_equal(p.commands[0].length, 0x800, "first cut ends at the page");
+    expect_equal(p.commands[1].slba, 0x40004, "second command slba");
+    expect_equal(p.commands[4].length, 0x800, "last cut ends at the request");
+    expect_equal(p.commands[0].prp2(setup, 7), 0, "one page, PRP2 zero");
+    expect_true(p.placements[1].port == Port::kUp, "host frames go upstream");
+    expect_equal(p.placements[2].pa, kHostFrame + 0x20'0000, "third piece lands in the third frame");
+  }
+
+  // 64 KiB across a 128 KiB virtual boundary inside a 2 MiB page
+  d.dst_va = 0x4001'f000ULL;
+  d.nlb = 127;
+  p = model.predict(5, d);
+  expect_equal(p.commands.size(), 2, "128 KiB boundary cuts a 2 MiB page");
+  if (p.commands.size() == 2) {
+    expect_equal(p.commands[0].length, 0x1000, "cut at the 128 KiB boundary");
+    expect_equal(p.commands[1].length, 0xf000, "rest after the boundary");
+    expect_equal(p.commands[1].prp2(setup, 2), RefModel::prp_list_address(kAperture, 2), "15 pages use a list");
+  }
+
+  // two pages need PRP2 as the second page
+  d.dst_va = 0x4000'0800ULL;
+  d.nlb = 7;
+  p = model.predict(5, d);
+  expect_true(p.commands.size() == 1 && p.commands[0].pages() == 2, "4 KiB at 0x800 touches two pages");
+  if (!p.commands.empty())
+    expect_equal(p.commands[0].prp2(setup, 2), kAperture + (2ULL << 17) + 0x1000, "PRP2 is the second page");
+
+  // 64 KiB pages cut at their end
+  d.dst_va = 0x5000'8000ULL;
+  d.nlb = 127;
+  p = model.predict(5, d);
+  expect_equal(p.commands.size(), 2, "64 KiB page end cuts");
+  if (p.commands.size() == 2) expect_equal(p.placements[1].pa, kHbmBase + 0x40'0000, "second 64 KiB frame");
+
+  // MDTS of 8 KiB
+  model.setup().drives[3].mdts = 1;
+  d.dst_va = 0x4000'0000ULL;
+  d.nlb = 63;
+  p = model.predict(5, d);
+  expect_equal(p.commands.size(), 4, "MDTS 1 cuts 32 KiB into four");
+
+  // 4 KiB LBAs
+  model.setup().drives[3].mdts = 0;
+  model.setup().drives[3].lba_shift = 12;
+  d.nlb = 1;
+  p = model.predict(5, d);
+  expect_true(p.commands.size() == 1 && p.commands[0].blocks == 2, "two 4 KiB blocks in one command");
+  expect_equal(p.bytes, 8192, "4 KiB LBA request size");
+}
+
+void test_validation() {
+  BridgeSetup setup = example_setup();
+  setup.drives[3].ns_count = 2;
+  setup.drives[4].enabled = false;
+  const PageTable pages = example_pages();
+  const RefModel model(setup, pages);
+
+  auto detail = [&](const std::function<void(Descriptor&)>& edit) {
+    Descriptor d = example_descriptor();
+    edit(d);
+    const Prediction p = model.predict(5, d);
+    return p.record && p.expected.status == kInvalid ? p.expected.detail : 0xff;
+  };
+  expect_equal(detail([](Descriptor& d) { d.reserved_tail[5] = 1; d.opcode = 7; }), kDetailReserved,
+               "reserved checked before opcode");
+  expect_equal(detail([](Descriptor& d) { d.flags = 0x80; }), kDetailReserved, "flag bit 7 is reserved");
+  expect_equal(detail([](Descriptor& d) { d.pasid = 17 | (1u << 24); }), kDetailReserved, "pasid [31:20] reserved");
+  expect_equal(detail([](Descriptor& d) { d.opcode = kOpcodeWrite; }), kDetailOpcode, "WRITE refused read-only");
+  expect_equal(detail([](Descriptor& d) { d.drive = 4; d.nsid = 0; }), kDetailDrive, "disabled drive before nsid");
+  expect_equal(detail([](Descriptor& d) { d.drive = 9; }), kDetailDrive, "drive index 9");
+  expect_equal(detail([](Descriptor& d) { d.nsid = 0; d.pasid = 3; }), kDetailNsid, "nsid 0 before pasid");
+  expect_equal(detail([](Descriptor& d) { d.nsid = 3; }), kDetailNsid, "nsid above NS_COUNT");
+  expect_equal(detail([](Descriptor& d) { d.pasid = 18; d.dst_va += 1; }), kDetailPasid, "pasid before alignment");
+  expect_equal(detail([](Descriptor& d) { d.dst_va += 0x100; }), kDetailDstAlign, "dst_va off the 512-byte LBA");
+  expect_equal(detail([](Descriptor& d) { d.slba = ~0ULL - 3; }), kDetailLength, "slba + nlb overflows");
+  expect_equal(detail([](Descriptor& d) { d.dst_va = ~0ULL - 0x1ff; }), kDetailLength, "dst_va end overflows");
+  expect_equal(detail([](Descriptor& d) { d.dst_va = ~0ULL - 0x1ffff; }), 0xff, "dst_va end exactly 2^64 - 1 is valid");
+
+  Descriptor d = example_descriptor();
+  d.nsid = 0;
+  Prediction p = model.predict(5, d);
+  expect_true(p.record && p.commands.empty() && p.bytes == 0, "invalid descriptor has no drive access");
+  expect_equal(p.record_pa, kHostFrame + 0x5000, "invalid record still goes to cpl_va");
+}
+
+void test_errors() {
+  const BridgeSetup setup = example_setup();
+  PageTable pages = example_pages();
+  RefModel model(setup, pages);
+
+  Descriptor d = example_descriptor();
+  d.cpl_va += 8;
+  d.nsid = 0;
+  Prediction p = model.predict(5, d);
+  expect_true(!p.record && p.halt == kHaltCplAlign && !p.consumed, "misaligned cpl_va halts CPL_ALIGN first");
+  expect_true(p.interrupt, "halt raises the interrupt");
+
+  d = example_descriptor();
+  d.cpl_va = 0x6000'0000ULL;
+  p = model.predict(5, d);
+  expect_true(!p.record && p.halt == kHaltCplFault && p.consumed && p.commands.empty(), "unmapped cpl_va halts CPL_FAULT");
+
+  pages.protect(17, 0x7f2000fff000ULL, true, false);
+  d = example_descriptor();
+  p = model.predict(5, d);
+  expect_equal(p.halt, kHaltCplFault, "read-only record page halts CPL_FAULT");
+  d.nsid = 0;
+  p = model.predict(5, d);
+  expect_true(!p.record && p.halt == kHaltRecordFault, "invalid descriptor with a read-only record page");
+  pages.protect(17, 0x7f2000fff000ULL, true, true);
+
+  // a hole in the middle of the destination
+  pages.split(17, 0x7f2000000000ULL, PageSize::k4K);
+  pages.unmap(17, 0x7f2000003000ULL);
+  d = example_descriptor();
+  p = model.predict(5, d);
+  expect_equal(p.expected.status, kTranslationFault, "hole gives TRANSLATION_FAULT");
+  expect_equal(p.commands.size(), 3, "three pages cut before the hole");
+  expect_equal(p.bytes, 0x3000, "bytes before the hole");
+
+  pages.map(17, 0x7f2000003000ULL, kHbmBase + 0x0200'3000, PageSize::k4K);
+  pages.fail(17, 0x7f2000000000ULL, TcplStatus::kAbort);
+  p = model.predict(5, d);
+  expect_true(p.expected.status == kTranslationFault && p.commands.empty(), "CA on the first page cuts nothing");
+
+  pages.map(17, 0x7f2000000000ULL, kHbmBase + 0x0200'0000, PageSize::k4K, true, false);
+  p = model.predict(5, d);
+  expect_equal(p.expected.status, kTranslationFault, "read-only destination is not present");
+
+  d.flags = 0;
+  pages.map(17, 0x7f2000000000ULL, kHbmBase + 0x0200'0000, PageSize::k2M);
+  p = model.predict(5, d);
+  expect_true(p.record && !p.interrupt, "no interrupt without the descriptor flag");
+  model.setup().rings[5].irq_enable = false;
+  d.flags = 1;
+  p = model.predict(5, d);
+  expect_true(!p.interrupt, "no interrupt without the ring enable");
+}
+
+void test_page_table() {
+  PageTable pages;
+  pages.map(1, 0x20'0000, 0x8000'0000, PageSize::k2M);
+  expect_true(pages.split(1, 0x20'5000, PageSize::k64K), "split 2 MiB into 64 KiB");
+  expect_equal(pages.size(), 32, "32 pages after the split");
+  const Translation t = pages.translate(1, 0x21'2345);
+  expect_true(t.present && t.size == PageSize::k64K, "64 KiB page after split");
+  expect_equal(t.physical(0x21'2345), 0x8001'2345, "split keeps the frame");
+  pages.map(1, 0x20'0000, 0x9000'0000, PageSize::k2M);
+  expect_equal(pages.size(), 1, "a 2 MiB map replaces the pieces");
+  expect_true(!pages.translate(2, 0x20'0000).present, "other PASID sees nothing");
+  expect_true(pages.overlapping(false, 0, 0x20'0000, 0x1000).size() == 1, "overlap over every PASID");
+}
+
+struct Trace {
+  BridgeSetup setup = example_setup();
+  PageTable pages = example_pages();
+  RefModel model{setup, pages};
+  Scoreboard board{model};
+  std::vector<std::string> caught;
+  uint64_t cycle = 100;
+
+  Trace() {
+    board.set_failure_handler([this](const std::string& what) { caught.push_back(what); });
+  }
+
+  void fetch(unsigned drive, const Command& command, unsigned tag, unsigned generation, uint64_t prp2_override = 0) {
+    uint8_t sqe[64] = {};
+    const uint32_t dword0 = kOpcodeRead | ((generation << 10 | tag) << 16);
+    for (unsigned i = 0; i < 4; ++i) sqe[i] = static_cast<uint8_t>(dword0 >> (8 * i));
+    for (unsigned i = 0; i < 4; ++i) sqe[4 + i] = static_cast<uint8_t>(command.nsid >> (8 * i));
+    const uint64_t prp2 = prp2_override ? prp2_override : command.prp2(model.setup(), tag);
+    for (unsigned i = 0; i < 8; ++i) {
+      sqe[24 + i] = static_cast<uint8_t>(command.prp1(model.setup(), tag) >> (8 * i));
+      sqe[32 + i] = static_cast<uint8_t>(prp2 >> (8 * i));
+      sqe[40 + i] = static_cast<uint8_t>(command.slba >> (8 * i));
+    }
+    sqe[48] = static_cast<uint8_t>(command.blocks - 1);
+    sqe[49] = static_cast<uint8_t>((command.blocks - 1) >> 8);
+    board.sqe_fetched(drive, sqe, ++cycle);
+  }
+
+  // drive writes the whole command in 256-byte bursts, the bridge forwards them
+  void move(const Prediction& p, const Command& command, unsigned tag, bool corrupt = false, bool twice = false) {
+    for (uint32_t done = 0; done < command.length; done += 256) {
+      std::vector<uint8_t> data(256), enables(256, 1);
+      for (unsigned i = 0; i < 256; ++i) data[i] = p.value(command.request_offset + done + i);
+      const uint64_t inbound = model.setup().aperture + (static_cast<uint64_t>(tag) << 17) + command.window_offset() + done;
+      board.inbound_write(command.drive, inbound, data.data(), enables.data(), 256, 0, ++cycle);
+      const Placement* placement = p.placement_of(command.request_offset + done);
+      const uint64_t pa = placement->pa + (command.request_offset + done - placement->request_offset);
+      if (corrupt && done == 512) data[7] ^= 1;
+      board.memory_write(placement->port, true, pa, data.data(), enables.data(), 256, cycle + 2, cycle + 9);
+      if (twice && done == 0) board.memory_write(placement->port, true, pa, data.data(), enables.data(), 256, cycle + 3, cycle + 10);
+    }
+    cycle += 20;
+  }
+
+  void complete(const Prediction& p, uint16_t status = 0) {
+    const auto record = [&] {
+      Record r = p.expected;
+      if (status) {
+        r.status = kDriveError;
+        r.nvme_status = status;
+      }
+      return r.bytes();
+    }();
+    std::vector<uint8_t> enables(16, 1);
+    board.memory_write(p.record_port, true, p.record_pa, record.data(), enables.data(), 16, cycle + 1, cycle + 5);
+    cycle += 6;
+  }
+
+  void doorbells(unsigned sq, unsigned cq) {
+    const uint8_t enables[4] = {1, 1, 1, 1};
+    const uint8_t sq_value[4] = {static_cast<uint8_t>(sq), 0, 0, 0};
+    const uint8_t cq_value[4] = {static_cast<uint8_t>(cq), 0, 0, 0};
+    board.memory_write(Port::kUp, false, model.setup().drives[3].sq_doorbell, sq_value, enables, 4, cycle, cycle + 1);
+    board.memory_write(Port::kUp, false, model.setup().drives[3].cq_doorbell, cq_value, enables, 4, cycle, cycle + 1);
+  }
+
+  void irq(uint8_t groups, unsigned cycles) {
+    for (unsigned i = 0; i < cycles; ++i) board.irq_sampled(groups, ++cycle);
+  }
+};
+
+void test_scoreboard_clean() {
+  Trace t;
+  const auto id = t.board.expect(5, example_descriptor(), t.cycle);
+  const Prediction p = t.board.prediction(id);
+  t.fetch(3, p.commands[0], 300, 1);
+  const auto list = p.commands[0].prp_list(t.model.setup(), 300);
+  std::vector<uint8_t> raw(256);
+  for (unsigned i = 0; i < 256; ++i) raw[i] = static_cast<uint8_t>(list[i / 8] >> (8 * (i % 8)));
+  t.board.prp_list_read(3, RefModel::prp_list_address(kAperture, 300), raw.data(), 256, ++t.cycle);
+  t.move(p, p.commands[0], 300);
+  t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+  t.doorbells(1, 1);
+  t.irq(0, 3);
+  t.complete(p);
+  t.irq(0, 2);
+  t.irq(1, 2);
+  t.board.finish(t.cycle);
+  for (const auto& what : t.caught) std::printf("  unexpected: %s\n", what.c_str());
+  expect_true(t.caught.empty(), "clean trace of the example passes the scoreboard");
+  expect_equal(t.board.bytes_landed(), 128 * 1024, "every byte counted");
+  expect_true(t.board.checks() > 10, "scoreboard made checks");
+}
+
+void test_scoreboard_catches() {
+  struct Case {
+    const char* name;
+    std::function<void(Trace&, const Prediction&)> run;
+  };
+  const std::vector<Case> cases = {
+      {"corrupt byte",
+       [](Trace& t, const Prediction& p) { t.move(p, p.commands[0], 300, true); }},
+      {"byte landing twice",
+       [](Trace& t, const Prediction& p) { t.move(p, p.commands[0], 300, false, true); }},
+      {"record before its data",
+       [](Trace& t, const Prediction& p) {
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.complete(p);
+         t.move(p, p.commands[0], 300);
+       }},
+      {"wrong PRP2",
+       [](Trace& t, const Prediction& p) { t.fetch(3, p.commands[0], 301, 1, kAperture + 0x1000); }},
+      {"second record",
+       [](Trace& t, const Prediction& p) {
+         t.move(p, p.commands[0], 300);
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.complete(p);
+         t.complete(p);
+       }},
+      {"SUCCESS despite a drive error",
+       [](Trace& t, const Prediction& p) {
+         t.move(p, p.commands[0], 300);
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0x0281 >> 0, ++t.cycle);
+         t.complete(p);
+       }},
+      {"record with bytes missing",
+       [](Trace& t, const Prediction& p) {
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.complete(p);
+       }},
+      {"interrupt never raised",
+       [](Trace& t, const Prediction& p) {
+         t.move(p, p.commands[0], 300);
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.complete(p);
+         t.irq(0, 40);
+       }},
+      {"interrupt without a record",
+       [](Trace& t, const Prediction&) { t.irq(1, 2); }},
+      {"stale doorbell",
+       [](Trace& t, const Prediction& p) {
+         t.move(p, p.commands[0], 300);
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.doorbells(0x10, 1);
+         t.complete(p);
+         t.irq(1, 2);
+         t.board.finish(t.cycle);
+       }},
+      {"data OKAY after the completion entry",
+       [](Trace& t, const Prediction& p) {
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.move(p, p.commands[0], 300);
+       }},
+  };
+
+  for (const Case& c : cases) {
+    Trace t;
+    const auto id = t.board.expect(5, example_descriptor(), t.cycle);
+    const Prediction p = t.board.prediction(id);
+    if (std::string(c.name) != "wrong PRP2") t.fetch(3, p.commands[0], 300, 1);
+    c.run(t, p);
+    expect_true(!t.caught.empty(), std::string("scoreboard catches: ") + c.name);
+  }
+
+  // the drive error is reported with the first failing status
+  Trace t;
+  const auto id = t.board.expect(5, example_descriptor(), t.cycle);
+  const Prediction p = t.board.prediction(id);
+  t.fetch(3, p.commands[0], 300, 1);
+  t.move(p, p.commands[0], 300);
+  t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0x0281, ++t.cycle);
+  t.complete(p, 0x0281);
+  expect_true(t.caught.empty(), "DRIVE_ERROR with the CQE status is accepted");
+}
+
+}  // namespace
+
+int main() {
+  test_layouts();
+  test_example();
+  test_cuts();
+  test_validation();
+  test_errors();
+  test_page_table();
+  test_scoreboard_clean();
+  test_scoreboard_catches();
+  std::printf("%u passed, %u failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
