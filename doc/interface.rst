@@ -69,7 +69,7 @@ s_axil_r*           out    32 data
 =================== ====== ========= ==========================================
 
 AW and W may arrive in either order. One write and one read are handled at a time.
-Accesses must be 32-bit aligned.
+Accesses must be 32-bit aligned; an unaligned access is answered SLVERR.
 
 Inbound: AXI4 slave ``s_axi``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -156,8 +156,8 @@ read, write    1, 1  permissions granted
 
 At most 32 requests are outstanding; each id is used by one request at a time and
 every request receives exactly one completion. A completion whose id has no
-request outstanding is dropped. The bridge accepts a completion within a bounded
-number of cycles whatever the state of the inbound port and the output masters.
+request outstanding is dropped. ``ats_tcpl_ready`` is high in every cycle after
+reset, whatever the state of the inbound port and the output masters.
 
 ``ats_inv`` (in) and ``ats_invcpl`` (out), invalidation requests and completions:
 
@@ -256,18 +256,19 @@ Offset  Name         Access Reset Fields
 ======= ============ ====== ===== ============================================
 0x00    BASE_LO      RW     0     [31:12] ring base [31:12], 4 KiB aligned
 0x04    BASE_HI      RW     0     ring base [63:32]
-0x08    SIZE         RW     0     [4:0] log2 of the number of entries, 3 to 15
+0x08    SIZE         RW     0     [4:0] log2 of the number of entries; values
+                                  outside 3 to 15 act as the nearest bound
 0x0c    PASID        RW     0     [19:0] PASID of every descriptor of the ring
 0x10    WEIGHT       RW     1     [7:0] arbitration weight, 0 acts as 1
 0x14    CREDIT       RW     0     [10:0] maximum requests in flight
 0x18    CTRL         RW     0     [0] enable, [1] interrupt enable
-0x1c    HEAD         RW     0     [15:0] head index; writable only while the
-                                  ring is disabled, and a write sets both head
-                                  and tail
+0x1c    HEAD         RW     0     [15:0] head index; a write sets both head
+                                  and tail, and is refused with SLVERR while
+                                  the ring is enabled
 0x20    TAIL         RO     0     [15:0] tail index
-0x24    STATUS       RW     0     [0] halted (write 1 to clear the halt),
-                                  [15:8] halt cause, [26:16] requests in
-                                  flight (RO)
+0x24    STATUS       RW     0     [0] halted (write 1 to clear the halt and
+                                  its cause), [15:8] cause of the first halt,
+                                  [26:16] requests in flight (RO)
 ======= ============ ====== ===== ============================================
 
 Ring indices are 16-bit and free-running. The ring holds tail - head (mod 65,536)
@@ -325,7 +326,8 @@ commands (queue creation, Abort) to the drive's admin queue held by the bridge.
 Offset  Name         Access Reset Fields
 ======= ============ ====== ===== ============================================
 0x00    SQE0..SQE15  RW     0     the 64-byte submission entry, dword 0 first
-0x40    SUBMIT       WO           any write submits; SLVERR while busy
+0x40    SUBMIT       WO           any write submits and clears done; SLVERR
+                                  while busy; reads zero
 0x44    STATUS       RW     0     [0] busy (RO), [1] done (W1C)
 0x50    CQE0..CQE3   RO     0     the completion entry of the last command
 ======= ============ ====== ===== ============================================
@@ -367,7 +369,8 @@ slba to dst_va in the address space of pasid.
 Completion record
 ~~~~~~~~~~~~~~~~~
 
-The record is 16 bytes, little-endian, written as one 16-byte aligned write.
+The record is 16 bytes, little-endian, written as one beat (AxSIZE 7) whose
+strobes select the 16 bytes at cpl_va's physical address.
 
 ====== ============ ============================================================
 Bytes  Field        Meaning
@@ -405,11 +408,18 @@ Fetch and arbitration
 
 A ring takes part in arbitration when CTRL.enable is set, the ring is enabled and
 not halted, it has pending descriptors, and its requests in flight are fewer than
-CREDIT. Rings are served by weighted round robin: the granted ring keeps the grant
-until it has taken WEIGHT descriptors in the current round or has no more work or
-credit, then the next eligible ring in index order is granted. Over a long run
+CREDIT. Rings are served by deficit round robin in index order. Each ring keeps
+a signed balance, zero after reset. When a ring is granted, WEIGHT is added to
+its balance, and while the balance is positive and the ring is still eligible it
+issues batches, each batch of n descriptors subtracting n. The grant then passes
+to the next eligible ring. A balance left negative by the last batch (at most
+-7) is carried into the ring's next turn, and a positive balance is dropped when
+the ring stops being eligible, so an idle ring saves no turns. Over a long run
 with every ring backlogged and enough credit, ring r's share of accepted
 descriptors is WEIGHT(r) over the sum of weights, within one batch per round.
+
+Clearing CTRL.enable or a ring's enable stops new reads. Descriptors already read
+are still validated and accepted.
 
 Descriptors are read in batches of up to eight, one read per batch, with up to
 four reads outstanding. A batch never crosses a 512-byte boundary of the ring,
@@ -419,9 +429,15 @@ remaining credit.
 Validation
 ~~~~~~~~~~
 
-Each descriptor is checked in the order below; the first failure decides. A
-descriptor that fails takes a request slot and completes at once with status
-INVALID and the detail code, with no drive access.
+The completion address is checked first. A descriptor whose cpl_va is not
+16-byte aligned halts the ring with cause CPL_ALIGN. It is not consumed: HEAD
+stays at it, it takes no request slot, and no record is written. Descriptors
+fetched after it are discarded and fetched again once the halt is cleared.
+
+Each other descriptor is checked in the order below; the first failure decides.
+A descriptor that fails takes a request slot and completes with status INVALID
+and the detail code, with no drive access. Its record is translated in the
+ring's PASID, like every record of the ring.
 
 ====== ============ ============================================================
 Detail Name         Check
@@ -434,11 +450,6 @@ Detail Name         Check
 0x06   DST_ALIGN    dst_va is a multiple of the drive's LBA size
 0x07   LENGTH       slba + nlb and dst_va + length - 1 do not overflow 64 bits
 ====== ============ ============================================================
-
-A descriptor whose cpl_va is not 16-byte aligned halts the ring with cause
-CPL_ALIGN instead. It is not consumed: HEAD stays at it, it takes no request slot,
-and no record is written. Descriptors fetched after it are discarded and fetched
-again once the halt is cleared.
 
 Commands
 ~~~~~~~~
@@ -455,7 +466,8 @@ the previous one ended and ends at the first of:
 * the end of the translation page that holds its first byte (4 KiB, 64 KiB or
   2 MiB, as reported by the translation agent);
 * the next 128 KiB boundary of the virtual address;
-* the drive's MDTS limit, when FORMAT.mdts is non-zero.
+* the point where the command reaches the drive's MDTS limit in length, when
+  FORMAT.mdts is non-zero.
 
 Each command gets one of 1,024 tags and a 6-bit generation. Its NVMe command
 identifier is CID = {generation, tag}. A command is given to the drive's I/O SQ
@@ -607,8 +619,11 @@ Translation
 Every destination address and every completion address is translated through the
 ATC, which asks the translation agent on ``ats_treq`` when it has no entry. The
 ATC holds 2,048 entries of 4 KiB, 64 KiB and 2 MiB pages, tagged by PASID. A
-translation completion with the needed write permission is cached. A completion
-without it means the page is not present. An error completion fails the access.
+translation completion with read or write permission is cached with its
+permissions. An access never uses an entry without the permission it needs: it
+counts as a miss and asks the agent again, and the new completion replaces the
+entry. A completion without the needed permission means the page is not present.
+An error completion fails the access.
 
 A destination page that is not present, or whose translation fails, ends the
 request with TRANSLATION_FAULT once its submitted commands are done. Page requests
@@ -624,6 +639,41 @@ REPLAY_EXHAUSTED, as if REPLAY_LIMIT were zero.
 An inbound write with a translation from the agent that arrives within 800 ns
 (267 cycles) is therefore discarded unless the translation was already requested,
 for example by the pre-translation of its command.
+
+Invalidation rules
+~~~~~~~~~~~~~~~~~~
+
+The invalidation, in-flight write and replay protocol was model-checked before
+its RTL was written (see ``doc/protocol_model.rst``). The checks established the
+rules below. The ATC of this release already keeps rules 1 to 6; the others bind
+the invalidation and page-request engines when they are built.
+
+1. An access is counted in the current epoch in the cycle of the micro-TLB or
+   SRAM read that gives its translation, and stays counted until its B response.
+2. An install into the micro-TLBs or the SRAM is dropped when a clear that
+   covers it was applied between its read and its install. Micro-TLB entries are
+   cleared in the same cycle as the SRAM set that holds them.
+3. An invalidation marks stale every outstanding translation request whose
+   2 MiB-aligned region overlaps the invalidated range, because its completion
+   may return a 2 MiB page. A stale completion is discarded and the translation
+   requested again.
+4. A completion is handed only to the waiters whose addresses lie inside the
+   returned page. Every other waiter is requested again at its own address.
+5. A request stays subject to invalidation until its last waiter has taken the
+   translation, and each waiter is counted in the current epoch when it takes
+   it, whether or not the translation could be cached.
+6. An entry without the permission an access needs counts as a miss.
+7. The epoch advances from registered counters at least one cycle after the last
+   clear of a batch, and never into an epoch whose counter is non-zero. A batch's
+   completions wait until every epoch that was non-zero at the advance reads
+   zero.
+8. A successful page response always leads to a new translation request, which
+   merges with no earlier request and whose completion replaces the entry.
+9. A replay caused by a not-present inbound write starts only after the page
+   response for that page. A failed response turns the replay into a
+   translation-fault completion.
+10. Translation completions, invalidation requests and page responses are
+    accepted whatever the inbound path, staging and the output masters are doing.
 
 Ordering
 --------
