@@ -14,7 +14,7 @@ done, the bridge writes a 16-byte completion record and raises the ring group's
 interrupt.
 
 This document specifies what is seen at the ports and registers. Unit internals
-are described in the unit documents under ``doc/units``.
+are described in the unit documents.
 
 Clock, reset and builds
 -----------------------
@@ -644,7 +644,7 @@ Invalidation rules
 ~~~~~~~~~~~~~~~~~~
 
 The invalidation, in-flight write and replay protocol was model-checked before
-its RTL was written (see ``doc/protocol_model.rst``). The checks established the
+its RTL was written (see Protocol models). The checks established the
 rules below. The ATC of this release already keeps rules 1 to 6; the others bind
 the invalidation and page-request engines when they are built.
 
