@@ -22,11 +22,21 @@ LESS = re.compile(r"(?<![<=!>|-])<(?![<=])")
 GREATER = re.compile(r"(?<![-=>|<])>(?![>=])")
 IF_OPEN = re.compile(r"\bif\s*\(")
 ENUM = re.compile(r"typedef\s+enum\b[^{]*\{([^}]*)\}", re.S)
-CONTROL = re.compile(r"\b(if|case|unique|priority)\b|\?|==|!=|&&|\|\|")
+CONTROL = re.compile(r"\b(if|case|unique|priority)\b|\?|==|!=|&&|\|\||(?<![<=!>|-])<(?![<=])|(?<![-=>|<])>(?![>=])")
+FLAG_TARGET = re.compile(
+    r"^\s*(assign\s+)?[\w.]*?(valid|ready|enable|_en|busy|running|pending|done|start|stall|hold|grant|ack|last|"
+    r"fire|accept|push|pop|take|issue|halt|error|fault|full|empty|stop|wait|go|kick|flush|hit|match|miss|found)\w*"
+    r"(\[[^]]*\])?\s*<?="
+)
+CASE_ITEM = re.compile(r"^\s*[\w']+(\s*,\s*[\w']+)*\s*:\s*(begin\b|$)")
+PARAMETER_OVERRIDE = re.compile(r"^\s*\.[A-Z][A-Z0-9_]*\s*\(")
+ONE_BIT = re.compile(r"=\s*1'b[01]\s*;")
+PLUS_MINUS = re.compile(r"(?<![+\-'\[:])\s([+-])\s(?![+\-:])")
+BITWISE = re.compile(r"(?<![&|^~])([&|])(?![&|=])")
 
 
 def code_part(line):
-    return line.split("//", 1)[0]
+    return re.sub(r"/\*.*?\*/", lambda match: " " * len(match.group(0)), line.split("//", 1)[0])
 
 
 def enum_members(paths):
@@ -96,6 +106,24 @@ def op_constant(line, context):
     return None
 
 
+def op_plus_minus(line, context):
+    code = code_part(line)
+    for match in PLUS_MINUS.finditer(code):
+        if outside_brackets(code, match.start()):
+            other = "-" if match.group(1) == "+" else "+"
+            return line[: match.start(1)] + other + line[match.end(1):]
+    return None
+
+
+def op_and_or_bits(line, context):
+    code = code_part(line)
+    for match in BITWISE.finditer(code):
+        if outside_brackets(code, match.start()):
+            other = "|" if match.group(1) == "&" else "&"
+            return line[: match.start(1)] + other + line[match.end(1):]
+    return None
+
+
 def op_drop_reset(line, context):
     if context.get("in_reset") and ASSIGN_CONSTANT.match(code_part(line)):
         return re.match(r"^\s*", line).group(0) + ";"
@@ -132,6 +160,8 @@ OPERATORS = {
     "drop-reset": op_drop_reset,
     "less-to-less-equal": op_less,
     "swap-state": op_swap_state,
+    "swap-plus-minus": op_plus_minus,
+    "swap-bitwise-and-or": op_and_or_bits,
 }
 
 
@@ -144,6 +174,8 @@ def scan(root, files):
         unit = Path(name).parts[1]
         in_reset = False
         in_typedef = False
+        depth = 0
+        reset_depth = 0
         for number, raw in enumerate(path.read_text().splitlines(), 1):
             line = raw.rstrip("\n")
             code = code_part(line).strip()
@@ -152,19 +184,30 @@ def scan(root, files):
             if in_typedef:
                 in_typedef = "}" not in code
                 continue
+
+            # a reset branch runs from its begin to the matching end
+            opened = len(re.findall(r"\bbegin\b", code))
+            closed = len(re.findall(r"\bend\b", code))
             if RESET_IF.search(code):
-                in_reset = True
+                depth += opened - closed
+                if opened:
+                    in_reset = True
+                    reset_depth = depth
                 continue
-            if in_reset and re.search(r"\belse\b", code):
+            depth += opened - closed
+            if in_reset and (depth < reset_depth or closed and re.search(r"\belse\b", code)):
                 in_reset = False
             if not code or "\t" in line or SKIP_WORDS.search(code) or re.fullmatch(r"(end|begin|else|endcase|end else begin)\b.*", code) and len(code) < 16:
+                continue
+            if PARAMETER_OVERRIDE.match(code):
                 continue
             context = {"in_reset": in_reset, "enums": enums}
             usable = [name for name, operator in OPERATORS.items() if operator(line, context) not in (None, line)]
             if not usable:
                 continue
             enum_hit = op_swap_state(line, context) is not None
-            logic = "control" if in_reset or enum_hit or CONTROL.search(code) else "data"
+            flag = FLAG_TARGET.search(code) or ONE_BIT.search(code) or CASE_ITEM.match(code)
+            logic = "control" if in_reset or enum_hit or flag or CONTROL.search(code) else "data"
             yield unit, name, number, logic, usable, line, context
 
 
@@ -174,13 +217,12 @@ def candidates(root):
         print(f"{unit}\t{name}\t{number}\t{logic}\t{','.join(usable)}")
 
 
-def mutate(root, next_id, seed, top_test, tests_file):
+def mutate(root, next_id, seed, tests_file):
     tests = {}
-    if tests_file:
-        for row in Path(tests_file).read_text().splitlines():
-            if row.strip() and not row.startswith("#"):
-                unit, test = row.split("\t")[:2]
-                tests[unit] = test
+    for row in Path(tests_file).read_text().splitlines():
+        if row.strip() and not row.startswith("#"):
+            unit, test = row.split("\t")[:2]
+            tests[unit] = test
     rows = [row.rstrip("\n").split("\t") for row in sys.stdin if row.strip()]
     files = sorted({row[1] for row in rows})
     lookup = {}
@@ -188,20 +230,28 @@ def mutate(root, next_id, seed, top_test, tests_file):
         lookup[(name, number)] = (usable, line, context)
     identifier = int(next_id)
     for unit, name, number, logic, _ in rows:
+        if unit not in tests:
+            print(f"no test for unit {unit}", file=sys.stderr)
+            return 1
         usable, line, context = lookup[(name, int(number))]
         chooser = random.Random(f"{seed}:{name}:{number}")
         operator = chooser.choice(usable)
         new = OPERATORS[operator](line, context)
-        print(f"m{identifier}\t{unit}\t{name}\t{number}\t{line}\t{new}\t{operator}\t{logic}\t{tests.get(unit, top_test)}")
+        print(f"m{identifier}\t{unit}\t{name}\t{number}\t{line}\t{new}\t{operator}\t{logic}\t{tests[unit]}")
         identifier += 1
+    return 0
 
 
 def apply(path, number, old, new):
     lines = Path(path).read_text().split("\n")
     index = int(number) - 1
     if index >= len(lines) or lines[index] != old:
-        print(f"{path}:{number} no longer reads as the table's old text", file=sys.stderr)
-        return 3
+        moved = [position for position, line in enumerate(lines) if line == old]
+        if len(moved) != 1:
+            print(f"{path}:{number} no longer reads as the table's old text", file=sys.stderr)
+            return 3
+        print(f"{path}:{number} moved to line {moved[0] + 1}", file=sys.stderr)
+        index = moved[0]
     lines[index] = new
     Path(path).write_text("\n".join(lines))
     return 0
@@ -210,12 +260,12 @@ def apply(path, number, old, new):
 def main(argv):
     if len(argv) >= 3 and argv[1] == "candidates":
         candidates(argv[2])
-    elif len(argv) >= 7 and argv[1] == "mutate":
-        mutate(argv[2], argv[3], argv[4], argv[5], argv[6])
+    elif len(argv) == 6 and argv[1] == "mutate":
+        return mutate(argv[2], argv[3], argv[4], argv[5])
     elif len(argv) == 6 and argv[1] == "apply":
         return apply(argv[2], argv[3], argv[4], argv[5])
     else:
-        print("usage: operators.py candidates ROOT | mutate ROOT ID SEED TOP_TEST TESTS | apply FILE LINE OLD NEW",
+        print("usage: operators.py candidates ROOT | mutate ROOT ID SEED TESTS | apply FILE LINE OLD NEW",
               file=sys.stderr)
         return 2
     return 0
