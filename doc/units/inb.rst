@@ -2,12 +2,14 @@ Inbound write router (vgd_inb)
 ==============================
 
 The inbound write router is the AXI4 slave for drive traffic into the 128 MiB
-aperture. Write bursts pass a three-stage hit pipeline that decodes the aperture,
-translates the address through the stream's micro-TLB and issues one output burst
-to ``m_mem`` or ``m_up``. Completion queue writes are unpacked into ``cqe``
-transfers, reads of submission queues and PRP lists are forwarded to the
-submission engine, and per-tag counters hold the fence of every command until its
-writes are acknowledged.
+aperture. Write bursts pass a three-stage hit pipeline that decodes the aperture
+and translates the address through the stream's micro-TLB. Every data burst is
+then stored in the 128 KiB staging buffer and issued from there as one output
+burst to ``m_mem`` or ``m_up``, once its translation is known and its master has
+room. Completion queue writes are unpacked into ``cqe`` transfers, reads of
+submission queues and PRP lists are forwarded to the submission engine, and
+per-tag counters hold the fence of every command until its writes are
+acknowledged.
 
 Submodules
 ----------
@@ -17,12 +19,16 @@ Module              Contents
 =================== ==========================================================
 vgd_inb_decode      AW admission, tag table copy, pipeline stages one to
                     three, decided-burst queue
-vgd_inb_write       W routing, miss and fill handling, timeout, CQE unpacking,
-                    B queue
-vgd_inb_issue       one per output master: ID pool, AW queue, W skid buffer,
-                    B handling and epoch release
-vgd_inb_count       per-tag counters, fence, live and replay bits
+vgd_inb_write       W routing, CQ burst buffer and unpacking, B queue
+vgd_inb_stage       staging banks, slots, miss queue, fill resolution, timer
+                    wheel, ready and discard queues, reader lanes, late
+                    releases
+vgd_inb_issue       one per output master: ID pool, AW queue, beat queue, B
+                    handling and epoch release
+vgd_inb_count       per-tag counters, fence, live, fenced and replay bits
 vgd_inb_read        AR decode, aperture reads, R ordering
+vgd_inb_pick        lowest set bit of a vector, 32-bit groups with a summary
+vgd_inb_slot_fifo   slot-number queue with two push ports
 vgd_inb_checker     bound assertions (simulation only)
 =================== ==========================================================
 
@@ -34,23 +40,89 @@ Cycle     Work
 ========= ===================================================================
 AW        handshake, tag table read
 stage 1   aperture, requester, burst and window checks
-stage 2   micro-TLB lookup (counted by the ATC in this cycle on a hit)
+stage 2   fenced check, micro-TLB lookup (counted by the ATC on a hit)
 stage 3   physical address, route, push to the decided queue, count
-W         beats accepted for the burst at the head of the decided queue
+W         beats of the burst at the head of the decided queue
 ========= ===================================================================
 
 AW is accepted while the decided queue (8 entries) has a slot for every burst
 already in the three stages, so the stages never stall and each burst is looked
-up exactly once. A W beat is accepted only for the burst at the head of the
-decided queue. Refused bursts have their beats consumed and dropped. Data beats
-go through a two-entry skid buffer to the chosen master, and the output AW is
-queued (4 entries) when the first beat is accepted. The B response is queued
-(4 entries) when the last beat is accepted, whatever happens to the data later.
+up exactly once. W beats are taken for the burst at the head of the decided
+queue. Refused bursts have their beats consumed and dropped, CQ bursts go to
+the CQ buffer and data bursts to staging. The B response is queued (4 entries)
+when the last beat is accepted, whatever happens to the data later.
 
 The physical address is the page base from the translation with the page offset
 of the virtual address ``{command va[63:17], offset[16:0]}``. Pages in
 ``[hbm_base, hbm_limit)`` go to ``m_mem``, all others to ``m_up`` with
 ``aw_user = AT_TRANSLATED``.
+
+Staging
+-------
+
+Staging holds 1,024 beats of 1,152 bits (data and strobes) in two banks of 512
+beats, each a one-port ``vgd_ram_1p``. The reader chooses its beat first, and the
+writer then writes into the other bank, so one beat in and one beat out proceed
+in every cycle. When the reader is idle the writer alternates between banks.
+Each bank has a free bit per beat, and the writer takes the lowest free beat of
+its bank. The writer stalls only when its bank is full.
+
+A burst takes one of 256 slots at its first beat and keeps it until it has been
+read out or discarded and its fill, if any, has been answered. The slot number
+is also the ``miss`` ticket, so a ticket is never reused before its fill. At the
+last beat the burst descriptor (tag, length, beat numbers, page, page offset and
+epoch) is written to a 256-entry descriptor RAM. A burst that hit in the
+micro-TLB is then queued for its route. A burst that missed is queued for the
+ATC (4 entries) and sent on ``miss`` with its slot as the ticket.
+
+Every data burst is stored and forwarded, including hits whose master is idle.
+An output burst is therefore started only when all its data is in the bridge,
+so the master port is never held waiting for link data, and back-pressure from
+either master is absorbed until staging is full. By construction a hit burst
+appears on its master's AW channel three cycles after its last beat is
+accepted, when its lane is free.
+
+Each route has a ready queue of slots in the order they became ready, so hits to
+one route leave in link order. Two reader lanes, one per route, each hold one
+burst. A lane loads its next descriptor in the cycle it reads the last beat of
+the current one, so one-beat bursts leave at one per cycle. The two lanes share
+the descriptor read port with the discard queue in rotation, and share the beat
+read in alternate cycles when both have work. A lane reads beat zero only when
+its master can take the output AW, and reads a beat only when the master's
+beat queue (3 entries) has room for it counting the beat in flight. A stalled
+master therefore holds only its own lane.
+
+Misses and timeout
+------------------
+
+Fills are registered and resolved one cycle later against the slot. Let M be the
+cycle of the ``miss`` handshake and F the cycle of its fill.
+
+=============================== ============================================
+Fill                            Outcome
+=============================== ============================================
+HIT, F - M <= 256               burst queued for the route of its page,
+                                issued with the fill's page and epoch
+NOT_PRESENT or FAULT,           burst discarded, count released, command
+F - M <= 256                    marked for replay
+none by F - M = 257             burst discarded, count released, command
+                                marked for replay
+HIT, F - M >= 257               epoch released on an idle release port
+any other, F - M >= 257         slot freed
+=============================== ============================================
+
+The timeout is found by a timer wheel of 512 entries in a ``vgd_ram_1r1w``. The
+slot of a miss is written at the entry of the handshake cycle, and the entry of
+cycle M is read back in cycle M + 256, so the slot is checked in cycle M + 257.
+A fill resolved in that same cycle (F = M + 256) takes priority. The bound is
+exact, with no slack. Each slot also records the wheel entry of its own miss,
+so a slot reused within 256 cycles cannot be timed out by an older entry.
+
+Discarded bursts go to the discard queue. Its descriptor read frees the burst's
+beats and sends the decrement with a replay mark. ``stats.replay_mark`` pulses
+when a command is first marked. A late HIT marks its slot, and marked slots are
+released one per cycle on ``release_mem`` when it is idle, otherwise on
+``release_up``.
 
 Decode rules
 ------------
@@ -69,6 +141,7 @@ does not start in the I/O CQ or admin CQ
 data window: tag not live, another drive, or     SLVERR
 addressed bytes outside ``[va, va + length)``
 data window of a command marked for replay       OKAY, discarded
+data window of a tag whose fence was issued      SLVERR (stage two)
 otherwise                                        OKAY, forwarded
 ================================================ ===========================
 
@@ -76,12 +149,23 @@ The window range check uses the bytes addressed by the burst, from AxADDR to the
 end of its last beat. Because command ranges are multiples of the LBA size, this
 matches a check of the enabled bytes for every burst that a drive can issue.
 
-Completion queue writes are checked per beat. Every 16-byte entry of a beat must
+A fence is issued into the counters only in a cycle where no data burst that
+passed the fenced check is in stage two or three. While a fence waits, AW
+admission stops, so the wait lasts a few cycles. A write whose AW handshake is
+in the cycle before the ``fence_arm`` handshake of its tag, or later, is refused
+with SLVERR. Every earlier write is counted before the fence compares the
+counts, so no write is counted after ``fence_done``.
+
+Completion queue writes
+-----------------------
+
+A CQ burst is held whole in a 4-beat buffer. Every 16-byte entry of a beat must
 have all or none of its strobes set, and every entry with strobes must lie in
 the I/O CQ below the drive's depth or in the admin CQ. A beat that fails turns
-the burst's B into SLVERR, and later beats of the burst are dropped. Good
-entries leave on ``cqe`` one per cycle in lane order. A new beat is accepted
-when the previous one has been unpacked.
+the burst's B into SLVERR, and no entry of the burst is delivered. A good burst
+is released at its last beat, and its entries leave on ``cqe`` one per cycle in
+address order. A following CQ burst waits until the buffer is empty. Data
+bursts never wait for it, and CQ bursts never wait for staging.
 
 Reads
 -----
@@ -113,47 +197,42 @@ previous cycle are forwarded. A fresh bit per tag and counter, cleared by
 ``tag_write``, makes a counter read as zero until it is first written, so the
 RAMs need no clearing after reset.
 
-A fence enters the increment pipeline in a cycle without an increment, so every
-burst counted before it is applied first. If the counts match, the tag is marked
-done. Otherwise it is armed and the decrement that makes them match marks it
-done. Done tags are picked by a 32 x 32 priority search and sent on
-``fence_done`` with the tag's replay bit, and the tag stops being live.
+A fence enters the increment pipeline in a cycle without an increment. If the
+counts match, the tag is marked done. Otherwise it is armed and the decrement
+that makes them match marks it done. Done tags are picked by a 32 x 32 priority
+search and sent on ``fence_done`` with the tag's replay bit, and the tag stops
+being live.
 
 Decrements come from the B responses of both masters and from discarded bursts.
 Each master's B is written into a 64-entry queue in the cycle it arrives, and the
 epoch of the burst is released on ``release_mem`` or ``release_up`` in the next
 cycle. An output ID returns to its pool only when its decrement leaves the
 queue, so the queue cannot overflow. A non-OKAY B carries a replay mark.
-
-Misses and timeout
-------------------
-
-A burst that misses the micro-TLB waits at the head of the decided queue. It
-sends ``miss`` with the next free ticket (tickets are used in order, and a
-ticket is reused only after its fill). A HIT fill within 256 cycles of the miss
-handshake issues the burst with the fill's page and epoch. A NOT_PRESENT or
-FAULT fill, or no fill by the 257th cycle, discards the burst, releases its count
-and marks the command for replay. A HIT fill that arrives after the burst was
-discarded is released at once on whichever release port is idle.
-
-Replay marks are set by the decrement pipeline. ``stats.replay_mark`` pulses
-when a command is first marked. ``stats.reject`` pulses once per refused access
-through a counter, because a write and a read can be refused in the same cycle.
+``stats.reject`` pulses once per refused access through a counter, because a
+write and a read can be refused in the same cycle.
 
 Memories
 --------
 
-========================== ================ ==============================
-Memory                     Size             Wrapper
-========================== ================ ==============================
-tag table copy             1,024 x 107 bits vgd_ram_1r1w
-increment counters         2 x 1,024 x 11   vgd_ram_1r1w
-decrement counters         2 x 1,024 x 11   vgd_ram_1r1w
-live, replay, armed, done, 6 x 1,024 bits   flops
-fresh bits
-tag drive copy             1,024 x 3 bits   flops
-ticket busy bits           512 bits         flops
-========================== ================ ==============================
+========================== ================= ==============================
+Memory                     Size              Wrapper
+========================== ================= ==============================
+staging banks              2 x 512 x 1,152   vgd_ram_1p
+staging descriptors        256 x 118 bits    vgd_ram_1r1w
+fill pages                 256 x 54 bits     vgd_ram_1r1w
+timer wheel                512 x 8 bits      vgd_ram_1r1w
+tag table copy             1,024 x 107 bits  vgd_ram_1r1w
+increment counters         2 x 1,024 x 11    vgd_ram_1r1w
+decrement counters         2 x 1,024 x 11    vgd_ram_1r1w
+beat free bits             2 x 512 bits      flops
+slot state, wheel entry,   256 x 27 bits     flops
+page bits, late epoch
+ready and discard queues   3 x 256 x 8 bits  flops
+CQ burst buffer            4 x 1,024 bits    flops
+live, replay, armed, done, 7 x 1,024 bits    flops
+fenced, fresh bits
+tag drive copy             1,024 x 3 bits    flops
+========================== ================= ==============================
 
 Assertions
 ----------
@@ -161,14 +240,16 @@ Assertions
 The bound checker asserts that every valid and ready output is low in reset,
 that every source output holds its valid and payload until accepted, that epoch
 releases are never refused, and that none of the internal queues (decided
-bursts, B, both decrement queues, late releases, read requests and read order)
-is pushed while full.
+bursts, B, both decrement queues, miss queue, both beat queues, read requests
+and read order) is pushed while full. For staging it asserts that a ticket is
+sent only when no fill is owed for it, that every fill answers an owed ticket,
+that a beat is written only when free and read only when in use.
 
 Verification
 ------------
 
 ``dv/unit/inb/run.sh`` builds the unit with its checker under Verilator and runs
-18 tests on fixed seeds. The harness models the ATC (same-cycle micro-TLB
+30 tests on fixed seeds. The harness models the ATC (same-cycle micro-TLB
 answers, miss latency and results, epoch counts), both output masters (random
 ready, B latency and order between IDs, error responses), the completion engine
 (``fence_arm``, ``cqe``) and the submission engine, and checks every outcome
@@ -189,24 +270,48 @@ b_error_replay      error B responses mark the command
 random_*            six seeds of mixed traffic with back-pressure
 throughput_*        128-byte and 256-byte bursts with hits and no back-pressure
 reset_mid_traffic   reset under traffic, access in the first cycle after reset
+staged_rate_*       every burst misses, fills after 50 to 200 cycles, full rate
+hits_pass_staged    hits of another command land before a staged burst's fill
+backpressure_       both masters stopped for 400 cycles, 400 beats taken with
+absorbed            ``s_axi_wready`` high throughout
+cqe_while_staged    CQE delivered before the staged data's fill, fence_done
+                    after it
+timeout_fill_256    fill at F - M = 256 issues the burst
+timeout_fill_257    fill at F - M = 257 discards it, marks the command and
+                    releases the fill's epoch
+late_fill_release   fill 700 cycles after the miss released within 4 cycles
+staging_full        masters stopped, 4-beat bursts, accepted beats stop
+                    between 1,024 and 1,030, then every byte lands once
+fence_race          writes sent around the fence of their tag, each counted
+                    before fence_done or refused
+cq_bad_later_beat   multi-beat CQ bursts, bad later beat delivers no entry
+reset_with_staged   reset with staged bursts and stalled masters, access in
+                    the first cycle after reset, traffic again
 =================== ============================================================
 
 Every test checks that each forwarded byte lands once at its physical address
 and route, that fence_done follows the last acknowledgment, the replay flag, the
-epoch counts, and the reject and replay-mark pulse counts. With hits and no
-back-pressure ``s_axi_wready`` was low on 0.000% of the cycles with W valid for
-both burst sizes (measured by ``dv/unit/inb/run.sh``).
+epoch counts, and the reject and replay-mark pulse counts. The harness decides a
+timeout from the contract alone (no fill 257 cycles after the miss handshake).
+
+============================================ =======================
+Measurement (``dv/unit/inb/run.sh``)         ``s_axi_wready`` low
+============================================ =======================
+hits, 128-byte and 256-byte bursts           0.000% of W cycles
+every burst staged, 128-byte and 256-byte    0.000% of W cycles
+bursts, fills after 50 to 200 cycles
+============================================ =======================
 
 Limitations
 -----------
 
-* The 128 KiB staging SRAM is not built. A missing burst waits at the head of
-  the decided queue and holds ``s_axi_wready`` low until its fill or its timeout,
-  so a miss stalls the link, later CQ writes wait behind it, and output
-  back-pressure stalls the link directly.
-* A write accepted between the fence check and ``fence_done`` of its tag is
-  counted after the fence has completed. Drives do not write a command's data
-  after its CQE, so this is not exercised.
-* A CQ burst of more than one beat whose later beat fails keeps the entries of
-  its earlier beats. The testbench issues single-beat CQ writes only.
+* Staging holds at most 256 bursts as well as 1,024 beats, so with 256-byte
+  bursts only 512 beats are used. One-beat bursts at the full rate whose fills
+  all take close to 256 cycles would need 257 slots and stall the link briefly.
+* The miss queue holds 4 bursts. If the ATC holds ``miss_ready`` low longer
+  than that, data bursts that missed back-pressure the link.
+* Every data beat is written to and read from staging once, hits included.
 * Data-window reads are refused with ``WRITE_PATH`` set as well.
+* The unit has not been synthesized or timed. The paths from the descriptor RAM
+  output to the bank address, and the 512-bit free-beat search into the bank
+  address, are the ones to watch.

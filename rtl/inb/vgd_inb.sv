@@ -74,6 +74,10 @@ module vgd_inb
   logic write_lookup_replay;
   logic inc_valid;
   logic [TAG_W-1:0] inc_tag;
+  logic [TAG_W-1:0] fence_lookup_tag;
+  logic fence_lookup_fenced;
+  logic fence_waiting;
+  logic count_pending;
   logic decided_valid;
   logic decided_ready;
   vgd_inb_pkg::decided_t decided;
@@ -107,35 +111,25 @@ module vgd_inb
       .utlb_epoch(utlb.lookup_epoch),
       .inc_valid(inc_valid),
       .inc_tag(inc_tag),
+      .fence_lookup_tag(fence_lookup_tag),
+      .fence_lookup_fenced(fence_lookup_fenced),
+      .fence_waiting(fence_waiting),
+      .count_pending(count_pending),
       .decided_valid(decided_valid),
       .decided_ready(decided_ready),
       .decided(decided)
   );
 
-  // write data, misses and responses
-  logic late_release_valid;
-  logic late_release_ready;
-  logic [EPOCH_W-1:0] late_release_epoch;
-  logic start_valid[2];
-  logic start_ready[2];
-  logic [ADDR_W-1:0] start_addr;
-  logic [LEN_W-1:0] start_len;
-  logic [TAG_W-1:0] start_tag;
-  logic [EPOCH_W-1:0] start_epoch;
-  logic beat_valid[2];
-  logic beat_ready[2];
-  logic dec_valid[3];
-  logic dec_ready[3];
-  logic [TAG_W-1:0] dec_tag[3];
-  logic dec_mark[3];
+  // write data and responses
+  logic stage_valid;
+  logic stage_ready;
+  logic stage_first;
   logic write_reject;
   logic b_valid;
 
   vgd_inb_write u_write (
       .clk(clk),
       .rst_n(rst_n),
-      .hbm_base(cfg.hbm_base),
-      .hbm_limit(cfg.hbm_limit),
       .decided_valid(decided_valid),
       .decided_ready(decided_ready),
       .decided(decided),
@@ -148,6 +142,47 @@ module vgd_inb
       .b_ready(s_axi_bready),
       .b_id(s_axi_bid),
       .b_resp(s_axi_bresp),
+      .stage_valid(stage_valid),
+      .stage_ready(stage_ready),
+      .stage_first(stage_first),
+      .cqe_valid(cqe.valid),
+      .cqe_ready(cqe.ready),
+      .cqe(cqe.data),
+      .reject(write_reject)
+  );
+
+  // staging
+  logic late_release_valid;
+  logic late_release_ready;
+  logic [EPOCH_W-1:0] late_release_epoch;
+  logic start_valid[2];
+  logic start_ready[2];
+  logic [ADDR_W-1:0] start_addr;
+  logic [LEN_W-1:0] start_len;
+  logic [TAG_W-1:0] start_tag;
+  logic [EPOCH_W-1:0] start_epoch;
+  logic beat_valid[2];
+  logic [$clog2(vgd_inb_pkg::OUT_BEATS+1)-1:0] beat_count[2];
+  logic [DATA_W-1:0] beat_data;
+  logic [STRB_W-1:0] beat_strb;
+  logic beat_last;
+  logic dec_valid[3];
+  logic dec_ready[3];
+  logic [TAG_W-1:0] dec_tag[3];
+  logic dec_mark[3];
+
+  vgd_inb_stage u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hbm_base(cfg.hbm_base),
+      .hbm_limit(cfg.hbm_limit),
+      .beat_valid(stage_valid),
+      .beat_ready(stage_ready),
+      .beat_first(stage_first),
+      .beat_last(s_axi_wlast),
+      .beat_data(s_axi_wdata),
+      .beat_strb(s_axi_wstrb),
+      .burst(decided),
       .miss_valid(utlb.miss_valid),
       .miss_ready(utlb.miss_ready),
       .miss(utlb.miss),
@@ -156,21 +191,20 @@ module vgd_inb
       .late_release_valid(late_release_valid),
       .late_release_ready(late_release_ready),
       .late_release_epoch(late_release_epoch),
-      .cqe_valid(cqe.valid),
-      .cqe_ready(cqe.ready),
-      .cqe(cqe.data),
       .start_valid(start_valid),
       .start_ready(start_ready),
       .start_addr(start_addr),
       .start_len(start_len),
       .start_tag(start_tag),
       .start_epoch(start_epoch),
-      .beat_valid(beat_valid),
-      .beat_ready(beat_ready),
+      .out_valid(beat_valid),
+      .out_count(beat_count),
+      .out_data(beat_data),
+      .out_strb(beat_strb),
+      .out_last(beat_last),
       .discard_valid(dec_valid[2]),
       .discard_ready(dec_ready[2]),
-      .discard_tag(dec_tag[2]),
-      .reject(write_reject)
+      .discard_tag(dec_tag[2])
   );
 
   assign s_axi_bvalid = b_valid && rst_n;
@@ -199,10 +233,10 @@ module vgd_inb
       .start_tag(start_tag),
       .start_epoch(start_epoch),
       .beat_valid(beat_valid[0]),
-      .beat_ready(beat_ready[0]),
-      .beat_data(s_axi_wdata),
-      .beat_strb(s_axi_wstrb),
-      .beat_last(s_axi_wlast),
+      .beat_count(beat_count[0]),
+      .beat_data(beat_data),
+      .beat_strb(beat_strb),
+      .beat_last(beat_last),
       .aw_valid(mem_aw_valid),
       .aw_ready(mem_wr.aw_ready),
       .aw_id(mem_wr.aw_id),
@@ -239,10 +273,10 @@ module vgd_inb
       .start_tag(start_tag),
       .start_epoch(start_epoch),
       .beat_valid(beat_valid[1]),
-      .beat_ready(beat_ready[1]),
-      .beat_data(s_axi_wdata),
-      .beat_strb(s_axi_wstrb),
-      .beat_last(s_axi_wlast),
+      .beat_count(beat_count[1]),
+      .beat_data(beat_data),
+      .beat_strb(beat_strb),
+      .beat_last(beat_last),
       .aw_valid(up_aw_valid),
       .aw_ready(up_wr.aw_ready),
       .aw_id(up_wr.aw_id),
@@ -295,6 +329,10 @@ module vgd_inb
       .tag_write_drive(tag_write.data.entry.drive),
       .inc_valid(inc_valid),
       .inc_tag(inc_tag),
+      .count_pending(count_pending),
+      .fence_lookup_tag(fence_lookup_tag),
+      .fence_lookup_fenced(fence_lookup_fenced),
+      .fence_waiting(fence_waiting),
       .fence_arm_valid(fence_arm.valid),
       .fence_arm_ready(fence_arm.ready),
       .fence_arm_tag(fence_arm.data),

@@ -58,8 +58,20 @@ module vgd_inb_checker
     input logic mem_dec_push_ready,
     input logic up_dec_push_valid,
     input logic up_dec_push_ready,
-    input logic late_push_valid,
-    input logic late_push_ready,
+    input logic stage_miss_push_valid,
+    input logic stage_miss_push_ready,
+    input logic mem_beat_push_valid,
+    input logic mem_beat_push_ready,
+    input logic up_beat_push_valid,
+    input logic up_beat_push_ready,
+    input logic stage_miss_fire,
+    input logic stage_miss_owed,
+    input logic stage_fill_valid,
+    input logic stage_fill_owed,
+    input logic stage_read_fire,
+    input logic stage_read_free,
+    input logic stage_write,
+    input logic stage_write_free,
     input logic request_push_valid,
     input logic request_push_ready,
     input logic order_push_valid,
@@ -120,7 +132,17 @@ module vgd_inb_checker
   assert property (@(posedge clk) disable iff (!rst_n) b_push_valid |-> b_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) mem_dec_push_valid |-> mem_dec_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) up_dec_push_valid |-> up_dec_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) late_push_valid |-> late_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) stage_miss_push_valid |-> stage_miss_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) mem_beat_push_valid |-> mem_beat_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) up_beat_push_valid |-> up_beat_push_ready);
+
+  // tickets: never reused before their fill, and every fill answers an owed ticket
+  assert property (@(posedge clk) disable iff (!rst_n) stage_miss_fire |-> !stage_miss_owed);
+  assert property (@(posedge clk) disable iff (!rst_n) stage_fill_valid |-> stage_fill_owed);
+
+  // staging beats: written only when free, read only when in use
+  assert property (@(posedge clk) disable iff (!rst_n) stage_write |-> stage_write_free);
+  assert property (@(posedge clk) disable iff (!rst_n) stage_read_fire |-> !stage_read_free);
   assert property (@(posedge clk) disable iff (!rst_n) request_push_valid |-> request_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) order_push_valid |-> order_push_ready);
 endmodule

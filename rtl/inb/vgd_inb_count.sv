@@ -12,6 +12,11 @@ module vgd_inb_count
 
     input logic             inc_valid,
     input logic [TAG_W-1:0] inc_tag,
+    input logic             count_pending,
+
+    input  logic [TAG_W-1:0] fence_lookup_tag,
+    output logic             fence_lookup_fenced,
+    output logic             fence_waiting,
 
     input  logic             fence_arm_valid,
     output logic             fence_arm_ready,
@@ -48,10 +53,12 @@ module vgd_inb_count
   logic [NUM_TAGS-1:0] done;
   logic [NUM_TAGS-1:0] inc_fresh;
   logic [NUM_TAGS-1:0] dec_fresh;
+  logic [NUM_TAGS-1:0] fenced;
   logic [ DRIVE_W-1:0] tag_drive [NUM_TAGS];
 
   assign write_lookup_live   = live[write_lookup_tag];
   assign write_lookup_replay = replay[write_lookup_tag];
+  assign fence_lookup_fenced = fenced[fence_lookup_tag];
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -65,11 +72,17 @@ module vgd_inb_count
   logic issue_fence;
   logic [TAG_W-1:0] issue_tag;
 
-  // a fence waits for a cycle without an increment, so every burst counted before it is applied first
-  assign fence_arm_ready = rst_n && !inc_valid;
+  // A fence waits until no burst that passed the fenced check is still uncounted, so every write to
+  // the tag is either counted before the fence or refused after it. Admission stops while it waits.
+  assign fence_arm_ready = rst_n && !inc_valid && !count_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fence_waiting <= 1'b0;
+    else fence_waiting <= fence_arm_valid && !fence_arm_ready;
+  end
   assign issue_valid = inc_valid || fence_arm_valid;
   assign issue_fence = !inc_valid;
-  assign issue_tag = inc_valid ? inc_tag : fence_arm_tag;
+  assign issue_tag   = inc_valid ? inc_tag : fence_arm_tag;
 
   // decrement issue, round robin over the sources
   logic [SOURCE_W-1:0] last_source;
@@ -305,7 +318,9 @@ module vgd_inb_count
       done <= '0;
       inc_fresh <= '0;
       dec_fresh <= '0;
+      fenced <= '0;
     end else begin
+      if (fence_arm_valid && fence_arm_ready) fenced[fence_arm_tag] <= 1'b1;
       if (inc_write) inc_fresh[inc_write_tag] <= 1'b1;
       if (dec_write) dec_fresh[dec_write_tag] <= 1'b1;
       if (dec_stage_valid && dec_stage_mark) replay[dec_stage_tag] <= 1'b1;
@@ -328,6 +343,7 @@ module vgd_inb_count
         done[tag_write_tag] <= 1'b0;
         inc_fresh[tag_write_tag] <= 1'b0;
         dec_fresh[tag_write_tag] <= 1'b0;
+        fenced[tag_write_tag] <= 1'b0;
       end
     end
   end

@@ -37,6 +37,11 @@ module vgd_inb_decode
     output logic             inc_valid,
     output logic [TAG_W-1:0] inc_tag,
 
+    output logic [TAG_W-1:0] fence_lookup_tag,
+    input  logic             fence_lookup_fenced,
+    input  logic             fence_waiting,
+    output logic             count_pending,
+
     output logic     decided_valid,
     input  logic     decided_ready,
     output decided_t decided
@@ -74,7 +79,7 @@ module vgd_inb_decode
 
   assign in_flight = (IN_FLIGHT_W + 2)'(decided_count) + (IN_FLIGHT_W + 2)'(s1_valid)
       + (IN_FLIGHT_W + 2)'(s2_valid) + (IN_FLIGHT_W + 2)'(s3_valid);
-  assign aw_ready = rst_n && (in_flight < (IN_FLIGHT_W + 2)'(DECIDED_DEPTH));
+  assign aw_ready = rst_n && !fence_waiting && (in_flight < (IN_FLIGHT_W + 2)'(DECIDED_DEPTH));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -217,8 +222,22 @@ module vgd_inb_decode
     if (s1_valid) s2 <= s1_decided;
   end
 
-  // stage two: micro-TLB lookup, counted by the ATC in this cycle on a hit
-  assign utlb_valid = rst_n && s2_valid && s2.kind == BURST_DATA;
+  // stage two: a write to a tag whose fence has been issued is refused before its lookup
+  decided_t s2_decided;
+
+  assign fence_lookup_tag = s2.tag;
+  assign count_pending = s2_valid && s2.kind == BURST_DATA && !fence_lookup_fenced;
+
+  always_comb begin
+    s2_decided = s2;
+    if (s2.kind == BURST_DATA && fence_lookup_fenced) begin
+      s2_decided.kind = BURST_DISCARD;
+      s2_decided.resp = RESP_SLVERR;
+    end
+  end
+
+  // micro-TLB lookup, counted by the ATC in this cycle on a hit
+  assign utlb_valid = rst_n && count_pending;
   assign utlb_request.stream = s2.stream;
   assign utlb_request.pasid = s2.pasid;
   assign utlb_request.vpn = s2.address[ADDR_W-1:PAGE_SHIFT];
@@ -226,7 +245,7 @@ module vgd_inb_decode
 
   always_ff @(posedge clk) begin
     if (s2_valid) begin
-      s3 <= s2;
+      s3 <= s2_decided;
       s3_hit <= utlb_valid && utlb_hit;
       s3_ppn <= utlb_ppn;
       s3_epoch <= utlb_epoch;

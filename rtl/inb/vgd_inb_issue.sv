@@ -15,11 +15,11 @@ module vgd_inb_issue
     input  logic [  TAG_W-1:0] start_tag,
     input  logic [EPOCH_W-1:0] start_epoch,
 
-    input  logic              beat_valid,
-    output logic              beat_ready,
-    input  logic [DATA_W-1:0] beat_data,
-    input  logic [STRB_W-1:0] beat_strb,
-    input  logic              beat_last,
+    input  logic                           beat_valid,
+    output logic [$clog2(OUT_BEATS+1)-1:0] beat_count,
+    input  logic [             DATA_W-1:0] beat_data,
+    input  logic [             STRB_W-1:0] beat_strb,
+    input  logic                           beat_last,
 
     output logic                   aw_valid,
     input  logic                   aw_ready,
@@ -117,18 +117,24 @@ module vgd_inb_issue
   assign aw_size = SIZE_W'(BEAT_SHIFT);
   assign aw_user = USER;
 
-  // write data
-  vgd_skid #(
-      .WIDTH(DATA_W + STRB_W + 1)
+  // write data; the reader counts these entries before it reads a beat, so no push is refused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic beat_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  vgd_fifo #(
+      .WIDTH(DATA_W + STRB_W + 1),
+      .DEPTH(OUT_BEATS)
   ) u_w (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(beat_valid),
-      .in_ready(beat_ready),
-      .in_data({beat_data, beat_strb, beat_last}),
-      .out_valid(w_valid),
-      .out_ready(w_ready),
-      .out_data({w_data, w_strb, w_last})
+      .push_valid(beat_valid),
+      .push_ready(beat_push_ready),
+      .push_data({beat_data, beat_strb, beat_last}),
+      .pop_valid(w_valid),
+      .pop_ready(w_ready),
+      .pop_data({w_data, w_strb, w_last}),
+      .count(beat_count)
   );
 
   // responses: release the epoch now, queue the count decrement

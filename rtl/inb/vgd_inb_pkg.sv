@@ -5,7 +5,14 @@ package vgd_inb_pkg;
   localparam int unsigned OUT_IDS = 1 << CLIENT_ID_W;
   localparam int unsigned CQE_PER_BEAT = BEAT_BYTES / 16;
   localparam int unsigned BEAT_ADDR_W = 9;
-  localparam int unsigned WAIT_W = 9;
+  localparam int unsigned STAGE_SLOTS = 256;
+  localparam int unsigned STAGE_SLOT_W = $clog2(STAGE_SLOTS);
+  localparam int unsigned BANK_BEATS = STAGE_BEATS / 2;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_BEATS);
+  localparam int unsigned BEAT_REF_W = BANK_ADDR_W + 1;
+  localparam int unsigned WHEEL_W = 9;
+  localparam int unsigned MISS_DEPTH = 4;
+  localparam int unsigned OUT_BEATS = 3;
 
   // beat numbers of the completion queues within a control chunk
   localparam logic [BEAT_ADDR_W-1:0] CQ_FIRST_BEAT = BEAT_ADDR_W'(CHUNK_CQ_OFFSET >> BEAT_SHIFT);
@@ -35,6 +42,29 @@ package vgd_inb_pkg;
     logic [BEAT_ADDR_W-1:0] beat;
     logic [SQ_IDX_W-1:0] depth_m1;
   } decided_t;
+
+  // staged burst, written when its last beat is stored
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [1:0] len;
+    logic [3:0][BEAT_REF_W-1:0] beats;
+    logic [PAGE_SHIFT-1:0] offset;
+    logic [VPN_W-1:0] page;
+    logic [EPOCH_W-1:0] epoch;
+  } stage_desc_t;
+
+  typedef struct packed {
+    logic [VPN_W-1:0]   page;
+    logic [EPOCH_W-1:0] epoch;
+  } stage_fill_t;
+
+  typedef struct packed {
+    logic [STAGE_SLOT_W-1:0] slot;
+    logic [DRIVE_W-1:0] stream;
+    logic [PASID_W-1:0] pasid;
+    logic [VPN_W-1:0] vpn;
+    page_size_e page_size;
+  } stage_miss_t;
 
   // physical page from the page base and the virtual page
   function automatic logic [VPN_W-1:0] physical_page(logic [VPN_W-1:0] ppn, logic [VPN_W-1:0] vpn,

@@ -9,11 +9,15 @@
 ../../../rtl/lib/vgd_fifo.sv
 ../../../rtl/lib/vgd_skid.sv
 ../../../rtl/lib/vgd_ram_1r1w.sv
+../../../rtl/lib/vgd_ram_1p.sv
 ../../../rtl/inb/vgd_inb_pkg.sv
+../../../rtl/inb/vgd_inb_pick.sv
+../../../rtl/inb/vgd_inb_slot_fifo.sv
 ../../../rtl/inb/vgd_inb_decode.sv
 ../../../rtl/inb/vgd_inb_count.sv
 ../../../rtl/inb/vgd_inb_issue.sv
 ../../../rtl/inb/vgd_inb_write.sv
+../../../rtl/inb/vgd_inb_stage.sv
 ../../../rtl/inb/vgd_inb_read.sv
 ../../../rtl/inb/vgd_inb.sv
 ../../../rtl/inb/vgd_inb_checker.sv

@@ -87,6 +87,7 @@ struct ReadBurst {
 
 struct Command {
   uint64_t serial;
+  int tag = -1;
   bool live = false;
   int drive;
   uint64_t va;
@@ -103,6 +104,7 @@ struct Expected {
   uint64_t command;
   uint64_t burst;
   bool landed = false;
+  bool optional = false;  // write raced its fence: refused or counted
 };
 
 struct OutBurst {
@@ -123,6 +125,8 @@ struct PendingB {
 
 struct Fill {
   uint64_t due;
+  uint64_t miss_cycle;
+  uint64_t owner;
   uint16_t ticket;
   int result;
   uint64_t ppn;
@@ -141,6 +145,14 @@ struct Policy {
   int b_error_pct = 0;
   int bready_pct = 100, rready_pct = 100, cqe_ready_pct = 100;
   int read_ready_pct = 100, rdata_pct = 100, fence_ready_pct = 100;
+  int miss_tag = -1;  // lookups for this tag always miss, others always hit
+};
+
+struct BExpect {
+  uint8_t id;
+  int resp;
+  bool either;
+  uint64_t burst;
 };
 
 class Bench {
@@ -166,7 +178,9 @@ class Bench {
   std::set<uint64_t> bursts_out;                        // input bursts seen at an output
   std::deque<WriteBurst> aw_queue;
   std::deque<std::pair<WriteBurst, int>> w_queue;  // burst, next beat
-  std::deque<std::pair<uint8_t, int>> b_expect;
+  std::deque<BExpect> b_expect;
+  std::set<uint64_t> refused_racers;
+  uint64_t releases = 0;
   int w_bursts_done = 0, b_seen = 0;
   std::deque<ReadBurst> ar_queue;
   std::deque<std::tuple<uint8_t, uint64_t, int>> read_expect;  // id, offset, len for sub
@@ -256,6 +270,7 @@ class Bench {
     aw_queue.clear();
     w_queue.clear();
     b_expect.clear();
+    refused_racers.clear();
     ar_queue.clear();
     read_expect.clear();
     r_expect.clear();
@@ -310,6 +325,7 @@ class Bench {
     Command& c = tags[tag];
     c = Command();
     c.serial = next_serial++;
+    c.tag = tag;
     c.live = true;
     c.drive = drive;
     uint64_t region = 0x7f0000000ull + (c.serial << 4) + (page_size == 2 ? 0 : 0);
@@ -368,6 +384,7 @@ class Bench {
   // the contract's outcome of a write, judged when its AW is accepted
   void judge_write(const WriteBurst& b) {
     int resp = kOkay;
+    bool either = false;
     int requester_drive = -1;
     for (int d = kDrives - 1; d >= 0; d--)
       if (drive_on[d] && requester[d] == b.user) requester_drive = d;
@@ -415,6 +432,16 @@ class Bench {
           resp = kSlverr;
         } else {
           Command& c = it->second;
+          bool fence_now = dut->fence_arm_valid && dut->fence_arm_ready && int(dut->fence_arm_tag) == tag;
+          bool fence_queued = false;
+          for (auto& [t, n] : fence_queue) fence_queued = fence_queued || t == tag;
+          if (c.armed || fence_now) {
+            resp = kSlverr;
+            expected_rejects++;
+            b_expect.push_back({b.id, resp, false, b.serial});
+            return;
+          }
+          either = fence_queued;
           for (int k = 0; k <= b.len; k++) {
             for (int j = 0; j < 128; j++) {
               if (!b.beats[k].strb[j]) continue;
@@ -423,14 +450,14 @@ class Bench {
               int route = ((pa >> 12) >= kHbmBase && (pa >> 12) < kHbmLimit) ? 0 : 1;
               auto key = std::make_pair(route, pa);
               if (expect.count(key)) fail("test wrote one physical byte twice");
-              expect[key] = Expected{b.beats[k].data[j], c.serial, b.serial, false};
+              expect[key] = Expected{b.beats[k].data[j], c.serial, b.serial, false, either};
             }
           }
         }
       }
     }
     if (resp != kOkay) expected_rejects++;
-    b_expect.push_back({b.id, resp});
+    b_expect.push_back({b.id, resp, either, b.serial});
   }
 
   void send_read(int drive, uint64_t addr, int len, int size = 7, int burst = 1) {
@@ -539,6 +566,9 @@ class Bench {
     } else {
       dut->fence_arm_valid = 0;
     }
+    // a burst still without its fill 257 cycles after the miss is discarded
+    for (auto& f : fills)
+      if (cycle - f.miss_cycle == uint64_t(kTimeout) + 1) taint(f.owner);
     // fills due this cycle, one at a time
     dut->fill_valid = 0;
     for (size_t i = 0; i < fills.size(); i++) {
@@ -549,6 +579,7 @@ class Bench {
         dut->fill_ppn = fills[i].ppn;
         dut->fill_epoch = fills[i].epoch;
         if (fills[i].result == kHit) epoch_count[fills[i].epoch]++;
+        if (fills[i].result != kHit || cycle - fills[i].miss_cycle > uint64_t(kTimeout)) taint(fills[i].owner);
         ticket_open.erase(fills[i].ticket);
         fills.erase(fills.begin() + i);
         break;
@@ -601,7 +632,12 @@ class Bench {
     // micro-TLB answers in the same cycle
     dut->lookup_hit = 0;
     if (dut->lookup_valid) {
-      if (rng.chance(policy.hit_pct)) {
+      bool hit = rng.chance(policy.hit_pct);
+      if (policy.miss_tag >= 0) {
+        auto owner = region_owner.find({uint32_t(dut->lookup_pasid), (uint64_t(dut->lookup_vpn) << 12) >> 17});
+        hit = owner == region_owner.end() || by_serial[owner->second]->tag != policy.miss_tag;
+      }
+      if (hit) {
         dut->lookup_hit = 1;
         dut->lookup_ppn = page_base(dut->lookup_pasid, dut->lookup_vpn, dut->lookup_page_size);
         dut->lookup_epoch = current_epoch;
@@ -642,7 +678,12 @@ class Bench {
       if (b_expect.empty() || b_seen >= w_bursts_done) {
         fail("B without a finished burst");
       } else {
-        auto [id, resp] = b_expect.front();
+        auto [id, resp, either, serial] = b_expect.front();
+        if (either && dut->s_axi_bresp == kSlverr) {
+          resp = kSlverr;
+          expected_rejects++;
+          refused_racers.insert(serial);
+        }
         if (dut->s_axi_bid != id || dut->s_axi_bresp != resp)
           fail("B id/resp " + std::to_string(dut->s_axi_bid) + "/" + std::to_string(dut->s_axi_bresp) +
                " expected " + std::to_string(id) + "/" + std::to_string(resp));
@@ -704,10 +745,11 @@ class Bench {
       f.ppn = page_base(dut->miss_pasid, dut->miss_vpn, dut->miss_page_size);
       f.epoch = current_epoch;
       f.due = cycle + latency;
+      f.miss_cycle = cycle;
       uint64_t va = dut->miss_vpn << 12;
       auto owner = region_owner.find({dut->miss_pasid, va >> 17});
       if (owner == region_owner.end()) fail("miss for a page of no command");
-      else if (f.result != kHit || latency > kTimeout) taint(owner->second);
+      else f.owner = owner->second;
       fills.push_back(f);
     }
     if (dut->release_mem_valid && dut->release_mem_ready) release(dut->release_mem_epoch);
@@ -718,6 +760,7 @@ class Bench {
   }
 
   void release(int epoch) {
+    releases++;
     if (--epoch_count[epoch] < 0) fail("epoch released more often than counted");
   }
 
@@ -759,7 +802,7 @@ class Bench {
     Command& c = it->second;
     if (out_outstanding[c.serial] != 0) fail("fence_done with writes unacknowledged");
     for (auto& [key, e] : expect)
-      if (e.command == c.serial && !e.landed && !c.tainted) {
+      if (e.command == c.serial && !e.landed && !c.tainted && !e.optional) {
         fail("fence_done before data landed, tag " + std::to_string(tag));
         break;
       }
@@ -862,6 +905,13 @@ class Bench {
     for (auto& [key, e] : expect) {
       auto c = by_serial.find(e.command);
       bool tainted = c != by_serial.end() && c->second->tainted;
+      if (e.optional && refused_racers.count(e.burst)) {
+        if (e.landed) {
+          fail("refused write landed");
+          break;
+        }
+        continue;
+      }
       if (!e.landed && !tainted && strict_landing) {
         fail("byte never landed");
         break;
@@ -1047,7 +1097,7 @@ void test_timeout(Bench& b) {
   b.send_write(b.make_write(7, b.data_addr(41, 0x0), 0));
   uint64_t start = b.cycle;
   b.run_until_idle(5000);
-  if (b.cycle - start < 2 * kTimeout) b.fail("timed-out bursts resolved too early");
+  if (b.cycle - start < kTimeout) b.fail("timed-out bursts resolved too early");
   b.arm_fence(40);
   b.arm_fence(41);
   b.run_until_idle(2000);
@@ -1198,6 +1248,267 @@ void test_reset(Bench& b) {
   b.final_checks();
 }
 
+
+// every burst staged at full rate, fills after 50 to 200 cycles
+void test_staged_rate(Bench& b, int len, double* low_fraction) {
+  b.reset(4);
+  b.policy.hit_pct = 0;
+  b.policy.fill_min = 50;
+  b.policy.fill_max = 200;
+  b.open_command(300, 2, 0, 0x20000, 0);
+  b.open_command(301, 3, 0, 0x20000, 1);
+  for (int i = 0; i < 2048 / (len + 1); i++) {
+    int tag = 300 + (i & 1);
+    b.send_write(b.make_write(tag - 298, b.data_addr(tag, 128 * (len + 1) * (i / 2)), len));
+  }
+  for (int i = 0; i < 20; i++) b.step();
+  b.measuring = true;
+  while (!b.w_queue.empty() && b.cycle < 20000) b.step();
+  b.measuring = false;
+  b.run_until_idle(6000);
+  b.arm_fence(300);
+  b.arm_fence(301);
+  b.run_until_idle(2000);
+  b.final_checks();
+  for (int t : {300, 301})
+    if (b.tags[t].tainted) b.fail("staged burst discarded with fills inside the timeout");
+  *low_fraction = b.wvalid_cycles ? double(b.wready_low) / double(b.wvalid_cycles) : 1.0;
+  if (*low_fraction >= 0.01) b.fail("inbound ready low on " + std::to_string(*low_fraction * 100) + "% of cycles");
+}
+
+// hits of other commands pass a burst that waits for its fill
+void test_hits_pass(Bench& b) {
+  b.reset(4);
+  b.policy.miss_tag = 310;
+  b.policy.fill_min = 180;
+  b.policy.fill_max = 180;
+  b.open_command(310, 0, 0, 0x4000, 0);
+  b.open_command(311, 1, 0, 0x8000, 0);
+  b.send_write(b.make_write(0, b.data_addr(310, 0), 1));
+  for (int i = 0; i < 32; i++) b.send_write(b.make_write(1, b.data_addr(311, 0x100 * i), 1));
+  bool filled = false, checked = false;
+  b.on_cycle = [&] {
+    if (b.dut->fill_valid) filled = true;
+    if (filled && !checked) {
+      checked = true;
+      for (auto& [key, e] : b.expect)
+        if (e.command == b.tags[311].serial && !e.landed) {
+          b.fail("hit waited behind a staged burst");
+          break;
+        }
+    }
+  };
+  b.run_until_idle(3000);
+  b.on_cycle = nullptr;
+  if (!checked) b.fail("no fill seen");
+  b.arm_fence(310);
+  b.arm_fence(311);
+  b.run_until_idle(2000);
+  b.final_checks();
+}
+
+// both masters stop accepting; staging absorbs the link
+void test_backpressure(Bench& b) {
+  b.reset(4);
+  b.open_command(320, 4, 0, 0x20000, 0);
+  b.open_command(321, 5, 0, 0x20000, 0);
+  for (int i = 0; i < 200; i++) {
+    int tag = 320 + (i & 1);
+    b.send_write(b.make_write(tag - 316, b.data_addr(tag, 256 * (i / 2)), 1));
+  }
+  b.policy.aw_ready_pct = 0;
+  b.policy.w_ready_pct = 0;
+  for (int i = 0; i < 10; i++) b.step();
+  b.measuring = true;
+  for (int i = 0; i < 400 && !b.w_queue.empty(); i++) b.step();
+  b.measuring = false;
+  if (b.wready_low != 0) b.fail("link stalled by output back-pressure, " + std::to_string(b.wready_low) + " cycles");
+  if (!b.w_queue.empty()) b.fail("staging did not take 400 beats");
+  b.policy.aw_ready_pct = 60;
+  b.policy.w_ready_pct = 60;
+  b.run_until_idle(8000);
+  b.arm_fence(320);
+  b.arm_fence(321);
+  b.run_until_idle(2000);
+  b.final_checks();
+}
+
+// a CQE passes the command's own staged data; the fence waits for that data
+void test_cqe_while_staged(Bench& b) {
+  b.reset(4);
+  b.policy.miss_tag = 330;
+  b.policy.fill_min = 200;
+  b.policy.fill_max = 200;
+  b.open_command(330, 6, 0, 0x4000, 0);
+  b.send_write(b.make_write(6, b.data_addr(330, 0x1000), 1));
+  WriteBurst cq = b.make_write(6, b.chunk_addr(6, 0x2000), 0);
+  for (int j = 0; j < 128; j++) cq.beats[0].strb[j] = j < 16;
+  b.send_write(cq);
+  bool cqe_seen = false, fill_seen = false, done_seen = false;
+  uint64_t cqe_cycle = 0;
+  b.on_cycle = [&] {
+    if (b.dut->fill_valid) fill_seen = true;
+    if (b.dut->cqe_valid && b.dut->cqe_ready && !cqe_seen) {
+      cqe_seen = true;
+      cqe_cycle = b.cycle;
+      if (fill_seen) b.fail("CQE waited for the staged burst's fill");
+      b.arm_fence(330);
+    }
+    if (b.dut->fence_done_valid && b.dut->fence_done_ready) {
+      done_seen = true;
+      if (!fill_seen) b.fail("fence_done before the staged data's fill");
+    }
+  };
+  b.run_until_idle(3000);
+  b.on_cycle = nullptr;
+  if (!cqe_seen || !done_seen) b.fail("CQE or fence_done missing");
+  if (cqe_seen && cqe_cycle > 40) b.fail("CQE late: cycle " + std::to_string(cqe_cycle));
+  b.final_checks();
+}
+
+// fill 256 cycles after the miss handshake is used, 257 is too late
+void test_timeout_boundary(Bench& b, int latency) {
+  b.reset(4);
+  b.policy.miss_tag = 340;
+  b.policy.fill_min = latency;
+  b.policy.fill_max = latency;
+  b.open_command(340, 7, 0, 0x4000, 0);
+  b.send_write(b.make_write(7, b.data_addr(340, 0x2000), 1));
+  uint64_t releases_at_fill = 0;
+  bool filled = false;
+  b.on_cycle = [&] {
+    if (b.dut->fill_valid) {
+      filled = true;
+      releases_at_fill = b.releases;
+    }
+  };
+  b.run_until_idle(3000);
+  b.on_cycle = nullptr;
+  b.arm_fence(340);
+  b.run_until_idle(2000);
+  b.final_checks();
+  bool landed = false;
+  for (auto& [key, e] : b.expect) landed = landed || e.landed;
+  bool late = latency > kTimeout;
+  if (!filled) b.fail("no fill");
+  if (late && (landed || !b.tags[340].tainted || b.replay_marks != 1)) b.fail("late fill did not discard the burst");
+  if (!late && (!landed || b.tags[340].tainted)) b.fail("fill inside the timeout did not issue the burst");
+  // a late HIT is released at once, within a few cycles of the fill
+  if (late && b.releases != releases_at_fill + 1) b.fail("late fill epoch not released");
+}
+
+// a late HIT fill long after the timeout releases its epoch count
+void test_late_fill(Bench& b) {
+  b.reset(4);
+  b.policy.miss_tag = 350;
+  b.policy.fill_min = 700;
+  b.policy.fill_max = 700;
+  b.open_command(350, 1, 0, 0x4000, 0);
+  b.open_command(351, 2, 0, 0x4000, 0);
+  b.send_write(b.make_write(1, b.data_addr(350, 0x0), 0));
+  b.send_write(b.make_write(2, b.data_addr(351, 0x0), 1));
+  uint64_t fill_cycle = 0, release_cycle = 0;
+  b.on_cycle = [&] {
+    if (b.dut->fill_valid) fill_cycle = b.cycle;
+    if (fill_cycle && !release_cycle && (b.dut->release_mem_valid || b.dut->release_up_valid)) release_cycle = b.cycle;
+  };
+  b.run_until_idle(3000);
+  b.on_cycle = nullptr;
+  b.arm_fence(350);
+  b.arm_fence(351);
+  b.run_until_idle(2000);
+  b.final_checks();
+  if (!fill_cycle || !release_cycle || release_cycle > fill_cycle + 4) b.fail("late fill not released at once");
+  if (!b.tags[350].tainted || b.tags[351].tainted) b.fail("replay marks");
+}
+
+// staging full: wready low, nothing lost
+void test_staging_full(Bench& b) {
+  b.reset(4);
+  b.open_command(360, 0, 0, 0x20000, 0);
+  b.open_command(361, 1, 0, 0x20000, 0);
+  for (int i = 0; i < 300; i++) {
+    int tag = 360 + (i & 1);
+    b.send_write(b.make_write(tag - 360, b.data_addr(tag, 512 * (i / 2)), 3));
+  }
+  b.policy.aw_ready_pct = 0;
+  b.policy.w_ready_pct = 0;
+  uint64_t beats = 0;
+  b.on_cycle = [&] {
+    if (b.dut->s_axi_wvalid && b.dut->s_axi_wready) beats++;
+  };
+  for (int i = 0; i < 3000; i++) b.step();
+  uint64_t held = beats;
+  for (int i = 0; i < 500; i++) b.step();
+  if (beats != held) b.fail("beats accepted with staging full");
+  // staging holds 1,024 beats; the issue queues hold at most 3 beats per master
+  if (held < 1024 || held > 1024 + 6) b.fail("staging took " + std::to_string(held) + " beats");
+  b.on_cycle = nullptr;
+  b.policy.aw_ready_pct = 80;
+  b.policy.w_ready_pct = 80;
+  b.run_until_idle(10000);
+  b.arm_fence(360);
+  b.arm_fence(361);
+  b.run_until_idle(2000);
+  b.final_checks();
+}
+
+// writes race the fence of their tag: each is counted before fence_done or refused
+void test_fence_race(Bench& b) {
+  b.reset(4);
+  b.policy.b_min = 20;
+  b.policy.b_max = 60;
+  for (int round = 0; round < 12; round++) {
+    int tag = 370 + round;
+    b.open_command(tag, round % kDrives, 0, 0x8000, 0);
+    for (int i = 0; i < 4; i++) b.send_write(b.make_write(round % kDrives, b.data_addr(tag, 0x400 * i), 0));
+    b.arm_fence(tag);
+    for (int i = 0; i < round % 4; i++) b.step();
+    for (int i = 4; i < 12; i++) b.send_write(b.make_write(round % kDrives, b.data_addr(tag, 0x400 * i), 0));
+    b.run_until_idle(3000);
+  }
+  b.final_checks();
+  if (b.rejects == 0) b.fail("no racing write was refused");
+}
+
+// a CQ burst with a bad later beat delivers none of its entries
+void test_cq_bursts(Bench& b) {
+  b.reset(4);
+  auto burst = [&](int drive, uint32_t offset, int len) {
+    WriteBurst w = b.make_write(drive, b.chunk_addr(drive, offset), len);
+    return w;
+  };
+  b.send_write(burst(2, 0x2000, 1));  // 16 entries, drive 2 depth 47
+  WriteBurst bad = burst(2, 0x2100, 1);
+  bad.beats[1].strb[40] = false;      // partial entry in the second beat
+  b.send_write(bad);
+  b.send_write(burst(2, 0x2200, 3));  // runs past depth 47 in its last beat
+  b.send_write(burst(3, 0x2000, 2));
+  b.send_write(burst(0, 0x4000, 1));  // admin CQ then a reserved beat
+  b.run_until_idle(3000);
+  b.final_checks();
+}
+
+// reset with bursts in staging and masters stalled, then traffic again
+void test_reset_staged(Bench& b) {
+  b.reset(4);
+  b.policy.hit_pct = 50;
+  b.policy.fill_min = 100;
+  b.policy.fill_max = 250;
+  b.policy.aw_ready_pct = 10;
+  b.policy.w_ready_pct = 10;
+  random_traffic(b, 150, false);
+  for (int i = 0; i < 60; i++) b.step();
+  b.reset(3);
+  b.rejects = b.expected_rejects = b.replay_marks = 0;
+  b.policy = Policy();
+  b.open_command(380, 3, 0, 0x4000, 0);
+  b.send_write(b.make_write(3, b.data_addr(380, 0), 1));
+  b.send_read(3, b.chunk_addr(3, 0), 0);
+  random_traffic(b, 150, false);
+  b.run_until_idle(20000);
+  b.final_checks();
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1243,6 +1554,31 @@ int main(int argc, char** argv) {
     }
   }
   run("reset_mid_traffic", test_reset);
+  for (int len : {0, 1}) {
+    double low = 1.0;
+    Bench b(0x5eed);
+    test_staged_rate(b, len, &low);
+    char note[96];
+    snprintf(note, sizeof note, "wready low %.3f%% of W cycles", low * 100);
+    std::string name = "staged_rate_" + std::to_string((len + 1) * 128) + "B";
+    if (b.errors.empty()) {
+      printf("PASS %s %s\n", name.c_str(), note);
+      passed++;
+    } else {
+      printf("FAIL %s %s (%s)\n", name.c_str(), b.errors[0].c_str(), note);
+      failed++;
+    }
+  }
+  run("hits_pass_staged", test_hits_pass);
+  run("backpressure_absorbed", test_backpressure);
+  run("cqe_while_staged", test_cqe_while_staged);
+  run("timeout_fill_256", [](Bench& b) { test_timeout_boundary(b, kTimeout); });
+  run("timeout_fill_257", [](Bench& b) { test_timeout_boundary(b, kTimeout + 1); });
+  run("late_fill_release", test_late_fill);
+  run("staging_full", test_staging_full);
+  run("fence_race", test_fence_race);
+  run("cq_bad_later_beat", test_cq_bursts);
+  run("reset_with_staged", test_reset_staged);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
