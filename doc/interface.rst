@@ -609,9 +609,10 @@ any other read in the aperture                   SLVERR
 Refused read bursts return every beat with the error and zero data. Each refused
 access is counted in REJECT_COUNT and EVENT_STATUS[2].
 
-A tag is live from the moment its command is placed in the SQ until the command is
-done. Writes that arrive for a tag after it is done are refused, so a drive that
-writes after posting its completion entry loses that data and gets SLVERR.
+A tag is live from the moment its command is placed in the SQ until the bridge
+consumes the command's completion queue entry. Writes that arrive for a tag after
+that are refused, so a drive that writes after posting its completion entry loses
+that data and gets SLVERR.
 
 Translation
 -----------

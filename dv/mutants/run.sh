@@ -4,14 +4,16 @@ set -euo pipefail
 
 usage() {
   cat <<'EOF'
-usage: run.sh [--units "atc inb"] [--ids "m1 m7"] [--table FILE] [--root DIR] [--out DIR]
-              [--build CMD] [--test CMD] [--cycles N] [--wall SECONDS] [--keep]
-  --build   run in the copy before the test; a failure is a build error, not a kill
-            (default: make sim-build)
-  --test    run in the copy; {test} and {cycles} are substituted
-            (default: make sim-test TEST={test} MAX_CYCLES={cycles})
-  --cycles  cycle watchdog handed to the test (default 2000000)
-  --wall    wall-clock limit of one test in seconds; reaching it is no kill (default 1200)
+usage: run.sh [--units "atc regs"] [--ids "m1 m7"] [--jobs N] [--wall SECONDS]
+              [--table FILE] [--root DIR] [--out DIR] [--keep]
+  --units  run the rows of these units only (default: every row)
+  --ids    run these rows only
+  --jobs   copies built and run at once (default: nproc)
+  --wall   wall-clock limit of one build and test; reaching it is no kill (default 420)
+  --keep   keep the copies under the output directory
+Each row prints killed, survived, waived, build-error, line-gone, time-out or
+baseline-fail. Killed and waived rows pass, survivors, time-outs and baseline
+failures fail, and rows that no longer build or whose line is gone must leave the table.
 EOF
   exit 2
 }
@@ -22,124 +24,135 @@ table=""
 out=""
 units=""
 ids=""
-build_cmd=${MUTANT_BUILD:-"make sim-build"}
-test_cmd=${MUTANT_TEST:-"make sim-test TEST={test} MAX_CYCLES={cycles}"}
-cycles=2000000
-wall=1200
+jobs=$(nproc)
+wall=420
 keep=0
 
 while [ $# -gt 0 ]; do
   case "$1" in
     --units) units=$2; shift 2 ;;
     --ids) ids=$2; shift 2 ;;
+    --jobs) jobs=$2; shift 2 ;;
+    --wall) wall=$2; shift 2 ;;
     --table) table=$2; shift 2 ;;
     --root) root=$(cd "$2" && pwd); shift 2 ;;
     --out) out=$2; shift 2 ;;
-    --build) build_cmd=$2; shift 2 ;;
-    --test) test_cmd=$2; shift 2 ;;
-    --cycles) cycles=$2; shift 2 ;;
-    --wall) wall=$2; shift 2 ;;
     --keep) keep=1; shift ;;
     *) usage ;;
   esac
 done
 table=${table:-$root/dv/mutants/mutants.tsv}
-out=${out:-$root/build/mutants}
 waivers=$(dirname "$table")/waivers.tsv
+out=${out:-$root/build/mutants}
 
 [ -f "$table" ] || { echo "no mutant table at $table" >&2; exit 1; }
 if [ -f "$waivers" ]; then
-  awk -F'\t' '!/^#/ && NF > 0 && ($2 == "" || NF < 2) { bad = 1 } END { exit bad }' "$waivers" ||
+  awk -F'\t' '!/^#/ && NF > 0 && (NF < 2 || $2 == "") { bad = 1 } END { exit bad }' "$waivers" ||
     { echo "every waiver needs a reason in its second column" >&2; exit 1; }
   [ "$(grep -cv '^#' "$waivers" || true)" -le 2 ] || { echo "more than two mutants waived" >&2; exit 1; }
 fi
-mkdir -p "$out"
-results="$out/results.tsv"
-printf 'id\tunit\ttest\tresult\n' > "$results"
 
-selected() {
-  local id=$1 unit=$2
-  if [ -n "$units" ] && [[ " $units " != *" $unit "* ]]; then return 1; fi
-  if [ -n "$ids" ] && [[ " $ids " != *" $id "* ]]; then return 1; fi
-  return 0
-}
+rm -rf "$out"
+mkdir -p "$out"
+
+# selected rows
+awk -F'\t' -v units=" $units " -v ids=" $ids " '
+  $1 ~ /^m[0-9]+$/ && (units == "  " || index(units, " " $2 " ")) && (ids == "  " || index(ids, " " $1 " "))
+' "$table" > "$out/rows"
+[ -s "$out/rows" ] || { echo "no rows selected"; echo "0 passed, 1 failed"; exit 1; }
+cut -f9 "$out/rows" | sort -u > "$out/tests"
 
 copy_tree() {
-  rm -rf "$1"
   mkdir -p "$1"
   rsync -a --exclude /build --exclude /.git "$root"/ "$1"/
 }
 
-run_test() {
-  local dir=$1 test=$2 log=$3
-  local command=${test_cmd//\{test\}/$test}
-  command=${command//\{cycles\}/$cycles}
-  (cd "$dir" && timeout "$wall" bash -c "$command") > "$log" 2>&1
-}
-
-# the named test must pass unmutated before a failure can count as a kill
-declare -A baseline
-check_baseline() {
-  local test=$1
-  [ -n "${baseline[$test]:-}" ] && return
-  local dir="$out/baseline"
-  copy_tree "$dir"
-  if ! (cd "$dir" && bash -c "$build_cmd") > "$out/baseline-build.log" 2>&1; then
-    baseline[$test]=build-error
-  elif run_test "$dir" "$test" "$out/baseline-$test.log"; then
-    baseline[$test]=pass
+# build and test in a copy, leaving one word in NAME.result
+run_copy() {
+  local name=$1 test=$2 dir=$out/$1 status
+  local log=$out/$name.log
+  (cd "$dir" && BUILD_DIR=$dir/build/test timeout --kill-after=10 "$wall" bash "$test") > "$log" 2>&1 && status=0 || status=$?
+  if [ "$status" -eq 0 ]; then
+    echo pass
+  elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    echo time-out
+  elif [ -z "$(find "$dir/build/test" -type f -name 'tb_*' -perm -u+x 2>/dev/null)" ]; then
+    echo build-error
   else
-    baseline[$test]=fail
-  fi
-  echo "baseline $test: ${baseline[$test]}"
+    echo fail
+  fi > "$out/$name.result"
+  [ "$keep" -eq 1 ] || rm -rf "$dir"
 }
 
-killed=0
-survived=0
-undecided=0
+baseline_job() {
+  local test=$1 name
+  name=baseline-$(echo "$test" | tr '/.' '__')
+  copy_tree "$out/$name"
+  run_copy "$name" "$test"
+}
+
+mutant_job() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  copy_tree "$out/$id"
+  if ! python3 "$here/operators.py" apply "$out/$id/$file" "$line" "$old" "$new" 2> "$out/$id.apply.log"; then
+    echo line-gone > "$out/$id.result"
+    [ "$keep" -eq 1 ] || rm -rf "${out:?}/$id"
+    return
+  fi
+  run_copy "$id" "$test"
+}
+
+# baselines and mutants share one pool of jobs
+running=0
+throttle() {
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n || true
+    running=$((running - 1))
+  fi
+}
+while read -r test; do
+  baseline_job "$test" &
+  throttle
+done < "$out/tests"
 while IFS=$'\t' read -r id unit file line old new operator logic test; do
-  [[ "$id" =~ ^m[0-9]+$ ]] || continue
-  selected "$id" "$unit" || continue
+  mutant_job "$id" "$file" "$line" "$old" "$new" "$test" &
+  throttle
+done < "$out/rows"
+wait
 
-  check_baseline "$test"
-  result=""
-  if [ "${baseline[$test]}" != pass ]; then
-    result="not-run:baseline-${baseline[$test]}"
-  else
-    dir="$out/$id"
-    copy_tree "$dir"
-    if ! python3 "$here/operators.py" apply "$dir/$file" "$line" "$old" "$new" 2> "$out/$id.apply.log"; then
-      result="not-run:line-gone"
-    elif ! (cd "$dir" && bash -c "$build_cmd") > "$out/$id.build.log" 2>&1; then
-      result="not-run:build-error"
-    else
-      set +e
-      run_test "$dir" "$test" "$out/$id.test.log"
-      status=$?
-      set -e
-      if [ "$status" -eq 0 ]; then
-        result=survived
-      elif [ "$status" -eq 124 ]; then
-        result="not-run:wall-clock"
-      else
-        result=killed
-      fi
-    fi
-    [ "$keep" -eq 1 ] || rm -rf "$dir"
+# one line a row
+passed=0
+failed=0
+printf 'id\tunit\tlogic\toperator\ttest\tresult\tdetail\n' > "$out/results.tsv"
+while IFS=$'\t' read -r id unit file line old new operator logic test; do
+  base=$(cat "$out/baseline-$(echo "$test" | tr '/.' '__').result" 2>/dev/null || echo missing)
+  result=$(cat "$out/$id.result" 2>/dev/null || echo missing)
+  detail=""
+  case "$result" in
+    fail) result=killed
+          detail=$(grep -m1 -E '^FAIL|Assertion failed|%Error|watchdog|Segmentation|Aborted' "$out/$id.log" || true) ;;
+    pass) result=survived ;;
+    line-gone) detail=$(cat "$out/$id.apply.log") ;;
+  esac
+  if [ "$base" != pass ] && [ "$result" != line-gone ]; then
+    result=baseline-fail
+    detail="$test: $base unmutated"
   fi
-
-  if [ "$result" = survived ] && [ -f "$waivers" ] && awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; then
+  if [ "$result" = survived ] && [ -f "$waivers" ] &&
+     awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; then
     result=waived
   fi
   case "$result" in
-    killed | waived) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
-    *) undecided=$((undecided + 1)) ;;
+    killed | waived) passed=$((passed + 1)) ;;
+    build-error | line-gone) ;;
+    *) failed=$((failed + 1)) ;;
   esac
-  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$test" "$result" | tee -a "$results"
-done < "$table"
-[ "$keep" -eq 1 ] || rm -rf "$out/baseline"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$logic" "$operator" "$test" "$result" "${detail:0:120}" |
+    tee -a "$out/results.tsv"
+done < "$out/rows"
 
-echo "mutants: $killed killed or waived, $survived survived, $undecided not decided"
-echo "$killed passed, $((survived + undecided)) failed"
-[ "$survived" -eq 0 ] && [ "$undecided" -eq 0 ] && [ $((killed + survived + undecided)) -gt 0 ]
+gone=$(awk -F'\t' '$6 == "build-error" || $6 == "line-gone" { print $1 }' "$out/results.tsv" | tr '\n' ' ')
+[ -z "$gone" ] || echo "rows to take out of the table: $gone"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
