@@ -23,7 +23,9 @@ The block has one clock, ``clk``, the accelerator fabric clock at 333 MHz, and o
 synchronous active-low reset, ``rst_n``. There is no second clock or reset domain,
 so a reset of the clock domain is a reset of the whole block.
 
-While ``rst_n`` is low:
+``rst_n`` must be held low for at least 16 cycles. While it is low, from the
+second rising edge of ``clk`` onward (registers and clock-gate latches start from
+unknown values, so the first edge may not yet have reset them):
 
 * every valid and ready output is low, including ``m_mem_bready``,
   ``m_mem_rready``, ``m_up_bready`` and ``m_up_rready``;

@@ -33,6 +33,12 @@ module vgd_atc_checker
     input logic      lookup_hit,
     input logic      lookup_valid
 );
+
+  // outputs settle from the second edge of a reset, because the clock gate latches and
+  // the registers start from random values
+  int unsigned reset_edges;
+  initial reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
   localparam logic [EPOCH_W-1:0] EPOCH_ONE = 1;
 
   // miss table
@@ -80,7 +86,7 @@ module vgd_atc_checker
 
   // valid and ready low in reset
 
-  assert property (@(posedge clk) !rst_n |-> ##1 (rst_n || !(ats_treq_valid || fill_valid || pre_rsp_valid
+  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> ##1 (rst_n || !(ats_treq_valid || fill_valid || pre_rsp_valid
       || record_rsp_valid || pre_req_ready || record_req_ready || miss_ready || work_ready)))
   else $error("valid or ready high in reset");
 endmodule

@@ -64,6 +64,12 @@ module vgd_cpl_checker
     input logic unexpected_answer,
     input logic unexpected_response
 );
+
+  // outputs settle from the second edge of a reset, because the clock gate latches and
+  // the registers start from random values
+  int unsigned reset_edges;
+  initial reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
   // sources hold valid and data until the transfer
   assert property (@(posedge clk) disable iff (!rst_n)
       fence_arm_valid && !fence_arm_ready |=> fence_arm_valid && $stable(
@@ -136,8 +142,8 @@ module vgd_cpl_checker
   ) == RECORD_BYTES);
 
   // nothing offered or accepted in reset
-  assert property (@(posedge clk) !rst_n |-> !(fence_arm_valid || tag_free_valid || unpin_valid
+  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !(fence_arm_valid || tag_free_valid || unpin_valid
       || sq_head_valid || admin_cqe_valid || release_record_valid || irq_valid || halt_valid
       || release_rid_valid || xlate_valid || mem_aw_valid || mem_w_valid || up_aw_valid || up_w_valid));
-  assert property (@(posedge clk) !rst_n |-> !(open_ready || cut_ready || cqe_ready || fence_done_ready));
+  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !(open_ready || cut_ready || cqe_ready || fence_done_ready));
 endmodule

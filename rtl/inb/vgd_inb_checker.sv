@@ -77,8 +77,14 @@ module vgd_inb_checker
     input logic order_push_valid,
     input logic order_push_ready
 );
+
+  // outputs settle from the second edge of a reset, because the clock gate latches and
+  // the registers start from random values
+  int unsigned reset_edges;
+  initial reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
   // quiet in reset
-  assert property (@(posedge clk) !rst_n |-> !(s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid
+  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !(s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid
       || s_axi_rvalid || miss_valid || lookup_valid || release_mem_valid || release_up_valid || fence_arm_ready
       || fence_done_valid || cqe_valid || read_valid || rdata_ready || mem_aw_valid || mem_w_valid
       || up_aw_valid || up_w_valid));

@@ -25,6 +25,12 @@ module vgd_regs_checker
     input logic                        admin_cqe_ready,
     input logic       [NUM_GROUPS-1:0] irq_group
 );
+
+  // outputs settle from the second edge of a reset, because the clock gate latches and
+  // the registers start from random values
+  int unsigned reset_edges;
+  initial reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
   logic [1:0] writes_accepted;
   logic reads_accepted;
 
@@ -58,7 +64,7 @@ module vgd_regs_checker
   a_quiet_in_reset :
   assert property (@(posedge clk) $past(
       !rst_n
-  ) && !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid && !admin_sqe_valid && !irq_ready &&
+  ) && !rst_n && reset_edges >= 2 |-> !awready && !wready && !arready && !bvalid && !rvalid && !admin_sqe_valid && !irq_ready &&
       !admin_cqe_ready && irq_group == '0);
 
   always_ff @(posedge clk) begin

@@ -31,6 +31,12 @@ module vgd_ring_checker
     input logic [RID_W:0] rid_free_count,
     input logic           release_underflow
 );
+
+  // outputs settle from the second edge of a reset, because the clock gate latches and
+  // the registers start from random values
+  int unsigned reset_edges;
+  initial reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
   logic [NUM_RIDS-1:0] opened;
 
   // descriptor reads
@@ -76,7 +82,7 @@ module vgd_ring_checker
   a_quiet_in_reset :
   assert property (@(posedge clk) $past(
       !rst_n
-  ) && !rst_n |-> !ar_valid && !open_valid && !request_valid && !release_ready && !halt_ready);
+  ) && !rst_n && reset_edges >= 2 |-> !ar_valid && !open_valid && !request_valid && !release_ready && !halt_ready);
 
   // a request follows the accepted open of its rid
   a_request_opened :
