@@ -1,0 +1,166 @@
+lassign $argv mode top file_list sdc out_dir
+
+set units {
+  u_regs vgd_regs
+  u_ring vgd_ring
+  u_split vgd_split
+  u_atc vgd_atc
+  u_sub vgd_sub
+  u_inb vgd_inb
+  u_cpl vgd_cpl
+  u_mem_port vgd_mem_port
+  u_up_port vgd_up_port
+}
+
+proc list_files {path} {
+  set folder [file dirname [file normalize $path]]
+  set channel [open $path]
+  set text [read $channel]
+  close $channel
+  set files {}
+  foreach line [split $text "\n"] {
+    regsub {(//|#).*$} $line {} line
+    set line [string trim $line]
+    if {$line eq ""} {
+      continue
+    }
+    if {[regexp {^-F\s+(\S+)$} $line -> sublist]} {
+      lappend files {*}[list_files [file join $folder $sublist]]
+    } else {
+      lappend files [file normalize [file join $folder $line]]
+    }
+  }
+  return $files
+}
+
+proc write_text {path text} {
+  set channel [open $path w]
+  puts -nonewline $channel $text
+  close $channel
+}
+
+proc read_text {path} {
+  set channel [open $path]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+# one line per path: start, end, slack and the cells between the registers
+proc path_summary {report} {
+  set lines {}
+  set start ""
+  set depth 0
+  foreach line [split $report "\n"] {
+    if {[regexp {^Startpoint ([^,[:space:]]+)} $line -> start]} {
+      set depth 0
+    } elseif {[regexp {\S+/(\S+) -> \S+ \((\S+)\)} $line -> from_pin cell]} {
+      if {![string match -nocase clk* $from_pin]} {
+        incr depth
+      }
+    } elseif {[regexp {arrival at (\S+)} $line -> end]} {
+    } elseif {[regexp {^\s*(-?[0-9.]+)\s+slack} $line -> slack]} {
+      lappend lines [format "%-12s %6d  %s -> %s" $slack $depth $start $end]
+    }
+  }
+  return [join $lines "\n"]
+}
+
+proc unit_cells {instance} {
+  return [concat [get_cells -quiet "${instance}.*"] [get_cells -quiet "${instance}/*"]]
+}
+
+# libraries
+foreach library [concat $env(SYNTH_LIBS) $env(SYNTH_MACRO_LIBS)] {
+  read_liberty $library
+}
+set_dont_use $env(SYNTH_DONT_USE)
+foreach lef $env(SYNTH_LEFS) {
+  read_lef $lef
+}
+set_thread_count $env(SYNTH_THREADS)
+
+# design
+read_rtl -top $top {*}[list_files $file_list]
+if {$mode eq "units"} {
+  set_keep_hierarchy -in_place {*}[dict values $units]
+}
+read_sdc $sdc
+
+synthesize
+
+# netlist
+write_netlist $out_dir/$top.v
+report_results > $out_dir/results.txt
+report_cell_usage > $out_dir/cells.txt
+report_worst_slack -max > $out_dir/worst_slack.txt
+report_checks -path_count 5 > $out_dir/paths.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+
+# figures by unit
+set flops [get_cells -filter "!is_macro" [all_registers -cells -edge_triggered]]
+set latches [all_registers -cells -level_sensitive]
+set rows {}
+lappend rows [format "%-12s %9s %12s %8s %10s  %s" unit cells area flops wns macros]
+set unit_total 0
+foreach {instance module} $units {
+  # a flat netlist names only registers and macros by their unit
+  set cells [unit_cells $instance]
+  set area 0.0
+  set kinds [dict create]
+  foreach cell $cells {
+    set area [expr {$area + [get_property $cell area]}]
+    if {[get_property $cell is_macro]} {
+      dict incr kinds [get_property $cell ref_name]
+    }
+  }
+  set bits 0
+  foreach cell $flops {
+    set name [get_full_name $cell]
+    if {[string match "${instance}.*" $name] || [string match "${instance}/*" $name]} {
+      incr bits
+    }
+  }
+  incr unit_total [llength $cells]
+
+  report_checks -path_count 5 -to $cells > $out_dir/paths_$module.txt
+  set summary [path_summary [read_text $out_dir/paths_$module.txt]]
+  write_text $out_dir/paths_$module.summary "$summary\n"
+  set wns [lindex [split $summary "\n"] 0 0]
+  if {$wns eq ""} {
+    set wns none
+  }
+
+  set macro_text {}
+  dict for {kind count} $kinds {
+    lappend macro_text "$count $kind"
+  }
+  if {$mode eq "units"} {
+    lappend rows [format "%-12s %9d %12.1f %8d %10s  %s" $module [llength $cells] $area $bits $wns [join $macro_text ", "]]
+  } else {
+    lappend rows [format "%-12s %9s %12s %8d %10s  %s" $module - - $bits $wns [join $macro_text ", "]]
+  }
+}
+
+set all_cells [get_cells *]
+set area 0.0
+set kinds [dict create]
+foreach cell $all_cells {
+  set area [expr {$area + [get_property $cell area]}]
+  if {[get_property $cell is_macro]} {
+    dict incr kinds [get_property $cell ref_name]
+  }
+}
+set summary [path_summary [read_text $out_dir/paths.txt]]
+write_text $out_dir/paths.summary "$summary\n"
+set macro_text {}
+dict for {kind count} $kinds {
+  lappend macro_text "$count $kind"
+}
+lappend rows [format "%-12s %9d %12.1f %8d %10s  %s" $top [llength $all_cells] $area [llength $flops] [lindex [split $summary "\n"] 0 0] [join $macro_text ", "]]
+if {$mode eq "units"} {
+  lappend rows "cells outside the units: [expr {[llength $all_cells] - $unit_total}]"
+}
+lappend rows "latches: [llength $latches]"
+write_text $out_dir/units.txt "[join $rows "\n"]\n"
+puts [join $rows "\n"]
