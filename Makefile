@@ -8,8 +8,9 @@ BUILDS := ro
 
 include tools/tools.mk
 include dv/model/Makefile.model
+include tools/synth.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab clean
+.PHONY: all lint lint-verilator lint-slang test elab synth synth-units clean
 
 all: lint test elab
 
@@ -37,6 +38,12 @@ elab:
 	  $(ELAB_CMD) -F $(RTL)/vgd_$$b.f > $(BUILD)/elab/vgd_$$b.log 2>&1 || { cat $(BUILD)/elab/vgd_$$b.log; exit 1; }; \
 	  tail -n 3 $(BUILD)/elab/vgd_$$b.log; \
 	done
+
+synth:
+	$(SYNTH_CMD_RO)
+
+synth-units:
+	$(SYNTH_CMD_UNITS)
 
 clean:
 	rm -rf $(BUILD)
