@@ -14,21 +14,25 @@ module vgd_ram_1r1w #(
   localparam int unsigned MACRO_LIMIT = 4096;
   localparam int unsigned NUM_KINDS = 3;
 
-  // macro kinds: depth and width of each register-file macro of the PDK
+  // macro kinds: depth and width of each register-file macro of the PDK, chosen for the fewest
+  // macros and then the fewest bits
   localparam int unsigned KIND_DEPTH[NUM_KINDS] = '{64, 128, 32};
   localparam int unsigned KIND_WIDTH[NUM_KINDS] = '{64, 64, 46};
 
   function automatic int unsigned pick_kind();
     int unsigned best = 0;
+    longint unsigned best_tiles = 64'hffff_ffff_ffff_ffff;
     longint unsigned best_bits = 64'hffff_ffff_ffff_ffff;
     for (int unsigned k = 0; k < NUM_KINDS; k++) begin
       longint unsigned kind_depth = longint'(KIND_DEPTH[k]);
       longint unsigned kind_width = longint'(KIND_WIDTH[k]);
       longint unsigned rows = (longint'(DEPTH) + kind_depth - 1) / kind_depth;
       longint unsigned columns = (longint'(WIDTH) + kind_width - 1) / kind_width;
-      longint unsigned bits = rows * columns * kind_depth * kind_width;
-      if (bits < best_bits) begin
+      longint unsigned tiles = rows * columns;
+      longint unsigned bits = tiles * kind_depth * kind_width;
+      if (tiles < best_tiles || (tiles == best_tiles && bits < best_bits)) begin
         best = k;
+        best_tiles = tiles;
         best_bits = bits;
       end
     end
