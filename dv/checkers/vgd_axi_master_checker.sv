@@ -127,14 +127,17 @@ module vgd_axi_master_checker
   assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arburst == BURST_INCR)
   else $error("%s: AR burst type %0d", NAME, arburst);
 
+  // the burst starts at the address aligned down to its beat size
   aw_4k_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      awvalid |-> {1'b0, awaddr[11:0]} + ((13'(awlen) + 13'd1) << awsize) <= 13'h1000)
+      awvalid |-> ({1'b0, awaddr[11:0]} & ~((13'd1 << awsize) - 13'd1)) + ((13'(awlen) + 13'd1) << awsize)
+      <= 13'h1000)
   else $error("%s: AW burst at %h crosses 4 KiB", NAME, awaddr);
 
   ar_4k_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arvalid |-> {1'b0, araddr[11:0]} + ((13'(arlen) + 13'd1) << arsize) <= 13'h1000)
+      arvalid |-> ({1'b0, araddr[11:0]} & ~((13'd1 << arsize) - 13'd1)) + ((13'(arlen) + 13'd1) << arsize)
+      <= 13'h1000)
   else $error("%s: AR burst at %h crosses 4 KiB", NAME, araddr);
 
   // sizes: full beats, or a single dword for an untranslated upstream write (doorbell)
