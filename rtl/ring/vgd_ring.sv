@@ -85,7 +85,7 @@ module vgd_ring
   logic consume;
   logic issue_fire;
   logic [NUM_RINGS-1:0] rewind_base;
-  logic [NUM_RINGS-1:0] rewind_ext;
+  logic grant_rewind;
   logic [NUM_RINGS-1:0] rewind;
   logic [NUM_RINGS-1:0] halt_set;
 
@@ -207,7 +207,7 @@ module vgd_ring
       issue_killed <= 1'b0;
       for (int r = 0; r < NUM_RINGS; r++) balance[r] <= '0;
     end else begin
-      if (rewind[grant_ring]) issue_killed <= 1'b1;
+      if (grant_rewind) issue_killed <= 1'b1;
       unique case (fetch_state)
         FETCH_PICK: begin
           issue_killed <= 1'b0;
@@ -361,7 +361,8 @@ module vgd_ring
       buffers_used <= '0;
       for (int b = 0; b < BUFFERS; b++) buffer_busy[b] <= 1'b0;
     end else begin
-      buffers_used <= buffers_used + (BUFFER_W + 1)'(issue_fire) - (BUFFER_W + 1)'(retire_free);
+      if (issue_fire && !retire_free) buffers_used <= buffers_used + 1'b1;
+      if (retire_free && !issue_fire) buffers_used <= buffers_used - 1'b1;
       if (issue_fire) begin
         alloc_ptr <= alloc_ptr + 1'b1;
         buffer_busy[alloc_ptr] <= 1'b1;
@@ -375,7 +376,10 @@ module vgd_ring
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < BUFFERS; b++) begin
-      if (buffer_busy[b] && rewind[buffer_ring[b]]) buffer_drop[b] <= 1'b1;
+      if (buffer_busy[b] && (rewind_base[buffer_ring[b]] || (error_halt && error_ring == buffer_ring[b]) ||
+                             (align_halt && p3_ring == buffer_ring[b]))) begin
+        buffer_drop[b] <= 1'b1;
+      end
     end
     if (beat_write) begin
       buffer_beats[beat_buffer] <= buffer_beats[beat_buffer] + 1'b1;
@@ -401,9 +405,12 @@ module vgd_ring
       p2_valid <= 1'b0;
       p3_valid <= 1'b0;
     end else begin
-      p1_valid <= stream_issue && !rewind[buffer_ring[retire_ptr]];
-      p2_valid <= p1_valid && !rewind[p1_ring];
-      p3_valid <= p2_valid && !rewind[p2_ring];
+      // stream_issue already excludes the other rewinds of its own ring
+      p1_valid <= stream_issue && !(align_halt && p3_ring == buffer_ring[retire_ptr]);
+      p2_valid <= p1_valid && !rewind_base[p1_ring] && !(error_halt && error_ring == p1_ring) &&
+          !(align_halt && p3_ring == p1_ring);
+      p3_valid <= p2_valid && !rewind_base[p2_ring] && !(error_halt && error_ring == p2_ring) &&
+          !(align_halt && p3_ring == p2_ring);
     end
   end
 
@@ -444,9 +451,14 @@ module vgd_ring
       .cpl_misaligned(check_cpl_misaligned)
   );
 
-  // a misaligned completion address halts the ring ahead of every validation result
-  assign align_halt = p3_valid && !rewind_ext[p3_ring] && p3_cpl_misaligned;
-  assign consume = p3_valid && !rewind_ext[p3_ring] && !p3_cpl_misaligned;
+  logic p3_rewind;
+
+  // a misaligned completion address halts the ring ahead of every validation result. error_halt needs an
+  // empty pipeline, so it never meets p3_valid and is left out here to keep it off the counter paths.
+  assign p3_rewind = !cfg.ring[p3_ring].enable || halted[p3_ring] || (cpl_halt && halt.data.ring == p3_ring) ||
+      (ring_ctrl.head_write_valid && ring_ctrl.head_write_ring == p3_ring);
+  assign align_halt = p3_valid && !p3_rewind && p3_cpl_misaligned;
+  assign consume = p3_valid && !p3_rewind && !p3_cpl_misaligned;
 
   // rewind: in-flight descriptors of the ring are dropped and fetched again from the head. a disabled or
   // halted ring rewinds every cycle, which also cancels a fetch sized from a stale candidate vector.
@@ -458,14 +470,13 @@ module vgd_ring
   end
 
   always_comb begin
-    rewind_ext = rewind_base;
-    if (error_halt) rewind_ext[error_ring] = 1'b1;
-  end
-
-  always_comb begin
-    rewind = rewind_ext;
+    rewind = rewind_base;
+    if (error_halt) rewind[error_ring] = 1'b1;
     if (align_halt) rewind[p3_ring] = 1'b1;
   end
+
+  assign grant_rewind = rewind_base[grant_ring] || (error_halt && error_ring == grant_ring) ||
+      (align_halt && p3_ring == grant_ring);
 
   always_comb begin
     halt_set = '0;
@@ -475,6 +486,16 @@ module vgd_ring
   end
 
   // per-ring indices, halt state and outstanding requests
+  logic [NUM_RINGS-1:0] outstanding_up;
+  logic [NUM_RINGS-1:0] outstanding_down;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      outstanding_up[r]   = consume && p3_ring == RING_W'(r);
+      outstanding_down[r] = release_fire && release_rid.data.ring == RING_W'(r);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int r = 0; r < NUM_RINGS; r++) begin
@@ -516,8 +537,8 @@ module vgd_ring
           end
         end
 
-        outstanding[r] <= outstanding[r] + OUTSTANDING_W'(consume && p3_ring == RING_W'(r)) -
-            OUTSTANDING_W'(release_fire && release_rid.data.ring == RING_W'(r));
+        if (outstanding_up[r] && !outstanding_down[r]) outstanding[r] <= outstanding[r] + 1'b1;
+        if (outstanding_down[r] && !outstanding_up[r]) outstanding[r] <= outstanding[r] - 1'b1;
       end
     end
   end
