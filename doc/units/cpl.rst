@@ -50,11 +50,13 @@ is new when that flop equals the queue's expected phase, so the check needs no
 memory read. ``cqe`` is always accepted out of reset.
 
 The consumer picks one queue with a new head entry per cycle by round robin
-over the sixteen queues (eight I/O, eight admin), reads the entry and advances
-the head at once. The head wraps at ``depth_m1`` for I/O queues and at 7 for
-admin queues, and the expected phase flips at each wrap. A read is issued only
-while the four-entry output FIFO has room for it and for the read already in
-flight.
+over the sixteen queues (eight I/O, eight admin) and advances its head at once.
+The memory read of the picked slot is issued from flops in the next cycle, so the
+memory address does not depend on the arbiter. The head wraps at ``depth_m1`` for
+I/O queues and at 7 for admin queues, and the expected phase flips at each wrap.
+The next head of every queue is formed before the pick, and the grant only selects
+it. A queue is picked only while the four-entry output FIFO has room for its entry
+and for the two reads already in flight.
 
 A rising ``cfg.drive[d].enable`` clears the drive's phase flops, sets both heads
 to zero and the expected phases to one, and clears pending doorbells. Clearing

@@ -44,13 +44,13 @@ module vgd_cpl_cq
   logic [QUEUES-1:0] busy;
 
   logic issue_space;
-  logic [QUEUES-1:0] issue_grant;
+  logic [QUEUES-1:0] pick_grant;
   logic [QUEUE_W-1:0] issue_queue;
   logic issue_valid;
   logic issue_admin;
   logic [DRIVE_W-1:0] issue_drive;
   logic [SQ_IDX_W-1:0] issue_slot;
-  logic [SQ_IDX_W-1:0] issue_last;
+  logic [QUEUES-1:0] head_wrap;
 
   logic read_valid;
   logic read_admin;
@@ -119,8 +119,12 @@ module vgd_cpl_cq
     fresh = (head_phase ~^ expect_phase) & {enabled & drive_enable, enabled & drive_enable};
   end
 
-  // one read per cycle, with room kept for the read in flight
-  assign issue_space = (fifo_count + COUNT_W'(read_valid)) < COUNT_W'(FIFO_DEPTH);
+  // one read per cycle, with room kept for the two reads in flight
+  logic pick_valid;
+  logic [QUEUE_W-1:0] pick_queue;
+  logic [SQ_IDX_W-1:0] pick_slot;
+
+  assign issue_space = (fifo_count + COUNT_W'(issue_valid) + COUNT_W'(read_valid)) < COUNT_W'(FIFO_DEPTH);
 
   vgd_rr_arbiter #(
       .WIDTH(QUEUES)
@@ -129,15 +133,43 @@ module vgd_cpl_cq
       .rst_n(rst_n),
       .request(fresh & {QUEUES{issue_space}}),
       .advance(1'b1),
-      .grant(issue_grant),
-      .grant_index(issue_queue),
-      .grant_valid(issue_valid)
+      .grant(pick_grant),
+      .grant_index(pick_queue),
+      .grant_valid(pick_valid)
   );
+
+  always_comb begin
+    pick_slot = '0;
+    for (int q = 0; q < QUEUES; q++) pick_slot = pick_slot | (head[q] & {SQ_IDX_W{pick_grant[q]}});
+  end
+
+  // the RAM read is a cycle after the pick, so the RAM address comes from flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid <= 1'b0;
+    end else begin
+      issue_valid <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issue_queue <= pick_queue;
+    issue_slot  <= pick_slot;
+  end
 
   assign issue_admin = issue_queue[QUEUE_W-1];
   assign issue_drive = issue_queue[DRIVE_W-1:0];
-  assign issue_slot  = head[issue_queue];
-  assign issue_last  = issue_admin ? SQ_IDX_W'(ADMIN_DEPTH - 1) : drive_depth_m1[issue_drive];
+
+  // next head of every queue, ready before the grant
+  logic [QUEUES-1:0][SQ_IDX_W-1:0] head_next;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DRIVES; d++) begin
+      head_wrap[d] = head[d] == drive_depth_m1[d];
+      head_wrap[NUM_DRIVES+d] = head[NUM_DRIVES+d] == SQ_IDX_W'(ADMIN_DEPTH - 1);
+    end
+    for (int q = 0; q < QUEUES; q++) head_next[q] = head_wrap[q] ? '0 : head[q] + 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -153,13 +185,11 @@ module vgd_cpl_cq
         dirty[doorbell_issue_queue] <= 1'b0;
       end
       if (doorbell_done) busy[doorbell_done_queue] <= 1'b0;
-      if (issue_valid) begin
-        dirty[issue_queue] <= 1'b1;
-        if (issue_slot == issue_last) begin
-          head[issue_queue] <= '0;
-          expect_phase[issue_queue] <= !expect_phase[issue_queue];
-        end else begin
-          head[issue_queue] <= issue_slot + 1'b1;
+      for (int q = 0; q < QUEUES; q++) begin
+        if (pick_grant[q]) begin
+          dirty[q] <= 1'b1;
+          head[q]  <= head_next[q];
+          if (head_wrap[q]) expect_phase[q] <= !expect_phase[q];
         end
       end
       for (int d = 0; d < NUM_DRIVES; d++) begin
@@ -210,6 +240,6 @@ module vgd_cpl_cq
   // issue_space keeps the fifo from overflowing
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ready;
-  assign unused_ready = ^{fifo_push_ready, issue_grant};
+  assign unused_ready = fifo_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule
