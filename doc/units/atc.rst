@@ -89,10 +89,17 @@ Miss table
 ----------
 
 Each entry holds the PASID, the requested page, the merge key size, the completion
-and the head and tail of its waiter list. A new miss merges into an open entry of
+and the head and tail of its waiter list. A miss from the second stage, or a
+re-request, is held in a register for one cycle before the table is searched, so
+the search starts from flops. It then merges into an open entry of
 the same PASID whose key region (the inbound request's page size, or 4 KiB for pre
 and record lookups) contains its address. Otherwise it takes a free entry and a
 request is queued for ``ats_treq`` (id = entry index, ``no_write`` = 0).
+
+The free count drops when a miss enters that register and is given back if the
+miss merges. The lookup reservations therefore also cover the miss held there.
+An invalidation applied in the cycle in which the held miss takes a new entry does
+not see that entry, which is harmless because the entry has not sent its request.
 
 Waiters are numbered 0 to 511 (inbound tickets), 512 to 543 (pre ids) and 544 to
 575 (record ids). Their address, hint size, permission and pin request are written
@@ -112,7 +119,9 @@ done              completion stored, queued for the engine. No merges. An overla
 ================= ===================================================================
 
 The engine takes one done entry at a time: fill read, fill write, then a walk of
-its waiters at one per cycle. Each waiter is answered only if the entry is not
+its waiters at one per cycle. The set index of the fill is registered from the
+engine's flops, so the fill read is requested from the second cycle after the
+entry is taken. Each waiter is answered only if the entry is not
 invalidated and the waiter's address lies in the returned page (the requested 4 KiB
 page for an error completion). Other waiters are relinked into a new list, and the
 entry reopens with the first kept waiter's address, so they are requested again

@@ -96,20 +96,20 @@ module vgd_atc_miss
   } waiter_t;
 
   // entry state
-  entry_state_e                     state            [MISS_ENTRIES];
+  entry_state_e                     state               [MISS_ENTRIES];
   logic          [MISS_ENTRIES-1:0] pending;
   logic          [MISS_ENTRIES-1:0] sent;
   logic          [MISS_ENTRIES-1:0] stale;
   logic          [MISS_ENTRIES-1:0] invalidated;
   logic          [MISS_ENTRIES-1:0] has_waiters;
-  logic          [     PASID_W-1:0] entry_pasid      [MISS_ENTRIES];
-  logic          [       VPN_W-1:0] entry_vpn        [MISS_ENTRIES];
-  page_size_e                       entry_key        [MISS_ENTRIES];
-  logic          [    WAITER_W-1:0] entry_head       [MISS_ENTRIES];
-  logic          [    WAITER_W-1:0] entry_tail       [MISS_ENTRIES];
-  tcpl_status_e                     entry_status     [MISS_ENTRIES];
-  logic          [       VPN_W-1:0] entry_ppn        [MISS_ENTRIES];
-  page_size_e                       entry_size       [MISS_ENTRIES];
+  logic          [     PASID_W-1:0] entry_pasid         [MISS_ENTRIES];
+  logic          [       VPN_W-1:0] entry_vpn           [MISS_ENTRIES];
+  page_size_e                       entry_key           [MISS_ENTRIES];
+  logic          [    WAITER_W-1:0] entry_head          [MISS_ENTRIES];
+  logic          [    WAITER_W-1:0] entry_tail          [MISS_ENTRIES];
+  tcpl_status_e                     entry_status        [MISS_ENTRIES];
+  logic          [       VPN_W-1:0] entry_ppn           [MISS_ENTRIES];
+  page_size_e                       entry_size          [MISS_ENTRIES];
   logic          [MISS_ENTRIES-1:0] entry_read;
   logic          [MISS_ENTRIES-1:0] entry_write;
 
@@ -151,6 +151,8 @@ module vgd_atc_miss
   logic          [      SLOT_W-1:0] engine_slot;
   logic                             engine_finish;
   logic                             engine_usable;
+  logic                             engine_loaded;
+  logic          [       SET_W-1:0] engine_set;
 
   logic                             node_valid;
   logic          [    WAITER_W-1:0] node_index;
@@ -174,7 +176,33 @@ module vgd_atc_miss
   logic                             next_write;
   logic          [    WAITER_W-1:0] next_write_index;
   logic          [    WAITER_W-1:0] next_write_value;
-  waiter_t                          alloc_node;
+
+  logic                             staged_valid;
+  logic          [     PASID_W-1:0] staged_pasid;
+  logic                             staged_waiter_valid;
+  logic          [    WAITER_W-1:0] staged_waiter;
+  waiter_t                          staged_node;
+
+  // alloc stage, so that the table match starts from flops. free_count drops when an alloc is staged and
+  // comes back on a merge, so the lookup reservations also cover the alloc held here.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_valid <= 1'b0;
+    end else begin
+      staged_valid <= alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    staged_pasid <= alloc_pasid;
+    staged_waiter_valid <= alloc_waiter_valid;
+    staged_waiter <= alloc_waiter;
+    staged_node.vpn <= alloc_vpn;
+    staged_node.hint <= alloc_size;
+    staged_node.need_write <= alloc_need_write;
+    staged_node.pin <= alloc_pin;
+    staged_node.stream <= alloc_stream;
+  end
 
   // invalidation compare over the 2 MiB region of each miss address
   always_comb begin
@@ -188,8 +216,8 @@ module vgd_atc_miss
   // merge or allocate
   always_comb begin
     for (int i = 0; i < MISS_ENTRIES; i++) begin
-      alloc_match[i] = (state[i] == ENTRY_OPEN) && (entry_pasid[i] == alloc_pasid)
-          && (((entry_vpn[i] ^ alloc_vpn) & page_mask(entry_key[i])) == '0);
+      alloc_match[i] = (state[i] == ENTRY_OPEN) && (entry_pasid[i] == staged_pasid)
+          && (((entry_vpn[i] ^ staged_node.vpn) & page_mask(entry_key[i])) == '0);
       free_vector[i] = (state[i] == ENTRY_FREE);
     end
     match_found = |alloc_match;
@@ -202,10 +230,10 @@ module vgd_atc_miss
     end
   end
 
-  assign alloc_merge = alloc_valid && match_found;
-  assign alloc_new = alloc_valid && !match_found && free_found;
-  assign alloc_lost = alloc_valid && !match_found && !free_found;
-  assign append_link = alloc_merge && alloc_waiter_valid && has_waiters[match_index];
+  assign alloc_merge = staged_valid && match_found;
+  assign alloc_new = staged_valid && !match_found && free_found;
+  assign alloc_lost = staged_valid && !match_found && !free_found;
+  assign append_link = alloc_merge && staged_waiter_valid && has_waiters[match_index];
   assign append_after = entry_tail[match_index];
 
   // agent completion
@@ -293,7 +321,7 @@ module vgd_atc_miss
         end
       end
 
-      if (alloc_merge && alloc_waiter_valid) has_waiters[match_index] <= 1'b1;
+      if (alloc_merge && staged_waiter_valid) has_waiters[match_index] <= 1'b1;
 
       if (alloc_new) begin
         state[free_index] <= ENTRY_OPEN;
@@ -301,7 +329,7 @@ module vgd_atc_miss
         sent[free_index] <= 1'b0;
         stale[free_index] <= 1'b0;
         invalidated[free_index] <= 1'b0;
-        has_waiters[free_index] <= alloc_waiter_valid;
+        has_waiters[free_index] <= staged_waiter_valid;
       end
 
       if (engine_finish) begin
@@ -313,22 +341,23 @@ module vgd_atc_miss
         state[engine_index] <= kept_any ? ENTRY_OPEN : ENTRY_FREE;
       end
 
-      free_count <= free_count - (MISS_ID_W + 1)'(alloc_new) + (MISS_ID_W + 1)'(engine_finish && !kept_any);
+      free_count <= free_count - (MISS_ID_W + 1)'(alloc_valid) + (MISS_ID_W + 1)'(staged_valid && !alloc_new)
+          + (MISS_ID_W + 1)'(engine_finish && !kept_any);
     end
   end
 
   // entry contents
   always_ff @(posedge clk) begin
-    if (alloc_merge && alloc_waiter_valid) begin
-      entry_tail[match_index] <= alloc_waiter;
-      if (!has_waiters[match_index]) entry_head[match_index] <= alloc_waiter;
+    if (alloc_merge && staged_waiter_valid) begin
+      entry_tail[match_index] <= staged_waiter;
+      if (!has_waiters[match_index]) entry_head[match_index] <= staged_waiter;
     end
     if (alloc_new) begin
-      entry_pasid[free_index] <= alloc_pasid;
-      entry_vpn[free_index]   <= alloc_vpn;
-      entry_key[free_index]   <= alloc_size;
-      entry_head[free_index]  <= alloc_waiter;
-      entry_tail[free_index]  <= alloc_waiter;
+      entry_pasid[free_index] <= staged_pasid;
+      entry_vpn[free_index]   <= staged_node.vpn;
+      entry_key[free_index]   <= staged_node.hint;
+      entry_head[free_index]  <= staged_waiter;
+      entry_tail[free_index]  <= staged_waiter;
     end
     if (tcpl_accept && tcpl_expected && !tcpl_discard) begin
       entry_status[ats_tcpl.id] <= ats_tcpl.status;
@@ -346,20 +375,14 @@ module vgd_atc_miss
   end
 
   // waiter lists
-  assign alloc_node.vpn = alloc_vpn;
-  assign alloc_node.hint = alloc_size;
-  assign alloc_node.need_write = alloc_need_write;
-  assign alloc_node.pin = alloc_pin;
-  assign alloc_node.stream = alloc_stream;
-
   vgd_ram_1r1w #(
       .DEPTH(WAITERS),
       .WIDTH($bits(waiter_t))
   ) u_waiters (
       .clk(clk),
-      .write(alloc_valid && (alloc_merge || alloc_new) && alloc_waiter_valid),
-      .write_addr(alloc_waiter),
-      .write_data(alloc_node),
+      .write(staged_valid && (alloc_merge || alloc_new) && staged_waiter_valid),
+      .write_addr(staged_waiter),
+      .write_data(staged_node),
       .read(walk_read),
       .read_addr(walk_read_index),
       .read_data(node)
@@ -381,9 +404,9 @@ module vgd_atc_miss
   // engine: install, then walk the waiters
   assign engine_usable = !invalidated[engine_index] && !snoop_hit[engine_index];
   assign done_pop = (engine_state == ENGINE_IDLE) && done_valid;
-  assign fill_read_request = (engine_state == ENGINE_FILL_READ);
+  assign fill_read_request = (engine_state == ENGINE_FILL_READ) && !engine_loaded;
   assign fill_write_request = (engine_state == ENGINE_FILL_WRITE);
-  assign fill_set = atc_set_index(engine_pasid, engine_vpn & page_mask(engine_size), engine_size);
+  assign fill_set = engine_set;
   assign fill_pasid = engine_pasid;
   assign fill_vpn = engine_vpn & page_mask(engine_size);
   assign fill_ppn = engine_ppn;
@@ -428,7 +451,17 @@ module vgd_atc_miss
     end
   end
 
+  // the set index is taken from the engine flops a cycle after the load, and the fill read waits for it
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_loaded <= 1'b0;
+    end else begin
+      engine_loaded <= done_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    engine_set <= atc_set_index(engine_pasid, engine_vpn & page_mask(engine_size), engine_size);
     if (done_pop) begin
       engine_index <= done_index;
       engine_status <= entry_status[done_index];
@@ -514,7 +547,7 @@ module vgd_atc_miss
   always_comb begin
     next_write = 1'b0;
     next_write_index = append_after;
-    next_write_value = alloc_waiter;
+    next_write_value = staged_waiter;
     if (append_link) begin
       next_write = 1'b1;
     end else if (node_proceed && node_keep && kept_any) begin
