@@ -161,6 +161,9 @@ class Bench {
   Rng rng;
   Policy policy;
   uint64_t cycle = 0;
+  // no test needs more cycles than this, so reaching it means a hang
+  static constexpr uint64_t kWatchdogCycles = 4000000;
+  struct WatchdogExpired {};
   std::vector<std::string> errors;
 
   // configuration seen by the unit
@@ -511,6 +514,10 @@ class Bench {
 
   // one clock cycle: drive, settle, sample, edge
   void step() {
+    if (cycle >= kWatchdogCycles) {
+      fail("watchdog: cycle limit reached");
+      throw WatchdogExpired{};
+    }
     apply_config();
     // inbound stimulus
     if (!aw_queue.empty()) {
@@ -1516,7 +1523,10 @@ int main(int argc, char** argv) {
   int passed = 0, failed = 0;
   auto run = [&](const std::string& name, const Test& test, const std::string& note = "") {
     Bench b(0x5eed);
-    test(b);
+    try {
+      test(b);
+    } catch (const Bench::WatchdogExpired&) {
+    }
     if (b.errors.empty()) {
       printf("PASS %s%s\n", name.c_str(), note.empty() ? "" : (" " + note).c_str());
       passed++;
@@ -1541,7 +1551,10 @@ int main(int argc, char** argv) {
   for (int len : {0, 1}) {
     double low = 1.0;
     Bench b(0x5eed);
-    test_throughput(b, len, &low);
+    try {
+      test_throughput(b, len, &low);
+    } catch (const Bench::WatchdogExpired&) {
+    }
     char note[96];
     snprintf(note, sizeof note, "wready low %.3f%% of W cycles", low * 100);
     std::string name = "throughput_" + std::to_string((len + 1) * 128) + "B";
