@@ -286,26 +286,121 @@ No target has been measured yet.
 Mutants
 -------
 
-``dv/mutants/draw.sh`` draws one-line faults with ``shuf`` over the lines of the
-units' RTL (every ``rtl/<unit>/*.sv`` except the package, interfaces, library,
-top level, checkers and binds), half on control lines, and picks each fault
-from a fixed list of operators: invert a condition, swap ``==`` and ``!=``,
-change a constant by one, swap ``&&`` and ``||``, drop a reset assignment,
-change ``<`` to ``<=``, and swap two state names. Rows are appended to
-``dv/mutants/mutants.tsv`` with the unit, file, line, old and new text,
-operator, line kind and the test named for the unit (or the top-level test).
-The table has not been drawn yet.
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. They
+are deliberate test bugs, and the table header says so. Each row gives the unit,
+file, line, old and new text, operator, line kind and the test that must catch
+the fault, which is the unit's own testbench ``dv/unit/<unit>/run.sh``. The table
+was drawn once, from commit ``c943895``, with::
 
-``dv/mutants/run.sh`` applies each row to its own copy of the repository under
-``build/mutants``, builds it and runs the named test with the cycle watchdog.
-The named test must pass on an unmutated copy first. A test failure is a kill.
-A build error, a line that no longer matches and a wall-clock time-out are
-reported as not decided and never count as kills. ``--units`` runs only the
-rows of the given units, so a unit's rows join CI when its own tests pass. At
-most two survivors can be waived, each with a reason in
-``dv/mutants/waivers.tsv``. Both scripts were tried on a throwaway copy with
-a toy unit and a temporary table, which gave kills, survivors, a waiver, a
-build error and a stale line as expected.
+   dv/mutants/draw.sh --seed 1 --commit HEAD --only inb=vgd_inb_decode.sv,vgd_inb_count.sv
+
+``draw.sh`` takes the lines of ``rtl/<unit>/*.sv`` other than packages,
+checkers and binds (interfaces, library and top level live outside the unit
+folders). A line is a control line when it holds a condition, a comparison, a
+case label, a state name, a reset assignment, a one-bit constant, or an
+assignment to a flag such as a valid, ready, enable, hit or fire. Every other
+line is a datapath line. Fifteen rows are drawn with ``shuf`` from each kind,
+shared out over the units in proportion to the lines of their files, and the
+operator of each row is picked with a seed of its own from those that apply to
+its line.
+
+=================== ===========================================================
+Operator            Fault
+=================== ===========================================================
+invert-condition    ``if (c)`` becomes ``if (!(c))``
+swap-equality       ``==`` and ``!=`` are swapped
+constant-by-one     a literal outside an index is moved by one, or ``'0`` and
+                    ``'1`` are swapped
+swap-and-or         ``&&`` and ``||`` are swapped
+drop-reset          an assignment in a reset branch is removed
+less-to-less-equal  ``<`` becomes ``<=`` and ``>`` becomes ``>=``
+swap-state          an enumeration member becomes the next one of its type
+swap-plus-minus     a binary ``+`` and ``-`` are swapped
+swap-bitwise-and-or a bitwise or reduction ``&`` and ``|`` are swapped
+=================== ===========================================================
+
+The inbound router was being extended with its staging buffer when the table
+was drawn, so its rows come only from the decode and counter files and its
+share is two rows. A row whose line has moved is applied at its new place. A
+row whose line is gone, or whose fault does not build, is taken out of the
+table, and a later draw (same command, another seed and ``--count``) adds rows.
+
+``dv/mutants/run.sh`` copies the repository once for each row under
+``build/mutants``, applies the fault to the copy and runs the row's test, up to
+``nproc`` copies at a time. Each test named in the selected rows is also run on
+an unmutated copy, and a row counts only if that baseline passes. A failing
+check, a bound checker assertion, a crash of the simulation or the
+testbench's own cycle watchdog is a kill. A build error, a line that no longer matches, and the 300 s wall-clock
+limit of one build and test are never kills. ``--units`` runs the rows of some
+units only. The last line is ``N passed, M failed``, where killed and waived
+rows pass and survivors, time-outs and baseline failures fail.
+``dv/mutants/waivers.tsv`` holds at most two waived rows, each with its reason.
+
+Results
+~~~~~~~
+
+All 30 rows were run with ``dv/mutants/run.sh`` on commit ``3e16627`` on 8
+cores, which printed ``29 passed, 1 failed`` in 617 s. The machine was shared
+with other simulation jobs during the run. Every row but m23 had finished
+after 470 s, and m23 ran into the wall-clock limit.
+
+===== ===== ======= =================== ========== ======================================
+Row   Unit  Kind    Operator            Result     Caught by
+===== ===== ======= =================== ========== ======================================
+m1    atc   control swap-bitwise-and-or killed     ``inbound_basic`` lookup check
+m2    atc   control invert-condition    killed     ``probe_sizes`` answer check
+m3    atc   control swap-and-or         killed     ``invalidate_global``
+m4    atc   control swap-and-or         killed     ``miss_merge`` cycle watchdog
+m5    cpl   control invert-condition    killed     bound checker assertion
+m6    cpl   control swap-and-or         killed     ``small_queues_wrap``
+m7    cpl   control constant-by-one     killed     ``directed_one_drive``
+m8    inb   control invert-condition    killed     ``decode_errors``
+m9    port  control swap-and-or         killed     ``up_random`` reset check
+m10   regs  control swap-state          killed     unique-case assertion
+m11   ring  control swap-equality       killed     ``random_traffic_a``
+m12   ring  control swap-equality       killed     ``basic_flow``
+m13   split control swap-and-or         killed     ``split_random_heavy_backpressure``
+m14   split control swap-state          killed     ``split_random_light_backpressure``
+m15   sub   control swap-and-or         killed     bound checker assertion
+m16   atc   data    constant-by-one     killed     bound checker assertion
+m17   atc   data    constant-by-one     waived     equivalent, see below
+m18   atc   data    swap-bitwise-and-or killed     ``inbound_basic`` cycle watchdog
+m19   atc   data    constant-by-one     killed     ``probe_sizes`` answer check
+m20   cpl   data    constant-by-one     killed     bound checker assertion
+m21   cpl   data    constant-by-one     killed     ``directed_one_drive``
+m22   cpl   data    constant-by-one     killed     ``directed_one_drive``
+m23   inb   data    constant-by-one     time-out   not decided, see below
+m24   port  data    constant-by-one     waived     no transfer carries it, see below
+m25   regs  data    constant-by-one     killed     ``w1c_and_counters``
+m26   ring  data    swap-plus-minus     killed     ``validation``
+m27   ring  data    swap-plus-minus     killed     bound checker assertion
+m28   split data    constant-by-one     killed     bound checker assertion
+m29   split data    swap-plus-minus     killed     ``split_random_light_backpressure``
+m30   sub   data    constant-by-one     killed     bound checker assertion
+===== ===== ======= =================== ========== ======================================
+
+No test was added, because no row survived that a test could catch. The answers
+to the three rows that were not killed are these:
+
+* m17 (``rerequest_way = '0`` becomes ``'1`` in ``vgd_atc``) is waived as
+  equivalent. The default is read only while no re-request is pending, and then
+  ``alloc_valid`` is low, so the miss table ignores the re-request fields. This
+  was shown by reading the RTL. No eqy proof was run, because ``vgd_atc`` has
+  interface ports and would need a wrapper with flat ports.
+* m24 (``m_up_aruser`` tied to ``'1`` in ``vgd_up_port``) is waived. The
+  upstream read channel is idle in the read-only build, with ``m_up_arvalid``
+  tied low, so no transfer carries the field, and the interface specification
+  gives no value for it.
+* m23 (``s1_decided = '0`` becomes ``'1`` in ``vgd_inb_decode``) makes
+  ``miss_fill``, ``miss_fault_replay`` and ``stage_timeout`` fail. The inbound
+  testbench then does not finish ``random_misses_seed4`` before the wall-clock
+  limit, so the row is not decided and counts as failed. The likely cause,
+  not confirmed, is the wait for the AW queue in ``random_traffic``, which has
+  no cycle bound.
+
+Until that wait is bounded, CI runs the rows of the seven other units::
+
+   dv/mutants/run.sh --units "regs ring split atc sub cpl port"
 
 Design review coverage
 ----------------------

@@ -50,7 +50,7 @@ table=${table:-$root/dv/mutants/mutants.tsv}
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
-# lines of another engineer's edits in progress are never drawn from a commit
+# uncommitted edits are left out of a draw from a commit
 if [ -n "$commit" ]; then
   commit=$(git -C "$root" rev-parse --verify "$commit^{commit}")
   mkdir "$work/tree"

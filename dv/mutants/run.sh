@@ -9,7 +9,7 @@ usage: run.sh [--units "atc regs"] [--ids "m1 m7"] [--jobs N] [--wall SECONDS]
   --units  run the rows of these units only (default: every row)
   --ids    run these rows only
   --jobs   copies built and run at once (default: nproc)
-  --wall   wall-clock limit of one build and test; reaching it is no kill (default 420)
+  --wall   wall-clock limit of one build and test; reaching it is no kill (default 300)
   --keep   keep the copies under the output directory
 Each row prints killed, survived, waived, build-error, line-gone, time-out or
 baseline-fail. Killed and waived rows pass, survivors, time-outs and baseline
@@ -25,7 +25,7 @@ out=""
 units=""
 ids=""
 jobs=$(nproc)
-wall=420
+wall=300
 keep=0
 
 while [ $# -gt 0 ]; do
@@ -62,9 +62,11 @@ awk -F'\t' -v units=" $units " -v ids=" $ids " '
 [ -s "$out/rows" ] || { echo "no rows selected"; echo "0 passed, 1 failed"; exit 1; }
 cut -f9 "$out/rows" | sort -u > "$out/tests"
 
+# every copy is taken from one snapshot, so edits made during the run are not mixed in
+rsync -a --exclude /build --exclude /.git "$root"/ "$out/source"/
 copy_tree() {
   mkdir -p "$1"
-  rsync -a --exclude /build --exclude /.git "$root"/ "$1"/
+  rsync -a "$out/source"/ "$1"/
 }
 
 # build and test in a copy, leaving one word in NAME.result
@@ -133,6 +135,7 @@ while IFS=$'\t' read -r id unit file line old new operator logic test; do
     fail) result=killed
           detail=$(grep -m1 -E '^FAIL|Assertion failed|%Error|watchdog|Segmentation|Aborted' "$out/$id.log" || true) ;;
     pass) result=survived ;;
+    time-out) detail=$(grep -m1 -E '^FAIL' "$out/$id.log" | sed 's/^/after /' || true) ;;
     line-gone) detail=$(cat "$out/$id.apply.log") ;;
   esac
   if [ "$base" != pass ] && [ "$result" != line-gone ]; then
@@ -152,6 +155,7 @@ while IFS=$'\t' read -r id unit file line old new operator logic test; do
     tee -a "$out/results.tsv"
 done < "$out/rows"
 
+[ "$keep" -eq 1 ] || rm -rf "$out/source"
 gone=$(awk -F'\t' '$6 == "build-error" || $6 == "line-gone" { print $1 }' "$out/results.tsv" | tr '\n' ' ')
 [ -z "$gone" ] || echo "rows to take out of the table: $gone"
 echo "$passed passed, $failed failed"
