@@ -10,7 +10,7 @@ include tools/tools.mk
 include dv/model/Makefile.model
 include tools/synth.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab synth synth-units clean
+.PHONY: all lint lint-verilator lint-slang test elab mutants synth synth-units clean
 
 all: lint test elab
 
@@ -38,6 +38,9 @@ elab:
 	  $(ELAB_CMD) -F $(RTL)/vgd_$$b.f > $(BUILD)/elab/vgd_$$b.log 2>&1 || { cat $(BUILD)/elab/vgd_$$b.log; exit 1; }; \
 	  tail -n 3 $(BUILD)/elab/vgd_$$b.log; \
 	done
+
+mutants:
+	@dv/mutants/run.sh --units "regs ring split atc sub inb cpl port"
 
 synth:
 	$(SYNTH_CMD_RO)
