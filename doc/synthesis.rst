@@ -54,40 +54,42 @@ deep chain of logic is a real risk at 333 MHz.
 Results
 -------
 
-Measured by ``make synth-units``. Area is in square micrometres and slack in
-picoseconds. Cells and area include the macros. Worst slack is that of the static
-timing report, over the endpoints inside each unit.
+Measured by ``make synth-units`` on the commit that added the ``mutants`` target.
+Area is in square micrometres and slack in picoseconds. Cells and area include the
+macros. Worst slack is that of the static timing report, over the endpoints inside
+each unit.
 
-============== ========= ========== ========== =========== ==================================================
+============== ========= ========== ========== =========== ==========================================
 Unit           Cells     Area       Flop bits  Worst slack Macros
-============== ========= ========== ========== =========== ==================================================
-vgd_regs       60,468    8,770      15,329     +32         none
-vgd_ring       44,896    10,808     8,246      -696        55 fakeregfile_32x46
-vgd_split      31,374    33,107     5,440      -2,266      352 fakeregfile_32x46
-vgd_atc        172,668   43,420     30,502     -853        8 fakeram_256x128, 9 fakeregfile_64x64, 82 fakeregfile_32x46
-vgd_sub        20,856    36,855     3,611      -7,423      128 fakeregfile_64x64, 56 fakeregfile_32x46
-vgd_inb        226,619   100,903    47,456     -310        36 fakeram_256x128, 44 fakeregfile_64x64, 128 fakeregfile_32x46
-vgd_cpl        55,558    31,094     11,387     -1,323      34 fakeregfile_64x64, 192 fakeregfile_32x46
-vgd_mem_port   11,447    1,777      3,703      +1,168      none
-vgd_up_port    9,047     1,426      2,520      +1,296      none
-vgd_top        633,060   268,170    128,194    -7,423      44 fakeram_256x128, 215 fakeregfile_64x64, 865 fakeregfile_32x46
-============== ========= ========== ========== =========== ==================================================
+============== ========= ========== ========== =========== ==========================================
+vgd_regs       59,942    8,740      15,329     +765        none
+vgd_ring       46,600    12,283     8,244      +20         16 fakeregfile_64x64, 8 fakeregfile_128x64
+vgd_split      25,379    25,454     5,432      -1,866      80 fakeregfile_128x64
+vgd_atc        171,239   41,657     30,597     -200        8 fakeram_256x128, 26 fakeregfile_128x64
+vgd_sub        18,445    26,059     3,608      -918        72 fakeregfile_128x64, 16 fakeregfile_64x64
+vgd_inb        224,425   100,375    47,450     -1,035      54 fakeregfile_128x64, 20 fakeram7_256x256
+vgd_cpl        52,899    22,962     11,396     -446        2 fakeregfile_64x64, 56 fakeregfile_128x64
+vgd_mem_port   11,447    1,777      3,703      +1,339      none
+vgd_up_port    9,050     1,424      2,520      +1,296      none
+vgd_top        619,553   240,739    128,279    -1,866      20 fakeram7_256x256, 8 fakeram_256x128,
+                                                           34 fakeregfile_64x64, 296 fakeregfile_128x64
+============== ========= ========== ========== =========== ==========================================
 
 The top level outside the units holds 127 cells. The synthesis estimate of this run
-meets the clock with 8 ps to spare.
+meets the clock with 6 ps to spare.
 
-Measured by ``make synth`` on the flattened design:
+Measured by ``make synth`` on the flattened design, same commit:
 
 ===================== ==========================================================
 Figure                Value
 ===================== ==========================================================
-cells                 589,729
-area                  263,447
-flop bits             126,298
+cells                 581,599
+area                  236,454
+flop bits             126,398
 latches               0
-macros                44 fakeram_256x128, 215 fakeregfile_64x64, 865 fakeregfile_32x46
-estimated slack       +6 ps (met)
-static timing slack   -7,510 ps
+macros                20 fakeram7_256x256, 8 fakeram_256x128, 34 fakeregfile_64x64,
+                      296 fakeregfile_128x64
+static timing slack   -1,547 ps
 ===================== ==========================================================
 
 Flop bits per unit
@@ -100,16 +102,16 @@ unit. Macros are not counted.
 ============== ==========
 Unit           Flop bits
 ============== ==========
-vgd_regs       15,329
-vgd_ring       7,873
-vgd_split      5,438
-vgd_atc        30,096
-vgd_sub        3,571
-vgd_inb        46,582
-vgd_cpl        11,261
+vgd_regs       15,345
+vgd_ring       7,871
+vgd_split      5,430
+vgd_atc        30,190
+vgd_sub        3,568
+vgd_inb        46,576
+vgd_cpl        11,270
 vgd_mem_port   3,648
 vgd_up_port    2,500
-total          126,298
+total          126,398
 ============== ==========
 
 ``vgd_mem_port`` and ``vgd_up_port`` share one clock gate (``u_gate_port``). Every
@@ -120,28 +122,27 @@ move once the power manager drives the enables.
 Failing paths
 -------------
 
-Five worst endpoints of each unit with negative slack in the static timing report of
+Worst endpoints of each unit with negative slack in the static timing report of
 ``make synth-units``. Depth counts the cells between the launching register and the
-endpoint. The five endpoints of a unit share one start point, so only the first
-endpoint is named with the range of slacks.
+endpoint.
 
-============ ================================== =========================================================== ============== =====
-Unit         Start point                        End points                                                  Slack          Depth
-============ ================================== =========================================================== ============== =====
-vgd_ring     ``u_ring.retire_ptr[0]``           ``u_ring.outstanding[26][10]`` and four other rows, bit 10  -696 to -692   41
-vgd_split    ``u_split.event_answer[22]``       ``u_split.u_lookup`` macro row 30 write data                -2,266         25
-vgd_atc      ``u_atc.b_set[6]``                 ``u_atc.u_miss.u_links`` macro write data                   -853           46
-vgd_sub      ``u_split.u_command.read_ptr``     ``u_sub.u_sq_even`` macro column 4 write data               -7,423         12
-vgd_inb      ``u_inb.u_stage.landing``          ``u_inb.u_stage`` bank 1 macro address                      -310           25
-vgd_cpl      ``u_cpl.u_cq.head[51]``            ``u_cpl.u_cq.head[76]`` and other head bits                 -1,323         41
-============ ================================== =========================================================== ============== =====
+============ ================================== ============================================== ======== =====
+Unit         Start point                        End points                                     Slack    Depth
+============ ================================== ============================================== ======== =====
+vgd_split    ``u_split.event_answer[23]``       ``u_split.u_lookup`` macro write address       -1,866   22
+vgd_inb      ``u_inb.u_count.inc_stage_tag[3]`` ``u_inb.u_count.done`` and ``armed`` bits      -1,035   35
+vgd_sub      ``u_split.u_command.read_ptr``     ``u_sub.u_sq_even`` macro write data           -918     14
+vgd_cpl      ``u_split.event_answer[23]``       ``u_cpl.u_tag.submitted`` bits                 -446     25
+vgd_atc      ``u_atc.b_set[2]``                 ``u_atc.plru`` bits                            -200     55
+============ ================================== ============================================== ======== =====
 
-The paths into ``vgd_sub``, ``vgd_split`` and ``vgd_inb`` are dominated by single
-gates that drive tens of macro pins without buffers, which layout will repair. The
-paths of ``vgd_ring``, ``vgd_atc`` and ``vgd_cpl`` run through 40 or more cells and
-miss by 700 to 1,300 ps before any wire delay. They will need pipelining in the RTL.
-The synthesis estimate of the flat build is met by 6 ps only, on a path
-from ``u_split.event_answer`` into the ``u_split.u_context`` macros.
+The paths into the macros of ``vgd_split`` and ``vgd_sub`` are dominated by single
+gates that drive many macro pins without buffers, which layout will repair, but the
+splitter's path also carries 22 cells of logic. The paths into the per-tag state of
+``vgd_inb`` and ``vgd_cpl`` and the pseudo-LRU state of ``vgd_atc`` decode an index
+over a thousand or more flops in one cycle and need a registered decode stage. The
+earlier misses of the ring's outstanding counters, the completion-queue head update
+and the miss table's links were removed by pipelining.
 
 What was not run
 ----------------
