@@ -1,0 +1,435 @@
+#include "drive.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "pattern.h"
+
+namespace vgd {
+
+uint32_t Sqe::dword(unsigned n) const {
+  return uint32_t{raw[4 * n]} | (uint32_t{raw[4 * n + 1]} << 8) | (uint32_t{raw[4 * n + 2]} << 16) |
+         (uint32_t{raw[4 * n + 3]} << 24);
+}
+
+uint64_t Sqe::qword(unsigned byte_offset) const {
+  return uint64_t{dword(byte_offset / 4)} | (uint64_t{dword(byte_offset / 4 + 1)} << 32);
+}
+
+void Sqe::set_dword(unsigned n, uint32_t value) {
+  for (unsigned i = 0; i < 4; ++i) raw[4 * n + i] = static_cast<uint8_t>(value >> (8 * i));
+}
+
+std::array<uint8_t, 16> Cqe::bytes() const {
+  std::array<uint8_t, 16> b{};
+  uint32_t dw[4] = {dw0, 0, uint32_t{sq_head} | (uint32_t{sq_id} << 16),
+                    uint32_t{cid} | (phase ? 1u << 16 : 0) | (uint32_t{status} << 17)};
+  for (unsigned n = 0; n < 4; ++n)
+    for (unsigned i = 0; i < 4; ++i) b[4 * n + i] = static_cast<uint8_t>(dw[n] >> (8 * i));
+  return b;
+}
+
+Drive::Drive(const uint64_t& cycle, Link& link, DriveConfig config, uint64_t seed)
+    : ClockedModel(cycle), link_(link), config_(config), rng_(seed) {}
+
+void Drive::error(const std::string& what) {
+  char prefix[48];
+  std::snprintf(prefix, sizeof prefix, "[%llu] drive %u: ", static_cast<unsigned long long>(cycle), config_.index);
+  errors_.push_back(prefix + what);
+}
+
+void Drive::reset() {
+  sq_tail_ = sq_fetch_ = sq_head_ = fetches_ = fetches_in_io_ = 0;
+  cq_tail_ = cq_head_ = 0;
+  cq_phase_ = true;
+  asq_tail_ = asq_fetch_ = asq_head_ = 0;
+  acq_tail_ = acq_head_ = 0;
+  acq_phase_ = true;
+  aborts_outstanding_ = 0;
+  commands_.clear();
+  injections_.clear();
+  duplicate_ = stale_ = 0;
+  ++epoch_;
+}
+
+bool Drive::idle() const {
+  if (silent_) return true;
+  return commands_.empty() && fetches_ == 0 && sq_fetch_ == sq_tail_ && asq_fetch_ == asq_tail_;
+}
+
+void Drive::inject_status(uint16_t status, unsigned count, bool write_data) {
+  for (unsigned i = 0; i < count; ++i) injections_.push_back({status, write_data});
+}
+
+void Drive::doorbell(uint64_t offset, uint32_t value) {
+  ++doorbell_writes;
+  uint64_t index = (offset - 0x1000) / 4;
+  unsigned qid = static_cast<unsigned>(index / 2);
+  bool head = index & 1;
+  if (qid == 0) {
+    unsigned depth = head ? config_.acq_depth : config_.asq_depth;
+    if (value >= depth) error("admin doorbell value " + std::to_string(value) + " out of range");
+    if (head)
+      acq_head_ = value % depth;
+    else
+      asq_tail_ = value % depth;
+  } else if (qid == config_.io_queue_id) {
+    unsigned depth = head ? config_.cq_depth : config_.sq_depth;
+    if (value >= depth) error("doorbell value " + std::to_string(value) + " out of range");
+    if (head)
+      cq_head_ = value % depth;
+    else
+      sq_tail_ = value % depth;
+  } else {
+    error("doorbell for queue " + std::to_string(qid));
+  }
+}
+
+uint64_t Drive::transfer_bytes(const Sqe& sqe) const { return uint64_t{sqe.nlb() + 1} << config_.lba_shift; }
+
+void Drive::fetch() {
+  // one read per batch of entries, never past the tail, the queue end or a 512-byte line
+  auto issue = [&](bool admin, uint64_t base, unsigned& next, unsigned tail, unsigned depth) {
+    unsigned available = (tail + depth - next) % depth;
+    unsigned count = std::min({available, std::max(1u, config_.fetch_batch), depth - next, 8 - (next % 8)});
+    uint64_t address = base + uint64_t{next} * 64;
+    next = (next + count) % depth;
+    ++fetches_;
+    if (!admin) fetches_in_io_ += count;
+    LinkRead read;
+    read.address = address;
+    read.len = static_cast<uint8_t>(((address % kBeatBytes) + 64 * count - 1) / kBeatBytes);
+    read.size = 7;
+    read.user = config_.requester;
+    uint64_t epoch = epoch_;
+    read.done = [this, admin, address, count, epoch](const std::vector<Beat>& beats, uint8_t resp) {
+      if (epoch != epoch_) return;
+      --fetches_;
+      if (!admin) fetches_in_io_ -= count;
+      if (resp != kRespOkay) {
+        ++slverr_responses;
+        char text[80];
+        std::snprintf(text, sizeof text, "SQE read at 0x%llx answered %u", static_cast<unsigned long long>(address), resp);
+        error(text);
+        return;
+      }
+      for (unsigned k = 0; k < count; ++k) {
+        Command command;
+        command.admin = admin;
+        uint64_t offset = (address % kBeatBytes) + 64 * k;
+        std::copy_n(beats[offset / kBeatBytes].data.begin() + offset % kBeatBytes, 64, command.sqe.raw.begin());
+        command.fetch_cycle = cycle;
+        if (admin)
+          asq_head_ = (asq_head_ + 1) % config_.asq_depth;
+        else
+          sq_head_ = (sq_head_ + 1) % config_.sq_depth;
+        if (on_fetch && !admin) on_fetch(command.sqe, cycle);
+        if (!admin) ++commands_fetched;
+        uint64_t serial = ++serial_;
+        auto& stored = commands_[serial] = command;
+        if (admin)
+          handle_admin(stored);
+        else
+          start(stored);
+        if (stored.stage == Stage::list) read_list(serial);
+      }
+    };
+    link_.post_read(config_.index, std::move(read));
+  };
+
+  while (fetches_ < config_.fetch_depth && asq_fetch_ != asq_tail_)
+    issue(true, config_.asq_base, asq_fetch_, asq_tail_, config_.asq_depth);
+  while (fetches_ < config_.fetch_depth && sq_fetch_ != sq_tail_)
+    issue(false, config_.sq_base, sq_fetch_, sq_tail_, config_.sq_depth);
+}
+
+void Drive::start(Command& command) {
+  const Sqe& sqe = command.sqe;
+  command.due = cycle + config_.latency + (config_.latency_jitter ? rng_() % (config_.latency_jitter + 1) : 0);
+  command.stage = Stage::wait;
+
+  if (!injections_.empty()) {
+    command.status = injections_.front().status;
+    command.write_data = injections_.front().write_data;
+    injections_.pop_front();
+  } else if (status_hook) {
+    uint16_t status = 0;
+    bool write_data = true;
+    if (status_hook(sqe, status, write_data)) {
+      command.status = status;
+      command.write_data = write_data;
+    }
+  }
+
+  if (sqe.opcode() != kNvmeRead) {
+    error("I/O opcode " + std::to_string(sqe.opcode()));
+    command.status = nvme_status(0, 0x01, true);
+    command.write_data = false;
+    return;
+  }
+  if (sqe.nsid() == 0 || sqe.nsid() > config_.nsid_count) {
+    command.status = nvme_status(0, 0x0b, true);
+    command.write_data = false;
+    return;
+  }
+
+  // memory pages of the transfer from PRP1 and PRP2
+  uint64_t total = transfer_bytes(sqe);
+  uint64_t page = config_.memory_page;
+  uint64_t first = page - (sqe.prp1() % page);
+  command.pages.push_back(sqe.prp1());
+  if (total <= first) return;
+  if (sqe.prp2() % page != 0 && total <= first + page) error("PRP2 is not page aligned");
+  if (total <= first + page) {
+    command.pages.push_back(sqe.prp2());
+    return;
+  }
+  if (sqe.prp2() % 8 != 0) error("PRP list pointer is not 8-byte aligned");
+  command.stage = Stage::list;
+}
+
+void Drive::read_list(uint64_t serial) {
+  Command& command = commands_.at(serial);
+  const Sqe& sqe = command.sqe;
+  uint64_t page = config_.memory_page;
+  uint64_t total = transfer_bytes(sqe);
+  uint64_t first = page - (sqe.prp1() % page);
+  unsigned entries = static_cast<unsigned>((total - first + page - 1) / page);
+  uint64_t start = sqe.prp2();
+  uint64_t end = start + uint64_t{entries} * 8;
+  if ((start / page) != ((end - 1) / page)) error("PRP list crosses a memory page");
+
+  // full-width aligned beats covering the entries
+  uint64_t beat_start = start & ~uint64_t{kBeatBytes - 1};
+  unsigned beats = static_cast<unsigned>((end - beat_start + kBeatBytes - 1) / kBeatBytes);
+  LinkRead read;
+  read.address = beat_start;
+  read.len = static_cast<uint8_t>(beats - 1);
+  read.size = 7;
+  read.user = config_.requester;
+  uint64_t epoch = epoch_;
+  ++command.list_reads;
+  read.done = [this, serial, start, entries, beat_start, epoch](const std::vector<Beat>& data, uint8_t resp) {
+    if (epoch != epoch_) return;
+    auto it = commands_.find(serial);
+    if (it == commands_.end()) return;
+    Command& c = it->second;
+    if (c.stage != Stage::list) return;
+    if (resp != kRespOkay) {
+      ++slverr_responses;
+      c.status = nvme_status(0, 0x06);  // internal error, data not transferred
+      c.write_data = false;
+      c.stage = Stage::wait;
+      return;
+    }
+    if (on_list_read) {
+      std::vector<uint8_t> flat(data.size() * kBeatBytes);
+      for (size_t n = 0; n < data.size(); ++n) std::copy(data[n].data.begin(), data[n].data.end(), flat.begin() + n * kBeatBytes);
+      on_list_read(beat_start, flat.data(), static_cast<unsigned>(flat.size()));
+    }
+    for (unsigned e = 0; e < entries; ++e) {
+      uint64_t offset = start + 8 * e - beat_start;
+      uint64_t value = 0;
+      for (unsigned i = 0; i < 8; ++i)
+        value |= uint64_t{data[(offset + i) / kBeatBytes].data[(offset + i) % kBeatBytes]} << (8 * i);
+      if (value % config_.memory_page != 0) error("PRP list entry is not page aligned");
+      c.pages.push_back(value);
+    }
+    c.stage = Stage::wait;
+  };
+  link_.post_read(config_.index, std::move(read));
+}
+
+void Drive::write_data(Command& command) {
+  const Sqe& sqe = command.sqe;
+  uint64_t total = transfer_bytes(sqe);
+  uint64_t page = config_.memory_page;
+  struct Piece {
+    uint64_t address;
+    unsigned bytes;
+    uint64_t offset;
+  };
+  std::vector<Piece> pieces;
+  uint64_t done = 0;
+  for (size_t k = 0; k < command.pages.size() && done < total; ++k) {
+    uint64_t address = command.pages[k];
+    uint64_t segment = std::min<uint64_t>(total - done, page - (address % page));
+    uint64_t o = 0;
+    while (o < segment) {
+      uint64_t a = address + o;
+      uint64_t room = std::min<uint64_t>({segment - o, config_.max_burst, 4096 - (a & 4095)});
+      uint64_t bytes = room;
+      if (config_.random_split && room > 32) {
+        bytes = 32 * (1 + rng_() % (room / 32));
+        if (bytes > room) bytes = room;
+      }
+      pieces.push_back({a, static_cast<unsigned>(bytes), done + o});
+      o += bytes;
+    }
+    done += segment;
+  }
+  if (done < total) error("PRP entries cover less than the transfer");
+  if (config_.reorder) std::shuffle(pieces.begin(), pieces.end(), rng_);
+
+  unsigned drive = config_.index;
+  uint32_t nsid = sqe.nsid();
+  uint64_t slba = sqe.slba();
+  unsigned shift = config_.lba_shift;
+  uint64_t epoch = epoch_;
+  for (const Piece& piece : pieces) {
+    uint64_t base = piece.offset;
+    LinkWrite write = Link::make_write(piece.address, piece.bytes, config_.requester, [&](unsigned offset) {
+      uint64_t o = base + offset;
+      return lba_byte(drive, nsid, slba + (o >> shift), static_cast<uint32_t>(o & ((1u << shift) - 1)));
+    });
+    watch(write, epoch);
+    link_.post_write(config_.index, std::move(write));
+    bytes_written += piece.bytes;
+  }
+}
+
+// report the burst with its response once the B arrives
+void Drive::watch(LinkWrite& write, uint64_t epoch) {
+  uint64_t address = write.address;
+  unsigned bytes = 0;
+  std::vector<uint8_t> data;
+  std::vector<uint8_t> enables;
+  uint64_t beat_base = address & ~uint64_t{kBeatBytes - 1};
+  for (size_t n = 0; n < write.beats.size(); ++n)
+    for (unsigned i = 0; i < kBeatBytes; ++i) {
+      uint64_t a = beat_base + n * kBeatBytes + i;
+      if (a < address) continue;
+      data.push_back(write.beats[n].data[i]);
+      enables.push_back(write.beats[n].lane(i));
+    }
+  while (!enables.empty() && !enables.back()) {
+    enables.pop_back();
+    data.pop_back();
+  }
+  bytes = static_cast<unsigned>(data.size());
+  write.done = [this, epoch, address, bytes, data = std::move(data), enables = std::move(enables)](uint8_t resp) {
+    if (epoch != epoch_) return;
+    if (resp != kRespOkay) ++slverr_responses;
+    if (on_write_response) on_write_response(address, data.data(), enables.data(), bytes, resp);
+  };
+}
+
+bool Drive::post_cqe(Command& command) {
+  bool admin = command.admin;
+  unsigned depth = admin ? config_.acq_depth : config_.cq_depth;
+  unsigned& tail = admin ? acq_tail_ : cq_tail_;
+  unsigned head = admin ? acq_head_ : cq_head_;
+  bool& phase = admin ? acq_phase_ : cq_phase_;
+  uint64_t base = admin ? config_.acq_base : config_.cq_base;
+  unsigned extra = (!admin && (duplicate_ || stale_)) ? 1 : 0;
+  unsigned used = (tail + depth - head) % depth;
+  if (used + 1 + extra > depth - 1) return false;
+
+  Cqe cqe;
+  cqe.dw0 = command.dw0;
+  cqe.sq_head = static_cast<uint16_t>(admin ? asq_head_ : sq_head_);
+  cqe.sq_id = admin ? 0 : config_.io_queue_id;
+  cqe.cid = command.sqe.cid();
+  cqe.status = command.status;
+
+  auto emit = [&](Cqe entry) {
+    entry.phase = phase;
+    auto bytes = entry.bytes();
+    LinkWrite write = Link::make_write(base + uint64_t{tail} * 16, 16, config_.requester,
+                                       [&](unsigned offset) { return bytes[offset]; });
+    write.payload = false;
+    watch(write, epoch_);
+    if (!admin) {
+      // the entry counts as seen once the bridge has taken it, after the data ahead of it
+      auto acknowledged = std::move(write.done);
+      uint64_t epoch = epoch_;
+      write.done = [this, entry, epoch, acknowledged](uint8_t resp) {
+        acknowledged(resp);
+        if (epoch == epoch_ && on_cqe) on_cqe(entry);
+      };
+    }
+    link_.post_write(config_.index, std::move(write));
+    tail = (tail + 1) % depth;
+    if (tail == 0) phase = !phase;
+  };
+  cqe.phase = phase;
+  emit(cqe);
+  if (!admin && duplicate_) {
+    --duplicate_;
+    emit(cqe);
+  } else if (!admin && stale_) {
+    --stale_;
+    Cqe old = cqe;
+    old.cid = static_cast<uint16_t>(cqe.cid ^ 0x8000);  // generation moved on
+    emit(old);
+  }
+
+  if (admin) {
+    if (on_admin) on_admin(command.sqe, cqe);
+  } else {
+    ++commands_completed;
+    if (on_complete) on_complete(Completed{command.sqe, cqe, command.fetch_cycle, cycle});
+  }
+  return true;
+}
+
+void Drive::handle_admin(Command& command) {
+  command.due = cycle + config_.abort_latency;
+  command.stage = Stage::wait;
+  if (command.sqe.opcode() != kAdminAbort) return;
+  ++aborts_received;
+  ++aborts_outstanding_;
+  if (aborts_outstanding_ > config_.abort_limit + 1) {
+    command.status = kStatusAbortLimit;
+    command.dw0 = 1;
+    command.due = cycle;
+  }
+}
+
+void Drive::drive(Vvgd_top&) {
+  if (silent_) return;
+  fetch();
+
+  for (auto it = commands_.begin(); it != commands_.end();) {
+    Command& command = it->second;
+    if (command.stage == Stage::wait && cycle >= command.due) {
+      if (command.admin) {
+        if (command.sqe.opcode() == kAdminAbort && command.status == 0) {
+          uint32_t target = command.sqe.dword(10);
+          uint16_t sqid = target & 0xffff;
+          uint16_t cid = target >> 16;
+          command.dw0 = 1;
+          for (auto& entry : commands_) {
+            Command& victim = entry.second;
+            if (victim.admin || victim.sqe.cid() != cid || sqid != config_.io_queue_id) continue;
+            if (victim.stage == Stage::cqe || victim.stage == Stage::done || victim.aborted) continue;
+            victim.aborted = true;
+            if (victim.stage != Stage::data) victim.write_data = false;
+            victim.status = kStatusAbortRequested;
+            victim.stage = Stage::cqe;
+            command.dw0 = 0;
+          }
+        }
+        command.stage = Stage::cqe;
+      } else {
+        command.stage = Stage::data;
+      }
+    }
+    if (command.stage == Stage::data) {
+      if (command.write_data) write_data(command);
+      command.stage = Stage::cqe;
+    }
+    if (command.stage == Stage::cqe && !(hold_cqes_ && !command.admin)) {
+      if (post_cqe(command)) {
+        if (command.admin && command.sqe.opcode() == kAdminAbort) --aborts_outstanding_;
+        command.stage = Stage::done;
+      }
+    }
+    if (command.stage == Stage::done)
+      it = commands_.erase(it);
+    else
+      ++it;
+  }
+}
+
+}  // namespace vgd

@@ -1,0 +1,94 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "../agent/page_table.h"
+#include "../ref/ref_model.h"
+#include "env.h"
+
+namespace vgd {
+
+struct DriverConfig {
+  uint64_t aperture = 0x0000'00f0'0000'0000ULL;
+  uint64_t hbm_base = 0x0000'0010'0000'0000ULL;
+  uint64_t hbm_limit = 0x0000'0018'0000'0000ULL;
+  uint64_t ring_area = 0x0000'0017'0000'0000ULL;  // inside the HBM window, 2 MiB per ring
+  uint64_t drive_bars = 0x0000'00e0'0000'0000ULL;  // drive d at + 0x10000 d
+  uint8_t drive_mask = 0xff;
+  unsigned lba_shift = 9;
+  uint32_t ns_count = 4;
+  unsigned depth = 128;
+  unsigned mdts = 0;
+  unsigned abort_limit = 3;
+  uint16_t requester_base = 0x0100;  // drive d is requester_base + 8 d
+};
+
+struct RingConfig {
+  unsigned size_log2 = 8;
+  uint32_t pasid = 17;
+  unsigned weight = 1;
+  unsigned credit = 64;
+  bool irq = true;
+};
+
+// The host driver: programs the registers the way software would, lays the
+// drives' queues over the aperture, and posts descriptors into ring memory.
+class Driver {
+ public:
+  explicit Driver(Env& env) : env_(env) {}
+
+  void bring_up(const DriverConfig& config = {});
+  void enable_drive(unsigned drive);
+  void disable_drive(unsigned drive);
+  void setup_ring(unsigned ring, const RingConfig& config = {});
+  const DriverConfig& config() const { return config_; }
+
+  uint64_t ring_base(unsigned ring) const { return config_.ring_area + uint64_t{ring} * 0x20'0000; }
+  uint16_t tail(unsigned ring) const { return tails_[ring]; }
+
+  // writes the descriptor at the ring tail (memory only) and returns the scoreboard's id
+  unsigned post(unsigned ring, const Descriptor& descriptor);
+  // writes a descriptor over ring index index without moving the tail
+  unsigned replace(unsigned ring, uint16_t index, const Descriptor& descriptor);
+  void doorbell(unsigned ring);
+  // polls ring STATUS until the ring halts, tells the scoreboard, returns the cause
+  uint8_t wait_halt(unsigned ring, uint64_t max_cycles);
+  void clear_halt(unsigned ring);
+  // clears the ring's IRQ_STATUS bit and tells the scoreboard
+  void clear_interrupt(unsigned ring);
+  unsigned submit(unsigned ring, const Descriptor& descriptor) {
+    unsigned id = post(ring, descriptor);
+    doorbell(ring);
+    return id;
+  }
+
+  // maps [va, va + bytes) page by page onto consecutive frames at pa
+  void map(uint32_t pasid, uint64_t va, uint64_t pa, uint64_t bytes, PageSize size);
+
+  bool local(uint64_t pa) const { return pa >= config_.hbm_base && pa < config_.hbm_limit; }
+
+  // wait for the scoreboard to see these requests end
+  void wait(const std::vector<unsigned>& ids, uint64_t max_cycles);
+
+  // direct checks through the agent's page table, independent of the scoreboard:
+  // every destination byte holds the drive's contents and was written once, and
+  // the record is the reference model's
+  void check_data(unsigned id, bool once = true);
+  void check_record(unsigned id);
+  void check_record(unsigned id, const Record& want);
+
+  uint64_t drive_bar(unsigned drive) const { return config_.drive_bars + uint64_t{drive} * 0x10000; }
+  uint64_t chunk(unsigned drive) const {
+    return config_.aperture + ((uint64_t{1016} + drive) << 17) + 0x10000;
+  }
+
+ private:
+  Env& env_;
+  DriverConfig config_;
+  std::array<uint16_t, 64> tails_{};
+  std::array<unsigned, 64> sizes_{};
+};
+
+}  // namespace vgd

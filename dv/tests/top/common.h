@@ -1,0 +1,157 @@
+#pragma once
+
+#include <algorithm>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "Vvgd_top.h"
+#include "agent_model.h"
+#include "drive.h"
+#include "driver.h"
+#include "env.h"
+#include "link.h"
+#include "lite.h"
+#include "mem.h"
+#include "scoreboard.h"
+
+namespace vgd {
+
+constexpr uint32_t kRegEventStatus = 0x0050;
+constexpr uint32_t kRegStaleCount = 0x0054;
+constexpr uint32_t kRegDupCount = 0x0058;
+constexpr uint32_t kRegRejectCount = 0x005c;
+constexpr uint32_t kRegReplayCount = 0x0060;
+constexpr uint32_t kRegIrqStatusLo = 0x0040;
+constexpr uint32_t kRegIrqStatusHi = 0x0044;
+
+inline uint32_t ring_status_reg(unsigned ring) { return 0x1000 + 0x40 * ring + 0x24; }
+inline uint32_t ring_head_reg(unsigned ring) { return 0x1000 + 0x40 * ring + 0x1c; }
+inline uint32_t ring_ctrl_reg(unsigned ring) { return 0x1000 + 0x40 * ring + 0x18; }
+
+inline Descriptor read_descriptor(unsigned drive, uint32_t nsid, uint64_t slba, uint16_t nlb, uint64_t dst,
+                                  uint64_t cpl, uint16_t tag, uint32_t pasid, bool irq = false) {
+  Descriptor d;
+  d.opcode = kOpcodeRead;
+  d.flags = irq ? 1 : 0;
+  d.drive = static_cast<uint8_t>(drive);
+  d.nsid = nsid;
+  d.slba = slba;
+  d.nlb = nlb;
+  d.pasid = pasid;
+  d.dst_va = dst;
+  d.cpl_va = cpl;
+  d.cpl_tag = tag;
+  return d;
+}
+
+// Hands out virtual ranges, physical frames in HBM or host memory, and
+// completion slots, and maps them in the agent's page table.
+class Buffers {
+ public:
+  // separate regions never share a virtual or physical byte
+  Buffers(Driver& driver, uint32_t pasid, unsigned region = 0) : driver_(driver), pasid_(pasid) {
+    next_va_ += uint64_t{region} << 36;
+    next_local_ = driver.config().hbm_base + 0x0100'0000 + (uint64_t{region} << 31);
+    next_host_ = 0x0000'0040'0000'0000ULL + (uint64_t{region} << 36);
+  }
+
+  // a mapped destination of the given size, offset bytes into a fresh page
+  uint64_t destination(uint64_t bytes, PageSize size, bool host, uint64_t offset = 0) {
+    uint64_t page = page_bytes(size);
+    next_va_ = (next_va_ + page - 1) & ~(page - 1);
+    uint64_t va = next_va_;
+    uint64_t span = (offset + bytes + page - 1) & ~(page - 1);
+    uint64_t& frames = host ? next_host_ : next_local_;
+    frames = (frames + page - 1) & ~(page - 1);
+    driver_.map(pasid_, va, frames, span, size);
+    frames += span;
+    next_va_ += span;
+    return va + offset;
+  }
+
+  // one 16-byte record slot; a new completion page every 256 records
+  uint64_t completion(bool host = false) {
+    if (cpl_used_ == 256 || cpl_page_ == 0 || cpl_host_ != host) {
+      cpl_page_ = destination(4096, PageSize::k4K, host);
+      cpl_used_ = 0;
+      cpl_host_ = host;
+    }
+    return cpl_page_ + 16 * cpl_used_++;
+  }
+
+  // moves the next destination to a multiple of bytes
+  void align(uint64_t bytes) { next_va_ = (next_va_ + bytes - 1) & ~(bytes - 1); }
+
+  uint32_t pasid() const { return pasid_; }
+
+ private:
+  Driver& driver_;
+  uint32_t pasid_;
+  uint64_t next_va_ = 0x7f00'0000'0000ULL;
+  uint64_t next_local_;
+  uint64_t next_host_;
+  uint64_t cpl_page_ = 0;
+  unsigned cpl_used_ = 0;
+  bool cpl_host_ = false;
+};
+
+inline unsigned random_below(Env& env, unsigned bound) { return static_cast<unsigned>(env.rng()() % bound); }
+
+inline bool ring_interrupt(Env& env, unsigned ring) {
+  return (env.dut().irq_group >> (ring / 8)) & 1;
+}
+
+// drive latency for functional runs, in cycles
+inline void set_drive_latency(Env& env, unsigned latency, unsigned jitter) {
+  for (unsigned d = 0; d < 8; ++d) {
+    env.drive(d).config().latency = latency;
+    env.drive(d).config().latency_jitter = jitter;
+  }
+}
+
+struct TrafficShape {
+  std::vector<unsigned> rings = {0};
+  uint8_t drives = 0xff;
+  unsigned max_blocks = 256;      // 512-byte blocks per request
+  bool mixed_pages = true;        // 4 KiB, 64 KiB and 2 MiB
+  unsigned host_percent = 30;     // destinations upstream
+  unsigned cpl_host_percent = 20;
+  bool irq = true;
+};
+
+// posts count random requests spread over the shape's rings without ringing
+// doorbells; returns the scoreboard ids
+inline std::vector<unsigned> post_random(Env& env, Driver& driver, Buffers& buffers, unsigned count,
+                                         const TrafficShape& shape) {
+  std::vector<unsigned> ids;
+  std::vector<unsigned> drives;
+  for (unsigned d = 0; d < 8; ++d)
+    if (shape.drives & (1u << d)) drives.push_back(d);
+  for (unsigned i = 0; i < count; ++i) {
+    unsigned ring = shape.rings[random_below(env, shape.rings.size())];
+    unsigned drive = drives[random_below(env, drives.size())];
+    unsigned blocks = 1 + random_below(env, shape.max_blocks);
+    PageSize size = PageSize::k4K;
+    if (shape.mixed_pages) size = static_cast<PageSize>(random_below(env, 3));
+    bool host = random_below(env, 100) < shape.host_percent;
+    uint64_t offset = 512 * random_below(env, 16);
+    uint64_t dst = buffers.destination(uint64_t{blocks} * 512, size, host, offset);
+    uint64_t cpl = buffers.completion(random_below(env, 100) < shape.cpl_host_percent);
+    uint32_t nsid = 1 + random_below(env, 4);
+    uint64_t slba = env.rng()() % (1ULL << 32);
+    ids.push_back(driver.post(ring, read_descriptor(drive, nsid, slba, static_cast<uint16_t>(blocks - 1), dst, cpl,
+                                                    static_cast<uint16_t>(i), buffers.pasid(), shape.irq)));
+  }
+  return ids;
+}
+
+// every request has ended as predicted, with data and records checked directly too
+inline void check_all(Env& env, Driver& driver, const std::vector<unsigned>& ids) {
+  for (unsigned id : ids) {
+    driver.check_data(id);
+    driver.check_record(id);
+  }
+}
+
+}  // namespace vgd

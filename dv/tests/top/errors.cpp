@@ -1,0 +1,281 @@
+#include "common.h"
+
+namespace vgd {
+
+namespace {
+
+constexpr uint32_t kPasid = 17;
+
+struct Setup {
+  Driver driver;
+  Buffers buffers;
+  explicit Setup(Env& env, uint8_t drive_mask = 0xff, bool irq = true)
+      : driver(env), buffers(driver, kPasid) {
+    env.reset();
+    set_drive_latency(env, 300, 200);
+    DriverConfig config;
+    config.drive_mask = drive_mask;
+    driver.bring_up(config);
+    RingConfig ring;
+    ring.pasid = kPasid;
+    ring.irq = irq;
+    driver.setup_ring(2, ring);
+  }
+};
+
+Descriptor valid(Setup& s, unsigned drive, uint64_t slba, uint16_t nlb, uint16_t tag) {
+  uint64_t dst = s.buffers.destination((nlb + 1u) * 512, PageSize::k4K, false);
+  return read_descriptor(drive, 1, slba, nlb, dst, s.buffers.completion(), tag, kPasid, true);
+}
+
+}  // namespace
+
+// one descriptor per validation failure, between valid ones, on one ring
+VGD_TEST(descriptor_validation) {
+  Setup s(env, 0x7f);
+  std::vector<unsigned> ids;
+  uint16_t tag = 100;
+  auto add = [&](Descriptor d) { ids.push_back(s.driver.post(2, d)); };
+
+  add(valid(s, 0, 0x100, 7, tag++));
+  Descriptor d = valid(s, 1, 0x200, 7, tag++);
+  d.reserved_drive = 1;
+  add(d);
+  d = valid(s, 1, 0x200, 7, tag++);
+  d.flags = 0x80 | 1;
+  add(d);
+  d = valid(s, 1, 0x200, 7, tag++);
+  d.pasid = kPasid | (1u << 24);
+  add(d);
+  d = valid(s, 1, 0x200, 7, tag++);
+  d.reserved_tail[5] = 0x40;
+  add(d);
+  d = valid(s, 1, 0x200, 7, tag++);
+  d.reserved_nlb = 1;
+  add(d);
+  d = valid(s, 2, 0x300, 7, tag++);
+  d.opcode = kOpcodeWrite;
+  add(d);
+  d = valid(s, 2, 0x300, 7, tag++);
+  d.opcode = 0x7f;
+  add(d);
+  d = valid(s, 7, 0x400, 7, tag++);  // drive 7 is disabled
+  add(d);
+  d = valid(s, 3, 0x400, 7, tag++);
+  d.drive = 8;
+  add(d);
+  d = valid(s, 3, 0x500, 7, tag++);
+  d.nsid = 0;
+  add(d);
+  d = valid(s, 3, 0x500, 7, tag++);
+  d.nsid = 5;
+  add(d);
+  add(valid(s, 4, 0x600, 3, tag++));
+  d = valid(s, 4, 0x600, 7, tag++);
+  d.pasid = kPasid + 1;
+  add(d);
+  d = valid(s, 5, 0x700, 7, tag++);
+  d.dst_va += 0x100;
+  add(d);
+  d = valid(s, 5, 0x700, 7, tag++);
+  d.slba = ~uint64_t{0} - 3;
+  add(d);
+  d = valid(s, 5, 0x700, 7, tag++);
+  d.dst_va = ~uint64_t{0} - 511;
+  add(d);
+
+  // several faults at once: the first in check order decides
+  d = valid(s, 6, 0x800, 7, tag++);
+  d.opcode = 0x33;
+  d.nsid = 0;
+  d.dst_va += 8;
+  add(d);
+  d = valid(s, 6, 0x800, 7, tag++);
+  d.nsid = 9;
+  d.pasid = 3;
+  add(d);
+  add(valid(s, 6, 0x900, 15, tag++));
+
+  s.driver.doorbell(2);
+  s.driver.wait(ids, 200'000);
+  check_all(env, s.driver, ids);
+  for (unsigned id : ids) {
+    const Prediction& p = env.scoreboard().prediction(id);
+    env.check(p.record, "prediction without a record");
+  }
+  uint32_t status = 0;
+  env.run_until([&] { return (status = env.reg_read(ring_status_reg(2))) == 0; }, 2'000,
+                "ring 2 STATUS to read zero after the last record");
+  s.driver.clear_interrupt(2);
+}
+
+// misaligned cpl_va halts the ring at that descriptor; software fixes it and clears the halt
+VGD_TEST(halt_cpl_align) {
+  Setup s(env, 0xff, false);
+  std::vector<unsigned> ids;
+  ids.push_back(s.driver.post(2, valid(s, 0, 0x10, 7, 1)));
+  Descriptor bad = valid(s, 1, 0x20, 7, 2);
+  bad.cpl_va += 8;
+  uint16_t bad_index = s.driver.tail(2);
+  unsigned bad_id = s.driver.post(2, bad);
+  Descriptor after = valid(s, 2, 0x30, 7, 3);
+  unsigned after_id = s.driver.post(2, after);
+  s.driver.doorbell(2);
+
+  s.driver.wait({ids[0]}, 100'000);
+  env.check(s.driver.wait_halt(2, 100'000) == kHaltCplAlign, "halt cause is not CPL_ALIGN");
+  env.check((env.reg_read(ring_head_reg(2)) & 0xffff) == bad_index, "HEAD moved past the misaligned descriptor");
+  env.check(env.reg_read(kRegIrqStatusLo) & (1u << 2), "halt did not set IRQ_STATUS with interrupts disabled");
+  env.step(2000);
+  env.check(!env.scoreboard().done(after_id), "descriptor after the halt completed");
+  (void)bad_id;
+
+  // the scoreboard already expects the descriptor after it; fix the bad one in place
+  Descriptor fixed = bad;
+  fixed.cpl_va -= 8;
+  unsigned fixed_id = s.driver.replace(2, bad_index, fixed);
+  s.driver.clear_interrupt(2);
+  s.driver.clear_halt(2);
+  s.driver.wait({fixed_id, after_id}, 100'000);
+  check_all(env, s.driver, {ids[0], fixed_id, after_id});
+}
+
+// cpl_va with no translation: no record, HEAD past it, ring halts CPL_FAULT
+VGD_TEST(halt_cpl_fault) {
+  Setup s(env);
+  unsigned first = s.driver.post(2, valid(s, 0, 0x10, 7, 1));
+  Descriptor bad = valid(s, 1, 0x20, 7, 2);
+  bad.cpl_va = 0x7e00'0000'0000ULL;
+  s.driver.post(2, bad);
+  uint16_t next_index = s.driver.tail(2);
+  unsigned after = s.driver.post(2, valid(s, 2, 0x30, 7, 3));
+  s.driver.doorbell(2);
+  env.check(s.driver.wait_halt(2, 100'000) == kHaltCplFault, "halt cause is not CPL_FAULT");
+  env.check((env.reg_read(ring_head_reg(2)) & 0xffff) >= next_index, "HEAD did not pass the faulting descriptor");
+  s.driver.clear_interrupt(2);
+  s.driver.clear_halt(2);
+  s.driver.wait({first, after}, 100'000);
+  check_all(env, s.driver, {first, after});
+}
+
+// descriptor read answered SLVERR: FETCH_ERROR, HEAD stays, refetched after the clear
+VGD_TEST(halt_fetch_error) {
+  Setup s(env);
+  // the reference model predicts no halt that belongs to no descriptor, so the
+  // interrupt is checked here instead
+  env.irq_to_scoreboard = false;
+  std::vector<unsigned> ids;
+  for (unsigned i = 0; i < 4; ++i) ids.push_back(s.driver.post(2, valid(s, i, 0x40 * i, 7, i)));
+  env.hbm().inject_read_error(s.driver.ring_base(2), 64 * 4, 1);
+  s.driver.doorbell(2);
+  uint32_t status = 0;
+  env.run_until([&] { return (status = env.reg_read(ring_status_reg(2))) & 1; }, 50'000, "FETCH_ERROR halt");
+  env.check(((status >> 8) & 0xff) == kHaltFetchError, "halt cause is not FETCH_ERROR");
+  env.run_until([&] { return ring_interrupt(env, 2); }, 64, "irq_group[0] after the halt");
+  env.check((env.reg_read(ring_head_reg(2)) & 0xffff) == 0, "HEAD moved after a failed descriptor read");
+  env.step(500);
+  for (unsigned id : ids) env.check(!env.scoreboard().done(id), "request completed from a failed read");
+  env.reg_write(kRegIrqStatusLo, 1u << 2);
+  env.run_until([&] { return !ring_interrupt(env, 2); }, 64, "irq_group[0] to clear");
+  env.irq_to_scoreboard = true;
+  s.driver.clear_halt(2);
+  s.driver.wait(ids, 100'000);
+  check_all(env, s.driver, ids);
+}
+
+// record write answered SLVERR: ring halts RECORD_ERROR, no interrupt for the record
+VGD_TEST(halt_record_error) {
+  Setup s(env, 0xff, false);
+  // the reference model has no prediction for a refused record, so this test
+  // checks the halt, the interrupt and the slot itself and drops the scoreboard
+  // before the end
+  env.irq_to_scoreboard = false;
+  unsigned first = s.driver.post(2, valid(s, 0, 0x10, 7, 1));
+  s.driver.doorbell(2);
+  s.driver.wait({first}, 100'000);
+  s.driver.check_data(first);
+  s.driver.check_record(first);
+  env.check(!ring_interrupt(env, 2), "interrupt raised with the ring's interrupt enable clear");
+
+  Descriptor d = valid(s, 1, 0x20, 7, 2);
+  s.driver.post(2, d);
+  Translation t = env.agent().translate(kPasid, d.cpl_va);
+  env.hbm().inject_write_error(t.physical(d.cpl_va), 16, 1);
+  s.driver.doorbell(2);
+  uint32_t status = 0;
+  env.run_until([&] { return (status = env.reg_read(ring_status_reg(2))) & 1; }, 100'000, "RECORD_ERROR halt");
+  env.check(((status >> 8) & 0xff) == kHaltRecordError, "halt cause is not RECORD_ERROR");
+  env.run_until([&] { return ring_interrupt(env, 2); }, 64, "irq_group[0] after the halt");
+  env.run_until([&] { return ((env.reg_read(ring_status_reg(2)) >> 16) & 0x7ff) == 0; }, 2'000,
+                "request slot freed after RECORD_ERROR");
+  env.reg_write(kRegIrqStatusLo, 1u << 2);
+  s.driver.clear_halt(2);
+  env.run_until([&] { return !ring_interrupt(env, 2); }, 64, "irq_group[0] to clear");
+  env.restart_scoreboard();
+}
+
+// NVMe errors with and without DNR end the request DRIVE_ERROR with the first status
+VGD_TEST(drive_error_status) {
+  Setup s(env);
+  std::vector<unsigned> ids;
+  env.drive(3).inject_status(nvme_status(0, 0x81, false), 1);
+  env.drive(4).inject_status(nvme_status(2, 0x81, true), 1, false);
+  env.drive(5).inject_status(nvme_status(0, 0x04, true), 2);
+  ids.push_back(s.driver.post(2, valid(s, 3, 0x1000, 7, 1)));
+  ids.push_back(s.driver.post(2, valid(s, 4, 0x1000, 7, 2)));
+  ids.push_back(s.driver.post(2, valid(s, 5, 0x1000, 63, 3)));  // eight commands, two fail
+  ids.push_back(s.driver.post(2, valid(s, 6, 0x1000, 63, 4)));
+  s.driver.doorbell(2);
+  s.driver.wait(ids, 200'000);
+  const uint16_t statuses[] = {nvme_status(0, 0x81, false), nvme_status(2, 0x81, true), nvme_status(0, 0x04, true)};
+  for (unsigned i = 0; i < 3; ++i) {
+    Record want = env.scoreboard().prediction(ids[i]).expected;
+    want.status = kDriveError;
+    want.nvme_status = statuses[i];
+    s.driver.check_record(ids[i], want);
+  }
+  s.driver.check_record(ids[3]);
+  s.driver.check_data(ids[3]);
+}
+
+// destination pages not present or answered with an error: TRANSLATION_FAULT
+VGD_TEST(translation_fault) {
+  Setup s(env);
+  std::vector<unsigned> ids;
+  Descriptor absent = valid(s, 0, 0x10, 63, 1);  // 32 KiB, page 3 unmapped
+  env.agent().unmap(kPasid, absent.dst_va + 3 * 4096);
+  ids.push_back(s.driver.post(2, absent));
+  Descriptor failed = valid(s, 1, 0x10, 63, 2);
+  env.agent().fail(kPasid, failed.dst_va, TcplStatus::kUnsupported);
+  ids.push_back(s.driver.post(2, failed));
+  Descriptor aborted = valid(s, 2, 0x10, 63, 3);
+  env.agent().fail(kPasid, aborted.dst_va + 5 * 4096, TcplStatus::kAbort);
+  ids.push_back(s.driver.post(2, aborted));
+  Descriptor readonly = valid(s, 3, 0x10, 63, 4);
+  env.agent().protect(kPasid, readonly.dst_va + 7 * 4096, true, false);
+  ids.push_back(s.driver.post(2, readonly));
+  ids.push_back(s.driver.post(2, valid(s, 4, 0x10, 63, 5)));
+  s.driver.doorbell(2);
+  s.driver.wait(ids, 200'000);
+  for (unsigned id : ids) s.driver.check_record(id);
+  s.driver.check_data(ids.back());
+}
+
+// a data write answered SLVERR marks its command for replay: REPLAY_EXHAUSTED
+VGD_TEST(data_write_error) {
+  Setup s(env);
+  Descriptor d = valid(s, 2, 0x10, 31, 1);
+  Translation t = env.agent().translate(kPasid, d.dst_va + 4096);
+  env.hbm().inject_write_error(t.physical(d.dst_va + 4096), 4096, 1);
+  unsigned id = s.driver.post(2, d);
+  env.scoreboard().allow_replay(id);
+  unsigned other = s.driver.post(2, valid(s, 3, 0x10, 31, 2));
+  s.driver.doorbell(2);
+  s.driver.wait({id, other}, 200'000);
+  env.check(env.reg_read(kRegReplayCount) >= 1, "REPLAY_COUNT did not count the marked command");
+  env.check(env.reg_read(kRegEventStatus) & 8, "EVENT_STATUS[3] not set");
+  s.driver.check_record(other);
+  s.driver.check_data(other);
+}
+
+}  // namespace vgd

@@ -1,0 +1,79 @@
+# Findings from the top-level tests
+
+Each entry is a failure of a top-level test against the interface
+specification: the stimulus, what the specification requires, and what was
+seen. Entries are in the order they were found. The tests named here stay in
+`dv/tests/top/tests.list`, marked as known failures, until the design or the
+specification is changed.
+
+## 1. Outputs high in the first cycles of reset
+
+- Stimulus: `vgd_top_tb --test reset_quiet_power_up --seed 1`. The model starts
+  from random state (`+verilator+rand+reset+2`) with `rst_n` low from the first
+  cycle. The same happens in every test at power-up, because the bound top-level
+  checker (`reset_quiet_a`, `reset_irq_a`) samples the first rising edge.
+- Expected: "While `rst_n` is low every valid and ready output is low" and
+  `irq_group` is zero (Clock, reset and builds).
+- Seen: in cycle 0, before any edge, `s_axil_bvalid`, `ats_tcpl_ready` and
+  others are high and `irq_group` is non-zero; `s_axil_bvalid` is still high in
+  cycle 1, after the first edge with `rst_n` low. From the second edge on every
+  output is low. `reset_quiet_mid_traffic` sees `ats_tcpl_ready` high in the
+  first cycle of a reset asserted under traffic.
+- Note: a registered output cannot meet the rule before the first edge unless
+  it is gated by `rst_n`.
+- Closed: Clock, reset and builds now states the rule from the second rising
+  edge with `rst_n` low. Every test checks it from there, and the two tests of
+  the earlier rule were removed.
+
+## 2. Inbound checker fires in reset
+
+- Stimulus: any test, power-up from random state with `rst_n` low.
+- Expected: no assertion fails while reset is applied.
+- Seen: `rtl/inb/vgd_inb_checker.sv:81` fails at cycle 1 (time 10), in the
+  first cycles of reset.
+- Closed: not seen with the design of the reset-rule change; every test now
+  runs past reset.
+
+## 3. Inbound write path below 28 GB/s
+
+- Stimulus: `vgd_top_tb --test throughput_warm --seed 32`. Eight drives at
+  100 us (33,300 cycles) latency stream 4 KiB commands as aligned 256-byte
+  bursts (two beats, AxSIZE 7) into HBM. The ATC is warmed by one-block reads of
+  every page first. The link offers 84.5 bytes per cycle of data and presents
+  each burst's W beats together with its AW. m_mem never stalls.
+- Expected: 28 GB/s absorbed with WREADY low on under 1% of cycles (Targets of
+  the requirements).
+- Seen: over a 30,000-cycle window, 26.7 GB/s with WREADY low on 35% of cycles,
+  all of them with WVALID high and AWREADY never low. The port takes about two
+  beats in three cycles, which fits one idle cycle per burst.
+- Closed: with the current design the same run absorbs the 28.14 GB/s offered
+  with WREADY never low while WVALID is high.
+
+## 4. Boundary checker refuses an unaligned single-beat burst (checker, not design)
+
+- Stimulus: `vgd_top_tb --test example_descriptor --seed 1 --log-axi`. A drive
+  writes a burst of 64 bytes at window offset 0xfc0 (AxSIZE 7, one beat), and
+  the bridge forwards it as `m_mem` AW 0x1004000fc0, AWLEN 0, AWSIZE 7.
+- Expected: legal. An INCR burst's first beat runs from its start address to the
+  next 128-byte boundary, so this beat covers 0xfc0 to 0xfff and stays inside
+  the 4 KiB page.
+- Seen: `dv/checkers/vgd_axi_master_checker.sv:133` (`aw_4k_a`) fails, because
+  it adds (AWLEN + 1) << AWSIZE to the unaligned address. Every top-level test
+  that makes such a burst stops there; the same form is used by `ar_4k_a`. The
+  memory models compute the last beat address from the aligned start and find
+  no crossing.
+- Closed: the checker now measures from the beat-aligned start address.
+
+## 5. Splitter assertion on a tag free
+
+- Stimulus: `vgd_top_tb --test backpressure_m_up --seed 16` (random requests on
+  four rings, m_up refusing AW and W on 85% of cycles), also
+  `throughput_cold --seed 33` (one-block requests on eight rings and eight
+  drives, no back-pressure), `backpressure_s_axi_responses --seed 17`,
+  `backpressure_m_mem --seed 15`, `commands_in_flight_1024 --seed 23` and
+  `concurrent_large_requests --seed 25`.
+- Expected: no assertion fails; every request completes.
+- Seen: `rtl/split/vgd_split_checker.sv:81` (`a_tag_free_in_use`) fails, at
+  cycle 5,896 in the first case and 3,773 in the second, while commands are
+  completing on several drives. No port-level error was seen before it.
+- Closed: every one of these runs passes with the current design.
