@@ -269,12 +269,10 @@ void Scoreboard::memory_write(Port port, bool translated, uint64_t address, cons
     const uint8_t want = request.prediction.value(request_offset);
     if (!check(data[i] == want, at + "value " + hex(data[i]) + ", want " + hex(want))) return;
 
+    // a drive learns of acceptance from its B, which may lag the write to memory, so landed
+    // and accepted counts are compared at the end of the test
     uint8_t& landed = request.landed[request_offset];
     if (landed < 255) ++landed;
-    if (!check(landed <= request.accepted[request_offset],
-               at + "landed " + std::to_string(landed) + " times, accepted " +
-                   std::to_string(request.accepted[request_offset])))
-      return;
     request.last_data_b = std::max(request.last_data_b, b_cycle);
     ++bytes_landed_;
   }
@@ -321,15 +319,7 @@ void Scoreboard::check_record(Request& request, const Record& record, RequestId 
     check(request.commands[i].cqe, where + "written before command " + std::to_string(i) + "'s completion entry");
   }
 
-  if (record.status == kSuccess) {
-    for (uint64_t offset = 0; offset < request.landed.size(); ++offset) {
-      if (request.accepted[offset] == 0 || request.landed[offset] != request.accepted[offset]) {
-        fail(where + "SUCCESS with byte " + hex(offset) + " accepted " + std::to_string(request.accepted[offset]) +
-             " times and landed " + std::to_string(request.landed[offset]) + " times");
-        break;
-      }
-    }
-  }
+  request.success = record.status == kSuccess;
 }
 
 void Scoreboard::record_written(Port port, uint64_t address, const uint8_t* data, const uint8_t* enables,
@@ -462,6 +452,19 @@ void Scoreboard::finish(uint64_t cycle) {
       check(request.halted, what + " should have halted its ring with cause " + std::to_string(p.halt));
     else
       check(request.completed, what + " never wrote its record");
+
+    // every byte lands no more often than it was accepted, and exactly so for a success
+    for (uint64_t offset = 0; offset < request.landed.size(); ++offset) {
+      const bool over = request.landed[offset] > request.accepted[offset];
+      const bool short_of = request.success &&
+                            (request.accepted[offset] == 0 || request.landed[offset] != request.accepted[offset]);
+      if (over || short_of) {
+        fail(what + (request.success ? " SUCCESS" : "") + " with byte " + hex(offset) + " accepted " +
+             std::to_string(request.accepted[offset]) + " times and landed " +
+             std::to_string(request.landed[offset]) + " times");
+        break;
+      }
+    }
   }
   check(unbound_.empty(), std::to_string(unbound_.size()) + " predicted commands were never fetched");
 

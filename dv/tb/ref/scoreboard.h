@@ -92,6 +92,7 @@ class Scoreboard {
     std::vector<CommandState> commands;
     std::vector<uint8_t> accepted;  // per destination byte
     std::vector<uint8_t> landed;
+    bool success = false;
   };
 
   struct Live {

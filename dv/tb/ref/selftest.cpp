@@ -417,7 +417,12 @@ void test_scoreboard_catches() {
       {"corrupt byte",
        [](Trace& t, const Prediction& p) { t.move(p, p.commands[0], 300, true); }},
       {"byte landing twice",
-       [](Trace& t, const Prediction& p) { t.move(p, p.commands[0], 300, false, true); }},
+       [](Trace& t, const Prediction& p) {
+         t.move(p, p.commands[0], 300, false, true);
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.complete(p);
+         t.board.finish(t.cycle);
+       }},
       {"record before its data",
        [](Trace& t, const Prediction& p) {
          t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
@@ -443,6 +448,7 @@ void test_scoreboard_catches() {
        [](Trace& t, const Prediction& p) {
          t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
          t.complete(p);
+         t.board.finish(t.cycle);
        }},
       {"interrupt never raised",
        [](Trace& t, const Prediction& p) {
@@ -476,6 +482,13 @@ void test_scoreboard_catches() {
     if (std::string(c.name) != "wrong PRP2") t.fetch(3, p.commands[0], 300, 1);
     c.run(t, p);
     expect_true(!t.caught.empty(), std::string("scoreboard catches: ") + c.name);
+    // the landing counts are compared at the end, so these two must be caught for that reason
+    const std::string name = c.name;
+    if (name == "byte landing twice" || name == "record with bytes missing") {
+      bool counted = false;
+      for (const auto& what : t.caught) counted = counted || what.find("landed") != std::string::npos;
+      expect_true(counted, std::string("scoreboard reports the landing count: ") + c.name);
+    }
   }
 
   // the drive error is reported with the first failing status
