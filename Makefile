@@ -9,6 +9,9 @@ BUILDS := ro
 include tools/tools.mk
 include dv/model/Makefile.model
 include tools/synth.mk
+include tools/sim.mk
+
+.DEFAULT_GOAL := all
 
 .PHONY: all lint lint-verilator lint-slang test elab mutants synth synth-units clean
 
