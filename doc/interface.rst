@@ -37,8 +37,8 @@ command, translation and queue. Transfers in flight on any port when reset is
 asserted are abandoned; the environment must abandon its side of them too.
 
 In the first cycle after ``rst_n`` rises, the AXI4-Lite port accepts an access,
-the translation-completion port may already accept a completion for a request it
-never sent, which is dropped, and the inbound port answers any access according to
+the translation-completion port holds ready low (from the second cycle on it
+accepts, and drops a completion for a request it never sent), and the inbound port answers any access according to
 the register values, which are at reset (aperture base zero, no drive enabled), so
 an access is refused with SLVERR or DECERR. The tag and request free lists are
 filled during the first 1,024 cycles after reset; descriptors are not fetched
@@ -158,8 +158,9 @@ read, write    1, 1  permissions granted
 
 At most 32 requests are outstanding; each id is used by one request at a time and
 every request receives exactly one completion. A completion whose id has no
-request outstanding is dropped. ``ats_tcpl_ready`` is high in every cycle after
-reset, whatever the state of the inbound port and the output masters.
+request outstanding is dropped. ``ats_tcpl_ready`` is high in every cycle from
+the second cycle after reset, whatever the state of the inbound port and the
+output masters.
 
 ``ats_inv`` (in) and ``ats_invcpl`` (out), invalidation requests and completions:
 
