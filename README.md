@@ -37,9 +37,9 @@ in the I/O path. It is written in SystemVerilog for one 333 MHz clock on ASAP7.
 - Completion engine with phase tags, stale and duplicate CQE filtering, coalesced
   doorbells and completion records written after all data is acknowledged.
 
-The block is specified in the interface specification (`doc/interface.rst`). The
-flow tools, their versions and the steps each one runs are described in
-`tools/README.rst`.
+The block is specified in the Viborg-GDS interface specification in `doc/`. The
+flow tools, their versions and the steps each one runs are described in the
+tool flow notes in `tools/`.
 
 ## Layout
 
@@ -56,7 +56,7 @@ flow tools, their versions and the steps each one runs are described in
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 `make elab`, `make mutants` and `make test`. The tools are Verilator 5.052,
-slang, a C++17 compiler and the flow tools named in `tools/README.rst`.
+slang, a C++17 compiler and the flow tools named in the tool flow notes.
 
 | Target | What it runs |
 |---|---|
@@ -82,7 +82,7 @@ slang, a C++17 compiler and the flow tools named in `tools/README.rst`.
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
 the link offered 84.5 bytes per cycle, all of which was absorbed. Synthesis
-figures per unit are in `doc/synthesis.rst`.
+figures per unit are in the Synthesis document, section Results.
 
 ## Known issues
 
