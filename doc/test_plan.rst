@@ -11,7 +11,7 @@ values come from the reference model and the outside models, which are written
 from the specification only.
 
 This plan states what exists today and what is planned. Where a section says
-"planned", nothing has been run.
+"planned", nothing has been run for it.
 
 Testbench
 ---------
@@ -213,43 +213,61 @@ this release                 invalidation and page-request channels idle,
                              Q-channel in the run state
 ============================ ==================================================
 
-The specification requires completions to be accepted within a bounded number
-of cycles but gives no figure. The checker uses 64, which is its own choice.
+The specification requires ``ats_tcpl_ready`` high from the second cycle after
+reset. The checker allows 64 cycles for a completion to be accepted, which is
+looser than the specification.
 
-The checkers are clean under ``verilator --lint-only -Wall`` and slang with a
-port-only stand-in for ``vgd_top``. Against the real RTL the lint could not run
-yet because the RTL does not elaborate.
+The checkers are clean under ``verilator --lint-only -Wall`` together with the
+RTL, and every top-level test runs with them bound.
 
 Top-level tests
 ---------------
 
-All tests below are planned. The top-level test environment owns their names
-and code.
+The tests are listed with their seeds in ``dv/tests/top/tests.list`` and run by
+``make test``. Every test runs with the bound checkers, the scoreboard and the
+memory models' landing checks, from random initial state.
 
-=============================== ===============================================
-Test                            Stimulus and checks
-=============================== ===============================================
-example read                    the requirements' example request; scoreboard
-                                and checkers
-random reads                    64 rings, 8 drives, random sizes, page sizes,
-                                local and host frames, random back-pressure on
-                                every port and translation channel
-validation                      one descriptor per detail code, in the order of
-                                the specification, plus CPL_ALIGN and
-                                CPL_FAULT halts
-drive errors                    failed, split, reordered and duplicated
-                                completions, stale CIDs; record status and
-                                counters
-translation errors              UR, CA and not-present destination pages at
-                                first, middle and last command
-inbound refusals                every row of the inbound access rules
-reset in traffic                reset at random cycles during random reads,
-                                then an access in the first cycle after reset
-large requests                  one request of more than 1,024 commands, and
-                                32 concurrent large requests
-cold pages                      one page in sixteen cold at 800 ns; replays
-                                counted and REPLAY_EXHAUSTED allowed
-=============================== ===============================================
+================================ ================================================
+Test                             Stimulus and checks
+================================ ================================================
+example_descriptor (and _64k,    the requirements' example request in 4 KiB,
+_2m, _host)                      64 KiB and 2 MiB pages and into host memory;
+                                 every byte, the record and the interrupt
+descriptor_validation            one descriptor per detail code, in the order
+                                 of the specification
+halt_cpl_align, halt_cpl_fault,  each ring halt cause, HEAD, STATUS and the
+halt_fetch_error,                interrupt
+halt_record_error
+drive_error_status               NVMe errors with and without DNR; record status
+                                 and nvme_status
+translation_fault                error completions for a destination page
+data_write_error                 an error B on a data write
+inbound_refused_accesses         the rows of the inbound access rules
+random_traffic (two seeds),      random requests over rings, drives, page sizes
+random_traffic_backpressure      and frames, with and without back-pressure
+backpressure_m_mem, _m_up,       back-pressure on each port and on the agent
+_s_axi_responses, _s_axi_b,
+_s_axil_and_agent
+reset_mid_traffic (three seeds)  reset at a random cycle in traffic, then an
+                                 access on every port in the first cycle after
+commands_in_flight_1024          1,024 commands in flight, never more
+request_over_1024_commands       one request of 1,025 commands
+concurrent_large_requests        32 concurrent 256 KiB requests
+ring_weights, ring_credit_limits weighted shares within one batch per round,
+                                 and credit limits
+doorbell_coalescing              one outstanding doorbell per queue, the last
+                                 carrying the latest index
+stale_and_duplicate_cqes         stale and duplicate entries dropped and counted
+cqe_before_data_acknowledged     a completion entry before the data's B
+master_stall_no_discard          a stalled master discards nothing
+admin_mailbox,                   the mailbox round trip, and an Abort sent to a
+mailbox_abort_live_command       live command through it
+throughput_warm, throughput_cold the throughput targets below
+================================ ================================================
+
+The staging timeout and a completion entry arriving while its data waits in
+staging cannot be forced from the ports, because pre-translation keeps every
+inbound translation cached. The inbound router's unit testbench covers both.
 
 Cover points
 ------------
@@ -281,7 +299,11 @@ inbound write accepted within 16   planned with the power manager
 cycles of wake
 ================================== ============================================
 
-No target has been measured yet.
+Measured by ``make test``: ``throughput_warm`` absorbed 28.14 GB/s with inbound
+ready low on 0.00% of the cycles in which data was offered, and
+``throughput_cold`` absorbed 28.14 GB/s. Each measures a 30,000-cycle window with
+eight drives at 100 us latency, in which the link offered 84.5 bytes per cycle.
+The other three targets wait for the invalidation engine and the power manager.
 
 Mutants
 -------
@@ -398,9 +420,10 @@ to the three rows that were not killed are these:
   not confirmed, is the wait for the AW queue in ``random_traffic``, which has
   no cycle bound.
 
-Until that wait is bounded, CI runs the rows of the seven other units::
+The inbound testbench now has a cycle watchdog in every test, and m23 is killed
+by ``miss_fill``. CI runs every row through ``make mutants``::
 
-   dv/mutants/run.sh --units "regs ring split atc sub cpl port"
+   dv/mutants/run.sh --units "regs ring split atc sub inb cpl port"
 
 Design review coverage
 ----------------------
@@ -408,33 +431,35 @@ Design review coverage
 === ============================================= ==============================
 #   Finding                                       Test
 === ============================================= ==============================
-1   epoch counted after the translation read      planned: invalidation on each
-                                                  cycle of the hit pipeline
+1   epoch counted after the translation read      pipeline model; ATC unit
+                                                  tests; top level planned with
+                                                  invalidation
 2   record translation held for the request       planned: invalidate the record
                                                   page mid-request
-3   refill installs after a clear                 planned: refill against probe
-                                                  and sweep
-4   tags held until the request completes         large requests
-5   splitter slots held through other waits       planned: hung drive with slow
-                                                  page responses
-6   epoch wraps while an older epoch drains       planned: back-to-back
-                                                  invalidations, long B latency
-7   invalidation budget with 32 in flight         planned: 32 in flight, worst
-                                                  mix
-8   staging timeout below translation latency     cold pages
-9   staging needs two accesses per cycle          28 GB/s target, cold micro-TLB
-10  per-tag counter update rate                   28 GB/s target, B on both
+3   refill installs after a clear                 pipeline model; ATC unit test
+                                                  of refill against probe and
+                                                  sweep
+4   tags held until the request completes         request_over_1024_commands,
+                                                  concurrent_large_requests
+5   splitter slots held through other waits       splitter unit test of a
+                                                  stalled drive
+6   epoch wraps while an older epoch drains       pipeline model; top level
+                                                  planned with invalidation
+7   invalidation budget with 32 in flight         planned with invalidation
+8   staging timeout below translation latency     throughput_cold; inbound unit
+                                                  timeout tests
+9   staging needs two accesses per cycle          inbound unit test with every
+                                                  burst staged; throughput_warm
+10  per-tag counter update rate                   throughput_warm, B on both
                                                   masters
 11  Abort flood on a hung drive                   planned with recovery
-12  pin count underflow                           planned with invalidation
+12  pin count underflow                           ATC unit test and assertion
 13  late DMA after re-enable                      planned with containment
 === ============================================= ==============================
 
 Known gaps
 ----------
 
-* The RTL does not elaborate yet, so no checker, model or scoreboard has run
-  against the design.
 * The agent's invalidation and page-request paths, and the retired-frame check,
   have been compiled but not exercised, because the design holds those
   channels idle.
