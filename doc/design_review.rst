@@ -27,8 +27,8 @@ First review
      - high
      - The burst is counted in its epoch in the cycle of the read that gives its
        translation, and against its tag on the AW handshake.
-     - pipeline model (make model); ATC unit test of epoch counting; the
-       invalidation top-level test is not yet built
+     - pipeline model (make model); ATC unit test ``epochs``; the top-level
+       invalidation test waits for the invalidation engine
    * - 2
      - cpl_va is translated at the start of a long request and the physical
        address kept. An invalidation of that page mid-request either waits for
@@ -36,8 +36,8 @@ First review
      - high
      - The early translation only checks and warms the ATC. The record is
        translated again when it is written, under the epoch rule.
-     - the record is translated at completion in every top-level test; the
-       invalidation test is not yet built
+     - every top-level test translates the record at completion; the test that
+       invalidates the record page waits for the invalidation engine
    * - 3
      - A micro-TLB miss reads P from the SRAM, a probe clears P the next cycle,
        and the refill installs P after the clear. Later bursts hit the stale
@@ -45,31 +45,32 @@ First review
      - high
      - Any install whose read came before a covering clear is dropped, whether
        or not the epoch has moved.
-     - pipeline model (make model); ATC unit test of refill against probe and
-       sweep
+     - pipeline model (make model); ATC unit test ``refill_race``
    * - 4
      - Tags held until the whole request completes: 32 requests of 256 KiB in
        4 KiB pages exhaust the 1,024 tags, and one 8 MiB request needs 2,048.
      - high
      - A tag is freed when its own command is done. The request slot is held
        until the request completes.
-     - splitter unit test of a request of more than 1,024 commands; top-level
-       tests of a large request and of 32 concurrent large requests
+     - splitter unit tests ``split_request_over_1024_commands`` and
+       ``split_32_concurrent_large_requests``; top-level tests
+       ``request_over_1024_commands`` and ``concurrent_large_requests``
    * - 5
      - Requests waiting for page responses or for SQ space on a stalled drive
        hold every splitter slot, and all drives stop.
      - high
      - SQ space is reserved before a tag is taken, and a request that waits on
        anything but a translation moves to a wait list and frees its slot.
-     - splitter unit test of a stalled drive beside a running one
+     - splitter unit test ``split_stalled_drive_wait_list``; the slow
+       page-request half waits for the page-request engine
    * - 6
      - Four small invalidation batches apply within one slow write's latency and
        the 2-bit epoch returns to the slow write's epoch.
      - high
      - The epoch never advances into an epoch whose counter is non-zero. New
        invalidations join the open batch until it can.
-     - pipeline model (make model); ATC unit test of the advance rule; the
-       top-level test with long B latency is not yet built
+     - pipeline model (make model); ATC assertion on the advance rule; the
+       top-level test with long B latency waits for the invalidation engine
    * - 7
      - 32 invalidations of 64 KiB need 18 probes each, over 1,000 cycles at one
        SRAM grant in two.
@@ -84,23 +85,23 @@ First review
      - medium
      - A valid pinned way is never evicted, a cleared pinned entry is requested
        again at once, and the replay limit is a register.
-     - ATC unit tests of replacement and re-request; the cold-page throughput
-       target in make test
+     - ATC unit tests ``nopin`` and ``pinned_rerequest``; top-level
+       ``throughput_cold``
    * - 9
      - One beat in and one beat out of staging per cycle needs two accesses on a
        one-port macro.
      - medium
      - Staging is organized so that one beat in and one out proceed every cycle
        from one-port macros without write masks.
-     - inbound router unit test with every burst staged
+     - inbound router unit tests with every burst staged; top-level
+       ``throughput_warm``
    * - 10
      - The 1,024 x 11-bit outstanding-write counters exceed 4,096 bits and get up
        to three updates in a cycle.
      - medium
      - The counters sit in a RAM wrapper and updates queue, because B responses
        are never refused.
-     - inbound router unit test with acknowledgments on both masters in the same
-       cycles; the throughput target
+     - top-level ``throughput_warm`` with acknowledgments on both masters
    * - 11
      - A hung drive's hundred timed-out commands need Aborts, but the admin SQ
        holds eight and NVMe limits outstanding Aborts.
@@ -113,8 +114,8 @@ First review
        commands' unpins drive it below zero.
      - medium
      - Pin counts change only by pin and unpin.
-     - ATC unit test of invalidate and refill of a pinned way, with an assertion
-       that counts never wrap
+     - ATC unit test ``pinned_rerequest`` and the assertion that pin counts never
+       wrap
    * - 13
      - A contained drive that was not dead writes into a tag reused after it is
        re-enabled.
@@ -143,14 +144,14 @@ Second review
      - high
      - An outstanding miss is marked stale when an invalidation overlaps the
        2 MiB-aligned region of its address.
-     - message model (make model); ATC unit test
+     - message model (make model); ATC unit test ``case1_stale_region``
    * - 2
      - After a 2 MiB page is split, a re-request returns a 4 KiB page, and every
        waiter merged on the 2 MiB page is given it, including bursts outside it.
      - high
      - A completion releases only the waiters whose addresses lie in the
        returned page. The others are requested again at their own addresses.
-     - message model (make model); ATC unit test
+     - message model (make model); ATC unit test ``case2_covered_waiters``
    * - 3
      - Staged bursts handed a translation by a completion that could not be
        installed (set full of pinned ways) are never counted in an epoch, so an
@@ -159,7 +160,7 @@ Second review
      - A miss entry stays subject to invalidation until its last waiter leaves,
        and each waiter is counted in the current epoch when it takes the
        translation.
-     - message model (make model); ATC unit test
+     - message model (make model); ATC unit test ``case3_walk_invalidate``
    * - 4
      - A contained drive's requests still waiting for SQ space never complete,
        hold ring credit and block quiescence.
@@ -167,8 +168,8 @@ Second review
      - On containment, uncut ranges and pending replays of the drive are
        cancelled, and each request completes with DRIVE_CONTAINED once its
        submitted commands have drained.
-     - not yet built (recovery); the rule is in the specification's plan for
-       recovery
+     - not yet built (recovery); the rule is in the specification, section
+       Rules fixed for the parts not yet built
    * - 5
      - A page is present but read-only. The hit without write permission starts a
        page request, the host grants write in place without an invalidation, and
@@ -176,4 +177,4 @@ Second review
      - medium
      - A hit without the needed permission is treated as a miss, and a
        completion with the permission replaces the entry.
-     - message model (make model); ATC unit test
+     - message model (make model); ATC unit test ``case5_permission_upgrade``
