@@ -197,8 +197,10 @@ previous cycle are forwarded. A fresh bit per tag and counter, cleared by
 ``tag_write``, makes a counter read as zero until it is first written, so the
 RAMs need no clearing after reset.
 
-A fence enters the increment pipeline in a cycle without an increment. If the
-counts match, the tag is marked done. Otherwise it is armed and the decrement
+A fence enters the increment pipeline only in the cycle of its ``fence_arm``
+handshake, which is a cycle without an increment. A fence held back by a burst
+in stage two is not compared until it is accepted, because an early compare of
+an idle tag would mark it done twice. If the counts match, the tag is marked done. Otherwise it is armed and the decrement
 that makes them match marks it done. Done tags are picked by a 32 x 32 priority
 search and sent on ``fence_done`` with the tag's replay bit, and the tag stops
 being live.
@@ -243,13 +245,15 @@ releases are never refused, and that none of the internal queues (decided
 bursts, B, both decrement queues, miss queue, both beat queues, read requests
 and read order) is pushed while full. For staging it asserts that a ticket is
 sent only when no fill is owed for it, that every fill answers an owed ticket,
-that a beat is written only when free and read only when in use.
+that a beat is written only when free and read only when in use. It keeps its
+own armed bit per tag and asserts that ``fence_done`` names an armed tag and
+that a tag is never armed twice.
 
 Verification
 ------------
 
 ``dv/unit/inb/run.sh`` builds the unit with its checker under Verilator and runs
-30 tests on fixed seeds. The harness models the ATC (same-cycle micro-TLB
+31 tests on fixed seeds. The harness models the ATC (same-cycle micro-TLB
 answers, miss latency and results, epoch counts), both output masters (random
 ready, B latency and order between IDs, error responses), the completion engine
 (``fence_arm``, ``cqe``) and the submission engine, and checks every outcome
@@ -284,6 +288,8 @@ staging_full        masters stopped, 4-beat bursts, accepted beats stop
                     between 1,024 and 1,030, then every byte lands once
 fence_race          writes sent around the fence of their tag, each counted
                     before fence_done or refused
+fence_held          fences of idle tags offered while bursts of another tag
+                    are in decode, each answered once
 cq_bad_later_beat   multi-beat CQ bursts, bad later beat delivers no entry
 reset_with_staged   reset with staged bursts and stalled masters, access in
                     the first cycle after reset, traffic again

@@ -80,7 +80,7 @@ module vgd_inb_count
     if (!rst_n) fence_waiting <= 1'b0;
     else fence_waiting <= fence_arm_valid && !fence_arm_ready;
   end
-  assign issue_valid = inc_valid || fence_arm_valid;
+  assign issue_valid = inc_valid || (fence_arm_valid && fence_arm_ready);
   assign issue_fence = !inc_valid;
   assign issue_tag   = inc_valid ? inc_tag : fence_arm_tag;
 

@@ -1478,6 +1478,25 @@ void test_fence_race(Bench& b) {
   if (b.rejects == 0) b.fail("no racing write was refused");
 }
 
+// a fence for an idle tag, held back by bursts of another tag in decode, is answered once
+void test_fence_held(Bench& b) {
+  b.reset(4);
+  b.open_command(60, 1, 0, 0x10000, 0);
+  for (int round = 0; round < 32; round++) {
+    int tag = 400 + round;
+    b.policy.miss_tag = round >= 16 ? 60 : -1;
+    b.open_command(tag, 0, 0, 0x2000, 0);
+    int offset = 0x400 * round;
+    for (int i = 0; i < 4; i++) b.send_write(b.make_write(1, b.data_addr(60, offset + 0x100 * i), 1));
+    for (int i = 0; i < round % 8; i++) b.step();
+    b.fence_queue.push_back({tag, 0});
+    b.run_until_idle(3000);
+  }
+  b.arm_fence(60);
+  b.run_until_idle(3000);
+  b.final_checks();
+}
+
 // a CQ burst with a bad later beat delivers none of its entries
 void test_cq_bursts(Bench& b) {
   b.reset(4);
@@ -1590,6 +1609,7 @@ int main(int argc, char** argv) {
   run("late_fill_release", test_late_fill);
   run("staging_full", test_staging_full);
   run("fence_race", test_fence_race);
+  run("fence_held", test_fence_held);
   run("cq_bad_later_beat", test_cq_bursts);
   run("reset_with_staged", test_reset_staged);
   printf("%d passed, %d failed\n", passed, failed);
