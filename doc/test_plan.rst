@@ -457,6 +457,29 @@ Design review coverage
 13  late DMA after re-enable                      planned with containment
 === ============================================= ==============================
 
+The cases of the second review of the plan are covered as follows.
+
+=== ============================================= ==============================
+#   Case                                          Test
+=== ============================================= ==============================
+1   late 2 MiB completion after a 4 KiB           message model; ATC unit test
+    invalidation in its region                    ``case1_stale_region``
+2   merged waiters given a split page             message model; ATC unit test
+                                                  ``case2_covered_waiters``
+3   uninstalled completion missed by the drain    message model; ATC unit test
+                                                  ``case3_walk_invalidate``
+4   waiting requests of a contained drive         planned with recovery: a drive
+                                                  stops with a full SQ and
+                                                  requests waiting for SQ space;
+                                                  each completes once with
+                                                  DRIVE_CONTAINED after its
+                                                  commands drain
+5   read-only entry after a write grant           message model; ATC unit test
+                                                  ``case5_permission_upgrade``;
+                                                  the page-response half is
+                                                  planned with page requests
+=== ============================================= ==============================
+
 Known gaps
 ----------
 
