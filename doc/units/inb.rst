@@ -156,6 +156,11 @@ in the cycle before the ``fence_arm`` handshake of its tag, or later, is refused
 with SLVERR. Every earlier write is counted before the fence compares the
 counts, so no write is counted after ``fence_done``.
 
+The fenced bit of a burst is read in stage one and registered, with the
+accepted fence and the ``tag_write`` of that cycle applied, so stage two sees
+the value a direct read would give. This keeps the 1,024-way select out of
+``fence_arm_ready``, which depends only on stage two and three registers.
+
 Completion queue writes
 -----------------------
 
@@ -195,15 +200,24 @@ its own read-modify-write pipeline and one read by the other pipeline, so one
 increment and one decrement are applied every cycle. Writes of the current and
 previous cycle are forwarded. A fresh bit per tag and counter, cleared by
 ``tag_write``, makes a counter read as zero until it is first written, so the
-RAMs need no clearing after reset.
+RAMs need no clearing after reset. The fresh bits are sampled in the cycle of
+the RAM read, so the forwarding covers the same writes for both.
+
+Each pipeline has three cycles: the RAM read, the compare and the update. The
+compare result is registered and written to the armed and done bits in the
+update cycle, because decoding the tag over 1,024 flops in the compare cycle
+does not meet the clock. The decrement compare therefore forwards the update in
+flight. A tag armed by the previous fence compare counts as armed, and a tag
+made done by the previous decrement counts as not armed. A ``tag_write`` in the
+compare cycle cancels the update of its tag.
 
 A fence enters the increment pipeline only in the cycle of its ``fence_arm``
 handshake, which is a cycle without an increment. A fence held back by a burst
 in stage two is not compared until it is accepted, because an early compare of
-an idle tag would mark it done twice. If the counts match, the tag is marked done. Otherwise it is armed and the decrement
-that makes them match marks it done. Done tags are picked by a 32 x 32 priority
-search and sent on ``fence_done`` with the tag's replay bit, and the tag stops
-being live.
+an idle tag would mark it done twice. If the counts match, the tag is marked
+done. Otherwise it is armed and the decrement that makes them match marks it
+done. Done tags are picked by a 32 x 32 priority search and sent on
+``fence_done`` with the tag's replay bit, and the tag stops being live.
 
 Decrements come from the B responses of both masters and from discarded bursts.
 Each master's B is written into a 64-entry queue in the cycle it arrives, and the
@@ -247,13 +261,14 @@ and read order) is pushed while full. For staging it asserts that a ticket is
 sent only when no fill is owed for it, that every fill answers an owed ticket,
 that a beat is written only when free and read only when in use. It keeps its
 own armed bit per tag and asserts that ``fence_done`` names an armed tag and
-that a tag is never armed twice.
+that a tag is never armed twice. It also asserts that the registered fenced bit
+of stage two equals a direct read of the tag's fenced bit.
 
 Verification
 ------------
 
 ``dv/unit/inb/run.sh`` builds the unit with its checker under Verilator and runs
-31 tests on fixed seeds. The harness models the ATC (same-cycle micro-TLB
+32 tests on fixed seeds. The harness models the ATC (same-cycle micro-TLB
 answers, miss latency and results, epoch counts), both output masters (random
 ready, B latency and order between IDs, error responses), the completion engine
 (``fence_arm``, ``cqe``) and the submission engine, and checks every outcome
@@ -290,6 +305,8 @@ fence_race          writes sent around the fence of their tag, each counted
                     before fence_done or refused
 fence_held          fences of idle tags offered while bursts of another tag
                     are in decode, each answered once
+fence_align         a write of the fenced tag swept over 16 alignments around
+                    the fence handshake
 cq_bad_later_beat   multi-beat CQ bursts, bad later beat delivers no entry
 reset_with_staged   reset with staged bursts and stalled masters, access in
                     the first cycle after reset, traffic again
@@ -318,6 +335,8 @@ Limitations
   than that, data bursts that missed back-pressure the link.
 * Every data beat is written to and read from staging once, hits included.
 * Data-window reads are refused with ``WRITE_PATH`` set as well.
-* The unit has not been synthesized or timed. The paths from the descriptor RAM
-  output to the bank address, and the 512-bit free-beat search into the bank
-  address, are the ones to watch.
+* ``make synth-units`` gives the unit a worst slack of +85 ps at the slow
+  corner, before layout. The worst path runs from the decrement source choice
+  through the 1,024-way fresh bit select into the compare stage and holds 33
+  cells, many of them unbuffered high-fanout nets. Hold, the fast corner and
+  layout were not run.

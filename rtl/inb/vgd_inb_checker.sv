@@ -17,27 +17,31 @@ module vgd_inb_checker
     input logic [       1:0] s_axi_rresp,
     input logic              s_axi_rlast,
 
-    input logic                       miss_valid,
-    input logic                       miss_ready,
-    input inbound_miss_t              miss,
-    input logic                       lookup_valid,
-    input logic                       release_mem_valid,
-    input logic                       release_mem_ready,
-    input logic                       release_up_valid,
-    input logic                       release_up_ready,
-    input logic                       fence_arm_valid,
-    input logic                       fence_arm_ready,
-    input logic           [TAG_W-1:0] fence_arm,
-    input logic                       fence_done_valid,
-    input logic                       fence_done_ready,
-    input fence_done_t                fence_done,
-    input logic                       cqe_valid,
-    input logic                       cqe_ready,
-    input cqe_write_t                 cqe,
-    input logic                       read_valid,
-    input logic                       read_ready,
-    input aperture_read_t             read,
-    input logic                       rdata_ready,
+    input logic                          miss_valid,
+    input logic                          miss_ready,
+    input inbound_miss_t                 miss,
+    input logic                          lookup_valid,
+    input logic                          release_mem_valid,
+    input logic                          release_mem_ready,
+    input logic                          release_up_valid,
+    input logic                          release_up_ready,
+    input logic                          fence_arm_valid,
+    input logic                          fence_arm_ready,
+    input logic           [   TAG_W-1:0] fence_arm,
+    input logic                          stage_two_valid,
+    input logic           [   TAG_W-1:0] stage_two_tag,
+    input logic                          stage_two_fenced,
+    input logic           [NUM_TAGS-1:0] fenced,
+    input logic                          fence_done_valid,
+    input logic                          fence_done_ready,
+    input fence_done_t                   fence_done,
+    input logic                          cqe_valid,
+    input logic                          cqe_ready,
+    input cqe_write_t                    cqe,
+    input logic                          read_valid,
+    input logic                          read_ready,
+    input aperture_read_t                read,
+    input logic                          rdata_ready,
 
     input logic              mem_aw_valid,
     input logic              mem_aw_ready,
@@ -142,6 +146,9 @@ module vgd_inb_checker
   end
   assert property (@(posedge clk) disable iff (!rst_n) fence_done_valid |-> armed[fence_done.tag]);
   assert property (@(posedge clk) disable iff (!rst_n) fence_arm_valid && fence_arm_ready |-> !armed[fence_arm]);
+
+  // the registered fenced bit of stage two matches a direct read
+  assert property (@(posedge clk) disable iff (!rst_n) stage_two_valid |-> stage_two_fenced == fenced[stage_two_tag]);
 
   // epoch releases are never refused
   assert property (@(posedge clk) disable iff (!rst_n) release_mem_valid |-> release_mem_ready);

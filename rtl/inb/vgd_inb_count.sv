@@ -58,7 +58,6 @@ module vgd_inb_count
 
   assign write_lookup_live   = live[write_lookup_tag];
   assign write_lookup_replay = replay[write_lookup_tag];
-  assign fence_lookup_fenced = fenced[fence_lookup_tag];
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -68,6 +67,7 @@ module vgd_inb_count
   end
 
   // increment and fence issue
+  logic fence_accept;
   logic issue_valid;
   logic issue_fence;
   logic [TAG_W-1:0] issue_tag;
@@ -80,7 +80,16 @@ module vgd_inb_count
     if (!rst_n) fence_waiting <= 1'b0;
     else fence_waiting <= fence_arm_valid && !fence_arm_ready;
   end
-  assign issue_valid = inc_valid || (fence_arm_valid && fence_arm_ready);
+  assign fence_accept = fence_arm_valid && fence_arm_ready;
+
+  // The fenced bit is looked up for the burst entering stage two and registered, with this cycle's
+  // fence and tag_write applied, to keep the 1,024-way select out of fence_arm_ready.
+  always_ff @(posedge clk) begin
+    fence_lookup_fenced <= (fenced[fence_lookup_tag] || (fence_accept && fence_arm_tag == fence_lookup_tag))
+        && !(tag_write_valid && tag_write_tag == fence_lookup_tag);
+  end
+
+  assign issue_valid = inc_valid || fence_accept;
   assign issue_fence = !inc_valid;
   assign issue_tag   = inc_valid ? inc_tag : fence_arm_tag;
 
@@ -179,13 +188,17 @@ module vgd_inb_count
       .read_data(inc_b_data)
   );
 
-  // update stage registers
+  // compare stage registers
   logic inc_stage_valid;
   logic inc_stage_fence;
   logic [TAG_W-1:0] inc_stage_tag;
+  logic inc_stage_inc_fresh;
+  logic inc_stage_dec_fresh;
   logic dec_stage_valid;
   logic dec_stage_mark;
   logic [TAG_W-1:0] dec_stage_tag;
+  logic dec_stage_inc_fresh;
+  logic dec_stage_dec_fresh;
 
   // writes of the previous cycle, missed by this cycle's read
   logic inc_last_valid;
@@ -209,11 +222,23 @@ module vgd_inb_count
     end
   end
 
+  // The fresh bits are sampled with the RAM read, so both miss the same writes and the forwarding
+  // below covers them. A tag_write in the read cycle clears the sample as it clears the bit.
+  logic issue_cleared;
+  logic pick_cleared;
+
+  assign issue_cleared = tag_write_valid && tag_write_tag == issue_tag;
+  assign pick_cleared  = tag_write_valid && tag_write_tag == pick_tag;
+
   always_ff @(posedge clk) begin
     inc_stage_fence <= issue_fence;
     inc_stage_tag <= issue_tag;
+    inc_stage_inc_fresh <= inc_fresh[issue_tag] && !issue_cleared;
+    inc_stage_dec_fresh <= dec_fresh[issue_tag] && !issue_cleared;
     dec_stage_mark <= pick_mark;
     dec_stage_tag <= pick_tag;
+    dec_stage_inc_fresh <= inc_fresh[pick_tag] && !pick_cleared;
+    dec_stage_dec_fresh <= dec_fresh[pick_tag] && !pick_cleared;
     inc_last_tag <= inc_write_tag;
     inc_last_value <= inc_write_value;
     dec_last_tag <= dec_write_tag;
@@ -227,40 +252,78 @@ module vgd_inb_count
 
   always_comb begin
     if (inc_last_valid && inc_last_tag == inc_stage_tag) inc_old = inc_last_value;
-    else if (inc_fresh[inc_stage_tag]) inc_old = inc_a_data;
+    else if (inc_stage_inc_fresh) inc_old = inc_a_data;
     else inc_old = '0;
 
     if (dec_write && dec_write_tag == inc_stage_tag) dec_seen_by_fence = dec_write_value;
     else if (dec_last_valid && dec_last_tag == inc_stage_tag) dec_seen_by_fence = dec_last_value;
-    else if (dec_fresh[inc_stage_tag]) dec_seen_by_fence = dec_b_data;
+    else if (inc_stage_dec_fresh) dec_seen_by_fence = dec_b_data;
     else dec_seen_by_fence = '0;
   end
 
   assign inc_write = inc_stage_valid && !inc_stage_fence;
   assign inc_write_tag = inc_stage_tag;
   assign inc_write_value = inc_old + 1'b1;
-  assign fence_zero = inc_stage_valid && inc_stage_fence && (inc_old == dec_seen_by_fence);
+  assign fence_zero = inc_old == dec_seen_by_fence;
+
+  // update stage, one cycle after the compare
+  logic fence_update;
+  logic fence_update_zero;
+  logic [TAG_W-1:0] fence_update_tag;
+  logic dec_update;
+  logic [TAG_W-1:0] dec_update_tag;
 
   // decrement stage
   logic [COUNT_W-1:0] dec_old;
   logic [COUNT_W-1:0] inc_seen_by_dec;
+  logic dec_armed;
   logic dec_zero;
 
   always_comb begin
     if (dec_last_valid && dec_last_tag == dec_stage_tag) dec_old = dec_last_value;
-    else if (dec_fresh[dec_stage_tag]) dec_old = dec_a_data;
+    else if (dec_stage_dec_fresh) dec_old = dec_a_data;
     else dec_old = '0;
 
     if (inc_write && inc_write_tag == dec_stage_tag) inc_seen_by_dec = inc_write_value;
     else if (inc_last_valid && inc_last_tag == dec_stage_tag) inc_seen_by_dec = inc_last_value;
-    else if (inc_fresh[dec_stage_tag]) inc_seen_by_dec = inc_b_data;
+    else if (dec_stage_inc_fresh) inc_seen_by_dec = inc_b_data;
     else inc_seen_by_dec = '0;
+  end
+
+  // The armed bit lags the compare by the update stage, so the update in flight is forwarded.
+  always_comb begin
+    dec_armed = armed[dec_stage_tag];
+    if (fence_update && !fence_update_zero && fence_update_tag == dec_stage_tag) dec_armed = 1'b1;
+    if (dec_update && dec_update_tag == dec_stage_tag) dec_armed = 1'b0;
   end
 
   assign dec_write = dec_stage_valid;
   assign dec_write_tag = dec_stage_tag;
   assign dec_write_value = dec_old + 1'b1;
-  assign dec_zero = dec_stage_valid && armed[dec_stage_tag] && (dec_write_value == inc_seen_by_dec);
+  assign dec_zero = dec_stage_valid && dec_armed && (dec_write_value == inc_seen_by_dec);
+
+  // A tag_write in the compare cycle cancels the update, as it would have cleared the bits.
+  logic fence_cleared;
+  logic dec_cleared;
+
+  assign fence_cleared = tag_write_valid && tag_write_tag == inc_stage_tag;
+  assign dec_cleared   = tag_write_valid && tag_write_tag == dec_stage_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fence_update <= 1'b0;
+      dec_update   <= 1'b0;
+    end else begin
+      fence_update <= inc_stage_valid && inc_stage_fence && !fence_cleared;
+      dec_update   <= dec_zero && !dec_cleared;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fence_update_zero <= fence_zero;
+    fence_update_tag <= inc_stage_tag;
+    dec_update_tag <= dec_stage_tag;
+  end
 
   // fence done, picked 32 x 32
   logic [GROUPS-1:0] group_any;
@@ -320,17 +383,17 @@ module vgd_inb_count
       dec_fresh <= '0;
       fenced <= '0;
     end else begin
-      if (fence_arm_valid && fence_arm_ready) fenced[fence_arm_tag] <= 1'b1;
+      if (fence_accept) fenced[fence_arm_tag] <= 1'b1;
       if (inc_write) inc_fresh[inc_write_tag] <= 1'b1;
       if (dec_write) dec_fresh[dec_write_tag] <= 1'b1;
       if (dec_stage_valid && dec_stage_mark) replay[dec_stage_tag] <= 1'b1;
-      if (inc_stage_valid && inc_stage_fence) begin
-        if (fence_zero) done[inc_stage_tag] <= 1'b1;
-        else armed[inc_stage_tag] <= 1'b1;
+      if (fence_update) begin
+        if (fence_update_zero) done[fence_update_tag] <= 1'b1;
+        else armed[fence_update_tag] <= 1'b1;
       end
-      if (dec_zero) begin
-        done[dec_stage_tag]  <= 1'b1;
-        armed[dec_stage_tag] <= 1'b0;
+      if (dec_update) begin
+        done[dec_update_tag]  <= 1'b1;
+        armed[dec_update_tag] <= 1'b0;
       end
       if (load_done) begin
         done[done_pick] <= 1'b0;

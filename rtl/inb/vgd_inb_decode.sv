@@ -225,7 +225,7 @@ module vgd_inb_decode
   // stage two: a write to a tag whose fence has been issued is refused before its lookup
   decided_t s2_decided;
 
-  assign fence_lookup_tag = s2.tag;
+  assign fence_lookup_tag = tag;
   assign count_pending = s2_valid && s2.kind == BURST_DATA && !fence_lookup_fenced;
 
   always_comb begin

@@ -1497,6 +1497,30 @@ void test_fence_held(Bench& b) {
   b.final_checks();
 }
 
+// a write of the fenced tag one cycle either side of the fence handshake, swept over alignments
+void test_fence_align(Bench& b) {
+  b.reset(4);
+  b.open_command(80, 1, 0, 0x10000, 0);
+  int round = 0;
+  for (int lead = 0; lead < 4; lead++) {
+    for (int gap = 0; gap < 4; gap++) {
+      int tag = 500 + round;
+      b.open_command(tag, 0, 0, 0x2000, 0);
+      b.run_until_idle(3000);
+      b.send_write(b.make_write(1, b.data_addr(80, 0x400 * round), 0));
+      for (int i = 0; i < lead; i++) b.step();
+      b.fence_queue.push_back({tag, 0});
+      for (int i = 0; i < gap; i++) b.step();
+      b.send_write(b.make_write(0, b.data_addr(tag, 0), 0));
+      b.run_until_idle(3000);
+      round++;
+    }
+  }
+  b.arm_fence(80);
+  b.run_until_idle(3000);
+  b.final_checks();
+}
+
 // a CQ burst with a bad later beat delivers none of its entries
 void test_cq_bursts(Bench& b) {
   b.reset(4);
@@ -1610,6 +1634,7 @@ int main(int argc, char** argv) {
   run("staging_full", test_staging_full);
   run("fence_race", test_fence_race);
   run("fence_held", test_fence_held);
+  run("fence_align", test_fence_align);
   run("cq_bad_later_beat", test_cq_bursts);
   run("reset_with_staged", test_reset_staged);
   printf("%d passed, %d failed\n", passed, failed);
