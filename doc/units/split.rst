@@ -26,6 +26,13 @@ tag free list    1,024 x 16 bits   free tags 0 to 1015 with their generation
 tag generations  1,024 x 6 bits    generation of each main tag as last given out
 ================ ================= ================================================
 
+Writes to the context and lookup memories are registered at the memory inputs
+(``vgd_split_table``) and reach the memory one cycle after they are issued. There
+is no forwarding, because a RID whose rows were just written is read again only
+after a pass through the run queue (at least three cycles) or after a new
+translation answer. The checker asserts that no row is read in the cycle after
+its write.
+
 The run queue and the tag free list are memory-backed FIFOs with the head fetched
 ahead into a register (``vgd_split_fifo``). A pop is followed by one cycle
 without a head. The tag free list is filled with tags 0 to 1015 at generation 0
@@ -49,14 +56,18 @@ Engine
 ------
 
 One engine handles answers and wake-ups one at a time, alternating between the
-two when both are waiting. An answer takes three cycles: the context row is read,
-the command length is computed and registered, and the command is committed or
-parked.
+two when both are waiting. An answer that hits takes four cycles: the context row
+is read, the page, window and MDTS limits are registered, the command length,
+block count and last and low-half flags are registered, and the command is
+committed or parked. Other answers are handled in the read cycle.
 
 The command ends at the first of the request end, the end of the translation
 page holding its first byte, the next 128 KiB virtual boundary and the drive's
 MDTS limit (128 KiB when ``mdts`` is zero, otherwise 2^mdts x 4 KiB). The SLBA
-advances by length >> lba_shift, and nlb is that block count minus one.
+advances by length >> lba_shift, and nlb is that block count minus one. The
+command is the last of its request when no limit is below the bytes left. It
+stays in the lower 64 KiB of its window when any of the four limits is within the
+room left below 64 KiB. Both flags are decided in parallel with the length.
 
 Commit follows this order:
 
@@ -65,9 +76,14 @@ Commit follows this order:
    main free list.
 #. The reservation is offered on ``sq_reserve`` for one cycle.
 #. When it is granted, in the same cycle the tag is taken, ``tag_write`` is
-   written, and the command and its cut are pushed into two-entry output queues.
-   The context and lookup rows advance and the RID returns to the run queue,
-   unless this was the final command.
+   loaded into its output register, and the command and its cut are pushed into
+   two-entry output queues. The context and lookup rows advance and the RID
+   returns to the run queue, unless this was the final command.
+
+``tag_write`` is valid in the cycle after the grant, which is the first cycle in
+which the command can be offered to sub. Sub holds an accepted command for two
+cycles before its SQ write, so the tag entry is in the inbound and completion
+engines before any drive can see the command.
 
 A request that cannot commit holds nothing. Without a free tag, or without a
 granted reservation, its pin is dropped on ``unpin`` and the RID joins the tag
@@ -111,11 +127,11 @@ not built, so a data page that is not present ends the request at once.
 Throughput
 ----------
 
-An answer that hits commits in three engine cycles plus one idle cycle. The
+An answer that hits commits in four engine cycles plus one idle cycle. The
 translation path issues a lookup every three cycles. In the
 ``split_32_concurrent_large_requests`` test of ``dv/unit/split/run.sh`` (ATC
 latency up to 40 cycles, tag returns up to 2,000 cycles) the splitter cut 6,172
-commands in 40,447 cycles, about one command per 6.6 cycles against the one per
+commands in 47,382 cycles, about one command per 7.7 cycles against the one per
 49 cycles needed at 28 GB/s of 4 KiB commands.
 
 Assertions
@@ -138,6 +154,10 @@ a_length_range                0 < length <= 128 KiB
 a_inside_window               a command never crosses its 128 KiB window
 a_lba_boundary                command start and length are whole LBAs
 a_command_nlb                 (nlb + 1) << lba_shift equals the length
+a_context_write_settled,      no context or lookup row is read in the cycle
+a_lookup_write_settled        after its write
+a_tag_write_first             a command is offered no earlier than the
+                              ``tag_write`` of its tag and generation
 a_cut_shape                   a halt cut is last and carries no command
 ============================= ===================================================
 

@@ -53,6 +53,7 @@ module vgd_split
     ENGINE_IDLE,
     ENGINE_WAKE,
     ENGINE_READ,
+    ENGINE_SIZE,
     ENGINE_COMMIT
   } engine_e;
 
@@ -66,6 +67,8 @@ module vgd_split
   end
 
   // request context and lookup tables, indexed by rid
+  // writes land a cycle late without forwarding. a rid written here next reaches a read
+  // through the run fifo or a new answer, both several cycles later
   logic context_write;
   logic [RID_W-1:0] context_write_rid;
   context_t context_write_data;
@@ -80,11 +83,12 @@ module vgd_split
   logic [RID_W-1:0] lookup_read_rid;
   lookup_t lookup_data;
 
-  vgd_ram_1r1w #(
+  vgd_split_table #(
       .DEPTH(NUM_RIDS),
       .WIDTH($bits(context_t))
   ) u_context (
       .clk(clk),
+      .rst_n(rst_n),
       .write(context_write),
       .write_addr(context_write_rid),
       .write_data(context_write_data),
@@ -93,11 +97,12 @@ module vgd_split
       .read_data(context_data)
   );
 
-  vgd_ram_1r1w #(
+  vgd_split_table #(
       .DEPTH(NUM_RIDS),
       .WIDTH($bits(lookup_t))
   ) u_lookup (
       .clk(clk),
+      .rst_n(rst_n),
       .write(lookup_write),
       .write_addr(lookup_write_rid),
       .write_data(lookup_write_data),
@@ -343,6 +348,7 @@ module vgd_split
   logic take_answer;
   logic take_wake;
   logic [CMD_LEN_W-1:0] cut_bytes;
+  logic [CMD_LEN_W-1:0] blocks;
   logic cut_last;
   logic cut_low;
   logic [3:0] drive_mdts;
@@ -367,11 +373,20 @@ module vgd_split
   assign drive_lba_shift = cfg.drive[context_data.drive].lba_shift;
 
   // command length: the first of request end, page end, 128 KiB boundary and transfer limit
+  // the three limits are registered in read and the length is chosen in size
   logic [21:0] page_bytes;
   logic [21:0] to_page_end;
   logic [CMD_LEN_W-1:0] to_window_end;
   logic [CMD_LEN_W-1:0] transfer_limit;
-  logic [REMAIN_W-1:0] length;
+  logic [REMAIN_W-1:0] page_limit;
+  logic [REMAIN_W-1:0] window_limit;
+  logic [REMAIN_W-1:0] drive_limit;
+  logic [REMAIN_W-1:0] request_or_page;
+  logic [REMAIN_W-1:0] window_or_drive;
+  logic [CMD_LEN_W-1:0] length;
+  logic [CMD_LEN_W-1:0] va_low;
+  logic [REMAIN_W-1:0] low_room;
+  logic fits_low;
 
   always_comb begin
     unique case (event_answer.page_size)
@@ -383,11 +398,18 @@ module vgd_split
     to_window_end = MAX_COMMAND - CMD_LEN_W'(context_data.va[WINDOW_SHIFT-1:0]);
     if (drive_mdts == '0 || drive_mdts > 4'd5) transfer_limit = MAX_COMMAND;
     else transfer_limit = CMD_LEN_W'(1) << (PAGE_SHIFT + 32'(drive_mdts));
-    length = context_data.remaining;
-    if (REMAIN_W'(to_page_end) < length) length = REMAIN_W'(to_page_end);
-    if (REMAIN_W'(to_window_end) < length) length = REMAIN_W'(to_window_end);
-    if (REMAIN_W'(transfer_limit) < length) length = REMAIN_W'(transfer_limit);
   end
+
+  assign request_or_page = (page_limit < context_data.remaining) ? page_limit : context_data.remaining;
+  assign window_or_drive = (drive_limit < window_limit) ? drive_limit : window_limit;
+  assign length = CMD_LEN_W'((window_or_drive < request_or_page) ? window_or_drive : request_or_page);
+
+  // the command stays in the lower half window when any of the four limits does
+  assign va_low = CMD_LEN_W'(context_data.va[WINDOW_SHIFT-1:0]);
+  assign low_room = REMAIN_W'(CMD_LEN_W'(HALF_WINDOW_BYTES) - va_low);
+  assign fits_low = va_low <= CMD_LEN_W'(HALF_WINDOW_BYTES)
+      && (context_data.remaining <= low_room || page_limit <= low_room
+      || window_limit <= low_room || drive_limit <= low_room);
 
   // commit decision
   logic tag_available;
@@ -397,7 +419,6 @@ module vgd_split
   logic commit;
   logic [TAG_W-1:0] chosen_tag;
   logic [GEN_W-1:0] chosen_generation;
-  logic [CMD_LEN_W-1:0] blocks;
 
   assign use_control = cut_low && control_valid;
   assign tag_available = use_control || main_valid;
@@ -410,7 +431,6 @@ module vgd_split
   assign take_main = commit && !use_control;
   assign chosen_tag = use_control ? control_tag : main_tag;
   assign chosen_generation = use_control ? control_generation : main_generation;
-  assign blocks = cut_bytes >> drive_lba_shift;
 
   // the engine owns the table writes except on intake, which only runs while it is idle
   always_comb begin
@@ -514,19 +534,28 @@ module vgd_split
     command_data.length = cut_bytes;
   end
 
-  assign tag_write.valid = commit;
-  always_comb begin
-    tag_write.data.tag = chosen_tag;
-    tag_write.data.entry.rid = event_answer.rid;
-    tag_write.data.entry.drive = context_data.drive;
-    tag_write.data.entry.opcode = context_data.opcode;
-    tag_write.data.entry.va = context_data.va;
-    tag_write.data.entry.length = cut_bytes;
-    tag_write.data.entry.pasid = context_data.pasid;
-    tag_write.data.entry.page_size = event_answer.page_size;
-    tag_write.data.entry.generation = chosen_generation;
-    tag_write.data.entry.slot = event_answer.slot;
-    tag_write.data.entry.pinned = 1'b1;
+  // tag write, registered
+  // it leaves in the cycle the command can first leave the command fifo, and sub holds a
+  // command for two cycles before its queue write, so the tag is known before a drive sees it
+  always_ff @(posedge clk) begin
+    if (!rst_n) tag_write.valid <= 1'b0;
+    else tag_write.valid <= commit;
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit) begin
+      tag_write.data.tag <= chosen_tag;
+      tag_write.data.entry.rid <= event_answer.rid;
+      tag_write.data.entry.drive <= context_data.drive;
+      tag_write.data.entry.opcode <= context_data.opcode;
+      tag_write.data.entry.va <= context_data.va;
+      tag_write.data.entry.length <= cut_bytes;
+      tag_write.data.entry.pasid <= context_data.pasid;
+      tag_write.data.entry.page_size <= event_answer.page_size;
+      tag_write.data.entry.generation <= chosen_generation;
+      tag_write.data.entry.slot <= event_answer.slot;
+      tag_write.data.entry.pinned <= 1'b1;
+    end
   end
 
   // engine sequencing and list state
@@ -569,9 +598,10 @@ module vgd_split
           if (list_head[active_list] == list_tail[active_list]) list_busy[active_list] <= 1'b0;
         end
         ENGINE_READ: begin
-          if (!event_answer.precheck && event_answer.result == XLATE_HIT) state <= ENGINE_COMMIT;
+          if (!event_answer.precheck && event_answer.result == XLATE_HIT) state <= ENGINE_SIZE;
           else if (read_done) state <= ENGINE_IDLE;
         end
+        ENGINE_SIZE: state <= ENGINE_COMMIT;
         ENGINE_COMMIT: begin
           if (commit || unpin_push) state <= ENGINE_IDLE;
         end
@@ -601,9 +631,16 @@ module vgd_split
       if (!list_busy[push_list_index]) list_head[push_list_index] <= push_list_rid;
     end
     if (state == ENGINE_READ) begin
-      cut_bytes <= CMD_LEN_W'(length);
-      cut_last <= length == context_data.remaining;
-      cut_low <= (CMD_LEN_W'(context_data.va[WINDOW_SHIFT-1:0]) + CMD_LEN_W'(length)) <= CMD_LEN_W'(HALF_WINDOW_BYTES);
+      page_limit   <= REMAIN_W'(to_page_end);
+      window_limit <= REMAIN_W'(to_window_end);
+      drive_limit  <= REMAIN_W'(transfer_limit);
+    end
+    if (state == ENGINE_SIZE) begin
+      cut_bytes <= length;
+      cut_last <= context_data.remaining <= page_limit && context_data.remaining <= window_limit
+          && context_data.remaining <= drive_limit;
+      cut_low <= fits_low;
+      blocks <= length >> drive_lba_shift;
     end
     if (commit) tag_drive[chosen_tag] <= context_data.drive;
   end

@@ -14,6 +14,14 @@ module vgd_split_checker
     input logic                       answer_room,
     input logic                       run_push,
     input logic                       run_full,
+    input logic                       context_write,
+    input logic       [    RID_W-1:0] context_write_rid,
+    input logic                       context_read,
+    input logic       [    RID_W-1:0] context_read_rid,
+    input logic                       lookup_write,
+    input logic       [    RID_W-1:0] lookup_write_rid,
+    input logic                       lookup_read,
+    input logic       [    RID_W-1:0] lookup_read_rid,
 
     input logic                   tag_write_valid,
     input tag_write_t             tag_write_data,
@@ -65,6 +73,20 @@ module vgd_split_checker
   a_xlate_slot_held :
   assert property (@(posedge clk) disable iff (!rst_n) xlate_req_valid |-> slot_busy[xlate_req.id]);
 
+  // table writes land a cycle late, so no row is read in the cycle after its write
+  a_context_write_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) context_read && $past(
+      context_write
+  ) |-> $past(
+      context_write_rid
+  ) != context_read_rid);
+  a_lookup_write_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_read && $past(
+      lookup_write
+  ) |-> $past(
+      lookup_write_rid
+  ) != lookup_read_rid);
+
   // tag ownership
   logic [NUM_TAGS-1:0] in_use;
   always_ff @(posedge clk) begin
@@ -83,6 +105,26 @@ module vgd_split_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       tag_write_valid && tag_write_data.tag >= CONTROL_TAG_FIRST
       |-> 32'(tag_write_data.entry.va[WINDOW_SHIFT-1:0]) + 32'(tag_write_data.entry.length) <= HALF_WINDOW_BYTES);
+
+  // a command is first offered no earlier than the tag write that gives it its tag
+  logic [GEN_W-1:0] written_generation[NUM_TAGS];
+  logic command_waiting;
+
+  always_ff @(posedge clk) begin
+    if (tag_write_valid) written_generation[tag_write_data.tag] <= tag_write_data.entry.generation;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) command_waiting <= 1'b0;
+    else command_waiting <= command_valid && !command_ready;
+  end
+
+  a_tag_write_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_valid && !command_waiting
+      |-> (in_use[command_data.tag] && written_generation[command_data.tag] == command_data.generation)
+      || (tag_write_valid && tag_write_data.tag == command_data.tag
+      && tag_write_data.entry.generation == command_data.generation));
 
   // cut shape
   a_length_range :
