@@ -28,8 +28,12 @@ are always accepted once out of reset.
 Entry build
 -----------
 
-The entry is built in the cycle the command is accepted and written the same
-cycle. PRP1 is the aperture address of the first byte. PRP2 depends on the 4 KiB
+An accepted command is first registered at the input. In the next cycle the
+entry is built at the drive's tail, the tail advances, and the entry, its row and
+bank are registered at the memory inputs. The memory write follows one cycle
+later, so the entry is in the SQ two cycles after the command is accepted. The
+doorbell logic reads a copy of each tail delayed by one cycle, so a doorbell
+never names an entry before it is written. PRP1 is the aperture address of the first byte. PRP2 depends on the 4 KiB
 pages the command touches in its window:
 
 ======== ===========================================================
@@ -42,7 +46,7 @@ Pages    PRP2
 
 All three are concatenations of the aperture base, the tag and page bits, so no
 adder sits on the write path apart from the last-byte sum and a 5-bit page increment. The first and last
-window page of the tag are written to a 1,024 x 10 bit memory at the same time.
+window page of the tag are written to a 1,024 x 10 bit memory with the entry.
 A list read returns entry i as the page first + 1 + i while that page is at most
 the last page, and zero after it. Entry 0 is therefore the second page of the
 command, as NVMe requires when PRP2 is a list pointer.
@@ -107,7 +111,8 @@ Property                      Meaning
 a_held_limit                  held never exceeds depth_m1 on an enabled drive
 a_occupied_within_held        occupied entries never exceed held
 a_tail_in_depth               the tail stays inside the configured depth
-a_command_reserved            every command lands on a reserved slot
+a_command_reserved            every command lands on a reserved slot, checked
+                              where the tail advances
 a_admin_room                  no admin entry is written into a full admin SQ
 a_reserve_enabled             no reservation is granted on a disabled drive
 a_rdata_stable                read beats stay stable until taken
@@ -141,4 +146,6 @@ sub_reset_mid_traffic                 three resets under traffic, accesses in th
 ===================================== ==============================================
 
 Entries of the I/O SQ are compared only while they lie between head and tail,
-and a list is compared only for a tag whose command is still in the queue.
+and a list is compared only for a tag whose command is still in the queue. Both
+are compared only once a doorbell covering the entry has been received, because
+a drive reads no entry before its doorbell.

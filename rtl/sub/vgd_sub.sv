@@ -33,6 +33,7 @@ module vgd_sub
 
   logic reserve_fire;
   logic command_fire;
+  logic cmd_valid;
   logic head_fire;
   logic admin_fire;
   command_t cmd;
@@ -55,7 +56,6 @@ module vgd_sub
 
   assign command.ready = running;
   assign sq_head.ready = running;
-  assign cmd = command.data;
   assign head_msg = sq_head.data;
   assign command_fire = command.valid && command.ready;
   assign head_fire = sq_head.valid && sq_head.ready;
@@ -64,6 +64,16 @@ module vgd_sub
   assign admin_sqe.ready = running && cfg.drive[admin_msg.drive].enable
       && ((admin_tail[admin_msg.drive] - admin_head[admin_msg.drive]) != ADMIN_IDX_W'(ADMIN_DEPTH - 1));
   assign admin_fire = admin_sqe.valid && admin_sqe.ready;
+
+  // command stage at the input
+  always_ff @(posedge clk) begin
+    if (!rst_n) cmd_valid <= 1'b0;
+    else cmd_valid <= command_fire;
+  end
+
+  always_ff @(posedge clk) begin
+    if (command_fire) cmd <= command.data;
+  end
 
   // entries freed by a new head, modulo the configured depth
   function automatic logic [HELD_W-1:0] freed_entries(
@@ -100,7 +110,7 @@ module vgd_sub
             admin_head[d] <= head_msg.head[ADMIN_IDX_W-1:0];
           end
           held[d] <= held[d] + HELD_W'(reserve_fire && reserve_drive == DRIVE_W'(d)) - freed;
-          if (command_fire && cmd.drive == DRIVE_W'(d)) begin
+          if (cmd_valid && cmd.drive == DRIVE_W'(d)) begin
             if (sq_tail[d] == depth_m1[d]) sq_tail[d] <= '0;
             else sq_tail[d] <= sq_tail[d] + 1'b1;
           end
@@ -164,6 +174,33 @@ module vgd_sub
   end
   assign admin_slot = admin_tail[admin_msg.drive];
 
+  // queue and page writes, registered at the memory inputs
+  logic sq_write_even;
+  logic sq_write_odd;
+  logic [SQ_ROW_W-1:0] sq_write_row;
+  logic [SQE_W-1:0] sq_write_entry;
+  logic [TAG_W-1:0] pages_write_tag;
+  logic [2*PAGE_INDEX_W-1:0] pages_write_data;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sq_write_even <= 1'b0;
+      sq_write_odd  <= 1'b0;
+    end else begin
+      sq_write_even <= cmd_valid && !write_slot[0];
+      sq_write_odd  <= cmd_valid && write_slot[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid) begin
+      sq_write_row <= {cmd.drive, write_slot[SQ_IDX_W-1:1]};
+      sq_write_entry <= sqe;
+      pages_write_tag <= cmd.tag;
+      pages_write_data <= {first_page, last_page};
+    end
+  end
+
   // queue memories, even and odd entries in separate banks so a read beat takes both
   logic sq_read;
   logic [SQ_ROW_W-1:0] sq_read_row;
@@ -182,9 +219,9 @@ module vgd_sub
       .WIDTH(SQE_W)
   ) u_sq_even (
       .clk(clk),
-      .write(command_fire && !write_slot[0]),
-      .write_addr({cmd.drive, write_slot[SQ_IDX_W-1:1]}),
-      .write_data(sqe),
+      .write(sq_write_even),
+      .write_addr(sq_write_row),
+      .write_data(sq_write_entry),
       .read(sq_read),
       .read_addr(sq_read_row),
       .read_data(sq_even_data)
@@ -195,9 +232,9 @@ module vgd_sub
       .WIDTH(SQE_W)
   ) u_sq_odd (
       .clk(clk),
-      .write(command_fire && write_slot[0]),
-      .write_addr({cmd.drive, write_slot[SQ_IDX_W-1:1]}),
-      .write_data(sqe),
+      .write(sq_write_odd),
+      .write_addr(sq_write_row),
+      .write_data(sq_write_entry),
       .read(sq_read),
       .read_addr(sq_read_row),
       .read_data(sq_odd_data)
@@ -235,9 +272,9 @@ module vgd_sub
       .WIDTH(2 * PAGE_INDEX_W)
   ) u_pages (
       .clk(clk),
-      .write(command_fire),
-      .write_addr(cmd.tag),
-      .write_data({first_page, last_page}),
+      .write(sq_write_even || sq_write_odd),
+      .write_addr(pages_write_tag),
+      .write_data(pages_write_data),
       .read(list_read),
       .read_addr(list_read_tag),
       .read_data(list_data)
@@ -268,6 +305,16 @@ module vgd_sub
 
   // doorbells
   logic [SQ_IDX_W-1:0] doorbell_sq_tail[NUM_DRIVES];
+  logic [SQ_IDX_W-1:0] written_tail[NUM_DRIVES];
+
+  // the tail moves a cycle ahead of the queue write, so the doorbell takes a delayed copy
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 0; d < NUM_DRIVES; d++) written_tail[d] <= '0;
+    end else begin
+      for (int d = 0; d < NUM_DRIVES; d++) written_tail[d] <= sq_tail[d];
+    end
+  end
   logic [ADMIN_IDX_W-1:0] doorbell_admin_tail[NUM_DRIVES];
   logic [63:2] sq_doorbell_address[NUM_DRIVES];
   logic [63:2] admin_doorbell_address[NUM_DRIVES];
@@ -276,7 +323,7 @@ module vgd_sub
     for (int d = 0; d < NUM_DRIVES; d++) begin
       drive_enable[d] = cfg.drive[d].enable;
       depth_m1[d] = cfg.drive[d].depth_m1;
-      doorbell_sq_tail[d] = sq_tail[d];
+      doorbell_sq_tail[d] = written_tail[d];
       doorbell_admin_tail[d] = admin_tail[d];
       sq_doorbell_address[d] = cfg.drive[d].sq_doorbell;
       admin_doorbell_address[d] = cfg.drive[d].asq_doorbell;

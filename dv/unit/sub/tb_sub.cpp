@@ -1,5 +1,6 @@
 #include <verilated.h>
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -103,6 +104,9 @@ class Bench {
   bool tag_live[kTags] = {};
   Command tag_cmd[kTags];
   uint64_t tag_version[kTags] = {};
+  // a drive reads only entries behind a doorbell, so an entry is checked once a doorbell covers it
+  uint64_t published[kDrives] = {};
+  uint64_t tag_entry_version[kTags] = {};
   uint64_t version = 1;
   int generation[kTags] = {};
 
@@ -152,6 +156,7 @@ class Bench {
     depth[d] = dep;
     tail[d] = head[d] = reserved[d] = admin_tail[d] = admin_head[d] = 0;
     for (int e = 0; e < 128; e++) sq_version[d][e] = 0;
+    published[d] = 0;
     for (int e = 0; e < kAdminDepth; e++) asq_version[d][e] = 0;
   }
 
@@ -312,7 +317,7 @@ class Bench {
       } else if (co < 0x2000) {
         for (int h = 0; h < 2; h++) {
           int e = int(co >> 6) + h;
-          if (e < depth[chunk] && sq_version[chunk][e] && e != tail[chunk] && ((e - head[chunk] + depth[chunk]) % depth[chunk]) < occupied(chunk)) {
+          if (e < depth[chunk] && sq_version[chunk][e] && sq_version[chunk][e] <= published[chunk] && e != tail[chunk] && ((e - head[chunk] + depth[chunk]) % depth[chunk]) < occupied(chunk)) {
             for (int i = 0; i < 64; i++) data[h * 64 + i] = sq[chunk][e][i];
             for (int j = 0; j < 8; j++) check[h * 8 + j] = true;
           }
@@ -328,7 +333,7 @@ class Bench {
       } else if (co >= 0x8000) {
         int t = chunk * 128 + int((co - 0x8000) >> 8);
         int half = (co >> 7) & 1;
-        if (tag_live[t]) {
+        if (tag_live[t] && tag_entry_version[t] <= published[tag_cmd[t].drive]) {
           for (int j = 0; j < 16; j++) {
             put_le(data, j * 8, 8, list_entry(tag_cmd[t], half * 16 + j));
             check[j] = true;
@@ -519,6 +524,7 @@ class Bench {
       int e = tail[d];
       sq[d][e] = sqe_of(cmd_cur);
       sq_version[d][e] = version++;
+      tag_entry_version[cmd_cur.tag] = sq_version[d][e];
       sq_tag[d][e] = cmd_cur.tag;
       tag_cmd[cmd_cur.tag] = cmd_cur;
       tag_version[cmd_cur.tag] = version++;
@@ -591,6 +597,10 @@ class Bench {
     int limit = q < kDrives ? depth[q] : kAdminDepth;
     if (value >= uint32_t(limit)) return fail("doorbell value beyond depth");
     last_rung[q] = int(value);
+    if (q < kDrives) {
+      int newest = (int(value) + depth[q] - 1) % depth[q];
+      published[q] = std::max(published[q], sq_version[q][newest]);
+    }
     rung_any[q] = true;
     doorbells++;
     b_sched.push_back({cycle + 1 + rnd(b_delay_max + 1), aw.second});
