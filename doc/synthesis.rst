@@ -54,31 +54,32 @@ deep chain of logic is a real risk at 333 MHz.
 Results
 -------
 
-Measured by ``make synth-units`` on the commit that added the ``mutants`` target.
-Area is in square micrometres and slack in picoseconds. Cells and area include the
-macros. Worst slack is that of the static timing report, over the endpoints inside
-each unit.
+Measured by ``make synth-units`` on the commit that registered the submission
+engine's inputs. Area is in square micrometres and slack in picoseconds. Cells
+and area include the macros. Worst slack is that of the static timing report,
+over the endpoints inside each unit.
 
 ============== ========= ========== ========== =========== ==========================================
 Unit           Cells     Area       Flop bits  Worst slack Macros
 ============== ========= ========== ========== =========== ==========================================
-vgd_regs       59,942    8,740      15,329     +765        none
-vgd_ring       46,600    12,283     8,244      +20         16 fakeregfile_64x64, 8 fakeregfile_128x64
-vgd_split      25,379    25,454     5,432      -1,866      80 fakeregfile_128x64
-vgd_atc        171,239   41,657     30,597     -200        8 fakeram_256x128, 26 fakeregfile_128x64
-vgd_sub        18,445    26,059     3,608      -918        72 fakeregfile_128x64, 16 fakeregfile_64x64
-vgd_inb        224,425   100,375    47,450     -1,035      54 fakeregfile_128x64, 20 fakeram7_256x256
-vgd_cpl        52,899    22,962     11,396     -446        2 fakeregfile_64x64, 56 fakeregfile_128x64
-vgd_mem_port   11,447    1,777      3,703      +1,339      none
-vgd_up_port    9,050     1,424      2,520      +1,296      none
-vgd_top        619,553   240,739    128,279    -1,866      20 fakeram7_256x256, 8 fakeram_256x128,
+vgd_regs       59,975    8,731      15,329     +530        none
+vgd_ring       46,818    12,292     8,244      +212        16 fakeregfile_64x64, 8 fakeregfile_128x64
+vgd_split      26,582    25,651     5,952      -32         80 fakeregfile_128x64
+vgd_atc        177,408   42,226     30,597     -193        8 fakeram_256x128, 26 fakeregfile_128x64
+vgd_sub        19,855    26,279     4,100      +326        72 fakeregfile_128x64, 16 fakeregfile_64x64
+vgd_inb        224,305   100,342    47,458     -45         54 fakeregfile_128x64, 20 fakeram7_256x256
+vgd_cpl        51,875    22,951     11,396     -121        2 fakeregfile_64x64, 56 fakeregfile_128x64
+vgd_mem_port   11,454    1,777      3,703      +1,301      none
+vgd_up_port    9,052     1,424      2,520      +1,475      none
+vgd_top        627,451   241,682    129,299    -193        20 fakeram7_256x256, 8 fakeram_256x128,
                                                            34 fakeregfile_64x64, 296 fakeregfile_128x64
 ============== ========= ========== ========== =========== ==========================================
 
 The top level outside the units holds 127 cells. The synthesis estimate of this run
-meets the clock with 6 ps to spare.
+meets the clock with 29 ps to spare.
 
-Measured by ``make synth`` on the flattened design, same commit:
+Measured by ``make synth`` on the flattened design, on the earlier commit that added
+the ``mutants`` target (before the last three timing changes):
 
 ===================== ==========================================================
 Figure                Value
@@ -122,27 +123,27 @@ move once the power manager drives the enables.
 Failing paths
 -------------
 
-Worst endpoints of each unit with negative slack in the static timing report of
-``make synth-units``. Depth counts the cells between the launching register and the
-endpoint.
+Worst endpoint of each unit with negative slack in the static timing report of
+``make synth-units``. Depth counts the cells between the launching register and
+the endpoint.
 
-============ ================================== ============================================== ======== =====
-Unit         Start point                        End points                                     Slack    Depth
-============ ================================== ============================================== ======== =====
-vgd_split    ``u_split.event_answer[23]``       ``u_split.u_lookup`` macro write address       -1,866   22
-vgd_inb      ``u_inb.u_count.inc_stage_tag[3]`` ``u_inb.u_count.done`` and ``armed`` bits      -1,035   35
-vgd_sub      ``u_split.u_command.read_ptr``     ``u_sub.u_sq_even`` macro write data           -918     14
-vgd_cpl      ``u_split.event_answer[23]``       ``u_cpl.u_tag.submitted`` bits                 -446     25
-vgd_atc      ``u_atc.b_set[2]``                 ``u_atc.plru`` bits                            -200     55
-============ ================================== ============================================== ======== =====
+============ ==================================== ============================================ ======== =====
+Unit         Start point                          End point                                    Slack    Depth
+============ ==================================== ============================================ ======== =====
+vgd_atc      ``u_atc.b_set[3]``                   ``u_atc.g_utlb[7].u_utlb.entry_ppn`` bits    -193     37
+vgd_cpl      ``u_cpl.u_record.state[18]``         ``u_cpl.u_record.pending_irq``               -121     50
+vgd_inb      ``u_split.tag_write.data[147]``      ``u_inb.u_count.done`` bits                  -45      14
+vgd_split    ``u_split.event_answer[24]``         ``u_split.u_context`` staged write data      -32      49
+============ ==================================== ============================================ ======== =====
 
-The paths into the macros of ``vgd_split`` and ``vgd_sub`` are dominated by single
-gates that drive many macro pins without buffers, which layout will repair, but the
-splitter's path also carries 22 cells of logic. The paths into the per-tag state of
-``vgd_inb`` and ``vgd_cpl`` and the pseudo-LRU state of ``vgd_atc`` decode an index
-over a thousand or more flops in one cycle and need a registered decode stage. The
-earlier misses of the ring's outstanding counters, the completion-queue head update
-and the miss table's links were removed by pipelining.
+The ATC path runs from the second-stage hit into the micro-TLB install, the
+completion engine's from the record slots' state into the interrupt flag. The
+inbound path is short but drives the 1,024 per-tag done bits from the tag-write
+decode with high fan-out, which layout buffering will change. The splitter's path
+is a 64-bit address add in the commit stage. The earlier misses of the ring's
+outstanding counters, the completion-queue head update, the miss table's links,
+the inbound counters' decode, the splitter's table writes and the command path
+into the submission engine were removed by pipelining.
 
 What was not run
 ----------------

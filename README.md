@@ -74,7 +74,7 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 |---|---|---|---|
 | inbound throughput, warm ATC, eight drives, 256-byte writes | 28 GB/s with ready low under 1% of cycles | 28.14 GB/s, ready low 0.00% | `make test` (throughput_warm) |
 | inbound throughput, one page in 16 cold, 800 ns translations | 24 GB/s | 28.14 GB/s | `make test` (throughput_cold) |
-| clock at the slow corner, static timing before layout | 3,000 ps | worst slack -1,866 ps (splitter) | `make synth-units` |
+| clock at the slow corner, static timing before layout | 3,000 ps | worst slack -193 ps (ATC) | `make synth-units` |
 | mutants killed or waived | 30 of 30 | 28 killed, 2 waived | `make mutants` |
 | invalidation latency | 1,000 cycles plus drain | not measured, invalidation not built | |
 | idle gating | 95% of flop bits | not measured, power manager not built | |
@@ -94,10 +94,11 @@ Each line names the issue and its reason. Tests marked known-failing in
   manager and Q-channel, and the write path with the read-write build. Their
   ports are held idle and the specification lists the rules they must follow.
 - Timing: at the slow corner before layout, static timing misses 3,000 ps in the
-  splitter (-1,866 ps), the inbound router (-1,035 ps), the submission engine
-  (-918 ps), the completion engine (-446 ps) and the ATC (-200 ps), measured by
-  `make synth-units`. The misses into macros are mostly unbuffered fan-out; the
-  per-tag decodes need a registered stage.
+  ATC (-193 ps), the completion engine (-121 ps), the inbound router (-45 ps) and
+  the splitter (-32 ps), measured by `make synth-units`. Two rounds of pipelining
+  removed the earlier misses of up to -1,866 ps; the remaining paths are named in
+  the Synthesis document, section Failing paths. Hold, the fast corner,
+  placement and routing have not been run, and there is no layout target yet.
 - The staging timeout and a completion entry arriving while its data waits in
   staging cannot be forced at the top level, because pre-translation keeps every
   inbound translation cached; both are covered by the inbound router's unit tests.
@@ -122,8 +123,8 @@ Each line names the issue and its reason. Tests marked known-failing in
 - The elaboration check warns that some reads of arrays whose size is not a
   power of two can pass their end (message SV-276); the indexes are in range by
   construction, and no latch, loop, undriven or multiply driven net is reported.
-- `vgd_split.sv` (657 lines) and `vgd_atc.sv` (813 lines) are over the 600-line
-  guideline for one module.
+- `vgd_split.sv` (about 700 lines) and `vgd_atc.sv` (813 lines) are over the
+  600-line guideline for one module.
 - Mutants m17 (an ATC default that is never read) and m24 (an idle read channel's
   AxUSER) are waived as equivalent, by reading the RTL; no equivalence proof was
   run.
