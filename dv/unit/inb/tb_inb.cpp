@@ -1199,24 +1199,31 @@ void test_random(Bench& b, uint64_t seed, bool misses) {
   b.final_checks();
 }
 
+// two commands written back to back at full rate; the fraction of W cycles with ready low
+// is measured while the link has data to offer
+void stream_two_commands(Bench& b, int first_tag, int first_drive, int len, int warm_up, int drain,
+                         double* low_fraction) {
+  for (int i = 0; i < 2048 / (len + 1); i++) {
+    int tag = first_tag + (i & 1);
+    b.send_write(b.make_write(first_drive + (i & 1), b.data_addr(tag, 128 * (len + 1) * (i / 2)), len));
+  }
+  for (int i = 0; i < warm_up; i++) b.step();
+  b.measuring = true;
+  while (!b.w_queue.empty() && b.cycle < 20000) b.step();
+  b.measuring = false;
+  b.run_until_idle(drain);
+  b.arm_fence(first_tag);
+  b.arm_fence(first_tag + 1);
+  b.run_until_idle(2000);
+  b.final_checks();
+  *low_fraction = b.wvalid_cycles ? double(b.wready_low) / double(b.wvalid_cycles) : 1.0;
+}
+
 void test_throughput(Bench& b, int len, double* low_fraction) {
   b.reset(4);
   b.open_command(200, 0, 0, 0x20000, 0);
   b.open_command(201, 1, 0, 0x20000, 0);
-  for (int i = 0; i < 2048 / (len + 1); i++) {
-    int tag = 200 + (i & 1);
-    b.send_write(b.make_write(tag - 200, b.data_addr(tag, 128 * (len + 1) * (i / 2)), len));
-  }
-  for (int i = 0; i < 50; i++) b.step();
-  b.measuring = true;
-  while (!b.w_queue.empty() && b.cycle < 20000) b.step();
-  b.measuring = false;
-  b.run_until_idle(4000);
-  b.arm_fence(200);
-  b.arm_fence(201);
-  b.run_until_idle(2000);
-  b.final_checks();
-  *low_fraction = b.wvalid_cycles ? double(b.wready_low) / double(b.wvalid_cycles) : 1.0;
+  stream_two_commands(b, 200, 0, len, 50, 4000, low_fraction);
   if (*low_fraction >= 0.01) b.fail("inbound ready low on " + std::to_string(*low_fraction * 100) + "% of cycles");
 }
 
@@ -1264,22 +1271,9 @@ void test_staged_rate(Bench& b, int len, double* low_fraction) {
   b.policy.fill_max = 200;
   b.open_command(300, 2, 0, 0x20000, 0);
   b.open_command(301, 3, 0, 0x20000, 1);
-  for (int i = 0; i < 2048 / (len + 1); i++) {
-    int tag = 300 + (i & 1);
-    b.send_write(b.make_write(tag - 298, b.data_addr(tag, 128 * (len + 1) * (i / 2)), len));
-  }
-  for (int i = 0; i < 20; i++) b.step();
-  b.measuring = true;
-  while (!b.w_queue.empty() && b.cycle < 20000) b.step();
-  b.measuring = false;
-  b.run_until_idle(6000);
-  b.arm_fence(300);
-  b.arm_fence(301);
-  b.run_until_idle(2000);
-  b.final_checks();
+  stream_two_commands(b, 300, 2, len, 20, 6000, low_fraction);
   for (int t : {300, 301})
     if (b.tags[t].tainted) b.fail("staged burst discarded with fills inside the timeout");
-  *low_fraction = b.wvalid_cycles ? double(b.wready_low) / double(b.wvalid_cycles) : 1.0;
   if (*low_fraction >= 0.01) b.fail("inbound ready low on " + std::to_string(*low_fraction * 100) + "% of cycles");
 }
 
