@@ -17,6 +17,7 @@
 #define VGD_REPLAY_LIMIT            0x0028u
 #define VGD_PRG_CREDITS             0x002cu
 #define VGD_POWER_POLICY            0x0030u
+#define VGD_PRG_TIMEOUT             0x0034u
 #define VGD_IRQ_STATUS_LO           0x0040u
 #define VGD_IRQ_STATUS_HI           0x0044u
 #define VGD_EVENT_STATUS            0x0050u
@@ -25,6 +26,8 @@
 #define VGD_REJECT_COUNT            0x005cu
 #define VGD_REPLAY_COUNT            0x0060u
 #define VGD_CONTAINED               0x0064u
+#define VGD_TIMEOUT_COUNT           0x0068u
+#define VGD_PRG_TIMEOUT_COUNT       0x006cu
 
 #define VGD_ID_VALUE                0x56474401u
 
@@ -49,6 +52,7 @@
 #define VGD_PRG_CREDITS_SHIFT       0
 #define VGD_PRG_CREDITS_MASK        0x000003ffu
 #define VGD_PRG_CREDITS_RESET       16u
+#define VGD_PRG_TIMEOUT_RESET       0x00100000u
 
 #define VGD_POWER_FLUSH_SHIFT       0
 #define VGD_POWER_FLUSH_MASK        0x00000001u
@@ -64,6 +68,14 @@
 #define VGD_EVENT_REJECT_MASK       0x00000004u
 #define VGD_EVENT_REPLAY_SHIFT      3
 #define VGD_EVENT_REPLAY_MASK       0x00000008u
+#define VGD_EVENT_PRG_TIMEOUT_SHIFT 4
+#define VGD_EVENT_PRG_TIMEOUT_MASK  0x00000010u
+#define VGD_EVENT_PRG_DROP_SHIFT    5
+#define VGD_EVENT_PRG_DROP_MASK     0x00000020u
+#define VGD_EVENT_TIMEOUT_SHIFT     6
+#define VGD_EVENT_TIMEOUT_MASK      0x00000040u
+#define VGD_EVENT_CONTAINED_SHIFT   7
+#define VGD_EVENT_CONTAINED_MASK    0x00000080u
 
 #define VGD_CONTAINED_SHIFT         0
 #define VGD_CONTAINED_MASK          0x000000ffu

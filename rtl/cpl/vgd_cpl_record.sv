@@ -221,6 +221,7 @@ module vgd_cpl_record
       xlate.vpn <= finish_cpl_va[63:12];
       xlate.need_write <= 1'b1;
       xlate.pin <= 1'b0;
+      xlate.fresh <= 1'b0;
       context_table[free_id] <= '{
           rid: finish_rid,
           ring: finish_ring,

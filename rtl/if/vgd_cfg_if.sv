@@ -9,6 +9,7 @@ interface vgd_cfg_if;
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [REPLAY_W-1:0] replay_limit;
   logic       [PRG_W:0]    prg_credits;
+  logic       [31:0]       prg_timeout;
   logic                    flush_on_quiesce;
   logic       [15:0]       hysteresis;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -16,11 +17,11 @@ interface vgd_cfg_if;
   drive_cfg_t              drive    [NUM_DRIVES];
 
   modport regs(
-      output enable, aperture_base, hbm_base, hbm_limit, replay_limit, prg_credits,
+      output enable, aperture_base, hbm_base, hbm_limit, replay_limit, prg_credits, prg_timeout,
       output flush_on_quiesce, hysteresis, ring, drive
   );
   modport unit(
-      input enable, aperture_base, hbm_base, hbm_limit, replay_limit, prg_credits,
+      input enable, aperture_base, hbm_base, hbm_limit, replay_limit, prg_credits, prg_timeout,
       input flush_on_quiesce, hysteresis, ring, drive
   );
 endinterface

@@ -22,6 +22,8 @@ package vgd_pkg;
   localparam int unsigned PRE_SLOTS = 32;
   localparam int unsigned DESC_BATCH = 8;
   localparam int unsigned DESC_READS = 4;
+  localparam int unsigned PRG_SLOTS = 32;
+  localparam int unsigned ABORTS_MAX = 4;
 
   // widths
   localparam int unsigned ADDR_W = 64;
@@ -54,6 +56,7 @@ package vgd_pkg;
   localparam int unsigned MISS_ID_W = 5;
   localparam int unsigned ITAG_W = 5;
   localparam int unsigned PRG_W = 9;
+  localparam int unsigned PRQ_WAITER_W = RID_W + 1;
   localparam int unsigned TICKET_W = 9;
   localparam int unsigned RING_IDX_W = 16;
   localparam int unsigned NLB_W = 16;
@@ -273,6 +276,7 @@ package vgd_pkg;
     logic [VPN_W-1:0] vpn;
     logic need_write;
     logic pin;
+    logic fresh;
   } xlate_req_t;
 
   typedef struct packed {
@@ -341,6 +345,43 @@ package vgd_pkg;
     logic write;
   } ats_tcpl_t;
 
+  typedef struct packed {
+    logic [ITAG_W-1:0] itag;
+    logic pasid_valid;
+    logic [PASID_W-1:0] pasid;
+    logic global_inv;
+    logic [VPN_W-1:0] vpn;
+    logic [5:0] size_log2;
+  } ats_inv_t;
+
+  typedef struct packed {
+    logic [PRG_W-1:0] prg_index;
+    logic [PASID_W-1:0] pasid;
+    logic [VPN_W-1:0] vpn;
+    logic read;
+    logic write;
+    logic last;
+  } ats_prq_t;
+
+  typedef struct packed {
+    logic [PRG_W-1:0] prg_index;
+    logic [PASID_W-1:0] pasid;
+    logic [3:0] code;
+  } ats_prgrsp_t;
+
+  // page request of a held command, splitter to ATS engine; waiter is opaque to the engine
+  typedef struct packed {
+    logic [PRQ_WAITER_W-1:0] waiter;
+    logic [PASID_W-1:0] pasid;
+    logic [VPN_W-1:0] vpn;
+    logic write;
+  } page_req_t;
+
+  typedef struct packed {
+    logic [PRQ_WAITER_W-1:0] waiter;
+    logic success;
+  } page_rsp_t;
+
 
   // register map, byte offsets on the AXI4-Lite port
   localparam logic [LITE_ADDR_W-1:0] REG_ID = 16'h0000;
@@ -363,6 +404,9 @@ package vgd_pkg;
   localparam logic [LITE_ADDR_W-1:0] REG_REJECT_COUNT = 16'h005c;
   localparam logic [LITE_ADDR_W-1:0] REG_REPLAY_COUNT = 16'h0060;
   localparam logic [LITE_ADDR_W-1:0] REG_CONTAINED = 16'h0064;
+  localparam logic [LITE_ADDR_W-1:0] REG_PRG_TIMEOUT = 16'h0034;
+  localparam logic [LITE_ADDR_W-1:0] REG_TIMEOUT_COUNT = 16'h0068;
+  localparam logic [LITE_ADDR_W-1:0] REG_PRG_TIMEOUT_COUNT = 16'h006c;
 
   localparam logic [LITE_ADDR_W-1:0] RING_BLOCK_BASE = 16'h1000;
   localparam int unsigned RING_BLOCK_STRIDE = 'h40;
@@ -407,7 +451,11 @@ package vgd_pkg;
   localparam logic [REPLAY_W-1:0] REPLAY_LIMIT_RESET = 4'd4;
   localparam logic [PRG_W:0] PRG_CREDITS_RESET = 10'd16;
   localparam logic [15:0] HYSTERESIS_RESET = 16'd256;
+  localparam logic [31:0] PRG_TIMEOUT_RESET = 32'h0010_0000;
   localparam logic [CID_W-1:0] MAILBOX_CID = 16'h8000;
+  // admin CID of the Abort for tag t is ABORT_CID_BASE | t
+  localparam logic [CID_W-1:0] ABORT_CID_BASE = 16'h4000;
+  localparam logic [7:0] NVME_OPCODE_ABORT = 8'h08;
 
   // configuration seen by the units
   typedef struct packed {
@@ -459,6 +507,25 @@ package vgd_pkg;
     logic [TAG_W-1:0] tag;
     logic replay;
   } fence_done_t;
+
+  // replay of a done command on its own tag, completion engine to splitter
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [RID_W-1:0] rid;
+  } replay_t;
+
+  // a replay the splitter could not place; the command ends with status
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [RID_W-1:0] rid;
+    logic [7:0] status;
+  } replay_end_t;
+
+  // recovery to completion engine: a command aborted on timeout, or cancelled on containment
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic cancel;
+  } recovery_event_t;
 
   typedef struct packed {
     logic [DRIVE_W-1:0] drive;

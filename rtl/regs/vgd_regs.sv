@@ -38,6 +38,7 @@ module vgd_regs
   localparam int unsigned SQE_WORDS = SQE_W / 32;
   localparam int unsigned CQE_WORDS = CQE_W / 32;
   localparam int unsigned RINGS_PER_GROUP = NUM_RINGS / NUM_GROUPS;
+  localparam int unsigned EVENTS = 8;
 
   // field select, shared by the read and write decode
   typedef enum logic [5:0] {
@@ -62,6 +63,9 @@ module vgd_regs
     FIELD_REJECT_COUNT,
     FIELD_REPLAY_COUNT,
     FIELD_CONTAINED,
+    FIELD_PRG_TIMEOUT,
+    FIELD_TIMEOUT_COUNT,
+    FIELD_PRG_TIMEOUT_COUNT,
     FIELD_RING_BASE_LO,
     FIELD_RING_BASE_HI,
     FIELD_RING_SIZE,
@@ -132,6 +136,9 @@ module vgd_regs
               REG_REJECT_COUNT: result.field = FIELD_REJECT_COUNT;
               REG_REPLAY_COUNT: result.field = FIELD_REPLAY_COUNT;
               REG_CONTAINED: result.field = FIELD_CONTAINED;
+              REG_PRG_TIMEOUT: result.field = FIELD_PRG_TIMEOUT;
+              REG_TIMEOUT_COUNT: result.field = FIELD_TIMEOUT_COUNT;
+              REG_PRG_TIMEOUT_COUNT: result.field = FIELD_PRG_TIMEOUT_COUNT;
               default: result.field = FIELD_NONE;
             endcase
           end
@@ -197,14 +204,17 @@ module vgd_regs
   logic [63:12] hbm_limit;
   logic [REPLAY_W-1:0] replay_limit;
   logic [PRG_W:0] prg_credits;
+  logic [31:0] prg_timeout;
   logic flush_on_quiesce;
   logic [15:0] hysteresis;
   logic [NUM_RINGS-1:0] irq_status;
-  logic [3:0] event_status;
+  logic [EVENTS-1:0] event_status;
   logic [31:0] stale_cqe_count;
   logic [31:0] dup_cqe_count;
   logic [31:0] reject_count;
   logic [31:0] replay_count;
+  logic [31:0] timeout_count;
+  logic [31:0] prg_timeout_count;
 
   // ring registers, one array per field
   logic [63:12] ring_base[NUM_RINGS];
@@ -292,7 +302,8 @@ module vgd_regs
   always_comb begin
     unique case (write_decode.field)
       FIELD_NONE, FIELD_ID, FIELD_CAPS, FIELD_STALE_CQE_COUNT, FIELD_DUP_CQE_COUNT, FIELD_REJECT_COUNT,
-          FIELD_REPLAY_COUNT, FIELD_CONTAINED, FIELD_RING_TAIL, FIELD_MAILBOX_CQE:
+          FIELD_REPLAY_COUNT, FIELD_CONTAINED, FIELD_TIMEOUT_COUNT, FIELD_PRG_TIMEOUT_COUNT,
+          FIELD_RING_TAIL, FIELD_MAILBOX_CQE:
       write_allowed = 1'b0;
       FIELD_RING_HEAD: write_allowed = !ring_enable[write_ring];
       FIELD_MAILBOX_SUBMIT: write_allowed = !mailbox_busy[write_drive];
@@ -314,6 +325,7 @@ module vgd_regs
       hbm_limit <= '0;
       replay_limit <= REPLAY_LIMIT_RESET;
       prg_credits <= PRG_CREDITS_RESET;
+      prg_timeout <= PRG_TIMEOUT_RESET;
       flush_on_quiesce <= 1'b0;
       hysteresis <= HYSTERESIS_RESET;
     end else if (write_apply) begin
@@ -327,6 +339,7 @@ module vgd_regs
         FIELD_HBM_LIMIT_HI: hbm_limit[63:32] <= write_data;
         FIELD_REPLAY_LIMIT: replay_limit <= write_data[REPLAY_W-1:0];
         FIELD_PRG_CREDITS: prg_credits <= write_data[PRG_W:0];
+        FIELD_PRG_TIMEOUT: prg_timeout <= write_data;
         FIELD_POWER_POLICY: begin
           flush_on_quiesce <= write_data[0];
           hysteresis <= write_data[31:16];
@@ -339,8 +352,8 @@ module vgd_regs
   // interrupt and event status
   logic [NUM_RINGS-1:0] irq_set;
   logic [NUM_RINGS-1:0] irq_clear;
-  logic [3:0] event_set;
-  logic [3:0] event_clear;
+  logic [EVENTS-1:0] event_set;
+  logic [EVENTS-1:0] event_clear;
 
   always_comb begin
     irq_set = '0;
@@ -349,9 +362,18 @@ module vgd_regs
     irq_clear = '0;
     if (write_apply && write_decode.field == FIELD_IRQ_STATUS_LO) irq_clear[31:0] = write_data;
     if (write_apply && write_decode.field == FIELD_IRQ_STATUS_HI) irq_clear[63:32] = write_data;
-    event_set   = {stats.replay_mark, stats.reject, stats.duplicate_cqe, stats.stale_cqe};
+    event_set = {
+      stats.contained,
+      stats.timeout,
+      stats.prg_drop,
+      stats.prg_timeout,
+      stats.replay_mark,
+      stats.reject,
+      stats.duplicate_cqe,
+      stats.stale_cqe || stats.stale_admin
+    };
     event_clear = '0;
-    if (write_apply && write_decode.field == FIELD_EVENT_STATUS) event_clear = write_data[3:0];
+    if (write_apply && write_decode.field == FIELD_EVENT_STATUS) event_clear = write_data[EVENTS-1:0];
   end
 
   assign irq.ready = rst_n;
@@ -381,11 +403,15 @@ module vgd_regs
       dup_cqe_count <= '0;
       reject_count <= '0;
       replay_count <= '0;
+      timeout_count <= '0;
+      prg_timeout_count <= '0;
     end else begin
-      stale_cqe_count <= saturating_increment(stale_cqe_count, stats.stale_cqe);
+      stale_cqe_count <= saturating_increment(stale_cqe_count, stats.stale_cqe || stats.stale_admin);
       dup_cqe_count <= saturating_increment(dup_cqe_count, stats.duplicate_cqe);
       reject_count <= saturating_increment(reject_count, stats.reject);
       replay_count <= saturating_increment(replay_count, stats.replay_mark);
+      timeout_count <= saturating_increment(timeout_count, stats.timeout);
+      prg_timeout_count <= saturating_increment(prg_timeout_count, stats.prg_timeout);
     end
   end
 
@@ -558,6 +584,7 @@ module vgd_regs
   assign cfg.hbm_limit = hbm_limit;
   assign cfg.replay_limit = replay_limit;
   assign cfg.prg_credits = prg_credits;
+  assign cfg.prg_timeout = prg_timeout;
   assign cfg.flush_on_quiesce = flush_on_quiesce;
   assign cfg.hysteresis = hysteresis;
 
@@ -630,11 +657,14 @@ module vgd_regs
       FIELD_POWER_POLICY: read_value = {hysteresis, 15'd0, flush_on_quiesce};
       FIELD_IRQ_STATUS_LO: read_value = irq_status[31:0];
       FIELD_IRQ_STATUS_HI: read_value = irq_status[63:32];
-      FIELD_EVENT_STATUS: read_value[3:0] = event_status;
+      FIELD_EVENT_STATUS: read_value[EVENTS-1:0] = event_status;
       FIELD_STALE_CQE_COUNT: read_value = stale_cqe_count;
       FIELD_DUP_CQE_COUNT: read_value = dup_cqe_count;
       FIELD_REJECT_COUNT: read_value = reject_count;
       FIELD_REPLAY_COUNT: read_value = replay_count;
+      FIELD_PRG_TIMEOUT: read_value = prg_timeout;
+      FIELD_TIMEOUT_COUNT: read_value = timeout_count;
+      FIELD_PRG_TIMEOUT_COUNT: read_value = prg_timeout_count;
       FIELD_CONTAINED: read_value = '0;
       FIELD_RING_BASE_LO: read_value[31:12] = ring_base[read_ring][31:12];
       FIELD_RING_BASE_HI: read_value = ring_base[read_ring][63:32];

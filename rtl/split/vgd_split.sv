@@ -211,6 +211,7 @@ module vgd_split
       lookup_request.vpn <= lookup_data.vpn;
       lookup_request.need_write <= 1'b1;
       lookup_request.pin <= lookup_data.checked;
+      lookup_request.fresh <= 1'b0;
     end
   end
 

@@ -262,6 +262,11 @@ module vgd_top
   assign ats_prq_write = 1'b0;
   assign ats_prq_last = 1'b0;
   assign ats_prgrsp_ready = 1'b0;
+  assign stats.prg_timeout = 1'b0;
+  assign stats.prg_drop = 1'b0;
+  assign stats.timeout = 1'b0;
+  assign stats.contained = 1'b0;
+  assign stats.stale_admin = 1'b0;
   assign qacceptn = 1'b1;
   assign qdeny = 1'b0;
   assign qactive = 1'b1;
