@@ -12,6 +12,7 @@
 ../rtl/if/vgd_axi_wr_if.sv
 ../rtl/if/vgd_axi_rd_if.sv
 ../rtl/if/vgd_stats_if.sv
+../rtl/if/vgd_contain_if.sv
 vgd_clock_gate_asap7.sv
 ../rtl/lib/vgd_fifo.sv
 ../rtl/lib/vgd_skid.sv
