@@ -524,6 +524,7 @@ package vgd_pkg;
   // recovery to completion engine: a command aborted on timeout, or cancelled on containment
   typedef struct packed {
     logic [TAG_W-1:0] tag;
+    logic [GEN_W-1:0] generation;
     logic cancel;
   } recovery_event_t;
 
