@@ -104,7 +104,7 @@ Accelerator memory: AXI4 master ``m_mem``
 Descriptor reads, data writes and completion-record writes to physical addresses
 in the local HBM window. IDs are 8 bits; the bridge may use any ID and may have
 several bursts of one ID outstanding, so the memory must keep AXI ordering within
-an ID. Bursts are INCR with AxSIZE 7, except as noted in `Doorbells`_. Write data
+an ID. Bursts are INCR with AxSIZE 7, except as noted in `Drive doorbells`_. Write data
 follows AW order. ``m_mem_bready`` and ``m_mem_rready`` are high whenever the block
 is out of reset; responses are never refused.
 
@@ -168,13 +168,20 @@ output masters.
 Field          Width Meaning
 ============== ===== ==========================================================
 itag           5     invalidation tag, one of 32
-pasid_valid    1     0 invalidates every PASID
+pasid_valid    1     0 invalidates the range in every PASID
 pasid          20
 global         1     1 invalidates every entry of every PASID
 vpn            52    untranslated address bits [63:12], aligned to the size
-size_log2      6     range is 2^size_log2 bytes, 12 to 63
+size_log2      6     range is 2^size_log2 bytes, 12 to 62; 63 means the whole
+                     64-bit address space and vpn is ignored
 itags          32    completion: one bit per invalidation completed
 ============== ===== ==========================================================
+
+A whole-PASID invalidation is sent with pasid_valid 1 and size_log2 63. At most 32
+invalidations are outstanding, each with its own itag, and an itag is reused only
+after its completion has been sent. One ``ats_invcpl`` transfer may complete
+several itags, and each itag is completed exactly once. ``ats_inv_ready`` is high
+in every cycle from the second cycle after reset.
 
 ``ats_prq`` (out) and ``ats_prgrsp`` (in), page requests and page-request group
 responses:
@@ -182,7 +189,7 @@ responses:
 ============== ===== ==========================================================
 Field          Width Meaning
 ============== ===== ==========================================================
-prg_index      9     page-request group index
+prg_index      9     page-request group index: {generation[3:0], slot[4:0]}
 pasid          20
 vpn            52    page address bits [63:12]
 read, write    1, 1  access needed
@@ -190,8 +197,11 @@ last           1     last request of the group
 code           4     response: 0 success, 1 invalid request, 15 response failure
 ============== ===== ==========================================================
 
-The invalidation and page-request channels are held idle in this release (ready
-and valid low); see `Features not yet built`_.
+Every group holds one page, so every page request has last 1, and read and write
+are both 1. The slot field names one of 32 group slots and the generation field
+counts its uses. ``ats_prgrsp_ready`` is high in every cycle from the second cycle
+after reset. A response whose prg_index and pasid do not match a group that is
+outstanding is dropped and counted (EVENT_STATUS[5]). See `Page requests`_.
 
 Q-channel and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -214,36 +224,46 @@ answered SLVERR. W1C bits are cleared by writing one.
 Global registers
 ~~~~~~~~~~~~~~~~
 
-========= ================ ====== ========= ========================================
-Offset    Name             Access Reset     Fields
-========= ================ ====== ========= ========================================
-0x0000    ID               RO     0x56474401
-0x0004    CAPS             RO               [7:0] rings (64), [15:8] drives (8),
-                                            [16] write path present
-0x0008    CTRL             RW     0         [0] enable: descriptors are fetched
-                                            only while set
-0x0010    APERTURE_LO      RW     0         [31:27] aperture base bits [31:27]
-0x0014    APERTURE_HI      RW     0         aperture base bits [63:32]
-0x0018    HBM_BASE_LO      RW     0         [31:12] local window base [31:12]
-0x001c    HBM_BASE_HI      RW     0         base [63:32]
-0x0020    HBM_LIMIT_LO     RW     0         [31:12] local window limit [31:12]
-0x0024    HBM_LIMIT_HI     RW     0         limit [63:32]
-0x0028    REPLAY_LIMIT     RW     4         [3:0] replays before a request fails
-0x002c    PRG_CREDITS      RW     16        [9:0] page-request groups in flight
-0x0030    POWER_POLICY     RW     0x01000000 [0] flush the ATC on quiesce,
-                                            [31:16] idle hysteresis in cycles
-0x0040    IRQ_STATUS_LO    W1C    0         bit r for ring r, rings 0 to 31
-0x0044    IRQ_STATUS_HI    W1C    0         bit r-32 for ring r, rings 32 to 63
-0x0050    EVENT_STATUS     W1C    0         [0] stale CQE dropped, [1] duplicate
-                                            CQE dropped, [2] inbound access
-                                            refused, [3] command marked for replay
-0x0054    STALE_CQE_COUNT  RO     0         saturating count
-0x0058    DUP_CQE_COUNT    RO     0         saturating count
-0x005c    REJECT_COUNT     RO     0         inbound accesses refused (SLVERR or
-                                            DECERR), saturating
-0x0060    REPLAY_COUNT     RO     0         commands marked for replay, saturating
-0x0064    CONTAINED        RO     0         [7:0] one bit per contained drive
-========= ================ ====== ========= ========================================
+========= ================== ====== ========== ========================================
+Offset    Name               Access Reset      Fields
+========= ================== ====== ========== ========================================
+0x0000    ID                 RO     0x56474401
+0x0004    CAPS               RO                [7:0] rings (64), [15:8] drives (8),
+                                               [16] write path present
+0x0008    CTRL               RW     0          [0] enable: descriptors are fetched
+                                               only while set
+0x0010    APERTURE_LO        RW     0          [31:27] aperture base bits [31:27]
+0x0014    APERTURE_HI        RW     0          aperture base bits [63:32]
+0x0018    HBM_BASE_LO        RW     0          [31:12] local window base [31:12]
+0x001c    HBM_BASE_HI        RW     0          base [63:32]
+0x0020    HBM_LIMIT_LO       RW     0          [31:12] local window limit [31:12]
+0x0024    HBM_LIMIT_HI       RW     0          limit [63:32]
+0x0028    REPLAY_LIMIT       RW     4          [3:0] replays before a request fails
+0x002c    PRG_CREDITS        RW     16         [9:0] page-request groups in flight;
+                                               values above 32 act as 32
+0x0030    POWER_POLICY       RW     0x01000000 [0] flush the ATC on quiesce,
+                                               [31:16] idle hysteresis in cycles
+0x0034    PRG_TIMEOUT        RW     0x00100000 cycles a page-request group waits for
+                                               its response; 0 waits for ever
+0x0040    IRQ_STATUS_LO      W1C    0          bit r for ring r, rings 0 to 31
+0x0044    IRQ_STATUS_HI      W1C    0          bit r-32 for ring r, rings 32 to 63
+0x0050    EVENT_STATUS       W1C    0          [0] stale CQE dropped, [1] duplicate
+                                               CQE dropped, [2] inbound access
+                                               refused, [3] command marked for
+                                               replay, [4] page-request group timed
+                                               out, [5] page response dropped, [6]
+                                               command timed out, [7] drive contained
+0x0054    STALE_CQE_COUNT    RO     0          stale I/O and admin completion entries,
+                                               saturating
+0x0058    DUP_CQE_COUNT      RO     0          saturating count
+0x005c    REJECT_COUNT       RO     0          inbound accesses refused (SLVERR or
+                                               DECERR), saturating
+0x0060    REPLAY_COUNT       RO     0          commands marked for replay, saturating
+0x0064    CONTAINED          RO     0          [7:0] one bit per contained drive
+0x0068    TIMEOUT_COUNT      RO     0          commands timed out, saturating
+0x006c    PRG_TIMEOUT_COUNT  RO     0          page-request groups timed out,
+                                               saturating
+========= ================== ====== ========== ========================================
 
 A physical page P is local when HBM_BASE <= P < HBM_LIMIT (both compared as
 addresses with bits [11:0] zero). Local writes go to ``m_mem``, all others to
@@ -279,8 +299,8 @@ pending descriptors, at most 2^SIZE. Index i lives at BASE + 64 (i mod 2^SIZE),
 a physical address in accelerator memory read through ``m_mem``. A ring with
 CREDIT zero fetches nothing.
 
-Doorbells
-~~~~~~~~~
+Ring doorbells
+~~~~~~~~~~~~~~
 
 The doorbell of ring r is at 0x2000 + 4 r. A write of [15:0] sets the ring's tail.
 A read returns the tail. A doorbell to a disabled ring is recorded and acted on
@@ -295,7 +315,8 @@ written while the drive is disabled.
 ======= ============ ====== ===== ============================================
 Offset  Name         Access Reset Fields
 ======= ============ ====== ===== ============================================
-0x00    CTRL         RW     0     [0] enable, [1] contained (RO)
+0x00    CTRL         RW     0     [0] enable, [1] contained (RO, see
+                                  `Containment`_)
 0x04    REQUESTER    RW     0     [15:0] PCIe requester ID of the drive
 0x08    SQ_DB_LO     RW     0     [31:2] I/O SQ tail doorbell address
 0x0c    SQ_DB_HI     RW     0     doorbell address [63:32]
@@ -490,7 +511,7 @@ other  zero
 
 The SQ never holds more than depth - 1 entries. The bridge tracks the SQ head from
 the SQHD field of completions. After placing entries it writes the new tail to the
-drive's SQ doorbell (see `Doorbells`_).
+drive's SQ doorbell (see `Drive doorbells`_).
 
 Tags are freed as soon as their own command is done, so a request may have more
 than 1,024 commands. Up to 1,024 commands are in flight across all drives.
@@ -526,11 +547,17 @@ STALE_CQE_COUNT and EVENT_STATUS[0]. A second completion for a command that
 already has one is dropped and counted in DUP_CQE_COUNT and EVENT_STATUS[1]. Its
 SQHD is still used.
 
-A completion with a non-zero status field makes the request fail with DRIVE_ERROR.
-Retry of retryable statuses is not yet built.
+A completion whose status field is non-zero with DNR (dword 3 bit 31) set makes
+the request fail with DRIVE_ERROR. One with DNR clear is retryable, and its
+command is replayed (see `Replay`_).
 
-Doorbells
-~~~~~~~~~
+Admin completions with CID 0x8000 belong to the mailbox. Those with CID
+0x4000 + t (t a tag, 0 to 1,023) answer the bridge's Abort of tag t. Any other
+admin completion, and an Abort completion for which no Abort is outstanding, is
+stale and counted in STALE_CQE_COUNT and EVENT_STATUS[0].
+
+Drive doorbells
+~~~~~~~~~~~~~~~
 
 SQ tail and CQ head doorbells are 4-byte writes on ``m_up`` with AxUSER 0
 (untranslated) and AxSIZE 2, to the address in the drive registers, carrying the
@@ -592,12 +619,13 @@ Access                                           Outcome
 ================================================ ==============================
 address outside the aperture                     DECERR, data discarded
 no enabled drive matches AxUSER                  SLVERR, data discarded
+any access from a contained drive                SLVERR, data discarded
 AxSIZE not 7, AxBURST not INCR, more than four   SLVERR, data discarded
 beats, or crossing 4 KiB
 write to a data window whose tag has no live     SLVERR, data discarded
 command, or of another drive, or outside the
 command's byte range
-write to a command marked for replay             OKAY, data discarded
+write to a command marked for replay or aborted  OKAY, data discarded
 write to a data window otherwise                 OKAY, data forwarded
 write to the drive's own CQ or admin CQ, whole   OKAY, entries consumed
 16-byte entries
@@ -605,6 +633,8 @@ CQ write with a partial entry, or to another     SLVERR, discarded
 drive's chunk or a reserved offset
 read of the drive's own SQ or admin SQ           OKAY, queue contents
 read of a PRP list of a live tag of the drive    OKAY, synthesized entries
+(an aborted command's tag stays live until its
+completion entry is consumed)
 read of a data window (read-only build)          SLVERR
 any other read in the aperture                   SLVERR
 ================================================ ==============================
@@ -613,9 +643,11 @@ Refused read bursts return every beat with the error and zero data. Each refused
 access is counted in REJECT_COUNT and EVENT_STATUS[2].
 
 A tag is live from the moment its command is placed in the SQ until the bridge
-consumes the command's completion queue entry. Writes that arrive for a tag after
-that are refused, so a drive that writes after posting its completion entry loses
-that data and gets SLVERR.
+consumes the command's completion queue entry, or until the command is ended by
+containment. Writes that arrive for a tag after that are refused, so a drive that
+writes after posting its completion entry loses that data and gets SLVERR. A
+replayed command makes its tag live again under the next generation when it is
+placed in the SQ.
 
 Translation
 -----------
@@ -629,28 +661,145 @@ counts as a miss and asks the agent again, and the new completion replaces the
 entry. A completion without the needed permission means the page is not present.
 An error completion fails the access.
 
-A destination page that is not present, or whose translation fails, ends the
-request with TRANSLATION_FAULT once its submitted commands are done. Page requests
-are not yet built, so no page request is sent.
+Each command is translated before it is placed in the SQ (pre-translation), and
+the completion address is checked once before the request's first command. A
+page that is not present at pre-translation leads to a page request (see
+`Page requests`_). A destination page whose translation fails, or whose page
+request fails, ends the request with TRANSLATION_FAULT once its submitted
+commands are done. A completion address that fails in the same ways halts the
+ring with cause CPL_FAULT.
 
 An inbound write whose translation is not cached waits in the 128 KiB staging
 buffer. If it has waited more than 256 cycles, or its translation comes back not
 present or failed, it is discarded and its command is marked for replay
-(EVENT_STATUS[3], REPLAY_COUNT). Later writes to a marked command are discarded.
-Replay is not yet built, so a marked command ends its request with
-REPLAY_EXHAUSTED, as if REPLAY_LIMIT were zero.
+(EVENT_STATUS[3], REPLAY_COUNT). Later writes to a marked command are discarded
+and answered OKAY. No page request is made from the inbound path: the replay's
+pre-translation makes it. An inbound write with a translation from the agent that
+arrives within 800 ns (267 cycles) is therefore discarded unless the translation
+was already requested, for example by the pre-translation of its command.
 
-An inbound write with a translation from the agent that arrives within 800 ns
-(267 cycles) is therefore discarded unless the translation was already requested,
-for example by the pre-translation of its command.
+Invalidation
+~~~~~~~~~~~~
+
+An invalidation covers every cached translation of its PASID (or of every PASID
+when pasid_valid is 0, or of everything when global is 1) whose page overlaps the
+range. The bridge may clear more than the range, never less. Clearing starts at
+once. Once every covered entry is cleared, the invalidation waits until every
+access that was translated through a covered entry before the clear has been
+acknowledged (data and record writes by their B response), and then its itag is
+completed on ``ats_invcpl``. Invalidations are completed in batches, so several
+itags often complete in one transfer and an itag may wait for accesses of an
+earlier batch.
+
+No write is issued under a translation after the completion of an invalidation
+that covers it. Accesses translated after the clear use a new translation.
+
+Every invalidation completes within 1,000 cycles of its acceptance plus the drain
+of the accesses accepted under the old translation, with up to 32 outstanding and
+in any mix. A staged write holds no translation, so it does not delay an
+invalidation.
+
+Page requests
+~~~~~~~~~~~~~
+
+A destination page or a completion address that is not present at
+pre-translation (the completion grants no write permission) is sent as a page
+request in a group of its own, and the request that needs it waits, holding no
+translation slot, SQ entry or tag. Other requests and drives go on. At most
+min(PRG_CREDITS, 32) groups are outstanding; further page requests wait in order.
+With PRG_CREDITS 0 no page request is sent and the page fails at once.
+
+A response with code 0 (success) is followed by a new translation request for
+the page, which merges with no earlier request and whose completion replaces any
+cached entry. Codes 1 (invalid request) and 15 (response failure) fail the page.
+A group whose response has not arrived PRG_TIMEOUT cycles (plus at most 64) after
+its page request was sent fails as if it had received response failure, is
+counted in PRG_TIMEOUT_COUNT and EVENT_STATUS[4], and its slot is used again; a
+response that arrives for it later is dropped. PRG_TIMEOUT therefore bounds how
+long a missing response can hold a request.
+
+Replay
+~~~~~~
+
+A command is replayed when:
+
+* the inbound router marked it (staging timeout, an inbound translation not
+  present or failed, or a data write answered with an error B);
+* its completion has a non-zero status with DNR clear;
+* it was aborted after a timeout (see `Timeouts and Abort`_).
+
+A command is replayed only when it is done: its completion entry has arrived (or
+it was aborted and then completed) and every data write it was counted for has
+been acknowledged. The same range, SLBA and drive are sent again on the same tag
+with the next generation, after a new pre-translation (page requests apply). A
+replay needs no tag other than its own and holds no translation slot while it
+waits, so replays cannot deadlock against other requests' tags or slots, and a
+ring whose requests are replaying does not stop other rings.
+
+Each request may replay REPLAY_LIMIT times in all. A command that needs a replay
+beyond the limit is done with status TIMEOUT if it was aborted, else DRIVE_ERROR
+with its NVMe status if its status was retryable, else REPLAY_EXHAUSTED. A replay
+whose pre-translation or page request fails ends the command with
+TRANSLATION_FAULT. The request's status is that of its first failure.
+
+Every accepted inbound byte lands at exactly one physical address, or is
+discarded because its command is replayed.
+
+Timeouts and Abort
+~~~~~~~~~~~~~~~~~~
+
+A command is timed when it is placed in its SQ, until its completion entry
+arrives. The bridge visits one tag per cycle, so a command whose completion has
+not arrived TIMEOUT cycles (drive register, 0 disables) after it was placed is
+found between TIMEOUT and TIMEOUT + 1,100 cycles after that. It is then aborted:
+it is counted in TIMEOUT_COUNT and EVENT_STATUS[6], every later data write to it
+is discarded and answered OKAY, and an Abort is placed in the drive's admin SQ:
+
+====== ====================================================================
+Dwords Contents
+====== ====================================================================
+0      opcode 0x08 in [7:0], CID 0x4000 + tag in [31:16]
+10     [15:0] the drive's I/O queue ID, [31:16] the CID of the aborted
+       command
+other  zero
+====== ====================================================================
+
+At most min(Abort Command Limit + 1, 4) Aborts are outstanding per drive. Other
+timed-out commands wait for one, already aborted. The aborted command is replayed
+once its completion arrives and its writes are acknowledged, whatever its status.
+
+Containment
+~~~~~~~~~~~
+
+A drive is contained when an aborted command's completion has not arrived
+TIMEOUT cycles after its Abort was placed, or an Abort has no completion after
+TIMEOUT cycles. Then, from the cycle CONTAINED[d] reads one (EVENT_STATUS[7] is
+set with it):
+
+* new descriptors for the drive complete with status DRIVE_CONTAINED and no
+  drive access;
+* every access from the drive's requester is refused with SLVERR and counted;
+* every command of the drive whose completion has not arrived ends once its
+  acknowledged writes have drained, as if it had completed with DRIVE_CONTAINED,
+  and its tag is freed;
+* every part of a request on the drive that was not yet submitted, and every
+  pending replay on it, is cancelled, including those waiting for translation, a
+  page response, SQ space or a tag;
+* each request completes exactly once, with DRIVE_CONTAINED unless an earlier
+  failure was recorded.
+
+Other drives and rings are not affected. To use the drive again the driver resets
+it, which ends all of its old DMA, and clears CTRL.enable. The contained bit clears
+once enable is low and every command of the drive has ended. Setting enable again
+starts its queues empty. A mailbox command outstanding to a contained drive ends
+when the drive is disabled: busy clears and done stays clear.
 
 Invalidation rules
 ~~~~~~~~~~~~~~~~~~
 
 The invalidation, in-flight write and replay protocol was model-checked before
 its RTL was written (see Protocol models). The checks established the
-rules below. The ATC of this release already keeps rules 1 to 6; the others bind
-the invalidation and page-request engines when they are built.
+rules below, which the design keeps.
 
 1. An access is counted in the current epoch in the cycle of the micro-TLB or
    SRAM read that gives its translation, and stays counted until its B response.
@@ -700,8 +849,20 @@ resource.
 * A request's record is written only after every data write of the request has
   been acknowledged, and its interrupt only after the record's B response.
 * A stale or duplicate completion entry never changes a request's outcome.
-* Translation completions are accepted whatever the state of the inbound port,
-  staging and the output masters.
+* Translation completions, invalidation requests and page responses are accepted
+  whatever the state of the inbound port, staging and the output masters.
+* An inbound write translated before an invalidation's clear is counted against
+  that invalidation, which completes only after the write's B response. A write
+  translated after the clear uses the new translation. Which of the two a write
+  racing the clear gets is free.
+* Completions of invalidations accepted in different cycles may be sent in any
+  order and together.
+* A completion entry that arrives while data of its command waits in staging does
+  not end the command before that data has been written or discarded.
+* Page-request groups are sent in the order the waiting requests asked for them.
+  Responses may arrive in any order.
+* A doorbell, a descriptor or an inbound write racing a drive's containment is
+  handled either as before or as after it, never partly.
 * Drive reads of SQ entries and PRP lists never wait behind inbound writes.
 * Completion queue writes are never queued behind staged data.
 * Completion records and doorbells share the master ports with data under
@@ -719,10 +880,17 @@ cpl_va cannot be translated before submission  ring halts, CPL_FAULT, no record
 descriptor read answered with an error         ring halts, FETCH_ERROR; HEAD
                                                stays at the first descriptor of
                                                the read
-destination translation fails or page absent   record TRANSLATION_FAULT
-NVMe completion with non-zero status           record DRIVE_ERROR, nvme_status
-staging timeout or failed inbound translation  record REPLAY_EXHAUSTED
-data write answered with an error B            command marked for replay
+destination translation or page request fails  record TRANSLATION_FAULT
+NVMe completion with DNR set                   record DRIVE_ERROR, nvme_status
+NVMe completion with DNR clear                 command replayed; past the
+                                               limit DRIVE_ERROR, nvme_status
+staging timeout or failed inbound translation  command replayed; past the
+                                               limit REPLAY_EXHAUSTED
+data write answered with an error B            command replayed, as above
+command timeout                                Abort, command replayed; past
+                                               the limit TIMEOUT
+drive stops answering                          drive contained, requests
+                                               DRIVE_CONTAINED
 record translation fails                       ring halts, RECORD_FAULT
 record write answered with an error B          ring halts, RECORD_ERROR
 stale or duplicate completion entry            dropped and counted
@@ -751,25 +919,5 @@ Features not yet built
 The following parts of the design are specified in the architecture but not in
 this release, and the ports they use are held idle:
 
-* invalidation requests and completions, and the epoch drain they wait for;
-* page requests and page-request group responses;
-* replay of discarded commands and of retryable NVMe statuses;
-* command timeouts, Abort and drive containment;
 * the power manager and the Q-channel;
 * the write path and NVMe Write.
-
-Rules fixed for the parts not yet built
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-These rules bind the later releases and their tests.
-
-* When a drive is contained, every uncut range and every pending replay of its
-  requests is cancelled, including those waiting for translation, SQ space or a
-  tag. Each such request completes exactly once with DRIVE_CONTAINED after its
-  submitted commands have drained.
-* A successful page response always leads to a new translation request, whose
-  completion replaces any cached entry for the page. A cached entry without the
-  needed permission is never used; it counts as a miss.
-* An invalidation completion is sent only after every access counted under a
-  translation it covers has been acknowledged, including staged writes that were
-  handed a translation that could not be cached.
