@@ -142,8 +142,6 @@ module vgd_top
     input  logic                   ats_tcpl_write,
 
     // invalidation requests and completions
-    /* verilator lint_off UNUSEDSIGNAL */
-    // held idle until the invalidation and page-request engines are built
     input  logic                   ats_inv_valid,
     output logic                   ats_inv_ready,
     input  logic [ITAG_W-1:0]      ats_inv_itag,
@@ -170,7 +168,6 @@ module vgd_top
     input  logic [PRG_W-1:0]       ats_prgrsp_prg_index,
     input  logic [PASID_W-1:0]     ats_prgrsp_pasid,
     input  logic [3:0]             ats_prgrsp_code,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // quiescence
     /* verilator lint_off UNUSEDSIGNAL */
@@ -188,6 +185,7 @@ module vgd_top
   logic clk_ring;
   logic clk_split;
   logic clk_atc;
+  logic clk_ats;
   logic clk_sub;
   logic clk_inb;
   logic clk_cpl;
@@ -202,6 +200,8 @@ module vgd_top
   vgd_xlate_if record_xlate ();
   vgd_utlb_if utlb ();
   vgd_inv_if inv ();
+  vgd_stream_if #(.T(page_req_t)) page_req ();
+  vgd_stream_if #(.T(page_rsp_t)) page_rsp ();
   vgd_stream_if #(.T(request_t)) request ();
   vgd_stream_if #(.T(request_open_t)) open ();
   vgd_stream_if #(.T(rid_release_t)) release_rid ();
@@ -233,6 +233,9 @@ module vgd_top
 
   ats_treq_t ats_treq;
   ats_tcpl_t ats_tcpl;
+  ats_inv_t ats_inv;
+  ats_prq_t ats_prq;
+  ats_prgrsp_t ats_prgrsp;
 
   // translation agent fields
   assign ats_treq_id = ats_treq.id;
@@ -246,24 +249,23 @@ module vgd_top
   assign ats_tcpl.page_size = page_size_e'(ats_tcpl_page_size);
   assign ats_tcpl.read = ats_tcpl_read;
   assign ats_tcpl.write = ats_tcpl_write;
+  assign ats_inv.itag = ats_inv_itag;
+  assign ats_inv.pasid_valid = ats_inv_pasid_valid;
+  assign ats_inv.pasid = ats_inv_pasid;
+  assign ats_inv.global_inv = ats_inv_global;
+  assign ats_inv.vpn = ats_inv_vpn;
+  assign ats_inv.size_log2 = ats_inv_size_log2;
+  assign ats_prq_prg_index = ats_prq.prg_index;
+  assign ats_prq_pasid = ats_prq.pasid;
+  assign ats_prq_vpn = ats_prq.vpn;
+  assign ats_prq_read = ats_prq.read;
+  assign ats_prq_write = ats_prq.write;
+  assign ats_prq_last = ats_prq.last;
+  assign ats_prgrsp.prg_index = ats_prgrsp_prg_index;
+  assign ats_prgrsp.pasid = ats_prgrsp_pasid;
+  assign ats_prgrsp.code = ats_prgrsp_code;
 
-  // invalidation, page requests and quiescence are held idle
-  assign inv.work_valid = 1'b0;
-  assign inv.work = '0;
-  assign inv.advance = 1'b0;
-  assign ats_inv_ready = 1'b0;
-  assign ats_invcpl_valid = 1'b0;
-  assign ats_invcpl_itags = '0;
-  assign ats_prq_valid = 1'b0;
-  assign ats_prq_prg_index = '0;
-  assign ats_prq_pasid = '0;
-  assign ats_prq_vpn = '0;
-  assign ats_prq_read = 1'b0;
-  assign ats_prq_write = 1'b0;
-  assign ats_prq_last = 1'b0;
-  assign ats_prgrsp_ready = 1'b0;
-  assign stats.prg_timeout = 1'b0;
-  assign stats.prg_drop = 1'b0;
+  // recovery and quiescence are held idle
   assign stats.timeout = 1'b0;
   assign stats.contained = 1'b0;
   assign stats.stale_admin = 1'b0;
@@ -298,6 +300,13 @@ module vgd_top
       .enable(1'b1),
       .test_enable(1'b0),
       .clk_out(clk_atc)
+  );
+
+  vgd_clock_gate u_gate_ats (
+      .clk_in(clk),
+      .enable(1'b1),
+      .test_enable(1'b0),
+      .clk_out(clk_ats)
   );
 
   vgd_clock_gate u_gate_sub (
@@ -387,7 +396,9 @@ module vgd_top
       .command(command),
       .tag_write(tag_write),
       .cut(cut),
-      .tag_free(tag_free)
+      .tag_free(tag_free),
+      .page_req(page_req),
+      .page_rsp(page_rsp)
   );
 
   vgd_atc u_atc (
@@ -409,6 +420,28 @@ module vgd_top
       .ats_tcpl_valid(ats_tcpl_valid),
       .ats_tcpl_ready(ats_tcpl_ready),
       .ats_tcpl(ats_tcpl)
+  );
+
+  vgd_ats u_ats (
+      .clk(clk_ats),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .inv(inv),
+      .page_req(page_req),
+      .page_rsp(page_rsp),
+      .stats(stats),
+      .ats_inv_valid(ats_inv_valid),
+      .ats_inv_ready(ats_inv_ready),
+      .ats_inv(ats_inv),
+      .ats_invcpl_valid(ats_invcpl_valid),
+      .ats_invcpl_ready(ats_invcpl_ready),
+      .ats_invcpl_itags(ats_invcpl_itags),
+      .ats_prq_valid(ats_prq_valid),
+      .ats_prq_ready(ats_prq_ready),
+      .ats_prq(ats_prq),
+      .ats_prgrsp_valid(ats_prgrsp_valid),
+      .ats_prgrsp_ready(ats_prgrsp_ready),
+      .ats_prgrsp(ats_prgrsp)
   );
 
   vgd_sub u_sub (
