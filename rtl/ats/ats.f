@@ -1,0 +1,3 @@
+vgd_ats_inv.sv
+vgd_ats_prq.sv
+vgd_ats.sv

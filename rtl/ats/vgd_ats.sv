@@ -1,0 +1,63 @@
+module vgd_ats
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    vgd_cfg_if.unit      cfg,
+    vgd_inv_if.ats       inv,
+    vgd_stream_if.sink   page_req,
+    vgd_stream_if.source page_rsp,
+    vgd_stats_if.ats     stats,
+
+    input  logic     ats_inv_valid,
+    output logic     ats_inv_ready,
+    input  ats_inv_t ats_inv,
+
+    output logic                 ats_invcpl_valid,
+    input  logic                 ats_invcpl_ready,
+    output logic [INV_SLOTS-1:0] ats_invcpl_itags,
+
+    output logic     ats_prq_valid,
+    input  logic     ats_prq_ready,
+    output ats_prq_t ats_prq,
+
+    input  logic        ats_prgrsp_valid,
+    output logic        ats_prgrsp_ready,
+    input  ats_prgrsp_t ats_prgrsp
+);
+  logic prg_timeout;
+  logic prg_drop;
+
+  vgd_ats_inv u_inv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .inv(inv),
+      .ats_inv_valid(ats_inv_valid),
+      .ats_inv_ready(ats_inv_ready),
+      .ats_inv(ats_inv),
+      .ats_invcpl_valid(ats_invcpl_valid),
+      .ats_invcpl_ready(ats_invcpl_ready),
+      .ats_invcpl_itags(ats_invcpl_itags)
+  );
+
+  vgd_ats_prq u_prq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .prg_credits(cfg.prg_credits),
+      .prg_timeout(cfg.prg_timeout),
+      .page_req(page_req),
+      .page_rsp(page_rsp),
+      .ats_prq_valid(ats_prq_valid),
+      .ats_prq_ready(ats_prq_ready),
+      .ats_prq(ats_prq),
+      .ats_prgrsp_valid(ats_prgrsp_valid),
+      .ats_prgrsp_ready(ats_prgrsp_ready),
+      .ats_prgrsp(ats_prgrsp),
+      .timeout_event(prg_timeout),
+      .drop_event(prg_drop)
+  );
+
+  assign stats.prg_timeout = prg_timeout;
+  assign stats.prg_drop = prg_drop;
+endmodule
