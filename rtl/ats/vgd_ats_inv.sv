@@ -84,6 +84,7 @@ module vgd_ats_inv
   logic [SEQ_W-1:0] seq;
   logic [SEQ_W-1:0] seq_next;
   logic [INV_SLOTS-1:0] in_sweep;
+  logic [INV_SLOTS-1:0] end_issued;
   logic [SEQ_W-1:0] end_seq[INV_SLOTS];
   logic [INV_SLOTS-1:0] sweep_hits;
   logic [INV_SLOTS-1:0] sweep_remaining;
@@ -285,8 +286,20 @@ module vgd_ats_inv
     end
   end
 
+  // the sweep stops once every lap end has been issued
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_issued <= '0;
+    end else begin
+      for (int s = 0; s < INV_SLOTS; s++) begin
+        if (load && pick_sweep && in_sweep[s] && (end_seq[s] == seq)) end_issued[s] <= 1'b1;
+      end
+      if (merge_valid) end_issued[merge_new.itag] <= 1'b0;
+    end
+  end
+
   // work issue, probes and sweep items alternate
-  assign sweep_active = (in_sweep != '0);
+  assign sweep_active = ((in_sweep & ~end_issued) != '0);
   assign pick_sweep = sweep_active && (!probe_valid || prefer_sweep);
   assign work_taken = work_valid_q && inv.work_ready;
   assign load = (!work_valid_q || inv.work_ready) && (probe_valid || sweep_active)
