@@ -33,13 +33,12 @@ module vgd_ats_inv
     logic [PROBES-1:0][SET_W-1:0] sets;
   } probe_entry_t;
 
-  // mask bit set means the vpn bit is ignored
   typedef struct packed {
     logic [ITAG_W-1:0] itag;
     logic pasid_valid;
     logic [PASID_W-1:0] pasid;
     logic [VPN_W-1:0] base;
-    logic [VPN_W-1:0] mask;
+    logic [LOG2_W-1:0] log2;
   } join_entry_t;
 
   typedef struct packed {
@@ -66,9 +65,11 @@ module vgd_ats_inv
   logic probe_pop;
   logic [1:0] probe_step;
   logic probe_last;
+  logic [SET_W-1:0] probe_set;
   logic join_valid;
   join_entry_t join_head;
   logic join_pop;
+  logic [VPN_W-1:0] join_mask;
 
   logic work_valid_q;
   inv_work_t work_q;
@@ -95,6 +96,7 @@ module vgd_ats_inv
   logic [LOG2_W-1:0] run_log2;
   logic merge_valid;
   join_entry_t merge_new;
+  logic [VPN_W-1:0] merge_new_mask;
   logic [VPN_W-1:0] merge_mask;
   logic merge_pasid_valid;
   logic [VPN_W-1:0] join_difference;
@@ -179,7 +181,7 @@ module vgd_ats_inv
     join_push.pasid_valid = request.pasid_valid;
     join_push.pasid = request.pasid;
     join_push.base = request.vpn & ~request_mask;
-    join_push.mask = request_mask;
+    join_push.log2 = request_log2;
   end
 
   vgd_fifo #(
@@ -224,10 +226,11 @@ module vgd_ats_inv
 
   // sweep merge, one join every two cycles
   assign join_pop = join_valid && !merge_valid;
-  assign join_difference = (run_base ^ join_head.base) & ~join_head.mask & ~run_mask;
+  assign join_mask = size_mask(join_head.log2);
+  assign join_difference = (run_base ^ join_head.base) & ~join_mask & ~run_mask;
   assign sweep_remaining = in_sweep & ~sweep_hits;
   assign merge_fresh = (sweep_remaining == '0);
-  assign write_mask = merge_fresh ? merge_new.mask : merge_mask;
+  assign write_mask = merge_fresh ? merge_new_mask : merge_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n) merge_valid <= 1'b0;
@@ -237,7 +240,8 @@ module vgd_ats_inv
   always_ff @(posedge clk) begin
     if (join_pop) begin
       merge_new <= join_head;
-      merge_mask <= fill_down(join_difference) | join_head.mask | run_mask;
+      merge_new_mask <= join_mask;
+      merge_mask <= fill_down(join_difference) | join_mask | run_mask;
       merge_pasid_valid <= run_pasid_valid && join_head.pasid_valid && (run_pasid == join_head.pasid);
     end
   end
@@ -251,7 +255,7 @@ module vgd_ats_inv
       run_log2 <= LOG2_W'(PAGE_SHIFT);
     end else if (merge_valid) begin
       run_mask <= write_mask;
-      run_log2 <= mask_log2(write_mask);
+      run_log2 <= merge_fresh ? merge_new.log2 : mask_log2(merge_mask);
       if (merge_fresh) begin
         run_pasid_valid <= merge_new.pasid_valid;
         run_pasid <= merge_new.pasid;
@@ -304,6 +308,15 @@ module vgd_ats_inv
   assign work_taken = work_valid_q && inv.work_ready;
   assign load = (!work_valid_q || inv.work_ready) && (probe_valid || sweep_active)
       && (owner_count < OWNER_COUNT_W'(OWNER_DEPTH - 1));
+  always_comb begin
+    unique case (probe_step)
+      2'd1: probe_set = probe_head.sets[1];
+      2'd2: probe_set = probe_head.sets[2];
+      default: probe_set = probe_head.sets[0];
+    endcase
+    if (probe_head.global_inv) probe_set = '0;
+  end
+
   assign probe_last = probe_head.global_inv || (probe_step == 2'(PROBES - 1));
   assign probe_pop = load && !pick_sweep && probe_last;
   assign seq_next = seq + SEQ_W'(load && pick_sweep);
@@ -342,7 +355,7 @@ module vgd_ats_inv
         work_owner_q.seq <= seq;
       end else begin
         work_q.kind <= probe_head.global_inv ? INV_GLOBAL : INV_PROBE;
-        work_q.set <= probe_head.global_inv ? '0 : probe_head.sets[probe_step];
+        work_q.set <= probe_set;
         work_q.pasid_valid <= !probe_head.global_inv;
         work_q.pasid <= probe_head.pasid;
         work_q.vpn <= probe_head.vpn;
