@@ -1,0 +1,242 @@
+ATS engine (vgd_ats)
+====================
+
+The ATS engine (``vgd_ats``) carries out the translation agent's invalidation
+requests against the ATC and sends the splitter's page requests to the agent. It
+turns each invalidation into work items for the ATC, waits until every access
+that may still use an old translation has ended, and reports the itags on
+``ats_invcpl``. Page requests are held in 32 group slots until their response,
+their timeout or, with no credits, at once.
+
+Structure
+---------
+
+================ ================================================== ==========================
+Submodule        Contents                                           Storage
+================ ================================================== ==========================
+vgd_ats          wiring and the statistics pulses                   none
+vgd_ats_inv      intake, probe and join queues, sweep, work issue,  probe queue 32 x 102,
+                 batches, epoch advance, completions                join queue 32 x 85,
+                                                                    owner queue 8 x 16 flops
+vgd_ats_prq      group slots, send queue, responses, timers,        send queue 32 x 82 flops,
+                 answers to the splitter                            32 group slots in flops
+================ ================================================== ==========================
+
+Ports
+-----
+
+================== ========= ===================================================
+Port               Direction Use
+================== ========= ===================================================
+cfg                in        ``prg_credits`` and ``prg_timeout``
+inv                ats       work items, ``work_done``, ``advance``, ``epoch``,
+                             ``epoch_idle``
+page_req           sink      page requests from the splitter (``page_req_t``)
+page_rsp           source    answers to the splitter (``page_rsp_t``)
+stats              ats       ``prg_timeout`` and ``prg_drop`` pulses
+ats_inv            in        invalidation requests, ready from the second cycle
+                             after reset
+ats_invcpl         out       mask of completed itags, registered
+ats_prq            out       page requests, registered
+ats_prgrsp         in        page-group responses, ready from the second cycle
+                             after reset
+================== ========= ===================================================
+
+``ats_inv_ready`` and ``ats_prgrsp_ready`` come from one flop each, set in the
+first cycle out of reset. Every valid output is low from the second edge of a
+reset, and every control flop is reset.
+
+Invalidation
+------------
+
+An accepted request marks its itag busy and is registered. In the next cycle it
+is decoded into one of three classes and queued.
+
+========================================== ===================================
+Request                                    Work
+========================================== ===================================
+``global_inv`` = 1                         one INV_GLOBAL item
+``pasid_valid`` = 1, ``size_log2`` = 12    three INV_PROBE items, one per page
+                                           size, at ``atc_set_index``
+any other                                  joins the sweep
+========================================== ===================================
+
+Probe and global requests wait in the probe queue, which holds the three set
+indexes computed at decode. Sweep requests wait in the join queue with their
+aligned base and size. ``size_log2`` = 63 is taken as the whole address space.
+A request whose itag is still busy is ignored, and the checker flags it.
+
+Sweep
+~~~~~
+
+The sweep walks the 256 sets in a circle with one INV_SWEEP item per set. A
+9-bit sequence number counts sweep items, and its low eight bits give the set.
+The match parameters are held as a base, a mask of ignored vpn bits, a size and
+a PASID.
+
+A join takes two cycles and only one is in progress at a time. In the first
+cycle the XOR of the running base and the new base is spread down to every lower
+bit and ORed with both masks. This gives the smallest aligned range covering
+both. In the second cycle the parameters are written, the slot is marked in the
+sweep, and its lap end is set to the sequence number of the next sweep item plus
+255. If no slot is in the sweep in that cycle, the slot's own range replaces the
+parameters. PASID matching stays on only while every joined slot has the same
+PASID.
+
+A slot leaves the sweep when the ``work_done`` of the item with its lap end
+arrives. Items issued before the join, including one held in the output
+register, do not count towards the lap. The sweep stops issuing once the lap end
+of every slot in it has been issued.
+
+Work issue
+~~~~~~~~~~
+
+Work goes out from one output register. When both a probe or global item and a
+sweep item are waiting they alternate, so neither starves the other. A global
+item has ``pasid_valid`` = 0. Every issued item is pushed into an eight-entry
+owner queue with its itag, its class, whether it is the slot's last item and,
+for a sweep item, its sequence number. Each ``work_done`` pops one entry. No item
+is loaded while seven are in the ATC, so the owner queue cannot overflow.
+
+Batches and completion
+~~~~~~~~~~~~~~~~~~~~~~
+
+A slot is applied when its last item is done (probe or global) or its lap ends
+(sweep). Applied slots form the open batch. ``advance`` is a flop set in the
+cycle after a slot is applied while the batch is open and a drain register is
+free. The ATC takes the advance in a cycle where ``epoch_idle[epoch+1]`` is set,
+and the engine sees the same signals. In that cycle the open batch moves into
+one of three drain registers with the set of epochs that read non-zero. Each
+epoch bit clears in any later cycle where that epoch reads idle, and slots
+applied in the advance cycle start the next batch.
+
+A drain register with no epoch left non-idle releases its itags into the
+completion register. ``ats_invcpl_itags`` carries every itag released since the
+last transfer, so several batches may share one transfer. The itags become free
+when the transfer is taken.
+
+In the unit testbench the worst case tried (31 probe requests and one sweep
+request in 32 cycles, the ATC taking work every other cycle, no access in flight)
+completed every itag within 672 cycles against the limit of 1,000 (``make test``,
+inv_latency).
+
+Page requests
+-------------
+
+``page_req.ready`` is high while fewer groups are held than the credit limit,
+min(PRG_CREDITS, 32), or 32 when PRG_CREDITS is 0. A group is held from
+``page_req`` to the ``page_rsp`` handshake, so a slot is always free when ready
+is high. The request takes the lowest free slot. With PRG_CREDITS = 0 the slot is
+marked answered with ``success`` = 0 and nothing is sent. Otherwise the slot's
+number, generation, PASID and page enter the send queue, and ``ats_prq`` is sent
+in acceptance order with ``prg_index`` = {generation, slot}, ``read`` = 1,
+``last`` = 1 and ``write`` from the request. The limit and the timeout are
+registered from ``cfg``, so a change applies from the second cycle after it.
+
+================ ================================================================
+Group state      Meaning
+================ ================================================================
+free             slot available, generation kept
+queued           accepted, ``ats_prq`` not yet sent
+wait             sent, timer running
+ready            response or timeout recorded, ``success`` set
+answer           held in the ``page_rsp`` register
+================ ================================================================
+
+A response is registered, then matched in the next cycle against the slot given
+by the low five bits of ``prg_index``. It matches when the slot is in wait and
+its generation and PASID agree. ``success`` is ``code`` == 0, so Invalid Request,
+Response Failure and any other non-zero code fail. A response that does not
+match, such as a duplicate, a wrong generation or PASID, a response after a
+timeout, or one for a group not yet sent, is dropped with a ``prg_drop`` pulse.
+The generation advances when the slot is freed.
+
+Timers share a 6-bit tick counter. At the send each group records the tick value
+and ceil(PRG_TIMEOUT / 64). The count drops each time the tick returns to the
+recorded value, so the group expires 64 x ceil(PRG_TIMEOUT / 64) cycles after
+the send, which is between PRG_TIMEOUT and PRG_TIMEOUT + 63 cycles. The failure
+is recorded one cycle later. One expired group is processed per cycle, with a
+``prg_timeout`` pulse. A response matched in the same cycle wins. PRG_TIMEOUT = 0
+loads no count and turns the timers off.
+
+Answers go out one at a time from the ready slots in round-robin order. Answers
+are not kept in request order.
+
+Assertions
+----------
+
+``vgd_ats_checker`` is bound to ``vgd_ats`` by ``vgd_ats_bind.sv``:
+
+* ``inv.work``, ``ats_invcpl``, ``ats_prq`` and ``page_rsp`` hold valid and data
+  until ready;
+* no invalidation is accepted for a busy itag;
+* a completion transfer is not empty and carries only busy itags, and every
+  applied slot is busy;
+* ``advance`` is asserted only with an applied slot in the open batch, and every
+  ``work_done`` finds an item in the owner queue;
+* the held groups never exceed 32 and a page request is accepted only below
+  PRG_CREDITS;
+* every valid and ready output is low in the cycle after a reset cycle, and
+  ``ats_inv_ready`` and ``ats_prgrsp_ready`` are high from the second cycle after
+  reset.
+
+Deviations and limits
+---------------------
+
+* The work item's ``size_log2`` is six bits wide, so it cannot carry 64. A sweep
+  whose parameters cover the whole address space is sent with 63, which leaves
+  vpn bit 51 compared in the ATC. A whole-PASID invalidation (``size_log2`` = 63)
+  therefore misses entries whose VA bit 63 is set. The test whole_space shows
+  this and is listed as a known failure.
+* A change of PRG_TIMEOUT applies to groups sent after it.
+* ``ats_prq.write`` repeats the request's ``write`` bit (1 for every data page
+  the splitter sends).
+
+Verification
+------------
+
+The unit testbench is ``dv/unit/ats/run.sh``. Its C++ harness drives the ATC side
+of ``vgd_inv_if`` (random ``work_ready`` except in the cycle after an acceptance,
+``work_done`` one or two cycles after acceptance in order, four epoch counters
+fed by accesses that start in the current epoch and end after a random latency,
+advance taken only when the next epoch is idle). It also plays the agent
+(random ``ats_invcpl_ready`` and ``ats_prq_ready``, responses early, late, failed,
+invalid, with odd codes, missing, duplicated, with a wrong generation or PASID)
+and the splitter (random ``page_rsp_ready``). Every check comes from the
+harness's own model of the rules above.
+
+* Each itag completes once, only after every set it needs was visited by an item
+  accepted after the request and covering its range and PASID (a global item
+  covers everything), and only after every access that started by the cycle of
+  its last ``work_done`` has ended.
+* A sweep item never covers more than the merge of the range requests
+  outstanding since the last time none was.
+* Page requests go out in acceptance order with their fields, and ``prg_index``
+  is never reused while its group is held. Each answer echoes a held waiter
+  with the result of the first matching response, or failure after at least
+  PRG_TIMEOUT cycles. The ``prg_drop`` and ``prg_timeout`` pulse counts equal the
+  model's, and every timeout comes within PRG_TIMEOUT + 67 cycles.
+* ``page_req`` is accepted only below the credit limit and is not refused for
+  more than three cycles while a credit is free.
+
+========================== =============================================================
+Test                       Checks
+========================== =============================================================
+inv_probe                  probe requests with accesses in flight
+inv_global                 global and probe requests
+inv_sweep                  range requests of 4 KiB to 4 PiB, with and without PASID
+inv_latency                three bursts of 32 requests (probes and one sweep, half
+                           sweeps, all sweeps), each itag within 1,000 cycles
+inv_epochs                 accesses of 100 to 700 cycles holding epochs, 20 advances
+inv_backpressure           ``ats_invcpl_ready`` at 8%, several itags per transfer
+inv_random                 every class with random back-pressure on both sides
+prq_credits                PRG_CREDITS 0, 1, 16 and 40, the limit reached
+prq_responses              every response kind with PRG_TIMEOUT 600
+prq_timeout                PRG_TIMEOUT 1, 63, 64, 65, 130 and 1,000 without responses,
+                           then 0 with eight groups waiting 20,000 cycles
+reset_mid_traffic          four resets in traffic, then an invalidation and a page
+                           request from the first cycle after each
+whole_space                whole-PASID invalidation (known failure, see above)
+========================== =============================================================
+
+Set ``ATS_TEST`` to run one test.
