@@ -16,6 +16,7 @@ module vgd_atc_miss
     input  logic                      alloc_need_write,
     input  logic                      alloc_pin,
     input  logic       [ DRIVE_W-1:0] alloc_stream,
+    input  logic                      alloc_fresh,
     output logic       [ MISS_ID_W:0] free_count,
     output logic                      alloc_lost,
 
@@ -164,6 +165,8 @@ module vgd_atc_miss
   logic                             node_last;
   logic                             node_inbound;
   logic                             node_pre;
+  logic                             node_smaller;
+  logic                             node_in_place;
   logic                             walk_read;
   logic          [    WAITER_W-1:0] walk_read_index;
 
@@ -182,6 +185,7 @@ module vgd_atc_miss
   logic                             staged_waiter_valid;
   logic          [    WAITER_W-1:0] staged_waiter;
   waiter_t                          staged_node;
+  logic                             staged_fresh;
 
   // alloc stage, so that the table match starts from flops. free_count drops when an alloc is staged and
   // comes back on a merge, so the lookup reservations also cover the alloc held here.
@@ -202,6 +206,7 @@ module vgd_atc_miss
     staged_node.need_write <= alloc_need_write;
     staged_node.pin <= alloc_pin;
     staged_node.stream <= alloc_stream;
+    staged_fresh <= alloc_fresh;
   end
 
   // invalidation compare over the 2 MiB region of each miss address
@@ -213,10 +218,10 @@ module vgd_atc_miss
     end
   end
 
-  // merge or allocate
+  // merge or allocate; a fresh lookup joins only an entry whose request has not left
   always_comb begin
     for (int i = 0; i < MISS_ENTRIES; i++) begin
-      alloc_match[i] = (state[i] == ENTRY_OPEN) && (entry_pasid[i] == staged_pasid)
+      alloc_match[i] = (state[i] == ENTRY_OPEN) && (!staged_fresh || pending[i]) && (entry_pasid[i] == staged_pasid)
           && (((entry_vpn[i] ^ staged_node.vpn) & page_mask(entry_key[i])) == '0);
       free_vector[i] = (state[i] == ENTRY_FREE);
     end
@@ -493,17 +498,22 @@ module vgd_atc_miss
   )) == '0);
   assign node_keep = !engine_usable || !node_covered;
 
+  // the inbound router places the page at its hint size, so a smaller page serves only if it
+  // keeps the virtual page's offset within the hint
+  assign node_smaller = node_inbound && (engine_size < node.hint);
+  assign node_in_place = (((engine_ppn ^ node.vpn) & page_mask(engine_size) & ~page_mask(node.hint)) == '0);
+
   always_comb begin
     if (engine_status != TCPL_SUCCESS) walk_result = XLATE_FAULT;
     else if (!(node.need_write ? engine_write : engine_read)) walk_result = XLATE_NOT_PRESENT;
-    else if (node_inbound && (engine_size < node.hint)) walk_result = XLATE_NOT_PRESENT;
+    else if (node_smaller && !node_in_place) walk_result = XLATE_NOT_PRESENT;
     else if (node_pre && node.pin && !engine_installed) walk_result = XLATE_NOPIN;
     else walk_result = XLATE_HIT;
   end
 
   assign walk_valid = (engine_state == ENGINE_WALK) && node_valid && !node_keep;
   assign walk_waiter = node_index;
-  assign walk_size = node_inbound ? node.hint : engine_size;
+  assign walk_size = (node_inbound && !node_smaller) ? node.hint : engine_size;
   assign walk_ppn = node_inbound ? (engine_ppn | (node.vpn & ~page_mask(
       engine_size
   ) & page_mask(

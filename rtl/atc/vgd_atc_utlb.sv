@@ -37,12 +37,14 @@ module vgd_atc_utlb
   logic       [UTLB_ENTRIES-1:0] clear_match;
   logic       [     INDEX_W-1:0] install_index;
   logic                          install_replaces;
+  logic                          install_cleared;
+  logic                          install_kept;
 
-  // tag compare
+  // tag compare; an entry smaller than the lookup's size serves the addresses it covers
   always_comb begin
     for (int i = 0; i < UTLB_ENTRIES; i++) begin
-      lookup_match[i] = valid[i] && (entry_size[i] == lookup_size) && (entry_pasid[i] == lookup_pasid)
-          && (entry_vpn[i] == (lookup_vpn & page_mask(lookup_size)));
+      lookup_match[i] = valid[i] && (entry_size[i] <= lookup_size) && (entry_pasid[i] == lookup_pasid)
+          && (entry_vpn[i] == (lookup_vpn & page_mask(entry_size[i])));
       install_match[i] = valid[i] && (entry_size[i] == install_size) && (entry_pasid[i] == install_pasid)
           && (entry_vpn[i] == (install_vpn & page_mask(install_size)));
       clear_match[i] = valid[i] && (!clear_pasid_valid || (entry_pasid[i] == clear_pasid))
@@ -57,6 +59,11 @@ module vgd_atc_utlb
       if (lookup_match[i]) lookup_ppn = lookup_ppn | entry_ppn[i];
     end
   end
+
+  // the install arrives a cycle after its answer, so a clear in this cycle that covers it drops it
+  assign install_cleared = clear && (clear_all || ((!clear_pasid_valid || (install_pasid == clear_pasid))
+      && (((install_vpn ^ clear_vpn) & page_mask(install_size) & ~clear_mask) == '0)));
+  assign install_kept = install && !install_cleared;
 
   // victim: the same page, then a free entry, then round robin
   always_comb begin
@@ -84,17 +91,17 @@ module vgd_atc_utlb
     end else if (clear && clear_all) begin
       valid <= '0;
     end else begin
-      if (install) begin
+      if (install_kept) begin
         valid[install_index] <= 1'b1;
         if (install_replaces) replace_pointer <= replace_pointer + 1'b1;
       end
-      if (clear) valid <= (valid | (UTLB_ENTRIES'(install) << install_index)) & ~clear_match;
+      if (clear) valid <= (valid | (UTLB_ENTRIES'(install_kept) << install_index)) & ~clear_match;
     end
   end
 
   // entry contents
   always_ff @(posedge clk) begin
-    if (install) begin
+    if (install_kept) begin
       entry_pasid[install_index] <= install_pasid;
       entry_vpn[install_index]   <= install_vpn & page_mask(install_size);
       entry_size[install_index]  <= install_size;

@@ -93,6 +93,7 @@ struct Request {
   uint64_t vpn;
   bool need_write;
   bool pin;
+  bool fresh = false;
 };
 
 struct Pending {
@@ -136,6 +137,8 @@ class Bench {
   int not_presents = 0;
   int faults = 0;
   std::vector<uint64_t> treq_vpns;
+  std::vector<int> pre_results = std::vector<int>(IDS, -1);
+  std::vector<int> record_results = std::vector<int>(IDS, -1);
 
   std::map<std::pair<uint32_t, uint64_t>, Region> table;
   std::map<int, int> inv_items_left;
@@ -249,17 +252,24 @@ class Bench {
     return false;
   }
 
+  // the inbound router keeps the virtual page bits below its hint size, so a smaller page can serve
+  // only where the physical page keeps them too
+  static bool in_place(const Layout& layout, const PageEntry& e, uint64_t vpn, int hint) {
+    return layout.size >= hint || ((e.ppn ^ vpn) & page_mask(layout.size) & ~page_mask(hint)) == 0;
+  }
+
   void check_inbound(const char* what, uint32_t pasid, uint64_t vpn, int hint, int result, uint64_t ppn) {
     bool ok = false;
     if (result == HIT) {
       ok = any_layout(pasid, vpn, [&](const Layout& layout, const PageEntry& e) {
-        if (e.fault || !e.write || layout.size < hint) return false;
-        uint64_t expected = e.ppn | (vpn & ~page_mask(layout.size) & page_mask(hint));
-        return expected == ppn;
+        if (e.fault || !e.write || !in_place(layout, e, vpn, hint)) return false;
+        uint64_t physical = e.ppn | (vpn & ~page_mask(layout.size));
+        uint64_t placed = (ppn & page_mask(hint)) | (vpn & ~page_mask(hint));
+        return placed == physical;
       });
     } else if (result == NOT_PRESENT) {
       ok = any_layout(pasid, vpn, [&](const Layout& layout, const PageEntry& e) {
-        return !e.fault && (!e.write || layout.size < hint);
+        return !e.fault && (!e.write || !in_place(layout, e, vpn, hint));
       });
     } else if (result == FAULT) {
       ok = any_layout(pasid, vpn, [&](const Layout&, const PageEntry& e) { return e.fault; });
@@ -312,6 +322,17 @@ class Bench {
     }
     for (auto& item : items) work_queue.push_back(item);
     inv_items_left[id] = int(items.size());
+    return id;
+  }
+
+  // whole-PASID invalidation: size_log2 64 is carried as 0 in the six-bit field
+  int invalidate_pasid(uint32_t pasid) {
+    int id = next_inv_id++;
+    for (unsigned s = 0; s < 256; s++) work_queue.push_back({INV_SWEEP, s, true, pasid, 0, 0, id});
+    inv_items_left[id] = 256;
+    for (auto& [key, r] : table) {
+      if (key.first == pasid) r.retired.push_back({r.current, id});
+    }
     return id;
   }
 
@@ -440,11 +461,11 @@ class Bench {
     return false;
   }
 
-  bool issue_pre(uint32_t pasid, uint64_t vpn, bool need_write, bool pin) {
+  bool issue_pre(uint32_t pasid, uint64_t vpn, bool need_write, bool pin, bool fresh = false) {
     if (pre_pending) return false;
     for (int i = 0; i < IDS; i++) {
       if (!pre[i].busy) {
-        pre[i] = {true, pasid, vpn, need_write, pin};
+        pre[i] = {true, pasid, vpn, need_write, pin, fresh};
         pre_pending = true;
         pre_id = i;
         return true;
@@ -453,11 +474,11 @@ class Bench {
     return false;
   }
 
-  bool issue_record(uint32_t pasid, uint64_t vpn) {
+  bool issue_record(uint32_t pasid, uint64_t vpn, bool fresh = false) {
     if (record_pending) return false;
     for (int i = 0; i < IDS; i++) {
       if (!record[i].busy) {
-        record[i] = {true, pasid, vpn, true, false};
+        record[i] = {true, pasid, vpn, true, false, fresh};
         record_pending = true;
         record_id = i;
         return true;
@@ -519,6 +540,7 @@ class Bench {
       d->pre_req_vpn = r.vpn;
       d->pre_req_need_write = r.need_write;
       d->pre_req_pin = r.pin;
+      d->pre_req_fresh = r.fresh;
     }
     if (record_pending) {
       const Request& r = record[record_id];
@@ -527,6 +549,7 @@ class Bench {
       d->record_req_pasid = r.pasid;
       d->record_req_vpn = r.vpn;
       d->record_req_need_write = 1;
+      d->record_req_fresh = r.fresh;
     }
 
     // invalidation work
@@ -656,6 +679,7 @@ class Bench {
         fail("pre answer for an id not outstanding");
       } else {
         check_xlate("pre", r, d->pre_rsp_result, d->pre_rsp_ppn, d->pre_rsp_page_size);
+        pre_results[d->pre_rsp_id] = d->pre_rsp_result;
         if (d->pre_rsp_result == HIT) {
           pre_hits++;
           if (r.pin) {
@@ -683,6 +707,7 @@ class Bench {
         fail("record answer for an id not outstanding");
       } else {
         check_xlate("record", r, d->record_rsp_result, d->record_rsp_ppn, d->record_rsp_page_size);
+        record_results[d->record_rsp_id] = d->record_rsp_result;
         if (d->record_rsp_result == HIT) {
           record_hits++;
           if (int(d->record_rsp_epoch) != previous_epoch) fail("record counted in the wrong epoch");
@@ -861,6 +886,8 @@ void start(Bench& b, uint64_t seed, bool wait_pins) {
   b.lookup_hits = b.fill_hits = b.pre_hits = b.record_hits = 0;
   b.nopins = b.not_presents = b.faults = 0;
   b.treq_vpns.clear();
+  for (auto& x : b.pre_results) x = -1;
+  for (auto& x : b.record_results) x = -1;
   if (wait_pins) b.run(PIN_INIT_CYCLES);
 }
 
@@ -1170,6 +1197,249 @@ void test_permission_upgrade(Bench& b) {
   finish(b);
 }
 
+// a fresh lookup skips the SRAM and any request already sent, and its answer replaces the entry
+void test_fresh_lookup(Bench& b) {
+  start(b, 41, true);
+  uint64_t page = region_vpn(2) + 0x10;
+  Layout layout = b.make_layout(PAGE_4K, false);
+  layout.pages[page & 0x1ff].read = false;
+  layout.pages[page & 0x1ff].write = false;
+  b.set_layout(PASID_A, page, layout);
+  b.hold_agent = true;
+  b.issue_pre(PASID_A, page, true, false);
+  int first = b.pre_id;
+  wait_for(b, [&] { return b.treq_count == 1; }, 200);
+
+  // the page response makes the page present; the request already sent may still say not present
+  Region& r = b.region(PASID_A, page);
+  r.retired.push_back({r.current, -1});
+  r.current.pages[page & 0x1ff].read = true;
+  r.current.pages[page & 0x1ff].write = true;
+  b.issue_pre(PASID_A, page, true, false, true);
+  int second = b.pre_id;
+  wait_for(b, [&] { return b.treq_count == 2; }, 200);
+  b.hold_agent = false;
+  b.drain(2000);
+  expect(b, b.pre_results[first] == NOT_PRESENT, "lookup before the page response not answered NOT_PRESENT");
+  expect(b, b.pre_results[second] == HIT, "fresh lookup took the earlier request's answer");
+  b.issue_pre(PASID_A, page, true, false);
+  b.drain(2000);
+  expect(b, b.treq_count == 2 && b.pre_results[b.pre_id] == HIT, "fresh answer not cached");
+
+  // a changed translation is seen only through fresh lookups, which must replace the entry
+  r.retired.clear();
+  r.current.pages[page & 0x1ff].ppn ^= 0x2000;
+  b.issue_pre(PASID_A, page, true, false, true);
+  b.drain(2000);
+  expect(b, b.treq_count == 3, "fresh pre lookup answered from the SRAM");
+  b.issue_pre(PASID_A, page, true, false);
+  b.drain(2000);
+  b.issue_record(PASID_A, page);
+  b.drain(2000);
+  expect(b, b.treq_count == 3, "fresh answer did not replace the cached entry");
+  b.issue_record(PASID_A, page, true);
+  b.drain(2000);
+  expect(b, b.treq_count == 4 && b.record_results[b.record_id] == HIT, "fresh record lookup answered from the SRAM");
+  finish(b);
+}
+
+// a fresh lookup merges only into an entry whose request has not left
+void test_fresh_merge(Bench& b) {
+  start(b, 42, true);
+  uint64_t x = region_vpn(0) + 0x21;
+  uint64_t y = region_vpn(0) + 0x22;
+  b.set_layout(PASID_B, x, b.make_layout(PAGE_4K, false));
+  b.treq_ready_percent = 0;
+  uint64_t order[4] = {x, y, y, x};
+  bool fresh[4] = {false, false, true, true};
+  for (int i = 0; i < 4; i++) {
+    b.issue_pre(PASID_B, order[i], true, false, fresh[i]);
+    wait_for(b, [&] { return !b.pre_pending; }, 100);
+    b.run(10);
+  }
+  b.treq_ready_percent = 100;
+  b.drain(2000);
+  expect(b, b.treq_count == 3, "fresh lookups merged wrongly (" + std::to_string(b.treq_count) + " requests)");
+  expect(b, b.pre_hits == 4, "merged lookups not answered");
+  finish(b);
+}
+
+// pinned pages in a probe pair and a region sweep back to back are all requested again
+void test_rerequest_bursts(Bench& b) {
+  start(b, 43, true);
+  uint64_t base = region_vpn(1);
+  b.set_layout(PASID_A, base, b.make_layout(PAGE_4K, false));
+  unsigned first_set = set_index(PASID_A, base, PAGE_4K);
+  unsigned second_set = set_index(PASID_A, base + 1, PAGE_4K);
+  std::vector<uint64_t> pages;
+  int in_first = 0, in_second = 0, others = 0;
+  for (uint64_t vpn = base; vpn < base + 512 && pages.size() < 10; vpn++) {
+    unsigned set = set_index(PASID_A, vpn, PAGE_4K);
+    if (set == first_set && in_first < 3) {
+      in_first++;
+      pages.push_back(vpn);
+    } else if (set == second_set && in_second < 3) {
+      in_second++;
+      pages.push_back(vpn);
+    } else if (set != first_set && set != second_set && others < 4 && vpn % 37 == 0) {
+      others++;
+      pages.push_back(vpn);
+    }
+  }
+  b.hold_pins = true;
+  for (auto vpn : pages) {
+    b.issue_pre(PASID_A, vpn, true, true);
+    b.drain(2000);
+  }
+  expect(b, b.pre_hits == int(pages.size()), "pins not granted");
+  size_t mark = b.treq_vpns.size();
+  Layout changed = b.region(PASID_A, base).current;
+  changed.pages[pages[0] & 0x1ff].ppn ^= 0x3000;
+  int id1 = b.remap_page(PASID_A, pages[0], 12, changed);
+  changed.pages[pages[1] & 0x1ff].ppn ^= 0x3000;
+  int id2 = b.remap_page(PASID_A, pages[1], 12, changed);
+  for (auto vpn : pages) changed.pages[vpn & 0x1ff].ppn ^= 0x50000;
+  int id3 = b.remap_region(PASID_A, base, changed);
+  wait_for(b, [&] { return b.invalidation_done(id1) && b.invalidation_done(id2) && b.invalidation_done(id3); },
+           3000);
+  b.run(100);
+  b.drain(3000);
+  for (auto vpn : pages) {
+    bool seen = false;
+    for (size_t i = mark; i < b.treq_vpns.size(); i++) seen = seen || b.treq_vpns[i] == vpn;
+    expect(b, seen, "pinned page " + std::to_string(vpn - base) + " not requested again");
+  }
+  int before = b.treq_count;
+  for (auto vpn : pages) {
+    b.issue_pre(PASID_A, vpn, true, false);
+    b.drain(2000);
+  }
+  expect(b, b.treq_count == before, "re-requested translations not installed");
+  for (unsigned slot : b.held_pins) b.unpins.push_back({b.cycle, slot});
+  b.held_pins.clear();
+  finish(b);
+}
+
+// pins of every PASID and size survive a global invalidation as re-requests
+void test_global_rerequest(Bench& b) {
+  start(b, 44, true);
+  std::vector<std::pair<uint32_t, uint64_t>> pinned;
+  std::vector<std::pair<uint32_t, uint64_t>> loose;
+  for (int i = 0; i < 6; i++) {
+    uint32_t pasid = (i % 2) ? PASID_B : PASID_A;
+    uint64_t vpn = region_vpn(i % 3) + 0x31 * (i + 1);
+    (i < 4 ? pinned : loose).push_back({pasid, vpn});
+  }
+  b.hold_pins = true;
+  for (auto& [pasid, vpn] : pinned) {
+    b.issue_pre(pasid, vpn, true, true);
+    b.drain(2000);
+  }
+  for (auto& [pasid, vpn] : loose) {
+    b.issue_pre(pasid, vpn, true, false);
+    b.drain(2000);
+  }
+  size_t mark = b.treq_vpns.size();
+  int id = b.invalidate_global();
+  wait_for(b, [&] { return b.invalidation_done(id); }, 200);
+  b.run(100);
+  b.drain(3000);
+  for (auto& [pasid, vpn] : pinned) {
+    uint64_t base = vpn & page_mask(b.region(pasid, vpn).current.size);
+    bool seen = false;
+    for (size_t i = mark; i < b.treq_vpns.size(); i++) seen = seen || b.treq_vpns[i] == base;
+    expect(b, seen, "pinned page not requested again after the global invalidation");
+  }
+  expect(b, b.treq_vpns.size() - mark == pinned.size(), "unpinned entries requested again");
+  int before = b.treq_count;
+  for (auto& [pasid, vpn] : pinned) {
+    b.issue_pre(pasid, vpn, true, false);
+    b.drain(2000);
+  }
+  expect(b, b.treq_count == before, "re-requested translations not installed");
+  for (unsigned slot : b.held_pins) b.unpins.push_back({b.cycle, slot});
+  b.held_pins.clear();
+  finish(b);
+}
+
+// a whole-PASID sweep clears only that PASID and requests its pinned pages again
+void test_pasid_rerequest(Bench& b) {
+  start(b, 45, true);
+  std::vector<uint64_t> pinned = {region_vpn(0) + 0x11, region_vpn(1) + 0x82, region_vpn(2) + 0x1c3};
+  std::vector<uint64_t> loose = {region_vpn(0) + 0x99, region_vpn(3) + 0x5};
+  for (int i = 0; i < 4; i++) b.set_layout(PASID_A, region_vpn(i), b.make_layout(PAGE_4K, false));
+  b.hold_pins = true;
+  for (auto vpn : pinned) {
+    b.issue_pre(PASID_A, vpn, true, true);
+    b.drain(2000);
+  }
+  for (auto vpn : loose) {
+    b.issue_pre(PASID_A, vpn, true, false);
+    b.drain(2000);
+    b.issue_pre(PASID_B, vpn, true, false);
+    b.drain(2000);
+  }
+  size_t mark = b.treq_vpns.size();
+  int id = b.invalidate_pasid(PASID_A);
+  wait_for(b, [&] { return b.invalidation_done(id); }, 2000);
+  b.run(100);
+  b.drain(3000);
+  for (auto vpn : pinned) {
+    uint64_t base = vpn & page_mask(b.region(PASID_A, vpn).current.size);
+    bool seen = false;
+    for (size_t i = mark; i < b.treq_vpns.size(); i++) seen = seen || b.treq_vpns[i] == base;
+    expect(b, seen, "pinned page not requested again after the PASID invalidation");
+  }
+  int before = b.treq_count;
+  for (auto vpn : pinned) {
+    b.issue_pre(PASID_A, vpn, true, false);
+    b.drain(2000);
+  }
+  expect(b, b.treq_count == before, "re-requested translations not installed");
+  for (auto vpn : loose) {
+    b.issue_pre(PASID_B, vpn, true, false);
+    b.drain(2000);
+  }
+  expect(b, b.treq_count == before, "another PASID's entries cleared");
+  for (auto vpn : loose) {
+    b.issue_pre(PASID_A, vpn, true, false);
+    b.drain(2000);
+  }
+  expect(b, b.treq_count == before + int(loose.size()), "unpinned entries of the PASID survived");
+  for (unsigned slot : b.held_pins) b.unpins.push_back({b.cycle, slot});
+  b.held_pins.clear();
+  finish(b);
+}
+
+// an inbound waiter whose returned page is smaller than its hint takes it where it can be placed
+void test_smaller_page(Bench& b) {
+  start(b, 46, true);
+  uint64_t base = region_vpn(3);
+  b.set_layout(PASID_B, base, b.make_layout(PAGE_4K, false));
+  uint64_t a = base + 0x47;
+  b.issue_miss(2, PASID_B, a, PAGE_2M);
+  b.drain(2000);
+  expect(b, b.fill_hits == 1 && b.not_presents == 0, "smaller page not taken by its waiter");
+  b.run(4);
+  b.present_lookup(2, PASID_B, a, PAGE_2M);
+  b.step();
+  expect(b, b.last_lookup_hit, "smaller page not installed in the micro-TLB");
+  b.present_lookup(2, PASID_B, a + 1, PAGE_2M);
+  b.step();
+  expect(b, !b.last_lookup_hit, "micro-TLB entry used outside its page");
+  b.issue_miss(5, PASID_B, a + 1, PAGE_64K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 2 && b.treq_count == 2, "second smaller page not taken");
+
+  // a page that does not keep the offset within the hint cannot be placed by the inbound router
+  uint64_t c = base + 0x123;
+  b.region(PASID_B, c).current.pages[c & 0x1ff].ppn ^= 0x5;
+  b.issue_miss(3, PASID_B, c, PAGE_64K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 2 && b.not_presents == 1, "page that cannot be placed not answered NOT_PRESENT");
+  finish(b);
+}
+
 // random traffic with back-pressure, page-table changes and invalidations
 void random_traffic(Bench& b, int cycles, int reset_at) {
   b.advance_random = true;
@@ -1270,6 +1540,12 @@ int main(int argc, char** argv) {
       {"case2_covered_waiters", test_covered_waiters},
       {"case3_walk_invalidate", test_walk_invalidate},
       {"case5_permission_upgrade", test_permission_upgrade},
+      {"fresh_lookup", test_fresh_lookup},
+      {"fresh_merge", test_fresh_merge},
+      {"rerequest_bursts", test_rerequest_bursts},
+      {"global_rerequest", test_global_rerequest},
+      {"pasid_rerequest", test_pasid_rerequest},
+      {"smaller_page", test_smaller_page},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"random_seed_1", [](Bench& b) { test_random(b, 101); }},
       {"random_seed_2", [](Bench& b) { test_random(b, 202); }},

@@ -11,6 +11,7 @@ module tb_atc_top
     input  logic [    VPN_W-1:0] pre_req_vpn,
     input  logic                 pre_req_need_write,
     input  logic                 pre_req_pin,
+    input  logic                 pre_req_fresh,
     output logic                 pre_rsp_valid,
     output logic [MISS_ID_W-1:0] pre_rsp_id,
     output logic [          1:0] pre_rsp_result,
@@ -25,6 +26,7 @@ module tb_atc_top
     input  logic [  PASID_W-1:0] record_req_pasid,
     input  logic [    VPN_W-1:0] record_req_vpn,
     input  logic                 record_req_need_write,
+    input  logic                 record_req_fresh,
     output logic                 record_rsp_valid,
     output logic [MISS_ID_W-1:0] record_rsp_id,
     output logic [          1:0] record_rsp_result,
@@ -135,6 +137,7 @@ module tb_atc_top
   assign pre.req.vpn = pre_req_vpn;
   assign pre.req.need_write = pre_req_need_write;
   assign pre.req.pin = pre_req_pin;
+  assign pre.req.fresh = pre_req_fresh;
   assign pre_req_ready = pre.req_ready;
   assign pre_rsp_valid = pre.rsp_valid;
   assign pre_rsp_id = pre.rsp.id;
@@ -151,6 +154,7 @@ module tb_atc_top
   assign record.req.vpn = record_req_vpn;
   assign record.req.need_write = record_req_need_write;
   assign record.req.pin = 1'b0;
+  assign record.req.fresh = record_req_fresh;
   assign record_req_ready = record.req_ready;
   assign record_rsp_valid = record.rsp_valid;
   assign record_rsp_id = record.rsp.id;

@@ -1,0 +1,332 @@
+module vgd_atc_lookup
+  import vgd_pkg::*;
+  import vgd_atc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic active,
+
+    // requesters
+    input  logic          inv_valid,
+    input  logic          inv_accept,
+    output logic          inv_idle,
+    input  inv_work_t     inv_work,
+    output logic          inv_busy,
+    input  logic          miss_valid,
+    output logic          miss_ready,
+    input  inbound_miss_t miss,
+    input  logic          pre_valid,
+    output logic          pre_ready,
+    input  xlate_req_t    pre_req,
+    input  logic          record_valid,
+    output logic          record_ready,
+    input  xlate_req_t    record_req,
+    input  logic          pin_ready,
+    input  logic [MISS_ID_W:0] free_count,
+    output logic [2:0]    reservations,
+    output logic          grant_lookup,
+
+    // fills and re-requests
+    input  logic               fill_read_request,
+    output logic               fill_read_grant,
+    input  logic               fill_write_request,
+    output logic               fill_write_grant,
+    input  logic               fill_install,
+    input  logic [  WAY_W-1:0] fill_way,
+    input  logic [  SET_W-1:0] fill_set,
+    input  atc_entry_t         fill_entry,
+    input  logic               drain_request,
+    input  logic [  SET_W-1:0] drain_set,
+    output logic               drain_grant,
+
+    // second stage
+    output logic [         SET_W-1:0] b_set,
+    output inv_work_t                 b_work,
+    output logic [         VPN_W-1:0] b_mask,
+    output inbound_miss_t             b_inbound,
+    output logic                      b_probe_record,
+    output xlate_req_t                b_probe_req,
+    input  logic [      ATC_WAYS-1:0] b_row_valid,
+    output atc_entry_t                row             [ATC_WAYS],
+    output logic [      ATC_WAYS-1:0] inv_hit,
+    output logic [         WAY_W-1:0] hit_way,
+    output atc_entry_t                hit_entry,
+    output logic                      b_inv,
+    output logic                      b_global,
+    output logic                      b_drain,
+    output logic                      b_fill_answer,
+    output logic                      b_pre_answer,
+    output logic                      b_record_answer,
+    output logic                      b_inbound_miss,
+    output logic                      b_probe_miss,
+    output logic                      fill_match_valid,
+    output logic                      fill_match_hit,
+    output logic [         WAY_W-1:0] fill_match_way
+);
+  // invalidation input
+  logic inv_pending;
+  inv_work_t inv_work_q;
+  logic [VPN_W-1:0] inv_mask_q;
+  logic inv_last;
+
+  // inbound misses
+  logic inbound_valid;
+  inbound_miss_t inbound_head;
+  logic inbound_push_ready;
+
+  // pre and record requests
+  logic pre_full;
+  xlate_req_t pre_q;
+  logic record_full;
+  xlate_req_t record_q;
+  logic probe_valid;
+  logic probe_record;
+  xlate_req_t probe_req;
+  logic [1:0] probe_step;
+  logic probe_load;
+  logic probe_take_record;
+  logic probe_turn;
+  logic [1:0] probe_reserved;
+
+  // arbitration
+  logic reserve_ok;
+  logic want_inv;
+  logic want_inbound;
+  logic want_probe;
+  logic grant_inv;
+  logic grant_inbound;
+  logic grant_probe;
+
+  // SRAM access
+  logic array_read;
+  logic [SET_W-1:0] array_set;
+  logic [ATC_WAYS-1:0][ENTRY_W-1:0] array_row;
+
+  // second stage
+  logic b_valid;
+  sram_op_e b_op;
+  logic [1:0] b_probe_step;
+  logic probe_answered;
+  logic probe_earlier;
+  logic [ATC_WAYS-1:0] inbound_way_hit;
+  logic [ATC_WAYS-1:0] probe_way_hit;
+  logic [ATC_WAYS-1:0] fill_way_hit;
+  logic inbound_hit;
+  logic probe_hit;
+
+  // invalidation work
+  assign inv_idle = !inv_pending;
+  assign inv_busy  = inv_valid || inv_pending || b_inv;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inv_pending <= 1'b0;
+    end else if (inv_accept) begin
+      inv_pending <= 1'b1;
+    end else if (grant_inv) begin
+      inv_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inv_accept) begin
+      inv_work_q <= inv_work;
+      inv_mask_q <= range_mask(inv_work.size_log2);
+    end
+  end
+
+  // inbound misses wait here for an SRAM slot
+  vgd_fifo #(
+      .WIDTH($bits(inbound_miss_t)),
+      .DEPTH(4)
+  ) u_inbound_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(miss_valid && miss_ready),
+      .push_ready(inbound_push_ready),
+      .push_data(miss),
+      .pop_valid(inbound_valid),
+      .pop_ready(grant_inbound),
+      .pop_data(inbound_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // occupancy not needed
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign miss_ready = active && inbound_push_ready;
+
+  // pre and record requests
+  assign pre_ready = active && !pre_full && pin_ready;
+  assign record_ready = active && !record_full;
+  assign probe_load = !probe_valid || (grant_probe && (probe_step == 2'd2));
+  assign probe_take_record = record_full && (!pre_full || probe_turn);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pre_full <= 1'b0;
+      record_full <= 1'b0;
+      probe_valid <= 1'b0;
+      probe_turn <= 1'b0;
+      probe_step <= '0;
+    end else begin
+      if (probe_load && (pre_full || record_full)) begin
+        probe_valid  <= 1'b1;
+        probe_record <= probe_take_record;
+        probe_step   <= '0;
+        probe_turn   <= !probe_take_record;
+        if (probe_take_record) record_full <= 1'b0;
+        else pre_full <= 1'b0;
+      end else if (probe_load) begin
+        probe_valid <= 1'b0;
+      end else if (grant_probe) begin
+        probe_step <= probe_step + 1'b1;
+      end
+      if (pre_valid && pre_ready) pre_full <= 1'b1;
+      if (record_valid && record_ready) record_full <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pre_valid && pre_ready) pre_q <= pre_req;
+    if (record_valid && record_ready) record_q <= record_req;
+    if (probe_load) probe_req <= probe_take_record ? record_q : pre_q;
+  end
+
+  // a lookup starts only while the miss table can take its miss
+  assign reservations = 3'(probe_reserved) + 3'(b_valid && (b_op == OP_INBOUND));
+  assign reserve_ok   = free_count > (MISS_ID_W + 1)'(reservations);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_reserved <= '0;
+    end else begin
+      probe_reserved <= probe_reserved + 2'(grant_probe && (probe_step == 2'd0))
+          - 2'(b_valid && (b_op == OP_PROBE) && (b_probe_step == 2'd2));
+    end
+  end
+
+  // SRAM port: invalidation, fills, inbound, pre and record, then re-request reads
+  assign want_inv = inv_pending;
+  assign want_inbound = inbound_valid && reserve_ok;
+  assign want_probe = probe_valid && ((probe_step != 2'd0) || reserve_ok);
+
+  // invalidation is held back every other cycle so lookups keep half of the port
+  assign grant_inv = want_inv && !(inv_last && (fill_read_request || fill_write_request || want_inbound
+      || want_probe || drain_request));
+  assign fill_read_grant = !grant_inv && fill_read_request;
+  assign fill_write_grant = !grant_inv && fill_write_request;
+  assign grant_inbound = !grant_inv && !fill_read_request && !fill_write_request && want_inbound;
+  assign grant_probe = !grant_inv && !fill_read_request && !fill_write_request && !want_inbound && want_probe;
+  assign drain_grant = !grant_inv && !fill_read_request && !fill_write_request && !want_inbound && !want_probe
+      && drain_request;
+  assign grant_lookup = grant_inbound || (grant_probe && (probe_step == 2'd0));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) inv_last <= 1'b0;
+    else inv_last <= grant_inv;
+  end
+
+  always_comb begin
+    array_set = fill_set;
+    if (grant_inv) array_set = inv_work_q.set;
+    else if (grant_inbound)
+      array_set = atc_set_index(inbound_head.pasid, inbound_head.vpn, inbound_head.page_size);
+    else if (grant_probe) array_set = atc_set_index(probe_req.pasid, probe_req.vpn, probe_size(probe_step));
+    else if (drain_grant) array_set = drain_set;
+  end
+
+  assign array_read = (grant_inv && (inv_work_q.kind != INV_GLOBAL)) || fill_read_grant || grant_inbound
+      || grant_probe || drain_grant;
+
+  vgd_atc_array #(
+      .ENTRY_W(ENTRY_W)
+  ) u_array (
+      .clk(clk),
+      .read(array_read),
+      .write(fill_install),
+      .write_way(fill_way),
+      .set(array_set),
+      .write_entry(fill_entry),
+      .read_row(array_row)
+  );
+
+  for (genvar way = 0; way < ATC_WAYS; way++) begin : g_row
+    assign row[way] = atc_entry_t'(array_row[way]);
+  end
+
+  // second stage registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_valid <= 1'b0;
+    end else begin
+      b_valid <= grant_inv || fill_read_grant || grant_inbound || grant_probe || drain_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b_set <= array_set;
+    if (grant_inv) b_op <= OP_INV;
+    else if (fill_read_grant) b_op <= OP_FILL_READ;
+    else if (grant_inbound) b_op <= OP_INBOUND;
+    else if (grant_probe) b_op <= OP_PROBE;
+    else b_op <= OP_DRAIN;
+    b_work <= inv_work_q;
+    b_mask <= inv_mask_q;
+    b_inbound <= inbound_head;
+    b_probe_record <= probe_record;
+    b_probe_req <= probe_req;
+    b_probe_step <= probe_step;
+  end
+
+  // way compare
+  always_comb begin
+    for (int way = 0; way < ATC_WAYS; way++) begin
+      inv_hit[way] = b_row_valid[way] && (!b_work.pasid_valid || (row[way].pasid == b_work.pasid))
+          && (((row[way].vpn ^ b_work.vpn) & page_mask(row[way].size) & ~b_mask) == '0);
+      inbound_way_hit[way] = b_row_valid[way] && row[way].write && (row[way].pasid == b_inbound.pasid)
+          && (row[way].size == b_inbound.page_size)
+          && (row[way].vpn == (b_inbound.vpn & page_mask(b_inbound.page_size)));
+      probe_way_hit[way] = b_row_valid[way] && !b_probe_req.fresh && (row[way].pasid == b_probe_req.pasid)
+          && (b_probe_req.need_write ? row[way].write : row[way].read)
+          && (row[way].size == probe_size(b_probe_step)) &&
+          (row[way].vpn == (b_probe_req.vpn & page_mask(probe_size(b_probe_step))));
+      fill_way_hit[way] = b_row_valid[way] && (row[way].pasid == fill_entry.pasid)
+          && (row[way].size == fill_entry.size) && (row[way].vpn == fill_entry.vpn);
+    end
+  end
+
+  always_comb begin
+    hit_way = '0;
+    fill_match_way = '0;
+    for (int way = ATC_WAYS - 1; way >= 0; way--) begin
+      if ((b_op == OP_INBOUND) ? inbound_way_hit[way] : probe_way_hit[way]) hit_way = WAY_W'(way);
+      if (fill_way_hit[way]) fill_match_way = WAY_W'(way);
+    end
+  end
+
+  assign hit_entry = row[hit_way];
+  assign inbound_hit = |inbound_way_hit;
+  assign probe_hit = |probe_way_hit;
+  assign fill_match_hit = |fill_way_hit;
+  assign fill_match_valid = b_valid && (b_op == OP_FILL_READ);
+
+  assign b_inv = b_valid && (b_op == OP_INV);
+  assign b_global = b_inv && (b_work.kind == INV_GLOBAL);
+  assign b_drain = b_valid && (b_op == OP_DRAIN);
+  assign b_fill_answer = b_valid && (b_op == OP_INBOUND) && inbound_hit;
+  assign b_inbound_miss = b_valid && (b_op == OP_INBOUND) && !inbound_hit;
+  assign probe_earlier = (b_probe_step != 2'd0) && probe_answered;
+  assign b_pre_answer = b_valid && (b_op == OP_PROBE) && !b_probe_record && probe_hit && !probe_earlier;
+  assign b_record_answer = b_valid && (b_op == OP_PROBE) && b_probe_record && probe_hit && !probe_earlier;
+  assign b_probe_miss = b_valid && (b_op == OP_PROBE) && (b_probe_step == 2'd2) && !probe_hit && !probe_earlier;
+
+  // the three probes of one lookup reach this stage in order, so one flag serves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_answered <= 1'b0;
+    end else if (b_valid && (b_op == OP_PROBE)) begin
+      probe_answered <= probe_earlier || probe_hit;
+    end
+  end
+endmodule

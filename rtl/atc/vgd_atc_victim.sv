@@ -1,0 +1,93 @@
+module vgd_atc_victim
+  import vgd_pkg::*;
+  import vgd_atc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // second stage
+    input  logic [   SET_W-1:0] b_set,
+    input  logic                b_inv,
+    input  logic                b_global,
+    input  logic [ATC_WAYS-1:0] inv_hit,
+    input  logic                touch,
+    input  logic [   WAY_W-1:0] touch_way,
+    output logic [ATC_WAYS-1:0] b_row_valid,
+
+    // fill write
+    input  logic                                 fill_write_grant,
+    input  logic                                 fill_drop,
+    input  logic [                  SET_W-1:0]   fill_set,
+    input  logic                                 fill_prefer_valid,
+    input  logic [                  WAY_W-1:0]   fill_prefer_way,
+    input  logic [ATC_SETS*ATC_WAYS-1:0]         pinned,
+    input  logic                                 pin_valid,
+    input  logic [                 SLOT_W-1:0]   pin_slot,
+    input  logic [               ATC_WAYS-1:0]   fill_row_orphan,
+    output logic                                 fill_install,
+    output logic [                  WAY_W-1:0]   fill_way,
+    output logic [ATC_SETS-1:0][ATC_WAYS-1:0]    valid
+);
+  logic [ATC_SETS-1:0][PLRU_W-1:0] plru;
+  logic [ATC_WAYS-1:0] fill_row_valid;
+  logic [ATC_WAYS-1:0] fill_row_pinned;
+  logic [ATC_WAYS-1:0] fill_row_free;
+  logic [ATC_WAYS-1:0] fill_row_eligible;
+  logic fill_way_found;
+
+  assign b_row_valid = valid[b_set];
+  assign fill_row_valid = valid[fill_set];
+
+  // a pin taken in this cycle is not yet in the summary
+  always_comb begin
+    fill_row_pinned = pinned[fill_set*ATC_WAYS+:ATC_WAYS];
+    if (pin_valid && (pin_slot[SLOT_W-1:WAY_W] == fill_set)) fill_row_pinned[pin_slot[WAY_W-1:0]] = 1'b1;
+  end
+
+  // a way still waiting for its re-request keeps its old entry, so it is never a victim
+  assign fill_row_free = ~fill_row_valid & ~fill_row_orphan;
+  assign fill_row_eligible = fill_row_valid & ~fill_row_pinned;
+
+  always_comb begin
+    fill_way_found = 1'b1;
+    fill_way = plru_victim(plru[fill_set], fill_row_eligible);
+    if (fill_prefer_valid && fill_row_valid[fill_prefer_way]) begin
+      fill_way = fill_prefer_way;
+    end else if (|fill_row_free) begin
+      for (int way = ATC_WAYS - 1; way >= 0; way--) begin
+        if (fill_row_free[way]) fill_way = WAY_W'(way);
+      end
+    end else if (!(|fill_row_eligible)) begin
+      fill_way_found = 1'b0;
+    end
+  end
+
+  assign fill_install = fill_write_grant && !fill_drop && fill_way_found;
+
+  // valid bits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid <= '0;
+    end else if (b_global) begin
+      valid <= '0;
+    end else begin
+      if (b_inv) valid[b_set] <= b_row_valid & ~inv_hit;
+      if (fill_install) valid[fill_set][fill_way] <= 1'b1;
+    end
+  end
+
+  // replacement state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plru <= '0;
+    end else begin
+      for (int set = 0; set < ATC_SETS; set++) begin
+        logic [PLRU_W-1:0] bits;
+        bits = plru[set];
+        if (touch && (b_set == SET_W'(set))) bits = plru_touch(bits, touch_way);
+        if (fill_install && (fill_set == SET_W'(set))) bits = plru_touch(bits, fill_way);
+        plru[set] <= bits;
+      end
+    end
+  end
+endmodule
