@@ -9,30 +9,38 @@ pin counts and the epoch counters.
 Structure
 ---------
 
-================ ================================================== ==========================
-Submodule        Contents                                           Storage
-================ ================================================== ==========================
-vgd_atc          port arbiter, two-stage SRAM pipeline, valid bits, valid 256 x 8 flops,
-                 tree pseudo-LRU, answers, re-request buffer          LRU 256 x 7 flops
-vgd_atc_array    one bank per way, one set per row                  8 x vgd_ram_1p 256 x 128
-vgd_atc_utlb     one micro-TLB (instantiated once per stream)       16 entries in flops
-vgd_atc_miss     miss table, agent requests, install and waiter     32 entries in flops,
-                 walk                                               waiters and links in
+================== ================================================ ==========================
+Submodule          Contents                                         Storage
+================== ================================================ ==========================
+vgd_atc            answers, micro-TLB installs, miss and            install register
+                   re-request selection
+vgd_atc_lookup     request registers, port arbiter, two-stage SRAM  inbound queue 4 deep
+                   pipeline, way compares
+vgd_atc_victim     valid bits, tree pseudo-LRU, fill way choice     valid 256 x 8 flops,
+                                                                    LRU 256 x 7 flops
+vgd_atc_rerequest  cleared pinned ways, their SRAM reads and        256 x 8 flops, one row
+                   re-requests                                      of 8 entries
+vgd_atc_array      one bank per way, one set per row                8 x vgd_ram_1p 256 x 128
+vgd_atc_utlb       one micro-TLB (instantiated once per stream)     16 entries in flops
+vgd_atc_miss       miss table, agent requests, install and waiter   32 entries in flops,
+                   walk                                             waiters and links in
                                                                     vgd_ram_1r1w 576 deep
-vgd_atc_pin      pin and unpin queues, read-modify-write of counts  vgd_ram_1r1w 2,048 x 11
-vgd_atc_epoch    current epoch and four access counters             4 x 16-bit counters
-================ ================================================== ==========================
+vgd_atc_pin        pin and unpin queues, read-modify-write of       vgd_ram_1r1w 2,048 x 11
+                   counts
+vgd_atc_epoch      current epoch and four access counters           4 x 16-bit counters
+================== ================================================ ==========================
 
 An SRAM entry holds the PASID, the virtual page at its own size, the physical page,
 the page size and the read and write permissions (128 bits). One bank per way lets
 a fill write its entry in one cycle, because the RAM wrapper has no write mask. The
-set index is ``atc_set_index(pasid, vpn, size)`` from the package.
+set index is ``atc_set_index(pasid, vpn, size)`` from the package. The entry type,
+the SRAM operations and the pseudo-LRU functions are in ``vgd_atc_pkg``.
 
 SRAM pipeline
 -------------
 
 One operation is granted per cycle, in this order: invalidation work, fill read or
-fill write, inbound lookup, pre and record lookups. Invalidation work is held back
+fill write, inbound lookup, pre and record lookups, re-request read. Invalidation work is held back
 in a cycle that follows an invalidation grant whenever another requester waits, so
 it gets exactly one cycle in two under load. In the first stage the granted
 operation reads the set (or writes one bank for a fill). In the second stage the
@@ -48,16 +56,21 @@ inbound lookup    tag, size and write permission compare. A hit answers ``fill``
 pre or record     three reads in turn (2 MiB, 64 KiB, 4 KiB sets). The first read
                   with a permitted hit answers at once, the later ones are ignored.
                   A record hit is counted. After the third read without a hit the
-                  request goes to the miss table.
+                  request goes to the miss table. A fresh lookup never hits.
 fill read         finds an entry for the same page to replace in place
 INV_PROBE,        clears the matching ways of the set, the matching micro-TLB entries
-INV_SWEEP         and marks overlapping miss-table entries
-INV_GLOBAL        clears every valid bit and micro-TLB entry (no SRAM read)
+INV_SWEEP         and marks overlapping miss-table entries. Cleared pinned ways are
+                  marked for a re-request.
+INV_GLOBAL        clears every valid bit and micro-TLB entry (no SRAM read) and marks
+                  every valid pinned way for a re-request
+re-request read   copies the set's marked ways into the re-request row and unmarks
+                  them
 ================= ==================================================================
 
 A way matches invalidation work when the PASID matches (or ``pasid_valid`` is 0)
 and its page overlaps the work's range. The range is taken as aligned to its size,
-as ``ats_inv`` delivers it. ``work_done`` is asserted in the cycle after the second
+as ``ats_inv`` delivers it. The six-bit ``size_log2`` carries the whole address
+space (64) as 0, which masks every page bit. ``work_done`` is asserted in the cycle after the second
 stage, when the clears are visible. A hit is answered in the second stage, so a
 clear applied after the read always finds the answer already counted in the old
 epoch, and a read after the clear sees the cleared valid bit.
@@ -68,20 +81,28 @@ entry for each lookup still in flight, so a miss never finds the table full.
 Micro-TLBs
 ----------
 
-The lookup compares the stream's 16 entries with the request in the same cycle
-(PASID, size and page) and returns the physical page and the current epoch. A hit
-is counted in that cycle. A refill replaces an entry for the same page, else a free
-entry, else the round-robin victim. Only translations with write permission are
-installed, at the size the inbound request gave.
+The lookup compares the stream's 16 entries with the request in the same cycle and
+returns the physical page and the current epoch. An entry matches when its PASID
+is the request's, its size is the request's size or smaller, and it holds the
+request's page at its own size. A hit is counted in that cycle. A refill replaces an
+entry for the same page and size, else a free entry, else the round-robin victim.
+Only translations with write permission are installed, at the size the inbound
+request gave, or at the returned size when that is smaller.
+
+Installs are registered and reach the micro-TLBs in the cycle after the answer, so
+the second-stage compare does not drive the install. An install is dropped when an
+invalidation cleared in that same cycle covers its page, because the clear sees
+only the entries already written.
 
 Fills and replacement
 ---------------------
 
 A fill is installed only if the completion grants read or write permission. The
 way is chosen in the write cycle from flops: the entry for the same page found by
-the fill read, else the first invalid way, else the pseudo-LRU way among unpinned
-ways. A pin taken in the same cycle counts as pinned. If every way is valid and
-pinned the fill is not installed. A fill is dropped if its entry was hit by an
+the fill read, else the first invalid way not marked for a re-request, else the
+pseudo-LRU way among valid unpinned ways. A pin taken in the same cycle counts as
+pinned. If no way qualifies the fill is not installed. A marked way still holds the
+entry that its re-request needs, which is why it is not reused. A fill is dropped if its entry was hit by an
 invalidation since the completion was accepted, including one applied in the write
 cycle itself.
 
@@ -94,7 +115,9 @@ re-request, is held in a register for one cycle before the table is searched, so
 the search starts from flops. It then merges into an open entry of
 the same PASID whose key region (the inbound request's page size, or 4 KiB for pre
 and record lookups) contains its address. Otherwise it takes a free entry and a
-request is queued for ``ats_treq`` (id = entry index, ``no_write`` = 0).
+request is queued for ``ats_treq`` (id = entry index, ``no_write`` = 0). A fresh
+lookup merges only into an entry whose request has not yet been loaded for
+``ats_treq``.
 
 The free count drops when a miss enters that register and is given back if the
 miss merges. The lookup reservations therefore also cover the miss held there.
@@ -128,19 +151,37 @@ entry reopens with the first kept waiter's address, so they are requested again
 without needing another entry. A walk answer waits a cycle when the second stage
 answers on the same port, and a relink waits when a merge uses the link RAM.
 
-============================================ =================
-Waiter and completion                        Result
-============================================ =================
-error completion (UR or CA)                  FAULT
-needed permission missing                    NOT_PRESENT
-inbound, returned page smaller than its hint NOT_PRESENT
-pre with pin, fill not installed             NOPIN
-otherwise                                    HIT
-============================================ =================
+============================================== =================
+Waiter and completion                          Result
+============================================== =================
+error completion (UR or CA)                    FAULT
+needed permission missing                      NOT_PRESENT
+inbound, returned page smaller than its hint,  NOT_PRESENT
+page not in place
+pre with pin, fill not installed               NOPIN
+otherwise                                      HIT
+============================================== =================
 
 An inbound HIT returns the physical page at the hint size within the returned page,
 refills the micro-TLB and is counted in the epoch current at the answer. A record
 HIT is counted the same way.
+
+The inbound router combines the answer with the page-number bits below its hint
+size, and ``utlb.fill`` carries no page size. A returned page smaller than the hint
+is therefore answered HIT only when it is in place, that is when its physical page
+number equals the virtual one in the bits between the returned size and the hint.
+The answer is then the returned physical page, and the micro-TLB entry is installed
+at the returned size. A page that is not in place cannot be expressed to the router
+and is answered NOT_PRESENT.
+
+Fresh lookups
+-------------
+
+A pre or record lookup with ``fresh`` set follows the page request of its page, so
+neither a cached entry nor a request already sent may answer it. Its three SRAM
+reads never hit, and its miss merges only into an entry that has not sent its
+request. Otherwise it takes a new entry. Its completion is installed like any fill,
+so it replaces the entry for the same page found by the fill read.
 
 Pins and re-requests
 --------------------
@@ -151,11 +192,16 @@ bypass for an update of the slot written in the previous cycle. A flop per slot
 records a non-zero count for replacement. The counts are cleared in the 2,048
 cycles after reset, and ``pre.req_ready`` stays low until then.
 
-When an invalidation clears pinned ways, their translations are placed in a
-re-request buffer and requested once no invalidation work is pending (an earlier
-request would be made stale by the rest of the same invalidation). A second burst
-of pinned clears replaces re-requests not yet made. This costs only a later miss,
-because pins and re-requests do not affect correctness.
+When an invalidation clears pinned ways, each is marked in a flop per way
+(probes and sweeps mark the hit pinned ways of their set, a global invalidation
+every valid pinned way). The entry stays in the SRAM, and the fill victim choice
+skips marked ways, so no mark is ever lost. Once no invalidation work is pending or
+accepted, the lowest marked set is read through the SRAM port at the lowest
+priority. Its marked ways are unmarked and copied into a row register, and one
+re-request per cycle goes to the miss table while no second-stage miss needs it and
+the table has room beyond the lookup reservations. The next set is read when the
+row is empty. A request made while invalidation work is pending would be made stale
+by the rest of the same invalidation, which is why the reads wait.
 
 Epochs
 ------
@@ -186,7 +232,12 @@ Deviations and limits
   rate above one per cycle is not absorbed.
 * A completion granting read but not write permission is cached with its
   permissions. A write lookup treats it as a miss.
-* A global invalidation does not re-request pinned entries.
+* A returned page smaller than an inbound waiter's hint is taken only when it is in
+  place (see Miss table). The general case needs the page size in ``utlb.fill`` and
+  in the micro-TLB lookup answer, and the inbound router to place the page at that
+  size.
+* Re-requests wait while invalidation work keeps arriving, and their SRAM reads
+  take only cycles that no other operation wants.
 
 Verification
 ------------
@@ -196,7 +247,9 @@ table in 2 MiB regions of 4 KiB, 64 KiB or 2 MiB pages, answers requests after a
 random latency with back-pressure on ``ats_treq_ready``, and acts as the ATS engine
 (three probes for a range of at most 64 KiB, a 256-set sweep for a 2 MiB range,
 global). Every answer is checked against the current page table and the tables
-replaced by invalidations whose work is not yet all done. A translation from a
+replaced by invalidations whose work is not yet all done. An inbound answer is
+checked where the inbound router places it, with the page bits below the hint taken
+from the virtual page. A translation from a
 replaced table is an error from the cycle its last ``work_done`` is seen. The
 harness also models the four epoch counters and checks ``epoch``, ``epoch_idle``
 and the epoch of every counted answer each cycle.
@@ -217,6 +270,17 @@ case1_stale_region         invalidation in the 2 MiB region of an outstanding mi
 case2_covered_waiters      waiter outside the returned page requested at its own address
 case3_walk_invalidate      invalidation during the walk of 48 waiters
 case5_permission_upgrade   hit without write permission goes to the agent and is replaced
+fresh_lookup               fresh pre and record lookups skip the SRAM and a request sent
+                           before the page became present, and replace the cached entry
+fresh_merge                fresh lookups merge only into an entry whose request is unsent
+rerequest_bursts           two probe bursts and a region sweep clear ten pinned pages in
+                           several sets, and every one is requested again and installed
+global_rerequest           a global invalidation requests its pinned pages again, and no
+                           others
+pasid_rerequest            a whole-PASID sweep (``size_log2`` 0) clears only its PASID and
+                           requests its pinned pages again
+smaller_page               a 4 KiB page returned for a 2 MiB or 64 KiB hint is taken in
+                           place and installed at 4 KiB, one not in place is NOT_PRESENT
 reset_mid_traffic          reset in random traffic, lookup and record request in the first cycle
 random_seed_1 to 3         30,000 cycles each of random traffic, remaps and invalidations
 ========================== =============================================================

@@ -11,7 +11,7 @@ rules=(
   "stale_by_page@case1_stale_region@vgd_atc_miss.sv@& page_mask(PAGE_2M) & ~snoop_mask@& page_mask(entry_key[i]) & ~snoop_mask"
   "release_all@case2_covered_waiters@vgd_atc_miss.sv@assign node_keep = !engine_usable || !node_covered;@assign node_keep = !engine_usable;"
   "count_at_completion@case3_walk_invalidate@vgd_atc_miss.sv@assign node_keep = !engine_usable || !node_covered;@assign node_keep = !node_covered;"
-  "hit_ignores_permission@case5_permission_upgrade@vgd_atc.sv@&& (b_probe_req.need_write ? row[way].write : row[way].read)@&& 1'b1"
+  "hit_ignores_permission@case5_permission_upgrade@vgd_atc_lookup.sv@&& (b_probe_req.need_write ? row[way].write : row[way].read)@&& 1'b1"
 )
 
 status=0
