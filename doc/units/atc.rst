@@ -40,9 +40,9 @@ SRAM pipeline
 -------------
 
 One operation is granted per cycle, in this order: invalidation work, fill read or
-fill write, inbound lookup, pre and record lookups, re-request read. Invalidation work is held back
-in a cycle that follows an invalidation grant whenever another requester waits, so
-it gets exactly one cycle in two under load. In the first stage the granted
+fill write, inbound lookup, pre and record lookups, re-request read. Invalidation
+work is held back in a cycle that follows an invalidation grant whenever another
+requester waits, so it gets exactly one cycle in two under load. In the first stage the granted
 operation reads the set (or writes one bank for a fill). In the second stage the
 row is compared with the valid bits as they stand in that cycle, and the result is
 applied.
@@ -70,8 +70,8 @@ re-request read   copies the set's marked ways into the re-request row and unmar
 A way matches invalidation work when the PASID matches (or ``pasid_valid`` is 0)
 and its page overlaps the work's range. The range is taken as aligned to its size,
 as ``ats_inv`` delivers it. The six-bit ``size_log2`` carries the whole address
-space (64) as 0, which masks every page bit. ``work_done`` is asserted in the cycle after the second
-stage, when the clears are visible. A hit is answered in the second stage, so a
+space (64) as 0, which masks every page bit. ``work_done`` is asserted in the cycle
+after the second stage, when the clears are visible. A hit is answered in the second stage, so a
 clear applied after the read always finds the answer already counted in the old
 epoch, and a read after the clear sees the cleared valid bit.
 
@@ -102,9 +102,9 @@ way is chosen in the write cycle from flops: the entry for the same page found b
 the fill read, else the first invalid way not marked for a re-request, else the
 pseudo-LRU way among valid unpinned ways. A pin taken in the same cycle counts as
 pinned. If no way qualifies the fill is not installed. A marked way still holds the
-entry that its re-request needs, which is why it is not reused. A fill is dropped if its entry was hit by an
-invalidation since the completion was accepted, including one applied in the write
-cycle itself.
+entry that its re-request needs, which is why it is not reused. A fill is dropped
+if its entry was hit by an invalidation since the completion was accepted,
+including one applied in the write cycle itself.
 
 Miss table
 ----------
@@ -112,8 +112,8 @@ Miss table
 Each entry holds the PASID, the requested page, the merge key size, the completion
 and the head and tail of its waiter list. A miss from the second stage, or a
 re-request, is held in a register for one cycle before the table is searched, so
-the search starts from flops. It then merges into an open entry of
-the same PASID whose key region (the inbound request's page size, or 4 KiB for pre
+the search starts from flops. It then merges into an open entry of the same PASID
+whose key region (the inbound request's page size, or 4 KiB for pre
 and record lookups) contains its address. Otherwise it takes a free entry and a
 request is queued for ``ats_treq`` (id = entry index, ``no_write`` = 0). A fresh
 lookup merges only into an entry whose request has not yet been loaded for
@@ -207,7 +207,9 @@ Epochs
 ------
 
 The counters take up to three increments (micro-TLB hit, inbound fill HIT, record
-HIT, all in the current epoch) and three releases per cycle. ``epoch_idle[e]`` is
+HIT, all in the current epoch) and three releases per cycle. Releases are
+registered at the ports, because they arrive late in the cycle from the inbound
+router, and reach the counters one cycle after their handshake. ``epoch_idle[e]`` is
 counter e equal to zero. ``advance`` moves to the next epoch only if that epoch is
 idle, and is ignored otherwise.
 
@@ -251,7 +253,8 @@ replaced by invalidations whose work is not yet all done. An inbound answer is
 checked where the inbound router places it, with the page bits below the hint taken
 from the virtual page. A translation from a
 replaced table is an error from the cycle its last ``work_done`` is seen. The
-harness also models the four epoch counters and checks ``epoch``, ``epoch_idle``
+harness also models the four epoch counters, with releases taking effect a cycle
+after their handshake, and checks ``epoch``, ``epoch_idle``
 and the epoch of every counted answer each cycle.
 
 ========================== =============================================================
@@ -284,6 +287,8 @@ smaller_page               a 4 KiB page returned for a 2 MiB or 64 KiB hint is t
 reset_mid_traffic          reset in random traffic, lookup and record request in the first cycle
 random_seed_1 to 3         30,000 cycles each of random traffic, remaps and invalidations
 ========================== =============================================================
+
+The random tests also send fresh pre and record lookups (one in eight).
 
 ``dv/unit/atc/plan_rules.sh`` applies the earlier rule for each of the four review
 cases to a copy of the RTL and checks that the case's test fails on it. It is not

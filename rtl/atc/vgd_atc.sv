@@ -145,6 +145,12 @@ module vgd_atc
   logic count_lookup;
   logic count_fill;
   logic count_record;
+  logic release_mem_valid;
+  logic [EPOCH_W-1:0] release_mem_epoch;
+  logic release_up_valid;
+  logic [EPOCH_W-1:0] release_up_epoch;
+  logic release_record_valid;
+  logic [EPOCH_W-1:0] release_record_epoch;
   logic pin_valid;
   logic [SLOT_W-1:0] pin_slot;
 
@@ -491,6 +497,25 @@ module vgd_atc
   assign release_up.ready = active;
   assign release_record.ready = active;
 
+  // releases arrive late from the inbound router, so they reach the counters a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_mem_valid <= 1'b0;
+      release_up_valid <= 1'b0;
+      release_record_valid <= 1'b0;
+    end else begin
+      release_mem_valid <= release_mem.valid && active;
+      release_up_valid <= release_up.valid && active;
+      release_record_valid <= release_record.valid && active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_mem_epoch <= release_mem.data;
+    release_up_epoch <= release_up.data;
+    release_record_epoch <= release_record.data;
+  end
+
   vgd_atc_epoch #(
       .COUNT_W(COUNT_W)
   ) u_epoch (
@@ -499,12 +524,12 @@ module vgd_atc
       .count_lookup(count_lookup),
       .count_fill(count_fill),
       .count_record(count_record),
-      .release_mem(release_mem.valid && active),
-      .release_mem_epoch(release_mem.data),
-      .release_up(release_up.valid && active),
-      .release_up_epoch(release_up.data),
-      .release_record(release_record.valid && active),
-      .release_record_epoch(release_record.data),
+      .release_mem(release_mem_valid),
+      .release_mem_epoch(release_mem_epoch),
+      .release_up(release_up_valid),
+      .release_up_epoch(release_up_epoch),
+      .release_record(release_record_valid),
+      .release_record_epoch(release_record_epoch),
       .advance(inv.advance),
       .epoch(epoch),
       .epoch_idle(inv.epoch_idle),

@@ -47,22 +47,16 @@ module vgd_atc_epoch
       for (int e = 0; e < NUM_EPOCHS; e++) begin
         logic [1:0] increments;
         logic [1:0] decrements;
-        logic [COUNT_W-1:0] without_lookup;
-        logic [COUNT_W-1:0] with_lookup;
 
         increments = '0;
         decrements = '0;
         if (epoch == EPOCH_W'(e)) begin
-          increments = 2'(count_fill) + 2'(count_record);
+          increments = 2'(count_lookup) + 2'(count_fill) + 2'(count_record);
         end
         decrements = 2'(release_mem && (release_mem_epoch == EPOCH_W'(e)))
             + 2'(release_up && (release_up_epoch == EPOCH_W'(e)))
             + 2'(release_record && (release_record_epoch == EPOCH_W'(e)));
-
-        // the micro-TLB hit arrives late from the inbound router, so it only selects between two sums
-        without_lookup = count[e] + COUNT_W'(increments) - COUNT_W'(decrements);
-        with_lookup = count[e] + COUNT_W'(3'(increments) + 3'd1) - COUNT_W'(decrements);
-        count[e] <= (count_lookup && (epoch == EPOCH_W'(e))) ? with_lookup : without_lookup;
+        count[e] <= count[e] + COUNT_W'(increments) - COUNT_W'(decrements);
       end
     end
   end

@@ -153,6 +153,7 @@ class Bench {
   std::deque<Pending> agent_ready;
   std::vector<Release> releases;
   std::vector<Release> fresh_releases;
+  std::vector<int> releases_taken;  // reach the counters one cycle after acceptance
   std::vector<Unpin> unpins;
   bool hold_pins = false;
   std::vector<unsigned> held_pins;
@@ -417,6 +418,7 @@ class Bench {
     agent_ready.clear();
     releases.clear();
     fresh_releases.clear();
+    releases_taken.clear();
     unpins.clear();
     held_pins.clear();
     pin_counts.clear();
@@ -770,8 +772,10 @@ class Bench {
       treq_vpns.push_back(d->treq_vpn);
     }
     if (d->tcpl_valid && d->tcpl_ready) agent_outstanding.erase(int(d->tcpl_id));
+    for (int e : releases_taken) epoch_count[e]--;
+    releases_taken.clear();
     for (auto& r : offered_releases) {
-      if (d->release_ready) epoch_count[r.epoch]--;
+      if (d->release_ready) releases_taken.push_back(r.epoch);
       else later_releases.push_back(r);
     }
     for (auto& u : offered) {
@@ -832,7 +836,10 @@ class Bench {
   }
 
   void settle_releases() {
-    for (int i = 0; i < 2000 && (!releases.empty() || !unpins.empty()) && error.empty(); i++) step();
+    for (int i = 0; i < 2000 && (!releases.empty() || !releases_taken.empty() || !unpins.empty()) && error.empty();
+         i++) {
+      step();
+    }
   }
 
  private:
@@ -1472,8 +1479,13 @@ void random_traffic(Bench& b, int cycles, int reset_at) {
       int hint = b.hint_for(hot_pasid[s], vpn);
       b.present_lookup(s, hot_pasid[s], vpn, hint);
     }
-    if (pick >= 600 && pick < 650) b.issue_pre(hot_pasid[s], hot[s] + b.rng() % 2, b.rng() % 10 != 0, b.rng() % 2);
-    if (pick >= 650 && pick < 670) b.issue_record(hot_pasid[s], hot[s]);
+    if (pick >= 600 && pick < 650) {
+      uint64_t vpn = hot[s] + b.rng() % 2;
+      bool need_write = b.rng() % 10 != 0;
+      bool pin = b.rng() % 2;
+      b.issue_pre(hot_pasid[s], vpn, need_write, pin, b.rng() % 8 == 0);
+    }
+    if (pick >= 650 && pick < 670) b.issue_record(hot_pasid[s], hot[s], b.rng() % 8 == 0);
     if (pick == 700 && b.work_queue.size() < 8) {
       uint32_t pasid = (b.rng() & 1) ? PASID_A : PASID_B;
       uint64_t vpn = region_vpn(int(b.rng() % 4)) + b.rng() % 512;
