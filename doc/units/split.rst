@@ -12,16 +12,31 @@ Structure
 Per-request state is kept in memories indexed by RID, so the splitter can hold
 every request the ring front end can send and a stalled drive never blocks
 intake. A request is always in exactly one place: the run queue, a translation
-slot, the engine, or one wait list.
+slot, the engine, one wait list, or parked on a page request.
+
+============================ ======================================================
+Module                       Contents
+============================ ======================================================
+``vgd_split``                intake, tables, engine, output queues
+``vgd_split_xlate``          translation slots, lookup issue, answer queue
+``vgd_split_cutter``         command length, block count, next row sums
+``vgd_split_lists``          wait lists, their links and wake conditions
+``vgd_split_tags``           tag free list and control-class tags
+``vgd_split_table``          memory with a registered write stage
+``vgd_split_fifo``           memory-backed FIFO with the head fetched ahead
+``vgd_split_pkg``            row and answer types shared by these modules
+============================ ======================================================
 
 ================ ================= ================================================
 Memory           Size              Contents
 ================ ================= ================================================
 context          1,024 x 220 bits  opcode, drive, nsid, PASID, next VA, next SLBA,
                                    bytes left
-lookup           1,024 x 73 bits   PASID, page to look up next, cpl_va checked
+lookup           1,024 x 74 bits   PASID, page to look up next, cpl_va checked,
+                                   fresh
 run queue        1,024 x 10 bits   RIDs waiting for a translation slot
 wait links       1,024 x 10 bits   next RID in the same wait list
+page responses   32 x 12 bits      page responses not yet handled (flops)
 tag free list    1,024 x 16 bits   free tags 0 to 1015 with their generation
 tag generations  1,024 x 6 bits    generation of each main tag as last given out
 ================ ================= ================================================
@@ -49,17 +64,22 @@ popped from the run queue takes the lowest free slot, its lookup row is read,
 and the request goes out on ``xlate`` with the slot number as its ID and
 ``need_write`` set. The first lookup of a request is of cpl_va with ``pin`` clear.
 Every later lookup is of the page of the next command start with ``pin`` set.
+``fresh`` is set only on the first lookup after a successful page request.
 Answers go into a 32-entry queue with the RID and phase of their slot. A slot is
 freed only when the engine takes its answer, which bounds the queue.
 
 Engine
 ------
 
-One engine handles answers and wake-ups one at a time, alternating between the
-two when both are waiting. An answer that hits takes four cycles: the context row
-is read, the page, window and MDTS limits are registered, the command length,
-block count and last and low-half flags are registered, and the command is
-committed or parked. Other answers are handled in the read cycle.
+One engine handles page responses, answers and wake-ups one at a time. Page
+responses go first, and answers and wake-ups alternate when both are waiting. An
+answer that hits takes five cycles: the context row is read, the page, window and
+MDTS limits are registered, the command length, block count and last and
+low-half flags are registered, the command is committed or parked, and the next
+context and lookup rows are written. The next row's address, SLBA and byte count
+are summed while the commit is offered and written in the cycle after it, which
+keeps the 64-bit adders off the path from the reservation grant. Other answers
+are handled in the read cycle.
 
 The command ends at the first of the request end, the end of the translation
 page holding its first byte, the next 128 KiB virtual boundary and the drive's
@@ -77,8 +97,9 @@ Commit follows this order:
 #. The reservation is offered on ``sq_reserve`` for one cycle.
 #. When it is granted, in the same cycle the tag is taken, ``tag_write`` is
    loaded into its output register, and the command and its cut are pushed into
-   two-entry output queues. The context and lookup rows advance and the RID
-   returns to the run queue, unless this was the final command.
+   two-entry output queues.
+#. In the next cycle the context and lookup rows advance and the RID returns to
+   the run queue, unless this was the final command.
 
 ``tag_write`` is valid in the cycle after the grant, which is the first cycle in
 which the command can be offered to sub. Sub holds an accepted command for two
@@ -94,9 +115,10 @@ slot is always used in that cycle and no reservation is ever returned.
 Wait lists
 ----------
 
-Ten linked lists share the wait-link memory: one per drive for SQ space, one for
-tags and one for NOPIN answers. Waking a list moves its head RID to the run
-queue.
+Eleven linked lists share the wait-link memory: one per drive for SQ space, one
+for tags, one for NOPIN answers and one for page requests. Waking a list moves
+its head RID to the run queue, except for the page list, whose head is sent on
+``page_req``. Lists are woken in turn, one wake every two cycles at most.
 
 =========== ==========================================================================
 List        Woken when
@@ -104,6 +126,7 @@ List        Woken when
 SQ, drive d a tag last used by drive d is freed, or every 256 cycles
 tag         the main free list is not empty, or a control tag has been freed
 NOPIN       once per freed tag and once every 256 cycles (credit counter up to 31)
+page        the ``page_req`` register is empty
 =========== ==========================================================================
 
 The splitter does not see the SQ head, so the freed tag of a drive stands in for
@@ -117,21 +140,48 @@ Answer                  cpl_va check               data page
 ======================= ========================== ==================================
 HIT                     request goes on            command cut and committed
 NOPIN                   request goes on            RID joins the NOPIN list
-NOT_PRESENT, FAULT      cut halt=1, last=1         cut command=0, last=1, status
+NOT_PRESENT             page request               page request
+FAULT                   cut halt=1, last=1         cut command=0, last=1, status
                                                    TRANSLATION_FAULT
 ======================= ========================== ==================================
 
-Commands already issued for a failing request still complete. Page requests are
-not built, so a data page that is not present ends the request at once.
+Commands already issued for a failing request still complete.
+
+Page requests
+-------------
+
+A NOT_PRESENT answer, for the cpl_va check or for a data page, puts the RID on
+the page list. It holds no translation slot, pin, tag or SQ reservation there.
+The list is served in order. When the ``page_req`` register is empty, the head is
+woken, its lookup row is read, and ``page_req`` is loaded with:
+
+=========== ================================================
+Field       Value
+=========== ================================================
+waiter      {1'b0, RID}
+pasid       PASID of the request
+vpn         the page that answered NOT_PRESENT
+write       1
+=========== ================================================
+
+After the handshake the RID is parked until ``page_rsp`` names it. Waiters
+{1'b1, tag} are reserved for replays. ``page_rsp.ready`` is high from the second
+cycle after reset. Responses wait in a 32-entry queue, which cannot overflow
+because the ATS engine holds at most 32 page requests. On success the lookup
+row is rewritten with ``fresh`` set and the RID returns to the run queue. Every
+answer that hits or gives NOPIN rewrites the row with ``fresh`` clear, so only
+one lookup is fresh. On failure the request ends as on a FAULT answer: a halt
+cut for the cpl_va check, and otherwise a cut with command=0, last=1 and status
+TRANSLATION_FAULT.
 
 Throughput
 ----------
 
-An answer that hits commits in four engine cycles plus one idle cycle. The
+An answer that hits commits in five engine cycles plus one idle cycle. The
 translation path issues a lookup every three cycles. In the
 ``split_32_concurrent_large_requests`` test of ``dv/unit/split/run.sh`` (ATC
-latency up to 40 cycles, tag returns up to 2,000 cycles) the splitter cut 6,172
-commands in 47,382 cycles, about one command per 7.7 cycles against the one per
+latency up to 40 cycles, tag returns up to 2,000 cycles) the splitter cut 6,762
+commands in 57,952 cycles, about one command per 8.6 cycles against the one per
 49 cycles needed at 28 GB/s of 4 KiB commands.
 
 Assertions
@@ -159,20 +209,30 @@ a_lookup_write_settled        after its write
 a_tag_write_first             a command is offered no earlier than the
                               ``tag_write`` of its tag and generation
 a_cut_shape                   a halt cut is last and carries no command
+a_page_req_stable,            ``page_req`` stays stable until taken and always
+a_page_req_shape              asks for write access
+a_page_rsp_ready              ``page_rsp.ready`` is high after the first cycle
+a_response_room               a page response always finds room in its queue
 ============================= ===================================================
 
 Unit testbench
 --------------
 
-``dv/unit/split/run.sh`` builds the unit with its checker and runs six tests on
+``dv/unit/split/run.sh`` builds the unit with its checker and runs ten tests on
 fixed seeds. The harness models the ATC (random latency, page sizes of 4 KiB,
-64 KiB and 2 MiB per 2 MiB region, NOPIN, NOT_PRESENT and FAULT), the submission
-engine (reservations granted at random, one drive can be stalled) and the
-completion engine (tags freed after a random delay, with their pins). Every
+64 KiB and 2 MiB per 2 MiB region, NOPIN, NOT_PRESENT and FAULT), the ATS engine's
+page requests (a credit limit, random ready, responses after a random delay),
+the submission engine (reservations granted at random, one drive can be
+stalled) and the completion engine (tags freed after a random delay, with their
+pins). A page that is not present answers NOT_PRESENT until a page request for it
+succeeds. In a fault region the answer is NOT_PRESENT or FAULT, and the page
+request fails. Every
 ``tag_write``, command and cut is compared with an independent cutting model
 built from the request when it is created. The harness also checks tag
 uniqueness and generations, the low-half rule, and that every pin taken is
-dropped exactly once by ``unpin`` or by the completion model.
+dropped exactly once by ``unpin`` or by the completion model. Page requests are
+checked against the order of NOT_PRESENT answers, their PASID and page, and the
+``fresh`` bit of every lookup against the page responses given.
 
 ===================================== ==============================================
 Test                                  Content
@@ -185,4 +245,11 @@ split_stalled_drive_wait_list         drive 0 refuses every reservation while 20
                                       requests on the other drives complete
 split_reset_mid_traffic               three resets under traffic, then a request
                                       offered in the first cycle after reset
+split_page_request_success            200 requests, 60% with a data page and 20%
+                                      with cpl_va not present, all found
+split_page_request_failure            200 requests with fault regions, half of whose
+                                      answers are NOT_PRESENT and fail
+split_page_request_credits            two credits and 30% ready on ``page_req``;
+                                      the limit must be reached
+split_cpl_va_page_request             cpl_va not present, found or failing
 ===================================== ==============================================

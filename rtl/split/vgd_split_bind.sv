@@ -34,5 +34,11 @@ bind vgd_split vgd_split_checker u_checker (
     .cut_data(cut.data),
     .unpin_valid(unpin.valid),
     .unpin_ready(unpin.ready),
-    .unpin_data(unpin.data)
+    .unpin_data(unpin.data),
+    .page_req_valid(page_req.valid),
+    .page_req_ready(page_req.ready),
+    .page_req_data(page_req.data),
+    .page_rsp_valid(page_rsp.valid),
+    .page_rsp_ready(page_rsp.ready),
+    .response_room(response_room)
 );

@@ -39,7 +39,14 @@ module vgd_split_checker
     input cut_t                  cut_data,
     input logic                  unpin_valid,
     input logic                  unpin_ready,
-    input logic     [SLOT_W-1:0] unpin_data
+    input logic     [SLOT_W-1:0] unpin_data,
+
+    input logic      page_req_valid,
+    input logic      page_req_ready,
+    input page_req_t page_req_data,
+    input logic      page_rsp_valid,
+    input logic      page_rsp_ready,
+    input logic      response_room
 );
   // handshakes
   a_request_held_in_init :
@@ -62,6 +69,20 @@ module vgd_split_checker
   assert property (@(posedge clk) disable iff (!rst_n) unpin_valid && !unpin_ready |=> unpin_valid && $stable(
       unpin_data
   ));
+
+  a_page_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_req_valid && !page_req_ready |=> page_req_valid && $stable(
+      page_req_data
+  ));
+  a_page_req_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) page_req_valid |-> page_req_data.write);
+
+  // page responses are taken in every cycle after the first and always find room
+  a_page_rsp_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> page_rsp_ready);
+  a_response_room :
+  assert property (@(posedge clk) disable iff (!rst_n) page_rsp_valid && page_rsp_ready |-> response_room);
 
   // answers never lost and the run queue never overflows
   a_answer_room :

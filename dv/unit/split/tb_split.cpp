@@ -58,6 +58,13 @@ struct Request {
   int nlb;
   bool cpl_fault = false;
   uint64_t fault_vpn = ~0ull;
+  // pages that are not present until a page request succeeds
+  bool cpl_absent = false;
+  uint64_t absent_vpn = ~0ull;
+  bool expect_fresh = false;
+  bool page_asked = false, page_success = false;
+  uint64_t page_vpn = 0;
+  int page_requests = 0;
   std::vector<Cmd> expect;
   bool ends_in_fault = false;
   size_t cut_commands = 0, tag_writes = 0;
@@ -102,8 +109,17 @@ class Bench {
 
   struct Answer {
     uint64_t at;
-    int id, result, page_size, slot;
+    int id, result, page_size, slot, rid;
   };
+  struct PageResponse {
+    uint64_t at;
+    int waiter, success;
+  };
+  std::deque<PageResponse> page_responses;
+  std::deque<int> page_order;  // rids answered not present, in answer order
+  double p_page_ready = 0.8;
+  int page_credits = 16, page_delay_max = 200, pages_outstanding = 0, pages_max = 0;
+  uint64_t page_requests = 0, page_failures = 0, fresh_lookups = 0;
   std::vector<Answer> answers;
   std::map<int, int> pins;  // slot -> count
   int next_slot = 0;
@@ -167,7 +183,8 @@ class Bench {
     }
   }
 
-  Request make_request(int drive, uint64_t bytes_hint, double p_fault, double p_cpl_fault) {
+  Request make_request(int drive, uint64_t bytes_hint, double p_fault, double p_cpl_fault, double p_absent = 0,
+                       double p_cpl_absent = 0) {
     Request r{};
     r.rid = free_rids.back();
     free_rids.pop_back();
@@ -184,6 +201,8 @@ class Bench {
     r.cpl_va = (rng_() & 0xffffffffffull) << 4;
     r.cpl_fault = chance(p_cpl_fault);
     if (chance(p_fault)) r.fault_vpn = (r.dst_va + (rng_() % r.bytes)) >> 12;
+    if (chance(p_absent)) r.absent_vpn = (r.dst_va + (rng_() % r.bytes)) >> 12;
+    r.cpl_absent = !r.cpl_fault && chance(p_cpl_absent);
     plan(r);
     return r;
   }
@@ -212,6 +231,8 @@ class Bench {
     top_->command_ready = 0;
     top_->cut_ready = 0;
     top_->tag_free_valid = 0;
+    top_->page_req_ready = 0;
+    top_->page_rsp_valid = 0;
     for (int i = 0; i < cycles; i++) {
       top_->clk = 0;
       top_->eval();
@@ -228,6 +249,9 @@ class Bench {
     frees.clear();
     tag_write_fifo.clear();
     outstanding_xlate = 0;
+    page_responses.clear();
+    page_order.clear();
+    pages_outstanding = 0;
     for (int t = 0; t < kTags; t++) {
       tag_used[t] = false;
       tag_gen[t] = 0;
@@ -284,6 +308,14 @@ class Bench {
       top_->tag_free_data = frees.front().second;
     }
 
+    // page requests: a credit limit as in the ATS engine, then a delayed response
+    top_->page_req_ready = pages_outstanding < page_credits && chance(p_page_ready);
+    top_->page_rsp_valid = 0;
+    if (!page_responses.empty() && page_responses.front().at <= cycle) {
+      top_->page_rsp_valid = 1;
+      top_->page_rsp_data = uint32_t(page_responses.front().success) | (uint32_t(page_responses.front().waiter) << 1);
+    }
+
     top_->clk = 0;
     top_->eval();
     reserve_drive = int(top_->reserve_drive);
@@ -297,15 +329,27 @@ class Bench {
     bool cut_fire = top_->cut_valid && top_->cut_ready;
     bool free_fire = top_->tag_free_valid && top_->tag_free_ready;
     if (top_->tag_free_valid && !top_->tag_free_ready && since_reset > 1100) return fail("tag_free refused after init");
+    if (!top_->page_rsp_ready && since_reset > 1) return fail("page_rsp not ready out of reset");
+    bool page_req_fire = top_->page_req_valid && top_->page_req_ready;
+    bool page_rsp_fire = top_->page_rsp_valid && top_->page_rsp_ready;
+    uint64_t preq_waiter = 0, preq_pasid = 0, preq_vpn = 0, preq_write = 0;
+    if (page_req_fire) {
+      auto& w = top_->page_req_data;
+      preq_write = get_bits(w, 0, 1);
+      preq_vpn = get_bits(w, 1, 52);
+      preq_pasid = get_bits(w, 53, 20);
+      preq_waiter = get_bits(w, 73, 11);
+    }
 
     uint64_t xreq_vpn = 0;
-    int xreq_id = 0, xreq_pasid = 0, xreq_pin = 0, xreq_write = 0;
+    int xreq_id = 0, xreq_pasid = 0, xreq_pin = 0, xreq_write = 0, xreq_fresh = 0;
     if (xlate_fire) {
-      xreq_pin = int(get_bits(top_->xlate_req, 0, 1));
-      xreq_write = int(get_bits(top_->xlate_req, 1, 1));
-      xreq_vpn = get_bits(top_->xlate_req, 2, 52);
-      xreq_pasid = int(get_bits(top_->xlate_req, 54, 20));
-      xreq_id = int(get_bits(top_->xlate_req, 74, 5));
+      xreq_fresh = int(get_bits(top_->xlate_req, 0, 1));
+      xreq_pin = int(get_bits(top_->xlate_req, 1, 1));
+      xreq_write = int(get_bits(top_->xlate_req, 2, 1));
+      xreq_vpn = get_bits(top_->xlate_req, 3, 52);
+      xreq_pasid = int(get_bits(top_->xlate_req, 55, 20));
+      xreq_id = int(get_bits(top_->xlate_req, 75, 5));
     }
     int unpin_slot = unpin_fire ? int(top_->unpin_data) : 0;
     std::vector<uint64_t> tw;
@@ -329,16 +373,26 @@ class Bench {
     cycle++;
 
     if (answer_index >= 0) {
+      if (answers[answer_index].result == 2) page_order.push_back(answers[answer_index].rid);
       answers.erase(answers.begin() + answer_index);
       outstanding_xlate--;
     }
+    if (page_rsp_fire) {
+      PageResponse p = page_responses.front();
+      page_responses.pop_front();
+      pages_outstanding--;
+      int rid = p.waiter & 1023;
+      if (!live.count(rid)) return fail("page response for a request not live");
+      if (p.success) live[rid].expect_fresh = true;
+    }
+    if (page_req_fire && !on_page_request(preq_waiter, preq_pasid, preq_vpn, preq_write)) return false;
     if (request_fire) {
       if (live.count(current.rid)) return fail("rid reused while live");
       live[current.rid] = current;
       pasid_rid[current.pasid] = current.rid;
       request_busy = false;
     }
-    if (xlate_fire && !on_xlate(xreq_id, xreq_pasid, xreq_vpn, xreq_pin, xreq_write)) return false;
+    if (xlate_fire && !on_xlate(xreq_id, xreq_pasid, xreq_vpn, xreq_pin, xreq_write, xreq_fresh)) return false;
     if (unpin_fire) {
       if (pins[unpin_slot] <= 0) return fail("unpin of a slot with no pin");
       pins[unpin_slot]--;
@@ -356,7 +410,35 @@ class Bench {
     return true;
   }
 
-  bool on_xlate(int id, int pasid, uint64_t vpn, int pin, int need_write) {
+  bool on_page_request(uint64_t waiter, uint64_t pasid, uint64_t vpn, uint64_t write) {
+    if (waiter >> 10) return fail("page request waiter of a replay");
+    int rid = int(waiter);
+    if (page_order.empty() || page_order.front() != rid) return fail("page request out of order");
+    page_order.pop_front();
+    if (!live.count(rid)) return fail("page request for a request not live");
+    Request& r = live[rid];
+    if (!r.page_asked) return fail("page request without a not-present answer");
+    if (!write || int(pasid) != r.pasid || vpn != r.page_vpn) return fail("page request fields");
+    r.page_asked = false;
+    page_requests++;
+    r.page_requests++;
+    if (++pages_outstanding > pages_max) pages_max = pages_outstanding;
+    if (!r.page_success) page_failures++;
+    page_responses.push_back({cycle + 1 + uint64_t(rnd(page_delay_max)), rid, r.page_success ? 1 : 0});
+    std::stable_sort(page_responses.begin(), page_responses.end(),
+                     [](const PageResponse& a, const PageResponse& b) { return a.at < b.at; });
+    return true;
+  }
+
+  // a not-present answer; the page request that follows succeeds only outside a fault
+  void absent(Request& r, Answer& a, uint64_t vpn, bool success) {
+    a.result = 2;
+    r.page_asked = true;
+    r.page_vpn = vpn;
+    r.page_success = success;
+  }
+
+  bool on_xlate(int id, int pasid, uint64_t vpn, int pin, int need_write, int fresh) {
     if (!need_write) return fail("translation without need_write");
     if (++outstanding_xlate > 32) return fail("more than 32 translations outstanding");
     for (auto& a : answers)
@@ -364,15 +446,30 @@ class Bench {
     auto it = pasid_rid.find(pasid);
     if (it == pasid_rid.end() || !live.count(it->second)) return fail("translation for unknown pasid");
     Request& r = live[it->second];
-    Answer a{cycle + 1 + uint64_t(rnd(atc_latency_max)), id, 0, 0, 0};
+    if (fresh != int(r.expect_fresh)) return fail(fresh ? "fresh lookup without a page response" : "lookup after a page response not fresh");
+    if (fresh) fresh_lookups++;
+    r.expect_fresh = false;
+    Answer a{cycle + 1 + uint64_t(rnd(atc_latency_max)), id, 0, 0, 0, r.rid};
     if (!pin) {
       if (vpn != (r.cpl_va >> 12)) return fail("unpinned lookup not of cpl_va");
-      a.result = r.cpl_fault ? 2 + rnd(2) : (chance(0.2) ? 1 : 0);
+      if (r.cpl_fault) {
+        if (rnd(2)) absent(r, a, vpn, false);
+        else a.result = 3;
+      } else if (r.cpl_absent && !fresh) {
+        absent(r, a, vpn, true);
+      } else {
+        a.result = chance(0.2) ? 1 : 0;
+      }
     } else {
       uint64_t va = vpn << 12;
       if (va < (r.dst_va & ~0xfffull) || va >= r.dst_va + r.bytes) return fail("pinned lookup outside the request");
-      if (vpn >= r.fault_vpn) a.result = 2 + rnd(2);
-      else if (chance(p_nopin)) a.result = 1;
+      if (vpn >= r.fault_vpn) {
+        if (rnd(2)) absent(r, a, vpn, false);
+        else a.result = 3;
+      } else if (vpn >= r.absent_vpn && !fresh) {
+        absent(r, a, vpn, true);
+        r.absent_vpn = ~0ull;
+      } else if (chance(p_nopin)) a.result = 1;
       else {
         a.result = 0;
         a.page_size = page_size_of(va);
@@ -466,7 +563,9 @@ class Bench {
     return fail("watchdog: not finished after " + std::to_string(limit) + " cycles (live " + std::to_string(live.size()) + ")");
   }
 
-  bool quiet() const { return live.empty() && pending_requests.empty() && !request_busy && frees.empty(); }
+  bool quiet() const {
+    return live.empty() && pending_requests.empty() && !request_busy && frees.empty() && page_responses.empty();
+  }
 
   bool final_checks() {
     for (int i = 0; i < 64; i++)
@@ -588,6 +687,35 @@ Result test_reset(uint32_t seed) {
   return verdict(b, ok);
 }
 
+// page requests: absent pages, failures, credit back-pressure and the cpl_va check
+Result test_pages(uint32_t seed, int count, double p_fault, double p_cpl_fault, double p_absent, double p_cpl_absent,
+                  int credits, double p_ready) {
+  Bench b(seed);
+  b.configure();
+  b.reset(4);
+  b.page_credits = credits;
+  b.p_page_ready = p_ready;
+  bool ok = true;
+  for (int i = 0; i < count && ok; i++) {
+    while (b.free_rids.size() < 2 && ok) ok = b.cycle_once();
+    b.pending_requests.push_back(
+        b.make_request(b.rnd(kDrives), random_size(b), p_fault, p_cpl_fault, p_absent, p_cpl_absent));
+    for (int k = 0; k < 10 && ok; k++) ok = b.cycle_once();
+  }
+  ok = ok && b.run_until([&] { return b.quiet(); }, 2000000) && b.final_checks();
+  if (ok) {
+    printf("  info: %llu page requests, %llu failed, %llu fresh lookups, at most %d outstanding\n",
+           (unsigned long long)b.page_requests, (unsigned long long)b.page_failures,
+           (unsigned long long)b.fresh_lookups, b.pages_max);
+    if (b.page_requests == 0) return {false, "no page request was made"};
+    if (b.fresh_lookups != b.page_requests - b.page_failures) return {false, "fresh lookups do not match successes"};
+    if ((p_fault > 0 || p_cpl_fault > 0) && b.page_failures == 0) return {false, "no page request failed"};
+    if (b.pages_max > credits) return {false, "more page requests outstanding than credits"};
+    if (credits < 4 && b.pages_max < credits) return {false, "credit limit never reached"};
+  }
+  return verdict(b, ok);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -603,6 +731,10 @@ int main(int argc, char** argv) {
       {"split_32_concurrent_large_requests", [] { return test_concurrent(24); }},
       {"split_stalled_drive_wait_list", [] { return test_stalled_drive(25); }},
       {"split_reset_mid_traffic", [] { return test_reset(26); }},
+      {"split_page_request_success", [] { return test_pages(27, 200, 0, 0, 0.6, 0.2, 16, 0.8); }},
+      {"split_page_request_failure", [] { return test_pages(28, 200, 0.5, 0.2, 0.3, 0, 16, 0.8); }},
+      {"split_page_request_credits", [] { return test_pages(29, 200, 0.1, 0, 0.8, 0.3, 2, 0.3); }},
+      {"split_cpl_va_page_request", [] { return test_pages(30, 200, 0, 0.4, 0, 0.5, 16, 0.8); }},
   };
   int passed = 0, failed = 0;
   for (auto& c : cases) {

@@ -39,7 +39,15 @@ module tb_split_top
 
     input  logic             tag_free_valid,
     output logic             tag_free_ready,
-    input  logic [TAG_W-1:0] tag_free_data
+    input  logic [TAG_W-1:0] tag_free_data,
+
+    output logic      page_req_valid,
+    input  logic      page_req_ready,
+    output page_req_t page_req_data,
+
+    input  logic      page_rsp_valid,
+    output logic      page_rsp_ready,
+    input  page_rsp_t page_rsp_data
 );
   vgd_cfg_if cfg ();
   vgd_stream_if #(.T(request_t)) request ();
@@ -50,6 +58,8 @@ module tb_split_top
   vgd_tag_if tag_write ();
   vgd_stream_if #(.T(cut_t)) cut ();
   vgd_stream_if #(.T(logic [TAG_W-1:0])) tag_free ();
+  vgd_stream_if #(.T(page_req_t)) page_req ();
+  vgd_stream_if #(.T(page_rsp_t)) page_rsp ();
 
   always_comb begin
     cfg.enable = 1'b1;
@@ -58,6 +68,7 @@ module tb_split_top
     cfg.hbm_limit = '0;
     cfg.replay_limit = REPLAY_LIMIT_RESET;
     cfg.prg_credits = PRG_CREDITS_RESET;
+    cfg.prg_timeout = PRG_TIMEOUT_RESET;
     cfg.flush_on_quiesce = 1'b0;
     cfg.hysteresis = HYSTERESIS_RESET;
     for (int r = 0; r < NUM_RINGS; r++) cfg.ring[r] = '0;
@@ -95,6 +106,12 @@ module tb_split_top
   assign tag_free.valid = tag_free_valid;
   assign tag_free.data = tag_free_data;
   assign tag_free_ready = tag_free.ready;
+  assign page_req_valid = page_req.valid;
+  assign page_req_data = page_req.data;
+  assign page_req.ready = page_req_ready;
+  assign page_rsp.valid = page_rsp_valid;
+  assign page_rsp.data = page_rsp_data;
+  assign page_rsp_ready = page_rsp.ready;
 
   vgd_split u_split (
       .clk(clk),
@@ -107,6 +124,8 @@ module tb_split_top
       .command(command),
       .tag_write(tag_write),
       .cut(cut),
-      .tag_free(tag_free)
+      .tag_free(tag_free),
+      .page_req(page_req),
+      .page_rsp(page_rsp)
   );
 endmodule

@@ -1,0 +1,85 @@
+module vgd_split_cutter
+  import vgd_pkg::*;
+  import vgd_split_pkg::*;
+(
+    input logic clk,
+
+    input logic limit_stage,
+    input logic size_stage,
+    input logic sum_stage,
+
+    input page_size_e          page_size,
+    input logic [        63:0] va,
+    input logic [        63:0] slba,
+    input logic [REMAIN_W-1:0] remaining,
+    input logic [         3:0] mdts,
+    input logic [         3:0] lba_shift,
+
+    output logic [CMD_LEN_W-1:0] cut_bytes,
+    output logic [CMD_LEN_W-1:0] blocks,
+    output logic                 cut_last,
+    output logic                 cut_low,
+    output logic [         63:0] next_va,
+    output logic [         63:0] next_slba,
+    output logic [ REMAIN_W-1:0] next_remaining
+);
+  localparam logic [CMD_LEN_W-1:0] MAX_COMMAND = CMD_LEN_W'(WINDOW_BYTES);
+
+  // command length: the first of request end, page end, 128 KiB boundary and transfer limit
+  // the three limits are registered first and the length is chosen a cycle later
+  logic [21:0] page_bytes;
+  logic [21:0] to_page_end;
+  logic [CMD_LEN_W-1:0] to_window_end;
+  logic [CMD_LEN_W-1:0] transfer_limit;
+  logic [REMAIN_W-1:0] page_limit;
+  logic [REMAIN_W-1:0] window_limit;
+  logic [REMAIN_W-1:0] drive_limit;
+  logic [REMAIN_W-1:0] request_or_page;
+  logic [REMAIN_W-1:0] window_or_drive;
+  logic [CMD_LEN_W-1:0] length;
+  logic [CMD_LEN_W-1:0] va_low;
+  logic [REMAIN_W-1:0] low_room;
+  logic fits_low;
+
+  always_comb begin
+    unique case (page_size)
+      PAGE_64K: page_bytes = 22'h01_0000;
+      PAGE_2M:  page_bytes = 22'h20_0000;
+      default:  page_bytes = 22'h00_1000;
+    endcase
+    to_page_end   = page_bytes - (va[21:0] & (page_bytes - 1'b1));
+    to_window_end = MAX_COMMAND - CMD_LEN_W'(va[WINDOW_SHIFT-1:0]);
+    if (mdts == '0 || mdts > 4'd5) transfer_limit = MAX_COMMAND;
+    else transfer_limit = CMD_LEN_W'(1) << (PAGE_SHIFT + 32'(mdts));
+  end
+
+  assign request_or_page = (page_limit < remaining) ? page_limit : remaining;
+  assign window_or_drive = (drive_limit < window_limit) ? drive_limit : window_limit;
+  assign length = CMD_LEN_W'((window_or_drive < request_or_page) ? window_or_drive : request_or_page);
+
+  // the command stays in the lower half window when any of the four limits does
+  assign va_low = CMD_LEN_W'(va[WINDOW_SHIFT-1:0]);
+  assign low_room = REMAIN_W'(CMD_LEN_W'(HALF_WINDOW_BYTES) - va_low);
+  assign fits_low = va_low <= CMD_LEN_W'(HALF_WINDOW_BYTES)
+      && (remaining <= low_room || page_limit <= low_room
+      || window_limit <= low_room || drive_limit <= low_room);
+
+  always_ff @(posedge clk) begin
+    if (limit_stage) begin
+      page_limit   <= REMAIN_W'(to_page_end);
+      window_limit <= REMAIN_W'(to_window_end);
+      drive_limit  <= REMAIN_W'(transfer_limit);
+    end
+    if (size_stage) begin
+      cut_bytes <= length;
+      cut_last <= remaining <= page_limit && remaining <= window_limit && remaining <= drive_limit;
+      cut_low <= fits_low;
+      blocks <= length >> lba_shift;
+    end
+    if (sum_stage) begin
+      next_va <= va + 64'(cut_bytes);
+      next_slba <= slba + 64'(blocks);
+      next_remaining <= remaining - REMAIN_W'(cut_bytes);
+    end
+  end
+endmodule

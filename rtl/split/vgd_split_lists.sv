@@ -1,0 +1,124 @@
+module vgd_split_lists
+  import vgd_pkg::*;
+  import vgd_split_pkg::*;
+#(
+    parameter int unsigned ENTRY_W = RID_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               push,
+    input logic [ LIST_W-1:0] push_list,
+    input logic [ENTRY_W-1:0] push_entry,
+
+    output logic              wake_any,
+    output logic [LIST_W-1:0] wake_list,
+    output logic [ENTRY_W-1:0] wake_entry,
+    input  logic              take,
+
+    output logic [ LIST_W-1:0] active_list,
+    output logic [ENTRY_W-1:0] active_entry,
+
+    input logic               freed,
+    input logic [  TAG_W-1:0] freed_tag,
+    input logic               assign_tag,
+    input logic [  TAG_W-1:0] assigned_tag,
+    input logic [DRIVE_W-1:0] assigned_drive,
+    input logic               control_freed,
+    input logic               tags_coming,
+    input logic               page_room
+);
+  localparam int unsigned DEPTH = 1 << ENTRY_W;
+  localparam int unsigned CREDIT_MAX = 31;
+  localparam int unsigned TIMER_W = 8;
+
+  logic [ENTRY_W-1:0] list_head[LISTS];
+  logic [ENTRY_W-1:0] list_tail[LISTS];
+  logic [LISTS-1:0] list_busy;
+  logic waking;
+  logic [ENTRY_W-1:0] next_data;
+
+  // links of every list share one memory
+  vgd_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_next (
+      .clk(clk),
+      .write(push && list_busy[push_list]),
+      .write_addr(list_tail[push_list]),
+      .write_data(push_entry),
+      .read(take),
+      .read_addr(list_head[wake_list]),
+      .read_data(next_data)
+  );
+
+  assign active_entry = list_head[active_list];
+  assign wake_entry = list_head[wake_list];
+
+  // wake conditions
+  // the splitter does not see SQ heads, so a freed tag of the drive and the timer stand in
+  logic [DRIVE_W-1:0] tag_drive[NUM_TAGS];
+  logic [NUM_DRIVES-1:0] sq_wake;
+  logic control_wake;
+  logic [4:0] nopin_credit;
+  logic [TIMER_W-1:0] timer;
+  logic [LISTS-1:0] wake_ready;
+  logic [LIST_W-1:0] wake_pointer;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DRIVES; d++) wake_ready[d] = list_busy[d] && sq_wake[d];
+    wake_ready[LIST_TAG] = list_busy[LIST_TAG] && (tags_coming || control_wake);
+    wake_ready[LIST_NOPIN] = list_busy[LIST_NOPIN] && (nopin_credit != '0);
+    wake_ready[LIST_PAGE] = list_busy[LIST_PAGE] && page_room;
+    wake_any = !waking && wake_ready != '0;
+    wake_list = '0;
+    for (int i = LISTS - 1; i >= 0; i--) begin
+      logic [LIST_W-1:0] candidate;
+      candidate = (32'(wake_pointer) + i >= LISTS) ? LIST_W'(32'(wake_pointer) + i - LISTS)
+          : LIST_W'(32'(wake_pointer) + i);
+      if (wake_ready[candidate]) wake_list = candidate;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waking <= 1'b0;
+      list_busy <= '0;
+      sq_wake <= '0;
+      control_wake <= 1'b0;
+      nopin_credit <= '0;
+      timer <= '0;
+      wake_pointer <= '0;
+    end else begin
+      timer <= timer + 1'b1;
+      waking <= take;
+
+      // pop the head in the cycle after take
+      if (waking) begin
+        wake_pointer <= (32'(active_list) + 1 >= LISTS) ? '0 : active_list + 1'b1;
+        if (list_head[active_list] == list_tail[active_list]) list_busy[active_list] <= 1'b0;
+      end
+      if (push) list_busy[push_list] <= 1'b1;
+
+      for (int d = 0; d < NUM_DRIVES; d++) begin
+        if (timer == '1 || (freed && tag_drive[freed_tag] == DRIVE_W'(d))) sq_wake[d] <= 1'b1;
+        else if (waking && active_list == LIST_W'(d)) sq_wake[d] <= 1'b0;
+      end
+      if (control_freed) control_wake <= 1'b1;
+      else if (waking && active_list == LIST_W'(LIST_TAG)) control_wake <= 1'b0;
+      nopin_credit <= nopin_credit + 5'((freed || timer == '1) && nopin_credit != 5'(CREDIT_MAX))
+          - 5'(waking && active_list == LIST_W'(LIST_NOPIN));
+    end
+  end
+
+  // a push never meets a pop of the same list, because the engine pushes only outside its wake cycle
+  always_ff @(posedge clk) begin
+    if (take) active_list <= wake_list;
+    if (waking) list_head[active_list] <= next_data;
+    if (push) begin
+      list_tail[push_list] <= push_entry;
+      if (!list_busy[push_list]) list_head[push_list] <= push_entry;
+    end
+    if (assign_tag) tag_drive[assigned_tag] <= assigned_drive;
+  end
+endmodule
