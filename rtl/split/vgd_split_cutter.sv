@@ -40,6 +40,9 @@ module vgd_split_cutter
   logic [CMD_LEN_W-1:0] va_low;
   logic [REMAIN_W-1:0] low_room;
   logic fits_low;
+  logic [63:0] base_va;
+  logic [63:0] base_slba;
+  logic [REMAIN_W-1:0] base_remaining;
 
   always_comb begin
     unique case (page_size)
@@ -70,16 +73,20 @@ module vgd_split_cutter
       window_limit <= REMAIN_W'(to_window_end);
       drive_limit  <= REMAIN_W'(transfer_limit);
     end
+    // the sums start from flops, because the row on the memory output arrives late
     if (size_stage) begin
+      base_va <= va;
+      base_slba <= slba;
+      base_remaining <= remaining;
       cut_bytes <= length;
       cut_last <= remaining <= page_limit && remaining <= window_limit && remaining <= drive_limit;
       cut_low <= fits_low;
       blocks <= length >> lba_shift;
     end
     if (sum_stage) begin
-      next_va <= va + 64'(cut_bytes);
-      next_slba <= slba + 64'(blocks);
-      next_remaining <= remaining - REMAIN_W'(cut_bytes);
+      next_va <= base_va + 64'(cut_bytes);
+      next_slba <= base_slba + 64'(blocks);
+      next_remaining <= base_remaining - REMAIN_W'(cut_bytes);
     end
   end
 endmodule
