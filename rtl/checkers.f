@@ -14,3 +14,5 @@ port/vgd_port_checker.sv
 port/vgd_port_bind.sv
 inb/vgd_inb_checker.sv
 inb/vgd_inb_bind.sv
+ats/vgd_ats_checker.sv
+ats/vgd_ats_bind.sv

@@ -21,6 +21,7 @@ lib/vgd_ram_1r1w.sv
 -F ring/ring.f
 -F split/split.f
 -F atc/atc.f
+-F ats/ats.f
 -F sub/sub.f
 -F inb/inb.f
 -F cpl/cpl.f

@@ -23,6 +23,7 @@ vgd_clock_gate_asap7.sv
 -F ../rtl/ring/ring.f
 -F ../rtl/split/split.f
 -F ../rtl/atc/atc.f
+-F ../rtl/ats/ats.f
 -F ../rtl/sub/sub.f
 -F ../rtl/inb/inb.f
 -F ../rtl/cpl/cpl.f
