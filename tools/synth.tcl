@@ -5,6 +5,7 @@ set units {
   u_ring vgd_ring
   u_split vgd_split
   u_atc vgd_atc
+  u_ats vgd_ats
   u_sub vgd_sub
   u_inb vgd_inb
   u_cpl vgd_cpl
