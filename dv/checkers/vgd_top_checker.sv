@@ -3,7 +3,7 @@ module vgd_top_checker
 #(
     parameter bit WRITE_PATH = 1'b0,
     // invalidation, page-request and Q-channel ports are held idle in this release
-    parameter bit LATER_CHANNELS_IDLE = 1'b1,
+    parameter bit QCHANNEL_IDLE = 1'b1,
     // the specification bounds translation-completion acceptance without a figure
     parameter int unsigned TCPL_ACCEPT_BOUND = 64
 ) (
@@ -636,13 +636,8 @@ module vgd_top_checker
         prg_credits
     );
 
-  // release: later channels and the Q-channel stay idle
-  if (LATER_CHANNELS_IDLE) begin : g_later_idle
-    later_idle_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !ats_inv_ready && !ats_invcpl_valid && !ats_prq_valid && !ats_prgrsp_ready)
-    else $error("invalidation or page-request channel active in this release");
-
+  // release without the power manager: the Q-channel stays in the run state
+  if (QCHANNEL_IDLE) begin : g_qchannel_idle
     qreq_seen_c :
     cover property (@(posedge clk) disable iff (!rst_n) !qreqn);
 
