@@ -219,6 +219,7 @@ Assertions
 ``vgd_atc_checker`` is bound to ``vgd_atc`` by ``vgd_atc_bind.sv``:
 
 * a miss never finds the miss table full, and its free count stays in range;
+* a fill never writes a way marked for a re-request;
 * an unpin never finds a count of zero and a pin never wraps a count;
 * the pin queue never overflows;
 * ``advance`` is asserted only when the next epoch is idle, and no epoch counter wraps;

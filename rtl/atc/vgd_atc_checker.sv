@@ -7,6 +7,9 @@ module vgd_atc_checker
     input logic rst_n,
 
     input logic               alloc_lost,
+    input logic               fill_install,
+    input logic [  WAY_W-1:0] fill_way,
+    input logic [ATC_WAYS-1:0] fill_row_orphan,
     input logic [MISS_ID_W:0] free_count,
     input logic               pin_queue_overflow,
     input logic               pin_update_valid,
@@ -47,6 +50,10 @@ module vgd_atc_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) free_count <= (MISS_ID_W + 1)'(MISS_ENTRIES))
   else $error("miss table free count out of range");
+
+  // re-requests
+  assert property (@(posedge clk) disable iff (!rst_n) fill_install |-> !fill_row_orphan[fill_way])
+  else $error("fill overwrote a way waiting for its re-request");
 
   // pin counts
   assert property (@(posedge clk) disable iff (!rst_n)
