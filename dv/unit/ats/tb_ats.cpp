@@ -139,6 +139,7 @@ class Bench {
   int work_ready_percent = 70;
   int invcpl_ready_percent = 100;
   bool check_latency = false;
+  uint64_t drain_allowance = 0;
 
   // accesses counted in the epochs
   int access_rate = 0;
@@ -185,6 +186,8 @@ class Bench {
   long transfers = 0;
   long shared_transfers = 0;
   long advances = 0;
+  uint64_t last_advance = 0;
+  bool advanced_once = false;
   long accepted_invs = 0;
   bool work_done_now = false;
 
@@ -230,6 +233,7 @@ class Bench {
     accesses.clear();
     for (auto& c : epoch_count) c = 0;
     epoch = 0;
+    advanced_once = false;
     groups.clear();
     send_order.clear();
     active_index.clear();
@@ -338,6 +342,10 @@ class Bench {
         snprintf(text, sizeof text, "itag %d completed with %zu sets not cleared", i, slot.need.count());
         fail(text);
       }
+      if (!advanced_once || last_advance <= slot.applied) {
+        snprintf(text, sizeof text, "itag %d completed with no epoch advance after its work was done", i);
+        fail(text);
+      }
       for (auto& access : accesses) {
         if (access.start <= slot.applied) {
           snprintf(text, sizeof text, "itag %d completed while an access from cycle %llu is in flight", i,
@@ -348,7 +356,7 @@ class Bench {
       }
       uint64_t latency = cycle - slot.accepted;
       max_latency = std::max(max_latency, latency);
-      if (check_latency && latency > LATENCY_LIMIT) {
+      if (check_latency && latency > LATENCY_LIMIT + drain_allowance) {
         snprintf(text, sizeof text, "itag %d took %llu cycles", i, (unsigned long long)latency);
         fail(text);
       }
@@ -596,6 +604,8 @@ class Bench {
       if (advance && epoch_count[(epoch + 1) % EPOCHS] == 0) {
         epoch = (epoch + 1) % EPOCHS;
         advances++;
+        last_advance = cycle;
+        advanced_once = true;
       }
 
       // accesses end, then start in the epoch of this cycle
@@ -730,6 +740,11 @@ class Bench {
     inv_pending = true;
   }
 
+  void start_access(uint64_t duration) {
+    accesses.push_back({cycle, cycle + duration, epoch});
+    epoch_count[epoch]++;
+  }
+
   void hold_prq() {
     make_prq(prq_current);
     prq_pending = true;
@@ -750,6 +765,9 @@ void test_inv_probe(Bench& b) {
   b.inv_rate = 20;
   b.weight_sweep = 0;
   b.access_rate = 30;
+  // the old epochs drain within two access lifetimes
+  b.check_latency = true;
+  b.drain_allowance = 2 * 60;
   b.reset(4);
   b.run(6000);
   b.drain();
@@ -762,6 +780,9 @@ void test_inv_global(Bench& b) {
   b.weight_sweep = 0;
   b.weight_global = 2;
   b.access_rate = 25;
+  // the old epochs drain within two access lifetimes
+  b.check_latency = true;
+  b.drain_allowance = 2 * 60;
   b.reset(4);
   b.run(6000);
   b.drain();
@@ -773,6 +794,9 @@ void test_inv_sweep(Bench& b) {
   b.weight_probe = 0;
   b.sweep_sizes = {12, 13, 14, 16, 21, 22, 30, 40, 52};
   b.access_rate = 20;
+  // the old epochs drain within two access lifetimes
+  b.check_latency = true;
+  b.drain_allowance = 2 * 60;
   b.reset(4);
   b.run(12000);
   b.drain();
@@ -815,6 +839,9 @@ void test_inv_epochs(Bench& b) {
   b.access_rate = 40;
   b.access_min = 100;
   b.access_max = 700;
+  // the old epochs drain within two access lifetimes
+  b.check_latency = true;
+  b.drain_allowance = 2 * 700;
   b.reset(4);
   b.run(15000);
   b.drain();
@@ -960,6 +987,24 @@ void test_reset_mid_traffic(Bench& b) {
   expect(b, b.completions > 50, "too few invalidations completed");
 }
 
+// the batch of the last request waits for an advance into an epoch held busy
+void test_inv_advance_held(Bench& b) {
+  b.work_ready_percent = 100;
+  b.reset(4);
+  b.start_access(4000);
+  for (int k = 0; k < 3; k++) {
+    int before = b.epoch;
+    b.hold_inv(InvRequest{k, false, true, 5, uint64_t(0x100 + k), 12});
+    for (int i = 0; i < 500 && b.epoch == before; i++) b.step();
+  }
+  expect(b, b.epoch == 3, "epoch did not reach 3 with epoch 0 held busy");
+  b.hold_inv(InvRequest{7, false, true, 5, 0x200, 12});
+  b.run(2000);
+  expect(b, b.slots[7].busy, "invalidation completed while the advance it needs is held off");
+  b.drain(6000);
+  expect(b, b.epoch == 0, "epoch did not advance into epoch 0 after it drained");
+}
+
 // a whole-PASID invalidation must reach the ATC covering the whole address space
 void test_whole_space(Bench& b) {
   b.work_ready_percent = 100;
@@ -991,6 +1036,7 @@ int main(int argc, char** argv) {
       {"inv_latency", test_inv_latency, 14, nullptr},
       {"inv_epochs", test_inv_epochs, 15, nullptr},
       {"inv_backpressure", test_inv_backpressure, 16, nullptr},
+      {"inv_advance_held", test_inv_advance_held, 23, nullptr},
       {"inv_random", test_inv_random, 17, nullptr},
       {"prq_credits", test_prq_credits, 18, nullptr},
       {"prq_responses", test_prq_responses, 19, nullptr},
