@@ -208,7 +208,12 @@ harness's own model of the rules above.
 * Each itag completes once, only after every set it needs was visited by an item
   accepted after the request and covering its range and PASID (a global item
   covers everything), and only after every access that started by the cycle of
-  its last ``work_done`` has ended.
+  its last ``work_done`` has ended. An advance must have taken effect after that
+  cycle.
+* ``advance`` is asserted only after a ``work_done`` in an earlier cycle since the
+  last advance that took effect.
+* With accesses in flight, each itag completes within 1,000 cycles plus twice
+  the longest access, the harness's allowance for the drain of the old epochs.
 * A sweep item never covers more than the merge of the range requests
   outstanding since the last time none was.
 * Page requests go out in acceptance order with their fields, and ``prg_index``
@@ -229,6 +234,8 @@ inv_latency                three bursts of 32 requests (probes and one sweep, ha
                            sweeps, all sweeps), each itag within 1,000 cycles
 inv_epochs                 accesses of 100 to 700 cycles holding epochs, 20 advances
 inv_backpressure           ``ats_invcpl_ready`` at 8%, several itags per transfer
+inv_advance_held           an access holds the next epoch busy, and the last request
+                           waits for the advance into it
 inv_random                 every class with random back-pressure on both sides
 prq_credits                PRG_CREDITS 0, 1, 16 and 40, the limit reached
 prq_responses              every response kind with PRG_TIMEOUT 600

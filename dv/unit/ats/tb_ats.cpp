@@ -188,6 +188,7 @@ class Bench {
   long advances = 0;
   uint64_t last_advance = 0;
   bool advanced_once = false;
+  bool done_since_take = false;
   long accepted_invs = 0;
   bool work_done_now = false;
 
@@ -234,6 +235,7 @@ class Bench {
     for (auto& c : epoch_count) c = 0;
     epoch = 0;
     advanced_once = false;
+    done_since_take = false;
     groups.clear();
     send_order.clear();
     active_index.clear();
@@ -567,6 +569,7 @@ class Bench {
     if (reset) {
       since_release = 0;
     } else {
+      if (advance && !done_since_take) fail("advance with no work done since the last advance");
       since_release++;
       if (since_release >= 2 && (!d->ats_inv_ready || !d->ats_prgrsp_ready)) {
         fail("ats_inv_ready or ats_prgrsp_ready low after reset");
@@ -601,7 +604,10 @@ class Bench {
         item.due = due;
         accept_item(item);
       }
-      if (advance && epoch_count[(epoch + 1) % EPOCHS] == 0) {
+      bool taken = advance && epoch_count[(epoch + 1) % EPOCHS] == 0;
+      if (taken) done_since_take = done;
+      else if (done) done_since_take = true;
+      if (taken) {
         epoch = (epoch + 1) % EPOCHS;
         advances++;
         last_advance = cycle;
