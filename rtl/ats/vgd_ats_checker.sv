@@ -4,50 +4,58 @@ module vgd_ats_checker
     input logic clk,
     input logic rst_n,
 
-    input logic      work_valid,
-    input logic      work_ready,
-    input inv_work_t work,
-    input logic      work_done,
-    input logic      advance,
-    input logic [3:0] owner_count,
+    input logic            work_valid,
+    input logic            work_ready,
+    input inv_work_t       work,
+    input logic            work_done,
+    input logic            advance,
+    input logic      [3:0] owner_count,
 
     input logic                 ats_inv_valid,
     input logic                 ats_inv_ready,
-    input logic [ ITAG_W-1:0]   ats_inv_itag,
+    input logic [   ITAG_W-1:0] ats_inv_itag,
     input logic [INV_SLOTS-1:0] busy,
     input logic [INV_SLOTS-1:0] open_batch,
     input logic                 ats_invcpl_valid,
     input logic                 ats_invcpl_ready,
     input logic [INV_SLOTS-1:0] ats_invcpl_itags,
 
-    input logic              page_req_valid,
-    input logic              page_req_ready,
-    input logic              page_rsp_valid,
-    input logic              page_rsp_ready,
-    input page_rsp_t         page_rsp,
-    input logic [PRG_W:0]    prg_credits,
-    input logic [      5:0]  used,
-    input logic              ats_prq_valid,
-    input logic              ats_prq_ready,
-    input ats_prq_t          ats_prq,
-    input logic              ats_prgrsp_ready
+    input logic                page_req_valid,
+    input logic                page_req_ready,
+    input logic                page_rsp_valid,
+    input logic                page_rsp_ready,
+    input page_rsp_t           page_rsp,
+    input logic      [PRG_W:0] prg_credits,
+    input logic      [    5:0] used,
+    input logic                ats_prq_valid,
+    input logic                ats_prq_ready,
+    input ats_prq_t            ats_prq,
+    input logic                ats_prgrsp_ready
 );
   int unsigned reset_edges;
   initial reset_edges = 0;
   always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
 
   // handshakes hold
-  assert property (@(posedge clk) disable iff (!rst_n) work_valid && !work_ready |=> work_valid && $stable(work))
+  assert property (@(posedge clk) disable iff (!rst_n) work_valid && !work_ready |=> work_valid && $stable(
+      work
+  ))
   else $error("invalidation work dropped or changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      ats_invcpl_valid && !ats_invcpl_ready |=> ats_invcpl_valid && $stable(ats_invcpl_itags))
+      ats_invcpl_valid && !ats_invcpl_ready |=> ats_invcpl_valid && $stable(
+      ats_invcpl_itags
+  ))
   else $error("ats_invcpl dropped or changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ats_prq_valid && !ats_prq_ready |=> ats_prq_valid && $stable(ats_prq))
+  assert property (@(posedge clk) disable iff (!rst_n) ats_prq_valid && !ats_prq_ready |=> ats_prq_valid && $stable(
+      ats_prq
+  ))
   else $error("ats_prq dropped or changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) page_rsp_valid && !page_rsp_ready |=> page_rsp_valid && $stable(page_rsp))
+  assert property (@(posedge clk) disable iff (!rst_n) page_rsp_valid && !page_rsp_ready |=> page_rsp_valid && $stable(
+      page_rsp
+  ))
   else $error("page_rsp dropped or changed before it was taken");
 
   // itags

@@ -318,8 +318,8 @@ module vgd_ats_inv
   end
 
   assign probe_last = probe_head.global_inv || (probe_step == 2'(PROBES - 1));
-  assign probe_pop = load && !pick_sweep && probe_last;
-  assign seq_next = seq + SEQ_W'(load && pick_sweep);
+  assign probe_pop  = load && !pick_sweep && probe_last;
+  assign seq_next   = seq + SEQ_W'(load && pick_sweep);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -380,7 +380,7 @@ module vgd_ats_inv
       .rst_n(rst_n),
       .push_valid(work_taken),
       /* verilator lint_off PINCONNECTEMPTY */
-      // load stops two entries short of full
+      // load stops one entry short of full
       .push_ready(),
       .pop_valid(),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -400,7 +400,7 @@ module vgd_ats_inv
   always_comb begin
     logic claimed;
 
-    claimed = 1'b0;
+    claimed  = 1'b0;
     released = '0;
     for (int d = 0; d < DRAINS; d++) begin
       drain_release[d] = drain_valid[d] && ((drain_epochs[d] & ~inv.epoch_idle) == '0);
@@ -413,21 +413,21 @@ module vgd_ats_inv
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_batch <= '0;
-      advance_q <= 1'b0;
+      open_batch  <= '0;
+      advance_q   <= 1'b0;
       drain_valid <= '0;
       for (int d = 0; d < DRAINS; d++) begin
         drain_epochs[d] <= '0;
-        drain_itags[d] <= '0;
+        drain_itags[d]  <= '0;
       end
     end else begin
-      open_batch <= open_next;
-      advance_q <= (open_next != '0) && (drain_valid_next != '1);
+      open_batch  <= open_next;
+      advance_q   <= (open_next != '0) && (drain_valid_next != '1);
       drain_valid <= drain_valid_next;
       for (int d = 0; d < DRAINS; d++) begin
         if (drain_take[d]) begin
           drain_epochs[d] <= ~inv.epoch_idle;
-          drain_itags[d] <= open_batch;
+          drain_itags[d]  <= open_batch;
         end else begin
           drain_epochs[d] <= drain_epochs[d] & ~inv.epoch_idle;
         end

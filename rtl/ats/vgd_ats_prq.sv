@@ -236,14 +236,14 @@ module vgd_ats_prq
 
   always_ff @(posedge clk) begin
     if (answer_load) begin
-      rsp_q.waiter <= waiter[answer_index];
+      rsp_q.waiter  <= waiter[answer_index];
       rsp_q.success <= success[answer_index];
-      rsp_index_q <= answer_index;
+      rsp_index_q   <= answer_index;
     end
   end
 
   assign page_rsp.valid = rsp_valid_q;
-  assign page_rsp.data = rsp_q;
+  assign page_rsp.data  = rsp_q;
 
   // group slots
   always_ff @(posedge clk) begin
@@ -262,11 +262,12 @@ module vgd_ats_prq
 
       for (int g = 0; g < PRG_SLOTS; g++) begin
         if (expiring[g]) expired[g] <= 1'b1;
-        if (state[g] == GROUP_WAIT && tick == phase[g] && remaining[g] != '0) remaining[g] <= remaining[g] - 1'b1;
+        if (state[g] == GROUP_WAIT && tick == phase[g] && remaining[g] != '0)
+          remaining[g] <= remaining[g] - 1'b1;
       end
 
       if (accept) begin
-        state[free_index] <= no_credit ? GROUP_READY : GROUP_QUEUED;
+        state[free_index]   <= no_credit ? GROUP_READY : GROUP_QUEUED;
         success[free_index] <= 1'b0;
       end
 
@@ -278,12 +279,12 @@ module vgd_ats_prq
       end
 
       if (response_match) begin
-        state[response_index] <= GROUP_READY;
+        state[response_index]   <= GROUP_READY;
         success[response_index] <= (response.code == PRG_SUCCESS);
       end
 
       if (time_out) begin
-        state[time_out_index] <= GROUP_READY;
+        state[time_out_index]   <= GROUP_READY;
         success[time_out_index] <= 1'b0;
       end
 
