@@ -241,9 +241,9 @@ prq_credits                PRG_CREDITS 0, 1, 16 and 40, the limit reached
 prq_responses              every response kind with PRG_TIMEOUT 600
 prq_timeout                PRG_TIMEOUT 1, 63, 64, 65, 130 and 1,000 without responses,
                            then 0 with eight groups waiting 20,000 cycles
-reset_mid_traffic          four resets in traffic, then an invalidation and a page
+reset_mid_traffic          eight resets in traffic, then an invalidation and a page
                            request from the first cycle after each
 whole_space                whole-PASID invalidation (known failure, see above)
 ========================== =============================================================
 
-Set ``ATS_TEST`` to run one test.
+Set ``ATS_TEST`` to run one test and ``ATS_SEED`` to move every test to other seeds.

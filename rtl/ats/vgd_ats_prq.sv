@@ -74,6 +74,7 @@ module vgd_ats_prq
   logic [INDEX_W-1:0] sent_index;
 
   logic response_valid;
+  logic response_early;
   ats_prgrsp_t response;
   logic [INDEX_W-1:0] response_index;
   logic response_match;
@@ -178,9 +179,15 @@ module vgd_ats_prq
   // responses
   assign ats_prgrsp_ready = active;
 
+  // a response that arrives with its own page request cannot answer it
   always_ff @(posedge clk) begin
-    if (!rst_n) response_valid <= 1'b0;
-    else response_valid <= ats_prgrsp_valid && ats_prgrsp_ready;
+    if (!rst_n) begin
+      response_valid <= 1'b0;
+      response_early <= 1'b0;
+    end else begin
+      response_valid <= ats_prgrsp_valid && ats_prgrsp_ready;
+      response_early <= sent && (sent_index == ats_prgrsp.prg_index[INDEX_W-1:0]);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -188,7 +195,7 @@ module vgd_ats_prq
   end
 
   assign response_index = response.prg_index[INDEX_W-1:0];
-  assign response_match = response_valid && (state[response_index] == GROUP_WAIT)
+  assign response_match = response_valid && !response_early && (state[response_index] == GROUP_WAIT)
       && (generation[response_index] == response.prg_index[PRG_W-1:INDEX_W])
       && (group_pasid[response_index] == response.pasid);
 

@@ -878,7 +878,7 @@ void test_inv_random(Bench& b) {
   b.access_rate = 30;
   b.access_max = 200;
   b.reset(4);
-  b.run(20000);
+  b.run(60000);
   b.drain();
 }
 
@@ -925,7 +925,7 @@ void test_prq_responses(Bench& b) {
   b.page_rsp_ready_percent = 60;
   b.prq_ready_percent = 60;
   b.reset(4);
-  b.run(20000);
+  b.run(60000);
   b.drain();
   expect(b, b.expected_drops > 50, "too few responses dropped");
   expect(b, b.must_timeouts > 20, "too few timeouts");
@@ -977,7 +977,7 @@ void test_reset_mid_traffic(Bench& b) {
   b.invcpl_ready_percent = 50;
   b.page_rsp_ready_percent = 50;
   b.reset(4);
-  for (int round = 0; round < 4 && b.error.empty(); round++) {
+  for (int round = 0; round < 8 && b.error.empty(); round++) {
     b.run(500 + b.pick(2000));
     b.reset(2 + b.pick(4));
     InvRequest request;
@@ -1053,12 +1053,13 @@ int main(int argc, char** argv) {
   };
 
   const char* only = getenv("ATS_TEST");
+  const char* offset = getenv("ATS_SEED");
   int passed = 0;
   int failed = 0;
   for (auto& test : tests) {
     if (only && std::string(only) != test.name) continue;
     Bench bench(context.get());
-    bench.rng.seed(test.seed);
+    bench.rng.seed(test.seed + (offset ? std::stoull(offset) * 1000 : 0));
     test.body(bench);
     if (bench.error.empty()) {
       printf("PASS %s\n", test.name);
