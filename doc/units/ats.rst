@@ -215,7 +215,8 @@ harness's own model of the rules above.
 * With accesses in flight, each itag completes within 1,000 cycles plus twice
   the longest access, the harness's allowance for the drain of the old epochs.
 * A sweep item never covers more than the merge of the range requests
-  outstanding since the last time none was.
+  outstanding since the last time none was, and a lone range request takes
+  exactly 256 sweep items, one per set.
 * Page requests go out in acceptance order with their fields, and ``prg_index``
   is never reused while its group is held. Each answer echoes a held waiter
   with the result of the first matching response, or failure after at least
@@ -229,7 +230,8 @@ Test                       Checks
 ========================== =============================================================
 inv_probe                  probe requests with accesses in flight
 inv_global                 global and probe requests
-inv_sweep                  range requests of 4 KiB to 4 PiB, with and without PASID
+inv_sweep                  one lone range request, then range requests of 4 KiB to
+                           4 PiB, with and without PASID
 inv_latency                three bursts of 32 requests (probes and one sweep, half
                            sweeps, all sweeps), each itag within 1,000 cycles
 inv_epochs                 accesses of 100 to 700 cycles holding epochs, 20 advances

@@ -210,6 +210,9 @@ class Bench {
   std::multimap<uint64_t, std::pair<int, uint64_t>> timeout_possible_at;
   std::multimap<uint64_t, std::pair<int, uint64_t>> timeout_must_at;
   std::set<uint64_t> timed_out_serials;
+  std::map<int, int> slot_generation;
+  long sweep_items = 0;
+  std::set<unsigned> sweep_sets;
   size_t max_groups = 0;
   long answers = 0;
   long successes = 0;
@@ -246,6 +249,7 @@ class Bench {
     timeout_possible_at.clear();
     timeout_must_at.clear();
     timed_out_serials.clear();
+    slot_generation.clear();
   }
 
   // invalidation requests
@@ -307,6 +311,8 @@ class Bench {
     if (item.kind == INV_PROBE) {
       if (!item.range.pasid_valid || item.range.log2 != 12) fail("probe item is not a 4 KiB PASID probe");
     } else if (item.kind == INV_SWEEP) {
+      sweep_items++;
+      sweep_sets.insert(item.set);
       if (sweep_outstanding == 0) fail("sweep item with no range invalidation outstanding");
       else if (!contains(sweep_bound, item.range)) fail("sweep parameters wider than the merge of the joined ranges");
     } else if (item.kind != INV_GLOBAL) {
@@ -653,6 +659,11 @@ class Bench {
             fail(text);
           }
           if (active_index.count(index)) fail("prg_index reused while its group is outstanding");
+          auto last = slot_generation.find(index & 31);
+          if (last != slot_generation.end() && last->second == (index >> 5)) {
+            fail("group slot used again with the same generation");
+          }
+          slot_generation[index & 31] = index >> 5;
           send_order.pop_front();
           group.sent = true;
           group.sent_cycle = cycle;
@@ -796,6 +807,16 @@ void test_inv_global(Bench& b) {
 }
 
 void test_inv_sweep(Bench& b) {
+  // a lone range request takes exactly one lap
+  b.work_ready_percent = 100;
+  b.reset(4);
+  b.hold_inv(InvRequest{4, false, true, 9, uint64_t(0x40000), 21});
+  b.drain(3000);
+  expect(b, b.sweep_items == SETS && b.sweep_sets.size() == SETS,
+         "lone sweep took " + std::to_string(b.sweep_items) + " items over " + std::to_string(b.sweep_sets.size()) +
+             " sets");
+
+  b.work_ready_percent = 70;
   b.inv_rate = 4;
   b.weight_probe = 0;
   b.sweep_sizes = {12, 13, 14, 16, 21, 22, 30, 40, 52};
