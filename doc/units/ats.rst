@@ -217,8 +217,9 @@ harness's own model of the rules above.
 * A sweep item never covers more than the merge of the range requests
   outstanding since the last time none was, and a lone range request takes
   exactly 256 sweep items, one per set.
-* Page requests go out in acceptance order with their fields, and ``prg_index``
-  is never reused while its group is held. Each answer echoes a held waiter
+* Page requests go out in acceptance order with their fields. A ``prg_index``
+  is never reused while its group is held, and a slot's next use has another
+  generation. Each answer echoes a held waiter
   with the result of the first matching response, or failure after at least
   PRG_TIMEOUT cycles. The ``prg_drop`` and ``prg_timeout`` pulse counts equal the
   model's, and every timeout comes within PRG_TIMEOUT + 67 cycles.
