@@ -208,11 +208,18 @@ harness's own model of the rules above.
 * Each itag completes once, only after every set it needs was visited by an item
   accepted after the request and covering its range and PASID (a global item
   covers everything), and only after every access that started by the cycle of
-  its last ``work_done`` has ended.
+  its last ``work_done`` has ended. An advance must have taken effect after that
+  cycle.
+* ``advance`` is asserted only after a ``work_done`` in an earlier cycle since the
+  last advance that took effect.
+* With accesses in flight, each itag completes within 1,000 cycles plus twice
+  the longest access, the harness's allowance for the drain of the old epochs.
 * A sweep item never covers more than the merge of the range requests
-  outstanding since the last time none was.
-* Page requests go out in acceptance order with their fields, and ``prg_index``
-  is never reused while its group is held. Each answer echoes a held waiter
+  outstanding since the last time none was, and a lone range request takes
+  exactly 256 sweep items, one per set.
+* Page requests go out in acceptance order with their fields. A ``prg_index``
+  is never reused while its group is held, and a slot's next use has another
+  generation. Each answer echoes a held waiter
   with the result of the first matching response, or failure after at least
   PRG_TIMEOUT cycles. The ``prg_drop`` and ``prg_timeout`` pulse counts equal the
   model's, and every timeout comes within PRG_TIMEOUT + 67 cycles.
@@ -224,19 +231,22 @@ Test                       Checks
 ========================== =============================================================
 inv_probe                  probe requests with accesses in flight
 inv_global                 global and probe requests
-inv_sweep                  range requests of 4 KiB to 4 PiB, with and without PASID
+inv_sweep                  one lone range request, then range requests of 4 KiB to
+                           4 PiB, with and without PASID
 inv_latency                three bursts of 32 requests (probes and one sweep, half
                            sweeps, all sweeps), each itag within 1,000 cycles
 inv_epochs                 accesses of 100 to 700 cycles holding epochs, 20 advances
 inv_backpressure           ``ats_invcpl_ready`` at 8%, several itags per transfer
+inv_advance_held           an access holds the next epoch busy, and the last request
+                           waits for the advance into it
 inv_random                 every class with random back-pressure on both sides
 prq_credits                PRG_CREDITS 0, 1, 16 and 40, the limit reached
 prq_responses              every response kind with PRG_TIMEOUT 600
 prq_timeout                PRG_TIMEOUT 1, 63, 64, 65, 130 and 1,000 without responses,
                            then 0 with eight groups waiting 20,000 cycles
-reset_mid_traffic          four resets in traffic, then an invalidation and a page
+reset_mid_traffic          eight resets in traffic, then an invalidation and a page
                            request from the first cycle after each
 whole_space                whole-PASID invalidation (known failure, see above)
 ========================== =============================================================
 
-Set ``ATS_TEST`` to run one test.
+Set ``ATS_TEST`` to run one test and ``ATS_SEED`` to move every test to other seeds.

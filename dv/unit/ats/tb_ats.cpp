@@ -139,6 +139,7 @@ class Bench {
   int work_ready_percent = 70;
   int invcpl_ready_percent = 100;
   bool check_latency = false;
+  uint64_t drain_allowance = 0;
 
   // accesses counted in the epochs
   int access_rate = 0;
@@ -185,6 +186,9 @@ class Bench {
   long transfers = 0;
   long shared_transfers = 0;
   long advances = 0;
+  uint64_t last_advance = 0;
+  bool advanced_once = false;
+  bool done_since_take = false;
   long accepted_invs = 0;
   bool work_done_now = false;
 
@@ -206,6 +210,9 @@ class Bench {
   std::multimap<uint64_t, std::pair<int, uint64_t>> timeout_possible_at;
   std::multimap<uint64_t, std::pair<int, uint64_t>> timeout_must_at;
   std::set<uint64_t> timed_out_serials;
+  std::map<int, int> slot_generation;
+  long sweep_items = 0;
+  std::set<unsigned> sweep_sets;
   size_t max_groups = 0;
   long answers = 0;
   long successes = 0;
@@ -230,6 +237,8 @@ class Bench {
     accesses.clear();
     for (auto& c : epoch_count) c = 0;
     epoch = 0;
+    advanced_once = false;
+    done_since_take = false;
     groups.clear();
     send_order.clear();
     active_index.clear();
@@ -240,6 +249,7 @@ class Bench {
     timeout_possible_at.clear();
     timeout_must_at.clear();
     timed_out_serials.clear();
+    slot_generation.clear();
   }
 
   // invalidation requests
@@ -301,6 +311,8 @@ class Bench {
     if (item.kind == INV_PROBE) {
       if (!item.range.pasid_valid || item.range.log2 != 12) fail("probe item is not a 4 KiB PASID probe");
     } else if (item.kind == INV_SWEEP) {
+      sweep_items++;
+      sweep_sets.insert(item.set);
       if (sweep_outstanding == 0) fail("sweep item with no range invalidation outstanding");
       else if (!contains(sweep_bound, item.range)) fail("sweep parameters wider than the merge of the joined ranges");
     } else if (item.kind != INV_GLOBAL) {
@@ -338,6 +350,10 @@ class Bench {
         snprintf(text, sizeof text, "itag %d completed with %zu sets not cleared", i, slot.need.count());
         fail(text);
       }
+      if (!advanced_once || last_advance <= slot.applied) {
+        snprintf(text, sizeof text, "itag %d completed with no epoch advance after its work was done", i);
+        fail(text);
+      }
       for (auto& access : accesses) {
         if (access.start <= slot.applied) {
           snprintf(text, sizeof text, "itag %d completed while an access from cycle %llu is in flight", i,
@@ -348,7 +364,7 @@ class Bench {
       }
       uint64_t latency = cycle - slot.accepted;
       max_latency = std::max(max_latency, latency);
-      if (check_latency && latency > LATENCY_LIMIT) {
+      if (check_latency && latency > LATENCY_LIMIT + drain_allowance) {
         snprintf(text, sizeof text, "itag %d took %llu cycles", i, (unsigned long long)latency);
         fail(text);
       }
@@ -559,6 +575,7 @@ class Bench {
     if (reset) {
       since_release = 0;
     } else {
+      if (advance && !done_since_take) fail("advance with no work done since the last advance");
       since_release++;
       if (since_release >= 2 && (!d->ats_inv_ready || !d->ats_prgrsp_ready)) {
         fail("ats_inv_ready or ats_prgrsp_ready low after reset");
@@ -593,9 +610,14 @@ class Bench {
         item.due = due;
         accept_item(item);
       }
-      if (advance && epoch_count[(epoch + 1) % EPOCHS] == 0) {
+      bool taken = advance && epoch_count[(epoch + 1) % EPOCHS] == 0;
+      if (taken) done_since_take = done;
+      else if (done) done_since_take = true;
+      if (taken) {
         epoch = (epoch + 1) % EPOCHS;
         advances++;
+        last_advance = cycle;
+        advanced_once = true;
       }
 
       // accesses end, then start in the epoch of this cycle
@@ -637,6 +659,11 @@ class Bench {
             fail(text);
           }
           if (active_index.count(index)) fail("prg_index reused while its group is outstanding");
+          auto last = slot_generation.find(index & 31);
+          if (last != slot_generation.end() && last->second == (index >> 5)) {
+            fail("group slot used again with the same generation");
+          }
+          slot_generation[index & 31] = index >> 5;
           send_order.pop_front();
           group.sent = true;
           group.sent_cycle = cycle;
@@ -730,6 +757,11 @@ class Bench {
     inv_pending = true;
   }
 
+  void start_access(uint64_t duration) {
+    accesses.push_back({cycle, cycle + duration, epoch});
+    epoch_count[epoch]++;
+  }
+
   void hold_prq() {
     make_prq(prq_current);
     prq_pending = true;
@@ -750,6 +782,9 @@ void test_inv_probe(Bench& b) {
   b.inv_rate = 20;
   b.weight_sweep = 0;
   b.access_rate = 30;
+  // the old epochs drain within two access lifetimes
+  b.check_latency = true;
+  b.drain_allowance = 2 * 60;
   b.reset(4);
   b.run(6000);
   b.drain();
@@ -762,6 +797,9 @@ void test_inv_global(Bench& b) {
   b.weight_sweep = 0;
   b.weight_global = 2;
   b.access_rate = 25;
+  // the old epochs drain within two access lifetimes
+  b.check_latency = true;
+  b.drain_allowance = 2 * 60;
   b.reset(4);
   b.run(6000);
   b.drain();
@@ -769,10 +807,23 @@ void test_inv_global(Bench& b) {
 }
 
 void test_inv_sweep(Bench& b) {
+  // a lone range request takes exactly one lap
+  b.work_ready_percent = 100;
+  b.reset(4);
+  b.hold_inv(InvRequest{4, false, true, 9, uint64_t(0x40000), 21});
+  b.drain(3000);
+  expect(b, b.sweep_items == SETS && b.sweep_sets.size() == SETS,
+         "lone sweep took " + std::to_string(b.sweep_items) + " items over " + std::to_string(b.sweep_sets.size()) +
+             " sets");
+
+  b.work_ready_percent = 70;
   b.inv_rate = 4;
   b.weight_probe = 0;
   b.sweep_sizes = {12, 13, 14, 16, 21, 22, 30, 40, 52};
   b.access_rate = 20;
+  // the old epochs drain within two access lifetimes
+  b.check_latency = true;
+  b.drain_allowance = 2 * 60;
   b.reset(4);
   b.run(12000);
   b.drain();
@@ -815,6 +866,9 @@ void test_inv_epochs(Bench& b) {
   b.access_rate = 40;
   b.access_min = 100;
   b.access_max = 700;
+  // the old epochs drain within two access lifetimes
+  b.check_latency = true;
+  b.drain_allowance = 2 * 700;
   b.reset(4);
   b.run(15000);
   b.drain();
@@ -845,7 +899,7 @@ void test_inv_random(Bench& b) {
   b.access_rate = 30;
   b.access_max = 200;
   b.reset(4);
-  b.run(20000);
+  b.run(60000);
   b.drain();
 }
 
@@ -892,7 +946,7 @@ void test_prq_responses(Bench& b) {
   b.page_rsp_ready_percent = 60;
   b.prq_ready_percent = 60;
   b.reset(4);
-  b.run(20000);
+  b.run(60000);
   b.drain();
   expect(b, b.expected_drops > 50, "too few responses dropped");
   expect(b, b.must_timeouts > 20, "too few timeouts");
@@ -944,7 +998,7 @@ void test_reset_mid_traffic(Bench& b) {
   b.invcpl_ready_percent = 50;
   b.page_rsp_ready_percent = 50;
   b.reset(4);
-  for (int round = 0; round < 4 && b.error.empty(); round++) {
+  for (int round = 0; round < 8 && b.error.empty(); round++) {
     b.run(500 + b.pick(2000));
     b.reset(2 + b.pick(4));
     InvRequest request;
@@ -958,6 +1012,24 @@ void test_reset_mid_traffic(Bench& b) {
   }
   b.drain();
   expect(b, b.completions > 50, "too few invalidations completed");
+}
+
+// the batch of the last request waits for an advance into an epoch held busy
+void test_inv_advance_held(Bench& b) {
+  b.work_ready_percent = 100;
+  b.reset(4);
+  b.start_access(4000);
+  for (int k = 0; k < 3; k++) {
+    int before = b.epoch;
+    b.hold_inv(InvRequest{k, false, true, 5, uint64_t(0x100 + k), 12});
+    for (int i = 0; i < 500 && b.epoch == before; i++) b.step();
+  }
+  expect(b, b.epoch == 3, "epoch did not reach 3 with epoch 0 held busy");
+  b.hold_inv(InvRequest{7, false, true, 5, 0x200, 12});
+  b.run(2000);
+  expect(b, b.slots[7].busy, "invalidation completed while the advance it needs is held off");
+  b.drain(6000);
+  expect(b, b.epoch == 0, "epoch did not advance into epoch 0 after it drained");
 }
 
 // a whole-PASID invalidation must reach the ATC covering the whole address space
@@ -991,6 +1063,7 @@ int main(int argc, char** argv) {
       {"inv_latency", test_inv_latency, 14, nullptr},
       {"inv_epochs", test_inv_epochs, 15, nullptr},
       {"inv_backpressure", test_inv_backpressure, 16, nullptr},
+      {"inv_advance_held", test_inv_advance_held, 23, nullptr},
       {"inv_random", test_inv_random, 17, nullptr},
       {"prq_credits", test_prq_credits, 18, nullptr},
       {"prq_responses", test_prq_responses, 19, nullptr},
@@ -1001,12 +1074,13 @@ int main(int argc, char** argv) {
   };
 
   const char* only = getenv("ATS_TEST");
+  const char* offset = getenv("ATS_SEED");
   int passed = 0;
   int failed = 0;
   for (auto& test : tests) {
     if (only && std::string(only) != test.name) continue;
     Bench bench(context.get());
-    bench.rng.seed(test.seed);
+    bench.rng.seed(test.seed + (offset ? std::stoull(offset) * 1000 : 0));
     test.body(bench);
     if (bench.error.empty()) {
       printf("PASS %s\n", test.name);
