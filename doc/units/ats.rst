@@ -63,7 +63,9 @@ any other                                  joins the sweep
 
 Probe and global requests wait in the probe queue, which holds the three set
 indexes computed at decode. Sweep requests wait in the join queue with their
-aligned base and size. ``size_log2`` = 63 is taken as the whole address space.
+aligned base and size. ``size_log2`` = 63 is taken as the whole address space,
+which goes to the ATC as a work ``size_log2`` of zero, because the six-bit field
+cannot carry 64.
 A request whose itag is still busy is ignored, and the checker flags it.
 
 Sweep
@@ -183,11 +185,6 @@ Assertions
 Deviations and limits
 ---------------------
 
-* The work item's ``size_log2`` is six bits wide, so it cannot carry 64. A sweep
-  whose parameters cover the whole address space is sent with 63, which leaves
-  vpn bit 51 compared in the ATC. A whole-PASID invalidation (``size_log2`` = 63)
-  therefore misses entries whose VA bit 63 is set. The test whole_space shows
-  this and is listed as a known failure.
 * A change of PRG_TIMEOUT applies to groups sent after it.
 * ``ats_prq.write`` repeats the request's ``write`` bit (1 for every data page
   the splitter sends).
@@ -246,7 +243,7 @@ prq_timeout                PRG_TIMEOUT 1, 63, 64, 65, 130 and 1,000 without resp
                            then 0 with eight groups waiting 20,000 cycles
 reset_mid_traffic          eight resets in traffic, then an invalidation and a page
                            request from the first cycle after each
-whole_space                whole-PASID invalidation (known failure, see above)
+whole_space                whole-PASID invalidation reaches the ATC as the whole space
 ========================== =============================================================
 
 Set ``ATS_TEST`` to run one test and ``ATS_SEED`` to move every test to other seeds.

@@ -23,6 +23,7 @@ module vgd_ats_inv
   localparam logic [LOG2_W-1:0] WHOLE_SPACE_LOG2 = 7'd64;
   localparam logic [5:0] REQUEST_WHOLE_LOG2 = 6'd63;
   localparam logic [5:0] WORK_LOG2_MAX = 6'd63;
+  localparam logic [5:0] WHOLE_SPACE_WORK = 6'd0;
   localparam logic [SEQ_W-1:0] LAP_LAST = SEQ_W'(ATC_SETS - 1);
 
   typedef struct packed {
@@ -347,8 +348,8 @@ module vgd_ats_inv
         work_q.pasid_valid <= run_pasid_valid;
         work_q.pasid <= run_pasid;
         work_q.vpn <= run_base;
-        // the work field cannot carry 64, so the whole space goes out as 63
-        work_q.size_log2 <= (run_log2 > LOG2_W'(WORK_LOG2_MAX)) ? WORK_LOG2_MAX : run_log2[5:0];
+        // the work field cannot carry 64; the ATC reads zero as the whole address space
+        work_q.size_log2 <= (run_log2 > LOG2_W'(WORK_LOG2_MAX)) ? WHOLE_SPACE_WORK : run_log2[5:0];
         work_owner_q.sweep <= 1'b1;
         work_owner_q.last <= 1'b0;
         work_owner_q.itag <= '0;

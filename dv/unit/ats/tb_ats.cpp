@@ -569,7 +569,7 @@ class Bench {
     bool timeout_pulse = d->stat_prg_timeout;
     Item item{int(d->work_kind), unsigned(d->work_set),
               Range{bool(d->work_pasid_valid), uint32_t(d->work_pasid), uint64_t(d->work_vpn) & VPN_MASK,
-                    int(d->work_size_log2)},
+                    d->work_size_log2 == 0 ? 64 : int(d->work_size_log2)},
               cycle, 0};
 
     if (reset) {
@@ -1069,8 +1069,7 @@ int main(int argc, char** argv) {
       {"prq_responses", test_prq_responses, 19, nullptr},
       {"prq_timeout", test_prq_timeout, 20, nullptr},
       {"reset_mid_traffic", test_reset_mid_traffic, 21, nullptr},
-      {"whole_space", test_whole_space, 22,
-       "inv_work_t.size_log2 is six bits, so the whole space goes to the ATC as 63 and misses VA bit 63"},
+      {"whole_space", test_whole_space, 22, nullptr},
   };
 
   const char* only = getenv("ATS_TEST");
