@@ -1,5 +1,6 @@
 vgd_cpl_cq.sv
 vgd_cpl_tag.sv
 vgd_cpl_req.sv
+vgd_cpl_replay.sv
 vgd_cpl_record.sv
 vgd_cpl.sv

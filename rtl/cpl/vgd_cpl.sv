@@ -22,7 +22,12 @@ module vgd_cpl
     vgd_stream_if.source    halt,
     vgd_axi_wr_if.master    mem_wr,
     vgd_axi_wr_if.master    up_wr,
-    vgd_stats_if.completion stats
+    vgd_stats_if.completion stats,
+    vgd_stream_if.source    replay,
+    vgd_stream_if.sink      replay_end,
+    vgd_stream_if.sink      recovery,
+    vgd_stream_if.source    cqe_seen,
+    vgd_stream_if.source    abort_cqe
 );
   localparam int unsigned STATUS_FIELD_W = 15;
   localparam int unsigned QUEUES = 2 * NUM_DRIVES;
@@ -44,6 +49,14 @@ module vgd_cpl
   logic cut_valid;
   logic cut_ready;
   cut_t cut_data;
+  logic end_in_ready;
+  logic end_valid;
+  logic end_ready;
+  replay_end_t end_data;
+  logic event_in_ready;
+  logic event_valid;
+  logic event_ready;
+  recovery_event_t event_data;
 
   // completion queues
   logic entry_valid;
@@ -67,10 +80,20 @@ module vgd_cpl
   logic done_valid;
   logic done_ready;
   logic [RID_W-1:0] done_rid;
+  logic [TAG_W-1:0] done_tag;
   logic done_replay;
+  logic [STATUS_FIELD_W-1:0] done_retry;
+  logic done_aborted;
+  logic done_contained;
   logic sq_head_valid;
   logic admin_cqe_valid;
+  logic abort_cqe_valid;
+  logic cqe_seen_valid;
   logic tag_free_valid;
+  logic replay_push_valid;
+  replay_t replay_push;
+  logic replay_valid;
+  logic replay_overflow;
   logic unpin_valid;
   logic fence_arm_valid;
 
@@ -141,9 +164,37 @@ module vgd_cpl
       .out_data(cut_data)
   );
 
+  vgd_skid #(
+      .WIDTH($bits(replay_end_t))
+  ) u_end_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(replay_end.valid && rst_n),
+      .in_ready(end_in_ready),
+      .in_data(replay_end.data),
+      .out_valid(end_valid),
+      .out_ready(end_ready),
+      .out_data(end_data)
+  );
+
+  vgd_skid #(
+      .WIDTH($bits(recovery_event_t))
+  ) u_event_skid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(recovery.valid && rst_n),
+      .in_ready(event_in_ready),
+      .in_data(recovery.data),
+      .out_valid(event_valid),
+      .out_ready(event_ready),
+      .out_data(event_data)
+  );
+
   assign open.ready = open_in_ready && rst_n;
-  assign cut.ready  = cut_in_ready && rst_n;
-  assign cqe.ready  = rst_n;
+  assign cut.ready = cut_in_ready && rst_n;
+  assign replay_end.ready = end_in_ready && rst_n;
+  assign recovery.ready = event_in_ready && rst_n;
+  assign cqe.ready = rst_n;
 
   vgd_cpl_cq u_cq (
       .clk(clk),
@@ -175,12 +226,21 @@ module vgd_cpl
       .entry_admin(entry_admin),
       .entry_drive(entry_drive),
       .entry_data(entry_data),
+      .event_valid(event_valid),
+      .event_ready(event_ready),
+      .event_data(event_data),
       .sq_head_valid(sq_head_valid),
       .sq_head_ready(sq_head.ready),
       .sq_head(sq_head.data),
       .admin_cqe_valid(admin_cqe_valid),
       .admin_cqe_ready(admin_cqe.ready),
       .admin_cqe(admin_cqe.data),
+      .abort_cqe_valid(abort_cqe_valid),
+      .abort_cqe_ready(abort_cqe.ready),
+      .abort_cqe(abort_cqe.data),
+      .cqe_seen_valid(cqe_seen_valid),
+      .cqe_seen_ready(cqe_seen.ready),
+      .cqe_seen(cqe_seen.data),
       .status_valid(status_valid),
       .status_ready(status_ready),
       .status_rid(status_rid),
@@ -191,21 +251,23 @@ module vgd_cpl
       .fence_valid(fence_done.valid && rst_n),
       .fence_ready(fence_done.ready),
       .fence(fence_done.data),
-      .tag_free_valid(tag_free_valid),
-      .tag_free_ready(tag_free.ready),
-      .tag_free(tag_free.data),
       .unpin_valid(unpin_valid),
       .unpin_ready(unpin.ready),
       .unpin(unpin.data),
       .done_valid(done_valid),
       .done_ready(done_ready),
       .done_rid(done_rid),
-      .done_replay(done_replay)
+      .done_tag(done_tag),
+      .done_replay(done_replay),
+      .done_retry(done_retry),
+      .done_aborted(done_aborted),
+      .done_contained(done_contained)
   );
 
   vgd_cpl_req u_req (
       .clk(clk),
       .rst_n(rst_n),
+      .replay_limit(cfg.replay_limit),
       .open_valid(open_valid),
       .open_ready(open_ready),
       .open(open_data),
@@ -220,10 +282,22 @@ module vgd_cpl
       .done_valid(done_valid),
       .done_ready(done_ready),
       .done_rid(done_rid),
+      .done_tag(done_tag),
       .done_replay(done_replay),
+      .done_retry(done_retry),
+      .done_aborted(done_aborted),
+      .done_contained(done_contained),
+      .end_valid(end_valid),
+      .end_ready(end_ready),
+      .replay_end(end_data),
       .fence_arm_valid(fence_arm_valid),
       .fence_arm_ready(fence_arm.ready),
       .fence_arm(fence_arm.data),
+      .tag_free_valid(tag_free_valid),
+      .tag_free_ready(tag_free.ready),
+      .tag_free(tag_free.data),
+      .replay_valid(replay_push_valid),
+      .replay(replay_push),
       .finish_valid(finish_valid),
       .finish_ready(finish_ready),
       .finish_rid(finish_rid),
@@ -238,6 +312,17 @@ module vgd_cpl
       .finish_drop(finish_drop),
       .underflow(table_underflow),
       .overflow(table_overflow)
+  );
+
+  vgd_cpl_replay u_replay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(replay_push_valid),
+      .push(replay_push),
+      .replay_valid(replay_valid),
+      .replay_ready(replay.ready),
+      .replay(replay.data),
+      .overflow(replay_overflow)
   );
 
   vgd_cpl_record u_record (
@@ -314,7 +399,8 @@ module vgd_cpl
   // watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_flags;
-  assign unused_flags = ^{table_underflow, table_overflow, unexpected_answer, unexpected_response};
+  assign unused_flags = ^{table_underflow, table_overflow, unexpected_answer, unexpected_response,
+                          replay_overflow};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // single-beat writes, the word repeated in every lane and picked by the strobes
@@ -333,6 +419,9 @@ module vgd_cpl
   assign unpin.valid = unpin_valid && rst_n;
   assign sq_head.valid = sq_head_valid && rst_n;
   assign admin_cqe.valid = admin_cqe_valid && rst_n;
+  assign abort_cqe.valid = abort_cqe_valid && rst_n;
+  assign cqe_seen.valid = cqe_seen_valid && rst_n;
+  assign replay.valid = replay_valid && rst_n;
   assign record.req_valid = xlate_valid && rst_n;
   assign release_record.valid = release_record_valid && rst_n;
   assign irq.valid = irq_valid && rst_n;

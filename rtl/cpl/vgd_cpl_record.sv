@@ -165,6 +165,13 @@ module vgd_cpl_record
 
   logic written_valid;
   logic [MISS_ID_W-1:0] written_id;
+  logic written_take;
+  logic stage_valid;
+  logic [RID_W-1:0] stage_rid;
+  logic [RING_W-1:0] stage_ring;
+  logic stage_okay;
+  logic stage_irq;
+  logic [EPOCH_W-1:0] stage_epoch;
 
   logic [2:0] retire_request;
   logic [2:0] retire_grant;
@@ -381,11 +388,34 @@ module vgd_cpl_record
       .clk(clk),
       .rst_n(rst_n),
       .request(written_slots),
-      .advance(retire_load && retire_index == RETIRE_WRITTEN),
+      .advance(written_take),
       .grant(written_grant),
       .grant_index(written_id),
       .grant_valid(written_valid)
   );
+
+  // written slot staged before retirement, so that the pick does not feed the retire state
+  assign written_take = written_valid && !stage_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else if (written_take) begin
+      stage_valid <= 1'b1;
+    end else if (retire_load && retire_index == RETIRE_WRITTEN) begin
+      stage_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (written_take) begin
+      stage_rid <= context_table[written_id].rid;
+      stage_ring <= context_table[written_id].ring;
+      stage_okay <= okay[written_id];
+      stage_irq <= context_table[written_id].irq;
+      stage_epoch <= answer_table[written_id].epoch;
+    end
+  end
 
   // slot state
   always_ff @(posedge clk) begin
@@ -405,7 +435,7 @@ module vgd_cpl_record
         state[up_b_id[MISS_ID_W-1:0]] <= SLOT_WRITTEN;
         okay[up_b_id[MISS_ID_W-1:0]]  <= (up_b_resp == RESP_OKAY);
       end
-      if (retire_load && retire_index == RETIRE_WRITTEN) state[written_id] <= SLOT_FREE;
+      if (written_take) state[written_id] <= SLOT_FREE;
     end
   end
 
@@ -414,7 +444,7 @@ module vgd_cpl_record
       || (up_b_valid && !up_b_id[CLIENT_ID_W-1] && state[up_b_id[MISS_ID_W-1:0]] != SLOT_WRITE);
 
   // retirement: dropped requests, record faults and written records take turns
-  assign retire_request = {written_valid, write_valid && !write_hit, finish_valid && finish_drop};
+  assign retire_request = {stage_valid, write_valid && !write_hit, finish_valid && finish_drop};
   assign retire_load = !retire_busy && retire_any && rst_n;
 
   vgd_rr_arbiter #(
@@ -450,9 +480,8 @@ module vgd_cpl_record
         end
         default: begin
           pending_release <= 1'b1;
-          pending_irq <= okay[written_id] && context_table[written_id].irq
-              && ring_irq_enable[context_table[written_id].ring];
-          pending_halt <= !okay[written_id];
+          pending_irq <= stage_okay && stage_irq && ring_irq_enable[stage_ring];
+          pending_halt <= !stage_okay;
         end
       endcase
     end else begin
@@ -477,12 +506,12 @@ module vgd_cpl_record
           retire_cause <= HALT_RECORD_FAULT;
         end
         default: begin
-          retire_rid   <= context_table[written_id].rid;
-          retire_ring  <= context_table[written_id].ring;
+          retire_rid   <= stage_rid;
+          retire_ring  <= stage_ring;
           retire_cause <= HALT_RECORD_ERROR;
         end
       endcase
-      retire_epoch <= answer_table[written_id].epoch;
+      retire_epoch <= stage_epoch;
     end
   end
 

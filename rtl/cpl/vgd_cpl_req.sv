@@ -6,6 +6,8 @@ module vgd_cpl_req
     input logic clk,
     input logic rst_n,
 
+    input logic [REPLAY_W-1:0] replay_limit,
+
     input  logic                               open_valid,
     output logic                               open_ready,
     input  request_open_t                      open,
@@ -20,11 +22,24 @@ module vgd_cpl_req
     input  logic                               done_valid,
     output logic                               done_ready,
     input  logic          [         RID_W-1:0] done_rid,
+    input  logic          [         TAG_W-1:0] done_tag,
     input  logic                               done_replay,
+    input  logic          [STATUS_FIELD_W-1:0] done_retry,
+    input  logic                               done_aborted,
+    input  logic                               done_contained,
+    input  logic                               end_valid,
+    output logic                               end_ready,
+    input  replay_end_t                        replay_end,
 
     output logic             fence_arm_valid,
     input  logic             fence_arm_ready,
     output logic [TAG_W-1:0] fence_arm,
+
+    output logic             tag_free_valid,
+    input  logic             tag_free_ready,
+    output logic [TAG_W-1:0] tag_free,
+    output logic             replay_valid,
+    output replay_t          replay,
 
     output logic                      finish_valid,
     input  logic                      finish_ready,
@@ -44,13 +59,15 @@ module vgd_cpl_req
 );
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned SOURCES = 4;
+  localparam int unsigned SOURCES = 5;
+  localparam int unsigned SOURCE_W = $clog2(SOURCES);
 
-  typedef enum logic [1:0] {
-    EVENT_OPEN   = 2'd0,
-    EVENT_CUT    = 2'd1,
-    EVENT_STATUS = 2'd2,
-    EVENT_DONE   = 2'd3
+  typedef enum logic [SOURCE_W-1:0] {
+    EVENT_OPEN   = 3'd0,
+    EVENT_CUT    = 3'd1,
+    EVENT_STATUS = 3'd2,
+    EVENT_DONE   = 3'd3,
+    EVENT_END    = 3'd4
   } event_e;
 
   typedef struct packed {
@@ -63,6 +80,7 @@ module vgd_cpl_req
     logic [7:0] detail;
     logic [STATUS_FIELD_W-1:0] nvme_status;
     logic [OUTSTANDING_W-1:0] outstanding;
+    logic [REPLAY_W-1:0] replays;
     logic last;
     logic drop;
   } row_t;
@@ -70,10 +88,10 @@ module vgd_cpl_req
   logic space;
   logic [SOURCES-2:0] request;
   logic [SOURCES-2:0] others_grant;
-  logic [1:0] others_index;
+  logic [SOURCE_W-2:0] others_index;
   logic others_valid;
   logic [SOURCES-1:0] grant;
-  logic [1:0] grant_index;
+  logic [SOURCE_W-1:0] grant_index;
   logic grant_valid;
 
   // read-modify-write stage
@@ -85,6 +103,14 @@ module vgd_cpl_req
   logic [TAG_W-1:0] update_tag;
   logic [STATUS_FIELD_W-1:0] update_field;
   logic update_replay;
+  logic [TAG_W-1:0] update_done_tag;
+  logic [STATUS_FIELD_W-1:0] update_retry;
+  logic update_aborted;
+  logic update_contained;
+  replay_end_t update_end;
+  logic update_cause;
+  logic update_again;
+  logic update_free;
   row_t read_row;
   row_t old_row;
   row_t new_row;
@@ -95,15 +121,17 @@ module vgd_cpl_req
 
   logic [COUNT_W-1:0] fence_arm_count;
   logic [COUNT_W-1:0] finish_count;
-  logic [1:0] push_ready;
+  logic [COUNT_W-1:0] tag_free_count;
+  logic [2:0] push_ready;
   row_t finish_row;
 
   // one event per cycle, chosen round robin
   assign space = rst_n
       && ((fence_arm_count + COUNT_W'(update_valid)) < COUNT_W'(FIFO_DEPTH))
-      && ((finish_count + COUNT_W'(update_valid)) < COUNT_W'(FIFO_DEPTH));
+      && ((finish_count + COUNT_W'(update_valid)) < COUNT_W'(FIFO_DEPTH))
+      && ((tag_free_count + COUNT_W'(update_valid)) < COUNT_W'(FIFO_DEPTH));
   // an accepted open goes first, because the cuts of its request can follow it closely
-  assign request = {done_valid, status_valid, cut_valid} & {(SOURCES - 1) {space && !open_valid}};
+  assign request = {end_valid, done_valid, status_valid, cut_valid} & {(SOURCES - 1) {space && !open_valid}};
 
   vgd_rr_arbiter #(
       .WIDTH(SOURCES - 1)
@@ -118,13 +146,14 @@ module vgd_cpl_req
   );
 
   assign grant = {others_grant, open_valid && space};
-  assign grant_index = (open_valid && space) ? 2'(EVENT_OPEN) : others_index + 2'd1;
+  assign grant_index = (open_valid && space) ? SOURCE_W'(EVENT_OPEN) : SOURCE_W'(others_index) + 1'b1;
   assign grant_valid = others_valid || (open_valid && space);
 
   assign open_ready = grant[EVENT_OPEN];
   assign cut_ready = grant[EVENT_CUT];
   assign status_ready = grant[EVENT_STATUS];
   assign done_ready = grant[EVENT_DONE];
+  assign end_ready = grant[EVENT_END];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -141,13 +170,19 @@ module vgd_cpl_req
         EVENT_OPEN: update_rid <= open.rid;
         EVENT_CUT: update_rid <= cut.rid;
         EVENT_STATUS: update_rid <= status_rid;
-        default: update_rid <= done_rid;
+        EVENT_DONE: update_rid <= done_rid;
+        default: update_rid <= replay_end.rid;
       endcase
       update_open <= open;
       update_cut <= cut;
       update_tag <= status_tag;
       update_field <= status_field;
       update_replay <= done_replay;
+      update_done_tag <= done_tag;
+      update_retry <= done_retry;
+      update_aborted <= done_aborted;
+      update_contained <= done_contained;
+      update_end <= replay_end;
     end
   end
 
@@ -161,7 +196,7 @@ module vgd_cpl_req
       .write_data(new_row),
       .read(grant_valid),
       .read_addr(grant[EVENT_OPEN] ? open.rid : grant[EVENT_CUT] ? cut.rid
-                 : grant[EVENT_STATUS] ? status_rid : done_rid),
+                 : grant[EVENT_STATUS] ? status_rid : grant[EVENT_DONE] ? done_rid : replay_end.rid),
       .read_data(read_row)
   );
 
@@ -171,6 +206,9 @@ module vgd_cpl_req
   always_comb begin
     new_row = old_row;
     update_done = 1'b0;
+    update_cause = 1'b0;
+    update_again = 1'b0;
+    update_free = 1'b0;
     underflow = 1'b0;
     overflow = 1'b0;
     unique case (update_kind)
@@ -184,6 +222,7 @@ module vgd_cpl_req
         new_row.detail = update_open.immediate ? update_open.detail : DETAIL_NONE;
         new_row.nvme_status = '0;
         new_row.outstanding = '0;
+        new_row.replays = '0;
         new_row.last = update_open.immediate;
         new_row.drop = 1'b0;
         update_done = update_open.immediate;
@@ -204,10 +243,36 @@ module vgd_cpl_req
           new_row.nvme_status = update_field;
         end
       end
+      EVENT_DONE: begin
+        update_cause = update_replay || update_retry != '0 || update_aborted;
+        update_again = update_cause && !update_contained && old_row.replays < replay_limit;
+        if (update_again) begin
+          new_row.replays = old_row.replays + 1'b1;
+        end else begin
+          new_row.outstanding = old_row.outstanding - 1'b1;
+          update_free = 1'b1;
+          if (old_row.status == STATUS_SUCCESS) begin
+            // contained first, then abort, then the drive's status, then the inbound mark
+            if (update_contained) begin
+              new_row.status = STATUS_DRIVE_CONTAINED;
+            end else if (update_aborted) begin
+              new_row.status = STATUS_TIMEOUT;
+            end else if (update_retry != '0) begin
+              new_row.status = STATUS_DRIVE_ERROR;
+              new_row.nvme_status = update_retry;
+            end else if (update_replay) begin
+              new_row.status = STATUS_REPLAY_EXHAUSTED;
+            end
+          end
+          update_done = old_row.last && new_row.outstanding == '0;
+          underflow   = update_valid && old_row.outstanding == '0;
+        end
+      end
       default: begin
         new_row.outstanding = old_row.outstanding - 1'b1;
-        if (update_replay && old_row.status == STATUS_SUCCESS) begin
-          new_row.status = STATUS_REPLAY_EXHAUSTED;
+        update_free = 1'b1;
+        if (update_end.status != STATUS_SUCCESS && old_row.status == STATUS_SUCCESS) begin
+          new_row.status = update_end.status;
         end
         update_done = old_row.last && new_row.outstanding == '0;
         underflow   = update_valid && old_row.outstanding == '0;
@@ -229,6 +294,24 @@ module vgd_cpl_req
   end
 
   // results
+  assign replay_valid = update_valid && update_kind == EVENT_DONE && update_again;
+  assign replay = '{tag: update_done_tag, rid: update_rid};
+
+  vgd_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_tag_free (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(update_valid && update_free),
+      .push_ready(push_ready[2]),
+      .push_data(update_kind == EVENT_DONE ? update_done_tag : update_end.tag),
+      .pop_valid(tag_free_valid),
+      .pop_ready(tag_free_ready),
+      .pop_data(tag_free),
+      .count(tag_free_count)
+  );
+
   vgd_fifo #(
       .WIDTH(TAG_W),
       .DEPTH(FIFO_DEPTH)
@@ -272,7 +355,7 @@ module vgd_cpl_req
   // space keeps both fifos from overflowing
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{push_ready, finish_row.outstanding, finish_row.last, update_open.rid,
-                         update_open.cpl_va[3:0], update_cut.rid};
+  assign unused_bits = ^{push_ready, finish_row.outstanding, finish_row.replays, finish_row.last,
+                         update_open.rid, update_open.cpl_va[3:0], update_cut.rid, update_end.rid};
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule

@@ -15,12 +15,22 @@ module vgd_cpl_tag
     input  logic [DRIVE_W-1:0] entry_drive,
     input  logic [  CQE_W-1:0] entry_data,
 
+    input  logic                  event_valid,
+    output logic                  event_ready,
+    input  recovery_event_t       event_data,
+
     output logic                            sq_head_valid,
     input  logic                            sq_head_ready,
     output sq_head_t                        sq_head,
     output logic                            admin_cqe_valid,
     input  logic                            admin_cqe_ready,
     output admin_cqe_t                      admin_cqe,
+    output logic                            abort_cqe_valid,
+    input  logic                            abort_cqe_ready,
+    output admin_cqe_t                      abort_cqe,
+    output logic                            cqe_seen_valid,
+    input  logic                            cqe_seen_ready,
+    output logic       [         TAG_W-1:0] cqe_seen,
     output logic                            status_valid,
     input  logic                            status_ready,
     output logic       [         RID_W-1:0] status_rid,
@@ -32,16 +42,17 @@ module vgd_cpl_tag
     input  logic                     fence_valid,
     output logic                     fence_ready,
     input  fence_done_t              fence,
-    output logic                     tag_free_valid,
-    input  logic                     tag_free_ready,
-    output logic        [ TAG_W-1:0] tag_free,
-    output logic                     unpin_valid,
-    input  logic                     unpin_ready,
-    output logic        [SLOT_W-1:0] unpin,
-    output logic                     done_valid,
-    input  logic                     done_ready,
-    output logic        [ RID_W-1:0] done_rid,
-    output logic                     done_replay
+    output logic                             unpin_valid,
+    input  logic                             unpin_ready,
+    output logic        [        SLOT_W-1:0] unpin,
+    output logic                             done_valid,
+    input  logic                             done_ready,
+    output logic        [         RID_W-1:0] done_rid,
+    output logic        [         TAG_W-1:0] done_tag,
+    output logic                             done_replay,
+    output logic        [STATUS_FIELD_W-1:0] done_retry,
+    output logic                             done_aborted,
+    output logic                             done_contained
 );
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -50,29 +61,46 @@ module vgd_cpl_tag
   localparam int unsigned CID_LSB = 3 * 32;
   localparam int unsigned SQHD_LSB = 2 * 32;
   localparam int unsigned STATUS_LSB = 3 * 32 + 17;
+  localparam int unsigned DONE_W = RID_W + TAG_W + 1 + STATUS_FIELD_W + 2;
 
   // per-tag state
   logic [NUM_TAGS-1:0] submitted;
   logic [NUM_TAGS-1:0] received;
+  logic [NUM_TAGS-1:0] aborted;
+  logic [NUM_TAGS-1:0] contained;
   logic last_write_valid;
   tag_write_t last_write;
 
-  // completion entry check
+  // completion entry and recovery event check
+  logic check_space;
+  logic prefer_event;
+  logic take_entry;
+  logic take_event;
   logic check_valid;
+  logic check_event;
+  logic check_cancel;
   logic check_admin;
   logic [DRIVE_W-1:0] check_drive;
   logic [CQE_W-1:0] check_data;
+  cid_t check_cid;
   logic [CHECK_W-1:0] check_read;
   logic [RID_W-1:0] check_rid;
   logic [GEN_W-1:0] check_generation;
-  cid_t check_cid;
+  logic [STATUS_FIELD_W-1:0] check_field;
+  logic check_live;
   logic check_stale;
   logic check_duplicate;
   logic check_good;
   logic check_mailbox;
+  logic check_abort;
+  logic check_abort_hit;
+  logic check_cancel_hit;
+  logic check_retryable;
   cid_t entry_cid;
   logic [COUNT_W-1:0] sq_head_count;
   logic [COUNT_W-1:0] admin_cqe_count;
+  logic [COUNT_W-1:0] abort_cqe_count;
+  logic [COUNT_W-1:0] cqe_seen_count;
   logic [COUNT_W-1:0] status_count;
 
   // fence completion
@@ -80,15 +108,14 @@ module vgd_cpl_tag
   logic [TAG_W-1:0] retire_tag;
   logic retire_replay;
   logic [FENCE_W-1:0] retire_read;
+  logic [STATUS_FIELD_W-1:0] retire_retry;
   logic [RID_W-1:0] retire_rid;
   logic [SLOT_W-1:0] retire_slot;
   logic retire_pinned;
-  logic [COUNT_W-1:0] tag_free_count;
   logic [COUNT_W-1:0] unpin_count;
   logic [COUNT_W-1:0] done_count;
 
-  logic unused_push_ready;
-  logic [4:0] push_ready;
+  logic [6:0] push_ready;
 
   // tag copies, one per reader
   vgd_ram_1r1w #(
@@ -99,8 +126,8 @@ module vgd_cpl_tag
       .write(tag_write_valid),
       .write_addr(tag_write.tag),
       .write_data({tag_write.entry.rid, tag_write.entry.generation}),
-      .read(entry_valid && entry_ready),
-      .read_addr(entry_cid.tag),
+      .read(take_entry || take_event),
+      .read_addr(take_event ? event_data.tag : entry_cid.tag),
       .read_data(check_read)
   );
 
@@ -115,6 +142,20 @@ module vgd_cpl_tag
       .read(fence_valid && fence_ready),
       .read_addr(fence.tag),
       .read_data(retire_read)
+  );
+
+  // retryable status of each command, written when its entry is accepted
+  vgd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(STATUS_FIELD_W)
+  ) u_retry_ram (
+      .clk(clk),
+      .write(check_valid && check_good),
+      .write_addr(check_cid.tag),
+      .write_data(check_retryable ? check_field : '0),
+      .read(fence_valid && fence_ready),
+      .read_addr(fence.tag),
+      .read_data(retire_retry)
   );
 
   // the ram returns old data for a tag written in the cycle of the read
@@ -144,35 +185,52 @@ module vgd_cpl_tag
     end
   end
 
-  // entry check stage
+  // entries and recovery events take turns into the check stage
   assign entry_cid = entry_data[CID_LSB+:CID_W];
-  assign entry_ready = rst_n
+  assign check_space = rst_n
       && ((sq_head_count + COUNT_W'(check_valid)) < COUNT_W'(FIFO_DEPTH))
       && ((admin_cqe_count + COUNT_W'(check_valid)) < COUNT_W'(FIFO_DEPTH))
+      && ((abort_cqe_count + COUNT_W'(check_valid)) < COUNT_W'(FIFO_DEPTH))
+      && ((cqe_seen_count + COUNT_W'(check_valid)) < COUNT_W'(FIFO_DEPTH))
       && ((status_count + COUNT_W'(check_valid)) < COUNT_W'(FIFO_DEPTH));
+  assign take_event = check_space && event_valid && (prefer_event || !entry_valid);
+  assign take_entry = check_space && entry_valid && !take_event;
+  assign entry_ready = take_entry;
+  assign event_ready = take_event;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      check_valid <= 1'b0;
+      check_valid  <= 1'b0;
+      prefer_event <= 1'b0;
     end else begin
-      check_valid <= entry_valid && entry_ready;
+      check_valid <= take_entry || take_event;
+      if (take_entry) prefer_event <= 1'b1;
+      if (take_event) prefer_event <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (entry_valid && entry_ready) begin
-      check_admin <= entry_admin;
+    if (take_entry || take_event) begin
+      check_event <= take_event;
+      check_cancel <= event_data.cancel;
+      check_admin <= entry_admin && !take_event;
       check_drive <= entry_drive;
-      check_data  <= entry_data;
+      check_data <= entry_data;
+      check_cid <= take_event ? '{generation: event_data.generation, tag: event_data.tag} : entry_cid;
     end
   end
 
-  assign check_cid = check_data[CID_LSB+:CID_W];
+  assign check_field = check_data[STATUS_LSB+:STATUS_FIELD_W];
+  // dnr is the top bit of the status field
+  assign check_retryable = !check_field[STATUS_FIELD_W-1];
   assign check_mailbox = (check_cid == MAILBOX_CID);
-  assign check_stale = check_admin ? !check_mailbox
-      : (!submitted[check_cid.tag] || check_generation != check_cid.generation);
-  assign check_duplicate = !check_admin && !check_stale && received[check_cid.tag];
-  assign check_good = !check_admin && !check_stale && !check_duplicate;
+  assign check_abort = (check_cid[CID_W-1:TAG_W] == ABORT_CID_BASE[CID_W-1:TAG_W]);
+  assign check_live = submitted[check_cid.tag] && check_generation == check_cid.generation;
+  assign check_stale = !check_event && (check_admin ? !(check_mailbox || check_abort) : !check_live);
+  assign check_duplicate = !check_event && !check_admin && check_live && received[check_cid.tag];
+  assign check_good = !check_event && !check_admin && check_live && !received[check_cid.tag];
+  assign check_abort_hit = check_event && !check_cancel && check_live;
+  assign check_cancel_hit = check_event && check_cancel && check_live && !received[check_cid.tag];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -190,7 +248,7 @@ module vgd_cpl_tag
   ) u_sq_head (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(check_valid),
+      .push_valid(check_valid && !check_event),
       .push_ready(push_ready[0]),
       .push_data({check_drive, check_admin, check_data[SQHD_LSB+:SQ_IDX_W]}),
       .pop_valid(sq_head_valid),
@@ -215,14 +273,45 @@ module vgd_cpl_tag
   );
 
   vgd_fifo #(
+      .WIDTH($bits(admin_cqe_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_abort_cqe (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(check_valid && check_admin && check_abort),
+      .push_ready(push_ready[2]),
+      .push_data({check_drive, check_data}),
+      .pop_valid(abort_cqe_valid),
+      .pop_ready(abort_cqe_ready),
+      .pop_data(abort_cqe),
+      .count(abort_cqe_count)
+  );
+
+  vgd_fifo #(
+      .WIDTH(TAG_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_cqe_seen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(check_valid && check_good),
+      .push_ready(push_ready[3]),
+      .push_data(check_cid.tag),
+      .pop_valid(cqe_seen_valid),
+      .pop_ready(cqe_seen_ready),
+      .pop_data(cqe_seen),
+      .count(cqe_seen_count)
+  );
+
+  // a cancelled command arms its fence like an entry, with no status of its own
+  vgd_fifo #(
       .WIDTH(RID_W + TAG_W + STATUS_FIELD_W),
       .DEPTH(FIFO_DEPTH)
   ) u_status (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(check_valid && check_good),
-      .push_ready(push_ready[2]),
-      .push_data({check_rid, check_cid.tag, check_data[STATUS_LSB+:STATUS_FIELD_W]}),
+      .push_valid(check_valid && (check_good || check_cancel_hit)),
+      .push_ready(push_ready[4]),
+      .push_data({check_rid, check_cid.tag, (check_good && !check_retryable) ? check_field : '0}),
       .pop_valid(status_valid),
       .pop_ready(status_ready),
       .pop_data({status_rid, status_tag, status_field}),
@@ -231,7 +320,6 @@ module vgd_cpl_tag
 
   // fence stage
   assign fence_ready = rst_n
-      && ((tag_free_count + COUNT_W'(retire_valid)) < COUNT_W'(FIFO_DEPTH))
       && ((unpin_count + COUNT_W'(retire_valid)) < COUNT_W'(FIFO_DEPTH))
       && ((done_count + COUNT_W'(retire_valid)) < COUNT_W'(FIFO_DEPTH));
 
@@ -251,28 +339,13 @@ module vgd_cpl_tag
   end
 
   vgd_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(FIFO_DEPTH)
-  ) u_tag_free (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(retire_valid),
-      .push_ready(push_ready[3]),
-      .push_data(retire_tag),
-      .pop_valid(tag_free_valid),
-      .pop_ready(tag_free_ready),
-      .pop_data(tag_free),
-      .count(tag_free_count)
-  );
-
-  vgd_fifo #(
       .WIDTH(SLOT_W),
       .DEPTH(FIFO_DEPTH)
   ) u_unpin (
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(retire_valid && retire_pinned),
-      .push_ready(push_ready[4]),
+      .push_ready(push_ready[5]),
       .push_data(retire_slot),
       .pop_valid(unpin_valid),
       .pop_ready(unpin_ready),
@@ -281,17 +354,19 @@ module vgd_cpl_tag
   );
 
   vgd_fifo #(
-      .WIDTH(RID_W + 1),
+      .WIDTH(DONE_W),
       .DEPTH(FIFO_DEPTH)
   ) u_done (
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(retire_valid),
-      .push_ready(unused_push_ready),
-      .push_data({retire_rid, retire_replay}),
+      .push_ready(push_ready[6]),
+      .push_data({
+        retire_rid, retire_tag, retire_replay, retire_retry, aborted[retire_tag], contained[retire_tag]
+      }),
       .pop_valid(done_valid),
       .pop_ready(done_ready),
-      .pop_data({done_rid, done_replay}),
+      .pop_data({done_rid, done_tag, done_replay, done_retry, done_aborted, done_contained}),
       .count(done_count)
   );
 
@@ -299,13 +374,19 @@ module vgd_cpl_tag
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       submitted <= '0;
-      received  <= '0;
+      received <= '0;
+      aborted <= '0;
+      contained <= '0;
     end else begin
       if (retire_valid) submitted[retire_tag] <= 1'b0;
-      if (check_valid && check_good) received[check_cid.tag] <= 1'b1;
+      if (check_valid && (check_good || check_cancel_hit)) received[check_cid.tag] <= 1'b1;
+      if (check_valid && check_cancel_hit) contained[check_cid.tag] <= 1'b1;
+      if (check_valid && check_abort_hit) aborted[check_cid.tag] <= 1'b1;
       if (tag_write_valid) begin
         submitted[tag_write.tag] <= 1'b1;
-        received[tag_write.tag]  <= 1'b0;
+        received[tag_write.tag] <= 1'b0;
+        aborted[tag_write.tag] <= 1'b0;
+        contained[tag_write.tag] <= 1'b0;
       end
     end
   end
@@ -313,8 +394,8 @@ module vgd_cpl_tag
   // the ready conditions above keep every fifo from overflowing
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{push_ready, entry_cid.generation, unused_push_ready, tag_write.entry.drive, tag_write.entry.opcode,
-                         tag_write.entry.va, tag_write.entry.length, tag_write.entry.pasid,
-                         tag_write.entry.page_size, last_write.entry};
+  assign unused_bits = ^{push_ready, tag_write.entry.drive, tag_write.entry.opcode, tag_write.entry.va,
+                         tag_write.entry.length, tag_write.entry.pasid, tag_write.entry.page_size,
+                         last_write.entry};
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule

@@ -17,6 +17,9 @@ namespace {
 // values from the package and the specification
 constexpr unsigned kStatusSuccess = 0x00, kStatusInvalid = 0x01, kStatusDriveError = 0x02;
 constexpr unsigned kStatusTranslationFault = 0x03, kStatusReplayExhausted = 0x06;
+constexpr unsigned kStatusTimeout = 0x04, kStatusContained = 0x05;
+constexpr unsigned kAbortCidBase = 0x4000, kDnr = 0x4000;
+constexpr unsigned kAbortHold = 64;  // cycles a fence_done waits after an abort event is taken
 constexpr unsigned kHaltCplFault = 0x03, kHaltRecordFault = 0x04, kHaltRecordError = 0x05;
 constexpr unsigned kHit = 0, kNotPresent = 2, kFault = 3;
 constexpr unsigned kMailboxCid = 0x8000;
@@ -24,7 +27,8 @@ constexpr uint64_t kDoorbellBase = 0xfe000000ULL;
 constexpr uint64_t kHbmBase = 0x100000, kHbmLimit = 0x200000;  // pages
 constexpr uint64_t kNever = ~0ULL;
 constexpr unsigned kSlack = 24;
-constexpr long kDupQueued = -2;  // duplicate entry waiting in the drive, not yet posted  // cycles an event may take to reach the request table
+constexpr long kDupQueued = -2;  // entry waiting in the drive, not yet posted
+constexpr long kNotQueued = -1;
 
 struct Rng {
   uint64_t s;
@@ -62,6 +66,7 @@ uint64_t get_bits(const W& wide, int lsb, int width) {
 struct Failure {
   uint64_t lo, hi;
   unsigned status, nvme;
+  bool dropped = false;  // the entry that carried it lost to a cancel
 };
 
 enum class Kind { Normal, Fault, Halt, Immediate };
@@ -85,7 +90,14 @@ struct Request {
   bool release_record_seen = false, irq_expected = false, irq_seen = false;
   unsigned halt_expected = 0;
   bool halt_seen = false;
+  unsigned replays = 0;
+  bool exhausted = false;      // a command ended with a replay cause
+  std::vector<unsigned> cmds;  // tags of commands not yet ended
 };
+
+// command life on a tag: issued, fenced (decision pending), replaying (waiting for the
+// splitter), ending (replay_end taken, tag_free pending)
+enum class Phase { Idle, Issued, Fenced, Replaying, Ending };
 
 struct Tag {
   bool busy = false;
@@ -94,13 +106,32 @@ struct Tag {
   bool pinned = false;
   bool posted = false, armed = false, fenced = false;
   long dup_ordinal = -1;
+  Phase phase = Phase::Idle;
+  long cqe_ordinal = kNotQueued;
+  bool seen = false, aborted = false, cancelled = false, mark = false, decided = false;
+  bool orphan = false;  // its request was released before the tag_free was seen
+  unsigned retry = 0, end_status = 0;
+  long failure = -1;
+  uint64_t fence_cycle = 0, abort_hold = 0;
+
+  void issue() {
+    busy = true;
+    phase = Phase::Issued;
+    posted = armed = fenced = false;
+    dup_ordinal = -1;
+    cqe_ordinal = kNotQueued;
+    seen = aborted = cancelled = mark = decided = orphan = false;
+    retry = end_status = 0;
+    failure = -1;
+    abort_hold = 0;
+  }
 };
 
 struct Post {
   bool admin;
   unsigned cid, status, sqhd;
   uint32_t dw0, dw1;
-  int kind;  // 0 normal, 1 stale, 2 duplicate, 3 mailbox, 4 other admin
+  int kind;  // 0 normal, 1 stale, 2 duplicate, 3 mailbox, 4 other admin, 5 abort
   unsigned tag;
   uint64_t ready_cycle;
 };
@@ -117,6 +148,7 @@ struct Drive {
   std::deque<std::pair<bool, unsigned>> sq_expect;  // admin, sqhd
   std::deque<std::pair<bool, unsigned>> sq_expect_admin;
   std::deque<std::vector<uint32_t>> admin_expect;
+  std::deque<std::vector<uint32_t>> abort_expect;
   uint64_t io_ordinal_posted = 0, io_ordinal_seen = 0;
   std::map<uint64_t, std::pair<unsigned, size_t>> failing;  // io ordinal -> rid, failure index
 };
@@ -153,6 +185,13 @@ struct Options {
   bool reenable = false;
   unsigned max_latency = 200;
   uint64_t watchdog = 400000;
+  unsigned replay_limit = 0;
+  unsigned abort_percent = 0, cancel_percent = 0;  // recovery events per cycle
+  unsigned stale_event_percent = 30;               // share of events for no current command
+  unsigned end_percent = 0;                        // replays the splitter ends with replay_end
+  unsigned abort_admin_percent = 0;                // share of admin entries carrying an Abort CID
+  int seen_ready = -1, replay_ready = -1;           // percent, -1 follows ready_percent
+  uint64_t replay_stall = 0;                       // replay ready held low until this cycle
 };
 
 class Bench {
@@ -194,6 +233,21 @@ class Bench {
   unsigned fence_tag = 0;
   bool fence_replay = false;
   std::vector<unsigned> unpin_expect;
+  bool tw_reissue = false;
+  std::deque<std::pair<uint64_t, unsigned>> reissue;  // cycle, tag
+  struct End {
+    uint64_t cycle;
+    unsigned tag, status;
+  };
+  std::deque<End> end_queue;
+  bool end_offer = false;
+  End end_data{};
+  bool rec_offer = false;
+  unsigned rec_tag = 0, rec_generation = 0;
+  bool rec_cancel = false;
+  std::vector<std::deque<unsigned>> seen_due = std::vector<std::deque<unsigned>>(1024);  // generations
+  uint64_t replays_seen = 0, ends_taken = 0, aborts_applied = 0, cancels_applied = 0, contained_ends = 0;
+  uint64_t events_ignored = 0, abort_cqes = 0, consumed_in_stall = 0, races = 0;
   std::map<unsigned, unsigned> xlate_out;  // id -> rid
   std::vector<Answer> answers;
   std::vector<unsigned> epoch_count = std::vector<unsigned>(4);
@@ -207,6 +261,8 @@ class Bench {
     for (unsigned t = 0; t < 1024; t++) free_tags.push_back(t);
     for (unsigned r = 0; r < 64; r++) ring_irq[r] = rng.chance(80);
     enabled_mask = (1u << o.drives) - 1;
+    if (o.seen_ready < 0) o.seen_ready = static_cast<int>(o.ready_percent);
+    if (o.replay_ready < 0) o.replay_ready = static_cast<int>(o.ready_percent);
     configure();
   }
 
@@ -229,6 +285,7 @@ class Bench {
     for (unsigned r = 0; r < 64; r++) t.ring_irq_enable |= static_cast<uint64_t>(ring_irq[r]) << r;
     t.doorbell_base = kDoorbellBase;
     t.drive_enable = enabled_mask;
+    t.replay_limit = o.replay_limit;
   }
 
   void restart_drive(unsigned d) {
@@ -243,6 +300,7 @@ class Bench {
     dr.sq_expect.clear();
     dr.sq_expect_admin.clear();
     dr.admin_expect.clear();
+    dr.abort_expect.clear();
     dr.failing.clear();
     dr.io_ordinal_posted = dr.io_ordinal_seen = 0;
   }
@@ -261,6 +319,10 @@ class Bench {
     }
     for (unsigned d = 0; d < 8; d++) restart_drive(d);
     open_offer = cut_offer = tw_pending = cqe_offer = fence_offer = false;
+    rec_offer = end_offer = tw_reissue = false;
+    reissue.clear();
+    end_queue.clear();
+    for (auto& due : seen_due) due.clear();
     to_drive.clear();
     fence_wait.clear();
     unpin_expect.clear();
@@ -311,7 +373,22 @@ class Bench {
 
   // splitter: tag writes and cuts, one action at a time
   void make_cut() {
-    if (cut_offer || tw_pending || !rng.chance(40)) return;
+    if (cut_offer || tw_pending) return;
+    if (!reissue.empty() && reissue.front().first <= cycle) {
+      // a replayed command on its own tag with the next generation, no cut
+      unsigned t = reissue.front().second;
+      reissue.pop_front();
+      Tag& tag = tags[t];
+      tag.generation = (tag.generation + 1) % 64;
+      tag.issue();
+      tag.slot = rng.below(2048);
+      tag.pinned = rng.chance(70);
+      tw_pending = true;
+      tw_reissue = true;
+      tw_tag = t;
+      return;
+    }
+    if (!rng.chance(40)) return;
     std::vector<unsigned> ready;
     for (auto& [rid, r] : live) {
       if (r.opened && !r.last_cut && r.kind != Kind::Immediate) ready.push_back(rid);
@@ -335,14 +412,14 @@ class Bench {
     do drive = rng.below(8);
     while (!((enabled_mask >> drive) & 1));
     Tag& tag = tags[t];
-    tag.busy = true;
+    tag.issue();
     tag.rid = r.rid;
     tag.drive = drive;
     tag.slot = rng.below(2048);
     tag.pinned = rng.chance(70);
-    tag.posted = tag.armed = tag.fenced = false;
-    tag.dup_ordinal = -1;
+    r.cmds.push_back(t);
     tw_pending = true;
+    tw_reissue = false;
     tw_tag = t;
     cut_offer = true;
     cut_rid = r.rid;
@@ -391,6 +468,7 @@ class Bench {
     (cqe_admin ? dr.sq_expect_admin : dr.sq_expect).push_back({cqe_admin, p.sqhd});
     if (cqe_admin) {
       if (p.kind == 3) dr.admin_expect.push_back(entry_words());
+      else if (p.kind == 5) dr.abort_expect.push_back(entry_words());
       else stale_expect++;
       return;
     }
@@ -400,10 +478,16 @@ class Bench {
     if (p.kind == 0) {
       Tag& tag = tags[p.tag];
       tag.posted = true;
-      if (p.status != 0) {
+      tag.cqe_ordinal = static_cast<long>(ordinal);
+      seen_due[p.tag].push_back(p.cid >> 10);
+      if (p.status & kDnr) {
+        // not retryable, recorded when the entry is taken
         Request& r = live[tag.rid];
         r.failures.push_back({cycle, kNever, kStatusDriveError, p.status});
         dr.failing[ordinal] = {tag.rid, r.failures.size() - 1};
+        tag.failure = static_cast<long>(r.failures.size() - 1);
+      } else {
+        tag.retry = p.status;
       }
     }
     if (p.kind == 2) tags[p.tag].dup_ordinal = static_cast<long>(ordinal);
@@ -430,6 +514,7 @@ class Bench {
       p.dw1 = static_cast<uint32_t>(rng.next());
       p.ready_cycle = cycle + rng.below(o.max_latency);
       queue_post(tag.drive, false, p);
+      tag.cqe_ordinal = kDupQueued;
       if (rng.chance(o.dup_percent)) {
         Post dup = p;
         dup.kind = 2;
@@ -461,8 +546,11 @@ class Bench {
       if ((enabled_mask >> d) & 1) {
         Post p{};
         p.admin = true;
-        p.kind = rng.chance(70) ? 3 : 4;
-        p.cid = p.kind == 3 ? kMailboxCid : rng.below(0x8000);
+        p.kind = rng.chance(o.abort_admin_percent) ? 5 : rng.chance(70) ? 3 : 4;
+        if (p.kind == 3) p.cid = kMailboxCid;
+        else if (p.kind == 5) p.cid = kAbortCidBase | rng.below(1024);
+        else do p.cid = rng.below(0x10000);
+          while (p.cid == kMailboxCid || (p.cid & 0xfc00) == kAbortCidBase);
         p.status = rng.below(4);
         p.sqhd = rng.below(8);
         p.dw0 = static_cast<uint32_t>(rng.next());
@@ -481,6 +569,13 @@ class Bench {
     const Tag& tag = tags[t];
     if (tag.dup_ordinal == kDupQueued) return;
     if (tag.dup_ordinal >= 0 && static_cast<long>(drives[tag.drive].io_ordinal_seen) <= tag.dup_ordinal) return;
+    if (cycle < tag.abort_hold) return;
+    // a cancelled command is fenced only after its own entry was consumed, so that entry
+    // is a duplicate and the cqe_seen of an entry that won is already in
+    if (tag.cancelled && (tag.cqe_ordinal < 0 ||
+                          static_cast<long>(drives[tag.drive].io_ordinal_seen) <= tag.cqe_ordinal)) {
+      return;
+    }
     fence_wait.erase(fence_wait.begin() + i);
     fence_offer = true;
     fence_tag = t;
@@ -494,7 +589,130 @@ class Bench {
   }
 
   bool request_finished(const Request& r) const {
-    return r.kind == Kind::Immediate || (r.last_cut && r.done == r.cut);
+    if (r.kind == Kind::Immediate) return true;
+    if (!r.last_cut) return false;
+    for (unsigned t : r.cmds) {
+      if (tags[t].phase != Phase::Fenced && tags[t].phase != Phase::Ending) return false;
+    }
+    return true;
+  }
+
+  // outcome of a command whose fence came back or whose replay was ended; the status lands in
+  // the request table between lo and the cycle the outcome is seen
+  void decide(unsigned t, uint64_t hi) {
+    Tag& tag = tags[t];
+    if (tag.decided) return;
+    tag.decided = true;
+    Request& r = live[tag.rid];
+    if (tag.phase == Phase::Ending) {
+      if (tag.end_status) r.failures.push_back({tag.fence_cycle, hi, tag.end_status, 0});
+      return;
+    }
+    bool contained = tag.cancelled && !tag.seen;
+    if (contained) {
+      contained_ends++;
+      if (tag.failure >= 0) r.failures[tag.failure].dropped = true;
+      auto& due = seen_due[t];
+      auto it = std::find(due.begin(), due.end(), tag.generation);
+      if (it == due.end()) fail("cancelled command without its entry");
+      else due.erase(it);
+      dup_expect++;
+      r.failures.push_back({tag.fence_cycle, hi, kStatusContained, 0});
+      return;
+    }
+    if (tag.aborted) r.failures.push_back({tag.fence_cycle, hi, kStatusTimeout, 0});
+    else if (tag.retry) r.failures.push_back({tag.fence_cycle, hi, kStatusDriveError, tag.retry});
+    else if (tag.mark) r.failures.push_back({tag.fence_cycle, hi, kStatusReplayExhausted, 0});
+    if (tag.aborted || tag.retry || tag.mark) r.exhausted = true;
+  }
+
+  void end_command(unsigned t) {
+    Tag& tag = tags[t];
+    if (!tag.orphan) {
+      decide(t, cycle);
+      Request& r = live[tag.rid];
+      auto it = std::find(r.cmds.begin(), r.cmds.end(), t);
+      if (it == r.cmds.end()) fail("ended command not in its request");
+      else r.cmds.erase(it);
+      r.done++;
+    }
+    tag.busy = false;
+    tag.phase = Phase::Idle;
+    tag.generation = (tag.generation + 1) % 64;
+    free_tags.push_back(t);
+  }
+
+  void replay_taken(unsigned t, unsigned rid) {
+    Tag& tag = tags[t];
+    replays_seen++;
+    if (tag.phase != Phase::Fenced || tag.decided || tag.rid != rid) {
+      fail("replay of tag " + std::to_string(t) + " that is not waiting for its outcome");
+      return;
+    }
+    Request& r = live[rid];
+    bool contained = tag.cancelled && !tag.seen;
+    if (r.xlate_sent) fail("replay after the request finished");
+    if (contained) fail("replay of a contained command");
+    if (!(tag.aborted || tag.retry || tag.mark)) fail("replay without a cause");
+    if (r.replays >= o.replay_limit) fail("replay beyond the limit");
+    r.replays++;
+    tag.phase = Phase::Replaying;
+    uint64_t when = cycle + 1 + rng.below(60);
+    if (rng.chance(o.end_percent)) {
+      end_queue.push_back({when, t, rng.chance(50) ? kStatusTranslationFault : kStatusContained});
+    } else {
+      reissue.push_back({when, t});
+    }
+  }
+
+  // recovery: aborts and cancels for live commands, and some for no current command
+  void make_recovery() {
+    if (rec_offer || !rng.chance(o.abort_percent + o.cancel_percent)) return;
+    bool cancel = rng.below(o.abort_percent + o.cancel_percent) >= o.abort_percent;
+    unsigned t = rng.below(1024);
+    unsigned generation = tags[t].generation;
+    if (rng.chance(o.stale_event_percent)) {
+      // a generation that is not the tag's current command, or the command already ended
+      unsigned roll = rng.below(3);
+      if (roll == 0) generation = (generation + 32) % 64;
+      else if (roll == 1) generation = (generation + 63) % 64;
+    } else {
+      std::vector<unsigned> issued;
+      for (unsigned k = 0; k < 1024; k++) {
+        if (tags[k].phase == Phase::Issued && !(fence_offer && fence_tag == k)) issued.push_back(k);
+      }
+      if (issued.empty()) return;
+      t = issued[rng.below(issued.size())];
+      generation = tags[t].generation;
+      if (!cancel) tags[t].abort_hold = kNever;
+    }
+    rec_offer = true;
+    rec_tag = t;
+    rec_generation = generation;
+    rec_cancel = cancel;
+  }
+
+  void recovery_taken() {
+    Tag& tag = tags[rec_tag];
+    bool current = tag.phase == Phase::Issued && rec_generation == tag.generation;
+    if (!rec_cancel && tag.abort_hold == kNever) tag.abort_hold = cycle + kAbortHold;
+    if (!current) {
+      events_ignored++;
+    } else if (rec_cancel) {
+      if (!tag.cancelled) cancels_applied++;
+      if (tag.posted && !tag.seen) races++;
+      tag.cancelled = true;
+    } else {
+      aborts_applied++;
+      tag.aborted = true;
+    }
+  }
+
+  void make_end() {
+    if (end_offer || end_queue.empty() || end_queue.front().cycle > cycle) return;
+    end_data = end_queue.front();
+    end_queue.pop_front();
+    end_offer = true;
   }
 
   void check_status(const Request& r, unsigned status, unsigned nvme, unsigned detail) {
@@ -509,11 +727,18 @@ class Bench {
       return;
     }
     bool ok = false;
+    bool any = false;
+    for (const Failure& x : r.failures) any = any || !x.dropped;
+    if (!any) {
+      if (status != kStatusSuccess || nvme != 0) fail("record fails a request whose failures were all dropped");
+      return;
+    }
     for (const Failure& x : r.failures) {
+      if (x.dropped) continue;
       if (x.status != status || (status == kStatusDriveError ? x.nvme != nvme : nvme != 0)) continue;
       bool beaten = false;
       for (const Failure& y : r.failures) {
-        if (y.hi != kNever && y.hi < x.lo) beaten = true;
+        if (!y.dropped && y.hi != kNever && y.hi < x.lo) beaten = true;
       }
       if (!beaten) ok = true;
     }
@@ -570,6 +795,11 @@ class Bench {
       bool mem_route = ((r.pa >> 12) >= kHbmBase && (r.pa >> 12) < kHbmLimit);
       if (mem_route == is_up) fail("record on the wrong port");
       if (!request_finished(r)) fail("record written before every command is done");
+      // the request is done, so every command still in flight ended rather than replayed
+      for (unsigned tag : r.cmds) decide(tag, cycle);
+      if (r.exhausted && r.replays != o.replay_limit) {
+        fail("rid " + std::to_string(r.rid) + " exhausted after " + std::to_string(r.replays) + " replays");
+      }
       r.record_seen = true;
       records++;
       unsigned lane = static_cast<unsigned>(addr & 127);
@@ -629,6 +859,8 @@ class Bench {
       schedule_drive_work();
       make_cqe();
       make_fence();
+      make_recovery();
+      make_end();
     }
 
     // drive the inputs
@@ -669,6 +901,16 @@ class Bench {
       std::vector<uint32_t> words = entry_words();
       for (int i = 0; i < 4; i++) t.cqe_entry[i] = words[i];
     }
+    t.end_valid = end_offer;
+    t.end_tag = end_data.tag;
+    t.end_rid = tags[end_data.tag].rid;
+    t.end_status = end_data.status;
+    t.recovery_valid = rec_offer;
+    t.recovery_tag = rec_tag;
+    t.recovery_generation = rec_generation;
+    t.recovery_cancel = rec_cancel;
+    t.seen_ready = rng.chance(o.seen_ready);
+    t.replay_ready = cycle >= o.replay_stall && rng.chance(o.replay_ready);
     t.fence_done_valid = fence_offer;
     t.fence_done_tag = fence_tag;
     t.fence_done_replay = fence_replay;
@@ -680,6 +922,7 @@ class Bench {
     t.release_record_ready = rng.chance(rp);
     t.sq_head_ready = rng.chance(rp);
     t.admin_cqe_ready = rng.chance(rp);
+    t.abort_cqe_ready = rng.chance(rp);
     t.irq_ready = rng.chance(rp);
     t.release_rid_ready = rng.chance(rp);
     t.halt_ready = rng.chance(rp);
@@ -720,7 +963,8 @@ class Bench {
       if (t.open_ready || t.cut_ready || t.cqe_ready || t.fence_done_ready || t.fence_arm_valid ||
           t.tag_free_valid || t.unpin_valid || t.xreq_valid || t.release_record_valid || t.sq_head_valid ||
           t.admin_cqe_valid || t.irq_valid || t.release_rid_valid || t.halt_valid || t.mem_aw_valid ||
-          t.mem_w_valid || t.up_aw_valid || t.up_w_valid) {
+          t.mem_w_valid || t.up_aw_valid || t.up_w_valid || t.replay_valid || t.end_ready || t.recovery_ready ||
+          t.seen_valid || t.abort_cqe_valid) {
         fail("valid or ready high in reset");
       }
     } else {
@@ -739,7 +983,24 @@ class Bench {
       live[open_rid].opened = true;
       open_offer = false;
     }
-    if (tw_pending) tw_pending = false;  // tag writes are always taken
+    if (tw_pending) {
+      // tag writes are always taken, a replayed command goes to its drive at once
+      if (tw_reissue) to_drive.push_back({cycle + 1 + rng.below(o.max_latency), tw_tag});
+      tw_pending = false;
+    }
+    if (rec_offer && t.recovery_ready) {
+      recovery_taken();
+      rec_offer = false;
+    }
+    if (end_offer && t.end_ready) {
+      Tag& tag = tags[end_data.tag];
+      if (tag.phase != Phase::Replaying) fail("harness ended a command that is not replaying");
+      tag.phase = Phase::Ending;
+      tag.end_status = end_data.status;
+      tag.fence_cycle = cycle;
+      ends_taken++;
+      end_offer = false;
+    }
     if (cut_offer && t.cut_ready) {
       Request& r = live[cut_rid];
       if (getenv("TB_TRACE")) printf("%lu cut rid %u cmd %d last %d tag %u\n", cycle, cut_rid, cut_command, cut_last, tw_tag);
@@ -759,9 +1020,11 @@ class Bench {
       Tag& tag = tags[fence_tag];
       Request& r = live[tag.rid];
       if (getenv("TB_TRACE")) printf("%lu fence_done tag %u rid %u\n", cycle, fence_tag, tag.rid);
+      if (tag.phase != Phase::Issued || r.rid != tag.rid) fail("harness fenced a tag that is not issued");
       tag.fenced = true;
-      r.done++;
-      if (fence_replay) r.failures.push_back({cycle, cycle + kSlack, kStatusReplayExhausted, 0});
+      tag.phase = Phase::Fenced;
+      tag.fence_cycle = cycle;
+      tag.mark = fence_replay;
       if (tag.pinned) unpin_expect.push_back(tag.slot);
       fence_offer = false;
       last_progress = cycle;
@@ -769,18 +1032,43 @@ class Bench {
     if (t.fence_arm_valid && t.fence_arm_ready) {
       Tag& tag = tags[t.fence_arm_tag];
       if (getenv("TB_TRACE")) printf("%lu fence_arm tag %u rid %u\n", cycle, t.fence_arm_tag, tag.rid);
-      if (!tag.busy || !tag.posted || tag.armed) fail("fence_arm for tag " + std::to_string(t.fence_arm_tag) +
-                                                      " without a fresh completion");
+      if (!tag.busy || tag.phase != Phase::Issued || !(tag.posted || tag.cancelled) || tag.armed) {
+        fail("fence_arm for tag " + std::to_string(t.fence_arm_tag) + " without a fresh completion or cancel");
+      }
       tag.armed = true;
       fence_wait.push_back({cycle + rng.below(30), t.fence_arm_tag});
     }
     if (t.tag_free_valid && t.tag_free_ready) {
       unsigned n = t.tag_free_tag;
       Tag& tag = tags[n];
-      if (!tag.busy || !tag.fenced) fail("tag_free for a tag that is not done");
-      tag.busy = false;
-      tag.generation = (tag.generation + 1) % 64;
-      free_tags.push_back(n);
+      if (!tag.busy || (tag.phase != Phase::Fenced && tag.phase != Phase::Ending)) {
+        fail("tag_free for a tag that is not done");
+      } else {
+        end_command(n);
+      }
+    }
+    if (t.replay_valid && t.replay_ready) replay_taken(t.replay_tag, t.replay_rid);
+    if (t.seen_valid && t.seen_ready) {
+      auto& due = seen_due[t.seen_tag];
+      if (due.empty()) {
+        fail("cqe_seen for tag " + std::to_string(t.seen_tag) + " without an accepted entry");
+      } else {
+        Tag& tag = tags[t.seen_tag];
+        if (tag.busy && due.front() == tag.generation) tag.seen = true;
+        due.pop_front();
+      }
+    }
+    if (t.abort_cqe_valid && t.abort_cqe_ready) {
+      Drive& dr = drives[t.abort_cqe_drive];
+      abort_cqes++;
+      if (dr.abort_expect.empty()) {
+        fail("unexpected abort_cqe");
+      } else {
+        for (int i = 0; i < 4; i++) {
+          if (t.abort_cqe_entry[i] != dr.abort_expect.front()[i]) fail("abort_cqe entry differs");
+        }
+        dr.abort_expect.pop_front();
+      }
     }
     if (t.unpin_valid && t.unpin_ready) {
       auto it = std::find(unpin_expect.begin(), unpin_expect.end(), t.unpin_slot);
@@ -796,6 +1084,7 @@ class Bench {
         auto [admin, sqhd] = expect.front();
         expect.pop_front();
         if (admin != static_cast<bool>(t.sq_head_admin) || sqhd != t.sq_head_head) fail("sq_head differs");
+        if (cycle < o.replay_stall) consumed_in_stall++;
         if (!admin) {
           uint64_t ordinal = dr.io_ordinal_seen++;
           auto it = dr.failing.find(ordinal);
@@ -960,6 +1249,10 @@ class Bench {
                    r.halt_expected, r.halt_seen);
           fail(text);
         }
+        for (unsigned tag : r.cmds) {
+          decide(tag, cycle);
+          tags[tag].orphan = true;
+        }
         free_rids.push_back(r.rid);
         live.erase(it);
         completed++;
@@ -970,12 +1263,17 @@ class Bench {
 
   bool quiet() const {
     if (!live.empty() || open_offer || cut_offer || cqe_offer || fence_offer) return false;
+    if (rec_offer || end_offer || !reissue.empty() || !end_queue.empty()) return false;
+    for (const Tag& tag : tags) {
+      if (tag.busy) return false;
+    }
     for (unsigned d = 0; d < 8; d++) {
       if (!((enabled_mask >> d) & 1)) continue;
       for (const Queue* q : {&drives[d].io, &drives[d].admin}) {
         if (!q->pending.empty() || q->db_busy || q->db_head != q->tail) return false;
       }
-      if (!drives[d].sq_expect.empty() || !drives[d].sq_expect_admin.empty() || !drives[d].admin_expect.empty()) {
+      if (!drives[d].sq_expect.empty() || !drives[d].sq_expect_admin.empty() || !drives[d].admin_expect.empty() ||
+          !drives[d].abort_expect.empty()) {
         return false;
       }
     }
@@ -988,6 +1286,9 @@ class Bench {
       if (tag.busy) fail("tag still busy at the end");
     }
     if (!unpin_expect.empty()) fail("unpins missing");
+    for (unsigned k = 0; k < 1024; k++) {
+      if (!seen_due[k].empty()) fail("cqe_seen missing for tag " + std::to_string(k));
+    }
     for (unsigned e = 0; e < 4; e++) {
       if (rr_unclaimed[e]) fail("release_record without a request");
     }
@@ -1084,7 +1385,7 @@ class Bench {
       if (!q->pending.empty() || q->db_busy || q->db_head != q->tail) return false;
     }
     if (cqe_offer || !drives[d].sq_expect.empty() || !drives[d].sq_expect_admin.empty() ||
-        !drives[d].admin_expect.empty()) {
+        !drives[d].admin_expect.empty() || !drives[d].abort_expect.empty()) {
       return false;
     }
     enabled_mask &= ~(1u << d);

@@ -10,6 +10,7 @@ module tb_cpl_top
     input logic [         63:12] hbm_limit,
     input logic [ NUM_RINGS-1:0] ring_irq_enable,
     input logic [          63:0] doorbell_base,
+    input logic [  REPLAY_W-1:0] replay_limit,
 
     input  logic               open_valid,
     output logic               open_ready,
@@ -129,6 +130,28 @@ module tb_cpl_top
     input  logic [CLIENT_ID_W-1:0] up_b_id,
     input  logic [            1:0] up_b_resp,
 
+    output logic               replay_valid,
+    input  logic               replay_ready,
+    output logic [  TAG_W-1:0] replay_tag,
+    output logic [  RID_W-1:0] replay_rid,
+    input  logic               end_valid,
+    output logic               end_ready,
+    input  logic [  TAG_W-1:0] end_tag,
+    input  logic [  RID_W-1:0] end_rid,
+    input  logic [        7:0] end_status,
+    input  logic               recovery_valid,
+    output logic               recovery_ready,
+    input  logic [  TAG_W-1:0] recovery_tag,
+    input  logic [  GEN_W-1:0] recovery_generation,
+    input  logic               recovery_cancel,
+    output logic               seen_valid,
+    input  logic               seen_ready,
+    output logic [  TAG_W-1:0] seen_tag,
+    output logic               abort_cqe_valid,
+    input  logic               abort_cqe_ready,
+    output logic [DRIVE_W-1:0] abort_cqe_drive,
+    output logic [  CQE_W-1:0] abort_cqe_entry,
+
     output logic stale_cqe,
     output logic duplicate_cqe
 );
@@ -151,13 +174,18 @@ module tb_cpl_top
   vgd_axi_wr_if mem_wr ();
   vgd_axi_wr_if #(.USER_W(UP_USER_W)) up_wr ();
   vgd_stats_if stats ();
+  vgd_stream_if #(.T(replay_t)) replay ();
+  vgd_stream_if #(.T(replay_end_t)) replay_end ();
+  vgd_stream_if #(.T(recovery_event_t)) recovery ();
+  vgd_stream_if #(.T(logic [TAG_W-1:0])) cqe_seen ();
+  vgd_stream_if #(.T(admin_cqe_t)) abort_cqe ();
 
   // configuration
   assign cfg.enable = 1'b1;
   assign cfg.aperture_base = '0;
   assign cfg.hbm_base = hbm_base;
   assign cfg.hbm_limit = hbm_limit;
-  assign cfg.replay_limit = '0;
+  assign cfg.replay_limit = replay_limit;
   assign cfg.prg_credits = '0;
   assign cfg.flush_on_quiesce = 1'b0;
   assign cfg.hysteresis = '0;
@@ -305,6 +333,25 @@ module tb_cpl_top
   assign up_wr.b_id = up_b_id;
   assign up_wr.b_resp = up_b_resp;
 
+  // replay and recovery
+  assign replay_valid = replay.valid;
+  assign replay.ready = replay_ready;
+  assign replay_tag = replay.data.tag;
+  assign replay_rid = replay.data.rid;
+  assign replay_end.valid = end_valid;
+  assign end_ready = replay_end.ready;
+  assign replay_end.data = '{tag: end_tag, rid: end_rid, status: end_status};
+  assign recovery.valid = recovery_valid;
+  assign recovery_ready = recovery.ready;
+  assign recovery.data = '{tag: recovery_tag, generation: recovery_generation, cancel: recovery_cancel};
+  assign seen_valid = cqe_seen.valid;
+  assign cqe_seen.ready = seen_ready;
+  assign seen_tag = cqe_seen.data;
+  assign abort_cqe_valid = abort_cqe.valid;
+  assign abort_cqe.ready = abort_cqe_ready;
+  assign abort_cqe_drive = abort_cqe.data.drive;
+  assign abort_cqe_entry = abort_cqe.data.entry;
+
   assign stale_cqe = stats.stale_cqe;
   assign duplicate_cqe = stats.duplicate_cqe;
 
@@ -329,6 +376,11 @@ module tb_cpl_top
       .halt(halt),
       .mem_wr(mem_wr),
       .up_wr(up_wr),
-      .stats(stats)
+      .stats(stats),
+      .replay(replay),
+      .replay_end(replay_end),
+      .recovery(recovery),
+      .cqe_seen(cqe_seen),
+      .abort_cqe(abort_cqe)
   );
 endmodule
