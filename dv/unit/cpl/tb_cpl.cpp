@@ -247,6 +247,7 @@ class Bench {
   bool rec_cancel = false;
   std::vector<std::deque<unsigned>> seen_due = std::vector<std::deque<unsigned>>(1024);  // generations
   uint64_t replays_seen = 0, ends_taken = 0, aborts_applied = 0, cancels_applied = 0, contained_ends = 0;
+  uint64_t exhausted_commands = 0;
   uint64_t events_ignored = 0, abort_cqes = 0, consumed_in_stall = 0, races = 0;
   std::map<unsigned, unsigned> xlate_out;  // id -> rid
   std::vector<Answer> answers;
@@ -623,7 +624,10 @@ class Bench {
     if (tag.aborted) r.failures.push_back({tag.fence_cycle, hi, kStatusTimeout, 0});
     else if (tag.retry) r.failures.push_back({tag.fence_cycle, hi, kStatusDriveError, tag.retry});
     else if (tag.mark) r.failures.push_back({tag.fence_cycle, hi, kStatusReplayExhausted, 0});
-    if (tag.aborted || tag.retry || tag.mark) r.exhausted = true;
+    if (tag.aborted || tag.retry || tag.mark) {
+      r.exhausted = true;
+      exhausted_commands++;
+    }
   }
 
   void end_command(unsigned t) {
@@ -653,7 +657,9 @@ class Bench {
     bool contained = tag.cancelled && !tag.seen;
     if (r.xlate_sent) fail("replay after the request finished");
     if (contained) fail("replay of a contained command");
-    if (!(tag.aborted || tag.retry || tag.mark)) fail("replay without a cause");
+    if (!(tag.aborted || tag.retry || tag.mark)) {
+      fail("replay of tag " + std::to_string(t) + " without a cause, generation " + std::to_string(tag.generation));
+    }
     if (r.replays >= o.replay_limit) fail("replay beyond the limit");
     r.replays++;
     tag.phase = Phase::Replaying;
@@ -673,9 +679,12 @@ class Bench {
     unsigned generation = tags[t].generation;
     if (rng.chance(o.stale_event_percent)) {
       // a generation that is not the tag's current command, or the command already ended
+      // a free tag already holds the generation of its next command, so it gets the last one
       unsigned roll = rng.below(3);
       if (roll == 0) generation = (generation + 32) % 64;
-      else if (roll == 1) generation = (generation + 63) % 64;
+      else if (roll == 1 || tags[t].phase == Phase::Idle || tags[t].phase == Phase::Issued) {
+        generation = (generation + 63) % 64;
+      }
     } else {
       std::vector<unsigned> issued;
       for (unsigned k = 0; k < 1024; k++) {
@@ -1408,6 +1417,27 @@ std::string run(const Options& o, unsigned min_records = 1) {
   return b.error;
 }
 
+// a run whose counters must show that the case under test happened
+std::string run_counted(const Options& o, unsigned min_records,
+                        const std::function<std::string(const Bench&)>& counted) {
+  Bench b(o);
+  b.run();
+  if (b.error.empty() && b.records < min_records) b.fail("only " + std::to_string(b.records) + " records written");
+  if (b.error.empty()) {
+    std::string missing = counted(b);
+    if (!missing.empty()) b.fail(missing);
+  }
+  if (b.error.empty()) {
+    printf("  replays %lu ends %lu exhausted %lu aborts %lu cancels %lu contained %lu races %lu ignored %lu"
+           " abort_cqe %lu\n",
+           b.replays_seen, b.ends_taken, b.exhausted_commands, b.aborts_applied, b.cancels_applied,
+           b.contained_ends, b.races, b.events_ignored, b.abort_cqes);
+  }
+  return b.error;
+}
+
+std::string need(bool ok, const char* what) { return ok ? std::string() : std::string("never seen: ") + what; }
+
 std::string run_rate() {
   Options o;
   o.seed = 77;
@@ -1519,6 +1549,108 @@ int main(int argc, char** argv) {
                      return run(o, 500);
                    }});
   tests.push_back({"completion_rate", [] { return run_rate(); }});
+  tests.push_back({"replay_causes", [] {
+                     Options o;
+                     o.seed = 11;
+                     o.requests = 1200;
+                     o.replay_limit = 4;
+                     o.error_percent = 30;
+                     o.replay_percent = 15;
+                     o.abort_percent = 2;
+                     o.stale_event_percent = 20;
+                     return run_counted(o, 800, [](const Bench& b) {
+                       return need(b.replays_seen > 100, "replays") + need(b.aborts_applied > 20, "aborts");
+                     });
+                   }});
+  tests.push_back({"replay_limit_reached", [] {
+                     Options o;
+                     o.seed = 12;
+                     o.requests = 1000;
+                     o.replay_limit = 1;
+                     o.error_percent = 60;
+                     o.replay_percent = 40;
+                     o.abort_percent = 3;
+                     return run_counted(o, 600, [](const Bench& b) {
+                       return need(b.replays_seen > 100, "replays") + need(b.exhausted_commands > 50, "exhausted");
+                     });
+                   }});
+  tests.push_back({"replay_limit_zero", [] {
+                     Options o;
+                     o.seed = 13;
+                     o.requests = 800;
+                     o.replay_limit = 0;
+                     o.error_percent = 30;
+                     o.replay_percent = 20;
+                     o.abort_percent = 2;
+                     return run_counted(o, 500, [](const Bench& b) {
+                       return need(b.exhausted_commands > 50, "exhausted") + need(b.replays_seen == 0, "no replay");
+                     });
+                   }});
+  tests.push_back({"replay_end", [] {
+                     Options o;
+                     o.seed = 14;
+                     o.requests = 1000;
+                     o.replay_limit = 15;
+                     o.error_percent = 30;
+                     o.replay_percent = 20;
+                     o.end_percent = 40;
+                     return run_counted(o, 600, [](const Bench& b) {
+                       return need(b.ends_taken > 50, "replay_end") + need(b.replays_seen > 100, "replays");
+                     });
+                   }});
+  tests.push_back({"abort_and_cancel", [] {
+                     Options o;
+                     o.seed = 15;
+                     o.requests = 1200;
+                     o.replay_limit = 2;
+                     o.replay_percent = 5;
+                     o.abort_percent = 3;
+                     o.cancel_percent = 3;
+                     o.stale_event_percent = 40;
+                     o.seen_ready = 100;
+                     return run_counted(o, 700, [](const Bench& b) {
+                       return need(b.aborts_applied > 20, "aborts") + need(b.cancels_applied > 20, "cancels") +
+                              need(b.contained_ends > 10, "contained") + need(b.events_ignored > 50, "stale events");
+                     });
+                   }});
+  tests.push_back({"cancel_races", [] {
+                     Options o;
+                     o.seed = 16;
+                     o.requests = 1500;
+                     o.replay_limit = 3;
+                     o.error_percent = 20;
+                     o.max_latency = 12;
+                     o.cancel_percent = 8;
+                     o.abort_percent = 2;
+                     o.stale_event_percent = 10;
+                     o.seen_ready = 100;
+                     o.ready_percent = 90;
+                     return run_counted(o, 900, [](const Bench& b) {
+                       return need(b.races > 20, "cancel after the entry was posted") +
+                              need(b.contained_ends > 20, "contained");
+                     });
+                   }});
+  tests.push_back({"abort_completions", [] {
+                     Options o;
+                     o.seed = 17;
+                     o.requests = 600;
+                     o.admin_percent = 20;
+                     o.abort_admin_percent = 50;
+                     return run_counted(o, 300, [](const Bench& b) { return need(b.abort_cqes > 50, "abort_cqe"); });
+                   }});
+  tests.push_back({"replay_stall", [] {
+                     Options o;
+                     o.seed = 18;
+                     o.requests = 1200;
+                     o.replay_limit = 4;
+                     o.error_percent = 30;
+                     o.replay_percent = 20;
+                     o.replay_stall = 8000;
+                     return run_counted(o, 600, [](const Bench& b) {
+                       return need(b.consumed_in_stall > 500, "entries consumed while replay is stalled") +
+                              need(b.replays_seen > 100, "replays");
+                     });
+                   }});
   unsigned passed = 0, failed = 0;
   const char* only = getenv("TB_TEST");
   for (auto& t : tests) {
