@@ -115,9 +115,15 @@ module vgd_cpl_req
   row_t old_row;
   row_t new_row;
   logic update_done;
-  logic last_valid;
+  logic [RID_W-1:0] grant_rid;
+  logic forward;
   logic [RID_W-1:0] last_rid;
   row_t last_row;
+  logic [TAG_W-1:0] last_tag;
+  logic last_done;
+  logic last_arm;
+  logic last_free;
+  logic last_again;
 
   logic [COUNT_W-1:0] fence_arm_count;
   logic [COUNT_W-1:0] finish_count;
@@ -127,9 +133,9 @@ module vgd_cpl_req
 
   // one event per cycle, chosen round robin
   assign space = rst_n
-      && ((fence_arm_count + COUNT_W'(update_valid)) < COUNT_W'(FIFO_DEPTH))
-      && ((finish_count + COUNT_W'(update_valid)) < COUNT_W'(FIFO_DEPTH))
-      && ((tag_free_count + COUNT_W'(update_valid)) < COUNT_W'(FIFO_DEPTH));
+      && ((fence_arm_count + COUNT_W'(update_valid) + COUNT_W'(last_arm)) < COUNT_W'(FIFO_DEPTH))
+      && ((finish_count + COUNT_W'(update_valid) + COUNT_W'(last_done)) < COUNT_W'(FIFO_DEPTH))
+      && ((tag_free_count + COUNT_W'(update_valid) + COUNT_W'(last_free)) < COUNT_W'(FIFO_DEPTH));
   // an accepted open goes first, because the cuts of its request can follow it closely
   assign request = {end_valid, done_valid, status_valid, cut_valid} & {(SOURCES - 1) {space && !open_valid}};
 
@@ -195,13 +201,24 @@ module vgd_cpl_req
       .write_addr(update_rid),
       .write_data(new_row),
       .read(grant_valid),
-      .read_addr(grant[EVENT_OPEN] ? open.rid : grant[EVENT_CUT] ? cut.rid
-                 : grant[EVENT_STATUS] ? status_rid : grant[EVENT_DONE] ? done_rid : replay_end.rid),
+      .read_addr(grant_rid),
       .read_data(read_row)
   );
 
-  // the previous update has not reached the ram yet when its row is read again
-  assign old_row = (last_valid && last_rid == update_rid) ? last_row : read_row;
+  assign grant_rid = grant[EVENT_OPEN] ? open.rid : grant[EVENT_CUT] ? cut.rid
+      : grant[EVENT_STATUS] ? status_rid : grant[EVENT_DONE] ? done_rid : replay_end.rid;
+
+  // the update in flight has not reached the ram yet when its row is read again, so the match
+  // is found in the grant cycle and the row taken from the last write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward <= 1'b0;
+    end else begin
+      forward <= grant_valid && update_valid && grant_rid == update_rid;
+    end
+  end
+
+  assign old_row = forward ? last_row : read_row;
 
   always_comb begin
     new_row = old_row;
@@ -280,22 +297,33 @@ module vgd_cpl_req
     endcase
   end
 
+  // results leave from registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_valid <= 1'b0;
+      last_done <= 1'b0;
+      last_arm <= 1'b0;
+      last_free <= 1'b0;
+      last_again <= 1'b0;
     end else begin
-      last_valid <= update_valid;
+      last_done <= update_valid && update_done;
+      last_arm <= update_valid && update_kind == EVENT_STATUS;
+      last_free <= update_valid && update_free;
+      last_again <= update_valid && update_kind == EVENT_DONE && update_again;
     end
   end
 
   always_ff @(posedge clk) begin
     last_rid <= update_rid;
     last_row <= new_row;
+    unique case (update_kind)
+      EVENT_DONE: last_tag <= update_done_tag;
+      EVENT_END: last_tag <= update_end.tag;
+      default: last_tag <= update_tag;
+    endcase
   end
 
-  // results
-  assign replay_valid = update_valid && update_kind == EVENT_DONE && update_again;
-  assign replay = '{tag: update_done_tag, rid: update_rid};
+  assign replay_valid = last_again;
+  assign replay = '{tag: last_tag, rid: last_rid};
 
   vgd_fifo #(
       .WIDTH(TAG_W),
@@ -303,9 +331,9 @@ module vgd_cpl_req
   ) u_tag_free (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(update_valid && update_free),
+      .push_valid(last_free),
       .push_ready(push_ready[2]),
-      .push_data(update_kind == EVENT_DONE ? update_done_tag : update_end.tag),
+      .push_data(last_tag),
       .pop_valid(tag_free_valid),
       .pop_ready(tag_free_ready),
       .pop_data(tag_free),
@@ -318,9 +346,9 @@ module vgd_cpl_req
   ) u_fence_arm (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(update_valid && update_kind == EVENT_STATUS),
+      .push_valid(last_arm),
       .push_ready(push_ready[0]),
-      .push_data(update_tag),
+      .push_data(last_tag),
       .pop_valid(fence_arm_valid),
       .pop_ready(fence_arm_ready),
       .pop_data(fence_arm),
@@ -333,9 +361,9 @@ module vgd_cpl_req
   ) u_finish (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(update_valid && update_done),
+      .push_valid(last_done),
       .push_ready(push_ready[1]),
-      .push_data({update_rid, new_row}),
+      .push_data({last_rid, last_row}),
       .pop_valid(finish_valid),
       .pop_ready(finish_ready),
       .pop_data({finish_rid, finish_row}),
