@@ -31,6 +31,15 @@ bind vgd_cpl vgd_cpl_checker u_checker (
     .xlate_valid(record.req_valid),
     .xlate_ready(record.req_ready),
     .xlate_data(record.req),
+    .replay_valid(replay.valid),
+    .replay_ready(replay.ready),
+    .replay_data(replay.data),
+    .cqe_seen_valid(cqe_seen.valid),
+    .cqe_seen_ready(cqe_seen.ready),
+    .cqe_seen_data(cqe_seen.data),
+    .abort_cqe_valid(abort_cqe.valid),
+    .abort_cqe_ready(abort_cqe.ready),
+    .abort_cqe_data(abort_cqe.data),
     .mem_aw_valid(mem_wr.aw_valid),
     .mem_aw_ready(mem_wr.aw_ready),
     .mem_aw_addr(mem_wr.aw_addr),
@@ -53,8 +62,11 @@ bind vgd_cpl vgd_cpl_checker u_checker (
     .cut_ready(cut.ready),
     .cqe_ready(cqe.ready),
     .fence_done_ready(fence_done.ready),
+    .replay_end_ready(replay_end.ready),
+    .recovery_ready(recovery.ready),
     .table_underflow(table_underflow),
     .table_overflow(table_overflow),
     .unexpected_answer(unexpected_answer),
-    .unexpected_response(unexpected_response)
+    .unexpected_response(unexpected_response),
+    .replay_overflow(replay_overflow)
 );

@@ -34,6 +34,15 @@ module vgd_cpl_checker
     input logic                       xlate_valid,
     input logic                       xlate_ready,
     input xlate_req_t                 xlate_data,
+    input logic                       replay_valid,
+    input logic                       replay_ready,
+    input replay_t                    replay_data,
+    input logic                       cqe_seen_valid,
+    input logic                       cqe_seen_ready,
+    input logic         [  TAG_W-1:0] cqe_seen_data,
+    input logic                       abort_cqe_valid,
+    input logic                       abort_cqe_ready,
+    input admin_cqe_t                 abort_cqe_data,
 
     input logic                   mem_aw_valid,
     input logic                   mem_aw_ready,
@@ -58,11 +67,14 @@ module vgd_cpl_checker
     input logic cut_ready,
     input logic cqe_ready,
     input logic fence_done_ready,
+    input logic replay_end_ready,
+    input logic recovery_ready,
 
     input logic table_underflow,
     input logic table_overflow,
     input logic unexpected_answer,
-    input logic unexpected_response
+    input logic unexpected_response,
+    input logic replay_overflow
 );
 
   // outputs settle from the second edge of a reset, because the clock gate latches and
@@ -109,6 +121,22 @@ module vgd_cpl_checker
       xlate_data
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
+      replay_valid && !replay_ready |=> replay_valid && $stable(
+      replay_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cqe_seen_valid && !cqe_seen_ready |=> cqe_seen_valid && $stable(
+      cqe_seen_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_cqe_valid && !abort_cqe_ready |=> abort_cqe_valid && $stable(
+      abort_cqe_data
+  ));
+
+  // abort completions carry an Abort CID
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_cqe_valid |-> abort_cqe_data.entry[3*32+TAG_W+:CID_W-TAG_W] == ABORT_CID_BASE[CID_W-1:TAG_W]);
+  assert property (@(posedge clk) disable iff (!rst_n)
       mem_aw_valid && !mem_aw_ready |=> mem_aw_valid && $stable(
       {mem_aw_addr, mem_aw_id}
   ));
@@ -127,6 +155,7 @@ module vgd_cpl_checker
   assert property (@(posedge clk) disable iff (!rst_n) !table_overflow);
   assert property (@(posedge clk) disable iff (!rst_n) !unexpected_answer);
   assert property (@(posedge clk) disable iff (!rst_n) !unexpected_response);
+  assert property (@(posedge clk) disable iff (!rst_n) !replay_overflow);
   assert property (@(posedge clk) disable iff (!rst_n) release_rid_valid |-> !halt_valid && !irq_valid);
 
   // write shapes
@@ -144,6 +173,8 @@ module vgd_cpl_checker
   // nothing offered or accepted in reset
   assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !(fence_arm_valid || tag_free_valid || unpin_valid
       || sq_head_valid || admin_cqe_valid || release_record_valid || irq_valid || halt_valid
-      || release_rid_valid || xlate_valid || mem_aw_valid || mem_w_valid || up_aw_valid || up_w_valid));
-  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !(open_ready || cut_ready || cqe_ready || fence_done_ready));
+      || release_rid_valid || xlate_valid || mem_aw_valid || mem_w_valid || up_aw_valid || up_w_valid
+      || replay_valid || cqe_seen_valid || abort_cqe_valid));
+  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !(open_ready || cut_ready || cqe_ready || fence_done_ready
+      || replay_end_ready || recovery_ready));
 endmodule
