@@ -107,9 +107,8 @@ module vgd_cpl_record
   } context_t;
 
   typedef struct packed {
-    xlate_result_e result;
-    logic [VPN_W-1:0] ppn;
-    page_size_e page_size;
+    logic hit;
+    logic [VPN_W-1:0] page;
     logic [EPOCH_W-1:0] epoch;
   } answer_t;
 
@@ -139,7 +138,7 @@ module vgd_cpl_record
   logic pick_take;
   answer_t pick_answer;
   context_t pick_context;
-  logic [VPN_W-1:0] pick_page;
+  logic [VPN_W-1:0] answer_page;
 
   logic write_valid;
   logic [MISS_ID_W-1:0] write_id;
@@ -242,12 +241,18 @@ module vgd_cpl_record
     end
     if (answer_valid && state[answer.id] == SLOT_XLATE)
       answer_table[answer.id] <= '{
-          result: answer.result,
-          ppn: answer.ppn,
-          page_size: answer.page_size,
+          hit: (answer.result == XLATE_HIT) || (answer.result == XLATE_NOPIN),
+          page: answer_page,
           epoch: answer.epoch
       };
   end
+
+  // the record's page is formed when the answer arrives, to keep it out of the pick
+  assign answer_page = (answer.ppn & page_mask(
+      answer.page_size
+  )) | (VPN_W'(context_table[answer.id].va_low[LOW_W-1-:9]) & ~page_mask(
+      answer.page_size
+  ));
 
   // translated slots, one at a time into the write stage
   vgd_rr_arbiter #(
@@ -265,11 +270,6 @@ module vgd_cpl_record
   assign pick_take = pick_valid && (!write_valid || write_take);
   assign pick_answer = answer_table[pick_id];
   assign pick_context = context_table[pick_id];
-  assign pick_page = (pick_answer.ppn & page_mask(
-      pick_answer.page_size
-  )) | (VPN_W'(pick_context.va_low[LOW_W-1-:9]) & ~page_mask(
-      pick_answer.page_size
-  ));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -284,8 +284,8 @@ module vgd_cpl_record
   always_ff @(posedge clk) begin
     if (pick_take) begin
       write_id <= pick_id;
-      write_hit <= (pick_answer.result == XLATE_HIT) || (pick_answer.result == XLATE_NOPIN);
-      write_page <= pick_page;
+      write_hit <= pick_answer.hit;
+      write_page <= pick_answer.page;
       write_context <= pick_context;
     end
   end
