@@ -92,7 +92,8 @@ module vgd_cpl_record
     SLOT_XLATE      = 3'd1,
     SLOT_TRANSLATED = 3'd2,
     SLOT_WRITE      = 3'd3,
-    SLOT_WRITTEN    = 3'd4
+    SLOT_WRITTEN    = 3'd4,
+    SLOT_RESERVED   = 3'd5
   } slot_state_e;
 
   typedef struct packed {
@@ -131,13 +132,19 @@ module vgd_cpl_record
   logic [RECORDS-1:0] written_grant;
   logic [MISS_ID_W-1:0] free_id;
   logic free_any;
+  logic reserve;
+  logic reserved_valid;
+  logic [MISS_ID_W-1:0] reserved_id;
   logic allocate;
 
   logic pick_valid;
   logic [MISS_ID_W-1:0] pick_id;
   logic pick_take;
-  answer_t pick_answer;
-  context_t pick_context;
+  logic picked_valid;
+  logic [MISS_ID_W-1:0] picked_id;
+  logic picked_take;
+  answer_t picked_answer;
+  context_t picked_context;
   logic [VPN_W-1:0] answer_page;
 
   logic write_valid;
@@ -201,13 +208,29 @@ module vgd_cpl_record
       .clk(clk),
       .rst_n(rst_n),
       .request(free_slots),
-      .advance(allocate),
+      .advance(reserve),
       .grant(free_grant),
       .grant_index(free_id),
       .grant_valid(free_any)
   );
 
-  assign allocate = finish_valid && !finish_drop && free_any && (!xlate_valid || xlate_ready) && rst_n;
+  // a free slot is reserved a cycle ahead, so that the arbiter does not feed the slot writes
+  assign reserve = free_any && !reserved_valid;
+  assign allocate = finish_valid && !finish_drop && reserved_valid && (!xlate_valid || xlate_ready) && rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_valid <= 1'b0;
+    end else if (reserve) begin
+      reserved_valid <= 1'b1;
+    end else if (allocate) begin
+      reserved_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reserve) reserved_id <= free_id;
+  end
   assign finish_ready = allocate || (retire_load && retire_index == RETIRE_DROP);
 
   always_ff @(posedge clk) begin
@@ -222,13 +245,13 @@ module vgd_cpl_record
 
   always_ff @(posedge clk) begin
     if (allocate) begin
-      xlate.id <= free_id;
+      xlate.id <= reserved_id;
       xlate.pasid <= finish_pasid;
       xlate.vpn <= finish_cpl_va[63:12];
       xlate.need_write <= 1'b1;
       xlate.pin <= 1'b0;
       xlate.fresh <= 1'b0;
-      context_table[free_id] <= '{
+      context_table[reserved_id] <= '{
           rid: finish_rid,
           ring: finish_ring,
           cpl_tag: finish_cpl_tag,
@@ -267,14 +290,30 @@ module vgd_cpl_record
       .grant_valid(pick_valid)
   );
 
-  assign pick_take = pick_valid && (!write_valid || write_take);
-  assign pick_answer = answer_table[pick_id];
-  assign pick_context = context_table[pick_id];
+  // the picked slot is registered before its tables are read
+  assign pick_take = pick_valid && !picked_valid;
+  assign picked_take = picked_valid && (!write_valid || write_take);
+  assign picked_answer = answer_table[picked_id];
+  assign picked_context = context_table[picked_id];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      picked_valid <= 1'b0;
+    end else if (pick_take) begin
+      picked_valid <= 1'b1;
+    end else if (picked_take) begin
+      picked_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_take) picked_id <= pick_id;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_valid <= 1'b0;
-    end else if (pick_take) begin
+    end else if (picked_take) begin
       write_valid <= 1'b1;
     end else if (write_take) begin
       write_valid <= 1'b0;
@@ -282,11 +321,11 @@ module vgd_cpl_record
   end
 
   always_ff @(posedge clk) begin
-    if (pick_take) begin
-      write_id <= pick_id;
-      write_hit <= pick_answer.hit;
-      write_page <= pick_answer.page;
-      write_context <= pick_context;
+    if (picked_take) begin
+      write_id <= picked_id;
+      write_hit <= picked_answer.hit;
+      write_page <= picked_answer.page;
+      write_context <= picked_context;
     end
   end
 
@@ -423,7 +462,8 @@ module vgd_cpl_record
       for (int i = 0; i < RECORDS; i++) state[i] <= SLOT_FREE;
       okay <= '0;
     end else begin
-      if (allocate) state[free_id] <= SLOT_XLATE;
+      if (reserve) state[free_id] <= SLOT_RESERVED;
+      if (allocate) state[reserved_id] <= SLOT_XLATE;
       if (answer_valid && state[answer.id] == SLOT_XLATE) state[answer.id] <= SLOT_TRANSLATED;
       if (pick_take) state[pick_id] <= SLOT_WRITE;
       if (write_take && !write_hit) state[write_id] <= SLOT_FREE;
@@ -527,6 +567,6 @@ module vgd_cpl_record
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
   assign unused_bits = ^{free_grant, pick_grant, written_grant, doorbell_grant, retire_grant, answer.slot,
-                         finish_cpl_va[11:4], mem_b_id, up_b_id, pick_answer.epoch, write_context.irq};
+                         finish_cpl_va[11:4], mem_b_id, up_b_id, picked_answer.epoch, write_context.irq};
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule
