@@ -2,19 +2,22 @@ Completion engine (vgd_cpl)
 ===========================
 
 The completion engine consumes the drives' completion queues, fences each
-command on its outstanding data writes, keeps the request table, writes the
-16-byte completion records and the CQ head doorbells, and releases request
-slots to the ring front end. It is built from four blocks behind the unit's
-port list.
+command on its outstanding data writes, decides whether a finished command is
+replayed, keeps the request table, writes the 16-byte completion records and the
+CQ head doorbells, and releases request slots to the ring front end. It is built
+from five blocks behind the unit's port list.
 
 ============== ================================================================
 Module         Contents
 ============== ================================================================
 vgd_cpl_cq     CQ memories, per-slot phase bits, heads and expected phases,
                consumer, doorbell state per queue
-vgd_cpl_tag    two copies of the tag fields the unit needs, submitted and
-               received bits per tag, entry check, fence completion
-vgd_cpl_req    request table and its read-modify-write pipeline
+vgd_cpl_tag    two copies of the tag fields the unit needs, per-tag state
+               bits, retryable status per tag, entry and recovery event
+               check, fence completion
+vgd_cpl_req    request table and its read-modify-write pipeline, replay
+               decision
+vgd_cpl_replay replay queue in front of the ``replay`` source
 vgd_cpl_record record translation, record and doorbell writes, responses,
                retirement of requests
 ============== ================================================================
@@ -30,16 +33,43 @@ Admin CQs                       64 x 128       vgd_ram_1r1w, {drive, slot}
 Phase bit per CQ slot           1,024 + 64     flops
 Tag check copy (rid, gen)       1,024 x 16     vgd_ram_1r1w
 Tag fence copy (rid, slot, pin) 1,024 x 22     vgd_ram_1r1w
-Submitted, received per tag     2 x 1,024      flops
-Request table                   1,024 x 147    vgd_ram_1r1w
+Retryable status per tag        1,024 x 15     vgd_ram_1r1w
+Submitted, received, aborted,   4 x 1,024      flops
+contained per tag
+Request table                   1,024 x 151    vgd_ram_1r1w
+Replay queue                    1,024 x 20     vgd_ram_1r1w
 Record slots                    32 x 81, 32 x  flops, indexed by translation
                                 58, 32 x 3     id
 =============================== ============== ===============================
 
 A request table row holds the ring, cpl_tag, cpl_va[63:4], PASID, interrupt
 flag, first failing status, detail, NVMe status field, the count of commands
-cut and not yet done (11 bits), whether the last command has been cut, and a
-drop flag. Every table is updated by index. Nothing is searched.
+cut and not yet done (11 bits), the replay count (4 bits), whether the last
+command has been cut, and a drop flag. Every table is updated by index. Nothing
+is searched.
+
+Channels
+--------
+
+The channels below were added for replay and recovery. The others are listed in
+the interface specification.
+
+============== ======== ==================== =====================================
+Port           Kind     Type                 Use
+============== ======== ==================== =====================================
+``replay``     source   replay_t             a done command to re-issue on its tag
+``replay_end`` sink     replay_end_t         a replay the splitter could not place
+``recovery``   sink     recovery_event_t     abort (cancel=0) or cancel (cancel=1)
+                                             of one command generation
+``cqe_seen``   source   logic [TAG_W-1:0]    one transfer per I/O entry accepted
+                                             for its live command
+``abort_cqe``  source   admin_cqe_t          admin entries with CIDs 0x4000 to
+                                             0x43ff
+============== ======== ==================== =====================================
+
+``replay_end`` and ``recovery`` enter through skid buffers, so their ready is
+registered. ``cqe_seen`` and ``abort_cqe`` leave from four-entry FIFOs and
+honour ready, although the recovery unit always takes them.
 
 Completion queues
 -----------------
@@ -66,10 +96,14 @@ the queue from being taken as new.
 Entry check
 -----------
 
-The check stage reads the tag check copy at the CID's tag and compares the
-generation in the next cycle. A tag write in the cycle of that read is
-forwarded, because the memory returns the old row. Every consumed entry sends
-``sq_head`` with its SQHD (admin=1 for the admin queue).
+The check stage takes either a consumed entry or a recovery event in each
+cycle. When both wait they alternate, so a burst of cancels never holds back
+the completion queues for more than every other cycle. The stage reads the tag
+check copy at the CID's tag (or the event's tag) and compares the generation in
+the next cycle. A tag write in the cycle of that read is forwarded, because the
+memory returns the old row. Every consumed entry sends ``sq_head`` with its SQHD
+(admin=1 for the admin queue). A command is live when its tag is submitted and
+the generation matches.
 
 ================================ ==============================================
 I/O entry                        Result
@@ -78,43 +112,93 @@ tag not submitted, or generation stale: dropped, ``stats.stale_cqe`` pulse
 differs
 tag already has its entry        duplicate: dropped, ``stats.duplicate_cqe``
                                  pulse
-otherwise                        tag marked received, status event to the
-                                 request table
+otherwise                        tag marked received, ``cqe_seen``, status
+                                 event to the request table, retryable status
+                                 written to the per-tag store
 ================================ ==============================================
 
-An admin entry with CID 0x8000 goes to ``admin_cqe``. Any other admin CID is
-counted as stale. Those are Abort completions, which belong to the recovery
-unit and are not handled in this release.
+The status field (dword 3 bits [31:17]) of an accepted entry is retryable when
+it is non-zero and DNR (bit 31) is clear. A retryable field is kept per tag and
+decided on when the command is done. Only a field with DNR set travels with the
+status event.
+
+An admin entry with CID 0x8000 goes to ``admin_cqe``, and one with a CID from
+0x4000 to 0x43ff goes to ``abort_cqe``. Any other admin CID is counted as stale.
+
+================================ ==============================================
+Recovery event                   Result
+================================ ==============================================
+command not live                 ignored
+cancel=0                         tag marked aborted
+cancel=1, entry already received ignored
+cancel=1, no entry yet           tag marked received and contained, status
+                                 event with no status, so the fence is armed
+================================ ==============================================
+
+An entry that arrives after a cancel has taken effect is a duplicate. A command
+ends when its fence returns, so an event that reaches the check stage after
+that finds the tag not submitted and is ignored. An abort that meets the
+command's fence completion in the same cycle is ignored as well.
 
 Request table pipeline
 ----------------------
 
-Four sources update the table: ``open``, ``cut``, status events from the entry
-check and done events from the fence stage. One event is taken per cycle. An
-open always goes first and the other three take turns by round robin. An open
+Five sources update the table: ``open``, ``cut``, status events from the entry
+check, done events from the fence stage and ``replay_end``. One event is taken
+per cycle. An open always goes first and the other four take turns by round
+robin. An open
 is accepted before the splitter can send the request's first cut, but the two
 inputs have separate skid buffers, so without this priority a cut could reach
 the table ahead of its open.
 
 The table is read in the grant cycle and written one cycle later. The row
 written in the previous cycle is forwarded when the same RID is read again,
-because the memory returns old data for a row written in the cycle of the
-read.
+because the memory returns old data for a row written in the cycle of the read.
+The match is found in the grant cycle and kept in a flop, and the results
+(``fence_arm``, ``tag_free``, replays and finished rows) are pushed from
+registers one cycle after the update. Both keep the update stage within the
+clock.
 
 ========== =================================================================
 Event      Update
 ========== =================================================================
 open       row rewritten. With immediate=1 the status and detail are taken
            from the open, the last flag is set and the request is done.
+open       the replay count is cleared.
 cut        count plus ``command``, last flag set on ``last``, a non-zero
            status is kept when no failure is recorded yet, ``halt`` sets the
            drop flag. Done when ``last`` leaves the count at zero.
-status     a non-zero status field records DRIVE_ERROR and the field if no
-           failure is recorded yet. ``fence_arm`` is sent from this stage.
-done       count minus one. ``replay`` records REPLAY_EXHAUSTED if no failure
-           is recorded yet. Done when the count reaches zero after the last
-           cut.
+status     a status field with DNR set records DRIVE_ERROR and the field if
+           no failure is recorded yet. ``fence_arm`` is sent from this stage.
+done       the replay decision below.
+replay_end count minus one, ``tag_free``, the event's status recorded if no
+           failure is recorded yet. Done when the count reaches zero after
+           the last cut.
 ========== =================================================================
+
+A done event carries the inbound mark (``fence_done.replay``), the retryable
+status field and the aborted and contained bits of the tag.
+
+=============================================== ===============================
+Done event                                      Update
+=============================================== ===============================
+contained                                       count minus one, ``tag_free``,
+                                                DRIVE_CONTAINED
+a cause (aborted, retryable status or mark) and replay count plus one,
+replay count below ``cfg.replay_limit``         ``replay`` {tag, rid}, count
+                                                and tag kept
+a cause and the replay count at the limit       count minus one, ``tag_free``,
+                                                TIMEOUT, else DRIVE_ERROR with
+                                                the field, else
+                                                REPLAY_EXHAUSTED
+no cause                                        count minus one, ``tag_free``
+=============================================== ===============================
+
+Statuses are recorded only when no failure is recorded yet. A request is done
+when a count decrement reaches zero after the last cut. A replayed command comes
+back through ``tag_write`` with the next generation and then runs like any
+other command. Its tag stays allocated throughout, and the cut count is not
+touched.
 
 Because ``fence_arm`` leaves only after the status is in the table, a command's
 done event can never overtake its own status. The first failure to reach the
@@ -125,26 +209,42 @@ so it completes exactly once.
 Fence stage
 -----------
 
-``fence_done`` reads the tag fence copy (again with the tag write forwarded),
-clears the submitted bit, and sends ``tag_free``, ``unpin`` when the tag was
-pinned, and a done event. ``fence_done`` is accepted while the three FIFOs have
-room, which depends on flops only.
+``fence_done`` reads the tag fence copy (again with the tag write forwarded) and
+the retryable status, clears the submitted bit, and sends ``unpin`` when the tag
+was pinned and a done event. The pin is dropped whether or not the command is
+replayed. ``tag_free`` leaves from the request table once the replay decision
+is made. ``fence_done`` is accepted while the two FIFOs have room, which
+depends on flops only.
+
+Replay queue
+------------
+
+Replays leave through a queue of 1,024 rows, one per tag. A tag has at most one
+replay waiting, because it is replayed again only after the splitter has
+re-issued it, so the queue never fills and the request table never waits for
+``replay``. The splitter can hold ``replay`` low for any time without stopping
+completion queue consumption, fences or records of any drive. The queue sends
+at most one replay every three cycles. The checker asserts that it never
+overflows.
 
 Records
 -------
 
-A finished request takes one of 32 record slots. The slot number is the
-translation id, and ``record`` is asked for cpl_va with need_write=1 and
-pin=0. The answer is stored by id. A round robin picks one translated slot per
-cycle, forms the physical address from the page base and the cpl_va bits below
-the page size, and in the next cycle routes it. Pages in
+A finished request takes one of 32 record slots. A free slot is reserved one
+cycle ahead, so the slot arbiter does not drive the slot writes. The slot number
+is the translation id, and ``record`` is asked for cpl_va with need_write=1 and
+pin=0. The answer is stored by id, with the record's page already formed from
+the page base and the cpl_va bits below the page size. A round robin picks one
+translated slot every other cycle into a register. The slot's tables are read
+from that register in the next cycle, and the write is routed one cycle later. Pages in
 [``hbm_base``, ``hbm_limit``) go to ``mem_wr``, all others to ``up_wr`` with
 aw_user AT_TRANSLATED. The write is one beat with AxSIZE 7, the 16-byte
 record repeated in every lane and the strobes selecting its 16 bytes. The
 AXI id is the slot number with bit 5 clear. NOPIN is treated as a hit.
 
-A response records OKAY or not in the slot. A round robin over written slots
-and two other sources (dropped requests from the finish FIFO and record
+A response records OKAY or not in the slot. A round robin picks one written
+slot into a staging register, which frees the slot. The staging register and
+two other sources (dropped requests from the finish FIFO and record
 translation faults) takes turns into a single retirement register.
 
 =========================== ==================================================
@@ -192,50 +292,117 @@ source holds valid and data until ready, that the request count never
 underflows or overflows and no cut follows the last one, that translation
 answers and write responses match a slot in the right state, that
 ``release_rid`` is never offered beside ``irq`` or ``halt``, the shape of
-record and doorbell writes, and that nothing is offered or accepted in reset.
+record and doorbell writes, that ``abort_cqe`` carries only Abort CIDs, that the
+replay queue never overflows, and that nothing is offered or accepted in reset.
+
+Timing
+------
+
+The record slots' round robins feed registers only. The free slot is reserved
+ahead, the translated and written picks are registered before the slot tables
+are read, and the written pick carries the slot's interrupt flag, OKAY bit,
+ring, RID and epoch, so the slot is freed as it is staged. In ``make
+synth-units`` with the new ports looped back in a local top, vgd_cpl met
+3,000 ps with a worst slack of +194 ps, on the path from the slot states
+through the written-slot arbiter into the staging register. This is one run.
+Across four runs of the same flow without changes to their RTL, the worst
+slack of the splitter and the ATC moved by about 300 ps, so the margin is not
+large against that spread.
 
 Unit testbench
 --------------
 
 dv/unit/cpl/run.sh builds tb_cpl_top and tb_cpl.cpp with the checker and runs
-eight tests on fixed seeds. The harness models the ring (opens), the splitter
-(tag writes and cuts), the drives (entries in order with phase, random status,
-stale and duplicate entries, admin entries, doorbell-limited queue space), the
-inbound router (fence with random delay and replay), the ATC record port
-(random result, page size, epoch and latency) and both memories (random B
-latency and errors). An independent model checks each request: one record
-after every command is done, the record bytes and address, a status that no
-other recorded failure provably precedes, and the order of release, interrupt
-and halt messages. It also checks SQHD and admin entries per queue, stale and
-duplicate counts, doorbell values and coalescing, unpins, tag frees and epoch
-releases.
+sixteen tests on fixed seeds. The harness models the ring (opens), the splitter
+(tag writes, cuts, re-issue of replays on the next generation and replay_end
+with TRANSLATION_FAULT or DRIVE_CONTAINED), the drives (entries in order with
+phase, random status with and without DNR, stale and duplicate entries, mailbox,
+Abort and other admin entries, doorbell-limited queue space), the inbound router
+(fence with random delay and mark), the recovery unit (aborts and cancels of
+live commands, and events for stale generations and ended commands), the ATC
+record port (random result, page size, epoch and latency) and both memories
+(random B latency and errors).
 
-=================== ===========================================================
-Test                Content
-=================== ===========================================================
-directed_one_drive  one drive, no errors, full ready
-random_traffic      eight drives, random depths, all error kinds
-small_queues_wrap   depths 2 to 4, so heads wrap and phases flip often
-errors_and_halts    high rates of every error, stale and duplicate entry
-backpressure        every ready at 25%
-reset_mid_traffic   four resets under traffic, an open and an admin entry in
-                    the first cycle after each
-drive_reenable      idle drives disabled and enabled again under traffic
-completion_rate     immediate requests with full ready, must retire at least
-                    one per four cycles
-=================== ===========================================================
+An independent model checks each request: one record after every command is
+done, the record bytes and address, a status that no other recorded failure
+provably precedes, and the order of release, interrupt and halt messages. It
+decides each command from its own state when the outcome appears: a replay must
+have a cause, must not be contained and must keep the request's replays within
+REPLAY_LIMIT, and a request whose command ended with a cause must have used
+exactly REPLAY_LIMIT replays. It also checks SQHD, mailbox and Abort entries per
+queue, ``cqe_seen`` against the accepted entries, stale and duplicate counts,
+doorbell values and coalescing, unpins, tag frees and epoch releases.
 
-All eight pass (``dv/unit/cpl/run.sh``, 3.44 cycles per request in
-completion_rate). Two faults were applied to copies of the RTL to see the tests
-fail: without the request table forwarding, six tests fail, and without the
-phase clear on enable, drive_reenable fails.
+The model knows when an event is taken, not when it takes effect, so the
+harness avoids the two orders it cannot see. It holds a command's
+``fence_done`` until 64 cycles after an abort of it was taken, and a cancelled
+command's ``fence_done`` until its own entry has been consumed. Whether a cancel
+won the race with the entry is read from ``cqe_seen``, which the tests with
+cancels take in every cycle.
+
+==================== ==========================================================
+Test                 Content
+==================== ==========================================================
+directed_one_drive   one drive, no errors, full ready
+random_traffic       eight drives, random depths, all error kinds
+small_queues_wrap    depths 2 to 4, so heads wrap and phases flip often
+errors_and_halts     high rates of every error, stale and duplicate entry
+backpressure         every ready at 25%
+reset_mid_traffic    four resets under traffic, an open and an admin entry in
+                     the first cycle after each
+drive_reenable       idle drives disabled and enabled again under traffic
+completion_rate      immediate requests with full ready, must retire at least
+                     one per four cycles
+replay_causes        REPLAY_LIMIT 4, marks, retryable statuses and aborts
+replay_limit_reached REPLAY_LIMIT 1 with high cause rates, so limits are hit
+replay_limit_zero    REPLAY_LIMIT 0, every cause ends its command
+replay_end           REPLAY_LIMIT 15, 40% of replays ended with replay_end
+abort_and_cancel     aborts, cancels and 40% events for no current command
+cancel_races         cancels at a high rate with short drive latency, so
+                     cancels meet entries in flight
+abort_completions    admin entries with Abort CIDs routed to ``abort_cqe``
+replay_stall         ``replay`` ready held low for 8,000 cycles under traffic,
+                     at least 500 entries must be consumed meanwhile
+==================== ==========================================================
+
+Each of the new tests also fails when its case did not occur often enough (for
+example fewer than 100 replays in replay_causes). The first eight tests run with
+REPLAY_LIMIT 0 and no recovery events.
+
+All sixteen pass (``dv/unit/cpl/run.sh``, 3.58 cycles per request in
+completion_rate). Nine deliberate test faults were applied, one at a time, to
+copies of the RTL, and each made at least one test fail.
+
+=================================================== ==========================
+Deliberate test fault                               Failing tests
+=================================================== ==========================
+replay while the count equals the limit             13
+contained commands replayed                         abort_and_cancel,
+                                                    cancel_races
+retryable status ahead of abort                     replay_causes,
+                                                    replay_limit_reached,
+                                                    replay_limit_zero,
+                                                    cancel_races
+cancel applied after the entry                      abort_and_cancel,
+                                                    cancel_races
+abort applied to any generation                     replay_causes,
+                                                    abort_and_cancel,
+                                                    cancel_races
+``cqe_seen`` also for duplicates                    14
+replay_end status not recorded                      replay_end
+Abort CIDs counted as stale                         abort_completions
+no request table forwarding                         directed_one_drive,
+                                                    random_traffic, then the
+                                                    checker's underflow
+                                                    assertion stops the run
+=================================================== ==========================
 
 Limits of this release
 ----------------------
 
-Replay is not built. A ``fence_done`` with replay=1 fails the request with
-REPLAY_EXHAUSTED as if the replay limit were zero. Admin completions other than
-the mailbox CID are counted as stale until the recovery unit exists. The design
-assumes that the splitter hands over a command's cut before the command reaches
-the submission engine, so that a done event never reaches the table ahead of
-the cut that counted it.
+The design assumes that the splitter hands over a command's cut before the
+command reaches the submission engine, so that a done event never reaches the
+table ahead of the cut that counted it. A CQE that arrives after a cancel took
+effect is counted as a duplicate. An abort that reaches the check stage in the
+cycle the command's fence completes is dropped. The harness never produces
+that order, so the case is not tested.
