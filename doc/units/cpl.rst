@@ -39,7 +39,7 @@ contained per tag
 Request table                   1,024 x 151    vgd_ram_1r1w
 Replay queue                    1,024 x 20     vgd_ram_1r1w
 Record slots                    32 x 81, 32 x  flops, indexed by translation
-                                58, 32 x 3     id
+                                55, 32 x 3     id
 =============================== ============== ===============================
 
 A request table row holds the ring, cpl_tag, cpl_va[63:4], PASID, interrupt
@@ -162,9 +162,9 @@ clock.
 ========== =================================================================
 Event      Update
 ========== =================================================================
-open       row rewritten. With immediate=1 the status and detail are taken
-           from the open, the last flag is set and the request is done.
-open       the replay count is cleared.
+open       row rewritten, replay count cleared. With immediate=1 the status
+           and detail are taken from the open, the last flag is set and the
+           request is done.
 cut        count plus ``command``, last flag set on ``last``, a non-zero
            status is kept when no failure is recorded yet, ``halt`` sets the
            drop flag. Done when ``last`` leaves the count at zero.
