@@ -304,10 +304,10 @@ are read, and the written pick carries the slot's interrupt flag, OKAY bit,
 ring, RID and epoch, so the slot is freed as it is staged. In ``make
 synth-units`` with the new ports looped back in a local top, vgd_cpl met
 3,000 ps with a worst slack of +194 ps, on the path from the slot states
-through the written-slot arbiter into the staging register. This is one run.
-Across four runs of the same flow without changes to their RTL, the worst
-slack of the splitter and the ATC moved by about 300 ps, so the margin is not
-large against that spread.
+through the written-slot arbiter into the staging register. A second run on
+the same RTL gave the same figures. Across four runs that differed only in the
+completion engine's RTL, the worst slack of the splitter and the ATC moved by
+about 300 ps, so the margin is not large against that spread.
 
 Unit testbench
 --------------
