@@ -201,24 +201,37 @@ module vgd_inb_count
   logic dec_stage_dec_fresh;
 
   // writes of the previous cycle, missed by this cycle's read
-  logic inc_last_valid;
-  logic [TAG_W-1:0] inc_last_tag;
   logic [COUNT_W-1:0] inc_last_value;
-  logic dec_last_valid;
-  logic [TAG_W-1:0] dec_last_tag;
   logic [COUNT_W-1:0] dec_last_value;
+
+  // The forwarding matches are decided in the read cycle and registered, because the tag
+  // compares in the compare cycle sat in front of the adders and the counter write fan-out.
+  logic inc_own_last;
+  logic inc_dec_now;
+  logic inc_dec_last;
+  logic dec_own_last;
+  logic dec_inc_now;
+  logic dec_inc_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inc_stage_valid <= 1'b0;
       dec_stage_valid <= 1'b0;
-      inc_last_valid  <= 1'b0;
-      dec_last_valid  <= 1'b0;
+      inc_own_last <= 1'b0;
+      inc_dec_now <= 1'b0;
+      inc_dec_last <= 1'b0;
+      dec_own_last <= 1'b0;
+      dec_inc_now <= 1'b0;
+      dec_inc_last <= 1'b0;
     end else begin
       inc_stage_valid <= issue_valid;
       dec_stage_valid <= pick_valid;
-      inc_last_valid  <= inc_write;
-      dec_last_valid  <= dec_write;
+      inc_own_last <= inc_write && inc_write_tag == issue_tag;
+      inc_dec_now <= pick_valid && pick_tag == issue_tag;
+      inc_dec_last <= dec_write && dec_write_tag == issue_tag;
+      dec_own_last <= dec_write && dec_write_tag == pick_tag;
+      dec_inc_now <= inc_valid && inc_tag == pick_tag;
+      dec_inc_last <= inc_write && inc_write_tag == pick_tag;
     end
   end
 
@@ -239,9 +252,7 @@ module vgd_inb_count
     dec_stage_tag <= pick_tag;
     dec_stage_inc_fresh <= inc_fresh[pick_tag] && !pick_cleared;
     dec_stage_dec_fresh <= dec_fresh[pick_tag] && !pick_cleared;
-    inc_last_tag <= inc_write_tag;
     inc_last_value <= inc_write_value;
-    dec_last_tag <= dec_write_tag;
     dec_last_value <= dec_write_value;
   end
 
@@ -251,12 +262,12 @@ module vgd_inb_count
   logic fence_zero;
 
   always_comb begin
-    if (inc_last_valid && inc_last_tag == inc_stage_tag) inc_old = inc_last_value;
+    if (inc_own_last) inc_old = inc_last_value;
     else if (inc_stage_inc_fresh) inc_old = inc_a_data;
     else inc_old = '0;
 
-    if (dec_write && dec_write_tag == inc_stage_tag) dec_seen_by_fence = dec_write_value;
-    else if (dec_last_valid && dec_last_tag == inc_stage_tag) dec_seen_by_fence = dec_last_value;
+    if (inc_dec_now) dec_seen_by_fence = dec_write_value;
+    else if (inc_dec_last) dec_seen_by_fence = dec_last_value;
     else if (inc_stage_dec_fresh) dec_seen_by_fence = dec_b_data;
     else dec_seen_by_fence = '0;
   end
@@ -280,12 +291,12 @@ module vgd_inb_count
   logic dec_zero;
 
   always_comb begin
-    if (dec_last_valid && dec_last_tag == dec_stage_tag) dec_old = dec_last_value;
+    if (dec_own_last) dec_old = dec_last_value;
     else if (dec_stage_dec_fresh) dec_old = dec_a_data;
     else dec_old = '0;
 
-    if (inc_write && inc_write_tag == dec_stage_tag) inc_seen_by_dec = inc_write_value;
-    else if (inc_last_valid && inc_last_tag == dec_stage_tag) inc_seen_by_dec = inc_last_value;
+    if (dec_inc_now) inc_seen_by_dec = inc_write_value;
+    else if (dec_inc_last) inc_seen_by_dec = inc_last_value;
     else if (dec_stage_inc_fresh) inc_seen_by_dec = inc_b_data;
     else inc_seen_by_dec = '0;
   end
