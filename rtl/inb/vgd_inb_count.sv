@@ -238,10 +238,21 @@ module vgd_inb_count
   // The fresh bits are sampled with the RAM read, so both miss the same writes and the forwarding
   // below covers them. A tag_write in the read cycle clears the sample as it clears the bit.
   logic issue_cleared;
-  logic pick_cleared;
+  logic [DEC_SOURCES-1:0] source_inc_fresh;
+  logic [DEC_SOURCES-1:0] source_dec_fresh;
 
   assign issue_cleared = tag_write_valid && tag_write_tag == issue_tag;
-  assign pick_cleared  = tag_write_valid && tag_write_tag == pick_tag;
+
+  // Each source's fresh bits are selected before the source choice, to keep the round robin out of
+  // the 1,024-way select.
+  always_comb begin
+    for (int s = 0; s < DEC_SOURCES; s++) begin
+      logic cleared;
+      cleared = tag_write_valid && tag_write_tag == dec_tag[s];
+      source_inc_fresh[s] = inc_fresh[dec_tag[s]] && !cleared;
+      source_dec_fresh[s] = dec_fresh[dec_tag[s]] && !cleared;
+    end
+  end
 
   always_ff @(posedge clk) begin
     inc_stage_fence <= issue_fence;
@@ -250,8 +261,8 @@ module vgd_inb_count
     inc_stage_dec_fresh <= dec_fresh[issue_tag] && !issue_cleared;
     dec_stage_mark <= pick_mark;
     dec_stage_tag <= pick_tag;
-    dec_stage_inc_fresh <= inc_fresh[pick_tag] && !pick_cleared;
-    dec_stage_dec_fresh <= dec_fresh[pick_tag] && !pick_cleared;
+    dec_stage_inc_fresh <= source_inc_fresh[pick];
+    dec_stage_dec_fresh <= source_dec_fresh[pick];
     inc_last_value <= inc_write_value;
     dec_last_value <= dec_write_value;
   end
