@@ -53,7 +53,9 @@ module vgd_inb
     vgd_stream_if.sink   aperture_rdata,
     vgd_axi_wr_if.master mem_wr,
     vgd_axi_wr_if.master up_wr,
-    vgd_stats_if.inbound stats
+    vgd_stats_if.inbound stats,
+    vgd_stream_if.sink   abort_mark,
+    vgd_contain_if.unit  contain
 );
   // configuration
   logic [NUM_DRIVES-1:0] drive_enable;
@@ -68,10 +70,18 @@ module vgd_inb
     end
   end
 
+  // containment as seen in the previous cycle, taken with each handshake
+  logic [NUM_DRIVES-1:0] contained;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) contained <= '0;
+    else contained <= contain.contained;
+  end
+
   // hit pipeline
   logic [TAG_W-1:0] write_lookup_tag;
   logic write_lookup_live;
-  logic write_lookup_replay;
+  logic write_lookup_discard;
   logic inc_valid;
   logic [TAG_W-1:0] inc_tag;
   logic [TAG_W-1:0] fence_lookup_tag;
@@ -99,11 +109,12 @@ module vgd_inb
       .drive_enable(drive_enable),
       .drive_requester(drive_requester),
       .drive_depth_m1(drive_depth_m1),
+      .contained(contained),
       .tag_write_valid(tag_write.valid && rst_n),
       .tag_write(tag_write.data),
       .lookup_tag(write_lookup_tag),
       .lookup_live(write_lookup_live),
-      .lookup_replay(write_lookup_replay),
+      .lookup_discard(write_lookup_discard),
       .utlb_valid(utlb.lookup_valid),
       .utlb_request(utlb.lookup),
       .utlb_hit(utlb.lookup_hit),
@@ -327,6 +338,9 @@ module vgd_inb
       .tag_write_valid(tag_write.valid && rst_n),
       .tag_write_tag(tag_write.data.tag),
       .tag_write_drive(tag_write.data.entry.drive),
+      .tag_write_generation(tag_write.data.entry.generation),
+      .abort_valid(abort_mark.valid && abort_mark.ready),
+      .abort(abort_mark.data),
       .inc_valid(inc_valid),
       .inc_tag(inc_tag),
       .count_pending(count_pending),
@@ -346,7 +360,7 @@ module vgd_inb
       .fence_done_replay(fence_done.data.replay),
       .write_lookup_tag(write_lookup_tag),
       .write_lookup_live(write_lookup_live),
-      .write_lookup_replay(write_lookup_replay),
+      .write_lookup_discard(write_lookup_discard),
       .read_lookup_tag(read_lookup_tag),
       .read_lookup_live(read_lookup_live),
       .read_lookup_drive(read_lookup_drive),
@@ -354,6 +368,7 @@ module vgd_inb
   );
 
   assign fence_done.valid = fence_done_valid && rst_n;
+  assign abort_mark.ready = rst_n;
 
   // aperture reads
   logic read_reject;
@@ -379,6 +394,7 @@ module vgd_inb
       .drive_enable(drive_enable),
       .drive_requester(drive_requester),
       .drive_depth_m1(drive_depth_m1),
+      .contained(contained),
       .lookup_tag(read_lookup_tag),
       .lookup_live(read_lookup_live),
       .lookup_drive(read_lookup_drive),

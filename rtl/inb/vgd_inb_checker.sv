@@ -4,8 +4,10 @@ module vgd_inb_checker
     input logic clk,
     input logic rst_n,
 
+    input logic              s_axi_awvalid,
     input logic              s_axi_awready,
     input logic              s_axi_wready,
+    input logic              s_axi_arvalid,
     input logic              s_axi_arready,
     input logic              s_axi_bvalid,
     input logic              s_axi_bready,
@@ -81,7 +83,26 @@ module vgd_inb_checker
     input logic request_push_valid,
     input logic request_push_ready,
     input logic order_push_valid,
-    input logic order_push_ready
+    input logic order_push_ready,
+
+    input logic                  tag_write_valid,
+    input logic [     TAG_W-1:0] tag_write_tag,
+    input logic [     GEN_W-1:0] tag_write_generation,
+    input logic [  NUM_TAGS-1:0] live,
+    input logic                  abort_mark_valid,
+    input logic                  abort_mark_ready,
+    input cid_t                  abort_mark,
+    input logic [NUM_DRIVES-1:0] contained,
+    input logic                  write_decode_valid,
+    input logic [     TAG_W-1:0] write_decode_tag,
+    input logic                  write_decode_found,
+    input logic [   DRIVE_W-1:0] write_decode_requester,
+    input logic                  write_decode_data,
+    input logic [           1:0] write_decode_resp,
+    input logic                  read_decode_valid,
+    input logic                  read_decode_found,
+    input logic [   DRIVE_W-1:0] read_decode_requester,
+    input logic                  read_decode_forward
 );
 
   // outputs settle from the second edge of a reset, because the clock gate latches and
@@ -93,7 +114,7 @@ module vgd_inb_checker
   assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !(s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid
       || s_axi_rvalid || miss_valid || lookup_valid || release_mem_valid || release_up_valid || fence_arm_ready
       || fence_done_valid || cqe_valid || read_valid || rdata_ready || mem_aw_valid || mem_w_valid
-      || up_aw_valid || up_w_valid));
+      || up_aw_valid || up_w_valid || abort_mark_ready));
 
   // sources hold their offer
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -172,4 +193,54 @@ module vgd_inb_checker
   assert property (@(posedge clk) disable iff (!rst_n) stage_read_fire |-> !stage_read_free);
   assert property (@(posedge clk) disable iff (!rst_n) request_push_valid |-> request_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) order_push_valid |-> order_push_ready);
+
+  // abort marks are taken in every cycle out of reset
+  assert property (@(posedge clk) rst_n |-> abort_mark_ready);
+
+  // own copy of the abort rule: a mark naming the live command's generation takes effect in the
+  // cycle after its handshake, and a tag_write in that cycle wins
+  logic [GEN_W-1:0] generation[NUM_TAGS];
+  logic [NUM_TAGS-1:0] aborted;
+  logic mark_valid;
+  cid_t mark;
+
+  always_ff @(posedge clk) begin
+    if (tag_write_valid) generation[tag_write_tag] <= tag_write_generation;
+    mark <= abort_mark;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_valid <= 1'b0;
+      aborted <= '0;
+    end else begin
+      mark_valid <= abort_mark_valid && abort_mark_ready;
+      if (mark_valid && live[mark.tag] && generation[mark.tag] == mark.generation) aborted[mark.tag] <= 1'b1;
+      if (tag_write_valid) aborted[tag_write_tag] <= 1'b0;
+    end
+  end
+
+  // data for an aborted command is never forwarded, and its fence reports a replay
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_decode_valid && aborted[write_decode_tag] |-> !write_decode_data);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_done_valid && aborted[fence_done.tag] |-> fence_done.replay);
+
+  // an access handshaked in the cycle after its requester's contained bit is refused
+  logic [NUM_DRIVES-1:0] contained_before;
+  logic [NUM_DRIVES-1:0] write_contained;
+  logic [NUM_DRIVES-1:0] read_contained;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) contained_before <= '0;
+    else contained_before <= contained;
+    if (s_axi_awvalid && s_axi_awready) write_contained <= contained_before;
+    if (s_axi_arvalid && s_axi_arready) read_contained <= contained_before;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_decode_valid && write_decode_found && write_contained[write_decode_requester]
+      |-> write_decode_resp != RESP_OKAY);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_decode_valid && read_decode_found && read_contained[read_decode_requester] |-> !read_decode_forward);
 endmodule

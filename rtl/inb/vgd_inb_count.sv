@@ -9,6 +9,10 @@ module vgd_inb_count
     input logic               tag_write_valid,
     input logic [  TAG_W-1:0] tag_write_tag,
     input logic [DRIVE_W-1:0] tag_write_drive,
+    input logic [  GEN_W-1:0] tag_write_generation,
+
+    input logic abort_valid,
+    input cid_t abort,
 
     input logic             inc_valid,
     input logic [TAG_W-1:0] inc_tag,
@@ -34,7 +38,7 @@ module vgd_inb_count
 
     input  logic [TAG_W-1:0] write_lookup_tag,
     output logic             write_lookup_live,
-    output logic             write_lookup_replay,
+    output logic             write_lookup_discard,
 
     input  logic [  TAG_W-1:0] read_lookup_tag  [3],
     output logic               read_lookup_live [3],
@@ -49,6 +53,7 @@ module vgd_inb_count
   // per-tag state in flops
   logic [NUM_TAGS-1:0] live;
   logic [NUM_TAGS-1:0] replay;
+  logic [NUM_TAGS-1:0] aborted;
   logic [NUM_TAGS-1:0] armed;
   logic [NUM_TAGS-1:0] done;
   logic [NUM_TAGS-1:0] inc_fresh;
@@ -56,8 +61,8 @@ module vgd_inb_count
   logic [NUM_TAGS-1:0] fenced;
   logic [ DRIVE_W-1:0] tag_drive [NUM_TAGS];
 
-  assign write_lookup_live   = live[write_lookup_tag];
-  assign write_lookup_replay = replay[write_lookup_tag];
+  assign write_lookup_live = live[write_lookup_tag];
+  assign write_lookup_discard = replay[write_lookup_tag] || aborted[write_lookup_tag];
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -347,6 +352,50 @@ module vgd_inb_count
     dec_update_tag <= dec_stage_tag;
   end
 
+  // abort marks: generation read in the cycle of the mark, compared in the next
+  logic abort_stage_valid;
+  cid_t abort_stage;
+  logic [GEN_W-1:0] generation_read;
+  logic generation_bypass_valid;
+  logic [TAG_W-1:0] generation_bypass_tag;
+  logic [GEN_W-1:0] generation_bypass;
+  logic [GEN_W-1:0] abort_current;
+  logic abort_hit;
+
+  vgd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(GEN_W)
+  ) u_generation (
+      .clk(clk),
+      .write(tag_write_valid),
+      .write_addr(tag_write_tag),
+      .write_data(tag_write_generation),
+      .read(abort_valid),
+      .read_addr(abort.tag),
+      .read_data(generation_read)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_stage_valid <= 1'b0;
+      generation_bypass_valid <= 1'b0;
+    end else begin
+      abort_stage_valid <= abort_valid;
+      generation_bypass_valid <= tag_write_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    abort_stage <= abort;
+    generation_bypass_tag <= tag_write_tag;
+    generation_bypass <= tag_write_generation;
+  end
+
+  // a tag_write in the read cycle is not seen by the read
+  assign abort_current = (generation_bypass_valid && generation_bypass_tag == abort_stage.tag)
+      ? generation_bypass : generation_read;
+  assign abort_hit = abort_stage_valid && live[abort_stage.tag] && abort_current == abort_stage.generation;
+
   // fence done, picked 32 x 32
   logic [GROUPS-1:0] group_any;
   logic [4:0] group_pick;
@@ -380,7 +429,8 @@ module vgd_inb_count
   always_ff @(posedge clk) begin
     if (load_done) begin
       fence_done_tag <= done_pick;
-      fence_done_replay <= replay[done_pick];
+      fence_done_replay <= replay[done_pick] || aborted[done_pick]
+          || (abort_hit && abort_stage.tag == done_pick);
     end
   end
 
@@ -399,6 +449,7 @@ module vgd_inb_count
     if (!rst_n) begin
       live <= '0;
       replay <= '0;
+      aborted <= '0;
       armed <= '0;
       done <= '0;
       inc_fresh <= '0;
@@ -409,6 +460,7 @@ module vgd_inb_count
       if (inc_write) inc_fresh[inc_write_tag] <= 1'b1;
       if (dec_write) dec_fresh[dec_write_tag] <= 1'b1;
       if (dec_stage_valid && dec_stage_mark) replay[dec_stage_tag] <= 1'b1;
+      if (abort_hit) aborted[abort_stage.tag] <= 1'b1;
       if (fence_update) begin
         if (fence_update_zero) done[fence_update_tag] <= 1'b1;
         else armed[fence_update_tag] <= 1'b1;
@@ -424,6 +476,7 @@ module vgd_inb_count
       if (tag_write_valid) begin
         live[tag_write_tag] <= 1'b1;
         replay[tag_write_tag] <= 1'b0;
+        aborted[tag_write_tag] <= 1'b0;
         armed[tag_write_tag] <= 1'b0;
         done[tag_write_tag] <= 1'b0;
         inc_fresh[tag_write_tag] <= 1'b0;

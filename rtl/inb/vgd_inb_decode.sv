@@ -20,13 +20,14 @@ module vgd_inb_decode
     input logic [   NUM_DRIVES-1:0] drive_enable,
     input logic [             15:0] drive_requester[NUM_DRIVES],
     input logic [     SQ_IDX_W-1:0] drive_depth_m1 [NUM_DRIVES],
+    input logic [   NUM_DRIVES-1:0] contained,
 
     input logic       tag_write_valid,
     input tag_write_t tag_write,
 
     output logic [TAG_W-1:0] lookup_tag,
     input  logic             lookup_live,
-    input  logic             lookup_replay,
+    input  logic             lookup_discard,
 
     output logic                    utlb_valid,
     output utlb_req_t               utlb_request,
@@ -65,6 +66,7 @@ module vgd_inb_decode
   logic [SIZE_W-1:0] s1_size;
   logic [1:0] s1_burst;
   logic [S_USER_W-1:0] s1_user;
+  logic [NUM_DRIVES-1:0] s1_contained;
   logic s2_valid;
   decided_t s2;
   logic s3_valid;
@@ -101,6 +103,7 @@ module vgd_inb_decode
       s1_size <= aw_size;
       s1_burst <= aw_burst;
       s1_user <= aw_user;
+      s1_contained <= contained;
     end
   end
 
@@ -206,14 +209,14 @@ module vgd_inb_decode
     s1_decided.depth_m1 = drive_depth_m1[chunk_drive];
     if (!in_aperture) begin
       s1_decided.resp = RESP_DECERR;
-    end else if (!requester_found || !burst_legal) begin
+    end else if (!requester_found || !burst_legal || s1_contained[requester]) begin
       s1_decided.resp = RESP_SLVERR;
     end else if (control) begin
       if (chunk_drive == requester && cq_start) s1_decided.kind = BURST_CQ;
       else s1_decided.resp = RESP_SLVERR;
     end else if (!lookup_live || window.drive != requester || !in_range) begin
       s1_decided.resp = RESP_SLVERR;
-    end else if (!lookup_replay) begin
+    end else if (!lookup_discard) begin
       s1_decided.kind = BURST_DATA;
     end
   end

@@ -25,6 +25,7 @@ module vgd_inb_read
     input logic [   NUM_DRIVES-1:0] drive_enable,
     input logic [             15:0] drive_requester[NUM_DRIVES],
     input logic [     SQ_IDX_W-1:0] drive_depth_m1 [NUM_DRIVES],
+    input logic [   NUM_DRIVES-1:0] contained,
 
     output logic [  TAG_W-1:0] lookup_tag  [3],
     input  logic               lookup_live [3],
@@ -61,6 +62,7 @@ module vgd_inb_read
   logic [SIZE_W-1:0] r1_size;
   logic [1:0] r1_burst;
   logic [S_USER_W-1:0] r1_user;
+  logic [NUM_DRIVES-1:0] r1_contained;
   logic [COUNT_W-1:0] order_count;
   logic [COUNT_W-1:0] request_count;
 
@@ -80,6 +82,7 @@ module vgd_inb_read
       r1_size <= ar_size;
       r1_burst <= ar_burst;
       r1_user <= ar_user;
+      r1_contained <= contained;
     end
   end
 
@@ -154,7 +157,8 @@ module vgd_inb_read
     order_in.forward = 1'b0;
     order_in.resp = RESP_SLVERR;
     if (!in_aperture) order_in.resp = RESP_DECERR;
-    else if (requester_found && burst_legal && control && (sq_ok || asq_ok || list_ok)) begin
+    else if (requester_found && !r1_contained[requester] && burst_legal && control
+        && (sq_ok || asq_ok || list_ok)) begin
       order_in.forward = 1'b1;
       order_in.resp = RESP_OKAY;
     end

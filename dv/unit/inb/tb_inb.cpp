@@ -97,6 +97,12 @@ struct Command {
   bool tainted = false;
   bool armed = false;
   bool done = false;
+  int generation = 0;
+  uint64_t written = 0;       // cycle of its tag_write
+  uint64_t offered = 0;       // first cycle its fence_done was offered
+  bool aborted = false;
+  uint64_t abort_cycle = 0;   // handshake of the abort mark that took effect
+  int replay_seen = -1;
 };
 
 struct Expected {
@@ -146,6 +152,14 @@ struct Policy {
   int bready_pct = 100, rready_pct = 100, cqe_ready_pct = 100;
   int read_ready_pct = 100, rdata_pct = 100, fence_ready_pct = 100;
   int miss_tag = -1;  // lookups for this tag always miss, others always hit
+  int abort_pct = 0;    // per cycle, an abort mark for a random known tag
+  int contain_pct = 0;  // per cycle, one drive's contained bit flips
+};
+
+struct PendingAbort {
+  int tag;
+  int generation;
+  uint64_t cycle;
 };
 
 struct BExpect {
@@ -209,6 +223,12 @@ class Bench {
   uint64_t wready_low = 0, wvalid_cycles = 0;
   bool measuring = false;
   std::function<void()> on_cycle;
+  // recovery neighbour
+  std::deque<std::pair<int, int>> abort_queue;  // tag, generation
+  std::vector<PendingAbort> pending_aborts;
+  std::map<int, int> next_generation;
+  uint64_t aborts_sent = 0, aborts_taken = 0;
+  uint8_t contained = 0, contained_prev = 0;
 
   explicit Bench(uint64_t seed) : dut(new Vtb_inb_top), rng(seed) {
     for (int d = 0; d < kDrives; d++) {
@@ -262,6 +282,7 @@ class Bench {
     dut->rdata_valid = 0;
     dut->mem_b_valid = 0;
     dut->up_b_valid = 0;
+    dut->abort_mark_valid = 0;
   }
 
   void forget_traffic() {
@@ -283,6 +304,8 @@ class Bench {
     sub_offering = false;
     cqe_expect.clear();
     fence_queue.clear();
+    abort_queue.clear();
+    pending_aborts.clear();
     fills.clear();
     ticket_open.clear();
     for (int m = 0; m < 2; m++) {
@@ -302,6 +325,8 @@ class Bench {
     clear_inputs();
     apply_config();
     dut->rst_n = 0;
+    contained = contained_prev = 0;
+    dut->contained = 0;
     for (int i = 0; i < cycles; i++) {
       dut->clk = 0;
       dut->eval();
@@ -318,15 +343,18 @@ class Bench {
         dut->s_axi_rvalid || dut->lookup_valid || dut->miss_valid || dut->release_mem_valid ||
         dut->release_up_valid || dut->fence_arm_ready || dut->fence_done_valid || dut->cqe_valid ||
         dut->read_valid || dut->rdata_ready || dut->mem_aw_valid || dut->mem_w_valid ||
-        dut->up_aw_valid || dut->up_w_valid)
+        dut->up_aw_valid || dut->up_w_valid || dut->abort_mark_ready)
       fail("valid or ready output high during reset");
   }
 
   // commands
   Command& open_command(int tag, int drive, uint32_t offset, uint32_t length, int page_size,
-                        uint32_t pasid = 17) {
+                        uint32_t pasid = 17, int generation = -1) {
     Command& c = tags[tag];
     c = Command();
+    c.generation = generation >= 0 ? generation : next_generation[tag];
+    next_generation[tag] = (c.generation + 1) & 63;
+    c.written = cycle;
     c.serial = next_serial++;
     c.tag = tag;
     c.live = true;
@@ -345,6 +373,7 @@ class Bench {
     dut->tag_write_length = length;
     dut->tag_write_pasid = pasid;
     dut->tag_write_page_size = page_size;
+    dut->tag_write_generation = c.generation;
     step();
     dut->tag_write_valid = 0;
     return c;
@@ -395,7 +424,7 @@ class Bench {
     bool legal = b.burst == 1 && b.size == 7 && b.len <= 3 && ((b.addr >> 7) & 31) + b.len <= 31;
     if ((b.addr >> 27) != (aperture >> 27)) {
       resp = kDecerr;
-    } else if (requester_drive < 0 || !legal) {
+    } else if (requester_drive < 0 || !legal || ((contained_prev >> requester_drive) & 1)) {
       resp = kSlverr;
     } else {
       int tag = int(off >> 17);
@@ -435,6 +464,11 @@ class Bench {
           resp = kSlverr;
         } else {
           Command& c = it->second;
+          // an abort mark handshaked in an earlier cycle discards the write, fence or not
+          if (c.aborted && cycle > c.abort_cycle) {
+            b_expect.push_back({b.id, kOkay, false, b.serial});
+            return;
+          }
           bool fence_now = dut->fence_arm_valid && dut->fence_arm_ready && int(dut->fence_arm_tag) == tag;
           bool fence_queued = false;
           for (auto& [t, n] : fence_queue) fence_queued = fence_queued || t == tag;
@@ -479,7 +513,7 @@ class Bench {
     bool legal = r.burst == 1 && r.size == 7 && r.len <= 3 && ((r.addr >> 7) & 31) + r.len <= 31;
     if ((r.addr >> 27) != (aperture >> 27)) {
       resp = kDecerr;
-    } else if (requester_drive >= 0 && legal) {
+    } else if (requester_drive >= 0 && legal && !((contained_prev >> requester_drive) & 1)) {
       int tag = int(off >> 17);
       uint32_t woff = uint32_t(off & 0x1ffff);
       if (tag >= 1016 && (woff & 0x10000)) {
@@ -511,6 +545,41 @@ class Bench {
   }
 
   void arm_fence(int tag) { fence_queue.push_back({tag, bursts_sent}); }
+  void send_abort(int tag, int generation) { abort_queue.push_back({tag, generation & 63}); }
+
+  // random recovery events
+  void recovery_events() {
+    if (policy.abort_pct && rng.chance(policy.abort_pct) && !tags.empty()) {
+      auto it = tags.begin();
+      std::advance(it, rng.below(uint32_t(tags.size())));
+      send_abort(it->first, it->second.generation - int(rng.below(2)));
+    }
+    if (policy.contain_pct && rng.chance(policy.contain_pct)) contained ^= uint8_t(1u << rng.below(kDrives));
+  }
+
+  // a mark takes effect in the cycle after its handshake if the tag's live command has its
+  // generation; a tag_write in that cycle wins, and the tag stops being live when its fence_done
+  // is first offered
+  void resolve_aborts() {
+    for (size_t i = 0; i < pending_aborts.size();) {
+      PendingAbort a = pending_aborts[i];
+      if (a.cycle + 1 != cycle) {
+        i++;
+        continue;
+      }
+      pending_aborts.erase(pending_aborts.begin() + i);
+      auto it = tags.find(a.tag);
+      if (it == tags.end()) continue;
+      Command& c = it->second;
+      bool offered = c.offered != 0 || (dut->fence_done_valid && int(dut->fence_done_tag) == a.tag);
+      bool live = c.live && !c.done && !offered && c.written < cycle;
+      if (live && c.generation == a.generation && !c.aborted) {
+        c.aborted = true;
+        c.abort_cycle = a.cycle;
+        aborts_taken++;
+      }
+    }
+  }
 
   // one clock cycle: drive, settle, sample, edge
   void step() {
@@ -567,6 +636,15 @@ class Bench {
     dut->up_aw_ready = rng.chance(policy.aw_ready_pct);
     dut->mem_w_ready = rng.chance(policy.w_ready_pct);
     dut->up_w_ready = rng.chance(policy.w_ready_pct);
+    recovery_events();
+    dut->contained = contained;
+    if (!abort_queue.empty()) {
+      dut->abort_mark_valid = 1;
+      dut->abort_mark_tag = abort_queue.front().first;
+      dut->abort_mark_generation = abort_queue.front().second;
+    } else {
+      dut->abort_mark_valid = 0;
+    }
     if (!fence_queue.empty() && w_bursts_done >= fence_queue.front().second) {
       dut->fence_arm_valid = 1;
       dut->fence_arm_tag = fence_queue.front().first;
@@ -657,6 +735,7 @@ class Bench {
     dut->clk = 1;
     dut->eval();
     cycle++;
+    contained_prev = contained;
     if (rng.chance(1)) current_epoch = rng.below(4);
   }
 
@@ -666,6 +745,17 @@ class Bench {
   }
 
   void sample() {
+    resolve_aborts();
+    if (!dut->abort_mark_ready) fail("abort_mark refused out of reset");
+    if (dut->abort_mark_valid && dut->abort_mark_ready) {
+      pending_aborts.push_back({int(dut->abort_mark_tag), int(dut->abort_mark_generation), cycle});
+      abort_queue.pop_front();
+      aborts_sent++;
+    }
+    if (dut->fence_done_valid) {
+      auto it = tags.find(int(dut->fence_done_tag));
+      if (it != tags.end() && it->second.offered == 0) it->second.offered = cycle;
+    }
     if (measuring && dut->s_axi_wvalid) {
       wvalid_cycles++;
       if (!dut->s_axi_wready) wready_low++;
@@ -813,8 +903,9 @@ class Bench {
         fail("fence_done before data landed, tag " + std::to_string(tag));
         break;
       }
-    if (bool(dut->fence_done_replay) != c.tainted)
+    if (bool(dut->fence_done_replay) != (c.tainted || c.aborted))
       fail("fence replay " + std::to_string(dut->fence_done_replay) + " tag " + std::to_string(tag));
+    c.replay_seen = dut->fence_done_replay;
     c.done = true;
     c.live = false;
   }
@@ -892,7 +983,7 @@ class Bench {
     for (auto& [t, c] : tags)
       if (c.armed && !c.done) return false;
     return aw_queue.empty() && w_queue.empty() && b_expect.empty() && ar_queue.empty() && r_expect.empty() &&
-           cqe_expect.empty() && fence_queue.empty() && fills.empty() && pending_b[0].empty() &&
+           cqe_expect.empty() && fence_queue.empty() && abort_queue.empty() && fills.empty() && pending_b[0].empty() &&
            pending_b[1].empty() && out_aw[0].empty() && out_aw[1].empty() && sub_pending.empty();
   }
 
@@ -1553,6 +1644,232 @@ void test_reset_staged(Bench& b) {
   b.run_until_idle(20000);
   b.final_checks();
 }
+
+// an abort mark for the live generation discards later writes and reports a replay, uncounted
+void test_abort_match(Bench& b) {
+  b.reset(4);
+  b.policy.b_min = 40;
+  b.policy.b_max = 80;
+  b.open_command(600, 2, 0, 0x8000, 0, 17, 5);
+  b.open_command(601, 3, 0, 0x8000, 0, 17, 9);
+  for (int i = 0; i < 4; i++) {
+    b.send_write(b.make_write(2, b.data_addr(600, 0x400 * i), 1));
+    b.send_write(b.make_write(3, b.data_addr(601, 0x400 * i), 1));
+  }
+  // the first writes get error responses, which arrive after the mark and still count
+  b.policy.b_error_pct = 100;
+  for (int i = 0; i < 30; i++) b.step();
+  b.policy.b_error_pct = 0;
+  b.send_abort(600, 5);
+  for (int i = 0; i < 4; i++) b.step();
+  for (int i = 4; i < 8; i++) {
+    b.send_write(b.make_write(2, b.data_addr(600, 0x400 * i), 1));
+    b.send_write(b.make_write(3, b.data_addr(601, 0x400 * i), 1));
+  }
+  b.run_until_idle(4000);
+  b.arm_fence(600);
+  b.arm_fence(601);
+  b.run_until_idle(2000);
+  b.final_checks();
+  if (!b.tags[600].aborted || b.tags[601].aborted) b.fail("abort taken by the wrong command");
+  if (b.tags[600].replay_seen != 1 || b.tags[601].replay_seen != 1) b.fail("fence replay flags");
+  if (!b.tags[600].tainted || !b.tags[601].tainted) b.fail("no error response");
+  if (b.replay_marks != 2) b.fail("replay marks " + std::to_string(b.replay_marks) + ", expected the two inbound marks");
+}
+
+// stale generations, tags that are not live and marks around a tag_write are ignored
+void test_abort_stale(Bench& b) {
+  b.reset(4);
+  b.open_command(610, 4, 0, 0x8000, 0, 17, 7);
+  b.send_abort(610, 6);
+  b.send_abort(611, 0);
+  b.send_abort(610, 8);
+  for (int i = 0; i < 4; i++) b.send_write(b.make_write(4, b.data_addr(610, 0x400 * i), 1));
+  b.run_until_idle(3000);
+  b.arm_fence(610);
+  b.run_until_idle(2000);
+  if (b.tags[610].aborted || b.tags[610].replay_seen != 0) b.fail("stale abort taken");
+  // a mark after fence_done names a tag that is no longer live
+  b.send_abort(610, 7);
+  b.run_until_idle(200);
+  // marks in the cycle of a tag_write and in the cycle before it
+  struct Case {
+    int lead;
+    int generation;
+    bool taken;
+  };
+  const Case cases[] = {{0, 8, true}, {0, 7, false}, {1, 8, false}, {1, 7, false}};
+  int tag = 620;
+  for (const Case& k : cases) {
+    b.open_command(tag, 5, 0, 0x8000, 0, 17, 7);
+    b.arm_fence(tag);
+    b.run_until_idle(2000);
+    b.send_abort(tag, k.generation);
+    for (int i = 0; i < k.lead; i++) b.step();
+    b.open_command(tag, 5, 0, 0x8000, 0, 17, 8);
+    for (int i = 0; i < 3; i++) b.step();
+    for (int i = 0; i < 2; i++) b.send_write(b.make_write(5, b.data_addr(tag, 0x400 * i), 0));
+    b.run_until_idle(2000);
+    if (b.tags[tag].aborted != k.taken) b.fail("abort around tag_write, lead " + std::to_string(k.lead));
+    b.arm_fence(tag);
+    b.run_until_idle(2000);
+    if (b.tags[tag].replay_seen != int(k.taken)) b.fail("fence replay after a mark around tag_write");
+    tag++;
+  }
+  b.final_checks();
+}
+
+// abort marks swept over the AW handshakes of a stream of writes to their command
+void test_abort_race_data(Bench& b) {
+  b.reset(4);
+  b.policy.aw_ready_pct = 80;
+  b.policy.w_ready_pct = 80;
+  int landed_rounds = 0, discarded_rounds = 0;
+  for (int round = 0; round < 16; round++) {
+    int tag = 630 + round;
+    b.open_command(tag, round % kDrives, 0, 0x8000, round % 2);
+    for (int i = 0; i < 12; i++) b.send_write(b.make_write(round % kDrives, b.data_addr(tag, 0x400 * i), i % 2));
+    for (int i = 0; i < round; i++) b.step();
+    b.send_abort(tag, b.tags[tag].generation);
+    b.run_until_idle(3000);
+    b.arm_fence(tag);
+    b.run_until_idle(3000);
+    bool some_landed = false;
+    for (auto& [key, e] : b.expect) some_landed = some_landed || (e.command == b.tags[tag].serial && e.landed);
+    landed_rounds += some_landed;
+    discarded_rounds += b.tags[tag].aborted;
+  }
+  b.final_checks();
+  if (landed_rounds == 0 || discarded_rounds == 0) b.fail("the sweep missed one of the outcomes");
+}
+
+// abort marks swept around the CQE, the fence and its fence_done
+void test_abort_race_cqe(Bench& b) {
+  b.reset(4);
+  b.policy.b_min = 10;
+  b.policy.b_max = 30;
+  int replays = 0, plain = 0;
+  for (int round = 0; round < 48; round++) {
+    int tag = 660 + round;
+    int drive = round % kDrives;
+    b.open_command(tag, drive, 0, 0x4000, 0);
+    b.send_write(b.make_write(drive, b.data_addr(tag, 0x1000), 1));
+    WriteBurst cq = b.make_write(drive, b.chunk_addr(drive, 0x2000 + 16 * (round % 8)), 0);
+    for (int j = 0; j < 128; j++) cq.beats[0].strb[j] = j / 16 == round % 8;
+    b.send_write(cq);
+    bool armed = false;
+    int delay = round;
+    b.on_cycle = [&] {
+      if (!armed && b.dut->cqe_valid && b.dut->cqe_ready) {
+        armed = true;
+        b.arm_fence(tag);
+      }
+      if (armed && delay-- == 0) b.send_abort(tag, b.tags[tag].generation);
+    };
+    b.run_until_idle(3000);
+    b.on_cycle = nullptr;
+    if (b.tags[tag].replay_seen == 1) replays++;
+    if (b.tags[tag].replay_seen == 0) plain++;
+  }
+  b.final_checks();
+  if (replays == 0 || plain == 0) b.fail("the sweep missed one of the outcomes");
+}
+
+// a contained drive's accesses are refused; other drives and the counts already held carry on
+void test_contain(Bench& b) {
+  b.reset(4);
+  b.policy.b_min = 150;
+  b.policy.b_max = 200;
+  b.open_command(700, 3, 0, 0x8000, 0);
+  b.open_command(701, 4, 0, 0x8000, 0);
+  b.open_command(3 * 128 + 5, 3, 0, 0x2000, 0);  // PRP list 5 of chunk 3
+  b.open_command(4 * 128 + 5, 4, 0, 0x2000, 0);
+  for (int i = 0; i < 4; i++) {
+    b.send_write(b.make_write(3, b.data_addr(700, 0x400 * i), 1));
+    b.send_write(b.make_write(4, b.data_addr(701, 0x400 * i), 1));
+  }
+  for (int i = 0; i < 40; i++) b.step();
+  b.contained = 1u << 3;
+  b.step();
+  b.arm_fence(700);
+  auto cq = [&](int drive, int entry) {
+    WriteBurst w = b.make_write(drive, b.chunk_addr(drive, 0x2000 + 16 * entry), 0);
+    for (int j = 0; j < 128; j++) w.beats[0].strb[j] = j / 16 == entry;
+    return w;
+  };
+  for (int d : {3, 4}) {
+    int tag = 697 + d;
+    for (int i = 4; i < 8; i++) b.send_write(b.make_write(d, b.data_addr(tag, 0x400 * i), 1));
+    b.send_write(cq(d, 0));
+    b.send_write(b.make_write(d, b.chunk_addr(d, 0x4000), 0));  // admin CQ, all entries
+    b.send_read(d, b.chunk_addr(d, 0x0000), 0);
+    b.send_read(d, b.chunk_addr(d, 0x3000), 0);
+    b.send_read(d, b.chunk_addr(d, 0x8000 + 5 * 256), 0);
+  }
+  b.run_until_idle(4000);
+  b.arm_fence(701);
+  b.run_until_idle(2000);
+  if (!b.tags[700].done) b.fail("fence of the contained drive's command never done");
+  uint64_t refused = b.expected_rejects;
+  // writes and reads handshaked in the cycle after the bit drops are accepted again
+  b.contained = 0;
+  b.step();
+  b.open_command(702, 3, 0, 0x4000, 0);
+  b.send_write(b.make_write(3, b.data_addr(702, 0), 1));
+  b.send_write(cq(3, 1));
+  b.send_read(3, b.chunk_addr(3, 0x0000), 0);
+  b.run_until_idle(3000);
+  b.arm_fence(702);
+  b.run_until_idle(3000);
+  b.final_checks();
+  // drive 3: four data writes, two CQ writes and three reads
+  if (refused != 9) b.fail("contained accesses refused: " + std::to_string(refused) + " of 9");
+  if (b.expected_rejects != refused) b.fail("accesses refused after containment cleared");
+}
+
+// containment toggled around the handshakes of a stream of writes and reads
+void test_contain_race(Bench& b) {
+  b.reset(4);
+  b.open_command(710, 6, 0, 0x20000, 0);
+  for (int round = 0; round < 24; round++) {
+    for (int i = 0; i < 4; i++) b.send_write(b.make_write(6, b.data_addr(710, 0x1000 * round + 0x400 * i), 0));
+    b.send_read(6, b.chunk_addr(6, 0x80 * (round % 4)), 0);
+    for (int i = 0; i < round % 6; i++) b.step();
+    b.contained = 1u << 6;
+    for (int i = 0; i < 1 + round % 3; i++) b.step();
+    b.contained = 0;
+    b.run_until_idle(3000);
+  }
+  b.arm_fence(710);
+  b.run_until_idle(3000);
+  b.final_checks();
+  if (b.expected_rejects == 0) b.fail("no access refused");
+}
+
+// mixed traffic with random abort marks and containment
+void test_random_recovery(Bench& b, uint64_t seed) {
+  b.rng = Rng(seed);
+  b.reset(4);
+  b.policy.aw_ready_pct = 70;
+  b.policy.w_ready_pct = 70;
+  b.policy.b_min = 1;
+  b.policy.b_max = 80;
+  b.policy.hit_pct = 85;
+  b.policy.fill_min = 4;
+  b.policy.fill_max = 200;
+  b.policy.fault_pct = 3;
+  b.policy.slow_fill_pct = 2;
+  b.policy.b_error_pct = 2;
+  b.policy.abort_pct = 2;
+  b.policy.contain_pct = 1;
+  random_traffic(b, 1200, true);
+  b.policy.abort_pct = 0;
+  b.policy.contain_pct = 0;
+  b.contained = 0;
+  b.run_until_idle(200000);
+  b.final_checks();
+  if (b.aborts_taken == 0 || b.aborts_taken == b.aborts_sent) b.fail("aborts all taken or all ignored");
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1631,6 +1948,13 @@ int main(int argc, char** argv) {
   run("fence_align", test_fence_align);
   run("cq_bad_later_beat", test_cq_bursts);
   run("reset_with_staged", test_reset_staged);
+  run("abort_match", test_abort_match);
+  run("abort_stale", test_abort_stale);
+  run("abort_race_data", test_abort_race_data);
+  run("abort_race_cqe", test_abort_race_cqe);
+  run("contain_refuse", test_contain);
+  run("contain_race", test_contain_race);
+  for (uint64_t seed : {7, 8}) run("random_recovery_seed" + std::to_string(seed), [&](Bench& b) { test_random_recovery(b, seed); });
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -50,6 +50,13 @@ module tb_inb_top
     input logic [CMD_LEN_W-1:0] tag_write_length,
     input logic [  PASID_W-1:0] tag_write_pasid,
     input logic [          1:0] tag_write_page_size,
+    input logic [    GEN_W-1:0] tag_write_generation,
+
+    input  logic                  abort_mark_valid,
+    output logic                  abort_mark_ready,
+    input  logic [     GEN_W-1:0] abort_mark_generation,
+    input  logic [     TAG_W-1:0] abort_mark_tag,
+    input  logic [NUM_DRIVES-1:0] contained,
 
     output logic                lookup_valid,
     output logic [ DRIVE_W-1:0] lookup_stream,
@@ -155,6 +162,8 @@ module tb_inb_top
   vgd_axi_wr_if mem_wr ();
   vgd_axi_wr_if #(.USER_W(UP_USER_W)) up_wr ();
   vgd_stats_if stats ();
+  vgd_stream_if #(.T(cid_t)) abort_mark ();
+  vgd_contain_if contain ();
 
   // configuration
   always_comb begin
@@ -187,7 +196,15 @@ module tb_inb_top
     tag_write.data.entry.length = tag_write_length;
     tag_write.data.entry.pasid = tag_write_pasid;
     tag_write.data.entry.page_size = page_size_e'(tag_write_page_size);
+    tag_write.data.entry.generation = tag_write_generation;
   end
+
+  // recovery neighbour
+  assign abort_mark.valid = abort_mark_valid;
+  assign abort_mark.data.generation = abort_mark_generation;
+  assign abort_mark.data.tag = abort_mark_tag;
+  assign abort_mark_ready = abort_mark.ready;
+  assign contain.contained = contained;
 
   // translation neighbour
   assign lookup_valid = utlb.lookup_valid;
@@ -331,6 +348,8 @@ module tb_inb_top
       .aperture_rdata(aperture_rdata),
       .mem_wr(mem_wr),
       .up_wr(up_wr),
-      .stats(stats)
+      .stats(stats),
+      .abort_mark(abort_mark),
+      .contain(contain)
   );
 endmodule
