@@ -9,7 +9,8 @@ burst to ``m_mem`` or ``m_up``, once its translation is known and its master has
 room. Completion queue writes are unpacked into ``cqe`` transfers, reads of
 submission queues and PRP lists are forwarded to the submission engine, and
 per-tag counters hold the fence of every command until its writes are
-acknowledged.
+acknowledged. The recovery unit can mark a command aborted and can contain a
+drive, which shuts its requester out of the aperture.
 
 Submodules
 ----------
@@ -25,7 +26,8 @@ vgd_inb_stage       staging banks, slots, miss queue, fill resolution, timer
                     releases
 vgd_inb_issue       one per output master: ID pool, AW queue, beat queue, B
                     handling and epoch release
-vgd_inb_count       per-tag counters, fence, live, fenced and replay bits
+vgd_inb_count       per-tag counters, fence, live, fenced, replay and aborted
+                    bits, command generations
 vgd_inb_read        AR decode, aperture reads, R ordering
 vgd_inb_pick        lowest set bit of a vector, 32-bit groups with a summary
 vgd_inb_slot_fifo   slot-number queue with two push ports
@@ -134,13 +136,15 @@ Condition                                        Result
 ================================================ ===========================
 AxADDR[63:27] differs from the aperture base     DECERR
 no enabled drive has REQUESTER equal to AxUSER   SLVERR
+requester's drive contained (see Recovery)       SLVERR
 AxBURST not INCR, AxSIZE not 7, AxLEN over 3,    SLVERR
 or the burst crosses 4 KiB
 control chunk of another drive, or a write that  SLVERR
 does not start in the I/O CQ or admin CQ
 data window: tag not live, another drive, or     SLVERR
 addressed bytes outside ``[va, va + length)``
-data window of a command marked for replay       OKAY, discarded
+data window of a command marked for replay or    OKAY, discarded
+aborted
 data window of a tag whose fence was issued      SLVERR (stage two)
 otherwise                                        OKAY, forwarded
 ================================================ ===========================
@@ -175,8 +179,8 @@ bursts never wait for it, and CQ bursts never wait for staging.
 Reads
 -----
 
-A read is forwarded when it is a legal burst of an enabled drive and one of the
-following holds. Everything else is answered with SLVERR (DECERR outside the
+A read is forwarded when it is a legal burst of an enabled drive that is not
+contained and one of the following holds. Everything else is answered with SLVERR (DECERR outside the
 aperture), every beat with zero data.
 
 * I/O SQ of the drive's own chunk, where the first entry addressed by every beat
@@ -217,7 +221,8 @@ in stage two is not compared until it is accepted, because an early compare of
 an idle tag would mark it done twice. If the counts match, the tag is marked
 done. Otherwise it is armed and the decrement that makes them match marks it
 done. Done tags are picked by a 32 x 32 priority search and sent on
-``fence_done`` with the tag's replay bit, and the tag stops being live.
+``fence_done`` with the tag's replay bit or aborted bit, and the tag stops
+being live in the cycle before ``fence_done`` is offered.
 
 Decrements come from the B responses of both masters and from discarded bursts.
 Each master's B is written into a 64-entry queue in the cycle it arrives, and the
@@ -226,6 +231,41 @@ cycle. An output ID returns to its pool only when its decrement leaves the
 queue, so the queue cannot overflow. A non-OKAY B carries a replay mark.
 ``stats.reject`` pulses once per refused access through a counter, because a
 write and a read can be refused in the same cycle.
+
+Recovery
+--------
+
+============ ======================= ========================================
+Port         Kind                    Contents
+============ ======================= ========================================
+abort_mark   ``vgd_stream_if.sink``  ``cid_t`` {generation, tag} of a command
+                                     to mark aborted
+contain      ``vgd_contain_if.unit`` ``contained[7:0]``, one bit per drive
+============ ======================= ========================================
+
+The generation of every tag's command is written from ``tag_write`` into a
+1,024-entry RAM. An abort mark is always accepted out of reset. Its tag's
+generation is read in the cycle of the handshake and compared in the next
+cycle, with a ``tag_write`` of the handshake cycle forwarded. If the tag is live
+and the generations match, the tag's aborted bit is set. A mark for another
+generation or for a tag that is not live is ignored, and a ``tag_write`` in the
+compare cycle wins over the mark. The aborted bit acts like the replay bit: a
+data write whose AW handshake is in the cycle after the mark's handshake, or
+later, is answered OKAY and discarded, and ``fence_done`` reports
+``replay = 1``. A mark compared in the cycle that loads the tag's
+``fence_done`` is included in it. Abort marks do not pulse
+``stats.replay_mark``, and a later inbound replay mark of the same command still
+does. Writes accepted before the mark are counted, forwarded and acknowledged
+as usual.
+
+The ``contain`` bits are registered, and each AW and AR handshake takes the
+registered bits with it. An access whose handshake is in the cycle after its
+requester's bit is first high, or later, is refused with SLVERR while the bit
+stays high. The requester is the drive found by the decode (the lowest enabled
+drive whose REQUESTER equals AxUSER). Refused writes have their beats dropped,
+refused CQ writes deliver no entry, refused reads return zero data, and each
+refusal pulses ``stats.reject`` once. Bursts of the drive that were accepted
+earlier are counted and drain normally, so their commands' fences complete.
 
 Memories
 --------
@@ -238,6 +278,7 @@ staging descriptors        256 x 118 bits    vgd_ram_1r1w
 fill pages                 256 x 54 bits     vgd_ram_1r1w
 timer wheel                512 x 8 bits      vgd_ram_1r1w
 tag table copy             1,024 x 107 bits  vgd_ram_1r1w
+command generations        1,024 x 6 bits    vgd_ram_1r1w
 increment counters         2 x 1,024 x 11    vgd_ram_1r1w
 decrement counters         2 x 1,024 x 11    vgd_ram_1r1w
 beat free bits             2 x 512 bits      flops
@@ -245,8 +286,9 @@ slot state, wheel entry,   256 x 27 bits     flops
 page bits, late epoch
 ready and discard queues   3 x 256 x 8 bits  flops
 CQ burst buffer            4 x 1,024 bits    flops
-live, replay, armed, done, 7 x 1,024 bits    flops
-fenced, fresh bits
+live, replay, aborted,     8 x 1,024 bits    flops
+armed, done, fenced,
+fresh bits
 tag drive copy             1,024 x 3 bits    flops
 ========================== ================= ==============================
 
@@ -264,15 +306,23 @@ own armed bit per tag and asserts that ``fence_done`` names an armed tag and
 that a tag is never armed twice. It also asserts that the registered fenced bit
 of stage two equals a direct read of the tag's fenced bit.
 
+For recovery it asserts that ``abort_mark`` is ready in every cycle out of
+reset. It keeps its own generation and aborted bit per tag and asserts that a
+data burst of an aborted command is never forwarded and that the
+``fence_done`` of an aborted command reports a replay. It asserts that a write
+or read taken in the cycle after its requester's contained bit was high is
+refused.
+
 Verification
 ------------
 
 ``dv/unit/inb/run.sh`` builds the unit with its checker under Verilator and runs
-32 tests on fixed seeds. The harness models the ATC (same-cycle micro-TLB
+40 tests on fixed seeds. The harness models the ATC (same-cycle micro-TLB
 answers, miss latency and results, epoch counts), both output masters (random
 ready, B latency and order between IDs, error responses), the completion engine
-(``fence_arm``, ``cqe``) and the submission engine, and checks every outcome
-against a model of the port rules above.
+(``fence_arm``, ``cqe``), the submission engine and the recovery unit
+(``abort_mark``, ``contain``), and checks every outcome against a model of the
+port rules above.
 
 =================== ============================================================
 Test                Checks
@@ -291,7 +341,7 @@ throughput_*        128-byte and 256-byte bursts with hits and no back-pressure
 reset_mid_traffic   reset under traffic, access in the first cycle after reset
 staged_rate_*       every burst misses, fills after 50 to 200 cycles, full rate
 hits_pass_staged    hits of another command land before a staged burst's fill
-backpressure_       both masters stopped for 400 cycles, 400 beats taken with
+backpressure\_      both masters stopped for 400 cycles, 400 beats taken with
 absorbed            ``s_axi_wready`` high throughout
 cqe_while_staged    CQE delivered before the staged data's fill, fence_done
                     after it
@@ -310,6 +360,19 @@ fence_align         a write of the fenced tag swept over 16 alignments around
 cq_bad_later_beat   multi-beat CQ bursts, bad later beat delivers no entry
 reset_with_staged   reset with staged bursts and stalled masters, access in
                     the first cycle after reset, traffic again
+abort_match         abort mark of the live generation, later writes discarded
+                    with OKAY, replay flag set, no replay-mark pulse, another
+                    command unaffected
+abort_stale         stale generation, tag not live, mark after fence_done, and
+                    marks in and before the cycle of a tag_write
+abort_race_data     marks swept over the AW handshakes of a stream of writes
+abort_race_cqe      marks swept from the CQE through the fence to fence_done
+contain_refuse      contained drive's data, CQ and admin CQ writes and SQ,
+                    admin SQ and PRP reads refused, another drive unaffected,
+                    staged writes drain, access again once the bit clears
+contain_race        contained bit raised around write and read handshakes
+random_recovery_*   two seeds of mixed traffic with random abort marks (live
+                    and stale generations) and containment
 =================== ============================================================
 
 Every test checks that each forwarded byte lands once at its physical address
