@@ -24,11 +24,15 @@ module vgd_inb_slot_fifo #(
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] second_ptr;
   logic pop;
+  logic [$clog2(DEPTH+1)-1:0] count_base;
 
   assign pop_valid = count != '0;
   assign pop_data = storage[read_ptr];
   assign pop = pop_valid && pop_ready;
   assign second_ptr = first_valid ? write_ptr + 1'b1 : write_ptr;
+
+  // the second push arrives late, so it only chooses between two finished sums
+  assign count_base = count + ($clog2(DEPTH + 1))'(first_valid) - ($clog2(DEPTH + 1))'(pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -38,13 +42,7 @@ module vgd_inb_slot_fifo #(
     end else begin
       write_ptr <= write_ptr + PTR_W'(first_valid) + PTR_W'(second_valid);
       if (pop) read_ptr <= read_ptr + 1'b1;
-      count <= count + ($clog2(
-          DEPTH + 1
-      ))'(first_valid) + ($clog2(
-          DEPTH + 1
-      ))'(second_valid) - ($clog2(
-          DEPTH + 1
-      ))'(pop);
+      count <= second_valid ? count_base + 1'b1 : count_base;
     end
   end
 
