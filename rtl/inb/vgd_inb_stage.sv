@@ -268,7 +268,20 @@ module vgd_inb_stage
 
   assign fill_slot = fill_stage.ticket[STAGE_SLOT_W-1:0];
   assign fill_physical = physical_page(fill_stage.ppn, VPN_W'(vpn_low[fill_slot]), slot_size[fill_slot]);
-  assign fill_route = !((fill_physical >= hbm_base) && (fill_physical < hbm_limit));
+
+  // Page bits above the 2 MiB offset come from the fill alone, so their compares run beside the
+  // slot reads and only the low nine bits wait for them.
+  logic [VPN_W-1:9] fill_high;
+  logic [8:0] fill_low;
+  logic above_base;
+  logic below_limit;
+
+  assign fill_high = fill_stage.ppn[VPN_W-1:9];
+  assign fill_low = fill_physical[8:0];
+  assign above_base = (fill_high > hbm_base[63:21]) || (fill_high == hbm_base[63:21] && fill_low >= hbm_base[20:12]);
+  assign below_limit = (fill_high < hbm_limit[63:21])
+      || (fill_high == hbm_limit[63:21] && fill_low < hbm_limit[20:12]);
+  assign fill_route = !(above_base && below_limit);
   assign fill_in_time = fill_stage_valid && waiting[fill_slot];
   assign fill_hit = fill_stage.result == XLATE_HIT;
 
