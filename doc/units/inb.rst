@@ -392,14 +392,19 @@ Limitations
 -----------
 
 * Staging holds at most 256 bursts as well as 1,024 beats, so with 256-byte
-  bursts only 512 beats are used. One-beat bursts at the full rate whose fills
-  all take close to 256 cycles would need 257 slots and stall the link briefly.
+  bursts only 512 beats are used, and shorter bursts behind a stalled master
+  fill the slots with fewer beats still. One-beat bursts at the full rate whose
+  fills all take close to 256 cycles would need 257 slots and stall the link
+  briefly.
 * The miss queue holds 4 bursts. If the ATC holds ``miss_ready`` low longer
   than that, data bursts that missed back-pressure the link.
 * Every data beat is written to and read from staging once, hits included.
 * Data-window reads are refused with ``WRITE_PATH`` set as well.
-* ``make synth-units`` gives the unit a worst slack of +85 ps at the slow
-  corner, before layout. The worst path runs from the decrement source choice
-  through the 1,024-way fresh bit select into the compare stage and holds 33
-  cells, many of them unbuffered high-fanout nets. Hold, the fast corner and
-  layout were not run.
+* ``make synth-units`` with two synthesis threads gives the unit a worst slack
+  of +147 ps at the slow corner, before layout. In that run ``abort_mark`` and
+  ``contain`` were driven from registers by a top-level wiring kept outside the
+  repository, because the top level does not connect them yet. The worst path
+  runs from the descriptor read's landing lane into the ready queue's storage
+  and holds 27 cells. The figures of other units moved by up to 130 ps between
+  runs in which only this unit changed, so a slack within that range is not a
+  firm margin. Hold, the fast corner and layout were not run.
