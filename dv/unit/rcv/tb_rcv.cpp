@@ -1,0 +1,861 @@
+#include <verilated.h>
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_rcv_top.h"
+
+namespace {
+
+constexpr int kDrives = 8;
+constexpr int kTags = 1024;
+constexpr int kAbortsMax = 4;
+constexpr uint64_t kWindow = 1100;
+constexpr uint32_t kAbortCidBase = 0x4000;
+constexpr uint32_t kMailboxCid = 0x8000;
+
+// command_t and admin entry field positions
+constexpr int kCmdTag = 164, kCmdGen = 158, kCmdDrive = 155, kCmdOpcode = 147;
+constexpr int kSqeDrive = 512, kCqeDrive = 128, kCqeCid = 96;
+
+template <typename W>
+void put_bits(W& w, int lsb, int width, uint64_t value) {
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    uint32_t mask = 1u << (bit % 32);
+    if ((value >> i) & 1) w[bit / 32] |= mask;
+    else w[bit / 32] &= ~mask;
+  }
+}
+
+template <typename W>
+uint64_t get_bits(const W& w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) {
+    int bit = lsb + i;
+    if ((w[bit / 32] >> (bit % 32)) & 1) v |= uint64_t(1) << i;
+  }
+  return v;
+}
+
+enum class AbortReply { kPrompt, kLate, kNever };
+
+struct DriveBehaviour {
+  double p_answer = 1.0;       // a command is answered at all
+  int answer_min = 50, answer_max = 500;
+  AbortReply abort_reply = AbortReply::kPrompt;
+  int abort_delay = 40;        // prompt or late Abort answer delay
+  bool cqe_after_abort = true; // the aborted command's CQE follows the Abort completion
+  bool stopped = false;        // answers nothing at all
+};
+
+struct TagState {
+  bool live = false;
+  bool armed = false;
+  int drive = 0;
+  int generation = 0;
+  uint64_t issued = 0;
+  bool seen = false;
+  uint64_t seen_at = 0;
+  bool timed_out = false;
+  uint64_t timed_out_at = 0;
+  bool cancelled = false;
+  int aborts = 0;
+};
+
+struct Outstanding {
+  int tag;
+  uint64_t placed;
+  int generation;
+};
+
+struct Pending {
+  uint64_t at;
+  std::function<void()> action;
+};
+
+class Bench {
+ public:
+  Bench(uint32_t seed, std::string name) : rng_(seed), name_(std::move(name)) {
+    ctx_.randReset(0);
+    top_ = new Vtb_rcv_top(&ctx_);
+    for (int d = 0; d < kDrives; d++) {
+      timeout[d] = 3000;
+      acl[d] = 3;
+      enable[d] = true;
+    }
+  }
+  ~Bench() {
+    top_->final();
+    delete top_;
+  }
+
+  // knobs
+  double p_command = 0.05;
+  double p_command_ready = 0.7;
+  double p_mailbox = 0.0;
+  double p_recovery_ready = 1.0, p_mark_ready = 1.0, p_admin_ready = 1.0;
+  double p_stale = 0.0;
+  bool strict_window = true;
+  bool traffic = true;
+  int free_min = 5, free_max = 40;
+  uint32_t timeout[kDrives];
+  int acl[kDrives];
+  bool enable[kDrives];
+  DriveBehaviour behaviour[kDrives];
+  std::vector<int> drives{0, 1, 2, 3, 4, 5, 6, 7};
+
+  std::mt19937_64 rng_;
+  std::string name_;
+  std::string failure;
+  uint64_t cycle = 0;
+
+  // observations
+  int timeouts = 0, cancels = 0, aborts = 0, stale_sent = 0, stale_seen = 0, mailboxes = 0;
+  int containments[kDrives] = {};
+  int releases[kDrives] = {};
+  int max_outstanding[kDrives] = {};
+  std::vector<int> contain_order;
+
+  // model
+  TagState tags[kTags];
+  std::vector<int> free_tags;
+  bool contained[kDrives] = {};
+  uint64_t contained_at[kDrives] = {};
+  uint64_t disabled_at[kDrives] = {};
+  std::vector<Outstanding> outstanding[kDrives];
+  std::map<std::pair<int, int>, int> timeout_events;  // (tag, generation)
+  std::map<std::pair<int, int>, int> abort_entries;
+  std::deque<uint64_t> timeout_pulses;
+  std::deque<std::vector<uint32_t>> mailbox_expect;
+  std::multimap<uint64_t, std::function<void()>> pending;
+  bool expect_stale_next = false;
+  int stat_contained_pulses = 0;
+
+  // stimulus registers
+  bool cmd_valid = false;
+  int cmd_tag = 0, cmd_drive = 0, cmd_gen = 0;
+  bool mailbox_busy = false;
+  std::vector<uint32_t> mailbox_words;
+  int mailbox_drive = 0;
+  std::deque<int> free_queue;
+  std::deque<int> seen_queue;
+  std::deque<std::pair<int, uint32_t>> abort_cqe_queue;  // drive, cid
+
+  bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
+  int range(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+
+  void fail(const std::string& why) {
+    if (failure.empty()) {
+      char buf[64];
+      std::snprintf(buf, sizeof(buf), " at cycle %llu", (unsigned long long)cycle);
+      failure = why + buf;
+    }
+  }
+
+  void drive_config() {
+    for (int d = 0; d < kDrives; d++) {
+      top_->drive_timeout[d] = timeout[d];
+      top_->drive_acl[d] = acl[d];
+      top_->drive_queue_id[d] = 0x10 + d;
+    }
+    uint32_t en = 0;
+    for (int d = 0; d < kDrives; d++) en |= uint32_t(enable[d]) << d;
+    top_->drive_enable = en;
+  }
+
+  void clear_inputs() {
+    top_->command_valid = 0;
+    top_->command_ready = 0;
+    top_->tag_free_valid = 0;
+    top_->tag_free_ready = 0;
+    top_->cqe_seen_valid = 0;
+    top_->abort_cqe_valid = 0;
+    top_->mailbox_valid = 0;
+    top_->admin_ready = 0;
+    top_->recovery_ready = 0;
+    top_->mark_ready = 0;
+  }
+
+  void reset_model() {
+    for (auto& t : tags) t = TagState{};
+    free_tags.clear();
+    for (int t = 0; t < kTags; t++) free_tags.push_back(t);
+    std::shuffle(free_tags.begin(), free_tags.end(), rng_);
+    for (int d = 0; d < kDrives; d++) {
+      contained[d] = false;
+      outstanding[d].clear();
+      abort_times[d].clear();
+    }
+    waiting_marks.clear();
+    pending_marks.clear();
+    timeout_events.clear();
+    abort_entries.clear();
+    timeout_pulses.clear();
+    mailbox_expect.clear();
+    pending.clear();
+    free_queue.clear();
+    seen_queue.clear();
+    abort_cqe_queue.clear();
+    cmd_valid = false;
+    mailbox_busy = false;
+    expect_stale_next = false;
+  }
+
+  void reset(int cycles = 4) {
+    top_->rst_n = 0;
+    clear_inputs();
+    drive_config();
+    for (int i = 0; i < cycles; i++) {
+      top_->clk = 0;
+      top_->eval();
+      top_->clk = 1;
+      top_->eval();
+    }
+    top_->rst_n = 1;
+    top_->clk = 0;
+    top_->eval();
+    reset_model();
+  }
+
+  uint64_t age(int tag) const { return cycle - tags[tag].issued; }
+
+  // the cpl side: a CQE reported, then the tag freed a little later
+  void report_cqe(int tag, int generation) {
+    TagState& t = tags[tag];
+    if (!t.live || t.generation != generation || t.seen) return;
+    seen_queue.push_back(tag);
+  }
+
+  void schedule(uint64_t delay, std::function<void()> action) { pending.emplace(cycle + delay, std::move(action)); }
+
+  void issue_command(int tag, int drive, int generation) {
+    TagState& t = tags[tag];
+    t = TagState{};
+    t.live = true;
+    t.armed = true;
+    t.drive = drive;
+    t.generation = generation;
+    t.issued = cycle;
+    const DriveBehaviour& b = behaviour[drive];
+    if (!b.stopped && chance(b.p_answer)) {
+      int gen = t.generation;
+      schedule(range(b.answer_min, b.answer_max), [this, tag, gen] { report_cqe(tag, gen); });
+    }
+  }
+
+  void drive_inputs() {
+    drive_config();
+    std::vector<int> runnable;
+    for (int d : drives)
+      if (enable[d] && !contained[d]) runnable.push_back(d);
+
+    // command, held until its handshake like the splitter's
+    if (!cmd_valid && traffic && !free_tags.empty() && !runnable.empty() && chance(p_command)) {
+      cmd_valid = true;
+      cmd_tag = free_tags.back();
+      free_tags.pop_back();
+      cmd_drive = runnable[range(0, int(runnable.size()) - 1)];
+      cmd_gen = (tags[cmd_tag].generation + 1) & 63;
+    }
+    top_->command_valid = cmd_valid;
+    top_->command_ready = cmd_valid && chance(p_command_ready);
+    for (int w = 0; w < 6; w++) top_->command_data[w] = uint32_t(rng_());
+    put_bits(top_->command_data, kCmdTag, 10, cmd_tag);
+    put_bits(top_->command_data, kCmdGen, 6, cmd_gen);
+    put_bits(top_->command_data, kCmdDrive, 3, cmd_drive);
+    put_bits(top_->command_data, kCmdOpcode, 8, 2);
+
+    // a monitored handshake whose ready is low must not count
+    if (free_queue.empty()) {
+      top_->tag_free_valid = chance(0.1);
+      top_->tag_free_ready = 0;
+      top_->tag_free_data = range(0, kTags - 1);
+    } else {
+      top_->tag_free_valid = 1;
+      top_->tag_free_ready = chance(0.8);
+      top_->tag_free_data = free_queue.front();
+    }
+
+    top_->cqe_seen_valid = !seen_queue.empty();
+    top_->cqe_seen_data = seen_queue.empty() ? range(0, kTags - 1) : seen_queue.front();
+
+    // abort completions, real or stale
+    top_->abort_cqe_valid = 0;
+    for (int w = 0; w < 5; w++) top_->abort_cqe_data[w] = uint32_t(rng_());
+    if (!abort_cqe_queue.empty()) {
+      top_->abort_cqe_valid = 1;
+      put_bits(top_->abort_cqe_data, kCqeDrive, 3, abort_cqe_queue.front().first);
+      put_bits(top_->abort_cqe_data, kCqeCid, 16, abort_cqe_queue.front().second);
+    } else if (p_stale > 0 && chance(p_stale)) {
+      top_->abort_cqe_valid = 1;
+      int d = range(0, kDrives - 1);
+      uint32_t cid = chance(0.5) ? (kAbortCidBase | range(0, kTags - 1)) : uint32_t(range(0, 0xffff));
+      put_bits(top_->abort_cqe_data, kCqeDrive, 3, d);
+      put_bits(top_->abort_cqe_data, kCqeCid, 16, cid);
+    }
+
+    // mailbox entries
+    if (!mailbox_busy && p_mailbox > 0 && chance(p_mailbox)) {
+      mailbox_busy = true;
+      mailbox_drive = range(0, kDrives - 1);
+      mailbox_words.assign(16, 0);
+      for (auto& w : mailbox_words) w = uint32_t(rng_());
+      mailbox_words[0] = (kMailboxCid << 16) | (mailbox_words[0] & 0xffff);
+    }
+    top_->mailbox_valid = mailbox_busy;
+    for (int w = 0; w < 16; w++) top_->mailbox_data[w] = mailbox_words.empty() ? 0 : mailbox_words[w];
+    put_bits(top_->mailbox_data, kSqeDrive, 3, mailbox_drive);
+
+    top_->admin_ready = chance(p_admin_ready);
+    top_->recovery_ready = chance(p_recovery_ready);
+    top_->mark_ready = chance(p_mark_ready);
+  }
+
+  int abort_limit(int d) const { return std::min(acl[d] + 1, kAbortsMax); }
+
+  void on_timeout_event(int tag, int generation) {
+    TagState& t = tags[tag];
+    if (!t.live || t.generation != generation) return fail("timeout for a command that is not current");
+    if (t.timed_out) return fail("second timeout for one command");
+    if (timeout_pulses.empty()) return fail("timeout event without a timeout pulse");
+    uint64_t detected = timeout_pulses.front();
+    timeout_pulses.pop_front();
+    if (contained[t.drive] && contained_at[t.drive] < detected) return fail("timeout on a contained drive");
+    if (t.seen && t.seen_at < detected) return fail("timeout after the command's CQE");
+    uint64_t a = detected - t.issued;
+    uint64_t limit = timeout[t.drive] + (strict_window ? kWindow : 2 * kWindow);
+    if (a < timeout[t.drive] || a > limit) {
+      char buf[96];
+      std::snprintf(buf, sizeof(buf), "timeout detected at age %llu, timeout %u", (unsigned long long)a,
+                    timeout[t.drive]);
+      return fail(buf);
+    }
+    t.timed_out = true;
+    t.timed_out_at = cycle;
+    timeout_events[{tag, generation}]++;
+    timeouts++;
+  }
+
+  void on_cancel_event(int tag, int generation) {
+    TagState& t = tags[tag];
+    if (!t.live || t.generation != generation) return fail("cancel for a command that is not current");
+    if (!contained[t.drive]) return fail("cancel on a drive that is not contained");
+    if (t.cancelled) return fail("second cancel for one command");
+    if (strict_window && t.seen && t.seen_at < cycle) return fail("cancel after the command's CQE");
+    t.cancelled = true;
+    cancels++;
+    // the completion engine ends it and frees the tag
+    schedule(range(free_min, free_max), [this, tag] {
+      if (tags[tag].live && !tags[tag].seen) {
+        tags[tag].armed = false;
+        free_queue.push_back(tag);
+      }
+    });
+  }
+
+  void on_abort_entry(int drive, const std::vector<uint32_t>& words) {
+    uint32_t cid = words[0] >> 16;
+    int tag = cid & 0x3ff;
+    if ((words[0] & 0xffff) != 0x0008) return fail("Abort dword 0 low half is not opcode 0x08");
+    for (int w = 1; w < 16; w++)
+      if (w != 10 && words[w] != 0) return fail("Abort has a non-zero dword other than 0 and 10");
+    int command_cid = words[10] >> 16;
+    if ((words[10] & 0xffff) != uint32_t(0x10 + drive)) return fail("Abort CDW10 queue ID is wrong");
+    if ((command_cid & 0x3ff) != tag) return fail("Abort CDW10 names another tag");
+    int generation = command_cid >> 10;
+    TagState& t = tags[tag];
+    if (t.generation != generation || t.drive != drive) return fail("Abort for a command that is not current");
+    if (age(tag) < timeout[drive]) return fail("Abort before the command's timeout");
+    if (contained[drive]) return fail("Abort placed on a contained drive");
+    for (auto& o : outstanding[drive])
+      if (o.tag == tag) return fail("second Abort outstanding for one CID");
+    t.aborts++;
+    if (t.aborts > 1) return fail("two Aborts for one command");
+    abort_entries[{tag, generation}]++;
+    outstanding[drive].push_back({tag, cycle, generation});
+    int n = int(outstanding[drive].size());
+    max_outstanding[drive] = std::max(max_outstanding[drive], n);
+    if (n > abort_limit(drive)) return fail("more Aborts outstanding than the drive's limit");
+    aborts++;
+
+    const DriveBehaviour& b = behaviour[drive];
+    if (b.stopped || b.abort_reply == AbortReply::kNever) return;
+    int delay = b.abort_reply == AbortReply::kPrompt ? range(5, b.abort_delay) : b.abort_delay + range(0, 50);
+    schedule(delay, [this, drive, tag, generation] {
+      abort_cqe_queue.push_back({drive, kAbortCidBase | uint32_t(tag)});
+      if (behaviour[drive].cqe_after_abort) report_cqe(tag, generation);
+    });
+  }
+
+  // an Abort completion matching an outstanding Abort of its drive
+  bool take_outstanding(int drive, uint32_t cid) {
+    if ((cid & 0xfc00) != kAbortCidBase) return false;
+    auto& list = outstanding[drive];
+    for (auto it = list.begin(); it != list.end(); ++it) {
+      if (it->tag == int(cid & 0x3ff)) {
+        list.erase(it);
+        return true;
+      }
+    }
+    return false;
+  }
+
+  // containment may be declared only when a condition has held for TIMEOUT, and must be soon after
+  void check_containment(int d, bool rose) {
+    uint64_t oldest = 0;
+    bool any = false;
+    for (auto& o : outstanding[d]) {
+      uint64_t a = cycle - o.placed;
+      if (!any || a > oldest) oldest = a;
+      any = true;
+    }
+    // aborted commands without a CQE, timed from their Abort
+    for (auto& kv : abort_times[d]) {
+      const TagState& t = tags[kv.first];
+      if (!t.live || t.seen || t.drive != d || t.generation != kv.second.second) continue;
+      uint64_t a = cycle - kv.second.first;
+      if (!any || a > oldest) oldest = a;
+      any = true;
+    }
+    if (rose) {
+      if (!any || oldest + 8 < timeout[d]) {
+        if (getenv("RCV_DEBUG")) {
+          std::printf("drive %d outstanding %zu oldest %llu\n", d, outstanding[d].size(), (unsigned long long)oldest);
+          for (auto& kv : abort_times[d])
+            std::printf("  abort tag %d at %llu gen %d live %d seen %d tgen %d\n", kv.first,
+                        (unsigned long long)kv.second.first, kv.second.second, tags[kv.first].live, tags[kv.first].seen,
+                        tags[kv.first].generation);
+        }
+        return fail("drive contained before any containment condition");
+      }
+    } else if (!contained[d] && enable[d] && timeout[d] != 0 && any && oldest > timeout[d] + kWindow + 64) {
+      fail("drive not contained after its condition held");
+    }
+  }
+  std::map<int, std::pair<uint64_t, int>> abort_times[kDrives];  // tag -> (placed, generation)
+
+  void sample() {
+    if (!top_->cqe_seen_ready) fail("cqe_seen not ready out of reset");
+    if (!top_->abort_cqe_ready) fail("abort_cqe not ready out of reset");
+
+    // statistics pulses
+    if (expect_stale_next != bool(top_->stat_stale_admin)) fail("stale Abort completion pulse mismatch");
+    if (top_->stat_stale_admin) stale_seen++;
+    expect_stale_next = false;
+    if (top_->stat_timeout) timeout_pulses.push_back(cycle);
+    if (top_->stat_contained) stat_contained_pulses++;
+
+    // containment flags
+    for (int d = 0; d < kDrives; d++) {
+      bool now = (top_->contained >> d) & 1;
+      if (now && !contained[d]) {
+        check_containment(d, true);
+        contained[d] = true;
+        contained_at[d] = cycle;
+        containments[d]++;
+        contain_order.push_back(d);
+        if (!top_->stat_contained) fail("containment without its statistics pulse");
+      } else if (!now && contained[d]) {
+        if (enable[d]) fail("containment released while the drive is enabled");
+        for (int tag = 0; tag < kTags; tag++)
+          if (tags[tag].live && tags[tag].drive == d) return fail("containment released with a live command");
+        contained[d] = false;
+        releases[d]++;
+        outstanding[d].clear();
+        abort_times[d].clear();
+      } else if (!now) {
+        check_containment(d, false);
+      }
+      // every armed command of a contained drive is cancelled within a lap
+      if (contained[d]) {
+        for (int tag = 0; tag < kTags; tag++) {
+          const TagState& t = tags[tag];
+          if (t.live && t.armed && !t.seen && t.drive == d && !t.cancelled &&
+              cycle - std::max(contained_at[d], t.issued) > kWindow + 64)
+            return fail("armed command of a contained drive not cancelled");
+        }
+      }
+    }
+
+    // outputs
+    if (top_->recovery_valid && top_->recovery_ready) {
+      uint32_t r = top_->recovery_data;
+      int tag = (r >> 7) & 0x3ff, gen = (r >> 1) & 63;
+      if (r & 1) on_cancel_event(tag, gen);
+      else on_timeout_event(tag, gen);
+      if (!(r & 1) && pending_marks.count({tag, gen}) == 0) waiting_marks[{tag, gen}]++;
+      else if (!(r & 1)) pending_marks.erase(pending_marks.find({tag, gen}));
+    }
+    if (top_->mark_valid && top_->mark_ready) {
+      uint32_t m = top_->mark_data;
+      std::pair<int, int> key{int(m & 0x3ff), int(m >> 10)};
+      auto it = waiting_marks.find(key);
+      if (it != waiting_marks.end()) {
+        if (--it->second == 0) waiting_marks.erase(it);
+      } else {
+        pending_marks.insert(key);
+      }
+    }
+    if (top_->admin_valid && top_->admin_ready) {
+      std::vector<uint32_t> words(16);
+      for (int w = 0; w < 16; w++) words[w] = top_->admin_data[w];
+      int drive = int(get_bits(top_->admin_data, kSqeDrive, 3));
+      if ((words[0] >> 16) == kMailboxCid) {
+        if (mailbox_expect.empty()) fail("mailbox entry that was never offered");
+        else {
+          std::vector<uint32_t> expect = mailbox_expect.front();
+          mailbox_expect.pop_front();
+          int expect_drive = int(expect.back());
+          expect.pop_back();
+          if (expect != words || expect_drive != drive) fail("mailbox entry changed on its way");
+          mailboxes++;
+        }
+      } else if (((words[0] >> 16) & 0xfc00) == kAbortCidBase) {
+        int tag = (words[0] >> 16) & 0x3ff;
+        on_abort_entry(drive, words);
+        abort_times[drive][tag] = {cycle, int(words[10] >> 26)};
+      } else {
+        fail("admin entry that is neither a mailbox entry nor an Abort");
+      }
+    }
+
+    // inputs that take effect at this edge
+    if (top_->command_valid && top_->command_ready) {
+      issue_command(cmd_tag, cmd_drive, cmd_gen);
+      cmd_valid = false;
+    }
+    if (top_->tag_free_valid && top_->tag_free_ready && !free_queue.empty()) {
+      int tag = free_queue.front();
+      free_queue.pop_front();
+      tags[tag].live = false;
+      tags[tag].armed = false;
+      free_tags.push_back(tag);
+    }
+    if (top_->cqe_seen_valid && !seen_queue.empty()) {
+      int tag = seen_queue.front();
+      seen_queue.pop_front();
+      tags[tag].seen = true;
+      tags[tag].seen_at = cycle;
+      tags[tag].armed = false;
+      int gen = tags[tag].generation;
+      schedule(range(free_min, free_max), [this, tag, gen] {
+        if (tags[tag].live && tags[tag].generation == gen) free_queue.push_back(tag);
+      });
+    }
+    if (top_->abort_cqe_valid) {
+      int d = int(get_bits(top_->abort_cqe_data, kCqeDrive, 3));
+      uint32_t cid = uint32_t(get_bits(top_->abort_cqe_data, kCqeCid, 16));
+      bool real = !abort_cqe_queue.empty();
+      if (real) abort_cqe_queue.pop_front();
+      if (!take_outstanding(d, cid)) {
+        expect_stale_next = true;
+        if (!real) stale_sent++;
+      }
+    }
+    if (top_->mailbox_valid && top_->mailbox_ready) {
+      std::vector<uint32_t> expect = mailbox_words;
+      expect.push_back(uint32_t(mailbox_drive));
+      mailbox_expect.push_back(expect);
+      mailbox_busy = false;
+    }
+  }
+  std::map<std::pair<int, int>, int> waiting_marks;
+  std::multiset<std::pair<int, int>> pending_marks;
+
+  void step() {
+    while (!pending.empty() && pending.begin()->first <= cycle) {
+      auto action = pending.begin()->second;
+      pending.erase(pending.begin());
+      action();
+    }
+    drive_inputs();
+    top_->clk = 0;
+    top_->eval();
+    sample();
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    cycle++;
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && failure.empty(); i++) step();
+  }
+
+  // every timeout has its mark and its Abort unless the drive was contained first
+  void finish() {
+    if (!failure.empty()) return;
+    if (!waiting_marks.empty()) fail("timeout without its abort mark");
+    if (!pending_marks.empty()) fail("abort mark without its timeout");
+    for (auto& kv : abort_entries)
+      if (timeout_events.count(kv.first) == 0) fail("Abort for a command that never timed out");
+    if (stat_contained_pulses != int(contain_order.size())) fail("containment pulses do not match containments");
+  }
+
+  Vtb_rcv_top* top_;
+
+ private:
+  VerilatedContext ctx_;
+};
+
+using Test = std::function<void(Bench&)>;
+
+void require(Bench& b, bool ok, const char* what) {
+  if (ok || !b.failure.empty()) return;
+  b.fail(std::string("scenario did not happen: ") + what);
+}
+
+// commands answered in time or never, drives that answer Aborts promptly with the aborted CQE
+void test_timeout_window(Bench& b) {
+  for (int d = 0; d < kDrives; d++) {
+    b.timeout[d] = 2000 + 500 * d;
+    b.behaviour[d].p_answer = 0.7;
+    b.behaviour[d].answer_max = 1500 + 500 * d;
+  }
+  b.timeout[7] = 0;
+  b.reset();
+  b.run(40000);
+  b.traffic = false;
+  b.run(12000);
+  b.finish();
+  require(b, b.timeouts > 50, "timeouts");
+  require(b, b.aborts > 0 && b.aborts <= b.timeouts, "Aborts for timeouts");
+  for (int d = 0; d < kDrives; d++) require(b, b.containments[d] == 0, "no containment");
+  for (int tag = 0; tag < kTags; tag++)
+    if (b.tags[tag].live && b.tags[tag].drive == 7 && b.tags[tag].timed_out) b.fail("timeout with TIMEOUT zero");
+}
+
+// CQEs that arrive just before the timeout must never lead to an Abort
+void test_cqe_race(Bench& b) {
+  for (int d = 0; d < kDrives; d++) {
+    b.timeout[d] = 1500;
+    b.behaviour[d].answer_min = 1400;
+    b.behaviour[d].answer_max = 1600;
+  }
+  b.p_command = 0.2;
+  b.reset();
+  b.run(30000);
+  b.traffic = false;
+  b.run(5000);
+  b.finish();
+  require(b, b.timeouts > 20, "timeouts near the CQE");
+}
+
+// a drive that never answers commands and answers Aborts late fills its Abort slots
+void test_abort_limit(Bench& b) {
+  for (int d = 0; d < kDrives; d++) {
+    b.timeout[d] = 4000;
+    b.acl[d] = d;
+    b.behaviour[d].p_answer = 0.0;
+    b.behaviour[d].abort_reply = AbortReply::kLate;
+    b.behaviour[d].abort_delay = 1500;
+  }
+  b.p_command = 0.3;
+  b.reset();
+  b.run(300);
+  b.traffic = false;
+  b.run(40000);
+  b.finish();
+  for (int d = 0; d < kDrives; d++) {
+    require(b, b.max_outstanding[d] == std::min(d + 1, kAbortsMax), "Abort limit reached");
+    require(b, b.containments[d] == 0, "no containment");
+  }
+  for (int tag = 0; tag < kTags; tag++)
+    if (b.tags[tag].live && b.tags[tag].timed_out && b.tags[tag].aborts == 0)
+      b.fail("timed-out command never got its Abort");
+}
+
+// drives that never answer an Abort, or answer it but never the command, are contained
+void test_containment(Bench& b) {
+  for (int d = 0; d < kDrives; d++) {
+    b.timeout[d] = 2500;
+    b.behaviour[d].p_answer = 0.9;
+    b.behaviour[d].answer_max = 1000;
+  }
+  b.behaviour[2].p_answer = 0.5;
+  b.behaviour[2].abort_reply = AbortReply::kNever;
+  b.behaviour[5].p_answer = 0.5;
+  b.behaviour[5].cqe_after_abort = false;
+  b.behaviour[6].stopped = true;
+  b.p_command = 0.2;
+  b.reset();
+  b.run(30000);
+  b.finish();
+  require(b, b.containments[2] == 1 && b.containments[5] == 1 && b.containments[6] == 1, "three containments");
+  for (int d : {0, 1, 3, 4, 7}) require(b, b.containments[d] == 0, "healthy drive left alone");
+  require(b, b.cancels > 10, "cancel events");
+}
+
+// contained drives are disabled, drained and enabled again, and then run normally
+void test_reenable(Bench& b) {
+  for (int d = 0; d < kDrives; d++) {
+    b.timeout[d] = 2000;
+    b.behaviour[d].answer_max = 800;
+  }
+  b.behaviour[3].stopped = true;
+  b.p_command = 0.2;
+  b.reset();
+  b.run(12000);
+  require(b, b.contained[3], "drive 3 contained");
+  b.enable[3] = false;
+  b.behaviour[3].stopped = false;
+  b.run(8000);
+  require(b, b.releases[3] == 1 && !b.contained[3], "drive 3 released");
+  b.enable[3] = true;
+  b.behaviour[3].p_answer = 0.8;
+  b.run(20000);
+  b.traffic = false;
+  b.run(6000);
+  b.finish();
+  require(b, b.containments[3] == 1, "no second containment");
+  int late = 0;
+  for (int tag = 0; tag < kTags; tag++)
+    if (b.tags[tag].drive == 3 && b.tags[tag].timed_out && b.tags[tag].issued > 22000) late++;
+  require(b, late > 0, "timeouts on the re-enabled drive");
+}
+
+// the enable bit alone does not release a drive with commands still live
+void test_release_waits(Bench& b) {
+  b.behaviour[1].stopped = true;
+  b.timeout[1] = 1500;
+  b.free_min = 9000;
+  b.free_max = 10000;
+  b.reset();
+  b.run(8000);
+  require(b, b.contained[1], "drive 1 contained");
+  b.enable[1] = false;
+  b.run(3000);
+  require(b, b.contained[1], "still contained while commands live");
+  b.run(12000);
+  require(b, !b.contained[1], "released once every command ended");
+  b.finish();
+}
+
+// Abort completions for nothing outstanding are counted as stale
+void test_stale(Bench& b) {
+  for (int d = 0; d < kDrives; d++) {
+    b.timeout[d] = 1500;
+    b.behaviour[d].p_answer = 0.6;
+  }
+  b.p_stale = 0.01;
+  b.reset();
+  b.run(30000);
+  b.finish();
+  require(b, b.stale_sent > 100 && b.stale_seen >= b.stale_sent, "stale completions");
+}
+
+// mailbox entries and Aborts share the admin queue output
+void test_mailbox_merge(Bench& b) {
+  for (int d = 0; d < kDrives; d++) {
+    b.timeout[d] = 1000;
+    b.behaviour[d].p_answer = 0.3;
+  }
+  b.p_mailbox = 0.3;
+  b.p_admin_ready = 0.5;
+  b.p_command = 0.3;
+  b.reset();
+  b.run(30000);
+  b.finish();
+  require(b, b.mailboxes > 1000 && b.aborts > 100, "mailbox entries and Aborts");
+}
+
+// slow recovery and mark sinks delay events without losing any
+void test_backpressure(Bench& b) {
+  for (int d = 0; d < kDrives; d++) {
+    b.timeout[d] = 1200;
+    b.behaviour[d].p_answer = 0.5;
+  }
+  b.behaviour[4].stopped = true;
+  b.strict_window = false;
+  b.free_min = 50;
+  b.free_max = 100;
+  b.p_recovery_ready = 0.3;
+  b.p_mark_ready = 0.3;
+  b.p_admin_ready = 0.6;
+  b.p_command = 0.3;
+  b.reset();
+  b.run(30000);
+  b.traffic = false;
+  b.run(6000);
+  b.finish();
+  require(b, b.timeouts > 100 && b.containments[4] == 1, "timeouts and a containment");
+}
+
+// reset in the middle of recovery, then a command in the first cycle after reset
+void test_reset_mid_recovery(Bench& b) {
+  b.behaviour[0].stopped = true;
+  b.behaviour[1].abort_reply = AbortReply::kNever;
+  b.behaviour[1].p_answer = 0.3;
+  b.timeout[0] = 1500;
+  b.timeout[1] = 1500;
+  b.p_command = 0.2;
+  b.reset();
+  b.run(3500);
+  require(b, b.aborts > 0, "Aborts before the reset");
+  b.reset(3);
+  for (int d = 0; d < kDrives; d++) b.behaviour[d] = DriveBehaviour{};
+  b.behaviour[2].p_answer = 0.0;
+  b.drives = {2};
+  b.p_command = 1.0;
+  b.p_command_ready = 1.0;
+  uint64_t first = b.cycle;
+  b.run(1);
+  int first_tag = b.cmd_tag;
+  require(b, b.tags[first_tag].live && b.tags[first_tag].issued == first, "command taken in the first cycle");
+  b.run(20);
+  b.p_command = 0.0;
+  b.run(6000);
+  b.finish();
+  require(b, b.tags[first_tag].issued == first && b.tags[first_tag].timed_out, "first-cycle command timed out");
+  for (int d = 0; d < kDrives; d++) require(b, !b.contained[d], "no containment after reset");
+}
+
+struct Entry {
+  const char* name;
+  Test test;
+  uint32_t seed;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  std::vector<Entry> tests = {
+      {"rcv_timeout_window", test_timeout_window, 11},
+      {"rcv_cqe_race", test_cqe_race, 12},
+      {"rcv_abort_limit", test_abort_limit, 13},
+      {"rcv_containment", test_containment, 14},
+      {"rcv_reenable", test_reenable, 15},
+      {"rcv_release_waits", test_release_waits, 16},
+      {"rcv_stale", test_stale, 17},
+      {"rcv_mailbox_merge", test_mailbox_merge, 18},
+      {"rcv_backpressure", test_backpressure, 19},
+      {"rcv_reset_mid_recovery", test_reset_mid_recovery, 20},
+  };
+  int passed = 0, failed = 0;
+  for (auto& t : tests) {
+    Bench b(t.seed, t.name);
+    t.test(b);
+    if (b.failure.empty()) {
+      std::printf("PASS %s\n", t.name);
+      passed++;
+    } else {
+      std::printf("FAIL %s %s\n", t.name, b.failure.c_str());
+      failed++;
+    }
+    std::fflush(stdout);
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

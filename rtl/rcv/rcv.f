@@ -1,0 +1,2 @@
+vgd_rcv_abort.sv
+vgd_rcv.sv

@@ -1,0 +1,317 @@
+module vgd_rcv
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    vgd_cfg_if.unit         cfg,
+    vgd_stream_if.monitor   command,
+    vgd_stream_if.monitor   tag_free,
+    vgd_stream_if.sink      cqe_seen,
+    vgd_stream_if.sink      abort_cqe,
+    vgd_stream_if.sink      mailbox_sqe,
+    vgd_stream_if.source    admin_sqe,
+    vgd_stream_if.source    recovery,
+    vgd_stream_if.source    abort_mark,
+    vgd_contain_if.recovery contain,
+    vgd_stats_if.recovery   stats
+);
+  // one bit above the 32-bit timeout, so an age is never read before it wraps
+  localparam int unsigned TIME_W = 33;
+  localparam int unsigned EVENT_DEPTH = 4;
+  localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
+
+  typedef struct packed {
+    logic [DRIVE_W-1:0] drive;
+    logic [GEN_W-1:0]   generation;
+    logic [TIME_W-1:0]  stamp;
+  } issue_t;
+
+  logic [TIME_W-1:0] now;
+  logic [NUM_DRIVES-1:0] contained;
+
+  // time base
+  always_ff @(posedge clk) begin
+    if (!rst_n) now <= '0;
+    else now <= now + 1'b1;
+  end
+
+  // monitored events
+  command_t command_data;
+  logic [TAG_W-1:0] free_tag;
+  logic [TAG_W-1:0] seen_tag;
+  logic command_fire;
+  logic free_fire;
+  logic seen_fire;
+
+  assign command_data = command.data;
+  assign free_tag = tag_free.data;
+  assign seen_tag = cqe_seen.data;
+  assign command_fire = command.valid && command.ready;
+  assign free_fire = tag_free.valid && tag_free.ready;
+  assign seen_fire = cqe_seen.valid;
+  assign cqe_seen.ready = 1'b1;
+
+  // per-tag flags
+  logic [NUM_TAGS-1:0] armed;
+  logic [NUM_TAGS-1:0] live;
+  logic [NUM_TAGS-1:0] aborted;
+  logic [NUM_TAGS-1:0] placed;
+  logic [NUM_TAGS-1:0] cancelled;
+
+  // scan pipeline
+  logic [TAG_W-1:0] scan_tag;
+  logic s1_valid;
+  logic [TAG_W-1:0] s1_tag;
+  logic s1_fresh;
+  issue_t s1_issue;
+  logic [TIME_W-1:0] s1_abort_stamp;
+  logic [31:0] s1_timeout;
+  logic [TIME_W-1:0] s1_command_age;
+  logic [TIME_W-1:0] s1_abort_age;
+
+  logic s2_valid;
+  logic [TAG_W-1:0] s2_tag;
+  logic s2_fresh;
+  logic [DRIVE_W-1:0] s2_drive;
+  logic [GEN_W-1:0] s2_generation;
+  logic s2_timeout_on;
+  logic s2_command_aged;
+  logic s2_abort_aged;
+
+  issue_t command_issue;
+
+  assign command_issue = '{drive: command_data.drive, generation: command_data.generation, stamp: now};
+
+  vgd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH($bits(issue_t))
+  ) u_issue (
+      .clk(clk),
+      .write(command_fire),
+      .write_addr(command_data.tag),
+      .write_data(command_issue),
+      .read(1'b1),
+      .read_addr(scan_tag),
+      .read_data(s1_issue)
+  );
+
+  logic place_fire;
+
+  vgd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(TIME_W)
+  ) u_abort_stamp (
+      .clk(clk),
+      .write(place_fire),
+      .write_addr(s2_tag),
+      .write_data(now),
+      .read(1'b1),
+      .read_addr(scan_tag),
+      .read_data(s1_abort_stamp)
+  );
+
+  assign s1_timeout = cfg.drive[s1_issue.drive].timeout;
+  assign s1_command_age = now - s1_issue.stamp;
+  assign s1_abort_age = now - s1_abort_stamp;
+
+  // stage 2 actions
+  logic s2_fresh_now;
+  logic s2_active;
+  logic s2_contained;
+  logic want_cancel;
+  logic want_timeout;
+  logic want_place;
+  logic want_contain;
+  logic recovery_room;
+  logic mark_room;
+  logic stall;
+  logic do_cancel;
+  logic do_timeout;
+  logic place_ready;
+  logic lap_end;
+
+  assign s2_fresh_now = s2_fresh || (command_fire && command_data.tag == s2_tag);
+  assign s2_active = s2_valid && !s2_fresh_now && armed[s2_tag] && !(seen_fire && seen_tag == s2_tag) &&
+      !(free_fire && free_tag == s2_tag);
+  assign s2_contained = contained[s2_drive];
+  assign want_cancel = s2_active && s2_contained && !cancelled[s2_tag];
+  assign want_timeout = s2_active && !s2_contained && s2_timeout_on && s2_command_aged && !aborted[s2_tag];
+  assign want_place = s2_active && !s2_contained && (aborted[s2_tag] || want_timeout) && !placed[s2_tag];
+  assign want_contain = s2_active && !s2_contained && s2_timeout_on && placed[s2_tag] && s2_abort_aged;
+
+  // a full event queue replays the tag rather than dropping its event
+  assign stall = (want_cancel && !recovery_room) || (want_timeout && !(recovery_room && mark_room));
+  assign do_cancel = want_cancel && !stall;
+  assign do_timeout = want_timeout && !stall;
+  assign place_fire = want_place && !stall && place_ready;
+  assign lap_end = s2_valid && !stall && (s2_tag == TAG_W'(NUM_TAGS - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_tag <= '0;
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else if (stall) begin
+      scan_tag <= s2_tag;
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+    end else begin
+      scan_tag <= scan_tag + 1'b1;
+      s1_valid <= 1'b1;
+      s2_valid <= s1_valid;
+    end
+  end
+
+  // a command written while its row is in flight leaves stale data in the stage
+  always_ff @(posedge clk) begin
+    s1_tag <= scan_tag;
+    s1_fresh <= command_fire && command_data.tag == scan_tag;
+
+    s2_tag <= s1_tag;
+    s2_fresh <= s1_fresh || (command_fire && command_data.tag == s1_tag);
+    s2_drive <= s1_issue.drive;
+    s2_generation <= s1_issue.generation;
+    s2_timeout_on <= s1_timeout != '0;
+    s2_command_aged <= s1_command_age >= TIME_W'(s1_timeout);
+    s2_abort_aged <= s1_abort_age >= TIME_W'(s1_timeout);
+  end
+
+  // tag flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= '0;
+      live <= '0;
+      aborted <= '0;
+      placed <= '0;
+      cancelled <= '0;
+    end else begin
+      if (do_timeout) aborted[s2_tag] <= 1'b1;
+      if (place_fire) placed[s2_tag] <= 1'b1;
+      if (do_cancel) cancelled[s2_tag] <= 1'b1;
+      if (seen_fire) armed[seen_tag] <= 1'b0;
+      if (free_fire) begin
+        armed[free_tag] <= 1'b0;
+        live[free_tag]  <= 1'b0;
+      end
+      if (command_fire) begin
+        armed[command_data.tag] <= 1'b1;
+        live[command_data.tag] <= 1'b1;
+        aborted[command_data.tag] <= 1'b0;
+        placed[command_data.tag] <= 1'b0;
+        cancelled[command_data.tag] <= 1'b0;
+      end
+    end
+  end
+
+  // recovery and abort mark queues
+  recovery_event_t recovery_entry;
+  cid_t mark_entry;
+  logic [EVENT_COUNT_W-1:0] recovery_count;
+  logic [EVENT_COUNT_W-1:0] mark_count;
+
+  assign recovery_entry = '{tag: s2_tag, generation: s2_generation, cancel: do_cancel};
+  assign mark_entry = '{generation: s2_generation, tag: s2_tag};
+
+  vgd_fifo #(
+      .WIDTH($bits(recovery_event_t)),
+      .DEPTH(EVENT_DEPTH)
+  ) u_recovery (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(do_cancel || do_timeout),
+      .push_ready(recovery_room),
+      .push_data(recovery_entry),
+      .pop_valid(recovery.valid),
+      .pop_ready(recovery.ready),
+      .pop_data(recovery.data),
+      .count(recovery_count)
+  );
+
+  vgd_fifo #(
+      .WIDTH($bits(cid_t)),
+      .DEPTH(EVENT_DEPTH)
+  ) u_mark (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(do_timeout),
+      .push_ready(mark_room),
+      .push_data(mark_entry),
+      .pop_valid(abort_mark.valid),
+      .pop_ready(abort_mark.ready),
+      .pop_data(abort_mark.data),
+      .count(mark_count)
+  );
+
+  // abort slots and the admin queue merge
+  logic [NUM_DRIVES-1:0] slot_contain;
+  logic [NUM_DRIVES-1:0] contain_set;
+  logic [NUM_DRIVES-1:0] contain_clear;
+  logic stale_admin;
+
+  vgd_rcv_abort #(
+      .TIME_W(TIME_W)
+  ) u_abort (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .now(now),
+      .contained(contained),
+      .contain_clear(contain_clear),
+      .place_valid(want_place && !stall),
+      .place_ready(place_ready),
+      .place_drive(s2_drive),
+      .place_tag(s2_tag),
+      .place_cid('{generation: s2_generation, tag: s2_tag}),
+      .abort_cqe(abort_cqe),
+      .mailbox_sqe(mailbox_sqe),
+      .admin_sqe(admin_sqe),
+      .slot_contain(slot_contain),
+      .stale_admin(stale_admin)
+  );
+
+  // containment and release
+  logic [NUM_DRIVES-1:0] lap_clean;
+  logic [NUM_DRIVES-1:0] drive_busy;
+
+  always_comb begin
+    contain_set = slot_contain;
+    if (want_contain) contain_set[s2_drive] = 1'b1;
+
+    drive_busy = '0;
+    for (int d = 0; d < NUM_DRIVES; d++) drive_busy[d] = cfg.drive[d].enable;
+    if (s2_valid && live[s2_tag]) drive_busy[s2_drive] = 1'b1;
+    if (command_fire) drive_busy[command_data.drive] = 1'b1;
+
+    contain_clear = lap_end ? (contained & lap_clean & ~drive_busy) : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contained <= '0;
+      lap_clean <= '1;
+    end else begin
+      contained <= (contained | contain_set) & ~contain_clear;
+      lap_clean <= lap_end ? '1 : (lap_clean & ~drive_busy);
+    end
+  end
+
+  assign contain.contained = contained;
+
+  // statistics
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stats.timeout <= 1'b0;
+      stats.contained <= 1'b0;
+      stats.stale_admin <= 1'b0;
+    end else begin
+      stats.timeout <= do_timeout;
+      stats.contained <= |(contain_set & ~contained);
+      stats.stale_admin <= stale_admin;
+    end
+  end
+
+  logic unused_rcv;
+  assign unused_rcv = ^{recovery_count, mark_count, command_data.opcode, command_data.nsid, command_data.slba,
+      command_data.nlb, command_data.offset, command_data.length, live};
+endmodule

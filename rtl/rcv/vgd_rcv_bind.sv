@@ -1,0 +1,30 @@
+bind vgd_rcv vgd_rcv_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cqe_seen_ready(cqe_seen.ready),
+    .abort_cqe_ready(abort_cqe.ready),
+    .admin_sqe_valid(admin_sqe.valid),
+    .admin_sqe_ready(admin_sqe.ready),
+    .admin_sqe_data(admin_sqe.data),
+    .recovery_valid(recovery.valid),
+    .recovery_ready(recovery.ready),
+    .recovery_data(recovery.data),
+    .abort_mark_valid(abort_mark.valid),
+    .abort_mark_ready(abort_mark.ready),
+    .abort_mark_data(abort_mark.data),
+    .contained(contained),
+    .stats_contained(stats.contained),
+    .slot_busy(u_abort.slot_busy),
+    .drive_acl(
+    '{
+        cfg.drive[0].acl,
+        cfg.drive[1].acl,
+        cfg.drive[2].acl,
+        cfg.drive[3].acl,
+        cfg.drive[4].acl,
+        cfg.drive[5].acl,
+        cfg.drive[6].acl,
+        cfg.drive[7].acl
+    }
+    )
+);

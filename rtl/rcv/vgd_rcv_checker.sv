@@ -1,0 +1,89 @@
+module vgd_rcv_checker
+  import vgd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                             cqe_seen_ready,
+    input logic                             abort_cqe_ready,
+    input logic                             admin_sqe_valid,
+    input logic                             admin_sqe_ready,
+    input admin_sqe_t                       admin_sqe_data,
+    input logic                             recovery_valid,
+    input logic                             recovery_ready,
+    input recovery_event_t                  recovery_data,
+    input logic                             abort_mark_valid,
+    input logic                             abort_mark_ready,
+    input cid_t                             abort_mark_data,
+    input logic            [NUM_DRIVES-1:0] contained,
+    input logic                             stats_contained,
+    input logic            [ABORTS_MAX-1:0] slot_busy       [NUM_DRIVES],
+    input logic            [           3:0] drive_acl       [NUM_DRIVES]
+);
+  // completions are taken in every cycle out of reset
+  a_cqe_seen_ready :
+  assert property (@(posedge clk) rst_n |-> cqe_seen_ready);
+
+  a_abort_cqe_ready :
+  assert property (@(posedge clk) rst_n |-> abort_cqe_ready);
+
+  // outputs hold until taken
+  a_admin_sqe_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admin_sqe_valid && !admin_sqe_ready |=> admin_sqe_valid && $stable(
+      admin_sqe_data
+  ));
+
+  a_recovery_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    recovery_valid && !recovery_ready |=> recovery_valid && $stable(
+      recovery_data
+  ));
+
+  a_abort_mark_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_mark_valid && !abort_mark_ready |=> abort_mark_valid && $stable(
+      abort_mark_data
+  ));
+
+  // an Abort carries its own tag in the CID and names the aborted command in CDW10
+  a_abort_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admin_sqe_valid && admin_sqe_data.entry[7:0] == NVME_OPCODE_ABORT && admin_sqe_data.entry[31:26] == 6'b010000
+      |-> admin_sqe_data.entry[319:32] == '0 && admin_sqe_data.entry[SQE_W-1:352] == '0);
+
+  // a new containment is announced once, in the cycle its bit rises
+  a_contained_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> stats_contained == ((contained & ~$past(
+      contained
+  )) != '0));
+
+  // the Abort limit holds at every new placement
+  logic [ABORTS_MAX-1:0] busy_now[NUM_DRIVES];
+  logic [ABORTS_MAX-1:0] busy_before[NUM_DRIVES];
+  logic [3:0] acl_before[NUM_DRIVES];
+
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < NUM_DRIVES; d++) begin
+      busy_before[d] <= slot_busy[d];
+      acl_before[d]  <= drive_acl[d];
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < NUM_DRIVES; d++) busy_now[d] = slot_busy[d];
+  end
+
+  for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
+    a_abort_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+        busy_now[d]
+    ) > $countones(
+        busy_before[d]
+    ) |-> $countones(
+        busy_now[d]
+    ) <= ((acl_before[d] >= 4'(ABORTS_MAX - 1)) ? ABORTS_MAX : int'(acl_before[d]) + 1));
+  end
+endmodule
