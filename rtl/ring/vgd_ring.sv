@@ -12,7 +12,8 @@ module vgd_ring
     vgd_stream_if.source  request,
     vgd_stream_if.source  open,
     vgd_stream_if.sink    release_rid,
-    vgd_stream_if.sink    halt
+    vgd_stream_if.sink    halt,
+    vgd_contain_if.unit   contain
 );
   localparam int unsigned BUFFERS = 2 * DESC_READS;
   localparam int unsigned BUFFER_W = $clog2(BUFFERS);
@@ -315,6 +316,7 @@ module vgd_ring
   logic [PASID_W-1:0] p2_ring_pasid;
   logic p2_irq_enable;
   logic p2_drive_enable;
+  logic p2_drive_contained;
   logic [31:0] p2_ns_count;
   logic [3:0] p2_lba_shift;
   logic p3_valid;
@@ -325,6 +327,8 @@ module vgd_ring
   logic p3_irq_enable;
   detail_e p3_detail;
   logic p3_cpl_misaligned;
+  logic p3_contained;
+  logic check_contained;
   detail_e check_detail;
   logic check_cpl_misaligned;
   descriptor_t p1_desc;
@@ -427,6 +431,7 @@ module vgd_ring
     p2_ring_pasid <= cfg.ring[p1_ring].pasid;
     p2_irq_enable <= cfg.ring[p1_ring].irq_enable;
     p2_drive_enable <= cfg.drive[p1_desc.drive[DRIVE_W-1:0]].enable;
+    p2_drive_contained <= contain.contained[p1_desc.drive[DRIVE_W-1:0]];
     p2_ns_count <= cfg.drive[p1_desc.drive[DRIVE_W-1:0]].ns_count;
     p2_lba_shift <= cfg.drive[p1_desc.drive[DRIVE_W-1:0]].lba_shift;
 
@@ -436,6 +441,7 @@ module vgd_ring
     p3_ring_pasid <= p2_ring_pasid;
     p3_irq_enable <= p2_irq_enable;
     p3_detail <= check_detail;
+    p3_contained <= check_contained;
     p3_cpl_misaligned <= check_cpl_misaligned;
   end
 
@@ -445,9 +451,11 @@ module vgd_ring
       .desc(p2_desc),
       .ring_pasid(p2_ring_pasid),
       .drive_enable(p2_drive_enable),
+      .drive_contained(p2_drive_contained),
       .drive_ns_count(p2_ns_count),
       .drive_lba_shift(p2_lba_shift),
       .detail(check_detail),
+      .contained(check_contained),
       .cpl_misaligned(check_cpl_misaligned)
   );
 
@@ -607,8 +615,10 @@ module vgd_ring
     accepted.cpl_va = p3_desc.cpl_va;
     accepted.pasid = p3_ring_pasid;
     accepted.irq = p3_desc.flags[FLAG_IRQ] && p3_irq_enable;
-    accepted.immediate = p3_detail != DETAIL_NONE;
-    accepted.status = (p3_detail != DETAIL_NONE) ? STATUS_INVALID : STATUS_SUCCESS;
+    accepted.immediate = (p3_detail != DETAIL_NONE) || p3_contained;
+    if (p3_contained) accepted.status = STATUS_DRIVE_CONTAINED;
+    else if (p3_detail != DETAIL_NONE) accepted.status = STATUS_INVALID;
+    else accepted.status = STATUS_SUCCESS;
     accepted.detail = p3_detail;
     accepted.opcode = p3_desc.opcode;
     accepted.drive = p3_desc.drive[DRIVE_W-1:0];

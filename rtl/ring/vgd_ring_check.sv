@@ -6,10 +6,12 @@ module vgd_ring_check
     input descriptor_t               desc,
     input logic        [PASID_W-1:0] ring_pasid,
     input logic                      drive_enable,
+    input logic                      drive_contained,
     input logic        [       31:0] drive_ns_count,
     input logic        [        3:0] drive_lba_shift,
 
     output detail_e detail,
+    output logic    contained,
     output logic    cpl_misaligned
 );
   logic reserved_bad;
@@ -41,11 +43,16 @@ module vgd_ring_check
   assign dst_low_sum = {1'b0, desc.dst_va[31:0]} + {1'b0, span};
   assign length_bad = (slba_low_sum[16] && (&desc.slba[63:16])) || (dst_low_sum[32] && (&desc.dst_va[63:32]));
 
+  // a contained drive answers every descriptor that names it correctly, before its own checks
   always_comb begin
+    contained = 1'b0;
     if (reserved_bad) detail = DETAIL_RESERVED;
     else if (opcode_bad) detail = DETAIL_OPCODE;
     else if (drive_bad) detail = DETAIL_DRIVE;
-    else if (nsid_bad) detail = DETAIL_NSID;
+    else if (drive_contained) begin
+      detail = DETAIL_NONE;
+      contained = 1'b1;
+    end else if (nsid_bad) detail = DETAIL_NSID;
     else if (pasid_bad) detail = DETAIL_PASID;
     else if (align_bad) detail = DETAIL_DST_ALIGN;
     else if (length_bad) detail = DETAIL_LENGTH;

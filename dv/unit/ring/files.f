@@ -4,6 +4,7 @@
 ../../../rtl/if/vgd_cfg_if.sv
 ../../../rtl/if/vgd_ring_ctrl_if.sv
 ../../../rtl/if/vgd_axi_rd_if.sv
+../../../rtl/if/vgd_contain_if.sv
 ../../../rtl/lib/vgd_fifo.sv
 ../../../rtl/lib/vgd_ram_1r1w.sv
 -F ../../../rtl/ring/ring.f

@@ -23,6 +23,7 @@ constexpr uint64_t kRegionStride = 0x1000000ull;
 
 // status, detail and halt codes of the interface specification
 constexpr uint8_t kStatusInvalid = 0x01;
+constexpr uint8_t kStatusDriveContained = 0x05;
 constexpr uint8_t kDetailNone = 0x00;
 constexpr uint8_t kDetailReserved = 0x01;
 constexpr uint8_t kDetailOpcode = 0x02;
@@ -72,9 +73,10 @@ struct DriveCfg {
   bool enable = false;
   uint32_t ns_count = 0;
   uint32_t lba_shift = 9;
+  bool contained = false;
 };
 
-enum class Outcome { kValid, kInvalid, kHaltAlign };
+enum class Outcome { kValid, kInvalid, kContained, kHaltAlign };
 
 // validation as the specification orders it
 Outcome classify(const Desc& d, const RingCfg& ring, const DriveCfg* drives, uint8_t* detail) {
@@ -88,6 +90,8 @@ Outcome classify(const Desc& d, const RingCfg& ring, const DriveCfg* drives, uin
     *detail = kDetailOpcode;
   } else if (d.drive() >= kDrives || !drives[d.drive()].enable) {
     *detail = kDetailDrive;
+  } else if (drives[d.drive()].contained) {
+    return Outcome::kContained;
   } else if (d.nsid() == 0 || d.nsid() > drives[d.drive()].ns_count) {
     *detail = kDetailNsid;
   } else if (d.pasid() != ring.pasid) {
@@ -253,6 +257,7 @@ class Bench {
     }
     for (int d = 0; d < kDrives; d++) {
       top_->drive_enable[d] = drives_[d].enable;
+      top_->drive_contained[d] = drives_[d].contained;
       top_->drive_ns_count[d] = drives_[d].ns_count;
       top_->drive_lba_shift[d] = drives_[d].lba_shift;
     }
@@ -310,6 +315,7 @@ class Bench {
     return found == halt_counts_.end() ? 0 : found->second;
   }
   uint64_t invalid_seen() const { return invalid_count_; }
+  uint64_t contained_seen() const { return contained_count_; }
   uint64_t reads_seen() const { return read_count_; }
 
   // producer: keep at most 2^size entries between the consumed head and the tail
@@ -554,10 +560,11 @@ class Bench {
       std::snprintf(text, sizeof text, "ring %u index %u has a misaligned cpl_va but was opened", r, index);
       fail(text);
     }
-    bool immediate = outcome == Outcome::kInvalid;
+    bool immediate = outcome == Outcome::kInvalid || outcome == Outcome::kContained;
+    uint8_t status = outcome == Outcome::kContained ? kStatusDriveContained : kStatusInvalid;
     bool irq = (d.flags() & 1) && rings_[r].irq_enable;
     if (top_->open_immediate != immediate || top_->open_detail != detail ||
-        (immediate && top_->open_status != kStatusInvalid) || top_->open_cpl_tag != d.cpl_tag() ||
+        (immediate && top_->open_status != status) || top_->open_cpl_tag != d.cpl_tag() ||
         top_->open_cpl_va != d.cpl_va() || top_->open_pasid != rings_[r].pasid || top_->open_irq != irq) {
       std::snprintf(text, sizeof text,
                     "open ring %u index %u: immediate %u detail %u tag %x irq %u, expected %u %u %x %u", r, index,
@@ -569,6 +576,7 @@ class Bench {
     open_count_[r]++;
     outstanding_[r]++;
     if (outstanding_[r] > rings_[r].credit) fail("more requests in flight than the ring's credit");
+    if (outcome == Outcome::kContained) contained_count_++;
     if (immediate) {
       invalid_count_++;
       schedule_release(rid, r);
@@ -700,6 +708,7 @@ class Bench {
   uint64_t first_ar_cycle_ = 0;
   uint64_t reset_cycle_ = 0;
   uint64_t invalid_count_ = 0;
+  uint64_t contained_count_ = 0;
   uint64_t read_count_ = 0;
 };
 
@@ -820,6 +829,62 @@ void test_validation(Bench& b) {
   b.run_until_drained(20000);
   if (b.invalid_seen() != expected_invalid) {
     b.fail("invalid count " + std::to_string(b.invalid_seen()) + ", expected " + std::to_string(expected_invalid));
+  }
+}
+
+// a contained drive completes its descriptors at once, after the drive check and before the others
+void test_contained_drive(Bench& b) {
+  b.reset();
+  enable_rings(b, 1, 6, 64);
+  b.drives_[2].contained = true;
+  b.drives_[4].contained = true;
+  b.drives_[4].enable = false;
+  b.drives_[2].ns_count = 7;
+  std::vector<std::function<void(Desc*)>> cases = {
+      [](Desc*) {},
+      [](Desc* d) { d->bytes[2] = 3; },
+      [](Desc* d) { d->set(4, 4, 0); },
+      [](Desc* d) { d->set(4, 4, 8); },
+      [](Desc* d) { d->set(20, 4, 0x101); },
+      [](Desc* d) { d->set(24, 8, 0x7f2000000001ull); },
+      [](Desc* d) { d->bytes[3] = 1; },
+      [](Desc* d) { d->bytes[0] = 0x01; },
+      [](Desc* d) { d->bytes[2] = 4; },
+      [](Desc* d) { d->bytes[2] = 10; },
+      [](Desc* d) { d->bytes[1] = 0; d->set(40, 2, 0xbeef); },
+  };
+  uint16_t index = 0;
+  for (const auto& edit : cases) {
+    Desc d;
+    d.bytes[0] = 0x02;
+    d.bytes[1] = 1;
+    d.bytes[2] = 2;
+    d.set(4, 4, 3);
+    d.set(8, 8, 0x40000);
+    d.set(16, 2, 255);
+    d.set(20, 4, b.rings_[0].pasid);
+    d.set(24, 8, 0x7f2000000000ull);
+    d.set(32, 8, 0x7f2000fff000ull);
+    d.set(40, 2, index);
+    edit(&d);
+    b.overrides[{0, index}] = d;
+    index++;
+  }
+  uint64_t expected_contained = 0;
+  uint64_t expected_immediate = 0;
+  for (const auto& entry : b.overrides) {
+    uint8_t detail = 0;
+    Outcome outcome = classify(entry.second, b.rings_[0], b.drives_, &detail);
+    if (outcome == Outcome::kContained) expected_contained++;
+    if (outcome == Outcome::kContained || outcome == Outcome::kInvalid) expected_immediate++;
+  }
+  if (expected_contained != 6) b.fail("contained cases do not reach six descriptors");
+  b.run(1100);
+  b.doorbell(0, index);
+  b.run_until_drained(20000);
+  if (b.contained_seen() != expected_contained || b.invalid_seen() != expected_immediate) {
+    b.fail("contained count " + std::to_string(b.contained_seen()) + ", expected " +
+           std::to_string(expected_contained));
   }
 }
 
@@ -1051,6 +1116,7 @@ int main(int argc, char** argv) {
       {"basic_flow", test_basic_flow, 11},
       {"init_window", test_init_window, 12},
       {"validation", test_validation, 13},
+      {"contained_drive", test_contained_drive, 23},
       {"cpl_align_halt", test_cpl_align_halt, 14},
       {"fetch_error", test_fetch_error, 15},
       {"cpl_halt", test_cpl_halt, 16},

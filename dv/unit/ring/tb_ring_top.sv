@@ -13,6 +13,7 @@ module tb_ring_top
     input logic                ring_enable    [ NUM_RINGS],
     input logic                ring_irq_enable[ NUM_RINGS],
     input logic                drive_enable   [NUM_DRIVES],
+    input logic                drive_contained[NUM_DRIVES],
     input logic [        31:0] drive_ns_count [NUM_DRIVES],
     input logic [         3:0] drive_lba_shift[NUM_DRIVES],
 
@@ -80,6 +81,11 @@ module tb_ring_top
     input  logic [       7:0] halt_cause
 );
   vgd_cfg_if cfg ();
+  vgd_contain_if contain ();
+
+  always_comb begin
+    for (int d = 0; d < NUM_DRIVES; d++) contain.contained[d] = drive_contained[d];
+  end
   vgd_ring_ctrl_if ring_ctrl ();
   vgd_axi_rd_if mem_rd ();
   vgd_stream_if #(.T(request_t)) request ();
@@ -193,7 +199,8 @@ module tb_ring_top
       .request(request),
       .open(open),
       .release_rid(release_rid),
-      .halt(halt)
+      .halt(halt),
+      .contain(contain)
   );
 
   logic unused_cfg;
