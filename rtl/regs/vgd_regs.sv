@@ -1,5 +1,6 @@
 module vgd_regs
   import vgd_pkg::*;
+  import vgd_regs_pkg::*;
 #(
     parameter bit WRITE_PATH = 1'b0
 ) (
@@ -32,170 +33,12 @@ module vgd_regs
     vgd_stream_if.source  admin_sqe,
     vgd_stream_if.sink    admin_cqe,
     vgd_stats_if.regs     stats,
+    vgd_contain_if.unit   contain,
 
     output logic [NUM_GROUPS-1:0] irq_group
 );
-  localparam int unsigned SQE_WORDS = SQE_W / 32;
-  localparam int unsigned CQE_WORDS = CQE_W / 32;
   localparam int unsigned RINGS_PER_GROUP = NUM_RINGS / NUM_GROUPS;
   localparam int unsigned EVENTS = 8;
-
-  // field select, shared by the read and write decode
-  typedef enum logic [5:0] {
-    FIELD_NONE,
-    FIELD_ID,
-    FIELD_CAPS,
-    FIELD_CTRL,
-    FIELD_APERTURE_LO,
-    FIELD_APERTURE_HI,
-    FIELD_HBM_BASE_LO,
-    FIELD_HBM_BASE_HI,
-    FIELD_HBM_LIMIT_LO,
-    FIELD_HBM_LIMIT_HI,
-    FIELD_REPLAY_LIMIT,
-    FIELD_PRG_CREDITS,
-    FIELD_POWER_POLICY,
-    FIELD_IRQ_STATUS_LO,
-    FIELD_IRQ_STATUS_HI,
-    FIELD_EVENT_STATUS,
-    FIELD_STALE_CQE_COUNT,
-    FIELD_DUP_CQE_COUNT,
-    FIELD_REJECT_COUNT,
-    FIELD_REPLAY_COUNT,
-    FIELD_CONTAINED,
-    FIELD_PRG_TIMEOUT,
-    FIELD_TIMEOUT_COUNT,
-    FIELD_PRG_TIMEOUT_COUNT,
-    FIELD_RING_BASE_LO,
-    FIELD_RING_BASE_HI,
-    FIELD_RING_SIZE,
-    FIELD_RING_PASID,
-    FIELD_RING_WEIGHT,
-    FIELD_RING_CREDIT,
-    FIELD_RING_CTRL,
-    FIELD_RING_HEAD,
-    FIELD_RING_TAIL,
-    FIELD_RING_STATUS,
-    FIELD_DOORBELL,
-    FIELD_DRIVE_CTRL,
-    FIELD_DRIVE_REQUESTER,
-    FIELD_DRIVE_SQ_DB_LO,
-    FIELD_DRIVE_SQ_DB_HI,
-    FIELD_DRIVE_CQ_DB_LO,
-    FIELD_DRIVE_CQ_DB_HI,
-    FIELD_DRIVE_ASQ_DB_LO,
-    FIELD_DRIVE_ASQ_DB_HI,
-    FIELD_DRIVE_ACQ_DB_LO,
-    FIELD_DRIVE_ACQ_DB_HI,
-    FIELD_DRIVE_QUEUE,
-    FIELD_DRIVE_NS_COUNT,
-    FIELD_DRIVE_FORMAT,
-    FIELD_DRIVE_TIMEOUT,
-    FIELD_MAILBOX_SQE,
-    FIELD_MAILBOX_SUBMIT,
-    FIELD_MAILBOX_STATUS,
-    FIELD_MAILBOX_CQE
-  } field_e;
-
-  typedef struct packed {
-    field_e field;
-    logic [RING_W-1:0] ring;
-    logic [DRIVE_W-1:0] drive;
-    logic [3:0] word;
-  } decode_t;
-
-  function automatic decode_t decode(logic [LITE_ADDR_W-1:0] addr);
-    decode_t result;
-    logic [7:0] ring_offset;
-    logic [7:0] drive_offset;
-    result = '{field: FIELD_NONE, ring: addr[11:6], drive: addr[9:7], word: addr[5:2]};
-    ring_offset = {2'b00, addr[5:0]};
-    drive_offset = {1'b0, addr[6:0]};
-    if (addr[1:0] == 2'b00) begin
-      unique case (addr[15:12])
-        4'h0: begin
-          if (addr[11:8] == 4'h0) begin
-            unique case (addr)
-              REG_ID: result.field = FIELD_ID;
-              REG_CAPS: result.field = FIELD_CAPS;
-              REG_CTRL: result.field = FIELD_CTRL;
-              REG_APERTURE_LO: result.field = FIELD_APERTURE_LO;
-              REG_APERTURE_HI: result.field = FIELD_APERTURE_HI;
-              REG_HBM_BASE_LO: result.field = FIELD_HBM_BASE_LO;
-              REG_HBM_BASE_HI: result.field = FIELD_HBM_BASE_HI;
-              REG_HBM_LIMIT_LO: result.field = FIELD_HBM_LIMIT_LO;
-              REG_HBM_LIMIT_HI: result.field = FIELD_HBM_LIMIT_HI;
-              REG_REPLAY_LIMIT: result.field = FIELD_REPLAY_LIMIT;
-              REG_PRG_CREDITS: result.field = FIELD_PRG_CREDITS;
-              REG_POWER_POLICY: result.field = FIELD_POWER_POLICY;
-              REG_IRQ_STATUS_LO: result.field = FIELD_IRQ_STATUS_LO;
-              REG_IRQ_STATUS_HI: result.field = FIELD_IRQ_STATUS_HI;
-              REG_EVENT_STATUS: result.field = FIELD_EVENT_STATUS;
-              REG_STALE_CQE_COUNT: result.field = FIELD_STALE_CQE_COUNT;
-              REG_DUP_CQE_COUNT: result.field = FIELD_DUP_CQE_COUNT;
-              REG_REJECT_COUNT: result.field = FIELD_REJECT_COUNT;
-              REG_REPLAY_COUNT: result.field = FIELD_REPLAY_COUNT;
-              REG_CONTAINED: result.field = FIELD_CONTAINED;
-              REG_PRG_TIMEOUT: result.field = FIELD_PRG_TIMEOUT;
-              REG_TIMEOUT_COUNT: result.field = FIELD_TIMEOUT_COUNT;
-              REG_PRG_TIMEOUT_COUNT: result.field = FIELD_PRG_TIMEOUT_COUNT;
-              default: result.field = FIELD_NONE;
-            endcase
-          end
-        end
-        4'h1: begin
-          unique case (ring_offset)
-            RING_BASE_LO: result.field = FIELD_RING_BASE_LO;
-            RING_BASE_HI: result.field = FIELD_RING_BASE_HI;
-            RING_SIZE: result.field = FIELD_RING_SIZE;
-            RING_PASID: result.field = FIELD_RING_PASID;
-            RING_WEIGHT: result.field = FIELD_RING_WEIGHT;
-            RING_CREDIT: result.field = FIELD_RING_CREDIT;
-            RING_CTRL: result.field = FIELD_RING_CTRL;
-            RING_HEAD: result.field = FIELD_RING_HEAD;
-            RING_TAIL: result.field = FIELD_RING_TAIL;
-            RING_STATUS: result.field = FIELD_RING_STATUS;
-            default: result.field = FIELD_NONE;
-          endcase
-        end
-        4'h2: begin
-          result.ring = addr[7:2];
-          if (addr[11:8] == 4'h0) result.field = FIELD_DOORBELL;
-        end
-        4'h3: begin
-          if (addr[11:10] == 2'b00) begin
-            unique case (drive_offset)
-              DRIVE_CTRL: result.field = FIELD_DRIVE_CTRL;
-              DRIVE_REQUESTER: result.field = FIELD_DRIVE_REQUESTER;
-              DRIVE_SQ_DB_LO: result.field = FIELD_DRIVE_SQ_DB_LO;
-              DRIVE_SQ_DB_HI: result.field = FIELD_DRIVE_SQ_DB_HI;
-              DRIVE_CQ_DB_LO: result.field = FIELD_DRIVE_CQ_DB_LO;
-              DRIVE_CQ_DB_HI: result.field = FIELD_DRIVE_CQ_DB_HI;
-              DRIVE_ASQ_DB_LO: result.field = FIELD_DRIVE_ASQ_DB_LO;
-              DRIVE_ASQ_DB_HI: result.field = FIELD_DRIVE_ASQ_DB_HI;
-              DRIVE_ACQ_DB_LO: result.field = FIELD_DRIVE_ACQ_DB_LO;
-              DRIVE_ACQ_DB_HI: result.field = FIELD_DRIVE_ACQ_DB_HI;
-              DRIVE_QUEUE: result.field = FIELD_DRIVE_QUEUE;
-              DRIVE_NS_COUNT: result.field = FIELD_DRIVE_NS_COUNT;
-              DRIVE_FORMAT: result.field = FIELD_DRIVE_FORMAT;
-              DRIVE_TIMEOUT: result.field = FIELD_DRIVE_TIMEOUT;
-              default: result.field = FIELD_NONE;
-            endcase
-          end
-        end
-        4'h4: begin
-          if (addr[11:10] == 2'b00) begin
-            if (drive_offset < MAILBOX_SUBMIT) result.field = FIELD_MAILBOX_SQE;
-            else if (drive_offset == MAILBOX_SUBMIT) result.field = FIELD_MAILBOX_SUBMIT;
-            else if (drive_offset == MAILBOX_STATUS) result.field = FIELD_MAILBOX_STATUS;
-            else if (drive_offset[6:4] == MAILBOX_CQE[6:4]) result.field = FIELD_MAILBOX_CQE;
-          end
-        end
-        default: result.field = FIELD_NONE;
-      endcase
-    end
-    return result;
-  endfunction
 
   // global registers
   logic ctrl_enable;
@@ -241,12 +84,8 @@ module vgd_regs
   logic [31:0] drive_timeout[NUM_DRIVES];
 
   // mailboxes
-  logic [31:0] mailbox_sqe[NUM_DRIVES][SQE_WORDS];
-  logic [31:0] mailbox_cqe[NUM_DRIVES][CQE_WORDS];
   logic [NUM_DRIVES-1:0] mailbox_busy;
-  logic [NUM_DRIVES-1:0] mailbox_done;
-  logic admin_sqe_valid;
-  admin_sqe_t admin_sqe_data;
+  logic mailbox_pending;
 
   // write channel
   logic aw_held;
@@ -312,7 +151,7 @@ module vgd_regs
   end
 
   // a submit waits for the previous mailbox entry to leave, so the entry sent is the one written
-  assign write_wait = (write_decode.field == FIELD_MAILBOX_SUBMIT) && write_allowed && admin_sqe_valid;
+  assign write_wait = (write_decode.field == FIELD_MAILBOX_SUBMIT) && write_allowed && mailbox_pending;
   assign write_execute = aw_held && w_held && !b_valid && !write_wait;
   assign write_apply = write_execute && write_allowed && (write_strb == 4'hf);
 
@@ -511,72 +350,6 @@ module vgd_regs
     end
   end
 
-  // mailbox entries
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int d = 0; d < NUM_DRIVES; d++) begin
-        for (int w = 0; w < SQE_WORDS; w++) mailbox_sqe[d][w] <= '0;
-        for (int w = 0; w < CQE_WORDS; w++) mailbox_cqe[d][w] <= '0;
-      end
-    end else begin
-      if (write_apply && write_decode.field == FIELD_MAILBOX_SQE) begin
-        mailbox_sqe[write_drive][write_decode.word] <= write_data;
-      end
-      if (admin_cqe.valid && admin_cqe.ready) begin
-        for (int w = 0; w < CQE_WORDS; w++) begin
-          mailbox_cqe[admin_cqe.data.drive][w] <= admin_cqe.data.entry[w*32+:32];
-        end
-      end
-    end
-  end
-
-  // mailbox submit and completion
-  logic mailbox_submit;
-  logic [NUM_DRIVES-1:0] mailbox_done_clear;
-  logic [SQE_W-1:0] submit_entry;
-
-  assign mailbox_submit = write_apply && write_decode.field == FIELD_MAILBOX_SUBMIT;
-
-  always_comb begin
-    mailbox_done_clear = '0;
-    if (write_apply && write_decode.field == FIELD_MAILBOX_STATUS && write_data[1]) begin
-      mailbox_done_clear[write_drive] = 1'b1;
-    end
-    for (int w = 0; w < SQE_WORDS; w++) submit_entry[w*32+:32] = mailbox_sqe[write_drive][w];
-    submit_entry[31:16] = MAILBOX_CID;
-  end
-
-  assign admin_cqe.ready = rst_n;
-  assign admin_sqe.valid = admin_sqe_valid;
-  assign admin_sqe.data  = admin_sqe_data;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mailbox_busy <= '0;
-      mailbox_done <= '0;
-      admin_sqe_valid <= 1'b0;
-    end else begin
-      if (admin_sqe.valid && admin_sqe.ready) admin_sqe_valid <= 1'b0;
-      if (mailbox_submit) admin_sqe_valid <= 1'b1;
-      mailbox_done <= mailbox_done & ~mailbox_done_clear;
-      if (admin_cqe.valid && admin_cqe.ready) begin
-        mailbox_busy[admin_cqe.data.drive] <= 1'b0;
-        mailbox_done[admin_cqe.data.drive] <= 1'b1;
-      end
-      if (mailbox_submit) begin
-        mailbox_busy[write_drive] <= 1'b1;
-        mailbox_done[write_drive] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mailbox_submit) begin
-      admin_sqe_data.drive <= write_drive;
-      admin_sqe_data.entry <= submit_entry;
-    end
-  end
-
   // configuration outputs
   assign cfg.enable = ctrl_enable;
   assign cfg.aperture_base = aperture_base;
@@ -635,6 +408,38 @@ module vgd_regs
   assign read_ring = read_decode.ring;
   assign read_drive = read_decode.drive;
 
+  // mailboxes
+  logic [NUM_DRIVES-1:0] mailbox_abandon;
+  logic [31:0] mailbox_read_sqe;
+  logic [31:0] mailbox_read_cqe;
+  logic [1:0] mailbox_read_status;
+
+  // a mailbox command to a contained drive ends once the driver disables the drive
+  always_comb begin
+    for (int d = 0; d < NUM_DRIVES; d++) mailbox_abandon[d] = contain.contained[d] && !drive_enable[d];
+  end
+
+  vgd_regs_mailbox u_mailbox (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_drive(write_drive),
+      .write_word(write_decode.word),
+      .write_data(write_data),
+      .sqe_write(write_apply && write_decode.field == FIELD_MAILBOX_SQE),
+      .submit(write_apply && write_decode.field == FIELD_MAILBOX_SUBMIT),
+      .done_clear(write_apply && write_decode.field == FIELD_MAILBOX_STATUS && write_data[1]),
+      .abandon(mailbox_abandon),
+      .read_drive(read_drive),
+      .read_word(read_decode.word),
+      .read_sqe(mailbox_read_sqe),
+      .read_cqe(mailbox_read_cqe),
+      .read_status(mailbox_read_status),
+      .busy(mailbox_busy),
+      .pending(mailbox_pending),
+      .admin_sqe(admin_sqe),
+      .admin_cqe(admin_cqe)
+  );
+
   always_comb begin
     read_value  = '0;
     read_mapped = 1'b1;
@@ -665,7 +470,7 @@ module vgd_regs
       FIELD_PRG_TIMEOUT: read_value = prg_timeout;
       FIELD_TIMEOUT_COUNT: read_value = timeout_count;
       FIELD_PRG_TIMEOUT_COUNT: read_value = prg_timeout_count;
-      FIELD_CONTAINED: read_value = '0;
+      FIELD_CONTAINED: read_value[NUM_DRIVES-1:0] = contain.contained;
       FIELD_RING_BASE_LO: read_value[31:12] = ring_base[read_ring][31:12];
       FIELD_RING_BASE_HI: read_value = ring_base[read_ring][63:32];
       FIELD_RING_SIZE: read_value[4:0] = ring_size[read_ring];
@@ -680,7 +485,7 @@ module vgd_regs
         read_value[15:8] = ring_ctrl.halt_cause[read_ring];
         read_value[16+:CREDIT_W] = ring_ctrl.outstanding[read_ring];
       end
-      FIELD_DRIVE_CTRL: read_value[0] = drive_enable[read_drive];
+      FIELD_DRIVE_CTRL: read_value[1:0] = {contain.contained[read_drive], drive_enable[read_drive]};
       FIELD_DRIVE_REQUESTER: read_value[15:0] = drive_requester[read_drive];
       FIELD_DRIVE_SQ_DB_LO: read_value[31:2] = drive_sq_db[read_drive][31:2];
       FIELD_DRIVE_SQ_DB_HI: read_value = drive_sq_db[read_drive][63:32];
@@ -701,10 +506,10 @@ module vgd_regs
         read_value[19:16] = drive_acl[read_drive];
       end
       FIELD_DRIVE_TIMEOUT: read_value = drive_timeout[read_drive];
-      FIELD_MAILBOX_SQE: read_value = mailbox_sqe[read_drive][read_decode.word];
+      FIELD_MAILBOX_SQE: read_value = mailbox_read_sqe;
       FIELD_MAILBOX_SUBMIT: read_value = '0;
-      FIELD_MAILBOX_STATUS: read_value[1:0] = {mailbox_done[read_drive], mailbox_busy[read_drive]};
-      FIELD_MAILBOX_CQE: read_value = mailbox_cqe[read_drive][read_decode.word[1:0]];
+      FIELD_MAILBOX_STATUS: read_value[1:0] = mailbox_read_status;
+      FIELD_MAILBOX_CQE: read_value = mailbox_read_cqe;
       default: read_mapped = 1'b0;
     endcase
   end

@@ -64,8 +64,8 @@ module vgd_regs_checker
   a_quiet_in_reset :
   assert property (@(posedge clk) $past(
       !rst_n
-  ) && !rst_n && reset_edges >= 2 |-> !awready && !wready && !arready && !bvalid && !rvalid && !admin_sqe_valid && !irq_ready &&
-      !admin_cqe_ready && irq_group == '0);
+  ) && !rst_n && reset_edges >= 2 |-> !awready && !wready && !arready && !bvalid && !rvalid &&
+      !admin_sqe_valid && !irq_ready && !admin_cqe_ready && irq_group == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

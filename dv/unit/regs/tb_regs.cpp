@@ -38,6 +38,7 @@ std::vector<Reg> rw_registers() {
       {0x001c, 0xffffffff, 0, Access::kRw},          {0x0020, 0xfffff000, 0, Access::kRw},
       {0x0024, 0xffffffff, 0, Access::kRw},          {0x0028, 0x0000000f, 4, Access::kRw},
       {0x002c, 0x000003ff, 16, Access::kRw},         {0x0030, 0xffff0001, 0x01000000, Access::kRw},
+      {0x0034, 0xffffffff, 0x00100000, Access::kRw},
   };
   for (int r = 0; r < kRings; r++) {
     regs.push_back({ring_reg(r, 0x00), 0xfffff000, 0, Access::kRw});
@@ -73,6 +74,8 @@ std::vector<Reg> ro_registers(bool write_path) {
       {0x005c, 0xffffffff, 0, Access::kRo},
       {0x0060, 0xffffffff, 0, Access::kRo},
       {0x0064, 0xffffffff, 0, Access::kRo},
+      {0x0068, 0xffffffff, 0, Access::kRo},
+      {0x006c, 0xffffffff, 0, Access::kRo},
   };
   for (int d = 0; d < kDrives; d++) {
     for (int w = 0; w < 4; w++) regs.push_back({mailbox_reg(d, 0x50 + 4 * w), 0xffffffff, 0, Access::kRo});
@@ -80,7 +83,7 @@ std::vector<Reg> ro_registers(bool write_path) {
   return regs;
 }
 
-const std::vector<uint16_t> kUnmapped = {0x000c, 0x0034, 0x0038, 0x003c, 0x0048, 0x004c, 0x0068, 0x0100, 0x0ffc,
+const std::vector<uint16_t> kUnmapped = {0x000c, 0x0038, 0x003c, 0x0048, 0x004c, 0x0070, 0x0100, 0x0ffc,
                                          0x1028, 0x103c, 0x1fe8, 0x2100, 0x2ffc, 0x3038, 0x307c, 0x3400,
                                          0x3ffc, 0x4048, 0x404c, 0x4060, 0x407c, 0x4400, 0x5000, 0x8000, 0xfffc};
 
@@ -139,6 +142,7 @@ class Bench {
     top_->duplicate_cqe = 0;
     top_->reject = 0;
     top_->replay_mark = 0;
+    top_->contained = 0;
     top_->halt_event_valid = 0;
   }
 
@@ -639,6 +643,38 @@ void test_mailbox(Bench& b) {
   }
 }
 
+// contained bits read through CONTAINED and DRIVE CTRL, and disabling a contained drive ends its mailbox command
+void test_containment(Bench& b) {
+  b.reset();
+  Vtb_regs_top* top = b.top();
+  top->admin_sqe_ready = 1;
+  for (int d : {3, 5}) b.expect_write(drive_reg(d, 0x00), 1, kOkay, "drive enable");
+  for (int d : {3, 5}) b.expect_write(mailbox_reg(d, 0x40), 0, kOkay, "submit");
+  b.idle(4);
+  top->contained = 0x28;
+  b.idle(1);
+  b.expect_read(0x0064, 0x28, kOkay, "CONTAINED");
+  b.expect_read(drive_reg(3, 0x00), 0x3, kOkay, "drive 3 CTRL contained and enabled");
+  b.expect_read(drive_reg(4, 0x00), 0x0, kOkay, "drive 4 CTRL");
+  b.expect_write(drive_reg(4, 0x00), 0x2, kOkay, "CTRL contained bit write");
+  b.expect_read(drive_reg(4, 0x00), 0x0, kOkay, "CTRL contained bit is read-only");
+  b.expect_read(mailbox_reg(3, 0x44), 1, kOkay, "busy while the contained drive is enabled");
+  b.expect_write(drive_reg(3, 0x00), 0, kOkay, "drive 3 disable");
+  b.expect_read(mailbox_reg(3, 0x44), 0, kOkay, "mailbox ended without done");
+  b.expect_read(drive_reg(3, 0x00), 0x2, kOkay, "drive 3 CTRL contained and disabled");
+  b.expect_read(mailbox_reg(5, 0x44), 1, kOkay, "other mailbox still busy");
+  // a drive that is disabled but not contained keeps its mailbox command
+  b.expect_write(drive_reg(1, 0x00), 1, kOkay, "drive 1 enable");
+  b.expect_write(mailbox_reg(1, 0x40), 0, kOkay, "submit drive 1");
+  b.expect_write(drive_reg(1, 0x00), 0, kOkay, "drive 1 disable");
+  b.expect_read(mailbox_reg(1, 0x44), 1, kOkay, "uncontained mailbox still busy");
+  top->contained = 0;
+  b.idle(1);
+  b.expect_read(0x0064, 0, kOkay, "CONTAINED released");
+  b.expect_write(mailbox_reg(3, 0x40), 0, kOkay, "submit after release");
+  b.expect_read(mailbox_reg(3, 0x44), 1, kOkay, "busy after release");
+}
+
 void test_channel_order(Bench& b) {
   b.reset();
   Model m = reset_model();
@@ -787,6 +823,7 @@ int main(int argc, char** argv) {
       {"irq_group", test_irq_group},
       {"ring_control", test_ring_control},
       {"mailbox", test_mailbox},
+      {"containment", test_containment},
       {"channel_order", test_channel_order},
       {"backpressure", test_backpressure},
       {"reset_mid_access", test_reset_mid_access},

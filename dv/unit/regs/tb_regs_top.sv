@@ -51,27 +51,29 @@ module tb_regs_top
     input  logic                  halt_event_valid,
     input  logic [    RING_W-1:0] halt_event_ring,
 
-    input  logic               irq_valid,
-    output logic               irq_ready,
-    input  logic [ RING_W-1:0] irq_ring,
-    output logic               admin_sqe_valid,
-    input  logic               admin_sqe_ready,
-    output logic [DRIVE_W-1:0] admin_sqe_drive,
-    output logic [  SQE_W-1:0] admin_sqe_entry,
-    input  logic               admin_cqe_valid,
-    output logic               admin_cqe_ready,
-    input  logic [DRIVE_W-1:0] admin_cqe_drive,
-    input  logic [  CQE_W-1:0] admin_cqe_entry,
-    input  logic               stale_cqe,
-    input  logic               duplicate_cqe,
-    input  logic               reject,
-    input  logic               replay_mark,
+    input  logic                  irq_valid,
+    output logic                  irq_ready,
+    input  logic [    RING_W-1:0] irq_ring,
+    output logic                  admin_sqe_valid,
+    input  logic                  admin_sqe_ready,
+    output logic [   DRIVE_W-1:0] admin_sqe_drive,
+    output logic [     SQE_W-1:0] admin_sqe_entry,
+    input  logic                  admin_cqe_valid,
+    output logic                  admin_cqe_ready,
+    input  logic [   DRIVE_W-1:0] admin_cqe_drive,
+    input  logic [     CQE_W-1:0] admin_cqe_entry,
+    input  logic                  stale_cqe,
+    input  logic                  duplicate_cqe,
+    input  logic                  reject,
+    input  logic                  replay_mark,
+    input  logic [NUM_DRIVES-1:0] contained,
 
     output logic [NUM_GROUPS-1:0] irq_group
 );
   vgd_cfg_if cfg ();
   vgd_ring_ctrl_if ring_ctrl ();
   vgd_stats_if stats ();
+  vgd_contain_if contain ();
   vgd_stream_if #(.T(logic [RING_W-1:0])) irq ();
   vgd_stream_if #(.T(admin_sqe_t)) admin_sqe ();
   vgd_stream_if #(.T(admin_cqe_t)) admin_cqe ();
@@ -118,6 +120,7 @@ module tb_regs_top
   assign stats.duplicate_cqe = duplicate_cqe;
   assign stats.reject = reject;
   assign stats.replay_mark = replay_mark;
+  assign contain.contained = contained;
 
   vgd_regs #(
       .WRITE_PATH(WRITE_PATH)
@@ -149,6 +152,7 @@ module tb_regs_top
       .admin_sqe(admin_sqe),
       .admin_cqe(admin_cqe),
       .stats(stats),
+      .contain(contain),
       .irq_group(irq_group)
   );
 endmodule
