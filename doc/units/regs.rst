@@ -114,19 +114,26 @@ dwords. One output register feeds ``admin_sqe``.
 2. ``admin_sqe.valid`` stays high until the submission engine accepts the entry.
 3. An ``admin_cqe`` transfer (always accepted out of reset) copies the entry into
    the drive's CQE dwords, clears busy and sets done.
+4. While a drive is contained and its CTRL enable is low, its busy flag is
+   cleared and done is left unchanged, so a command that the contained drive
+   will never answer ends when the driver disables the drive.
 
 Only one entry can wait in the output register. A SUBMIT to another idle mailbox
 while it is occupied is held, with its B response delayed, until the register
 empties. This keeps the sent entry equal to the one written without a second copy
 of each mailbox.
 
+The mailboxes sit in their own module, ``vgd_regs_mailbox``, and the field
+codes and address decoder in the package ``vgd_regs_pkg``. The entry leaves on
+``admin_sqe`` to the recovery unit, which merges it with Aborts.
+
 Configuration outputs
 ---------------------
 
 ``vgd_cfg_if`` is driven straight from the flops. Ring WEIGHT is passed as
 written, and the ring front end treats zero as one. SIZE is passed as written,
-and the ring front end clamps it to 3..15. CONTAINED and drive CTRL[1] read zero
-because recovery is not built.
+and the ring front end clamps it to 3..15. CONTAINED and drive CTRL[1] read the
+recovery unit's ``contain.contained`` bits directly.
 
 Assertions
 ----------
@@ -152,7 +159,7 @@ Unit testbench
 --------------
 
 ``dv/unit/regs/run.sh`` builds the unit with its checker under Verilator and runs
-eleven tests on fixed seeds. Expected values come from a table of the register
+twelve tests on fixed seeds. Expected values come from a table of the register
 map written from the interface specification and from a model of the
 configuration fields, not from the RTL.
 
@@ -173,6 +180,10 @@ ring_control           HEAD, TAIL, STATUS and doorbell reads, doorbell, head-wri
 mailbox                SQE round trip with CID replacement, busy, SUBMIT refused
                        while busy, CQE capture, done W1C, two back-to-back
                        submits
+containment            CONTAINED and CTRL[1] follow ``contain``, CTRL[1] is
+                       read-only, disabling a contained drive ends its mailbox
+                       command with done clear, a disabled drive that is not
+                       contained keeps its command
 channel_order          AW before W, W before AW, same cycle
 backpressure           random B and R ready delays on random registers
 reset_mid_access       reset with AW held and R pending, an access in the first

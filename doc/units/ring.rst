@@ -117,8 +117,8 @@ every descriptor already in the pipeline, so the pipeline never stalls.
 Stage        Work
 ============ ================================================================
 P1           buffer row read, half select
-P2           ring PASID and interrupt enable, drive enable, NS_COUNT and LBA
-             size of the descriptor's drive
+P2           ring PASID and interrupt enable, drive enable, contained bit,
+             NS_COUNT and LBA size of the descriptor's drive
 P3           validation checks and their priority
 accept       consume, mark invalid, or halt
 ============ ================================================================
@@ -134,6 +134,7 @@ Order Result       Check
                    non-zero
 3     OPCODE       opcode is not READ (nor WRITE in the read-write build)
 4     DRIVE        ssd >= 8 or the drive is disabled
+4a    (contained)  the drive is contained: status DRIVE_CONTAINED, detail 0
 5     NSID         nsid is 0 or above NS_COUNT
 6     PASID        pasid differs from the ring's PASID
 7     DST_ALIGN    dst_va not a multiple of 2^lba_shift
@@ -149,6 +150,11 @@ The open carries the ring's PASID rather than the descriptor's, so a record is
 never written into another address space. ``irq`` is flags[0] and the ring's
 interrupt enable, for invalid descriptors too. An invalid descriptor gets status
 INVALID with ``immediate`` set and is not sent to the splitter.
+
+A descriptor that passes the first four checks on a drive whose bit in
+``contain.contained`` is set is completed the same way, with status
+DRIVE_CONTAINED and detail 0, and the later checks are not applied to it. The
+drive is never accessed for it.
 
 Rewind
 ------
@@ -245,6 +251,9 @@ basic_flow                  four rings, batches of 1 to 32
 init_window                 doorbell during RID initialization
 validation                  31 edited descriptors reaching every detail code,
                             priority between checks and boundary values
+contained_drive             11 descriptors on contained, disabled and other
+                            drives, with reserved, opcode, NSID, PASID and
+                            alignment errors, six expected DRIVE_CONTAINED
 cpl_align_halt              three misaligned cpl_va, fixed and cleared
 fetch_error                 15% of reads with an error beat
 cpl_halt                    completion-engine halts, one on a halted ring

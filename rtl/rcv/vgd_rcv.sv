@@ -59,26 +59,25 @@ module vgd_rcv
   logic [NUM_TAGS-1:0] placed;
   logic [NUM_TAGS-1:0] cancelled;
 
-  // scan pipeline
+  // scan pipeline: memory read, row register, three compare stages, action
+  localparam int unsigned SCAN_DEPTH = 5;
+  localparam int unsigned ROW_DEPTH = SCAN_DEPTH - 1;
+  localparam int unsigned ACT = SCAN_DEPTH - 1;
+
   logic [TAG_W-1:0] scan_tag;
-  logic s1_valid;
-  logic [TAG_W-1:0] s1_tag;
-  logic s1_fresh;
-  issue_t s1_issue;
-  logic [TIME_W-1:0] s1_abort_stamp;
-  logic [31:0] s1_timeout;
-  logic [TIME_W-1:0] s1_command_age;
-  logic [TIME_W-1:0] s1_abort_age;
+  logic [SCAN_DEPTH-1:0] stage_valid;
+  logic [SCAN_DEPTH-1:0] stage_fresh;
+  logic [TAG_W-1:0] stage_tag[SCAN_DEPTH];
+  logic [DRIVE_W-1:0] row_drive[ROW_DEPTH];
+  logic [GEN_W-1:0] row_generation[ROW_DEPTH];
+  logic [ROW_DEPTH-1:0] row_timeout_on;
+  logic [TIME_W-1:0] row_stamp;
+  logic [TIME_W-1:0] row_abort_stamp;
+  logic [31:0] row_timeout;
 
-  logic s2_valid;
-  logic [TAG_W-1:0] s2_tag;
-  logic s2_fresh;
-  logic [DRIVE_W-1:0] s2_drive;
-  logic [GEN_W-1:0] s2_generation;
-  logic s2_timeout_on;
-  logic s2_command_aged;
-  logic s2_abort_aged;
-
+  issue_t read_issue;
+  logic [TIME_W-1:0] read_abort_stamp;
+  logic [31:0] read_timeout;
   issue_t command_issue;
 
   assign command_issue = '{drive: command_data.drive, generation: command_data.generation, stamp: now};
@@ -93,9 +92,10 @@ module vgd_rcv
       .write_data(command_issue),
       .read(1'b1),
       .read_addr(scan_tag),
-      .read_data(s1_issue)
+      .read_data(read_issue)
   );
 
+  logic [TAG_W-1:0] act_tag;
   logic place_fire;
 
   vgd_ram_1r1w #(
@@ -104,21 +104,46 @@ module vgd_rcv
   ) u_abort_stamp (
       .clk(clk),
       .write(place_fire),
-      .write_addr(s2_tag),
+      .write_addr(act_tag),
       .write_data(now),
       .read(1'b1),
       .read_addr(scan_tag),
-      .read_data(s1_abort_stamp)
+      .read_data(read_abort_stamp)
   );
 
-  assign s1_timeout = cfg.drive[s1_issue.drive].timeout;
-  assign s1_command_age = now - s1_issue.stamp;
-  assign s1_abort_age = now - s1_abort_stamp;
+  assign read_timeout = cfg.drive[read_issue.drive].timeout;
 
-  // stage 2 actions
-  logic s2_fresh_now;
-  logic s2_active;
-  logic s2_contained;
+  logic act_command_aged;
+  logic act_abort_aged;
+
+  vgd_rcv_age #(
+      .TIME_W(TIME_W)
+  ) u_command_age (
+      .clk  (clk),
+      .now  (now),
+      .stamp(row_stamp),
+      .limit(row_timeout),
+      .aged (act_command_aged)
+  );
+
+  vgd_rcv_age #(
+      .TIME_W(TIME_W)
+  ) u_abort_age (
+      .clk  (clk),
+      .now  (now),
+      .stamp(row_abort_stamp),
+      .limit(row_timeout),
+      .aged (act_abort_aged)
+  );
+
+  // actions
+  logic act_valid;
+  logic [DRIVE_W-1:0] act_drive;
+  logic [GEN_W-1:0] act_generation;
+  logic act_timeout_on;
+  logic act_fresh;
+  logic act_active;
+  logic act_contained;
   logic want_cancel;
   logic want_timeout;
   logic want_place;
@@ -131,50 +156,60 @@ module vgd_rcv
   logic place_ready;
   logic lap_end;
 
-  assign s2_fresh_now = s2_fresh || (command_fire && command_data.tag == s2_tag);
-  assign s2_active = s2_valid && !s2_fresh_now && armed[s2_tag] && !(seen_fire && seen_tag == s2_tag) &&
-      !(free_fire && free_tag == s2_tag);
-  assign s2_contained = contained[s2_drive];
-  assign want_cancel = s2_active && s2_contained && !cancelled[s2_tag];
-  assign want_timeout = s2_active && !s2_contained && s2_timeout_on && s2_command_aged && !aborted[s2_tag];
-  assign want_place = s2_active && !s2_contained && (aborted[s2_tag] || want_timeout) && !placed[s2_tag];
-  assign want_contain = s2_active && !s2_contained && s2_timeout_on && placed[s2_tag] && s2_abort_aged;
+  assign act_valid = stage_valid[ACT];
+  assign act_tag = stage_tag[ACT];
+  assign act_drive = row_drive[ROW_DEPTH-1];
+  assign act_generation = row_generation[ROW_DEPTH-1];
+  assign act_timeout_on = row_timeout_on[ROW_DEPTH-1];
+  assign act_fresh = stage_fresh[ACT] || (command_fire && command_data.tag == act_tag);
+  assign act_active = act_valid && !act_fresh && armed[act_tag] && !(seen_fire && seen_tag == act_tag) &&
+      !(free_fire && free_tag == act_tag);
+  assign act_contained = contained[act_drive];
+  assign want_cancel = act_active && act_contained && !cancelled[act_tag];
+  assign want_timeout = act_active && !act_contained && act_timeout_on && act_command_aged && !aborted[act_tag];
+  assign want_place = act_active && !act_contained && (aborted[act_tag] || want_timeout) && !placed[act_tag];
+  assign want_contain = act_active && !act_contained && act_timeout_on && placed[act_tag] && act_abort_aged;
 
   // a full event queue replays the tag rather than dropping its event
   assign stall = (want_cancel && !recovery_room) || (want_timeout && !(recovery_room && mark_room));
   assign do_cancel = want_cancel && !stall;
   assign do_timeout = want_timeout && !stall;
   assign place_fire = want_place && !stall && place_ready;
-  assign lap_end = s2_valid && !stall && (s2_tag == TAG_W'(NUM_TAGS - 1));
+  assign lap_end = act_valid && !stall && (act_tag == TAG_W'(NUM_TAGS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan_tag <= '0;
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
+      stage_valid <= '0;
     end else if (stall) begin
-      scan_tag <= s2_tag;
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
+      scan_tag <= act_tag;
+      stage_valid <= '0;
     end else begin
       scan_tag <= scan_tag + 1'b1;
-      s1_valid <= 1'b1;
-      s2_valid <= s1_valid;
+      stage_valid <= {stage_valid[SCAN_DEPTH-2:0], 1'b1};
     end
   end
 
   // a command written while its row is in flight leaves stale data in the stage
   always_ff @(posedge clk) begin
-    s1_tag <= scan_tag;
-    s1_fresh <= command_fire && command_data.tag == scan_tag;
+    stage_tag[0]   <= scan_tag;
+    stage_fresh[0] <= command_fire && command_data.tag == scan_tag;
+    for (int s = 1; s < SCAN_DEPTH; s++) begin
+      stage_tag[s]   <= stage_tag[s-1];
+      stage_fresh[s] <= stage_fresh[s-1] || (command_fire && command_data.tag == stage_tag[s-1]);
+    end
 
-    s2_tag <= s1_tag;
-    s2_fresh <= s1_fresh || (command_fire && command_data.tag == s1_tag);
-    s2_drive <= s1_issue.drive;
-    s2_generation <= s1_issue.generation;
-    s2_timeout_on <= s1_timeout != '0;
-    s2_command_aged <= s1_command_age >= TIME_W'(s1_timeout);
-    s2_abort_aged <= s1_abort_age >= TIME_W'(s1_timeout);
+    row_drive[0] <= read_issue.drive;
+    row_generation[0] <= read_issue.generation;
+    row_timeout_on[0] <= read_timeout != '0;
+    for (int r = 1; r < ROW_DEPTH; r++) begin
+      row_drive[r] <= row_drive[r-1];
+      row_generation[r] <= row_generation[r-1];
+      row_timeout_on[r] <= row_timeout_on[r-1];
+    end
+    row_stamp <= read_issue.stamp;
+    row_abort_stamp <= read_abort_stamp;
+    row_timeout <= read_timeout;
   end
 
   // tag flags
@@ -186,9 +221,9 @@ module vgd_rcv
       placed <= '0;
       cancelled <= '0;
     end else begin
-      if (do_timeout) aborted[s2_tag] <= 1'b1;
-      if (place_fire) placed[s2_tag] <= 1'b1;
-      if (do_cancel) cancelled[s2_tag] <= 1'b1;
+      if (do_timeout) aborted[act_tag] <= 1'b1;
+      if (place_fire) placed[act_tag] <= 1'b1;
+      if (do_cancel) cancelled[act_tag] <= 1'b1;
       if (seen_fire) armed[seen_tag] <= 1'b0;
       if (free_fire) begin
         armed[free_tag] <= 1'b0;
@@ -210,8 +245,8 @@ module vgd_rcv
   logic [EVENT_COUNT_W-1:0] recovery_count;
   logic [EVENT_COUNT_W-1:0] mark_count;
 
-  assign recovery_entry = '{tag: s2_tag, generation: s2_generation, cancel: do_cancel};
-  assign mark_entry = '{generation: s2_generation, tag: s2_tag};
+  assign recovery_entry = '{tag: act_tag, generation: act_generation, cancel: do_cancel};
+  assign mark_entry = '{generation: act_generation, tag: act_tag};
 
   vgd_fifo #(
       .WIDTH($bits(recovery_event_t)),
@@ -260,9 +295,9 @@ module vgd_rcv
       .contain_clear(contain_clear),
       .place_valid(want_place && !stall),
       .place_ready(place_ready),
-      .place_drive(s2_drive),
-      .place_tag(s2_tag),
-      .place_cid('{generation: s2_generation, tag: s2_tag}),
+      .place_drive(act_drive),
+      .place_tag(act_tag),
+      .place_cid('{generation: act_generation, tag: act_tag}),
       .abort_cqe(abort_cqe),
       .mailbox_sqe(mailbox_sqe),
       .admin_sqe(admin_sqe),
@@ -276,11 +311,11 @@ module vgd_rcv
 
   always_comb begin
     contain_set = slot_contain;
-    if (want_contain) contain_set[s2_drive] = 1'b1;
+    if (want_contain) contain_set[act_drive] = 1'b1;
 
     drive_busy = '0;
     for (int d = 0; d < NUM_DRIVES; d++) drive_busy[d] = cfg.drive[d].enable;
-    if (s2_valid && live[s2_tag]) drive_busy[s2_drive] = 1'b1;
+    if (act_valid && live[act_tag]) drive_busy[act_drive] = 1'b1;
     if (command_fire) drive_busy[command_data.drive] = 1'b1;
 
     contain_clear = lap_end ? (contained & lap_clean & ~drive_busy) : '0;

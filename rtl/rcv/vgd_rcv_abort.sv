@@ -44,6 +44,7 @@ module vgd_rcv_abort
   logic [ABORTS_MAX-1:0] slot_busy[NUM_DRIVES];
   logic [TAG_W-1:0] slot_tag[NUM_DRIVES][ABORTS_MAX];
   logic [TIME_W-1:0] slot_stamp[NUM_DRIVES][ABORTS_MAX];
+  logic [1:0] slot_round[NUM_DRIVES][ABORTS_MAX];
 
   function automatic logic [SLOT_COUNT_W-1:0] slot_limit(logic [3:0] acl);
     if (acl >= 4'(ABORTS_MAX - 1)) slot_limit = SLOT_COUNT_W'(ABORTS_MAX);
@@ -135,43 +136,78 @@ module vgd_rcv_abort
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int d = 0; d < NUM_DRIVES; d++) begin
+        for (int k = 0; k < ABORTS_MAX; k++) slot_round[d][k] <= '0;
+      end
+    end else if (place_fire) begin
+      slot_round[place_drive][place_slot] <= slot_round[place_drive][place_slot] + 1'b1;
+    end
+  end
+
   // slot timeout scan, one slot per cycle
+  localparam int unsigned CHECK_DEPTH = 3;
+
   logic [SCAN_W-1:0] scan_slot;
   logic [DRIVE_W-1:0] scan_drive;
   logic [SLOT_INDEX_W-1:0] scan_index;
-  logic [31:0] scan_timeout;
-  logic scan_aged;
-  logic check_valid;
-  logic [DRIVE_W-1:0] check_drive;
-  logic [SLOT_INDEX_W-1:0] check_index;
+  logic row_valid;
+  logic [TIME_W-1:0] row_stamp;
+  logic [31:0] row_timeout;
+  logic [CHECK_DEPTH-1:0] check_valid;
+  logic [SCAN_W-1:0] check_slot[CHECK_DEPTH+1];
+  logic [1:0] check_round[CHECK_DEPTH+1];
+  logic check_aged;
+  logic [DRIVE_W-1:0] last_drive;
+  logic [SLOT_INDEX_W-1:0] last_index;
 
   assign scan_drive = scan_slot[SCAN_W-1:SLOT_INDEX_W];
   assign scan_index = scan_slot[SLOT_INDEX_W-1:0];
-  assign scan_timeout = cfg.drive[scan_drive].timeout;
-  assign scan_aged = slot_busy[scan_drive][scan_index] && (scan_timeout != '0) &&
-      ((now - slot_stamp[scan_drive][scan_index]) >= TIME_W'(scan_timeout));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan_slot   <= '0;
-      check_valid <= 1'b0;
+      row_valid   <= 1'b0;
+      check_valid <= '0;
     end else begin
       scan_slot   <= scan_slot + 1'b1;
-      check_valid <= scan_aged;
+      row_valid   <= slot_busy[scan_drive][scan_index] && (cfg.drive[scan_drive].timeout != '0);
+      check_valid <= {check_valid[CHECK_DEPTH-2:0], row_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    check_drive <= scan_drive;
-    check_index <= scan_index;
+    row_stamp <= slot_stamp[scan_drive][scan_index];
+    row_timeout <= cfg.drive[scan_drive].timeout;
+    check_slot[0] <= {scan_drive, scan_index};
+    check_round[0] <= slot_round[scan_drive][scan_index];
+    for (int c = 1; c <= CHECK_DEPTH; c++) begin
+      check_slot[c]  <= check_slot[c-1];
+      check_round[c] <= check_round[c-1];
+    end
   end
 
-  // a slot freed since the check cannot be retaken yet, so its busy bit is enough to confirm it
+  vgd_rcv_age #(
+      .TIME_W(TIME_W)
+  ) u_slot_age (
+      .clk  (clk),
+      .now  (now),
+      .stamp(row_stamp),
+      .limit(row_timeout),
+      .aged (check_aged)
+  );
+
+  // the round count tells a slot retaken during the check from the one that was read
+  assign last_drive = check_slot[CHECK_DEPTH][SCAN_W-1:SLOT_INDEX_W];
+  assign last_index = check_slot[CHECK_DEPTH][SLOT_INDEX_W-1:0];
+
   always_comb begin
     slot_contain = '0;
-    if (check_valid && slot_busy[check_drive][check_index] && !contained[check_drive] &&
-        !contain_clear[check_drive]) begin
-      slot_contain[check_drive] = 1'b1;
+    if (check_valid[CHECK_DEPTH-1] && check_aged && slot_busy[last_drive][last_index] &&
+        slot_round[last_drive][last_index] == check_round[CHECK_DEPTH] && !contained[last_drive] &&
+        !contain_clear[last_drive]) begin
+      slot_contain[last_drive] = 1'b1;
     end
   end
 
