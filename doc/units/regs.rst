@@ -183,7 +183,9 @@ mailbox                SQE round trip with CID replacement, busy, SUBMIT refused
 containment            CONTAINED and CTRL[1] follow ``contain``, CTRL[1] is
                        read-only, disabling a contained drive ends its mailbox
                        command with done clear, a disabled drive that is not
-                       contained keeps its command
+                       contained keeps its command, TIMEOUT_COUNT,
+                       STALE_CQE_COUNT and EVENT_STATUS[0], [6] and [7] from
+                       the recovery pulses
 channel_order          AW before W, W before AW, same cycle
 backpressure           random B and R ready delays on random registers
 reset_mid_access       reset with AW held and R pending, an access in the first

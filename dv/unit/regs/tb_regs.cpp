@@ -143,6 +143,9 @@ class Bench {
     top_->reject = 0;
     top_->replay_mark = 0;
     top_->contained = 0;
+    top_->timeout = 0;
+    top_->contained_event = 0;
+    top_->stale_admin = 0;
     top_->halt_event_valid = 0;
   }
 
@@ -671,6 +674,30 @@ void test_containment(Bench& b) {
   top->contained = 0;
   b.idle(1);
   b.expect_read(0x0064, 0, kOkay, "CONTAINED released");
+
+  // recovery pulses: timeouts and stale Abort completions are counted, containment sets its event bit
+  const int timeouts = 5;
+  const int stale = 3;
+  for (int i = 0; i < timeouts; i++) {
+    top->timeout = 1;
+    top->stale_admin = i < stale;
+    b.step();
+    top->timeout = 0;
+    top->stale_admin = 0;
+    b.step();
+  }
+  b.idle(2);
+  b.expect_read(0x0050, 0x41, kOkay, "timeout and stale event bits");
+  b.expect_read(0x0068, timeouts, kOkay, "TIMEOUT_COUNT");
+  b.expect_read(0x0054, stale, kOkay, "stale admin completions in STALE_CQE_COUNT");
+  top->contained_event = 1;
+  b.step();
+  top->contained_event = 0;
+  b.idle(2);
+  b.expect_read(0x0050, 0xc1, kOkay, "contained event bit");
+  b.expect_write(0x0050, 0xc0, kOkay, "recovery event w1c");
+  b.expect_read(0x0050, 0x01, kOkay, "recovery events cleared");
+  b.expect_read(0x0068, timeouts, kOkay, "TIMEOUT_COUNT kept by w1c");
   b.expect_write(mailbox_reg(3, 0x40), 0, kOkay, "submit after release");
   b.expect_read(mailbox_reg(3, 0x44), 1, kOkay, "busy after release");
 }

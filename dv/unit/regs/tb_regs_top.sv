@@ -67,6 +67,9 @@ module tb_regs_top
     input  logic                  reject,
     input  logic                  replay_mark,
     input  logic [NUM_DRIVES-1:0] contained,
+    input  logic                  timeout,
+    input  logic                  contained_event,
+    input  logic                  stale_admin,
 
     output logic [NUM_GROUPS-1:0] irq_group
 );
@@ -121,6 +124,11 @@ module tb_regs_top
   assign stats.reject = reject;
   assign stats.replay_mark = replay_mark;
   assign contain.contained = contained;
+  assign stats.timeout = timeout;
+  assign stats.contained = contained_event;
+  assign stats.stale_admin = stale_admin;
+  assign stats.prg_timeout = 1'b0;
+  assign stats.prg_drop = 1'b0;
 
   vgd_regs #(
       .WRITE_PATH(WRITE_PATH)
