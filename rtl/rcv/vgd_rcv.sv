@@ -348,5 +348,5 @@ module vgd_rcv
 
   logic unused_rcv;
   assign unused_rcv = ^{recovery_count, mark_count, command_data.opcode, command_data.nsid, command_data.slba,
-      command_data.nlb, command_data.offset, command_data.length, live};
+      command_data.nlb, command_data.offset, command_data.length};
 endmodule

@@ -60,6 +60,8 @@ module vgd_rcv_abort
   logic [ABORTS_MAX-1:0] place_busy;
   logic [SLOT_INDEX_W-1:0] place_slot;
   logic place_duplicate;
+  logic [SLOT_COUNT_W-1:0] place_count;
+  logic [SLOT_COUNT_W-1:0] place_limit;
   logic queue_room;
   logic place_fire;
 
@@ -77,12 +79,10 @@ module vgd_rcv_abort
   end
 
   // an Abort still outstanding for the same CID blocks a second one until it completes
-  assign place_ready = queue_room && !place_duplicate && (slot_count(
-      place_busy
-  ) < slot_limit(
-      cfg.drive[place_drive].acl
-  ));
-  assign place_fire = place_valid && place_ready;
+  assign place_count = slot_count(place_busy);
+  assign place_limit = slot_limit(cfg.drive[place_drive].acl);
+  assign place_ready = queue_room && !place_duplicate && (place_count < place_limit);
+  assign place_fire  = place_valid && place_ready;
 
   // abort completions
   admin_cqe_t cqe;

@@ -636,20 +636,21 @@ void test_timeout_window(Bench& b) {
     if (b.tags[tag].live && b.tags[tag].drive == 7 && b.tags[tag].timed_out) b.fail("timeout with TIMEOUT zero");
 }
 
-// CQEs that arrive just before the timeout must never lead to an Abort
+// CQEs spread over the whole detection window, so some land in the cycle their tag is checked
 void test_cqe_race(Bench& b) {
   for (int d = 0; d < kDrives; d++) {
-    b.timeout[d] = 1500;
-    b.behaviour[d].answer_min = 1400;
-    b.behaviour[d].answer_max = 1600;
+    b.timeout[d] = 1000;
+    b.behaviour[d].answer_min = 1000;
+    b.behaviour[d].answer_max = 2100;
   }
-  b.p_command = 0.2;
+  b.p_command = 0.4;
+  b.p_command_ready = 1.0;
   b.reset();
-  b.run(30000);
+  b.run(60000);
   b.traffic = false;
   b.run(5000);
   b.finish();
-  require(b, b.timeouts > 20, "timeouts near the CQE");
+  require(b, b.timeouts > 1000, "timeouts near the CQE");
 }
 
 // a drive that never answers commands and answers Aborts late fills its Abort slots
