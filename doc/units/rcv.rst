@@ -173,26 +173,27 @@ checks the following from its own model:
 * every mailbox entry, in order and unchanged;
 * that every timeout has its abort mark and every Abort its timeout.
 
-===================== ====================================================================
-Test                  Content
-===================== ====================================================================
-rcv_timeout_window    eight drives, TIMEOUT 2,000 to 5,500 or zero, 30% of commands never
-                      answered
-rcv_cqe_race          CQEs arriving around the TIMEOUT
-rcv_abort_limit       drives that never answer commands and answer Aborts late, ACL 0 to 7,
-                      each drive's limit must be reached
-rcv_containment       an Abort never answered, an Abort answered without the CQE and a
-                      stopped drive, with five healthy drives
-rcv_reenable          contain, disable, drain, release and enable a drive, which then
-                      times out normally
-rcv_release_waits     the release waits for tag frees that come 9,000 cycles late
-rcv_stale             random Abort completions with CIDs in and out of the Abort range
-rcv_mailbox_merge     mailbox entries and Aborts with the admin SQ ready half the time
-rcv_backpressure      recovery and abort_mark ready 30% of the time, window relaxed to
-                      TIMEOUT + 2,200
-rcv_reset_mid_recovery reset with Aborts outstanding, then a command in the first cycle
-                      after reset that must time out
-===================== ====================================================================
+======================= ====================================================================
+Test                    Content
+======================= ====================================================================
+rcv_timeout_window      eight drives, TIMEOUT 2,000 to 5,500 or zero, 30% of commands never
+                        answered
+rcv_cqe_race            CQEs spread from TIMEOUT to TIMEOUT + 1,100, so some arrive in the
+                        cycle their tag is checked
+rcv_abort_limit         drives that never answer commands and answer Aborts late, ACL 0 to 7,
+                        each drive's limit must be reached
+rcv_containment         an Abort never answered, an Abort answered without the CQE and a
+                        stopped drive, with five healthy drives
+rcv_reenable            contain, disable, drain, release and enable a drive, which then
+                        times out normally
+rcv_release_waits       the release waits for tag frees that come 9,000 cycles late
+rcv_stale               random Abort completions with CIDs in and out of the Abort range
+rcv_mailbox_merge       mailbox entries and Aborts with the admin SQ ready half the time
+rcv_backpressure        recovery and abort_mark ready 30% of the time, window relaxed to
+                        TIMEOUT + 2,200
+rcv_reset_mid_recovery  reset with Aborts outstanding, then a command in the first cycle
+                        after reset that must time out
+======================= ====================================================================
 
 Limitations
 -----------

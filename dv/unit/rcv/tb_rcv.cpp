@@ -3,7 +3,6 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <deque>
 #include <functional>
 #include <map>
@@ -76,11 +75,6 @@ struct Outstanding {
   int tag;
   uint64_t placed;
   int generation;
-};
-
-struct Pending {
-  uint64_t at;
-  std::function<void()> action;
 };
 
 class Bench {
@@ -428,16 +422,7 @@ class Bench {
       any = true;
     }
     if (rose) {
-      if (!any || oldest + 8 < timeout[d]) {
-        if (getenv("RCV_DEBUG")) {
-          std::printf("drive %d outstanding %zu oldest %llu\n", d, outstanding[d].size(), (unsigned long long)oldest);
-          for (auto& kv : abort_times[d])
-            std::printf("  abort tag %d at %llu gen %d live %d seen %d tgen %d\n", kv.first,
-                        (unsigned long long)kv.second.first, kv.second.second, tags[kv.first].live, tags[kv.first].seen,
-                        tags[kv.first].generation);
-        }
-        return fail("drive contained before any containment condition");
-      }
+      if (!any || oldest + 8 < timeout[d]) return fail("drive contained before any containment condition");
     } else if (!contained[d] && enable[d] && timeout[d] != 0 && any && oldest > timeout[d] + kWindow + 64) {
       fail("drive not contained after its condition held");
     }
@@ -593,7 +578,7 @@ class Bench {
     for (uint64_t i = 0; i < cycles && failure.empty(); i++) step();
   }
 
-  // every timeout has its mark and its Abort unless the drive was contained first
+  // every timeout has its mark, and every Abort its timeout
   void finish() {
     if (!failure.empty()) return;
     if (!waiting_marks.empty()) fail("timeout without its abort mark");
