@@ -19,5 +19,19 @@ bind vgd_regs vgd_regs_checker u_checker (
     .admin_sqe_data(admin_sqe.data),
     .irq_ready(irq.ready),
     .admin_cqe_ready(admin_cqe.ready),
-    .irq_group(irq_group)
+    .irq_group(irq_group),
+    .contained(contain.contained),
+    .drive_enable({
+      drive_enable[7],
+      drive_enable[6],
+      drive_enable[5],
+      drive_enable[4],
+      drive_enable[3],
+      drive_enable[2],
+      drive_enable[1],
+      drive_enable[0]
+    }),
+    .mailbox_busy(mailbox_busy),
+    .mailbox_submit(u_mailbox.submit),
+    .mailbox_drive(u_mailbox.write_drive)
 );
