@@ -153,6 +153,8 @@ a_r_after_ar          R only after AR was accepted
 a_no_second_aw        no second AW while a write is held
 a_no_second_ar        no second AR while a read is held
 a_quiet_in_reset      every ready and valid output and ``irq_group`` low in reset
+a_mailbox_abandon     a mailbox of a contained, disabled drive is not busy in the
+                      next cycle unless it was just submitted
 ===================== ==========================================================
 
 Unit testbench
