@@ -110,8 +110,9 @@ others     zero
 ========== ================================================================
 
 A queued Abort whose drive has been contained meanwhile is dropped. The
-mailbox entries and the Aborts take turns for one output register, which loads
-whenever it is empty or being taken.
+mailbox entries and the Aborts take turns for a two-entry output queue. Its
+room depends only on its own count, because the submission engine's ready
+depends on the drive of the entry it is offered.
 
 A second scan visits one slot per cycle and contains the drive when a busy
 slot is older than the drive's TIMEOUT. Its age is compared over the same three
@@ -200,9 +201,10 @@ Limitations
 
 * With the recovery or abort-mark sink slow, the scan stalls and the detection
   window can be exceeded. The backpressure test checks the relaxed window only.
-* An Abort already in the output register when its drive is disabled waits for
+* An Abort already in the output queue when its drive is disabled waits for
   the submission engine, which holds ready low for a disabled drive. It blocks
-  mailbox entries for other drives until the drive is enabled again.
+  mailbox entries for other drives until the drive is enabled again, and the
+  re-enabled drive then receives it and its completion is counted as stale.
 * A command armed while its TIMEOUT was zero for more than 2^33 cycles can be
   timed out up to 2^33 cycles late once TIMEOUT is set.
 * Two containments in the same cycle, one from each scan, give one

@@ -192,12 +192,19 @@ module vgd_rcv
 
   // a command written while its row is in flight leaves stale data in the stage
   always_ff @(posedge clk) begin
-    stage_tag[0]   <= scan_tag;
-    stage_fresh[0] <= command_fire && command_data.tag == scan_tag;
-    for (int s = 1; s < SCAN_DEPTH; s++) begin
-      stage_tag[s]   <= stage_tag[s-1];
-      stage_fresh[s] <= stage_fresh[s-1] || (command_fire && command_data.tag == stage_tag[s-1]);
+    if (!rst_n) begin
+      stage_fresh <= '0;
+    end else begin
+      stage_fresh[0] <= command_fire && command_data.tag == scan_tag;
+      for (int s = 1; s < SCAN_DEPTH; s++) begin
+        stage_fresh[s] <= stage_fresh[s-1] || (command_fire && command_data.tag == stage_tag[s-1]);
+      end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_tag[0] <= scan_tag;
+    for (int s = 1; s < SCAN_DEPTH; s++) stage_tag[s] <= stage_tag[s-1];
 
     row_drive[0] <= read_issue.drive;
     row_generation[0] <= read_issue.generation;

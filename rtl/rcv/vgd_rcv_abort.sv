@@ -240,16 +240,18 @@ module vgd_rcv_abort
   assign head_drop = head_valid && contained[head.drive];
 
   // merge of mailbox entries and Aborts
-  logic out_valid;
-  admin_sqe_t out_entry;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
   logic out_load;
   logic abort_request;
   logic prefer_abort;
   logic grant_abort;
   logic grant_mailbox;
   admin_sqe_t abort_entry;
+  admin_sqe_t out_entry;
+  logic [OUT_COUNT_W-1:0] out_count;
 
-  assign out_load = !out_valid || admin_sqe.ready;
   assign abort_request = head_valid && !head_drop;
   assign grant_abort = out_load && abort_request && (prefer_abort || !mailbox_sqe.valid);
   assign grant_mailbox = out_load && mailbox_sqe.valid && !grant_abort;
@@ -262,27 +264,31 @@ module vgd_rcv_abort
     abort_entry.entry[7:0] = NVME_OPCODE_ABORT;
     abort_entry.entry[SQE_CID_LSB+:CID_W] = ABORT_CID_BASE | CID_W'(head.tag);
     abort_entry.entry[SQE_CDW10_LSB+:32] = {head.command_cid, cfg.drive[head.drive].queue_id};
+    out_entry = grant_abort ? abort_entry : mailbox_sqe.data;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid <= 1'b0;
-      prefer_abort <= 1'b0;
-    end else begin
-      if (out_load) out_valid <= grant_abort || grant_mailbox;
-      if (grant_abort) prefer_abort <= 1'b0;
-      else if (grant_mailbox) prefer_abort <= 1'b1;
-    end
+    if (!rst_n) prefer_abort <= 1'b0;
+    else if (grant_abort) prefer_abort <= 1'b0;
+    else if (grant_mailbox) prefer_abort <= 1'b1;
   end
 
-  always_ff @(posedge clk) begin
-    if (grant_abort) out_entry <= abort_entry;
-    else if (grant_mailbox) out_entry <= mailbox_sqe.data;
-  end
-
-  assign admin_sqe.valid = out_valid;
-  assign admin_sqe.data  = out_entry;
+  // two entries, so the submission engine's ready, which depends on the entry's drive, is not on the load path
+  vgd_fifo #(
+      .WIDTH($bits(admin_sqe_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(grant_abort || grant_mailbox),
+      .push_ready(out_load),
+      .push_data(out_entry),
+      .pop_valid(admin_sqe.valid),
+      .pop_ready(admin_sqe.ready),
+      .pop_data(admin_sqe.data),
+      .count(out_count)
+  );
 
   logic unused_abort;
-  assign unused_abort = ^{queue_count, cqe.entry};
+  assign unused_abort = ^{queue_count, out_count, cqe.entry};
 endmodule
