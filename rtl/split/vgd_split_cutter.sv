@@ -43,6 +43,8 @@ module vgd_split_cutter
   logic [63:0] base_va;
   logic [63:0] base_slba;
   logic [REMAIN_W-1:0] base_remaining;
+  logic [32:0] low_va;
+  logic [32:0] low_slba;
 
   always_comb begin
     unique case (page_size)
@@ -84,9 +86,13 @@ module vgd_split_cutter
       blocks <= length >> lba_shift;
     end
     if (sum_stage) begin
-      next_va <= base_va + 64'(cut_bytes);
-      next_slba <= base_slba + 64'(blocks);
+      low_va <= 33'(base_va[31:0]) + 33'(cut_bytes);
+      low_slba <= 33'(base_slba[31:0]) + 33'(blocks);
       next_remaining <= base_remaining - REMAIN_W'(cut_bytes);
     end
   end
+
+  // the upper halves take the carry a cycle later, as one 64-bit add does not fit the clock
+  assign next_va = {base_va[63:32] + 32'(low_va[32]), low_va[31:0]};
+  assign next_slba = {base_slba[63:32] + 32'(low_slba[32]), low_slba[31:0]};
 endmodule
