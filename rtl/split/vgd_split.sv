@@ -133,13 +133,15 @@ module vgd_split
   logic [PRE_SLOTS-1:0] slot_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   logic engine_lookup;
+  logic lookup_hold;
+  logic page_ready;
 
   vgd_split_xlate u_xlate (
       .clk(clk),
       .rst_n(rst_n),
       .run_valid(run_valid),
       .run_rid(run_rid),
-      .hold(engine_lookup),
+      .hold(lookup_hold),
       .run_pop(run_pop),
       .lookup_data(lookup_data),
       .xlate(xlate),
@@ -230,6 +232,7 @@ module vgd_split
       .push_list(push_list_index),
       .push_entry(event_rid),
       .wake_any(wake_any),
+      .page_ready(page_ready),
       .wake_list(wake_list),
       .wake_entry(wake_rid),
       .take(take_wake),
@@ -284,6 +287,10 @@ module vgd_split
   // the engine borrows the lookup read port for page responses and page-request wakes
   assign engine_lookup = take_response || (take_wake && wake_list == LIST_W'(LIST_PAGE));
   assign lookup_read = run_pop || engine_lookup;
+
+  // the run queue is held off the read port whenever the engine may take it, which keeps the
+  // choice of the next event out of the run queue's pop
+  assign lookup_hold = state == ENGINE_IDLE && (response_valid || page_ready);
   assign lookup_read_rid = !engine_lookup ? run_rid
       : take_response ? response.waiter[RID_W-1:0] : wake_rid;
 
