@@ -4,23 +4,33 @@ Splitter and pre-translator (vgd_split)
 The splitter takes each accepted request from the ring front end, checks that its
 completion address translates, and cuts its destination range into NVMe
 commands. Every command is translated and pinned in the ATC, given a tag and an
-SQ slot, written to the tag table and passed to the submission engine.
+SQ slot, written to the tag table and passed to the submission engine. Pages that
+are not present are brought in through page requests. A command that the
+completion engine replays is issued again on its own tag, and the work of a
+contained drive is ended.
 
 Structure
 ---------
 
 Per-request state is kept in memories indexed by RID, so the splitter can hold
 every request the ring front end can send and a stalled drive never blocks
-intake. A request is always in exactly one place: the run queue, a translation
-slot, the engine, one wait list, or parked on a page request.
+intake. Work items are called entries: a request is {1'b0, RID} and a replay is
+{1'b1, tag}, the same encoding as a page-request waiter. An entry is always in
+exactly one place: the run queue, a translation slot, the engine, one wait list,
+or parked on a page request.
 
 ============================ ======================================================
 Module                       Contents
 ============================ ======================================================
-``vgd_split``                intake, tables, engine, output queues
+``vgd_split``                intake, engine actions, commit decision
+``vgd_split_events``         engine state, choice of the next event, event registers
+``vgd_split_store``          context, lookup and range memories
 ``vgd_split_xlate``          translation slots, lookup issue, answer queue
-``vgd_split_cutter``         command length, block count, next row sums
+``vgd_split_cutter``         command length, block count, next row sums, replay
+                             page size
 ``vgd_split_lists``          wait lists, their links and wake conditions
+``vgd_split_pages``          ``page_req`` register and page-response queue
+``vgd_split_out``            output queues, cut-before-command order, ``tag_write``
 ``vgd_split_tags``           tag free list and control-class tags
 ``vgd_split_table``          memory with a registered write stage
 ``vgd_split_fifo``           memory-backed FIFO with the head fetched ahead
@@ -32,21 +42,23 @@ Memory           Size              Contents
 ================ ================= ================================================
 context          1,024 x 220 bits  opcode, drive, nsid, PASID, next VA, next SLBA,
                                    bytes left
-lookup           1,024 x 74 bits   PASID, page to look up next, cpl_va checked,
-                                   fresh
-run queue        1,024 x 10 bits   RIDs waiting for a translation slot
-wait links       1,024 x 10 bits   next RID in the same wait list
+lookup           2,048 x 87 bits   per entry: PASID, page to look up next, cpl_va
+                                   checked, fresh, drive, RID
+range            1,024 x 152 bits  per tag: VA, length, SLBA and generation of its
+                                   last command
+run queue        2,048 x 11 bits   entries waiting for a translation slot
+wait links       2,048 x 11 bits   next entry in the same wait list
 page responses   32 x 12 bits      page responses not yet handled (flops)
 tag free list    1,024 x 16 bits   free tags 0 to 1015 with their generation
 tag generations  1,024 x 6 bits    generation of each main tag as last given out
 ================ ================= ================================================
 
-Writes to the context and lookup memories are registered at the memory inputs
-(``vgd_split_table``) and reach the memory one cycle after they are issued. There
-is no forwarding, because a RID whose rows were just written is read again only
-after a pass through the run queue (at least three cycles) or after a new
-translation answer. The checker asserts that no row is read in the cycle after
-its write.
+Writes to the context, lookup and range memories are registered at the memory
+inputs (``vgd_split_table``) and reach the memory one cycle after they are
+issued. There is no forwarding, because an entry whose rows were just written is
+read again only after a pass through the run queue (at least three cycles), a
+wait list, or a new translation answer. The checker asserts that no context or
+lookup row is read in the cycle after its write.
 
 The run queue and the tag free list are memory-backed FIFOs with the head fetched
 ahead into a register (``vgd_split_fifo``). A pop is followed by one cycle
@@ -59,27 +71,30 @@ with their generations. Their windows hold the queues and PRP lists in the upper
 Translation
 -----------
 
-Up to 32 requests are in translation at once (PRE_SLOTS), one lookup each. A RID
-popped from the run queue takes the lowest free slot, its lookup row is read,
-and the request goes out on ``xlate`` with the slot number as its ID and
+Up to 32 entries are in translation at once (PRE_SLOTS), one lookup each. An
+entry popped from the run queue takes the lowest free slot, its lookup row is
+read, and the request goes out on ``xlate`` with the slot number as its ID and
 ``need_write`` set. The first lookup of a request is of cpl_va with ``pin`` clear.
-Every later lookup is of the page of the next command start with ``pin`` set.
-``fresh`` is set only on the first lookup after a successful page request.
-Answers go into a 32-entry queue with the RID and phase of their slot. A slot is
-freed only when the engine takes its answer, which bounds the queue.
+Every later lookup is of the page of the next command start with ``pin`` set. A
+replay looks up the first page of its range with ``pin`` set. ``fresh`` is set
+only on the first lookup after a successful page request. Answers go into a
+32-entry queue with the entry, RID and phase of their slot. A slot is freed only
+when the engine takes its answer, which bounds the queue.
 
 Engine
 ------
 
-One engine handles page responses, answers and wake-ups one at a time. Page
-responses go first, and answers and wake-ups alternate when both are waiting. An
-answer that hits takes five cycles: the context row is read, the page, window and
+One engine handles page responses, answers, wake-ups and replays one at a time.
+Page responses go first, and the other three take turns when more than one is
+waiting. An answer that hits takes five cycles: the context row is read, the page, window and
 MDTS limits are registered, the command length, block count and last and
 low-half flags are registered, the command is committed or parked, and the next
 context and lookup rows are written. The next row's address, SLBA and byte count
 are summed while the commit is offered and written in the cycle after it, which
 keeps the 64-bit adders off the path from the reservation grant. Other answers
-are handled in the read cycle.
+are handled in the read cycle. An entry that ends (a fault, a failed page
+request or a contained drive) spends one more state that waits for room for its
+last cut or ``replay_end`` and for its ``unpin``.
 
 The command ends at the first of the request end, the end of the translation
 page holding its first byte, the next 128 KiB virtual boundary and the drive's
@@ -96,8 +111,8 @@ Commit follows this order:
    main free list.
 #. The reservation is offered on ``sq_reserve`` for one cycle.
 #. When it is granted, in the same cycle the tag is taken, ``tag_write`` is
-   loaded into its output register, and the command and its cut are pushed into
-   two-entry output queues.
+   loaded into its output register, the command and its cut are pushed into
+   two-entry output queues, and the tag's range row is written.
 #. In the next cycle the context and lookup rows advance and the RID returns to
    the run queue, unless this was the final command.
 
@@ -105,6 +120,12 @@ Commit follows this order:
 which the command can be offered to sub. Sub holds an accepted command for two
 cycles before its SQ write, so the tag entry is in the inbound and completion
 engines before any drive can see the command.
+
+A command is offered on ``command`` only after its cut has been taken on ``cut``,
+so the completion engine has counted it before any done event for it can
+arrive. The command queue carries a flag for commands that have a cut, and a
+two-bit count of command cuts taken ahead of their commands gates the queue
+head. Replays have no cut and are not held.
 
 A request that cannot commit holds nothing. Without a free tag, or without a
 granted reservation, its pin is dropped on ``unpin`` and the RID joins the tag
@@ -117,33 +138,38 @@ Wait lists
 
 Eleven linked lists share the wait-link memory: one per drive for SQ space, one
 for tags, one for NOPIN answers and one for page requests. Waking a list moves
-its head RID to the run queue, except for the page list, whose head is sent on
+its head entry to the run queue, except for the page list, whose head is sent on
 ``page_req``. Lists are woken in turn, one wake every two cycles at most.
+Replays never wait for a tag.
 
 =========== ==========================================================================
 List        Woken when
 =========== ==========================================================================
-SQ, drive d a tag last used by drive d is freed, or every 256 cycles
-tag         the main free list is not empty, or a control tag has been freed
-NOPIN       once per freed tag and once every 256 cycles (credit counter up to 31)
+SQ, drive d a tag last used by drive d is freed, every 256 cycles, or always
+            while drive d is contained
+tag         the main free list is not empty, a control tag has been freed, or a
+            containment sweep is running
+NOPIN       once per freed tag and once every 256 cycles (credit counter up to
+            31), or a containment sweep is running
 page        the ``page_req`` register is empty
 =========== ==========================================================================
 
 The splitter does not see the SQ head, so the freed tag of a drive stands in for
 SQ space on that drive, and the timer covers every other case.
 
-Answers other than a hit
-------------------------
+Answers
+-------
 
-======================= ========================== ==================================
-Answer                  cpl_va check               data page
-======================= ========================== ==================================
-HIT                     request goes on            command cut and committed
-NOPIN                   request goes on            RID joins the NOPIN list
-NOT_PRESENT             page request               page request
-FAULT                   cut halt=1, last=1         cut command=0, last=1, status
-                                                   TRANSLATION_FAULT
-======================= ========================== ==================================
+============ ===================== ============================ ======================
+Answer       cpl_va check          data page                    replay
+============ ===================== ============================ ======================
+HIT          request goes on       command cut and committed    command committed
+NOPIN        request goes on       RID joins the NOPIN list     entry joins the NOPIN
+                                                                list
+NOT_PRESENT  page request          page request                 page request
+FAULT        cut halt=1, last=1    cut command=0, last=1,       ``replay_end``
+                                   status TRANSLATION_FAULT     TRANSLATION_FAULT
+============ ===================== ============================ ======================
 
 Commands already issued for a failing request still complete.
 
@@ -164,15 +190,73 @@ vpn         the page that answered NOT_PRESENT
 write       1
 =========== ================================================
 
-After the handshake the RID is parked until ``page_rsp`` names it. Waiters
-{1'b1, tag} are reserved for replays. ``page_rsp.ready`` is high from the second
-cycle after reset. Responses wait in a 32-entry queue, which cannot overflow
+After the handshake the entry is parked until ``page_rsp`` names it. A replay
+asks with waiter {1'b1, tag}. ``page_rsp.ready`` is high from the second cycle
+after reset. Responses wait in a 32-entry queue, which cannot overflow
 because the ATS engine holds at most 32 page requests. On success the lookup
-row is rewritten with ``fresh`` set and the RID returns to the run queue. Every
+row is rewritten with ``fresh`` set and the entry returns to the run queue. Every
 answer that hits or gives NOPIN rewrites the row with ``fresh`` clear, so only
-one lookup is fresh. On failure the request ends as on a FAULT answer: a halt
-cut for the cpl_va check, and otherwise a cut with command=0, last=1 and status
-TRANSLATION_FAULT.
+one lookup is fresh. On failure the entry ends as on a FAULT answer: a halt cut
+for the cpl_va check, a cut with command=0, last=1 and status TRANSLATION_FAULT
+for a data page, and ``replay_end`` with TRANSLATION_FAULT for a replay.
+
+Replay
+------
+
+Every commit writes the range row of its tag: VA, length, SLBA and generation.
+``replay`` {tag, rid} is taken by the engine, which reads the range row and the
+request's context row. The lookup row of entry {1'b1, tag} is written with the
+first page of the range and the entry joins the run queue. From there a replay
+is translated, parked and woken like a request, with these differences:
+
+* It is committed as exactly one command of the same range, SLBA and drive, on
+  the same tag with the generation one above the range row's. The range row and
+  the tag free list's copy of the generation are updated, so the tag comes back
+  with the generation after that.
+* It needs no tag, so it never joins the tag list, and it pushes no cut.
+* The tag entry's page size is the answer's, or 4 KiB when the range does not
+  fit in the answered page from its offset.
+* It ends with ``replay_end`` {tag, rid, status} when its translation faults, its
+  page request fails or its drive is contained. The completion engine then frees
+  the tag.
+
+A waiting replay holds no translation slot, tag or reservation, so replays
+cannot deadlock with requests on slots or tags.
+
+Containment
+-----------
+
+``contain.contained[d]`` is read wherever an entry passes the engine. An entry
+of drive d then ends with a cut command=0, last=1 and status DRIVE_CONTAINED, or
+with ``replay_end`` DRIVE_CONTAINED for a replay, and a pin it holds is dropped
+on ``unpin``. The checks are made when a replay is taken, when an answer is read,
+at the commit (so no command of d is committed once the bit is seen), when a
+page response is taken and when the page list is woken (no page request is sent
+for d). Earlier failures keep their status, because an entry that has ended is
+not seen again.
+
+The memories are never searched. Instead the lists holding entries of d are
+woken so that each entry reaches a check:
+
+======================= =============================================================
+Where the entry waits   How it reaches a check
+======================= =============================================================
+run queue, slot         its answer is read
+SQ list of d            the list is woken whenever it is chosen while d is contained
+tag and NOPIN lists     on each newly set contained bit, each list is swept once:
+                        as many wakes as it held entries
+page list               in order, as the ``page_req`` register empties
+parked page request     when its page response is taken
+======================= =============================================================
+
+Ready lists take turns in the wake choice, and apart from page responses the
+engine gives wakes at least one event in three. With the outputs not stalled, an
+event takes at most eight cycles (a commit with a two-cycle wait for the head of
+the free list). An entry at position p of the SQ list of d or of a swept list
+therefore reaches a check within (p + 1) x 3 x 11 x 8 cycles plus one
+translation, not counting page responses, of which at most 32 are outstanding. Entries on the
+page list and parked page requests depend on the ATS engine, which answers every
+page request within PRG_TIMEOUT.
 
 Throughput
 ----------
@@ -181,7 +265,7 @@ An answer that hits commits in five engine cycles plus one idle cycle. The
 translation path issues a lookup every three cycles. In the
 ``split_32_concurrent_large_requests`` test of ``dv/unit/split/run.sh`` (ATC
 latency up to 40 cycles, tag returns up to 2,000 cycles) the splitter cut 6,762
-commands in 57,952 cycles, about one command per 8.6 cycles against the one per
+commands in 58,318 cycles, about one command per 8.6 cycles against the one per
 49 cycles needed at 28 GB/s of 4 KiB commands.
 
 Assertions
@@ -197,7 +281,16 @@ a_answer_room                 an answer always finds room in the answer queue
 a_answer_for_slot             answers arrive only while a slot is busy
 a_xlate_slot_held             a lookup carries the ID of a busy slot
 a_run_room                    the run queue never overflows
-a_tag_unique                  a tag is never given out while in use
+a_tag_unique                  a tag is never given out while in use, except to
+                              a replay taken for it, with the next generation
+a_replay_in_use               a replay names a tag in use
+a_replay_end_pending,         ``replay_end`` names a replay taken, with
+a_replay_end_status,          TRANSLATION_FAULT or DRIVE_CONTAINED, and stays
+a_replay_end_stable           stable until taken
+a_contained_no_commit         no commit of a drive whose contained bit was set
+a_cut_before_command          a command with a cut is first offered only after
+                              more command cuts were taken than such commands
+                              offered
 a_tag_free_in_use             only tags in use are returned
 a_control_tag_low_half        tags 1016 to 1023 only cover the lower 64 KiB
 a_length_range                0 < length <= 128 KiB
@@ -218,13 +311,13 @@ a_response_room               a page response always finds room in its queue
 Unit testbench
 --------------
 
-``dv/unit/split/run.sh`` builds the unit with its checker and runs ten tests on
-fixed seeds. The harness models the ATC (random latency, page sizes of 4 KiB,
+``dv/unit/split/run.sh`` builds the unit with its checker and runs sixteen tests
+on fixed seeds. The harness models the ATC (random latency, page sizes of 4 KiB,
 64 KiB and 2 MiB per 2 MiB region, NOPIN, NOT_PRESENT and FAULT), the ATS engine's
 page requests (a credit limit, random ready, responses after a random delay),
 the submission engine (reservations granted at random, one drive can be
-stalled) and the completion engine (tags freed after a random delay, with their
-pins). A page that is not present answers NOT_PRESENT until a page request for it
+stalled) and the completion engine (tags freed after a random delay once the
+command is taken, with their pins, or replayed once the request is fully cut). A page that is not present answers NOT_PRESENT until a page request for it
 succeeds. In a fault region the answer is NOT_PRESENT or FAULT, and the page
 request fails. Every
 ``tag_write``, command and cut is compared with an independent cutting model
@@ -232,7 +325,12 @@ built from the request when it is created. The harness also checks tag
 uniqueness and generations, the low-half rule, and that every pin taken is
 dropped exactly once by ``unpin`` or by the completion model. Page requests are
 checked against the order of NOT_PRESENT answers, their PASID and page, and the
-``fresh`` bit of every lookup against the page responses given.
+``fresh`` bit of every lookup against the page responses given. A replay's
+``tag_write`` and command are compared with the command it repeats, its
+generation with the tag's, and its page size with the rule above. Every
+``replay_end`` must follow a fault or failed page request that the harness gave
+to a replay lookup of that request, or a containment. A request's RID is reused
+only after its last cut and the return of all its tags.
 
 ===================================== ==============================================
 Test                                  Content
@@ -252,4 +350,28 @@ split_page_request_failure            200 requests with fault regions, half of w
 split_page_request_credits            two credits and 30% ready on ``page_req``;
                                       the limit must be reached
 split_cpl_va_page_request             cpl_va not present, found or failing
+split_replay_reissue                  250 requests, 40% of commands replayed up to
+                                      twice, all re-issued
+split_replay_page_request_and_fault   as above with replay lookups answered FAULT,
+                                      NOT_PRESENT then found, or NOT_PRESENT then
+                                      failed
+split_replay_page_size                replay lookups answered with other page
+                                      sizes; both outcomes of the 4 KiB rule occur
+split_contain_drive                   drive 0 stalled with requests in its SQ, page,
+                                      NOPIN and run lists and replays pending, then
+                                      contained; all its work must end within
+                                      20,000 cycles while other drives go on
+split_cut_before_command              cut ready 5%, command ready 100%
+split_contain_tag_list                every tag held by the completion model, half
+                                      the requests on drive 0 waiting for tags, then
+                                      drive 0 contained; the sweep must end them
+                                      within 20,000 cycles
 ===================================== ==============================================
+
+Not covered
+-----------
+
+The unit tests send replays only for requests that are fully cut, because the
+harness tells replay lookups from request lookups by that. A replay running
+alongside the cutting of its own request is not tested. The containment bound
+above is derived from the design and only its test figure was measured.

@@ -15,19 +15,11 @@ module vgd_split
     vgd_stream_if.source cut,
     vgd_stream_if.sink   tag_free,
     vgd_stream_if.source page_req,
-    vgd_stream_if.sink   page_rsp
+    vgd_stream_if.sink   page_rsp,
+    vgd_stream_if.sink   replay,
+    vgd_stream_if.source replay_end,
+    vgd_contain_if.unit  contain
 );
-  typedef enum logic [2:0] {
-    ENGINE_IDLE,
-    ENGINE_WAKE,
-    ENGINE_READ,
-    ENGINE_SIZE,
-    ENGINE_COMMIT,
-    ENGINE_ADVANCE,
-    ENGINE_RESPONSE,
-    ENGINE_REFUSE
-  } engine_e;
-
   logic running;
   logic tags_ready;
   engine_e state;
@@ -37,9 +29,9 @@ module vgd_split
     else running <= 1'b1;
   end
 
-  // request context and lookup tables, indexed by rid
-  // writes land a cycle late without forwarding. a rid written here next reaches a read
-  // through the run fifo or a new answer, both several cycles later
+  // request context by rid, lookup rows by entry, and the range of every tag
+  // writes land a cycle late without forwarding. an entry written here next reaches a read
+  // through the run fifo, a wait list or a new answer, all several cycles later
   logic context_write;
   logic [RID_W-1:0] context_write_rid;
   context_t context_write_data;
@@ -48,61 +40,63 @@ module vgd_split
   context_t context_data;
 
   logic lookup_write;
-  logic [RID_W-1:0] lookup_write_rid;
+  logic [ENTRY_W-1:0] lookup_write_entry;
   lookup_t lookup_write_data;
   logic lookup_read;
-  logic [RID_W-1:0] lookup_read_rid;
+  logic [ENTRY_W-1:0] lookup_read_entry;
   lookup_t lookup_data;
 
-  vgd_split_table #(
-      .DEPTH(NUM_RIDS),
-      .WIDTH($bits(context_t))
-  ) u_context (
+  logic range_write;
+  logic [TAG_W-1:0] range_write_tag;
+  range_t range_write_data;
+  logic range_read;
+  logic [TAG_W-1:0] range_read_tag;
+  range_t range_data;
+
+  vgd_split_store u_store (
       .clk(clk),
       .rst_n(rst_n),
-      .write(context_write),
-      .write_addr(context_write_rid),
-      .write_data(context_write_data),
-      .read(context_read),
-      .read_addr(context_read_rid),
-      .read_data(context_data)
+      .context_write(context_write),
+      .context_write_rid(context_write_rid),
+      .context_write_data(context_write_data),
+      .context_read(context_read),
+      .context_read_rid(context_read_rid),
+      .context_data(context_data),
+      .lookup_write(lookup_write),
+      .lookup_write_entry(lookup_write_entry),
+      .lookup_write_data(lookup_write_data),
+      .lookup_read(lookup_read),
+      .lookup_read_entry(lookup_read_entry),
+      .lookup_data(lookup_data),
+      .range_write(range_write),
+      .range_write_tag(range_write_tag),
+      .range_write_data(range_write_data),
+      .range_read(range_read),
+      .range_read_tag(range_read_tag),
+      .range_data(range_data)
   );
 
-  vgd_split_table #(
-      .DEPTH(NUM_RIDS),
-      .WIDTH($bits(lookup_t))
-  ) u_lookup (
-      .clk(clk),
-      .rst_n(rst_n),
-      .write(lookup_write),
-      .write_addr(lookup_write_rid),
-      .write_data(lookup_write_data),
-      .read(lookup_read),
-      .read_addr(lookup_read_rid),
-      .read_data(lookup_data)
-  );
-
-  // run queue of rids waiting for a translation slot
+  // run queue of entries waiting for a translation slot
   logic run_push;
-  logic [RID_W-1:0] run_push_rid;
+  logic [ENTRY_W-1:0] run_push_entry;
   logic run_valid;
-  logic [RID_W-1:0] run_rid;
+  logic [ENTRY_W-1:0] run_entry;
   logic run_pop;
-  // at most one entry per rid, so the run queue cannot overflow
+  // at most one place per entry, so the run queue cannot overflow
   /* verilator lint_off UNUSEDSIGNAL */
   logic run_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   vgd_split_fifo #(
-      .WIDTH(RID_W),
-      .DEPTH(NUM_RIDS)
+      .WIDTH(ENTRY_W),
+      .DEPTH(NUM_ENTRIES)
   ) u_run (
       .clk(clk),
       .rst_n(rst_n),
       .push(run_push),
-      .push_data(run_push_rid),
+      .push_data(run_push_entry),
       .out_valid(run_valid),
-      .out_data(run_rid),
+      .out_data(run_entry),
       .pop(run_pop),
       /* verilator lint_off PINCONNECTEMPTY */
       .pending(),
@@ -140,7 +134,7 @@ module vgd_split
       .clk(clk),
       .rst_n(rst_n),
       .run_valid(run_valid),
-      .run_rid(run_rid),
+      .run_entry(run_entry),
       .hold(lookup_hold),
       .run_pop(run_pop),
       .lookup_data(lookup_data),
@@ -163,6 +157,9 @@ module vgd_split
   logic take_main;
   logic take_control;
   logic control_freed;
+  logic renew;
+  logic [TAG_W-1:0] event_tag;
+  logic [GEN_W-1:0] renewed_generation;
 
   vgd_split_tags u_tags (
       .clk(clk),
@@ -180,64 +177,47 @@ module vgd_split
       .control_generation(control_generation),
       .take_main(take_main),
       .take_control(take_control),
+      .renew(renew),
+      .renew_tag(event_tag),
+      .renew_generation(renewed_generation),
       .control_freed(control_freed)
   );
 
-  // page responses, at most one per page request the ATS engine holds
+  // wait lists and page requests
   logic response_valid;
-  // read only by the checker, the ATS engine holds at most PRG_SLOTS requests
+  logic response_pop;
+  page_rsp_t response;
+  logic page_wake;
+  logic page_req_valid;
+  // read only by the checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic response_room;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic response_pop;
-  page_rsp_t response;
-
-  assign page_rsp.ready = running;
-
-  vgd_fifo #(
-      .WIDTH($bits(page_rsp_t)),
-      .DEPTH(PRG_SLOTS)
-  ) u_responses (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(page_rsp.valid && page_rsp.ready),
-      .push_ready(response_room),
-      .push_data(page_rsp.data),
-      .pop_valid(response_valid),
-      .pop_ready(response_pop),
-      .pop_data(response),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // wait lists
-  logic [RID_W-1:0] event_rid;
+  logic [ENTRY_W-1:0] event_entry;
   logic push_list;
   logic [LIST_W-1:0] push_list_index;
   logic wake_any;
   logic [LIST_W-1:0] wake_list;
-  logic [RID_W-1:0] wake_rid;
+  logic [ENTRY_W-1:0] wake_entry;
   logic take_wake;
   logic [LIST_W-1:0] active_list;
-  logic [RID_W-1:0] active_rid;
+  logic [ENTRY_W-1:0] active_entry;
   logic commit;
   logic [TAG_W-1:0] chosen_tag;
-  logic page_req_valid;
 
   vgd_split_lists u_lists (
       .clk(clk),
       .rst_n(rst_n),
       .push(push_list),
       .push_list(push_list_index),
-      .push_entry(event_rid),
+      .push_entry(event_entry),
       .wake_any(wake_any),
       .page_ready(page_ready),
       .wake_list(wake_list),
-      .wake_entry(wake_rid),
+      .wake_entry(wake_entry),
       .take(take_wake),
       .active_list(active_list),
-      .active_entry(active_rid),
+      .active_entry(active_entry),
       .freed(tag_free.valid && tag_free.ready),
       .freed_tag(tag_free.data),
       .assign_tag(commit),
@@ -245,44 +225,58 @@ module vgd_split
       .assigned_drive(context_data.drive),
       .control_freed(control_freed),
       .tags_coming(main_valid || main_pending),
-      .page_room(!page_req_valid)
+      .page_room(!page_req_valid),
+      .contained(contain.contained)
+  );
+
+  // page requests and their responses
+
+  vgd_split_pages u_pages (
+      .clk(clk),
+      .rst_n(rst_n),
+      .running(running),
+      .load(page_wake),
+      .load_waiter(active_entry),
+      .load_pasid(lookup_data.pasid),
+      .load_vpn(lookup_data.vpn),
+      .busy(page_req_valid),
+      .response_valid(response_valid),
+      .response(response),
+      .response_pop(response_pop),
+      .response_room(response_room),
+      .page_req(page_req),
+      .page_rsp(page_rsp)
   );
 
   // engine, one event at a time
-  // the context row read for an answer stays on the memory output until the next read,
-  // which only happens back in idle, so commit uses it directly
+  // the rows read for an event stay on the memory outputs until the next read, which only
+  // happens back in idle, so later states use them directly
   /* verilator lint_off UNUSEDSIGNAL */
   // the slot id is done with once the answer leaves the queue
   answer_t event_answer;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [RID_W-1:0] event_rid;
+  logic event_replay;
   logic event_success;
-  logic refuse_checked;
-  logic prefer_wake;
   logic take_answer;
   logic take_response;
+  logic take_replay;
   logic [CMD_LEN_W-1:0] cut_bytes;
   logic [CMD_LEN_W-1:0] blocks;
   logic cut_last;
   logic cut_low;
 
-  logic cut_room;
-  logic command_room;
-  logic unpin_room;
-  logic cut_push;
-  cut_t cut_data;
-  logic command_push;
-  command_t command_data;
-  logic unpin_push;
+  assign event_replay = event_entry[ENTRY_W-1];
+  assign event_tag = event_entry[TAG_W-1:0];
 
-  // page responses first, then answers and wakes in turn
-  assign take_response = state == ENGINE_IDLE && response_valid;
-  assign take_answer = state == ENGINE_IDLE && !response_valid && answer_valid
-      && (!prefer_wake || !wake_any);
-  assign take_wake = state == ENGINE_IDLE && !response_valid && wake_any && !take_answer;
+  assign replay.ready = take_replay;
   assign response_pop = take_response;
   assign answer_pop = take_answer;
-  assign context_read = take_answer;
-  assign context_read_rid = answer.rid;
+
+  assign context_read = take_answer || take_replay;
+  assign context_read_rid = take_replay ? replay.data.rid : answer.rid;
+  assign range_read = take_answer || take_replay;
+  assign range_read_tag = take_replay ? replay.data.tag : answer.entry[TAG_W-1:0];
 
   // the engine borrows the lookup read port for page responses and page-request wakes
   assign engine_lookup = take_response || (take_wake && wake_list == LIST_W'(LIST_PAGE));
@@ -291,8 +285,18 @@ module vgd_split
   // the run queue is held off the read port whenever the engine may take it, which keeps the
   // choice of the next event out of the run queue's pop
   assign lookup_hold = state == ENGINE_IDLE && (response_valid || page_ready);
-  assign lookup_read_rid = !engine_lookup ? run_rid
-      : take_response ? response.waiter[RID_W-1:0] : wake_rid;
+  assign lookup_read_entry = !engine_lookup ? run_entry : take_response ? response.waiter : wake_entry;
+
+  // a replay keeps its range, so its length and blocks come from the range row
+  logic [63:0] event_va;
+  logic [GEN_W-1:0] chosen_generation;
+  logic [CMD_LEN_W-1:0] replay_blocks;
+  page_size_e replay_page;
+  logic [3:0] event_lba_shift;
+
+  assign event_va = event_replay ? range_data.va : context_data.va;
+  assign event_lba_shift = cfg.drive[context_data.drive].lba_shift;
+  assign renewed_generation = range_data.generation + 1'b1;
 
   logic [63:0] advance_va;
   logic [63:0] advance_slba;
@@ -306,108 +310,169 @@ module vgd_split
       .size_stage(state == ENGINE_SIZE),
       .sum_stage(state == ENGINE_COMMIT),
       .page_size(event_answer.page_size),
+      .replay_offset(range_data.va[21:0]),
+      .replay_length(range_data.length),
       .va(context_data.va),
       .slba(context_data.slba),
       .remaining(context_data.remaining),
       .mdts(cfg.drive[context_data.drive].mdts),
-      .lba_shift(cfg.drive[context_data.drive].lba_shift),
+      .lba_shift(event_lba_shift),
       .cut_bytes(cut_bytes),
       .blocks(blocks),
       .cut_last(cut_last),
       .cut_low(cut_low),
       .next_va(advance_va),
       .next_slba(advance_slba),
-      .next_remaining(advance_remaining)
+      .next_remaining(advance_remaining),
+      .replay_blocks(replay_blocks),
+      .replay_page(replay_page)
   );
 
   // commit decision
+  logic cut_room;
+  logic command_room;
+  logic unpin_room;
+  logic replay_end_room;
+  // a replay keeps its tag, and nothing of a contained drive is committed
   logic tag_available;
   logic use_control;
   logic outputs_room;
+  logic event_contained;
   logic commit_try;
-  logic [GEN_W-1:0] chosen_generation;
 
+  assign event_contained = contain.contained[context_data.drive];
   assign use_control = cut_low && control_valid;
-  assign tag_available = use_control || main_valid;
+  assign tag_available = event_replay || use_control || main_valid;
   assign outputs_room = cut_room && command_room && unpin_room;
-  assign commit_try = state == ENGINE_COMMIT && outputs_room && tag_available;
+  assign commit_try = state == ENGINE_COMMIT && !event_contained && outputs_room && tag_available;
   assign sq_reserve.valid = commit_try;
   assign sq_reserve.data = context_data.drive;
   assign commit = commit_try && sq_reserve.ready;
-  assign take_control = commit && use_control;
-  assign take_main = commit && !use_control;
-  assign chosen_tag = use_control ? control_tag : main_tag;
-  assign chosen_generation = use_control ? control_generation : main_generation;
+  assign take_control = commit && !event_replay && use_control;
+  assign take_main = commit && !event_replay && !use_control;
+  assign renew = commit && event_replay;
+  assign chosen_tag = event_replay ? event_tag : use_control ? control_tag : main_tag;
+  assign chosen_generation = event_replay ? renewed_generation
+      : use_control ? control_generation : main_generation;
 
-  // the engine owns the table writes except on intake, which only runs while it is idle
+  // outputs
+  logic cut_push;
+  cut_t cut_data;
+  logic command_push;
+  command_t command_data;
+  logic unpin_push;
+  logic replay_end_push;
+  replay_end_t replay_end_data;
+
+  // ending an entry: a last cut of a request or a replay_end, after its pin is dropped
+  logic finish;
+  logic [7:0] finish_status_next;
+  logic finish_halt_next;
+  logic finish_unpin_next;
+  logic [7:0] finish_status;
+  logic finish_halt;
+  logic finish_unpin;
+  logic finish_room;
   logic answer_clean;
+  logic answer_pinned;
+  lookup_t checked_row;
 
+  assign checked_row = '{pasid: context_data.pasid, vpn: event_va[63:PAGE_SHIFT], checked: 1'b1, fresh: 1'b0,
+                         drive: context_data.drive, rid: event_rid};
   assign answer_clean = event_answer.result == XLATE_HIT || event_answer.result == XLATE_NOPIN;
+  assign answer_pinned = !event_answer.precheck && event_answer.result == XLATE_HIT;
+  assign finish_room = (event_replay ? replay_end_room : cut_room) && (!finish_unpin || unpin_room);
 
   always_comb begin
     context_write = intake;
     context_write_rid = incoming.rid;
-    context_write_data.opcode = incoming.opcode;
-    context_write_data.drive = incoming.drive;
-    context_write_data.nsid = incoming.nsid;
-    context_write_data.pasid = incoming.pasid;
-    context_write_data.va = incoming.dst_va;
-    context_write_data.slba = incoming.slba;
-    context_write_data.remaining = incoming_bytes;
+    context_write_data = '{opcode: incoming.opcode, drive: incoming.drive, nsid: incoming.nsid, pasid: incoming.pasid,
+                           va: incoming.dst_va, slba: incoming.slba, remaining: incoming_bytes};
 
     lookup_write = intake;
-    lookup_write_rid = incoming.rid;
-    lookup_write_data.pasid = incoming.pasid;
-    lookup_write_data.vpn = incoming.cpl_va[63:PAGE_SHIFT];
-    lookup_write_data.checked = 1'b0;
-    lookup_write_data.fresh = 1'b0;
+    lookup_write_entry = {1'b0, incoming.rid};
+    lookup_write_data = '{pasid: incoming.pasid, vpn: incoming.cpl_va[63:PAGE_SHIFT], checked: 1'b0, fresh: 1'b0,
+                          drive: incoming.drive, rid: incoming.rid};
+
+    range_write = 1'b0;
+    range_write_tag = chosen_tag;
+    range_write_data = '{va: context_data.va, length: cut_bytes, slba: context_data.slba,
+                         generation: chosen_generation};
 
     run_push = intake;
-    run_push_rid = incoming.rid;
+    run_push_entry = {1'b0, incoming.rid};
 
     push_list = 1'b0;
     push_list_index = '0;
 
+    finish = 1'b0;
+    finish_status_next = STATUS_DRIVE_CONTAINED;
+    finish_halt_next = 1'b0;
+    finish_unpin_next = 1'b0;
+
     cut_push = 1'b0;
-    cut_data = '{rid: event_rid, command: 1'b0, last: 1'b1, halt: 1'b0, status: STATUS_SUCCESS};
+    cut_data = '{rid: event_rid, command: 1'b0, last: 1'b1, halt: finish_halt, status: finish_status};
     command_push = 1'b0;
     unpin_push = 1'b0;
+    replay_end_push = 1'b0;
+    replay_end_data = '{tag: event_tag, rid: event_rid, status: finish_status};
 
     unique case (state)
       ENGINE_WAKE: begin
-        run_push = active_list != LIST_W'(LIST_PAGE);
-        run_push_rid = active_rid;
+        if (active_list != LIST_W'(LIST_PAGE)) begin
+          run_push = 1'b1;
+          run_push_entry = active_entry;
+        end else if (contain.contained[lookup_data.drive]) begin
+          finish = 1'b1;
+        end
+      end
+      ENGINE_ENTER: begin
+        if (event_contained) begin
+          finish = 1'b1;
+        end else begin
+          lookup_write = 1'b1;
+          lookup_write_entry = event_entry;
+          lookup_write_data = checked_row;
+          run_push = 1'b1;
+          run_push_entry = event_entry;
+        end
       end
       ENGINE_READ: begin
         // a usable answer rewrites the row as it stands, which ends a fresh lookup
         if (answer_clean) begin
           lookup_write = 1'b1;
-          lookup_write_rid = event_rid;
-          lookup_write_data.pasid = context_data.pasid;
-          lookup_write_data.vpn = context_data.va[63:PAGE_SHIFT];
-          lookup_write_data.checked = 1'b1;
+          lookup_write_entry = event_entry;
+          lookup_write_data = checked_row;
         end
-        if (event_answer.result == XLATE_NOT_PRESENT) begin
+        if (event_contained) begin
+          finish = 1'b1;
+          finish_unpin_next = answer_pinned;
+        end else if (event_answer.result == XLATE_FAULT) begin
+          finish = 1'b1;
+          finish_status_next = event_answer.precheck ? STATUS_SUCCESS : STATUS_TRANSLATION_FAULT;
+          finish_halt_next = event_answer.precheck;
+        end else if (event_answer.result == XLATE_NOT_PRESENT) begin
           push_list = 1'b1;
           push_list_index = LIST_W'(LIST_PAGE);
-        end else if (event_answer.result == XLATE_FAULT) begin
-          cut_push = cut_room;
-          cut_data.halt = event_answer.precheck;
-          cut_data.status = event_answer.precheck ? STATUS_SUCCESS : STATUS_TRANSLATION_FAULT;
         end else if (event_answer.precheck) begin
           run_push = 1'b1;
-          run_push_rid = event_rid;
+          run_push_entry = event_entry;
         end else if (event_answer.result == XLATE_NOPIN) begin
           push_list = 1'b1;
           push_list_index = LIST_W'(LIST_NOPIN);
         end
       end
       ENGINE_COMMIT: begin
-        if (commit) begin
-          cut_push = 1'b1;
-          cut_data.command = 1'b1;
-          cut_data.last = cut_last;
+        if (event_contained) begin
+          finish = 1'b1;
+          finish_unpin_next = 1'b1;
+        end else if (commit) begin
+          cut_push = !event_replay;
+          cut_data = '{rid: event_rid, command: 1'b1, last: cut_last, halt: 1'b0, status: STATUS_SUCCESS};
           command_push = 1'b1;
+          range_write = 1'b1;
+          if (event_replay) range_write_data = '{va: range_data.va, length: range_data.length,
+                                                 slba: range_data.slba, generation: chosen_generation};
         end else if (outputs_room && !tag_available && !main_pending) begin
           unpin_push = 1'b1;
           push_list = 1'b1;
@@ -426,27 +491,35 @@ module vgd_split
         context_write_data.slba = advance_slba;
         context_write_data.remaining = advance_remaining;
         lookup_write = 1'b1;
-        lookup_write_rid = event_rid;
-        lookup_write_data.pasid = context_data.pasid;
+        lookup_write_entry = event_entry;
+        lookup_write_data = checked_row;
         lookup_write_data.vpn = advance_va[63:PAGE_SHIFT];
-        lookup_write_data.checked = 1'b1;
         run_push = 1'b1;
-        run_push_rid = event_rid;
+        run_push_entry = event_entry;
       end
       ENGINE_RESPONSE: begin
-        if (event_success) begin
+        if (contain.contained[lookup_data.drive]) begin
+          finish = 1'b1;
+        end else if (event_success) begin
           lookup_write = 1'b1;
-          lookup_write_rid = event_rid;
+          lookup_write_entry = event_entry;
           lookup_write_data = lookup_data;
           lookup_write_data.fresh = 1'b1;
           run_push = 1'b1;
-          run_push_rid = event_rid;
+          run_push_entry = event_entry;
+        end else begin
+          finish = 1'b1;
+          finish_status_next = !event_replay && !lookup_data.checked ? STATUS_SUCCESS
+              : STATUS_TRANSLATION_FAULT;
+          finish_halt_next = !event_replay && !lookup_data.checked;
         end
       end
-      ENGINE_REFUSE: begin
-        cut_push = cut_room;
-        cut_data.halt = !refuse_checked;
-        cut_data.status = refuse_checked ? STATUS_TRANSLATION_FAULT : STATUS_SUCCESS;
+      ENGINE_FINISH: begin
+        if (finish_room) begin
+          cut_push = !event_replay;
+          replay_end_push = event_replay;
+          unpin_push = finish_unpin;
+        end
       end
       default: ;
     endcase
@@ -458,163 +531,75 @@ module vgd_split
     command_data.drive = context_data.drive;
     command_data.opcode = context_data.opcode;
     command_data.nsid = context_data.nsid;
-    command_data.slba = context_data.slba;
-    command_data.nlb = NLB_W'(blocks - 1'b1);
-    command_data.offset = context_data.va[WINDOW_SHIFT-1:0];
-    command_data.length = cut_bytes;
+    command_data.slba = event_replay ? range_data.slba : context_data.slba;
+    command_data.nlb = NLB_W'((event_replay ? replay_blocks : blocks) - 1'b1);
+    command_data.offset = event_va[WINDOW_SHIFT-1:0];
+    command_data.length = event_replay ? range_data.length : cut_bytes;
   end
 
-  // tag write, registered
-  // it leaves in the cycle the command can first leave the command fifo, and sub holds a
-  // command for two cycles before its queue write, so the tag is known before a drive sees it
-  always_ff @(posedge clk) begin
-    if (!rst_n) tag_write.valid <= 1'b0;
-    else tag_write.valid <= commit;
-  end
-
-  always_ff @(posedge clk) begin
-    if (commit) begin
-      tag_write.data.tag <= chosen_tag;
-      tag_write.data.entry.rid <= event_rid;
-      tag_write.data.entry.drive <= context_data.drive;
-      tag_write.data.entry.opcode <= context_data.opcode;
-      tag_write.data.entry.va <= context_data.va;
-      tag_write.data.entry.length <= cut_bytes;
-      tag_write.data.entry.pasid <= context_data.pasid;
-      tag_write.data.entry.page_size <= event_answer.page_size;
-      tag_write.data.entry.generation <= chosen_generation;
-      tag_write.data.entry.slot <= event_answer.slot;
-      tag_write.data.entry.pinned <= 1'b1;
-    end
-  end
-
-  // page request of the rid just woken from the page list
-  always_ff @(posedge clk) begin
-    if (!rst_n) page_req_valid <= 1'b0;
-    else if (state == ENGINE_WAKE && active_list == LIST_W'(LIST_PAGE)) page_req_valid <= 1'b1;
-    else if (page_req.ready) page_req_valid <= 1'b0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == ENGINE_WAKE && active_list == LIST_W'(LIST_PAGE)) begin
-      page_req.data.waiter <= {1'b0, active_rid};
-      page_req.data.pasid <= lookup_data.pasid;
-      page_req.data.vpn <= lookup_data.vpn;
-      page_req.data.write <= 1'b1;
-    end
-  end
-
-  assign page_req.valid = page_req_valid;
-
-  // engine sequencing
-  logic read_done;
-
-  assign read_done = event_answer.result != XLATE_FAULT || cut_room;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state <= ENGINE_IDLE;
-      prefer_wake <= 1'b0;
-    end else begin
-      unique case (state)
-        ENGINE_IDLE: begin
-          if (take_response) begin
-            state <= ENGINE_RESPONSE;
-          end else if (take_answer) begin
-            state <= ENGINE_READ;
-            prefer_wake <= 1'b1;
-          end else if (take_wake) begin
-            state <= ENGINE_WAKE;
-            prefer_wake <= 1'b0;
-          end
-        end
-        ENGINE_WAKE: state <= ENGINE_IDLE;
-        ENGINE_READ: begin
-          if (!event_answer.precheck && event_answer.result == XLATE_HIT) state <= ENGINE_SIZE;
-          else if (read_done) state <= ENGINE_IDLE;
-        end
-        ENGINE_SIZE: state <= ENGINE_COMMIT;
-        ENGINE_COMMIT: begin
-          if (commit) state <= cut_last ? ENGINE_IDLE : ENGINE_ADVANCE;
-          else if (unpin_push) state <= ENGINE_IDLE;
-        end
-        ENGINE_ADVANCE: state <= ENGINE_IDLE;
-        ENGINE_RESPONSE: state <= event_success ? ENGINE_IDLE : ENGINE_REFUSE;
-        ENGINE_REFUSE: begin
-          if (cut_room) state <= ENGINE_IDLE;
-        end
-        default: state <= ENGINE_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_answer) begin
-      event_answer <= answer;
-      event_rid <= answer.rid;
-    end
-    if (take_response) event_rid <= response.waiter[RID_W-1:0];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      event_success  <= 1'b0;
-      refuse_checked <= 1'b0;
-    end else begin
-      if (take_response) event_success <= response.success;
-      if (state == ENGINE_RESPONSE) refuse_checked <= lookup_data.checked;
-    end
-  end
-
-  // outputs
-  vgd_fifo #(
-      .WIDTH($bits(cut_t)),
-      .DEPTH(2)
-  ) u_cut (
+  vgd_split_out u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(cut_push),
-      .push_ready(cut_room),
-      .push_data(cut_data),
-      .pop_valid(cut.valid),
-      .pop_ready(cut.ready),
-      .pop_data(cut.data),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .cut_push(cut_push),
+      .cut_data(cut_data),
+      .cut_room(cut_room),
+      .command_push(command_push),
+      .command_after_cut(!event_replay),
+      .command_data(command_data),
+      .command_room(command_room),
+      .entry_rid(event_rid),
+      .entry_va(event_va),
+      .entry_pasid(context_data.pasid),
+      .entry_page_size(event_replay ? replay_page : event_answer.page_size),
+      .entry_slot(event_answer.slot),
+      .unpin_push(unpin_push),
+      .unpin_slot(event_answer.slot),
+      .unpin_room(unpin_room),
+      .replay_end_push(replay_end_push),
+      .replay_end_data(replay_end_data),
+      .replay_end_room(replay_end_room),
+      .cut(cut),
+      .command(command),
+      .unpin(unpin),
+      .replay_end(replay_end),
+      .tag_write(tag_write)
   );
 
-  vgd_fifo #(
-      .WIDTH($bits(command_t)),
-      .DEPTH(2)
-  ) u_command (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(command_push),
-      .push_ready(command_room),
-      .push_data(command_data),
-      .pop_valid(command.valid),
-      .pop_ready(command.ready),
-      .pop_data(command.data),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  assign page_wake = state == ENGINE_WAKE && active_list == LIST_W'(LIST_PAGE)
+      && !contain.contained[lookup_data.drive];
 
-  vgd_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(2)
-  ) u_unpin (
+  vgd_split_events u_events (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(unpin_push),
-      .push_ready(unpin_room),
-      .push_data(event_answer.slot),
-      .pop_valid(unpin.valid),
-      .pop_ready(unpin.ready),
-      .pop_data(unpin.data),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .response_valid(response_valid),
+      .response(response),
+      .answer_valid(answer_valid),
+      .answer(answer),
+      .wake_any(wake_any),
+      .wake_entry(wake_entry),
+      .replay_valid(replay.valid),
+      .replay_data(replay.data),
+      .lookup_rid(lookup_data.rid),
+      .context_write(context_write),
+      .finish(finish),
+      .finish_status_next(finish_status_next),
+      .finish_halt_next(finish_halt_next),
+      .finish_unpin_next(finish_unpin_next),
+      .finish_room(finish_room),
+      .commit(commit),
+      .cut_last(cut_last),
+      .unpin_push(unpin_push),
+      .state(state),
+      .take_response(take_response),
+      .take_answer(take_answer),
+      .take_wake(take_wake),
+      .take_replay(take_replay),
+      .event_answer(event_answer),
+      .event_entry(event_entry),
+      .event_rid(event_rid),
+      .event_success(event_success),
+      .finish_status(finish_status),
+      .finish_halt(finish_halt),
+      .finish_unpin(finish_unpin)
   );
 endmodule

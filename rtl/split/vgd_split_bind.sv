@@ -16,9 +16,9 @@ bind vgd_split vgd_split_checker u_checker (
     .context_read(context_read),
     .context_read_rid(context_read_rid),
     .lookup_write(lookup_write),
-    .lookup_write_rid(lookup_write_rid),
+    .lookup_write_entry(lookup_write_entry),
     .lookup_read(lookup_read),
-    .lookup_read_rid(lookup_read_rid),
+    .lookup_read_entry(lookup_read_entry),
     .tag_write_valid(tag_write.valid),
     .tag_write_data(tag_write.data),
     .tag_free_valid(tag_free.valid),
@@ -40,5 +40,12 @@ bind vgd_split vgd_split_checker u_checker (
     .page_req_data(page_req.data),
     .page_rsp_valid(page_rsp.valid),
     .page_rsp_ready(page_rsp.ready),
-    .response_room(response_room)
+    .response_room(response_room),
+    .replay_valid(replay.valid),
+    .replay_ready(replay.ready),
+    .replay_data(replay.data),
+    .replay_end_valid(replay_end.valid),
+    .replay_end_ready(replay_end.ready),
+    .replay_end_data(replay_end.data),
+    .contained(contain.contained)
 );

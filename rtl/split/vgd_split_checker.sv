@@ -19,9 +19,9 @@ module vgd_split_checker
     input logic                       context_read,
     input logic       [    RID_W-1:0] context_read_rid,
     input logic                       lookup_write,
-    input logic       [    RID_W-1:0] lookup_write_rid,
+    input logic       [ PRQ_WAITER_W-1:0] lookup_write_entry,
     input logic                       lookup_read,
-    input logic       [    RID_W-1:0] lookup_read_rid,
+    input logic       [ PRQ_WAITER_W-1:0] lookup_read_entry,
 
     input logic                   tag_write_valid,
     input tag_write_t             tag_write_data,
@@ -46,7 +46,15 @@ module vgd_split_checker
     input page_req_t page_req_data,
     input logic      page_rsp_valid,
     input logic      page_rsp_ready,
-    input logic      response_room
+    input logic      response_room,
+
+    input logic                      replay_valid,
+    input logic                      replay_ready,
+    input replay_t                   replay_data,
+    input logic                      replay_end_valid,
+    input logic                      replay_end_ready,
+    input replay_end_t               replay_end_data,
+    input logic     [NUM_DRIVES-1:0] contained
 );
   // handshakes
   a_request_held_in_init :
@@ -105,21 +113,60 @@ module vgd_split_checker
   assert property (@(posedge clk) disable iff (!rst_n) lookup_read && $past(
       lookup_write
   ) |-> $past(
-      lookup_write_rid
-  ) != lookup_read_rid);
+      lookup_write_entry
+  ) != lookup_read_entry);
 
-  // tag ownership
+  // tag ownership; a replay writes its own tag again with the next generation
   logic [NUM_TAGS-1:0] in_use;
+  logic [NUM_TAGS-1:0] replay_pending;
+  logic [NUM_TAGS-1:0] replay_written;
+  logic [GEN_W-1:0] written_generation[NUM_TAGS];
+  logic tag_write_replay;
+
+  assign tag_write_replay = in_use[tag_write_data.tag];
+
   always_ff @(posedge clk) begin
-    if (!rst_n) in_use <= '0;
-    else begin
-      if (tag_write_valid) in_use[tag_write_data.tag] <= 1'b1;
+    if (!rst_n) begin
+      in_use <= '0;
+      replay_pending <= '0;
+      replay_written <= '0;
+    end else begin
+      if (tag_write_valid) begin
+        in_use[tag_write_data.tag] <= 1'b1;
+        replay_written[tag_write_data.tag] <= tag_write_replay;
+        replay_pending[tag_write_data.tag] <= 1'b0;
+      end
+      if (replay_valid && replay_ready) replay_pending[replay_data.tag] <= 1'b1;
+      if (replay_end_valid && replay_end_ready) replay_pending[replay_end_data.tag] <= 1'b0;
       if (tag_free_valid && tag_free_ready) in_use[tag_free_data] <= 1'b0;
     end
   end
 
   a_tag_unique :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_write_valid |-> !in_use[tag_write_data.tag]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write_valid |-> !in_use[tag_write_data.tag] || (replay_pending[tag_write_data.tag]
+      && tag_write_data.entry.generation == written_generation[tag_write_data.tag] + 1'b1));
+  a_replay_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_valid && replay_ready |-> in_use[replay_data.tag]);
+  a_replay_end_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_end_valid && replay_end_ready |-> replay_pending[replay_end_data.tag]);
+  a_replay_end_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_end_valid |-> replay_end_data.status == STATUS_TRANSLATION_FAULT
+      || replay_end_data.status == STATUS_DRIVE_CONTAINED);
+  a_replay_end_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_end_valid && !replay_end_ready |=> replay_end_valid && $stable(
+      replay_end_data
+  ));
+  // a tag write follows its commit by one cycle
+  logic [NUM_DRIVES-1:0] contained_before;
+  always_ff @(posedge clk) contained_before <= contained;
+
+  a_contained_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_write_valid |-> !contained_before[tag_write_data.entry.drive]);
   a_tag_free_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) tag_free_valid && tag_free_ready |-> in_use[tag_free_data]);
   a_control_tag_low_half :
@@ -128,7 +175,6 @@ module vgd_split_checker
       |-> 32'(tag_write_data.entry.va[WINDOW_SHIFT-1:0]) + 32'(tag_write_data.entry.length) <= HALF_WINDOW_BYTES);
 
   // a command is first offered no earlier than the tag write that gives it its tag
-  logic [GEN_W-1:0] written_generation[NUM_TAGS];
   logic command_waiting;
 
   always_ff @(posedge clk) begin
@@ -146,6 +192,30 @@ module vgd_split_checker
       |-> (in_use[command_data.tag] && written_generation[command_data.tag] == command_data.generation)
       || (tag_write_valid && tag_write_data.tag == command_data.tag
       && tag_write_data.entry.generation == command_data.generation));
+
+  // a command with a cut is first offered only after the cut was taken
+  logic command_replay;
+  logic command_first;
+  int unsigned cuts_taken;
+  int unsigned plain_offered;
+
+  assign command_first = command_valid && !command_waiting;
+  assign command_replay = (tag_write_valid && tag_write_data.tag == command_data.tag) ? tag_write_replay
+      : replay_written[command_data.tag];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cuts_taken <= 0;
+      plain_offered <= 0;
+    end else begin
+      if (cut_valid && cut_ready && cut_data.command) cuts_taken <= cuts_taken + 1;
+      if (command_first && !command_replay) plain_offered <= plain_offered + 1;
+    end
+  end
+
+  a_cut_before_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_first && !command_replay |-> cuts_taken > plain_offered);
 
   // cut shape
   a_length_range :

@@ -8,7 +8,9 @@ module vgd_split_cutter
     input logic size_stage,
     input logic sum_stage,
 
-    input page_size_e          page_size,
+    input page_size_e           page_size,
+    input logic [         21:0] replay_offset,
+    input logic [CMD_LEN_W-1:0] replay_length,
     input logic [        63:0] va,
     input logic [        63:0] slba,
     input logic [REMAIN_W-1:0] remaining,
@@ -21,7 +23,9 @@ module vgd_split_cutter
     output logic                 cut_low,
     output logic [         63:0] next_va,
     output logic [         63:0] next_slba,
-    output logic [ REMAIN_W-1:0] next_remaining
+    output logic [ REMAIN_W-1:0] next_remaining,
+    output logic [CMD_LEN_W-1:0] replay_blocks,
+    output page_size_e           replay_page
 );
   localparam logic [CMD_LEN_W-1:0] MAX_COMMAND = CMD_LEN_W'(WINDOW_BYTES);
 
@@ -68,6 +72,18 @@ module vgd_split_cutter
   assign fits_low = va_low <= CMD_LEN_W'(HALF_WINDOW_BYTES)
       && (remaining <= low_room || page_limit <= low_room
       || window_limit <= low_room || drive_limit <= low_room);
+
+  // a replay is one command of its old range, in 4 KiB pages when it leaves the new page
+  logic replay_crosses;
+
+  assign replay_crosses = 23'(replay_offset & (page_bytes - 1'b1)) + 23'(replay_length) > 23'(page_bytes);
+
+  always_ff @(posedge clk) begin
+    if (size_stage) begin
+      replay_blocks <= replay_length >> lba_shift;
+      replay_page <= replay_crosses ? PAGE_4K : page_size;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (limit_stage) begin

@@ -1,9 +1,7 @@
 module vgd_split_lists
   import vgd_pkg::*;
   import vgd_split_pkg::*;
-#(
-    parameter int unsigned ENTRY_W = RID_W
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -27,9 +25,11 @@ module vgd_split_lists
     input logic [DRIVE_W-1:0] assigned_drive,
     input logic               control_freed,
     input logic               tags_coming,
-    input logic               page_room
+    input logic               page_room,
+
+    input logic [NUM_DRIVES-1:0] contained
 );
-  localparam int unsigned DEPTH = 1 << ENTRY_W;
+  localparam int unsigned DEPTH = NUM_ENTRIES;
   localparam int unsigned CREDIT_MAX = 31;
   localparam int unsigned TIMER_W = 8;
 
@@ -66,10 +66,21 @@ module vgd_split_lists
   logic [LISTS-1:0] wake_ready;
   logic [LIST_W-1:0] wake_pointer;
 
+  // a drive newly contained sweeps the shared lists once, so each of its entries meets the
+  // engine's check after at most one wake per entry ahead of it
+  logic [NUM_DRIVES-1:0] contained_seen;
+  logic contain_rise;
+  logic [ENTRY_W:0] tag_count;
+  logic [ENTRY_W:0] nopin_count;
+  logic [ENTRY_W:0] tag_sweep;
+  logic [ENTRY_W:0] nopin_sweep;
+
+  assign contain_rise = (contained & ~contained_seen) != '0;
+
   always_comb begin
-    for (int d = 0; d < NUM_DRIVES; d++) wake_ready[d] = list_busy[d] && sq_wake[d];
-    wake_ready[LIST_TAG] = list_busy[LIST_TAG] && (tags_coming || control_wake);
-    wake_ready[LIST_NOPIN] = list_busy[LIST_NOPIN] && (nopin_credit != '0);
+    for (int d = 0; d < NUM_DRIVES; d++) wake_ready[d] = list_busy[d] && (sq_wake[d] || contained[d]);
+    wake_ready[LIST_TAG] = list_busy[LIST_TAG] && (tags_coming || control_wake || tag_sweep != '0);
+    wake_ready[LIST_NOPIN] = list_busy[LIST_NOPIN] && (nopin_credit != '0 || nopin_sweep != '0);
     wake_ready[LIST_PAGE] = list_busy[LIST_PAGE] && page_room;
     wake_any = !waking && wake_ready != '0;
     page_ready = wake_ready[LIST_PAGE];
@@ -91,7 +102,13 @@ module vgd_split_lists
       nopin_credit <= '0;
       timer <= '0;
       wake_pointer <= '0;
+      contained_seen <= '0;
+      tag_count <= '0;
+      nopin_count <= '0;
+      tag_sweep <= '0;
+      nopin_sweep <= '0;
     end else begin
+      contained_seen <= contained;
       timer <= timer + 1'b1;
       waking <= take;
 
@@ -109,7 +126,17 @@ module vgd_split_lists
       if (control_freed) control_wake <= 1'b1;
       else if (waking && active_list == LIST_W'(LIST_TAG)) control_wake <= 1'b0;
       nopin_credit <= nopin_credit + 5'((freed || timer == '1) && nopin_credit != 5'(CREDIT_MAX))
-          - 5'(waking && active_list == LIST_W'(LIST_NOPIN));
+          - 5'(waking && active_list == LIST_W'(LIST_NOPIN) && nopin_credit != '0);
+
+      tag_count <= tag_count + (ENTRY_W + 1)'(push && push_list == LIST_W'(LIST_TAG))
+          - (ENTRY_W + 1)'(waking && active_list == LIST_W'(LIST_TAG));
+      nopin_count <= nopin_count + (ENTRY_W + 1)'(push && push_list == LIST_W'(LIST_NOPIN))
+          - (ENTRY_W + 1)'(waking && active_list == LIST_W'(LIST_NOPIN));
+      if (contain_rise) tag_sweep <= tag_count;
+      else if (waking && active_list == LIST_W'(LIST_TAG) && tag_sweep != '0) tag_sweep <= tag_sweep - 1'b1;
+      if (contain_rise) nopin_sweep <= nopin_count;
+      else if (waking && active_list == LIST_W'(LIST_NOPIN) && nopin_sweep != '0)
+        nopin_sweep <= nopin_sweep - 1'b1;
     end
   end
 

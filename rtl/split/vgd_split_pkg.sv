@@ -4,6 +4,10 @@ package vgd_split_pkg;
   localparam int unsigned REMAIN_W = NLB_W + 13;
   localparam int unsigned SLOT_ID_W = MISS_ID_W;
 
+  // work items are requests {1'b0, rid} or replays {1'b1, tag}, as in a page-request waiter
+  localparam int unsigned ENTRY_W = PRQ_WAITER_W;
+  localparam int unsigned NUM_ENTRIES = 1 << ENTRY_W;
+
   // wait lists: one per drive for SQ space, then tags, NOPIN answers and page requests
   localparam int unsigned LISTS = NUM_DRIVES + 3;
   localparam int unsigned LIST_W = $clog2(LISTS);
@@ -26,14 +30,37 @@ package vgd_split_pkg;
     logic [VPN_W-1:0] vpn;
     logic checked;
     logic fresh;
+    logic [DRIVE_W-1:0] drive;
+    logic [RID_W-1:0] rid;
   } lookup_t;
+
+  // what a replay needs beyond the request context
+  typedef struct packed {
+    logic [63:0] va;
+    logic [CMD_LEN_W-1:0] length;
+    logic [63:0] slba;
+    logic [GEN_W-1:0] generation;
+  } range_t;
 
   typedef struct packed {
     logic [MISS_ID_W-1:0] id;
+    logic [ENTRY_W-1:0] entry;
     logic [RID_W-1:0] rid;
     logic precheck;
     xlate_result_e result;
     page_size_e page_size;
     logic [SLOT_W-1:0] slot;
   } answer_t;
+
+  typedef enum logic [3:0] {
+    ENGINE_IDLE,
+    ENGINE_WAKE,
+    ENGINE_ENTER,
+    ENGINE_READ,
+    ENGINE_SIZE,
+    ENGINE_COMMIT,
+    ENGINE_ADVANCE,
+    ENGINE_RESPONSE,
+    ENGINE_FINISH
+  } engine_e;
 endpackage

@@ -21,6 +21,10 @@ module vgd_split_tags
     input logic take_main,
     input logic take_control,
 
+    input logic             renew,
+    input logic [TAG_W-1:0] renew_tag,
+    input logic [GEN_W-1:0] renew_generation,
+
     output logic control_freed
 );
   localparam int unsigned MAIN_TAGS = 32'(CONTROL_TAG_FIRST);
@@ -85,14 +89,15 @@ module vgd_split_tags
   assign main_generation = head[GEN_W+TAG_W-1:TAG_W];
 
   // generation of every main tag as last given out
+  // a replay renews the generation of a tag it keeps; it never meets a take in one cycle
   vgd_ram_1r1w #(
       .DEPTH(NUM_TAGS),
       .WIDTH(GEN_W)
   ) u_generation (
       .clk(clk),
-      .write(take_main),
-      .write_addr(main_tag),
-      .write_data(main_generation),
+      .write(take_main || (renew && renew_tag < TAG_W'(MAIN_TAGS))),
+      .write_addr(renew ? renew_tag : main_tag),
+      .write_data(renew ? renew_generation : main_generation),
       .read(free_valid && free_ready),
       .read_addr(free_tag),
       .read_data(stored_generation)
@@ -123,6 +128,7 @@ module vgd_split_tags
           control_free[i] <= 1'b1;
           control_gen[i]  <= control_gen[i] + 1'b1;
         end
+        if (renew && renew_tag == TAG_W'(MAIN_TAGS + i)) control_gen[i] <= renew_generation;
       end
     end
   end

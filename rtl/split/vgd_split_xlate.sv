@@ -5,11 +5,14 @@ module vgd_split_xlate
     input logic clk,
     input logic rst_n,
 
-    input  logic             run_valid,
-    input  logic [RID_W-1:0] run_rid,
+    input  logic               run_valid,
+    input  logic [ENTRY_W-1:0] run_entry,
     input  logic             hold,
     output logic             run_pop,
+    // the drive in the row is for the engine
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lookup_t          lookup_data,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     vgd_xlate_if.client xlate,
 
@@ -19,6 +22,7 @@ module vgd_split_xlate
     output logic [PRE_SLOTS-1:0] slot_busy,
     output logic           answer_room
 );
+  logic [ENTRY_W-1:0] slot_entry[PRE_SLOTS];
   logic [RID_W-1:0] slot_rid[PRE_SLOTS];
   logic [PRE_SLOTS-1:0] slot_precheck;
   logic [SLOT_ID_W-1:0] free_slot;
@@ -59,10 +63,11 @@ module vgd_split_xlate
 
   always_ff @(posedge clk) begin
     if (run_pop) begin
-      slot_rid[free_slot] <= run_rid;
+      slot_entry[free_slot] <= run_entry;
       lookup_slot <= free_slot;
     end
     if (lookup_pending) begin
+      slot_rid[lookup_slot] <= lookup_data.rid;
       slot_precheck[lookup_slot] <= !lookup_data.checked;
       lookup_request.id <= lookup_slot;
       lookup_request.pasid <= lookup_data.pasid;
@@ -77,6 +82,7 @@ module vgd_split_xlate
   // a slot stays busy until its answer is taken, which bounds the queue at one entry per slot
   always_comb begin
     answer_in.id = xlate.rsp.id;
+    answer_in.entry = slot_entry[xlate.rsp.id];
     answer_in.rid = slot_rid[xlate.rsp.id];
     answer_in.precheck = slot_precheck[xlate.rsp.id];
     answer_in.result = xlate.rsp.result;

@@ -61,10 +61,12 @@ struct Request {
   // pages that are not present until a page request succeeds
   bool cpl_absent = false;
   uint64_t absent_vpn = ~0ull;
-  bool expect_fresh = false;
-  bool page_asked = false, page_success = false;
-  uint64_t page_vpn = 0;
+  int fresh_owed = 0;
   int page_requests = 0;
+  // retired once the last cut is taken and every tag has come back
+  bool cut_done = false;
+  int outstanding = 0;
+  int replay_faults_given = 0, replay_faults_seen = 0;
   std::vector<Cmd> expect;
   bool ends_in_fault = false;
   size_t cut_commands = 0, tag_writes = 0;
@@ -110,13 +112,20 @@ class Bench {
   struct Answer {
     uint64_t at;
     int id, result, page_size, slot, rid;
+    uint64_t vpn;
+    bool page_success;
+  };
+  struct Absent {
+    int rid;
+    uint64_t vpn;
+    bool success;
   };
   struct PageResponse {
     uint64_t at;
     int waiter, success;
   };
   std::deque<PageResponse> page_responses;
-  std::deque<int> page_order;  // rids answered not present, in answer order
+  std::deque<Absent> page_order;  // not-present answers in the order they were given
   double p_page_ready = 0.8;
   int page_credits = 16, page_delay_max = 200, pages_outstanding = 0, pages_max = 0;
   uint64_t page_requests = 0, page_failures = 0, fresh_lookups = 0;
@@ -126,7 +135,23 @@ class Bench {
   bool tag_used[kTags] = {};
   int tag_gen[kTags] = {};
   int tag_slot[kTags] = {};
-  std::deque<std::pair<uint64_t, int>> frees;  // cycle, tag
+  // completion model: tag | kind << 16 with kind 0 free, 1 replay
+  std::deque<std::pair<uint64_t, int>> frees;
+  struct TagInfo {
+    int rid, drive, page_size, command_index;
+    uint64_t va, length, slba;
+    bool pinned, replay_pending, replay;
+    int replays;
+  };
+  TagInfo tag_info[kTags] = {};
+  std::deque<std::pair<int, int>> replay_queue;  // tag, rid
+  double p_replay = 0, p_replay_fault = 0, p_replay_absent = 0, p_replay_absent_fail = 0;
+  double p_replay_end_ready = 0.8;
+  int replay_max = 2;
+  bool replay_sizes = false;
+  uint64_t replays_sent = 0, replays_issued = 0, replay_ends = 0, replays_shrunk = 0, replays_kept = 0;
+  uint64_t contained_ends = 0, contain_cycle = 0;
+  uint32_t contained = 0, contained_last = 0;
   std::deque<std::vector<uint64_t>> tag_write_fifo;  // tag, gen, drive, va, length
   int control_tags_used = 0;
   int outstanding_xlate = 0;
@@ -233,6 +258,9 @@ class Bench {
     top_->tag_free_valid = 0;
     top_->page_req_ready = 0;
     top_->page_rsp_valid = 0;
+    top_->replay_valid = 0;
+    top_->replay_end_ready = 0;
+    top_->contained = 0;
     for (int i = 0; i < cycles; i++) {
       top_->clk = 0;
       top_->eval();
@@ -252,9 +280,12 @@ class Bench {
     page_responses.clear();
     page_order.clear();
     pages_outstanding = 0;
+    replay_queue.clear();
+    contained = 0;
     for (int t = 0; t < kTags; t++) {
       tag_used[t] = false;
       tag_gen[t] = 0;
+      tag_info[t] = TagInfo{};
     }
     free_rids.clear();
     for (int i = kRids - 1; i >= 0; i--) free_rids.push_back(i);
@@ -301,12 +332,35 @@ class Bench {
     top_->command_ready = chance(p_command_ready);
     top_->cut_ready = chance(p_cut_ready);
 
-    // completion engine returns tags after a delay
+    // completion engine returns tags after a delay, or replays a command
+    while (!frees.empty() && frees.front().first <= cycle && (frees.front().second >> 16)) {
+      int tag = frees.front().second & 0xffff;
+      TagInfo& t = tag_info[tag];
+      frees.pop_front();
+      if (!live.count(t.rid) || !live[t.rid].cut_done) {
+        // replays are sent once the request is cut, so every later lookup of it is a replay's
+        frees.push_back({cycle + 100, tag | (1 << 16)});
+        std::sort(frees.begin(), frees.end());
+        break;
+      }
+      if (pins[tag_slot[tag]] <= 0) return fail("replayed command without a pin");
+      pins[tag_slot[tag]]--;
+      t.pinned = false;
+      t.replay_pending = true;
+      t.replays++;
+      replay_queue.push_back({tag, t.rid});
+      replays_sent++;
+    }
     top_->tag_free_valid = 0;
     if (!frees.empty() && frees.front().first <= cycle && chance(p_free_ready)) {
       top_->tag_free_valid = 1;
       top_->tag_free_data = frees.front().second;
     }
+    top_->replay_valid = !replay_queue.empty();
+    if (!replay_queue.empty()) top_->replay_data = uint32_t(replay_queue.front().second) | (uint32_t(replay_queue.front().first) << 10);
+    top_->replay_end_ready = chance(p_replay_end_ready);
+    contained_last = uint32_t(top_->contained);
+    top_->contained = contained;
 
     // page requests: a credit limit as in the ATS engine, then a delayed response
     top_->page_req_ready = pages_outstanding < page_credits && chance(p_page_ready);
@@ -331,6 +385,9 @@ class Bench {
     if (top_->tag_free_valid && !top_->tag_free_ready && since_reset > 1100) return fail("tag_free refused after init");
     if (!top_->page_rsp_ready && since_reset > 1) return fail("page_rsp not ready out of reset");
     bool page_req_fire = top_->page_req_valid && top_->page_req_ready;
+    bool replay_fire = top_->replay_valid && top_->replay_ready;
+    bool replay_end_fire = top_->replay_end_valid && top_->replay_end_ready;
+    uint64_t replay_end_word = replay_end_fire ? uint64_t(top_->replay_end_data) : 0;
     bool page_rsp_fire = top_->page_rsp_valid && top_->page_rsp_ready;
     uint64_t preq_waiter = 0, preq_pasid = 0, preq_vpn = 0, preq_write = 0;
     if (page_req_fire) {
@@ -373,7 +430,8 @@ class Bench {
     cycle++;
 
     if (answer_index >= 0) {
-      if (answers[answer_index].result == 2) page_order.push_back(answers[answer_index].rid);
+      const Answer& a = answers[answer_index];
+      if (a.result == 2) page_order.push_back({a.rid, a.vpn, a.page_success});
       answers.erase(answers.begin() + answer_index);
       outstanding_xlate--;
     }
@@ -382,9 +440,13 @@ class Bench {
       page_responses.pop_front();
       pages_outstanding--;
       int rid = p.waiter & 1023;
-      if (!live.count(rid)) return fail("page response for a request not live");
-      if (p.success) live[rid].expect_fresh = true;
+      if (!(p.waiter >> 10) && !live.count(rid)) return fail("page response for a request not live");
+      if (p.waiter >> 10) rid = tag_info[p.waiter & 1023].rid;
+      if (!live.count(rid)) return fail("page response for a replay not live");
+      if (p.success) live[rid].fresh_owed++;
     }
+    if (replay_fire) replay_queue.pop_front();
+    if (replay_end_fire && !on_replay_end(replay_end_word)) return false;
     if (page_req_fire && !on_page_request(preq_waiter, preq_pasid, preq_vpn, preq_write)) return false;
     if (request_fire) {
       if (live.count(current.rid)) return fail("rid reused while live");
@@ -404,38 +466,87 @@ class Bench {
       frees.pop_front();
       tag_used[free_tag] = false;
       tag_gen[free_tag] = (tag_gen[free_tag] + 1) & 63;
-      if (pins[tag_slot[free_tag]] <= 0) return fail("completion unpin with no pin");
-      pins[tag_slot[free_tag]]--;
+      TagInfo& t = tag_info[free_tag];
+      if (t.pinned) {
+        if (pins[tag_slot[free_tag]] <= 0) return fail("completion unpin with no pin");
+        pins[tag_slot[free_tag]]--;
+      }
+      t.pinned = false;
+      if (!live.count(t.rid)) return fail("tag freed for a request not live");
+      live[t.rid].outstanding--;
+      retire(t.rid);
     }
     return true;
   }
 
   bool on_page_request(uint64_t waiter, uint64_t pasid, uint64_t vpn, uint64_t write) {
-    if (waiter >> 10) return fail("page request waiter of a replay");
-    int rid = int(waiter);
-    if (page_order.empty() || page_order.front() != rid) return fail("page request out of order");
+    int rid = int(waiter & 1023);
+    if (waiter >> 10) {
+      TagInfo& t = tag_info[waiter & 1023];
+      if (!t.replay_pending) return fail("page request for a tag with no replay");
+      if (vpn != (t.va >> 12)) return fail("page request of a replay not for its first page");
+      rid = t.rid;
+    }
+    // entries of a contained drive leave the page list without a page request
+    while (!page_order.empty() && (!live.count(page_order.front().rid) ||
+                                   (contained >> live[page_order.front().rid].drive & 1)) &&
+           page_order.front().rid != rid)
+      page_order.pop_front();
+    if (page_order.empty()) return fail("page request without a not-present answer");
+    Absent want = page_order.front();
     page_order.pop_front();
+    if (want.rid != rid) return fail("page request out of order");
     if (!live.count(rid)) return fail("page request for a request not live");
     Request& r = live[rid];
-    if (!r.page_asked) return fail("page request without a not-present answer");
-    if (!write || int(pasid) != r.pasid || vpn != r.page_vpn) return fail("page request fields");
-    r.page_asked = false;
+    if (!write || int(pasid) != r.pasid || vpn != want.vpn) return fail("page request fields");
     page_requests++;
     r.page_requests++;
     if (++pages_outstanding > pages_max) pages_max = pages_outstanding;
-    if (!r.page_success) page_failures++;
-    page_responses.push_back({cycle + 1 + uint64_t(rnd(page_delay_max)), rid, r.page_success ? 1 : 0});
+    if (!want.success) page_failures++;
+    if (!want.success && (waiter >> 10)) r.replay_faults_given++;
+    page_responses.push_back({cycle + 1 + uint64_t(rnd(page_delay_max)), int(waiter), want.success ? 1 : 0});
     std::stable_sort(page_responses.begin(), page_responses.end(),
                      [](const PageResponse& a, const PageResponse& b) { return a.at < b.at; });
     return true;
   }
 
   // a not-present answer; the page request that follows succeeds only outside a fault
-  void absent(Request& r, Answer& a, uint64_t vpn, bool success) {
+  void absent(Request&, Answer& a, uint64_t vpn, bool success) {
     a.result = 2;
-    r.page_asked = true;
-    r.page_vpn = vpn;
-    r.page_success = success;
+    a.vpn = vpn;
+    a.page_success = success;
+  }
+
+  int replay_size_of(uint64_t vpn) const {
+    if (!replay_sizes) return page_size_of(vpn << 12);
+    return int(mix(vpn ^ 0x5bd1e995ull) % 3);
+  }
+
+  // every lookup of a request that is fully cut belongs to a replay
+  bool replay_lookup(Request& r, Answer& a, uint64_t vpn, int fresh) {
+    bool found = false;
+    for (int t = 0; t < kTags && !found; t++)
+      found = tag_info[t].replay_pending && tag_info[t].rid == r.rid && (tag_info[t].va >> 12) == vpn;
+    if (!found) return fail("lookup of a cut request for no replay");
+    double x = std::uniform_real_distribution<double>(0, 1)(rng_);
+    if (!fresh && x < p_replay_fault) {
+      a.result = 3;
+      r.replay_faults_given++;
+    } else if (!fresh && x < p_replay_fault + p_replay_absent) {
+      absent(r, a, vpn, true);
+    } else if (!fresh && x < p_replay_fault + p_replay_absent + p_replay_absent_fail) {
+      absent(r, a, vpn, false);
+    } else if (chance(p_nopin)) {
+      a.result = 1;
+    } else {
+      a.result = 0;
+      a.page_size = replay_size_of(vpn);
+      a.slot = next_slot;
+      next_slot = (next_slot + 1) % 2048;
+      pins[a.slot]++;
+    }
+    answers.push_back(a);
+    return true;
   }
 
   bool on_xlate(int id, int pasid, uint64_t vpn, int pin, int need_write, int fresh) {
@@ -446,10 +557,17 @@ class Bench {
     auto it = pasid_rid.find(pasid);
     if (it == pasid_rid.end() || !live.count(it->second)) return fail("translation for unknown pasid");
     Request& r = live[it->second];
-    if (fresh != int(r.expect_fresh)) return fail(fresh ? "fresh lookup without a page response" : "lookup after a page response not fresh");
-    if (fresh) fresh_lookups++;
-    r.expect_fresh = false;
-    Answer a{cycle + 1 + uint64_t(rnd(atc_latency_max)), id, 0, 0, 0, r.rid};
+    if (fresh && r.fresh_owed == 0) return fail("fresh lookup without a page response");
+    if (!fresh && r.fresh_owed && !r.cut_done) return fail("lookup after a page response not fresh");
+    if (fresh) {
+      fresh_lookups++;
+      r.fresh_owed--;
+    }
+    Answer a{cycle + 1 + uint64_t(rnd(atc_latency_max)), id, 0, 0, 0, r.rid, 0, false};
+    if (r.cut_done) {
+      if (!pin) return fail("unpinned lookup of a replay");
+      return replay_lookup(r, a, vpn, fresh);
+    }
     if (!pin) {
       if (vpn != (r.cpl_va >> 12)) return fail("unpinned lookup not of cpl_va");
       if (r.cpl_fault) {
@@ -482,9 +600,73 @@ class Bench {
     return true;
   }
 
+  bool on_replay_write(const std::vector<uint64_t>& tw) {
+    int tag = int(tw[0]);
+    TagInfo& t = tag_info[tag];
+    if (!t.replay_pending) return fail("tag " + std::to_string(tag) + " given twice");
+    tag_gen[tag] = (tag_gen[tag] + 1) & 63;
+    if (int(tw[1]) != tag_gen[tag]) return fail("replay generation");
+    if (contained_last >> t.drive & 1) return fail("replay committed on a contained drive");
+    if (int(tw[5]) != t.rid || tw[3] != t.va || tw[4] != t.length || int(tw[2]) != t.drive || tw[6] != 2)
+      return fail("replay tag entry range");
+    Request& r = live[t.rid];
+    if (int(tw[7]) != r.pasid || tw[10] != 1) return fail("replay tag entry fields");
+    int size = replay_size_of(t.va >> 12);
+    uint64_t pb = page_bytes(size);
+    int expect = (t.va % pb) + t.length > pb ? 0 : size;
+    if (int(tw[8]) != expect) return fail("replay page size");
+    if (expect != size) replays_shrunk++;
+    else replays_kept++;
+    if (pins[int(tw[9])] <= 0) return fail("replay tag entry slot not pinned");
+    t.replay_pending = false;
+    t.replay = true;
+    t.pinned = true;
+    t.page_size = expect;
+    tag_slot[tag] = int(tw[9]);
+    replays_issued++;
+    tag_write_fifo.push_back({tw[0], tw[1], tw[2], tw[3], tw[4], tw[5], t.slba, r.nsid, uint64_t(lba_shift[r.drive]),
+                              uint64_t(t.command_index), 1});
+    return true;
+  }
+
+  bool on_replay_end(uint64_t word) {
+    int status = int(word & 0xff), rid = int((word >> 8) & 1023), tag = int((word >> 18) & 1023);
+    TagInfo& t = tag_info[tag];
+    if (!t.replay_pending || t.rid != rid) return fail("replay_end for no pending replay");
+    if (!live.count(rid)) return fail("replay_end for a request not live");
+    Request& r = live[rid];
+    if (status == 5) {
+      if (!(contained >> r.drive & 1)) return fail("replay_end contained on a drive not contained");
+      contained_ends++;
+    } else if (status == 3) {
+      if (++r.replay_faults_seen > r.replay_faults_given) return fail("replay_end fault without a fault");
+    } else {
+      return fail("replay_end status");
+    }
+    t.replay_pending = false;
+    replay_ends++;
+    // the completion engine frees the tag
+    frees.push_back({cycle + 10, tag});
+    std::sort(frees.begin(), frees.end());
+    return true;
+  }
+
+  void retire(int rid) {
+    Request& r = live[rid];
+    if (!r.cut_done || r.outstanding) return;
+    if (r.fresh_owed && !(contained >> r.drive & 1)) fail("page response success without a fresh lookup");
+    if (r.replay_faults_seen != r.replay_faults_given && !(contained >> r.drive & 1)) fail("replay fault without replay_end");
+    done_by_drive[r.drive]++;
+    requests_done++;
+    pasid_rid.erase(r.pasid);
+    free_rids.push_back(rid);
+    live.erase(rid);
+  }
+
   bool on_tag_write(const std::vector<uint64_t>& tw) {
     int tag = int(tw[0]);
-    if (tag_used[tag]) return fail("tag " + std::to_string(tag) + " given twice");
+    if (tag_used[tag]) return on_replay_write(tw);
+    if (contained_last >> tw[2] & 1) return fail("command committed on a contained drive");
     tag_used[tag] = true;
     if (int(tw[1]) != tag_gen[tag]) return fail("tag generation");
     int rid = int(tw[5]);
@@ -507,9 +689,10 @@ class Bench {
       if ((c.va % kWindow) + c.length > kWindow / 2) return fail("control tag given a command in the upper half");
     }
     tag_slot[tag] = int(tw[9]);
-    tag_write_fifo.push_back({tw[0], tw[1], tw[2], tw[3], tw[4], tw[5], c.slba, r.nsid, uint64_t(lba_shift[r.drive])});
-    frees.push_back({cycle + 10 + uint64_t(rnd(free_delay_max)), tag});
-    std::sort(frees.begin(), frees.end());
+    tag_info[tag] = TagInfo{rid, r.drive, c.page_size, int(k), c.va, c.length, c.slba, true, false, false, 0};
+    r.outstanding++;
+    tag_write_fifo.push_back({tw[0], tw[1], tw[2], tw[3], tw[4], tw[5], c.slba, r.nsid, uint64_t(lba_shift[r.drive]),
+                              uint64_t(k), 0});
     return true;
   }
 
@@ -523,6 +706,12 @@ class Bench {
     if (cm[5] != w[6]) return fail("command slba");
     if (cm[6] != (w[4] >> shift) - 1) return fail("command nlb");
     if (cm[7] != (w[3] % kWindow) || cm[8] != w[4]) return fail("command offset or length");
+    if (!w[10] && live[int(w[5])].cut_commands <= w[9]) return fail("command offered before its cut was taken");
+    // the drive sees the command only now, so its tag comes back after this
+    int tag = int(cm[0]);
+    bool again = p_replay > 0 && tag_info[tag].replays < replay_max && chance(p_replay);
+    frees.push_back({cycle + 10 + uint64_t(rnd(free_delay_max)), tag | (again ? 1 << 16 : 0)});
+    std::sort(frees.begin(), frees.end());
     commands_done++;
     return true;
   }
@@ -532,7 +721,11 @@ class Bench {
     int rid = int(word >> 11);
     if (!live.count(rid)) return fail("cut for a request not live");
     Request& r = live[rid];
-    if (r.cpl_fault) {
+    if (r.cut_done) return fail("cut after the last cut");
+    if (status == 5) {
+      if (!(contained >> r.drive & 1) || command || !last || halt) return fail("contained cut");
+      contained_ends++;
+    } else if (r.cpl_fault) {
       if (!halt || command || !last || r.tag_writes) return fail("cpl fault cut");
     } else if (halt) {
       return fail("halt cut for a good cpl_va");
@@ -546,11 +739,8 @@ class Bench {
     }
     if (last) {
       r.done = true;
-      done_by_drive[r.drive]++;
-      requests_done++;
-      pasid_rid.erase(r.pasid);
-      free_rids.push_back(rid);
-      live.erase(rid);
+      r.cut_done = true;
+      retire(rid);
     }
     return true;
   }
@@ -564,7 +754,8 @@ class Bench {
   }
 
   bool quiet() const {
-    return live.empty() && pending_requests.empty() && !request_busy && frees.empty() && page_responses.empty();
+    return live.empty() && pending_requests.empty() && !request_busy && frees.empty() && page_responses.empty() &&
+           tag_write_fifo.empty() && replay_queue.empty();
   }
 
   bool final_checks() {
@@ -716,6 +907,127 @@ Result test_pages(uint32_t seed, int count, double p_fault, double p_cpl_fault, 
   return verdict(b, ok);
 }
 
+// replays: re-issue on the same tag, page requests and faults of replays, page size of a replay
+Result test_replay(uint32_t seed, double p_fault, double p_absent, double p_absent_fail, bool sizes) {
+  Bench b(seed);
+  b.configure();
+  b.reset(4);
+  b.p_replay = 0.4;
+  b.p_replay_fault = p_fault;
+  b.p_replay_absent = p_absent;
+  b.p_replay_absent_fail = p_absent_fail;
+  b.replay_sizes = sizes;
+  b.free_delay_max = 150;
+  bool ok = true;
+  for (int i = 0; i < 250 && ok; i++) {
+    while (b.free_rids.size() < 2 && ok) ok = b.cycle_once();
+    b.pending_requests.push_back(b.make_request(b.rnd(kDrives), random_size(b), 0.05, 0.02, 0.05, 0.02));
+    for (int k = 0; k < 20 && ok; k++) ok = b.cycle_once();
+  }
+  ok = ok && b.run_until([&] { return b.quiet(); }, 3000000) && b.final_checks();
+  if (ok) {
+    printf("  info: %llu replays, %llu re-issued (%llu as 4 KiB), %llu ended, %llu page requests\n",
+           (unsigned long long)b.replays_sent, (unsigned long long)b.replays_issued,
+           (unsigned long long)b.replays_shrunk, (unsigned long long)b.replay_ends,
+           (unsigned long long)b.page_requests);
+    if (b.replays_issued == 0) return {false, "no replay was re-issued"};
+    if (b.replays_sent != b.replays_issued + b.replay_ends) return {false, "replays neither re-issued nor ended"};
+    if (p_fault + p_absent_fail > 0 && b.replay_ends == 0) return {false, "no replay ended"};
+    if (sizes && (b.replays_shrunk == 0 || b.replays_kept == 0)) return {false, "page size rule not exercised both ways"};
+  }
+  return verdict(b, ok);
+}
+
+// containment of a stalled drive holding requests in every wait list and replays
+Result test_contain(uint32_t seed) {
+  Bench b(seed);
+  b.configure();
+  b.reset(4);
+  b.stalled_drive = 0;
+  b.p_replay = 0.5;
+  b.p_replay_absent = 0.2;
+  b.p_nopin = 0.1;
+  b.page_delay_max = 2000;
+  b.free_delay_max = 200;
+  bool ok = true;
+  // drive 0 first runs free so that it has replays, then stalls with requests in its lists
+  b.stalled_drive = -1;
+  for (int i = 0; i < 30; i++) b.pending_requests.push_back(b.make_request(0, 4096ull * (1 + b.rnd(8)), 0, 0, 0.2, 0.1));
+  ok = b.run_until([&] { return b.replays_sent > 5; }, 200000);
+  b.stalled_drive = 0;
+  for (int i = 0; i < 60; i++) b.pending_requests.push_back(b.make_request(0, 4096ull * (1 + b.rnd(40)), 0.05, 0.02, 0.3, 0.2));
+  for (int i = 0; i < 120; i++) b.pending_requests.push_back(b.make_request(1 + b.rnd(7), random_size(b), 0, 0, 0.1, 0.05));
+  for (int i = 0; i < 3000 && ok; i++) ok = b.cycle_once();
+  uint64_t waiting = 0;
+  for (auto& e : b.live) waiting += e.second.drive == 0;
+  b.contained = 1;
+  b.contain_cycle = b.cycle;
+  // drive 0 ends everything within the bound; the other drives carry on
+  ok = ok && b.run_until([&] {
+    for (auto& e : b.live)
+      if (e.second.drive == 0) return false;
+    return b.pending_requests.empty() && !b.request_busy;
+  }, 20000);
+  uint64_t took = b.cycle - b.contain_cycle;
+  b.stalled_drive = -1;
+  ok = ok && b.run_until([&] { return b.quiet(); }, 2000000) && b.final_checks();
+  if (ok) {
+    printf("  info: %llu drive 0 requests live at containment, %llu ended contained, all within %llu cycles\n",
+           (unsigned long long)waiting, (unsigned long long)b.contained_ends, (unsigned long long)took);
+    if (waiting == 0 || b.contained_ends == 0) return {false, "nothing waited on the contained drive"};
+  }
+  return verdict(b, ok);
+}
+
+// commands are offered only after their cuts, with the cut channel mostly stalled
+Result test_cut_order(uint32_t seed) {
+  Bench b(seed);
+  b.configure();
+  b.reset(4);
+  b.p_cut_ready = 0.05;
+  b.p_command_ready = 1.0;
+  bool ok = true;
+  for (int i = 0; i < 100 && ok; i++) {
+    while (b.free_rids.size() < 2 && ok) ok = b.cycle_once();
+    b.pending_requests.push_back(b.make_request(b.rnd(kDrives), random_size(b), 0.05, 0.02));
+    for (int k = 0; k < 20 && ok; k++) ok = b.cycle_once();
+  }
+  ok = ok && b.run_until([&] { return b.quiet(); }, 2000000) && b.final_checks();
+  return verdict(b, ok);
+}
+
+// containment while every tag is held, so only the sweep of the tag list can reach its entries
+Result test_contain_tag_list(uint32_t seed) {
+  Bench b(seed);
+  b.configure();
+  b.reset(4);
+  b.p_free_ready = 0;
+  b.p_nopin = 0.02;
+  bool ok = true;
+  for (int i = 0; i < 80; i++)
+    b.pending_requests.push_back(b.make_request(i % 2 ? 0 : 1 + b.rnd(7), 65536ull * (4 + b.rnd(8)), 0, 0));
+  ok = b.run_until([&] { return b.pending_requests.empty() && !b.request_busy && b.tag_write_fifo.empty() && b.cycle > 20000; },
+                   400000);
+  uint64_t waiting = 0;
+  for (auto& e : b.live) waiting += e.second.drive == 0 && !e.second.cut_done;
+  b.contained = 1;
+  b.contain_cycle = b.cycle;
+  ok = ok && b.run_until([&] {
+    for (auto& e : b.live)
+      if (e.second.drive == 0 && !e.second.cut_done) return false;
+    return true;
+  }, 20000);
+  uint64_t took = b.cycle - b.contain_cycle;
+  b.p_free_ready = 1.0;
+  ok = ok && b.run_until([&] { return b.quiet(); }, 2000000) && b.final_checks();
+  if (ok) {
+    printf("  info: %llu drive 0 requests waiting for tags at containment, all ended within %llu cycles\n",
+           (unsigned long long)waiting, (unsigned long long)took);
+    if (waiting == 0) return {false, "no request of the contained drive waited for a tag"};
+  }
+  return verdict(b, ok);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -735,6 +1047,12 @@ int main(int argc, char** argv) {
       {"split_page_request_failure", [] { return test_pages(28, 200, 0.5, 0.2, 0.3, 0, 16, 0.8); }},
       {"split_page_request_credits", [] { return test_pages(29, 200, 0.1, 0, 0.8, 0.3, 2, 0.3); }},
       {"split_cpl_va_page_request", [] { return test_pages(30, 200, 0, 0.4, 0, 0.5, 16, 0.8); }},
+      {"split_replay_reissue", [] { return test_replay(31, 0, 0, 0, false); }},
+      {"split_replay_page_request_and_fault", [] { return test_replay(32, 0.15, 0.2, 0.1, false); }},
+      {"split_replay_page_size", [] { return test_replay(33, 0, 0, 0, true); }},
+      {"split_contain_drive", [] { return test_contain(34); }},
+      {"split_cut_before_command", [] { return test_cut_order(35); }},
+      {"split_contain_tag_list", [] { return test_contain_tag_list(36); }},
   };
   int passed = 0, failed = 0;
   for (auto& c : cases) {

@@ -47,7 +47,17 @@ module tb_split_top
 
     input  logic      page_rsp_valid,
     output logic      page_rsp_ready,
-    input  page_rsp_t page_rsp_data
+    input  page_rsp_t page_rsp_data,
+
+    input  logic    replay_valid,
+    output logic    replay_ready,
+    input  replay_t replay_data,
+
+    output logic        replay_end_valid,
+    input  logic        replay_end_ready,
+    output replay_end_t replay_end_data,
+
+    input logic [NUM_DRIVES-1:0] contained
 );
   vgd_cfg_if cfg ();
   vgd_stream_if #(.T(request_t)) request ();
@@ -60,6 +70,9 @@ module tb_split_top
   vgd_stream_if #(.T(logic [TAG_W-1:0])) tag_free ();
   vgd_stream_if #(.T(page_req_t)) page_req ();
   vgd_stream_if #(.T(page_rsp_t)) page_rsp ();
+  vgd_stream_if #(.T(replay_t)) replay ();
+  vgd_stream_if #(.T(replay_end_t)) replay_end ();
+  vgd_contain_if contain ();
 
   always_comb begin
     cfg.enable = 1'b1;
@@ -112,6 +125,13 @@ module tb_split_top
   assign page_rsp.valid = page_rsp_valid;
   assign page_rsp.data = page_rsp_data;
   assign page_rsp_ready = page_rsp.ready;
+  assign replay.valid = replay_valid;
+  assign replay.data = replay_data;
+  assign replay_ready = replay.ready;
+  assign replay_end_valid = replay_end.valid;
+  assign replay_end_data = replay_end.data;
+  assign replay_end.ready = replay_end_ready;
+  assign contain.contained = contained;
 
   vgd_split u_split (
       .clk(clk),
@@ -126,6 +146,9 @@ module tb_split_top
       .cut(cut),
       .tag_free(tag_free),
       .page_req(page_req),
-      .page_rsp(page_rsp)
+      .page_rsp(page_rsp),
+      .replay(replay),
+      .replay_end(replay_end),
+      .contain(contain)
   );
 endmodule
