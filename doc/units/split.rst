@@ -79,7 +79,10 @@ Every later lookup is of the page of the next command start with ``pin`` set. A
 replay looks up the first page of its range with ``pin`` set. ``fresh`` is set
 only on the first lookup after a successful page request. Answers go into a
 32-entry queue with the entry, RID and phase of their slot. A slot is freed only
-when the engine takes its answer, which bounds the queue.
+when the engine takes its answer, which bounds the queue. The engine also reads
+lookup rows, for page responses and page-list wakes, so the run queue is not
+popped in idle cycles in which a page response waits or the page list is ready.
+That keeps the choice of the next event off the run queue's pop path.
 
 Engine
 ------
