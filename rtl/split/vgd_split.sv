@@ -281,11 +281,11 @@ module vgd_split
   // the engine borrows the lookup read port for page responses and page-request wakes
   assign engine_lookup = take_response || (take_wake && wake_list == LIST_W'(LIST_PAGE));
   assign lookup_read = run_pop || engine_lookup;
+  assign lookup_read_entry = !engine_lookup ? run_entry : take_response ? response.waiter : wake_entry;
 
   // the run queue is held off the read port whenever the engine may take it, which keeps the
   // choice of the next event out of the run queue's pop
   assign lookup_hold = state == ENGINE_IDLE && (response_valid || page_ready);
-  assign lookup_read_entry = !engine_lookup ? run_entry : take_response ? response.waiter : wake_entry;
 
   // a replay keeps its range, so its length and blocks come from the range row
   logic [63:0] event_va;
@@ -329,11 +329,11 @@ module vgd_split
   );
 
   // commit decision
+  // a replay keeps its tag, and nothing of a contained drive is committed
   logic cut_room;
   logic command_room;
   logic unpin_room;
   logic replay_end_room;
-  // a replay keeps its tag, and nothing of a contained drive is committed
   logic tag_available;
   logic use_control;
   logic outputs_room;
