@@ -80,9 +80,10 @@ replay looks up the first page of its range with ``pin`` set. ``fresh`` is set
 only on the first lookup after a successful page request. Answers go into a
 32-entry queue with the entry, RID and phase of their slot. A slot is freed only
 when the engine takes its answer, which bounds the queue. The engine also reads
-lookup rows, for page responses and page-list wakes, so the run queue is not
-popped in idle cycles in which a page response waits or the page list is ready.
-That keeps the choice of the next event off the run queue's pop path.
+lookup rows, for page responses and page-list wakes. It does so in the cycle
+after it takes the event, from registered state, and the run queue is not popped
+in that cycle. This keeps the choice of the next event off the memory's read
+address.
 
 Engine
 ------

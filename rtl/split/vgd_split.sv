@@ -127,15 +127,13 @@ module vgd_split
   logic [PRE_SLOTS-1:0] slot_busy;
   /* verilator lint_on UNUSEDSIGNAL */
   logic engine_lookup;
-  logic lookup_hold;
-  logic page_ready;
 
   vgd_split_xlate u_xlate (
       .clk(clk),
       .rst_n(rst_n),
       .run_valid(run_valid),
       .run_entry(run_entry),
-      .hold(lookup_hold),
+      .hold(engine_lookup),
       .run_pop(run_pop),
       .lookup_data(lookup_data),
       .xlate(xlate),
@@ -197,7 +195,6 @@ module vgd_split
   logic push_list;
   logic [LIST_W-1:0] push_list_index;
   logic wake_any;
-  logic [LIST_W-1:0] wake_list;
   logic [ENTRY_W-1:0] wake_entry;
   logic take_wake;
   logic [LIST_W-1:0] active_list;
@@ -212,8 +209,6 @@ module vgd_split
       .push_list(push_list_index),
       .push_entry(event_entry),
       .wake_any(wake_any),
-      .page_ready(page_ready),
-      .wake_list(wake_list),
       .wake_entry(wake_entry),
       .take(take_wake),
       .active_list(active_list),
@@ -236,7 +231,7 @@ module vgd_split
       .rst_n(rst_n),
       .running(running),
       .load(page_wake),
-      .load_waiter(active_entry),
+      .load_waiter(event_entry),
       .load_pasid(lookup_data.pasid),
       .load_vpn(lookup_data.vpn),
       .busy(page_req_valid),
@@ -278,14 +273,11 @@ module vgd_split
   assign range_read = take_answer || take_replay;
   assign range_read_tag = take_replay ? replay.data.tag : answer.entry[TAG_W-1:0];
 
-  // the engine borrows the lookup read port for page responses and page-request wakes
-  assign engine_lookup = take_response || (take_wake && wake_list == LIST_W'(LIST_PAGE));
+  // the engine borrows the lookup read port for page responses and page-request wakes, a cycle
+  // after it takes them, so the choice of the next event stays off the read address
+  assign engine_lookup = state == ENGINE_ASK || (state == ENGINE_WAKE && active_list == LIST_W'(LIST_PAGE));
   assign lookup_read = run_pop || engine_lookup;
-  assign lookup_read_entry = !engine_lookup ? run_entry : take_response ? response.waiter : wake_entry;
-
-  // the run queue is held off the read port whenever the engine may take it, which keeps the
-  // choice of the next event out of the run queue's pop
-  assign lookup_hold = state == ENGINE_IDLE && (response_valid || page_ready);
+  assign lookup_read_entry = !engine_lookup ? run_entry : state == ENGINE_ASK ? event_entry : active_entry;
 
   // a replay keeps its range, so its length and blocks come from the range row
   logic [63:0] event_va;
@@ -419,13 +411,10 @@ module vgd_split
 
     unique case (state)
       ENGINE_WAKE: begin
-        if (active_list != LIST_W'(LIST_PAGE)) begin
-          run_push = 1'b1;
-          run_push_entry = active_entry;
-        end else if (contain.contained[lookup_data.drive]) begin
-          finish = 1'b1;
-        end
+        run_push = active_list != LIST_W'(LIST_PAGE);
+        run_push_entry = active_entry;
       end
+      ENGINE_PAGE: finish = contain.contained[lookup_data.drive];
       ENGINE_ENTER: begin
         if (event_contained) begin
           finish = 1'b1;
@@ -565,8 +554,7 @@ module vgd_split
       .tag_write(tag_write)
   );
 
-  assign page_wake = state == ENGINE_WAKE && active_list == LIST_W'(LIST_PAGE)
-      && !contain.contained[lookup_data.drive];
+  assign page_wake = state == ENGINE_PAGE && !contain.contained[lookup_data.drive];
 
   vgd_split_events u_events (
       .clk(clk),
@@ -577,6 +565,7 @@ module vgd_split
       .answer(answer),
       .wake_any(wake_any),
       .wake_entry(wake_entry),
+      .wake_page(active_list == LIST_W'(LIST_PAGE)),
       .replay_valid(replay.valid),
       .replay_data(replay.data),
       .lookup_rid(lookup_data.rid),

@@ -11,6 +11,7 @@ module vgd_split_events
     input answer_t            answer,
     input logic               wake_any,
     input logic [ENTRY_W-1:0] wake_entry,
+    input logic               wake_page,
     input logic               replay_valid,
     input replay_t            replay_data,
     input logic [  RID_W-1:0] lookup_rid,
@@ -81,7 +82,7 @@ module vgd_split_events
       unique case (state)
         ENGINE_IDLE: begin
           if (take_response) begin
-            state <= ENGINE_RESPONSE;
+            state <= ENGINE_ASK;
           end else if (take_answer) begin
             state <= ENGINE_READ;
             turn  <= TURN_WAKE;
@@ -98,6 +99,8 @@ module vgd_split_events
           else if (!event_answer.precheck && event_answer.result == XLATE_HIT) state <= ENGINE_SIZE;
           else state <= ENGINE_IDLE;
         end
+        ENGINE_ASK: state <= ENGINE_RESPONSE;
+        ENGINE_WAKE: state <= wake_page ? ENGINE_PAGE : ENGINE_IDLE;
         ENGINE_SIZE: state <= ENGINE_COMMIT;
         ENGINE_COMMIT: begin
           if (finish) state <= ENGINE_FINISH;
@@ -141,6 +144,6 @@ module vgd_split_events
       event_entry <= {1'b1, replay_data.tag};
       event_rid   <= replay_data.rid;
     end
-    if (state == ENGINE_RESPONSE || state == ENGINE_WAKE) event_rid <= lookup_rid;
+    if (state == ENGINE_RESPONSE || state == ENGINE_PAGE) event_rid <= lookup_rid;
   end
 endmodule

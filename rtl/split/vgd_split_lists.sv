@@ -10,8 +10,6 @@ module vgd_split_lists
     input logic [ENTRY_W-1:0] push_entry,
 
     output logic              wake_any,
-    output logic              page_ready,
-    output logic [LIST_W-1:0] wake_list,
     output logic [ENTRY_W-1:0] wake_entry,
     input  logic              take,
 
@@ -38,6 +36,7 @@ module vgd_split_lists
   logic [LISTS-1:0] list_busy;
   logic waking;
   logic [ENTRY_W-1:0] next_data;
+  logic [LIST_W-1:0] wake_list;
 
   // links of every list share one memory
   vgd_ram_1r1w #(
@@ -83,7 +82,6 @@ module vgd_split_lists
     wake_ready[LIST_NOPIN] = list_busy[LIST_NOPIN] && (nopin_credit != '0 || nopin_sweep != '0);
     wake_ready[LIST_PAGE] = list_busy[LIST_PAGE] && page_room;
     wake_any = !waking && wake_ready != '0;
-    page_ready = wake_ready[LIST_PAGE];
     wake_list = '0;
     for (int i = LISTS - 1; i >= 0; i--) begin
       logic [LIST_W-1:0] candidate;

@@ -55,11 +55,13 @@ package vgd_split_pkg;
   typedef enum logic [3:0] {
     ENGINE_IDLE,
     ENGINE_WAKE,
+    ENGINE_PAGE,
     ENGINE_ENTER,
     ENGINE_READ,
     ENGINE_SIZE,
     ENGINE_COMMIT,
     ENGINE_ADVANCE,
+    ENGINE_ASK,
     ENGINE_RESPONSE,
     ENGINE_FINISH
   } engine_e;
