@@ -73,6 +73,8 @@ module vgd_split_lists
   logic [ENTRY_W:0] nopin_count;
   logic [ENTRY_W:0] tag_sweep;
   logic [ENTRY_W:0] nopin_sweep;
+  logic tag_added;
+  logic nopin_added;
 
   assign contain_rise = (contained & ~contained_seen) != '0;
 
@@ -105,6 +107,8 @@ module vgd_split_lists
       nopin_count <= '0;
       tag_sweep <= '0;
       nopin_sweep <= '0;
+      tag_added <= 1'b0;
+      nopin_added <= 1'b0;
     end else begin
       contained_seen <= contained;
       timer <= timer + 1'b1;
@@ -126,13 +130,15 @@ module vgd_split_lists
       nopin_credit <= nopin_credit + 5'((freed || timer == '1) && nopin_credit != 5'(CREDIT_MAX))
           - 5'(waking && active_list == LIST_W'(LIST_NOPIN) && nopin_credit != '0);
 
-      tag_count <= tag_count + (ENTRY_W + 1)'(push && push_list == LIST_W'(LIST_TAG))
-          - (ENTRY_W + 1)'(waking && active_list == LIST_W'(LIST_TAG));
-      nopin_count <= nopin_count + (ENTRY_W + 1)'(push && push_list == LIST_W'(LIST_NOPIN))
+      // pushes are counted a cycle late to keep the counters off the commit path
+      tag_added <= push && push_list == LIST_W'(LIST_TAG);
+      nopin_added <= push && push_list == LIST_W'(LIST_NOPIN);
+      tag_count <= tag_count + (ENTRY_W + 1)'(tag_added) - (ENTRY_W + 1)'(waking && active_list == LIST_W'(LIST_TAG));
+      nopin_count <= nopin_count + (ENTRY_W + 1)'(nopin_added)
           - (ENTRY_W + 1)'(waking && active_list == LIST_W'(LIST_NOPIN));
-      if (contain_rise) tag_sweep <= tag_count;
+      if (contain_rise) tag_sweep <= tag_count + (ENTRY_W + 1)'(tag_added);
       else if (waking && active_list == LIST_W'(LIST_TAG) && tag_sweep != '0) tag_sweep <= tag_sweep - 1'b1;
-      if (contain_rise) nopin_sweep <= nopin_count;
+      if (contain_rise) nopin_sweep <= nopin_count + (ENTRY_W + 1)'(nopin_added);
       else if (waking && active_list == LIST_W'(LIST_NOPIN) && nopin_sweep != '0)
         nopin_sweep <= nopin_sweep - 1'b1;
     end
