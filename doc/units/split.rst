@@ -197,7 +197,9 @@ write       1
 After the handshake the entry is parked until ``page_rsp`` names it. A replay
 asks with waiter {1'b1, tag}. ``page_rsp.ready`` is high from the second cycle
 after reset. Responses wait in a 32-entry queue, which cannot overflow
-because the ATS engine holds at most 32 page requests. On success the lookup
+because the ATS engine holds at most 32 page requests. The engine reads the
+lookup row of a response in the cycle after taking it and acts in the next. On
+success the lookup
 row is rewritten with ``fresh`` set and the entry returns to the run queue. Every
 answer that hits or gives NOPIN rewrites the row with ``fresh`` clear, so only
 one lookup is fresh. On failure the entry ends as on a FAULT answer: a halt cut
@@ -225,7 +227,9 @@ is translated, parked and woken like a request, with these differences:
   the tag.
 
 A waiting replay holds no translation slot, tag or reservation, so replays
-cannot deadlock with requests on slots or tags.
+cannot deadlock with requests on slots or tags. A replay and the answer of a
+replay's lookup are not taken in the cycle after a context write, because they
+read the context row of a request that may still be cutting.
 
 Containment
 -----------
@@ -315,7 +319,7 @@ a_response_room               a page response always finds room in its queue
 Unit testbench
 --------------
 
-``dv/unit/split/run.sh`` builds the unit with its checker and runs sixteen tests
+``dv/unit/split/run.sh`` builds the unit with its checker and runs seventeen tests
 on fixed seeds. The harness models the ATC (random latency, page sizes of 4 KiB,
 64 KiB and 2 MiB per 2 MiB region, NOPIN, NOT_PRESENT and FAULT), the ATS engine's
 page requests (a credit limit, random ready, responses after a random delay),
@@ -370,12 +374,17 @@ split_contain_tag_list                every tag held by the completion model, ha
                                       the requests on drive 0 waiting for tags, then
                                       drive 0 contained; the sweep must end them
                                       within 20,000 cycles
+split_replay_during_cut               40 requests of 256 KiB to 1.3 MiB with 40% of
+                                      commands replayed while the request is still
+                                      being cut
 ===================================== ==============================================
 
 Not covered
 -----------
 
-The unit tests send replays only for requests that are fully cut, because the
-harness tells replay lookups from request lookups by that. A replay running
-alongside the cutting of its own request is not tested. The containment bound
-above is derived from the design and only its test figure was measured.
+The harness tells replay lookups from request lookups only once a request is
+fully cut. Replays alongside the cutting of their own request are therefore
+tested with HIT and NOPIN answers only (``split_replay_during_cut``), and the
+page requests, faults and page sizes of replays only after the cutting. The
+containment bound above is derived from the design, and only the test figures
+were measured.

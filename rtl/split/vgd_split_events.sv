@@ -51,20 +51,24 @@ module vgd_split_events
   logic wake_first;
   logic event_replay;
   logic context_settling;
+  logic answer_ready;
 
   assign event_replay = event_entry[ENTRY_W-1];
 
-  // a replay reads the context row of a rid that may have been written in the last cycle
+  // a replay, and the answer of one, reads the context row of a rid whose request may have
+  // written it in the last cycle, so neither is taken in the cycle after a context write
   always_ff @(posedge clk) begin
     if (!rst_n) context_settling <= 1'b0;
     else context_settling <= context_write;
   end
 
+  assign answer_ready = answer_valid && !(context_settling && answer.entry[ENTRY_W-1]);
+
   // page responses first, then answers, wakes and replays in turn
   always_comb begin
-    answer_first = answer_valid && (turn == TURN_ANSWER || (turn == TURN_WAKE && !wake_any && !replay_valid)
+    answer_first = answer_ready && (turn == TURN_ANSWER || (turn == TURN_WAKE && !wake_any && !replay_valid)
         || (turn == TURN_REPLAY && !replay_valid));
-    wake_first = wake_any && !answer_first && (turn != TURN_REPLAY || !replay_valid || !answer_valid);
+    wake_first = wake_any && !answer_first && (turn != TURN_REPLAY || !replay_valid || !answer_ready);
   end
 
   assign take_response = state == ENGINE_IDLE && response_valid;

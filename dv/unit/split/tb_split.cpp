@@ -148,7 +148,8 @@ class Bench {
   double p_replay = 0, p_replay_fault = 0, p_replay_absent = 0, p_replay_absent_fail = 0;
   double p_replay_end_ready = 0.8;
   int replay_max = 2;
-  bool replay_sizes = false;
+  bool replay_sizes = false, replay_any_time = false;
+  uint64_t replays_during = 0;
   uint64_t replays_sent = 0, replays_issued = 0, replay_ends = 0, replays_shrunk = 0, replays_kept = 0;
   uint64_t contained_ends = 0, contain_cycle = 0;
   uint32_t contained = 0, contained_last = 0;
@@ -337,7 +338,7 @@ class Bench {
       int tag = frees.front().second & 0xffff;
       TagInfo& t = tag_info[tag];
       frees.pop_front();
-      if (!live.count(t.rid) || !live[t.rid].cut_done) {
+      if (!live.count(t.rid) || (!live[t.rid].cut_done && !replay_any_time)) {
         // replays are sent once the request is cut, so every later lookup of it is a replay's
         frees.push_back({cycle + 100, tag | (1 << 16)});
         std::sort(frees.begin(), frees.end());
@@ -624,6 +625,7 @@ class Bench {
     t.page_size = expect;
     tag_slot[tag] = int(tw[9]);
     replays_issued++;
+    if (!r.cut_done) replays_during++;
     tag_write_fifo.push_back({tw[0], tw[1], tw[2], tw[3], tw[4], tw[5], t.slba, r.nsid, uint64_t(lba_shift[r.drive]),
                               uint64_t(t.command_index), 1});
     return true;
@@ -1028,6 +1030,29 @@ Result test_contain_tag_list(uint32_t seed) {
   return verdict(b, ok);
 }
 
+// replays while their request is still being cut; every lookup is answered by the page model
+Result test_replay_during_cut(uint32_t seed) {
+  Bench b(seed);
+  b.configure();
+  b.reset(4);
+  b.p_replay = 0.4;
+  b.replay_any_time = true;
+  b.free_delay_max = 100;
+  bool ok = true;
+  for (int i = 0; i < 40 && ok; i++) {
+    while (b.free_rids.size() < 2 && ok) ok = b.cycle_once();
+    b.pending_requests.push_back(b.make_request(b.rnd(kDrives), 4096ull * (64 + b.rnd(256)), 0, 0));
+    for (int k = 0; k < 50 && ok; k++) ok = b.cycle_once();
+  }
+  ok = ok && b.run_until([&] { return b.quiet(); }, 3000000) && b.final_checks();
+  if (ok) {
+    printf("  info: %llu replays re-issued, %llu before their request was fully cut\n",
+           (unsigned long long)b.replays_issued, (unsigned long long)b.replays_during);
+    if (b.replays_during == 0 || b.replays_sent != b.replays_issued) return {false, "replays not all re-issued during cutting"};
+  }
+  return verdict(b, ok);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1053,6 +1078,7 @@ int main(int argc, char** argv) {
       {"split_contain_drive", [] { return test_contain(34); }},
       {"split_cut_before_command", [] { return test_cut_order(35); }},
       {"split_contain_tag_list", [] { return test_contain_tag_list(36); }},
+      {"split_replay_during_cut", [] { return test_replay_during_cut(37); }},
   };
   int passed = 0, failed = 0;
   for (auto& c : cases) {
