@@ -92,7 +92,8 @@ module vgd_cpl_record
     SLOT_XLATE      = 3'd1,
     SLOT_TRANSLATED = 3'd2,
     SLOT_WRITE      = 3'd3,
-    SLOT_WRITTEN    = 3'd4
+    SLOT_WRITTEN    = 3'd4,
+    SLOT_RESERVED   = 3'd5
   } slot_state_e;
 
   typedef struct packed {
@@ -107,9 +108,8 @@ module vgd_cpl_record
   } context_t;
 
   typedef struct packed {
-    xlate_result_e result;
-    logic [VPN_W-1:0] ppn;
-    page_size_e page_size;
+    logic hit;
+    logic [VPN_W-1:0] page;
     logic [EPOCH_W-1:0] epoch;
   } answer_t;
 
@@ -132,14 +132,20 @@ module vgd_cpl_record
   logic [RECORDS-1:0] written_grant;
   logic [MISS_ID_W-1:0] free_id;
   logic free_any;
+  logic reserve;
+  logic reserved_valid;
+  logic [MISS_ID_W-1:0] reserved_id;
   logic allocate;
 
   logic pick_valid;
   logic [MISS_ID_W-1:0] pick_id;
   logic pick_take;
-  answer_t pick_answer;
-  context_t pick_context;
-  logic [VPN_W-1:0] pick_page;
+  logic picked_valid;
+  logic [MISS_ID_W-1:0] picked_id;
+  logic picked_take;
+  answer_t picked_answer;
+  context_t picked_context;
+  logic [VPN_W-1:0] answer_page;
 
   logic write_valid;
   logic [MISS_ID_W-1:0] write_id;
@@ -165,6 +171,13 @@ module vgd_cpl_record
 
   logic written_valid;
   logic [MISS_ID_W-1:0] written_id;
+  logic written_take;
+  logic stage_valid;
+  logic [RID_W-1:0] stage_rid;
+  logic [RING_W-1:0] stage_ring;
+  logic stage_okay;
+  logic stage_irq;
+  logic [EPOCH_W-1:0] stage_epoch;
 
   logic [2:0] retire_request;
   logic [2:0] retire_grant;
@@ -195,13 +208,29 @@ module vgd_cpl_record
       .clk(clk),
       .rst_n(rst_n),
       .request(free_slots),
-      .advance(allocate),
+      .advance(reserve),
       .grant(free_grant),
       .grant_index(free_id),
       .grant_valid(free_any)
   );
 
-  assign allocate = finish_valid && !finish_drop && free_any && (!xlate_valid || xlate_ready) && rst_n;
+  // a free slot is reserved a cycle ahead, so that the arbiter does not feed the slot writes
+  assign reserve = free_any && !reserved_valid;
+  assign allocate = finish_valid && !finish_drop && reserved_valid && (!xlate_valid || xlate_ready) && rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_valid <= 1'b0;
+    end else if (reserve) begin
+      reserved_valid <= 1'b1;
+    end else if (allocate) begin
+      reserved_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reserve) reserved_id <= free_id;
+  end
   assign finish_ready = allocate || (retire_load && retire_index == RETIRE_DROP);
 
   always_ff @(posedge clk) begin
@@ -216,13 +245,13 @@ module vgd_cpl_record
 
   always_ff @(posedge clk) begin
     if (allocate) begin
-      xlate.id <= free_id;
+      xlate.id <= reserved_id;
       xlate.pasid <= finish_pasid;
       xlate.vpn <= finish_cpl_va[63:12];
       xlate.need_write <= 1'b1;
       xlate.pin <= 1'b0;
       xlate.fresh <= 1'b0;
-      context_table[free_id] <= '{
+      context_table[reserved_id] <= '{
           rid: finish_rid,
           ring: finish_ring,
           cpl_tag: finish_cpl_tag,
@@ -235,12 +264,18 @@ module vgd_cpl_record
     end
     if (answer_valid && state[answer.id] == SLOT_XLATE)
       answer_table[answer.id] <= '{
-          result: answer.result,
-          ppn: answer.ppn,
-          page_size: answer.page_size,
+          hit: (answer.result == XLATE_HIT) || (answer.result == XLATE_NOPIN),
+          page: answer_page,
           epoch: answer.epoch
       };
   end
+
+  // the record's page is formed when the answer arrives, to keep it out of the pick
+  assign answer_page = (answer.ppn & page_mask(
+      answer.page_size
+  )) | (VPN_W'(context_table[answer.id].va_low[LOW_W-1-:9]) & ~page_mask(
+      answer.page_size
+  ));
 
   // translated slots, one at a time into the write stage
   vgd_rr_arbiter #(
@@ -255,19 +290,30 @@ module vgd_cpl_record
       .grant_valid(pick_valid)
   );
 
-  assign pick_take = pick_valid && (!write_valid || write_take);
-  assign pick_answer = answer_table[pick_id];
-  assign pick_context = context_table[pick_id];
-  assign pick_page = (pick_answer.ppn & page_mask(
-      pick_answer.page_size
-  )) | (VPN_W'(pick_context.va_low[LOW_W-1-:9]) & ~page_mask(
-      pick_answer.page_size
-  ));
+  // the picked slot is registered before its tables are read
+  assign pick_take = pick_valid && !picked_valid;
+  assign picked_take = picked_valid && (!write_valid || write_take);
+  assign picked_answer = answer_table[picked_id];
+  assign picked_context = context_table[picked_id];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      picked_valid <= 1'b0;
+    end else if (pick_take) begin
+      picked_valid <= 1'b1;
+    end else if (picked_take) begin
+      picked_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_take) picked_id <= pick_id;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_valid <= 1'b0;
-    end else if (pick_take) begin
+    end else if (picked_take) begin
       write_valid <= 1'b1;
     end else if (write_take) begin
       write_valid <= 1'b0;
@@ -275,11 +321,11 @@ module vgd_cpl_record
   end
 
   always_ff @(posedge clk) begin
-    if (pick_take) begin
-      write_id <= pick_id;
-      write_hit <= (pick_answer.result == XLATE_HIT) || (pick_answer.result == XLATE_NOPIN);
-      write_page <= pick_page;
-      write_context <= pick_context;
+    if (picked_take) begin
+      write_id <= picked_id;
+      write_hit <= picked_answer.hit;
+      write_page <= picked_answer.page;
+      write_context <= picked_context;
     end
   end
 
@@ -381,11 +427,34 @@ module vgd_cpl_record
       .clk(clk),
       .rst_n(rst_n),
       .request(written_slots),
-      .advance(retire_load && retire_index == RETIRE_WRITTEN),
+      .advance(written_take),
       .grant(written_grant),
       .grant_index(written_id),
       .grant_valid(written_valid)
   );
+
+  // written slot staged before retirement, so that the pick does not feed the retire state
+  assign written_take = written_valid && !stage_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else if (written_take) begin
+      stage_valid <= 1'b1;
+    end else if (retire_load && retire_index == RETIRE_WRITTEN) begin
+      stage_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (written_take) begin
+      stage_rid <= context_table[written_id].rid;
+      stage_ring <= context_table[written_id].ring;
+      stage_okay <= okay[written_id];
+      stage_irq <= context_table[written_id].irq;
+      stage_epoch <= answer_table[written_id].epoch;
+    end
+  end
 
   // slot state
   always_ff @(posedge clk) begin
@@ -393,7 +462,8 @@ module vgd_cpl_record
       for (int i = 0; i < RECORDS; i++) state[i] <= SLOT_FREE;
       okay <= '0;
     end else begin
-      if (allocate) state[free_id] <= SLOT_XLATE;
+      if (reserve) state[free_id] <= SLOT_RESERVED;
+      if (allocate) state[reserved_id] <= SLOT_XLATE;
       if (answer_valid && state[answer.id] == SLOT_XLATE) state[answer.id] <= SLOT_TRANSLATED;
       if (pick_take) state[pick_id] <= SLOT_WRITE;
       if (write_take && !write_hit) state[write_id] <= SLOT_FREE;
@@ -405,7 +475,7 @@ module vgd_cpl_record
         state[up_b_id[MISS_ID_W-1:0]] <= SLOT_WRITTEN;
         okay[up_b_id[MISS_ID_W-1:0]]  <= (up_b_resp == RESP_OKAY);
       end
-      if (retire_load && retire_index == RETIRE_WRITTEN) state[written_id] <= SLOT_FREE;
+      if (written_take) state[written_id] <= SLOT_FREE;
     end
   end
 
@@ -414,7 +484,7 @@ module vgd_cpl_record
       || (up_b_valid && !up_b_id[CLIENT_ID_W-1] && state[up_b_id[MISS_ID_W-1:0]] != SLOT_WRITE);
 
   // retirement: dropped requests, record faults and written records take turns
-  assign retire_request = {written_valid, write_valid && !write_hit, finish_valid && finish_drop};
+  assign retire_request = {stage_valid, write_valid && !write_hit, finish_valid && finish_drop};
   assign retire_load = !retire_busy && retire_any && rst_n;
 
   vgd_rr_arbiter #(
@@ -450,9 +520,8 @@ module vgd_cpl_record
         end
         default: begin
           pending_release <= 1'b1;
-          pending_irq <= okay[written_id] && context_table[written_id].irq
-              && ring_irq_enable[context_table[written_id].ring];
-          pending_halt <= !okay[written_id];
+          pending_irq <= stage_okay && stage_irq && ring_irq_enable[stage_ring];
+          pending_halt <= !stage_okay;
         end
       endcase
     end else begin
@@ -477,12 +546,12 @@ module vgd_cpl_record
           retire_cause <= HALT_RECORD_FAULT;
         end
         default: begin
-          retire_rid   <= context_table[written_id].rid;
-          retire_ring  <= context_table[written_id].ring;
+          retire_rid   <= stage_rid;
+          retire_ring  <= stage_ring;
           retire_cause <= HALT_RECORD_ERROR;
         end
       endcase
-      retire_epoch <= answer_table[written_id].epoch;
+      retire_epoch <= stage_epoch;
     end
   end
 
@@ -498,6 +567,6 @@ module vgd_cpl_record
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
   assign unused_bits = ^{free_grant, pick_grant, written_grant, doorbell_grant, retire_grant, answer.slot,
-                         finish_cpl_va[11:4], mem_b_id, up_b_id, pick_answer.epoch, write_context.irq};
+                         finish_cpl_va[11:4], mem_b_id, up_b_id, picked_answer.epoch, write_context.irq};
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule
