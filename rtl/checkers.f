@@ -16,3 +16,5 @@ inb/vgd_inb_checker.sv
 inb/vgd_inb_bind.sv
 ats/vgd_ats_checker.sv
 ats/vgd_ats_bind.sv
+rcv/vgd_rcv_checker.sv
+rcv/vgd_rcv_bind.sv

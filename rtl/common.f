@@ -18,6 +18,7 @@ lib/vgd_rr_arbiter.sv
 lib/vgd_ram_1p.sv
 lib/vgd_ram_1r1w.sv
 -F regs/regs.f
+-F rcv/rcv.f
 -F ring/ring.f
 -F split/split.f
 -F atc/atc.f

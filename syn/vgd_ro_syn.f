@@ -20,6 +20,7 @@ vgd_clock_gate_asap7.sv
 ../rtl/lib/vgd_ram_1p.sv
 ../rtl/lib/vgd_ram_1r1w.sv
 -F ../rtl/regs/regs.f
+-F ../rtl/rcv/rcv.f
 -F ../rtl/ring/ring.f
 -F ../rtl/split/split.f
 -F ../rtl/atc/atc.f

@@ -186,6 +186,7 @@ module vgd_top
   logic clk_split;
   logic clk_atc;
   logic clk_ats;
+  logic clk_rcv;
   logic clk_sub;
   logic clk_inb;
   logic clk_cpl;
@@ -202,6 +203,14 @@ module vgd_top
   vgd_inv_if inv ();
   vgd_stream_if #(.T(page_req_t)) page_req ();
   vgd_stream_if #(.T(page_rsp_t)) page_rsp ();
+  vgd_stream_if #(.T(replay_t)) replay ();
+  vgd_stream_if #(.T(replay_end_t)) replay_end ();
+  vgd_stream_if #(.T(recovery_event_t)) recovery ();
+  vgd_stream_if #(.T(logic [TAG_W-1:0])) cqe_seen ();
+  vgd_stream_if #(.T(admin_cqe_t)) abort_cqe ();
+  vgd_stream_if #(.T(cid_t)) abort_mark ();
+  vgd_stream_if #(.T(admin_sqe_t)) mailbox_sqe ();
+  vgd_contain_if contain ();
   vgd_stream_if #(.T(request_t)) request ();
   vgd_stream_if #(.T(request_open_t)) open ();
   vgd_stream_if #(.T(rid_release_t)) release_rid ();
@@ -265,10 +274,7 @@ module vgd_top
   assign ats_prgrsp.pasid = ats_prgrsp_pasid;
   assign ats_prgrsp.code = ats_prgrsp_code;
 
-  // recovery and quiescence are held idle
-  assign stats.timeout = 1'b0;
-  assign stats.contained = 1'b0;
-  assign stats.stale_admin = 1'b0;
+  // quiescence is held idle
   assign qacceptn = 1'b1;
   assign qdeny = 1'b0;
   assign qactive = 1'b1;
@@ -307,6 +313,13 @@ module vgd_top
       .enable(1'b1),
       .test_enable(1'b0),
       .clk_out(clk_ats)
+  );
+
+  vgd_clock_gate u_gate_rcv (
+      .clk_in(clk),
+      .enable(1'b1),
+      .test_enable(1'b0),
+      .clk_out(clk_rcv)
   );
 
   vgd_clock_gate u_gate_sub (
@@ -365,9 +378,10 @@ module vgd_top
       .cfg(cfg),
       .ring_ctrl(ring_ctrl),
       .irq(irq),
-      .admin_sqe(admin_sqe),
+      .admin_sqe(mailbox_sqe),
       .admin_cqe(admin_cqe),
       .stats(stats),
+      .contain(contain),
       .irq_group(irq_group)
   );
 
@@ -382,7 +396,8 @@ module vgd_top
       .request(request),
       .open(open),
       .release_rid(release_rid),
-      .halt(halt)
+      .halt(halt),
+      .contain(contain)
   );
 
   vgd_split u_split (
@@ -398,7 +413,10 @@ module vgd_top
       .cut(cut),
       .tag_free(tag_free),
       .page_req(page_req),
-      .page_rsp(page_rsp)
+      .page_rsp(page_rsp),
+      .replay(replay),
+      .replay_end(replay_end),
+      .contain(contain)
   );
 
   vgd_atc u_atc (
@@ -505,7 +523,9 @@ module vgd_top
       .aperture_rdata(aperture_rdata),
       .mem_wr(inb_mem_wr),
       .up_wr(inb_up_wr),
-      .stats(stats)
+      .stats(stats),
+      .abort_mark(abort_mark),
+      .contain(contain)
   );
 
   vgd_cpl u_cpl (
@@ -529,6 +549,27 @@ module vgd_top
       .halt(halt),
       .mem_wr(cpl_mem_wr),
       .up_wr(cpl_up_wr),
+      .stats(stats),
+      .replay(replay),
+      .replay_end(replay_end),
+      .recovery(recovery),
+      .cqe_seen(cqe_seen),
+      .abort_cqe(abort_cqe)
+  );
+
+  vgd_rcv u_rcv (
+      .clk(clk_rcv),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .command(command),
+      .tag_free(tag_free),
+      .cqe_seen(cqe_seen),
+      .abort_cqe(abort_cqe),
+      .mailbox_sqe(mailbox_sqe),
+      .admin_sqe(admin_sqe),
+      .recovery(recovery),
+      .abort_mark(abort_mark),
+      .contain(contain),
       .stats(stats)
   );
 
