@@ -6,6 +6,7 @@ set units {
   u_split vgd_split
   u_atc vgd_atc
   u_ats vgd_ats
+  u_rcv vgd_rcv
   u_sub vgd_sub
   u_inb vgd_inb
   u_cpl vgd_cpl
