@@ -276,6 +276,26 @@ latency up to 40 cycles, tag returns up to 2,000 cycles) the splitter cut 6,762
 commands in 58,318 cycles, about one command per 8.6 cycles against the one per
 49 cycles needed at 28 GB/s of 4 KiB commands.
 
+Synthesis
+---------
+
+Measured by ``make synth-units``, with the splitter's new ports tied off in
+``vgd_top`` for the run because the top level does not wire them yet:
+
+============================ ==================================================
+Figure                       Value
+============================ ==================================================
+worst slack, static timing   +133 ps against 3,000 ps
+cells                        34,791
+area                         42,199 um2
+flop bits                    7,682
+macros                       136 fakeregfile_128x64
+============================ ==================================================
+
+The replay range memory and the doubled lookup, run queue and wait-link memories
+account for the 56 macros added with replay. The page-request build before
+replay measured +93 ps with 80 macros.
+
 Assertions
 ----------
 
