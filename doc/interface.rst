@@ -790,7 +790,8 @@ set with it):
 
 Other drives and rings are not affected. To use the drive again the driver resets
 it, which ends all of its old DMA, and clears CTRL.enable. The contained bit clears
-once enable is low and every command of the drive has ended. Setting enable again
+within 1,100 cycles once enable is low and every command of the drive has ended.
+No Abort is sent to a contained drive, and its commands are not timed. Setting enable again
 starts its queues empty. A mailbox command outstanding to a contained drive ends
 when the drive is disabled: busy clears and done stays clear.
 
