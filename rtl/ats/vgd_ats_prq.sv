@@ -24,8 +24,7 @@ module vgd_ats_prq
   localparam int unsigned INDEX_W = $clog2(PRG_SLOTS);
   localparam int unsigned GENERATION_W = PRG_W - INDEX_W;
   localparam int unsigned COUNT_W = INDEX_W + 1;
-  localparam int unsigned TICK_W = 6;
-  localparam int unsigned TICKS_W = 32 - TICK_W + 1;
+  localparam int unsigned TIME_W = 32;
 
   typedef enum logic [2:0] {
     GROUP_FREE,
@@ -47,18 +46,19 @@ module vgd_ats_prq
   logic active;
   logic [COUNT_W-1:0] limit;
   logic no_credit;
-  logic timeout_enable;
-  logic [TICKS_W-1:0] timeout_ticks;
-  logic [TICK_W-1:0] tick;
+  logic [TIME_W-1:0] now;
+  logic [TIME_W-1:0] send_deadline;
+  logic send_timed;
 
   group_state_e state[PRG_SLOTS];
   logic [GENERATION_W-1:0] generation[PRG_SLOTS];
   logic [PRQ_WAITER_W-1:0] waiter[PRG_SLOTS];
   logic [PASID_W-1:0] group_pasid[PRG_SLOTS];
   logic success[PRG_SLOTS];
-  logic [TICK_W-1:0] phase[PRG_SLOTS];
-  logic [TICKS_W-1:0] remaining[PRG_SLOTS];
+  logic [TIME_W-1:0] deadline[PRG_SLOTS];
+  logic [PRG_SLOTS-1:0] timed;
   logic [PRG_SLOTS-1:0] expired;
+  logic [PRG_SLOTS-1:0] waiting;
   logic [COUNT_W-1:0] used;
 
   logic [PRG_SLOTS-1:0] free_mask;
@@ -70,6 +70,7 @@ module vgd_ats_prq
   logic send_pop;
   logic prq_valid_q;
   ats_prq_t prq_q;
+  logic [PRG_SLOTS-1:0] prq_slot_q;
   logic sent;
   logic [INDEX_W-1:0] sent_index;
 
@@ -77,8 +78,12 @@ module vgd_ats_prq
   logic response_early;
   ats_prgrsp_t response;
   logic [INDEX_W-1:0] response_index;
+  logic response_hit;
+  logic check_valid_q;
+  logic check_success_q;
+  logic [PRG_SLOTS-1:0] hit_q;
+  logic [PRG_SLOTS-1:0] matched;
   logic response_match;
-  logic [PRG_SLOTS-1:0] expiring;
   logic [PRG_SLOTS-1:0] time_out_mask;
   logic [INDEX_W-1:0] time_out_index;
   logic time_out;
@@ -98,28 +103,39 @@ module vgd_ats_prq
       active <= 1'b0;
       limit <= '0;
       no_credit <= 1'b0;
-      timeout_enable <= 1'b0;
-      timeout_ticks <= '0;
-      tick <= '0;
+      now <= '0;
+      send_deadline <= '0;
+      send_timed <= 1'b0;
     end else begin
       active <= 1'b1;
       no_credit <= (prg_credits == '0);
       if ((prg_credits == '0) || (prg_credits > (PRG_W + 1)'(PRG_SLOTS))) limit <= COUNT_W'(PRG_SLOTS);
       else limit <= COUNT_W'(prg_credits);
-      timeout_enable <= (prg_timeout != '0);
-      timeout_ticks <= TICKS_W'((33'(prg_timeout) + 33'((1 << TICK_W) - 1)) >> TICK_W);
-      tick <= tick + 1'b1;
+      now <= now + 1'b1;
+      send_deadline <= now + prg_timeout + 1'b1;
+      send_timed <= (prg_timeout != '0);
     end
   end
 
-  // intake
+  // intake, slots taken round robin
   always_comb begin
-    free_index = '0;
-    for (int g = PRG_SLOTS - 1; g >= 0; g--) begin
-      free_mask[g] = (state[g] == GROUP_FREE);
-      if (free_mask[g]) free_index = INDEX_W'(g);
-    end
+    for (int g = 0; g < PRG_SLOTS; g++) free_mask[g] = (state[g] == GROUP_FREE);
   end
+
+  vgd_rr_arbiter #(
+      .WIDTH(PRG_SLOTS)
+  ) u_slot_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(free_mask),
+      .advance(accept),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant(),
+      .grant_index(free_index),
+      // a slot is free whenever a credit is
+      .grant_valid()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   assign request = page_req.data;
   assign page_req.ready = active && (used < limit);
@@ -164,6 +180,7 @@ module vgd_ats_prq
 
   always_ff @(posedge clk) begin
     if (send_pop) begin
+      prq_slot_q <= PRG_SLOTS'(1) << send_head.index;
       prq_q.prg_index <= {send_head.generation, send_head.index};
       prq_q.pasid <= send_head.pasid;
       prq_q.vpn <= send_head.vpn;
@@ -195,15 +212,33 @@ module vgd_ats_prq
   end
 
   assign response_index = response.prg_index[INDEX_W-1:0];
-  assign response_match = response_valid && !response_early && (state[response_index] == GROUP_WAIT)
+  assign response_hit = response_valid && !response_early && waiting[response_index]
       && (generation[response_index] == response.prg_index[PRG_W-1:INDEX_W])
       && (group_pasid[response_index] == response.pasid);
 
-  // timers count whole 64-cycle periods from the send
+  // match registered, applied if the group still waits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+      hit_q <= '0;
+    end else begin
+      check_valid_q <= response_valid;
+      hit_q <= response_hit ? (PRG_SLOTS'(1) << response_index) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (response_valid) check_success_q <= (response.code == PRG_SUCCESS);
+  end
+
+  assign matched = hit_q & waiting;
+  assign response_match = (matched != '0);
+
+  // timers
   always_comb begin
     for (int g = 0; g < PRG_SLOTS; g++) begin
-      expiring[g] = timeout_enable && (state[g] == GROUP_WAIT) && (tick == phase[g]) && (remaining[g] == TICKS_W'(1));
-      time_out_mask[g] = expired[g] && (state[g] == GROUP_WAIT) && !(response_match && (response_index == INDEX_W'(g)));
+      waiting[g] = (state[g] == GROUP_WAIT);
+      time_out_mask[g] = expired[g] && waiting[g] && !matched[g];
     end
     time_out_index = '0;
     for (int g = PRG_SLOTS - 1; g >= 0; g--) begin
@@ -261,16 +296,13 @@ module vgd_ats_prq
         state[g] <= GROUP_FREE;
         generation[g] <= '0;
         success[g] <= 1'b0;
-        phase[g] <= '0;
-        remaining[g] <= '0;
+        timed[g] <= 1'b0;
       end
     end else begin
       used <= used + COUNT_W'(accept) - COUNT_W'(released);
 
       for (int g = 0; g < PRG_SLOTS; g++) begin
-        if (expiring[g]) expired[g] <= 1'b1;
-        if (state[g] == GROUP_WAIT && tick == phase[g] && remaining[g] != '0)
-          remaining[g] <= remaining[g] - 1'b1;
+        if (timed[g] && waiting[g] && (deadline[g] == now)) expired[g] <= 1'b1;
       end
 
       if (accept) begin
@@ -278,16 +310,17 @@ module vgd_ats_prq
         success[free_index] <= 1'b0;
       end
 
-      if (sent) begin
-        state[sent_index] <= GROUP_WAIT;
-        phase[sent_index] <= tick;
-        remaining[sent_index] <= timeout_ticks;
-        expired[sent_index] <= 1'b0;
-      end
+      for (int g = 0; g < PRG_SLOTS; g++) begin
+        if (sent && prq_slot_q[g]) begin
+          state[g] <= GROUP_WAIT;
+          timed[g] <= send_timed;
+          expired[g] <= 1'b0;
+        end
 
-      if (response_match) begin
-        state[response_index]   <= GROUP_READY;
-        success[response_index] <= (response.code == PRG_SUCCESS);
+        if (matched[g]) begin
+          state[g]   <= GROUP_READY;
+          success[g] <= check_success_q;
+        end
       end
 
       if (time_out) begin
@@ -305,6 +338,12 @@ module vgd_ats_prq
   end
 
   always_ff @(posedge clk) begin
+    for (int g = 0; g < PRG_SLOTS; g++) begin
+      if (sent && prq_slot_q[g]) deadline[g] <= send_deadline;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (accept) begin
       waiter[free_index] <= request.waiter;
       group_pasid[free_index] <= request.pasid;
@@ -318,7 +357,7 @@ module vgd_ats_prq
       drop_event <= 1'b0;
     end else begin
       timeout_event <= time_out;
-      drop_event <= response_valid && !response_match;
+      drop_event <= check_valid_q && !response_match;
     end
   end
 endmodule

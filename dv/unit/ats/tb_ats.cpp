@@ -673,7 +673,7 @@ class Bench {
           plan_responses(group);
           if (timeout != 0) {
             timeout_possible_at.insert({cycle + timeout, {waiter, group.serial}});
-            timeout_must_at.insert({cycle + timeout + 64 + 3, {waiter, group.serial}});
+            timeout_must_at.insert({cycle + timeout + 4, {waiter, group.serial}});
           }
         }
       }
