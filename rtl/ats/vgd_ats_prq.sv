@@ -234,19 +234,27 @@ module vgd_ats_prq
   assign matched = hit_q & waiting;
   assign response_match = (matched != '0);
 
-  // timers
+  // timers, expired groups taken round robin
   always_comb begin
     for (int g = 0; g < PRG_SLOTS; g++) begin
       waiting[g] = (state[g] == GROUP_WAIT);
       time_out_mask[g] = expired[g] && waiting[g] && !matched[g];
     end
-    time_out_index = '0;
-    for (int g = PRG_SLOTS - 1; g >= 0; g--) begin
-      if (time_out_mask[g]) time_out_index = INDEX_W'(g);
-    end
   end
 
-  assign time_out = (time_out_mask != '0);
+  vgd_rr_arbiter #(
+      .WIDTH(PRG_SLOTS)
+  ) u_time_out_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(time_out_mask),
+      .advance(time_out),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_index(time_out_index),
+      .grant_valid(time_out)
+  );
 
   // answers to the splitter
   always_comb begin

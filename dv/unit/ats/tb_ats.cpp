@@ -104,6 +104,7 @@ struct Group {
   bool sent = false;
   bool no_send = false;
   uint64_t sent_cycle = 0;
+  uint32_t timeout = 0;
   int prg_index = -1;
   bool matched = false;
   bool success = false;
@@ -162,6 +163,9 @@ class Bench {
   int mix_wrong_generation = 0;
   int mix_wrong_pasid = 0;
   int mix_odd_code = 0;
+  bool silent_needs_timeout = false;
+  // groups sent with different timeouts can expire together
+  int timeout_slack = 4;
 
   std::string error;
   std::mt19937_64 rng;
@@ -218,6 +222,17 @@ class Bench {
   long successes = 0;
   long prq_sent = 0;
 
+  // settings as the engine sees them, one cycle after cfg
+  int driven_credits = 16;
+  uint32_t driven_timeout = 0x100000;
+  int applied_credits = 16;
+  uint32_t applied_timeout = 0x100000;
+  uint64_t cfg_changed = 0;
+  long boundary_sends = 0;
+  long boundary_accepts = 0;
+  std::map<int, uint64_t> slot_last_send;
+  uint64_t credits_serial = 0;
+
   Vtb_ats_top* dut() { return top_.get(); }
 
   void fail(const std::string& message) {
@@ -250,6 +265,7 @@ class Bench {
     timeout_must_at.clear();
     timed_out_serials.clear();
     slot_generation.clear();
+    slot_last_send.clear();
   }
 
   // invalidation requests
@@ -382,7 +398,7 @@ class Bench {
   }
 
   // page requests
-  int limit() const { return credits == 0 ? SLOTS : std::min(credits, SLOTS); }
+  int limit() const { return applied_credits == 0 ? SLOTS : std::min(applied_credits, SLOTS); }
 
   void make_prq(PageRequest& request) {
     while (groups.count(next_waiter)) next_waiter = (next_waiter + 1) % WAITERS;
@@ -394,6 +410,7 @@ class Bench {
   }
 
   void plan_responses(const Group& group) {
+    uint32_t timeout = group.timeout;
     uint64_t s = cycle;
     uint64_t latest = timeout == 0 ? ~uint64_t(0) : (timeout > 48 ? s + timeout - 40 : s);
     auto early = [&](int extra) {
@@ -415,6 +432,7 @@ class Bench {
       agent.push_back({early(0), wrong, group.pasid, 0});
     }
     if (chance(mix_wrong_pasid)) agent.push_back({early(0), group.prg_index, group.pasid ^ 0x80, 0});
+    if (silent_needs_timeout && timeout == 0) silent = false;
     if (silent || (timeout != 0 && latest <= s + 1)) return;
     uint64_t due = late ? after + pick(20) : early(0);
     agent.push_back({due, group.prg_index, group.pasid, code});
@@ -426,7 +444,7 @@ class Bench {
     if (found != active_index.end()) {
       Group& group = groups[found->second];
       bool eligible = group.sent && !group.matched && !group.timed_out;
-      if (eligible && timeout != 0 && cycle + 4 >= group.sent_cycle + timeout) {
+      if (eligible && group.timeout != 0 && cycle + 4 >= group.sent_cycle + group.timeout) {
         fail("harness response inside the timeout window");
       }
       if (eligible && group.pasid == response.pasid) {
@@ -458,7 +476,7 @@ class Bench {
         snprintf(text, sizeof text, "waiter %d success %d, response gave %d", waiter, success, group.success);
         fail(text);
       }
-    } else if (timeout != 0 && cycle >= group.sent_cycle + timeout) {
+    } else if (group.timeout != 0 && cycle >= group.sent_cycle + group.timeout) {
       if (success) fail("success for a group that timed out");
       group.timed_out = true;
       timed_out_serials.insert(group.serial);
@@ -497,6 +515,16 @@ class Bench {
   void step(bool reset = false) {
     auto* d = dut();
     d->rst_n = reset ? 0 : 1;
+    // groups answered without a send also advance a slot's generation
+    if (applied_credits != driven_credits) {
+      credits_serial = next_serial;
+      slot_generation.clear();
+    }
+    applied_credits = driven_credits;
+    applied_timeout = driven_timeout;
+    if (credits != driven_credits || timeout != driven_timeout) cfg_changed = cycle;
+    driven_credits = credits;
+    driven_timeout = timeout;
     d->prg_credits = unsigned(credits);
     d->prg_timeout = timeout;
 
@@ -581,7 +609,7 @@ class Bench {
         fail("ats_inv_ready or ats_prgrsp_ready low after reset");
       }
       if (d->page_req_valid && !d->page_req_ready && int(groups.size()) < limit() && cycle > last_release + 3 &&
-          since_release > 3) {
+          cycle > cfg_changed + 3 && since_release > 3) {
         fail("page_req refused with a credit and a slot free");
       }
     }
@@ -664,16 +692,26 @@ class Bench {
             fail("group slot used again with the same generation");
           }
           slot_generation[index & 31] = index >> 5;
+          // both uses accepted under the current credit limit
+          auto previous = slot_last_send.find(index & 31);
+          if (previous != slot_last_send.end() && previous->second >= credits_serial &&
+              group.serial - previous->second - 1 < uint64_t(SLOTS - limit())) {
+            fail("group slot " + std::to_string(index & 31) + " used again after only " +
+                 std::to_string(group.serial - previous->second - 1) + " other groups");
+          }
+          slot_last_send[index & 31] = group.serial;
+          if (cycle == cfg_changed || cycle == cfg_changed + 1) boundary_sends++;
           send_order.pop_front();
           group.sent = true;
           group.sent_cycle = cycle;
+          group.timeout = applied_timeout;
           group.prg_index = index;
           active_index[index] = waiter;
           prq_sent++;
           plan_responses(group);
-          if (timeout != 0) {
-            timeout_possible_at.insert({cycle + timeout, {waiter, group.serial}});
-            timeout_must_at.insert({cycle + timeout + 4, {waiter, group.serial}});
+          if (group.timeout != 0) {
+            timeout_possible_at.insert({cycle + group.timeout, {waiter, group.serial}});
+            timeout_must_at.insert({cycle + group.timeout + timeout_slack, {waiter, group.serial}});
           }
         }
       }
@@ -684,7 +722,8 @@ class Bench {
         group.pasid = prq_current.pasid;
         group.vpn = prq_current.vpn & VPN_MASK;
         group.write = prq_current.write;
-        group.no_send = credits == 0;
+        group.no_send = applied_credits == 0;
+        if (cycle == cfg_changed || cycle == cfg_changed + 1) boundary_accepts++;
         groups[prq_current.waiter] = group;
         if (!group.no_send) send_order.push_back(prq_current.waiter);
         max_groups = std::max(max_groups, groups.size());
@@ -695,7 +734,7 @@ class Bench {
       timers();
       if (drop_pulses > expected_drops) fail("prg_drop pulse for a response that matched a group");
       if (timeout_pulses > possible_timeouts) fail("prg_timeout pulse before PRG_TIMEOUT cycles");
-      if (timeout_pulses < must_timeouts) fail("group not timed out within PRG_TIMEOUT + 64 cycles");
+      if (timeout_pulses < must_timeouts) fail("group not timed out within PRG_TIMEOUT + " + std::to_string(timeout_slack) + " cycles");
     }
     cycle++;
   }
@@ -1042,6 +1081,81 @@ void test_whole_space(Bench& b) {
   b.drain(3000);
 }
 
+void test_prq_round_robin(Bench& b) {
+  b.pasids = 1;
+  b.timeout = 50;
+  b.respond_min = 2;
+  b.respond_max = 12;
+  b.prq_ready_percent = 70;
+  b.page_rsp_ready_percent = 70;
+  for (int credits : {1, 8, 16, 31}) {
+    b.credits = credits;
+    b.prq_rate = 80;
+    b.mix_silent = 20;
+    b.prq_sent = 0;
+    b.reset(4);
+    b.run(8000);
+    b.drain();
+    expect(b, b.prq_sent > 300, "too few page requests with PRG_CREDITS " + std::to_string(credits));
+  }
+
+  // a late response after the slot's previous user plus fifteen more groups
+  b.credits = 1;
+  b.prq_ready_percent = 100;
+  b.reset(4);
+  b.mix_silent = 100;
+  b.hold_prq();
+  int waited = 0;
+  while ((b.groups.empty() || !b.groups.begin()->second.sent) && waited++ < 100) b.run(1);
+  expect(b, !b.groups.empty() && b.groups.begin()->second.sent, "first page request not sent");
+  if (!b.error.empty()) return;
+  int late_index = b.groups.begin()->second.prg_index;
+  uint32_t late_pasid = b.groups.begin()->second.pasid;
+  b.drain();
+  b.mix_silent = 0;
+  for (int i = 0; i < 15; i++) {
+    b.hold_prq();
+    b.drain();
+  }
+  b.mix_silent = 100;
+  b.hold_prq();
+  waited = 0;
+  while ((b.groups.empty() || !b.groups.begin()->second.sent) && waited++ < 100) b.run(1);
+  expect(b, !b.groups.empty() && b.groups.begin()->second.sent, "sixteenth page request not sent");
+  expect(b, b.active_index.count(late_index) == 0, "the slot and generation of a timed-out group came back after 16 groups");
+  long drops = b.expected_drops;
+  b.agent.push_back({b.cycle + 1, late_index, late_pasid, 0});
+  b.run(10);
+  expect(b, b.expected_drops == drops + 1, "late response not taken as a drop");
+  b.drain();
+}
+
+void test_prq_settings(Bench& b) {
+  const int credit_values[] = {0, 1, 3, 16, 32, 40};
+  const uint32_t timeout_values[] = {0, 1, 40, 300, 1500};
+  b.prq_rate = 70;
+  b.prq_ready_percent = 50;
+  b.page_rsp_ready_percent = 70;
+  b.respond_min = 2;
+  b.respond_max = 400;
+  b.mix_silent = 30;
+  b.mix_late = 10;
+  b.mix_fail = 10;
+  b.silent_needs_timeout = true;
+  b.timeout_slack = 36;
+  b.credits = 16;
+  b.timeout = 300;
+  b.reset(4);
+  for (int round = 0; round < 600 && b.error.empty(); round++) {
+    if (b.chance(50)) b.credits = credit_values[b.pick(6)];
+    else b.timeout = timeout_values[b.pick(5)];
+    b.run(10 + b.pick(80));
+  }
+  b.drain(40000);
+  expect(b, b.boundary_sends > 50, "too few page requests sent next to a settings change");
+  expect(b, b.boundary_accepts > 50, "too few page requests accepted next to a settings change");
+}
+
 struct Test {
   const char* name;
   std::function<void(Bench&)> body;
@@ -1070,6 +1184,8 @@ int main(int argc, char** argv) {
       {"prq_timeout", test_prq_timeout, 20, nullptr},
       {"reset_mid_traffic", test_reset_mid_traffic, 21, nullptr},
       {"whole_space", test_whole_space, 22, nullptr},
+      {"prq_round_robin", test_prq_round_robin, 24, nullptr},
+      {"prq_settings", test_prq_settings, 25, nullptr},
   };
 
   const char* only = getenv("ATS_TEST");
