@@ -76,12 +76,14 @@ The sweep walks the 256 sets in a circle with one INV_SWEEP item per set. A
 The match parameters are held as a base, a mask of ignored vpn bits, a size and
 a PASID.
 
-A join takes two cycles and only one is in progress at a time. In the first
-cycle the XOR of the running base and the new base is spread down to every lower
-bit and ORed with both masks. This gives the smallest aligned range covering
-both. In the second cycle the parameters are written, the slot is marked in the
-sweep, and its lap end is set to the sequence number of the next sweep item plus
-255. If no slot is in the sweep in that cycle, the slot's own range replaces the
+A join passes through three registered stages, and a new join starts every
+second cycle. The first stage decodes the size into a mask of ignored vpn bits.
+In the second the XOR of the running base and the new base is spread down to
+every lower bit by a prefix OR and ORed with both masks. This gives the smallest
+aligned range covering both. In the third the parameters are written, the slot
+is marked in the sweep, and its lap end is set to the sequence number of the
+next sweep item plus 255. The second stage of a join always reads the parameters
+written by the join before it. If no slot is in the sweep in that cycle, the slot's own range replaces the
 parameters. PASID matching stays on only while every joined slot has the same
 PASID.
 
@@ -128,12 +130,24 @@ Page requests
 ``page_req.ready`` is high while fewer groups are held than the credit limit,
 min(PRG_CREDITS, 32), or 32 when PRG_CREDITS is 0. A group is held from
 ``page_req`` to the ``page_rsp`` handshake, so a slot is always free when ready
-is high. The request takes the lowest free slot. With PRG_CREDITS = 0 the slot is
+is high. With PRG_CREDITS = 0 the slot is
 marked answered with ``success`` = 0 and nothing is sent. Otherwise the slot's
 number, generation, PASID and page enter the send queue, and ``ats_prq`` is sent
 in acceptance order with ``prg_index`` = {generation, slot}, ``read`` = 1,
-``last`` = 1 and ``write`` from the request. The limit and the timeout are
-registered from ``cfg``, so a change applies from the second cycle after it.
+``last`` = 1 and ``write`` from the request.
+
+The credit limit and the timeout are registered from ``cfg``. A write to
+PRG_CREDITS or PRG_TIMEOUT therefore applies to page requests accepted (for the
+limit) or sent (for the timeout) from the second cycle after the register
+write. A group already waiting keeps the timeout it was sent with.
+
+Free slots are taken round robin, starting after the slot taken last. A slot
+that is passed over is held by a group accepted before the slot's previous use,
+and at most c - 1 other groups are held at an acceptance, where c is the credit
+limit. Between two uses of a slot at least 32 - c other groups are therefore
+accepted while c is unchanged, and a slot's prg_index comes back only after
+16 x (33 - c) accepted groups (512 with one credit, 272 with the reset value of
+16). With c = 32 the bound falls to 16 uses of the slot.
 
 ================ ================================================================
 Group state      Meaning
@@ -145,21 +159,28 @@ ready            response or timeout recorded, ``success`` set
 answer           held in the ``page_rsp`` register
 ================ ================================================================
 
-A response is registered, then matched in the next cycle against the slot given
-by the low five bits of ``prg_index``. It matches when the slot is in wait and
-its generation and PASID agree. ``success`` is ``code`` == 0, so Invalid Request,
+A response is registered, then compared in the next cycle with the slot given by
+the low five bits of ``prg_index``. It hits when the slot is in wait and its
+generation and PASID agree. The hit is registered and matches in the following
+cycle if the slot is still in wait, which drops a duplicate that follows a
+response by one cycle and a response that lost to the timeout. ``success`` is ``code`` == 0, so Invalid Request,
 Response Failure and any other non-zero code fail. A response that does not
 match, such as a duplicate, a wrong generation or PASID, a response after a
 timeout, or one for a group not yet sent, is dropped with a ``prg_drop`` pulse.
 The generation advances when the slot is freed.
 
-Timers share a 6-bit tick counter. At the send each group records the tick value
-and ceil(PRG_TIMEOUT / 64). The count drops each time the tick returns to the
-recorded value, so the group expires 64 x ceil(PRG_TIMEOUT / 64) cycles after
-the send, which is between PRG_TIMEOUT and PRG_TIMEOUT + 63 cycles. The failure
-is recorded one cycle later. One expired group is processed per cycle, with a
-``prg_timeout`` pulse. A response matched in the same cycle wins. PRG_TIMEOUT = 0
-loads no count and turns the timers off.
+A free-running 32-bit cycle counter times the groups. At the send each group
+records a deadline, the counter plus PRG_TIMEOUT, which is added one cycle ahead.
+The group expires in the cycle where the counter equals its deadline, exactly
+PRG_TIMEOUT cycles after the send, and the expiry is registered. Expired groups
+are taken round robin, one per cycle, each with a ``prg_timeout`` pulse. A
+response that matches in the same cycle wins. A group sent while PRG_TIMEOUT is
+0 has no deadline and waits for its response without limit.
+
+With a constant PRG_TIMEOUT no two groups expire in the same cycle, so every
+``prg_timeout`` pulse comes two cycles after the expiry. After a change of
+PRG_TIMEOUT, groups sent with different timeouts may expire together and wait at
+most 31 further cycles.
 
 Answers go out one at a time from the ready slots in round-robin order. Answers
 are not kept in request order.
@@ -177,7 +198,7 @@ Assertions
 * ``advance`` is asserted only with an applied slot in the open batch, and every
   ``work_done`` finds an item in the owner queue;
 * the held groups never exceed 32 and a page request is accepted only below
-  PRG_CREDITS;
+  the PRG_CREDITS value of the previous cycle;
 * every valid and ready output is low in the cycle after a reset cycle, and
   ``ats_inv_ready`` and ``ats_prgrsp_ready`` are high from the second cycle after
   reset.
@@ -185,7 +206,6 @@ Assertions
 Deviations and limits
 ---------------------
 
-* A change of PRG_TIMEOUT applies to groups sent after it.
 * ``ats_prq.write`` repeats the request's ``write`` bit (1 for every data page
   the splitter sends).
 
@@ -215,13 +235,16 @@ harness's own model of the rules above.
   outstanding since the last time none was, and a lone range request takes
   exactly 256 sweep items, one per set.
 * Page requests go out in acceptance order with their fields. A ``prg_index``
-  is never reused while its group is held, and a slot's next use has another
-  generation. Each answer echoes a held waiter
-  with the result of the first matching response, or failure after at least
-  PRG_TIMEOUT cycles. The ``prg_drop`` and ``prg_timeout`` pulse counts equal the
-  model's, and every timeout comes within PRG_TIMEOUT + 67 cycles.
+  is never reused while its group is held, a slot's next use has another
+  generation, and at least 32 - c other groups are accepted between two uses of
+  a slot under one credit limit c. Each answer echoes a held waiter with the
+  result of the first matching response, or failure after at least the
+  PRG_TIMEOUT the group was sent with. The ``prg_drop`` and ``prg_timeout`` pulse
+  counts equal the model's, and every timeout comes within PRG_TIMEOUT + 4
+  cycles (PRG_TIMEOUT + 36 in prq_settings).
 * ``page_req`` is accepted only below the credit limit and is not refused for
-  more than three cycles while a credit is free.
+  more than three cycles while a credit is free. The model applies PRG_CREDITS
+  and PRG_TIMEOUT one cycle after it drives them on ``cfg``.
 
 ========================== =============================================================
 Test                       Checks
@@ -244,6 +267,13 @@ prq_timeout                PRG_TIMEOUT 1, 63, 64, 65, 130 and 1,000 without resp
 reset_mid_traffic          eight resets in traffic, then an invalidation and a page
                            request from the first cycle after each
 whole_space                whole-PASID invalidation reaches the ATC as the whole space
+prq_round_robin            PRG_CREDITS 1, 8, 16 and 31 with silent groups, then one
+                           credit: a group times out, 15 more are answered, and its
+                           late response with the same PASID is dropped while the
+                           sixteenth group waits
+prq_settings               PRG_CREDITS and PRG_TIMEOUT changed 600 times in traffic,
+                           with groups waiting across each change and page requests
+                           accepted and sent next to it
 ========================== =============================================================
 
 Set ``ATS_TEST`` to run one test and ``ATS_SEED`` to move every test to other seeds.

@@ -70,7 +70,9 @@ module vgd_ats_inv
   logic join_valid;
   join_entry_t join_head;
   logic join_pop;
-  logic [VPN_W-1:0] join_mask;
+  logic join_stage_valid;
+  join_entry_t join_stage;
+  logic [VPN_W-1:0] join_stage_mask;
 
   logic work_valid_q;
   inv_work_t work_q;
@@ -134,10 +136,10 @@ module vgd_ats_inv
     end
   endfunction
 
-  // every bit at or below the highest differing bit
+  // every bit at or below the highest differing bit, as a log-depth prefix OR
   function automatic logic [VPN_W-1:0] fill_down(logic [VPN_W-1:0] value);
-    fill_down[VPN_W-1] = value[VPN_W-1];
-    for (int i = VPN_W - 2; i >= 0; i--) fill_down[i] = fill_down[i+1] | value[i];
+    fill_down = value;
+    for (int shift = 1; shift < VPN_W; shift = shift * 2) fill_down = fill_down | (fill_down >> shift);
   endfunction
 
   // intake
@@ -225,25 +227,37 @@ module vgd_ats_inv
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // sweep merge, one join every two cycles
-  assign join_pop = join_valid && !merge_valid;
-  assign join_mask = size_mask(join_head.log2);
-  assign join_difference = (run_base ^ join_head.base) & ~join_mask & ~run_mask;
+  // sweep merge in three stages, one join every two cycles
+  assign join_pop = join_valid && !join_stage_valid;
+  assign join_difference = (run_base ^ join_stage.base) & ~join_stage_mask & ~run_mask;
   assign sweep_remaining = in_sweep & ~sweep_hits;
   assign merge_fresh = (sweep_remaining == '0);
   assign write_mask = merge_fresh ? merge_new_mask : merge_mask;
 
+  // the next join reads the parameters written by the previous one
   always_ff @(posedge clk) begin
-    if (!rst_n) merge_valid <= 1'b0;
-    else merge_valid <= join_pop;
+    if (!rst_n) begin
+      join_stage_valid <= 1'b0;
+      merge_valid <= 1'b0;
+    end else begin
+      join_stage_valid <= join_pop;
+      merge_valid <= join_stage_valid;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (join_pop) begin
-      merge_new <= join_head;
-      merge_new_mask <= join_mask;
-      merge_mask <= fill_down(join_difference) | join_mask | run_mask;
-      merge_pasid_valid <= run_pasid_valid && join_head.pasid_valid && (run_pasid == join_head.pasid);
+      join_stage <= join_head;
+      join_stage_mask <= size_mask(join_head.log2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (join_stage_valid) begin
+      merge_new <= join_stage;
+      merge_new_mask <= join_stage_mask;
+      merge_mask <= fill_down(join_difference) | join_stage_mask | run_mask;
+      merge_pasid_valid <= run_pasid_valid && join_stage.pasid_valid && (run_pasid == join_stage.pasid);
     end
   end
 
