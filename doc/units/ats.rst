@@ -130,11 +130,11 @@ Page requests
 ``page_req.ready`` is high while fewer groups are held than the credit limit,
 min(PRG_CREDITS, 32), or 32 when PRG_CREDITS is 0. A group is held from
 ``page_req`` to the ``page_rsp`` handshake, so a slot is always free when ready
-is high. With PRG_CREDITS = 0 the slot is
-marked answered with ``success`` = 0 and nothing is sent. Otherwise the slot's
-number, generation, PASID and page enter the send queue, and ``ats_prq`` is sent
-in acceptance order with ``prg_index`` = {generation, slot}, ``read`` = 1,
-``last`` = 1 and ``write`` from the request.
+is high. With PRG_CREDITS = 0 the slot is marked answered with ``success`` = 0
+and nothing is sent. Otherwise the slot's number, generation, PASID and page
+enter the send queue, and ``ats_prq`` is sent in acceptance order with
+``prg_index`` = {generation, slot}, ``read`` = 1, ``last`` = 1 and ``write`` from
+the request.
 
 The credit limit and the timeout are registered from ``cfg``. A write to
 PRG_CREDITS or PRG_TIMEOUT therefore applies to page requests accepted (for the
@@ -163,11 +163,11 @@ A response is registered, then compared in the next cycle with the slot given by
 the low five bits of ``prg_index``. It hits when the slot is in wait and its
 generation and PASID agree. The hit is registered and matches in the following
 cycle if the slot is still in wait, which drops a duplicate that follows a
-response by one cycle and a response that lost to the timeout. ``success`` is ``code`` == 0, so Invalid Request,
-Response Failure and any other non-zero code fail. A response that does not
-match, such as a duplicate, a wrong generation or PASID, a response after a
-timeout, or one for a group not yet sent, is dropped with a ``prg_drop`` pulse.
-The generation advances when the slot is freed.
+response by one cycle and a response that lost to the timeout. ``success`` is
+``code`` == 0, so Invalid Request, Response Failure and any other non-zero code
+fail. A response that does not match, such as a duplicate, a wrong generation or
+PASID, a response after a timeout, or one for a group not yet sent, is dropped
+with a ``prg_drop`` pulse. The generation advances when the slot is freed.
 
 A free-running 32-bit cycle counter times the groups. At the send each group
 records a deadline, the counter plus PRG_TIMEOUT, which is added one cycle ahead.
