@@ -170,8 +170,10 @@ PASID, a response after a timeout, or one for a group not yet sent, is dropped
 with a ``prg_drop`` pulse. The generation advances when the slot is freed.
 
 A free-running 32-bit cycle counter times the groups. At the send each group
-records a deadline, the counter plus PRG_TIMEOUT, which is added one cycle ahead.
-The group expires in the cycle where the counter equals its deadline, exactly
+records a deadline, the count of the cycle before the send plus PRG_TIMEOUT. The
+sum is registered one cycle ahead and formed from two 16-bit halves, the upper
+one selected by the lower carry, to keep the adder short. The deadline is
+compared with the count of the previous cycle, so the group expires exactly
 PRG_TIMEOUT cycles after the send, and the expiry is registered. Expired groups
 are taken round robin, one per cycle, each with a ``prg_timeout`` pulse. A
 response that matches in the same cycle wins. A group sent while PRG_TIMEOUT is

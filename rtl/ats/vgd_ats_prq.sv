@@ -25,6 +25,7 @@ module vgd_ats_prq
   localparam int unsigned GENERATION_W = PRG_W - INDEX_W;
   localparam int unsigned COUNT_W = INDEX_W + 1;
   localparam int unsigned TIME_W = 32;
+  localparam int unsigned HALF_W = TIME_W / 2;
 
   typedef enum logic [2:0] {
     GROUP_FREE,
@@ -47,6 +48,11 @@ module vgd_ats_prq
   logic [COUNT_W-1:0] limit;
   logic no_credit;
   logic [TIME_W-1:0] now;
+  logic [TIME_W-1:0] now_last;
+  logic [HALF_W-1:0] now_upper_next;
+  logic [HALF_W:0] deadline_lower;
+  logic [HALF_W-1:0] deadline_upper;
+  logic [HALF_W-1:0] deadline_upper_carry;
   logic [TIME_W-1:0] send_deadline;
   logic send_timed;
 
@@ -97,6 +103,11 @@ module vgd_ats_prq
   logic [INDEX_W-1:0] rsp_index_q;
   logic released;
 
+  // deadline sum in halves, the upper one picked by the lower carry
+  assign deadline_lower = (HALF_W + 1)'(now[HALF_W-1:0]) + (HALF_W + 1)'(prg_timeout[HALF_W-1:0]);
+  assign deadline_upper = now[TIME_W-1:HALF_W] + prg_timeout[TIME_W-1:HALF_W];
+  assign deadline_upper_carry = now_upper_next + prg_timeout[TIME_W-1:HALF_W];
+
   // settings
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,6 +115,8 @@ module vgd_ats_prq
       limit <= '0;
       no_credit <= 1'b0;
       now <= '0;
+      now_last <= '0;
+      now_upper_next <= HALF_W'(1);
       send_deadline <= '0;
       send_timed <= 1'b0;
     end else begin
@@ -112,7 +125,11 @@ module vgd_ats_prq
       if ((prg_credits == '0) || (prg_credits > (PRG_W + 1)'(PRG_SLOTS))) limit <= COUNT_W'(PRG_SLOTS);
       else limit <= COUNT_W'(prg_credits);
       now <= now + 1'b1;
-      send_deadline <= now + prg_timeout + 1'b1;
+      now_last <= now;
+      if (now[HALF_W-1:0] == '1) now_upper_next <= now_upper_next + 1'b1;
+      send_deadline <= {
+        deadline_lower[HALF_W] ? deadline_upper_carry : deadline_upper, deadline_lower[HALF_W-1:0]
+      };
       send_timed <= (prg_timeout != '0);
     end
   end
@@ -310,7 +327,8 @@ module vgd_ats_prq
       used <= used + COUNT_W'(accept) - COUNT_W'(released);
 
       for (int g = 0; g < PRG_SLOTS; g++) begin
-        if (timed[g] && waiting[g] && (deadline[g] == now)) expired[g] <= 1'b1;
+        // the deadline is one short, so it is compared with the previous count
+        if (timed[g] && waiting[g] && (deadline[g] == now_last)) expired[g] <= 1'b1;
       end
 
       if (accept) begin
