@@ -83,9 +83,13 @@ module vgd_ats_checker
   else $error("page-request groups above the slot count");
 
   // the limit follows PRG_CREDITS one cycle late
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && page_req_valid && page_req_ready && ($past(prg_credits) != '0)
-      |-> (PRG_W + 1)'(used) < $past(prg_credits))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && page_req_valid && page_req_ready && ($past(
+      prg_credits
+  ) != '0) |-> (PRG_W + 1)'(used) < $past(
+      prg_credits
+  ))
   else $error("page request accepted beyond PRG_CREDITS");
 
   // after reset

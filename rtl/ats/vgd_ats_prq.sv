@@ -338,8 +338,8 @@ module vgd_ats_prq
 
       for (int g = 0; g < PRG_SLOTS; g++) begin
         if (sent && prq_slot_q[g]) begin
-          state[g] <= GROUP_WAIT;
-          timed[g] <= send_timed;
+          state[g]   <= GROUP_WAIT;
+          timed[g]   <= send_timed;
           expired[g] <= 1'b0;
         end
 
