@@ -124,6 +124,10 @@ module vgd_atc
   // micro-TLBs
   logic [NUM_DRIVES-1:0] utlb_hit;
   logic [VPN_W-1:0] utlb_ppn[NUM_DRIVES];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // watched by the bound checker only
+  logic [NUM_DRIVES-1:0] utlb_conflict;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic lookup_hit;
   logic install_valid;
   logic [DRIVE_W-1:0] install_stream;
@@ -469,6 +473,7 @@ module vgd_atc
         .lookup_size(utlb.lookup.page_size),
         .lookup_hit(utlb_hit[stream]),
         .lookup_ppn(utlb_ppn[stream]),
+        .lookup_conflict(utlb_conflict[stream]),
         .install(install_valid && (install_stream == DRIVE_W'(stream))),
         .install_pasid(install_pasid),
         .install_vpn(install_vpn),

@@ -29,5 +29,6 @@ bind vgd_atc vgd_atc_checker #(
     .pre_rsp_valid(pre.rsp_valid),
     .record_rsp_valid(record.rsp_valid),
     .lookup_hit(utlb.lookup_hit),
-    .lookup_valid(utlb.lookup_valid)
+    .lookup_valid(utlb.lookup_valid),
+    .utlb_conflict(utlb_conflict)
 );

@@ -6,35 +6,36 @@ module vgd_atc_checker
     input logic clk,
     input logic rst_n,
 
-    input logic               alloc_lost,
-    input logic               fill_install,
-    input logic [  WAY_W-1:0] fill_way,
+    input logic                alloc_lost,
+    input logic                fill_install,
+    input logic [   WAY_W-1:0] fill_way,
     input logic [ATC_WAYS-1:0] fill_row_orphan,
-    input logic [MISS_ID_W:0] free_count,
-    input logic               pin_queue_overflow,
-    input logic               pin_update_valid,
-    input logic               pin_update_increment,
-    input logic [  PIN_W-1:0] pin_update_old,
+    input logic [ MISS_ID_W:0] free_count,
+    input logic                pin_queue_overflow,
+    input logic                pin_update_valid,
+    input logic                pin_update_increment,
+    input logic [   PIN_W-1:0] pin_update_old,
 
     input logic                               advance,
     input logic [   EPOCH_W-1:0]              epoch,
     input logic [NUM_EPOCHS-1:0]              epoch_idle,
     input logic [NUM_EPOCHS-1:0][COUNT_W-1:0] epoch_count,
 
-    input logic      ats_treq_valid,
-    input logic      ats_treq_ready,
-    input ats_treq_t ats_treq,
-    input logic      work_valid,
-    input logic      work_ready,
-    input inv_work_t work,
-    input logic      pre_req_ready,
-    input logic      record_req_ready,
-    input logic      miss_ready,
-    input logic      fill_valid,
-    input logic      pre_rsp_valid,
-    input logic      record_rsp_valid,
-    input logic      lookup_hit,
-    input logic      lookup_valid
+    input logic                       ats_treq_valid,
+    input logic                       ats_treq_ready,
+    input ats_treq_t                  ats_treq,
+    input logic                       work_valid,
+    input logic                       work_ready,
+    input inv_work_t                  work,
+    input logic                       pre_req_ready,
+    input logic                       record_req_ready,
+    input logic                       miss_ready,
+    input logic                       fill_valid,
+    input logic                       pre_rsp_valid,
+    input logic                       record_rsp_valid,
+    input logic                       lookup_hit,
+    input logic                       lookup_valid,
+    input logic      [NUM_DRIVES-1:0] utlb_conflict
 );
 
   // outputs settle from the second edge of a reset, because the clock gate latches and
@@ -90,6 +91,10 @@ module vgd_atc_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) lookup_hit |-> lookup_valid)
   else $error("micro-TLB hit without a lookup");
+
+  // micro-TLB answers
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> utlb_conflict == '0)
+  else $error("micro-TLB entry matched a lookup at a page it does not translate to");
 
   // valid and ready low in reset
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Applies the first plan's rule for each review case to a copy of the RTL and checks that the case's test fails.
+# Applies an earlier rule for each review finding to a copy of the RTL and checks that the finding's test fails.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
@@ -12,6 +12,8 @@ rules=(
   "release_all@case2_covered_waiters@vgd_atc_miss.sv@assign node_keep = !engine_usable || !node_covered;@assign node_keep = !engine_usable;"
   "count_at_completion@case3_walk_invalidate@vgd_atc_miss.sv@assign node_keep = !engine_usable || !node_covered;@assign node_keep = !node_covered;"
   "hit_ignores_permission@case5_permission_upgrade@vgd_atc_lookup.sv@&& (b_probe_req.need_write ? row[way].write : row[way].read)@&& 1'b1"
+  "smaller_entry_any_place@hint_in_place_utlb@vgd_atc_utlb.sv@&& lookup_in_place[i]@&& 1'b1"
+  "keep_disagreeing_entries@utlb_disagreeing_entries@vgd_atc_utlb.sv@install_conflict[i] = install_overlap[i] && !install_agrees[i];@install_conflict[i] = 1'b0;"
 )
 
 status=0

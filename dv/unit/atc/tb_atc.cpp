@@ -513,6 +513,7 @@ class Bench {
   }
 
   bool last_lookup_hit = false;
+  uint64_t last_lookup_ppn = 0;
 
   // one clock cycle of every neighbour model
   void step() {
@@ -737,6 +738,7 @@ class Bench {
       if (int(d->lookup_epoch) != epoch) fail("lookup epoch differs from the current epoch");
       if (d->lookup_hit) {
         last_lookup_hit = true;
+        last_lookup_ppn = d->lookup_ppn;
         lookup_hits++;
         check_inbound("lookup", lookup_pasid, lookup_vpn, lookup_hint, HIT, d->lookup_ppn);
         count(epoch);
@@ -1447,6 +1449,158 @@ void test_smaller_page(Bench& b) {
   finish(b);
 }
 
+// the physical page the inbound router writes for a lookup answer
+uint64_t placed_page(uint64_t ppn, uint64_t vpn, int hint) {
+  return (ppn & page_mask(hint)) | (vpn & ~page_mask(hint));
+}
+
+// the physical page the agent's current table gives for a virtual page
+uint64_t model_page(Bench& b, uint32_t pasid, uint64_t vpn) {
+  const Layout& layout = b.region(pasid, vpn).current;
+  return layout.at(vpn).ppn | (vpn & ~page_mask(layout.size));
+}
+
+// one micro-TLB lookup; a hit must land where the model puts the page
+bool lookup_lands(Bench& b, int stream, uint32_t pasid, uint64_t vpn, int hint, const std::string& what) {
+  b.present_lookup(stream, pasid, vpn, hint);
+  b.step();
+  if (b.last_lookup_hit) {
+    uint64_t placed = placed_page(b.last_lookup_ppn, vpn, hint);
+    uint64_t expected = model_page(b, pasid, vpn);
+    char text[200];
+    snprintf(text, sizeof text, "%s: written at physical page %llx, model page %llx", what.c_str(),
+             (unsigned long long)placed, (unsigned long long)expected);
+    expect(b, placed == expected, text);
+  }
+  return b.last_lookup_hit;
+}
+
+// a command translated at 64 KiB keeps its hint after the range becomes 4 KiB pages, and must not use
+// a 4 KiB micro-TLB entry that another command installed unless the page keeps its offset
+void test_hint_in_place_utlb(Bench& b) {
+  start(b, 47, true);
+  const int stream = 6;
+  uint64_t base = region_vpn(2);
+  uint64_t p = base + 0x35;
+  uint64_t q = base + 0x47;
+  b.set_layout(PASID_A, base, b.make_layout(PAGE_64K, false));
+  b.issue_miss(stream, PASID_A, p, PAGE_64K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 1, "command A not translated at 64 KiB");
+
+  // P moves off its 64 KiB offset, Q keeps it but moves off its 2 MiB offset
+  Layout small = b.make_layout(PAGE_4K, false);
+  small.pages[p & 0x1ff].ppn ^= 0x5;
+  small.pages[q & 0x1ff].ppn ^= 0x40;
+  int id = b.remap_region(PASID_A, base, small);
+  wait_for(b, [&] { return b.invalidation_done(id); }, 4000);
+
+  // command B, translated after the remap, writes P and Q with a 4 KiB hint
+  b.issue_miss(stream, PASID_A, p, PAGE_4K);
+  b.drain(2000);
+  b.issue_miss(stream, PASID_A, q, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 3 && b.treq_count == 3, "command B's pages not translated by the agent");
+  b.run(4);
+  expect(b, lookup_lands(b, stream, PASID_A, p, PAGE_4K, "B writes P"), "B's entry for P not installed");
+
+  // command A writes P with its 64 KiB hint
+  bool hit = lookup_lands(b, stream, PASID_A, p, PAGE_64K, "A writes P");
+  expect(b, !hit, "4 KiB entry answered a 64 KiB hint it cannot be placed at");
+  int before = b.treq_count;
+  b.issue_miss(stream, PASID_A, p, PAGE_64K);
+  b.drain(2000);
+  expect(b, b.not_presents == 1 && b.fill_hits == 3 && b.treq_count == before + 1,
+         "A's miss on P not answered NOT_PRESENT by the agent's page");
+
+  // Q serves a 64 KiB hint in place but not a 2 MiB one
+  hit = lookup_lands(b, stream, PASID_A, q, PAGE_64K, "A writes Q");
+  expect(b, hit, "4 KiB entry in place for 64 KiB did not answer");
+  hit = lookup_lands(b, stream, PASID_A, q, PAGE_2M, "2 MiB hint writes Q");
+  expect(b, !hit, "4 KiB entry answered a 2 MiB hint it cannot be placed at");
+  finish(b);
+}
+
+// the SRAM holds the 4 KiB entry, and a 64 KiB or 2 MiB inbound lookup on another stream must not use it
+void test_hint_in_place_sram(Bench& b) {
+  start(b, 48, true);
+  uint64_t base = region_vpn(1);
+  uint64_t p = base + 0x1a3;
+  uint64_t q = base + 0x0e6;
+  Layout small = b.make_layout(PAGE_4K, false);
+  small.pages[p & 0x1ff].ppn ^= 0x9;
+  small.pages[q & 0x1ff].ppn ^= 0x100;
+  b.set_layout(PASID_B, base, small);
+  b.issue_miss(1, PASID_B, p, PAGE_4K);
+  b.drain(2000);
+  b.issue_miss(1, PASID_B, q, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 2 && b.treq_count == 2, "4 KiB pages not translated by the agent");
+
+  // the other stream's micro-TLB is empty, so these go through the SRAM
+  expect(b, !lookup_lands(b, 5, PASID_B, p, PAGE_64K, "A writes P"), "micro-TLB of another stream hit");
+  b.issue_miss(5, PASID_B, p, PAGE_64K);
+  b.drain(2000);
+  expect(b, b.not_presents == 1 && b.fill_hits == 2 && b.treq_count == 3,
+         "64 KiB miss on P not answered NOT_PRESENT by the agent's page");
+  b.issue_miss(5, PASID_B, q, PAGE_2M);
+  b.drain(2000);
+  expect(b, b.not_presents == 2 && b.fill_hits == 2 && b.treq_count == 4,
+         "2 MiB miss on Q not answered NOT_PRESENT by the agent's page");
+  b.issue_miss(5, PASID_B, q, PAGE_64K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 3 && b.treq_count == 5, "64 KiB miss on Q not answered in place");
+
+  // the 4 KiB entries were in the SRAM all along
+  b.issue_miss(5, PASID_B, p, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 4 && b.treq_count == 5, "4 KiB entry not answered from the SRAM");
+  b.run(4);
+  expect(b, lookup_lands(b, 5, PASID_B, p, PAGE_4K, "B writes P"), "SRAM hit not installed in the micro-TLB");
+  finish(b);
+}
+
+// entries that translate one page differently never both answer a lookup
+void test_utlb_disagreeing_entries(Bench& b) {
+  start(b, 49, true);
+  const int stream = 3;
+  uint64_t base = region_vpn(0);
+  uint64_t p = base + 0x64;
+  b.set_layout(PASID_B, base, b.make_layout(PAGE_64K, false));
+
+  // a 64 KiB entry, and a 4 KiB entry taken from the same page, agree and are both kept
+  b.issue_miss(stream, PASID_B, p, PAGE_64K);
+  b.drain(2000);
+  b.issue_miss(stream, PASID_B, p, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 2, "agreeing pages not translated");
+  b.run(4);
+  bool hit = lookup_lands(b, stream, PASID_B, p + 1, PAGE_64K, "64 KiB entry");
+  expect(b, hit, "64 KiB entry removed by an agreeing install");
+  expect(b, lookup_lands(b, stream, PASID_B, p, PAGE_4K, "4 KiB entry"), "agreeing 4 KiB entry not kept");
+  expect(b, lookup_lands(b, stream, PASID_B, p, PAGE_64K, "both entries"), "agreeing entries did not answer");
+
+  // the table changes and its invalidation has not reached the ATC, so both layouts are allowed
+  uint64_t r = base + 0x1c5;
+  b.issue_miss(stream, PASID_B, r, PAGE_64K);
+  b.drain(2000);
+  Region& region = b.region(PASID_B, base);
+  region.retired.push_back({region.current, -1});
+  region.current = b.make_layout(PAGE_4K, false);
+  uint64_t old_page = region.retired.back().first.at(r).ppn | (r & ~page_mask(PAGE_64K));
+  b.issue_miss(stream, PASID_B, r, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 4, "changed page not translated");
+  b.run(4);
+  uint64_t new_page = model_page(b, PASID_B, r);
+  expect(b, old_page != new_page, "test pages coincide");
+  hit = lookup_lands(b, stream, PASID_B, r, PAGE_64K, "page with disagreeing entries");
+  expect(b, hit, "page with disagreeing entries not answered");
+  hit = lookup_lands(b, stream, PASID_B, r + 1, PAGE_64K, "old 64 KiB entry");
+  expect(b, !hit, "disagreeing 64 KiB entry not removed");
+  finish(b);
+}
+
 // random traffic with back-pressure, page-table changes and invalidations
 void random_traffic(Bench& b, int cycles, int reset_at) {
   b.advance_random = true;
@@ -1558,6 +1712,9 @@ int main(int argc, char** argv) {
       {"global_rerequest", test_global_rerequest},
       {"pasid_rerequest", test_pasid_rerequest},
       {"smaller_page", test_smaller_page},
+      {"hint_in_place_utlb", test_hint_in_place_utlb},
+      {"hint_in_place_sram", test_hint_in_place_sram},
+      {"utlb_disagreeing_entries", test_utlb_disagreeing_entries},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"random_seed_1", [](Bench& b) { test_random(b, 101); }},
       {"random_seed_2", [](Bench& b) { test_random(b, 202); }},
