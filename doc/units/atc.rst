@@ -50,9 +50,9 @@ applied.
 ================= ==================================================================
 Operation         Second stage
 ================= ==================================================================
-inbound lookup    tag, size and write permission compare. A hit answers ``fill`` with
-                  HIT, refills the stream's micro-TLB and counts the access. A miss
-                  goes to the miss table.
+inbound lookup    tag, size and write permission compare, with the entry's size equal
+                  to the hint. A hit answers ``fill`` with HIT, refills the stream's
+                  micro-TLB and counts the access. A miss goes to the miss table.
 pre or record     three reads in turn (2 MiB, 64 KiB, 4 KiB sets). The first read
                   with a permitted hit answers at once, the later ones are ignored.
                   A record hit is counted. After the third read without a hit the
@@ -83,11 +83,28 @@ Micro-TLBs
 
 The lookup compares the stream's 16 entries with the request in the same cycle and
 returns the physical page and the current epoch. An entry matches when its PASID
-is the request's, its size is the request's size or smaller, and it holds the
-request's page at its own size. A hit is counted in that cycle. A refill replaces an
-entry for the same page and size, else a free entry, else the round-robin victim.
+is the request's, its size is the request's size or smaller, it holds the
+request's page at its own size, and it is in place for the request's size. A hit is
+counted in that cycle.
+
+The inbound router forms the address from the answer and the virtual page-number
+bits below its hint size. An entry smaller than the hint gives the right address
+only when its physical page number equals the virtual one in the bits between the
+two sizes, that is when
+``((ppn ^ vpn) & page_mask(entry size) & ~page_mask(hint)) == 0``. Two flags per
+entry, written at the install, hold this test for a 64 KiB and a 2 MiB lookup, and
+the lookup selects one of them by its size. An entry that is not in place is a miss,
+and the SRAM and the miss table decide (see Miss table).
+
 Only translations with write permission are installed, at the size the inbound
-request gave, or at the returned size when that is smaller.
+request gave, or at the returned size when that is smaller. An install takes the
+entry for the same page and size, else a free entry, else an entry that it
+conflicts with, else the round-robin victim. Entries of the same PASID that overlap
+the installed page and map the overlap to other physical pages conflict with it,
+and every one of them is cleared by the install. An older entry can disagree with a
+new translation while the invalidation of the old one is still on its way. Entries
+that agree (a 64 KiB page and a 4 KiB entry taken from it) are kept, so the entries
+matching one lookup always give the same address and their physical pages are ORed.
 
 Installs are registered and reach the micro-TLBs in the cycle after the answer, so
 the second-stage compare does not drive the install. An install is dropped when an
@@ -172,7 +189,9 @@ is therefore answered HIT only when it is in place, that is when its physical pa
 number equals the virtual one in the bits between the returned size and the hint.
 The answer is then the returned physical page, and the micro-TLB entry is installed
 at the returned size. A page that is not in place cannot be expressed to the router
-and is answered NOT_PRESENT.
+and is answered NOT_PRESENT. Neither the SRAM nor the micro-TLB answers an inbound
+lookup from a smaller entry that is not in place, so a later lookup with a larger
+hint reaches the agent's answer and this check again.
 
 Fresh lookups
 -------------
@@ -225,6 +244,8 @@ Assertions
 * ``advance`` is asserted only when the next epoch is idle, and no epoch counter wraps;
 * ``ats_treq`` and ``inv.work`` hold valid and data until ready;
 * a micro-TLB hit only answers a lookup;
+* every micro-TLB entry that matches a lookup maps it to the page that the inbound
+  router forms from the answer;
 * every valid and ready output is low in the cycle after a reset cycle.
 
 Deviations and limits
@@ -235,8 +256,8 @@ Deviations and limits
   rate above one per cycle is not absorbed.
 * A completion granting read but not write permission is cached with its
   permissions. A write lookup treats it as a miss.
-* A returned page smaller than an inbound waiter's hint is taken only when it is in
-  place (see Miss table). The general case needs the page size in ``utlb.fill`` and
+* A returned page or micro-TLB entry smaller than an inbound hint is used only when
+  it is in place (see Miss table and Micro-TLBs). The general case needs the page size in ``utlb.fill`` and
   in the micro-TLB lookup answer, and the inbound router to place the page at that
   size.
 * Re-requests wait while invalidation work keeps arriving, and their SRAM reads
@@ -285,12 +306,23 @@ pasid_rerequest            a whole-PASID sweep (``size_log2`` 0) clears only its
                            requests its pinned pages again
 smaller_page               a 4 KiB page returned for a 2 MiB or 64 KiB hint is taken in
                            place and installed at 4 KiB, one not in place is NOT_PRESENT
+hint_in_place_utlb         after a 64 KiB range is remapped to 4 KiB pages, a 4 KiB
+                           micro-TLB entry installed for a 4 KiB hint does not answer a
+                           64 KiB lookup it is not in place for (the miss is then
+                           NOT_PRESENT), and answers a 64 KiB but not a 2 MiB lookup when
+                           only bit 6 of its page differs
+hint_in_place_sram         the same pages in the SRAM, looked up with 64 KiB and 2 MiB
+                           hints from a stream whose micro-TLB does not hold them
+utlb_disagreeing_entries   agreeing 64 KiB and 4 KiB entries are both kept, and a 4 KiB
+                           install clears a 64 KiB entry that maps its page elsewhere
 reset_mid_traffic          reset in random traffic, lookup and record request in the first cycle
 random_seed_1 to 3         30,000 cycles each of random traffic, remaps and invalidations
 ========================== =============================================================
 
 The random tests also send fresh pre and record lookups (one in eight).
 
-``dv/unit/atc/plan_rules.sh`` applies the earlier rule for each of the four review
-cases to a copy of the RTL and checks that the case's test fails on it. It is not
-part of ``run.sh`` because it builds four models (about four minutes).
+``dv/unit/atc/plan_rules.sh`` applies an earlier rule for each of six review
+findings to a copy of the RTL and checks that the finding's test fails on it. The
+six are the four review cases, a micro-TLB that takes any smaller entry, and one
+that keeps disagreeing entries. It is not part of ``run.sh`` because it builds six
+models (about four minutes).
