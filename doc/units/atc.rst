@@ -257,9 +257,9 @@ Deviations and limits
 * A completion granting read but not write permission is cached with its
   permissions. A write lookup treats it as a miss.
 * A returned page or micro-TLB entry smaller than an inbound hint is used only when
-  it is in place (see Miss table and Micro-TLBs). The general case needs the page size in ``utlb.fill`` and
-  in the micro-TLB lookup answer, and the inbound router to place the page at that
-  size.
+  it is in place (see Miss table and Micro-TLBs). The general case needs the page
+  size in ``utlb.fill`` and in the micro-TLB lookup answer, and the inbound router
+  to place the page at that size.
 * Re-requests wait while invalidation work keeps arriving, and their SRAM reads
   take only cycles that no other operation wants.
 
@@ -311,8 +311,9 @@ hint_in_place_utlb         after a 64 KiB range is remapped to 4 KiB pages, a 4 
                            64 KiB lookup it is not in place for (the miss is then
                            NOT_PRESENT), and answers a 64 KiB but not a 2 MiB lookup when
                            only bit 6 of its page differs
-hint_in_place_sram         the same pages in the SRAM, looked up with 64 KiB and 2 MiB
-                           hints from a stream whose micro-TLB does not hold them
+hint_in_place_sram         4 KiB pages held in the SRAM but not in place are NOT_PRESENT
+                           for 64 KiB and 2 MiB hints from a stream whose micro-TLB does
+                           not hold them, and still hit for a 4 KiB hint
 utlb_disagreeing_entries   agreeing 64 KiB and 4 KiB entries are both kept, and a 4 KiB
                            install clears a 64 KiB entry that maps its page elsewhere
 reset_mid_traffic          reset in random traffic, lookup and record request in the first cycle
