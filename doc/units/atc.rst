@@ -316,6 +316,10 @@ hint_in_place_sram         4 KiB pages held in the SRAM but not in place are NOT
                            not hold them, and still hit for a 4 KiB hint
 utlb_disagreeing_entries   agreeing 64 KiB and 4 KiB entries are both kept, and a 4 KiB
                            install clears a 64 KiB entry that maps its page elsewhere
+utlb_probe_keeps_others    a 4 KiB probe of one of six pages in a stream's micro-TLB
+                           leaves the other five and another PASID's entry for the same
+                           page answering lookups in their cycle with no request to the
+                           agent, while the probed page misses and is fetched again
 reset_mid_traffic          reset in random traffic, lookup and record request in the first cycle
 random_seed_1 to 3         30,000 cycles each of random traffic, remaps and invalidations
 ========================== =============================================================

@@ -1601,6 +1601,61 @@ void test_utlb_disagreeing_entries(Bench& b) {
   finish(b);
 }
 
+// a probe of one page leaves the other micro-TLB entries of the stream, and another PASID's entry for that page
+void test_utlb_probe_keeps_others(Bench& b) {
+  start(b, 50, false);
+  const int stream = 4;
+  const int pages = 6;
+  uint64_t base = region_vpn(1);
+  uint64_t vpns[pages];
+  b.set_layout(PASID_A, base, b.make_layout(PAGE_4K, false));
+  b.set_layout(PASID_B, base, b.make_layout(PAGE_4K, false));
+  for (int i = 0; i < pages; i++) {
+    vpns[i] = base + 0x21 + 0x13 * i;
+    b.issue_miss(stream, PASID_A, vpns[i], PAGE_4K);
+    b.drain(2000);
+  }
+  uint64_t victim = vpns[2];
+  b.issue_miss(stream, PASID_B, victim, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.fill_hits == pages + 1 && b.treq_count == pages + 1, "pages not translated by the agent");
+  b.run(4);
+  for (int i = 0; i < pages; i++) {
+    expect(b, lookup_lands(b, stream, PASID_A, vpns[i], PAGE_4K, "before the probe"),
+           "page " + std::to_string(i) + " not installed in the micro-TLB");
+  }
+
+  // remap one page of PASID A
+  Layout changed = b.region(PASID_A, victim).current;
+  changed.pages[victim & 0x1ff].ppn ^= 0x5000;
+  int id = b.remap_page(PASID_A, victim, 12, changed);
+  wait_for(b, [&] { return b.invalidation_done(id); }, 200);
+  b.run(4);
+
+  // the lookups alone must answer, so nothing reaches the SRAM or the agent
+  int requests = b.treq_count;
+  int fills = b.fill_hits;
+  for (int i = 0; i < pages; i++) {
+    bool hit = lookup_lands(b, stream, PASID_A, vpns[i], PAGE_4K, "after the probe");
+    if (vpns[i] == victim) {
+      expect(b, !hit, "probed page still hit in the micro-TLB");
+    } else {
+      expect(b, hit, "page " + std::to_string(i) + " left the micro-TLB with the probe of another page");
+    }
+  }
+  expect(b, lookup_lands(b, stream, PASID_B, victim, PAGE_4K, "other PASID"),
+         "other PASID's entry for the probed page left the micro-TLB");
+  expect(b, b.treq_count == requests && b.fill_hits == fills, "micro-TLB lookups reached the agent");
+
+  // the probed page is fetched again
+  b.issue_miss(stream, PASID_A, victim, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.treq_count == requests + 1 && b.fill_hits == fills + 1, "probed page not requested again");
+  b.run(4);
+  expect(b, lookup_lands(b, stream, PASID_A, victim, PAGE_4K, "refilled page"), "probed page not installed again");
+  finish(b);
+}
+
 // random traffic with back-pressure, page-table changes and invalidations
 void random_traffic(Bench& b, int cycles, int reset_at) {
   b.advance_random = true;
@@ -1715,6 +1770,7 @@ int main(int argc, char** argv) {
       {"hint_in_place_utlb", test_hint_in_place_utlb},
       {"hint_in_place_sram", test_hint_in_place_sram},
       {"utlb_disagreeing_entries", test_utlb_disagreeing_entries},
+      {"utlb_probe_keeps_others", test_utlb_probe_keeps_others},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"random_seed_1", [](Bench& b) { test_random(b, 101); }},
       {"random_seed_2", [](Bench& b) { test_random(b, 202); }},
