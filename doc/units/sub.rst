@@ -51,8 +51,9 @@ A list read returns entry i as the page first + 1 + i while that page is at most
 the last page, and zero after it. Entry 0 is therefore the second page of the
 command, as NVMe requires when PRP2 is a list pointer.
 
-Admin entries from the register mailbox are written at the admin tail with dword
-0 bits [31:16] replaced by the mailbox CID (0x8000).
+Admin entries (mailbox commands from the registers and Aborts from the recovery
+unit) are written at the admin tail as they arrive. Their senders set the CID:
+0x8000 for the mailbox, 0x4000 + tag for an Abort.
 
 Memories
 --------

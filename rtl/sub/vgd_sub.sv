@@ -164,14 +164,11 @@ module vgd_sub
     sqe[399:384] = cmd.nlb;
   end
 
-  // admin entry with the mailbox identifier
+  // admin entries arrive with their identifiers set: mailbox commands and Aborts
   logic [SQE_W-1:0] admin_entry;
   logic [ADMIN_IDX_W-1:0] admin_slot;
 
-  always_comb begin
-    admin_entry = admin_msg.entry;
-    admin_entry[31:16] = MAILBOX_CID;
-  end
+  assign admin_entry = admin_msg.entry;
   assign admin_slot = admin_tail[admin_msg.drive];
 
   // queue and page writes, registered at the memory inputs

@@ -535,10 +535,8 @@ class Bench {
     }
     if (admin_fire) {
       int d = admin_drive;
-      Bytes e = admin_entry;
-      e[2] = 0x00;
-      e[3] = 0x80;
-      asq[d][admin_tail[d]] = e;
+      // admin entries are stored as they arrive; their CIDs are set by the sender
+      asq[d][admin_tail[d]] = admin_entry;
       asq_version[d][admin_tail[d]] = version++;
       admin_tail[d] = (admin_tail[d] + 1) % kAdminDepth;
       admin_busy = false;
