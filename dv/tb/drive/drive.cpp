@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <limits>
 
 #include "pattern.h"
 
@@ -57,6 +58,35 @@ bool Drive::idle() const {
   return commands_.empty() && fetches_ == 0 && sq_fetch_ == sq_tail_ && asq_fetch_ == asq_tail_;
 }
 
+void Drive::stop() {
+  silent_ = true;
+  link_.drop(config_.index);
+}
+
+void Drive::controller_reset() {
+  link_.drop(config_.index);
+  reset();
+}
+
+void Drive::read_aperture(uint64_t address, unsigned beats,
+                          std::function<void(const std::vector<Beat>&, uint8_t)> done) {
+  LinkRead read;
+  read.address = address;
+  read.len = static_cast<uint8_t>(beats - 1);
+  read.size = 7;
+  read.user = config_.requester;
+  read.done = std::move(done);
+  link_.post_read(config_.index, std::move(read));
+}
+
+void Drive::write_aperture(uint64_t address, unsigned bytes, uint8_t fill, std::function<void(uint8_t)> done) {
+  LinkWrite write = Link::make_write(address, bytes, config_.requester, [fill](unsigned offset) {
+    return static_cast<uint8_t>(fill ^ offset);
+  });
+  write.done = std::move(done);
+  link_.post_write(config_.index, std::move(write));
+}
+
 void Drive::inject_status(uint16_t status, unsigned count, bool write_data) {
   for (unsigned i = 0; i < count; ++i) injections_.push_back({status, write_data});
 }
@@ -108,6 +138,7 @@ void Drive::fetch() {
       if (!admin) fetches_in_io_ -= count;
       if (resp != kRespOkay) {
         ++slverr_responses;
+        if (config_.refusals_expected) return;
         char text[80];
         std::snprintf(text, sizeof text, "SQE read at 0x%llx answered %u", static_cast<unsigned long long>(address), resp);
         error(text);
@@ -159,6 +190,14 @@ void Drive::start(Command& command) {
       command.status = status;
       command.write_data = write_data;
     }
+  }
+  Fault fault;
+  if (fault_hook && fault_hook(sqe, fault)) {
+    command.status = fault.status;
+    command.write_data = fault.write_data && !fault.hang;
+    command.drop_cqe = fault.drop_cqe;
+    command.cqe_delay = fault.cqe_delay;
+    if (fault.hang) command.due = std::numeric_limits<uint64_t>::max();
   }
 
   if (sqe.opcode() != kNvmeRead) {
@@ -376,9 +415,12 @@ bool Drive::post_cqe(Command& command) {
 void Drive::handle_admin(Command& command) {
   command.due = cycle + config_.abort_latency;
   command.stage = Stage::wait;
+  if (on_admin_fetch) on_admin_fetch(command.sqe, cycle);
   if (command.sqe.opcode() != kAdminAbort) return;
   ++aborts_received;
   ++aborts_outstanding_;
+  max_aborts_outstanding = std::max(max_aborts_outstanding, aborts_outstanding_);
+  if (!config_.answer_aborts) command.due = std::numeric_limits<uint64_t>::max();
   if (aborts_outstanding_ > config_.abort_limit + 1) {
     command.status = kStatusAbortLimit;
     command.dw0 = 1;
@@ -403,11 +445,14 @@ void Drive::drive(Vvgd_top&) {
             Command& victim = entry.second;
             if (victim.admin || victim.sqe.cid() != cid || sqid != config_.io_queue_id) continue;
             if (victim.stage == Stage::cqe || victim.stage == Stage::done || victim.aborted) continue;
+            command.dw0 = 0;
+            if (!config_.abort_victim) continue;
             victim.aborted = true;
             if (victim.stage != Stage::data) victim.write_data = false;
             victim.status = kStatusAbortRequested;
+            victim.drop_cqe = false;
+            victim.cqe_due = 0;
             victim.stage = Stage::cqe;
-            command.dw0 = 0;
           }
         }
         command.stage = Stage::cqe;
@@ -417,11 +462,20 @@ void Drive::drive(Vvgd_top&) {
     }
     if (command.stage == Stage::data) {
       if (command.write_data) write_data(command);
+      command.cqe_due = cycle + command.cqe_delay;
       command.stage = Stage::cqe;
     }
-    if (command.stage == Stage::cqe && !(hold_cqes_ && !command.admin)) {
+    if (command.stage == Stage::cqe && command.drop_cqe) {
+      ++cqes_dropped;
+      ++commands_completed;
+      command.stage = Stage::done;
+    }
+    if (command.stage == Stage::cqe && !(hold_cqes_ && !command.admin) && cycle >= command.cqe_due) {
       if (post_cqe(command)) {
-        if (command.admin && command.sqe.opcode() == kAdminAbort) --aborts_outstanding_;
+        if (command.admin && command.sqe.opcode() == kAdminAbort) {
+          --aborts_outstanding_;
+          ++aborts_completed;
+        }
         command.stage = Stage::done;
       }
     }

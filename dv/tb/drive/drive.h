@@ -48,6 +48,8 @@ constexpr uint16_t nvme_status(unsigned sct, unsigned sc, bool dnr = false) {
 constexpr uint16_t kStatusAbortRequested = nvme_status(0, 0x07);
 constexpr uint16_t kStatusAbortLimit = nvme_status(1, 0x03, true);
 constexpr uint16_t kStatusInvalidField = nvme_status(0, 0x02, true);
+constexpr uint16_t kStatusInternal = nvme_status(0, 0x06);
+constexpr uint16_t kStatusTransferError = nvme_status(0, 0x04);
 
 constexpr uint8_t kNvmeRead = 0x02;
 constexpr uint8_t kNvmeWrite = 0x01;
@@ -83,7 +85,19 @@ struct DriveConfig {
   bool random_split = true;       // random burst sizes in 32-byte steps
   bool reorder = true;            // bursts of a command in random order
   unsigned abort_limit = 3;       // ACL, zero based
-  unsigned abort_latency = 50;
+  unsigned abort_latency = 50;    // Abort fetched to its completion entry
+  bool answer_aborts = true;      // false: Aborts are fetched and never completed
+  bool abort_victim = true;       // false: an aborted command is left as it was
+  bool refusals_expected = false; // an SQE read refused is counted, not reported
+};
+
+// what the drive does with one I/O command instead of a clean completion
+struct Fault {
+  uint16_t status = 0;     // NVMe status field of the completion entry
+  bool write_data = true;
+  bool hang = false;       // no data and no completion unless an Abort ends it
+  bool drop_cqe = false;   // data as usual, completion entry never posted
+  unsigned cqe_delay = 0;  // cycles from the data to the completion entry
 };
 
 class Drive : public ClockedModel {
@@ -107,7 +121,18 @@ class Drive : public ClockedModel {
   void inject_status(uint16_t status, unsigned count = 1, bool write_data = true);
   // status chosen per command; returns false to leave the command alone
   std::function<bool(const Sqe&, uint16_t& status, bool& write_data)> status_hook;
+  // asked last, for every I/O command fetched; returns false to leave it alone
+  std::function<bool(const Sqe&, Fault&)> fault_hook;
   void set_silent(bool silent) { silent_ = silent; }
+  bool silent() const { return silent_; }
+  // fetches nothing and writes nothing from now on, including writes not yet on the link
+  void stop();
+  // controller reset by the host: every queue and command forgotten
+  void controller_reset();
+
+  // accesses of a misbehaving drive, made with its requester ID whatever its state
+  void read_aperture(uint64_t address, unsigned beats, std::function<void(const std::vector<Beat>&, uint8_t)> done);
+  void write_aperture(uint64_t address, unsigned bytes, uint8_t fill, std::function<void(uint8_t)> done);
   void duplicate_next_cqe(unsigned count = 1) { duplicate_ += count; }
   void stale_next_cqe(unsigned count = 1) { stale_ += count; }
   // hold every I/O CQE while set; data still flows
@@ -123,6 +148,7 @@ class Drive : public ClockedModel {
   std::function<void(const Sqe&, uint64_t cycle)> on_fetch;
   std::function<void(const Completed&)> on_complete;
   std::function<void(const Sqe&, const Cqe&)> on_admin;
+  std::function<void(const Sqe&, uint64_t cycle)> on_admin_fetch;
   std::function<void(uint64_t address, const uint8_t* data, unsigned bytes)> on_list_read;
   // every I/O completion entry written, duplicates and stale ones included
   std::function<void(const Cqe&)> on_cqe;
@@ -136,6 +162,10 @@ class Drive : public ClockedModel {
   uint64_t bytes_written = 0;
   uint64_t aborts_received = 0;
   uint64_t slverr_responses = 0;
+  uint64_t aborts_completed = 0;
+  uint64_t cqes_dropped = 0;
+  unsigned max_aborts_outstanding = 0;
+  unsigned aborts_outstanding() const { return aborts_outstanding_; }
   unsigned sq_tail() const { return sq_tail_; }
   unsigned cq_head() const { return cq_head_; }
   unsigned admin_sq_tail() const { return asq_tail_; }
@@ -166,6 +196,9 @@ class Drive : public ClockedModel {
     uint16_t status = 0;
     bool write_data = true;
     bool aborted = false;
+    bool drop_cqe = false;
+    unsigned cqe_delay = 0;
+    uint64_t cqe_due = 0;
     uint32_t dw0 = 0;
     std::vector<uint64_t> pages;  // aperture address of each memory page
     unsigned list_reads = 0;

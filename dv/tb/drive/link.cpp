@@ -48,6 +48,11 @@ void Link::post_write(unsigned source, LinkWrite write) {
 
 void Link::post_read(unsigned source, LinkRead read) { read_queue_.at(source).push_back(std::move(read)); }
 
+void Link::drop(unsigned source) {
+  write_queue_.at(source).clear();
+  read_queue_.at(source).clear();
+}
+
 void Link::reset() {
   for (auto& q : write_queue_) q.clear();
   for (auto& q : read_queue_) q.clear();

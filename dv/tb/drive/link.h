@@ -41,6 +41,8 @@ class Link : public ClockedModel {
 
   void post_write(unsigned source, LinkWrite write);
   void post_read(unsigned source, LinkRead read);
+  // forget a source's writes and reads that have not reached s_axi yet
+  void drop(unsigned source);
 
   void drive(Vvgd_top& dut) override;
   void sample(Vvgd_top& dut) override;

@@ -77,6 +77,7 @@ void Driver::bring_up(const DriverConfig& config) {
     env_.reg_write(drive_reg(d, 0x28), dc.io_queue_id | ((config.depth - 1) << 16));
     env_.reg_write(drive_reg(d, 0x2c), config.ns_count);
     env_.reg_write(drive_reg(d, 0x30), config.lba_shift | (config.mdts << 8) | (config.abort_limit << 16));
+    env_.reg_write(drive_reg(d, 0x34), config.timeout);
 
     DriveSetup& ds = setup.drives[d];
     ds.requester = dc.requester;
@@ -104,6 +105,16 @@ void Driver::disable_drive(unsigned d) {
   env_.ref().setup().drives[d].enabled = false;
 }
 
+void Driver::tune_drive(unsigned d, const DriveTuning& tuning) {
+  DriveConfig& dc = env_.drive(d).config();
+  dc.sq_depth = dc.cq_depth = tuning.depth;
+  dc.abort_limit = tuning.abort_limit;
+  env_.reg_write(drive_reg(d, 0x28), dc.io_queue_id | ((tuning.depth - 1) << 16));
+  env_.reg_write(drive_reg(d, 0x30), config_.lba_shift | (config_.mdts << 8) | (tuning.abort_limit << 16));
+  env_.reg_write(drive_reg(d, 0x34), tuning.timeout);
+  env_.ref().setup().drives[d].depth = tuning.depth;
+}
+
 void Driver::setup_ring(unsigned ring, const RingConfig& config) {
   uint64_t base = ring_base(ring);
   env_.reg_write(ring_reg(ring, 0x18), 0);
@@ -113,7 +124,7 @@ void Driver::setup_ring(unsigned ring, const RingConfig& config) {
   env_.reg_write(ring_reg(ring, 0x0c), config.pasid);
   env_.reg_write(ring_reg(ring, 0x10), config.weight);
   env_.reg_write(ring_reg(ring, 0x14), config.credit);
-  env_.reg_write(ring_reg(ring, 0x1c), tails_[ring]);
+  if (config.write_head) env_.reg_write(ring_reg(ring, 0x1c), tails_[ring]);
   env_.reg_write(ring_reg(ring, 0x18), 1u | (config.irq ? 2u : 0u));
   sizes_[ring] = config.size_log2;
   RingSetup& rs = env_.ref().setup().rings[ring];

@@ -22,6 +22,7 @@ struct DriverConfig {
   unsigned depth = 128;
   unsigned mdts = 0;
   unsigned abort_limit = 3;
+  uint32_t timeout = 0;  // drive TIMEOUT, cycles
   uint16_t requester_base = 0x0100;  // drive d is requester_base + 8 d
 };
 
@@ -31,6 +32,14 @@ struct RingConfig {
   unsigned weight = 1;
   unsigned credit = 64;
   bool irq = true;
+  bool write_head = true;  // false keeps a doorbell written before the setup
+};
+
+// queue and recovery settings of one drive, written while it is disabled
+struct DriveTuning {
+  unsigned depth = 128;
+  unsigned abort_limit = 3;
+  uint32_t timeout = 0;
 };
 
 // The host driver: programs the registers the way software would, lays the
@@ -42,6 +51,7 @@ class Driver {
   void bring_up(const DriverConfig& config = {});
   void enable_drive(unsigned drive);
   void disable_drive(unsigned drive);
+  void tune_drive(unsigned drive, const DriveTuning& tuning);
   void setup_ring(unsigned ring, const RingConfig& config = {});
   const DriverConfig& config() const { return config_; }
 

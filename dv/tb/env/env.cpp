@@ -112,7 +112,10 @@ void Env::restore_hooks() {
     drive.on_cqe = saved.cqe;
     drive.on_write_response = saved.write_response;
     drive.status_hook = saved.status;
+    drive.fault_hook = nullptr;
+    drive.on_admin_fetch = nullptr;
   }
+  on_memory_ack = nullptr;
 }
 
 Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
@@ -187,8 +190,9 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
       std::vector<uint8_t> enables;
       w.flatten(data, enables);
       if (translated) agent_->write_acknowledged(upstream, w.address, w.span(), cycle_);
+      if (on_memory_ack) on_memory_ack(port, w);
       // a refused write did not land
-      if (w.resp != kRespOkay) return;
+      if (w.resp != kRespOkay || !scoreboard_attached_) return;
       scoreboard_->memory_write(port, translated, w.address, data.data(), enables.data(),
                                 static_cast<unsigned>(data.size()), w.aw_cycle, w.b_cycle);
     };
@@ -210,14 +214,18 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
   // drive side to the scoreboard
   for (unsigned d = 0; d < 8; ++d) {
     Drive& drive = *drives_[d];
-    drive.on_fetch = [this, d](const Sqe& sqe, uint64_t when) { scoreboard_->sqe_fetched(d, sqe.raw.data(), when); };
-    drive.on_list_read = [this, d](uint64_t address, const uint8_t* data, unsigned bytes) {
-      scoreboard_->prp_list_read(d, address, data, bytes, cycle_);
+    drive.on_fetch = [this, d](const Sqe& sqe, uint64_t when) {
+      if (scoreboard_attached_) scoreboard_->sqe_fetched(d, sqe.raw.data(), when);
     };
-    drive.on_cqe = [this, d](const Cqe& cqe) { scoreboard_->cqe_posted(d, cqe.cid, cqe.status, cycle_); };
+    drive.on_list_read = [this, d](uint64_t address, const uint8_t* data, unsigned bytes) {
+      if (scoreboard_attached_) scoreboard_->prp_list_read(d, address, data, bytes, cycle_);
+    };
+    drive.on_cqe = [this, d](const Cqe& cqe) {
+      if (scoreboard_attached_) scoreboard_->cqe_posted(d, cqe.cid, cqe.status, cycle_);
+    };
     drive.on_write_response = [this, d](uint64_t address, const uint8_t* data, const uint8_t* enables,
                                         unsigned bytes, uint8_t resp) {
-      scoreboard_->inbound_write(d, address, data, enables, bytes, resp, cycle_);
+      if (scoreboard_attached_) scoreboard_->inbound_write(d, address, data, enables, bytes, resp, cycle_);
     };
   }
 
@@ -266,7 +274,7 @@ void Env::step(uint64_t cycles) {
     } else {
       for (ClockedModel* model : models_) model->sample(*dut_);
     }
-    if (!in_reset_ && irq_to_scoreboard) scoreboard_->irq_sampled(dut_->irq_group, cycle_);
+    if (!in_reset_ && irq_to_scoreboard && scoreboard_attached_) scoreboard_->irq_sampled(dut_->irq_group, cycle_);
     if (options_.log_axi && !in_reset_) log_handshakes();
     dut_->clk = 1;
     eval_and_check();
@@ -432,10 +440,14 @@ void Env::finish() {
   run_while_busy(200'000, "outside models to go idle at the end of the test");
   step(2'000);
   collect_model_errors();
-  scoreboard_->finish(cycle_);
-  if (!scoreboard_->errors().empty()) fail(scoreboard_->errors().front());
+  if (scoreboard_attached_) {
+    scoreboard_->finish(cycle_);
+    if (!scoreboard_->errors().empty()) fail(scoreboard_->errors().front());
+  }
   check(!context_->gotError(), "DUT assertion failed");
 }
+
+void Env::detach_scoreboard() { scoreboard_attached_ = false; }
 
 void Env::restart_scoreboard() {
   checks_ += scoreboard_->checks();

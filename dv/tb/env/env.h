@@ -17,6 +17,8 @@ namespace vgd {
 
 class LiteMaster;
 class MemModel;
+struct MemWrite;
+enum class Port : uint8_t;
 class Link;
 class Drive;
 class Agent;
@@ -111,6 +113,15 @@ class Env {
   // irq_group samples go to the scoreboard; off for events it does not predict
   bool irq_to_scoreboard = true;
 
+  // Tests of replay and recovery check outcomes with their own tracker, because
+  // the scoreboard predicts one submission per command. Detaching stops every
+  // report to it and its final check; the stimulus side (expect) still works.
+  void detach_scoreboard();
+  bool scoreboard_attached() const { return scoreboard_attached_; }
+
+  // every write acknowledged on m_mem or m_up, refused ones included
+  std::function<void(Port port, const MemWrite& write)> on_memory_ack;
+
  private:
   void eval_and_check();
   void save_hooks();
@@ -140,6 +151,7 @@ class Env {
   std::unique_ptr<Scoreboard> scoreboard_;
   std::unique_ptr<Hooks> hooks_;
   uint64_t checks_ = 0;
+  bool scoreboard_attached_ = true;
   std::string failure_;
   void* trace_ = nullptr;
 };
