@@ -57,8 +57,11 @@ unsigned Outcomes::post(unsigned ring, const Descriptor& descriptor) {
     const Command& c = p.commands[i];
     by_lba_[{c.drive, c.nsid, c.slba}].push_back({id, i});
   }
-  for (const Placement& placement : p.placements)
+  // a replay writes its bytes again, so the memories allow it and finish() counts them instead
+  for (const Placement& placement : p.placements) {
     frames_[placement.pa] = Frame{id, placement.request_offset, placement.bytes, placement.port};
+    (placement.port == Port::kMem ? env_.hbm() : env_.host()).allow_rewrite(placement.pa, placement.bytes);
+  }
   if (p.record) records_[p.record_pa] = id;
   ids_.push_back(id);
   return id;
@@ -262,6 +265,17 @@ void Outcomes::record_written(unsigned id, const uint8_t* bytes, uint64_t cycle)
   t.record_cycle = cycle;
 }
 
+std::string Outcomes::summary(unsigned id) const {
+  const Tracked& t = tracked_.at(id);
+  std::string text = "request " + std::to_string(id) + ": " + (t.records ? "record " + t.record.text() : "no record") +
+                     ", submissions";
+  for (const auto& log : t.commands) {
+    text += " " + std::to_string(log.size());
+    if (!log.empty() && log.back().cqe) text += "/" + hex(log.back().status);
+  }
+  return text;
+}
+
 void Outcomes::wait(const std::vector<unsigned>& ids, uint64_t max_cycles) {
   uint64_t start = env_.cycle();
   for (;;) {
@@ -315,6 +329,16 @@ void Outcomes::finish(uint64_t max_cycles) {
                    what + " SUCCESS without a clean completion entry for command " + std::to_string(c));
       uint64_t missing = std::count(t.landed.begin(), t.landed.end(), 0);
       env_.check(missing == 0, what + " SUCCESS with " + std::to_string(missing) + " bytes never landed");
+      for (size_t c = 0; c < t.commands.size(); ++c) {
+        if (t.commands[c].size() != 1) continue;
+        const Command& command = p.commands[c];
+        for (uint64_t o = command.request_offset; o < command.request_offset + command.length; ++o)
+          if (t.landed[o] != 1) {
+            env_.check(false, what + " byte " + hex(o) + " of a command submitted once landed " +
+                                  std::to_string(t.landed[o]) + " times");
+            break;
+          }
+      }
       driver_.check_data(id, false);
     }
     unsigned replays = 0;

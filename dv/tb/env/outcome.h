@@ -79,6 +79,8 @@ class Outcomes {
   unsigned attempts(unsigned id, size_t command = 0) const {
     return static_cast<unsigned>(tracked_.at(id).commands.at(command).size());
   }
+  // the record and each command's submissions, for failure messages
+  std::string summary(unsigned id) const;
   const std::vector<Abort>& aborts() const { return aborts_; }
   unsigned aborts_of(unsigned drive) const;
   uint64_t stray_writes() const { return stray_writes_; }

@@ -92,7 +92,7 @@ VGD_TEST(timeout_window) {
   uint64_t first_count_end = 0;
   while (!first_count_end) {
     uint64_t start = env.cycle();
-    uint32_t count = env.reg_read(kRegTimeoutCount);
+    uint32_t count = env.reg_read(kTimeoutCountRegister);
     if (count == 0) last_zero_start = start;
     if (count != 0) first_count_end = env.cycle();
     if (env.cycle() > fetch + kTimeout + 3'000) env.fail("no timeout counted by TIMEOUT + 3,000 cycles after the fetch");
@@ -103,15 +103,15 @@ VGD_TEST(timeout_window) {
   env.check(descriptor_read != 0, "descriptor read not seen on m_mem");
   env.check(first_count_end >= descriptor_read + kTimeout, "timeout counted before TIMEOUT cycles had passed");
   env.check(last_zero_start <= fetch + kTimeout + 1'100 + 8, "timeout not counted by TIMEOUT + 1,100 cycles");
-  env.check(env.reg_read(kRegEventStatus) & kEventTimeout, "EVENT_STATUS[6] not set");
-  env.reg_write(kRegEventStatus, kEventTimeout);
-  env.check(!(env.reg_read(kRegEventStatus) & kEventTimeout), "EVENT_STATUS[6] not cleared by writing one");
+  env.check(env.reg_read(kRegEventStatus) & kEventTimedOut, "EVENT_STATUS[6] not set");
+  env.reg_write(kRegEventStatus, kEventTimedOut);
+  env.check(!(env.reg_read(kRegEventStatus) & kEventTimedOut), "EVENT_STATUS[6] not cleared by writing one");
 
   b.outcomes.wait_all(200'000);
   env.check(b.outcomes.aborts_of(1) == 1, "drive 1 got " + std::to_string(b.outcomes.aborts_of(1)) + " Aborts");
   env.check(b.outcomes.aborts_of(2) == 0, "Abort sent to drive 2, whose TIMEOUT is 0");
   env.check(b.outcomes.aborts().front().cycle >= first_count_end - 64, "Abort fetched before the timeout");
-  env.check(env.reg_read(kRegTimeoutCount) == 1, "TIMEOUT_COUNT is not 1");
+  env.check(env.reg_read(kTimeoutCountRegister) == 1, "TIMEOUT_COUNT is not 1");
   env.check(b.outcomes.attempts(late) == 1 && b.outcomes.attempts(untimed) == 1, "slow command replayed");
   b.outcomes.finish();
 }
@@ -141,8 +141,8 @@ VGD_TEST(abort_limit) {
   env.check(env.drive(3).max_aborts_outstanding <= 2, "drive 3 (ACL 1) had more than two Aborts outstanding");
   env.check(env.drive(4).max_aborts_outstanding <= 4, "drive 4 (ACL 7) had more than four Aborts outstanding");
   env.check(b.outcomes.aborts_of(3) == 6 && b.outcomes.aborts_of(4) == 8, "not one Abort per timed-out command");
-  env.check(env.reg_read(kRegTimeoutCount) == 14, "TIMEOUT_COUNT is not 14");
-  env.check(env.reg_read(kRegContained) == 0, "a drive was contained");
+  env.check(env.reg_read(kTimeoutCountRegister) == 14, "TIMEOUT_COUNT is not 14");
+  env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");
   for (unsigned id : hung) env.check(b.outcomes.attempts(id) == 2, "timed-out command not replayed once");
   b.outcomes.finish();
 }
@@ -173,13 +173,13 @@ VGD_TEST(hung_drive_100_commands) {
   env.note("drive 5 contained; Aborts placed " + std::to_string(env.drive(5).admin_sq_tail()));
   env.check(env.drive(5).admin_sq_tail() >= 1 && env.drive(5).admin_sq_tail() <= 4,
             "Aborts placed for drive 5: " + std::to_string(env.drive(5).admin_sq_tail()) + ", want 1 to 4");
-  env.check(env.reg_read(kRegContained) == 1u << 5, "CONTAINED is not drive 5 alone");
+  env.check(env.reg_read(kContainedRegister) == 1u << 5, "CONTAINED is not drive 5 alone");
   env.check(env.reg_read(drive_ctrl_reg(5)) == 3, "drive 5 CTRL does not read enabled and contained");
-  env.check(env.reg_read(kRegEventStatus) & kEventContained, "EVENT_STATUS[7] not set");
+  env.check(env.reg_read(kRegEventStatus) & kEventDriveContained, "EVENT_STATUS[7] not set");
 
   b.outcomes.wait(hung, 100'000);
   b.outcomes.wait(healthy, 200'000);
-  env.check(env.reg_read(kRegTimeoutCount) == 100, "TIMEOUT_COUNT is not 100");
+  env.check(env.reg_read(kTimeoutCountRegister) == 100, "TIMEOUT_COUNT is not 100");
 
   // a new descriptor for the contained drive completes without touching it
   unsigned sq_tail = env.drive(5).sq_tail();
@@ -217,7 +217,7 @@ VGD_TEST(contained_drive_refused_and_reenabled) {
   env.drive(6).stop();
   env.step(500);
   env.check(env.reg_read(drive_ctrl_reg(6)) == 3, "drive 6 CTRL does not read enabled and contained");
-  env.check(env.reg_read(kRegEventStatus) & kEventContained, "EVENT_STATUS[7] not set");
+  env.check(env.reg_read(kRegEventStatus) & kEventDriveContained, "EVENT_STATUS[7] not set");
   b.outcomes.wait(doomed, 50'000);
   env.check(b.outcomes.aborts_of(6) >= 1, "no Abort reached drive 6");
 
@@ -275,7 +275,7 @@ VGD_TEST(contained_drive_refused_and_reenabled) {
   for (unsigned i = 0; i < 4; ++i) again.push_back(b.outcomes.post(3, b.read(6, 0x6000 + 0x40 * i, 24)));
   b.driver.doorbell(3);
   b.outcomes.wait(again, 100'000);
-  env.check(env.reg_read(kRegContained) == 0, "CONTAINED not zero after the re-enable");
+  env.check(env.reg_read(kContainedRegister) == 0, "CONTAINED not zero after the re-enable");
   b.outcomes.finish();
 }
 
@@ -344,9 +344,9 @@ VGD_TEST(reset_mid_recovery) {
     env.drive(1).config().answer_aborts = false;
     env.drive(2).config().refusals_expected = true;
     for (unsigned i = 0; i < 6; ++i) {
-      b.outcomes.post(0, b.read(1, 0x100 + 0x10 * i, 8));
-      b.outcomes.post(1, b.read(2, 0x200 + 0x10 * i, 8));
-      b.outcomes.post(2, b.read(3, 0x300 + 0x10 * i, 64));
+      b.outcomes.post(0, b.read(1, 0x1000 + 0x100 * i, 8));
+      b.outcomes.post(1, b.read(2, 0x2000 + 0x100 * i, 8));
+      b.outcomes.post(2, b.read(3, 0x3000 + 0x100 * i, 64));
     }
     for (unsigned r = 0; r < 3; ++r) b.driver.doorbell(r);
     b.faults(1, [](unsigned, size_t, unsigned, Fault& fault) {
@@ -401,11 +401,11 @@ VGD_TEST(reset_mid_recovery) {
   Driver driver(env);
   Buffers buffers(driver, kRecoveryPasid, 1);
   Outcomes outcomes(env, driver);
-  env.check(env.reg_read(kRegContained) == 0, "CONTAINED not zero after reset");
-  env.check(env.reg_read(kRegTimeoutCount) == 0, "TIMEOUT_COUNT not zero after reset");
+  env.check(env.reg_read(kContainedRegister) == 0, "CONTAINED not zero after reset");
+  env.check(env.reg_read(kTimeoutCountRegister) == 0, "TIMEOUT_COUNT not zero after reset");
   env.check(env.reg_read(kRegReplayCount) == 0, "REPLAY_COUNT not zero after reset");
   env.check(env.reg_read(kRegEventStatus) == 0, "EVENT_STATUS not zero after reset");
-  env.check(env.reg_read(kRegReplayLimit) == 4, "REPLAY_LIMIT not at its reset value");
+  env.check(env.reg_read(kReplayLimitRegister) == 4, "REPLAY_LIMIT not at its reset value");
   env.check(env.reg_read(drive_ctrl_reg(2)) == 0, "drive 2 CTRL not zero after reset");
   env.check((env.reg_read(0x2000 + 4 * kRing) & 0xffff) == kCount, "doorbell written after reset not kept");
 
@@ -481,7 +481,7 @@ VGD_TEST(random_recovery) {
     ids.push_back(b.outcomes.post(i % 4, d));
   }
   for (unsigned r = 0; r < 4; ++r) b.driver.doorbell(r);
-  b.outcomes.wait_all(1'500'000);
+  b.outcomes.wait_all(600'000);
 
   // allowed outcomes from what the drives and memories did to each request
   for (size_t n = 0; n < ids.size(); ++n) {
@@ -501,7 +501,7 @@ VGD_TEST(random_recovery) {
         if (attempt.status != 0 && !retryable(attempt.status))
           env.check(attempts.size() == 1 || &attempt == &attempts.back(), "command replayed after a DNR status");
   }
-  env.check(env.reg_read(kRegContained) == 0, "a drive was contained");
+  env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");
   env.note(std::to_string(faulted.size()) + " requests faulted by drives, " + std::to_string(marked.size()) +
            " given a refused data write, " + std::to_string(b.outcomes.aborts().size()) + " Aborts");
   b.outcomes.finish(400'000);

@@ -9,12 +9,12 @@
 
 namespace vgd {
 
-constexpr uint32_t kRegReplayLimit = 0x0028;
-constexpr uint32_t kRegContained = 0x0064;
-constexpr uint32_t kRegTimeoutCount = 0x0068;
-constexpr uint32_t kEventReplay = 1u << 3;
-constexpr uint32_t kEventTimeout = 1u << 6;
-constexpr uint32_t kEventContained = 1u << 7;
+constexpr uint32_t kReplayLimitRegister = 0x0028;
+constexpr uint32_t kContainedRegister = 0x0064;
+constexpr uint32_t kTimeoutCountRegister = 0x0068;
+constexpr uint32_t kEventMarked = 1u << 3;
+constexpr uint32_t kEventTimedOut = 1u << 6;
+constexpr uint32_t kEventDriveContained = 1u << 7;
 constexpr uint32_t kRecoveryPasid = 23;
 
 inline uint32_t drive_ctrl_reg(unsigned drive) { return 0x3000 + 0x80 * drive; }
@@ -41,7 +41,7 @@ struct Bench {
   }
 
   void replay_limit(unsigned limit) {
-    env.reg_write(kRegReplayLimit, limit);
+    env.reg_write(kReplayLimitRegister, limit);
     outcomes.set_replay_limit(limit);
   }
 
@@ -71,7 +71,7 @@ struct Bench {
     driver.enable_drive(drive);
   }
 
-  bool contained(unsigned drive) { return (env.reg_read(kRegContained) >> drive) & 1; }
+  bool contained(unsigned drive) { return (env.reg_read(kContainedRegister) >> drive) & 1; }
 
   // the rules capture this bench, which ends before the environment's last drain
   ~Bench() {

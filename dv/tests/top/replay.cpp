@@ -17,12 +17,11 @@ VGD_TEST(replay_data_write_error) {
   unsigned clean = b.submit(1, b.read(3, 0x2000, 32));
   b.outcomes.wait({id, clean}, 200'000);
 
-  env.check(b.outcomes.attempts(id, 1) == 2, "marked command submitted " + std::to_string(b.outcomes.attempts(id, 1)) +
-                                                 " times, want 2");
+  env.check(b.outcomes.attempts(id, 1) == 2, "marked command not submitted twice; " + b.outcomes.summary(id));
   for (size_t c : {0, 2, 3}) env.check(b.outcomes.attempts(id, c) == 1, "unmarked command replayed");
   env.check(b.outcomes.attempts(clean, 0) == 1, "command of another request replayed");
   env.check(env.reg_read(kRegReplayCount) == 1, "REPLAY_COUNT is not 1");
-  env.check(env.reg_read(kRegEventStatus) & kEventReplay, "EVENT_STATUS[3] not set");
+  env.check(env.reg_read(kRegEventStatus) & kEventMarked, "EVENT_STATUS[3] not set");
   b.outcomes.finish();
 }
 
@@ -49,9 +48,11 @@ VGD_TEST(replay_retryable_status) {
   b.outcomes.expect(final_error, kDriveError, kStatusInvalidField);
   b.outcomes.wait_all(200'000);
 
-  env.check(b.outcomes.attempts(retried, 3) == 2, "command with a retryable status not replayed once");
+  env.check(b.outcomes.attempts(retried, 3) == 2,
+            "command with a retryable status not replayed once; " + b.outcomes.summary(retried));
   env.check(b.outcomes.attempts(retried, 2) == 1, "clean command replayed");
-  env.check(b.outcomes.attempts(retried_no_data, 0) == 2, "command without data not replayed once");
+  env.check(b.outcomes.attempts(retried_no_data, 0) == 2,
+            "command without data not replayed once; " + b.outcomes.summary(retried_no_data));
   env.check(b.outcomes.attempts(final_error, 1) == 1, "command with DNR set replayed");
   b.outcomes.finish();
 }
@@ -69,12 +70,12 @@ VGD_TEST(replay_aborted_command) {
   });
   b.outcomes.wait_all(200'000);
 
-  env.check(b.outcomes.attempts(hung, 1) == 2, "aborted command not replayed once");
+  env.check(b.outcomes.attempts(hung, 1) == 2, "aborted command not replayed once; " + b.outcomes.summary(hung));
   env.check(b.outcomes.aborts_of(5) == 1, "Aborts sent: " + std::to_string(b.outcomes.aborts_of(5)) + ", want 1");
   env.check(b.outcomes.aborts().front().request == hung, "Abort names another request's command");
-  env.check(env.reg_read(kRegTimeoutCount) == 1, "TIMEOUT_COUNT is not 1");
-  env.check(env.reg_read(kRegEventStatus) & kEventTimeout, "EVENT_STATUS[6] not set");
-  env.check(env.reg_read(kRegContained) == 0, "a drive was contained");
+  env.check(env.reg_read(kTimeoutCountRegister) == 1, "TIMEOUT_COUNT is not 1");
+  env.check(env.reg_read(kRegEventStatus) & kEventTimedOut, "EVENT_STATUS[6] not set");
+  env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");
   (void)other;
   b.outcomes.finish();
 }
@@ -85,7 +86,7 @@ VGD_TEST(replay_limit_exhausted) {
   config.timeout = 3'000;
   Bench b(env, config);
   b.replay_limit(2);
-  env.check(env.reg_read(kRegReplayLimit) == 2, "REPLAY_LIMIT does not read back 2");
+  env.check(env.reg_read(kReplayLimitRegister) == 2, "REPLAY_LIMIT does not read back 2");
 
   unsigned status = b.submit(0, b.read(1, 0x100, 8));
   Descriptor marked = b.read(2, 0x200, 8);
@@ -117,8 +118,8 @@ VGD_TEST(replay_limit_exhausted) {
   env.check(b.outcomes.attempts(timeout) == 3, "timed-out command submitted " +
                                                    std::to_string(b.outcomes.attempts(timeout)) + " times, want 3");
   env.check(b.outcomes.attempts(healthy) == 1, "healthy command replayed");
-  env.check(env.reg_read(kRegTimeoutCount) == 3, "TIMEOUT_COUNT is not 3");
-  env.check(env.reg_read(kRegContained) == 0, "a drive was contained");
+  env.check(env.reg_read(kTimeoutCountRegister) == 3, "TIMEOUT_COUNT is not 3");
+  env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");
   b.outcomes.finish();
 }
 
@@ -128,7 +129,7 @@ VGD_TEST(replay_limit_zero) {
   config.timeout = 3'000;
   Bench b(env, config);
   b.replay_limit(0);
-  env.check(env.reg_read(kRegReplayLimit) == 0, "REPLAY_LIMIT does not read back 0");
+  env.check(env.reg_read(kReplayLimitRegister) == 0, "REPLAY_LIMIT does not read back 0");
 
   unsigned status = b.submit(0, b.read(1, 0x100, 8));
   Descriptor marked = b.read(2, 0x200, 8);
@@ -188,7 +189,7 @@ VGD_TEST(replay_whole_drive) {
   unsigned replayed = 0;
   for (unsigned id : drive2)
     for (size_t c = 0; c < b.outcomes.request(id).commands.size(); ++c) {
-      env.check(b.outcomes.attempts(id, c) == 2, "drive 2 command not replayed exactly once");
+      env.check(b.outcomes.attempts(id, c) == 2, "drive 2 command not replayed exactly once; " + b.outcomes.summary(id));
       ++replayed;
     }
   for (unsigned id : others)
