@@ -338,7 +338,9 @@ VGD_TEST(reset_mid_recovery) {
   constexpr unsigned kCount = 12;
   {
     Bench b(env);
-    // drive 2 is contained well before drive 1's unanswered Aborts would contain it
+    // drive 2 is contained well before drive 1's unanswered Aborts would contain it,
+    // and drive 3's commands keep failing until then
+    b.replay_limit(15);
     b.tune(1, {128, 3, 3 * kTimeout});
     b.tune(2, {128, 3, kTimeout});
     env.drive(1).config().answer_aborts = false;
@@ -346,7 +348,7 @@ VGD_TEST(reset_mid_recovery) {
     for (unsigned i = 0; i < 6; ++i) {
       b.outcomes.post(0, b.read(1, 0x1000 + 0x100 * i, 8));
       b.outcomes.post(1, b.read(2, 0x2000 + 0x100 * i, 8));
-      b.outcomes.post(2, b.read(3, 0x3000 + 0x100 * i, 64));
+      b.outcomes.post(2, b.read(3, 0x3000 + 0x100 * i, 8));
     }
     for (unsigned r = 0; r < 3; ++r) b.driver.doorbell(r);
     b.faults(1, [](unsigned, size_t, unsigned, Fault& fault) {

@@ -77,3 +77,60 @@ specification is changed.
   cycle 5,896 in the first case and 3,773 in the second, while commands are
   completing on several drives. No port-level error was seen before it.
 - Closed: every one of these runs passes with the current design.
+
+## Replay and recovery
+
+These cases come from the replay and recovery tests (`replay.cpp`,
+`recovery.cpp`), which check outcomes with the outcome tracker instead of the
+scoreboard. They were run against main at commit 6cb4317, where the
+specification already describes replay, timeouts and containment but the design
+does not yet contain them. Every test of the block is listed as known in
+`dv/tests/top/tests.list` until the design is merged and the runs pass.
+
+### R1. Marked command not replayed
+
+- Stimulus: `vgd_top_tb --test replay_data_write_error --seed 40`. A 16 KiB read
+  on drive 2 into 4 KiB local pages; `m_mem` answers one data write of the
+  second command with SLVERR.
+- Expected: the command is submitted again on its tag with the next generation,
+  and the request ends SUCCESS with every byte landed, because REPLAY_LIMIT is 4
+  (Replay).
+- Seen: the command is submitted once and the record has status 0x06
+  (REPLAY_EXHAUSTED).
+
+### R2. Retryable NVMe status not replayed
+
+- Stimulus: `replay_retryable_status --seed 41` (status 0x006, DNR clear, on
+  one command of an eight-command request) and `replay_whole_drive --seed 45`
+  (every command of drive 2 answered 0x006 once, the entries released together
+  while four other drives run).
+- Expected: each such command is replayed once and its request ends SUCCESS
+  (Completion queues, Replay).
+- Seen: no second submission; the record has status 0x02 (DRIVE_ERROR) with
+  nvme_status 0x0006.
+
+### R3. No command timeout or Abort
+
+- Stimulus: `timeout_window --seed 46`, with a drive TIMEOUT of 6,000 cycles and
+  one command the drive never completes. The same hang is used by
+  `replay_aborted_command --seed 42`, `replay_limit_exhausted --seed 43`,
+  `replay_limit_zero --seed 44`, `abort_limit --seed 47`,
+  `prp_list_of_aborted_and_freed_tag --seed 50` and `random_recovery` with seeds
+  52 and 152.
+- Expected: the command is found between TIMEOUT and TIMEOUT + 1,100 cycles after
+  it was placed, TIMEOUT_COUNT and EVENT_STATUS[6] are set, and an Abort is
+  placed in the drive's admin SQ (Timeouts and Abort).
+- Seen: TIMEOUT_COUNT still reads zero 3,000 cycles after TIMEOUT, no Abort
+  reaches the drive, and the request of the hung command never completes (the
+  test watchdog ends each run).
+
+### R4. No containment
+
+- Stimulus: `hung_drive_100_commands --seed 48` (100 commands on a drive that
+  then stops responding), `contained_drive_refused_and_reenabled --seed 49`
+  (Aborts answered, aborted commands never completed, SQ depth 8) and
+  `reset_mid_recovery --seed 51`.
+- Expected: CONTAINED[d] and DRIVE CTRL[1] read one within TIMEOUT cycles of an
+  Abort that is not completed, and every request of the drive ends
+  DRIVE_CONTAINED (Containment).
+- Seen: CONTAINED stays zero; each test stops at its wait for containment.
