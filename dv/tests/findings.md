@@ -94,7 +94,7 @@ does not yet contain them. Every test of the block is listed as known in
   second command with SLVERR.
 - Expected: the command is submitted again on its tag with the next generation,
   and the request ends SUCCESS with every byte landed, because REPLAY_LIMIT is 4
-  (Replay).
+  (interface specification, Replay).
 - Seen: the command is submitted once and the record has status 0x06
   (REPLAY_EXHAUSTED).
 
@@ -105,7 +105,8 @@ does not yet contain them. Every test of the block is listed as known in
   (every command of drive 2 answered 0x006 once, the entries released together
   while four other drives run).
 - Expected: each such command is replayed once and its request ends SUCCESS
-  (Completion queues, Replay).
+  (interface specification, Completion queues and
+  Replay).
 - Seen: no second submission; the record has status 0x02 (DRIVE_ERROR) with
   nvme_status 0x0006.
 
@@ -119,7 +120,8 @@ does not yet contain them. Every test of the block is listed as known in
   52 and 152.
 - Expected: the command is found between TIMEOUT and TIMEOUT + 1,100 cycles after
   it was placed, TIMEOUT_COUNT and EVENT_STATUS[6] are set, and an Abort is
-  placed in the drive's admin SQ (Timeouts and Abort).
+  placed in the drive's admin SQ (interface specification, Timeouts and
+  Abort).
 - Seen: TIMEOUT_COUNT still reads zero 3,000 cycles after TIMEOUT, no Abort
   reaches the drive, and the request of the hung command never completes (the
   test watchdog ends each run).
@@ -132,5 +134,5 @@ does not yet contain them. Every test of the block is listed as known in
   `reset_mid_recovery --seed 51`.
 - Expected: CONTAINED[d] and DRIVE CTRL[1] read one within TIMEOUT cycles of an
   Abort that is not completed, and every request of the drive ends
-  DRIVE_CONTAINED (Containment).
+  DRIVE_CONTAINED (interface specification, Containment).
 - Seen: CONTAINED stays zero; each test stops at its wait for containment.
