@@ -87,6 +87,14 @@ void Drive::write_aperture(uint64_t address, unsigned bytes, uint8_t fill, std::
   link_.post_write(config_.index, std::move(write));
 }
 
+void Drive::unsolicited_admin_cqe(uint16_t cid) {
+  Command command;
+  command.admin = true;
+  command.sqe.set_dword(0, uint32_t{cid} << 16);
+  command.stage = Stage::cqe;
+  commands_[++serial_] = command;
+}
+
 void Drive::inject_status(uint16_t status, unsigned count, bool write_data) {
   for (unsigned i = 0; i < count; ++i) injections_.push_back({status, write_data});
 }

@@ -86,8 +86,8 @@ struct DriveConfig {
   bool reorder = true;            // bursts of a command in random order
   unsigned abort_limit = 3;       // ACL, zero based
   unsigned abort_latency = 50;    // Abort fetched to its completion entry
-  bool answer_aborts = true;      // false: Aborts are fetched and never completed
-  bool abort_victim = true;       // false: an aborted command is left as it was
+  bool answer_aborts = true;      // Aborts fetched and never completed when false
+  bool abort_victim = true;       // aborted command left as it was when false
   bool refusals_expected = false; // an SQE read refused is counted, not reported
 };
 
@@ -121,19 +121,21 @@ class Drive : public ClockedModel {
   void inject_status(uint16_t status, unsigned count = 1, bool write_data = true);
   // status chosen per command; returns false to leave the command alone
   std::function<bool(const Sqe&, uint16_t& status, bool& write_data)> status_hook;
-  // asked last, for every I/O command fetched; returns false to leave it alone
+  // asked last for every I/O command fetched, false leaves it alone
   std::function<bool(const Sqe&, Fault&)> fault_hook;
   void set_silent(bool silent) { silent_ = silent; }
   bool silent() const { return silent_; }
   // fetches nothing and writes nothing from now on, including writes not yet on the link
   void stop();
-  // controller reset by the host: every queue and command forgotten
+  // controller reset by the host, forgetting every queue and command
   void controller_reset();
 
   // accesses of a misbehaving drive, made with its requester ID whatever its state
   void read_aperture(uint64_t address, unsigned beats, std::function<void(const std::vector<Beat>&, uint8_t)> done);
   void write_aperture(uint64_t address, unsigned bytes, uint8_t fill, std::function<void(uint8_t)> done);
   void duplicate_next_cqe(unsigned count = 1) { duplicate_ += count; }
+  // an admin completion entry that answers no command the drive holds
+  void unsolicited_admin_cqe(uint16_t cid);
   void stale_next_cqe(unsigned count = 1) { stale_ += count; }
   // hold every I/O CQE while set; data still flows
   void hold_cqes(bool hold) { hold_cqes_ = hold; }

@@ -115,7 +115,7 @@ class Env {
 
   // Tests of replay and recovery check outcomes with their own tracker, because
   // the scoreboard predicts one submission per command. Detaching stops every
-  // report to it and its final check; the stimulus side (expect) still works.
+  // report to it and its final check. Its predictions are still made and read.
   void detach_scoreboard();
   bool scoreboard_attached() const { return scoreboard_attached_; }
 

@@ -113,6 +113,15 @@ VGD_TEST(timeout_window) {
   env.check(b.outcomes.aborts().front().cycle >= first_count_end - 64, "Abort fetched before the timeout");
   env.check(env.reg_read(kTimeoutCountRegister) == 1, "TIMEOUT_COUNT is not 1");
   env.check(b.outcomes.attempts(late) == 1 && b.outcomes.attempts(untimed) == 1, "slow command replayed");
+
+  // a second answer to the same Abort finds none outstanding: stale
+  env.run_while_busy(20'000, "drives to go idle");
+  uint32_t stale = env.reg_read(kRegStaleCount);
+  env.reg_write(kRegEventStatus, 1);
+  env.drive(1).unsolicited_admin_cqe(b.outcomes.aborts().front().cid);
+  env.run_until([&] { return env.reg_read(kRegStaleCount) != stale; }, 5'000, "STALE_CQE_COUNT to count the answer");
+  env.check(env.reg_read(kRegStaleCount) == stale + 1, "STALE_CQE_COUNT did not grow by one");
+  env.check(env.reg_read(kRegEventStatus) & 1, "EVENT_STATUS[0] not set by the stale Abort completion");
   b.outcomes.finish();
 }
 
