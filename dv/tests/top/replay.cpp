@@ -156,6 +156,38 @@ VGD_TEST(replay_limit_zero) {
   b.outcomes.finish();
 }
 
+// a page unmapped and invalidated after pre-translation: the inbound write finds it
+// not present, and the replay's pre-translation makes the page request that maps it again
+VGD_TEST(replay_not_present_inbound) {
+  Bench b(env);
+  env.drive(1).config().latency = 4'000;
+  env.drive(1).config().latency_jitter = 0;
+  Descriptor d = b.read(1, 0x100, 16);
+  uint64_t pa = physical(env, d.dst_va);
+  unsigned id = b.submit(0, d);
+  unsigned other = b.submit(1, b.read(2, 0x200, 16));
+
+  unsigned page_requests = 0;
+  env.agent().set_page_fault_handler([&](uint32_t pasid, const std::vector<uint64_t>& vpns) {
+    for (uint64_t vpn : vpns) {
+      env.check(pasid == kRecoveryPasid && (vpn << 12) == d.dst_va, "page request for another page");
+      env.agent().map(pasid, vpn << 12, pa, PageSize::k4K);
+    }
+    ++page_requests;
+    return 0u;
+  });
+  env.run_until([&] { return b.outcomes.attempts(id, 0) == 1; }, 20'000, "the first command to be fetched");
+  env.check(env.agent().unmap(kRecoveryPasid, d.dst_va), "page was not mapped");
+  env.check(env.agent().invalidate_range(kRecoveryPasid, d.dst_va, 12), "invalidation not queued");
+  b.outcomes.wait({id, other}, 200'000);
+
+  env.check(b.outcomes.attempts(id, 0) == 2, "command of the unmapped page not replayed once; " + b.outcomes.summary(id));
+  env.check(b.outcomes.attempts(id, 1) == 1, "command of the mapped page replayed");
+  env.check(page_requests == 1, std::to_string(page_requests) + " page requests, want 1");
+  env.check(env.reg_read(kRegReplayCount) == 1, "REPLAY_COUNT is not 1");
+  b.outcomes.finish();
+}
+
 // every command of drive 2 fails once at the same moment while rings and drives keep running
 VGD_TEST(replay_whole_drive) {
   Bench b(env);

@@ -136,3 +136,15 @@ does not yet contain them. Every test of the block is listed as known in
   Abort that is not completed, and every request of the drive ends
   DRIVE_CONTAINED (interface specification, Containment).
 - Seen: CONTAINED stays zero; each test stops at its wait for containment.
+
+### R5. Not-present inbound write not reached
+
+- Stimulus: `replay_not_present_inbound --seed 53`. After the first command of
+  an 8 KiB read on drive 1 is fetched, its page is unmapped and invalidated; the
+  drive writes 4,000 cycles later.
+- Expected: the invalidation completes, the inbound write finds the page not
+  present and marks the command, and the replay's pre-translation makes one page
+  request, after which the request ends SUCCESS (interface specification,
+  Translation, Replay and Invalidation rules, rule 9).
+- Seen: `ats_inv_ready` stays low, so the old translation is still used, the
+  data lands and the command is not replayed.
