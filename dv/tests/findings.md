@@ -82,9 +82,9 @@ specification is changed.
 
 These cases come from the replay and recovery tests (`replay.cpp`,
 `recovery.cpp`), which check outcomes with the outcome tracker instead of the
-scoreboard. They were run against main at commit 6cb4317, where the
-specification already describes replay, timeouts and containment but the design
-does not yet contain them. Every test of the block is listed as known in
+scoreboard. They were run against main at commits 6cb4317 and bbc1903, where
+the specification already describes replay, timeouts and containment but the
+design does not yet contain them. Every test of the block is listed as known in
 `dv/tests/top/tests.list` until the design is merged and the runs pass.
 
 ### R1. Marked command not replayed
@@ -146,5 +146,7 @@ does not yet contain them. Every test of the block is listed as known in
   present and marks the command, and the replay's pre-translation makes one page
   request, after which the request ends SUCCESS (interface specification,
   Translation, Replay and Invalidation rules, rule 9).
-- Seen: `ats_inv_ready` stays low, so the old translation is still used, the
-  data lands and the command is not replayed.
+- Seen: with the invalidation engine merged (main at commit bbc1903), the
+  inbound write is discarded and the command marked, but it is not replayed:
+  the command is submitted once and the record has status 0x06
+  (REPLAY_EXHAUSTED).
