@@ -137,7 +137,7 @@ design does not yet contain them. Every test of the block is listed as known in
   DRIVE_CONTAINED (interface specification, Containment).
 - Seen: CONTAINED stays zero; each test stops at its wait for containment.
 
-### R5. Not-present inbound write not reached
+### R5. Not-present inbound write not replayed
 
 - Stimulus: `replay_not_present_inbound --seed 53`. After the first command of
   an 8 KiB read on drive 1 is fetched, its page is unmapped and invalidated; the
