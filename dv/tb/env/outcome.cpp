@@ -154,7 +154,7 @@ void Outcomes::fetched(unsigned drive, const Sqe& sqe, uint64_t cycle) {
   env_.check(sqe.prp2() == c.prp2(setup, tag), at + "PRP2 " + hex(sqe.prp2()) + ", want " + hex(c.prp2(setup, tag)));
   if (!log.empty()) {
     const Attempt& last = log.back();
-    env_.check(last.cqe || last.aborted, at + "submitted again before its completion entry or an Abort");
+    env_.check(last.cqe, at + "submitted again before its completion entry was taken");
     env_.check(generation == (last.generation + 1) % kGenerations,
                at + "generation " + std::to_string(generation) + " after " + std::to_string(last.generation) +
                    ", want the next one");
@@ -206,9 +206,13 @@ void Outcomes::abort_fetched(unsigned drive, const Sqe& sqe, uint64_t cycle) {
 
   auto live = by_cid_.find({drive, abort.target});
   env_.check(live != by_cid_.end(), where + "Abort names CID " + hex(abort.target) + ", never submitted to the drive");
-  Attempt& attempt = tracked_.at(live->second.request).commands[live->second.command].back();
-  env_.check(attempt.tag == abort.target % kNumTags && attempt.generation == abort.target / kNumTags,
-             where + "Abort names CID " + hex(abort.target) + " whose tag has moved on");
+  // an Abort may race the completion of its command and name a submission already replayed
+  auto& log = tracked_.at(live->second.request).commands[live->second.command];
+  auto match = std::find_if(log.begin(), log.end(), [&](const Attempt& a) {
+    return a.tag == abort.target % kNumTags && a.generation == abort.target / kNumTags;
+  });
+  env_.check(match != log.end(), where + "Abort names CID " + hex(abort.target) + " of no submission");
+  Attempt& attempt = *match;
   env_.check(!attempt.aborted, where + "second Abort for CID " + hex(abort.target));
   attempt.aborted = true;
   attempt.abort_cycle = cycle;
