@@ -156,6 +156,29 @@ VGD_TEST(replay_limit_zero) {
   b.outcomes.finish();
 }
 
+// an invalidation just before the data arrives, with 1,000-cycle translations: the
+// burst waits in staging past 256 cycles and marks its command
+VGD_TEST(replay_staging_timeout) {
+  Bench b(env);
+  env.drive(1).config().latency = 4'000;
+  env.drive(1).config().latency_jitter = 0;
+  Descriptor d = b.read(1, 0x100, 8);
+  unsigned id = b.submit(0, d);
+  env.run_until([&] { return b.outcomes.attempts(id) == 1; }, 20'000, "the command to be fetched");
+  uint64_t fetch = b.outcomes.request(id).commands[0][0].fetch_cycle;
+
+  // cleared about 450 cycles before the data, refilled about 550 cycles after it
+  env.agent().options().latency = 1'000;
+  env.run_until([&] { return env.cycle() >= fetch + 3'500; }, 10'000, "the invalidation point");
+  env.check(env.agent().invalidate_range(kRecoveryPasid, d.dst_va, 12), "invalidation not queued");
+  b.outcomes.wait({id}, 100'000);
+
+  env.check(b.outcomes.attempts(id) == 2, "command not replayed once after a staging timeout; " + b.outcomes.summary(id));
+  env.check(env.reg_read(kRegReplayCount) == 1, "REPLAY_COUNT is not 1");
+  env.check(env.reg_read(kRegEventStatus) & kEventMarked, "EVENT_STATUS[3] not set");
+  b.outcomes.finish();
+}
+
 // a page unmapped and invalidated after pre-translation: the inbound write finds it
 // not present, and the replay's pre-translation makes the page request that maps it again
 VGD_TEST(replay_not_present_inbound) {

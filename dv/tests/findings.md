@@ -96,7 +96,9 @@ design does not yet contain them. Every test of the block is listed as known in
   and the request ends SUCCESS with every byte landed, because REPLAY_LIMIT is 4
   (interface specification, Replay).
 - Seen: the command is submitted once and the record has status 0x06
-  (REPLAY_EXHAUSTED).
+  (REPLAY_EXHAUSTED). `replay_staging_timeout --seed 54` gives the same record
+  for a burst held in staging past 256 cycles (a 4 KiB invalidation 500 cycles
+  before the data, with 1,000-cycle translations).
 
 ### R2. Retryable NVMe status not replayed
 
