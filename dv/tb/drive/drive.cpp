@@ -453,8 +453,8 @@ void Drive::drive(Vvgd_top&) {
             Command& victim = entry.second;
             if (victim.admin || victim.sqe.cid() != cid || sqid != config_.io_queue_id) continue;
             if (victim.stage == Stage::cqe || victim.stage == Stage::done || victim.aborted) continue;
-            command.dw0 = 0;
             if (!config_.abort_victim) continue;
+            command.dw0 = 0;
             victim.aborted = true;
             if (victim.stage != Stage::data) victim.write_data = false;
             victim.status = kStatusAbortRequested;

@@ -57,7 +57,7 @@ VGD_TEST(replay_retryable_status) {
   b.outcomes.finish();
 }
 
-// an aborted command (Abort answered, command completed with 0x07) is replayed
+// an aborted command is replayed whether it completes with 0x07 or cleanly
 VGD_TEST(replay_aborted_command) {
   DriverConfig config;
   config.timeout = 4'000;
@@ -68,12 +68,24 @@ VGD_TEST(replay_aborted_command) {
     fault.hang = id == hung && command == 1 && attempt == 0;
     return fault.hang;
   });
+
+  // drive 6 refuses the Abort's effect and completes the command cleanly after it
+  env.drive(6).config().abort_victim = false;
+  unsigned slow = b.submit(2, b.read(6, 0xc0, 8));
+  b.faults(6, [&](unsigned id, size_t, unsigned attempt, Fault& fault) {
+    fault.cqe_delay = 5'500;
+    return id == slow && attempt == 0;
+  });
   b.outcomes.wait_all(200'000);
+  env.check(b.outcomes.aborts_of(6) == 1, "drive 6 got " + std::to_string(b.outcomes.aborts_of(6)) + " Aborts");
+  env.check(b.outcomes.attempts(slow) == 2,
+            "aborted command that completed with status 0 not replayed; " + b.outcomes.summary(slow));
 
   env.check(b.outcomes.attempts(hung, 1) == 2, "aborted command not replayed once; " + b.outcomes.summary(hung));
   env.check(b.outcomes.aborts_of(5) == 1, "Aborts sent: " + std::to_string(b.outcomes.aborts_of(5)) + ", want 1");
-  env.check(b.outcomes.aborts().front().request == hung, "Abort names another request's command");
-  env.check(env.reg_read(kTimeoutCountRegister) == 1, "TIMEOUT_COUNT is not 1");
+  for (const Outcomes::Abort& abort : b.outcomes.aborts())
+    env.check(abort.request == (abort.drive == 5 ? hung : slow), "Abort names another request's command");
+  env.check(env.reg_read(kTimeoutCountRegister) == 2, "TIMEOUT_COUNT is not 2");
   env.check(env.reg_read(kRegEventStatus) & kEventTimedOut, "EVENT_STATUS[6] not set");
   env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");
   (void)other;
