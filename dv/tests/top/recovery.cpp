@@ -54,9 +54,9 @@ uint64_t prp1_of(Env& env, Outcomes& outcomes, unsigned id, size_t command) {
 
 // detection lies between TIMEOUT and TIMEOUT + 1,100 cycles after the command handshake
 VGD_TEST(timeout_window) {
-  constexpr uint32_t kTimeout = 6'000;
+  constexpr uint32_t kDriveTimeout = 6'000;
   Bench b(env);
-  b.tune(1, {128, 3, kTimeout});
+  b.tune(1, {128, 3, kDriveTimeout});
   uint64_t descriptor_read = 0;
   env.hbm().on_read = [&](const MemRead& r) {
     if (!descriptor_read && r.address >= b.driver.ring_base(0) && r.address < b.driver.ring_base(0) + 0x20'0000)
@@ -74,7 +74,7 @@ VGD_TEST(timeout_window) {
   unsigned late = b.submit(1, b.read(1, 0x80, 8));
   unsigned untimed = b.submit(2, b.read(2, 0xc0, 8));
   b.faults(2, [&](unsigned id, size_t, unsigned, Fault& fault) {
-    fault.cqe_delay = 3 * kTimeout;
+    fault.cqe_delay = 3 * kDriveTimeout;
     return id == untimed;
   });
   env.drive(1).fault_hook = [&, previous = env.drive(1).fault_hook](const Sqe& sqe, Fault& fault) {
@@ -82,7 +82,7 @@ VGD_TEST(timeout_window) {
     size_t command = 0;
     unsigned attempt = 0;
     if (b.outcomes.locate(1, sqe, id, command, attempt) && id == late) {
-      fault.cqe_delay = kTimeout / 2;
+      fault.cqe_delay = kDriveTimeout / 2;
       return true;
     }
     return previous(sqe, fault);
@@ -95,14 +95,14 @@ VGD_TEST(timeout_window) {
     uint32_t count = env.reg_read(kTimeoutCountRegister);
     if (count == 0) last_zero_start = start;
     if (count != 0) first_count_end = env.cycle();
-    if (env.cycle() > fetch + kTimeout + 3'000) env.fail("no timeout counted by TIMEOUT + 3,000 cycles after the fetch");
+    if (env.cycle() > fetch + kDriveTimeout + 3'000) env.fail("no timeout counted by TIMEOUT + 3,000 cycles after the fetch");
   }
   env.note("descriptor read " + std::to_string(descriptor_read) + ", SQE fetched " + std::to_string(fetch) +
            ", TIMEOUT_COUNT rose between " + std::to_string(last_zero_start) + " and " +
            std::to_string(first_count_end));
   env.check(descriptor_read != 0, "descriptor read not seen on m_mem");
-  env.check(first_count_end >= descriptor_read + kTimeout, "timeout counted before TIMEOUT cycles had passed");
-  env.check(last_zero_start <= fetch + kTimeout + 1'100 + 8, "timeout not counted by TIMEOUT + 1,100 cycles");
+  env.check(first_count_end >= descriptor_read + kDriveTimeout, "timeout counted before TIMEOUT cycles had passed");
+  env.check(last_zero_start <= fetch + kDriveTimeout + 1'100 + 8, "timeout not counted by TIMEOUT + 1,100 cycles");
   env.check(env.reg_read(kRegEventStatus) & kEventTimedOut, "EVENT_STATUS[6] not set");
   env.reg_write(kRegEventStatus, kEventTimedOut);
   env.check(!(env.reg_read(kRegEventStatus) & kEventTimedOut), "EVENT_STATUS[6] not cleared by writing one");
@@ -118,7 +118,7 @@ VGD_TEST(timeout_window) {
   env.run_while_busy(20'000, "drives to go idle");
   uint32_t stale = env.reg_read(kRegStaleCount);
   env.reg_write(kRegEventStatus, 1);
-  env.drive(1).unsolicited_admin_cqe(b.outcomes.aborts().front().cid);
+  env.drive(1).unsolicited_admin_cqe(static_cast<uint16_t>(0x4000 | (b.outcomes.aborts().front().target % 1024)));
   env.run_until([&] { return env.reg_read(kRegStaleCount) != stale; }, 5'000, "STALE_CQE_COUNT to count the answer");
   env.check(env.reg_read(kRegStaleCount) == stale + 1, "STALE_CQE_COUNT did not grow by one");
   env.check(env.reg_read(kRegEventStatus) & 1, "EVENT_STATUS[0] not set by the stale Abort completion");
@@ -127,10 +127,10 @@ VGD_TEST(timeout_window) {
 
 // at most min(ACL + 1, 4) Aborts outstanding per drive; late answers contain nothing
 VGD_TEST(abort_limit) {
-  constexpr uint32_t kTimeout = 5'000;
+  constexpr uint32_t kDriveTimeout = 5'000;
   Bench b(env);
-  b.tune(3, {128, 1, kTimeout});
-  b.tune(4, {128, 7, kTimeout});
+  b.tune(3, {128, 1, kDriveTimeout});
+  b.tune(4, {128, 7, kDriveTimeout});
   env.drive(3).config().abort_latency = 2'500;
   env.drive(4).config().abort_latency = 2'500;
   std::vector<unsigned> hung;
@@ -149,18 +149,21 @@ VGD_TEST(abort_limit) {
            std::to_string(env.drive(4).max_aborts_outstanding));
   env.check(env.drive(3).max_aborts_outstanding <= 2, "drive 3 (ACL 1) had more than two Aborts outstanding");
   env.check(env.drive(4).max_aborts_outstanding <= 4, "drive 4 (ACL 7) had more than four Aborts outstanding");
-  env.check(b.outcomes.aborts_of(3) == 6 && b.outcomes.aborts_of(4) == 8, "not one Abort per timed-out command");
+  env.check(b.outcomes.aborts_of(3) == 6 && b.outcomes.aborts_of(4) == 8,
+            "Aborts for drive 3: " + std::to_string(b.outcomes.aborts_of(3)) + " of 6, drive 4: " +
+                std::to_string(b.outcomes.aborts_of(4)) + " of 8");
   env.check(env.reg_read(kTimeoutCountRegister) == 14, "TIMEOUT_COUNT is not 14");
   env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");
-  for (unsigned id : hung) env.check(b.outcomes.attempts(id) == 2, "timed-out command not replayed once");
+  for (unsigned id : hung)
+    env.check(b.outcomes.attempts(id) == 2, "timed-out command not replayed once; " + b.outcomes.summary(id));
   b.outcomes.finish();
 }
 
 // a hung drive with 100 commands in flight: Aborts capped, then containment
 VGD_TEST(hung_drive_100_commands) {
-  constexpr uint32_t kTimeout = 8'000;
+  constexpr uint32_t kDriveTimeout = 8'000;
   Bench b(env);
-  b.tune(5, {128, 3, kTimeout});
+  b.tune(5, {128, 3, kDriveTimeout});
   std::vector<unsigned> hung;
   std::vector<unsigned> healthy;
   for (unsigned i = 0; i < 100; ++i) {
@@ -178,7 +181,7 @@ VGD_TEST(hung_drive_100_commands) {
 
   env.run_until([&] { return env.drive(5).commands_fetched >= 100; }, 60'000, "drive 5 to fetch 100 commands");
   env.drive(5).stop();
-  env.run_until([&] { return b.contained(5); }, 4 * kTimeout, "drive 5 to be contained");
+  env.run_until([&] { return b.contained(5); }, 4 * kDriveTimeout, "drive 5 to be contained");
   env.note("drive 5 contained; Aborts placed " + std::to_string(env.drive(5).admin_sq_tail()));
   env.check(env.drive(5).admin_sq_tail() >= 1 && env.drive(5).admin_sq_tail() <= 4,
             "Aborts placed for drive 5: " + std::to_string(env.drive(5).admin_sq_tail()) + ", want 1 to 4");
@@ -202,9 +205,9 @@ VGD_TEST(hung_drive_100_commands) {
 // containment with Aborts answered and commands never completed; refused traffic,
 // SQ-space waiters, writes into reused tags, then reset and re-enable
 VGD_TEST(contained_drive_refused_and_reenabled) {
-  constexpr uint32_t kTimeout = 3'000;
+  constexpr uint32_t kDriveTimeout = 3'000;
   Bench b(env);
-  b.tune(6, {8, 3, kTimeout});
+  b.tune(6, {8, 3, kDriveTimeout});
   DriveConfig& drive6 = env.drive(6).config();
   drive6.abort_victim = false;
   drive6.refusals_expected = true;
@@ -290,10 +293,10 @@ VGD_TEST(contained_drive_refused_and_reenabled) {
 
 // PRP list and SQ reads for an aborted command's tag and for the freed tag
 VGD_TEST(prp_list_of_aborted_and_freed_tag) {
-  constexpr uint32_t kTimeout = 3'000;
+  constexpr uint32_t kDriveTimeout = 3'000;
   Bench b(env);
   b.replay_limit(0);
-  b.tune(2, {128, 3, kTimeout});
+  b.tune(2, {128, 3, kDriveTimeout});
   env.drive(2).config().abort_latency = 1'500;
   Descriptor d = b.read(2, 0x700, 64, PageSize::k64K);
   unsigned id = b.submit(0, d);
@@ -342,7 +345,7 @@ VGD_TEST(prp_list_of_aborted_and_freed_tag) {
 // reset with Aborts outstanding, a drive contained and replays under way; a
 // doorbell in the first cycle after reset is kept
 VGD_TEST(reset_mid_recovery) {
-  constexpr uint32_t kTimeout = 3'000;
+  constexpr uint32_t kDriveTimeout = 3'000;
   constexpr unsigned kRing = 5;
   constexpr unsigned kCount = 12;
   {
@@ -350,8 +353,8 @@ VGD_TEST(reset_mid_recovery) {
     // drive 2 is contained well before drive 1's unanswered Aborts would contain it,
     // and drive 3's commands keep failing until then
     b.replay_limit(15);
-    b.tune(1, {128, 3, 3 * kTimeout});
-    b.tune(2, {128, 3, kTimeout});
+    b.tune(1, {128, 3, 3 * kDriveTimeout});
+    b.tune(2, {128, 3, kDriveTimeout});
     env.drive(1).config().answer_aborts = false;
     env.drive(2).config().refusals_expected = true;
     for (unsigned i = 0; i < 6; ++i) {
@@ -422,6 +425,8 @@ VGD_TEST(reset_mid_recovery) {
 
   set_drive_latency(env, 300, 200);
   driver.bring_up();
+  // the ring is set up after its descriptors are in memory, so the prediction needs its PASID now
+  env.ref().setup().rings[kRing].pasid = kRecoveryPasid;
   std::vector<unsigned> ids;
   for (unsigned i = 0; i < kCount; ++i) {
     uint64_t dst = buffers.destination(4096, PageSize::k4K, false);
@@ -439,9 +444,9 @@ VGD_TEST(reset_mid_recovery) {
 // random traffic over six drives with retryable and final statuses, lost and
 // late completion entries, hangs and refused data writes
 VGD_TEST(random_recovery) {
-  constexpr uint32_t kTimeout = 12'000;
+  constexpr uint32_t kDriveTimeout = 12'000;
   DriverConfig config;
-  config.timeout = kTimeout;
+  config.timeout = kDriveTimeout;
   Bench b(env, config);
   b.replay_limit(3);
   std::mt19937_64& rng = env.rng();
@@ -507,10 +512,12 @@ VGD_TEST(random_recovery) {
       b.outcomes.allow(id, kTimeout, kStatusAbortRequested);
     }
     if (marked.count(static_cast<unsigned>(n))) b.outcomes.allow(id, kReplayExhausted);
+    // a command the inbound router also marked may be replayed whatever its status
+    if (marked.count(static_cast<unsigned>(n))) continue;
     for (const auto& attempts : t.commands)
       for (const auto& attempt : attempts)
         if (attempt.status != 0 && !retryable(attempt.status))
-          env.check(attempts.size() == 1 || &attempt == &attempts.back(), "command replayed after a DNR status");
+          env.check(&attempt == &attempts.back(), "command replayed after a DNR status; " + b.outcomes.summary(id));
   }
   env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");
   env.note(std::to_string(faulted.size()) + " requests faulted by drives, " + std::to_string(marked.size()) +

@@ -123,12 +123,10 @@ VGD_TEST(replay_limit_exhausted) {
   b.outcomes.allow(timeout, kTimeout, kStatusAbortRequested);
   b.outcomes.wait_all(300'000);
 
-  env.check(b.outcomes.attempts(status) == 3, "retryable status submitted " +
-                                                  std::to_string(b.outcomes.attempts(status)) + " times, want 3");
-  env.check(b.outcomes.attempts(mark) == 3, "marked command submitted " + std::to_string(b.outcomes.attempts(mark)) +
-                                                " times, want 3");
-  env.check(b.outcomes.attempts(timeout) == 3, "timed-out command submitted " +
-                                                   std::to_string(b.outcomes.attempts(timeout)) + " times, want 3");
+  env.check(b.outcomes.attempts(status) == 3, "retryable status not submitted three times; " + b.outcomes.summary(status));
+  env.check(b.outcomes.attempts(mark) == 3, "marked command not submitted three times; " + b.outcomes.summary(mark));
+  env.check(b.outcomes.attempts(timeout) == 3,
+            "timed-out command not submitted three times; " + b.outcomes.summary(timeout));
   env.check(b.outcomes.attempts(healthy) == 1, "healthy command replayed");
   env.check(env.reg_read(kTimeoutCountRegister) == 3, "TIMEOUT_COUNT is not 3");
   env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");
