@@ -126,11 +126,15 @@ void Driver::setup_ring(unsigned ring, const RingConfig& config) {
   env_.reg_write(ring_reg(ring, 0x14), config.credit);
   if (config.write_head) env_.reg_write(ring_reg(ring, 0x1c), tails_[ring]);
   env_.reg_write(ring_reg(ring, 0x18), 1u | (config.irq ? 2u : 0u));
+  prepare_ring(ring, config);
+}
+
+void Driver::prepare_ring(unsigned ring, const RingConfig& config) {
   sizes_[ring] = config.size_log2;
   RingSetup& rs = env_.ref().setup().rings[ring];
   rs.pasid = config.pasid;
   rs.irq_enable = config.irq;
-  env_.hbm().allow_rewrite(base, uint64_t{64} << config.size_log2);
+  env_.hbm().allow_rewrite(ring_base(ring), uint64_t{64} << config.size_log2);
 }
 
 unsigned Driver::post(unsigned ring, const Descriptor& descriptor) {

@@ -53,6 +53,8 @@ class Driver {
   void disable_drive(unsigned drive);
   void tune_drive(unsigned drive, const DriveTuning& tuning);
   void setup_ring(unsigned ring, const RingConfig& config = {});
+  // the ring's size and the prediction's view of it, with no register access
+  void prepare_ring(unsigned ring, const RingConfig& config = {});
   const DriverConfig& config() const { return config_; }
 
   uint64_t ring_base(unsigned ring) const { return config_.ring_area + uint64_t{ring} * 0x20'0000; }

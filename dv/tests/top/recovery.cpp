@@ -425,17 +425,17 @@ VGD_TEST(reset_mid_recovery) {
 
   set_drive_latency(env, 300, 200);
   driver.bring_up();
-  // the ring is set up after its descriptors are in memory, so the prediction needs its PASID now
-  env.ref().setup().rings[kRing].pasid = kRecoveryPasid;
+  // the ring's registers are written after its descriptors are in memory
+  RingConfig ring;
+  ring.pasid = kRecoveryPasid;
+  ring.write_head = false;
+  driver.prepare_ring(kRing, ring);
   std::vector<unsigned> ids;
   for (unsigned i = 0; i < kCount; ++i) {
     uint64_t dst = buffers.destination(4096, PageSize::k4K, false);
     ids.push_back(outcomes.post(kRing, read_descriptor(i % 4 + 1, 1, 0x800 + 0x10 * i, 7, dst, buffers.completion(),
                                                        static_cast<uint16_t>(i), kRecoveryPasid, false)));
   }
-  RingConfig ring;
-  ring.pasid = kRecoveryPasid;
-  ring.write_head = false;
   driver.setup_ring(kRing, ring);
   outcomes.wait(ids, 100'000);
   outcomes.finish();
@@ -512,11 +512,12 @@ VGD_TEST(random_recovery) {
       b.outcomes.allow(id, kTimeout, kStatusAbortRequested);
     }
     if (marked.count(static_cast<unsigned>(n))) b.outcomes.allow(id, kReplayExhausted);
-    // a command the inbound router also marked may be replayed whatever its status
+    // a command the inbound router marked, or one that timed out, may be replayed whatever its status
     if (marked.count(static_cast<unsigned>(n))) continue;
     for (const auto& attempts : t.commands)
       for (const auto& attempt : attempts)
-        if (attempt.status != 0 && !retryable(attempt.status))
+        if (attempt.status != 0 && !retryable(attempt.status) && !attempt.aborted &&
+            attempt.cqe_cycle - attempt.fetch_cycle < kDriveTimeout)
           env.check(&attempt == &attempts.back(), "command replayed after a DNR status; " + b.outcomes.summary(id));
   }
   env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");

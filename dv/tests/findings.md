@@ -152,3 +152,26 @@ design does not yet contain them. Every test of the block is listed as known in
   inbound write is discarded and the command marked, but it is not replayed:
   the command is submitted once and the record has status 0x06
   (REPLAY_EXHAUSTED).
+
+### R6. Abort placed with CID 0x8000
+
+- Stimulus: `timeout_window --seed 46`, and every test in which a drive fetches
+  an Abort, built from the integration branch at commit 7c899e3 (recovery unit,
+  replay and containment wired) with this testbench.
+- Expected: dword 0 of the Abort holds CID 0x4000 + tag in [31:16] (interface
+  specification, Timeouts and Abort), and the drive's completion with that CID
+  ends the Abort (Completion queues).
+- Seen: the Abort carries CID 0x8000, the mailbox's CID. With the CID check
+  relaxed in a copy of the testbench, the Aborts' completions are not taken as
+  Abort completions: `abort_limit --seed 47` sees only 2 of 6 and 4 of 8 Aborts
+  (the cap is never released), `replay_limit_exhausted --seed 43` ends the
+  timed-out request DRIVE_CONTAINED after two submissions, the stale-answer
+  check of `timeout_window` times out, and `random_recovery` (seeds 52 and 152)
+  contains a drive whose I/O completions then arrive 16,000 to 22,000 cycles
+  after their fetch. The last effect is not yet explained beyond this.
+- On the same build, with the relaxed check, `replay_aborted_command`,
+  `replay_limit_zero`, `hung_drive_100_commands`,
+  `contained_drive_refused_and_reenabled`, `prp_list_of_aborted_and_freed_tag`
+  and `reset_mid_recovery` pass, and `replay_data_write_error`,
+  `replay_retryable_status`, `replay_whole_drive`,
+  `replay_not_present_inbound` and `replay_staging_timeout` pass unchanged.
