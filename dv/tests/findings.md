@@ -156,8 +156,8 @@ design does not yet contain them. Every test of the block is listed as known in
 ### R6. Abort placed with CID 0x8000
 
 - Stimulus: `timeout_window --seed 46`, and every test in which a drive fetches
-  an Abort, built from the integration branch at commit 7c899e3 (recovery unit,
-  replay and containment wired) with this testbench.
+  an Abort, built from the integration branch at commits 7c899e3 and cb7affa
+  (recovery unit, replay and containment wired) with this testbench.
 - Expected: dword 0 of the Abort holds CID 0x4000 + tag in [31:16] (interface
   specification, Timeouts and Abort), and the drive's completion with that CID
   ends the Abort (Completion queues).
