@@ -156,8 +156,13 @@ module vgd_ring
   logic [BUFFER_W-1:0] alloc_ptr;
   logic [BUFFER_W-1:0] retire_ptr;
   logic [BUFFER_W:0] buffers_used;
+  logic [BUFFER_W:0] buffers_held;
+  logic retire_freed;
   logic buffer_free;
 
+  // the count drops a cycle after the slot is freed to keep the retire decode off its input. the freed
+  // slot is subtracted here, so the free test is exact.
+  assign buffers_used = buffers_held - (BUFFER_W + 1)'(retire_freed);
   assign buffer_free = buffers_used != (BUFFER_W + 1)'(BUFFERS);
 
   // next eligible ring after the current grant, in index order
@@ -298,7 +303,10 @@ module vgd_ring
   // retire side: stream descriptors of the oldest buffer into the check pipeline
   logic [BATCH_W-1:0] stream_pos;
   logic [BATCH_W-1:0] stream_offset;
+  logic [RING_W-1:0] retire_ring;
+  logic [BATCH_W-1:0] retire_last;
   logic retire_ready;
+  logic retire_rewind;
   logic retire_drop;
   logic retire_free;
   logic pipe_empty;
@@ -335,15 +343,29 @@ module vgd_ring
 
   assign pipe_count = 3'(p1_valid) + 3'(p2_valid) + 3'(p3_valid);
   assign pipe_empty = pipe_count == '0;
+  // retire_ring and retire_last copy the oldest slot's ring and last position a cycle early. a slot
+  // allocated in that cycle is stale there for one cycle, which is harmless because it cannot be done yet.
+  always_ff @(posedge clk) begin
+    if (retire_free) begin
+      retire_ring <= buffer_ring[retire_ptr+1'b1];
+      retire_last <= buffer_count[retire_ptr+1'b1] - 1'b1;
+    end else begin
+      retire_ring <= buffer_ring[retire_ptr];
+      retire_last <= buffer_count[retire_ptr] - 1'b1;
+    end
+  end
+
   assign retire_ready = buffer_busy[retire_ptr] && buffer_done[retire_ptr];
-  assign retire_drop = buffer_drop[retire_ptr] || rewind_base[buffer_ring[retire_ptr]];
+  assign retire_rewind = !cfg.ring[retire_ring].enable || halted[retire_ring] ||
+      (cpl_halt && halt.data.ring == retire_ring) ||
+      (ring_ctrl.head_write_valid && ring_ctrl.head_write_ring == retire_ring);
+  assign retire_drop = buffer_drop[retire_ptr] || retire_rewind;
   assign stream_offset = BATCH_W'(buffer_odd[retire_ptr]) + stream_pos;
   assign stream_issue = retire_ready && !retire_drop && !buffer_error[retire_ptr] &&
       (3'(out_count) + pipe_count) < 3'(OUT_DEPTH);
   assign error_halt = retire_ready && !retire_drop && buffer_error[retire_ptr] && pipe_empty;
-  assign error_ring = buffer_ring[retire_ptr];
-  assign retire_free = retire_ready && (retire_drop || error_halt ||
-      (stream_issue && stream_pos == buffer_count[retire_ptr] - 1'b1));
+  assign error_ring = retire_ring;
+  assign retire_free = retire_ready && (retire_drop || error_halt || (stream_issue && stream_pos == retire_last));
   assign row_read = stream_issue;
   assign read_row = {retire_ptr, stream_offset[BEAT_W:1]};
 
@@ -362,11 +384,13 @@ module vgd_ring
     if (!rst_n) begin
       alloc_ptr <= '0;
       retire_ptr <= '0;
-      buffers_used <= '0;
+      buffers_held <= '0;
+      retire_freed <= 1'b0;
       for (int b = 0; b < BUFFERS; b++) buffer_busy[b] <= 1'b0;
     end else begin
-      if (issue_fire && !retire_free) buffers_used <= buffers_used + 1'b1;
-      if (retire_free && !issue_fire) buffers_used <= buffers_used - 1'b1;
+      retire_freed <= retire_free;
+      if (issue_fire && !retire_freed) buffers_held <= buffers_held + 1'b1;
+      if (retire_freed && !issue_fire) buffers_held <= buffers_held - 1'b1;
       if (issue_fire) begin
         alloc_ptr <= alloc_ptr + 1'b1;
         buffer_busy[alloc_ptr] <= 1'b1;
@@ -410,7 +434,7 @@ module vgd_ring
       p3_valid <= 1'b0;
     end else begin
       // stream_issue already excludes the other rewinds of its own ring
-      p1_valid <= stream_issue && !(align_halt && p3_ring == buffer_ring[retire_ptr]);
+      p1_valid <= stream_issue && !(align_halt && p3_ring == retire_ring);
       p2_valid <= p1_valid && !rewind_base[p1_ring] && !(error_halt && error_ring == p1_ring) &&
           !(align_halt && p3_ring == p1_ring);
       p3_valid <= p2_valid && !rewind_base[p2_ring] && !(error_halt && error_ring == p2_ring) &&
@@ -421,7 +445,7 @@ module vgd_ring
   assign p1_desc = p1_half ? row_data[DATA_W-1:DESC_W] : row_data[DESC_W-1:0];
 
   always_ff @(posedge clk) begin
-    p1_ring <= buffer_ring[retire_ptr];
+    p1_ring <= retire_ring;
     p1_index <= buffer_first[retire_ptr] + RING_IDX_W'(stream_pos);
     p1_half <= stream_offset[0];
 
@@ -688,6 +712,7 @@ module vgd_ring
   logic [BUFFERS-1:0] buffer_busy_vector;
   logic [BUFFERS-1:0] buffer_done_vector;
   logic release_underflow;
+  logic retire_copy_stale;
 
   for (genvar b = 0; b < BUFFERS; b++) begin : g_buffer_vector
     assign buffer_busy_vector[b] = buffer_busy[b];
@@ -695,8 +720,10 @@ module vgd_ring
   end
 
   assign release_underflow = release_fire && outstanding[release_rid.data.ring] == '0;
+  assign retire_copy_stale = retire_ready &&
+      (retire_ring != buffer_ring[retire_ptr] || retire_last != buffer_count[retire_ptr] - 1'b1);
 
   logic unused_ring;
   assign unused_ring = ^{out_push_ready, stream_offset[BATCH_W-1], p3_desc, rid_free_count, p3_index, mem_rd.r_id, request_count, buffer_busy_vector,
-                         buffer_done_vector, release_underflow};
+                         buffer_done_vector, release_underflow, retire_copy_stale};
 endmodule

@@ -11,6 +11,8 @@ bind vgd_ring vgd_ring_checker u_checker (
     .r_id(mem_rd.r_id),
     .buffer_busy(buffer_busy_vector),
     .buffer_done(buffer_done_vector),
+    .buffers_used(buffers_used),
+    .retire_copy_stale(retire_copy_stale),
     .open_valid(open.valid),
     .open_ready(open.ready),
     .open_data(open.data),

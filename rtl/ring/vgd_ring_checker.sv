@@ -14,6 +14,8 @@ module vgd_ring_checker
     input logic [CLIENT_ID_W-1:0] r_id,
     input logic [            7:0] buffer_busy,
     input logic [            7:0] buffer_done,
+    input logic [            3:0] buffers_used,
+    input logic                   retire_copy_stale,
 
     input logic          open_valid,
     input logic          open_ready,
@@ -57,6 +59,13 @@ module vgd_ring_checker
   a_r_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
     r_valid |-> buffer_busy[r_id[2:0]] && !buffer_done[r_id[2:0]]);
+
+  // buffer slots
+  a_buffer_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(buffers_used) == $countones(buffer_busy));
+
+  a_retire_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) !retire_copy_stale);
 
   // output handshakes
   a_open_stable :
