@@ -89,7 +89,9 @@ odd the read also returns the descriptor before it, and when the batch ends on a
 even slot the read returns the one after it. Both are ignored.
 
 A read needs a free buffer slot. There are eight slots, so up to eight reads are
-outstanding, and the read ID is the slot number. R beats of different IDs may
+outstanding, and the read ID is the slot number. The slot count is registered
+with a one-cycle delay on frees, and the free test subtracts a slot freed in the
+previous cycle, so a freed slot can be reused in the next cycle as before. R beats of different IDs may
 interleave and are written into the buffer as they arrive. The R channel is never
 stalled. A non-OKAY response on any beat marks the whole slot as failed.
 
@@ -110,7 +112,10 @@ Check pipeline
 
 Slots are retired in the order they were allocated, so descriptors of a ring are
 checked in ring order. A slot is streamed only when all of its beats have
-arrived. Streaming also waits until the consumed-descriptor queue has room for
+arrived. The ring and last descriptor position of the oldest slot are copied
+into registers one cycle ahead, which keeps the slot decode out of the retire
+decision. A copy taken in the cycle that allocates the slot is stale for one
+cycle, which is harmless because that slot cannot yet be complete. Streaming also waits until the consumed-descriptor queue has room for
 every descriptor already in the pipeline, so the pipeline never stalls.
 
 ============ ================================================================
@@ -214,6 +219,9 @@ a_request_opened    a request's RID was opened (non-immediate) before it
 a_accepted_room     the consumed-descriptor queue has room on every push
 a_release_count     no release for a ring with no request outstanding
 a_rid_count         never more than 1,024 free RIDs
+a_buffer_count      the slot count equals the number of busy slots
+a_retire_copy       the copied ring and last position match the oldest slot
+                    whenever that slot is complete
 a_quiet_in_reset    AR, open and request valid and both readies low in reset
 =================== ===========================================================
 

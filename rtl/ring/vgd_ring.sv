@@ -163,7 +163,7 @@ module vgd_ring
   // the count drops a cycle after the slot is freed to keep the retire decode off its input. the freed
   // slot is subtracted here, so the free test is exact.
   assign buffers_used = buffers_held - (BUFFER_W + 1)'(retire_freed);
-  assign buffer_free = buffers_used != (BUFFER_W + 1)'(BUFFERS);
+  assign buffer_free  = buffers_used != (BUFFER_W + 1)'(BUFFERS);
 
   // next eligible ring after the current grant, in index order
   always_comb begin
@@ -365,7 +365,8 @@ module vgd_ring
       (3'(out_count) + pipe_count) < 3'(OUT_DEPTH);
   assign error_halt = retire_ready && !retire_drop && buffer_error[retire_ptr] && pipe_empty;
   assign error_ring = retire_ring;
-  assign retire_free = retire_ready && (retire_drop || error_halt || (stream_issue && stream_pos == retire_last));
+  assign retire_free = retire_ready && (retire_drop || error_halt ||
+      (stream_issue && stream_pos == retire_last));
   assign row_read = stream_issue;
   assign read_row = {retire_ptr, stream_offset[BEAT_W:1]};
 
