@@ -200,6 +200,29 @@ the tail, so the ring fetches once enabled. A head write sets head, tail and
 fetch pointer to the value. Clearing CTRL.enable stops new reads but lets
 descriptors already read be consumed.
 
+Synthesis
+---------
+
+Measured by ``make synth-units`` (ASAP7 slow corner, 3,000 ps clock), with the
+same figures in two runs:
+
+============================ ==================================================
+Figure                       Value
+============================ ==================================================
+worst slack, static timing   +176 ps against 3,000 ps
+worst path                   grant_ring to balance (arbitration), 29 cells
+worst path from retire_ptr   +325 ps, to retire_ptr itself, 15 cells
+cells                        47,117
+area                         12,334 um2
+flop bits                    8,261
+macros                       16 fakeregfile_64x64, 8 fakeregfile_128x64
+============================ ==================================================
+
+The path from retire_ptr was read from a path report added to the second run,
+because the unit's five reported paths all end at the balance registers. The
+slot count itself is fed only by the AR handshake and the registered free, and
+has over 2,500 ps to spare.
+
 Assertions
 ----------
 
@@ -289,4 +312,4 @@ Known limits
 * A tail written more than 2^SIZE ahead of HEAD is a driver error. The unit then
   fetches whatever the slots hold.
 * The descriptor buffer (32 x 1,024 bits) and RID free list use the RAM wrapper's
-  macro mapping. Their area and timing have not been run through synthesis.
+  macro mapping, and their macros are counted in the synthesis figures above.
