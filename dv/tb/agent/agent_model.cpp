@@ -77,30 +77,55 @@ bool Agent::remap(uint32_t pasid, uint64_t va, uint64_t new_pa) {
   return true;
 }
 
+uint64_t Agent::fresh_frame(uint64_t bytes, bool local) {
+  uint64_t& next = local ? next_local_frame_ : next_fault_frame_;
+  const uint64_t frame = (next + bytes - 1) & ~(bytes - 1);
+  next = frame + bytes;
+  return frame;
+}
+
 void Agent::unpoison(uint64_t pa, uint64_t bytes) {
   poisoned_.erase(std::remove_if(poisoned_.begin(), poisoned_.end(),
                                  [&](const Retired& r) { return overlaps(r.pa, r.bytes, pa, bytes); }),
                   poisoned_.end());
 }
 
+void Agent::arm(std::function<bool(const Vvgd_top&)> trigger, unsigned delay, std::function<void()> action) {
+  trigger_ = std::move(trigger);
+  trigger_action_ = std::move(action);
+  trigger_delay_ = delay;
+  trigger_fired_ = false;
+}
+
+void Agent::hold_translation(uint32_t pasid, uint64_t va, unsigned extra, unsigned count) {
+  const Translation t = pages_.translate(pasid, va);
+  const uint64_t bytes = t.present ? page_bytes(t.size) : 4096;
+  holds_.push_back(Hold{pasid, va & ~(bytes - 1), bytes, extra, count});
+}
+
 // invalidations
 
+unsigned Agent::invalidations_open() const {
+  unsigned open = static_cast<unsigned>(inv_queue_.size());
+  for (bool busy : inv_busy_) open += busy ? 1 : 0;
+  return open;
+}
+
 bool Agent::queue_invalidation(InvalidationRecord record, std::vector<Retired> retired) {
-  unsigned busy = static_cast<unsigned>(inv_queue_.size());
-  for (bool slot : inv_busy_) busy += slot ? 1 : 0;
-  if (busy >= 32) return false;
+  if (invalidations_open() >= 32) return false;
   record.queued = cycle;
   inv_queue_.push_back(record);
   inv_queue_retired_.push_back(std::move(retired));
   return true;
 }
 
-bool Agent::invalidate_range(uint32_t pasid, uint64_t va, unsigned size_log2) {
+bool Agent::invalidate_range(uint32_t pasid, uint64_t va, unsigned size_log2, bool pasid_valid) {
   InvalidationRecord record;
   record.kind = InvalidationKind::kRange;
-  record.pasid = pasid;
+  record.pasid_valid = pasid_valid;
+  record.pasid = pasid_valid ? pasid : 0;
   record.size_log2 = std::clamp(size_log2, 12U, 63U);
-  record.va = va & ~((1ULL << record.size_log2) - 1);
+  record.va = record.size_log2 == 63 ? 0 : va & ~((1ULL << record.size_log2) - 1);
   return queue_invalidation(record, {});
 }
 
@@ -115,17 +140,19 @@ bool Agent::invalidate_pasid(uint32_t pasid) {
 bool Agent::invalidate_all() {
   InvalidationRecord record;
   record.kind = InvalidationKind::kGlobal;
+  record.pasid_valid = false;
   record.size_log2 = 63;
   return queue_invalidation(record, {});
 }
 
 std::vector<Agent::Retired> Agent::covered_frames(const InvalidationRecord& record) const {
   std::vector<Mapping> mappings;
-  switch (record.kind) {
-    case InvalidationKind::kGlobal: mappings = pages_.all(); break;
-    case InvalidationKind::kPasid: mappings = pages_.overlapping(true, record.pasid, 0, 0); break;
-    default: mappings = pages_.overlapping(true, record.pasid, record.va, 1ULL << record.size_log2); break;
-  }
+  if (record.kind == InvalidationKind::kGlobal)
+    mappings = pages_.all();
+  else if (record.kind == InvalidationKind::kPasid || record.size_log2 >= 63)
+    mappings = pages_.overlapping(record.pasid_valid, record.pasid, 0, 0);
+  else
+    mappings = pages_.overlapping(record.pasid_valid, record.pasid, record.va, 1ULL << record.size_log2);
   std::vector<Retired> frames;
   for (const Mapping& mapping : mappings) frames.push_back(Retired{mapping.pa, mapping.bytes(), 0});
   return frames;
@@ -145,12 +172,10 @@ void Agent::random_invalidation() {
   if (percent(options_.pasid_percent)) {
     invalidate_pasid(victim.pasid);
   } else if (percent(options_.remap_percent)) {
-    const uint64_t frame = (next_fault_frame_ + victim.bytes() - 1) & ~(victim.bytes() - 1);
-    next_fault_frame_ = frame + victim.bytes();
-    remap(victim.pasid, victim.va, frame);
+    remap(victim.pasid, victim.va, fresh_frame(victim.bytes(), percent(50)));
   } else {
     const unsigned grow = static_cast<unsigned>(rng_() % 3);
-    invalidate_range(victim.pasid, victim.va, size_log2_of(victim.size) + grow);
+    invalidate_range(victim.pasid, victim.va, size_log2_of(victim.size) + grow, !percent(options_.any_pasid_percent));
   }
 }
 
@@ -168,23 +193,55 @@ void Agent::complete_invalidation(unsigned itag) {
     poisoned_.push_back(Retired{frame.pa, frame.bytes, cycle});
   }
 
-  const uint64_t latency = record.completed - record.accepted;
-  const uint64_t drain = record.drain_end > record.accepted ? record.drain_end - record.accepted : 0;
-  if (latency > options_.invalidation_bound + drain)
-    failure("invalidation itag " + std::to_string(itag) + " took " + std::to_string(latency) + " cycles, bound " +
-            std::to_string(options_.invalidation_bound) + " plus a drain of " + std::to_string(drain));
+  // a later invalidation of the same batch may wait for this one's writes
+  for (unsigned other = 0; other < 32; ++other) {
+    InvalidationRecord& later = inv_open_[other];
+    if (other != itag && inv_busy_[other] && later.accepted && later.accepted_at > record.accepted_at)
+      later.earlier_end = std::max(later.earlier_end, std::max(record.drain_end, record.earlier_end));
+  }
+  if (record.latency() > options_.invalidation_bound + record.drain())
+    failure("invalidation itag " + std::to_string(itag) + " took " + std::to_string(record.latency()) +
+            " cycles, bound " + std::to_string(options_.invalidation_bound) + " plus a drain of " +
+            std::to_string(record.drain()) + " (every write in flight at acceptance drained after " +
+            std::to_string(record.drain_any()) + ")");
 
   stats_.invalidations++;
-  stats_.invalidation_max_latency = std::max(stats_.invalidation_max_latency, latency);
+  stats_.invalidation_max_latency = std::max(stats_.invalidation_max_latency, record.latency());
+  stats_.invalidation_max_excess =
+      std::max(stats_.invalidation_max_excess, record.latency() > record.drain() ? record.latency() - record.drain() : 0);
   done_invalidations_.push_back(record);
   inv_busy_[itag] = false;
   inv_retired_[itag].clear();
   inv_covered_[itag].clear();
 }
 
+// an open invalidation past its bound with no old-translation write left to wait
+// for, and no earlier invalidation still open, fails at once
+void Agent::check_open_invalidations() {
+  for (unsigned itag = 0; itag < 32; ++itag) {
+    const InvalidationRecord& record = inv_open_[itag];
+    if (!inv_busy_[itag] || !record.accepted) continue;
+    const uint64_t age = cycle - record.accepted_at;
+    if (age <= options_.invalidation_bound + record.drain()) continue;
+    bool waiting = false;
+    for (unsigned other = 0; other < 32; ++other)
+      waiting = waiting || (inv_busy_[other] && inv_open_[other].accepted && inv_open_[other].accepted_at < record.accepted_at);
+    for (const auto& [order, write] : writes_) {
+      if (record.renewed != 0 && write.issued >= record.renewed) continue;
+      for (const Retired& frame : inv_covered_[itag])
+        waiting = waiting || overlaps(write.address, write.bytes, frame.pa, frame.bytes);
+    }
+    if (!waiting)
+      failure("invalidation itag " + std::to_string(itag) + " open " + std::to_string(age) + " cycles, bound " +
+              std::to_string(options_.invalidation_bound) + " plus a drain of " + std::to_string(record.drain()) +
+              ", with no covered write in flight");
+  }
+}
+
 // memory observer
 
 void Agent::check_write_against_retired(uint64_t address, uint64_t bytes, uint64_t at) {
+  stats_.poison_checks++;
   for (const Retired& frame : poisoned_) {
     if (at > frame.since && overlaps(address, bytes, frame.pa, frame.bytes))
       failure("write to " + hex(address) + " in cycle " + std::to_string(at) + " uses a translation invalidated in cycle " +
@@ -200,17 +257,26 @@ void Agent::write_issued(bool upstream, uint64_t address, uint64_t bytes, uint64
 
 void Agent::write_acknowledged(bool upstream, uint64_t address, uint64_t bytes, uint64_t at) {
   (void)upstream;
+  uint64_t issued = at;
   for (auto it = writes_.begin(); it != writes_.end(); ++it) {
     if (it->second.address == address && it->second.bytes == bytes) {
+      issued = it->second.issued;
       writes_.erase(it);
       break;
     }
   }
+  // a write issued after a covered frame was translated afresh may use the new translation
   for (unsigned itag = 0; itag < 32; ++itag) {
-    if (!inv_busy_[itag]) continue;
+    InvalidationRecord& record = inv_open_[itag];
+    if (!inv_busy_[itag] || !record.accepted) continue;
+    const bool before = issued < record.accepted_at ||
+                        std::find(record.offered_writes.begin(), record.offered_writes.end(), address) !=
+                            record.offered_writes.end();
+    if (before) record.any_end = std::max(record.any_end, at);
+    if (record.renewed != 0 && issued >= record.renewed) continue;
     for (const Retired& frame : inv_covered_[itag]) {
       if (overlaps(address, bytes, frame.pa, frame.bytes)) {
-        inv_open_[itag].drain_end = std::max(inv_open_[itag].drain_end, at);
+        record.drain_end = std::max(record.drain_end, at);
         break;
       }
     }
@@ -220,13 +286,40 @@ void Agent::write_acknowledged(bool upstream, uint64_t address, uint64_t bytes, 
 // page requests
 
 unsigned Agent::default_page_fault(uint32_t pasid, const std::vector<uint64_t>& vpns) {
-  if (percent(options_.prg_invalid_percent)) return 1;
-  if (percent(options_.prg_failure_percent)) return 15;
+  unsigned code = 0;
+  bool planned = false;
   for (uint64_t vpn : vpns) {
-    map(pasid, vpn << 12, next_fault_frame_, PageSize::k4K);
-    next_fault_frame_ += 0x1000;
+    const FaultPlan* plan = pages_.fault_plan(pasid, vpn << 12);
+    if (plan == nullptr) continue;
+    planned = true;
+    if (!plan->respond) return kNoResponse;
+    if (plan->code != 0) code = plan->code;
+  }
+  if (!planned) {
+    if (percent(options_.prg_invalid_percent)) return 1;
+    if (percent(options_.prg_failure_percent)) return 15;
+  }
+  if (code != 0) return code;
+  for (uint64_t vpn : vpns) {
+    const FaultPlan* plan = pages_.fault_plan(pasid, vpn << 12);
+    if (plan != nullptr) {
+      map(pasid, vpn << 12, plan->pa, PageSize::k4K, plan->read, plan->write);
+    } else {
+      map(pasid, vpn << 12, next_fault_frame_, PageSize::k4K);
+      next_fault_frame_ += 0x1000;
+    }
   }
   return 0;
+}
+
+void Agent::send_page_response(unsigned prg_index, uint32_t pasid, unsigned code) {
+  responses_.push_back(Response{prg_index, pasid, code});
+}
+
+unsigned Agent::groups_outstanding() const {
+  unsigned count = 0;
+  for (const PageGroup& group : groups_) count += group.outstanding ? 1 : 0;
+  return count;
 }
 
 // translation completions
@@ -260,6 +353,20 @@ unsigned Agent::outstanding_translations() const {
 void Agent::drive(Vvgd_top& dut) {
   random_invalidation();
 
+  if (trigger_action_) {
+    if (!trigger_fired_ && trigger_(dut)) trigger_fired_ = true;
+    if (trigger_fired_) {
+      if (trigger_delay_ == 0) {
+        auto action = std::move(trigger_action_);
+        trigger_action_ = nullptr;
+        trigger_ = nullptr;
+        action();
+      } else {
+        --trigger_delay_;
+      }
+    }
+  }
+
   treq_ready_ = percent(options_.treq_ready_percent);
   dut.ats_treq_ready = treq_ready_;
 
@@ -292,27 +399,28 @@ void Agent::drive(Vvgd_top& dut) {
   dut.ats_tcpl_read = offer_.read;
   dut.ats_tcpl_write = offer_.write;
 
-  if (!inv_valid_ && !inv_queue_.empty()) {
+  // one invalidation offered at a time, on the lowest free itag
+  if (inv_offer_ < 0 && !inv_queue_.empty()) {
     for (unsigned itag = 0; itag < 32; ++itag) {
       if (inv_busy_[itag]) continue;
-      inv_open_[itag] = inv_queue_.front();
-      inv_open_[itag].itag = itag;
+      InvalidationRecord& record = inv_open_[itag];
+      record = inv_queue_.front();
+      record.itag = itag;
+      record.offered = true;
       inv_retired_[itag] = inv_queue_retired_.front();
-      inv_covered_[itag] = covered_frames(inv_open_[itag]);
+      inv_covered_[itag] = covered_frames(record);
       inv_covered_[itag].insert(inv_covered_[itag].end(), inv_retired_[itag].begin(), inv_retired_[itag].end());
       inv_busy_[itag] = true;
       inv_queue_.pop_front();
       inv_queue_retired_.pop_front();
-      inv_valid_ = true;
+      inv_offer_ = static_cast<int>(itag);
       break;
     }
   }
-  const InvalidationRecord* offered = nullptr;
-  for (unsigned itag = 0; itag < 32 && inv_valid_; ++itag)
-    if (inv_busy_[itag] && inv_open_[itag].accepted == 0) offered = &inv_open_[itag];
-  dut.ats_inv_valid = inv_valid_ && offered != nullptr;
+  const InvalidationRecord* offered = inv_offer_ >= 0 ? &inv_open_[inv_offer_] : nullptr;
+  dut.ats_inv_valid = offered != nullptr;
   dut.ats_inv_itag = offered ? offered->itag : 0;
-  dut.ats_inv_pasid_valid = offered ? offered->kind == InvalidationKind::kRange : 0;
+  dut.ats_inv_pasid_valid = offered ? offered->kind != InvalidationKind::kGlobal && offered->pasid_valid : 0;
   dut.ats_inv_pasid = offered ? offered->pasid : 0;
   dut.ats_inv_global = offered ? offered->kind == InvalidationKind::kGlobal : 0;
   dut.ats_inv_vpn = offered ? offered->va >> 12 : 0;
@@ -335,7 +443,110 @@ void Agent::drive(Vvgd_top& dut) {
   dut.ats_prgrsp_code = static_cast<uint8_t>(prgrsp_.code);
 }
 
+void Agent::sample_invalidations(const Vvgd_top& dut) {
+  if (dut.ats_inv_valid && dut.ats_inv_ready) {
+    InvalidationRecord& record = inv_open_[inv_offer_];
+    record.accepted = true;
+    record.accepted_at = cycle;
+    if (dut.m_mem_awvalid) record.offered_writes.push_back(dut.m_mem_awaddr);
+    if (dut.m_up_awvalid && dut.m_up_awuser == 2) record.offered_writes.push_back(dut.m_up_awaddr);
+    inv_offer_ = -1;
+  }
+
+  if (dut.ats_invcpl_valid && invcpl_ready_) {
+    const uint32_t itags = dut.ats_invcpl_itags;
+    if (itags == 0) failure("invalidation completion with no itag");
+    // oldest first, so that a batch's earlier drains reach the later itags
+    std::vector<unsigned> order;
+    for (unsigned itag = 0; itag < 32; ++itag)
+      if ((itags >> itag) & 1) order.push_back(itag);
+    std::stable_sort(order.begin(), order.end(), [&](unsigned a, unsigned b) {
+      return inv_open_[a].accepted_at < inv_open_[b].accepted_at;
+    });
+    for (unsigned itag : order) {
+      if (!inv_busy_[itag] || !inv_open_[itag].accepted)
+        failure("invalidation completion for itag " + std::to_string(itag) +
+                (inv_busy_[itag] ? ", which is offered but not yet accepted" : ", which is not outstanding"));
+      else
+        complete_invalidation(itag);
+    }
+  }
+  check_open_invalidations();
+}
+
+void Agent::sample_page_requests(const Vvgd_top& dut) {
+  const unsigned credits = std::min(options_.prg_credits, 32U);
+
+  // the agent's copy of PRG_TIMEOUT releases a group a little before the DUT can
+  for (PageGroup& group : groups_) {
+    if (group.outstanding && options_.prg_timeout != 0 && cycle >= group.sent + options_.prg_timeout - 2) {
+      group.outstanding = false;
+      stats_.page_timeouts++;
+    }
+  }
+
+  if (dut.ats_prq_valid && prq_ready_) {
+    const unsigned index = dut.ats_prq_prg_index;
+    const unsigned slot = index & 31;
+    const std::string name = "page request for group " + std::to_string(index) + " (slot " + std::to_string(slot) +
+                             ", generation " + std::to_string(index >> 5) + ")";
+    if (credits == 0) failure(name + " sent with PRG_CREDITS 0");
+    if (!dut.ats_prq_last || !dut.ats_prq_read || !dut.ats_prq_write)
+      failure(name + " is not a single read-write request (last, read, write all 1)");
+    if (groups_[slot].outstanding) failure(name + " reuses a slot whose group is outstanding");
+    if (groups_outstanding() >= credits)
+      failure(name + " opened with " + std::to_string(groups_outstanding()) + " groups outstanding, credits " +
+              std::to_string(credits));
+
+    PageGroup& group = groups_[slot];
+    group.outstanding = true;
+    group.index = index;
+    group.pasid = dut.ats_prq_pasid;
+    group.sent = cycle;
+    stats_.page_requests++;
+    stats_.page_groups++;
+    stats_.max_groups_outstanding = std::max(stats_.max_groups_outstanding, groups_outstanding());
+
+    Scheduled response;
+    const unsigned jitter =
+        options_.prgrsp_latency_jitter ? static_cast<unsigned>(rng_() % (options_.prgrsp_latency_jitter + 1)) : 0;
+    response.due = cycle + options_.prgrsp_latency + jitter;
+    response.index = index;
+    response.pasid = dut.ats_prq_pasid;
+    response.vpns.push_back(dut.ats_prq_vpn);
+    scheduled_.push_back(response);
+  }
+
+  for (auto it = scheduled_.begin(); it != scheduled_.end();) {
+    if (it->due > cycle) {
+      ++it;
+      continue;
+    }
+    const unsigned code = page_fault_handler_ ? page_fault_handler_(it->pasid, it->vpns)
+                                              : default_page_fault(it->pasid, it->vpns);
+    if (code != 0) stats_.page_failures++;
+    if (code != kNoResponse) responses_.push_back(Response{it->index, it->pasid, code});
+    it = scheduled_.erase(it);
+  }
+
+  if (prgrsp_valid_ && dut.ats_prgrsp_ready) {
+    PageGroup& group = groups_[prgrsp_.prg & 31];
+    if (group.outstanding && group.index == prgrsp_.prg && group.pasid == prgrsp_.pasid)
+      group.outstanding = false;
+    else
+      stats_.stale_responses++;
+    prgrsp_valid_ = false;
+  }
+}
+
 void Agent::sample(Vvgd_top& dut) {
+  // these inputs are taken whatever the inbound path and the masters do
+  if (samples_since_reset_ >= 1) {
+    if (!dut.ats_inv_ready) failure("ats_inv_ready low out of reset");
+    if (!dut.ats_prgrsp_ready) failure("ats_prgrsp_ready low out of reset");
+  }
+  ++samples_since_reset_;
+
   // translation requests
   if (dut.ats_treq_valid && !treq_ready_) stats_.treq_stall_cycles++;
   if (dut.ats_treq_valid && treq_ready_) {
@@ -351,84 +562,36 @@ void Agent::sample(Vvgd_top& dut) {
       pending.no_write = dut.ats_treq_no_write;
       const unsigned jitter = options_.latency_jitter ? static_cast<unsigned>(rng_() % (options_.latency_jitter + 1)) : 0;
       pending.due = cycle + options_.latency + jitter;
+      for (Hold& hold : holds_) {
+        if (hold.count == 0 || hold.pasid != pending.pasid || (pending.vpn << 12) - hold.page >= hold.bytes) continue;
+        pending.due += hold.extra;
+        --hold.count;
+        break;
+      }
       pending.order = request_order_++;
       stats_.requests++;
     }
   }
 
   if (offer_.valid && dut.ats_tcpl_ready) {
+    // a completion for a covered frame starts the new translation's writes
+    if (offer_.status == TcplStatus::kSuccess && (offer_.read || offer_.write)) {
+      const uint64_t pa = offer_.ppn << 12;
+      const uint64_t bytes = page_bytes(offer_.size);
+      for (unsigned itag = 0; itag < 32; ++itag) {
+        InvalidationRecord& record = inv_open_[itag];
+        if (!inv_busy_[itag] || !record.accepted || record.renewed != 0) continue;
+        for (const Retired& frame : inv_covered_[itag])
+          if (overlaps(pa, bytes, frame.pa, frame.bytes)) record.renewed = cycle;
+      }
+    }
     pending_[offer_.id].busy = false;
     offer_.valid = false;
     stats_.completions++;
   }
 
-  // invalidations
-  if (dut.ats_inv_valid && dut.ats_inv_ready) {
-    for (unsigned itag = 0; itag < 32; ++itag) {
-      if (inv_busy_[itag] && inv_open_[itag].accepted == 0) {
-        inv_open_[itag].accepted = cycle;
-        break;
-      }
-    }
-    inv_valid_ = false;
-  }
-  if (dut.ats_invcpl_valid && invcpl_ready_) {
-    const uint32_t itags = dut.ats_invcpl_itags;
-    if (itags == 0) failure("invalidation completion with no itag");
-    for (unsigned itag = 0; itag < 32; ++itag) {
-      if (((itags >> itag) & 1) == 0) continue;
-      if (!inv_busy_[itag] || inv_open_[itag].accepted == 0)
-        failure("invalidation completion for itag " + std::to_string(itag) + ", which is not in flight");
-      else
-        complete_invalidation(itag);
-    }
-  }
-
-  // page requests
-  if (dut.ats_prq_valid && prq_ready_) {
-    const unsigned index = dut.ats_prq_prg_index;
-    PageGroup& group = groups_[index];
-    if (group.closed) {
-      failure("page request into group " + std::to_string(index) + ", which awaits its response");
-    } else {
-      if (!group.open) {
-        unsigned open = 0;
-        for (const PageGroup& other : groups_) open += other.open ? 1 : 0;
-        if (open >= options_.prg_credits)
-          failure("page-request group " + std::to_string(index) + " opened with " + std::to_string(open) +
-                  " groups in flight, credits " + std::to_string(options_.prg_credits));
-        group = PageGroup{};
-        group.open = true;
-        group.pasid = dut.ats_prq_pasid;
-        stats_.page_groups++;
-      } else if (group.pasid != dut.ats_prq_pasid) {
-        failure("page-request group " + std::to_string(index) + " mixes PASIDs");
-      }
-      group.vpns.push_back(dut.ats_prq_vpn);
-      group.read = group.read || dut.ats_prq_read;
-      group.write = group.write || dut.ats_prq_write;
-      stats_.page_requests++;
-      if (dut.ats_prq_last) {
-        group.closed = true;
-        const unsigned jitter =
-            options_.prgrsp_latency_jitter ? static_cast<unsigned>(rng_() % (options_.prgrsp_latency_jitter + 1)) : 0;
-        group.due = cycle + options_.prgrsp_latency + jitter;
-      }
-    }
-  }
-  for (unsigned index = 0; index < groups_.size(); ++index) {
-    PageGroup& group = groups_[index];
-    if (!group.closed || group.due > cycle || group.due == 0) continue;
-    group.code = page_fault_handler_ ? page_fault_handler_(group.pasid, group.vpns)
-                                     : default_page_fault(group.pasid, group.vpns);
-    if (group.code != 0) stats_.page_failures++;
-    responses_.push_back(Response{index, group.pasid, group.code});
-    group.due = 0;
-  }
-  if (prgrsp_valid_ && dut.ats_prgrsp_ready) {
-    groups_[prgrsp_.prg] = PageGroup{};
-    prgrsp_valid_ = false;
-  }
+  sample_invalidations(dut);
+  sample_page_requests(dut);
 }
 
 void Agent::reset() {
@@ -437,23 +600,29 @@ void Agent::reset() {
   inv_queue_.clear();
   inv_queue_retired_.clear();
   inv_busy_ = {};
+  inv_offer_ = -1;
   for (auto& frames : inv_retired_) frames.clear();
   for (auto& frames : inv_covered_) frames.clear();
-  inv_valid_ = false;
   writes_.clear();
   groups_ = {};
+  scheduled_.clear();
   responses_.clear();
   prgrsp_valid_ = false;
+  samples_since_reset_ = 0;
+  trigger_ = nullptr;
+  trigger_action_ = nullptr;
 }
 
 bool Agent::idle() const {
-  if (offer_.valid || prgrsp_valid_ || inv_valid_ || !inv_queue_.empty() || !responses_.empty()) return false;
+  if (offer_.valid || prgrsp_valid_ || inv_offer_ >= 0 || !inv_queue_.empty() || !responses_.empty() ||
+      !scheduled_.empty())
+    return false;
   for (const PendingTranslation& pending : pending_)
     if (pending.busy) return false;
   for (bool busy : inv_busy_)
     if (busy) return false;
   for (const PageGroup& group : groups_)
-    if (group.open) return false;
+    if (group.outstanding) return false;
   return true;
 }
 

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -30,12 +31,12 @@ struct AgentOptions {
   unsigned tcpl_valid_percent = 100;  // chance per cycle that a due completion is offered
   bool in_order = false;              // completions in request order, else any due one
 
-  // invalidations: the DUT holds ats_inv_ready low in this release, so random
-  // invalidation stays off unless a test asks for it
+  // random invalidations, off unless a test asks for them
   unsigned invalidations_per_100k_cycles = 0;
   unsigned global_percent = 2;
   unsigned pasid_percent = 10;
-  unsigned remap_percent = 50;  // a random invalidation first moves the page it covers
+  unsigned any_pasid_percent = 10;  // range invalidations with pasid_valid 0
+  unsigned remap_percent = 50;      // a random invalidation first moves the page it covers
   unsigned invcpl_ready_percent = 100;
   uint64_t invalidation_bound = 1000;
 
@@ -45,7 +46,8 @@ struct AgentOptions {
   unsigned prgrsp_latency_jitter = 0;
   unsigned prg_invalid_percent = 0;
   unsigned prg_failure_percent = 0;
-  unsigned prg_credits = 16;  // same value the test writes to PRG_CREDITS
+  unsigned prg_credits = 16;       // same value the test writes to PRG_CREDITS
+  uint32_t prg_timeout = 0x10'0000;  // same value as PRG_TIMEOUT, 0 for none
 };
 
 enum class InvalidationKind : uint8_t { kRange, kPasid, kGlobal };
@@ -53,13 +55,31 @@ enum class InvalidationKind : uint8_t { kRange, kPasid, kGlobal };
 struct InvalidationRecord {
   unsigned itag = 0;
   InvalidationKind kind = InvalidationKind::kRange;
+  bool pasid_valid = true;  // ranges only; 0 covers every PASID
   uint32_t pasid = 0;
   uint64_t va = 0;
   unsigned size_log2 = 12;
   uint64_t queued = 0;
-  uint64_t accepted = 0;   // ats_inv handshake
-  uint64_t completed = 0;  // ats_invcpl handshake carrying its itag
-  uint64_t drain_end = 0;  // last B of a covered write issued before completion
+  bool offered = false;
+  bool accepted = false;
+  uint64_t accepted_at = 0;  // ats_inv handshake
+  uint64_t completed = 0;    // ats_invcpl handshake carrying its itag
+  uint64_t renewed = 0;      // first completion for a covered frame after acceptance, 0 for none
+  // A write under the old translation goes to a covered frame and is issued
+  // before renewed; a later one may use the new translation. The bound allows
+  // for these writes and for those of invalidations still open at acceptance,
+  // whose batch this one may join.
+  uint64_t drain_end = 0;      // last B of a covered write under the old translation
+  uint64_t earlier_end = 0;    // latest drain_end of the invalidations open at acceptance
+  uint64_t any_end = 0;        // last B of any write on a master at acceptance, for reports
+  std::vector<uint64_t> offered_writes;  // AW addresses on the masters, not yet taken, at acceptance
+
+  uint64_t latency() const { return completed - accepted_at; }
+  uint64_t drain() const {
+    const uint64_t end = std::max(drain_end, earlier_end);
+    return end > accepted_at ? end - accepted_at : 0;
+  }
+  uint64_t drain_any() const { return any_end > accepted_at ? any_end - accepted_at : 0; }
 };
 
 struct AgentStats {
@@ -70,9 +90,14 @@ struct AgentStats {
   uint64_t treq_stall_cycles = 0;
   uint64_t invalidations = 0;
   uint64_t invalidation_max_latency = 0;
+  uint64_t invalidation_max_excess = 0;  // latency minus drain, worst
   uint64_t page_requests = 0;
   uint64_t page_groups = 0;
   uint64_t page_failures = 0;
+  uint64_t page_timeouts = 0;     // groups released by the agent's copy of PRG_TIMEOUT
+  uint64_t stale_responses = 0;   // responses sent for no outstanding group
+  unsigned max_groups_outstanding = 0;
+  uint64_t poison_checks = 0;     // writes checked against retired frames
 };
 
 class Agent : public ClockedModel, public WriteObserver {
@@ -96,19 +121,37 @@ class Agent : public ClockedModel, public WriteObserver {
   // moves a page to new physical memory and queues the range invalidation;
   // the old frame must see no write once that invalidation has completed
   bool remap(uint32_t pasid, uint64_t va, uint64_t new_pa);
+  // a fresh frame of the page's size, local (HBM window) or upstream
+  uint64_t fresh_frame(uint64_t bytes, bool local);
 
   // queue invalidations; false when 32 are already queued or in flight
-  bool invalidate_range(uint32_t pasid, uint64_t va, unsigned size_log2);
+  bool invalidate_range(uint32_t pasid, uint64_t va, unsigned size_log2, bool pasid_valid = true);
   bool invalidate_pasid(uint32_t pasid);
   bool invalidate_all();
   const std::vector<InvalidationRecord>& invalidations_done() const { return done_invalidations_; }
+  unsigned invalidations_open() const;
+  uint64_t poisoned_frames() const { return poisoned_.size(); }
 
-  // decides the response code of a page-request group (0, 1 or 15); the
-  // default uses the option percentages and maps the pages on success
+  // runs action in drive() delay cycles after the first cycle in which trigger
+  // holds, before this cycle's invalidation offer, so an invalidation it queues
+  // is offered in that same cycle
+  void arm(std::function<bool(const Vvgd_top&)> trigger, unsigned delay, std::function<void()> action);
+  bool armed() const { return static_cast<bool>(trigger_action_); }
+
+  // adds cycles to the next count translation completions for the page holding va
+  void hold_translation(uint32_t pasid, uint64_t va, unsigned extra, unsigned count = 1);
+
+  // decides the response code of a page-request group (0, 1 or 15, or
+  // kNoResponse); the default follows the page table's fault plans, then the
+  // option percentages, and maps the pages on success
+  static constexpr unsigned kNoResponse = 0x100;
   using PageFaultHandler = std::function<unsigned(uint32_t pasid, const std::vector<uint64_t>& vpns)>;
   void set_page_fault_handler(PageFaultHandler handler) { page_fault_handler_ = std::move(handler); }
   // frames handed out by the default handler
   void set_fault_frames(uint64_t base) { next_fault_frame_ = base; }
+  // a page response for any index, sent after the scheduled ones
+  void send_page_response(unsigned prg_index, uint32_t pasid, unsigned code);
+  unsigned groups_outstanding() const;
 
   // told of every page the agent moves, so a scoreboard can accept either frame
   void set_remap_observer(std::function<void(uint32_t pasid, uint64_t va)> observer) {
@@ -149,8 +192,8 @@ class Agent : public ClockedModel, public WriteObserver {
     bool write = false;
   };
 
-  // physical range that an invalidation retires; it turns poisoned at the
-  // completion and stays so until it is mapped again
+  // physical range that an invalidation covers or retires; a retired range
+  // turns poisoned at the completion and stays so until it is mapped again
   struct Retired {
     uint64_t pa = 0;
     uint64_t bytes = 0;
@@ -163,21 +206,33 @@ class Agent : public ClockedModel, public WriteObserver {
     uint64_t issued = 0;
   };
 
+  // a page-request group slot as the DUT uses it; index carries the generation
   struct PageGroup {
-    bool open = false;
+    bool outstanding = false;
+    unsigned index = 0;
+    uint32_t pasid = 0;
+    uint64_t sent = 0;
+  };
+
+  struct Scheduled {
+    uint64_t due = 0;
+    unsigned index = 0;
     uint32_t pasid = 0;
     std::vector<uint64_t> vpns;
-    bool read = false;
-    bool write = false;
-    bool closed = false;
-    uint64_t due = 0;
-    unsigned code = 0;
   };
 
   struct Response {
     unsigned prg = 0;
     uint32_t pasid = 0;
     unsigned code = 0;
+  };
+
+  struct Hold {
+    uint32_t pasid = 0;
+    uint64_t page = 0;
+    uint64_t bytes = 0;
+    unsigned extra = 0;
+    unsigned count = 0;
   };
 
   void failure(const std::string& what);
@@ -188,8 +243,11 @@ class Agent : public ClockedModel, public WriteObserver {
   void unpoison(uint64_t pa, uint64_t bytes);
   void random_invalidation();
   void complete_invalidation(unsigned itag);
+  void check_open_invalidations();
   void check_write_against_retired(uint64_t address, uint64_t bytes, uint64_t cycle);
   unsigned default_page_fault(uint32_t pasid, const std::vector<uint64_t>& vpns);
+  void sample_invalidations(const Vvgd_top& dut);
+  void sample_page_requests(const Vvgd_top& dut);
 
   AgentOptions options_;
   std::mt19937_64& rng_;
@@ -198,14 +256,16 @@ class Agent : public ClockedModel, public WriteObserver {
   std::function<void(const std::string&)> on_failure_;
   std::function<void(uint32_t, uint64_t)> on_remap_;
   PageFaultHandler page_fault_handler_;
-  uint64_t next_fault_frame_ = 0x40'0000'0000ULL;
+  uint64_t next_fault_frame_ = 0x00a0'0000'0000ULL;
+  uint64_t next_local_frame_ = 0x0016'0000'0000ULL;
+  uint64_t samples_since_reset_ = 0;
 
   // translation channel
   std::array<PendingTranslation, 32> pending_{};
   uint64_t request_order_ = 0;
   Offer offer_;
   bool treq_ready_ = false;
-  bool tcpl_ready_seen_ = false;
+  std::vector<Hold> holds_;
 
   // invalidation channel
   std::deque<InvalidationRecord> inv_queue_;
@@ -214,15 +274,20 @@ class Agent : public ClockedModel, public WriteObserver {
   std::array<InvalidationRecord, 32> inv_open_{};
   std::array<bool, 32> inv_busy_{};
   std::array<std::vector<Retired>, 32> inv_retired_;
+  int inv_offer_ = -1;
   std::vector<Retired> poisoned_;
   std::vector<InvalidationRecord> done_invalidations_;
-  bool inv_valid_ = false;
   bool invcpl_ready_ = false;
   std::map<uint64_t, InFlightWrite> writes_;  // keyed by issue order
   uint64_t write_order_ = 0;
+  std::function<bool(const Vvgd_top&)> trigger_;
+  std::function<void()> trigger_action_;
+  unsigned trigger_delay_ = 0;
+  bool trigger_fired_ = false;
 
   // page requests
-  std::array<PageGroup, 512> groups_{};
+  std::array<PageGroup, 32> groups_{};
+  std::vector<Scheduled> scheduled_;
   std::deque<Response> responses_;
   bool prq_ready_ = false;
   bool prgrsp_valid_ = false;

@@ -3,6 +3,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <map>
+#include <utility>
 #include <vector>
 
 namespace vgd {
@@ -49,6 +50,16 @@ struct Translation {
   uint64_t page_end() const { return page_va + page_bytes(size); }
 };
 
+// how the agent answers a page request for one 4 KiB page: with code, and on
+// success by mapping the page at pa with the given permissions
+struct FaultPlan {
+  unsigned code = 0;
+  bool respond = true;
+  uint64_t pa = 0;
+  bool read = true;
+  bool write = true;
+};
+
 class PageTable {
  public:
   // pages must not overlap; map() replaces any page that overlaps the new one
@@ -69,10 +80,18 @@ class PageTable {
   std::vector<Mapping> all() const;
   size_t size() const;
 
+  // page-request answers, kept until replaced
+  void plan_fault(uint32_t pasid, uint64_t va, const FaultPlan& plan) { plans_[{pasid, va >> 12}] = plan; }
+  const FaultPlan* fault_plan(uint32_t pasid, uint64_t va) const {
+    auto it = plans_.find({pasid, va >> 12});
+    return it == plans_.end() ? nullptr : &it->second;
+  }
+
  private:
   Mapping* find_mutable(uint32_t pasid, uint64_t va);
 
   std::map<uint32_t, std::map<uint64_t, Mapping>> tables_;
+  std::map<std::pair<uint32_t, uint64_t>, FaultPlan> plans_;
 };
 
 }  // namespace vgd
