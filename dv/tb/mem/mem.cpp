@@ -112,7 +112,7 @@ void MemModel::allow_rewrite(uint64_t address, uint64_t bytes) { rewrite_.emplac
 bool MemModel::rewrite_allowed(uint64_t address) const {
   for (auto& range : rewrite_)
     if (address >= range.first && address < range.second) return true;
-  return false;
+  return rewrite_expected && rewrite_expected(address);
 }
 
 void MemModel::inject_write_error(uint64_t address, uint64_t bytes, unsigned count) {

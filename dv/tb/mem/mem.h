@@ -108,6 +108,8 @@ class MemModel : public ClockedModel {
   // a region in which a byte may be written more than once (records, rings)
   void allow_rewrite(uint64_t address, uint64_t bytes);
   bool rewrite_allowed(uint64_t address) const;
+  // asked for bytes outside those regions, for example by a scoreboard that knows of replays
+  std::function<bool(uint64_t address)> rewrite_expected;
 
   // answer SLVERR to the next count writes or reads that touch [address, address + bytes)
   void inject_write_error(uint64_t address, uint64_t bytes, unsigned count = 1);

@@ -156,6 +156,21 @@ Port RefModel::route(uint64_t pa) const {
   return (setup_.hbm_base <= page && page < setup_.hbm_limit) ? Port::kMem : Port::kUp;
 }
 
+Translation RefModel::resolve(uint32_t pasid, uint64_t va) const {
+  const Translation t = pages_.translate(pasid, va);
+  if (t.usable_for_write() || t.status != TcplStatus::kSuccess || setup_.prg_credits == 0) return t;
+  const FaultPlan* plan = pages_.fault_plan(pasid, va);
+  if (plan == nullptr || !plan->respond || plan->code != 0 || !plan->write) return t;
+  Translation granted;
+  granted.present = true;
+  granted.read = plan->read;
+  granted.write = plan->write;
+  granted.page_va = va & ~0xfffULL;
+  granted.page_pa = plan->pa & ~0xfffULL;
+  granted.size = PageSize::k4K;
+  return granted;
+}
+
 uint8_t RefModel::validate(unsigned ring, const Descriptor& d) const {
   bool reserved_clear = (d.flags & 0xfe) == 0 && d.reserved_drive == 0 && d.reserved_nlb == 0 && (d.pasid >> 20) == 0;
   for (uint8_t byte : d.reserved_tail) reserved_clear = reserved_clear && byte == 0;
@@ -207,7 +222,7 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
     p.expected.detail = detail;
   } else {
     // completion address must translate before anything is cut
-    const Translation cpl = pages_.translate(ring_setup.pasid, d.cpl_va);
+    const Translation cpl = resolve(ring_setup.pasid, d.cpl_va);
     if (!cpl.usable_for_write()) {
       p.halt = kHaltCplFault;
       p.interrupt = true;
@@ -222,7 +237,7 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
     p.expected.status = kSuccess;
 
     while (address - d.dst_va < length) {
-      const Translation page = pages_.translate(d.pasid, address);
+      const Translation page = resolve(d.pasid, address);
       if (!page.usable_for_write()) {
         p.expected.status = kTranslationFault;
         break;
@@ -257,7 +272,9 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
   }
 
   // the record address is translated again when the record is written
-  const Translation record = pages_.translate(ring_setup.pasid, d.cpl_va);
+  // only the precheck of a valid descriptor makes a page request for the record page
+  const Translation record =
+      detail == kDetailNone ? resolve(ring_setup.pasid, d.cpl_va) : pages_.translate(ring_setup.pasid, d.cpl_va);
   if (!record.usable_for_write()) {
     p.halt = kHaltRecordFault;
     p.interrupt = true;

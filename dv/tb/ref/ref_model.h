@@ -76,6 +76,7 @@ struct BridgeSetup {
   uint64_t hbm_base = 0;   // local window, page addresses
   uint64_t hbm_limit = 0;
   bool write_path = false;
+  unsigned prg_credits = 16;  // PRG_CREDITS; 0 sends no page request
   std::array<DriveSetup, kNumDrives> drives{};
   std::array<RingSetup, kNumRings> rings{};
 };
@@ -175,6 +176,8 @@ class RefModel {
 
   uint8_t validate(unsigned ring, const Descriptor& descriptor) const;  // detail code, 0 when valid
   Port route(uint64_t pa) const;
+  // the translation a pre-translation ends with, after a page request when one is sent
+  Translation resolve(uint32_t pasid, uint64_t va) const;
   uint64_t request_bytes(const Descriptor& descriptor) const;
   uint64_t mdts_bytes(unsigned drive) const;  // 0 for no limit
   static uint64_t prp_list_address(uint64_t aperture, unsigned tag);

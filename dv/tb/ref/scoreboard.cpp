@@ -122,12 +122,15 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
   check(zero, where + "SQE reserved dwords not zero");
 
   auto bucket = unbound_.find({drive, nsid, slba});
-  if (!check(bucket != unbound_.end() && !bucket->second.empty(),
-             where + "SQE for nsid " + std::to_string(nsid) + " slba " + hex(slba) + " matches no predicted command"))
+  if (bucket == unbound_.end() || bucket->second.empty()) {
+    if (bind_replay(drive, nsid, slba, tag, generation, where)) return;
+    fail(where + "SQE for nsid " + std::to_string(nsid) + " slba " + hex(slba) + " matches no predicted command");
     return;
+  }
   const auto [id, index] = bucket->second.front();
   bucket->second.erase(bucket->second.begin());
   if (bucket->second.empty()) unbound_.erase(bucket);
+  bound_[{drive, nsid, slba}].push_back({id, index});
 
   Request& request = requests_[id];
   const Command& command = request.prediction.commands[index];
@@ -150,7 +153,58 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
   state.bound = true;
   state.tag = tag;
   state.generation = generation;
+  state.issues = 1;
   ++sq_commands_[drive];
+}
+
+// A replay is the same command again on its tag with the next generation, once
+// the first issue is done. Every byte the first issue landed was accepted, and
+// the counts restart so that the last issue must land exactly what it was given.
+bool Scoreboard::bind_replay(unsigned drive, uint32_t nsid, uint64_t slba, unsigned tag, unsigned generation,
+                             const std::string& where) {
+  auto bucket = bound_.find({drive, nsid, slba});
+  if (bucket == bound_.end()) return false;
+  for (const auto& [id, index] : bucket->second) {
+    Request& request = requests_[id];
+    CommandState& state = request.commands[index];
+    if (request.completed || state.tag != tag) continue;
+    const std::string at = where + "replay of request " + std::to_string(id) + " command " + std::to_string(index) + ": ";
+    check(state.cqe, at + "re-issued before its completion entry");
+    check(generation == ((state.generation + 1) & 63),
+          at + "generation " + std::to_string(generation) + ", want " + std::to_string((state.generation + 1) & 63));
+    const Command& command = request.prediction.commands[index];
+    for (uint64_t offset = command.request_offset; offset < command.request_offset + command.length; ++offset) {
+      if (request.landed[offset] > request.accepted[offset]) {
+        fail(at + "byte " + hex(offset) + " landed " + std::to_string(request.landed[offset]) + " times, accepted " +
+             std::to_string(request.accepted[offset]));
+        break;
+      }
+      request.landed[offset] = 0;
+      request.accepted[offset] = 0;
+    }
+    state.generation = generation;
+    state.cqe = false;
+    state.status = 0;
+    state.issues++;
+    live_[tag] = Live{id, index, generation};
+    ++sq_commands_[drive];
+    ++replays_seen_;
+    return true;
+  }
+  return false;
+}
+
+bool Scoreboard::rewrite_expected(uint64_t pa) const {
+  uint64_t within = 0;
+  const std::optional<Frame> frame = frame_of(pa, &within);
+  if (!frame) return false;
+  const Request& request = requests_[frame->request];
+  const uint64_t offset = frame->request_offset + within;
+  for (size_t i = 0; i < request.commands.size(); ++i) {
+    const Command& command = request.prediction.commands[i];
+    if (offset - command.request_offset < command.length) return request.commands[i].issues > 1;
+  }
+  return false;
 }
 
 void Scoreboard::prp_list_read(unsigned drive, uint64_t address, const uint8_t* data, unsigned bytes, uint64_t cycle) {

@@ -62,6 +62,10 @@ class Scoreboard {
   // end of test: every request ended as predicted, every byte landed, doorbells caught up
   void finish(uint64_t cycle);
 
+  // a replayed command may write bytes that its first issue already landed
+  bool rewrite_expected(uint64_t pa) const;
+  uint64_t replays_seen() const { return replays_seen_; }
+
   bool done(RequestId id) const { return requests_.at(id).completed; }
   size_t open_requests() const;
   uint64_t records_seen() const { return records_seen_; }
@@ -78,6 +82,7 @@ class Scoreboard {
     bool cqe = false;
     uint16_t status = 0;
     uint64_t cqe_order = 0;
+    unsigned issues = 0;
   };
 
   struct Request {
@@ -123,6 +128,8 @@ class Scoreboard {
   void check_record(Request& request, const Record& record, RequestId id);
   Record expected_record(const Request& request) const;
   bool command_done(const Request& request) const;
+  bool bind_replay(unsigned drive, uint32_t nsid, uint64_t slba, unsigned tag, unsigned generation,
+                   const std::string& where);
 
   RefModel& model_;
   std::function<void(const std::string&)> on_failure_;
@@ -138,6 +145,8 @@ class Scoreboard {
   std::array<std::optional<uint16_t>, kNumDrives> sq_doorbell_{};
   std::array<std::optional<uint16_t>, kNumDrives> cq_doorbell_{};
   std::map<std::tuple<unsigned, uint32_t, uint64_t>, std::vector<std::pair<RequestId, size_t>>> unbound_;
+  std::map<std::tuple<unsigned, uint32_t, uint64_t>, std::vector<std::pair<RequestId, size_t>>> bound_;
+  uint64_t replays_seen_ = 0;
   uint64_t cqe_order_ = 0;
   uint64_t records_seen_ = 0;
   uint64_t bytes_landed_ = 0;

@@ -502,6 +502,97 @@ void test_scoreboard_catches() {
   expect_true(t.caught.empty(), "DRIVE_ERROR with the CQE status is accepted");
 }
 
+// a replay re-issues the command on its tag with the next generation
+void test_scoreboard_replay() {
+  {
+    Trace t;
+    const auto id = t.board.expect(5, example_descriptor(), t.cycle);
+    const Prediction p = t.board.prediction(id);
+    t.fetch(3, p.commands[0], 300, 1);
+    t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+    t.fetch(3, p.commands[0], 300, 2);
+    t.move(p, p.commands[0], 300);
+    t.board.cqe_posted(3, static_cast<uint16_t>(2 << 10 | 300), 0, ++t.cycle);
+    t.doorbells(2, 2);
+    t.complete(p);
+    t.irq(1, 2);
+    t.board.finish(t.cycle);
+    for (const auto& what : t.caught) std::printf("  unexpected: %s\n", what.c_str());
+    expect_true(t.caught.empty(), "replayed command that lands once on its second issue passes");
+    expect_equal(t.board.replays_seen(), 1, "one replay seen");
+    expect_true(t.board.rewrite_expected(p.placements[0].pa), "replayed bytes may be written again");
+  }
+  const std::vector<std::pair<const char*, std::function<void(Trace&, const Prediction&)>>> cases = {
+      {"replay before the completion entry",
+       [](Trace& t, const Prediction& p) { t.fetch(3, p.commands[0], 300, 2); }},
+      {"replay with a generation that is not the next",
+       [](Trace& t, const Prediction& p) {
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.fetch(3, p.commands[0], 300, 5);
+       }},
+      {"record before the replay's completion entry",
+       [](Trace& t, const Prediction& p) {
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.fetch(3, p.commands[0], 300, 2);
+         t.move(p, p.commands[0], 300);
+         t.complete(p);
+       }},
+      {"replay on another tag",
+       [](Trace& t, const Prediction& p) {
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.fetch(3, p.commands[0], 301, 2);
+       }},
+  };
+  for (const auto& [name, run] : cases) {
+    Trace t;
+    const auto id = t.board.expect(5, example_descriptor(), t.cycle);
+    const Prediction p = t.board.prediction(id);
+    t.fetch(3, p.commands[0], 300, 1);
+    run(t, p);
+    expect_true(!t.caught.empty(), std::string("scoreboard catches: ") + name);
+  }
+}
+
+// an absent page is predicted from its page-request plan
+void test_page_request_prediction() {
+  BridgeSetup setup = example_setup();
+  PageTable pages;
+  pages.map(17, 0x7f2000fff000ULL, kHostFrame + 0x5000, PageSize::k4K);
+  for (uint64_t va = 0x7f2000000000ULL; va < 0x7f2000020000ULL; va += 0x1000)
+    if (va != 0x7f2000003000ULL) pages.map(17, va, kHbmBase + (va - 0x7f2000000000ULL), PageSize::k4K);
+  RefModel model(setup, pages);
+  Prediction p = model.predict(5, example_descriptor());
+  expect_equal(p.expected.status, kTranslationFault, "absent page with no plan faults");
+  expect_equal(p.commands.size(), 3, "three commands before the absent page");
+
+  FaultPlan plan;
+  plan.pa = kHostFrame + 0x9000;
+  pages.plan_fault(17, 0x7f2000003000ULL, plan);
+  p = model.predict(5, example_descriptor());
+  expect_equal(p.expected.status, kSuccess, "absent page granted by its page response");
+  expect_equal(p.placements[3].pa, kHostFrame + 0x9000, "granted page lands at the planned frame");
+  expect_true(p.placements[3].port == Port::kUp, "granted upstream frame routes to m_up");
+
+  model.setup().prg_credits = 0;
+  p = model.predict(5, example_descriptor());
+  expect_equal(p.expected.status, kTranslationFault, "PRG_CREDITS 0 sends no page request");
+  model.setup().prg_credits = 16;
+  plan.code = 15;
+  pages.plan_fault(17, 0x7f2000003000ULL, plan);
+  p = model.predict(5, example_descriptor());
+  expect_equal(p.expected.status, kTranslationFault, "Response Failure faults");
+
+  plan.code = 0;
+  pages.plan_fault(17, 0x7f2000fff000ULL, plan);
+  pages.unmap(17, 0x7f2000fff000ULL);
+  p = model.predict(5, example_descriptor());
+  expect_true(p.halt == kHaltNone && p.record_pa == kHostFrame + 0x9000, "absent record page granted");
+  Descriptor invalid = example_descriptor();
+  invalid.nsid = 0;
+  p = model.predict(5, invalid);
+  expect_equal(p.halt, kHaltRecordFault, "record of an invalid descriptor makes no page request");
+}
+
 }  // namespace
 
 int main() {
@@ -513,6 +604,8 @@ int main() {
   test_page_table();
   test_scoreboard_clean();
   test_scoreboard_catches();
+  test_scoreboard_replay();
+  test_page_request_prediction();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
