@@ -1,6 +1,7 @@
 #pragma once
 
 #include <algorithm>
+#include <cstdio>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -24,6 +25,15 @@ constexpr uint32_t kRegRejectCount = 0x005c;
 constexpr uint32_t kRegReplayCount = 0x0060;
 constexpr uint32_t kRegIrqStatusLo = 0x0040;
 constexpr uint32_t kRegIrqStatusHi = 0x0044;
+constexpr uint32_t kRegReplayLimit = 0x0028;
+constexpr uint32_t kRegPrgCredits = 0x002c;
+constexpr uint32_t kRegPrgTimeout = 0x0034;
+constexpr uint32_t kRegTimeoutCount = 0x0068;
+constexpr uint32_t kRegPrgTimeoutCount = 0x006c;
+
+constexpr uint32_t kEventReplay = 1u << 3;
+constexpr uint32_t kEventPrgTimeout = 1u << 4;
+constexpr uint32_t kEventPrgDrop = 1u << 5;
 
 inline uint32_t ring_status_reg(unsigned ring) { return 0x1000 + 0x40 * ring + 0x24; }
 inline uint32_t ring_head_reg(unsigned ring) { return 0x1000 + 0x40 * ring + 0x1c; }
@@ -144,6 +154,38 @@ inline std::vector<unsigned> post_random(Env& env, Driver& driver, Buffers& buff
                                                     static_cast<uint16_t>(i), buffers.pasid(), shape.irq)));
   }
   return ids;
+}
+
+// Pages the agent moves are reported to the scoreboard, and bytes of replayed
+// commands may be written twice in memory. Call after env.reset().
+inline void follow_invalidations(Env& env) {
+  env.agent().set_remap_observer([&env](uint32_t pasid, uint64_t va) { env.scoreboard().remapped(pasid, va); });
+  env.hbm().rewrite_expected = [&env](uint64_t pa) { return env.scoreboard().rewrite_expected(pa); };
+  env.host().rewrite_expected = [&env](uint64_t pa) { return env.scoreboard().rewrite_expected(pa); };
+}
+
+// PRG_CREDITS and PRG_TIMEOUT, told to the agent and the reference model too
+inline void set_prg_credits(Env& env, unsigned credits) {
+  env.reg_write(kRegPrgCredits, credits);
+  env.agent().options().prg_credits = credits;
+  env.ref().setup().prg_credits = credits;
+}
+
+inline void set_prg_timeout(Env& env, uint32_t cycles) {
+  env.reg_write(kRegPrgTimeout, cycles);
+  env.agent().options().prg_timeout = cycles;
+}
+
+// the worst invalidation latency of the test, on the result line
+inline void invalidation_figure(Env& env, uint64_t minimum) {
+  const Agent& agent = env.agent();
+  const uint64_t count = agent.stats().invalidations;
+  std::printf("FIGURE invalidation_latency: worst %llu cycles over %llu invalidations (bound 1,000 + drain)\n",
+              static_cast<unsigned long long>(agent.stats().invalidation_max_latency),
+              static_cast<unsigned long long>(count));
+  env.note("worst latency beyond its drain " + std::to_string(agent.stats().invalidation_max_excess) + " cycles");
+  env.check(count >= minimum, "only " + std::to_string(count) + " invalidations completed, want at least " +
+                                  std::to_string(minimum));
 }
 
 // every request has ended as predicted, with data and records checked directly too

@@ -1,0 +1,455 @@
+#include "common.h"
+
+namespace vgd {
+
+namespace {
+
+constexpr uint32_t kPasid = 17;
+constexpr uint32_t kOtherPasid = 23;
+
+struct Bench {
+  Driver driver;
+  Buffers buffers;
+  std::vector<unsigned> rings;
+
+  Bench(Env& env, std::vector<unsigned> ring_list = {0, 9, 33}, unsigned credit = 32)
+      : driver(env), buffers(driver, kPasid), rings(std::move(ring_list)) {
+    env.reset();
+    follow_invalidations(env);
+    driver.bring_up();
+    for (unsigned ring : rings) {
+      RingConfig config;
+      config.pasid = kPasid;
+      config.size_log2 = 7;
+      config.credit = credit;
+      driver.setup_ring(ring, config);
+    }
+  }
+
+  void doorbells() {
+    for (unsigned ring : rings) driver.doorbell(ring);
+  }
+};
+
+// requests end as the scoreboard predicts; data is checked there, at either
+// frame of a moved page
+void wait_all(Env& env, Bench& bench, const std::vector<unsigned>& ids, uint64_t cycles) {
+  bench.driver.wait(ids, cycles);
+  for (unsigned id : ids) bench.driver.check_record(id);
+}
+
+void wait_invalidations(Env& env, uint64_t cycles) {
+  env.run_until([&] { return env.agent().invalidations_open() == 0; }, cycles, "invalidations to complete");
+}
+
+uint64_t data_page(Env& env, uint64_t va) { return env.agent().translate(kPasid, va).page_va; }
+
+bool is_data_write(const Vvgd_top& dut, uint64_t aperture) {
+  if (!dut.s_axi_awvalid) return false;
+  const uint64_t offset = dut.s_axi_awaddr - aperture;
+  return offset < (1ULL << 27) && (offset >> 17) < kControlTagFirst;
+}
+
+// random read traffic with the agent invalidating at random
+void random_invalidation_traffic(Env& env, unsigned requests, unsigned rate, uint64_t minimum) {
+  Bench bench(env);
+  set_drive_latency(env, 300, 1500);
+  AgentOptions& agent = env.agent().options();
+  agent.latency = 30;
+  agent.latency_jitter = 60;
+  agent.invalidations_per_100k_cycles = rate;
+  agent.global_percent = 3;
+  agent.pasid_percent = 10;
+  agent.any_pasid_percent = 15;
+  agent.remap_percent = 45;
+
+  TrafficShape shape;
+  shape.rings = bench.rings;
+  shape.max_blocks = 160;
+  std::vector<unsigned> ids;
+  while (ids.size() < requests) {
+    auto more = post_random(env, bench.driver, bench.buffers, std::min<unsigned>(requests - ids.size(), 12), shape);
+    ids.insert(ids.end(), more.begin(), more.end());
+    bench.doorbells();
+    env.run_until([&] { return env.scoreboard().open_requests() < 40; }, 400'000, "open requests below 40");
+  }
+  wait_all(env, bench, ids, 2'000'000);
+  agent.invalidations_per_100k_cycles = 0;
+  wait_invalidations(env, 50'000);
+  invalidation_figure(env, minimum);
+  env.check(env.agent().poisoned_frames() > 0, "no moved page was retired, so the poison check never armed");
+}
+
+}  // namespace
+
+// the latency target under random traffic with ranges, whole-PASID, global and moved pages
+VGD_TEST(inv_latency_random) { random_invalidation_traffic(env, 90, 400, 40); }
+
+// pages of commands in flight are moved; no write reaches an old frame after its completion
+VGD_TEST(inv_remap_in_flight) {
+  Bench bench(env, {4});
+  set_drive_latency(env, 800, 800);
+  env.agent().options().latency = 40;
+  std::vector<unsigned> ids;
+  std::vector<uint64_t> destinations;
+  for (unsigned i = 0; i < 24; ++i) {
+    const PageSize size = static_cast<PageSize>(i % 3);
+    const bool host = i % 4 == 3;
+    const uint64_t dst = bench.buffers.destination(32 * 1024, size, host, 512 * (i % 8));
+    destinations.push_back(dst);
+    ids.push_back(bench.driver.post(4, read_descriptor(i % 8, 1, 0x1000 * i, 63, dst, bench.buffers.completion(),
+                                                       static_cast<uint16_t>(i), kPasid)));
+  }
+  bench.driver.doorbell(4);
+
+  // every destination page moves once, while its commands are in flight
+  unsigned moved = 0;
+  while (moved < destinations.size()) {
+    env.step(100 + random_below(env, 200));
+    const uint64_t va = destinations[moved] + 4096 * random_below(env, 8);
+    const Translation t = env.agent().translate(kPasid, va);
+    if (env.agent().remap(kPasid, t.page_va, env.agent().fresh_frame(page_bytes(t.size), random_below(env, 2))))
+      ++moved;
+  }
+  wait_all(env, bench, ids, 1'000'000);
+  wait_invalidations(env, 50'000);
+  invalidation_figure(env, destinations.size());
+  env.check(env.agent().stats().poison_checks > 0, "no write was checked against the retired frames");
+}
+
+// 32 invalidations at once: 31 single pages and one sweep, then 32 single pages (96 probes)
+VGD_TEST(inv_32_in_flight) {
+  Bench bench(env, {2});
+  set_drive_latency(env, 200, 400);
+  env.agent().options().latency = 30;
+  std::vector<unsigned> ids;
+  std::vector<uint64_t> pages;
+  for (unsigned i = 0; i < 16; ++i) {
+    const uint64_t dst = bench.buffers.destination(16 * 1024, PageSize::k4K, i % 2);
+    for (unsigned p = 0; p < 4; ++p) pages.push_back(dst + 4096 * p);
+    ids.push_back(bench.driver.post(2, read_descriptor(i % 8, 1, 0x100 * i, 31, dst, bench.buffers.completion(),
+                                                       static_cast<uint16_t>(i), kPasid)));
+  }
+  bench.driver.doorbell(2);
+  env.run_until([&] { return env.link().payload_bytes > 0; }, 100'000, "first data");
+
+  for (unsigned i = 0; i < 31; ++i) env.check(env.agent().invalidate_range(kPasid, pages[i], 12), "queue full");
+  env.check(env.agent().invalidate_range(kPasid, pages[40], 16), "queue full");
+  env.run_until([&] { return env.agent().invalidations_open() == 0; }, 20'000, "first 32 invalidations");
+  for (unsigned i = 0; i < 32; ++i) {
+    const uint64_t page = pages[(i * 7) % pages.size()];
+    const Translation t = env.agent().translate(kPasid, page);
+    bool queued = i % 2 ? env.agent().remap(kPasid, page, env.agent().fresh_frame(4096, true))
+                        : env.agent().invalidate_range(kPasid, t.page_va, 12);
+    env.check(queued, "queue full");
+  }
+  wait_invalidations(env, 20'000);
+  wait_all(env, bench, ids, 400'000);
+  invalidation_figure(env, 64);
+}
+
+// a targeted invalidation of a burst's page 0 to 20 cycles after the burst's AW
+VGD_TEST(inv_hit_pipeline_sweep) {
+  Bench bench(env, {6});
+  set_drive_latency(env, 150, 0);
+  for (unsigned d = 0; d < 8; ++d) {
+    env.drive(d).config().random_split = false;
+    env.drive(d).config().reorder = false;
+  }
+  env.agent().options().latency = 20;
+  const uint64_t aperture = bench.driver.config().aperture;
+  for (unsigned offset = 0; offset <= 20; ++offset) {
+    const uint64_t dst = bench.buffers.destination(4096, PageSize::k4K, offset % 3 == 2);
+    unsigned id = bench.driver.submit(
+        6, read_descriptor(offset % 8, 1, 0x10 * offset, 7, dst, bench.buffers.completion(), offset, kPasid));
+    Agent& agent = env.agent();
+    agent.arm([aperture](const Vvgd_top& dut) { return is_data_write(dut, aperture); }, offset,
+              [&agent, dst] { agent.remap(kPasid, dst, agent.fresh_frame(4096, (dst & 0x1000) != 0)); });
+    bench.driver.wait({id}, 100'000);
+    env.check(!agent.armed(), "offset " + std::to_string(offset) + ": the invalidation never fired");
+    wait_invalidations(env, 5'000);
+    bench.driver.check_record(id);
+  }
+  invalidation_figure(env, 21);
+}
+
+// the completion-record page moves while the request's commands are in flight
+VGD_TEST(inv_record_page) {
+  Bench bench(env, {3});
+  set_drive_latency(env, 1500, 500);
+  std::vector<unsigned> ids;
+  std::vector<uint64_t> records;
+  for (unsigned i = 0; i < 4; ++i) {
+    const uint64_t dst = bench.buffers.destination(64 * 1024, PageSize::k4K, false);
+    const uint64_t cpl = bench.buffers.destination(4096, PageSize::k4K, i % 2) + 16 * i;
+    records.push_back(cpl);
+    ids.push_back(bench.driver.post(3, read_descriptor(i, 1, 0x2000 * i, 127, dst, cpl, 40 + i, kPasid, true)));
+  }
+  bench.driver.doorbell(3);
+  env.run_until([&] { return env.link().payload_bytes > 0; }, 100'000, "first data");
+
+  std::vector<uint64_t> old_frames;
+  for (uint64_t cpl : records) {
+    old_frames.push_back(env.agent().translate(kPasid, cpl).physical(cpl));
+    env.check(env.agent().remap(kPasid, cpl, env.agent().fresh_frame(4096, (cpl & 0x10) != 0)), "queue full");
+  }
+  wait_invalidations(env, 20'000);
+  for (unsigned id : ids) env.check(!env.scoreboard().done(id), "request ended before its record page moved");
+  wait_all(env, bench, ids, 400'000);
+  for (size_t i = 0; i < records.size(); ++i) {
+    const uint64_t fresh = env.agent().translate(kPasid, records[i]).physical(records[i]);
+    MemModel& now = bench.driver.local(fresh) ? env.hbm() : env.host();
+    MemModel& before = bench.driver.local(old_frames[i]) ? env.hbm() : env.host();
+    env.check(now.store().write_count(fresh) == 1, "record " + std::to_string(i) + " is not at its new address");
+    env.check(before.store().write_count(old_frames[i]) == 0, "record " + std::to_string(i) + " went to the old frame");
+  }
+  invalidation_figure(env, records.size());
+}
+
+// a refill answered in the cycles around a probe and a sweep of its page
+VGD_TEST(inv_refill_race) {
+  Bench bench(env, {7});
+  set_drive_latency(env, 1500, 0);
+  constexpr unsigned kLatency = 120;
+  env.agent().options().latency = kLatency;
+  env.agent().options().latency_jitter = 0;
+  std::vector<unsigned> ids;
+  for (unsigned offset = 0; offset < 12; ++offset) {
+    bench.buffers.align(1 << 16);
+    const uint64_t dst = bench.buffers.destination(4096, PageSize::k4K, false);
+    const uint64_t vpn = dst >> 12;
+    unsigned id = bench.driver.submit(
+        7, read_descriptor(offset % 8, 1, 0x40 * offset, 7, dst, bench.buffers.completion(), offset, kPasid));
+    ids.push_back(id);
+    Agent& agent = env.agent();
+    // the completion is offered kLatency cycles after the request; the probe and
+    // the sweep land from 6 cycles before it to 5 after
+    agent.arm([vpn](const Vvgd_top& dut) { return dut.ats_treq_valid && dut.ats_treq_vpn == vpn; },
+              kLatency - 6 + offset, [&agent, dst] {
+                agent.remap(kPasid, dst, agent.fresh_frame(4096, true));
+                agent.invalidate_range(kPasid, dst & ~0xffffULL, 16);
+              });
+    bench.driver.wait({id}, 100'000);
+    env.check(!agent.armed(), "offset " + std::to_string(offset) + ": the invalidations never fired");
+    wait_invalidations(env, 5'000);
+    bench.driver.check_record(id);
+  }
+  invalidation_figure(env, 24);
+}
+
+// back-to-back small invalidations while data writes wait 3,000 cycles for their B
+VGD_TEST(inv_long_b_latency) {
+  Bench bench(env, {1});
+  set_drive_latency(env, 200, 200);
+  MemConfig& mem = env.hbm().config();
+  mem.write_latency = 3000;
+  mem.latency_jitter = 0;
+  mem.max_writes = 256;
+  std::vector<unsigned> ids;
+  std::vector<uint64_t> idle_pages;
+  for (unsigned i = 0; i < 12; ++i) {
+    const uint64_t dst = bench.buffers.destination(16 * 1024, PageSize::k4K, false);
+    ids.push_back(bench.driver.post(1, read_descriptor(i % 8, 1, 0x300 * i, 31, dst, bench.buffers.completion(true),
+                                                       static_cast<uint16_t>(i), kPasid)));
+    idle_pages.push_back(bench.buffers.destination(4096, PageSize::k4K, false));
+  }
+  bench.driver.doorbell(1);
+  env.run_until([&] { return env.hbm().write_bursts > 20; }, 100'000, "data writes in flight");
+  for (unsigned round = 0; round < 3; ++round) {
+    for (unsigned i = 0; i < 6; ++i) {
+      const uint64_t page = idle_pages[(round * 6 + i) % idle_pages.size()];
+      env.check(env.agent().remap(kPasid, page, env.agent().fresh_frame(4096, true)), "queue full");
+      env.step(40 + random_below(env, 40));
+    }
+    env.step(1000);
+  }
+  wait_invalidations(env, 50'000);
+  wait_all(env, bench, ids, 400'000);
+  invalidation_figure(env, 18);
+}
+
+// one translation held past the staging limit after an invalidation of its page
+VGD_TEST(inv_staging_timeout) {
+  Bench bench(env, {5});
+  set_drive_latency(env, 400, 0);
+  env.agent().options().latency = 20;
+  env.agent().options().latency_jitter = 0;
+  const uint64_t dst = bench.buffers.destination(8192, PageSize::k4K, false);
+  unsigned id = bench.driver.post(5, read_descriptor(2, 1, 0x900, 15, dst, bench.buffers.completion(), 1, kPasid));
+  env.hbm().allow_rewrite(env.agent().translate(kPasid, dst).page_pa, 8192);
+  bench.driver.doorbell(5);
+  // once the command is on its way, its page is invalidated and its next translation held 600 cycles
+  env.run_until([&] { return env.drive(2).commands_fetched > 0; }, 100'000, "command fetched");
+  env.agent().hold_translation(kPasid, dst, 600);
+  env.check(env.agent().invalidate_range(kPasid, dst, 12), "queue full");
+  wait_invalidations(env, 5'000);
+  bench.driver.wait({id}, 200'000);
+  bench.driver.check_record(id);
+  env.check(env.reg_read(kRegReplayCount) >= 1, "REPLAY_COUNT did not count the discarded write");
+  env.check(env.reg_read(kRegEventStatus) & kEventReplay, "EVENT_STATUS[3] not set");
+  env.check(env.scoreboard().replays_seen() >= 1, "the command was not issued again");
+}
+
+// a completion entry arrives while its command's data still waits in staging
+VGD_TEST(inv_cqe_while_staged) {
+  Bench bench(env, {5});
+  set_drive_latency(env, 400, 0);
+  for (unsigned d = 0; d < 8; ++d) env.drive(d).config().random_split = false;
+  env.agent().options().latency = 20;
+  env.agent().options().latency_jitter = 0;
+  const uint64_t dst = bench.buffers.destination(4096, PageSize::k4K, false);
+  unsigned id = bench.driver.post(5, read_descriptor(3, 1, 0xa00, 7, dst, bench.buffers.completion(), 2, kPasid));
+  bench.driver.doorbell(5);
+  env.run_until([&] { return env.drive(3).commands_fetched > 0; }, 100'000, "command fetched");
+  // the page is invalidated shortly before the data comes, and its next
+  // translation takes 250 cycles, under the staging limit
+  env.step(250);
+  env.agent().hold_translation(kPasid, dst, 230);
+  env.check(env.agent().invalidate_range(kPasid, dst, 12), "queue full");
+  uint64_t cqe_cycle = 0;
+  uint64_t last_data = 0;
+  env.drive(3).on_cqe = [&, previous = env.drive(3).on_cqe](const Cqe& cqe) {
+    previous(cqe);
+    cqe_cycle = env.cycle();
+  };
+  env.hbm().on_write_ack = [&, previous = env.hbm().on_write_ack](const MemWrite& write) {
+    previous(write);
+    if (write.address >> 12 == env.agent().translate(kPasid, dst).page_pa >> 12) last_data = env.cycle();
+  };
+  bench.driver.wait({id}, 100'000);
+  bench.driver.check_data(id);
+  bench.driver.check_record(id);
+  env.check(cqe_cycle != 0 && last_data > cqe_cycle,
+            "the data did not wait in staging past the completion entry (cqe " + std::to_string(cqe_cycle) +
+                ", last data B " + std::to_string(last_data) + ")");
+}
+
+// invalidation and translation ports keep moving while m_mem refuses writes and s_axi stalls
+VGD_TEST(inv_progress_stalled) {
+  Bench bench(env, {8});
+  set_drive_latency(env, 100, 100);
+  constexpr unsigned kStall = 6000;
+  std::vector<unsigned> ids;
+  for (unsigned i = 0; i < 16; ++i) {
+    const uint64_t dst = bench.buffers.destination(32 * 1024, PageSize::k4K, false);
+    ids.push_back(bench.driver.post(8, read_descriptor(i % 8, 1, 0x500 * i, 63, dst, bench.buffers.completion(true),
+                                                       static_cast<uint16_t>(i), kPasid)));
+  }
+  std::vector<uint64_t> idle;
+  for (unsigned i = 0; i < 32; ++i) idle.push_back(bench.buffers.destination(4096, PageSize::k4K, i % 2));
+  bench.driver.doorbell(8);
+  env.run_until([&] { return env.hbm().write_bursts > 4; }, 100'000, "first data");
+
+  env.hbm().config().aw_stall = 1.0;
+  env.step(1500);
+  const uint64_t stalled_at = env.cycle();
+  const uint64_t accepted_before = env.link().payload_bytes;
+  for (uint64_t page : idle) env.check(env.agent().remap(kPasid, page, env.agent().fresh_frame(4096, true)), "full");
+  env.run_until([&] { return env.agent().invalidations_open() == 0 || env.cycle() > stalled_at + kStall - 500; },
+                kStall, "invalidations during the stall");
+  env.check(env.link().payload_bytes - accepted_before < 64 * 1024, "s_axi kept accepting, the stall did not bite");
+  env.note(std::to_string(env.agent().stats().invalidations) + " invalidations completed while m_mem refused writes");
+  env.hbm().config().aw_stall = 0.0;
+  wait_invalidations(env, 20'000);
+  wait_all(env, bench, ids, 400'000);
+  invalidation_figure(env, 32);
+}
+
+// reset with invalidations outstanding, then one offered in the first cycle after reset
+VGD_TEST(inv_reset_outstanding) {
+  Bench bench(env, {1, 20});
+  set_drive_latency(env, 200, 600);
+  env.agent().options().invalidations_per_100k_cycles = 2000;
+  TrafficShape shape;
+  shape.rings = bench.rings;
+  shape.max_blocks = 128;
+  auto abandoned = post_random(env, bench.driver, bench.buffers, 40, shape);
+  bench.doorbells();
+  env.run_until([&] { return env.agent().invalidations_open() > 0 && env.cycle() > 3000; }, 100'000,
+                "traffic with invalidations outstanding");
+  env.agent().options().invalidations_per_100k_cycles = 0;
+  env.note("reset with " + std::to_string(env.agent().invalidations_open()) + " invalidations open");
+
+  env.assert_reset();
+  env.step(16 + random_below(env, 8));
+  env.release_reset();
+  env.check(env.agent().invalidate_pasid(kPasid), "queue full");
+  const uint64_t released = env.cycle();
+  const size_t done_before = env.agent().invalidations_done().size();
+  env.run_until([&] { return env.agent().invalidations_done().size() > done_before; }, 2'000,
+                "invalidation after reset");
+  const InvalidationRecord& first = env.agent().invalidations_done().back();
+  env.check(first.accepted_at <= released + 1, "invalidation offered in the first cycle after reset accepted in cycle " +
+                                                   std::to_string(first.accepted_at) + ", reset ended in cycle " +
+                                                   std::to_string(released));
+
+  env.restart_scoreboard();
+  follow_invalidations(env);
+  Driver again(env);
+  again.bring_up();
+  for (unsigned ring : {1u, 20u}) {
+    RingConfig config;
+    config.pasid = kPasid;
+    config.size_log2 = 7;
+    again.setup_ring(ring, config);
+  }
+  Buffers second(again, kPasid, 1);
+  env.agent().options().invalidations_per_100k_cycles = 300;
+  auto ids = post_random(env, again, second, 40, shape);
+  for (unsigned ring : {1u, 20u}) again.doorbell(ring);
+  again.wait(ids, 1'000'000);
+  for (unsigned id : ids) again.check_record(id);
+  env.agent().options().invalidations_per_100k_cycles = 0;
+  wait_invalidations(env, 20'000);
+  invalidation_figure(env, 2);
+}
+
+// throughput_cold with one page in sixteen invalidated while its command is in flight
+VGD_TEST(throughput_invalidate) {
+  Bench bench(env, {0, 1, 2, 3, 4, 5, 6, 7}, 512);
+  constexpr double kClockHz = 333e6;
+  constexpr unsigned kWindow = 30'000;
+  constexpr unsigned kLatency = 33'300;
+  for (unsigned d = 0; d < 8; ++d) {
+    DriveConfig& drive = env.drive(d).config();
+    drive.random_split = false;
+    drive.reorder = false;
+    drive.fetch_batch = 8;
+  }
+  env.agent().options().latency = 267;
+  env.agent().options().latency_jitter = 0;
+  set_drive_latency(env, kLatency, 0);
+  env.link().bytes_per_cycle = 84.5;
+
+  std::vector<uint64_t> buffers;
+  for (unsigned b = 0; b < 48; ++b) buffers.push_back(bench.buffers.destination(128 * 1024, PageSize::k4K, false));
+  std::vector<unsigned> ids;
+  for (unsigned b = 0; b < buffers.size(); ++b)
+    ids.push_back(bench.driver.post(b % 8, read_descriptor(b % 8, 1, 0x100000 * b, 255, buffers[b],
+                                                           bench.buffers.completion(), static_cast<uint16_t>(b), kPasid)));
+  bench.doorbells();
+  Link& link = env.link();
+  env.run_until([&] { return link.payload_bytes > 0; }, kLatency + 20'000, "first data");
+  env.step(4'000);
+
+  // one page in sixteen moves while data streams; the agent queues at most 32
+  const uint64_t start = env.cycle();
+  const uint64_t bytes0 = link.payload_bytes;
+  unsigned page = 15;
+  while (env.cycle() < start + kWindow) {
+    env.step(60);
+    const uint64_t va = buffers[(page / 32) % buffers.size()] + 4096 * (page % 32);
+    if (env.agent().invalidations_open() < 32 &&
+        env.agent().remap(kPasid, va, env.agent().fresh_frame(4096, true)))
+      page += 16;
+  }
+  const double gbps = static_cast<double>(link.payload_bytes - bytes0) / kWindow * kClockHz / 1e9;
+  wait_all(env, bench, ids, 600'000);
+  wait_invalidations(env, 50'000);
+  std::printf("FIGURE throughput_invalidate: %.2f GB/s, %llu replays (%llu pages moved in a %u-cycle window)\n", gbps,
+              static_cast<unsigned long long>(env.scoreboard().replays_seen()),
+              static_cast<unsigned long long>(env.agent().stats().invalidations), kWindow);
+  env.check(env.agent().stats().invalidations >= 100, "too few pages moved in the window");
+}
+
+}  // namespace vgd
