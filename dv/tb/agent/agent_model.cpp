@@ -97,10 +97,10 @@ void Agent::arm(std::function<bool(const Vvgd_top&)> trigger, unsigned delay, st
   trigger_fired_ = false;
 }
 
-void Agent::hold_translation(uint32_t pasid, uint64_t va, unsigned extra, unsigned count) {
+void Agent::hold_translation(uint32_t pasid, uint64_t va, unsigned extra, unsigned count, uint64_t not_before) {
   const Translation t = pages_.translate(pasid, va);
   const uint64_t bytes = t.present ? page_bytes(t.size) : 4096;
-  holds_.push_back(Hold{pasid, va & ~(bytes - 1), bytes, extra, count});
+  holds_.push_back(Hold{pasid, va & ~(bytes - 1), bytes, extra, count, not_before});
 }
 
 // invalidations
@@ -564,7 +564,7 @@ void Agent::sample(Vvgd_top& dut) {
       pending.due = cycle + options_.latency + jitter;
       for (Hold& hold : holds_) {
         if (hold.count == 0 || hold.pasid != pending.pasid || (pending.vpn << 12) - hold.page >= hold.bytes) continue;
-        pending.due += hold.extra;
+        pending.due = std::max(pending.due + hold.extra, hold.not_before);
         --hold.count;
         break;
       }

@@ -138,8 +138,9 @@ class Agent : public ClockedModel, public WriteObserver {
   void arm(std::function<bool(const Vvgd_top&)> trigger, unsigned delay, std::function<void()> action);
   bool armed() const { return static_cast<bool>(trigger_action_); }
 
-  // adds cycles to the next count translation completions for the page holding va
-  void hold_translation(uint32_t pasid, uint64_t va, unsigned extra, unsigned count = 1);
+  // delays the next count translation completions for the page holding va by
+  // extra cycles, and until cycle not_before at the earliest
+  void hold_translation(uint32_t pasid, uint64_t va, unsigned extra, unsigned count = 1, uint64_t not_before = 0);
 
   // decides the response code of a page-request group (0, 1 or 15, or
   // kNoResponse); the default follows the page table's fault plans, then the
@@ -233,6 +234,7 @@ class Agent : public ClockedModel, public WriteObserver {
     uint64_t bytes = 0;
     unsigned extra = 0;
     unsigned count = 0;
+    uint64_t not_before = 0;
   };
 
   void failure(const std::string& what);

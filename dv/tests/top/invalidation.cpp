@@ -42,17 +42,22 @@ void wait_invalidations(Env& env, uint64_t cycles) {
   env.run_until([&] { return env.agent().invalidations_open() == 0; }, cycles, "invalidations to complete");
 }
 
-uint64_t data_page(Env& env, uint64_t va) { return env.agent().translate(kPasid, va).page_va; }
-
 bool is_data_write(const Vvgd_top& dut, uint64_t aperture) {
   if (!dut.s_axi_awvalid) return false;
   const uint64_t offset = dut.s_axi_awaddr - aperture;
-  return offset < (1ULL << 27) && (offset >> 17) < kControlTagFirst;
+  // control tags carry data in the lower half of their window
+  return offset < (1ULL << 27) && ((offset >> 17) < kControlTagFirst || (offset & (kWindowBytes - 1)) < kWindowBytes / 2);
 }
 
-// random read traffic with the agent invalidating at random
+// random read traffic in two PASIDs with the agent invalidating at random
 void random_invalidation_traffic(Env& env, unsigned requests, unsigned rate, uint64_t minimum) {
-  Bench bench(env);
+  Bench bench(env, {0, 9});
+  RingConfig other_ring;
+  other_ring.pasid = kOtherPasid;
+  other_ring.size_log2 = 7;
+  other_ring.credit = 32;
+  bench.driver.setup_ring(33, other_ring);
+  Buffers other(bench.driver, kOtherPasid, 1);
   set_drive_latency(env, 300, 1500);
   AgentOptions& agent = env.agent().options();
   agent.latency = 30;
@@ -66,11 +71,16 @@ void random_invalidation_traffic(Env& env, unsigned requests, unsigned rate, uin
   TrafficShape shape;
   shape.rings = bench.rings;
   shape.max_blocks = 160;
+  TrafficShape other_shape = shape;
+  other_shape.rings = {33};
   std::vector<unsigned> ids;
   while (ids.size() < requests) {
-    auto more = post_random(env, bench.driver, bench.buffers, std::min<unsigned>(requests - ids.size(), 12), shape);
+    const bool second = random_below(env, 3) == 0;
+    auto more = post_random(env, bench.driver, second ? other : bench.buffers,
+                            std::min<unsigned>(requests - ids.size(), 12), second ? other_shape : shape);
     ids.insert(ids.end(), more.begin(), more.end());
     bench.doorbells();
+    bench.driver.doorbell(33);
     env.run_until([&] { return env.scoreboard().open_requests() < 40; }, 400'000, "open requests below 40");
   }
   wait_all(env, bench, ids, 2'000'000);
@@ -268,23 +278,32 @@ VGD_TEST(inv_long_b_latency) {
   invalidation_figure(env, 18);
 }
 
-// one translation held past the staging limit after an invalidation of its page
-VGD_TEST(inv_staging_timeout) {
-  Bench bench(env, {5});
-  set_drive_latency(env, 400, 0);
+// The drive writes 1,100 cycles after it fetches the command. The page is
+// invalidated at the fetch, so its entry is cleared before the data comes, and
+// every translation of the page is held until hold cycles after the data starts.
+uint64_t stage_first_data(Env& env, Bench& bench, unsigned ring, unsigned drive, uint64_t dst, unsigned hold) {
+  constexpr unsigned kDriveLatency = 1100;
+  set_drive_latency(env, kDriveLatency, 0);
+  for (unsigned d = 0; d < 8; ++d) env.drive(d).config().random_split = false;
   env.agent().options().latency = 20;
   env.agent().options().latency_jitter = 0;
+  bench.driver.doorbell(ring);
+  env.run_until([&] { return env.drive(drive).commands_fetched > 0; }, 100'000, "command fetched");
+  env.agent().hold_translation(kPasid, dst, 0, 4, env.cycle() + kDriveLatency + hold);
+  env.check(env.agent().invalidate_range(kPasid, dst, 12), "queue full");
+  return env.cycle();
+}
+
+// one page's translation held past the staging limit after an invalidation
+VGD_TEST(inv_staging_timeout) {
+  Bench bench(env, {5});
   const uint64_t dst = bench.buffers.destination(8192, PageSize::k4K, false);
   unsigned id = bench.driver.post(5, read_descriptor(2, 1, 0x900, 15, dst, bench.buffers.completion(), 1, kPasid));
-  env.hbm().allow_rewrite(env.agent().translate(kPasid, dst).page_pa, 8192);
-  bench.driver.doorbell(5);
-  // once the command is on its way, its page is invalidated and its next translation held 600 cycles
-  env.run_until([&] { return env.drive(2).commands_fetched > 0; }, 100'000, "command fetched");
-  env.agent().hold_translation(kPasid, dst, 600);
-  env.check(env.agent().invalidate_range(kPasid, dst, 12), "queue full");
+  stage_first_data(env, bench, 5, 2, dst, 600);
   wait_invalidations(env, 5'000);
   bench.driver.wait({id}, 200'000);
   bench.driver.check_record(id);
+  bench.driver.check_data(id, false);
   env.check(env.reg_read(kRegReplayCount) >= 1, "REPLAY_COUNT did not count the discarded write");
   env.check(env.reg_read(kRegEventStatus) & kEventReplay, "EVENT_STATUS[3] not set");
   env.check(env.scoreboard().replays_seen() >= 1, "the command was not issued again");
@@ -293,19 +312,9 @@ VGD_TEST(inv_staging_timeout) {
 // a completion entry arrives while its command's data still waits in staging
 VGD_TEST(inv_cqe_while_staged) {
   Bench bench(env, {5});
-  set_drive_latency(env, 400, 0);
-  for (unsigned d = 0; d < 8; ++d) env.drive(d).config().random_split = false;
-  env.agent().options().latency = 20;
-  env.agent().options().latency_jitter = 0;
   const uint64_t dst = bench.buffers.destination(4096, PageSize::k4K, false);
+  const uint64_t frame = env.agent().translate(kPasid, dst).page_pa;
   unsigned id = bench.driver.post(5, read_descriptor(3, 1, 0xa00, 7, dst, bench.buffers.completion(), 2, kPasid));
-  bench.driver.doorbell(5);
-  env.run_until([&] { return env.drive(3).commands_fetched > 0; }, 100'000, "command fetched");
-  // the page is invalidated shortly before the data comes, and its next
-  // translation takes 250 cycles, under the staging limit
-  env.step(250);
-  env.agent().hold_translation(kPasid, dst, 230);
-  env.check(env.agent().invalidate_range(kPasid, dst, 12), "queue full");
   uint64_t cqe_cycle = 0;
   uint64_t last_data = 0;
   env.drive(3).on_cqe = [&, previous = env.drive(3).on_cqe](const Cqe& cqe) {
@@ -314,14 +323,16 @@ VGD_TEST(inv_cqe_while_staged) {
   };
   env.hbm().on_write_ack = [&, previous = env.hbm().on_write_ack](const MemWrite& write) {
     previous(write);
-    if (write.address >> 12 == env.agent().translate(kPasid, dst).page_pa >> 12) last_data = env.cycle();
+    if (write.address >> 12 == frame >> 12) last_data = env.cycle();
   };
+  stage_first_data(env, bench, 5, 3, dst, 150);
   bench.driver.wait({id}, 100'000);
   bench.driver.check_data(id);
   bench.driver.check_record(id);
+  env.check(env.reg_read(kRegReplayCount) == 0, "data waiting under the staging limit was discarded");
   env.check(cqe_cycle != 0 && last_data > cqe_cycle,
-            "the data did not wait in staging past the completion entry (cqe " + std::to_string(cqe_cycle) +
-                ", last data B " + std::to_string(last_data) + ")");
+            "the data did not wait in staging past the completion entry (entry in cycle " + std::to_string(cqe_cycle) +
+                ", last data B in cycle " + std::to_string(last_data) + ")");
 }
 
 // invalidation and translation ports keep moving while m_mem refuses writes and s_axi stalls
@@ -343,12 +354,26 @@ VGD_TEST(inv_progress_stalled) {
   env.hbm().config().aw_stall = 1.0;
   env.step(1500);
   const uint64_t stalled_at = env.cycle();
-  const uint64_t accepted_before = env.link().payload_bytes;
+  const uint64_t blocked_before = env.link().w_blocked_cycles + env.link().aw_blocked_cycles;
+  const uint64_t translations_before = env.agent().stats().completions;
   for (uint64_t page : idle) env.check(env.agent().remap(kPasid, page, env.agent().fresh_frame(4096, true)), "full");
+  // requests to host memory need translations while the inbound port is stalled
+  std::vector<unsigned> late;
+  for (unsigned i = 0; i < 4; ++i) {
+    const uint64_t dst = bench.buffers.destination(16 * 1024, PageSize::k4K, true);
+    late.push_back(bench.driver.post(8, read_descriptor(i, 2, 0x9000 + 0x100 * i, 31, dst,
+                                                        bench.buffers.completion(true), 100 + i, kPasid)));
+  }
+  bench.driver.doorbell(8);
   env.run_until([&] { return env.agent().invalidations_open() == 0 || env.cycle() > stalled_at + kStall - 500; },
                 kStall, "invalidations during the stall");
-  env.check(env.link().payload_bytes - accepted_before < 64 * 1024, "s_axi kept accepting, the stall did not bite");
-  env.note(std::to_string(env.agent().stats().invalidations) + " invalidations completed while m_mem refused writes");
+  env.step(stalled_at + kStall > env.cycle() ? stalled_at + kStall - env.cycle() : 0);
+  const uint64_t blocked = env.link().w_blocked_cycles + env.link().aw_blocked_cycles - blocked_before;
+  env.check(blocked > kStall / 2, "s_axi was blocked on only " + std::to_string(blocked) + " cycles of the stall");
+  env.check(env.agent().stats().completions > translations_before, "no translation completed during the stall");
+  env.check(env.agent().invalidations_open() == 0,
+            std::to_string(env.agent().invalidations_open()) + " invalidations still open at the end of the stall");
+  ids.insert(ids.end(), late.begin(), late.end());
   env.hbm().config().aw_stall = 0.0;
   wait_invalidations(env, 20'000);
   wait_all(env, bench, ids, 400'000);
