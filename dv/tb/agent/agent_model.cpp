@@ -73,7 +73,7 @@ bool Agent::remap(uint32_t pasid, uint64_t va, uint64_t new_pa) {
   if (!queue_invalidation(record, {Retired{old.pa, old.bytes(), 0}})) return false;
 
   map(pasid, old.va, new_pa, old.size, old.read, old.write);
-  if (on_remap_) on_remap_(pasid, old.va);
+  if (on_remap_) on_remap_(pasid, old.va, old.pa, old.bytes());
   return true;
 }
 

@@ -155,7 +155,7 @@ class Agent : public ClockedModel, public WriteObserver {
   unsigned groups_outstanding() const;
 
   // told of every page the agent moves, so a scoreboard can accept either frame
-  void set_remap_observer(std::function<void(uint32_t pasid, uint64_t va)> observer) {
+  void set_remap_observer(std::function<void(uint32_t pasid, uint64_t va, uint64_t old_pa, uint64_t bytes)> observer) {
     on_remap_ = std::move(observer);
   }
 
@@ -256,7 +256,7 @@ class Agent : public ClockedModel, public WriteObserver {
   PageTable pages_;
   AgentStats stats_;
   std::function<void(const std::string&)> on_failure_;
-  std::function<void(uint32_t, uint64_t)> on_remap_;
+  std::function<void(uint32_t, uint64_t, uint64_t, uint64_t)> on_remap_;
   PageFaultHandler page_fault_handler_;
   uint64_t next_fault_frame_ = 0x00a0'0000'0000ULL;
   uint64_t next_local_frame_ = 0x0016'0000'0000ULL;

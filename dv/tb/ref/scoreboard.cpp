@@ -62,6 +62,21 @@ Scoreboard::RequestId Scoreboard::expect(unsigned ring, const Descriptor& descri
   }
   if (p.record) record_targets_[p.record_pa].push_back(id);
   if (p.halt != kHaltNone) ++halts_pending_[p.group];
+
+  // earlier frames of moved pages
+  for (const Move& move : moves_) {
+    if (move.pasid == p.descriptor.pasid) {
+      for (const Placement& placement : p.placements) {
+        const uint64_t start = std::max(placement.va, move.va);
+        const uint64_t end = std::min(placement.va + placement.bytes, move.va + move.bytes);
+        if (start >= end) continue;
+        const uint64_t pa = move.old_pa + (start - move.va);
+        add_frame(pa, Frame{id, placement.request_offset + (start - placement.va), end - start, model_.route(pa)});
+      }
+    }
+    if (p.record && model_.setup().rings[p.ring].pasid == move.pasid && p.descriptor.cpl_va - move.va < move.bytes)
+      record_targets_[move.old_pa + (p.descriptor.cpl_va - move.va)].push_back(id);
+  }
   return id;
 }
 
@@ -74,6 +89,11 @@ std::optional<Scoreboard::Frame> Scoreboard::frame_of(uint64_t pa, uint64_t* off
   if (pa - it->first >= it->second.bytes) return std::nullopt;
   *offset = pa - it->first;
   return it->second;
+}
+
+void Scoreboard::remapped(uint32_t pasid, uint64_t va, uint64_t old_pa, uint64_t bytes) {
+  moves_.push_back(Move{pasid, va, old_pa, bytes});
+  remapped(pasid, va);
 }
 
 void Scoreboard::remapped(uint32_t pasid, uint64_t va) {

@@ -34,8 +34,11 @@ class Scoreboard {
   // request may end REPLAY_EXHAUSTED with bytes missing
   void allow_replay(RequestId id) { requests_.at(id).replay_allowed = true; }
 
-  // after the agent moved a page, the bytes of open requests may land at either frame
+  // after the agent moved a page, the bytes of open requests may land at either
+  // frame, and so may those of requests predicted later, until the invalidation
+  // completes (the agent fails any write to the old frame after that)
   void remapped(uint32_t pasid, uint64_t va);
+  void remapped(uint32_t pasid, uint64_t va, uint64_t old_pa, uint64_t bytes);
 
   // drive side, reported by the drive models
   void sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle);
@@ -113,6 +116,13 @@ class Scoreboard {
     Port port = Port::kMem;
   };
 
+  struct Move {
+    uint32_t pasid = 0;
+    uint64_t va = 0;
+    uint64_t old_pa = 0;
+    uint64_t bytes = 0;
+  };
+
   struct IrqEvent {
     unsigned ring = 0;
     uint64_t cycle = 0;
@@ -151,6 +161,7 @@ class Scoreboard {
   uint64_t records_seen_ = 0;
   uint64_t bytes_landed_ = 0;
 
+  std::vector<Move> moves_;
   std::vector<IrqEvent> irq_expected_;  // record B or halt not yet seen on irq_group
   std::array<bool, kNumRings> irq_status_{};
   std::array<uint64_t, 8> irq_cleared_at_{};

@@ -593,6 +593,28 @@ void test_page_request_prediction() {
   expect_equal(p.halt, kHaltRecordFault, "record of an invalid descriptor makes no page request");
 }
 
+// a request predicted after its page moved may still land at the old frame
+void test_scoreboard_move() {
+  Trace t;
+  const uint64_t old_pa = kHbmBase + 0x0200'0000;
+  t.pages.map(17, 0x7f2000000000ULL, kHbmBase + 0x0400'0000, PageSize::k2M);
+  t.board.remapped(17, 0x7f2000000000ULL, old_pa, 1ULL << 21);
+  const auto id = t.board.expect(5, example_descriptor(), t.cycle);
+  const Prediction p = t.board.prediction(id);
+  expect_equal(p.placements[0].pa, kHbmBase + 0x0400'0000, "prediction uses the new frame");
+  t.fetch(3, p.commands[0], 300, 1);
+  std::vector<uint8_t> data(256), enables(256, 1);
+  for (unsigned i = 0; i < 256; ++i) data[i] = p.value(i);
+  const uint64_t inbound = kAperture + (300ULL << 17) + p.commands[0].window_offset();
+  t.board.inbound_write(3, inbound, data.data(), enables.data(), 256, 0, ++t.cycle);
+  t.board.memory_write(Port::kMem, true, old_pa, data.data(), enables.data(), 256, t.cycle + 1, t.cycle + 2);
+  for (const auto& what : t.caught) std::printf("  unexpected: %s\n", what.c_str());
+  expect_true(t.caught.empty(), "data at the old frame of a moved page is accepted");
+  t.board.memory_write(Port::kMem, true, old_pa + (1ULL << 21), data.data(), enables.data(), 256, t.cycle + 3,
+                       t.cycle + 4);
+  expect_true(!t.caught.empty(), "data past the moved page is still refused");
+}
+
 }  // namespace
 
 int main() {
@@ -606,6 +628,7 @@ int main() {
   test_scoreboard_catches();
   test_scoreboard_replay();
   test_page_request_prediction();
+  test_scoreboard_move();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

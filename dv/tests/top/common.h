@@ -159,7 +159,9 @@ inline std::vector<unsigned> post_random(Env& env, Driver& driver, Buffers& buff
 // Pages the agent moves are reported to the scoreboard, and bytes of replayed
 // commands may be written twice in memory. Call after env.reset().
 inline void follow_invalidations(Env& env) {
-  env.agent().set_remap_observer([&env](uint32_t pasid, uint64_t va) { env.scoreboard().remapped(pasid, va); });
+  env.agent().set_remap_observer([&env](uint32_t pasid, uint64_t va, uint64_t old_pa, uint64_t bytes) {
+    env.scoreboard().remapped(pasid, va, old_pa, bytes);
+  });
   env.hbm().rewrite_expected = [&env](uint64_t pa) { return env.scoreboard().rewrite_expected(pa); };
   env.host().rewrite_expected = [&env](uint64_t pa) { return env.scoreboard().rewrite_expected(pa); };
 }
