@@ -215,14 +215,16 @@ void Agent::complete_invalidation(unsigned itag) {
   inv_covered_[itag].clear();
 }
 
-// an open invalidation past its bound with no old-translation write left to wait
-// for, and no earlier invalidation still open, fails at once
+// An open invalidation far past its bound, with no old-translation write left
+// to wait for and no earlier invalidation still open, fails before the end of
+// the test. The margin covers old-translation writes still inside the DUT,
+// which are not visible here; the bound itself is checked at completion.
 void Agent::check_open_invalidations() {
   for (unsigned itag = 0; itag < 32; ++itag) {
     const InvalidationRecord& record = inv_open_[itag];
     if (!inv_busy_[itag] || !record.accepted) continue;
     const uint64_t age = cycle - record.accepted_at;
-    if (age <= options_.invalidation_bound + record.drain()) continue;
+    if (age <= 5 * options_.invalidation_bound + record.drain()) continue;
     bool waiting = false;
     for (unsigned other = 0; other < 32; ++other)
       waiting = waiting || (inv_busy_[other] && inv_open_[other].accepted && inv_open_[other].accepted_at < record.accepted_at);

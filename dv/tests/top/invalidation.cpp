@@ -457,24 +457,23 @@ VGD_TEST(throughput_invalidate) {
   env.run_until([&] { return link.payload_bytes > 0; }, kLatency + 20'000, "first data");
   env.step(4'000);
 
-  // one page in sixteen moves while data streams; the agent queues at most 32
+  // every sixteenth page moves during the window, each while its command is in flight
   const uint64_t start = env.cycle();
   const uint64_t bytes0 = link.payload_bytes;
-  unsigned page = 15;
-  while (env.cycle() < start + kWindow) {
-    env.step(60);
-    const uint64_t va = buffers[(page / 32) % buffers.size()] + 4096 * (page % 32);
-    if (env.agent().invalidations_open() < 32 &&
-        env.agent().remap(kPasid, va, env.agent().fresh_frame(4096, true)))
-      page += 16;
+  const unsigned pages = static_cast<unsigned>(buffers.size()) * 32;
+  const unsigned interval = kWindow / (pages / 16);
+  for (unsigned page = 15; page < pages; page += 16) {
+    const uint64_t va = buffers[page / 32] + 4096ULL * (page % 32);
+    env.check(env.agent().remap(kPasid, va, env.agent().fresh_frame(4096, true)), "invalidation queue full");
+    env.step(interval);
   }
+  env.step(start + kWindow > env.cycle() ? start + kWindow - env.cycle() : 0);
   const double gbps = static_cast<double>(link.payload_bytes - bytes0) / kWindow * kClockHz / 1e9;
   wait_all(env, bench, ids, 600'000);
   wait_invalidations(env, 50'000);
-  std::printf("FIGURE throughput_invalidate: %.2f GB/s, %llu replays (%llu pages moved in a %u-cycle window)\n", gbps,
-              static_cast<unsigned long long>(env.scoreboard().replays_seen()),
-              static_cast<unsigned long long>(env.agent().stats().invalidations), kWindow);
-  env.check(env.agent().stats().invalidations >= 100, "too few pages moved in the window");
+  std::printf("FIGURE throughput_invalidate: %.2f GB/s, %llu replays (%u pages moved in a %u-cycle window)\n", gbps,
+              static_cast<unsigned long long>(env.scoreboard().replays_seen()), pages / 16, kWindow);
+  env.check(env.agent().stats().invalidations == pages / 16, "not every moved page's invalidation completed");
 }
 
 }  // namespace vgd
