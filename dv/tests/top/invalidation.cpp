@@ -186,7 +186,7 @@ VGD_TEST(inv_hit_pipeline_sweep) {
 // the completion-record page moves while the request's commands are in flight
 VGD_TEST(inv_record_page) {
   Bench bench(env, {3});
-  set_drive_latency(env, 1500, 500);
+  set_drive_latency(env, 2500, 2000);
   std::vector<unsigned> ids;
   std::vector<uint64_t> records;
   for (unsigned i = 0; i < 4; ++i) {
