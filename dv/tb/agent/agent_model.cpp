@@ -215,7 +215,7 @@ void Agent::complete_invalidation(unsigned itag) {
   inv_covered_[itag].clear();
 }
 
-// An open invalidation far past its bound, with no old-translation write left
+// an open invalidation far past its bound, with no old-translation write left
 // to wait for and no earlier invalidation still open, fails before the end of
 // the test. The margin covers old-translation writes still inside the DUT,
 // which are not visible here; the bound itself is checked at completion.

@@ -65,7 +65,7 @@ struct InvalidationRecord {
   uint64_t accepted_at = 0;  // ats_inv handshake
   uint64_t completed = 0;    // ats_invcpl handshake carrying its itag
   uint64_t renewed = 0;      // first completion for a covered frame after acceptance, 0 for none
-  // A write under the old translation goes to a covered frame and is issued
+  // a write under the old translation goes to a covered frame and is issued
   // before renewed; a later one may use the new translation. The bound allows
   // for these writes and for those of invalidations still open at acceptance,
   // whose batch this one may join.

@@ -177,7 +177,7 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
   ++sq_commands_[drive];
 }
 
-// A replay is the same command again on its tag with the next generation, once
+// a replay is the same command again on its tag with the next generation, once
 // the first issue is done. Every byte the first issue landed was accepted, and
 // the counts restart so that the last issue must land exactly what it was given.
 bool Scoreboard::bind_replay(unsigned drive, uint32_t nsid, uint64_t slba, unsigned tag, unsigned generation,

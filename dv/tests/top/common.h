@@ -156,7 +156,7 @@ inline std::vector<unsigned> post_random(Env& env, Driver& driver, Buffers& buff
   return ids;
 }
 
-// Pages the agent moves are reported to the scoreboard, and bytes of replayed
+// pages the agent moves are reported to the scoreboard, and bytes of replayed
 // commands may be written twice in memory. Call after env.reset().
 inline void follow_invalidations(Env& env) {
   env.agent().set_remap_observer([&env](uint32_t pasid, uint64_t va, uint64_t old_pa, uint64_t bytes) {

@@ -278,7 +278,7 @@ VGD_TEST(inv_long_b_latency) {
   invalidation_figure(env, 18);
 }
 
-// The drive writes 1,100 cycles after it fetches the command. The page is
+// the drive writes 1,100 cycles after it fetches the command. The page is
 // invalidated at the fetch, so its entry is cleared before the data comes, and
 // every translation of the page is held until hold cycles after the data starts.
 uint64_t stage_first_data(Env& env, Bench& bench, unsigned ring, unsigned drive, uint64_t dst, unsigned hold) {
