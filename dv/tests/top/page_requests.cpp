@@ -176,7 +176,10 @@ VGD_TEST(prq_cpl_va) {
   refused.cpl_va = bench.buffers.destination(4096, PageSize::k4K, false);
   absent(env, refused.cpl_va, 15);
   bench.driver.post(kRing, refused);
-  unsigned after = bench.driver.post(kRing, bench.request(7, 0x800, 2, 9));
+  // the record page of the last request is mapped, so it asks for no page
+  Descriptor mapped = bench.request(7, 0x800, 2, 9);
+  mapped.cpl_va = bench.buffers.destination(4096, PageSize::k4K, false);
+  unsigned after = bench.driver.post(kRing, mapped);
   bench.driver.doorbell(kRing);
   env.check(bench.driver.wait_halt(kRing, 100'000) == kHaltCplFault, "halt cause is not CPL_FAULT");
   bench.driver.wait({first}, 100'000);
@@ -185,7 +188,8 @@ VGD_TEST(prq_cpl_va) {
   bench.driver.clear_interrupt(kRing);
   bench.driver.clear_halt(kRing);
   finish_all(env, bench, {after}, 100'000);
-  env.check(env.agent().stats().page_groups == 2, "want one page request for each record page");
+  env.check(env.agent().stats().page_groups == 2, std::to_string(env.agent().stats().page_groups) +
+                                                      " page requests, want one for each record page");
 }
 
 // a read-only destination page made writable by a page response
@@ -201,7 +205,8 @@ VGD_TEST(prq_permission_upgrade) {
   unsigned id = bench.driver.post(kRing, d);
   bench.driver.doorbell(kRing);
   finish_all(env, bench, {id}, 200'000);
-  env.check(env.agent().stats().page_groups == 1, "want one page request");
+  env.check(env.agent().stats().page_groups == 1,
+            std::to_string(env.agent().stats().page_groups) + " page requests, want one");
   env.check(env.agent().translate(kPasid, va).page_pa == before.page_pa, "page moved");
 }
 
