@@ -28,6 +28,13 @@ unsigned size_log2_of(PageSize size) {
   }
 }
 
+std::string describe(const InvalidationRecord& record) {
+  if (record.kind == InvalidationKind::kGlobal) return "global";
+  if (record.kind == InvalidationKind::kPasid) return "PASID " + std::to_string(record.pasid);
+  return std::string(record.pasid_valid ? "PASID " + std::to_string(record.pasid) : "every PASID") + " range " +
+         hex(record.va) + " size_log2 " + std::to_string(record.size_log2);
+}
+
 }  // namespace
 
 Agent::Agent(const uint64_t& cycle, std::mt19937_64& rng, const AgentOptions& options)
@@ -200,7 +207,8 @@ void Agent::complete_invalidation(unsigned itag) {
       later.earlier_end = std::max(later.earlier_end, std::max(record.drain_end, record.earlier_end));
   }
   if (record.latency() > options_.invalidation_bound + record.drain())
-    failure("invalidation itag " + std::to_string(itag) + " took " + std::to_string(record.latency()) +
+    failure("invalidation itag " + std::to_string(itag) + " (" + describe(record) + ", accepted in cycle " +
+            std::to_string(record.accepted_at) + ") took " + std::to_string(record.latency()) +
             " cycles, bound " + std::to_string(options_.invalidation_bound) + " plus a drain of " +
             std::to_string(record.drain()) + " (every write in flight at acceptance drained after " +
             std::to_string(record.drain_any()) + ")");
@@ -234,7 +242,8 @@ void Agent::check_open_invalidations() {
         waiting = waiting || overlaps(write.address, write.bytes, frame.pa, frame.bytes);
     }
     if (!waiting)
-      failure("invalidation itag " + std::to_string(itag) + " open " + std::to_string(age) + " cycles, bound " +
+      failure("invalidation itag " + std::to_string(itag) + " (" + describe(record) + ") open " +
+              std::to_string(age) + " cycles, bound " +
               std::to_string(options_.invalidation_bound) + " plus a drain of " + std::to_string(record.drain()) +
               ", with no covered write in flight");
   }
