@@ -296,29 +296,20 @@ void Agent::write_acknowledged(bool upstream, uint64_t address, uint64_t bytes, 
 
 // page requests
 
+// a page without a plan is answered with the option's code and stays unmapped,
+// which is what the reference model predicts for it
 unsigned Agent::default_page_fault(uint32_t pasid, const std::vector<uint64_t>& vpns) {
   unsigned code = 0;
-  bool planned = false;
   for (uint64_t vpn : vpns) {
     const FaultPlan* plan = pages_.fault_plan(pasid, vpn << 12);
-    if (plan == nullptr) continue;
-    planned = true;
+    if (plan == nullptr) return options_.unplanned_page_code;
     if (!plan->respond) return kNoResponse;
     if (plan->code != 0) code = plan->code;
-  }
-  if (!planned) {
-    if (percent(options_.prg_invalid_percent)) return 1;
-    if (percent(options_.prg_failure_percent)) return 15;
   }
   if (code != 0) return code;
   for (uint64_t vpn : vpns) {
     const FaultPlan* plan = pages_.fault_plan(pasid, vpn << 12);
-    if (plan != nullptr) {
-      map(pasid, vpn << 12, plan->pa, PageSize::k4K, plan->read, plan->write);
-    } else {
-      map(pasid, vpn << 12, next_fault_frame_, PageSize::k4K);
-      next_fault_frame_ += 0x1000;
-    }
+    map(pasid, vpn << 12, plan->pa, PageSize::k4K, plan->read, plan->write);
   }
   return 0;
 }

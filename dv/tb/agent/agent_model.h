@@ -44,8 +44,7 @@ struct AgentOptions {
   unsigned prq_ready_percent = 100;
   unsigned prgrsp_latency = 1000;
   unsigned prgrsp_latency_jitter = 0;
-  unsigned prg_invalid_percent = 0;
-  unsigned prg_failure_percent = 0;
+  unsigned unplanned_page_code = 15;  // answer for a page with no fault plan
   unsigned prg_credits = 16;       // same value the test writes to PRG_CREDITS
   uint32_t prg_timeout = 0x10'0000;  // same value as PRG_TIMEOUT, 0 for none
 };
@@ -143,13 +142,11 @@ class Agent : public ClockedModel, public WriteObserver {
   void hold_translation(uint32_t pasid, uint64_t va, unsigned extra, unsigned count = 1, uint64_t not_before = 0);
 
   // decides the response code of a page-request group (0, 1 or 15, or
-  // kNoResponse); the default follows the page table's fault plans, then the
-  // option percentages, and maps the pages on success
+  // kNoResponse); the default follows the page table's fault plans and maps
+  // the pages on success
   static constexpr unsigned kNoResponse = 0x100;
   using PageFaultHandler = std::function<unsigned(uint32_t pasid, const std::vector<uint64_t>& vpns)>;
   void set_page_fault_handler(PageFaultHandler handler) { page_fault_handler_ = std::move(handler); }
-  // frames handed out by the default handler
-  void set_fault_frames(uint64_t base) { next_fault_frame_ = base; }
   // a page response for any index, sent after the scheduled ones
   void send_page_response(unsigned prg_index, uint32_t pasid, unsigned code);
   unsigned groups_outstanding() const;

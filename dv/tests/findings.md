@@ -77,3 +77,68 @@ specification is changed.
   cycle 5,896 in the first case and 3,773 in the second, while commands are
   completing on several drives. No port-level error was seen before it.
 - Closed: every one of these runs passes with the current design.
+
+## Invalidation and page requests
+
+The cases below come from the tests in `dv/tests/top/invalidation.cpp` and
+`dv/tests/top/page_requests.cpp`. The translation-agent model checks the
+invalidation bound at each completion. The bound is 1,000 cycles plus the drain
+of the writes to a covered frame that were issued before the agent first handed
+out a new translation of that frame, and of the writes of invalidations still
+open when this one was accepted.
+
+### 6. Invalidation of an untouched page waits for unrelated slow writes
+
+- Stimulus: `vgd_top_tb --test inv_long_b_latency --seed 46`. m_mem answers
+  every write 3,000 cycles after its last W beat while 12 requests stream into
+  HBM. Eighteen pages that no request touches are moved by the agent (a 4 KiB
+  invalidation each), six at a time, 40 to 80 cycles apart.
+- Expected: each invalidation completes within 1,000 cycles of its acceptance
+  plus the drain of the accesses translated through a covered entry
+  (Translation, Invalidation). No access used a covered entry.
+- Seen: itag 0 completed 3,038 cycles after its acceptance. No write to a
+  covered frame was in flight, and every write on the masters at its acceptance
+  had its B 3,001 cycles after it. The completion waits for writes to other
+  pages.
+
+### 7. Invalidations do not complete while m_mem refuses writes
+
+- Stimulus: `vgd_top_tb --test inv_progress_stalled --seed 49`. Sixteen
+  requests stream into HBM, then m_mem holds AWREADY low for 6,000 cycles, so
+  the inbound port stalls. 1,500 cycles into the stall the agent moves 32 pages
+  that no request touches.
+- Expected: every one completes within 1,000 cycles (Translation, Invalidation:
+  a staged write holds no translation and does not delay an invalidation; the
+  invalidations cover no access).
+- Seen: `ats_inv_ready` stayed high and all 32 were accepted, but itag 0 was
+  still open 5,001 cycles after its acceptance, with no write to a covered frame
+  in flight. They complete after m_mem resumes.
+
+### 8. A sweep invalidation waits for sweeps that join after it
+
+- Stimulus: `vgd_top_tb --test prq_random --seed 71`, in a diagnostic build
+  whose scoreboard also accepted REPLAY_EXHAUSTED (a local change, not
+  committed), because case 9 stops the listed run earlier. An
+  8 KiB range invalidation (PASID 17, 0x7f0000006000, size_log2 13) is
+  accepted in cycle 26,025. Two 16 KiB ranges join the sweep in cycles 26,381
+  and 26,424, and two 4 KiB invalidations follow.
+- Expected: completion within 1,000 cycles plus drain (Translation,
+  Invalidation). Other sweeps in this run complete 527 to 560 cycles after
+  acceptance.
+- Seen: all five itags complete in one transfer in cycle 27,084, so itag 0 took
+  1,059 cycles. No write to its frames was in flight, and the writes on the
+  masters at its acceptance drained within 21 cycles. The 4 KiB invalidations,
+  which otherwise complete in 13 to 56 cycles, took over 600.
+
+### 9. Commands marked for replay end REPLAY_EXHAUSTED
+
+- Stimulus: `inv_latency_random` (seeds 40 and 140), `inv_32_in_flight 42`,
+  `inv_staging_timeout 47`, `inv_reset_outstanding 50`, `prq_random 71` and
+  `throughput_invalidate 51`. Inbound writes reach pages whose entries were
+  just cleared, and some of them are discarded, which marks their command for
+  replay.
+- Expected: the command is replayed on its tag with the next generation and the
+  request succeeds, since REPLAY_LIMIT is 4 (Replay).
+- Seen: the record has status REPLAY_EXHAUSTED, the behaviour of the release
+  before replay. At the time of the run, main does not yet hold the completion
+  engine's replay work, so this case should close when it is merged.
