@@ -471,8 +471,10 @@ VGD_TEST(throughput_invalidate) {
   const double gbps = static_cast<double>(link.payload_bytes - bytes0) / kWindow * kClockHz / 1e9;
   wait_all(env, bench, ids, 600'000);
   wait_invalidations(env, 50'000);
-  std::printf("FIGURE throughput_invalidate: %.2f GB/s, %llu replays (%u pages moved in a %u-cycle window)\n", gbps,
-              static_cast<unsigned long long>(env.scoreboard().replays_seen()), pages / 16, kWindow);
+  const uint32_t marked = env.reg_read(kRegReplayCount);
+  std::printf("FIGURE throughput_invalidate: %.2f GB/s, %u replays (commands marked for replay; %llu issued again; "
+              "%u pages moved in a %u-cycle window)\n",
+              gbps, marked, static_cast<unsigned long long>(env.scoreboard().replays_seen()), pages / 16, kWindow);
   env.check(env.agent().stats().invalidations == pages / 16, "not every moved page's invalidation completed");
 }
 

@@ -128,7 +128,10 @@ open when this one was accepted.
 - Seen: all five itags complete in one transfer in cycle 27,084, so itag 0 took
   1,059 cycles. No write to its frames was in flight, and the writes on the
   masters at its acceptance drained within 21 cycles. The 4 KiB invalidations,
-  which otherwise complete in 13 to 56 cycles, took over 600.
+  which otherwise complete in 13 to 56 cycles, took over 600. Seed 171 shows
+  the same: an 8 KiB range in every PASID accepted in cycle 19,364 is joined by
+  a whole-PASID invalidation in cycle 19,881 and completes in cycle 20,552
+  (1,188 cycles).
 
 ### 9. Commands marked for replay end REPLAY_EXHAUSTED
 
