@@ -214,6 +214,17 @@ bool Scoreboard::bind_replay(unsigned drive, uint32_t nsid, uint64_t slba, unsig
   return false;
 }
 
+uint64_t Scoreboard::inbound_va(uint64_t address) const {
+  const uint64_t offset = address - model_.setup().aperture;
+  if (offset >= kApertureBytes) return 0;
+  auto live = live_.find(static_cast<unsigned>(offset >> 17));
+  if (live == live_.end()) return 0;
+  const Command& command = requests_[live->second.request].prediction.commands[live->second.command];
+  const uint64_t within = offset & (kWindowBytes - 1);
+  if (within < command.window_offset() || within >= command.window_offset() + command.length) return 0;
+  return command.va + (within - command.window_offset());
+}
+
 bool Scoreboard::rewrite_expected(uint64_t pa) const {
   uint64_t within = 0;
   const std::optional<Frame> frame = frame_of(pa, &within);

@@ -69,6 +69,9 @@ class Scoreboard {
   bool rewrite_expected(uint64_t pa) const;
   uint64_t replays_seen() const { return replays_seen_; }
 
+  // virtual address of an inbound data byte of a live command, 0 when none
+  uint64_t inbound_va(uint64_t address) const;
+
   bool done(RequestId id) const { return requests_.at(id).completed; }
   size_t open_requests() const;
   uint64_t records_seen() const { return records_seen_; }

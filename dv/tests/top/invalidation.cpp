@@ -1,3 +1,5 @@
+#include <set>
+
 #include "common.h"
 
 namespace vgd {
@@ -6,6 +8,28 @@ namespace {
 
 constexpr uint32_t kPasid = 17;
 constexpr uint32_t kOtherPasid = 23;
+
+// moves every sixteenth destination page in the cycle its first inbound burst is accepted
+class PageMover : public ClockedModel {
+ public:
+  PageMover(const uint64_t& cycle, Env& env) : ClockedModel(cycle), env_(env) {}
+  bool active = false;
+  unsigned moved = 0;
+
+  void drive(Vvgd_top&) override {}
+  void sample(Vvgd_top& dut) override {
+    if (!active || !dut.s_axi_awvalid || !dut.s_axi_awready) return;
+    const uint64_t va = env_.scoreboard().inbound_va(dut.s_axi_awaddr);
+    if (va == 0 || !seen_.insert(va >> 12).second || seen_.size() % 16 != 0) return;
+    Agent& agent = env_.agent();
+    if (agent.invalidations_open() < 32 && agent.remap(kPasid, va & ~0xfffULL, agent.fresh_frame(4096, true))) ++moved;
+  }
+  void reset() override { seen_.clear(); }
+
+ private:
+  Env& env_;
+  std::set<uint64_t> seen_;
+};
 
 struct Bench {
   Driver driver;
@@ -457,25 +481,29 @@ VGD_TEST(throughput_invalidate) {
   env.run_until([&] { return link.payload_bytes > 0; }, kLatency + 20'000, "first data");
   env.step(4'000);
 
-  // every sixteenth page moves during the window, each while its command is in flight
-  const uint64_t start = env.cycle();
+  // every sixteenth page to start arriving in the window moves at its first burst
+  PageMover& mover = env.own<PageMover>(env);
   const uint64_t bytes0 = link.payload_bytes;
-  const unsigned pages = static_cast<unsigned>(buffers.size()) * 32;
-  const unsigned interval = kWindow / (pages / 16);
-  for (unsigned page = 15; page < pages; page += 16) {
-    const uint64_t va = buffers[page / 32] + 4096ULL * (page % 32);
-    env.check(env.agent().remap(kPasid, va, env.agent().fresh_frame(4096, true)), "invalidation queue full");
-    env.step(interval);
-  }
-  env.step(start + kWindow > env.cycle() ? start + kWindow - env.cycle() : 0);
+  mover.active = true;
+  env.step(kWindow);
+  mover.active = false;
   const double gbps = static_cast<double>(link.payload_bytes - bytes0) / kWindow * kClockHz / 1e9;
+
+  // printed at the end of the window and again at the end of the test, so that a
+  // later failure still leaves the measured rate on the result line
+  auto figure = [&](const char* when) {
+    std::printf("FIGURE throughput_invalidate: %.2f GB/s, %u replays (commands marked for replay %s; %llu issued "
+                "again; %u pages moved in a %u-cycle window)\n",
+                gbps, env.reg_read(kRegReplayCount), when,
+                static_cast<unsigned long long>(env.scoreboard().replays_seen()), mover.moved, kWindow);
+    std::fflush(stdout);
+  };
+  figure("by the end of the window");
   wait_all(env, bench, ids, 600'000);
   wait_invalidations(env, 50'000);
-  const uint32_t marked = env.reg_read(kRegReplayCount);
-  std::printf("FIGURE throughput_invalidate: %.2f GB/s, %u replays (commands marked for replay; %llu issued again; "
-              "%u pages moved in a %u-cycle window)\n",
-              gbps, marked, static_cast<unsigned long long>(env.scoreboard().replays_seen()), pages / 16, kWindow);
-  env.check(env.agent().stats().invalidations == pages / 16, "not every moved page's invalidation completed");
+  figure("in the whole run");
+  env.check(mover.moved >= 20, "only " + std::to_string(mover.moved) + " pages moved in the window");
+  env.check(env.agent().stats().invalidations == mover.moved, "not every moved page's invalidation completed");
 }
 
 }  // namespace vgd
