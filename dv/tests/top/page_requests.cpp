@@ -107,6 +107,26 @@ VGD_TEST(prq_credits_one) {
   env.check(env.agent().stats().max_groups_outstanding == 1, "more than one group outstanding");
 }
 
+// PRG_CREDITS above 32 acts as 32 with 40 requests waiting on absent pages
+VGD_TEST(prq_credits_above_32) {
+  Bench bench(env, 64);
+  set_prg_credits(env, 40);
+  env.agent().options().prgrsp_latency = 4000;
+  std::vector<unsigned> ids;
+  for (unsigned i = 0; i < 40; ++i) {
+    Descriptor d = bench.request(i % 8, 0x1000 * i, 1, static_cast<uint16_t>(i), i % 2);
+    absent(env, d.dst_va, 0, true, i % 3 != 0);
+    ids.push_back(bench.driver.post(kRing, d));
+  }
+  bench.driver.doorbell(kRing);
+  finish_all(env, bench, ids, 400'000);
+  env.check(env.agent().stats().page_groups == 40, std::to_string(env.agent().stats().page_groups) + " groups, want 40");
+  env.check(env.agent().stats().max_groups_outstanding > 16,
+            "at most " + std::to_string(env.agent().stats().max_groups_outstanding) +
+                " groups outstanding, so PRG_CREDITS 40 acted as its reset value");
+  env.note("at most " + std::to_string(env.agent().stats().max_groups_outstanding) + " groups outstanding");
+}
+
 // no page request at all: an absent page fails at once
 VGD_TEST(prq_credits_zero) {
   Bench bench(env);
