@@ -465,6 +465,7 @@ void Agent::sample_invalidations(const Vvgd_top& dut) {
     std::stable_sort(order.begin(), order.end(), [&](unsigned a, unsigned b) {
       return inv_open_[a].accepted_at < inv_open_[b].accepted_at;
     });
+    stats_.max_itags_per_completion = std::max(stats_.max_itags_per_completion, static_cast<unsigned>(order.size()));
     for (unsigned itag : order) {
       if (!inv_busy_[itag] || !inv_open_[itag].accepted)
         failure("invalidation completion for itag " + std::to_string(itag) +
