@@ -450,6 +450,9 @@ void Agent::sample_invalidations(const Vvgd_top& dut) {
     InvalidationRecord& record = inv_open_[inv_offer_];
     record.accepted = true;
     record.accepted_at = cycle;
+    unsigned outstanding = 0;
+    for (unsigned itag = 0; itag < 32; ++itag) outstanding += inv_busy_[itag] && inv_open_[itag].accepted ? 1 : 0;
+    stats_.max_invalidations_outstanding = std::max(stats_.max_invalidations_outstanding, outstanding);
     if (dut.m_mem_awvalid) record.offered_writes.push_back(dut.m_mem_awaddr);
     if (dut.m_up_awvalid && dut.m_up_awuser == 2) record.offered_writes.push_back(dut.m_up_awaddr);
     inv_offer_ = -1;

@@ -91,6 +91,7 @@ struct AgentStats {
   uint64_t invalidation_max_latency = 0;
   uint64_t invalidation_max_excess = 0;  // latency minus drain, worst
   unsigned max_itags_per_completion = 0;
+  unsigned max_invalidations_outstanding = 0;  // accepted and not completed, at once
   uint64_t page_requests = 0;
   uint64_t page_groups = 0;
   uint64_t page_failures = 0;

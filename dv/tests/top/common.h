@@ -186,7 +186,9 @@ inline void invalidation_figure(Env& env, uint64_t minimum) {
               static_cast<unsigned long long>(agent.stats().invalidation_max_latency),
               static_cast<unsigned long long>(count));
   env.note("worst latency beyond its drain " + std::to_string(agent.stats().invalidation_max_excess) +
-           " cycles, at most " + std::to_string(agent.stats().max_itags_per_completion) + " itags in one completion");
+           " cycles, at most " + std::to_string(agent.stats().max_itags_per_completion) +
+           " itags in one completion, at most " + std::to_string(agent.stats().max_invalidations_outstanding) +
+           " outstanding");
   env.check(count >= minimum, "only " + std::to_string(count) + " invalidations completed, want at least " +
                                   std::to_string(minimum));
 }

@@ -151,25 +151,44 @@ VGD_TEST(inv_remap_in_flight) {
   env.check(env.agent().stats().poison_checks > 0, "no write was checked against the retired frames");
 }
 
-// 32 invalidations at once: 31 single pages and one sweep, then 32 single pages (96 probes)
+// 32 invalidations at once, 31 single pages and one sweep, then 32 single pages
+// (96 probes), of cached pages while other pages take traffic
 VGD_TEST(inv_32_in_flight) {
   Bench bench(env, {2});
   set_drive_latency(env, 200, 400);
   env.agent().options().latency = 30;
-  std::vector<unsigned> ids;
+
+  // the first requests leave their pages cached
+  std::vector<unsigned> warm;
   std::vector<uint64_t> pages;
   for (unsigned i = 0; i < 16; ++i) {
     const uint64_t dst = bench.buffers.destination(16 * 1024, PageSize::k4K, i % 2);
     for (unsigned p = 0; p < 4; ++p) pages.push_back(dst + 4096 * p);
-    ids.push_back(bench.driver.post(2, read_descriptor(i % 8, 1, 0x100 * i, 31, dst, bench.buffers.completion(),
-                                                       static_cast<uint16_t>(i), kPasid)));
+    warm.push_back(bench.driver.post(2, read_descriptor(i % 8, 1, 0x100 * i, 31, dst, bench.buffers.completion(),
+                                                        static_cast<uint16_t>(i), kPasid)));
   }
   bench.driver.doorbell(2);
-  env.run_until([&] { return env.link().payload_bytes > 0; }, 100'000, "first data");
+  bench.driver.wait(warm, 200'000);
 
+  std::vector<unsigned> ids;
+  for (unsigned i = 0; i < 16; ++i) {
+    const uint64_t dst = bench.buffers.destination(32 * 1024, PageSize::k4K, i % 2);
+    ids.push_back(bench.driver.post(2, read_descriptor(i % 8, 1, 0x4000 + 0x100 * i, 63, dst,
+                                                       bench.buffers.completion(), static_cast<uint16_t>(16 + i), kPasid)));
+  }
+  bench.driver.doorbell(2);
+  env.run_until([&] { return env.hbm().write_bursts + env.host().write_bursts > 200; }, 100'000, "traffic");
+
+  // completions are held for the 40 cycles it takes to offer all 32, so that
+  // every itag is outstanding at once; the latencies include the hold
+  AgentOptions& agent = env.agent().options();
+  agent.invcpl_ready_percent = 0;
   for (unsigned i = 0; i < 31; ++i) env.check(env.agent().invalidate_range(kPasid, pages[i], 12), "queue full");
   env.check(env.agent().invalidate_range(kPasid, pages[40], 16), "queue full");
-  env.run_until([&] { return env.agent().invalidations_open() == 0; }, 20'000, "first 32 invalidations");
+  env.step(40);
+  agent.invcpl_ready_percent = 100;
+  wait_invalidations(env, 20'000);
+  agent.invcpl_ready_percent = 0;
   for (unsigned i = 0; i < 32; ++i) {
     const uint64_t page = pages[(i * 7) % pages.size()];
     const Translation t = env.agent().translate(kPasid, page);
@@ -177,8 +196,14 @@ VGD_TEST(inv_32_in_flight) {
                         : env.agent().invalidate_range(kPasid, t.page_va, 12);
     env.check(queued, "queue full");
   }
+  env.step(40);
+  agent.invcpl_ready_percent = 100;
   wait_invalidations(env, 20'000);
+  env.check(env.agent().stats().max_invalidations_outstanding == 32, "never 32 invalidations outstanding");
+  env.check(!std::all_of(ids.begin(), ids.end(), [&](unsigned id) { return env.scoreboard().done(id); }),
+            "the traffic ended before the invalidations");
   wait_all(env, bench, ids, 400'000);
+  for (unsigned id : warm) bench.driver.check_record(id);
   invalidation_figure(env, 64);
 }
 

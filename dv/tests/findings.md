@@ -135,8 +135,7 @@ open when this one was accepted.
 
 ### 9. Commands marked for replay end REPLAY_EXHAUSTED
 
-- Stimulus: `inv_latency_random` (seeds 40 and 140), `inv_32_in_flight 42`,
-  `inv_staging_timeout 47`, `inv_reset_outstanding 50`, `prq_random 71` and
+- Stimulus: `inv_latency_random` (seeds 40 and 140), `inv_staging_timeout 47`, `inv_reset_outstanding 50`, `prq_random 71` and
   `throughput_invalidate 51`. Inbound writes reach pages whose entries were
   just cleared, and some of them are discarded, which marks their command for
   replay.
