@@ -144,3 +144,20 @@ open when this one was accepted.
 - Seen: the record has status REPLAY_EXHAUSTED, the behaviour of the release
   before replay. At the time of the run, main does not yet hold the completion
   engine's replay work, so this case should close when it is merged.
+
+### 10. An inbound write that meets its page's completion is discarded
+
+- Stimulus: `vgd_top_tb --test inv_latency_random --seed 40`, traced in a
+  diagnostic build with prints added to the agent and the scoreboard (not
+  committed). A global invalidation is accepted in cycle 3,298 and completes in
+  cycle 3,307. Inbound writes to the 64 KiB page at VA 0x7f0000c00000 (PASID
+  17) then miss, and the page is requested again in cycle 3,546. The agent
+  answers in cycle 3,607 with the same frame, present and writable.
+- Expected: a write that waits fewer than 256 cycles for a translation that
+  comes back present lands (Translation).
+- Seen: the writes answered on s_axi from cycle 3,536 to 3,602 land. The burst
+  at VA 0x7f0000c00de0, answered in cycle 3,605, two cycles before the
+  completion, is discarded and its command marked for replay; a new request for
+  VPN 0x7f0000c01 follows in cycle 3,612. The request ends REPLAY_EXHAUSTED
+  (case 9). Whether replay hides it once merged, the discard itself is outside
+  the rules.
