@@ -159,5 +159,5 @@ open when this one was accepted.
   at VA 0x7f0000c00de0, answered in cycle 3,605, two cycles before the
   completion, is discarded and its command marked for replay; a new request for
   VPN 0x7f0000c01 follows in cycle 3,612. The request ends REPLAY_EXHAUSTED
-  (case 9). Whether replay hides it once merged, the discard itself is outside
-  the rules.
+  (case 9). Replay will hide the loss once it is merged, but the discard
+  itself breaks the rule.
