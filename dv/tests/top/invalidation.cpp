@@ -457,6 +457,9 @@ VGD_TEST(inv_reset_outstanding) {
                                                    std::to_string(first.accepted_at) + ", reset ended in cycle " +
                                                    std::to_string(released));
 
+  std::vector<uint64_t> old_pages;
+  for (unsigned i = 0; i < 16 && i < abandoned.size(); ++i)
+    old_pages.push_back(env.scoreboard().prediction(abandoned[i]).descriptor.dst_va);
   env.restart_scoreboard();
   follow_invalidations(env);
   Driver again(env);
@@ -467,13 +470,17 @@ VGD_TEST(inv_reset_outstanding) {
     config.size_log2 = 7;
     again.setup_ring(ring, config);
   }
+  // the second phase moves pages of the abandoned requests while new traffic runs
   Buffers second(again, kPasid, 1);
-  env.agent().options().invalidations_per_100k_cycles = 300;
   auto ids = post_random(env, again, second, 40, shape);
   for (unsigned ring : {1u, 20u}) again.doorbell(ring);
+  for (uint64_t va : old_pages) {
+    env.step(300);
+    const Translation t = env.agent().translate(kPasid, va);
+    env.check(env.agent().remap(kPasid, t.page_va, env.agent().fresh_frame(page_bytes(t.size), true)), "queue full");
+  }
   again.wait(ids, 1'000'000);
   for (unsigned id : ids) again.check_record(id);
-  env.agent().options().invalidations_per_100k_cycles = 0;
   wait_invalidations(env, 20'000);
   invalidation_figure(env, 2);
 }

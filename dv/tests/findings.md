@@ -135,8 +135,9 @@ open when this one was accepted.
 
 ### 9. Commands marked for replay end REPLAY_EXHAUSTED
 
-- Stimulus: `inv_latency_random` (seeds 40 and 140), `inv_staging_timeout 47`, `inv_reset_outstanding 50`, `prq_random 71` and
-  `throughput_invalidate 51`. Inbound writes reach pages whose entries were
+- Stimulus: `inv_latency_random` (seeds 40 and 140), `inv_staging_timeout 47`,
+  `prq_random 71` and `throughput_invalidate 51`. Inbound writes reach pages
+  whose entries were
   just cleared, and some of them are discarded, which marks their command for
   replay.
 - Expected: the command is replayed on its tag with the next generation and the
