@@ -137,9 +137,8 @@ open when this one was accepted.
 
 - Stimulus: `inv_latency_random` (seeds 40 and 140), `inv_staging_timeout 47`,
   `prq_random 71` and `throughput_invalidate 51`. Inbound writes reach pages
-  whose entries were
-  just cleared, and some of them are discarded, which marks their command for
-  replay.
+  whose entries were just cleared, and some of them are discarded, which marks
+  their command for replay (case 10 is one such discard).
 - Expected: the command is replayed on its tag with the next generation and the
   request succeeds, since REPLAY_LIMIT is 4 (Replay).
 - Seen: the record has status REPLAY_EXHAUSTED, the behaviour of the release
