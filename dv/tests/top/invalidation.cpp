@@ -57,7 +57,7 @@ struct Bench {
 
 // requests end as the scoreboard predicts; data is checked there, at either
 // frame of a moved page
-void wait_all(Env& env, Bench& bench, const std::vector<unsigned>& ids, uint64_t cycles) {
+void wait_all(Bench& bench, const std::vector<unsigned>& ids, uint64_t cycles) {
   bench.driver.wait(ids, cycles);
   for (unsigned id : ids) bench.driver.check_record(id);
 }
@@ -107,7 +107,7 @@ void random_invalidation_traffic(Env& env, unsigned requests, unsigned rate, uin
     bench.driver.doorbell(33);
     env.run_until([&] { return env.scoreboard().open_requests() < 40; }, 400'000, "open requests below 40");
   }
-  wait_all(env, bench, ids, 2'000'000);
+  wait_all(bench, ids, 2'000'000);
   agent.invalidations_per_100k_cycles = 0;
   wait_invalidations(env, 50'000);
   invalidation_figure(env, minimum);
@@ -145,7 +145,7 @@ VGD_TEST(inv_remap_in_flight) {
     if (env.agent().remap(kPasid, t.page_va, env.agent().fresh_frame(page_bytes(t.size), random_below(env, 2))))
       ++moved;
   }
-  wait_all(env, bench, ids, 1'000'000);
+  wait_all(bench, ids, 1'000'000);
   wait_invalidations(env, 50'000);
   invalidation_figure(env, destinations.size());
   env.check(env.agent().stats().poison_checks > 0, "no write was checked against the retired frames");
@@ -202,7 +202,7 @@ VGD_TEST(inv_32_in_flight) {
   env.check(env.agent().stats().max_invalidations_outstanding == 32, "never 32 invalidations outstanding");
   env.check(!std::all_of(ids.begin(), ids.end(), [&](unsigned id) { return env.scoreboard().done(id); }),
             "the traffic ended before the invalidations");
-  wait_all(env, bench, ids, 400'000);
+  wait_all(bench, ids, 400'000);
   for (unsigned id : warm) bench.driver.check_record(id);
   invalidation_figure(env, 64);
 }
@@ -254,7 +254,7 @@ VGD_TEST(inv_record_page) {
   }
   wait_invalidations(env, 20'000);
   for (unsigned id : ids) env.check(!env.scoreboard().done(id), "request ended before its record page moved");
-  wait_all(env, bench, ids, 400'000);
+  wait_all(bench, ids, 400'000);
   for (size_t i = 0; i < records.size(); ++i) {
     const uint64_t fresh = env.agent().translate(kPasid, records[i]).physical(records[i]);
     MemModel& now = bench.driver.local(fresh) ? env.hbm() : env.host();
@@ -323,7 +323,7 @@ VGD_TEST(inv_long_b_latency) {
     env.step(1000);
   }
   wait_invalidations(env, 50'000);
-  wait_all(env, bench, ids, 400'000);
+  wait_all(bench, ids, 400'000);
   invalidation_figure(env, 18);
 }
 
@@ -425,7 +425,7 @@ VGD_TEST(inv_progress_stalled) {
   ids.insert(ids.end(), late.begin(), late.end());
   env.hbm().config().aw_stall = 0.0;
   wait_invalidations(env, 20'000);
-  wait_all(env, bench, ids, 400'000);
+  wait_all(bench, ids, 400'000);
   invalidation_figure(env, 32);
 }
 
@@ -531,7 +531,7 @@ VGD_TEST(throughput_invalidate) {
     std::fflush(stdout);
   };
   figure("by the end of the window");
-  wait_all(env, bench, ids, 600'000);
+  wait_all(bench, ids, 600'000);
   wait_invalidations(env, 50'000);
   figure("in the whole run");
   env.check(mover.moved >= 20, "only " + std::to_string(mover.moved) + " pages moved in the window");

@@ -42,7 +42,7 @@ void absent(Env& env, uint64_t va, unsigned code, bool respond = true, bool loca
   env.agent().pages().plan_fault(kPasid, va, plan);
 }
 
-void finish_all(Env& env, Bench& bench, const std::vector<unsigned>& ids, uint64_t cycles) {
+void finish_all(Bench& bench, const std::vector<unsigned>& ids, uint64_t cycles) {
   bench.driver.wait(ids, cycles);
   for (unsigned id : ids) {
     bench.driver.check_record(id);
@@ -60,7 +60,7 @@ void one_fault(Env& env, unsigned code, unsigned latency, Status want) {
   unsigned other = bench.driver.post(kRing, bench.request(2, 0x200, 4, 2));
   env.check(env.scoreboard().prediction(id).expected.status == want, "reference model does not predict the status");
   bench.driver.doorbell(kRing);
-  finish_all(env, bench, {id, other}, 200'000 + 2ULL * latency);
+  finish_all(bench, {id, other}, 200'000 + 2ULL * latency);
   env.check(env.agent().stats().page_groups == 1,
             std::to_string(env.agent().stats().page_groups) + " page-request groups, want 1");
   if (want != kSuccess)
@@ -82,7 +82,7 @@ VGD_TEST(prq_timeout) {
   absent(env, d.dst_va + 4 * 4096, 0, false);
   unsigned id = bench.driver.post(kRing, d);
   bench.driver.doorbell(kRing);
-  finish_all(env, bench, {id}, 200'000);
+  finish_all(bench, {id}, 200'000);
   env.check(env.scoreboard().prediction(id).expected.status == kTranslationFault, "prediction is not a fault");
   env.check(env.reg_read(kRegPrgTimeoutCount) == 1, "PRG_TIMEOUT_COUNT is not 1");
   env.check(env.reg_read(kRegEventStatus) & kEventPrgTimeout, "EVENT_STATUS[4] not set");
@@ -102,7 +102,7 @@ VGD_TEST(prq_credits_one) {
     ids.push_back(bench.driver.post(kRing, d));
   }
   bench.driver.doorbell(kRing);
-  finish_all(env, bench, ids, 400'000);
+  finish_all(bench, ids, 400'000);
   env.check(env.agent().stats().page_groups == 12, std::to_string(env.agent().stats().page_groups) + " groups, want 12");
   env.check(env.agent().stats().max_groups_outstanding == 1, "more than one group outstanding");
 }
@@ -119,7 +119,7 @@ VGD_TEST(prq_credits_above_32) {
     ids.push_back(bench.driver.post(kRing, d));
   }
   bench.driver.doorbell(kRing);
-  finish_all(env, bench, ids, 400'000);
+  finish_all(bench, ids, 400'000);
   env.check(env.agent().stats().page_groups == 40, std::to_string(env.agent().stats().page_groups) + " groups, want 40");
   env.check(env.agent().stats().max_groups_outstanding > 16,
             "at most " + std::to_string(env.agent().stats().max_groups_outstanding) +
@@ -139,7 +139,7 @@ VGD_TEST(prq_credits_zero) {
     env.check(env.scoreboard().prediction(ids.back()).expected.status == kTranslationFault, "prediction not a fault");
   }
   bench.driver.doorbell(kRing);
-  finish_all(env, bench, ids, 200'000);
+  finish_all(bench, ids, 200'000);
   env.check(env.agent().stats().page_groups == 0, "page request sent with PRG_CREDITS 0");
 }
 
@@ -154,7 +154,7 @@ VGD_TEST(prq_stale_response) {
   env.agent().unmap(kPasid, d.dst_va + 2 * 4096);
   unsigned id = bench.driver.post(kRing, d);
   bench.driver.doorbell(kRing);
-  finish_all(env, bench, {id}, 200'000);
+  finish_all(bench, {id}, 200'000);
   env.run_until([&] { return env.agent().stats().stale_responses == 1; }, 10'000, "the late response");
   env.step(50);
   env.check(env.reg_read(kRegEventStatus) & kEventPrgDrop, "EVENT_STATUS[5] not set by the late response");
@@ -183,7 +183,7 @@ VGD_TEST(prq_failure_mid_command) {
   bytes_before = env.link().payload_bytes;
   env.step(2000);
   env.check(env.link().payload_bytes > bytes_before, "the drive wrote nothing while the page request was open");
-  finish_all(env, bench, {id, after}, 200'000);
+  finish_all(bench, {id, after}, 200'000);
 }
 
 // cpl_va not present: a page request, then a record on success or CPL_FAULT on failure
@@ -207,7 +207,7 @@ VGD_TEST(prq_cpl_va) {
   bench.driver.check_data(first);
   bench.driver.clear_interrupt(kRing);
   bench.driver.clear_halt(kRing);
-  finish_all(env, bench, {after}, 100'000);
+  finish_all(bench, {after}, 100'000);
   env.check(env.agent().stats().page_groups == 2, std::to_string(env.agent().stats().page_groups) +
                                                       " page requests, want one for each record page");
 }
@@ -224,7 +224,7 @@ VGD_TEST(prq_permission_upgrade) {
   env.agent().pages().plan_fault(kPasid, va, plan);
   unsigned id = bench.driver.post(kRing, d);
   bench.driver.doorbell(kRing);
-  finish_all(env, bench, {id}, 200'000);
+  finish_all(bench, {id}, 200'000);
   env.check(env.agent().stats().page_groups == 1,
             std::to_string(env.agent().stats().page_groups) + " page requests, want one");
   env.check(env.agent().translate(kPasid, va).page_pa == before.page_pa, "page moved");
