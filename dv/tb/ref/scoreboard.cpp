@@ -143,7 +143,15 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
 
   auto bucket = unbound_.find({drive, nsid, slba});
   if (bucket == unbound_.end() || bucket->second.empty()) {
-    if (bind_replay(drive, nsid, slba, tag, generation, where)) return;
+    if (bind_replay(drive, nsid, slba, tag, generation, where)) {
+      const Live& live = live_[tag];
+      const Command& command = requests_[live.request].prediction.commands[live.command];
+      check(blocks == command.blocks, where + "replay SQE blocks " + std::to_string(blocks) + ", want " +
+                                          std::to_string(command.blocks));
+      check(prp1 == command.prp1(model_.setup(), tag), where + "replay PRP1 " + hex(prp1));
+      check(prp2 == command.prp2(model_.setup(), tag), where + "replay PRP2 " + hex(prp2));
+      return;
+    }
     fail(where + "SQE for nsid " + std::to_string(nsid) + " slba " + hex(slba) + " matches no predicted command");
     return;
   }
