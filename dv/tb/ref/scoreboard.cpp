@@ -62,6 +62,21 @@ Scoreboard::RequestId Scoreboard::expect(unsigned ring, const Descriptor& descri
   }
   if (p.record) record_targets_[p.record_pa].push_back(id);
   if (p.halt != kHaltNone) ++halts_pending_[p.group];
+
+  // earlier frames of moved pages
+  for (const Move& move : moves_) {
+    if (move.pasid == p.descriptor.pasid) {
+      for (const Placement& placement : p.placements) {
+        const uint64_t start = std::max(placement.va, move.va);
+        const uint64_t end = std::min(placement.va + placement.bytes, move.va + move.bytes);
+        if (start >= end) continue;
+        const uint64_t pa = move.old_pa + (start - move.va);
+        add_frame(pa, Frame{id, placement.request_offset + (start - placement.va), end - start, model_.route(pa)});
+      }
+    }
+    if (p.record && model_.setup().rings[p.ring].pasid == move.pasid && p.descriptor.cpl_va - move.va < move.bytes)
+      record_targets_[move.old_pa + (p.descriptor.cpl_va - move.va)].push_back(id);
+  }
   return id;
 }
 
@@ -74,6 +89,11 @@ std::optional<Scoreboard::Frame> Scoreboard::frame_of(uint64_t pa, uint64_t* off
   if (pa - it->first >= it->second.bytes) return std::nullopt;
   *offset = pa - it->first;
   return it->second;
+}
+
+void Scoreboard::remapped(uint32_t pasid, uint64_t va, uint64_t old_pa, uint64_t bytes) {
+  moves_.push_back(Move{pasid, va, old_pa, bytes});
+  remapped(pasid, va);
 }
 
 void Scoreboard::remapped(uint32_t pasid, uint64_t va) {
@@ -122,12 +142,23 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
   check(zero, where + "SQE reserved dwords not zero");
 
   auto bucket = unbound_.find({drive, nsid, slba});
-  if (!check(bucket != unbound_.end() && !bucket->second.empty(),
-             where + "SQE for nsid " + std::to_string(nsid) + " slba " + hex(slba) + " matches no predicted command"))
+  if (bucket == unbound_.end() || bucket->second.empty()) {
+    if (bind_replay(drive, nsid, slba, tag, generation, where)) {
+      const Live& live = live_[tag];
+      const Command& command = requests_[live.request].prediction.commands[live.command];
+      check(blocks == command.blocks, where + "replay SQE blocks " + std::to_string(blocks) + ", want " +
+                                          std::to_string(command.blocks));
+      check(prp1 == command.prp1(model_.setup(), tag), where + "replay PRP1 " + hex(prp1));
+      check(prp2 == command.prp2(model_.setup(), tag), where + "replay PRP2 " + hex(prp2));
+      return;
+    }
+    fail(where + "SQE for nsid " + std::to_string(nsid) + " slba " + hex(slba) + " matches no predicted command");
     return;
+  }
   const auto [id, index] = bucket->second.front();
   bucket->second.erase(bucket->second.begin());
   if (bucket->second.empty()) unbound_.erase(bucket);
+  bound_[{drive, nsid, slba}].push_back({id, index});
 
   Request& request = requests_[id];
   const Command& command = request.prediction.commands[index];
@@ -150,7 +181,69 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
   state.bound = true;
   state.tag = tag;
   state.generation = generation;
+  state.issues = 1;
   ++sq_commands_[drive];
+}
+
+// a replay is the same command again on its tag with the next generation, once
+// the first issue is done. Every byte the first issue landed was accepted, and
+// the counts restart so that the last issue must land exactly what it was given.
+bool Scoreboard::bind_replay(unsigned drive, uint32_t nsid, uint64_t slba, unsigned tag, unsigned generation,
+                             const std::string& where) {
+  auto bucket = bound_.find({drive, nsid, slba});
+  if (bucket == bound_.end()) return false;
+  for (const auto& [id, index] : bucket->second) {
+    Request& request = requests_[id];
+    CommandState& state = request.commands[index];
+    if (request.completed || state.tag != tag) continue;
+    const std::string at = where + "replay of request " + std::to_string(id) + " command " + std::to_string(index) + ": ";
+    check(state.cqe, at + "re-issued before its completion entry");
+    check(generation == ((state.generation + 1) & 63),
+          at + "generation " + std::to_string(generation) + ", want " + std::to_string((state.generation + 1) & 63));
+    const Command& command = request.prediction.commands[index];
+    for (uint64_t offset = command.request_offset; offset < command.request_offset + command.length; ++offset) {
+      if (request.landed[offset] > request.accepted[offset]) {
+        fail(at + "byte " + hex(offset) + " landed " + std::to_string(request.landed[offset]) + " times, accepted " +
+             std::to_string(request.accepted[offset]));
+        break;
+      }
+      request.landed[offset] = 0;
+      request.accepted[offset] = 0;
+    }
+    state.generation = generation;
+    state.cqe = false;
+    state.status = 0;
+    state.issues++;
+    live_[tag] = Live{id, index, generation};
+    ++sq_commands_[drive];
+    ++replays_seen_;
+    return true;
+  }
+  return false;
+}
+
+uint64_t Scoreboard::inbound_va(uint64_t address) const {
+  const uint64_t offset = address - model_.setup().aperture;
+  if (offset >= kApertureBytes) return 0;
+  auto live = live_.find(static_cast<unsigned>(offset >> 17));
+  if (live == live_.end()) return 0;
+  const Command& command = requests_[live->second.request].prediction.commands[live->second.command];
+  const uint64_t within = offset & (kWindowBytes - 1);
+  if (within < command.window_offset() || within >= command.window_offset() + command.length) return 0;
+  return command.va + (within - command.window_offset());
+}
+
+bool Scoreboard::rewrite_expected(uint64_t pa) const {
+  uint64_t within = 0;
+  const std::optional<Frame> frame = frame_of(pa, &within);
+  if (!frame) return false;
+  const Request& request = requests_[frame->request];
+  const uint64_t offset = frame->request_offset + within;
+  for (size_t i = 0; i < request.commands.size(); ++i) {
+    const Command& command = request.prediction.commands[i];
+    if (offset - command.request_offset < command.length) return request.commands[i].issues > 1;
+  }
+  return false;
 }
 
 void Scoreboard::prp_list_read(unsigned drive, uint64_t address, const uint8_t* data, unsigned bytes, uint64_t cycle) {

@@ -34,8 +34,11 @@ class Scoreboard {
   // request may end REPLAY_EXHAUSTED with bytes missing
   void allow_replay(RequestId id) { requests_.at(id).replay_allowed = true; }
 
-  // after the agent moved a page, the bytes of open requests may land at either frame
+  // after the agent moved a page, the bytes of open requests may land at either
+  // frame, and so may those of requests predicted later, until the invalidation
+  // completes (the agent fails any write to the old frame after that)
   void remapped(uint32_t pasid, uint64_t va);
+  void remapped(uint32_t pasid, uint64_t va, uint64_t old_pa, uint64_t bytes);
 
   // drive side, reported by the drive models
   void sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle);
@@ -62,6 +65,13 @@ class Scoreboard {
   // end of test: every request ended as predicted, every byte landed, doorbells caught up
   void finish(uint64_t cycle);
 
+  // a replayed command may write bytes that its first issue already landed
+  bool rewrite_expected(uint64_t pa) const;
+  uint64_t replays_seen() const { return replays_seen_; }
+
+  // virtual address of an inbound data byte of a live command, 0 when none
+  uint64_t inbound_va(uint64_t address) const;
+
   bool done(RequestId id) const { return requests_.at(id).completed; }
   size_t open_requests() const;
   uint64_t records_seen() const { return records_seen_; }
@@ -78,6 +88,7 @@ class Scoreboard {
     bool cqe = false;
     uint16_t status = 0;
     uint64_t cqe_order = 0;
+    unsigned issues = 0;
   };
 
   struct Request {
@@ -108,6 +119,13 @@ class Scoreboard {
     Port port = Port::kMem;
   };
 
+  struct Move {
+    uint32_t pasid = 0;
+    uint64_t va = 0;
+    uint64_t old_pa = 0;
+    uint64_t bytes = 0;
+  };
+
   struct IrqEvent {
     unsigned ring = 0;
     uint64_t cycle = 0;
@@ -123,6 +141,8 @@ class Scoreboard {
   void check_record(Request& request, const Record& record, RequestId id);
   Record expected_record(const Request& request) const;
   bool command_done(const Request& request) const;
+  bool bind_replay(unsigned drive, uint32_t nsid, uint64_t slba, unsigned tag, unsigned generation,
+                   const std::string& where);
 
   RefModel& model_;
   std::function<void(const std::string&)> on_failure_;
@@ -138,10 +158,13 @@ class Scoreboard {
   std::array<std::optional<uint16_t>, kNumDrives> sq_doorbell_{};
   std::array<std::optional<uint16_t>, kNumDrives> cq_doorbell_{};
   std::map<std::tuple<unsigned, uint32_t, uint64_t>, std::vector<std::pair<RequestId, size_t>>> unbound_;
+  std::map<std::tuple<unsigned, uint32_t, uint64_t>, std::vector<std::pair<RequestId, size_t>>> bound_;
+  uint64_t replays_seen_ = 0;
   uint64_t cqe_order_ = 0;
   uint64_t records_seen_ = 0;
   uint64_t bytes_landed_ = 0;
 
+  std::vector<Move> moves_;
   std::vector<IrqEvent> irq_expected_;  // record B or halt not yet seen on irq_group
   std::array<bool, kNumRings> irq_status_{};
   std::array<uint64_t, 8> irq_cleared_at_{};
