@@ -685,19 +685,22 @@ An invalidation covers every cached translation of its PASID (or of every PASID
 when pasid_valid is 0, or of everything when global is 1) whose page overlaps the
 range. The bridge may clear more than the range, never less. Clearing starts at
 once. Once every covered entry is cleared, the invalidation waits until every
-access that was translated through a covered entry before the clear has been
-acknowledged (data and record writes by their B response), and then its itag is
-completed on ``ats_invcpl``. Invalidations are completed in batches, so several
-itags often complete in one transfer and an itag may wait for accesses of an
-earlier batch.
+access that was translated before the clear has been acknowledged (data and
+record writes by their B response), whichever page it used, and then its itag is
+completed on ``ats_invcpl``. The bridge counts accesses per translation epoch, not
+per page, so an invalidation also waits for slow accesses to pages it does not
+cover. Invalidations are completed in batches, so several itags often complete in
+one transfer.
 
 No write is issued under a translation after the completion of an invalidation
 that covers it. Accesses translated after the clear use a new translation.
 
-Every invalidation completes within 1,000 cycles of its acceptance plus the drain
-of the accesses accepted under the old translation, with up to 32 outstanding and
-in any mix. A staged write holds no translation, so it does not delay an
-invalidation.
+Every invalidation completes within 1,000 cycles of its acceptance, or within
+1,000 cycles of the acknowledgement of the last access translated before its
+clear, whichever is later, with up to 32 outstanding and in any mix. A staged
+write that has not yet been given its translation does not delay an
+invalidation. An invalidation therefore waits for an output master that refuses
+writes only while a write translated before its clear is held there.
 
 Page requests
 ~~~~~~~~~~~~~
