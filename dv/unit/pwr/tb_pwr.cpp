@@ -1,0 +1,754 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_pwr_top.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int UNITS = 10;
+enum UnitIndex { REGS, RING, SPLIT, ATC, ATS, SUB, INB, CPL, PORT, RCV };
+const char* const UNIT_NAMES[UNITS] = {"regs", "ring", "split", "atc", "ats", "sub", "inb", "cpl", "port", "rcv"};
+
+// senders of each unit, from the channel list of the power manager document
+const std::vector<int> FEEDS[UNITS] = {
+    {RING, ATS, INB, CPL, RCV},
+    {REGS, CPL, PORT, RCV},
+    {REGS, RING, ATC, ATS, SUB, CPL, RCV},
+    {REGS, SPLIT, ATS, INB, CPL},
+    {REGS, SPLIT, ATC},
+    {REGS, SPLIT, INB, CPL, PORT, RCV},
+    {REGS, SPLIT, ATC, SUB, CPL, PORT, RCV},
+    {REGS, RING, SPLIT, ATC, INB, PORT, RCV},
+    {RING, SUB, INB, CPL},
+    {REGS, SPLIT, CPL},
+};
+
+// wake sources
+enum WakeKind { LITE, INBOUND, ATS_PORT };
+struct Source {
+  const char* name;
+  WakeKind kind;
+  int target;
+};
+const Source SOURCES[] = {
+    {"s_axil_awvalid", LITE, REGS},       {"s_axil_wvalid", LITE, REGS},      {"s_axil_arvalid", LITE, REGS},
+    {"s_axi_awvalid", INBOUND, INB},      {"s_axi_wvalid", INBOUND, INB},     {"s_axi_arvalid", INBOUND, INB},
+    {"ats_inv_valid", ATS_PORT, ATS},     {"ats_tcpl_valid", ATS_PORT, ATC},  {"ats_prgrsp_valid", ATS_PORT, ATS},
+};
+constexpr int SOURCE_COUNT = sizeof(SOURCES) / sizeof(SOURCES[0]);
+
+bool feeds(int receiver, int sender) {
+  const auto& list = FEEDS[receiver];
+  return std::find(list.begin(), list.end(), sender) != list.end();
+}
+
+// units a wake of each kind concerns
+bool concerns(WakeKind kind, int unit) {
+  switch (kind) {
+    case LITE:
+      return unit == REGS || feeds(unit, REGS);
+    case INBOUND:
+      return unit == INB;
+    case ATS_PORT:
+      return unit == ATC || unit == ATS;
+  }
+  return false;
+}
+
+struct Unit {
+  int work = 0;
+  int timer = 0;
+  bool out_valid = false;
+  int out_target = 0;
+  bool idle = true;
+  bool flushing = false;
+};
+
+// reference q-channel states
+enum QState { Q_RUN, Q_FLUSH, Q_FLUSH_WAIT, Q_SETTLE, Q_STOPPED, Q_DENIED };
+
+// controller states
+enum Ctrl { C_RUN, C_REQUEST, C_STOPPED, C_EXIT, C_DENIED, C_CONTINUE };
+
+class Bench {
+ public:
+  explicit Bench(VerilatedContext* context) : context_(context) { top_ = std::make_unique<Vtb_pwr_top>(context); }
+
+  std::mt19937_64 rng;
+  std::string error;
+  uint64_t cycle = 0;
+
+  // settings
+  unsigned hysteresis = 16;
+  bool flush_on_quiesce = false;
+  int wake_rate = 0;            // per mille per source and cycle
+  int forward_percent = 50;     // finished work passed to a unit it feeds
+  int work_min = 0;             // cycles per work item
+  int work_max = 6;
+  int request_rate = 0;         // per mille per cycle, controller in C_RUN
+  int stop_hold_max = 20;       // cycles the controller stays stopped without qactive
+  int deny_hold_max = 4;
+  int flush_delay_min = 1;
+  int flush_delay_max = 12;
+  bool exit_on_qactive = true;
+
+  // results
+  int accepts = 0;
+  int denies = 0;
+  int flushes = 0;
+  int exits = 0;
+  long gated_cycles = 0;
+  long unit_cycles = 0;
+  long wakes_taken = 0;
+  long transfers = 0;
+
+  // scripted stimulus
+  std::array<bool, SOURCE_COUNT> pending{};
+  bool qreqn = true;
+  Ctrl ctrl = C_RUN;
+
+  // state seen in the last cycle
+  QState q_state = Q_RUN;
+  bool last_qacceptn = true;
+  bool last_qdeny = false;
+  std::array<bool, UNITS> last_enable{};
+
+  void fail(const std::string& message) {
+    if (error.empty()) error = "cycle " + std::to_string(cycle) + ": " + message;
+  }
+
+  bool chance_mille(int rate) { return rate > 0 && int(rng() % 1000) < rate; }
+  int uniform(int low, int high) { return low + int(rng() % unsigned(high - low + 1)); }
+
+  // reset for a number of cycles, from whatever state the bench is in
+  void reset(int cycles) {
+    for (int i = 0; i < cycles; i++) step(true);
+    for (auto& unit : units_) unit = Unit{};
+    pending.fill(false);
+    qreqn = true;
+    ctrl = C_RUN;
+    q_state = Q_RUN;
+    flush_countdown_ = -1;
+    done_now_ = false;
+    run_.fill(0);
+    raised_.fill(false);
+  }
+
+  void run(int cycles) {
+    for (int i = 0; i < cycles && error.empty(); i++) step(false);
+  }
+
+  // run until cond holds, with a cycle watchdog
+  void wait_for(const std::function<bool()>& cond, int limit, const char* what) {
+    for (int i = 0; i < limit && error.empty(); i++) {
+      if (cond()) return;
+      step(false);
+    }
+    if (!cond()) fail(std::string("watchdog waiting for ") + what);
+  }
+
+  void leave() {
+    if (ctrl != C_STOPPED) fail("bench asked to leave outside C_STOPPED");
+    ctrl = C_EXIT;
+    qreqn = true;
+  }
+
+  void request() {
+    if (ctrl != C_RUN) fail("bench asked for a request outside C_RUN");
+    ctrl = C_REQUEST;
+    qreqn = false;
+  }
+
+  bool all_idle() const {
+    for (const auto& unit : units_)
+      if (!unit.idle) return false;
+    return true;
+  }
+
+  bool any_pending() const {
+    for (bool p : pending)
+      if (p) return true;
+    return false;
+  }
+
+  const Unit& unit(int index) const { return units_[index]; }
+  Vtb_pwr_top* dut() { return top_.get(); }
+
+  void step(bool in_reset) {
+    auto* d = top_.get();
+
+    // drive inputs
+    d->rst_n = !in_reset;
+    d->hysteresis = hysteresis;
+    d->flush_on_quiesce = flush_on_quiesce;
+    unsigned idle_bits = 0;
+    for (int u = 0; u < UNITS; u++)
+      if (in_reset || units_[u].idle) idle_bits |= 1u << u;
+    d->unit_idle = idle_bits;
+    bool wake[SOURCE_COUNT];
+    for (int s = 0; s < SOURCE_COUNT; s++) wake[s] = !in_reset && pending[s];
+    d->s_axil_awvalid = wake[0];
+    d->s_axil_wvalid = wake[1];
+    d->s_axil_arvalid = wake[2];
+    d->s_axi_awvalid = wake[3];
+    d->s_axi_wvalid = wake[4];
+    d->s_axi_arvalid = wake[5];
+    d->ats_inv_valid = wake[6];
+    d->ats_tcpl_valid = wake[7];
+    d->ats_prgrsp_valid = wake[8];
+    d->qreqn = in_reset ? 1 : qreqn;
+    d->atc_flush_done = !in_reset && done_now_;
+    d->clk = 0;
+    d->eval();
+
+    std::array<bool, UNITS> enable{};
+    for (int u = 0; u < UNITS; u++) enable[u] = (d->unit_enable >> u) & 1;
+    bool stopped = d->stopped;
+
+    if (in_reset) {
+      for (int u = 0; u < UNITS; u++)
+        if (!enable[u]) fail(std::string("gate of ") + UNIT_NAMES[u] + " closed during reset");
+      if (reset_edges_ >= 1 && (!d->qacceptn || d->qdeny || d->atc_flush || stopped))
+        fail("q-channel outputs not at their reset values during reset");
+      tick();
+      reset_edges_++;
+      last_enable.fill(true);
+      last_qacceptn = true;
+      last_qdeny = false;
+      return;
+    }
+    reset_edges_ = 0;
+
+    check_outputs(d, enable, stopped, wake);
+    check_protocol(d);
+
+    // transfers between units this cycle
+    std::array<bool, UNITS> accepted{};
+    std::array<bool, UNITS> sent{};
+    for (int y = 0; y < UNITS; y++) {
+      Unit& sender = units_[y];
+      if (!sender.out_valid) continue;
+      int x = sender.out_target;
+      if (!stopped && !enable[x])
+        fail(std::string("valid from ") + UNIT_NAMES[y] + " into gated " + UNIT_NAMES[x]);
+      if (!stopped && enable[x] && enable[y]) {
+        accepted[x] = true;
+        sent[y] = true;
+        take(x);
+        transfers++;
+      }
+    }
+
+    // wake transfers, ready held low while stopped
+    for (int s = 0; s < SOURCE_COUNT; s++) {
+      if (!wake[s]) continue;
+      int target = SOURCES[s].target;
+      if (!stopped && !enable[target])
+        fail(std::string(SOURCES[s].name) + " did not open the gate of " + UNIT_NAMES[target] + " in its cycle");
+      if (!stopped && enable[target]) {
+        accepted[target] = true;
+        take(target);
+        pending[s] = false;
+        wakes_taken++;
+      }
+    }
+
+    // atc flush
+    bool flush_done_edge = done_now_;
+    if (d->atc_flush) {
+      if (!enable[ATC]) fail("atc_flush with the ATC gated");
+      if (units_[ATC].flushing || flush_countdown_ >= 0) fail("second atc_flush before done");
+      flushes++;
+      units_[ATC].flushing = true;
+      flush_countdown_ = uniform(flush_delay_min, flush_delay_max);
+    }
+    if (units_[ATC].flushing && !d->atc_flush && !enable[ATC]) fail("ATC gated while flushing");
+
+    // units busy while gated never happen
+    for (int u = 0; u < UNITS; u++) {
+      unit_cycles++;
+      if (!enable[u]) gated_cycles++;
+      const Unit& unit = units_[u];
+      if (!enable[u] && (unit.work > 0 || unit.out_valid || unit.flushing))
+        fail(std::string("gate of ") + UNIT_NAMES[u] + " closed while it holds work");
+    }
+
+    // reference state for the next cycle
+    advance_reference(stopped, wake, flush_done_edge);
+    advance_controller(d);
+
+    // unit state at the edge
+    for (int u = 0; u < UNITS; u++) {
+      if (!enable[u]) continue;
+      Unit& unit = units_[u];
+      if (sent[u]) unit.out_valid = false;
+      if (u == ATC && flush_done_edge) unit.flushing = false;
+      if (unit.work > 0 && !unit.out_valid) {
+        if (unit.timer > 0) {
+          unit.timer--;
+        } else {
+          unit.work--;
+          unit.timer = uniform(work_min, work_max);
+          if (int(rng() % 100) < forward_percent) {
+            std::vector<int> receivers;
+            for (int x = 0; x < UNITS; x++)
+              if (feeds(x, u)) receivers.push_back(x);
+            unit.out_valid = true;
+            unit.out_target = receivers[rng() % receivers.size()];
+          }
+        }
+      }
+      unit.idle = unit.work == 0 && !unit.out_valid && !accepted[u] && !unit.flushing;
+    }
+
+    // flush answer
+    done_now_ = false;
+    if (flush_countdown_ > 0) {
+      flush_countdown_--;
+    } else if (flush_countdown_ == 0) {
+      done_now_ = true;
+      flush_countdown_ = -1;
+    }
+
+    // new wakes
+    for (int s = 0; s < SOURCE_COUNT; s++)
+      if (!pending[s] && chance_mille(wake_rate)) pending[s] = true;
+
+    last_enable = enable;
+    last_qacceptn = d->qacceptn;
+    last_qdeny = d->qdeny;
+    tick();
+  }
+
+ private:
+  VerilatedContext* context_;
+  std::unique_ptr<Vtb_pwr_top> top_;
+  std::array<Unit, UNITS> units_{};
+  std::array<uint64_t, UNITS> run_{};
+  std::array<bool, UNITS> raised_{};
+  int flush_countdown_ = -1;
+  bool done_now_ = false;
+  int reset_edges_ = 0;
+  int hold_ = 0;
+  unsigned last_hysteresis_ = 0;
+
+  void take(int u) {
+    if (units_[u].work++ == 0) units_[u].timer = uniform(work_min, work_max);
+  }
+
+  void tick() {
+    auto* d = top_.get();
+    d->clk = 1;
+    d->eval();
+    if (context_->gotError()) {
+      fail("assertion failed in the checker");
+      context_->gotError(false);
+    }
+    d->clk = 0;
+    d->eval();
+    cycle++;
+  }
+
+  bool quiet(int u, const bool* wake) const {
+    if (!units_[u].idle) return false;
+    for (int y : FEEDS[u])
+      if (!units_[y].idle) return false;
+    for (int s = 0; s < SOURCE_COUNT; s++)
+      if (wake[s] && concerns(SOURCES[s].kind, u)) return false;
+    return true;
+  }
+
+  void check_outputs(Vtb_pwr_top* d, const std::array<bool, UNITS>& enable, bool stopped, const bool* wake) {
+    bool any_wake = false;
+    for (int s = 0; s < SOURCE_COUNT; s++) any_wake |= wake[s];
+    bool expect_active = any_wake || !all_idle();
+    if (bool(d->qactive) != expect_active) fail("qactive is not the OR of the wakes and the busy units");
+
+    bool expect_stopped = q_state == Q_STOPPED;
+    if (stopped != expect_stopped) fail(expect_stopped ? "stopped low in the stopped state" : "stopped high outside it");
+    if (bool(d->qacceptn) != !expect_stopped) fail("qacceptn does not follow the stopped state");
+    if (bool(d->qdeny) != (q_state == Q_DENIED)) fail("qdeny does not follow the denied state");
+    if (bool(d->atc_flush) != (q_state == Q_FLUSH)) fail("atc_flush not a pulse at the start of the flush");
+
+    if (hysteresis > last_hysteresis_)
+      for (int u = 0; u < UNITS; u++) raised_[u] = run_[u] > 0;
+    last_hysteresis_ = hysteresis;
+
+    for (int u = 0; u < UNITS; u++) {
+      bool must_open = !quiet(u, wake) || run_[u] < hysteresis;
+      bool expect;
+      if (expect_stopped) expect = false;
+      else if ((q_state == Q_FLUSH || q_state == Q_FLUSH_WAIT) && u == ATC) expect = true;
+      else expect = must_open;
+      // a raised hysteresis may keep a gate open longer than the new figure asks
+      if (enable[u] == expect) continue;
+      if (enable[u] && raised_[u] && !expect_stopped) continue;
+      fail(std::string("gate of ") + UNIT_NAMES[u] + (enable[u] ? " open" : " closed") + " against the model (quiet run " +
+           std::to_string(run_[u]) + ", hysteresis " + std::to_string(hysteresis) + ")");
+    }
+  }
+
+  void check_protocol(Vtb_pwr_top* d) {
+    bool acceptn = d->qacceptn;
+    bool deny = d->qdeny;
+    if (!acceptn && deny) fail("qacceptn and qdeny asserted together");
+    if (acceptn != last_qacceptn) {
+      if (!acceptn && ctrl != C_REQUEST) fail("qacceptn fell outside a request");
+      if (acceptn && ctrl != C_EXIT) fail("qacceptn rose outside the exit phase");
+    }
+    if (deny != last_qdeny) {
+      if (deny && ctrl != C_REQUEST) fail("qdeny rose outside a request");
+      if (!deny && ctrl != C_CONTINUE) fail("qdeny fell before qreqn rose");
+    }
+  }
+
+  void advance_reference(bool stopped, const bool* wake, bool flush_done) {
+    bool any_wake = false;
+    for (int s = 0; s < SOURCE_COUNT; s++) any_wake |= wake[s];
+    bool quiescent = all_idle() && !any_wake;
+
+    for (int u = 0; u < UNITS; u++) {
+      if (stopped || !quiet(u, wake)) {
+        run_[u] = 0;
+        raised_[u] = false;
+      } else {
+        run_[u]++;
+      }
+    }
+
+    switch (q_state) {
+      case Q_RUN:
+        if (!qreqn) q_state = !quiescent ? Q_DENIED : (flush_on_quiesce ? Q_FLUSH : Q_STOPPED);
+        break;
+      case Q_FLUSH:
+      case Q_FLUSH_WAIT:
+        q_state = flush_done ? Q_SETTLE : Q_FLUSH_WAIT;
+        break;
+      case Q_SETTLE:
+        q_state = quiescent ? Q_STOPPED : Q_DENIED;
+        break;
+      case Q_STOPPED:
+      case Q_DENIED:
+        if (qreqn) q_state = Q_RUN;
+        break;
+    }
+  }
+
+  void advance_controller(Vtb_pwr_top* d) {
+    switch (ctrl) {
+      case C_RUN:
+        if (chance_mille(request_rate) && d->qacceptn && !d->qdeny) {
+          ctrl = C_REQUEST;
+          qreqn = false;
+        }
+        break;
+      case C_REQUEST:
+        if (!d->qacceptn) {
+          accepts++;
+          ctrl = C_STOPPED;
+          hold_ = uniform(0, stop_hold_max);
+        } else if (d->qdeny) {
+          denies++;
+          ctrl = C_DENIED;
+          hold_ = uniform(0, deny_hold_max);
+        }
+        break;
+      case C_STOPPED:
+        if ((exit_on_qactive && d->qactive) || hold_-- <= 0) {
+          ctrl = C_EXIT;
+          qreqn = true;
+        }
+        break;
+      case C_EXIT:
+        if (d->qacceptn) {
+          exits++;
+          ctrl = C_RUN;
+        }
+        break;
+      case C_DENIED:
+        if (hold_-- <= 0) {
+          ctrl = C_CONTINUE;
+          qreqn = true;
+        }
+        break;
+      case C_CONTINUE:
+        if (!d->qdeny) ctrl = C_RUN;
+        break;
+    }
+  }
+};
+
+void expect(Bench& b, bool condition, const std::string& message) {
+  if (!condition) b.fail(message);
+}
+
+void quiet_down(Bench& b) {
+  b.wait_for([&] { return b.all_idle() && !b.any_pending(); }, 5000, "every unit idle");
+}
+
+// random work through the feeds table, gates follow the hysteresis exactly
+void test_hysteresis(Bench& b) {
+  b.hysteresis = 16;
+  b.reset(16);
+  b.wake_rate = 3;
+  b.run(20000);
+  expect(b, b.gated_cycles > 0, "no gate ever closed");
+  expect(b, b.transfers > 100, "too few transfers between units");
+}
+
+// zero hysteresis closes a gate in the first quiet cycle
+void test_hysteresis_zero(Bench& b) {
+  b.hysteresis = 0;
+  b.reset(16);
+  b.wake_rate = 5;
+  b.run(20000);
+  expect(b, b.gated_cycles > b.unit_cycles / 4, "gates rarely closed with zero hysteresis");
+}
+
+// the hysteresis register changes while units are quiet
+void test_hysteresis_change(Bench& b) {
+  b.reset(16);
+  b.wake_rate = 2;
+  for (int round = 0; round < 40 && b.error.empty(); round++) {
+    b.hysteresis = unsigned(b.uniform(0, 64));
+    b.run(b.uniform(50, 600));
+  }
+  b.wake_rate = 0;
+  b.hysteresis = 1000;
+  quiet_down(b);
+  b.hysteresis = 3;
+  b.run(4);
+  for (int u = 0; u < UNITS; u++) expect(b, !b.last_enable[u], "gate open after the hysteresis was lowered");
+  expect(b, b.gated_cycles > 0, "no gate ever closed");
+}
+
+// each wake source opens its gates in its own cycle after a long quiet spell
+void test_wake_same_cycle(Bench& b) {
+  b.hysteresis = 8;
+  b.forward_percent = 0;
+  b.reset(16);
+  for (int s = 0; s < SOURCE_COUNT && b.error.empty(); s++) {
+    quiet_down(b);
+    b.run(20);
+    for (int u = 0; u < UNITS; u++) expect(b, !b.last_enable[u], "gate open after a quiet spell");
+    b.pending[s] = true;
+    b.step(false);
+    int target = SOURCES[s].target;
+    expect(b, b.last_enable[target], std::string(SOURCES[s].name) + " did not open its gate");
+    for (int u = 0; u < UNITS; u++)
+      if (concerns(SOURCES[s].kind, u)) expect(b, b.last_enable[u], std::string(SOURCES[s].name) + " missed a unit");
+    expect(b, !b.pending[s], "wake not taken in its cycle");
+  }
+}
+
+// accept on an idle bridge, stay stopped, leave on qreqn
+void test_accept_exit(Bench& b) {
+  b.hysteresis = 4;
+  b.exit_on_qactive = false;
+  b.stop_hold_max = 1000000;
+  b.reset(16);
+  for (int round = 0; round < 20 && b.error.empty(); round++) {
+    quiet_down(b);
+    b.run(round % 7);
+    b.request();
+    b.wait_for([&] { return b.ctrl == C_STOPPED; }, 10, "accept");
+    b.run(b.uniform(1, 30));
+    for (int u = 0; u < UNITS; u++) expect(b, !b.last_enable[u], "gate open in the stopped state");
+    b.leave();
+    b.wait_for([&] { return b.ctrl == C_RUN; }, 50, "exit");
+    expect(b, b.last_enable[REGS] && b.last_enable[INB], "gates closed right after the exit");
+  }
+  expect(b, b.accepts == 20 && b.denies == 0, "idle requests not all accepted");
+}
+
+// a busy unit or a pending wake denies the request
+void test_deny(Bench& b) {
+  b.hysteresis = 4;
+  b.work_min = 20;
+  b.work_max = 40;
+  b.reset(16);
+  for (int round = 0; round < 20 && b.error.empty(); round++) {
+    quiet_down(b);
+    b.pending[(round * 5) % SOURCE_COUNT] = true;
+    b.run(2);
+    expect(b, !b.all_idle(), "wake left every unit idle");
+    b.request();
+    b.wait_for([&] { return b.ctrl == C_RUN; }, 50, "deny and continue");
+  }
+  expect(b, b.denies == 20 && b.accepts == 0, "busy requests not all denied");
+}
+
+// a wake one cycle before, in the same cycle as and one cycle after qreqn falls
+void test_request_race(Bench& b) {
+  b.hysteresis = 2;
+  b.forward_percent = 0;
+  b.work_max = 0;
+  b.reset(16);
+  for (int round = 0; round < 27 && b.error.empty(); round++) {
+    int order = round % 3;
+    int source = round % SOURCE_COUNT;
+    quiet_down(b);
+    b.run(6);
+    int accepts = b.accepts;
+    int denies = b.denies;
+    if (order == 0) {
+      b.pending[source] = true;
+      b.step(false);
+      b.request();
+    } else if (order == 1) {
+      b.pending[source] = true;
+      b.request();
+    } else {
+      b.request();
+      b.step(false);
+      b.pending[source] = true;
+      b.step(false);
+      expect(b, b.dut()->stopped, "not stopped after an idle request");
+      expect(b, b.pending[source], "wake taken while stopped");
+    }
+    b.wait_for([&] { return b.ctrl == C_RUN; }, 100, "request to end");
+    bool accepted = b.accepts == accepts + 1 && b.denies == denies;
+    bool denied = b.denies == denies + 1 && b.accepts == accepts;
+    expect(b, order == 2 ? accepted : denied,
+           std::string("order ") + std::to_string(order) + " " + SOURCES[source].name + " wrong outcome");
+    b.wait_for([&] { return !b.pending[source]; }, 10, "wake to be taken after the request");
+  }
+}
+
+// with the flush policy the ATC is flushed before the accept, and a wake during the flush denies
+void test_flush(Bench& b) {
+  b.hysteresis = 4;
+  b.flush_on_quiesce = true;
+  b.exit_on_qactive = false;
+  b.stop_hold_max = 5;
+  b.forward_percent = 0;
+  b.work_min = 60;
+  b.work_max = 80;
+  b.reset(16);
+  for (int round = 0; round < 24 && b.error.empty(); round++) {
+    quiet_down(b);
+    b.run(10);
+    int flushes = b.flushes;
+    int accepts = b.accepts;
+    bool wake_during = round % 3 == 1;
+    b.request();
+    b.wait_for([&] { return b.unit(ATC).flushing; }, 5, "atc_flush");
+    if (wake_during) b.pending[round % SOURCE_COUNT] = true;
+    b.wait_for([&] { return b.ctrl == C_RUN; }, 200, "flush request to end");
+    expect(b, b.flushes == flushes + 1, "no flush on quiesce");
+    expect(b, (b.accepts == accepts + 1) != wake_during, "wrong outcome around the flush");
+  }
+  b.flush_on_quiesce = false;
+  int flushes = b.flushes;
+  quiet_down(b);
+  b.run(10);
+  b.request();
+  b.wait_for([&] { return b.ctrl == C_RUN; }, 100, "request without flush");
+  expect(b, b.flushes == flushes, "flush without the policy");
+}
+
+// reset in each q-channel state, then a wake in the first cycle after reset
+void test_reset_states(Bench& b) {
+  b.hysteresis = 0;
+  b.flush_on_quiesce = true;
+  b.flush_delay_min = 30;
+  b.flush_delay_max = 40;
+  b.exit_on_qactive = false;
+  b.stop_hold_max = 1000;
+  b.deny_hold_max = 1000;
+  b.forward_percent = 0;
+  const QState targets[] = {Q_RUN, Q_FLUSH_WAIT, Q_STOPPED, Q_DENIED, Q_FLUSH};
+  for (int round = 0; round < 10 && b.error.empty(); round++) {
+    QState target = targets[round % 5];
+    b.reset(16);
+    quiet_down(b);
+    b.run(3);
+    if (target == Q_DENIED) b.pending[INB % SOURCE_COUNT] = true;
+    if (target != Q_RUN) b.request();
+    if (target == Q_FLUSH) {
+      b.step(false);
+    } else if (target != Q_RUN) {
+      b.wait_for([&] { return b.q_state == target; }, 100, "target state");
+      b.run(round < 5 ? 1 : 3);
+    }
+    expect(b, b.q_state == target, "reset outside the target state");
+    b.reset(round < 5 ? 16 : 2);
+    b.pending[round % SOURCE_COUNT] = true;
+    b.step(false);
+    expect(b, !b.pending[round % SOURCE_COUNT], "wake in the first cycle after reset not taken");
+    b.run(50);
+  }
+}
+
+// requests, wakes, flushes and hysteresis changes at random
+void test_random(Bench& b) {
+  b.reset(16);
+  for (int round = 0; round < 30 && b.error.empty(); round++) {
+    b.hysteresis = unsigned(b.uniform(0, 40));
+    b.flush_on_quiesce = b.rng() % 2;
+    b.wake_rate = b.uniform(0, 8);
+    b.request_rate = b.uniform(5, 100);
+    b.exit_on_qactive = b.rng() % 4 != 0;
+    b.run(2000);
+  }
+  expect(b, b.accepts > 20 && b.denies > 20 && b.flushes > 5, "random run missed accepts, denies or flushes");
+}
+
+struct Test {
+  const char* name;
+  std::function<void(Bench&)> body;
+  uint64_t seed;
+  const char* known;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+
+  std::vector<Test> tests = {
+      {"hysteresis", test_hysteresis, 31, nullptr},
+      {"hysteresis_zero", test_hysteresis_zero, 32, nullptr},
+      {"hysteresis_change", test_hysteresis_change, 33, nullptr},
+      {"wake_same_cycle", test_wake_same_cycle, 34, nullptr},
+      {"accept_exit", test_accept_exit, 35, nullptr},
+      {"deny", test_deny, 36, nullptr},
+      {"request_race", test_request_race, 37, nullptr},
+      {"flush", test_flush, 38, nullptr},
+      {"reset_states", test_reset_states, 39, nullptr},
+      {"random", test_random, 40, nullptr},
+  };
+
+  const char* only = getenv("PWR_TEST");
+  int passed = 0;
+  int failed = 0;
+  for (auto& test : tests) {
+    if (only && std::string(only) != test.name) continue;
+    Bench bench(context.get());
+    bench.rng.seed(test.seed);
+    test.body(bench);
+    if (bench.error.empty()) {
+      printf("PASS %s\n", test.name);
+      passed++;
+    } else if (test.known) {
+      printf("KNOWN-FAIL %s %s (%s)\n", test.name, bench.error.c_str(), test.known);
+    } else {
+      printf("FAIL %s %s\n", test.name, bench.error.c_str());
+      failed++;
+    }
+    fflush(stdout);
+  }
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,3 @@
+vgd_pwr_hold.sv
+vgd_pwr_qchan.sv
+vgd_pwr.sv
