@@ -1,0 +1,222 @@
+Power manager (vgd_pwr)
+=======================
+
+The power manager (``vgd_pwr``) is the always-on slice of the bridge. It runs on
+the ungated ``clk`` and drives the enable of every unit's clock gate. A unit's gate
+closes once the unit and every unit that sends to it have been idle for the
+POWER_POLICY hysteresis, and it opens again in the same cycle as any sign of work.
+The power manager also answers the AMBA Q-channel. It stops the whole bridge when
+every unit is idle and no transfer is offered at a port, after an optional flush of
+the ATC.
+
+Structure
+---------
+
+================ ================================================ ======================
+Submodule        Contents                                         Flops
+================ ================================================ ======================
+vgd_pwr          wake decode, quiet terms, gate enables, qactive  none
+vgd_pwr_hold     quiet-cycle counter of one unit (ten instances)  16 each
+vgd_pwr_qchan    Q-channel state, handshake outputs, ATC flush    3 state, 4 outputs
+================ ================================================ ======================
+
+The slice holds 167 flops, counted from the RTL. Against the 126,398 flop bits of
+the gated units in the Synthesis document (section Flop bits per unit) this is
+about 0.13%. The power manager has not been synthesized yet.
+
+Ports
+-----
+
+==================== ========= =====================================================
+Port                 Direction Use
+==================== ========= =====================================================
+clk                  in        ungated clock
+rst_n                in        synchronous active-low reset
+flush_on_quiesce     in        POWER_POLICY[0]
+hysteresis           in        POWER_POLICY[31:16], quiet cycles before a gate closes
+unit_idle[9:0]       in        registered idle of each unit, in the unit order
+s_axil_awvalid,      in        AXI4-Lite valids, taken from the top-level ports
+s_axil_wvalid,
+s_axil_arvalid
+s_axi_awvalid,       in        inbound valids, taken from the top-level ports
+s_axi_wvalid,
+s_axi_arvalid
+ats_inv_valid,       in        translation-agent valids, taken from the top-level
+ats_tcpl_valid,                ports
+ats_prgrsp_valid
+qreqn                in        Q-channel request
+qacceptn             out       Q-channel accept, from a flop
+qdeny                out       Q-channel deny, from a flop
+qactive              out       combinational, high on any wake valid or busy unit
+unit_enable[9:0]     out       enable of each clock gate, in the unit order
+stopped              out       high in the stopped state, from a flop
+atc_flush            out       one-cycle request to clear the ATC
+atc_flush_done       in        one-cycle answer to ``atc_flush``
+==================== ========= =====================================================
+
+The wake inputs are the nine port valids themselves rather than three ORs, so the
+top level connects each one by name and computes nothing. For the same reason the
+table of senders is the parameter ``FEEDS`` with the bridge's table as its
+default, and the top level does not pass it. ``UNITS`` must be 10.
+
+Unit order
+----------
+
+Bit u of ``unit_idle`` and ``unit_enable`` belongs to the unit in row u. The
+senders are the units that drive a valid, a pulse or a request into the unit on
+any channel of the top level, including the statistics pulses and the
+containment signals. ``vgd_mem_port`` and ``vgd_up_port`` share the ``port``
+gate. Configuration from the registers counts as a send, so a register access
+wakes every unit that reads ``cfg``.
+
+=== ====== ========================================================
+Bit Unit   Senders
+=== ====== ========================================================
+0   regs   ring, ats, inb, cpl, rcv
+1   ring   regs, cpl, port, rcv
+2   split  regs, ring, atc, ats, sub, cpl, rcv
+3   atc    regs, split, ats, inb, cpl
+4   ats    regs, split, atc
+5   sub    regs, split, inb, cpl, port, rcv
+6   inb    regs, split, atc, sub, cpl, port, rcv
+7   cpl    regs, ring, split, atc, inb, port, rcv
+8   port   ring, sub, inb, cpl
+9   rcv    regs, split, cpl
+=== ====== ========================================================
+
+Clock gating
+------------
+
+Unit u is quiet in a cycle when ``unit_idle`` is set for u and for each of its
+senders and no wake valid that concerns u is high. Each unit has a 16-bit counter
+of quiet cycles that clears in any cycle that is not quiet and stops at the
+hysteresis. The gate is closed in a cycle that is quiet and in which the counter
+has reached the hysteresis, so it closes after exactly ``hysteresis`` quiet cycles
+and at once when the hysteresis is 0. It opens combinationally in the first cycle
+that is not quiet.
+
+=================== ====================================================
+Wake valid          Units it opens
+=================== ====================================================
+AXI4-Lite           regs and every unit regs sends to (all but port)
+inbound             inb
+translation agent   atc and ats
+=================== ====================================================
+
+A change of the hysteresis applies to the running counts. A lower value closes a
+gate whose count already reaches it. A higher value keeps a gate open until its
+count, which stopped at the old value, reaches the new one, so a unit may stay
+open for up to the new hysteresis after the change.
+
+The enables are combinational from the wake valids at the top-level ports and
+from registered signals, and they reach the clock-gate latches in the same cycle.
+The input delay of those nine ports must leave room for the wake decode and the
+enable logic before the gate's setup time. This path has not been timed.
+
+Idle of a unit
+~~~~~~~~~~~~~~
+
+The gating is safe only if every unit drives its ``idle`` to these rules, because
+the power manager sees nothing inside a unit:
+
+* ``idle`` is a flop, reset to 0 or 1;
+* it is low in any cycle in which the unit holds work, has a request outstanding,
+  or drives a valid or a pulse on any output;
+* it is low in the cycle after the unit takes any transfer.
+
+A unit that sends to another then keeps the receiver's gate open from the first
+cycle its valid can be seen. A gated unit cannot change state, so its idle stays
+high until its gate opens. A unit that counts time while idle (a timer or a scan)
+must hold ``idle`` low while it counts.
+
+Q-channel
+---------
+
+The power manager starts in the run state with ``qacceptn`` high and ``qdeny``
+low. Every handshake output comes from a flop, so it changes one cycle after the
+input that caused it.
+
+============ ================================= ===================================
+State        Leaves when                       Outputs next cycle
+============ ================================= ===================================
+run          ``qreqn`` low: to stopped if      stopped: ``qacceptn`` low,
+             every unit is idle and no wake    ``stopped`` high; denied:
+             valid is high, to flush if        ``qdeny`` high; flush:
+             also ``flush_on_quiesce``, else   ``atc_flush`` high
+             to denied
+flush        at once, to flush wait, or to     ``atc_flush`` low
+             settle on ``atc_flush_done``
+flush wait   ``atc_flush_done``, to settle
+settle       at once: to stopped if every      as for run
+             unit is idle and no wake valid
+             is high, else to denied
+stopped      ``qreqn`` high, to run            ``qacceptn`` high, ``stopped`` low
+denied       ``qreqn`` high, to run            ``qdeny`` low
+============ ================================= ===================================
+
+The decision after a flush waits one settle cycle because the ATC's registered
+idle is still low in the cycle of ``atc_flush_done``. The ATC's gate is held open
+from ``atc_flush`` to ``atc_flush_done``. A wake valid or a busy unit during the
+flush turns the request into a denial, which is signalled after the settle cycle.
+
+In the stopped state every gate is closed and ``stopped`` is high. The top level
+must hold every ready output low while ``stopped`` is high, so no transfer is
+taken with the clocks off. ``qactive`` is high combinationally while any wake
+valid is high or any unit is busy, in every state. The quiet counters are held at
+zero while stopped, so after the exit every gate is open for at least
+``hysteresis`` cycles.
+
+The controller must follow the Q-channel rules. A rise of ``qreqn`` during the
+flush is not handled and leaves the bridge stopped for one cycle before the exit.
+
+Reset
+-----
+
+While ``rst_n`` is low every gate is open combinationally, from the first cycle,
+so that the gated units see the clock edges of their synchronous reset. From the
+second edge of reset ``qacceptn`` is high, ``qdeny``, ``stopped`` and
+``atc_flush`` are low, the state is run and the counters are zero. ``qreqn``
+must be high when reset ends.
+
+Verification
+------------
+
+The checker (``vgd_pwr_checker``, bound by ``vgd_pwr_bind``) asserts that every
+gate is open during reset, that ``qacceptn`` and ``qdeny`` are never asserted
+together and change only in the phases the handshake allows, that the bridge
+stops only on idle units and after the flush answer, that ``stopped`` matches
+``qacceptn`` and closes every gate, that ``atc_flush`` lasts one cycle, and that
+a gate is closed only on a quiet unit.
+
+The unit testbench (``dv/unit/pwr/run.sh``) models each unit as a source of work
+with a registered idle that follows the rules above. Finished work is passed to a
+random unit the sender feeds, and a transfer is taken only with both gates open.
+The nine wake valids are held until taken. A Q-channel controller requests,
+waits, exits and continues, and a model of the ATC answers each flush after 1 to
+40 cycles. Every cycle the testbench compares each gate, ``qactive``,
+``qacceptn``, ``qdeny``, ``stopped`` and ``atc_flush`` with its own model, and it
+fails on a valid offered to a closed gate, a wake valid that does not open its
+gate in its own cycle, a gate closed on a unit holding work and a handshake change
+outside its phase. Each test has a fixed seed and a cycle watchdog.
+
+================== ==============================================================
+Test               Stimulus
+================== ==============================================================
+hysteresis         random work through the table, hysteresis 16
+hysteresis_zero    the same with hysteresis 0
+hysteresis_change  hysteresis changed at random between 0 and 64 under traffic
+wake_same_cycle    each wake valid alone after a quiet spell
+accept_exit        20 requests on an idle bridge, held stopped, then exit
+deny               20 requests with a unit busy
+request_race       a wake one cycle before, in the cycle of and one cycle after
+                   the fall of ``qreqn``, for each wake valid
+flush              requests with the flush policy, a third with a wake during the
+                   flush, then one without the policy
+reset_states       reset in run, flush, flush wait, stopped and denied, then a
+                   wake in the first cycle after reset with hysteresis 0
+random             requests, wakes, flushes and hysteresis at random
+================== ==============================================================
+
+The power manager is not yet wired into ``vgd_top``, and no unit drives an
+``idle`` yet, so the top-level tests do not exercise it and the idle gating and
+wake-to-accept targets are not measured.
