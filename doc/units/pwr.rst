@@ -162,7 +162,8 @@ flush turns the request into a denial, which is signalled after the settle cycle
 In the stopped state every gate is closed and ``stopped`` is high. The top level
 must hold every ready output low while ``stopped`` is high, so no transfer is
 taken with the clocks off. ``qactive`` is high combinationally while any wake
-valid is high or any unit is busy, in every state. The quiet counters are held at
+valid is high or any unit is busy, in every state. It is not glitch-free, so a
+controller in another clock domain must synchronize it. The quiet counters are held at
 zero while stopped, so after the exit every gate is open for at least
 ``hysteresis`` cycles.
 
@@ -193,7 +194,7 @@ with a registered idle that follows the rules above. Finished work is passed to 
 random unit the sender feeds, and a transfer is taken only with both gates open.
 The nine wake valids are held until taken. A Q-channel controller requests,
 waits, exits and continues, and a model of the ATC answers each flush after 1 to
-40 cycles. Every cycle the testbench compares each gate, ``qactive``,
+41 cycles. Every cycle the testbench compares each gate, ``qactive``,
 ``qacceptn``, ``qdeny``, ``stopped`` and ``atc_flush`` with its own model, and it
 fails on a valid offered to a closed gate, a wake valid that does not open its
 gate in its own cycle, a gate closed on a unit holding work and a handshake change
@@ -205,6 +206,7 @@ Test               Stimulus
 hysteresis         random work through the table, hysteresis 16
 hysteresis_zero    the same with hysteresis 0
 hysteresis_change  hysteresis changed at random between 0 and 64 under traffic
+hysteresis_max     hysteresis 65,535, gates checked 10 cycles before and after
 wake_same_cycle    each wake valid alone after a quiet spell
 accept_exit        20 requests on an idle bridge, held stopped, then exit
 deny               20 requests with a unit busy

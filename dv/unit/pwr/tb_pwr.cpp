@@ -97,7 +97,7 @@ class Bench {
   int request_rate = 0;         // per mille per cycle, controller in C_RUN
   int stop_hold_max = 20;       // cycles the controller stays stopped without qactive
   int deny_hold_max = 4;
-  int flush_delay_min = 1;
+  int flush_delay_min = 0;
   int flush_delay_max = 12;
   bool exit_on_qactive = true;
 
@@ -312,11 +312,11 @@ class Bench {
 
     // flush answer
     done_now_ = false;
-    if (flush_countdown_ > 0) {
-      flush_countdown_--;
-    } else if (flush_countdown_ == 0) {
+    if (flush_countdown_ == 0) {
       done_now_ = true;
       flush_countdown_ = -1;
+    } else if (flush_countdown_ > 0) {
+      flush_countdown_--;
     }
 
     // new wakes
@@ -531,6 +531,20 @@ void test_hysteresis_change(Bench& b) {
   expect(b, b.gated_cycles > 0, "no gate ever closed");
 }
 
+// the largest hysteresis holds a quiet gate open for 65,535 cycles
+void test_hysteresis_max(Bench& b) {
+  b.hysteresis = 0xffff;
+  b.reset(16);
+  b.wake_rate = 2;
+  b.run(3000);
+  b.wake_rate = 0;
+  quiet_down(b);
+  b.run(0xffff - 10);
+  for (int u = 0; u < UNITS; u++) expect(b, b.last_enable[u], "gate closed before the hysteresis");
+  b.run(20);
+  for (int u = 0; u < UNITS; u++) expect(b, !b.last_enable[u], "gate open after the hysteresis");
+}
+
 // each wake source opens its gates in its own cycle after a long quiet spell
 void test_wake_same_cycle(Bench& b) {
   b.hysteresis = 8;
@@ -721,6 +735,7 @@ int main(int argc, char** argv) {
       {"hysteresis", test_hysteresis, 31, nullptr},
       {"hysteresis_zero", test_hysteresis_zero, 32, nullptr},
       {"hysteresis_change", test_hysteresis_change, 33, nullptr},
+      {"hysteresis_max", test_hysteresis_max, 41, nullptr},
       {"wake_same_cycle", test_wake_same_cycle, 34, nullptr},
       {"accept_exit", test_accept_exit, 35, nullptr},
       {"deny", test_deny, 36, nullptr},
