@@ -22,7 +22,7 @@ vgd_pwr_qchan    Q-channel state, handshake outputs, ATC flush    3 state, 4 out
 
 The slice holds 167 flops, counted from the RTL. Against the 126,398 flop bits of
 the gated units in the Synthesis document (section Flop bits per unit) this is
-about 0.13%. The power manager has not been synthesized yet.
+about 0.13%. No synthesis target covers the power manager yet.
 
 Ports
 -----
@@ -111,7 +111,8 @@ open for up to the new hysteresis after the change.
 The enables are combinational from the wake valids at the top-level ports and
 from registered signals, and they reach the clock-gate latches in the same cycle.
 The input delay of those nine ports must leave room for the wake decode and the
-enable logic before the gate's setup time. This path has not been timed.
+enable logic before the gate's setup time. No synthesis target times this path
+yet.
 
 Idle of a unit
 ~~~~~~~~~~~~~~
