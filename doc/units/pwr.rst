@@ -215,8 +215,8 @@ request_race       a wake one cycle before, in the cycle of and one cycle after
                    the fall of ``qreqn``, for each wake valid
 flush              requests with the flush policy, a third with a wake during the
                    flush, then one without the policy
-reset_states       reset in run, flush, flush wait, stopped and denied, then a
-                   wake in the first cycle after reset with hysteresis 0
+reset_states       reset in run, flush, flush wait, settle, stopped and denied,
+                   then a wake in the first cycle after reset with hysteresis 0
 random             requests, wakes, flushes and hysteresis at random
 ================== ==============================================================
 

@@ -18,7 +18,7 @@ constexpr int UNITS = 10;
 enum UnitIndex { REGS, RING, SPLIT, ATC, ATS, SUB, INB, CPL, PORT, RCV };
 const char* const UNIT_NAMES[UNITS] = {"regs", "ring", "split", "atc", "ats", "sub", "inb", "cpl", "port", "rcv"};
 
-// senders of each unit, from the channel list of the power manager document
+// senders of each unit, from the Power manager document, section Unit order
 const std::vector<int> FEEDS[UNITS] = {
     {RING, ATS, INB, CPL, RCV},
     {REGS, CPL, PORT, RCV},
@@ -680,9 +680,9 @@ void test_reset_states(Bench& b) {
   b.stop_hold_max = 1000;
   b.deny_hold_max = 1000;
   b.forward_percent = 0;
-  const QState targets[] = {Q_RUN, Q_FLUSH_WAIT, Q_STOPPED, Q_DENIED, Q_FLUSH};
-  for (int round = 0; round < 10 && b.error.empty(); round++) {
-    QState target = targets[round % 5];
+  const QState targets[] = {Q_RUN, Q_FLUSH_WAIT, Q_STOPPED, Q_DENIED, Q_FLUSH, Q_SETTLE};
+  for (int round = 0; round < 12 && b.error.empty(); round++) {
+    QState target = targets[round % 6];
     b.reset(16);
     quiet_down(b);
     b.run(3);
@@ -692,10 +692,10 @@ void test_reset_states(Bench& b) {
       b.step(false);
     } else if (target != Q_RUN) {
       b.wait_for([&] { return b.q_state == target; }, 100, "target state");
-      b.run(round < 5 ? 1 : 3);
+      if (target != Q_SETTLE) b.run(round < 6 ? 1 : 3);
     }
     expect(b, b.q_state == target, "reset outside the target state");
-    b.reset(round < 5 ? 16 : 2);
+    b.reset(round < 6 ? 16 : 2);
     b.pending[round % SOURCE_COUNT] = true;
     b.step(false);
     expect(b, !b.pending[round % SOURCE_COUNT], "wake in the first cycle after reset not taken");
