@@ -23,6 +23,7 @@ module vgd_ats_inv
   localparam logic [LOG2_W-1:0] WHOLE_SPACE_LOG2 = 7'd64;
   localparam logic [5:0] REQUEST_WHOLE_LOG2 = 6'd63;
   localparam logic [5:0] WORK_LOG2_MAX = 6'd63;
+  localparam logic [5:0] WHOLE_SPACE_WORK = 6'd0;
   localparam logic [SEQ_W-1:0] LAP_LAST = SEQ_W'(ATC_SETS - 1);
 
   typedef struct packed {
@@ -318,8 +319,8 @@ module vgd_ats_inv
   end
 
   assign probe_last = probe_head.global_inv || (probe_step == 2'(PROBES - 1));
-  assign probe_pop = load && !pick_sweep && probe_last;
-  assign seq_next = seq + SEQ_W'(load && pick_sweep);
+  assign probe_pop  = load && !pick_sweep && probe_last;
+  assign seq_next   = seq + SEQ_W'(load && pick_sweep);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -347,8 +348,8 @@ module vgd_ats_inv
         work_q.pasid_valid <= run_pasid_valid;
         work_q.pasid <= run_pasid;
         work_q.vpn <= run_base;
-        // the work field cannot carry 64, so the whole space goes out as 63
-        work_q.size_log2 <= (run_log2 > LOG2_W'(WORK_LOG2_MAX)) ? WORK_LOG2_MAX : run_log2[5:0];
+        // the work field cannot carry 64; the ATC reads zero as the whole address space
+        work_q.size_log2 <= (run_log2 > LOG2_W'(WORK_LOG2_MAX)) ? WHOLE_SPACE_WORK : run_log2[5:0];
         work_owner_q.sweep <= 1'b1;
         work_owner_q.last <= 1'b0;
         work_owner_q.itag <= '0;
@@ -380,7 +381,7 @@ module vgd_ats_inv
       .rst_n(rst_n),
       .push_valid(work_taken),
       /* verilator lint_off PINCONNECTEMPTY */
-      // load stops two entries short of full
+      // load stops one entry short of full
       .push_ready(),
       .pop_valid(),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -400,7 +401,7 @@ module vgd_ats_inv
   always_comb begin
     logic claimed;
 
-    claimed = 1'b0;
+    claimed  = 1'b0;
     released = '0;
     for (int d = 0; d < DRAINS; d++) begin
       drain_release[d] = drain_valid[d] && ((drain_epochs[d] & ~inv.epoch_idle) == '0);
@@ -413,21 +414,21 @@ module vgd_ats_inv
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_batch <= '0;
-      advance_q <= 1'b0;
+      open_batch  <= '0;
+      advance_q   <= 1'b0;
       drain_valid <= '0;
       for (int d = 0; d < DRAINS; d++) begin
         drain_epochs[d] <= '0;
-        drain_itags[d] <= '0;
+        drain_itags[d]  <= '0;
       end
     end else begin
-      open_batch <= open_next;
-      advance_q <= (open_next != '0) && (drain_valid_next != '1);
+      open_batch  <= open_next;
+      advance_q   <= (open_next != '0) && (drain_valid_next != '1);
       drain_valid <= drain_valid_next;
       for (int d = 0; d < DRAINS; d++) begin
         if (drain_take[d]) begin
           drain_epochs[d] <= ~inv.epoch_idle;
-          drain_itags[d] <= open_batch;
+          drain_itags[d]  <= open_batch;
         end else begin
           drain_epochs[d] <= drain_epochs[d] & ~inv.epoch_idle;
         end

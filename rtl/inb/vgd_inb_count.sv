@@ -9,6 +9,10 @@ module vgd_inb_count
     input logic               tag_write_valid,
     input logic [  TAG_W-1:0] tag_write_tag,
     input logic [DRIVE_W-1:0] tag_write_drive,
+    input logic [  GEN_W-1:0] tag_write_generation,
+
+    input logic abort_valid,
+    input cid_t abort,
 
     input logic             inc_valid,
     input logic [TAG_W-1:0] inc_tag,
@@ -34,7 +38,7 @@ module vgd_inb_count
 
     input  logic [TAG_W-1:0] write_lookup_tag,
     output logic             write_lookup_live,
-    output logic             write_lookup_replay,
+    output logic             write_lookup_discard,
 
     input  logic [  TAG_W-1:0] read_lookup_tag  [3],
     output logic               read_lookup_live [3],
@@ -49,6 +53,7 @@ module vgd_inb_count
   // per-tag state in flops
   logic [NUM_TAGS-1:0] live;
   logic [NUM_TAGS-1:0] replay;
+  logic [NUM_TAGS-1:0] aborted;
   logic [NUM_TAGS-1:0] armed;
   logic [NUM_TAGS-1:0] done;
   logic [NUM_TAGS-1:0] inc_fresh;
@@ -56,8 +61,8 @@ module vgd_inb_count
   logic [NUM_TAGS-1:0] fenced;
   logic [ DRIVE_W-1:0] tag_drive [NUM_TAGS];
 
-  assign write_lookup_live   = live[write_lookup_tag];
-  assign write_lookup_replay = replay[write_lookup_tag];
+  assign write_lookup_live = live[write_lookup_tag];
+  assign write_lookup_discard = replay[write_lookup_tag] || aborted[write_lookup_tag];
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -201,34 +206,58 @@ module vgd_inb_count
   logic dec_stage_dec_fresh;
 
   // writes of the previous cycle, missed by this cycle's read
-  logic inc_last_valid;
-  logic [TAG_W-1:0] inc_last_tag;
   logic [COUNT_W-1:0] inc_last_value;
-  logic dec_last_valid;
-  logic [TAG_W-1:0] dec_last_tag;
   logic [COUNT_W-1:0] dec_last_value;
+
+  // The forwarding matches are decided in the read cycle and registered, because the tag
+  // compares in the compare cycle sat in front of the adders and the counter write fan-out.
+  logic inc_own_last;
+  logic inc_dec_now;
+  logic inc_dec_last;
+  logic dec_own_last;
+  logic dec_inc_now;
+  logic dec_inc_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       inc_stage_valid <= 1'b0;
       dec_stage_valid <= 1'b0;
-      inc_last_valid  <= 1'b0;
-      dec_last_valid  <= 1'b0;
+      inc_own_last <= 1'b0;
+      inc_dec_now <= 1'b0;
+      inc_dec_last <= 1'b0;
+      dec_own_last <= 1'b0;
+      dec_inc_now <= 1'b0;
+      dec_inc_last <= 1'b0;
     end else begin
       inc_stage_valid <= issue_valid;
       dec_stage_valid <= pick_valid;
-      inc_last_valid  <= inc_write;
-      dec_last_valid  <= dec_write;
+      inc_own_last <= inc_write && inc_write_tag == issue_tag;
+      inc_dec_now <= pick_valid && pick_tag == issue_tag;
+      inc_dec_last <= dec_write && dec_write_tag == issue_tag;
+      dec_own_last <= dec_write && dec_write_tag == pick_tag;
+      dec_inc_now <= inc_valid && inc_tag == pick_tag;
+      dec_inc_last <= inc_write && inc_write_tag == pick_tag;
     end
   end
 
   // The fresh bits are sampled with the RAM read, so both miss the same writes and the forwarding
   // below covers them. A tag_write in the read cycle clears the sample as it clears the bit.
   logic issue_cleared;
-  logic pick_cleared;
+  logic [DEC_SOURCES-1:0] source_inc_fresh;
+  logic [DEC_SOURCES-1:0] source_dec_fresh;
 
   assign issue_cleared = tag_write_valid && tag_write_tag == issue_tag;
-  assign pick_cleared  = tag_write_valid && tag_write_tag == pick_tag;
+
+  // Each source's fresh bits are selected before the source choice, to keep the round robin out of
+  // the 1,024-way select.
+  always_comb begin
+    for (int s = 0; s < DEC_SOURCES; s++) begin
+      logic cleared;
+      cleared = tag_write_valid && tag_write_tag == dec_tag[s];
+      source_inc_fresh[s] = inc_fresh[dec_tag[s]] && !cleared;
+      source_dec_fresh[s] = dec_fresh[dec_tag[s]] && !cleared;
+    end
+  end
 
   always_ff @(posedge clk) begin
     inc_stage_fence <= issue_fence;
@@ -237,11 +266,9 @@ module vgd_inb_count
     inc_stage_dec_fresh <= dec_fresh[issue_tag] && !issue_cleared;
     dec_stage_mark <= pick_mark;
     dec_stage_tag <= pick_tag;
-    dec_stage_inc_fresh <= inc_fresh[pick_tag] && !pick_cleared;
-    dec_stage_dec_fresh <= dec_fresh[pick_tag] && !pick_cleared;
-    inc_last_tag <= inc_write_tag;
+    dec_stage_inc_fresh <= source_inc_fresh[pick];
+    dec_stage_dec_fresh <= source_dec_fresh[pick];
     inc_last_value <= inc_write_value;
-    dec_last_tag <= dec_write_tag;
     dec_last_value <= dec_write_value;
   end
 
@@ -251,12 +278,12 @@ module vgd_inb_count
   logic fence_zero;
 
   always_comb begin
-    if (inc_last_valid && inc_last_tag == inc_stage_tag) inc_old = inc_last_value;
+    if (inc_own_last) inc_old = inc_last_value;
     else if (inc_stage_inc_fresh) inc_old = inc_a_data;
     else inc_old = '0;
 
-    if (dec_write && dec_write_tag == inc_stage_tag) dec_seen_by_fence = dec_write_value;
-    else if (dec_last_valid && dec_last_tag == inc_stage_tag) dec_seen_by_fence = dec_last_value;
+    if (inc_dec_now) dec_seen_by_fence = dec_write_value;
+    else if (inc_dec_last) dec_seen_by_fence = dec_last_value;
     else if (inc_stage_dec_fresh) dec_seen_by_fence = dec_b_data;
     else dec_seen_by_fence = '0;
   end
@@ -280,12 +307,12 @@ module vgd_inb_count
   logic dec_zero;
 
   always_comb begin
-    if (dec_last_valid && dec_last_tag == dec_stage_tag) dec_old = dec_last_value;
+    if (dec_own_last) dec_old = dec_last_value;
     else if (dec_stage_dec_fresh) dec_old = dec_a_data;
     else dec_old = '0;
 
-    if (inc_write && inc_write_tag == dec_stage_tag) inc_seen_by_dec = inc_write_value;
-    else if (inc_last_valid && inc_last_tag == dec_stage_tag) inc_seen_by_dec = inc_last_value;
+    if (dec_inc_now) inc_seen_by_dec = inc_write_value;
+    else if (dec_inc_last) inc_seen_by_dec = inc_last_value;
     else if (dec_stage_inc_fresh) inc_seen_by_dec = inc_b_data;
     else inc_seen_by_dec = '0;
   end
@@ -325,6 +352,50 @@ module vgd_inb_count
     dec_update_tag <= dec_stage_tag;
   end
 
+  // abort marks: generation read in the cycle of the mark, compared in the next
+  logic abort_stage_valid;
+  cid_t abort_stage;
+  logic [GEN_W-1:0] generation_read;
+  logic generation_bypass_valid;
+  logic [TAG_W-1:0] generation_bypass_tag;
+  logic [GEN_W-1:0] generation_bypass;
+  logic [GEN_W-1:0] abort_current;
+  logic abort_hit;
+
+  vgd_ram_1r1w #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(GEN_W)
+  ) u_generation (
+      .clk(clk),
+      .write(tag_write_valid),
+      .write_addr(tag_write_tag),
+      .write_data(tag_write_generation),
+      .read(abort_valid),
+      .read_addr(abort.tag),
+      .read_data(generation_read)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_stage_valid <= 1'b0;
+      generation_bypass_valid <= 1'b0;
+    end else begin
+      abort_stage_valid <= abort_valid;
+      generation_bypass_valid <= tag_write_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    abort_stage <= abort;
+    generation_bypass_tag <= tag_write_tag;
+    generation_bypass <= tag_write_generation;
+  end
+
+  // a tag_write in the read cycle is not seen by the read
+  assign abort_current = (generation_bypass_valid && generation_bypass_tag == abort_stage.tag)
+      ? generation_bypass : generation_read;
+  assign abort_hit = abort_stage_valid && live[abort_stage.tag] && abort_current == abort_stage.generation;
+
   // fence done, picked 32 x 32
   logic [GROUPS-1:0] group_any;
   logic [4:0] group_pick;
@@ -358,7 +429,8 @@ module vgd_inb_count
   always_ff @(posedge clk) begin
     if (load_done) begin
       fence_done_tag <= done_pick;
-      fence_done_replay <= replay[done_pick];
+      fence_done_replay <= replay[done_pick] || aborted[done_pick]
+          || (abort_hit && abort_stage.tag == done_pick);
     end
   end
 
@@ -377,6 +449,7 @@ module vgd_inb_count
     if (!rst_n) begin
       live <= '0;
       replay <= '0;
+      aborted <= '0;
       armed <= '0;
       done <= '0;
       inc_fresh <= '0;
@@ -387,6 +460,7 @@ module vgd_inb_count
       if (inc_write) inc_fresh[inc_write_tag] <= 1'b1;
       if (dec_write) dec_fresh[dec_write_tag] <= 1'b1;
       if (dec_stage_valid && dec_stage_mark) replay[dec_stage_tag] <= 1'b1;
+      if (abort_hit) aborted[abort_stage.tag] <= 1'b1;
       if (fence_update) begin
         if (fence_update_zero) done[fence_update_tag] <= 1'b1;
         else armed[fence_update_tag] <= 1'b1;
@@ -402,6 +476,7 @@ module vgd_inb_count
       if (tag_write_valid) begin
         live[tag_write_tag] <= 1'b1;
         replay[tag_write_tag] <= 1'b0;
+        aborted[tag_write_tag] <= 1'b0;
         armed[tag_write_tag] <= 1'b0;
         done[tag_write_tag] <= 1'b0;
         inc_fresh[tag_write_tag] <= 1'b0;

@@ -8,7 +8,9 @@ module vgd_split_cutter
     input logic size_stage,
     input logic sum_stage,
 
-    input page_size_e          page_size,
+    input page_size_e           page_size,
+    input logic [         21:0] replay_offset,
+    input logic [CMD_LEN_W-1:0] replay_length,
     input logic [        63:0] va,
     input logic [        63:0] slba,
     input logic [REMAIN_W-1:0] remaining,
@@ -21,7 +23,9 @@ module vgd_split_cutter
     output logic                 cut_low,
     output logic [         63:0] next_va,
     output logic [         63:0] next_slba,
-    output logic [ REMAIN_W-1:0] next_remaining
+    output logic [ REMAIN_W-1:0] next_remaining,
+    output logic [CMD_LEN_W-1:0] replay_blocks,
+    output page_size_e           replay_page
 );
   localparam logic [CMD_LEN_W-1:0] MAX_COMMAND = CMD_LEN_W'(WINDOW_BYTES);
 
@@ -43,6 +47,8 @@ module vgd_split_cutter
   logic [63:0] base_va;
   logic [63:0] base_slba;
   logic [REMAIN_W-1:0] base_remaining;
+  logic [32:0] low_va;
+  logic [32:0] low_slba;
 
   always_comb begin
     unique case (page_size)
@@ -67,6 +73,18 @@ module vgd_split_cutter
       && (remaining <= low_room || page_limit <= low_room
       || window_limit <= low_room || drive_limit <= low_room);
 
+  // a replay is one command of its old range, in 4 KiB pages when it leaves the new page
+  logic replay_crosses;
+
+  assign replay_crosses = 23'(replay_offset & (page_bytes - 1'b1)) + 23'(replay_length) > 23'(page_bytes);
+
+  always_ff @(posedge clk) begin
+    if (size_stage) begin
+      replay_blocks <= replay_length >> lba_shift;
+      replay_page <= replay_crosses ? PAGE_4K : page_size;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (limit_stage) begin
       page_limit   <= REMAIN_W'(to_page_end);
@@ -84,9 +102,13 @@ module vgd_split_cutter
       blocks <= length >> lba_shift;
     end
     if (sum_stage) begin
-      next_va <= base_va + 64'(cut_bytes);
-      next_slba <= base_slba + 64'(blocks);
+      low_va <= 33'(base_va[31:0]) + 33'(cut_bytes);
+      low_slba <= 33'(base_slba[31:0]) + 33'(blocks);
       next_remaining <= base_remaining - REMAIN_W'(cut_bytes);
     end
   end
+
+  // the upper halves take the carry a cycle later, as one 64-bit add does not fit the clock
+  assign next_va = {base_va[63:32] + 32'(low_va[32]), low_va[31:0]};
+  assign next_slba = {base_slba[63:32] + 32'(low_slba[32]), low_slba[31:0]};
 endmodule
