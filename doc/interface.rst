@@ -106,7 +106,7 @@ in the local HBM window. IDs are 8 bits; the bridge may use any ID and may have
 several bursts of one ID outstanding, so the memory must keep AXI ordering within
 an ID. Bursts are INCR with AxSIZE 7, except as noted in `Drive doorbells`_. Write data
 follows AW order. ``m_mem_bready`` and ``m_mem_rready`` are high whenever the block
-is out of reset; responses are never refused.
+is out of reset and not stopped (see `Power`_); responses are never refused.
 
 Upstream: AXI4 master ``m_up``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -207,8 +207,8 @@ Q-channel and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``qreqn`` (in), ``qacceptn``, ``qdeny`` and ``qactive`` (out) form an AMBA
-Q-channel. In this release the bridge never enters the stopped state: ``qacceptn``
-stays high, ``qdeny`` low and ``qactive`` high.
+Q-channel. ``qacceptn`` and ``qdeny`` are registered and change one cycle after the
+input that causes them. See `Power`_.
 
 ``irq_group[g]`` (out) is a level interrupt for rings 8g to 8g+7. It is high while
 any of those rings' bits in IRQ_STATUS is set, and is registered.
@@ -828,6 +828,51 @@ rules below, which the design keeps.
 10. Translation completions, invalidation requests and page responses are
     accepted whatever the inbound path, staging and the output masters are doing.
 
+Power
+-----
+
+Each unit runs on its own gated copy of ``clk``. A small always-on power manager
+closes a unit's clock once the unit and every unit that sends to it have been idle
+for POWER_POLICY[31:16] consecutive cycles, and opens it in the same cycle as any
+sign of work: a valid at a top-level input port or a busy unit upstream. Gating is
+invisible at the ports. Every transfer is taken and answered as with the clocks
+running. An inbound write is accepted within 16 cycles of wake: of its AWVALID
+while the bridge runs with its clocks gated, and of the rise of ``qreqn`` when the
+bridge was stopped. After 2,000 idle cycles at least 95% of the bridge's flop
+bits, counted from the per-unit flop counts of synthesis, are behind a closed
+clock gate. While ``rst_n`` is low every clock runs.
+
+The Q-channel follows the AMBA rules, and the controller must too: ``qreqn`` is high
+when reset ends, and it rises again only after ``qacceptn`` fell or ``qdeny`` rose.
+
+========== ============================================================================
+State      Behaviour
+========== ============================================================================
+run        ``qacceptn`` high, ``qdeny`` low. When ``qreqn`` falls, the bridge accepts
+           if nothing is in flight (no request, command, staged write, translation,
+           invalidation, page request or outstanding access) and no valid is offered
+           at an input port. Otherwise it denies.
+accept     With POWER_POLICY[0] set the ATC is flushed first, so every cached
+           translation is dropped; with it clear the ATC keeps its entries. Then
+           ``qacceptn`` falls and the bridge is stopped.
+stopped    Every unit clock is off and every ready output is low, so no transfer is
+           taken. ``qactive`` is high while any input valid is offered.
+exit       When ``qreqn`` rises, ``qacceptn`` rises in the next cycle and the clocks
+           run again. The first transfer can be taken in the cycle after that.
+deny       ``qdeny`` rises and stays high until ``qreqn`` rises; it falls in the cycle
+           after. The bridge keeps running throughout.
+========== ============================================================================
+
+``qactive`` is high in any cycle in which a unit is busy or an input valid is
+offered (AXI4-Lite AW, W or AR; inbound AW, W or AR; ``ats_inv``, ``ats_tcpl`` or
+``ats_prgrsp``), in every state. It is combinational and not glitch-free.
+
+A quiesce request racing a doorbell, an inbound write or an invalidation is
+decided by the cycle in which ``qreqn`` is seen low: if the valid is offered in
+that cycle or the bridge is still busy with it, the request is denied; if the
+valid comes later, the bridge is already stopped, ``qactive`` rises, and the
+transfer is taken after the controller raises ``qreqn``.
+
 Ordering
 --------
 
@@ -919,5 +964,4 @@ Features not yet built
 The following parts of the design are specified in the architecture but not in
 this release, and the ports they use are held idle:
 
-* the power manager and the Q-channel;
 * the write path and NVMe Write.
