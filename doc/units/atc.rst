@@ -213,6 +213,28 @@ router, and reach the counters one cycle after their handshake. ``epoch_idle[e]`
 counter e equal to zero. ``advance`` moves to the next epoch only if that epoch is
 idle, and is ignored otherwise.
 
+Flush
+-----
+
+The power manager can flush the ATC before the bridge stops. A one-cycle ``flush`` enters the
+lookup pipeline as a global invalidation, ahead of any further invalidation work (``work_ready`` is
+low in that cycle). It clears every valid bit and every micro-TLB entry, and pinned entries are
+re-requested as after any global invalidation. ``flush_done`` is a one-cycle pulse in the cycle
+after the clears are visible, at the time ``work_done`` would be, and the flush sends no
+``work_done``.
+
+Idle
+----
+
+``idle`` is the unit's report to the power manager (see the Power manager document, section Idle of
+a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
+none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer. The
+ATC holds work until its pin counts are cleared after reset, while the lookup pipeline holds an
+invalidation, a flush, an inbound miss, a pre or record request or a probe, while a miss-table entry
+is in use or a walk answer, micro-TLB install or epoch release is registered, and while a pin or
+unpin is queued. Pinned entries and non-zero epoch counts do not by themselves hold the ATC awake,
+because the unit holding the pin or the counted access is busy until it sends the unpin or release.
+
 Assertions
 ----------
 

@@ -164,6 +164,16 @@ loads no count and turns the timers off.
 Answers go out one at a time from the ready slots in round-robin order. Answers
 are not kept in request order.
 
+Idle
+----
+
+``idle`` is the unit's report to the power manager (see the Power manager document, section Idle of
+a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
+none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer. The
+ATS engine holds work while any invalidation slot is in use (from acceptance until its completion is
+sent), while any page-request group is outstanding (the group timers run only then), and while work,
+an advance request, a done pulse or a statistics pulse is on a channel.
+
 Assertions
 ----------
 

@@ -292,6 +292,17 @@ fresh bits
 tag drive copy             1,024 x 3 bits    flops
 ========================== ================= ==============================
 
+Idle
+----
+
+``idle`` is the unit's report to the power manager (see the Power manager document, section Idle of
+a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
+none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer. The
+inbound router holds work while a burst is in the decode pipeline or waiting for its write data,
+while a staging slot is held or a late release is owed, while a write response, a read or a
+completion-queue burst is in progress, while a write is queued or outstanding on either master port,
+while a fence is armed or its answer pending, and while a refusal pulse is queued.
+
 Assertions
 ----------
 

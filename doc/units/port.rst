@@ -57,6 +57,16 @@ The skid buffers, the order FIFO and the arbiter pointers are reset. Every
 valid and ready output is combined with ``rst_n``, so all are low in every
 cycle of reset.
 
+Idle
+----
+
+Each arbiter drives its own ``idle`` for the power manager (see the Power manager document, section
+Idle of a unit), and the manager combines the two for the shared ``port`` gate. Each is a flop that
+is set only after two quiet cycles, in which no client offers an address or data beat, the skid
+buffers and the write-order queue are empty and no response is held or arriving (``m_mem_rvalid``,
+``m_*_bvalid``). An access outstanding at memory does not hold the port awake by itself, because its
+client counts it and stays busy until the response.
+
 Assertions
 ----------
 

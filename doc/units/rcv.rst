@@ -129,6 +129,16 @@ in which the drive's enable was low in every cycle, no live tag of the drive was
 visited and no command for the drive was seen. The drive's Abort slots are
 cleared at the release, so a late Abort completion is then counted as stale.
 
+Idle
+----
+
+``idle`` is the unit's report to the power manager (see the Power manager document, section Idle of
+a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
+none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer.
+Recovery holds work while any command is armed (the scan and the time base run only then), while an
+Abort is outstanding or queued, while a contained drive is disabled and waits for its bit to clear,
+and while a recovery event, an abort mark, an admin entry or a statistics pulse is queued.
+
 Assertions
 ----------
 

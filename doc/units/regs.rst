@@ -135,6 +135,17 @@ written, and the ring front end treats zero as one. SIZE is passed as written,
 and the ring front end clamps it to 3..15. CONTAINED and drive CTRL[1] read the
 recovery unit's ``contain.contained`` bits directly.
 
+Idle
+----
+
+``idle`` is the unit's report to the power manager (see the Power manager document, section Idle of
+a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
+none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer. The
+registers hold work while an AXI4-Lite access is in progress (from its first valid to the handshake
+of its response), while a mailbox command is pending or outstanding at a drive, and while a ring
+control pulse, a halt event, an interrupt, an admin entry or a statistics pulse is on a channel. An
+interrupt or counter update that follows a pulse by a cycle is covered by the second quiet cycle.
+
 Assertions
 ----------
 

@@ -195,6 +195,19 @@ the tail, so the ring fetches once enabled. A head write sets head, tail and
 fetch pointer to the value. Clearing CTRL.enable stops new reads but lets
 descriptors already read be consumed.
 
+Idle
+----
+
+``idle`` is the unit's report to the power manager (see the Power manager document, section Idle of
+a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
+none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer. The
+ring front end holds work until its RID free list is filled after reset, while any ring is eligible
+for a fetch, while the fetch state is not pick or a grant is held, while a descriptor read is
+outstanding or a buffer is in use, while the check pipeline, the accepted queue or the request queue
+holds a descriptor, and while a halt is pending. Eligibility follows a doorbell by one cycle, which
+the second quiet cycle covers. A ring with descriptors but no credit is not eligible, so it does not
+hold the unit awake; the release that restores its credit comes from the completion engine.
+
 Assertions
 ----------
 

@@ -296,6 +296,17 @@ The replay range memory and the doubled lookup, run queue and wait-link memories
 account for the 56 macros added with replay. The page-request build before
 replay measured +93 ps with 80 macros.
 
+Idle
+----
+
+``idle`` is the unit's report to the power manager (see the Power manager document, section Idle of
+a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
+none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer. The
+splitter holds work until its tag free lists are filled after reset, while the run queue, a
+translation slot, the answer queue or the engine holds an entry, while any wait list holds an entry
+(the wake timers run only then), while a page request or response is queued, and while an output
+queue, a command waiting for its cut or a cut credit is held.
+
 Assertions
 ----------
 

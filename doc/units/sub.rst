@@ -100,6 +100,17 @@ bits [15:0] of the addressed dword and strobes for those four bytes only. When
 the B returns and the tail has moved on, the queue is due again, so the last
 doorbell of a queue always carries its newest tail.
 
+Idle
+----
+
+``idle`` is the unit's report to the power manager (see the Power manager document, section Idle of
+a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
+none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer. The
+submission engine holds work while a command is being written into its SQ, while a doorbell write is
+due, in progress or waiting for its response, and while an aperture read is being served. Entries
+waiting in an SQ for the drive do not hold the unit awake, because the drive's fetch arrives on the
+inbound port, which wakes the bridge.
+
 Assertions
 ----------
 

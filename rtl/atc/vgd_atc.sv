@@ -21,7 +21,11 @@ module vgd_atc
     output ats_treq_t ats_treq,
     input  logic      ats_tcpl_valid,
     output logic      ats_tcpl_ready,
-    input  ats_tcpl_t ats_tcpl
+    input  ats_tcpl_t ats_tcpl,
+
+    input  logic flush,
+    output logic flush_done,
+    output logic idle
 );
   localparam int unsigned COUNT_W = 16;
 
@@ -159,16 +163,30 @@ module vgd_atc
     else active <= 1'b1;
   end
 
-  assign inv.work_ready = active && inv_idle;
+  // a flush enters the lookup as one global invalidation, answered on flush_done instead of
+  // work_done
+  inv_work_t lookup_work;
+  logic flush_pending;
+  logic lookup_busy;
+  logic pin_busy;
+
+  assign inv.work_ready = active && inv_idle && !flush;
+  assign lookup_work = flush ? '{kind: INV_GLOBAL, default: '0} : inv.work;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) flush_pending <= 1'b0;
+    else if (flush) flush_pending <= 1'b1;
+    else if (b_inv) flush_pending <= 1'b0;
+  end
 
   vgd_atc_lookup u_lookup (
       .clk(clk),
       .rst_n(rst_n),
       .active(active),
-      .inv_valid(inv.work_valid),
-      .inv_accept(inv.work_valid && inv.work_ready),
+      .inv_valid(inv.work_valid || flush),
+      .inv_accept((inv.work_valid && inv.work_ready) || flush),
       .inv_idle(inv_idle),
-      .inv_work(inv.work),
+      .inv_work(lookup_work),
       .inv_busy(inv_busy),
       .miss_valid(utlb.miss_valid),
       .miss_ready(utlb.miss_ready),
@@ -215,7 +233,8 @@ module vgd_atc
       .b_probe_miss(b_probe_miss),
       .fill_match_valid(fill_match_valid),
       .fill_match_hit(fill_match_hit),
-      .fill_match_way(fill_match_way)
+      .fill_match_way(fill_match_way),
+      .busy(lookup_busy)
   );
 
   vgd_atc_victim u_victim (
@@ -443,7 +462,8 @@ module vgd_atc
       .update_valid(pin_update_valid),
       .update_increment(pin_update_increment),
       .update_old(pin_update_old),
-      .pin_queue_overflow(pin_queue_overflow)
+      .pin_queue_overflow(pin_queue_overflow),
+      .busy(pin_busy)
   );
 
   // micro-TLB installs are registered to keep the second-stage compare off the install path
@@ -539,8 +559,35 @@ module vgd_atc
   assign inv.epoch = epoch;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) inv.work_done <= 1'b0;
-    else inv.work_done <= b_inv;
+    if (!rst_n) begin
+      inv.work_done <= 1'b0;
+      flush_done <= 1'b0;
+    end else begin
+      inv.work_done <= b_inv && !flush_pending;
+      flush_done <= b_inv && flush_pending;
+    end
+  end
+
+  // power manager idle
+  logic work_now;
+  logic work_last;
+
+  assign work_now = !active || !pin_ready || lookup_busy || pin_busy || flush_pending ||
+      free_count != (MISS_ID_W + 1)'(MISS_ENTRIES) || alloc_valid || walk_valid || install_valid ||
+      release_mem_valid || release_up_valid || release_record_valid || pre.req_valid ||
+      pre.rsp_valid || record.req_valid || record.rsp_valid || utlb.lookup_valid || utlb.miss_valid ||
+      utlb.fill_valid || unpin_split.valid || unpin_cpl.valid || release_mem.valid ||
+      release_up.valid || release_record.valid || inv.work_valid || inv.advance || inv.work_done ||
+      ats_treq_valid || ats_tcpl_valid || flush || flush_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_last <= 1'b1;
+      idle <= 1'b0;
+    end else begin
+      work_last <= work_now;
+      idle <= !work_now && !work_last;
+    end
   end
 endmodule
 

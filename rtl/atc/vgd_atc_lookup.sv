@@ -61,7 +61,9 @@ module vgd_atc_lookup
     output logic                      b_probe_miss,
     output logic                      fill_match_valid,
     output logic                      fill_match_hit,
-    output logic [         WAY_W-1:0] fill_match_way
+    output logic [         WAY_W-1:0] fill_match_way,
+
+    output logic busy
 );
   // invalidation input
   logic inv_pending;
@@ -329,4 +331,6 @@ module vgd_atc_lookup
       probe_answered <= probe_earlier || probe_hit;
     end
   end
+
+  assign busy = inv_pending || inbound_valid || pre_full || record_full || probe_valid || b_valid;
 endmodule

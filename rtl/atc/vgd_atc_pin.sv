@@ -20,7 +20,9 @@ module vgd_atc_pin
     output logic             update_valid,
     output logic             update_increment,
     output logic [PIN_W-1:0] update_old,
-    output logic             pin_queue_overflow
+    output logic             pin_queue_overflow,
+
+    output logic busy
 );
   localparam int unsigned SLOTS = ATC_SETS * ATC_WAYS;
   localparam int unsigned PIN_QUEUE_DEPTH = 32;
@@ -212,4 +214,6 @@ module vgd_atc_pin
   assign update_valid = stage_valid;
   assign update_increment = stage_increment;
   assign update_old = old_count;
+
+  assign busy = pin_queue_valid || split_queue_valid || cpl_queue_valid || read_valid || stage_valid;
 endmodule

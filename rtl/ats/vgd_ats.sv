@@ -24,10 +24,14 @@ module vgd_ats
 
     input  logic        ats_prgrsp_valid,
     output logic        ats_prgrsp_ready,
-    input  ats_prgrsp_t ats_prgrsp
+    input  ats_prgrsp_t ats_prgrsp,
+
+    output logic idle
 );
   logic prg_timeout;
   logic prg_drop;
+  logic inv_pending;
+  logic prq_pending;
 
   vgd_ats_inv u_inv (
       .clk(clk),
@@ -38,7 +42,8 @@ module vgd_ats
       .ats_inv(ats_inv),
       .ats_invcpl_valid(ats_invcpl_valid),
       .ats_invcpl_ready(ats_invcpl_ready),
-      .ats_invcpl_itags(ats_invcpl_itags)
+      .ats_invcpl_itags(ats_invcpl_itags),
+      .pending(inv_pending)
   );
 
   vgd_ats_prq u_prq (
@@ -55,9 +60,29 @@ module vgd_ats
       .ats_prgrsp_ready(ats_prgrsp_ready),
       .ats_prgrsp(ats_prgrsp),
       .timeout_event(prg_timeout),
-      .drop_event(prg_drop)
+      .drop_event(prg_drop),
+      .pending(prq_pending)
   );
 
   assign stats.prg_timeout = prg_timeout;
   assign stats.prg_drop = prg_drop;
+
+  // power manager idle
+  // page-request timers run only while a group is outstanding
+  logic work_now;
+  logic work_last;
+
+  assign work_now = inv_pending || prq_pending || ats_inv_valid || inv.work_valid || inv.advance ||
+      inv.work_done || ats_invcpl_valid || page_req.valid || page_rsp.valid || ats_prq_valid ||
+      ats_prgrsp_valid || prg_timeout || prg_drop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_last <= 1'b1;
+      idle <= 1'b0;
+    end else begin
+      work_last <= work_now;
+      idle <= !work_now && !work_last;
+    end
+  end
 endmodule

@@ -12,7 +12,9 @@ module vgd_ats_inv
 
     output logic                 ats_invcpl_valid,
     input  logic                 ats_invcpl_ready,
-    output logic [INV_SLOTS-1:0] ats_invcpl_itags
+    output logic [INV_SLOTS-1:0] ats_invcpl_itags,
+
+    output logic pending
 );
   localparam int unsigned PROBES = 3;
   localparam int unsigned SEQ_W = SET_W + 1;
@@ -455,4 +457,6 @@ module vgd_ats_inv
 
   assign ats_invcpl_valid = cpl_valid_q;
   assign ats_invcpl_itags = cpl_itags_q;
+
+  assign pending = busy != '0;
 endmodule

@@ -19,7 +19,9 @@ module vgd_ats_prq
     input  ats_prgrsp_t ats_prgrsp,
 
     output logic timeout_event,
-    output logic drop_event
+    output logic drop_event,
+
+    output logic pending
 );
   localparam int unsigned INDEX_W = $clog2(PRG_SLOTS);
   localparam int unsigned GENERATION_W = PRG_W - INDEX_W;
@@ -321,4 +323,6 @@ module vgd_ats_prq
       drop_event <= response_valid && !response_match;
     end
   end
+
+  assign pending = used != '0;
 endmodule

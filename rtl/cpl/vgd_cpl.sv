@@ -27,7 +27,9 @@ module vgd_cpl
     vgd_stream_if.sink      replay_end,
     vgd_stream_if.sink      recovery,
     vgd_stream_if.source    cqe_seen,
-    vgd_stream_if.source    abort_cqe
+    vgd_stream_if.source    abort_cqe,
+
+    output logic idle
 );
   localparam int unsigned STATUS_FIELD_W = 15;
   localparam int unsigned QUEUES = 2 * NUM_DRIVES;
@@ -196,6 +198,11 @@ module vgd_cpl
   assign recovery.ready = event_in_ready && rst_n;
   assign cqe.ready = rst_n;
 
+  logic cq_pending;
+  logic tag_busy;
+  logic req_busy;
+  logic record_busy;
+
   vgd_cpl_cq u_cq (
       .clk(clk),
       .rst_n(rst_n),
@@ -213,7 +220,8 @@ module vgd_cpl
       .doorbell_issue(doorbell_issue),
       .doorbell_issue_queue(doorbell_issue_queue),
       .doorbell_done(doorbell_done),
-      .doorbell_done_queue(doorbell_done_queue)
+      .doorbell_done_queue(doorbell_done_queue),
+      .pending(cq_pending)
   );
 
   vgd_cpl_tag u_tag (
@@ -261,7 +269,8 @@ module vgd_cpl
       .done_replay(done_replay),
       .done_retry(done_retry),
       .done_aborted(done_aborted),
-      .done_contained(done_contained)
+      .done_contained(done_contained),
+      .busy(tag_busy)
   );
 
   vgd_cpl_req u_req (
@@ -311,7 +320,8 @@ module vgd_cpl
       .finish_nvme_status(finish_nvme_status),
       .finish_drop(finish_drop),
       .underflow(table_underflow),
-      .overflow(table_overflow)
+      .overflow(table_overflow),
+      .busy(req_busy)
   );
 
   vgd_cpl_replay u_replay (
@@ -393,7 +403,8 @@ module vgd_cpl
       .release_rid_ready(release_rid.ready),
       .release_rid(release_rid.data),
       .unexpected_answer(unexpected_answer),
-      .unexpected_response(unexpected_response)
+      .unexpected_response(unexpected_response),
+      .busy(record_busy)
   );
 
   // watched by the bound checker only
@@ -431,4 +442,26 @@ module vgd_cpl
   assign mem_wr.w_valid = mem_w_valid && rst_n;
   assign up_wr.aw_valid = up_aw_valid && rst_n;
   assign up_wr.w_valid = up_w_valid && rst_n;
+
+  // power manager idle
+  logic work_now;
+  logic work_last;
+
+  assign work_now = cq_pending || tag_busy || req_busy || record_busy || open.valid || cut.valid ||
+      tag_write.valid || cqe.valid || fence_arm.valid || fence_done.valid || tag_free.valid ||
+      unpin.valid || record.req_valid || record.rsp_valid || release_record.valid || sq_head.valid ||
+      admin_cqe.valid || irq.valid || release_rid.valid || halt.valid || mem_wr.aw_valid ||
+      mem_wr.w_valid || mem_wr.b_valid || up_wr.aw_valid || up_wr.w_valid || up_wr.b_valid ||
+      stats.stale_cqe || stats.duplicate_cqe || replay.valid || replay_end.valid || recovery.valid ||
+      cqe_seen.valid || abort_cqe.valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_last <= 1'b1;
+      idle <= 1'b0;
+    end else begin
+      work_last <= work_now;
+      idle <= !work_now && !work_last;
+    end
+  end
 endmodule

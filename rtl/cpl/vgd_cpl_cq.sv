@@ -24,7 +24,9 @@ module vgd_cpl_cq
     input  logic                             doorbell_issue,
     input  logic [QUEUE_W-1:0]               doorbell_issue_queue,
     input  logic                             doorbell_done,
-    input  logic [QUEUE_W-1:0]               doorbell_done_queue
+    input  logic [QUEUE_W-1:0]               doorbell_done_queue,
+
+    output logic pending
 );
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -242,4 +244,6 @@ module vgd_cpl_cq
   logic unused_ready;
   assign unused_ready = fifo_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pending = doorbell_request != '0 || busy != '0 || fifo_count != '0 || read_valid || issue_valid;
 endmodule

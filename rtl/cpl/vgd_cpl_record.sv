@@ -80,7 +80,9 @@ module vgd_cpl_record
     output rid_release_t               release_rid,
 
     output logic unexpected_answer,
-    output logic unexpected_response
+    output logic unexpected_response,
+
+    output logic busy
 );
   localparam int unsigned RECORDS = 1 << MISS_ID_W;
   localparam int unsigned LOW_W = 17;
@@ -569,4 +571,6 @@ module vgd_cpl_record
   assign unused_bits = ^{free_grant, pick_grant, written_grant, doorbell_grant, retire_grant, answer.slot,
                          finish_cpl_va[11:4], mem_b_id, up_b_id, picked_answer.epoch, write_context.irq};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign busy = free_slots != '1 || reserved_valid || picked_valid || write_valid || written_valid;
 endmodule

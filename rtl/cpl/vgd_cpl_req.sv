@@ -55,7 +55,9 @@ module vgd_cpl_req
     output logic                      finish_drop,
 
     output logic underflow,
-    output logic overflow
+    output logic overflow,
+
+    output logic busy
 );
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -386,4 +388,7 @@ module vgd_cpl_req
   assign unused_bits = ^{push_ready, finish_row.outstanding, finish_row.replays, finish_row.last,
                          update_open.rid, update_open.cpl_va[3:0], update_cut.rid, update_end.rid};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign busy = update_valid || last_done || last_arm || last_free || last_again ||
+      fence_arm_count != '0 || finish_count != '0 || tag_free_count != '0;
 endmodule

@@ -52,7 +52,9 @@ module vgd_cpl_tag
     output logic                             done_replay,
     output logic        [STATUS_FIELD_W-1:0] done_retry,
     output logic                             done_aborted,
-    output logic                             done_contained
+    output logic                             done_contained,
+
+    output logic busy
 );
   localparam int unsigned FIFO_DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -398,4 +400,8 @@ module vgd_cpl_tag
                          tag_write.entry.length, tag_write.entry.pasid, tag_write.entry.page_size,
                          last_write.entry};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign busy = submitted != '0 || received != '0 || last_write_valid || check_valid || retire_valid ||
+      sq_head_count != '0 || admin_cqe_count != '0 || abort_cqe_count != '0 || cqe_seen_count != '0 ||
+      status_count != '0 || unpin_count != '0 || done_count != '0;
 endmodule

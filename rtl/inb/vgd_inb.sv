@@ -55,7 +55,9 @@ module vgd_inb
     vgd_axi_wr_if.master up_wr,
     vgd_stats_if.inbound stats,
     vgd_stream_if.sink   abort_mark,
-    vgd_contain_if.unit  contain
+    vgd_contain_if.unit  contain,
+
+    output logic idle
 );
   // configuration
   logic [NUM_DRIVES-1:0] drive_enable;
@@ -91,6 +93,14 @@ module vgd_inb
   logic decided_valid;
   logic decided_ready;
   vgd_inb_pkg::decided_t decided;
+
+  logic decode_busy;
+  logic write_busy;
+  logic stage_busy;
+  logic mem_busy;
+  logic up_busy;
+  logic count_busy;
+  logic read_busy;
 
   vgd_inb_decode u_decode (
       .clk(clk),
@@ -128,7 +138,8 @@ module vgd_inb
       .count_pending(count_pending),
       .decided_valid(decided_valid),
       .decided_ready(decided_ready),
-      .decided(decided)
+      .decided(decided),
+      .busy(decode_busy)
   );
 
   // write data and responses
@@ -159,7 +170,8 @@ module vgd_inb
       .cqe_valid(cqe.valid),
       .cqe_ready(cqe.ready),
       .cqe(cqe.data),
-      .reject(write_reject)
+      .reject(write_reject),
+      .busy(write_busy)
   );
 
   // staging
@@ -215,7 +227,8 @@ module vgd_inb
       .out_last(beat_last),
       .discard_valid(dec_valid[2]),
       .discard_ready(dec_ready[2]),
-      .discard_tag(dec_tag[2])
+      .discard_tag(dec_tag[2]),
+      .busy(stage_busy)
   );
 
   assign s_axi_bvalid = b_valid && rst_n;
@@ -268,7 +281,8 @@ module vgd_inb
       .dec_valid(dec_valid[0]),
       .dec_ready(dec_ready[0]),
       .dec_tag(dec_tag[0]),
-      .dec_mark(dec_mark[0])
+      .dec_mark(dec_mark[0]),
+      .busy(mem_busy)
   );
 
   vgd_inb_issue #(
@@ -308,7 +322,8 @@ module vgd_inb
       .dec_valid(dec_valid[1]),
       .dec_ready(dec_ready[1]),
       .dec_tag(dec_tag[1]),
-      .dec_mark(dec_mark[1])
+      .dec_mark(dec_mark[1]),
+      .busy(up_busy)
   );
 
   assign mem_wr.aw_valid = mem_aw_valid && rst_n;
@@ -364,7 +379,8 @@ module vgd_inb
       .read_lookup_tag(read_lookup_tag),
       .read_lookup_live(read_lookup_live),
       .read_lookup_drive(read_lookup_drive),
-      .replay_mark(replay_mark)
+      .replay_mark(replay_mark),
+      .busy(count_busy)
   );
 
   assign fence_done.valid = fence_done_valid && rst_n;
@@ -404,7 +420,8 @@ module vgd_inb
       .beat_valid(aperture_rdata.valid),
       .beat_ready(aperture_rdata.ready),
       .beat(aperture_rdata.data),
-      .reject(read_reject)
+      .reject(read_reject),
+      .busy(read_busy)
   );
 
   // refusals from both channels can meet in one cycle, so the pulses are queued
@@ -421,4 +438,26 @@ module vgd_inb
   end
 
   assign stats.replay_mark = replay_mark;
+
+  // power manager idle
+  logic work_now;
+  logic work_last;
+
+  assign work_now = decode_busy || write_busy || stage_busy || mem_busy || up_busy || count_busy ||
+      read_busy || rejects_pending != '0 || stats.reject || replay_mark || s_axi_awvalid ||
+      s_axi_wvalid || s_axi_arvalid || s_axi_bvalid || s_axi_rvalid || tag_write.valid ||
+      utlb.lookup_valid || utlb.miss_valid || utlb.fill_valid || release_mem.valid ||
+      release_up.valid || fence_arm.valid || fence_done.valid || cqe.valid || aperture_read.valid ||
+      aperture_rdata.valid || mem_wr.aw_valid || mem_wr.w_valid || mem_wr.b_valid ||
+      up_wr.aw_valid || up_wr.w_valid || up_wr.b_valid || abort_mark.valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_last <= 1'b1;
+      idle <= 1'b0;
+    end else begin
+      work_last <= work_now;
+      idle <= !work_now && !work_last;
+    end
+  end
 endmodule

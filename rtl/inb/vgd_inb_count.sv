@@ -44,7 +44,9 @@ module vgd_inb_count
     output logic               read_lookup_live [3],
     output logic [DRIVE_W-1:0] read_lookup_drive[3],
 
-    output logic replay_mark
+    output logic replay_mark,
+
+    output logic busy
 );
   localparam int unsigned COUNT_W = OUTSTANDING_W;
   localparam int unsigned GROUPS = NUM_TAGS / 32;
@@ -489,4 +491,7 @@ module vgd_inb_count
   always_ff @(posedge clk) begin
     if (tag_write_valid) tag_drive[tag_write_tag] <= tag_write_drive;
   end
+
+  assign busy = armed != '0 || done != '0 || inc_stage_valid || dec_stage_valid || fence_update ||
+      abort_stage_valid || fence_done_valid;
 endmodule

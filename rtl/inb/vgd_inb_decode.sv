@@ -45,7 +45,9 @@ module vgd_inb_decode
 
     output logic     decided_valid,
     input  logic     decided_ready,
-    output decided_t decided
+    output decided_t decided,
+
+    output logic busy
 );
   localparam int unsigned ENTRY_W = 64 + CMD_LEN_W + PASID_W + 2 + DRIVE_W;
   localparam int unsigned IN_FLIGHT_W = $clog2(DECIDED_DEPTH + 1);
@@ -295,4 +297,6 @@ module vgd_inb_decode
       .pop_data(decided),
       .count(decided_count)
   );
+
+  assign busy = in_flight != '0;
 endmodule

@@ -43,7 +43,9 @@ module vgd_inb_issue
     output logic             dec_valid,
     input  logic             dec_ready,
     output logic [TAG_W-1:0] dec_tag,
-    output logic             dec_mark
+    output logic             dec_mark,
+
+    output logic busy
 );
   localparam int unsigned AW_DEPTH = 4;
   localparam int unsigned AW_W = CLIENT_ID_W + ADDR_W + LEN_W;
@@ -165,4 +167,6 @@ module vgd_inb_issue
       .pop_data({dec_id, dec_tag, dec_mark}),
       .count(dec_count)
   );
+
+  assign busy = free_ids != '1 || aw_count != '0 || beat_count != '0 || dec_count != '0 || release_valid;
 endmodule

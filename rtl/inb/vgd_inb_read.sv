@@ -42,7 +42,9 @@ module vgd_inb_read
     input  aperture_beat_t beat,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic reject
+    output logic reject,
+
+    output logic busy
 );
   localparam int unsigned ORDER_DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(ORDER_DEPTH + 1);
@@ -250,4 +252,6 @@ module vgd_inb_read
     else if (head_done) beat_count <= '0;
     else if (r_valid && r_ready) beat_count <= beat_count + 1'b1;
   end
+
+  assign busy = r1_valid || order_count != '0 || request_count != '0;
 endmodule

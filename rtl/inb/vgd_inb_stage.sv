@@ -43,7 +43,9 @@ module vgd_inb_stage
 
     output logic             discard_valid,
     input  logic             discard_ready,
-    output logic [TAG_W-1:0] discard_tag
+    output logic [TAG_W-1:0] discard_tag,
+
+    output logic busy
 );
   localparam int unsigned ROW_W = DATA_W + STRB_W;
   localparam int unsigned SLOT_COUNT_W = $clog2(STAGE_SLOTS + 1);
@@ -623,4 +625,6 @@ module vgd_inb_stage
     if (miss_fire) miss_index[miss_head.slot] <= now;
     if (fill_stage_valid && !waiting[fill_slot]) late_epoch[fill_slot] <= fill_stage.epoch;
   end
+
+  assign busy = held != '0 || late != '0 || fill_stage_valid || landing || beat_landing;
 endmodule

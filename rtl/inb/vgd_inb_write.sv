@@ -31,7 +31,9 @@ module vgd_inb_write
     input  logic       cqe_ready,
     output cqe_write_t cqe,
 
-    output logic reject
+    output logic reject,
+
+    output logic busy
 );
   localparam int unsigned B_DEPTH = 4;
   localparam int unsigned CQ_BEATS = 4;
@@ -185,4 +187,6 @@ module vgd_inb_write
       .pop_data({b_id, b_resp}),
       .count(b_count)
   );
+
+  assign busy = b_count != '0 || cq_collected != '0 || cqe_pending != '0;
 endmodule

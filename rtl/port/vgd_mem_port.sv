@@ -36,7 +36,9 @@ module vgd_mem_port
     input  logic [M_ID_W-1:0] m_mem_rid,
     input  logic [DATA_W-1:0] m_mem_rdata,
     input  logic [       1:0] m_mem_rresp,
-    input  logic              m_mem_rlast
+    input  logic              m_mem_rlast,
+
+    output logic idle
 );
   localparam logic [1:0] CLIENT_RING = 2'd0;
   localparam logic [1:0] CLIENT_INB = 2'd1;
@@ -60,6 +62,7 @@ module vgd_mem_port
   logic [WRITERS-1:0] b_valid;
   logic [CLIENT_ID_W-1:0] b_id;
   logic [1:0] b_resp;
+  logic write_busy;
   logic [0:0] m_mem_awuser;
 
   logic ar_skid_ready;
@@ -130,7 +133,8 @@ module vgd_mem_port
       .m_wlast(m_mem_wlast),
       .m_bvalid(m_mem_bvalid),
       .m_bid(m_mem_bid),
-      .m_bresp(m_mem_bresp)
+      .m_bresp(m_mem_bresp),
+      .busy(write_busy)
   );
 
   assign m_mem_awburst = BURST_INCR;
@@ -182,4 +186,20 @@ module vgd_mem_port
   logic unused_bits;
   assign unused_bits = ^{ring_rd.ar_user, m_mem_awuser, r_hold_id[M_ID_W-1-:2]};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // power manager idle
+  logic work_now;
+  logic work_last;
+
+  assign work_now = write_busy || ring_rd.ar_valid || ar_out_valid || m_mem_rvalid || r_hold_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_last <= 1'b1;
+      idle <= 1'b0;
+    end else begin
+      work_last <= work_now;
+      idle <= !work_now && !work_last;
+    end
+  end
 endmodule

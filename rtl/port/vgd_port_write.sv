@@ -40,7 +40,9 @@ module vgd_port_write
     output logic              m_wlast,
     input  logic              m_bvalid,
     input  logic [M_ID_W-1:0] m_bid,
-    input  logic [       1:0] m_bresp
+    input  logic [       1:0] m_bresp,
+
+    output logic busy
 );
   localparam int unsigned AW_W = M_ID_W + ADDR_W + LEN_W + SIZE_W + USER_W;
   localparam int unsigned W_W = DATA_W + STRB_W + 1;
@@ -180,6 +182,9 @@ module vgd_port_write
     end
   end
 
-  assign b_id   = b_hold_id[CLIENT_ID_W-1:0];
+  assign b_id = b_hold_id[CLIENT_ID_W-1:0];
   assign b_resp = b_hold_resp;
+
+  assign busy = (|aw_valid) || (|w_valid) || aw_out_valid || w_out_valid || order_valid ||
+      b_hold_valid || m_bvalid;
 endmodule

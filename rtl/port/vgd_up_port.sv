@@ -38,7 +38,9 @@ module vgd_up_port
     input  logic [   M_ID_W-1:0] m_up_rid,
     input  logic [   DATA_W-1:0] m_up_rdata,
     input  logic [          1:0] m_up_rresp,
-    input  logic                 m_up_rlast
+    input  logic                 m_up_rlast,
+
+    output logic idle
 );
   localparam logic [1:0] CLIENT_INB = 2'd1;
   localparam logic [1:0] CLIENT_CPL = 2'd2;
@@ -61,6 +63,7 @@ module vgd_up_port
   logic [WRITERS-1:0] b_valid;
   logic [CLIENT_ID_W-1:0] b_id;
   logic [1:0] b_resp;
+  logic write_busy;
 
   // write clients
   assign aw_valid = {sub_wr.aw_valid, cpl_wr.aw_valid, inb_wr.aw_valid};
@@ -126,7 +129,8 @@ module vgd_up_port
       .m_wlast(m_up_wlast),
       .m_bvalid(m_up_bvalid),
       .m_bid(m_up_bid),
-      .m_bresp(m_up_bresp)
+      .m_bresp(m_up_bresp),
+      .busy(write_busy)
   );
 
   assign m_up_awburst = BURST_INCR;
@@ -146,4 +150,20 @@ module vgd_up_port
   logic unused_read;
   assign unused_read = ^{m_up_arready, m_up_rvalid, m_up_rid, m_up_rdata, m_up_rresp, m_up_rlast};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // power manager idle
+  logic work_now;
+  logic work_last;
+
+  assign work_now = write_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_last <= 1'b1;
+      idle <= 1'b0;
+    end else begin
+      work_last <= work_now;
+      idle <= !work_now && !work_last;
+    end
+  end
 endmodule

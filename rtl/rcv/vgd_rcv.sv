@@ -14,7 +14,9 @@ module vgd_rcv
     vgd_stream_if.source    recovery,
     vgd_stream_if.source    abort_mark,
     vgd_contain_if.recovery contain,
-    vgd_stats_if.recovery   stats
+    vgd_stats_if.recovery   stats,
+
+    output logic idle
 );
   // one bit above the 32-bit timeout, so an age is never read before it wraps
   localparam int unsigned TIME_W = 33;
@@ -291,6 +293,8 @@ module vgd_rcv
   logic [NUM_DRIVES-1:0] contain_clear;
   logic stale_admin;
 
+  logic abort_pending;
+
   vgd_rcv_abort #(
       .TIME_W(TIME_W)
   ) u_abort (
@@ -309,7 +313,8 @@ module vgd_rcv
       .mailbox_sqe(mailbox_sqe),
       .admin_sqe(admin_sqe),
       .slot_contain(slot_contain),
-      .stale_admin(stale_admin)
+      .stale_admin(stale_admin),
+      .pending(abort_pending)
   );
 
   // containment and release
@@ -356,4 +361,29 @@ module vgd_rcv
   logic unused_rcv;
   assign unused_rcv = ^{recovery_count, mark_count, command_data.opcode, command_data.nsid, command_data.slba,
       command_data.nlb, command_data.offset, command_data.length};
+
+  // power manager idle
+  // the scan and its clock run while any command is armed or a disabled drive is still contained
+  logic [NUM_DRIVES-1:0] drive_disabled;
+  logic work_now;
+  logic work_last;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DRIVES; d++) drive_disabled[d] = !cfg.drive[d].enable;
+  end
+
+  assign work_now = armed != '0 || abort_pending || (contained & drive_disabled) != '0 ||
+      command.valid || tag_free.valid || cqe_seen.valid || abort_cqe.valid || mailbox_sqe.valid ||
+      admin_sqe.valid || recovery.valid || abort_mark.valid || stats.timeout || stats.contained ||
+      stats.stale_admin;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_last <= 1'b1;
+      idle <= 1'b0;
+    end else begin
+      work_last <= work_now;
+      idle <= !work_now && !work_last;
+    end
+  end
 endmodule

@@ -23,7 +23,9 @@ module vgd_rcv_abort
     vgd_stream_if.source admin_sqe,
 
     output logic [NUM_DRIVES-1:0] slot_contain,
-    output logic                  stale_admin
+    output logic                  stale_admin,
+
+    output logic pending
 );
   localparam int unsigned SLOT_INDEX_W = $clog2(ABORTS_MAX);
   localparam int unsigned SLOT_COUNT_W = $clog2(ABORTS_MAX + 1);
@@ -290,5 +292,10 @@ module vgd_rcv_abort
   );
 
   logic unused_abort;
-  assign unused_abort = ^{queue_count, out_count, cqe.entry};
+  assign unused_abort = ^{cqe.entry};
+
+  always_comb begin
+    pending = queue_count != '0 || out_count != '0;
+    for (int d = 0; d < NUM_DRIVES; d++) pending = pending || slot_busy[d] != '0;
+  end
 endmodule

@@ -35,7 +35,9 @@ module vgd_regs
     vgd_stats_if.regs     stats,
     vgd_contain_if.unit   contain,
 
-    output logic [NUM_GROUPS-1:0] irq_group
+    output logic [NUM_GROUPS-1:0] irq_group,
+
+    output logic idle
 );
   localparam int unsigned RINGS_PER_GROUP = NUM_RINGS / NUM_GROUPS;
   localparam int unsigned EVENTS = 8;
@@ -538,4 +540,32 @@ module vgd_regs
 
   logic unused_prot;
   assign unused_prot = ^{s_axil_awprot, s_axil_arprot};
+
+  // power manager idle
+  logic lite_busy;
+  logic channel_busy;
+  logic stats_busy;
+
+  assign lite_busy = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid || aw_held || w_held ||
+      b_valid || ar_held || r_valid;
+  assign channel_busy = ring_ctrl.doorbell_valid || ring_ctrl.head_write_valid ||
+      ring_ctrl.halt_clear_valid || ring_ctrl.halt_event_valid || irq.valid || admin_sqe.valid ||
+      admin_cqe.valid || (|mailbox_busy) || mailbox_pending;
+  assign stats_busy = stats.stale_cqe || stats.duplicate_cqe || stats.reject || stats.replay_mark ||
+      stats.prg_timeout || stats.prg_drop || stats.timeout || stats.contained || stats.stale_admin;
+
+  logic work_now;
+  logic work_last;
+
+  assign work_now = lite_busy || channel_busy || stats_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_last <= 1'b1;
+      idle <= 1'b0;
+    end else begin
+      work_last <= work_now;
+      idle <= !work_now && !work_last;
+    end
+  end
 endmodule

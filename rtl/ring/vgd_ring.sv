@@ -13,7 +13,9 @@ module vgd_ring
     vgd_stream_if.source  open,
     vgd_stream_if.sink    release_rid,
     vgd_stream_if.sink    halt,
-    vgd_contain_if.unit   contain
+    vgd_contain_if.unit   contain,
+
+    output logic idle
 );
   localparam int unsigned BUFFERS = 2 * DESC_READS;
   localparam int unsigned BUFFER_W = $clog2(BUFFERS);
@@ -699,4 +701,25 @@ module vgd_ring
   logic unused_ring;
   assign unused_ring = ^{out_push_ready, stream_offset[BATCH_W-1], p3_desc, rid_free_count, p3_index, mem_rd.r_id, request_count, buffer_busy_vector,
                          buffer_done_vector, release_underflow};
+
+  // power manager idle
+  // the idle flop needs two quiet cycles in a row, because eligibility follows a doorbell by one
+  logic work_now;
+  logic work_last;
+
+  assign work_now = !init_done || (|eligible) || fetch_state != FETCH_PICK || grant_valid || ar_valid ||
+      buffers_used != '0 || !pipe_empty || out_valid || request.valid || open.valid ||
+      (|halt_pending) || ring_ctrl.halt_event_valid || ring_ctrl.doorbell_valid ||
+      ring_ctrl.head_write_valid || ring_ctrl.halt_clear_valid || mem_rd.r_valid ||
+      release_rid.valid || halt.valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_last <= 1'b1;
+      idle <= 1'b0;
+    end else begin
+      work_last <= work_now;
+      idle <= !work_now && !work_last;
+    end
+  end
 endmodule

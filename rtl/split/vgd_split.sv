@@ -18,7 +18,9 @@ module vgd_split
     vgd_stream_if.sink   page_rsp,
     vgd_stream_if.sink   replay,
     vgd_stream_if.source replay_end,
-    vgd_contain_if.unit  contain
+    vgd_contain_if.unit  contain,
+
+    output logic idle
 );
   logic running;
   logic tags_ready;
@@ -82,6 +84,7 @@ module vgd_split
   logic run_valid;
   logic [ENTRY_W-1:0] run_entry;
   logic run_pop;
+  logic run_pending;
   // at most one place per entry, so the run queue cannot overflow
   /* verilator lint_off UNUSEDSIGNAL */
   logic run_full;
@@ -98,9 +101,7 @@ module vgd_split
       .out_valid(run_valid),
       .out_data(run_entry),
       .pop(run_pop),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .pending(),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .pending(run_pending),
       .full(run_full)
   );
 
@@ -198,6 +199,7 @@ module vgd_split
   logic [ENTRY_W-1:0] wake_entry;
   logic take_wake;
   logic [LIST_W-1:0] active_list;
+  logic lists_waiting;
   logic [ENTRY_W-1:0] active_entry;
   logic commit;
   logic [TAG_W-1:0] chosen_tag;
@@ -221,7 +223,8 @@ module vgd_split
       .control_freed(control_freed),
       .tags_coming(main_valid || main_pending),
       .page_room(!page_req_valid),
-      .contained(contain.contained)
+      .contained(contain.contained),
+      .waiting(lists_waiting)
   );
 
   // page requests and their responses
@@ -365,6 +368,7 @@ module vgd_split
   logic finish_halt;
   logic finish_unpin;
   logic finish_room;
+  logic out_busy;
   logic answer_clean;
   logic answer_pinned;
   lookup_t checked_row;
@@ -551,7 +555,8 @@ module vgd_split
       .command(command),
       .unpin(unpin),
       .replay_end(replay_end),
-      .tag_write(tag_write)
+      .tag_write(tag_write),
+      .busy(out_busy)
   );
 
   assign page_wake = state == ENGINE_PAGE && !contain.contained[lookup_data.drive];
@@ -591,4 +596,24 @@ module vgd_split
       .finish_halt(finish_halt),
       .finish_unpin(finish_unpin)
   );
+
+  // power manager idle
+  // the wait lists keep the unit awake, because their wake timers run while anything waits
+  logic work_now;
+  logic work_last;
+
+  assign work_now = !tags_ready || run_valid || run_pending || slot_busy != '0 || answer_valid ||
+      state != ENGINE_IDLE || lists_waiting || page_req_valid || response_valid || out_busy ||
+      request.valid || tag_free.valid || page_rsp.valid || replay.valid || xlate.req_valid ||
+      xlate.rsp_valid || sq_reserve.valid || command.valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_last <= 1'b1;
+      idle <= 1'b0;
+    end else begin
+      work_last <= work_now;
+      idle <= !work_now && !work_last;
+    end
+  end
 endmodule

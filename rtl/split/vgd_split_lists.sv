@@ -25,7 +25,9 @@ module vgd_split_lists
     input logic               tags_coming,
     input logic               page_room,
 
-    input logic [NUM_DRIVES-1:0] contained
+    input logic [NUM_DRIVES-1:0] contained,
+
+    output logic waiting
 );
   localparam int unsigned DEPTH = NUM_ENTRIES;
   localparam int unsigned CREDIT_MAX = 31;
@@ -154,4 +156,6 @@ module vgd_split_lists
     end
     if (assign_tag) tag_drive[assigned_tag] <= assigned_drive;
   end
+
+  assign waiting = list_busy != '0 || waking;
 endmodule

@@ -31,7 +31,9 @@ module vgd_split_out
     vgd_stream_if.source command,
     vgd_stream_if.source unpin,
     vgd_stream_if.source replay_end,
-    vgd_tag_if.writer    tag_write
+    vgd_tag_if.writer    tag_write,
+
+    output logic busy
 );
   logic command_valid;
   logic command_waits;
@@ -142,4 +144,7 @@ module vgd_split_out
       .count()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  assign busy = command_valid || cut_credit != '0 || cut.valid || unpin.valid || replay_end.valid ||
+      tag_write.valid;
 endmodule

@@ -11,7 +11,9 @@ module vgd_sub
     vgd_stream_if.sink   admin_sqe,
     vgd_stream_if.sink   aperture_read,
     vgd_stream_if.source aperture_rdata,
-    vgd_axi_wr_if.master up_wr
+    vgd_axi_wr_if.master up_wr,
+
+    output logic idle
 );
   localparam int unsigned SQ_ROWS = NUM_DRIVES * SQ_DEPTH / 2;
   localparam int unsigned ADMIN_ROWS = NUM_DRIVES * ADMIN_DEPTH / 2;
@@ -280,6 +282,8 @@ module vgd_sub
       .read_data(list_data)
   );
 
+  logic reader_busy;
+
   vgd_sub_reader u_reader (
       .clk(clk),
       .rst_n(rst_n),
@@ -300,11 +304,13 @@ module vgd_sub
       .admin_odd_data(admin_odd_data),
       .list_read(list_read),
       .list_read_tag(list_read_tag),
-      .list_data(list_data)
+      .list_data(list_data),
+      .busy(reader_busy)
   );
 
   // doorbells
   logic [SQ_IDX_W-1:0] doorbell_sq_tail[NUM_DRIVES];
+  logic doorbell_pending;
   logic [SQ_IDX_W-1:0] written_tail[NUM_DRIVES];
 
   // the tail moves a cycle ahead of the queue write, so the doorbell takes a delayed copy
@@ -351,6 +357,26 @@ module vgd_sub
       .w_strb(up_wr.w_strb),
       .w_last(up_wr.w_last),
       .b_valid(up_wr.b_valid),
-      .b_id(up_wr.b_id)
+      .b_id(up_wr.b_id),
+      .pending(doorbell_pending)
   );
+
+  // power manager idle
+  logic work_now;
+  logic work_last;
+
+  assign work_now = reader_busy || doorbell_pending || cmd_valid || sq_write_even || sq_write_odd ||
+      sq_reserve.valid || command.valid || sq_head.valid || admin_sqe.valid ||
+      aperture_read.valid || aperture_rdata.valid || up_wr.aw_valid || up_wr.w_valid ||
+      up_wr.b_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      work_last <= 1'b1;
+      idle <= 1'b0;
+    end else begin
+      work_last <= work_now;
+      idle <= !work_now && !work_last;
+    end
+  end
 endmodule

@@ -23,7 +23,9 @@ module vgd_sub_doorbell
     output logic [     STRB_W-1:0] w_strb,
     output logic                   w_last,
     input  logic                   b_valid,
-    input  logic [CLIENT_ID_W-1:0] b_id
+    input  logic [CLIENT_ID_W-1:0] b_id,
+
+    output logic pending
 );
   localparam int unsigned QUEUES = 2 * NUM_DRIVES;
   localparam int unsigned QUEUE_W = $clog2(QUEUES);
@@ -130,4 +132,6 @@ module vgd_sub_doorbell
     w_data[lane*32+:32] = 32'(value);
     w_strb[lane*4+:4] = 4'hf;
   end
+
+  assign pending = busy || due != '0 || outstanding != '0;
 endmodule

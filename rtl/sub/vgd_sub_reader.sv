@@ -27,7 +27,9 @@ module vgd_sub_reader
     input  logic [                           SQE_W-1:0] admin_odd_data,
     output logic                                        list_read,
     output logic [                           TAG_W-1:0] list_read_tag,
-    input  logic [     2*(WINDOW_SHIFT-PAGE_SHIFT)-1:0] list_data
+    input  logic [     2*(WINDOW_SHIFT-PAGE_SHIFT)-1:0] list_data,
+
+    output logic busy
 );
   localparam int unsigned BEAT_ADDR_W = APERTURE_SHIFT - BEAT_SHIFT;
   localparam int unsigned PAGE_INDEX_W = WINDOW_SHIFT - PAGE_SHIFT;
@@ -163,4 +165,6 @@ module vgd_sub_reader
       .pop_data(beat),
       .count(out_count)
   );
+
+  assign busy = active || stage_valid || out_count != '0;
 endmodule

@@ -128,6 +128,8 @@ class Bench {
   std::mt19937_64 rng;
   uint64_t cycle = 0;
   int treq_count = 0;
+  bool flush_request = false;
+  int flush_dones = 0;
   int tcpl_count = 0;
   int lookup_hits = 0;
   int fill_hits = 0;
@@ -405,6 +407,7 @@ class Bench {
     d->release_record_valid = 0;
     d->work_valid = 0;
     d->advance = 0;
+    d->flush = 0;
     d->treq_ready = 0;
     d->tcpl_valid = 0;
   }
@@ -554,6 +557,12 @@ class Bench {
       d->record_req_fresh = r.fresh;
     }
 
+    // flush pulse from the power manager
+    if (flush_request) {
+      d->flush = 1;
+      flush_request = false;
+    }
+
     // invalidation work
     if (!work_queue.empty()) {
       const WorkItem& w = work_queue.front();
@@ -638,6 +647,8 @@ class Bench {
     if (advance_random && (rng() % 16) == 0 && epoch_count[next] == 0) d->advance = 1;
 
     eval_low();
+
+    if (d->flush_done) flush_dones++;
 
     // completed invalidation work is visible from this cycle on
     if (d->work_done) {
@@ -997,6 +1008,39 @@ void test_invalidate_global(Bench& b) {
     b.drain(2000);
   }
   expect(b, b.treq_count > before, "SRAM entries survived the global invalidation");
+  finish(b);
+}
+
+// a flush on an idle ATC clears it like a global invalidation, answers once and sends no work_done
+void test_flush(Bench& b) {
+  start(b, 16, true);
+  for (int i = 0; i < 6; i++) {
+    uint64_t vpn = region_vpn(i % 3) + 17 * i;
+    b.issue_miss(i, PASID_B, vpn, b.hint_for(PASID_B, vpn));
+    b.drain(2000);
+    b.issue_pre(PASID_B, vpn, true, false);
+    b.drain(2000);
+  }
+  b.settle_releases();
+  wait_for(b, [&] { return b.dut()->idle; }, 200);
+  int before = b.treq_count;
+  b.flush_dones = 0;
+  b.flush_request = true;
+  b.step();
+  expect(b, !b.dut()->idle, "idle high in the cycle after a flush");
+  wait_for(b, [&] { return b.flush_dones > 0; }, 200);
+  b.run(50);
+  expect(b, b.flush_dones == 1, "flush_done not exactly once");
+  wait_for(b, [&] { return b.dut()->idle; }, 200);
+  for (int i = 0; i < 6; i++) {
+    uint64_t vpn = region_vpn(i % 3) + 17 * i;
+    b.present_lookup(i, PASID_B, vpn, b.hint_for(PASID_B, vpn));
+    b.step();
+    expect(b, !b.last_lookup_hit, "micro-TLB entry survived the flush");
+    b.issue_pre(PASID_B, vpn, true, false);
+    b.drain(2000);
+  }
+  expect(b, b.treq_count > before, "SRAM entries survived the flush");
   finish(b);
 }
 
@@ -1544,6 +1588,7 @@ int main(int argc, char** argv) {
       {"miss_merge", test_miss_merge},
       {"invalidate_probe", test_invalidate_probe},
       {"invalidate_global", test_invalidate_global},
+      {"flush", test_flush},
       {"refill_race", test_refill_race},
       {"nopin", test_nopin},
       {"pinned_rerequest", test_pinned_rerequest},

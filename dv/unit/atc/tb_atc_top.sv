@@ -84,6 +84,10 @@ module tb_atc_top
     output logic [   EPOCH_W-1:0] epoch,
     output logic [NUM_EPOCHS-1:0] epoch_idle,
 
+    input  logic flush,
+    output logic flush_done,
+    output logic idle,
+
     output logic                 treq_valid,
     input  logic                 treq_ready,
     output logic [MISS_ID_W-1:0] treq_id,
@@ -246,6 +250,9 @@ module tb_atc_top
       .ats_treq(treq),
       .ats_tcpl_valid(tcpl_valid),
       .ats_tcpl_ready(tcpl_ready),
-      .ats_tcpl(tcpl)
+      .ats_tcpl(tcpl),
+      .flush(flush),
+      .flush_done(flush_done),
+      .idle(idle)
   );
 endmodule
