@@ -18,3 +18,5 @@ ats/vgd_ats_checker.sv
 ats/vgd_ats_bind.sv
 rcv/vgd_rcv_checker.sv
 rcv/vgd_rcv_bind.sv
+pwr/vgd_pwr_checker.sv
+pwr/vgd_pwr_bind.sv

@@ -27,4 +27,5 @@ lib/vgd_ram_1r1w.sv
 -F inb/inb.f
 -F cpl/cpl.f
 -F port/port.f
+-F pwr/pwr.f
 top/vgd_top.sv

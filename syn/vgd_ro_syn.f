@@ -29,4 +29,5 @@ vgd_clock_gate_asap7.sv
 -F ../rtl/inb/inb.f
 -F ../rtl/cpl/cpl.f
 -F ../rtl/port/port.f
+-F ../rtl/pwr/pwr.f
 ../rtl/top/vgd_top.sv

@@ -35,6 +35,8 @@ rst_n                in        synchronous active-low reset
 flush_on_quiesce     in        POWER_POLICY[0]
 hysteresis           in        POWER_POLICY[31:16], quiet cycles before a gate closes
 unit_idle[9:0]       in        registered idle of each unit, in the unit order
+                               (bit 8 from ``vgd_mem_port``)
+up_port_idle         in        registered idle of ``vgd_up_port``
 s_axil_awvalid,      in        AXI4-Lite valids, taken from the top-level ports
 s_axil_wvalid,
 s_axil_arvalid
@@ -52,10 +54,20 @@ unit_enable[9:0]     out       enable of each clock gate, in the unit order
 stopped              out       high in the stopped state, from a flop
 atc_flush            out       one-cycle request to clear the ATC
 atc_flush_done       in        one-cycle answer to ``atc_flush``
+unit_<ready>         in        ready of the unit behind each port in the table below
+<ready>              out       ``unit_<ready>`` while not stopped, else low
 ==================== ========= =====================================================
 
-The wake inputs are the nine port valids themselves rather than three ORs, so the
-top level connects each one by name and computes nothing. For the same reason the
+The ready pairs are ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
+``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``, ``ats_tcpl_ready``,
+``ats_inv_ready``, ``ats_prgrsp_ready``, ``m_mem_bready``, ``m_mem_rready``,
+``m_up_bready`` and ``m_up_rready``. Each output is the top-level port of that name,
+and each input comes from the unit that drove the port before the power manager was
+placed.
+
+The wake inputs are the nine port valids themselves rather than their OR, and the
+two port idles are separate inputs, so the top level connects each one by name and
+computes nothing. For the same reason the
 table of senders is the parameter ``FEEDS`` with the bridge's table as its
 default, and the top level does not pass it. ``UNITS`` must be 10.
 
@@ -88,20 +100,18 @@ Clock gating
 ------------
 
 Unit u is quiet in a cycle when ``unit_idle`` is set for u and for each of its
-senders and no wake valid that concerns u is high. Each unit has a 16-bit counter
+senders and no wake valid is high. Each unit has a 16-bit counter
 of quiet cycles that clears in any cycle that is not quiet and stops at the
 hysteresis. The gate is closed in a cycle that is quiet and in which the counter
 has reached the hysteresis, so it closes after exactly ``hysteresis`` quiet cycles
 and at once when the hysteresis is 0. It opens combinationally in the first cycle
 that is not quiet.
 
-=================== ====================================================
-Wake valid          Units it opens
-=================== ====================================================
-AXI4-Lite           regs and every unit regs sends to (all but port)
-inbound             inb
-translation agent   atc and ats
-=================== ====================================================
+Any of the nine wake valids opens every gate in its own cycle. Opening only the
+receiving unit would be enough for a unit whose outputs are all registered, but a
+unit that answered a transfer combinationally in its first cycle would meet a closed
+receiver, because its own ``idle`` is still high in that cycle. Every gate then stays
+open for at least ``hysteresis`` cycles after the wake.
 
 A change of the hysteresis applies to the running counts. A lower value closes a
 gate whose count already reaches it. A higher value keeps a gate open until its
@@ -129,6 +139,10 @@ A unit that sends to another then keeps the receiver's gate open from the first
 cycle its valid can be seen. A gated unit cannot change state, so its idle stays
 high until its gate opens. A unit that counts time while idle (a timer or a scan)
 must hold ``idle`` low while it counts.
+
+Every unit of the bridge sets its ``idle`` only after two quiet cycles in a row,
+which covers occupancy flops that follow a transfer by one cycle. Each unit
+document lists, in its section Idle, the work that holds the unit awake.
 
 Q-channel
 ---------
@@ -220,6 +234,30 @@ reset_states       reset in run, flush, flush wait, settle, stopped and denied,
 random             requests, wakes, flushes and hysteresis at random
 ================== ==============================================================
 
-The power manager is not yet wired into ``vgd_top``, and no unit drives an
-``idle`` yet, so the top-level tests do not exercise it and the idle gating and
-wake-to-accept targets are not measured.
+Every cycle the testbench also drives random unit readies and checks each ready
+output against them and the stopped state, and it splits a busy ``port`` at random
+between the two master-port idles.
+
+Integration
+-----------
+
+``vgd_top`` places the power manager as ``u_pwr`` on the ungated ``clk``. Bit u of
+``u_pwr.unit_enable`` drives the enable of the clock gate ``u_gate_<unit>`` (for
+example bit 3 drives ``u_gate_atc``), and the unit's idle reaches ``u_pwr`` on the
+wire ``idle_<unit>`` of ``vgd_top`` (``idle_mem_port`` and ``idle_up_port`` for the
+port). A checker bound into ``vgd_top`` can read these names:
+
+=============================== ======================================================
+Name in vgd_top                 Meaning
+=============================== ======================================================
+``u_pwr.unit_enable[9:0]``      gate enables in the unit order
+``u_pwr.idle[9:0]``             idles as used, with the two port idles combined
+``u_pwr.stopped``               Q-channel stopped state
+``u_pwr.atc_flush``             flush request to the ATC
+``u_pwr.atc_flush_done``        flush answer from the ATC
+``u_gate_<unit>.enable``        the same enable at each clock gate
+``clk_<unit>``                  gated clock of each unit
+=============================== ======================================================
+
+The idle gating and wake-to-accept targets of the interface specification are not
+measured by the existing top-level tests.

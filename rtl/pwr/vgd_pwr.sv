@@ -22,6 +22,7 @@ module vgd_pwr
     input logic             flush_on_quiesce,
     input logic [     15:0] hysteresis,
     input logic [UNITS-1:0] unit_idle,
+    input logic             up_port_idle,
 
     input logic s_axil_awvalid,
     input logic s_axil_wvalid,
@@ -41,50 +42,68 @@ module vgd_pwr
     output logic [UNITS-1:0] unit_enable,
     output logic             stopped,
     output logic             atc_flush,
-    input  logic             atc_flush_done
+    input  logic             atc_flush_done,
+
+    input  logic unit_s_axil_awready,
+    input  logic unit_s_axil_wready,
+    input  logic unit_s_axil_arready,
+    input  logic unit_s_axi_awready,
+    input  logic unit_s_axi_wready,
+    input  logic unit_s_axi_arready,
+    input  logic unit_ats_tcpl_ready,
+    input  logic unit_ats_inv_ready,
+    input  logic unit_ats_prgrsp_ready,
+    input  logic unit_m_mem_bready,
+    input  logic unit_m_mem_rready,
+    input  logic unit_m_up_bready,
+    input  logic unit_m_up_rready,
+    output logic s_axil_awready,
+    output logic s_axil_wready,
+    output logic s_axil_arready,
+    output logic s_axi_awready,
+    output logic s_axi_wready,
+    output logic s_axi_arready,
+    output logic ats_tcpl_ready,
+    output logic ats_inv_ready,
+    output logic ats_prgrsp_ready,
+    output logic m_mem_bready,
+    output logic m_mem_rready,
+    output logic m_up_bready,
+    output logic m_up_rready
 );
   // unit order
-  localparam int unsigned UNIT_REGS = 0;
   localparam int unsigned UNIT_ATC = 3;
-  localparam int unsigned UNIT_ATS = 4;
-  localparam int unsigned UNIT_INB = 6;
+  localparam int unsigned UNIT_PORT = 8;
   localparam int unsigned UNIT_RCV = 9;
-
-  function automatic logic [UNITS-1:0] fed_by_regs();
-    for (int unsigned unit = 0; unit < UNITS; unit++) fed_by_regs[unit] = FEEDS[unit][UNIT_REGS];
-  endfunction
-
-  // units each wake concerns
-  localparam logic [UNITS-1:0] LITE_UNITS = fed_by_regs() | UNITS'(1) << UNIT_REGS;
-  localparam logic [UNITS-1:0] INBOUND_UNITS = UNITS'(1) << UNIT_INB;
-  localparam logic [UNITS-1:0] ATS_UNITS = UNITS'(1) << UNIT_ATC | UNITS'(1) << UNIT_ATS;
 
   if (UNITS <= UNIT_RCV) begin : g_units_check
     $error("vgd_pwr needs every unit of the unit order");
   end
 
-  logic             wake_lite;
-  logic             wake_inbound;
-  logic             wake_ats;
+  logic [UNITS-1:0] idle;
   logic             any_wake;
   logic [UNITS-1:0] woken;
   logic [UNITS-1:0] quiet;
   logic [UNITS-1:0] expired;
   logic             flushing;
 
-  // wake inputs
-  assign wake_lite = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid;
-  assign wake_inbound = s_axi_awvalid || s_axi_wvalid || s_axi_arvalid;
-  assign wake_ats = ats_inv_valid || ats_tcpl_valid || ats_prgrsp_valid;
-  assign any_wake = wake_lite || wake_inbound || wake_ats;
-  assign woken = (wake_lite ? LITE_UNITS : '0) | (wake_inbound ? INBOUND_UNITS : '0) |
-      (wake_ats ? ATS_UNITS : '0);
+  // both master ports share one gate
+  always_comb begin
+    idle = unit_idle;
+    idle[UNIT_PORT] = unit_idle[UNIT_PORT] && up_port_idle;
+  end
 
-  assign qactive = any_wake || !(&unit_idle);
+  // any port valid opens every gate, so a unit that answers a transfer in its first cycle
+  // never meets a closed receiver
+  assign any_wake = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid || s_axi_awvalid ||
+      s_axi_wvalid || s_axi_arvalid || ats_inv_valid || ats_tcpl_valid || ats_prgrsp_valid;
+  assign woken = any_wake ? '1 : '0;
+
+  assign qactive = any_wake || !(&idle);
 
   // hysteresis per unit
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
-    assign quiet[unit] = unit_idle[unit] && (unit_idle & FEEDS[unit]) == FEEDS[unit] && !woken[unit];
+    assign quiet[unit] = idle[unit] && (idle & FEEDS[unit]) == FEEDS[unit] && !woken[unit];
 
     vgd_pwr_hold u_hold (
         .clk(clk),
@@ -101,7 +120,7 @@ module vgd_pwr
       .clk(clk),
       .rst_n(rst_n),
       .flush_on_quiesce(flush_on_quiesce),
-      .all_idle(&unit_idle),
+      .all_idle(&idle),
       .any_wake(any_wake),
       .qreqn(qreqn),
       .qacceptn(qacceptn),
@@ -121,4 +140,19 @@ module vgd_pwr
     if (stopped) unit_enable = '0;
     if (!rst_n) unit_enable = '1;
   end
+
+  // input readies, held low while stopped
+  assign s_axil_awready = unit_s_axil_awready && !stopped;
+  assign s_axil_wready = unit_s_axil_wready && !stopped;
+  assign s_axil_arready = unit_s_axil_arready && !stopped;
+  assign s_axi_awready = unit_s_axi_awready && !stopped;
+  assign s_axi_wready = unit_s_axi_wready && !stopped;
+  assign s_axi_arready = unit_s_axi_arready && !stopped;
+  assign ats_tcpl_ready = unit_ats_tcpl_ready && !stopped;
+  assign ats_inv_ready = unit_ats_inv_ready && !stopped;
+  assign ats_prgrsp_ready = unit_ats_prgrsp_ready && !stopped;
+  assign m_mem_bready = unit_m_mem_bready && !stopped;
+  assign m_mem_rready = unit_m_mem_rready && !stopped;
+  assign m_up_bready = unit_m_up_bready && !stopped;
+  assign m_up_rready = unit_m_up_rready && !stopped;
 endmodule

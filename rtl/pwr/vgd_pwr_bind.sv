@@ -4,7 +4,7 @@ bind vgd_pwr vgd_pwr_checker #(
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .unit_idle(unit_idle),
+    .unit_idle(idle),
     .woken(woken),
     .qreqn(qreqn),
     .qacceptn(qacceptn),
@@ -12,5 +12,35 @@ bind vgd_pwr vgd_pwr_checker #(
     .unit_enable(unit_enable),
     .stopped(stopped),
     .atc_flush(atc_flush),
-    .atc_flush_done(atc_flush_done)
+    .atc_flush_done(atc_flush_done),
+    .ready_in({
+      unit_s_axil_awready,
+      unit_s_axil_wready,
+      unit_s_axil_arready,
+      unit_s_axi_awready,
+      unit_s_axi_wready,
+      unit_s_axi_arready,
+      unit_ats_tcpl_ready,
+      unit_ats_inv_ready,
+      unit_ats_prgrsp_ready,
+      unit_m_mem_bready,
+      unit_m_mem_rready,
+      unit_m_up_bready,
+      unit_m_up_rready
+    }),
+    .ready_out({
+      s_axil_awready,
+      s_axil_wready,
+      s_axil_arready,
+      s_axi_awready,
+      s_axi_wready,
+      s_axi_arready,
+      ats_tcpl_ready,
+      ats_inv_ready,
+      ats_prgrsp_ready,
+      m_mem_bready,
+      m_mem_rready,
+      m_up_bready,
+      m_up_rready
+    })
 );

@@ -1,6 +1,7 @@
 module vgd_pwr_checker #(
     parameter int unsigned UNITS = 10,
-    parameter logic [UNITS-1:0][UNITS-1:0] FEEDS = '0
+    parameter logic [UNITS-1:0][UNITS-1:0] FEEDS = '0,
+    parameter int unsigned READIES = 13
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -12,7 +13,10 @@ module vgd_pwr_checker #(
     input logic [UNITS-1:0] unit_enable,
     input logic             stopped,
     input logic             atc_flush,
-    input logic             atc_flush_done
+    input logic             atc_flush_done,
+
+    input logic [READIES-1:0] ready_in,
+    input logic [READIES-1:0] ready_out
 );
   // reset opens every gate
   always_comb begin
@@ -77,4 +81,11 @@ module vgd_pwr_checker #(
         !unit_enable[unit] && !stopped |-> unit_idle[unit] && (unit_idle & FEEDS[unit]) == FEEDS[unit] && !woken[unit])
     else $error("clock gate %0d closed on a busy or woken unit", unit);
   end
+
+  // input readies
+  assert property (@(posedge clk) disable iff (!rst_n) stopped |-> ready_out == '0)
+  else $error("a ready output is high while stopped");
+
+  assert property (@(posedge clk) (ready_out & ~ready_in) == '0)
+  else $error("a ready output is high without the unit's ready");
 endmodule

@@ -170,10 +170,7 @@ module vgd_top
     input  logic [3:0]             ats_prgrsp_code,
 
     // quiescence
-    /* verilator lint_off UNUSEDSIGNAL */
-    // held idle until the power manager is built
     input  logic                   qreqn,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                   qacceptn,
     output logic                   qdeny,
     output logic                   qactive,
@@ -274,78 +271,173 @@ module vgd_top
   assign ats_prgrsp.pasid = ats_prgrsp_pasid;
   assign ats_prgrsp.code = ats_prgrsp_code;
 
-  // quiescence is held idle
-  assign qacceptn = 1'b1;
-  assign qdeny = 1'b0;
-  assign qactive = 1'b1;
+  // power manager, on the ungated clock
+  localparam int unsigned UNITS = 10;
+
+  logic [UNITS-1:0] unit_enable;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // observed by bound checkers
+  logic stopped;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic idle_regs;
+  logic idle_ring;
+  logic idle_split;
+  logic idle_atc;
+  logic idle_ats;
+  logic idle_sub;
+  logic idle_inb;
+  logic idle_cpl;
+  logic idle_mem_port;
+  logic idle_up_port;
+  logic idle_rcv;
+  logic atc_flush;
+  logic atc_flush_done;
+  logic unit_s_axil_awready;
+  logic unit_s_axil_wready;
+  logic unit_s_axil_arready;
+  logic unit_s_axi_awready;
+  logic unit_s_axi_wready;
+  logic unit_s_axi_arready;
+  logic unit_ats_tcpl_ready;
+  logic unit_ats_inv_ready;
+  logic unit_ats_prgrsp_ready;
+  logic unit_m_mem_bready;
+  logic unit_m_mem_rready;
+  logic unit_m_up_bready;
+  logic unit_m_up_rready;
+
+  vgd_pwr #(
+      .UNITS(UNITS)
+  ) u_pwr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush_on_quiesce(cfg.flush_on_quiesce),
+      .hysteresis(cfg.hysteresis),
+      .unit_idle({
+        idle_rcv,
+        idle_mem_port,
+        idle_cpl,
+        idle_inb,
+        idle_sub,
+        idle_ats,
+        idle_atc,
+        idle_split,
+        idle_ring,
+        idle_regs
+      }),
+      .up_port_idle(idle_up_port),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_arvalid(s_axi_arvalid),
+      .ats_inv_valid(ats_inv_valid),
+      .ats_tcpl_valid(ats_tcpl_valid),
+      .ats_prgrsp_valid(ats_prgrsp_valid),
+      .qreqn(qreqn),
+      .qacceptn(qacceptn),
+      .qdeny(qdeny),
+      .qactive(qactive),
+      .unit_enable(unit_enable),
+      .stopped(stopped),
+      .atc_flush(atc_flush),
+      .atc_flush_done(atc_flush_done),
+      .unit_s_axil_awready(unit_s_axil_awready),
+      .unit_s_axil_wready(unit_s_axil_wready),
+      .unit_s_axil_arready(unit_s_axil_arready),
+      .unit_s_axi_awready(unit_s_axi_awready),
+      .unit_s_axi_wready(unit_s_axi_wready),
+      .unit_s_axi_arready(unit_s_axi_arready),
+      .unit_ats_tcpl_ready(unit_ats_tcpl_ready),
+      .unit_ats_inv_ready(unit_ats_inv_ready),
+      .unit_ats_prgrsp_ready(unit_ats_prgrsp_ready),
+      .unit_m_mem_bready(unit_m_mem_bready),
+      .unit_m_mem_rready(unit_m_mem_rready),
+      .unit_m_up_bready(unit_m_up_bready),
+      .unit_m_up_rready(unit_m_up_rready),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_arready(s_axil_arready),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_arready(s_axi_arready),
+      .ats_tcpl_ready(ats_tcpl_ready),
+      .ats_inv_ready(ats_inv_ready),
+      .ats_prgrsp_ready(ats_prgrsp_ready),
+      .m_mem_bready(m_mem_bready),
+      .m_mem_rready(m_mem_rready),
+      .m_up_bready(m_up_bready),
+      .m_up_rready(m_up_rready)
+  );
 
   // clock gates
   vgd_clock_gate u_gate_regs (
       .clk_in(clk),
-      .enable(1'b1),
+      .enable(unit_enable[0]),
       .test_enable(1'b0),
       .clk_out(clk_regs)
   );
 
   vgd_clock_gate u_gate_ring (
       .clk_in(clk),
-      .enable(1'b1),
+      .enable(unit_enable[1]),
       .test_enable(1'b0),
       .clk_out(clk_ring)
   );
 
   vgd_clock_gate u_gate_split (
       .clk_in(clk),
-      .enable(1'b1),
+      .enable(unit_enable[2]),
       .test_enable(1'b0),
       .clk_out(clk_split)
   );
 
   vgd_clock_gate u_gate_atc (
       .clk_in(clk),
-      .enable(1'b1),
+      .enable(unit_enable[3]),
       .test_enable(1'b0),
       .clk_out(clk_atc)
   );
 
   vgd_clock_gate u_gate_ats (
       .clk_in(clk),
-      .enable(1'b1),
+      .enable(unit_enable[4]),
       .test_enable(1'b0),
       .clk_out(clk_ats)
   );
 
   vgd_clock_gate u_gate_rcv (
       .clk_in(clk),
-      .enable(1'b1),
+      .enable(unit_enable[9]),
       .test_enable(1'b0),
       .clk_out(clk_rcv)
   );
 
   vgd_clock_gate u_gate_sub (
       .clk_in(clk),
-      .enable(1'b1),
+      .enable(unit_enable[5]),
       .test_enable(1'b0),
       .clk_out(clk_sub)
   );
 
   vgd_clock_gate u_gate_inb (
       .clk_in(clk),
-      .enable(1'b1),
+      .enable(unit_enable[6]),
       .test_enable(1'b0),
       .clk_out(clk_inb)
   );
 
   vgd_clock_gate u_gate_cpl (
       .clk_in(clk),
-      .enable(1'b1),
+      .enable(unit_enable[7]),
       .test_enable(1'b0),
       .clk_out(clk_cpl)
   );
 
   vgd_clock_gate u_gate_port (
       .clk_in(clk),
-      .enable(1'b1),
+      .enable(unit_enable[8]),
       .test_enable(1'b0),
       .clk_out(clk_port)
   );
@@ -357,18 +449,18 @@ module vgd_top
       .clk(clk_regs),
       .rst_n(rst_n),
       .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awready(unit_s_axil_awready),
       .s_axil_awaddr(s_axil_awaddr),
       .s_axil_awprot(s_axil_awprot),
       .s_axil_wvalid(s_axil_wvalid),
-      .s_axil_wready(s_axil_wready),
+      .s_axil_wready(unit_s_axil_wready),
       .s_axil_wdata(s_axil_wdata),
       .s_axil_wstrb(s_axil_wstrb),
       .s_axil_bvalid(s_axil_bvalid),
       .s_axil_bready(s_axil_bready),
       .s_axil_bresp(s_axil_bresp),
       .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_arready(unit_s_axil_arready),
       .s_axil_araddr(s_axil_araddr),
       .s_axil_arprot(s_axil_arprot),
       .s_axil_rvalid(s_axil_rvalid),
@@ -382,7 +474,8 @@ module vgd_top
       .admin_cqe(admin_cqe),
       .stats(stats),
       .contain(contain),
-      .irq_group(irq_group)
+      .irq_group(irq_group),
+      .idle(idle_regs)
   );
 
   vgd_ring #(
@@ -397,7 +490,8 @@ module vgd_top
       .open(open),
       .release_rid(release_rid),
       .halt(halt),
-      .contain(contain)
+      .contain(contain),
+      .idle(idle_ring)
   );
 
   vgd_split u_split (
@@ -416,7 +510,8 @@ module vgd_top
       .page_rsp(page_rsp),
       .replay(replay),
       .replay_end(replay_end),
-      .contain(contain)
+      .contain(contain),
+      .idle(idle_split)
   );
 
   vgd_atc u_atc (
@@ -436,8 +531,11 @@ module vgd_top
       .ats_treq_ready(ats_treq_ready),
       .ats_treq(ats_treq),
       .ats_tcpl_valid(ats_tcpl_valid),
-      .ats_tcpl_ready(ats_tcpl_ready),
-      .ats_tcpl(ats_tcpl)
+      .ats_tcpl_ready(unit_ats_tcpl_ready),
+      .ats_tcpl(ats_tcpl),
+      .flush(atc_flush),
+      .flush_done(atc_flush_done),
+      .idle(idle_atc)
   );
 
   vgd_ats u_ats (
@@ -449,7 +547,7 @@ module vgd_top
       .page_rsp(page_rsp),
       .stats(stats),
       .ats_inv_valid(ats_inv_valid),
-      .ats_inv_ready(ats_inv_ready),
+      .ats_inv_ready(unit_ats_inv_ready),
       .ats_inv(ats_inv),
       .ats_invcpl_valid(ats_invcpl_valid),
       .ats_invcpl_ready(ats_invcpl_ready),
@@ -458,8 +556,9 @@ module vgd_top
       .ats_prq_ready(ats_prq_ready),
       .ats_prq(ats_prq),
       .ats_prgrsp_valid(ats_prgrsp_valid),
-      .ats_prgrsp_ready(ats_prgrsp_ready),
-      .ats_prgrsp(ats_prgrsp)
+      .ats_prgrsp_ready(unit_ats_prgrsp_ready),
+      .ats_prgrsp(ats_prgrsp),
+      .idle(idle_ats)
   );
 
   vgd_sub u_sub (
@@ -472,7 +571,8 @@ module vgd_top
       .admin_sqe(admin_sqe),
       .aperture_read(aperture_read),
       .aperture_rdata(aperture_rdata),
-      .up_wr(sub_up_wr)
+      .up_wr(sub_up_wr),
+      .idle(idle_sub)
   );
 
   vgd_inb #(
@@ -481,7 +581,7 @@ module vgd_top
       .clk(clk_inb),
       .rst_n(rst_n),
       .s_axi_awvalid(s_axi_awvalid),
-      .s_axi_awready(s_axi_awready),
+      .s_axi_awready(unit_s_axi_awready),
       .s_axi_awid(s_axi_awid),
       .s_axi_awaddr(s_axi_awaddr),
       .s_axi_awlen(s_axi_awlen),
@@ -489,7 +589,7 @@ module vgd_top
       .s_axi_awburst(s_axi_awburst),
       .s_axi_awuser(s_axi_awuser),
       .s_axi_wvalid(s_axi_wvalid),
-      .s_axi_wready(s_axi_wready),
+      .s_axi_wready(unit_s_axi_wready),
       .s_axi_wdata(s_axi_wdata),
       .s_axi_wstrb(s_axi_wstrb),
       .s_axi_wlast(s_axi_wlast),
@@ -498,7 +598,7 @@ module vgd_top
       .s_axi_bid(s_axi_bid),
       .s_axi_bresp(s_axi_bresp),
       .s_axi_arvalid(s_axi_arvalid),
-      .s_axi_arready(s_axi_arready),
+      .s_axi_arready(unit_s_axi_arready),
       .s_axi_arid(s_axi_arid),
       .s_axi_araddr(s_axi_araddr),
       .s_axi_arlen(s_axi_arlen),
@@ -525,7 +625,8 @@ module vgd_top
       .up_wr(inb_up_wr),
       .stats(stats),
       .abort_mark(abort_mark),
-      .contain(contain)
+      .contain(contain),
+      .idle(idle_inb)
   );
 
   vgd_cpl u_cpl (
@@ -554,7 +655,8 @@ module vgd_top
       .replay_end(replay_end),
       .recovery(recovery),
       .cqe_seen(cqe_seen),
-      .abort_cqe(abort_cqe)
+      .abort_cqe(abort_cqe),
+      .idle(idle_cpl)
   );
 
   vgd_rcv u_rcv (
@@ -570,7 +672,8 @@ module vgd_top
       .recovery(recovery),
       .abort_mark(abort_mark),
       .contain(contain),
-      .stats(stats)
+      .stats(stats),
+      .idle(idle_rcv)
   );
 
   vgd_mem_port u_mem_port (
@@ -592,7 +695,7 @@ module vgd_top
       .m_mem_wstrb(m_mem_wstrb),
       .m_mem_wlast(m_mem_wlast),
       .m_mem_bvalid(m_mem_bvalid),
-      .m_mem_bready(m_mem_bready),
+      .m_mem_bready(unit_m_mem_bready),
       .m_mem_bid(m_mem_bid),
       .m_mem_bresp(m_mem_bresp),
       .m_mem_arvalid(m_mem_arvalid),
@@ -603,11 +706,12 @@ module vgd_top
       .m_mem_arsize(m_mem_arsize),
       .m_mem_arburst(m_mem_arburst),
       .m_mem_rvalid(m_mem_rvalid),
-      .m_mem_rready(m_mem_rready),
+      .m_mem_rready(unit_m_mem_rready),
       .m_mem_rid(m_mem_rid),
       .m_mem_rdata(m_mem_rdata),
       .m_mem_rresp(m_mem_rresp),
-      .m_mem_rlast(m_mem_rlast)
+      .m_mem_rlast(m_mem_rlast),
+      .idle(idle_mem_port)
   );
 
   vgd_up_port u_up_port (
@@ -630,7 +734,7 @@ module vgd_top
       .m_up_wstrb(m_up_wstrb),
       .m_up_wlast(m_up_wlast),
       .m_up_bvalid(m_up_bvalid),
-      .m_up_bready(m_up_bready),
+      .m_up_bready(unit_m_up_bready),
       .m_up_bid(m_up_bid),
       .m_up_bresp(m_up_bresp),
       .m_up_arvalid(m_up_arvalid),
@@ -642,10 +746,11 @@ module vgd_top
       .m_up_arburst(m_up_arburst),
       .m_up_aruser(m_up_aruser),
       .m_up_rvalid(m_up_rvalid),
-      .m_up_rready(m_up_rready),
+      .m_up_rready(unit_m_up_rready),
       .m_up_rid(m_up_rid),
       .m_up_rdata(m_up_rdata),
       .m_up_rresp(m_up_rresp),
-      .m_up_rlast(m_up_rlast)
+      .m_up_rlast(m_up_rlast),
+      .idle(idle_up_port)
   );
 endmodule

@@ -32,36 +32,22 @@ const std::vector<int> FEEDS[UNITS] = {
     {REGS, SPLIT, CPL},
 };
 
-// wake sources
-enum WakeKind { LITE, INBOUND, ATS_PORT };
+// wake sources, each opening every gate
 struct Source {
   const char* name;
-  WakeKind kind;
   int target;
 };
 const Source SOURCES[] = {
-    {"s_axil_awvalid", LITE, REGS},       {"s_axil_wvalid", LITE, REGS},      {"s_axil_arvalid", LITE, REGS},
-    {"s_axi_awvalid", INBOUND, INB},      {"s_axi_wvalid", INBOUND, INB},     {"s_axi_arvalid", INBOUND, INB},
-    {"ats_inv_valid", ATS_PORT, ATS},     {"ats_tcpl_valid", ATS_PORT, ATC},  {"ats_prgrsp_valid", ATS_PORT, ATS},
+    {"s_axil_awvalid", REGS}, {"s_axil_wvalid", REGS}, {"s_axil_arvalid", REGS},
+    {"s_axi_awvalid", INB},   {"s_axi_wvalid", INB},   {"s_axi_arvalid", INB},
+    {"ats_inv_valid", ATS},   {"ats_tcpl_valid", ATC}, {"ats_prgrsp_valid", ATS},
 };
 constexpr int SOURCE_COUNT = sizeof(SOURCES) / sizeof(SOURCES[0]);
+constexpr int READIES = 13;
 
 bool feeds(int receiver, int sender) {
   const auto& list = FEEDS[receiver];
   return std::find(list.begin(), list.end(), sender) != list.end();
-}
-
-// units a wake of each kind concerns
-bool concerns(WakeKind kind, int unit) {
-  switch (kind) {
-    case LITE:
-      return unit == REGS || feeds(unit, REGS);
-    case INBOUND:
-      return unit == INB;
-    case ATS_PORT:
-      return unit == ATC || unit == ATS;
-  }
-  return false;
 }
 
 struct Unit {
@@ -84,6 +70,8 @@ class Bench {
   explicit Bench(VerilatedContext* context) : context_(context) { top_ = std::make_unique<Vtb_pwr_top>(context); }
 
   std::mt19937_64 rng;
+  // port split and readies draw from their own generator, so the rest of the stimulus is unchanged
+  std::mt19937_64 side_rng;
   std::string error;
   uint64_t cycle = 0;
 
@@ -193,7 +181,17 @@ class Bench {
     unsigned idle_bits = 0;
     for (int u = 0; u < UNITS; u++)
       if (in_reset || units_[u].idle) idle_bits |= 1u << u;
+    // a busy port shows as either master port or both
+    bool up_port_idle = true;
+    if (!in_reset && !units_[PORT].idle) {
+      int split = int(side_rng() % 3);
+      if (split == 1) idle_bits |= 1u << PORT;
+      up_port_idle = split == 0;
+    }
     d->unit_idle = idle_bits;
+    d->up_port_idle = up_port_idle;
+    unsigned ready_in = unsigned(side_rng()) & ((1u << READIES) - 1);
+    d->ready_in = ready_in;
     bool wake[SOURCE_COUNT];
     for (int s = 0; s < SOURCE_COUNT; s++) wake[s] = !in_reset && pending[s];
     d->s_axil_awvalid = wake[0];
@@ -230,6 +228,8 @@ class Bench {
 
     check_outputs(d, enable, stopped, wake);
     check_protocol(d);
+    unsigned expect_ready = q_state == Q_STOPPED ? 0 : ready_in;
+    if (d->ready_out != expect_ready) fail("a ready output differs from the unit's ready and the stopped state");
 
     // transfers between units this cycle
     std::array<bool, UNITS> accepted{};
@@ -363,7 +363,7 @@ class Bench {
     for (int y : FEEDS[u])
       if (!units_[y].idle) return false;
     for (int s = 0; s < SOURCE_COUNT; s++)
-      if (wake[s] && concerns(SOURCES[s].kind, u)) return false;
+      if (wake[s]) return false;
     return true;
   }
 
@@ -545,7 +545,7 @@ void test_hysteresis_max(Bench& b) {
   for (int u = 0; u < UNITS; u++) expect(b, !b.last_enable[u], "gate open after the hysteresis");
 }
 
-// each wake source opens its gates in its own cycle after a long quiet spell
+// each wake source opens every gate in its own cycle after a long quiet spell
 void test_wake_same_cycle(Bench& b) {
   b.hysteresis = 8;
   b.forward_percent = 0;
@@ -558,8 +558,7 @@ void test_wake_same_cycle(Bench& b) {
     b.step(false);
     int target = SOURCES[s].target;
     expect(b, b.last_enable[target], std::string(SOURCES[s].name) + " did not open its gate");
-    for (int u = 0; u < UNITS; u++)
-      if (concerns(SOURCES[s].kind, u)) expect(b, b.last_enable[u], std::string(SOURCES[s].name) + " missed a unit");
+    for (int u = 0; u < UNITS; u++) expect(b, b.last_enable[u], std::string(SOURCES[s].name) + " missed a unit");
     expect(b, !b.pending[s], "wake not taken in its cycle");
   }
 }
@@ -752,6 +751,7 @@ int main(int argc, char** argv) {
     if (only && std::string(only) != test.name) continue;
     Bench bench(context.get());
     bench.rng.seed(test.seed);
+    bench.side_rng.seed(test.seed ^ 0x5eedULL);
     test.body(bench);
     if (bench.error.empty()) {
       printf("PASS %s\n", test.name);

@@ -5,6 +5,7 @@ module tb_pwr_top (
     input logic        flush_on_quiesce,
     input logic [15:0] hysteresis,
     input logic [ 9:0] unit_idle,
+    input logic        up_port_idle,
 
     input logic s_axil_awvalid,
     input logic s_axil_wvalid,
@@ -24,7 +25,10 @@ module tb_pwr_top (
     output logic [9:0] unit_enable,
     output logic       stopped,
     output logic       atc_flush,
-    input  logic       atc_flush_done
+    input  logic       atc_flush_done,
+
+    input  logic [12:0] ready_in,
+    output logic [12:0] ready_out
 );
   vgd_pwr u_pwr (
       .clk(clk),
@@ -32,6 +36,7 @@ module tb_pwr_top (
       .flush_on_quiesce(flush_on_quiesce),
       .hysteresis(hysteresis),
       .unit_idle(unit_idle),
+      .up_port_idle(up_port_idle),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_wvalid(s_axil_wvalid),
       .s_axil_arvalid(s_axil_arvalid),
@@ -48,6 +53,32 @@ module tb_pwr_top (
       .unit_enable(unit_enable),
       .stopped(stopped),
       .atc_flush(atc_flush),
-      .atc_flush_done(atc_flush_done)
+      .atc_flush_done(atc_flush_done),
+      .unit_s_axil_awready(ready_in[0]),
+      .unit_s_axil_wready(ready_in[1]),
+      .unit_s_axil_arready(ready_in[2]),
+      .unit_s_axi_awready(ready_in[3]),
+      .unit_s_axi_wready(ready_in[4]),
+      .unit_s_axi_arready(ready_in[5]),
+      .unit_ats_tcpl_ready(ready_in[6]),
+      .unit_ats_inv_ready(ready_in[7]),
+      .unit_ats_prgrsp_ready(ready_in[8]),
+      .unit_m_mem_bready(ready_in[9]),
+      .unit_m_mem_rready(ready_in[10]),
+      .unit_m_up_bready(ready_in[11]),
+      .unit_m_up_rready(ready_in[12]),
+      .s_axil_awready(ready_out[0]),
+      .s_axil_wready(ready_out[1]),
+      .s_axil_arready(ready_out[2]),
+      .s_axi_awready(ready_out[3]),
+      .s_axi_wready(ready_out[4]),
+      .s_axi_arready(ready_out[5]),
+      .ats_tcpl_ready(ready_out[6]),
+      .ats_inv_ready(ready_out[7]),
+      .ats_prgrsp_ready(ready_out[8]),
+      .m_mem_bready(ready_out[9]),
+      .m_mem_rready(ready_out[10]),
+      .m_up_bready(ready_out[11]),
+      .m_up_rready(ready_out[12])
   );
 endmodule
