@@ -12,6 +12,7 @@ set units {
   u_cpl vgd_cpl
   u_mem_port vgd_mem_port
   u_up_port vgd_up_port
+  u_pwr vgd_pwr
 }
 
 proc list_files {path} {
