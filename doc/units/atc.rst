@@ -227,8 +227,11 @@ Idle
 ----
 
 ``idle`` is the unit's report to the power manager (see the Power manager document, section Idle of
-a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
-none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer. The
+a unit). It is a flop that is set after a cycle in which the unit holds no work and none of its
+channels carries a valid or a pulse, so it is low in the cycle after any transfer. Unlike the other
+units the ATC needs no second quiet cycle, because every occupancy flop it has is set in the cycle
+after the transfer that fills it. ``flush_done`` goes only to the power manager and does not count,
+so ``idle`` is high again in the cycle after ``flush_done``, where the power manager decides. The
 ATC holds work until its pin counts are cleared after reset, while the lookup pipeline holds an
 invalidation, a flush, an inbound miss, a pre or record request or a probe, while a miss-table entry
 is in use or a walk answer, micro-TLB install or epoch release is registered, and while a pin or

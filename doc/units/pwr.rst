@@ -15,7 +15,8 @@ Structure
 ================ ================================================ ======================
 Submodule        Contents                                         Flops
 ================ ================================================ ======================
-vgd_pwr          wake decode, quiet terms, gate enables, qactive  none
+vgd_pwr          wake OR, port idle, quiet terms, gate enables,   none
+                 qactive, ready gating
 vgd_pwr_hold     quiet-cycle counter of one unit (ten instances)  16 each
 vgd_pwr_qchan    Q-channel state, handshake outputs, ATC flush    3 state, 4 outputs
 ================ ================================================ ======================
@@ -140,8 +141,10 @@ cycle its valid can be seen. A gated unit cannot change state, so its idle stays
 high until its gate opens. A unit that counts time while idle (a timer or a scan)
 must hold ``idle`` low while it counts.
 
-Every unit of the bridge sets its ``idle`` only after two quiet cycles in a row,
-which covers occupancy flops that follow a transfer by one cycle. Each unit
+Every unit of the bridge except the ATC sets its ``idle`` only after two quiet
+cycles in a row, which covers occupancy flops that follow a transfer by one cycle.
+The ATC sets it after one, so that its idle is back in the settle cycle after a
+flush. Each unit
 document lists, in its section Idle, the work that holds the unit awake.
 
 Q-channel
@@ -201,8 +204,9 @@ The checker (``vgd_pwr_checker``, bound by ``vgd_pwr_bind``) asserts that every
 gate is open during reset, that ``qacceptn`` and ``qdeny`` are never asserted
 together and change only in the phases the handshake allows, that the bridge
 stops only on idle units and after the flush answer, that ``stopped`` matches
-``qacceptn`` and closes every gate, that ``atc_flush`` lasts one cycle, and that
-a gate is closed only on a quiet unit.
+``qacceptn`` and closes every gate, that ``atc_flush`` lasts one cycle, that
+a gate is closed only on a quiet unit, and that no ready output is high while
+stopped or without the unit's own ready.
 
 The unit testbench (``dv/unit/pwr/run.sh``) models each unit as a source of work
 with a registered idle that follows the rules above. Finished work is passed to a

@@ -569,8 +569,10 @@ module vgd_atc
   end
 
   // power manager idle
+  // flush_done goes only to the always-on power manager and is left out, and the idle follows
+  // work_now without a second quiet cycle, so the idle is back in the cycle after flush_done,
+  // where the power manager decides
   logic work_now;
-  logic work_last;
 
   assign work_now = !active || !pin_ready || lookup_busy || pin_busy || flush_pending ||
       free_count != (MISS_ID_W + 1)'(MISS_ENTRIES) || alloc_valid || walk_valid || install_valid ||
@@ -578,16 +580,11 @@ module vgd_atc
       pre.rsp_valid || record.req_valid || record.rsp_valid || utlb.lookup_valid || utlb.miss_valid ||
       utlb.fill_valid || unpin_split.valid || unpin_cpl.valid || release_mem.valid ||
       release_up.valid || release_record.valid || inv.work_valid || inv.advance || inv.work_done ||
-      ats_treq_valid || ats_tcpl_valid || flush || flush_done;
+      ats_treq_valid || ats_tcpl_valid || flush;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      work_last <= 1'b1;
-      idle <= 1'b0;
-    end else begin
-      work_last <= work_now;
-      idle <= !work_now && !work_last;
-    end
+    if (!rst_n) idle <= 1'b0;
+    else idle <= !work_now;
   end
 endmodule
 

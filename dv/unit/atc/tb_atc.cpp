@@ -1029,6 +1029,8 @@ void test_flush(Bench& b) {
   b.step();
   expect(b, !b.dut()->idle, "idle high in the cycle after a flush");
   wait_for(b, [&] { return b.flush_dones > 0; }, 200);
+  // the power manager decides in the cycle after flush_done
+  expect(b, b.dut()->idle, "idle low in the cycle after flush_done");
   b.run(50);
   expect(b, b.flush_dones == 1, "flush_done not exactly once");
   wait_for(b, [&] { return b.dut()->idle; }, 200);
