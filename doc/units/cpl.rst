@@ -290,9 +290,10 @@ Idle
 ``idle`` is the unit's report to the power manager (see the Power manager document, section Idle of
 a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
 none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer. The
-completion engine holds work while any tag is submitted or has its completion received, while its
+completion engine holds work while any tag is submitted and not yet retired, while its
 completion-queue, check, request-table, fence or record stages hold an entry, while a record slot is
-in use, and while a completion-queue doorbell is owed or in progress.
+in use (the slot reserved ahead of the next finished request does not count), and while a
+completion-queue doorbell is owed or in progress.
 
 Assertions
 ----------

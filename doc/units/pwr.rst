@@ -21,9 +21,10 @@ vgd_pwr_hold     quiet-cycle counter of one unit (ten instances)  16 each
 vgd_pwr_qchan    Q-channel state, handshake outputs, ATC flush    3 state, 4 outputs
 ================ ================================================ ======================
 
-The slice holds 167 flops, counted from the RTL. Against the 126,398 flop bits of
-the gated units in the Synthesis document (section Flop bits per unit) this is
-about 0.13%. No synthesis target covers the power manager yet.
+The slice holds 167 flops. Unit synthesis (``make synth-units``) keeps it as the
+unit ``u_pwr`` with 167 of the bridge's 158,521 flops (about 0.11%) and 1,384 ps of
+slack on its worst path at the 3,000 ps clock, which runs from ``s_axi_arvalid`` to a
+quiet-cycle counter.
 
 Ports
 -----
@@ -122,8 +123,8 @@ open for up to the new hysteresis after the change.
 The enables are combinational from the wake valids at the top-level ports and
 from registered signals, and they reach the clock-gate latches in the same cycle.
 The input delay of those nine ports must leave room for the wake decode and the
-enable logic before the gate's setup time. No synthesis target times this path
-yet.
+enable logic before the gate's setup time. The unit synthesis report lists no path
+that ends at a clock-gate enable, so this path is not known to be timed.
 
 Idle of a unit
 ~~~~~~~~~~~~~~

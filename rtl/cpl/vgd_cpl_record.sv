@@ -572,5 +572,9 @@ module vgd_cpl_record
                          finish_cpl_va[11:4], mem_b_id, up_b_id, picked_answer.epoch, write_context.irq};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign busy = free_slots != '1 || reserved_valid || picked_valid || write_valid || written_valid;
+  // the slot reserved ahead of the next finish is not work
+  always_comb begin
+    busy = picked_valid || write_valid || written_valid;
+    for (int i = 0; i < RECORDS; i++) busy = busy || (state[i] != SLOT_FREE && state[i] != SLOT_RESERVED);
+  end
 endmodule

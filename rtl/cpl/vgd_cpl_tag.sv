@@ -401,7 +401,7 @@ module vgd_cpl_tag
                          last_write.entry};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign busy = submitted != '0 || received != '0 || last_write_valid || check_valid || retire_valid ||
+  assign busy = submitted != '0 || last_write_valid || check_valid || retire_valid ||
       sq_head_count != '0 || admin_cqe_count != '0 || abort_cqe_count != '0 || cqe_seen_count != '0 ||
       status_count != '0 || unpin_count != '0 || done_count != '0;
 endmodule
