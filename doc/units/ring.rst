@@ -1,5 +1,5 @@
 Ring front end (vgd_ring)
-=========================
+==================
 
 ``vgd_ring`` holds the state of the 64 request rings, chooses which ring to fetch
 from, reads descriptors in batches over ``mem_rd``, validates them in order and
@@ -24,16 +24,16 @@ A descriptor moves through five stages.
 Ring state
 ----------
 
-==================== ========= =================================================
+==================== ========= ==========================================
 State                Width     Meaning
-==================== ========= =================================================
+==================== ========= ==========================================
 head                 16        next descriptor to consume (HEAD register)
 tail                 16        last doorbell value (TAIL register)
 fetch pointer        16        next descriptor to read from memory
 halted, halt cause   1, 8      STATUS[0] and STATUS[15:8]
 outstanding          11        descriptors consumed and not yet released
 balance              10        signed arbitration balance
-==================== ========= =================================================
+==================== ========= ==========================================
 
 Descriptors between head and the fetch pointer are in flight in memory reads or
 buffers. Outstanding rises when the check pipeline consumes a descriptor, valid
@@ -95,14 +95,14 @@ previous cycle, so a freed slot can be reused in the next cycle as before. R bea
 interleave and are written into the buffer as they arrive. The R channel is never
 stalled. A non-OKAY response on any beat marks the whole slot as failed.
 
-==================== ========================== ===============================
+==================== ========================== ========================
 Memory               Size                       Port use
-==================== ========================== ===============================
+==================== ========================== ========================
 descriptor buffer    32 x 1,024 bits            write one R beat, read one row
 (vgd_ram_1r1w)       (8 slots x 4 beats)        per descriptor
 RID free list        1,024 x 10 bits            write on init and release,
 (vgd_ram_1r1w)                                  read to refill a 4-entry queue
-==================== ========================== ===============================
+==================== ========================== ========================
 
 The RID free list is written with 0 to 1,023 during the first 1,024 cycles after
 reset. ``release_rid.ready`` stays low and no ring is a candidate until that ends.
@@ -118,22 +118,22 @@ decision. A copy taken in the cycle that allocates the slot is stale for one
 cycle, which is harmless because that slot cannot yet be complete. Streaming also waits until the consumed-descriptor queue has room for
 every descriptor already in the pipeline, so the pipeline never stalls.
 
-============ ================================================================
+============ =========================================================
 Stage        Work
-============ ================================================================
+============ =========================================================
 P1           buffer row read, half select
 P2           ring PASID and interrupt enable, drive enable, contained bit,
              NS_COUNT and LBA size of the descriptor's drive
 P3           validation checks and their priority
 accept       consume, mark invalid, or halt
-============ ================================================================
+============ =========================================================
 
 The first failing check sets the detail code. The completion address check comes
 first, because a record cannot be written to a misaligned cpl_va.
 
-===== ============ ===========================================================
+===== ============ ====================================================
 Order Result       Check
-===== ============ ===========================================================
+===== ============ ====================================================
 1     CPL_ALIGN    cpl_va[3:0] is not zero: the ring halts instead
 2     RESERVED     flags[7:1], byte 3, bytes 18-19, pasid[31:20] or bytes 42-63
                    non-zero
@@ -145,7 +145,7 @@ Order Result       Check
 7     DST_ALIGN    dst_va not a multiple of 2^lba_shift
 8     LENGTH       slba + nlb, or dst_va + (nlb + 1) x 2^lba_shift - 1,
                    exceeds 2^64 - 1
-===== ============ ===========================================================
+===== ============ ====================================================
 
 Both overflow checks look only at a carry out of the low part (16 bits for slba,
 32 bits for dst_va) together with all upper bits set, because nlb is 16 bits and
@@ -206,9 +206,9 @@ Synthesis
 Measured by ``make synth-units`` (ASAP7 slow corner, 3,000 ps clock), with the
 same figures in two runs:
 
-============================ ==================================================
+============================ ===========================================
 Figure                       Value
-============================ ==================================================
+============================ ===========================================
 worst slack, static timing   +176 ps against 3,000 ps
 worst path                   grant_ring to balance (arbitration), 29 cells
 worst path from retire_ptr   +325 ps, to retire_ptr itself, 15 cells
@@ -216,21 +216,34 @@ cells                        47,117
 area                         12,334 um2
 flop bits                    8,261
 macros                       16 fakeregfile_64x64, 8 fakeregfile_128x64
-============================ ==================================================
+============================ ===========================================
 
 The path from retire_ptr was read from a path report added to the second run,
 because the unit's five reported paths all end at the balance registers. The
 slot count itself is fed only by the AR handshake and the registered free, and
 has over 2,500 ps to spare.
 
+Idle
+----
+
+``idle`` is the unit's report to the power manager (see the Power manager document, section Idle of
+a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
+none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer. The
+ring front end holds work until its RID free list is filled after reset, while any ring is eligible
+for a fetch, while the fetch state is not pick or a grant is held, while a descriptor read is
+outstanding or a buffer is in use, while the check pipeline, the accepted queue or the request queue
+holds a descriptor, and while a halt is pending. Eligibility follows a doorbell by one cycle, which
+the second quiet cycle covers. A ring with descriptors but no credit is not eligible, so it does not
+hold the unit awake; the release that restores its credit comes from the completion engine.
+
 Assertions
 ----------
 
 ``vgd_ring_checker`` is bound by ``vgd_ring_bind.sv``.
 
-=================== ===========================================================
+=================== ====================================================
 Property            Meaning
-=================== ===========================================================
+=================== ====================================================
 a_ar_stable         AR holds valid, ID, address and length until ready
 a_ar_shape          size 7, at most four beats, 128-byte aligned, inside one
                     512-byte group
@@ -246,7 +259,7 @@ a_buffer_count      the slot count equals the number of busy slots
 a_retire_copy       the copied ring and last position match the oldest slot
                     whenever that slot is complete
 a_quiet_in_reset    AR, open and request valid and both readies low in reset
-=================== ===========================================================
+=================== ====================================================
 
 Unit testbench
 --------------
@@ -275,9 +288,9 @@ Every test checks continuously:
 * at the end every descriptor written was consumed exactly once and every RID
   came back.
 
-=========================== ===================================================
+=========================== ============================================
 Test                        Stimulus
-=========================== ===================================================
+=========================== ============================================
 basic_flow                  four rings, batches of 1 to 32
 init_window                 doorbell during RID initialization
 validation                  31 edited descriptors reaching every detail code,
@@ -301,7 +314,7 @@ random_traffic_a, _b, _c    64 rings with random size, credit, weight and
                             fetch errors, random halts, back-pressure
 reset_mid_traffic           reset under traffic, doorbell in the first cycle
                             after reset, traffic again
-=========================== ===================================================
+=========================== ============================================
 
 Known limits
 ------------

@@ -1,0 +1,158 @@
+module vgd_pwr
+  import vgd_pkg::*;
+#(
+    parameter int unsigned UNITS = 10,
+    // rows are receivers and columns senders, unit 0 (regs) in the low bit
+    parameter logic [UNITS-1:0][UNITS-1:0] FEEDS = {
+      10'b0010000101,  // rcv
+      10'b0011100010,  // port
+      10'b1101001111,  // cpl
+      10'b1110101101,  // inb
+      10'b1111000101,  // sub
+      10'b0000001101,  // ats
+      10'b0011010101,  // atc
+      10'b1010111011,  // split
+      10'b1110000001,  // ring
+      10'b1011010010  // regs
+    }
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic             flush_on_quiesce,
+    input logic [     15:0] hysteresis,
+    input logic [UNITS-1:0] unit_idle,
+    input logic             up_port_idle,
+
+    input logic s_axil_awvalid,
+    input logic s_axil_wvalid,
+    input logic s_axil_arvalid,
+    input logic s_axi_awvalid,
+    input logic s_axi_wvalid,
+    input logic s_axi_arvalid,
+    input logic ats_inv_valid,
+    input logic ats_tcpl_valid,
+    input logic ats_prgrsp_valid,
+
+    input  logic qreqn,
+    output logic qacceptn,
+    output logic qdeny,
+    output logic qactive,
+
+    output logic [UNITS-1:0] unit_enable,
+    output logic             stopped,
+    output logic             atc_flush,
+    input  logic             atc_flush_done,
+
+    input  logic unit_s_axil_awready,
+    input  logic unit_s_axil_wready,
+    input  logic unit_s_axil_arready,
+    input  logic unit_s_axi_awready,
+    input  logic unit_s_axi_wready,
+    input  logic unit_s_axi_arready,
+    input  logic unit_ats_tcpl_ready,
+    input  logic unit_ats_inv_ready,
+    input  logic unit_ats_prgrsp_ready,
+    input  logic unit_m_mem_bready,
+    input  logic unit_m_mem_rready,
+    input  logic unit_m_up_bready,
+    input  logic unit_m_up_rready,
+    output logic s_axil_awready,
+    output logic s_axil_wready,
+    output logic s_axil_arready,
+    output logic s_axi_awready,
+    output logic s_axi_wready,
+    output logic s_axi_arready,
+    output logic ats_tcpl_ready,
+    output logic ats_inv_ready,
+    output logic ats_prgrsp_ready,
+    output logic m_mem_bready,
+    output logic m_mem_rready,
+    output logic m_up_bready,
+    output logic m_up_rready
+);
+  // unit order
+  localparam int unsigned UNIT_ATC = 3;
+  localparam int unsigned UNIT_PORT = 8;
+  localparam int unsigned UNIT_RCV = 9;
+
+  if (UNITS <= UNIT_RCV) begin : g_units_check
+    $error("vgd_pwr needs every unit of the unit order");
+  end
+
+  logic [UNITS-1:0] idle;
+  logic             any_wake;
+  logic [UNITS-1:0] woken;
+  logic [UNITS-1:0] quiet;
+  logic [UNITS-1:0] expired;
+  logic             flushing;
+
+  // both master ports share one gate
+  always_comb begin
+    idle = unit_idle;
+    idle[UNIT_PORT] = unit_idle[UNIT_PORT] && up_port_idle;
+  end
+
+  // any port valid opens every gate, so a unit that answers a transfer in its first cycle
+  // never meets a closed receiver
+  assign any_wake = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid || s_axi_awvalid ||
+      s_axi_wvalid || s_axi_arvalid || ats_inv_valid || ats_tcpl_valid || ats_prgrsp_valid;
+  assign woken = any_wake ? '1 : '0;
+
+  assign qactive = any_wake || !(&idle);
+
+  // hysteresis per unit
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    assign quiet[unit] = idle[unit] && (idle & FEEDS[unit]) == FEEDS[unit] && !woken[unit];
+
+    vgd_pwr_hold u_hold (
+        .clk(clk),
+        .rst_n(rst_n),
+        .quiet(quiet[unit]),
+        .restart(stopped),
+        .hysteresis(hysteresis),
+        .expired(expired[unit])
+    );
+  end
+
+  // q-channel
+  vgd_pwr_qchan u_qchan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush_on_quiesce(flush_on_quiesce),
+      .all_idle(&idle),
+      .any_wake(any_wake),
+      .qreqn(qreqn),
+      .qacceptn(qacceptn),
+      .qdeny(qdeny),
+      .stopped(stopped),
+      .flushing(flushing),
+      .atc_flush(atc_flush),
+      .atc_flush_done(atc_flush_done)
+  );
+
+  // gate enables
+  // reset opens every gate without waiting for a clock edge, because the gated units reset
+  // synchronously and the flops here are unknown until the first edge
+  always_comb begin
+    unit_enable = ~expired;
+    if (flushing) unit_enable[UNIT_ATC] = 1'b1;
+    if (stopped) unit_enable = '0;
+    if (!rst_n) unit_enable = '1;
+  end
+
+  // input readies, held low while stopped
+  assign s_axil_awready = unit_s_axil_awready && !stopped;
+  assign s_axil_wready = unit_s_axil_wready && !stopped;
+  assign s_axil_arready = unit_s_axil_arready && !stopped;
+  assign s_axi_awready = unit_s_axi_awready && !stopped;
+  assign s_axi_wready = unit_s_axi_wready && !stopped;
+  assign s_axi_arready = unit_s_axi_arready && !stopped;
+  assign ats_tcpl_ready = unit_ats_tcpl_ready && !stopped;
+  assign ats_inv_ready = unit_ats_inv_ready && !stopped;
+  assign ats_prgrsp_ready = unit_ats_prgrsp_ready && !stopped;
+  assign m_mem_bready = unit_m_mem_bready && !stopped;
+  assign m_mem_rready = unit_m_mem_rready && !stopped;
+  assign m_up_bready = unit_m_up_bready && !stopped;
+  assign m_up_rready = unit_m_up_rready && !stopped;
+endmodule
