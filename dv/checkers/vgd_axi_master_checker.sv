@@ -21,6 +21,7 @@ module vgd_axi_master_checker
     input logic [STRB_W-1:0] wstrb,
     input logic              wlast,
     input logic              bvalid,
+    input logic              stopped,
     input logic              bready,
     input logic [M_ID_W-1:0] bid,
     input logic [       1:0] bresp,
@@ -115,7 +116,7 @@ module vgd_axi_master_checker
 
   // responses are never refused, from the first cycle out of reset
   response_ready_a :
-  assert property (@(posedge clk) rst_n |-> bready && rready)
+  assert property (@(posedge clk) rst_n && !stopped |-> bready && rready)
   else $error("%s: bready or rready low out of reset", NAME);
 
   // burst form

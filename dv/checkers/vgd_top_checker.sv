@@ -279,6 +279,7 @@ module vgd_top_checker
   ) u_m_mem (
       .clk    (clk),
       .rst_n  (rst_n),
+      .stopped(!qacceptn),
       .awvalid(m_mem_awvalid),
       .awready(m_mem_awready),
       .awid   (m_mem_awid),
@@ -319,6 +320,7 @@ module vgd_top_checker
   ) u_m_up (
       .clk    (clk),
       .rst_n  (rst_n),
+      .stopped(!qacceptn),
       .awvalid(m_up_awvalid),
       .awready(m_up_awready),
       .awid   (m_up_awid),

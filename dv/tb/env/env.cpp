@@ -317,6 +317,8 @@ void Env::log_handshakes() {
 // inputs the bridge must take in every cycle out of reset
 void Env::check_ready_out_of_reset() {
   Vvgd_top& d = *dut_;
+  // every ready is held low while the bridge is stopped on the Q-channel
+  if (!d.qacceptn) return;
   // the first cycle after reset is exempt: there the port "may already accept"
   if (!d.ats_tcpl_ready && cycles_out_of_reset_ > 0) fail("ats_tcpl_ready low out of reset");
   if (!d.m_mem_bready || !d.m_mem_rready) fail("m_mem_bready or m_mem_rready low out of reset");
@@ -357,6 +359,7 @@ void Env::collect_model_errors() {
 
 void Env::assert_reset() {
   dut_->rst_n = 0;
+  dut_->qreqn = 1;
   in_reset_ = true;
   reset_edges_ = 0;
   for (ClockedModel* model : models_) model->reset();
