@@ -200,18 +200,14 @@ void Agent::complete_invalidation(unsigned itag) {
     poisoned_.push_back(Retired{frame.pa, frame.bytes, cycle});
   }
 
-  // a later invalidation of the same batch may wait for this one's writes
-  for (unsigned other = 0; other < 32; ++other) {
-    InvalidationRecord& later = inv_open_[other];
-    if (other != itag && inv_busy_[other] && later.accepted && later.accepted_at > record.accepted_at)
-      later.earlier_end = std::max(later.earlier_end, std::max(record.drain_end, record.earlier_end));
-  }
+  record.last_ack = last_ack_;
   if (record.latency() > options_.invalidation_bound + record.drain())
     failure("invalidation itag " + std::to_string(itag) + " (" + describe(record) + ", accepted in cycle " +
             std::to_string(record.accepted_at) + ") took " + std::to_string(record.latency()) +
-            " cycles, bound " + std::to_string(options_.invalidation_bound) + " plus a drain of " +
-            std::to_string(record.drain()) + " (every write in flight at acceptance drained after " +
-            std::to_string(record.drain_any()) + ")");
+            " cycles, bound " + std::to_string(options_.invalidation_bound) + " after the later of its acceptance" +
+            " and the last write B in cycle " + std::to_string(record.last_ack) + " (covered writes drained after " +
+            std::to_string(record.drain_end > record.accepted_at ? record.drain_end - record.accepted_at : 0) +
+            " cycles, every write in flight at acceptance after " + std::to_string(record.drain_any()) + ")");
 
   stats_.invalidations++;
   stats_.invalidation_max_latency = std::max(stats_.invalidation_max_latency, record.latency());
@@ -223,29 +219,21 @@ void Agent::complete_invalidation(unsigned itag) {
   inv_covered_[itag].clear();
 }
 
-// an open invalidation far past its bound, with no old-translation write left
-// to wait for and no earlier invalidation still open, fails before the end of
-// the test. The margin covers old-translation writes still inside the DUT,
-// which are not visible here; the bound itself is checked at completion.
-void Agent::check_open_invalidations() {
+// an open invalidation far past its bound with no translated write in flight or
+// offered on the masters fails before the end of the test. The margin covers
+// writes translated before the clear that are still inside the bridge, which
+// are not visible here; the bound itself is checked at completion.
+void Agent::check_open_invalidations(const Vvgd_top& dut) {
+  const bool offered = dut.m_mem_awvalid || (dut.m_up_awvalid && dut.m_up_awuser == 2);
+  if (!writes_.empty() || offered) return;
   for (unsigned itag = 0; itag < 32; ++itag) {
     const InvalidationRecord& record = inv_open_[itag];
     if (!inv_busy_[itag] || !record.accepted) continue;
-    const uint64_t age = cycle - record.accepted_at;
-    if (age <= 5 * options_.invalidation_bound + record.drain()) continue;
-    bool waiting = false;
-    for (unsigned other = 0; other < 32; ++other)
-      waiting = waiting || (inv_busy_[other] && inv_open_[other].accepted && inv_open_[other].accepted_at < record.accepted_at);
-    for (const auto& [order, write] : writes_) {
-      if (record.renewed != 0 && write.issued >= record.renewed) continue;
-      for (const Retired& frame : inv_covered_[itag])
-        waiting = waiting || overlaps(write.address, write.bytes, frame.pa, frame.bytes);
-    }
-    if (!waiting)
-      failure("invalidation itag " + std::to_string(itag) + " (" + describe(record) + ") open " +
-              std::to_string(age) + " cycles, bound " +
-              std::to_string(options_.invalidation_bound) + " plus a drain of " + std::to_string(record.drain()) +
-              ", with no covered write in flight");
+    const uint64_t start = std::max(record.accepted_at, last_ack_);
+    if (cycle - start <= 5 * options_.invalidation_bound) continue;
+    failure("invalidation itag " + std::to_string(itag) + " (" + describe(record) + ", accepted in cycle " +
+            std::to_string(record.accepted_at) + ") open " + std::to_string(cycle - start) +
+            " cycles after the later of its acceptance and the last write B, with no write in flight");
   }
 }
 
@@ -268,6 +256,7 @@ void Agent::write_issued(bool upstream, uint64_t address, uint64_t bytes, uint64
 
 void Agent::write_acknowledged(bool upstream, uint64_t address, uint64_t bytes, uint64_t at) {
   (void)upstream;
+  last_ack_ = std::max(last_ack_, at);
   uint64_t issued = at;
   for (auto it = writes_.begin(); it != writes_.end(); ++it) {
     if (it->second.address == address && it->second.bytes == bytes) {
@@ -477,7 +466,7 @@ void Agent::sample_invalidations(const Vvgd_top& dut) {
         complete_invalidation(itag);
     }
   }
-  check_open_invalidations();
+  check_open_invalidations(dut);
 }
 
 void Agent::sample_page_requests(const Vvgd_top& dut) {

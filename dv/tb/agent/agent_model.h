@@ -64,20 +64,17 @@ struct InvalidationRecord {
   uint64_t accepted_at = 0;  // ats_inv handshake
   uint64_t completed = 0;    // ats_invcpl handshake carrying its itag
   uint64_t renewed = 0;      // first completion for a covered frame after acceptance, 0 for none
-  // a write under the old translation goes to a covered frame and is issued
-  // before renewed; a later one may use the new translation. The bound allows
-  // for these writes and for those of invalidations still open at acceptance,
-  // whose batch this one may join.
-  uint64_t drain_end = 0;      // last B of a covered write under the old translation
-  uint64_t earlier_end = 0;    // latest drain_end of the invalidations open at acceptance
+  // the bridge counts accesses per epoch, so an invalidation may wait for every
+  // write it translated before the clear, whatever its page. Such a write is
+  // acknowledged before the completion, and its B is the latest it can be seen
+  // on the masters, so the drain ends at the last B up to the completion.
+  uint64_t last_ack = 0;       // last B of a translated write at or before completion
+  uint64_t drain_end = 0;      // last B of a covered write under the old translation, for reports
   uint64_t any_end = 0;        // last B of any write on a master at acceptance, for reports
   std::vector<uint64_t> offered_writes;  // AW addresses on the masters, not yet taken, at acceptance
 
   uint64_t latency() const { return completed - accepted_at; }
-  uint64_t drain() const {
-    const uint64_t end = std::max(drain_end, earlier_end);
-    return end > accepted_at ? end - accepted_at : 0;
-  }
+  uint64_t drain() const { return last_ack > accepted_at ? last_ack - accepted_at : 0; }
   uint64_t drain_any() const { return any_end > accepted_at ? any_end - accepted_at : 0; }
 };
 
@@ -244,7 +241,7 @@ class Agent : public ClockedModel, public WriteObserver {
   void unpoison(uint64_t pa, uint64_t bytes);
   void random_invalidation();
   void complete_invalidation(unsigned itag);
-  void check_open_invalidations();
+  void check_open_invalidations(const Vvgd_top& dut);
   void check_write_against_retired(uint64_t address, uint64_t bytes, uint64_t cycle);
   unsigned default_page_fault(uint32_t pasid, const std::vector<uint64_t>& vpns);
   void sample_invalidations(const Vvgd_top& dut);
@@ -281,6 +278,7 @@ class Agent : public ClockedModel, public WriteObserver {
   bool invcpl_ready_ = false;
   std::map<uint64_t, InFlightWrite> writes_;  // keyed by issue order
   uint64_t write_order_ = 0;
+  uint64_t last_ack_ = 0;  // last B of a translated write
   std::function<bool(const Vvgd_top&)> trigger_;
   std::function<void()> trigger_action_;
   unsigned trigger_delay_ = 0;

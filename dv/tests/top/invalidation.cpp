@@ -296,7 +296,8 @@ VGD_TEST(inv_refill_race) {
   invalidation_figure(env, 24);
 }
 
-// back-to-back small invalidations while data writes wait 3,000 cycles for their B
+// back-to-back small invalidations while data writes wait 3,000 cycles for their B.
+// Each may wait for the writes translated before its clear, whatever their page.
 VGD_TEST(inv_long_b_latency) {
   Bench bench(env, {1});
   set_drive_latency(env, 200, 200);
@@ -384,7 +385,8 @@ VGD_TEST(inv_cqe_while_staged) {
                 ", last data B in cycle " + std::to_string(last_data) + ")");
 }
 
-// invalidation and translation ports keep moving while m_mem refuses writes and s_axi stalls
+// invalidation and translation ports keep moving while m_mem refuses writes and s_axi stalls.
+// The invalidations may wait for writes held at m_mem, but not once none is left.
 VGD_TEST(inv_progress_stalled) {
   Bench bench(env, {8});
   set_drive_latency(env, 100, 100);
@@ -402,7 +404,6 @@ VGD_TEST(inv_progress_stalled) {
 
   env.hbm().config().aw_stall = 1.0;
   env.step(1500);
-  const uint64_t stalled_at = env.cycle();
   const uint64_t blocked_before = env.link().w_blocked_cycles + env.link().aw_blocked_cycles;
   const uint64_t translations_before = env.agent().stats().completions;
   for (uint64_t page : idle) env.check(env.agent().remap(kPasid, page, env.agent().fresh_frame(4096, true)), "full");
@@ -414,19 +415,26 @@ VGD_TEST(inv_progress_stalled) {
                                                         bench.buffers.completion(true), 100 + i, kPasid)));
   }
   bench.driver.doorbell(8);
-  env.run_until([&] { return env.agent().invalidations_open() == 0 || env.cycle() > stalled_at + kStall - 500; },
-                kStall, "invalidations during the stall");
-  env.step(stalled_at + kStall > env.cycle() ? stalled_at + kStall - env.cycle() : 0);
+  env.step(kStall);
   const uint64_t blocked = env.link().w_blocked_cycles + env.link().aw_blocked_cycles - blocked_before;
   env.check(blocked > kStall / 2, "s_axi was blocked on only " + std::to_string(blocked) + " cycles of the stall");
   env.check(env.agent().stats().completions > translations_before, "no translation completed during the stall");
-  env.check(env.agent().invalidations_open() == 0,
-            std::to_string(env.agent().invalidations_open()) + " invalidations still open at the end of the stall");
+
+  // writes held at m_mem may hold the invalidations until it resumes
   ids.insert(ids.end(), late.begin(), late.end());
   env.hbm().config().aw_stall = 0.0;
   wait_invalidations(env, 20'000);
   wait_all(bench, ids, 400'000);
-  invalidation_figure(env, 32);
+
+  // with no write left, m_mem refusing writes must not delay them
+  env.hbm().config().aw_stall = 1.0;
+  env.step(200);
+  env.check(env.hbm().idle() && env.host().idle(), "a write is still in flight on the masters");
+  for (uint64_t page : idle) env.check(env.agent().remap(kPasid, page, env.agent().fresh_frame(4096, true)), "full");
+  env.run_until([&] { return env.agent().invalidations_open() == 0; }, 3'000,
+                "invalidations with m_mem refusing writes and no write in flight");
+  env.hbm().config().aw_stall = 0.0;
+  invalidation_figure(env, 64);
 }
 
 // reset with invalidations outstanding, then one offered in the first cycle after reset
