@@ -23,6 +23,7 @@ uint64_t little(const uint8_t* bytes, unsigned width) {
 constexpr uint8_t kOkay = 0;
 constexpr uint8_t kDecerr = 3;
 constexpr uint64_t kApertureBytes = 1ULL << 27;
+constexpr uint16_t kDnr = 1u << 14;  // in the 15-bit status field
 
 }  // namespace
 
@@ -198,6 +199,16 @@ bool Scoreboard::bind_replay(unsigned drive, uint32_t nsid, uint64_t slba, unsig
     if (request.completed || state.tag != tag) continue;
     const std::string at = where + "replay of request " + std::to_string(id) + " command " + std::to_string(index) + ": ";
     check(state.cqe, at + "re-issued before its completion entry");
+
+    // replay causes seen from outside: a retryable status, or accepted bytes
+    // that never landed (discarded for a mark or answered with an error B)
+    const bool retryable = state.status != 0 && (state.status & kDnr) == 0;
+    bool lost = false;
+    const Command& issued = request.prediction.commands[index];
+    for (uint64_t offset = issued.request_offset; offset < issued.request_offset + issued.length; ++offset)
+      lost = lost || request.landed[offset] < request.accepted[offset];
+    check(retryable || lost || request.replay_allowed,
+          at + "re-issued after status " + hex(state.status) + " with every accepted byte landed");
     check(generation == ((state.generation + 1) & 63),
           at + "generation " + std::to_string(generation) + ", want " + std::to_string((state.generation + 1) & 63));
     const Command& command = request.prediction.commands[index];

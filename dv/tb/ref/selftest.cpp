@@ -509,7 +509,7 @@ void test_scoreboard_replay() {
     const auto id = t.board.expect(5, example_descriptor(), t.cycle);
     const Prediction p = t.board.prediction(id);
     t.fetch(3, p.commands[0], 300, 1);
-    t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+    t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0x0006, ++t.cycle);
     t.fetch(3, p.commands[0], 300, 2);
     t.move(p, p.commands[0], 300);
     t.board.cqe_posted(3, static_cast<uint16_t>(2 << 10 | 300), 0, ++t.cycle);
@@ -522,25 +522,61 @@ void test_scoreboard_replay() {
     expect_equal(t.board.replays_seen(), 1, "one replay seen");
     expect_true(t.board.rewrite_expected(p.placements[0].pa), "replayed bytes may be written again");
   }
+
+  // accepted bytes that never landed mark the command
+  {
+    Trace t;
+    const auto id = t.board.expect(5, example_descriptor(), t.cycle);
+    const Prediction p = t.board.prediction(id);
+    t.fetch(3, p.commands[0], 300, 1);
+    std::vector<uint8_t> data(256), enables(256, 1);
+    for (unsigned i = 0; i < 256; ++i) data[i] = p.value(i);
+    const uint64_t inbound = kAperture + (300ULL << 17) + p.commands[0].window_offset();
+    t.board.inbound_write(3, inbound, data.data(), enables.data(), 256, 0, ++t.cycle);
+    t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+    t.fetch(3, p.commands[0], 300, 2);
+    for (const auto& what : t.caught) std::printf("  unexpected: %s\n", what.c_str());
+    expect_true(t.caught.empty(), "replay of a command whose accepted bytes did not land passes");
+  }
+
+  // no replay without a retryable status or a lost byte
+  {
+    Trace t;
+    const auto id = t.board.expect(5, example_descriptor(), t.cycle);
+    const Prediction p = t.board.prediction(id);
+    t.fetch(3, p.commands[0], 300, 1);
+    expect_true(!t.board.rewrite_expected(p.placements[0].pa), "bytes of a command issued once may not be rewritten");
+  }
   const std::vector<std::pair<const char*, std::function<void(Trace&, const Prediction&)>>> cases = {
       {"replay before the completion entry",
        [](Trace& t, const Prediction& p) { t.fetch(3, p.commands[0], 300, 2); }},
       {"replay with a generation that is not the next",
        [](Trace& t, const Prediction& p) {
-         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0x0006, ++t.cycle);
          t.fetch(3, p.commands[0], 300, 5);
        }},
       {"record before the replay's completion entry",
        [](Trace& t, const Prediction& p) {
-         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0x0006, ++t.cycle);
          t.fetch(3, p.commands[0], 300, 2);
          t.move(p, p.commands[0], 300);
          t.complete(p);
        }},
       {"replay on another tag",
        [](Trace& t, const Prediction& p) {
-         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0x0006, ++t.cycle);
          t.fetch(3, p.commands[0], 301, 2);
+       }},
+      {"replay after a clean completion with every byte landed",
+       [](Trace& t, const Prediction& p) {
+         t.move(p, p.commands[0], 300);
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+         t.fetch(3, p.commands[0], 300, 2);
+       }},
+      {"replay after a status with DNR set",
+       [](Trace& t, const Prediction& p) {
+         t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0x4006, ++t.cycle);
+         t.fetch(3, p.commands[0], 300, 2);
        }},
   };
   for (const auto& [name, run] : cases) {

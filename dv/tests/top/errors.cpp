@@ -12,6 +12,7 @@ struct Setup {
   explicit Setup(Env& env, uint8_t drive_mask = 0xff, bool irq = true)
       : driver(env), buffers(driver, kPasid) {
     env.reset();
+    follow_invalidations(env);
     set_drive_latency(env, 300, 200);
     DriverConfig config;
     config.drive_mask = drive_mask;
@@ -214,28 +215,48 @@ VGD_TEST(halt_record_error) {
   env.restart_scoreboard();
 }
 
-// NVMe errors with and without DNR end the request DRIVE_ERROR with the first status
+// a retryable NVMe status is replayed up to REPLAY_LIMIT times, one with DNR set ends the request at once
 VGD_TEST(drive_error_status) {
   Setup s(env);
   std::vector<unsigned> ids;
-  env.drive(3).inject_status(nvme_status(0, 0x81, false), 1);
-  env.drive(4).inject_status(nvme_status(2, 0x81, true), 1, false);
-  env.drive(5).inject_status(nvme_status(0, 0x04, true), 2);
+  const unsigned limit = env.reg_read(kRegReplayLimit) & 0xf;
+  const uint16_t retryable = nvme_status(0, 0x81, false);
+  const uint16_t final_status[] = {nvme_status(2, 0x81, true), nvme_status(0, 0x04, true), kStatusInternal};
+  env.drive(3).inject_status(retryable, 1);
+  env.drive(4).inject_status(final_status[0], 1, false);
+  env.drive(5).inject_status(final_status[1], 2);
+  env.drive(7).inject_status(final_status[2], limit + 1);
   ids.push_back(s.driver.post(2, valid(s, 3, 0x1000, 7, 1)));
   ids.push_back(s.driver.post(2, valid(s, 4, 0x1000, 7, 2)));
   ids.push_back(s.driver.post(2, valid(s, 5, 0x1000, 63, 3)));  // eight commands, two fail
-  ids.push_back(s.driver.post(2, valid(s, 6, 0x1000, 63, 4)));
+  ids.push_back(s.driver.post(2, valid(s, 7, 0x1000, 7, 4)));
+  ids.push_back(s.driver.post(2, valid(s, 6, 0x1000, 63, 5)));
   s.driver.doorbell(2);
-  s.driver.wait(ids, 200'000);
-  const uint16_t statuses[] = {nvme_status(0, 0x81, false), nvme_status(2, 0x81, true), nvme_status(0, 0x04, true)};
+  s.driver.wait(ids, 400'000);
+
+  // retried once, then clean; the replay writes its bytes again
+  s.driver.check_record(ids[0]);
+  s.driver.check_data(ids[0], false);
+  env.check(env.drive(3).commands_fetched == 2,
+            "drive 3 fetched " + std::to_string(env.drive(3).commands_fetched) + " commands, want 2");
+
+  // DNR set ends the request at once, a retryable failure after the limit
   for (unsigned i = 0; i < 3; ++i) {
-    Record want = env.scoreboard().prediction(ids[i]).expected;
+    Record want = env.scoreboard().prediction(ids[i + 1]).expected;
     want.status = kDriveError;
-    want.nvme_status = statuses[i];
-    s.driver.check_record(ids[i], want);
+    want.nvme_status = final_status[i];
+    s.driver.check_record(ids[i + 1], want);
   }
-  s.driver.check_record(ids[3]);
-  s.driver.check_data(ids[3]);
+  env.check(env.drive(4).commands_fetched == 1, "drive 4 fetched its command again after a status with DNR set");
+  env.check(env.drive(5).commands_fetched == 8, "drive 5 fetched " + std::to_string(env.drive(5).commands_fetched) +
+                                                    " commands, want 8 with no replay");
+  env.check(env.drive(7).commands_fetched == limit + 1, "drive 7 fetched " +
+                                                            std::to_string(env.drive(7).commands_fetched) +
+                                                            " commands, want " + std::to_string(limit + 1));
+  env.check(env.scoreboard().replays_seen() == 1 + limit,
+            std::to_string(env.scoreboard().replays_seen()) + " replays, want " + std::to_string(1 + limit));
+  s.driver.check_record(ids[4]);
+  s.driver.check_data(ids[4]);
 }
 
 // destination pages not present or answered with an error: TRANSLATION_FAULT
@@ -261,19 +282,22 @@ VGD_TEST(translation_fault) {
   s.driver.check_data(ids.back());
 }
 
-// a data write answered SLVERR marks its command for replay: REPLAY_EXHAUSTED
+// a data write answered SLVERR marks its command, which is replayed and lands
 VGD_TEST(data_write_error) {
   Setup s(env);
   Descriptor d = valid(s, 2, 0x10, 31, 1);
   Translation t = env.agent().translate(kPasid, d.dst_va + 4096);
   env.hbm().inject_write_error(t.physical(d.dst_va + 4096), 4096, 1);
   unsigned id = s.driver.post(2, d);
-  env.scoreboard().allow_replay(id);
   unsigned other = s.driver.post(2, valid(s, 3, 0x10, 31, 2));
   s.driver.doorbell(2);
   s.driver.wait({id, other}, 200'000);
   env.check(env.reg_read(kRegReplayCount) >= 1, "REPLAY_COUNT did not count the marked command");
   env.check(env.reg_read(kRegEventStatus) & 8, "EVENT_STATUS[3] not set");
+  env.check(env.scoreboard().replays_seen() == 1,
+            std::to_string(env.scoreboard().replays_seen()) + " replays, want 1");
+  s.driver.check_record(id);
+  s.driver.check_data(id, false);
   s.driver.check_record(other);
   s.driver.check_data(other);
 }
