@@ -94,7 +94,7 @@ VGD_TEST(admin_mailbox) {
 }
 
 // Abort of a live command through the mailbox: the drive ends the command with
-// Command Abort Requested and no data, and the request fails DRIVE_ERROR
+// Command Abort Requested and no data, and the replay lands it
 VGD_TEST(mailbox_abort_live_command) {
   env.reset();
   set_drive_latency(env, 300, 0);
@@ -123,11 +123,13 @@ VGD_TEST(mailbox_abort_live_command) {
   driver.wait({other}, 50'000);
   driver.check_data(other);
   driver.check_record(other);
-  driver.wait({slow}, 100'000);
-  Record want = env.scoreboard().prediction(slow).expected;
-  want.status = kDriveError;
-  want.nvme_status = kStatusAbortRequested;
-  driver.check_record(slow, want);
+
+  // the aborted command ends 0x0007 with DNR clear, so it is replayed
+  driver.wait({slow}, 150'000);
+  driver.check_record(slow);
+  driver.check_data(slow);
+  env.check(env.scoreboard().replays_seen() == 1,
+            std::to_string(env.scoreboard().replays_seen()) + " replays, want 1");
 }
 
 }  // namespace vgd
