@@ -179,10 +179,17 @@ design does not yet contain them. Every test of the block is listed as known in
 
 The cases below come from the tests in `dv/tests/top/invalidation.cpp` and
 `dv/tests/top/page_requests.cpp`. The translation-agent model checks the
-invalidation bound at each completion. The bound is 1,000 cycles plus the drain
-of the writes to a covered frame that were issued before the agent first handed
-out a new translation of that frame, and of the writes of invalidations still
-open when this one was accepted.
+invalidation bound at each completion. The specification counts accesses per
+epoch, so an invalidation may wait for every write translated before its clear,
+on any page. The clear is not visible at the ports, but it falls between the
+acceptance and the completion, and every write translated before it is
+acknowledged before the completion. The latest such B is therefore at most the
+last B of a translated write (m_mem, or m_up with AxUSER 2) seen up to the
+completion, and the model requires the completion within 1,000 cycles of the
+later of the acceptance and that B. Under steady traffic this B is close to the
+completion, so the check is weak there. It is exact when no write is in flight.
+Until the 1,000-cycle figure of Translation, Invalidation was changed, the bound
+allowed only for writes to covered frames, which gave cases 6 and 7.
 
 ### 6. Invalidation of an untouched page waits for unrelated slow writes
 
@@ -197,6 +204,10 @@ open when this one was accepted.
   covered frame was in flight, and every write on the masters at its acceptance
   had its B 3,001 cycles after it. The completion waits for writes to other
   pages.
+- Closed: Translation, Invalidation now says that an invalidation waits for
+  every access translated before its clear, whichever page it used, and
+  completes within 1,000 cycles of the later of its acceptance and the last
+  such acknowledgement. The test checks that bound.
 
 ### 7. Invalidations do not complete while m_mem refuses writes
 
@@ -210,6 +221,12 @@ open when this one was accepted.
 - Seen: `ats_inv_ready` stayed high and all 32 were accepted, but itag 0 was
   still open 5,001 cycles after its acceptance, with no write to a covered frame
   in flight. They complete after m_mem resumes.
+- Closed: Translation, Invalidation now lets an invalidation wait for an output
+  master that refuses writes while a write translated before its clear is held
+  there. The test now checks that the 32 invalidations complete within the
+  bound once m_mem resumes, and then that 32 more complete while m_mem refuses
+  writes with no write in flight. In that second part s_axi is idle, not
+  stalled, because a drive write would be translated and held at m_mem.
 
 ### 8. A sweep invalidation waits for sweeps that join after it
 
