@@ -207,7 +207,11 @@ allowed only for writes to covered frames, which gave cases 6 and 7.
 - Closed: Translation, Invalidation now says that an invalidation waits for
   every access translated before its clear, whichever page it used, and
   completes within 1,000 cycles of the later of its acceptance and the last
-  such acknowledgement. The test checks that bound.
+  such acknowledgement. The test checks that bound. With the integration
+  build of this change the worst of its 18 invalidations took 17,974 cycles,
+  which the check accepts because writes kept being acknowledged until shortly
+  before each completion. The ports cannot show whether those writes were
+  translated before the clear.
 
 ### 7. Invalidations do not complete while m_mem refuses writes
 
