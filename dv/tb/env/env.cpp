@@ -179,6 +179,8 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
   // memory side to the scoreboard and the agent
   auto hook_memory = [this](MemModel& memory, bool upstream) {
     Port port = upstream ? Port::kUp : Port::kMem;
+    // a replayed command writes its bytes again
+    memory.rewrite_expected = [this](uint64_t pa) { return scoreboard_attached_ && scoreboard_->rewrite_expected(pa); };
     memory.on_write_address = [this, upstream](const MemWrite& w) {
       if (upstream && w.user == 0) return;
       agent_->write_issued(upstream, w.address, w.span(), cycle_);
