@@ -1071,6 +1071,61 @@ void test_inv_advance_held(Bench& b) {
   expect(b, b.epoch == 0, "epoch did not advance into epoch 0 after it drained");
 }
 
+// the first range of a sweep completes one lap after its join, whatever joins later
+void test_inv_sweep_joined(Bench& b) {
+  b.check_latency = true;
+  b.work_ready_percent = 100;
+  for (int pattern = 0; pattern < 2 && b.error.empty(); pattern++) {
+    b.reset(4);
+    b.run(20);
+    if (pattern == 0) {
+      b.hold_inv(InvRequest{0, false, true, 17, uint64_t(0x7f0000006), 13});
+      b.run(356);
+      b.hold_inv(InvRequest{1, false, true, 17, uint64_t(0x7f0000010), 14});
+      b.run(43);
+      b.hold_inv(InvRequest{2, false, true, 18, uint64_t(0x7f0000020), 14});
+      b.run(60);
+      b.hold_inv(InvRequest{3, false, true, 17, uint64_t(0x7f0000031), 12});
+      b.run(30);
+      b.hold_inv(InvRequest{4, false, true, 19, uint64_t(0x7f0000042), 12});
+    } else {
+      b.hold_inv(InvRequest{0, false, false, 0, uint64_t(0x7f0000006), 13});
+      b.run(517);
+      b.hold_inv(InvRequest{1, false, true, 17, 0, 63});
+    }
+    b.run(2);
+    uint64_t first = b.slots[0].accepted;
+    while (b.slots[0].busy && b.error.empty() && b.cycle < first + 2 * LATENCY_LIMIT) b.step();
+    // one lap of two-cycle grants, then the advance and a cycle of completion
+    expect(b, !b.slots[0].busy && b.cycle <= first + 2 * SETS + 40,
+           "first sweep of pattern " + std::to_string(pattern) + " still open " + std::to_string(b.cycle - first) +
+               " cycles after its acceptance");
+    b.drain(3000);
+  }
+}
+
+// probes accepted behind a running sweep complete without waiting for its lap
+void test_inv_probe_behind_sweep(Bench& b) {
+  b.check_latency = true;
+  b.work_ready_percent = 100;
+  b.reset(4);
+  b.run(20);
+  b.hold_inv(InvRequest{0, false, true, 17, uint64_t(0x7f0000000), 21});
+  b.run(40);
+  for (int k = 1; k < 8 && b.error.empty(); k++) {
+    b.hold_inv(InvRequest{k, false, true, uint32_t(16 + k), uint64_t(0x7f0000100 + 0x11 * k), 12});
+    b.run(2);
+    uint64_t accepted = b.slots[k].accepted;
+    while (b.slots[k].busy && b.error.empty() && b.cycle < accepted + LATENCY_LIMIT) b.step();
+    // three probes interleaved with sweep items, the advance and the completion
+    expect(b, !b.slots[k].busy && b.cycle <= accepted + 40,
+           "probe itag " + std::to_string(k) + " still open " + std::to_string(b.cycle - accepted) +
+               " cycles after its acceptance behind a sweep");
+    b.run(40);
+  }
+  b.drain(3000);
+}
+
 // a whole-PASID invalidation must reach the ATC covering the whole address space
 void test_whole_space(Bench& b) {
   b.work_ready_percent = 100;
@@ -1178,6 +1233,8 @@ int main(int argc, char** argv) {
       {"inv_epochs", test_inv_epochs, 15, nullptr},
       {"inv_backpressure", test_inv_backpressure, 16, nullptr},
       {"inv_advance_held", test_inv_advance_held, 23, nullptr},
+      {"inv_sweep_joined", test_inv_sweep_joined, 26, nullptr},
+      {"inv_probe_behind_sweep", test_inv_probe_behind_sweep, 27, nullptr},
       {"inv_random", test_inv_random, 17, nullptr},
       {"prq_credits", test_prq_credits, 18, nullptr},
       {"prq_responses", test_prq_responses, 19, nullptr},
