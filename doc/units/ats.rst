@@ -92,6 +92,10 @@ arrives. Items issued before the join, including one held in the output
 register, do not count towards the lap. The sweep stops issuing once the lap end
 of every slot in it has been issued.
 
+Each slot keeps its own lap end, and a later join changes only its own entry. A
+slot is therefore applied one lap after its join however many slots join after
+it, although the widened parameters apply to the rest of its lap.
+
 Work issue
 ~~~~~~~~~~
 
@@ -114,6 +118,12 @@ one of three drain registers with the set of epochs that read non-zero. Each
 epoch bit clears in any later cycle where that epoch reads idle, and slots
 applied in the advance cycle start the next batch.
 
+The advance does not wait for sweep or probe work still queued or in the ATC, so
+a probe applied behind a running sweep leaves with the next advance. A batch
+waits only for the epochs it recorded. Because every batch records every old
+epoch that is still busy, one long access holds all batches behind it, and they
+are then released together.
+
 A drain register with no epoch left non-idle releases its itags into the
 completion register. ``ats_invcpl_itags`` carries every itag released since the
 last transfer, so several batches may share one transfer. The itags become free
@@ -123,6 +133,13 @@ In the unit testbench the worst case tried (31 probe requests and one sweep
 request in 32 cycles, the ATC taking work every other cycle, no access in flight)
 completed every itag within 672 cycles against the limit of 1,000 (``make test``,
 inv_latency).
+
+The unit tests inv_sweep_joined and inv_probe_behind_sweep repeat two top-level
+patterns with the ATC taking work every other cycle. In the first an 8 KiB range
+is joined by two 16 KiB ranges about 360 and 400 cycles later and followed by two
+4 KiB probes, or joined by a whole-PASID range near its lap end. It must complete
+within one lap of two-cycle grants plus 40 cycles (552 cycles). In the second,
+4 KiB probes accepted while a 2 MiB range sweeps must complete within 40 cycles.
 
 Page requests
 -------------
