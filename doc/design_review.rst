@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a concrete failing
 case. The plan was then fixed. A second reading of the plan produced the cases
-in the second table. The last column names the test or run that covers each
-case, or says that it is not yet built.
+in the second table. The last column names the tests or runs that cover each
+case and what they check.
 
 First review
 ------------
@@ -27,8 +27,10 @@ First review
      - high
      - The burst is counted in its epoch in the cycle of the read that gives its
        translation, and against its tag on the AW handshake.
-     - pipeline model (make model); ATC unit test ``epochs``; the top-level
-       invalidation test waits for the invalidation engine
+     - pipeline model (make model); ATC unit test ``epochs``; top-level
+       ``inv_hit_pipeline_sweep``, which moves a burst's 4 KiB page 0 to 20
+       cycles after the burst's AW on s_axi and fails any write to the old
+       frame after the invalidation completes
    * - 2
      - cpl_va is translated at the start of a long request and the physical
        address kept. An invalidation of that page mid-request either waits for
@@ -36,8 +38,10 @@ First review
      - high
      - The early translation only checks and warms the ATC. The record is
        translated again when it is written, under the epoch rule.
-     - every top-level test translates the record at completion; the test that
-       invalidates the record page waits for the invalidation engine
+     - every top-level test translates the record at completion;
+       ``inv_record_page`` moves the record pages of four requests while their
+       commands are in flight and checks that each record is written once at
+       its new frame and never at the old one
    * - 3
      - A micro-TLB miss reads P from the SRAM, a probe clears P the next cycle,
        and the refill installs P after the clear. Later bursts hit the stale
@@ -45,7 +49,11 @@ First review
      - high
      - Any install whose read came before a covering clear is dropped, whether
        or not the epoch has moved.
-     - pipeline model (make model); ATC unit test ``refill_race``
+     - pipeline model (make model); ATC unit test ``refill_race``, which
+       remaps a page at eight cycle offsets after a miss on it and looks the
+       page up again; top-level ``inv_refill_race``, which moves a page and
+       invalidates its 64 KiB range from 6 cycles before to 5 cycles after
+       its translation completion is offered
    * - 4
      - Tags held until the whole request completes: 32 requests of 256 KiB in
        4 KiB pages exhaust the 1,024 tags, and one 8 MiB request needs 2,048.
@@ -61,23 +69,38 @@ First review
      - high
      - SQ space is reserved before a tag is taken, and a request that waits on
        anything but a translation moves to a wait list and frees its slot.
-     - splitter unit test ``split_stalled_drive_wait_list``; the slow
-       page-request half waits for the page-request engine
+     - splitter unit test ``split_stalled_drive_wait_list``. For page
+       requests, the splitter unit tests ``split_page_request_success``,
+       ``split_page_request_failure``, ``split_page_request_credits`` and
+       ``split_cpl_va_page_request`` run 200 requests with pages not present
+       to completion, and the top-level ``prq_*`` tests answer page requests
+       after up to 60,000 cycles, late or never. ``prq_credits_above_32`` keeps
+       more than 16 groups outstanding at once, and
+       ``prq_failure_mid_command`` checks that the drive keeps writing while a
+       page request is open. No test checks that other drives go on while a
+       page response is slow.
    * - 6
      - Four small invalidation batches apply within one slow write's latency and
        the 2-bit epoch returns to the slow write's epoch.
      - high
      - The epoch never advances into an epoch whose counter is non-zero. New
        invalidations join the open batch until it can.
-     - pipeline model (make model); ATC assertion on the advance rule; the
-       top-level test with long B latency waits for the invalidation engine
+     - pipeline model (make model); ATC assertion on the advance rule;
+       top-level ``inv_long_b_latency``, in which m_mem answers every write
+       after 3,000 cycles while 18 small invalidations arrive six at a time,
+       40 to 80 cycles apart, with the ATC assertions bound and each
+       invalidation within the agent's bound
    * - 7
      - 32 invalidations of 64 KiB need 18 probes each, over 1,000 cycles at one
        SRAM grant in two.
      - high
      - Only ranges of at most 4 KiB are probed (three probes). Everything else
        joins the sweep, 352 reads in the worst case.
-     - not yet built (invalidation engine)
+     - top-level ``inv_32_in_flight``, which holds 32 itags outstanding at
+       once under traffic (31 single pages and one 64 KiB sweep, then 32 single
+       pages) and checks each against the agent's bound; ATS unit test
+       ``inv_latency``, three rounds of 32 invalidations (probes, then mixed,
+       then sweeps of up to 2^32 bytes), each within 1,000 cycles
    * - 8
      - At 800 ns translation latency an inbound burst that needs the agent waits
        longer than the 256-cycle staging limit and is replayed; evicting pinned
@@ -86,7 +109,10 @@ First review
      - A valid pinned way is never evicted, a cleared pinned entry is requested
        again at once, and the replay limit is a register.
      - ATC unit tests ``nopin`` and ``pinned_rerequest``; top-level
-       ``throughput_cold``
+       ``throughput_cold``, which must reach 24 GB/s with one page in sixteen
+       cold at 267-cycle translations, and ``throughput_invalidate``, which
+       also moves one page in sixteen at its first burst and prints the rate
+       and the replays without a rate check
    * - 9
      - One beat in and one beat out of staging per cycle needs two accesses on a
        one-port macro.
@@ -108,7 +134,12 @@ First review
      - medium
      - Outstanding Aborts per drive are capped by a register, and an Abort that
        times out contains the drive.
-     - not yet built (recovery)
+     - top-level ``hung_drive_100_commands``, in which 100 commands hang, 1 to
+       4 Aborts are placed, the drive is contained and every request ends
+       DRIVE_CONTAINED while 40 requests on other drives complete;
+       ``abort_limit``, in which no more than min(ACL + 1, 4) Aborts are
+       outstanding for limits 1 and 7 and all 14 timed-out commands are
+       aborted and replayed without containment
    * - 12
      - A way is invalidated and refilled, its pin count reset, and the old
        commands' unpins drive it below zero.
@@ -122,7 +153,11 @@ First review
      - medium
      - The driver resets the drive before re-enabling it. Until then its traffic
        is refused by requester ID.
-     - not yet built (recovery)
+     - top-level ``contained_drive_refused_and_reenabled``. After
+       containment, data writes of the old commands, a CQ write, an SQ read
+       and writes into tags that another drive now uses are all refused and
+       counted. The drive is then reset and disabled, CONTAINED clears, and
+       after the re-enable four new requests complete.
 
 Second review
 -------------
@@ -168,8 +203,10 @@ Second review
      - On containment, uncut ranges and pending replays of the drive are
        cancelled, and each request completes with DRIVE_CONTAINED once its
        submitted commands have drained.
-     - not yet built (recovery); the rule is in the specification, section
-       Rules fixed for the parts not yet built
+     - top-level ``contained_drive_refused_and_reenabled``, in which a drive
+       with SQ depth 8 is contained while one request of 40 commands mostly
+       waits for SQ space; that request and 12 short ones each complete once
+       with DRIVE_CONTAINED
    * - 5
      - A page is present but read-only. The hit without write permission starts a
        page request, the host grants write in place without an invalidation, and

@@ -60,30 +60,56 @@ with a set probability, in request order or in any order, and ``ats_treq_ready``
 is driven low at random. The payload is taken from the page table when the
 completion is first offered and is held until it is accepted. An unmapped page
 is answered as a successful completion with neither permission, which the
-specification defines as not present.
+specification defines as not present. A test can hold the next completions for
+one page until a given cycle, and can arm an action to run a set number of
+cycles after a condition first holds at the ports, which places an invalidation
+at an exact cycle relative to a burst or a translation.
 
 The agent fails the test when a request id is reused while outstanding, when a
-request arrives without a PASID, when an invalidation completion names an itag
-that is not in flight, or when a page-request group opens beyond the group
-credits.
+request arrives without a PASID, or when ``ats_inv_ready`` or
+``ats_prgrsp_ready`` is low from the second cycle after reset.
 
-Invalidations are queued by the test or drawn at random (range, whole PASID or
-global). A random range invalidation can first move the page to a new frame.
-The old frame is then retired: once the invalidation completion is sent, any
-write that a memory model reports to that frame fails the test, and the
-completion itself fails the test if a write to the frame is still
-unacknowledged. The latency of each invalidation is measured from the
-``ats_inv`` handshake to the ``ats_invcpl`` handshake that carries its itag and
-must not exceed 1,000 cycles plus the drain. The drain is the time from the
-``ats_inv`` handshake to the last B response of a write to a covered frame.
+Invalidations
+~~~~~~~~~~~~~
 
-Page-request groups are collected until ``last``. The response comes after a set
-latency and plus jitter, with code 0, 1 or 15 by set percentages or by a test's
-own handler. On success the default handler maps the requested pages.
+Invalidations are queued by the test or drawn at random (range, range in every
+PASID, whole PASID or global). One is offered at a time, on the lowest free
+itag, and at most 32 are queued or outstanding. ``ats_invcpl_ready`` can be held
+low to make completions wait. A completion with no itag, or naming an itag that
+is not accepted, fails the test.
 
-The invalidation and page-request channels are held idle by the design in this
-release, so these parts of the agent have only been compiled and run against an
-idle port.
+A test or a random invalidation can move a page to a new frame before it is
+invalidated. The old frame is then retired. The completion fails the test if a
+write to a retired frame is still unacknowledged, and once it is sent, any write
+that a memory model reports to that frame fails the test until the frame is
+mapped again.
+
+The clear inside the bridge is not visible at the ports, and the bridge counts
+accesses per epoch, not per page. The agent therefore bounds each invalidation
+by the last B of a translated write (any ``m_mem`` write, or an ``m_up`` write
+with AxUSER 2) seen up to its completion. The latency is measured from the
+``ats_inv`` handshake to the ``ats_invcpl`` handshake that carries its itag, and
+the completion must come within 1,000 cycles of the later of the acceptance and
+that B. The check is exact when no write is in flight, and weak under steady
+traffic, where the last B is close to the completion. An invalidation still
+open 5,000 cycles after the later of its acceptance and the last B, while no
+translated write is in flight or offered on the masters, fails the test before
+its completion. Each test that invalidates prints the worst latency on a
+``FIGURE invalidation_latency`` line and requires a minimum number of
+completions.
+
+Page requests
+~~~~~~~~~~~~~
+
+Each page request opens a group. The response comes after a set latency plus
+jitter, with code 0, 1 or 15 from the page's fault plan, from a test's own
+handler, or no response at all. On success the default handler maps the page.
+The agent fails the test when a page request is not a single read-write request
+(``last``, ``read`` and ``write`` all 1), reuses the slot of an outstanding
+group, opens a group beyond min(PRG_CREDITS, 32), or is sent with PRG_CREDITS 0.
+The agent keeps its own copy of PRG_TIMEOUT and releases a timed-out group two
+cycles before the bridge may, and it counts responses sent for no outstanding
+group.
 
 Reference model
 ---------------
@@ -172,8 +198,66 @@ end of test                    every request ended with a record or its
                                predicted halt, every predicted command fetched
 ============================== ================================================
 
+A fetched SQE that matches no unsubmitted command is taken as a replay when a
+command of the same drive, nsid and SLBA is bound to the same tag and its request
+is open. The replay must follow the first issue's completion entry, carry the
+next generation (modulo 64) and the same block count, PRP1 and PRP2, and have a
+cause seen at the ports: a non-zero status with DNR clear, or accepted bytes
+that never landed because they were discarded or answered with an error B. A
+test can also allow a replay for a request. No byte of the command may have
+landed more often than it was accepted, and the counts then restart, so the
+last issue must land exactly what it was given.
+
+The memory models refuse a second write of a byte outside record and ring
+regions. They ask the scoreboard about every such byte, and it allows the second
+write only for a byte of a command that has been issued more than once.
+
+When the agent moves a page, the scoreboard accepts the bytes and the record of
+every open request, and of every request predicted later, at either frame. The
+agent fails any write to the old frame after the invalidation completes.
+
 A request that the test marks for replay may end with REPLAY_EXHAUSTED and may
 miss bytes.
+
+Outcome tracker
+---------------
+
+The replay and recovery tests detach the scoreboard and follow requests with the
+outcome tracker (``dv/tb/env/outcome.cpp``). It logs every submission of every
+command with its tag, generation and fetch cycle, the completion entry taken
+for it, the Aborts the drives fetch, every byte that lands and every record
+write. The test states the records it allows for each request, and the
+reference model's record is the default.
+
+============================== ================================================
+Observation                    Check
+============================== ================================================
+SQE fetched                    matches a tracked command by drive, nsid and
+                               SLBA; opcode, block count, PRP1 and PRP2 for its
+                               tag; a resubmission keeps its tag, follows the
+                               previous submission's completion entry and
+                               carries the next generation; a request's
+                               resubmissions stay within REPLAY_LIMIT as the
+                               test set it
+Abort fetched                  CID 0x4000 + tag of its target, CDW10 with the
+                               drive's I/O queue ID and the CID of a submission
+                               made to that drive, every other dword zero, at
+                               most one Abort per submission
+memory write at its B          byte of a tracked request, on the predicted
+                               port, with the drive's value, before the
+                               request's record
+record write                   one whole 16-byte write, exactly once per
+                               request
+end of test                    outside models idle; every record is one the
+                               test allows; on SUCCESS every command's last
+                               completion entry is clean, every byte landed,
+                               and a command submitted once landed each byte
+                               exactly once
+============================== ================================================
+
+The memories allow every byte of a tracked request to be written again, so for a
+command submitted more than once the tracker checks only that each byte landed
+at least once with the right value.
 
 Boundary checkers
 -----------------
@@ -206,11 +290,13 @@ s_axil                       B only after AW and W, R only after AR
 ats_treq, ats_tcpl           PASID always valid, id not reused while
                              outstanding, a completion accepted within 64
                              cycles
-ats_inv, ats_invcpl          completion names only open itags
+ats_inv, ats_invcpl          an itag is not reused while open, and a
+                             completion names at least one itag and only
+                             open ones
 ats_prq, ats_prgrsp          open groups below PRG_CREDITS, taken from the
                              register writes seen on s_axil
-this release                 invalidation and page-request channels idle,
-                             Q-channel in the run state
+Q-channel                    in the run state in every cycle, in the build
+                             without the power manager
 ============================ ==================================================
 
 The specification requires ``ats_tcpl_ready`` high from the second cycle after
@@ -224,8 +310,9 @@ Top-level tests
 ---------------
 
 The tests are listed with their seeds in ``dv/tests/top/tests.list`` and run by
-``make test``. Every test runs with the bound checkers, the scoreboard and the
-memory models' landing checks, from random initial state.
+``make test``. Every test runs from random initial state with the bound checkers
+and the memory models' landing checks. The replay and recovery tests check
+outcomes with the outcome tracker, and every other test with the scoreboard.
 
 ================================ ================================================
 Test                             Stimulus and checks
@@ -265,9 +352,204 @@ mailbox_abort_live_command       live command through it
 throughput_warm, throughput_cold the throughput targets below
 ================================ ================================================
 
+Replay
+~~~~~~
+
+================================ ================================================
+Test                             Stimulus and checks
+================================ ================================================
+replay_data_write_error          an error B on one data write; that command
+                                 alone is submitted twice, REPLAY_COUNT reads 1,
+                                 EVENT_STATUS[3] is set and the request succeeds
+replay_retryable_status          statuses with DNR clear (one with no data
+                                 written) are replayed once; a status with DNR
+                                 set is not, and ends the request DRIVE_ERROR
+replay_aborted_command           a hung command, and one that completes cleanly
+                                 after its Abort, are each replayed once; one
+                                 Abort per drive, TIMEOUT_COUNT 2, none contained
+replay_limit_exhausted           REPLAY_LIMIT 2; a retryable status, refused
+                                 writes and a hang are each submitted three
+                                 times and end DRIVE_ERROR, REPLAY_EXHAUSTED and
+                                 TIMEOUT; a healthy request is not replayed
+replay_limit_zero                REPLAY_LIMIT 0; the same causes end their
+                                 requests with their own status and no replay
+replay_whole_drive               every command of drive 2 (48 requests) fails
+                                 once, the entries released together; each is
+                                 submitted exactly twice while four drives run
+replay_not_present_inbound       a page unmapped and invalidated after
+                                 pre-translation; its command is replayed once
+                                 after exactly one page request
+replay_staging_timeout           a page invalidated about 450 cycles before its
+                                 data, with 1,000-cycle translations; the
+                                 command is replayed once, REPLAY_COUNT reads 1
+================================ ================================================
+
+Recovery
+~~~~~~~~
+
+===================================== ===========================================
+Test                                  Stimulus and checks
+===================================== ===========================================
+timeout_window                        TIMEOUT 6,000 and a hung command;
+                                      TIMEOUT_COUNT rises no earlier than TIMEOUT
+                                      after the descriptor read and by TIMEOUT
+                                      plus 1,108 after the fetch; one Abort; a
+                                      late entry inside TIMEOUT and a drive with
+                                      TIMEOUT 0 are not aborted; a second answer
+                                      to the Abort counts in STALE_CQE_COUNT
+abort_limit                           Abort Command Limits 1 and 7, Aborts
+                                      answered after 2,500 cycles; at most 2 and 4
+                                      outstanding, all 14 commands aborted and
+                                      replayed once, none contained
+hung_drive_100_commands               100 commands hang and the drive stops; 1 to
+                                      4 Aborts placed, then containment, CONTAINED,
+                                      CTRL and EVENT_STATUS[7]; all 100 end
+                                      DRIVE_CONTAINED, 40 requests on two other
+                                      drives complete, and a new descriptor ends
+                                      DRIVE_CONTAINED without an SQ doorbell
+contained_drive_refused_and_reenabled SQ depth 8, Aborts answered but commands
+                                      never completed; 12 short requests and one
+                                      of 40 commands, most of them waiting for SQ
+                                      space, end DRIVE_CONTAINED; data, CQ,
+                                      SQ and reused-tag accesses from the drive
+                                      are refused and counted exactly; after reset
+                                      and disable CONTAINED clears and the drive
+                                      completes new requests
+prp_list_of_aborted_and_freed_tag     while aborted the PRP list is served and
+                                      data is answered OKAY; once freed both are
+                                      refused, REJECT_COUNT grows by 2
+reset_mid_recovery                    reset with Aborts outstanding, a drive
+                                      contained and replays under way; a doorbell
+                                      in the first cycle after reset is kept and
+                                      the counters read zero
+random_recovery (two seeds)           160 requests on six drives with retryable
+                                      and final statuses, hangs, late entries and
+                                      refused writes; records among the allowed,
+                                      no replay after a DNR status
+===================================== ===========================================
+
+Invalidation
+~~~~~~~~~~~~
+
+Every invalidation test checks the bound and the retired frames described under
+Translation agent, and each request's record and data as the scoreboard
+predicts them at either frame of a moved page.
+
+================================ ================================================
+Test                             Stimulus and checks
+================================ ================================================
+inv_latency_random (two seeds)   90 requests in two PASIDs while the agent
+                                 invalidates ranges, whole PASIDs and everything
+                                 at random, moving the page in 45%
+inv_remap_in_flight              every destination page of 24 requests moved
+                                 once while its commands are in flight
+inv_32_in_flight                 31 single pages and one 64 KiB sweep, then 32
+                                 single pages, with completions held so that 32
+                                 itags are outstanding at once under traffic
+inv_hit_pipeline_sweep           a 4 KiB page moved 0 to 20 cycles after the AW
+                                 of the first data burst to it, one offset per
+                                 request
+inv_record_page                  the record pages of four requests moved with
+                                 their commands in flight; each record is
+                                 written once at the new frame, never the old
+inv_refill_race                  a page moved and its 64 KiB range invalidated
+                                 from 6 cycles before to 5 cycles after its
+                                 translation completion is offered
+inv_long_b_latency               m_mem answers writes after 3,000 cycles while
+                                 18 pages no request uses are moved, six at a
+                                 time
+inv_staging_timeout              a page invalidated at its command's fetch, its
+                                 translation held past the staging limit; the
+                                 command is replayed and the request succeeds
+inv_cqe_while_staged             the same with the translation held 150 cycles;
+                                 the completion entry comes before the last data
+                                 B, and nothing is replayed
+inv_progress_stalled             m_mem refuses writes for 6,000 cycles while 32
+                                 pages are moved; translations complete during
+                                 the stall, and 32 later moves complete with
+                                 m_mem refusing writes and no write in flight
+inv_reset_outstanding            reset with invalidations outstanding; one
+                                 offered in the first cycle after reset is
+                                 accepted by the next cycle
+throughput_invalidate            throughput_cold with one page in sixteen moved
+                                 at its first burst; prints GB/s and replays,
+                                 checks every move completed
+================================ ================================================
+
+Page requests
+~~~~~~~~~~~~~
+
+================================ ================================================
+Test                             Stimulus and checks
+================================ ================================================
+prq_success, prq_invalid_request page 3 of 8 absent, answered with code 0, 1 or
+prq_response_failure             15 after 600 cycles; one group, SUCCESS or
+                                 TRANSLATION_FAULT after the three commands
+                                 before it
+prq_late_response                code 0 after 60,000 cycles
+prq_timeout                      no response, PRG_TIMEOUT 3,000;
+                                 TRANSLATION_FAULT, PRG_TIMEOUT_COUNT 1 and
+                                 EVENT_STATUS[4]
+prq_credits_one                  PRG_CREDITS 1 with 12 faulting requests; never
+                                 more than one group outstanding
+prq_credits_above_32             PRG_CREDITS 40 with 40 absent pages and
+                                 4,000-cycle responses; more than 16 groups
+                                 outstanding at once, never more than 32
+prq_credits_zero                 PRG_CREDITS 0; no page request, each absent page
+                                 fails at once
+prq_stale_response               a response after PRG_TIMEOUT and one for no
+                                 group each set EVENT_STATUS[5]
+prq_failure_mid_command          page 9 of 16 fails after 2,500 cycles; the
+                                 drive keeps writing while the group is open
+prq_cpl_va                       cpl_va absent, granted (record written) and
+                                 refused (ring halts with CPL_FAULT)
+prq_permission_upgrade           a read-only page made writable in place by one
+                                 page request
+prq_random                       70 requests with absent pages answered late,
+                                 failed or never, and random invalidations
+================================ ================================================
+
+Power
+~~~~~
+
+The power tests drive the Q-channel from a probe model and read the clock
+enables from the bound power monitor. Stopped cycles are clocked by the test
+itself, because the environment requires the response readys high in every
+cycle out of reset.
+
+================================ ================================================
+Test                             Stimulus and checks
+================================ ================================================
+power_idle_gating                traffic, then 2,000 idle cycles; at least 95%
+                                 of the flop bits of the unit synthesis table
+                                 behind a closed gate
+power_wake                       inbound writes at a closed inbound clock and
+                                 while stopped; AW accepted within 16 cycles of
+                                 AWVALID or of the rise of qreqn
+power_qchannel                   accept in the cycle after qreqn falls at an idle
+                                 bridge, every clock closed; deny under traffic,
+                                 which goes on; accept once it has drained
+power_qchannel_race              a doorbell, an inbound write and an
+                                 invalidation offered 1 cycle before to 2 after
+                                 qreqn falls; deny exactly when the valid comes
+                                 no later than the fall
+power_atc_retained,              warm pages across a stop; no new translation
+power_atc_flushed                requests with POWER_POLICY[0] clear, new ones
+                                 with it set
+power_policy_register            fields, reset value, partial write refused; the
+                                 register clock closes within hysteresis plus 16
+                                 cycles of a read
+power_reset_quiesced             reset while stopped; run state and accesses in
+                                 the first cycle after reset and after a wake
+power_random_traffic (two        80 random requests, hysteresis 4; every wake
+seeds), power_random_quiesce     within 16 cycles; random stops, both accepted
+                                 and denied, accepted only with nothing in flight
+================================ ================================================
+
 The staging timeout and a completion entry arriving while its data waits in
-staging cannot be forced from the ports, because pre-translation keeps every
-inbound translation cached. The inbound router's unit testbench covers both.
+staging are forced at the top level by holding a page's translation after its
+invalidation (replay_staging_timeout, inv_staging_timeout and
+inv_cqe_while_staged). The inbound router's unit testbench covers both too.
 
 Cover points
 ------------
@@ -291,12 +573,15 @@ ATC, inbound ready low under 1%    cycles with s_axi_awready or s_axi_wready
 of cycles                          low while the drive offers data
 24 GB/s with one page in sixteen   same, with the agent at 267 cycles
 cold at 800 ns
-invalidation within 1,000 cycles   agent latency check on every invalidation
-plus the drain
-95% of flop bits gated after       planned with the power manager
-2,000 idle cycles
-inbound write accepted within 16   planned with the power manager
-cycles of wake
+invalidation within 1,000 cycles   agent check at every completion, from the
+plus the drain                     later of the acceptance and the last B of a
+                                   translated write; worst printed on each
+                                   invalidation test's result
+95% of flop bits gated after       power_idle_gating, from the clock enables and
+2,000 idle cycles                  the per-unit flop table of unit synthesis
+inbound write accepted within 16   power_wake and the random power tests, from
+cycles of wake                     AWVALID or the rise of qreqn to the AW
+                                   handshake
 ================================== ============================================
 
 Measured by ``make test``: ``throughput_warm`` absorbed 28.14 GB/s with inbound
@@ -428,64 +713,73 @@ by ``miss_fill``. CI runs every row through ``make mutants``::
 Design review coverage
 ----------------------
 
-=== ============================================= ==============================
+=== ============================================= ======================================
 #   Finding                                       Test
-=== ============================================= ==============================
+=== ============================================= ======================================
 1   epoch counted after the translation read      pipeline model; ATC unit
-                                                  tests; top level planned with
-                                                  invalidation
-2   record translation held for the request       planned: invalidate the record
-                                                  page mid-request
+                                                  tests; inv_hit_pipeline_sweep
+2   record translation held for the request       inv_record_page
 3   refill installs after a clear                 pipeline model; ATC unit test
-                                                  of refill against probe and
-                                                  sweep
+                                                  refill_race; inv_refill_race
 4   tags held until the request completes         request_over_1024_commands,
                                                   concurrent_large_requests
-5   splitter slots held through other waits       splitter unit test of a
-                                                  stalled drive
-6   epoch wraps while an older epoch drains       pipeline model; top level
-                                                  planned with invalidation
-7   invalidation budget with 32 in flight         planned with invalidation
-8   staging timeout below translation latency     throughput_cold; inbound unit
-                                                  timeout tests
+5   splitter slots held through other waits       splitter unit tests of a
+                                                  stalled drive and of page
+                                                  requests; prq tests
+6   epoch wraps while an older epoch drains       pipeline model;
+                                                  inv_long_b_latency
+7   invalidation budget with 32 in flight         inv_32_in_flight; ATS unit
+                                                  test inv_latency
+8   staging timeout below translation latency     throughput_cold,
+                                                  throughput_invalidate; inbound
+                                                  unit timeout tests
 9   staging needs two accesses per cycle          inbound unit test with every
                                                   burst staged; throughput_warm
 10  per-tag counter update rate                   throughput_warm, B on both
                                                   masters
-11  Abort flood on a hung drive                   planned with recovery
+11  Abort flood on a hung drive                   hung_drive_100_commands,
+                                                  abort_limit
 12  pin count underflow                           ATC unit test and assertion
-13  late DMA after re-enable                      planned with containment
-=== ============================================= ==============================
+13  late DMA after re-enable                      contained_drive_refused_and_reenabled
+=== ============================================= ======================================
 
 The cases of the second review of the plan are covered as follows.
 
-=== ============================================= ==============================
+=== ============================================= ======================================
 #   Case                                          Test
-=== ============================================= ==============================
+=== ============================================= ======================================
 1   late 2 MiB completion after a 4 KiB           message model; ATC unit test
     invalidation in its region                    ``case1_stale_region``
 2   merged waiters given a split page             message model; ATC unit test
                                                   ``case2_covered_waiters``
 3   uninstalled completion missed by the drain    message model; ATC unit test
                                                   ``case3_walk_invalidate``
-4   waiting requests of a contained drive         planned with recovery: a drive
-                                                  stops with a full SQ and
-                                                  requests waiting for SQ space;
-                                                  each completes once with
-                                                  DRIVE_CONTAINED after its
-                                                  commands drain
+4   waiting requests of a contained drive         contained_drive_refused_and_reenabled
 5   read-only entry after a write grant           message model; ATC unit test
                                                   ``case5_permission_upgrade``;
-                                                  the page-response half is
-                                                  planned with page requests
-=== ============================================= ==============================
+                                                  prq_permission_upgrade
+=== ============================================= ======================================
+
+The design review gives what each test checks for its case.
 
 Known gaps
 ----------
 
-* The agent's invalidation and page-request paths, and the retired-frame check,
-  have been compiled but not exercised, because the design holds those
-  channels idle.
+* The invalidation bound is measured from the last B of any translated write,
+  because the clear is not visible at the ports. Under steady traffic that B is
+  close to the completion, so the check is weak there. It is exact only when no
+  write is in flight.
+* Cases 8, 9 and 10 of the findings from the top-level tests (Findings from the
+  top-level tests, section Invalidation and page requests) are not marked
+  closed.
+* throughput_invalidate prints its rate and replay count but checks no rate.
+* For a command submitted more than once, the outcome tracker checks only that
+  every byte landed at least once with the right value.
+* No top-level test checks that other drives go on while a page response is
+  slow. prq_failure_mid_command checks only that the drive of the waiting
+  request keeps writing.
+* The power tests clock the stopped cycles themselves, because the environment
+  requires the response readys high in every cycle out of reset.
 * The interrupt check allows 16 cycles from a record's B to its group bit. The
   specification says the output is registered but gives no bound.
 * The scoreboard cannot tell which of several failing commands the bridge saw
