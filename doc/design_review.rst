@@ -112,7 +112,9 @@ First review
        ``throughput_cold``, which must reach 24 GB/s with one page in sixteen
        cold at 267-cycle translations, and ``throughput_invalidate``, which
        also moves one page in sixteen at its first burst and prints the rate
-       and the replays without a rate check
+       and the replays without a rate check. ``throughput_invalidate`` fails
+       at present because a request ends REPLAY_EXHAUSTED (Viborg-GDS test
+       plan, section Results).
    * - 9
      - One beat in and one beat out of staging per cycle needs two accesses on a
        one-port macro.

@@ -30,7 +30,8 @@ Harness and host driver           register programming, ring memory, reset,
                                   watchdog, test registry
 NVMe drive models (8)             fetch commands and PRP lists, write data in
                                   split and reordered bursts, post completions,
-                                  fail commands on request
+                                  fail, hang or delay commands on request,
+                                  answer Aborts
 Memory models (HBM, host)         answer descriptor reads, take data and record
                                   writes, report each write to the agent and
                                   the scoreboard
@@ -38,6 +39,8 @@ Translation agent                 page tables, translation completions,
                                   invalidations, page-request responses
 Reference model                   predicts each request from its descriptor
 Scoreboard                        checks observations against predictions
+Outcome tracker                   follows requests through replay and recovery
+                                  in place of the scoreboard
 Bound checkers                    handshake rules and boundary invariants
 ================================= =============================================
 
@@ -208,9 +211,10 @@ test can also allow a replay for a request. No byte of the command may have
 landed more often than it was accepted, and the counts then restart, so the
 last issue must land exactly what it was given.
 
-The memory models refuse a second write of a byte outside record and ring
-regions. They ask the scoreboard about every such byte, and it allows the second
-write only for a byte of a command that has been issued more than once.
+A memory model fails the test when a byte outside the ring memory is written a
+second time, unless the test allowed it or the scoreboard expects it. The
+scoreboard expects a second write only for a byte of a command that has been
+issued more than once.
 
 When the agent moves a page, the scoreboard accepts the bytes and the record of
 every open request, and of every request predicted later, at either frame. The
@@ -551,6 +555,37 @@ staging are forced at the top level by holding a page's translation after its
 invalidation (replay_staging_timeout, inv_staging_timeout and
 inv_cqe_while_staged). The inbound router's unit testbench covers both too.
 
+Results
+~~~~~~~
+
+The replay, recovery, invalidation and page-request tests, with
+``throughput_warm`` and ``throughput_cold``, were run on commit ``21e58d9`` with
+``dv/run_top.sh`` (the top-level part of ``make test``), given a list of these
+tests and ``JOBS=2``. The power tests and the earlier tests were not run. Of 44
+runs, 38 passed and 6 failed:
+
+================================ ================================================
+Run                              Result
+================================ ================================================
+throughput_invalidate 51         request 43 ended REPLAY_EXHAUSTED, want SUCCESS;
+                                 28.14 GB/s in the window, 38 commands marked and
+                                 12 issued again by its end, 39 pages moved
+inv_latency_random 40 and 140    a request ended REPLAY_EXHAUSTED, want SUCCESS
+prq_random 71                    a request ended REPLAY_EXHAUSTED, want SUCCESS
+random_recovery 52 and 152       a drive was contained, which the test forbids
+================================ ================================================
+
+The first three are case 9 of the findings from the top-level tests, which is
+still seen. The last is the containment that section R6 of the same findings
+reports for ``random_recovery``. None of these tests is marked as a known
+failure in ``tests.list``.
+
+The worst invalidation latency beyond the drain was 674 cycles, in
+``inv_32_in_flight``, whose latencies include the 40 cycles that completions are
+held. The other passing invalidation tests stayed at or below 566 cycles.
+``inv_long_b_latency`` reported a worst latency of 17,974 cycles, of which 2
+were beyond the drain, and ``inv_progress_stalled`` 7,002 cycles, of which 168.
+
 Cover points
 ------------
 
@@ -588,7 +623,10 @@ Measured by ``make test``: ``throughput_warm`` absorbed 28.14 GB/s with inbound
 ready low on 0.00% of the cycles in which data was offered, and
 ``throughput_cold`` absorbed 28.14 GB/s. Each measures a 30,000-cycle window with
 eight drives at 100 us latency, in which the link offered 84.5 bytes per cycle.
-The other three targets wait for the invalidation engine and the power manager.
+The run of commit ``21e58d9`` under Results gave the same two figures. Every
+invalidation of its passing tests met the bound, and the worst latency beyond
+the drain was 674 cycles. The two power targets have not been measured here,
+because the power tests were not run.
 
 Mutants
 -------
