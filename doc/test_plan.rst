@@ -87,13 +87,14 @@ write to a retired frame is still unacknowledged, and once it is sent, any write
 that a memory model reports to that frame fails the test until the frame is
 mapped again.
 
-The clear inside the bridge is not visible at the ports, and the bridge counts
-accesses per epoch, not per page. The agent therefore bounds each invalidation
-by the last B of a translated write (any ``m_mem`` write, or an ``m_up`` write
-with AxUSER 2) seen up to its completion. The latency is measured from the
-``ats_inv`` handshake to the ``ats_invcpl`` handshake that carries its itag, and
-the completion must come within 1,000 cycles of the later of the acceptance and
-that B. The check is exact when no write is in flight, and weak under steady
+The specification (Translation, Invalidation) requires each invalidation to
+complete within 1,000 cycles of the later of its acceptance and the
+acknowledgement of the last access translated before its clear, on any page.
+The clear is not visible at the ports, so the agent takes the last B of a
+translated write (any ``m_mem`` write, or an ``m_up`` write with AxUSER 2) seen
+up to the completion in place of that acknowledgement. The latency is measured
+from the ``ats_inv`` handshake to the ``ats_invcpl`` handshake that carries its
+itag. The check is exact when no write is in flight, and weak under steady
 traffic, where the last B is close to the completion. An invalidation still
 open 5,000 cycles after the later of its acceptance and the last B, while no
 translated write is in flight or offered on the masters, fails the test before
