@@ -74,7 +74,7 @@ First review
        ``split_page_request_failure``, ``split_page_request_credits`` and
        ``split_cpl_va_page_request`` run 200 requests with pages not present
        to completion. The top-level ``prq_*`` tests answer page requests after
-       600 to 60,000 cycles, with a failure, or never. ``prq_credits_above_32`` keeps
+       200 to 60,000 cycles, with a failure, or never. ``prq_credits_above_32`` keeps
        more than 16 groups outstanding at once, and
        ``prq_failure_mid_command`` checks that the drive keeps writing while a
        page request is open. No test checks that other drives go on while a
