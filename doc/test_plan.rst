@@ -799,7 +799,7 @@ The cases of the second review of the plan are covered as follows.
                                                   prq_permission_upgrade
 === ============================================= ======================================
 
-The design review gives what each test checks for its case.
+The Design review document gives what each test checks for its case.
 
 Known gaps
 ----------
