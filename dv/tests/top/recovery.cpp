@@ -444,7 +444,13 @@ VGD_TEST(reset_mid_recovery) {
 // random traffic over six drives with retryable and final statuses, lost and
 // late completion entries, hangs and refused data writes
 VGD_TEST(random_recovery) {
-  constexpr uint32_t kDriveTimeout = 12'000;
+  // The drives share one link that carries a beat per cycle, about 76 bytes with their
+  // random split, and each drive's completion entries queue behind its own earlier data.
+  // With about 4 MB of requests in flight, entries arrived up to 54,000 cycles after their
+  // fetch on seeds 52 and 152. TIMEOUT is set above that, because with 12,000 healthy
+  // commands timed out and their entries came later than TIMEOUT after the Abort, which
+  // contains the drive as specified.
+  constexpr uint32_t kDriveTimeout = 100'000;
   DriverConfig config;
   config.timeout = kDriveTimeout;
   Bench b(env, config);
@@ -499,6 +505,18 @@ VGD_TEST(random_recovery) {
   for (unsigned r = 0; r < 4; ++r) b.driver.doorbell(r);
   b.outcomes.wait_all(600'000);
 
+  // only hung commands may reach TIMEOUT, else no containment is called for
+  uint64_t slowest = 0;
+  for (unsigned id : ids)
+    for (const auto& attempts : b.outcomes.request(id).commands)
+      for (const auto& attempt : attempts) {
+        if (!attempt.cqe || attempt.aborted) continue;
+        uint64_t latency = attempt.cqe_cycle - attempt.fetch_cycle;
+        slowest = std::max(slowest, latency);
+        env.check(latency < kDriveTimeout, "completion entry " + std::to_string(latency) +
+                                               " cycles after its fetch, beyond TIMEOUT; " + b.outcomes.summary(id));
+      }
+
   // allowed outcomes from what the drives and memories did to each request
   for (size_t n = 0; n < ids.size(); ++n) {
     unsigned id = ids[n];
@@ -522,7 +540,8 @@ VGD_TEST(random_recovery) {
   }
   env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");
   env.note(std::to_string(faulted.size()) + " requests faulted by drives, " + std::to_string(marked.size()) +
-           " given a refused data write, " + std::to_string(b.outcomes.aborts().size()) + " Aborts");
+           " given a refused data write, " + std::to_string(b.outcomes.aborts().size()) +
+           " Aborts, slowest completion entry " + std::to_string(slowest) + " cycles after its fetch");
   b.outcomes.finish(400'000);
 }
 
