@@ -175,3 +175,18 @@ design does not yet contain them. Every test of the block is listed as known in
   and `reset_mid_recovery` pass, and `replay_data_write_error`,
   `replay_retryable_status`, `replay_whole_drive`,
   `replay_not_present_inbound` and `replay_staging_timeout` pass unchanged.
+- The late completions of `random_recovery` come from the test, not the design.
+  The link model carries one W beat per cycle (about 76 bytes with the drives'
+  random split), and each drive's writes, completion entries included, stay in
+  posting order. Up to cycle 28,496 of seed 52, WREADY was low on 5 of the 25,486
+  cycles with WVALID high. Drive 3 fetched CID 0x000b at cycle 2,826, 6 cycles
+  after its SQ doorbell, and posted its entry at 5,248 behind 3,868 of its own
+  writes. The entry had not arrived by 28,640. Its Abort (CID 0x400b) was fetched
+  at 15,469, 12,643 cycles after that doorbell, and answered at 15,519 with dword 0 set to 1 (command not found), an
+  answer that joins the same queue. The aborted command's entry was thus missing
+  TIMEOUT after the Abort, and CONTAINED read 0x09 at 27,432 and 0x3f by 27,478,
+  as specified. With TIMEOUT out of the way, the slowest entry came 52,779
+  cycles after its fetch (54,083 on seed 152).
+- Closed for `random_recovery`: the test now sets TIMEOUT to 100,000 cycles and
+  checks that no entry of a command that was not aborted comes TIMEOUT or more
+  after its fetch.
