@@ -37,7 +37,7 @@ Target               Build folder           Run
                                             as its own module and reported by instance
 ==================== ====================== ================================================
 
-The units are not synthesized alone. ``make synth-units`` keeps the nine unit
+The units are not synthesized alone. ``make synth-units`` keeps the twelve unit
 modules as hierarchy inside the whole design, so each unit is built with the
 timing of its real neighbours and with its ports as written. Each run took under
 five minutes with both targets running at once on eight
@@ -54,96 +54,56 @@ deep chain of logic is a real risk at 333 MHz.
 Results
 -------
 
-Measured by ``make synth-units`` on the commit that registered the submission
-engine's inputs. Area is in square micrometres and slack in picoseconds. Cells
-and area include the macros. Worst slack is that of the static timing report,
-over the endpoints inside each unit.
+Measured by ``make synth-units`` on the commit that wired the power manager into
+the top level, with the ATS engine, the recovery unit and replay in place. Area is
+in square micrometres and slack in picoseconds. Cells and area include the
+macros. Worst slack is that of the static timing report, over the endpoints inside
+each unit.
 
 ============== ========= ========== ========== =========== ==========================================
 Unit           Cells     Area       Flop bits  Worst slack Macros
 ============== ========= ========== ========== =========== ==========================================
-vgd_regs       59,975    8,731      15,329     +530        none
-vgd_ring       46,818    12,292     8,244      +212        16 fakeregfile_64x64, 8 fakeregfile_128x64
-vgd_split      26,582    25,651     5,952      -32         80 fakeregfile_128x64
-vgd_atc        177,408   42,226     30,597     -193        8 fakeram_256x128, 26 fakeregfile_128x64
-vgd_sub        19,855    26,279     4,100      +326        72 fakeregfile_128x64, 16 fakeregfile_64x64
-vgd_inb        224,305   100,342    47,458     -45         54 fakeregfile_128x64, 20 fakeram7_256x256
-vgd_cpl        51,875    22,951     11,396     -121        2 fakeregfile_64x64, 56 fakeregfile_128x64
-vgd_mem_port   11,454    1,777      3,703      +1,301      none
-vgd_up_port    9,052     1,424      2,520      +1,475      none
-vgd_top        627,451   241,682    129,299    -193        20 fakeram7_256x256, 8 fakeram_256x128,
-                                                           34 fakeregfile_64x64, 296 fakeregfile_128x64
+vgd_regs       61,140    8,856      15,431     +707        none
+vgd_ring       47,147    12,335     8,263      +363        16 fakeregfile_64x64, 8 fakeregfile_128x64
+vgd_split      34,870    42,237     7,684      +128        136 fakeregfile_128x64
+vgd_atc        208,935   45,897     33,009     +69         8 fakeram_256x128, 26 fakeregfile_128x64
+vgd_ats        48,898    7,055      12,813     +358        none
+vgd_rcv        39,338    9,705      8,574      +276        16 fakeregfile_128x64
+vgd_sub        19,929    26,288     4,102      +236        72 fakeregfile_128x64, 16 fakeregfile_64x64
+vgd_inb        236,058   104,141    48,538     +1          62 fakeregfile_128x64, 20 fakeram7_256x256
+vgd_cpl        64,763    29,071     14,326     +188        2 fakeregfile_64x64, 72 fakeregfile_128x64
+vgd_mem_port   11,461    1,781      3,705      +1,519      none
+vgd_up_port    9,057     1,428      2,522      +1,626      none
+vgd_pwr        1,027     130        167        +1,372      none
+vgd_top        782,637   288,925    159,134    +1          20 fakeram7_256x256, 8 fakeram_256x128,
+                                                           34 fakeregfile_64x64, 392 fakeregfile_128x64
 ============== ========= ========== ========== =========== ==========================================
 
-The top level outside the units holds 127 cells. The synthesis estimate of this run
-meets the clock with 29 ps to spare.
+The top level outside the units holds 14 cells. The synthesis estimate of this run
+meets the clock with 1 ps to spare. No unit has a negative slack in this run.
+The inbound router's worst path (+1 ps) runs from its decode stage into the ATC's
+epoch counters, and the ATC's (+69 ps) from the lookup set register into the
+victim choice.
 
-Measured by ``make synth`` on the flattened design, on the earlier commit that added
-the ``mutants`` target (before the last three timing changes):
+The figures move between runs, because each run synthesizes the whole design.
+Between runs that changed the RTL of one unit only, the worst slack of other,
+unchanged units moved by up to about 300 ps (the splitter and the ATC) and about
+100 to 130 ps (the ring, the completion engine and the inbound router). A unit
+with a few tens of picoseconds to spare here can therefore miss in another run.
 
-===================== ==========================================================
-Figure                Value
-===================== ==========================================================
-cells                 581,599
-area                  236,454
-flop bits             126,398
-latches               0
-macros                20 fakeram7_256x256, 8 fakeram_256x128, 34 fakeregfile_64x64,
-                      296 fakeregfile_128x64
-static timing slack   -1,547 ps
-===================== ==========================================================
+The flattened ``make synth`` was last run on the earlier commit that added the
+``mutants`` target (581,599 cells, 126,398 flop bits, no latches, static timing
+slack -1,547 ps). It has not been run since the units above were added.
 
 Flop bits per unit
 ------------------
 
 The idle gating target counts the flop bits behind each unit's clock gate against
-these figures. They are the flip-flops of ``make synth`` whose instance lies in the
-unit. Macros are not counted.
-
-============== ==========
-Unit           Flop bits
-============== ==========
-vgd_regs       15,345
-vgd_ring       7,871
-vgd_split      5,430
-vgd_atc        30,190
-vgd_sub        3,568
-vgd_inb        46,576
-vgd_cpl        11,270
-vgd_mem_port   3,648
-vgd_up_port    2,500
-total          126,398
-============== ==========
-
-``vgd_mem_port`` and ``vgd_up_port`` share one clock gate (``u_gate_port``). Every
-clock gate enable is tied high in ``vgd_top`` at present, so synthesis removes all
-eight gate cells as always open, and the netlist holds no clock gate. The counts will
-move once the power manager drives the enables.
-
-Failing paths
--------------
-
-Worst endpoint of each unit with negative slack in the static timing report of
-``make synth-units``. Depth counts the cells between the launching register and
-the endpoint.
-
-============ ==================================== ============================================ ======== =====
-Unit         Start point                          End point                                    Slack    Depth
-============ ==================================== ============================================ ======== =====
-vgd_atc      ``u_atc.b_set[3]``                   ``u_atc.g_utlb[7].u_utlb.entry_ppn`` bits    -193     37
-vgd_cpl      ``u_cpl.u_record.state[18]``         ``u_cpl.u_record.pending_irq``               -121     50
-vgd_inb      ``u_split.tag_write.data[147]``      ``u_inb.u_count.done`` bits                  -45      14
-vgd_split    ``u_split.event_answer[24]``         ``u_split.u_context`` staged write data      -32      49
-============ ==================================== ============================================ ======== =====
-
-The ATC path runs from the second-stage hit into the micro-TLB install, the
-completion engine's from the record slots' state into the interrupt flag. The
-inbound path is short but drives the 1,024 per-tag done bits from the tag-write
-decode with high fan-out, which layout buffering will change. The splitter's path
-is a 64-bit address add in the commit stage. The earlier misses of the ring's
-outstanding counters, the completion-queue head update, the miss table's links,
-the inbound counters' decode, the splitter's table writes and the command path
-into the submission engine were removed by pipelining.
+the flop counts of ``make synth-units``. ``tools/flop_table.sh`` turns the report
+of that target into ``dv/tests/cases/flops.tsv``, which the idle gating test reads.
+``vgd_mem_port`` and ``vgd_up_port`` share one clock gate (``u_gate_port``), and
+``vgd_pwr`` runs on the ungated clock. The power manager's 167 flop bits are 0.1%
+of the 159,134 in the design.
 
 What was not run
 ----------------
