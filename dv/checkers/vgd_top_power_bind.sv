@@ -1,0 +1,16 @@
+bind vgd_top vgd_top_power_monitor u_power_monitor (
+    .unit_enable(u_pwr.unit_enable),
+    .gate_enable({
+      u_gate_rcv.enable,
+      u_gate_port.enable,
+      u_gate_cpl.enable,
+      u_gate_inb.enable,
+      u_gate_sub.enable,
+      u_gate_ats.enable,
+      u_gate_atc.enable,
+      u_gate_split.enable,
+      u_gate_ring.enable,
+      u_gate_regs.enable
+    }),
+    .*
+);

@@ -1,0 +1,124 @@
+module vgd_top_power_monitor #(
+    parameter int unsigned GATES = 10
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // bit order regs, ring, split, atc, ats, sub, inb, cpl, port, rcv
+    input logic [GATES-1:0] unit_enable,
+    input logic [GATES-1:0] gate_enable,
+
+    input logic qreqn,
+    input logic qacceptn,
+    input logic qdeny,
+    input logic qactive,
+
+    // input valids
+    input logic s_axil_awvalid,
+    input logic s_axil_wvalid,
+    input logic s_axil_arvalid,
+    input logic s_axi_awvalid,
+    input logic s_axi_wvalid,
+    input logic s_axi_arvalid,
+    input logic ats_inv_valid,
+    input logic ats_tcpl_valid,
+    input logic ats_prgrsp_valid,
+
+    // ready outputs
+    input logic s_axil_awready,
+    input logic s_axil_wready,
+    input logic s_axil_arready,
+    input logic s_axi_awready,
+    input logic s_axi_wready,
+    input logic s_axi_arready,
+    input logic ats_tcpl_ready,
+    input logic ats_inv_ready,
+    input logic ats_prgrsp_ready,
+    input logic m_mem_bready,
+    input logic m_mem_rready,
+    input logic m_up_bready,
+    input logic m_up_rready
+);
+
+  // read by the top-level tests
+  logic [GATES-1:0] gates_open  /*verilator public_flat_rd*/;
+  logic [GATES-1:0] units_enabled  /*verilator public_flat_rd*/;
+
+  assign gates_open = gate_enable;
+  assign units_enabled = unit_enable;
+
+  logic input_valid;
+  logic ready_out;
+
+  assign input_valid = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid || s_axi_awvalid ||
+      s_axi_wvalid || s_axi_arvalid || ats_inv_valid || ats_tcpl_valid || ats_prgrsp_valid;
+  assign ready_out = s_axil_awready || s_axil_wready || s_axil_arready || s_axi_awready ||
+      s_axi_wready || s_axi_arready || ats_tcpl_ready || ats_inv_ready || ats_prgrsp_ready ||
+      m_mem_bready || m_mem_rready || m_up_bready || m_up_rready;
+
+  // the gate latches start unknown, so the clocks are checked from the second reset edge
+  int unsigned reset_edges;
+  initial reset_edges = 0;
+  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+
+  clocks_run_in_reset_a :
+  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> &gate_enable)
+  else $error("clock gate closed in reset: enables %b", gate_enable);
+
+  // q-channel outputs
+  accept_deny_exclusive_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(!qacceptn && qdeny))
+  else $error("qacceptn low and qdeny high together");
+
+  accept_on_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) |-> $past(!qreqn))
+  else $error("qacceptn fell without qreqn low in the cycle before");
+
+  deny_on_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(qdeny) |-> $past(!qreqn))
+  else $error("qdeny rose without qreqn low in the cycle before");
+
+  stopped_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn && !qreqn |=> !qacceptn)
+  else $error("qacceptn rose while qreqn was low");
+
+  exit_next_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn && qreqn |=> qacceptn)
+  else $error("qacceptn did not rise in the cycle after qreqn rose");
+
+  deny_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) qdeny && !qreqn |=> qdeny)
+  else $error("qdeny fell while qreqn was low");
+
+  deny_release_a :
+  assert property (@(posedge clk) disable iff (!rst_n) qdeny && qreqn |=> !qdeny)
+  else $error("qdeny did not fall in the cycle after qreqn rose");
+
+  // stopped: no transfer, every unit clock off
+  stopped_ready_low_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn |-> !ready_out)
+  else $error("ready output high while qacceptn is low");
+
+  stopped_clocks_off_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn && !qreqn |-> gate_enable == '0)
+  else $error("clock gate open while stopped: enables %b", gate_enable);
+
+  qactive_on_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) input_valid |-> qactive)
+  else $error("input valid offered with qactive low");
+
+  // the testbench as controller: qreqn rises only after an accept or a deny
+  controller_rule_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(qreqn) |-> $past(!qacceptn || qdeny))
+  else $error("testbench raised qreqn before qacceptn fell or qdeny rose");
+
+  stopped_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn));
+
+  denied_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(qdeny));
+
+  wake_while_stopped_c :
+  cover property (@(posedge clk) disable iff (!rst_n) !qacceptn && input_valid);
+
+endmodule
