@@ -84,6 +84,7 @@ class PowerProbe : public ClockedModel {
   uint64_t qactive_idle_high = 0;  // stopped, nothing offered, qactive high
   uint64_t writes_while_denied = 0;
   uint64_t cycles_with_gate_closed = 0;
+  uint64_t last_input_transfer = kNever;
   std::vector<Wake> wakes;
   std::vector<TranslationRequest> translations;
   bool first_out_of_reset = false;
@@ -119,6 +120,11 @@ class PowerProbe : public ClockedModel {
     bool write = (dut.m_mem_awvalid && dut.m_mem_awready) || (dut.m_up_awvalid && dut.m_up_awready);
     if (write && dut.qdeny) ++writes_while_denied;
     if (gates_open(dut) != (1u << kGates) - 1) ++cycles_with_gate_closed;
+    if ((dut.s_axil_awvalid && dut.s_axil_awready) || (dut.s_axil_wvalid && dut.s_axil_wready) ||
+        (dut.s_axil_arvalid && dut.s_axil_arready) || (dut.s_axi_awvalid && dut.s_axi_awready) ||
+        (dut.s_axi_wvalid && dut.s_axi_wready) || (dut.s_axi_arvalid && dut.s_axi_arready) ||
+        (dut.ats_inv_valid && dut.ats_inv_ready))
+      last_input_transfer = ticks;
     if (dut.ats_treq_valid && dut.ats_treq_ready)
       translations.push_back({ticks, dut.ats_treq_pasid, static_cast<uint64_t>(dut.ats_treq_vpn)});
 
@@ -356,7 +362,9 @@ FlopTable load_flops(Env& env) {
     std::string name;
     std::string count_text;
     std::string rest;
-    if (!(fields >> name >> count_text) || (fields >> rest) ||
+    if (fields >> name >> count_text)
+      count_text.erase(std::remove(count_text.begin(), count_text.end(), ','), count_text.end());
+    if (name.empty() || count_text.empty() || (fields >> rest) ||
         count_text.find_first_not_of("0123456789") != std::string::npos)
       env.fail("unparsed line in " + path + ": " + line);
     uint64_t count = std::stoull(count_text);
@@ -641,8 +649,11 @@ VGD_TEST(power_qchannel_race) {
     probe.arm(nullptr, -1);
 
     run(env, probe, 20);
-    if (answer == Answer::kAccept)
+    if (answer == Answer::kAccept) {
       env.check(env.dut().qactive, name + ": qactive low while stopped with a valid offered");
+      env.check(probe.last_input_transfer == kNever || probe.last_input_transfer <= probe.qreqn_fall,
+                name + ": transfer taken after qreqn fell and before the exit");
+    }
     raise_qreqn(env, probe);
     settle(env, probe, 0);
     if (race.kind == Kind::kDoorbell) env.check(written && resp == kRespOkay, name + ": doorbell write not answered OKAY");
