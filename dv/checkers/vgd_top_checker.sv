@@ -2,8 +2,8 @@ module vgd_top_checker
   import vgd_pkg::*;
 #(
     parameter bit WRITE_PATH = 1'b0,
-    // invalidation, page-request and Q-channel ports are held idle in this release
-    parameter bit QCHANNEL_IDLE = 1'b1,
+    // set for a build without the power manager, whose Q-channel stays in the run state
+    parameter bit QCHANNEL_IDLE = 1'b0,
     // the specification bounds translation-completion acceptance without a figure
     parameter int unsigned TCPL_ACCEPT_BOUND = 64
 ) (
