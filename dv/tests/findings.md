@@ -77,3 +77,69 @@ specification is changed.
   cycle 5,896 in the first case and 3,773 in the second, while commands are
   completing on several drives. No port-level error was seen before it.
 - Closed: every one of these runs passes with the current design.
+
+## Power manager and Q-channel
+
+The entries below come from the power tests in `dv/tests/top/power.cpp`. The
+bound monitor `vgd_top_power_monitor` checks the Q-channel rules and the clock
+enables in every test, and the tests read the enables it exposes.
+
+### P1. The environment leaves `qreqn` at a random value (testbench)
+
+- Stimulus: every top-level test that does not drive `qreqn` itself. The model
+  starts with `+verilator+rand+reset+2`, which gives each top-level input a
+  random value, and `Env` never drives `qreqn`.
+- Expected: the controller holds `qreqn` high when reset ends and lowers it only
+  to ask for a stop (Power).
+- Seen: by reading the generated model, `qreqn` gets a random reset value. With
+  the power manager in, a seed that starts `qreqn` low asks for a stop at the
+  first idle cycle, and the environment then fails on the low ready outputs.
+- Note: `Env` should set `dut_->qreqn = 1` in its constructor. A test that drives
+  `qreqn` from a model of its own still overrides it every cycle.
+
+### P2. The environment requires ready outputs high while stopped (testbench)
+
+- Stimulus: any stop accepted by the bridge, for example `power_qchannel`.
+- Expected: every ready output is low while stopped, including `ats_tcpl_ready`
+  and the B and R readys of `m_mem` and `m_up` (Power, and `m_mem` in Ports).
+- Seen: `Env::check_ready_out_of_reset` fails in every cycle out of reset with
+  one of them low, so it fails in the stopped state.
+- Note: the check should be skipped while `qacceptn` is low and in the cycle
+  after it rises. Until then `power.cpp` clocks the stopped cycles and the exit
+  cycle itself, driving and sampling every model in the environment's order,
+  with the environment's cycle count held.
+
+### P3. The bridge never goes idle, so no clock closes
+
+- Stimulus: `power_policy_register --seed 307`, `power_wake --seed 302` and a
+  probe run after reset with no register written. No input valid is offered and
+  no output valid is pending for 2,000 cycles, before and after bring-up, with
+  POWER_POLICY hysteresis at its reset value of 256 and at 4.
+- Expected: a unit's clock closes once the unit and every unit that sends to it
+  have been idle for the hysteresis, and after 2,000 idle cycles at least 95% of
+  the flop bits are behind a closed gate (Power).
+- Seen: the clock enables read 0x3ef (only the ATS engine's clock closes) and
+  `qactive` stays high in every cycle. `power_policy_register` fails with every
+  clock open after hysteresis 4 plus 200 idle cycles, and `power_wake` with the
+  inbound clock open after 2,000 idle cycles.
+
+### P4. A stop is denied at an idle bridge
+
+- Stimulus: `power_qchannel --seed 303`, `power_atc_retained --seed 305`,
+  `power_atc_flushed --seed 306`, `power_reset_quiesced --seed 308` and
+  `power_qchannel_race --seed 304`. Traffic has drained, every outside model is
+  idle, 300 more cycles pass, and then `qreqn` falls with no valid offered.
+- Expected: the bridge accepts, because nothing is in flight and no valid is
+  offered (Power, run state).
+- Seen: `qdeny` rises in the next cycle. The race test sees a deny for a
+  doorbell offered one cycle after the fall of `qreqn`, where the bridge must
+  already be stopping. `power_random_quiesce --seed 310` is denied every time.
+  P3 is the likely cause, since `qactive` shows a unit busy.
+
+### P5. The flop table is missing
+
+- Stimulus: `power_idle_gating --seed 301`.
+- Expected: per-unit flop counts from synthesis in `dv/tests/cases/flops.tsv`,
+  from which the gated share is counted.
+- Seen: the file is not in the repository, so the figure is not measured and the
+  test fails.
