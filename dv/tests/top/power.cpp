@@ -41,6 +41,10 @@ std::string gate_list(unsigned open) {
   return text.empty() ? "none" : text;
 }
 
+std::string bridge_state(Vvgd_top& dut) {
+  return " (qactive " + std::to_string(dut.qactive) + ", clocks open: " + gate_list(gates_open(dut)) + ")";
+}
+
 bool input_valid(const Vvgd_top& dut) {
   return dut.s_axil_awvalid || dut.s_axil_wvalid || dut.s_axil_arvalid || dut.s_axi_awvalid || dut.s_axi_wvalid ||
          dut.s_axi_arvalid || dut.ats_inv_valid || dut.ats_tcpl_valid || dut.ats_prgrsp_valid;
@@ -440,7 +444,8 @@ VGD_TEST(power_wake) {
   // refused writes at an idle bridge
   for (unsigned round = 0; round < 4; ++round) {
     settle(env, probe, kIdleCycles);
-    env.check(!(gates_open(env.dut()) & (1u << kGateInb)), "inbound clock still open after 2,000 idle cycles");
+    env.check(!(gates_open(env.dut()) & (1u << kGateInb)),
+              "inbound clock still open after 2,000 idle cycles" + bridge_state(env.dut()));
     uint8_t resp = 0xff;
     env.link().post_write(1, refused_write(env, driver, 400 + round, &resp));
     run_until(env, probe, [&] { return resp != 0xff; }, 2000, "refused write response");
@@ -467,7 +472,8 @@ VGD_TEST(power_wake) {
   // a write offered while stopped
   for (unsigned round = 0; round < 3; ++round) {
     settle(env, probe, 300);
-    env.check(request_stop(env, probe) == Answer::kAccept, "stop denied at an idle bridge");
+    env.check(request_stop(env, probe) == Answer::kAccept,
+            "stop denied at an idle bridge" + bridge_state(env.dut()));
     run(env, probe, 10 + 20 * round);
     uint8_t resp = 0xff;
     env.link().post_write(1, refused_write(env, driver, 600 + round, &resp));
@@ -507,7 +513,8 @@ VGD_TEST(power_qchannel) {
   settle(env, probe, 300);
 
   // accept in the cycle after qreqn falls, with the flush off
-  env.check(request_stop(env, probe) == Answer::kAccept, "stop denied at an idle bridge");
+  env.check(request_stop(env, probe) == Answer::kAccept,
+            "stop denied at an idle bridge" + bridge_state(env.dut()));
   env.check(probe.accepts.back() == probe.qreqn_fall + 1,
             "qacceptn fell " + std::to_string(probe.accepts.back() - probe.qreqn_fall) + " cycles after qreqn");
   run(env, probe, 50);
@@ -548,7 +555,7 @@ VGD_TEST(power_qchannel) {
     Answer answer = request_stop(env, probe);
     if (answer == Answer::kAccept) break;
     ++denied;
-    env.check(denied < 200, "stop still denied after the traffic drained");
+    env.check(denied < 200, "stop still denied after the traffic drained" + bridge_state(env.dut()));
     run(env, probe, 5);
     raise_qreqn(env, probe);
   }
@@ -645,7 +652,8 @@ VGD_TEST(power_qchannel_race) {
     int64_t offset = static_cast<int64_t>(probe.watch_cycle) - static_cast<int64_t>(probe.qreqn_fall);
     env.check(offset == race.offset, name + ": valid came at offset " + std::to_string(offset));
     Answer want = offset <= 0 ? Answer::kDeny : Answer::kAccept;
-    env.check(answer == want, name + ": " + answer_name(answer) + ", expected " + answer_name(want));
+    env.check(answer == want,
+              name + ": " + answer_name(answer) + ", expected " + answer_name(want) + bridge_state(env.dut()));
     probe.arm(nullptr, -1);
 
     run(env, probe, 20);
@@ -699,7 +707,8 @@ void atc_across_stop(Env& env, bool flush) {
             "warm completion page requested again without a stop");
 
   settle(env, probe, 300);
-  env.check(request_stop(env, probe) == Answer::kAccept, "stop denied at an idle bridge");
+  env.check(request_stop(env, probe) == Answer::kAccept,
+            "stop denied at an idle bridge" + bridge_state(env.dut()));
   run(env, probe, 100);
   raise_qreqn(env, probe);
   run(env, probe, 50);
@@ -786,7 +795,8 @@ VGD_TEST(power_reset_quiesced) {
   bring_up(env, driver, {5});
   write_policy(env, 32, true);
   settle(env, probe, 300);
-  env.check(request_stop(env, probe) == Answer::kAccept, "stop denied at an idle bridge");
+  env.check(request_stop(env, probe) == Answer::kAccept,
+            "stop denied at an idle bridge" + bridge_state(env.dut()));
   run(env, probe, 30);
 
   // qreqn is raised inside the reset, so it is high when reset ends
@@ -820,7 +830,8 @@ VGD_TEST(power_reset_quiesced) {
   settle(env, probe, 300);
 
   // register read and inbound write offered in the first cycle after the exit
-  env.check(request_stop(env, probe) == Answer::kAccept, "stop after reset denied at an idle bridge");
+  env.check(request_stop(env, probe) == Answer::kAccept,
+            "stop after reset denied at an idle bridge" + bridge_state(env.dut()));
   run(env, probe, 40);
   probe.qreqn = true;
   tick(env, probe);
