@@ -224,7 +224,8 @@ void run(Env& env, PowerProbe& probe, uint64_t cycles) {
 void run_until(Env& env, PowerProbe& probe, const std::function<bool()>& done, uint64_t max_cycles,
                const std::string& what) {
   for (uint64_t n = 0; !done(); ++n) {
-    if (n >= max_cycles) env.fail("watchdog: " + what + " not reached within " + std::to_string(max_cycles) + " cycles");
+    if (n >= max_cycles)
+      env.fail("watchdog: " + what + " not reached within " + std::to_string(max_cycles) + " cycles");
     tick(env, probe);
   }
 }
@@ -483,7 +484,8 @@ VGD_TEST(power_wake) {
     run_until(env, probe, [&] { return resp != 0xff; }, 2000, "refused write response after the stop");
     env.check(resp == kRespSlverr, "write offered while stopped answered " + std::to_string(resp));
   }
-  env.check(env.reg_read(kRegRejectCount) == rejects + 7, "REJECT_COUNT did not count the writes offered while stopped");
+  env.check(env.reg_read(kRegRejectCount) == rejects + 7,
+            "REJECT_COUNT did not count the writes offered while stopped");
 
   uint64_t worst = 0;
   unsigned gated = 0;
@@ -664,8 +666,10 @@ VGD_TEST(power_qchannel_race) {
     }
     raise_qreqn(env, probe);
     settle(env, probe, 0);
-    if (race.kind == Kind::kDoorbell) env.check(written && resp == kRespOkay, name + ": doorbell write not answered OKAY");
-    if (race.kind == Kind::kInbound) env.check(resp == kRespSlverr, name + ": refused write answered " + std::to_string(resp));
+    if (race.kind == Kind::kDoorbell)
+      env.check(written && resp == kRespOkay, name + ": doorbell write not answered OKAY");
+    if (race.kind == Kind::kInbound)
+      env.check(resp == kRespSlverr, name + ": refused write answered " + std::to_string(resp));
   }
   wait_done(env, probe, ids, 400'000);
   check_all(env, driver, ids);
