@@ -54,7 +54,7 @@ struct Wake {
   uint64_t start = 0;     // first cycle of AWVALID
   uint64_t accepted = 0;  // AW handshake
   uint64_t from = 0;      // AWVALID, or the rise of qreqn when it waited on a stop
-  bool gated = false;     // inbound clock closed when AWVALID rose
+  bool gated = false;     // inbound clock closed in the cycle before AWVALID rose
   bool stopped = false;
   uint64_t latency() const { return accepted - from; }
 };
@@ -132,12 +132,14 @@ class PowerProbe : public ClockedModel {
     if (dut.ats_treq_valid && dut.ats_treq_ready)
       translations.push_back({ticks, dut.ats_treq_pasid, static_cast<uint64_t>(dut.ats_treq_vpn)});
 
-    // inbound write address
+    // inbound write address; a valid opens the clock in its own cycle, so the
+    // gate is judged from the cycle before
+    bool inbound_open = gates_open(dut) & (1u << kGateInb);
     if (dut.s_axi_awvalid && !aw_waiting_) {
       aw_waiting_ = true;
       aw_ = Wake{};
       aw_.start = ticks;
-      aw_.gated = !(gates_open(dut) & (1u << kGateInb));
+      aw_.gated = !inbound_open_before_;
       aw_.stopped = !dut.qacceptn;
     }
     if (aw_waiting_ && dut.s_axi_awvalid && dut.s_axi_awready) {
@@ -147,11 +149,13 @@ class PowerProbe : public ClockedModel {
       wakes.push_back(aw_);
       aw_waiting_ = false;
     }
+    inbound_open_before_ = inbound_open;
     ++ticks;
   }
 
   void reset() override {
     aw_waiting_ = false;
+    inbound_open_before_ = true;
     lower_at_ = kNever;
     last_qacceptn_ = true;
     last_qdeny_ = false;
@@ -170,6 +174,7 @@ class PowerProbe : public ClockedModel {
   bool last_qacceptn_ = true;
   bool last_qdeny_ = false;
   bool aw_waiting_ = false;
+  bool inbound_open_before_ = true;
   Wake aw_;
 };
 
