@@ -374,6 +374,7 @@ FlopTable load_flops(Env& env) {
     std::string rest;
     if (fields >> name >> count_text)
       count_text.erase(std::remove(count_text.begin(), count_text.end(), ','), count_text.end());
+    if (name == "instance" && count_text == "flops" && rows == 0) continue;
     if (name.empty() || count_text.empty() || (fields >> rest) ||
         count_text.find_first_not_of("0123456789") != std::string::npos)
       env.fail("unparsed line in " + path + ": " + line);
