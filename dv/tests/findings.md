@@ -136,10 +136,13 @@ enables in every test, and the tests read the enables it exposes.
   already be stopping. `power_random_quiesce --seed 310` is denied every time.
   P3 is the likely cause, since `qactive` shows a unit busy.
 
-### P5. The flop table is missing
+### P5. Idle gating far below the target
 
-- Stimulus: `power_idle_gating --seed 301`.
-- Expected: per-unit flop counts from synthesis in `dv/tests/cases/flops.tsv`,
-  from which the gated share is counted.
-- Seen: the file is not in the repository, so the figure is not measured and the
-  test fails.
+- Stimulus: `power_idle_gating --seed 301`. Thirty random requests on three
+  rings complete, the outside models go idle, and 2,000 idle cycles pass with
+  POWER_POLICY at its reset value.
+- Expected: at least 95% of the flop bits, counted from the per-unit flop table
+  of synthesis, are behind a closed clock gate (Power).
+- Seen: `FIGURE idle_gating: 7.9% of 158521 flop bits gated after 2,000 idle
+  cycles (target 95%)`. Only the ATS engine's clock is closed. P3 is the likely
+  cause.
