@@ -91,6 +91,8 @@ class PowerProbe : public ClockedModel {
   uint64_t last_input_transfer = kNever;
   std::vector<Wake> wakes;
   std::vector<TranslationRequest> translations;
+  bool qactive_at_fall = false;
+  unsigned gates_at_fall = 0;
   bool first_out_of_reset = false;
   bool run_state_after_reset = true;
 
@@ -119,6 +121,10 @@ class PowerProbe : public ClockedModel {
     last_qacceptn_ = dut.qacceptn;
     last_qdeny_ = dut.qdeny;
     stopped = !dut.qacceptn;
+    if (ticks == qreqn_fall) {
+      qactive_at_fall = dut.qactive;
+      gates_at_fall = gates_open(dut);
+    }
     if (stopped && !dut.qreqn && !input_valid(dut) && dut.qactive) ++qactive_idle_high;
 
     bool write = (dut.m_mem_awvalid && dut.m_mem_awready) || (dut.m_up_awvalid && dut.m_up_awready);
@@ -291,10 +297,14 @@ void raise_qreqn(Env& env, PowerProbe& probe) {
   run_until(env, probe, [&] { return !probe.stopped && !env.dut().qdeny; }, 4, "run state after qreqn rose");
 }
 
+// the free lists fill during the first 1,024 cycles after reset, which counts as work
+constexpr uint64_t kFillCycles = 1100;
+
 PowerProbe& start(Env& env) {
   PowerProbe& probe = env.own<PowerProbe>();
   env.dut().qreqn = 1;
   env.reset();
+  env.step(kFillCycles);
   return probe;
 }
 
@@ -611,6 +621,13 @@ VGD_TEST(power_qchannel_race) {
                        std::to_string(race.offset) + (race.flush ? " with flush" : "");
     write_policy(env, 256, race.flush);
     settle(env, probe, 400);
+    if (env.dut().qactive) {
+      std::string state = bridge_state(env.dut());
+      uint64_t from = probe.ticks;
+      run_until(env, probe, [&] { return !env.dut().qactive; }, 100'000, name + ": qactive to fall");
+      env.fail(name + ": bridge busy 400 cycles after the previous case ended" + state + ", qactive fell " +
+               std::to_string(probe.ticks - from) + " cycles later");
+    }
 
     uint8_t resp = 0xff;
     bool written = false;
@@ -661,7 +678,8 @@ VGD_TEST(power_qchannel_race) {
     env.check(offset == race.offset, name + ": valid came at offset " + std::to_string(offset));
     Answer want = offset <= 0 ? Answer::kDeny : Answer::kAccept;
     env.check(answer == want,
-              name + ": " + answer_name(answer) + ", expected " + answer_name(want) + bridge_state(env.dut()));
+              name + ": " + answer_name(answer) + ", expected " + answer_name(want) + "; when qreqn fell qactive " +
+                  std::to_string(probe.qactive_at_fall) + ", clocks open: " + gate_list(probe.gates_at_fall));
     probe.arm(nullptr, -1);
 
     run(env, probe, 20);
@@ -749,27 +767,11 @@ VGD_TEST(power_atc_flushed) { atc_across_stop(env, true); }
 VGD_TEST(power_policy_register) {
   PowerProbe& probe = start(env);
   env.check(env.reg_read(kRegPowerPolicy) == kPolicyReset, "POWER_POLICY reset value");
-  env.reg_write(kRegPowerPolicy, 0xffff'ffff);
-  env.check(env.reg_read(kRegPowerPolicy) == kPolicyFields, "POWER_POLICY bits outside the fields do not read zero");
-
-  bool done = false;
-  uint8_t resp = 0;
-  LiteMaster::Op partial;
-  partial.write = true;
-  partial.address = kRegPowerPolicy;
-  partial.data = policy(9, false);
-  partial.strobe = 0x3;
-  partial.done = [&](uint32_t, uint8_t r) {
-    done = true;
-    resp = r;
-  };
-  env.lite().post(partial);
-  run_until(env, probe, [&] { return done; }, 1000, "partial write");
-  env.check(resp == kRespSlverr, "partial POWER_POLICY write answered " + std::to_string(resp));
-  env.check(env.reg_read(kRegPowerPolicy) == kPolicyFields, "partial POWER_POLICY write changed the register");
-
   Driver driver(env);
   bring_up(env, driver, {1});
+  Buffers buffers(driver, kPasid);
+  traffic(env, probe, driver, buffers, 2, {1});
+
   for (unsigned hysteresis : {4u, 64u, 300u}) {
     write_policy(env, hysteresis, false);
     settle(env, probe, hysteresis + 200);
@@ -793,8 +795,56 @@ VGD_TEST(power_policy_register) {
     env.check(closed - last >= hysteresis, "register clock closed before the hysteresis ran out");
     env.check(closed - last <= hysteresis + 16, "register clock closed late");
   }
+
+  // fields, and a partial write refused
+  env.reg_write(kRegPowerPolicy, 0xffff'ffff);
+  env.check(env.reg_read(kRegPowerPolicy) == kPolicyFields, "POWER_POLICY bits outside the fields do not read zero");
+  bool done = false;
+  uint8_t resp = 0;
+  LiteMaster::Op partial;
+  partial.write = true;
+  partial.address = kRegPowerPolicy;
+  partial.data = policy(9, false);
+  partial.strobe = 0x3;
+  partial.done = [&](uint32_t, uint8_t r) {
+    done = true;
+    resp = r;
+  };
+  env.lite().post(partial);
+  run_until(env, probe, [&] { return done; }, 1000, "partial write");
+  env.check(resp == kRespSlverr, "partial POWER_POLICY write answered " + std::to_string(resp));
+  env.check(env.reg_read(kRegPowerPolicy) == kPolicyFields, "partial POWER_POLICY write changed the register");
+
+  // units idle for longer than a newly lowered hysteresis close at once
+  run(env, probe, 300);
+  write_policy(env, 4, false);
+  run(env, probe, 200);
+  env.check(gates_open(env.dut()) == 0,
+            "clock open 200 cycles after the hysteresis was lowered to 4: " + gate_list(gates_open(env.dut())));
   write_policy(env, 0x100, false);
   env.check(env.reg_read(kRegPowerPolicy) == kPolicyReset, "POWER_POLICY not restored");
+}
+
+// a stop soon after bring-up with no request made, and the clocks after 2,000 idle cycles
+VGD_TEST(power_idle_after_bring_up) {
+  PowerProbe& probe = start(env);
+  Driver driver(env);
+  bring_up(env, driver, {4});
+  run(env, probe, 300);
+  if (request_stop(env, probe) == Answer::kDeny) {
+    std::string state = bridge_state(env.dut());
+    uint64_t from = probe.ticks;
+    run_until(env, probe, [&] { return !env.dut().qactive; }, 100'000, "qactive to fall");
+    env.fail("stop denied 300 cycles after bring-up" + state + ", qactive fell " + std::to_string(probe.ticks - from) +
+             " cycles later");
+  }
+  run(env, probe, 20);
+  raise_qreqn(env, probe);
+  run(env, probe, kIdleCycles);
+  env.check(gates_open(env.dut()) == 0, "clock open after 2,000 idle cycles: " + gate_list(gates_open(env.dut())));
+  env.check(!env.dut().qactive, "qactive high after 2,000 idle cycles");
+  Buffers buffers(driver, kPasid);
+  traffic(env, probe, driver, buffers, 4, {4});
 }
 
 // reset while stopped, the run state and an access in the first cycle after
@@ -804,6 +854,8 @@ VGD_TEST(power_reset_quiesced) {
   Driver driver(env);
   bring_up(env, driver, {5});
   write_policy(env, 32, true);
+  Buffers warm(driver, kPasid);
+  traffic(env, probe, driver, warm, 3, {5});
   settle(env, probe, 300);
   env.check(request_stop(env, probe) == Answer::kAccept,
             "stop denied at an idle bridge" + bridge_state(env.dut()));
@@ -831,11 +883,12 @@ VGD_TEST(power_reset_quiesced) {
   env.check(resp == kRespOkay && value == kPolicyReset, "POWER_POLICY after reset read " + std::to_string(value));
 
   // a fresh start after the reset
+  run(env, probe, kFillCycles);
   env.restart_scoreboard();
   Driver again(env);
   bring_up(env, again, {5});
   write_policy(env, 16, false);
-  Buffers buffers(again, kPasid);
+  Buffers buffers(again, kPasid, 1);
   traffic(env, probe, again, buffers, 8, {5});
   settle(env, probe, 300);
 
@@ -961,7 +1014,13 @@ void gated_traffic(Env& env, unsigned requests, bool quiesce) {
            " cycles; " + std::to_string(accepted) + " stops accepted, " + std::to_string(denied) + " denied");
   env.check(worst <= kWakeBound, "inbound write accepted " + std::to_string(worst) + " cycles after its wake");
   env.check(probe.cycles_with_gate_closed > 0, "no clock gate closed during the run");
-  if (quiesce) env.check(accepted > 0 && denied > 0, "random stops were never both accepted and denied");
+  if (!quiesce) return;
+  env.check(denied > 0, "no random stop was denied");
+  settle(env, probe, 300);
+  env.check(request_stop(env, probe) == Answer::kAccept,
+            "stop denied at an idle bridge after the traffic" + bridge_state(env.dut()));
+  run(env, probe, 20);
+  raise_qreqn(env, probe);
 }
 
 }  // namespace

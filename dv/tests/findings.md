@@ -122,6 +122,8 @@ enables in every test, and the tests read the enables it exposes.
   `qactive` stays high in every cycle. `power_policy_register` fails with every
   clock open after hysteresis 4 plus 200 idle cycles, and `power_wake` with the
   inbound clock open after 2,000 idle cycles.
+- Closed: with the current power manager and unit idle outputs,
+  `power_idle_gating` measures 99.9% and both tests pass their gating checks.
 
 ### P4. A stop is denied at an idle bridge
 
@@ -135,6 +137,8 @@ enables in every test, and the tests read the enables it exposes.
   doorbell offered one cycle after the fall of `qreqn`, where the bridge must
   already be stopping. `power_random_quiesce --seed 310` is denied every time.
   P3 is the likely cause, since `qactive` shows a unit busy.
+- Closed for the stops after traffic: with the current design these tests
+  accept once traffic has drained. The stops that are still denied are in P7.
 
 ### P5. Idle gating far below the target
 
@@ -146,3 +150,41 @@ enables in every test, and the tests read the enables it exposes.
 - Seen: `FIGURE idle_gating: 7.9% of 158521 flop bits gated after 2,000 idle
   cycles (target 95%)`. Only the ATS engine's clock is closed. P3 is the likely
   cause.
+- Closed: the same run now gives `FIGURE idle_gating: 99.9% of 158521 flop bits
+  gated after 2,000 idle cycles (target 95%)`.
+
+### P6. The master-port checker requires response readys while stopped (checker)
+
+- Stimulus: every power test that stops the bridge (`power_qchannel`,
+  `power_wake`, `power_atc_retained`, `power_atc_flushed`,
+  `power_reset_quiesced`, `power_qchannel_race`, `power_random_quiesce`,
+  `power_idle_after_bring_up`).
+- Expected: `m_mem_bready`, `m_mem_rready`, `m_up_bready` and `m_up_rready` are
+  high out of reset while the bridge is not stopped, and low while it is stopped
+  (Ports, and Power).
+- Seen: `response_ready_a` in `vgd_axi_master_checker` asserts both readys in
+  every cycle out of reset, so it fails at the first stopped cycle of each of
+  these tests.
+- Note: the checker needs a `stopped` input, connected to `!qacceptn` by the
+  top-level checker, and the property `rst_n && !stopped |-> bready && rready`.
+  With that change applied to a local copy, `power_qchannel`, `power_wake`,
+  `power_atc_retained`, `power_atc_flushed`, `power_reset_quiesced` and
+  `power_random_quiesce` pass. The tests stay listed as known failures until
+  the checker is changed.
+
+### P7. Stops denied for hundreds of cycles after the last transfer
+
+- Stimulus: `power_idle_after_bring_up --seed 311` asks for a stop 300 cycles
+  after the last register write of bring-up, with no descriptor posted.
+  `power_qchannel_race --seed 304` waits for the outside models to go idle and
+  400 more cycles after each race case, and then checks `qactive`.
+- Expected: a stop is accepted when nothing is in flight and no valid is
+  offered (Power, run state). Neither bring-up nor a finished request leaves a
+  request, command, translation, invalidation, page request or access open.
+- Seen: after bring-up the stop is denied with `qactive` high and the clocks of
+  the splitter, ATC, ATS engine, inbound router and completion engine open.
+  `qactive` falls 287 cycles later. In the race test, after the doorbell case
+  that raced one cycle ahead of `qreqn` and its request had completed, `qactive`
+  is still high 400 cycles later with every clock but the ATS engine's open, and
+  falls 291 cycles after that. Both were seen with the master-port checker
+  change of P6 applied locally.
