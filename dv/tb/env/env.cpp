@@ -137,6 +137,8 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
   context_->fatalOnError(false);
   context_->fatalOnVpiError(false);
   dut_ = std::make_unique<Vvgd_top>(context_.get(), "top");
+  // the Q-channel controller holds its request high until it wants a stop
+  dut_->qreqn = 1;
 
 #if VM_TRACE
   if (options_.trace) {
@@ -319,8 +321,11 @@ void Env::log_handshakes() {
 // inputs the bridge must take in every cycle out of reset
 void Env::check_ready_out_of_reset() {
   Vvgd_top& d = *dut_;
-  // every ready is held low while the bridge is stopped on the Q-channel
-  if (!d.qacceptn) return;
+  // every ready is held low while the bridge is stopped on the Q-channel, and in
+  // the exit cycle in which qacceptn rises
+  const bool stopped = !d.qacceptn || !qacceptn_last_;
+  qacceptn_last_ = d.qacceptn;
+  if (stopped) return;
   // the first cycle after reset is exempt: there the port "may already accept"
   if (!d.ats_tcpl_ready && cycles_out_of_reset_ > 0) fail("ats_tcpl_ready low out of reset");
   if (!d.m_mem_bready || !d.m_mem_rready) fail("m_mem_bready or m_mem_rready low out of reset");
@@ -362,6 +367,7 @@ void Env::collect_model_errors() {
 void Env::assert_reset() {
   dut_->rst_n = 0;
   dut_->qreqn = 1;
+  qacceptn_last_ = true;
   in_reset_ = true;
   reset_edges_ = 0;
   for (ClockedModel* model : models_) model->reset();

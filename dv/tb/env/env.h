@@ -137,6 +137,7 @@ class Env {
   uint64_t cycle_ = 0;
   bool in_reset_ = false;
   uint64_t cycles_out_of_reset_ = 0;
+  bool qacceptn_last_ = true;
   unsigned reset_edges_ = 0;
   std::mt19937_64 rng_;
   std::vector<ClockedModel*> models_;

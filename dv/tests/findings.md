@@ -312,3 +312,113 @@ allowed only for writes to covered frames, which gave cases 6 and 7.
 - Closed for `random_recovery`: the test now sets TIMEOUT to 100,000 cycles and
   checks that no entry of a command that was not aborted comes TIMEOUT or more
   after its fetch.
+## Power manager and Q-channel
+
+The entries below come from the power tests in `dv/tests/top/power.cpp`. The
+bound monitor `vgd_top_power_monitor` checks the Q-channel rules and the clock
+enables in every test, and the tests read the enables it exposes.
+
+### P1. The environment leaves `qreqn` at a random value (testbench)
+
+- Stimulus: every top-level test that does not drive `qreqn` itself. The model
+  starts with `+verilator+rand+reset+2`, which gives each top-level input a
+  random value, and `Env` never drives `qreqn`.
+- Expected: the controller holds `qreqn` high when reset ends and lowers it only
+  to ask for a stop (Power).
+- Seen: by reading the generated model, `qreqn` gets a random reset value. With
+  the power manager in, a seed that starts `qreqn` low asks for a stop at the
+  first idle cycle, and the environment then fails on the low ready outputs.
+- Note: `Env` should set `dut_->qreqn = 1` in its constructor. A test that drives
+  `qreqn` from a model of its own still overrides it every cycle.
+
+### P2. The environment requires ready outputs high while stopped (testbench)
+
+- Stimulus: any stop accepted by the bridge, for example `power_qchannel`.
+- Expected: every ready output is low while stopped, including `ats_tcpl_ready`
+  and the B and R readys of `m_mem` and `m_up` (Power, and `m_mem` in Ports).
+- Seen: `Env::check_ready_out_of_reset` fails in every cycle out of reset with
+  one of them low, so it fails in the stopped state.
+- Note: the check should be skipped while `qacceptn` is low and in the cycle
+  after it rises. Until then `power.cpp` clocks the stopped cycles and the exit
+  cycle itself, driving and sampling every model in the environment's order,
+  with the environment's cycle count held.
+
+### P3. The bridge never goes idle, so no clock closes
+
+- Stimulus: `power_policy_register --seed 307`, `power_wake --seed 302` and a
+  probe run after reset with no register written. No input valid is offered and
+  no output valid is pending for 2,000 cycles, before and after bring-up, with
+  POWER_POLICY hysteresis at its reset value of 256 and at 4.
+- Expected: a unit's clock closes once the unit and every unit that sends to it
+  have been idle for the hysteresis, and after 2,000 idle cycles at least 95% of
+  the flop bits are behind a closed gate (Power).
+- Seen: the clock enables read 0x3ef (only the ATS engine's clock closes) and
+  `qactive` stays high in every cycle. `power_policy_register` fails with every
+  clock open after hysteresis 4 plus 200 idle cycles, and `power_wake` with the
+  inbound clock open after 2,000 idle cycles.
+- Closed: with the current power manager and unit idle outputs,
+  `power_idle_gating` measures 99.9% and both tests pass their gating checks.
+
+### P4. A stop is denied at an idle bridge
+
+- Stimulus: `power_qchannel --seed 303`, `power_atc_retained --seed 305`,
+  `power_atc_flushed --seed 306`, `power_reset_quiesced --seed 308` and
+  `power_qchannel_race --seed 304`. Traffic has drained, every outside model is
+  idle, 300 more cycles pass, and then `qreqn` falls with no valid offered.
+- Expected: the bridge accepts, because nothing is in flight and no valid is
+  offered (Power, run state).
+- Seen: `qdeny` rises in the next cycle. The race test sees a deny for a
+  doorbell offered one cycle after the fall of `qreqn`, where the bridge must
+  already be stopping. `power_random_quiesce --seed 310` is denied every time.
+  P3 is the likely cause, since `qactive` shows a unit busy.
+- Closed for the stops after traffic: with the current design these tests
+  accept once traffic has drained. The stops that are still denied are in P7.
+
+### P5. Idle gating far below the target
+
+- Stimulus: `power_idle_gating --seed 301`. Thirty random requests on three
+  rings complete, the outside models go idle, and 2,000 idle cycles pass with
+  POWER_POLICY at its reset value.
+- Expected: at least 95% of the flop bits, counted from the per-unit flop table
+  of synthesis, are behind a closed clock gate (Power).
+- Seen: `FIGURE idle_gating: 7.9% of 158521 flop bits gated after 2,000 idle
+  cycles (target 95%)`. Only the ATS engine's clock is closed. P3 is the likely
+  cause.
+- Closed: the same run now gives `FIGURE idle_gating: 99.9% of 158521 flop bits
+  gated after 2,000 idle cycles (target 95%)`.
+
+### P6. The master-port checker requires response readys while stopped (checker)
+
+- Stimulus: every power test that stops the bridge (`power_qchannel`,
+  `power_wake`, `power_atc_retained`, `power_atc_flushed`,
+  `power_reset_quiesced`, `power_qchannel_race`, `power_random_quiesce`,
+  `power_idle_after_bring_up`).
+- Expected: `m_mem_bready`, `m_mem_rready`, `m_up_bready` and `m_up_rready` are
+  high out of reset while the bridge is not stopped, and low while it is stopped
+  (Ports, and Power).
+- Seen: `response_ready_a` in `vgd_axi_master_checker` asserts both readys in
+  every cycle out of reset, so it fails at the first stopped cycle of each of
+  these tests.
+- Note: the checker needs a `stopped` input, connected to `!qacceptn` by the
+  top-level checker, and the property `rst_n && !stopped |-> bready && rready`.
+  With that change applied to a local copy, `power_qchannel`, `power_wake`,
+  `power_atc_retained`, `power_atc_flushed`, `power_reset_quiesced` and
+  `power_random_quiesce` pass. The tests stay listed as known failures until
+  the checker is changed.
+
+### P7. Stops denied for hundreds of cycles after the last transfer
+
+- Stimulus: `power_idle_after_bring_up --seed 311` asks for a stop 300 cycles
+  after the last register write of bring-up, with no descriptor posted.
+  `power_qchannel_race --seed 304` waits for the outside models to go idle and
+  400 more cycles after each race case, and then checks `qactive`.
+- Expected: a stop is accepted when nothing is in flight and no valid is
+  offered (Power, run state). Neither bring-up nor a finished request leaves a
+  request, command, translation, invalidation, page request or access open.
+- Seen: after bring-up the stop is denied with `qactive` high and the clocks of
+  the splitter, ATC, ATS engine, inbound router and completion engine open.
+  `qactive` falls 287 cycles later. In the race test, after the doorbell case
+  that raced one cycle ahead of `qreqn` and its request had completed, `qactive`
+  is still high 400 cycles later with every clock but the ATS engine's open, and
+  falls 291 cycles after that. Both were seen with the master-port checker
+  change of P6 applied locally.
