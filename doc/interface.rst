@@ -867,6 +867,10 @@ deny       ``qdeny`` rises and stays high until ``qreqn`` rises; it falls in the
            after. The bridge keeps running throughout.
 ========== ============================================================================
 
+The bridge is busy, and denies a stop, while it fills its tag and request free
+lists and clears its translation pin counts during the first 2,048 cycles after
+reset.
+
 ``qactive`` is high in any cycle in which a unit is busy or an input valid is
 offered (AXI4-Lite AW, W or AR; inbound AW, W or AR; ``ats_inv``, ``ats_tcpl`` or
 ``ats_prgrsp``), in every state. It is combinational and not glitch-free.
