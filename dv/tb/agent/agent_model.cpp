@@ -535,8 +535,11 @@ void Agent::sample_page_requests(const Vvgd_top& dut) {
 }
 
 void Agent::sample(Vvgd_top& dut) {
-  // these inputs are taken whatever the inbound path and the masters do
-  if (samples_since_reset_ >= 1) {
+  // these inputs are taken whatever the inbound path and the masters do, except
+  // while the bridge is stopped on the Q-channel and in the cycle it leaves the stop
+  const bool stopped = !dut.qacceptn || !qacceptn_last_;
+  qacceptn_last_ = dut.qacceptn;
+  if (samples_since_reset_ >= 1 && !stopped) {
     if (!dut.ats_inv_ready) failure("ats_inv_ready low out of reset");
     if (!dut.ats_prgrsp_ready) failure("ats_prgrsp_ready low out of reset");
   }
@@ -604,6 +607,7 @@ void Agent::reset() {
   responses_.clear();
   prgrsp_valid_ = false;
   samples_since_reset_ = 0;
+  qacceptn_last_ = true;
   trigger_ = nullptr;
   trigger_action_ = nullptr;
 }

@@ -257,6 +257,7 @@ class Agent : public ClockedModel, public WriteObserver {
   uint64_t next_fault_frame_ = 0x00a0'0000'0000ULL;
   uint64_t next_local_frame_ = 0x0016'0000'0000ULL;
   uint64_t samples_since_reset_ = 0;
+  bool qacceptn_last_ = true;
 
   // translation channel
   std::array<PendingTranslation, 32> pending_{};
