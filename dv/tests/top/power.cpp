@@ -620,6 +620,9 @@ VGD_TEST(power_qchannel_race) {
     std::string name = std::string(kind_names[static_cast<int>(race.kind)]) + " at offset " +
                        std::to_string(race.offset) + (race.flush ? " with flush" : "");
     write_policy(env, 256, race.flush);
+
+    // the models read idle while a posted request is still inside the bridge
+    wait_done(env, probe, ids, 400'000);
     settle(env, probe, 400);
     if (env.dut().qactive) {
       std::string state = bridge_state(env.dut());

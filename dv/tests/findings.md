@@ -422,3 +422,24 @@ enables in every test, and the tests read the enables it exposes.
   is still high 400 cycles later with every clock but the ATS engine's open, and
   falls 291 cycles after that. Both were seen with the master-port checker
   change of P6 applied locally.
+- Cause after bring-up: the ATC clears its pin counts in the 2,048 cycles after
+  reset and holds `idle` low until then, as its unit document states. No other
+  unit holds `idle` low after the last register write of bring-up, and
+  `qactive` falls 2,065 cycles into the run. The units fed by the ATC keep their
+  clocks open until then. This is initialization, not work left open, and the
+  specification is to state it. The test stays known until it does.
+- Cause in the race test: the testbench, not the design. The doorbell case at
+  offset -1 posts a request whose doorbell is taken before the stop is denied.
+  The next case waits for the outside models to go idle, and they read idle
+  while that request is still inside the bridge (ring fetch, split and
+  submission), before the drive sees its SQ doorbell. The 400 cycles therefore
+  overlap the drive's latency of the test. Through that window the
+  completion engine holds a submitted tag and then a record slot, and
+  `qactive` falls a few cycles after the record write.
+- Race test changed: each case now also waits for every posted request to
+  complete before the models settle. With that, `power_qchannel_race --seed
+  304` passes every `qactive` check and fails later, at cycle 7,465, with
+  `agent, cycle 7465: ats_inv_ready low out of reset`. The agent model requires
+  `ats_inv_ready` and `ats_prgrsp_ready` in every cycle out of reset, which the
+  power manager must break while stopped. This is the pattern of P6 in the agent
+  model, so the test stays known.
