@@ -443,3 +443,10 @@ enables in every test, and the tests read the enables it exposes.
   `ats_inv_ready` and `ats_prgrsp_ready` in every cycle out of reset, which the
   power manager must break while stopped. This is the pattern of P6 in the agent
   model, so the test stays known.
+- Note: with the agent model's ready check also skipped while `qacceptn` is low
+  (a local copy only), the race test goes on to fail at the flushed doorbell
+  case: `doorbell at offset 1 with flush: deny, expected accept; when qreqn fell
+  qactive 0, clocks open: none`. The Q-channel state machine keeps the input
+  readys high while the ATC flushes and denies in the settle state if a valid is
+  then offered, whereas Power decides the race in the cycle where `qreqn` is
+  seen low. This was not worked on.
