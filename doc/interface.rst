@@ -879,7 +879,9 @@ A quiesce request racing a doorbell, an inbound write or an invalidation is
 decided by the cycle in which ``qreqn`` is seen low: if the valid is offered in
 that cycle or the bridge is still busy with it, the request is denied; if the
 valid comes later, the bridge is already stopped, ``qactive`` rises, and the
-transfer is taken after the controller raises ``qreqn``.
+transfer is taken after the controller raises ``qreqn``. With POWER_POLICY[0] set
+the decision is taken again once the flush is done, a few cycles later, and a
+valid offered or taken during the flush also leads to a deny.
 
 Ordering
 --------

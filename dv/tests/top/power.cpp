@@ -299,6 +299,7 @@ void raise_qreqn(Env& env, PowerProbe& probe) {
 
 // the free lists fill during the first 1,024 cycles after reset, which counts as work
 constexpr uint64_t kFillCycles = 1100;
+constexpr uint64_t kTableInitCycles = 2048;
 
 PowerProbe& start(Env& env) {
   PowerProbe& probe = env.own<PowerProbe>();
@@ -828,12 +829,16 @@ VGD_TEST(power_policy_register) {
   env.check(env.reg_read(kRegPowerPolicy) == kPolicyReset, "POWER_POLICY not restored");
 }
 
-// a stop soon after bring-up with no request made, and the clocks after 2,000 idle cycles
+// a stop soon after bring-up with no request made, and the clocks after 2,000 idle cycles;
+// the bridge is busy initializing its tables for the first 2,048 cycles after reset (Power)
 VGD_TEST(power_idle_after_bring_up) {
   PowerProbe& probe = start(env);
+  const uint64_t released = env.cycle() - kFillCycles;
   Driver driver(env);
   bring_up(env, driver, {4});
   run(env, probe, 300);
+  // 32 cycles for the idle flops and the power manager to see the end of the clear
+  while (env.cycle() < released + kTableInitCycles + 32) run(env, probe, 1);
   if (request_stop(env, probe) == Answer::kDeny) {
     std::string state = bridge_state(env.dut());
     uint64_t from = probe.ticks;
