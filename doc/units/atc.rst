@@ -158,6 +158,17 @@ done              completion stored, queued for the engine. No merges. An overla
                   invalidation marks the entry invalidated.
 ================= ===================================================================
 
+A probe or global item marks every overlapping entry. A sweep item marks an
+overlapping entry only when its set is one of the three sets that the entry's
+completion can be installed in (the 4 KiB, 64 KiB and 2 MiB sets of the requested
+address, held per entry). The lap visits every set after the sweep took the
+invalidation, so an entry still outstanding when the lap reaches its set is
+marked, and a completion taken earlier is cleared from the SRAM later in the
+lap and from the micro-TLBs by the next item, which clears by range. Its waiters
+are counted in the epoch that the batch drains. Marking on every item would keep
+a request sent during a lap stale until the lap ends, which takes at least 256
+cycles and so times out the staged writes that wait for it.
+
 The engine takes one done entry at a time: fill read, fill write, then a walk of
 its waiters at one per cycle. The set index of the fill is registered from the
 engine's flops, so the fill read is requested from the second cycle after the
@@ -320,6 +331,8 @@ utlb_probe_keeps_others    a 4 KiB probe of one of six pages in a stream's micro
                            leaves the other five and another PASID's entry for the same
                            page answering lookups in their cycle with no request to the
                            agent, while the probed page misses and is fetched again
+sweep_miss                 six misses sent while four 2 MiB sweeps of their region run are
+                           each answered HIT within 256 cycles of their handshake
 reset_mid_traffic          reset in random traffic, lookup and record request in the first cycle
 random_seed_1 to 3         30,000 cycles each of random traffic, remaps and invalidations
 ========================== =============================================================

@@ -321,6 +321,8 @@ module vgd_atc
       .alloc_lost(alloc_lost),
       .snoop_valid(b_inv),
       .snoop_global(b_global),
+      .snoop_sweep(b_work.kind == INV_SWEEP),
+      .snoop_set(b_work.set),
       .snoop_pasid_valid(b_work.pasid_valid),
       .snoop_pasid(b_work.pasid),
       .snoop_vpn(b_work.vpn),

@@ -23,6 +23,8 @@ module vgd_atc_miss
     // invalidation applied this cycle
     input logic               snoop_valid,
     input logic               snoop_global,
+    input logic               snoop_sweep,
+    input logic [  SET_W-1:0] snoop_set,
     input logic               snoop_pasid_valid,
     input logic [PASID_W-1:0] snoop_pasid,
     input logic [  VPN_W-1:0] snoop_vpn,
@@ -71,6 +73,7 @@ module vgd_atc_miss
 );
   localparam int unsigned WAITERS = STAGE_TICKETS + 2 * PRE_SLOTS;
   localparam int unsigned PRE_BASE = STAGE_TICKETS;
+  localparam int unsigned PAGE_SIZES = 3;
 
   typedef enum logic [1:0] {
     ENTRY_FREE,
@@ -106,6 +109,7 @@ module vgd_atc_miss
   logic          [     PASID_W-1:0] entry_pasid         [MISS_ENTRIES];
   logic          [       VPN_W-1:0] entry_vpn           [MISS_ENTRIES];
   page_size_e                       entry_key           [MISS_ENTRIES];
+  logic          [       SET_W-1:0] entry_sets          [MISS_ENTRIES] [PAGE_SIZES];
   logic          [    WAITER_W-1:0] entry_head          [MISS_ENTRIES];
   logic          [    WAITER_W-1:0] entry_tail          [MISS_ENTRIES];
   tcpl_status_e                     entry_status        [MISS_ENTRIES];
@@ -115,6 +119,7 @@ module vgd_atc_miss
   logic          [MISS_ENTRIES-1:0] entry_write;
 
   logic          [MISS_ENTRIES-1:0] snoop_hit;
+  logic          [MISS_ENTRIES-1:0] set_match;
   logic          [MISS_ENTRIES-1:0] alloc_match;
   logic          [MISS_ENTRIES-1:0] free_vector;
   logic                             match_found;
@@ -209,12 +214,24 @@ module vgd_atc_miss
     staged_fresh <= alloc_fresh;
   end
 
-  // invalidation compare over the 2 MiB region of each miss address
+  always_comb begin
+    for (int i = 0; i < MISS_ENTRIES; i++) begin
+      set_match[i] = 1'b0;
+      for (int k = 0; k < PAGE_SIZES; k++) begin
+        if (entry_sets[i][k] == snoop_set) set_match[i] = 1'b1;
+      end
+    end
+  end
+
+  // invalidation compare over the 2 MiB region of each miss address. A sweep item marks only the
+  // entries that can install into its set, because marking on every item keeps a miss sent during
+  // the sweep stale until the lap ends, past the staging timeout.
   always_comb begin
     for (int i = 0; i < MISS_ENTRIES; i++) begin
       snoop_hit[i] = snoop_valid && (state[i] != ENTRY_FREE) && (snoop_global
           || ((!snoop_pasid_valid || (entry_pasid[i] == snoop_pasid))
-          && (((entry_vpn[i] ^ snoop_vpn) & page_mask(PAGE_2M) & ~snoop_mask) == '0)));
+          && (((entry_vpn[i] ^ snoop_vpn) & page_mask(PAGE_2M) & ~snoop_mask) == '0) &&
+          (!snoop_sweep || set_match[i])));
     end
   end
 
@@ -363,6 +380,10 @@ module vgd_atc_miss
       entry_key[free_index]   <= staged_node.hint;
       entry_head[free_index]  <= staged_waiter;
       entry_tail[free_index]  <= staged_waiter;
+      for (int k = 0; k < PAGE_SIZES; k++) begin
+        entry_sets[free_index][k] <= atc_set_index(
+            staged_pasid, staged_node.vpn & page_mask(page_size_e'(k)), page_size_e'(k));
+      end
     end
     if (tcpl_accept && tcpl_expected && !tcpl_discard) begin
       entry_status[ats_tcpl.id] <= ats_tcpl.status;
@@ -376,6 +397,10 @@ module vgd_atc_miss
       entry_tail[engine_index] <= kept_tail;
       entry_vpn[engine_index]  <= kept_vpn;
       entry_key[engine_index]  <= kept_key;
+      for (int k = 0; k < PAGE_SIZES; k++) begin
+        entry_sets[engine_index][k] <=
+            atc_set_index(engine_pasid, kept_vpn & page_mask(page_size_e'(k)), page_size_e'(k));
+      end
     end
   end
 

@@ -1730,6 +1730,32 @@ void test_random(Bench& b, uint64_t seed) {
   random_traffic(b, 30000, -1);
 }
 
+// misses sent while sweeps of their region run are answered within the staging timeout
+void test_sweep_miss(Bench& b) {
+  start(b, 32, true);
+  uint64_t base = region_vpn(4);
+  b.set_layout(PASID_A, base, b.make_layout(PAGE_4K, false));
+  b.latency_min = 60;
+  b.latency_max = 90;
+  int last = 0;
+  for (int i = 0; i < 4; i++) last = b.remap_region(PASID_A, base, b.region(PASID_A, base).current);
+  b.run(20);
+  for (int i = 0; i < 6 && b.error.empty(); i++) {
+    uint64_t page = base + 61 * i + 7;
+    expect(b, b.issue_miss(i % 8, PASID_A, page, PAGE_4K), "no free ticket");
+    int ticket = b.miss_ticket;
+    wait_for(b, [&] { return !b.miss_pending; }, 100);
+    int hits = b.fill_hits;
+    if (!wait_for(b, [&] { return !b.tickets[ticket].busy; }, 256)) {
+      b.fail("miss " + std::to_string(i) + " not answered within 256 cycles of its handshake");
+      break;
+    }
+    expect(b, b.fill_hits == hits + 1, "miss " + std::to_string(i) + " not answered HIT");
+  }
+  expect(b, !b.invalidation_done(last), "the sweeps ended before the last miss, so nothing was shown");
+  finish(b);
+}
+
 void test_reset_mid_traffic(Bench& b) {
   start(b, 31, true);
   random_traffic(b, 12000, 5000);
@@ -1771,6 +1797,7 @@ int main(int argc, char** argv) {
       {"hint_in_place_sram", test_hint_in_place_sram},
       {"utlb_disagreeing_entries", test_utlb_disagreeing_entries},
       {"utlb_probe_keeps_others", test_utlb_probe_keeps_others},
+      {"sweep_miss", test_sweep_miss},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"random_seed_1", [](Bench& b) { test_random(b, 101); }},
       {"random_seed_2", [](Bench& b) { test_random(b, 202); }},
