@@ -297,3 +297,12 @@ open when this one was accepted.
   timeouts and 34 replays instead of 1,438, 845 and 53, and fails on request 11
   through the second cause. `prq_random 71` and `throughput_invalidate 51` also
   still end requests REPLAY_EXHAUSTED.
+- In `prq_random 71` with the change, the agent answers in 30 to 40 cycles,
+  yet 1,139 staged writes time out and 317 completions are discarded as stale.
+  Here the marks come from 4 KiB probes, each of whose three items marks every
+  sent request in the 2 MiB region of the page, and the pages traced in cycles
+  3,000 to 3,280 all lie in one 2 MiB region. The miss of VA 0x7f0000039000 in
+  cycle 3,018 timed out in cycle 3,275 while 21 completions in that window were
+  discarded as stale after the probes accepted in cycles 3,065 and 3,119. The
+  set rule of the sweep would apply to probe items as well, but it has not been
+  tried.
