@@ -302,7 +302,7 @@ open when this one was accepted.
   Here the marks come from 4 KiB probes, each of whose three items marks every
   sent request in the 2 MiB region of the page, and the pages traced in cycles
   3,000 to 3,280 all lie in one 2 MiB region. The miss of VA 0x7f0000039000 in
-  cycle 3,018 timed out in cycle 3,275 while 21 completions in that window were
+  cycle 3,018 timed out in cycle 3,275 while 16 completions in that window were
   discarded as stale after the probes accepted in cycles 3,065 and 3,119. The
   set rule of the sweep would apply to probe items as well, but it has not been
   tried.
