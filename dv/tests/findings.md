@@ -304,5 +304,7 @@ open when this one was accepted.
   3,000 to 3,280 all lie in one 2 MiB region. The miss of VA 0x7f0000039000 in
   cycle 3,018 timed out in cycle 3,275 while 16 completions in that window were
   discarded as stale after the probes accepted in cycles 3,065 and 3,119. The
-  set rule of the sweep would apply to probe items as well, but it has not been
-  tried.
+  set rule was also tried on probe items in a local build (not committed). The
+  ATC unit tests passed, the same 11 top-level tests failed as before, and
+  `prq_random 71` then failed earlier (request 1 in cycle 11,866), so the
+  change was not kept.
