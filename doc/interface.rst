@@ -813,7 +813,9 @@ rules below, which the design keeps.
 3. An invalidation marks stale every outstanding translation request whose
    2 MiB-aligned region overlaps the invalidated range, because its completion
    may return a 2 MiB page. A stale completion is discarded and the translation
-   requested again.
+   requested again. A sweep marks such a request when it visits one of the three
+   sets its completion can be installed in; a completion taken before that visit
+   is cleared later in the same lap.
 4. A completion is handed only to the waiters whose addresses lie inside the
    returned page. Every other waiter is requested again at its own address.
 5. A request stays subject to invalidation until its last waiter has taken the

@@ -312,6 +312,56 @@ allowed only for writes to covered frames, which gave cases 6 and 7.
 - Closed for `random_recovery`: the test now sets TIMEOUT to 100,000 cycles and
   checks that no entry of a command that was not aborted comes TIMEOUT or more
   after its fetch.
+### 11. Staged writes time out while the ATC holds their translation
+
+- Stimulus: `vgd_top_tb --test inv_latency_random --seed 40`, traced in a copy
+  of the design with prints added (not committed). The agent answers every
+  translation within 90 cycles, so the cause of case 9 is not replay itself.
+- Expected: a write whose translation comes back present within 256 cycles of
+  its miss lands (Translation), so no command of this test is marked and every
+  request succeeds.
+- Seen: request 36 (ring 33) has seven commands. Tags 45, 15, 54 and 71 were
+  marked and replayed in cycles 4,980, 5,759, 6,096 and 7,088. The replays of
+  tags 15 and 45 were marked again near cycles 10,240 and 10,570, and the
+  request had no replay left. All 845 discards of the run were staging
+  timeouts, none came from a not-present answer. Two causes were found, both in
+  the ATC.
+- First cause: every INV_SWEEP item marked stale each sent miss-table request
+  in the 2 MiB region of the merged sweep range, so a request sent during a lap
+  was marked again by the next item until the lap ended. The burst of tag 45 at
+  VA 0x7f1002003ca0 missed in cycle 4,444, its request was sent in cycle 4,450
+  and answered in cycles 4,506, 4,564, 4,636 and 4,681, and each answer was
+  discarded because sweeps of 0x7f1002410000 (64 KiB) and 0x7f1002468000
+  (16 KiB), merged with a 2 MiB sweep of 0x7f1000600000, were running. The
+  burst timed out in cycle 4,701. In the run 1,438 of 2,195 completions were
+  discarded this way. A sweep item now marks only the entries that can install
+  into its set (ATC, section Miss table), and the unit test `sweep_miss` fails
+  without the change and passes with it.
+- Second cause, still open: the miss table hands completions to their waiters
+  one entry at a time, in 6 or 7 cycles per entry plus one per waiter. After
+  the global invalidation in cycle 3,317 the re-requests of cleared pinned
+  entries (which have no waiter) and new misses filled the done queue. The
+  request for VA 0x7f1001c00000 was answered in cycle 3,575, 93 cycles after its
+  first miss, but reached its waiters only in cycle 3,742, after four of them
+  had timed out in cycles 3,739 to 3,743. Case 10 is the same effect, since a
+  new miss of a page whose answer waits in the done queue sends a second
+  request.
+- With the first cause removed, the same seed has 87 stale discards, 185
+  timeouts and 34 replays instead of 1,438, 845 and 53, and fails on request 11
+  through the second cause. `prq_random 71` and `throughput_invalidate 51` also
+  still end requests REPLAY_EXHAUSTED.
+- In `prq_random 71` with the change, the agent answers in 30 to 40 cycles,
+  yet 1,139 staged writes time out and 317 completions are discarded as stale.
+  Here the marks come from 4 KiB probes, each of whose three items marks every
+  sent request in the 2 MiB region of the page, and the pages traced in cycles
+  3,000 to 3,280 all lie in one 2 MiB region. The miss of VA 0x7f0000039000 in
+  cycle 3,018 timed out in cycle 3,275 while 16 completions in that window were
+  discarded as stale after the probes accepted in cycles 3,065 and 3,119. The
+  set rule was also tried on probe items in a local build (not committed). The
+  ATC unit tests passed, the same 11 top-level tests failed as before, and
+  `prq_random 71` then failed earlier (request 1 in cycle 11,866), so the
+  change was not kept.
+
 ## Power manager and Q-channel
 
 The entries below come from the power tests in `dv/tests/top/power.cpp`. The
@@ -450,54 +500,3 @@ enables in every test, and the tests read the enables it exposes.
   readys high while the ATC flushes and denies in the settle state if a valid is
   then offered, whereas Power decides the race in the cycle where `qreqn` is
   seen low. This was not worked on.
-
-
-### 11. Staged writes time out while the ATC holds their translation
-
-- Stimulus: `vgd_top_tb --test inv_latency_random --seed 40`, traced in a copy
-  of the design with prints added (not committed). The agent answers every
-  translation within 90 cycles, so the cause of case 9 is not replay itself.
-- Expected: a write whose translation comes back present within 256 cycles of
-  its miss lands (Translation), so no command of this test is marked and every
-  request succeeds.
-- Seen: request 36 (ring 33) has seven commands. Tags 45, 15, 54 and 71 were
-  marked and replayed in cycles 4,980, 5,759, 6,096 and 7,088. The replays of
-  tags 15 and 45 were marked again near cycles 10,240 and 10,570, and the
-  request had no replay left. All 845 discards of the run were staging
-  timeouts, none came from a not-present answer. Two causes were found, both in
-  the ATC.
-- First cause: every INV_SWEEP item marked stale each sent miss-table request
-  in the 2 MiB region of the merged sweep range, so a request sent during a lap
-  was marked again by the next item until the lap ended. The burst of tag 45 at
-  VA 0x7f1002003ca0 missed in cycle 4,444, its request was sent in cycle 4,450
-  and answered in cycles 4,506, 4,564, 4,636 and 4,681, and each answer was
-  discarded because sweeps of 0x7f1002410000 (64 KiB) and 0x7f1002468000
-  (16 KiB), merged with a 2 MiB sweep of 0x7f1000600000, were running. The
-  burst timed out in cycle 4,701. In the run 1,438 of 2,195 completions were
-  discarded this way. A sweep item now marks only the entries that can install
-  into its set (ATC, section Miss table), and the unit test `sweep_miss` fails
-  without the change and passes with it.
-- Second cause, still open: the miss table hands completions to their waiters
-  one entry at a time, in 6 or 7 cycles per entry plus one per waiter. After
-  the global invalidation in cycle 3,317 the re-requests of cleared pinned
-  entries (which have no waiter) and new misses filled the done queue. The
-  request for VA 0x7f1001c00000 was answered in cycle 3,575, 93 cycles after its
-  first miss, but reached its waiters only in cycle 3,742, after four of them
-  had timed out in cycles 3,739 to 3,743. Case 10 is the same effect, since a
-  new miss of a page whose answer waits in the done queue sends a second
-  request.
-- With the first cause removed, the same seed has 87 stale discards, 185
-  timeouts and 34 replays instead of 1,438, 845 and 53, and fails on request 11
-  through the second cause. `prq_random 71` and `throughput_invalidate 51` also
-  still end requests REPLAY_EXHAUSTED.
-- In `prq_random 71` with the change, the agent answers in 30 to 40 cycles,
-  yet 1,139 staged writes time out and 317 completions are discarded as stale.
-  Here the marks come from 4 KiB probes, each of whose three items marks every
-  sent request in the 2 MiB region of the page, and the pages traced in cycles
-  3,000 to 3,280 all lie in one 2 MiB region. The miss of VA 0x7f0000039000 in
-  cycle 3,018 timed out in cycle 3,275 while 16 completions in that window were
-  discarded as stale after the probes accepted in cycles 3,065 and 3,119. The
-  set rule was also tried on probe items in a local build (not committed). The
-  ATC unit tests passed, the same 11 top-level tests failed as before, and
-  `prq_random 71` then failed earlier (request 1 in cycle 11,866), so the
-  change was not kept.
