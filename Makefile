@@ -43,7 +43,7 @@ elab:
 	done
 
 mutants:
-	@dv/mutants/run.sh --wall 900 --units "regs ring split atc sub inb cpl port"
+	@dv/mutants/run.sh --wall 900 --units "regs ring split atc ats sub inb cpl port rcv pwr"
 
 synth:
 	$(SYNTH_CMD_RO)
