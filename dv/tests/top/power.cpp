@@ -680,7 +680,8 @@ VGD_TEST(power_qchannel_race) {
     run_until(env, probe, [&] { return probe.watch_cycle != kNever; }, 100, name + ": stimulus offered");
     int64_t offset = static_cast<int64_t>(probe.watch_cycle) - static_cast<int64_t>(probe.qreqn_fall);
     env.check(offset == race.offset, name + ": valid came at offset " + std::to_string(offset));
-    Answer want = offset <= 0 ? Answer::kDeny : Answer::kAccept;
+    // with the flush the decision is taken again after it, so a valid in the flush denies (Power)
+    Answer want = (offset <= 0 || race.flush) ? Answer::kDeny : Answer::kAccept;
     env.check(answer == want,
               name + ": " + answer_name(answer) + ", expected " + answer_name(want) + "; when qreqn fell qactive " +
                   std::to_string(probe.qactive_at_fall) + ", clocks open: " + gate_list(probe.gates_at_fall));

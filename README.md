@@ -86,13 +86,13 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| inbound throughput, warm ATC, eight drives, 256-byte writes | 28 GB/s with ready low under 1% of cycles | THROUGHPUT_WARM | `make test` (throughput_warm) |
-| inbound throughput, one page in 16 cold, 800 ns translations | 24 GB/s | THROUGHPUT_COLD | `make test` (throughput_cold) |
-| inbound throughput, one page in 16 invalidated while in flight | none set | THROUGHPUT_INV | `make test` (throughput_invalidate) |
-| invalidation latency | 1,000 cycles plus drain | INV_LATENCY | `make test` (inv_32_in_flight) |
-| idle gating after 2,000 idle cycles | 95% of flop bits | IDLE_GATING | `make test` (IDLE_TEST) |
-| wake to inbound accept | 16 cycles | WAKE | `make test` (WAKE_TEST) |
-| clock at the slow corner, static timing before layout | 3,000 ps | SYNTH_SLACK | `make synth-units` |
+| inbound throughput, warm ATC, eight drives, 256-byte writes | 28 GB/s with ready low under 1% of cycles | 28.14 GB/s, ready low 0.00% | `make test` (throughput_warm) |
+| inbound throughput, one page in 16 cold, 800 ns translations | 24 GB/s | 28.14 GB/s | `make test` (throughput_cold) |
+| inbound throughput, one page in 16 invalidated while in flight | none set | not measured: the run ends on a REPLAY_EXHAUSTED record (known issue) | `make test` (throughput_invalidate) |
+| invalidation latency | 1,000 cycles plus drain | worst 674 cycles with 32 outstanding | `make test` (inv_32_in_flight) |
+| idle gating after 2,000 idle cycles | 95% of flop bits | 99.9% of 158,521 flop bits | `make test` (power_idle_gating) |
+| wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (1 cycle worst_TEST) |
+| clock at the slow corner, static timing before layout | 3,000 ps | worst slack +1 ps (inbound router), every unit met | `make synth-units` |
 | mutants killed or waived | every row | MUTANTS | `make mutants` |
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
@@ -104,4 +104,66 @@ Synthesis document, section Results.
 Each line names the issue and its reason. Tests marked known-failing in
 `dv/tests/top/tests.list` are listed here too.
 
-KNOWN_ISSUES
+- Not yet built: the write path and the read-write build (`rtl/vgd_rw.f`). The
+  read channel of `m_up` stays idle and WRITE descriptors are refused as INVALID.
+- Replays beyond the limit under random invalidation: the ATC hands a completion
+  to its waiting writes one miss-table entry at a time (6 to 7 cycles each), so
+  after a burst of misses staged writes can wait past 256 cycles and be
+  discarded, and a request can use up its replays. `inv_latency_random` (seeds
+  40 and 140), `prq_random 71` and `throughput_invalidate 51` end with a
+  REPLAY_EXHAUSTED record and are listed as known failures (findings cases 9 and
+  11). The figure of `throughput_invalidate` is therefore not measured.
+- Invalidations are counted per epoch, not per page, so an invalidation waits
+  for every write translated before its clear, on any page. With 3,000-cycle B
+  latencies the worst invalidation of `inv_long_b_latency` took 17,974 cycles;
+  the specification states this bound.
+- An inbound waiter whose returned page is smaller than its size hint is answered
+  HIT only when the page lies in place below the hint, otherwise NOT_PRESENT and
+  its command replays, because the fill carries no page size. An inbound lookup
+  whose hint is smaller than the cached page never hits the SRAM, so commands
+  that cross a page boundary ask the agent once per new 4 KiB page.
+- With `m_mem` stalled, the inbound port stops accepting once all 256 staging
+  slots are held. The drives' bursts average under two beats, so about 460 of
+  1,024 beats are in use (seen in `backpressure_m_mem`).
+- Timing: `make synth-units` met 3,000 ps in every unit on the commit that wired
+  the power manager in, with +1 ps in the inbound router and +69 ps in the ATC.
+  Figures of unchanged units move by up to about 300 ps between runs, so those
+  two may miss in another run. The last change to the ATC's stale marking came
+  after that run. The flattened `make synth` was not run after the new units.
+  Hold, the fast corner, placement, routing and the equivalence check were not
+  run, and there is no layout target yet.
+- The path from the port valids to the clock-gate enables is combinational by
+  design and is not yet timed by a constraint of its own. The elaboration check
+  warns (SV-258) that the gate enables come from registers of the same edge,
+  because it reads the clock-gate wrapper as a black box; the wrapper's latch
+  holds the enable while the clock is high. `qactive` is combinational and may
+  glitch, and a rise of `qreqn` during an ATC flush is not handled.
+- Recovery: a slow consumer of the recovery unit's events can stall its scan past
+  the 1,100-cycle detection window; an Abort already queued when its drive is
+  disabled holds back mailbox entries of other drives until that drive is enabled
+  again; two drives contained in the same cycle give one EVENT_STATUS pulse.
+- A completion entry that arrives for a command already ended by containment is
+  counted as a duplicate, not as stale.
+- An abort that reaches the completion engine in the same cycle as its command's
+  fence completion is ignored there; the inbound router's replay flag still
+  replays the command, so the record may say REPLAY_EXHAUSTED rather than TIMEOUT
+  once the limit is reached.
+- Staging holds 256 bursts, so one-beat bursts at full rate with every
+  translation near 256 cycles would stall the link briefly.
+- The Murphi message model is cut to one miss-table entry to run within five
+  minutes; its default run took 98 s on eight cores and may exceed the limit on
+  two. The models were not re-run after the sweep's stale rule was narrowed.
+- The elaboration check warns that some reads of arrays whose size is not a
+  power of two can pass their end (message SV-276); the indexes are in range by
+  construction, and no latch, loop, undriven or multiply driven net is reported.
+- `vgd_ring.sv` (753 lines), `vgd_inb_stage.sv` (630) and `vgd_split.sv` (619)
+  are over the 600-line guideline for one module.
+- Mutants m24 (an idle read channel's AxUSER) and m37 (a two-bit count compared
+  only for equality) are waived as equivalent, by reading the RTL; no equivalence
+  proof was run.
+- The scoreboard has no prediction for FETCH_ERROR and RECORD_ERROR halts; those
+  tests check the halt and interrupt directly.
+- CI now takes about twenty minutes on eight cores (the mutants of twelve units
+  and 79 top-level runs), over the ten minutes it aims at.
+- Coverage and formal proofs are not run yet; they join CI once every unit,
+  including the write path, runs at the top level.
