@@ -93,7 +93,7 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | idle gating after 2,000 idle cycles | 95% of flop bits | 99.9% of 158,521 flop bits | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (1 cycle worst_TEST) |
 | clock at the slow corner, static timing before layout | 3,000 ps | worst slack +1 ps (inbound router), every unit met | `make synth-units` |
-| mutants killed or waived | every row | MUTANTS | `make mutants` |
+| mutants killed or waived | every row | 36 of 36: 34 killed, 2 waived | `make mutants` |
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
 the link offered 84.5 bytes per cycle. Synthesis figures per unit are in the
