@@ -89,7 +89,7 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | inbound throughput, warm ATC, eight drives, 256-byte writes | 28 GB/s with ready low under 1% of cycles | 28.14 GB/s, ready low 0.00% | `make test` (throughput_warm) |
 | inbound throughput, one page in 16 cold, 800 ns translations | 24 GB/s | 28.14 GB/s | `make test` (throughput_cold) |
 | inbound throughput, one page in 16 invalidated while in flight | none set | not measured: the run ends on a REPLAY_EXHAUSTED record (known issue) | `make test` (throughput_invalidate) |
-| invalidation latency | 1,000 cycles plus drain | worst 674 cycles with 32 outstanding | `make test` (inv_32_in_flight) |
+| invalidation latency | 1,000 cycles plus drain | worst 762 cycles with 32 outstanding | `make test` (inv_32_in_flight) |
 | idle gating after 2,000 idle cycles | 95% of flop bits | 99.9% of 158,521 flop bits | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (1 cycle worst_TEST) |
 | clock at the slow corner, static timing before layout | 3,000 ps | worst slack +1 ps (inbound router), every unit met | `make synth-units` |
@@ -163,7 +163,7 @@ Each line names the issue and its reason. Tests marked known-failing in
   proof was run.
 - The scoreboard has no prediction for FETCH_ERROR and RECORD_ERROR halts; those
   tests check the halt and interrupt directly.
-- CI now takes about twenty minutes on eight cores (the mutants of twelve units
-  and 79 top-level runs), over the ten minutes it aims at.
+- `.ci/run` took 11 minutes 45 seconds on eight cores (the mutants of eleven
+  units and 79 top-level runs), over the ten minutes it aims at.
 - Coverage and formal proofs are not run yet; they join CI once every unit,
   including the write path, runs at the top level.
