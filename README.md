@@ -91,7 +91,7 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | inbound throughput, one page in 16 invalidated while in flight | none set | not measured: the run ends on a REPLAY_EXHAUSTED record (known issue) | `make test` (throughput_invalidate) |
 | invalidation latency | 1,000 cycles plus drain | worst 762 cycles with 32 outstanding | `make test` (inv_32_in_flight) |
 | idle gating after 2,000 idle cycles | 95% of flop bits | 99.9% of 158,521 flop bits | `make test` (power_idle_gating) |
-| wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (1 cycle worst_TEST) |
+| wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout | 3,000 ps | worst slack +1 ps (inbound router), every unit met | `make synth-units` |
 | mutants killed or waived | every row | 36 of 36: 34 killed, 2 waived | `make mutants` |
 
