@@ -163,7 +163,7 @@ Each line names the issue and its reason. Tests marked known-failing in
   proof was run.
 - The scoreboard has no prediction for FETCH_ERROR and RECORD_ERROR halts; those
   tests check the halt and interrupt directly.
-- `.ci/run` took 11 minutes 45 seconds on eight cores (the mutants of eleven
+- `.ci/run` took 12 minutes on eight cores (the mutants of eleven
   units and 79 top-level runs), over the ten minutes it aims at.
 - Coverage and formal proofs are not run yet; they join CI once every unit,
   including the write path, runs at the top level.
