@@ -47,8 +47,8 @@ the rings.
 
 Two builds ship from one source. The read-only build (``rtl/vgd_ro.f``) accepts
 READ descriptors only. The read-write build (``rtl/vgd_rw.f``, top parameter
-``WRITE_PATH = 1``) adds NVMe Write. The write path is not yet built; see
-`Features not yet built`_.
+``WRITE_PATH = 1``) adds NVMe Write (see `Write path`_). Everything else in this
+document holds for both builds.
 
 Ports
 -----
@@ -121,8 +121,9 @@ AxUSER      Value Meaning
 ``2'b10``   2     translated address (data and completion records)
 =========== ===== =============================================================
 
-The read channel of ``m_up`` is used only by the write path and stays idle in the
-read-only build. The upstream link must not make its progress depend on the
+The read channels of ``m_mem`` and ``m_up`` carry the write path's source reads in
+the read-write build. The read channel of ``m_up`` stays idle in the read-only
+build. The upstream link must not make its progress depend on the
 inbound port: the bridge accepts B responses at once, and the link model in the
 testbench never waits on ``s_axi`` to accept an upstream write.
 
@@ -636,6 +637,7 @@ read of a PRP list of a live tag of the drive    OKAY, synthesized entries
 (an aborted command's tag stays live until its
 completion entry is consumed)
 read of a data window (read-only build)          SLVERR
+read of a data window (read-write build)         see `Write path`_
 any other read in the aperture                   SLVERR
 ================================================ ==============================
 
@@ -728,6 +730,8 @@ A command is replayed when:
 
 * the inbound router marked it (staging timeout, an inbound translation not
   present or failed, or a data write answered with an error B);
+* the write path marked it (a source read whose translation timed out, was not
+  present or failed, or that memory answered with an error);
 * its completion has a non-zero status with DNR clear;
 * it was aborted after a timeout (see `Timeouts and Abort`_).
 
@@ -885,6 +889,82 @@ transfer is taken after the controller raises ``qreqn``. With POWER_POLICY[0] se
 the decision is taken again once the flush is done, a few cycles later, and a
 valid offered or taken during the flush also leads to a deny.
 
+Write path
+----------
+
+The read-write build serves WRITE descriptors (opcode 0x01). A WRITE request
+moves (nlb + 1) x 2^FORMAT.lba_size bytes from dst_va, the source, to drive ssd
+starting at slba. It is validated, cut, submitted and completed exactly as a READ
+request, with these differences:
+
+* pre-translation needs read permission, and a page whose completion grants no
+  read permission is not present and leads to a page request with ``read`` set
+  and ``write`` clear;
+* the command is an NVMe Write (dword 0 bits [7:0] = 0x01), with the same PRP
+  entries, SLBA and block count as a Read of the same range;
+* the drive reads the command's data window on ``s_axi`` instead of writing it.
+
+A command is done when its completion entry has arrived, as for a READ command.
+The read-only build refuses a WRITE descriptor at validation with status INVALID
+and detail OPCODE.
+
+Source reads
+~~~~~~~~~~~~
+
+A drive reads data of a WRITE command at the aperture addresses of its PRP
+entries. In the read-write build a read of a data window (any aperture address
+that is not in a control chunk) has the outcome below. The first matching row
+decides, after the rules of `Inbound access rules`_ that come before the data
+window rows (aperture, requester, containment and burst shape).
+
+================================================ ==============================
+Read                                             Outcome
+================================================ ==============================
+address not a multiple of 128                    SLVERR, counted as refused
+tag has no live command, or the command belongs  SLVERR, counted as refused
+to another drive
+the command is a READ, or the burst is not       SLVERR, counted as refused
+inside the command's byte range
+the command is marked for replay or aborted      OKAY, zero data, no memory
+                                                 access
+otherwise                                        OKAY, data read from memory
+                                                 beat by beat, below
+================================================ ==============================
+
+A write to the data window of a WRITE command is refused with SLVERR and its
+data is discarded.
+
+Each beat of an accepted read is a piece of 128 bytes. The piece at window offset
+o of tag t reads the virtual address formed from the command's virtual base with
+bits [16:0] replaced by o, in the command's PASID, with read permission. Each
+drive has its own 16-entry write-path micro-TLB in front of the ATC. A piece is
+read from its physical address as one beat (AxLEN 0, AxSIZE 7, INCR), from
+``m_mem`` when the address is inside the local window and from ``m_up`` with
+AxUSER ``2'b10`` otherwise. The pieces of one burst, and of different bursts, may
+be issued and may return in any order. Beats are returned to the drive in order,
+whole bursts in the order the reads were accepted on AR, as for every read of the
+aperture.
+
+A piece whose translation is not cached waits for it without stopping other
+pieces. If the translation has not arrived 256 cycles after the piece asked for
+it, or it comes back not present (no read permission) or failed, the beat is
+answered SLVERR with zero data and the command is marked for replay (see
+`Replay`_). The replay's pre-translation makes the page request. A piece that
+memory answers with SLVERR or DECERR is answered SLVERR with zero data, and its
+command is marked for replay too. A marked command is counted in REPLAY_COUNT
+and EVENT_STATUS[3] once per mark, as for the inbound router.
+
+Every source read is counted against the translation epoch of the translation
+it used, in the cycle of the micro-TLB or ATC read that gave it, until its read
+beat returns. An invalidation therefore completes only after every source read
+translated before its clear has returned, and no source read is issued under a
+translation after the completion of an invalidation that covers it.
+
+At most 64 reads of the aperture are outstanding in the read-write build
+(4 in the read-only build); further reads wait for AR ready. Reads of SQ entries
+and PRP lists share the R channel order with source reads, so they return after
+source reads accepted before them.
+
 Ordering
 --------
 
@@ -921,6 +1001,8 @@ resource.
 * A doorbell, a descriptor or an inbound write racing a drive's containment is
   handled either as before or as after it, never partly.
 * Drive reads of SQ entries and PRP lists never wait behind inbound writes.
+* A source read translated before an invalidation's clear is counted against
+  that invalidation, which completes only after the read's beat returns.
 * Completion queue writes are never queued behind staged data.
 * Completion records and doorbells share the master ports with data under
   round-robin arbitration, so none of them is starved.
@@ -944,6 +1026,10 @@ NVMe completion with DNR clear                 command replayed; past the
 staging timeout or failed inbound translation  command replayed; past the
                                                limit REPLAY_EXHAUSTED
 data write answered with an error B            command replayed, as above
+source read translation times out or fails     SLVERR beat, command replayed,
+                                               as above
+source read answered with an error             SLVERR beat, command replayed,
+                                               as above
 command timeout                                Abort, command replayed; past
                                                the limit TIMEOUT
 drive stops answering                          drive contained, requests
@@ -969,11 +1055,3 @@ Code   Cause
 0x04   RECORD_FAULT
 0x05   RECORD_ERROR
 ====== ===============
-
-Features not yet built
-----------------------
-
-The following parts of the design are specified in the architecture but not in
-this release, and the ports they use are held idle:
-
-* the write path and NVMe Write.

@@ -11,6 +11,7 @@ if/vgd_axi_wr_if.sv
 if/vgd_axi_rd_if.sv
 if/vgd_stats_if.sv
 if/vgd_contain_if.sv
+if/vgd_read_xlate_if.sv
 lib/vgd_clock_gate.sv
 lib/vgd_fifo.sv
 lib/vgd_skid.sv

@@ -559,6 +559,42 @@ package vgd_pkg;
     logic last;
   } aperture_beat_t;
 
+  // write path: drive read of a data window, forwarded by the inbound router
+  localparam int unsigned RXLATE_ID_W = 5;
+
+  typedef struct packed {
+    logic [S_ID_W-1:0] id;
+    logic [DRIVE_W-1:0] stream;
+    logic [TAG_W-1:0] tag;
+    logic [WINDOW_SHIFT-1:0] offset;
+    logic [1:0] len;
+    logic discard;
+  } wrp_read_t;
+
+  typedef struct packed {
+    logic [S_ID_W-1:0] id;
+    logic [DATA_W-1:0] data;
+    logic [1:0] resp;
+    logic last;
+    logic refused;
+  } wrp_beat_t;
+
+  // write-path translation that missed its micro-TLB, and its answer
+  typedef struct packed {
+    logic [RXLATE_ID_W-1:0] id;
+    logic [DRIVE_W-1:0] stream;
+    logic [PASID_W-1:0] pasid;
+    logic [VPN_W-1:0] vpn;
+    page_size_e page_size;
+  } read_miss_t;
+
+  typedef struct packed {
+    logic [RXLATE_ID_W-1:0] id;
+    xlate_result_e result;
+    logic [VPN_W-1:0] ppn;
+    logic [EPOCH_W-1:0] epoch;
+  } read_answer_t;
+
   // page size helpers
   function automatic logic [VPN_W-1:0] page_mask(page_size_e size);
     unique case (size)
