@@ -13,6 +13,7 @@
 ../rtl/if/vgd_axi_rd_if.sv
 ../rtl/if/vgd_stats_if.sv
 ../rtl/if/vgd_contain_if.sv
+../rtl/if/vgd_read_xlate_if.sv
 vgd_clock_gate_asap7.sv
 ../rtl/lib/vgd_fifo.sv
 ../rtl/lib/vgd_skid.sv
