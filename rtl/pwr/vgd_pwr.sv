@@ -1,9 +1,23 @@
 module vgd_pwr
   import vgd_pkg::*;
 #(
-    parameter int unsigned UNITS = 10,
-    // rows are receivers and columns senders, unit 0 (regs) in the low bit
-    parameter logic [UNITS-1:0][UNITS-1:0] FEEDS = {
+    parameter bit WRITE_PATH = 1'b0,
+    parameter int unsigned UNITS = WRITE_PATH ? 11 : 10,
+    // rows are receivers and columns senders, unit 0 (regs) in the low bit; the write path,
+    // unit 10, exists in the read-write build only
+    parameter logic [UNITS-1:0][UNITS-1:0] FEEDS = WRITE_PATH ? (UNITS * UNITS)'({
+      11'b00101001101,  // wrp
+      11'b00010000101,  // rcv
+      11'b10011100010,  // port
+      11'b01101001111,  // cpl
+      11'b11110101101,  // inb
+      11'b01111000101,  // sub
+      11'b00000001101,  // ats
+      11'b10011010101,  // atc
+      11'b01010111011,  // split
+      11'b01110000001,  // ring
+      11'b01011010010  // regs
+    }) : (UNITS * UNITS)'({
       10'b0010000101,  // rcv
       10'b0011100010,  // port
       10'b1101001111,  // cpl
@@ -14,7 +28,7 @@ module vgd_pwr
       10'b1010111011,  // split
       10'b1110000001,  // ring
       10'b1011010010  // regs
-    }
+    })
 ) (
     input logic clk,
     input logic rst_n,

@@ -236,6 +236,14 @@ module vgd_top
   vgd_axi_wr_if #(.USER_W(UP_USER_W)) inb_up_wr ();
   vgd_axi_wr_if #(.USER_W(UP_USER_W)) cpl_up_wr ();
   vgd_axi_wr_if #(.USER_W(UP_USER_W)) sub_up_wr ();
+  vgd_stream_if #(.T(wrp_read_t)) wrp_read ();
+  vgd_stream_if #(.T(wrp_beat_t)) wrp_rdata ();
+  vgd_stream_if #(.T(cid_t)) read_mark ();
+  vgd_read_xlate_if read_xlate ();
+  vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_read_mem ();
+  vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_read_up ();
+  vgd_axi_rd_if wrp_mem_rd ();
+  vgd_axi_rd_if #(.USER_W(UP_USER_W)) wrp_up_rd ();
 
   ats_treq_t ats_treq;
   ats_tcpl_t ats_tcpl;
@@ -272,7 +280,7 @@ module vgd_top
   assign ats_prgrsp.code = ats_prgrsp_code;
 
   // power manager, on the ungated clock
-  localparam int unsigned UNITS = 10;
+  localparam int unsigned UNITS = WRITE_PATH ? 11 : 10;
 
   logic [UNITS-1:0] unit_enable;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -290,6 +298,7 @@ module vgd_top
   logic idle_mem_port;
   logic idle_up_port;
   logic idle_rcv;
+  logic idle_wrp;
   logic atc_flush;
   logic atc_flush_done;
   logic unit_s_axil_awready;
@@ -306,25 +315,33 @@ module vgd_top
   logic unit_m_up_bready;
   logic unit_m_up_rready;
 
+  // the write path's bit is read in the read-write build only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [10:0] idle_all;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign idle_all = {
+    idle_wrp,
+    idle_rcv,
+    idle_mem_port,
+    idle_cpl,
+    idle_inb,
+    idle_sub,
+    idle_ats,
+    idle_atc,
+    idle_split,
+    idle_ring,
+    idle_regs
+  };
+
   vgd_pwr #(
-      .UNITS(UNITS)
+      .WRITE_PATH(WRITE_PATH)
   ) u_pwr (
       .clk(clk),
       .rst_n(rst_n),
       .flush_on_quiesce(cfg.flush_on_quiesce),
       .hysteresis(cfg.hysteresis),
-      .unit_idle({
-        idle_rcv,
-        idle_mem_port,
-        idle_cpl,
-        idle_inb,
-        idle_sub,
-        idle_ats,
-        idle_atc,
-        idle_split,
-        idle_ring,
-        idle_regs
-      }),
+      .unit_idle(idle_all[UNITS-1:0]),
       .up_port_idle(idle_up_port),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_wvalid(s_axil_wvalid),
@@ -514,7 +531,9 @@ module vgd_top
       .idle(idle_split)
   );
 
-  vgd_atc u_atc (
+  vgd_atc #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_atc (
       .clk(clk_atc),
       .rst_n(rst_n),
       .cfg(cfg),
@@ -526,6 +545,9 @@ module vgd_top
       .release_mem(release_mem),
       .release_up(release_up),
       .release_record(release_record),
+      .read_xlate(read_xlate),
+      .release_read_mem(release_read_mem),
+      .release_read_up(release_read_up),
       .inv(inv),
       .ats_treq_valid(ats_treq_valid),
       .ats_treq_ready(ats_treq_ready),
@@ -621,6 +643,9 @@ module vgd_top
       .cqe(cqe),
       .aperture_read(aperture_read),
       .aperture_rdata(aperture_rdata),
+      .wrp_read(wrp_read),
+      .wrp_rdata(wrp_rdata),
+      .read_mark(read_mark),
       .mem_wr(inb_mem_wr),
       .up_wr(inb_up_wr),
       .stats(stats),
@@ -676,10 +701,13 @@ module vgd_top
       .idle(idle_rcv)
   );
 
-  vgd_mem_port u_mem_port (
+  vgd_mem_port #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_mem_port (
       .clk(clk_port),
       .rst_n(rst_n),
       .ring_rd(ring_rd),
+      .wrp_rd(wrp_mem_rd),
       .inb_wr(inb_mem_wr),
       .cpl_wr(cpl_mem_wr),
       .m_mem_awvalid(m_mem_awvalid),
@@ -714,9 +742,12 @@ module vgd_top
       .idle(idle_mem_port)
   );
 
-  vgd_up_port u_up_port (
+  vgd_up_port #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_up_port (
       .clk(clk_port),
       .rst_n(rst_n),
+      .wrp_rd(wrp_up_rd),
       .inb_wr(inb_up_wr),
       .cpl_wr(cpl_up_wr),
       .sub_wr(sub_up_wr),
@@ -753,4 +784,60 @@ module vgd_top
       .m_up_rlast(m_up_rlast),
       .idle(idle_up_port)
   );
+
+  // write path, read-write build only
+  if (WRITE_PATH) begin : g_write_path
+    logic clk_wrp;
+
+    vgd_clock_gate u_gate_wrp (
+        .clk_in(clk),
+        .enable(unit_enable[10]),
+        .test_enable(1'b0),
+        .clk_out(clk_wrp)
+    );
+
+    vgd_wrp u_wrp (
+        .clk(clk_wrp),
+        .rst_n(rst_n),
+        .cfg(cfg),
+        .tag_write(tag_write),
+        .wrp_read(wrp_read),
+        .wrp_rdata(wrp_rdata),
+        .read_mark(read_mark),
+        .read_xlate(read_xlate),
+        .release_read_mem(release_read_mem),
+        .release_read_up(release_read_up),
+        .mem_rd(wrp_mem_rd),
+        .up_rd(wrp_up_rd),
+        .idle(idle_wrp)
+    );
+  end else begin : g_read_only
+    // channels of the write path, held idle
+    assign idle_wrp = 1'b1;
+    assign wrp_read.ready = 1'b0;
+    assign wrp_rdata.valid = 1'b0;
+    assign wrp_rdata.data = '0;
+    assign read_mark.valid = 1'b0;
+    assign read_mark.data = '0;
+    assign read_xlate.lookup_valid = 1'b0;
+    assign read_xlate.lookup = '0;
+    assign read_xlate.miss_valid = 1'b0;
+    assign read_xlate.miss = '0;
+    assign release_read_mem.valid = 1'b0;
+    assign release_read_mem.data = '0;
+    assign release_read_up.valid = 1'b0;
+    assign release_read_up.data = '0;
+    assign wrp_mem_rd.ar_valid = 1'b0;
+    assign wrp_mem_rd.ar_id = '0;
+    assign wrp_mem_rd.ar_addr = '0;
+    assign wrp_mem_rd.ar_len = '0;
+    assign wrp_mem_rd.ar_size = '0;
+    assign wrp_mem_rd.ar_user = '0;
+    assign wrp_up_rd.ar_valid = 1'b0;
+    assign wrp_up_rd.ar_id = '0;
+    assign wrp_up_rd.ar_addr = '0;
+    assign wrp_up_rd.ar_len = '0;
+    assign wrp_up_rd.ar_size = '0;
+    assign wrp_up_rd.ar_user = '0;
+  end
 endmodule
