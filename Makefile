@@ -4,7 +4,7 @@ SHELL := /bin/bash
 ROOT := $(abspath .)
 BUILD := $(ROOT)/build
 RTL := $(ROOT)/rtl
-BUILDS := ro
+BUILDS := ro rw
 
 include tools/tools.mk
 include dv/model/Makefile.model
@@ -47,6 +47,7 @@ mutants:
 
 synth:
 	$(SYNTH_CMD_RO)
+	$(SYNTH_CMD_RW)
 
 synth-units:
 	$(SYNTH_CMD_UNITS)
