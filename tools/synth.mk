@@ -40,11 +40,12 @@ define synth_run
 	@$(SYNTH_LIST_CHECK) || { echo "syn/vgd_ro_syn.f is out of step with rtl/common.f"; exit 1; }
 	@rm -rf $(2) && mkdir -p $(2)
 	@$(GATESYN) --version > $(2)/version.txt
-	cd $(2) && $(GATESYN) $(SYNTH_SCRIPT) $(1) vgd_top $(SYNTH_LIST) $(SYNTH_SDC) $(2) > $(2)/synth.log 2>&1 \
+	cd $(2) && $(GATESYN) $(SYNTH_SCRIPT) $(1) vgd_top $(or $(3),$(SYNTH_LIST)) $(SYNTH_SDC) $(2) > $(2)/synth.log 2>&1 \
 	  || { tail -n 20 $(2)/synth.log; exit 1; }
 	@grep -h 'FLOW-040' $(2)/synth.log
 	@cat $(2)/units.txt
 endef
 
 SYNTH_CMD_RO = $(call synth_run,flat,$(SYNTH_DIR)/vgd_ro)
+SYNTH_CMD_RW = $(call synth_run,flat,$(SYNTH_DIR)/vgd_rw,$(ROOT)/syn/vgd_rw_syn.f)
 SYNTH_CMD_UNITS = $(call synth_run,units,$(SYNTH_DIR)/units)

@@ -15,7 +15,10 @@ set units {
   u_pwr vgd_pwr
 }
 
+set parameters {}
+
 proc list_files {path} {
+  global parameters
   set folder [file dirname [file normalize $path]]
   set channel [open $path]
   set text [read $channel]
@@ -29,6 +32,8 @@ proc list_files {path} {
     }
     if {[regexp {^-F\s+(\S+)$} $line -> sublist]} {
       lappend files {*}[list_files [file join $folder $sublist]]
+    } elseif {[regexp {^-G(\S+)$} $line -> assignment]} {
+      lappend parameters $assignment
     } else {
       lappend files [file normalize [file join $folder $line]]
     }
@@ -84,7 +89,15 @@ foreach lef $env(SYNTH_LEFS) {
 set_thread_count $env(SYNTH_THREADS)
 
 # design
-read_rtl -top $top {*}[list_files $file_list]
+set design_files [list_files $file_list]
+set parameter_options {}
+foreach assignment $parameters {
+  lappend parameter_options -parameter $assignment
+}
+if {"WRITE_PATH=1" in $parameters} {
+  lappend units g_write_path.u_wrp vgd_wrp
+}
+read_rtl -top $top {*}$parameter_options {*}$design_files
 if {$mode eq "units"} {
   set_keep_hierarchy -in_place {*}[dict values $units]
 }
