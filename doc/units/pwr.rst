@@ -17,7 +17,7 @@ Submodule        Contents                                         Flops
 ================ ================================================ ======================
 vgd_pwr          wake OR, port idle, quiet terms, gate enables,   none
                  qactive, ready gating
-vgd_pwr_hold     quiet-cycle counter of one unit (ten instances)  16 each
+vgd_pwr_hold     quiet-cycle counter of one unit (one per unit)   16 each
 vgd_pwr_qchan    Q-channel state, handshake outputs, ATC flush    3 state, 4 outputs
 ================ ================================================ ======================
 
@@ -71,7 +71,9 @@ The wake inputs are the nine port valids themselves rather than their OR, and th
 two port idles are separate inputs, so the top level connects each one by name and
 computes nothing. For the same reason the
 table of senders is the parameter ``FEEDS`` with the bridge's table as its
-default, and the top level does not pass it. ``UNITS`` must be 10.
+default, and the top level passes only ``WRITE_PATH``. ``UNITS`` follows from it:
+10 in the read-only build and 11 in the read-write build, whose write path
+(``vgd_wrp``) has its own gate.
 
 Unit order
 ----------
@@ -96,7 +98,10 @@ Bit Unit   Senders
 7   cpl    regs, ring, split, atc, inb, port, rcv
 8   port   ring, sub, inb, cpl
 9   rcv    regs, split, cpl
+10  wrp    regs, split, atc, inb, port (read-write build)
 === ====== ========================================================
+
+In the read-write build the write path is also a sender of atc, inb and port.
 
 Clock gating
 ------------
