@@ -24,49 +24,8 @@ module vgd_ring
   localparam int unsigned ROWS = BUFFERS * BEATS_PER_BATCH;
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned BATCH_W = $clog2(DESC_BATCH + 1);
-  localparam int unsigned BALANCE_W = 10;
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned REQUEST_DEPTH = 2;
-  localparam int unsigned MIN_SIZE_LOG2 = 3;
-  localparam int unsigned MAX_SIZE_LOG2 = 15;
-
-  typedef struct packed {
-    logic [RING_W-1:0] ring;
-    logic [15:0] cpl_tag;
-    logic [63:0] cpl_va;
-    logic [PASID_W-1:0] pasid;
-    logic irq;
-    logic immediate;
-    logic [7:0] status;
-    logic [7:0] detail;
-    logic [7:0] opcode;
-    logic [DRIVE_W-1:0] drive;
-    logic [31:0] nsid;
-    logic [63:0] slba;
-    logic [NLB_W-1:0] nlb;
-    logic [63:0] dst_va;
-  } accepted_t;
-
-  typedef enum logic [2:0] {
-    FETCH_PICK,
-    FETCH_GRANT,
-    FETCH_LOAD,
-    FETCH_SIZE,
-    FETCH_ISSUE
-  } fetch_state_e;
-
-  function automatic logic [RING_IDX_W-1:0] slot_mask(logic [4:0] size_log2);
-    logic [4:0] size;
-    if (size_log2 < 5'(MIN_SIZE_LOG2)) size = 5'(MIN_SIZE_LOG2);
-    else if (size_log2 > 5'(MAX_SIZE_LOG2)) size = 5'(MAX_SIZE_LOG2);
-    else size = size_log2;
-    return RING_IDX_W'((17'd1 << size) - 17'd1);
-  endfunction
-
-  function automatic logic [BATCH_W-1:0] min_count(logic [BATCH_W-1:0] a, logic [BATCH_W-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
 
   // ring state
   logic [RING_IDX_W-1:0] head[NUM_RINGS];
@@ -75,7 +34,6 @@ module vgd_ring
   logic halted[NUM_RINGS];
   logic [7:0] halt_cause[NUM_RINGS];
   logic [OUTSTANDING_W-1:0] outstanding[NUM_RINGS];
-  logic signed [BALANCE_W-1:0] balance[NUM_RINGS];
   logic [NUM_RINGS-1:0] eligible;
   logic [NUM_RINGS-1:0] halt_pending;
 
@@ -116,28 +74,11 @@ module vgd_ring
   assign cpl_halt = halt.valid && halt.ready;
   assign release_fire = release_rid.valid && release_rid.ready;
 
-  // fetch state machine
-  fetch_state_e fetch_state;
+  // fetch arbitration and batch reads
   logic grant_valid;
   logic [RING_W-1:0] grant_ring;
-  logic [RING_W-1:0] pick_ring;
-  logic pick_found;
-  logic grant_keep;
-  logic signed [BALANCE_W-1:0] granted_balance;
+  logic fetch_busy;
   logic issue_killed;
-  logic [RING_IDX_W-1:0] load_fetch;
-  logic [RING_IDX_W-1:0] load_unfetched;
-  logic [RING_IDX_W-1:0] load_inflight;
-  logic [OUTSTANDING_W-1:0] load_outstanding;
-  logic [CREDIT_W-1:0] load_credit;
-  logic [63:12] load_base;
-  logic [RING_IDX_W-1:0] load_mask;
-  logic [RING_IDX_W-1:0] size_slot;
-  logic signed [RING_IDX_W+2:0] size_credit_left;
-  logic [BATCH_W-1:0] size_boundary;
-  logic [BATCH_W-1:0] size_unfetched;
-  logic [BATCH_W-1:0] size_credit;
-  logic [BATCH_W-1:0] size_count;
   logic [BATCH_W-1:0] issue_count;
   logic issue_odd;
   logic [RING_IDX_W-1:0] issue_first;
@@ -167,108 +108,31 @@ module vgd_ring
   assign buffers_used = buffers_held - (BUFFER_W + 1)'(retire_freed);
   assign buffer_free  = buffers_used != (BUFFER_W + 1)'(BUFFERS);
 
-  // next eligible ring after the current grant, in index order
-  always_comb begin
-    logic [NUM_RINGS-1:0] above;
-    above = eligible & ~((NUM_RINGS'(2) << grant_ring) - NUM_RINGS'(1));
-    pick_found = 1'b0;
-    pick_ring = '0;
-    for (int r = NUM_RINGS - 1; r >= 0; r--) begin
-      if (eligible[r]) begin
-        pick_found = 1'b1;
-        pick_ring  = RING_W'(r);
-      end
-    end
-    for (int r = NUM_RINGS - 1; r >= 0; r--) begin
-      if (above[r]) pick_ring = RING_W'(r);
-    end
-  end
-
-  assign grant_keep = grant_valid && eligible[grant_ring] && (balance[grant_ring] > 0);
-  assign granted_balance = balance[grant_ring] + BALANCE_W'(cfg.ring[grant_ring].weight == 8'd0 ?
-      8'd1 : cfg.ring[grant_ring].weight);
-
-  // batch size: boundary of 512 bytes, entries not yet fetched and credit left
-  assign size_slot = load_fetch & load_mask;
-  assign size_boundary = BATCH_W'(DESC_BATCH) - BATCH_W'(size_slot[2:0]);
-  assign size_unfetched = (load_unfetched > RING_IDX_W'(DESC_BATCH)) ? BATCH_W'(DESC_BATCH) :
-      BATCH_W'(load_unfetched);
-  assign size_credit_left = $signed(
-      {3'b000, RING_IDX_W'(load_credit)}
-  ) - $signed(
-      {3'b000, RING_IDX_W'(load_outstanding)}
-  ) - $signed(
-      {3'b000, load_inflight}
+  vgd_ring_fetch u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .eligible(eligible),
+      .grant_head(head[grant_ring]),
+      .grant_tail(tail[grant_ring]),
+      .grant_fetch_ptr(fetch_ptr[grant_ring]),
+      .grant_outstanding(outstanding[grant_ring]),
+      .grant_rewind(grant_rewind),
+      .grant_valid(grant_valid),
+      .grant_ring(grant_ring),
+      .busy(fetch_busy),
+      .buffer_free(buffer_free),
+      .issue_killed(issue_killed),
+      .issue_count(issue_count),
+      .issue_odd(issue_odd),
+      .issue_first(issue_first),
+      .ar_valid(ar_valid),
+      .ar_ready(mem_rd.ar_ready),
+      .ar_addr(ar_addr),
+      .ar_len(ar_len)
   );
-  assign size_credit = (size_credit_left <= 0) ? '0 :
-      (size_credit_left > (RING_IDX_W + 3)'(DESC_BATCH)) ? BATCH_W'(DESC_BATCH) : BATCH_W'(size_credit_left);
-  assign size_count = min_count(size_boundary, min_count(size_unfetched, size_credit));
 
   assign issue_fire = ar_valid && mem_rd.ar_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_state <= FETCH_PICK;
-      grant_valid <= 1'b0;
-      grant_ring <= RING_W'(NUM_RINGS - 1);
-      ar_valid <= 1'b0;
-      issue_killed <= 1'b0;
-      for (int r = 0; r < NUM_RINGS; r++) balance[r] <= '0;
-    end else begin
-      if (grant_rewind) issue_killed <= 1'b1;
-      unique case (fetch_state)
-        FETCH_PICK: begin
-          issue_killed <= 1'b0;
-          if (grant_keep) begin
-            fetch_state <= FETCH_LOAD;
-          end else begin
-            if (grant_valid && balance[grant_ring] > 0) balance[grant_ring] <= '0;
-            grant_valid <= pick_found;
-            if (pick_found) begin
-              grant_ring  <= pick_ring;
-              fetch_state <= FETCH_GRANT;
-            end
-          end
-        end
-        FETCH_GRANT: begin
-          balance[grant_ring] <= granted_balance;
-          fetch_state <= (granted_balance > 0) ? FETCH_LOAD : FETCH_PICK;
-        end
-        FETCH_LOAD: fetch_state <= FETCH_SIZE;
-        FETCH_SIZE: fetch_state <= (size_count == '0 || issue_killed) ? FETCH_PICK : FETCH_ISSUE;
-        FETCH_ISSUE: begin
-          if (!ar_valid) begin
-            if (issue_killed) fetch_state <= FETCH_PICK;
-            else if (buffer_free) ar_valid <= 1'b1;
-          end else if (mem_rd.ar_ready) begin
-            ar_valid <= 1'b0;
-            balance[grant_ring] <= balance[grant_ring] - BALANCE_W'(issue_count);
-            fetch_state <= FETCH_PICK;
-          end
-        end
-        default: fetch_state <= FETCH_PICK;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_state == FETCH_LOAD) begin
-      load_fetch <= fetch_ptr[grant_ring];
-      load_unfetched <= tail[grant_ring] - fetch_ptr[grant_ring];
-      load_inflight <= fetch_ptr[grant_ring] - head[grant_ring];
-      load_outstanding <= outstanding[grant_ring];
-      load_credit <= cfg.ring[grant_ring].credit;
-      load_base <= cfg.ring[grant_ring].base;
-      load_mask <= slot_mask(cfg.ring[grant_ring].size_log2);
-    end
-    if (fetch_state == FETCH_SIZE) begin
-      issue_count <= size_count;
-      issue_odd <= size_slot[0];
-      issue_first <= load_fetch;
-      ar_addr <= {load_base, 12'h000} + {42'd0, size_slot[RING_IDX_W-1:1], 7'h00};
-      ar_len <= (LEN_W'(size_slot[0]) + LEN_W'(size_count) - 1'b1) >> 1;
-    end
-  end
 
   assign mem_rd.ar_valid = ar_valid;
   assign mem_rd.ar_id = CLIENT_ID_W'(alloc_ptr);
@@ -626,89 +490,30 @@ module vgd_ring
     assign ring_ctrl.outstanding[r] = outstanding[r];
   end
 
-  // accepted descriptors wait here for a rid
-  accepted_t accepted;
-  accepted_t out_head;
+  // accepted descriptors wait for a rid
   logic out_valid;
   logic out_push_ready;
-  logic open_fire;
-  request_t request_entry;
-  logic request_push_ready;
-  logic [1:0] request_count;
 
-  always_comb begin
-    accepted.ring = p3_ring;
-    accepted.cpl_tag = p3_desc.cpl_tag;
-    accepted.cpl_va = p3_desc.cpl_va;
-    accepted.pasid = p3_ring_pasid;
-    accepted.irq = p3_desc.flags[FLAG_IRQ] && p3_irq_enable;
-    accepted.immediate = (p3_detail != DETAIL_NONE) || p3_contained;
-    if (p3_contained) accepted.status = STATUS_DRIVE_CONTAINED;
-    else if (p3_detail != DETAIL_NONE) accepted.status = STATUS_INVALID;
-    else accepted.status = STATUS_SUCCESS;
-    accepted.detail = p3_detail;
-    accepted.opcode = p3_desc.opcode;
-    accepted.drive = p3_desc.drive[DRIVE_W-1:0];
-    accepted.nsid = p3_desc.nsid;
-    accepted.slba = p3_desc.slba;
-    accepted.nlb = p3_desc.nlb;
-    accepted.dst_va = p3_desc.dst_va;
-  end
-
-  vgd_fifo #(
-      .WIDTH($bits(accepted_t)),
+  vgd_ring_out #(
       .DEPTH(OUT_DEPTH)
-  ) u_accepted (
+  ) u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(consume),
+      .push(consume),
       .push_ready(out_push_ready),
-      .push_data(accepted),
-      .pop_valid(out_valid),
-      .pop_ready(open_fire),
-      .pop_data(out_head),
-      .count(out_count)
-  );
-
-  assign open.valid = out_valid && rid_valid && (out_head.immediate || request_push_ready);
-  assign open.data.rid = rid_next;
-  assign open.data.ring = out_head.ring;
-  assign open.data.cpl_tag = out_head.cpl_tag;
-  assign open.data.cpl_va = out_head.cpl_va;
-  assign open.data.pasid = out_head.pasid;
-  assign open.data.irq = out_head.irq;
-  assign open.data.immediate = out_head.immediate;
-  assign open.data.status = out_head.status;
-  assign open.data.detail = out_head.detail;
-  assign open_fire = open.valid && open.ready;
-  assign rid_take = open_fire;
-
-  always_comb begin
-    request_entry.rid = rid_next;
-    request_entry.ring = out_head.ring;
-    request_entry.opcode = out_head.opcode;
-    request_entry.drive = out_head.drive;
-    request_entry.nsid = out_head.nsid;
-    request_entry.slba = out_head.slba;
-    request_entry.nlb = out_head.nlb;
-    request_entry.dst_va = out_head.dst_va;
-    request_entry.pasid = out_head.pasid;
-    request_entry.cpl_va = out_head.cpl_va;
-  end
-
-  vgd_fifo #(
-      .WIDTH($bits(request_t)),
-      .DEPTH(REQUEST_DEPTH)
-  ) u_request (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(open_fire && !out_head.immediate),
-      .push_ready(request_push_ready),
-      .push_data(request_entry),
-      .pop_valid(request.valid),
-      .pop_ready(request.ready),
-      .pop_data(request.data),
-      .count(request_count)
+      .push_ring(p3_ring),
+      .push_desc(p3_desc),
+      .push_pasid(p3_ring_pasid),
+      .push_irq_enable(p3_irq_enable),
+      .push_detail(p3_detail),
+      .push_contained(p3_contained),
+      .count(out_count),
+      .pending(out_valid),
+      .rid_valid(rid_valid),
+      .rid_next(rid_next),
+      .rid_take(rid_take),
+      .open(open),
+      .request(request)
   );
 
   // observed by the bound checker
@@ -727,7 +532,7 @@ module vgd_ring
       (retire_ring != buffer_ring[retire_ptr] || retire_last != buffer_count[retire_ptr] - 1'b1);
 
   logic unused_ring;
-  assign unused_ring = ^{out_push_ready, stream_offset[BATCH_W-1], p3_desc, rid_free_count, p3_index, mem_rd.r_id, request_count, buffer_busy_vector,
+  assign unused_ring = ^{out_push_ready, stream_offset[BATCH_W-1], rid_free_count, p3_index, mem_rd.r_id, buffer_busy_vector,
                          buffer_done_vector, release_underflow, retire_copy_stale};
 
   // power manager idle
@@ -735,7 +540,7 @@ module vgd_ring
   logic work_now;
   logic work_last;
 
-  assign work_now = !init_done || (|eligible) || fetch_state != FETCH_PICK || grant_valid || ar_valid ||
+  assign work_now = !init_done || (|eligible) || fetch_busy || grant_valid || ar_valid ||
       buffers_used != '0 || !pipe_empty || out_valid || request.valid || open.valid ||
       (|halt_pending) || ring_ctrl.halt_event_valid || ring_ctrl.doorbell_valid ||
       ring_ctrl.head_write_valid || ring_ctrl.halt_clear_valid || mem_rd.r_valid ||
