@@ -106,10 +106,7 @@ module vgd_split
   );
 
   // intake
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the ring index travels to the completion engine on open, not through here
   request_t incoming;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic intake;
   logic [REMAIN_W-1:0] incoming_bytes;
 
@@ -249,10 +246,7 @@ module vgd_split
   // engine, one event at a time
   // the rows read for an event stay on the memory outputs until the next read, which only
   // happens back in idle, so later states use them directly
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the slot id is done with once the answer leaves the queue
   answer_t event_answer;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [RID_W-1:0] event_rid;
   logic event_replay;
   logic event_success;
@@ -369,166 +363,68 @@ module vgd_split
   logic finish_unpin;
   logic finish_room;
   logic out_busy;
-  logic answer_clean;
-  logic answer_pinned;
-  lookup_t checked_row;
-
-  assign checked_row = '{pasid: context_data.pasid, vpn: event_va[63:PAGE_SHIFT], checked: 1'b1, fresh: 1'b0,
-                         drive: context_data.drive, rid: event_rid};
-  assign answer_clean = event_answer.result == XLATE_HIT || event_answer.result == XLATE_NOPIN;
-  assign answer_pinned = !event_answer.precheck && event_answer.result == XLATE_HIT;
   assign finish_room = (event_replay ? replay_end_room : cut_room) && (!finish_unpin || unpin_room);
 
-  always_comb begin
-    context_write = intake;
-    context_write_rid = incoming.rid;
-    context_write_data = '{opcode: incoming.opcode, drive: incoming.drive, nsid: incoming.nsid, pasid: incoming.pasid,
-                           va: incoming.dst_va, slba: incoming.slba, remaining: incoming_bytes};
-
-    lookup_write = intake;
-    lookup_write_entry = {1'b0, incoming.rid};
-    lookup_write_data = '{pasid: incoming.pasid, vpn: incoming.cpl_va[63:PAGE_SHIFT], checked: 1'b0, fresh: 1'b0,
-                          drive: incoming.drive, rid: incoming.rid};
-
-    range_write = 1'b0;
-    range_write_tag = chosen_tag;
-    range_write_data = '{va: context_data.va, length: cut_bytes, slba: context_data.slba,
-                         generation: chosen_generation};
-
-    run_push = intake;
-    run_push_entry = {1'b0, incoming.rid};
-
-    push_list = 1'b0;
-    push_list_index = '0;
-
-    finish = 1'b0;
-    finish_status_next = STATUS_DRIVE_CONTAINED;
-    finish_halt_next = 1'b0;
-    finish_unpin_next = 1'b0;
-
-    cut_push = 1'b0;
-    cut_data = '{rid: event_rid, command: 1'b0, last: 1'b1, halt: finish_halt, status: finish_status};
-    command_push = 1'b0;
-    unpin_push = 1'b0;
-    replay_end_push = 1'b0;
-    replay_end_data = '{tag: event_tag, rid: event_rid, status: finish_status};
-
-    unique case (state)
-      ENGINE_WAKE: begin
-        run_push = active_list != LIST_W'(LIST_PAGE);
-        run_push_entry = active_entry;
-      end
-      ENGINE_PAGE: finish = contain.contained[lookup_data.drive];
-      ENGINE_ENTER: begin
-        if (event_contained) begin
-          finish = 1'b1;
-        end else begin
-          lookup_write = 1'b1;
-          lookup_write_entry = event_entry;
-          lookup_write_data = checked_row;
-          run_push = 1'b1;
-          run_push_entry = event_entry;
-        end
-      end
-      ENGINE_READ: begin
-        // a usable answer rewrites the row as it stands, which ends a fresh lookup
-        if (answer_clean) begin
-          lookup_write = 1'b1;
-          lookup_write_entry = event_entry;
-          lookup_write_data = checked_row;
-        end
-        if (event_contained) begin
-          finish = 1'b1;
-          finish_unpin_next = answer_pinned;
-        end else if (event_answer.result == XLATE_FAULT) begin
-          finish = 1'b1;
-          finish_status_next = event_answer.precheck ? STATUS_SUCCESS : STATUS_TRANSLATION_FAULT;
-          finish_halt_next = event_answer.precheck;
-        end else if (event_answer.result == XLATE_NOT_PRESENT) begin
-          push_list = 1'b1;
-          push_list_index = LIST_W'(LIST_PAGE);
-        end else if (event_answer.precheck) begin
-          run_push = 1'b1;
-          run_push_entry = event_entry;
-        end else if (event_answer.result == XLATE_NOPIN) begin
-          push_list = 1'b1;
-          push_list_index = LIST_W'(LIST_NOPIN);
-        end
-      end
-      ENGINE_COMMIT: begin
-        if (event_contained) begin
-          finish = 1'b1;
-          finish_unpin_next = 1'b1;
-        end else if (commit) begin
-          cut_push = !event_replay;
-          cut_data = '{rid: event_rid, command: 1'b1, last: cut_last, halt: 1'b0, status: STATUS_SUCCESS};
-          command_push = 1'b1;
-          range_write = 1'b1;
-          if (event_replay) range_write_data = '{va: range_data.va, length: range_data.length,
-                                                 slba: range_data.slba, generation: chosen_generation};
-        end else if (outputs_room && !tag_available && !main_pending) begin
-          unpin_push = 1'b1;
-          push_list = 1'b1;
-          push_list_index = LIST_W'(LIST_TAG);
-        end else if (commit_try) begin
-          unpin_push = 1'b1;
-          push_list = 1'b1;
-          push_list_index = LIST_W'(context_data.drive);
-        end
-      end
-      ENGINE_ADVANCE: begin
-        context_write = 1'b1;
-        context_write_rid = event_rid;
-        context_write_data = context_data;
-        context_write_data.va = advance_va;
-        context_write_data.slba = advance_slba;
-        context_write_data.remaining = advance_remaining;
-        lookup_write = 1'b1;
-        lookup_write_entry = event_entry;
-        lookup_write_data = checked_row;
-        lookup_write_data.vpn = advance_va[63:PAGE_SHIFT];
-        run_push = 1'b1;
-        run_push_entry = event_entry;
-      end
-      ENGINE_RESPONSE: begin
-        if (contain.contained[lookup_data.drive]) begin
-          finish = 1'b1;
-        end else if (event_success) begin
-          lookup_write = 1'b1;
-          lookup_write_entry = event_entry;
-          lookup_write_data = lookup_data;
-          lookup_write_data.fresh = 1'b1;
-          run_push = 1'b1;
-          run_push_entry = event_entry;
-        end else begin
-          finish = 1'b1;
-          finish_status_next = !event_replay && !lookup_data.checked ? STATUS_SUCCESS
-              : STATUS_TRANSLATION_FAULT;
-          finish_halt_next = !event_replay && !lookup_data.checked;
-        end
-      end
-      ENGINE_FINISH: begin
-        if (finish_room) begin
-          cut_push = !event_replay;
-          replay_end_push = event_replay;
-          unpin_push = finish_unpin;
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  always_comb begin
-    command_data.tag = chosen_tag;
-    command_data.generation = chosen_generation;
-    command_data.drive = context_data.drive;
-    command_data.opcode = context_data.opcode;
-    command_data.nsid = context_data.nsid;
-    command_data.slba = event_replay ? range_data.slba : context_data.slba;
-    command_data.nlb = NLB_W'((event_replay ? replay_blocks : blocks) - 1'b1);
-    command_data.offset = event_va[WINDOW_SHIFT-1:0];
-    command_data.length = event_replay ? range_data.length : cut_bytes;
-  end
+  vgd_split_actions u_actions (
+      .state(state),
+      .intake(intake),
+      .incoming(incoming),
+      .incoming_bytes(incoming_bytes),
+      .context_data(context_data),
+      .lookup_data(lookup_data),
+      .range_data(range_data),
+      .event_entry(event_entry),
+      .event_rid(event_rid),
+      .event_answer(event_answer),
+      .event_va(event_va),
+      .event_contained(event_contained),
+      .event_success(event_success),
+      .contained(contain.contained),
+      .active_list(active_list),
+      .active_entry(active_entry),
+      .commit(commit),
+      .commit_try(commit_try),
+      .outputs_room(outputs_room),
+      .tag_available(tag_available),
+      .main_pending(main_pending),
+      .chosen_tag(chosen_tag),
+      .chosen_generation(chosen_generation),
+      .cut_bytes(cut_bytes),
+      .blocks(blocks),
+      .replay_blocks(replay_blocks),
+      .cut_last(cut_last),
+      .advance_va(advance_va),
+      .advance_slba(advance_slba),
+      .advance_remaining(advance_remaining),
+      .finish_status(finish_status),
+      .finish_halt(finish_halt),
+      .finish_unpin(finish_unpin),
+      .finish_room(finish_room),
+      .context_write(context_write),
+      .context_write_rid(context_write_rid),
+      .context_write_data(context_write_data),
+      .lookup_write(lookup_write),
+      .lookup_write_entry(lookup_write_entry),
+      .lookup_write_data(lookup_write_data),
+      .range_write(range_write),
+      .range_write_tag(range_write_tag),
+      .range_write_data(range_write_data),
+      .run_push(run_push),
+      .run_push_entry(run_push_entry),
+      .push_list(push_list),
+      .push_list_index(push_list_index),
+      .finish(finish),
+      .finish_status_next(finish_status_next),
+      .finish_halt_next(finish_halt_next),
+      .finish_unpin_next(finish_unpin_next),
+      .cut_push(cut_push),
+      .cut_data(cut_data),
+      .command_push(command_push),
+      .command_data(command_data),
+      .unpin_push(unpin_push),
+      .replay_end_push(replay_end_push),
+      .replay_end_data(replay_end_data)
+  );
 
   vgd_split_out u_out (
       .clk(clk),

@@ -1,0 +1,250 @@
+module vgd_split_actions
+  import vgd_pkg::*;
+  import vgd_split_pkg::*;
+(
+    input engine_e state,
+
+    input logic                intake,
+    // the ring index travels to the completion engine on open, not through here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input request_t            incoming,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [REMAIN_W-1:0] incoming_bytes,
+
+    // rows read for the event
+    input context_t context_data,
+    input lookup_t  lookup_data,
+    // the engine renews the generation itself
+    /* verilator lint_off UNUSEDSIGNAL */
+    input range_t   range_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic [   ENTRY_W-1:0] event_entry,
+    input logic [     RID_W-1:0] event_rid,
+    // the slot id is done with once the answer leaves the queue
+    /* verilator lint_off UNUSEDSIGNAL */
+    input answer_t               event_answer,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [          63:0] event_va,
+    input logic                  event_contained,
+    input logic                  event_success,
+    input logic [NUM_DRIVES-1:0] contained,
+    input logic [    LIST_W-1:0] active_list,
+    input logic [   ENTRY_W-1:0] active_entry,
+
+    input logic                 commit,
+    input logic                 commit_try,
+    input logic                 outputs_room,
+    input logic                 tag_available,
+    input logic                 main_pending,
+    input logic [    TAG_W-1:0] chosen_tag,
+    input logic [    GEN_W-1:0] chosen_generation,
+    input logic [CMD_LEN_W-1:0] cut_bytes,
+    input logic [CMD_LEN_W-1:0] blocks,
+    input logic [CMD_LEN_W-1:0] replay_blocks,
+    input logic                 cut_last,
+    input logic [         63:0] advance_va,
+    input logic [         63:0] advance_slba,
+    input logic [ REMAIN_W-1:0] advance_remaining,
+
+    input logic [7:0] finish_status,
+    input logic       finish_halt,
+    input logic       finish_unpin,
+    input logic       finish_room,
+
+    output logic             context_write,
+    output logic [RID_W-1:0] context_write_rid,
+    output context_t         context_write_data,
+
+    output logic               lookup_write,
+    output logic [ENTRY_W-1:0] lookup_write_entry,
+    output lookup_t            lookup_write_data,
+
+    output logic             range_write,
+    output logic [TAG_W-1:0] range_write_tag,
+    output range_t           range_write_data,
+
+    output logic               run_push,
+    output logic [ENTRY_W-1:0] run_push_entry,
+
+    output logic              push_list,
+    output logic [LIST_W-1:0] push_list_index,
+
+    output logic       finish,
+    output logic [7:0] finish_status_next,
+    output logic       finish_halt_next,
+    output logic       finish_unpin_next,
+
+    output logic        cut_push,
+    output cut_t        cut_data,
+    output logic        command_push,
+    output command_t    command_data,
+    output logic        unpin_push,
+    output logic        replay_end_push,
+    output replay_end_t replay_end_data
+);
+  logic event_replay;
+  logic [TAG_W-1:0] event_tag;
+  logic answer_clean;
+  logic answer_pinned;
+  lookup_t checked_row;
+
+  assign event_replay = event_entry[ENTRY_W-1];
+  assign event_tag = event_entry[TAG_W-1:0];
+
+  assign checked_row = '{pasid: context_data.pasid, vpn: event_va[63:PAGE_SHIFT], checked: 1'b1, fresh: 1'b0,
+                         drive: context_data.drive, rid: event_rid};
+  assign answer_clean = event_answer.result == XLATE_HIT || event_answer.result == XLATE_NOPIN;
+  assign answer_pinned = !event_answer.precheck && event_answer.result == XLATE_HIT;
+
+  always_comb begin
+    context_write = intake;
+    context_write_rid = incoming.rid;
+    context_write_data = '{opcode: incoming.opcode, drive: incoming.drive, nsid: incoming.nsid, pasid: incoming.pasid,
+                           va: incoming.dst_va, slba: incoming.slba, remaining: incoming_bytes};
+
+    lookup_write = intake;
+    lookup_write_entry = {1'b0, incoming.rid};
+    lookup_write_data = '{pasid: incoming.pasid, vpn: incoming.cpl_va[63:PAGE_SHIFT], checked: 1'b0, fresh: 1'b0,
+                          drive: incoming.drive, rid: incoming.rid};
+
+    range_write = 1'b0;
+    range_write_tag = chosen_tag;
+    range_write_data = '{va: context_data.va, length: cut_bytes, slba: context_data.slba,
+                         generation: chosen_generation};
+
+    run_push = intake;
+    run_push_entry = {1'b0, incoming.rid};
+
+    push_list = 1'b0;
+    push_list_index = '0;
+
+    finish = 1'b0;
+    finish_status_next = STATUS_DRIVE_CONTAINED;
+    finish_halt_next = 1'b0;
+    finish_unpin_next = 1'b0;
+
+    cut_push = 1'b0;
+    cut_data = '{rid: event_rid, command: 1'b0, last: 1'b1, halt: finish_halt, status: finish_status};
+    command_push = 1'b0;
+    unpin_push = 1'b0;
+    replay_end_push = 1'b0;
+    replay_end_data = '{tag: event_tag, rid: event_rid, status: finish_status};
+
+    unique case (state)
+      ENGINE_WAKE: begin
+        run_push = active_list != LIST_W'(LIST_PAGE);
+        run_push_entry = active_entry;
+      end
+      ENGINE_PAGE: finish = contained[lookup_data.drive];
+      ENGINE_ENTER: begin
+        if (event_contained) begin
+          finish = 1'b1;
+        end else begin
+          lookup_write = 1'b1;
+          lookup_write_entry = event_entry;
+          lookup_write_data = checked_row;
+          run_push = 1'b1;
+          run_push_entry = event_entry;
+        end
+      end
+      ENGINE_READ: begin
+        // a usable answer rewrites the row as it stands, which ends a fresh lookup
+        if (answer_clean) begin
+          lookup_write = 1'b1;
+          lookup_write_entry = event_entry;
+          lookup_write_data = checked_row;
+        end
+        if (event_contained) begin
+          finish = 1'b1;
+          finish_unpin_next = answer_pinned;
+        end else if (event_answer.result == XLATE_FAULT) begin
+          finish = 1'b1;
+          finish_status_next = event_answer.precheck ? STATUS_SUCCESS : STATUS_TRANSLATION_FAULT;
+          finish_halt_next = event_answer.precheck;
+        end else if (event_answer.result == XLATE_NOT_PRESENT) begin
+          push_list = 1'b1;
+          push_list_index = LIST_W'(LIST_PAGE);
+        end else if (event_answer.precheck) begin
+          run_push = 1'b1;
+          run_push_entry = event_entry;
+        end else if (event_answer.result == XLATE_NOPIN) begin
+          push_list = 1'b1;
+          push_list_index = LIST_W'(LIST_NOPIN);
+        end
+      end
+      ENGINE_COMMIT: begin
+        if (event_contained) begin
+          finish = 1'b1;
+          finish_unpin_next = 1'b1;
+        end else if (commit) begin
+          cut_push = !event_replay;
+          cut_data = '{rid: event_rid, command: 1'b1, last: cut_last, halt: 1'b0, status: STATUS_SUCCESS};
+          command_push = 1'b1;
+          range_write = 1'b1;
+          if (event_replay) range_write_data = '{va: range_data.va, length: range_data.length,
+                                                 slba: range_data.slba, generation: chosen_generation};
+        end else if (outputs_room && !tag_available && !main_pending) begin
+          unpin_push = 1'b1;
+          push_list = 1'b1;
+          push_list_index = LIST_W'(LIST_TAG);
+        end else if (commit_try) begin
+          unpin_push = 1'b1;
+          push_list = 1'b1;
+          push_list_index = LIST_W'(context_data.drive);
+        end
+      end
+      ENGINE_ADVANCE: begin
+        context_write = 1'b1;
+        context_write_rid = event_rid;
+        context_write_data = context_data;
+        context_write_data.va = advance_va;
+        context_write_data.slba = advance_slba;
+        context_write_data.remaining = advance_remaining;
+        lookup_write = 1'b1;
+        lookup_write_entry = event_entry;
+        lookup_write_data = checked_row;
+        lookup_write_data.vpn = advance_va[63:PAGE_SHIFT];
+        run_push = 1'b1;
+        run_push_entry = event_entry;
+      end
+      ENGINE_RESPONSE: begin
+        if (contained[lookup_data.drive]) begin
+          finish = 1'b1;
+        end else if (event_success) begin
+          lookup_write = 1'b1;
+          lookup_write_entry = event_entry;
+          lookup_write_data = lookup_data;
+          lookup_write_data.fresh = 1'b1;
+          run_push = 1'b1;
+          run_push_entry = event_entry;
+        end else begin
+          finish = 1'b1;
+          finish_status_next = !event_replay && !lookup_data.checked ? STATUS_SUCCESS
+              : STATUS_TRANSLATION_FAULT;
+          finish_halt_next = !event_replay && !lookup_data.checked;
+        end
+      end
+      ENGINE_FINISH: begin
+        if (finish_room) begin
+          cut_push = !event_replay;
+          replay_end_push = event_replay;
+          unpin_push = finish_unpin;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    command_data.tag = chosen_tag;
+    command_data.generation = chosen_generation;
+    command_data.drive = context_data.drive;
+    command_data.opcode = context_data.opcode;
+    command_data.nsid = context_data.nsid;
+    command_data.slba = event_replay ? range_data.slba : context_data.slba;
+    command_data.nlb = NLB_W'((event_replay ? replay_blocks : blocks) - 1'b1);
+    command_data.offset = event_va[WINDOW_SHIFT-1:0];
+    command_data.length = event_replay ? range_data.length : cut_bytes;
+  end
+endmodule
