@@ -1,7 +1,9 @@
 module vgd_split
   import vgd_pkg::*;
   import vgd_split_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -44,9 +46,11 @@ module vgd_split
   logic lookup_write;
   logic [ENTRY_W-1:0] lookup_write_entry;
   lookup_t lookup_write_data;
+  logic lookup_write_read_only;
   logic lookup_read;
   logic [ENTRY_W-1:0] lookup_read_entry;
   lookup_t lookup_data;
+  logic lookup_read_only;
 
   logic range_write;
   logic [TAG_W-1:0] range_write_tag;
@@ -55,7 +59,9 @@ module vgd_split
   logic [TAG_W-1:0] range_read_tag;
   range_t range_data;
 
-  vgd_split_store u_store (
+  vgd_split_store #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_store (
       .clk(clk),
       .rst_n(rst_n),
       .context_write(context_write),
@@ -67,9 +73,11 @@ module vgd_split
       .lookup_write(lookup_write),
       .lookup_write_entry(lookup_write_entry),
       .lookup_write_data(lookup_write_data),
+      .lookup_write_read_only(lookup_write_read_only),
       .lookup_read(lookup_read),
       .lookup_read_entry(lookup_read_entry),
       .lookup_data(lookup_data),
+      .lookup_read_only(lookup_read_only),
       .range_write(range_write),
       .range_write_tag(range_write_tag),
       .range_write_data(range_write_data),
@@ -134,6 +142,7 @@ module vgd_split
       .hold(engine_lookup),
       .run_pop(run_pop),
       .lookup_data(lookup_data),
+      .lookup_read_only(lookup_read_only),
       .xlate(xlate),
       .answer_valid(answer_valid),
       .answer(answer),
@@ -234,6 +243,7 @@ module vgd_split
       .load_waiter(event_entry),
       .load_pasid(lookup_data.pasid),
       .load_vpn(lookup_data.vpn),
+      .load_write(!(lookup_data.checked && lookup_read_only)),
       .busy(page_req_valid),
       .response_valid(response_valid),
       .response(response),
@@ -372,6 +382,7 @@ module vgd_split
       .incoming_bytes(incoming_bytes),
       .context_data(context_data),
       .lookup_data(lookup_data),
+      .lookup_read_only(lookup_read_only),
       .range_data(range_data),
       .event_entry(event_entry),
       .event_rid(event_rid),
@@ -406,6 +417,7 @@ module vgd_split
       .lookup_write(lookup_write),
       .lookup_write_entry(lookup_write_entry),
       .lookup_write_data(lookup_write_data),
+      .lookup_write_read_only(lookup_write_read_only),
       .range_write(range_write),
       .range_write_tag(range_write_tag),
       .range_write_data(range_write_data),

@@ -14,6 +14,7 @@ module vgd_split_actions
     // rows read for the event
     input context_t context_data,
     input lookup_t  lookup_data,
+    input logic     lookup_read_only,
     // the engine renews the generation itself
     /* verilator lint_off UNUSEDSIGNAL */
     input range_t   range_data,
@@ -59,6 +60,7 @@ module vgd_split_actions
     output logic               lookup_write,
     output logic [ENTRY_W-1:0] lookup_write_entry,
     output lookup_t            lookup_write_data,
+    output logic               lookup_write_read_only,
 
     output logic             range_write,
     output logic [TAG_W-1:0] range_write_tag,
@@ -85,12 +87,16 @@ module vgd_split_actions
 );
   logic event_replay;
   logic [TAG_W-1:0] event_tag;
+  logic event_write;
   logic answer_clean;
   logic answer_pinned;
   lookup_t checked_row;
 
   assign event_replay = event_entry[ENTRY_W-1];
   assign event_tag = event_entry[TAG_W-1:0];
+
+  // a WRITE command only reads its data pages, the completion address is still written
+  assign event_write = context_data.opcode == OPCODE_WRITE;
 
   assign checked_row = '{pasid: context_data.pasid, vpn: event_va[63:PAGE_SHIFT], checked: 1'b1, fresh: 1'b0,
                          drive: context_data.drive, rid: event_rid};
@@ -107,6 +113,7 @@ module vgd_split_actions
     lookup_write_entry = {1'b0, incoming.rid};
     lookup_write_data = '{pasid: incoming.pasid, vpn: incoming.cpl_va[63:PAGE_SHIFT], checked: 1'b0, fresh: 1'b0,
                           drive: incoming.drive, rid: incoming.rid};
+    lookup_write_read_only = incoming.opcode == OPCODE_WRITE;
 
     range_write = 1'b0;
     range_write_tag = chosen_tag;
@@ -144,6 +151,7 @@ module vgd_split_actions
           lookup_write = 1'b1;
           lookup_write_entry = event_entry;
           lookup_write_data = checked_row;
+          lookup_write_read_only = event_write;
           run_push = 1'b1;
           run_push_entry = event_entry;
         end
@@ -154,6 +162,7 @@ module vgd_split_actions
           lookup_write = 1'b1;
           lookup_write_entry = event_entry;
           lookup_write_data = checked_row;
+          lookup_write_read_only = event_write;
         end
         if (event_contained) begin
           finish = 1'b1;
@@ -205,6 +214,7 @@ module vgd_split_actions
         lookup_write_entry = event_entry;
         lookup_write_data = checked_row;
         lookup_write_data.vpn = advance_va[63:PAGE_SHIFT];
+        lookup_write_read_only = event_write;
         run_push = 1'b1;
         run_push_entry = event_entry;
       end
@@ -216,6 +226,7 @@ module vgd_split_actions
           lookup_write_entry = event_entry;
           lookup_write_data = lookup_data;
           lookup_write_data.fresh = 1'b1;
+          lookup_write_read_only = lookup_read_only;
           run_push = 1'b1;
           run_push_entry = event_entry;
         end else begin

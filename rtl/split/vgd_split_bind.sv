@@ -1,4 +1,6 @@
-bind vgd_split vgd_split_checker u_checker (
+bind vgd_split vgd_split_checker #(
+    .WRITE_PATH(WRITE_PATH)
+) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .request_ready(request.ready),

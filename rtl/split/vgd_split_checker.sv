@@ -1,6 +1,8 @@
 module vgd_split_checker
   import vgd_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -83,8 +85,12 @@ module vgd_split_checker
       page_req_valid && !page_req_ready |=> page_req_valid && $stable(
       page_req_data
   ));
+  // read permission alone is asked only for the data pages of a WRITE in the read-write build
   a_page_req_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) page_req_valid |-> page_req_data.write);
+  assert property (@(posedge clk) disable iff (!rst_n) page_req_valid |-> page_req_data.write || WRITE_PATH);
+  a_read_only_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xlate_req_valid && !xlate_req.need_write |-> WRITE_PATH && xlate_req.pin);
 
   // page responses are taken in every cycle after the first and always find room
   a_page_rsp_ready :

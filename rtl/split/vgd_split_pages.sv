@@ -9,6 +9,7 @@ module vgd_split_pages
     input  logic [PRQ_WAITER_W-1:0] load_waiter,
     input  logic [     PASID_W-1:0] load_pasid,
     input  logic [       VPN_W-1:0] load_vpn,
+    input  logic                    load_write,
     output logic                    busy,
 
     output logic      response_valid,
@@ -31,7 +32,7 @@ module vgd_split_pages
       page_req.data.waiter <= load_waiter;
       page_req.data.pasid <= load_pasid;
       page_req.data.vpn <= load_vpn;
-      page_req.data.write <= 1'b1;
+      page_req.data.write <= load_write;
     end
   end
 

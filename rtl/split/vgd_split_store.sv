@@ -1,7 +1,9 @@
 module vgd_split_store
   import vgd_pkg::*;
   import vgd_split_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -15,9 +17,11 @@ module vgd_split_store
     input  logic               lookup_write,
     input  logic [ENTRY_W-1:0] lookup_write_entry,
     input  lookup_t            lookup_write_data,
+    input  logic               lookup_write_read_only,
     input  logic               lookup_read,
     input  logic [ENTRY_W-1:0] lookup_read_entry,
     output lookup_t            lookup_data,
+    output logic               lookup_read_only,
 
     input  logic             range_write,
     input  logic [TAG_W-1:0] range_write_tag,
@@ -40,18 +44,36 @@ module vgd_split_store
       .read_data(context_data)
   );
 
+  // the read-only bit of a WRITE command is stored in the read-write build only
+  localparam int unsigned LOOKUP_W = $bits(lookup_t) + (WRITE_PATH ? 1 : 0);
+
+  logic [LOOKUP_W-1:0] lookup_write_row;
+  logic [LOOKUP_W-1:0] lookup_row;
+
+  if (WRITE_PATH) begin : g_read_only
+    assign lookup_write_row = {lookup_write_read_only, lookup_write_data};
+    assign lookup_data = lookup_row[$bits(lookup_t)-1:0];
+    assign lookup_read_only = lookup_row[LOOKUP_W-1];
+  end else begin : g_read_write
+    logic unused_read_only;
+    assign unused_read_only = lookup_write_read_only;
+    assign lookup_write_row = lookup_write_data;
+    assign lookup_data = lookup_row;
+    assign lookup_read_only = 1'b0;
+  end
+
   vgd_split_table #(
       .DEPTH(NUM_ENTRIES),
-      .WIDTH($bits(lookup_t))
+      .WIDTH(LOOKUP_W)
   ) u_lookup (
       .clk(clk),
       .rst_n(rst_n),
       .write(lookup_write),
       .write_addr(lookup_write_entry),
-      .write_data(lookup_write_data),
+      .write_data(lookup_write_row),
       .read(lookup_read),
       .read_addr(lookup_read_entry),
-      .read_data(lookup_data)
+      .read_data(lookup_row)
   );
 
   vgd_split_table #(

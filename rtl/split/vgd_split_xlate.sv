@@ -13,6 +13,7 @@ module vgd_split_xlate
     /* verilator lint_off UNUSEDSIGNAL */
     input  lookup_t          lookup_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             lookup_read_only,
 
     vgd_xlate_if.client xlate,
 
@@ -72,7 +73,7 @@ module vgd_split_xlate
       lookup_request.id <= lookup_slot;
       lookup_request.pasid <= lookup_data.pasid;
       lookup_request.vpn <= lookup_data.vpn;
-      lookup_request.need_write <= 1'b1;
+      lookup_request.need_write <= !(lookup_data.checked && lookup_read_only);
       lookup_request.pin <= lookup_data.checked;
       lookup_request.fresh <= lookup_data.fresh;
     end

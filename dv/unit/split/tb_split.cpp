@@ -53,6 +53,7 @@ struct Cmd {
 
 struct Request {
   int rid, drive, pasid;
+  int opcode = 2;
   uint32_t nsid;
   uint64_t slba, dst_va, cpl_va, bytes;
   int nlb;
@@ -98,6 +99,9 @@ class Bench {
   int page_salt = 0;
   bool small_pages = false;
   int stalled_drive = -1;
+  // share of WRITE requests, whose data pages need read permission only in the read-write build
+  double p_write = 0;
+  uint64_t read_only_lookups = 0, read_only_page_requests = 0, write_commands = 0;
 
   // requests and outstanding state
   std::map<int, Request> live;  // by rid
@@ -114,11 +118,13 @@ class Bench {
     int id, result, page_size, slot, rid;
     uint64_t vpn;
     bool page_success;
+    int write = 1;
   };
   struct Absent {
     int rid;
     uint64_t vpn;
     bool success;
+    int write;
   };
   struct PageResponse {
     uint64_t at;
@@ -229,6 +235,7 @@ class Bench {
     if (chance(p_fault)) r.fault_vpn = (r.dst_va + (rng_() % r.bytes)) >> 12;
     if (chance(p_absent)) r.absent_vpn = (r.dst_va + (rng_() % r.bytes)) >> 12;
     r.cpl_absent = !r.cpl_fault && chance(p_cpl_absent);
+    if (p_write > 0 && chance(p_write)) r.opcode = 1;
     plan(r);
     return r;
   }
@@ -242,7 +249,7 @@ class Bench {
     put_bits(w, 164, 64, r.slba);
     put_bits(w, 228, 32, r.nsid);
     put_bits(w, 260, 3, uint64_t(r.drive));
-    put_bits(w, 263, 8, 2);
+    put_bits(w, 263, 8, uint64_t(r.opcode));
     put_bits(w, 271, 6, uint64_t(r.rid % 64));
     put_bits(w, 277, 10, uint64_t(r.rid));
   }
@@ -432,7 +439,7 @@ class Bench {
 
     if (answer_index >= 0) {
       const Answer& a = answers[answer_index];
-      if (a.result == 2) page_order.push_back({a.rid, a.vpn, a.page_success});
+      if (a.result == 2) page_order.push_back({a.rid, a.vpn, a.page_success, a.write});
       answers.erase(answers.begin() + answer_index);
       outstanding_xlate--;
     }
@@ -499,7 +506,10 @@ class Bench {
     if (want.rid != rid) return fail("page request out of order");
     if (!live.count(rid)) return fail("page request for a request not live");
     Request& r = live[rid];
-    if (!write || int(pasid) != r.pasid || vpn != want.vpn) return fail("page request fields");
+    if (int(write) != want.write) return fail("page request write " + std::to_string(write) + " for opcode " +
+                                              std::to_string(r.opcode));
+    if (int(pasid) != r.pasid || vpn != want.vpn) return fail("page request fields");
+    if (!write) read_only_page_requests++;
     page_requests++;
     r.page_requests++;
     if (++pages_outstanding > pages_max) pages_max = pages_outstanding;
@@ -551,7 +561,6 @@ class Bench {
   }
 
   bool on_xlate(int id, int pasid, uint64_t vpn, int pin, int need_write, int fresh) {
-    if (!need_write) return fail("translation without need_write");
     if (++outstanding_xlate > 32) return fail("more than 32 translations outstanding");
     for (auto& a : answers)
       if (a.id == id) return fail("translation id reused while outstanding");
@@ -565,6 +574,11 @@ class Bench {
       r.fresh_owed--;
     }
     Answer a{cycle + 1 + uint64_t(rnd(atc_latency_max)), id, 0, 0, 0, r.rid, 0, false};
+    // only the completion-address check, the one unpinned lookup, needs write permission for a WRITE
+    a.write = pin && r.opcode == 1 && top_->write_path ? 0 : 1;
+    if (need_write != a.write) return fail("need_write " + std::to_string(need_write) + " for opcode " +
+                                           std::to_string(r.opcode) + (pin ? ", pinned" : ", unpinned"));
+    if (!need_write) read_only_lookups++;
     if (r.cut_done) {
       if (!pin) return fail("unpinned lookup of a replay");
       return replay_lookup(r, a, vpn, fresh);
@@ -608,7 +622,8 @@ class Bench {
     tag_gen[tag] = (tag_gen[tag] + 1) & 63;
     if (int(tw[1]) != tag_gen[tag]) return fail("replay generation");
     if (contained_last >> t.drive & 1) return fail("replay committed on a contained drive");
-    if (int(tw[5]) != t.rid || tw[3] != t.va || tw[4] != t.length || int(tw[2]) != t.drive || tw[6] != 2)
+    if (int(tw[5]) != t.rid || tw[3] != t.va || tw[4] != t.length || int(tw[2]) != t.drive ||
+        int(tw[6]) != live[t.rid].opcode)
       return fail("replay tag entry range");
     Request& r = live[t.rid];
     if (int(tw[7]) != r.pasid || tw[10] != 1) return fail("replay tag entry fields");
@@ -653,6 +668,20 @@ class Bench {
     return true;
   }
 
+  // WRITE requests went through, and read-only lookups and page requests were seen exactly in the read-write build
+  bool write_exercised() const {
+    printf("  info: %llu WRITE commands, %llu read-only lookups, %llu read-only page requests\n",
+           (unsigned long long)write_commands, (unsigned long long)read_only_lookups,
+           (unsigned long long)read_only_page_requests);
+    if (write_commands == 0) return false;
+    if (top_->write_path) return read_only_lookups > 0 && read_only_page_requests > 0;
+    return read_only_lookups == 0 && read_only_page_requests == 0;
+  }
+  std::string write_shortfall() const {
+    if (write_commands == 0) return "no WRITE command was issued";
+    return top_->write_path ? "no read-only lookup or page request" : "read-only lookup in the read-only build";
+  }
+
   void retire(int rid) {
     Request& r = live[rid];
     if (!r.cut_done || r.outstanding) return;
@@ -683,7 +712,7 @@ class Bench {
                (unsigned long long)tw[4], (unsigned long long)c.va, (unsigned long long)c.length);
       return fail(m);
     }
-    if (int(tw[2]) != r.drive || tw[6] != 2 || int(tw[7]) != r.pasid || int(tw[8]) != c.page_size || tw[10] != 1)
+    if (int(tw[2]) != r.drive || int(tw[6]) != r.opcode || int(tw[7]) != r.pasid || int(tw[8]) != c.page_size || tw[10] != 1)
       return fail("tag entry fields");
     if (pins[int(tw[9])] <= 0) return fail("tag entry slot not pinned");
     if (tag >= 1016) {
@@ -704,7 +733,9 @@ class Bench {
     tag_write_fifo.pop_front();
     if (cm[0] != w[0] || cm[1] != w[1] || cm[2] != w[2]) return fail("command tag, generation or drive");
     int shift = int(w[8]);
-    if (cm[3] != 2 || cm[4] != w[7]) return fail("command opcode or nsid");
+    if (!live.count(int(w[5]))) return fail("command for a request not live");
+    if (int(cm[3]) != live[int(w[5])].opcode || cm[4] != w[7]) return fail("command opcode or nsid");
+    if (cm[3] == 1) write_commands++;
     if (cm[5] != w[6]) return fail("command slba");
     if (cm[6] != (w[4] >> shift) - 1) return fail("command nlb");
     if (cm[7] != (w[3] % kWindow) || cm[8] != w[4]) return fail("command offset or length");
@@ -882,10 +913,11 @@ Result test_reset(uint32_t seed) {
 
 // page requests: absent pages, failures, credit back-pressure and the cpl_va check
 Result test_pages(uint32_t seed, int count, double p_fault, double p_cpl_fault, double p_absent, double p_cpl_absent,
-                  int credits, double p_ready) {
+                  int credits, double p_ready, double p_write = 0) {
   Bench b(seed);
   b.configure();
   b.reset(4);
+  b.p_write = p_write;
   b.page_credits = credits;
   b.p_page_ready = p_ready;
   bool ok = true;
@@ -905,15 +937,18 @@ Result test_pages(uint32_t seed, int count, double p_fault, double p_cpl_fault, 
     if ((p_fault > 0 || p_cpl_fault > 0) && b.page_failures == 0) return {false, "no page request failed"};
     if (b.pages_max > credits) return {false, "more page requests outstanding than credits"};
     if (credits < 4 && b.pages_max < credits) return {false, "credit limit never reached"};
+    if (p_write > 0 && !b.write_exercised()) return {false, b.write_shortfall()};
   }
   return verdict(b, ok);
 }
 
 // replays: re-issue on the same tag, page requests and faults of replays, page size of a replay
-Result test_replay(uint32_t seed, double p_fault, double p_absent, double p_absent_fail, bool sizes) {
+Result test_replay(uint32_t seed, double p_fault, double p_absent, double p_absent_fail, bool sizes,
+                   double p_write = 0) {
   Bench b(seed);
   b.configure();
   b.reset(4);
+  b.p_write = p_write;
   b.p_replay = 0.4;
   b.p_replay_fault = p_fault;
   b.p_replay_absent = p_absent;
@@ -936,6 +971,7 @@ Result test_replay(uint32_t seed, double p_fault, double p_absent, double p_abse
     if (b.replays_sent != b.replays_issued + b.replay_ends) return {false, "replays neither re-issued nor ended"};
     if (p_fault + p_absent_fail > 0 && b.replay_ends == 0) return {false, "no replay ended"};
     if (sizes && (b.replays_shrunk == 0 || b.replays_kept == 0)) return {false, "page size rule not exercised both ways"};
+    if (p_write > 0 && !b.write_exercised()) return {false, b.write_shortfall()};
   }
   return verdict(b, ok);
 }
@@ -1079,15 +1115,21 @@ int main(int argc, char** argv) {
       {"split_cut_before_command", [] { return test_cut_order(35); }},
       {"split_contain_tag_list", [] { return test_contain_tag_list(36); }},
       {"split_replay_during_cut", [] { return test_replay_during_cut(37); }},
+      {"split_write_read_permission", [] { return test_pages(38, 200, 0.1, 0.1, 0.5, 0.2, 16, 0.8, 0.5); }},
+      {"split_write_replay", [] { return test_replay(39, 0.1, 0.2, 0.1, false, 0.5); }},
   };
+  // the read-write build runs the same cases under names of their own
+  std::string suffix;
+  for (int i = 1; i + 1 < argc; i++)
+    if (std::string(argv[i]) == "--suffix") suffix = argv[i + 1];
   int passed = 0, failed = 0;
   for (auto& c : cases) {
     Result r = c.fn();
     if (r.pass) {
-      printf("PASS %s\n", c.name);
+      printf("PASS %s%s\n", c.name, suffix.c_str());
       passed++;
     } else {
-      printf("FAIL %s %s\n", c.name, r.why.c_str());
+      printf("FAIL %s%s %s\n", c.name, suffix.c_str(), r.why.c_str());
       failed++;
     }
     fflush(stdout);

@@ -1,8 +1,12 @@
 module tb_split_top
   import vgd_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
+
+    output logic write_path,
 
     input logic [NUM_DRIVES-1:0] drive_enable,
     input logic [           3:0] drive_lba_shift[NUM_DRIVES],
@@ -132,8 +136,11 @@ module tb_split_top
   assign replay_end_data = replay_end.data;
   assign replay_end.ready = replay_end_ready;
   assign contain.contained = contained;
+  assign write_path = WRITE_PATH;
 
-  vgd_split u_split (
+  vgd_split #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_split (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
