@@ -1,5 +1,5 @@
 Ring front end (vgd_ring)
-==================
+=========================
 
 ``vgd_ring`` holds the state of the 64 request rings, chooses which ring to fetch
 from, reads descriptors in batches over ``mem_rd``, validates them in order and
@@ -20,6 +20,19 @@ A descriptor moves through five stages.
 5. A consumed descriptor waits in a four-entry queue until a RID is free and the
    completion engine takes the open. A valid one then goes through a two-entry
    queue to the splitter.
+
+The splitter receives the descriptor's opcode unchanged, so a WRITE accepted in
+the read-write build reaches it as a WRITE.
+
+===================== ===========================================================
+Module                Contents
+===================== ===========================================================
+``vgd_ring``          ring state, buffer slots, check pipeline, rewinds and halts
+``vgd_ring_fetch``    arbitration, batch sizing and the descriptor read
+``vgd_ring_check``    validation checks of one descriptor
+``vgd_ring_out``      accepted-descriptor queue, ``open`` and the request queue
+``vgd_ring_rid_pool`` RID free list
+===================== ===========================================================
 
 Ring state
 ----------

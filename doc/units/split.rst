@@ -22,7 +22,9 @@ or parked on a page request.
 ============================ ======================================================
 Module                       Contents
 ============================ ======================================================
-``vgd_split``                intake, engine actions, commit decision
+``vgd_split``                intake, commit decision, idle
+``vgd_split_actions``        engine actions of each state: memory writes, run
+                             queue and list pushes, outputs
 ``vgd_split_events``         engine state, choice of the next event, event registers
 ``vgd_split_store``          context, lookup and range memories
 ``vgd_split_xlate``          translation slots, lookup issue, answer queue
@@ -43,7 +45,8 @@ Memory           Size              Contents
 context          1,024 x 220 bits  opcode, drive, nsid, PASID, next VA, next SLBA,
                                    bytes left
 lookup           2,048 x 87 bits   per entry: PASID, page to look up next, cpl_va
-                                   checked, fresh, drive, RID
+                                   checked, fresh, drive, RID, and in the
+                                   read-write build a read-only bit (88 bits)
 range            1,024 x 152 bits  per tag: VA, length, SLBA and generation of its
                                    last command
 run queue        2,048 x 11 bits   entries waiting for a translation slot
@@ -74,7 +77,7 @@ Translation
 Up to 32 entries are in translation at once (PRE_SLOTS), one lookup each. An
 entry popped from the run queue takes the lowest free slot, its lookup row is
 read, and the request goes out on ``xlate`` with the slot number as its ID and
-``need_write`` set. The first lookup of a request is of cpl_va with ``pin`` clear.
+``need_write`` set, except as described in WRITE commands below. The first lookup of a request is of cpl_va with ``pin`` clear.
 Every later lookup is of the page of the next command start with ``pin`` set. A
 replay looks up the first page of its range with ``pin`` set. ``fresh`` is set
 only on the first lookup after a successful page request. Answers go into a
@@ -84,6 +87,21 @@ lookup rows, for page responses and page-list wakes. It does so in the cycle
 after it takes the event, from registered state, and the run queue is not popped
 in that cycle. This keeps the choice of the next event off the memory's read
 address.
+
+WRITE commands
+--------------
+
+The drive reads the data of a WRITE command from accelerator memory, so its data
+pages need read permission only. In the read-write build (parameter
+``WRITE_PATH``) the lookup row carries a read-only bit, set from the opcode when
+the row is written. A lookup of a row with the bit and cpl_va checked goes out
+with ``need_write`` clear, and a page request for such a row has ``write`` clear.
+This covers the first lookup of every command, the fresh lookup after a page
+response and the lookups of a replay. The cpl_va check of a WRITE still asks for
+write permission, because the completion record is written there. Cutting, pins,
+wait lists, replay and the SQ reservation are the same as for a READ, and the
+opcode is passed to the submission engine in ``command``. The read-only build
+stores no read-only bit and always sets ``need_write`` and ``write``.
 
 Engine
 ------
@@ -191,7 +209,8 @@ Field       Value
 waiter      {1'b0, RID}
 pasid       PASID of the request
 vpn         the page that answered NOT_PRESENT
-write       1
+write       0 for a data page of a WRITE in the read-write build,
+            otherwise 1
 =========== ================================================
 
 After the handshake the entry is parked until ``page_rsp`` names it. A replay
@@ -341,8 +360,10 @@ a_lookup_write_settled        after its write
 a_tag_write_first             a command is offered no earlier than the
                               ``tag_write`` of its tag and generation
 a_cut_shape                   a halt cut is last and carries no command
-a_page_req_stable,            ``page_req`` stays stable until taken and always
-a_page_req_shape              asks for write access
+a_page_req_stable,            ``page_req`` stays stable until taken and asks
+a_page_req_shape              for write access in the read-only build
+a_read_only_lookup            a lookup without ``need_write`` is pinned and
+                              occurs only in the read-write build
 a_page_rsp_ready              ``page_rsp.ready`` is high after the first cycle
 a_response_room               a page response always finds room in its queue
 ============================= ===================================================
@@ -350,8 +371,10 @@ a_response_room               a page response always finds room in its queue
 Unit testbench
 --------------
 
-``dv/unit/split/run.sh`` builds the unit with its checker and runs seventeen tests
-on fixed seeds. The harness models the ATC (random latency, page sizes of 4 KiB,
+``dv/unit/split/run.sh`` builds the unit with its checker twice, as the read-only
+build and as the read-write build (``WRITE_PATH`` = 1), and runs nineteen tests
+on fixed seeds in each. The read-write build reports its results with the suffix
+``_rw``. The harness models the ATC (random latency, page sizes of 4 KiB,
 64 KiB and 2 MiB per 2 MiB region, NOPIN, NOT_PRESENT and FAULT), the ATS engine's
 page requests (a credit limit, random ready, responses after a random delay),
 the submission engine (reservations granted at random, one drive can be
@@ -364,7 +387,9 @@ built from the request when it is created. The harness also checks tag
 uniqueness and generations, the low-half rule, and that every pin taken is
 dropped exactly once by ``unpin`` or by the completion model. Page requests are
 checked against the order of NOT_PRESENT answers, their PASID and page, and the
-``fresh`` bit of every lookup against the page responses given. A replay's
+``fresh`` bit of every lookup against the page responses given. The
+``need_write`` bit of every lookup and the ``write`` bit of every page request
+are checked against the request's opcode, the lookup's kind and the build. A replay's
 ``tag_write`` and command are compared with the command it repeats, its
 generation with the tag's, and its page size with the rule above. Every
 ``replay_end`` must follow a fault or failed page request that the harness gave
@@ -408,6 +433,12 @@ split_contain_tag_list                every tag held by the completion model, ha
 split_replay_during_cut               40 requests of 256 KiB to 1.3 MiB with 40% of
                                       commands replayed while the request is still
                                       being cut
+split_write_read_permission           200 requests, half of them WRITE, with data
+                                      and cpl_va pages not present and fault
+                                      regions, with read-only lookups and page
+                                      requests in the read-write build only
+split_write_replay                    as split_replay_page_request_and_fault with
+                                      half of the requests WRITE
 ===================================== ==============================================
 
 Not covered
