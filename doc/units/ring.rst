@@ -277,8 +277,11 @@ a_quiet_in_reset    AR, open and request valid and both readies low in reset
 Unit testbench
 --------------
 
-``dv/unit/ring/run.sh`` builds the unit with its checker under Verilator and runs
-fifteen tests on fixed seeds. The C++ harness models ring memory (descriptors
+``dv/unit/ring/run.sh`` builds the unit with its checker under Verilator twice, as
+the read-only build and as the read-write build (``WRITE_PATH`` = 1), and runs
+sixteen tests on fixed seeds in each. The read-write build reports its results
+with the suffix ``_rw``. The validation model accepts WRITE only in the
+read-write build. The C++ harness models ring memory (descriptors
 made from a hash of seed, ring and index, with per-index overrides), random AR
 acceptance, random latency with interleaved R beats and injected error beats, the
 completion engine (random open and request ready, RID release after a random
@@ -307,10 +310,13 @@ Test                        Stimulus
 basic_flow                  four rings, batches of 1 to 32
 init_window                 doorbell during RID initialization
 validation                  31 edited descriptors reaching every detail code,
-                            priority between checks and boundary values
+                            priority between checks and boundary values, and
+                            a WRITE that must reach the splitter as a WRITE
+                            in the read-write build only
 contained_drive             11 descriptors on contained, disabled and other
                             drives, with reserved, opcode, NSID, PASID and
                             alignment errors, six expected DRIVE_CONTAINED
+                            (seven in the read-write build, with the WRITE)
 cpl_align_halt              three misaligned cpl_va, fixed and cleared
 fetch_error                 15% of reads with an error beat
 cpl_halt                    completion-engine halts, one on a halted ring

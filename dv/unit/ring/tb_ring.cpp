@@ -78,6 +78,10 @@ struct DriveCfg {
 
 enum class Outcome { kValid, kInvalid, kContained, kHaltAlign };
 
+// set from the model's WRITE_PATH parameter; the read-write build also accepts WRITE
+bool write_path = false;
+uint64_t write_requests = 0;
+
 // validation as the specification orders it
 Outcome classify(const Desc& d, const RingCfg& ring, const DriveCfg* drives, uint8_t* detail) {
   *detail = kDetailNone;
@@ -86,7 +90,7 @@ Outcome classify(const Desc& d, const RingCfg& ring, const DriveCfg* drives, uin
   for (int i = 42; i < 64; i++) reserved = reserved || d.bytes[i];
   if (reserved) {
     *detail = kDetailReserved;
-  } else if (d.opcode() != 0x02) {
+  } else if (d.opcode() != 0x02 && !(write_path && d.opcode() == 0x01)) {
     *detail = kDetailOpcode;
   } else if (d.drive() >= kDrives || !drives[d.drive()].enable) {
     *detail = kDetailDrive;
@@ -158,6 +162,8 @@ class Bench {
  public:
   explicit Bench(uint32_t seed) : rng_(seed), seed_(seed) {
     top_ = new Vtb_ring_top;
+    top_->eval();
+    write_path = top_->write_path;
     for (int r = 0; r < kRings; r++) {
       rings_[r].base = kRegionBase + kRegionStride * r;
       rings_[r].pasid = 0x100 + r;
@@ -601,6 +607,7 @@ class Bench {
         top_->request_pasid != d.pasid() || top_->request_cpl_va != d.cpl_va()) {
       fail("request fields differ from the descriptor");
     }
+    if (d.opcode() == 0x01) write_requests++;
     opens_.erase(expected.rid);
     schedule_release(expected.rid, expected.ring);
   }
@@ -824,11 +831,16 @@ void test_validation(Bench& b) {
     details.insert(detail);
   }
   if (details.size() != 8) b.fail("validation cases do not reach every detail code");
+  write_requests = 0;
   b.run(1100);
   b.doorbell(0, index);
   b.run_until_drained(20000);
   if (b.invalid_seen() != expected_invalid) {
     b.fail("invalid count " + std::to_string(b.invalid_seen()) + ", expected " + std::to_string(expected_invalid));
+  }
+  // the one WRITE case on an enabled drive reaches the splitter, with its opcode, in the read-write build only
+  if (write_requests != (write_path ? 1u : 0u)) {
+    b.fail(std::to_string(write_requests) + " WRITE requests passed to the splitter");
   }
 }
 
@@ -878,7 +890,12 @@ void test_contained_drive(Bench& b) {
     if (outcome == Outcome::kContained) expected_contained++;
     if (outcome == Outcome::kContained || outcome == Outcome::kInvalid) expected_immediate++;
   }
-  if (expected_contained != 6) b.fail("contained cases do not reach six descriptors");
+  // the WRITE case is valid in the read-write build and also ends contained there
+  const uint64_t want_contained = write_path ? 7 : 6;
+  if (expected_contained != want_contained) {
+    b.fail("contained cases reach " + std::to_string(expected_contained) + " descriptors, not " +
+           std::to_string(want_contained));
+  }
   b.run(1100);
   b.doorbell(0, index);
   b.run_until_drained(20000);
@@ -1138,10 +1155,10 @@ int main(int argc, char** argv) {
     Bench bench(test.seed);
     test.body(bench);
     if (bench.failed()) {
-      std::printf("FAIL %s %s\n", test.name, bench.error().c_str());
+      std::printf("FAIL %s%s %s\n", test.name, write_path ? "_rw" : "", bench.error().c_str());
       failed++;
     } else {
-      std::printf("PASS %s\n", test.name);
+      std::printf("PASS %s%s\n", test.name, write_path ? "_rw" : "");
       passed++;
     }
     std::fflush(stdout);

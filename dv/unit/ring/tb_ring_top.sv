@@ -1,8 +1,12 @@
 module tb_ring_top
   import vgd_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
+
+    output logic write_path,
 
     input logic                cfg_enable,
     input logic [       63:12] ring_base      [ NUM_RINGS],
@@ -188,8 +192,10 @@ module tb_ring_top
   assign halt.data.ring = halt_ring;
   assign halt.data.cause = halt_cause;
 
+  assign write_path = WRITE_PATH;
+
   vgd_ring #(
-      .WRITE_PATH(1'b0)
+      .WRITE_PATH(WRITE_PATH)
   ) u_ring (
       .clk(clk),
       .rst_n(rst_n),
