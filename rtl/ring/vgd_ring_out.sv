@@ -8,19 +8,19 @@ module vgd_ring_out
     input logic rst_n,
 
     // validated descriptor from the check pipeline
-    input  logic               push,
-    output logic               push_ready,
-    input  logic [ RING_W-1:0] push_ring,
+    input  logic                      push,
+    output logic                      push_ready,
+    input  logic        [ RING_W-1:0] push_ring,
     // reserved fields and flags other than the interrupt are checked upstream
     /* verilator lint_off UNUSEDSIGNAL */
-    input  descriptor_t        push_desc,
+    input  descriptor_t               push_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [PASID_W-1:0] push_pasid,
-    input  logic               push_irq_enable,
-    input  detail_e            push_detail,
-    input  logic               push_contained,
-    output logic [COUNT_W-1:0] count,
-    output logic               pending,
+    input  logic        [PASID_W-1:0] push_pasid,
+    input  logic                      push_irq_enable,
+    input  detail_e                   push_detail,
+    input  logic                      push_contained,
+    output logic        [COUNT_W-1:0] count,
+    output logic                      pending,
 
     input  logic             rid_valid,
     input  logic [RID_W-1:0] rid_next,

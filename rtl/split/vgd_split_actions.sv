@@ -4,12 +4,12 @@ module vgd_split_actions
 (
     input engine_e state,
 
-    input logic                intake,
+    input logic                    intake,
     // the ring index travels to the completion engine on open, not through here
     /* verilator lint_off UNUSEDSIGNAL */
-    input request_t            incoming,
+    input request_t                incoming,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [REMAIN_W-1:0] incoming_bytes,
+    input logic     [REMAIN_W-1:0] incoming_bytes,
 
     // rows read for the event
     input context_t context_data,
@@ -20,18 +20,18 @@ module vgd_split_actions
     input range_t   range_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input logic [   ENTRY_W-1:0] event_entry,
-    input logic [     RID_W-1:0] event_rid,
+    input logic    [   ENTRY_W-1:0] event_entry,
+    input logic    [     RID_W-1:0] event_rid,
     // the slot id is done with once the answer leaves the queue
     /* verilator lint_off UNUSEDSIGNAL */
-    input answer_t               event_answer,
+    input answer_t                  event_answer,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [          63:0] event_va,
-    input logic                  event_contained,
-    input logic                  event_success,
-    input logic [NUM_DRIVES-1:0] contained,
-    input logic [    LIST_W-1:0] active_list,
-    input logic [   ENTRY_W-1:0] active_entry,
+    input logic    [          63:0] event_va,
+    input logic                     event_contained,
+    input logic                     event_success,
+    input logic    [NUM_DRIVES-1:0] contained,
+    input logic    [    LIST_W-1:0] active_list,
+    input logic    [   ENTRY_W-1:0] active_entry,
 
     input logic                 commit,
     input logic                 commit_try,
@@ -53,18 +53,18 @@ module vgd_split_actions
     input logic       finish_unpin,
     input logic       finish_room,
 
-    output logic             context_write,
-    output logic [RID_W-1:0] context_write_rid,
-    output context_t         context_write_data,
+    output logic                 context_write,
+    output logic     [RID_W-1:0] context_write_rid,
+    output context_t             context_write_data,
 
-    output logic               lookup_write,
-    output logic [ENTRY_W-1:0] lookup_write_entry,
-    output lookup_t            lookup_write_data,
-    output logic               lookup_write_read_only,
+    output logic                  lookup_write,
+    output logic    [ENTRY_W-1:0] lookup_write_entry,
+    output lookup_t               lookup_write_data,
+    output logic                  lookup_write_read_only,
 
-    output logic             range_write,
-    output logic [TAG_W-1:0] range_write_tag,
-    output range_t           range_write_data,
+    output logic               range_write,
+    output logic   [TAG_W-1:0] range_write_tag,
+    output range_t             range_write_data,
 
     output logic               run_push,
     output logic [ENTRY_W-1:0] run_push_entry,

@@ -50,11 +50,11 @@ module vgd_split_store
   logic [LOOKUP_W-1:0] lookup_write_row;
   logic [LOOKUP_W-1:0] lookup_row;
 
-  if (WRITE_PATH) begin : g_read_only
+  if (WRITE_PATH) begin : g_read_only_bit
     assign lookup_write_row = {lookup_write_read_only, lookup_write_data};
     assign lookup_data = lookup_row[$bits(lookup_t)-1:0];
     assign lookup_read_only = lookup_row[LOOKUP_W-1];
-  end else begin : g_read_write
+  end else begin : g_no_read_only_bit
     logic unused_read_only;
     assign unused_read_only = lookup_write_read_only;
     assign lookup_write_row = lookup_write_data;
