@@ -41,7 +41,7 @@ module vgd_wrp_rob
   end
 
   function automatic logic [INDEX_W-1:0] index_add(logic [INDEX_W-1:0] index,
-                                                   logic [1:0] step);
+                                                   logic [2:0] step);
     logic [INDEX_W:0] sum;
     sum = {1'b0, index} + (INDEX_W + 1)'(step);
     if (sum >= (INDEX_W + 1)'(BEATS)) sum = sum - (INDEX_W + 1)'(BEATS);
@@ -89,7 +89,7 @@ module vgd_wrp_rob
   assign beat_valid = rst_n && out_valid;
 
   for (genvar k = 0; k < READ_BEATS; k++) begin : g_alloc_slot
-    assign alloc_slot[k] = index_add(tail, 2'(k));
+    assign alloc_slot[k] = index_add(tail, 3'(k));
   end
 
   always_comb begin
@@ -114,7 +114,7 @@ module vgd_wrp_rob
       used <= '0;
       room <= '1;
     end else begin
-      if (alloc_fire) tail <= index_add(tail, alloc_len + 1'b1);
+      if (alloc_fire) tail <= index_add(tail, {1'b0, alloc_len} + 3'd1);
       used <= used_next;
       for (int unsigned k = 0; k < READ_BEATS; k++) begin
         room[k] <= ({1'b0, used_next} + (COUNT_W + 1)'(k) + 1'b1) <= (COUNT_W + 1)'(BEATS);
@@ -187,7 +187,7 @@ module vgd_wrp_rob
       read_ptr <= '0;
       read_valid <= 1'b0;
     end else begin
-      if (read_issue) read_ptr <= index_add(read_ptr, 2'd1);
+      if (read_issue) read_ptr <= index_add(read_ptr, 3'd1);
       read_valid <= read_issue;
     end
   end
