@@ -1,6 +1,7 @@
 vgd_atc_pkg.sv
 vgd_atc_array.sv
 vgd_atc_utlb.sv
+vgd_atc_read.sv
 vgd_atc_epoch.sv
 vgd_atc_pin.sv
 vgd_atc_miss.sv

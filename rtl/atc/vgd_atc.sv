@@ -1,7 +1,9 @@
 module vgd_atc
   import vgd_pkg::*;
   import vgd_atc_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -15,6 +17,10 @@ module vgd_atc
     vgd_stream_if.sink  release_up,
     vgd_stream_if.sink  release_record,
     vgd_inv_if.atc      inv,
+
+    vgd_read_xlate_if.atc read_xlate,
+    vgd_stream_if.sink    release_read_mem,
+    vgd_stream_if.sink    release_read_up,
 
     output logic      ats_treq_valid,
     input  logic      ats_treq_ready,
@@ -67,6 +73,9 @@ module vgd_atc
   logic b_record_answer;
   logic b_inbound_miss;
   logic b_probe_miss;
+  read_miss_t b_read;
+  logic b_read_answer;
+  logic b_read_miss;
   logic fill_match_valid;
   logic fill_match_hit;
   logic [WAY_W-1:0] fill_match_way;
@@ -103,6 +112,13 @@ module vgd_atc
   logic walk_fill;
   logic walk_pre_answer;
   logic walk_record_answer;
+  logic walk_read;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read by the write path only
+  logic walk_read_answer;
+  logic [VPN_W-1:0] walk_node_vpn;
+  page_size_e walk_hint;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // misses and re-requests
   logic alloc_valid;
@@ -162,6 +178,20 @@ module vgd_atc
   logic pin_valid;
   logic [SLOT_W-1:0] pin_slot;
 
+  // write path
+  logic read_miss_ready;
+  logic count_read_lookup;
+  logic count_read_answer;
+  logic read_release_mem_valid;
+  logic [EPOCH_W-1:0] read_release_mem_epoch;
+  logic read_release_up_valid;
+  logic [EPOCH_W-1:0] read_release_up_epoch;
+  logic read_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // watched by the bound checker only
+  logic [NUM_DRIVES-1:0] read_conflict;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_ff @(posedge clk) begin
     if (!rst_n) active <= 1'b0;
     else active <= 1'b1;
@@ -183,7 +213,9 @@ module vgd_atc
     else if (b_inv) flush_pending <= 1'b0;
   end
 
-  vgd_atc_lookup u_lookup (
+  vgd_atc_lookup #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_lookup (
       .clk(clk),
       .rst_n(rst_n),
       .active(active),
@@ -201,6 +233,9 @@ module vgd_atc
       .record_valid(record.req_valid),
       .record_ready(record.req_ready),
       .record_req(record.req),
+      .read_valid(read_xlate.miss_valid),
+      .read_ready(read_miss_ready),
+      .read_req(read_xlate.miss),
       .pin_ready(pin_ready),
       .free_count(free_count),
       .reservations(reservations),
@@ -222,6 +257,7 @@ module vgd_atc
       .b_inbound(b_inbound),
       .b_probe_record(b_probe_record),
       .b_probe_req(b_probe_req),
+      .b_read(b_read),
       .b_row_valid(b_row_valid),
       .row(row),
       .inv_hit(inv_hit),
@@ -235,6 +271,8 @@ module vgd_atc
       .b_record_answer(b_record_answer),
       .b_inbound_miss(b_inbound_miss),
       .b_probe_miss(b_probe_miss),
+      .b_read_answer(b_read_answer),
+      .b_read_miss(b_read_miss),
       .fill_match_valid(fill_match_valid),
       .fill_match_hit(fill_match_hit),
       .fill_match_way(fill_match_way),
@@ -248,7 +286,7 @@ module vgd_atc
       .b_inv(b_inv),
       .b_global(b_global),
       .inv_hit(inv_hit),
-      .touch(b_fill_answer || b_pre_answer || b_record_answer),
+      .touch(b_fill_answer || b_pre_answer || b_record_answer || b_read_answer),
       .touch_way(hit_way),
       .b_row_valid(b_row_valid),
       .fill_write_grant(grant_fill_write),
@@ -266,7 +304,7 @@ module vgd_atc
   );
 
   // misses from the second stage, else re-requests
-  assign alloc_free = !b_inbound_miss && !b_probe_miss
+  assign alloc_free = !b_inbound_miss && !b_probe_miss && !b_read_miss
       && (free_count > (MISS_ID_W + 1)'(3'(reservations) + 3'(grant_lookup)));
 
   vgd_atc_rerequest u_rerequest (
@@ -294,8 +332,8 @@ module vgd_atc
   );
 
   always_comb begin
-    alloc_valid = b_inbound_miss || b_probe_miss || rerequest_valid;
-    alloc_waiter_valid = b_inbound_miss || b_probe_miss;
+    alloc_valid = b_inbound_miss || b_probe_miss || b_read_miss || rerequest_valid;
+    alloc_waiter_valid = b_inbound_miss || b_probe_miss || b_read_miss;
     alloc_need_write = 1'b1;
     alloc_pin = 1'b0;
     alloc_fresh = 1'b0;
@@ -313,6 +351,13 @@ module vgd_atc
       alloc_need_write = b_probe_req.need_write;
       alloc_pin = b_probe_req.pin;
       alloc_fresh = b_probe_req.fresh;
+    end else if (b_read_miss) begin
+      alloc_pasid = b_read.pasid;
+      alloc_vpn = b_read.vpn;
+      alloc_size = b_read.page_size;
+      alloc_waiter = WAITER_W'(READ_BASE) + WAITER_W'(b_read.id);
+      alloc_need_write = 1'b0;
+      alloc_stream = b_read.stream;
     end else begin
       alloc_pasid = rerequest_pasid;
       alloc_vpn = rerequest_vpn;
@@ -322,7 +367,9 @@ module vgd_atc
   end
 
   vgd_atc_miss #(
-      .WAITER_W(WAITER_W)
+      .WAITER_W(WAITER_W),
+      .EXTRA_WAITERS(WRITE_PATH ? READ_WAITERS : 0),
+      .READ_REQUESTS(WRITE_PATH)
   ) u_miss (
       .clk(clk),
       .rst_n(rst_n),
@@ -380,7 +427,9 @@ module vgd_atc
       .walk_pasid(walk_pasid),
       .walk_vpn(walk_vpn),
       .walk_stream(walk_stream),
-      .walk_accept(walk_accept)
+      .walk_accept(walk_accept),
+      .walk_node_vpn(walk_node_vpn),
+      .walk_hint(walk_hint)
   );
 
   assign ats_tcpl_ready = active;
@@ -388,10 +437,13 @@ module vgd_atc
   // answers; the walk yields to a second-stage answer on the same port
   assign walk_inbound = (walk_waiter < WAITER_W'(PRE_BASE));
   assign walk_pre = !walk_inbound && (walk_waiter < WAITER_W'(RECORD_BASE));
-  assign walk_accept = walk_inbound ? !b_fill_answer : (walk_pre ? !b_pre_answer : !b_record_answer);
+  assign walk_read = WRITE_PATH && (walk_waiter >= WAITER_W'(READ_BASE));
+  assign walk_accept = walk_inbound ? !b_fill_answer
+      : (walk_pre ? !b_pre_answer : (walk_read ? !b_read_answer : !b_record_answer));
   assign walk_fill = walk_valid && walk_accept && walk_inbound;
   assign walk_pre_answer = walk_valid && walk_accept && walk_pre;
-  assign walk_record_answer = walk_valid && walk_accept && !walk_inbound && !walk_pre;
+  assign walk_record_answer = walk_valid && walk_accept && !walk_inbound && !walk_pre && !walk_read;
+  assign walk_read_answer = walk_valid && walk_accept && walk_read;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -544,19 +596,26 @@ module vgd_atc
   end
 
   vgd_atc_epoch #(
-      .COUNT_W(COUNT_W)
+      .COUNT_W(COUNT_W),
+      .WRITE_PATH(WRITE_PATH)
   ) u_epoch (
       .clk(clk),
       .rst_n(rst_n),
       .count_lookup(count_lookup),
       .count_fill(count_fill),
       .count_record(count_record),
+      .count_read_lookup(count_read_lookup),
+      .count_read_answer(count_read_answer),
       .release_mem(release_mem_valid),
       .release_mem_epoch(release_mem_epoch),
       .release_up(release_up_valid),
       .release_up_epoch(release_up_epoch),
       .release_record(release_record_valid),
       .release_record_epoch(release_record_epoch),
+      .release_read_mem(read_release_mem_valid),
+      .release_read_mem_epoch(read_release_mem_epoch),
+      .release_read_up(read_release_up_valid),
+      .release_read_up_epoch(read_release_up_epoch),
       .advance(inv.advance),
       .epoch(epoch),
       .epoch_idle(inv.epoch_idle),
@@ -564,6 +623,63 @@ module vgd_atc
   );
 
   assign inv.epoch = epoch;
+
+  // write-path translations
+  assign read_xlate.miss_ready = read_miss_ready;
+
+  if (WRITE_PATH) begin : g_read
+    vgd_atc_read u_read (
+        .clk(clk),
+        .rst_n(rst_n),
+        .active(active),
+        .epoch(epoch),
+        .read_xlate(read_xlate),
+        .release_read_mem(release_read_mem),
+        .release_read_up(release_read_up),
+        .b_read_answer(b_read_answer),
+        .b_read(b_read),
+        .hit_ppn(hit_entry.ppn),
+        .walk_read_answer(walk_read_answer),
+        .walk_waiter(walk_waiter),
+        .walk_result(walk_result),
+        .walk_ppn(walk_ppn),
+        .walk_size(walk_size),
+        .walk_pasid(walk_pasid),
+        .walk_stream(walk_stream),
+        .walk_node_vpn(walk_node_vpn),
+        .walk_hint(walk_hint),
+        .clear(b_inv),
+        .clear_all(b_global),
+        .clear_pasid_valid(b_work.pasid_valid),
+        .clear_pasid(b_work.pasid),
+        .clear_vpn(b_work.vpn),
+        .clear_mask(b_mask),
+        .count_lookup(count_read_lookup),
+        .count_answer(count_read_answer),
+        .release_mem(read_release_mem_valid),
+        .release_mem_epoch(read_release_mem_epoch),
+        .release_up(read_release_up_valid),
+        .release_up_epoch(read_release_up_epoch),
+        .conflict(read_conflict),
+        .busy(read_busy)
+    );
+  end else begin : g_no_read
+    assign read_xlate.lookup_hit = 1'b0;
+    assign read_xlate.lookup_ppn = '0;
+    assign read_xlate.lookup_epoch = '0;
+    assign read_xlate.answer_valid = 1'b0;
+    assign read_xlate.answer = '0;
+    assign release_read_mem.ready = 1'b1;
+    assign release_read_up.ready = 1'b1;
+    assign count_read_lookup = 1'b0;
+    assign count_read_answer = 1'b0;
+    assign read_release_mem_valid = 1'b0;
+    assign read_release_mem_epoch = '0;
+    assign read_release_up_valid = 1'b0;
+    assign read_release_up_epoch = '0;
+    assign read_busy = 1'b0;
+    assign read_conflict = '0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -587,7 +703,7 @@ module vgd_atc
       pre.rsp_valid || record.req_valid || record.rsp_valid || utlb.lookup_valid || utlb.miss_valid ||
       utlb.fill_valid || unpin_split.valid || unpin_cpl.valid || release_mem.valid ||
       release_up.valid || release_record.valid || inv.work_valid || inv.advance || inv.work_done ||
-      ats_treq_valid || ats_tcpl_valid || flush;
+      ats_treq_valid || ats_tcpl_valid || flush || read_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) idle <= 1'b0;

@@ -1,7 +1,8 @@
 module vgd_atc_epoch
   import vgd_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 16
+    parameter int unsigned COUNT_W = 16,
+    parameter bit WRITE_PATH = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -9,6 +10,8 @@ module vgd_atc_epoch
     input logic count_lookup,
     input logic count_fill,
     input logic count_record,
+    input logic count_read_lookup,
+    input logic count_read_answer,
 
     input logic               release_mem,
     input logic [EPOCH_W-1:0] release_mem_epoch,
@@ -16,12 +19,18 @@ module vgd_atc_epoch
     input logic [EPOCH_W-1:0] release_up_epoch,
     input logic               release_record,
     input logic [EPOCH_W-1:0] release_record_epoch,
+    input logic               release_read_mem,
+    input logic [EPOCH_W-1:0] release_read_mem_epoch,
+    input logic               release_read_up,
+    input logic [EPOCH_W-1:0] release_read_up_epoch,
 
     input  logic                               advance,
     output logic [   EPOCH_W-1:0]              epoch,
     output logic [NUM_EPOCHS-1:0]              epoch_idle,
     output logic [NUM_EPOCHS-1:0][COUNT_W-1:0] count
 );
+  localparam int unsigned STEP_W = WRITE_PATH ? 3 : 2;
+
   logic [EPOCH_W-1:0] next_epoch;
 
   assign next_epoch = epoch + 1'b1;
@@ -45,17 +54,22 @@ module vgd_atc_epoch
       count <= '0;
     end else begin
       for (int e = 0; e < NUM_EPOCHS; e++) begin
-        logic [1:0] increments;
-        logic [1:0] decrements;
+        logic [STEP_W-1:0] increments;
+        logic [STEP_W-1:0] decrements;
 
         increments = '0;
         decrements = '0;
         if (epoch == EPOCH_W'(e)) begin
-          increments = 2'(count_lookup) + 2'(count_fill) + 2'(count_record);
+          increments = STEP_W'(count_lookup) + STEP_W'(count_fill) + STEP_W'(count_record);
+          if (WRITE_PATH) increments = increments + STEP_W'(count_read_lookup) + STEP_W'(count_read_answer);
         end
-        decrements = 2'(release_mem && (release_mem_epoch == EPOCH_W'(e)))
-            + 2'(release_up && (release_up_epoch == EPOCH_W'(e)))
-            + 2'(release_record && (release_record_epoch == EPOCH_W'(e)));
+        decrements = STEP_W'(release_mem && (release_mem_epoch == EPOCH_W'(e)))
+            + STEP_W'(release_up && (release_up_epoch == EPOCH_W'(e)))
+            + STEP_W'(release_record && (release_record_epoch == EPOCH_W'(e)));
+        if (WRITE_PATH) begin
+          decrements = decrements + STEP_W'(release_read_mem && (release_read_mem_epoch == EPOCH_W'(e)))
+              + STEP_W'(release_read_up && (release_read_up_epoch == EPOCH_W'(e)));
+        end
         count[e] <= count[e] + COUNT_W'(increments) - COUNT_W'(decrements);
       end
     end

@@ -1,7 +1,9 @@
 module vgd_atc_lookup
   import vgd_pkg::*;
   import vgd_atc_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic active,
@@ -21,6 +23,12 @@ module vgd_atc_lookup
     input  logic          record_valid,
     output logic          record_ready,
     input  xlate_req_t    record_req,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // write-path misses, not read in the read-only build
+    input  logic          read_valid,
+    output logic          read_ready,
+    input  read_miss_t    read_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          pin_ready,
     input  logic [MISS_ID_W:0] free_count,
     output logic [2:0]    reservations,
@@ -46,6 +54,7 @@ module vgd_atc_lookup
     output inbound_miss_t             b_inbound,
     output logic                      b_probe_record,
     output xlate_req_t                b_probe_req,
+    output read_miss_t                b_read,
     input  logic [      ATC_WAYS-1:0] b_row_valid,
     output atc_entry_t                row             [ATC_WAYS],
     output logic [      ATC_WAYS-1:0] inv_hit,
@@ -59,6 +68,8 @@ module vgd_atc_lookup
     output logic                      b_record_answer,
     output logic                      b_inbound_miss,
     output logic                      b_probe_miss,
+    output logic                      b_read_answer,
+    output logic                      b_read_miss,
     output logic                      fill_match_valid,
     output logic                      fill_match_hit,
     output logic [         WAY_W-1:0] fill_match_way,
@@ -75,6 +86,11 @@ module vgd_atc_lookup
   logic inbound_valid;
   inbound_miss_t inbound_head;
   logic inbound_push_ready;
+
+  // write-path misses
+  logic read_waiting;
+  read_miss_t read_head;
+  logic read_turn;
 
   // pre and record requests
   logic pre_full;
@@ -95,8 +111,12 @@ module vgd_atc_lookup
   logic want_inv;
   logic want_inbound;
   logic want_probe;
+  logic want_read;
+  logic want_slot;
   logic grant_inv;
+  logic grant_slot;
   logic grant_inbound;
+  logic grant_read;
   logic grant_probe;
 
   // SRAM access
@@ -113,6 +133,8 @@ module vgd_atc_lookup
   logic [ATC_WAYS-1:0] inbound_way_hit;
   logic [ATC_WAYS-1:0] probe_way_hit;
   logic [ATC_WAYS-1:0] fill_way_hit;
+  logic [ATC_WAYS-1:0] read_way_hit;
+  logic [ATC_WAYS-1:0] answer_way_hit;
   logic inbound_hit;
   logic probe_hit;
 
@@ -158,6 +180,42 @@ module vgd_atc_lookup
 
   assign miss_ready = active && inbound_push_ready;
 
+  // write-path misses share the inbound slot, taking turns with inbound misses
+  if (WRITE_PATH) begin : g_read_queue
+    logic read_push_ready;
+
+    vgd_fifo #(
+        .WIDTH($bits(read_miss_t)),
+        .DEPTH(4)
+    ) u_read_queue (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(read_valid && read_ready),
+        .push_ready(read_push_ready),
+        .push_data(read_req),
+        .pop_valid(read_waiting),
+        .pop_ready(grant_read),
+        .pop_data(read_head),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // occupancy not needed
+        .count()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    assign read_ready = active && read_push_ready;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) read_turn <= 1'b0;
+      else if (grant_read) read_turn <= 1'b0;
+      else if (grant_inbound) read_turn <= 1'b1;
+    end
+  end else begin : g_no_read_queue
+    assign read_ready = 1'b0;
+    assign read_waiting = 1'b0;
+    assign read_head = '0;
+    assign read_turn = 1'b0;
+  end
+
   // pre and record requests
   assign pre_ready = active && !pre_full && pin_ready;
   assign record_ready = active && !record_full;
@@ -196,7 +254,7 @@ module vgd_atc_lookup
   end
 
   // a lookup starts only while the miss table can take its miss
-  assign reservations = 3'(probe_reserved) + 3'(b_valid && (b_op == OP_INBOUND));
+  assign reservations = 3'(probe_reserved) + 3'(b_valid && ((b_op == OP_INBOUND) || (WRITE_PATH && (b_op == OP_READ))));
   assign reserve_ok   = free_count > (MISS_ID_W + 1)'(reservations);
 
   always_ff @(posedge clk) begin
@@ -211,18 +269,22 @@ module vgd_atc_lookup
   // SRAM port: invalidation, fills, inbound, pre and record, then re-request reads
   assign want_inv = inv_pending;
   assign want_inbound = inbound_valid && reserve_ok;
+  assign want_read = read_waiting && reserve_ok;
+  assign want_slot = want_inbound || want_read;
   assign want_probe = probe_valid && ((probe_step != 2'd0) || reserve_ok);
 
   // invalidation is held back every other cycle so lookups keep half of the port
-  assign grant_inv = want_inv && !(inv_last && (fill_read_request || fill_write_request || want_inbound
+  assign grant_inv = want_inv && !(inv_last && (fill_read_request || fill_write_request || want_slot
       || want_probe || drain_request));
   assign fill_read_grant = !grant_inv && fill_read_request;
   assign fill_write_grant = !grant_inv && fill_write_request;
-  assign grant_inbound = !grant_inv && !fill_read_request && !fill_write_request && want_inbound;
-  assign grant_probe = !grant_inv && !fill_read_request && !fill_write_request && !want_inbound && want_probe;
-  assign drain_grant = !grant_inv && !fill_read_request && !fill_write_request && !want_inbound && !want_probe
+  assign grant_slot = !grant_inv && !fill_read_request && !fill_write_request && want_slot;
+  assign grant_inbound = grant_slot && want_inbound && !(want_read && read_turn);
+  assign grant_read = grant_slot && want_read && !(want_inbound && !read_turn);
+  assign grant_probe = !grant_inv && !fill_read_request && !fill_write_request && !want_slot && want_probe;
+  assign drain_grant = !grant_inv && !fill_read_request && !fill_write_request && !want_slot && !want_probe
       && drain_request;
-  assign grant_lookup = grant_inbound || (grant_probe && (probe_step == 2'd0));
+  assign grant_lookup = grant_slot || (grant_probe && (probe_step == 2'd0));
 
   always_ff @(posedge clk) begin
     if (!rst_n) inv_last <= 1'b0;
@@ -234,11 +296,12 @@ module vgd_atc_lookup
     if (grant_inv) array_set = inv_work_q.set;
     else if (grant_inbound)
       array_set = atc_set_index(inbound_head.pasid, inbound_head.vpn, inbound_head.page_size);
+    else if (grant_read) array_set = atc_set_index(read_head.pasid, read_head.vpn, read_head.page_size);
     else if (grant_probe) array_set = atc_set_index(probe_req.pasid, probe_req.vpn, probe_size(probe_step));
     else if (drain_grant) array_set = drain_set;
   end
 
-  assign array_read = (grant_inv && (inv_work_q.kind != INV_GLOBAL)) || fill_read_grant || grant_inbound
+  assign array_read = (grant_inv && (inv_work_q.kind != INV_GLOBAL)) || fill_read_grant || grant_slot
       || grant_probe || drain_grant;
 
   vgd_atc_array #(
@@ -262,7 +325,7 @@ module vgd_atc_lookup
     if (!rst_n) begin
       b_valid <= 1'b0;
     end else begin
-      b_valid <= grant_inv || fill_read_grant || grant_inbound || grant_probe || drain_grant;
+      b_valid <= grant_inv || fill_read_grant || grant_slot || grant_probe || drain_grant;
     end
   end
 
@@ -271,6 +334,7 @@ module vgd_atc_lookup
     if (grant_inv) b_op <= OP_INV;
     else if (fill_read_grant) b_op <= OP_FILL_READ;
     else if (grant_inbound) b_op <= OP_INBOUND;
+    else if (grant_read) b_op <= OP_READ;
     else if (grant_probe) b_op <= OP_PROBE;
     else b_op <= OP_DRAIN;
     b_work <= inv_work_q;
@@ -278,6 +342,7 @@ module vgd_atc_lookup
     b_inbound <= inbound_head;
     b_probe_record <= probe_record;
     b_probe_req <= probe_req;
+    b_read <= read_head;
     b_probe_step <= probe_step;
   end
 
@@ -298,11 +363,28 @@ module vgd_atc_lookup
     end
   end
 
+  // a write-path miss needs read permission at the size the write path gave
+  if (WRITE_PATH) begin : g_read_compare
+    always_comb begin
+      for (int way = 0; way < ATC_WAYS; way++) begin
+        read_way_hit[way] = b_row_valid[way] && row[way].read && (row[way].pasid == b_read.pasid)
+            && (row[way].size == b_read.page_size)
+            && (row[way].vpn == (b_read.vpn & page_mask(b_read.page_size)));
+      end
+    end
+
+    assign answer_way_hit = (b_op == OP_INBOUND) ? inbound_way_hit
+        : ((b_op == OP_READ) ? read_way_hit : probe_way_hit);
+  end else begin : g_no_read_compare
+    assign read_way_hit = '0;
+    assign answer_way_hit = (b_op == OP_INBOUND) ? inbound_way_hit : probe_way_hit;
+  end
+
   always_comb begin
     hit_way = '0;
     fill_match_way = '0;
     for (int way = ATC_WAYS - 1; way >= 0; way--) begin
-      if ((b_op == OP_INBOUND) ? inbound_way_hit[way] : probe_way_hit[way]) hit_way = WAY_W'(way);
+      if (answer_way_hit[way]) hit_way = WAY_W'(way);
       if (fill_way_hit[way]) fill_match_way = WAY_W'(way);
     end
   end
@@ -318,6 +400,8 @@ module vgd_atc_lookup
   assign b_drain = b_valid && (b_op == OP_DRAIN);
   assign b_fill_answer = b_valid && (b_op == OP_INBOUND) && inbound_hit;
   assign b_inbound_miss = b_valid && (b_op == OP_INBOUND) && !inbound_hit;
+  assign b_read_answer = b_valid && (b_op == OP_READ) && (|read_way_hit);
+  assign b_read_miss = WRITE_PATH && b_valid && (b_op == OP_READ) && !(|read_way_hit);
   assign probe_earlier = (b_probe_step != 2'd0) && probe_answered;
   assign b_pre_answer = b_valid && (b_op == OP_PROBE) && !b_probe_record && probe_hit && !probe_earlier;
   assign b_record_answer = b_valid && (b_op == OP_PROBE) && b_probe_record && probe_hit && !probe_earlier;
@@ -332,5 +416,5 @@ module vgd_atc_lookup
     end
   end
 
-  assign busy = inv_pending || inbound_valid || pre_full || record_full || probe_valid || b_valid;
+  assign busy = inv_pending || inbound_valid || read_waiting || pre_full || record_full || probe_valid || b_valid;
 endmodule

@@ -1,7 +1,9 @@
 module vgd_atc_miss
   import vgd_pkg::*;
 #(
-    parameter int unsigned WAITER_W = 10
+    parameter int unsigned WAITER_W = 10,
+    parameter int unsigned EXTRA_WAITERS = 0,
+    parameter bit READ_REQUESTS = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -69,9 +71,13 @@ module vgd_atc_miss
     output logic          [ PASID_W-1:0] walk_pasid,
     output logic          [   VPN_W-1:0] walk_vpn,
     output logic          [ DRIVE_W-1:0] walk_stream,
-    input  logic                         walk_accept
+    input  logic                         walk_accept,
+
+    // write-path waiters
+    output logic          [   VPN_W-1:0] walk_node_vpn,
+    output page_size_e                   walk_hint
 );
-  localparam int unsigned WAITERS = STAGE_TICKETS + 2 * PRE_SLOTS;
+  localparam int unsigned WAITERS = STAGE_TICKETS + 2 * PRE_SLOTS + EXTRA_WAITERS;
   localparam int unsigned PRE_BASE = STAGE_TICKETS;
   localparam int unsigned PAGE_SIZES = 3;
 
@@ -117,6 +123,7 @@ module vgd_atc_miss
   page_size_e                       entry_size          [MISS_ENTRIES];
   logic          [MISS_ENTRIES-1:0] entry_read;
   logic          [MISS_ENTRIES-1:0] entry_write;
+  logic          [MISS_ENTRIES-1:0] write_wanted;
 
   logic          [MISS_ENTRIES-1:0] snoop_hit;
   logic          [MISS_ENTRIES-1:0] set_match;
@@ -239,6 +246,7 @@ module vgd_atc_miss
   always_comb begin
     for (int i = 0; i < MISS_ENTRIES; i++) begin
       alloc_match[i] = (state[i] == ENTRY_OPEN) && (!staged_fresh || pending[i]) && (entry_pasid[i] == staged_pasid)
+          && (write_wanted[i] || !staged_node.need_write)
           && (((entry_vpn[i] ^ staged_node.vpn) & page_mask(entry_key[i])) == '0);
       free_vector[i] = (state[i] == ENTRY_FREE);
     end
@@ -307,7 +315,7 @@ module vgd_atc_miss
       ats_treq.pasid_valid <= 1'b1;
       ats_treq.pasid <= entry_pasid[request_index];
       ats_treq.vpn <= entry_vpn[request_index];
-      ats_treq.no_write <= 1'b0;
+      ats_treq.no_write <= !write_wanted[request_index];
     end
   end
 
@@ -549,6 +557,19 @@ module vgd_atc_miss
   assign walk_pasid = engine_pasid;
   assign walk_vpn = node.vpn & page_mask(walk_size);
   assign walk_stream = node.stream;
+
+  // write-path waiters: read-only agent requests, and the node's address and hint for the answer.
+  // A waiter that needs write permission never joins an entry that asks for reading only.
+  assign walk_node_vpn = node.vpn;
+  assign walk_hint = node.hint;
+
+  if (READ_REQUESTS) begin : g_read_requests
+    always_ff @(posedge clk) begin
+      if (alloc_new) write_wanted[free_index] <= staged_node.need_write;
+    end
+  end else begin : g_write_requests
+    assign write_wanted = '1;
+  end
 
   // a kept waiter is relinked, which needs the link RAM write port that a merge may hold
   assign node_proceed = (engine_state == ENGINE_WALK) && node_valid

@@ -5,6 +5,8 @@ package vgd_atc_pkg;
   localparam int unsigned WAITER_W = 10;
   localparam int unsigned PRE_BASE = STAGE_TICKETS;
   localparam int unsigned RECORD_BASE = STAGE_TICKETS + PRE_SLOTS;
+  localparam int unsigned READ_BASE = STAGE_TICKETS + 2 * PRE_SLOTS;
+  localparam int unsigned READ_WAITERS = 2 ** RXLATE_ID_W;
 
   typedef struct packed {
     logic [PASID_W-1:0] pasid;
@@ -23,7 +25,8 @@ package vgd_atc_pkg;
     OP_FILL_WRITE,
     OP_INBOUND,
     OP_PROBE,
-    OP_DRAIN
+    OP_DRAIN,
+    OP_READ
   } sram_op_e;
 
   function automatic logic [PLRU_W-1:0] plru_touch(logic [PLRU_W-1:0] bits, logic [WAY_W-1:0] way);

@@ -5,6 +5,7 @@
 ../../../rtl/if/vgd_xlate_if.sv
 ../../../rtl/if/vgd_utlb_if.sv
 ../../../rtl/if/vgd_inv_if.sv
+../../../rtl/if/vgd_read_xlate_if.sv
 ../../../rtl/lib/vgd_fifo.sv
 ../../../rtl/lib/vgd_ram_1p.sv
 ../../../rtl/lib/vgd_ram_1r1w.sv

@@ -27,6 +27,7 @@ constexpr int INV_SWEEP = 1;
 constexpr int INV_GLOBAL = 2;
 constexpr int TICKETS = 512;
 constexpr int IDS = 32;
+constexpr int READ_IDS = 32;
 constexpr int EPOCHS = 4;
 constexpr int PIN_INIT_CYCLES = 2100;
 constexpr uint64_t VPN_MASK = (uint64_t(1) << 52) - 1;
@@ -102,6 +103,15 @@ struct Pending {
   AgentAnswer answer;
 };
 
+// write-path miss, by its id
+struct ReadMiss {
+  bool busy = false;
+  int stream;
+  uint32_t pasid;
+  uint64_t vpn;
+  int hint;
+};
+
 struct Release {
   uint64_t due;
   int port;
@@ -139,6 +149,19 @@ class Bench {
   int not_presents = 0;
   int faults = 0;
   std::vector<uint64_t> treq_vpns;
+  std::vector<bool> treq_no_writes;
+
+  // write path
+  bool write_path = false;
+  std::vector<ReadMiss> reads = std::vector<ReadMiss>(READ_IDS);
+  bool read_pending = false;
+  int read_id = 0;
+  int read_lookup_hits = 0;
+  int read_hits = 0;
+  int read_not_presents = 0;
+  int read_faults = 0;
+  std::vector<int> read_results = std::vector<int>(READ_IDS, -1);
+  std::vector<uint64_t> read_ppns = std::vector<uint64_t>(READ_IDS, 0);
   std::vector<int> pre_results = std::vector<int>(IDS, -1);
   std::vector<int> record_results = std::vector<int>(IDS, -1);
 
@@ -285,6 +308,26 @@ class Bench {
     }
   }
 
+  // a write-path answer gives the 4 KiB page holding the address, read permission needed
+  void check_read(const char* what, uint32_t pasid, uint64_t vpn, int result, uint64_t ppn) {
+    bool ok = false;
+    if (result == HIT) {
+      ok = any_layout(pasid, vpn, [&](const Layout& layout, const PageEntry& e) {
+        return !e.fault && e.read && (e.ppn | (vpn & ~page_mask(layout.size))) == ppn;
+      });
+    } else if (result == NOT_PRESENT) {
+      ok = any_layout(pasid, vpn, [&](const Layout&, const PageEntry& e) { return !e.fault && !e.read; });
+    } else if (result == FAULT) {
+      ok = any_layout(pasid, vpn, [&](const Layout&, const PageEntry& e) { return e.fault; });
+    }
+    if (!ok) {
+      char text[200];
+      snprintf(text, sizeof text, "%s: result %d ppn %llx for pasid %u vpn %llx not allowed", what, result,
+               (unsigned long long)ppn, pasid, (unsigned long long)vpn);
+      fail(text);
+    }
+  }
+
   void check_xlate(const char* what, const Request& request, int result, uint64_t ppn, int size) {
     bool ok = false;
     auto permitted = [&](const PageEntry& e) { return request.need_write ? e.write : e.read; };
@@ -405,6 +448,10 @@ class Bench {
     d->release_mem_valid = 0;
     d->release_up_valid = 0;
     d->release_record_valid = 0;
+    d->read_lookup_valid = 0;
+    d->read_miss_valid = 0;
+    d->release_read_mem_valid = 0;
+    d->release_read_up_valid = 0;
     d->work_valid = 0;
     d->advance = 0;
     d->flush = 0;
@@ -416,6 +463,7 @@ class Bench {
     for (auto& t : tickets) t.busy = false;
     for (auto& r : pre) r.busy = false;
     for (auto& r : record) r.busy = false;
+    for (auto& r : reads) r.busy = false;
     agent_outstanding.clear();
     agent_pending.clear();
     agent_ready.clear();
@@ -432,7 +480,7 @@ class Bench {
     work_applied.clear();
     inv_items_left.clear();
     for (auto& [key, r] : table) r.retired.clear();
-    miss_pending = pre_pending = record_pending = tcpl_pending = false;
+    miss_pending = pre_pending = record_pending = tcpl_pending = read_pending = false;
   }
 
   void reset(int cycles) {
@@ -442,7 +490,8 @@ class Bench {
       eval_low();
       if (top_->pre_req_ready || top_->record_req_ready || top_->miss_ready || top_->work_ready ||
           top_->treq_valid || top_->fill_valid || top_->pre_rsp_valid || top_->record_rsp_valid ||
-          top_->tcpl_ready || top_->release_ready || top_->unpin_split_ready || top_->unpin_cpl_ready) {
+          top_->tcpl_ready || top_->release_ready || top_->unpin_split_ready || top_->unpin_cpl_ready ||
+          top_->read_miss_ready || top_->read_answer_valid || (top_->write_path && top_->release_read_ready)) {
         if (i > 0) fail("valid or ready high during reset");
       }
       posedge();
@@ -492,6 +541,20 @@ class Bench {
     return false;
   }
 
+  bool issue_read(int stream, uint32_t pasid, uint64_t vpn, int hint) {
+    if (read_pending) return false;
+    for (int i = 0; i < READ_IDS; i++) {
+      int id = (i + int(rng() % READ_IDS)) % READ_IDS;
+      if (!reads[id].busy) {
+        reads[id] = {true, stream, pasid, vpn, hint};
+        read_pending = true;
+        read_id = id;
+        return true;
+      }
+    }
+    return false;
+  }
+
   int hint_for(uint32_t pasid, uint64_t vpn) { return region(pasid, vpn).current.size; }
 
   void count(int e) { epoch_count[e]++; }
@@ -518,6 +581,23 @@ class Bench {
   bool last_lookup_hit = false;
   uint64_t last_lookup_ppn = 0;
 
+  // write-path lookup presented in the next cycle
+  int read_lookup_valid = 0;
+  int read_lookup_stream = 0;
+  uint32_t read_lookup_pasid = 0;
+  uint64_t read_lookup_vpn = 0;
+  int read_lookup_hint = 0;
+  bool last_read_lookup_hit = false;
+  uint64_t last_read_lookup_ppn = 0;
+
+  void present_read_lookup(int stream, uint32_t pasid, uint64_t vpn, int hint) {
+    read_lookup_valid = 1;
+    read_lookup_stream = stream;
+    read_lookup_pasid = pasid;
+    read_lookup_vpn = vpn;
+    read_lookup_hint = hint;
+  }
+
   // one clock cycle of every neighbour model
   void step() {
     auto* d = top_.get();
@@ -537,6 +617,20 @@ class Bench {
       d->miss_pasid = t.pasid;
       d->miss_vpn = t.vpn;
       d->miss_page_size = t.hint;
+    }
+    d->read_lookup_valid = read_lookup_valid;
+    d->read_lookup_stream = read_lookup_stream;
+    d->read_lookup_pasid = read_lookup_pasid;
+    d->read_lookup_vpn = read_lookup_vpn;
+    d->read_lookup_page_size = read_lookup_hint;
+    if (read_pending) {
+      const ReadMiss& r = reads[read_id];
+      d->read_miss_valid = 1;
+      d->read_miss_id = read_id;
+      d->read_miss_stream = r.stream;
+      d->read_miss_pasid = r.pasid;
+      d->read_miss_vpn = r.vpn;
+      d->read_miss_page_size = r.hint;
     }
     if (pre_pending) {
       const Request& r = pre[pre_id];
@@ -577,7 +671,7 @@ class Bench {
     }
 
     // releases and unpins that are due, one per port
-    bool release_ports_used[3] = {false, false, false};
+    bool release_ports_used[5] = {false, false, false, false, false};
     std::vector<Release> later_releases;
     std::vector<Release> offered_releases;
     for (auto& r : releases) {
@@ -590,6 +684,12 @@ class Bench {
         } else if (r.port == 1) {
           d->release_up_valid = 1;
           d->release_up_epoch = r.epoch;
+        } else if (r.port == 3) {
+          d->release_read_mem_valid = 1;
+          d->release_read_mem_epoch = r.epoch;
+        } else if (r.port == 4) {
+          d->release_read_up_valid = 1;
+          d->release_read_up_epoch = r.epoch;
         } else {
           d->release_record_valid = 1;
           d->release_record_epoch = r.epoch;
@@ -734,6 +834,32 @@ class Bench {
       }
     }
 
+    if (d->read_answer_valid) {
+      ReadMiss& r = reads[d->read_answer_id];
+      if (!write_path) {
+        fail("write-path answer in the read-only build");
+      } else if (!r.busy) {
+        fail("write-path answer for an id not outstanding");
+      } else {
+        check_read("read answer", r.pasid, r.vpn, d->read_answer_result, d->read_answer_ppn);
+        read_results[d->read_answer_id] = d->read_answer_result;
+        read_ppns[d->read_answer_id] = d->read_answer_ppn;
+        if (d->read_answer_result == HIT) {
+          read_hits++;
+          if (int(d->read_answer_epoch) != previous_epoch) fail("write-path answer counted in the wrong epoch");
+          count(d->read_answer_epoch);
+          schedule_release(3 + rng() % 2, d->read_answer_epoch);
+        } else if (d->read_answer_result == NOT_PRESENT) {
+          read_not_presents++;
+        } else if (d->read_answer_result == FAULT) {
+          read_faults++;
+        } else {
+          fail("write-path answer NOPIN");
+        }
+        r.busy = false;
+      }
+    }
+
     // counters as of the last edge
     if (int(d->epoch) != epoch) fail("epoch differs from the model");
     for (int e = 0; e < EPOCHS; e++) {
@@ -759,10 +885,28 @@ class Bench {
       fail("lookup hit without lookup");
     }
 
+    // write-path micro-TLB
+    last_read_lookup_hit = false;
+    if (read_lookup_valid && d->read_lookup_hit) {
+      if (int(d->read_lookup_epoch) != epoch) fail("write-path lookup epoch differs from the current epoch");
+      last_read_lookup_hit = true;
+      last_read_lookup_ppn = d->read_lookup_ppn;
+      read_lookup_hits++;
+      check_read("read lookup", read_lookup_pasid, read_lookup_vpn, HIT, d->read_lookup_ppn);
+      count(epoch);
+      schedule_release(3 + rng() % 2, epoch);
+    } else if (d->read_lookup_hit) {
+      fail("write-path lookup hit without lookup");
+    }
+    if (!write_path && (d->read_lookup_hit || d->read_miss_ready || d->read_answer_valid || !d->release_read_ready)) {
+      fail("write-path outputs not constant in the read-only build");
+    }
+
     // handshakes
     if (d->miss_valid && d->miss_ready) miss_pending = false;
     if (d->pre_req_valid && d->pre_req_ready) pre_pending = false;
     if (d->record_req_valid && d->record_req_ready) record_pending = false;
+    if (d->read_miss_valid && d->read_miss_ready) read_pending = false;
     if (d->work_valid && d->work_ready) {
       work_applied.push_back(work_queue.front());
       work_queue.pop_front();
@@ -775,11 +919,15 @@ class Bench {
       treq_count++;
       int id = d->treq_id;
       if (agent_outstanding.count(id)) fail("translation request id reused while outstanding");
-      if (!d->treq_pasid_valid || d->treq_no_write) fail("translation request fields");
+      if (!d->treq_pasid_valid) fail("translation request fields");
+      if (d->treq_no_write && !write_path) fail("no_write set in the read-only build");
       agent_outstanding[id] = {d->treq_pasid, d->treq_vpn};
       Pending p;
       p.id = id;
       p.answer = agent_answer(d->treq_pasid, d->treq_vpn);
+      // the agent grants no write permission to a read-only request
+      if (d->treq_no_write) p.answer.write = false;
+      treq_no_writes.push_back(d->treq_no_write);
       p.due = cycle + latency_min + rng() % (latency_max - latency_min + 1);
       agent_pending.push_back(p);
       treq_vpns.push_back(d->treq_vpn);
@@ -788,7 +936,8 @@ class Bench {
     for (int e : releases_taken) epoch_count[e]--;
     releases_taken.clear();
     for (auto& r : offered_releases) {
-      if (d->release_ready) releases_taken.push_back(r.epoch);
+      bool ready = r.port >= 3 ? d->release_read_ready : d->release_ready;
+      if (ready) releases_taken.push_back(r.epoch);
       else later_releases.push_back(r);
     }
     for (auto& u : offered) {
@@ -808,10 +957,14 @@ class Bench {
 
     posedge();
     lookup_valid = 0;
+    read_lookup_valid = 0;
   }
 
   bool busy() {
-    if (miss_pending || pre_pending || record_pending || tcpl_pending) return true;
+    if (miss_pending || pre_pending || record_pending || tcpl_pending || read_pending) return true;
+    for (auto& r : reads) {
+      if (r.busy) return true;
+    }
     for (auto& t : tickets) {
       if (t.busy) return true;
     }
@@ -906,6 +1059,10 @@ void start(Bench& b, uint64_t seed, bool wait_pins) {
   b.lookup_hits = b.fill_hits = b.pre_hits = b.record_hits = 0;
   b.nopins = b.not_presents = b.faults = 0;
   b.treq_vpns.clear();
+  b.treq_no_writes.clear();
+  b.write_path = b.dut()->write_path;
+  b.read_lookup_hits = b.read_hits = b.read_not_presents = b.read_faults = 0;
+  for (auto& x : b.read_results) x = -1;
   for (auto& x : b.pre_results) x = -1;
   for (auto& x : b.record_results) x = -1;
   if (wait_pins) b.run(PIN_INIT_CYCLES);

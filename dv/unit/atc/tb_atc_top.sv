@@ -1,6 +1,8 @@
 module tb_atc_top
   import vgd_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -84,6 +86,33 @@ module tb_atc_top
     output logic [   EPOCH_W-1:0] epoch,
     output logic [NUM_EPOCHS-1:0] epoch_idle,
 
+    output logic                     write_path,
+    input  logic                     read_lookup_valid,
+    input  logic [      DRIVE_W-1:0] read_lookup_stream,
+    input  logic [      PASID_W-1:0] read_lookup_pasid,
+    input  logic [        VPN_W-1:0] read_lookup_vpn,
+    input  logic [              1:0] read_lookup_page_size,
+    output logic                     read_lookup_hit,
+    output logic [        VPN_W-1:0] read_lookup_ppn,
+    output logic [      EPOCH_W-1:0] read_lookup_epoch,
+    input  logic                     read_miss_valid,
+    output logic                     read_miss_ready,
+    input  logic [  RXLATE_ID_W-1:0] read_miss_id,
+    input  logic [      DRIVE_W-1:0] read_miss_stream,
+    input  logic [      PASID_W-1:0] read_miss_pasid,
+    input  logic [        VPN_W-1:0] read_miss_vpn,
+    input  logic [              1:0] read_miss_page_size,
+    output logic                     read_answer_valid,
+    output logic [  RXLATE_ID_W-1:0] read_answer_id,
+    output logic [              1:0] read_answer_result,
+    output logic [        VPN_W-1:0] read_answer_ppn,
+    output logic [      EPOCH_W-1:0] read_answer_epoch,
+    input  logic                     release_read_mem_valid,
+    input  logic [      EPOCH_W-1:0] release_read_mem_epoch,
+    input  logic                     release_read_up_valid,
+    input  logic [      EPOCH_W-1:0] release_read_up_epoch,
+    output logic                     release_read_ready,
+
     input  logic flush,
     output logic flush_done,
     output logic idle,
@@ -114,6 +143,9 @@ module tb_atc_top
   vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_mem ();
   vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_up ();
   vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_record ();
+  vgd_read_xlate_if read_xlate ();
+  vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_read_mem ();
+  vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_read_up ();
   ats_treq_t treq;
   ats_tcpl_t tcpl;
   logic ats_treq_valid_w;
@@ -204,6 +236,34 @@ module tb_atc_top
   assign release_record.data = release_record_epoch;
   assign release_ready = release_mem.ready && release_up.ready && release_record.ready;
 
+  // write path
+  assign write_path = WRITE_PATH;
+  assign read_xlate.lookup_valid = read_lookup_valid;
+  assign read_xlate.lookup.stream = read_lookup_stream;
+  assign read_xlate.lookup.pasid = read_lookup_pasid;
+  assign read_xlate.lookup.vpn = read_lookup_vpn;
+  assign read_xlate.lookup.page_size = page_size_e'(read_lookup_page_size);
+  assign read_lookup_hit = read_xlate.lookup_hit;
+  assign read_lookup_ppn = read_xlate.lookup_ppn;
+  assign read_lookup_epoch = read_xlate.lookup_epoch;
+  assign read_xlate.miss_valid = read_miss_valid;
+  assign read_xlate.miss.id = read_miss_id;
+  assign read_xlate.miss.stream = read_miss_stream;
+  assign read_xlate.miss.pasid = read_miss_pasid;
+  assign read_xlate.miss.vpn = read_miss_vpn;
+  assign read_xlate.miss.page_size = page_size_e'(read_miss_page_size);
+  assign read_miss_ready = read_xlate.miss_ready;
+  assign read_answer_valid = read_xlate.answer_valid;
+  assign read_answer_id = read_xlate.answer.id;
+  assign read_answer_result = read_xlate.answer.result;
+  assign read_answer_ppn = read_xlate.answer.ppn;
+  assign read_answer_epoch = read_xlate.answer.epoch;
+  assign release_read_mem.valid = release_read_mem_valid;
+  assign release_read_mem.data = release_read_mem_epoch;
+  assign release_read_up.valid = release_read_up_valid;
+  assign release_read_up.data = release_read_up_epoch;
+  assign release_read_ready = release_read_mem.ready && release_read_up.ready;
+
   // invalidation work
   assign inv.work_valid = work_valid;
   assign inv.work.kind = inv_kind_e'(work_kind);
@@ -232,7 +292,9 @@ module tb_atc_top
   assign tcpl.read = tcpl_read;
   assign tcpl.write = tcpl_write;
 
-  vgd_atc u_atc (
+  vgd_atc #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_atc (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
@@ -245,6 +307,9 @@ module tb_atc_top
       .release_up(release_up),
       .release_record(release_record),
       .inv(inv),
+      .read_xlate(read_xlate),
+      .release_read_mem(release_read_mem),
+      .release_read_up(release_read_up),
       .ats_treq_valid(ats_treq_valid_w),
       .ats_treq_ready(treq_ready),
       .ats_treq(treq),
