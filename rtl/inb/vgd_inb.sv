@@ -1,10 +1,7 @@
 module vgd_inb
   import vgd_pkg::*;
 #(
-    // data-window reads of the write path are not built, so both builds refuse them
-    /* verilator lint_off UNUSEDPARAM */
     parameter bit WRITE_PATH = 1'b0
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,6 +48,9 @@ module vgd_inb
     vgd_stream_if.source cqe,
     vgd_stream_if.source aperture_read,
     vgd_stream_if.sink   aperture_rdata,
+    vgd_stream_if.source wrp_read,
+    vgd_stream_if.sink   wrp_rdata,
+    vgd_stream_if.sink   read_mark,
     vgd_axi_wr_if.master mem_wr,
     vgd_axi_wr_if.master up_wr,
     vgd_stats_if.inbound stats,
@@ -102,7 +102,9 @@ module vgd_inb
   logic count_busy;
   logic read_busy;
 
-  vgd_inb_decode u_decode (
+  vgd_inb_decode #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_decode (
       .clk(clk),
       .rst_n(rst_n),
       .aw_valid(s_axi_awvalid),
@@ -344,10 +346,15 @@ module vgd_inb
   logic read_lookup_live[3];
   logic [DRIVE_W-1:0] read_lookup_drive[3];
   logic [TAG_W-1:0] read_lookup_tag[3];
+  logic read_lookup_discard;
   logic fence_done_valid;
   logic replay_mark;
+  logic read_mark_valid;
+  logic read_mark_ready;
 
-  vgd_inb_count u_count (
+  vgd_inb_count #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_count (
       .clk(clk),
       .rst_n(rst_n),
       .tag_write_valid(tag_write.valid && rst_n),
@@ -356,6 +363,9 @@ module vgd_inb
       .tag_write_generation(tag_write.data.entry.generation),
       .abort_valid(abort_mark.valid && abort_mark.ready),
       .abort(abort_mark.data),
+      .read_mark_valid(read_mark_valid),
+      .read_mark_ready(read_mark_ready),
+      .read_mark(read_mark.data),
       .inc_valid(inc_valid),
       .inc_tag(inc_tag),
       .count_pending(count_pending),
@@ -379,6 +389,7 @@ module vgd_inb
       .read_lookup_tag(read_lookup_tag),
       .read_lookup_live(read_lookup_live),
       .read_lookup_drive(read_lookup_drive),
+      .read_lookup_discard(read_lookup_discard),
       .replay_mark(replay_mark),
       .busy(count_busy)
   );
@@ -388,8 +399,14 @@ module vgd_inb
 
   // aperture reads
   logic read_reject;
+  logic read_refuse;
+  logic source_valid;
+  logic source_beat_valid;
+  logic source_beat_ready;
 
-  vgd_inb_read u_read (
+  vgd_inb_read #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_read (
       .clk(clk),
       .rst_n(rst_n),
       .ar_valid(s_axi_arvalid),
@@ -414,13 +431,21 @@ module vgd_inb
       .lookup_tag(read_lookup_tag),
       .lookup_live(read_lookup_live),
       .lookup_drive(read_lookup_drive),
+      .lookup_discard(read_lookup_discard),
       .request_valid(aperture_read.valid),
       .request_ready(aperture_read.ready),
       .request(aperture_read.data),
       .beat_valid(aperture_rdata.valid),
       .beat_ready(aperture_rdata.ready),
       .beat(aperture_rdata.data),
+      .source_valid(source_valid),
+      .source_ready(wrp_read.ready),
+      .source(wrp_read.data),
+      .source_beat_valid(source_beat_valid),
+      .source_beat_ready(source_beat_ready),
+      .source_beat(wrp_rdata.data),
       .reject(read_reject),
+      .refuse(read_refuse),
       .busy(read_busy)
   );
 
@@ -432,12 +457,38 @@ module vgd_inb
       rejects_pending <= '0;
       stats.reject <= 1'b0;
     end else begin
-      rejects_pending <= rejects_pending + 16'(write_reject) + 16'(read_reject) - 16'(rejects_pending != '0);
+      rejects_pending <= rejects_pending + 16'(write_reject) + 16'(read_reject) + 16'(read_refuse)
+          - 16'(rejects_pending != '0);
       stats.reject <= rejects_pending != '0;
     end
   end
 
   assign stats.replay_mark = replay_mark;
+
+  // write-path channels
+  logic source_work;
+
+  if (WRITE_PATH) begin : g_source
+    assign wrp_read.valid = source_valid && rst_n;
+    assign source_beat_valid = wrp_rdata.valid && rst_n;
+    assign wrp_rdata.ready = source_beat_ready;
+    assign read_mark_valid = read_mark.valid && rst_n;
+    assign read_mark.ready = read_mark_ready;
+    assign source_work = wrp_read.valid || wrp_rdata.valid || read_mark.valid;
+  end else begin : g_no_source
+    assign wrp_read.valid = 1'b0;
+    assign source_beat_valid = 1'b0;
+    assign wrp_rdata.ready = 1'b0;
+    assign read_mark_valid = 1'b0;
+    assign read_mark.ready = 1'b0;
+    assign source_work = 1'b0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_source;
+    assign unused_source = ^{source_valid, source_beat_ready, read_mark_ready, wrp_rdata.valid,
+        read_mark.valid};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // power manager idle
   logic work_now;
@@ -449,7 +500,7 @@ module vgd_inb
       utlb.lookup_valid || utlb.miss_valid || utlb.fill_valid || release_mem.valid ||
       release_up.valid || fence_arm.valid || fence_done.valid || cqe.valid || aperture_read.valid ||
       aperture_rdata.valid || mem_wr.aw_valid || mem_wr.w_valid || mem_wr.b_valid ||
-      up_wr.aw_valid || up_wr.w_valid || up_wr.b_valid || abort_mark.valid;
+      up_wr.aw_valid || up_wr.w_valid || up_wr.b_valid || abort_mark.valid || source_work;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -67,7 +67,7 @@ bind vgd_inb vgd_inb_checker u_checker (
     .up_beat_push_valid(u_up.beat_valid),
     .up_beat_push_ready(u_up.beat_push_ready),
     .stage_miss_fire(u_stage.miss_fire),
-    .stage_miss_owed(u_stage.owed[u_stage.miss_head.slot]),
+    .stage_miss_owed(u_stage.owed[u_stage.miss_slot]),
     .stage_fill_valid(u_stage.fill_stage_valid),
     .stage_fill_owed(u_stage.owed[u_stage.fill_slot]),
     .stage_read_fire(u_stage.read_fire),

@@ -1,7 +1,8 @@
 module vgd_inb_count
   import vgd_pkg::*;
 #(
-    parameter int unsigned DEC_SOURCES = 3
+    parameter int unsigned DEC_SOURCES = 3,
+    parameter bit WRITE_PATH = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,6 +14,11 @@ module vgd_inb_count
 
     input logic abort_valid,
     input cid_t abort,
+
+    // replay marks of the write path, taken when no abort mark is
+    input  logic read_mark_valid,
+    output logic read_mark_ready,
+    input  cid_t read_mark,
 
     input logic             inc_valid,
     input logic [TAG_W-1:0] inc_tag,
@@ -43,6 +49,7 @@ module vgd_inb_count
     input  logic [  TAG_W-1:0] read_lookup_tag  [3],
     output logic               read_lookup_live [3],
     output logic [DRIVE_W-1:0] read_lookup_drive[3],
+    output logic               read_lookup_discard,
 
     output logic replay_mark,
 
@@ -71,6 +78,12 @@ module vgd_inb_count
       read_lookup_live[i]  = live[read_lookup_tag[i]];
       read_lookup_drive[i] = tag_drive[read_lookup_tag[i]];
     end
+  end
+
+  if (WRITE_PATH) begin : g_read_discard
+    assign read_lookup_discard = replay[read_lookup_tag[0]] || aborted[read_lookup_tag[0]];
+  end else begin : g_no_read_discard
+    assign read_lookup_discard = 1'b0;
   end
 
   // increment and fence issue
@@ -354,8 +367,11 @@ module vgd_inb_count
     dec_update_tag <= dec_stage_tag;
   end
 
-  // abort marks: generation read in the cycle of the mark, compared in the next
+  // abort and read marks: generation read in the cycle of the mark, compared in the next
+  logic generation_read_valid;
+  cid_t generation_request;
   logic abort_stage_valid;
+  logic mark_stage_valid;
   cid_t abort_stage;
   logic [GEN_W-1:0] generation_read;
   logic generation_bypass_valid;
@@ -363,6 +379,31 @@ module vgd_inb_count
   logic [GEN_W-1:0] generation_bypass;
   logic [GEN_W-1:0] abort_current;
   logic abort_hit;
+  logic mark_hit;
+
+  if (WRITE_PATH) begin : g_read_mark
+    logic mark_take;
+
+    assign read_mark_ready = rst_n && !abort_valid;
+    assign mark_take = read_mark_valid && read_mark_ready;
+    assign generation_read_valid = abort_valid || mark_take;
+    assign generation_request = abort_valid ? abort : read_mark;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) mark_stage_valid <= 1'b0;
+      else mark_stage_valid <= mark_take;
+    end
+  end else begin : g_no_read_mark
+    assign read_mark_ready = 1'b0;
+    assign generation_read_valid = abort_valid;
+    assign generation_request = abort;
+    assign mark_stage_valid = 1'b0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_mark;
+    assign unused_mark = ^{read_mark_valid, read_mark};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   vgd_ram_1r1w #(
       .DEPTH(NUM_TAGS),
@@ -372,8 +413,8 @@ module vgd_inb_count
       .write(tag_write_valid),
       .write_addr(tag_write_tag),
       .write_data(tag_write_generation),
-      .read(abort_valid),
-      .read_addr(abort.tag),
+      .read(generation_read_valid),
+      .read_addr(generation_request.tag),
       .read_data(generation_read)
   );
 
@@ -388,7 +429,7 @@ module vgd_inb_count
   end
 
   always_ff @(posedge clk) begin
-    abort_stage <= abort;
+    abort_stage <= generation_request;
     generation_bypass_tag <= tag_write_tag;
     generation_bypass <= tag_write_generation;
   end
@@ -397,6 +438,7 @@ module vgd_inb_count
   assign abort_current = (generation_bypass_valid && generation_bypass_tag == abort_stage.tag)
       ? generation_bypass : generation_read;
   assign abort_hit = abort_stage_valid && live[abort_stage.tag] && abort_current == abort_stage.generation;
+  assign mark_hit = mark_stage_valid && live[abort_stage.tag] && abort_current == abort_stage.generation;
 
   // fence done, picked 32 x 32
   logic [GROUPS-1:0] group_any;
@@ -432,18 +474,41 @@ module vgd_inb_count
     if (load_done) begin
       fence_done_tag <= done_pick;
       fence_done_replay <= replay[done_pick] || aborted[done_pick]
-          || (abort_hit && abort_stage.tag == done_pick);
+          || ((abort_hit || mark_hit) && abort_stage.tag == done_pick);
     end
   end
 
-  // replay marks
+  // replay marks, counted once per command
   logic new_mark;
+  logic marks_pending;
 
   assign new_mark = dec_stage_valid && dec_stage_mark && !replay[dec_stage_tag];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) replay_mark <= 1'b0;
-    else replay_mark <= new_mark;
+  if (WRITE_PATH) begin : g_mark_count
+    // both kinds of mark can be new in one cycle, so the pulses are queued
+    logic new_read_mark;
+    logic [15:0] pending;
+
+    assign new_read_mark = mark_hit && !replay[abort_stage.tag]
+        && !(dec_stage_valid && dec_stage_mark && dec_stage_tag == abort_stage.tag);
+    assign marks_pending = pending != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pending <= '0;
+        replay_mark <= 1'b0;
+      end else begin
+        pending <= pending + 16'(new_mark) + 16'(new_read_mark) - 16'(marks_pending);
+        replay_mark <= marks_pending;
+      end
+    end
+  end else begin : g_own_count
+    assign marks_pending = 1'b0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) replay_mark <= 1'b0;
+      else replay_mark <= new_mark;
+    end
   end
 
   // tag state updates
@@ -462,6 +527,7 @@ module vgd_inb_count
       if (inc_write) inc_fresh[inc_write_tag] <= 1'b1;
       if (dec_write) dec_fresh[dec_write_tag] <= 1'b1;
       if (dec_stage_valid && dec_stage_mark) replay[dec_stage_tag] <= 1'b1;
+      if (mark_hit) replay[abort_stage.tag] <= 1'b1;
       if (abort_hit) aborted[abort_stage.tag] <= 1'b1;
       if (fence_update) begin
         if (fence_update_zero) done[fence_update_tag] <= 1'b1;
@@ -493,5 +559,5 @@ module vgd_inb_count
   end
 
   assign busy = armed != '0 || done != '0 || inc_stage_valid || dec_stage_valid || fence_update ||
-      abort_stage_valid || fence_done_valid;
+      abort_stage_valid || mark_stage_valid || marks_pending || fence_done_valid;
 endmodule

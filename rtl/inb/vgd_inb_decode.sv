@@ -1,7 +1,9 @@
 module vgd_inb_decode
   import vgd_pkg::*;
   import vgd_inb_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -49,16 +51,19 @@ module vgd_inb_decode
 
     output logic busy
 );
-  localparam int unsigned ENTRY_W = 64 + CMD_LEN_W + PASID_W + 2 + DRIVE_W;
   localparam int unsigned IN_FLIGHT_W = $clog2(DECIDED_DEPTH + 1);
 
   typedef struct packed {
+    logic source;
     logic [63:0] va;
     logic [CMD_LEN_W-1:0] length;
     logic [PASID_W-1:0] pasid;
     page_size_e page_size;
     logic [DRIVE_W-1:0] drive;
   } window_t;
+
+  // the source bit, set for a WRITE command, is stored in the read-write build only
+  localparam int unsigned ENTRY_W = $bits(window_t) - (WRITE_PATH ? 0 : 1);
 
   // stage registers
   logic s1_valid;
@@ -110,13 +115,17 @@ module vgd_inb_decode
   end
 
   // inbound copy of the tag table
-  window_t window_read;
+  logic [ENTRY_W-1:0] window_read;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the read-only build drops the source bit
   window_t window_write;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic bypass_valid;
   logic [TAG_W-1:0] bypass_tag;
-  window_t bypass_entry;
+  logic [ENTRY_W-1:0] bypass_entry;
   window_t window;
 
+  assign window_write.source = WRITE_PATH && tag_write.entry.opcode == OPCODE_WRITE;
   assign window_write.va = tag_write.entry.va;
   assign window_write.length = tag_write.entry.length;
   assign window_write.pasid = tag_write.entry.pasid;
@@ -130,7 +139,7 @@ module vgd_inb_decode
       .clk(clk),
       .write(tag_write_valid),
       .write_addr(tag_write.tag),
-      .write_data(window_write),
+      .write_data(window_write[ENTRY_W-1:0]),
       .read(aw_valid && aw_ready),
       .read_addr(aw_addr[APERTURE_SHIFT-1:WINDOW_SHIFT]),
       .read_data(window_read)
@@ -144,7 +153,7 @@ module vgd_inb_decode
 
   always_ff @(posedge clk) begin
     bypass_tag   <= tag_write.tag;
-    bypass_entry <= window_write;
+    bypass_entry <= window_write[ENTRY_W-1:0];
   end
 
   // stage one: aperture decode
@@ -166,7 +175,7 @@ module vgd_inb_decode
   assign tag = s1_addr[APERTURE_SHIFT-1:WINDOW_SHIFT];
   assign offset = s1_addr[WINDOW_SHIFT-1:0];
   assign lookup_tag = tag;
-  assign window = (bypass_valid && bypass_tag == tag) ? bypass_entry : window_read;
+  assign window = window_t'($bits(window_t)'((bypass_valid && bypass_tag == tag) ? bypass_entry : window_read));
   assign in_aperture = s1_addr[63:APERTURE_SHIFT] == aperture_base;
 
   always_comb begin
@@ -216,7 +225,7 @@ module vgd_inb_decode
     end else if (control) begin
       if (chunk_drive == requester && cq_start) s1_decided.kind = BURST_CQ;
       else s1_decided.resp = RESP_SLVERR;
-    end else if (!lookup_live || window.drive != requester || !in_range) begin
+    end else if (!lookup_live || window.drive != requester || !in_range || window.source) begin
       s1_decided.resp = RESP_SLVERR;
     end else if (!lookup_discard) begin
       s1_decided.kind = BURST_DATA;

@@ -1,7 +1,9 @@
 module vgd_inb_read
   import vgd_pkg::*;
   import vgd_inb_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -27,9 +29,13 @@ module vgd_inb_read
     input logic [     SQ_IDX_W-1:0] drive_depth_m1 [NUM_DRIVES],
     input logic [   NUM_DRIVES-1:0] contained,
 
-    output logic [  TAG_W-1:0] lookup_tag  [3],
-    input  logic               lookup_live [3],
-    input  logic [DRIVE_W-1:0] lookup_drive[3],
+    output logic [  TAG_W-1:0] lookup_tag    [3],
+    input  logic               lookup_live   [3],
+    input  logic [DRIVE_W-1:0] lookup_drive  [3],
+    // the read-only build refuses data-window reads before the lookup
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic               lookup_discard,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic           request_valid,
     input  logic           request_ready,
@@ -42,12 +48,28 @@ module vgd_inb_read
     input  aperture_beat_t beat,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    output logic      source_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      source_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wrp_read_t source,
+
+    input  logic      source_beat_valid,
+    output logic      source_beat_ready,
+    // as for the submission engine, the id is taken from the order queue
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wrp_beat_t source_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     output logic reject,
+    output logic refuse,
 
     output logic busy
 );
-  localparam int unsigned ORDER_DEPTH = 4;
+  localparam int unsigned ORDER_DEPTH = WRITE_PATH ? 64 : 4;
+  localparam int unsigned REQUEST_DEPTH = 4;
   localparam int unsigned COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int unsigned REQUEST_COUNT_W = $clog2(REQUEST_DEPTH + 1);
   localparam logic [6:0] ASQ_BLOCK = 7'(CHUNK_ASQ_OFFSET >> 9);
 
   typedef struct packed {
@@ -66,10 +88,12 @@ module vgd_inb_read
   logic [S_USER_W-1:0] r1_user;
   logic [NUM_DRIVES-1:0] r1_contained;
   logic [COUNT_W-1:0] order_count;
-  logic [COUNT_W-1:0] request_count;
+  logic [REQUEST_COUNT_W-1:0] request_count;
+  logic [REQUEST_COUNT_W-1:0] source_count;
 
   assign ar_ready = rst_n && (32'(order_count) + 32'(r1_valid) < ORDER_DEPTH)
-      && (32'(request_count) + 32'(r1_valid) < ORDER_DEPTH);
+      && (32'(request_count) + 32'(r1_valid) < REQUEST_DEPTH)
+      && (32'(source_count) + 32'(r1_valid) < REQUEST_DEPTH);
 
   always_ff @(posedge clk) begin
     if (!rst_n) r1_valid <= 1'b0;
@@ -137,8 +161,12 @@ module vgd_inb_read
       && {last_beat[5:0], 1'b0} <= depth_m1;
   assign asq_ok = own_chunk && offset[15:9] == ASQ_BLOCK && last_beat[8:2] == ASQ_BLOCK;
 
-  // lists touched by the burst: at most three, consecutive
-  assign lookup_tag[0] = {chunk_drive, first_beat[7:1]};
+  // lists touched by the burst: at most three, consecutive; a data window looks up its own tag
+  if (WRITE_PATH) begin : g_data_lookup
+    assign lookup_tag[0] = control ? {chunk_drive, first_beat[7:1]} : tag;
+  end else begin : g_list_lookup
+    assign lookup_tag[0] = {chunk_drive, first_beat[7:1]};
+  end
   assign lookup_tag[1] = {chunk_drive, first_beat[7:1] + 7'd1};
   assign lookup_tag[2] = {chunk_drive, last_beat[7:1]};
 
@@ -148,6 +176,16 @@ module vgd_inb_read
     if (first_beat[7:1] != last_beat[7:1] && !(lookup_live[1] && lookup_drive[1] == requester)) begin
       list_ok = 1'b0;
     end
+  end
+
+  // data-window reads that pass the router's checks go to the write path
+  logic to_source;
+
+  if (WRITE_PATH) begin : g_source_check
+    assign to_source = in_aperture && requester_found && !r1_contained[requester] && burst_legal
+        && !control && lookup_live[0] && lookup_drive[0] == requester;
+  end else begin : g_no_source
+    assign to_source = 1'b0;
   end
 
   order_t order_in;
@@ -166,7 +204,7 @@ module vgd_inb_read
     end
   end
 
-  assign forward = order_in.forward;
+  assign forward = order_in.forward || to_source;
   assign reject  = r1_valid && !forward;
 
   // requests to the submission engine
@@ -180,7 +218,7 @@ module vgd_inb_read
   logic request_pop_valid;
   logic request_push_valid;
 
-  assign request_push_valid = r1_valid && forward;
+  assign request_push_valid = r1_valid && order_in.forward;
   /* verilator lint_off UNUSEDSIGNAL */
   // admission keeps room for the decode stage; the checker watches it
   logic request_push_ready;
@@ -189,7 +227,7 @@ module vgd_inb_read
 
   vgd_fifo #(
       .WIDTH($bits(aperture_read_t)),
-      .DEPTH(ORDER_DEPTH)
+      .DEPTH(REQUEST_DEPTH)
   ) u_request (
       .clk(clk),
       .rst_n(rst_n),
@@ -204,11 +242,72 @@ module vgd_inb_read
 
   assign request_valid = request_pop_valid && rst_n;
 
+  // requests to the write path, and the source of every queued read
+  logic head_source;
+  logic head_done;
+
+  if (WRITE_PATH) begin : g_source
+    logic source_push_valid;
+    wrp_read_t source_in;
+    logic source_pop_valid;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // admission keeps room for the decode stage
+    logic source_push_ready;
+    logic source_order_ready;
+    logic source_order_valid;
+    logic [COUNT_W-1:0] source_order_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign source_push_valid = r1_valid && to_source;
+    assign source_in.id = r1_id;
+    assign source_in.stream = requester;
+    assign source_in.tag = tag;
+    assign source_in.offset = offset;
+    assign source_in.len = r1_len[1:0];
+    assign source_in.discard = lookup_discard;
+
+    vgd_fifo #(
+        .WIDTH($bits(wrp_read_t)),
+        .DEPTH(REQUEST_DEPTH)
+    ) u_source (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(source_push_valid),
+        .push_ready(source_push_ready),
+        .push_data(source_in),
+        .pop_valid(source_pop_valid),
+        .pop_ready(source_ready),
+        .pop_data(source),
+        .count(source_count)
+    );
+
+    assign source_valid = source_pop_valid && rst_n;
+
+    vgd_fifo #(
+        .WIDTH(1),
+        .DEPTH(ORDER_DEPTH)
+    ) u_order_source (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(r1_valid),
+        .push_ready(source_order_ready),
+        .push_data(to_source),
+        .pop_valid(source_order_valid),
+        .pop_ready(head_done),
+        .pop_data(head_source),
+        .count(source_order_count)
+    );
+  end else begin : g_no_source_queue
+    assign source_valid = 1'b0;
+    assign source = '0;
+    assign source_count = '0;
+    assign head_source = 1'b0;
+  end
+
   // read data in AR order
   logic head_valid;
   order_t head;
   logic [LEN_W-1:0] beat_count;
-  logic head_done;
 
   vgd_fifo #(
       .WIDTH($bits(order_t)),
@@ -232,6 +331,7 @@ module vgd_inb_read
     r_resp = head.resp;
     r_last = beat_count == head.len;
     beat_ready = 1'b0;
+    source_beat_ready = 1'b0;
     if (rst_n && head_valid) begin
       if (head.forward) begin
         r_valid = beat_valid;
@@ -239,6 +339,12 @@ module vgd_inb_read
         r_resp = beat.resp;
         r_last = beat.last;
         beat_ready = r_ready;
+      end else if (head_source) begin
+        r_valid = source_beat_valid;
+        r_data = source_beat.data;
+        r_resp = source_beat.resp;
+        r_last = source_beat.last;
+        source_beat_ready = r_ready;
       end else begin
         r_valid = 1'b1;
       end
@@ -247,11 +353,14 @@ module vgd_inb_read
 
   assign head_done = r_valid && r_ready && r_last;
 
+  // a read the write path refused counts once, on its last beat
+  assign refuse = head_done && head_source && source_beat.refused;
+
   always_ff @(posedge clk) begin
     if (!rst_n) beat_count <= '0;
     else if (head_done) beat_count <= '0;
     else if (r_valid && r_ready) beat_count <= beat_count + 1'b1;
   end
 
-  assign busy = r1_valid || order_count != '0 || request_count != '0;
+  assign busy = r1_valid || order_count != '0 || request_count != '0 || source_count != '0;
 endmodule

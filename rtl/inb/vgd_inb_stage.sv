@@ -49,7 +49,6 @@ module vgd_inb_stage
 );
   localparam int unsigned ROW_W = DATA_W + STRB_W;
   localparam int unsigned SLOT_COUNT_W = $clog2(STAGE_SLOTS + 1);
-  localparam int unsigned WHEEL_DEPTH = 1 << WHEEL_W;
 
   // per-slot state: held until drained or discarded, owed until its fill
   logic [STAGE_SLOTS-1:0] held;
@@ -171,15 +170,15 @@ module vgd_inb_stage
       .read_data(desc_read)
   );
 
-  // misses wait here for the ATC
+  // misses wait for the ATC, and time out on the wheel
   stage_miss_t miss_push;
-  stage_miss_t miss_head;
   logic miss_push_valid;
   logic miss_fire;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // watched by the checker only
-  logic [$clog2(MISS_DEPTH+1)-1:0] miss_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [STAGE_SLOT_W-1:0] miss_slot;
+  logic [WHEEL_W-1:0] now;
+  logic wheel_due;
+  logic [WHEEL_W-1:0] wheel_due_index;
+  logic [STAGE_SLOT_W-1:0] wheel_slot;
 
   assign miss_push_valid = finish && !burst.translated;
   assign miss_push.slot = write_slot;
@@ -188,67 +187,22 @@ module vgd_inb_stage
   assign miss_push.vpn = burst.address[ADDR_W-1:PAGE_SHIFT];
   assign miss_push.page_size = burst.page_size;
 
-  vgd_fifo #(
-      .WIDTH($bits(stage_miss_t)),
-      .DEPTH(MISS_DEPTH)
-  ) u_miss (
+  vgd_inb_wheel u_wheel (
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(miss_push_valid),
       .push_ready(miss_push_ready),
-      .push_data(miss_push),
-      .pop_valid(miss_valid),
-      .pop_ready(miss_ready),
-      .pop_data(miss_head),
-      .count(miss_count)
+      .push(miss_push),
+      .miss_valid(miss_valid),
+      .miss_ready(miss_ready),
+      .miss(miss),
+      .fire(miss_fire),
+      .fire_slot(miss_slot),
+      .now(now),
+      .due(wheel_due),
+      .due_index(wheel_due_index),
+      .due_slot(wheel_slot)
   );
-
-  assign miss.ticket = TICKET_W'(miss_head.slot);
-  assign miss.stream = miss_head.stream;
-  assign miss.pasid = miss_head.pasid;
-  assign miss.vpn = miss_head.vpn;
-  assign miss.page_size = miss_head.page_size;
-  assign miss_fire = miss_valid && miss_ready;
-
-  // timer wheel: the slot of the miss handshaked in cycle now is read back 257 cycles later
-  logic [WHEEL_W-1:0] now;
-  logic [WHEEL_W-1:0] wheel_read_index;
-  logic [WHEEL_DEPTH-1:0] wheel_valid;
-  logic wheel_due;
-  logic [WHEEL_W-1:0] wheel_due_index;
-  logic [STAGE_SLOT_W-1:0] wheel_slot;
-
-  assign wheel_read_index = now - WHEEL_W'(STAGE_TIMEOUT);
-
-  vgd_ram_1r1w #(
-      .DEPTH(WHEEL_DEPTH),
-      .WIDTH(STAGE_SLOT_W)
-  ) u_wheel (
-      .clk(clk),
-      .write(miss_fire),
-      .write_addr(now),
-      .write_data(miss_head.slot),
-      .read(1'b1),
-      .read_addr(wheel_read_index),
-      .read_data(wheel_slot)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      now <= '0;
-      wheel_valid <= '0;
-      wheel_due <= 1'b0;
-    end else begin
-      now <= now + 1'b1;
-      wheel_due <= wheel_valid[wheel_read_index];
-      wheel_valid[wheel_read_index] <= 1'b0;
-      if (miss_fire) wheel_valid[now] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    wheel_due_index <= wheel_read_index;
-  end
 
   // fills are registered, then resolved against the slot
   logic fill_stage_valid;
@@ -603,8 +557,8 @@ module vgd_inb_stage
         end
       end
       if (miss_fire) begin
-        owed[miss_head.slot] <= 1'b1;
-        waiting[miss_head.slot] <= 1'b1;
+        owed[miss_slot] <= 1'b1;
+        waiting[miss_slot] <= 1'b1;
       end
       if (fill_stage_valid) begin
         owed[fill_slot] <= 1'b0;
@@ -622,7 +576,7 @@ module vgd_inb_stage
       vpn_low[write_slot]   <= burst.address[PAGE_SHIFT+8:PAGE_SHIFT];
       slot_size[write_slot] <= burst.page_size;
     end
-    if (miss_fire) miss_index[miss_head.slot] <= now;
+    if (miss_fire) miss_index[miss_slot] <= now;
     if (fill_stage_valid && !waiting[fill_slot]) late_epoch[fill_slot] <= fill_stage.epoch;
   end
 

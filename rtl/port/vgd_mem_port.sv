@@ -1,10 +1,13 @@
 module vgd_mem_port
   import vgd_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
     vgd_axi_rd_if.slave ring_rd,
+    vgd_axi_rd_if.slave wrp_rd,
     vgd_axi_wr_if.slave inb_wr,
     vgd_axi_wr_if.slave cpl_wr,
 
@@ -43,6 +46,7 @@ module vgd_mem_port
   localparam logic [1:0] CLIENT_RING = 2'd0;
   localparam logic [1:0] CLIENT_INB = 2'd1;
   localparam logic [1:0] CLIENT_CPL = 2'd2;
+  localparam logic [1:0] CLIENT_WRP = 2'd3;
   localparam int unsigned WRITERS = 2;
   localparam int unsigned AR_W = M_ID_W + ADDR_W + LEN_W + SIZE_W;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -140,33 +144,28 @@ module vgd_mem_port
   assign m_mem_awburst = BURST_INCR;
   assign m_mem_bready  = rst_n;
 
-  // descriptor reads
+  // reads: the ring alone, or the ring and the write path in turn
+  logic ar_in_valid;
+  logic [AR_W-1:0] ar_in;
+  logic read_busy;
+
   vgd_skid #(
       .WIDTH(AR_W)
   ) u_ar_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(ring_rd.ar_valid && rst_n),
+      .in_valid(ar_in_valid),
       .in_ready(ar_skid_ready),
-      .in_data({CLIENT_RING, ring_rd.ar_id, ring_rd.ar_addr, ring_rd.ar_len, ring_rd.ar_size}),
+      .in_data(ar_in),
       .out_valid(ar_out_valid),
       .out_ready(m_mem_arready),
       .out_data(ar_out)
   );
 
-  assign ring_rd.ar_ready = ar_skid_ready && rst_n;
   assign m_mem_arvalid = ar_out_valid && rst_n;
   assign {m_mem_arid, m_mem_araddr, m_mem_arlen, m_mem_arsize} = ar_out;
   assign m_mem_arburst = BURST_INCR;
   assign m_mem_rready = rst_n;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_hold_valid <= 1'b0;
-    end else begin
-      r_hold_valid <= m_mem_rvalid && (m_mem_rid[M_ID_W-1-:2] == CLIENT_RING);
-    end
-  end
 
   always_ff @(posedge clk) begin
     r_hold_id   <= m_mem_rid;
@@ -181,6 +180,84 @@ module vgd_mem_port
   assign ring_rd.r_resp = r_hold_resp;
   assign ring_rd.r_last = r_hold_last;
 
+  if (WRITE_PATH) begin : g_wrp_read
+    logic [1:0] ar_request;
+    logic [1:0] ar_grant;
+    logic ar_grant_index;
+    logic ar_grant_valid;
+    logic wrp_hold_valid;
+
+    // the client number in the top ID bits routes R back
+    assign ar_request = {wrp_rd.ar_valid, ring_rd.ar_valid} & {2{ar_skid_ready && rst_n}};
+
+    vgd_rr_arbiter #(
+        .WIDTH(2)
+    ) u_ar_arbiter (
+        .clk(clk),
+        .rst_n(rst_n),
+        .request(ar_request),
+        .advance(1'b1),
+        .grant(ar_grant),
+        .grant_index(ar_grant_index),
+        .grant_valid(ar_grant_valid)
+    );
+
+    assign ar_in_valid = ar_grant_valid;
+    assign ar_in = ar_grant_index ? {CLIENT_WRP, wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size}
+        : {CLIENT_RING, ring_rd.ar_id, ring_rd.ar_addr, ring_rd.ar_len, ring_rd.ar_size};
+    assign ring_rd.ar_ready = ar_grant[0];
+    assign wrp_rd.ar_ready = ar_grant[1];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        r_hold_valid   <= 1'b0;
+        wrp_hold_valid <= 1'b0;
+      end else begin
+        r_hold_valid   <= m_mem_rvalid && (m_mem_rid[M_ID_W-1-:2] == CLIENT_RING);
+        wrp_hold_valid <= m_mem_rvalid && (m_mem_rid[M_ID_W-1-:2] == CLIENT_WRP);
+      end
+    end
+
+    assign wrp_rd.r_valid = wrp_hold_valid && rst_n;
+    assign wrp_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
+    assign wrp_rd.r_data = r_hold_data;
+    assign wrp_rd.r_resp = r_hold_resp;
+    assign wrp_rd.r_last = r_hold_last;
+    assign read_busy = wrp_rd.ar_valid || wrp_hold_valid;
+
+    // write-path reads carry no user bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_user;
+    assign unused_user = ^wrp_rd.ar_user;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_ring_read
+    assign ar_in_valid = ring_rd.ar_valid && rst_n;
+    assign ar_in = {CLIENT_RING, ring_rd.ar_id, ring_rd.ar_addr, ring_rd.ar_len, ring_rd.ar_size};
+    assign ring_rd.ar_ready = ar_skid_ready && rst_n;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        r_hold_valid <= 1'b0;
+      end else begin
+        r_hold_valid <= m_mem_rvalid && (m_mem_rid[M_ID_W-1-:2] == CLIENT_RING);
+      end
+    end
+
+    assign wrp_rd.ar_ready = 1'b0;
+    assign wrp_rd.r_valid = 1'b0;
+    assign wrp_rd.r_id = '0;
+    assign wrp_rd.r_data = '0;
+    assign wrp_rd.r_resp = '0;
+    assign wrp_rd.r_last = 1'b0;
+    assign read_busy = 1'b0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_wrp;
+    assign unused_wrp = ^{wrp_rd.ar_valid, wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size,
+        wrp_rd.ar_user};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   // ring reads carry no user bits, and the memory port has no write user
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
@@ -191,7 +268,8 @@ module vgd_mem_port
   logic work_now;
   logic work_last;
 
-  assign work_now = write_busy || ring_rd.ar_valid || ar_out_valid || m_mem_rvalid || r_hold_valid;
+  assign work_now = write_busy || ring_rd.ar_valid || ar_out_valid || m_mem_rvalid || r_hold_valid
+      || read_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1,9 +1,12 @@
 module vgd_up_port
   import vgd_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
+    vgd_axi_rd_if.slave wrp_rd,
     vgd_axi_wr_if.slave inb_wr,
     vgd_axi_wr_if.slave cpl_wr,
     vgd_axi_wr_if.slave sub_wr,
@@ -45,6 +48,7 @@ module vgd_up_port
   localparam logic [1:0] CLIENT_INB = 2'd1;
   localparam logic [1:0] CLIENT_CPL = 2'd2;
   localparam logic [1:0] CLIENT_SUB = 2'd3;
+  localparam logic [1:0] CLIENT_WRP = 2'd3;
   localparam int unsigned WRITERS = 3;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
@@ -136,26 +140,92 @@ module vgd_up_port
   assign m_up_awburst = BURST_INCR;
   assign m_up_bready = rst_n;
 
-  // no reads in the read-only build
-  assign m_up_arvalid = 1'b0;
-  assign m_up_arid = '0;
-  assign m_up_araddr = '0;
-  assign m_up_arlen = '0;
-  assign m_up_arsize = '0;
-  assign m_up_arburst = BURST_INCR;
-  assign m_up_aruser = '0;
-  assign m_up_rready = rst_n;
+  // source reads of the write path, the only reader here
+  logic read_busy;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_read;
-  assign unused_read = ^{m_up_arready, m_up_rvalid, m_up_rid, m_up_rdata, m_up_rresp, m_up_rlast};
-  /* verilator lint_on UNUSEDSIGNAL */
+  if (WRITE_PATH) begin : g_wrp_read
+    localparam int unsigned AR_W = M_ID_W + ADDR_W + LEN_W + SIZE_W + UP_USER_W;
+
+    logic ar_skid_ready;
+    logic ar_out_valid;
+    logic [AR_W-1:0] ar_out;
+    logic r_hold_valid;
+    logic [M_ID_W-1:0] r_hold_id;
+    logic [DATA_W-1:0] r_hold_data;
+    logic [1:0] r_hold_resp;
+    logic r_hold_last;
+
+    vgd_skid #(
+        .WIDTH(AR_W)
+    ) u_ar_skid (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(wrp_rd.ar_valid && rst_n),
+        .in_ready(ar_skid_ready),
+        .in_data({CLIENT_WRP, wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size, wrp_rd.ar_user}),
+        .out_valid(ar_out_valid),
+        .out_ready(m_up_arready),
+        .out_data(ar_out)
+    );
+
+    assign wrp_rd.ar_ready = ar_skid_ready && rst_n;
+    assign m_up_arvalid = ar_out_valid && rst_n;
+    assign {m_up_arid, m_up_araddr, m_up_arlen, m_up_arsize, m_up_aruser} = ar_out;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) r_hold_valid <= 1'b0;
+      else r_hold_valid <= m_up_rvalid;
+    end
+
+    always_ff @(posedge clk) begin
+      r_hold_id   <= m_up_rid;
+      r_hold_data <= m_up_rdata;
+      r_hold_resp <= m_up_rresp;
+      r_hold_last <= m_up_rlast;
+    end
+
+    assign wrp_rd.r_valid = r_hold_valid && rst_n;
+    assign wrp_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
+    assign wrp_rd.r_data = r_hold_data;
+    assign wrp_rd.r_resp = r_hold_resp;
+    assign wrp_rd.r_last = r_hold_last;
+    assign read_busy = wrp_rd.ar_valid || ar_out_valid || m_up_rvalid || r_hold_valid;
+
+    // every R beat belongs to the write path, so the client number is not checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_client;
+    assign unused_client = ^r_hold_id[M_ID_W-1-:2];
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_no_read
+    assign m_up_arvalid = 1'b0;
+    assign m_up_arid = '0;
+    assign m_up_araddr = '0;
+    assign m_up_arlen = '0;
+    assign m_up_arsize = '0;
+    assign m_up_aruser = '0;
+    assign wrp_rd.ar_ready = 1'b0;
+    assign wrp_rd.r_valid = 1'b0;
+    assign wrp_rd.r_id = '0;
+    assign wrp_rd.r_data = '0;
+    assign wrp_rd.r_resp = '0;
+    assign wrp_rd.r_last = 1'b0;
+    assign read_busy = 1'b0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_read;
+    assign unused_read = ^{m_up_arready, m_up_rvalid, m_up_rid, m_up_rdata, m_up_rresp, m_up_rlast,
+        wrp_rd.ar_valid, wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size, wrp_rd.ar_user};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  assign m_up_arburst = BURST_INCR;
+  assign m_up_rready = rst_n;
 
   // power manager idle
   logic work_now;
   logic work_last;
 
-  assign work_now = write_busy;
+  assign work_now = write_busy || read_busy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

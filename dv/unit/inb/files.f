@@ -18,6 +18,7 @@
 ../../../rtl/inb/vgd_inb_count.sv
 ../../../rtl/inb/vgd_inb_issue.sv
 ../../../rtl/inb/vgd_inb_write.sv
+../../../rtl/inb/vgd_inb_wheel.sv
 ../../../rtl/inb/vgd_inb_stage.sv
 ../../../rtl/inb/vgd_inb_read.sv
 ../../../rtl/inb/vgd_inb.sv

@@ -24,6 +24,7 @@ constexpr uint64_t kHbmLimit = 0x200000ull;
 constexpr int kTimeout = 256;
 constexpr int kOkay = 0, kSlverr = 2, kDecerr = 3;
 constexpr int kHit = 0, kNotPresent = 2, kFault = 3;
+constexpr int kOpcodeWrite = 0x01, kOpcodeRead = 0x02;
 
 struct Rng {
   uint64_t s;
@@ -283,6 +284,10 @@ class Bench {
     dut->mem_b_valid = 0;
     dut->up_b_valid = 0;
     dut->abort_mark_valid = 0;
+    dut->wrp_read_ready = 0;
+    dut->wrp_rdata_valid = 0;
+    dut->read_mark_valid = 0;
+    dut->tag_write_opcode = kOpcodeRead;
   }
 
   void forget_traffic() {

@@ -1,6 +1,8 @@
 module tb_inb_top
   import vgd_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -114,6 +116,27 @@ module tb_inb_top
     input  logic [               1:0] rdata_resp,
     input  logic                      rdata_last,
 
+    output logic                    wrp_read_valid,
+    input  logic                    wrp_read_ready,
+    output logic [      S_ID_W-1:0] wrp_read_id,
+    output logic [     DRIVE_W-1:0] wrp_read_stream,
+    output logic [       TAG_W-1:0] wrp_read_tag,
+    output logic [WINDOW_SHIFT-1:0] wrp_read_offset,
+    output logic [             1:0] wrp_read_len,
+    output logic                    wrp_read_discard,
+    input  logic                    wrp_rdata_valid,
+    output logic                    wrp_rdata_ready,
+    input  logic [      S_ID_W-1:0] wrp_rdata_id,
+    input  logic [      DATA_W-1:0] wrp_rdata_data,
+    input  logic [             1:0] wrp_rdata_resp,
+    input  logic                    wrp_rdata_last,
+    input  logic                    wrp_rdata_refused,
+    input  logic                    read_mark_valid,
+    output logic                    read_mark_ready,
+    input  logic [       GEN_W-1:0] read_mark_generation,
+    input  logic [       TAG_W-1:0] read_mark_tag,
+    input  logic [             7:0] tag_write_opcode,
+
     output logic                   mem_aw_valid,
     input  logic                   mem_aw_ready,
     output logic [CLIENT_ID_W-1:0] mem_aw_id,
@@ -159,6 +182,9 @@ module tb_inb_top
   vgd_stream_if #(.T(cqe_write_t)) cqe ();
   vgd_stream_if #(.T(aperture_read_t)) aperture_read ();
   vgd_stream_if #(.T(aperture_beat_t)) aperture_rdata ();
+  vgd_stream_if #(.T(wrp_read_t)) wrp_read ();
+  vgd_stream_if #(.T(wrp_beat_t)) wrp_rdata ();
+  vgd_stream_if #(.T(cid_t)) read_mark ();
   vgd_axi_wr_if mem_wr ();
   vgd_axi_wr_if #(.USER_W(UP_USER_W)) up_wr ();
   vgd_stats_if stats ();
@@ -191,7 +217,7 @@ module tb_inb_top
     tag_write.data = '0;
     tag_write.data.tag = tag_write_tag;
     tag_write.data.entry.drive = tag_write_drive;
-    tag_write.data.entry.opcode = OPCODE_READ;
+    tag_write.data.entry.opcode = tag_write_opcode;
     tag_write.data.entry.va = tag_write_va;
     tag_write.data.entry.length = tag_write_length;
     tag_write.data.entry.pasid = tag_write_pasid;
@@ -264,6 +290,27 @@ module tb_inb_top
   assign aperture_rdata.data.resp = rdata_resp;
   assign aperture_rdata.data.last = rdata_last;
 
+  // write-path neighbour
+  assign wrp_read_valid = wrp_read.valid;
+  assign wrp_read.ready = wrp_read_ready;
+  assign wrp_read_id = wrp_read.data.id;
+  assign wrp_read_stream = wrp_read.data.stream;
+  assign wrp_read_tag = wrp_read.data.tag;
+  assign wrp_read_offset = wrp_read.data.offset;
+  assign wrp_read_len = wrp_read.data.len;
+  assign wrp_read_discard = wrp_read.data.discard;
+  assign wrp_rdata.valid = wrp_rdata_valid;
+  assign wrp_rdata_ready = wrp_rdata.ready;
+  assign wrp_rdata.data.id = wrp_rdata_id;
+  assign wrp_rdata.data.data = wrp_rdata_data;
+  assign wrp_rdata.data.resp = wrp_rdata_resp;
+  assign wrp_rdata.data.last = wrp_rdata_last;
+  assign wrp_rdata.data.refused = wrp_rdata_refused;
+  assign read_mark.valid = read_mark_valid;
+  assign read_mark.data.generation = read_mark_generation;
+  assign read_mark.data.tag = read_mark_tag;
+  assign read_mark_ready = read_mark.ready;
+
   // output masters
   assign mem_aw_valid = mem_wr.aw_valid;
   assign mem_wr.aw_ready = mem_aw_ready;
@@ -301,7 +348,7 @@ module tb_inb_top
   assign stats_replay_mark = stats.replay_mark;
 
   vgd_inb #(
-      .WRITE_PATH(1'b0)
+      .WRITE_PATH(WRITE_PATH)
   ) u_inb (
       .clk(clk),
       .rst_n(rst_n),
@@ -346,6 +393,9 @@ module tb_inb_top
       .cqe(cqe),
       .aperture_read(aperture_read),
       .aperture_rdata(aperture_rdata),
+      .wrp_read(wrp_read),
+      .wrp_rdata(wrp_rdata),
+      .read_mark(read_mark),
       .mem_wr(mem_wr),
       .up_wr(up_wr),
       .stats(stats),

@@ -100,6 +100,22 @@ module tb_port_top
   vgd_axi_wr_if #(.USER_W(UP_USER_W)) up_client[3] ();
   vgd_axi_wr_if mem_client[2] ();
   vgd_axi_rd_if ring_rd ();
+  vgd_axi_rd_if wrp_mem_rd ();
+  vgd_axi_rd_if #(.USER_W(UP_USER_W)) wrp_up_rd ();
+
+  // the read-only build leaves the write-path readers idle
+  assign wrp_mem_rd.ar_valid = 1'b0;
+  assign wrp_mem_rd.ar_id = '0;
+  assign wrp_mem_rd.ar_addr = '0;
+  assign wrp_mem_rd.ar_len = '0;
+  assign wrp_mem_rd.ar_size = '0;
+  assign wrp_mem_rd.ar_user = '0;
+  assign wrp_up_rd.ar_valid = 1'b0;
+  assign wrp_up_rd.ar_id = '0;
+  assign wrp_up_rd.ar_addr = '0;
+  assign wrp_up_rd.ar_len = '0;
+  assign wrp_up_rd.ar_size = '0;
+  assign wrp_up_rd.ar_user = '0;
 
   for (genvar c = 0; c < 3; c++) begin : g_up
     assign up_client[c].aw_valid = up_aw_valid[c];
@@ -162,6 +178,7 @@ module tb_port_top
   vgd_up_port u_up (
       .clk(clk),
       .rst_n(rst_n),
+      .wrp_rd(wrp_up_rd),
       .inb_wr(up_client[0]),
       .cpl_wr(up_client[1]),
       .sub_wr(up_client[2]),
@@ -202,6 +219,7 @@ module tb_port_top
       .clk(clk),
       .rst_n(rst_n),
       .ring_rd(ring_rd),
+      .wrp_rd(wrp_mem_rd),
       .inb_wr(mem_client[0]),
       .cpl_wr(mem_client[1]),
       .m_mem_awvalid(m_mem_awvalid),
