@@ -839,5 +839,39 @@ module vgd_top
     assign wrp_up_rd.ar_len = '0;
     assign wrp_up_rd.ar_size = '0;
     assign wrp_up_rd.ar_user = '0;
+
+    // the units' side of those channels is unread in this build
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_write_path;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign unused_write_path = ^{
+      wrp_read.valid,
+      wrp_read.data,
+      wrp_rdata.ready,
+      read_mark.ready,
+      read_xlate.lookup_valid,
+      read_xlate.lookup,
+      read_xlate.lookup_hit,
+      read_xlate.lookup_ppn,
+      read_xlate.lookup_epoch,
+      read_xlate.miss_ready,
+      read_xlate.answer_valid,
+      read_xlate.answer,
+      release_read_mem.ready,
+      release_read_up.ready,
+      wrp_mem_rd.ar_ready,
+      wrp_mem_rd.r_valid,
+      wrp_mem_rd.r_id,
+      wrp_mem_rd.r_data,
+      wrp_mem_rd.r_resp,
+      wrp_mem_rd.r_last,
+      wrp_up_rd.ar_ready,
+      wrp_up_rd.r_valid,
+      wrp_up_rd.r_id,
+      wrp_up_rd.r_data,
+      wrp_up_rd.r_resp,
+      wrp_up_rd.r_last
+    };
   end
 endmodule
