@@ -56,6 +56,21 @@ module vgd_ring_fetch
     return (a < b) ? a : b;
   endfunction
 
+  // ring of the lowest set bit of a doubled ring vector, zero when none is set
+  function automatic logic [RING_W-1:0] first_set(logic [2*NUM_RINGS-1:0] bits);
+    logic [2*NUM_RINGS-1:0] found;
+    logic [RING_W:0] index[2*NUM_RINGS];
+    found = bits;
+    for (int i = 0; i < 2 * NUM_RINGS; i++) index[i] = (RING_W + 1)'(i);
+    for (int width = 2 * NUM_RINGS; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        index[i] = found[2*i] ? index[2*i] : index[2*i+1];
+        found[i] = found[2*i] || found[2*i+1];
+      end
+    end
+    return index[0][RING_W-1:0];
+  endfunction
+
   fetch_state_e fetch_state;
   logic signed [BALANCE_W-1:0] balance[NUM_RINGS];
   logic [RING_W-1:0] pick_ring;
@@ -78,22 +93,21 @@ module vgd_ring_fetch
 
   assign busy = fetch_state != FETCH_PICK;
 
-  // next eligible ring after the current grant, in index order
-  always_comb begin
-    logic [NUM_RINGS-1:0] above;
-    above = eligible & ~((NUM_RINGS'(2) << grant_ring) - NUM_RINGS'(1));
-    pick_found = 1'b0;
-    pick_ring = '0;
-    for (int r = NUM_RINGS - 1; r >= 0; r--) begin
-      if (eligible[r]) begin
-        pick_found = 1'b1;
-        pick_ring  = RING_W'(r);
-      end
-    end
-    for (int r = NUM_RINGS - 1; r >= 0; r--) begin
-      if (above[r]) pick_ring = RING_W'(r);
-    end
+  // next eligible ring after the current grant, in index order. the rings above the grant are
+  // searched ahead of all rings as one vector, by a balanced tree rather than a priority chain,
+  // because the grant feeds back into this search every cycle.
+  logic [NUM_RINGS-1:0] above_grant;
+  logic [2*NUM_RINGS-1:0] search;
+
+  assign above_grant[0] = 1'b0;
+
+  for (genvar r = 1; r < NUM_RINGS; r++) begin : g_above
+    assign above_grant[r] = RING_W'(r) > grant_ring;
   end
+
+  assign search = {eligible, eligible & above_grant};
+  assign pick_found = |eligible;
+  assign pick_ring = first_set(search);
 
   assign grant_keep = grant_valid && eligible[grant_ring] && (balance[grant_ring] > 0);
   assign granted_balance = balance[grant_ring] + BALANCE_W'(cfg.ring[grant_ring].weight == 8'd0 ?
