@@ -154,6 +154,9 @@ module vgd_wrp_xlate
 
   // miss table state
   logic [MISS_IDS-1:0] expire;
+  logic miss_taken;
+
+  assign miss_taken = read_xlate.miss_valid && read_xlate.miss_ready;
   logic [MISS_W-1:0] fail_id;
 
   assign fail_valid = fail_pending != '0;
@@ -182,9 +185,9 @@ module vgd_wrp_xlate
       end
       if (l_miss) begin
         open[free_id] <= 1'b1;
-        waiting[free_id] <= 1'b1;
         dead[free_id] <= 1'b0;
       end
+      if (miss_taken) waiting[read_xlate.miss.id] <= 1'b1;
       if (read_xlate.answer_valid) waiting[read_xlate.answer.id] <= 1'b0;
       if (answer_go) begin
         open[answer.id] <= 1'b0;
@@ -201,8 +204,12 @@ module vgd_wrp_xlate
     if (l_miss) begin
       entry_beat[free_id] <= l_piece.beat;
       entry_line[free_id] <= l_piece.line;
-      entry_start[free_id] <= now;
     end
+  end
+
+  // the timeout counts from the miss handshake
+  always_ff @(posedge clk) begin
+    if (miss_taken) entry_start[read_xlate.miss.id] <= now;
   end
 
   // route stage
