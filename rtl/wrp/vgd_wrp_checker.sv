@@ -17,14 +17,14 @@ module vgd_wrp_checker
     input logic mark_ready,
     input cid_t mark,
 
-    input logic               lookup_valid,
-    input logic               lookup_hit,
-    input logic [EPOCH_W-1:0] lookup_epoch,
-    input logic               miss_valid,
-    input logic               miss_ready,
-    input read_miss_t         miss,
-    input logic               answer_valid,
-    input read_answer_t       answer,
+    input logic                       lookup_valid,
+    input logic                       lookup_hit,
+    input logic         [EPOCH_W-1:0] lookup_epoch,
+    input logic                       miss_valid,
+    input logic                       miss_ready,
+    input read_miss_t                 miss,
+    input logic                       answer_valid,
+    input read_answer_t               answer,
 
     input logic               release_mem_valid,
     input logic               release_mem_ready,
@@ -57,8 +57,8 @@ module vgd_wrp_checker
     input logic [            1:0] alloc_len,
     input logic                   alloc_refused,
     input logic [ROB_INDEX_W-1:0] alloc_index,
-    input logic                   fill_valid [3],
-    input logic [ROB_INDEX_W-1:0] fill_index [3],
+    input logic                   fill_valid   [3],
+    input logic [ROB_INDEX_W-1:0] fill_index   [3],
 
     input logic mem_push_valid,
     input logic mem_push_ready,
@@ -82,18 +82,33 @@ module vgd_wrp_checker
       && !up_ar_valid);
 
   // both sides hold their offer
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid && $stable(read));
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid && $stable(beat));
-  assert property (@(posedge clk) disable iff (!rst_n) mark_valid && !mark_ready |=> mark_valid && $stable(mark));
-  assert property (@(posedge clk) disable iff (!rst_n) miss_valid && !miss_ready |=> miss_valid && $stable(miss));
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid && $stable(
+      read
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid && $stable(
+      beat
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) mark_valid && !mark_ready |=> mark_valid && $stable(
+      mark
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) miss_valid && !miss_ready |=> miss_valid && $stable(
+      miss
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_mem_valid && !release_mem_ready |=> release_mem_valid && $stable(release_mem_epoch));
+      release_mem_valid && !release_mem_ready |=> release_mem_valid && $stable(
+      release_mem_epoch
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_up_valid && !release_up_ready |=> release_up_valid && $stable(release_up_epoch));
+      release_up_valid && !release_up_ready |=> release_up_valid && $stable(
+      release_up_epoch
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_ar_valid && !mem_ar_ready |=> mem_ar_valid && $stable({mem_ar_id, mem_ar_addr, mem_ar_len, mem_ar_size}));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      up_ar_valid && !up_ar_ready |=> up_ar_valid && $stable({up_ar_id, up_ar_addr, up_ar_len, up_ar_size, up_ar_user}));
+      mem_ar_valid && !mem_ar_ready |=> mem_ar_valid && $stable(
+      {mem_ar_id, mem_ar_addr, mem_ar_len, mem_ar_size}
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) up_ar_valid && !up_ar_ready |=> up_ar_valid && $stable(
+      {up_ar_id, up_ar_addr, up_ar_len, up_ar_size, up_ar_user}
+  ));
 
   // one-beat reads of 128 bytes, translated upstream
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -189,15 +204,15 @@ module vgd_wrp_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      order_head <= '0;
-      order_tail <= '0;
+      order_head  <= '0;
+      order_tail  <= '0;
       order_count <= '0;
       beat_number <= '0;
     end else begin
       if (alloc_valid && alloc_ready) order_tail <= order_tail + 1'b1;
       if (beat_valid && beat_ready) begin
         if (beat.last) begin
-          order_head <= order_head + 1'b1;
+          order_head  <= order_head + 1'b1;
           beat_number <= '0;
         end else begin
           beat_number <= beat_number + 1'b1;

@@ -5,8 +5,8 @@ module vgd_wrp_decode
     input logic clk,
     input logic rst_n,
 
-    input  logic       tag_write_valid,
-    input  tag_write_t tag_write,
+    input logic       tag_write_valid,
+    input tag_write_t tag_write,
 
     input  logic      read_valid,
     output logic      read_ready,

@@ -6,11 +6,11 @@ module vgd_wrp_issue
     input logic rst_n,
 
     // translated pieces and late hits routed to this port
-    input  logic                     push_valid,
-    input  issue_t                   push,
-    output logic [ISSUE_COUNT_W-1:0] count,
-    input  logic                     skip_valid,
-    input  logic [      EPOCH_W-1:0] skip_epoch,
+    input  logic                       push_valid,
+    input  issue_t                     push,
+    output logic   [ISSUE_COUNT_W-1:0] count,
+    input  logic                       skip_valid,
+    input  logic   [      EPOCH_W-1:0] skip_epoch,
 
     // one-beat reads
     output logic                   ar_valid,
@@ -42,10 +42,10 @@ module vgd_wrp_issue
     output logic idle
 );
   // pieces waiting for an id
-  logic head_valid;
-  logic head_go;
+  logic   head_valid;
+  logic   head_go;
   issue_t head;
-  logic push_ready;
+  logic   push_ready;
 
   vgd_fifo #(
       .WIDTH($bits(issue_t)),
@@ -70,7 +70,7 @@ module vgd_wrp_issue
   logic id_any;
   logic [CLIENT_ID_W-1:0] id_free;
 
-  assign id_any = busy != '1;
+  assign id_any  = busy != '1;
   assign id_free = first_port(~busy);
 
   // address register

@@ -15,15 +15,15 @@ module vgd_wrp_xlate
     input logic [63:12] hbm_limit,
 
     // translated pieces toward the two read ports
-    input  logic [ISSUE_COUNT_W-1:0] mem_count,
-    input  logic [ISSUE_COUNT_W-1:0] up_count,
-    input  logic                     throttle,
-    output logic                     mem_push_valid,
-    output logic                     up_push_valid,
-    output issue_t                   push,
-    output logic                     mem_skip_valid,
-    output logic                     up_skip_valid,
-    output logic [      EPOCH_W-1:0] skip_epoch,
+    input  logic   [ISSUE_COUNT_W-1:0] mem_count,
+    input  logic   [ISSUE_COUNT_W-1:0] up_count,
+    input  logic                       throttle,
+    output logic                       mem_push_valid,
+    output logic                       up_push_valid,
+    output issue_t                     push,
+    output logic                       mem_skip_valid,
+    output logic                       up_skip_valid,
+    output logic   [      EPOCH_W-1:0] skip_epoch,
 
     // beats whose translation timed out or failed
     output logic      fail_valid,
