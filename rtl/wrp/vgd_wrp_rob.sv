@@ -49,7 +49,7 @@ module vgd_wrp_rob
   endfunction
 
   // per-beat state
-  logic filled[BEATS];
+  logic [BEATS-1:0] filled;
   source_e source[BEATS];
   logic [1:0] resp[BEATS];
   logic [S_ID_W-1:0] id[BEATS];
@@ -68,6 +68,8 @@ module vgd_wrp_rob
 
   // read stage
   logic [INDEX_W-1:0] read_ptr;
+  logic [BEATS-1:0] read_select;
+  logic read_space;
   logic read_issue;
   logic read_valid;
   source_e read_source;
@@ -140,7 +142,7 @@ module vgd_wrp_rob
         filled[e] <= 1'b0;
       end else if (fill_hit != '0) begin
         filled[e] <= 1'b1;
-      end else if (read_issue && (read_ptr == INDEX_W'(e))) begin
+      end else if (read_issue && read_select[e]) begin
         filled[e] <= 1'b0;
       end
     end
@@ -172,34 +174,40 @@ module vgd_wrp_rob
         .write(fill_valid[b]),
         .write_addr(fill_index[b]),
         .write_data(fill_data[b]),
-        .read(read_issue && (source[read_ptr] == source_e'(b))),
+        .read(read_space && !empty),
         .read_addr(read_ptr),
         .read_data(bank_data[b])
     );
   end
 
   // the read runs one cycle ahead of the output fifo, so a slot is kept for every read in flight
-  assign read_issue = rst_n && filled[read_ptr]
-      && ((OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(read_valid) < (OUT_COUNT_W + 1)'(OUT_DEPTH));
+  assign read_space = (OUT_COUNT_W + 1)'(out_count) + (OUT_COUNT_W + 1)'(read_valid)
+      < (OUT_COUNT_W + 1)'(OUT_DEPTH);
+
+  // the banks and beat fields are read at read_ptr in every cycle with space, to keep the read_ptr
+  // mux off the macro enables; only the filled flag, picked by the one-hot read_select, gates the issue
+  assign read_issue = rst_n && read_space && ((filled & read_select) != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_ptr <= '0;
+      read_select <= BEATS'(1);
       read_valid <= 1'b0;
     end else begin
-      if (read_issue) read_ptr <= index_add(read_ptr, 3'd1);
+      if (read_issue) begin
+        read_ptr <= index_add(read_ptr, 3'd1);
+        read_select <= {read_select[BEATS-2:0], read_select[BEATS-1]};
+      end
       read_valid <= read_issue;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_issue) begin
-      read_source <= source[read_ptr];
-      read_id <= id[read_ptr];
-      read_resp <= resp[read_ptr];
-      read_last <= last[read_ptr];
-      read_refused <= refused[read_ptr];
-    end
+    read_source <= source[read_ptr];
+    read_id <= id[read_ptr];
+    read_resp <= resp[read_ptr];
+    read_last <= last[read_ptr];
+    read_refused <= refused[read_ptr];
   end
 
   // output fifo
