@@ -4,7 +4,9 @@ ATC
 The ATC (``vgd_atc``) caches ATS translations for the splitter, the completion
 engine and the inbound router. It holds 2,048 entries in 256 sets of 8 ways, a
 16-entry micro-TLB per inbound stream, a 32-entry miss table with merging, the
-pin counts and the epoch counters.
+pin counts and the epoch counters. In the read-write build (parameter
+``WRITE_PATH = 1``) it also translates the write path's source reads through a
+second set of micro-TLBs (see Write-path port).
 
 Structure
 ---------
@@ -22,6 +24,8 @@ vgd_atc_rerequest  cleared pinned ways, their SRAM reads and        256 x 8 flop
                    re-requests                                      of 8 entries
 vgd_atc_array      one bank per way, one set per row                8 x vgd_ram_1p 256 x 128
 vgd_atc_utlb       one micro-TLB (instantiated once per stream)     16 entries in flops
+vgd_atc_read       write-path micro-TLBs, answers, installs and     8 x 16 entries in flops
+                   releases (read-write build only)
 vgd_atc_miss       miss table, agent requests, install and waiter   32 entries in flops,
                    walk                                             waiters and links in
                                                                     vgd_ram_1r1w 576 deep
@@ -40,7 +44,7 @@ SRAM pipeline
 -------------
 
 One operation is granted per cycle, in this order: invalidation work, fill read or
-fill write, inbound lookup, pre and record lookups, re-request read. Invalidation
+fill write, inbound or write-path lookup, pre and record lookups, re-request read. Invalidation
 work is held back in a cycle that follows an invalidation grant whenever another
 requester waits, so it gets exactly one cycle in two under load. In the first stage the granted
 operation reads the set (or writes one bank for a fill). In the second stage the
@@ -130,9 +134,14 @@ Each entry holds the PASID, the requested page, the merge key size, the completi
 and the head and tail of its waiter list. A miss from the second stage, or a
 re-request, is held in a register for one cycle before the table is searched, so
 the search starts from flops. It then merges into an open entry of the same PASID
-whose key region (the inbound request's page size, or 4 KiB for pre
+whose key region (the inbound or write-path request's page size, or 4 KiB for pre
 and record lookups) contains its address. Otherwise it takes a free entry and a
-request is queued for ``ats_treq`` (id = entry index, ``no_write`` = 0). A fresh
+request is queued for ``ats_treq`` (id = entry index). ``no_write`` is 0 in the
+read-only build. In the read-write build it is set when the entry was opened by a
+miss that needs read permission only (a write-path miss, or a pre lookup with
+``need_write`` clear). A miss that needs write permission never merges into such an
+entry and opens its own, because the agent may answer a ``no_write`` request
+without write permission. A fresh
 lookup merges only into an entry whose request has not yet been loaded for
 ``ats_treq``.
 
@@ -141,8 +150,8 @@ miss merges. The lookup reservations therefore also cover the miss held there.
 An invalidation applied in the cycle in which the held miss takes a new entry does
 not see that entry, which is harmless because the entry has not sent its request.
 
-Waiters are numbered 0 to 511 (inbound tickets), 512 to 543 (pre ids) and 544 to
-575 (record ids). Their address, hint size, permission and pin request are written
+Waiters are numbered 0 to 511 (inbound tickets), 512 to 543 (pre ids), 544 to
+575 (record ids) and, in the read-write build, 576 to 607 (write-path ids). Their address, hint size, permission and pin request are written
 into a RAM when they join, and the lists are linked through a second RAM, so no RAM
 is searched.
 
@@ -233,11 +242,59 @@ the table has room beyond the lookup reservations. The next set is read when the
 row is empty. A request made while invalidation work is pending would be made stale
 by the rest of the same invalidation, which is why the reads wait.
 
+Write-path port
+---------------
+
+The read-write build adds the port ``read_xlate`` and the release streams
+``release_read_mem`` and ``release_read_up``. With ``WRITE_PATH = 0`` none of this
+logic is elaborated and the outputs are constant.
+
+==================== ====== ==========================================================
+Signal               Dir    Meaning
+==================== ====== ==========================================================
+lookup_valid         in     lookup of ``lookup`` in the micro-TLB of ``lookup.stream``
+lookup_hit           out    same cycle, counted in the current epoch when asserted
+lookup_ppn           out    4 KiB physical page holding ``lookup.vpn``
+lookup_epoch         out    current epoch
+miss_valid, ready    in/out miss with the write path's ``id``
+answer_valid         out    one per accepted miss, no ready
+answer.result        out    HIT, NOT_PRESENT (no read permission) or FAULT
+answer.ppn           out    4 KiB physical page holding the miss address
+answer.epoch         out    epoch a HIT is counted in
+release_read_mem     in     one transfer per counted read, carrying its epoch
+release_read_up      in     as ``release_read_mem``, for the upstream port
+==================== ====== ==========================================================
+
+Read-only build constants: ``lookup_hit``, ``lookup_ppn``, ``lookup_epoch``,
+``miss_ready`` and ``answer_valid`` are 0, and both release streams are always
+ready.
+
+Each drive stream has its own 16-entry write-path micro-TLB, a second instance of
+``vgd_atc_utlb`` with the same lookup, install and clear rules as the inbound ones.
+The lookup's page size is the size recorded in the tag table and plays the role of
+the inbound hint. Only HIT answers, which need read permission, are installed, so
+every entry grants read. Invalidation work and the flush clear these entries in the
+same cycle as the inbound ones, and an install covered by a clear in its own cycle
+is dropped. ``lookup_ppn`` and ``answer.ppn`` are both the 4 KiB page, so the write
+path can use either without the page size.
+
+A miss waits in a four-deep queue beside the inbound miss queue. The two take the
+inbound slot of the SRAM port in turn when both are waiting, and both need the same
+miss-table reservation. The second stage compares the row with the read permission
+and the miss's page size. A hit is answered in the next cycle, installed in the
+stream's micro-TLB and counted. A miss enters the miss table as waiter 576 + id with
+``need_write`` clear and its page size as the hint. The walk answers it like a record
+waiter (the table in Miss table) and yields to a second-stage write-path answer in
+the same cycle. A walk HIT is installed at the smaller of the returned size and the
+hint, so it answers later lookups only where it is in place.
+
 Epochs
 ------
 
 The counters take up to three increments (micro-TLB hit, inbound fill HIT, record
-HIT, all in the current epoch) and three releases per cycle. Releases are
+HIT, all in the current epoch) and three releases per cycle. The read-write build
+adds two increments (write-path micro-TLB hit and write-path HIT answer) and two
+releases (``release_read_mem`` and ``release_read_up``), registered like the others. Releases are
 registered at the ports, because they arrive late in the cycle from the inbound
 router, and reach the counters one cycle after their handshake. ``epoch_idle[e]`` is
 counter e equal to zero. ``advance`` moves to the next epoch only if that epoch is
@@ -282,7 +339,11 @@ Assertions
 * a micro-TLB hit only answers a lookup;
 * every micro-TLB entry that matches a lookup maps it to the page that the inbound
   router forms from the answer;
-* every valid and ready output is low in the cycle after a reset cycle.
+* every valid and ready output is low in the cycle after a reset cycle;
+* in the read-write build, a write-path micro-TLB hit only answers a lookup, no
+  write-path entry that matches a lookup maps it elsewhere, and every write-path
+  answer has an outstanding miss of its id;
+* in the read-only build, the write-path outputs stay constant.
 
 Deviations and limits
 ---------------------
@@ -304,7 +365,8 @@ Verification
 
 The unit testbench is ``dv/unit/atc/run.sh``. Its C++ harness keeps an agent page
 table in 2 MiB regions of 4 KiB, 64 KiB or 2 MiB pages, answers requests after a
-random latency with back-pressure on ``ats_treq_ready``, and acts as the ATS engine
+random latency with back-pressure on ``ats_treq_ready`` (without write permission
+when ``no_write`` is set), and acts as the ATS engine
 (three probes for a range of at most 64 KiB, a 256-set sweep for a 2 MiB range,
 global). Every answer is checked against the current page table and the tables
 replaced by invalidations whose work is not yet all done. An inbound answer is
@@ -360,7 +422,30 @@ sweep_miss                 six misses sent while four 2 MiB sweeps of their regi
                            each answered HIT within 256 cycles of their handshake
 reset_mid_traffic          reset in random traffic, lookup and record request in the first cycle
 random_seed_1 to 3         30,000 cycles each of random traffic, remaps and invalidations
+read_hit_miss              a read-only page is requested with ``no_write``, refills only
+                           its stream's write-path micro-TLB, serves another stream from
+                           the SRAM, and is not present to the inbound router
+read_sizes                 each page size under each hint; the answer, the lookup and a
+                           neighbour page give the 4 KiB page
+read_results               no read permission is NOT_PRESENT, an error completion is FAULT,
+                           neither is installed; a write-only SRAM entry is not used, a
+                           readable one is
+read_merge                 ten read misses to one page make one request; a later inbound
+                           miss makes its own; read misses join an earlier inbound one
+read_refill_race           write-path installs from the SRAM and from the agent against a
+                           covering probe at twelve offsets each
+read_epochs                write-path hits hold their epoch until released on each port
+read_flush                 the flush empties the write-path micro-TLBs and the SRAM
+read_random_1 and 2        30,000 cycles each of mixed write-path, inbound, pre and record
+                           traffic with remaps, invalidations, flushes and epoch turns
+read_port_ignored          read-only build: the write-path port driven every cycle changes
+                           nothing and its outputs stay constant
 ========================== =============================================================
+
+``run.sh`` builds the testbench twice. The read-write build runs every test. The
+read-only build runs the tests of the read-only ports, named with the prefix ``ro_``,
+and ``read_port_ignored``. Every step of both builds checks that no write-path
+output moves in the read-only build.
 
 The random tests also send fresh pre and record lookups (one in eight).
 

@@ -1,5 +1,6 @@
 bind vgd_atc vgd_atc_checker #(
-    .COUNT_W(COUNT_W)
+    .COUNT_W(COUNT_W),
+    .WRITE_PATH(WRITE_PATH)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -30,5 +31,13 @@ bind vgd_atc vgd_atc_checker #(
     .record_rsp_valid(record.rsp_valid),
     .lookup_hit(utlb.lookup_hit),
     .lookup_valid(utlb.lookup_valid),
-    .utlb_conflict(utlb_conflict)
+    .utlb_conflict(utlb_conflict),
+    .read_lookup_valid(read_xlate.lookup_valid),
+    .read_lookup_hit(read_xlate.lookup_hit),
+    .read_conflict(read_conflict),
+    .read_miss_valid(read_xlate.miss_valid),
+    .read_miss_ready(read_xlate.miss_ready),
+    .read_miss(read_xlate.miss),
+    .read_answer_valid(read_xlate.answer_valid),
+    .read_answer(read_xlate.answer)
 );

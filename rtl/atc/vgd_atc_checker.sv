@@ -1,7 +1,8 @@
 module vgd_atc_checker
   import vgd_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 16
+    parameter int unsigned COUNT_W = 16,
+    parameter bit WRITE_PATH = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,7 +36,16 @@ module vgd_atc_checker
     input logic                       record_rsp_valid,
     input logic                       lookup_hit,
     input logic                       lookup_valid,
-    input logic      [NUM_DRIVES-1:0] utlb_conflict
+    input logic      [NUM_DRIVES-1:0] utlb_conflict,
+
+    input logic                      read_lookup_valid,
+    input logic                      read_lookup_hit,
+    input logic     [NUM_DRIVES-1:0] read_conflict,
+    input logic                      read_miss_valid,
+    input logic                      read_miss_ready,
+    input read_miss_t                read_miss,
+    input logic                      read_answer_valid,
+    input read_answer_t              read_answer
 );
 
   // outputs settle from the second edge of a reset, because the clock gate latches and
@@ -95,6 +105,35 @@ module vgd_atc_checker
   // micro-TLB answers
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> utlb_conflict == '0)
   else $error("micro-TLB entry matched a lookup at a page it does not translate to");
+
+  // write-path port
+  localparam int unsigned READ_IDS = 2 ** RXLATE_ID_W;
+
+  logic [READ_IDS-1:0] read_outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_outstanding <= '0;
+    end else begin
+      if (read_answer_valid) read_outstanding[read_answer.id] <= 1'b0;
+      if (read_miss_valid && read_miss_ready) read_outstanding[read_miss.id] <= 1'b1;
+    end
+  end
+
+  if (WRITE_PATH) begin : g_read
+    assert property (@(posedge clk) disable iff (!rst_n) read_lookup_hit |-> read_lookup_valid)
+    else $error("write-path micro-TLB hit without a lookup");
+
+    assert property (@(posedge clk) disable iff (!rst_n) read_lookup_valid |-> read_conflict == '0)
+    else $error("write-path micro-TLB entry matched a lookup at a page it does not translate to");
+
+    assert property (@(posedge clk) disable iff (!rst_n) read_answer_valid |-> read_outstanding[read_answer.id])
+    else $error("write-path answer for an id without a miss");
+  end else begin : g_no_read
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !read_lookup_hit && !read_miss_ready && !read_answer_valid)
+    else $error("write-path output active in the read-only build");
+  end
 
   // valid and ready low in reset
 

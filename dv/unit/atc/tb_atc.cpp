@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -28,6 +29,10 @@ constexpr int INV_GLOBAL = 2;
 constexpr int TICKETS = 512;
 constexpr int IDS = 32;
 constexpr int READ_IDS = 32;
+constexpr int READ_WRITE = 1;
+constexpr int READ_ONLY = 2;
+constexpr int BOTH = READ_WRITE | READ_ONLY;
+constexpr uint32_t PASID_POKE = 99;
 constexpr int EPOCHS = 4;
 constexpr int PIN_INIT_CYCLES = 2100;
 constexpr uint64_t VPN_MASK = (uint64_t(1) << 52) - 1;
@@ -187,6 +192,7 @@ class Bench {
   int epoch = 0;
   int previous_epoch = 0;
   bool advance_random = false;
+  bool poke_read_port = false;
 
   // stimulus held until accepted
   bool miss_pending = false;
@@ -652,6 +658,19 @@ class Bench {
       d->record_req_fresh = r.fresh;
     }
 
+    // the read-only build must ignore the write-path port, so it is driven without a model
+    if (poke_read_port) {
+      d->read_lookup_valid = 1;
+      d->read_lookup_stream = cycle % 8;
+      d->read_lookup_pasid = PASID_POKE;
+      d->read_lookup_vpn = cycle & 0xffff;
+      d->read_lookup_page_size = 0;
+      d->read_miss_valid = 1;
+      d->read_miss_id = cycle % READ_IDS;
+      d->read_miss_pasid = PASID_POKE;
+      d->read_miss_vpn = cycle & 0xffff;
+    }
+
     // flush pulse from the power manager
     if (flush_request) {
       d->flush = 1;
@@ -697,6 +716,12 @@ class Bench {
       } else {
         later_releases.push_back(r);
       }
+    }
+    if (poke_read_port) {
+      d->release_read_mem_valid = 1;
+      d->release_read_mem_epoch = cycle % EPOCHS;
+      d->release_read_up_valid = 1;
+      d->release_read_up_epoch = (cycle + 1) % EPOCHS;
     }
     bool split_used = false;
     bool cpl_used = false;
@@ -1964,6 +1989,334 @@ void test_reset_mid_traffic(Bench& b) {
   random_traffic(b, 12000, 5000);
 }
 
+
+// write path: a read-only miss asks the agent with no_write, refills its stream's micro-TLB only and
+// installs a read-only SRAM entry that serves another stream but not the inbound router
+void test_read_hit_miss(Bench& b) {
+  start(b, 51, false);
+  uint64_t page = region_vpn(0) + 0x21;
+  Layout layout = b.make_layout(PAGE_4K, false);
+  layout.pages[page & 0x1ff].write = false;
+  b.set_layout(PASID_A, page, layout);
+  b.present_read_lookup(2, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, !b.last_read_lookup_hit, "empty write-path micro-TLB hit");
+  b.issue_read(2, PASID_A, page, PAGE_4K);
+  int id = b.read_id;
+  b.drain(2000);
+  expect(b, b.read_hits == 1 && b.treq_count == 1, "write-path miss not answered by the agent");
+  expect(b, b.treq_no_writes.size() == 1 && b.treq_no_writes[0], "read-only miss sent without no_write");
+  expect(b, b.read_ppns[id] == layout.pages[page & 0x1ff].ppn, "answer not the page's physical page");
+  b.present_read_lookup(2, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, b.last_read_lookup_hit, "write-path micro-TLB not refilled");
+  b.present_read_lookup(3, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, !b.last_read_lookup_hit, "write-path micro-TLB of another stream hit");
+  b.present_lookup(2, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, !b.last_lookup_hit, "inbound micro-TLB refilled by a write-path answer");
+  b.issue_read(3, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.read_hits == 2 && b.treq_count == 1, "write-path SRAM hit went to the agent");
+  b.issue_miss(2, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.treq_count == 2 && !b.treq_no_writes[1], "inbound miss not sent to the agent for write permission");
+  expect(b, b.not_presents == 1, "read-only page not answered not present to the inbound router");
+  finish(b);
+}
+
+// write path: every page size under every hint size; the answer and the lookup give the 4 KiB page
+void test_read_sizes(Bench& b) {
+  start(b, 52, false);
+  int sizes[3] = {PAGE_4K, PAGE_64K, PAGE_2M};
+  int step = 0;
+  for (int page_size : sizes) {
+    for (int hint : sizes) {
+      uint64_t base = region_vpn(step % 4) + 0x40 * (step / 4) + 0x13;
+      uint32_t pasid = 100 + step;
+      b.set_layout(pasid, base, b.make_layout(page_size, false));
+      int stream = step % 8;
+      int before = b.read_hits;
+      b.issue_read(stream, pasid, base, hint);
+      b.drain(2000);
+      expect(b, b.read_hits == before + 1, "write-path miss at size " + std::to_string(page_size) + " hint " +
+                                               std::to_string(hint) + " not answered HIT");
+      b.present_read_lookup(stream, pasid, base, hint);
+      b.step();
+      expect(b, b.last_read_lookup_hit, "write-path micro-TLB not refilled at size " + std::to_string(page_size) +
+                                            " hint " + std::to_string(hint));
+      // a neighbour inside both the page and the hint region uses the same entry
+      uint64_t inside = (1ull << size_shift(std::min(page_size, hint))) - 1;
+      if (inside != 0) {
+        b.present_read_lookup(stream, pasid, base ^ (inside & 0x5), hint);
+        b.step();
+        expect(b, b.last_read_lookup_hit, "neighbour page missed the write-path micro-TLB");
+      }
+      step++;
+    }
+  }
+  finish(b);
+}
+
+// write path: no read permission is not present, an error completion is a fault, neither is installed,
+// and an SRAM entry without read permission is not used
+void test_read_results(Bench& b) {
+  start(b, 53, true);
+  uint64_t base = region_vpn(1);
+  Layout layout = b.make_layout(PAGE_4K, false);
+  layout.pages[1].read = false;
+  layout.pages[1].write = false;
+  layout.pages[2].fault = true;
+  layout.pages[4].read = false;
+  b.set_layout(PASID_A, base, layout);
+  b.issue_read(1, PASID_A, base + 1, PAGE_4K);
+  int absent = b.read_id;
+  b.drain(2000);
+  b.issue_read(1, PASID_A, base + 2, PAGE_4K);
+  int failed = b.read_id;
+  b.drain(2000);
+  b.issue_read(1, PASID_A, base + 3, PAGE_4K);
+  int present = b.read_id;
+  b.drain(2000);
+  expect(b, b.read_results[absent] == NOT_PRESENT, "page without read permission not answered not present");
+  expect(b, b.read_results[failed] == FAULT, "error completion not answered as a fault");
+  expect(b, b.read_results[present] == HIT, "readable page not answered HIT");
+  for (int i = 1; i <= 3; i++) {
+    b.present_read_lookup(1, PASID_A, base + i, PAGE_4K);
+    b.step();
+    expect(b, b.last_read_lookup_hit == (i == 3), "write-path micro-TLB holds page " + std::to_string(i));
+  }
+  // a write-only entry from the inbound router is cached but grants no read
+  b.issue_miss(4, PASID_A, base + 4, PAGE_4K);
+  b.drain(2000);
+  int before = b.treq_count;
+  b.issue_read(4, PASID_A, base + 4, PAGE_4K);
+  int write_only = b.read_id;
+  b.drain(2000);
+  expect(b, b.treq_count == before + 1, "SRAM entry without read permission answered the write path");
+  expect(b, b.read_results[write_only] == NOT_PRESENT, "write-only page not answered not present");
+  // a readable and writable SRAM entry serves the write path
+  b.issue_miss(5, PASID_A, base + 5, PAGE_4K);
+  b.drain(2000);
+  before = b.treq_count;
+  b.issue_read(5, PASID_A, base + 5, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.treq_count == before && b.read_hits == 2, "inbound SRAM entry did not serve the write path");
+  finish(b);
+}
+
+// write path: read-only misses to one page merge; a write miss never joins them, a read miss joins a write one
+void test_read_merge(Bench& b) {
+  start(b, 54, false);
+  uint64_t page = region_vpn(2) + 0x31;
+  b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+  b.hold_agent = true;
+  for (int i = 0; i < 10; i++) {
+    b.issue_read(i % 8, PASID_A, page, PAGE_4K);
+    wait_for(b, [&] { return !b.read_pending; }, 100);
+  }
+  b.issue_miss(6, PASID_A, page, PAGE_4K);
+  wait_for(b, [&] { return !b.miss_pending; }, 100);
+  b.run(40);
+  expect(b, b.treq_count == 2, "read misses not merged, or the write miss merged into them");
+  expect(b, b.treq_no_writes.size() == 2 && b.treq_no_writes[0] && !b.treq_no_writes[1],
+         "no_write not set for the reads only");
+  b.hold_agent = false;
+  b.drain(2000);
+  expect(b, b.read_hits == 10 && b.fill_hits == 1, "merged waiters not all answered");
+
+  uint64_t other = region_vpn(2) + 0x32;
+  b.hold_agent = true;
+  b.issue_miss(1, PASID_A, other, PAGE_4K);
+  wait_for(b, [&] { return !b.miss_pending; }, 100);
+  for (int i = 0; i < 4; i++) {
+    b.issue_read(i, PASID_A, other, PAGE_4K);
+    wait_for(b, [&] { return !b.read_pending; }, 100);
+  }
+  b.run(40);
+  expect(b, b.treq_count == 3 && !b.treq_no_writes[2], "read misses did not join the write miss");
+  b.hold_agent = false;
+  finish(b);
+  expect(b, b.read_hits == 14 && b.fill_hits == 2, "waiters of the write miss not all answered");
+}
+
+// write path: an install racing a covering invalidation, from the SRAM and from the agent, at every offset
+void test_read_refill_race(Bench& b) {
+  start(b, 55, true);
+  for (int from_sram = 1; from_sram >= 0 && b.error.empty(); from_sram--) {
+    for (int offset = 0; offset < 12 && b.error.empty(); offset++) {
+      uint64_t page = region_vpn(3) + 0x80 + 16 * from_sram + offset;
+      int stream = offset % 8;
+      b.set_layout(PASID_B, page, b.make_layout(PAGE_4K, false));
+      if (from_sram) {
+        b.issue_pre(PASID_B, page, false, false);
+        b.drain(2000);
+      } else {
+        b.latency_min = b.latency_max = 6;
+      }
+      b.issue_read(stream, PASID_B, page, PAGE_4K);
+      Layout changed = b.region(PASID_B, page).current;
+      changed.pages[page & 0x1ff].ppn ^= 0x9000;
+      for (int i = 0; i < offset; i++) b.step();
+      int id = b.remap_page(PASID_B, page, 12, changed);
+      wait_for(b, [&] { return b.invalidation_done(id); }, 300);
+      for (int i = 0; i < 20; i++) {
+        b.present_read_lookup(stream, PASID_B, page, PAGE_4K);
+        b.step();
+      }
+      b.drain(2000);
+      b.latency_min = 5;
+      b.latency_max = 60;
+    }
+  }
+  finish(b);
+}
+
+// write path: lookups and answers hold their epoch until released on either read port
+void test_read_epochs(Bench& b) {
+  start(b, 56, false);
+  uint64_t page = region_vpn(0) + 0x51;
+  b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+  b.issue_read(0, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  b.settle_releases();
+  b.present_read_lookup(0, PASID_A, page, PAGE_4K);
+  b.step();
+  b.present_read_lookup(0, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, b.read_lookup_hits == 2 && b.releases.size() >= 2, "write-path lookups not counted");
+  if (!b.error.empty()) return;
+  Release held_mem = b.releases[b.releases.size() - 2];
+  Release held_up = b.releases.back();
+  b.releases.resize(b.releases.size() - 2);
+  held_mem.port = 3;
+  held_up.port = 4;
+  b.advance_random = true;
+  for (int i = 0; i < 200; i++) {
+    b.present_read_lookup(0, PASID_A, page, PAGE_4K);
+    b.step();
+  }
+  b.issue_read(1, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  b.settle_releases();
+  b.advance_random = false;
+  expect(b, !(b.dut()->epoch_idle & 1), "epoch 0 idle while two write-path reads are counted in it");
+  held_mem.due = b.cycle;
+  b.releases.push_back(held_mem);
+  b.settle_releases();
+  b.run(3);
+  expect(b, !(b.dut()->epoch_idle & 1), "epoch 0 idle with one write-path read still counted");
+  held_up.due = b.cycle;
+  b.releases.push_back(held_up);
+  finish(b);
+  expect(b, b.dut()->epoch_idle == 0xf, "epochs not idle after every release");
+}
+
+// write path: the power flush empties the write-path micro-TLBs and the SRAM
+void test_read_flush(Bench& b) {
+  start(b, 57, true);
+  for (int i = 0; i < 6; i++) {
+    uint64_t vpn = region_vpn(i) + 23 * i;
+    b.issue_read(i, PASID_B, vpn, b.hint_for(PASID_B, vpn));
+    b.drain(2000);
+  }
+  b.settle_releases();
+  wait_for(b, [&] { return b.dut()->idle; }, 200);
+  int before = b.treq_count;
+  b.flush_dones = 0;
+  b.flush_request = true;
+  b.step();
+  wait_for(b, [&] { return b.flush_dones > 0; }, 200);
+  for (int i = 0; i < 6; i++) {
+    uint64_t vpn = region_vpn(i) + 23 * i;
+    b.present_read_lookup(i, PASID_B, vpn, b.hint_for(PASID_B, vpn));
+    b.step();
+    expect(b, !b.last_read_lookup_hit, "write-path micro-TLB entry survived the flush");
+    b.issue_read(i, PASID_B, vpn, b.hint_for(PASID_B, vpn));
+    b.drain(2000);
+  }
+  expect(b, b.treq_count == before + 6, "SRAM entries survived the flush");
+  finish(b);
+}
+
+// write path mixed with inbound, pre and record traffic, remaps, invalidations and epoch turns
+void test_read_random(Bench& b, uint64_t seed) {
+  start(b, seed, true);
+  b.advance_random = true;
+  b.latency_max = 300;
+  b.treq_ready_percent = 60;
+  uint64_t hot[8];
+  uint32_t hot_pasid[8];
+  for (int s = 0; s < 8; s++) {
+    hot[s] = region_vpn(int(b.rng() % 4)) + b.rng() % 512;
+    hot_pasid[s] = (b.rng() & 1) ? PASID_A : PASID_B;
+  }
+  for (int c = 0; c < 30000 && b.error.empty(); c++) {
+    unsigned pick = b.rng() % 1000;
+    int s = int(b.rng() % 8);
+    if (b.rng() % 50 == 0) {
+      hot[s] = region_vpn(int(b.rng() % 4)) + b.rng() % 512;
+      hot_pasid[s] = (b.rng() & 1) ? PASID_A : PASID_B;
+    }
+    uint64_t vpn = hot[s] + (b.rng() % 4 == 0 ? b.rng() % 3 : 0);
+    int hint = b.hint_for(hot_pasid[s], vpn);
+    if (pick < 300) b.present_lookup(s, hot_pasid[s], vpn, hint);
+    if (pick >= 300 && pick < 600) b.present_read_lookup(s, hot_pasid[s], vpn, hint);
+    if (pick >= 600 && pick < 640) b.issue_pre(hot_pasid[s], vpn, b.rng() % 2, b.rng() % 2, b.rng() % 8 == 0);
+    if (pick >= 640 && pick < 650) b.issue_record(hot_pasid[s], hot[s]);
+    if (pick == 700 && b.work_queue.size() < 8) {
+      uint32_t pasid = (b.rng() & 1) ? PASID_A : PASID_B;
+      uint64_t target = region_vpn(int(b.rng() % 4)) + b.rng() % 512;
+      Region& r = b.region(pasid, target);
+      unsigned kind = b.rng() % 10;
+      if (kind < 6 && r.current.size != PAGE_2M) {
+        Layout changed = r.current;
+        PageEntry& e = changed.pages[(target & 0x1ff) >> size_shift(changed.size)];
+        e.ppn ^= uint64_t(1 + b.rng() % 0xfff) << 9;
+        e.read = b.rng() % 8 != 0;
+        e.write = e.read && b.rng() % 4 != 0;
+        e.fault = b.rng() % 16 == 0;
+        b.remap_page(pasid, target, 12 + size_shift(changed.size), changed);
+      } else if (kind < 9) {
+        b.remap_region(pasid, target, b.make_layout(int(b.rng() % 3), true));
+      } else if (b.rng() % 4 == 0) {
+        b.invalidate_global();
+      }
+    }
+    if (pick == 701 && b.rng() % 8 == 0) b.flush_request = true;
+    b.step();
+    auto* d = b.dut();
+    if (d->lookup_valid && !b.last_lookup_hit && !b.miss_pending) {
+      b.issue_miss(d->lookup_stream, uint32_t(d->lookup_pasid), d->lookup_vpn, d->lookup_page_size);
+    }
+    if (d->read_lookup_valid && !b.last_read_lookup_hit && !b.read_pending) {
+      b.issue_read(d->read_lookup_stream, uint32_t(d->read_lookup_pasid), d->read_lookup_vpn,
+                   d->read_lookup_page_size);
+    }
+  }
+  b.advance_random = false;
+  finish(b);
+  expect(b, b.read_lookup_hits > 0 && b.read_hits > 0 && b.read_not_presents > 0 && b.lookup_hits > 0 &&
+                b.fill_hits > 0,
+         "traffic too thin");
+}
+
+// read-only build: the write-path port is ignored and its outputs stay constant while it is driven
+void test_ro_read_port(Bench& b) {
+  start(b, 58, true);
+  expect(b, !b.write_path, "test of the read-only build run in the read-write build");
+  b.poke_read_port = true;
+  uint64_t page = region_vpn(0) + 0x61;
+  b.issue_miss(1, PASID_A, page, b.hint_for(PASID_A, page));
+  b.drain(2000);
+  b.settle_releases();
+  wait_for(b, [&] { return b.dut()->idle; }, 200);
+  b.run(100);
+  expect(b, b.dut()->idle && b.dut()->epoch_idle == 0xf, "write-path inputs changed the read-only build");
+  b.poke_read_port = false;
+  finish(b);
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1971,10 +2324,14 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
   Bench bench(context.get());
+  bench.eval_low();
+  bool write_path = bench.dut()->write_path;
+  const char* prefix = write_path ? "" : "ro_";
 
   struct Test {
     const char* name;
     std::function<void(Bench&)> body;
+    int builds = BOTH;
   };
   std::vector<Test> tests = {
       {"inbound_basic", test_inbound_basic},
@@ -2006,20 +2363,32 @@ int main(int argc, char** argv) {
       {"random_seed_1", [](Bench& b) { test_random(b, 101); }},
       {"random_seed_2", [](Bench& b) { test_random(b, 202); }},
       {"random_seed_3", [](Bench& b) { test_random(b, 303); }},
+      {"read_hit_miss", test_read_hit_miss, READ_WRITE},
+      {"read_sizes", test_read_sizes, READ_WRITE},
+      {"read_results", test_read_results, READ_WRITE},
+      {"read_merge", test_read_merge, READ_WRITE},
+      {"read_refill_race", test_read_refill_race, READ_WRITE},
+      {"read_epochs", test_read_epochs, READ_WRITE},
+      {"read_flush", test_read_flush, READ_WRITE},
+      {"read_random_1", [](Bench& b) { test_read_random(b, 501); }, READ_WRITE},
+      {"read_random_2", [](Bench& b) { test_read_random(b, 502); }, READ_WRITE},
+      {"read_port_ignored", test_ro_read_port, READ_ONLY},
   };
 
   const char* only = getenv("ATC_TEST");
   int passed = 0;
   int failed = 0;
   for (auto& test : tests) {
-    if (only && std::string(only) != test.name) continue;
+    if (!(test.builds & (write_path ? READ_WRITE : READ_ONLY))) continue;
+    std::string name = std::string(prefix) + test.name;
+    if (only && std::string(only) != name) continue;
     bench.error.clear();
     test.body(bench);
     if (bench.error.empty()) {
-      printf("PASS %s\n", test.name);
+      printf("PASS %s\n", name.c_str());
       passed++;
     } else {
-      printf("FAIL %s %s\n", test.name, bench.error.c_str());
+      printf("FAIL %s %s\n", name.c_str(), bench.error.c_str());
       failed++;
     }
     fflush(stdout);
