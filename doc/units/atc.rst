@@ -293,8 +293,12 @@ Epochs
 
 The counters take up to three increments (micro-TLB hit, inbound fill HIT, record
 HIT, all in the current epoch) and three releases per cycle. The read-write build
-adds two increments (write-path micro-TLB hit and write-path HIT answer) and two
-releases (``release_read_mem`` and ``release_read_up``), registered like the others. Releases are
+adds a second set of four counters for the write path, with two increments
+(write-path micro-TLB hit and write-path HIT answer) and two releases
+(``release_read_mem`` and ``release_read_up``, registered like the others). An
+epoch is idle when both of its counters are zero. The separate counters leave the
+adders of the inbound counters, which end the inbound router's lookup path, as they
+are in the read-only build. Releases are
 registered at the ports, because they arrive late in the cycle from the inbound
 router, and reach the counters one cycle after their handshake. ``epoch_idle[e]`` is
 counter e equal to zero. ``advance`` moves to the next epoch only if that epoch is
@@ -334,7 +338,8 @@ Assertions
 * a fill never writes a way marked for a re-request;
 * an unpin never finds a count of zero and a pin never wraps a count;
 * the pin queue never overflows;
-* ``advance`` is asserted only when the next epoch is idle, and no epoch counter wraps;
+* ``advance`` is asserted only when the next epoch is idle, and no epoch counter
+  (inbound or write-path) wraps;
 * ``ats_treq`` and ``inv.work`` hold valid and data until ready;
 * a micro-TLB hit only answers a lookup;
 * every micro-TLB entry that matches a lookup maps it to the page that the inbound

@@ -161,6 +161,7 @@ module vgd_atc
   /* verilator lint_off UNUSEDSIGNAL */
   // watched by the bound checker only
   logic [NUM_EPOCHS-1:0][COUNT_W-1:0] epoch_count;
+  logic [NUM_EPOCHS-1:0][COUNT_W-1:0] epoch_read_count;
   logic pin_update_valid;
   logic pin_update_increment;
   logic [PIN_W-1:0] pin_update_old;
@@ -619,7 +620,8 @@ module vgd_atc
       .advance(inv.advance),
       .epoch(epoch),
       .epoch_idle(inv.epoch_idle),
-      .count(epoch_count)
+      .count(epoch_count),
+      .read_count(epoch_read_count)
   );
 
   assign inv.epoch = epoch;

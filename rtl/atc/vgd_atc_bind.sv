@@ -17,6 +17,7 @@ bind vgd_atc vgd_atc_checker #(
     .epoch(epoch),
     .epoch_idle(inv.epoch_idle),
     .epoch_count(epoch_count),
+    .epoch_read_count(epoch_read_count),
     .ats_treq_valid(ats_treq_valid),
     .ats_treq_ready(ats_treq_ready),
     .ats_treq(ats_treq),

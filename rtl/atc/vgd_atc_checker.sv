@@ -21,6 +21,7 @@ module vgd_atc_checker
     input logic [   EPOCH_W-1:0]              epoch,
     input logic [NUM_EPOCHS-1:0]              epoch_idle,
     input logic [NUM_EPOCHS-1:0][COUNT_W-1:0] epoch_count,
+    input logic [NUM_EPOCHS-1:0][COUNT_W-1:0] epoch_read_count,
 
     input logic                       ats_treq_valid,
     input logic                       ats_treq_ready,
@@ -85,6 +86,9 @@ module vgd_atc_checker
   for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_epoch
     assert property (@(posedge clk) disable iff (!rst_n) epoch_count[e] != '1)
     else $error("epoch counter wraps");
+
+    assert property (@(posedge clk) disable iff (!rst_n) epoch_read_count[e] != '1)
+    else $error("write-path epoch counter wraps");
   end
 
   // handshakes

@@ -10,6 +10,8 @@ module vgd_atc_epoch
     input logic count_lookup,
     input logic count_fill,
     input logic count_record,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // write-path counts and releases, not read in the read-only build
     input logic count_read_lookup,
     input logic count_read_answer,
 
@@ -23,20 +25,20 @@ module vgd_atc_epoch
     input logic [EPOCH_W-1:0] release_read_mem_epoch,
     input logic               release_read_up,
     input logic [EPOCH_W-1:0] release_read_up_epoch,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic                               advance,
     output logic [   EPOCH_W-1:0]              epoch,
     output logic [NUM_EPOCHS-1:0]              epoch_idle,
-    output logic [NUM_EPOCHS-1:0][COUNT_W-1:0] count
+    output logic [NUM_EPOCHS-1:0][COUNT_W-1:0] count,
+    output logic [NUM_EPOCHS-1:0][COUNT_W-1:0] read_count
 );
-  localparam int unsigned STEP_W = WRITE_PATH ? 3 : 2;
-
   logic [EPOCH_W-1:0] next_epoch;
 
   assign next_epoch = epoch + 1'b1;
 
   for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_idle
-    assign epoch_idle[e] = (count[e] == '0);
+    assign epoch_idle[e] = (count[e] == '0) && (read_count[e] == '0);
   end
 
   // current epoch
@@ -54,24 +56,42 @@ module vgd_atc_epoch
       count <= '0;
     end else begin
       for (int e = 0; e < NUM_EPOCHS; e++) begin
-        logic [STEP_W-1:0] increments;
-        logic [STEP_W-1:0] decrements;
+        logic [1:0] increments;
+        logic [1:0] decrements;
 
         increments = '0;
         decrements = '0;
         if (epoch == EPOCH_W'(e)) begin
-          increments = STEP_W'(count_lookup) + STEP_W'(count_fill) + STEP_W'(count_record);
-          if (WRITE_PATH) increments = increments + STEP_W'(count_read_lookup) + STEP_W'(count_read_answer);
+          increments = 2'(count_lookup) + 2'(count_fill) + 2'(count_record);
         end
-        decrements = STEP_W'(release_mem && (release_mem_epoch == EPOCH_W'(e)))
-            + STEP_W'(release_up && (release_up_epoch == EPOCH_W'(e)))
-            + STEP_W'(release_record && (release_record_epoch == EPOCH_W'(e)));
-        if (WRITE_PATH) begin
-          decrements = decrements + STEP_W'(release_read_mem && (release_read_mem_epoch == EPOCH_W'(e)))
-              + STEP_W'(release_read_up && (release_read_up_epoch == EPOCH_W'(e)));
-        end
+        decrements = 2'(release_mem && (release_mem_epoch == EPOCH_W'(e)))
+            + 2'(release_up && (release_up_epoch == EPOCH_W'(e)))
+            + 2'(release_record && (release_record_epoch == EPOCH_W'(e)));
         count[e] <= count[e] + COUNT_W'(increments) - COUNT_W'(decrements);
       end
     end
+  end
+
+  // write-path accesses have counters of their own, which keeps the inbound counters' adders as
+  // they are in the read-only build
+  if (WRITE_PATH) begin : g_read_count
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_count <= '0;
+      end else begin
+        for (int e = 0; e < NUM_EPOCHS; e++) begin
+          logic [1:0] increments;
+          logic [1:0] decrements;
+
+          increments = '0;
+          if (epoch == EPOCH_W'(e)) increments = 2'(count_read_lookup) + 2'(count_read_answer);
+          decrements = 2'(release_read_mem && (release_read_mem_epoch == EPOCH_W'(e)))
+              + 2'(release_read_up && (release_read_up_epoch == EPOCH_W'(e)));
+          read_count[e] <= read_count[e] + COUNT_W'(increments) - COUNT_W'(decrements);
+        end
+      end
+    end
+  end else begin : g_no_read_count
+    assign read_count = '0;
   end
 endmodule
