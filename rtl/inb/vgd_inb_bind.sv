@@ -1,4 +1,6 @@
-bind vgd_inb vgd_inb_checker u_checker (
+bind vgd_inb vgd_inb_checker #(
+    .WRITE_PATH(WRITE_PATH)
+) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .s_axi_awvalid(s_axi_awvalid),
@@ -95,5 +97,11 @@ bind vgd_inb vgd_inb_checker u_checker (
     .read_decode_valid(u_read.r1_valid),
     .read_decode_found(u_read.requester_found),
     .read_decode_requester(u_read.requester),
-    .read_decode_forward(u_read.forward)
+    .read_decode_forward(u_read.forward),
+    .tag_write_source(tag_write.data.entry.opcode == OPCODE_WRITE),
+    .source_valid(wrp_read.valid),
+    .source_ready(wrp_read.ready),
+    .source(wrp_read.data),
+    .source_rdata_ready(wrp_rdata.ready),
+    .read_mark_ready(read_mark.ready)
 );

@@ -1,6 +1,8 @@
 module vgd_inb_checker
   import vgd_pkg::*;
-(
+#(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -102,7 +104,13 @@ module vgd_inb_checker
     input logic                  read_decode_valid,
     input logic                  read_decode_found,
     input logic [   DRIVE_W-1:0] read_decode_requester,
-    input logic                  read_decode_forward
+    input logic                  read_decode_forward,
+    input logic                  tag_write_source,
+    input logic                  source_valid,
+    input logic                  source_ready,
+    input wrp_read_t             source,
+    input logic                  source_rdata_ready,
+    input logic                  read_mark_ready
 );
 
   // outputs settle from the second edge of a reset, because the clock gate latches and
@@ -114,7 +122,8 @@ module vgd_inb_checker
   assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !(s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid
       || s_axi_rvalid || miss_valid || lookup_valid || release_mem_valid || release_up_valid || fence_arm_ready
       || fence_done_valid || cqe_valid || read_valid || rdata_ready || mem_aw_valid || mem_w_valid
-      || up_aw_valid || up_w_valid || abort_mark_ready));
+      || up_aw_valid || up_w_valid || abort_mark_ready || source_valid || source_rdata_ready
+      || read_mark_ready));
 
   // sources hold their offer
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -139,6 +148,9 @@ module vgd_inb_checker
       fence_done
   ));
   assert property (@(posedge clk) disable iff (!rst_n) cqe_valid && !cqe_ready |=> cqe_valid && $stable(cqe));
+  assert property (@(posedge clk) disable iff (!rst_n) source_valid && !source_ready |=> source_valid && $stable(
+      source
+  ));
   assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid && $stable(
       read
   ));
@@ -243,4 +255,25 @@ module vgd_inb_checker
       |-> write_decode_resp != RESP_OKAY);
   assert property (@(posedge clk) disable iff (!rst_n)
       read_decode_valid && read_decode_found && read_contained[read_decode_requester] |-> !read_decode_forward);
+
+  // write-path channels: idle in the read-only build; read marks give way to abort marks
+  if (WRITE_PATH) begin : g_source_rules
+    logic [NUM_TAGS-1:0] source_command;
+
+    always_ff @(posedge clk) begin
+      if (tag_write_valid) source_command[tag_write_tag] <= tag_write_source;
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) abort_mark_valid |-> !read_mark_ready);
+    assert property (@(posedge clk) disable iff (!rst_n) !abort_mark_valid |-> read_mark_ready);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_decode_valid && source_command[write_decode_tag] |-> !write_decode_data);
+  end else begin : g_no_source
+    assert property (@(posedge clk) !(source_valid || source_rdata_ready || read_mark_ready));
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_source;
+    assign unused_source = tag_write_source;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 endmodule

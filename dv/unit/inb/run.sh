@@ -5,17 +5,38 @@ build=${BUILD_DIR:-/work/main/build/unit/inb}
 source "$here/../../common/verilator_flags.sh"
 mkdir -p "$build"
 cd "$here"
-if ! $VERILATOR $VERILATOR_FLAGS -Wno-lint -Wno-style --top-module tb_inb_top -Mdir "$build/obj" \
-    -CFLAGS -std=c++17 -F files.f tb_inb.cpp -o tb_inb >"$build/build.log" 2>&1; then
-  tail -n 30 "$build/build.log"
-  echo "FAIL inb_build verilator build failed"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
-timeout 600 "$build/obj/tb_inb"
-status=$?
-if [ $status -ne 0 ] && [ $status -ne 1 ]; then
-  echo "FAIL inb_run exited with status $status"
-  echo "0 passed, 1 failed"
-fi
-exit $status
+
+# The read-only and the read-write build run the same bench. Tests of the read-write build carry
+# the prefix rw_, and one summary line counts both.
+passed=0
+failed=0
+for variant in ro rw; do
+  defines=()
+  prefix=
+  if [ "$variant" = rw ]; then
+    defines=(-GWRITE_PATH=1 -CFLAGS -DINB_WRITE_PATH=1)
+    prefix=rw_
+  fi
+  log=$build/run_$variant.log
+  if ! $VERILATOR $VERILATOR_FLAGS -Wno-lint -Wno-style --top-module tb_inb_top -Mdir "$build/obj_$variant" \
+      -CFLAGS -std=c++17 "${defines[@]}" -F files.f tb_inb.cpp -o tb_inb >"$build/build_$variant.log" 2>&1; then
+    tail -n 30 "$build/build_$variant.log"
+    echo "FAIL ${prefix}inb_build verilator build failed"
+    failed=$((failed + 1))
+    continue
+  fi
+  timeout 900 "$build/obj_$variant/tb_inb" >"$log" 2>&1
+  status=$?
+  sed -E -n "s/^(PASS|FAIL) /\1 $prefix/p; /^     /p" "$log"
+  passed=$((passed + $(grep -c '^PASS ' "$log")))
+  failed=$((failed + $(grep -c '^FAIL ' "$log")))
+  if [ $status -ne 0 ] && [ $status -ne 1 ]; then
+    echo "FAIL ${prefix}inb_run exited with status $status"
+    failed=$((failed + 1))
+  elif ! grep -qE '^[0-9]+ passed, [0-9]+ failed$' "$log"; then
+    echo "FAIL ${prefix}inb_run ended without its summary"
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -25,6 +25,11 @@ constexpr int kTimeout = 256;
 constexpr int kOkay = 0, kSlverr = 2, kDecerr = 3;
 constexpr int kHit = 0, kNotPresent = 2, kFault = 3;
 constexpr int kOpcodeWrite = 0x01, kOpcodeRead = 0x02;
+#ifdef INB_WRITE_PATH
+constexpr bool kWritePath = true;
+#else
+constexpr bool kWritePath = false;
+#endif
 
 struct Rng {
   uint64_t s;
@@ -90,6 +95,7 @@ struct Command {
   uint64_t serial;
   int tag = -1;
   bool live = false;
+  bool write = false;  // a WRITE command: the drive reads its data window
   int drive;
   uint64_t va;
   uint32_t length;
@@ -155,6 +161,22 @@ struct Policy {
   int miss_tag = -1;  // lookups for this tag always miss, others always hit
   int abort_pct = 0;    // per cycle, an abort mark for a random known tag
   int contain_pct = 0;  // per cycle, one drive's contained bit flips
+  // write-path model
+  int source_ready_pct = 100, source_data_pct = 100;
+  int source_refuse_pct = 0, source_error_pct = 0;  // per read, per beat
+  bool check_discard = true;
+};
+
+// a data-window read forwarded to the write path, and the beats the write-path model returned
+struct SourceRead {
+  uint8_t id;
+  int stream, tag;
+  uint32_t offset;
+  int len;
+  bool discard;
+  bool refused = false;
+  std::vector<std::array<uint32_t, 32>> data;
+  std::vector<int> resp;
 };
 
 struct PendingAbort {
@@ -202,7 +224,14 @@ class Bench {
   int w_bursts_done = 0, b_seen = 0;
   std::deque<ReadBurst> ar_queue;
   std::deque<std::tuple<uint8_t, uint64_t, int>> read_expect;  // id, offset, len for sub
-  std::deque<std::tuple<uint8_t, int, bool, uint64_t>> r_expect;  // id, resp, forwarded, request key
+  // id, resp, forwarded to the submission engine, request key, or the write-path read
+  std::deque<std::tuple<uint8_t, int, bool, uint64_t, std::shared_ptr<SourceRead>>> r_expect;
+  std::deque<std::shared_ptr<SourceRead>> source_expect;   // judged, not yet on wrp_read
+  std::deque<std::shared_ptr<SourceRead>> source_pending;  // taken, beats to return
+  bool source_offering = false;
+  std::deque<std::pair<int, int>> read_mark_queue;  // tag, generation
+  std::vector<PendingAbort> pending_read_marks;
+  uint64_t source_reads = 0, read_marks_taken = 0;
   std::deque<std::vector<std::array<uint32_t, 32>>> r_data_expect;
   std::deque<std::tuple<uint8_t, uint64_t, int, int>> sub_pending;  // accepted reads: id offset len next
   int r_beat = 0;
@@ -303,6 +332,11 @@ class Bench {
     ar_queue.clear();
     read_expect.clear();
     r_expect.clear();
+    source_expect.clear();
+    source_pending.clear();
+    source_offering = false;
+    read_mark_queue.clear();
+    pending_read_marks.clear();
     r_data_expect.clear();
     sub_pending.clear();
     r_beat = 0;
@@ -348,7 +382,8 @@ class Bench {
         dut->s_axi_rvalid || dut->lookup_valid || dut->miss_valid || dut->release_mem_valid ||
         dut->release_up_valid || dut->fence_arm_ready || dut->fence_done_valid || dut->cqe_valid ||
         dut->read_valid || dut->rdata_ready || dut->mem_aw_valid || dut->mem_w_valid ||
-        dut->up_aw_valid || dut->up_w_valid || dut->abort_mark_ready)
+        dut->up_aw_valid || dut->up_w_valid || dut->abort_mark_ready || dut->wrp_read_valid ||
+        dut->wrp_rdata_ready || dut->read_mark_ready)
       fail("valid or ready output high during reset");
   }
 
@@ -369,6 +404,7 @@ class Bench {
     c.length = length;
     c.pasid = pasid;
     c.page_size = page_size;
+    c.write = open_write;
     by_serial[c.serial] = &c;
     region_owner[{pasid, c.va >> 17}] = c.serial;
     dut->tag_write_valid = 1;
@@ -379,8 +415,18 @@ class Bench {
     dut->tag_write_pasid = pasid;
     dut->tag_write_page_size = page_size;
     dut->tag_write_generation = c.generation;
+    dut->tag_write_opcode = open_write ? kOpcodeWrite : kOpcodeRead;
     step();
     dut->tag_write_valid = 0;
+    return c;
+  }
+
+  bool open_write = false;
+  Command& open_write_command(int tag, int drive, uint32_t offset, uint32_t length, int page_size,
+                              uint32_t pasid = 17, int generation = -1) {
+    open_write = true;
+    Command& c = open_command(tag, drive, offset, length, page_size, pasid, generation);
+    open_write = false;
     return c;
   }
 
@@ -465,7 +511,8 @@ class Bench {
         auto it = tags.find(tag);
         uint64_t span_last = (woff & ~127u) + 128u * (b.len + 1) - 1;
         if (it == tags.end() || !it->second.live || it->second.drive != requester_drive ||
-            woff < (it->second.va & 0x1ffff) || span_last >= (it->second.va & 0x1ffff) + it->second.length) {
+            woff < (it->second.va & 0x1ffff) || span_last >= (it->second.va & 0x1ffff) + it->second.length ||
+            (kWritePath && it->second.write)) {
           resp = kSlverr;
         } else {
           Command& c = it->second;
@@ -539,10 +586,52 @@ class Bench {
         }
       }
       if (forward) resp = kOkay;
+      // the read-write build forwards data-window reads of a live tag of the requester
+      auto it = tags.find(tag);
+      if (kWritePath && !(tag >= 1016 && (woff & 0x10000)) && it != tags.end() && it->second.live &&
+          it->second.drive == requester_drive) {
+        auto s = std::make_shared<SourceRead>();
+        s->id = r.id;
+        s->stream = requester_drive;
+        s->tag = tag;
+        s->offset = woff;
+        s->len = r.len;
+        s->discard = it->second.tainted || it->second.aborted;
+        source_expect.push_back(s);
+        r_expect.push_back({r.id, kOkay, false, off, s});
+        return;
+      }
     }
     if (!forward) expected_rejects++;
-    r_expect.push_back({r.id, resp, forward, off});
+    r_expect.push_back({r.id, resp, forward, off, nullptr});
     if (forward) read_expect.push_back({r.id, off, r.len});
+  }
+
+  static void source_beat(const SourceRead& s, int k, std::array<uint32_t, 32>& w) {
+    for (int i = 0; i < 32; i++)
+      w[i] = uint32_t(pattern((uint64_t(s.tag) << 17) + s.offset + 3, k, i) * 0x01000193u) ^ uint32_t(s.id);
+  }
+  void send_read_mark(int tag, int generation) { read_mark_queue.push_back({tag, generation & 63}); }
+
+  // a read mark for the live generation marks the command for replay, as a taint does
+  void resolve_read_marks() {
+    for (size_t i = 0; i < pending_read_marks.size();) {
+      PendingAbort a = pending_read_marks[i];
+      if (a.cycle + 1 != cycle) {
+        i++;
+        continue;
+      }
+      pending_read_marks.erase(pending_read_marks.begin() + i);
+      auto it = tags.find(a.tag);
+      if (it == tags.end()) continue;
+      Command& c = it->second;
+      bool offered = c.offered != 0 || (dut->fence_done_valid && int(dut->fence_done_tag) == a.tag);
+      bool live = c.live && !c.done && !offered && c.written < cycle;
+      if (live && c.generation == a.generation) {
+        c.tainted = true;
+        read_marks_taken++;
+      }
+    }
   }
 
   static void sub_beat(uint64_t offset, int k, std::array<uint32_t, 32>& w) {
@@ -688,6 +777,41 @@ class Bench {
       dut->rdata_resp = 0;
       dut->rdata_last = next == len;
     }
+    // write-path model: takes reads and returns their beats in order
+    dut->wrp_read_ready = rng.chance(policy.source_ready_pct);
+    dut->wrp_rdata_valid = 0;
+    if (!source_pending.empty() && (source_offering || rng.chance(policy.source_data_pct))) {
+      SourceRead& s = *source_pending.front();
+      int k = int(s.resp.size()) - (source_offering ? 1 : 0);
+      if (!source_offering) {
+        std::array<uint32_t, 32> w{};
+        int resp = kOkay;
+        if (s.refused) resp = kSlverr;
+        else if (!s.discard) {
+          source_beat(s, k, w);
+          if (rng.chance(policy.source_error_pct)) {
+            resp = kSlverr;
+            w.fill(0);
+          }
+        }
+        s.data.push_back(w);
+        s.resp.push_back(resp);
+      }
+      source_offering = true;
+      dut->wrp_rdata_valid = 1;
+      dut->wrp_rdata_id = s.id;
+      for (int i = 0; i < 32; i++) dut->wrp_rdata_data[i] = s.data[k][i];
+      dut->wrp_rdata_resp = s.resp[k];
+      dut->wrp_rdata_last = k == s.len;
+      dut->wrp_rdata_refused = s.refused;
+    }
+    if (!read_mark_queue.empty()) {
+      dut->read_mark_valid = 1;
+      dut->read_mark_tag = read_mark_queue.front().first;
+      dut->read_mark_generation = read_mark_queue.front().second;
+    } else {
+      dut->read_mark_valid = 0;
+    }
     // write responses from the masters
     for (int m = 0; m < 2; m++) {
       bool sent = false;
@@ -751,6 +875,35 @@ class Bench {
 
   void sample() {
     resolve_aborts();
+    resolve_read_marks();
+    if (!kWritePath && (dut->wrp_read_valid || dut->wrp_rdata_ready || dut->read_mark_ready))
+      fail("write-path channel active in the read-only build");
+    if (dut->wrp_read_valid && dut->wrp_read_ready) {
+      if (source_expect.empty()) {
+        fail("unexpected write-path read");
+      } else {
+        std::shared_ptr<SourceRead> s = source_expect.front();
+        source_expect.pop_front();
+        if (dut->wrp_read_id != s->id || int(dut->wrp_read_stream) != s->stream || int(dut->wrp_read_tag) != s->tag ||
+            dut->wrp_read_offset != s->offset || int(dut->wrp_read_len) != s->len)
+          fail("write-path read fields");
+        if (policy.check_discard && bool(dut->wrp_read_discard) != s->discard)
+          fail("write-path read discard " + std::to_string(dut->wrp_read_discard) + " tag " + std::to_string(s->tag));
+        s->discard = dut->wrp_read_discard;
+        s->refused = rng.chance(policy.source_refuse_pct);
+        if (s->refused) expected_rejects++;
+        source_pending.push_back(s);
+        source_reads++;
+      }
+    }
+    if (dut->wrp_rdata_valid && dut->wrp_rdata_ready) {
+      source_offering = false;
+      if (int(source_pending.front()->resp.size()) > source_pending.front()->len) source_pending.pop_front();
+    }
+    if (dut->read_mark_valid && dut->read_mark_ready) {
+      pending_read_marks.push_back({read_mark_queue.front().first, read_mark_queue.front().second, cycle});
+      read_mark_queue.pop_front();
+    }
     if (!dut->abort_mark_ready) fail("abort_mark refused out of reset");
     if (dut->abort_mark_valid && dut->abort_mark_ready) {
       pending_aborts.push_back({int(dut->abort_mark_tag), int(dut->abort_mark_generation), cycle});
@@ -871,9 +1024,21 @@ class Bench {
       fail("unexpected R beat");
       return;
     }
-    auto [id, resp, forward, offset] = r_expect.front();
+    auto [id, resp, forward, offset, source] = r_expect.front();
     if (dut->s_axi_rid != id) fail("R id");
-    if (forward) {
+    if (source) {
+      if (r_beat >= int(source->resp.size())) {
+        fail("R beat of a write-path read before the write path returned it");
+      } else {
+        if (int(dut->s_axi_rresp) != source->resp[r_beat]) fail("R resp of a write-path read");
+        for (int i = 0; i < 32; i++)
+          if (dut->s_axi_rdata[i] != source->data[r_beat][i]) {
+            fail("R data of a write-path read");
+            break;
+          }
+      }
+      if (bool(dut->s_axi_rlast) != (r_beat == source->len)) fail("R last of a write-path read");
+    } else if (forward) {
       std::array<uint32_t, 32> w;
       sub_beat(offset, r_beat, w);
       if (dut->s_axi_rresp != kOkay) fail("R resp on forwarded read");
@@ -989,7 +1154,9 @@ class Bench {
       if (c.armed && !c.done) return false;
     return aw_queue.empty() && w_queue.empty() && b_expect.empty() && ar_queue.empty() && r_expect.empty() &&
            cqe_expect.empty() && fence_queue.empty() && abort_queue.empty() && fills.empty() && pending_b[0].empty() &&
-           pending_b[1].empty() && out_aw[0].empty() && out_aw[1].empty() && sub_pending.empty();
+           pending_b[1].empty() && out_aw[0].empty() && out_aw[1].empty() && sub_pending.empty() &&
+           source_expect.empty() && source_pending.empty() && read_mark_queue.empty() &&
+           pending_read_marks.empty();
   }
 
   bool run_until_idle(int limit) {
@@ -1875,6 +2042,244 @@ void test_random_recovery(Bench& b, uint64_t seed) {
   b.final_checks();
   if (b.aborts_taken == 0 || b.aborts_taken == b.aborts_sent) b.fail("aborts all taken or all ignored");
 }
+
+// reads held without data fill the order queue: 64 in the read-write build, 4 in the read-only one
+void test_order_depth(Bench& b) {
+  b.reset(4);
+  b.policy.rdata_pct = 0;
+  b.policy.source_data_pct = 0;
+  b.open_command(140, 3, 0, 0x10000, 0);
+  for (int i = 0; i < 80; i++) {
+    if (kWritePath && i % 2) b.send_read(3, b.data_addr(140, 0x200 * (i % 64)), 0);
+    else b.send_read(3, b.chunk_addr(3, 0x3000 + 0x80 * (i % 4)), 0);
+  }
+  for (int i = 0; i < 600; i++) b.step();
+  size_t accepted = 80 - b.ar_queue.size();
+  size_t depth = kWritePath ? 64 : 4;
+  if (accepted != depth)
+    b.fail("reads accepted without data " + std::to_string(accepted) + ", expected " + std::to_string(depth));
+  b.policy.rdata_pct = 100;
+  b.policy.source_data_pct = 100;
+  b.run_until_idle(5000);
+  b.arm_fence(140);
+  b.run_until_idle(2000);
+  b.final_checks();
+}
+
+// data-window reads go to the write path, and their beats keep AR order with the others
+void test_source_reads(Bench& b) {
+  b.reset(4);
+  b.policy.rdata_pct = 50;
+  b.policy.source_data_pct = 40;
+  b.policy.source_ready_pct = 60;
+  b.policy.rready_pct = 70;
+  b.open_command(130, 1, 0, 0x4000, 0);
+  b.open_write_command(200, 3, 0x1000, 0x8000, 0);
+  b.open_write_command(201, 1, 0, 0x8000, 1);
+  b.send_read(3, b.data_addr(200, 0x1000), 3);              // whole four-beat burst
+  b.send_read(1, b.chunk_addr(1, 0x0000), 1);               // SQ entries
+  b.send_read(3, b.data_addr(200, 0x1f80), 0);              // last beat of a page
+  b.send_read(1, b.data_addr(201, 0x0000), 2);              // another command
+  b.send_read(2, b.data_addr(200, 0x1000), 0);              // another drive's command
+  b.send_read(3, b.data_addr(202, 0x1000), 0);              // tag without a command
+  b.send_read(3, b.data_addr(200, 0x1f80), 1);              // crosses 4 KiB
+  b.send_read(3, b.data_addr(200, 0x1000), 0, 6);           // narrow beats
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 2 * 256), 1);     // list of tag 130
+  b.send_read(1, b.data_addr(130, 0x0000), 1);              // a READ command's window, checked downstream
+  b.send_read(3, b.data_addr(200, 0x0040), 0);              // unaligned, checked downstream
+  b.send_read(1, b.data_addr(1016, 0x0000), 0);             // data window of a control tag
+  b.send_read(3, b.data_addr(200, 0x9000), 0);              // past the range, checked downstream
+  b.run_until_idle(4000);
+  if (b.source_reads != (kWritePath ? 6 : 0))
+    b.fail("write-path reads " + std::to_string(b.source_reads));
+  b.arm_fence(130);
+  b.arm_fence(200);
+  b.arm_fence(201);
+  b.run_until_idle(2000);
+  b.final_checks();
+}
+
+// reads refused by the write path are counted once each, on their last beat
+void test_source_refused(Bench& b) {
+  b.reset(4);
+  b.open_write_command(210, 4, 0, 0x10000, 0);
+  b.policy.source_refuse_pct = 100;
+  for (int i = 0; i < 6; i++) b.send_read(4, b.data_addr(210, 0x800 * i), i % 4);
+  b.run_until_idle(3000);
+  b.policy.source_refuse_pct = 0;
+  b.policy.source_error_pct = 100;
+  for (int i = 0; i < 3; i++) b.send_read(4, b.data_addr(210, 0x800 * i + 0x400), 2);
+  b.run_until_idle(3000);
+  if (b.rejects != 6) b.fail("rejects " + std::to_string(b.rejects) + ", expected one per refused read");
+  b.arm_fence(210);
+  b.run_until_idle(2000);
+  b.final_checks();
+}
+
+// reads of a command marked for replay or aborted are forwarded with discard set
+void test_source_discard(Bench& b) {
+  b.reset(4);
+  b.policy.b_min = 2;
+  b.policy.b_max = 4;
+  b.open_write_command(220, 5, 0, 0x8000, 0, 17, 3);
+  b.open_write_command(221, 5, 0, 0x8000, 0, 17, 4);
+  b.open_write_command(222, 6, 0, 0x8000, 0, 17, 5);
+  b.open_command(223, 6, 0, 0x8000, 0, 17, 6);
+  b.open_write_command(224, 6, 0, 0x8000, 0, 17, 7);
+  for (int t = 220; t <= 224; t++) b.send_read(t < 222 ? 5 : 6, b.data_addr(t, 0), 1);
+  b.run_until_idle(2000);
+  b.send_read_mark(220, 3);
+  b.send_abort(221, 4);
+  b.send_read_mark(222, 4);  // stale generation
+  b.policy.b_error_pct = 100;
+  b.send_write(b.make_write(6, b.data_addr(223, 0x100), 0));
+  b.run_until_idle(2000);
+  b.policy.b_error_pct = 0;
+  for (int t = 220; t <= 224; t++) b.send_read(t < 222 ? 5 : 6, b.data_addr(t, 0x200), 0);
+  b.run_until_idle(2000);
+  for (int t = 220; t <= 224; t++) b.arm_fence(t);
+  b.run_until_idle(2000);
+  b.final_checks();
+  if (!b.tags[220].tainted || !b.tags[221].aborted || b.tags[222].tainted || !b.tags[223].tainted)
+    b.fail("marks taken by the wrong commands");
+}
+
+// writes to the data window of a live WRITE command are refused and never land
+void test_write_window(Bench& b) {
+  b.reset(4);
+  b.open_write_command(230, 2, 0x1000, 0x4000, 0);
+  b.open_command(231, 2, 0x1000, 0x4000, 0);
+  for (int i = 0; i < 4; i++) {
+    b.send_write(b.make_write(2, b.data_addr(230, 0x1000 + 0x400 * i), i % 2));
+    b.send_write(b.make_write(2, b.data_addr(231, 0x1000 + 0x400 * i), i % 2));
+  }
+  b.send_read_mark(230, b.tags[230].generation);
+  for (int i = 0; i < 10; i++) b.step();
+  b.send_write(b.make_write(2, b.data_addr(230, 0x1000), 0));  // marked for replay, still refused
+  b.run_until_idle(3000);
+  b.arm_fence(230);
+  b.arm_fence(231);
+  b.run_until_idle(2000);
+  b.final_checks();
+  for (auto& [key, e] : b.expect)
+    if (e.landed && e.command == b.tags[230].serial) b.fail("write to a WRITE window landed");
+}
+
+// read marks: generation compared, one count per command, reported by the fence
+void test_read_marks(Bench& b) {
+  b.reset(4);
+  b.policy.b_min = 2;
+  b.policy.b_max = 4;
+  b.open_write_command(240, 0, 0, 0x8000, 0, 17, 10);
+  b.open_write_command(241, 1, 0, 0x8000, 0, 17, 11);
+  b.open_command(242, 2, 0, 0x8000, 0, 17, 12);
+  b.send_read_mark(240, 10);
+  b.send_read_mark(240, 10);  // second mark of one command
+  b.send_read_mark(241, 12);  // stale generation
+  b.send_read_mark(250, 0);   // tag not live
+  b.policy.b_error_pct = 100;
+  b.send_write(b.make_write(2, b.data_addr(242, 0x100), 0));
+  b.run_until_idle(2000);
+  b.policy.b_error_pct = 0;
+  b.send_read_mark(242, 12);  // already marked by the router
+  b.run_until_idle(2000);
+  for (int t = 240; t <= 242; t++) b.arm_fence(t);
+  b.run_until_idle(2000);
+  if (!b.tags[240].tainted || b.tags[241].tainted || !b.tags[242].tainted) b.fail("read marks taken wrongly");
+  if (b.replay_marks != 2) b.fail("replay marks " + std::to_string(b.replay_marks) + ", expected 2");
+  // a mark after fence_done names a tag that is no longer live
+  b.send_read_mark(240, 10);
+  b.run_until_idle(200);
+  if (b.replay_marks != 2) b.fail("mark of a finished command counted");
+  // the read mark swept around the router's own mark of one command, counted once each
+  for (int lead = 0; lead < 10; lead++) {
+    int tag = 280 + lead;
+    b.open_command(tag, 3, 0, 0x8000, 0, 17, lead);
+    b.policy.b_error_pct = 100;
+    b.send_write(b.make_write(3, b.data_addr(tag, 0x100), 0));
+    uint64_t due = 0;
+    b.on_cycle = [&] {
+      if (due == 0 && (b.dut->mem_b_valid || b.dut->up_b_valid)) due = b.cycle + lead;
+      if (due != 0 && b.cycle == due) b.send_read_mark(tag, lead);
+    };
+    b.run_until_idle(2000);
+    b.on_cycle = nullptr;
+    b.policy.b_error_pct = 0;
+    b.arm_fence(tag);
+    b.run_until_idle(2000);
+    if (b.replay_marks != uint64_t(3 + lead)) b.fail("replay marks at lead " + std::to_string(lead));
+  }
+  b.final_checks();
+}
+
+// read marks wait while abort marks stream in, then take effect
+void test_read_marks_with_aborts(Bench& b) {
+  b.reset(4);
+  b.open_write_command(260, 4, 0, 0x8000, 0, 17, 1);
+  b.open_write_command(261, 4, 0, 0x8000, 0, 17, 2);
+  for (int i = 0; i < 20; i++) b.send_abort(261, 9);  // stale, ignored
+  b.send_read_mark(260, 1);
+  b.on_cycle = [&] {
+    if (b.dut->abort_mark_valid && b.dut->read_mark_ready) b.fail("read mark taken beside an abort mark");
+  };
+  b.run_until_idle(2000);
+  b.on_cycle = nullptr;
+  b.arm_fence(260);
+  b.arm_fence(261);
+  b.run_until_idle(2000);
+  b.final_checks();
+  if (!b.tags[260].tainted || b.tags[261].aborted) b.fail("marks with aborts");
+}
+
+// mixed reads and writes with a slow, refusing and failing write path
+void test_source_random(Bench& b, uint64_t seed) {
+  b.rng = Rng(seed);
+  b.reset(4);
+  b.policy.rready_pct = 75;
+  b.policy.read_ready_pct = 70;
+  b.policy.rdata_pct = 70;
+  b.policy.source_ready_pct = 60;
+  b.policy.source_data_pct = 55;
+  b.policy.source_refuse_pct = 10;
+  b.policy.source_error_pct = 5;
+  // a read mark may cross a read's decode, so the discard bit is not compared here
+  b.policy.check_discard = false;
+  b.policy.aw_ready_pct = 80;
+  b.policy.w_ready_pct = 80;
+  b.policy.fence_ready_pct = 70;
+  std::vector<int> write_tags;
+  for (int i = 0; i < 12; i++) {
+    int tag = 300 + 7 * i;
+    b.open_write_command(tag, i % kDrives, 0, 0x10000, int(b.rng.below(2)));
+    write_tags.push_back(tag);
+  }
+  for (int i = 0; i < 1200; i++) {
+    int tag = write_tags[b.rng.below(uint32_t(write_tags.size()))];
+    int drive = b.tags[tag].drive;
+    int roll = int(b.rng.below(100));
+    if (roll < 55) {
+      int len = int(b.rng.below(4));
+      uint32_t at = 0x80 * b.rng.below(512);
+      if (((at >> 7) & 31) + uint32_t(len) > 31) len = 0;
+      b.send_read(b.rng.chance(90) ? drive : int(b.rng.below(kDrives)), b.data_addr(tag, at), len);
+    } else if (roll < 75) {
+      int d = int(b.rng.below(kDrives));
+      b.send_read(d, b.chunk_addr(d, 0x3000 + 0x80 * b.rng.below(4)), int(b.rng.below(2)));
+    } else if (roll < 85) {
+      b.send_read(int(b.rng.below(kDrives)), b.data_addr(tag, 0x80 * b.rng.below(64)), 4);
+    } else {
+      b.send_write(b.make_write(drive, b.data_addr(tag, 0x80 * b.rng.below(64)), 0));
+    }
+    if (b.rng.chance(2)) b.send_read_mark(tag, b.tags[tag].generation);
+    while (b.ar_queue.size() > 8 || b.aw_queue.size() > 4) b.step();
+    if (b.rng.chance(30)) b.step();
+  }
+  b.run_until_idle(100000);
+  for (int t : write_tags) b.arm_fence(t);
+  b.run_until_idle(4000);
+  b.final_checks();
+  if (b.source_reads < 400) b.fail("few write-path reads: " + std::to_string(b.source_reads));
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1960,6 +2365,16 @@ int main(int argc, char** argv) {
   run("contain_refuse", test_contain);
   run("contain_race", test_contain_race);
   for (uint64_t seed : {7, 8}) run("random_recovery_seed" + std::to_string(seed), [&](Bench& b) { test_random_recovery(b, seed); });
+  run("order_depth", test_order_depth);
+  if (kWritePath) {
+    run("source_reads", test_source_reads);
+    run("source_refused", test_source_refused);
+    run("source_discard", test_source_discard);
+    run("write_window_refused", test_write_window);
+    run("read_marks", test_read_marks);
+    run("read_marks_with_aborts", test_read_marks_with_aborts);
+    for (uint64_t seed : {21, 22}) run("source_random_seed" + std::to_string(seed), [&](Bench& b) { test_source_random(b, seed); });
+  }
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
