@@ -19,15 +19,42 @@ files=(
   "$rtl/port/vgd_up_port.sv"
   "$rtl/port/vgd_port_checker.sv"
   "$rtl/port/vgd_port_bind.sv"
-  "$here/tb_port_top.sv"
 )
 
-# shellcheck disable=SC2086
-if ! $VERILATOR $VERILATOR_FLAGS -Wno-lint -Wno-style --top-module tb_port_top --Mdir "$build/obj" \
-    -o tb_port -CFLAGS -std=c++20 "${files[@]}" "$here/tb_port.cpp" > "$build/build.log" 2>&1; then
-  tail -20 "$build/build.log"
-  echo "FAIL build see $build/build.log"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
-"$build/obj/tb_port"
+passed=0
+failed=0
+
+# name top bench prefix extra verilator options
+run_bench() {
+  local name=$1 top=$2 bench=$3 prefix=$4
+  shift 4
+  local obj=$build/obj_$name log=$build/run_$name.log
+  # shellcheck disable=SC2086
+  if ! $VERILATOR $VERILATOR_FLAGS -Wno-lint -Wno-style --top-module "$top" --Mdir "$obj" \
+      -o "$top" -CFLAGS -std=c++20 "$@" "${files[@]}" "$here/$top.sv" "$here/$bench" > "$build/build_$name.log" 2>&1; then
+    tail -20 "$build/build_$name.log"
+    echo "FAIL ${prefix}build see $build/build_$name.log"
+    failed=$((failed + 1))
+    return
+  fi
+  "$obj/$top" > "$log" 2>&1
+  local status=$?
+  sed -E -n "s/^(PASS|FAIL) /\1 $prefix/p" "$log"
+  passed=$((passed + $(grep -c '^PASS ' "$log")))
+  failed=$((failed + $(grep -c '^FAIL ' "$log")))
+  if [ $status -ne 0 ] && [ $status -ne 1 ]; then
+    echo "FAIL ${prefix}run exited with status $status"
+    failed=$((failed + 1))
+  elif ! grep -qE '^[0-9]+ passed, [0-9]+ failed$' "$log"; then
+    echo "FAIL ${prefix}run ended without its summary"
+    failed=$((failed + 1))
+  fi
+}
+
+# write clients in the read-only build, then the read clients in both builds
+run_bench write tb_port_top tb_port.cpp ""
+run_bench read_ro tb_port_read_top tb_port_read.cpp ""
+run_bench read_rw tb_port_read_top tb_port_read.cpp rw_ -GWRITE_PATH=1 -CFLAGS -DPORT_WRITE_PATH=1
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
