@@ -9,8 +9,10 @@ burst to ``m_mem`` or ``m_up``, once its translation is known and its master has
 room. Completion queue writes are unpacked into ``cqe`` transfers, reads of
 submission queues and PRP lists are forwarded to the submission engine, and
 per-tag counters hold the fence of every command until its writes are
-acknowledged. The recovery unit can mark a command aborted and can contain a
-drive, which shuts its requester out of the aperture.
+acknowledged. In the read-write build (``WRITE_PATH = 1``) data-window reads are
+forwarded to the write path, which returns their beats, and writes to the data
+window of a WRITE command are refused. The recovery unit can mark a command
+aborted and can contain a drive, which shuts its requester out of the aperture.
 
 Submodules
 ----------
@@ -21,14 +23,15 @@ Module              Contents
 vgd_inb_decode      AW admission, tag table copy, pipeline stages one to
                     three, decided-burst queue
 vgd_inb_write       W routing, CQ burst buffer and unpacking, B queue
-vgd_inb_stage       staging banks, slots, miss queue, fill resolution, timer
-                    wheel, ready and discard queues, reader lanes, late
-                    releases
+vgd_inb_stage       staging banks, slots, fill resolution, ready and discard
+                    queues, reader lanes, late releases
+vgd_inb_wheel       miss queue and timer wheel of staging
 vgd_inb_issue       one per output master: ID pool, AW queue, beat queue, B
                     handling and epoch release
 vgd_inb_count       per-tag counters, fence, live, fenced, replay and aborted
-                    bits, command generations
-vgd_inb_read        AR decode, aperture reads, R ordering
+                    bits, command generations, abort and read marks
+vgd_inb_read        AR decode, aperture reads, forwarding to the write path,
+                    R ordering
 vgd_inb_pick        lowest set bit of a vector, 32-bit groups with a summary
 vgd_inb_slot_fifo   slot-number queue with two push ports
 vgd_inb_checker     bound assertions (simulation only)
@@ -143,11 +146,18 @@ control chunk of another drive, or a write that  SLVERR
 does not start in the I/O CQ or admin CQ
 data window: tag not live, another drive, or     SLVERR
 addressed bytes outside ``[va, va + length)``
+data window of a WRITE command (read-write       SLVERR
+build)
 data window of a command marked for replay or    OKAY, discarded
 aborted
 data window of a tag whose fence was issued      SLVERR (stage two)
 otherwise                                        OKAY, forwarded
 ================================================ ===========================
+
+The read-write build stores one more bit per tag in the tag table copy, set
+when the command's opcode is ``OPCODE_WRITE``. A write refused for it has its
+beats dropped and pulses ``stats.reject``, like every other refusal, and it is
+refused also when the command is marked for replay or aborted.
 
 The window range check uses the bytes addressed by the burst, from AxADDR to the
 end of its last beat. Because command ranges are multiples of the LBA size, this
@@ -179,9 +189,8 @@ bursts never wait for it, and CQ bursts never wait for staging.
 Reads
 -----
 
-A read is forwarded when it is a legal burst of an enabled drive that is not
-contained and one of the following holds. Everything else is answered with SLVERR (DECERR outside the
-aperture), every beat with zero data.
+A read is forwarded to the submission engine when it is a legal burst of an
+enabled drive that is not contained and one of the following holds.
 
 * I/O SQ of the drive's own chunk, where the first entry addressed by every beat
   is below the depth.
@@ -189,10 +198,63 @@ aperture), every beat with zero data.
 * PRP lists, where every list touched (at most three) belongs to a live tag of
   the reading drive.
 
-Data-window reads are refused in this build. An order queue (4 entries) returns
-R bursts in AR order. Forwarded beats pass from ``aperture_rdata`` to R, refused
-bursts are generated locally. The read path shares nothing with the write path
-except the live and drive bits of the tag state.
+In the read-write build a read of a data window (an aperture address outside
+every control chunk) is forwarded to the write path when it is a legal burst of
+an enabled drive that is not contained, its tag is live and the tag's command
+belongs to that drive. Everything else is answered with SLVERR (DECERR outside
+the aperture), every beat with zero data, and pulses ``stats.reject``. The
+read-only build answers every data-window read with SLVERR.
+
+The AR handshake is followed by one decode cycle, in which the tag state is
+looked up and the read is pushed into the order queue and, when forwarded, into
+a 4-entry request queue for its destination. AR is accepted while the order
+queue and every request queue have room for the read in the decode cycle. The
+order queue holds 64 reads in the read-write build and 4 in the read-only build.
+
+R bursts leave in AR order, whole bursts, whatever their source. The order queue
+records for each read whether its beats come from ``aperture_rdata``, from
+``wrp_rdata`` or from the router itself. The beats of the head read pass from
+their channel to R in the same cycle, and the other channel waits. A read whose
+beats arrive with ``refused`` set is counted once, on its last beat, in
+``stats.reject``.
+
+Write path
+----------
+
+=========== ======================= ===========================================
+Port        Kind                    Contents
+=========== ======================= ===========================================
+wrp_read    ``vgd_stream_if``       ``wrp_read_t``, one per forwarded
+            source                  data-window read
+wrp_rdata   ``vgd_stream_if`` sink  ``wrp_beat_t``, the beats of forwarded
+                                    reads in ``wrp_read`` order
+read_mark   ``vgd_stream_if`` sink  ``cid_t`` {generation, tag} of a command
+                                    to mark for replay
+=========== ======================= ===========================================
+
+A forwarded read carries its AXI ID, the requesting drive as ``stream``, the
+tag from address bits [26:17], the window offset from bits [16:0] and the burst
+length minus one. ``discard`` is the tag's replay bit or aborted bit as seen in
+the decode cycle. The write path checks the rest of the source-read rules
+(alignment, opcode, byte range). The ID of ``wrp_rdata`` beats is not used,
+because R takes its ID from the order queue.
+
+A read mark is applied like the router's own replay marks. It shares the read
+port of the generation RAM with abort marks, which keep priority, so
+``read_mark`` is ready out of reset in every cycle without an abort mark. The
+generation is compared in the cycle after the handshake, as for an abort mark.
+If the tag is live with that generation, its replay bit is set, so later reads
+of the command are forwarded with ``discard`` set and its ``fence_done``
+reports ``replay = 1``, including a ``fence_done`` loaded in the compare cycle.
+``stats.replay_mark`` pulses only for the first replay mark of a command, own or
+read. The router's own mark and a read mark can both be new in one cycle
+for different commands, so in the read-write build the pulses pass through a
+counter and come one cycle later than in the read-only build.
+
+In the read-only build none of this logic is elaborated. ``wrp_read`` stays
+invalid, ``wrp_rdata`` and ``read_mark`` are never ready, and the order queue,
+the tag table copy and the replay-mark pulse are those of the unit without the
+write path.
 
 Counters and fence
 ------------------
@@ -249,7 +311,8 @@ generation is read in the cycle of the handshake and compared in the next
 cycle, with a ``tag_write`` of the handshake cycle forwarded. If the tag is live
 and the generations match, the tag's aborted bit is set. A mark for another
 generation or for a tag that is not live is ignored, and a ``tag_write`` in the
-compare cycle wins over the mark. The aborted bit acts like the replay bit: a
+compare cycle wins over the mark. Read marks of the write path use the same
+compare (see `Write path`_). The aborted bit acts like the replay bit: a
 data write whose AW handshake is in the cycle after the mark's handshake, or
 later, is answered OKAY and discarded, and ``fence_done`` reports
 ``replay = 1``. A mark compared in the cycle that loads the tag's
@@ -278,6 +341,7 @@ staging descriptors        256 x 118 bits    vgd_ram_1r1w
 fill pages                 256 x 54 bits     vgd_ram_1r1w
 timer wheel                512 x 8 bits      vgd_ram_1r1w
 tag table copy             1,024 x 107 bits  vgd_ram_1r1w
+                           (108 read-write)
 command generations        1,024 x 6 bits    vgd_ram_1r1w
 increment counters         2 x 1,024 x 11    vgd_ram_1r1w
 decrement counters         2 x 1,024 x 11    vgd_ram_1r1w
@@ -290,6 +354,10 @@ live, replay, aborted,     8 x 1,024 bits    flops
 armed, done, fenced,
 fresh bits
 tag drive copy             1,024 x 3 bits    flops
+read order queue           4 x 19 bits       flops
+                           (64 x 20 in the
+                           read-write build)
+write-path request queue   4 x 41 bits       flops (read-write build)
 ========================== ================= ==============================
 
 Idle
@@ -301,7 +369,9 @@ none of its channels carries a valid or a pulse, so it is low in the cycle after
 inbound router holds work while a burst is in the decode pipeline or waiting for its write data,
 while a staging slot is held or a late release is owed, while a write response, a read or a
 completion-queue burst is in progress, while a write is queued or outstanding on either master port,
-while a fence is armed or its answer pending, and while a refusal pulse is queued.
+while a fence is armed or its answer pending, while an abort or read mark is being compared, and
+while a refusal or replay-mark pulse is queued. A read waiting for the write path's beats holds work
+through the order queue.
 
 Assertions
 ----------
@@ -317,6 +387,13 @@ own armed bit per tag and asserts that ``fence_done`` names an armed tag and
 that a tag is never armed twice. It also asserts that the registered fenced bit
 of stage two equals a direct read of the tag's fenced bit.
 
+For the write path it asserts that ``wrp_read`` holds its valid and payload
+until accepted and that ``wrp_read``, ``wrp_rdata`` and ``read_mark`` are quiet
+in reset. In the read-write build it asserts that ``read_mark`` is ready exactly
+in the cycles without an abort mark and, from its own copy of each tag's opcode,
+that a data write to a WRITE command is never forwarded. In the read-only build
+it asserts that the three channels are never valid or ready.
+
 For recovery it asserts that ``abort_mark`` is ready in every cycle out of
 reset. It keeps its own generation and aborted bit per tag and asserts that a
 data burst of an aborted command is never forwarded and that the
@@ -327,13 +404,19 @@ refused.
 Verification
 ------------
 
-``dv/unit/inb/run.sh`` builds the unit with its checker under Verilator and runs
-40 tests on fixed seeds. The harness models the ATC (same-cycle micro-TLB
-answers, miss latency and results, epoch counts), both output masters (random
-ready, B latency and order between IDs, error responses), the completion engine
-(``fence_arm``, ``cqe``), the submission engine and the recovery unit
-(``abort_mark``, ``contain``), and checks every outcome against a model of the
-port rules above.
+``dv/unit/inb/run.sh`` builds the unit with its checker under Verilator twice,
+in the read-only and in the read-write build, and runs the same bench on each.
+The read-only build runs 41 tests and the read-write build the same 41 and 8
+more, all on fixed seeds. Tests of the read-write build carry the prefix
+``rw_``. The harness models the ATC (same-cycle micro-TLB answers, miss latency
+and results, epoch counts), both output masters (random ready, B latency and
+order between IDs, error responses), the completion engine (``fence_arm``,
+``cqe``), the submission engine, the recovery unit (``abort_mark``,
+``contain``) and the write path (random ``wrp_read`` ready, beats returned in
+order after random delays, refused reads, error beats, read marks), and checks
+every outcome against a model of the port rules above. Every test of the
+read-only build also checks that the write-path channels stay idle. All 90 tests
+pass.
 
 =================== ============================================================
 Test                Checks
@@ -384,7 +467,39 @@ contain_refuse      contained drive's data, CQ and admin CQ writes and SQ,
 contain_race        contained bit raised around write and read handshakes
 random_recovery_*   two seeds of mixed traffic with random abort marks (live
                     and stale generations) and containment
+order_depth         80 reads whose data is held back: exactly 64 accepted in
+                    the read-write build and 4 in the read-only build, then all
+                    answered in order
 =================== ============================================================
+
+The read-write build adds these tests.
+
+======================= ========================================================
+Test                    Checks
+======================= ========================================================
+source_reads            data-window reads forwarded with their fields and beats
+                        returned in AR order among SQ and list reads, refusals
+                        (another drive, free tag, 4 KiB crossing, narrow beats,
+                        control tag), windows of READ commands and unaligned or
+                        out-of-range reads forwarded for the write path to judge
+source_refused          six refused reads of one to four beats counted once
+                        each, error beats passed with no count
+source_discard          reads forwarded with ``discard`` after a read mark, an
+                        abort mark and the router's own mark, and without it
+                        after a stale mark
+write_window_refused    writes to a WRITE command's window refused and never
+                        landed, also once the command is marked, while writes to
+                        a READ command land
+read_marks              generation compare, second mark, tag not live, mark of a
+                        command the router marked, mark after fence_done, and a
+                        read mark swept over ten cycles around the router's own
+                        mark of one command, each command counted once
+read_marks_with_aborts  a read mark waits while abort marks stream in and is
+                        never taken beside one
+source_random_seed*     two seeds of data-window, SQ, illegal and write traffic
+                        with a slow write path that refuses reads, returns error
+                        beats and sends read marks
+======================= ========================================================
 
 Every test checks that each forwarded byte lands once at its physical address
 and route, that fence_done follows the last acknowledgment, the replay flag, the
@@ -410,9 +525,17 @@ Limitations
 * The miss queue holds 4 bursts. If the ATC holds ``miss_ready`` low longer
   than that, data bursts that missed back-pressure the link.
 * Every data beat is written to and read from staging once, hits included.
-* Data-window reads are refused with ``WRITE_PATH`` set as well.
-* ``make synth-units`` with two synthesis threads gives the unit a worst slack
-  of +147 ps at the slow corner, before layout. In that run ``abort_mark`` and
+* ``discard`` is taken in the read's decode cycle. A mark compared after that
+  does not change a read already forwarded, and the write path answers that read
+  from memory.
+* A read mark taken after the command's ``fence_done`` was loaded is ignored,
+  as the tag is no longer live. The write path must send the mark before the
+  drive can see the failed beat and complete the command.
+* The random bench does not compare ``discard``, because a read mark may cross a
+  read's decode there. Directed tests compare it.
+* ``make synth-units`` with two synthesis threads gave the unit a worst slack
+  of +147 ps at the slow corner, before layout, in a run made before the write
+  path was added. It has not been run since. In that run ``abort_mark`` and
   ``contain`` were driven from registers by a top-level wiring kept outside the
   repository, because the top level does not connect them yet. The worst path
   runs from the descriptor read's landing lane into the ready queue's storage

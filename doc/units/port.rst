@@ -1,21 +1,26 @@
 Master port arbiters (vgd_mem_port, vgd_up_port)
 ================================================
 
-The two arbiters merge the units' AXI write clients, and for ``m_mem`` the ring
-front end's descriptor reads, onto the block's master ports. Both are built on
-one write arbiter, vgd_port_write, and a round-robin arbiter, vgd_rr_arbiter.
+The two arbiters merge the units' AXI write clients, the ring front end's
+descriptor reads and, in the read-write build, the write path's source reads onto
+the block's master ports. Both are built on one write arbiter, vgd_port_write,
+and a round-robin arbiter, vgd_rr_arbiter. Each has a parameter ``WRITE_PATH``
+(default 0) and a read client ``wrp_rd`` (``vgd_axi_rd_if.slave``, with
+``USER_W = UP_USER_W`` on vgd_up_port) for the write path.
 
-======== ============== =======================
-Number   m_mem client   m_up client
-======== ============== =======================
-0        ring_rd (AR)   none
-1        inb_wr         inb_wr
-2        cpl_wr         cpl_wr
-3        none           sub_wr
-======== ============== =======================
+======== ===================== =======================
+Number   m_mem client          m_up client
+======== ===================== =======================
+0        ring_rd (AR)          none
+1        inb_wr                inb_wr
+2        cpl_wr                cpl_wr
+3        wrp_rd (AR, read-     sub_wr, and wrp_rd (AR,
+         write build)          read-write build)
+======== ===================== =======================
 
 The master ID is {client number, client ID[5:0]}. B and R are routed back by
-the top two bits.
+the top two bits. Read and write IDs are separate spaces, so number 3 names
+``sub_wr`` on AW and ``wrp_rd`` on AR of ``m_up``.
 
 Write path
 ----------
@@ -39,16 +44,27 @@ carries the PCIe address type.
 Responses
 ---------
 
-``m_*_bready`` and ``m_*_rready`` equal ``rst_n``. B, and R on ``m_mem``, are
-registered for one cycle and delivered to the client named by the ID prefix,
-which must take them in that cycle. ``m_up_arvalid`` is held low, because the
-read-only build has no upstream reads.
+``m_*_bready`` and ``m_*_rready`` equal ``rst_n``. B and R are registered for
+one cycle and delivered to the client named by the ID prefix, which must take
+them in that cycle. R is never refused.
 
-Reads on m_mem
---------------
+Reads
+-----
 
-``ring_rd`` AR passes through a skid buffer with prefix 0. R beats whose ID
-prefix is 0 are registered and passed to ``ring_rd``.
+In the read-only build ``ring_rd`` AR passes through a skid buffer with prefix 0
+and R beats whose ID prefix is 0 are registered and passed to ``ring_rd``.
+``m_up_arvalid`` is held low, ``wrp_rd`` is never ready and never valid, and no
+logic of the write-path readers is elaborated.
+
+In the read-write build ``ring_rd`` and ``wrp_rd`` offer AR on ``m_mem`` to a
+two-way round robin, one grant per cycle while the skid buffer has room, so a
+reader waits through at most one grant to the other. The grant is written into
+the skid buffer with prefix 0 or 3. R beats are registered once and passed to
+``ring_rd`` or ``wrp_rd`` by their prefix. On ``m_up`` the write path is the
+only reader. Its AR passes through a skid buffer with prefix 3 and its own
+``ar_user`` (the write path drives ``AT_TRANSLATED``), and every R beat is
+registered once and passed to ``wrp_rd``. Both ports take one AR per cycle when
+the master keeps ``arready`` high.
 
 Reset
 -----
@@ -63,7 +79,7 @@ Idle
 Each arbiter drives its own ``idle`` for the power manager (see the Power manager document, section
 Idle of a unit), and the manager combines the two for the shared ``port`` gate. Each is a flop that
 is set only after two quiet cycles, in which no client offers an address or data beat, the skid
-buffers and the write-order queue are empty and no response is held or arriving (``m_mem_rvalid``,
+buffers and the write-order queue are empty and no response is held or arriving (``m_*_rvalid``,
 ``m_*_bvalid``). An access outstanding at memory does not hold the port awake by itself, because its
 client counts it and stays busy until the response.
 
@@ -74,19 +90,21 @@ vgd_port_checker is bound to vgd_port_write by vgd_port_bind. It checks that
 the master holds AW and W until ready, that ``aw_ready``, ``w_ready`` and the
 client B valids are one-hot, that no client is granted without a valid, that
 the order FIFO never overflows or underflows, and that nothing is offered or
-accepted in reset.
+accepted in reset. The read paths have no bound assertions. The read bench
+below checks them.
 
 Unit testbench
 --------------
 
-dv/unit/port/run.sh builds tb_port_top, which holds both arbiters, with the
-checker and runs six tests on fixed seeds. Random clients issue bursts of one
-to eight beats with random IDs, addresses, strobes and data. The memory models
-apply random ready, pair each master AW with its W beats in order, check every
-field and beat against the client's own record, and answer with random latency
-and response. The harness checks the routing of every B and R, that
-``m_*_bready`` and ``m_*_rready`` follow reset and that ``m_up_arvalid`` stays
-low.
+``dv/unit/port/run.sh`` builds two benches with the checker and prints one line
+per test and a summary of both. tb_port_top holds both arbiters in the
+read-only build and runs six tests of the write clients on fixed seeds. Random
+clients issue bursts of one to eight beats with random IDs, addresses, strobes
+and data. The memory models apply random ready, pair each master AW with its W
+beats in order, check every field and beat against the client's own record, and
+answer with random latency and response. The harness checks the routing of
+every B and R, that ``m_*_bready`` and ``m_*_rready`` follow reset and that
+``m_up_arvalid`` stays low.
 
 =================== ===========================================================
 Test                Content
@@ -101,4 +119,27 @@ reset_mid_traffic   five resets under traffic, every client offering in the
                     first cycle after each
 =================== ===========================================================
 
-All six pass (``dv/unit/port/run.sh``).
+tb_port_read_top holds both arbiters with the three readers (ring, write path on
+``m_mem``, write path on ``m_up``) and is built once for each build. The readers
+issue reads with unique IDs, the ring bursts of one to four beats and the write
+path single beats with random ``ar_user`` on ``m_up``. The memory models accept
+AR at a random rate, check that each AR is the client's oldest accepted read
+with its fields, prefix, size and burst type, and return whole bursts in random
+order across IDs with random data and response. The harness checks that every
+beat reaches its reader exactly one cycle after it leaves memory with its ID,
+data, response and last flag, that R is never refused, and in the read-only
+build that the write-path readers are never ready or valid and ``m_up_arvalid``
+stays low. The tests of the read-write build carry the prefix ``rw_``.
+
+=================== ===========================================================
+Test                Content
+=================== ===========================================================
+read_random_seed*   three seeds, offer, ready and response rates changed in
+                    four phases, at least 200 reads per active reader
+read_saturated      every reader always offering and every ready high: at least
+                    950 AR in 1,000 cycles on each port in use, neither memory
+                    reader waits through more than one grant to the other
+read_reset          four resets under traffic, then drained
+=================== ===========================================================
+
+All 16 tests pass.
