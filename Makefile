@@ -13,7 +13,7 @@ include tools/sim.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants synth synth-units clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab mutants synth synth-units clean
 
 all: lint test elab
 
@@ -33,6 +33,9 @@ lint-slang:
 
 test:
 	@dv/run_tests.sh
+
+coverage:
+	@COVERAGE_DIR=$(BUILD)/coverage dv/run_coverage.sh
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -1,0 +1,355 @@
+#!/usr/bin/env python3
+"""Merge the coverage databases of a coverage run and check them against the targets."""
+
+import argparse
+import collections
+import glob
+import os
+import re
+import subprocess
+import sys
+
+TARGET = 90.0
+FIGURE_TYPES = ("line", "branch")
+KEY_SPLIT = re.compile("\001([^\002]*)\002([^\001]*)")
+
+
+class Failures:
+    def __init__(self):
+        self.items = []
+
+    def add(self, text):
+        self.items.append(text)
+        print(f"FAIL {text}")
+
+
+def read_list(path, fields):
+    """Lines of a plain list file, blank lines and # comments skipped, split into fields."""
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    with open(path, encoding="utf-8") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            parts = re.split(r"\s+", line.strip(), maxsplit=fields - 1)
+            rows.append((number, parts))
+    return rows
+
+
+def file_list(root, path, seen=None):
+    """Source files of a Verilator file list, followed through -F and -f."""
+    seen = set() if seen is None else seen
+    files = []
+    base = os.path.dirname(path)
+    with open(path, encoding="utf-8") as handle:
+        tokens = handle.read().split()
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token in ("-F", "-f"):
+            nested = os.path.normpath(os.path.join(base if token == "-F" else root, tokens[index + 1]))
+            if nested not in seen:
+                seen.add(nested)
+                files += file_list(root, nested, seen)
+            index += 2
+            continue
+        if not token.startswith(("-", "+")):
+            files.append(os.path.normpath(os.path.join(base, token)))
+        index += 1
+    return files
+
+
+def repo_path(root, name, cache):
+    """Path of a recorded source file relative to the repository, or None outside it."""
+    if name in cache:
+        return cache[name]
+    result = None
+    for match in re.finditer(r"(?:^|/)((?:rtl|dv)/.+)$", name):
+        candidate = match.group(1)
+        if os.path.isfile(os.path.join(root, candidate)):
+            result = candidate
+            break
+    cache[name] = result
+    return result
+
+
+def read_points(path):
+    """Points of a coverage database as (keys, count)."""
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            end = line.rindex("' ")
+            keys = dict(KEY_SPLIT.findall(line[3:end]))
+            points.append((keys, int(line[end + 2:])))
+    return points
+
+
+def write_points(path, points):
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for keys, count in points:
+            text = "".join(f"\001{key}\002{value}" for key, value in keys.items())
+            handle.write(f"C '{text}' {count}\n")
+
+
+def merge(inputs, output):
+    """Merge databases with verilator_coverage, a few hundred files at a time."""
+    if not inputs:
+        return False
+    chunk = 200
+    parts = []
+    for start in range(0, len(inputs), chunk):
+        part = f"{output}.part{len(parts)}"
+        subprocess.run(["verilator_coverage", "--write", part] + inputs[start:start + chunk], check=True)
+        parts.append(part)
+    subprocess.run(["verilator_coverage", "--write", output] + parts, check=True)
+    for part in parts:
+        os.remove(part)
+    return True
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--jobs", default="1")
+    args = parser.parse_args()
+    root = os.path.abspath(args.root)
+    out = os.path.abspath(args.out)
+    here = os.path.join(root, "dv", "coverage")
+    failures = Failures()
+
+    # data of every suite
+    print("== coverage databases")
+    present = collections.Counter()
+    for build in ("ro", "rw"):
+        for path in glob.glob(os.path.join(out, "data", build, "*.dat")):
+            present[(build, os.path.basename(path).split(".")[0])] += 1
+    expected = [("ro", f"tb_{os.path.basename(os.path.dirname(script))}")
+                for script in sorted(glob.glob(os.path.join(root, "dv", "unit", "*", "run.sh")))]
+    expected += [("ro", "vgd_top_tb"), ("rw", "vgd_top_tb")]
+    for build, program in expected:
+        count = sum(number for (b, name), number in present.items() if b == build and name.startswith(program))
+        print(f"{build} {program}: {count} databases")
+        if count == 0:
+            failures.add(f"no coverage database from {program} in the {build} build")
+    inputs = sorted(glob.glob(os.path.join(out, "data", "*", "*.dat")))
+    instances = sorted(glob.glob(os.path.join(out, "data", "*", "*.inst")))
+    merged = os.path.join(out, "merged.dat")
+    merged_instances = os.path.join(out, "merged_instances.dat")
+    if not merge(inputs, merged) or not merge(instances, merged_instances):
+        failures.add("no coverage database to merge")
+        return 1
+
+    # product sources
+    product = set()
+    for name in ("vgd_ro.f", "vgd_rw.f"):
+        for path in file_list(os.path.join(root, "rtl"), os.path.join(root, "rtl", name)):
+            relative = os.path.relpath(path, root)
+            if relative.startswith("rtl/"):
+                product.add(relative)
+
+    # exclusions
+    exclusions = []
+    for number, parts in read_list(os.path.join(here, "exclusions"), 2):
+        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?", parts[0])
+        if not match or len(parts) < 2:
+            failures.add(f"exclusions line {number}: want 'rtl/FILE:LINE[-LINE] reason'")
+            continue
+        first = int(match.group(2))
+        last = int(match.group(3) or first)
+        exclusions.append({"file": match.group(1), "first": first, "last": last, "reason": parts[1],
+                           "points": 0, "hits": 0, "number": number})
+
+    # line and branch points of the product sources, instances and builds merged
+    cache = {}
+    totals = collections.defaultdict(int)
+    filtered = []
+    unknown = set()
+    for keys, count in read_points(merged):
+        kind = keys.get("t", "")
+        if kind not in FIGURE_TYPES:
+            continue
+        path = repo_path(root, keys.get("f", ""), cache)
+        if path is None:
+            unknown.add(keys.get("f", ""))
+            continue
+        if path not in product:
+            continue
+        line = int(keys.get("l", "0"))
+        excluded = None
+        for exclusion in exclusions:
+            if exclusion["file"] == path and exclusion["first"] <= line <= exclusion["last"]:
+                excluded = exclusion
+                break
+        if excluded:
+            excluded["points"] += 1
+            excluded["hits"] += 1 if count else 0
+            continue
+        unit = path.split("/")[1]
+        normal = {"f": path, "l": keys.get("l", "0"), "n": keys.get("n", "0"), "t": kind,
+                  "page": f"v_{kind}/{unit}", "o": keys.get("o", "")}
+        if "S" in keys:
+            normal["S"] = keys["S"]
+        normal["h"] = unit
+        filtered.append((normal, count))
+    for name in sorted(unknown):
+        if "/rtl/" in name or name.startswith("rtl/"):
+            failures.add(f"recorded source {name} not found in the repository")
+
+    # sum points that differ only by instance or build
+    summed = collections.OrderedDict()
+    for keys, count in filtered:
+        ident = tuple(keys.items())
+        summed[ident] = summed.get(ident, 0) + count
+    final = [(dict(ident), count) for ident, count in summed.items()]
+    product_db = os.path.join(out, "rtl.dat")
+    write_points(product_db, final)
+    for keys, count in final:
+        unit = keys["h"]
+        totals[(unit, keys["t"], "points")] += 1
+        totals[(unit, keys["t"], "hit")] += 1 if count else 0
+
+    print("== exclusions")
+    for exclusion in exclusions:
+        print(f"{exclusion['file']}:{exclusion['first']}-{exclusion['last']}: {exclusion['points']} points, "
+              f"{exclusion['reason']}")
+        if exclusion["points"] == 0:
+            failures.add(f"exclusions line {exclusion['number']} matches no coverage point")
+        if exclusion["hits"]:
+            failures.add(f"exclusions line {exclusion['number']}: {exclusion['hits']} excluded points ran")
+
+    # known shortfalls
+    known = {}
+    for number, parts in read_list(os.path.join(here, "known_shortfalls"), 2):
+        if len(parts) < 2:
+            failures.add(f"known_shortfalls line {number}: want 'FIGURE reason'")
+            continue
+        known[parts[0]] = parts[1]
+    used = set()
+
+    def judge(figure, value, text):
+        if value is None:
+            print(f"{text}  no points")
+            return
+        if value >= TARGET:
+            print(f"{text}")
+            if figure in known:
+                print(f"     listed as a known shortfall but met: {figure}")
+            return
+        if figure in known:
+            used.add(figure)
+            print(f"{text}  below {TARGET:.0f}%, known shortfall: {known[figure]}")
+            return
+        print(f"{text}  below {TARGET:.0f}%")
+        failures.add(f"{figure} {value:.1f}% below {TARGET:.0f}%")
+
+    print("== line and branch coverage of the RTL under rtl/ (points hit / points)")
+    units = sorted({unit for unit, _, _ in totals})
+    for unit in units + ["total"]:
+        figures = []
+        for kind in FIGURE_TYPES:
+            if unit == "total":
+                points = sum(totals[(u, kind, "points")] for u in units)
+                hit = sum(totals[(u, kind, "hit")] for u in units)
+            else:
+                points = totals[(unit, kind, "points")]
+                hit = totals[(unit, kind, "hit")]
+            figures.append((kind, hit, points, percent(hit, points)))
+        for kind, hit, points, value in figures:
+            shown = f"{value:5.1f}%" if value is not None else "  n/a "
+            judge(f"{unit}.{kind}", value, f"{unit:6} {kind:6} {shown} ({hit}/{points})")
+
+    # the same total as verilator_coverage counts it
+    summary = subprocess.run(["verilator_coverage", "--report", "summary", product_db],
+                             capture_output=True, text=True, check=False)
+    for kind in FIGURE_TYPES:
+        match = re.search(rf"^\s*{kind}\s*:\s*[\d.]+% \((\d+)/(\d+)\)", summary.stdout, re.M)
+        points = sum(totals[(u, kind, "points")] for u in units)
+        hit = sum(totals[(u, kind, "hit")] for u in units)
+        if not match:
+            failures.add(f"verilator_coverage summary has no {kind} line")
+        elif (int(match.group(1)), int(match.group(2))) != (hit, points):
+            failures.add(f"verilator_coverage counts {kind} {match.group(1)}/{match.group(2)}, "
+                         f"this report {hit}/{points}")
+    annotate = os.path.join(out, "annotate")
+    result = subprocess.run(["verilator_coverage", "--annotate", annotate, "--annotate-min", "1",
+                             "--annotate-all", product_db], cwd=root, capture_output=True, text=True, check=False)
+    if result.returncode != 0:
+        failures.add(f"verilator_coverage --annotate failed: {result.stderr.strip()[:200]}")
+    else:
+        print(f"annotated sources in {annotate}")
+
+    # cover points of the test plan, by the label of their cover property
+    print("== cover points of the test plan (hits)")
+    covers = []
+    for keys, count in read_points(merged_instances):
+        if keys.get("t") != "user":
+            continue
+        path = repo_path(root, keys.get("f", ""), cache)
+        label = keys.get("o", "")
+        hier = keys.get("h", "")
+        if hier.endswith("." + label):
+            hier = hier[:-len(label) - 1]
+        covers.append((path, int(keys.get("l", "0")), label, hier, count))
+    claimed = set()
+    for number, parts in read_list(os.path.join(here, "cover_points"), 4):
+        if len(parts) < 4 or parts[2] not in ("each", "sum"):
+            failures.add(f"cover_points line {number}: want 'NAME FILE each|sum LABEL'")
+            continue
+        name, path, mode, label = parts
+        matches = [cover for cover in covers if cover[0] == path and cover[2] == label]
+        if not matches:
+            print(f"{name}: no cover property {label} of {path} in the database")
+            if f"cover:{name}" in known:
+                used.add(f"cover:{name}")
+                print(f"{name}: known shortfall: {known['cover:' + name]}")
+            else:
+                failures.add(f"cover point {name} not found in the coverage database")
+            continue
+        claimed.update(matches)
+        if mode == "sum":
+            groups = {"": sum(cover[4] for cover in matches)}
+        else:
+            groups = collections.defaultdict(int)
+            for cover in matches:
+                groups[cover[3]] += cover[4]
+        unhit = [where for where, count in groups.items() if count == 0]
+        for where, count in sorted(groups.items()):
+            print(f"{name}{' ' + where if where else ''}: {count}")
+        if unhit:
+            figure = f"cover:{name}"
+            if figure in known:
+                used.add(figure)
+                print(f"{name}: {len(unhit)} unhit, known shortfall: {known[figure]}")
+            else:
+                failures.add(f"cover point {name} unhit in {len(unhit)} of {len(groups)} places")
+    others = [cover for cover in covers if cover not in claimed]
+    if others:
+        print("== other cover properties (not in the test plan)")
+        for path, line, label, hier, count in sorted(others, key=lambda cover: (str(cover[0]), cover[1], cover[3])):
+            print(f"{path}:{line} {label} {hier}: {count}")
+
+    for figure in sorted(set(known) - used):
+        if not any(figure == f"{u}.{k}" for u in units + ["total"] for k in FIGURE_TYPES) \
+                and not figure.startswith("cover:"):
+            failures.add(f"known_shortfalls names {figure}, which is no figure of this report")
+
+    print()
+    if failures.items:
+        print(f"coverage: {len(failures.items)} checks failed")
+        return 1
+    print("coverage: every figure met or listed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
