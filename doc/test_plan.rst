@@ -587,14 +587,88 @@ held. The other passing invalidation tests stayed at or below 566 cycles.
 ``inv_long_b_latency`` reported a worst latency of 17,974 cycles, of which 2
 were beyond the drain, and ``inv_progress_stalled`` 7,002 cycles, of which 168.
 
-Cover points
-------------
+Coverage
+--------
 
-The bound checkers cover a transfer and a stall on every channel, a two-beat
-inbound write, a refused inbound write, a doorbell, translation-completion
-back-pressure, all 32 translation ids outstanding, an interrupt edge, a Q-channel
-request and a register write in the first cycle after reset. Coverage is read
-from the coverage database of the coverage target. None has been collected yet.
+``make coverage`` runs ``dv/run_coverage.sh``, which runs the tests of
+``make test`` on models built with Verilator's ``--coverage-line`` and
+``--coverage-user``. The unit testbenches, the reference model self-test and
+the top-level tests run through ``dv/run_tests.sh`` as in ``make test``, which
+builds the top level from ``rtl/vgd_ro.f``. The top-level tests run a second
+time through ``dv/run_top.sh`` on the read-write build (``rtl/vgd_rw.f``,
+``WRITE_PATH`` 1). Both runs go on at once with half of ``JOBS`` each, and
+everything is built below ``build/coverage``.
+
+The testbenches do not write coverage themselves. The scripts call the
+simulator through ``$VERILATOR``, which the target points at
+``dv/coverage/verilate.sh``. That wrapper adds the coverage options and
+``dv/coverage/dump.cpp`` to the build, and makes the model's destructor write
+its counters to a database of its own. A run that ends without destroying its
+model (a crash, a wall-clock time-out or an exit on a failed check) therefore
+adds nothing. The top-level script builds below its own root, so each run is
+started from a tree of links to the repository inside ``build/coverage``.
+
+The databases are merged with ``verilator_coverage``. The figures count the
+files that ``rtl/vgd_ro.f`` and ``rtl/vgd_rw.f`` list under ``rtl/``, so
+checkers, binds, memory models and testbenches are left out. A point is
+identified by its file, line, column, type and label, and its hits are summed
+over instances, testbenches and both builds. A point counts as covered when
+it was hit at least once.
+
+================= ============================================================
+Figure            Points
+================= ============================================================
+line              Verilator's line points, one for each block of statements
+branch            Verilator's branch points, one for each arm of an ``if``,
+                  a ``case`` item or a ``?:``
+================= ============================================================
+
+Each figure is printed for every folder under ``rtl/`` and for the total. The
+target is 90% for each of them. ``verilator_coverage --report summary`` must
+give the same totals as the script, and the annotated sources are written to
+``build/coverage/annotate``.
+
+An exclusion is listed in ``dv/coverage/exclusions`` as a file and line range
+with its reason. It may name only code that cannot run by construction, and
+the target fails when an excluded point was hit or when a line of the list
+matches no point. A figure below the target or an unhit cover point fails the
+target unless ``dv/coverage/known_shortfalls`` names it with its reason. So
+does a missing database of any unit testbench or of either top-level build.
+The results of the tests are printed, but the coverage verdict does not depend
+on them, because ``make test`` judges the tests.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover properties of the bound checkers are counted by their labels, which
+``dv/coverage/cover_points`` maps to the points of this plan. A point marked
+per instance must be hit in every instance of its checker.
+
+================================== ===================================== ========
+Cover point                        Cover property                        Scope
+================================== ===================================== ========
+transfer on every channel          ``transfer_c`` of the handshake       each
+                                   checker
+stall on every channel             ``stall_c`` of the handshake checker  each
+two-beat inbound write             ``inbound_write_c`` of the slave      all
+                                   checker
+refused inbound write              ``refused_write_c`` of the slave      all
+                                   checker
+doorbell                           ``doorbell_c`` of the master checker  all
+translation-completion             ``tcpl_backpressure_c``               all
+back-pressure
+all 32 translation ids outstanding ``treq_full_c``                       all
+interrupt edge                     ``irq_rise_c``                        all
+Q-channel request, accepted        ``stopped_c`` of the power monitor    all
+Q-channel request, denied          ``denied_c`` of the power monitor     all
+register write in the first cycle  ``lite_first_cycle_c``                all
+after reset
+================================== ===================================== ========
+
+The top-level checker's own Q-channel cover, ``qreq_seen_c``, exists only
+where the checker is bound for a build without the power manager. Both builds
+bind it with the power manager, so a Q-channel request is shown by the
+power monitor's accept and deny covers.
 
 Targets
 -------

@@ -66,7 +66,8 @@ def repo_path(root, name, cache):
     if name in cache:
         return cache[name]
     result = None
-    for match in re.finditer(r"(?:^|/)((?:rtl|dv)/.+)$", name):
+    normal = os.path.normpath(name)
+    for match in re.finditer(r"(?:^|/)(?=((?:rtl|dv)/.+)$)", normal):
         candidate = match.group(1)
         if os.path.isfile(os.path.join(root, candidate)):
             result = candidate
