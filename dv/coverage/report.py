@@ -33,7 +33,7 @@ def read_list(path, fields):
             line = line.rstrip("\n")
             if not line.strip() or line.lstrip().startswith("#"):
                 continue
-            parts = re.split(r"\s+", line.strip(), maxsplit=fields - 1)
+            parts = re.split(r"\s+", line.strip(), maxsplit=fields - 1) if fields > 1 else [line.strip()]
             rows.append((number, parts))
     return rows
 
@@ -158,16 +158,26 @@ def main():
             if relative.startswith("rtl/"):
                 product.add(relative)
 
-    # exclusions
+    # exclusions, each tied to the source text of its first line so that it cannot drift
     exclusions = []
-    for number, parts in read_list(os.path.join(here, "exclusions"), 2):
-        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?", parts[0])
-        if not match or len(parts) < 2:
-            failures.add(f"exclusions line {number}: want 'rtl/FILE:LINE[-LINE] reason'")
+    for number, parts in read_list(os.path.join(here, "exclusions"), 1):
+        fields = [field.strip() for field in parts[0].split("|")]
+        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?", fields[0])
+        if not match or len(fields) != 3 or not fields[2]:
+            failures.add(f"exclusions line {number}: want 'rtl/FILE:LINE[-LINE] | first line | reason'")
             continue
         first = int(match.group(2))
         last = int(match.group(3) or first)
-        exclusions.append({"file": match.group(1), "first": first, "last": last, "reason": parts[1],
+        source = os.path.join(root, match.group(1))
+        text = ""
+        if os.path.isfile(source):
+            with open(source, encoding="utf-8", errors="replace") as handle:
+                lines = handle.read().split("\n")
+            text = lines[first - 1].strip() if first <= len(lines) else ""
+        if text != fields[1]:
+            failures.add(f"exclusions line {number}: {fields[0]} reads '{text}', not '{fields[1]}'")
+            continue
+        exclusions.append({"file": match.group(1), "first": first, "last": last, "reason": fields[2],
                            "points": 0, "hits": 0, "number": number})
 
     # line and branch points of the product sources, instances and builds merged
@@ -185,16 +195,6 @@ def main():
             continue
         if path not in product:
             continue
-        line = int(keys.get("l", "0"))
-        excluded = None
-        for exclusion in exclusions:
-            if exclusion["file"] == path and exclusion["first"] <= line <= exclusion["last"]:
-                excluded = exclusion
-                break
-        if excluded:
-            excluded["points"] += 1
-            excluded["hits"] += 1 if count else 0
-            continue
         unit = path.split("/")[1]
         normal = {"f": path, "l": keys.get("l", "0"), "n": keys.get("n", "0"), "t": kind,
                   "page": f"v_{kind}/{unit}", "o": keys.get("o", "")}
@@ -211,7 +211,20 @@ def main():
     for keys, count in filtered:
         ident = tuple(keys.items())
         summed[ident] = summed.get(ident, 0) + count
-    final = [(dict(ident), count) for ident, count in summed.items()]
+    final = []
+    for ident, count in summed.items():
+        keys = dict(ident)
+        line = int(keys["l"])
+        excluded = None
+        for exclusion in exclusions:
+            if exclusion["file"] == keys["f"] and exclusion["first"] <= line <= exclusion["last"]:
+                excluded = exclusion
+                break
+        if excluded:
+            excluded["points"] += 1
+            excluded["hits"] += 1 if count else 0
+        else:
+            final.append((keys, count))
     product_db = os.path.join(out, "rtl.dat")
     write_points(product_db, final)
     for keys, count in final:
@@ -273,7 +286,7 @@ def main():
     summary = subprocess.run(["verilator_coverage", "--report", "summary", product_db],
                              capture_output=True, text=True, check=False)
     for kind in FIGURE_TYPES:
-        match = re.search(rf"^\s*{kind}\s*:\s*[\d.]+% \((\d+)/(\d+)\)", summary.stdout, re.M)
+        match = re.search(rf"^\s*{kind}\s*:\s*[\d.]+% \(\s*(\d+)/\s*(\d+)\)", summary.stdout, re.M)
         points = sum(totals[(u, kind, "points")] for u in units)
         hit = sum(totals[(u, kind, "hit")] for u in units)
         if not match:

@@ -33,7 +33,8 @@ while [ $# -gt 0 ]; do
 done
 [ -n "$prefix" ] || prefix=V$top
 
-"$real" "${args[@]}" --coverage-line --coverage-user "$here/dump.cpp" || exit $?
+# split the coverage set-up function, which is too large for the compiler otherwise
+"$real" "${args[@]}" --coverage-line --coverage-user --output-split-cfuncs 2000 "$here/dump.cpp" || exit $?
 [ "$build" -eq 1 ] || exit 0
 
 # dump the counters from the model's destructor, because the testbenches never write them
