@@ -623,17 +623,19 @@ branch            Verilator's branch points, one for each arm of an ``if``,
                   a ``case`` item or a ``?:``
 ================= ============================================================
 
-Each figure is printed for every folder under ``rtl/`` and for the total. The
+Continuous assignments carry no point of either kind. Each figure is printed for every folder under ``rtl/`` and for the total. The
 target is 90% for each of them. ``verilator_coverage --report summary`` must
 give the same totals as the script, and the annotated sources are written to
 ``build/coverage/annotate``.
 
-An exclusion is listed in ``dv/coverage/exclusions`` as a file and line range
-with its reason. It may name only code that cannot run by construction, and
+An exclusion is listed in ``dv/coverage/exclusions`` as a file and line range,
+the text of its first line and its reason. The target fails when the first line
+no longer reads as listed. It may name only code that cannot run by construction, and
 the target fails when an excluded point was hit or when a line of the list
 matches no point. A figure below the target or an unhit cover point fails the
 target unless ``dv/coverage/known_shortfalls`` names it with its reason. So
-does a missing database of any unit testbench or of either top-level build.
+does a missing database of any unit testbench or of either top-level build,
+and a passing top-level run that left none.
 The results of the tests are printed, but the coverage verdict does not depend
 on them, because ``make test`` judges the tests.
 

@@ -142,6 +142,16 @@ def main():
         print(f"{build} {program}: {count} databases")
         if count == 0:
             failures.add(f"no coverage database from {program} in the {build} build")
+    # every passing top-level run destroys its model, so it must have left a database
+    for build in ("ro", "rw"):
+        passed = 0
+        for path in glob.glob(os.path.join(out, build, "build", "top", "logs", "*.log.rc")):
+            with open(path, encoding="utf-8") as handle:
+                passed += 1 if handle.read().strip() == "0" else 0
+        count = sum(number for (b, name), number in present.items() if b == build and name == "vgd_top_tb")
+        print(f"{build} top level: {passed} passing runs, {count} databases")
+        if count < passed:
+            failures.add(f"{passed - count} passing top-level runs of the {build} build left no database")
     inputs = sorted(glob.glob(os.path.join(out, "data", "*", "*.dat")))
     instances = sorted(glob.glob(os.path.join(out, "data", "*", "*.inst")))
     merged = os.path.join(out, "merged.dat")
@@ -336,16 +346,22 @@ def main():
             groups = collections.defaultdict(int)
             for cover in matches:
                 groups[cover[3]] += cover[4]
-        unhit = [where for where, count in groups.items() if count == 0]
+        unlisted = []
         for where, count in sorted(groups.items()):
             print(f"{name}{' ' + where if where else ''}: {count}")
-        if unhit:
-            figure = f"cover:{name}"
-            if figure in known:
-                used.add(figure)
-                print(f"{name}: {len(unhit)} unhit, known shortfall: {known[figure]}")
+            if count:
+                continue
+            # a shortfall is listed for the cover point, or for one instance by the end of its path
+            listed = [figure for figure in known
+                      if figure == f"cover:{name}"
+                      or (where and figure.startswith(f"cover:{name}@") and where.endswith(figure.split("@", 1)[1]))]
+            if listed:
+                used.update(listed)
+                print(f"     known shortfall: {known[listed[0]]}")
             else:
-                failures.add(f"cover point {name} unhit in {len(unhit)} of {len(groups)} places")
+                unlisted.append(where)
+        if unlisted:
+            failures.add(f"cover point {name} unhit in {len(unlisted)} of {len(groups)} places")
     others = [cover for cover in covers if cover not in claimed]
     if others:
         print("== other cover properties (not in the test plan)")
