@@ -667,6 +667,12 @@ register write in the first cycle  ``lite_first_cycle_c``                all
 after reset
 ================================== ===================================== ========
 
+A stall cannot occur on a channel whose ready the interface specification or
+the bound checkers hold high out of reset, which are the B and R channels of
+both masters, ``ats_inv`` and ``ats_prgrsp``. These six instances are listed in
+``dv/coverage/known_shortfalls`` with that reason, and a shortfall can be listed
+there for a single instance as ``cover:NAME@INSTANCE``.
+
 The top-level checker's own Q-channel cover, ``qreq_seen_c``, exists only
 where the checker is bound for a build without the power manager. Both builds
 bind it with the power manager, so a Q-channel request is shown by the

@@ -354,7 +354,7 @@ def main():
             # a shortfall is listed for the cover point, or for one instance by the end of its path
             listed = [figure for figure in known
                       if figure == f"cover:{name}"
-                      or (where and figure.startswith(f"cover:{name}@") and where.endswith(figure.split("@", 1)[1]))]
+                      or (where and figure.startswith(f"cover:{name}@") and where.endswith("." + figure.split("@", 1)[1]))]
             if listed:
                 used.update(listed)
                 print(f"     known shortfall: {known[listed[0]]}")
