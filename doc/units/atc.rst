@@ -29,6 +29,7 @@ vgd_atc_read       write-path micro-TLBs, answers, installs and     8 x 16 entri
 vgd_atc_miss       miss table, agent requests, install and waiter   32 entries in flops,
                    walk                                             waiters and links in
                                                                     vgd_ram_1r1w 576 deep
+                                                                    (608 read-write)
 vgd_atc_pin        pin and unpin queues, read-modify-write of       vgd_ram_1r1w 2,048 x 11
                    counts
 vgd_atc_epoch      current epoch and four access counters           4 x 16-bit counters
@@ -364,6 +365,9 @@ Deviations and limits
   to place the page at that size.
 * Re-requests wait while invalidation work keeps arriving, and their SRAM reads
   take only cycles that no other operation wants.
+* In the read-write build a ``no_write`` request may be answered without write
+  permission. Its fill replaces an SRAM entry of the same page that had write
+  permission, and the next inbound lookup of that page asks the agent again.
 
 Verification
 ------------
@@ -441,6 +445,8 @@ read_refill_race           write-path installs from the SRAM and from the agent 
                            covering probe at twelve offsets each
 read_epochs                write-path hits hold their epoch until released on each port
 read_flush                 the flush empties the write-path micro-TLBs and the SRAM
+read_share                 inbound and write-path misses sent every cycle for 600 cycles
+                           to pages in the SRAM each get at least 250 answers
 read_random_1 and 2        30,000 cycles each of mixed write-path, inbound, pre and record
                            traffic with remaps, invalidations, flushes and epoch turns
 read_port_ignored          read-only build: the write-path port driven every cycle changes

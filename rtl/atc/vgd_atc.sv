@@ -666,6 +666,12 @@ module vgd_atc
         .busy(read_busy)
     );
   end else begin : g_no_read
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the read-only build ignores the write-path lookup
+    logic lookup_ignored;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign lookup_ignored = read_xlate.lookup_valid ^ (^read_xlate.lookup);
     assign read_xlate.lookup_hit = 1'b0;
     assign read_xlate.lookup_ppn = '0;
     assign read_xlate.lookup_epoch = '0;

@@ -39,14 +39,14 @@ module vgd_atc_checker
     input logic                       lookup_valid,
     input logic      [NUM_DRIVES-1:0] utlb_conflict,
 
-    input logic                      read_lookup_valid,
-    input logic                      read_lookup_hit,
-    input logic     [NUM_DRIVES-1:0] read_conflict,
-    input logic                      read_miss_valid,
-    input logic                      read_miss_ready,
-    input read_miss_t                read_miss,
-    input logic                      read_answer_valid,
-    input read_answer_t              read_answer
+    input logic                          read_lookup_valid,
+    input logic                          read_lookup_hit,
+    input logic         [NUM_DRIVES-1:0] read_conflict,
+    input logic                          read_miss_valid,
+    input logic                          read_miss_ready,
+    input read_miss_t                    read_miss,
+    input logic                          read_answer_valid,
+    input read_answer_t                  read_answer
 );
 
   // outputs settle from the second edge of a reset, because the clock gate latches and

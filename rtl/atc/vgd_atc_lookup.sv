@@ -254,7 +254,8 @@ module vgd_atc_lookup
   end
 
   // a lookup starts only while the miss table can take its miss
-  assign reservations = 3'(probe_reserved) + 3'(b_valid && ((b_op == OP_INBOUND) || (WRITE_PATH && (b_op == OP_READ))));
+  assign reservations = 3'(probe_reserved)
+      + 3'(b_valid && ((b_op == OP_INBOUND) || (WRITE_PATH && (b_op == OP_READ))));
   assign reserve_ok   = free_count > (MISS_ID_W + 1)'(reservations);
 
   always_ff @(posedge clk) begin

@@ -12,9 +12,9 @@ module vgd_atc_read
     vgd_stream_if.sink    release_read_up,
 
     // second-stage hit
-    input logic                     b_read_answer,
-    input read_miss_t               b_read,
-    input logic       [VPN_W-1:0]   hit_ppn,
+    input logic                   b_read_answer,
+    input read_miss_t             b_read,
+    input logic       [VPN_W-1:0] hit_ppn,
 
     // waiter walk
     input logic                         walk_read_answer,
@@ -60,8 +60,8 @@ module vgd_atc_read
   logic       [     VPN_W-1:0] install_ppn;
 
   // answers carry the 4 KiB page that holds the address
-  assign sram_page = hit_ppn | (b_read.vpn & ~page_mask(b_read.page_size));
-  assign walk_page = walk_ppn | (walk_node_vpn & ~page_mask(walk_size));
+  assign sram_page  = hit_ppn | (b_read.vpn & ~page_mask(b_read.page_size));
+  assign walk_page  = walk_ppn | (walk_node_vpn & ~page_mask(walk_size));
   assign answer_hit = b_read_answer || (walk_read_answer && (walk_result == XLATE_HIT));
 
   always_ff @(posedge clk) begin

@@ -2240,6 +2240,34 @@ void test_read_flush(Bench& b) {
   finish(b);
 }
 
+// write path: inbound and write-path misses sent back to back take the SRAM port in turn
+void test_read_share(Bench& b) {
+  start(b, 59, true);
+  std::vector<uint64_t> pages;
+  for (int i = 0; i < 8; i++) {
+    uint64_t vpn = region_vpn(5) + 7 * i;
+    if (i == 0) b.set_layout(PASID_A, vpn, b.make_layout(PAGE_4K, false));
+    pages.push_back(vpn);
+    b.issue_pre(PASID_A, vpn, true, false);
+    b.drain(2000);
+  }
+  int requests = b.treq_count;
+  int fills = b.fill_hits;
+  int reads = b.read_hits;
+  for (int c = 0; c < 600 && b.error.empty(); c++) {
+    if (!b.miss_pending) b.issue_miss(c % 8, PASID_A, pages[c % 8], PAGE_4K);
+    if (!b.read_pending) b.issue_read(c % 8, PASID_A, pages[(c + 3) % 8], PAGE_4K);
+    b.step();
+  }
+  finish(b);
+  int inbound = b.fill_hits - fills;
+  int read = b.read_hits - reads;
+  expect(b, b.treq_count == requests, "SRAM hits went to the agent");
+  expect(b, inbound >= 250 && read >= 250,
+         "SRAM port not shared in turn (" + std::to_string(inbound) + " inbound, " + std::to_string(read) +
+             " write-path answers in 600 cycles)");
+}
+
 // write path mixed with inbound, pre and record traffic, remaps, invalidations and epoch turns
 void test_read_random(Bench& b, uint64_t seed) {
   start(b, seed, true);
@@ -2370,6 +2398,7 @@ int main(int argc, char** argv) {
       {"read_refill_race", test_read_refill_race, READ_WRITE},
       {"read_epochs", test_read_epochs, READ_WRITE},
       {"read_flush", test_read_flush, READ_WRITE},
+      {"read_share", test_read_share, READ_WRITE},
       {"read_random_1", [](Bench& b) { test_read_random(b, 501); }, READ_WRITE},
       {"read_random_2", [](Bench& b) { test_read_random(b, 502); }, READ_WRITE},
       {"read_port_ignored", test_ro_read_port, READ_ONLY},
