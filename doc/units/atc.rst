@@ -33,6 +33,7 @@ vgd_atc_miss       miss table, agent requests, install and waiter   32 entries i
 vgd_atc_pin        pin and unpin queues, read-modify-write of       vgd_ram_1r1w 2,048 x 11
                    counts
 vgd_atc_epoch      current epoch and four access counters           4 x 16-bit counters
+                   (eight read-write)                               (8 read-write)
 ================== ================================================ ==========================
 
 An SRAM entry holds the PASID, the virtual page at its own size, the physical page,
@@ -45,8 +46,8 @@ SRAM pipeline
 -------------
 
 One operation is granted per cycle, in this order: invalidation work, fill read or
-fill write, inbound or write-path lookup, pre and record lookups, re-request read. Invalidation
-work is held back in a cycle that follows an invalidation grant whenever another
+fill write, inbound or write-path lookup, pre and record lookups, re-request read.
+Invalidation work is held back in a cycle that follows an invalidation grant whenever another
 requester waits, so it gets exactly one cycle in two under load. In the first stage the granted
 operation reads the set (or writes one bank for a fill). In the second stage the
 row is compared with the valid bits as they stand in that cycle, and the result is
@@ -142,8 +143,7 @@ read-only build. In the read-write build it is set when the entry was opened by 
 miss that needs read permission only (a write-path miss, or a pre lookup with
 ``need_write`` clear). A miss that needs write permission never merges into such an
 entry and opens its own, because the agent may answer a ``no_write`` request
-without write permission. A fresh
-lookup merges only into an entry whose request has not yet been loaded for
+without write permission. A fresh lookup merges only into an entry whose request has not yet been loaded for
 ``ats_treq``.
 
 The free count drops when a miss enters that register and is given back if the
@@ -152,8 +152,9 @@ An invalidation applied in the cycle in which the held miss takes a new entry do
 not see that entry, which is harmless because the entry has not sent its request.
 
 Waiters are numbered 0 to 511 (inbound tickets), 512 to 543 (pre ids), 544 to
-575 (record ids) and, in the read-write build, 576 to 607 (write-path ids). Their address, hint size, permission and pin request are written
-into a RAM when they join, and the lists are linked through a second RAM, so no RAM
+575 (record ids) and, in the read-write build, 576 to 607 (write-path ids). Their
+address, hint size, permission and pin request are written into a RAM when they
+join, and the lists are linked through a second RAM, so no RAM
 is searched.
 
 ================= ===================================================================
@@ -293,17 +294,18 @@ Epochs
 ------
 
 The counters take up to three increments (micro-TLB hit, inbound fill HIT, record
-HIT, all in the current epoch) and three releases per cycle. The read-write build
-adds a second set of four counters for the write path, with two increments
-(write-path micro-TLB hit and write-path HIT answer) and two releases
-(``release_read_mem`` and ``release_read_up``, registered like the others). An
-epoch is idle when both of its counters are zero. The separate counters leave the
-adders of the inbound counters, which end the inbound router's lookup path, as they
-are in the read-only build. Releases are
+HIT, all in the current epoch) and three releases per cycle. Releases are
 registered at the ports, because they arrive late in the cycle from the inbound
-router, and reach the counters one cycle after their handshake. ``epoch_idle[e]`` is
-counter e equal to zero. ``advance`` moves to the next epoch only if that epoch is
-idle, and is ignored otherwise.
+router, and reach the counters one cycle after their handshake. ``advance`` moves
+to the next epoch only if that epoch is idle, and is ignored otherwise.
+
+The read-write build adds a second set of four counters for the write path. They
+take two increments (write-path micro-TLB hit and write-path HIT answer) and two
+releases (``release_read_mem`` and ``release_read_up``, registered like the
+others). Separate counters leave the adders of the inbound counters, which end the
+inbound router's lookup path, as they are in the read-only build.
+``epoch_idle[e]`` is asserted when counter e is zero, and in the read-write build
+also its write-path counter.
 
 Flush
 -----
@@ -327,7 +329,8 @@ so ``idle`` is high again in the cycle after ``flush_done``, where the power man
 ATC holds work until its pin counts are cleared after reset, while the lookup pipeline holds an
 invalidation, a flush, an inbound miss, a pre or record request or a probe, while a miss-table entry
 is in use or a walk answer, micro-TLB install or epoch release is registered, and while a pin or
-unpin is queued. Pinned entries and non-zero epoch counts do not by themselves hold the ATC awake,
+unpin is queued. In the read-write build a write-path lookup, miss, answer, install or release
+holds it too. Pinned entries and non-zero epoch counts do not by themselves hold the ATC awake,
 because the unit holding the pin or the counted access is busy until it sends the unpin or release.
 
 Assertions
