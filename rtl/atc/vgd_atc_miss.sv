@@ -81,11 +81,8 @@ module vgd_atc_miss
     ENTRY_DONE
   } entry_state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ENGINE_IDLE,
-    ENGINE_FILL_READ,
-    ENGINE_FILL_MATCH,
-    ENGINE_FILL_WRITE,
     ENGINE_WALK_START,
     ENGINE_WALK,
     ENGINE_FINISH
@@ -117,6 +114,11 @@ module vgd_atc_miss
   page_size_e                       entry_size          [MISS_ENTRIES];
   logic          [MISS_ENTRIES-1:0] entry_read;
   logic          [MISS_ENTRIES-1:0] entry_write;
+  logic          [MISS_ENTRIES-1:0] pin_waiter;
+  logic          [MISS_ENTRIES-1:0] fill_owed;
+  logic          [MISS_ENTRIES-1:0] walk_owed;
+  logic          [MISS_ENTRIES-1:0] entry_installed;
+  logic          [      SLOT_W-1:0] entry_slot          [MISS_ENTRIES];
 
   logic          [MISS_ENTRIES-1:0] snoop_hit;
   logic          [MISS_ENTRIES-1:0] set_match;
@@ -136,9 +138,20 @@ module vgd_atc_miss
   logic                             tcpl_expected;
   logic                             tcpl_discard;
   logic                             done_push;
+  logic                             complete_valid;
+  logic          [   MISS_ID_W-1:0] complete_index;
+  logic                             complete_fill;
+  logic                             complete_walk;
   logic                             done_valid;
   logic                             done_pop;
   logic          [   MISS_ID_W-1:0] done_index;
+
+  logic          [   MISS_ID_W-1:0] install_start_index;
+  logic          [   MISS_ID_W-1:0] install_index;
+  logic                             install_done;
+  logic                             install_installed;
+  logic          [      SLOT_W-1:0] install_slot;
+  logic                             install_free;
 
   logic                             request_load;
   logic          [   MISS_ID_W-1:0] request_index;
@@ -157,8 +170,10 @@ module vgd_atc_miss
   logic          [      SLOT_W-1:0] engine_slot;
   logic                             engine_finish;
   logic                             engine_usable;
-  logic                             engine_loaded;
-  logic          [       SET_W-1:0] engine_set;
+  logic                             engine_hold;
+  logic                             engine_defer;
+  logic                             engine_leave;
+  logic                             engine_pin_wait;
 
   logic                             node_valid;
   logic          [    WAITER_W-1:0] node_index;
@@ -264,23 +279,81 @@ module vgd_atc_miss
   assign tcpl_discard = stale[ats_tcpl.id] || snoop_hit[ats_tcpl.id];
   assign done_push = tcpl_accept && tcpl_expected && !tcpl_discard;
 
+  // a completion is sorted a cycle after it is taken, once a merge in that cycle is in has_waiters
+  always_ff @(posedge clk) begin
+    if (!rst_n) complete_valid <= 1'b0;
+    else complete_valid <= done_push;
+  end
+
+  always_ff @(posedge clk) begin
+    complete_index <= ats_tcpl.id;
+  end
+
+  assign complete_fill = (entry_status[complete_index] == TCPL_SUCCESS)
+      && (entry_read[complete_index] || entry_write[complete_index]);
+  assign complete_walk = has_waiters[complete_index] || !complete_fill;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // an entry is queued at most once, so the queue never fills
   vgd_fifo #(
       .WIDTH(MISS_ID_W),
       .DEPTH(MISS_ENTRIES)
   ) u_done_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(done_push),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // an entry is queued at most once, so the queue never fills
+      .push_valid(complete_valid && complete_walk),
       .push_ready(),
-      .push_data(ats_tcpl.id),
+      .push_data(complete_index),
       .pop_valid(done_valid),
       .pop_ready(done_pop),
       .pop_data(done_index),
       .count()
-      /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  vgd_atc_fill u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_valid(complete_valid && complete_fill),
+      .queue_first(has_waiters[complete_index]),
+      .queue_index(complete_index),
+      .start_index(install_start_index),
+      .start_pasid(entry_pasid[install_start_index]),
+      .start_vpn(entry_vpn[install_start_index]),
+      .start_ppn(entry_ppn[install_start_index]),
+      .start_size(entry_size[install_start_index]),
+      .start_read(entry_read[install_start_index]),
+      .start_write(entry_write[install_start_index]),
+      .index(install_index),
+      .usable(!invalidated[install_index] && !snoop_hit[install_index]),
+      .fill_read_request(fill_read_request),
+      .fill_read_grant(fill_read_grant),
+      .fill_match_valid(fill_match_valid),
+      .fill_match_hit(fill_match_hit),
+      .fill_match_way(fill_match_way),
+      .fill_write_request(fill_write_request),
+      .fill_write_grant(fill_write_grant),
+      .fill_installed(fill_installed),
+      .fill_installed_way(fill_installed_way),
+      .fill_set(fill_set),
+      .fill_pasid(fill_pasid),
+      .fill_vpn(fill_vpn),
+      .fill_ppn(fill_ppn),
+      .fill_size(fill_size),
+      .fill_read_permission(fill_read_permission),
+      .fill_write_permission(fill_write_permission),
+      .fill_drop(fill_drop),
+      .fill_prefer_valid(fill_prefer_valid),
+      .fill_prefer_way(fill_prefer_way),
+      .done(install_done),
+      .done_installed(install_installed),
+      .done_slot(install_slot)
+  );
+
+  // an entry whose walk ended first, or ends in this cycle, is freed by its install. The entry is
+  // then free in the next cycle, where the install engine makes no SRAM request, so a waiting
+  // lookup can take it before a re-request does.
+  assign install_free = install_done
+      && (!walk_owed[install_index] || (engine_defer && (engine_index == install_index)));
 
   // request issue
   always_comb begin
@@ -320,6 +393,9 @@ module vgd_atc_miss
       stale <= '0;
       invalidated <= '0;
       has_waiters <= '0;
+      pin_waiter <= '0;
+      fill_owed <= '0;
+      walk_owed <= '0;
       free_count <= (MISS_ID_W + 1)'(MISS_ENTRIES);
     end else begin
       for (int i = 0; i < MISS_ENTRIES; i++) begin
@@ -343,7 +419,10 @@ module vgd_atc_miss
         end
       end
 
-      if (alloc_merge && staged_waiter_valid) has_waiters[match_index] <= 1'b1;
+      if (alloc_merge && staged_waiter_valid) begin
+        has_waiters[match_index] <= 1'b1;
+        if (staged_node.pin) pin_waiter[match_index] <= 1'b1;
+      end
 
       if (alloc_new) begin
         state[free_index] <= ENTRY_OPEN;
@@ -352,8 +431,17 @@ module vgd_atc_miss
         stale[free_index] <= 1'b0;
         invalidated[free_index] <= 1'b0;
         has_waiters[free_index] <= staged_waiter_valid;
+        pin_waiter[free_index] <= staged_waiter_valid && staged_node.pin;
       end
 
+      if (complete_valid) begin
+        fill_owed[complete_index] <= complete_fill;
+        walk_owed[complete_index] <= complete_walk;
+      end
+      if (install_done) fill_owed[install_index] <= 1'b0;
+      if (engine_defer) walk_owed[engine_index] <= 1'b0;
+
+      // a reopened entry keeps its pin flag, which may then be set without a pin waiter
       if (engine_finish) begin
         sent[engine_index] <= 1'b0;
         stale[engine_index] <= 1'b0;
@@ -363,8 +451,17 @@ module vgd_atc_miss
         state[engine_index] <= kept_any ? ENTRY_OPEN : ENTRY_FREE;
       end
 
+      if (install_free) begin
+        sent[install_index] <= 1'b0;
+        stale[install_index] <= 1'b0;
+        invalidated[install_index] <= 1'b0;
+        has_waiters[install_index] <= 1'b0;
+        pending[install_index] <= 1'b0;
+        state[install_index] <= ENTRY_FREE;
+      end
+
       free_count <= free_count - (MISS_ID_W + 1)'(alloc_valid) + (MISS_ID_W + 1)'(staged_valid && !alloc_new)
-          + (MISS_ID_W + 1)'(engine_finish && !kept_any);
+          + (MISS_ID_W + 1)'(engine_finish && !kept_any) + (MISS_ID_W + 1)'(install_free);
     end
   end
 
@@ -391,6 +488,11 @@ module vgd_atc_miss
       entry_size[ats_tcpl.id] <= ats_tcpl.page_size;
       entry_read[ats_tcpl.id] <= ats_tcpl.read;
       entry_write[ats_tcpl.id] <= ats_tcpl.write;
+    end
+    if (complete_valid) entry_installed[complete_index] <= 1'b0;
+    if (install_done) begin
+      entry_installed[install_index] <= install_installed;
+      entry_slot[install_index] <= install_slot;
     end
     if (engine_finish && kept_any) begin
       entry_head[engine_index] <= kept_head;
@@ -431,20 +533,16 @@ module vgd_atc_miss
       .read_data(node_next)
   );
 
-  // engine: install, then walk the waiters
+  // waiter walk. An entry with a pin waiter is walked after its install, because the answer
+  // carries the slot. Other entries are walked while the install runs, and the install path frees
+  // the entry when the walk ends first without keeping a waiter.
   assign engine_usable = !invalidated[engine_index] && !snoop_hit[engine_index];
-  assign done_pop = (engine_state == ENGINE_IDLE) && done_valid;
-  assign fill_read_request = (engine_state == ENGINE_FILL_READ) && !engine_loaded;
-  assign fill_write_request = (engine_state == ENGINE_FILL_WRITE);
-  assign fill_set = engine_set;
-  assign fill_pasid = engine_pasid;
-  assign fill_vpn = engine_vpn & page_mask(engine_size);
-  assign fill_ppn = engine_ppn;
-  assign fill_size = engine_size;
-  assign fill_read_permission = engine_read;
-  assign fill_write_permission = engine_write;
-  assign fill_drop = !engine_usable;
-  assign engine_finish = (engine_state == ENGINE_FINISH);
+  assign engine_pin_wait = pin_waiter[engine_index] && fill_owed[engine_index];
+  assign engine_hold = (engine_state == ENGINE_FINISH) && kept_any && fill_owed[engine_index];
+  assign engine_defer = (engine_state == ENGINE_FINISH) && !kept_any && fill_owed[engine_index];
+  assign engine_finish = (engine_state == ENGINE_FINISH) && !fill_owed[engine_index];
+  assign engine_leave = (engine_state == ENGINE_FINISH) && !engine_hold;
+  assign done_pop = ((engine_state == ENGINE_IDLE) || engine_leave) && done_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -452,18 +550,11 @@ module vgd_atc_miss
       node_valid   <= 1'b0;
     end else begin
       unique case (engine_state)
-        ENGINE_IDLE: begin
-          if (done_valid) begin
-            if ((entry_status[done_index] == TCPL_SUCCESS) && (entry_read[done_index] || entry_write[done_index]))
-              engine_state <= ENGINE_FILL_READ;
-            else engine_state <= ENGINE_WALK_START;
-          end
-        end
-        ENGINE_FILL_READ: if (fill_read_grant) engine_state <= ENGINE_FILL_MATCH;
-        ENGINE_FILL_MATCH: if (fill_match_valid) engine_state <= ENGINE_FILL_WRITE;
-        ENGINE_FILL_WRITE: if (fill_write_grant) engine_state <= ENGINE_WALK_START;
+        ENGINE_IDLE: if (done_valid) engine_state <= ENGINE_WALK_START;
         ENGINE_WALK_START: begin
-          if (has_waiters[engine_index]) begin
+          if (engine_pin_wait) begin
+            engine_state <= ENGINE_WALK_START;
+          end else if (has_waiters[engine_index]) begin
             engine_state <= ENGINE_WALK;
             node_valid   <= 1'b1;
           end else begin
@@ -476,22 +567,16 @@ module vgd_atc_miss
             node_valid   <= 1'b0;
           end
         end
+        ENGINE_FINISH: begin
+          if (engine_hold) engine_state <= ENGINE_FINISH;
+          else engine_state <= done_valid ? ENGINE_WALK_START : ENGINE_IDLE;
+        end
         default: engine_state <= ENGINE_IDLE;
       endcase
     end
   end
 
-  // the set index is taken from the engine flops a cycle after the load, and the fill read waits for it
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      engine_loaded <= 1'b0;
-    end else begin
-      engine_loaded <= done_pop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    engine_set <= atc_set_index(engine_pasid, engine_vpn & page_mask(engine_size), engine_size);
     if (done_pop) begin
       engine_index <= done_index;
       engine_status <= entry_status[done_index];
@@ -501,15 +586,10 @@ module vgd_atc_miss
       engine_size <= entry_size[done_index];
       engine_read <= entry_read[done_index];
       engine_write <= entry_write[done_index];
-      engine_installed <= 1'b0;
     end
-    if (fill_match_valid && (engine_state == ENGINE_FILL_MATCH)) begin
-      fill_prefer_valid <= fill_match_hit;
-      fill_prefer_way   <= fill_match_way;
-    end
-    if (fill_write_grant && (engine_state == ENGINE_FILL_WRITE)) begin
-      engine_installed <= fill_installed;
-      engine_slot <= {fill_set, fill_installed_way};
+    if (engine_state == ENGINE_WALK_START) begin
+      engine_installed <= entry_installed[engine_index] && !fill_owed[engine_index];
+      engine_slot <= entry_slot[engine_index];
     end
   end
 
