@@ -1802,6 +1802,92 @@ void test_sweep_miss(Bench& b) {
   finish(b);
 }
 
+// completions that arrive together after a burst reach their staged waiters at the walk's rate.
+// A completion taken in cycle c is sorted in c + 1 and can leave the walk queue in c + 2. The walk
+// then takes a cycle to read the list head, one per waiter and one to finish, in which it takes the
+// next entry. The answer is registered, so the waiter of the j-th entry with waiters is answered
+// within 5 + 3 * j cycles of the first of their completions, whatever installs are still queued.
+// 32 entries thus take at most 98 cycles. Completions of pinned re-requests, which have no waiter,
+// come first here and must not delay the walk.
+void test_handover_rate(Bench& b) {
+  start(b, 45, true);
+  const int pinned_pages = 8;
+  const int waiters = 20;
+  uint64_t pin_base = region_vpn(5);
+  uint64_t miss_base = region_vpn(6);
+  b.set_layout(PASID_A, pin_base, b.make_layout(PAGE_4K, false));
+  b.set_layout(PASID_A, miss_base, b.make_layout(PAGE_4K, false));
+  b.hold_pins = true;
+  std::vector<uint64_t> pinned;
+  for (int i = 0; i < pinned_pages; i++) {
+    pinned.push_back(pin_base + 0x25 * i + 3);
+    b.issue_pre(PASID_A, pinned.back(), true, true);
+    b.drain(2000);
+  }
+  expect(b, b.pre_hits == pinned_pages, "pinned pages not answered HIT");
+
+  // re-requests of the pinned pages, then one miss per page, all held at the agent and due at the
+  // release, so that they are answered in request order
+  b.latency_min = 10;
+  b.latency_max = 10;
+  b.hold_agent = true;
+  size_t mark = b.treq_vpns.size();
+  int id = b.invalidate_global();
+  wait_for(b, [&] { return b.invalidation_done(id); }, 200);
+  wait_for(b, [&] { return b.treq_vpns.size() == mark + pinned_pages; }, 400);
+  std::vector<int> ticket_of;
+  std::vector<uint64_t> pages;
+  for (int i = 0; i < waiters && b.error.empty(); i++) {
+    pages.push_back(miss_base + 0x17 * i + 5);
+    expect(b, b.issue_miss(i % 8, PASID_A, pages.back(), PAGE_4K), "no free ticket");
+    ticket_of.push_back(b.miss_ticket);
+    wait_for(b, [&] { return !b.miss_pending; }, 100);
+  }
+  wait_for(b, [&] { return b.treq_vpns.size() == mark + pinned_pages + waiters; }, 400);
+  for (int i = 0; i < waiters && b.error.empty(); i++) {
+    expect(b, b.treq_vpns[mark + pinned_pages + i] == pages[i], "misses not requested in order");
+  }
+  b.run(20);
+  expect(b, b.agent_ready.empty() && b.agent_pending.size() == size_t(pinned_pages + waiters),
+         "completions not all held");
+
+  // the agent answers one completion per cycle in request order, so the first waiter's completion
+  // is taken in step pinned_pages after the release
+  b.hold_agent = false;
+  const int first = pinned_pages;
+  std::vector<int> answered(waiters, -1);
+  int hits = b.fill_hits;
+  for (int step = 0; step < 400 && b.error.empty(); step++) {
+    b.step();
+    for (int j = 0; j < waiters; j++) {
+      if (answered[j] < 0 && !b.tickets[ticket_of[j]].busy) answered[j] = step;
+    }
+  }
+  expect(b, b.fill_hits == hits + waiters, "waiters not all answered HIT");
+  for (int j = 0; j < waiters && b.error.empty(); j++) {
+    int bound = first + 5 + 3 * j;
+    if (answered[j] < 0 || answered[j] > bound) {
+      b.fail("waiter of entry " + std::to_string(j) + " answered in step " + std::to_string(answered[j]) +
+             " after the release, bound " + std::to_string(bound));
+    }
+  }
+
+  // every completion is still installed: no page goes to the agent again
+  int before = b.treq_count;
+  for (int i = 0; i < waiters && b.error.empty(); i += 5) {
+    b.issue_miss((i + 1) % 8, PASID_A, pages[i], PAGE_4K);
+    b.drain(2000);
+  }
+  for (uint64_t page : pinned) {
+    b.issue_pre(PASID_A, page, true, false);
+    b.drain(2000);
+  }
+  expect(b, b.treq_count == before, "a completion was not installed");
+  for (unsigned slot : b.held_pins) b.unpins.push_back({b.cycle, slot});
+  b.held_pins.clear();
+  finish(b);
+}
+
 void test_reset_mid_traffic(Bench& b) {
   start(b, 31, true);
   random_traffic(b, 12000, 5000);
@@ -1845,6 +1931,7 @@ int main(int argc, char** argv) {
       {"utlb_disagreeing_entries", test_utlb_disagreeing_entries},
       {"utlb_probe_keeps_others", test_utlb_probe_keeps_others},
       {"sweep_miss", test_sweep_miss},
+      {"handover_rate", test_handover_rate},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"random_seed_1", [](Bench& b) { test_random(b, 101); }},
       {"random_seed_2", [](Bench& b) { test_random(b, 202); }},
