@@ -22,9 +22,10 @@ vgd_atc_rerequest  cleared pinned ways, their SRAM reads and        256 x 8 flop
                    re-requests                                      of 8 entries
 vgd_atc_array      one bank per way, one set per row                8 x vgd_ram_1p 256 x 128
 vgd_atc_utlb       one micro-TLB (instantiated once per stream)     16 entries in flops
-vgd_atc_miss       miss table, agent requests, install and waiter   32 entries in flops,
-                   walk                                             waiters and links in
+vgd_atc_miss       miss table, agent requests, waiter walk          32 entries in flops,
+                                                                    waiters and links in
                                                                     vgd_ram_1r1w 576 deep
+vgd_atc_fill       install queues and fill engine                   two queues of 32 ids
 vgd_atc_pin        pin and unpin queues, read-modify-write of       vgd_ram_1r1w 2,048 x 11
                    counts
 vgd_atc_epoch      current epoch and four access counters           4 x 16-bit counters
@@ -169,10 +170,36 @@ are counted in the epoch that the batch drains. Marking on every item would keep
 a request sent during a lap stale until the lap ends, which takes at least 256
 cycles and so times out the staged writes that wait for it.
 
-The engine takes one done entry at a time: fill read, fill write, then a walk of
-its waiters at one per cycle. The set index of the fill is registered from the
-engine's flops, so the fill read is requested from the second cycle after the
-entry is taken. Each waiter is answered only if the entry is not
+A kept completion makes its entry done. In the next cycle the entry is queued for
+the waiter walk if it has waiters or needs no install, and for the install
+(``vgd_atc_fill``) if the completion grants read or write permission. The two run
+side by side, and the entry stays done, and subject to invalidation, until both
+have ended.
+
+The install takes entries with waiters first and entries without waiters
+(re-requests of pinned entries) after them, each in completion order. It reads the
+set (fill read), then writes the entry (fill write), and takes the next entry in
+the cycle of the fill write. The set index of the fill is registered from the
+install's flops, so the fill read is requested from the second cycle after the
+entry is taken, and an entry holds the SRAM port in two of its four cycles.
+
+The walk takes entries in completion order and answers their waiters at one per
+cycle. It spends a cycle reading the head of the list and a cycle finishing the
+entry, in which it takes the next one, so an entry with n waiters takes n + 2
+cycles when no answer waits. An entry with a pin waiter (a pre lookup with
+``pin``) is walked only after its install, because the pin needs the installed
+slot. Other entries are walked whether or not their install has run. When the
+walk ends first, the install frees the entry in its fill write cycle. The entry is
+then free from the next cycle, in which the install makes no SRAM request, so a
+waiting lookup can take it before a re-request does. A walk that ends first with
+kept waiters waits for the install before it reopens the entry.
+
+Completions taken in consecutive cycles therefore reach the waiter of the j-th
+entry with waiters within 5 + 3j cycles of the first of them, when each entry has
+one waiter, none is a pin waiter and no answer waits. A full table of 32 such
+entries is handed over in at most 98 cycles, whatever installs are still queued.
+
+Each waiter is answered only if the entry is not
 invalidated and the waiter's address lies in the returned page (the requested 4 KiB
 page for an error completion). Other waiters are relinked into a new list, and the
 entry reopens with the first kept waiter's address, so they are requested again
@@ -358,6 +385,10 @@ utlb_probe_keeps_others    a 4 KiB probe of one of six pages in a stream's micro
                            agent, while the probed page misses and is fetched again
 sweep_miss                 six misses sent while four 2 MiB sweeps of their region run are
                            each answered HIT within 256 cycles of their handshake
+handover_rate              20 entries with one staged waiter each complete in consecutive
+                           cycles behind eight pinned re-requests, and the waiter of the
+                           j-th is answered within 5 + 3j cycles of the first completion
+                           (Miss table), then every completion is found installed
 reset_mid_traffic          reset in random traffic, lookup and record request in the first cycle
 random_seed_1 to 3         30,000 cycles each of random traffic, remaps and invalidations
 ========================== =============================================================
