@@ -280,6 +280,31 @@ allowed only for writes to covered frames, which gave cases 6 and 7.
 - Seen: the record has status REPLAY_EXHAUSTED, the behaviour of the release
   before replay. At the time of the run, main does not yet hold the completion
   engine's replay work, so this case should close when it is merged.
+- Closed for `prq_random 71`, and for the runs of `inv_latency_random`, by the
+  miss-table change of case 11. `prq_random 71` passes. Both seeds of
+  `inv_latency_random` now end every request as the scoreboard predicts, and
+  fail after that in the final record check of the test, which reads each
+  record at the frame that its completion page maps to at the end of the run.
+  The agent moves completion pages too. In a diagnostic copy (not committed),
+  the record of request 13 (seed 40) was written in cycle 5,921 to frame
+  0x1081800070, and page 0x7f1000c00000 of PASID 23 was moved later in the run.
+  The record of request 11 (seed 140) was written in cycle 21,237 to frame
+  0x1001a39000 before page 0x7f0000a60000 of PASID 17 was moved. The
+  scoreboard had already accepted both records when they were written, at the
+  frame of that time. The check of the test should follow moved pages as the
+  scoreboard does, and the runs stay listed as known failures until it does.
+- Still open for `throughput_invalidate 51`, whose cause is not in the ATC.
+  The test moves the page of every sixteenth new burst at that burst's AW, and
+  the agent answers every translation in 267 cycles. The burst reaches the ATC
+  after the clear, so its miss merges into the re-request of the pinned entry,
+  which was sent 7 or 8 cycles before the miss. The answer comes 259 or 260
+  cycles after the miss, past the 256-cycle staging limit, and the command is
+  marked. All 39 staging timeouts of the run are of this kind. The moved pages
+  fall in the same three buffers (VA 0x7f0000022000, 0x7f0000222000 and
+  0x7f0000422000, then the next page of each), so request 1 has 13 of its pages
+  moved and uses up its replays. The figure line reads `28.14 GB/s, 38 replays
+  (commands marked for replay by the end of the window; 12 issued again; 39
+  pages moved in a 30000-cycle window)`.
 
 ### 10. An inbound write that meets its page's completion is discarded
 
@@ -337,7 +362,7 @@ allowed only for writes to covered frames, which gave cases 6 and 7.
   discarded this way. A sweep item now marks only the entries that can install
   into its set (ATC, section Miss table), and the unit test `sweep_miss` fails
   without the change and passes with it.
-- Second cause, still open: the miss table hands completions to their waiters
+- Second cause: the miss table handed completions to their waiters
   one entry at a time, in 6 or 7 cycles per entry plus one per waiter. After
   the global invalidation in cycle 3,317 the re-requests of cleared pinned
   entries (which have no waiter) and new misses filled the done queue. The
@@ -346,6 +371,28 @@ allowed only for writes to covered frames, which gave cases 6 and 7.
   had timed out in cycles 3,739 to 3,743. Case 10 is the same effect, since a
   new miss of a page whose answer waits in the done queue sends a second
   request.
+- Closed: the install and the waiter walk of a completion now run side by
+  side, installs of entries with waiters go before those of re-requests, and
+  only entries with a pin waiter wait for their install (ATC, section Miss
+  table). The unit test `handover_rate` completes 20 entries with one waiter
+  each behind eight re-requests, and requires the waiter of the j-th entry to
+  be answered within 5 + 3j cycles of the first completion. With the earlier
+  engine the first waiter was answered 64 cycles after the release, against a
+  bound of 13. In a diagnostic copy of the design, inbound waiters of seed 40
+  were answered at most 160 cycles after their completion (an entry of about
+  120 waiters) and of seed 140 at most 82. A first version freed an entry a
+  cycle after its install, in the cycle where the next install asks for the
+  SRAM port, so each freed entry went to a re-request, and an inbound miss of
+  seed 40 waited 251 cycles for an entry. The entry is now freed in the install
+  cycle, and no miss of either seed waited more than 125 cycles.
+- What remains in seed 40 (181 staging timeouts, 325 stale discards) comes
+  from sweeps. A request sent during a lap is marked once for each of its three
+  sets that the lap visits later. The request for VA 0x7f0000c80000 was sent in
+  cycle 46,966 during an any-PASID sweep of a 128 GiB range, marked when the lap
+  visited sets 157, 216 and 237, sent again after each answer, and its answer
+  was accepted in cycle 47,240, after its first waiters had timed out from
+  cycle 47,215. Seed 140 has 46 staging timeouts. Every record of both seeds
+  matched the scoreboard's prediction when it was written.
 - With the first cause removed, the same seed has 87 stale discards, 185
   timeouts and 34 replays instead of 1,438, 845 and 53, and fails on request 11
   through the second cause. `prq_random 71` and `throughput_invalidate 51` also
