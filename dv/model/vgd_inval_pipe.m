@@ -308,6 +308,10 @@ begin
       end;
     else
       cleared[sweep_ptr] := true;
+      -- a sweep marks the outstanding miss and a fill not yet written only in the set that
+      -- they install into
+      if req_valid & req_page = sweep_ptr then req_stale := true; endif;
+      if fill.valid & fill.xl.page = sweep_ptr then fill_stale := true; endif;
       for i : inval_t do
         if inv[i].state = I_SWEEP then
           inv[i].steps := inv[i].steps - 1;
@@ -414,9 +418,11 @@ begin
       inv[sent].state := I_PROBE;
     endif;
 
-    -- stale marking of the outstanding miss and a fill not yet written
-    if req_valid then req_stale := true; endif;
-    if fill.valid then fill_stale := true; endif;
+    -- a probe marks the outstanding miss and a fill not yet written on arrival
+    if inval_in != PAGES + 1 then
+      if req_valid then req_stale := true; endif;
+      if fill.valid then fill_stale := true; endif;
+    endif;
     sent := sent + 1;
   endif;
 
