@@ -49,6 +49,7 @@ type
     size : size_t;
     stale : boolean;
     result : xlat_t;
+    fill : boolean;
   end;
 
   link_t : enum { L_IDLE, L_REQ, L_CPL };
@@ -255,6 +256,7 @@ begin
   undefine miss[m].size;
   undefine miss[m].stale;
   undefine miss[m].result;
+  undefine miss[m].fill;
 end;
 
 procedure complete(success : boolean);
@@ -353,6 +355,7 @@ begin
       miss[m].state := M_REQUESTED;
       miss[m].stale := false;
       undefine miss[m].result;
+      undefine miss[m].fill;
       request(m, w);
     endif;
   end;
@@ -361,6 +364,7 @@ begin
     miss[m].state := M_REQUESTED;
     miss[m].stale := false;
     undefine miss[m].result;
+    undefine miss[m].fill;
     request(m, 0);
   endif;
   if !again then free_miss(m); endif;
@@ -616,18 +620,17 @@ begin
       free_miss(m);
     endif;
   else
-    -- fill, unless every way is valid and pinned
-    installed := false;
-    if !atc_valid | atc_pins = 0 then
-      atc := t;
-      atc_valid := true;
-      installed := true;
-    endif;
-
     miss[m].state := M_HANDING;
     miss[m].result := t;
     if !COUNT_AT_TAKE then
       -- earlier rule: waiters take the translation with the fill, counted only when it installs
+      installed := false;
+      if !atc_valid | atc_pins = 0 then
+        atc := t;
+        atc_valid := true;
+        installed := true;
+      endif;
+      miss[m].fill := false;
       if pt_waits(m) & may_take(t, 0) then take_pt(m, installed); endif;
       for w : write_t do
         if wr[w].state = W_STAGED & wr[w].miss = m & may_take(t, w) then
@@ -636,14 +639,32 @@ begin
       end;
       finish_handing(m);
     else
-      if pt_waits(m) & may_take(t, 0) then take_pt(m, installed); endif;
-      if !can_take(m) then finish_handing(m); endif;
+      -- the install runs beside the hand-over, and staged writes may take the translation first
+      miss[m].fill := true;
     endif;
   endif;
 end;
 
+-- the install is dropped if an invalidation reached the entry since its completion, which then
+-- ended the hand-over. The pre-translation pins, so it waits for the install.
+rule "miss entry installs its completion"
+  miss[m].state = M_HANDING & miss[m].fill
+==>
+var installed : boolean;
+begin
+  installed := false;
+  if !atc_valid | atc_pins = 0 then
+    atc := miss[m].result;
+    atc_valid := true;
+    installed := true;
+  endif;
+  miss[m].fill := false;
+  if pt_waits(m) & may_take(miss[m].result, 0) then take_pt(m, installed); endif;
+  if !can_take(m) then finish_handing(m); endif;
+end;
+
 rule "miss entry hands over its last waiter"
-  miss[m].state = M_HANDING & !can_take(m)
+  miss[m].state = M_HANDING & !miss[m].fill & !can_take(m)
 ==>
 begin
   finish_handing(m);
