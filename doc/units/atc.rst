@@ -198,6 +198,7 @@ Completions taken in consecutive cycles therefore reach the waiter of the j-th
 entry with waiters within 5 + 3j cycles of the first of them, when each entry has
 one waiter, none is a pin waiter and no answer waits. A full table of 32 such
 entries is handed over in at most 98 cycles, whatever installs are still queued.
+The unit test ``handover_rate`` (``make test``) checks this bound.
 
 Each waiter is answered only if the entry is not
 invalidated and the waiter's address lies in the returned page (the requested 4 KiB
