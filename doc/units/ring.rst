@@ -216,25 +216,25 @@ descriptors already read be consumed.
 Synthesis
 ---------
 
-Measured by ``make synth-units`` (ASAP7 slow corner, 3,000 ps clock), with the
-same figures in two runs:
+Measured by ``make synth-units`` (ASAP7 slow corner, 3,000 ps clock). For the run
+the synthesis file list was brought in step with ``rtl/common.f``, which had
+gained the read-translation interface:
 
 ============================ ===========================================
 Figure                       Value
 ============================ ===========================================
-worst slack, static timing   +176 ps against 3,000 ps
-worst path                   grant_ring to balance (arbitration), 29 cells
-worst path from retire_ptr   +325 ps, to retire_ptr itself, 15 cells
-cells                        47,117
-area                         12,334 um2
-flop bits                    8,261
+worst slack, static timing   +316 ps against 3,000 ps
+worst path                   grant_ring to fetch_ptr (arbitration), 33 cells
+cells                        49,056
+area                         12,456 um2
+flop bits                    8,263
 macros                       16 fakeregfile_64x64, 8 fakeregfile_128x64
 ============================ ===========================================
 
-The path from retire_ptr was read from a path report added to the second run,
-because the unit's five reported paths all end at the balance registers. The
-slot count itself is fed only by the AR handshake and the registered free, and
-has over 2,500 ps to spare.
+The design before the fetch and output modules were split off, run the same way,
+measured +337 ps (worst path from retire_ptr to itself), 47,356 cells, 12,348 um2
+and the same flops and macros. Units that were not changed moved by similar
+amounts between the two runs, so the difference is not attributed to the split.
 
 Idle
 ----

@@ -298,22 +298,28 @@ commands in 58,318 cycles, about one command per 8.6 cycles against the one per
 Synthesis
 ---------
 
-Measured by ``make synth-units``, with the splitter's new ports tied off in
-``vgd_top`` for the run because the top level does not wire them yet:
+Measured by ``make synth-units`` on the read-only build at the slow corner. For
+the run the synthesis file list was brought in step with ``rtl/common.f``, which
+had gained the read-translation interface:
 
 ============================ ==================================================
 Figure                       Value
 ============================ ==================================================
-worst slack, static timing   +133 ps against 3,000 ps
-cells                        34,791
-area                         42,199 um2
-flop bits                    7,682
+worst slack, static timing   -98 ps against 3,000 ps (violated)
+worst path                   context memory read to the context write stage,
+                             45 cells
+cells                        35,617
+area                         42,249 um2
+flop bits                    7,684
 macros                       136 fakeregfile_128x64
 ============================ ==================================================
 
-The replay range memory and the doubled lookup, run queue and wait-link memories
-account for the 56 macros added with replay. The page-request build before
-replay measured +93 ps with 80 macros.
+The violation is open. The design before the WRITE rule and the module split,
+run the same way, failed on the same path at -81 ps with 34,710 cells, 42,200
+um2 and the same flops and macros. Units that were not changed moved by similar
+amounts between the two runs (1,021 cells in the registers unit), so the
+difference is not attributed to the change. The replay range memory and the
+doubled lookup, run queue and wait-link memories account for 56 of the macros.
 
 Idle
 ----
