@@ -511,7 +511,9 @@ module vgd_top
       .idle(idle_ring)
   );
 
-  vgd_split u_split (
+  vgd_split #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_split (
       .clk(clk_split),
       .rst_n(rst_n),
       .cfg(cfg),
