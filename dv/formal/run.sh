@@ -1,0 +1,88 @@
+#!/usr/bin/env bash
+set -u
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+build=${BUILD_DIR:-$root/build/formal}
+jobs=${JOBS:-$(nproc)}
+limit=${TIME_LIMIT:-280}
+mkdir -p "$build"
+
+# property and the job file that proves it
+proofs=(
+  "fifo_order fifo"
+  "arb_grant arbiter"
+  "arb_wait arbiter"
+  "epoch_count epoch"
+  "epoch_advance epoch"
+  "rob_order rob"
+  "rob_fill rob"
+  "rob_progress rob"
+)
+
+run_proof() {
+  local property=$1 job=$2
+  local dir=$build/$property
+  local log=$build/$property.log
+  local start=$SECONDS
+  rm -rf "$dir"
+  (cd "$here" && timeout "$limit" sby -f -d "$dir" "$job.sby" "$property") >"$log" 2>&1
+  local rc=$?
+  local seconds=$((SECONDS - start))
+  local status
+  status=$(grep -oE 'DONE \([A-Z]+, rc=[0-9]+\)' "$log" | tail -n 1 | sed -E 's/DONE \(([A-Z]+),.*/\1/')
+  [ -n "$status" ] || status=NONE
+  [ "$rc" -eq 124 ] && status=TIMEOUT
+
+  # a job that lost its assertions must not pass
+  local asserts=0
+  if [ -e "$dir/model/design.il" ]; then
+    asserts=$(grep -c 'parameter \\FLAVOR "assert"' "$dir/model/design.il")
+  fi
+
+  local method
+  if grep -q 'successful proof by k-induction' "$log"; then
+    method="k-induction, depth $(sed -nE 's/^depth +([0-9]+).*/\1/p' "$dir/config.sby" | tail -n 1)"
+  elif grep -q 'engine_0 (abc pdr) returned PASS' "$log"; then
+    method="pdr"
+  else
+    method="no proof"
+  fi
+
+  if [ "$status" = PASS ] && [ "$asserts" -gt 0 ] && [ "$method" != "no proof" ]; then
+    echo "PASS $property ($method, $asserts assertions, ${seconds}s)"
+  elif [ "$status" = PASS ]; then
+    echo "FAIL $property (passed with $asserts assertions and $method, see $log)"
+  else
+    echo "FAIL $property ($status after ${seconds}s, see $log)"
+  fi
+}
+
+results=$build/results.txt
+: >"$results"
+running=0
+for entry in "${proofs[@]}"; do
+  # shellcheck disable=SC2086
+  run_proof $entry >>"$results" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+for entry in "${proofs[@]}"; do
+  property=${entry%% *}
+  line=$(grep -E "^(PASS|FAIL) $property " "$results")
+  [ -n "$line" ] || line="FAIL $property (no result)"
+  echo "$line"
+  if [ "${line%% *}" = PASS ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
