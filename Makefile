@@ -45,6 +45,14 @@ elab:
 mutants:
 	@dv/mutants/run.sh --wall 900 --units "regs ring split atc ats sub inb cpl port rcv pwr"
 
+.PHONY: formal formal-sim
+
+formal:
+	@BUILD_DIR=$(BUILD)/formal dv/formal/run.sh
+
+formal-sim:
+	@BUILD_DIR=$(BUILD)/formal_sim tools/run_formal_sim.sh
+
 synth:
 	$(SYNTH_CMD_RO)
 	$(SYNTH_CMD_RW)
