@@ -3,6 +3,7 @@ arb_grant
 arb_wait
 
 [options]
+timeout 280
 mode prove
 
 [engines]

@@ -3,6 +3,7 @@ epoch_count
 epoch_advance
 
 [options]
+timeout 280
 mode prove
 
 [engines]

@@ -2,6 +2,7 @@
 fifo_order
 
 [options]
+timeout 280
 mode prove
 
 [engines]

@@ -4,6 +4,7 @@ rob_fill fill
 rob_progress progress
 
 [options]
+timeout 280
 order: mode prove
 order: depth 1
 fill: mode prove

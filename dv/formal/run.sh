@@ -4,7 +4,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 build=${BUILD_DIR:-$root/build/formal}
 jobs=${JOBS:-$(nproc)}
-limit=${TIME_LIMIT:-280}
+limit=280
 mkdir -p "$build"
 
 # property and the job file that proves it
@@ -25,7 +25,7 @@ run_proof() {
   local log=$build/$property.log
   local start=$SECONDS
   rm -rf "$dir"
-  (cd "$here" && timeout "$limit" sby -f -d "$dir" "$job.sby" "$property") >"$log" 2>&1
+  (cd "$here" && timeout "$((limit + 60))" sby -f -d "$dir" "$job.sby" "$property") >"$log" 2>&1
   local rc=$?
   local seconds=$((SECONDS - start))
   local status
@@ -56,6 +56,50 @@ run_proof() {
     echo "FAIL $property ($status after ${seconds}s, see $log)"
   fi
 }
+
+# deliberate test bugs, each in a copy of the RTL, must make their property fail
+if [ "${1:-}" = --mutants ]; then
+  passed=0
+  failed=0
+  number=0
+  while IFS=$'\t' read -r property file text replacement; do
+    case "$property" in '#'* | '') continue ;; esac
+    number=$((number + 1))
+    copy=$build/mutants/$number
+    rm -rf "$copy" && mkdir -p "$copy/dv"
+    cp -r "$root/rtl" "$copy/rtl"
+    cp -r "$root/dv/macros" "$root/dv/formal" "$copy/dv/"
+    if ! python3 -c 'import sys
+path, text, replacement = sys.argv[1:4]
+source = open(path).read()
+if source.count(text) != 1:
+    sys.exit(1)
+open(path, "w").write(source.replace(text, replacement))' "$copy/$file" "$text" "$replacement"; then
+      echo "FAIL mutant $number $property (text not found once in $file)"
+      failed=$((failed + 1))
+      continue
+    fi
+    job=
+    for entry in "${proofs[@]}"; do
+      [ "${entry%% *}" = "$property" ] && job=${entry##* }
+    done
+    log=$copy/sby.log
+    (cd "$copy/dv/formal" && timeout "$((limit + 60))" sby -f -d "$copy/work" "$job.sby" "$property") >"$log" 2>&1
+    if grep -qE 'DONE \(FAIL|returned FAIL|returned fail' "$log"; then
+      echo "PASS mutant $number $property (property failed on $file)"
+      passed=$((passed + 1))
+    elif grep -q 'DONE (PASS' "$log"; then
+      echo "FAIL mutant $number $property (proof passed with the bug, see $log)"
+      failed=$((failed + 1))
+    else
+      echo "FAIL mutant $number $property (no decision, see $log)"
+      failed=$((failed + 1))
+    fi
+  done <"$here/mutants.tsv"
+  echo "$passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+  exit
+fi
 
 results=$build/results.txt
 : >"$results"
