@@ -21,6 +21,8 @@ order: read_slang -D FORMAL -D ROB_INVARIANTS -D PROP_ROB_ORDER --blackboxed-mod
 fill: read_slang -D FORMAL -D ROB_INVARIANTS -D PROP_ROB_FILL --blackboxed-module fakeregfile_64x64 vgd_pkg.sv fakeregfile_64x64.sv vgd_ram_1r1w.sv vgd_fifo.sv vgd_wrp_rob.sv vgd_formal_rob.sv --top vgd_formal_rob
 progress: read_slang -D FORMAL -D PROP_ROB_PROGRESS --blackboxed-module fakeregfile_64x64 vgd_pkg.sv fakeregfile_64x64.sv vgd_ram_1r1w.sv vgd_fifo.sv vgd_wrp_rob.sv vgd_formal_rob.sv --top vgd_formal_rob
 cutpoint -blackbox
+# beat data comes from the cut banks and is not checked, so it is left out of the proof
+delete -output vgd_formal_rob/w:beat
 prep -top vgd_formal_rob
 
 [files]

@@ -83,10 +83,29 @@ open(path, "w").write(source.replace(text, replacement))' "$copy/$file" "$text" 
     for entry in "${proofs[@]}"; do
       [ "${entry%% *}" = "$property" ] && job=${entry##* }
     done
+    # a failed induction step is no trace from reset, so the copies of jobs
+    # proven by k-induction run pdr instead, without the invariants that only
+    # serve the induction
+    python3 -c 'import re, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+stepped = {m.group(1) for m in (re.match(r"(\w+: )?depth \d+$", line) for line in lines) if m}
+kept = []
+for line in lines:
+    match = re.match(r"(\w+: )?(depth \d+|smtbmc .*)$", line)
+    if match and match.group(1) in stepped:
+        if match.group(2).startswith("smtbmc"):
+            kept.append((match.group(1) or "") + "abc pdr")
+        continue
+    if stepped:
+        line = line.replace(" -D ROB_INVARIANTS", "")
+    kept.append(line)
+open(path, "w").write("\n".join(kept))' "$copy/dv/formal/$job.sby"
     log=$copy/sby.log
     (cd "$copy/dv/formal" && timeout "$((limit + 60))" sby -f -d "$copy/work" "$job.sby" "$property") >"$log" 2>&1
-    if grep -qE 'DONE \(FAIL|returned FAIL|returned fail' "$log"; then
-      echo "PASS mutant $number $property (property failed on $file)"
+    if grep -qE 'DONE \(FAIL|\(abc pdr\) returned FAIL' "$log"; then
+      where=$(grep -oE 'failed assertion [^ ]+ at [^ ]+' "$log" | head -n 1 | sed -E 's/.* at ([^:]+:[0-9]+).*/\1/')
+      echo "PASS mutant $number $property (failed at ${where:-an assertion} with the bug in $file)"
       passed=$((passed + 1))
     elif grep -q 'DONE (PASS' "$log"; then
       echo "FAIL mutant $number $property (proof passed with the bug, see $log)"

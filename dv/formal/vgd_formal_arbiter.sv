@@ -1,7 +1,7 @@
 module vgd_formal_arbiter #(
-    parameter int unsigned WIDTH = 4,
+    parameter  int unsigned WIDTH   = 4,
     localparam int unsigned INDEX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1,
-    localparam int unsigned WAIT_W = $clog2(WIDTH + 1)
+    localparam int unsigned WAIT_W  = $clog2(WIDTH + 1)
 ) (
     input logic clk,
     input logic rst_n,

@@ -1,7 +1,7 @@
 module vgd_formal_epoch
   import vgd_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 3,
+    parameter  int unsigned COUNT_W = 3,
     localparam int unsigned MODEL_W = COUNT_W + 2
 ) (
     input logic clk,
@@ -87,8 +87,7 @@ module vgd_formal_epoch
       read_released[e] = 2'(release_read_mem && release_read_mem_epoch == EPOCH_W'(e))
           + 2'(release_read_up && release_read_up_epoch == EPOCH_W'(e));
       outstanding_next[e] = outstanding[e] + MODEL_W'(added) - MODEL_W'(released[e]);
-      read_outstanding_next[e] = read_outstanding[e] + MODEL_W'(read_added)
-          - MODEL_W'(read_released[e]);
+      read_outstanding_next[e] = read_outstanding[e] + MODEL_W'(read_added) - MODEL_W'(read_released[e]);
     end
   end
 
@@ -102,7 +101,7 @@ module vgd_formal_epoch
       read_outstanding <= read_outstanding_next;
       last_running <= 1'b1;
     end
-    last_epoch <= epoch;
+    last_epoch   <= epoch;
     last_advance <= advance;
   end
 

@@ -1,7 +1,7 @@
 module vgd_formal_epoch_checker
   import vgd_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 3,
+    parameter  int unsigned COUNT_W = 3,
     localparam int unsigned MODEL_W = COUNT_W + 2
 ) (
     input logic clk,
@@ -41,7 +41,11 @@ module vgd_formal_epoch_checker
 
   // epoch_advance
   epoch_advance_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n ##1 epoch != $past(epoch)
-      |-> $past(advance) && epoch == $past(epoch) + 1'b1 && outstanding[epoch] == '0
-      && read_outstanding[epoch] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n ##1 epoch != $past(
+      epoch
+  ) |-> $past(
+      advance
+  ) && epoch == $past(
+      epoch
+  ) + 1'b1 && outstanding[epoch] == '0 && read_outstanding[epoch] == '0);
 endmodule

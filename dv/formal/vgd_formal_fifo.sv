@@ -1,6 +1,6 @@
 module vgd_formal_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 3,
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 3,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,

@@ -1,16 +1,13 @@
 module vgd_formal_fifo_checker #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 3,
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 3,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic               push_valid,
     input logic               push_ready,
-    input logic [  WIDTH-1:0] push_data,
     input logic               pop_valid,
-    input logic               pop_ready,
     input logic [  WIDTH-1:0] pop_data,
     input logic [COUNT_W-1:0] count,
 

@@ -20,7 +20,7 @@ module vgd_formal_rob
 
     input logic [FILL_PORTS-1:0]              fill_valid,
     input logic [FILL_PORTS-1:0][INDEX_W-1:0] fill_index,
-    input logic [         1:0][ DATA_W-1:0]   fill_data,
+    input logic [           1:0][ DATA_W-1:0] fill_data,
     input logic [FILL_PORTS-1:0][        1:0] fill_resp,
 
     output logic      beat_valid,
@@ -95,7 +95,7 @@ module vgd_formal_rob
   // a beat can be filled in the cycle it is allocated, but only once
   for (genvar p = 0; p < FILL_PORTS; p++) begin : g_allowed
     logic [INDEX_W-1:0] offset;
-    logic [INDEX_W:0] distance;
+    logic [  INDEX_W:0] distance;
     assign distance = {1'b0, fill_index[p]} + (INDEX_W + 1)'(BEATS) - {1'b0, model_tail};
     assign offset = (distance >= (INDEX_W + 1)'(BEATS)) ? INDEX_W'(distance - (INDEX_W + 1)'(BEATS))
         : INDEX_W'(distance);
@@ -134,8 +134,7 @@ module vgd_formal_rob
           model_resp[fill_index[p]] <= fill_resp[p];
         end
       end
-      model_used <= model_used + (alloc_fire ? COUNT_W'(alloc_len) + 1'b1 : '0)
-          - COUNT_W'(beat_fire);
+      model_used <= model_used + (alloc_fire ? COUNT_W'(alloc_len) + 1'b1 : '0) - COUNT_W'(beat_fire);
       if (head_filled && model_used != '0 && !beat_valid) begin
         if (stall_cycles != '1) stall_cycles <= stall_cycles + 1'b1;
       end else begin
@@ -152,7 +151,7 @@ module vgd_formal_rob
   wrp_beat_t last_beat;
 
   always_ff @(posedge clk) begin
-    started <= 1'b1;
+    started   <= 1'b1;
     last_hold <= rst_n && beat_valid && !beat_ready;
     last_beat <= beat;
   end
@@ -178,16 +177,14 @@ module vgd_formal_rob
   localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int unsigned FLIGHT_W = $clog2(OUT_DEPTH + 2);
 
-  function automatic logic [INDEX_W-1:0] index_sub(logic [INDEX_W-1:0] index,
-                                                   logic [INDEX_W-1:0] base);
+  function automatic logic [INDEX_W-1:0] index_sub(logic [INDEX_W-1:0] index, logic [INDEX_W-1:0] base);
     logic [INDEX_W:0] difference;
     difference = {1'b0, index} + (INDEX_W + 1)'(BEATS) - {1'b0, base};
     if (difference >= (INDEX_W + 1)'(BEATS)) difference = difference - (INDEX_W + 1)'(BEATS);
     return difference[INDEX_W-1:0];
   endfunction
 
-  function automatic logic [OUT_PTR_W-1:0] slot_add(logic [OUT_PTR_W-1:0] slot,
-                                                    logic [OUT_PTR_W-1:0] step);
+  function automatic logic [OUT_PTR_W-1:0] slot_add(logic [OUT_PTR_W-1:0] slot, logic [OUT_PTR_W-1:0] step);
     logic [OUT_PTR_W:0] sum;
     sum = {1'b0, slot} + {1'b0, step};
     if (sum >= (OUT_PTR_W + 1)'(OUT_DEPTH)) sum = sum - (OUT_PTR_W + 1)'(OUT_DEPTH);
@@ -204,8 +201,9 @@ module vgd_formal_rob
       assert (u_rob.tail == model_tail);
       assert (u_rob.used == model_used);
       assert (model_used <= COUNT_W'(BEATS));
-      assert (index_sub(model_tail, model_head) == INDEX_W'(model_used)
-          || (model_used == COUNT_W'(BEATS) && model_tail == model_head));
+      assert (index_sub(
+          model_tail, model_head
+      ) == INDEX_W'(model_used) || (model_used == COUNT_W'(BEATS) && model_tail == model_head));
       for (int k = 0; k < READ_BEATS; k++) begin
         assert (u_rob.room[k] == ((COUNT_W + 1)'(model_used) + (COUNT_W + 1)'(k + 1)
             <= (COUNT_W + 1)'(BEATS)));
@@ -215,8 +213,9 @@ module vgd_formal_rob
       assert (index_sub(u_rob.read_ptr, model_head) == INDEX_W'(in_flight));
       assert (u_rob.read_select == BEATS'(1) << u_rob.read_ptr);
       assert (u_rob.u_out.read_ptr < OUT_PTR_W'(OUT_DEPTH));
-      assert (u_rob.u_out.write_ptr == slot_add(u_rob.u_out.read_ptr, OUT_PTR_W'(u_rob.u_out.used))
-          || u_rob.u_out.used == OUT_PTR_W'(OUT_DEPTH));
+      assert (u_rob.u_out.write_ptr == slot_add(
+          u_rob.u_out.read_ptr, OUT_PTR_W'(u_rob.u_out.used)
+      ) || u_rob.u_out.used == OUT_PTR_W'(OUT_DEPTH));
       assert (u_rob.u_out.used != OUT_PTR_W'(OUT_DEPTH) || u_rob.u_out.write_ptr == u_rob.u_out.read_ptr);
       for (int e = 0; e < BEATS; e++) begin
         logic [INDEX_W:0] offset;
@@ -275,7 +274,11 @@ module vgd_formal_rob
         assert (beat.refused == model_refused[model_head]);
         assert (beat.resp == model_resp[model_head]);
       end
-      if (last_hold) assert (beat_valid && beat == last_beat);
+      if (last_hold) begin
+        assert (beat_valid);
+        assert (beat.id == last_beat.id && beat.last == last_beat.last);
+        assert (beat.refused == last_beat.refused && beat.resp == last_beat.resp);
+      end
 `endif
     end
   end

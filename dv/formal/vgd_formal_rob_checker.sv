@@ -22,17 +22,17 @@ module vgd_formal_rob_checker
     input wrp_beat_t beat,
     input logic      empty,
 
-    input logic [BEATS-1:0]              filled,
-    input logic [BEATS-1:0][ S_ID_W-1:0] model_id,
-    input logic [BEATS-1:0]              model_last,
-    input logic [BEATS-1:0]              model_refused,
-    input logic [BEATS-1:0][        1:0] model_resp,
-    input logic [INDEX_W-1:0]            model_tail,
-    input logic [INDEX_W-1:0]            model_head,
-    input logic [COUNT_W-1:0]            model_used,
-    input logic                          alloc_fits,
-    input logic [FILL_PORTS-1:0]         fill_allowed,
-    input logic [STALL_W-1:0]            stall_cycles
+    input logic [     BEATS-1:0]             filled,
+    input logic [     BEATS-1:0][S_ID_W-1:0] model_id,
+    input logic [     BEATS-1:0]             model_last,
+    input logic [     BEATS-1:0]             model_refused,
+    input logic [     BEATS-1:0][       1:0] model_resp,
+    input logic [   INDEX_W-1:0]             model_tail,
+    input logic [   INDEX_W-1:0]             model_head,
+    input logic [   COUNT_W-1:0]             model_used,
+    input logic                              alloc_fits,
+    input logic [FILL_PORTS-1:0]             fill_allowed,
+    input logic [   STALL_W-1:0]             stall_cycles
 );
   localparam int unsigned STALL_LIMIT = 4;
 
@@ -62,8 +62,9 @@ module vgd_formal_rob_checker
       && beat.refused == model_refused[model_head] && beat.resp == model_resp[model_head]);
 
   rob_order_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready
-      |=> beat_valid && $stable(beat));
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid && $stable(
+      beat
+  ));
 
   // rob_fill
   rob_fill_before :

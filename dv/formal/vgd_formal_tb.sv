@@ -3,6 +3,8 @@ module vgd_formal_tb
 (
     input logic clk
 );
+  // the bound checkers read the wrapper outputs that the stimulus does not
+  /* verilator lint_off UNUSEDSIGNAL */
   localparam int unsigned FIFO_WIDTH = 8;
   localparam int unsigned FIFO_DEPTH = 3;
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
@@ -135,7 +137,6 @@ module vgd_formal_tb
   logic [NUM_EPOCHS-1:0][EPOCH_COUNT_W-1:0] epoch_read_count;
   logic [NUM_EPOCHS-1:0][EPOCH_MODEL_W-1:0] outstanding;
   logic [NUM_EPOCHS-1:0][EPOCH_MODEL_W-1:0] read_outstanding;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_EPOCHS-1:0][EPOCH_MODEL_W-1:0] outstanding_next;
   logic [NUM_EPOCHS-1:0][EPOCH_MODEL_W-1:0] read_outstanding_next;
   logic [NUM_EPOCHS-1:0][1:0] released;
@@ -143,13 +144,12 @@ module vgd_formal_tb
   logic [EPOCH_W-1:0] last_epoch;
   logic last_advance;
   logic last_running;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ports 0 to 2 release inbound accesses, 3 and 4 write-path ones
   always @(negedge clk) begin
-    int budget[2][NUM_EPOCHS];
-    int space[2];
-    logic adds[5];
+    int   budget[2] [NUM_EPOCHS];
+    int   space [2];
+    logic adds  [5];
 
     for (int e = 0; e < NUM_EPOCHS; e++) begin
       budget[0][e] = int'(outstanding[e]);
@@ -159,7 +159,7 @@ module vgd_formal_tb
       int set;
       int e;
       set = (port < 3) ? 0 : 1;
-      e = $urandom_range(NUM_EPOCHS - 1);
+      e   = $urandom_range(NUM_EPOCHS - 1);
       release_epoch[port] <= EPOCH_W'(e);
       release_valid[port] <= 1'b0;
       if ($urandom_range(99) < 45 && budget[set][e] > 0) begin
@@ -239,7 +239,6 @@ module vgd_formal_tb
   logic rob_empty;
   logic [ROB_BEATS-1:0] rob_allocated;
   logic [ROB_BEATS-1:0] rob_filled;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [ROB_BEATS-1:0][S_ID_W-1:0] rob_model_id;
   logic [ROB_BEATS-1:0] rob_model_last;
   logic [ROB_BEATS-1:0] rob_model_refused;
@@ -249,7 +248,6 @@ module vgd_formal_tb
   logic rob_alloc_fits;
   logic [2:0] rob_fill_allowed;
   logic [2:0] rob_stall_cycles;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [ROB_COUNT_W-1:0] rob_model_used;
 
   always @(negedge clk) begin
@@ -265,7 +263,7 @@ module vgd_formal_tb
       int start;
       rob_fill_valid[p] <= 1'b0;
       rob_fill_index[p] <= '0;
-      rob_fill_resp[p] <= 2'($urandom);
+      rob_fill_resp[p]  <= 2'($urandom);
       start = $urandom_range(ROB_BEATS - 1);
       if ($urandom_range(99) < 40) begin
         for (int step = 0; step < ROB_BEATS; step++) begin
@@ -354,4 +352,5 @@ module vgd_formal_tb
     $display("events epoch_advances %0d epoch_full %0d", epoch_advances, epoch_full);
     $display("events rob_beats %0d rob_full %0d", rob_beats, rob_full);
   end
+  /* verilator lint_on UNUSEDSIGNAL */
 endmodule
