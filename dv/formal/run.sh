@@ -33,10 +33,15 @@ run_proof() {
   [ -n "$status" ] || status=NONE
   [ "$rc" -eq 124 ] && status=TIMEOUT
 
-  # a job that lost its assertions must not pass
+  # a job that lost its assertions, or was read without its property, must not pass
   local asserts=0
   if [ -e "$dir/model/design.il" ]; then
     asserts=$(grep -c 'parameter \\FLAVOR "assert"' "$dir/model/design.il")
+  fi
+  local define=PROP_${property^^}
+  if ! grep -q -- "-D $define " "$dir/config.sby" 2>/dev/null \
+      || ! grep -q "^\`ifdef $define\$" "$here"/vgd_formal_*.sv; then
+    asserts=0
   fi
 
   local method
