@@ -23,7 +23,8 @@ Running
 file (``fifo.sby``, ``arbiter.sby``, ``epoch.sby``, ``rob.sby``) and is proven on
 its own, with only its own assertions compiled in. The script prints one PASS or
 FAIL line per property and a final ``N passed, N failed`` line, and exits
-non-zero on any failure. A proof passes only when the engine proves it and the
+non-zero on any failure. A proof passes only when the engine proves it, the job
+was read with the property's define (``PROP_`` and the property name), and the
 elaborated model holds at least one assertion. A counterexample, an undecided
 proof, an error, or a proof that runs past its 280 s limit is a FAIL. ``JOBS``
 sets the number of proofs run at once (the number of cores by default), and the
@@ -121,8 +122,8 @@ The proofs hold at the sizes in the table only. The reorder buffer's data banks
 at BEATS 8 map to register-file macros, which are read as black boxes with free
 outputs, so beat data is not proven. The ``beat`` port is taken off the proof
 model, and the held-beat check covers the ID, ``last``, ``refused`` and response
-only. The concurrent checker compares the whole beat, data included, in
-simulation. The arbiter bound counts grants, not cycles, because ``advance`` is
+only. In simulation the concurrent hold check compares the whole beat, data
+included, but no check here compares beat data with the data of its fill. The arbiter bound counts grants, not cycles, because ``advance`` is
 an input. A four-cycle bound in rob_progress assumes nothing about
 ``beat_ready``, since it counts only cycles in which no beat is offered.
 
@@ -172,9 +173,9 @@ time on a shared machine. Times vary with the load.
 ========================================= ========================================= ======================
 Run                                       Result                                    Target
 ========================================= ========================================= ======================
-proofs                                    8 passed, 0 failed in 1 min 36 s; the     ``make formal``
-                                          longest were rob_fill (83 s) and
-                                          rob_order (77 s)
+proofs                                    8 passed, 0 failed in 1 min 50 s; the     ``make formal``
+                                          longest were rob_fill (96 s) and
+                                          rob_order (87 s)
 deliberate test bugs                      10 of 10 found, in 1 min 16 s             ``dv/formal/run.sh
                                                                                     --mutants``
 simulation, 200,000 cycles, seed 1        8 passed, 0 failed                        ``make formal-sim``
