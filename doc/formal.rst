@@ -21,7 +21,8 @@ Running
 
 ``make formal`` runs ``dv/formal/run.sh``. Each property is one task of a job
 file (``fifo.sby``, ``arbiter.sby``, ``epoch.sby``, ``rob.sby``) and is proven on
-its own, with only its own assertions compiled in. The script prints one PASS or
+its own, with only its own assertions compiled in (and, for rob_order and
+rob_fill, the induction invariants described below). The script prints one PASS or
 FAIL line per property and a final ``N passed, N failed`` line, and exits
 non-zero on any failure. A proof passes only when the engine proves it, the job
 was read with the property's define (``PROP_`` and the property name), and the
@@ -37,9 +38,9 @@ induction step is no such trace, so the copies of the jobs proven by k-induction
 run pdr instead, without the induction invariants, and the bug must then fail the
 property itself. A bug counts as found only when the engine reports a
 counterexample. The line names the failed assertion when the trace could be
-written. For the FIFO and the reorder buffer under pdr, the conversion of the
-trace stops on an internal error of the witness tool, so the job ends as ERROR
-after the engine's FAIL, and the line names no assertion.
+written. For some jobs (test bugs 1, 2, 7 and 8 in the last run) the conversion
+of the trace stops on an internal error of the witness tool, so the job ends as
+ERROR after the engine's FAIL, and the line names no assertion.
 
 ``make formal-sim`` builds the wrappers, their checkers and a random testbench
 (``vgd_formal_tb``) on the simulator and runs 200,000 cycles. The script is kept
@@ -118,14 +119,21 @@ rob            a fill is of an allocated beat that is not yet filled (it may be
 Limits
 ------
 
-The proofs hold at the sizes in the table only. The reorder buffer's data banks
-at BEATS 8 map to register-file macros, which are read as black boxes with free
-outputs, so beat data is not proven. The ``beat`` port is taken off the proof
-model, and the held-beat check covers the ID, ``last``, ``refused`` and response
-only. In simulation the concurrent hold check compares the whole beat, data
-included, but no check here compares beat data with the data of its fill. The arbiter bound counts grants, not cycles, because ``advance`` is
-an input. A four-cycle bound in rob_progress assumes nothing about
-``beat_ready``, since it counts only cycles in which no beat is offered.
+The proofs hold at the sizes in the table only. The epoch counters are proven
+with WRITE_PATH at 1, not in the read-only configuration, and the proof covers
+``vgd_atc_epoch`` alone, not the registered release ports of ``vgd_atc`` in front
+of it.
+
+The reorder buffer's data banks at BEATS 8 map to register-file macros, which
+are read as black boxes with free outputs, so beat data is not proven. The
+``beat`` port is taken off the proof model, and the held-beat check covers the
+ID, ``last``, ``refused`` and response only. In simulation the concurrent hold
+check compares the whole beat, data included, but no check here compares beat
+data with the data of its fill.
+
+The arbiter bound counts grants, not cycles, because ``advance`` is an input.
+The four-cycle bound of rob_progress needs no assumption on ``beat_ready``,
+because it counts only cycles in which no beat is offered.
 
 Simulation
 ----------
