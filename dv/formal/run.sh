@@ -1,0 +1,156 @@
+#!/usr/bin/env bash
+set -u
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+build=${BUILD_DIR:-$root/build/formal}
+jobs=${JOBS:-$(nproc)}
+limit=280
+mkdir -p "$build"
+
+# property and the job file that proves it
+proofs=(
+  "fifo_order fifo"
+  "arb_grant arbiter"
+  "arb_wait arbiter"
+  "epoch_count epoch"
+  "epoch_advance epoch"
+  "rob_order rob"
+  "rob_fill rob"
+  "rob_progress rob"
+)
+
+run_proof() {
+  local property=$1 job=$2
+  local dir=$build/$property
+  local log=$build/$property.log
+  local start=$SECONDS
+  rm -rf "$dir"
+  (cd "$here" && timeout "$((limit + 60))" sby -f -d "$dir" "$job.sby" "$property") >"$log" 2>&1
+  local rc=$?
+  local seconds=$((SECONDS - start))
+  local status
+  status=$(grep -oE 'DONE \([A-Z]+, rc=[0-9]+\)' "$log" | tail -n 1 | sed -E 's/DONE \(([A-Z]+),.*/\1/')
+  [ -n "$status" ] || status=NONE
+  [ "$rc" -eq 124 ] && status=TIMEOUT
+
+  # a job that lost its assertions, or was read without its property, must not pass
+  local asserts=0
+  if [ -e "$dir/model/design.il" ]; then
+    asserts=$(grep -c 'parameter \\FLAVOR "assert"' "$dir/model/design.il")
+  fi
+  local define=PROP_${property^^}
+  if ! grep -q -- "-D $define " "$dir/config.sby" 2>/dev/null \
+      || ! grep -q "^\`ifdef $define\$" "$here"/vgd_formal_*.sv; then
+    asserts=0
+  fi
+
+  local method
+  if grep -q 'successful proof by k-induction' "$log"; then
+    method="k-induction, depth $(sed -nE 's/^depth +([0-9]+).*/\1/p' "$dir/config.sby" | tail -n 1)"
+  elif grep -q 'engine_0 (abc pdr) returned PASS' "$log"; then
+    method="pdr"
+  else
+    method="no proof"
+  fi
+
+  if [ "$status" = PASS ] && [ "$asserts" -gt 0 ] && [ "$method" != "no proof" ]; then
+    echo "PASS $property ($method, $asserts assertions, ${seconds}s)"
+  elif [ "$status" = PASS ]; then
+    echo "FAIL $property (passed with $asserts assertions and $method, see $log)"
+  else
+    echo "FAIL $property ($status after ${seconds}s, see $log)"
+  fi
+}
+
+# deliberate test bugs, each in a copy of the RTL, must make their property fail
+if [ "${1:-}" = --mutants ]; then
+  passed=0
+  failed=0
+  number=0
+  while IFS=$'\t' read -r property file text replacement; do
+    case "$property" in '#'* | '') continue ;; esac
+    number=$((number + 1))
+    copy=$build/mutants/$number
+    rm -rf "$copy" && mkdir -p "$copy/dv"
+    cp -r "$root/rtl" "$copy/rtl"
+    cp -r "$root/dv/macros" "$root/dv/formal" "$copy/dv/"
+    if ! python3 -c 'import sys
+path, text, replacement = sys.argv[1:4]
+source = open(path).read()
+if source.count(text) != 1:
+    sys.exit(1)
+open(path, "w").write(source.replace(text, replacement))' "$copy/$file" "$text" "$replacement"; then
+      echo "FAIL mutant $number $property (text not found once in $file)"
+      failed=$((failed + 1))
+      continue
+    fi
+    job=
+    for entry in "${proofs[@]}"; do
+      [ "${entry%% *}" = "$property" ] && job=${entry##* }
+    done
+    # a failed induction step is no trace from reset, so the copies of jobs
+    # proven by k-induction run pdr instead, without the invariants that only
+    # serve the induction
+    python3 -c 'import re, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+stepped = {m.group(1) for m in (re.match(r"(\w+: )?depth \d+$", line) for line in lines) if m}
+kept = []
+for line in lines:
+    match = re.match(r"(\w+: )?(depth \d+|smtbmc .*)$", line)
+    if match and match.group(1) in stepped:
+        if match.group(2).startswith("smtbmc"):
+            kept.append((match.group(1) or "") + "abc pdr")
+        continue
+    if stepped:
+        line = line.replace(" -D ROB_INVARIANTS", "")
+    kept.append(line)
+open(path, "w").write("\n".join(kept))' "$copy/dv/formal/$job.sby"
+    log=$copy/sby.log
+    (cd "$copy/dv/formal" && timeout "$((limit + 60))" sby -f -d "$copy/work" "$job.sby" "$property") >"$log" 2>&1
+    if grep -qE 'DONE \(FAIL|\(abc pdr\) returned FAIL' "$log"; then
+      where=$(grep -oE 'failed assertion [^ ]+ at [^ ]+' "$log" | head -n 1 | sed -E 's/.* at ([^:]+:[0-9]+).*/\1/')
+      echo "PASS mutant $number $property (failed at ${where:-an assertion} with the bug in $file)"
+      passed=$((passed + 1))
+    elif grep -q 'DONE (PASS' "$log"; then
+      echo "FAIL mutant $number $property (proof passed with the bug, see $log)"
+      failed=$((failed + 1))
+    else
+      echo "FAIL mutant $number $property (no decision, see $log)"
+      failed=$((failed + 1))
+    fi
+  done <"$here/mutants.tsv"
+  echo "$passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+  exit
+fi
+
+results=$build/results.txt
+: >"$results"
+running=0
+for entry in "${proofs[@]}"; do
+  # shellcheck disable=SC2086
+  run_proof $entry >>"$results" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+for entry in "${proofs[@]}"; do
+  property=${entry%% *}
+  line=$(grep -E "^(PASS|FAIL) $property " "$results")
+  [ -n "$line" ] || line="FAIL $property (no result)"
+  echo "$line"
+  if [ "${line%% *}" = PASS ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
