@@ -45,13 +45,10 @@ elab:
 mutants:
 	@dv/mutants/run.sh --wall 900 --units "regs ring split atc ats sub inb cpl port rcv pwr"
 
-.PHONY: formal formal-sim
+.PHONY: formal
 
 formal:
 	@BUILD_DIR=$(BUILD)/formal dv/formal/run.sh
-
-formal-sim:
-	@BUILD_DIR=$(BUILD)/formal_sim tools/run_formal_sim.sh
 
 synth:
 	$(SYNTH_CMD_RO)
