@@ -2,7 +2,11 @@
 
 POPPY ?= poppy
 
-.PHONY: sim-top
+.PHONY: sim-top formal-sim
 
 sim-top:
 	@POPPY=$(POPPY) tools/run_sim.sh $(SIM_TEST) $(SIM_SEED)
+
+# concurrent forms of the formal properties
+formal-sim:
+	@POPPY=$(POPPY) BUILD_DIR=$(BUILD)/formal_sim tools/run_formal_sim.sh
