@@ -1,3 +1,4 @@
+#include <map>
 #include <set>
 
 #include "common.h"
@@ -15,6 +16,7 @@ class PageMover : public ClockedModel {
   PageMover(const uint64_t& cycle, Env& env) : ClockedModel(cycle), env_(env) {}
   bool active = false;
   unsigned moved = 0;
+  std::vector<uint64_t> moved_pages;
 
   void drive(Vvgd_top&) override {}
   void sample(Vvgd_top& dut) override {
@@ -22,7 +24,10 @@ class PageMover : public ClockedModel {
     const uint64_t va = env_.scoreboard().inbound_va(dut.s_axi_awaddr);
     if (va == 0 || !seen_.insert(va >> 12).second || seen_.size() % 16 != 0) return;
     Agent& agent = env_.agent();
-    if (agent.invalidations_open() < 32 && agent.remap(kPasid, va & ~0xfffULL, agent.fresh_frame(4096, true))) ++moved;
+    if (agent.invalidations_open() < 32 && agent.remap(kPasid, va & ~0xfffULL, agent.fresh_frame(4096, true))) {
+      ++moved;
+      moved_pages.push_back(va & ~0xfffULL);
+    }
   }
   void reset() override { seen_.clear(); }
 
@@ -73,9 +78,58 @@ bool is_data_write(const Vvgd_top& dut, uint64_t aperture) {
   return offset < (1ULL << 27) && ((offset >> 17) < kControlTagFirst || (offset & (kWindowBytes - 1)) < kWindowBytes / 2);
 }
 
+// a physical address a record may be written to, and the cycle it was mapped from
+struct RecordFrame {
+  uint64_t pa = 0;
+  uint64_t since = 0;
+};
+
+// the agent moves completion pages too, so a record may sit at any frame its
+// address had while the request was open, but must be written exactly once
+void check_record_frames(Env& env, Driver& driver, unsigned id, const std::vector<RecordFrame>& frames) {
+  const Prediction& p = env.scoreboard().prediction(id);
+  if (!p.record) return;
+  unsigned writes = 0;
+  const RecordFrame* written = nullptr;
+  for (const RecordFrame& frame : frames) {
+    MemModel& memory = driver.local(frame.pa) ? env.hbm() : env.host();
+    const unsigned count = memory.store().write_count(frame.pa);
+    if (count == 0) continue;
+    writes += count;
+    written = &frame;
+  }
+  const std::string what = "record of request " + std::to_string(id);
+  env.check(writes == 1, what + " written " + std::to_string(writes) + " times over the " +
+                             std::to_string(frames.size()) + " frames of its page");
+
+  MemModel& memory = driver.local(written->pa) ? env.hbm() : env.host();
+  env.check(memory.store().ack_cycle(written->pa) >= written->since,
+            what + " acknowledged in cycle " + std::to_string(memory.store().ack_cycle(written->pa)) +
+                " at a frame mapped only from cycle " + std::to_string(written->since));
+  uint8_t bytes[16];
+  memory.store().read_block(written->pa, bytes, 16);
+  const Record seen = Record::parse(bytes);
+  env.check(seen == p.expected, what + ": seen " + seen.text() + ", want " + p.expected.text());
+}
+
 // random read traffic in two PASIDs with the agent invalidating at random
 void random_invalidation_traffic(Env& env, unsigned requests, unsigned rate, uint64_t minimum) {
   Bench bench(env, {0, 9});
+
+  // record frames from each post on
+  std::map<unsigned, std::vector<RecordFrame>> record_frames;
+  auto record_pasid = [&env](unsigned id) {
+    return env.ref().setup().rings[env.scoreboard().prediction(id).ring].pasid;
+  };
+  env.agent().set_remap_observer([&](uint32_t pasid, uint64_t va, uint64_t old_pa, uint64_t bytes) {
+    env.scoreboard().remapped(pasid, va, old_pa, bytes);
+    for (auto& [id, frames] : record_frames) {
+      const uint64_t cpl = env.scoreboard().prediction(id).descriptor.cpl_va;
+      if (env.scoreboard().done(id) || record_pasid(id) != pasid || cpl - va >= bytes) continue;
+      frames.push_back(RecordFrame{env.agent().translate(pasid, cpl).physical(cpl), env.cycle()});
+    }
+  });
+
   RingConfig other_ring;
   other_ring.pasid = kOtherPasid;
   other_ring.size_log2 = 7;
@@ -102,14 +156,27 @@ void random_invalidation_traffic(Env& env, unsigned requests, unsigned rate, uin
     const bool second = random_below(env, 3) == 0;
     auto more = post_random(env, bench.driver, second ? other : bench.buffers,
                             std::min<unsigned>(requests - ids.size(), 12), second ? other_shape : shape);
+    for (unsigned id : more) {
+      const Prediction& p = env.scoreboard().prediction(id);
+      if (p.record) record_frames[id].push_back(RecordFrame{p.record_pa, env.cycle()});
+    }
     ids.insert(ids.end(), more.begin(), more.end());
     bench.doorbells();
     bench.driver.doorbell(33);
     env.run_until([&] { return env.scoreboard().open_requests() < 40; }, 400'000, "open requests below 40");
   }
-  wait_all(bench, ids, 2'000'000);
+  bench.driver.wait(ids, 2'000'000);
   agent.invalidations_per_100k_cycles = 0;
   wait_invalidations(env, 50'000);
+  follow_invalidations(env);
+
+  unsigned moved_records = 0;
+  for (unsigned id : ids) {
+    check_record_frames(env, bench.driver, id, record_frames[id]);
+    if (record_frames[id].size() > 1) ++moved_records;
+  }
+  env.note(std::to_string(moved_records) + " of " + std::to_string(ids.size()) +
+           " records had their page moved while the request was open");
   invalidation_figure(env, minimum);
   env.check(env.agent().poisoned_frames() > 0, "no moved page was retired, so the poison check never armed");
 }
@@ -510,6 +577,13 @@ VGD_TEST(throughput_invalidate) {
   set_drive_latency(env, kLatency, 0);
   env.link().bytes_per_cycle = 84.5;
 
+  // translations take 267 cycles, past the 256-cycle staging limit, and the
+  // first burst to a moved page is discarded and its command replayed. Seed 51
+  // moves 13 pages of one request, so REPLAY_LIMIT is set to its largest value.
+  constexpr unsigned kReplayLimit = 15;
+  env.reg_write(kRegReplayLimit, kReplayLimit);
+  env.check((env.reg_read(kRegReplayLimit) & 0xf) == kReplayLimit, "REPLAY_LIMIT does not read back 15");
+
   std::vector<uint64_t> buffers;
   for (unsigned b = 0; b < 48; ++b) buffers.push_back(bench.buffers.destination(128 * 1024, PageSize::k4K, false));
   std::vector<unsigned> ids;
@@ -533,15 +607,29 @@ VGD_TEST(throughput_invalidate) {
   // later failure still leaves the measured rate on the result line
   auto figure = [&](const char* when) {
     std::printf("FIGURE throughput_invalidate: %.2f GB/s, %u replays (commands marked for replay %s; %llu issued "
-                "again; %u pages moved in a %u-cycle window)\n",
+                "again; %u pages moved in a %u-cycle window; REPLAY_LIMIT %u)\n",
                 gbps, env.reg_read(kRegReplayCount), when,
-                static_cast<unsigned long long>(env.scoreboard().replays_seen()), mover.moved, kWindow);
+                static_cast<unsigned long long>(env.scoreboard().replays_seen()), mover.moved, kWindow, kReplayLimit);
     std::fflush(stdout);
   };
   figure("by the end of the window");
   wait_all(bench, ids, 600'000);
   wait_invalidations(env, 50'000);
   figure("in the whole run");
+
+  // moved pages per request, for the choice of REPLAY_LIMIT
+  unsigned most = 0;
+  unsigned most_request = 0;
+  for (unsigned b = 0; b < buffers.size(); ++b) {
+    const auto count = std::count_if(mover.moved_pages.begin(), mover.moved_pages.end(),
+                                     [&](uint64_t page) { return page - buffers[b] < 128 * 1024; });
+    if (static_cast<unsigned>(count) > most) {
+      most = static_cast<unsigned>(count);
+      most_request = b;
+    }
+  }
+  env.note("at most " + std::to_string(most) + " pages moved in one request (request " +
+           std::to_string(most_request) + ")");
   env.check(mover.moved >= 20, "only " + std::to_string(mover.moved) + " pages moved in the window");
   env.check(env.agent().stats().invalidations == mover.moved, "not every moved page's invalidation completed");
 }
