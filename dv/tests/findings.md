@@ -313,7 +313,10 @@ allowed only for writes to covered frames, which gave cases 6 and 7.
   the cycle its frame was mapped, and must equal the reference model's record.
   The scoreboard's own check at the record write is unchanged. Both seeds pass.
   In seed 40 the page of 17 of the 90 records moved while the request was open,
-  and in seed 140 that of 12.
+  and in seed 140 that of 12. A copy of the test that looks only at the frame
+  the page has at the end of the run, as before (not committed), fails on
+  request 13 of seed 40 and request 11 of seed 140, the two records named
+  above.
 - Closed for `throughput_invalidate 51` by a change of the test. Translation
   says that a staged write is discarded and its command marked when its
   translation comes back after 256 cycles, unless it was already requested, and
