@@ -5,7 +5,9 @@ Viborg-GDS is a GPU direct-storage bridge. GPU kernels post read descriptors int
 eight drives with 1,024 commands in flight, translates every destination through
 a 2,048-entry PCIe ATS translation cache, and lands the drives' data in HBM or
 host memory through a 1,024-bit datapath, with no bounce buffer and no host CPU
-in the I/O path. It is written in SystemVerilog for one 333 MHz clock on ASAP7.
+in the I/O path. A read-write build adds NVMe Write, so that a kernel can also
+checkpoint memory to flash. It is written in SystemVerilog for one 333 MHz clock
+on ASAP7.
 
 ```
             AXI4-Lite                      doorbells, ring state
@@ -19,8 +21,10 @@ in the I/O path. It is written in SystemVerilog for one 333 MHz clock on ASAP7.
                                ▲ inbound lookups          vgd_cpl ◄── CQEs, fences
                                │                             │ ▲ records, CQ doorbells
   drives ──► s_axi ──────► vgd_inb ──► staging ──► m_mem (HBM) / m_up (host)
-                               ▲                             │ ▼
-                               └──── aborts, containment ── vgd_rcv  timeouts, Aborts
+          (data reads)    │    ▲                             │ ▼
+                          │    └──── aborts, containment ── vgd_rcv  timeouts, Aborts
+                          └──► vgd_wrp ──► split reads ──► m_mem / m_up, reorder buffer
+                               (read-write build: source reads of NVMe Write, via vgd_atc)
   Q-channel ◄──► vgd_pwr (always on): clock gates of every unit, quiescence, ATC flush
 ```
 
@@ -50,6 +54,14 @@ in the I/O path. It is written in SystemVerilog for one 333 MHz clock on ASAP7.
 - Power manager: per-unit clock gates closed after an idle hysteresis, an AMBA
   Q-channel with an optional ATC flush, and all input readys held low while
   stopped.
+- Write path (read-write build): drive reads of a WRITE command's data window
+  are split into 128-byte pieces, translated through per-drive micro-TLBs and the
+  ATC with read permission, read from HBM or upstream with one ID per piece, and
+  returned in order through a reorder buffer; source reads count in the
+  invalidation epochs like writes.
+
+Two builds ship from one source: the read-only build (`rtl/vgd_ro.f`) and the
+read-write build (`rtl/vgd_rw.f`, top parameter `WRITE_PATH` 1).
 
 The block is specified in the Viborg-GDS interface specification in `doc/`. The
 flow tools, their versions and the steps each one runs are described in the
@@ -59,11 +71,11 @@ tool flow notes in `tools/`.
 
 | Path | Contents |
 |---|---|
-| rtl/ | the RTL, one folder per unit; `rtl/vgd_ro.f` is the read-only build |
-| dv/ | unit testbenches, the top-level environment, models, checkers, mutants and the protocol models |
+| rtl/ | the RTL, one folder per unit; `rtl/vgd_ro.f` and `rtl/vgd_rw.f` are the two builds |
+| dv/ | unit testbenches, the top-level environment, models, checkers, mutants, formal proofs and the protocol models |
 | doc/ | specification, design review, unit documents, test plan, protocol models, synthesis |
 | sw/vgd_regs.h | register header for the driver |
-| syn/ | synthesis constraints and file list |
+| syn/ | synthesis constraints and the file lists of both builds |
 | tools/ | flow tool commands |
 
 ## Building and testing
@@ -74,12 +86,15 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on each shipped build |
-| `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches, the reference-model self-test and the top-level tests, with assertions on |
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets, on both builds |
+| `make test` | unit testbenches, the reference-model self-test and the top-level tests of both builds, with assertions on |
+| `make formal` | SymbiYosys proofs of `dv/formal`, described in the Formal proofs document |
+| `make formal-sim` | the concurrent forms of the formal properties on the project's simulator (outside CI) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make model` | the Murphi protocol models (outside CI; needs the Debian package rumur) |
-| `make synth`, `make synth-units` | synthesis of the read-only build at the slow corner (outside CI) |
+| `make synth` | synthesis of both builds, flattened, at the slow corner (outside CI) |
+| `make synth-units` | synthesis of the read-only build with each unit kept as a module (outside CI) |
 | `make sim-top` | one top-level test on the project's simulator (outside CI) |
 
 ## Measured results
