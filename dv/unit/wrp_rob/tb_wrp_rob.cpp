@@ -736,7 +736,7 @@ void test_reset_traffic(Bench& b) {
     b.alloc_percent = round % 2 ? 0 : 70;
     uint64_t taken = b.reads_taken;
     b.step(false);
-    b.wait_for([&] { return b.reads_taken > taken; }, ALLOC_LIMIT, "the first read after reset");
+    b.wait_for([&] { return b.reads_taken > taken; }, ALLOC_LIMIT - 1, "the first read after reset");
     b.run(b.uniform(0, 100));
     b.drain();
   }
