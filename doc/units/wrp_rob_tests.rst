@@ -64,7 +64,9 @@ Test                Stimulus
 single_reads        one read at a time, 1 to 4 beats, on each fill port, then mixed
 fill_reverse        2 to 20 reads allocated, then filled youngest first, 20 rounds
 fill_random_order   fills in random order with delays of up to 60 cycles
-three_fills         fills on all three ports in one cycle, at least 200 such cycles
+three_fills         fills on all three ports in one cycle, at least 200 such cycles,
+                    and over 100 cycles each with ports 0 and 1 on indexes of equal
+                    and of different parity
 zero_port           port 2 fills mixed with data fills, then port 2 alone
 full_buffer         reads of each length mix without fills until ``alloc_ready``
                     falls with at least 125 beats held, held 50 cycles, then filled
@@ -97,7 +99,8 @@ Running
 -------
 
 ``dv/unit/wrp_rob/run.sh`` builds under ``$BUILD_DIR`` and prints one PASS or FAIL
-line per test and a summary line, and ``ROB_TEST`` selects a single test.
+line per test and a summary line. ``ROB_TEST`` selects a single test, and
+``ROB_LOG`` prints every allocation, fill and beat.
 ``ROB_RTL`` names another folder to take the unit's files from, so the testbench
 can be run on a copy of the design with a planted bug. ``make test`` runs it with
 the other unit testbenches.

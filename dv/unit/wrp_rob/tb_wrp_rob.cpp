@@ -100,10 +100,12 @@ class Bench {
   uint64_t fills = 0;
   uint64_t same_cycle_fills = 0;
   uint64_t triple_fill_cycles = 0;
+  std::array<uint64_t, 2> data_pairs{};
   int peak_held = 0;
   int min_latency = 1 << 30;
   bool record_trace = false;
   std::vector<uint64_t> trace;
+  bool log_events = getenv("ROB_LOG") != nullptr;
 
   void fail(const std::string& message) {
     if (error.empty()) error = "cycle " + std::to_string(cycle) + ": " + message;
@@ -421,6 +423,17 @@ class Bench {
       used++;
     }
     if (used == 3) triple_fill_cycles++;
+    if (fill[0] && fill[1]) data_pairs[(fill[0]->index ^ fill[1]->index) & 1]++;
+    if (log_events) {
+      for (int port = 0; port < 3; port++)
+        if (fill[port]) printf("%lu fill port %d index %d\n", (unsigned long)cycle, port, fill[port]->index);
+      if (offer_valid_)
+        printf("%lu alloc offer len %d ready %d index %d\n", (unsigned long)cycle, offer_.len, alloc_ready,
+               int(d->alloc_index));
+      if (beat_valid)
+        printf("%lu beat ready %d id %d last %d\n", (unsigned long)cycle, beat_ready, int(d->beat_id), int(d->beat_last));
+      printf("%lu held %d empty %d\n", (unsigned long)cycle, held(), empty);
+    }
 
     // beat taken
     if (beat_valid && beat_ready && !queue_.empty()) {
@@ -565,7 +578,10 @@ void test_three_fills(Bench& b) {
   b.run(4000);
   b.drain();
   expect(b, b.triple_fill_cycles > 200, "too few cycles with three fills");
-  info("three_fills " + std::to_string(b.triple_fill_cycles) + " cycles with three fills");
+  expect(b, b.data_pairs[0] > 100 && b.data_pairs[1] > 100, "too few data fill pairs of each index parity");
+  info("three_fills " + std::to_string(b.triple_fill_cycles) + " cycles with three fills, " +
+       std::to_string(b.data_pairs[0]) + " and " + std::to_string(b.data_pairs[1]) +
+       " with ports 0 and 1 on indexes of equal and different parity");
 }
 
 // zero-data fills mixed with data fills, some reads all zero-data
