@@ -739,6 +739,7 @@ void test_throughput(Bench& b) {
 
 // reset under traffic, then a read offered in the first cycle after reset
 void test_reset_traffic(Bench& b) {
+  int first_cycle = 0;
   b.reset(4);
   b.fill_order = ANY;
   for (int round = 0; round < 30 && b.error.empty(); round++) {
@@ -752,10 +753,12 @@ void test_reset_traffic(Bench& b) {
     b.alloc_percent = round % 2 ? 0 : 70;
     uint64_t taken = b.reads_taken;
     b.step(false);
+    if (b.reads_taken > taken) first_cycle++;
     b.wait_for([&] { return b.reads_taken > taken; }, ALLOC_LIMIT - 1, "the first read after reset");
     b.run(b.uniform(0, 100));
     b.drain();
   }
+  info("reset_traffic " + std::to_string(first_cycle) + " of 30 reads taken in the first cycle after reset");
 }
 
 // random traffic with settings changed every 2,000 cycles
