@@ -4,7 +4,7 @@ Reorder buffer tests (vgd_wrp_rob)
 The unit testbench of the write-path reorder buffer (``dv/unit/wrp_rob/run.sh``)
 drives ``vgd_wrp_rob`` with its default of 128 beats on the simulator and checks
 every output against a transaction-level model written from the port list and
-rules of the reorder buffer in the write-path contract. The testbench does not use
+rules in the write-path contract, section Reorder buffer module. The testbench does not use
 the design's source. It builds the unit with the package and library files, every
 ``rtl/wrp/vgd_wrp_rob*.sv`` file, and the unit's checker and bind when they exist,
 so an assertion that fires in the checker fails the test.
@@ -18,9 +18,9 @@ beats at ``alloc_index`` onward. Each beat is given its fill port when the read 
 made. Data beats go to port 0 or 1 with random data and a response that is OKAY
 with a few errors mixed in. Beats without data go to port 2 with OKAY or SLVERR.
 Every beat of a refused read (``alloc_refused`` set) is filled on port 2 with SLVERR.
-A beat is filled once, from the cycle after its allocation, after a random delay
-and in oldest, youngest or random order, and each port takes at most one fill per
-cycle. The fill ports carry random index, data and response while their valid is
+A beat is filled once, after a random delay counted from the cycle after its
+allocation (only fill_in_alloc_cycle fills earlier), in oldest, youngest or random
+order, and each port takes at most one fill per cycle. The fill ports carry random index, data and response while their valid is
 low. ``beat_ready`` is held high, toggled at random or held low for long stretches.
 
 Checks
