@@ -17,11 +17,12 @@ with its payload until ``alloc_ready`` takes it, and the model then records its
 beats at ``alloc_index`` onward. Each beat is given its fill port when the read is
 made. Data beats go to port 0 or 1 with random data and a response that is OKAY
 with a few errors mixed in. Beats without data go to port 2 with OKAY or SLVERR.
-Every beat of a refused read (``alloc_refused`` set) is filled on port 2 with SLVERR.
-A beat is filled once, after a random delay counted from the cycle after its
-allocation (only fill_in_alloc_cycle fills earlier), in oldest, youngest or random
-order, and each port takes at most one fill per cycle. The fill ports carry random index, data and response while their valid is
-low. ``beat_ready`` is held high, toggled at random or held low for long stretches.
+Every beat of a refused read (``alloc_refused`` set) is filled on port 2 with
+SLVERR. A beat is filled once, after a random delay counted from the cycle after
+its allocation (only fill_in_alloc_cycle fills earlier), in oldest, youngest or
+random order, and each port takes at most one fill per cycle. The fill ports carry
+random index, data and response while their valid is low. ``beat_ready`` is held
+high, toggled at random or held low for long stretches.
 
 Checks
 ------
