@@ -101,7 +101,7 @@ Running
 
 ``dv/unit/wrp_rob/run.sh`` builds under ``$BUILD_DIR`` and prints one PASS or FAIL
 line per test and a summary line. ``ROB_TEST`` selects a single test, and
-``ROB_LOG`` prints every allocation, fill and beat.
-``ROB_RTL`` names another folder to take the unit's files from, so the testbench
-can be run on a copy of the design with a planted bug. ``make test`` runs it with
-the other unit testbenches.
+``ROB_LOG`` prints every allocation, fill and beat. ``ROB_SEED`` moves every test
+to another set of seeds. ``ROB_RTL`` names another folder to take the unit's files
+from, so the testbench can be run on a copy of the design with a planted bug.
+``make test`` runs it with the other unit testbenches.

@@ -883,6 +883,9 @@ int main(int argc, char** argv) {
   const Test random_state = {"random_state", nullptr, 116, nullptr};
 
   const char* only = getenv("ROB_TEST");
+  // ROB_SEED moves every test to other seeds
+  const char* seed_text = getenv("ROB_SEED");
+  uint64_t seed_offset = seed_text ? std::strtoull(seed_text, nullptr, 0) * 1000003ULL : 0;
   int passed = 0;
   int failed = 0;
   auto report = [&](const Test& test, const std::string& error) {
@@ -900,13 +903,15 @@ int main(int argc, char** argv) {
   for (auto& test : tests) {
     if (only && std::string(only) != test.name) continue;
     Bench bench(context.get());
-    bench.rng.seed(test.seed);
+    bench.rng.seed(test.seed + seed_offset);
     test.body(bench);
     report(test, bench.error);
   }
   if (!only || std::string(only) == random_state.name) {
     std::string error;
-    run_random_state(random_state, error);
+    Test moved = random_state;
+    moved.seed += seed_offset;
+    run_random_state(moved, error);
     report(random_state, error);
   }
   printf("%d passed, %d failed\n", passed, failed);
