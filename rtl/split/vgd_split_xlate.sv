@@ -91,6 +91,10 @@ module vgd_split_xlate
     answer_in.slot = xlate.rsp.slot;
   end
 
+  logic    queue_valid;
+  logic    queue_ready;
+  answer_t queue_data;
+
   vgd_fifo #(
       .WIDTH($bits(answer_t)),
       .DEPTH(PRE_SLOTS)
@@ -100,11 +104,26 @@ module vgd_split_xlate
       .push_valid(xlate.rsp_valid),
       .push_ready(answer_room),
       .push_data(answer_in),
-      .pop_valid(answer_valid),
-      .pop_ready(answer_pop),
-      .pop_data(answer),
+      .pop_valid(queue_valid),
+      .pop_ready(queue_ready),
+      .pop_data(queue_data),
       /* verilator lint_off PINCONNECTEMPTY */
       .count()
       /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // the engine decodes the answer in the cycle it takes it, so the queue's read mux is kept
+  // off that path by a register stage
+  vgd_skid #(
+      .WIDTH($bits(answer_t))
+  ) u_answer_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(queue_valid),
+      .in_ready(queue_ready),
+      .in_data(queue_data),
+      .out_valid(answer_valid),
+      .out_ready(answer_pop),
+      .out_data(answer)
   );
 endmodule
