@@ -239,11 +239,11 @@ void Agent::check_open_invalidations(const Vvgd_top& dut) {
 
 // memory observer
 
-void Agent::check_write_against_retired(uint64_t address, uint64_t bytes, uint64_t at) {
+void Agent::check_write_against_retired(uint64_t address, uint64_t bytes, uint64_t at, const char* what) {
   stats_.poison_checks++;
   for (const Retired& frame : poisoned_) {
     if (at > frame.since && overlaps(address, bytes, frame.pa, frame.bytes))
-      failure("write to " + hex(address) + " in cycle " + std::to_string(at) + " uses a translation invalidated in cycle " +
+      failure(std::string(what) + " to " + hex(address) + " in cycle " + std::to_string(at) + " uses a translation invalidated in cycle " +
               std::to_string(frame.since));
   }
 }
@@ -252,6 +252,17 @@ void Agent::write_issued(bool upstream, uint64_t address, uint64_t bytes, uint64
   (void)upstream;
   check_write_against_retired(address, bytes, at);
   writes_[write_order_++] = InFlightWrite{address, bytes, at};
+}
+
+void Agent::read_issued(bool upstream, uint64_t address, uint64_t bytes, uint64_t at) {
+  (void)upstream;
+  stats_.source_reads++;
+  check_write_against_retired(address, bytes, at, "source read");
+  writes_[write_order_++] = InFlightWrite{address, bytes, at};
+}
+
+void Agent::read_returned(bool upstream, uint64_t address, uint64_t bytes, uint64_t at) {
+  write_acknowledged(upstream, address, bytes, at);
 }
 
 void Agent::write_acknowledged(bool upstream, uint64_t address, uint64_t bytes, uint64_t at) {
@@ -486,8 +497,12 @@ void Agent::sample_page_requests(const Vvgd_top& dut) {
     const std::string name = "page request for group " + std::to_string(index) + " (slot " + std::to_string(slot) +
                              ", generation " + std::to_string(index >> 5) + ")";
     if (credits == 0) failure(name + " sent with PRG_CREDITS 0");
-    if (!dut.ats_prq_last || !dut.ats_prq_read || !dut.ats_prq_write)
-      failure(name + " is not a single read-write request (last, read, write all 1)");
+    // a page only WRITE requests read is requested for reading alone
+    const bool read_only = source_page && source_page(dut.ats_prq_pasid, uint64_t{dut.ats_prq_vpn} << 12);
+    if (!dut.ats_prq_last || !dut.ats_prq_read || dut.ats_prq_write == read_only)
+      failure(name + (read_only ? " for a source page is not a single read request (last 1, read 1, write 0)"
+                                : " is not a single read-write request (last, read, write all 1)"));
+    if (!dut.ats_prq_write) stats_.read_only_page_requests++;
     if (groups_[slot].outstanding) failure(name + " reuses a slot whose group is outstanding");
     if (groups_outstanding() >= credits)
       failure(name + " opened with " + std::to_string(groups_outstanding()) + " groups outstanding, credits " +
@@ -558,6 +573,10 @@ void Agent::sample(Vvgd_top& dut) {
       pending.pasid = dut.ats_treq_pasid;
       pending.vpn = dut.ats_treq_vpn;
       pending.no_write = dut.ats_treq_no_write;
+      if (pending.no_write) stats_.read_only_requests++;
+      if (source_page && source_page(pending.pasid, pending.vpn << 12) && !pending.no_write)
+        failure("translation request id " + std::to_string(id) + " for source page " + hex(pending.vpn << 12) +
+                " asks for write permission");
       const unsigned jitter = options_.latency_jitter ? static_cast<unsigned>(rng_() % (options_.latency_jitter + 1)) : 0;
       pending.due = cycle + options_.latency + jitter;
       for (Hold& hold : holds_) {

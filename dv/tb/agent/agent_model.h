@@ -96,6 +96,9 @@ struct AgentStats {
   uint64_t stale_responses = 0;   // responses sent for no outstanding group
   unsigned max_groups_outstanding = 0;
   uint64_t poison_checks = 0;     // writes checked against retired frames
+  uint64_t read_only_requests = 0;       // translation requests with no_write set
+  uint64_t read_only_page_requests = 0;  // page requests with write clear
+  uint64_t source_reads = 0;             // reads checked against retired frames
 };
 
 class Agent : public ClockedModel, public WriteObserver {
@@ -168,6 +171,14 @@ class Agent : public ClockedModel, public WriteObserver {
   // WriteObserver
   void write_issued(bool upstream, uint64_t address, uint64_t bytes, uint64_t cycle) override;
   void write_acknowledged(bool upstream, uint64_t address, uint64_t bytes, uint64_t cycle) override;
+  // source reads of the write path, at AR and at their R beat; they hold an
+  // invalidation exactly as writes do, until their beat returns
+  void read_issued(bool upstream, uint64_t address, uint64_t bytes, uint64_t cycle);
+  void read_returned(bool upstream, uint64_t address, uint64_t bytes, uint64_t cycle);
+
+  // pages that only WRITE requests read: their translation requests must ask
+  // for read permission only, and their page requests have write clear
+  std::function<bool(uint32_t pasid, uint64_t va)> source_page;
 
  private:
   struct PendingTranslation {
@@ -242,7 +253,7 @@ class Agent : public ClockedModel, public WriteObserver {
   void random_invalidation();
   void complete_invalidation(unsigned itag);
   void check_open_invalidations(const Vvgd_top& dut);
-  void check_write_against_retired(uint64_t address, uint64_t bytes, uint64_t cycle);
+  void check_write_against_retired(uint64_t address, uint64_t bytes, uint64_t cycle, const char* what = "write");
   unsigned default_page_fault(uint32_t pasid, const std::vector<uint64_t>& vpns);
   void sample_invalidations(const Vvgd_top& dut);
   void sample_page_requests(const Vvgd_top& dut);

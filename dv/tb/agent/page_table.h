@@ -46,6 +46,7 @@ struct Translation {
   PageSize size = PageSize::k4K;
 
   bool usable_for_write() const { return status == TcplStatus::kSuccess && present && write; }
+  bool usable_for_read() const { return status == TcplStatus::kSuccess && present && read; }
   uint64_t physical(uint64_t va) const { return page_pa + (va - page_va); }
   uint64_t page_end() const { return page_va + page_bytes(size); }
 };

@@ -49,6 +49,8 @@ void Drive::reset() {
   aborts_outstanding_ = 0;
   commands_.clear();
   injections_.clear();
+  read_queue_.clear();
+  reads_out_ = 0;
   duplicate_ = stale_ = 0;
   ++epoch_;
 }
@@ -208,7 +210,7 @@ void Drive::start(Command& command) {
     if (fault.hang) command.due = std::numeric_limits<uint64_t>::max();
   }
 
-  if (sqe.opcode() != kNvmeRead) {
+  if (sqe.opcode() != kNvmeRead && sqe.opcode() != kNvmeWrite) {
     error("I/O opcode " + std::to_string(sqe.opcode()));
     command.status = nvme_status(0, 0x01, true);
     command.write_data = false;
@@ -335,6 +337,117 @@ void Drive::write_data(Command& command) {
   }
 }
 
+bool Drive::media_byte(uint32_t nsid, uint64_t lba, uint32_t offset, uint8_t& value) const {
+  auto it = media_.find({nsid, lba});
+  if (it == media_.end() || offset >= it->second.size()) return false;
+  value = it->second[offset];
+  return true;
+}
+
+// the source reads of an NVMe Write, cut at memory pages and 4 KiB like the data writes
+void Drive::read_data(uint64_t serial) {
+  Command& command = commands_.at(serial);
+  const Sqe& sqe = command.sqe;
+  uint64_t total = transfer_bytes(sqe);
+  uint64_t page = config_.memory_page;
+  command.buffer.assign(total, 0);
+  std::vector<SourceRead> pieces;
+  uint64_t done = 0;
+  for (size_t k = 0; k < command.pages.size() && done < total; ++k) {
+    uint64_t address = command.pages[k];
+    uint64_t segment = std::min<uint64_t>(total - done, page - (address % page));
+    uint64_t o = 0;
+    while (o < segment) {
+      uint64_t a = address + o;
+      uint64_t size = config_.read_bytes;
+      if (config_.mixed_reads) size = 128u << (rng_() % 3);
+      uint64_t bytes = std::min<uint64_t>({segment - o, size, 4096 - (a & 4095)});
+      pieces.push_back({serial, a, static_cast<unsigned>(bytes), done + o});
+      o += bytes;
+    }
+    done += segment;
+  }
+  if (done < total) error("PRP entries cover less than the transfer");
+  if (config_.reorder) std::shuffle(pieces.begin(), pieces.end(), rng_);
+  command.reads_pending = static_cast<unsigned>(pieces.size());
+  command.read_failed = false;
+  for (const SourceRead& piece : pieces) read_queue_.push_back(piece);
+}
+
+void Drive::issue_reads() {
+  while (reads_out_ < config_.max_reads && !read_queue_.empty()) {
+    SourceRead piece = read_queue_.front();
+    read_queue_.pop_front();
+    unsigned beats = static_cast<unsigned>(((piece.address % kBeatBytes) + piece.bytes + kBeatBytes - 1) / kBeatBytes);
+    LinkRead read;
+    read.address = piece.address;
+    read.len = static_cast<uint8_t>(beats - 1);
+    read.size = 7;
+    read.user = config_.requester;
+    uint64_t epoch = epoch_;
+    read.done = [this, piece, epoch](const std::vector<Beat>& data, uint8_t) {
+      if (epoch != epoch_) return;
+      --reads_out_;
+      source_done(piece.serial, piece, data);
+    };
+    link_.post_read(config_.index, std::move(read));
+    ++reads_out_;
+    ++source_reads;
+    max_reads_outstanding = std::max(max_reads_outstanding, reads_out_);
+  }
+}
+
+// An error beat must carry zero data. The drive keeps the data of a command
+// only when every beat came back OKAY, and otherwise ends it with Data
+// Transfer Error, which is retryable (DNR clear).
+void Drive::source_done(uint64_t serial, const SourceRead& read, const std::vector<Beat>& beats) {
+  bool failed = false;
+  for (size_t n = 0; n < beats.size(); ++n) {
+    const Beat& beat = beats[n];
+    if (beat.resp == kRespOkay) continue;
+    failed = true;
+    bool zero = std::all_of(beat.data.begin(), beat.data.end(), [](uint8_t b) { return b == 0; });
+    if (!zero) {
+      char text[96];
+      std::snprintf(text, sizeof text, "source read 0x%llx beat %zu answered %u with non-zero data",
+                    static_cast<unsigned long long>(read.address), n, beat.resp);
+      error(text);
+    }
+  }
+  if (failed)
+    ++source_read_errors;
+  else
+    source_bytes += read.bytes;
+  if (on_source_read) on_source_read(read.address, beats);
+
+  auto it = commands_.find(serial);
+  if (it == commands_.end()) return;
+  Command& command = it->second;
+  if (command.stage != Stage::reading) return;
+  uint64_t beat_base = read.address & ~uint64_t{kBeatBytes - 1};
+  for (unsigned i = 0; i < read.bytes; ++i) {
+    uint64_t a = read.address + i;
+    size_t n = static_cast<size_t>((a - beat_base) / kBeatBytes);
+    if (n < beats.size()) command.buffer[read.offset + i] = beats[n].data[a % kBeatBytes];
+  }
+  command.read_failed = command.read_failed || failed;
+  if (--command.reads_pending != 0) return;
+
+  if (command.read_failed) {
+    if (command.status == 0) command.status = kStatusTransferError;
+  } else {
+    unsigned shift = config_.lba_shift;
+    uint64_t blocks = command.buffer.size() >> shift;
+    for (uint64_t b = 0; b < blocks; ++b) {
+      auto first = command.buffer.begin() + static_cast<std::ptrdiff_t>(b << shift);
+      media_[{command.sqe.nsid(), command.sqe.slba() + b}].assign(first, first + (1u << shift));
+    }
+    blocks_written += blocks;
+  }
+  command.cqe_due = cycle + command.cqe_delay;
+  command.stage = Stage::cqe;
+}
+
 // report the burst with its response once the B arrives
 void Drive::watch(LinkWrite& write, uint64_t epoch) {
   uint64_t address = write.address;
@@ -439,6 +552,7 @@ void Drive::handle_admin(Command& command) {
 void Drive::drive(Vvgd_top&) {
   if (silent_) return;
   fetch();
+  issue_reads();
 
   for (auto it = commands_.begin(); it != commands_.end();) {
     Command& command = it->second;
@@ -467,6 +581,10 @@ void Drive::drive(Vvgd_top&) {
       } else {
         command.stage = Stage::data;
       }
+    }
+    if (command.stage == Stage::data && command.sqe.opcode() == kNvmeWrite && command.write_data) {
+      command.stage = Stage::reading;
+      read_data(it->first);
     }
     if (command.stage == Stage::data) {
       if (command.write_data) write_data(command);

@@ -82,6 +82,9 @@ struct DriveConfig {
   unsigned fetch_depth = 4;       // SQE reads outstanding
   unsigned fetch_batch = 1;       // SQEs per read, up to 8
   unsigned max_burst = 256;
+  unsigned read_bytes = 256;      // NVMe Write source reads: 128, 256 or 512 bytes
+  bool mixed_reads = false;       // each source read 128, 256 or 512 bytes at random
+  unsigned max_reads = 8;         // source reads outstanding
   bool random_split = true;       // random burst sizes in 32-byte steps
   bool reorder = true;            // bursts of a command in random order
   unsigned abort_limit = 3;       // ACL, zero based
@@ -157,6 +160,12 @@ class Drive : public ClockedModel {
   // every write burst with the B it got, flattened from its first strobed byte
   std::function<void(uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes, uint8_t resp)>
       on_write_response;
+  // every source read of an NVMe Write with its beats, each with its own resp
+  std::function<void(uint64_t address, const std::vector<Beat>& beats)> on_source_read;
+
+  // media written by NVMe Writes; false for a block never written
+  bool media_byte(uint32_t nsid, uint64_t lba, uint32_t offset, uint8_t& value) const;
+  void clear_media() { media_.clear(); }
   const std::vector<std::string>& errors() const { return errors_; }
 
   uint64_t commands_fetched = 0;
@@ -166,6 +175,11 @@ class Drive : public ClockedModel {
   uint64_t slverr_responses = 0;
   uint64_t aborts_completed = 0;
   uint64_t cqes_dropped = 0;
+  uint64_t source_reads = 0;
+  uint64_t source_read_errors = 0;  // reads with at least one error beat
+  uint64_t source_bytes = 0;        // bytes of reads answered OKAY
+  uint64_t blocks_written = 0;
+  unsigned max_reads_outstanding = 0;
   unsigned max_aborts_outstanding = 0;
   unsigned aborts_outstanding() const { return aborts_outstanding_; }
   unsigned sq_tail() const { return sq_tail_; }
@@ -188,7 +202,7 @@ class Drive : public ClockedModel {
   uint64_t doorbell_writes = 0;
 
  private:
-  enum class Stage { list, wait, data, cqe, done };
+  enum class Stage { list, wait, data, reading, cqe, done };
   struct Command {
     Sqe sqe;
     bool admin = false;
@@ -204,6 +218,16 @@ class Drive : public ClockedModel {
     uint32_t dw0 = 0;
     std::vector<uint64_t> pages;  // aperture address of each memory page
     unsigned list_reads = 0;
+    unsigned reads_pending = 0;
+    bool read_failed = false;
+    std::vector<uint8_t> buffer;  // NVMe Write data as read
+  };
+
+  struct SourceRead {
+    uint64_t serial = 0;
+    uint64_t address = 0;
+    unsigned bytes = 0;
+    uint64_t offset = 0;  // within the transfer
   };
 
   void error(const std::string& what);
@@ -211,6 +235,9 @@ class Drive : public ClockedModel {
   void start(Command& command);
   void read_list(uint64_t serial);
   void write_data(Command& command);
+  void read_data(uint64_t serial);
+  void issue_reads();
+  void source_done(uint64_t serial, const SourceRead& read, const std::vector<Beat>& beats);
   void watch(LinkWrite& write, uint64_t epoch);
   bool post_cqe(Command& command);
   void handle_admin(Command& command);
@@ -250,6 +277,9 @@ class Drive : public ClockedModel {
 
   uint64_t serial_ = 0;
   std::map<uint64_t, Command> commands_;  // by arrival order
+  std::deque<SourceRead> read_queue_;
+  unsigned reads_out_ = 0;
+  std::map<std::pair<uint32_t, uint64_t>, std::vector<uint8_t>> media_;  // by nsid and LBA
 };
 
 }  // namespace vgd

@@ -1,5 +1,6 @@
 #include "link.h"
 
+#include <algorithm>
 #include <cstdio>
 
 #include "Vvgd_top.h"
@@ -143,7 +144,7 @@ void Link::drive(Vvgd_top& dut) {
     if (s >= 0) {
       ar_ = std::move(read_queue_[s].front());
       read_queue_[s].pop_front();
-      ar_id_ = static_cast<uint8_t>(s * 16 + 8 + (next_id_[s]++ % ids_per_source));
+      ar_id_ = static_cast<uint8_t>(s * 16 + 8 + (next_id_[s]++ % std::max(1u, std::min(read_ids, 8u))));
       ar_valid_ = true;
     }
   }
@@ -209,6 +210,8 @@ void Link::sample(Vvgd_top& dut) {
     }
   }
 
+  if (dut.s_axi_rvalid && !r_ready_) ++r_stalled_cycles;
+  if (ar_valid_ && !dut.s_axi_arready) ++ar_blocked_cycles;
   if (ar_valid_ && dut.s_axi_arready) {
     r_wait_.push_back(ReadIssued{ar_id_, std::move(ar_), {}, 0});
     ar_valid_ = false;
@@ -225,7 +228,10 @@ void Link::sample(Vvgd_top& dut) {
       Beat beat;
       wide_to_bytes(dut.s_axi_rdata, beat.data.data());
       beat.last = dut.s_axi_rlast;
+      beat.resp = dut.s_axi_rresp;
       if (dut.s_axi_rresp != kRespOkay) issued.resp = dut.s_axi_rresp;
+      ++r_beats;
+      if (beat.resp == kRespOkay) ++r_okay_beats;
       issued.beats.push_back(beat);
       bool expected_last = issued.beats.size() == issued.read.len + 1u;
       if (beat.last != expected_last) error("RLAST does not match ARLEN for ID " + std::to_string(id));

@@ -61,6 +61,7 @@ class Link : public ClockedModel {
   double r_stall = 0.0;
   double bytes_per_cycle = 0;  // W payload rate limit, 0 for none
   unsigned ids_per_source = 4;
+  unsigned read_ids = 4;       // AR IDs per source, 1 gives every read the same ID
   unsigned max_aw_ahead = 8;   // AWs issued before their W data
 
   // counters
@@ -74,6 +75,10 @@ class Link : public ClockedModel {
   uint64_t aw_blocked_cycles = 0;
   uint64_t cycles = 0;
   uint64_t slverr_writes = 0;
+  uint64_t r_beats = 0;
+  uint64_t r_okay_beats = 0;
+  uint64_t r_stalled_cycles = 0;  // RVALID high, RREADY low
+  uint64_t ar_blocked_cycles = 0;
 
   const std::vector<std::string>& errors() const { return errors_; }
   size_t pending_writes(unsigned source) const { return write_queue_[source].size(); }

@@ -16,6 +16,7 @@ struct Beat {
   std::array<uint8_t, kBeatBytes> data{};
   std::array<uint64_t, 2> strb{};
   bool last = false;
+  uint8_t resp = 0;  // read beats only
 
   bool lane(unsigned i) const { return (strb[i >> 6] >> (i & 63)) & 1; }
   void set_lane(unsigned i) { strb[i >> 6] |= uint64_t{1} << (i & 63); }

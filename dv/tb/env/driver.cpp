@@ -12,6 +12,7 @@ namespace vgd {
 
 namespace {
 
+constexpr uint32_t kRegCaps = 0x0004;
 constexpr uint32_t kRegCtrl = 0x0008;
 constexpr uint32_t kRegApertureLo = 0x0010;
 constexpr uint32_t kRegApertureHi = 0x0014;
@@ -44,6 +45,14 @@ void Driver::bring_up(const DriverConfig& config) {
   env_.reg_write(kRegHbmBaseHi, static_cast<uint32_t>(config.hbm_base >> 32));
   env_.reg_write(kRegHbmLimitLo, static_cast<uint32_t>(config.hbm_limit));
   env_.reg_write(kRegHbmLimitHi, static_cast<uint32_t>(config.hbm_limit >> 32));
+  env_.set_descriptor_area(config.ring_area, uint64_t{64} * 0x20'0000);
+
+  // CAPS[16] reports the write path, which the build under test must match
+  const bool write_path = (env_.reg_read(kRegCaps) >> 16) & 1;
+  env_.check(write_path == Env::write_path_build, std::string("CAPS[16] is ") + (write_path ? "1" : "0") +
+                                                      " in the " + (Env::write_path_build ? "read-write" : "read-only") +
+                                                      " build");
+  setup.write_path = Env::write_path_build;
 
   for (unsigned d = 0; d < 8; ++d) {
     Drive& drive = env_.drive(d);
@@ -191,10 +200,59 @@ void Driver::wait(const std::vector<unsigned>& ids, uint64_t max_cycles) {
       max_cycles, std::to_string(ids.size()) + " requests to complete");
 }
 
+void Driver::fill_source(uint32_t pasid, uint64_t va, uint64_t bytes, uint32_t seed) {
+  for (uint64_t o = 0; o < bytes; ++o) {
+    Translation t = env_.agent().translate(pasid, va + o);
+    if (!t.present) env_.fail("source " + hex(va + o) + " is not mapped");
+    uint64_t pa = t.physical(va + o);
+    // never zero, so that a zero beat is told apart from data
+    uint8_t value = static_cast<uint8_t>(1 + (source_byte(seed, va + o) % 255));
+    (local(pa) ? env_.hbm() : env_.host()).store().fill(pa, &value, 1);
+  }
+}
+
+uint8_t Driver::source_byte(uint32_t seed, uint64_t va) {
+  uint64_t x = (uint64_t{seed} << 32) ^ (va * 0x9e3779b97f4a7c15ULL);
+  x ^= x >> 29;
+  x *= 0xbf58476d1ce4e5b9ULL;
+  x ^= x >> 32;
+  return static_cast<uint8_t>(x);
+}
+
+// a WRITE request's blocks on the drive equal its source through the page table
+void Driver::check_media(unsigned id) {
+  const Prediction& p = env_.scoreboard().prediction(id);
+  const Descriptor& d = p.descriptor;
+  unsigned shift = env_.ref().setup().drives[d.drive].lba_shift;
+  uint64_t bytes = uint64_t{d.nlb + 1u} << shift;
+  uint64_t mismatches = 0;
+  std::string first;
+  for (uint64_t o = 0; o < bytes; ++o) {
+    uint64_t va = d.dst_va + o;
+    Translation t = env_.agent().translate(d.pasid & 0xfffff, va);
+    if (!t.usable_for_read()) env_.fail("source " + hex(va) + " has no read translation after a successful record");
+    uint64_t pa = t.physical(va);
+    uint8_t want = (local(pa) ? env_.hbm() : env_.host()).store().read(pa);
+    uint8_t seen = 0;
+    bool written = env_.drive(d.drive).media_byte(d.nsid, d.slba + (o >> shift), static_cast<uint32_t>(o & ((1u << shift) - 1)), seen);
+    if (!written || seen != want) {
+      if (!mismatches)
+        first = "request " + std::to_string(id) + " byte " + hex(o) + " (source pa " + hex(pa) + "): drive holds " +
+                (written ? hex(seen) : std::string("nothing")) + ", source " + hex(want);
+      ++mismatches;
+    }
+  }
+  env_.check(mismatches == 0, first + (mismatches > 1 ? " (" + std::to_string(mismatches) + " bytes wrong)" : ""));
+}
+
 void Driver::check_data(unsigned id, bool once) {
   const Prediction& p = env_.scoreboard().prediction(id);
   const Descriptor& d = p.descriptor;
   if (!p.record || p.expected.status != kSuccess) return;
+  if (p.write) {
+    check_media(id);
+    return;
+  }
   unsigned shift = env_.ref().setup().drives[d.drive].lba_shift;
   uint64_t bytes = uint64_t{d.nlb + 1u} << shift;
   uint64_t mismatches = 0;

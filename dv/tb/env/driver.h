@@ -88,6 +88,11 @@ class Driver {
   // every destination byte holds the drive's contents and was written once, and
   // the record is the reference model's
   void check_data(unsigned id, bool once = true);
+  void check_media(unsigned id);
+
+  // fills a mapped source range with a pattern of non-zero bytes, through the page table
+  void fill_source(uint32_t pasid, uint64_t va, uint64_t bytes, uint32_t seed);
+  static uint8_t source_byte(uint32_t seed, uint64_t va);
   void check_record(unsigned id);
   void check_record(unsigned id, const Record& want);
 

@@ -55,6 +55,7 @@ struct Env::Hooks {
   struct Memory {
     std::function<void(const MemWrite&)> write_address, write_issue, write_ack;
     std::function<void(const MemRead&)> read;
+    std::function<void(const MemRead&, uint8_t)> read_done;
     std::function<void(uint64_t, uint32_t)> doorbell;
   };
   struct DriveHooks {
@@ -65,6 +66,7 @@ struct Env::Hooks {
     std::function<void(const Cqe&)> cqe;
     std::function<void(uint64_t, const uint8_t*, const uint8_t*, unsigned, uint8_t)> write_response;
     std::function<bool(const Sqe&, uint16_t&, bool&)> status;
+    std::function<void(uint64_t, const std::vector<Beat>&)> source_read;
   };
   Memory hbm, host;
   std::vector<DriveHooks> drives;
@@ -77,6 +79,7 @@ void save_memory(Env::Hooks::Memory& saved, const MemModel& memory) {
   saved.write_issue = memory.on_write_issue;
   saved.write_ack = memory.on_write_ack;
   saved.read = memory.on_read;
+  saved.read_done = memory.on_read_done;
   saved.doorbell = memory.on_doorbell;
 }
 
@@ -85,6 +88,7 @@ void restore_memory(const Env::Hooks::Memory& saved, MemModel& memory) {
   memory.on_write_issue = saved.write_issue;
   memory.on_write_ack = saved.write_ack;
   memory.on_read = saved.read;
+  memory.on_read_done = saved.read_done;
   memory.on_doorbell = saved.doorbell;
 }
 
@@ -96,7 +100,8 @@ void Env::save_hooks() {
   save_memory(hooks_->host, *host_);
   for (auto& drive : drives_)
     hooks_->drives.push_back({drive->on_fetch, drive->on_complete, drive->on_admin, drive->on_list_read,
-                              drive->on_cqe, drive->on_write_response, drive->status_hook});
+                              drive->on_cqe, drive->on_write_response, drive->status_hook,
+                              drive->on_source_read});
 }
 
 void Env::restore_hooks() {
@@ -112,6 +117,7 @@ void Env::restore_hooks() {
     drive.on_cqe = saved.cqe;
     drive.on_write_response = saved.write_response;
     drive.status_hook = saved.status;
+    drive.on_source_read = saved.source_read;
     drive.fault_hook = nullptr;
     drive.on_admin_fetch = nullptr;
   }
@@ -177,6 +183,8 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
   auto on_failure = [this](const std::string& what) { fail(what); };
   agent_->set_failure_handler(on_failure);
   scoreboard_->set_failure_handler(on_failure);
+  connect_scoreboard();
+  agent_->source_page = [this](uint32_t pasid, uint64_t va) { return scoreboard_->source_page(pasid, va); };
 
   // memory side to the scoreboard and the agent
   auto hook_memory = [this](MemModel& memory, bool upstream) {
@@ -204,6 +212,40 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
   hook_memory(*hbm_, false);
   hook_memory(*host_, true);
 
+  // source reads: one 128-byte beat each, AxUSER 2'b10 upstream, and held
+  // against invalidations like writes until the beat returns
+  auto hook_reads = [this](MemModel& memory, bool upstream) {
+    auto source = [this, upstream](const MemRead& r) {
+      return upstream || r.address - descriptor_base_ >= descriptor_bytes_;
+    };
+    memory.on_read = [this, upstream, source](const MemRead& r) {
+      if (!source(r)) return;
+      const std::string where = std::string(upstream ? "m_up" : "m_mem") + " source read " + hex(r.address) + ": ";
+      if (!write_path_build) fail(where + "the read-only build issues no source read");
+      if (r.len != 0 || r.size != 7 || r.burst != 1)
+        fail(where + "AxLEN " + std::to_string(r.len) + " AxSIZE " + std::to_string(r.size) + " AxBURST " +
+             std::to_string(r.burst) + ", want one INCR beat of 128 bytes");
+      if (r.address % 128 != 0) fail(where + "not 128-byte aligned");
+      if (upstream && r.user != 2) fail(where + "AxUSER " + std::to_string(r.user) + ", want 2'b10 (translated)");
+      if (!upstream && (r.address < ref_->setup().hbm_base || r.address >= ref_->setup().hbm_limit))
+        fail(where + "outside the local window");
+      if (upstream && r.address >= ref_->setup().hbm_base && r.address < ref_->setup().hbm_limit)
+        fail(where + "inside the local window, so it belongs on m_mem");
+      ++(upstream ? source_reads_.up : source_reads_.mem);
+      if (source_reads_.first_cycle == 0) source_reads_.first_cycle = cycle_;
+      agent_->read_issued(upstream, r.address, 128, cycle_);
+    };
+    memory.on_read_done = [this, upstream, source](const MemRead& r, uint8_t resp) {
+      if (!source(r)) return;
+      ++source_reads_.returned;
+      if (resp != kRespOkay) ++source_reads_.errors;
+      source_reads_.last_cycle = cycle_;
+      agent_->read_returned(upstream, r.address, 128, cycle_);
+    };
+  };
+  hook_reads(*hbm_, false);
+  hook_reads(*host_, true);
+
   // doorbells by address to the drive that owns them
   host_->on_doorbell = [this](uint64_t address, uint32_t value) {
     for (auto& drive : drives_) {
@@ -230,6 +272,15 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
     drive.on_write_response = [this, d](uint64_t address, const uint8_t* data, const uint8_t* enables,
                                         unsigned bytes, uint8_t resp) {
       if (scoreboard_attached_) scoreboard_->inbound_write(d, address, data, enables, bytes, resp, cycle_);
+    };
+    drive.on_source_read = [this, d](uint64_t address, const std::vector<Beat>& beats) {
+      if (!scoreboard_attached_) return;
+      std::vector<Scoreboard::SourceBeat> copy(beats.size());
+      for (size_t n = 0; n < beats.size(); ++n) {
+        copy[n].data = beats[n].data;
+        copy[n].resp = beats[n].resp;
+      }
+      scoreboard_->source_read(d, address, copy, cycle_);
     };
   }
 
@@ -467,6 +518,16 @@ void Env::restart_scoreboard() {
   ref_ = std::make_unique<RefModel>(setup, agent_->pages());
   scoreboard_ = std::make_unique<Scoreboard>(*ref_);
   scoreboard_->set_failure_handler([this](const std::string& what) { fail(what); });
+  connect_scoreboard();
+}
+
+void Env::connect_scoreboard() {
+  scoreboard_->memory_byte = [this](Port port, uint64_t pa) {
+    return (port == Port::kMem ? hbm_ : host_)->store().read(pa);
+  };
+  scoreboard_->media_byte = [this](unsigned drive, uint32_t nsid, uint64_t lba, uint32_t offset, uint8_t& value) {
+    return drive < drives_.size() && drives_[drive]->media_byte(nsid, lba, offset, value);
+  };
 }
 
 // registry

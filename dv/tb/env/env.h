@@ -122,6 +122,28 @@ class Env {
   // every write acknowledged on m_mem or m_up, refused ones included
   std::function<void(Port port, const MemWrite& write)> on_memory_ack;
 
+  // the build under test: the read-write build has the write path
+#ifdef VGD_WRITE_PATH
+  static constexpr bool write_path_build = VGD_WRITE_PATH != 0;
+#else
+  static constexpr bool write_path_build = false;
+#endif
+  // m_mem reads inside this range are descriptor reads, every other read on
+  // m_mem or m_up is a source read of the write path
+  void set_descriptor_area(uint64_t base, uint64_t bytes) {
+    descriptor_base_ = base;
+    descriptor_bytes_ = bytes;
+  }
+  struct SourceReadStats {
+    uint64_t mem = 0;
+    uint64_t up = 0;
+    uint64_t returned = 0;
+    uint64_t errors = 0;
+    uint64_t first_cycle = 0;
+    uint64_t last_cycle = 0;
+  };
+  const SourceReadStats& source_reads() const { return source_reads_; }
+
  private:
   void eval_and_check();
   void save_hooks();
@@ -130,6 +152,7 @@ class Env {
   void check_ready_out_of_reset();
   void log_handshakes();
   void collect_model_errors();
+  void connect_scoreboard();
 
   EnvOptions options_;
   std::unique_ptr<VerilatedContext> context_;
@@ -153,6 +176,9 @@ class Env {
   std::unique_ptr<Hooks> hooks_;
   uint64_t checks_ = 0;
   bool scoreboard_attached_ = true;
+  uint64_t descriptor_base_ = 0;
+  uint64_t descriptor_bytes_ = 0;
+  SourceReadStats source_reads_;
   std::string failure_;
   void* trace_ = nullptr;
 };

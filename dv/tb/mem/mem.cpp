@@ -119,19 +119,19 @@ void MemModel::inject_write_error(uint64_t address, uint64_t bytes, unsigned cou
   write_errors_.push_back({address, bytes, count});
 }
 
-void MemModel::inject_read_error(uint64_t address, uint64_t bytes, unsigned count) {
-  read_errors_.push_back({address, bytes, count});
+void MemModel::inject_read_error(uint64_t address, uint64_t bytes, unsigned count, uint8_t resp) {
+  read_errors_.push_back({address, bytes, count, resp});
 }
 
-bool MemModel::take_injection(std::vector<Injection>& list, uint64_t address, uint64_t bytes) {
+uint8_t MemModel::take_injection(std::vector<Injection>& list, uint64_t address, uint64_t bytes) {
   for (auto& injection : list) {
     if (injection.count == 0) continue;
     if (address < injection.address + injection.bytes && injection.address < address + bytes) {
       --injection.count;
-      return true;
+      return injection.resp;
     }
   }
-  return false;
+  return kRespOkay;
 }
 
 void MemModel::reset() {
@@ -328,8 +328,7 @@ void MemModel::sample(Vvgd_top&) {
       w.last_w_cycle = cycle;
       target->ready_cycle = cycle + latency(config_.write_latency);
       bool doorbell = config_.doorbells && w.user == 0;
-      if (!doorbell && take_injection(write_errors_, w.first_byte(), w.end_byte() - w.first_byte()))
-        w.resp = kRespSlverr;
+      if (!doorbell) w.resp = take_injection(write_errors_, w.first_byte(), w.end_byte() - w.first_byte());
       if (on_write_issue) on_write_issue(w);
     }
   }
@@ -362,17 +361,21 @@ void MemModel::sample(Vvgd_top&) {
     if ((r.address >> 12) != (last >> 12)) error("read burst crosses 4 KiB");
     pending.ready_cycle = cycle + latency(config_.read_latency);
     uint64_t end = last + (uint64_t{1} << r.size);
-    if (take_injection(read_errors_, r.address, end - r.address)) pending.resp = kRespSlverr;
+    pending.resp = take_injection(read_errors_, r.address, end - r.address);
+    if (pending.resp != kRespOkay) ++read_error_bursts;
     if (on_read) on_read(r);
     reads_.push_back(pending);
     ++read_bursts;
+    max_reads_outstanding = std::max(max_reads_outstanding, static_cast<unsigned>(reads_.size()));
   }
 
   // read data
   if (r_serial_ && *pins_.rready) {
     PendingRead* r = find_read(r_serial_);
+    ++read_beats;
     if (r->beats_sent++ == r->read.len) {
       uint64_t serial = r_serial_;
+      if (on_read_done) on_read_done(r->read, r->resp);
       reads_.erase(std::find_if(reads_.begin(), reads_.end(), [&](const PendingRead& p) { return p.serial == serial; }));
       r_serial_ = 0;
     }

@@ -113,7 +113,7 @@ class MemModel : public ClockedModel {
 
   // answer SLVERR to the next count writes or reads that touch [address, address + bytes)
   void inject_write_error(uint64_t address, uint64_t bytes, unsigned count = 1);
-  void inject_read_error(uint64_t address, uint64_t bytes, unsigned count = 1);
+  void inject_read_error(uint64_t address, uint64_t bytes, unsigned count = 1, uint8_t resp = kRespSlverr);
 
   // hooks; on_write_address at the AW handshake (no data yet), on_write_issue
   // at WLAST, on_write_ack at the B handshake
@@ -121,6 +121,8 @@ class MemModel : public ClockedModel {
   std::function<void(const MemWrite&)> on_write_issue;
   std::function<void(const MemWrite&)> on_write_ack;
   std::function<void(const MemRead&)> on_read;
+  // at the last R beat of a read, with the response it carried
+  std::function<void(const MemRead&, uint8_t resp)> on_read_done;
   std::function<void(uint64_t address, uint32_t value)> on_doorbell;
 
   // protocol or content errors found by the model, in order
@@ -130,6 +132,9 @@ class MemModel : public ClockedModel {
   uint64_t write_bursts = 0;
   uint64_t write_bytes = 0;
   uint64_t read_bursts = 0;
+  uint64_t read_beats = 0;
+  uint64_t read_error_bursts = 0;
+  unsigned max_reads_outstanding = 0;
   uint64_t doorbells = 0;
   uint64_t aw_stall_cycles = 0;  // AWVALID high, AWREADY low
   uint64_t w_stall_cycles = 0;
@@ -153,13 +158,15 @@ class MemModel : public ClockedModel {
     uint64_t address;
     uint64_t bytes;
     unsigned count;
+    uint8_t resp = kRespSlverr;
   };
 
   void error(const std::string& what);
   bool chance(double probability);
   unsigned latency(unsigned base);
   void commit(MemWrite& write);
-  bool take_injection(std::vector<Injection>& list, uint64_t address, uint64_t bytes);
+  // the response of the injection taken, kRespOkay for none
+  uint8_t take_injection(std::vector<Injection>& list, uint64_t address, uint64_t bytes);
   PendingWrite* pick_write_response();
   PendingRead* pick_read_response();
   PendingWrite* find_write(uint64_t serial);

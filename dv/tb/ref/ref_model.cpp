@@ -156,11 +156,12 @@ Port RefModel::route(uint64_t pa) const {
   return (setup_.hbm_base <= page && page < setup_.hbm_limit) ? Port::kMem : Port::kUp;
 }
 
-Translation RefModel::resolve(uint32_t pasid, uint64_t va) const {
+Translation RefModel::resolve(uint32_t pasid, uint64_t va, bool need_write) const {
   const Translation t = pages_.translate(pasid, va);
-  if (t.usable_for_write() || t.status != TcplStatus::kSuccess || setup_.prg_credits == 0) return t;
+  const bool usable = need_write ? t.usable_for_write() : t.usable_for_read();
+  if (usable || t.status != TcplStatus::kSuccess || setup_.prg_credits == 0) return t;
   const FaultPlan* plan = pages_.fault_plan(pasid, va);
-  if (plan == nullptr || !plan->respond || plan->code != 0 || !plan->write) return t;
+  if (plan == nullptr || !plan->respond || plan->code != 0 || !(need_write ? plan->write : plan->read)) return t;
   Translation granted;
   granted.present = true;
   granted.read = plan->read;
@@ -230,6 +231,7 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
     }
 
     const DriveSetup& drive = setup_.drives[d.drive];
+    p.write = d.opcode == kOpcodeWrite;
     const uint64_t length = request_bytes(d);
     const uint64_t end = d.dst_va + length;  // may be 2^64, which wraps to 0
     const uint64_t mdts = mdts_bytes(d.drive);
@@ -237,8 +239,8 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
     p.expected.status = kSuccess;
 
     while (address - d.dst_va < length) {
-      const Translation page = resolve(d.pasid, address);
-      if (!page.usable_for_write()) {
+      const Translation page = resolve(d.pasid, address, !p.write);
+      if (!(p.write ? page.usable_for_read() : page.usable_for_write())) {
         p.expected.status = kTranslationFault;
         break;
       }

@@ -152,6 +152,7 @@ struct Prediction {
   uint8_t halt = kHaltNone;
   bool interrupt = false;  // the group's bit rises after the record's B (or the halt)
   unsigned group = 0;
+  bool write = false;  // a WRITE request: placements are the source, read by the drive
   std::vector<Command> commands;
   std::vector<Placement> placements;
   uint64_t bytes = 0;  // bytes the drive is asked for
@@ -176,8 +177,9 @@ class RefModel {
 
   uint8_t validate(unsigned ring, const Descriptor& descriptor) const;  // detail code, 0 when valid
   Port route(uint64_t pa) const;
-  // the translation a pre-translation ends with, after a page request when one is sent
-  Translation resolve(uint32_t pasid, uint64_t va) const;
+  // the translation a pre-translation ends with, after a page request when one
+  // is sent; a WRITE request's source needs read permission only
+  Translation resolve(uint32_t pasid, uint64_t va, bool need_write = true) const;
   uint64_t request_bytes(const Descriptor& descriptor) const;
   uint64_t mdts_bytes(unsigned drive) const;  // 0 for no limit
   static uint64_t prp_list_address(uint64_t aperture, unsigned tag);

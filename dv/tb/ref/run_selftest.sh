@@ -2,7 +2,7 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../../.." && pwd)
-build="$root/build/ref"
+build=${BUILD_DIR:-$root/build/ref}
 mkdir -p "$build"
 
 ${CXX:-g++} -std=c++17 -O1 -g -Wall -Wextra -Werror \

@@ -21,6 +21,8 @@ uint64_t little(const uint8_t* bytes, unsigned width) {
 }
 
 constexpr uint8_t kOkay = 0;
+constexpr uint8_t kSlverr = 2;
+constexpr unsigned kSourceBeatBytes = 128;
 constexpr uint8_t kDecerr = 3;
 constexpr uint64_t kApertureBytes = 1ULL << 27;
 constexpr uint16_t kDnr = 1u << 14;  // in the 15-bit status field
@@ -52,11 +54,13 @@ Scoreboard::RequestId Scoreboard::expect(unsigned ring, const Descriptor& descri
   request.commands.resize(request.prediction.commands.size());
   request.accepted.assign(request.prediction.bytes, 0);
   request.landed.assign(request.prediction.bytes, 0);
+  if (request.prediction.write) request.source.assign(request.prediction.bytes, -1);
   requests_.push_back(std::move(request));
 
+  // a WRITE request's placements are its source, which nothing may write
   const Prediction& p = requests_.back().prediction;
   for (const Placement& placement : p.placements)
-    add_frame(placement.pa, Frame{id, placement.request_offset, placement.bytes, placement.port});
+    if (!p.write) add_frame(placement.pa, Frame{id, placement.request_offset, placement.bytes, placement.port});
   for (size_t i = 0; i < p.commands.size(); ++i) {
     const Command& command = p.commands[i];
     unbound_[{command.drive, command.nsid, command.slba}].push_back({id, i});
@@ -66,7 +70,7 @@ Scoreboard::RequestId Scoreboard::expect(unsigned ring, const Descriptor& descri
 
   // earlier frames of moved pages
   for (const Move& move : moves_) {
-    if (move.pasid == p.descriptor.pasid) {
+    if (move.pasid == p.descriptor.pasid && !p.write) {
       for (const Placement& placement : p.placements) {
         const uint64_t start = std::max(placement.va, move.va);
         const uint64_t end = std::min(placement.va + placement.bytes, move.va + move.bytes);
@@ -106,7 +110,7 @@ void Scoreboard::remapped(uint32_t pasid, uint64_t va) {
     if (request.completed) continue;
     const Prediction& p = request.prediction;
 
-    if (p.descriptor.pasid == pasid) {
+    if (p.descriptor.pasid == pasid && !p.write) {
       for (const Placement& placement : p.placements) {
         const uint64_t start = std::max(placement.va, now.page_va);
         const uint64_t end = std::min(placement.va + placement.bytes, now.page_end());
@@ -136,7 +140,12 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
   const uint32_t blocks = static_cast<uint32_t>(little(sqe + 48, 2)) + 1;
   const std::string where = "drive " + std::to_string(drive) + " tag " + std::to_string(tag) + ": ";
 
-  check((dword0 & 0xffff) == kOpcodeRead, where + "SQE dword 0 low half " + hex(dword0 & 0xffff) + ", want 0x0002");
+  // dword 0: opcode as the descriptor's, PRPs, no fused operation
+  auto check_opcode = [&](const Request& request) {
+    const unsigned want = request.prediction.write ? kOpcodeWrite : kOpcodeRead;
+    check((dword0 & 0xffff) == want,
+          where + "SQE dword 0 low half " + hex(dword0 & 0xffff) + ", want " + hex(want));
+  };
   bool zero = true;
   for (unsigned i = 8; i < 24; ++i) zero = zero && sqe[i] == 0;
   for (unsigned i = 50; i < 64; ++i) zero = zero && sqe[i] == 0;
@@ -146,6 +155,7 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
   if (bucket == unbound_.end() || bucket->second.empty()) {
     if (bind_replay(drive, nsid, slba, tag, generation, where)) {
       const Live& live = live_[tag];
+      check_opcode(requests_[live.request]);
       const Command& command = requests_[live.request].prediction.commands[live.command];
       check(blocks == command.blocks, where + "replay SQE blocks " + std::to_string(blocks) + ", want " +
                                           std::to_string(command.blocks));
@@ -163,6 +173,7 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
 
   Request& request = requests_[id];
   const Command& command = request.prediction.commands[index];
+  check_opcode(request);
   check(blocks == command.blocks,
         where + "SQE blocks " + std::to_string(blocks) + ", want " + std::to_string(command.blocks));
   check(prp1 == command.prp1(model_.setup(), tag), where + "PRP1 " + hex(prp1) + ", want " + hex(command.prp1(model_.setup(), tag)));
@@ -207,6 +218,7 @@ bool Scoreboard::bind_replay(unsigned drive, uint32_t nsid, uint64_t slba, unsig
     const Command& issued = request.prediction.commands[index];
     for (uint64_t offset = issued.request_offset; offset < issued.request_offset + issued.length; ++offset)
       lost = lost || request.landed[offset] < request.accepted[offset];
+    lost = lost || state.discarded;
     check(retryable || lost || request.replay_allowed,
           at + "re-issued after status " + hex(state.status) + " with every accepted byte landed");
     check(generation == ((state.generation + 1) & 63),
@@ -224,6 +236,10 @@ bool Scoreboard::bind_replay(unsigned drive, uint32_t nsid, uint64_t slba, unsig
     state.generation = generation;
     state.cqe = false;
     state.status = 0;
+    state.discarded = false;
+    if (request.prediction.write)
+      std::fill(request.source.begin() + static_cast<std::ptrdiff_t>(command.request_offset),
+                request.source.begin() + static_cast<std::ptrdiff_t>(command.request_offset + command.length), -1);
     state.issues++;
     live_[tag] = Live{id, index, generation};
     ++sq_commands_[drive];
@@ -323,6 +339,11 @@ void Scoreboard::inbound_write(unsigned drive, uint64_t address, const uint8_t* 
     check(resp != kOkay, where + "no live command of this drive covers it, answered OKAY");
     return;
   }
+  if (request->prediction.write) {
+    check(resp == kSlverr, where + "write to a WRITE command's data window answered " + std::to_string(resp) +
+                               ", want SLVERR");
+    return;
+  }
   if (!check(resp == kOkay, where + "data for a live command answered " + std::to_string(resp))) return;
 
   for (unsigned i = 0; i < bytes; ++i) {
@@ -337,6 +358,132 @@ void Scoreboard::inbound_write(unsigned drive, uint64_t address, const uint8_t* 
     uint8_t& count = request->accepted[request_offset];
     if (count < 255) ++count;
   }
+}
+
+// source reads
+
+bool Scoreboard::source_value(uint32_t pasid, uint64_t va, uint8_t value) const {
+  if (!memory_byte) return false;
+  const Translation now = model_.pages().translate(pasid, va);
+  if (now.usable_for_read() && memory_byte(model_.route(now.physical(va)), now.physical(va)) == value) return true;
+  // a page moved while its reads were in flight may still be read at its old frame
+  for (const Move& move : moves_) {
+    if (move.pasid != pasid || va - move.va >= move.bytes) continue;
+    const uint64_t pa = move.old_pa + (va - move.va);
+    if (memory_byte(model_.route(pa), pa) == value) return true;
+  }
+  return false;
+}
+
+void Scoreboard::source_read(unsigned drive, uint64_t address, const std::vector<SourceBeat>& beats, uint64_t cycle) {
+  (void)cycle;
+  const BridgeSetup& setup = model_.setup();
+  const std::string where = "source read " + hex(address) + " by drive " + std::to_string(drive) + ": ";
+  auto zero = [](const SourceBeat& beat) {
+    return std::all_of(beat.data.begin(), beat.data.end(), [](uint8_t b) { return b == 0; });
+  };
+  auto refused = [&](const std::string& why, uint8_t want) {
+    for (size_t n = 0; n < beats.size(); ++n)
+      if (!check(beats[n].resp == want && zero(beats[n]),
+                 where + why + ", beat " + std::to_string(n) + " answered " + std::to_string(beats[n].resp) +
+                     (zero(beats[n]) ? "" : " with data") + ", want " + std::to_string(want) + " and zero data"))
+        return;
+  };
+
+  const uint64_t offset = address - setup.aperture;
+  if (offset >= kApertureBytes) {
+    refused("outside the aperture", kDecerr);
+    return;
+  }
+  const unsigned tag = static_cast<unsigned>(offset >> 17);
+  const uint32_t window_offset = static_cast<uint32_t>(offset & (kWindowBytes - 1));
+  const uint64_t bytes = uint64_t{kSourceBeatBytes} * beats.size();
+  auto live = live_.find(tag);
+  if (live == live_.end()) {
+    refused("no live command", kSlverr);
+    return;
+  }
+  Request& request = requests_[live->second.request];
+  const Command& command = request.prediction.commands[live->second.command];
+  CommandState& state = request.commands[live->second.command];
+  const bool in_range = window_offset >= command.window_offset() &&
+                        window_offset + bytes <= command.window_offset() + command.length;
+  if (command.drive != drive || state.cqe || !request.prediction.write || !in_range || window_offset % 128 != 0) {
+    refused("not a read the Source reads table allows", kSlverr);
+    return;
+  }
+
+  for (size_t n = 0; n < beats.size(); ++n) {
+    const SourceBeat& beat = beats[n];
+    const uint64_t first = command.request_offset + (window_offset + kSourceBeatBytes * n - command.window_offset());
+    const std::string at = where + "request offset " + hex(first) + ": ";
+    ++source_beats_checked_;
+    if (beat.resp != kOkay) {
+      check(beat.resp == kSlverr && zero(beat), at + "error beat answered " + std::to_string(beat.resp) +
+                                                    (zero(beat) ? "" : " with data") + ", want SLVERR with zero data");
+      state.discarded = true;
+      ++source_beats_discarded_;
+      continue;
+    }
+    bool matches = true;
+    for (unsigned i = 0; i < kSourceBeatBytes && matches; ++i)
+      matches = source_value(request.prediction.descriptor.pasid, request.prediction.descriptor.dst_va + first + i,
+                             beat.data[i]);
+    if (!matches && zero(beat)) {
+      // a beat of a command marked for replay
+      state.discarded = true;
+      ++source_beats_discarded_;
+      continue;
+    }
+    if (!matches) {
+      for (unsigned i = 0; i < kSourceBeatBytes; ++i) {
+        const uint64_t va = request.prediction.descriptor.dst_va + first + i;
+        if (source_value(request.prediction.descriptor.pasid, va, beat.data[i])) continue;
+        fail(at + "byte " + std::to_string(i) + " (va " + hex(va) + ") read as " + hex(beat.data[i]) +
+             ", which the source holds under no translation of its page");
+        return;
+      }
+    }
+    for (unsigned i = 0; i < kSourceBeatBytes; ++i) request.source[first + i] = beat.data[i];
+  }
+}
+
+bool Scoreboard::source_page(uint32_t pasid, uint64_t va, uint64_t bytes) const {
+  const uint64_t page = va & ~0xfffULL;
+  const uint64_t page_end = va + bytes;
+  bool source = false;
+  for (const Request& request : requests_) {
+    const Prediction& p = request.prediction;
+    if (p.descriptor.pasid != pasid || p.bytes == 0) continue;
+    const uint64_t start = p.descriptor.dst_va & ~0xfffULL;
+    const uint64_t end = p.descriptor.dst_va + p.bytes;
+    if (page_end <= start || page >= end) continue;
+    if (!p.write) return false;
+    source = true;
+  }
+  return source;
+}
+
+// every block of a successful WRITE request holds what the bridge returned for it
+void Scoreboard::check_media(Request& request, RequestId id) {
+  const Prediction& p = request.prediction;
+  const std::string where = "request " + std::to_string(id) + " WRITE SUCCESS: ";
+  if (!check(static_cast<bool>(media_byte), where + "no view of the drive's media")) return;
+  for (uint64_t offset = 0; offset < p.bytes; ++offset) {
+    const uint64_t lba = p.descriptor.slba + (offset >> p.lba_shift);
+    const uint32_t within = static_cast<uint32_t>(offset & ((1ULL << p.lba_shift) - 1));
+    uint8_t value = 0;
+    const bool written = media_byte(p.descriptor.drive, p.descriptor.nsid, lba, within, value);
+    const int16_t read = request.source[offset];
+    if (!written || read < 0 || value != read) {
+      fail(where + "byte " + hex(offset) + " (lba " + hex(lba) + ") " +
+           (!written ? "never written to the drive" :
+            read < 0 ? "never read with data in the command's last issue" :
+                       "holds " + hex(value) + " on the drive, the source read gave " + hex(static_cast<uint8_t>(read))));
+      return;
+    }
+  }
+  ++checks_;
 }
 
 // memory side
@@ -424,6 +571,7 @@ void Scoreboard::check_record(Request& request, const Record& record, RequestId 
   }
 
   request.success = record.status == kSuccess;
+  if (p.write && request.success) check_media(request, id);
 }
 
 void Scoreboard::record_written(Port port, uint64_t address, const uint8_t* data, const uint8_t* enables,
@@ -558,7 +706,7 @@ void Scoreboard::finish(uint64_t cycle) {
       check(request.completed, what + " never wrote its record");
 
     // every byte lands no more often than it was accepted, and exactly so for a success
-    for (uint64_t offset = 0; offset < request.landed.size(); ++offset) {
+    for (uint64_t offset = 0; offset < request.landed.size() && !p.write; ++offset) {
       const bool over = request.landed[offset] > request.accepted[offset];
       const bool short_of = request.success &&
                             (request.accepted[offset] == 0 || request.landed[offset] != request.accepted[offset]);

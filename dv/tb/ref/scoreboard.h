@@ -51,6 +51,21 @@ class Scoreboard {
   void inbound_write(unsigned drive, uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes,
                      uint8_t resp, uint64_t cycle);
 
+  // the beats of one read of a data window, each with its own resp, as the drive got them
+  struct SourceBeat {
+    std::array<uint8_t, 128> data{};
+    uint8_t resp = 0;
+  };
+  void source_read(unsigned drive, uint64_t address, const std::vector<SourceBeat>& beats, uint64_t cycle);
+  // a range of pages that only WRITE requests of this PASID read, so it needs read permission alone
+  bool source_page(uint32_t pasid, uint64_t va, uint64_t bytes = 4096) const;
+
+  // backdoor views of the outside models, set by the environment
+  std::function<uint8_t(Port port, uint64_t pa)> memory_byte;
+  std::function<bool(unsigned drive, uint32_t nsid, uint64_t lba, uint32_t offset, uint8_t& value)> media_byte;
+  uint64_t source_beats_checked() const { return source_beats_checked_; }
+  uint64_t source_beats_discarded() const { return source_beats_discarded_; }
+
   // memory side, reported by the memory models at the B handshake
   void memory_write(Port port, bool translated, uint64_t address, const uint8_t* data, const uint8_t* enables,
                     unsigned bytes, uint64_t aw_cycle, uint64_t b_cycle);
@@ -89,6 +104,7 @@ class Scoreboard {
     uint16_t status = 0;
     uint64_t cqe_order = 0;
     unsigned issues = 0;
+    bool discarded = false;  // a source beat of this issue came back as an error or as zero data
   };
 
   struct Request {
@@ -103,6 +119,7 @@ class Scoreboard {
     std::vector<CommandState> commands;
     std::vector<uint8_t> accepted;  // per destination byte
     std::vector<uint8_t> landed;
+    std::vector<int16_t> source;  // WRITE requests: last checked value read per byte, -1 for none
     bool success = false;
   };
 
@@ -132,6 +149,8 @@ class Scoreboard {
   };
 
   void fail(const std::string& what);
+  bool source_value(uint32_t pasid, uint64_t va, uint8_t value) const;
+  void check_media(Request& request, RequestId id);
   bool check(bool condition, const std::string& what);
   void add_frame(uint64_t pa, const Frame& frame);
   std::optional<Frame> frame_of(uint64_t pa, uint64_t* offset) const;
@@ -163,6 +182,8 @@ class Scoreboard {
   uint64_t cqe_order_ = 0;
   uint64_t records_seen_ = 0;
   uint64_t bytes_landed_ = 0;
+  uint64_t source_beats_checked_ = 0;
+  uint64_t source_beats_discarded_ = 0;
 
   std::vector<Move> moves_;
   std::vector<IrqEvent> irq_expected_;  // record B or halt not yet seen on irq_group
