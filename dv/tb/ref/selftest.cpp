@@ -1,5 +1,6 @@
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -326,9 +327,10 @@ struct Trace {
     board.set_failure_handler([this](const std::string& what) { caught.push_back(what); });
   }
 
-  void fetch(unsigned drive, const Command& command, unsigned tag, unsigned generation, uint64_t prp2_override = 0) {
+  void fetch(unsigned drive, const Command& command, unsigned tag, unsigned generation, uint64_t prp2_override = 0,
+             uint8_t opcode = kOpcodeRead) {
     uint8_t sqe[64] = {};
-    const uint32_t dword0 = kOpcodeRead | ((generation << 10 | tag) << 16);
+    const uint32_t dword0 = opcode | ((generation << 10 | tag) << 16);
     for (unsigned i = 0; i < 4; ++i) sqe[i] = static_cast<uint8_t>(dword0 >> (8 * i));
     for (unsigned i = 0; i < 4; ++i) sqe[4 + i] = static_cast<uint8_t>(command.nsid >> (8 * i));
     const uint64_t prp2 = prp2_override ? prp2_override : command.prp2(model.setup(), tag);
@@ -651,6 +653,82 @@ void test_scoreboard_move() {
   expect_true(!t.caught.empty(), "data past the moved page is still refused");
 }
 
+// WRITE requests: read permission is enough, the drive's reads are checked
+// against the source, and a successful record needs the blocks on the drive
+void test_write_path() {
+  {
+    BridgeSetup setup = example_setup();
+    setup.write_path = true;
+    PageTable pages = example_pages();
+    pages.protect(17, 0x7f2000000000ULL, true, false);
+    const RefModel model(setup, pages);
+    Descriptor w = example_descriptor();
+    w.opcode = kOpcodeWrite;
+    const Prediction p = model.predict(5, w);
+    expect_true(p.write, "WRITE prediction is marked as a source read");
+    expect_equal(p.expected.status, kSuccess, "WRITE from a read-only page succeeds");
+    expect_equal(p.commands.size(), 1, "WRITE is cut as a READ");
+    expect_equal(model.predict(5, example_descriptor()).expected.status, kTranslationFault,
+                 "READ into a read-only page faults");
+    setup.write_path = false;
+    const RefModel read_only(setup, pages);
+    expect_equal(read_only.predict(5, w).expected.detail, kDetailOpcode, "read-only build refuses WRITE");
+  }
+
+  auto source_byte = [](uint64_t pa) { return static_cast<uint8_t>(1 + (pa * 7 + (pa >> 9)) % 251); };
+  auto run = [&](bool corrupt, bool drop_block, bool write_back) {
+    Trace t;
+    t.model.setup().write_path = true;
+    std::map<uint64_t, uint8_t> media;  // by byte address on the drive
+    t.board.memory_byte = [&](Port, uint64_t pa) { return source_byte(pa); };
+    t.board.media_byte = [&](unsigned, uint32_t, uint64_t lba, uint32_t offset, uint8_t& value) {
+      auto it = media.find(lba * 512 + offset);
+      if (it == media.end()) return false;
+      value = it->second;
+      return true;
+    };
+    Descriptor w = example_descriptor();
+    w.opcode = kOpcodeWrite;
+    const auto id = t.board.expect(5, w, t.cycle);
+    const Prediction& p = t.board.prediction(id);
+    const Command& command = p.commands[0];
+    t.fetch(3, command, 300, 1, 0, kOpcodeWrite);
+    const uint64_t window = kAperture + (300ULL << 17);
+    for (uint32_t done = 0; done < command.length; done += 256) {
+      std::vector<Scoreboard::SourceBeat> beats(2);
+      for (unsigned i = 0; i < 256; ++i) {
+        const uint64_t pa = p.placements[0].pa + done + i;
+        beats[i / 128].data[i % 128] = source_byte(pa);
+        if (!(drop_block && done == 0)) media[w.slba * 512 + done + i] = source_byte(pa);
+      }
+      if (corrupt && done == 1024) beats[1].data[5] ^= 0x10;
+      t.board.source_read(3, window + done, beats, ++t.cycle);
+    }
+    if (write_back) {
+      std::vector<uint8_t> data(128, 1), enables(128, 1);
+      t.board.inbound_write(3, window, data.data(), enables.data(), 128, 0, ++t.cycle);
+    }
+    t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+    t.complete(p);
+    return t.caught;
+  };
+  const auto clean = run(false, false, false);
+  for (const auto& what : clean) std::printf("  unexpected: %s\n", what.c_str());
+  expect_true(clean.empty(), "a WRITE whose reads match the source and land on the drive passes");
+  expect_true(!run(true, false, false).empty(), "a source beat with a wrong byte is caught");
+  expect_true(!run(false, true, false).empty(), "a SUCCESS record with a block missing on the drive is caught");
+  expect_true(!run(false, false, true).empty(), "an OKAY write to a WRITE command's window is caught");
+
+  // a refused read must be SLVERR with zero data on every beat
+  Trace t;
+  t.model.setup().write_path = true;
+  t.board.memory_byte = [&](Port, uint64_t pa) { return source_byte(pa); };
+  std::vector<Scoreboard::SourceBeat> beats(1);
+  beats[0].resp = 0;
+  t.board.source_read(3, kAperture + (12ULL << 17), beats, ++t.cycle);
+  expect_true(!t.caught.empty(), "an OKAY read of a tag with no command is caught");
+}
+
 }  // namespace
 
 int main() {
@@ -665,6 +743,7 @@ int main() {
   test_scoreboard_replay();
   test_page_request_prediction();
   test_scoreboard_move();
+  test_write_path();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
