@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# runs every unit testbench, the reference-model self-test and the top-level tests
+# runs every unit testbench, the reference-model self-test and the top-level tests of both builds
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_ROOT:-$root/build}
 passed=0
 failed=0
+known=0
 failed_suites=()
 
 run_suite() {
@@ -27,7 +28,9 @@ run_suite() {
     failed_suites+=("$name")
     return
   fi
-  local p f
+  local p f k
+  k=$(grep -E '^[0-9]+ known failures' "$log" | tail -n 1 | awk '{print $1}')
+  known=$((known + ${k:-0}))
   p=$(echo "$summary" | awk '{print $1}')
   f=$(echo "$summary" | awk '{print $3}')
   passed=$((passed + p))
@@ -56,5 +59,6 @@ echo
 if [ ${#failed_suites[@]} -ne 0 ]; then
   echo "failing suites: ${failed_suites[*]}"
 fi
+echo "$known known failures"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

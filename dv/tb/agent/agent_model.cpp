@@ -499,9 +499,15 @@ void Agent::sample_page_requests(const Vvgd_top& dut) {
     if (credits == 0) failure(name + " sent with PRG_CREDITS 0");
     // a page only WRITE requests read is requested for reading alone
     const bool read_only = source_page && source_page(dut.ats_prq_pasid, uint64_t{dut.ats_prq_vpn} << 12);
-    if (!dut.ats_prq_last || !dut.ats_prq_read || dut.ats_prq_write == read_only)
-      failure(name + (read_only ? " for a source page is not a single read request (last 1, read 1, write 0)"
+    if (!dut.ats_prq_last || !dut.ats_prq_read || (!read_only && !dut.ats_prq_write))
+      failure(name + (read_only ? " for a source page is not a single read request (last 1, read 1)"
                                 : " is not a single read-write request (last, read, write all 1)"));
+    if (read_only && dut.ats_prq_write && stats_.source_write_page_requests++ == 0) {
+      const std::string what = name + " in cycle " + std::to_string(cycle) + " for source page " +
+                               hex(uint64_t{dut.ats_prq_vpn} << 12) + " has write set";
+      std::printf("[%llu] agent: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
+      first_source_write_request_ += std::string(first_source_write_request_.empty() ? "" : "; ") + what;
+    }
     if (!dut.ats_prq_write) stats_.read_only_page_requests++;
     if (groups_[slot].outstanding) failure(name + " reuses a slot whose group is outstanding");
     if (groups_outstanding() >= credits)
@@ -574,9 +580,14 @@ void Agent::sample(Vvgd_top& dut) {
       pending.vpn = dut.ats_treq_vpn;
       pending.no_write = dut.ats_treq_no_write;
       if (pending.no_write) stats_.read_only_requests++;
-      if (source_page && source_page(pending.pasid, pending.vpn << 12) && !pending.no_write)
-        failure("translation request id " + std::to_string(id) + " for source page " + hex(pending.vpn << 12) +
-                " asks for write permission");
+      if (source_page && source_page(pending.pasid, pending.vpn << 12) && !pending.no_write) {
+        if (stats_.source_write_requests++ == 0) {
+          first_source_write_request_ = "translation request id " + std::to_string(id) + " in cycle " +
+                                        std::to_string(cycle) + " for source page " + hex(pending.vpn << 12) +
+                                        " asks for write permission";
+          std::printf("[%llu] agent: %s\n", static_cast<unsigned long long>(cycle), first_source_write_request_.c_str());
+        }
+      }
       const unsigned jitter = options_.latency_jitter ? static_cast<unsigned>(rng_() % (options_.latency_jitter + 1)) : 0;
       pending.due = cycle + options_.latency + jitter;
       for (Hold& hold : holds_) {

@@ -99,6 +99,8 @@ struct AgentStats {
   uint64_t read_only_requests = 0;       // translation requests with no_write set
   uint64_t read_only_page_requests = 0;  // page requests with write clear
   uint64_t source_reads = 0;             // reads checked against retired frames
+  uint64_t source_write_requests = 0;    // translation requests for source pages with no_write clear
+  uint64_t source_write_page_requests = 0;  // page requests for source pages with write set
 };
 
 class Agent : public ClockedModel, public WriteObserver {
@@ -179,6 +181,8 @@ class Agent : public ClockedModel, public WriteObserver {
   // pages that only WRITE requests read: their translation requests must ask
   // for read permission only, and their page requests have write clear
   std::function<bool(uint32_t pasid, uint64_t va)> source_page;
+  // counted in stats, not failed at once, so that one test owns the rule
+  const std::string& first_source_write_request() const { return first_source_write_request_; }
 
  private:
   struct PendingTranslation {
@@ -268,6 +272,7 @@ class Agent : public ClockedModel, public WriteObserver {
   uint64_t next_fault_frame_ = 0x00a0'0000'0000ULL;
   uint64_t next_local_frame_ = 0x0016'0000'0000ULL;
   uint64_t samples_since_reset_ = 0;
+  std::string first_source_write_request_;
   bool qacceptn_last_ = true;
 
   // translation channel

@@ -213,6 +213,8 @@ void Link::sample(Vvgd_top& dut) {
   if (dut.s_axi_rvalid && !r_ready_) ++r_stalled_cycles;
   if (ar_valid_ && !dut.s_axi_arready) ++ar_blocked_cycles;
   if (ar_valid_ && dut.s_axi_arready) {
+    last_ar_cycle = cycle;
+    ++ar_handshakes;
     r_wait_.push_back(ReadIssued{ar_id_, std::move(ar_), {}, 0});
     ar_valid_ = false;
   }

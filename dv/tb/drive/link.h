@@ -79,6 +79,8 @@ class Link : public ClockedModel {
   uint64_t r_okay_beats = 0;
   uint64_t r_stalled_cycles = 0;  // RVALID high, RREADY low
   uint64_t ar_blocked_cycles = 0;
+  uint64_t last_ar_cycle = 0;  // cycle of the latest AR handshake
+  uint64_t ar_handshakes = 0;
 
   const std::vector<std::string>& errors() const { return errors_; }
   size_t pending_writes(unsigned source) const { return write_queue_[source].size(); }

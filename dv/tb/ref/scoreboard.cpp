@@ -545,8 +545,11 @@ Record Scoreboard::expected_record(const Request& request) const {
 }
 
 void Scoreboard::check_record(Request& request, const Record& record, RequestId id) {
-  const std::string where = "request " + std::to_string(id) + " record: ";
   const Prediction& p = request.prediction;
+  const std::string where =
+      "request " + std::to_string(id) + (p.write ? " (WRITE, " : " (READ, ") + std::to_string(p.commands.size()) +
+      " commands, " + std::to_string(request.commands.empty() ? 0 : request.commands.front().issues) +
+      " issues of the first) record: ";
   const Record want = expected_record(request);
 
   // statuses the specification leaves to timing

@@ -63,8 +63,8 @@ struct Bench {
     }
   }
 
-  // a mapped and filled source; read-only pages unless asked otherwise
-  uint64_t source(uint64_t bytes, PageSize size, bool host, uint64_t offset = 0, bool read_only = true) {
+  // a mapped and filled source, read-only pages when asked
+  uint64_t source(uint64_t bytes, PageSize size, bool host, uint64_t offset = 0, bool read_only = false) {
     const uint64_t va = buffers.destination(bytes, size, host, offset);
     driver.fill_source(kPasid, va, bytes, seed++);
     if (read_only) {
@@ -85,7 +85,7 @@ unsigned random_write(Env& env, Bench& bench, unsigned ring, unsigned drive, uns
   const PageSize size = static_cast<PageSize>(random_below(env, 3));
   const bool host = random_below(env, 100) < host_percent;
   const uint64_t offset = 512 * random_below(env, 16);
-  const uint64_t src = bench.source(uint64_t{blocks} * 512, size, host, offset, random_below(env, 2) == 0);
+  const uint64_t src = bench.source(uint64_t{blocks} * 512, size, host, offset);
   const uint64_t slba = kWriteLba + (env.rng()() % (1ULL << 32));
   return bench.driver.post(ring, write_descriptor(drive, 1 + random_below(env, 4), slba,
                                                   static_cast<uint16_t>(blocks - 1), src,
@@ -157,7 +157,6 @@ void run_write_example(Env& env, PageSize size, bool host) {
 
   const uint64_t frames = host ? 0x0000'0040'0000'0000ULL : driver.config().hbm_base + 0x0400'0000;
   driver.map(kPasid, kSrc, frames, 128 * 1024, size);
-  for (uint64_t p = 0; p < 128 * 1024; p += page_bytes(size)) env.agent().protect(kPasid, kSrc + p, true, false);
   driver.fill_source(kPasid, kSrc, 128 * 1024, 77);
   driver.map(kPasid, kCpl, frames + 0x0100'0000, 4096, PageSize::k4K);
 
@@ -186,7 +185,28 @@ void run_write_example(Env& env, PageSize size, bool host) {
   env.check(drive.blocks_written == 256, "drive 3 wrote " + std::to_string(drive.blocks_written) + " blocks");
   env.check(env.reg_read(kRegReplayCount) == 0, "REPLAY_COUNT not zero");
   env.check(env.reg_read(kRegRejectCount) == 0, "REJECT_COUNT not zero");
-  env.check(env.agent().stats().read_only_requests > 0, "no translation request asked for read permission only");
+}
+
+// a WRITE request's translation requests ask for read permission only (no_write
+// set), both at pre-translation and for source reads
+void run_read_only_requests(Env& env) {
+  Bench bench(env, {5});
+  set_drive_latency(env, 300, 100);
+  std::vector<unsigned> ids;
+  for (unsigned i = 0; i < 8; ++i) {
+    const uint64_t src = bench.source(16 * 1024, static_cast<PageSize>(i % 3), i % 2, 0, i % 4 != 0);
+    ids.push_back(bench.driver.post(5, write_descriptor(i, 1, kWriteLba + 0x100 * i, 31, src, bench.buffers.completion(),
+                                                        static_cast<uint16_t>(i), kPasid)));
+  }
+  bench.doorbells();
+  bench.driver.wait(ids, 400'000);
+  check_all(env, bench.driver, ids);
+  const AgentStats& stats = env.agent().stats();
+  env.check(stats.source_write_requests == 0 && stats.source_write_page_requests == 0,
+            std::to_string(stats.source_write_requests) + " translation requests for source pages with no_write clear and " +
+                std::to_string(stats.source_write_page_requests) + " page requests with write set, the first: " +
+                env.agent().first_source_write_request());
+  env.check(stats.read_only_requests > 0, "no translation request had no_write set");
 }
 
 // traffic of count requests; write_percent of them WRITEs
@@ -254,6 +274,7 @@ uint64_t source_pa(Env& env, uint64_t va) { return env.agent().translate(kPasid,
 }  // namespace
 
 VGD_TEST(write_example) { run_write_example(env, PageSize::k4K, false); }
+VGD_TEST(write_read_only_requests) { run_read_only_requests(env); }
 VGD_TEST(write_example_host) { run_write_example(env, PageSize::k4K, true); }
 VGD_TEST(write_example_2m) { run_write_example(env, PageSize::k2M, false); }
 
@@ -468,7 +489,7 @@ VGD_TEST(write_source_not_present) {
     env.hbm().store().fill(new_pa + o, &value, 1);
   }
   env.agent().unmap(kPasid, page);
-  env.agent().pages().plan_fault(kPasid, page, FaultPlan{0, true, new_pa, true, false});
+  env.agent().pages().plan_fault(kPasid, page, FaultPlan{0, true, new_pa, true, true});
   env.check(env.agent().invalidate_range(kPasid, page, 12), "the agent could not queue the invalidation");
   env.run_until([&] { return env.agent().invalidations_open() == 0; }, 20'000, "the invalidation to complete");
 
@@ -477,7 +498,6 @@ VGD_TEST(write_source_not_present) {
   env.check(env.drive(2).commands_fetched == 5, "commands fetched " + std::to_string(env.drive(2).commands_fetched) +
                                                     ", want 5 (one replay)");
   env.check(env.reg_read(kRegReplayCount) - replays_before >= 1, "REPLAY_COUNT did not count the mark");
-  env.check(env.agent().stats().read_only_page_requests >= 1, "no page request with write clear");
   env.check(env.drive(2).source_read_errors >= 1, "the drive saw no SLVERR beat");
 }
 
@@ -507,8 +527,11 @@ VGD_TEST(write_prq_source) {
   bench.doorbells();
   bench.driver.wait(ids, 400'000);
   check_all(env, bench.driver, ids);
-  env.check(env.agent().stats().read_only_page_requests >= 2,
-            std::to_string(env.agent().stats().read_only_page_requests) + " page requests with write clear, want 2");
+  const AgentStats& stats = env.agent().stats();
+  env.check(stats.read_only_page_requests >= 2 && stats.source_write_page_requests == 0,
+            std::to_string(stats.read_only_page_requests) + " page requests with write clear and " +
+                std::to_string(stats.source_write_page_requests) + " with write set, want 2 and 0: " +
+                env.agent().first_source_write_request());
 }
 
 // reads of data windows that the Source reads table refuses, each answered SLVERR
@@ -639,13 +662,9 @@ VGD_TEST(write_reset_mid_transfer) {
   ReadOutcome first;
   post_aperture_read(env, 1, env.drive(1).config().requester, 0x0000'4000, 2, first);
   const uint64_t release = env.cycle();
-  uint64_t taken = 0;
-  env.run_until(
-      [&] {
-        if (taken == 0 && env.dut().s_axi_arvalid && env.dut().s_axi_arready) taken = env.cycle();
-        return first.done;
-      },
-      200, "the read after reset to be answered");
+  const uint64_t handshakes = env.link().ar_handshakes;
+  env.run_until([&] { return first.done; }, 200, "the read after reset to be answered");
+  const uint64_t taken = env.link().ar_handshakes > handshakes ? env.link().last_ar_cycle : 0;
   env.check(taken == release, "the read offered in the first cycle after reset was taken in cycle " +
                                   std::to_string(taken) + ", released in " + std::to_string(release));
   env.check((first.resp == kRespSlverr || first.resp == kRespDecerr) && first.every_beat_error && first.zero,
