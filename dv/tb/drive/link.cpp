@@ -216,6 +216,10 @@ void Link::sample(Vvgd_top& dut) {
     last_ar_cycle = cycle;
     ++ar_handshakes;
     r_wait_.push_back(ReadIssued{ar_id_, std::move(ar_), {}, 0});
+    max_reads_outstanding = std::max(max_reads_outstanding, static_cast<unsigned>(r_wait_.size()));
+    if (read_limit != 0 && r_wait_.size() > read_limit)
+      error("AR accepted with " + std::to_string(r_wait_.size() - 1) + " reads outstanding, limit " +
+            std::to_string(read_limit));
     ar_valid_ = false;
   }
 

@@ -80,6 +80,8 @@ class Link : public ClockedModel {
   uint64_t r_stalled_cycles = 0;  // RVALID high, RREADY low
   uint64_t ar_blocked_cycles = 0;
   uint64_t last_ar_cycle = 0;  // cycle of the latest AR handshake
+  unsigned read_limit = 0;     // reads the bridge may hold at once, 0 for no check
+  unsigned max_reads_outstanding = 0;
   uint64_t ar_handshakes = 0;
 
   const std::vector<std::string>& errors() const { return errors_; }

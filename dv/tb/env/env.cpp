@@ -168,6 +168,8 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
   host_config.read_latency = 120;
   host_ = std::make_unique<MemModel>(cycle_, up_pins(*dut_), host_config, rng_());
   link_ = std::make_unique<Link>(cycle_, 8, rng_());
+  // Write path: at most 64 reads of the aperture outstanding, 4 in the read-only build
+  link_->read_limit = write_path_build ? 64 : 4;
   for (unsigned d = 0; d < 8; ++d) {
     DriveConfig config;
     config.index = d;

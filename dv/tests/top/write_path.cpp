@@ -813,6 +813,8 @@ VGD_TEST(write_throughput) {
               gbps, kWindow, static_cast<unsigned long long>(start_cycle),
               100.0 * static_cast<double>(env.link().ar_blocked_cycles - start_stall) / kWindow);
   env.check(moved > 0, "no source data moved in the window");
+  env.check(env.link().max_reads_outstanding == 64, "at most " + std::to_string(env.link().max_reads_outstanding) +
+                                                        " aperture reads were outstanding, the limit is 64");
   bench.driver.wait(ids, 2'000'000);
   for (unsigned id : ids) bench.driver.check_record(id);
 }
