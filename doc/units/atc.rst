@@ -4,7 +4,9 @@ ATC
 The ATC (``vgd_atc``) caches ATS translations for the splitter, the completion
 engine and the inbound router. It holds 2,048 entries in 256 sets of 8 ways, a
 16-entry micro-TLB per inbound stream, a 32-entry miss table with merging, the
-pin counts and the epoch counters.
+pin counts and the epoch counters. In the read-write build (parameter
+``WRITE_PATH = 1``) it also translates the write path's source reads through a
+second set of micro-TLBs (see Write-path port).
 
 Structure
 ---------
@@ -22,12 +24,17 @@ vgd_atc_rerequest  cleared pinned ways, their SRAM reads and        256 x 8 flop
                    re-requests                                      of 8 entries
 vgd_atc_array      one bank per way, one set per row                8 x vgd_ram_1p 256 x 128
 vgd_atc_utlb       one micro-TLB (instantiated once per stream)     16 entries in flops
-vgd_atc_miss       miss table, agent requests, install and waiter   32 entries in flops,
-                   walk                                             waiters and links in
+vgd_atc_read       write-path micro-TLBs, answers, installs and     8 x 16 entries in flops
+                   releases (read-write build only)
+vgd_atc_miss       miss table, agent requests, waiter walk          32 entries in flops,
+                                                                    waiters and links in
                                                                     vgd_ram_1r1w 576 deep
+                                                                    (608 read-write)
+vgd_atc_fill       install queues and fill engine                   two queues of 32 ids
 vgd_atc_pin        pin and unpin queues, read-modify-write of       vgd_ram_1r1w 2,048 x 11
                    counts
 vgd_atc_epoch      current epoch and four access counters           4 x 16-bit counters
+                   (eight read-write)                               (8 read-write)
 ================== ================================================ ==========================
 
 An SRAM entry holds the PASID, the virtual page at its own size, the physical page,
@@ -40,8 +47,8 @@ SRAM pipeline
 -------------
 
 One operation is granted per cycle, in this order: invalidation work, fill read or
-fill write, inbound lookup, pre and record lookups, re-request read. Invalidation
-work is held back in a cycle that follows an invalidation grant whenever another
+fill write, inbound or write-path lookup, pre and record lookups, re-request read.
+Invalidation work is held back in a cycle that follows an invalidation grant whenever another
 requester waits, so it gets exactly one cycle in two under load. In the first stage the granted
 operation reads the set (or writes one bank for a fill). In the second stage the
 row is compared with the valid bits as they stand in that cycle, and the result is
@@ -130,10 +137,14 @@ Each entry holds the PASID, the requested page, the merge key size, the completi
 and the head and tail of its waiter list. A miss from the second stage, or a
 re-request, is held in a register for one cycle before the table is searched, so
 the search starts from flops. It then merges into an open entry of the same PASID
-whose key region (the inbound request's page size, or 4 KiB for pre
+whose key region (the inbound or write-path request's page size, or 4 KiB for pre
 and record lookups) contains its address. Otherwise it takes a free entry and a
-request is queued for ``ats_treq`` (id = entry index, ``no_write`` = 0). A fresh
-lookup merges only into an entry whose request has not yet been loaded for
+request is queued for ``ats_treq`` (id = entry index). ``no_write`` is 0 in the
+read-only build. In the read-write build it is set when the entry was opened by a
+miss that needs read permission only (a write-path miss, or a pre lookup with
+``need_write`` clear). A miss that needs write permission never merges into such an
+entry and opens its own, because the agent may answer a ``no_write`` request
+without write permission. A fresh lookup merges only into an entry whose request has not yet been loaded for
 ``ats_treq``.
 
 The free count drops when a miss enters that register and is given back if the
@@ -141,9 +152,10 @@ miss merges. The lookup reservations therefore also cover the miss held there.
 An invalidation applied in the cycle in which the held miss takes a new entry does
 not see that entry, which is harmless because the entry has not sent its request.
 
-Waiters are numbered 0 to 511 (inbound tickets), 512 to 543 (pre ids) and 544 to
-575 (record ids). Their address, hint size, permission and pin request are written
-into a RAM when they join, and the lists are linked through a second RAM, so no RAM
+Waiters are numbered 0 to 511 (inbound tickets), 512 to 543 (pre ids), 544 to
+575 (record ids) and, in the read-write build, 576 to 607 (write-path ids). Their
+address, hint size, permission and pin request are written into a RAM when they
+join, and the lists are linked through a second RAM, so no RAM
 is searched.
 
 ================= ===================================================================
@@ -169,10 +181,37 @@ are counted in the epoch that the batch drains. Marking on every item would keep
 a request sent during a lap stale until the lap ends, which takes at least 256
 cycles and so times out the staged writes that wait for it.
 
-The engine takes one done entry at a time: fill read, fill write, then a walk of
-its waiters at one per cycle. The set index of the fill is registered from the
-engine's flops, so the fill read is requested from the second cycle after the
-entry is taken. Each waiter is answered only if the entry is not
+A kept completion makes its entry done. In the next cycle the entry is queued for
+the waiter walk if it has waiters or needs no install, and for the install
+(``vgd_atc_fill``) if the completion grants read or write permission. The two run
+side by side, and the entry stays done, and subject to invalidation, until both
+have ended.
+
+The install takes entries with waiters first and entries without waiters
+(re-requests of pinned entries) after them, each in completion order. It reads the
+set (fill read), then writes the entry (fill write), and takes the next entry in
+the cycle of the fill write. The set index of the fill is registered from the
+install's flops, so the fill read is requested from the second cycle after the
+entry is taken, and an entry holds the SRAM port in two of its four cycles.
+
+The walk takes entries in completion order and answers their waiters at one per
+cycle. It spends a cycle reading the head of the list and a cycle finishing the
+entry, in which it takes the next one, so an entry with n waiters takes n + 2
+cycles when no answer waits. An entry with a pin waiter (a pre lookup with
+``pin``) is walked only after its install, because the pin needs the installed
+slot. Other entries are walked whether or not their install has run. When the
+walk ends first, the install frees the entry in its fill write cycle. The entry is
+then free from the next cycle, in which the install makes no SRAM request, so a
+waiting lookup can take it before a re-request does. A walk that ends first with
+kept waiters waits for the install before it reopens the entry.
+
+Completions taken in consecutive cycles therefore reach the waiter of the j-th
+entry with waiters within 5 + 3j cycles of the first of them, when each entry has
+one waiter, none is a pin waiter and no answer waits. A full table of 32 such
+entries is handed over in at most 98 cycles, whatever installs are still queued.
+The unit test ``handover_rate`` (``make test``) checks this bound.
+
+Each waiter is answered only if the entry is not
 invalidated and the waiter's address lies in the returned page (the requested 4 KiB
 page for an error completion). Other waiters are relinked into a new list, and the
 entry reopens with the first kept waiter's address, so they are requested again
@@ -233,15 +272,68 @@ the table has room beyond the lookup reservations. The next set is read when the
 row is empty. A request made while invalidation work is pending would be made stale
 by the rest of the same invalidation, which is why the reads wait.
 
+Write-path port
+---------------
+
+The read-write build adds the port ``read_xlate`` and the release streams
+``release_read_mem`` and ``release_read_up``. With ``WRITE_PATH = 0`` none of this
+logic is elaborated and the outputs are constant.
+
+==================== ====== ==========================================================
+Signal               Dir    Meaning
+==================== ====== ==========================================================
+lookup_valid         in     lookup of ``lookup`` in the micro-TLB of ``lookup.stream``
+lookup_hit           out    same cycle, counted in the current epoch when asserted
+lookup_ppn           out    4 KiB physical page holding ``lookup.vpn``
+lookup_epoch         out    current epoch
+miss_valid, ready    in/out miss with the write path's ``id``
+answer_valid         out    one per accepted miss, no ready
+answer.result        out    HIT, NOT_PRESENT (no read permission) or FAULT
+answer.ppn           out    4 KiB physical page holding the miss address
+answer.epoch         out    epoch a HIT is counted in
+release_read_mem     in     one transfer per counted read, carrying its epoch
+release_read_up      in     as ``release_read_mem``, for the upstream port
+==================== ====== ==========================================================
+
+Read-only build constants: ``lookup_hit``, ``lookup_ppn``, ``lookup_epoch``,
+``miss_ready`` and ``answer_valid`` are 0, and both release streams are always
+ready.
+
+Each drive stream has its own 16-entry write-path micro-TLB, a second instance of
+``vgd_atc_utlb`` with the same lookup, install and clear rules as the inbound ones.
+The lookup's page size is the size recorded in the tag table and plays the role of
+the inbound hint. Only HIT answers, which need read permission, are installed, so
+every entry grants read. Invalidation work and the flush clear these entries in the
+same cycle as the inbound ones, and an install covered by a clear in its own cycle
+is dropped. ``lookup_ppn`` and ``answer.ppn`` are both the 4 KiB page, so the write
+path can use either without the page size.
+
+A miss waits in a four-deep queue beside the inbound miss queue. The two take the
+inbound slot of the SRAM port in turn when both are waiting, and both need the same
+miss-table reservation. The second stage compares the row with the read permission
+and the miss's page size. A hit is answered in the next cycle, installed in the
+stream's micro-TLB and counted. A miss enters the miss table as waiter 576 + id with
+``need_write`` clear and its page size as the hint. The walk answers it like a record
+waiter (the table in Miss table) and yields to a second-stage write-path answer in
+the same cycle. A walk HIT is installed at the smaller of the returned size and the
+hint, so it answers later lookups only where it is in place.
+
 Epochs
 ------
 
 The counters take up to three increments (micro-TLB hit, inbound fill HIT, record
 HIT, all in the current epoch) and three releases per cycle. Releases are
 registered at the ports, because they arrive late in the cycle from the inbound
-router, and reach the counters one cycle after their handshake. ``epoch_idle[e]`` is
-counter e equal to zero. ``advance`` moves to the next epoch only if that epoch is
-idle, and is ignored otherwise.
+router, and reach the counters one cycle after their handshake. ``advance`` moves
+to the next epoch only if that epoch is idle, and is ignored otherwise.
+
+The read-write build adds a second set of four counters for the write path. They
+take two increments (write-path micro-TLB hit and write-path HIT answer) and two
+releases (``release_read_mem`` and ``release_read_up``, registered like the
+others). Separate counters leave the adders of the inbound counters, which end the
+inbound router's lookup path, as they are in the read-only build.
+``epoch_idle[e]`` is asserted when counter e is zero, and in the read-write build
+also its write-path counter.
 
 Flush
 -----
@@ -265,7 +357,8 @@ so ``idle`` is high again in the cycle after ``flush_done``, where the power man
 ATC holds work until its pin counts are cleared after reset, while the lookup pipeline holds an
 invalidation, a flush, an inbound miss, a pre or record request or a probe, while a miss-table entry
 is in use or a walk answer, micro-TLB install or epoch release is registered, and while a pin or
-unpin is queued. Pinned entries and non-zero epoch counts do not by themselves hold the ATC awake,
+unpin is queued. In the read-write build a write-path lookup, miss, answer, install or release
+holds it too. Pinned entries and non-zero epoch counts do not by themselves hold the ATC awake,
 because the unit holding the pin or the counted access is busy until it sends the unpin or release.
 
 Assertions
@@ -277,12 +370,17 @@ Assertions
 * a fill never writes a way marked for a re-request;
 * an unpin never finds a count of zero and a pin never wraps a count;
 * the pin queue never overflows;
-* ``advance`` is asserted only when the next epoch is idle, and no epoch counter wraps;
+* ``advance`` is asserted only when the next epoch is idle, and no epoch counter
+  (inbound or write-path) wraps;
 * ``ats_treq`` and ``inv.work`` hold valid and data until ready;
 * a micro-TLB hit only answers a lookup;
 * every micro-TLB entry that matches a lookup maps it to the page that the inbound
   router forms from the answer;
-* every valid and ready output is low in the cycle after a reset cycle.
+* every valid and ready output is low in the cycle after a reset cycle;
+* in the read-write build, a write-path micro-TLB hit only answers a lookup, no
+  write-path entry that matches a lookup maps it elsewhere, and every write-path
+  answer has an outstanding miss of its id;
+* in the read-only build, the write-path outputs stay constant.
 
 Deviations and limits
 ---------------------
@@ -298,13 +396,17 @@ Deviations and limits
   to place the page at that size.
 * Re-requests wait while invalidation work keeps arriving, and their SRAM reads
   take only cycles that no other operation wants.
+* In the read-write build a ``no_write`` request may be answered without write
+  permission. Its fill replaces an SRAM entry of the same page that had write
+  permission, and the next inbound lookup of that page asks the agent again.
 
 Verification
 ------------
 
 The unit testbench is ``dv/unit/atc/run.sh``. Its C++ harness keeps an agent page
 table in 2 MiB regions of 4 KiB, 64 KiB or 2 MiB pages, answers requests after a
-random latency with back-pressure on ``ats_treq_ready``, and acts as the ATS engine
+random latency with back-pressure on ``ats_treq_ready`` (without write permission
+when ``no_write`` is set), and acts as the ATS engine
 (three probes for a range of at most 64 KiB, a 256-set sweep for a 2 MiB range,
 global). Every answer is checked against the current page table and the tables
 replaced by invalidations whose work is not yet all done. An inbound answer is
@@ -358,9 +460,38 @@ utlb_probe_keeps_others    a 4 KiB probe of one of six pages in a stream's micro
                            agent, while the probed page misses and is fetched again
 sweep_miss                 six misses sent while four 2 MiB sweeps of their region run are
                            each answered HIT within 256 cycles of their handshake
+handover_rate              20 entries with one staged waiter each complete in consecutive
+                           cycles behind eight pinned re-requests, and the waiter of the
+                           j-th is answered within 5 + 3j cycles of the first completion
+                           (Miss table), then every completion is found installed
 reset_mid_traffic          reset in random traffic, lookup and record request in the first cycle
 random_seed_1 to 3         30,000 cycles each of random traffic, remaps and invalidations
+read_hit_miss              a read-only page is requested with ``no_write``, refills only
+                           its stream's write-path micro-TLB, serves another stream from
+                           the SRAM, and is not present to the inbound router
+read_sizes                 each page size under each hint; the answer, the lookup and a
+                           neighbour page give the 4 KiB page
+read_results               no read permission is NOT_PRESENT, an error completion is FAULT,
+                           neither is installed; a write-only SRAM entry is not used, a
+                           readable one is
+read_merge                 ten read misses to one page make one request; a later inbound
+                           miss makes its own; read misses join an earlier inbound one
+read_refill_race           write-path installs from the SRAM and from the agent against a
+                           covering probe at twelve offsets each
+read_epochs                write-path hits hold their epoch until released on each port
+read_flush                 the flush empties the write-path micro-TLBs and the SRAM
+read_share                 inbound and write-path misses sent every cycle for 600 cycles
+                           to pages in the SRAM each get at least 250 answers
+read_random_1 and 2        30,000 cycles each of mixed write-path, inbound, pre and record
+                           traffic with remaps, invalidations, flushes and epoch turns
+read_port_ignored          read-only build: the write-path port driven every cycle changes
+                           nothing and its outputs stay constant
 ========================== =============================================================
+
+``run.sh`` builds the testbench twice. The read-write build runs every test. The
+read-only build runs the tests of the read-only ports, named with the prefix ``ro_``,
+and ``read_port_ignored``. Every step of both builds checks that no write-path
+output moves in the read-only build.
 
 The random tests also send fresh pre and record lookups (one in eight).
 

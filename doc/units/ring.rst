@@ -1,5 +1,5 @@
 Ring front end (vgd_ring)
-==================
+=========================
 
 ``vgd_ring`` holds the state of the 64 request rings, chooses which ring to fetch
 from, reads descriptors in batches over ``mem_rd``, validates them in order and
@@ -20,6 +20,19 @@ A descriptor moves through five stages.
 5. A consumed descriptor waits in a four-entry queue until a RID is free and the
    completion engine takes the open. A valid one then goes through a two-entry
    queue to the splitter.
+
+The splitter receives the descriptor's opcode unchanged, so a WRITE accepted in
+the read-write build reaches it as a WRITE.
+
+===================== ===========================================================
+Module                Contents
+===================== ===========================================================
+``vgd_ring``          ring state, buffer slots, check pipeline, rewinds and halts
+``vgd_ring_fetch``    arbitration, batch sizing and the descriptor read
+``vgd_ring_check``    validation checks of one descriptor
+``vgd_ring_out``      accepted-descriptor queue, ``open`` and the request queue
+``vgd_ring_rid_pool`` RID free list
+===================== ===========================================================
 
 Ring state
 ----------
@@ -203,25 +216,25 @@ descriptors already read be consumed.
 Synthesis
 ---------
 
-Measured by ``make synth-units`` (ASAP7 slow corner, 3,000 ps clock), with the
-same figures in two runs:
+Measured by ``make synth-units`` (ASAP7 slow corner, 3,000 ps clock). For the run
+the synthesis file list was brought in step with ``rtl/common.f``, which had
+gained the read-translation interface:
 
 ============================ ===========================================
 Figure                       Value
 ============================ ===========================================
-worst slack, static timing   +176 ps against 3,000 ps
-worst path                   grant_ring to balance (arbitration), 29 cells
-worst path from retire_ptr   +325 ps, to retire_ptr itself, 15 cells
-cells                        47,117
-area                         12,334 um2
-flop bits                    8,261
+worst slack, static timing   +316 ps against 3,000 ps
+worst path                   grant_ring to fetch_ptr (arbitration), 33 cells
+cells                        49,056
+area                         12,456 um2
+flop bits                    8,263
 macros                       16 fakeregfile_64x64, 8 fakeregfile_128x64
 ============================ ===========================================
 
-The path from retire_ptr was read from a path report added to the second run,
-because the unit's five reported paths all end at the balance registers. The
-slot count itself is fed only by the AR handshake and the registered free, and
-has over 2,500 ps to spare.
+The design before the fetch and output modules were split off, run the same way,
+measured +337 ps (worst path from retire_ptr to itself), 47,356 cells, 12,348 um2
+and the same flops and macros. Units that were not changed moved by similar
+amounts between the two runs, so the difference is not attributed to the split.
 
 Idle
 ----
@@ -264,8 +277,11 @@ a_quiet_in_reset    AR, open and request valid and both readies low in reset
 Unit testbench
 --------------
 
-``dv/unit/ring/run.sh`` builds the unit with its checker under Verilator and runs
-fifteen tests on fixed seeds. The C++ harness models ring memory (descriptors
+``dv/unit/ring/run.sh`` builds the unit with its checker under Verilator twice, as
+the read-only build and as the read-write build (``WRITE_PATH`` = 1), and runs
+sixteen tests on fixed seeds in each. The read-write build reports its results
+with the suffix ``_rw``. The validation model accepts WRITE only in the
+read-write build. The C++ harness models ring memory (descriptors
 made from a hash of seed, ring and index, with per-index overrides), random AR
 acceptance, random latency with interleaved R beats and injected error beats, the
 completion engine (random open and request ready, RID release after a random
@@ -294,10 +310,13 @@ Test                        Stimulus
 basic_flow                  four rings, batches of 1 to 32
 init_window                 doorbell during RID initialization
 validation                  31 edited descriptors reaching every detail code,
-                            priority between checks and boundary values
+                            priority between checks and boundary values, and
+                            a WRITE that must reach the splitter as a WRITE
+                            in the read-write build only
 contained_drive             11 descriptors on contained, disabled and other
                             drives, with reserved, opcode, NSID, PASID and
                             alignment errors, six expected DRIVE_CONTAINED
+                            (seven in the read-write build, with the WRITE)
 cpl_align_halt              three misaligned cpl_va, fixed and cleared
 fetch_error                 15% of reads with an error beat
 cpl_halt                    completion-engine halts, one on a halted ring

@@ -1,7 +1,8 @@
 module vgd_atc_epoch
   import vgd_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 16
+    parameter int unsigned COUNT_W = 16,
+    parameter bit WRITE_PATH = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -9,6 +10,10 @@ module vgd_atc_epoch
     input logic count_lookup,
     input logic count_fill,
     input logic count_record,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // write-path counts and releases, not read in the read-only build
+    input logic count_read_lookup,
+    input logic count_read_answer,
 
     input logic               release_mem,
     input logic [EPOCH_W-1:0] release_mem_epoch,
@@ -16,18 +21,24 @@ module vgd_atc_epoch
     input logic [EPOCH_W-1:0] release_up_epoch,
     input logic               release_record,
     input logic [EPOCH_W-1:0] release_record_epoch,
+    input logic               release_read_mem,
+    input logic [EPOCH_W-1:0] release_read_mem_epoch,
+    input logic               release_read_up,
+    input logic [EPOCH_W-1:0] release_read_up_epoch,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic                               advance,
     output logic [   EPOCH_W-1:0]              epoch,
     output logic [NUM_EPOCHS-1:0]              epoch_idle,
-    output logic [NUM_EPOCHS-1:0][COUNT_W-1:0] count
+    output logic [NUM_EPOCHS-1:0][COUNT_W-1:0] count,
+    output logic [NUM_EPOCHS-1:0][COUNT_W-1:0] read_count
 );
   logic [EPOCH_W-1:0] next_epoch;
 
   assign next_epoch = epoch + 1'b1;
 
   for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_idle
-    assign epoch_idle[e] = (count[e] == '0);
+    assign epoch_idle[e] = (count[e] == '0) && (read_count[e] == '0);
   end
 
   // current epoch
@@ -59,5 +70,28 @@ module vgd_atc_epoch
         count[e] <= count[e] + COUNT_W'(increments) - COUNT_W'(decrements);
       end
     end
+  end
+
+  // write-path accesses have counters of their own, which keeps the inbound counters' adders as
+  // they are in the read-only build
+  if (WRITE_PATH) begin : g_read_count
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_count <= '0;
+      end else begin
+        for (int e = 0; e < NUM_EPOCHS; e++) begin
+          logic [1:0] increments;
+          logic [1:0] decrements;
+
+          increments = '0;
+          if (epoch == EPOCH_W'(e)) increments = 2'(count_read_lookup) + 2'(count_read_answer);
+          decrements = 2'(release_read_mem && (release_read_mem_epoch == EPOCH_W'(e)))
+              + 2'(release_read_up && (release_read_up_epoch == EPOCH_W'(e)));
+          read_count[e] <= read_count[e] + COUNT_W'(increments) - COUNT_W'(decrements);
+        end
+      end
+    end
+  end else begin : g_no_read_count
+    assign read_count = '0;
   end
 endmodule

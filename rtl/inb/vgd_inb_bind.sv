@@ -1,4 +1,6 @@
-bind vgd_inb vgd_inb_checker u_checker (
+bind vgd_inb vgd_inb_checker #(
+    .WRITE_PATH(WRITE_PATH)
+) u_checker (
     .clk(clk),
     .rst_n(rst_n),
     .s_axi_awvalid(s_axi_awvalid),
@@ -67,7 +69,7 @@ bind vgd_inb vgd_inb_checker u_checker (
     .up_beat_push_valid(u_up.beat_valid),
     .up_beat_push_ready(u_up.beat_push_ready),
     .stage_miss_fire(u_stage.miss_fire),
-    .stage_miss_owed(u_stage.owed[u_stage.miss_head.slot]),
+    .stage_miss_owed(u_stage.owed[u_stage.miss_slot]),
     .stage_fill_valid(u_stage.fill_stage_valid),
     .stage_fill_owed(u_stage.owed[u_stage.fill_slot]),
     .stage_read_fire(u_stage.read_fire),
@@ -95,5 +97,11 @@ bind vgd_inb vgd_inb_checker u_checker (
     .read_decode_valid(u_read.r1_valid),
     .read_decode_found(u_read.requester_found),
     .read_decode_requester(u_read.requester),
-    .read_decode_forward(u_read.forward)
+    .read_decode_forward(u_read.forward),
+    .tag_write_source(tag_write.data.entry.opcode == OPCODE_WRITE),
+    .source_valid(wrp_read.valid),
+    .source_ready(wrp_read.ready),
+    .source(wrp_read.data),
+    .source_rdata_ready(wrp_rdata.ready),
+    .read_mark_ready(read_mark.ready)
 );

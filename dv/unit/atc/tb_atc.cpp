@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -27,6 +28,11 @@ constexpr int INV_SWEEP = 1;
 constexpr int INV_GLOBAL = 2;
 constexpr int TICKETS = 512;
 constexpr int IDS = 32;
+constexpr int READ_IDS = 32;
+constexpr int READ_WRITE = 1;
+constexpr int READ_ONLY = 2;
+constexpr int BOTH = READ_WRITE | READ_ONLY;
+constexpr uint32_t PASID_POKE = 99;
 constexpr int EPOCHS = 4;
 constexpr int PIN_INIT_CYCLES = 2100;
 constexpr uint64_t VPN_MASK = (uint64_t(1) << 52) - 1;
@@ -102,6 +108,15 @@ struct Pending {
   AgentAnswer answer;
 };
 
+// write-path miss, by its id
+struct ReadMiss {
+  bool busy = false;
+  int stream;
+  uint32_t pasid;
+  uint64_t vpn;
+  int hint;
+};
+
 struct Release {
   uint64_t due;
   int port;
@@ -139,6 +154,19 @@ class Bench {
   int not_presents = 0;
   int faults = 0;
   std::vector<uint64_t> treq_vpns;
+  std::vector<bool> treq_no_writes;
+
+  // write path
+  bool write_path = false;
+  std::vector<ReadMiss> reads = std::vector<ReadMiss>(READ_IDS);
+  bool read_pending = false;
+  int read_id = 0;
+  int read_lookup_hits = 0;
+  int read_hits = 0;
+  int read_not_presents = 0;
+  int read_faults = 0;
+  std::vector<int> read_results = std::vector<int>(READ_IDS, -1);
+  std::vector<uint64_t> read_ppns = std::vector<uint64_t>(READ_IDS, 0);
   std::vector<int> pre_results = std::vector<int>(IDS, -1);
   std::vector<int> record_results = std::vector<int>(IDS, -1);
 
@@ -164,6 +192,7 @@ class Bench {
   int epoch = 0;
   int previous_epoch = 0;
   bool advance_random = false;
+  bool poke_read_port = false;
 
   // stimulus held until accepted
   bool miss_pending = false;
@@ -281,6 +310,26 @@ class Bench {
       char text[200];
       snprintf(text, sizeof text, "%s: result %d ppn %llx for pasid %u vpn %llx hint %d not allowed", what, result,
                (unsigned long long)ppn, pasid, (unsigned long long)vpn, hint);
+      fail(text);
+    }
+  }
+
+  // a write-path answer gives the 4 KiB page holding the address, read permission needed
+  void check_read(const char* what, uint32_t pasid, uint64_t vpn, int result, uint64_t ppn) {
+    bool ok = false;
+    if (result == HIT) {
+      ok = any_layout(pasid, vpn, [&](const Layout& layout, const PageEntry& e) {
+        return !e.fault && e.read && (e.ppn | (vpn & ~page_mask(layout.size))) == ppn;
+      });
+    } else if (result == NOT_PRESENT) {
+      ok = any_layout(pasid, vpn, [&](const Layout&, const PageEntry& e) { return !e.fault && !e.read; });
+    } else if (result == FAULT) {
+      ok = any_layout(pasid, vpn, [&](const Layout&, const PageEntry& e) { return e.fault; });
+    }
+    if (!ok) {
+      char text[200];
+      snprintf(text, sizeof text, "%s: result %d ppn %llx for pasid %u vpn %llx not allowed", what, result,
+               (unsigned long long)ppn, pasid, (unsigned long long)vpn);
       fail(text);
     }
   }
@@ -405,6 +454,10 @@ class Bench {
     d->release_mem_valid = 0;
     d->release_up_valid = 0;
     d->release_record_valid = 0;
+    d->read_lookup_valid = 0;
+    d->read_miss_valid = 0;
+    d->release_read_mem_valid = 0;
+    d->release_read_up_valid = 0;
     d->work_valid = 0;
     d->advance = 0;
     d->flush = 0;
@@ -416,6 +469,7 @@ class Bench {
     for (auto& t : tickets) t.busy = false;
     for (auto& r : pre) r.busy = false;
     for (auto& r : record) r.busy = false;
+    for (auto& r : reads) r.busy = false;
     agent_outstanding.clear();
     agent_pending.clear();
     agent_ready.clear();
@@ -432,7 +486,7 @@ class Bench {
     work_applied.clear();
     inv_items_left.clear();
     for (auto& [key, r] : table) r.retired.clear();
-    miss_pending = pre_pending = record_pending = tcpl_pending = false;
+    miss_pending = pre_pending = record_pending = tcpl_pending = read_pending = false;
   }
 
   void reset(int cycles) {
@@ -442,7 +496,8 @@ class Bench {
       eval_low();
       if (top_->pre_req_ready || top_->record_req_ready || top_->miss_ready || top_->work_ready ||
           top_->treq_valid || top_->fill_valid || top_->pre_rsp_valid || top_->record_rsp_valid ||
-          top_->tcpl_ready || top_->release_ready || top_->unpin_split_ready || top_->unpin_cpl_ready) {
+          top_->tcpl_ready || top_->release_ready || top_->unpin_split_ready || top_->unpin_cpl_ready ||
+          top_->read_miss_ready || top_->read_answer_valid || (top_->write_path && top_->release_read_ready)) {
         if (i > 0) fail("valid or ready high during reset");
       }
       posedge();
@@ -492,6 +547,20 @@ class Bench {
     return false;
   }
 
+  bool issue_read(int stream, uint32_t pasid, uint64_t vpn, int hint) {
+    if (read_pending) return false;
+    for (int i = 0; i < READ_IDS; i++) {
+      int id = (i + int(rng() % READ_IDS)) % READ_IDS;
+      if (!reads[id].busy) {
+        reads[id] = {true, stream, pasid, vpn, hint};
+        read_pending = true;
+        read_id = id;
+        return true;
+      }
+    }
+    return false;
+  }
+
   int hint_for(uint32_t pasid, uint64_t vpn) { return region(pasid, vpn).current.size; }
 
   void count(int e) { epoch_count[e]++; }
@@ -518,6 +587,23 @@ class Bench {
   bool last_lookup_hit = false;
   uint64_t last_lookup_ppn = 0;
 
+  // write-path lookup presented in the next cycle
+  int read_lookup_valid = 0;
+  int read_lookup_stream = 0;
+  uint32_t read_lookup_pasid = 0;
+  uint64_t read_lookup_vpn = 0;
+  int read_lookup_hint = 0;
+  bool last_read_lookup_hit = false;
+  uint64_t last_read_lookup_ppn = 0;
+
+  void present_read_lookup(int stream, uint32_t pasid, uint64_t vpn, int hint) {
+    read_lookup_valid = 1;
+    read_lookup_stream = stream;
+    read_lookup_pasid = pasid;
+    read_lookup_vpn = vpn;
+    read_lookup_hint = hint;
+  }
+
   // one clock cycle of every neighbour model
   void step() {
     auto* d = top_.get();
@@ -537,6 +623,20 @@ class Bench {
       d->miss_pasid = t.pasid;
       d->miss_vpn = t.vpn;
       d->miss_page_size = t.hint;
+    }
+    d->read_lookup_valid = read_lookup_valid;
+    d->read_lookup_stream = read_lookup_stream;
+    d->read_lookup_pasid = read_lookup_pasid;
+    d->read_lookup_vpn = read_lookup_vpn;
+    d->read_lookup_page_size = read_lookup_hint;
+    if (read_pending) {
+      const ReadMiss& r = reads[read_id];
+      d->read_miss_valid = 1;
+      d->read_miss_id = read_id;
+      d->read_miss_stream = r.stream;
+      d->read_miss_pasid = r.pasid;
+      d->read_miss_vpn = r.vpn;
+      d->read_miss_page_size = r.hint;
     }
     if (pre_pending) {
       const Request& r = pre[pre_id];
@@ -558,6 +658,19 @@ class Bench {
       d->record_req_fresh = r.fresh;
     }
 
+    // the read-only build must ignore the write-path port, so it is driven without a model
+    if (poke_read_port) {
+      d->read_lookup_valid = 1;
+      d->read_lookup_stream = cycle % 8;
+      d->read_lookup_pasid = PASID_POKE;
+      d->read_lookup_vpn = cycle & 0xffff;
+      d->read_lookup_page_size = 0;
+      d->read_miss_valid = 1;
+      d->read_miss_id = cycle % READ_IDS;
+      d->read_miss_pasid = PASID_POKE;
+      d->read_miss_vpn = cycle & 0xffff;
+    }
+
     // flush pulse from the power manager
     if (flush_request) {
       d->flush = 1;
@@ -577,7 +690,7 @@ class Bench {
     }
 
     // releases and unpins that are due, one per port
-    bool release_ports_used[3] = {false, false, false};
+    bool release_ports_used[5] = {false, false, false, false, false};
     std::vector<Release> later_releases;
     std::vector<Release> offered_releases;
     for (auto& r : releases) {
@@ -590,6 +703,12 @@ class Bench {
         } else if (r.port == 1) {
           d->release_up_valid = 1;
           d->release_up_epoch = r.epoch;
+        } else if (r.port == 3) {
+          d->release_read_mem_valid = 1;
+          d->release_read_mem_epoch = r.epoch;
+        } else if (r.port == 4) {
+          d->release_read_up_valid = 1;
+          d->release_read_up_epoch = r.epoch;
         } else {
           d->release_record_valid = 1;
           d->release_record_epoch = r.epoch;
@@ -597,6 +716,12 @@ class Bench {
       } else {
         later_releases.push_back(r);
       }
+    }
+    if (poke_read_port) {
+      d->release_read_mem_valid = 1;
+      d->release_read_mem_epoch = cycle % EPOCHS;
+      d->release_read_up_valid = 1;
+      d->release_read_up_epoch = (cycle + 1) % EPOCHS;
     }
     bool split_used = false;
     bool cpl_used = false;
@@ -734,6 +859,32 @@ class Bench {
       }
     }
 
+    if (d->read_answer_valid) {
+      ReadMiss& r = reads[d->read_answer_id];
+      if (!write_path) {
+        fail("write-path answer in the read-only build");
+      } else if (!r.busy) {
+        fail("write-path answer for an id not outstanding");
+      } else {
+        check_read("read answer", r.pasid, r.vpn, d->read_answer_result, d->read_answer_ppn);
+        read_results[d->read_answer_id] = d->read_answer_result;
+        read_ppns[d->read_answer_id] = d->read_answer_ppn;
+        if (d->read_answer_result == HIT) {
+          read_hits++;
+          if (int(d->read_answer_epoch) != previous_epoch) fail("write-path answer counted in the wrong epoch");
+          count(d->read_answer_epoch);
+          schedule_release(3 + rng() % 2, d->read_answer_epoch);
+        } else if (d->read_answer_result == NOT_PRESENT) {
+          read_not_presents++;
+        } else if (d->read_answer_result == FAULT) {
+          read_faults++;
+        } else {
+          fail("write-path answer NOPIN");
+        }
+        r.busy = false;
+      }
+    }
+
     // counters as of the last edge
     if (int(d->epoch) != epoch) fail("epoch differs from the model");
     for (int e = 0; e < EPOCHS; e++) {
@@ -759,10 +910,28 @@ class Bench {
       fail("lookup hit without lookup");
     }
 
+    // write-path micro-TLB
+    last_read_lookup_hit = false;
+    if (read_lookup_valid && d->read_lookup_hit) {
+      if (int(d->read_lookup_epoch) != epoch) fail("write-path lookup epoch differs from the current epoch");
+      last_read_lookup_hit = true;
+      last_read_lookup_ppn = d->read_lookup_ppn;
+      read_lookup_hits++;
+      check_read("read lookup", read_lookup_pasid, read_lookup_vpn, HIT, d->read_lookup_ppn);
+      count(epoch);
+      schedule_release(3 + rng() % 2, epoch);
+    } else if (d->read_lookup_hit) {
+      fail("write-path lookup hit without lookup");
+    }
+    if (!write_path && (d->read_lookup_hit || d->read_miss_ready || d->read_answer_valid || !d->release_read_ready)) {
+      fail("write-path outputs not constant in the read-only build");
+    }
+
     // handshakes
     if (d->miss_valid && d->miss_ready) miss_pending = false;
     if (d->pre_req_valid && d->pre_req_ready) pre_pending = false;
     if (d->record_req_valid && d->record_req_ready) record_pending = false;
+    if (d->read_miss_valid && d->read_miss_ready) read_pending = false;
     if (d->work_valid && d->work_ready) {
       work_applied.push_back(work_queue.front());
       work_queue.pop_front();
@@ -775,11 +944,15 @@ class Bench {
       treq_count++;
       int id = d->treq_id;
       if (agent_outstanding.count(id)) fail("translation request id reused while outstanding");
-      if (!d->treq_pasid_valid || d->treq_no_write) fail("translation request fields");
+      if (!d->treq_pasid_valid) fail("translation request fields");
+      if (d->treq_no_write && !write_path) fail("no_write set in the read-only build");
       agent_outstanding[id] = {d->treq_pasid, d->treq_vpn};
       Pending p;
       p.id = id;
       p.answer = agent_answer(d->treq_pasid, d->treq_vpn);
+      // the agent grants no write permission to a read-only request
+      if (d->treq_no_write) p.answer.write = false;
+      treq_no_writes.push_back(d->treq_no_write);
       p.due = cycle + latency_min + rng() % (latency_max - latency_min + 1);
       agent_pending.push_back(p);
       treq_vpns.push_back(d->treq_vpn);
@@ -788,7 +961,8 @@ class Bench {
     for (int e : releases_taken) epoch_count[e]--;
     releases_taken.clear();
     for (auto& r : offered_releases) {
-      if (d->release_ready) releases_taken.push_back(r.epoch);
+      bool ready = r.port >= 3 ? d->release_read_ready : d->release_ready;
+      if (ready) releases_taken.push_back(r.epoch);
       else later_releases.push_back(r);
     }
     for (auto& u : offered) {
@@ -808,10 +982,14 @@ class Bench {
 
     posedge();
     lookup_valid = 0;
+    read_lookup_valid = 0;
   }
 
   bool busy() {
-    if (miss_pending || pre_pending || record_pending || tcpl_pending) return true;
+    if (miss_pending || pre_pending || record_pending || tcpl_pending || read_pending) return true;
+    for (auto& r : reads) {
+      if (r.busy) return true;
+    }
     for (auto& t : tickets) {
       if (t.busy) return true;
     }
@@ -906,6 +1084,10 @@ void start(Bench& b, uint64_t seed, bool wait_pins) {
   b.lookup_hits = b.fill_hits = b.pre_hits = b.record_hits = 0;
   b.nopins = b.not_presents = b.faults = 0;
   b.treq_vpns.clear();
+  b.treq_no_writes.clear();
+  b.write_path = b.dut()->write_path;
+  b.read_lookup_hits = b.read_hits = b.read_not_presents = b.read_faults = 0;
+  for (auto& x : b.read_results) x = -1;
   for (auto& x : b.pre_results) x = -1;
   for (auto& x : b.record_results) x = -1;
   if (wait_pins) b.run(PIN_INIT_CYCLES);
@@ -1802,11 +1984,453 @@ void test_sweep_miss(Bench& b) {
   finish(b);
 }
 
+// completions that arrive together after a burst reach their staged waiters at the walk's rate.
+// A completion taken in cycle c is sorted in c + 1 and can leave the walk queue in c + 2. The walk
+// then takes a cycle to read the list head, one per waiter and one to finish, in which it takes the
+// next entry. The answer is registered, so the waiter of the j-th entry with waiters is answered
+// within 5 + 3 * j cycles of the first of their completions, whatever installs are still queued.
+// 32 entries thus take at most 98 cycles. Completions of pinned re-requests, which have no waiter,
+// come first here and must not delay the walk.
+void test_handover_rate(Bench& b) {
+  start(b, 45, true);
+  const int pinned_pages = 8;
+  const int waiters = 20;
+  uint64_t pin_base = region_vpn(5);
+  uint64_t miss_base = region_vpn(6);
+  b.set_layout(PASID_A, pin_base, b.make_layout(PAGE_4K, false));
+  b.set_layout(PASID_A, miss_base, b.make_layout(PAGE_4K, false));
+  b.hold_pins = true;
+  std::vector<uint64_t> pinned;
+  for (int i = 0; i < pinned_pages; i++) {
+    pinned.push_back(pin_base + 0x25 * i + 3);
+    b.issue_pre(PASID_A, pinned.back(), true, true);
+    b.drain(2000);
+  }
+  expect(b, b.pre_hits == pinned_pages, "pinned pages not answered HIT");
+
+  // re-requests of the pinned pages, then one miss per page, all held at the agent and due at the
+  // release, so that they are answered in request order
+  b.latency_min = 10;
+  b.latency_max = 10;
+  b.hold_agent = true;
+  size_t mark = b.treq_vpns.size();
+  int id = b.invalidate_global();
+  wait_for(b, [&] { return b.invalidation_done(id); }, 200);
+  wait_for(b, [&] { return b.treq_vpns.size() == mark + pinned_pages; }, 400);
+  std::vector<int> ticket_of;
+  std::vector<uint64_t> pages;
+  for (int i = 0; i < waiters && b.error.empty(); i++) {
+    pages.push_back(miss_base + 0x17 * i + 5);
+    expect(b, b.issue_miss(i % 8, PASID_A, pages.back(), PAGE_4K), "no free ticket");
+    ticket_of.push_back(b.miss_ticket);
+    wait_for(b, [&] { return !b.miss_pending; }, 100);
+  }
+  wait_for(b, [&] { return b.treq_vpns.size() == mark + pinned_pages + waiters; }, 400);
+  for (int i = 0; i < waiters && b.error.empty(); i++) {
+    expect(b, b.treq_vpns[mark + pinned_pages + i] == pages[i], "misses not requested in order");
+  }
+  b.run(20);
+  expect(b, b.agent_ready.empty() && b.agent_pending.size() == size_t(pinned_pages + waiters),
+         "completions not all held");
+
+  // the agent answers one completion per cycle in request order, so the first waiter's completion
+  // is taken in step pinned_pages after the release
+  b.hold_agent = false;
+  const int first = pinned_pages;
+  std::vector<int> answered(waiters, -1);
+  int hits = b.fill_hits;
+  for (int step = 0; step < 400 && b.error.empty(); step++) {
+    b.step();
+    for (int j = 0; j < waiters; j++) {
+      if (answered[j] < 0 && !b.tickets[ticket_of[j]].busy) answered[j] = step;
+    }
+  }
+  expect(b, b.fill_hits == hits + waiters, "waiters not all answered HIT");
+  for (int j = 0; j < waiters && b.error.empty(); j++) {
+    int bound = first + 5 + 3 * j;
+    if (answered[j] < 0 || answered[j] > bound) {
+      b.fail("waiter of entry " + std::to_string(j) + " answered in step " + std::to_string(answered[j]) +
+             " after the release, bound " + std::to_string(bound));
+    }
+  }
+
+  // every completion is still installed: no page goes to the agent again
+  int before = b.treq_count;
+  for (int i = 0; i < waiters && b.error.empty(); i += 5) {
+    b.issue_miss((i + 1) % 8, PASID_A, pages[i], PAGE_4K);
+    b.drain(2000);
+  }
+  for (uint64_t page : pinned) {
+    b.issue_pre(PASID_A, page, true, false);
+    b.drain(2000);
+  }
+  expect(b, b.treq_count == before, "a completion was not installed");
+  for (unsigned slot : b.held_pins) b.unpins.push_back({b.cycle, slot});
+  b.held_pins.clear();
+  finish(b);
+}
+
 void test_reset_mid_traffic(Bench& b) {
   start(b, 31, true);
   random_traffic(b, 12000, 5000);
 }
 
+
+// write path: a read-only miss asks the agent with no_write, refills its stream's micro-TLB only and
+// installs a read-only SRAM entry that serves another stream but not the inbound router
+void test_read_hit_miss(Bench& b) {
+  start(b, 51, false);
+  uint64_t page = region_vpn(0) + 0x21;
+  Layout layout = b.make_layout(PAGE_4K, false);
+  layout.pages[page & 0x1ff].write = false;
+  b.set_layout(PASID_A, page, layout);
+  b.present_read_lookup(2, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, !b.last_read_lookup_hit, "empty write-path micro-TLB hit");
+  b.issue_read(2, PASID_A, page, PAGE_4K);
+  int id = b.read_id;
+  b.drain(2000);
+  expect(b, b.read_hits == 1 && b.treq_count == 1, "write-path miss not answered by the agent");
+  expect(b, b.treq_no_writes.size() == 1 && b.treq_no_writes[0], "read-only miss sent without no_write");
+  expect(b, b.read_ppns[id] == layout.pages[page & 0x1ff].ppn, "answer not the page's physical page");
+  b.present_read_lookup(2, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, b.last_read_lookup_hit, "write-path micro-TLB not refilled");
+  b.present_read_lookup(3, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, !b.last_read_lookup_hit, "write-path micro-TLB of another stream hit");
+  b.present_lookup(2, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, !b.last_lookup_hit, "inbound micro-TLB refilled by a write-path answer");
+  b.issue_read(3, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.read_hits == 2 && b.treq_count == 1, "write-path SRAM hit went to the agent");
+  b.issue_miss(2, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.treq_count == 2 && !b.treq_no_writes[1], "inbound miss not sent to the agent for write permission");
+  expect(b, b.not_presents == 1, "read-only page not answered not present to the inbound router");
+  finish(b);
+}
+
+// write path: every page size under every hint size; the answer and the lookup give the 4 KiB page
+void test_read_sizes(Bench& b) {
+  start(b, 52, false);
+  int sizes[3] = {PAGE_4K, PAGE_64K, PAGE_2M};
+  int step = 0;
+  for (int page_size : sizes) {
+    for (int hint : sizes) {
+      uint64_t base = region_vpn(step % 4) + 0x40 * (step / 4) + 0x13;
+      uint32_t pasid = 100 + step;
+      b.set_layout(pasid, base, b.make_layout(page_size, false));
+      int stream = step % 8;
+      int before = b.read_hits;
+      b.issue_read(stream, pasid, base, hint);
+      b.drain(2000);
+      expect(b, b.read_hits == before + 1, "write-path miss at size " + std::to_string(page_size) + " hint " +
+                                               std::to_string(hint) + " not answered HIT");
+      b.present_read_lookup(stream, pasid, base, hint);
+      b.step();
+      expect(b, b.last_read_lookup_hit, "write-path micro-TLB not refilled at size " + std::to_string(page_size) +
+                                            " hint " + std::to_string(hint));
+      // a neighbour inside both the page and the hint region uses the same entry
+      uint64_t inside = (1ull << size_shift(std::min(page_size, hint))) - 1;
+      if (inside != 0) {
+        b.present_read_lookup(stream, pasid, base ^ (inside & 0x5), hint);
+        b.step();
+        expect(b, b.last_read_lookup_hit, "neighbour page missed the write-path micro-TLB");
+      }
+      step++;
+    }
+  }
+  finish(b);
+}
+
+// write path: no read permission is not present, an error completion is a fault, neither is installed,
+// and an SRAM entry without read permission is not used
+void test_read_results(Bench& b) {
+  start(b, 53, true);
+  uint64_t base = region_vpn(1);
+  Layout layout = b.make_layout(PAGE_4K, false);
+  layout.pages[1].read = false;
+  layout.pages[1].write = false;
+  layout.pages[2].fault = true;
+  layout.pages[4].read = false;
+  b.set_layout(PASID_A, base, layout);
+  b.issue_read(1, PASID_A, base + 1, PAGE_4K);
+  int absent = b.read_id;
+  b.drain(2000);
+  b.issue_read(1, PASID_A, base + 2, PAGE_4K);
+  int failed = b.read_id;
+  b.drain(2000);
+  b.issue_read(1, PASID_A, base + 3, PAGE_4K);
+  int present = b.read_id;
+  b.drain(2000);
+  expect(b, b.read_results[absent] == NOT_PRESENT, "page without read permission not answered not present");
+  expect(b, b.read_results[failed] == FAULT, "error completion not answered as a fault");
+  expect(b, b.read_results[present] == HIT, "readable page not answered HIT");
+  for (int i = 1; i <= 3; i++) {
+    b.present_read_lookup(1, PASID_A, base + i, PAGE_4K);
+    b.step();
+    expect(b, b.last_read_lookup_hit == (i == 3), "write-path micro-TLB holds page " + std::to_string(i));
+  }
+  // a write-only entry from the inbound router is cached but grants no read
+  b.issue_miss(4, PASID_A, base + 4, PAGE_4K);
+  b.drain(2000);
+  int before = b.treq_count;
+  b.issue_read(4, PASID_A, base + 4, PAGE_4K);
+  int write_only = b.read_id;
+  b.drain(2000);
+  expect(b, b.treq_count == before + 1, "SRAM entry without read permission answered the write path");
+  expect(b, b.read_results[write_only] == NOT_PRESENT, "write-only page not answered not present");
+  // a readable and writable SRAM entry serves the write path
+  b.issue_miss(5, PASID_A, base + 5, PAGE_4K);
+  b.drain(2000);
+  before = b.treq_count;
+  b.issue_read(5, PASID_A, base + 5, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.treq_count == before && b.read_hits == 2, "inbound SRAM entry did not serve the write path");
+  finish(b);
+}
+
+// write path: read-only misses to one page merge; a write miss never joins them, a read miss joins a write one
+void test_read_merge(Bench& b) {
+  start(b, 54, false);
+  uint64_t page = region_vpn(2) + 0x31;
+  b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+  b.hold_agent = true;
+  for (int i = 0; i < 10; i++) {
+    b.issue_read(i % 8, PASID_A, page, PAGE_4K);
+    wait_for(b, [&] { return !b.read_pending; }, 100);
+  }
+  b.issue_miss(6, PASID_A, page, PAGE_4K);
+  wait_for(b, [&] { return !b.miss_pending; }, 100);
+  b.run(40);
+  expect(b, b.treq_count == 2, "read misses not merged, or the write miss merged into them");
+  expect(b, b.treq_no_writes.size() == 2 && b.treq_no_writes[0] && !b.treq_no_writes[1],
+         "no_write not set for the reads only");
+  b.hold_agent = false;
+  b.drain(2000);
+  expect(b, b.read_hits == 10 && b.fill_hits == 1, "merged waiters not all answered");
+
+  uint64_t other = region_vpn(2) + 0x32;
+  b.hold_agent = true;
+  b.issue_miss(1, PASID_A, other, PAGE_4K);
+  wait_for(b, [&] { return !b.miss_pending; }, 100);
+  for (int i = 0; i < 4; i++) {
+    b.issue_read(i, PASID_A, other, PAGE_4K);
+    wait_for(b, [&] { return !b.read_pending; }, 100);
+  }
+  b.run(40);
+  expect(b, b.treq_count == 3 && !b.treq_no_writes[2], "read misses did not join the write miss");
+  b.hold_agent = false;
+  finish(b);
+  expect(b, b.read_hits == 14 && b.fill_hits == 2, "waiters of the write miss not all answered");
+}
+
+// write path: an install racing a covering invalidation, from the SRAM and from the agent, at every offset
+void test_read_refill_race(Bench& b) {
+  start(b, 55, true);
+  for (int from_sram = 1; from_sram >= 0 && b.error.empty(); from_sram--) {
+    for (int offset = 0; offset < 12 && b.error.empty(); offset++) {
+      uint64_t page = region_vpn(3) + 0x80 + 16 * from_sram + offset;
+      int stream = offset % 8;
+      b.set_layout(PASID_B, page, b.make_layout(PAGE_4K, false));
+      if (from_sram) {
+        b.issue_pre(PASID_B, page, false, false);
+        b.drain(2000);
+      } else {
+        b.latency_min = b.latency_max = 6;
+      }
+      b.issue_read(stream, PASID_B, page, PAGE_4K);
+      Layout changed = b.region(PASID_B, page).current;
+      changed.pages[page & 0x1ff].ppn ^= 0x9000;
+      for (int i = 0; i < offset; i++) b.step();
+      int id = b.remap_page(PASID_B, page, 12, changed);
+      wait_for(b, [&] { return b.invalidation_done(id); }, 300);
+      for (int i = 0; i < 20; i++) {
+        b.present_read_lookup(stream, PASID_B, page, PAGE_4K);
+        b.step();
+      }
+      b.drain(2000);
+      b.latency_min = 5;
+      b.latency_max = 60;
+    }
+  }
+  finish(b);
+}
+
+// write path: lookups and answers hold their epoch until released on either read port
+void test_read_epochs(Bench& b) {
+  start(b, 56, false);
+  uint64_t page = region_vpn(0) + 0x51;
+  b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+  b.issue_read(0, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  b.settle_releases();
+  b.present_read_lookup(0, PASID_A, page, PAGE_4K);
+  b.step();
+  b.present_read_lookup(0, PASID_A, page, PAGE_4K);
+  b.step();
+  expect(b, b.read_lookup_hits == 2 && b.releases.size() >= 2, "write-path lookups not counted");
+  if (!b.error.empty()) return;
+  Release held_mem = b.releases[b.releases.size() - 2];
+  Release held_up = b.releases.back();
+  b.releases.resize(b.releases.size() - 2);
+  held_mem.port = 3;
+  held_up.port = 4;
+  b.advance_random = true;
+  for (int i = 0; i < 200; i++) {
+    b.present_read_lookup(0, PASID_A, page, PAGE_4K);
+    b.step();
+  }
+  b.issue_read(1, PASID_A, page, PAGE_4K);
+  b.drain(2000);
+  b.settle_releases();
+  b.advance_random = false;
+  expect(b, !(b.dut()->epoch_idle & 1), "epoch 0 idle while two write-path reads are counted in it");
+  held_mem.due = b.cycle;
+  b.releases.push_back(held_mem);
+  b.settle_releases();
+  b.run(3);
+  expect(b, !(b.dut()->epoch_idle & 1), "epoch 0 idle with one write-path read still counted");
+  held_up.due = b.cycle;
+  b.releases.push_back(held_up);
+  finish(b);
+  expect(b, b.dut()->epoch_idle == 0xf, "epochs not idle after every release");
+}
+
+// write path: the power flush empties the write-path micro-TLBs and the SRAM
+void test_read_flush(Bench& b) {
+  start(b, 57, true);
+  for (int i = 0; i < 6; i++) {
+    uint64_t vpn = region_vpn(i) + 23 * i;
+    b.issue_read(i, PASID_B, vpn, b.hint_for(PASID_B, vpn));
+    b.drain(2000);
+  }
+  b.settle_releases();
+  wait_for(b, [&] { return b.dut()->idle; }, 200);
+  int before = b.treq_count;
+  b.flush_dones = 0;
+  b.flush_request = true;
+  b.step();
+  wait_for(b, [&] { return b.flush_dones > 0; }, 200);
+  for (int i = 0; i < 6; i++) {
+    uint64_t vpn = region_vpn(i) + 23 * i;
+    b.present_read_lookup(i, PASID_B, vpn, b.hint_for(PASID_B, vpn));
+    b.step();
+    expect(b, !b.last_read_lookup_hit, "write-path micro-TLB entry survived the flush");
+    b.issue_read(i, PASID_B, vpn, b.hint_for(PASID_B, vpn));
+    b.drain(2000);
+  }
+  expect(b, b.treq_count == before + 6, "SRAM entries survived the flush");
+  finish(b);
+}
+
+// write path: inbound and write-path misses sent back to back take the SRAM port in turn
+void test_read_share(Bench& b) {
+  start(b, 59, true);
+  std::vector<uint64_t> pages;
+  for (int i = 0; i < 8; i++) {
+    uint64_t vpn = region_vpn(5) + 7 * i;
+    if (i == 0) b.set_layout(PASID_A, vpn, b.make_layout(PAGE_4K, false));
+    pages.push_back(vpn);
+    b.issue_pre(PASID_A, vpn, true, false);
+    b.drain(2000);
+  }
+  int requests = b.treq_count;
+  int fills = b.fill_hits;
+  int reads = b.read_hits;
+  for (int c = 0; c < 600 && b.error.empty(); c++) {
+    if (!b.miss_pending) b.issue_miss(c % 8, PASID_A, pages[c % 8], PAGE_4K);
+    if (!b.read_pending) b.issue_read(c % 8, PASID_A, pages[(c + 3) % 8], PAGE_4K);
+    b.step();
+  }
+  finish(b);
+  int inbound = b.fill_hits - fills;
+  int read = b.read_hits - reads;
+  expect(b, b.treq_count == requests, "SRAM hits went to the agent");
+  expect(b, inbound >= 250 && read >= 250,
+         "SRAM port not shared in turn (" + std::to_string(inbound) + " inbound, " + std::to_string(read) +
+             " write-path answers in 600 cycles)");
+}
+
+// write path mixed with inbound, pre and record traffic, remaps, invalidations and epoch turns
+void test_read_random(Bench& b, uint64_t seed) {
+  start(b, seed, true);
+  b.advance_random = true;
+  b.latency_max = 300;
+  b.treq_ready_percent = 60;
+  uint64_t hot[8];
+  uint32_t hot_pasid[8];
+  for (int s = 0; s < 8; s++) {
+    hot[s] = region_vpn(int(b.rng() % 4)) + b.rng() % 512;
+    hot_pasid[s] = (b.rng() & 1) ? PASID_A : PASID_B;
+  }
+  for (int c = 0; c < 30000 && b.error.empty(); c++) {
+    unsigned pick = b.rng() % 1000;
+    int s = int(b.rng() % 8);
+    if (b.rng() % 50 == 0) {
+      hot[s] = region_vpn(int(b.rng() % 4)) + b.rng() % 512;
+      hot_pasid[s] = (b.rng() & 1) ? PASID_A : PASID_B;
+    }
+    uint64_t vpn = hot[s] + (b.rng() % 4 == 0 ? b.rng() % 3 : 0);
+    int hint = b.hint_for(hot_pasid[s], vpn);
+    if (pick < 300) b.present_lookup(s, hot_pasid[s], vpn, hint);
+    if (pick >= 300 && pick < 600) b.present_read_lookup(s, hot_pasid[s], vpn, hint);
+    if (pick >= 600 && pick < 640) b.issue_pre(hot_pasid[s], vpn, b.rng() % 2, b.rng() % 2, b.rng() % 8 == 0);
+    if (pick >= 640 && pick < 650) b.issue_record(hot_pasid[s], hot[s]);
+    if (pick == 700 && b.work_queue.size() < 8) {
+      uint32_t pasid = (b.rng() & 1) ? PASID_A : PASID_B;
+      uint64_t target = region_vpn(int(b.rng() % 4)) + b.rng() % 512;
+      Region& r = b.region(pasid, target);
+      unsigned kind = b.rng() % 10;
+      if (kind < 6 && r.current.size != PAGE_2M) {
+        Layout changed = r.current;
+        PageEntry& e = changed.pages[(target & 0x1ff) >> size_shift(changed.size)];
+        e.ppn ^= uint64_t(1 + b.rng() % 0xfff) << 9;
+        e.read = b.rng() % 8 != 0;
+        e.write = e.read && b.rng() % 4 != 0;
+        e.fault = b.rng() % 16 == 0;
+        b.remap_page(pasid, target, 12 + size_shift(changed.size), changed);
+      } else if (kind < 9) {
+        b.remap_region(pasid, target, b.make_layout(int(b.rng() % 3), true));
+      } else if (b.rng() % 4 == 0) {
+        b.invalidate_global();
+      }
+    }
+    if (pick == 701 && b.rng() % 8 == 0) b.flush_request = true;
+    b.step();
+    auto* d = b.dut();
+    if (d->lookup_valid && !b.last_lookup_hit && !b.miss_pending) {
+      b.issue_miss(d->lookup_stream, uint32_t(d->lookup_pasid), d->lookup_vpn, d->lookup_page_size);
+    }
+    if (d->read_lookup_valid && !b.last_read_lookup_hit && !b.read_pending) {
+      b.issue_read(d->read_lookup_stream, uint32_t(d->read_lookup_pasid), d->read_lookup_vpn,
+                   d->read_lookup_page_size);
+    }
+  }
+  b.advance_random = false;
+  finish(b);
+  expect(b, b.read_lookup_hits > 0 && b.read_hits > 0 && b.read_not_presents > 0 && b.lookup_hits > 0 &&
+                b.fill_hits > 0,
+         "traffic too thin");
+}
+
+// read-only build: the write-path port is ignored and its outputs stay constant while it is driven
+void test_ro_read_port(Bench& b) {
+  start(b, 58, true);
+  expect(b, !b.write_path, "test of the read-only build run in the read-write build");
+  b.poke_read_port = true;
+  uint64_t page = region_vpn(0) + 0x61;
+  b.issue_miss(1, PASID_A, page, b.hint_for(PASID_A, page));
+  b.drain(2000);
+  b.settle_releases();
+  wait_for(b, [&] { return b.dut()->idle; }, 200);
+  b.run(100);
+  expect(b, b.dut()->idle && b.dut()->epoch_idle == 0xf, "write-path inputs changed the read-only build");
+  b.poke_read_port = false;
+  finish(b);
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1814,10 +2438,14 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
   Bench bench(context.get());
+  bench.eval_low();
+  bool write_path = bench.dut()->write_path;
+  const char* prefix = write_path ? "" : "ro_";
 
   struct Test {
     const char* name;
     std::function<void(Bench&)> body;
+    int builds = BOTH;
   };
   std::vector<Test> tests = {
       {"inbound_basic", test_inbound_basic},
@@ -1845,24 +2473,38 @@ int main(int argc, char** argv) {
       {"utlb_disagreeing_entries", test_utlb_disagreeing_entries},
       {"utlb_probe_keeps_others", test_utlb_probe_keeps_others},
       {"sweep_miss", test_sweep_miss},
+      {"handover_rate", test_handover_rate},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"random_seed_1", [](Bench& b) { test_random(b, 101); }},
       {"random_seed_2", [](Bench& b) { test_random(b, 202); }},
       {"random_seed_3", [](Bench& b) { test_random(b, 303); }},
+      {"read_hit_miss", test_read_hit_miss, READ_WRITE},
+      {"read_sizes", test_read_sizes, READ_WRITE},
+      {"read_results", test_read_results, READ_WRITE},
+      {"read_merge", test_read_merge, READ_WRITE},
+      {"read_refill_race", test_read_refill_race, READ_WRITE},
+      {"read_epochs", test_read_epochs, READ_WRITE},
+      {"read_flush", test_read_flush, READ_WRITE},
+      {"read_share", test_read_share, READ_WRITE},
+      {"read_random_1", [](Bench& b) { test_read_random(b, 501); }, READ_WRITE},
+      {"read_random_2", [](Bench& b) { test_read_random(b, 502); }, READ_WRITE},
+      {"read_port_ignored", test_ro_read_port, READ_ONLY},
   };
 
   const char* only = getenv("ATC_TEST");
   int passed = 0;
   int failed = 0;
   for (auto& test : tests) {
-    if (only && std::string(only) != test.name) continue;
+    if (!(test.builds & (write_path ? READ_WRITE : READ_ONLY))) continue;
+    std::string name = std::string(prefix) + test.name;
+    if (only && std::string(only) != name) continue;
     bench.error.clear();
     test.body(bench);
     if (bench.error.empty()) {
-      printf("PASS %s\n", test.name);
+      printf("PASS %s\n", name.c_str());
       passed++;
     } else {
-      printf("FAIL %s %s\n", test.name, bench.error.c_str());
+      printf("FAIL %s %s\n", name.c_str(), bench.error.c_str());
       failed++;
     }
     fflush(stdout);
