@@ -547,3 +547,67 @@ enables in every test, and the tests read the enables it exposes.
   readys high while the ATC flushes and denies in the settle state if a valid is
   then offered, whereas Power decides the race in the cycle where `qreqn` is
   seen low. This was not worked on.
+
+## Write path
+
+These cases come from the tests in `dv/tests/top/write_path.cpp`, run in the
+read-write build (`rtl/vgd_rw.f`) by `dv/run_top.sh` with
+`dv/tests/top/tests_rw.list`. The drive model executes NVMe Write commands by
+reading the command's data window through `s_axi` and stores the blocks it
+read. The scoreboard checks every beat a drive reads against the source bytes
+under the page table at the time of the read (either frame of a page the agent
+moved), and at a SUCCESS record it checks that the drive holds exactly the
+bytes it was given. The translation-agent model holds every source read on
+`m_mem` and `m_up` against invalidations from its AR to its R beat, as it holds
+writes until their B, and fails a read of a retired frame after the
+invalidation's completion.
+
+The rule that a source page needs read permission only is counted by the agent
+model rather than failed at once, so that one rule does not stop every write
+test. `write_read_only_requests` and `write_prq_source` check the counts.
+
+### W1. A WRITE request asks for write permission on its source
+
+- Stimulus: `vgd_top_tb --test write_read_only_requests --seed 519`. Eight
+  WRITE requests of 16 KiB, six of them from source pages the agent maps with
+  read permission only. Also `write_prq_source --seed 513`: two WRITE requests
+  whose 4 KiB source pages are not mapped. Their page requests are answered
+  success (the page is mapped with read permission only) and invalid request.
+- Expected: pre-translation needs read permission, and a page without read
+  permission leads to a page request with read set and write clear (interface
+  specification, Write path). A translation request that needs read permission
+  only has `no_write` set (Translation requests and completions). The first
+  test ends with every request SUCCESS, the second with SUCCESS and
+  TRANSLATION_FAULT.
+- Seen on the read-write build of integ at a68479a, merged into this branch:
+  the first translation request for a source page has `no_write` clear
+  (cycle 2,113, page 0x7f0000000000), and the page request that follows has write set
+  (cycle 2,161, page 0x7f0000010000; cycle 2,160 in `write_prq_source`). The record of the first read-only request has status 0x03
+  (TRANSLATION_FAULT) and its command is never submitted. In `write_prq_source`
+  neither request completes within 400,000 cycles. Sources mapped with read and
+  write permission complete SUCCESS in every other write test.
+- Both tests are listed as known failures in `tests_rw.list`.
+
+### Notes
+
+- `write_random` lets its READ requests end REPLAY_EXHAUSTED. Under random
+  invalidation they meet the known issue of the inbound path that
+  `inv_latency_random` is listed for (seeds 517 and 617 each ended one READ
+  request REPLAY_EXHAUSTED before this allowance, on a local merge of the unit
+  branches made before integ was published). Every WRITE request of the
+  test must end exactly as predicted, and the scoreboard's record and data
+  checks stay on. Records and data are not also checked directly through the
+  page table there, because the agent moves record and source pages.
+- The read-only build's refusal of a WRITE descriptor (INVALID, detail OPCODE)
+  was already checked by `descriptor_validation`. `write_refused_read_only` adds
+  a test of its own that also checks that no drive command and no source read
+  follows.
+- `write_throughput` has no target. The figure counts the bytes the drives
+  received in OKAY read beats over a 30,000-cycle window, with eight drives
+  reading 4 KiB commands as 256-byte reads from HBM sources whose translations
+  were cached by a warm-up pass, a drive latency of 3,330 cycles and up to 32
+  reads outstanding per drive. In that run the bridge held at most 47
+  aperture reads at once and AR was held back on about half of the cycles.
+- Not covered: the round-robin arbitration between descriptor reads and source
+  reads on `m_mem` is not measured, only exercised; `m_up` and `m_mem` R are
+  delayed by holding RVALID, never by the bridge, which may not drop RREADY.
