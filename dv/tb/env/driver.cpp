@@ -287,9 +287,14 @@ void Driver::check_record(unsigned id, const Record& want) {
   const Prediction& p = env_.scoreboard().prediction(id);
   const Descriptor& d = p.descriptor;
   // records go through the ring's address space, whatever the descriptor says
-  Translation t = env_.agent().translate(env_.ref().setup().rings[p.ring].pasid, d.cpl_va);
+  const uint32_t pasid = env_.ref().setup().rings[p.ring].pasid;
+  Translation t = env_.agent().translate(pasid, d.cpl_va);
   env_.check(t.usable_for_write(), "completion page " + hex(d.cpl_va) + " not writable");
   uint64_t pa = t.physical(d.cpl_va);
+  // a record translated before its page moved lands at an earlier frame
+  if ((local(pa) ? env_.hbm() : env_.host()).store().write_count(pa) == 0)
+    for (uint64_t old : env_.scoreboard().old_frames(pasid, d.cpl_va))
+      if ((local(old) ? env_.hbm() : env_.host()).store().write_count(old) != 0) pa = old;
   MemModel& memory = local(pa) ? env_.hbm() : env_.host();
   uint8_t bytes[16];
   memory.store().read_block(pa, bytes, 16);

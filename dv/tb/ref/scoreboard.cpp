@@ -260,6 +260,13 @@ uint64_t Scoreboard::inbound_va(uint64_t address) const {
   return command.va + (within - command.window_offset());
 }
 
+std::vector<uint64_t> Scoreboard::old_frames(uint32_t pasid, uint64_t va) const {
+  std::vector<uint64_t> frames;
+  for (const Move& move : moves_)
+    if (move.pasid == pasid && va - move.va < move.bytes) frames.push_back(move.old_pa + (va - move.va));
+  return frames;
+}
+
 bool Scoreboard::rewrite_expected(uint64_t pa) const {
   uint64_t within = 0;
   const std::optional<Frame> frame = frame_of(pa, &within);

@@ -84,6 +84,9 @@ class Scoreboard {
   bool rewrite_expected(uint64_t pa) const;
   uint64_t replays_seen() const { return replays_seen_; }
 
+  // earlier frames of va after the agent moved its page, latest move last
+  std::vector<uint64_t> old_frames(uint32_t pasid, uint64_t va) const;
+
   // virtual address of an inbound data byte of a live command, 0 when none
   uint64_t inbound_va(uint64_t address) const;
 
