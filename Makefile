@@ -48,6 +48,11 @@ elab:
 mutants:
 	@dv/mutants/run.sh --wall 900 --units "regs ring split atc ats sub inb cpl port rcv pwr"
 
+.PHONY: formal
+
+formal:
+	@BUILD_DIR=$(BUILD)/formal dv/formal/run.sh
+
 synth:
 	$(SYNTH_CMD_RO)
 	$(SYNTH_CMD_RW)

@@ -26,12 +26,15 @@ vgd_atc_array      one bank per way, one set per row                8 x vgd_ram_
 vgd_atc_utlb       one micro-TLB (instantiated once per stream)     16 entries in flops
 vgd_atc_read       write-path micro-TLBs, answers, installs and     8 x 16 entries in flops
                    releases (read-write build only)
-vgd_atc_miss       miss table, agent requests, install and waiter   32 entries in flops,
-                   walk                                             waiters and links in
+vgd_atc_miss       miss table, agent requests, waiter walk          32 entries in flops,
+                                                                    waiters and links in
                                                                     vgd_ram_1r1w 576 deep
+                                                                    (608 read-write)
+vgd_atc_fill       install queues and fill engine                   two queues of 32 ids
 vgd_atc_pin        pin and unpin queues, read-modify-write of       vgd_ram_1r1w 2,048 x 11
                    counts
 vgd_atc_epoch      current epoch and four access counters           4 x 16-bit counters
+                   (eight read-write)                               (8 read-write)
 ================== ================================================ ==========================
 
 An SRAM entry holds the PASID, the virtual page at its own size, the physical page,
@@ -44,8 +47,8 @@ SRAM pipeline
 -------------
 
 One operation is granted per cycle, in this order: invalidation work, fill read or
-fill write, inbound or write-path lookup, pre and record lookups, re-request read. Invalidation
-work is held back in a cycle that follows an invalidation grant whenever another
+fill write, inbound or write-path lookup, pre and record lookups, re-request read.
+Invalidation work is held back in a cycle that follows an invalidation grant whenever another
 requester waits, so it gets exactly one cycle in two under load. In the first stage the granted
 operation reads the set (or writes one bank for a fill). In the second stage the
 row is compared with the valid bits as they stand in that cycle, and the result is
@@ -141,8 +144,7 @@ read-only build. In the read-write build it is set when the entry was opened by 
 miss that needs read permission only (a write-path miss, or a pre lookup with
 ``need_write`` clear). A miss that needs write permission never merges into such an
 entry and opens its own, because the agent may answer a ``no_write`` request
-without write permission. A fresh
-lookup merges only into an entry whose request has not yet been loaded for
+without write permission. A fresh lookup merges only into an entry whose request has not yet been loaded for
 ``ats_treq``.
 
 The free count drops when a miss enters that register and is given back if the
@@ -151,8 +153,9 @@ An invalidation applied in the cycle in which the held miss takes a new entry do
 not see that entry, which is harmless because the entry has not sent its request.
 
 Waiters are numbered 0 to 511 (inbound tickets), 512 to 543 (pre ids), 544 to
-575 (record ids) and, in the read-write build, 576 to 607 (write-path ids). Their address, hint size, permission and pin request are written
-into a RAM when they join, and the lists are linked through a second RAM, so no RAM
+575 (record ids) and, in the read-write build, 576 to 607 (write-path ids). Their
+address, hint size, permission and pin request are written into a RAM when they
+join, and the lists are linked through a second RAM, so no RAM
 is searched.
 
 ================= ===================================================================
@@ -178,10 +181,37 @@ are counted in the epoch that the batch drains. Marking on every item would keep
 a request sent during a lap stale until the lap ends, which takes at least 256
 cycles and so times out the staged writes that wait for it.
 
-The engine takes one done entry at a time: fill read, fill write, then a walk of
-its waiters at one per cycle. The set index of the fill is registered from the
-engine's flops, so the fill read is requested from the second cycle after the
-entry is taken. Each waiter is answered only if the entry is not
+A kept completion makes its entry done. In the next cycle the entry is queued for
+the waiter walk if it has waiters or needs no install, and for the install
+(``vgd_atc_fill``) if the completion grants read or write permission. The two run
+side by side, and the entry stays done, and subject to invalidation, until both
+have ended.
+
+The install takes entries with waiters first and entries without waiters
+(re-requests of pinned entries) after them, each in completion order. It reads the
+set (fill read), then writes the entry (fill write), and takes the next entry in
+the cycle of the fill write. The set index of the fill is registered from the
+install's flops, so the fill read is requested from the second cycle after the
+entry is taken, and an entry holds the SRAM port in two of its four cycles.
+
+The walk takes entries in completion order and answers their waiters at one per
+cycle. It spends a cycle reading the head of the list and a cycle finishing the
+entry, in which it takes the next one, so an entry with n waiters takes n + 2
+cycles when no answer waits. An entry with a pin waiter (a pre lookup with
+``pin``) is walked only after its install, because the pin needs the installed
+slot. Other entries are walked whether or not their install has run. When the
+walk ends first, the install frees the entry in its fill write cycle. The entry is
+then free from the next cycle, in which the install makes no SRAM request, so a
+waiting lookup can take it before a re-request does. A walk that ends first with
+kept waiters waits for the install before it reopens the entry.
+
+Completions taken in consecutive cycles therefore reach the waiter of the j-th
+entry with waiters within 5 + 3j cycles of the first of them, when each entry has
+one waiter, none is a pin waiter and no answer waits. A full table of 32 such
+entries is handed over in at most 98 cycles, whatever installs are still queued.
+The unit test ``handover_rate`` (``make test``) checks this bound.
+
+Each waiter is answered only if the entry is not
 invalidated and the waiter's address lies in the returned page (the requested 4 KiB
 page for an error completion). Other waiters are relinked into a new list, and the
 entry reopens with the first kept waiter's address, so they are requested again
@@ -292,17 +322,18 @@ Epochs
 ------
 
 The counters take up to three increments (micro-TLB hit, inbound fill HIT, record
-HIT, all in the current epoch) and three releases per cycle. The read-write build
-adds a second set of four counters for the write path, with two increments
-(write-path micro-TLB hit and write-path HIT answer) and two releases
-(``release_read_mem`` and ``release_read_up``, registered like the others). An
-epoch is idle when both of its counters are zero. The separate counters leave the
-adders of the inbound counters, which end the inbound router's lookup path, as they
-are in the read-only build. Releases are
+HIT, all in the current epoch) and three releases per cycle. Releases are
 registered at the ports, because they arrive late in the cycle from the inbound
-router, and reach the counters one cycle after their handshake. ``epoch_idle[e]`` is
-counter e equal to zero. ``advance`` moves to the next epoch only if that epoch is
-idle, and is ignored otherwise.
+router, and reach the counters one cycle after their handshake. ``advance`` moves
+to the next epoch only if that epoch is idle, and is ignored otherwise.
+
+The read-write build adds a second set of four counters for the write path. They
+take two increments (write-path micro-TLB hit and write-path HIT answer) and two
+releases (``release_read_mem`` and ``release_read_up``, registered like the
+others). Separate counters leave the adders of the inbound counters, which end the
+inbound router's lookup path, as they are in the read-only build.
+``epoch_idle[e]`` is asserted when counter e is zero, and in the read-write build
+also its write-path counter.
 
 Flush
 -----
@@ -326,7 +357,8 @@ so ``idle`` is high again in the cycle after ``flush_done``, where the power man
 ATC holds work until its pin counts are cleared after reset, while the lookup pipeline holds an
 invalidation, a flush, an inbound miss, a pre or record request or a probe, while a miss-table entry
 is in use or a walk answer, micro-TLB install or epoch release is registered, and while a pin or
-unpin is queued. Pinned entries and non-zero epoch counts do not by themselves hold the ATC awake,
+unpin is queued. In the read-write build a write-path lookup, miss, answer, install or release
+holds it too. Pinned entries and non-zero epoch counts do not by themselves hold the ATC awake,
 because the unit holding the pin or the counted access is busy until it sends the unpin or release.
 
 Assertions
@@ -364,6 +396,9 @@ Deviations and limits
   to place the page at that size.
 * Re-requests wait while invalidation work keeps arriving, and their SRAM reads
   take only cycles that no other operation wants.
+* In the read-write build a ``no_write`` request may be answered without write
+  permission. Its fill replaces an SRAM entry of the same page that had write
+  permission, and the next inbound lookup of that page asks the agent again.
 
 Verification
 ------------
@@ -425,6 +460,10 @@ utlb_probe_keeps_others    a 4 KiB probe of one of six pages in a stream's micro
                            agent, while the probed page misses and is fetched again
 sweep_miss                 six misses sent while four 2 MiB sweeps of their region run are
                            each answered HIT within 256 cycles of their handshake
+handover_rate              20 entries with one staged waiter each complete in consecutive
+                           cycles behind eight pinned re-requests, and the waiter of the
+                           j-th is answered within 5 + 3j cycles of the first completion
+                           (Miss table), then every completion is found installed
 reset_mid_traffic          reset in random traffic, lookup and record request in the first cycle
 random_seed_1 to 3         30,000 cycles each of random traffic, remaps and invalidations
 read_hit_miss              a read-only page is requested with ``no_write``, refills only
@@ -441,6 +480,8 @@ read_refill_race           write-path installs from the SRAM and from the agent 
                            covering probe at twelve offsets each
 read_epochs                write-path hits hold their epoch until released on each port
 read_flush                 the flush empties the write-path micro-TLBs and the SRAM
+read_share                 inbound and write-path misses sent every cycle for 600 cycles
+                           to pages in the SRAM each get at least 250 answers
 read_random_1 and 2        30,000 cycles each of mixed write-path, inbound, pre and record
                            traffic with remaps, invalidations, flushes and epoch turns
 read_port_ignored          read-only build: the write-path port driven every cycle changes
