@@ -18,12 +18,22 @@ void vgd_coverage_dump(VerilatedContext* context) {
     coverage->clear();
     return;
   }
+  // name the database after the program's path below the build folder, so that each testbench and build is known
   char exe[4096];
   const ssize_t length = readlink("/proc/self/exe", exe, sizeof(exe) - 1);
   std::string program = "model";
   if (length > 0) {
     program.assign(exe, static_cast<size_t>(length));
-    program = program.substr(program.rfind('/') + 1);
+    const char* build = std::getenv("VGD_COVERAGE_BUILD");
+    const std::string prefix = build != nullptr ? std::string(build) + "/" : std::string();
+    if (!prefix.empty() && program.rfind(prefix, 0) == 0) {
+      program = program.substr(prefix.size());
+    } else {
+      program = program.substr(program.rfind('/') + 1);
+    }
+    for (char& c : program) {
+      if (c == '/') c = '-';
+    }
   }
   const std::string base =
       std::string(dir) + "/" + program + "." + std::to_string(getpid()) + "." + std::to_string(serial++);

@@ -121,39 +121,37 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", required=True)
     parser.add_argument("--out", required=True)
-    parser.add_argument("--jobs", default="1")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
     out = os.path.abspath(args.out)
     here = os.path.join(root, "dv", "coverage")
     failures = Failures()
 
-    # data of every suite
+    # data of every suite, named after the program's path below the build folder of dv/run_tests.sh
     print("== coverage databases")
-    present = collections.Counter()
-    for build in ("ro", "rw"):
-        for path in glob.glob(os.path.join(out, "data", build, "*.dat")):
-            present[(build, os.path.basename(path).split(".")[0])] += 1
-    expected = [("ro", f"tb_{os.path.basename(os.path.dirname(script))}")
-                for script in sorted(glob.glob(os.path.join(root, "dv", "unit", "*", "run.sh")))]
-    expected += [("ro", "vgd_top_tb"), ("rw", "vgd_top_tb")]
-    for build, program in expected:
-        count = sum(number for (b, name), number in present.items() if b == build and name.startswith(program))
-        print(f"{build} {program}: {count} databases")
+    names = [os.path.basename(path) for path in glob.glob(os.path.join(out, "data", "*.dat"))]
+    expected = [(f"unit {suite}", f"unit-{suite}-")
+                for suite in sorted(os.path.basename(os.path.dirname(script))
+                                    for script in glob.glob(os.path.join(root, "dv", "unit", "*", "run.sh")))]
+    expected += [(f"top level {build}", f"unit-top-{build}-") for build in ("ro", "rw")]
+    for label, prefix in expected:
+        count = sum(1 for name in names if name.startswith(prefix))
+        print(f"{label}: {count} databases")
         if count == 0:
-            failures.add(f"no coverage database from {program} in the {build} build")
+            failures.add(f"no coverage database from the {label} testbench")
+
     # every passing top-level run destroys its model, so it must have left a database
     for build in ("ro", "rw"):
         passed = 0
-        for path in glob.glob(os.path.join(out, build, "build", "top", "logs", "*.log.rc")):
+        for path in glob.glob(os.path.join(out, "build", "unit", "top", build, "logs", "*.log.rc")):
             with open(path, encoding="utf-8") as handle:
                 passed += 1 if handle.read().strip() == "0" else 0
-        count = sum(number for (b, name), number in present.items() if b == build and name == "vgd_top_tb")
-        print(f"{build} top level: {passed} passing runs, {count} databases")
+        count = sum(1 for name in names if name.startswith(f"unit-top-{build}-"))
+        print(f"top level {build}: {passed} passing runs, {count} databases")
         if count < passed:
             failures.add(f"{passed - count} passing top-level runs of the {build} build left no database")
-    inputs = sorted(glob.glob(os.path.join(out, "data", "*", "*.dat")))
-    instances = sorted(glob.glob(os.path.join(out, "data", "*", "*.inst")))
+    inputs = sorted(glob.glob(os.path.join(out, "data", "*.dat")))
+    instances = sorted(glob.glob(os.path.join(out, "data", "*.inst")))
     merged = os.path.join(out, "merged.dat")
     merged_instances = os.path.join(out, "merged_instances.dat")
     if not merge(inputs, merged) or not merge(instances, merged_instances):
