@@ -590,23 +590,21 @@ were beyond the drain, and ``inv_progress_stalled`` 7,002 cycles, of which 168.
 Coverage
 --------
 
-``make coverage`` runs ``dv/run_coverage.sh``, which runs the tests of
-``make test`` on models built with Verilator's ``--coverage-line`` and
-``--coverage-user``. The unit testbenches, the reference model self-test and
-the top-level tests run through ``dv/run_tests.sh`` as in ``make test``, which
-builds the top level from ``rtl/vgd_ro.f``. The top-level tests run a second
-time through ``dv/run_top.sh`` on the read-write build (``rtl/vgd_rw.f``,
-``WRITE_PATH`` 1). Both runs go on at once with half of ``JOBS`` each, and
-everything is built below ``build/coverage``.
+``make coverage`` runs ``dv/run_coverage.sh``, which runs ``dv/run_tests.sh``
+on models built with Verilator's ``--coverage-line`` and ``--coverage-user``. The
+tests are therefore those of ``make test``: the unit testbenches, the reference
+model self-test, and the top-level tests of the read-only build
+(``rtl/vgd_ro.f``) and of the read-write build (``rtl/vgd_rw.f``, ``WRITE_PATH``
+1). Everything is built below ``build/coverage``, and ``JOBS`` sets the
+parallel compiles and test runs.
 
 The testbenches do not write coverage themselves. The scripts call the
 simulator through ``$VERILATOR``, which the target points at
 ``dv/coverage/verilate.sh``. That wrapper adds the coverage options and
 ``dv/coverage/dump.cpp`` to the build, and makes the model's destructor write
-its counters to a database of its own. A run that ends without destroying its
-model (a crash, a wall-clock time-out or an exit on a failed check) therefore
-adds nothing. The top-level script builds below its own root, so each run is
-started from a tree of links to the repository inside ``build/coverage``.
+its counters to a database named after the testbench binary. A run that ends
+without destroying its model (a crash, a wall-clock time-out or an exit on a
+failed check) therefore adds nothing.
 
 The databases are merged with ``verilator_coverage``. The figures count the
 files that ``rtl/vgd_ro.f`` and ``rtl/vgd_rw.f`` list under ``rtl/``, so
@@ -677,6 +675,43 @@ The top-level checker's own Q-channel cover, ``qreq_seen_c``, exists only
 where the checker is bound for a build without the power manager. Both builds
 bind it with the power manager, so a Q-channel request is shown by the
 power monitor's accept and deny covers.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``dv/run_coverage.sh`` with ``JOBS=2`` on the
+RTL and tests of commit ``94e2288``. At that commit ``dv/run_tests.sh`` built
+only the read-only top level, so that form of the script ran the read-write
+top level separately on the same test list. The run took 3,644 s on a machine
+shared with other builds. The time on 8 cores was not measured.
+
+====== ===================== =====================
+Unit   Line                  Branch
+====== ===================== =====================
+atc    100.0% (174 of 174)   99.3% (280 of 282)
+ats    100.0% (67 of 67)     100.0% (112 of 112)
+cpl    100.0% (94 of 94)     100.0% (178 of 178)
+inb    100.0% (143 of 143)   100.0% (246 of 246)
+lib    100.0% (16 of 16)     97.5% (39 of 40)
+port   100.0% (12 of 12)     100.0% (14 of 14)
+pwr    100.0% (14 of 14)     100.0% (20 of 20)
+rcv    100.0% (46 of 46)     100.0% (64 of 64)
+regs   100.0% (124 of 124)   100.0% (78 of 78)
+ring   96.9% (63 of 65)      100.0% (118 of 118)
+split  98.9% (87 of 88)      99.4% (175 of 176)
+sub    100.0% (49 of 49)     100.0% (58 of 58)
+wrp    89.6% (60 of 67)      72.0% (72 of 100)
+total  99.0% (949 of 959)    97.8% (1454 of 1486)
+====== ===================== =====================
+
+The write path (``wrp``) missed both targets, because no test of that commit
+read through ``m_up``. Its decode of inbound writes ran, but the reads, the
+reorder buffer fills and the read translations did not. For the same reason
+``m_up`` AR and R never transferred. Every other cover point of the plan was
+hit. The stalls that could occur but did not were those of ``s_axil`` R and
+``ats_prq``, which are listed as known shortfalls. The later commits add a
+unit testbench of the reorder buffer and a read-write test list with
+write-path tests, and these figures predate both.
 
 Targets
 -------
