@@ -707,9 +707,10 @@ total  99.0% (949 of 959)    97.8% (1454 of 1486)
 The write path (``wrp``) missed both targets, because no test of that commit
 read through ``m_up``. Its decode of inbound writes ran, but the reads, the
 reorder buffer fills and the read translations did not. For the same reason
-``m_up`` AR and R never transferred. Every other cover point of the plan was
-hit. The stalls that could occur but did not were those of ``s_axil`` R and
-``ats_prq``, which are listed as known shortfalls. The later commits add a
+``m_up`` AR and R never transferred or stalled. Apart from the six stalls
+that the specification rules out, the only other unhit cover points were the
+stalls of ``s_axil`` R and ``ats_prq``, which are listed as known shortfalls.
+Every other cover point of the plan was hit. The later commits add a
 unit testbench of the reorder buffer and a read-write test list with
 write-path tests, and these figures predate both.
 
