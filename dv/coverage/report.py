@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Merge the coverage databases of a coverage run and check them against the targets."""
 
 import argparse
 import collections
