@@ -679,16 +679,15 @@ power monitor's accept and deny covers.
 Results
 ~~~~~~~
 
-The figures below were measured by ``dv/run_coverage.sh`` with ``JOBS=2`` on the
-RTL and tests of commit ``94e2288``. At that commit ``dv/run_tests.sh`` built
-only the read-only top level, so that form of the script ran the read-write
-top level separately on the same test list. The run took 3,644 s on a machine
-shared with other builds. The time on 8 cores was not measured.
+The figures below were measured by ``make coverage`` (``dv/run_coverage.sh``)
+with ``JOBS=2`` on commit ``258b923``, on a machine shared with other builds.
+The run took 1,855 s. The time on 8 cores was not measured. Every test passed
+but ``rw/write_prq_source``, which is listed as a known failure.
 
 ====== ===================== =====================
 Unit   Line                  Branch
 ====== ===================== =====================
-atc    100.0% (174 of 174)   99.3% (280 of 282)
+atc    98.9% (182 of 184)    99.4% (306 of 308)
 ats    100.0% (67 of 67)     100.0% (112 of 112)
 cpl    100.0% (94 of 94)     100.0% (178 of 178)
 inb    100.0% (143 of 143)   100.0% (246 of 246)
@@ -700,19 +699,34 @@ regs   100.0% (124 of 124)   100.0% (78 of 78)
 ring   96.9% (63 of 65)      100.0% (118 of 118)
 split  98.9% (87 of 88)      99.4% (175 of 176)
 sub    100.0% (49 of 49)     100.0% (58 of 58)
-wrp    89.6% (60 of 67)      72.0% (72 of 100)
-total  99.0% (949 of 959)    97.8% (1454 of 1486)
+wrp    100.0% (67 of 67)     99.0% (99 of 100)
+total  99.5% (964 of 969)    99.7% (1507 of 1512)
 ====== ===================== =====================
 
-The write path (``wrp``) missed both targets, because no test of that commit
-read through ``m_up``. Its decode of inbound writes ran, but the reads, the
-reorder buffer fills and the read translations did not. For the same reason
-``m_up`` AR and R never transferred or stalled. Apart from the six stalls
-that the specification rules out, the only other unhit cover points were the
-stalls of ``s_axil`` R and ``ats_prq``, which are listed as known shortfalls.
-Every other cover point of the plan was hit. The later commits add a
-unit testbench of the reorder buffer and a read-write test list with
-write-path tests, and these figures predate both.
+Every cover point of the plan was hit except eight channel stalls. Six of them
+are ruled out by the specification as described above. The stalls of
+``ats_prq`` and of ``m_up`` AR were not reached by any test and are listed as
+known shortfalls. The counts of the other points were:
+
+================================== =========
+Cover point                        Hits
+================================== =========
+two-beat inbound write             460,514
+refused inbound write              93
+doorbell                           39,040
+translation-completion             4
+back-pressure
+all 32 translation ids outstanding 6,292
+interrupt edge                     81
+Q-channel request, accepted        17
+Q-channel request, denied          77
+register write in the first cycle  118
+after reset
+================================== =========
+
+An earlier run on commit ``94e2288``, before the read-write test list and the
+reorder-buffer testbench existed, left the write path at 89.6% of lines and
+72.0% of branches, with no transfer on ``m_up`` AR and R.
 
 Targets
 -------
