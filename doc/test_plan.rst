@@ -680,8 +680,9 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` (``dv/run_coverage.sh``)
-with ``JOBS=2`` on commit ``258b923``, on a machine shared with other builds.
-The run took 1,855 s. The time on 8 cores was not measured. Every test passed
+with ``JOBS=2`` on commit ``284736d``, on a machine shared with other builds,
+and the report was made again with ``--report-only`` once the shortfall list
+had been brought up to date. The run took 1,855 s. The time on 8 cores was not measured. Every test passed
 but ``rw/write_prq_source``, which is listed as a known failure.
 
 ====== ===================== =====================
@@ -704,7 +705,7 @@ total  99.5% (964 of 969)    99.7% (1507 of 1512)
 ====== ===================== =====================
 
 Every cover point of the plan was hit except eight channel stalls. Six of them
-are ruled out by the specification as described above. The stalls of
+are ruled out by the specification or the bound checkers as described above. The stalls of
 ``ats_prq`` and of ``m_up`` AR were not reached by any test and are listed as
 known shortfalls. The counts of the other points were:
 
