@@ -125,10 +125,13 @@ A fill is installed only if the completion grants read or write permission. The
 way is chosen in the write cycle from flops: the entry for the same page found by
 the fill read, else the first invalid way not marked for a re-request, else the
 pseudo-LRU way among valid unpinned ways. A pin taken in the same cycle counts as
-pinned. If no way qualifies the fill is not installed. A marked way still holds the
-entry that its re-request needs, which is why it is not reused. A fill is dropped
-if its entry was hit by an invalidation since the completion was accepted,
-including one applied in the write cycle itself.
+pinned. A lookup hit updates the pseudo-LRU state of its set one cycle after the
+second stage (a register stage keeps the way compare off the update), so a fill
+written in that cycle can still choose the way just hit. The valid bits and pins
+are never delayed. If no way qualifies the fill is not installed. A marked way
+still holds the entry that its re-request needs, which is why it is not reused. A
+fill is dropped if its entry was hit by an invalidation since the completion was
+accepted, including one applied in the write cycle itself.
 
 Miss table
 ----------

@@ -34,6 +34,9 @@ module vgd_atc_victim
   logic [ATC_WAYS-1:0] fill_row_free;
   logic [ATC_WAYS-1:0] fill_row_eligible;
   logic fill_way_found;
+  logic touch_late;
+  logic [SET_W-1:0] touch_late_set;
+  logic [WAY_W-1:0] touch_late_way;
 
   assign b_row_valid = valid[b_set];
   assign fill_row_valid = valid[fill_set];
@@ -76,6 +79,18 @@ module vgd_atc_victim
     end
   end
 
+  // a hit touches the replacement state a cycle late to keep the tag compare off the update.
+  // Only the victim choice can see the delay, valid and pin state are not delayed.
+  always_ff @(posedge clk) begin
+    if (!rst_n) touch_late <= 1'b0;
+    else touch_late <= touch;
+  end
+
+  always_ff @(posedge clk) begin
+    touch_late_set <= b_set;
+    touch_late_way <= touch_way;
+  end
+
   // replacement state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,7 +99,7 @@ module vgd_atc_victim
       for (int set = 0; set < ATC_SETS; set++) begin
         logic [PLRU_W-1:0] bits;
         bits = plru[set];
-        if (touch && (b_set == SET_W'(set))) bits = plru_touch(bits, touch_way);
+        if (touch_late && (touch_late_set == SET_W'(set))) bits = plru_touch(bits, touch_late_way);
         if (fill_install && (fill_set == SET_W'(set))) bits = plru_touch(bits, fill_way);
         plru[set] <= bits;
       end
