@@ -9,4 +9,6 @@ vgd_atc_miss.sv
 vgd_atc_victim.sv
 vgd_atc_rerequest.sv
 vgd_atc_lookup.sv
+vgd_atc_agent.sv
+vgd_atc_answer.sv
 vgd_atc.sv

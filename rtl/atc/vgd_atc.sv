@@ -106,13 +106,7 @@ module vgd_atc
   logic [PASID_W-1:0] walk_pasid;
   logic [VPN_W-1:0] walk_vpn;
   logic [DRIVE_W-1:0] walk_stream;
-  logic walk_inbound;
-  logic walk_pre;
   logic walk_accept;
-  logic walk_fill;
-  logic walk_pre_answer;
-  logic walk_record_answer;
-  logic walk_read;
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the write path only
   logic walk_read_answer;
@@ -120,26 +114,12 @@ module vgd_atc
   page_size_e walk_hint;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // misses and re-requests
+  // misses
   logic alloc_valid;
-  logic [PASID_W-1:0] alloc_pasid;
-  logic [VPN_W-1:0] alloc_vpn;
-  page_size_e alloc_size;
-  logic alloc_waiter_valid;
-  logic [WAITER_W-1:0] alloc_waiter;
-  logic alloc_need_write;
-  logic alloc_pin;
-  logic alloc_fresh;
-  logic [DRIVE_W-1:0] alloc_stream;
   /* verilator lint_off UNUSEDSIGNAL */
   // watched by the bound checker only
   logic alloc_lost;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic alloc_free;
-  logic rerequest_valid;
-  logic [PASID_W-1:0] rerequest_pasid;
-  logic [VPN_W-1:0] rerequest_vpn;
-  page_size_e rerequest_size;
 
   // micro-TLBs
   logic [NUM_DRIVES-1:0] utlb_hit;
@@ -170,12 +150,7 @@ module vgd_atc
   logic count_lookup;
   logic count_fill;
   logic count_record;
-  logic release_mem_valid;
-  logic [EPOCH_W-1:0] release_mem_epoch;
-  logic release_up_valid;
-  logic [EPOCH_W-1:0] release_up_epoch;
-  logic release_record_valid;
-  logic [EPOCH_W-1:0] release_record_epoch;
+  logic release_pending;
   logic pin_valid;
   logic [SLOT_W-1:0] pin_slot;
 
@@ -304,11 +279,9 @@ module vgd_atc
       .valid(valid)
   );
 
-  // misses from the second stage, else re-requests
-  assign alloc_free = !b_inbound_miss && !b_probe_miss && !b_read_miss
-      && (free_count > (MISS_ID_W + 1)'(3'(reservations) + 3'(grant_lookup)));
-
-  vgd_atc_rerequest u_rerequest (
+  vgd_atc_agent #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_agent (
       .clk(clk),
       .rst_n(rst_n),
       .b_inv(b_inv),
@@ -323,77 +296,24 @@ module vgd_atc
       .drain_set(drain_set),
       .drain_grant(drain_grant),
       .b_drain(b_drain),
-      .fill_set(fill_set),
-      .fill_row_orphan(fill_row_orphan),
-      .alloc_free(alloc_free),
-      .rerequest_valid(rerequest_valid),
-      .rerequest_pasid(rerequest_pasid),
-      .rerequest_vpn(rerequest_vpn),
-      .rerequest_size(rerequest_size)
-  );
-
-  always_comb begin
-    alloc_valid = b_inbound_miss || b_probe_miss || b_read_miss || rerequest_valid;
-    alloc_waiter_valid = b_inbound_miss || b_probe_miss || b_read_miss;
-    alloc_need_write = 1'b1;
-    alloc_pin = 1'b0;
-    alloc_fresh = 1'b0;
-    alloc_stream = b_inbound.stream;
-    if (b_inbound_miss) begin
-      alloc_pasid = b_inbound.pasid;
-      alloc_vpn = b_inbound.vpn;
-      alloc_size = b_inbound.page_size;
-      alloc_waiter = WAITER_W'(b_inbound.ticket);
-    end else if (b_probe_miss) begin
-      alloc_pasid = b_probe_req.pasid;
-      alloc_vpn = b_probe_req.vpn;
-      alloc_size = PAGE_4K;
-      alloc_waiter = WAITER_W'(b_probe_record ? RECORD_BASE : PRE_BASE) + WAITER_W'(b_probe_req.id);
-      alloc_need_write = b_probe_req.need_write;
-      alloc_pin = b_probe_req.pin;
-      alloc_fresh = b_probe_req.fresh;
-    end else if (b_read_miss) begin
-      alloc_pasid = b_read.pasid;
-      alloc_vpn = b_read.vpn;
-      alloc_size = b_read.page_size;
-      alloc_waiter = WAITER_W'(READ_BASE) + WAITER_W'(b_read.id);
-      alloc_need_write = 1'b0;
-      alloc_stream = b_read.stream;
-    end else begin
-      alloc_pasid = rerequest_pasid;
-      alloc_vpn = rerequest_vpn;
-      alloc_size = rerequest_size;
-      alloc_waiter = '0;
-    end
-  end
-
-  vgd_atc_miss #(
-      .WAITER_W(WAITER_W),
-      .EXTRA_WAITERS(WRITE_PATH ? READ_WAITERS : 0),
-      .READ_REQUESTS(WRITE_PATH)
-  ) u_miss (
-      .clk(clk),
-      .rst_n(rst_n),
-      .alloc_valid(alloc_valid),
-      .alloc_pasid(alloc_pasid),
-      .alloc_vpn(alloc_vpn),
-      .alloc_size(alloc_size),
-      .alloc_waiter_valid(alloc_waiter_valid),
-      .alloc_waiter(alloc_waiter),
-      .alloc_need_write(alloc_need_write),
-      .alloc_pin(alloc_pin),
-      .alloc_stream(alloc_stream),
-      .alloc_fresh(alloc_fresh),
-      .free_count(free_count),
-      .alloc_lost(alloc_lost),
-      .snoop_valid(b_inv),
-      .snoop_global(b_global),
+      .b_inbound_miss(b_inbound_miss),
+      .b_probe_miss(b_probe_miss),
+      .b_read_miss(b_read_miss),
+      .b_inbound(b_inbound),
+      .b_probe_record(b_probe_record),
+      .b_probe_req(b_probe_req),
+      .b_read(b_read),
       .snoop_sweep(b_work.kind == INV_SWEEP),
       .snoop_set(b_work.set),
       .snoop_pasid_valid(b_work.pasid_valid),
       .snoop_pasid(b_work.pasid),
       .snoop_vpn(b_work.vpn),
       .snoop_mask(b_mask),
+      .reservations(reservations),
+      .grant_lookup(grant_lookup),
+      .free_count(free_count),
+      .alloc_valid(alloc_valid),
+      .alloc_lost(alloc_lost),
       .ats_treq_valid(ats_treq_valid),
       .ats_treq_ready(ats_treq_ready),
       .ats_treq(ats_treq),
@@ -409,15 +329,11 @@ module vgd_atc
       .fill_installed(fill_install),
       .fill_installed_way(fill_way),
       .fill_set(fill_set),
-      .fill_pasid(fill_entry.pasid),
-      .fill_vpn(fill_entry.vpn),
-      .fill_ppn(fill_entry.ppn),
-      .fill_size(fill_entry.size),
-      .fill_read_permission(fill_entry.read),
-      .fill_write_permission(fill_entry.write),
+      .fill_entry(fill_entry),
       .fill_drop(fill_drop),
       .fill_prefer_valid(fill_prefer_valid),
       .fill_prefer_way(fill_prefer_way),
+      .fill_row_orphan(fill_row_orphan),
       .walk_valid(walk_valid),
       .walk_waiter(walk_waiter),
       .walk_result(walk_result),
@@ -435,75 +351,52 @@ module vgd_atc
 
   assign ats_tcpl_ready = active;
 
-  // answers; the walk yields to a second-stage answer on the same port
-  assign walk_inbound = (walk_waiter < WAITER_W'(PRE_BASE));
-  assign walk_pre = !walk_inbound && (walk_waiter < WAITER_W'(RECORD_BASE));
-  assign walk_read = WRITE_PATH && (walk_waiter >= WAITER_W'(READ_BASE));
-  assign walk_accept = walk_inbound ? !b_fill_answer
-      : (walk_pre ? !b_pre_answer : (walk_read ? !b_read_answer : !b_record_answer));
-  assign walk_fill = walk_valid && walk_accept && walk_inbound;
-  assign walk_pre_answer = walk_valid && walk_accept && walk_pre;
-  assign walk_record_answer = walk_valid && walk_accept && !walk_inbound && !walk_pre && !walk_read;
-  assign walk_read_answer = walk_valid && walk_accept && walk_read;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      utlb.fill_valid <= 1'b0;
-      pre.rsp_valid <= 1'b0;
-      record.rsp_valid <= 1'b0;
-    end else begin
-      utlb.fill_valid <= b_fill_answer || walk_fill;
-      pre.rsp_valid <= b_pre_answer || walk_pre_answer;
-      record.rsp_valid <= b_record_answer || walk_record_answer;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_fill_answer) begin
-      utlb.fill.ticket <= b_inbound.ticket;
-      utlb.fill.result <= XLATE_HIT;
-      utlb.fill.ppn <= hit_entry.ppn;
-    end else begin
-      utlb.fill.ticket <= TICKET_W'(walk_waiter);
-      utlb.fill.result <= walk_result;
-      utlb.fill.ppn <= walk_ppn;
-    end
-    utlb.fill.epoch <= epoch;
-
-    if (b_pre_answer) begin
-      pre.rsp.id <= b_probe_req.id;
-      pre.rsp.result <= XLATE_HIT;
-      pre.rsp.ppn <= hit_entry.ppn;
-      pre.rsp.page_size <= hit_entry.size;
-      pre.rsp.slot <= {b_set, hit_way};
-    end else begin
-      pre.rsp.id <= MISS_ID_W'(walk_waiter);
-      pre.rsp.result <= walk_result;
-      pre.rsp.ppn <= walk_ppn;
-      pre.rsp.page_size <= walk_size;
-      pre.rsp.slot <= walk_slot;
-    end
-    pre.rsp.epoch <= epoch;
-
-    if (b_record_answer) begin
-      record.rsp.id <= b_probe_req.id;
-      record.rsp.result <= XLATE_HIT;
-      record.rsp.ppn <= hit_entry.ppn;
-      record.rsp.page_size <= hit_entry.size;
-      record.rsp.slot <= {b_set, hit_way};
-    end else begin
-      record.rsp.id <= MISS_ID_W'(walk_waiter);
-      record.rsp.result <= walk_result;
-      record.rsp.ppn <= walk_ppn;
-      record.rsp.page_size <= walk_size;
-      record.rsp.slot <= walk_slot;
-    end
-    record.rsp.epoch <= epoch;
-  end
-
-  // pins
-  assign pin_valid = (b_pre_answer && b_probe_req.pin) || (walk_pre_answer && walk_pin);
-  assign pin_slot  = b_pre_answer ? {b_set, hit_way} : walk_slot;
+  vgd_atc_answer #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_answer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .epoch(epoch),
+      .b_fill_answer(b_fill_answer),
+      .b_pre_answer(b_pre_answer),
+      .b_record_answer(b_record_answer),
+      .b_read_answer(b_read_answer),
+      .b_set(b_set),
+      .b_inbound(b_inbound),
+      .b_probe_id(b_probe_req.id),
+      .b_probe_pin(b_probe_req.pin),
+      .hit_way(hit_way),
+      .hit_ppn(hit_entry.ppn),
+      .hit_size(hit_entry.size),
+      .walk_valid(walk_valid),
+      .walk_waiter(walk_waiter),
+      .walk_result(walk_result),
+      .walk_ppn(walk_ppn),
+      .walk_size(walk_size),
+      .walk_slot(walk_slot),
+      .walk_pin(walk_pin),
+      .walk_pasid(walk_pasid),
+      .walk_vpn(walk_vpn),
+      .walk_stream(walk_stream),
+      .walk_accept(walk_accept),
+      .walk_read_answer(walk_read_answer),
+      .fill_valid(utlb.fill_valid),
+      .fill(utlb.fill),
+      .pre_rsp_valid(pre.rsp_valid),
+      .pre_rsp(pre.rsp),
+      .record_rsp_valid(record.rsp_valid),
+      .record_rsp(record.rsp),
+      .pin_valid(pin_valid),
+      .pin_slot(pin_slot),
+      .install_valid(install_valid),
+      .install_stream(install_stream),
+      .install_pasid(install_pasid),
+      .install_vpn(install_vpn),
+      .install_size(install_size),
+      .install_ppn(install_ppn),
+      .count_fill(count_fill),
+      .count_record(count_record)
+  );
 
   vgd_atc_pin u_pin (
       .clk(clk),
@@ -524,20 +417,6 @@ module vgd_atc
       .pin_queue_overflow(pin_queue_overflow),
       .busy(pin_busy)
   );
-
-  // micro-TLB installs are registered to keep the second-stage compare off the install path
-  always_ff @(posedge clk) begin
-    if (!rst_n) install_valid <= 1'b0;
-    else install_valid <= b_fill_answer || (walk_fill && (walk_result == XLATE_HIT));
-  end
-
-  always_ff @(posedge clk) begin
-    install_stream <= b_fill_answer ? b_inbound.stream : walk_stream;
-    install_pasid <= b_fill_answer ? b_inbound.pasid : walk_pasid;
-    install_vpn <= b_fill_answer ? b_inbound.vpn : walk_vpn;
-    install_size <= b_fill_answer ? b_inbound.page_size : walk_size;
-    install_ppn <= b_fill_answer ? hit_entry.ppn : walk_ppn;
-  end
 
   for (genvar stream = 0; stream < NUM_DRIVES; stream++) begin : g_utlb
     vgd_atc_utlb u_utlb (
@@ -570,31 +449,10 @@ module vgd_atc
 
   // epochs
   assign count_lookup = lookup_hit;
-  assign count_fill = b_fill_answer || (walk_fill && (walk_result == XLATE_HIT));
-  assign count_record = b_record_answer || (walk_record_answer && (walk_result == XLATE_HIT));
 
   assign release_mem.ready = active;
   assign release_up.ready = active;
   assign release_record.ready = active;
-
-  // releases arrive late from the inbound router, so they reach the counters a cycle later
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      release_mem_valid <= 1'b0;
-      release_up_valid <= 1'b0;
-      release_record_valid <= 1'b0;
-    end else begin
-      release_mem_valid <= release_mem.valid && active;
-      release_up_valid <= release_up.valid && active;
-      release_record_valid <= release_record.valid && active;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    release_mem_epoch <= release_mem.data;
-    release_up_epoch <= release_up.data;
-    release_record_epoch <= release_record.data;
-  end
 
   vgd_atc_epoch #(
       .COUNT_W(COUNT_W),
@@ -607,12 +465,13 @@ module vgd_atc
       .count_record(count_record),
       .count_read_lookup(count_read_lookup),
       .count_read_answer(count_read_answer),
-      .release_mem(release_mem_valid),
-      .release_mem_epoch(release_mem_epoch),
-      .release_up(release_up_valid),
-      .release_up_epoch(release_up_epoch),
-      .release_record(release_record_valid),
-      .release_record_epoch(release_record_epoch),
+      .release_mem(release_mem.valid && active),
+      .release_mem_epoch(release_mem.data),
+      .release_up(release_up.valid && active),
+      .release_up_epoch(release_up.data),
+      .release_record(release_record.valid && active),
+      .release_record_epoch(release_record.data),
+      .release_pending(release_pending),
       .release_read_mem(read_release_mem_valid),
       .release_read_mem_epoch(read_release_mem_epoch),
       .release_read_up(read_release_up_valid),
@@ -707,7 +566,7 @@ module vgd_atc
 
   assign work_now = !active || !pin_ready || lookup_busy || pin_busy || flush_pending ||
       free_count != (MISS_ID_W + 1)'(MISS_ENTRIES) || alloc_valid || walk_valid || install_valid ||
-      release_mem_valid || release_up_valid || release_record_valid || pre.req_valid ||
+      release_pending || pre.req_valid ||
       pre.rsp_valid || record.req_valid || record.rsp_valid || utlb.lookup_valid || utlb.miss_valid ||
       utlb.fill_valid || unpin_split.valid || unpin_cpl.valid || release_mem.valid ||
       release_up.valid || release_record.valid || inv.work_valid || inv.advance || inv.work_done ||

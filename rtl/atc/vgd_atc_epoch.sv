@@ -15,17 +15,18 @@ module vgd_atc_epoch
     input logic count_read_lookup,
     input logic count_read_answer,
 
-    input logic               release_mem,
-    input logic [EPOCH_W-1:0] release_mem_epoch,
-    input logic               release_up,
-    input logic [EPOCH_W-1:0] release_up_epoch,
-    input logic               release_record,
-    input logic [EPOCH_W-1:0] release_record_epoch,
-    input logic               release_read_mem,
-    input logic [EPOCH_W-1:0] release_read_mem_epoch,
-    input logic               release_read_up,
-    input logic [EPOCH_W-1:0] release_read_up_epoch,
+    input  logic               release_mem,
+    input  logic [EPOCH_W-1:0] release_mem_epoch,
+    input  logic               release_up,
+    input  logic [EPOCH_W-1:0] release_up_epoch,
+    input  logic               release_record,
+    input  logic [EPOCH_W-1:0] release_record_epoch,
+    input  logic               release_read_mem,
+    input  logic [EPOCH_W-1:0] release_read_mem_epoch,
+    input  logic               release_read_up,
+    input  logic [EPOCH_W-1:0] release_read_up_epoch,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic               release_pending,
 
     input  logic                               advance,
     output logic [   EPOCH_W-1:0]              epoch,
@@ -34,6 +35,33 @@ module vgd_atc_epoch
     output logic [NUM_EPOCHS-1:0][COUNT_W-1:0] read_count
 );
   logic [EPOCH_W-1:0] next_epoch;
+  logic release_mem_late;
+  logic [EPOCH_W-1:0] release_mem_late_epoch;
+  logic release_up_late;
+  logic [EPOCH_W-1:0] release_up_late_epoch;
+  logic release_record_late;
+  logic [EPOCH_W-1:0] release_record_late_epoch;
+
+  // releases arrive late from the inbound router, so they reach the counters a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_mem_late <= 1'b0;
+      release_up_late <= 1'b0;
+      release_record_late <= 1'b0;
+    end else begin
+      release_mem_late <= release_mem;
+      release_up_late <= release_up;
+      release_record_late <= release_record;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_mem_late_epoch <= release_mem_epoch;
+    release_up_late_epoch <= release_up_epoch;
+    release_record_late_epoch <= release_record_epoch;
+  end
+
+  assign release_pending = release_mem_late || release_up_late || release_record_late;
 
   assign next_epoch = epoch + 1'b1;
 
@@ -64,9 +92,9 @@ module vgd_atc_epoch
         if (epoch == EPOCH_W'(e)) begin
           increments = 2'(count_lookup) + 2'(count_fill) + 2'(count_record);
         end
-        decrements = 2'(release_mem && (release_mem_epoch == EPOCH_W'(e)))
-            + 2'(release_up && (release_up_epoch == EPOCH_W'(e)))
-            + 2'(release_record && (release_record_epoch == EPOCH_W'(e)));
+        decrements = 2'(release_mem_late && (release_mem_late_epoch == EPOCH_W'(e)))
+            + 2'(release_up_late && (release_up_late_epoch == EPOCH_W'(e)))
+            + 2'(release_record_late && (release_record_late_epoch == EPOCH_W'(e)));
         count[e] <= count[e] + COUNT_W'(increments) - COUNT_W'(decrements);
       end
     end
