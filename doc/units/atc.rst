@@ -14,8 +14,11 @@ Structure
 ================== ================================================ ==========================
 Submodule          Contents                                         Storage
 ================== ================================================ ==========================
-vgd_atc            answers, micro-TLB installs, miss and            install register
-                   re-request selection
+vgd_atc            micro-TLB lookups, flush and idle                flush and idle flops
+vgd_atc_answer     answer routing, pins from answers, micro-TLB     answer and install
+                   installs                                         registers
+vgd_atc_agent      miss and re-request selection, holds             none of its own
+                   vgd_atc_rerequest and vgd_atc_miss
 vgd_atc_lookup     request registers, port arbiter, two-stage SRAM  inbound queue 4 deep
                    pipeline, way compares
 vgd_atc_victim     valid bits, tree pseudo-LRU, fill way choice     valid 256 x 8 flops,
@@ -26,22 +29,23 @@ vgd_atc_array      one bank per way, one set per row                8 x vgd_ram_
 vgd_atc_utlb       one micro-TLB (instantiated once per stream)     16 entries in flops
 vgd_atc_read       write-path micro-TLBs, answers, installs and     8 x 16 entries in flops
                    releases (read-write build only)
-vgd_atc_miss       miss table, agent requests, waiter walk          32 entries in flops,
-                                                                    waiters and links in
+vgd_atc_miss       miss table, agent requests                       32 entries in flops
+vgd_atc_walk       waiter lists and waiter walk                     waiters and links in
                                                                     vgd_ram_1r1w 576 deep
                                                                     (608 read-write)
 vgd_atc_fill       install queues and fill engine                   two queues of 32 ids
 vgd_atc_pin        pin and unpin queues, read-modify-write of       vgd_ram_1r1w 2,048 x 11
                    counts
-vgd_atc_epoch      current epoch and four access counters           4 x 16-bit counters
-                   (eight read-write)                               (8 read-write)
+vgd_atc_epoch      current epoch, four access counters (eight       4 x 16-bit counters
+                   read-write) and the release registers            (8 read-write)
 ================== ================================================ ==========================
 
 An SRAM entry holds the PASID, the virtual page at its own size, the physical page,
 the page size and the read and write permissions (128 bits). One bank per way lets
 a fill write its entry in one cycle, because the RAM wrapper has no write mask. The
 set index is ``atc_set_index(pasid, vpn, size)`` from the package. The entry type,
-the SRAM operations and the pseudo-LRU functions are in ``vgd_atc_pkg``.
+the SRAM operations, the waiter type and the pseudo-LRU functions are in
+``vgd_atc_pkg``.
 
 SRAM pipeline
 -------------

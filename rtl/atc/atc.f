@@ -5,6 +5,7 @@ vgd_atc_read.sv
 vgd_atc_epoch.sv
 vgd_atc_pin.sv
 vgd_atc_fill.sv
+vgd_atc_walk.sv
 vgd_atc_miss.sv
 vgd_atc_victim.sv
 vgd_atc_rerequest.sv

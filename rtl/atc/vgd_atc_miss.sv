@@ -1,5 +1,6 @@
 module vgd_atc_miss
   import vgd_pkg::*;
+  import vgd_atc_pkg::waiter_t;
 #(
     parameter int unsigned WAITER_W = 10,
     parameter int unsigned EXTRA_WAITERS = 0,
@@ -74,11 +75,10 @@ module vgd_atc_miss
     input  logic                         walk_accept,
 
     // write-path waiters
-    output logic          [   VPN_W-1:0] walk_node_vpn,
-    output page_size_e                   walk_hint
+    output logic       [VPN_W-1:0] walk_node_vpn,
+    output page_size_e             walk_hint
 );
   localparam int unsigned WAITERS = STAGE_TICKETS + 2 * PRE_SLOTS + EXTRA_WAITERS;
-  localparam int unsigned PRE_BASE = STAGE_TICKETS;
   localparam int unsigned PAGE_SIZES = 3;
 
   typedef enum logic [1:0] {
@@ -87,132 +87,85 @@ module vgd_atc_miss
     ENTRY_DONE
   } entry_state_e;
 
-  typedef enum logic [1:0] {
-    ENGINE_IDLE,
-    ENGINE_WALK_START,
-    ENGINE_WALK,
-    ENGINE_FINISH
-  } engine_state_e;
-
-  typedef struct packed {
-    logic [VPN_W-1:0] vpn;
-    page_size_e hint;
-    logic need_write;
-    logic pin;
-    logic [DRIVE_W-1:0] stream;
-  } waiter_t;
-
   // entry state
-  entry_state_e                     state               [MISS_ENTRIES];
-  logic          [MISS_ENTRIES-1:0] pending;
-  logic          [MISS_ENTRIES-1:0] sent;
-  logic          [MISS_ENTRIES-1:0] stale;
-  logic          [MISS_ENTRIES-1:0] invalidated;
-  logic          [MISS_ENTRIES-1:0] has_waiters;
-  logic          [     PASID_W-1:0] entry_pasid         [MISS_ENTRIES];
-  logic          [       VPN_W-1:0] entry_vpn           [MISS_ENTRIES];
-  page_size_e                       entry_key           [MISS_ENTRIES];
-  logic          [       SET_W-1:0] entry_sets          [MISS_ENTRIES] [PAGE_SIZES];
-  logic          [    WAITER_W-1:0] entry_head          [MISS_ENTRIES];
-  logic          [    WAITER_W-1:0] entry_tail          [MISS_ENTRIES];
-  tcpl_status_e                     entry_status        [MISS_ENTRIES];
-  logic          [       VPN_W-1:0] entry_ppn           [MISS_ENTRIES];
-  page_size_e                       entry_size          [MISS_ENTRIES];
-  logic          [MISS_ENTRIES-1:0] entry_read;
-  logic          [MISS_ENTRIES-1:0] entry_write;
-  logic          [MISS_ENTRIES-1:0] write_wanted;
-  logic          [MISS_ENTRIES-1:0] pin_waiter;
-  logic          [MISS_ENTRIES-1:0] fill_owed;
-  logic          [MISS_ENTRIES-1:0] walk_owed;
-  logic          [MISS_ENTRIES-1:0] entry_installed;
-  logic          [      SLOT_W-1:0] entry_slot          [MISS_ENTRIES];
+  entry_state_e                    state               [MISS_ENTRIES];
+  logic         [MISS_ENTRIES-1:0] pending;
+  logic         [MISS_ENTRIES-1:0] sent;
+  logic         [MISS_ENTRIES-1:0] stale;
+  logic         [MISS_ENTRIES-1:0] invalidated;
+  logic         [MISS_ENTRIES-1:0] has_waiters;
+  logic         [     PASID_W-1:0] entry_pasid         [MISS_ENTRIES];
+  logic         [       VPN_W-1:0] entry_vpn           [MISS_ENTRIES];
+  page_size_e                      entry_key           [MISS_ENTRIES];
+  logic         [       SET_W-1:0] entry_sets          [MISS_ENTRIES] [PAGE_SIZES];
+  logic         [    WAITER_W-1:0] entry_head          [MISS_ENTRIES];
+  logic         [    WAITER_W-1:0] entry_tail          [MISS_ENTRIES];
+  tcpl_status_e                    entry_status        [MISS_ENTRIES];
+  logic         [       VPN_W-1:0] entry_ppn           [MISS_ENTRIES];
+  page_size_e                      entry_size          [MISS_ENTRIES];
+  logic         [MISS_ENTRIES-1:0] entry_read;
+  logic         [MISS_ENTRIES-1:0] entry_write;
+  logic         [MISS_ENTRIES-1:0] write_wanted;
+  logic         [MISS_ENTRIES-1:0] pin_waiter;
+  logic         [MISS_ENTRIES-1:0] fill_owed;
+  logic         [MISS_ENTRIES-1:0] walk_owed;
+  logic         [MISS_ENTRIES-1:0] entry_installed;
+  logic         [      SLOT_W-1:0] entry_slot          [MISS_ENTRIES];
 
-  logic          [MISS_ENTRIES-1:0] snoop_hit;
-  logic          [MISS_ENTRIES-1:0] set_match;
-  logic          [MISS_ENTRIES-1:0] alloc_match;
-  logic          [MISS_ENTRIES-1:0] free_vector;
-  logic                             match_found;
-  logic          [   MISS_ID_W-1:0] match_index;
-  logic                             free_found;
-  logic          [   MISS_ID_W-1:0] free_index;
-  logic                             alloc_new;
-  logic                             alloc_merge;
+  logic         [MISS_ENTRIES-1:0] snoop_hit;
+  logic         [MISS_ENTRIES-1:0] set_match;
+  logic         [MISS_ENTRIES-1:0] alloc_match;
+  logic         [MISS_ENTRIES-1:0] free_vector;
+  logic                            match_found;
+  logic         [   MISS_ID_W-1:0] match_index;
+  logic                            free_found;
+  logic         [   MISS_ID_W-1:0] free_index;
+  logic                            alloc_new;
+  logic                            alloc_merge;
 
-  logic                             append_link;
-  logic          [    WAITER_W-1:0] append_after;
+  logic                            append_link;
+  logic         [    WAITER_W-1:0] append_after;
 
-  logic                             tcpl_accept;
-  logic                             tcpl_expected;
-  logic                             tcpl_discard;
-  logic                             done_push;
-  logic                             complete_valid;
-  logic          [   MISS_ID_W-1:0] complete_index;
-  logic                             complete_fill;
-  logic                             complete_walk;
-  logic                             done_valid;
-  logic                             done_pop;
-  logic          [   MISS_ID_W-1:0] done_index;
+  logic                            tcpl_accept;
+  logic                            tcpl_expected;
+  logic                            tcpl_discard;
+  logic                            done_push;
+  logic                            complete_valid;
+  logic         [   MISS_ID_W-1:0] complete_index;
+  logic                            complete_fill;
+  logic                            complete_walk;
+  logic                            done_valid;
+  logic                            done_pop;
+  logic         [   MISS_ID_W-1:0] done_index;
 
-  logic          [   MISS_ID_W-1:0] install_start_index;
-  logic          [   MISS_ID_W-1:0] install_index;
-  logic                             install_done;
-  logic                             install_installed;
-  logic          [      SLOT_W-1:0] install_slot;
-  logic                             install_free;
+  logic         [   MISS_ID_W-1:0] install_start_index;
+  logic         [   MISS_ID_W-1:0] install_index;
+  logic                            install_done;
+  logic                            install_installed;
+  logic         [      SLOT_W-1:0] install_slot;
+  logic                            install_free;
 
-  logic                             request_load;
-  logic          [   MISS_ID_W-1:0] request_index;
-  logic                             request_found;
+  logic                            request_load;
+  logic         [   MISS_ID_W-1:0] request_index;
+  logic                            request_found;
 
-  engine_state_e                    engine_state;
-  logic          [   MISS_ID_W-1:0] engine_index;
-  tcpl_status_e                     engine_status;
-  logic          [     PASID_W-1:0] engine_pasid;
-  logic          [       VPN_W-1:0] engine_vpn;
-  logic          [       VPN_W-1:0] engine_ppn;
-  page_size_e                       engine_size;
-  logic                             engine_read;
-  logic                             engine_write;
-  logic                             engine_installed;
-  logic          [      SLOT_W-1:0] engine_slot;
-  logic                             engine_finish;
-  logic                             engine_usable;
-  logic                             engine_hold;
-  logic                             engine_defer;
-  logic                             engine_leave;
-  logic                             engine_pin_wait;
+  logic         [   MISS_ID_W-1:0] engine_index;
+  logic         [     PASID_W-1:0] engine_pasid;
+  logic                            engine_finish;
+  logic                            engine_defer;
 
-  logic                             node_valid;
-  logic          [    WAITER_W-1:0] node_index;
-  waiter_t                          node;
-  logic          [    WAITER_W-1:0] node_next;
-  logic                             node_covered;
-  logic                             node_keep;
-  logic                             node_proceed;
-  logic                             node_last;
-  logic                             node_inbound;
-  logic                             node_pre;
-  logic                             node_smaller;
-  logic                             node_in_place;
-  logic                             walk_read;
-  logic          [    WAITER_W-1:0] walk_read_index;
+  logic                            kept_any;
+  logic         [    WAITER_W-1:0] kept_head;
+  logic         [    WAITER_W-1:0] kept_tail;
+  logic         [       VPN_W-1:0] kept_vpn;
+  page_size_e                      kept_key;
 
-  logic                             kept_any;
-  logic          [    WAITER_W-1:0] kept_head;
-  logic          [    WAITER_W-1:0] kept_tail;
-  logic          [       VPN_W-1:0] kept_vpn;
-  page_size_e                       kept_key;
-
-  logic                             next_write;
-  logic          [    WAITER_W-1:0] next_write_index;
-  logic          [    WAITER_W-1:0] next_write_value;
-
-  logic                             staged_valid;
-  logic          [     PASID_W-1:0] staged_pasid;
-  logic                             staged_waiter_valid;
-  logic          [    WAITER_W-1:0] staged_waiter;
-  waiter_t                          staged_node;
-  logic                             staged_fresh;
+  logic                            staged_valid;
+  logic         [     PASID_W-1:0] staged_pasid;
+  logic                            staged_waiter_valid;
+  logic         [    WAITER_W-1:0] staged_waiter;
+  waiter_t                         staged_node;
+  logic                            staged_fresh;
 
   // alloc stage, so that the table match starts from flops. free_count drops when an alloc is staged and
   // comes back on a merge, so the lookup reservations also cover the alloc held here.
@@ -486,8 +439,8 @@ module vgd_atc_miss
       entry_head[free_index]  <= staged_waiter;
       entry_tail[free_index]  <= staged_waiter;
       for (int k = 0; k < PAGE_SIZES; k++) begin
-        entry_sets[free_index][k] <= atc_set_index(
-            staged_pasid, staged_node.vpn & page_mask(page_size_e'(k)), page_size_e'(k));
+        entry_sets[free_index][k] <=
+            atc_set_index(staged_pasid, staged_node.vpn & page_mask(page_size_e'(k)), page_size_e'(k));
       end
     end
     if (tcpl_accept && tcpl_expected && !tcpl_discard) begin
@@ -514,182 +467,66 @@ module vgd_atc_miss
     end
   end
 
-  // waiter lists
-  vgd_ram_1r1w #(
-      .DEPTH(WAITERS),
-      .WIDTH($bits(waiter_t))
-  ) u_waiters (
+  // waiter walk
+  vgd_atc_walk #(
+      .WAITER_W(WAITER_W),
+      .WAITERS (WAITERS)
+  ) u_walk (
       .clk(clk),
-      .write(staged_valid && (alloc_merge || alloc_new) && staged_waiter_valid),
-      .write_addr(staged_waiter),
-      .write_data(staged_node),
-      .read(walk_read),
-      .read_addr(walk_read_index),
-      .read_data(node)
+      .rst_n(rst_n),
+      .done_valid(done_valid),
+      .done_index(done_index),
+      .done_pop(done_pop),
+      .done_status(entry_status[done_index]),
+      .done_pasid(entry_pasid[done_index]),
+      .done_vpn(entry_vpn[done_index]),
+      .done_ppn(entry_ppn[done_index]),
+      .done_size(entry_size[done_index]),
+      .done_read(entry_read[done_index]),
+      .done_write(entry_write[done_index]),
+      .engine_index(engine_index),
+      .engine_usable(!invalidated[engine_index] && !snoop_hit[engine_index]),
+      .engine_has_waiters(has_waiters[engine_index]),
+      .engine_pin_waiter(pin_waiter[engine_index]),
+      .engine_fill_owed(fill_owed[engine_index]),
+      .engine_entry_installed(entry_installed[engine_index]),
+      .engine_entry_slot(entry_slot[engine_index]),
+      .engine_head(entry_head[engine_index]),
+      .engine_tail(entry_tail[engine_index]),
+      .engine_finish(engine_finish),
+      .engine_defer(engine_defer),
+      .engine_pasid(engine_pasid),
+      .kept_any(kept_any),
+      .kept_head(kept_head),
+      .kept_tail(kept_tail),
+      .kept_vpn(kept_vpn),
+      .kept_key(kept_key),
+      .waiter_write(staged_valid && (alloc_merge || alloc_new) && staged_waiter_valid),
+      .waiter_write_index(staged_waiter),
+      .waiter_write_data(staged_node),
+      .append_link(append_link),
+      .append_after(append_after),
+      .walk_valid(walk_valid),
+      .walk_waiter(walk_waiter),
+      .walk_result(walk_result),
+      .walk_ppn(walk_ppn),
+      .walk_size(walk_size),
+      .walk_slot(walk_slot),
+      .walk_pin(walk_pin),
+      .walk_pasid(walk_pasid),
+      .walk_vpn(walk_vpn),
+      .walk_stream(walk_stream),
+      .walk_accept(walk_accept),
+      .walk_node_vpn(walk_node_vpn),
+      .walk_hint(walk_hint)
   );
 
-  vgd_ram_1r1w #(
-      .DEPTH(WAITERS),
-      .WIDTH(WAITER_W)
-  ) u_links (
-      .clk(clk),
-      .write(next_write),
-      .write_addr(next_write_index),
-      .write_data(next_write_value),
-      .read(walk_read),
-      .read_addr(walk_read_index),
-      .read_data(node_next)
-  );
-
-  // waiter walk. An entry with a pin waiter is walked after its install, because the answer
-  // carries the slot. Other entries are walked while the install runs, and the install path frees
-  // the entry when the walk ends first without keeping a waiter.
-  assign engine_usable = !invalidated[engine_index] && !snoop_hit[engine_index];
-  assign engine_pin_wait = pin_waiter[engine_index] && fill_owed[engine_index];
-  assign engine_hold = (engine_state == ENGINE_FINISH) && kept_any && fill_owed[engine_index];
-  assign engine_defer = (engine_state == ENGINE_FINISH) && !kept_any && fill_owed[engine_index];
-  assign engine_finish = (engine_state == ENGINE_FINISH) && !fill_owed[engine_index];
-  assign engine_leave = (engine_state == ENGINE_FINISH) && !engine_hold;
-  assign done_pop = ((engine_state == ENGINE_IDLE) || engine_leave) && done_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      engine_state <= ENGINE_IDLE;
-      node_valid   <= 1'b0;
-    end else begin
-      unique case (engine_state)
-        ENGINE_IDLE: if (done_valid) engine_state <= ENGINE_WALK_START;
-        ENGINE_WALK_START: begin
-          if (engine_pin_wait) begin
-            engine_state <= ENGINE_WALK_START;
-          end else if (has_waiters[engine_index]) begin
-            engine_state <= ENGINE_WALK;
-            node_valid   <= 1'b1;
-          end else begin
-            engine_state <= ENGINE_FINISH;
-          end
-        end
-        ENGINE_WALK: begin
-          if (node_proceed && node_last) begin
-            engine_state <= ENGINE_FINISH;
-            node_valid   <= 1'b0;
-          end
-        end
-        ENGINE_FINISH: begin
-          if (engine_hold) engine_state <= ENGINE_FINISH;
-          else engine_state <= done_valid ? ENGINE_WALK_START : ENGINE_IDLE;
-        end
-        default: engine_state <= ENGINE_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (done_pop) begin
-      engine_index <= done_index;
-      engine_status <= entry_status[done_index];
-      engine_pasid <= entry_pasid[done_index];
-      engine_vpn <= entry_vpn[done_index];
-      engine_ppn <= entry_ppn[done_index] & page_mask(entry_size[done_index]);
-      engine_size <= entry_size[done_index];
-      engine_read <= entry_read[done_index];
-      engine_write <= entry_write[done_index];
-    end
-    if (engine_state == ENGINE_WALK_START) begin
-      engine_installed <= entry_installed[engine_index] && !fill_owed[engine_index];
-      engine_slot <= entry_slot[engine_index];
-    end
-  end
-
-  // waiter decision
-  assign node_inbound = (node_index < WAITER_W'(PRE_BASE));
-  assign node_pre = !node_inbound && (node_index < WAITER_W'(PRE_BASE + PRE_SLOTS));
-  assign node_last = (node_index == entry_tail[engine_index]);
-  assign node_covered = (engine_status != TCPL_SUCCESS) ? (node.vpn == engine_vpn)
-      : (((node.vpn ^ engine_vpn) & page_mask(
-      engine_size
-  )) == '0);
-  assign node_keep = !engine_usable || !node_covered;
-
-  // the inbound router places the page at its hint size, so a smaller page serves only if it
-  // keeps the virtual page's offset within the hint
-  assign node_smaller = node_inbound && (engine_size < node.hint);
-  assign node_in_place = (((engine_ppn ^ node.vpn) & page_mask(engine_size) & ~page_mask(node.hint)) == '0);
-
-  always_comb begin
-    if (engine_status != TCPL_SUCCESS) walk_result = XLATE_FAULT;
-    else if (!(node.need_write ? engine_write : engine_read)) walk_result = XLATE_NOT_PRESENT;
-    else if (node_smaller && !node_in_place) walk_result = XLATE_NOT_PRESENT;
-    else if (node_pre && node.pin && !engine_installed) walk_result = XLATE_NOPIN;
-    else walk_result = XLATE_HIT;
-  end
-
-  assign walk_valid = (engine_state == ENGINE_WALK) && node_valid && !node_keep;
-  assign walk_waiter = node_index;
-  assign walk_size = (node_inbound && !node_smaller) ? node.hint : engine_size;
-  assign walk_ppn = node_inbound ? (engine_ppn | (node.vpn & ~page_mask(
-      engine_size
-  ) & page_mask(
-      node.hint
-  ))) : engine_ppn;
-  assign walk_slot = engine_slot;
-  assign walk_pin = node_pre && node.pin && engine_installed && (walk_result == XLATE_HIT);
-  assign walk_pasid = engine_pasid;
-  assign walk_vpn = node.vpn & page_mask(walk_size);
-  assign walk_stream = node.stream;
-
-  // write-path waiters: read-only agent requests, and the node's address and hint for the answer.
-  // A waiter that needs write permission never joins an entry that asks for reading only.
-  assign walk_node_vpn = node.vpn;
-  assign walk_hint = node.hint;
-
+  // a waiter that needs write permission never joins an entry that asks for reading only
   if (READ_REQUESTS) begin : g_read_requests
     always_ff @(posedge clk) begin
       if (alloc_new) write_wanted[free_index] <= staged_node.need_write;
     end
   end else begin : g_write_requests
     assign write_wanted = '1;
-  end
-
-  // a kept waiter is relinked, which needs the link RAM write port that a merge may hold
-  assign node_proceed = (engine_state == ENGINE_WALK) && node_valid
-      && (node_keep ? !(kept_any && append_link) : walk_accept);
-
-  always_comb begin
-    walk_read = 1'b0;
-    walk_read_index = node_next;
-    if ((engine_state == ENGINE_WALK_START) && has_waiters[engine_index]) begin
-      walk_read = 1'b1;
-      walk_read_index = entry_head[engine_index];
-    end else if (node_proceed && !node_last) begin
-      walk_read = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_read) node_index <= walk_read_index;
-    if (engine_state == ENGINE_WALK_START) kept_any <= 1'b0;
-    if (node_proceed && node_keep) begin
-      kept_any  <= 1'b1;
-      kept_tail <= node_index;
-      if (!kept_any) begin
-        kept_head <= node_index;
-        kept_vpn  <= node.vpn;
-        kept_key  <= node_inbound ? node.hint : PAGE_4K;
-      end
-    end
-  end
-
-  always_comb begin
-    next_write = 1'b0;
-    next_write_index = append_after;
-    next_write_value = staged_waiter;
-    if (append_link) begin
-      next_write = 1'b1;
-    end else if (node_proceed && node_keep && kept_any) begin
-      next_write = 1'b1;
-      next_write_index = kept_tail;
-      next_write_value = node_index;
-    end
   end
 endmodule

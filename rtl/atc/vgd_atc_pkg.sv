@@ -19,6 +19,15 @@ package vgd_atc_pkg;
 
   localparam int unsigned ENTRY_W = $bits(atc_entry_t);
 
+  // miss-table waiter
+  typedef struct packed {
+    logic [VPN_W-1:0] vpn;
+    page_size_e hint;
+    logic need_write;
+    logic pin;
+    logic [DRIVE_W-1:0] stream;
+  } waiter_t;
+
   typedef enum logic [2:0] {
     OP_INV,
     OP_FILL_READ,

@@ -9,8 +9,8 @@ source "$root/dv/common/verilator_flags.sh"
 # name@test@file@original text@plan's text
 rules=(
   "stale_by_page@case1_stale_region@vgd_atc_miss.sv@& page_mask(PAGE_2M) & ~snoop_mask@& page_mask(entry_key[i]) & ~snoop_mask"
-  "release_all@case2_covered_waiters@vgd_atc_miss.sv@assign node_keep = !engine_usable || !node_covered;@assign node_keep = !engine_usable;"
-  "count_at_completion@case3_walk_invalidate@vgd_atc_miss.sv@assign node_keep = !engine_usable || !node_covered;@assign node_keep = !node_covered;"
+  "release_all@case2_covered_waiters@vgd_atc_walk.sv@assign node_keep = !engine_usable || !node_covered;@assign node_keep = !engine_usable;"
+  "count_at_completion@case3_walk_invalidate@vgd_atc_walk.sv@assign node_keep = !engine_usable || !node_covered;@assign node_keep = !node_covered;"
   "hit_ignores_permission@case5_permission_upgrade@vgd_atc_lookup.sv@&& (b_probe_req.need_write ? row[way].write : row[way].read)@&& 1'b1"
   "smaller_entry_any_place@hint_in_place_utlb@vgd_atc_utlb.sv@&& lookup_in_place[i]@&& 1'b1"
   "keep_disagreeing_entries@utlb_disagreeing_entries@vgd_atc_utlb.sv@install_conflict[i] = install_overlap[i] && !install_agrees[i];@install_conflict[i] = 1'b0;"
