@@ -434,6 +434,7 @@ invalidate_probe           probe clears the SRAM entry and the micro-TLB
 invalidate_global          global clear of SRAM and micro-TLBs
 refill_race                SRAM refill against a probe at eight offsets
 nopin                      ninth pin in a full set is NOPIN, then HIT after unpins
+replacement_keeps_hit      fill of a ninth page in a full set keeps the entry hit last
 pinned_rerequest           clearing a pinned entry requests it again, and it is installed
 epochs                     counts, releases and advances with one epoch held busy
 case1_stale_region         invalidation in the 2 MiB region of an outstanding miss

@@ -1287,6 +1287,34 @@ void test_nopin(Bench& b) {
   finish(b);
 }
 
+// a hit marks its way as recently used, so the fill of a ninth page of the set keeps the hit entry
+void test_replacement_keeps_hit(Bench& b) {
+  start(b, 60, true);
+  std::vector<uint64_t> pages;
+  unsigned target = set_index(PASID_A, region_vpn(2), PAGE_4K);
+  for (uint64_t vpn = region_vpn(2); pages.size() < 9; vpn++) {
+    if (set_index(PASID_A, vpn, PAGE_4K) == target) pages.push_back(vpn);
+  }
+  for (auto vpn : pages) {
+    if (b.region(PASID_A, vpn).current.size != PAGE_4K) b.set_layout(PASID_A, vpn, b.make_layout(PAGE_4K, false));
+  }
+  for (int i = 0; i < 8; i++) {
+    b.issue_pre(PASID_A, pages[i], true, false);
+    b.drain(2000);
+  }
+  expect(b, b.treq_count == 8 && b.pre_hits == 8, "eight pages of one set not filled");
+  b.issue_pre(PASID_A, pages[0], true, false);
+  b.drain(2000);
+  expect(b, b.treq_count == 8 && b.pre_hits == 9, "first page not a hit in a full set");
+  b.issue_pre(PASID_A, pages[8], true, false);
+  b.drain(2000);
+  expect(b, b.treq_count == 9, "ninth page not requested");
+  b.issue_pre(PASID_A, pages[0], true, false);
+  b.drain(2000);
+  expect(b, b.treq_count == 9 && b.pre_hits == 11, "fill of the ninth page replaced the entry just hit");
+  finish(b);
+}
+
 // clearing a pinned entry asks the agent again without any lookup
 void test_pinned_rerequest(Bench& b) {
   start(b, 18, true);
@@ -2456,6 +2484,7 @@ int main(int argc, char** argv) {
       {"flush", test_flush},
       {"refill_race", test_refill_race},
       {"nopin", test_nopin},
+      {"replacement_keeps_hit", test_replacement_keeps_hit},
       {"pinned_rerequest", test_pinned_rerequest},
       {"epochs", test_epochs},
       {"case1_stale_region", test_stale_region},
