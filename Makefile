@@ -43,7 +43,7 @@ elab:
 	done
 
 mutants:
-	@dv/mutants/run.sh --wall 900 --units "regs ring split atc ats sub inb cpl port rcv pwr"
+	@dv/mutants/run.sh --wall 900 --units "regs ring split atc ats sub inb cpl port rcv pwr wrp"
 
 .PHONY: formal
 
