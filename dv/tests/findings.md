@@ -598,6 +598,13 @@ test. `write_read_only_requests` and `write_prq_source` check the counts.
   test must end exactly as predicted, and the scoreboard's record and data
   checks stay on. Records and data are not also checked directly through the
   page table there, because the agent moves record and source pages.
+- The direct record check of the driver model read the record only at the
+  frame its page maps to at the end of the test. After integ was merged,
+  `inv_latency_random` (seeds 40 and 140) no longer ended a request
+  REPLAY_EXHAUSTED and instead failed there with "record of request 4 never
+  written", because the agent had moved the completion page after the record
+  was written. The check now also looks at the page's earlier frames, and both
+  seeds pass. They are still marked known in `tests.list`.
 - The read-only build's refusal of a WRITE descriptor (INVALID, detail OPCODE)
   was already checked by `descriptor_validation`. `write_refused_read_only` adds
   a test of its own that also checks that no drive command and no source read
