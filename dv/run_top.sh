@@ -42,7 +42,9 @@ build() {
     return 1
   fi
   local rtl=(-F "$file_list")
-  [ -e "$root/rtl/checkers.f" ] && rtl+=(-F "$root/rtl/checkers.f")
+  local checkers=$root/rtl/checkers.f
+  [ "$name" = rw ] && checkers=$root/rtl/checkers_rw.f
+  [ -e "$checkers" ] && rtl+=(-F "$checkers")
   # the checker list names its files from the repository root
   [ -e "$root/dv/checkers/checkers.f" ] && rtl+=(-f "$root/dv/checkers/checkers.f")
   local define="-DVGD_WRITE_PATH=0"

@@ -728,10 +728,8 @@ VGD_TEST(write_random) {
   env.host().config().r_stall = 0.2;
   env.link().r_stall = 0.2;
 
-  // READ requests may end REPLAY_EXHAUSTED under random invalidation, the known
-  // issue of the inbound path that inv_latency_random keeps failing on; every
-  // WRITE request must end exactly as predicted
-  auto ids = mixed_traffic(env, bench, 90, 60, 0xff, 160, 30, true);
+  // every request, READ or WRITE, must end exactly as predicted
+  auto ids = mixed_traffic(env, bench, 90, 60, 0xff, 160, 30);
   bench.driver.wait(ids, 3'000'000);
   agent.invalidations_per_100k_cycles = 0;
   env.run_until([&] { return env.agent().invalidations_open() == 0; }, 50'000, "invalidations to complete");
