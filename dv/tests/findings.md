@@ -621,7 +621,15 @@ test. `write_read_only_requests` and `write_prq_source` check the counts.
   (TRANSLATION_FAULT) and its command is never submitted. In `write_prq_source`
   neither request completes within 400,000 cycles. Sources mapped with read and
   write permission complete SUCCESS in every other write test.
-- Both tests are listed as known failures in `tests_rw.list`.
+- Closed for `write_read_only_requests 519`: the top level did not pass
+  `WRITE_PATH` to the splitter, so its read-only rule for WRITE commands was
+  not elaborated. With the parameter passed the test passes.
+- Still open for `write_prq_source 513`: the run now stops in cycle 2,167 on the
+  agent model's check of page request group 1, which has write clear for a page
+  that the scoreboard does not count as the source page of a WRITE request
+  ("is not a single read-write request"). Which page the group names, and
+  whether the model or the bridge is wrong, was not traced. The test stays a
+  known failure.
 
 ### Notes
 
