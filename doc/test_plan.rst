@@ -551,6 +551,67 @@ seeds), power_random_quiesce     within 16 cycles; random stops, both accepted
                                  and denied, accepted only with nothing in flight
 ================================ ================================================
 
+Write path
+~~~~~~~~~~
+
+The write-path tests run on the read-write build (``dv/tests/top/tests_rw.list``),
+with a representative set of the READ tests beside them. The drive models execute
+NVMe Write commands by reading the command's data window at its PRP addresses,
+post a retryable Data Transfer Error when a beat comes back with an error, and
+store what they read at their LBAs. The memory models serve one-beat source
+reads with latency, jitter, reordering across IDs, R stalls and injected errors.
+The scoreboard checks every source beat against the memory under the
+translation of its time, and every block of a successful WRITE request on the
+drive against the source.
+
+================================ ================================================
+Test                             Stimulus and checks
+================================ ================================================
+write_example, write_example_    the example descriptor as a WRITE from HBM, from
+host, write_example_2m           host memory and from a 2 MiB page
+write_read_only_requests         sources mapped with read permission only;
+                                 translation requests with no_write set
+write_read_mixed                 READ and WRITE requests interleaved on one
+                                 drive, then across every drive
+write_read_sizes_and_ids         source reads of 128, 256 and 512 bytes, with
+                                 distinct IDs and with one ID for all
+write_backpressure_s_axi_r,      the drive stalls R; memory and the link stall
+write_backpressure_m_mem_r,      their R beats
+write_backpressure_m_up_r
+write_read_error                 one SLVERR and one DECERR beat; each command is
+                                 replayed once and succeeds
+write_read_error_limit           every issue of a command meets an error; the
+                                 request fails once its replays are used up
+write_inv_in_flight              a source page moved while its reads are in
+                                 flight; the invalidation completes only after
+                                 they return, and no read reaches the old frame
+write_source_not_present         a source page removed after pre-translation;
+                                 the command replays and its page request maps
+                                 the page again
+write_prq_source                 a source not present at pre-translation, mapped
+                                 by a read-only page request, and one whose page
+                                 request fails (TRANSLATION_FAULT)
+write_refused_reads              every row of the Source reads table that
+                                 refuses, each SLVERR with zero data and one
+                                 REJECT_COUNT, beside an allowed read
+write_window_write_refused       an inbound write to a WRITE command's window is
+                                 refused and never lands
+write_reset_mid_transfer (two    reset with source reads in flight, a read in the
+seeds)                           first cycle after it, then a clean second phase
+write_random (two seeds)         mixed traffic while the agent invalidates, moves
+                                 and clears pages at random; every request ends
+                                 as predicted
+write_throughput                 eight drives read 4 KiB commands as 256-byte
+                                 reads from warm HBM; the rate over a
+                                 30,000-cycle window, with no target
+write_refused_read_only          read-only build: a WRITE descriptor completes
+                                 INVALID with detail OPCODE and is never read
+================================ ================================================
+
+The reorder buffer of the write path has its own testbench (``dv/unit/wrp_rob``),
+written from its port contract, and its ordering properties are also proved in
+``make formal``.
+
 The staging timeout and a completion entry arriving while its data waits in
 staging are forced at the top level by holding a page's translation after its
 invalidation (replay_staging_timeout, inv_staging_timeout and
