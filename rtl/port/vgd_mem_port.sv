@@ -243,13 +243,12 @@ module vgd_mem_port
       end
     end
 
-    // R payload shares the ring's wires, because constant payload bits cost a tie cell each
     assign wrp_rd.ar_ready = 1'b0;
     assign wrp_rd.r_valid = 1'b0;
-    assign wrp_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
-    assign wrp_rd.r_data = r_hold_data;
-    assign wrp_rd.r_resp = r_hold_resp;
-    assign wrp_rd.r_last = r_hold_last;
+    assign wrp_rd.r_id = '0;
+    assign wrp_rd.r_data = '0;
+    assign wrp_rd.r_resp = '0;
+    assign wrp_rd.r_last = 1'b0;
     assign read_busy = 1'b0;
 
     /* verilator lint_off UNUSEDSIGNAL */

@@ -203,19 +203,18 @@ module vgd_up_port
     assign m_up_arlen = '0;
     assign m_up_arsize = '0;
     assign m_up_aruser = '0;
-    // R payload is passed as wires, because constant payload bits cost a tie cell each
     assign wrp_rd.ar_ready = 1'b0;
     assign wrp_rd.r_valid = 1'b0;
-    assign wrp_rd.r_id = m_up_rid[CLIENT_ID_W-1:0];
-    assign wrp_rd.r_data = m_up_rdata;
-    assign wrp_rd.r_resp = m_up_rresp;
-    assign wrp_rd.r_last = m_up_rlast;
+    assign wrp_rd.r_id = '0;
+    assign wrp_rd.r_data = '0;
+    assign wrp_rd.r_resp = '0;
+    assign wrp_rd.r_last = 1'b0;
     assign read_busy = 1'b0;
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_read;
-    assign unused_read = ^{m_up_arready, m_up_rvalid, m_up_rid[M_ID_W-1:CLIENT_ID_W], wrp_rd.ar_valid,
-        wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size, wrp_rd.ar_user};
+    assign unused_read = ^{m_up_arready, m_up_rvalid, m_up_rid, m_up_rdata, m_up_rresp, m_up_rlast,
+        wrp_rd.ar_valid, wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size, wrp_rd.ar_user};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
