@@ -533,12 +533,14 @@ Limitations
   drive can see the failed beat and complete the command.
 * The random bench does not compare ``discard``, because a read mark may cross a
   read's decode there. Directed tests compare it.
-* ``make synth-units`` with two synthesis threads gave the unit a worst slack
-  of +147 ps at the slow corner, before layout, in a run made before the write
-  path was added. It has not been run since. In that run ``abort_mark`` and
-  ``contain`` were driven from registers by a top-level wiring kept outside the
-  repository, because the top level does not connect them yet. The worst path
-  runs from the descriptor read's landing lane into the ready queue's storage
-  and holds 27 cells. The figures of other units moved by up to 130 ps between
-  runs in which only this unit changed, so a slack within that range is not a
-  firm margin. Hold, the fast corner and layout were not run.
+* ``make synth-units`` with two synthesis threads, on the read-only build with
+  the write-path changes of this unit and of the master ports and a top-level
+  wiring of the new channels kept outside the repository, gave the unit 235,972
+  cells, 104,106 square micrometres, 48,538 flop bits and a worst slack of
+  +20 ps at the slow corner, before layout. The same run on the commit before
+  these changes gave 235,470 cells, 104,177 square micrometres, 48,538 flop bits
+  and +40 ps. Both differences are within the movement between runs given in the
+  Synthesis document. The flattened ``make synth`` of the read-only build gave
+  identical totals (752,299 cells, 286,494 square micrometres, 158,700 flop bits)
+  and identical per-unit flop bits and slacks before and after. Hold, the fast
+  corner and layout were not run.

@@ -93,6 +93,30 @@ the order FIFO never overflows or underflows, and that nothing is offered or
 accepted in reset. The read paths have no bound assertions. The read bench
 below checks them.
 
+Synthesis
+---------
+
+``make synth-units`` with two synthesis threads was run on the read-only build
+with the read clients in place (and a top-level wiring of them kept outside the
+repository) and on the commit before them. Area is in square micrometres.
+
+============== ================================ ================================
+Unit           Before (cells, area, flop bits)  With read clients
+============== ================================ ================================
+vgd_mem_port   11,468, 1,779, 3,705             12,490, 1,854, 3,705
+vgd_up_port    9,051, 1,425, 2,522              10,084, 1,500, 2,522
+============== ================================ ================================
+
+Flop bits are unchanged. The added cells are about one per output bit of the
+idle ``wrp_rd`` port (1,035 bits, mostly ``r_data``), which the run keeps because
+it keeps each unit's hierarchy and ports. A trial that wired the idle payload to
+existing nets instead of constants added 1,036 two-input buffers to vgd_up_port
+in the same way, so the constants were kept. The flattened ``make synth`` of the
+read-only build, with two threads, gave the same totals with and without the
+read clients and the inbound router's changes: 752,299 cells, 286,494 square
+micrometres and 158,700 flop bits, with the same flop bits and worst slack for
+every unit. The read-write build was not synthesized with ``make synth``.
+
 Unit testbench
 --------------
 
