@@ -248,8 +248,8 @@ of the command are forwarded with ``discard`` set and its ``fence_done``
 reports ``replay = 1``, including a ``fence_done`` loaded in the compare cycle.
 ``stats.replay_mark`` pulses only for the first replay mark of a command, own or
 read. The router's own mark and a read mark can both be new in one cycle
-for different commands, so in the read-write build the pulses pass through a
-counter and come one cycle later than in the read-only build.
+for different commands, so in the read-write build the pulses are registered and
+pass through a counter, and come two cycles later than in the read-only build.
 
 In the read-only build none of this logic is elaborated. ``wrp_read`` stays
 invalid, ``wrp_rdata`` and ``read_mark`` are never ready, and the order queue,
@@ -544,3 +544,17 @@ Limitations
   identical totals (752,299 cells, 286,494 square micrometres, 158,700 flop bits)
   and identical per-unit flop bits and slacks before and after. Hold, the fast
   corner and layout were not run.
+* The read-write build was synthesized by ``make synth-units
+  SYNTH_LIST=syn/vgd_rw_syn.f SYNTH_LIST_CHECK=true`` with two threads, together
+  with the write path and the other units as integrated at the time. The unit
+  had 241,986 cells, 105,113 square micrometres, 49,906 flop bits and a worst
+  slack of -2 ps. That path runs from the decided-burst queue through the CQ
+  beat check and the write refusal into the 16-bit refusal counter, and the
+  read-only build has it as well. An earlier run gave -181 ps from the read
+  decode into the same counter, so the read-write build now registers the read
+  refusals, and the replay-mark pulses, before their counters. Registering the
+  write refusal the same way would remove the remaining path but has not been
+  done.
+* In the read-write build ``stats.reject`` pulses one cycle later for read
+  refusals, and ``stats.replay_mark`` two cycles later, than in the read-only
+  build.

@@ -117,6 +117,12 @@ read clients and the inbound router's changes: 752,299 cells, 286,494 square
 micrometres and 158,700 flop bits, with the same flop bits and worst slack for
 every unit. The read-write build was not synthesized with ``make synth``.
 
+``make synth-units SYNTH_LIST=syn/vgd_rw_syn.f SYNTH_LIST_CHECK=true`` with two
+threads, on the read-write build with the write path integrated, gave vgd_mem_port
+12,601 cells, 1,868 square micrometres, 3,710 flop bits and a worst slack of
++1,554 ps, and vgd_up_port 11,556 cells, 1,847 square micrometres, 3,724 flop
+bits and +1,563 ps.
+
 Unit testbench
 --------------
 

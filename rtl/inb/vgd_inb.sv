@@ -449,6 +449,30 @@ module vgd_inb
       .busy(read_busy)
   );
 
+  // The data-window lookup lengthens the read decode, so the read-write build registers the read
+  // refusals before they reach the counter below.
+  logic read_reject_count;
+  logic read_refuse_count;
+  logic reject_work;
+
+  if (WRITE_PATH) begin : g_reject_stage
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_reject_count <= 1'b0;
+        read_refuse_count <= 1'b0;
+      end else begin
+        read_reject_count <= read_reject;
+        read_refuse_count <= read_refuse;
+      end
+    end
+
+    assign reject_work = read_reject_count || read_refuse_count;
+  end else begin : g_reject_direct
+    assign read_reject_count = read_reject;
+    assign read_refuse_count = read_refuse;
+    assign reject_work = 1'b0;
+  end
+
   // refusals from both channels can meet in one cycle, so the pulses are queued
   logic [15:0] rejects_pending;
 
@@ -457,8 +481,8 @@ module vgd_inb
       rejects_pending <= '0;
       stats.reject <= 1'b0;
     end else begin
-      rejects_pending <= rejects_pending + 16'(write_reject) + 16'(read_reject) + 16'(read_refuse)
-          - 16'(rejects_pending != '0);
+      rejects_pending <= rejects_pending + 16'(write_reject) + 16'(read_reject_count)
+          + 16'(read_refuse_count) - 16'(rejects_pending != '0);
       stats.reject <= rejects_pending != '0;
     end
   end
@@ -500,7 +524,8 @@ module vgd_inb
       utlb.lookup_valid || utlb.miss_valid || utlb.fill_valid || release_mem.valid ||
       release_up.valid || fence_arm.valid || fence_done.valid || cqe.valid || aperture_read.valid ||
       aperture_rdata.valid || mem_wr.aw_valid || mem_wr.w_valid || mem_wr.b_valid ||
-      up_wr.aw_valid || up_wr.w_valid || up_wr.b_valid || abort_mark.valid || source_work;
+      up_wr.aw_valid || up_wr.w_valid || up_wr.b_valid || abort_mark.valid || source_work ||
+      reject_work;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

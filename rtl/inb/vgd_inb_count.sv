@@ -485,21 +485,28 @@ module vgd_inb_count
   assign new_mark = dec_stage_valid && dec_stage_mark && !replay[dec_stage_tag];
 
   if (WRITE_PATH) begin : g_mark_count
-    // both kinds of mark can be new in one cycle, so the pulses are queued
+    // Both kinds of mark can be new in one cycle, so the pulses are queued. They are registered
+    // first to keep the replay-bit select out of the counter's adder.
     logic new_read_mark;
+    logic own_counted;
+    logic read_counted;
     logic [15:0] pending;
 
     assign new_read_mark = mark_hit && !replay[abort_stage.tag]
         && !(dec_stage_valid && dec_stage_mark && dec_stage_tag == abort_stage.tag);
-    assign marks_pending = pending != '0;
+    assign marks_pending = pending != '0 || own_counted || read_counted;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        own_counted <= 1'b0;
+        read_counted <= 1'b0;
         pending <= '0;
         replay_mark <= 1'b0;
       end else begin
-        pending <= pending + 16'(new_mark) + 16'(new_read_mark) - 16'(marks_pending);
-        replay_mark <= marks_pending;
+        own_counted <= new_mark;
+        read_counted <= new_read_mark;
+        pending <= pending + 16'(own_counted) + 16'(read_counted) - 16'(pending != '0);
+        replay_mark <= pending != '0;
       end
     end
   end else begin : g_own_count
