@@ -248,8 +248,8 @@ of the command are forwarded with ``discard`` set and its ``fence_done``
 reports ``replay = 1``, including a ``fence_done`` loaded in the compare cycle.
 ``stats.replay_mark`` pulses only for the first replay mark of a command, own or
 read. The router's own mark and a read mark can both be new in one cycle
-for different commands, so in the read-write build the pulses pass through a
-counter and come one cycle later than in the read-only build.
+for different commands, so in the read-write build the pulses are registered and
+pass through a counter, and come two cycles later than in the read-only build.
 
 In the read-only build none of this logic is elaborated. ``wrp_read`` stays
 invalid, ``wrp_rdata`` and ``read_mark`` are never ready, and the order queue,
@@ -533,12 +533,28 @@ Limitations
   drive can see the failed beat and complete the command.
 * The random bench does not compare ``discard``, because a read mark may cross a
   read's decode there. Directed tests compare it.
-* ``make synth-units`` with two synthesis threads gave the unit a worst slack
-  of +147 ps at the slow corner, before layout, in a run made before the write
-  path was added. It has not been run since. In that run ``abort_mark`` and
-  ``contain`` were driven from registers by a top-level wiring kept outside the
-  repository, because the top level does not connect them yet. The worst path
-  runs from the descriptor read's landing lane into the ready queue's storage
-  and holds 27 cells. The figures of other units moved by up to 130 ps between
-  runs in which only this unit changed, so a slack within that range is not a
-  firm margin. Hold, the fast corner and layout were not run.
+* ``make synth-units`` with two synthesis threads, on the read-only build with
+  the write-path changes of this unit and of the master ports and a top-level
+  wiring of the new channels kept outside the repository, gave the unit 235,972
+  cells, 104,106 square micrometres, 48,538 flop bits and a worst slack of
+  +20 ps at the slow corner, before layout. The same run on the commit before
+  these changes gave 235,470 cells, 104,177 square micrometres, 48,538 flop bits
+  and +40 ps. Both differences are within the movement between runs given in the
+  Synthesis document. The flattened ``make synth`` of the read-only build gave
+  identical totals (752,299 cells, 286,494 square micrometres, 158,700 flop bits)
+  and identical per-unit flop bits and slacks before and after. Hold, the fast
+  corner and layout were not run.
+* The read-write build was synthesized by ``make synth-units
+  SYNTH_LIST=syn/vgd_rw_syn.f SYNTH_LIST_CHECK=true`` with two threads, together
+  with the write path and the other units as integrated at the time. The unit
+  had 241,986 cells, 105,113 square micrometres, 49,906 flop bits and a worst
+  slack of -2 ps. That path runs from the decided-burst queue through the CQ
+  beat check and the write refusal into the 16-bit refusal counter, and the
+  read-only build has it as well. An earlier run gave -181 ps from the read
+  decode into the same counter, so the read-write build now registers the read
+  refusals, and the replay-mark pulses, before their counters. Registering the
+  write refusal the same way would remove the remaining path but has not been
+  done.
+* In the read-write build ``stats.reject`` pulses one cycle later for read
+  refusals, and ``stats.replay_mark`` two cycles later, than in the read-only
+  build.
