@@ -119,15 +119,18 @@ Synthesis document, section Results.
 Each line names the issue and its reason. Tests marked known-failing in
 `dv/tests/top/tests.list` are listed here too.
 
-- Not yet built: the write path and the read-write build (`rtl/vgd_rw.f`). The
-  read channel of `m_up` stays idle and WRITE descriptors are refused as INVALID.
-- Replays beyond the limit under random invalidation: the ATC hands a completion
-  to its waiting writes one miss-table entry at a time (6 to 7 cycles each), so
-  after a burst of misses staged writes can wait past 256 cycles and be
-  discarded, and a request can use up its replays. `inv_latency_random` (seeds
-  40 and 140), `prq_random 71` and `throughput_invalidate 51` end with a
-  REPLAY_EXHAUSTED record and are listed as known failures (findings cases 9 and
-  11). The figure of `throughput_invalidate` is therefore not measured.
+- `write_prq_source 513` (read-write build) stops on the agent model's check
+  of a page request that has write clear for a page the scoreboard does not
+  count as a WRITE source. Which of the model and the bridge is wrong was not
+  traced (findings case W1); the test is listed as a known failure.
+- `throughput_invalidate` runs with REPLAY_LIMIT 15. Its 267-cycle translations
+  discard the first burst to each moved page, as the specification states, and
+  seed 51 moves 13 pages of one request, more than the default limit of 4
+  (findings case 9).
+- Under random invalidation a sweep marks a miss-table request stale once for
+  each of its three sets that the lap visits, so a request sent during a lap can
+  be sent again three times and its staged writes can time out
+  (`inv_latency_random 40` still has 181 staging timeouts, all replayed).
 - Invalidations are counted per epoch, not per page, so an invalidation waits
   for every write translated before its clear, on any page. With 3,000-cycle B
   latencies the worst invalidation of `inv_long_b_latency` took 17,974 cycles;
@@ -140,13 +143,12 @@ Each line names the issue and its reason. Tests marked known-failing in
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
-- Timing: `make synth-units` met 3,000 ps in every unit on the commit that wired
-  the power manager in, with +1 ps in the inbound router and +69 ps in the ATC.
-  Figures of unchanged units move by up to about 300 ps between runs, so those
-  two may miss in another run. The last change to the ATC's stale marking came
-  after that run. The flattened `make synth` was not run after the new units.
-  Hold, the fast corner, placement, routing and the equivalence check were not
-  run, and there is no layout target yet.
+- Timing: figures move by up to about 300 ps between synthesis runs of
+  unchanged RTL, so a path with little slack may miss in another run. Hold, the
+  fast corner, placement, routing and the equivalence check were not run, and
+  there is no layout target yet. That the read-only build is unchanged by the
+  write path was checked by flop counts and timing only; an equivalence check of
+  the ATC's read-only build did not decide within 1,318 s.
 - The path from the port valids to the clock-gate enables is combinational by
   design and is not yet timed by a constraint of its own. The elaboration check
   warns (SV-258) that the gate enables come from registers of the same edge,
@@ -166,13 +168,12 @@ Each line names the issue and its reason. Tests marked known-failing in
 - Staging holds 256 bursts, so one-beat bursts at full rate with every
   translation near 256 cycles would stall the link briefly.
 - The Murphi message model is cut to one miss-table entry to run within five
-  minutes; its default run took 98 s on eight cores and may exceed the limit on
-  two. The models were not re-run after the sweep's stale rule was narrowed.
+  minutes; after the miss-table hand-over change its default run explored
+  5,441,111 states in 203 s on a shared eight-core machine, and may exceed the
+  limit on two cores. The pipeline model passed with 21,293 states.
 - The elaboration check warns that some reads of arrays whose size is not a
   power of two can pass their end (message SV-276); the indexes are in range by
   construction, and no latch, loop, undriven or multiply driven net is reported.
-- `vgd_ring.sv` (753 lines), `vgd_inb_stage.sv` (630) and `vgd_split.sv` (619)
-  are over the 600-line guideline for one module.
 - Mutants m24 (an idle read channel's AxUSER) and m37 (a two-bit count compared
   only for equality) are waived as equivalent, by reading the RTL; no equivalence
   proof was run.
@@ -180,5 +181,17 @@ Each line names the issue and its reason. Tests marked known-failing in
   tests check the halt and interrupt directly.
 - `.ci/run` took 12 minutes on eight cores (the mutants of eleven
   units and 79 top-level runs), over the ten minutes it aims at.
-- Coverage and formal proofs are not run yet; they join CI once every unit,
-  including the write path, runs at the top level.
+- Write path: a piece waits for room on both read ports before its lookup, so a
+  stalled upstream port also holds pieces bound for HBM; the reorder buffer
+  reads both of its banks in every cycle in which it holds beats. The write
+  path has no unit testbench of its own apart from its reorder buffer, so its
+  mutants are run against top-level write tests. The throughput run peaked at
+  47 reads outstanding of the 64 allowed.
+- Write-path tests: blocks written to a drive are kept apart from what READ
+  requests return, so a READ of just-written LBAs is not modelled, and source
+  memory does not change during a test except by page moves.
+- The formal proof of the reorder buffer treats its data RAMs as black boxes,
+  so beat data is checked only in simulation, and two of its proofs rely on
+  invariants that name internal signals.
+- In the read-only build the splitter still elaborates its opcode compare for
+  WRITE commands, which no READ uses.
