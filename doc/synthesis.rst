@@ -1,8 +1,8 @@
 Synthesis
 =========
 
-The read-only build of the bridge (``vgd_top`` with ``WRITE_PATH`` at 0) is
-synthesized for ASAP7 at the slow corner (SS, RVT, 0.63 V, 100 C) against one
+Both builds of the bridge, read-only (``vgd_top`` with ``WRITE_PATH`` at 0) and
+read-write (``WRITE_PATH`` at 1), are synthesized for ASAP7 at the slow corner (SS, RVT, 0.63 V, 100 C) against one
 3,000 ps clock. The synthesis tool, its options and the library list are kept in
 ``tools/synth.mk`` and ``tools/synth.tcl``, and ``tools/README.rst`` names the tool
 and its version. The figures below were measured with version 0.19.0 (source
@@ -11,7 +11,7 @@ and its version. The figures below were measured with version 0.19.0 (source
 Inputs
 ------
 
-The file list ``syn/vgd_ro_syn.f`` holds the entries of ``rtl/common.f`` in the same
+The file list ``syn/vgd_ro_syn.f`` of the read-only build holds the entries of ``rtl/common.f`` in the same
 order, with two differences. The simulation models of the PDK macros are left out,
 and the fakeram and fakeregfile macros are read as black boxes through the PDK's
 Liberty and LEF views. The clock gate wrapper is taken from
@@ -19,7 +19,9 @@ Liberty and LEF views. The clock gate wrapper is taken from
 ``ICGx1_ASAP7_75t_R`` in place of the latch and AND gate of ``rtl/lib``. The platform
 bars ICG cells from free use, so the cell is instantiated by name, as the platform's
 own clock gate map does. Both synthesis targets compare the list with
-``rtl/common.f`` first and stop if the two are out of step.
+``rtl/common.f`` first and stop if the two are out of step. The read-write list
+``syn/vgd_rw_syn.f`` names the read-only list, the write path's file list and the
+line ``-GWRITE_PATH=1``, which the synthesis script turns into the top parameter.
 
 The constraints are those of ``syn/vgd.sdc``: a 3,000 ps clock on ``clk``, separate
 minimum and maximum delays on every data port, and a false path from ``rst_n``
@@ -32,7 +34,8 @@ Targets
 ==================== ====================== ================================================
 Target               Build folder           Run
 ==================== ====================== ================================================
-``make synth``       ``build/synth/vgd_ro`` whole read-only build, flattened
+``make synth``       ``build/synth/vgd_ro`` whole read-only build, flattened, then
+                     ``build/synth/vgd_rw`` the whole read-write build, flattened
 ``make synth-units`` ``build/synth/units``  whole read-only build, each unit kept in place
                                             as its own module and reported by instance
 ==================== ====================== ================================================
@@ -91,9 +94,60 @@ unchanged units moved by up to about 300 ps (the splitter and the ATC) and about
 100 to 130 ps (the ring, the completion engine and the inbound router). A unit
 with a few tens of picoseconds to spare here can therefore miss in another run.
 
-The flattened ``make synth`` was last run on the earlier commit that added the
-``mutants`` target (581,599 cells, 126,398 flop bits, no latches, static timing
-slack -1,547 ps). It has not been run since the units above were added.
+Flattened builds
+----------------
+
+``make synth`` was run on the integration commit that joined the write path,
+the miss-table hand-over and the ATC split (``SYNTH_THREADS=3``). A flattened
+netlist names only registers and macros by their unit, so cells and area are
+given for the whole build only. Worst slack is that of the static timing
+report over each unit's endpoints, in picoseconds.
+
+============== ============ ============ ============ ============
+Unit           Flop bits,   Worst slack, Flop bits,   Worst slack,
+               read-only    read-only    read-write   read-write
+============== ============ ============ ============ ============
+vgd_regs       15,447       +736         15,431       +861
+vgd_ring       7,890        +131         7,890        +156
+vgd_split      7,767        -1           7,778        -36
+vgd_atc        34,691       -60          51,898       -113
+vgd_ats        12,780       +260         12,813       +370
+vgd_rcv        8,559        +315         8,559        +247
+vgd_sub        4,062        +287         4,062        +174
+vgd_inb        48,459       +270         49,802       +239
+vgd_cpl        13,812       +214         13,809       +125
+vgd_mem_port   3,650        +1,296       3,664        +1,408
+vgd_up_port    2,502        +1,277       3,663        +1,284
+vgd_pwr        167          +1,512       183          +1,401
+vgd_wrp        none         none         12,452       +30
+whole build    159,786      -60          192,004      -113
+============== ============ ============ ============ ============
+
+The read-only build has 758,355 cells and 287,302 um2, the read-write build
+933,498 cells and 324,774 um2, both with no latch. The synthesis estimate with
+layout buffering meets the clock in both, by 19 ps (read-only) and 4 ps
+(read-write). The write path's 8 x 16 micro-TLB entries inside the ATC add
+17,207 flop bits, and its reorder buffer and tag-table copy take 48 more
+register-file macros.
+
+Three paths missed in the first flattened runs of this work (the read-only build
+before the write path joined, then the read-write build) and were changed in the
+RTL: the ring's next-grant search (-297 ps, now a balanced tree),
+the splitter's translation answers (-82 ps, now registered before the engine)
+and the ATC's pseudo-LRU update (-190 ps in the read-only build, now one cycle
+after the hit). The second run still misses on two paths:
+
+* ATC, -113 ps read-write and -60 ps read-only: from the staged miss through the
+  miss-table match, the choice of the matching entry and its list tail into the
+  write address of the waiter link RAM (33 cells).
+* Splitter, -36 ps read-write and -1 ps read-only: from the context RAM's read
+  row into the cutter's block count (46 cells).
+
+Both are listed in the README's known issues. The read-only build's flop count
+grew by 1,086 bits over the last flattened run before this work (158,700): 984
+in the ATC, whose miss table gained the fill queues of its completion hand-over,
+86 in the splitter's answer register, and 16 in the registers. Neither change
+belongs to the write path, whose logic is not elaborated in the read-only build.
 
 Flop bits per unit
 ------------------
@@ -109,7 +163,8 @@ What was not run
 ----------------
 
 Only the slow corner and setup were timed. Hold, the fast corner, placement,
-routing and the equivalence check were not run, and neither was the read-write
-build. The units were not synthesized alone through wrappers. The static timing
+routing and the equivalence check were not run. ``make synth-units`` was not
+run on the read-write build. The units were not synthesized alone through
+wrappers. The static timing
 figures are not sign-off figures, because no buffering, placement or propagated
 clock was applied.
