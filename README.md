@@ -103,12 +103,14 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 |---|---|---|---|
 | inbound throughput, warm ATC, eight drives, 256-byte writes | 28 GB/s with ready low under 1% of cycles | 28.14 GB/s, ready low 0.00% | `make test` (throughput_warm) |
 | inbound throughput, one page in 16 cold, 800 ns translations | 24 GB/s | 28.14 GB/s | `make test` (throughput_cold) |
-| inbound throughput, one page in 16 invalidated while in flight | none set | not measured: the run ends on a REPLAY_EXHAUSTED record (known issue) | `make test` (throughput_invalidate) |
-| invalidation latency | 1,000 cycles plus drain | worst 762 cycles with 32 outstanding | `make test` (inv_32_in_flight) |
+| inbound throughput, one page in 16 invalidated while in flight | none set | 28.14 GB/s, 39 commands replayed, REPLAY_LIMIT 15 | `make test` (throughput_invalidate) |
+| write-path throughput, warm ATC, eight drives, 256-byte drive reads (read-write build) | none set | 39.71 GB/s | `make test` (write_throughput) |
+| invalidation latency | 1,000 cycles plus drain | worst 762 cycles with 32 outstanding; 845 cycles under random WRITE and READ traffic (read-write build) | `make test` (inv_32_in_flight, write_random) |
 | idle gating after 2,000 idle cycles | 95% of flop bits | 99.9% of 158,521 flop bits | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
-| clock at the slow corner, static timing before layout | 3,000 ps | worst slack +1 ps (inbound router), every unit met | `make synth-units` |
-| mutants killed or waived | every row | 36 of 36: 34 killed, 2 waived | `make mutants` |
+| clock at the slow corner, static timing before layout, flattened | 3,000 ps | read-only: worst -60 ps (ATC), -1 ps (splitter), every other unit met; read-write: -113 ps (ATC), -36 ps (splitter); the synthesis estimate with layout buffering meets the clock in both (+19 ps, +4 ps) | `make synth` |
+| formal proofs | every property | 8 of 8 proved, unbounded | `make formal` |
+| mutants killed or waived | every row | see the line of `make mutants` in the last CI run | `make mutants` |
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
 the link offered 84.5 bytes per cycle. Synthesis figures per unit are in the
@@ -143,6 +145,16 @@ Each line names the issue and its reason. Tests marked known-failing in
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
+- Timing misses in the flattened `make synth` after two rounds of fixes: the
+  ATC's path from a staged miss through the miss-table match and the matching
+  entry's list tail into the waiter link RAM's write address (-113 ps
+  read-write, -60 ps read-only), and the splitter's path from its context RAM
+  into the cutter's block count (-36 ps read-write, -1 ps read-only). The
+  synthesis estimate with layout buffering meets the clock in both builds.
+- The idle gating test counts gated flop bits against the flop table of the
+  read-only unit synthesis (`dv/tests/cases/flops.tsv`, 158,521 bits) in both
+  builds, so the read-write figure leaves out the write path and its ATC
+  micro-TLBs (about 30,000 more bits).
 - Timing: figures move by up to about 300 ps between synthesis runs of
   unchanged RTL, so a path with little slack may miss in another run. Hold, the
   fast corner, placement, routing and the equivalence check were not run, and
