@@ -5,8 +5,11 @@ vgd_atc_read.sv
 vgd_atc_epoch.sv
 vgd_atc_pin.sv
 vgd_atc_fill.sv
+vgd_atc_walk.sv
 vgd_atc_miss.sv
 vgd_atc_victim.sv
 vgd_atc_rerequest.sv
 vgd_atc_lookup.sv
+vgd_atc_agent.sv
+vgd_atc_answer.sv
 vgd_atc.sv

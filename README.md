@@ -103,12 +103,14 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 |---|---|---|---|
 | inbound throughput, warm ATC, eight drives, 256-byte writes | 28 GB/s with ready low under 1% of cycles | 28.14 GB/s, ready low 0.00% | `make test` (throughput_warm) |
 | inbound throughput, one page in 16 cold, 800 ns translations | 24 GB/s | 28.14 GB/s | `make test` (throughput_cold) |
-| inbound throughput, one page in 16 invalidated while in flight | none set | not measured: the run ends on a REPLAY_EXHAUSTED record (known issue) | `make test` (throughput_invalidate) |
-| invalidation latency | 1,000 cycles plus drain | worst 762 cycles with 32 outstanding | `make test` (inv_32_in_flight) |
+| inbound throughput, one page in 16 invalidated while in flight | none set | 28.14 GB/s, 39 commands replayed, REPLAY_LIMIT 15 | `make test` (throughput_invalidate) |
+| write-path throughput, warm ATC, eight drives, 256-byte drive reads (read-write build) | none set | 39.71 GB/s | `make test` (write_throughput) |
+| invalidation latency | 1,000 cycles plus drain | worst 762 cycles with 32 outstanding; 845 cycles under random WRITE and READ traffic (read-write build) | `make test` (inv_32_in_flight, write_random) |
 | idle gating after 2,000 idle cycles | 95% of flop bits | 99.9% of 158,521 flop bits | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
-| clock at the slow corner, static timing before layout | 3,000 ps | worst slack +1 ps (inbound router), every unit met | `make synth-units` |
-| mutants killed or waived | every row | 36 of 36: 34 killed, 2 waived | `make mutants` |
+| clock at the slow corner, static timing before layout, flattened | 3,000 ps | read-only: worst -60 ps (ATC), -1 ps (splitter), every other unit met; read-write: -113 ps (ATC), -36 ps (splitter); the synthesis estimate with layout buffering meets the clock in both (+19 ps, +4 ps) | `make synth` |
+| formal proofs | every property | 8 of 8 proved, unbounded | `make formal` |
+| mutants killed or waived | every row | see the line of `make mutants` in the last CI run | `make mutants` |
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
 the link offered 84.5 bytes per cycle. Synthesis figures per unit are in the
@@ -119,15 +121,18 @@ Synthesis document, section Results.
 Each line names the issue and its reason. Tests marked known-failing in
 `dv/tests/top/tests.list` are listed here too.
 
-- Not yet built: the write path and the read-write build (`rtl/vgd_rw.f`). The
-  read channel of `m_up` stays idle and WRITE descriptors are refused as INVALID.
-- Replays beyond the limit under random invalidation: the ATC hands a completion
-  to its waiting writes one miss-table entry at a time (6 to 7 cycles each), so
-  after a burst of misses staged writes can wait past 256 cycles and be
-  discarded, and a request can use up its replays. `inv_latency_random` (seeds
-  40 and 140), `prq_random 71` and `throughput_invalidate 51` end with a
-  REPLAY_EXHAUSTED record and are listed as known failures (findings cases 9 and
-  11). The figure of `throughput_invalidate` is therefore not measured.
+- `write_prq_source 513` (read-write build) stops on the agent model's check
+  of a page request that has write clear for a page the scoreboard does not
+  count as a WRITE source. Which of the model and the bridge is wrong was not
+  traced (findings case W1); the test is listed as a known failure.
+- `throughput_invalidate` runs with REPLAY_LIMIT 15. Its 267-cycle translations
+  discard the first burst to each moved page, as the specification states, and
+  seed 51 moves 13 pages of one request, more than the default limit of 4
+  (findings case 9).
+- Under random invalidation a sweep marks a miss-table request stale once for
+  each of its three sets that the lap visits, so a request sent during a lap can
+  be sent again three times and its staged writes can time out
+  (`inv_latency_random 40` still has 181 staging timeouts, all replayed).
 - Invalidations are counted per epoch, not per page, so an invalidation waits
   for every write translated before its clear, on any page. With 3,000-cycle B
   latencies the worst invalidation of `inv_long_b_latency` took 17,974 cycles;
@@ -140,13 +145,22 @@ Each line names the issue and its reason. Tests marked known-failing in
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
-- Timing: `make synth-units` met 3,000 ps in every unit on the commit that wired
-  the power manager in, with +1 ps in the inbound router and +69 ps in the ATC.
-  Figures of unchanged units move by up to about 300 ps between runs, so those
-  two may miss in another run. The last change to the ATC's stale marking came
-  after that run. The flattened `make synth` was not run after the new units.
-  Hold, the fast corner, placement, routing and the equivalence check were not
-  run, and there is no layout target yet.
+- Timing misses in the flattened `make synth` after two rounds of fixes: the
+  ATC's path from a staged miss through the miss-table match and the matching
+  entry's list tail into the waiter link RAM's write address (-113 ps
+  read-write, -60 ps read-only), and the splitter's path from its context RAM
+  into the cutter's block count (-36 ps read-write, -1 ps read-only). The
+  synthesis estimate with layout buffering meets the clock in both builds.
+- The idle gating test counts gated flop bits against the flop table of the
+  read-only unit synthesis (`dv/tests/cases/flops.tsv`, 158,521 bits) in both
+  builds, so the read-write figure leaves out the write path and its ATC
+  micro-TLBs (about 30,000 more bits).
+- Timing: figures move by up to about 300 ps between synthesis runs of
+  unchanged RTL, so a path with little slack may miss in another run. Hold, the
+  fast corner, placement, routing and the equivalence check were not run, and
+  there is no layout target yet. That the read-only build is unchanged by the
+  write path was checked by flop counts and timing only; an equivalence check of
+  the ATC's read-only build did not decide within 1,318 s.
 - The path from the port valids to the clock-gate enables is combinational by
   design and is not yet timed by a constraint of its own. The elaboration check
   warns (SV-258) that the gate enables come from registers of the same edge,
@@ -166,13 +180,12 @@ Each line names the issue and its reason. Tests marked known-failing in
 - Staging holds 256 bursts, so one-beat bursts at full rate with every
   translation near 256 cycles would stall the link briefly.
 - The Murphi message model is cut to one miss-table entry to run within five
-  minutes; its default run took 98 s on eight cores and may exceed the limit on
-  two. The models were not re-run after the sweep's stale rule was narrowed.
+  minutes; after the miss-table hand-over change its default run explored
+  5,441,111 states in 203 s on a shared eight-core machine, and may exceed the
+  limit on two cores. The pipeline model passed with 21,293 states.
 - The elaboration check warns that some reads of arrays whose size is not a
   power of two can pass their end (message SV-276); the indexes are in range by
   construction, and no latch, loop, undriven or multiply driven net is reported.
-- `vgd_ring.sv` (753 lines), `vgd_inb_stage.sv` (630) and `vgd_split.sv` (619)
-  are over the 600-line guideline for one module.
 - Mutants m24 (an idle read channel's AxUSER) and m37 (a two-bit count compared
   only for equality) are waived as equivalent, by reading the RTL; no equivalence
   proof was run.
@@ -180,5 +193,17 @@ Each line names the issue and its reason. Tests marked known-failing in
   tests check the halt and interrupt directly.
 - `.ci/run` took 12 minutes on eight cores (the mutants of eleven
   units and 79 top-level runs), over the ten minutes it aims at.
-- Coverage and formal proofs are not run yet; they join CI once every unit,
-  including the write path, runs at the top level.
+- Write path: a piece waits for room on both read ports before its lookup, so a
+  stalled upstream port also holds pieces bound for HBM; the reorder buffer
+  reads both of its banks in every cycle in which it holds beats. The write
+  path has no unit testbench of its own apart from its reorder buffer, so its
+  mutants are run against top-level write tests. The throughput run peaked at
+  47 reads outstanding of the 64 allowed.
+- Write-path tests: blocks written to a drive are kept apart from what READ
+  requests return, so a READ of just-written LBAs is not modelled, and source
+  memory does not change during a test except by page moves.
+- The formal proof of the reorder buffer treats its data RAMs as black boxes,
+  so beat data is checked only in simulation, and two of its proofs rely on
+  invariants that name internal signals.
+- In the read-only build the splitter still elaborates its opcode compare for
+  WRITE commands, which no READ uses.

@@ -621,7 +621,15 @@ test. `write_read_only_requests` and `write_prq_source` check the counts.
   (TRANSLATION_FAULT) and its command is never submitted. In `write_prq_source`
   neither request completes within 400,000 cycles. Sources mapped with read and
   write permission complete SUCCESS in every other write test.
-- Both tests are listed as known failures in `tests_rw.list`.
+- Closed for `write_read_only_requests 519`: the top level did not pass
+  `WRITE_PATH` to the splitter, so its read-only rule for WRITE commands was
+  not elaborated. With the parameter passed the test passes.
+- Still open for `write_prq_source 513`: the run now stops in cycle 2,167 on the
+  agent model's check of page request group 1, which has write clear for a page
+  that the scoreboard does not count as the source page of a WRITE request
+  ("is not a single read-write request"). Which page the group names, and
+  whether the model or the bridge is wrong, was not traced. The test stays a
+  known failure.
 
 ### Notes
 
@@ -633,6 +641,13 @@ test. `write_read_only_requests` and `write_prq_source` check the counts.
   test must end exactly as predicted, and the scoreboard's record and data
   checks stay on. Records and data are not also checked directly through the
   page table there, because the agent moves record and source pages.
+- The direct record check of the driver model read the record only at the
+  frame its page maps to at the end of the test. After integ was merged,
+  `inv_latency_random` (seeds 40 and 140) no longer ended a request
+  REPLAY_EXHAUSTED and instead failed there with "record of request 4 never
+  written", because the agent had moved the completion page after the record
+  was written. The check now also looks at the page's earlier frames, and both
+  seeds pass. They are still marked known in `tests.list`.
 - The read-only build's refusal of a WRITE descriptor (INVALID, detail OPCODE)
   was already checked by `descriptor_validation`. `write_refused_read_only` adds
   a test of its own that also checks that no drive command and no source read
