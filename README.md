@@ -81,7 +81,7 @@ tool flow notes in `tools/`.
 ## Building and testing
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
-`make elab`, `make mutants` and `make test`. The tools are Verilator 5.052,
+`make elab`, `make formal`, `make mutants`, `make coverage` and `make test`. The tools are Verilator 5.052,
 slang, a C++17 compiler and the flow tools named in the tool flow notes.
 
 | Target | What it runs |
@@ -89,6 +89,7 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets, on both builds |
 | `make test` | unit testbenches, the reference-model self-test and the top-level tests of both builds, with assertions on |
+| `make coverage` | line, branch and cover-point coverage of the RTL over the tests of `make test`, against 90% (test plan, section Cover points) |
 | `make formal` | SymbiYosys proofs of `dv/formal`, described in the Formal proofs document |
 | `make formal-sim` | the concurrent forms of the formal properties on the project's simulator (outside CI) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
