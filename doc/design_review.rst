@@ -30,7 +30,10 @@ First review
      - pipeline model (make model); ATC unit test ``epochs``; top-level
        ``inv_hit_pipeline_sweep``, which moves a burst's 4 KiB page 0 to 20
        cycles after the burst's AW on s_axi and fails any write to the old
-       frame after the invalidation completes
+       frame after the invalidation completes; for the write path's source
+       reads, which are counted the same way, ``write_inv_in_flight`` and
+       ``write_random`` (read-write build), which fail any read of an old
+       frame after the completion
    * - 2
      - cpl_va is translated at the start of a long request and the physical
        address kept. An invalidation of that page mid-request either waits for
