@@ -609,7 +609,7 @@ write_refused_read_only          read-only build: a WRITE descriptor completes
 ================================ ================================================
 
 The reorder buffer of the write path has its own testbench (``dv/unit/wrp_rob``),
-written from its port contract, and its ordering properties are also proved in
+written from its port description in its unit document, and its ordering properties are also proved in
 ``make formal``.
 
 The staging timeout and a completion entry arriving while its data waits in

@@ -504,7 +504,7 @@ source_random_seed*     two seeds of data-window, SQ, illegal and write traffic
 Every test checks that each forwarded byte lands once at its physical address
 and route, that fence_done follows the last acknowledgment, the replay flag, the
 epoch counts, and the reject and replay-mark pulse counts. The harness decides a
-timeout from the contract alone (no fill 257 cycles after the miss handshake).
+timeout from the unit interfaces alone (no fill 257 cycles after the miss handshake).
 
 ============================================ =======================
 Measurement (``dv/unit/inb/run.sh``)         ``s_axi_wready`` low

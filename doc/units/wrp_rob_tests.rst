@@ -4,7 +4,7 @@ Reorder buffer tests (vgd_wrp_rob)
 The unit testbench of the write-path reorder buffer (``dv/unit/wrp_rob/run.sh``)
 drives ``vgd_wrp_rob`` with its default of 128 beats on the simulator and checks
 every output against a transaction-level model written from the port list and
-rules in the write-path contract, section Reorder buffer module. The testbench does not use
+rules of the unit document of the reorder buffer. The testbench does not use
 the design's source. It builds the unit with the package and library files, every
 ``rtl/wrp/vgd_wrp_rob*.sv`` file, and the unit's checker and bind when they exist,
 so an assertion that fires in the checker fails the test.
@@ -52,7 +52,7 @@ watchdog                        the buffer not drained within the test's cycle l
 
 A beat may leave in the same cycle as its fill. The 32, 16 and 4 cycle limits are
 the testbench's own slack for a pipelined design and are not specified by the
-contract.
+unit document.
 
 Tests
 -----
@@ -92,7 +92,7 @@ It runs 3,000 cycles of traffic after two reset cycles from four power-up states
 and fails if the outputs differ in any cycle (``alloc_ready``, ``beat_valid``,
 ``empty``, ``alloc_index`` when taken and the beat when valid).
 
-The contract neither allows nor forbids a fill in the allocation cycle.
+The unit document neither allows nor forbids a fill in the allocation cycle.
 fill_in_alloc_cycle covers it because ``alloc_index`` is valid in that cycle and a
 write path can answer a refused read at once.
 

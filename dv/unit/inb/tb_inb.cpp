@@ -464,7 +464,7 @@ class Bench {
     w_queue.push_back({b, 0});
   }
 
-  // the contract's outcome of a write, judged when its AW is accepted
+  // the specified outcome of a write, judged when its AW is accepted
   void judge_write(const WriteBurst& b) {
     int resp = kOkay;
     bool either = false;

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
-build=${BUILD_DIR:-/work/main/build/unit/rcv}
+build=${BUILD_DIR:-$here/../../../build/unit/rcv}
 source "$here/../../common/verilator_flags.sh"
 mkdir -p "$build"
 cd "$here"

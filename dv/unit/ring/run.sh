@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
-build=${BUILD_DIR:-/work/main/build/unit/ring}
+build=${BUILD_DIR:-$here/../../../build/unit/ring}
 source "$here/../../common/verilator_flags.sh"
 mkdir -p "$build"
 cd "$here"
