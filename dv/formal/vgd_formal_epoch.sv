@@ -69,6 +69,31 @@ module vgd_formal_epoch
       .read_count(read_count)
   );
 
+  // the counters take the releases of writes and records a cycle after they arrive, so the
+  // model applies them a cycle late too
+  logic               late_mem;
+  logic [EPOCH_W-1:0] late_mem_epoch;
+  logic               late_up;
+  logic [EPOCH_W-1:0] late_up_epoch;
+  logic               late_record;
+  logic [EPOCH_W-1:0] late_record_epoch;
+  logic [NUM_EPOCHS-1:0][1:0] arriving;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_mem <= 1'b0;
+      late_up <= 1'b0;
+      late_record <= 1'b0;
+    end else begin
+      late_mem <= release_mem;
+      late_up <= release_up;
+      late_record <= release_record;
+    end
+    late_mem_epoch <= release_mem_epoch;
+    late_up_epoch <= release_up_epoch;
+    late_record_epoch <= release_record_epoch;
+  end
+
   // accesses are counted in the current epoch and released against their own
   always_comb begin
     for (int e = 0; e < NUM_EPOCHS; e++) begin
@@ -81,7 +106,10 @@ module vgd_formal_epoch
         added = 2'(count_lookup) + 2'(count_fill) + 2'(count_record);
         read_added = 2'(count_read_lookup) + 2'(count_read_answer);
       end
-      released[e] = 2'(release_mem && release_mem_epoch == EPOCH_W'(e))
+      released[e] = 2'(late_mem && late_mem_epoch == EPOCH_W'(e))
+          + 2'(late_up && late_up_epoch == EPOCH_W'(e))
+          + 2'(late_record && late_record_epoch == EPOCH_W'(e));
+      arriving[e] = 2'(release_mem && release_mem_epoch == EPOCH_W'(e))
           + 2'(release_up && release_up_epoch == EPOCH_W'(e))
           + 2'(release_record && release_record_epoch == EPOCH_W'(e));
       read_released[e] = 2'(release_read_mem && release_read_mem_epoch == EPOCH_W'(e))
@@ -120,7 +148,7 @@ module vgd_formal_epoch
   always_comb begin
     if (rst_n) begin
       for (int e = 0; e < NUM_EPOCHS; e++) begin
-        assume (MODEL_W'(released[e]) <= outstanding[e]);
+        assume (MODEL_W'(released[e]) + MODEL_W'(arriving[e]) <= outstanding[e]);
         assume (MODEL_W'(read_released[e]) <= read_outstanding[e]);
         assume (outstanding_next[e] <= COUNT_MAX);
         assume (read_outstanding_next[e] <= COUNT_MAX);

@@ -461,9 +461,11 @@ bool Scoreboard::source_page(uint32_t pasid, uint64_t va, uint64_t bytes) const 
   bool source = false;
   for (const Request& request : requests_) {
     const Prediction& p = request.prediction;
-    if (p.descriptor.pasid != pasid || p.bytes == 0) continue;
+    // a request predicted to fault still asks for its pages, so its whole range counts
+    const uint64_t length = p.bytes != 0 ? p.bytes : (uint64_t{p.descriptor.nlb} + 1) << p.lba_shift;
+    if (p.descriptor.pasid != pasid || p.expected.detail != 0 || p.halt == kHaltCplFault || !p.consumed) continue;
     const uint64_t start = p.descriptor.dst_va & ~0xfffULL;
-    const uint64_t end = p.descriptor.dst_va + p.bytes;
+    const uint64_t end = p.descriptor.dst_va + length;
     if (page_end <= start || page >= end) continue;
     if (!p.write) return false;
     source = true;

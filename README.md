@@ -122,10 +122,6 @@ Synthesis document, section Results.
 Each line names the issue and its reason. Tests marked known-failing in
 `dv/tests/top/tests.list` are listed here too.
 
-- `write_prq_source 513` (read-write build) stops on the agent model's check
-  of a page request that has write clear for a page the scoreboard does not
-  count as a WRITE source. Which of the model and the bridge is wrong was not
-  traced (findings case W1); the test is listed as a known failure.
 - `throughput_invalidate` runs with REPLAY_LIMIT 15. Its 267-cycle translations
   discard the first burst to each moved page, as the specification states, and
   seed 51 moves 13 pages of one request, more than the default limit of 4

@@ -624,12 +624,13 @@ test. `write_read_only_requests` and `write_prq_source` check the counts.
 - Closed for `write_read_only_requests 519`: the top level did not pass
   `WRITE_PATH` to the splitter, so its read-only rule for WRITE commands was
   not elaborated. With the parameter passed the test passes.
-- Still open for `write_prq_source 513`: the run now stops in cycle 2,167 on the
-  agent model's check of page request group 1, which has write clear for a page
-  that the scoreboard does not count as the source page of a WRITE request
-  ("is not a single read-write request"). Which page the group names, and
-  whether the model or the bridge is wrong, was not traced. The test stays a
-  known failure.
+- Closed for `write_prq_source 513`, in the testbench: the run then stopped in
+  cycle 2,167 on the agent model's check of page request group 1, which had
+  write clear. The group was for the source page of the second request, which
+  the reference model predicts to end TRANSLATION_FAULT before any byte is
+  cut, so its predicted length was zero and the scoreboard did not count the
+  page as a WRITE source. The scoreboard now counts the whole range of a valid
+  request whatever its predicted outcome, and the test passes.
 
 ### Notes
 
