@@ -111,7 +111,8 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | read-only: worst -60 ps (ATC), -1 ps (splitter), every other unit met; read-write: -113 ps (ATC), -36 ps (splitter); the synthesis estimate with layout buffering meets the clock in both (+19 ps, +4 ps) | `make synth` |
 | formal proofs | every property | 8 of 8 proved, unbounded | `make formal` |
-| mutants killed or waived | every row | see the line of `make mutants` in the last CI run | `make mutants` |
+| RTL line and branch coverage, both builds | 90% | line 99.5% (967 of 972 points), branch 99.7% (1,511 of 1,516); cover points hit or listed with a reason | `make coverage` |
+| mutants killed or waived | every row | 42 of 42: 40 killed, 2 waived | `make mutants` |
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
 the link offered 84.5 bytes per cycle. Synthesis figures per unit are in the
@@ -188,8 +189,10 @@ Each line names the issue and its reason. Tests marked known-failing in
   proof was run.
 - The scoreboard has no prediction for FETCH_ERROR and RECORD_ERROR halts; those
   tests check the halt and interrupt directly.
-- `.ci/run` took 12 minutes on eight cores (the mutants of eleven
-  units and 79 top-level runs), over the ten minutes it aims at.
+- `.ci/run` took 34 minutes on eight cores (lint, elaboration, eight proofs,
+  42 mutants, the coverage run of every test and then `make test` of both
+  builds, 607 tests), over the half hour it aims at. The coverage run repeats
+  every test of `make test` on coverage builds.
 - Write path: a piece waits for room on both read ports before its lookup, so a
   stalled upstream port also holds pieces bound for HBM; the reorder buffer
   reads both of its banks in every cycle in which it holds beats. The write
