@@ -362,6 +362,14 @@ places the entry at the admin SQ tail and rings the admin doorbell. When the dri
 posts the completion with CID 0x8000, the entry is copied to CQE0..CQE3, busy
 clears and done is set. Only one mailbox command per drive is in flight.
 
+Mailbox entries and the bridge's own Aborts (see `Timeouts and Abort`_) share
+one path into the admin SQs of all drives, and an entry for one drive never
+waits for another drive. An entry whose drive is disabled when it reaches the
+admin SQ is discarded. Disabling a drive ends its mailbox command, whether it is
+still on its way or already in the admin SQ: busy clears and done stays clear.
+A drive's queues start empty when it is enabled again, so no completion can
+come for that command.
+
 Descriptor and completion record
 --------------------------------
 
@@ -544,9 +552,12 @@ new head to the drive's CQ doorbell after consuming entries.
 
 An I/O completion whose CID names a tag with no command, or whose generation does
 not match the tag's current command, is stale: it is dropped, counted in
-STALE_CQE_COUNT and EVENT_STATUS[0]. A second completion for a command that
-already has one is dropped and counted in DUP_CQE_COUNT and EVENT_STATUS[1]. Its
-SQHD is still used.
+STALE_CQE_COUNT and EVENT_STATUS[0]. A command that was ended by the containment
+of its drive (see `Containment`_) before its completion arrived has no
+completion of its own any more, so a completion that arrives for it later is
+stale too, even while its tag still waits for its writes. A second completion
+for a command that already has one is dropped and counted in DUP_CQE_COUNT and
+EVENT_STATUS[1]. The SQHD of a stale or duplicate completion is still used.
 
 A completion whose status field is non-zero with DNR (dword 3 bit 31) set makes
 the request fail with DRIVE_ERROR. One with DNR clear is retryable, and its
@@ -749,18 +760,36 @@ with its NVMe status if its status was retryable, else REPLAY_EXHAUSTED. A repla
 whose pre-translation or page request fails ends the command with
 TRANSLATION_FAULT. The request's status is that of its first failure.
 
+An abort can reach the completion engine in the cycle in which its command
+becomes done. The command counts as aborted when its abort arrives in that cycle
+or earlier. It is then replayed, and past the limit it ends with TIMEOUT. An
+abort that arrives in a later cycle is ignored, because the command has already
+been decided. The command then ends as its completion status and the inbound
+router's mark decide, so past the limit its status is DRIVE_ERROR or
+REPLAY_EXHAUSTED.
+
 Every accepted inbound byte lands at exactly one physical address, or is
 discarded because its command is replayed.
 
 Timeouts and Abort
 ~~~~~~~~~~~~~~~~~~
 
-A command is timed when it is placed in its SQ, until its completion entry
-arrives. The bridge visits one tag per cycle, so a command whose completion has
-not arrived TIMEOUT cycles (drive register, 0 disables) after it was placed is
-found between TIMEOUT and TIMEOUT + 1,100 cycles after that. It is then aborted:
-it is counted in TIMEOUT_COUNT and EVENT_STATUS[6], every later data write to it
-is discarded and answered OKAY, and an Abort is placed in the drive's admin SQ:
+A command is timed from the cycle it is placed in its SQ until its completion
+entry arrives. Its timeout expires TIMEOUT cycles (drive register, 0 disables)
+after it was placed. The bridge visits one tag per cycle and finds a command
+whose timeout has expired no earlier than the expiry and no later than 1,100
+cycles after it. A command is found when it is counted in TIMEOUT_COUNT and
+EVENT_STATUS[6] is set. The bound holds while TIMEOUT is non-zero and unchanged
+since the command was placed and the drive is not contained (the commands of a
+contained drive are ended by the containment instead). It does not depend on how
+fast the bridge's other units take the recovery unit's events.
+
+A found command is then aborted: every later data write to it is discarded and
+answered OKAY, and an Abort is placed in the drive's admin SQ. When the other
+units take the recovery unit's events slowly, the abort follows the finding by
+more than a few cycles. A found command whose completion entry arrives before
+it has been aborted ends by that entry, and no Abort is sent for it. It stays
+counted in TIMEOUT_COUNT.
 
 ====== ====================================================================
 Dwords Contents
@@ -774,6 +803,15 @@ other  zero
 At most min(Abort Command Limit + 1, 4) Aborts are outstanding per drive. Other
 timed-out commands wait for one, already aborted. The aborted command is replayed
 once its completion arrives and its writes are acknowledged, whatever its status.
+
+An Abort whose drive is disabled when it reaches the admin SQ is discarded. It
+is not counted, and it does not hold back mailbox entries or Aborts of other
+drives. It never reaches the drive, even if the drive is enabled again. The
+Abort still holds its place under the Abort Command Limit and counts as an
+Abort that is never answered. A disabled drive posts no completions and starts
+with empty queues when it is enabled again, so the aborted command cannot
+complete, and the drive is contained as described in `Containment`_. The
+command then ends with DRIVE_CONTAINED.
 
 Containment
 ~~~~~~~~~~~
@@ -795,12 +833,17 @@ set with it):
 * each request completes exactly once, with DRIVE_CONTAINED unless an earlier
   failure was recorded.
 
+Every containment is reported on its own. At most one CONTAINED bit rises in a
+cycle, and EVENT_STATUS[7] is set in the cycle in which each bit rises. Drives
+that meet a containment condition in the same cycle are contained one per cycle,
+lowest drive number first.
+
 Other drives and rings are not affected. To use the drive again the driver resets
 it, which ends all of its old DMA, and clears CTRL.enable. The contained bit clears
 within 1,100 cycles once enable is low and every command of the drive has ended.
 No Abort is sent to a contained drive, and its commands are not timed. Setting enable again
-starts its queues empty. A mailbox command outstanding to a contained drive ends
-when the drive is disabled: busy clears and done stays clear.
+starts its queues empty. A mailbox command outstanding to the drive ends when
+the drive is disabled (see `Admin mailbox`_).
 
 Invalidation rules
 ~~~~~~~~~~~~~~~~~~
