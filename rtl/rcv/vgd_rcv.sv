@@ -23,6 +23,13 @@ module vgd_rcv
   localparam int unsigned EVENT_DEPTH = 4;
   localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
 
+  typedef enum logic [1:0] {
+    ABORT_NONE,
+    ABORT_FOUND,
+    ABORT_SENT,
+    ABORT_PLACED
+  } abort_state_t;
+
   typedef struct packed {
     logic [DRIVE_W-1:0] drive;
     logic [GEN_W-1:0]   generation;
@@ -57,8 +64,7 @@ module vgd_rcv
   // per-tag flags
   logic [NUM_TAGS-1:0] armed;
   logic [NUM_TAGS-1:0] live;
-  logic [NUM_TAGS-1:0] aborted;
-  logic [NUM_TAGS-1:0] placed;
+  abort_state_t abort_state[NUM_TAGS];
   logic [NUM_TAGS-1:0] cancelled;
 
   // scan pipeline: memory read, row register, three compare stages, action
@@ -146,15 +152,16 @@ module vgd_rcv
   logic act_fresh;
   logic act_active;
   logic act_contained;
+  abort_state_t act_state;
   logic want_cancel;
-  logic want_timeout;
+  logic want_send;
   logic want_place;
   logic want_contain;
   logic recovery_room;
   logic mark_room;
-  logic stall;
+  logic do_find;
   logic do_cancel;
-  logic do_timeout;
+  logic do_send;
   logic place_ready;
   logic lap_end;
 
@@ -167,24 +174,23 @@ module vgd_rcv
   assign act_active = act_valid && !act_fresh && armed[act_tag] && !(seen_fire && seen_tag == act_tag) &&
       !(free_fire && free_tag == act_tag);
   assign act_contained = contained[act_drive];
-  assign want_cancel = act_active && act_contained && !cancelled[act_tag];
-  assign want_timeout = act_active && !act_contained && act_timeout_on && act_command_aged && !aborted[act_tag];
-  assign want_place = act_active && !act_contained && (aborted[act_tag] || want_timeout) && !placed[act_tag];
-  assign want_contain = act_active && !act_contained && act_timeout_on && placed[act_tag] && act_abort_aged;
+  assign act_state = abort_state[act_tag];
 
-  // a full event queue replays the tag rather than dropping its event
-  assign stall = (want_cancel && !recovery_room) || (want_timeout && !(recovery_room && mark_room));
-  assign do_cancel = want_cancel && !stall;
-  assign do_timeout = want_timeout && !stall;
-  assign place_fire = want_place && !stall && place_ready;
-  assign lap_end = act_valid && !stall && (act_tag == TAG_W'(NUM_TAGS - 1));
+  // finding a timeout never waits for the event queues; an event that does not fit is
+  // sent on a later lap, so a slow consumer cannot hold the scan
+  assign do_find = act_active && !act_contained && act_timeout_on && act_command_aged && act_state == ABORT_NONE;
+  assign want_cancel = act_active && act_contained && !cancelled[act_tag];
+  assign want_send = act_active && !act_contained && (do_find || act_state == ABORT_FOUND);
+  assign do_cancel = want_cancel && recovery_room;
+  assign do_send = want_send && recovery_room && mark_room;
+  assign want_place = act_active && !act_contained && (do_send || act_state == ABORT_SENT);
+  assign want_contain = act_active && !act_contained && act_timeout_on && act_state == ABORT_PLACED && act_abort_aged;
+  assign place_fire = want_place && place_ready;
+  assign lap_end = act_valid && (act_tag == TAG_W'(NUM_TAGS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan_tag <= '0;
-      stage_valid <= '0;
-    end else if (stall) begin
-      scan_tag <= act_tag;
       stage_valid <= '0;
     end else begin
       scan_tag <= scan_tag + 1'b1;
@@ -226,12 +232,12 @@ module vgd_rcv
     if (!rst_n) begin
       armed <= '0;
       live <= '0;
-      aborted <= '0;
-      placed <= '0;
+      for (int t = 0; t < NUM_TAGS; t++) abort_state[t] <= ABORT_NONE;
       cancelled <= '0;
     end else begin
-      if (do_timeout) aborted[act_tag] <= 1'b1;
-      if (place_fire) placed[act_tag] <= 1'b1;
+      if (place_fire) abort_state[act_tag] <= ABORT_PLACED;
+      else if (do_send) abort_state[act_tag] <= ABORT_SENT;
+      else if (do_find) abort_state[act_tag] <= ABORT_FOUND;
       if (do_cancel) cancelled[act_tag] <= 1'b1;
       if (seen_fire) armed[seen_tag] <= 1'b0;
       if (free_fire) begin
@@ -241,8 +247,7 @@ module vgd_rcv
       if (command_fire) begin
         armed[command_data.tag] <= 1'b1;
         live[command_data.tag] <= 1'b1;
-        aborted[command_data.tag] <= 1'b0;
-        placed[command_data.tag] <= 1'b0;
+        abort_state[command_data.tag] <= ABORT_NONE;
         cancelled[command_data.tag] <= 1'b0;
       end
     end
@@ -263,7 +268,7 @@ module vgd_rcv
   ) u_recovery (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(do_cancel || do_timeout),
+      .push_valid(do_cancel || do_send),
       .push_ready(recovery_room),
       .push_data(recovery_entry),
       .pop_valid(recovery.valid),
@@ -278,7 +283,7 @@ module vgd_rcv
   ) u_mark (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(do_timeout),
+      .push_valid(do_send),
       .push_ready(mark_room),
       .push_data(mark_entry),
       .pop_valid(abort_mark.valid),
@@ -304,7 +309,7 @@ module vgd_rcv
       .now(now),
       .contained(contained),
       .contain_clear(contain_clear),
-      .place_valid(want_place && !stall),
+      .place_valid(want_place),
       .place_ready(place_ready),
       .place_drive(act_drive),
       .place_tag(act_tag),
@@ -320,10 +325,16 @@ module vgd_rcv
   // containment and release
   logic [NUM_DRIVES-1:0] lap_clean;
   logic [NUM_DRIVES-1:0] drive_busy;
+  logic [NUM_DRIVES-1:0] contain_wait;
+  logic [NUM_DRIVES-1:0] contain_request;
+  logic [NUM_DRIVES-1:0] contain_pick;
 
+  // one drive is contained per cycle, lowest first, so that each containment has its own event
   always_comb begin
     contain_set = slot_contain;
     if (want_contain) contain_set[act_drive] = 1'b1;
+    contain_request = (contain_set | contain_wait) & ~contained;
+    contain_pick = contain_request & (~contain_request + 1'b1);
 
     drive_busy = '0;
     for (int d = 0; d < NUM_DRIVES; d++) drive_busy[d] = cfg.drive[d].enable;
@@ -336,9 +347,11 @@ module vgd_rcv
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       contained <= '0;
+      contain_wait <= '0;
       lap_clean <= '1;
     end else begin
-      contained <= (contained | contain_set) & ~contain_clear;
+      contained <= (contained | contain_pick) & ~contain_clear;
+      contain_wait <= contain_request & ~contain_pick;
       lap_clean <= lap_end ? '1 : (lap_clean & ~drive_busy);
     end
   end
@@ -352,8 +365,8 @@ module vgd_rcv
       stats.contained <= 1'b0;
       stats.stale_admin <= 1'b0;
     end else begin
-      stats.timeout <= do_timeout;
-      stats.contained <= |(contain_set & ~contained);
+      stats.timeout <= do_find;
+      stats.contained <= contain_pick != '0;
       stats.stale_admin <= stale_admin;
     end
   end
@@ -372,7 +385,7 @@ module vgd_rcv
     for (int d = 0; d < NUM_DRIVES; d++) drive_disabled[d] = !cfg.drive[d].enable;
   end
 
-  assign work_now = armed != '0 || abort_pending || (contained & drive_disabled) != '0 ||
+  assign work_now = armed != '0 || abort_pending || (contained & drive_disabled) != '0 || contain_wait != '0 ||
       command.valid || tag_free.valid || cqe_seen.valid || abort_cqe.valid || mailbox_sqe.valid ||
       admin_sqe.valid || recovery.valid || abort_mark.valid || stats.timeout || stats.contained ||
       stats.stale_admin;

@@ -238,8 +238,8 @@ module vgd_rcv_abort
       .count(queue_count)
   );
 
-  // an Abort for a drive contained meanwhile is dropped, because the drive is about to be reset
-  assign head_drop = head_valid && contained[head.drive];
+  // an Abort for a drive contained or disabled meanwhile is dropped, so it cannot wait on that drive
+  assign head_drop = head_valid && (contained[head.drive] || !cfg.drive[head.drive].enable);
 
   // merge of mailbox entries and Aborts
   localparam int unsigned OUT_DEPTH = 2;
@@ -276,6 +276,10 @@ module vgd_rcv_abort
   end
 
   // two entries, so the submission engine's ready, which depends on the entry's drive, is not on the load path
+  logic out_valid;
+  logic out_drop;
+  admin_sqe_t out_head;
+
   vgd_fifo #(
       .WIDTH($bits(admin_sqe_t)),
       .DEPTH(OUT_DEPTH)
@@ -285,11 +289,16 @@ module vgd_rcv_abort
       .push_valid(grant_abort || grant_mailbox),
       .push_ready(out_load),
       .push_data(out_entry),
-      .pop_valid(admin_sqe.valid),
-      .pop_ready(admin_sqe.ready),
-      .pop_data(admin_sqe.data),
+      .pop_valid(out_valid),
+      .pop_ready(admin_sqe.ready || out_drop),
+      .pop_data(out_head),
       .count(out_count)
   );
+
+  // the submission engine never takes an entry of a disabled drive, so such an entry is dropped here
+  assign out_drop = out_valid && !cfg.drive[out_head.drive].enable;
+  assign admin_sqe.valid = out_valid && !out_drop;
+  assign admin_sqe.data = out_head;
 
   logic unused_abort;
   assign unused_abort = ^{cqe.entry};

@@ -26,5 +26,15 @@ bind vgd_rcv vgd_rcv_checker u_checker (
         cfg.drive[6].acl,
         cfg.drive[7].acl
     }
-    )
+    ),
+    .drive_enable({
+      cfg.drive[7].enable,
+      cfg.drive[6].enable,
+      cfg.drive[5].enable,
+      cfg.drive[4].enable,
+      cfg.drive[3].enable,
+      cfg.drive[2].enable,
+      cfg.drive[1].enable,
+      cfg.drive[0].enable
+    })
 );

@@ -18,7 +18,8 @@ module vgd_rcv_checker
     input logic            [NUM_DRIVES-1:0] contained,
     input logic                             stats_contained,
     input logic            [ABORTS_MAX-1:0] slot_busy       [NUM_DRIVES],
-    input logic            [           3:0] drive_acl       [NUM_DRIVES]
+    input logic            [           3:0] drive_acl       [NUM_DRIVES],
+    input logic            [NUM_DRIVES-1:0] drive_enable
 );
   // completions are taken in every cycle out of reset
   a_cqe_seen_ready :
@@ -27,12 +28,19 @@ module vgd_rcv_checker
   a_abort_cqe_ready :
   assert property (@(posedge clk) rst_n |-> abort_cqe_ready);
 
-  // outputs hold until taken
+  // outputs hold until taken; an admin entry is withdrawn only when its drive is disabled
+  logic [DRIVE_W-1:0] offered_drive;
+
+  always_ff @(posedge clk) offered_drive <= admin_sqe_data.drive;
+
   a_admin_sqe_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    admin_sqe_valid && !admin_sqe_ready |=> admin_sqe_valid && $stable(
+    admin_sqe_valid && !admin_sqe_ready |=> !drive_enable[offered_drive] || (admin_sqe_valid && $stable(
       admin_sqe_data
-  ));
+  )));
+
+  a_admin_sqe_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) admin_sqe_valid |-> drive_enable[admin_sqe_data.drive]);
 
   a_recovery_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -59,6 +67,16 @@ module vgd_rcv_checker
   ) |-> stats_contained == ((contained & ~$past(
       contained
   )) != '0));
+
+  // containments are taken one per cycle
+  a_contain_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> $onehot0(
+      contained & ~$past(
+          contained
+      )
+  ));
 
   // the Abort limit holds at every new placement
   logic [ABORTS_MAX-1:0] busy_now[NUM_DRIVES];

@@ -416,9 +416,9 @@ module vgd_regs
   logic [31:0] mailbox_read_cqe;
   logic [1:0] mailbox_read_status;
 
-  // a mailbox command to a contained drive ends once the driver disables the drive
+  // a mailbox command ends when its drive is disabled, because the drive's queues restart empty
   always_comb begin
-    for (int d = 0; d < NUM_DRIVES; d++) mailbox_abandon[d] = contain.contained[d] && !drive_enable[d];
+    for (int d = 0; d < NUM_DRIVES; d++) mailbox_abandon[d] = !drive_enable[d];
   end
 
   vgd_regs_mailbox u_mailbox (

@@ -65,6 +65,8 @@ struct TagState {
   uint64_t issued = 0;
   bool seen = false;
   uint64_t seen_at = 0;
+  bool found = false;
+  uint64_t found_at = 0;
   bool timed_out = false;
   uint64_t timed_out_at = 0;
   bool cancelled = false;
@@ -99,7 +101,8 @@ class Bench {
   double p_mailbox = 0.0;
   double p_recovery_ready = 1.0, p_mark_ready = 1.0, p_admin_ready = 1.0;
   double p_stale = 0.0;
-  bool strict_window = true;
+  bool prompt_events = true;  // recovery events are taken promptly, so a cancel never trails the CQE
+  uint64_t mailbox_wait_limit = 0;
   bool traffic = true;
   int free_min = 5, free_max = 40;
   uint32_t timeout[kDrives];
@@ -125,11 +128,13 @@ class Bench {
   std::vector<int> free_tags;
   bool contained[kDrives] = {};
   uint64_t contained_at[kDrives] = {};
-  uint64_t disabled_at[kDrives] = {};
+  uint64_t disabled_at[kDrives] = {};  // last cycle the drive was disabled, plus one
+  uint64_t released_at[kDrives] = {};
+  uint64_t contain_rises_last = ~uint64_t(0);
   std::vector<Outstanding> outstanding[kDrives];
   std::map<std::pair<int, int>, int> timeout_events;  // (tag, generation)
   std::map<std::pair<int, int>, int> abort_entries;
-  std::deque<uint64_t> timeout_pulses;
+  int found_count = 0;
   std::deque<std::vector<uint32_t>> mailbox_expect;
   std::multimap<uint64_t, std::function<void()>> pending;
   bool expect_stale_next = false;
@@ -194,7 +199,9 @@ class Bench {
     pending_marks.clear();
     timeout_events.clear();
     abort_entries.clear();
-    timeout_pulses.clear();
+    found_count = 0;
+    found_ids.clear();
+    sent_ids.clear();
     mailbox_expect.clear();
     pending.clear();
     free_queue.clear();
@@ -310,42 +317,99 @@ class Bench {
     for (int w = 0; w < 16; w++) top_->mailbox_data[w] = mailbox_words.empty() ? 0 : mailbox_words[w];
     put_bits(top_->mailbox_data, kSqeDrive, 3, mailbox_drive);
 
-    top_->admin_ready = chance(p_admin_ready);
+    // the submission engine never takes an entry of a disabled drive
+    for (int d = 0; d < kDrives; d++)
+      if (!enable[d]) disabled_at[d] = cycle + 1;
+    top_->admin_ready = chance(p_admin_ready) && enable[get_bits(top_->admin_data, kSqeDrive, 3)];
     top_->recovery_ready = chance(p_recovery_ready);
     top_->mark_ready = chance(p_mark_ready);
   }
 
+  // a mailbox entry is words 0 to 15, then its drive and the cycle it was taken
+  bool droppable(const std::vector<uint32_t>& expect) const { return disabled_at[expect[16]] > expect[17]; }
+
+  static bool mailbox_matches(const std::vector<uint32_t>& expect, const std::vector<uint32_t>& words, int drive) {
+    return std::equal(words.begin(), words.end(), expect.begin()) && int(expect[16]) == drive;
+  }
+
+  void check_mailbox_wait() {
+    if (mailbox_wait_limit == 0) return;
+    for (auto& expect : mailbox_expect) {
+      if (!droppable(expect) && cycle - expect[17] > mailbox_wait_limit)
+        return fail("mailbox entry of an enabled drive held back");
+    }
+  }
+
   int abort_limit(int d) const { return std::min(acl[d] + 1, kAbortsMax); }
 
-  void on_timeout_event(int tag, int generation) {
+  // a stats.timeout pulse: the command behind it is found, inside the specified window
+  void on_found(int tag) {
     TagState& t = tags[tag];
-    if (!t.live || t.generation != generation) return fail("timeout for a command that is not current");
-    if (t.timed_out) return fail("second timeout for one command");
-    if (timeout_pulses.empty()) return fail("timeout event without a timeout pulse");
-    uint64_t detected = timeout_pulses.front();
-    timeout_pulses.pop_front();
-    if (contained[t.drive] && contained_at[t.drive] < detected) return fail("timeout on a contained drive");
-    if (t.seen && t.seen_at < detected) return fail("timeout after the command's CQE");
-    uint64_t a = detected - t.issued;
-    uint64_t limit = timeout[t.drive] + (strict_window ? kWindow : 2 * kWindow);
-    if (a < timeout[t.drive] || a > limit) {
+    if (!t.live || !t.armed) return fail("timeout found for a tag with no armed command");
+    if (t.found) return fail("timeout found twice for one command");
+    if (contained[t.drive] && contained_at[t.drive] < cycle) return fail("timeout found on a contained drive");
+    if (t.seen && t.seen_at < cycle) return fail("timeout found after the command's CQE");
+    uint64_t a = cycle - t.issued;
+    if (a < timeout[t.drive] || a > timeout[t.drive] + kWindow) {
       char buf[96];
-      std::snprintf(buf, sizeof(buf), "timeout detected at age %llu, timeout %u", (unsigned long long)a,
+      std::snprintf(buf, sizeof(buf), "timeout found at age %llu, timeout %u", (unsigned long long)a,
                     timeout[t.drive]);
       return fail(buf);
     }
+    t.found = true;
+    t.found_at = cycle;
+    found_ids.insert({tag, t.generation});
+    found_count++;
+  }
+
+  // every armed command past its window must have been found, whatever the event sinks do
+  void check_found_bound() {
+    for (int tag = 0; tag < kTags; tag++) {
+      const TagState& t = tags[tag];
+      int d = t.drive;
+      if (!t.live || !t.armed || t.found || timeout[d] == 0 || contained[d]) continue;
+      if (released_at[d] > t.issued) continue;
+      if (cycle - t.issued > timeout[d] + kWindow) {
+        char buf[96];
+        std::snprintf(buf, sizeof(buf), "timeout of tag %d not found by age %llu, timeout %u", tag,
+                      (unsigned long long)(cycle - t.issued), timeout[d]);
+        return fail(buf);
+      }
+    }
+  }
+
+  // with slow sinks an event can leave after its command ended; it must still have been found
+  std::set<std::pair<int, int>> found_ids, sent_ids;
+
+  void on_timeout_event(int tag, int generation) {
+    TagState& t = tags[tag];
+    if (!prompt_events && (!t.live || t.generation != generation)) {
+      if (!found_ids.count({tag, generation}) || !sent_ids.insert({tag, generation}).second)
+        return fail("late timeout event for a command never found or sent twice");
+      timeout_events[{tag, generation}]++;
+      timeouts++;
+      return;
+    }
+    if (!t.live || t.generation != generation) return fail("timeout for a command that is not current");
+    if (t.timed_out) return fail("second timeout for one command");
+    if (!t.found) return fail("timeout event for a command that was never found");
     t.timed_out = true;
     t.timed_out_at = cycle;
+    sent_ids.insert({tag, generation});
     timeout_events[{tag, generation}]++;
     timeouts++;
   }
 
   void on_cancel_event(int tag, int generation) {
     TagState& t = tags[tag];
+    if (!prompt_events && (!t.live || t.generation != generation)) {
+      cancels++;
+      return;
+    }
     if (!t.live || t.generation != generation) return fail("cancel for a command that is not current");
     if (!contained[t.drive]) return fail("cancel on a drive that is not contained");
     if (t.cancelled) return fail("second cancel for one command");
-    if (strict_window && t.seen && t.seen_at < cycle) return fail("cancel after the command's CQE");
+    if (prompt_events && t.seen && t.seen_at < cycle) return fail("cancel after the command's CQE");
     t.cancelled = true;
     cancels++;
     // the completion engine ends it and frees the tag
@@ -413,6 +477,16 @@ class Bench {
       if (!any || a > oldest) oldest = a;
       any = true;
     }
+    // found commands without a CQE, timed from the finding: an Abort is placed no earlier, and
+    // one dropped for a disabled drive is never seen here
+    uint64_t found_oldest = 0;
+    bool found_any = false;
+    for (int tag = 0; rose && tag < kTags; tag++) {
+      const TagState& t = tags[tag];
+      if (!t.live || t.seen || t.drive != d || !t.found) continue;
+      found_oldest = std::max(found_oldest, cycle - t.found_at);
+      found_any = true;
+    }
     // aborted commands without a CQE, timed from their Abort
     for (auto& kv : abort_times[d]) {
       const TagState& t = tags[kv.first];
@@ -422,6 +496,10 @@ class Bench {
       any = true;
     }
     if (rose) {
+      if (found_any && (!any || found_oldest > oldest)) {
+        oldest = found_oldest;
+        any = true;
+      }
       if (!any || oldest + 8 < timeout[d]) return fail("drive contained before any containment condition");
     } else if (!contained[d] && enable[d] && timeout[d] != 0 && any && oldest > timeout[d] + kWindow + 64) {
       fail("drive not contained after its condition held");
@@ -437,8 +515,16 @@ class Bench {
     if (expect_stale_next != bool(top_->stat_stale_admin)) fail("stale Abort completion pulse mismatch");
     if (top_->stat_stale_admin) stale_seen++;
     expect_stale_next = false;
-    if (top_->stat_timeout) timeout_pulses.push_back(cycle);
+    if (top_->stat_timeout) on_found(int(top_->probe_found_tag));
     if (top_->stat_contained) stat_contained_pulses++;
+    check_found_bound();
+    check_mailbox_wait();
+
+    // each containment rises in a cycle of its own
+    int rises = 0;
+    for (int d = 0; d < kDrives; d++)
+      if (((top_->contained >> d) & 1) && !contained[d]) rises++;
+    if (rises > 1) fail("two contained bits rose in one cycle");
 
     // containment flags
     for (int d = 0; d < kDrives; d++) {
@@ -455,6 +541,7 @@ class Bench {
         for (int tag = 0; tag < kTags; tag++)
           if (tags[tag].live && tags[tag].drive == d) return fail("containment released with a live command");
         contained[d] = false;
+        released_at[d] = cycle;
         releases[d]++;
         outstanding[d].clear();
         abort_times[d].clear();
@@ -466,7 +553,7 @@ class Bench {
         for (int tag = 0; tag < kTags; tag++) {
           const TagState& t = tags[tag];
           if (t.live && t.armed && !t.seen && t.drive == d && !t.cancelled &&
-              cycle - std::max(contained_at[d], t.issued) > kWindow + 64)
+              cycle - std::max(contained_at[d], t.issued) > (prompt_events ? kWindow + 64 : 10 * kWindow))
             return fail("armed command of a contained drive not cancelled");
         }
       }
@@ -496,10 +583,14 @@ class Bench {
       for (int w = 0; w < 16; w++) words[w] = top_->admin_data[w];
       int drive = int(get_bits(top_->admin_data, kSqeDrive, 3));
       if ((words[0] >> 16) == kMailboxCid) {
+        while (!mailbox_expect.empty() && droppable(mailbox_expect.front()) &&
+               !mailbox_matches(mailbox_expect.front(), words, drive))
+          mailbox_expect.pop_front();
         if (mailbox_expect.empty()) fail("mailbox entry that was never offered");
         else {
           std::vector<uint32_t> expect = mailbox_expect.front();
           mailbox_expect.pop_front();
+          expect.pop_back();
           int expect_drive = int(expect.back());
           expect.pop_back();
           if (expect != words || expect_drive != drive) fail("mailbox entry changed on its way");
@@ -550,6 +641,7 @@ class Bench {
     if (top_->mailbox_valid && top_->mailbox_ready) {
       std::vector<uint32_t> expect = mailbox_words;
       expect.push_back(uint32_t(mailbox_drive));
+      expect.push_back(uint32_t(cycle));
       mailbox_expect.push_back(expect);
       mailbox_busy = false;
     }
@@ -586,6 +678,13 @@ class Bench {
     for (auto& kv : abort_entries)
       if (timeout_events.count(kv.first) == 0) fail("Abort for a command that never timed out");
     if (stat_contained_pulses != int(contain_order.size())) fail("containment pulses do not match containments");
+    for (int tag = 0; tag < kTags; tag++) {
+      const TagState& t = tags[tag];
+      if (t.live && t.armed && t.found && !t.timed_out && !contained[t.drive])
+        fail("found timeout of an armed command never sent");
+    }
+    for (auto& expect : mailbox_expect)
+      if (!droppable(expect) && cycle - expect[17] > 2000) fail("mailbox entry of an enabled drive never sent");
   }
 
   Vtb_rcv_top* top_;
@@ -763,7 +862,7 @@ void test_backpressure(Bench& b) {
     b.behaviour[d].p_answer = 0.5;
   }
   b.behaviour[4].stopped = true;
-  b.strict_window = false;
+  b.prompt_events = false;
   b.free_min = 50;
   b.free_max = 100;
   b.p_recovery_ready = 0.3;
@@ -807,6 +906,141 @@ void test_reset_mid_recovery(Bench& b) {
   for (int d = 0; d < kDrives; d++) require(b, !b.contained[d], "no containment after reset");
 }
 
+// the event sinks stall completely for 20,000 cycles; every timeout is still found in its window
+void test_detection_stalled(Bench& b) {
+  for (int d = 0; d < kDrives; d++) {
+    b.timeout[d] = 1500 + 300 * d;
+    b.behaviour[d].p_answer = 0.5;
+    b.behaviour[d].answer_max = 1200;
+  }
+  b.p_command = 0.3;
+  b.p_recovery_ready = 0.0;
+  b.p_mark_ready = 0.0;
+  b.prompt_events = false;
+  b.reset();
+  b.run(20000);
+  int found_in_stall = b.found_count;
+  require(b, found_in_stall > 1000, "timeouts found with the sinks stalled");
+  b.p_recovery_ready = 1.0;
+  b.p_mark_ready = 1.0;
+  b.traffic = false;
+  b.run(10000);
+  b.finish();
+  require(b, b.timeouts > 100, "events sent once the sinks resumed");
+}
+
+// an Abort waits at the admin output when its drive is disabled; other drives' mailbox entries must
+// pass it, it never reaches the drive, and the drive is contained as for an unanswered Abort
+void test_disabled_drive_abort(Bench& b) {
+  for (int d = 0; d < kDrives; d++) b.timeout[d] = 1000;
+  b.behaviour[3].p_answer = 0.0;
+  b.drives = {3};
+  b.p_command = 0.01;
+  b.p_admin_ready = 0.0;
+  b.reset();
+  b.run(300);
+  b.traffic = false;
+  bool waiting = false;
+  for (int i = 0; i < 4000 && !waiting && b.failure.empty(); i++) {
+    b.run(1);
+    waiting = b.top_->admin_valid && get_bits(b.top_->admin_data, kSqeDrive, 3) == 3;
+  }
+  require(b, waiting, "an Abort of drive 3 waiting at the admin output");
+  uint64_t disabled = b.cycle;
+  int aborts_before = b.aborts;
+  b.enable[3] = false;
+  b.drives = {0, 1, 2, 4, 5, 6, 7};
+  b.traffic = true;
+  b.p_command = 0.05;
+  b.p_mailbox = 0.3;
+  b.p_admin_ready = 1.0;
+  b.mailbox_wait_limit = 64;
+  b.run(4000);
+  require(b, b.mailboxes > 200, "mailbox entries of other drives while drive 3 is disabled");
+  require(b, b.aborts == aborts_before, "no Abort reaches the disabled drive");
+  require(b, b.containments[3] == 1, "drive 3 contained after its dropped Abort");
+  b.run(4000);
+  require(b, b.releases[3] == 1, "drive 3 released");
+  b.enable[3] = true;
+  b.behaviour[3].p_answer = 1.0;
+  b.drives = {0, 1, 2, 3, 4, 5, 6, 7};
+  b.run(6000);
+  b.traffic = false;
+  b.p_mailbox = 0.0;
+  b.run(4000);
+  b.finish();
+  for (int tag = 0; tag < kTags; tag++) {
+    const TagState& t = b.tags[tag];
+    if (t.drive == 3 && t.aborts > 0 && t.issued < disabled) b.fail("dropped Abort sent after re-enable");
+  }
+}
+
+// a containment by the slot scan and one by the tag scan in the same cycle; each must be reported
+// on its own, lowest drive first. The second drive's tag is moved until the two meet.
+struct ContainTrial {
+  bool met = false;
+  int64_t first[kDrives];
+};
+
+ContainTrial contain_trial(Bench& b, int tag_b) {
+  ContainTrial r;
+  for (auto& f : r.first) f = -1;
+  b.reset();
+  b.traffic = false;
+  b.p_command_ready = 1.0;
+  b.free_tags.erase(std::find(b.free_tags.begin(), b.free_tags.end(), 0));
+  b.free_tags.erase(std::find(b.free_tags.begin(), b.free_tags.end(), tag_b));
+  uint64_t start = b.cycle;
+  auto issue = [&](int tag, int drive) {
+    b.cmd_valid = true;
+    b.cmd_tag = tag;
+    b.cmd_drive = drive;
+    b.cmd_gen = 1;
+    b.run(1);
+  };
+  // late enough in the lap that drive 2's command can be found before drive 1's
+  b.run(300);
+  issue(0, 1);
+  issue(tag_b, 2);
+  while (b.failure.empty() && b.cycle - start < 12000 && (r.first[1] < 0 || r.first[2] < 0)) {
+    b.run(1);
+    uint32_t raised = b.top_->probe_contain_set;
+    for (int d = 0; d < kDrives; d++)
+      if (((raised >> d) & 1) && r.first[d] < 0) r.first[d] = int64_t(b.cycle);
+    if ((raised & 0x6) == 0x6) r.met = true;
+  }
+  b.run(50);
+  return r;
+}
+
+void test_contain_same_cycle(Bench& b) {
+  for (int d = 0; d < kDrives; d++) b.timeout[d] = 2000;
+  b.behaviour[1].stopped = true;
+  b.behaviour[2].p_answer = 0.0;
+  b.behaviour[2].cqe_after_abort = false;
+  ContainTrial probe = contain_trial(b, 512);
+  require(b, probe.first[1] >= 0 && probe.first[2] >= 0, "both drives contained in the calibration trial");
+  if (!b.failure.empty()) return;
+  int64_t shift = probe.first[1] - probe.first[2];
+  bool met = false;
+  for (int64_t step : {0, 1, -1, 2, -2}) {
+    int tag = int((512 + shift + step) % kTags + kTags) % kTags;
+    if (tag == 0) continue;
+    ContainTrial r = contain_trial(b, tag);
+    if (!b.failure.empty()) return;
+    if (!r.met) continue;
+    met = true;
+    require(b, b.contain_order.size() >= 2, "two containments");
+    if (!b.failure.empty()) return;
+    size_t n = b.contain_order.size();
+    if (b.contain_order[n - 2] != 1 || b.contain_order[n - 1] != 2) b.fail("drives contained out of order");
+    if (b.contained_at[2] != b.contained_at[1] + 1) b.fail("second containment not in the next cycle");
+    break;
+  }
+  require(b, met, "two containments requested in one cycle");
+  b.finish();
+}
+
 struct Entry {
   const char* name;
   Test test;
@@ -828,6 +1062,9 @@ int main(int argc, char** argv) {
       {"rcv_mailbox_merge", test_mailbox_merge, 18},
       {"rcv_backpressure", test_backpressure, 19},
       {"rcv_reset_mid_recovery", test_reset_mid_recovery, 20},
+      {"rcv_detection_stalled", test_detection_stalled, 21},
+      {"rcv_disabled_drive_abort", test_disabled_drive_abort, 22},
+      {"rcv_contain_same_cycle", test_contain_same_cycle, 23},
   };
   int passed = 0, failed = 0;
   for (auto& t : tests) {

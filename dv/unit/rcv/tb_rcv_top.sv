@@ -44,7 +44,10 @@ module tb_rcv_top
     output logic [NUM_DRIVES-1:0] contained,
     output logic                  stat_timeout,
     output logic                  stat_contained,
-    output logic                  stat_stale_admin
+    output logic                  stat_stale_admin,
+
+    output logic [     TAG_W-1:0] probe_found_tag,
+    output logic [NUM_DRIVES-1:0] probe_contain_set
 );
   vgd_cfg_if cfg ();
   vgd_stream_if #(.T(command_t)) command ();
@@ -108,6 +111,10 @@ module tb_rcv_top
   assign stat_timeout = stats.timeout;
   assign stat_contained = stats.contained;
   assign stat_stale_admin = stats.stale_admin;
+
+  // probes: the tag behind each stats.timeout pulse, and the containments raised in a cycle
+  always_ff @(posedge clk) probe_found_tag <= u_dut.act_tag;
+  assign probe_contain_set = u_dut.contain_set;
 
   vgd_rcv u_dut (
       .clk(clk),
