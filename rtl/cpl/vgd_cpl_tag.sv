@@ -98,6 +98,7 @@ module vgd_cpl_tag
   logic check_abort_hit;
   logic check_cancel_hit;
   logic check_retryable;
+  logic check_abort_meets;
   cid_t entry_cid;
   logic [COUNT_W-1:0] sq_head_count;
   logic [COUNT_W-1:0] admin_cqe_count;
@@ -228,11 +229,17 @@ module vgd_cpl_tag
   assign check_mailbox = (check_cid == MAILBOX_CID);
   assign check_abort = (check_cid[CID_W-1:TAG_W] == ABORT_CID_BASE[CID_W-1:TAG_W]);
   assign check_live = submitted[check_cid.tag] && check_generation == check_cid.generation;
-  assign check_stale = !check_event && (check_admin ? !(check_mailbox || check_abort) : !check_live);
-  assign check_duplicate = !check_event && !check_admin && check_live && received[check_cid.tag];
+  // an entry for a command its containment has ended is stale, since the command has no entry of its own now
+  assign check_stale = !check_event && (check_admin ? !(check_mailbox || check_abort) :
+      !check_live || contained[check_cid.tag]);
+  assign check_duplicate = !check_event && !check_admin && check_live && received[check_cid.tag] &&
+      !contained[check_cid.tag];
   assign check_good = !check_event && !check_admin && check_live && !received[check_cid.tag];
   assign check_abort_hit = check_event && !check_cancel && check_live;
   assign check_cancel_hit = check_event && check_cancel && check_live && !received[check_cid.tag];
+
+  // an abort checked in the cycle its command retires still counts, because the done event reads the flag now
+  assign check_abort_meets = check_valid && check_abort_hit && check_cid.tag == retire_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -364,7 +371,12 @@ module vgd_cpl_tag
       .push_valid(retire_valid),
       .push_ready(push_ready[6]),
       .push_data({
-        retire_rid, retire_tag, retire_replay, retire_retry, aborted[retire_tag], contained[retire_tag]
+        retire_rid,
+        retire_tag,
+        retire_replay,
+        retire_retry,
+        aborted[retire_tag] || check_abort_meets,
+        contained[retire_tag]
       }),
       .pop_valid(done_valid),
       .pop_ready(done_ready),

@@ -617,7 +617,12 @@ class Bench {
       auto it = std::find(due.begin(), due.end(), tag.generation);
       if (it == due.end()) fail("cancelled command without its entry");
       else due.erase(it);
-      dup_expect++;
+      // its own entry and any repeat of it came after the cancel, so both are stale
+      stale_expect++;
+      if (tag.dup_ordinal >= 0) {
+        dup_expect--;
+        stale_expect++;
+      }
       r.failures.push_back({tag.fence_cycle, hi, kStatusContained, 0});
       return;
     }
@@ -1473,6 +1478,244 @@ std::string run_rate() {
   return b.error;
 }
 
+// directed runs: one drive, every ready high, the harness steps each transfer by hand
+class Directed {
+ public:
+  std::unique_ptr<Vtb_cpl_top> top = std::make_unique<Vtb_cpl_top>();
+  uint64_t cycle = 0;
+  std::string error;
+  unsigned stale = 0, duplicate = 0, seen = 0, meets = 0;
+  std::map<unsigned, unsigned> records;  // rid -> record status
+  std::deque<std::pair<unsigned, bool>> b_owed;  // id, upstream
+  bool xrsp_owed = false;
+  unsigned xrsp_id = 0, io_slot = 0;
+
+  void fail(const std::string& text) {
+    if (error.empty()) error = "cycle " + std::to_string(cycle) + ": " + text;
+  }
+
+  void idle_inputs() {
+    auto& t = *top;
+    t.open_valid = t.cut_valid = t.tw_valid = t.cqe_valid = t.fence_done_valid = 0;
+    t.end_valid = t.recovery_valid = t.xrsp_valid = t.mem_b_valid = t.up_b_valid = 0;
+    t.fence_arm_ready = t.tag_free_ready = t.unpin_ready = t.xreq_ready = t.release_record_ready = 1;
+    t.sq_head_ready = t.admin_cqe_ready = t.abort_cqe_ready = t.irq_ready = t.release_rid_ready = 1;
+    t.halt_ready = t.mem_aw_ready = t.mem_w_ready = t.up_aw_ready = t.up_w_ready = 1;
+    t.replay_ready = t.seen_ready = 1;
+  }
+
+  void start(unsigned replay_limit) {
+    auto& t = *top;
+    t.drive_enable = 1;
+    t.drive_depth_m1 = 7;
+    t.hbm_base = kHbmBase;
+    t.hbm_limit = kHbmLimit;
+    t.ring_irq_enable = 0;
+    t.doorbell_base = kDoorbellBase;
+    t.replay_limit = replay_limit;
+    idle_inputs();
+    t.rst_n = 0;
+    for (int i = 0; i < 4; i++) {
+      t.clk = 0;
+      t.eval();
+      t.clk = 1;
+      t.eval();
+    }
+    t.rst_n = 1;
+    step();
+  }
+
+  // one clock; the inputs set before the call are seen at this edge
+  void step() {
+    auto& t = *top;
+    if (xrsp_owed) {
+      t.xrsp_valid = 1;
+      t.xrsp_id = xrsp_id;
+      t.xrsp_result = kHit;
+      t.xrsp_ppn = kHbmBase + 5;
+      t.xrsp_page_size = 0;
+      t.xrsp_epoch = 0;
+      xrsp_owed = false;
+    }
+    if (!b_owed.empty()) {
+      auto [id, is_up] = b_owed.front();
+      b_owed.pop_front();
+      if (is_up) {
+        t.up_b_valid = 1;
+        t.up_b_id = id;
+        t.up_b_resp = 0;
+      } else {
+        t.mem_b_valid = 1;
+        t.mem_b_id = id;
+        t.mem_b_resp = 0;
+      }
+    }
+    t.clk = 0;
+    t.eval();
+    if (t.stale_cqe) stale++;
+    if (t.duplicate_cqe) duplicate++;
+    if (t.seen_valid) seen++;
+    if (t.probe_abort_meets) meets++;
+    if (t.xreq_valid) {
+      xrsp_owed = true;
+      xrsp_id = t.xreq_id;
+    }
+    if (t.mem_aw_valid) b_owed.push_back({t.mem_aw_id, false});
+    if (t.up_aw_valid) b_owed.push_back({t.up_aw_id, true});
+    if (t.mem_w_valid) {
+      unsigned status = (t.mem_w_data[0] >> 16) & 0xff;
+      unsigned cpl_tag = t.mem_w_data[0] & 0xffff;
+      records[cpl_tag] = status;
+    }
+    if (t.replay_valid) fail("replay with REPLAY_LIMIT 0");
+    t.clk = 1;
+    t.eval();
+    cycle++;
+    idle_inputs();
+  }
+
+  void run(unsigned n) {
+    for (unsigned i = 0; i < n; i++) step();
+  }
+
+  // a request of one command on tag, cut and written to the drive
+  void open_command(unsigned rid, unsigned tag, unsigned generation) {
+    auto& t = *top;
+    t.open_valid = 1;
+    t.open_rid = rid;
+    t.open_ring = 1;
+    t.open_cpl_tag = rid;
+    t.open_cpl_va = 0x7f0000000ULL << 12 | (rid << 4);
+    t.open_pasid = 7;
+    t.open_irq = 0;
+    t.open_immediate = 0;
+    t.open_status = 0;
+    t.open_detail = 0;
+    if (!t.open_ready) fail("open not ready");
+    step();
+    t.tw_valid = 1;
+    t.tw_tag = tag;
+    t.tw_rid = rid;
+    t.tw_drive = 0;
+    t.tw_generation = generation;
+    t.tw_slot = 0;
+    t.tw_pinned = 0;
+    t.cut_valid = 1;
+    t.cut_rid = rid;
+    t.cut_command = 1;
+    t.cut_last = 1;
+    t.cut_halt = 0;
+    t.cut_status = 0;
+    if (!t.cut_ready) fail("cut not ready");
+    step();
+    run(8);
+  }
+
+  void post(unsigned tag, unsigned generation) {
+    auto& t = *top;
+    t.cqe_valid = 1;
+    t.cqe_drive = 0;
+    t.cqe_admin = 0;
+    t.cqe_slot = io_slot;
+    unsigned cid = (generation << 10) | tag;
+    t.cqe_entry[0] = 0;
+    t.cqe_entry[1] = 0;
+    t.cqe_entry[2] = io_slot;
+    t.cqe_entry[3] = (1u << 16) | cid;
+    io_slot++;
+    step();
+  }
+
+  void recovery(unsigned tag, unsigned generation, bool cancel) {
+    auto& t = *top;
+    t.recovery_valid = 1;
+    t.recovery_tag = tag;
+    t.recovery_generation = generation;
+    t.recovery_cancel = cancel;
+    if (!t.recovery_ready) fail("recovery not ready");
+  }
+
+  void fence(unsigned tag, bool replay) {
+    auto& t = *top;
+    t.fence_done_valid = 1;
+    t.fence_done_tag = tag;
+    t.fence_done_replay = replay;
+    if (!t.fence_done_ready) fail("fence_done not ready");
+  }
+};
+
+// an abort taken `offset` cycles after the fence completion that the inbound router marked; with
+// REPLAY_LIMIT 0 the record tells whether the abort counted
+std::string run_abort_meets(int offset, unsigned expect_status, bool expect_meet) {
+  Directed d;
+  d.start(0);
+  d.open_command(5, 9, 3);
+  d.post(9, 3);
+  d.run(30);
+  for (int k = -4; k <= 4; k++) {
+    if (k == offset) d.recovery(9, 3, false);
+    if (k == 0) d.fence(9, true);
+    d.step();
+  }
+  d.run(200);
+  if (d.error.empty() && !d.records.count(5)) d.fail("no record written");
+  if (d.error.empty() && d.records[5] != expect_status) {
+    d.fail("record status " + std::to_string(d.records[5]) + ", expected " + std::to_string(expect_status));
+  }
+  if (d.error.empty() && (d.meets != 0) != expect_meet) {
+    d.fail(expect_meet ? "the abort did not meet the fence completion" : "unexpected meeting");
+  }
+  return d.error;
+}
+
+std::string run_abort_meets_all() {
+  // the event reaches the check stage two cycles after its handshake, the fence retires one after
+  struct Case {
+    int offset;
+    unsigned status;
+    bool meet;
+  };
+  for (Case c : {Case{-3, kStatusTimeout, false}, Case{-2, kStatusTimeout, false}, Case{-1, kStatusTimeout, true},
+                 Case{0, kStatusReplayExhausted, false}, Case{1, kStatusReplayExhausted, false}}) {
+    std::string error = run_abort_meets(c.offset, c.status, c.meet);
+    if (!error.empty()) return "abort at offset " + std::to_string(c.offset) + ": " + error;
+  }
+  return "";
+}
+
+// an entry for a command ended by its drive's containment is stale; a second entry for a command
+// that completed normally stays a duplicate
+std::string run_contained_entry() {
+  Directed d;
+  d.start(0);
+  d.open_command(6, 12, 2);
+  d.recovery(12, 2, true);
+  d.step();
+  d.run(20);
+  d.post(12, 2);
+  d.run(20);
+  if (d.stale != 1 || d.duplicate != 0) {
+    d.fail("entry of a contained command: stale " + std::to_string(d.stale) + " duplicate " +
+           std::to_string(d.duplicate));
+  }
+  if (d.seen != 0) d.fail("cqe_seen for an entry of a contained command");
+  d.fence(12, false);
+  d.step();
+  d.run(100);
+  if (d.error.empty() && d.records[6] != kStatusContained) d.fail("record of the contained command not DRIVE_CONTAINED");
+
+  d.open_command(7, 13, 4);
+  d.post(13, 4);
+  d.post(13, 4);
+  d.run(20);
+  if (d.stale != 1 || d.duplicate != 1) d.fail("second entry of a normal command not a duplicate");
+  d.fence(13, false);
+  d.step();
+  d.run(100);
+  if (d.error.empty() && d.records[7] != kStatusSuccess) d.fail("normal command did not succeed");
+  return d.error;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1651,6 +1894,8 @@ int main(int argc, char** argv) {
                               need(b.replays_seen > 100, "replays");
                      });
                    }});
+  tests.push_back({"abort_meets_fence", run_abort_meets_all});
+  tests.push_back({"contained_entry_stale", run_contained_entry});
   unsigned passed = 0, failed = 0;
   const char* only = getenv("TB_TEST");
   for (auto& t : tests) {

@@ -153,7 +153,9 @@ module tb_cpl_top
     output logic [  CQE_W-1:0] abort_cqe_entry,
 
     output logic stale_cqe,
-    output logic duplicate_cqe
+    output logic duplicate_cqe,
+
+    output logic probe_abort_meets
 );
   vgd_cfg_if cfg ();
   vgd_stream_if #(.T(request_open_t)) open ();
@@ -354,6 +356,10 @@ module tb_cpl_top
 
   assign stale_cqe = stats.stale_cqe;
   assign duplicate_cqe = stats.duplicate_cqe;
+
+  // probe: an abort in the check stage in the cycle its command's fence completion retires
+  assign probe_abort_meets = u_cpl.u_tag.check_valid && u_cpl.u_tag.check_event && !u_cpl.u_tag.check_cancel &&
+      u_cpl.u_tag.retire_valid && u_cpl.u_tag.check_cid.tag == u_cpl.u_tag.retire_tag;
 
   vgd_cpl u_cpl (
       .clk(clk),
