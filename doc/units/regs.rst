@@ -114,9 +114,10 @@ dwords. One output register feeds ``admin_sqe``.
 2. ``admin_sqe.valid`` stays high until the submission engine accepts the entry.
 3. An ``admin_cqe`` transfer (always accepted out of reset) copies the entry into
    the drive's CQE dwords, clears busy and sets done.
-4. While a drive is contained and its CTRL enable is low, its busy flag is
-   cleared and done is left unchanged, so a command that the contained drive
-   will never answer ends when the driver disables the drive.
+4. While a drive's CTRL enable is low, its busy flag is cleared and done is left
+   unchanged. A disabled drive answers nothing, and its admin queue starts empty
+   when it is enabled again, so its mailbox command ends when the driver
+   disables the drive. The recovery unit drops an entry of a disabled drive.
 
 Only one entry can wait in the output register. A SUBMIT to another idle mailbox
 while it is occupied is held, with its B response delayed, until the register
@@ -164,8 +165,8 @@ a_r_after_ar          R only after AR was accepted
 a_no_second_aw        no second AW while a write is held
 a_no_second_ar        no second AR while a read is held
 a_quiet_in_reset      every ready and valid output and ``irq_group`` low in reset
-a_mailbox_abandon     a mailbox of a contained, disabled drive is not busy in the
-                      next cycle unless it was just submitted
+a_mailbox_abandon     a mailbox of a disabled drive is not busy in the next cycle
+                      unless it was just submitted
 ===================== ==========================================================
 
 Unit testbench
@@ -194,9 +195,8 @@ mailbox                SQE round trip with CID replacement, busy, SUBMIT refused
                        while busy, CQE capture, done W1C, two back-to-back
                        submits
 containment            CONTAINED and CTRL[1] follow ``contain``, CTRL[1] is
-                       read-only, disabling a contained drive ends its mailbox
-                       command with done clear, a disabled drive that is not
-                       contained keeps its command, TIMEOUT_COUNT,
+                       read-only, disabling a drive, contained or not, ends its
+                       mailbox command with done clear, TIMEOUT_COUNT,
                        STALE_CQE_COUNT and EVENT_STATUS[0], [6] and [7] from
                        the recovery pulses
 channel_order          AW before W, W before AW, same cycle

@@ -20,7 +20,6 @@ bind vgd_regs vgd_regs_checker u_checker (
     .irq_ready(irq.ready),
     .admin_cqe_ready(admin_cqe.ready),
     .irq_group(irq_group),
-    .contained(contain.contained),
     .drive_enable({
       drive_enable[7],
       drive_enable[6],

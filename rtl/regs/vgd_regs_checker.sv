@@ -25,7 +25,6 @@ module vgd_regs_checker
     input logic                        admin_cqe_ready,
     input logic       [NUM_GROUPS-1:0] irq_group,
 
-    input logic [NUM_DRIVES-1:0] contained,
     input logic [NUM_DRIVES-1:0] drive_enable,
     input logic [NUM_DRIVES-1:0] mailbox_busy,
     input logic                  mailbox_submit,
@@ -92,10 +91,10 @@ module vgd_regs_checker
   a_no_second_ar :
   assert property (@(posedge clk) disable iff (!rst_n) reads_accepted |-> !arready);
 
-  // a mailbox command of a contained, disabled drive ends in the next cycle
+  // a mailbox command of a disabled drive ends in the next cycle
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_abandon
     a_mailbox_abandon :
     assert property (@(posedge clk) disable iff (!rst_n)
-      contained[d] && !drive_enable[d] && !(mailbox_submit && mailbox_drive == DRIVE_W'(d)) |=> !mailbox_busy[d]);
+      !drive_enable[d] && !(mailbox_submit && mailbox_drive == DRIVE_W'(d)) |=> !mailbox_busy[d]);
   end
 endmodule

@@ -560,6 +560,8 @@ void test_ring_control(Bench& b) {
 void test_mailbox(Bench& b) {
   b.reset();
   Vtb_regs_top* top = b.top();
+  // a disabled drive's mailbox command ends at once, so every drive is enabled
+  for (int d = 0; d < kDrives; d++) b.expect_write(drive_reg(d, 0x00), 1, kOkay, "drive enable");
   for (int round = 0; round < 3; round++) {
     int drive = (3 * round + 2) % kDrives;
     std::vector<uint32_t> sqe(16);
@@ -666,11 +668,12 @@ void test_containment(Bench& b) {
   b.expect_read(mailbox_reg(3, 0x44), 0, kOkay, "mailbox ended without done");
   b.expect_read(drive_reg(3, 0x00), 0x2, kOkay, "drive 3 CTRL contained and disabled");
   b.expect_read(mailbox_reg(5, 0x44), 1, kOkay, "other mailbox still busy");
-  // a drive that is disabled but not contained keeps its mailbox command
+  // disabling a drive that is not contained ends its mailbox command too
   b.expect_write(drive_reg(1, 0x00), 1, kOkay, "drive 1 enable");
   b.expect_write(mailbox_reg(1, 0x40), 0, kOkay, "submit drive 1");
+  b.expect_read(mailbox_reg(1, 0x44), 1, kOkay, "mailbox busy while drive 1 is enabled");
   b.expect_write(drive_reg(1, 0x00), 0, kOkay, "drive 1 disable");
-  b.expect_read(mailbox_reg(1, 0x44), 1, kOkay, "uncontained mailbox still busy");
+  b.expect_read(mailbox_reg(1, 0x44), 0, kOkay, "mailbox of the disabled drive ended without done");
   top->contained = 0;
   b.idle(1);
   b.expect_read(0x0064, 0, kOkay, "CONTAINED released");
@@ -698,6 +701,7 @@ void test_containment(Bench& b) {
   b.expect_write(0x0050, 0xc0, kOkay, "recovery event w1c");
   b.expect_read(0x0050, 0x01, kOkay, "recovery events cleared");
   b.expect_read(0x0068, timeouts, kOkay, "TIMEOUT_COUNT kept by w1c");
+  b.expect_write(drive_reg(3, 0x00), 1, kOkay, "drive 3 enable after release");
   b.expect_write(mailbox_reg(3, 0x40), 0, kOkay, "submit after release");
   b.expect_read(mailbox_reg(3, 0x44), 1, kOkay, "busy after release");
 }
