@@ -110,6 +110,8 @@ I/O entry                        Result
 ================================ ==============================================
 tag not submitted, or generation stale: dropped, ``stats.stale_cqe`` pulse
 differs
+command contained (its cancel    stale: dropped, ``stats.stale_cqe`` pulse
+took effect)
 tag already has its entry        duplicate: dropped, ``stats.duplicate_cqe``
                                  pulse
 otherwise                        tag marked received, ``cqe_seen``, status
@@ -135,10 +137,14 @@ cancel=1, no entry yet           tag marked received and contained, status
                                  event with no status, so the fence is armed
 ================================ ==============================================
 
-An entry that arrives after a cancel has taken effect is a duplicate. A command
-ends when its fence returns, so an event that reaches the check stage after
-that finds the tag not submitted and is ignored. An abort that meets the
-command's fence completion in the same cycle is ignored as well.
+An entry that arrives after a cancel has taken effect is stale, because the
+containment has ended the command in place of its entry. A command ends when
+its fence returns, so an event that reaches the check stage after that finds
+the tag not submitted and is ignored. The done event reads the tag's aborted
+bit in the cycle after the fence completion is taken, which is also the cycle
+in which the abort bit of an abort in the check stage would only be written.
+That abort is therefore forwarded into the done event, so an abort checked in
+that cycle counts and one checked a cycle later is ignored.
 
 Request table pipeline
 ----------------------
@@ -324,7 +330,7 @@ Unit testbench
 --------------
 
 dv/unit/cpl/run.sh builds tb_cpl_top and tb_cpl.cpp with the checker and runs
-sixteen tests on fixed seeds. The harness models the ring (opens), the splitter
+eighteen tests on fixed seeds, sixteen random and two directed. The harness models the ring (opens), the splitter
 (tag writes, cuts, re-issue of replays on the next generation and replay_end
 with TRANSLATION_FAULT or DRIVE_CONTAINED), the drives (entries in order with
 phase, random status with and without DNR, stale and duplicate entries, mailbox,
@@ -374,14 +380,31 @@ cancel_races         cancels at a high rate with short drive latency, so
 abort_completions    admin entries with Abort CIDs routed to ``abort_cqe``
 replay_stall         ``replay`` ready held low for 8,000 cycles under traffic,
                      at least 500 entries must be consumed meanwhile
+abort_meets_fence    directed, REPLAY_LIMIT 0: one command whose fence
+                     completion carries the inbound mark, and its abort taken
+                     three, two and one cycles before the fence completion, in
+                     the same cycle and one cycle after. Aborts taken one cycle
+                     before reach the check stage in the cycle the fence
+                     retires (a probe must see this). The record must say
+                     TIMEOUT for the first three and REPLAY_EXHAUSTED for the
+                     last two
+contained_entry_     directed: a cancelled command's entry must pulse
+stale                ``stats.stale_cqe`` and not ``cqe_seen``, its record must
+                     say DRIVE_CONTAINED, and a repeated entry of a normal
+                     command must still count as a duplicate
 ==================== ==========================================================
 
-Each of the new tests also fails when its case did not occur often enough (for
-example fewer than 100 replays in replay_causes). The first eight tests run with
-REPLAY_LIMIT 0 and no recovery events.
+Each of the random replay and recovery tests also fails when its case did not
+occur often enough (for example fewer than 100 replays in replay_causes). The
+first eight tests run with REPLAY_LIMIT 0 and no recovery events. The model
+expects a contained command's own entry, and any repeat of it, to be counted as
+stale.
 
-All sixteen pass (``dv/unit/cpl/run.sh``, 3.58 cycles per request in
-completion_rate). Nine deliberate test faults were applied, one at a time, to
+All eighteen pass (``dv/unit/cpl/run.sh``, 3.58 cycles per request in
+completion_rate). On the engine as it was before an abort meeting the fence
+completion was forwarded and contained commands' entries were counted as stale,
+abort_meets_fence, contained_entry_stale, abort_and_cancel and cancel_races
+fail. Nine deliberate test faults were applied, one at a time, to
 copies of the RTL, and each made at least one test fail.
 
 =================================================== ==========================
@@ -413,7 +436,6 @@ Limits of this release
 
 The design assumes that the splitter hands over a command's cut before the
 command reaches the submission engine, so that a done event never reaches the
-table ahead of the cut that counted it. A CQE that arrives after a cancel took
-effect is counted as a duplicate. An abort that reaches the check stage in the
-cycle the command's fence completes is dropped. The harness never produces
-that order, so the case is not tested.
+table ahead of the cut that counted it. The random harness still holds a
+command's ``fence_done`` for 64 cycles after its abort was taken, so the abort
+meeting the fence completion is covered by the directed test only.

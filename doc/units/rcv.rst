@@ -32,15 +32,17 @@ stats           output       ``vgd_stats_if``          timeout, contained and st
 Tag state
 ---------
 
-Each of the 1,024 tags has five flags in flops and two rows in memories.
+Each of the 1,024 tags has three flags and a two-bit abort state in flops, and
+two rows in memories.
 
 =========== ============================== ================================================
 State       Storage                        Meaning
 =========== ============================== ================================================
 armed       flop                           command handshake seen, no CQE and no tag free
 live        flop                           command handshake seen, tag not yet freed
-aborted     flop                           the command timed out
-placed      flop                           its Abort has been queued for the drive
+abort state 2 flops                        none, found (timeout counted, events owed),
+                                           sent (events queued, Abort owed) or placed
+                                           (Abort queued for the drive)
 cancelled   flop                           a cancel event has been sent
 issue row   1,024 x 42 memory (1r1w)       drive, generation and submission time
 abort row   1,024 x 33 memory (1r1w)       time the Abort was queued
@@ -49,7 +51,7 @@ abort row   1,024 x 33 memory (1r1w)       time the Abort was queued
 The issue row is written only by the command handshake and the abort row only
 by the scan, so neither memory has two writers. The command handshake, tag free
 and ``cqe_seen`` update the flops directly and are never held back. A command
-clears aborted, placed and cancelled, and takes priority over a tag free or CQE
+clears the abort state and cancelled, and takes priority over a tag free or CQE
 in the same cycle.
 
 Time is a free-running 33-bit cycle counter. An age is the counter minus a
@@ -68,23 +70,34 @@ the flops of the tag are read and one of these actions is taken:
 ================================================ ======================================================
 Condition in the action stage                    Action
 ================================================ ======================================================
-armed, drive contained, not cancelled            recovery {tag, generation, cancel=1}, set cancelled
-armed, TIMEOUT non-zero, age >= TIMEOUT,         recovery {tag, generation, cancel=0}, abort_mark
-not aborted                                      {generation, tag}, stats.timeout, set aborted
-aborted or timing out now, not placed            take an Abort slot if one is free, set placed
+armed, drive contained, not cancelled            recovery {tag, generation, cancel=1} if the recovery
+                                                 queue has room, set cancelled
+armed, TIMEOUT non-zero, age >= TIMEOUT,         ``stats.timeout``, state found
+state none
+found (now or earlier), both event queues have   recovery {tag, generation, cancel=0} and abort_mark
+room                                             {generation, tag}, state sent
+sent (now or earlier), an Abort slot is free     take the slot, state placed
 placed, Abort age >= TIMEOUT                     contain the drive
 ================================================ ======================================================
+
+All rows but the first apply only while the drive is not contained.
 
 A stage whose tag received a command handshake since its memory read holds
 stale rows and takes no action. A ``cqe_seen`` or tag free for the stage's tag
 in the same cycle also suppresses the action, so no Abort is sent for a command
-whose CQE has arrived. The recovery and abort-mark queues are four entries deep.
-When an event does not fit, the scan stops and returns to the stalled tag, so an
-event is delayed but never lost. Without stalls every tag is visited once per
-1,024 cycles, so a timeout is acted on between TIMEOUT + 3 and TIMEOUT + 1,026
-cycles after the command handshake, and ``stats.timeout`` follows one cycle
-later. Nothing is done for a command on a contained drive apart from its
-cancel.
+whose CQE has arrived.
+
+The scan never stops. Every tag is visited once per 1,024 cycles, so a timeout
+is found between TIMEOUT + 3 and TIMEOUT + 1,026 cycles after the command
+handshake, and ``stats.timeout`` follows one cycle later, whatever the recovery
+and abort-mark sinks do. The two event queues are four entries deep. An event
+that does not fit stays owed in the tag's state and is queued on a later visit,
+so it is delayed but never lost while the command is armed. The Abort is placed
+only after the command's events are queued, so the completion engine and the
+inbound router learn of the abort before the drive does. A found command whose
+CQE arrives while its events are still owed is not aborted: it ends by its CQE
+and no Abort is sent. Nothing is done for a command on a contained drive apart
+from its cancel.
 
 Aborts
 ------
@@ -109,10 +122,15 @@ Dword      Value
 others     zero
 ========== ================================================================
 
-A queued Abort whose drive has been contained meanwhile is dropped. The
-mailbox entries and the Aborts take turns for a two-entry output queue. Its
-room depends only on its own count, because the submission engine's ready
-depends on the drive of the entry it is offered.
+A queued Abort whose drive has been contained or disabled meanwhile is dropped
+at the head of the Abort queue. The mailbox entries and the Aborts take turns
+for a two-entry output queue. Its room depends only on its own count, because
+the submission engine's ready depends on the drive of the entry it is offered.
+The submission engine never takes an entry of a disabled drive, so an entry at
+the head of the output queue whose drive is disabled is dropped there, with
+``admin_sqe.valid`` held low. Neither drop frees the Abort's slot, so the slot
+ages and contains the drive as an unanswered Abort would, unless the drive is
+released first.
 
 A second scan visits one slot per cycle and contains the drive when a busy
 slot is older than the drive's TIMEOUT. Its age is compared over the same three
@@ -122,9 +140,11 @@ of its placements, so an Abort completion or a new Abort in between wins.
 Containment and release
 -----------------------
 
-A drive is contained by either scan, as described above. Its bit in
-``contain.contained`` is set in the next cycle together with one pulse of
-``stats.contained``. The containment is released at the end of a full tag lap
+A drive is contained by either scan, as described above. Both scans can ask in
+the same cycle for different drives, so requests are kept in a wait vector and
+taken one per cycle, lowest drive first. The drive's bit in
+``contain.contained`` is set in the cycle after it is taken, together with one
+pulse of ``stats.contained``, so every containment has its own pulse. The containment is released at the end of a full tag lap
 in which the drive's enable was low in every cycle, no live tag of the drive was
 visited and no command for the drive was seen. The drive's Abort slots are
 cleared at the release, so a late Abort completion is then counted as stale.
@@ -137,7 +157,8 @@ a unit). It is a flop that is set only after two cycles in a row in which the un
 none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer.
 Recovery holds work while any command is armed (the scan and the time base run only then), while an
 Abort is outstanding or queued, while a contained drive is disabled and waits for its bit to clear,
-and while a recovery event, an abort mark, an admin entry or a statistics pulse is queued.
+while a containment waits to be taken, and while a recovery event, an abort mark, an admin entry or a
+statistics pulse is queued.
 
 Assertions
 ----------
@@ -149,73 +170,97 @@ Property              Meaning
 ===================== ==============================================================
 a_cqe_seen_ready      ``cqe_seen.ready`` is high in every cycle out of reset
 a_abort_cqe_ready     ``abort_cqe.ready`` is high in every cycle out of reset
-a_admin_sqe_stable    ``admin_sqe`` stays stable until taken
+a_admin_sqe_stable    ``admin_sqe`` stays stable until taken, unless its drive is
+                      disabled
+a_admin_sqe_enabled   ``admin_sqe`` is offered only for an enabled drive
 a_recovery_stable     ``recovery`` stays stable until taken
 a_abort_mark_stable   ``abort_mark`` stays stable until taken
 a_abort_entry         an Abort entry has only dwords 0 and 10 non-zero
 a_contained_pulse     ``stats.contained`` pulses exactly when a contained bit rises
+a_contain_one         at most one contained bit rises in a cycle
 a_abort_limit         a slot is taken only below the drive's Abort limit
 ===================== ==============================================================
 
 Unit testbench
 --------------
 
-``dv/unit/rcv/run.sh`` builds the unit with its checker and runs ten tests on
-fixed seeds. The harness plays the splitter (commands held until their
+``dv/unit/rcv/run.sh`` builds the unit with its checker and runs thirteen tests
+on fixed seeds. The harness plays the splitter (commands held until their
 handshake, with random ready), the completion engine (``cqe_seen``, tag frees
-and the end of cancelled commands), the drives and the driver. Each drive can
-answer commands or not, answer Aborts promptly, late or never, follow an Abort
-completion with the aborted command's CQE or not, or stop entirely. The harness
-checks the following from its own model:
+and the end of cancelled commands), the submission engine (admin ready only for
+an enabled drive), the drives and the driver. Each drive can answer commands or
+not, answer Aborts promptly, late or never, follow an Abort completion with the
+aborted command's CQE or not, or stop entirely. Two probes in the testbench top
+read the unit's action-stage tag, which names the command behind each
+``stats.timeout`` pulse, and the containment requests of each cycle. The
+harness checks the following from its own model:
 
-* every timeout against the window TIMEOUT to TIMEOUT + 1,100 cycles after the
-  command handshake, using the ``stats.timeout`` pulse of the event;
-* that no timeout or cancel is sent for a command whose CQE arrived earlier, or
-  twice for one command;
+* every ``stats.timeout`` pulse against the window TIMEOUT to TIMEOUT + 1,100
+  cycles after the command handshake, and in every cycle that no armed command
+  of an enabled, uncontained drive with TIMEOUT non-zero is older than TIMEOUT +
+  1,100 cycles without having been found, in every test and whatever the event
+  sinks do;
+* that no timeout is found for a command whose CQE arrived earlier, that none is
+  found twice, and that every timeout event names a found command;
 * every Abort entry's dwords, its CID and queue ID, and that one Abort at most
   is sent per command;
 * the number of Aborts outstanding per drive against min(ACL + 1, 4);
 * every containment against its conditions (no earlier than TIMEOUT - 8 cycles
-  after the Abort left the unit, and no later than TIMEOUT + 1,164 cycles);
+  after the Abort left the unit or the timeout was found, and no later than
+  TIMEOUT + 1,164 cycles after an Abort left the unit);
+* that at most one contained bit rises in a cycle, each with its own
+  ``stats.contained`` pulse;
 * a cancel event for every armed command of a contained drive within 1,164
-  cycles and for no other command;
+  cycles (11,000 cycles when the sinks are slow) and for no other command;
 * every release against the enable bit and the live commands of the drive;
 * every ``stats.stale_admin`` pulse against the Abort completions sent;
-* every mailbox entry, in order and unchanged;
-* that every timeout has its abort mark and every Abort its timeout.
+* every mailbox entry, in order and unchanged, except that an entry whose drive
+  was disabled after it was taken may be missing;
+* that every timeout has its abort mark and every Abort its timeout, and that a
+  found command still armed at the end had its events sent.
 
-======================= ====================================================================
-Test                    Content
-======================= ====================================================================
-rcv_timeout_window      eight drives, TIMEOUT 2,000 to 5,500 or zero, 30% of commands never
-                        answered
-rcv_cqe_race            CQEs spread from TIMEOUT to TIMEOUT + 1,100, so some arrive in the
-                        cycle their tag is checked
-rcv_abort_limit         drives that never answer commands and answer Aborts late, ACL 0 to 7,
-                        each drive's limit must be reached
-rcv_containment         an Abort never answered, an Abort answered without the CQE and a
-                        stopped drive, with five healthy drives
-rcv_reenable            contain, disable, drain, release and enable a drive, which then
-                        times out normally
-rcv_release_waits       the release waits for tag frees that come 9,000 cycles late
-rcv_stale               random Abort completions with CIDs in and out of the Abort range
-rcv_mailbox_merge       mailbox entries and Aborts with the admin SQ ready half the time
-rcv_backpressure        recovery and abort_mark ready 30% of the time, window relaxed to
-                        TIMEOUT + 2,200
-rcv_reset_mid_recovery  reset with Aborts outstanding, then a command in the first cycle
-                        after reset that must time out
-======================= ====================================================================
+======================== ====================================================================
+Test                     Content
+======================== ====================================================================
+rcv_timeout_window       eight drives, TIMEOUT 2,000 to 5,500 or zero, 30% of commands never
+                         answered
+rcv_cqe_race             CQEs spread from TIMEOUT to TIMEOUT + 1,100, so some arrive in the
+                         cycle their tag is checked
+rcv_abort_limit          drives that never answer commands and answer Aborts late, ACL 0 to 7,
+                         each drive's limit must be reached
+rcv_containment          an Abort never answered, an Abort answered without the CQE and a
+                         stopped drive, with five healthy drives
+rcv_reenable             contain, disable, drain, release and enable a drive, which then
+                         times out normally
+rcv_release_waits        the release waits for tag frees that come 9,000 cycles late
+rcv_stale                random Abort completions with CIDs in and out of the Abort range
+rcv_mailbox_merge        mailbox entries and Aborts with the admin SQ ready half the time
+rcv_backpressure         recovery and abort_mark ready 30% of the time
+rcv_reset_mid_recovery   reset with Aborts outstanding, then a command in the first cycle
+                         after reset that must time out
+rcv_detection_stalled    recovery and abort_mark ready held low for 20,000 cycles under
+                         traffic, at least 1,000 timeouts must be found meanwhile, then the
+                         owed events must follow
+rcv_disabled_drive_abort an Abort of drive 3 waits at the admin output when the drive is
+                         disabled; mailbox entries of the other drives must leave within 64
+                         cycles, the Abort must never reach drive 3, and drive 3 must be
+                         contained, released and used again
+rcv_contain_same_cycle   a slot-scan containment of drive 1 and a tag-scan containment of
+                         drive 2 requested in one cycle (the tag of drive 2 is moved until
+                         the probe sees it); drive 1 must be contained first and drive 2 in
+                         the next cycle
+======================== ====================================================================
+
+The last three tests fail on the unit as it was before the scan stopped waiting
+for the sinks, Aborts and entries of disabled drives were dropped and
+containments were taken one per cycle, and ``rcv_backpressure`` fails there too
+on the window it now checks.
 
 Limitations
 -----------
 
-* With the recovery or abort-mark sink slow, the scan stalls and the detection
-  window can be exceeded. The backpressure test checks the relaxed window only.
-* An Abort already in the output queue when its drive is disabled waits for
-  the submission engine, which holds ready low for a disabled drive. It blocks
-  mailbox entries for other drives until the drive is enabled again, and the
-  re-enabled drive then receives it and its completion is counted as stale.
 * A command armed while its TIMEOUT was zero for more than 2^33 cycles can be
   timed out up to 2^33 cycles late once TIMEOUT is set.
-* Two containments in the same cycle, one from each scan, give one
-  ``stats.contained`` pulse.
+* With slow sinks a timeout or cancel event can leave after its command has
+  ended. The harness then checks only that a late timeout names a command that
+  was found, and accepts a late cancel without checking its drive.

@@ -165,16 +165,6 @@ Each line names the issue and its reason. Tests marked known-failing in
   because it reads the clock-gate wrapper as a black box; the wrapper's latch
   holds the enable while the clock is high. `qactive` is combinational and may
   glitch, and a rise of `qreqn` during an ATC flush is not handled.
-- Recovery: a slow consumer of the recovery unit's events can stall its scan past
-  the 1,100-cycle detection window; an Abort already queued when its drive is
-  disabled holds back mailbox entries of other drives until that drive is enabled
-  again; two drives contained in the same cycle give one EVENT_STATUS pulse.
-- A completion entry that arrives for a command already ended by containment is
-  counted as a duplicate, not as stale.
-- An abort that reaches the completion engine in the same cycle as its command's
-  fence completion is ignored there; the inbound router's replay flag still
-  replays the command, so the record may say REPLAY_EXHAUSTED rather than TIMEOUT
-  once the limit is reached.
 - Staging holds 256 bursts, so one-beat bursts at full rate with every
   translation near 256 cycles would stall the link briefly.
 - The Murphi message model is cut to one miss-table entry to run within five
