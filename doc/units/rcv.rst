@@ -144,7 +144,9 @@ A drive is contained by either scan, as described above. Both scans can ask in
 the same cycle for different drives, so requests are kept in a wait vector and
 taken one per cycle, lowest drive first. The drive's bit in
 ``contain.contained`` is set in the cycle after it is taken, together with one
-pulse of ``stats.contained``, so every containment has its own pulse. The containment is released at the end of a full tag lap
+pulse of ``stats.contained``, so every containment has its own pulse. A waiting
+request is taken even if the Abort completion that would have prevented it
+arrives while it waits, at most seven cycles. The containment is released at the end of a full tag lap
 in which the drive's enable was low in every cycle, no live tag of the drive was
 visited and no command for the drive was seen. The drive's Abort slots are
 cleared at the release, so a late Abort completion is then counted as stale.
