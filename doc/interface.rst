@@ -105,8 +105,10 @@ Descriptor reads, data writes and completion-record writes to physical addresses
 in the local HBM window. IDs are 8 bits; the bridge may use any ID and may have
 several bursts of one ID outstanding, so the memory must keep AXI ordering within
 an ID. Bursts are INCR with AxSIZE 7, except as noted in `Drive doorbells`_. Write data
-follows AW order. ``m_mem_bready`` and ``m_mem_rready`` are high whenever the block
-is out of reset and not stopped (see `Power`_); responses are never refused.
+follows AW order. ``m_mem_bready`` and ``m_mem_rready`` are high in every cycle in
+which the block is out of reset, is not stopped and has a request outstanding on
+the port, so responses are never refused. With nothing outstanding they may be
+low while the clock of the master ports is gated (see `Power`_).
 
 Upstream: AXI4 master ``m_up``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -159,9 +161,10 @@ read, write    1, 1  permissions granted
 
 At most 32 requests are outstanding; each id is used by one request at a time and
 every request receives exactly one completion. A completion whose id has no
-request outstanding is dropped. ``ats_tcpl_ready`` is high in every cycle from
-the second cycle after reset, whatever the state of the inbound port and the
-output masters.
+request outstanding is dropped. From the second cycle after reset
+``ats_tcpl_ready`` depends only on the power state of the ATC (see `Power`_) and
+never on the inbound port or the output masters. It is high in every cycle in
+which a translation request is outstanding and the bridge is not stopped.
 
 ``ats_inv`` (in) and ``ats_invcpl`` (out), invalidation requests and completions:
 
@@ -182,7 +185,8 @@ A whole-PASID invalidation is sent with pasid_valid 1 and size_log2 63. At most 
 invalidations are outstanding, each with its own itag, and an itag is reused only
 after its completion has been sent. One ``ats_invcpl`` transfer may complete
 several itags, and each itag is completed exactly once. ``ats_inv_ready`` is high
-in every cycle from the second cycle after reset.
+in every cycle from the second cycle after reset except while the clock of the ATS
+engine is gated (see `Power`_).
 
 ``ats_prq`` (out) and ``ats_prgrsp`` (in), page requests and page-request group
 responses:
@@ -201,15 +205,16 @@ code           4     response: 0 success, 1 invalid request, 15 response failure
 Every group holds one page, so every page request has last 1, and read and write
 are both 1. The slot field names one of 32 group slots and the generation field
 counts its uses. ``ats_prgrsp_ready`` is high in every cycle from the second cycle
-after reset. A response whose prg_index and pasid do not match a group that is
+after reset except while the clock of the ATS engine is gated. A response whose prg_index and pasid do not match a group that is
 outstanding is dropped and counted (EVENT_STATUS[5]). See `Page requests`_.
 
 Q-channel and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``qreqn`` (in), ``qacceptn``, ``qdeny`` and ``qactive`` (out) form an AMBA
-Q-channel. ``qacceptn`` and ``qdeny`` are registered and change one cycle after the
-input that causes them. See `Power`_.
+Q-channel. All three outputs are registered and change one cycle after the input
+that causes them, so none of them glitches. A rise of ``qreqn`` before the bridge
+has answered is a controller error. See `Power`_.
 
 ``irq_group[g]`` (out) is a level interrupt for rings 8g to 8g+7. It is high while
 any of those rings' bits in IRQ_STATUS is set, and is registered.
@@ -842,18 +847,47 @@ Power
 -----
 
 Each unit runs on its own gated copy of ``clk``. A small always-on power manager
-closes a unit's clock once the unit and every unit that sends to it have been idle
-for POWER_POLICY[31:16] consecutive cycles, and opens it in the same cycle as any
-sign of work: a valid at a top-level input port or a busy unit upstream. Gating is
-invisible at the ports. Every transfer is taken and answered as with the clocks
-running. An inbound write is accepted within 16 cycles of wake: of its AWVALID
-while the bridge runs with its clocks gated, and of the rise of ``qreqn`` when the
-bridge was stopped. After 2,000 idle cycles at least 95% of the bridge's flop
-bits, counted from the per-unit flop counts of synthesis, are behind a closed
-clock gate. While ``rst_n`` is low every clock runs.
+closes a unit's clock once the unit, every unit that sends to it and every unit
+that sends to those have been idle for POWER_POLICY[31:16] consecutive cycles.
+The enables of the clock gates and ``qactive`` come from flops, so a clock opens
+in the cycle after the sign of work that needs it: a valid at an input port or a
+busy unit upstream. Every clock runs from the first rising edge of ``clk`` with
+``rst_n`` low until reset ends.
 
-The Q-channel follows the AMBA rules, and the controller must too: ``qreqn`` is high
-when reset ends, and it rises again only after ``qacceptn`` fell or ``qdeny`` rose.
+A valid at any of the nine wake inputs (AXI4-Lite AW, W and AR; inbound AW, W and
+AR; ``ats_inv``, ``ats_tcpl`` and ``ats_prgrsp``) opens every unit clock from the
+next cycle on. The ready of an input port is low in every cycle in which the
+clock of the unit behind it is gated, so no transfer is ever taken by gated
+logic:
+
+=============================== ===================
+Input port                      Unit behind it
+=============================== ===================
+``s_axil`` AW, W and AR         registers
+``s_axi`` AW, W and AR          inbound router
+``ats_tcpl``                    ATC
+``ats_inv`` and ``ats_prgrsp``  ATS engine
+``m_mem`` and ``m_up`` B and R  master ports
+=============================== ===================
+
+A valid offered while the clock behind its port is gated therefore sees ready low
+in its first cycle. From its second cycle on, the port's ready is the one it would
+have with every clock running, unless the bridge is stopped. A valid offered while
+that clock runs can be taken in its first cycle. The clock of the master ports
+runs while a request is outstanding on ``m_mem`` or ``m_up``, and the ATC clock
+while a translation request is outstanding, so a response or a completion that is
+due is never held. Apart from this one cycle, gating is invisible at the ports,
+and every transfer is taken and answered as with the clocks running.
+
+An inbound write is accepted within 16 cycles of wake: of its AWVALID while the
+bridge runs with its clocks gated, and of the rise of ``qreqn`` when the bridge
+was stopped. After 2,000 idle cycles at least 95% of the bridge's flop bits,
+counted from the per-unit flop counts of synthesis, are behind a closed clock
+gate.
+
+The Q-channel follows the AMBA rules, and the controller must too: ``qreqn`` is
+high when reset ends, and after a fall it rises again only in a cycle that follows
+a cycle with ``qacceptn`` low or ``qdeny`` high.
 
 ========== ============================================================================
 State      Behaviour
@@ -866,9 +900,11 @@ accept     With POWER_POLICY[0] set the ATC is flushed first, so every cached
            translation is dropped; with it clear the ATC keeps its entries. Then
            ``qacceptn`` falls and the bridge is stopped.
 stopped    Every unit clock is off and every ready output is low, so no transfer is
-           taken. ``qactive`` is high while any input valid is offered.
+           taken. ``qactive`` is high from the cycle after an input valid is
+           offered.
 exit       When ``qreqn`` rises, ``qacceptn`` rises in the next cycle and the clocks
-           run again. The first transfer can be taken in the cycle after that.
+           run again. A transfer offered while the bridge was stopped can be taken
+           in the cycle in which ``qacceptn`` rises.
 deny       ``qdeny`` rises and stays high until ``qreqn`` rises; it falls in the cycle
            after. The bridge keeps running throughout.
 ========== ============================================================================
@@ -877,17 +913,32 @@ The bridge is busy, and denies a stop, while it fills its tag and request free
 lists and clears its translation pin counts during the first 2,048 cycles after
 reset.
 
-``qactive`` is high in any cycle in which a unit is busy or an input valid is
-offered (AXI4-Lite AW, W or AR; inbound AW, W or AR; ``ats_inv``, ``ats_tcpl`` or
-``ats_prgrsp``), in every state. It is combinational and not glitch-free.
+``qactive`` is high in the cycle after any cycle in which a unit is busy or an
+input valid is offered (AXI4-Lite AW, W or AR; inbound AW, W or AR; ``ats_inv``,
+``ats_tcpl`` or ``ats_prgrsp``), in every state, and low otherwise. It comes from
+a flop and never glitches. It is high during reset.
 
 A quiesce request racing a doorbell, an inbound write or an invalidation is
 decided by the cycle in which ``qreqn`` is seen low: if the valid is offered in
 that cycle or the bridge is still busy with it, the request is denied; if the
-valid comes later, the bridge is already stopped, ``qactive`` rises, and the
-transfer is taken after the controller raises ``qreqn``. With POWER_POLICY[0] set
-the decision is taken again once the flush is done, a few cycles later, and a
-valid offered or taken during the flush also leads to a deny.
+valid comes later, the bridge is already stopped, ``qactive`` rises in the next
+cycle, and the transfer is taken after the controller raises ``qreqn``. With
+POWER_POLICY[0] set the decision is taken again once the flush is done, a few
+cycles later, and a valid offered or taken during the flush also leads to a deny.
+
+A rise of ``qreqn`` before the bridge has answered is a controller error. This
+includes a rise during the ATC flush and a rise in the first cycle in which
+``qacceptn`` is low or ``qdeny`` is high. The bridge then finishes the step under
+way and answers for the new level of ``qreqn``:
+
+* A request still being decided, during the flush or in the cycle after it, is
+  decided once the flush is done, on the level ``qreqn`` has then. With ``qreqn``
+  high the bridge returns to run with ``qacceptn`` high and ``qdeny`` low, and
+  neither stops nor denies.
+* An answer already registered when ``qreqn`` rises is shown for that one cycle
+  and withdrawn in the next, as after a normal exit or deny.
+
+No transfer is lost or taken with a clock gated in either case.
 
 Write path
 ----------
