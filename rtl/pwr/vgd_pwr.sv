@@ -86,7 +86,10 @@ module vgd_pwr
     output logic m_up_rready
 );
   // unit order
+  localparam int unsigned UNIT_REGS = 0;
   localparam int unsigned UNIT_ATC = 3;
+  localparam int unsigned UNIT_ATS = 4;
+  localparam int unsigned UNIT_INB = 6;
   localparam int unsigned UNIT_PORT = 8;
   localparam int unsigned UNIT_RCV = 9;
 
@@ -94,12 +97,28 @@ module vgd_pwr
     $error("vgd_pwr needs every unit of the unit order");
   end
 
+  // The enables are registered, so a sender that is idle but clocked can take a transfer from
+  // its own sender and pass it on before the receiver's enable follows. Senders of senders
+  // therefore count towards a unit's quiet term.
+  function automatic logic [UNITS-1:0][UNITS-1:0] reach_of(input logic [UNITS-1:0][UNITS-1:0] feeds);
+    reach_of = feeds;
+    for (int unit = 0; unit < UNITS; unit++) begin
+      for (int sender = 0; sender < UNITS; sender++) begin
+        if (feeds[unit][sender]) reach_of[unit] = reach_of[unit] | feeds[sender];
+      end
+    end
+  endfunction
+
+  localparam logic [UNITS-1:0][UNITS-1:0] REACH = reach_of(FEEDS);
+
   logic [UNITS-1:0] idle;
   logic             any_wake;
   logic [UNITS-1:0] woken;
   logic [UNITS-1:0] quiet;
   logic [UNITS-1:0] expired;
-  logic             flushing;
+  logic [UNITS-1:0] enable_next;
+  logic             stop_next;
+  logic             flush_next;
 
   // both master ports share one gate
   always_comb begin
@@ -107,17 +126,14 @@ module vgd_pwr
     idle[UNIT_PORT] = unit_idle[UNIT_PORT] && up_port_idle;
   end
 
-  // any port valid opens every gate, so a unit that answers a transfer in its first cycle
-  // never meets a closed receiver
+  // any port valid opens every gate from the next edge
   assign any_wake = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid || s_axi_awvalid ||
       s_axi_wvalid || s_axi_arvalid || ats_inv_valid || ats_tcpl_valid || ats_prgrsp_valid;
   assign woken = any_wake ? '1 : '0;
 
-  assign qactive = any_wake || !(&idle);
-
   // hysteresis per unit
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
-    assign quiet[unit] = idle[unit] && (idle & FEEDS[unit]) == FEEDS[unit] && !woken[unit];
+    assign quiet[unit] = idle[unit] && (idle & REACH[unit]) == REACH[unit] && !woken[unit];
 
     vgd_pwr_hold u_hold (
         .clk(clk),
@@ -140,33 +156,43 @@ module vgd_pwr
       .qacceptn(qacceptn),
       .qdeny(qdeny),
       .stopped(stopped),
-      .flushing(flushing),
+      .stop_next(stop_next),
+      .flush_next(flush_next),
       .atc_flush(atc_flush),
       .atc_flush_done(atc_flush_done)
   );
 
-  // gate enables
-  // reset opens every gate without waiting for a clock edge, because the gated units reset
-  // synchronously and the flops here are unknown until the first edge
+  // gate enables and qactive
   always_comb begin
-    unit_enable = ~expired;
-    if (flushing) unit_enable[UNIT_ATC] = 1'b1;
-    if (stopped) unit_enable = '0;
-    if (!rst_n) unit_enable = '1;
+    enable_next = ~expired;
+    if (flush_next) enable_next[UNIT_ATC] = 1'b1;
+    if (stop_next) enable_next = '0;
   end
 
-  // input readies, held low while stopped
-  assign s_axil_awready = unit_s_axil_awready && !stopped;
-  assign s_axil_wready = unit_s_axil_wready && !stopped;
-  assign s_axil_arready = unit_s_axil_arready && !stopped;
-  assign s_axi_awready = unit_s_axi_awready && !stopped;
-  assign s_axi_wready = unit_s_axi_wready && !stopped;
-  assign s_axi_arready = unit_s_axi_arready && !stopped;
-  assign ats_tcpl_ready = unit_ats_tcpl_ready && !stopped;
-  assign ats_inv_ready = unit_ats_inv_ready && !stopped;
-  assign ats_prgrsp_ready = unit_ats_prgrsp_ready && !stopped;
-  assign m_mem_bready = unit_m_mem_bready && !stopped;
-  assign m_mem_rready = unit_m_mem_rready && !stopped;
-  assign m_up_bready = unit_m_up_bready && !stopped;
-  assign m_up_rready = unit_m_up_rready && !stopped;
+  // reset opens every gate from its first edge, so the gated units see the later edges of
+  // their synchronous reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unit_enable <= '1;
+      qactive     <= 1'b1;
+    end else begin
+      unit_enable <= enable_next;
+      qactive     <= any_wake || !(&idle);
+    end
+  end
+
+  // input readies, low while the unit behind the port is gated
+  assign s_axil_awready = unit_s_axil_awready && unit_enable[UNIT_REGS];
+  assign s_axil_wready = unit_s_axil_wready && unit_enable[UNIT_REGS];
+  assign s_axil_arready = unit_s_axil_arready && unit_enable[UNIT_REGS];
+  assign s_axi_awready = unit_s_axi_awready && unit_enable[UNIT_INB];
+  assign s_axi_wready = unit_s_axi_wready && unit_enable[UNIT_INB];
+  assign s_axi_arready = unit_s_axi_arready && unit_enable[UNIT_INB];
+  assign ats_tcpl_ready = unit_ats_tcpl_ready && unit_enable[UNIT_ATC];
+  assign ats_inv_ready = unit_ats_inv_ready && unit_enable[UNIT_ATS];
+  assign ats_prgrsp_ready = unit_ats_prgrsp_ready && unit_enable[UNIT_ATS];
+  assign m_mem_bready = unit_m_mem_bready && unit_enable[UNIT_PORT];
+  assign m_mem_rready = unit_m_mem_rready && unit_enable[UNIT_PORT];
+  assign m_up_bready = unit_m_up_bready && unit_enable[UNIT_PORT];
+  assign m_up_rready = unit_m_up_rready && unit_enable[UNIT_PORT];
 endmodule

@@ -1,6 +1,6 @@
 bind vgd_pwr vgd_pwr_checker #(
     .UNITS(UNITS),
-    .FEEDS(FEEDS)
+    .REACH(REACH)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -9,6 +9,7 @@ bind vgd_pwr vgd_pwr_checker #(
     .qreqn(qreqn),
     .qacceptn(qacceptn),
     .qdeny(qdeny),
+    .qactive(qactive),
     .unit_enable(unit_enable),
     .stopped(stopped),
     .atc_flush(atc_flush),
@@ -42,5 +43,12 @@ bind vgd_pwr vgd_pwr_checker #(
       m_mem_rready,
       m_up_bready,
       m_up_rready
+    }),
+    .ready_gate({
+      {3{unit_enable[UNIT_REGS]}},
+      {3{unit_enable[UNIT_INB]}},
+      unit_enable[UNIT_ATC],
+      {2{unit_enable[UNIT_ATS]}},
+      {4{unit_enable[UNIT_PORT]}}
     })
 );

@@ -1,6 +1,6 @@
 module vgd_pwr_checker #(
     parameter int unsigned UNITS = 10,
-    parameter logic [UNITS-1:0][UNITS-1:0] FEEDS = '0,
+    parameter logic [UNITS-1:0][UNITS-1:0] REACH = '0,
     parameter int unsigned READIES = 13
 ) (
     input logic             clk,
@@ -10,26 +10,35 @@ module vgd_pwr_checker #(
     input logic             qreqn,
     input logic             qacceptn,
     input logic             qdeny,
+    input logic             qactive,
     input logic [UNITS-1:0] unit_enable,
     input logic             stopped,
     input logic             atc_flush,
     input logic             atc_flush_done,
 
     input logic [READIES-1:0] ready_in,
-    input logic [READIES-1:0] ready_out
+    input logic [READIES-1:0] ready_out,
+    input logic [READIES-1:0] ready_gate
 );
-  // reset opens every gate
-  always_comb begin
-    if (!rst_n)
-      assert (&unit_enable)
-      else $error("a clock gate is closed during reset");
-  end
+  // reset opens every gate from its first edge
+  logic reset_edge_seen;
+
+  initial reset_edge_seen = 1'b0;
+
+  always @(posedge clk) reset_edge_seen <= !rst_n;
+
+  assert property (@(posedge clk) reset_edge_seen |-> &unit_enable && qactive)
+  else $error("a clock gate is closed or qactive low after a reset edge");
+
+  // controller
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(qreqn) |-> $past(!qacceptn || qdeny))
+  else $error("controller error: qreqn rose before qacceptn fell or qdeny rose");
 
   // handshake order
   assert property (@(posedge clk) disable iff (!rst_n) !(!qacceptn && qdeny))
   else $error("qacceptn and qdeny asserted together");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) |-> $past(!qreqn) && !qreqn)
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) |-> $past(!qreqn))
   else $error("qacceptn fell outside a request");
 
   assert property (@(posedge clk) disable iff (!rst_n) $rose(qacceptn) |-> $past(qreqn))
@@ -72,15 +81,23 @@ module vgd_pwr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) atc_flush |=> !atc_flush)
   else $error("atc_flush longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) atc_flush |-> qacceptn && !qdeny && !qreqn)
+  assert property (@(posedge clk) disable iff (!rst_n) atc_flush |-> qacceptn && !qdeny && !$past(qreqn))
   else $error("atc_flush outside a request");
 
-  // gates close only on quiet units
+  // gates close only on units quiet in the cycle before, and a wake opens all of them
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
     assert property (@(posedge clk) disable iff (!rst_n)
-        !unit_enable[unit] && !stopped |-> unit_idle[unit] && (unit_idle & FEEDS[unit]) == FEEDS[unit] && !woken[unit])
-    else $error("clock gate %0d closed on a busy or woken unit", unit);
+        !unit_enable[unit] && !stopped |-> $past(
+        unit_idle[unit] && (unit_idle & REACH[unit]) == REACH[unit] && !woken[unit]
+    ))
+    else $error("clock gate %0d closed after a busy or woken cycle", unit);
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n) woken != '0 |=> stopped || unit_enable == '1)
+  else $error("a wake valid did not open every gate in the next cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> qactive == $past(woken != '0 || unit_idle != '1))
+  else $error("qactive does not follow the wakes and busy units of the cycle before");
 
   // input readies
   assert property (@(posedge clk) disable iff (!rst_n) stopped |-> ready_out == '0)
@@ -88,4 +105,7 @@ module vgd_pwr_checker #(
 
   assert property (@(posedge clk) (ready_out & ~ready_in) == '0)
   else $error("a ready output is high without the unit's ready");
+
+  assert property (@(posedge clk) (ready_out & ~ready_gate) == '0)
+  else $error("a ready output is high while the unit behind it is gated");
 endmodule

@@ -8,7 +8,8 @@ module vgd_pwr_qchan (
     output logic qacceptn,
     output logic qdeny,
     output logic stopped,
-    output logic flushing,
+    output logic stop_next,
+    output logic flush_next,
     output logic atc_flush,
     input  logic atc_flush_done
 );
@@ -41,9 +42,12 @@ module vgd_pwr_qchan (
         if (atc_flush_done) state_next = Q_SETTLE;
         else state_next = Q_FLUSH_WAIT;
       end
-      // the ATC's registered idle is still low in the cycle of atc_flush_done, so decide a cycle later
+      // the ATC's registered idle is still low in the cycle of atc_flush_done, so decide a cycle
+      // later; a controller that raised qreqn during the flush gets neither answer
       Q_SETTLE: begin
-        state_next = quiescent ? Q_STOPPED : Q_DENIED;
+        if (qreqn) state_next = Q_RUN;
+        else if (quiescent) state_next = Q_STOPPED;
+        else state_next = Q_DENIED;
       end
       Q_STOPPED, Q_DENIED: begin
         if (qreqn) state_next = Q_RUN;
@@ -69,5 +73,6 @@ module vgd_pwr_qchan (
     end
   end
 
-  assign flushing = state == Q_FLUSH || state == Q_FLUSH_WAIT;
+  assign stop_next = state_next == Q_STOPPED;
+  assign flush_next = state_next == Q_FLUSH || state_next == Q_FLUSH_WAIT;
 endmodule

@@ -45,9 +45,20 @@ const Source SOURCES[] = {
 constexpr int SOURCE_COUNT = sizeof(SOURCES) / sizeof(SOURCES[0]);
 constexpr int READIES = 13;
 
+// unit behind each ready, in the bit order of ready_in
+const int READY_UNIT[READIES] = {REGS, REGS, REGS, INB, INB, INB, ATC, ATS, ATS, PORT, PORT, PORT, PORT};
+
 bool feeds(int receiver, int sender) {
   const auto& list = FEEDS[receiver];
   return std::find(list.begin(), list.end(), sender) != list.end();
+}
+
+// senders and their senders, which an idle but clocked sender can relay from within two cycles
+bool reaches(int receiver, int sender) {
+  if (feeds(receiver, sender)) return true;
+  for (int y : FEEDS[receiver])
+    if (feeds(y, sender)) return true;
+  return false;
 }
 
 struct Unit {
@@ -62,8 +73,8 @@ struct Unit {
 // reference q-channel states
 enum QState { Q_RUN, Q_FLUSH, Q_FLUSH_WAIT, Q_SETTLE, Q_STOPPED, Q_DENIED };
 
-// controller states
-enum Ctrl { C_RUN, C_REQUEST, C_STOPPED, C_EXIT, C_DENIED, C_CONTINUE };
+// controller states; C_EARLY follows a rise of qreqn before the answer
+enum Ctrl { C_RUN, C_REQUEST, C_STOPPED, C_EXIT, C_DENIED, C_CONTINUE, C_EARLY };
 
 class Bench {
  public:
@@ -108,7 +119,12 @@ class Bench {
   QState q_state = Q_RUN;
   bool last_qacceptn = true;
   bool last_qdeny = false;
+  bool last_qactive = false;
+  unsigned last_ready_out = 0;
   std::array<bool, UNITS> last_enable{};
+
+  // the next step raises qreqn against the protocol, and the checker must flag it at its edge
+  bool expect_controller_error = false;
 
   void fail(const std::string& message) {
     if (error.empty()) error = "cycle " + std::to_string(cycle) + ": " + message;
@@ -129,6 +145,10 @@ class Bench {
     done_now_ = false;
     run_.fill(0);
     raised_.fill(false);
+    expect_enable_.fill(true);
+    allow_open_.fill(false);
+    expect_qactive_ = true;
+    woke_ = false;
   }
 
   void run(int cycles) {
@@ -212,24 +232,36 @@ class Bench {
     for (int u = 0; u < UNITS; u++) enable[u] = (d->unit_enable >> u) & 1;
     bool stopped = d->stopped;
 
+    // the enables are flops, so the gates are checked from the first reset edge
     if (in_reset) {
-      for (int u = 0; u < UNITS; u++)
-        if (!enable[u]) fail(std::string("gate of ") + UNIT_NAMES[u] + " closed during reset");
-      if (reset_edges_ >= 1 && (!d->qacceptn || d->qdeny || d->atc_flush || stopped))
-        fail("q-channel outputs not at their reset values during reset");
+      if (reset_edges_ >= 1) {
+        for (int u = 0; u < UNITS; u++)
+          if (!enable[u]) fail(std::string("gate of ") + UNIT_NAMES[u] + " closed during reset");
+        if (!d->qacceptn || d->qdeny || d->atc_flush || stopped || !d->qactive)
+          fail("q-channel outputs not at their reset values during reset");
+      }
       tick();
       reset_edges_++;
       last_enable.fill(true);
       last_qacceptn = true;
       last_qdeny = false;
+      expect_enable_.fill(true);
+      allow_open_.fill(false);
+      expect_qactive_ = true;
+      woke_ = false;
       return;
     }
     reset_edges_ = 0;
 
-    check_outputs(d, enable, stopped, wake);
+    check_outputs(d, enable, stopped);
     check_protocol(d);
-    unsigned expect_ready = q_state == Q_STOPPED ? 0 : ready_in;
-    if (d->ready_out != expect_ready) fail("a ready output differs from the unit's ready and the stopped state");
+    unsigned expect_ready = 0;
+    for (int r = 0; r < READIES; r++)
+      if (((ready_in >> r) & 1) && enable[READY_UNIT[r]]) expect_ready |= 1u << r;
+    if (d->ready_out != expect_ready) fail("a ready output differs from the unit's ready and its gate");
+    if (woke_ && !stopped)
+      for (int u = 0; u < UNITS; u++)
+        if (!enable[u]) fail(std::string("a wake valid left the gate of ") + UNIT_NAMES[u] + " closed in the next cycle");
 
     // transfers between units this cycle
     std::array<bool, UNITS> accepted{};
@@ -248,12 +280,10 @@ class Bench {
       }
     }
 
-    // wake transfers, ready held low while stopped
+    // wake transfers, taken only through an open gate
     for (int s = 0; s < SOURCE_COUNT; s++) {
       if (!wake[s]) continue;
       int target = SOURCES[s].target;
-      if (!stopped && !enable[target])
-        fail(std::string(SOURCES[s].name) + " did not open the gate of " + UNIT_NAMES[target] + " in its cycle");
       if (!stopped && enable[target]) {
         accepted[target] = true;
         take(target);
@@ -326,7 +356,11 @@ class Bench {
     last_enable = enable;
     last_qacceptn = d->qacceptn;
     last_qdeny = d->qdeny;
-    tick();
+    last_qactive = d->qactive;
+    last_ready_out = d->ready_out;
+    bool error_expected = expect_controller_error;
+    expect_controller_error = false;
+    tick(error_expected);
   }
 
  private:
@@ -341,17 +375,28 @@ class Bench {
   int hold_ = 0;
   unsigned last_hysteresis_ = 0;
 
+  // registered outputs expected in the next cycle
+  std::array<bool, UNITS> expect_enable_{};
+  std::array<bool, UNITS> allow_open_{};
+  bool expect_qactive_ = true;
+  bool woke_ = false;
+
   void take(int u) {
     if (units_[u].work++ == 0) units_[u].timer = uniform(work_min, work_max);
   }
 
-  void tick() {
+  void tick(bool error_expected = false) {
     auto* d = top_.get();
+    int errors = context_->errorCount();
     d->clk = 1;
     d->eval();
-    if (context_->gotError()) {
-      fail("assertion failed in the checker");
+    // a failed assertion also sets gotFinish, which would silence the later ones
+    if (context_->gotError() || context_->errorCount() > errors) {
+      if (!error_expected) fail("assertion failed in the checker");
       context_->gotError(false);
+      context_->gotFinish(false);
+    } else if (error_expected) {
+      fail("checker did not flag qreqn rising before the answer");
     }
     d->clk = 0;
     d->eval();
@@ -360,18 +405,16 @@ class Bench {
 
   bool quiet(int u, const bool* wake) const {
     if (!units_[u].idle) return false;
-    for (int y : FEEDS[u])
-      if (!units_[y].idle) return false;
+    for (int y = 0; y < UNITS; y++)
+      if (reaches(u, y) && !units_[y].idle) return false;
     for (int s = 0; s < SOURCE_COUNT; s++)
       if (wake[s]) return false;
     return true;
   }
 
-  void check_outputs(Vtb_pwr_top* d, const std::array<bool, UNITS>& enable, bool stopped, const bool* wake) {
-    bool any_wake = false;
-    for (int s = 0; s < SOURCE_COUNT; s++) any_wake |= wake[s];
-    bool expect_active = any_wake || !all_idle();
-    if (bool(d->qactive) != expect_active) fail("qactive is not the OR of the wakes and the busy units");
+  void check_outputs(Vtb_pwr_top* d, const std::array<bool, UNITS>& enable, bool stopped) {
+    if (bool(d->qactive) != expect_qactive_)
+      fail("qactive is not the OR of the wakes and the busy units of the cycle before");
 
     bool expect_stopped = q_state == Q_STOPPED;
     if (stopped != expect_stopped) fail(expect_stopped ? "stopped low in the stopped state" : "stopped high outside it");
@@ -379,25 +422,18 @@ class Bench {
     if (bool(d->qdeny) != (q_state == Q_DENIED)) fail("qdeny does not follow the denied state");
     if (bool(d->atc_flush) != (q_state == Q_FLUSH)) fail("atc_flush not a pulse at the start of the flush");
 
-    if (hysteresis > last_hysteresis_)
-      for (int u = 0; u < UNITS; u++) raised_[u] = run_[u] > 0;
-    last_hysteresis_ = hysteresis;
-
     for (int u = 0; u < UNITS; u++) {
-      bool must_open = !quiet(u, wake) || run_[u] < hysteresis;
-      bool expect;
-      if (expect_stopped) expect = false;
-      else if ((q_state == Q_FLUSH || q_state == Q_FLUSH_WAIT) && u == ATC) expect = true;
-      else expect = must_open;
       // a raised hysteresis may keep a gate open longer than the new figure asks
-      if (enable[u] == expect) continue;
-      if (enable[u] && raised_[u] && !expect_stopped) continue;
+      if (enable[u] == expect_enable_[u]) continue;
+      if (enable[u] && allow_open_[u]) continue;
       fail(std::string("gate of ") + UNIT_NAMES[u] + (enable[u] ? " open" : " closed") + " against the model (quiet run " +
            std::to_string(run_[u]) + ", hysteresis " + std::to_string(hysteresis) + ")");
     }
   }
 
+  // after an early rise the model alone judges the handshake
   void check_protocol(Vtb_pwr_top* d) {
+    if (ctrl == C_EARLY) return;
     bool acceptn = d->qacceptn;
     bool deny = d->qdeny;
     if (!acceptn && deny) fail("qacceptn and qdeny asserted together");
@@ -415,15 +451,8 @@ class Bench {
     bool any_wake = false;
     for (int s = 0; s < SOURCE_COUNT; s++) any_wake |= wake[s];
     bool quiescent = all_idle() && !any_wake;
-
-    for (int u = 0; u < UNITS; u++) {
-      if (stopped || !quiet(u, wake)) {
-        run_[u] = 0;
-        raised_[u] = false;
-      } else {
-        run_[u]++;
-      }
-    }
+    expect_qactive_ = !quiescent;
+    woke_ = any_wake;
 
     switch (q_state) {
       case Q_RUN:
@@ -434,12 +463,33 @@ class Bench {
         q_state = flush_done ? Q_SETTLE : Q_FLUSH_WAIT;
         break;
       case Q_SETTLE:
-        q_state = quiescent ? Q_STOPPED : Q_DENIED;
+        q_state = qreqn ? Q_RUN : (quiescent ? Q_STOPPED : Q_DENIED);
         break;
       case Q_STOPPED:
       case Q_DENIED:
         if (qreqn) q_state = Q_RUN;
         break;
+    }
+
+    // gates of the next cycle, from this cycle's quiet runs
+    if (hysteresis > last_hysteresis_)
+      for (int u = 0; u < UNITS; u++) raised_[u] = run_[u] > 0;
+    last_hysteresis_ = hysteresis;
+    for (int u = 0; u < UNITS; u++) {
+      bool must_open = !quiet(u, wake) || run_[u] < hysteresis;
+      if (q_state == Q_STOPPED) expect_enable_[u] = false;
+      else if ((q_state == Q_FLUSH || q_state == Q_FLUSH_WAIT) && u == ATC) expect_enable_[u] = true;
+      else expect_enable_[u] = must_open;
+      allow_open_[u] = raised_[u] && q_state != Q_STOPPED;
+    }
+
+    for (int u = 0; u < UNITS; u++) {
+      if (stopped || !quiet(u, wake)) {
+        run_[u] = 0;
+        raised_[u] = false;
+      } else {
+        run_[u]++;
+      }
     }
   }
 
@@ -482,6 +532,9 @@ class Bench {
         break;
       case C_CONTINUE:
         if (!d->qdeny) ctrl = C_RUN;
+        break;
+      case C_EARLY:
+        if (d->qacceptn && !d->qdeny && q_state == Q_RUN) ctrl = C_RUN;
         break;
     }
   }
@@ -526,7 +579,7 @@ void test_hysteresis_change(Bench& b) {
   b.hysteresis = 1000;
   quiet_down(b);
   b.hysteresis = 3;
-  b.run(4);
+  b.run(5);
   for (int u = 0; u < UNITS; u++) expect(b, !b.last_enable[u], "gate open after the hysteresis was lowered");
   expect(b, b.gated_cycles > 0, "no gate ever closed");
 }
@@ -545,21 +598,31 @@ void test_hysteresis_max(Bench& b) {
   for (int u = 0; u < UNITS; u++) expect(b, !b.last_enable[u], "gate open after the hysteresis");
 }
 
-// each wake source opens every gate in its own cycle after a long quiet spell
-void test_wake_same_cycle(Bench& b) {
+// each wake source after a long quiet spell: ready low in its first cycle, every gate open and
+// the transfer taken in the second
+void test_wake_next_cycle(Bench& b) {
   b.hysteresis = 8;
   b.forward_percent = 0;
   b.reset(16);
   for (int s = 0; s < SOURCE_COUNT && b.error.empty(); s++) {
+    int target = SOURCES[s].target;
+    unsigned port_readies = 0;
+    for (int r = 0; r < READIES; r++)
+      if (READY_UNIT[r] == target) port_readies |= 1u << r;
     quiet_down(b);
     b.run(20);
     for (int u = 0; u < UNITS; u++) expect(b, !b.last_enable[u], "gate open after a quiet spell");
     b.pending[s] = true;
     b.step(false);
-    int target = SOURCES[s].target;
-    expect(b, b.last_enable[target], std::string(SOURCES[s].name) + " did not open its gate");
-    for (int u = 0; u < UNITS; u++) expect(b, b.last_enable[u], std::string(SOURCES[s].name) + " missed a unit");
-    expect(b, !b.pending[s], "wake not taken in its cycle");
+    std::string name = SOURCES[s].name;
+    for (int u = 0; u < UNITS; u++) expect(b, !b.last_enable[u], name + " opened a gate in its own cycle");
+    expect(b, (b.last_ready_out & port_readies) == 0, name + " saw a ready in its own cycle");
+    expect(b, !b.last_qactive, "qactive rose in the cycle of the wake");
+    expect(b, b.pending[s], name + " taken in its own cycle");
+    b.step(false);
+    for (int u = 0; u < UNITS; u++) expect(b, b.last_enable[u], name + " missed a unit in the next cycle");
+    expect(b, b.last_qactive, "qactive low in the cycle after the wake");
+    expect(b, !b.pending[s], name + " not taken in the cycle after it was offered");
   }
 }
 
@@ -702,6 +765,60 @@ void test_reset_states(Bench& b) {
   }
 }
 
+// qreqn raised before the answer: in the flush, in the flush wait, in the settle cycle, and in
+// the first cycle of an accept and of a deny
+void test_early_rise(Bench& b) {
+  b.hysteresis = 4;
+  b.exit_on_qactive = false;
+  b.forward_percent = 0;
+  b.flush_delay_min = 6;
+  b.flush_delay_max = 12;
+  b.reset(16);
+  enum Case { IN_FLUSH, IN_FLUSH_WAIT, IN_SETTLE, AT_ACCEPT, AT_DENY, CASES };
+  const char* const names[CASES] = {"in the flush", "in the flush wait", "in the settle cycle", "at the accept",
+                                    "at the deny"};
+  for (int round = 0; round < 4 * CASES && b.error.empty(); round++) {
+    Case when = Case(round % CASES);
+    std::string name = names[when];
+    bool flushed = when == IN_FLUSH || when == IN_FLUSH_WAIT || when == IN_SETTLE;
+    b.flush_on_quiesce = flushed;
+    quiet_down(b);
+    b.run(3 + round % 4);
+    int flushes = b.flushes;
+    if (when == AT_DENY) b.pending[round % SOURCE_COUNT] = true;
+    b.request();
+    if (when == IN_FLUSH) {
+      b.step(false);
+      expect(b, b.q_state == Q_FLUSH, name + ": no flush");
+    } else if (when == IN_FLUSH_WAIT) {
+      b.run(3);
+      expect(b, b.q_state == Q_FLUSH_WAIT, name + ": not waiting on the flush");
+    } else if (when == IN_SETTLE) {
+      b.wait_for([&] { return b.q_state == Q_SETTLE; }, 40, "settle cycle");
+    } else {
+      b.step(false);
+    }
+
+    // the rise, flagged by the checker at its edge
+    b.ctrl = C_EARLY;
+    b.qreqn = true;
+    b.expect_controller_error = true;
+    b.step(false);
+    if (when == AT_ACCEPT) expect(b, !b.last_qacceptn, name + ": accept not shown in the cycle of the rise");
+    if (when == AT_DENY) expect(b, b.last_qdeny, name + ": deny not shown in the cycle of the rise");
+
+    int cycles = 0;
+    while (b.error.empty() && b.ctrl == C_EARLY && cycles++ < 60) {
+      b.step(false);
+      if (b.last_qdeny || !b.last_qacceptn) b.fail(name + ": answer shown after the rise was seen");
+    }
+    expect(b, b.ctrl == C_RUN && b.q_state == Q_RUN, name + ": bridge not back in run");
+    expect(b, b.flushes == flushes + (flushed ? 1 : 0), name + ": flush not finished exactly once");
+    expect(b, !b.unit(ATC).flushing, name + ": flush still under way in run");
+    b.wait_for([&] { return !b.any_pending(); }, 20, "wake after the rise to be taken");
+  }
+}
+
 // requests, wakes, flushes and hysteresis changes at random
 void test_random(Bench& b) {
   b.reset(16);
@@ -735,12 +852,13 @@ int main(int argc, char** argv) {
       {"hysteresis_zero", test_hysteresis_zero, 32, nullptr},
       {"hysteresis_change", test_hysteresis_change, 33, nullptr},
       {"hysteresis_max", test_hysteresis_max, 41, nullptr},
-      {"wake_same_cycle", test_wake_same_cycle, 34, nullptr},
+      {"wake_next_cycle", test_wake_next_cycle, 34, nullptr},
       {"accept_exit", test_accept_exit, 35, nullptr},
       {"deny", test_deny, 36, nullptr},
       {"request_race", test_request_race, 37, nullptr},
       {"flush", test_flush, 38, nullptr},
       {"reset_states", test_reset_states, 39, nullptr},
+      {"early_rise", test_early_rise, 42, nullptr},
       {"random", test_random, 40, nullptr},
   };
 
