@@ -847,8 +847,9 @@ Power
 -----
 
 Each unit runs on its own gated copy of ``clk``. A small always-on power manager
-closes a unit's clock once the unit, every unit that sends to it and every unit
-that sends to those have been idle for POWER_POLICY[31:16] consecutive cycles.
+closes a unit's clock once the unit and every unit that sends to it have been
+idle for POWER_POLICY[31:16] consecutive cycles, counting a sender whose clock runs
+as busy while one of its own senders is busy.
 The enables of the clock gates and ``qactive`` come from flops, so a clock opens
 in the cycle after the sign of work that needs it: a valid at an input port or a
 busy unit upstream. Every clock runs from the first rising edge of ``clk`` with
