@@ -97,23 +97,10 @@ module vgd_pwr
     $error("vgd_pwr needs every unit of the unit order");
   end
 
-  // The enables are registered, so a sender that is idle but clocked can take a transfer from
-  // its own sender and pass it on before the receiver's enable follows. Senders of senders
-  // therefore count towards a unit's quiet term.
-  function automatic logic [UNITS-1:0][UNITS-1:0] reach_of(input logic [UNITS-1:0][UNITS-1:0] feeds);
-    reach_of = feeds;
-    for (int unit = 0; unit < UNITS; unit++) begin
-      for (int sender = 0; sender < UNITS; sender++) begin
-        if (feeds[unit][sender]) reach_of[unit] = reach_of[unit] | feeds[sender];
-      end
-    end
-  endfunction
-
-  localparam logic [UNITS-1:0][UNITS-1:0] REACH = reach_of(FEEDS);
-
   logic [UNITS-1:0] idle;
   logic             any_wake;
   logic [UNITS-1:0] woken;
+  logic [UNITS-1:0] relaying;
   logic [UNITS-1:0] quiet;
   logic [UNITS-1:0] expired;
   logic [UNITS-1:0] enable_next;
@@ -132,8 +119,13 @@ module vgd_pwr
   assign woken = any_wake ? '1 : '0;
 
   // hysteresis per unit
+  // The enables are registered, so a sender that is idle but clocked can take a transfer from a
+  // busy sender of its own and pass it on before the receiver's enable follows. Such a sender
+  // keeps its receivers awake.
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
-    assign quiet[unit] = idle[unit] && (idle & REACH[unit]) == REACH[unit] && !woken[unit];
+    assign relaying[unit] = unit_enable[unit] && (idle & FEEDS[unit]) != FEEDS[unit];
+    assign quiet[unit] = idle[unit] && (idle & FEEDS[unit]) == FEEDS[unit] &&
+        (relaying & FEEDS[unit]) == '0 && !woken[unit];
 
     vgd_pwr_hold u_hold (
         .clk(clk),

@@ -1,6 +1,6 @@
 bind vgd_pwr vgd_pwr_checker #(
     .UNITS(UNITS),
-    .REACH(REACH)
+    .FEEDS(FEEDS)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),

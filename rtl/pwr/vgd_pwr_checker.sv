@@ -1,6 +1,6 @@
 module vgd_pwr_checker #(
     parameter int unsigned UNITS = 10,
-    parameter logic [UNITS-1:0][UNITS-1:0] REACH = '0,
+    parameter logic [UNITS-1:0][UNITS-1:0] FEEDS = '0,
     parameter int unsigned READIES = 13
 ) (
     input logic             clk,
@@ -85,12 +85,17 @@ module vgd_pwr_checker #(
   else $error("atc_flush outside a request");
 
   // gates close only on units quiet in the cycle before, and a wake opens all of them
+  logic [UNITS-1:0] relaying;
+
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    assign relaying[unit] = unit_enable[unit] && (unit_idle & FEEDS[unit]) != FEEDS[unit];
+
     assert property (@(posedge clk) disable iff (!rst_n)
         !unit_enable[unit] && !stopped |-> $past(
-        unit_idle[unit] && (unit_idle & REACH[unit]) == REACH[unit] && !woken[unit]
+        unit_idle[unit] && (unit_idle & FEEDS[unit]) == FEEDS[unit] && (relaying & FEEDS[unit]) == '0 &&
+        !woken[unit]
     ))
-    else $error("clock gate %0d closed after a busy or woken cycle", unit);
+    else $error("clock gate %0d closed after a busy, relaying or woken cycle", unit);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) woken != '0 |=> stopped || unit_enable == '1)

@@ -53,13 +53,6 @@ bool feeds(int receiver, int sender) {
   return std::find(list.begin(), list.end(), sender) != list.end();
 }
 
-// senders and their senders, which an idle but clocked sender can relay from within two cycles
-bool reaches(int receiver, int sender) {
-  if (feeds(receiver, sender)) return true;
-  for (int y : FEEDS[receiver])
-    if (feeds(y, sender)) return true;
-  return false;
-}
 
 struct Unit {
   int work = 0;
@@ -313,6 +306,7 @@ class Bench {
     }
 
     // reference state for the next cycle
+    enable_now_ = enable;
     advance_reference(stopped, wake, flush_done_edge);
     advance_controller(d);
 
@@ -376,6 +370,7 @@ class Bench {
   unsigned last_hysteresis_ = 0;
 
   // registered outputs expected in the next cycle
+  std::array<bool, UNITS> enable_now_{};
   std::array<bool, UNITS> expect_enable_{};
   std::array<bool, UNITS> allow_open_{};
   bool expect_qactive_ = true;
@@ -403,10 +398,18 @@ class Bench {
     cycle++;
   }
 
+  // a sender that is clocked and has a busy sender of its own can relay a transfer in two cycles
+  bool relaying(int y) const {
+    if (!enable_now_[y]) return false;
+    for (int z : FEEDS[y])
+      if (!units_[z].idle) return true;
+    return false;
+  }
+
   bool quiet(int u, const bool* wake) const {
     if (!units_[u].idle) return false;
-    for (int y = 0; y < UNITS; y++)
-      if (reaches(u, y) && !units_[y].idle) return false;
+    for (int y : FEEDS[u])
+      if (!units_[y].idle || relaying(y)) return false;
     for (int s = 0; s < SOURCE_COUNT; s++)
       if (wake[s]) return false;
     return true;
