@@ -114,10 +114,11 @@ module vgd_axi_master_checker
       .payload({rid, rdata, rresp, rlast})
   );
 
-  // responses are never refused, from the first cycle out of reset
+  // responses are never refused, from the first cycle out of reset; with nothing
+  // outstanding the ready may be low while the port's clock is gated
   response_ready_a :
-  assert property (@(posedge clk) rst_n && !stopped |-> bready && rready)
-  else $error("%s: bready or rready low out of reset", NAME);
+  assert property (@(posedge clk) rst_n && !stopped |-> (bready || !bvalid) && (rready || !rvalid))
+  else $error("%s: response refused out of reset", NAME);
 
   // burst form
   aw_incr_a :

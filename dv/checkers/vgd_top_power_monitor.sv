@@ -24,6 +24,12 @@ module vgd_top_power_monitor #(
     input logic ats_tcpl_valid,
     input logic ats_prgrsp_valid,
 
+    // response valids of the masters
+    input logic m_mem_bvalid,
+    input logic m_mem_rvalid,
+    input logic m_up_bvalid,
+    input logic m_up_rvalid,
+
     // ready outputs
     input logic s_axil_awready,
     input logic s_axil_wready,
@@ -104,8 +110,72 @@ module vgd_top_power_monitor #(
   else $error("clock gate open while stopped: enables %b", gate_enable);
 
   qactive_on_valid_a :
-  assert property (@(posedge clk) disable iff (!rst_n) input_valid |-> qactive)
-  else $error("input valid offered with qactive low");
+  assert property (@(posedge clk) disable iff (!rst_n) input_valid |=> qactive)
+  else $error("qactive low in the cycle after an input valid");
+
+  // no input transfer while the unit behind the port is gated
+  localparam int unsigned GATE_REGS = 0;
+  localparam int unsigned GATE_ATC = 3;
+  localparam int unsigned GATE_ATS = 4;
+  localparam int unsigned GATE_INB = 6;
+  localparam int unsigned GATE_PORT = 8;
+
+  lite_aw_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awvalid && s_axil_awready |-> gate_enable[GATE_REGS])
+  else $error("s_axil AW taken with the register clock gated");
+
+  lite_w_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_wvalid && s_axil_wready |-> gate_enable[GATE_REGS])
+  else $error("s_axil W taken with the register clock gated");
+
+  lite_ar_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arvalid && s_axil_arready |-> gate_enable[GATE_REGS])
+  else $error("s_axil AR taken with the register clock gated");
+
+  inbound_aw_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_awvalid && s_axi_awready |-> gate_enable[GATE_INB])
+  else $error("s_axi AW taken with the inbound clock gated");
+
+  inbound_w_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_wvalid && s_axi_wready |-> gate_enable[GATE_INB])
+  else $error("s_axi W taken with the inbound clock gated");
+
+  inbound_ar_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_arvalid && s_axi_arready |-> gate_enable[GATE_INB])
+  else $error("s_axi AR taken with the inbound clock gated");
+
+  tcpl_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ats_tcpl_valid && ats_tcpl_ready |-> gate_enable[GATE_ATC])
+  else $error("translation completion taken with the ATC clock gated");
+
+  inv_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ats_inv_valid && ats_inv_ready |-> gate_enable[GATE_ATS])
+  else $error("invalidation taken with the ATS clock gated");
+
+  prgrsp_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ats_prgrsp_valid && ats_prgrsp_ready |-> gate_enable[GATE_ATS])
+  else $error("page response taken with the ATS clock gated");
+
+  mem_b_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mem_bvalid && m_mem_bready |-> gate_enable[GATE_PORT])
+  else $error("m_mem B taken with the port clock gated");
+
+  mem_r_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mem_rvalid && m_mem_rready |-> gate_enable[GATE_PORT])
+  else $error("m_mem R taken with the port clock gated");
+
+  up_b_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) m_up_bvalid && m_up_bready |-> gate_enable[GATE_PORT])
+  else $error("m_up B taken with the port clock gated");
+
+  up_r_gated_a :
+  assert property (@(posedge clk) disable iff (!rst_n) m_up_rvalid && m_up_rready |-> gate_enable[GATE_PORT])
+  else $error("m_up R taken with the port clock gated");
+
+  // a valid opens every clock from the next cycle, unless the bridge is stopped
+  wake_opens_gates_a :
+  assert property (@(posedge clk) disable iff (!rst_n) input_valid |=> !qacceptn || &gate_enable)
+  else $error("clock gate closed in the cycle after an input valid: enables %b", gate_enable);
 
   // the testbench as controller: qreqn rises only after an accept or a deny
   controller_rule_a :

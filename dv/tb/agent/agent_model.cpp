@@ -557,13 +557,17 @@ void Agent::sample_page_requests(const Vvgd_top& dut) {
 
 void Agent::sample(Vvgd_top& dut) {
   // these inputs are taken whatever the inbound path and the masters do, except
-  // while the bridge is stopped on the Q-channel and in the cycle it leaves the stop
+  // while the bridge is stopped on the Q-channel and in the cycle it leaves the
+  // stop; a valid that finds the clock behind the port gated waits one cycle
   const bool stopped = !dut.qacceptn || !qacceptn_last_;
   qacceptn_last_ = dut.qacceptn;
   if (samples_since_reset_ >= 1 && !stopped) {
-    if (!dut.ats_inv_ready) failure("ats_inv_ready low out of reset");
-    if (!dut.ats_prgrsp_ready) failure("ats_prgrsp_ready low out of reset");
+    if (inv_valid_last_ && !dut.ats_inv_ready) failure("ats_inv_ready low in the second cycle of an invalidation");
+    if (prgrsp_valid_last_ && !dut.ats_prgrsp_ready)
+      failure("ats_prgrsp_ready low in the second cycle of a page response");
   }
+  inv_valid_last_ = dut.ats_inv_valid;
+  prgrsp_valid_last_ = dut.ats_prgrsp_valid;
   ++samples_since_reset_;
 
   // translation requests
@@ -638,6 +642,8 @@ void Agent::reset() {
   prgrsp_valid_ = false;
   samples_since_reset_ = 0;
   qacceptn_last_ = true;
+  inv_valid_last_ = false;
+  prgrsp_valid_last_ = false;
   trigger_ = nullptr;
   trigger_action_ = nullptr;
 }

@@ -145,6 +145,8 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
   dut_ = std::make_unique<Vvgd_top>(context_.get(), "top");
   // the Q-channel controller holds its request high until it wants a stop
   dut_->qreqn = 1;
+  // the clock starts low, so the first step is a rising edge
+  dut_->clk = 0;
 
 #if VM_TRACE
   if (options_.trace) {
@@ -323,7 +325,6 @@ void Env::step(uint64_t cycles) {
     eval_and_check();
     // transfers offered in reset are ignored, so the models see none of them
     if (!in_reset_) check_ready_out_of_reset();
-    if (!in_reset_) ++cycles_out_of_reset_;
     if (in_reset_) {
       // registers and clock-gate latches start unknown, so outputs are checked
       // from the second rising edge with rst_n low
@@ -371,18 +372,20 @@ void Env::log_handshakes() {
     line("m_up", "AR", d.m_up_arid, d.m_up_araddr, d.m_up_arlen, d.m_up_arsize, d.m_up_aruser);
 }
 
-// inputs the bridge must take in every cycle out of reset
+// inputs the bridge must take whenever they are offered out of reset
 void Env::check_ready_out_of_reset() {
   Vvgd_top& d = *dut_;
   // every ready is held low while the bridge is stopped on the Q-channel, and in
   // the exit cycle in which qacceptn rises
   const bool stopped = !d.qacceptn || !qacceptn_last_;
   qacceptn_last_ = d.qacceptn;
+  const bool tcpl_offered = tcpl_valid_last_;
+  tcpl_valid_last_ = d.ats_tcpl_valid;
   if (stopped) return;
-  // the first cycle after reset is exempt: there the port "may already accept"
-  if (!d.ats_tcpl_ready && cycles_out_of_reset_ > 0) fail("ats_tcpl_ready low out of reset");
-  if (!d.m_mem_bready || !d.m_mem_rready) fail("m_mem_bready or m_mem_rready low out of reset");
-  if (!d.m_up_bready || !d.m_up_rready) fail("m_up_bready or m_up_rready low out of reset");
+  // a completion offered to a gated ATC waits one cycle (Power)
+  if (tcpl_offered && !d.ats_tcpl_ready) fail("ats_tcpl_ready low in the second cycle of a completion");
+  if ((d.m_mem_bvalid && !d.m_mem_bready) || (d.m_mem_rvalid && !d.m_mem_rready)) fail("m_mem response refused");
+  if ((d.m_up_bvalid && !d.m_up_bready) || (d.m_up_rvalid && !d.m_up_rready)) fail("m_up response refused");
 }
 
 void Env::check_quiet_in_reset() {
@@ -421,6 +424,7 @@ void Env::assert_reset() {
   dut_->rst_n = 0;
   dut_->qreqn = 1;
   qacceptn_last_ = true;
+  tcpl_valid_last_ = false;
   in_reset_ = true;
   reset_edges_ = 0;
   for (ClockedModel* model : models_) model->reset();
@@ -429,7 +433,6 @@ void Env::assert_reset() {
 void Env::release_reset() {
   dut_->rst_n = 1;
   in_reset_ = false;
-  cycles_out_of_reset_ = 0;
 }
 
 void Env::reset(unsigned cycles) {

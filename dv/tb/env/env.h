@@ -159,8 +159,8 @@ class Env {
   std::unique_ptr<Vvgd_top> dut_;
   uint64_t cycle_ = 0;
   bool in_reset_ = false;
-  uint64_t cycles_out_of_reset_ = 0;
   bool qacceptn_last_ = true;
+  bool tcpl_valid_last_ = false;
   unsigned reset_edges_ = 0;
   std::mt19937_64 rng_;
   std::vector<ClockedModel*> models_;

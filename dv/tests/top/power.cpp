@@ -138,8 +138,7 @@ class PowerProbe : public ClockedModel {
     if (dut.ats_treq_valid && dut.ats_treq_ready)
       translations.push_back({ticks, dut.ats_treq_pasid, static_cast<uint64_t>(dut.ats_treq_vpn)});
 
-    // inbound write address; a valid opens the clock in its own cycle, so the
-    // gate is judged from the cycle before
+    // inbound write address; the gate is judged from the cycle before the valid
     bool inbound_open = gates_open(dut) & (1u << kGateInb);
     if (dut.s_axi_awvalid && !aw_waiting_) {
       aw_waiting_ = true;
@@ -184,10 +183,8 @@ class PowerProbe : public ClockedModel {
   Wake aw_;
 };
 
-// The environment requires bready, rready and ats_tcpl_ready high in every
-// cycle out of reset, which the stopped state breaks by design. Stopped cycles
-// and the exit cycle are therefore clocked here, with every model driven and
-// sampled in the environment's order; the environment's cycle count stands
+// Stopped cycles and the exit cycle are clocked here, with every model driven
+// and sampled in the environment's order; the environment's cycle count stands
 // still meanwhile.
 void clock_held(Env& env, PowerProbe& probe) {
   Vvgd_top& dut = env.dut();
@@ -1022,6 +1019,9 @@ void gated_traffic(Env& env, unsigned requests, bool quiesce) {
   env.note(std::to_string(gated) + " inbound writes met a closed clock or a stop, worst " + std::to_string(worst) +
            " cycles; " + std::to_string(accepted) + " stops accepted, " + std::to_string(denied) + " denied");
   env.check(worst <= kWakeBound, "inbound write accepted " + std::to_string(worst) + " cycles after its wake");
+  // the registered enables keep a receiver open while a clocked sender has a busy
+  // sender, so under this traffic the gates close only once the bridge drains
+  settle(env, probe, 300);
   env.check(probe.cycles_with_gate_closed > 0, "no clock gate closed during the run");
   if (!quiesce) return;
   env.check(denied > 0, "no random stop was denied");
