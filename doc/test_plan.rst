@@ -519,8 +519,7 @@ Power
 
 The power tests drive the Q-channel from a probe model and read the clock
 enables from the bound power monitor. Stopped cycles are clocked by the test
-itself, because the environment requires the response readys high in every
-cycle out of reset.
+itself, with every model driven and sampled in the environment's order.
 
 ================================ ================================================
 Test                             Stimulus and checks
@@ -1011,8 +1010,8 @@ Known gaps
 * No top-level test checks that other drives go on while a page response is
   slow. prq_failure_mid_command checks only that the drive of the waiting
   request keeps writing.
-* The power tests clock the stopped cycles themselves, because the environment
-  requires the response readys high in every cycle out of reset.
+* The power tests clock the stopped cycles themselves, outside the environment's
+  step and its ready checks.
 * The interrupt check allows 16 cycles from a record's B to its group bit. The
   specification says the output is registered but gives no bound.
 * The scoreboard cannot tell which of several failing commands the bridge saw

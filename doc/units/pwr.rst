@@ -2,12 +2,13 @@ Power manager (vgd_pwr)
 =======================
 
 The power manager (``vgd_pwr``) is the always-on slice of the bridge. It runs on
-the ungated ``clk`` and drives the enable of every unit's clock gate. A unit's gate
-closes once the unit and every unit that sends to it have been idle for the
-POWER_POLICY hysteresis, and it opens again in the same cycle as any sign of work.
-The power manager also answers the AMBA Q-channel. It stops the whole bridge when
-every unit is idle and no transfer is offered at a port, after an optional flush of
-the ATC.
+the ungated ``clk`` and drives the enable of every unit's clock gate from a flop.
+A unit's gate closes once the unit and its senders have been idle for the
+POWER_POLICY hysteresis, and it opens again in the cycle after any sign of work.
+The ready of each input port is held low while the unit behind it is gated. The
+power manager also answers the AMBA Q-channel. It stops the whole bridge when
+every unit is idle and no transfer is offered at a port, after an optional flush
+of the ATC.
 
 Structure
 ---------
@@ -15,16 +16,18 @@ Structure
 ================ ================================================ ======================
 Submodule        Contents                                         Flops
 ================ ================================================ ======================
-vgd_pwr          wake OR, port idle, quiet terms, gate enables,   none
-                 qactive, ready gating
+vgd_pwr          wake OR, port idle, quiet terms, gate enables,   one per unit, 1
+                 qactive, ready gating                            qactive
 vgd_pwr_hold     quiet-cycle counter of one unit (one per unit)   16 each
 vgd_pwr_qchan    Q-channel state, handshake outputs, ATC flush    3 state, 4 outputs
 ================ ================================================ ======================
 
-The slice holds 167 flops. Unit synthesis (``make synth-units``) keeps it as the
-unit ``u_pwr`` with 167 of the bridge's 158,521 flops (about 0.11%) and 1,384 ps of
-slack on its worst path at the 3,000 ps clock, which runs from ``s_axi_arvalid`` to a
-quiet-cycle counter.
+The slice holds 178 flops in the read-only build and 195 in the read-write build.
+The last unit synthesis (``make synth-units``) predates the registered enables. It
+kept the slice as the unit ``u_pwr`` with 167 of the bridge's 158,521 flops (about
+0.11%) and 1,384 ps of slack on its worst path at the 3,000 ps clock, which ran
+from ``s_axi_arvalid`` to a quiet-cycle counter. The flop table of the idle gating
+test still holds that count.
 
 Ports
 -----
@@ -51,21 +54,32 @@ ats_prgrsp_valid
 qreqn                in        Q-channel request
 qacceptn             out       Q-channel accept, from a flop
 qdeny                out       Q-channel deny, from a flop
-qactive              out       combinational, high on any wake valid or busy unit
-unit_enable[9:0]     out       enable of each clock gate, in the unit order
+qactive              out       from a flop, high after a wake valid or a busy unit
+unit_enable[9:0]     out       enable of each clock gate, in the unit order, from
+                               flops
 stopped              out       high in the stopped state, from a flop
 atc_flush            out       one-cycle request to clear the ATC
 atc_flush_done       in        one-cycle answer to ``atc_flush``
 unit_<ready>         in        ready of the unit behind each port in the table below
-<ready>              out       ``unit_<ready>`` while not stopped, else low
+<ready>              out       ``unit_<ready>`` while the gate of that unit is open,
+                               else low
 ==================== ========= =====================================================
 
-The ready pairs are ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
-``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``, ``ats_tcpl_ready``,
-``ats_inv_ready``, ``ats_prgrsp_ready``, ``m_mem_bready``, ``m_mem_rready``,
-``m_up_bready`` and ``m_up_rready``. Each output is the top-level port of that name,
-and each input comes from the unit that drove the port before the power manager was
-placed.
+Each output of the ready pairs below is the top-level port of that name, and each
+input comes from the unit that drove the port before the power manager was placed.
+
+================================================== =========
+Ready pair                                         Gate
+================================================== =========
+``s_axil_awready``, ``s_axil_wready``,             regs
+``s_axil_arready``
+``s_axi_awready``, ``s_axi_wready``,               inb
+``s_axi_arready``
+``ats_tcpl_ready``                                 atc
+``ats_inv_ready``, ``ats_prgrsp_ready``            ats
+``m_mem_bready``, ``m_mem_rready``,                port
+``m_up_bready``, ``m_up_rready``
+================================================== =========
 
 The wake inputs are the nine port valids themselves rather than their OR, and the
 two port idles are separate inputs, so the top level connects each one by name and
@@ -107,29 +121,38 @@ Clock gating
 ------------
 
 Unit u is quiet in a cycle when ``unit_idle`` is set for u and for each of its
-senders and no wake valid is high. Each unit has a 16-bit counter
-of quiet cycles that clears in any cycle that is not quiet and stops at the
-hysteresis. The gate is closed in a cycle that is quiet and in which the counter
-has reached the hysteresis, so it closes after exactly ``hysteresis`` quiet cycles
-and at once when the hysteresis is 0. It opens combinationally in the first cycle
-that is not quiet.
+senders, no sender is relaying and no wake valid is high. A sender is relaying
+when its gate is open and one of its own senders is busy. Each unit has a
+16-bit counter of quiet cycles that clears in any cycle that is not quiet and
+stops at the hysteresis. The enable flop of the gate is cleared at the end of a
+cycle that is quiet and in which the counter has reached the hysteresis, so the
+gate is closed from the cycle after ``hysteresis + 1`` quiet cycles. It is set
+again at the end of the first cycle that is not quiet, so the gate opens in the
+next cycle.
 
-Any of the nine wake valids opens every gate in its own cycle. Opening only the
-receiving unit would be enough for a unit whose outputs are all registered, but a
-unit that answered a transfer combinationally in its first cycle would meet a closed
-receiver, because its own ``idle`` is still high in that cycle. Every gate then stays
-open for at least ``hysteresis`` cycles after the wake.
+The relaying term is needed because the enables are registered. A sender that is
+idle but clocked can take a transfer at the end of cycle t and drive its own
+output in cycle t + 1. Its idle is still high in cycle t, so only the busy sender
+before it can open the receiver's gate in time. A sender whose gate is closed
+takes nothing, so its own senders do not count. Counting every sender's senders
+instead would cover nine or ten of the ten units for every unit and keep the
+gates open throughout any traffic.
+
+Any of the nine wake valids opens every gate from the next cycle on. The ready of
+each port is the unit's ready while that unit's gate is open and low otherwise, so
+a valid that finds the gate closed waits exactly one cycle and is then taken with
+every gate open. A unit that takes a transfer at an open port in the first cycle
+of the valid passes it on no earlier than the next cycle, when every gate is open.
+Every gate then stays open for at least ``hysteresis`` cycles after the wake.
 
 A change of the hysteresis applies to the running counts. A lower value closes a
 gate whose count already reaches it. A higher value keeps a gate open until its
 count, which stopped at the old value, reaches the new one, so a unit may stay
 open for up to the new hysteresis after the change.
 
-The enables are combinational from the wake valids at the top-level ports and
-from registered signals, and they reach the clock-gate latches in the same cycle.
-The input delay of those nine ports must leave room for the wake decode and the
-enable logic before the gate's setup time. The unit synthesis report lists no path
-that ends at a clock-gate enable, so this path is not known to be timed.
+The enables and ``qactive`` come straight from flops, so the path to a clock-gate
+enable is one clock-to-output delay and a wire, and ``qactive`` never glitches.
+The wake valids end at the enable, counter and Q-channel flops of the slice.
 
 Idle of a unit
 ~~~~~~~~~~~~~~
@@ -140,10 +163,13 @@ the power manager sees nothing inside a unit:
 * ``idle`` is a flop, reset to 0 or 1;
 * it is low in any cycle in which the unit holds work, has a request outstanding,
   or drives a valid or a pulse on any output;
-* it is low in the cycle after the unit takes any transfer.
+* it is low in the cycle after the unit takes any transfer;
+* while it is high, the unit starts no work of its own until it takes a transfer;
+* a transfer taken at a top-level input port reaches another unit no earlier than
+  the next cycle.
 
-A unit that sends to another then keeps the receiver's gate open from the first
-cycle its valid can be seen. A gated unit cannot change state, so its idle stays
+With these rules the receiver's gate is open in every cycle in which a sender
+drives a valid or a pulse into it. A gated unit cannot change state, so its idle stays
 high until its gate opens. A unit that counts time while idle (a timer or a scan)
 must hold ``idle`` low while it counts.
 
@@ -157,8 +183,8 @@ Q-channel
 ---------
 
 The power manager starts in the run state with ``qacceptn`` high and ``qdeny``
-low. Every handshake output comes from a flop, so it changes one cycle after the
-input that caused it.
+low. Every handshake output and ``qactive`` come from flops, so each changes one
+cycle after the input that caused it.
 
 ============ ================================= ===================================
 State        Leaves when                       Outputs next cycle
@@ -171,7 +197,8 @@ run          ``qreqn`` low: to stopped if      stopped: ``qacceptn`` low,
 flush        at once, to flush wait, or to     ``atc_flush`` low
              settle on ``atc_flush_done``
 flush wait   ``atc_flush_done``, to settle
-settle       at once: to stopped if every      as for run
+settle       at once: to run if ``qreqn`` is   as for run
+             high, else to stopped if every
              unit is idle and no wake valid
              is high, else to denied
 stopped      ``qreqn`` high, to run            ``qacceptn`` high, ``stopped`` low
@@ -183,47 +210,55 @@ idle is still low in the cycle of ``atc_flush_done``. The ATC's gate is held ope
 from ``atc_flush`` to ``atc_flush_done``. A wake valid or a busy unit during the
 flush turns the request into a denial, which is signalled after the settle cycle.
 
-In the stopped state every gate is closed and ``stopped`` is high. The top level
-must hold every ready output low while ``stopped`` is high, so no transfer is
-taken with the clocks off. ``qactive`` is high combinationally while any wake
-valid is high or any unit is busy, in every state. It is not glitch-free, so a
-controller in another clock domain must synchronize it. The quiet counters are held at
-zero while stopped, so after the exit every gate is open for at least
-``hysteresis`` cycles.
+In the stopped state every gate is closed and ``stopped`` is high, so every ready
+output is low and no transfer is taken with the clocks off. ``qactive`` is set at
+the end of any cycle in which a wake valid is high or a unit is busy, in every
+state, and cleared otherwise. The quiet counters are held at zero while stopped,
+so after the exit every gate is open for at least ``hysteresis`` cycles, and at
+once for a wake valid that waited while stopped.
 
-The controller must follow the Q-channel rules. A rise of ``qreqn`` during the
-flush is not handled and leaves the bridge stopped for one cycle before the exit.
+A rise of ``qreqn`` before the answer is a controller error, and the checker flags
+it. The flush and flush wait states ignore ``qreqn``, so the flush under way
+finishes, and the settle state then returns to run with neither answer when
+``qreqn`` is high. An answer already registered when ``qreqn`` rises is shown for
+that one cycle and withdrawn in the next, as after a normal exit or deny.
 
 Reset
 -----
 
-While ``rst_n`` is low every gate is open combinationally, from the first cycle,
-so that the gated units see the clock edges of their synchronous reset. From the
-second edge of reset ``qacceptn`` is high, ``qdeny``, ``stopped`` and
-``atc_flush`` are low, the state is run and the counters are zero. ``qreqn``
-must be high when reset ends.
+The enable flops are set by the first edge of reset, so every gate is open from
+the second edge on and the gated units see at least 15 edges of their synchronous
+reset. From the second edge of reset ``qacceptn`` and ``qactive`` are high,
+``qdeny``, ``stopped`` and ``atc_flush`` are low, the state is run and the counters
+are zero. ``qreqn`` must be high when reset ends.
 
 Verification
 ------------
 
 The checker (``vgd_pwr_checker``, bound by ``vgd_pwr_bind``) asserts that every
-gate is open during reset, that ``qacceptn`` and ``qdeny`` are never asserted
-together and change only in the phases the handshake allows, that the bridge
-stops only on idle units and after the flush answer, that ``stopped`` matches
-``qacceptn`` and closes every gate, that ``atc_flush`` lasts one cycle, that
-a gate is closed only on a quiet unit, and that no ready output is high while
-stopped or without the unit's own ready.
+gate is open and ``qactive`` high after an edge of reset, that ``qreqn`` rises
+only after an answer (the controller error), that ``qacceptn`` and ``qdeny`` are
+never asserted together and change only in the phases the handshake allows, that
+the bridge stops only on idle units and after the flush answer, that ``stopped``
+matches ``qacceptn`` and closes every gate, that ``atc_flush`` lasts one cycle,
+that a gate is closed only after a quiet cycle, that a wake valid opens every gate
+in the next cycle, that ``qactive`` follows the cycle before, and that no ready
+output is high while stopped, without the unit's own ready or while the gate
+behind it is closed.
 
 The unit testbench (``dv/unit/pwr/run.sh``) models each unit as a source of work
 with a registered idle that follows the rules above. Finished work is passed to a
 random unit the sender feeds, and a transfer is taken only with both gates open.
-The nine wake valids are held until taken. A Q-channel controller requests,
-waits, exits and continues, and a model of the ATC answers each flush after 1 to
-41 cycles. Every cycle the testbench compares each gate, ``qactive``,
-``qacceptn``, ``qdeny``, ``stopped`` and ``atc_flush`` with its own model, and it
-fails on a valid offered to a closed gate, a wake valid that does not open its
-gate in its own cycle, a gate closed on a unit holding work and a handshake change
-outside its phase. Each test has a fixed seed and a cycle watchdog.
+The nine wake valids are held until taken, and a wake is taken only through an
+open gate. A Q-channel controller requests, waits, exits and continues, and a model
+of the ATC answers each flush after 1 to 41 cycles. Every cycle the testbench
+compares each gate, ``qactive``, ``qacceptn``, ``qdeny``, ``stopped`` and
+``atc_flush`` with its own registered model, and it fails on a valid offered to a
+closed gate, a gate still closed in the cycle after a wake valid, a ready output
+that differs from the unit's ready and gate, a gate closed on a unit holding work,
+a handshake change outside its phase, and a checker assertion at any edge other
+than that of a rise of ``qreqn`` it provokes, where it requires one. Each test has
+a fixed seed and a cycle watchdog.
 
 ================== ==============================================================
 Test               Stimulus
@@ -232,7 +267,9 @@ hysteresis         random work through the table, hysteresis 16
 hysteresis_zero    the same with hysteresis 0
 hysteresis_change  hysteresis changed at random between 0 and 64 under traffic
 hysteresis_max     hysteresis 65,535, gates checked 10 cycles before and after
-wake_same_cycle    each wake valid alone after a quiet spell
+wake_next_cycle    each wake valid alone after a quiet spell: every gate closed,
+                   the port's ready low and ``qactive`` low in the valid's first
+                   cycle, every gate open and the wake taken in its second
 accept_exit        20 requests on an idle bridge, held stopped, then exit
 deny               20 requests with a unit busy
 request_race       a wake one cycle before, in the cycle of and one cycle after
@@ -241,6 +278,10 @@ flush              requests with the flush policy, a third with a wake during th
                    flush, then one without the policy
 reset_states       reset in run, flush, flush wait, settle, stopped and denied,
                    then a wake in the first cycle after reset with hysteresis 0
+early_rise         ``qreqn`` raised in the flush, the flush wait, the settle
+                   cycle and the first cycle of an accept and of a deny; the
+                   checker must flag each rise, the flush must finish, and the
+                   bridge must return to run without a later answer
 random             requests, wakes, flushes and hysteresis at random
 ================== ==============================================================
 
@@ -269,5 +310,11 @@ Name in vgd_top                 Meaning
 ``clk_<unit>``                  gated clock of each unit
 =============================== ======================================================
 
-The idle gating and wake-to-accept targets of the interface specification are not
-measured by the existing top-level tests.
+The power monitor bound into ``vgd_top`` (``vgd_top_power_monitor``) asserts, for
+the handshake of each of the 13 input channels, that the gate of the unit behind
+it is open, and that every gate is open in the cycle after an input valid unless
+the bridge is stopped.
+
+The idle gating and wake-to-accept targets of the interface specification are
+measured by the top-level tests ``power_idle_gating``, ``power_wake`` and the
+random power tests (test plan, section Power).

@@ -159,12 +159,17 @@ Each line names the issue and its reason. Tests marked known-failing in
   there is no layout target yet. That the read-only build is unchanged by the
   write path was checked by flop counts and timing only; an equivalence check of
   the ATC's read-only build did not decide within 1,318 s.
-- The path from the port valids to the clock-gate enables is combinational by
-  design and is not yet timed by a constraint of its own. The elaboration check
-  warns (SV-258) that the gate enables come from registers of the same edge,
-  because it reads the clock-gate wrapper as a black box; the wrapper's latch
-  holds the enable while the clock is high. `qactive` is combinational and may
-  glitch, and a rise of `qreqn` during an ATC flush is not handled.
+- The clock-gate enables and `qactive` come from flops, so a valid that finds
+  the clock behind its port gated waits one cycle for ready. Because the enables
+  follow the unit idles by a cycle, a clocked sender with a busy sender of its
+  own keeps its receivers' gates open. In `power_random_traffic 309` no gate
+  closed while requests were in flight, where the combinational enables before
+  closed three gates for about 1% of the run. No inbound write met a closed clock
+  in that test with either design, so the 16-cycle wake bound is measured on
+  gated clocks by `power_wake` only. The elaboration check warns (SV-258) that
+  the gate enables come from registers of the same edge, because it reads the
+  clock-gate wrapper as a black box; the wrapper's latch holds the enable while
+  the clock is high.
 - Recovery: a slow consumer of the recovery unit's events can stall its scan past
   the 1,100-cycle detection window; an Abort already queued when its drive is
   disabled holds back mailbox entries of other drives until that drive is enabled
