@@ -119,9 +119,8 @@ module vgd_pwr
   assign woken = any_wake ? '1 : '0;
 
   // hysteresis per unit
-  // The enables are registered, so a sender that is idle but clocked can take a transfer from a
-  // busy sender of its own and pass it on before the receiver's enable follows. Such a sender
-  // keeps its receivers awake.
+  // a clocked sender with a busy sender of its own keeps its receivers awake, because it can take
+  // a transfer and pass it on before a registered enable follows
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
     assign relaying[unit] = unit_enable[unit] && (idle & FEEDS[unit]) != FEEDS[unit];
     assign quiet[unit] = idle[unit] && (idle & FEEDS[unit]) == FEEDS[unit] &&
