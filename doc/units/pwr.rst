@@ -280,8 +280,9 @@ reset_states       reset in run, flush, flush wait, settle, stopped and denied,
                    then a wake in the first cycle after reset with hysteresis 0
 early_rise         ``qreqn`` raised in the flush, the flush wait, the settle
                    cycle and the first cycle of an accept and of a deny; the
-                   checker must flag each rise, the flush must finish, and the
-                   bridge must return to run without a later answer
+                   checker must flag each rise (its message is printed once
+                   per rise), the flush must finish, and the bridge must return
+                   to run without a later answer
 random             requests, wakes, flushes and hysteresis at random
 ================== ==============================================================
 
