@@ -2,6 +2,7 @@
 #include <set>
 
 #include "common.h"
+#include "translation_resends.h"
 
 namespace vgd {
 
@@ -115,6 +116,7 @@ void check_record_frames(Env& env, Driver& driver, unsigned id, const std::vecto
 // random read traffic in two PASIDs with the agent invalidating at random
 void random_invalidation_traffic(Env& env, unsigned requests, unsigned rate, uint64_t minimum) {
   Bench bench(env, {0, 9});
+  ResendMonitor& resends = env.own<ResendMonitor>();
 
   // record frames from each post on
   std::map<unsigned, std::vector<RecordFrame>> record_frames;
@@ -179,6 +181,29 @@ void random_invalidation_traffic(Env& env, unsigned requests, unsigned rate, uin
            " records had their page moved while the request was open");
   invalidation_figure(env, minimum);
   env.check(env.agent().poisoned_frames() > 0, "no moved page was retired, so the poison check never armed");
+
+  // every page stays mapped and no error is injected, so each replay mark is a staging timeout
+  const AgentStats& stats = env.agent().stats();
+  env.check(stats.not_present == 0 && stats.errors == 0, "a translation came back not present or failed");
+  const uint32_t timeouts = env.reg_read(kRegReplayCount);
+  const ResendFigures figures = resend_figures(resends, env.agent().invalidations_done());
+  std::printf("FIGURE staging: %u staging timeouts, %llu commands replayed, %llu of %llu translation requests "
+              "sent again against %llu covering invalidations, longest chain %llu cycles\n",
+              timeouts, static_cast<unsigned long long>(env.scoreboard().replays_seen()),
+              static_cast<unsigned long long>(figures.resends), static_cast<unsigned long long>(figures.requests),
+              static_cast<unsigned long long>(figures.covering),
+              static_cast<unsigned long long>(figures.longest_chain));
+  env.check(figures.worst_excess == 0, "a translation request was sent again more often than invalidations covered "
+                                       "it: " + figures.worst);
+
+  // a staged write waits for one chain at most, so with every chain inside the
+  // staging limit and the 32 request ids never all in use none may time out
+  constexpr uint64_t kStagingLimit = 256;
+  const bool within = figures.longest_chain < kStagingLimit && resends.max_outstanding < 32;
+  env.note("longest chain " + std::to_string(figures.longest_chain) + " cycles, at most " +
+           std::to_string(resends.max_outstanding) + " translation requests outstanding");
+  if (within) env.check(timeouts == 0, std::to_string(timeouts) + " staging timeouts with every translation "
+                                       "answered within the staging limit");
 }
 
 }  // namespace

@@ -129,17 +129,21 @@ Each line names the issue and its reason. Tests marked known-failing in
   (findings case 9).
 - Under random invalidation a sweep marks a miss-table request stale once for
   each of its three sets that the lap visits, so a request sent during a lap can
-  be sent again three times and its staged writes can time out
-  (`inv_latency_random 40` still has 181 staging timeouts, all replayed).
+  be sent again three times and its staged writes can time out. Both seeds of
+  `inv_latency_random` fail their bound on re-sent translation requests (seed 40:
+  8 staging timeouts, all replayed, and one page sent again three times with no
+  covering invalidation open).
 - Invalidations are counted per epoch, not per page, so an invalidation waits
   for every write translated before its clear, on any page. With 3,000-cycle B
   latencies the worst invalidation of `inv_long_b_latency` took 17,974 cycles;
   the specification states this bound.
 - An inbound waiter whose returned page is smaller than its size hint is answered
   HIT only when the page lies in place below the hint, otherwise NOT_PRESENT and
-  its command replays, because the fill carries no page size. An inbound lookup
-  whose hint is smaller than the cached page never hits the SRAM, so commands
-  that cross a page boundary ask the agent once per new 4 KiB page.
+  its command replays, because the fill carries no page size
+  (`atc_remap_2m_to_4k` fails). An inbound lookup whose hint is smaller than the
+  cached page never hits the SRAM, so commands that cross a page boundary ask the
+  agent once per new 4 KiB page (`atc_remap_4k_to_2m` fails with 16 requests
+  where one is expected).
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
@@ -165,6 +169,10 @@ Each line names the issue and its reason. Tests marked known-failing in
   because it reads the clock-gate wrapper as a black box; the wrapper's latch
   holds the enable while the clock is high. `qactive` is combinational and may
   glitch, and a rise of `qreqn` during an ATC flush is not handled.
+  `power_wake_ports` and `power_wake_random` fail because the gate enables and
+  `qactive` move between clock edges and input readys are high while the clock
+  behind them is gated, and `power_qreqn_early_rise` fails because the power
+  manager's checker sees `qacceptn` fall after an early rise of `qreqn`.
 - Recovery: a slow consumer of the recovery unit's events can stall its scan past
   the 1,100-cycle detection window; an Abort already queued when its drive is
   disabled holds back mailbox entries of other drives until that drive is enabled
