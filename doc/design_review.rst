@@ -220,3 +220,64 @@ Second review
      - A hit without the needed permission is treated as a miss, and a
        completion with the permission replaces the entry.
      - message model (make model); ATC unit test ``case5_permission_upgrade``
+
+RTL defects
+-----------
+
+The defects below were found in the RTL after the reviews. Each has a
+top-level test that fails while the defect is present.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The clock-gate enables and ``qactive`` follow the input valids
+       combinationally, so ``qactive`` may glitch, the path from a valid to a
+       gate enable is untimed, and a port can take a transfer in the cycle its
+       gate opens. A rise of ``qreqn`` during the ATC flush is not handled.
+     - high
+     - The enables and ``qactive`` come from flops, a valid opens the gates
+       from the next edge, each input ready is low while the clock behind it is
+       gated, and an early rise of ``qreqn`` returns the bridge to run.
+     - ``power_wake_ports`` measures wake to transfer at all five wake ports,
+       from idle gating and from a stop; ``power_wake_random`` under traffic;
+       both check that ``qactive`` and the enables move only at edges and that
+       no port opens at a closed gate. ``power_qreqn_early_rise`` raises
+       ``qreqn`` before the answer, with and without the flush
+   * - 2
+     - A 2 MiB page is split while its command is in flight. The inbound
+       waiter, whose size hint is 2 MiB, gets a 4 KiB completion and is
+       answered not present, so the command replays.
+     - medium
+     - A completion carries its page size, and a waiter takes any returned page
+       that holds its address.
+     - ``atc_remap_2m_to_4k``: no replay and one request per 4 KiB page written
+   * - 3
+     - An inbound lookup whose size hint is smaller than the cached page never
+       hits, so every new 4 KiB page of a command asks the agent again.
+     - low
+     - A lookup that misses at its hint looks up the other page sizes.
+     - ``atc_remap_4k_to_2m``: one request for the 2 MiB page that replaced
+       eight 4 KiB pages
+   * - 4
+     - A sweep marks an outstanding translation request stale each time it
+       visits one of the three sets its completion can be installed in, so one
+       invalidation can make a request be sent three more times and its staged
+       writes time out.
+     - medium
+     - An invalidation marks a request at most once.
+     - ``inv_latency_random``: no page sent again more often than
+       invalidations covered it, and the staging timeouts reported
+   * - 5
+     - A write-path piece waits for room on both read ports before its lookup,
+       so pieces waiting for a stalled ``m_up`` also hold pieces bound for HBM.
+     - medium
+     - A piece waits only for the queue of the port it is read from.
+     - ``write_hbm_reads_m_up_stalled``: every HBM piece of the accepted reads
+       is read while four host pieces wait for ``m_up``

@@ -445,7 +445,14 @@ Test                             Stimulus and checks
 ================================ ================================================
 inv_latency_random (two seeds)   90 requests in two PASIDs while the agent
                                  invalidates ranges, whole PASIDs and everything
-                                 at random, moving the page in 45%
+                                 at random, moving the page in 45%; no page is
+                                 sent again to the agent more often than
+                                 invalidations covered it, and no staged write
+                                 times out when every translation chain ended
+                                 within 256 cycles with fewer than 32 requests
+                                 outstanding. Staging timeouts (REPLAY_COUNT,
+                                 since every page stays mapped), replays and
+                                 re-sends are printed as a figure
 inv_remap_in_flight              every destination page of 24 requests moved
                                  once while its commands are in flight
 inv_32_in_flight                 31 single pages and one 64 KiB sweep, then 32
@@ -479,6 +486,35 @@ inv_reset_outstanding            reset with invalidations outstanding; one
 throughput_invalidate            throughput_cold with one page in sixteen moved
                                  at its first burst; prints GB/s and replays,
                                  checks every move completed
+================================ ================================================
+
+A request counts as sent again when it follows the completion of the previous
+request for the same page within 16 cycles. An invalidation covers it when its
+PASID matches and its range overlaps the page's 2 MiB region. Sweeps that
+overlap in time are taken to share a lap, so each covers the range of the
+other.
+
+Page sizes
+~~~~~~~~~~
+
+Both tests use 100-cycle translations, keep every byte at its frame when the
+page size changes, and invalidate the page's 2 MiB region before the first data
+write. The expected number of translation requests follows from the page
+layout.
+
+================================ ================================================
+Test                             Stimulus and checks
+================================ ================================================
+atc_remap_4k_to_2m               eight 4 KiB pages pre-translated (eight
+                                 requests), then made one 2 MiB page; the first
+                                 command writes 3,500 cycles before the seven
+                                 others, so one request serves them all. No
+                                 replay, data and records as predicted, every
+                                 completion for the page of size 2 MiB
+atc_remap_2m_to_4k               two commands pre-translated on a 2 MiB page,
+                                 which is then split into 4 KiB pages; exactly
+                                 one request for each of the 24 pages written,
+                                 no replay, data and records as predicted
 ================================ ================================================
 
 Page requests
@@ -549,7 +585,31 @@ power_reset_quiesced             reset while stopped; run state and accesses in
 power_random_traffic (two        80 random requests, hysteresis 4; every wake
 seeds), power_random_quiesce     within 16 cycles; random stops, both accepted
                                  and denied, accepted only with nothing in flight
+power_wake_ports                 three rounds of one offer at each wake port
+                                 (an ID read, a refused inbound write, an
+                                 invalidation, a completion for no request and a
+                                 page response for no group) at a fully gated
+                                 bridge and while stopped; each taken within 16
+                                 cycles of its valid or of the rise of qreqn,
+                                 with the worst per port printed as a figure
+power_wake_random                36 random requests on four rings, hysteresis 4,
+                                 with register reads, refused writes and stops
+                                 between them; every wake within 16 cycles
+power_qreqn_early_rise           qreqn raised 1 to 9 cycles after its fall, with
+                                 and without the flush; run state from the cycle
+                                 after the rise, no stop or deny shown after it,
+                                 and a register read, traffic and a normal stop
+                                 afterwards
 ================================ ================================================
+
+The last three tests also check, in every cycle, the rules of registered wake
+that the bound monitor cannot see. ``qactive`` and the clock enables are sampled
+after the rising edge and again after the cycle's inputs are applied, and must
+not differ. ``qactive`` must be high in the cycle after an input valid. No input
+ready may be high, and no transfer taken, while the clock of the unit behind the
+port was closed at the edge. The units are those of the Power section of the
+specification (registers, inbound router, ATC for ``ats_tcpl``, ATS engine for
+``ats_inv`` and ``ats_prgrsp``).
 
 Write path
 ~~~~~~~~~~
@@ -604,6 +664,13 @@ write_random (two seeds)         mixed traffic while the agent invalidates, move
 write_throughput                 eight drives read 4 KiB commands as 256-byte
                                  reads from warm HBM; the rate over a
                                  30,000-cycle window, with no target
+write_hbm_reads_m_up_stalled     seven drives read HBM sources at full rate
+                                 while m_up refuses every read and the four
+                                 pieces of an eighth drive's host source wait
+                                 for it; every HBM piece of the reads accepted
+                                 on s_axi up to 500 cycles before the end of a
+                                 2,000-cycle window is read, and the pieces read
+                                 in the window are printed as a figure
 write_refused_read_only          read-only build: a WRITE descriptor completes
                                  INVALID with detail OPCODE and is never read
 ================================ ================================================
@@ -993,6 +1060,19 @@ The cases of the second review of the plan are covered as follows.
                                                   prq_permission_upgrade
 === ============================================= ======================================
 
+The defects found in the RTL after the reviews are covered as follows.
+
+=== ============================================= ======================================
+#   Defect                                        Test
+=== ============================================= ======================================
+1   combinational wake and ``qactive``            power_wake_ports, power_wake_random,
+                                                  power_qreqn_early_rise
+2   inbound waiter refused a smaller page         atc_remap_2m_to_4k
+3   lookup with a smaller hint misses the cache   atc_remap_4k_to_2m
+4   request marked stale once per set visited     inv_latency_random
+5   write-path piece waits for both read ports    write_hbm_reads_m_up_stalled
+=== ============================================= ======================================
+
 The Design review document gives what each test checks for its case.
 
 Known gaps
@@ -1013,6 +1093,17 @@ Known gaps
   request keeps writing.
 * The power tests clock the stopped cycles themselves, because the environment
   requires the response readys high in every cycle out of reset.
+* The re-send bound of ``inv_latency_random`` sees only the ports. A page that
+  cannot be cached because its set is full of pinned ways is asked for again
+  and would count as sent again, and two sweeps that overlap in time are taken
+  to share a lap. The bound on staging timeouts applies only when every chain
+  of requests ended within 256 cycles and never 32 requests were outstanding,
+  because time spent in the bridge before a request is sent is not visible.
+* ``write_hbm_reads_m_up_stalled`` keeps four host pieces waiting, the number
+  the specification allows before HBM pieces may be held. Beats return to the
+  drives in AR order, so the HBM rate behind a stuck host read is bounded by the
+  reads outstanding, and the test checks that those reads are served rather
+  than a rate.
 * The interrupt check allows 16 cycles from a record's B to its group bit. The
   specification says the output is registered but gives no bound.
 * The scoreboard cannot tell which of several failing commands the bridge saw
