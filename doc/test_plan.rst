@@ -445,11 +445,13 @@ Test                             Stimulus and checks
 ================================ ================================================
 inv_latency_random (two seeds)   90 requests in two PASIDs while the agent
                                  invalidates ranges, whole PASIDs and everything
-                                 at random, moving the page in 45%; no page is
-                                 sent again to the agent more often than
-                                 invalidations covered it, and no staged write
-                                 times out when every translation chain ended
-                                 within 256 cycles with fewer than 32 requests
+                                 at random, moving the page in 45%; no chain of
+                                 requests for one page outlasts the 256-cycle
+                                 staging limit unless as many invalidations as
+                                 re-sends were open during it, no command is
+                                 replayed without a staging timeout, and none
+                                 times out when every chain ended within 256
+                                 cycles with fewer than 32 requests
                                  outstanding. Staging timeouts (REPLAY_COUNT,
                                  since every page stays mapped), replays and
                                  re-sends are printed as a figure
@@ -489,10 +491,10 @@ throughput_invalidate            throughput_cold with one page in sixteen moved
 ================================ ================================================
 
 A request counts as sent again when it follows the completion of the previous
-request for the same page within 16 cycles. An invalidation covers it when its
-PASID matches and its range overlaps the page's 2 MiB region. Sweeps that
-overlap in time are taken to share a lap, so each covers the range of the
-other.
+request for the same page within 16 cycles, and a chain is a request with the
+re-sends that follow it. An invalidation covers it when its PASID matches and
+its range overlaps the page's 2 MiB region. Because the agent answers within
+90 cycles, a chain longer than the staging limit holds at least two re-sends.
 
 Page sizes
 ~~~~~~~~~~
@@ -507,7 +509,7 @@ Test                             Stimulus and checks
 ================================ ================================================
 atc_remap_4k_to_2m               eight 4 KiB pages pre-translated (eight
                                  requests), then made one 2 MiB page; the first
-                                 command writes 3,500 cycles before the seven
+                                 command writes 4,000 cycles before the seven
                                  others, so one request serves them all. No
                                  replay, data and records as predicted, every
                                  completion for the page of size 2 MiB
@@ -1095,10 +1097,11 @@ Known gaps
   requires the response readys high in every cycle out of reset.
 * The re-send bound of ``inv_latency_random`` sees only the ports. A page that
   cannot be cached because its set is full of pinned ways is asked for again
-  and would count as sent again, and two sweeps that overlap in time are taken
-  to share a lap. The bound on staging timeouts applies only when every chain
-  of requests ended within 256 cycles and never 32 requests were outstanding,
-  because time spent in the bridge before a request is sent is not visible.
+  and counts as sent again, and every sweep open during a chain is counted as
+  covering it, because sweeps that share a lap cover their merged range. The
+  bound on staging timeouts applies only when every chain of requests ended
+  within 256 cycles and never 32 requests were outstanding, because time spent
+  in the bridge before a request is sent is not visible.
 * ``write_hbm_reads_m_up_stalled`` keeps four host pieces waiting, the number
   the specification allows before HBM pieces may be held. Beats return to the
   drives in AR order, so the HBM rate behind a stuck host read is bounded by the

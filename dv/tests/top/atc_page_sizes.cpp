@@ -55,10 +55,11 @@ class TranslationLog : public ClockedModel {
   }
 
  private:
-  // data tags sit below the control chunks, whose first tag is kControlTagFirst
+  // the control tags carry data in the lower half of their window
   bool inbound_data(uint64_t address) const {
     const uint64_t offset = address - aperture;
-    return offset < (1ULL << 27) && (offset >> 17) < kControlTagFirst;
+    return offset < (1ULL << 27) &&
+           ((offset >> 17) < kControlTagFirst || (offset & (kWindowBytes - 1)) < kWindowBytes / 2);
   }
 };
 
@@ -131,14 +132,15 @@ struct PageBench {
 }  // namespace
 
 // 4 KiB pages turned into one 2 MiB page after pre-translation; the first
-// write's completion gives the 2 MiB page, later commands of 4 KiB hint hit it
+// write's completion gives the 2 MiB page, and the later commands, recorded
+// with 4 KiB pages, hit it
 VGD_TEST(atc_remap_4k_to_2m) {
   PageBench bench(env);
   const uint64_t va = kRegion;
   const uint64_t pa = bench.frames;
   bench.driver.map(kPasid, va, pa, 8 * 4096, PageSize::k4K);
-  bench.drive_latency(0, 1500);
-  bench.drive_latency(1, 5000);
+  bench.drive_latency(0, 3000);
+  bench.drive_latency(1, 7000);
 
   const unsigned first = bench.post(0, va, 4096, 1);
   const unsigned rest = bench.post(1, va + 4096, 7 * 4096, 2);
@@ -175,8 +177,8 @@ VGD_TEST(atc_remap_2m_to_4k) {
   const uint64_t va = region + 0x4'0000;
   constexpr unsigned kPages = 16;
   bench.driver.map(kPasid, region, pa, kTwoMiB, PageSize::k2M);
-  bench.drive_latency(2, 1500);
-  bench.drive_latency(3, 4000);
+  bench.drive_latency(2, 3000);
+  bench.drive_latency(3, 5000);
 
   const unsigned first = bench.post(2, va, kPages * 4096, 3);
   const unsigned second = bench.post(3, va + 0x2'0000, 8 * 4096, 4);

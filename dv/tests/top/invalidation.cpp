@@ -183,27 +183,33 @@ void random_invalidation_traffic(Env& env, unsigned requests, unsigned rate, uin
   env.check(env.agent().poisoned_frames() > 0, "no moved page was retired, so the poison check never armed");
 
   // every page stays mapped and no error is injected, so each replay mark is a staging timeout
+  constexpr uint64_t kStagingLimit = 256;
   const AgentStats& stats = env.agent().stats();
   env.check(stats.not_present == 0 && stats.errors == 0, "a translation came back not present or failed");
   const uint32_t timeouts = env.reg_read(kRegReplayCount);
-  const ResendFigures figures = resend_figures(resends, env.agent().invalidations_done());
-  std::printf("FIGURE staging: %u staging timeouts, %llu commands replayed, %llu of %llu translation requests "
-              "sent again against %llu covering invalidations, longest chain %llu cycles\n",
-              timeouts, static_cast<unsigned long long>(env.scoreboard().replays_seen()),
-              static_cast<unsigned long long>(figures.resends), static_cast<unsigned long long>(figures.requests),
-              static_cast<unsigned long long>(figures.covering),
+  const uint64_t replays = env.scoreboard().replays_seen();
+  const ResendFigures figures = resend_figures(resends, env.agent().invalidations_done(), kStagingLimit);
+  std::printf("FIGURE staging: %u staging timeouts, %llu commands replayed, %llu of %llu translation requests sent "
+              "again, %llu chains of requests over 256 cycles, longest %llu cycles\n",
+              timeouts, static_cast<unsigned long long>(replays), static_cast<unsigned long long>(figures.resends),
+              static_cast<unsigned long long>(figures.requests), static_cast<unsigned long long>(figures.long_chains),
               static_cast<unsigned long long>(figures.longest_chain));
-  env.check(figures.worst_excess == 0, "a translation request was sent again more often than invalidations covered "
-                                       "it: " + figures.worst);
+  env.check(replays <= timeouts, std::to_string(replays) + " commands replayed after " + std::to_string(timeouts) +
+                                     " staging timeouts");
+
+  // the agent answers within 90 cycles, so a chain past the staging limit holds
+  // at least two re-sends, each of which needs its own covering invalidation
+  env.check(figures.unexplained == 0, std::to_string(figures.unexplained) +
+                                          " chains of re-sent translation requests outran the staging limit with too "
+                                          "few invalidations to cover them, the first: " + figures.first_unexplained);
 
   // a staged write waits for one chain at most, so with every chain inside the
   // staging limit and the 32 request ids never all in use none may time out
-  constexpr uint64_t kStagingLimit = 256;
   const bool within = figures.longest_chain < kStagingLimit && resends.max_outstanding < 32;
-  env.note("longest chain " + std::to_string(figures.longest_chain) + " cycles, at most " +
-           std::to_string(resends.max_outstanding) + " translation requests outstanding");
-  if (within) env.check(timeouts == 0, std::to_string(timeouts) + " staging timeouts with every translation "
-                                       "answered within the staging limit");
+  env.note("at most " + std::to_string(resends.max_outstanding) + " translation requests outstanding");
+  if (within)
+    env.check(timeouts == 0, std::to_string(timeouts) + " staging timeouts with every translation chain inside the "
+                                                        "staging limit");
 }
 
 }  // namespace

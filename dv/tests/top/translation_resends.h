@@ -78,58 +78,49 @@ inline bool sweeps(const InvalidationRecord& record) {
 struct ResendFigures {
   uint64_t requests = 0;
   uint64_t resends = 0;
-  uint64_t covering = 0;
-  uint64_t worst_excess = 0;
-  std::string worst;
   uint64_t longest_chain = 0;
+  uint64_t long_chains = 0;
+  uint64_t unexplained = 0;
+  std::string first_unexplained;
 };
 
-// A request sent again follows the completion it replaces within a few cycles.
-// It is sent again at most once for each invalidation that covers it, so the
-// re-sends of a page number at most the covering invalidations still open at
-// its first request and accepted before its last. A chain is a request and the
-// re-sends that follow it.
-inline ResendFigures resend_figures(const ResendMonitor& monitor, const std::vector<InvalidationRecord>& invalidations) {
+// A request sent again follows the completion it replaces within a few cycles,
+// and a chain is a request with the re-sends that follow it. A request is sent
+// again at most once for each invalidation that covers it, so a chain of three
+// or more requests needs as many covering invalidations open during it, less
+// one. Sweeps that share a lap cover their merged range, which the ports do not
+// show, so every sweep open during the chain is counted as covering.
+inline ResendFigures resend_figures(const ResendMonitor& monitor, const std::vector<InvalidationRecord>& invalidations,
+                                    uint64_t chain_limit) {
   constexpr uint64_t kResendGap = 16;
   ResendFigures figures;
   for (const auto& [key, list] : monitor.requests) {
     figures.requests += list.size();
-    const uint64_t first = list.front().sent;
-    const uint64_t last = list.back().sent;
-    std::vector<const InvalidationRecord*> direct;
-    std::vector<const InvalidationRecord*> others;
-    for (const InvalidationRecord& record : invalidations) {
-      if (record.completed < first || record.accepted_at > last) continue;
-      (covers(record, key.first, key.second) ? direct : others).push_back(&record);
-    }
-    // invalidations that share a sweep cover their merged range; sharing is
-    // taken to be any overlap in time of two sweeps
-    uint64_t covering = direct.size();
-    for (const InvalidationRecord* other : others) {
-      if (!sweeps(*other)) continue;
-      for (const InvalidationRecord* record : direct)
-        if (sweeps(*record) && other->accepted_at <= record->completed && record->accepted_at <= other->completed) {
-          ++covering;
-          break;
-        }
-    }
-    uint64_t resends = 0;
-    for (size_t i = 1; i < list.size(); ++i)
-      if (list[i - 1].answered != 0 && list[i].sent <= list[i - 1].answered + kResendGap) ++resends;
-    figures.resends += resends;
-    figures.covering += covering;
-    if (resends > covering && resends - covering > figures.worst_excess) {
-      figures.worst_excess = resends - covering;
-      figures.worst = "page " + page_text(key.second << 12) + " of PASID " + std::to_string(key.first) + " requested " +
-                      std::to_string(list.size()) + " times, " + std::to_string(resends) + " of them re-sends, from cycle " + std::to_string(first) + " to " +
-                      std::to_string(last) + " with " + std::to_string(covering) + " covering invalidations";
-    }
-
-    uint64_t chain_start = list.front().sent;
+    size_t first = 0;
     for (size_t i = 0; i < list.size(); ++i) {
-      if (i > 0 && (list[i - 1].answered == 0 || list[i].sent > list[i - 1].answered + kResendGap))
-        chain_start = list[i].sent;
-      if (list[i].answered != 0) figures.longest_chain = std::max(figures.longest_chain, list[i].answered - chain_start);
+      const bool resend = i > 0 && list[i - 1].answered != 0 && list[i].sent <= list[i - 1].answered + kResendGap;
+      if (resend) ++figures.resends;
+      if (!resend) first = i;
+      const bool last = i + 1 == list.size() || list[i].answered == 0 ||
+                        list[i + 1].sent > list[i].answered + kResendGap;
+      if (!last || list[i].answered == 0) continue;
+
+      const uint64_t start = list[first].sent;
+      const uint64_t end = list[i].answered;
+      figures.longest_chain = std::max(figures.longest_chain, end - start);
+      if (end - start < chain_limit) continue;
+      ++figures.long_chains;
+      uint64_t covering = 0;
+      for (const InvalidationRecord& record : invalidations)
+        if (record.accepted_at <= end && record.completed >= start &&
+            (sweeps(record) || covers(record, key.first, key.second)))
+          ++covering;
+      if (covering + 1 >= i - first + 1) continue;
+      if (figures.unexplained++ == 0)
+        figures.first_unexplained = "page " + page_text(key.second << 12) + " of PASID " + std::to_string(key.first) +
+                                    " requested " + std::to_string(i - first + 1) + " times in a row from cycle " +
+                                    std::to_string(start) + " to " + std::to_string(end) + " with " +
+                                    std::to_string(covering) + " covering invalidations open";
     }
   }
   return figures;

@@ -34,7 +34,9 @@ class ApertureReads : public ClockedModel {
   void sample(Vvgd_top& dut) override {
     if (!dut.s_axi_arvalid || !dut.s_axi_arready) return;
     const uint64_t offset = dut.s_axi_araddr - aperture;
-    if (offset >= (1ULL << 27) || (offset >> 17) >= kControlTagFirst) return;
+    // the control tags carry data in the lower half of their window
+    if (offset >= (1ULL << 27)) return;
+    if ((offset >> 17) >= kControlTagFirst && (offset & (kWindowBytes - 1)) >= kWindowBytes / 2) return;
     for (unsigned d = 0; d < kDrives; ++d)
       if (env_.drive(d).config().requester == dut.s_axi_aruser) beats[d] += dut.s_axi_arlen + 1u;
   }
