@@ -1106,7 +1106,8 @@ Known gaps
   the specification allows before HBM pieces may be held. Beats return to the
   drives in AR order, so the HBM rate behind a stuck host read is bounded by the
   reads outstanding, and the test checks that those reads are served rather
-  than a rate.
+  than a rate. The current RTL passes it, so the defect it covers is not seen
+  at the ports in this case.
 * The interrupt check allows 16 cycles from a record's B to its group bit. The
   specification says the output is registered but gives no bound.
 * The scoreboard cannot tell which of several failing commands the bridge saw

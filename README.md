@@ -130,9 +130,10 @@ Each line names the issue and its reason. Tests marked known-failing in
 - Under random invalidation a sweep marks a miss-table request stale once for
   each of its three sets that the lap visits, so a request sent during a lap can
   be sent again three times and its staged writes can time out. Both seeds of
-  `inv_latency_random` fail their bound on re-sent translation requests (seed 40:
-  8 staging timeouts, all replayed, and one page sent again three times with no
-  covering invalidation open).
+  `inv_latency_random` fail their bound on chains of re-sent translation
+  requests in `make test` (seed 40: 8 staging timeouts, all replayed, and 5
+  chains longer than 256 cycles with fewer covering invalidations open than
+  re-sends).
 - Invalidations are counted per epoch, not per page, so an invalidation waits
   for every write translated before its clear, on any page. With 3,000-cycle B
   latencies the worst invalidation of `inv_long_b_latency` took 17,974 cycles;
@@ -202,8 +203,11 @@ Each line names the issue and its reason. Tests marked known-failing in
   builds, 607 tests), over the half hour it aims at. The coverage run repeats
   every test of `make test` on coverage builds.
 - Write path: a piece waits for room on both read ports before its lookup, so a
-  stalled upstream port also holds pieces bound for HBM; the reorder buffer
-  reads both of its banks in every cycle in which it holds beats. The write
+  stalled upstream port also holds pieces bound for HBM. This is not seen at
+  the ports with four host pieces waiting, the most the specification allows
+  before HBM pieces may be held, so `write_hbm_reads_m_up_stalled` passes. The
+  reorder buffer reads both of its banks in every cycle in which it holds
+  beats. The write
   path has no unit testbench of its own apart from its reorder buffer, so its
   mutants are run against top-level write tests. The throughput run peaked at
   47 reads outstanding of the 64 allowed.
