@@ -224,8 +224,11 @@ Second review
 RTL defects
 -----------
 
-The defects below were found in the RTL after the reviews. Each has a
-top-level test that fails while the defect is present.
+The defects below were found in the RTL after the reviews. The tests of the
+first four fail while the defect is present. The test of the fifth passes on the
+RTL with the defect, because with four host pieces waiting, the most the
+specification allows before HBM pieces may be held, the upstream queue still
+has room.
 
 .. list-table::
    :header-rows: 1
