@@ -601,7 +601,9 @@ power_qreqn_early_rise           qreqn raised 1 to 9 cycles after its fall, with
                                  and without the flush; run state from the cycle
                                  after the rise, no stop or deny shown after it,
                                  and a register read, traffic and a normal stop
-                                 afterwards
+                                 afterwards. Assertions are off from the cycle
+                                 before the rise to the one after it, because
+                                 the bound checkers flag the early rise itself
 ================================ ================================================
 
 The last three tests also check, in every cycle, the rules of registered wake

@@ -114,6 +114,11 @@ module vgd_axi_master_checker
       .payload({rid, rdata, rresp, rlast})
   );
 
+  // responses are never refused, from the first cycle out of reset
+  response_ready_a :
+  assert property (@(posedge clk) rst_n && !stopped |-> bready && rready)
+  else $error("%s: bready or rready low out of reset", NAME);
+
   // burst form
   aw_incr_a :
   assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awburst == BURST_INCR)
@@ -204,28 +209,6 @@ module vgd_axi_master_checker
       if (b_fire) b_total <= b_total + 32'd1;
     end
   end
-
-  // responses are never refused while a request is outstanding; with none the
-  // readys may be low while the port clock is gated
-  logic [31:0] ar_total;
-  logic [31:0] rlast_total;
-  logic request_open;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ar_total <= '0;
-      rlast_total <= '0;
-    end else begin
-      if (arvalid && arready) ar_total <= ar_total + 32'd1;
-      if (rvalid && rready && rlast) rlast_total <= rlast_total + 32'd1;
-    end
-  end
-
-  assign request_open = aw_total != b_total || wlast_total != b_total || ar_total != rlast_total;
-
-  response_ready_a :
-  assert property (@(posedge clk) rst_n && !stopped && request_open |-> bready && rready)
-  else $error("%s: bready or rready low with a request outstanding", NAME);
 
   wlast_beat_a :
   assert property (@(posedge clk) disable iff (!rst_n) pair_ready |-> aw_lengths[pair_pop] == w_lengths[pair_pop])

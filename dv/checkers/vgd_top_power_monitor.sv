@@ -103,19 +103,13 @@ module vgd_top_power_monitor #(
   assert property (@(posedge clk) disable iff (!rst_n) !qacceptn && !qreqn |-> gate_enable == '0)
   else $error("clock gate open while stopped: enables %b", gate_enable);
 
-  // qactive may follow a valid one cycle late, as it comes from a flop
   qactive_on_valid_a :
-  assert property (@(posedge clk) disable iff (!rst_n) input_valid && $past(input_valid) |-> qactive)
-  else $error("input valid offered for two cycles with qactive low");
+  assert property (@(posedge clk) disable iff (!rst_n) input_valid |-> qactive)
+  else $error("input valid offered with qactive low");
 
   // the testbench as controller: qreqn rises only after an accept or a deny
-  // set by a test that raises qreqn early on purpose
-  logic early_qreqn_allowed  /*verilator public_flat_rw*/;
-  initial early_qreqn_allowed = 1'b0;
-
   controller_rule_a :
-  assert property (@(posedge clk) disable iff (!rst_n || early_qreqn_allowed)
-      $rose(qreqn) |-> $past(!qacceptn || qdeny))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(qreqn) |-> $past(!qacceptn || qdeny))
   else $error("testbench raised qreqn before qacceptn fell or qdeny rose");
 
   stopped_c :

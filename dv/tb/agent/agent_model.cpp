@@ -560,15 +560,10 @@ void Agent::sample(Vvgd_top& dut) {
   // while the bridge is stopped on the Q-channel and in the cycle it leaves the stop
   const bool stopped = !dut.qacceptn || !qacceptn_last_;
   qacceptn_last_ = dut.qacceptn;
-  // a ready may be low in the first cycle of an offer, while the ATS clock opens
   if (samples_since_reset_ >= 1 && !stopped) {
-    if (dut.ats_inv_valid && inv_offered_before_ && !dut.ats_inv_ready)
-      failure("ats_inv_ready low in the second cycle of an invalidation offer");
-    if (dut.ats_prgrsp_valid && prgrsp_offered_before_ && !dut.ats_prgrsp_ready)
-      failure("ats_prgrsp_ready low in the second cycle of a page response offer");
+    if (!dut.ats_inv_ready) failure("ats_inv_ready low out of reset");
+    if (!dut.ats_prgrsp_ready) failure("ats_prgrsp_ready low out of reset");
   }
-  inv_offered_before_ = dut.ats_inv_valid && !dut.ats_inv_ready;
-  prgrsp_offered_before_ = dut.ats_prgrsp_valid && !dut.ats_prgrsp_ready;
   ++samples_since_reset_;
 
   // translation requests
@@ -643,8 +638,6 @@ void Agent::reset() {
   prgrsp_valid_ = false;
   samples_since_reset_ = 0;
   qacceptn_last_ = true;
-  inv_offered_before_ = false;
-  prgrsp_offered_before_ = false;
   trigger_ = nullptr;
   trigger_action_ = nullptr;
 }

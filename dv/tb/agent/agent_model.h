@@ -274,8 +274,6 @@ class Agent : public ClockedModel, public WriteObserver {
   uint64_t samples_since_reset_ = 0;
   std::string first_source_write_request_;
   bool qacceptn_last_ = true;
-  bool inv_offered_before_ = false;     // offered and not taken in the last cycle
-  bool prgrsp_offered_before_ = false;
 
   // translation channel
   std::array<PendingTranslation, 32> pending_{};

@@ -379,14 +379,10 @@ void Env::check_ready_out_of_reset() {
   const bool stopped = !d.qacceptn || !qacceptn_last_;
   qacceptn_last_ = d.qacceptn;
   if (stopped) return;
-  // the first cycle after reset is exempt: there the port "may already accept".
-  // With nothing outstanding a ready may be low while the clock behind it is gated.
-  if (!d.ats_tcpl_ready && cycles_out_of_reset_ > 0 && agent_->outstanding_translations() > 0)
-    fail("ats_tcpl_ready low with a translation request outstanding");
-  if ((!d.m_mem_bready || !d.m_mem_rready) && !hbm_->idle())
-    fail("m_mem_bready or m_mem_rready low with a request outstanding");
-  if ((!d.m_up_bready || !d.m_up_rready) && !host_->idle())
-    fail("m_up_bready or m_up_rready low with a request outstanding");
+  // the first cycle after reset is exempt: there the port "may already accept"
+  if (!d.ats_tcpl_ready && cycles_out_of_reset_ > 0) fail("ats_tcpl_ready low out of reset");
+  if (!d.m_mem_bready || !d.m_mem_rready) fail("m_mem_bready or m_mem_rready low out of reset");
+  if (!d.m_up_bready || !d.m_up_rready) fail("m_up_bready or m_up_rready low out of reset");
 }
 
 void Env::check_quiet_in_reset() {
