@@ -173,7 +173,8 @@ Each line names the issue and its reason. Tests marked known-failing in
   `power_wake_ports` and `power_wake_random` fail because the gate enables and
   `qactive` move between clock edges and input readys are high while the clock
   behind them is gated, and `power_qreqn_early_rise` fails because the power
-  manager's checker sees `qacceptn` fall after an early rise of `qreqn`.
+  manager still answers a stop, here with `qdeny`, after `qreqn` has risen
+  before the answer.
 - Recovery: a slow consumer of the recovery unit's events can stall its scan past
   the 1,100-cycle detection window; an Abort already queued when its drive is
   disabled holds back mailbox entries of other drives until that drive is enabled
