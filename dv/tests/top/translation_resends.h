@@ -1,0 +1,129 @@
+#pragma once
+
+#include <cstdio>
+#include <map>
+#include <utility>
+
+#include "common.h"
+
+namespace vgd {
+
+// Translation requests and completions at the ports, for bounding how often a
+// request is sent again under random invalidation.
+class ResendMonitor : public ClockedModel {
+ public:
+  using ClockedModel::ClockedModel;
+
+  struct Request {
+    uint64_t sent = 0;
+    uint64_t answered = 0;
+  };
+
+  std::map<std::pair<uint32_t, uint64_t>, std::vector<Request>> requests;
+  unsigned max_outstanding = 0;
+
+  void drive(Vvgd_top&) override {}
+  void sample(Vvgd_top& dut) override {
+    if (dut.ats_treq_valid && dut.ats_treq_ready) {
+      auto key = std::make_pair(static_cast<uint32_t>(dut.ats_treq_pasid), static_cast<uint64_t>(dut.ats_treq_vpn));
+      requests[key].push_back({cycle, 0});
+      open_[dut.ats_treq_id & 31] = key;
+      ++outstanding_;
+      max_outstanding = std::max(max_outstanding, outstanding_);
+    }
+    if (dut.ats_tcpl_valid && dut.ats_tcpl_ready) {
+      auto found = open_.find(dut.ats_tcpl_id & 31);
+      if (found == open_.end()) return;
+      auto& list = requests[found->second];
+      if (!list.empty() && list.back().answered == 0) list.back().answered = cycle;
+      open_.erase(found);
+      --outstanding_;
+    }
+  }
+  void reset() override {
+    requests.clear();
+    open_.clear();
+    outstanding_ = 0;
+  }
+
+ private:
+  std::map<unsigned, std::pair<uint32_t, uint64_t>> open_;
+  unsigned outstanding_ = 0;
+};
+
+inline std::string page_text(uint64_t address) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(address));
+  return text;
+}
+
+// An invalidation covers a request when its PASID matches and its range
+// overlaps the request's 2 MiB region, because the completion may return a
+// 2 MiB page (Viborg-GDS interface specification, Invalidation rules).
+inline bool covers(const InvalidationRecord& record, uint32_t pasid, uint64_t vpn) {
+  if (record.kind == InvalidationKind::kGlobal) return true;
+  if (record.kind == InvalidationKind::kPasid) return record.pasid == pasid;
+  if (record.pasid_valid && record.pasid != pasid) return false;
+  if (record.size_log2 >= 63) return true;
+  const uint64_t region = (vpn << 12) & ~((1ULL << 21) - 1);
+  const uint64_t end = record.va + (1ULL << record.size_log2);
+  return record.va < region + (1ULL << 21) && region < end;
+}
+
+// ranges above 4 KiB, whole PASIDs and global clears are applied by the sweep
+inline bool sweeps(const InvalidationRecord& record) {
+  return record.kind != InvalidationKind::kRange || record.size_log2 > 12;
+}
+
+struct ResendFigures {
+  uint64_t requests = 0;
+  uint64_t resends = 0;
+  uint64_t longest_chain = 0;
+  uint64_t long_chains = 0;
+  uint64_t unexplained = 0;
+  std::string first_unexplained;
+};
+
+// A request sent again follows the completion it replaces within a few cycles,
+// and a chain is a request with the re-sends that follow it. A request is sent
+// again at most once for each invalidation that covers it, so a chain of three
+// or more requests needs as many covering invalidations open during it, less
+// one. Sweeps that share a lap cover their merged range, which the ports do not
+// show, so every sweep open during the chain is counted as covering.
+inline ResendFigures resend_figures(const ResendMonitor& monitor, const std::vector<InvalidationRecord>& invalidations,
+                                    uint64_t chain_limit) {
+  constexpr uint64_t kResendGap = 16;
+  ResendFigures figures;
+  for (const auto& [key, list] : monitor.requests) {
+    figures.requests += list.size();
+    size_t first = 0;
+    for (size_t i = 0; i < list.size(); ++i) {
+      const bool resend = i > 0 && list[i - 1].answered != 0 && list[i].sent <= list[i - 1].answered + kResendGap;
+      if (resend) ++figures.resends;
+      if (!resend) first = i;
+      const bool last = i + 1 == list.size() || list[i].answered == 0 ||
+                        list[i + 1].sent > list[i].answered + kResendGap;
+      if (!last || list[i].answered == 0) continue;
+
+      const uint64_t start = list[first].sent;
+      const uint64_t end = list[i].answered;
+      figures.longest_chain = std::max(figures.longest_chain, end - start);
+      if (end - start < chain_limit) continue;
+      ++figures.long_chains;
+      uint64_t covering = 0;
+      for (const InvalidationRecord& record : invalidations)
+        if (record.accepted_at <= end && record.completed >= start &&
+            (sweeps(record) || covers(record, key.first, key.second)))
+          ++covering;
+      if (covering + 1 >= i - first + 1) continue;
+      if (figures.unexplained++ == 0)
+        figures.first_unexplained = "page " + page_text(key.second << 12) + " of PASID " + std::to_string(key.first) +
+                                    " requested " + std::to_string(i - first + 1) + " times in a row from cycle " +
+                                    std::to_string(start) + " to " + std::to_string(end) + " with " +
+                                    std::to_string(covering) + " covering invalidations open";
+    }
+  }
+  return figures;
+}
+
+}  // namespace vgd

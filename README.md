@@ -129,17 +129,22 @@ Each line names the issue and its reason. Tests marked known-failing in
   (findings case 9).
 - Under random invalidation a sweep marks a miss-table request stale once for
   each of its three sets that the lap visits, so a request sent during a lap can
-  be sent again three times and its staged writes can time out
-  (`inv_latency_random 40` still has 181 staging timeouts, all replayed).
+  be sent again three times and its staged writes can time out. Both seeds of
+  `inv_latency_random` fail their bound on chains of re-sent translation
+  requests in `make test` (seed 40: 8 staging timeouts, all replayed, and 5
+  chains longer than 256 cycles with fewer covering invalidations open than
+  re-sends).
 - Invalidations are counted per epoch, not per page, so an invalidation waits
   for every write translated before its clear, on any page. With 3,000-cycle B
   latencies the worst invalidation of `inv_long_b_latency` took 17,974 cycles;
   the specification states this bound.
 - An inbound waiter whose returned page is smaller than its size hint is answered
   HIT only when the page lies in place below the hint, otherwise NOT_PRESENT and
-  its command replays, because the fill carries no page size. An inbound lookup
-  whose hint is smaller than the cached page never hits the SRAM, so commands
-  that cross a page boundary ask the agent once per new 4 KiB page.
+  its command replays, because the fill carries no page size
+  (`atc_remap_2m_to_4k` fails). An inbound lookup whose hint is smaller than the
+  cached page never hits the SRAM, so commands that cross a page boundary ask the
+  agent once per new 4 KiB page (`atc_remap_4k_to_2m` fails with 16 requests
+  where one is expected).
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
@@ -189,8 +194,11 @@ Each line names the issue and its reason. Tests marked known-failing in
   builds, 607 tests), over the half hour it aims at. The coverage run repeats
   every test of `make test` on coverage builds.
 - Write path: a piece waits for room on both read ports before its lookup, so a
-  stalled upstream port also holds pieces bound for HBM; the reorder buffer
-  reads both of its banks in every cycle in which it holds beats. The write
+  stalled upstream port also holds pieces bound for HBM. This is not seen at
+  the ports with four host pieces waiting, the most the specification allows
+  before HBM pieces may be held, so `write_hbm_reads_m_up_stalled` passes. The
+  reorder buffer reads both of its banks in every cycle in which it holds
+  beats. The write
   path has no unit testbench of its own apart from its reorder buffer, so its
   mutants are run against top-level write tests. The throughput run peaked at
   47 reads outstanding of the 64 allowed.
