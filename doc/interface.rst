@@ -945,6 +945,12 @@ be issued and may return in any order. Beats are returned to the drive in order,
 whole bursts in the order the reads were accepted on AR, as for every read of the
 aperture.
 
+A piece waits for room only on the port it is read from. While ``m_up`` accepts
+no reads, pieces read from ``m_mem`` keep flowing at full rate. Pieces are
+routed in translation order, however. Once the four pieces that can queue for a
+stalled ``m_up`` are waiting, a further translated piece for ``m_up`` holds the
+pieces behind it until ``m_up`` takes reads again.
+
 A piece whose translation is not cached waits for it without stopping other
 pieces. If the translation has not arrived 256 cycles after the piece asked for
 it, or it comes back not present (no read permission) or failed, the beat is

@@ -43,7 +43,7 @@ Module            Contents
 vgd_wrp_decode    tag-table copy, read checks, reorder-buffer allocation, piece
                   generator
 vgd_wrp_xlate     lookup stage, miss queue, miss table and timeout, answer queue,
-                  route stage
+                  route and hold stages
 vgd_wrp_issue     one per read port: piece queue, ID pool, AR register, R
                   handling, epoch release, error marks
 vgd_wrp_rob       reorder buffer of 128 beats
@@ -102,10 +102,10 @@ Translation
 
 A piece is registered in the lookup stage and looked up in the micro-TLB of its
 drive with the page size from the tag table. ``lookup_valid`` is raised only in
-a cycle in which the piece moves on whether it hits or misses: the piece queues
-of both read ports have room for it, the miss queue has room, a miss ID is free,
-no hit answer takes the route stage in that cycle, and neither port owes 128 or
-more epoch releases. A hit is counted by the ATC in ``lookup_epoch`` and goes to
+a cycle in which the piece moves on whether it hits or misses: the route stage
+is empty or moving on, the miss queue has room, a miss ID is free, no hit answer
+takes the route stage in that cycle, and neither port owes 128 or more epoch
+releases. A hit is counted by the ATC in ``lookup_epoch`` and goes to
 the route stage with that epoch.
 
 A miss takes the lowest free miss ID (32) and is queued (4 entries) for the
@@ -137,7 +137,16 @@ The route stage forms the physical page. A micro-TLB hit gives the page base,
 which is merged with the virtual page under the page size, as in the inbound
 router. An answer gives the 4 KiB page directly. Pages in
 ``[hbm_base, hbm_limit)`` go to ``mem_rd``, all others to ``up_rd``. The
-route stage never stalls, because the lookup stage counted the room.
+page and its port are registered in the hold stage, which passes the piece to
+its port's piece queue once that queue has room. A hit answer after the timeout
+leaves the hold stage at once. The route stage moves on whenever the hold stage
+is empty or moving on.
+
+A piece waits only for room on the port it uses, so a full upstream queue
+alone never holds a piece bound for ``mem_rd``. Pieces pass the lookup, route
+and hold stages in order, however. A piece for ``up_rd`` that waits in the hold
+stage also holds the pieces behind it, whatever their port, until the upstream
+queue has room.
 
 Read ports
 ----------
@@ -174,7 +183,7 @@ Reset and idle
 
 Every control flop has a synchronous active-low reset. ``wrp_read.ready`` is
 low while ``rst_n`` is low, and every valid output is low from the first reset
-edge. ``idle`` is high when the decode stages, lookup and route stages, miss
+edge. ``idle`` is high when the decode stages, lookup, route and hold stages, miss
 table, both ports (queues, AR registers, IDs, owed releases) and the reorder
 buffer are empty and no mark is waiting.
 
@@ -190,9 +199,3 @@ that beats leave in read order with ``last`` and ``refused`` as allocated and
 zero data on errors, that every counted piece is released once in its own
 epoch, and that nothing is in flight while ``idle`` is high.
 
-Limits
-------
-
-The lookup stage waits for room in the piece queues of both ports, because the
-route is known only after translation. A port whose AR is held for long therefore
-also holds pieces bound for the other port once its queue is full.

@@ -69,6 +69,7 @@ module vgd_wrp_xlate
   logic answer_take;
   logic room;
   logic r_valid;
+  logic r_move;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic answer_push_ready;
@@ -90,8 +91,8 @@ module vgd_wrp_xlate
       .count(answer_count)
   );
 
-  // every slot of both issue queues is counted, also the piece in the route stage
-  assign room = (32'(mem_count) + 32'(r_valid) < ISSUE_DEPTH) && (32'(up_count) + 32'(r_valid) < ISSUE_DEPTH);
+  // the route is known only after translation, so pieces wait in the hold stage for their own port
+  assign room = !r_valid || r_move;
   assign answer_hit = answer.result == XLATE_HIT;
   assign answer_go = answer_valid && (!answer_hit || room);
   assign answer_take = answer_valid && answer_hit && room;
@@ -224,7 +225,7 @@ module vgd_wrp_xlate
 
   always_ff @(posedge clk) begin
     if (!rst_n) r_valid <= 1'b0;
-    else r_valid <= l_hit || answer_take;
+    else if (room) r_valid <= l_hit || answer_take;
   end
 
   // answers carry the 4 KiB page, micro-TLB hits the page base
@@ -258,17 +259,40 @@ module vgd_wrp_xlate
   assign r_page = (r_ppn & r_mask) | (VPN_W'(r_low) & ~r_mask);
   assign r_local = (r_page >= hbm_base) && (r_page < hbm_limit);
 
-  assign push.beat = r_beat;
-  assign push.page = r_page;
-  assign push.line = r_line;
-  assign push.epoch = r_epoch;
-  assign mem_push_valid = r_valid && !r_skip && r_local;
-  assign up_push_valid = r_valid && !r_skip && !r_local;
+  // hold stage
+  logic h_valid;
+  logic h_local;
+  logic h_skip;
+  logic h_go;
+  issue_t h_issue;
+
+  assign h_go = h_valid && (h_skip || (h_local ? 32'(mem_count) < ISSUE_DEPTH : 32'(up_count) < ISSUE_DEPTH));
+  assign r_move = !h_valid || h_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) h_valid <= 1'b0;
+    else if (r_move) h_valid <= r_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid && r_move) begin
+      h_local <= r_local;
+      h_skip <= r_skip;
+      h_issue.beat <= r_beat;
+      h_issue.page <= r_page;
+      h_issue.line <= r_line;
+      h_issue.epoch <= r_epoch;
+    end
+  end
+
+  assign push = h_issue;
+  assign mem_push_valid = h_go && !h_skip && h_local;
+  assign up_push_valid = h_go && !h_skip && !h_local;
 
   // a hit answer after the timeout is released without a read
-  assign mem_skip_valid = r_valid && r_skip && r_local;
-  assign up_skip_valid = r_valid && r_skip && !r_local;
-  assign skip_epoch = r_epoch;
+  assign mem_skip_valid = h_go && h_skip && h_local;
+  assign up_skip_valid = h_go && h_skip && !h_local;
+  assign skip_epoch = h_issue.epoch;
 
-  assign idle = !l_valid && !r_valid && (open | fail_pending) == '0;
+  assign idle = !l_valid && !r_valid && !h_valid && (open | fail_pending) == '0;
 endmodule

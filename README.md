@@ -105,7 +105,7 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | inbound throughput, warm ATC, eight drives, 256-byte writes | 28 GB/s with ready low under 1% of cycles | 28.14 GB/s, ready low 0.00% | `make test` (throughput_warm) |
 | inbound throughput, one page in 16 cold, 800 ns translations | 24 GB/s | 28.14 GB/s | `make test` (throughput_cold) |
 | inbound throughput, one page in 16 invalidated while in flight | none set | 28.14 GB/s, 39 commands replayed, REPLAY_LIMIT 15 | `make test` (throughput_invalidate) |
-| write-path throughput, warm ATC, eight drives, 256-byte drive reads (read-write build) | none set | 39.71 GB/s | `make test` (write_throughput) |
+| write-path throughput, warm ATC, eight drives, 256-byte drive reads (read-write build) | none set | 39.66 GB/s | `make test` (write_throughput) |
 | invalidation latency | 1,000 cycles plus drain | worst 762 cycles with 32 outstanding; 845 cycles under random WRITE and READ traffic (read-write build) | `make test` (inv_32_in_flight, write_random) |
 | idle gating after 2,000 idle cycles | 95% of flop bits | 99.9% of 158,521 flop bits | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
@@ -193,9 +193,10 @@ Each line names the issue and its reason. Tests marked known-failing in
   42 mutants, the coverage run of every test and then `make test` of both
   builds, 607 tests), over the half hour it aims at. The coverage run repeats
   every test of `make test` on coverage builds.
-- Write path: a piece waits for room on both read ports before its lookup, so a
-  stalled upstream port also holds pieces bound for HBM; the reorder buffer
-  reads both of its banks in every cycle in which it holds beats. The write
+- Write path: pieces are routed in translation order. Once four pieces wait for
+  a stalled upstream port, a further translated piece for it holds the pieces
+  behind it, also those bound for HBM. The reorder buffer reads both of its
+  banks in every cycle in which it holds beats. The write
   path has no unit testbench of its own apart from its reorder buffer, so its
   mutants are run against top-level write tests. The throughput run peaked at
   47 reads outstanding of the 64 allowed.
