@@ -7,11 +7,9 @@ set output_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
+# every input but the clock, the reset included
+set timed_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $input_max -clock clk $timed_inputs
+set_input_delay -min $input_min -clock clk $timed_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
-
-# the reset net is unbuffered until placement, so it is timed only after the clock tree is built
-set_false_path -from [get_ports rst_n]
