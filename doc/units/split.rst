@@ -109,8 +109,9 @@ Engine
 One engine handles page responses, answers, wake-ups and replays one at a time.
 Page responses go first, and the other three take turns when more than one is
 waiting. An answer that hits takes five cycles: the context row is read, the page, window and
-MDTS limits are registered, the command length, block count and last and
-low-half flags are registered, the command is committed or parked, and the next
+MDTS limits are registered together with the row's address, SLBA, byte count,
+LBA shift and replay range, the command length, block count and last and
+low-half flags are formed from those registers alone and registered, the command is committed or parked, and the next
 context and lookup rows are written. The next row's address, SLBA and byte count
 are summed while the commit is offered and written in the cycle after it, which
 keeps the 64-bit adders off the path from the reservation grant. Other answers

@@ -49,6 +49,9 @@ module vgd_split_cutter
   logic [REMAIN_W-1:0] base_remaining;
   logic [32:0] low_va;
   logic [32:0] low_slba;
+  logic [3:0] held_lba_shift;
+  logic [21:0] held_replay_offset;
+  logic [CMD_LEN_W-1:0] held_replay_length;
 
   always_comb begin
     unique case (page_size)
@@ -62,44 +65,50 @@ module vgd_split_cutter
     else transfer_limit = CMD_LEN_W'(1) << (PAGE_SHIFT + 32'(mdts));
   end
 
-  assign request_or_page = (page_limit < remaining) ? page_limit : remaining;
+  assign request_or_page = (page_limit < base_remaining) ? page_limit : base_remaining;
   assign window_or_drive = (drive_limit < window_limit) ? drive_limit : window_limit;
   assign length = CMD_LEN_W'((window_or_drive < request_or_page) ? window_or_drive : request_or_page);
 
   // the command stays in the lower half window when any of the four limits does
-  assign va_low = CMD_LEN_W'(va[WINDOW_SHIFT-1:0]);
+  assign va_low = CMD_LEN_W'(base_va[WINDOW_SHIFT-1:0]);
   assign low_room = REMAIN_W'(CMD_LEN_W'(HALF_WINDOW_BYTES) - va_low);
   assign fits_low = va_low <= CMD_LEN_W'(HALF_WINDOW_BYTES)
-      && (remaining <= low_room || page_limit <= low_room
+      && (base_remaining <= low_room || page_limit <= low_room
       || window_limit <= low_room || drive_limit <= low_room);
 
   // a replay is one command of its old range, in 4 KiB pages when it leaves the new page
   logic replay_crosses;
 
-  assign replay_crosses = 23'(replay_offset & (page_bytes - 1'b1)) + 23'(replay_length) > 23'(page_bytes);
+  assign replay_crosses = 23'(held_replay_offset & (page_bytes - 1'b1)) + 23'(held_replay_length)
+      > 23'(page_bytes);
 
   always_ff @(posedge clk) begin
     if (size_stage) begin
-      replay_blocks <= replay_length >> lba_shift;
+      replay_blocks <= held_replay_length >> held_lba_shift;
       replay_page <= replay_crosses ? PAGE_4K : page_size;
     end
   end
 
+  // the rows on the memory outputs arrive late, so they are registered with the limits and the
+  // length and block count are formed from flops only
   always_ff @(posedge clk) begin
     if (limit_stage) begin
       page_limit   <= REMAIN_W'(to_page_end);
       window_limit <= REMAIN_W'(to_window_end);
       drive_limit  <= REMAIN_W'(transfer_limit);
-    end
-    // the sums start from flops, because the row on the memory output arrives late
-    if (size_stage) begin
       base_va <= va;
       base_slba <= slba;
       base_remaining <= remaining;
+      held_lba_shift <= lba_shift;
+      held_replay_offset <= replay_offset;
+      held_replay_length <= replay_length;
+    end
+    if (size_stage) begin
       cut_bytes <= length;
-      cut_last <= remaining <= page_limit && remaining <= window_limit && remaining <= drive_limit;
+      cut_last <= base_remaining <= page_limit && base_remaining <= window_limit
+          && base_remaining <= drive_limit;
       cut_low <= fits_low;
-      blocks <= length >> lba_shift;
+      blocks <= length >> held_lba_shift;
     end
     if (sum_stage) begin
       low_va <= 33'(base_va[31:0]) + 33'(cut_bytes);
