@@ -114,10 +114,13 @@ report_checks -path_count 5 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 
 # figures by unit
+# paths from the reset input are reported apart, because the static report leaves its tree unbuffered
 set flops [get_cells -filter "!is_macro" [all_registers -cells -edge_triggered]]
 set latches [all_registers -cells -level_sensitive]
+set data_starts [concat [all_registers -clock_pins] [delete_from_list [all_inputs] [get_ports {clk rst_n}]]]
+set reset_starts [get_ports rst_n]
 set rows {}
-lappend rows [format "%-12s %9s %12s %8s %10s  %s" unit cells area flops wns macros]
+lappend rows [format "%-12s %9s %12s %8s %10s %10s  %s" unit cells area flops wns reset_wns macros]
 set unit_total 0
 foreach {instance module} $units {
   # a flat netlist names only registers and macros by their unit
@@ -139,12 +142,19 @@ foreach {instance module} $units {
   }
   incr unit_total [llength $cells]
 
-  report_checks -path_count 5 -to $cells > $out_dir/paths_$module.txt
+  report_checks -path_count 5 -from $data_starts -to $cells > $out_dir/paths_$module.txt
   set summary [path_summary [read_text $out_dir/paths_$module.txt]]
   write_text $out_dir/paths_$module.summary "$summary\n"
   set wns [lindex [split $summary "\n"] 0 0]
   if {$wns eq ""} {
     set wns none
+  }
+  report_checks -path_count 5 -from $reset_starts -to $cells > $out_dir/reset_paths_$module.txt
+  set reset_summary [path_summary [read_text $out_dir/reset_paths_$module.txt]]
+  write_text $out_dir/reset_paths_$module.summary "$reset_summary\n"
+  set reset_wns [lindex [split $reset_summary "\n"] 0 0]
+  if {$reset_wns eq ""} {
+    set reset_wns none
   }
 
   set macro_text {}
@@ -152,9 +162,10 @@ foreach {instance module} $units {
     lappend macro_text "$count $kind"
   }
   if {$mode eq "units"} {
-    lappend rows [format "%-12s %9d %12.1f %8d %10s  %s" $module [llength $cells] $area $bits $wns [join $macro_text ", "]]
+    lappend rows [format "%-12s %9d %12.1f %8d %10s %10s  %s" $module [llength $cells] $area $bits $wns $reset_wns \
+      [join $macro_text ", "]]
   } else {
-    lappend rows [format "%-12s %9s %12s %8d %10s  %s" $module - - $bits $wns [join $macro_text ", "]]
+    lappend rows [format "%-12s %9s %12s %8d %10s %10s  %s" $module - - $bits $wns $reset_wns [join $macro_text ", "]]
   }
 }
 
@@ -169,11 +180,18 @@ foreach cell $all_cells {
 }
 set summary [path_summary [read_text $out_dir/paths.txt]]
 write_text $out_dir/paths.summary "$summary\n"
+report_checks -path_count 5 -from $data_starts > $out_dir/data_paths.txt
+set data_summary [path_summary [read_text $out_dir/data_paths.txt]]
+write_text $out_dir/data_paths.summary "$data_summary\n"
+report_checks -path_count 5 -from $reset_starts > $out_dir/reset_paths.txt
+set reset_summary [path_summary [read_text $out_dir/reset_paths.txt]]
+write_text $out_dir/reset_paths.summary "$reset_summary\n"
 set macro_text {}
 dict for {kind count} $kinds {
   lappend macro_text "$count $kind"
 }
-lappend rows [format "%-12s %9d %12.1f %8d %10s  %s" $top [llength $all_cells] $area [llength $flops] [lindex [split $summary "\n"] 0 0] [join $macro_text ", "]]
+lappend rows [format "%-12s %9d %12.1f %8d %10s %10s  %s" $top [llength $all_cells] $area [llength $flops] \
+  [lindex [split $data_summary "\n"] 0 0] [lindex [split $reset_summary "\n"] 0 0] [join $macro_text ", "]]
 if {$mode eq "units"} {
   lappend rows "cells outside the units: [expr {[llength $all_cells] - $unit_total}]"
 }
