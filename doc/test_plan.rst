@@ -808,7 +808,8 @@ plus the drain                     later of the acceptance and the last B of a
                                    translated write; worst printed on each
                                    invalidation test's result
 95% of flop bits gated after       power_idle_gating, from the clock enables and
-2,000 idle cycles                  the per-unit flop table of unit synthesis
+2,000 idle cycles                  the per-unit flop table of the build's own
+                                   flattened synthesis
 inbound write accepted within 16   power_wake and the random power tests, from
 cycles of wake                     AWVALID or the rise of qreqn to the AW
                                    handshake

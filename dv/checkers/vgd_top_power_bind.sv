@@ -12,5 +12,6 @@ bind vgd_top vgd_top_power_monitor u_power_monitor (
       u_gate_ring.enable,
       u_gate_regs.enable
     }),
+    .write_gate_enable(WRITE_PATH && unit_enable[UNITS-1]),
     .*
 );

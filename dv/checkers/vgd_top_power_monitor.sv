@@ -8,6 +8,9 @@ module vgd_top_power_monitor #(
     input logic [GATES-1:0] unit_enable,
     input logic [GATES-1:0] gate_enable,
 
+    // write path gate, low in the read-only build
+    input logic write_gate_enable,
+
     input logic qreqn,
     input logic qacceptn,
     input logic qdeny,
@@ -44,7 +47,10 @@ module vgd_top_power_monitor #(
   logic [GATES-1:0] gates_open  /*verilator public_flat_rd*/;
   logic [GATES-1:0] units_enabled  /*verilator public_flat_rd*/;
 
+  logic write_gate_open  /*verilator public_flat_rd*/;
+
   assign gates_open = gate_enable;
+  assign write_gate_open = write_gate_enable;
   assign units_enabled = unit_enable;
 
   logic input_valid;

@@ -34,6 +34,8 @@ uint32_t policy(unsigned hysteresis, bool flush) { return (uint32_t{hysteresis} 
 
 unsigned gates_open(Vvgd_top& dut) { return dut.rootp->vgd_top__DOT__u_power_monitor__DOT__gates_open; }
 
+bool write_gate_open(Vvgd_top& dut) { return dut.rootp->vgd_top__DOT__u_power_monitor__DOT__write_gate_open; }
+
 std::string gate_list(unsigned open) {
   std::string text;
   for (unsigned g = 0; g < kGates; ++g)
@@ -366,12 +368,13 @@ struct FlopTable {
   uint64_t total = 0;
   std::array<uint64_t, kGates> gated{};
   uint64_t always_on = 0;
+  uint64_t write_path = 0;
   std::vector<std::string> unknown;
 };
 
-// per-unit flop counts from synthesis; a missing or unreadable table fails the test
+// per-unit flop counts from the synthesis of this build; a missing or unreadable table fails the test
 FlopTable load_flops(Env& env) {
-  const std::string path = "dv/tests/cases/flops.tsv";
+  const std::string path = Env::write_path_build ? "dv/tests/cases/flops_rw.tsv" : "dv/tests/cases/flops_ro.tsv";
   std::ifstream file(path);
   if (!file) env.fail("flop table " + path + " is missing");
   FlopTable table;
@@ -397,6 +400,10 @@ FlopTable load_flops(Env& env) {
       table.always_on += count;
       continue;
     }
+    if (unit == "wrp") {
+      table.write_path += count;
+      continue;
+    }
     if (unit == "mem_port" || unit == "up_port") unit = "port";
     bool found = false;
     for (unsigned g = 0; g < kGates && !found; ++g) {
@@ -408,6 +415,8 @@ FlopTable load_flops(Env& env) {
     if (!found) table.unknown.push_back(name);
   }
   if (rows == 0 || table.total == 0) env.fail("flop table " + path + " holds no flops");
+  if (Env::write_path_build && table.write_path == 0) env.fail("flop table " + path + " has no write path row");
+  if (!Env::write_path_build && table.write_path != 0) env.fail("flop table " + path + " has a write path row");
   return table;
 }
 
@@ -440,6 +449,12 @@ VGD_TEST(power_idle_gating) {
     if (!(open & (1u << g))) gated += flops.gated[g];
     env.note(std::string("gate ") + kGateNames[g] + (open & (1u << g) ? " open, " : " closed, ") +
              std::to_string(flops.gated[g]) + " flop bits");
+  }
+  if (Env::write_path_build) {
+    bool write_open = write_gate_open(env.dut());
+    if (!write_open) gated += flops.write_path;
+    env.note(std::string("gate wrp ") + (write_open ? "open, " : "closed, ") + std::to_string(flops.write_path) +
+             " flop bits");
   }
   env.note("always-on power manager " + std::to_string(flops.always_on) + " flop bits");
   for (const std::string& name : flops.unknown) env.note("flop table row " + name + " has no gate, counted ungated");
