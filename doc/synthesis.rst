@@ -23,10 +23,18 @@ own clock gate map does. Both synthesis targets compare the list with
 ``syn/vgd_rw_syn.f`` names the read-only list, the write path's file list and the
 line ``-GWRITE_PATH=1``, which the synthesis script turns into the top parameter.
 
-The constraints are those of ``syn/vgd.sdc``: a 3,000 ps clock on ``clk``, separate
-minimum and maximum delays on every data port, and a false path from ``rst_n``
-because the reset net is unbuffered until placement. The platform's dont-use list
-applies. Cells of every library are RVT.
+The constraints are those of ``syn/vgd.sdc``: a 3,000 ps clock on ``clk`` and
+separate minimum and maximum delays on every other port, ``rst_n`` included.
+Input and output delays are 900 ps (maximum) and 50 ps (minimum). There is no
+timing exception. The file names only ``clk``, ``all_inputs`` and
+``all_outputs``, so the layout flow applies it unchanged to any unit taken as
+its own top. The platform's dont-use list applies. Cells of every library are
+RVT.
+
+The reset is synchronous and also gates valids and readys outside the registers
+(every ready output is low in reset, for example), so its paths are timed like
+those of any input. The static timing report leaves the reset net unbuffered,
+and its paths are therefore reported apart from the others.
 
 Targets
 -------
@@ -42,10 +50,9 @@ Target               Build folder           Run
 
 The units are not synthesized alone. ``make synth-units`` keeps the twelve unit
 modules as hierarchy inside the whole design, so each unit is built with the
-timing of its real neighbours and with its ports as written. Each run took under
-five minutes with both targets running at once on eight
-cores. Netlists and reports stay in the build folder and
-are not committed.
+timing of its real neighbours and with its ports as written. Each flattened
+build took about seven minutes with three threads. Netlists and reports stay in
+the build folder and are not committed.
 
 Timing is reported in two ways. The synthesis estimate includes the buffers,
 wires and clock tree that layout will add, and is the figure the netlist was built
@@ -57,107 +64,119 @@ deep chain of logic is a real risk at 333 MHz.
 Results
 -------
 
-Measured by ``make synth-units`` on the commit that wired the power manager into
-the top level, with the ATS engine, the recovery unit and replay in place. Area is
-in square micrometres and slack in picoseconds. Cells and area include the
-macros. Worst slack is that of the static timing report, over the endpoints inside
-each unit.
+Measured by ``make synth`` (``SYNTH_THREADS=3``) on the commit that registers the
+splitter's context row before its cutter and times the reset input. A flattened
+netlist names only registers and macros by their unit, so cells and area are
+given for the whole build only. Slack is that of the static timing report, in
+picoseconds, over the endpoints inside each unit. The data column covers paths
+that start at registers, macros and inputs other than ``rst_n``, and the reset
+column paths that start at ``rst_n``.
 
-============== ========= ========== ========== =========== ==========================================
-Unit           Cells     Area       Flop bits  Worst slack Macros
-============== ========= ========== ========== =========== ==========================================
-vgd_regs       61,140    8,856      15,431     +707        none
-vgd_ring       47,147    12,335     8,263      +363        16 fakeregfile_64x64, 8 fakeregfile_128x64
-vgd_split      34,870    42,237     7,684      +128        136 fakeregfile_128x64
-vgd_atc        208,935   45,897     33,009     +69         8 fakeram_256x128, 26 fakeregfile_128x64
-vgd_ats        48,898    7,055      12,813     +358        none
-vgd_rcv        39,338    9,705      8,574      +276        16 fakeregfile_128x64
-vgd_sub        19,929    26,288     4,102      +236        72 fakeregfile_128x64, 16 fakeregfile_64x64
-vgd_inb        236,058   104,141    48,538     +1          62 fakeregfile_128x64, 20 fakeram7_256x256
-vgd_cpl        64,763    29,071     14,326     +188        2 fakeregfile_64x64, 72 fakeregfile_128x64
-vgd_mem_port   11,461    1,781      3,705      +1,519      none
-vgd_up_port    9,057     1,428      2,522      +1,626      none
-vgd_pwr        1,027     130        167        +1,372      none
-vgd_top        782,637   288,925    159,134    +1          20 fakeram7_256x256, 8 fakeram_256x128,
-                                                           34 fakeregfile_64x64, 392 fakeregfile_128x64
-============== ========= ========== ========== =========== ==========================================
+============== ========= ======= ======= ========= ======= =======
+Unit           Read-only                 Read-write
+-------------- ------------------------- -------------------------
+\              Flop bits Data    Reset   Flop bits Data    Reset
+============== ========= ======= ======= ========= ======= =======
+vgd_regs       15,447    +243    +1,156  15,431    +883    +1,211
+vgd_ring       7,890     +70     +96     7,890     +189    +278
+vgd_split      7,809     +225    -387    7,820     +418    -189
+vgd_atc        34,691    +97     +1,118  51,898    -169    +1,107
+vgd_ats        12,780    +485    +1,442  12,813    +334    +1,156
+vgd_rcv        8,559     +332    +557    8,559     +368    +711
+vgd_sub        4,062     +289    +1,174  4,062     +255    +1,213
+vgd_inb        48,459    +208    -121    49,802    +208    -202
+vgd_cpl        13,812    +304    -49     13,809    +146    -80
+vgd_mem_port   3,650     +1,229  +1,007  3,664     +1,337  +1,172
+vgd_up_port    2,502     +1,213  +977    3,663     +1,238  +930
+vgd_pwr        167       +1,394  +1,527  183       +1,410  +1,536
+vgd_wrp        none      none    none    12,537    +252    +400
+whole build    159,828   +70     -387    192,131   -169    -202
+============== ========= ======= ======= ========= ======= =======
 
-The top level outside the units holds 14 cells. The synthesis estimate of this run
-meets the clock with 1 ps to spare. No unit has a negative slack in this run.
-The inbound router's worst path (+1 ps) runs from its decode stage into the ATC's
-epoch counters, and the ATC's (+69 ps) from the lookup set register into the
-victim choice.
+==================================== ================ ================
+Figure                               Read-only        Read-write
+==================================== ================ ================
+cells, macros included               758,562          935,773
+area (um2), macros included          287,304          324,783
+latches                              0                0
+synthesis estimate with layout       +4 ps            +21 ps
+buffering, worst path
+==================================== ================ ================
+
+The synthesis estimate's latest path runs from ``rst_n`` to ``s_axi_wready`` in
+both builds. The write path's micro-TLBs inside the ATC add 17,207 flop bits, and
+its reorder buffer and tag-table copy take 48 more register-file macros (440
+``fakeregfile_128x64`` in all, against 392).
+
+The splitter's path from its context row into the cutter's block count missed
+by 36 ps (read-write) and 1 ps (read-only) in the previous flattened run. The
+row's address, SLBA, byte count, LBA shift and replay range are now registered
+with the cut limits, so the length and block count are formed from flops alone.
+The splitter's worst data path is now +225 ps (read-only, from the context
+memory's read-row register into the wait-list memory's write address, 29 cells)
+and +418 ps (read-write). Its flop count grew by 42 bits.
+
+Paths that still miss in this run:
+
+* ATC, read-write, -169 ps: from the lookup set register through the victim
+  choice into the way valid flags (54 cells). The same path has +97 ps in the
+  read-only build. The ATC's path from a staged miss through the miss-table
+  match into the waiter link memory's write address (-113 ps read-write in the
+  previous run) is not among the five worst ATC endpoints of this run.
+* Reset, every build: ``rst_n`` gates valids and readys in logic (the
+  inbound router's staging readys, for example), and with the 900 ps input delay
+  of every port these paths are long. The worst are in the splitter (-387 ps
+  read-only, -189 ps read-write, into the engine's event registers, 13 cells
+  with one net of 34 loads left unbuffered), the inbound router (-121 ps and
+  -202 ps, 36 and 39 cells) and the completion engine (-49 ps and -80 ps,
+  20 and 21 cells).
 
 The figures move between runs, because each run synthesizes the whole design.
-Between runs that changed the RTL of one unit only, the worst slack of other,
+Between earlier runs that changed the RTL of one unit only, the worst slack of
 unchanged units moved by up to about 300 ps (the splitter and the ATC) and about
 100 to 130 ps (the ring, the completion engine and the inbound router). A unit
-with a few tens of picoseconds to spare here can therefore miss in another run.
+with a few tens of picoseconds to spare can therefore miss in another run.
 
-Flattened builds
-----------------
+Kept units
+----------
 
-``make synth`` was run on the integration commit that joined the write path,
-the miss-table hand-over and the ATC split (``SYNTH_THREADS=3``). A flattened
-netlist names only registers and macros by their unit, so cells and area are
-given for the whole build only. Worst slack is that of the static timing
-report over each unit's endpoints, in picoseconds.
+Measured earlier by ``make synth-units`` on the commit that wired the power
+manager into the top level, before the write path and the reset's input delay.
+Cells and area include the macros, and slack is that of the static timing
+report over each unit's endpoints.
 
-============== ============ ============ ============ ============
-Unit           Flop bits,   Worst slack, Flop bits,   Worst slack,
-               read-only    read-only    read-write   read-write
-============== ============ ============ ============ ============
-vgd_regs       15,447       +736         15,431       +861
-vgd_ring       7,890        +131         7,890        +156
-vgd_split      7,767        -1           7,778        -36
-vgd_atc        34,691       -60          51,898       -113
-vgd_ats        12,780       +260         12,813       +370
-vgd_rcv        8,559        +315         8,559        +247
-vgd_sub        4,062        +287         4,062        +174
-vgd_inb        48,459       +270         49,802       +239
-vgd_cpl        13,812       +214         13,809       +125
-vgd_mem_port   3,650        +1,296       3,664        +1,408
-vgd_up_port    2,502        +1,277       3,663        +1,284
-vgd_pwr        167          +1,512       183          +1,401
-vgd_wrp        none         none         12,452       +30
-whole build    159,786      -60          192,004      -113
-============== ============ ============ ============ ============
-
-The read-only build has 758,355 cells and 287,302 um2, the read-write build
-933,498 cells and 324,774 um2, both with no latch. The synthesis estimate with
-layout buffering meets the clock in both, by 19 ps (read-only) and 4 ps
-(read-write). The write path's 8 x 16 micro-TLB entries inside the ATC add
-17,207 flop bits, and its reorder buffer and tag-table copy take 48 more
-register-file macros.
-
-Three paths missed in the first flattened runs of this work (the read-only build
-before the write path joined, then the read-write build) and were changed in the
-RTL: the ring's next-grant search (-297 ps, now a balanced tree),
-the splitter's translation answers (-82 ps, now registered before the engine)
-and the ATC's pseudo-LRU update (-190 ps in the read-only build, now one cycle
-after the hit). The second run still misses on two paths:
-
-* ATC, -113 ps read-write and -60 ps read-only: from the staged miss through the
-  miss-table match, the choice of the matching entry and its list tail into the
-  write address of the waiter link RAM (33 cells).
-* Splitter, -36 ps read-write and -1 ps read-only: from the context RAM's read
-  row into the cutter's block count (46 cells).
-
-Both are listed in the README's known issues. The read-only build's flop count
-grew by 1,086 bits over the last flattened run before this work (158,700): 984
-in the ATC, whose miss table gained the fill queues of its completion hand-over,
-86 in the splitter's answer register, and 16 in the registers. Neither change
-belongs to the write path, whose logic is not elaborated in the read-only build.
+============== ========= ========== ========== ===========
+Unit           Cells     Area       Flop bits  Worst slack
+============== ========= ========== ========== ===========
+vgd_regs       61,140    8,856      15,431     +707
+vgd_ring       47,147    12,335     8,263      +363
+vgd_split      34,870    42,237     7,684      +128
+vgd_atc        208,935   45,897     33,009     +69
+vgd_ats        48,898    7,055      12,813     +358
+vgd_rcv        39,338    9,705      8,574      +276
+vgd_sub        19,929    26,288     4,102      +236
+vgd_inb        236,058   104,141    48,538     +1
+vgd_cpl        64,763    29,071     14,326     +188
+vgd_mem_port   11,461    1,781      3,705      +1,519
+vgd_up_port    9,057     1,428      2,522      +1,626
+vgd_pwr        1,027     130        167        +1,372
+vgd_top        782,637   288,925    159,134    +1
+============== ========= ========== ========== ===========
 
 Flop bits per unit
 ------------------
 
-The idle gating target counts the flop bits behind each unit's clock gate against
-the flop counts of ``make synth-units``. ``tools/flop_table.sh`` turns the report
-of that target into ``dv/tests/cases/flops.tsv``, which the idle gating test reads.
+The idle gating test counts the flop bits behind each unit's clock gate against
+the flop counts of the build under test, taken from ``make synth``.
+``tools/flop_table.sh ro`` and ``tools/flop_table.sh rw`` turn the reports of the
+two flattened builds into ``dv/tests/cases/flops_ro.tsv`` and
+``dv/tests/cases/flops_rw.tsv``, and the first line of each names the commit it
+was made from. The script stops on any line of the report it does not parse,
+and adds a row ``top`` for flop bits outside the units, which the test counts as
+ungated. The read-write table holds the write path (``u_wrp``, behind
+``u_gate_wrp``), and its micro-TLBs are counted in ``u_atc``.
 ``vgd_mem_port`` and ``vgd_up_port`` share one clock gate (``u_gate_port``), and
-``vgd_pwr`` runs on the ungated clock. The power manager's 167 flop bits are 0.1%
-of the 159,134 in the design.
+``vgd_pwr`` runs on the ungated clock.
 
 What was not run
 ----------------

@@ -107,9 +107,9 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | inbound throughput, one page in 16 invalidated while in flight | none set | 28.14 GB/s, 39 commands replayed, REPLAY_LIMIT 15 | `make test` (throughput_invalidate) |
 | write-path throughput, warm ATC, eight drives, 256-byte drive reads (read-write build) | none set | 39.66 GB/s | `make test` (write_throughput) |
 | invalidation latency | 1,000 cycles plus drain | worst 762 cycles with 32 outstanding; 845 cycles under random WRITE and READ traffic (read-write build) | `make test` (inv_32_in_flight, write_random) |
-| idle gating after 2,000 idle cycles | 95% of flop bits | 99.9% of 158,521 flop bits | `make test` (power_idle_gating) |
+| idle gating after 2,000 idle cycles, each build against its own flop table | 95% of flop bits | read-only 99.9% of 159,828 flop bits, read-write 99.9% of 192,131 | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
-| clock at the slow corner, static timing before layout, flattened | 3,000 ps | read-only: worst -60 ps (ATC), -1 ps (splitter), every other unit met; read-write: -113 ps (ATC), -36 ps (splitter); the synthesis estimate with layout buffering meets the clock in both (+19 ps, +4 ps) | `make synth` |
+| clock at the slow corner, static timing before layout, flattened | 3,000 ps | read-only: paths from registers, macros and data inputs met (worst +70 ps, ring), paths from `rst_n` -387 ps (splitter), -121 ps (inbound router), -49 ps (completion engine); read-write: -169 ps (ATC), paths from `rst_n` -202 ps (inbound router), -189 ps (splitter), -80 ps (completion engine); the synthesis estimate with layout buffering meets the clock in both (+4 ps, +21 ps) | `make synth` |
 | formal proofs | every property | 8 of 8 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.5% (967 of 972 points), branch 99.7% (1,511 of 1,516); cover points hit or listed with a reason | `make coverage` |
 | mutants killed or waived | every row | 42 of 42: 40 killed, 2 waived | `make mutants` |
@@ -143,16 +143,19 @@ Each line names the issue and its reason. Tests marked known-failing in
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
-- Timing misses in the flattened `make synth` after two rounds of fixes: the
-  ATC's path from a staged miss through the miss-table match and the matching
-  entry's list tail into the waiter link RAM's write address (-113 ps
-  read-write, -60 ps read-only), and the splitter's path from its context RAM
-  into the cutter's block count (-36 ps read-write, -1 ps read-only). The
-  synthesis estimate with layout buffering meets the clock in both builds.
-- The idle gating test counts gated flop bits against the flop table of the
-  read-only unit synthesis (`dv/tests/cases/flops.tsv`, 158,521 bits) in both
-  builds, so the read-write figure leaves out the write path and its ATC
-  micro-TLBs (about 30,000 more bits).
+- Timing misses in the flattened `make synth`. In the read-write build the
+  ATC's path from its lookup set register through the victim choice into the
+  way valid flags misses by 169 ps (+97 ps read-only). The ATC's path from a
+  staged miss through the miss-table match into the waiter link RAM's write
+  address (-113 ps read-write in the previous run) is not among the five worst
+  ATC endpoints that this run reports, so no figure was taken for it.
+- Paths from `rst_n` miss in both builds, because the reset gates valids and
+  readys in logic and is timed with the 900 ps input delay of every port: the
+  splitter by 387 ps (read-only) and 189 ps (read-write), the inbound router by
+  121 ps and 202 ps, and the completion engine by 49 ps and 80 ps, in the
+  static report that leaves the reset net unbuffered. The synthesis estimate
+  with layout buffering meets the clock in both builds, with the latest path
+  from `rst_n` to `s_axi_wready`.
 - Timing: figures move by up to about 300 ps between synthesis runs of
   unchanged RTL, so a path with little slack may miss in another run. Hold, the
   fast corner, placement, routing and the equivalence check were not run, and
