@@ -25,16 +25,17 @@ line ``-GWRITE_PATH=1``, which the synthesis script turns into the top parameter
 
 The constraints are those of ``syn/vgd.sdc``: a 3,000 ps clock on ``clk`` and
 separate minimum and maximum delays on every other port, ``rst_n`` included.
-Input and output delays are 900 ps (maximum) and 50 ps (minimum). There is no
-timing exception. The file names only ``clk``, ``all_inputs`` and
-``all_outputs``, so the layout flow applies it unchanged to any unit taken as
-its own top. The platform's dont-use list applies. Cells of every library are
-RVT.
+Input and output delays are 900 ps (maximum) and 50 ps (minimum). The file
+names only ``clk``, ``rst_n``, ``all_inputs`` and ``all_outputs``, so the layout
+flow applies it unchanged to any unit taken as its own top. The platform's
+dont-use list applies. Cells of every library are RVT.
 
-The reset is synchronous and also gates valids and readys outside the registers
-(every ready output is low in reset, for example), so its paths are timed like
-those of any input. The static timing report leaves the reset net unbuffered,
-and its paths are therefore reported apart from the others.
+The one timing exception is a false path from ``rst_n``. The reset net is left
+unbuffered until placement, so its paths are timed only from the clock tree on.
+The layout flow lifts the exception at that stage and keeps the port delays of
+``rst_n``. The reset is synchronous and also gates valids and readys outside the
+registers (every ready output is low in reset, for example), so those paths are
+real and are timed in layout like those of any input.
 
 Targets
 -------
@@ -123,7 +124,8 @@ Paths that still miss in this run:
   read-only build. The ATC's path from a staged miss through the miss-table
   match into the waiter link memory's write address (-113 ps read-write in the
   previous run) is not among the five worst ATC endpoints of this run.
-* Reset, every build: ``rst_n`` gates valids and readys in logic (the
+* Reset, every build, in a run without the reset's false path (the figures
+  below): ``rst_n`` gates valids and readys in logic (the
   inbound router's staging readys, for example), and with the 900 ps input delay
   of every port these paths are long. The worst are in the splitter (-387 ps
   read-only, -189 ps read-write, into the engine's event registers, 13 cells

@@ -154,13 +154,17 @@ Each line names the issue and its reason. Tests marked known-failing in
   staged miss through the miss-table match into the waiter link RAM's write
   address (-113 ps read-write in the previous run) is not among the five worst
   ATC endpoints that this run reports, so no figure was taken for it.
-- Paths from `rst_n` miss in both builds, because the reset gates valids and
-  readys in logic and is timed with the 900 ps input delay of every port: the
-  splitter by 387 ps (read-only) and 189 ps (read-write), the inbound router by
-  121 ps and 202 ps, and the completion engine by 49 ps and 80 ps, in the
-  static report that leaves the reset net unbuffered. The synthesis estimate
-  with layout buffering meets the clock in both builds, with the latest path
-  from `rst_n` to `s_axi_wready`.
+- Paths from `rst_n` are excluded from synthesis timing by the constraints'
+  false path, because the reset net is unbuffered until placement, and are timed
+  in layout from the clock tree on. A `make synth` run without that exception
+  found them missing, because the reset gates valids and readys in logic and
+  carries the 900 ps input delay of every port: the splitter by 387 ps
+  (read-only) and 189 ps (read-write), the inbound router by 121 ps and 202 ps,
+  and the completion engine by 49 ps and 80 ps, in the static report that leaves
+  the reset net unbuffered. The synthesis estimate with layout buffering met the
+  clock in both builds, with the latest path from `rst_n` to `s_axi_wready`.
+  Registering the reset at each unit's boundary would take these paths off the
+  port delay; it is not done yet.
 - Timing: figures move by up to about 300 ps between synthesis runs of
   unchanged RTL, so a path with little slack may miss in another run. Hold, the
   fast corner, placement, routing and the equivalence check were not run, and
