@@ -663,6 +663,28 @@ counts as a miss and asks the agent again, and the new completion replaces the
 entry. A completion without the needed permission means the page is not present.
 An error completion fails the access.
 
+A translation completion carries the size of its page, and the ATC caches the
+translation at that size. An access uses any cached entry whose page holds its
+address, whether the page is smaller or larger than the size that pre-translation
+recorded for the command. An inbound write whose translation comes back with a page
+that holds its address takes that translation, whatever its size, and is not
+replayed for it. A destination that is remapped while its command is in flight, from
+4 KiB pages to a 2 MiB page or the other way, therefore costs no replay when the
+agent answers within 256 cycles, and the bridge asks the agent once for each page of
+the new mapping that the writes reach:
+
+* Writes to pages already held in the ATC make no request.
+* A write whose address no cached entry holds joins an outstanding request whose
+  address lies in the same page at the size pre-translation recorded, and otherwise
+  makes its own request.
+* A completion is given to every write that joined its request and lies in the
+  returned page. Each other write is requested again at its own address.
+
+With 4 KiB recorded and a 2 MiB page returned, writes to further 4 KiB pages of that
+2 MiB page before the first completion arrives make one request each. With 2 MiB
+recorded and 4 KiB pages returned, the bridge makes one request for each 4 KiB page
+written.
+
 Each command is translated before it is placed in the SQ (pre-translation), and
 the completion address is checked once before the request's first command. A
 page that is not present at pre-translation leads to a page request (see
@@ -817,9 +839,13 @@ rules below, which the design keeps.
 3. An invalidation marks stale every outstanding translation request whose
    2 MiB-aligned region overlaps the invalidated range, because its completion
    may return a 2 MiB page. A stale completion is discarded and the translation
-   requested again. A sweep marks such a request when it visits one of the three
-   sets its completion can be installed in; a completion taken before that visit
-   is cleared later in the same lap.
+   requested again. An invalidation marks a request at most once, and never one
+   sent after the invalidation started to be applied. A sweep marks such a
+   request when it visits the first of the three sets its completion can be
+   installed in after the invalidation joined the sweep; a completion taken
+   before that visit is cleared later in the same lap. A translation request is
+   therefore sent again at most once for each invalidation that covers it, where
+   invalidations that share a sweep cover their merged range.
 4. A completion is handed only to the waiters whose addresses lie inside the
    returned page. Every other waiter is requested again at its own address.
 5. A request stays subject to invalidation until its last waiter has taken the
