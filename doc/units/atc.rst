@@ -61,9 +61,11 @@ applied.
 ================= ==================================================================
 Operation         Second stage
 ================= ==================================================================
-inbound lookup    tag, size and write permission compare, with the entry's size equal
-                  to the hint. A hit answers ``fill`` with HIT, refills the stream's
-                  micro-TLB and counts the access. A miss goes to the miss table.
+inbound lookup    tag, size and write permission compare at the hint size. A hit
+                  answers ``fill`` with HIT, refills the stream's micro-TLB and counts
+                  the access. A miss reads the sets of the two other sizes in turn,
+                  the larger first, and a hit in either answers the same way. After
+                  the third read without a hit the request goes to the miss table.
 pre or record     three reads in turn (2 MiB, 64 KiB, 4 KiB sets). The first read
                   with a permitted hit answers at once, the later ones are ignored.
                   A record hit is counted. After the third read without a hit the
@@ -89,26 +91,32 @@ epoch, and a read after the clear sees the cleared valid bit.
 An inbound or pre/record lookup is started only while the miss table has a free
 entry for each lookup still in flight, so a miss never finds the table full.
 
+An inbound lookup costs one SRAM read when the page is cached at its hint size and
+three when it is not. An inbound lookup that misses at its hint waits in a two-place
+queue and takes the inbound slot ahead of new inbound and write-path lookups, so the
+port order is unchanged: invalidation work and fills still go first, pre and record
+lookups and re-request reads after. Invalidation work keeps one cycle in two under
+load, and the queued lookups keep their miss-table reservations. Two places are
+enough because a second lookup is queued only in a cycle whose grant went to a fill
+or to invalidation work, and the second stage then holds no inbound lookup in the
+next cycle. The two extra reads cost a lookup that misses its hint at most two cycles
+of the 256-cycle staging limit plus the wait for higher-priority work. The extra
+reads are made only by lookups that the micro-TLB did not answer and that miss at
+their hint, so an inbound stream whose pages are cached at their recorded size
+makes one read per lookup, as before.
+
 Micro-TLBs
 ----------
 
 The lookup compares the stream's 16 entries with the request in the same cycle and
-returns the physical page and the current epoch. An entry matches when its PASID
-is the request's, its size is the request's size or smaller, it holds the
-request's page at its own size, and it is in place for the request's size. A hit is
+returns the 4 KiB physical page that holds the request's address and the current
+epoch. An entry matches when its PASID is the request's and it holds the request's
+page at its own size, whatever the request's size. The inbound router uses the
+4 KiB page as it is, so an entry of any size gives the right address. A hit is
 counted in that cycle.
 
-The inbound router forms the address from the answer and the virtual page-number
-bits below its hint size. An entry smaller than the hint gives the right address
-only when its physical page number equals the virtual one in the bits between the
-two sizes, that is when
-``((ppn ^ vpn) & page_mask(entry size) & ~page_mask(hint)) == 0``. Two flags per
-entry, written at the install, hold this test for a 64 KiB and a 2 MiB lookup, and
-the lookup selects one of them by its size. An entry that is not in place is a miss,
-and the SRAM and the miss table decide (see Miss table).
-
-Only translations with write permission are installed, at the size the inbound
-request gave, or at the returned size when that is smaller. An install takes the
+Only translations with write permission are installed, at the size of the SRAM
+entry or completion that answered, whatever the hint. An install takes the
 entry for the same page and size, else a free entry, else an entry that it
 conflicts with, else the round-robin victim. Entries of the same PASID that overlap
 the installed page and map the overlap to other physical pages conflict with it,
@@ -177,16 +185,26 @@ done              completion stored, queued for the engine. No merges. An overla
                   invalidation marks the entry invalidated.
 ================= ===================================================================
 
-A probe or global item marks every overlapping entry. A sweep item marks an
-overlapping entry only when its set is one of the three sets that the entry's
-completion can be installed in (the 4 KiB, 64 KiB and 2 MiB sets of the requested
-address, held per entry). The lap visits every set after the sweep took the
-invalidation, so an entry still outstanding when the lap reaches its set is
-marked, and a completion taken earlier is cleared from the SRAM later in the
-lap and from the micro-TLBs by the next item, which clears by range. Its waiters
-are counted in the epoch that the batch drains. Marking on every item would keep
-a request sent during a lap stale until the lap ends, which takes at least 256
-cycles and so times out the staged writes that wait for it.
+A work item carries ``first``, which the ATS engine sets on the first item of a
+probe or global invalidation and on the first sweep item of the lap of each join.
+Such an item, and every global item, notes each sent entry whose region it
+overlaps as owed a mark. An item marks a sent entry stale only when the entry is
+owed a mark or the item notes it in that cycle. A probe or global item marks every
+overlapping entry. A sweep item marks an overlapping entry only when its set is
+one of the three sets that the entry's completion can be installed in (the 4 KiB,
+64 KiB and 2 MiB sets of the requested address, held per entry). The mark clears
+the owed flag, and so does sending the request, because a request sent after the
+item with ``first`` was applied cannot return a translation older than the
+invalidation.
+
+An entry still outstanding when the lap reaches the first of its three sets is
+therefore marked, and a completion taken earlier is cleared from the SRAM later in
+the lap and from the micro-TLBs by the next item, which clears by range. Its waiters
+are counted in the epoch that the batch drains. A request is sent again at most
+once for each invalidation that covers it, or each join into a running sweep whose
+merged range covers it. Marking at each of the three sets would send a request
+made during a lap again up to three times, past the 256-cycle staging limit of the
+writes that wait for it.
 
 A kept completion makes its entry done. In the next cycle the entry is queued for
 the waiter walk if it has waiters or needs no install, and for the install
@@ -230,25 +248,17 @@ Waiter and completion                          Result
 ============================================== =================
 error completion (UR or CA)                    FAULT
 needed permission missing                      NOT_PRESENT
-inbound, returned page smaller than its hint,  NOT_PRESENT
-page not in place
 pre with pin, fill not installed               NOPIN
 otherwise                                      HIT
 ============================================== =================
 
-An inbound HIT returns the physical page at the hint size within the returned page,
-refills the micro-TLB and is counted in the epoch current at the answer. A record
-HIT is counted the same way.
-
-The inbound router combines the answer with the page-number bits below its hint
-size, and ``utlb.fill`` carries no page size. A returned page smaller than the hint
-is therefore answered HIT only when it is in place, that is when its physical page
-number equals the virtual one in the bits between the returned size and the hint.
-The answer is then the returned physical page, and the micro-TLB entry is installed
-at the returned size. A page that is not in place cannot be expressed to the router
-and is answered NOT_PRESENT. Neither the SRAM nor the micro-TLB answers an inbound
-lookup from a smaller entry that is not in place, so a later lookup with a larger
-hint reaches the agent's answer and this check again.
+An inbound HIT returns the 4 KiB physical page that holds the waiter's address,
+whatever the returned size and the hint. It refills the micro-TLB at the returned
+size and is counted in the epoch current at the answer. A record HIT is counted the
+same way. A command whose destination was remapped to a larger page therefore finds
+its next 4 KiB pages in the micro-TLB or, from another stream, in the SRAM, and a
+command whose destination was remapped to smaller pages takes each of them without
+a replay.
 
 Fresh lookups
 -------------
@@ -322,8 +332,7 @@ and the miss's page size. A hit is answered in the next cycle, installed in the
 stream's micro-TLB and counted. A miss enters the miss table as waiter 576 + id with
 ``need_write`` clear and its page size as the hint. The walk answers it like a record
 waiter (the table in Miss table) and yields to a second-stage write-path answer in
-the same cycle. A walk HIT is installed at the smaller of the returned size and the
-hint, so it answers later lookups only where it is in place.
+the same cycle. A walk HIT is installed at the returned size.
 
 Epochs
 ------
@@ -397,10 +406,9 @@ Deviations and limits
   rate above one per cycle is not absorbed.
 * A completion granting read but not write permission is cached with its
   permissions. A write lookup treats it as a miss.
-* A returned page or micro-TLB entry smaller than an inbound hint is used only when
-  it is in place (see Miss table and Micro-TLBs). The general case needs the page
-  size in ``utlb.fill`` and in the micro-TLB lookup answer, and the inbound router
-  to place the page at that size.
+* A write-path SRAM lookup reads only the set of its own page size, so a page cached
+  at another size is requested from the agent again. The write-path micro-TLBs take
+  an entry of any size, as the inbound ones do.
 * Re-requests wait while invalidation work keeps arriving, and their SRAM reads
   take only cycles that no other operation wants.
 * In the read-write build a ``no_write`` request may be answered without write
@@ -450,24 +458,31 @@ global_rerequest           a global invalidation requests its pinned pages again
                            others
 pasid_rerequest            a whole-PASID sweep (``size_log2`` 0) clears only its PASID and
                            requests its pinned pages again
-smaller_page               a 4 KiB page returned for a 2 MiB or 64 KiB hint is taken in
-                           place and installed at 4 KiB, one not in place is NOT_PRESENT
-hint_in_place_utlb         after a 64 KiB range is remapped to 4 KiB pages, a 4 KiB
-                           micro-TLB entry installed for a 4 KiB hint does not answer a
-                           64 KiB lookup it is not in place for (the miss is then
-                           NOT_PRESENT), and answers a 64 KiB but not a 2 MiB lookup when
-                           only bit 6 of its page differs
-hint_in_place_sram         4 KiB pages held in the SRAM but not in place are NOT_PRESENT
-                           for 64 KiB and 2 MiB hints from a stream whose micro-TLB does
-                           not hold them, and still hit for a 4 KiB hint
-utlb_disagreeing_entries   agreeing 64 KiB and 4 KiB entries are both kept, and a 4 KiB
-                           install clears a 64 KiB entry that maps its page elsewhere
+smaller_page               a 4 KiB page returned for a 2 MiB or 64 KiB hint is taken and
+                           installed at 4 KiB, also when it is off its offset in the hint
+smaller_page_utlb          after a 64 KiB range is remapped to 4 KiB pages off their
+                           offsets, 4 KiB micro-TLB entries installed for a 4 KiB hint
+                           answer 64 KiB and 2 MiB lookups of their pages with the right
+                           page, miss next to them, and no request is made
+smaller_page_sram          4 KiB pages in the SRAM answer 64 KiB and 2 MiB misses of a
+                           stream whose micro-TLB does not hold them, with no request, and
+                           are installed in its micro-TLB
+larger_page                a 2 MiB page returned for a 4 KiB hint is installed at 2 MiB,
+                           answers later 4 KiB lookups in the micro-TLB and 4 KiB and 64 KiB
+                           misses of other streams from the SRAM; after a region of 4 KiB
+                           pages is remapped to one 2 MiB page, eight 4 KiB writes make
+                           one request
+utlb_disagreeing_entries   agreeing 4 KiB and 64 KiB entries both answer, and a 64 KiB
+                           install clears a 4 KiB entry that maps its page elsewhere
 utlb_probe_keeps_others    a 4 KiB probe of one of six pages in a stream's micro-TLB
                            leaves the other five and another PASID's entry for the same
                            page answering lookups in their cycle with no request to the
                            agent, while the probed page misses and is fetched again
 sweep_miss                 six misses sent while four 2 MiB sweeps of their region run are
                            each answered HIT within 256 cycles of their handshake
+sweep_resend               with a 12-cycle agent and pages whose three sets lie at least 40
+                           apart, a request sent before a 2 MiB sweep is sent at most twice
+                           and requests sent during its lap once
 handover_rate              20 entries with one staged waiter each complete in consecutive
                            cycles behind eight pinned re-requests, and the waiter of the
                            j-th is answered within 5 + 3j cycles of the first completion
@@ -483,7 +498,8 @@ read_results               no read permission is NOT_PRESENT, an error completio
                            neither is installed; a write-only SRAM entry is not used, a
                            readable one is
 read_merge                 ten read misses to one page make one request; a later inbound
-                           miss makes its own; read misses join an earlier inbound one
+                           miss makes its own; read misses join an inbound one sent ten
+                           cycles earlier (an inbound miss makes three SRAM reads first)
 read_refill_race           write-path installs from the SRAM and from the agent against a
                            covering probe at twelve offsets each
 read_epochs                write-path hits hold their epoch until released on each port
@@ -503,8 +519,9 @@ output moves in the read-only build.
 
 The random tests also send fresh pre and record lookups (one in eight).
 
-``dv/unit/atc/plan_rules.sh`` applies an earlier rule for each of six review
-findings to a copy of the RTL and checks that the finding's test fails on it. The
-six are the four review cases, a micro-TLB that takes any smaller entry, and one
-that keeps disagreeing entries. It is not part of ``run.sh`` because it builds six
-models (about four minutes).
+``dv/unit/atc/plan_rules.sh`` applies an earlier rule to a copy of the RTL and
+checks that the test named for it fails on it. The seven rules are the four review
+cases, a micro-TLB that keeps disagreeing entries, an inbound lookup that reads only
+its hint's set (``larger_page``), and a sweep that marks a request at each of its
+three sets (``sweep_resend``). It is not part of ``run.sh`` because it builds seven
+models (about five minutes).

@@ -96,6 +96,11 @@ Each slot keeps its own lap end, and a later join changes only its own entry. A
 slot is therefore applied one lap after its join however many slots join after
 it, although the widened parameters apply to the rest of its lap.
 
+The first sweep item of a lap, the first item issued after a join wrote its
+parameters, carries ``first`` = 1, and so does the first of a probe's three items
+and every global item. The ATC marks an outstanding translation request stale at
+most once after each such item (see the ATC document, Miss table).
+
 Work issue
 ~~~~~~~~~~
 

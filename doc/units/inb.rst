@@ -57,8 +57,11 @@ queue. Refused bursts have their beats consumed and dropped, CQ bursts go to
 the CQ buffer and data bursts to staging. The B response is queued (4 entries)
 when the last beat is accepted, whatever happens to the data later.
 
-The physical address is the page base from the translation with the page offset
-of the virtual address ``{command va[63:17], offset[16:0]}``. Pages in
+The physical address is the 4 KiB physical page from the translation with the
+4 KiB offset of the virtual address ``{command va[63:17], offset[16:0]}``. The ATC
+answers a micro-TLB lookup and a fill with the 4 KiB page that holds the address,
+whatever the size of the page it found, so the router needs no page size and a
+burst never crosses a 4 KiB boundary. Pages in
 ``[hbm_base, hbm_limit)`` go to ``m_mem``, all others to ``m_up`` with
 ``aw_user = AT_TRANSLATED``.
 

@@ -111,7 +111,6 @@ module vgd_atc
   // read by the write path only
   logic walk_read_answer;
   logic [VPN_W-1:0] walk_node_vpn;
-  page_size_e walk_hint;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // misses
@@ -304,6 +303,7 @@ module vgd_atc
       .b_probe_req(b_probe_req),
       .b_read(b_read),
       .snoop_sweep(b_work.kind == INV_SWEEP),
+      .snoop_first(b_work.first),
       .snoop_set(b_work.set),
       .snoop_pasid_valid(b_work.pasid_valid),
       .snoop_pasid(b_work.pasid),
@@ -345,8 +345,7 @@ module vgd_atc
       .walk_vpn(walk_vpn),
       .walk_stream(walk_stream),
       .walk_accept(walk_accept),
-      .walk_node_vpn(walk_node_vpn),
-      .walk_hint(walk_hint)
+      .walk_node_vpn(walk_node_vpn)
   );
 
   assign ats_tcpl_ready = active;
@@ -377,6 +376,7 @@ module vgd_atc
       .walk_pin(walk_pin),
       .walk_pasid(walk_pasid),
       .walk_vpn(walk_vpn),
+      .walk_node_vpn(walk_node_vpn),
       .walk_stream(walk_stream),
       .walk_accept(walk_accept),
       .walk_read_answer(walk_read_answer),
@@ -424,7 +424,6 @@ module vgd_atc
         .rst_n(rst_n),
         .lookup_pasid(utlb.lookup.pasid),
         .lookup_vpn(utlb.lookup.vpn),
-        .lookup_size(utlb.lookup.page_size),
         .lookup_hit(utlb_hit[stream]),
         .lookup_ppn(utlb_ppn[stream]),
         .lookup_conflict(utlb_conflict[stream]),
@@ -508,7 +507,6 @@ module vgd_atc
         .walk_pasid(walk_pasid),
         .walk_stream(walk_stream),
         .walk_node_vpn(walk_node_vpn),
-        .walk_hint(walk_hint),
         .clear(b_inv),
         .clear_all(b_global),
         .clear_pasid_valid(b_work.pasid_valid),

@@ -16,6 +16,7 @@ module vgd_atc_agent
     input logic       [ATC_SETS*ATC_WAYS-1:0]               pinned,
     input atc_entry_t                                       row              [ATC_WAYS],
     input logic                                             snoop_sweep,
+    input logic                                             snoop_first,
     input logic       [            SET_W-1:0]               snoop_set,
     input logic                                             snoop_pasid_valid,
     input logic       [          PASID_W-1:0]               snoop_pasid,
@@ -79,8 +80,7 @@ module vgd_atc_agent
     output logic          [   VPN_W-1:0] walk_vpn,
     output logic          [ DRIVE_W-1:0] walk_stream,
     input  logic                         walk_accept,
-    output logic          [   VPN_W-1:0] walk_node_vpn,
-    output page_size_e                   walk_hint
+    output logic          [   VPN_W-1:0] walk_node_vpn
 );
   logic [PASID_W-1:0] alloc_pasid;
   logic [VPN_W-1:0] alloc_vpn;
@@ -182,6 +182,7 @@ module vgd_atc_agent
       .snoop_valid(b_inv),
       .snoop_global(b_global),
       .snoop_sweep(snoop_sweep),
+      .snoop_first(snoop_first),
       .snoop_set(snoop_set),
       .snoop_pasid_valid(snoop_pasid_valid),
       .snoop_pasid(snoop_pasid),
@@ -222,7 +223,6 @@ module vgd_atc_agent
       .walk_vpn(walk_vpn),
       .walk_stream(walk_stream),
       .walk_accept(walk_accept),
-      .walk_node_vpn(walk_node_vpn),
-      .walk_hint(walk_hint)
+      .walk_node_vpn(walk_node_vpn)
   );
 endmodule

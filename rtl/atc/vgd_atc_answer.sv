@@ -15,7 +15,10 @@ module vgd_atc_answer
     input logic                          b_record_answer,
     input logic                          b_read_answer,
     input logic          [    SET_W-1:0] b_set,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the hint is not needed, the answer is at the entry's own size
     input inbound_miss_t                 b_inbound,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic          [MISS_ID_W-1:0] b_probe_id,
     input logic                          b_probe_pin,
     input logic          [    WAY_W-1:0] hit_way,
@@ -32,6 +35,7 @@ module vgd_atc_answer
     input  logic                         walk_pin,
     input  logic          [ PASID_W-1:0] walk_pasid,
     input  logic          [   VPN_W-1:0] walk_vpn,
+    input  logic          [   VPN_W-1:0] walk_node_vpn,
     input  logic          [ DRIVE_W-1:0] walk_stream,
     output logic                         walk_accept,
     output logic                         walk_read_answer,
@@ -66,6 +70,8 @@ module vgd_atc_answer
   logic walk_fill;
   logic walk_pre_answer;
   logic walk_record_answer;
+  logic [VPN_W-1:0] hit_page;
+  logic [VPN_W-1:0] walk_page;
 
   // the walk yields to a second-stage answer on the same port
   assign walk_inbound = (walk_waiter < WAITER_W'(PRE_BASE));
@@ -90,15 +96,19 @@ module vgd_atc_answer
     end
   end
 
+  // inbound answers carry the 4 KiB page that holds the address
+  assign hit_page  = hit_ppn | (b_inbound.vpn & ~page_mask(hit_size));
+  assign walk_page = walk_ppn | (walk_node_vpn & ~page_mask(walk_size));
+
   always_ff @(posedge clk) begin
     if (b_fill_answer) begin
       fill.ticket <= b_inbound.ticket;
       fill.result <= XLATE_HIT;
-      fill.ppn <= hit_ppn;
+      fill.ppn <= hit_page;
     end else begin
       fill.ticket <= TICKET_W'(walk_waiter);
       fill.result <= walk_result;
-      fill.ppn <= walk_ppn;
+      fill.ppn <= walk_page;
     end
     fill.epoch <= epoch;
 
@@ -147,7 +157,7 @@ module vgd_atc_answer
     install_stream <= b_fill_answer ? b_inbound.stream : walk_stream;
     install_pasid <= b_fill_answer ? b_inbound.pasid : walk_pasid;
     install_vpn <= b_fill_answer ? b_inbound.vpn : walk_vpn;
-    install_size <= b_fill_answer ? b_inbound.page_size : walk_size;
+    install_size <= b_fill_answer ? hit_size : walk_size;
     install_ppn <= b_fill_answer ? hit_ppn : walk_ppn;
   end
 

@@ -87,6 +87,15 @@ module vgd_atc_lookup
   inbound_miss_t inbound_head;
   logic inbound_push_ready;
 
+  // inbound lookups that missed at their hint size
+  logic again_valid;
+  inbound_miss_t again_head;
+  logic [1:0] again_step;
+  logic [1:0] again_count;
+  logic b_inbound_again;
+  logic [1:0] b_inbound_step;
+  page_size_e b_inbound_size;
+
   // write-path misses
   logic read_waiting;
   read_miss_t read_head;
@@ -115,6 +124,7 @@ module vgd_atc_lookup
   logic want_slot;
   logic grant_inv;
   logic grant_slot;
+  logic grant_again;
   logic grant_inbound;
   logic grant_read;
   logic grant_probe;
@@ -179,6 +189,27 @@ module vgd_atc_lookup
   );
 
   assign miss_ready = active && inbound_push_ready;
+
+  // A lookup that misses at its hint is queued to read the other two sizes ahead of new lookups.
+  // Two places are enough: a second one fills only in a cycle whose grant went to a fill or an
+  // invalidation, and then the second stage holds no inbound lookup in the next cycle.
+  vgd_fifo #(
+      .WIDTH($bits(inbound_miss_t) + 2),
+      .DEPTH(2)
+  ) u_again_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(b_inbound_again),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // never full, see above
+      .push_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .push_data({b_inbound, b_inbound_step + 2'd1}),
+      .pop_valid(again_valid),
+      .pop_ready(grant_again),
+      .pop_data({again_head, again_step}),
+      .count(again_count)
+  );
 
   // write-path misses share the inbound slot, taking turns with inbound misses
   if (WRITE_PATH) begin : g_read_queue
@@ -254,7 +285,7 @@ module vgd_atc_lookup
   end
 
   // a lookup starts only while the miss table can take its miss
-  assign reservations = 3'(probe_reserved)
+  assign reservations = 3'(probe_reserved) + 3'(again_count)
       + 3'(b_valid && ((b_op == OP_INBOUND) || (WRITE_PATH && (b_op == OP_READ))));
   assign reserve_ok   = free_count > (MISS_ID_W + 1)'(reservations);
 
@@ -271,20 +302,22 @@ module vgd_atc_lookup
   assign want_inv = inv_pending;
   assign want_inbound = inbound_valid && reserve_ok;
   assign want_read = read_waiting && reserve_ok;
-  assign want_slot = want_inbound || want_read;
+  assign want_slot = !again_valid && (want_inbound || want_read);
   assign want_probe = probe_valid && ((probe_step != 2'd0) || reserve_ok);
 
   // invalidation is held back every other cycle so lookups keep half of the port
-  assign grant_inv = want_inv && !(inv_last && (fill_read_request || fill_write_request || want_slot
-      || want_probe || drain_request));
+  assign grant_inv = want_inv && !(inv_last && (fill_read_request || fill_write_request || again_valid
+      || want_slot || want_probe || drain_request));
   assign fill_read_grant = !grant_inv && fill_read_request;
   assign fill_write_grant = !grant_inv && fill_write_request;
+  assign grant_again = !grant_inv && !fill_read_request && !fill_write_request && again_valid;
   assign grant_slot = !grant_inv && !fill_read_request && !fill_write_request && want_slot;
   assign grant_inbound = grant_slot && want_inbound && !(want_read && read_turn);
   assign grant_read = grant_slot && want_read && !(want_inbound && !read_turn);
-  assign grant_probe = !grant_inv && !fill_read_request && !fill_write_request && !want_slot && want_probe;
-  assign drain_grant = !grant_inv && !fill_read_request && !fill_write_request && !want_slot && !want_probe
-      && drain_request;
+  assign grant_probe = !grant_inv && !fill_read_request && !fill_write_request && !again_valid && !want_slot
+      && want_probe;
+  assign drain_grant = !grant_inv && !fill_read_request && !fill_write_request && !again_valid && !want_slot
+      && !want_probe && drain_request;
   assign grant_lookup = grant_slot || (grant_probe && (probe_step == 2'd0));
 
   always_ff @(posedge clk) begin
@@ -295,6 +328,8 @@ module vgd_atc_lookup
   always_comb begin
     array_set = fill_set;
     if (grant_inv) array_set = inv_work_q.set;
+    else if (grant_again)
+      array_set = atc_set_index(again_head.pasid, again_head.vpn, inbound_size(again_head.page_size, again_step));
     else if (grant_inbound)
       array_set = atc_set_index(inbound_head.pasid, inbound_head.vpn, inbound_head.page_size);
     else if (grant_read) array_set = atc_set_index(read_head.pasid, read_head.vpn, read_head.page_size);
@@ -302,8 +337,8 @@ module vgd_atc_lookup
     else if (drain_grant) array_set = drain_set;
   end
 
-  assign array_read = (grant_inv && (inv_work_q.kind != INV_GLOBAL)) || fill_read_grant || grant_slot
-      || grant_probe || drain_grant;
+  assign array_read = (grant_inv && (inv_work_q.kind != INV_GLOBAL)) || fill_read_grant || grant_again
+      || grant_slot || grant_probe || drain_grant;
 
   vgd_atc_array #(
       .ENTRY_W(ENTRY_W)
@@ -326,7 +361,7 @@ module vgd_atc_lookup
     if (!rst_n) begin
       b_valid <= 1'b0;
     end else begin
-      b_valid <= grant_inv || fill_read_grant || grant_slot || grant_probe || drain_grant;
+      b_valid <= grant_inv || fill_read_grant || grant_again || grant_slot || grant_probe || drain_grant;
     end
   end
 
@@ -334,13 +369,14 @@ module vgd_atc_lookup
     b_set <= array_set;
     if (grant_inv) b_op <= OP_INV;
     else if (fill_read_grant) b_op <= OP_FILL_READ;
-    else if (grant_inbound) b_op <= OP_INBOUND;
+    else if (grant_again || grant_inbound) b_op <= OP_INBOUND;
     else if (grant_read) b_op <= OP_READ;
     else if (grant_probe) b_op <= OP_PROBE;
     else b_op <= OP_DRAIN;
     b_work <= inv_work_q;
     b_mask <= inv_mask_q;
-    b_inbound <= inbound_head;
+    b_inbound <= grant_again ? again_head : inbound_head;
+    b_inbound_step <= grant_again ? again_step : 2'd0;
     b_probe_record <= probe_record;
     b_probe_req <= probe_req;
     b_read <= read_head;
@@ -348,13 +384,14 @@ module vgd_atc_lookup
   end
 
   // way compare
+  assign b_inbound_size = inbound_size(b_inbound.page_size, b_inbound_step);
+
   always_comb begin
     for (int way = 0; way < ATC_WAYS; way++) begin
       inv_hit[way] = b_row_valid[way] && (!b_work.pasid_valid || (row[way].pasid == b_work.pasid))
           && (((row[way].vpn ^ b_work.vpn) & page_mask(row[way].size) & ~b_mask) == '0);
       inbound_way_hit[way] = b_row_valid[way] && row[way].write && (row[way].pasid == b_inbound.pasid)
-          && (row[way].size == b_inbound.page_size)
-          && (row[way].vpn == (b_inbound.vpn & page_mask(b_inbound.page_size)));
+          && (row[way].size == b_inbound_size) && (row[way].vpn == (b_inbound.vpn & page_mask(b_inbound_size)));
       probe_way_hit[way] = b_row_valid[way] && !b_probe_req.fresh && (row[way].pasid == b_probe_req.pasid)
           && (b_probe_req.need_write ? row[way].write : row[way].read)
           && (row[way].size == probe_size(b_probe_step)) &&
@@ -400,7 +437,8 @@ module vgd_atc_lookup
   assign b_global = b_inv && (b_work.kind == INV_GLOBAL);
   assign b_drain = b_valid && (b_op == OP_DRAIN);
   assign b_fill_answer = b_valid && (b_op == OP_INBOUND) && inbound_hit;
-  assign b_inbound_miss = b_valid && (b_op == OP_INBOUND) && !inbound_hit;
+  assign b_inbound_again = b_valid && (b_op == OP_INBOUND) && !inbound_hit && (b_inbound_step != 2'd2);
+  assign b_inbound_miss = b_valid && (b_op == OP_INBOUND) && !inbound_hit && (b_inbound_step == 2'd2);
   assign b_read_answer = b_valid && (b_op == OP_READ) && (|read_way_hit);
   assign b_read_miss = WRITE_PATH && b_valid && (b_op == OP_READ) && !(|read_way_hit);
   assign probe_earlier = (b_probe_step != 2'd0) && probe_answered;
@@ -417,5 +455,5 @@ module vgd_atc_lookup
     end
   end
 
-  assign busy = inv_pending || inbound_valid || read_waiting || pre_full || record_full || probe_valid || b_valid;
+  assign busy = inv_pending || inbound_valid || again_valid || read_waiting || pre_full || record_full || probe_valid || b_valid;
 endmodule

@@ -27,6 +27,7 @@ module vgd_atc_miss
     input logic               snoop_valid,
     input logic               snoop_global,
     input logic               snoop_sweep,
+    input logic               snoop_first,
     input logic [  SET_W-1:0] snoop_set,
     input logic               snoop_pasid_valid,
     input logic [PASID_W-1:0] snoop_pasid,
@@ -74,9 +75,8 @@ module vgd_atc_miss
     output logic          [ DRIVE_W-1:0] walk_stream,
     input  logic                         walk_accept,
 
-    // write-path waiters
-    output logic       [VPN_W-1:0] walk_node_vpn,
-    output page_size_e             walk_hint
+    // waiter address
+    output logic       [VPN_W-1:0] walk_node_vpn
 );
   localparam int unsigned WAITERS = STAGE_TICKETS + 2 * PRE_SLOTS + EXTRA_WAITERS;
   localparam int unsigned PAGE_SIZES = 3;
@@ -92,6 +92,7 @@ module vgd_atc_miss
   logic         [MISS_ENTRIES-1:0] pending;
   logic         [MISS_ENTRIES-1:0] sent;
   logic         [MISS_ENTRIES-1:0] stale;
+  logic         [MISS_ENTRIES-1:0] owed;
   logic         [MISS_ENTRIES-1:0] invalidated;
   logic         [MISS_ENTRIES-1:0] has_waiters;
   logic         [     PASID_W-1:0] entry_pasid         [MISS_ENTRIES];
@@ -113,6 +114,9 @@ module vgd_atc_miss
   logic         [      SLOT_W-1:0] entry_slot          [MISS_ENTRIES];
 
   logic         [MISS_ENTRIES-1:0] snoop_hit;
+  logic         [MISS_ENTRIES-1:0] region_hit;
+  logic         [MISS_ENTRIES-1:0] stale_hit;
+  logic                            snoop_start;
   logic         [MISS_ENTRIES-1:0] set_match;
   logic         [MISS_ENTRIES-1:0] alloc_match;
   logic         [MISS_ENTRIES-1:0] free_vector;
@@ -198,15 +202,25 @@ module vgd_atc_miss
     end
   end
 
-  // invalidation compare over the 2 MiB region of each miss address. A sweep item marks only the
-  // entries that can install into its set, because marking on every item keeps a miss sent during
-  // the sweep stale until the lap ends, past the staging timeout.
+  // invalidation compare over the 2 MiB region of each miss address. A sweep item reaches only the
+  // entries that can install into its set.
   always_comb begin
     for (int i = 0; i < MISS_ENTRIES; i++) begin
-      snoop_hit[i] = snoop_valid && (state[i] != ENTRY_FREE) && (snoop_global
+      region_hit[i] = snoop_valid && (state[i] != ENTRY_FREE) && (snoop_global
           || ((!snoop_pasid_valid || (entry_pasid[i] == snoop_pasid))
-          && (((entry_vpn[i] ^ snoop_vpn) & page_mask(PAGE_2M) & ~snoop_mask) == '0) &&
-          (!snoop_sweep || set_match[i])));
+          && (((entry_vpn[i] ^ snoop_vpn) & page_mask(PAGE_2M) & ~snoop_mask) == '0)));
+      snoop_hit[i] = region_hit[i] && (snoop_global || !snoop_sweep || set_match[i]);
+    end
+  end
+
+  // An invalidation marks a sent request once, at its first item that reaches it, so a request
+  // sent again during a lap is not marked again at its other two sets. owed holds the mark from
+  // the item that started the invalidation, or the lap of a join, until a later item reaches it.
+  assign snoop_start = snoop_valid && (snoop_first || snoop_global);
+
+  always_comb begin
+    for (int i = 0; i < MISS_ENTRIES; i++) begin
+      stale_hit[i] = snoop_hit[i] && (state[i] == ENTRY_OPEN) && sent[i] && (owed[i] || snoop_start);
     end
   end
 
@@ -237,7 +251,7 @@ module vgd_atc_miss
   // agent completion
   assign tcpl_accept = ats_tcpl_valid;
   assign tcpl_expected = (state[ats_tcpl.id] == ENTRY_OPEN) && sent[ats_tcpl.id] && !pending[ats_tcpl.id];
-  assign tcpl_discard = stale[ats_tcpl.id] || snoop_hit[ats_tcpl.id];
+  assign tcpl_discard = stale[ats_tcpl.id] || stale_hit[ats_tcpl.id];
   assign done_push = tcpl_accept && tcpl_expected && !tcpl_discard;
 
   // a completion is sorted a cycle after it is taken, once a merge in that cycle is in has_waiters
@@ -352,6 +366,7 @@ module vgd_atc_miss
       pending <= '0;
       sent <= '0;
       stale <= '0;
+      owed <= '0;
       invalidated <= '0;
       has_waiters <= '0;
       pin_waiter <= '0;
@@ -360,13 +375,19 @@ module vgd_atc_miss
       free_count <= (MISS_ID_W + 1)'(MISS_ENTRIES);
     end else begin
       for (int i = 0; i < MISS_ENTRIES; i++) begin
-        if (snoop_hit[i] && (state[i] == ENTRY_OPEN) && sent[i]) stale[i] <= 1'b1;
+        if (stale_hit[i]) begin
+          stale[i] <= 1'b1;
+          owed[i]  <= 1'b0;
+        end else if (snoop_start && region_hit[i] && (state[i] == ENTRY_OPEN) && sent[i]) begin
+          owed[i] <= 1'b1;
+        end
         if (snoop_hit[i] && (state[i] == ENTRY_DONE)) invalidated[i] <= 1'b1;
       end
 
       if (request_load) begin
         pending[request_index] <= 1'b0;
         sent[request_index] <= 1'b1;
+        owed[request_index] <= 1'b0;
       end
 
       if (tcpl_accept && tcpl_expected) begin
@@ -517,8 +538,7 @@ module vgd_atc_miss
       .walk_vpn(walk_vpn),
       .walk_stream(walk_stream),
       .walk_accept(walk_accept),
-      .walk_node_vpn(walk_node_vpn),
-      .walk_hint(walk_hint)
+      .walk_node_vpn(walk_node_vpn)
   );
 
   // a waiter that needs write permission never joins an entry that asks for reading only

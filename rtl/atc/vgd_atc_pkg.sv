@@ -69,6 +69,15 @@ package vgd_atc_pkg;
     endcase
   endfunction
 
+  // an inbound lookup that misses at its hint reads the two other sizes, larger first
+  function automatic page_size_e inbound_size(page_size_e hint, logic [1:0] step);
+    unique case (step)
+      2'd0: inbound_size = hint;
+      2'd1: inbound_size = (hint == PAGE_2M) ? PAGE_64K : PAGE_2M;
+      default: inbound_size = (hint == PAGE_4K) ? PAGE_64K : PAGE_4K;
+    endcase
+  endfunction
+
   // size_log2 is six bits wide, so the whole address space (64) arrives as 0
   function automatic logic [VPN_W-1:0] range_mask(logic [5:0] size_log2);
     for (int i = 0; i < VPN_W; i++) begin

@@ -25,7 +25,6 @@ module vgd_atc_read
     input logic          [ PASID_W-1:0] walk_pasid,
     input logic          [ DRIVE_W-1:0] walk_stream,
     input logic          [   VPN_W-1:0] walk_node_vpn,
-    input page_size_e                   walk_hint,
 
     // invalidation applied in the second stage
     input logic               clear,
@@ -47,10 +46,8 @@ module vgd_atc_read
   logic       [NUM_DRIVES-1:0] hit;
   logic       [     VPN_W-1:0] hit_page          [NUM_DRIVES];
   logic                        lookup_hit;
-  logic       [     VPN_W-1:0] lookup_mask;
   logic       [     VPN_W-1:0] sram_page;
   logic       [     VPN_W-1:0] walk_page;
-  page_size_e                  walk_install_size;
   logic                        answer_hit;
   logic                        install_valid;
   logic       [   DRIVE_W-1:0] install_stream;
@@ -82,9 +79,7 @@ module vgd_atc_read
     read_xlate.answer.epoch <= epoch;
   end
 
-  // installs are registered as for the inbound micro-TLBs, at the hint size or the smaller page
-  assign walk_install_size = (walk_size < walk_hint) ? walk_size : walk_hint;
-
+  // installs are registered as for the inbound micro-TLBs
   always_ff @(posedge clk) begin
     if (!rst_n) install_valid <= 1'b0;
     else install_valid <= answer_hit;
@@ -94,7 +89,7 @@ module vgd_atc_read
     install_stream <= b_read_answer ? b_read.stream : walk_stream;
     install_pasid <= b_read_answer ? b_read.pasid : walk_pasid;
     install_vpn <= b_read_answer ? b_read.vpn : walk_node_vpn;
-    install_size <= b_read_answer ? b_read.page_size : walk_install_size;
+    install_size <= b_read_answer ? b_read.page_size : walk_size;
     install_ppn <= b_read_answer ? sram_page : walk_page;
   end
 
@@ -104,7 +99,6 @@ module vgd_atc_read
         .rst_n(rst_n),
         .lookup_pasid(read_xlate.lookup.pasid),
         .lookup_vpn(read_xlate.lookup.vpn),
-        .lookup_size(read_xlate.lookup.page_size),
         .lookup_hit(hit[stream]),
         .lookup_ppn(hit_page[stream]),
         .lookup_conflict(conflict[stream]),
@@ -122,12 +116,10 @@ module vgd_atc_read
     );
   end
 
-  // same-cycle lookup; the page bits below the lookup size come from the address
+  // same-cycle lookup
   assign lookup_hit = active && read_xlate.lookup_valid && hit[read_xlate.lookup.stream];
-  assign lookup_mask = page_mask(read_xlate.lookup.page_size);
   assign read_xlate.lookup_hit = lookup_hit;
-  assign read_xlate.lookup_ppn = (hit_page[read_xlate.lookup.stream] & lookup_mask)
-      | (read_xlate.lookup.vpn & ~lookup_mask);
+  assign read_xlate.lookup_ppn = hit_page[read_xlate.lookup.stream];
   assign read_xlate.lookup_epoch = epoch;
 
   // epochs

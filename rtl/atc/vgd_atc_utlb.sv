@@ -6,7 +6,6 @@ module vgd_atc_utlb
 
     input  logic       [PASID_W-1:0] lookup_pasid,
     input  logic       [  VPN_W-1:0] lookup_vpn,
-    input  page_size_e               lookup_size,
     output logic                     lookup_hit,
     output logic       [  VPN_W-1:0] lookup_ppn,
     output logic                     lookup_conflict,
@@ -31,16 +30,11 @@ module vgd_atc_utlb
   logic       [       VPN_W-1:0] entry_vpn          [UTLB_ENTRIES];
   page_size_e                    entry_size         [UTLB_ENTRIES];
   logic       [       VPN_W-1:0] entry_ppn          [UTLB_ENTRIES];
-  logic       [UTLB_ENTRIES-1:0] entry_in_place_64k;
-  logic       [UTLB_ENTRIES-1:0] entry_in_place_2m;
   logic       [     INDEX_W-1:0] replace_pointer;
 
-  logic       [UTLB_ENTRIES-1:0] lookup_in_place;
   logic       [UTLB_ENTRIES-1:0] lookup_match;
-  logic       [       VPN_W-1:0] lookup_placed;
   logic       [       VPN_W-1:0] entry_page         [UTLB_ENTRIES];
   logic       [       VPN_W-1:0] install_mask;
-  logic       [       VPN_W-1:0] install_offset;
   logic       [UTLB_ENTRIES-1:0] install_match;
   logic       [UTLB_ENTRIES-1:0] install_overlap;
   logic       [UTLB_ENTRIES-1:0] install_agrees;
@@ -55,49 +49,35 @@ module vgd_atc_utlb
   logic       [UTLB_ENTRIES-1:0] install_written;
   logic       [UTLB_ENTRIES-1:0] clear_applied;
 
-  // the inbound router takes the page bits below its hint from the virtual page, so an entry
-  // smaller than the lookup's size answers only where its physical page keeps those bits
+  assign install_mask = page_mask(install_size);
+
+  // tag compare, any entry that holds the page
   always_comb begin
     for (int i = 0; i < UTLB_ENTRIES; i++) begin
-      case (lookup_size)
-        PAGE_2M:  lookup_in_place[i] = entry_in_place_2m[i];
-        PAGE_64K: lookup_in_place[i] = entry_in_place_64k[i];
-        default:  lookup_in_place[i] = 1'b1;
-      endcase
-    end
-  end
-
-  assign install_mask   = page_mask(install_size);
-  assign install_offset = (install_ppn ^ install_vpn) & install_mask;
-
-  // tag compare
-  always_comb begin
-    for (int i = 0; i < UTLB_ENTRIES; i++) begin
-      lookup_match[i] = valid[i] && (entry_size[i] <= lookup_size) && lookup_in_place[i]
-          && (entry_pasid[i] == lookup_pasid) && (entry_vpn[i] == (lookup_vpn & page_mask(entry_size[i])));
+      lookup_match[i] = valid[i] && (entry_pasid[i] == lookup_pasid)
+          && (entry_vpn[i] == (lookup_vpn & page_mask(entry_size[i])));
       install_match[i] = valid[i] && (entry_size[i] == install_size) && (entry_pasid[i] == install_pasid)
           && (entry_vpn[i] == (install_vpn & install_mask));
       clear_match[i] = valid[i] && (!clear_pasid_valid || (entry_pasid[i] == clear_pasid))
           && (((entry_vpn[i] ^ clear_vpn) & page_mask(entry_size[i]) & ~clear_mask) == '0);
+      entry_page[i] = entry_ppn[i] | (lookup_vpn & ~page_mask(entry_size[i]));
     end
   end
 
-  // matching entries never disagree (see the install), so their pages can be ORed
+  // the answer is the 4 KiB page; matching entries never disagree (see the install), so ORed
   always_comb begin
     lookup_hit = |lookup_match;
     lookup_ppn = '0;
     for (int i = 0; i < UTLB_ENTRIES; i++) begin
-      if (lookup_match[i]) lookup_ppn = lookup_ppn | entry_ppn[i];
+      if (lookup_match[i]) lookup_ppn = lookup_ppn | entry_page[i];
     end
   end
 
-  // for the checker only: a matching entry's page differs from the one the router places
+  // for the checker only
   always_comb begin
-    lookup_placed   = (lookup_ppn & page_mask(lookup_size)) | (lookup_vpn & ~page_mask(lookup_size));
     lookup_conflict = 1'b0;
     for (int i = 0; i < UTLB_ENTRIES; i++) begin
-      entry_page[i] = entry_ppn[i] | (lookup_vpn & ~page_mask(entry_size[i]));
-      if (lookup_match[i] && (entry_page[i] != lookup_placed)) lookup_conflict = 1'b1;
+      if (lookup_match[i] && (entry_page[i] != lookup_ppn)) lookup_conflict = 1'b1;
     end
   end
 
@@ -160,8 +140,6 @@ module vgd_atc_utlb
       entry_vpn[install_index] <= install_vpn & install_mask;
       entry_size[install_index] <= install_size;
       entry_ppn[install_index] <= install_ppn & install_mask;
-      entry_in_place_64k[install_index] <= (install_offset & ~page_mask(PAGE_64K)) == '0;
-      entry_in_place_2m[install_index] <= (install_offset & ~page_mask(PAGE_2M)) == '0;
     end
   end
 endmodule

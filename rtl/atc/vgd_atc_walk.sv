@@ -60,8 +60,7 @@ module vgd_atc_walk
     output logic          [   VPN_W-1:0] walk_vpn,
     output logic          [ DRIVE_W-1:0] walk_stream,
     input  logic                         walk_accept,
-    output logic          [   VPN_W-1:0] walk_node_vpn,
-    output page_size_e                   walk_hint
+    output logic          [   VPN_W-1:0] walk_node_vpn
 );
   localparam int unsigned PRE_BASE = STAGE_TICKETS;
 
@@ -95,8 +94,6 @@ module vgd_atc_walk
   logic                         node_last;
   logic                         node_inbound;
   logic                         node_pre;
-  logic                         node_smaller;
-  logic                         node_in_place;
   logic                         walk_read;
   logic          [WAITER_W-1:0] walk_read_index;
 
@@ -200,36 +197,24 @@ module vgd_atc_walk
   )) == '0);
   assign node_keep = !engine_usable || !node_covered;
 
-  // the inbound router places the page at its hint size, so a smaller page serves only if it
-  // keeps the virtual page's offset within the hint
-  assign node_smaller = node_inbound && (engine_size < node.hint);
-  assign node_in_place = (((engine_ppn ^ node.vpn) & page_mask(engine_size) & ~page_mask(node.hint)) == '0);
-
   always_comb begin
     if (engine_status != TCPL_SUCCESS) walk_result = XLATE_FAULT;
     else if (!(node.need_write ? engine_write : engine_read)) walk_result = XLATE_NOT_PRESENT;
-    else if (node_smaller && !node_in_place) walk_result = XLATE_NOT_PRESENT;
     else if (node_pre && node.pin && !engine_installed) walk_result = XLATE_NOPIN;
     else walk_result = XLATE_HIT;
   end
 
   assign walk_valid = (engine_state == ENGINE_WALK) && node_valid && !node_keep;
   assign walk_waiter = node_index;
-  assign walk_size = (node_inbound && !node_smaller) ? node.hint : engine_size;
-  assign walk_ppn = node_inbound ? (engine_ppn | (node.vpn & ~page_mask(
-      engine_size
-  ) & page_mask(
-      node.hint
-  ))) : engine_ppn;
+  assign walk_size = engine_size;
+  assign walk_ppn = engine_ppn;
   assign walk_slot = engine_slot;
   assign walk_pin = node_pre && node.pin && engine_installed && (walk_result == XLATE_HIT);
   assign walk_pasid = engine_pasid;
   assign walk_vpn = node.vpn & page_mask(walk_size);
   assign walk_stream = node.stream;
 
-  // node address and hint for write-path answers
   assign walk_node_vpn = node.vpn;
-  assign walk_hint = node.hint;
 
   // a kept waiter is relinked, which needs the link RAM write port that a merge may hold
   assign node_proceed = (engine_state == ENGINE_WALK) && node_valid

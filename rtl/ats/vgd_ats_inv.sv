@@ -89,6 +89,7 @@ module vgd_ats_inv
 
   logic [SEQ_W-1:0] seq;
   logic [SEQ_W-1:0] seq_next;
+  logic lap_pending;
   logic [INV_SLOTS-1:0] in_sweep;
   logic [INV_SLOTS-1:0] end_issued;
   logic [SEQ_W-1:0] end_seq[INV_SLOTS];
@@ -307,6 +308,13 @@ module vgd_ats_inv
     end
   end
 
+  // the next sweep item starts the lap of a join; one loaded in the join's own cycle does not
+  always_ff @(posedge clk) begin
+    if (!rst_n) lap_pending <= 1'b0;
+    else if (merge_valid) lap_pending <= 1'b1;
+    else if (load && pick_sweep) lap_pending <= 1'b0;
+  end
+
   // the sweep stops once every lap end has been issued
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -366,6 +374,7 @@ module vgd_ats_inv
         work_q.vpn <= run_base;
         // the work field cannot carry 64; the ATC reads zero as the whole address space
         work_q.size_log2 <= (run_log2 > LOG2_W'(WORK_LOG2_MAX)) ? WHOLE_SPACE_WORK : run_log2[5:0];
+        work_q.first <= lap_pending;
         work_owner_q.sweep <= 1'b1;
         work_owner_q.last <= 1'b0;
         work_owner_q.itag <= '0;
@@ -377,6 +386,7 @@ module vgd_ats_inv
         work_q.pasid <= probe_head.pasid;
         work_q.vpn <= probe_head.vpn;
         work_q.size_log2 <= probe_head.global_inv ? WORK_LOG2_MAX : 6'(PAGE_SHIFT);
+        work_q.first <= (probe_step == 2'd0);
         work_owner_q.sweep <= 1'b0;
         work_owner_q.last <= probe_last;
         work_owner_q.itag <= probe_head.itag;

@@ -3,7 +3,10 @@ interface vgd_read_xlate_if;
 
   // micro-TLB lookup, answered in the same cycle; a hit is counted in lookup_epoch
   logic               lookup_valid;
+  // the micro-TLBs answer from an entry of any size, so page_size is read only by monitors
+  /* verilator lint_off UNUSEDSIGNAL */
   utlb_req_t          lookup;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic               lookup_hit;
   logic [VPN_W-1:0]   lookup_ppn;
   logic [EPOCH_W-1:0] lookup_epoch;

@@ -269,7 +269,7 @@ module vgd_inb_decode
   // stage three: physical address and route
   logic [VPN_W-1:0] physical;
 
-  assign physical = physical_page(s3_ppn, s3.address[ADDR_W-1:PAGE_SHIFT], s3.page_size);
+  assign physical = s3_ppn;
 
   decided_t s3_decided;
 

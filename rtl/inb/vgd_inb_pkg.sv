@@ -66,12 +66,4 @@ package vgd_inb_pkg;
     page_size_e page_size;
   } stage_miss_t;
 
-  // physical page from the page base and the virtual page
-  function automatic logic [VPN_W-1:0] physical_page(logic [VPN_W-1:0] ppn, logic [VPN_W-1:0] vpn,
-                                                     page_size_e size);
-    logic [VPN_W-1:0] mask;
-    mask = page_mask(size);
-    physical_page = (ppn & mask) | (vpn & ~mask);
-  endfunction
-
 endpackage

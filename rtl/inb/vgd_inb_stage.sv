@@ -58,8 +58,6 @@ module vgd_inb_stage
   logic [STAGE_SLOTS-1:0] late;
   logic [EPOCH_W-1:0] late_epoch[STAGE_SLOTS];
   logic [WHEEL_W-1:0] miss_index[STAGE_SLOTS];
-  logic [8:0] vpn_low[STAGE_SLOTS];
-  page_size_e slot_size[STAGE_SLOTS];
 
   // beat free lists, one per bank
   logic [BANK_BEATS-1:0] beat_free[2];
@@ -223,21 +221,10 @@ module vgd_inb_stage
   end
 
   assign fill_slot = fill_stage.ticket[STAGE_SLOT_W-1:0];
-  assign fill_physical = physical_page(fill_stage.ppn, VPN_W'(vpn_low[fill_slot]), slot_size[fill_slot]);
+  assign fill_physical = fill_stage.ppn;
 
-  // Page bits above the 2 MiB offset come from the fill alone, so their compares run beside the
-  // slot reads and only the low nine bits wait for them.
-  logic [VPN_W-1:9] fill_high;
-  logic [8:0] fill_low;
-  logic above_base;
-  logic below_limit;
-
-  assign fill_high = fill_stage.ppn[VPN_W-1:9];
-  assign fill_low = fill_physical[8:0];
-  assign above_base = (fill_high > hbm_base[63:21]) || (fill_high == hbm_base[63:21] && fill_low >= hbm_base[20:12]);
-  assign below_limit = (fill_high < hbm_limit[63:21])
-      || (fill_high == hbm_limit[63:21] && fill_low < hbm_limit[20:12]);
-  assign fill_route = !(above_base && below_limit);
+  // the fill carries the 4 KiB page, so the route needs no slot read
+  assign fill_route = !((fill_physical >= hbm_base) && (fill_physical < hbm_limit));
   assign fill_in_time = fill_stage_valid && waiting[fill_slot];
   assign fill_hit = fill_stage.result == XLATE_HIT;
 
@@ -572,10 +559,6 @@ module vgd_inb_stage
   end
 
   always_ff @(posedge clk) begin
-    if (finish && !burst.translated) begin
-      vpn_low[write_slot]   <= burst.address[PAGE_SHIFT+8:PAGE_SHIFT];
-      slot_size[write_slot] <= burst.page_size;
-    end
     if (miss_fire) miss_index[miss_slot] <= now;
     if (fill_stage_valid && !waiting[fill_slot]) late_epoch[fill_slot] <= fill_stage.epoch;
   end

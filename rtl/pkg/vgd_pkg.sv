@@ -325,6 +325,8 @@ package vgd_pkg;
     logic [PASID_W-1:0] pasid;
     logic [VPN_W-1:0] vpn;
     logic [5:0] size_log2;
+    // first item of an invalidation, or of a sweep lap after a join
+    logic first;
   } inv_work_t;
 
   // ATS message fields at the top-level ports

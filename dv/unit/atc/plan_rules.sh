@@ -12,8 +12,9 @@ rules=(
   "release_all@case2_covered_waiters@vgd_atc_walk.sv@assign node_keep = !engine_usable || !node_covered;@assign node_keep = !engine_usable;"
   "count_at_completion@case3_walk_invalidate@vgd_atc_walk.sv@assign node_keep = !engine_usable || !node_covered;@assign node_keep = !node_covered;"
   "hit_ignores_permission@case5_permission_upgrade@vgd_atc_lookup.sv@&& (b_probe_req.need_write ? row[way].write : row[way].read)@&& 1'b1"
-  "smaller_entry_any_place@hint_in_place_utlb@vgd_atc_utlb.sv@&& lookup_in_place[i]@&& 1'b1"
+  "hint_set_only@larger_page@vgd_atc_pkg.sv@2'd1: inbound_size = (hint == PAGE_2M) ? PAGE_64K : PAGE_2M;@2'd1: inbound_size = hint;"
   "keep_disagreeing_entries@utlb_disagreeing_entries@vgd_atc_utlb.sv@install_conflict[i] = install_overlap[i] && !install_agrees[i];@install_conflict[i] = 1'b0;"
+  "stale_every_set@sweep_resend@vgd_atc_miss.sv@&& (owed[i] || snoop_start)@&& 1'b1"
 )
 
 status=0

@@ -83,6 +83,7 @@ struct WorkItem {
   uint64_t vpn;
   unsigned size_log2;
   int inv_id;
+  bool first = false;
 };
 
 struct Ticket {
@@ -284,25 +285,15 @@ class Bench {
     return false;
   }
 
-  // the inbound router keeps the virtual page bits below its hint size, so a smaller page can serve
-  // only where the physical page keeps them too
-  static bool in_place(const Layout& layout, const PageEntry& e, uint64_t vpn, int hint) {
-    return layout.size >= hint || ((e.ppn ^ vpn) & page_mask(layout.size) & ~page_mask(hint)) == 0;
-  }
-
+  // an inbound answer gives the 4 KiB page holding the address, whatever the hint
   void check_inbound(const char* what, uint32_t pasid, uint64_t vpn, int hint, int result, uint64_t ppn) {
     bool ok = false;
     if (result == HIT) {
       ok = any_layout(pasid, vpn, [&](const Layout& layout, const PageEntry& e) {
-        if (e.fault || !e.write || !in_place(layout, e, vpn, hint)) return false;
-        uint64_t physical = e.ppn | (vpn & ~page_mask(layout.size));
-        uint64_t placed = (ppn & page_mask(hint)) | (vpn & ~page_mask(hint));
-        return placed == physical;
+        return !e.fault && e.write && (e.ppn | (vpn & ~page_mask(layout.size))) == ppn;
       });
     } else if (result == NOT_PRESENT) {
-      ok = any_layout(pasid, vpn, [&](const Layout& layout, const PageEntry& e) {
-        return !e.fault && (!e.write || !in_place(layout, e, vpn, hint));
-      });
+      ok = any_layout(pasid, vpn, [&](const Layout&, const PageEntry& e) { return !e.fault && !e.write; });
     } else if (result == FAULT) {
       ok = any_layout(pasid, vpn, [&](const Layout&, const PageEntry& e) { return e.fault; });
     }
@@ -372,6 +363,7 @@ class Bench {
     } else {
       for (unsigned s = 0; s < 256; s++) items.push_back({INV_SWEEP, s, true, pasid, base, unsigned(size_log2), id});
     }
+    items.front().first = true;
     for (auto& item : items) work_queue.push_back(item);
     inv_items_left[id] = int(items.size());
     return id;
@@ -380,7 +372,7 @@ class Bench {
   // whole-PASID invalidation: size_log2 64 is carried as 0 in the six-bit field
   int invalidate_pasid(uint32_t pasid) {
     int id = next_inv_id++;
-    for (unsigned s = 0; s < 256; s++) work_queue.push_back({INV_SWEEP, s, true, pasid, 0, 0, id});
+    for (unsigned s = 0; s < 256; s++) work_queue.push_back({INV_SWEEP, s, true, pasid, 0, 0, id, s == 0});
     inv_items_left[id] = 256;
     for (auto& [key, r] : table) {
       if (key.first == pasid) r.retired.push_back({r.current, id});
@@ -390,7 +382,7 @@ class Bench {
 
   int invalidate_global() {
     int id = next_inv_id++;
-    work_queue.push_back({INV_GLOBAL, 0, false, 0, 0, 12, id});
+    work_queue.push_back({INV_GLOBAL, 0, false, 0, 0, 12, id, true});
     inv_items_left[id] = 1;
     for (auto& [key, r] : table) {
       r.retired.push_back({r.current, id});
@@ -687,6 +679,7 @@ class Bench {
       d->work_pasid = w.pasid;
       d->work_vpn = w.vpn;
       d->work_size_log2 = w.size_log2;
+      d->work_first = w.first;
     }
 
     // releases and unpins that are due, one per port
@@ -1676,7 +1669,7 @@ void test_pasid_rerequest(Bench& b) {
   finish(b);
 }
 
-// an inbound waiter whose returned page is smaller than its hint takes it where it can be placed
+// a page smaller than the hint is taken by its waiter wherever it lies, and installed at its size
 void test_smaller_page(Bench& b) {
   start(b, 46, true);
   uint64_t base = region_vpn(3);
@@ -1696,18 +1689,13 @@ void test_smaller_page(Bench& b) {
   b.drain(2000);
   expect(b, b.fill_hits == 2 && b.treq_count == 2, "second smaller page not taken");
 
-  // a page that does not keep the offset within the hint cannot be placed by the inbound router
+  // a page off its offset within the hint is answered with its own 4 KiB page
   uint64_t c = base + 0x123;
   b.region(PASID_B, c).current.pages[c & 0x1ff].ppn ^= 0x5;
   b.issue_miss(3, PASID_B, c, PAGE_64K);
   b.drain(2000);
-  expect(b, b.fill_hits == 2 && b.not_presents == 1, "page that cannot be placed not answered NOT_PRESENT");
+  expect(b, b.fill_hits == 3 && b.not_presents == 0, "page off its offset not answered HIT");
   finish(b);
-}
-
-// the physical page the inbound router writes for a lookup answer
-uint64_t placed_page(uint64_t ppn, uint64_t vpn, int hint) {
-  return (ppn & page_mask(hint)) | (vpn & ~page_mask(hint));
 }
 
 // the physical page the agent's current table gives for a virtual page
@@ -1716,24 +1704,23 @@ uint64_t model_page(Bench& b, uint32_t pasid, uint64_t vpn) {
   return layout.at(vpn).ppn | (vpn & ~page_mask(layout.size));
 }
 
-// one micro-TLB lookup; a hit must land where the model puts the page
+// one micro-TLB lookup; a hit must give the page the model holds
 bool lookup_lands(Bench& b, int stream, uint32_t pasid, uint64_t vpn, int hint, const std::string& what) {
   b.present_lookup(stream, pasid, vpn, hint);
   b.step();
   if (b.last_lookup_hit) {
-    uint64_t placed = placed_page(b.last_lookup_ppn, vpn, hint);
     uint64_t expected = model_page(b, pasid, vpn);
     char text[200];
     snprintf(text, sizeof text, "%s: written at physical page %llx, model page %llx", what.c_str(),
-             (unsigned long long)placed, (unsigned long long)expected);
-    expect(b, placed == expected, text);
+             (unsigned long long)b.last_lookup_ppn, (unsigned long long)expected);
+    expect(b, b.last_lookup_ppn == expected, text);
   }
   return b.last_lookup_hit;
 }
 
-// a command translated at 64 KiB keeps its hint after the range becomes 4 KiB pages, and must not use
-// a 4 KiB micro-TLB entry that another command installed unless the page keeps its offset
-void test_hint_in_place_utlb(Bench& b) {
+// a command translated at 64 KiB keeps its hint after the range becomes 4 KiB pages, and uses the
+// 4 KiB micro-TLB entries that another command installed, wherever their pages lie
+void test_smaller_page_utlb(Bench& b) {
   start(b, 47, true);
   const int stream = 6;
   uint64_t base = region_vpn(2);
@@ -1760,25 +1747,18 @@ void test_hint_in_place_utlb(Bench& b) {
   b.run(4);
   expect(b, lookup_lands(b, stream, PASID_A, p, PAGE_4K, "B writes P"), "B's entry for P not installed");
 
-  // command A writes P with its 64 KiB hint
-  bool hit = lookup_lands(b, stream, PASID_A, p, PAGE_64K, "A writes P");
-  expect(b, !hit, "4 KiB entry answered a 64 KiB hint it cannot be placed at");
-  int before = b.treq_count;
-  b.issue_miss(stream, PASID_A, p, PAGE_64K);
-  b.drain(2000);
-  expect(b, b.not_presents == 1 && b.fill_hits == 3 && b.treq_count == before + 1,
-         "A's miss on P not answered NOT_PRESENT by the agent's page");
-
-  // Q serves a 64 KiB hint in place but not a 2 MiB one
-  hit = lookup_lands(b, stream, PASID_A, q, PAGE_64K, "A writes Q");
-  expect(b, hit, "4 KiB entry in place for 64 KiB did not answer");
-  hit = lookup_lands(b, stream, PASID_A, q, PAGE_2M, "2 MiB hint writes Q");
-  expect(b, !hit, "4 KiB entry answered a 2 MiB hint it cannot be placed at");
+  // command A writes P and Q with its 64 KiB hint, and a 2 MiB hint writes Q
+  expect(b, lookup_lands(b, stream, PASID_A, p, PAGE_64K, "A writes P"), "4 KiB entry off its offset missed");
+  expect(b, lookup_lands(b, stream, PASID_A, q, PAGE_64K, "A writes Q"), "4 KiB entry in place missed");
+  expect(b, lookup_lands(b, stream, PASID_A, q, PAGE_2M, "2 MiB hint writes Q"), "4 KiB entry missed a 2 MiB hint");
+  expect(b, !lookup_lands(b, stream, PASID_A, p + 1, PAGE_64K, "A writes next to P"), "4 KiB entry hit outside");
+  expect(b, b.treq_count == 3, "a lookup went to the agent");
   finish(b);
 }
 
-// the SRAM holds the 4 KiB entry, and a 64 KiB or 2 MiB inbound lookup on another stream must not use it
-void test_hint_in_place_sram(Bench& b) {
+// 4 KiB entries in the SRAM answer 64 KiB and 2 MiB inbound lookups from another stream after the
+// hint's own set misses
+void test_smaller_page_sram(Bench& b) {
   start(b, 48, true);
   uint64_t base = region_vpn(1);
   uint64_t p = base + 0x1a3;
@@ -1797,22 +1777,55 @@ void test_hint_in_place_sram(Bench& b) {
   expect(b, !lookup_lands(b, 5, PASID_B, p, PAGE_64K, "A writes P"), "micro-TLB of another stream hit");
   b.issue_miss(5, PASID_B, p, PAGE_64K);
   b.drain(2000);
-  expect(b, b.not_presents == 1 && b.fill_hits == 2 && b.treq_count == 3,
-         "64 KiB miss on P not answered NOT_PRESENT by the agent's page");
   b.issue_miss(5, PASID_B, q, PAGE_2M);
   b.drain(2000);
-  expect(b, b.not_presents == 2 && b.fill_hits == 2 && b.treq_count == 4,
-         "2 MiB miss on Q not answered NOT_PRESENT by the agent's page");
-  b.issue_miss(5, PASID_B, q, PAGE_64K);
-  b.drain(2000);
-  expect(b, b.fill_hits == 3 && b.treq_count == 5, "64 KiB miss on Q not answered in place");
-
-  // the 4 KiB entries were in the SRAM all along
-  b.issue_miss(5, PASID_B, p, PAGE_4K);
-  b.drain(2000);
-  expect(b, b.fill_hits == 4 && b.treq_count == 5, "4 KiB entry not answered from the SRAM");
+  expect(b, b.fill_hits == 4 && b.not_presents == 0 && b.treq_count == 2,
+         "64 KiB and 2 MiB misses not answered from the 4 KiB SRAM entries");
   b.run(4);
-  expect(b, lookup_lands(b, 5, PASID_B, p, PAGE_4K, "B writes P"), "SRAM hit not installed in the micro-TLB");
+  expect(b, lookup_lands(b, 5, PASID_B, p, PAGE_64K, "A writes P again"), "SRAM hit not installed at 4 KiB");
+  expect(b, lookup_lands(b, 5, PASID_B, q, PAGE_2M, "2 MiB hint writes Q again"), "SRAM hit not installed");
+  finish(b);
+}
+
+// a page larger than the hint is cached at its own size: later lookups of other 4 KiB pages in it
+// hit the micro-TLB, and other streams find it in the SRAM, with no new request
+void test_larger_page(Bench& b) {
+  start(b, 51, true);
+  uint64_t base = region_vpn(5);
+  b.set_layout(PASID_A, base, b.make_layout(PAGE_2M, false));
+  uint64_t p = base + 0x151;
+  b.issue_miss(1, PASID_A, p, PAGE_4K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 1 && b.treq_count == 1, "2 MiB page not taken by a 4 KiB waiter");
+  b.run(4);
+  for (int i = 1; i < 6; i++) {
+    expect(b, lookup_lands(b, 1, PASID_A, base + ((p + 37 * i) & 0x1ff), PAGE_4K, "4 KiB hint in the 2 MiB page"),
+           "micro-TLB entry not installed at 2 MiB");
+  }
+  b.issue_miss(4, PASID_A, p + 9, PAGE_4K);
+  b.drain(2000);
+  b.issue_miss(6, PASID_A, p + 0x40, PAGE_64K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 3 && b.treq_count == 1, "smaller hints not answered from the 2 MiB SRAM entry");
+
+  // remapped from 4 KiB pages to one 2 MiB page: one request for the new page
+  uint64_t base2 = region_vpn(6);
+  b.set_layout(PASID_B, base2, b.make_layout(PAGE_4K, false));
+  b.issue_miss(2, PASID_B, base2 + 3, PAGE_4K);
+  b.drain(2000);
+  int id = b.remap_region(PASID_B, base2, b.make_layout(PAGE_2M, false));
+  wait_for(b, [&] { return b.invalidation_done(id); }, 4000);
+  int before = b.treq_count;
+  int hits = b.fill_hits;
+  for (int i = 0; i < 8; i++) {
+    uint64_t vpn = base2 + 3 + i;
+    if (!lookup_lands(b, 2, PASID_B, vpn, PAGE_4K, "after the remap")) {
+      b.issue_miss(2, PASID_B, vpn, PAGE_4K);
+      b.drain(2000);
+    }
+  }
+  expect(b, b.treq_count == before + 1, "remapped 2 MiB page requested more than once");
+  expect(b, b.fill_hits == hits + 1 && b.not_presents == 0, "remapped page not answered HIT");
   finish(b);
 }
 
@@ -1822,38 +1835,37 @@ void test_utlb_disagreeing_entries(Bench& b) {
   const int stream = 3;
   uint64_t base = region_vpn(0);
   uint64_t p = base + 0x64;
-  b.set_layout(PASID_B, base, b.make_layout(PAGE_64K, false));
+  Layout big = b.make_layout(PAGE_64K, false);
+  b.set_layout(PASID_B, base, b.split(big, PAGE_4K));
 
-  // a 64 KiB entry, and a 4 KiB entry taken from the same page, agree and are both kept
-  b.issue_miss(stream, PASID_B, p, PAGE_64K);
-  b.drain(2000);
+  // a 4 KiB entry, and a 64 KiB entry for the same translations, agree and are both kept
   b.issue_miss(stream, PASID_B, p, PAGE_4K);
   b.drain(2000);
-  expect(b, b.fill_hits == 2, "agreeing pages not translated");
+  b.set_layout(PASID_B, base, big);
+  b.issue_miss(stream, PASID_B, p + 1, PAGE_64K);
+  b.drain(2000);
+  expect(b, b.fill_hits == 2 && b.treq_count == 2, "agreeing pages not translated by the agent");
   b.run(4);
-  bool hit = lookup_lands(b, stream, PASID_B, p + 1, PAGE_64K, "64 KiB entry");
-  expect(b, hit, "64 KiB entry removed by an agreeing install");
-  expect(b, lookup_lands(b, stream, PASID_B, p, PAGE_4K, "4 KiB entry"), "agreeing 4 KiB entry not kept");
-  expect(b, lookup_lands(b, stream, PASID_B, p, PAGE_64K, "both entries"), "agreeing entries did not answer");
+  expect(b, lookup_lands(b, stream, PASID_B, p + 1, PAGE_64K, "64 KiB entry"), "64 KiB entry not installed");
+  expect(b, lookup_lands(b, stream, PASID_B, p, PAGE_4K, "both entries"), "agreeing entries did not answer");
 
   // the table changes and its invalidation has not reached the ATC, so both layouts are allowed
   uint64_t r = base + 0x1c5;
-  b.issue_miss(stream, PASID_B, r, PAGE_64K);
+  b.set_layout(PASID_B, base, b.split(big, PAGE_4K));
+  b.issue_miss(stream, PASID_B, r, PAGE_4K);
   b.drain(2000);
   Region& region = b.region(PASID_B, base);
   region.retired.push_back({region.current, -1});
-  region.current = b.make_layout(PAGE_4K, false);
-  uint64_t old_page = region.retired.back().first.at(r).ppn | (r & ~page_mask(PAGE_64K));
-  b.issue_miss(stream, PASID_B, r, PAGE_4K);
+  region.current = b.make_layout(PAGE_64K, false);
+  uint64_t old_page = region.retired.back().first.at(r).ppn;
+  b.issue_miss(stream, PASID_B, r + 1, PAGE_64K);
   b.drain(2000);
-  expect(b, b.fill_hits == 4, "changed page not translated");
+  expect(b, b.fill_hits == 4 && b.treq_count == 4, "changed page not translated by the agent");
   b.run(4);
   uint64_t new_page = model_page(b, PASID_B, r);
   expect(b, old_page != new_page, "test pages coincide");
-  hit = lookup_lands(b, stream, PASID_B, r, PAGE_64K, "page with disagreeing entries");
+  bool hit = lookup_lands(b, stream, PASID_B, r, PAGE_4K, "page with disagreeing entries");
   expect(b, hit, "page with disagreeing entries not answered");
-  hit = lookup_lands(b, stream, PASID_B, r + 1, PAGE_64K, "old 64 KiB entry");
-  expect(b, !hit, "disagreeing 64 KiB entry not removed");
   finish(b);
 }
 
@@ -2009,6 +2021,50 @@ void test_sweep_miss(Bench& b) {
     expect(b, b.fill_hits == hits + 1, "miss " + std::to_string(i) + " not answered HIT");
   }
   expect(b, !b.invalidation_done(last), "the sweeps ended before the last miss, so nothing was shown");
+  finish(b);
+}
+
+// A lap marks a request at the first of its three sets that it visits, and only if the request was
+// sent before the lap began. The pages are picked so that their sets lie far apart in the lap, with
+// an agent faster than the distance, so a request marked at every set would be sent four times.
+void test_sweep_resend(Bench& b) {
+  start(b, 52, true);
+  uint64_t base = region_vpn(4);
+  b.set_layout(PASID_A, base, b.make_layout(PAGE_4K, false));
+  b.latency_min = 12;
+  b.latency_max = 12;
+  std::vector<uint64_t> pages;
+  for (uint64_t offset = 0; offset < 512 && pages.size() < 4; offset++) {
+    uint64_t vpn = base + offset;
+    std::vector<unsigned> sets = {set_index(PASID_A, vpn, PAGE_2M), set_index(PASID_A, vpn, PAGE_64K),
+                                  set_index(PASID_A, vpn, PAGE_4K)};
+    std::sort(sets.begin(), sets.end());
+    if (sets[0] >= 60 && sets[1] >= sets[0] + 40 && sets[2] >= sets[1] + 40) pages.push_back(vpn);
+  }
+  expect(b, pages.size() == 4, "no pages with their sets apart in this region");
+  if (!b.error.empty()) return;
+
+  // the first page is sent before the lap, the others during it, ahead of their sets
+  size_t mark = b.treq_vpns.size();
+  b.issue_miss(0, PASID_A, pages[0], PAGE_4K);
+  wait_for(b, [&] { return b.treq_vpns.size() > mark; }, 100);
+  int id = b.remap_region(PASID_A, base, b.region(PASID_A, base).current);
+  b.run(8);
+  for (size_t i = 1; i < pages.size(); i++) {
+    b.issue_miss(int(i), PASID_A, pages[i], PAGE_4K);
+    wait_for(b, [&] { return !b.miss_pending; }, 100);
+  }
+  wait_for(b, [&] { return b.invalidation_done(id); }, 4000);
+  b.drain(2000);
+
+  for (size_t i = 0; i < pages.size(); i++) {
+    int sent = 0;
+    for (size_t k = mark; k < b.treq_vpns.size(); k++) sent += b.treq_vpns[k] == pages[i];
+    int limit = i == 0 ? 2 : 1;
+    expect(b, sent <= limit, "page " + std::to_string(i) + " requested " + std::to_string(sent) + " times, limit " +
+                                 std::to_string(limit));
+  }
+  expect(b, b.fill_hits == int(pages.size()), "misses not all answered HIT");
   finish(b);
 }
 
@@ -2244,6 +2300,8 @@ void test_read_merge(Bench& b) {
   b.hold_agent = true;
   b.issue_miss(1, PASID_A, other, PAGE_4K);
   wait_for(b, [&] { return !b.miss_pending; }, 100);
+  // an inbound miss reads all three sizes before it reaches the miss table
+  b.run(10);
   for (int i = 0; i < 4; i++) {
     b.issue_read(i, PASID_A, other, PAGE_4K);
     wait_for(b, [&] { return !b.read_pending; }, 100);
@@ -2497,11 +2555,13 @@ int main(int argc, char** argv) {
       {"global_rerequest", test_global_rerequest},
       {"pasid_rerequest", test_pasid_rerequest},
       {"smaller_page", test_smaller_page},
-      {"hint_in_place_utlb", test_hint_in_place_utlb},
-      {"hint_in_place_sram", test_hint_in_place_sram},
+      {"smaller_page_utlb", test_smaller_page_utlb},
+      {"smaller_page_sram", test_smaller_page_sram},
+      {"larger_page", test_larger_page},
       {"utlb_disagreeing_entries", test_utlb_disagreeing_entries},
       {"utlb_probe_keeps_others", test_utlb_probe_keeps_others},
       {"sweep_miss", test_sweep_miss},
+      {"sweep_resend", test_sweep_resend},
       {"handover_rate", test_handover_rate},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"random_seed_1", [](Bench& b) { test_random(b, 101); }},

@@ -81,6 +81,7 @@ module tb_atc_top
     input  logic [   PASID_W-1:0] work_pasid,
     input  logic [     VPN_W-1:0] work_vpn,
     input  logic [           5:0] work_size_log2,
+    input  logic                  work_first,
     output logic                  work_done,
     input  logic                  advance,
     output logic [   EPOCH_W-1:0] epoch,
@@ -272,6 +273,7 @@ module tb_atc_top
   assign inv.work.pasid = work_pasid;
   assign inv.work.vpn = work_vpn;
   assign inv.work.size_log2 = work_size_log2;
+  assign inv.work.first = work_first;
   assign inv.advance = advance;
   assign work_ready = inv.work_ready;
   assign work_done = inv.work_done;

@@ -281,6 +281,10 @@ class Bench {
     bool local = ((page * 0x2545f491ull) >> 7) & 1;
     return (local ? kHbmBase : 0x3000000ull) + (x << shift);
   }
+  // the ATC answers with the 4 KiB page that holds the address
+  static uint64_t page_4k(uint32_t pasid, uint64_t vpn, int size) {
+    return physical(pasid, vpn << 12, size) >> 12;
+  }
   static uint64_t physical(uint32_t pasid, uint64_t va, int size) {
     uint64_t mask = size == 1 ? 0xffff : size == 2 ? 0x1fffff : 0xfff;
     return (page_base(pasid, va >> 12, size) << 12) | (va & mask);
@@ -853,7 +857,7 @@ class Bench {
       }
       if (hit) {
         dut->lookup_hit = 1;
-        dut->lookup_ppn = page_base(dut->lookup_pasid, dut->lookup_vpn, dut->lookup_page_size);
+        dut->lookup_ppn = page_4k(dut->lookup_pasid, dut->lookup_vpn, dut->lookup_page_size);
         dut->lookup_epoch = current_epoch;
         epoch_count[current_epoch]++;
       }
@@ -997,7 +1001,7 @@ class Bench {
       if (rng.chance(policy.slow_fill_pct)) latency = kTimeout + 20 + int(rng.below(100));
       int roll = int(rng.below(100));
       f.result = roll < policy.fault_pct ? kFault : roll < policy.fault_pct + policy.not_present_pct ? kNotPresent : kHit;
-      f.ppn = page_base(dut->miss_pasid, dut->miss_vpn, dut->miss_page_size);
+      f.ppn = page_4k(dut->miss_pasid, dut->miss_vpn, dut->miss_page_size);
       f.epoch = current_epoch;
       f.due = cycle + latency;
       f.miss_cycle = cycle;
