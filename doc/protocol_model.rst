@@ -64,8 +64,8 @@ The bridge side holds:
   count, its CQE, its replay mark and one replay.
 
 Pre-translation looks up page 0 without a known size. It pins the entry it finds and
-records the page size in the tag table. Inbound lookups use the recorded size for the
-SRAM and any size for the micro-TLB. A miss merges into an outstanding entry for the
+records the page size in the tag table. Inbound lookups take an entry of any size that
+holds the page, in the micro-TLB and in the SRAM. A miss merges into an outstanding entry for the
 same 4 KiB page, or for any page when both are 2 MiB lookups. A completion without write
 permission counts as a page that is not present. For pre-translation it sends a page
 request and holds the command. For an inbound write it discards the write, marks the
@@ -192,8 +192,10 @@ Fills go before staged lookups. A probe clears its page's set in one cycle. A sw
 clears one set per granted cycle from the shared sweep pointer and completes one lap
 after it joined. The micro-TLB entries of a set are cleared in the cycle that the SRAM
 set is cleared. A refill is dropped when a clear of its page falls between its SRAM read
-and its install. One translation request is outstanding at a time. It is marked stale
-when an invalidation arrives, and a stale fill is dropped and requested again.
+and its install. One translation request is outstanding at a time. A probe marks it
+stale when the probe arrives. A sweep marks it when the sweep reaches its page's set,
+and only if the request was sent before the sweep began, so a request sent during the
+lap is not marked. A stale fill is dropped and requested again.
 
 An invalidation whose clears are done joins the open batch in the next cycle. The epoch
 advances from the registered counters when the batch is not empty and the next epoch's
@@ -223,7 +225,11 @@ Restrictions
 1. The staging timeout of 256 cycles is a nondeterministic event on any staged burst.
    The model has no cycle counter.
 2. One page size. Page sizes, splits and merging are in the message model, and a 4 KiB
-   probe stands for the three probes of one request.
+   probe stands for the three probes of one request. A request therefore has one set,
+   and the RTL's rule of marking it at the first of its three sets that the lap reaches
+   is modelled only for that set. That a completion installed in a set the lap has
+   already passed is always marked rests on the argument in the ATC document (Miss
+   table), not on this model.
 3. The translation agent is a ghost. It returns translations of the current generation,
    and a translation is revoked once the completion of a later overlapping invalidation
    has been sent.

@@ -171,7 +171,11 @@ Waiters are numbered 0 to 511 (inbound tickets), 512 to 543 (pre ids), 544 to
 575 (record ids) and, in the read-write build, 576 to 607 (write-path ids). Their
 address, hint size, permission and pin request are written into a RAM when they
 join, and the lists are linked through a second RAM, so no RAM
-is searched.
+is searched. A merge links its waiter to the entry's old tail in the cycle after the
+table match, from registers, so the match does not reach the link RAM's write
+address. Only the lists of done entries are read, and an entry completed in the
+cycle of a merge is walked three cycles later at the earliest, after the link is
+written.
 
 ================= ===================================================================
 Entry state       Event
@@ -241,7 +245,7 @@ invalidated and the waiter's address lies in the returned page (the requested 4 
 page for an error completion). Other waiters are relinked into a new list, and the
 entry reopens with the first kept waiter's address, so they are requested again
 without needing another entry. A walk answer waits a cycle when the second stage
-answers on the same port, and a relink waits when a merge uses the link RAM.
+answers on the same port, and a relink waits when a merge writes its link.
 
 ============================================== =================
 Waiter and completion                          Result

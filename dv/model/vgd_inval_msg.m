@@ -375,11 +375,11 @@ var done : boolean;
 begin
   done := false;
 
-  -- micro-TLB, then SRAM at the size recorded at pre-translation
+  -- micro-TLB, then SRAM, each from an entry of any size that holds the page
   if utlb_valid & covers(utlb, w) & utlb.perm = WRITE then
     hold(w, utlb, true);
     done := true;
-  elsif atc_valid & atc.size = cmd.size & covers(atc, w) & atc.perm = WRITE then
+  elsif atc_valid & covers(atc, w) & atc.perm = WRITE then
     utlb := atc;
     utlb_valid := true;
     hold(w, atc, true);

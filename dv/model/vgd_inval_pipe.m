@@ -61,6 +61,8 @@ var
   req_valid : boolean;
   req_page : page_t;
   req_stale : boolean;
+  -- sent before a sweep that has not yet reached its set
+  req_owed : boolean;
   fill : line_t;
   fill_stale : boolean;
 
@@ -139,6 +141,7 @@ begin
   req_valid := false;
   undefine req_page;
   undefine req_stale;
+  req_owed := false;
   undefine fill;
   fill.valid := false;
   undefine fill_stale;
@@ -309,8 +312,11 @@ begin
     else
       cleared[sweep_ptr] := true;
       -- a sweep marks the outstanding miss and a fill not yet written only in the set that
-      -- they install into
-      if req_valid & req_page = sweep_ptr then req_stale := true; endif;
+      -- they install into, and the miss only if it was sent before the sweep began
+      if req_valid & req_owed & req_page = sweep_ptr then
+        req_stale := true;
+        req_owed := false;
+      endif;
       if fill.valid & fill.xl.page = sweep_ptr then fill_stale := true; endif;
       for i : inval_t do
         if inv[i].state = I_SWEEP then
@@ -330,6 +336,7 @@ begin
       -- dropped, asked again
       req_valid := true;
       req_stale := false;
+      req_owed := false;
     else
       sram[fill.xl.page] := fill;
       undefine req_page;
@@ -360,6 +367,7 @@ begin
         req_valid := true;
         req_page := burst[b].page;
         req_stale := false;
+        req_owed := false;
       endif;
     end;
   endif;
@@ -403,6 +411,7 @@ begin
     fill_stale := req_stale;
     req_valid := false;
     undefine req_stale;
+    req_owed := false;
   endif;
 
   -- invalidation request into a slot
@@ -412,6 +421,7 @@ begin
       undefine inv[sent].page;
       inv[sent].steps := PAGES;
       inv[sent].state := I_SWEEP;
+      if req_valid then req_owed := true; endif;
     else
       inv[sent].whole := false;
       inv[sent].page := inval_in - 1;

@@ -129,6 +129,9 @@ module vgd_atc_miss
 
   logic                            append_link;
   logic         [    WAITER_W-1:0] append_after;
+  logic                            link_write;
+  logic         [    WAITER_W-1:0] link_after;
+  logic         [    WAITER_W-1:0] link_waiter;
 
   logic                            tcpl_accept;
   logic                            tcpl_expected;
@@ -247,6 +250,19 @@ module vgd_atc_miss
   assign alloc_lost = staged_valid && !match_found && !free_found;
   assign append_link = alloc_merge && staged_waiter_valid && has_waiters[match_index];
   assign append_after = entry_tail[match_index];
+
+  // A merge links its waiter to the old tail one cycle later, so the table match ends at flops and
+  // not at the link RAM's write address. The walk reads only the lists of done entries, and an entry
+  // completed in the merge cycle is walked at the earliest three cycles later.
+  always_ff @(posedge clk) begin
+    if (!rst_n) link_write <= 1'b0;
+    else link_write <= append_link;
+  end
+
+  always_ff @(posedge clk) begin
+    link_after  <= append_after;
+    link_waiter <= staged_waiter;
+  end
 
   // agent completion
   assign tcpl_accept = ats_tcpl_valid;
@@ -525,8 +541,9 @@ module vgd_atc_miss
       .waiter_write(staged_valid && (alloc_merge || alloc_new) && staged_waiter_valid),
       .waiter_write_index(staged_waiter),
       .waiter_write_data(staged_node),
-      .append_link(append_link),
-      .append_after(append_after),
+      .append_link(link_write),
+      .append_after(link_after),
+      .append_waiter(link_waiter),
       .walk_valid(walk_valid),
       .walk_waiter(walk_waiter),
       .walk_result(walk_result),

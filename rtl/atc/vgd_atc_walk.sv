@@ -47,6 +47,7 @@ module vgd_atc_walk
     input waiter_t                waiter_write_data,
     input logic                   append_link,
     input logic    [WAITER_W-1:0] append_after,
+    input logic    [WAITER_W-1:0] append_waiter,
 
     // answers to waiters
     output logic                         walk_valid,
@@ -248,7 +249,7 @@ module vgd_atc_walk
   always_comb begin
     next_write = 1'b0;
     next_write_index = append_after;
-    next_write_value = waiter_write_index;
+    next_write_value = append_waiter;
     if (append_link) begin
       next_write = 1'b1;
     end else if (node_proceed && node_keep && kept_any) begin

@@ -2025,46 +2025,67 @@ void test_sweep_miss(Bench& b) {
 }
 
 // A lap marks a request at the first of its three sets that it visits, and only if the request was
-// sent before the lap began. The pages are picked so that their sets lie far apart in the lap, with
-// an agent faster than the distance, so a request marked at every set would be sent four times.
+// sent before the lap began. The agent holds the requests for the page sent during the lap until
+// the lap has passed one of its sets and lets them go between the sets, so a request marked at
+// every set it is outstanding at would be sent four times.
 void test_sweep_resend(Bench& b) {
   start(b, 52, true);
   uint64_t base = region_vpn(4);
   b.set_layout(PASID_A, base, b.make_layout(PAGE_4K, false));
   b.latency_min = 12;
   b.latency_max = 12;
-  std::vector<uint64_t> pages;
-  for (uint64_t offset = 0; offset < 512 && pages.size() < 4; offset++) {
+  uint64_t early = 0;
+  uint64_t late = 0;
+  std::vector<unsigned> late_sets;
+  for (uint64_t offset = 0; offset < 512 && late == 0; offset++) {
     uint64_t vpn = base + offset;
     std::vector<unsigned> sets = {set_index(PASID_A, vpn, PAGE_2M), set_index(PASID_A, vpn, PAGE_64K),
                                   set_index(PASID_A, vpn, PAGE_4K)};
     std::sort(sets.begin(), sets.end());
-    if (sets[0] >= 60 && sets[1] >= sets[0] + 40 && sets[2] >= sets[1] + 40) pages.push_back(vpn);
+    if (sets[0] < 60 || sets[1] < sets[0] + 40 || sets[2] < sets[1] + 40 || sets[2] > 240) continue;
+    if (early == 0) {
+      early = vpn;
+    } else {
+      late = vpn;
+      late_sets = sets;
+    }
   }
-  expect(b, pages.size() == 4, "no pages with their sets apart in this region");
+  expect(b, late != 0, "no pages with their sets apart in this region");
   if (!b.error.empty()) return;
 
-  // the first page is sent before the lap, the others during it, ahead of their sets
+  // the early page is held at the agent across the start of the lap
   size_t mark = b.treq_vpns.size();
-  b.issue_miss(0, PASID_A, pages[0], PAGE_4K);
+  b.hold_agent = true;
+  b.issue_miss(0, PASID_A, early, PAGE_4K);
   wait_for(b, [&] { return b.treq_vpns.size() > mark; }, 100);
   int id = b.remap_region(PASID_A, base, b.region(PASID_A, base).current);
   b.run(8);
-  for (size_t i = 1; i < pages.size(); i++) {
-    b.issue_miss(int(i), PASID_A, pages[i], PAGE_4K);
-    wait_for(b, [&] { return !b.miss_pending; }, 100);
+  b.issue_miss(1, PASID_A, late, PAGE_4K);
+  wait_for(b, [&] { return b.treq_vpns.size() > mark + 1; }, 100);
+
+  // let the agent answer after the lap passes each of the late page's sets, then hold it again
+  auto position = [&] { return b.invalidation_done(id) ? 256 : 256 - b.inv_items_left[id]; };
+  for (unsigned set : late_sets) {
+    wait_for(b, [&] { return position() > int(set) + 2; }, 2000);
+    size_t requests = b.treq_vpns.size();
+    int hits = b.fill_hits;
+    b.hold_agent = false;
+    wait_for(b, [&] { return b.treq_vpns.size() > requests || b.fill_hits > hits || b.agent_outstanding.empty(); },
+             200);
+    b.hold_agent = true;
   }
+  b.hold_agent = false;
   wait_for(b, [&] { return b.invalidation_done(id); }, 4000);
   b.drain(2000);
 
-  for (size_t i = 0; i < pages.size(); i++) {
-    int sent = 0;
-    for (size_t k = mark; k < b.treq_vpns.size(); k++) sent += b.treq_vpns[k] == pages[i];
-    int limit = i == 0 ? 2 : 1;
-    expect(b, sent <= limit, "page " + std::to_string(i) + " requested " + std::to_string(sent) + " times, limit " +
-                                 std::to_string(limit));
-  }
-  expect(b, b.fill_hits == int(pages.size()), "misses not all answered HIT");
+  auto sent = [&](uint64_t vpn) {
+    int count = 0;
+    for (size_t k = mark; k < b.treq_vpns.size(); k++) count += b.treq_vpns[k] == vpn;
+    return count;
+  };
+  expect(b, sent(early) <= 2, "page sent before the lap requested " + std::to_string(sent(early)) + " times");
+  expect(b, sent(late) == 1, "page sent during the lap requested " + std::to_string(sent(late)) + " times");
+  expect(b, b.fill_hits == 2, "misses not both answered HIT");
   finish(b);
 }
 

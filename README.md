@@ -127,19 +127,14 @@ Each line names the issue and its reason. Tests marked known-failing in
   discard the first burst to each moved page, as the specification states, and
   seed 51 moves 13 pages of one request, more than the default limit of 4
   (findings case 9).
-- Under random invalidation a sweep marks a miss-table request stale once for
-  each of its three sets that the lap visits, so a request sent during a lap can
-  be sent again three times and its staged writes can time out
-  (`inv_latency_random 40` still has 181 staging timeouts, all replayed).
 - Invalidations are counted per epoch, not per page, so an invalidation waits
   for every write translated before its clear, on any page. With 3,000-cycle B
   latencies the worst invalidation of `inv_long_b_latency` took 17,974 cycles;
   the specification states this bound.
-- An inbound waiter whose returned page is smaller than its size hint is answered
-  HIT only when the page lies in place below the hint, otherwise NOT_PRESENT and
-  its command replays, because the fill carries no page size. An inbound lookup
-  whose hint is smaller than the cached page never hits the SRAM, so commands
-  that cross a page boundary ask the agent once per new 4 KiB page.
+- An inbound lookup that misses at its size hint reads the SRAM sets of the two
+  other sizes before it goes to the miss table, so it costs three SRAM reads. A
+  write-path lookup still reads only the set of its own size, so a source page
+  cached at another size is requested from the agent again.
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
