@@ -664,34 +664,26 @@ entry. A completion without the needed permission means the page is not present.
 An error completion fails the access.
 
 A translation completion carries the size of its page, and the ATC caches the
-translation at that size. An access uses any cached entry whose page holds its
-address, whether the page is smaller or larger than the size that pre-translation
-recorded for the command. An inbound write whose translation comes back with a page
-that holds its address takes that translation, whatever its size, and is not
-replayed for it. A destination that is remapped while its command is in flight, from
-4 KiB pages to a 2 MiB page or the other way, therefore costs no replay when the
-agent answers within 256 cycles, and the bridge asks the agent once for each page of
-the new mapping that the writes reach:
+translation at that size. Inbound writes and pre-translation use any cached entry
+whose page holds the address, whether that page is smaller or larger than the size
+that pre-translation recorded for the command. An inbound write whose translation
+comes back with a page that holds its address takes that translation, whatever its
+size, and is not replayed for it. A destination that is remapped while its command
+is in flight, from 4 KiB pages to a 2 MiB page or the other way, therefore costs no
+replay when the agent answers within 200 cycles. The other 56 cycles of the staging
+limit cover the bridge's own lookup, request and hand-over time. The bridge asks the
+agent for the pages of the new mapping as follows:
 
-* Writes to pages already held in the ATC make no request.
-* A write whose address no cached entry holds joins an outstanding request whose
-  address lies in the same page at the size pre-translation recorded, and otherwise
-  makes its own request.
-* A completion is given to every write that joined its request and lies in the
-  returned page. Each other write is requested again at its own address.
+* A write to a page already held in the ATC makes no request.
+* A write that finds no cached entry holding its address joins an outstanding
+  request for the same 4 KiB page, and otherwise makes its own request.
+* A request is answered with the page that holds its 4 KiB page, which then serves
+  every later write within it.
 
-With 4 KiB recorded and a 2 MiB page returned, writes to further 4 KiB pages of that
-2 MiB page before the first completion arrives make one request each. With 2 MiB
-recorded and 4 KiB pages returned, the bridge makes one request for each 4 KiB page
-written.
-
-Each command is translated before it is placed in the SQ (pre-translation), and
-the completion address is checked once before the request's first command. A
-page that is not present at pre-translation leads to a page request (see
-`Page requests`_). A destination page whose translation fails, or whose page
-request fails, ends the request with TRANSLATION_FAULT once its submitted
-commands are done. A completion address that fails in the same ways halts the
-ring with cause CPL_FAULT.
+With 4 KiB recorded and a 2 MiB page returned, each 4 KiB page first written before
+the completion of the first request arrives makes one request, and later writes
+within the 2 MiB page make none. With 2 MiB recorded and 4 KiB pages returned, each
+4 KiB page written makes one request.
 
 An inbound write whose translation is not cached waits in the 128 KiB staging
 buffer. If it has waited more than 256 cycles, or its translation comes back not

@@ -119,7 +119,10 @@ Restrictions
    translation. This adds misses and does not remove any.
 10. Re-requests after a pinned entry is cleared are left out. They affect throughput
     only.
-11. One miss-table entry. A write that finds the entry busy with another page waits in
+11. Inbound misses of a command recorded at 2 MiB merge across its two pages. The RTL
+    keys inbound misses at 4 KiB, so it merges fewer of them, but its write-path misses
+    still merge at their page size, which this rule stands for.
+12. One miss-table entry. A write that finds the entry busy with another page waits in
     staging until it frees or the timeout fires. The model with two entries has
     15.8 million states without the liveness check, and with it the run exceeds five
     minutes.

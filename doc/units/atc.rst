@@ -152,8 +152,10 @@ Each entry holds the PASID, the requested page, the merge key size, the completi
 and the head and tail of its waiter list. A miss from the second stage, or a
 re-request, is held in a register for one cycle before the table is searched, so
 the search starts from flops. It then merges into an open entry of the same PASID
-whose key region (the inbound or write-path request's page size, or 4 KiB for pre
-and record lookups) contains its address. Otherwise it takes a free entry and a
+whose key region (the write-path request's page size, or 4 KiB for inbound, pre and
+record lookups) contains its address. Inbound misses are keyed at 4 KiB whatever
+their hint, because a waiter merged on a larger hint whose returned page does not
+hold it would wait for a second request and time out in staging. Otherwise it takes a free entry and a
 request is queued for ``ats_treq`` (id = entry index). ``no_write`` is 0 in the
 read-only build. In the read-write build it is set when the entry was opened by a
 miss that needs read permission only (a write-path miss, or a pre lookup with

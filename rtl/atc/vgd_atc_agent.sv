@@ -34,7 +34,10 @@ module vgd_atc_agent
     input  logic                        b_inbound_miss,
     input  logic                        b_probe_miss,
     input  logic                        b_read_miss,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the hint is not the merge key
     input  inbound_miss_t               b_inbound,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        b_probe_record,
     input  xlate_req_t                  b_probe_req,
     input  read_miss_t                  b_read,
@@ -135,7 +138,9 @@ module vgd_atc_agent
     if (b_inbound_miss) begin
       alloc_pasid = b_inbound.pasid;
       alloc_vpn = b_inbound.vpn;
-      alloc_size = b_inbound.page_size;
+      // An inbound miss merges only within its 4 KiB page. A waiter merged on a larger hint that the
+      // returned page does not hold would wait for a second request, past the staging limit.
+      alloc_size = PAGE_4K;
       alloc_waiter = WAITER_W'(b_inbound.ticket);
     end else if (b_probe_miss) begin
       alloc_pasid = b_probe_req.pasid;
