@@ -663,6 +663,23 @@ counts as a miss and asks the agent again, and the new completion replaces the
 entry. A completion without the needed permission means the page is not present.
 An error completion fails the access.
 
+Each command is translated before it is placed in the SQ (pre-translation), and
+the completion address is checked once before the request's first command. A
+page that is not present at pre-translation leads to a page request (see
+`Page requests`_). A destination page whose translation fails, or whose page
+request fails, ends the request with TRANSLATION_FAULT once its submitted
+commands are done. A completion address that fails in the same ways halts the
+ring with cause CPL_FAULT.
+
+An inbound write whose translation is not cached waits in the 128 KiB staging
+buffer. If it has waited more than 256 cycles, or its translation comes back not
+present or failed, it is discarded and its command is marked for replay
+(EVENT_STATUS[3], REPLAY_COUNT). Later writes to a marked command are discarded
+and answered OKAY. No page request is made from the inbound path: the replay's
+pre-translation makes it. An inbound write with a translation from the agent that
+arrives within 800 ns (267 cycles) is therefore discarded unless the translation
+was already requested, for example by the pre-translation of its command.
+
 A translation completion carries the size of its page, and the ATC caches the
 translation at that size. Inbound writes and pre-translation use any cached entry
 whose page holds the address, whether that page is smaller or larger than the size
@@ -684,15 +701,6 @@ With 4 KiB recorded and a 2 MiB page returned, each 4 KiB page first written bef
 the completion of the first request arrives makes one request, and later writes
 within the 2 MiB page make none. With 2 MiB recorded and 4 KiB pages returned, each
 4 KiB page written makes one request.
-
-An inbound write whose translation is not cached waits in the 128 KiB staging
-buffer. If it has waited more than 256 cycles, or its translation comes back not
-present or failed, it is discarded and its command is marked for replay
-(EVENT_STATUS[3], REPLAY_COUNT). Later writes to a marked command are discarded
-and answered OKAY. No page request is made from the inbound path: the replay's
-pre-translation makes it. An inbound write with a translation from the agent that
-arrives within 800 ns (267 cycles) is therefore discarded unless the translation
-was already requested, for example by the pre-translation of its command.
 
 Invalidation
 ~~~~~~~~~~~~
