@@ -178,6 +178,9 @@ void random_invalidation_traffic(Env& env, unsigned requests, unsigned rate, uin
   env.note(std::to_string(moved_records) + " of " + std::to_string(ids.size()) +
            " records had their page moved while the request was open");
   invalidation_figure(env, minimum);
+  env.note("REPLAY_COUNT " + std::to_string(env.reg_read(kRegReplayCount)) + ", " +
+           std::to_string(env.scoreboard().replays_seen()) + " commands issued again, " +
+           std::to_string(env.agent().stats().requests) + " translation requests");
   env.check(env.agent().poisoned_frames() > 0, "no moved page was retired, so the poison check never armed");
 }
 
