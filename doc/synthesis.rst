@@ -149,6 +149,33 @@ in the ATC, whose miss table gained the fill queues of its completion hand-over,
 86 in the splitter's answer register, and 16 in the registers. Neither change
 belongs to the write path, whose logic is not elaborated in the read-only build.
 
+After the ATC's link register
+-----------------------------
+
+``make synth`` was run again (``SYNTH_THREADS=1``) after the ATC's merge was
+changed to write its waiter link a cycle after the miss-table match, and the
+inbound router to take the 4 KiB page from the ATC. Both builds met the clock.
+
+================ ============== ==============
+Figure           Read-only      Read-write
+================ ============== ==============
+cells            745,863        920,915
+area (um2)       285,733.8      322,923.7
+flop bits        156,964        188,926
+worst slack      +42 (ATC)      +30 (write path)
+ATC flop bits    34,683         51,634
+ATC worst slack  +42            +197
+estimate         +4             +17
+================ ============== ==============
+
+The ATC's path from a staged miss into the link RAM's write address no longer
+appears among its five worst paths. Its worst paths in this run run from the
+second stage's set into the valid bits (read-only) and from the miss-table match
+into an entry's list head (read-write). The inbound router lost 2,816 flop bits,
+the page-number bits and page size that each staging slot kept to place the
+ATC's answer. The splitter met the clock in this run (+177 ps read-only, +225 ps
+read-write) without a change, within the spread between runs.
+
 Flop bits per unit
 ------------------
 

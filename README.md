@@ -138,12 +138,15 @@ Each line names the issue and its reason. Tests marked known-failing in
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
-- Timing misses in the flattened `make synth` after two rounds of fixes: the
-  ATC's path from a staged miss through the miss-table match and the matching
-  entry's list tail into the waiter link RAM's write address (-113 ps
-  read-write, -60 ps read-only), and the splitter's path from its context RAM
-  into the cutter's block count (-36 ps read-write, -1 ps read-only). The
-  synthesis estimate with layout buffering meets the clock in both builds.
+- Timing in the flattened `make synth`: the splitter's path from its context RAM
+  into the cutter's block count missed by 36 ps read-write and 1 ps read-only in
+  an earlier run and met in the latest one (splitter worst +225 ps read-write,
+  +177 ps read-only). The ATC's merge now writes its waiter link a cycle after
+  the miss-table match, so the path from a staged miss through the match into
+  the link RAM's write address is gone; the ATC's worst paths in that run were
+  +42 ps read-only (second-stage set into the valid bits) and +197 ps read-write
+  (miss-table match into an entry's list head), and the whole design met the
+  clock with +42 ps read-only and +30 ps read-write.
 - The idle gating test counts gated flop bits against the flop table of the
   read-only unit synthesis (`dv/tests/cases/flops.tsv`, 158,521 bits) in both
   builds, so the read-write figure leaves out the write path and its ATC
