@@ -687,9 +687,10 @@ that pre-translation recorded for the command. An inbound write whose translatio
 comes back with a page that holds its address takes that translation, whatever its
 size, and is not replayed for it. A destination that is remapped while its command
 is in flight, from 4 KiB pages to a 2 MiB page or the other way, therefore costs no
-replay when the agent answers within 200 cycles. The other 56 cycles of the staging
-limit cover the bridge's own lookup, request and hand-over time. The bridge asks the
-agent for the pages of the new mapping as follows:
+replay when the agent answers within 200 cycles. A lone miss is answered at most 20
+cycles later than the agent's latency after its handshake, and the rest of the
+staging limit is left for misses that queue behind others. The bridge asks the agent
+for the pages of the new mapping as follows:
 
 * A write to a page already held in the ATC makes no request.
 * A write that finds no cached entry holding its address joins an outstanding

@@ -486,9 +486,11 @@ utlb_probe_keeps_others    a 4 KiB probe of one of six pages in a stream's micro
                            agent, while the probed page misses and is fetched again
 sweep_miss                 six misses sent while four 2 MiB sweeps of their region run are
                            each answered HIT within 256 cycles of their handshake
-sweep_resend               with a 12-cycle agent and pages whose three sets lie at least 40
-                           apart, a request sent before a 2 MiB sweep is sent at most twice
-                           and requests sent during its lap once
+sweep_resend               a request sent before a 2 MiB sweep is sent at most twice, and one
+                           sent during its lap once, while the agent holds its answers until
+                           the lap passes each of the page's three sets
+miss_overhead              eight lone 2 MiB-hint misses of 4 KiB pages, each answered within
+                           20 cycles beyond a 100-cycle agent latency after its handshake
 handover_rate              20 entries with one staged waiter each complete in consecutive
                            cycles behind eight pinned re-requests, and the waiter of the
                            j-th is answered within 5 + 3j cycles of the first completion

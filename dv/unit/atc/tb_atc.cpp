@@ -2089,6 +2089,30 @@ void test_sweep_resend(Bench& b) {
   finish(b);
 }
 
+// A lone inbound miss that misses all three sizes is answered within 20 cycles of the agent's
+// latency after its handshake: three SRAM reads, the alloc stage, the request, and the hand-over.
+void test_miss_overhead(Bench& b) {
+  start(b, 53, true);
+  uint64_t base = region_vpn(7);
+  b.set_layout(PASID_B, base, b.make_layout(PAGE_4K, false));
+  const int latency = 100;
+  b.latency_min = latency;
+  b.latency_max = latency;
+  int worst = 0;
+  for (int i = 0; i < 8 && b.error.empty(); i++) {
+    expect(b, b.issue_miss(i, PASID_B, base + 0x40 * i + 3, PAGE_2M), "no free ticket");
+    int ticket = b.miss_ticket;
+    wait_for(b, [&] { return !b.miss_pending; }, 100);
+    uint64_t handshake = b.cycle;
+    wait_for(b, [&] { return !b.tickets[ticket].busy; }, 1000);
+    worst = std::max(worst, int(b.cycle - handshake) - latency);
+    b.run(20);
+  }
+  expect(b, b.fill_hits == 8, "misses not answered HIT");
+  expect(b, worst <= 20, "a miss took " + std::to_string(worst) + " cycles beyond the agent's latency");
+  finish(b);
+}
+
 // completions that arrive together after a burst reach their staged waiters at the walk's rate.
 // A completion taken in cycle c is sorted in c + 1 and can leave the walk queue in c + 2. The walk
 // then takes a cycle to read the list head, one per waiter and one to finish, in which it takes the
@@ -2583,6 +2607,7 @@ int main(int argc, char** argv) {
       {"utlb_probe_keeps_others", test_utlb_probe_keeps_others},
       {"sweep_miss", test_sweep_miss},
       {"sweep_resend", test_sweep_resend},
+      {"miss_overhead", test_miss_overhead},
       {"handover_rate", test_handover_rate},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"random_seed_1", [](Bench& b) { test_random(b, 101); }},

@@ -135,6 +135,12 @@ Each line names the issue and its reason. Tests marked known-failing in
   other sizes before it goes to the miss table, so it costs three SRAM reads. A
   write-path lookup still reads only the set of its own size, so a source page
   cached at another size is requested from the agent again.
+- Inbound misses merge only within their 4 KiB page, so after a 2 MiB page is
+  invalidated every 4 KiB page written before the new completion arrives makes a
+  request of its own. `inv_latency_random` made 3,611 translation requests with
+  seed 40 and 3,898 with seed 140, against 3,203 and 3,695 before the change,
+  while its commands marked for replay (REPLAY_COUNT) fell from 8 to 1 and from 5
+  to 1. The logs do not count staging timeouts.
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
