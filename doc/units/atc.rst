@@ -453,6 +453,8 @@ pinned_rerequest           clearing a pinned entry requests it again, and it is 
 epochs                     counts, releases and advances with one epoch held busy
 case1_stale_region         invalidation in the 2 MiB region of an outstanding miss
 case2_covered_waiters      waiter outside the returned page requested at its own address
+                           (a pre lookup merged into a 2 MiB write-path miss; the read-only
+                           build checks that an inbound miss does not merge it)
 case3_walk_invalidate      invalidation during the walk of 48 waiters
 case5_permission_upgrade   hit without write permission goes to the agent and is replaced
 fresh_lookup               fresh pre and record lookups skip the SRAM and a request sent

@@ -1392,10 +1392,18 @@ void test_covered_waiters(Bench& b) {
   uint64_t c = base + 300;
   b.set_layout(PASID_B, base, b.make_layout(PAGE_2M, false));
   b.treq_ready_percent = 0;
-  b.issue_miss(2, PASID_B, a, PAGE_2M);
-  wait_for(b, [&] { return !b.miss_pending; }, 100);
+
+  // inbound misses merge only within their 4 KiB page, so the read-only build cannot merge two pages;
+  // a write-path miss keys its entry at its own page size
+  if (b.write_path) {
+    b.issue_read(2, PASID_B, a, PAGE_2M);
+    wait_for(b, [&] { return !b.read_pending; }, 100);
+  } else {
+    b.issue_miss(2, PASID_B, a, PAGE_2M);
+    wait_for(b, [&] { return !b.miss_pending; }, 100);
+  }
   b.run(10);
-  b.issue_pre(PASID_B, c, true, false);
+  b.issue_pre(PASID_B, c, false, false);
   wait_for(b, [&] { return !b.pre_pending; }, 100);
   b.run(10);
   b.set_layout(PASID_B, base, b.split(b.region(PASID_B, base).current, PAGE_4K));
