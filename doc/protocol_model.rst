@@ -264,26 +264,33 @@ Results
 -------
 
 The figures below were measured by ``make model`` on an 8-core machine with rumur
-2025.02.02. Run times include liveness checking and vary by about a factor of two between
-runs on a loaded machine. The verifiers were generated with ``--pack-state off``. CEX means the variant failed with its expected property.
+2025.02.02, after inbound lookups were allowed to take an entry of any size and sweeps
+to mark a request only when it was sent before the lap began. The machine was loaded
+by other work (load average 20 to 30), which slowed the runs several times over an
+earlier run of the same message model (5,441,111 states in 203 s). The verifiers were
+generated with ``--pack-state off``. CEX means the variant failed with its expected
+property.
 
-================ ======================= ====== =========== =======
-model            variant                 result states      seconds
-================ ======================= ====== =========== =======
-vgd_inval_msg    default                 PASS   3,862,454   98
-vgd_inval_msg    stale_by_address        CEX    3,734       0
-vgd_inval_msg    release_all_waiters     CEX    195,830     1
-vgd_inval_msg    count_at_fill           CEX    107,868     0
-vgd_inval_msg    retry_read_only_hit     CEX    2,564,454   54
-vgd_inval_pipe   default                 PASS   21,433      5
-vgd_inval_pipe   count_at_issue          CEX    2,380       1
-vgd_inval_pipe   keep_stale_install      CEX    6,736       0
-================ ======================= ====== =========== =======
+================ ======================= ======= =========== =======
+model            variant                 result  states      seconds
+================ ======================= ======= =========== =======
+vgd_inval_msg    default                 TIMEOUT             301
+vgd_inval_msg    stale_by_address        CEX     1,115       0
+vgd_inval_msg    release_all_waiters     CEX     133,433     2
+vgd_inval_msg    count_at_fill           CEX     49,736      1
+vgd_inval_msg    retry_read_only_hit     TIMEOUT             301
+vgd_inval_pipe   default                 PASS    21,465      26
+vgd_inval_pipe   count_at_issue          CEX     5,428       0
+vgd_inval_pipe   keep_stale_install      CEX     4,153       1
+================ ======================= ======= =========== =======
 
-The whole target took 4 minutes 20 seconds. The default runs explore the full state
-space and are the same in every run. A failing variant stops at its first error, and
-with several checker threads the number of states explored before it varies from run to
-run.
+The message model's default verifier, run on its own with a 30-minute limit on the
+same loaded machine, found no error in 5,441,111 states and 492 s, the same state
+count as before the change, so the model was not cut down. Under ``make model`` its
+five-minute limit reports it as TIMEOUT on such a machine, and so does the variant
+``retry_read_only_hit``, whose counterexample is a liveness violation found only
+after the whole space. A failing variant stops at its first error, and with several
+checker threads the number of states explored before it varies from run to run.
 
 Counterexamples and the rules that close them
 ---------------------------------------------

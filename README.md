@@ -182,9 +182,12 @@ Each line names the issue and its reason. Tests marked known-failing in
 - Staging holds 256 bursts, so one-beat bursts at full rate with every
   translation near 256 cycles would stall the link briefly.
 - The Murphi message model is cut to one miss-table entry to run within five
-  minutes; after the miss-table hand-over change its default run explored
-  5,441,111 states in 203 s on a shared eight-core machine, and may exceed the
-  limit on two cores. The pipeline model passed with 21,293 states.
+  minutes. After the page-size and stale-marking changes its default run still
+  explores 5,441,111 states, but on an eight-core machine loaded by other work it
+  took 492 s, so `make model` reported it and the variant `retry_read_only_hit`
+  as TIMEOUT at the five-minute limit (see the Protocol models document,
+  Results). The model was not cut down further. The pipeline model passed with
+  21,465 states.
 - The elaboration check warns that some reads of arrays whose size is not a
   power of two can pass their end (message SV-276); the indexes are in range by
   construction, and no latch, loop, undriven or multiply driven net is reported.
