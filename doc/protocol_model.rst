@@ -278,18 +278,18 @@ vgd_inval_msg    default                 TIMEOUT             301
 vgd_inval_msg    stale_by_address        CEX     1,115       0
 vgd_inval_msg    release_all_waiters     CEX     133,433     2
 vgd_inval_msg    count_at_fill           CEX     49,736      1
-vgd_inval_msg    retry_read_only_hit     TIMEOUT             301
-vgd_inval_pipe   default                 PASS    21,465      26
-vgd_inval_pipe   count_at_issue          CEX     5,428       0
-vgd_inval_pipe   keep_stale_install      CEX     4,153       1
+vgd_inval_msg    retry_read_only_hit     CEX     3,606,644   228
+vgd_inval_pipe   default                 PASS    21,465      10
+vgd_inval_pipe   count_at_issue          CEX     9,698       1
+vgd_inval_pipe   keep_stale_install      CEX     5,714       0
 ================ ======================= ======= =========== =======
 
 The message model's default verifier, run on its own with a 30-minute limit on the
 same loaded machine, found no error in 5,441,111 states and 492 s, the same state
 count as before the change, so the model was not cut down. Under ``make model`` its
-five-minute limit reports it as TIMEOUT on such a machine, and so does the variant
+five-minute limit reports it as TIMEOUT on such a machine. The variant
 ``retry_read_only_hit``, whose counterexample is a liveness violation found only
-after the whole space. A failing variant stops at its first error, and with several
+after the whole space, timed out in an earlier run under more load. A failing variant stops at its first error, and with several
 checker threads the number of states explored before it varies from run to run.
 
 Counterexamples and the rules that close them

@@ -184,9 +184,8 @@ Each line names the issue and its reason. Tests marked known-failing in
 - The Murphi message model is cut to one miss-table entry to run within five
   minutes. After the page-size and stale-marking changes its default run still
   explores 5,441,111 states, but on an eight-core machine loaded by other work it
-  took 492 s, so `make model` reported it and the variant `retry_read_only_hit`
-  as TIMEOUT at the five-minute limit (see the Protocol models document,
-  Results). The model was not cut down further. The pipeline model passed with
+  took 492 s, so `make model` reported it as TIMEOUT at the five-minute limit
+  (see the Protocol models document, Results). The model was not cut down further. The pipeline model passed with
   21,465 states.
 - The elaboration check warns that some reads of arrays whose size is not a
   power of two can pass their end (message SV-276); the indexes are in range by
