@@ -696,6 +696,29 @@ pre-translation makes it. An inbound write with a translation from the agent tha
 arrives within 800 ns (267 cycles) is therefore discarded unless the translation
 was already requested, for example by the pre-translation of its command.
 
+A translation completion carries the size of its page, and the ATC caches the
+translation at that size. Inbound writes and pre-translation use any cached entry
+whose page holds the address, whether that page is smaller or larger than the size
+that pre-translation recorded for the command. An inbound write whose translation
+comes back with a page that holds its address takes that translation, whatever its
+size, and is not replayed for it. A destination that is remapped while its command
+is in flight, from 4 KiB pages to a 2 MiB page or the other way, therefore costs no
+replay when the agent answers within 200 cycles. A lone miss is answered at most 20
+cycles later than the agent's latency after its handshake, and the rest of the
+staging limit is left for misses that queue behind others. The bridge asks the agent
+for the pages of the new mapping as follows:
+
+* A write to a page already held in the ATC makes no request.
+* A write that finds no cached entry holding its address joins an outstanding
+  request for the same 4 KiB page, and otherwise makes its own request.
+* A request is answered with the page that holds its 4 KiB page, which then serves
+  every later write within it.
+
+With 4 KiB recorded and a 2 MiB page returned, each 4 KiB page first written before
+the completion of the first request arrives makes one request, and later writes
+within the 2 MiB page make none. With 2 MiB recorded and 4 KiB pages returned, each
+4 KiB page written makes one request.
+
 Invalidation
 ~~~~~~~~~~~~
 
@@ -865,9 +888,13 @@ rules below, which the design keeps.
 3. An invalidation marks stale every outstanding translation request whose
    2 MiB-aligned region overlaps the invalidated range, because its completion
    may return a 2 MiB page. A stale completion is discarded and the translation
-   requested again. A sweep marks such a request when it visits one of the three
-   sets its completion can be installed in; a completion taken before that visit
-   is cleared later in the same lap.
+   requested again. An invalidation marks a request at most once, and never one
+   sent after the invalidation started to be applied. A sweep marks such a
+   request when it visits the first of the three sets its completion can be
+   installed in after the invalidation joined the sweep; a completion taken
+   before that visit is cleared later in the same lap. A translation request is
+   therefore sent again at most once for each invalidation that covers it, where
+   invalidations that share a sweep cover their merged range.
 4. A completion is handed only to the waiters whose addresses lie inside the
    returned page. Every other waiter is requested again at its own address.
 5. A request stays subject to invalidation until its last waiter has taken the

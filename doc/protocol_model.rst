@@ -64,8 +64,8 @@ The bridge side holds:
   count, its CQE, its replay mark and one replay.
 
 Pre-translation looks up page 0 without a known size. It pins the entry it finds and
-records the page size in the tag table. Inbound lookups use the recorded size for the
-SRAM and any size for the micro-TLB. A miss merges into an outstanding entry for the
+records the page size in the tag table. Inbound lookups take an entry of any size that
+holds the page, in the micro-TLB and in the SRAM. A miss merges into an outstanding entry for the
 same 4 KiB page, or for any page when both are 2 MiB lookups. A completion without write
 permission counts as a page that is not present. For pre-translation it sends a page
 request and holds the command. For an inbound write it discards the write, marks the
@@ -119,7 +119,10 @@ Restrictions
    translation. This adds misses and does not remove any.
 10. Re-requests after a pinned entry is cleared are left out. They affect throughput
     only.
-11. One miss-table entry. A write that finds the entry busy with another page waits in
+11. Inbound misses of a command recorded at 2 MiB merge across its two pages. The RTL
+    keys inbound misses at 4 KiB, so it merges fewer of them, but its write-path misses
+    still merge at their page size, which this rule stands for.
+12. One miss-table entry. A write that finds the entry busy with another page waits in
     staging until it frees or the timeout fires. The model with two entries has
     15.8 million states without the liveness check, and with it the run exceeds five
     minutes.
@@ -192,8 +195,10 @@ Fills go before staged lookups. A probe clears its page's set in one cycle. A sw
 clears one set per granted cycle from the shared sweep pointer and completes one lap
 after it joined. The micro-TLB entries of a set are cleared in the cycle that the SRAM
 set is cleared. A refill is dropped when a clear of its page falls between its SRAM read
-and its install. One translation request is outstanding at a time. It is marked stale
-when an invalidation arrives, and a stale fill is dropped and requested again.
+and its install. One translation request is outstanding at a time. A probe marks it
+stale when the probe arrives. A sweep marks it when the sweep reaches its page's set,
+and only if the request was sent before the sweep began, so a request sent during the
+lap is not marked. A stale fill is dropped and requested again.
 
 An invalidation whose clears are done joins the open batch in the next cycle. The epoch
 advances from the registered counters when the batch is not empty and the next epoch's
@@ -223,7 +228,11 @@ Restrictions
 1. The staging timeout of 256 cycles is a nondeterministic event on any staged burst.
    The model has no cycle counter.
 2. One page size. Page sizes, splits and merging are in the message model, and a 4 KiB
-   probe stands for the three probes of one request.
+   probe stands for the three probes of one request. A request therefore has one set,
+   and the RTL's rule of marking it at the first of its three sets that the lap reaches
+   is modelled only for that set. That a completion installed in a set the lap has
+   already passed is always marked rests on the argument in the ATC document (Miss
+   table), not on this model.
 3. The translation agent is a ghost. It returns translations of the current generation,
    and a translation is revoked once the completion of a later overlapping invalidation
    has been sent.
@@ -255,26 +264,33 @@ Results
 -------
 
 The figures below were measured by ``make model`` on an 8-core machine with rumur
-2025.02.02. Run times include liveness checking and vary by about a factor of two between
-runs on a loaded machine. The verifiers were generated with ``--pack-state off``. CEX means the variant failed with its expected property.
+2025.02.02, after inbound lookups were allowed to take an entry of any size and sweeps
+to mark a request only when it was sent before the lap began. The machine was loaded
+by other work (load average 20 to 30), which slowed the runs several times over an
+earlier run of the same message model (5,441,111 states in 203 s). The verifiers were
+generated with ``--pack-state off``. CEX means the variant failed with its expected
+property.
 
-================ ======================= ====== =========== =======
-model            variant                 result states      seconds
-================ ======================= ====== =========== =======
-vgd_inval_msg    default                 PASS   3,862,454   98
-vgd_inval_msg    stale_by_address        CEX    3,734       0
-vgd_inval_msg    release_all_waiters     CEX    195,830     1
-vgd_inval_msg    count_at_fill           CEX    107,868     0
-vgd_inval_msg    retry_read_only_hit     CEX    2,564,454   54
-vgd_inval_pipe   default                 PASS   21,433      5
-vgd_inval_pipe   count_at_issue          CEX    2,380       1
-vgd_inval_pipe   keep_stale_install      CEX    6,736       0
-================ ======================= ====== =========== =======
+================ ======================= ======= =========== =======
+model            variant                 result  states      seconds
+================ ======================= ======= =========== =======
+vgd_inval_msg    default                 TIMEOUT             301
+vgd_inval_msg    stale_by_address        CEX     1,115       0
+vgd_inval_msg    release_all_waiters     CEX     133,433     2
+vgd_inval_msg    count_at_fill           CEX     49,736      1
+vgd_inval_msg    retry_read_only_hit     CEX     3,606,644   228
+vgd_inval_pipe   default                 PASS    21,465      10
+vgd_inval_pipe   count_at_issue          CEX     9,698       1
+vgd_inval_pipe   keep_stale_install      CEX     5,714       0
+================ ======================= ======= =========== =======
 
-The whole target took 4 minutes 20 seconds. The default runs explore the full state
-space and are the same in every run. A failing variant stops at its first error, and
-with several checker threads the number of states explored before it varies from run to
-run.
+The message model's default verifier, run on its own with a 30-minute limit on the
+same loaded machine, found no error in 5,441,111 states and 492 s, the same state
+count as before the change, so the model was not cut down. Under ``make model`` its
+five-minute limit reports it as TIMEOUT on such a machine. The variant
+``retry_read_only_hit``, whose counterexample is a liveness violation found only
+after the whole space, timed out in an earlier run under more load. A failing variant stops at its first error, and with several
+checker threads the number of states explored before it varies from run to run.
 
 Counterexamples and the rules that close them
 ---------------------------------------------

@@ -16,6 +16,7 @@ module vgd_atc_agent
     input logic       [ATC_SETS*ATC_WAYS-1:0]               pinned,
     input atc_entry_t                                       row              [ATC_WAYS],
     input logic                                             snoop_sweep,
+    input logic                                             snoop_first,
     input logic       [            SET_W-1:0]               snoop_set,
     input logic                                             snoop_pasid_valid,
     input logic       [          PASID_W-1:0]               snoop_pasid,
@@ -33,7 +34,10 @@ module vgd_atc_agent
     input  logic                        b_inbound_miss,
     input  logic                        b_probe_miss,
     input  logic                        b_read_miss,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the hint is not the merge key
     input  inbound_miss_t               b_inbound,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        b_probe_record,
     input  xlate_req_t                  b_probe_req,
     input  read_miss_t                  b_read,
@@ -79,8 +83,7 @@ module vgd_atc_agent
     output logic          [   VPN_W-1:0] walk_vpn,
     output logic          [ DRIVE_W-1:0] walk_stream,
     input  logic                         walk_accept,
-    output logic          [   VPN_W-1:0] walk_node_vpn,
-    output page_size_e                   walk_hint
+    output logic          [   VPN_W-1:0] walk_node_vpn
 );
   logic [PASID_W-1:0] alloc_pasid;
   logic [VPN_W-1:0] alloc_vpn;
@@ -135,7 +138,9 @@ module vgd_atc_agent
     if (b_inbound_miss) begin
       alloc_pasid = b_inbound.pasid;
       alloc_vpn = b_inbound.vpn;
-      alloc_size = b_inbound.page_size;
+      // An inbound miss merges only within its 4 KiB page. A waiter merged on a larger hint that the
+      // returned page does not hold would wait for a second request, past the staging limit.
+      alloc_size = PAGE_4K;
       alloc_waiter = WAITER_W'(b_inbound.ticket);
     end else if (b_probe_miss) begin
       alloc_pasid = b_probe_req.pasid;
@@ -182,6 +187,7 @@ module vgd_atc_agent
       .snoop_valid(b_inv),
       .snoop_global(b_global),
       .snoop_sweep(snoop_sweep),
+      .snoop_first(snoop_first),
       .snoop_set(snoop_set),
       .snoop_pasid_valid(snoop_pasid_valid),
       .snoop_pasid(snoop_pasid),
@@ -222,7 +228,6 @@ module vgd_atc_agent
       .walk_vpn(walk_vpn),
       .walk_stream(walk_stream),
       .walk_accept(walk_accept),
-      .walk_node_vpn(walk_node_vpn),
-      .walk_hint(walk_hint)
+      .walk_node_vpn(walk_node_vpn)
   );
 endmodule

@@ -127,33 +127,32 @@ Each line names the issue and its reason. Tests marked known-failing in
   discard the first burst to each moved page, as the specification states, and
   seed 51 moves 13 pages of one request, more than the default limit of 4
   (findings case 9).
-- Under random invalidation a sweep marks a miss-table request stale once for
-  each of its three sets that the lap visits, so a request sent during a lap can
-  be sent again three times and its staged writes can time out. Both seeds of
-  `inv_latency_random` fail their bound on chains of re-sent translation
-  requests in `make test` (seed 40: 8 staging timeouts, all replayed, and 5
-  chains longer than 256 cycles with fewer covering invalidations open than
-  re-sends).
 - Invalidations are counted per epoch, not per page, so an invalidation waits
   for every write translated before its clear, on any page. With 3,000-cycle B
   latencies the worst invalidation of `inv_long_b_latency` took 17,974 cycles;
   the specification states this bound.
-- An inbound waiter whose returned page is smaller than its size hint is answered
-  HIT only when the page lies in place below the hint, otherwise NOT_PRESENT and
-  its command replays, because the fill carries no page size
-  (`atc_remap_2m_to_4k` fails). An inbound lookup whose hint is smaller than the
-  cached page never hits the SRAM, so commands that cross a page boundary ask the
-  agent once per new 4 KiB page (`atc_remap_4k_to_2m` fails with 16 requests
-  where one is expected).
+- An inbound lookup that misses at its size hint reads the SRAM sets of the two
+  other sizes before it goes to the miss table, so it costs three SRAM reads. A
+  write-path lookup still reads only the set of its own size, so a source page
+  cached at another size is requested from the agent again.
+- Inbound misses merge only within their 4 KiB page, so after a 2 MiB page is
+  invalidated every 4 KiB page written before the new completion arrives makes a
+  request of its own. `inv_latency_random` made 3,611 translation requests with
+  seed 40 and 3,898 with seed 140, against 3,203 and 3,695 before the change,
+  while its commands marked for replay (REPLAY_COUNT) fell from 8 to 1 and from 5
+  to 1. The logs do not count staging timeouts.
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
-- Timing misses in the flattened `make synth`. In the read-write build the
-  ATC's path from its lookup set register through the victim choice into the
-  way valid flags misses by 169 ps (+97 ps read-only). The ATC's path from a
-  staged miss through the miss-table match into the waiter link RAM's write
-  address (-113 ps read-write in the previous run) is not among the five worst
-  ATC endpoints that this run reports, so no figure was taken for it.
+- Timing in the flattened `make synth`: the splitter's path from its context RAM
+  into the cutter's block count missed by 36 ps read-write and 1 ps read-only in
+  an earlier run and met in the latest one (splitter worst +225 ps read-write,
+  +177 ps read-only). The ATC's merge now writes its waiter link a cycle after
+  the miss-table match, so the path from a staged miss through the match into
+  the link RAM's write address is gone; the ATC's worst paths in that run were
+  +42 ps read-only (second-stage set into the valid bits) and +197 ps read-write
+  (miss-table match into an entry's list head), and the whole design met the
+  clock with +42 ps read-only and +30 ps read-write.
 - Paths from `rst_n` are excluded from synthesis timing by the constraints'
   false path, because the reset net is unbuffered until placement, and are timed
   in layout from the clock tree on. A `make synth` run without that exception
@@ -185,9 +184,11 @@ Each line names the issue and its reason. Tests marked known-failing in
 - Staging holds 256 bursts, so one-beat bursts at full rate with every
   translation near 256 cycles would stall the link briefly.
 - The Murphi message model is cut to one miss-table entry to run within five
-  minutes; after the miss-table hand-over change its default run explored
-  5,441,111 states in 203 s on a shared eight-core machine, and may exceed the
-  limit on two cores. The pipeline model passed with 21,293 states.
+  minutes. After the page-size and stale-marking changes its default run still
+  explores 5,441,111 states, but on an eight-core machine loaded by other work it
+  took 492 s, so `make model` reported it as TIMEOUT at the five-minute limit
+  (see the Protocol models document, Results). The model was not cut down further. The pipeline model passed with
+  21,465 states.
 - The elaboration check warns that some reads of arrays whose size is not a
   power of two can pass their end (message SV-276); the indexes are in range by
   construction, and no latch, loop, undriven or multiply driven net is reported.
