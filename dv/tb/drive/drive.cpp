@@ -320,7 +320,6 @@ void Drive::write_data(Command& command) {
   if (done < total) error("PRP entries cover less than the transfer");
   if (config_.reorder) std::shuffle(pieces.begin(), pieces.end(), rng_);
 
-  unsigned drive = config_.index;
   uint32_t nsid = sqe.nsid();
   uint64_t slba = sqe.slba();
   unsigned shift = config_.lba_shift;
@@ -329,7 +328,7 @@ void Drive::write_data(Command& command) {
     uint64_t base = piece.offset;
     LinkWrite write = Link::make_write(piece.address, piece.bytes, config_.requester, [&](unsigned offset) {
       uint64_t o = base + offset;
-      return lba_byte(drive, nsid, slba + (o >> shift), static_cast<uint32_t>(o & ((1u << shift) - 1)));
+      return block_byte(nsid, slba + (o >> shift), static_cast<uint32_t>(o & ((1u << shift) - 1)));
     });
     watch(write, epoch);
     link_.post_write(config_.index, std::move(write));
@@ -342,6 +341,17 @@ bool Drive::media_byte(uint32_t nsid, uint64_t lba, uint32_t offset, uint8_t& va
   if (it == media_.end() || offset >= it->second.size()) return false;
   value = it->second[offset];
   return true;
+}
+
+const std::vector<uint8_t>* Drive::written_block(uint32_t nsid, uint64_t lba) const {
+  auto it = media_.find({nsid, lba});
+  return it == media_.end() ? nullptr : &it->second;
+}
+
+uint8_t Drive::block_byte(uint32_t nsid, uint64_t lba, uint32_t offset) const {
+  uint8_t value = 0;
+  if (media_byte(nsid, lba, offset, value)) return value;
+  return lba_byte(config_.index, nsid, lba, offset);
 }
 
 // the source reads of an NVMe Write, cut at memory pages and 4 KiB like the data writes

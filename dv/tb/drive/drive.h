@@ -165,6 +165,9 @@ class Drive : public ClockedModel {
 
   // media written by NVMe Writes; false for a block never written
   bool media_byte(uint32_t nsid, uint64_t lba, uint32_t offset, uint8_t& value) const;
+  const std::vector<uint8_t>* written_block(uint32_t nsid, uint64_t lba) const;
+  // what a Read returns: the written block, else the drive's pattern
+  uint8_t block_byte(uint32_t nsid, uint64_t lba, uint32_t offset) const;
   void clear_media() { media_.clear(); }
   const std::vector<std::string>& errors() const { return errors_; }
 

@@ -5,7 +5,6 @@
 #include "agent_model.h"
 #include "drive.h"
 #include "mem.h"
-#include "pattern.h"
 #include "scoreboard.h"
 
 namespace vgd {
@@ -181,6 +180,16 @@ void Driver::clear_interrupt(unsigned ring) {
   env_.scoreboard().irq_cleared(ring, env_.cycle());
 }
 
+uint64_t Driver::read_irq_status() {
+  uint64_t value = 0;
+  for (unsigned word = 0; word < 2; ++word) {
+    uint32_t half = env_.reg_read(word == 0 ? 0x0040 : 0x0044);
+    env_.scoreboard().irq_status_read(word, half, env_.cycle());
+    value |= uint64_t{half} << (32 * word);
+  }
+  return value;
+}
+
 void Driver::doorbell(unsigned ring) { env_.reg_write(0x2000 + 4 * ring, tails_[ring]); }
 
 void Driver::map(uint32_t pasid, uint64_t va, uint64_t pa, uint64_t bytes, PageSize size) {
@@ -265,7 +274,7 @@ void Driver::check_data(unsigned id, bool once) {
     }
     uint64_t pa = t.physical(va);
     MemModel& memory = local(pa) ? env_.hbm() : env_.host();
-    uint8_t want = lba_byte(d.drive, d.nsid, d.slba + (o >> shift), static_cast<uint32_t>(o & ((1u << shift) - 1)));
+    uint8_t want = p.value(o);
     uint8_t seen = memory.store().read(pa);
     unsigned writes = memory.store().write_count(pa);
     if (seen != want || writes == 0 || (once && writes != 1)) {

@@ -205,8 +205,14 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
       w.flatten(data, enables);
       if (translated) agent_->write_acknowledged(upstream, w.address, w.span(), cycle_);
       if (on_memory_ack) on_memory_ack(port, w);
+      if (!scoreboard_attached_) return;
       // a refused write did not land
-      if (w.resp != kRespOkay || !scoreboard_attached_) return;
+      if (w.resp != kRespOkay) {
+        if (translated)
+          scoreboard_->memory_write_refused(port, w.address, data.data(), enables.data(),
+                                            static_cast<unsigned>(data.size()), w.aw_cycle, w.b_cycle);
+        return;
+      }
       scoreboard_->memory_write(port, translated, w.address, data.data(), enables.data(),
                                 static_cast<unsigned>(data.size()), w.aw_cycle, w.b_cycle);
     };
@@ -238,7 +244,13 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
       agent_->read_issued(upstream, r.address, 128, cycle_);
     };
     memory.on_read_done = [this, upstream, source](const MemRead& r, uint8_t resp) {
-      if (!source(r)) return;
+      if (!source(r)) {
+        // the driver gives each ring an equal share of the descriptor area
+        if (resp != kRespOkay && scoreboard_attached_)
+          scoreboard_->descriptor_read_refused(
+              static_cast<unsigned>((r.address - descriptor_base_) / (descriptor_bytes_ / kNumRings)), cycle_);
+        return;
+      }
       ++source_reads_.returned;
       if (resp != kRespOkay) ++source_reads_.errors;
       source_reads_.last_cycle = cycle_;
@@ -529,6 +541,9 @@ void Env::connect_scoreboard() {
   };
   scoreboard_->media_byte = [this](unsigned drive, uint32_t nsid, uint64_t lba, uint32_t offset, uint8_t& value) {
     return drive < drives_.size() && drives_[drive]->media_byte(nsid, lba, offset, value);
+  };
+  ref_->written_block = [this](unsigned drive, uint32_t nsid, uint64_t lba) -> const std::vector<uint8_t>* {
+    return drive < drives_.size() ? drives_[drive]->written_block(nsid, lba) : nullptr;
   };
 }
 

@@ -131,6 +131,8 @@ uint8_t Prediction::value(uint64_t request_offset) const {
   const unsigned shift = lba_shift;
   const uint64_t lba = descriptor.slba + (request_offset >> shift);
   const uint32_t within = static_cast<uint32_t>(request_offset & ((1ULL << shift) - 1));
+  auto block = written.find(lba);
+  if (block != written.end() && within < block->second.size()) return block->second[within];
   return lba_byte(descriptor.drive, descriptor.nsid, lba, within);
 }
 
@@ -270,6 +272,11 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
 
       p.bytes += cut;
       address += cut;
+    }
+
+    if (!p.write && written_block) {
+      for (uint64_t lba = d.slba; lba - d.slba < p.bytes >> drive.lba_shift; ++lba)
+        if (const std::vector<uint8_t>* block = written_block(d.drive, d.nsid, lba)) p.written[lba] = *block;
     }
   }
 

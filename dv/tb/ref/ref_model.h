@@ -2,6 +2,8 @@
 
 #include <array>
 #include <cstdint>
+#include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -157,6 +159,7 @@ struct Prediction {
   std::vector<Placement> placements;
   uint64_t bytes = 0;  // bytes the drive is asked for
   unsigned lba_shift = 9;
+  std::map<uint64_t, std::vector<uint8_t>> written;  // READ: blocks the drive holds from earlier Writes, by LBA
 
   uint8_t value(uint64_t request_offset) const;  // drive contents for a destination byte
   const Placement* placement_of(uint64_t request_offset) const;
@@ -172,6 +175,10 @@ class RefModel {
   const BridgeSetup& setup() const { return setup_; }
   BridgeSetup& setup() { return setup_; }
   const PageTable& pages() const { return pages_; }
+
+  // the drive's copy of a block an NVMe Write stored, null when none; a READ
+  // predicts these blocks as they stand when it is predicted
+  std::function<const std::vector<uint8_t>*(unsigned drive, uint32_t nsid, uint64_t lba)> written_block;
 
   Prediction predict(unsigned ring, const Descriptor& descriptor) const;
 

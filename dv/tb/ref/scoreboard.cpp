@@ -586,8 +586,23 @@ void Scoreboard::check_record(Request& request, const Record& record, RequestId 
   if (p.write && request.success) check_media(request, id);
 }
 
+void Scoreboard::memory_write_refused(Port port, uint64_t address, const uint8_t* data, const uint8_t* enables,
+                                      unsigned bytes, uint64_t aw_cycle, uint64_t b_cycle) {
+  for (unsigned i = 0; i < bytes; i += 16) {
+    if (enables[i] == 0 || record_targets_.count(address + i) == 0) continue;
+    record_written(port, address + i, data + i, enables + i, std::min(16U, bytes - i), aw_cycle, b_cycle, true);
+    return;
+  }
+}
+
+void Scoreboard::descriptor_read_refused(unsigned ring, uint64_t cycle) {
+  seen_halts_[ring].push_back(SeenHalt{kHaltFetchError, cycle});
+  set_irq_status(ring, cycle);
+  irq_expected_.push_back(IrqEvent{ring, cycle});
+}
+
 void Scoreboard::record_written(Port port, uint64_t address, const uint8_t* data, const uint8_t* enables,
-                                unsigned bytes, uint64_t aw_cycle, uint64_t b_cycle) {
+                                unsigned bytes, uint64_t aw_cycle, uint64_t b_cycle, bool refused) {
   const std::string where = std::string(port_name(port)) + " record at " + hex(address) + ": ";
   bool whole = bytes == 16;
   for (unsigned i = 0; i < bytes; ++i) whole = whole && enables[i] != 0;
@@ -619,10 +634,19 @@ void Scoreboard::record_written(Port port, uint64_t address, const uint8_t* data
   request.record_b = b_cycle;
   ++records_seen_;
 
-  if (request.prediction.interrupt) {
-    irq_status_[request.prediction.ring] = true;
-    irq_expected_.push_back(IrqEvent{request.prediction.ring, b_cycle});
+  // a refused record raises no interrupt of its own, but its RECORD_ERROR halt
+  // sets the ring's bit whatever the interrupt enable
+  const unsigned ring = request.prediction.ring;
+  if (refused) seen_halts_[ring].push_back(SeenHalt{kHaltRecordError, b_cycle});
+  if (request.prediction.interrupt || refused) {
+    set_irq_status(ring, b_cycle);
+    irq_expected_.push_back(IrqEvent{ring, b_cycle});
   }
+}
+
+void Scoreboard::set_irq_status(unsigned ring, uint64_t cycle) {
+  if (!irq_status_[ring]) irq_status_since_[ring] = cycle;
+  irq_status_[ring] = true;
 }
 
 void Scoreboard::doorbell_written(uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes) {
@@ -681,9 +705,36 @@ void Scoreboard::irq_sampled(uint8_t groups, uint64_t cycle) {
 void Scoreboard::irq_cleared(unsigned ring, uint64_t cycle) {
   irq_status_[ring] = false;
   irq_cleared_at_[ring / 8] = cycle;
+  irq_status_cleared_[ring] = cycle;
+}
+
+// A bit set by an event more than irq_latency cycles before the read must read
+// one, and a bit may read one only for an event not yet cleared, or one cleared
+// within irq_latency cycles of the read.
+void Scoreboard::irq_status_read(unsigned word, uint32_t value, uint64_t cycle) {
+  for (unsigned bit = 0; bit < 32; ++bit) {
+    const unsigned ring = 32 * word + bit;
+    const bool set = (value >> bit) & 1;
+    const std::string where = "IRQ_STATUS bit of ring " + std::to_string(ring) + " read " + (set ? "1" : "0");
+    if (irq_status_[ring] && irq_status_since_[ring] + irq_latency < cycle)
+      check(set, where + ", but its record or halt came in cycle " + std::to_string(irq_status_since_[ring]));
+    if (set && !irq_status_[ring]) {
+      bool pending = halts_pending_[ring / 8] != 0 || irq_status_cleared_[ring] + irq_latency >= cycle;
+      check(pending, where + " with no record or halt to report");
+    }
+  }
 }
 
 void Scoreboard::ring_halted(unsigned ring, uint8_t cause, uint64_t cycle) {
+  // a halt seen at a master port comes first, as the first halt names the cause
+  std::vector<SeenHalt>& seen = seen_halts_[ring];
+  if (!seen.empty()) {
+    check(cause == seen.front().cause, "ring " + std::to_string(ring) + " halted with cause " + std::to_string(cause) +
+                                           ", want " + std::to_string(seen.front().cause) + " from the response in cycle " +
+                                           std::to_string(seen.front().cycle));
+    seen.clear();
+    return;
+  }
   for (Request& request : requests_) {
     if (request.prediction.ring != ring || request.completed || request.prediction.halt == kHaltNone) continue;
     check(cause == request.prediction.halt, "ring " + std::to_string(ring) + " halted with cause " +
@@ -692,7 +743,7 @@ void Scoreboard::ring_halted(unsigned ring, uint8_t cause, uint64_t cycle) {
     request.completed = true;
     request.halted = true;
     --halts_pending_[request.prediction.group];
-    irq_status_[ring] = true;
+    set_irq_status(ring, cycle);
     irq_expected_.push_back(IrqEvent{ring, cycle});
     return;
   }
@@ -731,6 +782,11 @@ void Scoreboard::finish(uint64_t cycle) {
     }
   }
   check(unbound_.empty(), std::to_string(unbound_.size()) + " predicted commands were never fetched");
+  for (unsigned ring = 0; ring < kNumRings; ++ring)
+    if (!seen_halts_[ring].empty())
+      check(false, "ring " + std::to_string(ring) + " should have halted with cause " +
+                       std::to_string(seen_halts_[ring].front().cause) + " after the error response in cycle " +
+                       std::to_string(seen_halts_[ring].front().cycle));
 
   const BridgeSetup& setup = model_.setup();
   for (unsigned drive = 0; drive < kNumDrives; ++drive) {

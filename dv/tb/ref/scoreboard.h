@@ -69,6 +69,11 @@ class Scoreboard {
   // memory side, reported by the memory models at the B handshake
   void memory_write(Port port, bool translated, uint64_t address, const uint8_t* data, const uint8_t* enables,
                     unsigned bytes, uint64_t aw_cycle, uint64_t b_cycle);
+  // a write answered SLVERR or DECERR; only a record write matters here, which halts its ring
+  void memory_write_refused(Port port, uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes,
+                            uint64_t aw_cycle, uint64_t b_cycle);
+  // a descriptor read of the ring answered with an error, which halts the ring
+  void descriptor_read_refused(unsigned ring, uint64_t cycle);
 
   // every cycle, the sampled irq_group outputs; IRQ_STATUS clears by the test
   void irq_sampled(uint8_t groups, uint64_t cycle);
@@ -76,6 +81,8 @@ class Scoreboard {
 
   // the test read a halt from ring STATUS
   void ring_halted(unsigned ring, uint8_t cause, uint64_t cycle);
+  // the test read IRQ_STATUS_LO (word 0) or IRQ_STATUS_HI (word 1)
+  void irq_status_read(unsigned word, uint32_t value, uint64_t cycle);
 
   // end of test: every request ended as predicted, every byte landed, doorbells caught up
   void finish(uint64_t cycle);
@@ -151,6 +158,14 @@ class Scoreboard {
     uint64_t cycle = 0;
   };
 
+  // a halt caused by a response at a master port rather than by a descriptor
+  struct SeenHalt {
+    uint8_t cause = kHaltNone;
+    uint64_t cycle = 0;
+  };
+
+  void set_irq_status(unsigned ring, uint64_t cycle);
+
   void fail(const std::string& what);
   bool source_value(uint32_t pasid, uint64_t va, uint8_t value) const;
   void check_media(Request& request, RequestId id);
@@ -158,7 +173,7 @@ class Scoreboard {
   void add_frame(uint64_t pa, const Frame& frame);
   std::optional<Frame> frame_of(uint64_t pa, uint64_t* offset) const;
   void record_written(Port port, uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes,
-                      uint64_t aw_cycle, uint64_t b_cycle);
+                      uint64_t aw_cycle, uint64_t b_cycle, bool refused = false);
   void doorbell_written(uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes);
   void check_record(Request& request, const Record& record, RequestId id);
   Record expected_record(const Request& request) const;
@@ -191,6 +206,9 @@ class Scoreboard {
   std::vector<Move> moves_;
   std::vector<IrqEvent> irq_expected_;  // record B or halt not yet seen on irq_group
   std::array<bool, kNumRings> irq_status_{};
+  std::array<uint64_t, kNumRings> irq_status_since_{};
+  std::array<uint64_t, kNumRings> irq_status_cleared_{};
+  std::array<std::vector<SeenHalt>, kNumRings> seen_halts_{};
   std::array<uint64_t, 8> irq_cleared_at_{};
   std::array<unsigned, 8> halts_pending_{};  // predicted halts not yet read back, per group
   uint8_t irq_last_ = 0;

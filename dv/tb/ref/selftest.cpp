@@ -729,6 +729,108 @@ void test_write_path() {
   expect_true(!t.caught.empty(), "an OKAY read of a tag with no command is caught");
 }
 
+// a refused record or descriptor read predicts its ring's halt and interrupt
+void test_seen_halts() {
+  auto refused_record = [](Trace& t, const Prediction& p) {
+    t.move(p, p.commands[0], 300);
+    t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+    t.doorbells(1, 1);
+    const auto record = p.expected.bytes();
+    std::vector<uint8_t> enables(16, 1);
+    t.board.memory_write_refused(p.record_port, p.record_pa, record.data(), enables.data(), 16, t.cycle + 1,
+                                 t.cycle + 5);
+    t.cycle += 6;
+  };
+  struct Case {
+    const char* name;
+    bool caught;
+    std::function<void(Trace&, const Prediction&)> run;
+  };
+  const std::vector<Case> cases = {
+      {"RECORD_ERROR halt with its interrupt", false,
+       [&](Trace& t, const Prediction& p) {
+         refused_record(t, p);
+         t.irq(1, 2);
+         t.board.ring_halted(5, kHaltRecordError, ++t.cycle);
+         t.board.irq_status_read(0, 1u << 5, t.cycle + 20);
+         t.board.finish(t.cycle);
+       }},
+      {"refused record without a halt", true,
+       [&](Trace& t, const Prediction& p) {
+         refused_record(t, p);
+         t.irq(1, 2);
+         t.board.finish(t.cycle);
+       }},
+      {"refused record halting with another cause", true,
+       [&](Trace& t, const Prediction& p) {
+         refused_record(t, p);
+         t.irq(1, 2);
+         t.board.ring_halted(5, kHaltFetchError, ++t.cycle);
+       }},
+      {"RECORD_ERROR without an interrupt", true,
+       [&](Trace& t, const Prediction& p) {
+         refused_record(t, p);
+         t.irq(0, 40);
+       }},
+      {"RECORD_ERROR with IRQ_STATUS clear", true,
+       [&](Trace& t, const Prediction& p) {
+         refused_record(t, p);
+         t.irq(1, 2);
+         t.board.irq_status_read(0, 0, t.cycle + 20);
+       }},
+      {"FETCH_ERROR halt with its interrupt", false,
+       [&](Trace& t, const Prediction&) {
+         t.board.descriptor_read_refused(5, ++t.cycle);
+         t.irq(1, 2);
+         t.board.ring_halted(5, kHaltFetchError, ++t.cycle);
+       }},
+      {"refused descriptor read without a halt", true,
+       [&](Trace& t, const Prediction&) {
+         t.board.descriptor_read_refused(5, ++t.cycle);
+         t.irq(1, 2);
+         t.board.finish(t.cycle);
+       }},
+      {"IRQ_STATUS set with nothing to report", true,
+       [&](Trace& t, const Prediction&) { t.board.irq_status_read(0, 1u << 5, t.cycle); }},
+  };
+  for (const Case& c : cases) {
+    Trace t;
+    const auto id = t.board.expect(5, example_descriptor(), t.cycle);
+    const Prediction p = t.board.prediction(id);
+    t.fetch(3, p.commands[0], 300, 1);
+    c.run(t, p);
+    if (!c.caught)
+      for (const auto& what : t.caught) std::printf("  unexpected: %s\n", what.c_str());
+    expect_true(t.caught.empty() != c.caught, std::string(c.caught ? "scoreboard catches: " : "scoreboard accepts: ") +
+                                                  c.name);
+  }
+}
+
+// a READ of blocks a Write stored predicts the stored bytes, and the pattern elsewhere
+void test_written_blocks() {
+  BridgeSetup setup = example_setup();
+  PageTable pages = example_pages();
+  RefModel model(setup, pages);
+  const Descriptor d = example_descriptor();
+  std::vector<uint8_t> block(512);
+  for (unsigned i = 0; i < 512; ++i) block[i] = static_cast<uint8_t>(i * 3 + 1);
+  model.written_block = [&](unsigned drive, uint32_t nsid, uint64_t lba) -> const std::vector<uint8_t>* {
+    return drive == 3 && nsid == 1 && lba == d.slba + 2 ? &block : nullptr;
+  };
+  const Prediction p = model.predict(5, d);
+  expect_equal(p.written.size(), 1, "one written block in the prediction");
+  bool stored = true;
+  for (unsigned i = 0; i < 512; ++i) stored = stored && p.value(2 * 512 + i) == block[i];
+  expect_true(stored, "the written block is predicted byte for byte");
+  const Prediction plain = RefModel(setup, pages).predict(5, d);
+  bool pattern = true;
+  for (uint64_t o = 0; o < p.bytes; ++o)
+    if (o / 512 != 2) pattern = pattern && p.value(o) == plain.value(o);
+  expect_true(pattern, "every other block keeps the drive's pattern");
+  block[0] ^= 0xff;
+  expect_true(p.value(2 * 512) != block[0], "the prediction keeps the block as it stood when predicted");
+}
+
 }  // namespace
 
 int main() {
@@ -744,6 +846,8 @@ int main() {
   test_page_request_prediction();
   test_scoreboard_move();
   test_write_path();
+  test_seen_halts();
+  test_written_blocks();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }

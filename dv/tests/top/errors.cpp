@@ -162,57 +162,52 @@ VGD_TEST(halt_cpl_fault) {
 // descriptor read answered SLVERR: FETCH_ERROR, HEAD stays, refetched after the clear
 VGD_TEST(halt_fetch_error) {
   Setup s(env);
-  // the reference model predicts no halt that belongs to no descriptor, so the
-  // interrupt is checked here instead
-  env.irq_to_scoreboard = false;
   std::vector<unsigned> ids;
   for (unsigned i = 0; i < 4; ++i) ids.push_back(s.driver.post(2, valid(s, i, 0x40 * i, 7, i)));
   env.hbm().inject_read_error(s.driver.ring_base(2), 64 * 4, 1);
   s.driver.doorbell(2);
-  uint32_t status = 0;
-  env.run_until([&] { return (status = env.reg_read(ring_status_reg(2))) & 1; }, 50'000, "FETCH_ERROR halt");
-  env.check(((status >> 8) & 0xff) == kHaltFetchError, "halt cause is not FETCH_ERROR");
-  env.run_until([&] { return ring_interrupt(env, 2); }, 64, "irq_group[0] after the halt");
+  s.driver.wait_halt(2, 50'000);
+  s.driver.read_irq_status();
   env.check((env.reg_read(ring_head_reg(2)) & 0xffff) == 0, "HEAD moved after a failed descriptor read");
   env.step(500);
   for (unsigned id : ids) env.check(!env.scoreboard().done(id), "request completed from a failed read");
-  env.reg_write(kRegIrqStatusLo, 1u << 2);
+  s.driver.clear_interrupt(2);
   env.run_until([&] { return !ring_interrupt(env, 2); }, 64, "irq_group[0] to clear");
-  env.irq_to_scoreboard = true;
   s.driver.clear_halt(2);
   s.driver.wait(ids, 100'000);
   check_all(env, s.driver, ids);
+  s.driver.read_irq_status();
 }
 
 // record write answered SLVERR: ring halts RECORD_ERROR, no interrupt for the record
 VGD_TEST(halt_record_error) {
   Setup s(env, 0xff, false);
-  // the reference model has no prediction for a refused record, so this test
-  // checks the halt, the interrupt and the slot itself and drops the scoreboard
-  // before the end
-  env.irq_to_scoreboard = false;
   unsigned first = s.driver.post(2, valid(s, 0, 0x10, 7, 1));
   s.driver.doorbell(2);
   s.driver.wait({first}, 100'000);
-  s.driver.check_data(first);
-  s.driver.check_record(first);
+  check_all(env, s.driver, {first});
+  env.step(64);
   env.check(!ring_interrupt(env, 2), "interrupt raised with the ring's interrupt enable clear");
 
   Descriptor d = valid(s, 1, 0x20, 7, 2);
-  s.driver.post(2, d);
+  unsigned refused = s.driver.post(2, d);
   Translation t = env.agent().translate(kPasid, d.cpl_va);
   env.hbm().inject_write_error(t.physical(d.cpl_va), 16, 1);
   s.driver.doorbell(2);
-  uint32_t status = 0;
-  env.run_until([&] { return (status = env.reg_read(ring_status_reg(2))) & 1; }, 100'000, "RECORD_ERROR halt");
-  env.check(((status >> 8) & 0xff) == kHaltRecordError, "halt cause is not RECORD_ERROR");
-  env.run_until([&] { return ring_interrupt(env, 2); }, 64, "irq_group[0] after the halt");
+  s.driver.wait({refused}, 100'000);
+  s.driver.wait_halt(2, 2'000);
+  s.driver.read_irq_status();
   env.run_until([&] { return ((env.reg_read(ring_status_reg(2)) >> 16) & 0x7ff) == 0; }, 2'000,
                 "request slot freed after RECORD_ERROR");
-  env.reg_write(kRegIrqStatusLo, 1u << 2);
+  s.driver.clear_interrupt(2);
   s.driver.clear_halt(2);
   env.run_until([&] { return !ring_interrupt(env, 2); }, 64, "irq_group[0] to clear");
-  env.restart_scoreboard();
+
+  // the ring fetches again once the halt is cleared
+  unsigned after = s.driver.submit(2, valid(s, 2, 0x30, 7, 3));
+  s.driver.wait({after}, 100'000);
+  check_all(env, s.driver, {after});
+  s.driver.read_irq_status();
 }
 
 // a retryable NVMe status is replayed up to REPLAY_LIMIT times, one with DNR set ends the request at once
