@@ -402,4 +402,288 @@ VGD_TEST(containment_same_cycle_sweep) {
   env.note(std::to_string(close) + " containments of a silent drive read first in the same read as drive 2's");
 }
 
+// A completion entry for a command that containment ended is stale, even
+// while the command still waits for its writes. Drive 4 is contained through
+// an Abort it never answers. A second command has written its data, with
+// every B on m_mem held, and its entry is the last of 32 entries that the
+// drive writes in one four-beat burst; the 31 before it name a tag with no
+// command and are stale in any case, so the second command's entry is taken
+// after the burst's acceptance. The burst is sent at each cycle from 12 before
+// the containment to the containment itself. Each phase must count the entry
+// as the completion or as stale, or refuse the whole burst, and none may count
+// a duplicate. The outside models have no random timing, and a calibration
+// phase gives the containment cycle.
+VGD_TEST(stale_cqe_after_containment) {
+  constexpr uint32_t kDriveTimeout = 1'500;
+  constexpr unsigned kDrive = 4;
+  constexpr unsigned kEntries = 32;
+  constexpr unsigned kStaleTag = 1000;
+
+  struct Result {
+    uint64_t contained = 0;  // first read of CONTAINED[4] set, cycles into the phase
+    uint64_t sent = 0;
+    uint64_t answered = 0;
+    uint8_t resp = 0xff;
+    uint32_t stale = 0;
+    uint32_t duplicate = 0;
+    uint32_t events = 0;
+  };
+  // sends the burst lead cycles before the calibrated containment, or not at all for lead < 0
+  auto phase = [&](int64_t lead, uint64_t containment, const std::string& name) {
+    Result result;
+    Bench b(env);
+    steady(env);
+    set_drive_latency(env, 300, 0);
+    const uint64_t start = env.cycle();
+    const uint64_t fetched_before = env.drive(kDrive).commands_fetched;
+    b.tune(kDrive, {128, 3, kDriveTimeout});
+    DriveConfig& config = env.drive(kDrive).config();
+    config.answer_aborts = false;
+    config.refusals_expected = true;
+
+    const unsigned hung = b.submit(0, b.read(kDrive, 0x100, 8));
+    b.outcomes.expect(hung, kDriveContained);
+    unsigned late = ~0u;
+    b.faults(kDrive, [&](unsigned id, size_t, unsigned, Fault& fault) {
+      fault.hang = id == hung;
+      fault.drop_cqe = id == late;
+      return true;
+    });
+
+    // the second command is placed late enough that it does not time out first
+    env.run_until([&] { return b.outcomes.aborts_of(kDrive) == 1; }, 2 * kDriveTimeout + 2'000,
+                  name + "the Abort to be fetched");
+    late = b.submit(1, b.read(kDrive, 0x200, 8));
+    b.outcomes.expect(late, kDriveContained);
+    b.outcomes.allow(late, kSuccess);
+    env.run_until([&] { return b.outcomes.attempts(late) == 1; }, 5'000, name + "the second command to be fetched");
+    env.hbm().config().b_stall = 1.0;
+    const Outcomes::Attempt& attempt = b.outcomes.request(late).commands[0][0];
+    const uint16_t cid = static_cast<uint16_t>(attempt.generation * kNumTags + attempt.tag);
+
+    if (lead >= 0) {
+      env.run_until([&] { return env.cycle() - start + lead >= containment; }, 4 * kDriveTimeout,
+                    name + "the cycle to send the entries");
+      std::vector<uint8_t> entries;
+      Cqe last;
+      for (unsigned n = 0; n < kEntries; ++n) {
+        Cqe cqe;
+        cqe.sq_head = static_cast<uint16_t>((env.drive(kDrive).commands_fetched - fetched_before) % 128);
+        cqe.sq_id = config.io_queue_id;
+        cqe.cid = n + 1 == kEntries ? cid : static_cast<uint16_t>(kStaleTag);
+        cqe.phase = true;
+        const auto bytes = cqe.bytes();
+        entries.insert(entries.end(), bytes.begin(), bytes.end());
+        last = cqe;
+      }
+      LinkWrite write = Link::make_write(config.cq_base, kEntries * 16, config.requester,
+                                         [&entries](unsigned offset) { return entries[offset]; });
+      write.payload = false;
+      // reported as the drive model reports its own entries
+      write.done = [&, last](uint8_t resp) {
+        result.resp = resp;
+        result.answered = env.cycle() - start;
+        if (env.drive(kDrive).on_cqe) env.drive(kDrive).on_cqe(last);
+      };
+      result.sent = env.cycle() - start;
+      env.link().post_write(kDrive, std::move(write));
+    }
+
+    uint32_t value = 0;
+    while (((value = env.reg_read(kContainedRegister)) >> kDrive & 1) == 0)
+      if (env.cycle() - start > 4 * kDriveTimeout + 10'000) env.fail(name + "drive 4 never contained");
+    result.contained = env.lite().address_cycle - start;
+    env.check(value == 1u << kDrive, name + "CONTAINED reads " + std::to_string(value));
+    if (lead >= 0) env.run_until([&] { return result.resp != 0xff; }, 5'000, name + "the entries to be answered");
+    env.step(500);
+    result.stale = env.reg_read(kRegStaleCount);
+    result.duplicate = env.reg_read(kRegDupCount);
+    result.events = env.reg_read(kRegEventStatus);
+    env.hbm().config().b_stall = 0;
+    env.drive(kDrive).stop();
+    b.outcomes.wait({hung, late}, 20'000);
+    b.outcomes.finish(50'000);
+    env.note(name + "entries sent " + std::to_string(result.sent) + ", answered " + std::to_string(result.answered) +
+             ", contained " + std::to_string(result.contained) + ", STALE_CQE_COUNT " + std::to_string(result.stale) +
+             ", DUP_CQE_COUNT " + std::to_string(result.duplicate));
+    return result;
+  };
+
+  const Result calibration = phase(-1, 0, "calibration: ");
+  unsigned refused = 0;
+  unsigned before = 0;
+  unsigned stale = 0;
+  for (int64_t lead = 12; lead >= 0; --lead) {
+    const std::string name = "entries sent " + std::to_string(lead) + " cycles before the containment: ";
+    const Result r = phase(lead, calibration.contained, name);
+    // the read that first shows the bit depends on where the polling loop starts
+    env.check(r.contained + 4 >= calibration.contained && r.contained <= calibration.contained + 4,
+              name + "the phase did not repeat the calibration's timing");
+    env.check(r.duplicate == 0 && !(r.events & 2),
+              name + "DUP_CQE_COUNT " + std::to_string(r.duplicate) + ", EVENT_STATUS " + std::to_string(r.events) +
+                  ", want no duplicate");
+    if (r.resp != kRespOkay) {
+      env.check(r.stale == 0, name + "refused entries counted in STALE_CQE_COUNT");
+      ++refused;
+    } else if (r.stale == kEntries - 1) {
+      ++before;
+    } else {
+      env.check(r.stale == kEntries && (r.events & 1), name + "STALE_CQE_COUNT " + std::to_string(r.stale) +
+                                                           ", EVENT_STATUS " + std::to_string(r.events) + ", want " +
+                                                           std::to_string(kEntries - 1) + " or " +
+                                                           std::to_string(kEntries) + " stale");
+      ++stale;
+    }
+  }
+  env.note(std::to_string(before) + " phases took the entry as the completion, " + std::to_string(stale) +
+           " counted it stale, " + std::to_string(refused) + " refused the burst");
+  env.check(before > 0 && refused > 0, "the sweep did not cross the containment");
+}
+
+// An abort that reaches the completion engine in the cycle in which its
+// command becomes done counts. A one-burst command on drive 3 times out with
+// its data written and its B held on m_mem, and the test sends its completion
+// entry itself. First the entry is sent at each cycle from 24 before the
+// finding, with the B released 100 cycles later: until the finding the command
+// is not timed out and ends SUCCESS, and from the first cycle at which it is
+// found its entry meets the abort. Then, with the entry at that cycle, the B
+// is released at each cycle from 4 before it to 40 after, so the command
+// becomes done with its entry or with its last B, in or after the abort's
+// cycle. With REPLAY_LIMIT 0 and a clean entry an abort that counts ends the
+// request TIMEOUT and an ignored one SUCCESS, as no write was discarded, and
+// a SUCCESS may not follow a TIMEOUT at a later release. The outside models
+// have no random timing.
+VGD_TEST(abort_at_fence_completion_sweep) {
+  constexpr uint32_t kDriveTimeout = 1'500;
+  constexpr unsigned kDrive = 3;
+  constexpr int64_t kNever = -1;
+
+  struct Result {
+    uint32_t found = 0;
+    uint8_t status = 0xff;
+    uint8_t resp = 0xff;
+    uint64_t fetched = 0;
+    std::vector<Sample> counts;  // TIMEOUT_COUNT while polled
+  };
+  // entry and release are cycles into the phase; poll reads TIMEOUT_COUNT until the entry is sent
+  auto phase = [&](int64_t entry, int64_t release, bool poll, const std::string& name) {
+    Result result;
+    Bench b(env);
+    steady(env);
+    set_drive_latency(env, 300, 0);
+    b.replay_limit(0);
+    const uint64_t start = env.cycle();
+    const uint64_t fetched_before = env.drive(kDrive).commands_fetched;
+    b.tune(kDrive, {128, 3, kDriveTimeout});
+    DriveConfig& config = env.drive(kDrive).config();
+    config.max_burst = 512;
+    config.random_split = false;
+
+    const unsigned id = b.submit(0, b.read(kDrive, 0x300, 1));
+    b.outcomes.expect(id, kSuccess);
+    b.outcomes.allow(id, kTimeout);
+    b.faults(kDrive, [&](unsigned request, size_t, unsigned, Fault& fault) {
+      fault.drop_cqe = request == id;
+      return fault.drop_cqe;
+    });
+    env.run_until([&] { return b.outcomes.attempts(id) == 1; }, 5'000, name + "the command to be fetched");
+    result.fetched = b.outcomes.request(id).commands[0][0].fetch_cycle - start;
+    env.hbm().config().b_stall = 1.0;
+
+    const Outcomes::Attempt attempt = b.outcomes.request(id).commands[0][0];
+    auto send_entry = [&] {
+      Cqe cqe;
+      cqe.sq_head = static_cast<uint16_t>(env.drive(kDrive).commands_fetched - fetched_before);
+      cqe.sq_id = config.io_queue_id;
+      cqe.cid = static_cast<uint16_t>(attempt.generation * kNumTags + attempt.tag);
+      cqe.phase = true;
+      const auto bytes = cqe.bytes();
+      LinkWrite write = Link::make_write(config.cq_base, 16, config.requester,
+                                         [bytes](unsigned offset) { return bytes[offset]; });
+      write.payload = false;
+      write.done = [&, cqe](uint8_t resp) {
+        result.resp = resp;
+        if (env.drive(kDrive).on_cqe) env.drive(kDrive).on_cqe(cqe);
+      };
+      env.link().post_write(kDrive, std::move(write));
+    };
+
+    bool sent = false;
+    bool released = release == kNever;
+    while (!sent || !released) {
+      const int64_t now = static_cast<int64_t>(env.cycle() - start);
+      if (!sent && now >= entry) {
+        send_entry();
+        sent = true;
+      }
+      if (!released && now >= release) {
+        env.hbm().config().b_stall = 0;
+        released = true;
+      }
+      if (poll && !sent) {
+        Sample read = sample(env, kTimeoutCountRegister);
+        read.start -= start;
+        read.end -= start;
+        result.counts.push_back(read);
+        continue;
+      }
+      env.step();
+      if (now > 4 * static_cast<int64_t>(kDriveTimeout) + 10'000) env.fail(name + "watchdog");
+    }
+    env.hbm().config().b_stall = 0;
+    b.outcomes.wait({id}, 20'000);
+    result.found = env.reg_read(kTimeoutCountRegister);
+    b.outcomes.finish(50'000);
+    result.status = b.outcomes.request(id).record.status;
+    env.check(result.resp == kRespOkay, name + "the completion entry was refused");
+    return result;
+  };
+
+  // calibration: the finding, read from TIMEOUT_COUNT, with the entry well after it
+  const uint64_t late = 3 * kDriveTimeout;
+  const Result calibration = phase(static_cast<int64_t>(late), static_cast<int64_t>(late) + 100, true, "calibration: ");
+  env.check(calibration.found == 1 && calibration.status == kTimeout, "calibration: the command was not timed out");
+  uint64_t first_read = 0;
+  for (const Sample& read : calibration.counts)
+    if (read.value != 0) {
+      first_read = read.end;
+      break;
+    }
+  env.check(first_read != 0, "calibration: TIMEOUT_COUNT never read 1 while polled");
+
+  // the first cycle to send the entry at which the command is still found
+  int64_t first = kNever;
+  unsigned unseen = 0;
+  for (int64_t offset = -24; offset <= 8 && first == kNever; ++offset) {
+    const int64_t entry = static_cast<int64_t>(first_read) + offset;
+    const Result r = phase(entry, entry + 100, false, "entry at " + std::to_string(entry) + ": ");
+    env.check(r.fetched == calibration.fetched, "the phases do not repeat the calibration's fetch");
+    if (r.found == 0) {
+      env.check(r.status == kSuccess, "entry at " + std::to_string(entry) + ": not timed out, yet not SUCCESS");
+      ++unseen;
+      continue;
+    }
+    env.check(r.status == kTimeout, "entry at " + std::to_string(entry) + ": timed out with its writes acknowledged "
+                                    "before the entry, yet not TIMEOUT");
+    first = entry;
+  }
+  env.check(unseen > 0 && first != kNever, "the entry times did not cross the finding");
+
+  // the B released around the abort's arrival
+  std::vector<uint8_t> statuses;
+  for (int64_t release = first - 4; release <= first + 40; ++release) {
+    const std::string name = "B released at " + std::to_string(release) + ", entry at " + std::to_string(first) + ": ";
+    const Result r = phase(first, release, false, name);
+    env.check(r.found == 1, name + "TIMEOUT_COUNT " + std::to_string(r.found));
+    env.check(r.status == kSuccess || r.status == kTimeout,
+              name + "record status " + std::to_string(r.status) + ", want TIMEOUT or SUCCESS");
+    if (!statuses.empty() && statuses.back() == kTimeout)
+      env.check(r.status == kTimeout, name + "SUCCESS after an earlier release ended TIMEOUT");
+    statuses.push_back(r.status);
+  }
+  const auto successes = std::count(statuses.begin(), statuses.end(), kSuccess);
+  env.note("entry first found at " + std::to_string(first) + "; " + std::to_string(successes) +
+           " releases ended SUCCESS, " + std::to_string(statuses.size() - successes) + " TIMEOUT");
+}
+
 }  // namespace vgd
