@@ -220,3 +220,87 @@ Second review
      - A hit without the needed permission is treated as a miss, and a
        completion with the permission replaces the entry.
      - message model (make model); ATC unit test ``case5_permission_upgrade``
+
+Recovery and testbench cases
+----------------------------
+
+The first five cases below were found in the recovery unit and the completion
+engine after their RTL was written, and their fixes are stated in the
+Viborg-GDS interface specification (sections Admin mailbox, Completion queues,
+Replay, Timeouts and Abort, and Containment). The last two are limits of the
+top-level testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An Abort reaches the shared admin path after its drive was disabled,
+       and waits there until the drive is enabled again. Mailbox entries and
+       Aborts of every other drive wait behind it.
+     - high
+     - An entry whose drive is disabled is dropped, and disabling a drive ends
+       its mailbox command. A dropped Abort counts as never answered, so the
+       drive is contained.
+     - top-level ``disabled_drive_abort_and_mailbox``, which fails on the
+       design before the fix (a mailbox command of drive 1 does not finish)
+   * - 2
+     - A consumer of the recovery unit's events that takes them slowly stalls
+       the timeout scan, so commands are found later than TIMEOUT + 1,100
+       cycles.
+     - medium
+     - Finding a command (TIMEOUT_COUNT) no longer waits for its abort, and a
+       command whose entry arrives before its abort ends by that entry.
+     - top-level ``timeout_bound_events_stalled``, three stalls of the
+       consumers at the ports; it passes on the design before the fix, as no
+       stall tried delayed the scan
+   * - 3
+     - Two drives meet a containment condition in the same cycle and only one
+       event is reported.
+     - medium
+     - Containments are reported one per cycle, lowest drive first, each with
+       its CONTAINED bit and EVENT_STATUS[7].
+     - top-level ``containment_same_cycle_sweep``; it passes on the design
+       before the fix, as register reads cannot tell the cases apart
+   * - 4
+     - An abort reaches the completion engine in the cycle in which its
+       command's last write is acknowledged. The abort is ignored, the inbound
+       router's mark still replays the command, and past the limit the record
+       says REPLAY_EXHAUSTED instead of TIMEOUT.
+     - medium
+     - An abort that arrives in or before the cycle the command becomes done
+       counts, and a later one is ignored.
+     - top-level ``abort_at_fence_completion_sweep``; it passes on the design
+       before the fix, as no entry sent after the finding reached the
+       completion engine before the abort
+   * - 5
+     - A completion entry for a command already ended by containment is
+       counted as a duplicate.
+     - low
+     - Such an entry is stale, even while the command's tag waits for its
+       writes.
+     - top-level ``stale_cqe_after_containment``; it passes on the design
+       before the fix, as an entry is either taken before the containment or
+       refused
+   * - 6
+     - The scoreboard had no prediction for FETCH_ERROR and RECORD_ERROR
+       halts, so those tests checked them by hand and dropped the scoreboard.
+     - low
+     - The scoreboard predicts both halts from the error response at the
+       master port, with the ring's IRQ_STATUS bit and group interrupt, and
+       checks IRQ_STATUS reads.
+     - ``halt_fetch_error`` and ``halt_record_error`` with the scoreboard
+       attached; reference-model self-test cases for both halts
+   * - 7
+     - The drive models kept written blocks apart from the blocks READs
+       return, so a READ of blocks a WRITE had just written was not checked.
+     - medium
+     - Each drive model has one block store, and the reference model predicts
+       a READ from the blocks stored when it is predicted.
+     - read-write build ``write_read_back_random`` (two seeds); reference-model
+       self-test case for a written block

@@ -140,7 +140,8 @@ PRP1, PRP2, PRP list                 for a given tag, entry i is page i + 2
                                      counting the first page as 1
 data placement                       physical address and port of every
                                      destination byte, value from the drive's
-                                     LBA contents
+                                     LBA contents (the block an NVMe Write
+                                     stored, else the drive's pattern)
 record                               tag, status, done, ring, detail, address
                                      and port
 interrupt                            descriptor flag and ring enable, or any
@@ -149,6 +150,9 @@ interrupt                            descriptor flag and ring enable, or any
 
 The model reads translations at the time of prediction. A test that moves a page
 while the request is open tells the scoreboard, which then accepts either frame.
+It also copies, at that time, every block of a READ request that an NVMe Write
+has stored on the drive, so a READ must be predicted after the records of the
+WRITEs it reads back.
 For an invalid descriptor the record address is translated with the ring's
 PASID.
 
@@ -161,7 +165,11 @@ request and eleven faulty ones (a corrupt byte, a byte landing twice, a record
 before its data, a wrong PRP2, a second record, SUCCESS after a drive error,
 missing bytes, a missing interrupt, an interrupt without a record, a stale
 doorbell, and data accepted after the completion entry) and requires each
-faulty one to be caught.
+faulty one to be caught. Further cases check that a refused record and a
+refused descriptor read predict RECORD_ERROR and FETCH_ERROR with their
+interrupt and IRQ_STATUS bit, that a missing halt, a wrong cause, a missing
+interrupt and a clear IRQ_STATUS bit are caught, and that a READ of a written
+block predicts the stored bytes.
 
 Scoreboard
 ----------
@@ -198,8 +206,21 @@ doorbell write                 index below the depth and different from the
 irq_group each cycle           a bit rises only for a record or halt of its
                                group; the bit is high within 16 cycles of the
                                record's B
+record write answered with an  fields as predicted, no interrupt of its own;
+error B                        the ring must halt with RECORD_ERROR, and its
+                               IRQ_STATUS bit and group bit rise within 16
+                               cycles of the B
+descriptor read answered with  the ring must halt with FETCH_ERROR, and its
+an error                       IRQ_STATUS bit and group bit rise within 16
+                               cycles of the response
+halt read from ring STATUS     the cause of the first halt predicted for the
+                               ring
+IRQ_STATUS read                a bit set more than 16 cycles before reads
+                               one, and a bit reads one only for a record or
+                               halt not yet cleared
 end of test                    every request ended with a record or its
-                               predicted halt, every predicted command fetched
+                               predicted halt, every predicted command fetched,
+                               every halt from an error response read back
 ============================== ================================================
 
 A fetched SQE that matches no unsubmitted command is taken as a replay when a
@@ -328,8 +349,10 @@ _2m, _host)                      64 KiB and 2 MiB pages and into host memory;
 descriptor_validation            one descriptor per detail code, in the order
                                  of the specification
 halt_cpl_align, halt_cpl_fault,  each ring halt cause, HEAD, STATUS and the
-halt_fetch_error,                interrupt
-halt_record_error
+halt_fetch_error,                interrupt; the scoreboard predicts the
+halt_record_error                FETCH_ERROR and RECORD_ERROR halts from the
+                                 error responses, and the tests check HEAD, the
+                                 freed slot and the fetch after the clear
 drive_error_status               NVMe errors with and without DNR; record status
                                  and nvme_status
 translation_fault                error completions for a destination page
@@ -431,7 +454,54 @@ random_recovery (two seeds)           160 requests on six drives with retryable
                                       and final statuses, hangs, late entries and
                                       refused writes; records among the allowed,
                                       no replay after a DNR status
+disabled_drive_abort_and_mailbox      drive 3 never answers its Aborts and is
+                                      disabled between the finding of two of its
+                                      four hung commands and the other two; its
+                                      mailbox command ends (busy and done clear),
+                                      mailbox commands of drives 1 and 5 finish
+                                      within 3,000 cycles, drive 6's Abort comes
+                                      within TIMEOUT + 1,100 of its fetch plus
+                                      500, drive 3 is contained, its requests end
+                                      DRIVE_CONTAINED, and once enabled again it
+                                      fetches no dropped Abort
+timeout_bound_events_stalled          60 hung commands on three drives, TIMEOUT
+                                      6,000, found while m_mem and m_up refuse
+                                      writes with inbound data filling staging,
+                                      while the drives hold s_axi B and R, and
+                                      while a register read response is held;
+                                      TIMEOUT_COUNT read back to back never lags
+                                      the commands placed more than TIMEOUT +
+                                      1,100 cycles before, each placement bounded
+                                      by the first SQ doorbell that covers it
+containment_same_cycle_sweep          drive 2 answers its Abort without ending
+                                      the command, six drives never answer, their
+                                      TIMEOUTs set from calibration phases so
+                                      that all meet their conditions within a
+                                      few dozen cycles, over 32 phases that move
+                                      drive 2's tag by one; every CONTAINED bit,
+                                      CTRL, EVENT_STATUS[7] for each new bit and
+                                      every request DRIVE_CONTAINED
+abort_at_fence_completion_sweep       a one-burst command with its B held and its
+                                      entry sent by the test, REPLAY_LIMIT 0; the
+                                      entry sent at each cycle across the finding,
+                                      then the B released at each cycle from 4
+                                      before to 40 after that entry; not found
+                                      gives SUCCESS, and a found command TIMEOUT
+                                      or SUCCESS, never SUCCESS at a later
+                                      release than a TIMEOUT
+stale_cqe_after_containment           drive 4 contained through an unanswered
+                                      Abort while another command's data B is
+                                      held and its entry ends a burst of 32, sent
+                                      at each cycle from 12 before the containment;
+                                      the burst is refused or its entries counted,
+                                      31 or 32 stale, never a duplicate
 ===================================== ===========================================
+
+The last four tests run phases of their own after a reset each, with drive,
+memory and agent timing made fixed, so that a phase run again repeats every
+handshake in the same cycle. A calibration phase measures the cycle of the
+event to meet, and each later phase moves one stimulus by one cycle. Each test
+checks that its phases repeat the calibration where they should.
 
 Invalidation
 ~~~~~~~~~~~~
@@ -558,7 +628,8 @@ The write-path tests run on the read-write build (``dv/tests/top/tests_rw.list``
 with a representative set of the READ tests beside them. The drive models execute
 NVMe Write commands by reading the command's data window at its PRP addresses,
 post a retryable Data Transfer Error when a beat comes back with an error, and
-store what they read at their LBAs. The memory models serve one-beat source
+store what they read at their LBAs. A Read of those LBAs returns the stored
+blocks, from the same store. The memory models serve one-beat source
 reads with latency, jitter, reordering across IDs, R stalls and injected errors.
 The scoreboard checks every source beat against the memory under the
 translation of its time, and every block of a successful WRITE request on the
@@ -598,6 +669,12 @@ write_window_write_refused       an inbound write to a WRITE command's window is
                                  refused and never lands
 write_reset_mid_transfer (two    reset with source reads in flight, a read in the
 seeds)                           first cycle after it, then a clean second phase
+write_read_back_random (two      24 ranges of 1 to 48 blocks on six drives,
+seeds)                           each written, read back into other buffers once
+                                 the WRITE's record is seen, rewritten in part
+                                 and read back again; the scoreboard checks
+                                 every byte, and each byte read back is also
+                                 compared with the source of its last WRITE
 write_random (two seeds)         mixed traffic while the agent invalidates, moves
                                  and clears pages at random; every request ends
                                  as predicted
@@ -1018,3 +1095,21 @@ Known gaps
 * The scoreboard cannot tell which of several failing commands the bridge saw
   first when a translation fault and a drive error meet in one request, so it
   accepts either status.
+* Four recovery cases were not brought about at the ports, so their tests pass
+  on the design before the recovery fixes. With every stall tried, every
+  command was found within TIMEOUT + 1,100 cycles: the three that
+  ``timeout_bound_events_stalled`` keeps, and in development runs of it one-beat
+  inbound bursts at full rate, m_mem W or B held, m_up B after 4,000 cycles,
+  back-to-back register writes, Aborts answered after 3,000 or 5,000 cycles
+  under an Abort Command Limit of 0, an idle hysteresis of one cycle, and one
+  run with writes refused, s_axi B and R held and translation requests refused
+  at once under one-beat inbound bursts.
+  Drive 2's containment and other drives' containments fell into the same
+  register reads, but every CONTAINED bit and EVENT_STATUS[7] were seen, and
+  register reads cannot tell one event for two drives from two. A
+  completion entry sent one cycle before the containment was taken as the
+  completion and one at the containment was refused, so no entry reached a
+  command already ended by containment. A found command's abort always reached
+  the completion engine no later than an entry sent after the finding, so no
+  last B could meet it. The order of two containments in one cycle (lowest
+  drive first) is not checked, because a register read spans several cycles.

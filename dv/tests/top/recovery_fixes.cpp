@@ -121,11 +121,12 @@ VGD_TEST(disabled_drive_abort_and_mailbox) {
             "Abort of drive 6 fetched " + std::to_string(b.outcomes.aborts().back().cycle - fetched) +
                 " cycles after its command, beyond TIMEOUT + 1,100 and the admin fetch");
 
-  // the dropped Aborts are never answered, so drive 3 is contained and its commands end
-  env.run_until([&] { return b.contained(3); }, 3 * kDriveTimeout, "drive 3 to be contained");
+  // The dropped Aborts are never answered, so drive 3 is contained and its
+  // commands end. Its bit may clear again at once, as the drive is disabled
+  // and has no write to drain, so EVENT_STATUS[7] tells of the containment.
+  b.outcomes.wait(doomed, 3 * kDriveTimeout);
   env.check(env.reg_read(kRegEventStatus) & kEventDriveContained, "EVENT_STATUS[7] not set");
-  b.outcomes.wait(doomed, 50'000);
-  env.run_until([&] { return !b.contained(3); }, 5'000, "CONTAINED[3] to clear with the drive disabled");
+  env.run_until([&] { return !b.contained(3); }, 1'200, "CONTAINED[3] to clear with the drive disabled");
 
   // enabled again, drive 3 never sees the dropped Aborts and serves a new request
   env.drive(3).controller_reset();
@@ -271,15 +272,16 @@ VGD_TEST(timeout_bound_events_stalled) {
   b.outcomes.finish();
 }
 
-// Drive 2's Abort is answered but its command never completes, so it is
-// contained when the tag scan next visits the command. Drives 1 and 3 to 7
-// never answer their Aborts. Their TIMEOUTs are set from a calibration phase
-// so that they meet their condition within a few dozen cycles of drive 2, and
-// filler commands held on drive 0 shift drive 2's tag by one per phase over 32
-// phases, so that in some phase two drives meet their conditions in the same
-// cycle. Every containment must show in CONTAINED and CTRL, set EVENT_STATUS[7]
-// and end its drive's requests. The outside models have no random timing, so
-// a phase repeats exactly when run again, which the test checks.
+// Drive 2 answers its Abort without ending the command, and drives 1 and 3
+// to 7 never answer theirs, so all seven are contained. Their TIMEOUTs are set
+// from calibration phases so that they meet their conditions within a few
+// dozen cycles of each other. Filler commands held on drive 0 move the tags of
+// the later commands by one per phase over 32 phases, which moves the silent
+// drives' containments by a cycle each against drive 2's, so that in some
+// phase two drives meet their conditions in the same cycle. Every containment
+// must show in CONTAINED and CTRL, set EVENT_STATUS[7] and end its drive's
+// requests. The outside models have no random timing, so a phase repeats
+// exactly when run again, which the test checks.
 VGD_TEST(containment_same_cycle_sweep) {
   constexpr uint32_t kDriveTimeout = 1'500;
   constexpr unsigned kScanned = 2;
@@ -367,9 +369,9 @@ VGD_TEST(containment_same_cycle_sweep) {
 
   // calibration: all drives at the same TIMEOUT, then each silent drive's
   // TIMEOUT moved by the gap between its containment and drive 2's
-  // Drive 2's containment moves with its TIMEOUT until its first detection
-  // moves to the tag scan's next lap; the silent drives' move in whole laps.
-  // The lap is measured from that jump.
+  // Drive 2's containment moves with its TIMEOUT until its command is first
+  // found a scan lap later; the silent drives' move in whole laps. The lap is
+  // measured from that jump.
   auto earliest = [&](const std::array<uint64_t, kNumDrives>& cycles) {
     uint64_t first = ~uint64_t{0};
     for (unsigned d : silent) first = std::min(first, cycles[d]);

@@ -171,6 +171,12 @@ Each line names the issue and its reason. Tests marked known-failing in
   again; two drives contained in the same cycle give one EVENT_STATUS pulse.
 - A completion entry that arrives for a command already ended by containment is
   counted as a duplicate, not as stale.
+- `disabled_drive_abort_and_mailbox` fails: with Aborts of a disabled drive
+  queued, a mailbox command of drive 1 does not finish within 3,000 cycles.
+- The top-level tests of the slow event consumer, same-cycle containment, the
+  abort that meets its command's fence completion and the completion entry after
+  containment pass on this design too. Their stimulus (test plan, section Known
+  gaps) did not bring the bridge into those cases at the ports.
 - An abort that reaches the completion engine in the same cycle as its command's
   fence completion is ignored there; the inbound router's replay flag still
   replays the command, so the record may say REPLAY_EXHAUSTED rather than TIMEOUT
@@ -187,8 +193,6 @@ Each line names the issue and its reason. Tests marked known-failing in
 - Mutants m24 (an idle read channel's AxUSER) and m37 (a two-bit count compared
   only for equality) are waived as equivalent, by reading the RTL; no equivalence
   proof was run.
-- The scoreboard has no prediction for FETCH_ERROR and RECORD_ERROR halts; those
-  tests check the halt and interrupt directly.
 - `.ci/run` took 34 minutes on eight cores (lint, elaboration, eight proofs,
   42 mutants, the coverage run of every test and then `make test` of both
   builds, 607 tests), over the half hour it aims at. The coverage run repeats
@@ -199,9 +203,8 @@ Each line names the issue and its reason. Tests marked known-failing in
   path has no unit testbench of its own apart from its reorder buffer, so its
   mutants are run against top-level write tests. The throughput run peaked at
   47 reads outstanding of the 64 allowed.
-- Write-path tests: blocks written to a drive are kept apart from what READ
-  requests return, so a READ of just-written LBAs is not modelled, and source
-  memory does not change during a test except by page moves.
+- Write-path tests: source memory does not change during a test except by page
+  moves.
 - The formal proof of the reorder buffer treats its data RAMs as black boxes,
   so beat data is checked only in simulation, and two of its proofs rely on
   invariants that name internal signals.
