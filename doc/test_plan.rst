@@ -497,7 +497,7 @@ stale_cqe_after_containment           drive 4 contained through an unanswered
                                       31 or 32 stale, never a duplicate
 ===================================== ===========================================
 
-The last four tests run phases of their own after a reset each, with drive,
+The three sweep tests run phases of their own after a reset each, with drive,
 memory and agent timing made fixed, so that a phase run again repeats every
 handshake in the same cycle. A calibration phase measures the cycle of the
 event to meet, and each later phase moves one stimulus by one cycle. Each test
