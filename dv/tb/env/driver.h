@@ -70,7 +70,7 @@ class Driver {
   void clear_halt(unsigned ring);
   // clears the ring's IRQ_STATUS bit and tells the scoreboard
   void clear_interrupt(unsigned ring);
-  // reads IRQ_STATUS_LO and IRQ_STATUS_HI for the scoreboard to check; returns both
+  // reads IRQ_STATUS_LO and IRQ_STATUS_HI for the scoreboard to check, and returns both
   uint64_t read_irq_status();
   unsigned submit(unsigned ring, const Descriptor& descriptor) {
     unsigned id = post(ring, descriptor);

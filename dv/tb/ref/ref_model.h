@@ -176,8 +176,8 @@ class RefModel {
   BridgeSetup& setup() { return setup_; }
   const PageTable& pages() const { return pages_; }
 
-  // the drive's copy of a block an NVMe Write stored, null when none; a READ
-  // predicts these blocks as they stand when it is predicted
+  // the drive's copy of a block an NVMe Write stored, null when none. A READ
+  // predicts these blocks as they stand when it is predicted.
   std::function<const std::vector<uint8_t>*(unsigned drive, uint32_t nsid, uint64_t lba)> written_block;
 
   Prediction predict(unsigned ring, const Descriptor& descriptor) const;

@@ -708,7 +708,7 @@ void Scoreboard::irq_cleared(unsigned ring, uint64_t cycle) {
   irq_status_cleared_[ring] = cycle;
 }
 
-// A bit set by an event more than irq_latency cycles before the read must read
+// a bit set by an event more than irq_latency cycles before the read must read
 // one, and a bit may read one only for an event not yet cleared, or one cleared
 // within irq_latency cycles of the read.
 void Scoreboard::irq_status_read(unsigned word, uint32_t value, uint64_t cycle) {

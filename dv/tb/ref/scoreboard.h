@@ -69,7 +69,7 @@ class Scoreboard {
   // memory side, reported by the memory models at the B handshake
   void memory_write(Port port, bool translated, uint64_t address, const uint8_t* data, const uint8_t* enables,
                     unsigned bytes, uint64_t aw_cycle, uint64_t b_cycle);
-  // a write answered SLVERR or DECERR; only a record write matters here, which halts its ring
+  // a write answered SLVERR or DECERR, of which only a record write matters, as it halts its ring
   void memory_write_refused(Port port, uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes,
                             uint64_t aw_cycle, uint64_t b_cycle);
   // a descriptor read of the ring answered with an error, which halts the ring

@@ -8,7 +8,7 @@ namespace {
 
 constexpr uint32_t kPasid = 19;
 
-// Each slot owns a range of blocks on one drive and steps through a WRITE, a
+// each slot owns a range of blocks on one drive and steps through a WRITE, a
 // READ of the range, a second WRITE over part of it and a READ of the whole
 // range again. A step is posted only after the previous one's record, so no
 // READ of a block runs beside a WRITE of it.
@@ -90,7 +90,7 @@ struct ReadBack {
     ++reads_checked;
   }
 
-  // posts the slot's next step; false once it has none
+  // posts the slot's next step, false once it has none
   bool advance(Slot& slot) {
     switch (slot.step++) {
       case 0:

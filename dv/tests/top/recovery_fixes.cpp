@@ -29,7 +29,7 @@ Sample sample(Env& env, uint32_t address) {
   return s;
 }
 
-// Outside models without random timing, so that a phase run again after a
+// outside models without random timing, so that a phase run again after a
 // reset repeats every handshake in the same cycle. Memory is cleared because
 // each phase maps the same buffers again.
 void steady(Env& env) {
@@ -52,7 +52,7 @@ void steady(Env& env) {
 
 }  // namespace
 
-// An Abort for a drive disabled before it reaches the admin SQ is dropped
+// an Abort for a drive disabled before it reaches the admin SQ is dropped
 // without holding back the mailbox entries or Aborts of other drives, and the
 // drive is contained because the Abort is never answered
 VGD_TEST(disabled_drive_abort_and_mailbox) {
@@ -121,7 +121,7 @@ VGD_TEST(disabled_drive_abort_and_mailbox) {
             "Abort of drive 6 fetched " + std::to_string(b.outcomes.aborts().back().cycle - fetched) +
                 " cycles after its command, beyond TIMEOUT + 1,100 and the admin fetch");
 
-  // The dropped Aborts are never answered, so drive 3 is contained and its
+  // the dropped Aborts are never answered, so drive 3 is contained and its
   // commands end. Its bit may clear again at once, as the drive is disabled
   // and has no write to drain, so EVENT_STATUS[7] tells of the containment.
   b.outcomes.wait(doomed, 3 * kDriveTimeout);
@@ -142,7 +142,7 @@ VGD_TEST(disabled_drive_abort_and_mailbox) {
   b.outcomes.finish();
 }
 
-// The detection bound holds with the consumers of the recovery unit's events
+// the detection bound holds with the consumers of the recovery unit's events
 // held up: with every write on m_mem and m_up refused while inbound data fills
 // staging, with the drives holding s_axi B and R, and with a register read
 // response held on s_axil
@@ -159,7 +159,7 @@ VGD_TEST(timeout_bound_events_stalled) {
     config.random_split = false;
   }
 
-  // A command is placed no later than the AW of the first SQ doorbell whose
+  // a command is placed no later than the AW of the first SQ doorbell whose
   // tail passes its entry, which is tighter than its fetch.
   std::array<std::vector<std::pair<uint64_t, uint64_t>>, kNumDrives> doorbells;  // AW cycle, entries placed
   std::array<uint64_t, kNumDrives> fetched{};
@@ -272,13 +272,13 @@ VGD_TEST(timeout_bound_events_stalled) {
   b.outcomes.finish();
 }
 
-// Drive 2 answers its Abort without ending the command, and drives 1 and 3
+// drive 2 answers its Abort without ending the command, and drives 1 and 3
 // to 7 never answer theirs, so all seven are contained. Their TIMEOUTs are set
 // from calibration phases so that they meet their conditions within a few
 // dozen cycles of each other. Filler commands held on drive 0 move the tags of
 // the later commands by one per phase over 32 phases, which moves the silent
-// drives' containments by a cycle each against drive 2's, so that in some
-// phase two drives meet their conditions in the same cycle. Every containment
+// drives' containments by a cycle each against drive 2's, so that two drives
+// can meet their conditions in the same cycle in some phase. Every containment
 // must show in CONTAINED and CTRL, set EVENT_STATUS[7] and end its drive's
 // requests. The outside models have no random timing, so a phase repeats
 // exactly when run again, which the test checks.
@@ -333,7 +333,7 @@ VGD_TEST(containment_same_cycle_sweep) {
     for (unsigned id : ids) b.outcomes.expect(id, kDriveContained);
     b.driver.doorbell(0);
 
-    // A bit that rises after EVENT_STATUS[7] was cleared must set it again.
+    // a bit that rises after EVENT_STATUS[7] was cleared must set it again.
     // Bits read after the clear's own read are checked, as one that rose while
     // the clear was written may have had its event cleared with it.
     uint32_t seen = 0;
@@ -367,9 +367,7 @@ VGD_TEST(containment_same_cycle_sweep) {
     return contained;
   };
 
-  // calibration: all drives at the same TIMEOUT, then each silent drive's
-  // TIMEOUT moved by the gap between its containment and drive 2's
-  // Drive 2's containment moves with its TIMEOUT until its command is first
+  // drive 2's containment moves with its TIMEOUT until its command is first
   // found a scan lap later; the silent drives' move in whole laps. The lap is
   // measured from that jump.
   auto earliest = [&](const std::array<uint64_t, kNumDrives>& cycles) {
@@ -404,13 +402,13 @@ VGD_TEST(containment_same_cycle_sweep) {
   env.note(std::to_string(close) + " containments of a silent drive read first in the same read as drive 2's");
 }
 
-// A completion entry for a command that containment ended is stale, even
+// a completion entry for a command that containment ended is stale, even
 // while the command still waits for its writes. Drive 4 is contained through
 // an Abort it never answers. A second command has written its data, with
 // every B on m_mem held, and its entry is the last of 32 entries that the
-// drive writes in one four-beat burst; the 31 before it name a tag with no
-// command and are stale in any case, so the second command's entry is taken
-// after the burst's acceptance. The burst is sent at each cycle from 12 before
+// drive writes in one four-beat burst. The 31 before it name a tag with no
+// command and are stale in any case, and the second command's entry is the
+// last the bridge takes. The burst is sent at each cycle from 12 before
 // the containment to the containment itself. Each phase must count the entry
 // as the completion or as stale, or refuse the whole burst, and none may count
 // a duplicate. The outside models have no random timing, and a calibration
@@ -430,7 +428,7 @@ VGD_TEST(stale_cqe_after_containment) {
     uint32_t duplicate = 0;
     uint32_t events = 0;
   };
-  // sends the burst lead cycles before the calibrated containment, or not at all for lead < 0
+  // the burst goes lead cycles before the calibrated containment, or never for lead < 0
   auto phase = [&](int64_t lead, uint64_t containment, const std::string& name) {
     Result result;
     Bench b(env);
@@ -542,7 +540,7 @@ VGD_TEST(stale_cqe_after_containment) {
   env.check(before > 0 && refused > 0, "the sweep did not cross the containment");
 }
 
-// An abort that reaches the completion engine in the cycle in which its
+// an abort that reaches the completion engine in the cycle in which its
 // command becomes done counts. A one-burst command on drive 3 times out with
 // its data written and its B held on m_mem, and the test sends its completion
 // entry itself. First the entry is sent at each cycle from 24 before the
