@@ -181,6 +181,11 @@ Each line names the issue and its reason. Tests marked known-failing in
   the gate enables come from registers of the same edge, because it reads the
   clock-gate wrapper as a black box; the wrapper's latch holds the enable while
   the clock is high.
+- The top-level tests of the slow event consumer, same-cycle containment, the
+  abort that meets its command's fence completion and the completion entry after
+  containment passed on the design before their fixes too. Their stimulus (test plan, section Known
+  gaps) did not bring the bridge into those cases at the ports. Those four fixes are shown by the recovery and completion
+  unit tests (test plan, unit testbenches).
 - Staging holds 256 bursts, so one-beat bursts at full rate with every
   translation near 256 cycles would stall the link briefly.
 - The Murphi message model is cut to one miss-table entry to run within five
@@ -195,8 +200,6 @@ Each line names the issue and its reason. Tests marked known-failing in
 - Mutants m24 (an idle read channel's AxUSER) and m37 (a two-bit count compared
   only for equality) are waived as equivalent, by reading the RTL; no equivalence
   proof was run.
-- The scoreboard has no prediction for FETCH_ERROR and RECORD_ERROR halts; those
-  tests check the halt and interrupt directly.
 - `.ci/run` took 34 minutes on eight cores (lint, elaboration, eight proofs,
   42 mutants, the coverage run of every test and then `make test` of both
   builds, 607 tests), over the half hour it aims at. The coverage run repeats
@@ -208,9 +211,8 @@ Each line names the issue and its reason. Tests marked known-failing in
   path has no unit testbench of its own apart from its reorder buffer, so its
   mutants are run against top-level write tests. The throughput run peaked at
   47 reads outstanding of the 64 allowed.
-- Write-path tests: blocks written to a drive are kept apart from what READ
-  requests return, so a READ of just-written LBAs is not modelled, and source
-  memory does not change during a test except by page moves.
+- Write-path tests: source memory does not change during a test except by page
+  moves.
 - The formal proof of the reorder buffer treats its data RAMs as black boxes,
   so beat data is checked only in simulation, and two of its proofs rely on
   invariants that name internal signals.
