@@ -17,6 +17,7 @@ proofs=(
   "rob_order rob"
   "rob_fill rob"
   "rob_progress rob"
+  "rid_ownership rid"
 )
 
 run_proof() {
@@ -103,7 +104,7 @@ for line in lines:
             kept.append((match.group(1) or "") + "abc pdr")
         continue
     if stepped:
-        line = line.replace(" -D ROB_INVARIANTS", "")
+        line = re.sub(r" -D \w+_INVARIANTS\b", "", line)
     kept.append(line)
 open(path, "w").write("\n".join(kept))' "$copy/dv/formal/$job.sby"
     log=$copy/sby.log
