@@ -18,6 +18,7 @@ proofs=(
   "rob_fill rob"
   "rob_progress rob"
   "rid_ownership rid"
+  "tag_ownership tags"
 )
 
 run_proof() {
