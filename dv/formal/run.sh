@@ -19,6 +19,7 @@ proofs=(
   "rob_progress rob"
   "rid_ownership rid"
   "tag_ownership tags"
+  "cut_order cut"
 )
 
 run_proof() {
