@@ -20,6 +20,7 @@ proofs=(
   "rid_ownership rid"
   "tag_ownership tags"
   "cut_order cut"
+  "slot_order slots"
 )
 
 run_proof() {
