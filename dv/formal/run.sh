@@ -21,6 +21,7 @@ proofs=(
   "tag_ownership tags"
   "cut_order cut"
   "slot_order slots"
+  "prq_bound prq"
 )
 
 run_proof() {
