@@ -24,6 +24,12 @@ proofs=(
   "prq_bound prq"
 )
 
+# jobs whose deliberate test bugs are found by bmc, and its depth: PRG_TIMEOUT
+# of 1 and 64 more cycles, after the page request of the earliest trace
+bounded=(
+  "prq 72"
+)
+
 run_proof() {
   local property=$1 job=$2
   local dir=$build/$property
@@ -95,22 +101,33 @@ open(path, "w").write(source.replace(text, replacement))' "$copy/$file" "$text" 
     done
     # a failed induction step is no trace from reset, so the copies of jobs
     # proven by k-induction run pdr instead, without the invariants that only
-    # serve the induction
+    # serve the induction; a bound fails only after its many cycles, deeper
+    # than pdr reaches in the limit, so those copies run bmc to a set depth
+    depth=
+    for entry in "${bounded[@]}"; do
+      [ "${entry%% *}" = "$job" ] && depth=${entry##* }
+    done
     python3 -c 'import re, sys
-path = sys.argv[1]
+path, depth = sys.argv[1], sys.argv[2]
 lines = open(path).read().split("\n")
 stepped = {m.group(1) for m in (re.match(r"(\w+: )?depth \d+$", line) for line in lines) if m}
 kept = []
 for line in lines:
-    match = re.match(r"(\w+: )?(depth \d+|smtbmc .*)$", line)
+    match = re.match(r"(\w+: )?(depth \d+|smtbmc .*|mode prove)$", line)
     if match and match.group(1) in stepped:
-        if match.group(2).startswith("smtbmc"):
+        if depth and match.group(2) == "mode prove":
+            kept.append((match.group(1) or "") + "mode bmc")
+        elif depth and match.group(2).startswith("depth"):
+            kept.append((match.group(1) or "") + "depth " + depth)
+        elif depth or match.group(2) == "mode prove":
+            kept.append(line)
+        elif match.group(2).startswith("smtbmc"):
             kept.append((match.group(1) or "") + "abc pdr")
         continue
     if stepped:
         line = re.sub(r" -D \w+_INVARIANTS\b", "", line)
     kept.append(line)
-open(path, "w").write("\n".join(kept))' "$copy/dv/formal/$job.sby"
+open(path, "w").write("\n".join(kept))' "$copy/dv/formal/$job.sby" "$depth"
     log=$copy/sby.log
     (cd "$copy/dv/formal" && timeout "$((limit + 60))" sby -f -d "$copy/work" "$job.sby" "$property") >"$log" 2>&1
     if grep -qE 'DONE \(FAIL|\(abc pdr\) returned FAIL' "$log"; then
