@@ -41,6 +41,7 @@ bind vgd_formal_epoch vgd_formal_epoch_checker #(
     .outstanding_next(outstanding_next),
     .read_outstanding_next(read_outstanding_next),
     .released(released),
+    .arriving(arriving),
     .read_released(read_released)
 );
 
@@ -69,4 +70,107 @@ bind vgd_formal_rob vgd_formal_rob_checker #(
     .alloc_fits(alloc_fits),
     .fill_allowed(fill_allowed),
     .stall_cycles(stall_cycles)
+);
+
+bind vgd_formal_rid vgd_formal_rid_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .take_valid(take_valid),
+    .take(take),
+    .take_rid(take_rid),
+    .give(give),
+    .give_rid(give_rid),
+    .free_count(free_count),
+    .owned(owned),
+    .watched(watched),
+    .ahead(ahead),
+    .model_free(model_free)
+);
+
+bind vgd_formal_tags vgd_formal_tags_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ready(ready),
+    .free_valid(free_valid),
+    .free_ready(free_ready),
+    .free_tag(free_tag),
+    .main_valid(main_valid),
+    .main_tag(main_tag),
+    .main_generation(main_generation),
+    .control_valid(control_valid),
+    .control_tag(control_tag),
+    .control_generation(control_generation),
+    .take_main(take_main),
+    .take_control(take_control),
+    .renew(renew),
+    .renew_tag(renew_tag),
+    .owned(owned),
+    .watched(watched),
+    .watched_main(watched_main),
+    .ahead(ahead),
+    .main_free(main_free),
+    .next_generation(next_generation)
+);
+
+bind vgd_formal_cut vgd_formal_cut_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cut_push(cut_push),
+    .cut_data(cut_data),
+    .cut_room(cut_room),
+    .command_push(command_push),
+    .command_after_cut(command_after_cut),
+    .command_room(command_room),
+    .command_valid(command_valid),
+    .flags(flags),
+    .queued(queued),
+    .cuts_ahead(cuts_ahead)
+);
+
+bind vgd_formal_slots vgd_formal_slots_checker #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .first_valid(first_valid),
+    .second_valid(second_valid),
+    .pop_valid(pop_valid),
+    .pop_ready(pop_ready),
+    .pop_data(pop_data),
+    .count(count),
+    .model_count(model_count),
+    .watching(watching),
+    .ahead(ahead),
+    .watched_data(watched_data)
+);
+
+bind vgd_formal_prq vgd_formal_prq_checker #(
+    .ELAPSED_W(ELAPSED_W)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .prg_timeout(prg_timeout),
+    .watched_sent(watched_sent),
+    .elapsed(elapsed),
+    .watched_waiting(watched_waiting)
+);
+
+bind vgd_formal_count vgd_formal_count_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tag_write_valid(tag_write_valid),
+    .tag_write_tag(tag_write_tag),
+    .inc_valid(inc_valid),
+    .inc_tag(inc_tag),
+    .fence_arm_valid(fence_arm_valid),
+    .fence_arm_tag(fence_arm_tag),
+    .fence_done_valid(fence_done_valid),
+    .fence_done_tag(fence_done_tag),
+    .watched(watched),
+    .live_model(live_model),
+    .fenced_model(fenced_model),
+    .outstanding(outstanding),
+    .dec_waiting(dec_waiting)
 );

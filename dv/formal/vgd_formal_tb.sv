@@ -17,6 +17,14 @@ module vgd_formal_tb
   localparam int unsigned ROB_BEATS = 8;
   localparam int unsigned ROB_INDEX_W = $clog2(ROB_BEATS);
   localparam int unsigned ROB_COUNT_W = $clog2(ROB_BEATS + 1);
+  localparam int unsigned MAIN_TAGS = 32'(CONTROL_TAG_FIRST);
+  localparam int unsigned SLOT_WIDTH = 3;
+  localparam int unsigned SLOT_DEPTH = 8;
+  localparam int unsigned SLOT_COUNT_W = $clog2(SLOT_DEPTH + 1);
+  localparam int unsigned PRQ_INDEX_W = $clog2(PRG_SLOTS);
+  localparam int unsigned PRQ_TIMEOUT = 60;
+  localparam int unsigned PRQ_PENDING = 16;
+  localparam int unsigned COUNT_TAGS = 8;
   localparam int unsigned RESET_CYCLES = 4;
 
   int unsigned cycle;
@@ -30,6 +38,12 @@ module vgd_formal_tb
   int unsigned epoch_full;
   int unsigned rob_beats;
   int unsigned rob_full;
+  int unsigned rid_turns;
+  int unsigned tag_turns;
+  int unsigned cut_orders;
+  int unsigned slot_heads;
+  int unsigned prq_timeouts;
+  int unsigned count_fences;
 
   // reset at the start and now and then
   always @(posedge clk) begin
@@ -152,9 +166,11 @@ module vgd_formal_tb
     logic adds  [5];
 
     for (int e = 0; e < NUM_EPOCHS; e++) begin
-      budget[0][e] = int'(outstanding[e]);
+      budget[0][e] = int'(outstanding[e]) - int'(released[e]);
       budget[1][e] = int'(read_outstanding[e]);
     end
+    // write and record releases leave the counters a cycle late, so their room is known now
+    space[0] = EPOCH_MAX - budget[0][epoch];
     for (int port = 0; port < 5; port++) begin
       int set;
       int e;
@@ -167,7 +183,6 @@ module vgd_formal_tb
         budget[set][e]--;
       end
     end
-    space[0] = EPOCH_MAX - budget[0][epoch];
     space[1] = EPOCH_MAX - budget[1][epoch];
     for (int add = 0; add < 5; add++) begin
       int set;
@@ -318,6 +333,505 @@ module vgd_formal_tb
       .stall_cycles(rob_stall_cycles)
   );
 
+  // rid pool, giving back random held rids
+  logic rid_init_done;
+  logic rid_take_valid;
+  logic rid_take;
+  logic [RID_W-1:0] rid_take_rid;
+  logic rid_give;
+  logic [RID_W-1:0] rid_give_rid;
+  logic [RID_W:0] rid_free_count;
+  logic [RID_W-1:0] rid_watch;
+  logic [NUM_RIDS-1:0] rid_owned;
+  logic [RID_W-1:0] rid_watched;
+  logic [RID_W:0] rid_ahead;
+  logic [RID_W:0] rid_model_free;
+
+  always @(negedge clk) begin
+    int start;
+
+    rid_take <= rid_take_valid && $urandom_range(99) < 50;
+    rid_watch <= RID_W'($urandom);
+    rid_give <= 1'b0;
+    rid_give_rid <= '0;
+    start = $urandom_range(NUM_RIDS - 1);
+    if (rst_n && $urandom_range(99) < 48) begin
+      for (int step = 0; step < NUM_RIDS; step++) begin
+        int r;
+        r = (start + step) % NUM_RIDS;
+        if (rid_owned[r]) begin
+          rid_give <= 1'b1;
+          rid_give_rid <= RID_W'(r);
+          break;
+        end
+      end
+    end
+  end
+
+  vgd_formal_rid u_rid (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_done(rid_init_done),
+      .take_valid(rid_take_valid),
+      .take(rid_take),
+      .take_rid(rid_take_rid),
+      .give(rid_give),
+      .give_rid(rid_give_rid),
+      .free_count(rid_free_count),
+      .watch_rid(rid_watch),
+      .owned(rid_owned),
+      .watched(rid_watched),
+      .ahead(rid_ahead),
+      .model_free(rid_model_free)
+  );
+
+  // splitter tags: one commit a cycle, frees and renewals of held tags
+  logic tag_ready;
+  logic tag_free_valid;
+  logic tag_free_ready;
+  logic [TAG_W-1:0] tag_free_tag;
+  logic tag_main_valid;
+  logic tag_main_pending;
+  logic [TAG_W-1:0] tag_main_tag;
+  logic [GEN_W-1:0] tag_main_generation;
+  logic tag_control_valid;
+  logic [TAG_W-1:0] tag_control_tag;
+  logic [GEN_W-1:0] tag_control_generation;
+  logic tag_take_main;
+  logic tag_take_control;
+  logic tag_renew;
+  logic [TAG_W-1:0] tag_renew_tag;
+  logic [GEN_W-1:0] tag_renew_generation;
+  logic tag_control_freed;
+  logic [TAG_W-1:0] tag_watch;
+  logic [NUM_TAGS-1:0] tag_owned;
+  logic [TAG_W-1:0] tag_watched;
+  logic tag_watched_main;
+  logic [TAG_W:0] tag_ahead;
+  logic [TAG_W:0] tag_main_free;
+  logic [GEN_W-1:0] tag_held_generation;
+  logic [GEN_W-1:0] tag_next_generation;
+
+  always @(negedge clk) begin
+    int pick;
+    int start;
+    int found[2];
+
+    tag_watch <= ($urandom_range(1) == 0) ? TAG_W'(MAIN_TAGS + $urandom_range(NUM_TAGS - MAIN_TAGS - 1))
+        : TAG_W'($urandom_range(MAIN_TAGS - 1));
+    found[0] = -1;
+    found[1] = -1;
+    for (int k = 0; k < 2; k++) begin
+      start = $urandom_range(NUM_TAGS - 1);
+      for (int step = 0; step < NUM_TAGS; step++) begin
+        int t;
+        t = (start + step) % NUM_TAGS;
+        if (tag_owned[t] && t != found[0]) begin
+          found[k] = t;
+          break;
+        end
+      end
+    end
+    pick = $urandom_range(99);
+    tag_take_main <= 1'b0;
+    tag_take_control <= 1'b0;
+    tag_renew <= 1'b0;
+    tag_renew_tag <= '0;
+    tag_renew_generation <= GEN_W'($urandom);
+    if (rst_n && pick < 45 && tag_main_valid) tag_take_main <= 1'b1;
+    else if (rst_n && pick < 55 && tag_control_valid) tag_take_control <= 1'b1;
+    else if (rst_n && pick < 60 && found[1] >= 0) begin
+      tag_renew <= 1'b1;
+      tag_renew_tag <= TAG_W'(found[1]);
+    end
+    tag_free_valid <= rst_n && found[0] >= 0 && $urandom_range(99) < 44;
+    tag_free_tag <= (found[0] >= 0) ? TAG_W'(found[0]) : '0;
+  end
+
+  vgd_formal_tags u_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready(tag_ready),
+      .free_valid(tag_free_valid),
+      .free_ready(tag_free_ready),
+      .free_tag(tag_free_tag),
+      .main_valid(tag_main_valid),
+      .main_pending(tag_main_pending),
+      .main_tag(tag_main_tag),
+      .main_generation(tag_main_generation),
+      .control_valid(tag_control_valid),
+      .control_tag(tag_control_tag),
+      .control_generation(tag_control_generation),
+      .take_main(tag_take_main),
+      .take_control(tag_take_control),
+      .renew(tag_renew),
+      .renew_tag(tag_renew_tag),
+      .renew_generation(tag_renew_generation),
+      .control_freed(tag_control_freed),
+      .watch_tag(tag_watch),
+      .owned(tag_owned),
+      .watched(tag_watched),
+      .watched_main(tag_watched_main),
+      .ahead(tag_ahead),
+      .main_free(tag_main_free),
+      .held_generation(tag_held_generation),
+      .next_generation(tag_next_generation)
+  );
+
+  // splitter outputs: a cut and its command together, lone cuts and replays
+  logic cut_push;
+  cut_t cut_data;
+  logic cut_room;
+  logic command_push;
+  logic command_after_cut;
+  command_t command_data;
+  logic command_room;
+  logic cut_valid;
+  logic cut_ready;
+  cut_t cut_out;
+  logic command_valid;
+  logic command_ready;
+  command_t command_out;
+  logic [1:0] cut_flags;
+  logic [1:0] cut_queued;
+  logic [2:0] cut_ahead;
+
+  always @(negedge clk) begin
+    int pick;
+
+    pick = $urandom_range(99);
+    cut_push <= 1'b0;
+    command_push <= 1'b0;
+    command_after_cut <= 1'b0;
+    cut_data <= cut_t'({$urandom, $urandom});
+    command_data <= command_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    if (rst_n && pick < 40 && cut_room && command_room) begin
+      cut_push <= 1'b1;
+      command_push <= 1'b1;
+      command_after_cut <= 1'b1;
+      cut_data.command <= 1'b1;
+    end else if (rst_n && pick < 55 && cut_room) begin
+      cut_push <= 1'b1;
+      cut_data.command <= 1'b0;
+    end else if (rst_n && pick < 70 && command_room) begin
+      command_push <= 1'b1;
+    end
+    cut_ready <= $urandom_range(99) < 40;
+    command_ready <= $urandom_range(99) < 70;
+  end
+
+  vgd_formal_cut u_cut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cut_push(cut_push),
+      .cut_data(cut_data),
+      .cut_room(cut_room),
+      .command_push(command_push),
+      .command_after_cut(command_after_cut),
+      .command_data(command_data),
+      .command_room(command_room),
+      .cut_valid(cut_valid),
+      .cut_ready(cut_ready),
+      .cut_out(cut_out),
+      .command_valid(command_valid),
+      .command_ready(command_ready),
+      .command_out(command_out),
+      .flags(cut_flags),
+      .queued(cut_queued),
+      .cuts_ahead(cut_ahead)
+  );
+
+  // inbound slot queue, never pushed past its depth
+  logic slot_first_valid;
+  logic [SLOT_WIDTH-1:0] slot_first_data;
+  logic slot_second_valid;
+  logic [SLOT_WIDTH-1:0] slot_second_data;
+  logic slot_pop_valid;
+  logic slot_pop_ready;
+  logic [SLOT_WIDTH-1:0] slot_pop_data;
+  logic [SLOT_COUNT_W-1:0] slot_count;
+  logic [1:0] slot_watch;
+  logic [SLOT_COUNT_W-1:0] slot_model_count;
+  logic slot_watching;
+  logic [SLOT_COUNT_W-1:0] slot_ahead;
+  logic [SLOT_WIDTH-1:0] slot_watched_data;
+
+  always @(negedge clk) begin
+    int space;
+    logic pop_ready;
+    logic first;
+    logic second;
+
+    pop_ready = $urandom_range(99) < 50;
+    space = int'(SLOT_DEPTH) - int'(slot_model_count) + int'(pop_ready && slot_pop_valid);
+    first = $urandom_range(99) < 45 && space > 0;
+    second = $urandom_range(99) < 35 && space > int'(first);
+    slot_pop_ready <= pop_ready;
+    slot_first_valid <= first;
+    slot_second_valid <= second;
+    slot_first_data <= SLOT_WIDTH'($urandom);
+    slot_second_data <= SLOT_WIDTH'($urandom);
+    slot_watch <= ($urandom_range(99) < 30) ? 2'($urandom) : 2'b00;
+  end
+
+  vgd_formal_slots #(
+      .WIDTH(SLOT_WIDTH),
+      .DEPTH(SLOT_DEPTH)
+  ) u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .first_valid(slot_first_valid),
+      .first_data(slot_first_data),
+      .second_valid(slot_second_valid),
+      .second_data(slot_second_data),
+      .pop_valid(slot_pop_valid),
+      .pop_ready(slot_pop_ready),
+      .pop_data(slot_pop_data),
+      .count(slot_count),
+      .watch(slot_watch),
+      .model_count(slot_model_count),
+      .watching(slot_watching),
+      .ahead(slot_ahead),
+      .watched_data(slot_watched_data)
+  );
+
+  // page requests, answered late, early or never by the agent
+  logic prq_req_valid;
+  logic prq_req_ready;
+  page_req_t prq_req_data;
+  logic prq_rsp_valid;
+  logic prq_rsp_ready;
+  page_rsp_t prq_rsp_data;
+  logic prq_valid;
+  logic prq_ready;
+  ats_prq_t prq;
+  logic prgrsp_valid;
+  logic prgrsp_ready;
+  ats_prgrsp_t prgrsp;
+  logic prq_timeout_event;
+  logic prq_drop_event;
+  logic prq_pending;
+  logic [PRQ_INDEX_W-1:0] prq_watch;
+  logic [PRQ_INDEX_W-1:0] prq_watched;
+  logic prq_watched_sent;
+  logic [33:0] prq_elapsed;
+  logic prq_watched_waiting;
+  logic [PRQ_PENDING-1:0] answer_used;
+  ats_prgrsp_t answer[PRQ_PENDING];
+  int unsigned answer_due[PRQ_PENDING];
+  int answer_pick;
+
+  always @(negedge clk) begin
+    prq_req_valid <= $urandom_range(99) < 30;
+    prq_req_data <= page_req_t'({$urandom, $urandom, $urandom});
+    prq_ready <= $urandom_range(99) < 70;
+    prq_rsp_ready <= $urandom_range(99) < 60;
+    prq_watch <= PRQ_INDEX_W'($urandom);
+    answer_pick = -1;
+    for (int a = 0; a < PRQ_PENDING; a++) begin
+      if (answer_pick < 0 && answer_used[a] && answer_due[a] <= cycle) answer_pick = a;
+    end
+    prgrsp_valid <= 1'b0;
+    if (answer_pick >= 0) begin
+      prgrsp_valid <= 1'b1;
+      prgrsp <= answer[answer_pick];
+    end else if ($urandom_range(99) < 2) begin
+      prgrsp_valid <= 1'b1;
+      prgrsp <= ats_prgrsp_t'({$urandom, $urandom});
+    end
+  end
+
+  // a sent request is answered after 1 to 100 cycles, or not at all
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_used <= '0;
+    end else begin
+      if (prgrsp_valid && prgrsp_ready && answer_pick >= 0) answer_used[answer_pick] <= 1'b0;
+      if (prq_valid && prq_ready && $urandom_range(99) < 60) begin
+        for (int a = 0; a < PRQ_PENDING; a++) begin
+          if (!answer_used[a] && a != answer_pick) begin
+            answer_used[a] <= 1'b1;
+            answer[a].prg_index <= prq.prg_index;
+            answer[a].pasid <= prq.pasid;
+            answer[a].code <= ($urandom_range(99) < 80) ? 4'd0 : 4'($urandom);
+            answer_due[a] <= cycle + $urandom_range(1, 100);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  vgd_formal_prq u_prq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .prg_credits((PRG_W + 1)'(8)),
+      .prg_timeout(32'(PRQ_TIMEOUT)),
+      .page_req_valid(prq_req_valid),
+      .page_req_ready(prq_req_ready),
+      .page_req_data(prq_req_data),
+      .page_rsp_valid(prq_rsp_valid),
+      .page_rsp_ready(prq_rsp_ready),
+      .page_rsp_data(prq_rsp_data),
+      .ats_prq_valid(prq_valid),
+      .ats_prq_ready(prq_ready),
+      .ats_prq(prq),
+      .ats_prgrsp_valid(prgrsp_valid),
+      .ats_prgrsp_ready(prgrsp_ready),
+      .ats_prgrsp(prgrsp),
+      .timeout_event(prq_timeout_event),
+      .drop_event(prq_drop_event),
+      .pending(prq_pending),
+      .watch_group(prq_watch),
+      .watched(prq_watched),
+      .watched_sent(prq_watched_sent),
+      .elapsed(prq_elapsed),
+      .watched_waiting(prq_watched_waiting)
+  );
+
+  // outstanding-write counters on eight tags: commands, counted writes, B responses and fences
+  logic count_tag_write;
+  logic [TAG_W-1:0] count_write_tag;
+  logic count_abort_valid;
+  cid_t count_abort;
+  logic count_inc;
+  logic [TAG_W-1:0] count_inc_tag;
+  logic count_pending;
+  logic count_fence_lookup_fenced;
+  logic count_fence_waiting;
+  logic count_arm_valid;
+  logic count_arm_ready;
+  logic [TAG_W-1:0] count_arm_tag;
+  logic [2:0] count_dec_valid;
+  logic [2:0] count_dec_ready;
+  logic [2:0][TAG_W-1:0] count_dec_tag;
+  logic [2:0] count_dec_mark;
+  logic count_done_valid;
+  logic count_done_ready;
+  logic [TAG_W-1:0] count_done_tag;
+  logic count_done_replay;
+  logic count_replay_mark;
+  logic count_busy;
+  logic [TAG_W-1:0] count_watch;
+  logic [TAG_W-1:0] count_watched;
+  logic count_live;
+  logic count_fenced;
+  logic [OUTSTANDING_W:0] count_outstanding;
+  logic [1:0] count_dec_waiting;
+  logic [COUNT_TAGS-1:0] cmd_live;
+  logic [COUNT_TAGS-1:0] cmd_fenced;
+  int cmd_outstanding[COUNT_TAGS];
+  logic [2:0] count_dec_taken;
+
+  always @(negedge clk) begin
+    int t;
+    int claimed[COUNT_TAGS];
+
+    count_watch <= TAG_W'($urandom_range(COUNT_TAGS - 1));
+    count_pending <= $urandom_range(99) < 10;
+    count_done_ready <= $urandom_range(99) < 70;
+    count_abort_valid <= $urandom_range(99) < 1;
+    count_abort <= cid_t'($urandom);
+
+    t = $urandom_range(COUNT_TAGS - 1);
+    count_tag_write <= rst_n && !cmd_live[t] && $urandom_range(99) < 20;
+    count_write_tag <= TAG_W'(t);
+
+    t = $urandom_range(COUNT_TAGS - 1);
+    count_inc <= rst_n && cmd_live[t] && !cmd_fenced[t] && $urandom_range(99) < 40
+        && cmd_outstanding[t] < (1 << OUTSTANDING_W) - 2;
+    count_inc_tag <= TAG_W'(t);
+
+    if (!(count_arm_valid && !count_arm_ready)) begin
+      t = $urandom_range(COUNT_TAGS - 1);
+      count_arm_valid <= rst_n && cmd_live[t] && !cmd_fenced[t] && $urandom_range(99) < 10;
+      count_arm_tag <= TAG_W'(t);
+    end
+
+    // a B response is claimed by its source until taken
+    for (int u = 0; u < COUNT_TAGS; u++) claimed[u] = 0;
+    for (int s = 0; s < 3; s++) begin
+      if (count_dec_valid[s] && !count_dec_taken[s]) claimed[count_dec_tag[s]]++;
+    end
+    for (int s = 0; s < 3; s++) begin
+      if (!(count_dec_valid[s] && !count_dec_taken[s])) begin
+        t = $urandom_range(COUNT_TAGS - 1);
+        count_dec_valid[s] <= 1'b0;
+        if (rst_n && cmd_outstanding[t] - claimed[t] > 0 && $urandom_range(99) < 50) begin
+          count_dec_valid[s] <= 1'b1;
+          count_dec_tag[s] <= TAG_W'(t);
+          claimed[t]++;
+        end
+        count_dec_mark[s] <= $urandom_range(99) < 5;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_live <= '0;
+      cmd_fenced <= '0;
+      for (int u = 0; u < COUNT_TAGS; u++) cmd_outstanding[u] <= 0;
+      count_arm_valid <= 1'b0;
+      count_dec_valid <= '0;
+      count_dec_taken <= '0;
+    end else begin
+      count_dec_taken <= count_dec_valid & count_dec_ready;
+      for (int u = 0; u < COUNT_TAGS; u++) begin
+        int change;
+        change = 0;
+        if (count_inc && count_inc_tag == TAG_W'(u)) change++;
+        for (int s = 0; s < 3; s++) begin
+          if (count_dec_valid[s] && count_dec_ready[s] && count_dec_tag[s] == TAG_W'(u)) change--;
+        end
+        cmd_outstanding[u] <= cmd_outstanding[u] + change;
+        if (count_tag_write && count_write_tag == TAG_W'(u)) begin
+          cmd_live[u] <= 1'b1;
+          cmd_fenced[u] <= 1'b0;
+          cmd_outstanding[u] <= 0;
+        end
+        if (count_arm_valid && count_arm_ready && count_arm_tag == TAG_W'(u)) cmd_fenced[u] <= 1'b1;
+        if (count_done_valid && count_done_ready && count_done_tag == TAG_W'(u)) cmd_live[u] <= 1'b0;
+      end
+    end
+  end
+
+  vgd_formal_count u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tag_write_valid(count_tag_write),
+      .tag_write_tag(count_write_tag),
+      .tag_write_drive('0),
+      .tag_write_generation(GEN_W'($urandom)),
+      .abort_valid(count_abort_valid),
+      .abort(count_abort),
+      .inc_valid(count_inc),
+      .inc_tag(count_inc_tag),
+      .count_pending(count_pending),
+      .fence_lookup_tag('0),
+      .fence_lookup_fenced(count_fence_lookup_fenced),
+      .fence_waiting(count_fence_waiting),
+      .fence_arm_valid(count_arm_valid),
+      .fence_arm_ready(count_arm_ready),
+      .fence_arm_tag(count_arm_tag),
+      .dec_valid(count_dec_valid),
+      .dec_ready(count_dec_ready),
+      .dec_tag(count_dec_tag),
+      .dec_mark(count_dec_mark),
+      .fence_done_valid(count_done_valid),
+      .fence_done_ready(count_done_ready),
+      .fence_done_tag(count_done_tag),
+      .fence_done_replay(count_done_replay),
+      .replay_mark(count_replay_mark),
+      .busy(count_busy),
+      .watch_tag(count_watch),
+      .watched(count_watched),
+      .live_model(count_live),
+      .fenced_model(count_fenced),
+      .outstanding(count_outstanding),
+      .dec_waiting(count_dec_waiting)
+  );
+
   // event counts
   always @(posedge clk) begin
     if (rst_n) begin
@@ -332,6 +846,14 @@ module vgd_formal_tb
       if (outstanding[epoch] == EPOCH_MODEL_W'(EPOCH_MAX)) epoch_full <= epoch_full + 1;
       if (rob_beat_valid && rob_beat_ready) rob_beats <= rob_beats + 1;
       if (rob_model_used == ROB_COUNT_W'(ROB_BEATS)) rob_full <= rob_full + 1;
+      if (rid_take && rid_take_valid && rid_take_rid == rid_watched) rid_turns <= rid_turns + 1;
+      if ((tag_take_main && tag_main_tag == tag_watched) || (tag_take_control && tag_control_tag == tag_watched)) begin
+        tag_turns <= tag_turns + 1;
+      end
+      if (command_valid && command_ready && cut_flags[0]) cut_orders <= cut_orders + 1;
+      if (slot_watching && slot_ahead == '0 && slot_pop_ready) slot_heads <= slot_heads + 1;
+      if (prq_timeout_event) prq_timeouts <= prq_timeouts + 1;
+      if (count_done_valid && count_done_ready && count_done_tag == count_watched) count_fences <= count_fences + 1;
     end
   end
 
@@ -343,6 +865,12 @@ module vgd_formal_tb
     epoch_full = 0;
     rob_beats = 0;
     rob_full = 0;
+    rid_turns = 0;
+    tag_turns = 0;
+    cut_orders = 0;
+    slot_heads = 0;
+    prq_timeouts = 0;
+    count_fences = 0;
   end
 
   final begin
@@ -351,6 +879,9 @@ module vgd_formal_tb
     $display("events arb_grants %0d arb_long_waits %0d", arb_grants, arb_long_waits);
     $display("events epoch_advances %0d epoch_full %0d", epoch_advances, epoch_full);
     $display("events rob_beats %0d rob_full %0d", rob_beats, rob_full);
+    $display("events rid_turns %0d tag_turns %0d", rid_turns, tag_turns);
+    $display("events cut_orders %0d slot_heads %0d", cut_orders, slot_heads);
+    $display("events prq_timeouts %0d count_fences %0d", prq_timeouts, count_fences);
   end
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule
