@@ -40,6 +40,12 @@ properties=(
   "rob_order rob_beats"
   "rob_fill rob_beats"
   "rob_progress rob_full"
+  "rid_ownership rid_turns"
+  "tag_ownership tag_turns"
+  "cut_order cut_orders"
+  "slot_order slot_heads"
+  "prq_bound prq_timeouts"
+  "count_fence count_fences"
 )
 finished=0
 grep -qE '^ran [0-9]+ cycles' "$log" && [ "$rc" -eq 0 ] && finished=1
