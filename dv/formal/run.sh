@@ -22,6 +22,7 @@ proofs=(
   "cut_order cut"
   "slot_order slots"
   "prq_bound prq"
+  "count_fence count"
 )
 
 # jobs whose deliberate test bugs are found by bmc, and its depth: PRG_TIMEOUT

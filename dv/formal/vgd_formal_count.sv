@@ -140,8 +140,11 @@ module vgd_formal_count
         fenced_model <= 1'b0;
         outstanding <= '0;
       end else begin
-        if (done_fire) live_model <= 1'b0;
         if (fence_fire) fenced_model <= 1'b1;
+        if (done_fire) begin
+          live_model <= 1'b0;
+          fenced_model <= 1'b0;
+        end
         outstanding <= outstanding + (COUNT_W + 1)'(inc_fire) - (COUNT_W + 1)'(dec_fire);
       end
     end
@@ -164,6 +167,67 @@ module vgd_formal_count
       if (inc_fire) assume (live_model && !fenced_model && outstanding < (COUNT_W + 1)'((1 << COUNT_W) - 1));
       if (fence_arm_valid && fence_arm_tag == watched) assume (live_model && !fenced_model);
       assume ((COUNT_W + 1)'(dec_waiting) <= outstanding);
+    end
+  end
+
+  // the counters of the watched tag against the model, so that the proof closes by induction
+  logic [COUNT_W-1:0] inc_committed;
+  logic [COUNT_W-1:0] dec_committed;
+  logic inc_staged;
+  logic dec_staged;
+  logic fence_staged;
+  logic fence_updating;
+  logic dec_updating;
+  logic done_pending;
+  logic [2:0] phases;
+
+  assign inc_committed = u_count.inc_fresh[watched] ? u_count.u_inc_a.g_flops.storage[watched] : '0;
+  assign dec_committed = u_count.dec_fresh[watched] ? u_count.u_dec_a.g_flops.storage[watched] : '0;
+  assign inc_staged = u_count.inc_stage_valid && !u_count.inc_stage_fence && u_count.inc_stage_tag == watched;
+  assign dec_staged = u_count.dec_stage_valid && u_count.dec_stage_tag == watched;
+  assign fence_staged = u_count.inc_stage_valid && u_count.inc_stage_fence && u_count.inc_stage_tag == watched;
+  assign fence_updating = u_count.fence_update && u_count.fence_update_tag == watched;
+  assign dec_updating = u_count.dec_update && u_count.dec_update_tag == watched;
+  assign done_pending = fence_done_valid && fence_done_tag == watched;
+  assign phases = 3'(fence_staged) + 3'(fence_updating) + 3'(u_count.armed[watched]) + 3'(u_count.done[watched])
+      + 3'(done_pending);
+
+  always_comb begin
+    if (started && rst_n) begin
+`ifdef COUNT_INVARIANTS
+      if (u_count.inc_fresh[watched]) begin
+        assert (u_count.u_inc_a.g_flops.storage[watched] == u_count.u_inc_b.g_flops.storage[watched]);
+      end
+      if (u_count.dec_fresh[watched]) begin
+        assert (u_count.u_dec_a.g_flops.storage[watched] == u_count.u_dec_b.g_flops.storage[watched]);
+      end
+      assert (outstanding <= (COUNT_W + 1)'((1 << COUNT_W) - 1));
+      assert (u_count.last_source < 2'(DEC_SOURCES));
+      if (!live_model) begin
+        assert (outstanding == '0 && !fenced_model);
+        assert (!inc_staged && !dec_staged && phases == '0 && !dec_updating);
+      end else begin
+        assert (inc_committed + COUNT_W'(inc_staged) - dec_committed - COUNT_W'(dec_staged) == COUNT_W'(outstanding));
+        if (u_count.inc_stage_valid && u_count.inc_stage_tag == watched) begin
+          assert (u_count.inc_old == inc_committed);
+        end
+        if (dec_staged) begin
+          assert (u_count.dec_old == dec_committed);
+          assert (u_count.inc_seen_by_dec == inc_committed + COUNT_W'(inc_staged));
+        end
+        if (fence_staged) assert (u_count.dec_seen_by_fence == dec_committed + COUNT_W'(dec_staged));
+      end
+      if (!fenced_model) begin
+        assert (phases == '0 && !dec_updating);
+      end else begin
+        assert (live_model && !inc_staged && phases == 3'd1);
+        if (fence_updating && u_count.fence_update_zero) assert (outstanding == '0);
+        if (fence_updating && !u_count.fence_update_zero && outstanding == '0) assert (dec_staged);
+        if (dec_updating) assert (u_count.armed[watched] && outstanding == '0);
+        if (u_count.armed[watched] && outstanding == '0) assert (dec_staged || dec_updating);
+        if (u_count.done[watched] || done_pending) assert (outstanding == '0 && !dec_staged && !dec_updating);
+      end
+`endif
     end
   end
 
