@@ -23,6 +23,7 @@ proofs=(
   "slot_order slots"
   "prq_bound prq"
   "count_fence count"
+  "rcv_window rcv"
 )
 
 # jobs whose deliberate test bugs are found by bmc, and its depth: PRG_TIMEOUT
