@@ -16,6 +16,12 @@
 ../../rtl/inb/vgd_inb_slot_fifo.sv
 ../../rtl/ats/vgd_ats_prq.sv
 ../../rtl/inb/vgd_inb_count.sv
+../../rtl/if/vgd_cfg_if.sv
+../../rtl/if/vgd_contain_if.sv
+../../rtl/if/vgd_stats_if.sv
+../../rtl/rcv/vgd_rcv_age.sv
+../../rtl/rcv/vgd_rcv_abort.sv
+../../rtl/rcv/vgd_rcv.sv
 vgd_formal_fifo.sv
 vgd_formal_arbiter.sv
 vgd_formal_epoch.sv
@@ -26,6 +32,7 @@ vgd_formal_cut.sv
 vgd_formal_slots.sv
 vgd_formal_prq.sv
 vgd_formal_count.sv
+vgd_formal_rcv.sv
 vgd_formal_fifo_checker.sv
 vgd_formal_arbiter_checker.sv
 vgd_formal_epoch_checker.sv
@@ -36,5 +43,6 @@ vgd_formal_cut_checker.sv
 vgd_formal_slots_checker.sv
 vgd_formal_prq_checker.sv
 vgd_formal_count_checker.sv
+vgd_formal_rcv_checker.sv
 vgd_formal_bind.sv
 vgd_formal_tb.sv

@@ -174,3 +174,26 @@ bind vgd_formal_count vgd_formal_count_checker u_checker (
     .outstanding(outstanding),
     .dec_waiting(dec_waiting)
 );
+
+bind vgd_formal_rcv vgd_formal_rcv_checker #(
+    .ELAPSED_W(ELAPSED_W),
+    .SLACK(SLACK)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .drive_enable(drive_enable),
+    .drive_acl(drive_acl),
+    .drive_timeout(drive_timeout),
+    .command_valid(command_valid),
+    .command_ready(command_ready),
+    .command_data(command_data),
+    .contained(contained),
+    .watched(watched),
+    .live_model(live_model),
+    .watching(watching),
+    .clean(clean),
+    .watched_drive(watched_drive),
+    .elapsed(elapsed),
+    .watched_timeout(watched_timeout),
+    .found(found)
+);

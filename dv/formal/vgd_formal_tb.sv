@@ -25,6 +25,7 @@ module vgd_formal_tb
   localparam int unsigned PRQ_TIMEOUT = 60;
   localparam int unsigned PRQ_PENDING = 16;
   localparam int unsigned COUNT_TAGS = 8;
+  localparam int unsigned RCV_TAGS = 16;
   localparam int unsigned RESET_CYCLES = 4;
 
   int unsigned cycle;
@@ -44,6 +45,7 @@ module vgd_formal_tb
   int unsigned slot_heads;
   int unsigned prq_timeouts;
   int unsigned count_fences;
+  int unsigned rcv_finds;
 
   // reset at the start and now and then
   always @(posedge clk) begin
@@ -832,6 +834,125 @@ module vgd_formal_tb
       .dec_waiting(count_dec_waiting)
   );
 
+  // recovery unit: commands on sixteen tags, each completed 1 to 600 cycles after placement and
+  // freed a few cycles later; events are taken slowly
+  logic [NUM_DRIVES-1:0] rcv_enable;
+  logic [NUM_DRIVES-1:0][3:0] rcv_acl;
+  logic [NUM_DRIVES-1:0][31:0] rcv_timeout;
+  logic rcv_command_valid;
+  logic rcv_command_ready;
+  command_t rcv_command;
+  logic rcv_free_valid;
+  logic rcv_free_ready;
+  logic [TAG_W-1:0] rcv_free_tag;
+  logic rcv_seen_valid;
+  logic [TAG_W-1:0] rcv_seen_tag;
+  logic rcv_admin_ready;
+  logic rcv_recovery_ready;
+  logic rcv_mark_ready;
+  logic [NUM_DRIVES-1:0] rcv_contained;
+  logic rcv_timeout_event;
+  logic rcv_idle;
+  logic [TAG_W-1:0] rcv_watch;
+  logic [TAG_W-1:0] rcv_watched;
+  logic rcv_live;
+  logic rcv_watching;
+  logic rcv_clean;
+  logic [DRIVE_W-1:0] rcv_watched_drive;
+  logic [32:0] rcv_elapsed;
+  logic [31:0] rcv_watched_timeout;
+  logic rcv_found;
+  logic [RCV_TAGS-1:0] tag_live;
+  logic [RCV_TAGS-1:0] tag_seen;
+  int unsigned tag_due[RCV_TAGS];
+
+  always_comb begin
+    for (int d = 0; d < NUM_DRIVES; d++) begin
+      rcv_enable[d] = 1'b1;
+      rcv_acl[d] = 4'(d);
+      rcv_timeout[d] = (d == 1) ? 32'd0 : 32'(150 + 50 * d);
+    end
+  end
+
+  always @(negedge clk) begin
+    int t;
+
+    t = $urandom_range(RCV_TAGS - 1);
+    rcv_command_valid <= rst_n && !tag_live[t] && $urandom_range(99) < 20;
+    rcv_command <= command_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    rcv_command.tag <= TAG_W'(t);
+    rcv_command.drive <= DRIVE_W'($urandom);
+    rcv_command_ready <= $urandom_range(99) < 80;
+    rcv_seen_valid <= 1'b0;
+    rcv_free_valid <= 1'b0;
+    for (int u = 0; u < RCV_TAGS; u++) begin
+      if (rst_n && tag_live[u] && !tag_seen[u] && tag_due[u] <= cycle && !rcv_seen_valid) begin
+        rcv_seen_valid <= 1'b1;
+        rcv_seen_tag <= TAG_W'(u);
+      end
+    end
+    t = $urandom_range(RCV_TAGS - 1);
+    if (rst_n && tag_live[t] && tag_seen[t] && tag_due[t] + 4 <= cycle) begin
+      rcv_free_valid <= 1'b1;
+      rcv_free_tag <= TAG_W'(t);
+    end
+    rcv_free_ready <= $urandom_range(99) < 70;
+    rcv_admin_ready <= $urandom_range(99) < 50;
+    rcv_recovery_ready <= $urandom_range(99) < 5;
+    rcv_mark_ready <= $urandom_range(99) < 5;
+    rcv_watch <= TAG_W'($urandom_range(RCV_TAGS - 1));
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_live <= '0;
+      tag_seen <= '0;
+    end else begin
+      if (rcv_command_valid && rcv_command_ready) begin
+        tag_live[rcv_command.tag] <= 1'b1;
+        tag_seen[rcv_command.tag] <= 1'b0;
+        tag_due[rcv_command.tag] <= cycle + $urandom_range(1, 600);
+      end
+      if (rcv_seen_valid) tag_seen[rcv_seen_tag] <= 1'b1;
+      if (rcv_free_valid && rcv_free_ready) tag_live[rcv_free_tag] <= 1'b0;
+    end
+  end
+
+  vgd_formal_rcv u_rcv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .drive_enable(rcv_enable),
+      .drive_acl(rcv_acl),
+      .drive_timeout(rcv_timeout),
+      .command_valid(rcv_command_valid),
+      .command_ready(rcv_command_ready),
+      .command_data(rcv_command),
+      .tag_free_valid(rcv_free_valid),
+      .tag_free_ready(rcv_free_ready),
+      .tag_free_tag(rcv_free_tag),
+      .cqe_seen_valid(rcv_seen_valid),
+      .cqe_seen_tag(rcv_seen_tag),
+      .abort_cqe_valid(1'b0),
+      .abort_cqe_data('0),
+      .mailbox_valid(1'b0),
+      .mailbox_data('0),
+      .admin_ready(rcv_admin_ready),
+      .recovery_ready(rcv_recovery_ready),
+      .abort_mark_ready(rcv_mark_ready),
+      .contained(rcv_contained),
+      .timeout_event(rcv_timeout_event),
+      .idle(rcv_idle),
+      .watch_tag(rcv_watch),
+      .watched(rcv_watched),
+      .live_model(rcv_live),
+      .watching(rcv_watching),
+      .clean(rcv_clean),
+      .watched_drive(rcv_watched_drive),
+      .elapsed(rcv_elapsed),
+      .watched_timeout(rcv_watched_timeout),
+      .found(rcv_found)
+  );
+
   // event counts
   always @(posedge clk) begin
     if (rst_n) begin
@@ -854,6 +975,7 @@ module vgd_formal_tb
       if (slot_watching && slot_ahead == '0 && slot_pop_ready) slot_heads <= slot_heads + 1;
       if (prq_timeout_event) prq_timeouts <= prq_timeouts + 1;
       if (count_done_valid && count_done_ready && count_done_tag == count_watched) count_fences <= count_fences + 1;
+      if (rcv_found && rcv_clean) rcv_finds <= rcv_finds + 1;
     end
   end
 
@@ -871,6 +993,7 @@ module vgd_formal_tb
     slot_heads = 0;
     prq_timeouts = 0;
     count_fences = 0;
+    rcv_finds = 0;
   end
 
   final begin
@@ -882,6 +1005,7 @@ module vgd_formal_tb
     $display("events rid_turns %0d tag_turns %0d", rid_turns, tag_turns);
     $display("events cut_orders %0d slot_heads %0d", cut_orders, slot_heads);
     $display("events prq_timeouts %0d count_fences %0d", prq_timeouts, count_fences);
+    $display("events rcv_finds %0d", rcv_finds);
   end
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule
