@@ -46,6 +46,7 @@ properties=(
   "slot_order slot_heads"
   "prq_bound prq_timeouts"
   "count_fence count_fences"
+  "rcv_window rcv_finds"
 )
 finished=0
 grep -qE '^ran [0-9]+ cycles' "$log" && [ "$rc" -eq 0 ] && finished=1
