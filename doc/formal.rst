@@ -1,15 +1,27 @@
 Formal proofs
 =============
 
-Four blocks are proven with SymbiYosys at small sizes: the library FIFO
+Eleven blocks are proven with SymbiYosys at small sizes: the library FIFO
 (``vgd_fifo``), the round-robin arbiter (``vgd_rr_arbiter``), the ATC epoch
-counters (``vgd_atc_epoch``) and the write-path reorder buffer (``vgd_wrp_rob``).
-These are the properties that random simulation misses most easily: ordering,
-nothing lost or duplicated, a bound on waiting, and counters that stay exact.
+counters (``vgd_atc_epoch``), the write-path reorder buffer (``vgd_wrp_rob``),
+the ring's RID pool (``vgd_ring_rid_pool``), the splitter's tag lists
+(``vgd_split_tags``) and output queues (``vgd_split_out``), the inbound router's
+slot queue (``vgd_inb_slot_fifo``) and outstanding-write counters
+(``vgd_inb_count``), the page-request unit (``vgd_ats_prq``) and the recovery
+unit (``vgd_rcv``). These are the properties that random simulation misses most
+easily: ordering, exclusive ownership with nothing lost or duplicated, a bound
+on waiting, and counters that stay exact.
 
 Each block is instantiated by a wrapper in ``dv/formal`` that fixes its size,
 states the assumptions on its inputs, and keeps a model of the block built only
 from the handshakes at its ports. The proofs compare the block with that model.
+Most wrappers follow one element (a RID, a tag, a group slot or a queue entry)
+chosen freely in reset, so that the proof covers every element.
+
+Several blocks take their sizes from ``vgd_pkg`` rather than from parameters. For
+these, the job's script copies the package and sets the sizes named in the
+Properties table with ``shrink_package.py``, which stops the job when a name is
+not found exactly once. The RTL of the block itself is read unchanged.
 Yosys reads the wrappers through its SystemVerilog front end, which takes
 immediate assertions and a clocked ``assert property`` of one expression, so the
 proofs are written as immediate assertions under ``FORMAL``. The same properties
@@ -20,9 +32,10 @@ Running
 -------
 
 ``make formal`` runs ``dv/formal/run.sh``. Each property is one task of a job
-file (``fifo.sby``, ``arbiter.sby``, ``epoch.sby``, ``rob.sby``) and is proven on
-its own, with only its own assertions compiled in (and, for rob_order and
-rob_fill, the induction invariants described below). The script prints one PASS or
+file (``fifo.sby``, ``arbiter.sby``, ``epoch.sby``, ``rob.sby``, ``rid.sby``,
+``tags.sby``, ``cut.sby``, ``slots.sby``, ``prq.sby``, ``count.sby`` and
+``rcv.sby``) and is proven on its own, with only its own assertions compiled in
+(and, for the proofs by k-induction, the induction invariants described below). The script prints one PASS or
 FAIL line per property and a final ``N passed, N failed`` line, and exits
 non-zero on any failure. A proof passes only when the engine proves it, the job
 was read with the property's define (``PROP_`` and the property name), and the
@@ -36,21 +49,25 @@ work folders are placed under ``build/formal``.
 expects the property named beside it to fail with a trace from reset. A failed
 induction step is no such trace, so the copies of the jobs proven by k-induction
 run pdr instead, without the induction invariants, and the bug must then fail the
-property itself. A bug counts as found only when the engine reports a
-counterexample. The line names the failed assertion when the trace could be
-written. For some jobs (test bugs 1, 2, 7 and 8 in the last run) the conversion
+property itself. The page-request bound fails at the earliest 66 cycles after a
+page request, deeper than pdr reaches within the limit, so the copies of
+``prq.sby`` run bmc to depth 72 instead (the ``bounded`` list of the script). A
+bug counts as found only when the engine reports a counterexample. The line names the failed assertion when the trace could be
+written. For some jobs (test bugs 1, 2, 7, 8 and 17 in the last run) the conversion
 of the trace stops on an internal error of the witness tool, so the job ends as
 ERROR after the engine's FAIL, and the line names no assertion.
 
 ``make formal-sim`` builds the wrappers, their checkers and a random testbench
 (``vgd_formal_tb``) on the simulator and runs 200,000 cycles. The script is kept
-in ``tools/``.
+in ``tools/``. The simulation reads the real package, so the wrappers of blocks
+sized by the package run there at the design's sizes.
 
 Properties
 ----------
 
 All proofs are unbounded. The engine is ``abc pdr`` or k-induction with
-``smtbmc`` and yices, as listed.
+``smtbmc`` and yices, as listed. Sizes marked "package" are set in the job's copy
+of ``vgd_pkg``.
 
 ============== ======================== ================================================ ===================
 Property       Block and size           Proven                                           Engine
@@ -80,6 +97,35 @@ rob_fill       ``vgd_wrp_rob``,         no beat leaves before it is filled      
                BEATS 8                                                                   depth 1
 rob_progress   ``vgd_wrp_rob``,         a read that fits is accepted, and a filled head  pdr
                BEATS 8                  beat is offered within four cycles
+rid_ownership  ``vgd_ring_rid_pool``,   a RID is given out only while no one holds it,   k-induction,
+               package NUM_RIDS 8       and a free RID is given out in its turn: the     depth 1
+                                        fill order after reset, then behind every RID
+                                        free when it was given back; ``free_count``
+                                        equals the RIDs not held once the fill is done
+tag_ownership  ``vgd_split_tags``,      a tag is given out only while no one holds it,   k-induction,
+               package NUM_TAGS 8       main tags only from the main list and in their   depth 1
+               (6 main, 2 control),     turn, control tags lowest first and whenever one
+               GEN_W 2                  is free after the fill; each time a tag is given
+                                        out its generation is one above the generation
+                                        it last had or was renewed to
+cut_order      ``vgd_split_out``        a command that has a cut is offered to the       pdr
+                                        submission engine only after that cut was taken
+                                        by the completion engine
+slot_order     ``vgd_inb_slot_fifo``,   with two pushes a cycle, every entry leaves      pdr
+               WIDTH 3, DEPTH 8         after exactly the entries pushed before it (the
+                                        first push of a cycle ahead of the second), with
+                                        its data; ``count`` and ``pop_valid`` follow
+                                        the pushes and pops
+prq_bound      ``vgd_ats_prq``,         a group waits for its response only after its    k-induction,
+               package PRG_SLOTS 4      page request was sent, and leaves the wait       depth 8
+                                        within PRG_TIMEOUT + 64 cycles of it
+count_fence    ``vgd_inb_count``,       a tag's fence completion is offered only while   k-induction,
+               package NUM_TAGS 32,     its command is live and fenced and every write   depth 1
+               OUTSTANDING_W 3          counted for it has its B response
+rcv_window     ``vgd_rcv``, package     a command is found (counted in TIMEOUT_COUNT)    k-induction,
+               NUM_TAGS 8,              only while it is placed and not completed, no    depth 1
+               NUM_DRIVES 2             earlier than its expiry, and no later than
+                                        NUM_TAGS + 76 cycles after it
 ============== ======================== ================================================ ===================
 
 The FIFO model follows one entry, chosen freely by the ``watch`` input at its
@@ -98,6 +144,34 @@ flag and fields of every beat not yet read, and the fields of the read in flight
 and of each output FIFO entry. These invariants are asserted and proven in both
 tasks, not assumed.
 
+The RID pool and tag models count, for the followed element, the free elements
+ahead of it (``ahead``). A take must then be that element exactly when
+``ahead`` is zero, so a RID or tag cannot be lost, handed out twice or passed
+over. The induction invariants (``RID_INVARIANTS``, ``TAG_INVARIANTS``) place the
+followed element in the free list: in the RAM between the pointers, in a read in
+flight, in the prefetch or head register, in the return register or among the
+tags not yet written by the fill, at position ``ahead`` and nowhere else.
+
+The cut model keeps the waiting flag of each queued command and the number of
+cuts with a command taken ahead of their commands. The page-request model times
+the followed group slot from the acceptance of its page request on ``ats_prq``,
+and reads the group's wait state from the unit. Its invariants tie the unit's
+split time base, send deadline, the slot's deadline and its expired flag to that
+count. Depth 8 covers the round-robin pick among expired groups.
+
+The counter model follows one tag from its tag write to the acceptance of its
+fence completion, with its fence and the writes counted and not yet acknowledged.
+The invariants (``COUNT_INVARIANTS``) tie the two copies of each count RAM, the
+values read by the increment, fence and decrement stages with their forwarding,
+and the armed, done and update state of the tag to that count.
+
+The recovery model follows one tag from its placement (the ``command`` handshake)
+until its completion entry is seen, its tag is freed or it is found, and records
+whether its drive was contained meanwhile. The invariants (``RCV_INVARIANTS``)
+tie the scan pipeline's tags, the issue RAM, the row registers and the three
+stages of the age compare to the placement time, and bound the cycles until the
+scan next reaches the tag.
+
 Assumptions
 -----------
 
@@ -114,6 +188,23 @@ epoch          a release never exceeds the accesses outstanding in its epoch, an
 rob            a fill is of an allocated beat that is not yet filled (it may be
                allocated in the same cycle), and ports that fill in the same cycle
                use different indexes
+rid            a RID is taken only while offered, and given back only while held
+tags           a tag is taken only while offered, at most one take or renewal a
+               cycle; only a held tag is renewed or freed, and not both in one
+               cycle
+cut            a push is made only with room; a cut with a command is pushed in
+               exactly the cycle of a command that waits for its cut (as
+               ``vgd_split_actions`` does at commit)
+slots          the pushes never take the queue past its depth, because a slot is
+               queued at most once
+prq            PRG_TIMEOUT does not change after reset
+count          a tag is written again only after its fence completion was taken;
+               writes are counted only for a live command before its fence is
+               accepted, and at most 2\ :sup:`OUTSTANDING_W` - 1 are outstanding;
+               the B responses offered for a tag never exceed its outstanding
+               writes; one fence is armed per command
+rcv            the drive settings do not change after reset, and a tag is placed
+               again only after it was freed
 ============== ==================================================================
 
 Limits
@@ -135,16 +226,51 @@ The arbiter bound counts grants, not cycles, because ``advance`` is an input.
 The four-cycle bound of rob_progress needs no assumption on ``beat_ready``,
 because it counts only cycles in which no beat is offered.
 
+The blocks sized by the package are proven at the sizes of their job's package
+copy. ``vgd_inb_count`` is proven at 32 tags, because its done pick works in
+groups of 32. The count proof covers the read-only configuration (WRITE_PATH 0),
+whose write-path replay marks are tied off.
+
+The staging slot ownership of ``vgd_inb_stage`` (the held, owed and late flags
+behind the slot pick) is not proven. The stage holds the staging banks, the
+descriptor and fill RAMs and the miss wheel, and no wrapper at a small size was
+written for it. slot_order assumes what that ownership would give, that a slot is
+never queued twice, and proves the queues under it.
+
+cut_order covers ``vgd_split_out`` only. The pairing of a cut with its command is
+an assumption taken from ``vgd_split_actions``, and is not proven on the
+splitter as a whole.
+
+prq_bound reads the group's wait state, and rcv_window reads the find (the
+strobe that feeds TIMEOUT_COUNT) and the tag of the action stage, from inside the
+unit; neither is visible at a port per group or per tag. The bound of rcv_window
+is the lap of the scan (NUM_TAGS cycles) and 76 cycles more, which is the stated
+1,100 cycles at 1,024 tags. It is proven for commands whose drive was not
+contained since placement and whose TIMEOUT is non-zero, as the specification
+states the bound. The no-earlier check is proven for the same commands. The age
+compare is 33 bits wide and pipelined over three cycles, so for a command that
+waits 2\ :sup:`33` cycles, which only a contained drive can make happen, the age
+can wrap between the compare and the action.
+
 Simulation
 ----------
 
-``vgd_formal_tb`` drives the four wrappers at the proven sizes with random inputs
-that keep to the assumptions. Fills go to allocated beats in random order, but
-never in the cycle of their allocation. The reset is raised after four cycles and
+``vgd_formal_tb`` drives the wrappers with random inputs that keep to the
+assumptions, the parameterized blocks at the proven sizes and the blocks sized by
+the package at the design's sizes. The reset is raised after four cycles and
 pulsed at random about once in 4,096 cycles. The assumptions are checked as
 assertions in simulation (labels ``env_*``). A property passes when none of its
 assertions fired during the whole run and the run reached its cases, counted in
 the testbench's events.
+
+Reorder-buffer fills go to allocated beats in random order, but never in the
+cycle of their allocation. Write and record releases of the epoch counters are
+limited to the count less the releases not yet applied, because the counters
+take them a cycle late. The counter and recovery stimulus use eight and sixteen
+tags, and the followed tag is chosen among them, so that the followed command is
+often busy. The recovery stimulus takes its events slowly (5% ready) and answers
+no Abort, so drives are contained and the bound no longer applies to them until
+the next reset.
 
 Deliberate test bugs
 --------------------
@@ -152,45 +278,63 @@ Deliberate test bugs
 These are deliberate test bugs, one line each, kept in ``dv/formal/mutants.tsv``
 and applied only to copies of the RTL. Each must make its property fail.
 
-== ============== ======================= ==================================================
-#  Property       File                    Bug
-== ============== ======================= ==================================================
-1  fifo_order     ``vgd_fifo.sv``         the pointers run past DEPTH - 1 instead of wrapping
-2  fifo_order     ``vgd_fifo.sv``         ``push_ready`` held high, so a full FIFO takes a
-                                          push
-3  arb_grant      ``vgd_rr_arbiter.sv``   every picked request is granted, not the first
-4  arb_wait       ``vgd_rr_arbiter.sv``   the priority never rotates
-5  epoch_count    ``vgd_atc_epoch.sv``    ``release_up`` decrements every epoch
-6  epoch_advance  ``vgd_atc_epoch.sv``    ``advance`` looks only at the inbound counter of
-                                          the next epoch
-7  rob_order      ``vgd_wrp_rob.sv``      ``last`` is set on the first beat of a read
-8  rob_order      ``vgd_wrp_rob.sv``      the read credit lets a fourth read into the
-                                          three-entry output FIFO
-9  rob_fill       ``vgd_wrp_rob.sv``      the head beat is read without waiting for its
-                                          fill
-10 rob_progress   ``vgd_wrp_rob.sv``      the free-space flags need one beat more than the
-                                          read takes
-== ============== ======================= ==================================================
+== ============== ========================== ==================================================
+#  Property       File                       Bug
+== ============== ========================== ==================================================
+1  fifo_order     ``vgd_fifo.sv``            the pointers run past DEPTH - 1 instead of wrapping
+2  fifo_order     ``vgd_fifo.sv``            ``push_ready`` held high, so a full FIFO takes a
+                                             push
+3  arb_grant      ``vgd_rr_arbiter.sv``      every picked request is granted, not the first
+4  arb_wait       ``vgd_rr_arbiter.sv``      the priority never rotates
+5  epoch_count    ``vgd_atc_epoch.sv``       ``release_up`` decrements every epoch
+6  epoch_advance  ``vgd_atc_epoch.sv``       ``advance`` looks only at the inbound counter of
+                                             the next epoch
+7  rob_order      ``vgd_wrp_rob.sv``         ``last`` is set on the first beat of a read
+8  rob_order      ``vgd_wrp_rob.sv``         the read credit lets a fourth read into the
+                                             three-entry output FIFO
+9  rob_fill       ``vgd_wrp_rob.sv``         the head beat is read without waiting for its
+                                             fill
+10 rob_progress   ``vgd_wrp_rob.sv``         the free-space flags need one beat more than the
+                                             read takes
+11 rid_ownership  ``vgd_ring_rid_pool.sv``   the prefetch is read once more when it is full,
+                                             so a RID is dropped
+12 tag_ownership  ``vgd_split_tags.sv``      the first control tag is also returned to the
+                                             main list when freed
+13 cut_order      ``vgd_split_out.sv``       every cut taken counts as a credit, not only a
+                                             cut with a command
+14 slot_order     ``vgd_inb_slot_fifo.sv``   a second push alone is written one entry too far
+15 prq_bound      ``vgd_ats_prq.sv``         a sent group is never timed
+16 count_fence    ``vgd_inb_count.sv``       the increment stage does not forward the
+                                             previous cycle's count write
+17 rcv_window     ``vgd_rcv_age.sv``         the low half of the age compare is taken as
+                                             always reached
+== ============== ========================== ==================================================
 
 Results
 -------
 
-The figures below are from the last runs on this machine, with two proofs at a
-time on a shared machine. Times vary with the load.
+The figures below are from the last runs on this machine, with three proofs at
+a time on six shared cores. Times vary with the load. Before the seven proofs of
+the RID pool, tags, splitter outputs, slot queue, page requests, counters and
+recovery unit were added, the eight proofs took 2 min 5 s on the same cores.
 
 ========================================= ========================================= ======================
 Run                                       Result                                    Target
 ========================================= ========================================= ======================
-proofs                                    8 passed, 0 failed in 1 min 50 s; the     ``make formal``
-                                          longest were rob_fill (96 s) and
-                                          rob_order (87 s)
-deliberate test bugs                      10 of 10 found, in 1 min 16 s             ``dv/formal/run.sh
+proofs                                    15 passed, 0 failed in 2 min 20 s; the    ``make formal``
+                                          longest were rob_fill (109 s) and
+                                          rob_order (99 s), and of the new proofs
+                                          prq_bound (37 s)
+deliberate test bugs                      17 of 17 found, in 2 min 10 s             ``dv/formal/run.sh
                                                                                     --mutants``
-simulation, 200,000 cycles, seed 1        8 passed, 0 failed                        ``make formal-sim``
+simulation, 200,000 cycles, seed 1        15 passed, 0 failed                       ``make formal-sim``
 ========================================= ========================================= ======================
 
 The simulation was also run by hand on the copies with test bugs 2, 4, 5, 7 and
 9. Each run stopped at a concurrent assertion of the wrappers' checkers:
 ``fifo_order_count``, ``arb_wait_bound``, ``epoch_count_exact``, and
 ``rob_order_head`` for both 7 and 9. Bugs 1, 3, 6, 8 and 10 were not run in
-simulation.
+simulation. The copies with test bugs 11 to 17 stopped at
+``rid_ownership_count``, ``tag_ownership_turn``, ``cut_order_after``,
+``slot_order_head``, ``prq_bound_wait``, ``count_fence_done`` and
+``rcv_window_early``.

@@ -159,8 +159,8 @@ module vgd_formal_count
     if (!started) assume (!rst_n);
   end
 
-  // A tag is written again only after its fence completed, writes are counted only for a live
-  // command before its fence, and every B response belongs to a counted write.
+  // a tag is written again only after its fence completed, writes are counted only for a live
+  // command before its fence, and every B response belongs to a counted write
   always_comb begin
     if (rst_n) begin
       if (tag_write_valid && tag_write_tag == watched) assume (!live_model);

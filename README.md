@@ -110,7 +110,7 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | idle gating after 2,000 idle cycles | 95% of flop bits | 99.9% of 158,521 flop bits | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | read-only: worst -60 ps (ATC), -1 ps (splitter), every other unit met; read-write: -113 ps (ATC), -36 ps (splitter); the synthesis estimate with layout buffering meets the clock in both (+19 ps, +4 ps) | `make synth` |
-| formal proofs | every property | 8 of 8 proved, unbounded | `make formal` |
+| formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.5% (967 of 972 points), branch 99.7% (1,511 of 1,516); cover points hit or listed with a reason | `make coverage` |
 | mutants killed or waived | every row | 42 of 42: 40 killed, 2 waived | `make mutants` |
 
@@ -195,5 +195,13 @@ Each line names the issue and its reason. Tests marked known-failing in
 - The formal proof of the reorder buffer treats its data RAMs as black boxes,
   so beat data is checked only in simulation, and two of its proofs rely on
   invariants that name internal signals.
+- The ownership of the inbound router's staging slots (the held, owed and late
+  flags of `vgd_inb_stage`) has no formal proof, because no small wrapper of the
+  stage with its banks, RAMs and miss wheel was written. Its slot queues are
+  proven under the assumption that a slot is never queued twice. The order of
+  cuts and commands is proven on the splitter's output block, not on the whole
+  splitter. The proofs of blocks sized by the package use a copy of the package
+  with small sizes (the outstanding-write counters at 32 tags, the least their
+  done pick allows).
 - In the read-only build the splitter still elaborates its opcode compare for
   WRITE commands, which no READ uses.
