@@ -316,7 +316,9 @@ Results
 The figures below are from the last runs on this machine, with three proofs at
 a time on six shared cores. Times vary with the load. Before the seven proofs of
 the RID pool, tags, splitter outputs, slot queue, page requests, counters and
-recovery unit were added, the eight proofs took 2 min 5 s on the same cores.
+recovery unit were added, the eight proofs took 2 min 5 s on the same cores. On
+one core (``JOBS=1``) ``make formal`` took 3 min 8 s, against 2 min 8 s before,
+and each new proof took 15 s or less.
 
 ========================================= ========================================= ======================
 Run                                       Result                                    Target
