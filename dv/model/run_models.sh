@@ -7,6 +7,8 @@ here=$(cd "$(dirname "$0")" && pwd)
 build=${MODEL_BUILD:-${TMPDIR:-/tmp}/vgd_model}
 limit=${MODEL_TIME_LIMIT:-300}
 cc=${CC:-gcc}
+# one checker thread keeps the state count of a failing variant the same from run to run
+threads=${MODEL_THREADS:-1}
 
 for tool in rumur "$cc" timeout; do
   if ! command -v "$tool" >/dev/null 2>&1; then
@@ -40,7 +42,7 @@ run() {
     fi
   fi
 
-  if ! rumur --deadlock-detection stuck --pack-state off --output "$build/$name.c" "$source" \
+  if ! rumur --threads "$threads" --deadlock-detection stuck --pack-state off --output "$build/$name.c" "$source" \
        > "$build/$name.gen" 2>&1; then
     echo "run_models: rumur failed on $name, see $build/$name.gen" >&2
     failures=$((failures + 1))

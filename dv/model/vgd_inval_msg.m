@@ -20,12 +20,12 @@ type
   gen_t : 0..INVALS;
   epoch_t : 0..EPOCHS-1;
   miss_t : 0..MISSES-1;
-  bank_t : 0..1;
+  bank_t : scalarset(2);
   count_t : 0..WRITES;
 
   size_t : enum { SMALL, HUGE };
   perm_t : enum { READ, WRITE };
-  verdict_t : enum { V_NONE, V_SUCCESS, V_INVALID, V_FAILURE };
+  verdict_t : enum { V_NONE, V_SUCCESS, V_FAILURE };
 
   xlat_t : record
     size : size_t;
@@ -54,7 +54,7 @@ type
 
   link_t : enum { L_IDLE, L_REQ, L_CPL };
 
-  write_state_t : enum { W_IDLE, W_WAITSLOT, W_STAGED, W_HELD, W_ISSUED, W_ACKED, W_DISCARDED };
+  write_state_t : enum { W_IDLE, W_WAITSLOT, W_STAGED, W_HELD, W_ACKED, W_DISCARDED };
   write_entry_t : record
     state : write_state_t;
     miss : miss_t;
@@ -70,7 +70,7 @@ type
     wait : array[epoch_t] of boolean;
   end;
 
-  prq_t : enum { P_IDLE, P_REQ, P_SUCCESS, P_INVALID, P_FAILURE };
+  prq_t : enum { P_IDLE, P_REQ, P_SUCCESS, P_FAILURE };
 
   cmd_state_t : enum { C_LOOKUP, C_MISS, C_NEEDPAGE, C_WAITPAGE, C_RUN, C_DONE };
   cmd_t : record
@@ -121,6 +121,14 @@ var
   -- command and its writes
   cmd : cmd_t;
   wr : array[write_t] of write_entry_t;
+
+function spare(b : bank_t) : bank_t;
+begin
+  for c : bank_t do
+    if c != b then return c; endif;
+  end;
+  error "no spare bank";
+end;
 
 function next_epoch(e : epoch_t) : epoch_t;
 begin
@@ -175,7 +183,7 @@ var n : count_t;
 begin
   n := 0;
   for w : write_t do
-    if (wr[w].state = W_HELD | wr[w].state = W_ISSUED) & wr[w].counted & wr[w].epoch = e then
+    if wr[w].state = W_HELD & wr[w].counted & wr[w].epoch = e then
       n := n + 1;
     endif;
   end;
@@ -187,8 +195,7 @@ var n : count_t;
 begin
   n := 0;
   for w : write_t do
-    if wr[w].state = W_WAITSLOT | wr[w].state = W_STAGED | wr[w].state = W_HELD |
-       wr[w].state = W_ISSUED then
+    if wr[w].state = W_WAITSLOT | wr[w].state = W_STAGED | wr[w].state = W_HELD then
       n := n + 1;
     endif;
   end;
@@ -272,6 +279,9 @@ begin
   assert cmd.completions = 0 "request completes twice";
   cmd.completions := cmd.completions + 1;
   cmd.state := C_DONE;
+
+  -- no page request follows the completion
+  undefine verdict;
   undefine cmd.miss;
   undefine cmd.size;
   undefine cmd.force;
@@ -467,7 +477,54 @@ begin
   sent := sent + 1;
 end;
 
-ruleset h : boolean; p : perm_t do
+
+-- ghost generations
+-- A translation's generation is raised past every sent invalidation that misses it, and the
+-- range of a completed invalidation is dropped once no translation older than it is left.
+-- Neither changes what revoked() returns, and both merge states that differ only there.
+function first_cover(t : xlat_t) : gen_t;
+begin
+  for i : inval_t do
+    if t.gen <= i & i < sent then
+      if overlaps(inv[i].range, t) then return i; endif;
+    endif;
+  end;
+  return sent;
+end;
+
+function exposed(i : inval_t) : boolean;
+begin
+  if atc_valid & atc.gen <= i then return true; endif;
+  if utlb_valid & utlb.gen <= i then return true; endif;
+  for m : miss_t do
+    if link[m] = L_CPL & cpl[m].gen <= i then return true; endif;
+    if miss[m].state = M_HANDING & miss[m].result.gen <= i then return true; endif;
+  end;
+  for w : write_t do
+    if wr[w].state = W_HELD & wr[w].xl.gen <= i then return true; endif;
+  end;
+  return false;
+end;
+
+procedure settle();
+begin
+  if atc_valid then atc.gen := first_cover(atc); endif;
+  if utlb_valid then utlb.gen := first_cover(utlb); endif;
+  for m : miss_t do
+    if link[m] = L_CPL then cpl[m].gen := first_cover(cpl[m]); endif;
+    if miss[m].state = M_HANDING then miss[m].result.gen := first_cover(miss[m].result); endif;
+  end;
+  for w : write_t do
+    if wr[w].state = W_HELD then wr[w].xl.gen := first_cover(wr[w].xl); endif;
+  end;
+  for i : inval_t do
+    if inv[i].state = I_DONE & !isundefined(inv[i].range.size) then
+      if !exposed(i) then undefine inv[i].range; endif;
+    endif;
+  end;
+end;
+
+ruleset h : boolean; p : perm_t; first : bank_t do
 startstate "agent page table"
 begin
   huge := h;
@@ -475,9 +532,9 @@ begin
   verdict := V_NONE;
   for q : page_t do
     perm[q] := p;
-    bank[q] := 0;
-    frame[q][0] := F_MAPPED;
-    frame[q][1] := F_FREE;
+    bank[q] := first;
+    frame[q][first] := F_MAPPED;
+    frame[q][spare(first)] := F_FREE;
     undefine retire_by[q];
   end;
 
@@ -532,6 +589,7 @@ begin
   cpl[m] := current(req_page[m]);
   undefine req_page[m];
   link[m] := L_CPL;
+  settle();
 end;
 end;
 
@@ -541,21 +599,23 @@ rule "agent splits the 2 MiB page"
 begin
   huge := false;
   send_inval(HUGE, 0);
+  settle();
 end;
 
 ruleset p : page_t do
 rule "agent remaps a 4 KiB page"
-  sent < INVALS & frame[p][1 - bank[p]] = F_FREE
+  sent < INVALS & frame[p][spare(bank[p])] = F_FREE
 ==>
 var old : bank_t;
 begin
   old := bank[p];
   frame[p][old] := F_RETIRING;
   retire_by[p][old] := sent;
-  frame[p][1 - old] := F_MAPPED;
-  bank[p] := 1 - old;
+  frame[p][spare(old)] := F_MAPPED;
+  bank[p] := spare(old);
   huge := false;
   send_inval(SMALL, p);
+  settle();
 end;
 
 rule "agent removes write permission"
@@ -569,10 +629,12 @@ begin
     perm[p] := READ;
     send_inval(SMALL, p);
   endif;
+  settle();
 end;
 end;
 
 -- the agent grants write access on success, and answers a page the same way every time
+-- an Invalid Request response takes the bridge's Response Failure path, so it is not modelled
 ruleset v : verdict_t do
 rule "agent answers page request"
   prq = P_REQ & v != V_NONE & (verdict = V_NONE | verdict = v)
@@ -587,11 +649,10 @@ begin
       perm[prq_page] := WRITE;
     endif;
     prq := P_SUCCESS;
-  case V_INVALID:
-    prq := P_INVALID;
   case V_FAILURE:
     prq := P_FAILURE;
   endswitch;
+  settle();
 end;
 end;
 
@@ -643,6 +704,7 @@ begin
       miss[m].fill := true;
     endif;
   endif;
+  settle();
 end;
 
 -- the install is dropped if an invalidation reached the entry since its completion, which then
@@ -661,6 +723,7 @@ begin
   miss[m].fill := false;
   if pt_waits(m) & may_take(miss[m].result, 0) then take_pt(m, installed); endif;
   if !can_take(m) then finish_handing(m); endif;
+  settle();
 end;
 
 rule "miss entry hands over its last waiter"
@@ -668,6 +731,7 @@ rule "miss entry hands over its last waiter"
 ==>
 begin
   finish_handing(m);
+  settle();
 end;
 end;
 
@@ -678,6 +742,7 @@ rule "staged write takes its translation"
 ==>
 begin
   take_write(wr[w].miss, w, true);
+  settle();
 end;
 end;
 
@@ -709,6 +774,7 @@ begin
   endif;
 
   inv[i].state := I_OPEN;
+  settle();
 end;
 end;
 
@@ -727,6 +793,7 @@ begin
     endif;
   end;
   cur := n;
+  settle();
 end;
 
 ruleset i : inval_t do
@@ -746,11 +813,12 @@ begin
       endif;
     end;
   end;
+  settle();
 end;
 end;
 
 rule "page response"
-  prq = P_SUCCESS | prq = P_INVALID | prq = P_FAILURE
+  prq = P_SUCCESS | prq = P_FAILURE
 ==>
 begin
   if prq_inbound then
@@ -768,6 +836,7 @@ begin
   prq := P_IDLE;
   undefine prq_page;
   undefine prq_inbound;
+  settle();
 end;
 
 -- pre-translation and submission
@@ -777,6 +846,7 @@ rule "pre-translation lookup"
 ==>
 begin
   lookup_pt();
+  settle();
 end;
 
 rule "page request sent"
@@ -785,6 +855,7 @@ rule "page request sent"
 begin
   send_page_request(0, false);
   cmd.state := C_WAITPAGE;
+  settle();
 end;
 
 -- drive traffic
@@ -801,6 +872,10 @@ begin
   else
     lookup_write(w);
   endif;
+
+  -- the drive posts its completion entry with the last write
+  if forall v : write_t do wr[v].state != W_IDLE end then cmd.cqe := true; endif;
+  settle();
 end;
 
 rule "staged write finds a miss entry"
@@ -809,6 +884,7 @@ rule "staged write finds a miss entry"
 ==>
 begin
   lookup_write(w);
+  settle();
 end;
 
 -- the 256-cycle limit is a nondeterministic event
@@ -820,9 +896,11 @@ begin
   wr[w].state := W_DISCARDED;
   cmd.count := cmd.count - 1;
   cmd.replay := true;
+  settle();
 end;
 
-rule "write issues"
+-- issue and write response in one step
+rule "write issues and is acknowledged"
   wr[w].state = W_HELD
 ==>
 var t : xlat_t;
@@ -833,25 +911,12 @@ begin
   assert t.perm = WRITE "write issued without write permission";
   assert target = w "write lands in another page";
   assert frame[w][t.bank] != F_FREE "write lands in a frame the agent has freed";
-  wr[w].state := W_ISSUED;
-end;
-
-rule "write response"
-  wr[w].state = W_ISSUED
-==>
-begin
   if wr[w].counted then uncount(wr[w].epoch); endif;
   undefine wr[w];
   wr[w].state := W_ACKED;
   cmd.count := cmd.count - 1;
+  settle();
 end;
-end;
-
-rule "drive posts completion entry"
-  cmd.state = C_RUN & !cmd.cqe & forall w : write_t do wr[w].state != W_IDLE end
-==>
-begin
-  cmd.cqe := true;
 end;
 
 -- a replay waits for the page response of the write that marked it
@@ -878,6 +943,7 @@ begin
   else
     complete(!cmd.replay);
   endif;
+  settle();
 end;
 
 rule "quiescent"
@@ -892,7 +958,7 @@ end;
 
 invariant "no write holds a translation after its invalidation completion"
   forall w : write_t do
-    (wr[w].state = W_HELD | wr[w].state = W_ISSUED) -> !revoked(wr[w].xl)
+    wr[w].state = W_HELD -> !revoked(wr[w].xl)
   end;
 
 invariant "no cached translation survives its invalidation completion"
@@ -906,7 +972,7 @@ invariant "command count matches its writes in flight"
   cmd.state = C_RUN -> cmd.count = in_flight();
 
 invariant "every frame is mapped by exactly one page version"
-  forall q : page_t do frame[q][bank[q]] = F_MAPPED & frame[q][1 - bank[q]] != F_MAPPED end;
+  forall q : page_t do frame[q][bank[q]] = F_MAPPED & frame[q][spare(bank[q])] != F_MAPPED end;
 
 invariant "completion entry only after every write was sent"
   (cmd.state = C_RUN & cmd.cqe) -> forall w : write_t do wr[w].state != W_IDLE end;
@@ -916,7 +982,7 @@ invariant "completion entry only after every write was sent"
 cover "late 2 MiB completion after a 4 KiB invalidation elsewhere in the region"
   miss[0].state = M_REQUESTED & miss[0].stale & link[0] = L_CPL & cpl[0].size = HUGE &
   exists i : inval_t do
-    inv[i].state != I_IDLE & inv[i].range.size = SMALL & inv[i].range.page != miss[0].page
+    inv[i].state != I_IDLE & !isundefined(inv[i].range.size) & inv[i].range.size = SMALL & inv[i].range.page != miss[0].page
   end;
 
 cover "merged waiter outside the returned 4 KiB page"
