@@ -22,7 +22,9 @@ Running the models
 ``make model`` runs ``dv/model/run_models.sh`` through the make fragment
 ``dv/model/Makefile.model``. It runs outside CI. It needs rumur (the Debian package
 ``rumur``) and a C compiler and fails at once if rumur is missing. It installs nothing.
-The generated C is compiled with ``-O2 -mcx16``. Build products go to ``$MODEL_BUILD``
+The generated C is compiled with ``-O2 -mcx16``. The verifiers run one checker thread
+(``$MODEL_THREADS``, default 1), so a failing variant stops at the same state in every
+run. Build products go to ``$MODEL_BUILD``
 (default ``$TMPDIR/vgd_model``), and the summary table is written to
 ``summary.txt`` there.
 
@@ -49,8 +51,10 @@ agent can split the 2 MiB page, remap one 4 KiB page to its free frame (which sp
 (4 KiB for one page, 2 MiB for the region). The old frame of a remapped page is freed
 when the agent receives the completion of that invalidation. The agent answers
 translation requests at any later time with the mapping current at that time, and it
-answers page requests with Success (after granting write permission), Invalid Request or
-Response Failure. It gives the same answer for every page request of one run.
+answers page requests with Success (after granting write permission) or Response
+Failure. It gives the same answer for every page request of one run. Invalid Request is
+not modelled, because the bridge fails the page for it exactly as for Response Failure
+(interface document, section Page requests).
 
 The bridge side holds:
 
@@ -110,7 +114,8 @@ Restrictions
 5. The completion of an invalidation is received by the agent in the same step in which
    it is sent.
 6. Writes are not split, reordered by the drive or retried by the link. A write is
-   accepted, looked up, staged or held, issued and acknowledged in separate steps.
+   accepted, looked up, staged or held, and then issued and acknowledged, in separate
+   steps. Issue and write response are one step (see State-space reductions).
 7. The staging timeout is a nondeterministic event on any staged write. A not-present
    inbound write is discarded at once instead of waiting in staging for the timeout.
 8. A replay starts only after the page response of the write that marked the command.
@@ -123,9 +128,59 @@ Restrictions
     keys inbound misses at 4 KiB, so it merges fewer of them, but its write-path misses
     still merge at their page size, which this rule stands for.
 12. One miss-table entry. A write that finds the entry busy with another page waits in
-    staging until it frees or the timeout fires. The model with two entries has
-    15.8 million states without the liveness check, and with it the run exceeds five
-    minutes.
+    staging until it frees or the timeout fires. The model with two entries had
+    15.8 million states without the liveness check before the reductions below, and it
+    has not been run with them.
+13. The drive posts its CQE in the step of its last data write (see State-space
+    reductions).
+
+The page-request rule follows item 9 of the interface document's Invalidation rules: a
+not-present inbound write sends a page request and its replay waits for the response.
+The Translation section of the same document says instead that the inbound path makes
+no page request and leaves it to the replay's pre-translation. The two texts disagree,
+and the model checks only the first.
+
+State-space reductions
+~~~~~~~~~~~~~~~~~~~~~~
+
+The message model is checked at the sizes above, the smallest at which its requests
+collide. The following reductions keep it within the five-minute limit on one core of
+a loaded machine. None of them changes a rule of the protocol.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - reduction
+     - what it leaves out and why that is safe
+   * - bank symmetry
+     - The two frames of a page are a scalarset, and rumur merges states that differ
+       only by swapping the frame numbers of both pages together. Nothing is left out,
+       because no rule names a frame by its number.
+   * - ghost generations
+     - After every step, the generation of each translation is raised past the sent
+       invalidations that do not overlap it, and the range of a completed invalidation
+       is undefined once no translation older than it is left. Nothing is left out,
+       because ``revoked`` gives the same answer for every translation before and after.
+   * - idle fields
+     - The page-request answer is undefined once the request has completed, because no
+       page request can follow. Nothing is left out.
+   * - Invalid Request
+     - Left out, because the bridge takes the same path for it as for Response Failure.
+   * - issue with write response
+     - A held write is issued and acknowledged in one step, so the state in which a write
+       is on the bus and its B response is due is left out. A separate issue step
+       would change only the write's own state, and only the write response reads the
+       difference between held and issued. Any trace in which an invalidation
+       completes while a write is issued therefore has a reordering in which the write is
+       still held at that point, which the first invariant checks. A master that holds a
+       write is modelled cycle by cycle in the pipeline model.
+   * - CQE with the last write
+     - The drive posts its CQE in the step of its last data write, so the states between
+       those two events are left out. Posting the CQE changes only the CQE flag, and only
+       the rule that ends the command reads it, so a later CQE only delays that rule. The
+       invariant on the CQE still checks that no CQE is recorded before every write was
+       sent, but with this reduction the model cannot break it.
 
 Properties
 ~~~~~~~~~~
@@ -263,34 +318,29 @@ The clock rule is always enabled, so deadlock is checked by the two liveness pro
 Results
 -------
 
-The figures below were measured by ``make model`` on an 8-core machine with rumur
-2025.02.02, after inbound lookups were allowed to take an entry of any size and sweeps
-to mark a request only when it was sent before the lap began. The machine was loaded
-by other work (load average 20 to 30), which slowed the runs several times over an
-earlier run of the same message model (5,441,111 states in 203 s). The verifiers were
-generated with ``--pack-state off``. CEX means the variant failed with its expected
-property.
+The figures below were measured by ``make model`` under ``taskset -c 2-7`` on an
+8-core machine loaded by other work (load average near 30), with rumur 2025.02.02, after
+the state-space reductions. The verifiers were generated with ``--pack-state off`` and
+one checker thread. CEX means the variant failed with its expected property.
 
 ================ ======================= ======= =========== =======
 model            variant                 result  states      seconds
 ================ ======================= ======= =========== =======
-vgd_inval_msg    default                 TIMEOUT             301
-vgd_inval_msg    stale_by_address        CEX     1,115       0
-vgd_inval_msg    release_all_waiters     CEX     133,433     2
-vgd_inval_msg    count_at_fill           CEX     49,736      1
-vgd_inval_msg    retry_read_only_hit     CEX     3,606,644   228
-vgd_inval_pipe   default                 PASS    21,465      10
-vgd_inval_pipe   count_at_issue          CEX     9,698       1
-vgd_inval_pipe   keep_stale_install      CEX     5,714       0
+vgd_inval_msg    default                 PASS    1,368,144   62
+vgd_inval_msg    stale_by_address        CEX     2,332       0
+vgd_inval_msg    release_all_waiters     CEX     35,505      1
+vgd_inval_msg    count_at_fill           CEX     16,570      1
+vgd_inval_msg    retry_read_only_hit     CEX     913,709     44
+vgd_inval_pipe   default                 PASS    21,465      6
+vgd_inval_pipe   count_at_issue          CEX     16,845      2
+vgd_inval_pipe   keep_stale_install      CEX     11,681      2
 ================ ======================= ======= =========== =======
 
-The message model's default verifier, run on its own with a 30-minute limit on the
-same loaded machine, found no error in 5,441,111 states and 492 s, the same state
-count as before the change, so the model was not cut down. Under ``make model`` its
-five-minute limit reports it as TIMEOUT on such a machine. The variant
-``retry_read_only_hit``, whose counterexample is a liveness violation found only
-after the whole space, timed out in an earlier run under more load. A failing variant stops at its first error, and with several
-checker threads the number of states explored before it varies from run to run.
+Before the reductions the message model's default run explored 5,441,111 states and
+took 492 s on its own on the same machine. About a third of a reduced run is the
+liveness pass that follows the search. The variant ``retry_read_only_hit`` fails a liveness
+property, which is found only after the whole space has been searched, so it takes
+nearly as long as the default run.
 
 Counterexamples and the rules that close them
 ---------------------------------------------

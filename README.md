@@ -188,12 +188,15 @@ Each line names the issue and its reason. Tests marked known-failing in
   unit tests (test plan, unit testbenches).
 - Staging holds 256 bursts, so one-beat bursts at full rate with every
   translation near 256 cycles would stall the link briefly.
-- The Murphi message model is cut to one miss-table entry to run within five
-  minutes. After the page-size and stale-marking changes its default run still
-  explores 5,441,111 states, but on an eight-core machine loaded by other work it
-  took 492 s, so `make model` reported it as TIMEOUT at the five-minute limit
-  (see the Protocol models document, Results). The model was not cut down further. The pipeline model passed with
-  21,465 states.
+- The Murphi message model is cut to one miss-table entry, and its issue and write
+  response, and the drive's last write and CQE, are single steps (see the Protocol
+  models document, State-space reductions). Under `make model` on a loaded
+  eight-core machine its default run explores 1,368,144 states in 62 s on one
+  thread, and the pipeline model passes with 21,465 states. The model with two
+  miss-table entries has not been run since these reductions. The interface
+  document disagrees with itself on whether a not-present inbound write sends a
+  page request (Translation against Invalidation rules, item 9), and the model
+  checks only the latter.
 - The elaboration check warns that some reads of arrays whose size is not a
   power of two can pass their end (message SV-276); the indexes are in range by
   construction, and no latch, loop, undriven or multiply driven net is reported.
