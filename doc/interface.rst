@@ -907,9 +907,10 @@ rules below, which the design keeps.
    zero.
 8. A successful page response always leads to a new translation request, which
    merges with no earlier request and whose completion replaces the entry.
-9. A replay caused by a not-present inbound write starts only after the page
-   response for that page. A failed response turns the replay into a
-   translation-fault completion.
+9. The replay of a command whose inbound write found its page not present is
+   submitted only after the page response for that page, which the replay's own
+   pre-translation requests (see `Translation`_). A failed response turns the
+   replay into a translation-fault completion.
 10. Translation completions, invalidation requests and page responses are
     accepted whatever the inbound path, staging and the output masters are doing.
 

@@ -134,11 +134,11 @@ Restrictions
 13. The drive posts its CQE in the step of its last data write (see State-space
     reductions).
 
-The page-request rule follows item 9 of the interface document's Invalidation rules: a
-not-present inbound write sends a page request and its replay waits for the response.
-The Translation section of the same document says instead that the inbound path makes
-no page request and leaves it to the replay's pre-translation. The two texts disagree,
-and the model checks only the first.
+The page-request rule follows item 9 of the interface document's Invalidation rules.
+In the design the page request for a not-present inbound write is sent by the
+pre-translation of the command's replay, as the Translation section states. The model
+lets the not-present write send it and holds the replay until the response, which gives
+the same order of page request, response and replayed writes.
 
 State-space reductions
 ~~~~~~~~~~~~~~~~~~~~~~

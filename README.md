@@ -193,10 +193,7 @@ Each line names the issue and its reason. Tests marked known-failing in
   models document, State-space reductions). Under `make model` on a loaded
   eight-core machine its default run explores 1,368,144 states in 62 s on one
   thread, and the pipeline model passes with 21,465 states. The model with two
-  miss-table entries has not been run since these reductions. The interface
-  document disagrees with itself on whether a not-present inbound write sends a
-  page request (Translation against Invalidation rules, item 9), and the model
-  checks only the latter.
+  miss-table entries has not been run since these reductions.
 - The elaboration check warns that some reads of arrays whose size is not a
   power of two can pass their end (message SV-276); the indexes are in range by
   construction, and no latch, loop, undriven or multiply driven net is reported.
