@@ -1,9 +1,8 @@
 #!/usr/bin/env bash
-# runs the tests of make test on coverage builds and reports line, branch and cover point figures
+# reports line, branch and cover point figures from the coverage data that make test left
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${COVERAGE_DIR:-$root/build/coverage}
-jobs=${JOBS:-$(nproc)}
 start=$SECONDS
 
 report_only=0
@@ -13,15 +12,20 @@ for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null 2>&1 || { echo "FAIL coverage: missing tool $tool"; exit 1; }
 done
 
+# the data must come from a finished run of the tests on this tree, or the tests run first
 if [ "$report_only" -eq 0 ]; then
-  rm -rf "$out"
-  mkdir -p "$out/data" "$out/build"
-  echo "running the tests of make test on coverage builds (JOBS=$jobs)"
-  VERILATOR=$root/dv/coverage/verilate.sh VGD_COVERAGE_DIR=$out/data VGD_COVERAGE_BUILD=$out/build \
-    VGD_COVERAGE_MAKE_JOBS=$jobs JOBS=$jobs BUILD_ROOT=$out/build \
-    "$root/dv/run_tests.sh" > "$out/tests.log" 2>&1
-  echo $? > "$out/tests.rc"
-  echo "tests took $((SECONDS - start)) s"
+  stamp=$("$root/dv/coverage/tree_stamp.sh")
+  if [ -s "$out/tree" ] && [ "$(cat "$out/tree")" = "$stamp" ] && [ -s "$out/tests.log" ]; then
+    echo "reporting the data of the last test run (sources unchanged since)"
+  else
+    echo "no coverage data of this tree, running the tests first"
+    COVERAGE_DIR=$out "$root/dv/run_tests.sh" > /dev/null 2>&1
+    echo "tests took $((SECONDS - start)) s"
+  fi
+fi
+if [ ! -s "$out/tests.log" ]; then
+  echo "FAIL coverage: no test log in $out"
+  exit 1
 fi
 
 # the verdict is coverage alone, because make test judges the tests

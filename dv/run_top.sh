@@ -5,6 +5,7 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 base=${BUILD_DIR:-$root/build/top}
 jobs=${JOBS:-$(nproc)}
 builds=${BUILDS:-ro rw}
+mkdir -p "$base"
 cd "$root"
 
 # shellcheck source=common/verilator_flags.sh
@@ -33,7 +34,7 @@ passed=0
 failed=0
 known=0
 
-# build name file_list folder; sets binary, or prints the failure and returns 1
+# build name file_list folder; prints the failure and returns 1 if it does not build
 build() {
   local name=$1 file_list=$2 folder=$3
   mkdir -p "$folder/logs"
@@ -58,11 +59,10 @@ build() {
     echo "FAIL build-$name see ${folder}/logs/build.log"
     return 1
   fi
-  binary=$folder/obj/vgd_top_tb
 }
 
 run_one() {
-  local name=$1 seed=$2
+  local binary=$1 logs=$2 name=$3 seed=$4
   local log=$logs/$name.$seed.log
   local start=$SECONDS
   timeout "${TEST_TIMEOUT:-900}" "$binary" --test "$name" --seed "$seed" > "$log" 2>&1
@@ -71,39 +71,34 @@ run_one() {
 }
 export -f run_one
 
-# run name list folder prefix; result lines carry the prefix before the test name
-run_list() {
-  local name=$1 list=$2 folder=$3 prefix=$4
-  if [ ! -e "$list" ]; then
-    echo "FAIL ${prefix}list ${list#"$root"/} is missing"
-    failed=$((failed + 1))
-    return
-  fi
-  binary=""
-  if ! build "$name" "$file_list_of" "$folder"; then
-    failed=$((failed + 1))
-    return
-  fi
-  logs=$folder/logs
-  export binary logs
+# build name: file list, test list and result prefix of one build
+setup() {
+  case "$1" in
+    ro)
+      file_list_of=${RTL_F:-$root/rtl/vgd_ro.f}
+      list_of=${TEST_LIST:-$root/dv/tests/top/tests.list}
+      prefix_of=""
+      ;;
+    rw)
+      file_list_of=${RTL_F_RW:-$root/rtl/vgd_rw.f}
+      list_of=${TEST_LIST_RW:-$root/dv/tests/top/tests_rw.list}
+      prefix_of="rw/"
+      ;;
+    *) return 1 ;;
+  esac
+}
 
-  # name seed [known]
-  local entries=()
+# report list logs prefix; result lines carry the prefix before the test name
+report() {
+  local list=$1 logs=$2 prefix=$3
+  local test seed flag log rc result figure reason
   while read -r test seed flag _; do
     case "$test" in '' | '#'*) continue ;; esac
-    entries+=("$test $seed ${flag:-}")
-  done < "$list"
-
-  printf '%s\n' "${entries[@]}" | awk '{print $1, $2}' | xargs -P "$jobs" -n 2 bash -c 'run_one "$0" "$1"'
-
-  local entry test seed flag log rc result figure reason
-  for entry in "${entries[@]}"; do
-    read -r test seed flag <<< "$entry"
     log=$logs/$test.$seed.log
     rc=$(cat "$log.rc" 2>/dev/null || echo 1)
-    result=$(grep -E '^(PASS|FAIL) ' "$log" | tail -n 1)
+    result=$(grep -E '^(PASS|FAIL) ' "$log" 2>/dev/null | tail -n 1)
     # measured figures ride on the result line so that the test runner shows them
-    figure=$(grep -E '^FIGURE ' "$log" | tail -n 1 | sed 's/^FIGURE [^:]*: //')
+    figure=$(grep -E '^FIGURE ' "$log" 2>/dev/null | tail -n 1 | sed 's/^FIGURE [^:]*: //')
     if [ "$rc" -eq 0 ] && [ "${result%% *}" = PASS ]; then
       echo "PASS $prefix$test $seed${figure:+: $figure}${flag:+ (listed as a known failure)}"
       passed=$((passed + 1))
@@ -122,24 +117,51 @@ run_list() {
       echo "FAIL $prefix$test $seed $reason"
       failed=$((failed + 1))
     fi
-  done
+  done < "$list"
 }
 
+# every build compiles at once, then one pool runs the tests of all builds
+declare -A build_pid=()
 for b in $builds; do
-  case "$b" in
-    ro)
-      file_list_of=${RTL_F:-$root/rtl/vgd_ro.f}
-      run_list ro "${TEST_LIST:-$root/dv/tests/top/tests.list}" "$base/ro" ""
-      ;;
-    rw)
-      file_list_of=${RTL_F_RW:-$root/rtl/vgd_rw.f}
-      run_list rw "${TEST_LIST_RW:-$root/dv/tests/top/tests_rw.list}" "$base/rw" "rw/"
-      ;;
-    *)
-      echo "FAIL build-$b no such build"
-      failed=$((failed + 1))
-      ;;
-  esac
+  if ! setup "$b"; then
+    echo "FAIL build-$b no such build"
+    failed=$((failed + 1))
+    continue
+  fi
+  if [ ! -e "$list_of" ]; then
+    echo "FAIL ${prefix_of}list ${list_of#"$root"/} is missing"
+    failed=$((failed + 1))
+    continue
+  fi
+  rm -rf "$base/$b/logs"
+  build "$b" "$file_list_of" "$base/$b" > "$base/$b.build.out" 2>&1 &
+  build_pid[$b]=$!
+done
+
+entries=$base/entries
+: > "$entries"
+ready=()
+for b in $builds; do
+  [ -n "${build_pid[$b]:-}" ] || continue
+  if ! wait "${build_pid[$b]}"; then
+    cat "$base/$b.build.out"
+    failed=$((failed + 1))
+    continue
+  fi
+  cat "$base/$b.build.out"
+  ready+=("$b")
+  setup "$b"
+  while read -r test seed _; do
+    case "$test" in '' | '#'*) continue ;; esac
+    echo "$base/$b/obj/vgd_top_tb $base/$b/logs $test $seed" >> "$entries"
+  done < "$list_of"
+done
+
+xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"' < "$entries"
+
+for b in "${ready[@]}"; do
+  setup "$b"
+  report "$list_of" "$base/$b/logs" "$prefix_of"
 done
 
 echo "$known known failures"
