@@ -8,10 +8,11 @@ usage: run.sh [--units "atc regs"] [--ids "m1 m7"] [--jobs N] [--wall SECONDS]
               [--table FILE] [--root DIR] [--out DIR] [--keep]
   --units  run the rows of these units only (default: every row)
   --ids    run these rows only
-  --jobs   copies built and run at once (default: nproc)
+  --jobs   copies built and run at once (default: nproc), two compile jobs each
   --wall   wall-clock limit of one build and test; reaching it is no kill (default 300)
   --keep   keep the copies under the output directory
-Each row prints killed, survived, waived, build-error, line-gone, time-out or
+The test column is a script, with the variant or test it should run as its
+arguments. Each row prints killed, survived, waived, build-error, line-gone, time-out or
 baseline-fail. Killed and waived rows pass, survivors, time-outs and baseline
 failures fail, and rows that no longer build or whose line is gone must leave the table.
 EOF
@@ -69,11 +70,23 @@ copy_tree() {
   rsync -a "$out/source"/ "$1"/
 }
 
+# one compiler cache for every copy; the baselines fill it before their mutants build
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+copy_jobs=2
+[ "$jobs" -ge 2 ] || copy_jobs=1
+
+# file name of a test column, spaces included
+test_name() {
+  echo "$1" | tr '/. ' '___'
+}
+
 # build and test in a copy, leaving one word in NAME.result
 run_copy() {
   local name=$1 test=$2 dir=$out/$1 status
   local log=$out/$name.log
-  (cd "$dir" && BUILD_DIR=$dir/build/test timeout --kill-after=10 "$wall" bash "$test") > "$log" 2>&1 && status=0 || status=$?
+  # shellcheck disable=SC2086
+  (cd "$dir" && JOBS=$copy_jobs BUILD_DIR=$dir/build/test timeout --kill-after=10 "$wall" bash $test) > "$log" 2>&1 &&
+    status=0 || status=$?
   if [ "$status" -eq 0 ]; then
     echo pass
   elif [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
@@ -88,7 +101,7 @@ run_copy() {
 
 baseline_job() {
   local test=$1 name
-  name=baseline-$(echo "$test" | tr '/.' '__')
+  name=baseline-$(test_name "$test")
   copy_tree "$out/$name"
   run_copy "$name" "$test"
 }
@@ -104,23 +117,40 @@ mutant_job() {
   run_copy "$id" "$test"
 }
 
-# baselines and mutants share one pool of jobs
+# Baselines and mutants share one pool of jobs. A mutant starts only once the
+# baseline of its test has finished, because its build then finds the unchanged
+# files of that testbench in the compiler cache.
 running=0
-throttle() {
+slot() {
+  while [ "$running" -ge "$jobs" ]; do
+    wait -n || true
+    running=$((running - 1))
+  done
   running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
+}
+while read -r test; do
+  slot
+  baseline_job "$test" &
+done < "$out/tests"
+pending=$(cat "$out/rows")
+while [ -n "$pending" ]; do
+  waiting=""
+  started=0
+  while IFS=$'\t' read -r id unit file line old new operator logic test; do
+    if [ "$started" -eq 0 ] && { [ -e "$out/baseline-$(test_name "$test").result" ] || [ -z "$(jobs -pr)" ]; }; then
+      slot
+      mutant_job "$id" "$file" "$line" "$old" "$new" "$test" &
+      started=1
+    else
+      waiting+="$id"$'\t'"$unit"$'\t'"$file"$'\t'"$line"$'\t'"$old"$'\t'"$new"$'\t'"$operator"$'\t'"$logic"$'\t'"$test"$'\n'
+    fi
+  done <<< "$pending"
+  pending=${waiting%$'\n'}
+  if [ "$started" -eq 0 ] && [ -n "$pending" ]; then
     wait -n || true
     running=$((running - 1))
   fi
-}
-while read -r test; do
-  baseline_job "$test" &
-  throttle
-done < "$out/tests"
-while IFS=$'\t' read -r id unit file line old new operator logic test; do
-  mutant_job "$id" "$file" "$line" "$old" "$new" "$test" &
-  throttle
-done < "$out/rows"
+done
 wait
 
 # one line a row
@@ -128,7 +158,7 @@ passed=0
 failed=0
 printf 'id\tunit\tlogic\toperator\ttest\tresult\tdetail\n' > "$out/results.tsv"
 while IFS=$'\t' read -r id unit file line old new operator logic test; do
-  base=$(cat "$out/baseline-$(echo "$test" | tr '/.' '__').result" 2>/dev/null || echo missing)
+  base=$(cat "$out/baseline-$(test_name "$test").result" 2>/dev/null || echo missing)
   result=$(cat "$out/$id.result" 2>/dev/null || echo missing)
   detail=""
   case "$result" in
