@@ -6,10 +6,17 @@ build=${BUILD_DIR:-$root/build/unit/atc}
 source "$root/dv/common/verilator_flags.sh"
 mkdir -p "$build"
 
-# the read-write build runs every test, the read-only build the tests of the read-only ports
+# the read-write build runs every test, the read-only build the tests of the read-only ports;
+# an argument of wp1 or wp0 runs one of them
+variants="1 0"
+case "${1:-}" in
+  "") ;;
+  wp0 | wp1) variants=${1#wp} ;;
+  *) echo "FAIL no variant $1"; echo "0 passed, 1 failed"; exit 1 ;;
+esac
 passed=0
 failed=0
-for write_path in 1 0; do
+for write_path in $variants; do
   dir=$build/wp$write_path
   mkdir -p "$dir"
   if ! $VERILATOR $VERILATOR_FLAGS -Wno-lint -Wno-style --top-module tb_atc_top -GWRITE_PATH=$write_path \

@@ -7,10 +7,16 @@ mkdir -p "$build"
 cd "$here"
 
 # The read-only and the read-write build run the same bench. Tests of the read-write build carry
-# the prefix rw_, and one summary line counts both.
+# the prefix rw_, and one summary line counts both. An argument of ro or rw runs one of them.
+variants="ro rw"
+case "${1:-}" in
+  "") ;;
+  ro | rw) variants=$1 ;;
+  *) echo "FAIL no variant $1"; echo "0 passed, 1 failed"; exit 1 ;;
+esac
 passed=0
 failed=0
-for variant in ro rw; do
+for variant in $variants; do
   defines=()
   prefix=
   if [ "$variant" = rw ]; then

@@ -51,10 +51,20 @@ run_bench() {
   fi
 }
 
-# write clients in the read-only build, then the read clients in both builds
-run_bench write tb_port_top tb_port.cpp ""
-run_bench read_ro tb_port_read_top tb_port_read.cpp ""
-run_bench read_rw tb_port_read_top tb_port_read.cpp rw_ -GWRITE_PATH=1 -CFLAGS -DPORT_WRITE_PATH=1
+# write clients in the read-only build, then the read clients in both builds; an argument of
+# write, read_ro or read_rw runs one bench
+case "${1:-}" in
+  "" | write | read_ro | read_rw) ;;
+  *) echo "FAIL no bench $1"; echo "0 passed, 1 failed"; exit 1 ;;
+esac
+benches=${1:-write read_ro read_rw}
+for bench in $benches; do
+  case "$bench" in
+    write) run_bench write tb_port_top tb_port.cpp "" ;;
+    read_ro) run_bench read_ro tb_port_read_top tb_port_read.cpp "" ;;
+    read_rw) run_bench read_rw tb_port_read_top tb_port_read.cpp rw_ -GWRITE_PATH=1 -CFLAGS -DPORT_WRITE_PATH=1 ;;
+  esac
+done
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

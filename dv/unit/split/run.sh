@@ -6,10 +6,17 @@ source "$here/../../common/verilator_flags.sh"
 mkdir -p "$build"
 cd "$here"
 
-# the read-only build runs the cases under their own names, the read-write build with a suffix
+# the read-only build runs the cases under their own names, the read-write build with a suffix;
+# an argument of ro or rw runs one of them
+configs="ro rw"
+case "${1:-}" in
+  "") ;;
+  ro | rw) configs=$1 ;;
+  *) echo "FAIL no variant $1"; echo "0 passed, 1 failed"; exit 1 ;;
+esac
 passed=0
 failed=0
-for config in ro rw; do
+for config in $configs; do
   write_path=0
   suffix=""
   if [ "$config" = rw ]; then
