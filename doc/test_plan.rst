@@ -651,13 +651,26 @@ were beyond the drain, and ``inv_progress_stalled`` 7,002 cycles, of which 168.
 Coverage
 --------
 
-``make coverage`` runs ``dv/run_coverage.sh``, which runs ``dv/run_tests.sh``
-on models built with Verilator's ``--coverage-line`` and ``--coverage-user``. The
-tests are therefore those of ``make test``: the unit testbenches, the reference
-model self-test, and the top-level tests of the read-only build
-(``rtl/vgd_ro.f``) and of the read-write build (``rtl/vgd_rw.f``, ``WRITE_PATH``
-1). Everything is built below ``build/coverage``, and ``JOBS`` sets the
-parallel compiles and test runs.
+``make test`` runs ``dv/run_tests.sh``, which builds every testbench with
+Verilator's ``--coverage-line`` and ``--coverage-user`` and with assertions on.
+One run of the tests therefore gives both the verdict and the coverage data:
+the unit testbenches, the reference model self-test, and the top-level tests of
+the read-only build (``rtl/vgd_ro.f``) and of the read-write build
+(``rtl/vgd_rw.f``, ``WRITE_PATH`` 1). Everything is built below
+``build/coverage``. The counters make the top-level tests take about 1.7 times
+the CPU time of builds without them, and their builds about 1.5 times, which
+is less than running the tests twice.
+
+``make coverage`` runs ``dv/run_coverage.sh``, which reports from the data of
+that run. A hash of every file under ``rtl/`` and ``dv/`` is kept with the data
+in ``build/coverage/tree``, and when it no longer matches the sources, or there
+is no data, the tests are run first. ``--report-only`` reports from whatever
+data is there.
+
+``JOBS`` (default: the number of CPUs) limits the parallel work. The top-level
+suite compiles its two testbenches at once and runs its tests ``JOBS`` at a
+time. The unit suites run beside it, at most ``JOBS``/2 of them at once with
+two compile jobs each.
 
 The testbenches do not write coverage themselves. The scripts call the
 simulator through ``$VERILATOR``, which the target points at
@@ -829,7 +842,13 @@ Mutants
 The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. They
 are deliberate test bugs, and the table header says so. Each row gives the unit,
 file, line, old and new text, operator, line kind and the test that must catch
-the fault, which is the unit's own testbench ``dv/unit/<unit>/run.sh``. The table
+the fault, which is the unit's own testbench ``dv/unit/<unit>/run.sh``. The test
+may give that script an argument naming one of its variants (``wp0``, the
+read-only build, of ``dv/unit/atc/run.sh``, ``ro`` of the inbound, ring and
+splitter testbenches, ``write`` of the port testbench) or, for the write-path
+rows, one top-level test of ``dv/tests/top/run_write_path.sh``. A row names
+such a narrower test only where that run alone kills the fault, because each
+mutant needs a build of its own. Waived rows keep the whole testbench. The table
 was drawn once, from commit ``c943895``, with::
 
    dv/mutants/draw.sh --seed 1 --commit HEAD --only inb=vgd_inb_decode.sv,vgd_inb_count.sv
@@ -867,8 +886,14 @@ table, and a later draw (same command, another seed and ``--count``) adds rows.
 
 ``dv/mutants/run.sh`` copies the repository once for each row under
 ``build/mutants``, applies the fault to the copy and runs the row's test, up to
-``nproc`` copies at a time. Each test named in the selected rows is also run on
-an unmutated copy, and a row counts only if that baseline passes. A failing
+``nproc`` copies at a time with two compile jobs each. Each test named in the
+selected rows is also run on an unmutated copy, and a row counts only if that
+baseline passes. The copies share one compiler cache (ccache, in
+``build/ccache``), and a mutant is built only after the baseline of its test,
+so that the files its fault leaves unchanged are taken from the cache. A fault
+changes the generated header of its module, so most generated files of that
+testbench are still compiled again; the simulator's runtime and the testbench's
+own C++ are the files that hit. A failing
 check, a bound checker assertion, a crash of the simulation or the
 testbench's own cycle watchdog is a kill. A build error, a line that no longer matches, and the 300 s wall-clock
 limit of one build and test are never kills. ``--units`` runs the rows of some
@@ -941,7 +966,7 @@ to the three rows that were not killed are these:
 The inbound testbench now has a cycle watchdog in every test, and m23 is killed
 by ``miss_fill``. CI runs every row through ``make mutants``::
 
-   dv/mutants/run.sh --units "regs ring split atc sub inb cpl port"
+   dv/mutants/run.sh --wall 900 --units "regs ring split atc ats sub inb cpl port rcv pwr wrp"
 
 Design review coverage
 ----------------------

@@ -81,18 +81,27 @@ tool flow notes in `tools/`.
 ## Building and testing
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
-`make elab`, `make formal`, `make mutants`, `make coverage` and `make test`. The tools are Verilator 5.052,
-slang, a C++17 compiler and the flow tools named in the tool flow notes.
+`make elab`, `make formal`, `make test`, `make coverage` and `make mutants`, and
+prints the wall and CPU time of each. The tools are Verilator 5.052, slang, a
+C++17 compiler, ccache and the flow tools named in the tool flow notes.
+
+`make test` builds every testbench with coverage counters and with assertions
+on, so one run of the tests gives both the verdict and the coverage data.
+`make coverage` then reports from that data, and runs the tests itself only
+when there is no data from the current sources. `dv/run_tests.sh --no-coverage`
+runs the same tests on builds without counters below `build/unit`. `JOBS`
+limits the parallel work (default: the number of CPUs). The C++ compiles go
+through ccache when it is installed, with the cache in `build/ccache`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets, on both builds |
-| `make test` | unit testbenches, the reference-model self-test and the top-level tests of both builds, with assertions on |
-| `make coverage` | line, branch and cover-point coverage of the RTL over the tests of `make test`, against 90% (test plan, section Cover points) |
+| `make test` | unit testbenches, the reference-model self-test and the top-level tests of both builds, with assertions on, on coverage builds |
+| `make coverage` | line, branch and cover-point coverage of the RTL from the data of the last `make test`, against 90% (test plan, section Cover points) |
 | `make formal` | SymbiYosys proofs of `dv/formal`, described in the Formal proofs document |
 | `make formal-sim` | the concurrent forms of the formal properties on the project's simulator (outside CI) |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, which may be one variant of a unit testbench |
 | `make model` | the Murphi protocol models (outside CI; needs the Debian package rumur) |
 | `make synth` | synthesis of both builds, flattened, at the slow corner (outside CI) |
 | `make synth-units` | synthesis of the read-only build with each unit kept as a module (outside CI) |
