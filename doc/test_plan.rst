@@ -891,9 +891,8 @@ selected rows is also run on an unmutated copy, and a row counts only if that
 baseline passes. The copies share one compiler cache (ccache, in
 ``build/ccache``), and a mutant is built only after the baseline of its test,
 so that the files its fault leaves unchanged are taken from the cache. A fault
-changes the generated header of its module, so most generated files of that
-testbench are still compiled again; the simulator's runtime and the testbench's
-own C++ are the files that hit. A failing
+changes the generated header of its module, which most generated files of a
+unit testbench include, so the cache saves most for the top-level rows. A failing
 check, a bound checker assertion, a crash of the simulation or the
 testbench's own cycle watchdog is a kill. A build error, a line that no longer matches, and the 300 s wall-clock
 limit of one build and test are never kills. ``--units`` runs the rows of some

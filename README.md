@@ -122,6 +122,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | formal proofs | every property | 8 of 8 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.5% (967 of 972 points), branch 99.7% (1,511 of 1,516); cover points hit or listed with a reason | `make coverage` |
 | mutants killed or waived | every row | 42 of 42: 40 killed, 2 waived | `make mutants` |
+| CI run, wall clock | 30 min on eight cores, under 120 min on two | 39.5 min on two cores (61 CPU-minutes) | `.ci/run` |
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
 the link offered 84.5 bytes per cycle. Synthesis figures per unit are in the
@@ -198,10 +199,19 @@ Each line names the issue and its reason. Tests marked known-failing in
   proof was run.
 - The scoreboard has no prediction for FETCH_ERROR and RECORD_ERROR halts; those
   tests check the halt and interrupt directly.
-- `.ci/run` took 34 minutes on eight cores (lint, elaboration, eight proofs,
-  42 mutants, the coverage run of every test and then `make test` of both
-  builds, 607 tests), over the half hour it aims at. The coverage run repeats
-  every test of `make test` on coverage builds.
+- `.ci/run` took 39.5 minutes on two cores (`taskset -c 0,1`, `nproc` 2): 23.4
+  minutes for `make test` (607 tests), 13.0 for `make mutants` and 3 for lint,
+  elaboration, proofs and the coverage report. Another test run used all eight
+  cores during its first 14 minutes, so the figure is pessimistic. On two
+  cores the top-level suite is the longest part of `make test`, and more
+  top-level tests lengthen it directly.
+- A mutant changes the generated header of its module, which most generated
+  files of a unit testbench include, so a unit mutant gains little from the
+  compiler cache (6 of 56 compiles of an ATC mutant came from it). A top-level
+  mutant took 44 of its 49 compiles from the cache.
+- `make coverage` reuses the data of `make test` while no file under `rtl/` or
+  `dv/` has changed; a change of the simulator or of the Makefile alone does not
+  make it run the tests again.
 - Write path: a piece waits for room on both read ports before its lookup, so a
   stalled upstream port also holds pieces bound for HBM; the reorder buffer
   reads both of its banks in every cycle in which it holds beats. The write
