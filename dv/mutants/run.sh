@@ -11,8 +11,8 @@ usage: run.sh [--units "atc regs"] [--ids "m1 m7"] [--jobs N] [--wall SECONDS]
   --jobs   copies built and run at once (default: nproc), two compile jobs each
   --wall   wall-clock limit of one build and test; reaching it is no kill (default 300)
   --keep   keep the copies under the output directory
-The test column is a script, with the variant or test it should run as its
-arguments. Each row prints killed, survived, waived, build-error, line-gone, time-out or
+The test column is a script, followed by the variant or test it should run.
+Each row prints killed, survived, waived, build-error, line-gone, time-out or
 baseline-fail. Killed and waived rows pass, survivors, time-outs and baseline
 failures fail, and rows that no longer build or whose line is gone must leave the table.
 EOF
