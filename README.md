@@ -122,7 +122,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | formal proofs | every property | 8 of 8 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.5% (967 of 972 points), branch 99.7% (1,511 of 1,516); cover points hit or listed with a reason | `make coverage` |
 | mutants killed or waived | every row | 42 of 42: 40 killed, 2 waived | `make mutants` |
-| CI run, wall clock | 30 min on eight cores, under 120 min on two | 39.5 min on two cores (61 CPU-minutes) | `.ci/run` |
+| CI run, wall clock | 30 min on eight cores, under 120 min on two | 39.5 min on two cores (61 CPU-minutes); 33.2 min on eight shared cores (63 CPU-minutes) | `.ci/run` |
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
 the link offered 84.5 bytes per cycle. Synthesis figures per unit are in the
@@ -202,9 +202,13 @@ Each line names the issue and its reason. Tests marked known-failing in
 - `.ci/run` took 39.5 minutes on two cores (`taskset -c 0,1`, `nproc` 2): 23.4
   minutes for `make test` (607 tests), 13.0 for `make mutants` and 3 for lint,
   elaboration, proofs and the coverage report. Another test run used all eight
-  cores during its first 14 minutes, so the figure is pessimistic. On two
-  cores the top-level suite is the longest part of `make test`, and more
-  top-level tests lengthen it directly.
+  cores during its first 14 minutes, so the figure is pessimistic. On all eight
+  cores it took 33.2 minutes (19.3 for `make test`, 12.8 for `make mutants`),
+  over the half hour it aims at, while other jobs kept six of the eight cores
+  busy, so that figure is pessimistic too. On both machines the compiles of
+  the two top-level coverage testbenches (12 to 14 minutes) are the longest
+  part of `make test`, and in `make mutants` the cold build of the write-path
+  baseline holds back the four write-path mutants, which start only after it.
 - A mutant changes the generated header of its module, which most generated
   files of a unit testbench include, so a unit mutant gains little from the
   compiler cache (6 of 56 compiles of an ATC mutant came from it). A top-level
