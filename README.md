@@ -81,18 +81,27 @@ tool flow notes in `tools/`.
 ## Building and testing
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
-`make elab`, `make formal`, `make mutants`, `make coverage` and `make test`. The tools are Verilator 5.052,
-slang, a C++17 compiler and the flow tools named in the tool flow notes.
+`make elab`, `make formal`, `make test`, `make coverage` and `make mutants`, and
+prints the wall and CPU time of each. The tools are Verilator 5.052, slang, a
+C++17 compiler, ccache and the flow tools named in the tool flow notes.
+
+`make test` builds every testbench with coverage counters and with assertions
+on, so one run of the tests gives both the verdict and the coverage data.
+`make coverage` then reports from that data, and runs the tests itself only
+when there is no data from the current sources. `dv/run_tests.sh --no-coverage`
+runs the same tests on builds without counters below `build/unit`. `JOBS`
+limits the parallel work (default: the number of CPUs). The C++ compiles go
+through ccache when it is installed, with the cache in `build/ccache`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets, on both builds |
-| `make test` | unit testbenches, the reference-model self-test and the top-level tests of both builds, with assertions on |
-| `make coverage` | line, branch and cover-point coverage of the RTL over the tests of `make test`, against 90% (test plan, section Cover points) |
+| `make test` | unit testbenches, the reference-model self-test and the top-level tests of both builds, with assertions on, on coverage builds |
+| `make coverage` | line, branch and cover-point coverage of the RTL from the data of the last `make test`, against 90% (test plan, section Cover points) |
 | `make formal` | SymbiYosys proofs of `dv/formal`, described in the Formal proofs document |
 | `make formal-sim` | the concurrent forms of the formal properties on the project's simulator (outside CI) |
-| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, which may be one variant of a unit testbench |
 | `make model` | the Murphi protocol models (outside CI; needs the Debian package rumur) |
 | `make synth` | synthesis of both builds, flattened, at the slow corner (outside CI) |
 | `make synth-units` | synthesis of the read-only build with each unit kept as a module (outside CI) |
@@ -113,6 +122,7 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.5% (967 of 972 points), branch 99.7% (1,511 of 1,516); cover points hit or listed with a reason | `make coverage` |
 | mutants killed or waived | every row | 42 of 42: 40 killed, 2 waived | `make mutants` |
+| CI run, wall clock | 30 min on eight cores, under 120 min on two | 39.5 min on two cores (61 CPU-minutes); 33.2 min on eight shared cores (63 CPU-minutes) | `.ci/run` |
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
 the link offered 84.5 bytes per cycle. Synthesis figures per unit are in the
@@ -200,10 +210,23 @@ Each line names the issue and its reason. Tests marked known-failing in
 - Mutants m24 (an idle read channel's AxUSER) and m37 (a two-bit count compared
   only for equality) are waived as equivalent, by reading the RTL; no equivalence
   proof was run.
-- `.ci/run` took 34 minutes on eight cores (lint, elaboration, eight proofs,
-  42 mutants, the coverage run of every test and then `make test` of both
-  builds, 607 tests), over the half hour it aims at. The coverage run repeats
-  every test of `make test` on coverage builds.
+- `.ci/run` took 39.5 minutes on two cores (`taskset -c 0,1`, `nproc` 2): 23.4
+  minutes for `make test` (607 tests), 13.0 for `make mutants` and 3 for lint,
+  elaboration, proofs and the coverage report. Another test run used all eight
+  cores during its first 14 minutes, so the figure is pessimistic. On all eight
+  cores it took 33.2 minutes (19.3 for `make test`, 12.8 for `make mutants`),
+  over the half hour it aims at, while other jobs kept six of the eight cores
+  busy, so that figure is pessimistic too. On both machines the compiles of
+  the two top-level coverage testbenches (12 to 14 minutes) are the longest
+  part of `make test`, and in `make mutants` the cold build of the write-path
+  baseline holds back the four write-path mutants, which start only after it.
+- A mutant changes the generated header of its module, which most generated
+  files of a unit testbench include, so a unit mutant gains little from the
+  compiler cache (6 of 56 compiles of an ATC mutant came from it). A top-level
+  mutant took 44 of its 49 compiles from the cache.
+- `make coverage` reuses the data of `make test` while no file under `rtl/` or
+  `dv/` has changed; a change of the simulator or of the Makefile alone does not
+  make it run the tests again.
 - Write path: pieces are routed in translation order. Once four pieces wait for
   a stalled upstream port, a further translated piece for it holds the pieces
   behind it, also those bound for HBM. The reorder buffer reads both of its
