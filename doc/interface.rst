@@ -719,6 +719,23 @@ the completion of the first request arrives makes one request, and later writes
 within the 2 MiB page make none. With 2 MiB recorded and 4 KiB pages returned, each
 4 KiB page written makes one request.
 
+The translation that pre-translation finds for a command's destination is held
+in the ATC until the command is done. When an invalidation clears a held entry,
+the bridge requests it again at once, without waiting for a write, so that the
+command's later writes find the new translation cached or on its way. One
+translation request is sent for the first 4 KiB page of each held entry cleared
+(the base of a 2 MiB or 64 KiB entry), once no invalidation is being cleared.
+This request is treated as a write that missed in that 4 KiB page. Writes and
+pre-translations of the same 4 KiB page join it, a write to another 4 KiB page
+of the cleared entry makes its own request unless a completion already holds
+it, and no request is sent when one for the same 4 KiB page is already
+outstanding. The requests that follow an invalidation are therefore one for
+each held entry that it cleared plus those that the rules above give for the
+writes. With eight held 4 KiB pages remapped into one 2 MiB page and no write
+before the completions, that is eight requests. With one held 2 MiB page split
+into 4 KiB pages, it is one request for the first 4 KiB page and one for each
+other 4 KiB page written.
+
 Invalidation
 ~~~~~~~~~~~~
 

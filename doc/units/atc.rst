@@ -153,7 +153,7 @@ and the head and tail of its waiter list. A miss from the second stage, or a
 re-request, is held in a register for one cycle before the table is searched, so
 the search starts from flops. It then merges into an open entry of the same PASID
 whose key region (the write-path request's page size, or 4 KiB for inbound, pre and
-record lookups) contains its address. Inbound misses are keyed at 4 KiB whatever
+record lookups and re-requests) contains its address. Inbound misses are keyed at 4 KiB whatever
 their hint, because a waiter merged on a larger hint whose returned page does not
 hold it would wait for a second request and time out in staging. Otherwise it takes a free entry and a
 request is queued for ``ats_treq`` (id = entry index). ``no_write`` is 0 in the
@@ -291,7 +291,12 @@ skips marked ways, so no mark is ever lost. Once no invalidation work is pending
 accepted, the lowest marked set is read through the SRAM port at the lowest
 priority. Its marked ways are unmarked and copied into a row register, and one
 re-request per cycle goes to the miss table while no second-stage miss needs it and
-the table has room beyond the lookup reservations. The next set is read when the
+the table has room beyond the lookup reservations. A re-request asks for the first 4 KiB
+page of the cleared entry and is keyed at 4 KiB like an inbound miss, so only misses
+of that 4 KiB page merge into it. Keyed at the size of a cleared 2 MiB entry it
+would collect the misses of the whole region, a 4 KiB answer would send them back
+one page at a time, and later misses of the same pages would open entries of their
+own, so a page would be requested twice. The next set is read when the
 row is empty. A request made while invalidation work is pending would be made stale
 by the rest of the same invalidation, which is why the reads wait.
 
