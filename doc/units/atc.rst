@@ -485,6 +485,14 @@ larger_page                a 2 MiB page returned for a 4 KiB hint is installed a
                            misses of other streams from the SRAM; after a region of 4 KiB
                            pages is remapped to one 2 MiB page, eight 4 KiB writes make
                            one request
+rerequest_count            eight pinned 4 KiB pages remapped to one 2 MiB page are requested
+                           again once each, a miss in one of them joins its re-request, a
+                           miss in another page of the region makes its own, and later
+                           misses make none
+rerequest_split            a pinned 2 MiB page split into 4 KiB pages is requested again at
+                           its first page only, misses of three other pages each make their
+                           own request while it is outstanding, and no page is requested
+                           twice
 utlb_disagreeing_entries   agreeing 4 KiB and 64 KiB entries both answer, and a 64 KiB
                            install clears a 4 KiB entry that maps its page elsewhere
 utlb_probe_keeps_others    a 4 KiB probe of one of six pages in a stream's micro-TLB
@@ -535,8 +543,9 @@ output moves in the read-only build.
 The random tests also send fresh pre and record lookups (one in eight).
 
 ``dv/unit/atc/plan_rules.sh`` applies an earlier rule to a copy of the RTL and
-checks that the test named for it fails on it. The seven rules are the four review
+checks that the test named for it fails on it. The eight rules are the four review
 cases, a micro-TLB that keeps disagreeing entries, an inbound lookup that reads only
-its hint's set (``larger_page``), and a sweep that marks a request at each of its
-three sets (``sweep_resend``). It is not part of ``run.sh`` because it builds seven
-models (about five minutes).
+its hint's set (``larger_page``), a sweep that marks a request at each of its
+three sets (``sweep_resend``) and a re-request keyed at its entry's page size
+(``rerequest_split``). It is not part of ``run.sh`` because it builds eight models
+(about six minutes).

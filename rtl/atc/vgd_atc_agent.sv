@@ -98,7 +98,7 @@ module vgd_atc_agent
   logic rerequest_valid;
   logic [PASID_W-1:0] rerequest_pasid;
   logic [VPN_W-1:0] rerequest_vpn;
-  page_size_e rerequest_size;
+  page_size_e rerequest_key;
 
   // misses from the second stage, else re-requests
   assign alloc_free = !b_inbound_miss && !b_probe_miss && !b_read_miss
@@ -125,7 +125,7 @@ module vgd_atc_agent
       .rerequest_valid(rerequest_valid),
       .rerequest_pasid(rerequest_pasid),
       .rerequest_vpn(rerequest_vpn),
-      .rerequest_size(rerequest_size)
+      .rerequest_key(rerequest_key)
   );
 
   always_comb begin
@@ -160,7 +160,7 @@ module vgd_atc_agent
     end else begin
       alloc_pasid = rerequest_pasid;
       alloc_vpn = rerequest_vpn;
-      alloc_size = rerequest_size;
+      alloc_size = rerequest_key;
       alloc_waiter = '0;
     end
   end

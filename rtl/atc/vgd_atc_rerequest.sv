@@ -28,7 +28,7 @@ module vgd_atc_rerequest
     output logic                     rerequest_valid,
     output logic       [PASID_W-1:0] rerequest_pasid,
     output logic       [  VPN_W-1:0] rerequest_vpn,
-    output page_size_e               rerequest_size
+    output page_size_e               rerequest_key
 );
   // cleared pinned ways whose entry still sits in the SRAM
   logic [ATC_SETS-1:0][ATC_WAYS-1:0] orphan;
@@ -104,7 +104,9 @@ module vgd_atc_rerequest
   assign rerequest_valid = (|held) && alloc_free && !inv_busy;
   assign rerequest_pasid = held_entry[held_way].pasid;
   assign rerequest_vpn = held_entry[held_way].vpn;
-  assign rerequest_size = held_entry[held_way].size;
+  // Key the merge at the first 4 KiB page, as for a miss. Keyed at a cleared 2 MiB entry's size, the
+  // re-request would collect the misses of the whole region and leave them waiting behind a 4 KiB answer.
+  assign rerequest_key = PAGE_4K;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1837,6 +1837,110 @@ void test_larger_page(Bench& b) {
   finish(b);
 }
 
+// requests for pages of one region since a mark, by page
+std::map<uint64_t, int> requests_since(Bench& b, size_t mark, uint64_t base) {
+  std::map<uint64_t, int> pages;
+  for (size_t i = mark; i < b.treq_vpns.size(); i++) {
+    if ((b.treq_vpns[i] & page_mask(PAGE_2M)) == base) pages[b.treq_vpns[i] - base]++;
+  }
+  return pages;
+}
+
+void issue_miss_now(Bench& b, int stream, uint32_t pasid, uint64_t vpn, int hint) {
+  b.issue_miss(stream, pasid, vpn, hint);
+  wait_for(b, [&] { return !b.miss_pending; }, 100);
+}
+
+void release_pins(Bench& b) {
+  for (unsigned slot : b.held_pins) b.unpins.push_back({b.cycle, slot});
+  b.held_pins.clear();
+  b.hold_pins = false;
+}
+
+// eight pinned 4 KiB pages remapped to one 2 MiB page: one re-request per cleared pinned entry, a miss
+// in a re-requested page joins it, a miss in another page asks on its own, and later misses hit
+void test_rerequest_count(Bench& b) {
+  start(b, 61, true);
+  uint64_t base = region_vpn(4);
+  b.set_layout(PASID_A, base, b.make_layout(PAGE_4K, false));
+  b.hold_pins = true;
+  for (int i = 0; i < 8; i++) {
+    b.issue_pre(PASID_A, base + i, true, true);
+    b.drain(2000);
+  }
+  expect(b, b.pre_hits == 8, "pins not granted");
+
+  size_t mark = b.treq_vpns.size();
+  b.hold_agent = true;
+  int id = b.remap_region(PASID_A, base, b.make_layout(PAGE_2M, false));
+  wait_for(b, [&] { return b.invalidation_done(id); }, 4000);
+  b.run(40);
+  auto pages = requests_since(b, mark, base);
+  bool each = pages.size() == 8;
+  for (int i = 0; i < 8; i++) each = each && pages[i] == 1;
+  expect(b, each, "cleared pinned entries not requested once each");
+
+  issue_miss_now(b, 1, PASID_A, base + 2, PAGE_4K);
+  issue_miss_now(b, 2, PASID_A, base + 0x40, PAGE_4K);
+  b.run(20);
+  pages = requests_since(b, mark, base);
+  expect(b, pages[2] == 1, "miss in a re-requested page not merged into the re-request");
+  expect(b, pages[0x40] == 1 && b.treq_vpns.size() == mark + 9, "miss in another page of the region not requested");
+
+  b.hold_agent = false;
+  b.drain(2000);
+  expect(b, b.fill_hits == 2, "misses not answered HIT");
+  size_t settled = b.treq_vpns.size();
+  for (int i = 0; i < 8; i++) {
+    b.issue_miss(3, PASID_A, base + 0x100 + 5 * i, PAGE_4K);
+    b.drain(2000);
+  }
+  expect(b, b.treq_vpns.size() == settled, "misses after the re-requests not answered from the 2 MiB entry");
+  release_pins(b);
+  finish(b);
+}
+
+// a pinned 2 MiB page split into 4 KiB pages: the re-request of its first page is keyed at 4 KiB, so
+// misses elsewhere in the region make their own requests while it is outstanding, and each page is
+// requested once
+void test_rerequest_split(Bench& b) {
+  start(b, 62, true);
+  uint64_t base = region_vpn(5);
+  b.set_layout(PASID_B, base, b.make_layout(PAGE_2M, false));
+  b.hold_pins = true;
+  b.issue_pre(PASID_B, base + 70, true, true);
+  b.drain(2000);
+  expect(b, b.pre_hits == 1, "pin not granted");
+
+  size_t mark = b.treq_vpns.size();
+  b.hold_agent = true;
+  int id = b.remap_region(PASID_B, base, b.split(b.region(PASID_B, base).current, PAGE_4K));
+  wait_for(b, [&] { return b.invalidation_done(id); }, 4000);
+  b.run(40);
+  auto pages = requests_since(b, mark, base);
+  expect(b, pages.size() == 1 && pages[0] == 1, "cleared 2 MiB entry not requested at its first page");
+
+  const uint64_t written[] = {67, 100, 103, 0};
+  for (int round = 0; round < 3; round++) {
+    for (uint64_t offset : written) issue_miss_now(b, round, PASID_B, base + offset, PAGE_2M);
+  }
+  b.run(20);
+  pages = requests_since(b, mark, base);
+  bool each = pages.size() == 4;
+  for (uint64_t offset : written) each = each && pages[offset] == 1;
+  expect(b, each, "misses in other 4 KiB pages merged into the re-request of the 2 MiB entry");
+
+  b.hold_agent = false;
+  b.drain(3000);
+  pages = requests_since(b, mark, base);
+  each = pages.size() == 4;
+  for (uint64_t offset : written) each = each && pages[offset] == 1;
+  expect(b, each, "a written page requested more than once");
+  expect(b, b.fill_hits == 12 && b.not_presents == 0, "misses not answered HIT");
+  release_pins(b);
+  finish(b);
+}
+
 // entries that translate one page differently never both answer a lookup
 void test_utlb_disagreeing_entries(Bench& b) {
   start(b, 49, true);
@@ -2611,6 +2715,8 @@ int main(int argc, char** argv) {
       {"smaller_page_utlb", test_smaller_page_utlb},
       {"smaller_page_sram", test_smaller_page_sram},
       {"larger_page", test_larger_page},
+      {"rerequest_count", test_rerequest_count},
+      {"rerequest_split", test_rerequest_split},
       {"utlb_disagreeing_entries", test_utlb_disagreeing_entries},
       {"utlb_probe_keeps_others", test_utlb_probe_keeps_others},
       {"sweep_miss", test_sweep_miss},
