@@ -714,6 +714,12 @@ for the pages of the new mapping as follows:
 * A request is answered with the page that holds its 4 KiB page, which then serves
   every later write within it.
 
+A request stops being outstanding when its completion is accepted, and the
+translation is cached a few cycles later, or later still when other completions
+wait to be cached. A write whose lookup is made before the translation is
+cached and finds the request already completed joins nothing and makes a new
+request for its page. This is a new request, not the same request sent again.
+
 With 4 KiB recorded and a 2 MiB page returned, each 4 KiB page first written before
 the completion of the first request arrives makes one request, and later writes
 within the 2 MiB page make none. With 2 MiB recorded and 4 KiB pages returned, each
