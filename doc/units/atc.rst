@@ -493,6 +493,10 @@ rerequest_split            a pinned 2 MiB page split into 4 KiB pages is request
                            its first page only, misses of three other pages each make their
                            own request while it is outstanding, and no page is requested
                            twice
+install_race               a second miss of a page presented 0 to 15 cycles after the
+                           completion is accepted makes a new request at some offsets (its
+                           SRAM read came before the install and the entry was done) and
+                           none after the install, and every miss is answered HIT
 utlb_disagreeing_entries   agreeing 4 KiB and 64 KiB entries both answer, and a 64 KiB
                            install clears a 4 KiB entry that maps its page elsewhere
 utlb_probe_keeps_others    a 4 KiB probe of one of six pages in a stream's micro-TLB

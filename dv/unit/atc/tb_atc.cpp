@@ -1941,6 +1941,32 @@ void test_rerequest_split(Bench& b) {
   finish(b);
 }
 
+// a miss presented from 0 to 15 cycles after the completion of its page is accepted: one that looks up
+// the SRAM before the install and reaches the miss table after the entry is done makes a new request,
+// one presented after the install hits, and every waiter is answered HIT
+void test_install_race(Bench& b) {
+  start(b, 63, true);
+  int raced = 0;
+  for (int offset = 0; offset < 16 && b.error.empty(); offset++) {
+    uint64_t page = region_vpn(6) + 0x20 + offset;
+    b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+    int requests = b.treq_count;
+    int completions = b.tcpl_count;
+    b.issue_miss(0, PASID_A, page, PAGE_4K);
+    wait_for(b, [&] { return b.tcpl_count == completions + 1; }, 400);
+    b.run(offset);
+    issue_miss_now(b, 1, PASID_A, page, PAGE_4K);
+    b.drain(2000);
+    int made = b.treq_count - requests;
+    expect(b, made == 1 || made == 2, "page requested " + std::to_string(made) + " times for two misses");
+    if (made == 2) raced++;
+    if (offset == 15) expect(b, made == 1, "miss after the install not answered from the SRAM");
+  }
+  expect(b, raced > 0, "no miss raced the install");
+  expect(b, b.fill_hits == 32 && b.not_presents == 0, "misses not answered HIT");
+  finish(b);
+}
+
 // entries that translate one page differently never both answer a lookup
 void test_utlb_disagreeing_entries(Bench& b) {
   start(b, 49, true);
@@ -2717,6 +2743,7 @@ int main(int argc, char** argv) {
       {"larger_page", test_larger_page},
       {"rerequest_count", test_rerequest_count},
       {"rerequest_split", test_rerequest_split},
+      {"install_race", test_install_race},
       {"utlb_disagreeing_entries", test_utlb_disagreeing_entries},
       {"utlb_probe_keeps_others", test_utlb_probe_keeps_others},
       {"sweep_miss", test_sweep_miss},
