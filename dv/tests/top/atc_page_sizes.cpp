@@ -131,9 +131,10 @@ struct PageBench {
 
 }  // namespace
 
-// 4 KiB pages turned into one 2 MiB page after pre-translation; the first
-// write's completion gives the 2 MiB page, and the later commands, recorded
-// with 4 KiB pages, hit it
+// 4 KiB pages turned into one 2 MiB page after pre-translation. Every page is
+// held by its command, so the invalidation requests each of the eight again,
+// each answer gives the 2 MiB page, and the writes, which come after the
+// answers, hit it
 VGD_TEST(atc_remap_4k_to_2m) {
   PageBench bench(env);
   const uint64_t va = kRegion;
@@ -159,17 +160,28 @@ VGD_TEST(atc_remap_4k_to_2m) {
   bench.check_ended({first, rest});
   auto after = bench.log.pages_requested(va, kTwoMiB, merged);
   env.note("requests after the merge: " + page_list(after, va));
-  env.check(total(after) == 1, std::to_string(total(after)) +
-                                   " translation requests for the region after it became one 2 MiB page, want 1: " +
-                                   page_list(after, va));
+
+  // one request for each held entry cleared, none for writes made after the answers
+  constexpr unsigned kHeld = 8;
+  uint64_t last_answer = 0;
+  for (const CompletionRecord& completion : bench.log.completions)
+    if (completion.cycle >= merged && (completion.ppn << 12) == pa) last_answer = completion.cycle;
+  env.check(last_answer != 0 && bench.log.first_inbound_write > last_answer,
+            "the first data write came before the answers for the merged page");
+  bool each = after.size() == kHeld && total(after) == kHeld;
+  for (unsigned page = 0; page < kHeld; ++page) each = each && after.count(va + 4096 * page) == 1;
+  env.check(each, std::to_string(total(after)) +
+                      " translation requests for the region after it became one 2 MiB page, want one for each of the " +
+                      std::to_string(kHeld) + " held 4 KiB pages: " + page_list(after, va));
   for (const CompletionRecord& completion : bench.log.completions)
     if (completion.cycle >= merged && (completion.ppn << 12) == pa)
       env.check(completion.page_size == 2, "completion for the merged page has page_size " +
                                                std::to_string(completion.page_size));
 }
 
-// one 2 MiB page split into 4 KiB pages after pre-translation; writes with a
-// 2 MiB hint take 4 KiB completions, one request per page
+// one 2 MiB page split into 4 KiB pages after pre-translation. The held 2 MiB
+// entry is requested again at its first 4 KiB page, and writes with a 2 MiB hint
+// take 4 KiB completions, one request per written page
 VGD_TEST(atc_remap_2m_to_4k) {
   PageBench bench(env);
   const uint64_t region = kRegion + kTwoMiB;
@@ -195,13 +207,15 @@ VGD_TEST(atc_remap_2m_to_4k) {
 
   bench.check_ended({first, second});
   auto after = bench.log.pages_requested(region, kTwoMiB, split);
-  const unsigned pages = kPages + 8;
+  const unsigned written = kPages + 8;
   env.note("requests after the split: " + page_list(after, region));
-  bool once = after.size() == pages;
+
+  // the held entry's first page is not written, so it adds a page of its own
+  bool once = after.size() == written + 1 && after.count(region);
   for (const auto& [page, requests] : after) once = once && requests == 1;
   env.check(once, std::to_string(total(after)) + " translation requests over " + std::to_string(after.size()) +
-                      " pages after the split, want one for each of the " + std::to_string(pages) +
-                      " written 4 KiB pages: " + page_list(after, region));
+                      " pages after the split, want one for the held 2 MiB entry at its first page and one for each "
+                      "of the " + std::to_string(written) + " written 4 KiB pages: " + page_list(after, region));
   for (const CompletionRecord& completion : bench.log.completions)
     if (completion.cycle >= split && (completion.ppn << 12) - pa < kTwoMiB)
       env.check(completion.page_size == 0, "completion after the split has page_size " +
