@@ -714,19 +714,25 @@ for the pages of the new mapping as follows:
 * A request is answered with the page that holds its 4 KiB page, which then serves
   every later write within it.
 
-A request stops being outstanding when its completion is accepted, and the
-translation is cached a few cycles later, or later still when other completions
-wait to be cached. A write whose lookup is made before the translation is
-cached and finds the request already completed joins nothing and makes a new
-request for its page. This is a new request, not the same request sent again.
-
 With 4 KiB recorded and a 2 MiB page returned, each 4 KiB page first written before
 the completion of the first request arrives makes one request, and later writes
 within the 2 MiB page make none. With 2 MiB recorded and 4 KiB pages returned, each
 4 KiB page written makes one request.
 
+A request stops being outstanding when its completion is accepted, and the
+translation is cached a few cycles later, or later still when other completions
+wait to be cached. A write whose lookup is made before the translation is
+cached and finds the request already completed joins nothing and makes a new
+request for its page. This is a new request, not the same request sent again.
+Once the translation is cached, writes within its page make no request until an
+invalidation clears it. Without an invalidation, such a write therefore adds at
+most one request for its 4 KiB page, sent after the first request's completion
+was accepted, to the counts above.
+
 The translation that pre-translation finds for a command's destination is held
-in the ATC until the command is done. When an invalidation clears a held entry,
+in the ATC until the command is done. A completion whose set of eight entries is
+all held is not cached except in the answering drive's micro-TLB, so writes from
+other drives to its page each make a request. When an invalidation clears a held entry,
 the bridge requests it again at once, without waiting for a write, so that the
 command's later writes find the new translation cached or on its way. One
 translation request is sent for the first 4 KiB page of each held entry cleared
