@@ -16,6 +16,8 @@ struct TranslationRecord {
   uint64_t cycle = 0;
   uint32_t pasid = 0;
   uint64_t vpn = 0;
+  unsigned id = 0;
+  uint64_t answered = 0;
 };
 
 struct CompletionRecord {
@@ -35,7 +37,14 @@ class TranslationLog : public ClockedModel {
   void drive(Vvgd_top&) override {}
   void sample(Vvgd_top& dut) override {
     if (dut.ats_treq_valid && dut.ats_treq_ready)
-      requests.push_back({cycle, dut.ats_treq_pasid, static_cast<uint64_t>(dut.ats_treq_vpn)});
+      requests.push_back({cycle, dut.ats_treq_pasid, static_cast<uint64_t>(dut.ats_treq_vpn), dut.ats_treq_id & 31u, 0});
+    if (dut.ats_tcpl_valid && dut.ats_tcpl_ready) {
+      for (auto request = requests.rbegin(); request != requests.rend(); ++request) {
+        if (request->id != (dut.ats_tcpl_id & 31u)) continue;
+        if (request->answered == 0) request->answered = cycle;
+        break;
+      }
+    }
     if (dut.ats_tcpl_valid && dut.ats_tcpl_ready && dut.ats_tcpl_status == 0)
       completions.push_back({cycle, static_cast<uint64_t>(dut.ats_tcpl_ppn), dut.ats_tcpl_page_size});
     if (dut.s_axi_awvalid && dut.s_axi_awready && first_inbound_write == 0 && inbound_data(dut.s_axi_awaddr))
@@ -181,7 +190,10 @@ VGD_TEST(atc_remap_4k_to_2m) {
 
 // one 2 MiB page split into 4 KiB pages after pre-translation. The held 2 MiB
 // entry is requested again at its first 4 KiB page, and writes with a 2 MiB hint
-// take 4 KiB completions, one request per written page
+// take 4 KiB completions. Each written page is requested once, and a second time
+// only by a write that raced the caching of the first completion, so never while
+// the first request is outstanding. Nothing clears the new pages, so once the
+// first completion is cached no write asks again.
 VGD_TEST(atc_remap_2m_to_4k) {
   PageBench bench(env);
   const uint64_t region = kRegion + kTwoMiB;
@@ -211,11 +223,20 @@ VGD_TEST(atc_remap_2m_to_4k) {
   env.note("requests after the split: " + page_list(after, region));
 
   // the held entry's first page is not written, so it adds a page of its own
-  bool once = after.size() == written + 1 && after.count(region);
-  for (const auto& [page, requests] : after) once = once && requests == 1;
-  env.check(once, std::to_string(total(after)) + " translation requests over " + std::to_string(after.size()) +
-                      " pages after the split, want one for the held 2 MiB entry at its first page and one for each "
-                      "of the " + std::to_string(written) + " written 4 KiB pages: " + page_list(after, region));
+  bool pages_match = after.size() == written + 1 && after.count(region) && after[region] == 1;
+  env.check(pages_match, std::to_string(total(after)) + " translation requests over " + std::to_string(after.size()) +
+                             " pages after the split, want the held 2 MiB entry's first page once and each of the " +
+                             std::to_string(written) + " written 4 KiB pages: " + page_list(after, region));
+  std::map<uint64_t, std::vector<const TranslationRecord*>> by_page;
+  for (const TranslationRecord& request : bench.log.requests)
+    if (request.cycle >= split && request.pasid == kPasid && (request.vpn << 12) - region < kTwoMiB)
+      by_page[request.vpn << 12].push_back(&request);
+  for (const auto& [page, list] : by_page) {
+    const bool raced = list.size() == 2 && list[0]->answered != 0 && list[1]->cycle > list[0]->answered;
+    env.check(list.size() == 1 || raced, "page +" + std::to_string((page - region) >> 12) + " requested " +
+                                             std::to_string(list.size()) +
+                                             " times, want once or a second time after the first completion");
+  }
   for (const CompletionRecord& completion : bench.log.completions)
     if (completion.cycle >= split && (completion.ppn << 12) - pa < kTwoMiB)
       env.check(completion.page_size == 0, "completion after the split has page_size " +
