@@ -169,6 +169,12 @@ miss merges. The lookup reservations therefore also cover the miss held there.
 An invalidation applied in the cycle in which the held miss takes a new entry does
 not see that entry, which is harmless because the entry has not sent its request.
 
+A miss whose SRAM reads came before the install of its page's completion, and
+which is held after that completion was accepted, finds the entry done or free and
+opens a new entry, so the page is requested again. The unit test ``install_race``
+shows this window. Merging such a miss into the done entry is not done, because the
+walk reads a done entry's list and an entry without waiters is not walked at all.
+
 Waiters are numbered 0 to 511 (inbound tickets), 512 to 543 (pre ids), 544 to
 575 (record ids) and, in the read-write build, 576 to 607 (write-path ids). Their
 address, hint size, permission and pin request are written into a RAM when they
