@@ -260,14 +260,16 @@ has room.
      - medium
      - A completion carries its page size, and a waiter takes any returned page
        that holds its address.
-     - ``atc_remap_2m_to_4k``: no replay and one request per 4 KiB page written
+     - ``atc_remap_2m_to_4k``: no replay and one request per 4 KiB page written,
+       apart from a write that races the caching of its page's completion
    * - 3
      - An inbound lookup whose size hint is smaller than the cached page never
        hits, so every new 4 KiB page of a command asks the agent again.
      - low
      - A lookup that misses at its hint looks up the other page sizes.
-     - ``atc_remap_4k_to_2m``: one request for the 2 MiB page that replaced
-       eight 4 KiB pages
+     - ``atc_remap_4k_to_2m``: no request from the writes to the 2 MiB page
+       that replaced eight held 4 KiB pages, beyond the eight re-requests of
+       the held pages
    * - 4
      - A sweep marks an outstanding translation request stale each time it
        visits one of the three sets its completion can be installed in, so one

@@ -577,16 +577,21 @@ layout.
 ================================ ================================================
 Test                             Stimulus and checks
 ================================ ================================================
-atc_remap_4k_to_2m               eight 4 KiB pages pre-translated (eight
-                                 requests), then made one 2 MiB page; the first
-                                 command writes 4,000 cycles before the seven
-                                 others, so one request serves them all. No
-                                 replay, data and records as predicted, every
-                                 completion for the page of size 2 MiB
+atc_remap_4k_to_2m               eight 4 KiB pages pre-translated and held
+                                 (eight requests), then made one 2 MiB page; the
+                                 invalidation requests each held page again
+                                 (eight requests, each answered with the 2 MiB
+                                 page) and the writes, which come after the
+                                 answers, make none. No replay, data and records
+                                 as predicted, every completion for the page of
+                                 size 2 MiB
 atc_remap_2m_to_4k               two commands pre-translated on a 2 MiB page,
-                                 which is then split into 4 KiB pages; exactly
-                                 one request for each of the 24 pages written,
-                                 no replay, data and records as predicted
+                                 which is then split into 4 KiB pages; one
+                                 request for the held entry's first page, one
+                                 for each of the 24 pages written and a second
+                                 for a page only after its first completion (a
+                                 write that raced the caching), no replay, data
+                                 and records as predicted
 ================================ ================================================
 
 Page requests
