@@ -728,6 +728,11 @@ Once the translation is cached, writes within its page make no request until an
 invalidation clears it. Without an invalidation, such a write therefore adds at
 most one request for its 4 KiB page, sent after the first request's completion
 was accepted, to the counts above.
+Each invalidation that covers the page adds at most two more requests to a run
+of requests for it that follow each other's completions: the same request sent
+again (or a write's request after the invalidation cleared the page) and one from
+a write that races the caching of the next completion. Such a run therefore holds
+at most two requests plus two for each covering invalidation.
 
 The translation that pre-translation finds for a command's destination is held
 in the ATC until the command is done. A completion whose set of eight entries is
