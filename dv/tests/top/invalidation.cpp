@@ -201,7 +201,8 @@ void random_invalidation_traffic(Env& env, unsigned requests, unsigned rate, uin
                                      " staging timeouts");
 
   // the agent answers within 90 cycles, so a chain past the staging limit holds
-  // at least two re-sends, each of which needs its own covering invalidation
+  // at least three requests, and every two beyond the first two need a covering
+  // invalidation
   env.check(figures.unexplained == 0, std::to_string(figures.unexplained) +
                                           " chains of re-sent translation requests outran the staging limit with too "
                                           "few invalidations to cover them, the first: " + figures.first_unexplained);

@@ -85,10 +85,13 @@ struct ResendFigures {
 };
 
 // A request sent again follows the completion it replaces within a few cycles,
-// and a chain is a request with the re-sends that follow it. A request is sent
-// again at most once for each invalidation that covers it, so a chain of three
-// or more requests needs as many covering invalidations open during it, less
-// one. Sweeps that share a lap cover their merged range, which the ports do not
+// and a chain is a request with the requests of its page that follow it so. A
+// write that races the caching of a completion also makes a new request within
+// a few cycles, which the ports do not tell from a re-send. The first completion
+// of a chain can be raced once, and each covering invalidation adds at most a
+// re-send (or a request after it cleared the page) and one more race, so a chain
+// holds at most two requests plus two for each covering invalidation open during
+// it. Sweeps that share a lap cover their merged range, which the ports do not
 // show, so every sweep open during the chain is counted as covering.
 inline ResendFigures resend_figures(const ResendMonitor& monitor, const std::vector<InvalidationRecord>& invalidations,
                                     uint64_t chain_limit) {
@@ -115,7 +118,7 @@ inline ResendFigures resend_figures(const ResendMonitor& monitor, const std::vec
         if (record.accepted_at <= end && record.completed >= start &&
             (sweeps(record) || covers(record, key.first, key.second)))
           ++covering;
-      if (covering + 1 >= i - first + 1) continue;
+      if (2 * covering + 2 >= i - first + 1) continue;
       if (figures.unexplained++ == 0)
         figures.first_unexplained = "page " + page_text(key.second << 12) + " of PASID " + std::to_string(key.first) +
                                     " requested " + std::to_string(i - first + 1) + " times in a row from cycle " +

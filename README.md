@@ -141,23 +141,22 @@ Each line names the issue and its reason. Tests marked known-failing in
   seed 40 and 4,073 with seed 140 (`dv/run_top.sh`, read-only build), against
   3,203 and 3,695 before the change, while its commands marked for replay
   (REPLAY_COUNT) fell from 8 to 1 (seed 40) and from 5 to 1 (seed 140).
-- `inv_latency_random` seeds 40 and 140 fail and are listed as known. A write
-  whose SRAM lookup comes before the completion for its page is installed, and
-  which reaches the miss table after that completion was accepted, makes a new
-  request for the page, as the interface specification allows (Translation).
-  The test's port-level check counts a request sent within 16 cycles of the
-  previous completion of its page as the same request sent again, so it cannot
-  tell these new requests from re-sends. In seed 40, page 0x7f0001003000 of
-  PASID 17 was requested four times: two requests came from writes that raced
-  an install, one was the re-send after the one covering probe marked it stale,
-  and every install of the page took a way (seen in a copy of the miss table
-  with display statements, so no set full of pinned ways was involved). The
-  ATC unit test `install_race` shows the race. A bound that allows these new
-  requests (two plus two per covering invalidation) would, by reasoning, no
-  longer catch a request marked stale at each of a sweep's three sets, so it was
-  not adopted and was not run.
-  Letting such a miss find the completed translation (a merge into the done
-  entry, or a second lookup after the install) is not done.
+- A write whose SRAM lookup comes before the completion for its page is
+  installed, and which reaches the miss table after that completion was
+  accepted, makes a new request for the page, as the interface specification
+  allows (Translation). In seed 40 of `inv_latency_random`, page 0x7f0001003000
+  of PASID 17 was requested four times: two requests came from writes that
+  raced an install and one was the re-send after the one covering probe (seen
+  in a copy of the miss table with display statements; every install of the
+  page took a way, so no set full of pinned ways was involved). The ports do
+  not tell these requests from re-sends, so the test's check now allows two
+  requests plus two per covering invalidation in a run. With the earlier rule
+  that marks a request stale at each of a sweep's three sets, applied to a copy
+  of the RTL, that check failed in seed 140 (five requests with one covering
+  invalidation) but passed in seed 40, which had eight staging timeouts and
+  chains up to 414 cycles. The ATC unit test `install_race` shows the race, and
+  `sweep_resend` checks the marking rule itself. Letting such a miss find the
+  completed translation is not done.
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
