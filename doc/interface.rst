@@ -719,6 +719,40 @@ the completion of the first request arrives makes one request, and later writes
 within the 2 MiB page make none. With 2 MiB recorded and 4 KiB pages returned, each
 4 KiB page written makes one request.
 
+A request stops being outstanding when its completion is accepted, and the
+translation is cached a few cycles later, or later still when other completions
+wait to be cached. A write whose lookup is made before the translation is
+cached and finds the request already completed joins nothing and makes a new
+request for its page. This is a new request, not the same request sent again.
+Once the translation is cached, writes within its page make no request until an
+invalidation clears it. Without an invalidation, such a write therefore adds at
+most one request for its 4 KiB page, sent after the first request's completion
+was accepted, to the counts above.
+Each invalidation that covers the page adds at most two more requests to a run
+of requests for it that follow each other's completions: the same request sent
+again (or a write's request after the invalidation cleared the page) and one from
+a write that races the caching of the next completion. Such a run therefore holds
+at most two requests plus two for each covering invalidation.
+
+The translation that pre-translation finds for a command's destination is held
+in the ATC until the command is done. A completion whose set of eight entries is
+all held is not cached except in the answering drive's micro-TLB, so writes from
+other drives to its page each make a request. When an invalidation clears a held entry,
+the bridge requests it again at once, without waiting for a write, so that the
+command's later writes find the new translation cached or on its way. One
+translation request is sent for the first 4 KiB page of each held entry cleared
+(the base of a 2 MiB or 64 KiB entry), once no invalidation is being cleared.
+This request is treated as a write that missed in that 4 KiB page. Writes and
+pre-translations of the same 4 KiB page join it, a write to another 4 KiB page
+of the cleared entry makes its own request unless a completion already holds
+it, and no request is sent when one for the same 4 KiB page is already
+outstanding. The requests that follow an invalidation are therefore one for
+each held entry that it cleared plus those that the rules above give for the
+writes. With eight held 4 KiB pages remapped into one 2 MiB page and no write
+before the completions, that is eight requests. With one held 2 MiB page split
+into 4 KiB pages, it is one request for the first 4 KiB page and one for each
+other 4 KiB page written.
+
 Invalidation
 ~~~~~~~~~~~~
 

@@ -153,7 +153,7 @@ and the head and tail of its waiter list. A miss from the second stage, or a
 re-request, is held in a register for one cycle before the table is searched, so
 the search starts from flops. It then merges into an open entry of the same PASID
 whose key region (the write-path request's page size, or 4 KiB for inbound, pre and
-record lookups) contains its address. Inbound misses are keyed at 4 KiB whatever
+record lookups and re-requests) contains its address. Inbound misses are keyed at 4 KiB whatever
 their hint, because a waiter merged on a larger hint whose returned page does not
 hold it would wait for a second request and time out in staging. Otherwise it takes a free entry and a
 request is queued for ``ats_treq`` (id = entry index). ``no_write`` is 0 in the
@@ -168,6 +168,12 @@ The free count drops when a miss enters that register and is given back if the
 miss merges. The lookup reservations therefore also cover the miss held there.
 An invalidation applied in the cycle in which the held miss takes a new entry does
 not see that entry, which is harmless because the entry has not sent its request.
+
+A miss whose SRAM reads came before the install of its page's completion, and
+which is held after that completion was accepted, finds the entry done or free and
+opens a new entry, so the page is requested again. The unit test ``install_race``
+shows this window. Merging such a miss into the done entry is not done, because the
+walk reads a done entry's list and an entry without waiters is not walked at all.
 
 Waiters are numbered 0 to 511 (inbound tickets), 512 to 543 (pre ids), 544 to
 575 (record ids) and, in the read-write build, 576 to 607 (write-path ids). Their
@@ -291,7 +297,12 @@ skips marked ways, so no mark is ever lost. Once no invalidation work is pending
 accepted, the lowest marked set is read through the SRAM port at the lowest
 priority. Its marked ways are unmarked and copied into a row register, and one
 re-request per cycle goes to the miss table while no second-stage miss needs it and
-the table has room beyond the lookup reservations. The next set is read when the
+the table has room beyond the lookup reservations. A re-request asks for the first 4 KiB
+page of the cleared entry and is keyed at 4 KiB like an inbound miss, so only misses
+of that 4 KiB page merge into it. Keyed at the size of a cleared 2 MiB entry it
+would collect the misses of the whole region, a 4 KiB answer would send them back
+one page at a time, and later misses of the same pages would open entries of their
+own, so a page would be requested twice. The next set is read when the
 row is empty. A request made while invalidation work is pending would be made stale
 by the rest of the same invalidation, which is why the reads wait.
 
@@ -480,6 +491,18 @@ larger_page                a 2 MiB page returned for a 4 KiB hint is installed a
                            misses of other streams from the SRAM; after a region of 4 KiB
                            pages is remapped to one 2 MiB page, eight 4 KiB writes make
                            one request
+rerequest_count            eight pinned 4 KiB pages remapped to one 2 MiB page are requested
+                           again once each, a miss in one of them joins its re-request, a
+                           miss in another page of the region makes its own, and later
+                           misses make none
+rerequest_split            a pinned 2 MiB page split into 4 KiB pages is requested again at
+                           its first page only, misses of three other pages each make their
+                           own request while it is outstanding, and no page is requested
+                           twice
+install_race               a second miss of a page presented 0 to 15 cycles after the
+                           completion is accepted makes a new request at some offsets (its
+                           SRAM read came before the install and the entry was done) and
+                           none after the install, and every miss is answered HIT
 utlb_disagreeing_entries   agreeing 4 KiB and 64 KiB entries both answer, and a 64 KiB
                            install clears a 4 KiB entry that maps its page elsewhere
 utlb_probe_keeps_others    a 4 KiB probe of one of six pages in a stream's micro-TLB
@@ -530,8 +553,9 @@ output moves in the read-only build.
 The random tests also send fresh pre and record lookups (one in eight).
 
 ``dv/unit/atc/plan_rules.sh`` applies an earlier rule to a copy of the RTL and
-checks that the test named for it fails on it. The seven rules are the four review
+checks that the test named for it fails on it. The eight rules are the four review
 cases, a micro-TLB that keeps disagreeing entries, an inbound lookup that reads only
-its hint's set (``larger_page``), and a sweep that marks a request at each of its
-three sets (``sweep_resend``). It is not part of ``run.sh`` because it builds seven
-models (about five minutes).
+its hint's set (``larger_page``), a sweep that marks a request at each of its
+three sets (``sweep_resend``) and a re-request keyed at its entry's page size
+(``rerequest_split``). It is not part of ``run.sh`` because it builds eight models
+(about six minutes).

@@ -147,10 +147,26 @@ Each line names the issue and its reason. Tests marked known-failing in
   cached at another size is requested from the agent again.
 - Inbound misses merge only within their 4 KiB page, so after a 2 MiB page is
   invalidated every 4 KiB page written before the new completion arrives makes a
-  request of its own. `inv_latency_random` made 3,611 translation requests with
-  seed 40 and 3,898 with seed 140, against 3,203 and 3,695 before the change,
-  while its commands marked for replay (REPLAY_COUNT) fell from 8 to 1 and from 5
-  to 1. The logs do not count staging timeouts.
+  request of its own. `inv_latency_random` made 3,641 translation requests with
+  seed 40 and 4,073 with seed 140 (`dv/run_top.sh`, read-only build), against
+  3,203 and 3,695 before the change, while its commands marked for replay
+  (REPLAY_COUNT) fell from 8 to 1 (seed 40) and from 5 to 1 (seed 140).
+- A write whose SRAM lookup comes before the completion for its page is
+  installed, and which reaches the miss table after that completion was
+  accepted, makes a new request for the page, as the interface specification
+  allows (Translation). In seed 40 of `inv_latency_random`, page 0x7f0001003000
+  of PASID 17 was requested four times: two requests came from writes that
+  raced an install and one was the re-send after the one covering probe (seen
+  in a copy of the miss table with display statements; every install of the
+  page took a way, so no set full of pinned ways was involved). The ports do
+  not tell these requests from re-sends, so the test's check now allows two
+  requests plus two per covering invalidation in a run. With the earlier rule
+  that marks a request stale at each of a sweep's three sets, applied to a copy
+  of the RTL, that check failed in seed 140 (five requests with one covering
+  invalidation) but passed in seed 40, which had eight staging timeouts and
+  chains up to 414 cycles. The ATC unit test `install_race` shows the race, and
+  `sweep_resend` checks the marking rule itself. Letting such a miss find the
+  completed translation is not done.
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
