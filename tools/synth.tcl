@@ -1,4 +1,4 @@
-lassign $argv mode top file_list sdc out_dir
+lassign $argv mode top file_list sdc out_dir unit_parameters
 
 set units {
   u_regs vgd_regs
@@ -97,13 +97,30 @@ foreach assignment $parameters {
 if {"WRITE_PATH=1" in $parameters} {
   lappend units g_write_path.u_wrp vgd_wrp
 }
+
+# one unit as its own top: the file list's parameters belong to vgd_top, so the unit takes its own
+if {$mode eq "unit"} {
+  set parameter_options {}
+  foreach assignment $unit_parameters {
+    lappend parameter_options -parameter $assignment
+  }
+  set_design_rules -same_polarity
+}
+
 read_rtl -top $top {*}$parameter_options {*}$design_files
 if {$mode eq "units"} {
   set_keep_hierarchy -in_place {*}[dict values $units]
 }
+if {$mode eq "unit"} {
+  write_reference -findings $out_dir/ref.findings $out_dir/ref.v
+}
 read_sdc $sdc
 
-synthesize
+if {$mode eq "unit"} {
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
 
 # netlist
 write_netlist $out_dir/$top.v
@@ -114,6 +131,9 @@ report_checks -path_count 5 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 
 # figures by unit
+if {$mode eq "unit"} {
+  set units {}
+}
 set flops [get_cells -filter "!is_macro" [all_registers -cells -edge_triggered]]
 set latches [all_registers -cells -level_sensitive]
 set rows {}

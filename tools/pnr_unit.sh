@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# synthesis of one unit as its own top, then the OpenROAD flow scripts with laypnr
+set -euo pipefail
+
+build=$1
+unit=$2
+parameters=${3:-}
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+cores=${NUM_CORES:-3}
+folder=$root/build/pnr/$build/$unit
+
+case $build in
+  vgd_ro) file_list=$root/syn/vgd_ro_syn.f ;;
+  vgd_rw) file_list=$root/syn/vgd_rw_syn.f ;;
+  *) echo "unknown build $build"; exit 1 ;;
+esac
+
+rm -rf "$folder"
+mkdir -p "$folder/synth" "$folder/flow"
+start=$(date +%s)
+
+# synthesis
+gatesyn --version > "$folder/synth/version.txt"
+(cd "$folder/synth" && SYNTH_THREADS=$cores gatesyn "$root/tools/synth.tcl" unit "$unit" "$file_list" \
+  "$root/syn/vgd.sdc" "$folder/synth" "$parameters" > synth.log 2>&1) \
+  || { tail -n 20 "$folder/synth/synth.log"; exit 1; }
+synthesized=$(date +%s)
+
+# place and route
+laypnr -version > "$folder/flow/version.txt" 2>&1
+status=0
+make -f "$flow_home/Makefile" \
+  DESIGN_CONFIG="$root/pnr/config.mk" \
+  WORK_HOME="$folder/flow" \
+  PNR_ROOT="$root" PNR_BUILD="$build" PNR_UNIT="$unit" \
+  PNR_NETLIST="$folder/synth/$unit.v" \
+  OPENROAD_EXE="$(command -v laypnr)" \
+  YOSYS_EXE="$(command -v yosys)" \
+  NUM_CORES="$cores" > "$folder/flow.log" 2>&1 || status=$?
+finished=$(date +%s)
+
+printf 'synthesis %d s, layout %d s, exit %d\n' $((synthesized - start)) $((finished - synthesized)) $status \
+  | tee "$folder/time.txt"
+if [ $status -ne 0 ]; then
+  tail -n 30 "$folder/flow.log"
+fi
+exit $status
