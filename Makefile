@@ -10,10 +10,11 @@ include tools/tools.mk
 include dv/model/Makefile.model
 include tools/synth.mk
 include tools/sim.mk
+include tools/pnr.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab mutants synth synth-units clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab mutants synth synth-units pnr pnr-unit pnr-report clean
 
 all: lint test elab
 
@@ -59,6 +60,21 @@ synth:
 
 synth-units:
 	$(SYNTH_CMD_UNITS)
+
+# layout of every unit of both builds, then the table; a failed unit does not stop the others
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS_RO); do $(call PNR_UNIT_CMD,vgd_ro,$$unit) || failed="$$failed vgd_ro/$$unit"; done; \
+	for unit in $(PNR_UNITS_RW); do $(call PNR_UNIT_CMD,vgd_rw,$$unit) || failed="$$failed vgd_rw/$$unit"; done; \
+	$(MAKE) --no-print-directory pnr-report || failed="$$failed report"; \
+	if [ -n "$$failed" ]; then echo "failed:$$failed"; exit 1; fi
+
+# one unit: make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_pwr
+pnr-unit:
+	$(call PNR_UNIT_CMD,$(PNR_BUILD),$(PNR_UNIT))
+
+pnr-report:
+	@python3 pnr/report.py $(BUILD)/pnr $(addprefix vgd_ro/,$(PNR_UNITS_RO)) $(addprefix vgd_rw/,$(PNR_UNITS_RW))
 
 clean:
 	rm -rf $(BUILD)
