@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# eqcheck of one unit's routed netlist against its RTL reference
+set -euo pipefail
+
+build=$1
+unit=$2
+budget=${EQ_BUDGET_S:-1800}
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+folder=$root/build/pnr/$build/$unit
+work=$folder/eqcheck
+routed=$folder/flow/results/asap7/${build}_${unit}/base/6_final.v
+lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
+
+for input in "$folder/synth/ref.v" "$folder/synth/ref.v.boxes" "$folder/synth/ref.findings" "$routed"; do
+  [ -f "$input" ] || { echo "$build/$unit: missing $input"; exit 5; }
+done
+
+# findings that need dont_care are not handled by this job
+if grep -Eq '^(x|z|undriven|full_case|parallel_case|latch) ' "$folder/synth/ref.findings"; then
+  echo "$build/$unit: the reference has x, z, undriven or case findings; see $folder/synth/ref.findings"
+  exit 4
+fi
+
+# eqcheck refuses links and inputs in its working folder
+rm -rf "$work"
+mkdir -p "$work/in"
+cp "$folder/synth/ref.v" "$folder/synth/ref.v.boxes" "$routed" "$work/in/"
+cp -r "$folder/synth/stages" "$work/in/stages"
+
+libs=$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_2* | sed "s/.*/'&'/" | paste -sd,)
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/6_final.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$libs]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: $budget
+threads: ${NUM_CORES:-3}
+report_json: report.json
+JOB
+
+eqcheck --version > "$work/version.txt"
+start=$(date +%s)
+status=0
+(cd "$work" && eqcheck --config job.yaml > eqcheck.log 2>&1) || status=$?
+finished=$(date +%s)
+verdict=$(grep -o 'Verdict: [A-Z ]*' "$work/eqcheck.log" | tail -1 || true)
+printf '%s/%s: exit %d, %s, %d s\n' "$build" "$unit" $status "${verdict:-no verdict}" $((finished - start)) \
+  | tee "$work/result.txt"
+exit $status
