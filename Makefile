@@ -14,7 +14,7 @@ include tools/pnr.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab mutants synth synth-units pnr pnr-unit pnr-report clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab mutants synth synth-units pnr pnr-unit pnr-report pnr-eqcheck pnr-eqcheck-unit clean
 
 all: lint test elab
 
@@ -75,6 +75,16 @@ pnr-unit:
 
 pnr-report:
 	@python3 pnr/report.py $(BUILD)/pnr $(addprefix vgd_ro/,$(PNR_UNITS_RO)) $(addprefix vgd_rw/,$(PNR_UNITS_RW))
+
+# equivalence of every routed unit with its RTL; a check that does not decide fails
+pnr-eqcheck:
+	@failed=""; \
+	for unit in $(PNR_UNITS_RO); do $(call PNR_EQ_CMD,vgd_ro,$$unit) || failed="$$failed vgd_ro/$$unit"; done; \
+	for unit in $(PNR_UNITS_RW); do $(call PNR_EQ_CMD,vgd_rw,$$unit) || failed="$$failed vgd_rw/$$unit"; done; \
+	if [ -n "$$failed" ]; then echo "failed:$$failed"; exit 1; fi
+
+pnr-eqcheck-unit:
+	$(call PNR_EQ_CMD,$(PNR_BUILD),$(PNR_UNIT))
 
 clean:
 	rm -rf $(BUILD)
