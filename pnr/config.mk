@@ -25,3 +25,4 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_checks.tcl
+export PRE_CTS_TCL = $(PNR_ROOT)/pnr/reset_timing.tcl
