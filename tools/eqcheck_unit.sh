@@ -12,6 +12,7 @@ work=$folder/eqcheck
 routed=$folder/flow/results/asap7/${build}_${unit}/base/6_final.v
 lib_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
 
+top=$(cat "$folder/synth/top.txt")
 for input in "$folder/synth/ref.v" "$folder/synth/ref.v.boxes" "$folder/synth/ref.findings" "$routed"; do
   [ -f "$input" ] || { echo "$build/$unit: missing $input"; exit 5; }
 done
@@ -33,8 +34,8 @@ cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/6_final.v', 'in/ref.v.boxes']
-verilog_design1_top: '$unit'
-verilog_design2_top: '$unit'
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [$libs]
 mode: replace
 golden_x: free

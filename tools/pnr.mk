@@ -12,7 +12,7 @@ pnr_parameters = $(strip $(if $(filter $(2),$(PNR_WRITE_PATH_UNITS)),WRITE_PATH=
 
 # $(1): build, $(2): unit
 PNR_UNIT_CMD = NUM_CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) taskset -c $(PNR_CPUS) \
-  $(ROOT)/tools/pnr_unit.sh $(1) $(2) "$(call pnr_parameters,$(1),$(2))"
+  $(ROOT)/tools/pnr_unit.sh $(1) $(2) "$(call pnr_parameters,$(1),$(2))" $(PNR_STOP)
 
 # equivalence of a routed unit netlist with its RTL; only exit 0 passes
 PNR_EQ_CMD = NUM_CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) taskset -c $(PNR_CPUS) \

@@ -5,6 +5,7 @@ set -euo pipefail
 build=$1
 unit=$2
 parameters=${3:-}
+stop=${4:-}
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
@@ -21,12 +22,22 @@ rm -rf "$folder"
 mkdir -p "$folder/synth" "$folder/flow"
 start=$(date +%s)
 
+# the unit inside a wrapper with plain ports
+top=${unit}_unit
+python3 "$root/syn/unit_wrapper.py" "$root/rtl" "$unit" "$folder/synth/$top.sv"
+printf -- '-F %s\n%s\n' "$file_list" "$folder/synth/$top.sv" > "$folder/synth/files.f"
+echo "$top" > "$folder/synth/top.txt"
+
 # synthesis
 gatesyn --version > "$folder/synth/version.txt"
-(cd "$folder/synth" && SYNTH_THREADS=$cores gatesyn "$root/tools/synth.tcl" unit "$unit" "$file_list" \
+(cd "$folder/synth" && SYNTH_THREADS=$cores gatesyn "$root/tools/synth.tcl" unit "$top" "$folder/synth/files.f" \
   "$root/syn/vgd.sdc" "$folder/synth" "$parameters" > synth.log 2>&1) \
   || { tail -n 20 "$folder/synth/synth.log"; exit 1; }
 synthesized=$(date +%s)
+if [ "$stop" = synth ]; then
+  printf 'synthesis %d s\n' $((synthesized - start)) | tee "$folder/time.txt"
+  exit 0
+fi
 
 # place and route
 laypnr -version > "$folder/flow/version.txt" 2>&1
@@ -34,8 +45,8 @@ status=0
 make -f "$flow_home/Makefile" \
   DESIGN_CONFIG="$root/pnr/config.mk" \
   WORK_HOME="$folder/flow" \
-  PNR_ROOT="$root" PNR_BUILD="$build" PNR_UNIT="$unit" \
-  PNR_NETLIST="$folder/synth/$unit.v" \
+  PNR_ROOT="$root" PNR_BUILD="$build" PNR_UNIT="$unit" PNR_TOP="$top" \
+  PNR_NETLIST="$folder/synth/$top.v" \
   OPENROAD_EXE="$(command -v laypnr)" \
   YOSYS_EXE="$(command -v yosys)" \
   NUM_CORES="$cores" > "$folder/flow.log" 2>&1 || status=$?
