@@ -1,6 +1,6 @@
-# one configuration for every unit: the caller names the unit, its build and its netlist
+# one configuration for every unit: the caller names the unit, its wrapper, its build and its netlist
 export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_BUILD)_$(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_ROOT)/syn/vgd.sdc
@@ -18,7 +18,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan
+# floorplan: the configuration and stream ports of a unit need pins on two layers each way
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
