@@ -26,5 +26,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# routing
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/pnr/macro_blockage.tcl
+export DETAILED_ROUTE_END_ITERATION = 12
+
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_checks.tcl
 export PRE_CTS_TCL = $(PNR_ROOT)/pnr/reset_timing.tcl
