@@ -21,13 +21,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan: the configuration and stream ports of a unit need pins on two layers each way
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
-export CORE_UTILIZATION ?= 40
+# a unit with many ports and few cells gets a larger die, so that its pins fit on the edge
+UTILIZATION_vgd_up_port = 10
+UTILIZATION_vgd_mem_port = 12
+UTILIZATION_vgd_regs = 20
+UTILIZATION_vgd_ats = 30
+UTILIZATION_vgd_rcv = 30
+export CORE_UTILIZATION = $(or $(UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# routing
-export PRE_GLOBAL_ROUTE_TCL = $(PNR_ROOT)/pnr/macro_blockage.tcl
+# routing: the router stalls on the register-file macros' pin violations, which it cannot clear,
+# so it stops after 12 iterations rather than 64
 export DETAILED_ROUTE_END_ITERATION = 12
 
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_checks.tcl
