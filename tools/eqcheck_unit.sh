@@ -17,10 +17,15 @@ for input in "$folder/synth/ref.v" "$folder/synth/ref.v.boxes" "$folder/synth/re
   [ -f "$input" ] || { echo "$build/$unit: missing $input"; exit 5; }
 done
 
-# findings that need dont_care are not handled by this job
-if grep -Eq '^(x|z|undriven|full_case|parallel_case|latch) ' "$folder/synth/ref.findings"; then
-  echo "$build/$unit: the reference has x, z, undriven or case findings; see $folder/synth/ref.findings"
+# an x of the reference (a read past an array's end, an undriven bit or a case without a match)
+# may take any value in the netlist, so such a reference is checked with golden_x: dont_care
+if grep -Eq '^(z|latch) ' "$folder/synth/ref.findings"; then
+  echo "$build/$unit: the reference has z or latch findings; see $folder/synth/ref.findings"
   exit 4
+fi
+golden_x=free
+if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$folder/synth/ref.findings"; then
+  golden_x=dont_care
 fi
 
 # eqcheck refuses links and inputs in its working folder
@@ -38,7 +43,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libs]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
@@ -53,6 +58,7 @@ status=0
 (cd "$work" && eqcheck --config job.yaml > eqcheck.log 2>&1) || status=$?
 finished=$(date +%s)
 verdict=$(grep -o 'Verdict: [A-Z ]*' "$work/eqcheck.log" | tail -1 || true)
-printf '%s/%s: exit %d, %s, %d s\n' "$build" "$unit" $status "${verdict:-no verdict}" $((finished - start)) \
+printf '%s/%s: exit %d, %s, golden_x %s, %d s\n' "$build" "$unit" $status "${verdict:-no verdict}" "$golden_x" \
+  $((finished - start)) \
   | tee "$work/result.txt"
 exit $status
