@@ -38,3 +38,4 @@ export DETAILED_ROUTE_END_ITERATION = 12
 
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_checks.tcl
 export PRE_CTS_TCL = $(PNR_ROOT)/pnr/reset_timing.tcl
+export POST_CTS_TCL = $(PNR_ROOT)/pnr/hold_repair.tcl
