@@ -36,6 +36,7 @@ export PLACE_DENSITY ?= 0.60
 # so it stops after 12 iterations rather than 64
 export DETAILED_ROUTE_END_ITERATION = 12
 
+export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/route_checks.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_checks.tcl
 export PRE_CTS_TCL = $(PNR_ROOT)/pnr/reset_timing.tcl
 export POST_CTS_TCL = $(PNR_ROOT)/pnr/hold_repair.tcl

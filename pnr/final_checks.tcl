@@ -1,6 +1,9 @@
 # figures of the finished layout, one section per check, for pnr/report.py
 # the flow runs hooks inside a proc, so the report name is global
-set ::checks_file $::env(REPORTS_DIR)/6_checks.rpt
+if {![info exists ::checks_stage]} {
+  set ::checks_stage 6
+}
+set ::checks_file $::env(REPORTS_DIR)/${::checks_stage}_checks.rpt
 close [open $::checks_file w]
 
 proc checks_section {name script} {

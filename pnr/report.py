@@ -68,7 +68,12 @@ def cell_usage(lines, where):
 
 def unit_figures(folder, build, unit):
     base = folder / build / unit / "flow" / "reports" / "asap7" / f"{build}_{unit}" / "base"
+    # the final report, or where extraction refused the layout, the one after routing
     checks_path = base / "6_checks.rpt"
+    parasitics = "extracted"
+    if not checks_path.is_file() and (base / "5_checks.rpt").is_file():
+        checks_path = base / "5_checks.rpt"
+        parasitics = "global route"
     drc_path = base / "5_route_drc.rpt"
     for path in (checks_path, drc_path):
         if not path.is_file():
@@ -104,7 +109,7 @@ def unit_figures(folder, build, unit):
         elif line.strip() and not line.startswith((" ", "\t")):
             raise ReportError(f"{drc_path}: cannot parse {line!r}")
 
-    return cells, area, macros, slack, unrouted, drc
+    return cells, area, macros, slack, unrouted, drc, parasitics
 
 
 def main():
@@ -114,23 +119,23 @@ def main():
     folder = Path(sys.argv[1])
     failures = []
     header = ("build", "unit", "cells", "area um2", "macros",
-              "setup WC", "hold WC", "setup BC", "hold BC", "unrouted", "DRC", "result")
+              "setup WC", "hold WC", "setup BC", "hold BC", "unrouted", "DRC", "parasitics", "result")
     rows = []
     for entry in sys.argv[2:]:
         build, unit = entry.split("/")
         try:
-            cells, area, macros, slack, unrouted, drc = unit_figures(folder, build, unit)
+            cells, area, macros, slack, unrouted, drc, parasitics = unit_figures(folder, build, unit)
         except (ReportError, OSError) as error:
             failures.append(f"{entry}: {error}")
-            rows.append((build, unit) + ("-",) * 9 + ("no report",))
+            rows.append((build, unit) + ("-",) * 10 + ("no report",))
             continue
-        met = min(slack.values()) >= 0 and unrouted == 0 and drc == 0
+        met = min(slack.values()) >= 0 and unrouted == 0 and drc == 0 and parasitics == "extracted"
         if not met:
             failures.append(f"{entry}: missed")
         rows.append((build, unit, f"{cells:,}", f"{area:,.0f}", str(macros),
                      f"{slack[('WC', 'max')]:.0f}", f"{slack[('WC', 'min')]:.0f}",
                      f"{slack[('BC', 'max')]:.0f}", f"{slack[('BC', 'min')]:.0f}",
-                     str(unrouted), str(drc), "met" if met else "missed"))
+                     str(unrouted), str(drc), parasitics, "met" if met else "missed"))
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     for row in [header] + rows:
         print("  ".join(text.rjust(width) if column > 1 else text.ljust(width)
