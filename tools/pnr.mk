@@ -17,3 +17,7 @@ PNR_UNIT_CMD = NUM_CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) taskset -c $(PNR_CP
 # equivalence of a routed unit netlist with its RTL; only exit 0 passes
 PNR_EQ_CMD = NUM_CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) taskset -c $(PNR_CPUS) \
   $(ROOT)/tools/eqcheck_unit.sh $(1) $(2)
+
+# route checks of a unit that was routed before the route hook was set
+PNR_CHECKS_CMD = NUM_CORES=$(PNR_CORES) FLOW_HOME=$(FLOW_HOME) taskset -c $(PNR_CPUS) \
+  $(ROOT)/tools/pnr_checks.sh $(1) $(2)
