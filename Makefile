@@ -14,7 +14,7 @@ include tools/pnr.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab mutants synth synth-units pnr pnr-unit pnr-report pnr-eqcheck pnr-eqcheck-unit clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab mutants synth synth-units pnr pnr-unit pnr-report pnr-eqcheck pnr-eqcheck-unit pnr-route-checks clean
 
 all: lint test elab
 
@@ -85,6 +85,9 @@ pnr-eqcheck:
 
 pnr-eqcheck-unit:
 	$(call PNR_EQ_CMD,$(PNR_BUILD),$(PNR_UNIT))
+
+pnr-route-checks:
+	$(call PNR_CHECKS_CMD,$(PNR_BUILD),$(PNR_UNIT))
 
 clean:
 	rm -rf $(BUILD)
