@@ -34,7 +34,8 @@ mkdir -p "$work/in"
 cp "$folder/synth/ref.v" "$folder/synth/ref.v.boxes" "$routed" "$work/in/"
 cp -r "$folder/synth/stages" "$work/in/stages"
 
-libs=$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_2* | sed "s/.*/'&'/" | paste -sd,)
+libs=$(ls "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_2* \
+  "$lib_dir"/{fakeram_256x128,fakeram7_256x256,fakeregfile_64x64,fakeregfile_128x64}.lib | sed "s/.*/'&'/" | paste -sd,)
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
