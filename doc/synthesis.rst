@@ -159,6 +159,76 @@ of that target into ``dv/tests/cases/flops.tsv``, which the idle gating test rea
 ``vgd_pwr`` runs on the ungated clock. The power manager's 167 flop bits are 0.1%
 of the 159,134 in the design.
 
+Layout
+------
+
+Each unit of both builds is placed and routed on its own, at full size, by the
+OpenROAD flow scripts for ASAP7 with the project's router (tool flow notes,
+section Unit layout). ``make pnr`` runs every unit and then prints the table of
+``make pnr-report``; ``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_pwr`` runs one.
+Every file of a run stays in ``build/pnr/BUILD/UNIT`` and is not committed.
+
+A unit is synthesized as the top of a wrapper that ``syn/unit_wrapper.py`` writes
+into the build folder. An interface port of a top module takes the interface's
+default parameters, so a stream's data would shrink to one bit. The wrapper
+builds each interface of the unit with the parameters that ``vgd_top`` gives it
+and brings the modport's members out as plain ports named
+``interface_member``. The unit inside is whole and keeps its parameters, and
+``WRITE_PATH`` is 1 in the read-write build. ``vgd_ats``, ``vgd_sub``,
+``vgd_cpl`` and ``vgd_rcv`` have no ``WRITE_PATH`` parameter and are the same in
+both builds, so they are laid out once.
+
+All units share ``pnr/config.mk`` and the constraints of ``syn/vgd.sdc``, which
+then apply to the wrapper's ports. The settings that differ from the platform's
+defaults are these:
+
+=========================== =================================================== ==============================================
+Setting                     Value                                               Reason
+=========================== =================================================== ==============================================
+corners                     WC (SS, 0.63 V, 100 C) for the flow, WC and BC      both corners are reported
+                            (FF, 0.77 V, 25 C) timed
+pin layers                  M4 and M6 across, M5 and M7 up                      every unit carries the 9,184 configuration
+                                                                                bits of the rings and drives as ports
+core utilization            40%; ``vgd_up_port`` 10%, ``vgd_mem_port`` 12%,    the die edge must hold the unit's pins
+                            ``vgd_regs`` 20%, ``vgd_ats`` and ``vgd_rcv`` 30%
+macro halo                  2 um
+reset input                 false path until placement, then timed with the     ``pnr/reset_timing.tcl`` before the clock tree
+                            data inputs' port delays
+hold repair                 ``repair_timing -hold`` with no cap on buffers,     ``pnr/hold_repair.tcl``; the flow's cap stopped
+                            after the clock tree                                at 4,146 buffers on ``vgd_mem_port``
+detailed routing            12 iterations                                       the router stalls on the macro pin faults
+                                                                                below, at about an iteration a minute
+=========================== =================================================== ==============================================
+
+The minimum input delay of 50 ps meets a propagated clock of about 200 ps at each
+unit's registers, so the wide data ports take several thousand hold buffers per
+unit. Inside the whole block the senders are clocked by the same tree, and these
+buffers would not be needed.
+
+Checks
+~~~~~~
+
+The flow's final report hook (``pnr/final_checks.tcl``) writes ``6_checks.rpt``
+with the design area, the cell usage, the worst setup and hold path at each
+corner (``report_checks -format end``) and the count of unrouted nets, which are
+signal and clock nets of two or more pins with no wire. The router's own DRC
+report (``5_route_drc.rpt``) gives the violations. Where the router leaves shorts,
+extraction refuses the layout and the final report stops, so the same figures are
+also written after detailed routing with parasitics from the global route
+(``pnr/route_checks.tcl``, ``5_checks.rpt``). ``pnr/report.py`` reads these files
+and fails on a missing file or section or a line that it cannot parse. A unit
+counts as met only with extracted parasitics, no negative slack at either corner,
+no unrouted net and an empty DRC report.
+
+``make pnr-eqcheck`` proves each routed netlist (``6_final.v``) equal to the
+reference of its own synthesis run, with the macros compared at their pins. A
+check that does not end with a proof is a failure.
+
+Results
+~~~~~~~
+
+RESULTS_TABLE
+
 What was not run
 ----------------
 

@@ -75,7 +75,8 @@ tool flow notes in `tools/`.
 | dv/ | unit testbenches, the top-level environment, models, checkers, mutants, formal proofs and the protocol models |
 | doc/ | specification, design review, unit documents, test plan, protocol models, synthesis |
 | sw/vgd_regs.h | register header for the driver |
-| syn/ | synthesis constraints and the file lists of both builds |
+| syn/ | synthesis constraints, the file lists of both builds and the unit wrapper generator |
+| pnr/ | layout configuration of the units, its hooks and the results table script |
 | tools/ | flow tool commands |
 
 ## Building and testing
@@ -97,6 +98,10 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | `make synth` | synthesis of both builds, flattened, at the slow corner (outside CI) |
 | `make synth-units` | synthesis of the read-only build with each unit kept as a module (outside CI) |
 | `make sim-top` | one top-level test on the project's simulator (outside CI) |
+| `make pnr` | synthesis, placement and routing of every unit of both builds at two corners, then `make pnr-report` (outside CI) |
+| `make pnr-unit` | one unit: `make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_pwr`; `PNR_STOP=resume` keeps its netlist and finished stages |
+| `make pnr-report` | the per-unit layout table from the flow's reports; fails on a missing or unreadable report |
+| `make pnr-eqcheck` | the equivalence check of each routed unit netlist against its RTL (outside CI); `make pnr-eqcheck-unit` for one |
 
 ## Measured results
 
