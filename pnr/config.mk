@@ -25,6 +25,7 @@ export IO_PLACER_V = M5 M7
 UTILIZATION_vgd_up_port = 10
 UTILIZATION_vgd_mem_port = 12
 UTILIZATION_vgd_regs = 20
+UTILIZATION_vgd_ring = 25
 UTILIZATION_vgd_ats = 30
 UTILIZATION_vgd_rcv = 30
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(PNR_UNIT)),40)
