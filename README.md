@@ -159,11 +159,33 @@ Each line names the issue and its reason. Tests marked known-failing in
   builds, so the read-write figure leaves out the write path and its ATC
   micro-TLBs (about 30,000 more bits).
 - Timing: figures move by up to about 300 ps between synthesis runs of
-  unchanged RTL, so a path with little slack may miss in another run. Hold, the
-  fast corner, placement, routing and the equivalence check were not run, and
-  there is no layout target yet. That the read-only build is unchanged by the
-  write path was checked by flop counts and timing only; an equivalence check of
-  the ATC's read-only build did not decide within 1,318 s.
+  unchanged RTL, so a path with little slack may miss in another run. That the
+  read-only build is unchanged by the write path was checked by flop counts and
+  timing only; an equivalence check of the ATC's read-only build did not decide
+  within 1,318 s.
+- Unit layout (`make pnr`): every unit that uses the register-file macros
+  (`fakeregfile_128x64`, `fakeregfile_64x64`) ends with router DRC violations,
+  nearly all of them on M4 within 0.5 um of a macro's pin edge. The macro views
+  put signal pins 0.024 um from the ends of their M4 power straps, and the router
+  finds no legal access to many of them. In `vgd_rcv` 1,056 of its 1,059
+  violations lay there. An M4 blockage along the macros' other edge moved none of
+  them and was taken out. The router is stopped after 12 iterations, so other
+  violations, and the shorts that make extraction refuse a layout, can remain
+  where it had not converged. Such units are timed with global-route parasitics
+  and counted as missed. The units and their figures are listed in the Synthesis
+  document, section Layout.
+- Unit layout applies the block's port delays (900 ps, 50 ps minimum) to every
+  unit's own ports, so a path between two units is budgeted at each end rather
+  than timed as in the whole block. The 50 ps minimum input delay against a
+  propagated clock of about 200 ps makes each unit take thousands of hold buffers
+  on its input ports that the whole block would not need.
+- Unit layout times the reset input from the clock tree on with the data inputs'
+  port delays (layout hook `pnr/reset_timing.tcl`), because the constraints keep
+  their false path from `rst_n` for every stage.
+- The equivalence check of a routed unit uses `golden_x: dont_care` where the
+  reference reads past the end of an array whose size is not a power of two
+  (message SV-276 above), so the netlist may give any value where the RTL gives
+  x. Every check that ran used it except those of `vgd_regs` and `vgd_pwr`.
 - The path from the port valids to the clock-gate enables is combinational by
   design and is not yet timed by a constraint of its own. The elaboration check
   warns (SV-258) that the gate enables come from registers of the same edge,
