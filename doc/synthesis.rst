@@ -190,7 +190,8 @@ corners                     WC (SS, 0.63 V, 100 C) for the flow, WC and BC      
 pin layers                  M4 and M6 across, M5 and M7 up                      every unit carries the 9,184 configuration
                                                                                 bits of the rings and drives as ports
 core utilization            40%; ``vgd_up_port`` 10%, ``vgd_mem_port`` 12%,    the die edge must hold the unit's pins
-                            ``vgd_regs`` 20%, ``vgd_ats`` and ``vgd_rcv`` 30%
+                            ``vgd_regs`` 20%, ``vgd_ring`` 25%, ``vgd_ats`` and
+                            ``vgd_rcv`` 30%
 macro halo                  2 um
 reset input                 false path until placement, then timed with the     ``pnr/reset_timing.tcl`` before the clock tree
                             data inputs' port delays
@@ -232,9 +233,9 @@ RESULTS_TABLE
 What was not run
 ----------------
 
-Only the slow corner and setup were timed. Hold, the fast corner, placement,
-routing and the equivalence check were not run. ``make synth-units`` was not
-run on the read-write build. The units were not synthesized alone through
-wrappers. The static timing
-figures are not sign-off figures, because no buffering, placement or propagated
-clock was applied.
+The synthesis targets time setup at the slow corner only, and their static
+timing figures are not sign-off figures, because no buffering, placement or
+propagated clock is applied. ``make synth-units`` was not run on the read-write
+build. Hold and the fast corner were timed only in the unit layouts, and the whole
+block was not laid out. No gate-level simulation of the synthesized netlist, and
+no check of the outputs after a reset from unknown state, was run.
