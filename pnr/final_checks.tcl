@@ -43,7 +43,10 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted
   }
 }
+# a net with wires can still be open, which only the router's own check finds
+set routed [design_is_routed]
 set channel [open $::checks_file a]
 puts $channel "== routing"
 puts $channel "unrouted nets $unrouted"
+puts $channel "design routed $routed"
 close $channel

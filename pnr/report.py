@@ -97,10 +97,13 @@ def unit_figures(folder, build, unit):
             slack[(corner, key)] = worst_slack(section(found, name, checks_path), f"{checks_path} {name}")
 
     routing = [line for line in section(found, "routing", checks_path) if line.strip()]
-    match = re.match(r"^unrouted nets (\d+)$", routing[0]) if len(routing) == 1 else None
-    if not match:
+    unrouted_match = re.match(r"^unrouted nets (\d+)$", routing[0]) if len(routing) == 2 else None
+    routed_match = re.match(r"^design routed ([01])$", routing[1]) if len(routing) == 2 else None
+    if not unrouted_match or not routed_match:
         raise ReportError(f"{checks_path}: cannot parse the routing section")
-    unrouted = int(match.group(1))
+    unrouted = unrouted_match.group(1)
+    if routed_match.group(1) == "0":
+        unrouted += " open"
 
     drc = 0
     for line in drc_path.read_text().splitlines():
@@ -129,13 +132,13 @@ def main():
             failures.append(f"{entry}: {error}")
             rows.append((build, unit) + ("-",) * 10 + ("no report",))
             continue
-        met = min(slack.values()) >= 0 and unrouted == 0 and drc == 0 and parasitics == "extracted"
+        met = min(slack.values()) >= 0 and unrouted == "0" and drc == 0 and parasitics == "extracted"
         if not met:
             failures.append(f"{entry}: missed")
         rows.append((build, unit, f"{cells:,}", f"{area:,.0f}", str(macros),
                      f"{slack[('WC', 'max')]:.0f}", f"{slack[('WC', 'min')]:.0f}",
                      f"{slack[('BC', 'max')]:.0f}", f"{slack[('BC', 'min')]:.0f}",
-                     str(unrouted), str(drc), parasitics, "met" if met else "missed"))
+                     unrouted, str(drc), parasitics, "met" if met else "missed"))
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     for row in [header] + rows:
         print("  ".join(text.rjust(width) if column > 1 else text.ljust(width)
