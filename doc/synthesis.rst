@@ -228,7 +228,57 @@ check that does not end with a proof is a failure.
 Results
 ~~~~~~~
 
-RESULTS_TABLE
+Measured by ``make pnr-unit`` (one unit at a time, two at once, on three
+cores of a shared machine), ``make pnr-report`` and ``make pnr-eqcheck-unit``.
+Cells and area are those of the layout, with buffers, clock tree and taps but
+without fillers, and area is in square micrometres. Slacks are in picoseconds,
+from the worst path of each check at each corner. Parasitics are ``extracted``
+where the final report ran, and ``route`` (global-route estimates after detailed
+routing) where extraction refused the layout's shorts or the router stopped with
+open nets (``open``). Equivalence ``equal (x free)`` was proved with
+``golden_x: dont_care``. Layout minutes are wall-clock, summed over resumed runs.
+
+======  ============  =======  ======  ======  ========  =======  ========  =======  ========  ====  ==========  ==============  ==========
+Build   Unit          Cells    Area    Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC   Parasitics  Equivalence     Layout min
+======  ============  =======  ======  ======  ========  =======  ========  =======  ========  ====  ==========  ==============  ==========
+vgd_ro  vgd_pwr       1,149    133     0       607       50       904       36       0         0     extracted   equal           2
+vgd_ro  vgd_up_port   25,106   2,548   0       759       49       980       36       0         0     extracted   equal (x free)  4
+vgd_ro  vgd_mem_port  35,633   3,646   0       745       39       984       32       0         0     extracted   equal (x free)  6
+vgd_ro  vgd_ats       56,723   7,654   0       394       74       1289      31       0         0     extracted   equal (x free)  6
+vgd_ro  vgd_regs      90,894   11,005  0       558       79       925       36       0         0     extracted   equal           8
+vgd_ro  vgd_rcv       52,493   10,827  16      1062      41       1623      11       0         1070  route       equal (x free)  6
+vgd_ro  vgd_ring      93,752   16,118  24      776       21       990       -2       0         453   route       equal (x free)  5
+vgd_ro  vgd_sub       63,923   29,613  88      135       -8       761       -4       0         5393  route       equal (x free)  25
+vgd_ro  vgd_cpl       128,849  34,264  74      62        -0       647       -1       0 open    5049  route       no netlist      26
+vgd_ro  vgd_atc       265,298  51,302  34      195       36       675       0        0 open    2110  route       no netlist      21
+vgd_rw  vgd_pwr       1,352    153     0       569       44       883       38       0         0     extracted   equal           1
+vgd_rw  vgd_up_port   38,638   3,954   0       382       65       809       29       0         0     extracted   equal (x free)  4
+vgd_rw  vgd_mem_port  37,358   3,693   0       587       43       900       29       0         0     extracted   equal (x free)  3
+vgd_rw  vgd_regs      87,376   10,707  0       710       90       999       42       0         0     extracted   equal           6
+vgd_rw  vgd_ring      90,439   15,904  24      467       28       821       8        0         396   route       equal (x free)  7
+vgd_rw  vgd_wrp       120,548  26,543  48      -50       -11      768       -48      0 open    7735  route       no netlist      21
+======  ============  =======  ======  ======  ========  =======  ========  =======  ========  ====  ==========  ==============  ==========
+
+No unit that uses register-file macros met: every one ends with router DRC
+violations, and in ``vgd_rcv`` 1,056 of 1,059 lay on M4 within 0.5 um of a
+macro's pin edge (a count of the DRC report against the macro placements of
+the routed database, made once and not kept as a script). The macro views put the
+signal pins 0.024 um from the ends of their M4 power straps, and the router finds
+no legal access to many of them. ``vgd_cpl`` and ``vgd_wrp`` were also left with
+open nets, so the flow stopped after detailed routing and they have no routed
+netlist to check. The setup and hold figures of these units are from global-route
+parasitics and are estimates.
+
+The router stopped on the ATC after four rounds with 2,110 violations, no longer
+falling, and open nets. Its checks file was written before the routed check was
+added to it, so ``make pnr-report`` cannot read it, and its row is copied from
+that file and the router's log.
+
+INB_TEXT
+
+Units of the read-write build that were not laid out: ``vgd_ring``, ``vgd_split``,
+``vgd_atc`` and ``vgd_inb``. RW_TEXT
+
 
 What was not run
 ----------------

@@ -115,6 +115,8 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | idle gating after 2,000 idle cycles | 95% of flop bits | 99.9% of 158,521 flop bits | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | read-only: worst -60 ps (ATC), -1 ps (splitter), every other unit met; read-write: -113 ps (ATC), -36 ps (splitter); the synthesis estimate with layout buffering meets the clock in both (+19 ps, +4 ps) | `make synth` |
+| unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues) | `make pnr-unit`, `make pnr-report` |
+| routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
 | formal proofs | every property | 8 of 8 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.5% (967 of 972 points), branch 99.7% (1,511 of 1,516); cover points hit or listed with a reason | `make coverage` |
 | mutants killed or waived | every row | 42 of 42: 40 killed, 2 waived | `make mutants` |
@@ -168,12 +170,30 @@ Each line names the issue and its reason. Tests marked known-failing in
   nearly all of them on M4 within 0.5 um of a macro's pin edge. The macro views
   put signal pins 0.024 um from the ends of their M4 power straps, and the router
   finds no legal access to many of them. In `vgd_rcv` 1,056 of its 1,059
-  violations lay there. An M4 blockage along the macros' other edge moved none of
-  them and was taken out. The router is stopped after 12 iterations, so other
-  violations, and the shorts that make extraction refuse a layout, can remain
-  where it had not converged. Such units are timed with global-route parasitics
-  and counted as missed. The units and their figures are listed in the Synthesis
-  document, section Layout.
+  violations lay there. An M4 blockage along the macros' pin-free edge left the
+  count of `vgd_sub` nearly unchanged (4,433 against 4,446 at the fifth router
+  iteration) and was taken out. The router is stopped after 12 iterations, so
+  other violations, and the shorts that make extraction refuse a layout, can
+  remain where it had not converged. Such units are timed with global-route
+  parasitics and counted as missed. `vgd_cpl`, `vgd_wrp` and `vgd_atc` were also
+  left with open nets, so they have no routed netlist for the equivalence check.
+  The units and their best figures are listed in the Synthesis document, section
+  Layout.
+- Unit layout was not finished for `vgd_split` and `vgd_inb` of the read-only
+  build, which were stopped in placement and in the timing repair of global
+  routing when the time given to the layouts ran out, nor for `vgd_split`,
+  `vgd_atc` and `vgd_inb` of the read-write build, which were not started. The
+  inbound router had taken about 138,000 hold buffers by then. The ATC, the
+  largest unit finished, took 21 minutes and about 4 GB. The units have no size
+  parameters (their sizes are constants of `vgd_pkg`), so none was taken at a
+  reduced size. `vgd_ats`, `vgd_sub`, `vgd_cpl` and `vgd_rcv` have no
+  `WRITE_PATH` parameter, and their read-only layouts stand for both builds.
+- The units that missed (`vgd_rcv`, `vgd_ring` of both builds, `vgd_sub`,
+  `vgd_cpl`, `vgd_atc` and `vgd_wrp`) were taken through routing once, `vgd_sub`
+  twice, because the violations at the macro pins do not depend on the run. Their
+  figures are in the Synthesis document, section Layout. `vgd_mem_port` of the
+  read-only build missed hold (-141 ps) at its first attempt and met at its
+  second, once hold repair was no longer capped.
 - Unit layout applies the block's port delays (900 ps, 50 ps minimum) to every
   unit's own ports, so a path between two units is budgeted at each end rather
   than timed as in the whole block. The 50 ps minimum input delay against a
