@@ -274,10 +274,30 @@ falling, and open nets. Its checks file was written before the routed check was
 added to it, so ``make pnr-report`` cannot read it, and its row is copied from
 that file and the router's log.
 
-INB_TEXT
+Five units were not finished when the time given to the layouts ran out.
+``vgd_split`` of the read-only build was stopped in global placement, and
+``vgd_inb`` of the read-only build in the timing repair of global routing, after
+about 60 minutes of layout. Its clock tree stage had inserted about 138,000 hold
+buffers against some 43,000 endpoints that missed hold, nearly all behind its
+input ports, and the last repair reported by its log left setup at -6.8 ps on a
+port path. ``vgd_split``, ``vgd_atc`` and ``vgd_inb`` of the read-write build
+were not started. The units have no size parameters, so none was taken at a
+reduced size.
 
-Units of the read-write build that were not laid out: ``vgd_ring``, ``vgd_split``,
-``vgd_atc`` and ``vgd_inb``. RW_TEXT
+The synthesis step of ``make pnr-unit`` missed setup on five read-only units in
+its static timing report, where each unit's ports carry the block's port delays.
+These figures differ from those of ``make synth-units``, whose units see their
+real neighbours. Layout repair recovered every one that was finished.
+
+============== ==============
+Unit           Worst slack
+============== ==============
+vgd_split      -70 ps
+vgd_ats        -52 ps
+vgd_cpl        -97 ps
+vgd_atc        -76 ps
+vgd_inb        -239 ps
+============== ==============
 
 
 What was not run

@@ -190,7 +190,7 @@ Each line names the issue and its reason. Tests marked known-failing in
   `WRITE_PATH` parameter, and their read-only layouts stand for both builds.
 - The units that missed (`vgd_rcv`, `vgd_ring` of both builds, `vgd_sub`,
   `vgd_cpl`, `vgd_atc` and `vgd_wrp`) were taken through routing once, `vgd_sub`
-  twice, because the violations at the macro pins do not depend on the run. Their
+  twice (its first route was stopped to cap the router's iterations), because the violations at the macro pins do not depend on the run. Their
   figures are in the Synthesis document, section Layout. `vgd_mem_port` of the
   read-only build missed hold (-141 ps) at its first attempt and met at its
   second, once hold repair was no longer capped.
