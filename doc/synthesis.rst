@@ -198,13 +198,13 @@ reset input                 false path until placement, then timed with the     
 hold repair                 ``repair_timing -hold`` with no cap on buffers,     ``pnr/hold_repair.tcl``; the flow's cap stopped
                             after the clock tree                                at 4,146 buffers on ``vgd_mem_port``
 detailed routing            12 iterations                                       the router stalls on the macro pin faults
-                                                                                below, at about an iteration a minute
+                                                                                below, at one to two minutes an iteration
 =========================== =================================================== ==============================================
 
 The minimum input delay of 50 ps meets a propagated clock of about 200 ps at each
 unit's registers, so the wide data ports take several thousand hold buffers per
-unit. Inside the whole block the senders are clocked by the same tree, and these
-buffers would not be needed.
+unit. Inside the whole block the senders are clocked by the same tree, and most of
+these buffers would not be needed.
 
 Checks
 ~~~~~~
@@ -278,16 +278,16 @@ Five units were not finished when the time given to the layouts ran out.
 ``vgd_split`` of the read-only build was stopped in global placement, and
 ``vgd_inb`` of the read-only build in the timing repair of global routing, after
 about 60 minutes of layout. Its clock tree stage had inserted about 138,000 hold
-buffers against some 43,000 endpoints that missed hold, nearly all behind its
-input ports, and the last repair reported by its log left setup at -6.8 ps on a
-port path. ``vgd_split``, ``vgd_atc`` and ``vgd_inb`` of the read-write build
+buffers, against some 43,000 endpoints that missed hold at its first repair, and
+the last repair reported by its log left setup at -6.8 ps on a port path. ``vgd_split``, ``vgd_atc`` and ``vgd_inb`` of the read-write build
 were not started. The units have no size parameters, so none was taken at a
 reduced size.
 
 The synthesis step of ``make pnr-unit`` missed setup on five read-only units in
 its static timing report, where each unit's ports carry the block's port delays.
 These figures differ from those of ``make synth-units``, whose units see their
-real neighbours. Layout repair recovered every one that was finished.
+real neighbours. Every one of them that reached routing had positive setup slack
+there.
 
 ============== ==============
 Unit           Worst slack
@@ -298,7 +298,6 @@ vgd_cpl        -97 ps
 vgd_atc        -76 ps
 vgd_inb        -239 ps
 ============== ==============
-
 
 What was not run
 ----------------
