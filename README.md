@@ -189,8 +189,9 @@ Each line names the issue and its reason. Tests marked known-failing in
   reduced size. `vgd_ats`, `vgd_sub`, `vgd_cpl` and `vgd_rcv` have no
   `WRITE_PATH` parameter, and their read-only layouts stand for both builds.
 - The units that missed (`vgd_rcv`, `vgd_ring` of both builds, `vgd_sub`,
-  `vgd_cpl`, `vgd_atc` and `vgd_wrp`) were taken through routing once, `vgd_sub`
-  twice (its first route was stopped to cap the router's iterations), because the violations at the macro pins do not depend on the run. Their
+  `vgd_cpl`, `vgd_atc` and `vgd_wrp`) were taken through routing once, and
+  `vgd_sub` twice (its first route was stopped to cap the router's iterations),
+  because the violations at the macro pins do not depend on the run. Their
   figures are in the Synthesis document, section Layout. `vgd_mem_port` of the
   read-only build missed hold (-141 ps) at its first attempt and met at its
   second, once hold repair was no longer capped.
@@ -206,6 +207,12 @@ Each line names the issue and its reason. Tests marked known-failing in
   reference reads past the end of an array whose size is not a power of two
   (message SV-276 above), so the netlist may give any value where the RTL gives
   x. Every check that ran used it except those of `vgd_regs` and `vgd_pwr`.
+- The unrouted-net count of the layout checks counts nets without wires; an open
+  net with wires is caught only by the router's own routed check, which was
+  added to the checks after the ATC had run.
+- No gate-level test of the synthesized read-only netlist, and no check that its
+  control outputs are known after a reset from unknown state, was run, and there
+  are no targets for them yet.
 - The path from the port valids to the clock-gate enables is combinational by
   design and is not yet timed by a constraint of its own. The elaboration check
   warns (SV-258) that the gate enables come from registers of the same edge,
