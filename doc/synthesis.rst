@@ -189,9 +189,9 @@ corners                     WC (SS, 0.63 V, 100 C) for the flow, WC and BC      
                             (FF, 0.77 V, 25 C) timed
 pin layers                  M4 and M6 across, M5 and M7 up                      every unit carries the 9,184 configuration
                                                                                 bits of the rings and drives as ports
-core utilization            40%; ``vgd_up_port`` 10%, ``vgd_mem_port`` 12%,    the die edge must hold the unit's pins
-                            ``vgd_regs`` 20%, ``vgd_ring`` 25%, ``vgd_ats`` and
-                            ``vgd_rcv`` 30%
+core utilization            40%; ``vgd_up_port`` 10%,                           the die edge must hold the unit's pins
+                            ``vgd_mem_port`` 12%, ``vgd_regs`` 20%,
+                            ``vgd_ring`` 25%, ``vgd_ats`` and ``vgd_rcv`` 30%
 macro halo                  2 um
 reset input                 false path until placement, then timed with the     ``pnr/reset_timing.tcl`` before the clock tree
                             data inputs' port delays
