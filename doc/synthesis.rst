@@ -275,9 +275,9 @@ added to it, so ``make pnr-report`` cannot read it, and its row is copied from
 that file and the router's log.
 
 Five units were not finished when the time given to the layouts ran out.
-``vgd_split`` of the read-only build was stopped in global placement, and
-``vgd_inb`` of the read-only build in the timing repair of global routing, after
-about 60 minutes of layout. Its clock tree stage had inserted about 138,000 hold
+``vgd_split`` of the read-only build was stopped in detailed routing, at 7,451
+violations after nine iterations and 23 minutes of layout, and ``vgd_inb`` of the
+read-only build in the timing repair of global routing, after about 80 minutes. Its clock tree stage had inserted about 138,000 hold
 buffers, against some 43,000 endpoints that missed hold at its first repair, and
 the last repair reported by its log left setup at -6.8 ps on a port path. ``vgd_split``, ``vgd_atc`` and ``vgd_inb`` of the read-write build
 were not started. The units have no size parameters, so none was taken at a

@@ -180,8 +180,9 @@ Each line names the issue and its reason. Tests marked known-failing in
   The units and their best figures are listed in the Synthesis document, section
   Layout.
 - Unit layout was not finished for `vgd_split` and `vgd_inb` of the read-only
-  build, which were stopped in placement and in the timing repair of global
-  routing when the time given to the layouts ran out, nor for `vgd_split`,
+  build, which were stopped in detailed routing (7,451 violations after nine
+  iterations) and in the timing repair of global routing when the time given to
+  the layouts ran out, nor for `vgd_split`,
   `vgd_atc` and `vgd_inb` of the read-write build, which were not started. The
   inbound router had taken about 138,000 hold buffers by then. The ATC, the
   largest unit finished, took 21 minutes and about 4 GB. The units have no size
