@@ -207,12 +207,152 @@ ungated. The read-write table holds the write path (``u_wrp``, behind
 ``vgd_mem_port`` and ``vgd_up_port`` share one clock gate (``u_gate_port``), and
 ``vgd_pwr`` runs on the ungated clock.
 
+Layout
+------
+
+Each unit of both builds is placed and routed on its own, at full size, by the
+OpenROAD flow scripts for ASAP7 with the project's router (tool flow notes,
+section Unit layout). ``make pnr`` runs every unit and then prints the table of
+``make pnr-report``; ``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_pwr`` runs one.
+Every file of a run stays in ``build/pnr/BUILD/UNIT`` and is not committed.
+
+A unit is synthesized as the top of a wrapper that ``syn/unit_wrapper.py`` writes
+into the build folder. An interface port of a top module takes the interface's
+default parameters, so a stream's data would shrink to one bit. The wrapper
+builds each interface of the unit with the parameters that ``vgd_top`` gives it
+and brings the modport's members out as plain ports named
+``interface_member``. The unit inside is whole and keeps its parameters, and
+``WRITE_PATH`` is 1 in the read-write build. ``vgd_ats``, ``vgd_sub``,
+``vgd_cpl`` and ``vgd_rcv`` have no ``WRITE_PATH`` parameter and are the same in
+both builds, so they are laid out once.
+
+All units share ``pnr/config.mk`` and the constraints of ``syn/vgd.sdc``, which
+then apply to the wrapper's ports. The settings that differ from the platform's
+defaults are these:
+
+=========================== =================================================== ==============================================
+Setting                     Value                                               Reason
+=========================== =================================================== ==============================================
+corners                     WC (SS, 0.63 V, 100 C) for the flow, WC and BC      both corners are reported
+                            (FF, 0.77 V, 25 C) timed
+pin layers                  M4 and M6 across, M5 and M7 up                      every unit carries the 9,184 configuration
+                                                                                bits of the rings and drives as ports
+core utilization            40%; ``vgd_up_port`` 10%,                           the die edge must hold the unit's pins
+                            ``vgd_mem_port`` 12%, ``vgd_regs`` 20%,
+                            ``vgd_ring`` 25%, ``vgd_ats`` and ``vgd_rcv`` 30%
+macro halo                  2 um
+reset input                 false path until placement, then timed with the     ``pnr/reset_timing.tcl`` before the clock tree
+                            data inputs' port delays
+hold repair                 ``repair_timing -hold`` with no cap on buffers,     ``pnr/hold_repair.tcl``; the flow's cap stopped
+                            after the clock tree                                at 4,146 buffers on ``vgd_mem_port``
+detailed routing            12 iterations                                       the router stalls on the macro pin faults
+                                                                                below, at one to two minutes an iteration
+=========================== =================================================== ==============================================
+
+The minimum input delay of 50 ps meets a propagated clock of about 200 ps at each
+unit's registers, so the wide data ports take several thousand hold buffers per
+unit. Inside the whole block the senders are clocked by the same tree, and most of
+these buffers would not be needed.
+
+Checks
+~~~~~~
+
+The flow's final report hook (``pnr/final_checks.tcl``) writes ``6_checks.rpt``
+with the design area, the cell usage, the worst setup and hold path at each
+corner (``report_checks -format end``) and the count of unrouted nets, which are
+signal and clock nets of two or more pins with no wire. The router's own DRC
+report (``5_route_drc.rpt``) gives the violations. Where the router leaves shorts,
+extraction refuses the layout and the final report stops, so the same figures are
+also written after detailed routing with parasitics from the global route
+(``pnr/route_checks.tcl``, ``5_checks.rpt``). ``pnr/report.py`` reads these files
+and fails on a missing file or section or a line that it cannot parse. A unit
+counts as met only with extracted parasitics, no negative slack at either corner,
+no unrouted net and an empty DRC report.
+
+``make pnr-eqcheck`` proves each routed netlist (``6_final.v``) equal to the
+reference of its own synthesis run, with the macros compared at their pins. A
+check that does not end with a proof is a failure.
+
+Results
+~~~~~~~
+
+Measured by ``make pnr-unit`` (one unit at a time, two at once, on three
+cores of a shared machine), ``make pnr-report`` and ``make pnr-eqcheck-unit``.
+Cells and area are those of the layout, with buffers, clock tree and taps but
+without fillers, and area is in square micrometres. Slacks are in picoseconds,
+from the worst path of each check at each corner. Parasitics are ``extracted``
+where the final report ran, and ``route`` (global-route estimates after detailed
+routing) where extraction refused the layout's shorts or the router stopped with
+open nets (``open``). Equivalence ``equal (x free)`` was proved with
+``golden_x: dont_care``. Layout minutes are wall-clock, summed over resumed runs.
+
+======  ============  =======  ======  ======  ========  =======  ========  =======  ========  ====  ==========  ==============  ==========
+Build   Unit          Cells    Area    Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC   Parasitics  Equivalence     Layout min
+======  ============  =======  ======  ======  ========  =======  ========  =======  ========  ====  ==========  ==============  ==========
+vgd_ro  vgd_pwr       1,149    133     0       607       50       904       36       0         0     extracted   equal           2
+vgd_ro  vgd_up_port   25,106   2,548   0       759       49       980       36       0         0     extracted   equal (x free)  4
+vgd_ro  vgd_mem_port  35,633   3,646   0       745       39       984       32       0         0     extracted   equal (x free)  6
+vgd_ro  vgd_ats       56,723   7,654   0       394       74       1289      31       0         0     extracted   equal (x free)  6
+vgd_ro  vgd_regs      90,894   11,005  0       558       79       925       36       0         0     extracted   equal           8
+vgd_ro  vgd_rcv       52,493   10,827  16      1062      41       1623      11       0         1070  route       equal (x free)  6
+vgd_ro  vgd_ring      93,752   16,118  24      776       21       990       -2       0         453   route       equal (x free)  5
+vgd_ro  vgd_sub       63,923   29,613  88      135       -8       761       -4       0         5393  route       equal (x free)  25
+vgd_ro  vgd_cpl       128,849  34,264  74      62        -0       647       -1       0 open    5049  route       no netlist      26
+vgd_ro  vgd_atc       265,298  51,302  34      195       36       675       0        0 open    2110  route       no netlist      21
+vgd_rw  vgd_pwr       1,352    153     0       569       44       883       38       0         0     extracted   equal           1
+vgd_rw  vgd_up_port   38,638   3,954   0       382       65       809       29       0         0     extracted   equal (x free)  4
+vgd_rw  vgd_mem_port  37,358   3,693   0       587       43       900       29       0         0     extracted   equal (x free)  3
+vgd_rw  vgd_regs      87,376   10,707  0       710       90       999       42       0         0     extracted   equal           6
+vgd_rw  vgd_ring      90,439   15,904  24      467       28       821       8        0         396   route       equal (x free)  7
+vgd_rw  vgd_wrp       120,548  26,543  48      -50       -11      768       -48      0 open    7735  route       no netlist      21
+======  ============  =======  ======  ======  ========  =======  ========  =======  ========  ====  ==========  ==============  ==========
+
+No unit that uses register-file macros met: every one ends with router DRC
+violations, and in ``vgd_rcv`` 1,056 of 1,059 lay on M4 within 0.5 um of a
+macro's pin edge (a count of the DRC report against the macro placements of
+the routed database, made once and not kept as a script). The macro views put the
+signal pins 0.024 um from the ends of their M4 power straps, and the router finds
+no legal access to many of them. ``vgd_cpl`` and ``vgd_wrp`` were also left with
+open nets, so the flow stopped after detailed routing and they have no routed
+netlist to check. The setup and hold figures of these units are from global-route
+parasitics and are estimates.
+
+The router stopped on the ATC after four rounds with 2,110 violations, no longer
+falling, and open nets. Its checks file was written before the routed check was
+added to it, so ``make pnr-report`` cannot read it, and its row is copied from
+that file and the router's log.
+
+Five units were not finished when the time given to the layouts ran out.
+``vgd_split`` of the read-only build was stopped in detailed routing, at 7,451
+violations after nine iterations and 23 minutes of layout, and ``vgd_inb`` of the
+read-only build in the timing repair of global routing, after about 80 minutes. Its clock tree stage had inserted about 138,000 hold
+buffers, against some 43,000 endpoints that missed hold at its first repair, and
+the last repair reported by its log left setup at -6.8 ps on a port path. ``vgd_split``, ``vgd_atc`` and ``vgd_inb`` of the read-write build
+were not started. The units have no size parameters, so none was taken at a
+reduced size.
+
+The synthesis step of ``make pnr-unit`` missed setup on five read-only units in
+its static timing report, where each unit's ports carry the block's port delays.
+These figures differ from those of ``make synth-units``, whose units see their
+real neighbours. Every one of them that reached routing had positive setup slack
+there.
+
+============== ==============
+Unit           Worst slack
+============== ==============
+vgd_split      -70 ps
+vgd_ats        -52 ps
+vgd_cpl        -97 ps
+vgd_atc        -76 ps
+vgd_inb        -239 ps
+============== ==============
+
 What was not run
 ----------------
 
-Only the slow corner and setup were timed. Hold, the fast corner, placement,
-routing and the equivalence check were not run. ``make synth-units`` was not
-run on the read-write build. The units were not synthesized alone through
-wrappers. The static timing
-figures are not sign-off figures, because no buffering, placement or propagated
-clock was applied.
+The synthesis targets time setup at the slow corner only, and their static
+timing figures are not sign-off figures, because no buffering, placement or
+propagated clock is applied. ``make synth-units`` was not run on the read-write
+build. Hold and the fast corner were timed only in the unit layouts, and the whole
+block was not laid out. No gate-level simulation of the synthesized netlist, and
+no check of the outputs after a reset from unknown state, was run.

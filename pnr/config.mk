@@ -1,0 +1,43 @@
+# one configuration for every unit: the caller names the unit, its wrapper, its build and its netlist
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_BUILD)_$(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_ROOT)/syn/vgd.sdc
+
+# macros
+PNR_MACROS = fakeram_256x128 fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan: the configuration and stream ports of a unit need pins on two layers each way
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+# a unit with many ports and few cells gets a larger die, so that its pins fit on the edge
+UTILIZATION_vgd_up_port = 10
+UTILIZATION_vgd_mem_port = 12
+UTILIZATION_vgd_regs = 20
+UTILIZATION_vgd_ring = 25
+UTILIZATION_vgd_ats = 30
+UTILIZATION_vgd_rcv = 30
+export CORE_UTILIZATION = $(or $(UTILIZATION_$(PNR_UNIT)),40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# routing: the router stalls on the register-file macros' pin violations, which it cannot clear,
+# so it stops after 12 iterations rather than 64
+export DETAILED_ROUTE_END_ITERATION = 12
+
+export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/route_checks.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_checks.tcl
+export PRE_CTS_TCL = $(PNR_ROOT)/pnr/reset_timing.tcl
+export POST_CTS_TCL = $(PNR_ROOT)/pnr/hold_repair.tcl

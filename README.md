@@ -75,7 +75,8 @@ tool flow notes in `tools/`.
 | dv/ | unit testbenches, the top-level environment, models, checkers, mutants, formal proofs and the protocol models |
 | doc/ | specification, design review, unit documents, test plan, protocol models, synthesis |
 | sw/vgd_regs.h | register header for the driver |
-| syn/ | synthesis constraints and the file lists of both builds |
+| syn/ | synthesis constraints, the file lists of both builds and the unit wrapper generator |
+| pnr/ | layout configuration of the units, its hooks and the results table script |
 | tools/ | flow tool commands |
 
 ## Building and testing
@@ -106,6 +107,10 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | `make synth` | synthesis of both builds, flattened, at the slow corner (outside CI) |
 | `make synth-units` | synthesis of the read-only build with each unit kept as a module (outside CI) |
 | `make sim-top` | one top-level test on the project's simulator (outside CI) |
+| `make pnr` | synthesis, placement and routing of every unit of both builds at two corners, then `make pnr-report` (outside CI) |
+| `make pnr-unit` | one unit: `make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_pwr`; `PNR_STOP=resume` keeps its netlist and finished stages |
+| `make pnr-report` | the per-unit layout table from the flow's reports; fails on a missing or unreadable report |
+| `make pnr-eqcheck` | the equivalence check of each routed unit netlist against its RTL (outside CI); `make pnr-eqcheck-unit` for one |
 
 ## Measured results
 
@@ -119,6 +124,8 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | idle gating after 2,000 idle cycles, each build against its own flop table | 95% of flop bits | read-only 99.9% of 159,828 flop bits, read-write 99.9% of 192,131 | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | read-only: paths from registers, macros and data inputs met (worst +70 ps, ring), paths from `rst_n` -387 ps (splitter), -121 ps (inbound router), -49 ps (completion engine); read-write: -169 ps (ATC), paths from `rst_n` -202 ps (inbound router), -189 ps (splitter), -80 ps (completion engine); the synthesis estimate with layout buffering meets the clock in both (+4 ps, +21 ps) | `make synth` |
+| unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues) | `make pnr-unit`, `make pnr-report` |
+| routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
 | formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.5% (967 of 972 points), branch 99.7% (1,511 of 1,516); cover points hit or listed with a reason | `make coverage` |
 | mutants killed or waived | every row | 42 of 42: 40 killed, 2 waived | `make mutants` |
@@ -191,11 +198,59 @@ Each line names the issue and its reason. Tests marked known-failing in
   Registering the reset at each unit's boundary would take these paths off the
   port delay; it is not done yet.
 - Timing: figures move by up to about 300 ps between synthesis runs of
-  unchanged RTL, so a path with little slack may miss in another run. Hold, the
-  fast corner, placement, routing and the equivalence check were not run, and
-  there is no layout target yet. That the read-only build is unchanged by the
-  write path was checked by flop counts and timing only; an equivalence check of
-  the ATC's read-only build did not decide within 1,318 s.
+  unchanged RTL, so a path with little slack may miss in another run. That the
+  read-only build is unchanged by the write path was checked by flop counts and
+  timing only; an equivalence check of the ATC's read-only build did not decide
+  within 1,318 s.
+- Unit layout (`make pnr`): every unit that uses the register-file macros
+  (`fakeregfile_128x64`, `fakeregfile_64x64`) ends with router DRC violations,
+  nearly all of them on M4 within 0.5 um of a macro's pin edge. The macro views
+  put signal pins 0.024 um from the ends of their M4 power straps, and the router
+  finds no legal access to many of them. In `vgd_rcv` 1,056 of its 1,059
+  violations lay there. An M4 blockage along the macros' pin-free edge left the
+  count of `vgd_sub` nearly unchanged (4,433 against 4,446 at the fifth router
+  iteration) and was taken out. The router is stopped after 12 iterations, so
+  other violations, and the shorts that make extraction refuse a layout, can
+  remain where it had not converged. Such units are timed with global-route
+  parasitics and counted as missed. `vgd_cpl`, `vgd_wrp` and `vgd_atc` were also
+  left with open nets, so they have no routed netlist for the equivalence check.
+  The units and their best figures are listed in the Synthesis document, section
+  Layout.
+- Unit layout was not finished for `vgd_split` and `vgd_inb` of the read-only
+  build, which were stopped in detailed routing (7,451 violations after nine
+  iterations) and in the timing repair of global routing when the time given to
+  the layouts ran out, nor for `vgd_split`,
+  `vgd_atc` and `vgd_inb` of the read-write build, which were not started. The
+  inbound router had taken about 138,000 hold buffers by then. The ATC, the
+  largest unit finished, took 21 minutes and about 4 GB. The units have no size
+  parameters (their sizes are constants of `vgd_pkg`), so none was taken at a
+  reduced size. `vgd_ats`, `vgd_sub`, `vgd_cpl` and `vgd_rcv` have no
+  `WRITE_PATH` parameter, and their read-only layouts stand for both builds.
+- The units that missed (`vgd_rcv`, `vgd_ring` of both builds, `vgd_sub`,
+  `vgd_cpl`, `vgd_atc` and `vgd_wrp`) were taken through routing once, and
+  `vgd_sub` twice (its first route was stopped to cap the router's iterations),
+  because the violations at the macro pins do not depend on the run. Their
+  figures are in the Synthesis document, section Layout. `vgd_mem_port` of the
+  read-only build missed hold (-141 ps) at its first attempt and met at its
+  second, once hold repair was no longer capped.
+- Unit layout applies the block's port delays (900 ps, 50 ps minimum) to every
+  unit's own ports, so a path between two units is budgeted at each end rather
+  than timed as in the whole block. The 50 ps minimum input delay against a
+  propagated clock of about 200 ps makes each unit take thousands of hold buffers
+  on its input ports that the whole block would not need.
+- Unit layout times the reset input from the clock tree on with the data inputs'
+  port delays (layout hook `pnr/reset_timing.tcl`), because the constraints keep
+  their false path from `rst_n` for every stage.
+- The equivalence check of a routed unit uses `golden_x: dont_care` where the
+  reference reads past the end of an array whose size is not a power of two
+  (message SV-276 above), so the netlist may give any value where the RTL gives
+  x. Every check that ran used it except those of `vgd_regs` and `vgd_pwr`.
+- The unrouted-net count of the layout checks counts nets without wires; an open
+  net with wires is caught only by the router's own routed check, which was
+  added to the checks after the ATC had run.
+- No gate-level test of the synthesized read-only netlist, and no check that its
+  control outputs are known after a reset from unknown state, was run, and there
+  are no targets for them yet.
 - The clock-gate enables and `qactive` come from flops, so a valid that finds
   the clock behind its port gated waits one cycle for ready. Because the enables
   follow the unit idles by a cycle, a clocked sender with a busy sender of its
