@@ -131,10 +131,10 @@ report_checks -path_count 5 > $out_dir/paths.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 
 # figures by unit
-# paths from the reset input are reported apart, because the static report leaves its tree unbuffered
 if {$mode eq "unit"} {
   set units {}
 }
+# paths from the reset input are reported apart, because the static report leaves its tree unbuffered
 set flops [get_cells -filter "!is_macro" [all_registers -cells -edge_triggered]]
 set latches [all_registers -cells -level_sensitive]
 set data_starts [concat [all_registers -clock_pins] [delete_from_list [all_inputs] [get_ports {clk rst_n}]]]
