@@ -406,7 +406,7 @@ Verification
 
 ``dv/unit/inb/run.sh`` builds the unit with its checker under Verilator twice,
 in the read-only and in the read-write build, and runs the same bench on each.
-The read-only build runs 41 tests and the read-write build the same 41 and 8
+The read-only build runs 45 tests and the read-write build the same 45 and 8
 more, all on fixed seeds. Tests of the read-write build carry the prefix
 ``rw_``. The harness models the ATC (same-cycle micro-TLB answers, miss latency
 and results, epoch counts), both output masters (random ready, B latency and
@@ -415,8 +415,9 @@ order between IDs, error responses), the completion engine (``fence_arm``,
 ``contain``) and the write path (random ``wrp_read`` ready, beats returned in
 order after random delays, refused reads, error beats, read marks), and checks
 every outcome against a model of the port rules above. Every test of the
-read-only build also checks that the write-path channels stay idle. All 90 tests
-pass.
+read-only build also checks that the write-path channels stay idle. A test ends
+in the cycle after its first failed check, so that a faulty design fails quickly.
+All 98 tests pass.
 
 =================== ============================================================
 Test                Checks
@@ -470,6 +471,9 @@ random_recovery_*   two seeds of mixed traffic with random abort marks (live
 order_depth         80 reads whose data is held back: exactly 64 accepted in
                     the read-write build and 4 in the read-only build, then all
                     answered in order
+random_power_up_*   four random power-up states: 256 PRP list reads of tags
+                    without a command, each from a random drive, refused, then
+                    mixed traffic with misses
 =================== ============================================================
 
 The read-write build adds these tests.

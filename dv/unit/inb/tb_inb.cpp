@@ -201,6 +201,8 @@ class Bench {
   // no test needs more cycles than this, so reaching it means a hang
   static constexpr uint64_t kWatchdogCycles = 4000000;
   struct WatchdogExpired {};
+  // a test ends at the first cycle after a failed check, so a broken design fails quickly
+  struct Stopped {};
   std::vector<std::string> errors;
 
   // configuration seen by the unit
@@ -677,6 +679,7 @@ class Bench {
 
   // one clock cycle: drive, settle, sample, edge
   void step() {
+    if (!errors.empty()) throw Stopped{};
     if (cycle >= kWatchdogCycles) {
       fail("watchdog: cycle limit reached");
       throw WatchdogExpired{};
@@ -2282,6 +2285,26 @@ void test_source_random(Bench& b, uint64_t seed) {
 }
 }  // namespace
 
+// from a random power-up state: PRP list reads of tags without a command are refused from
+// every drive, and writes then land as from a cleared state
+void test_power_up(Bench& b) {
+  b.reset(4);
+  b.open_command(5, 2, 0x1000, 0x2000, 0);
+  b.send_write(b.make_write(2, b.data_addr(5, 0x1080), 1));
+  for (int tag = 0; tag < 256; tag++) {
+    int drive = int(b.rng.below(kDrives));
+    b.send_read(drive, b.chunk_addr(tag / 128, 0x8000 + (tag % 128) * 256), 0);
+  }
+  b.run_until_idle(40000);
+  b.final_checks();
+  b.policy.hit_pct = 85;
+  b.policy.fill_min = 4;
+  b.policy.fill_max = 200;
+  random_traffic(b, 300, true);
+  b.run_until_idle(100000);
+  b.final_checks();
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   int passed = 0, failed = 0;
@@ -2290,6 +2313,7 @@ int main(int argc, char** argv) {
     try {
       test(b);
     } catch (const Bench::WatchdogExpired&) {
+    } catch (const Bench::Stopped&) {
     }
     if (b.errors.empty()) {
       printf("PASS %s%s\n", name.c_str(), note.empty() ? "" : (" " + note).c_str());
@@ -2318,6 +2342,7 @@ int main(int argc, char** argv) {
     try {
       test_throughput(b, len, &low);
     } catch (const Bench::WatchdogExpired&) {
+    } catch (const Bench::Stopped&) {
     }
     char note[96];
     snprintf(note, sizeof note, "wready low %.3f%% of W cycles", low * 100);
@@ -2334,7 +2359,11 @@ int main(int argc, char** argv) {
   for (int len : {0, 1}) {
     double low = 1.0;
     Bench b(0x5eed);
-    test_staged_rate(b, len, &low);
+    try {
+      test_staged_rate(b, len, &low);
+    } catch (const Bench::WatchdogExpired&) {
+    } catch (const Bench::Stopped&) {
+    }
     char note[96];
     snprintf(note, sizeof note, "wready low %.3f%% of W cycles", low * 100);
     std::string name = "staged_rate_" + std::to_string((len + 1) * 128) + "B";
@@ -2366,6 +2395,13 @@ int main(int argc, char** argv) {
   run("contain_race", test_contain_race);
   for (uint64_t seed : {7, 8}) run("random_recovery_seed" + std::to_string(seed), [&](Bench& b) { test_random_recovery(b, seed); });
   run("order_depth", test_order_depth);
+  // the model takes its reset values from the context when it is built
+  for (int state : {1, 2, 3, 4}) {
+    Verilated::threadContextp()->randReset(2);
+    Verilated::threadContextp()->randSeed(state * 7919);
+    run("random_power_up_" + std::to_string(state), test_power_up);
+    Verilated::threadContextp()->randReset(0);
+  }
   if (kWritePath) {
     run("source_reads", test_source_reads);
     run("source_refused", test_source_refused);
