@@ -11,9 +11,11 @@ usage: run.sh [--units "atc regs"] [--ids "m1 m7"] [--jobs N] [--wall SECONDS]
   --jobs   copies built and run at once (default: nproc)
   --wall   wall-clock limit of one build and test; reaching it is no kill (default 300)
   --keep   keep the copies under the output directory
-Each row prints killed, survived, waived, build-error, line-gone, time-out or
-baseline-fail. Killed and waived rows pass, survivors, time-outs and baseline
-failures fail, and rows that no longer build or whose line is gone must leave the table.
+Each row prints killed, survived, equivalent, waived, build-error, line-gone, time-out
+or baseline-fail. A survivor with an eqy proof in proofs/ID.eqy is equivalent when
+prove.sh proves it. Killed, equivalent and waived rows pass, survivors, time-outs and
+baseline failures fail, and rows that no longer build or whose line is gone must leave
+the table.
 EOF
   exit 2
 }
@@ -142,12 +144,18 @@ while IFS=$'\t' read -r id unit file line old new operator logic test; do
     result=baseline-fail
     detail="$test: $base unmutated"
   fi
+  if [ "$result" = survived ] && [ -f "$here/proofs/$id.eqy" ]; then
+    if "$here/prove.sh" "$id" --table "$table" --out "$out/proofs" > "$out/$id.proof.log" 2>&1; then
+      result=equivalent
+    fi
+    detail=$(tail -n 1 "$out/$id.proof.log")
+  fi
   if [ "$result" = survived ] && [ -f "$waivers" ] &&
      awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$waivers"; then
     result=waived
   fi
   case "$result" in
-    killed | waived) passed=$((passed + 1)) ;;
+    killed | equivalent | waived) passed=$((passed + 1)) ;;
     build-error | line-gone) ;;
     *) failed=$((failed + 1)) ;;
   esac
