@@ -56,6 +56,8 @@ fi
 
 rm -rf "$out"
 mkdir -p "$out"
+# the tests change folder before they build
+out=$(cd "$out" && pwd)
 
 # selected rows
 awk -F'\t' -v units=" $units " -v ids=" $ids " '
