@@ -897,23 +897,23 @@ because the power tests were not run.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. They
+The mutant table ``dv/mutants/mutants.tsv`` holds 55 one-line RTL faults. They
 are deliberate test bugs, and the table header says so. Each row gives the unit,
 file, line, old and new text, operator, line kind and the test that must catch
-the fault, which is the unit's own testbench ``dv/unit/<unit>/run.sh``. The table
-was drawn once, from commit ``c943895``, with::
-
-   dv/mutants/draw.sh --seed 1 --commit HEAD --only inb=vgd_inb_decode.sv,vgd_inb_count.sv
+the fault. For most units that is the unit's own testbench
+``dv/unit/<unit>/run.sh``. Rows of the reorder buffer name its unit test, and the
+other write-path rows name the top-level write-path test.
 
 ``draw.sh`` takes the lines of ``rtl/<unit>/*.sv`` other than packages,
 checkers and binds (interfaces, library and top level live outside the unit
 folders). A line is a control line when it holds a condition, a comparison, a
 case label, a state name, a reset assignment, a one-bit constant, or an
 assignment to a flag such as a valid, ready, enable, hit or fire. Every other
-line is a datapath line. Fifteen rows are drawn with ``shuf`` from each kind,
-shared out over the units in proportion to the lines of their files, and the
-operator of each row is picked with a seed of its own from those that apply to
-its line.
+line is a datapath line. Half the rows of a draw, and the odd one, are control
+lines. The rows of each kind are shared out over the drawn units in proportion
+to the lines of their files (all lines, as ``wc -l`` counts them) and drawn with
+``shuf``. The operator of each row is picked with a seed of its own from those
+that apply to its line. Lines already in the table are never drawn again.
 
 =================== ===========================================================
 Operator            Fault
@@ -930,89 +930,150 @@ swap-plus-minus     a binary ``+`` and ``-`` are swapped
 swap-bitwise-and-or a bitwise or reduction ``&`` and ``|`` are swapped
 =================== ===========================================================
 
-The inbound router was being extended with its staging buffer when the table
-was drawn, so its rows come only from the decode and counter files and its
-share is two rows. A row whose line has moved is applied at its new place. A
-row whose line is gone, or whose fault does not build, is taken out of the
-table, and a later draw (same command, another seed and ``--count``) adds rows.
+The table was drawn in the steps below, each recorded in the table by its
+command line and commit. Every draw used ``--commit HEAD``. The first draw took
+the inbound router's rows from its decode and counter files only, because the
+staging buffer was being added. Rows m8, m13 and m17 later left the table
+because their lines were gone.
+
+==== ================================================================ ======== ====
+Seed Options                                                          Commit   Rows
+==== ================================================================ ======== ====
+1    ``--only inb=vgd_inb_decode.sv,vgd_inb_count.sv``                c943895  30
+2    ``--count 1 --units atc``, the same for ``inb`` and ``split``    bf7edda  3
+2    ``--count 4 --units "ats rcv"``                                  bf7edda  4
+2    ``--count 2 --units pwr``                                        8e7b49f  2
+3    ``--count 2 --units wrp --only wrp=vgd_wrp_rob.sv --tests        cbc27af  2
+     dv/mutants/wrp_rob_tests.tsv``
+4    ``--count 4 --units wrp --only wrp=vgd_wrp.sv,vgd_wrp_decode.sv, cbc27af  4
+     vgd_wrp_xlate.sv,vgd_wrp_issue.sv --top-test
+     dv/tests/top/run_write_path.sh``
+5    ``--count 8 --units inb``                                        24f4695  8
+5    ``--count 2 --units split``                                      24f4695  2
+5    ``--count 3 --units "ats rcv"``                                  24f4695  3
+==== ================================================================ ======== ====
+
+Shares of the units
+~~~~~~~~~~~~~~~~~~~
+
+A unit's lines below are the non-blank, non-comment lines of the files that
+``draw.sh`` draws from. Shares by ``wc -l`` differ from these by at most 0.5
+points. Before the fifth draw the inbound router, the ATS engine and the
+splitter held fewer rows than their share of the lines, and recovery held about
+its share. The ATC was 0.8 points below its share too. The fifth draw gave
+those four units 13 rows, 7 on control lines, and no rows to the ATC, the power
+manager or the write path, which were being changed.
+
+===== ====== ======== ============= ============= ============
+Unit  Lines  Share of Rows before   Rows after    Share of
+             lines    fifth draw    fifth draw    rows after
+===== ====== ======== ============= ============= ============
+atc   2,796  19.8%    8             8             14.5%
+ats   794    5.6%     2             4             7.3%
+cpl   1,924  13.6%    6             6             10.9%
+inb   2,414  17.1%    2             10            18.2%
+port  614    4.4%     2             2             3.6%
+pwr   248    1.8%     2             2             3.6%
+rcv   631    4.5%     2             3             5.5%
+regs  595    4.2%     2             2             3.6%
+ring  912    6.5%     4             4             7.3%
+split 1,618  11.5%    4             6             10.9%
+sub   588    4.2%     2             2             3.6%
+wrp   971    6.9%     6             6             10.9%
+total 14,105          42            55
+===== ====== ======== ============= ============= ============
+
+After the fifth draw the ATC is 5.3 points below its share of the lines, the
+completion engine 2.7 points, and the port, register and submission units 0.6
+to 0.8 points, so they are the candidates for the next draw.
+
+Running
+~~~~~~~
 
 ``dv/mutants/run.sh`` copies the repository once for each row under
-``build/mutants``, applies the fault to the copy and runs the row's test, up to
-``nproc`` copies at a time. Each test named in the selected rows is also run on
-an unmutated copy, and a row counts only if that baseline passes. A failing
-check, a bound checker assertion, a crash of the simulation or the
-testbench's own cycle watchdog is a kill. A build error, a line that no longer matches, and the 300 s wall-clock
-limit of one build and test are never kills. ``--units`` runs the rows of some
-units only. The last line is ``N passed, M failed``, where killed and waived
-rows pass and survivors, time-outs and baseline failures fail.
+``build/mutants``, applies the fault to the copy and runs the row's test,
+``--jobs`` copies at a time (``nproc`` by default). Each test named in the
+selected rows is also run on an unmodified copy, and a row counts only if that
+baseline passes. A failing check, a bound checker assertion, a crash of the
+simulation or the testbench's own cycle watchdog is a kill. A build error, a
+line that no longer matches, and the wall-clock limit of one build and test
+(``--wall``, 900 s under ``make mutants``) are never kills. A surviving row
+with an eqy script ``dv/mutants/proofs/<id>.eqy`` is handed to
+``dv/mutants/prove.sh``, which builds the design as gold and the faulty copy as
+gate and counts the row as equivalent only when eqy reports the designs proved
+equivalent. The last line is ``N passed, M failed``, where killed, equivalent
+and waived rows pass and survivors, time-outs and baseline failures fail.
 ``dv/mutants/waivers.tsv`` holds at most two waived rows, each with its reason.
+
+CI runs every row through ``make mutants``::
+
+   dv/mutants/run.sh --wall 900 --units "regs ring split atc ats sub inb cpl port rcv pwr wrp"
 
 Results
 ~~~~~~~
 
-All 30 rows were run with ``dv/mutants/run.sh`` on commit ``3e16627`` on 8
-cores, which printed ``29 passed, 1 failed`` in 617 s. The machine was shared
-with other simulation jobs during the run. Every row but m23 had finished
-after 470 s, and m23 ran into the wall-clock limit.
+The 42 rows before the fifth draw stand at 40 killed and 2 waived (m24 and
+m37), as last counted by ``make mutants``. They were not run again with the
+fifth draw.
 
-===== ===== ======= =================== ========== ======================================
-Row   Unit  Kind    Operator            Result     Caught by
-===== ===== ======= =================== ========== ======================================
-m1    atc   control swap-bitwise-and-or killed     ``inbound_basic`` lookup check
-m2    atc   control invert-condition    killed     ``probe_sizes`` answer check
-m3    atc   control swap-and-or         killed     ``invalidate_global``
-m4    atc   control swap-and-or         killed     ``miss_merge`` cycle watchdog
-m5    cpl   control invert-condition    killed     bound checker assertion
-m6    cpl   control swap-and-or         killed     ``small_queues_wrap``
-m7    cpl   control constant-by-one     killed     ``directed_one_drive``
-m8    inb   control invert-condition    killed     ``decode_errors``
-m9    port  control swap-and-or         killed     ``up_random`` reset check
-m10   regs  control swap-state          killed     unique-case assertion
-m11   ring  control swap-equality       killed     ``random_traffic_a``
-m12   ring  control swap-equality       killed     ``basic_flow``
-m13   split control swap-and-or         killed     ``split_random_heavy_backpressure``
-m14   split control swap-state          killed     ``split_random_light_backpressure``
-m15   sub   control swap-and-or         killed     bound checker assertion
-m16   atc   data    constant-by-one     killed     bound checker assertion
-m17   atc   data    constant-by-one     waived     equivalent, see below
-m18   atc   data    swap-bitwise-and-or killed     ``inbound_basic`` cycle watchdog
-m19   atc   data    constant-by-one     killed     ``probe_sizes`` answer check
-m20   cpl   data    constant-by-one     killed     bound checker assertion
-m21   cpl   data    constant-by-one     killed     ``directed_one_drive``
-m22   cpl   data    constant-by-one     killed     ``directed_one_drive``
-m23   inb   data    constant-by-one     time-out   not decided, see below
-m24   port  data    constant-by-one     waived     no transfer carries it, see below
-m25   regs  data    constant-by-one     killed     ``w1c_and_counters``
-m26   ring  data    swap-plus-minus     killed     ``validation``
-m27   ring  data    swap-plus-minus     killed     bound checker assertion
-m28   split data    constant-by-one     killed     bound checker assertion
-m29   split data    swap-plus-minus     killed     ``split_random_light_backpressure``
-m30   sub   data    constant-by-one     killed     bound checker assertion
-===== ===== ======= =================== ========== ======================================
+The 13 rows of the fifth draw were first run on commit ``c68a46d``, the table's
+own commit, with ``dv/mutants/run.sh --ids "m46 ... m58" --jobs 3 --wall 900``.
+Nine were killed, m47, m49 and m53 survived, and m48 reached the wall-clock
+limit. After the new test, the proof and a faster end of failing inbound tests,
+all 13 were run again in the same way on commit ``85a4b75``, which printed
+``13 passed, 0 failed`` after 19 minutes. The results and times below are those
+of the second run. A time is the row's build and test, from the copy to the
+result, with three rows at once on six CPUs (``taskset -c 2-7``) of a machine
+whose load from other jobs was between 11 and 25.
 
-No test was added, because no row survived that a test could catch. The answers
-to the three rows that were not killed are these:
+===== ===== ======= =================== ========== ====== ================================================
+Row   Unit  Kind    Operator            Result     Time   Caught by
+===== ===== ======= =================== ========== ====== ================================================
+m46   inb   control constant-by-one     killed     204 s  ``cqe_forward``, a good CQ beat answered SLVERR
+m47   inb   control drop-reset          killed     297 s  ``random_power_up_3``, a burst never accepted
+                                                          answered after reset
+m48   inb   control swap-equality       killed     242 s  ``miss_fill``, filled bursts on the wrong route
+m49   inb   control drop-reset          killed     310 s  ``random_power_up_1`` to ``_4``, PRP list read
+                                                          of a tag without a command forwarded
+m50   inb   data    swap-bitwise-and-or killed     166 s  both builds stopped before their summary (a
+                                                          bound checker assertion, not read back)
+m51   inb   data    constant-by-one     killed     321 s  ``fence``, idle tag not answered in 12 cycles
+m52   inb   data    constant-by-one     killed     300 s  ``aperture_reads`` drain watchdog
+m53   inb   data    swap-plus-minus     equivalent 259 s  eqy proof ``proofs/m53.eqy``, 108 s more
+m54   split control swap-and-or         killed     109 s  ``split_random_light_backpressure``
+m55   split data    swap-plus-minus     killed     125 s  ``split_random_light_backpressure``
+m56   ats   control drop-reset          killed     42 s   ``reset_mid_traffic``
+m57   rcv   control invert-condition    killed     77 s   ``rcv_containment``
+m58   ats   data    swap-bitwise-and-or killed     38 s   ``inv_sweep``
+===== ===== ======= =================== ========== ====== ================================================
 
-* m17 (``rerequest_way = '0`` becomes ``'1`` in ``vgd_atc``) is waived as
-  equivalent. The default is read only while no re-request is pending, and then
-  ``alloc_valid`` is low, so the miss table ignores the re-request fields. This
-  was shown by reading the RTL. No eqy proof was run, because ``vgd_atc`` has
-  interface ports and would need a wrapper with flat ports.
-* m24 (``m_up_aruser`` tied to ``'1`` in ``vgd_up_port``) is waived. The
-  upstream read channel is idle in the read-only build, with ``m_up_arvalid``
-  tied low, so no transfer carries the field, and the interface specification
-  gives no value for it.
-* m23 (``s1_decided = '0`` becomes ``'1`` in ``vgd_inb_decode``) makes
-  ``miss_fill``, ``miss_fault_replay`` and ``stage_timeout`` fail. The inbound
-  testbench then does not finish ``random_misses_seed4`` before the wall-clock
-  limit, so the row is not decided and counts as failed. The likely cause,
-  not confirmed, is the wait for the AW queue in ``random_traffic``, which has
-  no cycle bound.
+The baselines took 289 s (inbound router), 184 s (splitter), 93 s (recovery)
+and 46 s (ATS engine). Every inbound row builds its testbench twice, for the
+read-only and the read-write build. No row was timed on two cores, where the
+builds get fewer compile jobs and rows run one or two at a time.
 
-The inbound testbench now has a cycle watchdog in every test, and m23 is killed
-by ``miss_fill``. CI runs every row through ``make mutants``::
+The rows that were not killed in the first run were answered as follows.
 
-   dv/mutants/run.sh --units "regs ring split atc sub inb cpl port"
+* m47 (``s2_valid`` left out of the decode pipeline's reset) and m49 (``live``
+  left out of the tag state's reset) survived, because the testbench built its
+  model with every flop at zero. The unit document requires every control flop
+  to be reset, so the inbound testbench now runs ``random_power_up_1`` to
+  ``_4``, which start the model from four random states (the simulator's random
+  reset, seeds 7,919 to 31,676) and check the outcome as usual. m49 fails all
+  four, with a PRP list read of a tag that has no command forwarded. m47 fails
+  state 3, in which the stage-two valid left high by the power-up sends a burst
+  that was never accepted, and the other three states pass it.
+* m48 (fills of the other route pushed into a route's ready queue) failed 16
+  inbound tests in the first run, but each failing test ran on until its drain
+  limit, and the testbench reached the 900 s wall-clock limit, which is no
+  kill. A test of the inbound testbench now ends in the cycle after its first
+  failed check.
+* m53 (``now - 256`` becomes ``now + 256`` in the timer wheel) is equivalent,
+  because the wheel index is nine bits wide. ``dv/mutants/proofs/m53.eqy``
+  proves ``vgd_inb_wheel`` with the fault equal to the design, with the SAT
+  strategy on each of its 844 partitions. As a check of the proof itself, the
+  same script given ``now + 256 + 1`` failed on the partition of
+  ``read_index``.
 
 Design review coverage
 ----------------------

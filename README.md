@@ -112,7 +112,7 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | read-only: paths from registers, macros and data inputs met (worst +70 ps, ring), paths from `rst_n` -387 ps (splitter), -121 ps (inbound router), -49 ps (completion engine); read-write: -169 ps (ATC), paths from `rst_n` -202 ps (inbound router), -189 ps (splitter), -80 ps (completion engine); the synthesis estimate with layout buffering meets the clock in both (+4 ps, +21 ps) | `make synth` |
 | formal proofs | every property | 8 of 8 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.5% (967 of 972 points), branch 99.7% (1,511 of 1,516); cover points hit or listed with a reason | `make coverage` |
-| mutants killed or waived | every row | 42 of 42: 40 killed, 2 waived | `make mutants` |
+| mutants killed, proved equivalent or waived | every row | 55 of 55: 52 killed, 1 proved equivalent by eqy (m53), 2 waived; the 13 rows of the fifth draw (m46 to m58) were run with the script of `make mutants` and `--ids`, the other 42 are from the last full run | `make mutants` |
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
 the link offered 84.5 bytes per cycle. Synthesis figures per unit are in the
@@ -194,6 +194,12 @@ Each line names the issue and its reason. Tests marked known-failing in
 - Mutants m24 (an idle read channel's AxUSER) and m37 (a two-bit count compared
   only for equality) are waived as equivalent, by reading the RTL; no equivalence
   proof was run.
+- The random power-up test of the reorder buffer (`random_state`) most likely
+  runs its four states from one start state. Verilator takes a model's reset
+  values from the thread's context, which is fixed at the first model built, so
+  the seeds of the later contexts are not used. This was found by reading the
+  simulator's runtime and by a trial in the ATS testbench that was not kept; the
+  reorder buffer's test itself was not run to confirm it.
 - The scoreboard has no prediction for FETCH_ERROR and RECORD_ERROR halts; those
   tests check the halt and interrupt directly.
 - `.ci/run` took 34 minutes on eight cores (lint, elaboration, eight proofs,
