@@ -1035,8 +1035,8 @@ m47   inb   control drop-reset          killed     297 s  ``random_power_up_3``,
 m48   inb   control swap-equality       killed     242 s  ``miss_fill``, filled bursts on the wrong route
 m49   inb   control drop-reset          killed     310 s  ``random_power_up_1`` to ``_4``, PRP list read
                                                           of a tag without a command forwarded
-m50   inb   data    swap-bitwise-and-or killed     166 s  both builds stopped before their summary (a
-                                                          bound checker assertion, not read back)
+m50   inb   data    swap-bitwise-and-or killed     166 s  bound checker assertion: a miss ticket sent
+                                                          while its fill is owed
 m51   inb   data    constant-by-one     killed     321 s  ``fence``, idle tag not answered in 12 cycles
 m52   inb   data    constant-by-one     killed     300 s  ``aperture_reads`` drain watchdog
 m53   inb   data    swap-plus-minus     equivalent 259 s  eqy proof ``proofs/m53.eqy``, 108 s more
