@@ -128,7 +128,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
 | formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.5% (967 of 972 points), branch 99.7% (1,511 of 1,516); cover points hit or listed with a reason | `make coverage` |
-| mutants killed or waived | every row | 42 of 42: 40 killed, 2 waived | `make mutants` |
+| mutants killed, proved equivalent or waived | every row | 55 of 55: 52 killed, 1 proved equivalent by eqy (m53), 2 waived; the 13 rows of the fifth draw (m46 to m58) were run with the script of `make mutants` and `--ids`, the other 42 are from the last full run | `make mutants` |
 | CI run, wall clock | 30 min on eight cores, under 120 min on two | 39.5 min on two cores (61 CPU-minutes); 33.2 min on eight shared cores (63 CPU-minutes) | `.ci/run` |
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
@@ -298,6 +298,12 @@ Each line names the issue and its reason. Tests marked known-failing in
 - `make coverage` reuses the data of `make test` while no file under `rtl/` or
   `dv/` has changed; a change of the simulator or of the Makefile alone does not
   make it run the tests again.
+- The random power-up test of the reorder buffer (`random_state`) most likely
+  runs its four states from one start state. Verilator takes a model's reset
+  values from the thread's context, which is fixed at the first model built, so
+  the seeds of the later contexts are not used. This was found by reading the
+  simulator's runtime and by a trial in the ATS testbench that was not kept; the
+  reorder buffer's test itself was not run to confirm it.
 - Write path: pieces are routed in translation order. Once four pieces wait for
   a stalled upstream port, a further translated piece for it holds the pieces
   behind it, also those bound for HBM. The reorder buffer reads both of its
