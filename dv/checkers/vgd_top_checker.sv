@@ -628,6 +628,18 @@ module vgd_top_checker
     end
   end
 
+  // a group fails after the drive wrote while it was open
+  logic written_while_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || prg_open_count == '0) written_while_open <= 1'b0;
+    else if (s_axi_wvalid && s_axi_wready) written_while_open <= 1'b1;
+  end
+
+  prq_failure_mid_command_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prgrsp_closes && ats_prgrsp_code != PRG_SUCCESS && written_while_open);
+
   prg_credit_a :
   assert property (@(posedge clk) disable iff (!rst_n) prq_new_group |-> prg_open_count < prg_credits)
   else

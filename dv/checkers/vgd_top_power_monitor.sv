@@ -15,6 +15,7 @@ module vgd_top_power_monitor #(
 
     // input valids
     input logic s_axil_awvalid,
+    input logic [vgd_pkg::LITE_ADDR_W-1:0] s_axil_awaddr,
     input logic s_axil_wvalid,
     input logic s_axil_arvalid,
     input logic s_axi_awvalid,
@@ -190,5 +191,55 @@ module vgd_top_power_monitor #(
 
   wake_while_stopped_c :
   cover property (@(posedge clk) disable iff (!rst_n) !qacceptn && input_valid);
+
+  // wakes of gated units, each from one port alone
+  logic lite_valid;
+  logic inbound_valid;
+  logic [4:0] port_valid;
+  logic gated;
+
+  assign lite_valid = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid;
+  assign inbound_valid = s_axi_awvalid || s_axi_wvalid || s_axi_arvalid;
+  assign port_valid = {lite_valid, inbound_valid, ats_inv_valid, ats_tcpl_valid, ats_prgrsp_valid};
+  assign gated = qacceptn && unit_enable != '1;
+
+  wake_lite_c :
+  cover property (@(posedge clk) disable iff (!rst_n) gated && port_valid == 5'b10000);
+
+  wake_inbound_c :
+  cover property (@(posedge clk) disable iff (!rst_n) gated && port_valid == 5'b01000);
+
+  wake_inv_c :
+  cover property (@(posedge clk) disable iff (!rst_n) gated && port_valid == 5'b00100);
+
+  wake_tcpl_c :
+  cover property (@(posedge clk) disable iff (!rst_n) gated && port_valid == 5'b00010);
+
+  wake_prgrsp_c :
+  cover property (@(posedge clk) disable iff (!rst_n) gated && port_valid == 5'b00001);
+
+  // quiesce requests racing a doorbell or an invalidation, in each order and in the same cycle
+  logic doorbell_valid;
+
+  assign doorbell_valid = s_axil_awvalid && s_axil_awaddr >= vgd_pkg::DOORBELL_BASE
+      && s_axil_awaddr < vgd_pkg::DOORBELL_BASE + 16'(4 * vgd_pkg::NUM_RINGS);
+
+  doorbell_then_quiesce_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(qreqn) && $past(doorbell_valid));
+
+  doorbell_with_quiesce_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(qreqn) && $rose(doorbell_valid));
+
+  quiesce_then_doorbell_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(!qreqn) && !qreqn && $rose(doorbell_valid));
+
+  inv_then_quiesce_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(qreqn) && $past(ats_inv_valid));
+
+  inv_with_quiesce_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(qreqn) && $rose(ats_inv_valid));
+
+  quiesce_then_inv_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(!qreqn) && !qreqn && $rose(ats_inv_valid));
 
 endmodule

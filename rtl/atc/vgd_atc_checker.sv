@@ -63,6 +63,9 @@ module vgd_atc_checker
   assert property (@(posedge clk) disable iff (!rst_n) free_count <= (MISS_ID_W + 1)'(MISS_ENTRIES))
   else $error("miss table free count out of range");
 
+  miss_table_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n) free_count == '0);
+
   // re-requests
   assert property (@(posedge clk) disable iff (!rst_n) fill_install |-> !fill_row_orphan[fill_way])
   else $error("fill overwrote a way waiting for its re-request");

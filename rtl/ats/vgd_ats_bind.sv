@@ -22,6 +22,7 @@ bind vgd_ats vgd_ats_checker u_checker (
     .page_rsp(page_rsp.data),
     .prg_credits(cfg.prg_credits),
     .used(u_prq.used),
+    .credit_limit(u_prq.limit),
     .ats_prq_valid(ats_prq_valid),
     .ats_prq_ready(ats_prq_ready),
     .ats_prq(ats_prq),

@@ -27,6 +27,7 @@ module vgd_ats_checker
     input page_rsp_t           page_rsp,
     input logic      [PRG_W:0] prg_credits,
     input logic      [    5:0] used,
+    input logic      [    5:0] credit_limit,
     input logic                ats_prq_valid,
     input logic                ats_prq_ready,
     input ats_prq_t            ats_prq,
@@ -101,4 +102,11 @@ module vgd_ats_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> ats_inv_ready && ats_prgrsp_ready)
   else $error("ats_inv_ready or ats_prgrsp_ready low after the first cycle out of reset");
+
+  // limits
+  inv_all_slots_c :
+  cover property (@(posedge clk) disable iff (!rst_n) busy == '1);
+
+  prg_credits_used_c :
+  cover property (@(posedge clk) disable iff (!rst_n) page_req_valid && !page_req_ready && used >= credit_limit);
 endmodule

@@ -68,5 +68,12 @@ bind vgd_cpl vgd_cpl_checker u_checker (
     .table_overflow(table_overflow),
     .unexpected_answer(unexpected_answer),
     .unexpected_response(unexpected_response),
-    .replay_overflow(replay_overflow)
+    .replay_overflow(replay_overflow),
+    .update_valid(u_req.update_valid),
+    .update_cause(u_req.update_cause),
+    .update_again(u_req.update_again),
+    .update_contained(u_req.update_contained),
+    .update_discarded(u_req.update_replay),
+    .update_retryable(u_req.update_retry != '0),
+    .update_aborted(u_req.update_aborted)
 );

@@ -74,7 +74,15 @@ module vgd_cpl_checker
     input logic table_overflow,
     input logic unexpected_answer,
     input logic unexpected_response,
-    input logic replay_overflow
+    input logic replay_overflow,
+
+    input logic update_valid,
+    input logic update_cause,
+    input logic update_again,
+    input logic update_contained,
+    input logic update_discarded,
+    input logic update_retryable,
+    input logic update_aborted
 );
 
   // outputs settle from the second edge of a reset, because the clock gate latches and
@@ -157,6 +165,20 @@ module vgd_cpl_checker
   assert property (@(posedge clk) disable iff (!rst_n) !unexpected_response);
   assert property (@(posedge clk) disable iff (!rst_n) !replay_overflow);
   assert property (@(posedge clk) disable iff (!rst_n) release_rid_valid |-> !halt_valid && !irq_valid);
+
+  // replays by cause, and a cause met at the replay limit
+  replay_discarded_c :
+  cover property (@(posedge clk) disable iff (!rst_n) update_valid && update_again && update_discarded);
+
+  replay_retryable_c :
+  cover property (@(posedge clk) disable iff (!rst_n) update_valid && update_again && update_retryable);
+
+  replay_timeout_c :
+  cover property (@(posedge clk) disable iff (!rst_n) update_valid && update_again && update_aborted);
+
+  replay_limit_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      update_valid && update_cause && !update_contained && !update_again);
 
   // write shapes
   assert property (@(posedge clk) disable iff (!rst_n) mem_aw_valid |-> mem_aw_len == '0);

@@ -103,5 +103,15 @@ bind vgd_inb vgd_inb_checker #(
     .source_ready(wrp_read.ready),
     .source(wrp_read.data),
     .source_rdata_ready(wrp_rdata.ready),
-    .read_mark_ready(read_mark.ready)
+    .read_mark_ready(read_mark.ready),
+    .issue_start((start_valid[0] && start_ready[0]) || (start_valid[1] && start_ready[1])),
+    .issue_epoch(start_epoch),
+    .atc_epoch(utlb.lookup_epoch),
+    .stage_slot_any(u_stage.slot_any),
+    .stage_finish(u_stage.finish),
+    .stage_finish_slot(u_stage.write_slot),
+    .stage_finish_tag(u_stage.burst.tag),
+    .stage_waiting(u_stage.waiting),
+    .read_list(u_read.control && u_read.offset[15]),
+    .read_list_tag(u_read.lookup_tag[0])
 );

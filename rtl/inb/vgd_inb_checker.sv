@@ -110,7 +110,18 @@ module vgd_inb_checker
     input logic                  source_ready,
     input wrp_read_t             source,
     input logic                  source_rdata_ready,
-    input logic                  read_mark_ready
+    input logic                  read_mark_ready,
+
+    input logic                                  issue_start,
+    input logic [                   EPOCH_W-1:0] issue_epoch,
+    input logic [                   EPOCH_W-1:0] atc_epoch,
+    input logic                                  stage_slot_any,
+    input logic                                  stage_finish,
+    input logic [vgd_inb_pkg::STAGE_SLOT_W-1:0]  stage_finish_slot,
+    input logic [                     TAG_W-1:0] stage_finish_tag,
+    input logic [ vgd_inb_pkg::STAGE_SLOTS-1:0]  stage_waiting,
+    input logic                                  read_list,
+    input logic [                     TAG_W-1:0] read_list_tag
 );
 
   // outputs settle from the second edge of a reset, because the clock gate latches and
@@ -255,6 +266,34 @@ module vgd_inb_checker
       |-> write_decode_resp != RESP_OKAY);
   assert property (@(posedge clk) disable iff (!rst_n)
       read_decode_valid && read_decode_found && read_contained[read_decode_requester] |-> !read_decode_forward);
+
+  // corner cases and limits
+  logic [TAG_W-1:0] slot_tag[vgd_inb_pkg::STAGE_SLOTS];
+  logic arm_tag_staged;
+
+  always_ff @(posedge clk) begin
+    if (stage_finish) slot_tag[stage_finish_slot] <= stage_finish_tag;
+  end
+
+  always_comb begin
+    arm_tag_staged = 1'b0;
+    for (int s = 0; s < vgd_inb_pkg::STAGE_SLOTS; s++) begin
+      if (stage_waiting[s] && slot_tag[s] == fence_arm) arm_tag_staged = 1'b1;
+    end
+  end
+
+  inv_before_issue_c :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_start && issue_epoch != atc_epoch);
+
+  cqe_while_staged_c :
+  cover property (@(posedge clk) disable iff (!rst_n) fence_arm_valid && fence_arm_ready && arm_tag_staged);
+
+  staging_full_c :
+  cover property (@(posedge clk) disable iff (!rst_n) !stage_slot_any);
+
+  aborted_list_read_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_decode_valid && read_list && read_decode_forward && aborted[read_list_tag]);
 
   // write-path channels: idle in the read-only build; read marks give way to abort marks
   if (WRITE_PATH) begin : g_source_rules

@@ -104,6 +104,26 @@ module vgd_pwr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> qactive == $past(woken != '0 || unit_idle != '1))
   else $error("qactive does not follow the wakes and busy units of the cycle before");
 
+  // gates closed by the hysteresis, and stops with the ATC kept or flushed
+  logic [UNITS-1:0] enable_before;
+  logic flushed;
+
+  always_ff @(posedge clk) begin
+    enable_before <= unit_enable;
+    if (!rst_n || qreqn) flushed <= 1'b0;
+    else if (atc_flush) flushed <= 1'b1;
+  end
+
+  gate_closed_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && $past(qreqn) && qreqn && !stopped && (enable_before & ~unit_enable) != '0);
+
+  atc_retained_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) && !flushed);
+
+  atc_flushed_c :
+  cover property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) && flushed);
+
   // input readies
   assert property (@(posedge clk) disable iff (!rst_n) stopped |-> ready_out == '0)
   else $error("a ready output is high while stopped");

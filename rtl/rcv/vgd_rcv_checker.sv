@@ -5,7 +5,9 @@ module vgd_rcv_checker
     input logic rst_n,
 
     input logic                             cqe_seen_ready,
+    input logic                             abort_cqe_valid,
     input logic                             abort_cqe_ready,
+    input logic                             timeout_found,
     input logic                             admin_sqe_valid,
     input logic                             admin_sqe_ready,
     input admin_sqe_t                       admin_sqe_data,
@@ -104,4 +106,50 @@ module vgd_rcv_checker
         busy_now[d]
     ) <= ((acl_before[d] >= 4'(ABORTS_MAX - 1)) ? ABORTS_MAX : int'(acl_before[d]) + 1));
   end
+
+  // recovery steps
+  logic [NUM_DRIVES-1:0] contained_before;
+  logic [NUM_DRIVES-1:0] enable_before;
+  logic [NUM_DRIVES-1:0] released;
+  logic abort_limit_reached;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contained_before <= '0;
+      released <= '0;
+    end else begin
+      contained_before <= contained;
+      released <= (released | (contained_before & ~contained)) & ~(drive_enable & ~enable_before);
+    end
+    enable_before <= drive_enable;
+  end
+
+  always_comb begin
+    abort_limit_reached = 1'b0;
+    for (int d = 0; d < NUM_DRIVES; d++) begin
+      if ($countones(busy_now[d]) == ((drive_acl[d] >= 4'(ABORTS_MAX - 1)) ? ABORTS_MAX : int'(drive_acl[d]) + 1))
+        abort_limit_reached = 1'b1;
+    end
+  end
+
+  timeout_c :
+  cover property (@(posedge clk) disable iff (!rst_n) timeout_found);
+
+  abort_sent_c :
+  cover property (@(posedge clk) disable iff (!rst_n) admin_sqe_valid && admin_sqe_ready);
+
+  abort_completed_c :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_cqe_valid && abort_cqe_ready);
+
+  abort_limit_c :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_limit_reached);
+
+  contained_c :
+  cover property (@(posedge clk) disable iff (!rst_n) stats_contained);
+
+  contain_released_c :
+  cover property (@(posedge clk) disable iff (!rst_n) (contained_before & ~contained) != '0);
+
+  reenabled_c :
+  cover property (@(posedge clk) disable iff (!rst_n) (released & drive_enable & ~enable_before) != '0);
 endmodule

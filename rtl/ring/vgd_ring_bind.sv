@@ -26,5 +26,11 @@ bind vgd_ring vgd_ring_checker u_checker (
     .consume(consume),
     .accepted_push_ready(out_push_ready),
     .rid_free_count(rid_free_count),
-    .release_underflow(release_underflow)
+    .release_underflow(release_underflow),
+    .head(head),
+    .tail(tail),
+    .fetch_ptr(fetch_ptr),
+    .outstanding(outstanding),
+    .halted(halted),
+    .ring_cfg(cfg.ring)
 );

@@ -31,7 +31,14 @@ module vgd_ring_checker
     input logic           consume,
     input logic           accepted_push_ready,
     input logic [RID_W:0] rid_free_count,
-    input logic           release_underflow
+    input logic           release_underflow,
+
+    input logic                     [   RING_IDX_W-1:0] head       [NUM_RINGS],
+    input logic                     [   RING_IDX_W-1:0] tail       [NUM_RINGS],
+    input logic                     [   RING_IDX_W-1:0] fetch_ptr  [NUM_RINGS],
+    input logic                     [OUTSTANDING_W-1:0] outstanding[NUM_RINGS],
+    input logic                                         halted     [NUM_RINGS],
+    input ring_cfg_t                                    ring_cfg   [NUM_RINGS]
 );
 
   // outputs settle from the second edge of a reset, because the clock gate latches and
@@ -106,6 +113,21 @@ module vgd_ring_checker
       if (open_valid && open_ready && !open_data.immediate) opened[open_data.rid] <= 1'b1;
     end
   end
+
+  // a ring with descriptors waiting and every credit held
+  logic credit_limit_reached;
+
+  always_comb begin
+    credit_limit_reached = 1'b0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (ring_cfg[r].enable && !halted[r] && tail[r] != fetch_ptr[r] && (RING_IDX_W + 1)'(outstanding[r])
+          + (RING_IDX_W + 1)'(RING_IDX_W'(fetch_ptr[r] - head[r])) >= (RING_IDX_W + 1)'(ring_cfg[r].credit))
+        credit_limit_reached = 1'b1;
+    end
+  end
+
+  credit_limit_c :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_limit_reached);
 
   logic unused_release;
   assign unused_release = ^{release_valid, release_data, r_id[CLIENT_ID_W-1:3]};

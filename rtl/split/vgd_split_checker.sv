@@ -173,6 +173,9 @@ module vgd_split_checker
   a_contained_no_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
       tag_write_valid |-> !contained_before[tag_write_data.entry.drive]);
+  tags_all_in_use_c :
+  cover property (@(posedge clk) disable iff (!rst_n) in_use == '1);
+
   a_tag_free_in_use :
   assert property (@(posedge clk) disable iff (!rst_n) tag_free_valid && tag_free_ready |-> in_use[tag_free_data]);
   a_control_tag_low_half :
