@@ -491,6 +491,7 @@ void Agent::sample_page_requests(const Vvgd_top& dut) {
     }
   }
 
+  if (dut.ats_prq_valid && !prq_ready_) stats_.prq_stall_cycles++;
   if (dut.ats_prq_valid && prq_ready_) {
     const unsigned index = dut.ats_prq_prg_index;
     const unsigned slot = index & 31;

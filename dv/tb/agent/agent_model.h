@@ -91,6 +91,7 @@ struct AgentStats {
   unsigned max_invalidations_outstanding = 0;  // accepted and not completed, at once
   uint64_t page_requests = 0;
   uint64_t page_groups = 0;
+  uint64_t prq_stall_cycles = 0;  // ats_prq_valid high, ats_prq_ready low
   uint64_t page_failures = 0;
   uint64_t page_timeouts = 0;     // groups released by the agent's copy of PRG_TIMEOUT
   uint64_t stale_responses = 0;   // responses sent for no outstanding group

@@ -345,6 +345,7 @@ void MemModel::sample(Vvgd_top&) {
   }
 
   // read address
+  if (*pins_.arvalid && !ar_ready_) ++ar_stall_cycles;
   if (*pins_.arvalid && ar_ready_) {
     PendingRead pending;
     pending.serial = ++serial_;

@@ -138,6 +138,7 @@ class MemModel : public ClockedModel {
   uint64_t doorbells = 0;
   uint64_t aw_stall_cycles = 0;  // AWVALID high, AWREADY low
   uint64_t w_stall_cycles = 0;
+  uint64_t ar_stall_cycles = 0;  // ARVALID high, ARREADY low
 
  private:
   struct PendingWrite {

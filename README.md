@@ -170,6 +170,14 @@ Each line names the issue and its reason. Tests marked known-failing in
   the gate enables come from registers of the same edge, because it reads the
   clock-gate wrapper as a black box; the wrapper's latch holds the enable while
   the clock is high.
+- `power_wake_translation` is listed as a known failure. It was written to
+  reach the cover point of a wake from `ats_tcpl`, and no translation
+  completion met a closed clock gate in its 14,410 cycles with hysteresis 4.
+  A completion is due only while the ATC is busy with its request, and the
+  relaying rule above then keeps every gate open, so the point is listed in
+  `dv/coverage/known_shortfalls` as unreachable in this design. The interface
+  specification requires only the ATC clock to run while a translation is
+  outstanding.
 - Staging holds 256 bursts, so one-beat bursts at full rate with every
   translation near 256 cycles would stall the link briefly.
 - The Murphi message model is cut to one miss-table entry to run within five
