@@ -512,6 +512,10 @@ prq_permission_upgrade           a read-only page made writable in place by one
                                  page request
 prq_random                       70 requests with absent pages answered late,
                                  failed or never, and random invalidations
+prq_backpressure                 16 requests with one absent page each while the
+                                 agent takes ats_prq on one cycle in four; one
+                                 group per request, every record and its data
+                                 as predicted
 ================================ ================================================
 
 Power
@@ -530,6 +534,10 @@ power_idle_gating                traffic, then 2,000 idle cycles; at least 95%
 power_wake                       inbound writes at a closed inbound clock and
                                  while stopped; AW accepted within 16 cycles of
                                  AWVALID or of the rise of qreqn
+power_wake_translation           hysteresis 4 and 1,500-cycle translations;
+                                 a translation completion is offered alone with
+                                 a clock gate closed, and each request ends as
+                                 predicted
 power_qchannel                   accept in the cycle after qreqn falls at an idle
                                  bridge, every clock closed; deny under traffic,
                                  which goes on; accept once it has drained
@@ -577,6 +585,9 @@ write_read_sizes_and_ids         source reads of 128, 256 and 512 bytes, with
 write_backpressure_s_axi_r,      the drive stalls R; memory and the link stall
 write_backpressure_m_mem_r,      their R beats
 write_backpressure_m_up_r
+write_backpressure_m_up_ar       24 WRITE requests from host memory while m_up
+                                 refuses AR on three cycles in five; every
+                                 request ends as predicted
 write_read_error                 one SLVERR and one DECERR beat; each command is
                                  replayed once and succeeds
 write_read_error_limit           every issue of a command meets an error; the
@@ -723,7 +734,78 @@ Q-channel request, accepted        ``stopped_c`` of the power monitor    all
 Q-channel request, denied          ``denied_c`` of the power monitor     all
 register write in the first cycle  ``lite_first_cycle_c``                all
 after reset
+invalidation between the ATC       ``inv_before_issue_c`` of the inbound all
+lookup and the write issue         checker
+completion entry while its data    ``cqe_while_staged_c`` of the inbound all
+waits in staging                   checker
+page-request failure while the     ``prq_failure_mid_command_c``         all
+drive writes
+doorbell, then quiesce request     ``doorbell_then_quiesce_c`` of the    all
+                                   power monitor
+doorbell and quiesce request in    ``doorbell_with_quiesce_c``           all
+the same cycle
+quiesce request, then doorbell     ``quiesce_then_doorbell_c``           all
+invalidation, then quiesce request ``inv_then_quiesce_c``                all
+invalidation and quiesce request   ``inv_with_quiesce_c``                all
+in the same cycle
+quiesce request, then invalidation ``quiesce_then_inv_c``                all
+PRP list read of an aborted tag    ``aborted_list_read_c`` of the        all
+                                   inbound checker
+32 invalidations outstanding       ``inv_all_slots_c`` of the ATS        all
+                                   checker
+miss table full                    ``miss_table_full_c`` of the ATC      all
+                                   checker
+staging full                       ``staging_full_c`` of the inbound     all
+                                   checker
+all 1,024 tags in use              ``tags_all_in_use_c`` of the splitter all
+                                   checker
+ring at its credit limit           ``credit_limit_c`` of the ring        all
+                                   checker
+page-request credits used up       ``prg_credits_used_c`` of the ATS     all
+                                   checker
+Abort Command Limit reached        ``abort_limit_c`` of the recovery     all
+                                   checker
+request at its replay limit        ``replay_limit_c`` of the completion  all
+                                   checker
+command timeout found              ``timeout_c`` of the recovery checker all
+Abort sent                         ``abort_sent_c``                      all
+Abort completed                    ``abort_completed_c``                 all
+drive contained                    ``contained_c``                       all
+containment released               ``contain_released_c``                all
+drive enabled after containment    ``reenabled_c``                       all
+replay of discarded data           ``replay_discarded_c`` of the         all
+                                   completion checker
+replay of a retryable status       ``replay_retryable_c``                all
+replay of a timed-out command      ``replay_timeout_c``                  all
+wake from the register port        ``wake_lite_c`` of the power monitor  all
+wake from the inbound port         ``wake_inbound_c``                    all
+wake from ``ats_inv``              ``wake_inv_c``                        all
+wake from ``ats_tcpl``             ``wake_tcpl_c``                       all
+wake from ``ats_prgrsp``           ``wake_prgrsp_c``                     all
+clock gate closed after the        ``gate_closed_c`` of the power        all
+hysteresis                         manager checker
+stop with the ATC retained         ``atc_retained_c``                    all
+stop with the ATC flushed          ``atc_flushed_c``                     all
 ================================== ===================================== ========
+
+The translation limit of 32 requests outstanding is the point ``treq_full_c``
+above. The corner-case points are defined as follows, so that each is a single
+cycle a checker can see:
+
+* An invalidation between lookup and issue is a write whose translation epoch,
+  taken at its micro-TLB hit or fill, is older than the ATC's epoch when its
+  AW is started.
+* A completion entry while its data waits is a fence arm for a tag that owns a
+  staging slot still waiting for its translation.
+* A page-request failure while the drive writes is a group response other than
+  success, for a group that was open while the inbound port took a W beat.
+* A race of a quiesce request counts a valid offered in the cycle before
+  ``qreqn`` falls, rising in the same cycle, or rising while ``qreqn`` has been
+  low for a cycle. A doorbell is an AXI4-Lite AW to a ring doorbell.
+* A wake is a valid offered at one input port alone while the bridge runs with
+  at least one clock gate closed.
+* A gate closed after the hysteresis is a fall of a unit enable while ``qreqn``
+  was high in this cycle and the one before, so that a stop does not count.
 
 A stall cannot occur on a channel whose ready the interface specification or
 the bound checkers hold high out of reset, which are the B and R channels of
