@@ -813,6 +813,17 @@ both masters, ``ats_inv`` and ``ats_prgrsp``. These six instances are listed in
 ``dv/coverage/known_shortfalls`` with that reason, and a shortfall can be listed
 there for a single instance as ``cover:NAME@INSTANCE``.
 
+The stall of ``ats_prq`` is reached by ``prq_backpressure``, and the stall of
+``m_up`` AR by ``write_backpressure_m_up_ar`` in the read-write build.
+
+A wake from ``ats_tcpl`` is not reached, and is listed as a known shortfall. A
+translation completion is due only while the ATC is busy with its request, and
+the relaying term of the power manager (Power manager document, Clock gating)
+then keeps every gate open. The interface specification requires only the ATC
+clock to run at that time, so this follows from the design.
+``power_wake_translation`` was written to reach the point and fails, as listed
+in the README.
+
 The top-level checker's own Q-channel cover, ``qreq_seen_c``, exists only
 where the checker is bound for a build without the power manager. Both builds
 bind it with the power manager, so a Q-channel request is shown by the
