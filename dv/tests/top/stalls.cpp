@@ -22,8 +22,8 @@ void start(Env& env, Driver& driver, unsigned credit) {
 
 }  // namespace
 
-// page requests while the agent takes ats_prq on one cycle in four; every
-// group is sent once and every request ends as predicted
+// page requests while the agent takes ats_prq on one cycle in four, so that
+// every group waits at the port and is still sent once
 VGD_TEST(prq_backpressure) {
   Driver driver(env);
   Buffers buffers(driver, kPasid);
@@ -58,8 +58,8 @@ VGD_TEST(prq_backpressure) {
   env.note(std::to_string(stats.prq_stall_cycles) + " cycles with ats_prq_valid high and ats_prq_ready low");
 }
 
-// read-write build: WRITE requests from host memory while m_up refuses AR on
-// three cycles in five
+// WRITE requests from host memory while m_up refuses AR on three cycles in
+// five, in the read-write build only
 VGD_TEST(write_backpressure_m_up_ar) {
   if (!Env::write_path_build) env.fail("needs the read-write build");
   Driver driver(env);

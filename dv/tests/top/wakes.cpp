@@ -28,8 +28,8 @@ struct TcplWakeProbe : ClockedModel {
 
 }  // namespace
 
-// hysteresis 4 and 1,500-cycle translations: the idle units are gated while
-// a request waits for its first translation, and the completion wakes them
+// with hysteresis 4 and 1,500-cycle translations, idle units are expected to
+// close their gates while a request waits for its first translation
 VGD_TEST(power_wake_translation) {
   TcplWakeProbe& probe = env.own<TcplWakeProbe>();
   Driver driver(env);
