@@ -833,50 +833,95 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` (``dv/run_coverage.sh``)
-with ``JOBS=2`` on commit ``284736d``, on a machine shared with other builds,
-and the report was made again with ``--report-only`` once the shortfall list
-had been brought up to date. The run took 1,855 s. The time on 8 cores was not measured. Every test passed
-but ``rw/write_prq_source``, which is listed as a known failure.
+with ``JOBS=3`` on commit ``fe58824``, on a machine shared with other builds
+(the commit after it changes only comments of two tests). The run took 2,319 s.
+Every test passed but ``power_wake_translation``, which is listed as a known
+failure.
 
 ====== ===================== =====================
 Unit   Line                  Branch
 ====== ===================== =====================
-atc    98.9% (182 of 184)    99.4% (306 of 308)
+atc    98.9% (184 of 186)    99.4% (308 of 310)
 ats    100.0% (67 of 67)     100.0% (112 of 112)
 cpl    100.0% (94 of 94)     100.0% (178 of 178)
-inb    100.0% (143 of 143)   100.0% (246 of 246)
+inb    100.0% (144 of 144)   100.0% (248 of 248)
 lib    100.0% (16 of 16)     97.5% (39 of 40)
 port   100.0% (12 of 12)     100.0% (14 of 14)
-pwr    100.0% (14 of 14)     100.0% (20 of 20)
+pwr    100.0% (18 of 18)     100.0% (18 of 18)
 rcv    100.0% (46 of 46)     100.0% (64 of 64)
 regs   100.0% (124 of 124)   100.0% (78 of 78)
-ring   96.9% (63 of 65)      100.0% (118 of 118)
+ring   98.5% (64 of 65)      100.0% (118 of 118)
 split  98.9% (87 of 88)      99.4% (175 of 176)
 sub    100.0% (49 of 49)     100.0% (58 of 58)
 wrp    100.0% (67 of 67)     99.0% (99 of 100)
-total  99.5% (964 of 969)    99.7% (1507 of 1512)
+total  99.6% (972 of 976)    99.7% (1509 of 1514)
 ====== ===================== =====================
 
-Every cover point of the plan was hit except eight channel stalls. Six of them
-are ruled out by the specification or the bound checkers as described above. The stalls of
-``ats_prq`` and of ``m_up`` AR were not reached by any test and are listed as
-known shortfalls. The counts of the other points were:
+Every cover point of the plan was hit except six channel stalls, which the
+specification or the bound checkers rule out as described above, and the wake
+from ``ats_tcpl``. The unit testbenches bind the same checkers, so the counts
+below include their hits.
 
 ================================== =========
 Cover point                        Hits
 ================================== =========
-two-beat inbound write             460,514
+two-beat inbound write             461,362
 refused inbound write              93
-doorbell                           39,040
+doorbell                           39,264
 translation-completion             4
 back-pressure
 all 32 translation ids outstanding 6,292
-interrupt edge                     81
+interrupt edge                     84
 Q-channel request, accepted        17
 Q-channel request, denied          77
-register write in the first cycle  118
+register write in the first cycle  121
 after reset
+invalidation between the ATC       14,397
+lookup and the write issue
+completion entry while its data    462
+waits in staging
+page-request failure while the     21
+drive writes
+doorbell, then quiesce request     1
+doorbell and quiesce request in    1
+the same cycle
+quiesce request, then doorbell     3
+invalidation, then quiesce request 1
+invalidation and quiesce request   1
+in the same cycle
+quiesce request, then invalidation 3
+PRP list read of an aborted tag    1
+32 invalidations outstanding       65,598
+miss table full                    12,992
+staging full                       211,614
+all 1,024 tags in use              150,100
+ring at its credit limit           615,911
+page-request credits used up       127,195
+Abort Command Limit reached        122,202
+request at its replay limit        3,574
+command timeout found              22,084
+Abort sent                         32,551
+Abort completed                    22,038
+drive contained                    16
+containment released               4
+drive enabled after containment    3
+replay of discarded data           2,628
+replay of a retryable status       2,530
+replay of a timed-out command      762
+wake from the register port        15
+wake from the inbound port         7
+wake from ``ats_inv``              3
+wake from ``ats_prgrsp``           8
+clock gate closed after the        2,205
+hysteresis
+stop with the ATC retained         726
+stop with the ATC flushed          383
 ================================== =========
+
+The stalls of ``ats_prq`` and ``m_up`` AR were hit 12 and 2,203 times. The race
+points and the PRP-list point were hit one to three times. They are reached by
+``power_qchannel_race`` and ``prp_list_of_aborted_and_freed_tag``, so a change
+to these tests can lose them.
 
 An earlier run on commit ``94e2288``, before the read-write test list and the
 reorder-buffer testbench existed, left the write path at 89.6% of lines and

@@ -111,7 +111,7 @@ slang, a C++17 compiler and the flow tools named in the tool flow notes.
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | read-only: worst -60 ps (ATC), -1 ps (splitter), every other unit met; read-write: -113 ps (ATC), -36 ps (splitter); the synthesis estimate with layout buffering meets the clock in both (+19 ps, +4 ps) | `make synth` |
 | formal proofs | every property | 8 of 8 proved, unbounded | `make formal` |
-| RTL line and branch coverage, both builds | 90% | line 99.5% (967 of 972 points), branch 99.7% (1,511 of 1,516); cover points hit or listed with a reason | `make coverage` |
+| RTL line and branch coverage, both builds | 90% | line 99.6% (972 of 976 points), branch 99.7% (1,509 of 1,514); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason | `make coverage` |
 | mutants killed or waived | every row | 42 of 42: 40 killed, 2 waived | `make mutants` |
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
