@@ -625,6 +625,10 @@ prq_permission_upgrade           a read-only page made writable in place by one
                                  page request
 prq_random                       70 requests with absent pages answered late,
                                  failed or never, and random invalidations
+prq_backpressure                 16 requests with one absent page each while the
+                                 agent takes ats_prq on one cycle in four; one
+                                 group per request, every record and its data
+                                 as predicted
 ================================ ================================================
 
 Power
@@ -643,6 +647,10 @@ power_idle_gating                traffic, then 2,000 idle cycles; at least 95%
 power_wake                       inbound writes at a closed inbound clock and
                                  while stopped; AW accepted within 16 cycles of
                                  AWVALID or of the rise of qreqn
+power_wake_translation           hysteresis 4 and 1,500-cycle translations;
+                                 a translation completion is offered alone with
+                                 a clock gate closed, and each request ends as
+                                 predicted
 power_qchannel                   accept in the cycle after qreqn falls at an idle
                                  bridge, every clock closed; deny under traffic,
                                  which goes on; accept once it has drained
@@ -717,6 +725,9 @@ write_read_sizes_and_ids         source reads of 128, 256 and 512 bytes, with
 write_backpressure_s_axi_r,      the drive stalls R; memory and the link stall
 write_backpressure_m_mem_r,      their R beats
 write_backpressure_m_up_r
+write_backpressure_m_up_ar       24 WRITE requests from host memory while m_up
+                                 refuses AR on three cycles in five; every
+                                 request ends as predicted
 write_read_error                 one SLVERR and one DECERR beat; each command is
                                  replayed once and succeeds
 write_read_error_limit           every issue of a command meets an error; the
@@ -889,13 +900,95 @@ Q-channel request, accepted        ``stopped_c`` of the power monitor    all
 Q-channel request, denied          ``denied_c`` of the power monitor     all
 register write in the first cycle  ``lite_first_cycle_c``                all
 after reset
+invalidation between the ATC       ``inv_before_issue_c`` of the inbound all
+lookup and the write issue         checker
+completion entry while its data    ``cqe_while_staged_c`` of the inbound all
+waits in staging                   checker
+page-request failure while the     ``prq_failure_mid_command_c``         all
+drive writes
+doorbell, then quiesce request     ``doorbell_then_quiesce_c`` of the    all
+                                   power monitor
+doorbell and quiesce request in    ``doorbell_with_quiesce_c``           all
+the same cycle
+quiesce request, then doorbell     ``quiesce_then_doorbell_c``           all
+invalidation, then quiesce request ``inv_then_quiesce_c``                all
+invalidation and quiesce request   ``inv_with_quiesce_c``                all
+in the same cycle
+quiesce request, then invalidation ``quiesce_then_inv_c``                all
+PRP list read of an aborted tag    ``aborted_list_read_c`` of the        all
+                                   inbound checker
+32 invalidations outstanding       ``inv_all_slots_c`` of the ATS        all
+                                   checker
+miss table full                    ``miss_table_full_c`` of the ATC      all
+                                   checker
+staging full                       ``staging_full_c`` of the inbound     all
+                                   checker
+all 1,024 tags in use              ``tags_all_in_use_c`` of the splitter all
+                                   checker
+ring at its credit limit           ``credit_limit_c`` of the ring        all
+                                   checker
+page-request credits used up       ``prg_credits_used_c`` of the ATS     all
+                                   checker
+Abort Command Limit reached        ``abort_limit_c`` of the recovery     all
+                                   checker
+request at its replay limit        ``replay_limit_c`` of the completion  all
+                                   checker
+command timeout found              ``timeout_c`` of the recovery checker all
+Abort sent                         ``abort_sent_c``                      all
+Abort completed                    ``abort_completed_c``                 all
+drive contained                    ``contained_c``                       all
+containment released               ``contain_released_c``                all
+drive enabled after containment    ``reenabled_c``                       all
+replay of discarded data           ``replay_discarded_c`` of the         all
+                                   completion checker
+replay of a retryable status       ``replay_retryable_c``                all
+replay of a timed-out command      ``replay_timeout_c``                  all
+wake from the register port        ``wake_lite_c`` of the power monitor  all
+wake from the inbound port         ``wake_inbound_c``                    all
+wake from ``ats_inv``              ``wake_inv_c``                        all
+wake from ``ats_tcpl``             ``wake_tcpl_c``                       all
+wake from ``ats_prgrsp``           ``wake_prgrsp_c``                     all
+clock gate closed after the        ``gate_closed_c`` of the power        all
+hysteresis                         manager checker
+stop with the ATC retained         ``atc_retained_c``                    all
+stop with the ATC flushed          ``atc_flushed_c``                     all
 ================================== ===================================== ========
+
+The translation limit of 32 requests outstanding is the point ``treq_full_c``
+above. The corner-case points are defined as follows, so that each is a single
+cycle a checker can see:
+
+* An invalidation between lookup and issue is a write whose translation epoch,
+  taken at its micro-TLB hit or fill, is older than the ATC's epoch when its
+  AW is started.
+* A completion entry while its data waits is a fence arm for a tag that owns a
+  staging slot still waiting for its translation.
+* A page-request failure while the drive writes is a group response other than
+  success, for a group that was open while the inbound port took a W beat.
+* A race of a quiesce request counts a valid offered in the cycle before
+  ``qreqn`` falls, rising in the same cycle, or rising while ``qreqn`` has been
+  low for a cycle. A doorbell is an AXI4-Lite AW to a ring doorbell.
+* A wake is a valid offered at one input port alone while the bridge runs with
+  at least one clock gate closed.
+* A gate closed after the hysteresis is a fall of a unit enable while ``qreqn``
+  was high in this cycle and the one before, so that a stop does not count.
 
 A stall cannot occur on a channel whose ready the interface specification or
 the bound checkers hold high out of reset, which are the B and R channels of
 both masters, ``ats_inv`` and ``ats_prgrsp``. These six instances are listed in
 ``dv/coverage/known_shortfalls`` with that reason, and a shortfall can be listed
 there for a single instance as ``cover:NAME@INSTANCE``.
+
+The stall of ``ats_prq`` is reached by ``prq_backpressure``, and the stall of
+``m_up`` AR by ``write_backpressure_m_up_ar`` in the read-write build.
+
+A wake from ``ats_tcpl`` is not reached, and is listed as a known shortfall. A
+translation completion is due only while the ATC is busy with its request, and
+the relaying term of the power manager (Power manager document, Clock gating)
+then keeps every gate open. The interface specification requires only the ATC
+clock to run at that time, so this follows from the design.
+``power_wake_translation`` was written to reach the point and fails, as listed
+in the README.
 
 The top-level checker's own Q-channel cover, ``qreq_seen_c``, exists only
 where the checker is bound for a build without the power manager. Both builds
@@ -906,50 +999,95 @@ Results
 ~~~~~~~
 
 The figures below were measured by ``make coverage`` (``dv/run_coverage.sh``)
-with ``JOBS=2`` on commit ``284736d``, on a machine shared with other builds,
-and the report was made again with ``--report-only`` once the shortfall list
-had been brought up to date. The run took 1,855 s. The time on 8 cores was not measured. Every test passed
-but ``rw/write_prq_source``, which is listed as a known failure.
+with ``JOBS=3`` on commit ``fe58824``, on a machine shared with other builds
+(the commit after it changes only comments of two tests). The run took 2,319 s.
+Every test passed but ``power_wake_translation``, which is listed as a known
+failure.
 
 ====== ===================== =====================
 Unit   Line                  Branch
 ====== ===================== =====================
-atc    98.9% (182 of 184)    99.4% (306 of 308)
+atc    98.9% (184 of 186)    99.4% (308 of 310)
 ats    100.0% (67 of 67)     100.0% (112 of 112)
 cpl    100.0% (94 of 94)     100.0% (178 of 178)
-inb    100.0% (143 of 143)   100.0% (246 of 246)
+inb    100.0% (144 of 144)   100.0% (248 of 248)
 lib    100.0% (16 of 16)     97.5% (39 of 40)
 port   100.0% (12 of 12)     100.0% (14 of 14)
-pwr    100.0% (14 of 14)     100.0% (20 of 20)
+pwr    100.0% (18 of 18)     100.0% (18 of 18)
 rcv    100.0% (46 of 46)     100.0% (64 of 64)
 regs   100.0% (124 of 124)   100.0% (78 of 78)
-ring   96.9% (63 of 65)      100.0% (118 of 118)
+ring   98.5% (64 of 65)      100.0% (118 of 118)
 split  98.9% (87 of 88)      99.4% (175 of 176)
 sub    100.0% (49 of 49)     100.0% (58 of 58)
 wrp    100.0% (67 of 67)     99.0% (99 of 100)
-total  99.5% (964 of 969)    99.7% (1507 of 1512)
+total  99.6% (972 of 976)    99.7% (1509 of 1514)
 ====== ===================== =====================
 
-Every cover point of the plan was hit except eight channel stalls. Six of them
-are ruled out by the specification or the bound checkers as described above. The stalls of
-``ats_prq`` and of ``m_up`` AR were not reached by any test and are listed as
-known shortfalls. The counts of the other points were:
+Every cover point of the plan was hit except six channel stalls, which the
+specification or the bound checkers rule out as described above, and the wake
+from ``ats_tcpl``. The unit testbenches bind the same checkers, so the counts
+below include their hits.
 
 ================================== =========
 Cover point                        Hits
 ================================== =========
-two-beat inbound write             460,514
+two-beat inbound write             461,362
 refused inbound write              93
-doorbell                           39,040
+doorbell                           39,264
 translation-completion             4
 back-pressure
 all 32 translation ids outstanding 6,292
-interrupt edge                     81
+interrupt edge                     84
 Q-channel request, accepted        17
 Q-channel request, denied          77
-register write in the first cycle  118
+register write in the first cycle  121
 after reset
+invalidation between the ATC       14,397
+lookup and the write issue
+completion entry while its data    462
+waits in staging
+page-request failure while the     21
+drive writes
+doorbell, then quiesce request     1
+doorbell and quiesce request in    1
+the same cycle
+quiesce request, then doorbell     3
+invalidation, then quiesce request 1
+invalidation and quiesce request   1
+in the same cycle
+quiesce request, then invalidation 3
+PRP list read of an aborted tag    1
+32 invalidations outstanding       65,598
+miss table full                    12,992
+staging full                       211,614
+all 1,024 tags in use              150,100
+ring at its credit limit           615,911
+page-request credits used up       127,195
+Abort Command Limit reached        122,202
+request at its replay limit        3,574
+command timeout found              22,084
+Abort sent                         32,551
+Abort completed                    22,038
+drive contained                    16
+containment released               4
+drive enabled after containment    3
+replay of discarded data           2,628
+replay of a retryable status       2,530
+replay of a timed-out command      762
+wake from the register port        15
+wake from the inbound port         7
+wake from ``ats_inv``              3
+wake from ``ats_prgrsp``           8
+clock gate closed after the        2,205
+hysteresis
+stop with the ATC retained         726
+stop with the ATC flushed          383
 ================================== =========
+
+The stalls of ``ats_prq`` and ``m_up`` AR were hit 12 and 2,203 times. The race
+points and the PRP-list point were hit one to three times. They are reached by
+``power_qchannel_race`` and ``prp_list_of_aborted_and_freed_tag``, so a change
+to these tests can lose them.
 
 An earlier run on commit ``94e2288``, before the read-write test list and the
 reorder-buffer testbench existed, left the write path at 89.6% of lines and

@@ -127,7 +127,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues) | `make pnr-unit`, `make pnr-report` |
 | routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
 | formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
-| RTL line and branch coverage, both builds | 90% | line 99.5% (967 of 972 points), branch 99.7% (1,511 of 1,516); cover points hit or listed with a reason | `make coverage` |
+| RTL line and branch coverage, both builds | 90% | line 99.6% (972 of 976 points), branch 99.7% (1,509 of 1,514); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason | `make coverage` |
 | mutants killed, proved equivalent or waived | every row | 55 of 55: 52 killed, 1 proved equivalent by eqy (m53), 2 waived; the 13 rows of the fifth draw (m46 to m58) were run with the script of `make mutants` and `--ids`, the other 42 are from the last full run | `make mutants` |
 | CI run, wall clock | 30 min on eight cores, under 120 min on two | 39.5 min on two cores (61 CPU-minutes); 33.2 min on eight shared cores (63 CPU-minutes) | `.ci/run` |
 
@@ -267,6 +267,14 @@ Each line names the issue and its reason. Tests marked known-failing in
   containment passed on the design before their fixes too. Their stimulus (test plan, section Known
   gaps) did not bring the bridge into those cases at the ports. Those four fixes are shown by the recovery and completion
   unit tests (test plan, unit testbenches).
+- `power_wake_translation` is listed as a known failure. It was written to
+  reach the cover point of a wake from `ats_tcpl`, and no translation
+  completion met a closed clock gate in its 14,410 cycles with hysteresis 4.
+  A completion is due only while the ATC is busy with its request, and the
+  relaying rule above then keeps every gate open, so the point is listed in
+  `dv/coverage/known_shortfalls` as unreachable in this design. The interface
+  specification requires only the ATC clock to run while a translation is
+  outstanding.
 - Staging holds 256 bursts, so one-beat bursts at full rate with every
   translation near 256 cycles would stall the link briefly.
 - The Murphi message model is cut to one miss-table entry, and its issue and write
