@@ -37,6 +37,18 @@ module vgd_atc_victim
   logic touch_late;
   logic [SET_W-1:0] touch_late_set;
   logic [WAY_W-1:0] touch_late_way;
+  logic [ATC_SETS-1:0][ATC_WAYS-1:0] valid_q;
+  logic install_late;
+  logic [SET_W-1:0] install_late_set;
+  logic [WAY_W-1:0] install_late_way;
+  logic [PLRU_W-1:0] fill_plru;
+
+  // An install sets its valid flag a cycle late to keep the victim choice off the flag update.
+  // The flags seen by every reader include the late install.
+  always_comb begin
+    valid = valid_q;
+    if (install_late) valid[install_late_set][install_late_way] = 1'b1;
+  end
 
   assign b_row_valid = valid[b_set];
   assign fill_row_valid = valid[fill_set];
@@ -53,7 +65,7 @@ module vgd_atc_victim
 
   always_comb begin
     fill_way_found = 1'b1;
-    fill_way = plru_victim(plru[fill_set], fill_row_eligible);
+    fill_way = plru_victim(fill_plru, fill_row_eligible);
     if (fill_prefer_valid && fill_row_valid[fill_prefer_way]) begin
       fill_way = fill_prefer_way;
     end else if (|fill_row_free) begin
@@ -67,15 +79,26 @@ module vgd_atc_victim
 
   assign fill_install = fill_write_grant && !fill_drop && fill_way_found;
 
+  // late install
+  always_ff @(posedge clk) begin
+    if (!rst_n) install_late <= 1'b0;
+    else install_late <= fill_install;
+  end
+
+  always_ff @(posedge clk) begin
+    install_late_set <= fill_set;
+    install_late_way <= fill_way;
+  end
+
   // valid bits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid <= '0;
+      valid_q <= '0;
     end else if (b_global) begin
-      valid <= '0;
+      valid_q <= '0;
     end else begin
-      if (b_inv) valid[b_set] <= b_row_valid & ~inv_hit;
-      if (fill_install) valid[fill_set][fill_way] <= 1'b1;
+      if (install_late) valid_q[install_late_set][install_late_way] <= 1'b1;
+      if (b_inv) valid_q[b_set] <= b_row_valid & ~inv_hit;
     end
   end
 
@@ -91,6 +114,11 @@ module vgd_atc_victim
     touch_late_way <= touch_way;
   end
 
+  // The install touches its set a cycle late as well, ahead of a hit touched in the same cycle,
+  // which keeps the order of the two touches.
+  assign fill_plru = (install_late && (install_late_set == fill_set))
+      ? plru_touch(plru[fill_set], install_late_way) : plru[fill_set];
+
   // replacement state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -99,8 +127,8 @@ module vgd_atc_victim
       for (int set = 0; set < ATC_SETS; set++) begin
         logic [PLRU_W-1:0] bits;
         bits = plru[set];
+        if (install_late && (install_late_set == SET_W'(set))) bits = plru_touch(bits, install_late_way);
         if (touch_late && (touch_late_set == SET_W'(set))) bits = plru_touch(bits, touch_late_way);
-        if (fill_install && (fill_set == SET_W'(set))) bits = plru_touch(bits, fill_way);
         plru[set] <= bits;
       end
     end
