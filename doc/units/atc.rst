@@ -140,7 +140,11 @@ pseudo-LRU way among valid unpinned ways. A pin taken in the same cycle counts a
 pinned. A lookup hit updates the pseudo-LRU state of its set one cycle after the
 second stage (a register stage keeps the way compare off the update), so a fill
 written in that cycle can still choose the way just hit. The valid bits and pins
-are never delayed. If no way qualifies the fill is not installed. A marked way
+are never delayed as their readers see them. An install registers its set and
+way and sets the valid flop and touches the pseudo-LRU state in the next cycle,
+ahead of any hit touched in that cycle, so the victim choice stays off the valid
+bit update. Every reader of the valid bits, and the victim choice of the next
+cycle, sees the install already applied. If no way qualifies the fill is not installed. A marked way
 still holds the entry that its re-request needs, which is why it is not reused. A
 fill is dropped if its entry was hit by an invalidation since the completion was
 accepted, including one applied in the write cycle itself.
