@@ -42,16 +42,20 @@ module vgd_atc_victim
   logic [SET_W-1:0] install_late_set;
   logic [WAY_W-1:0] install_late_way;
   logic [PLRU_W-1:0] fill_plru;
+  logic [ATC_WAYS-1:0] install_late_row;
 
   // An install sets its valid flag a cycle late to keep the victim choice off the flag update.
-  // The flags seen by every reader include the late install.
+  // The flags seen by every reader include the late install, added after each row select so
+  // the late set is not decoded into the whole array ahead of the row multiplexers.
+  assign install_late_row = install_late ? (ATC_WAYS'(1) << install_late_way) : '0;
+
   always_comb begin
     valid = valid_q;
-    if (install_late) valid[install_late_set][install_late_way] = 1'b1;
+    valid[install_late_set] = valid_q[install_late_set] | install_late_row;
   end
 
-  assign b_row_valid = valid[b_set];
-  assign fill_row_valid = valid[fill_set];
+  assign b_row_valid = valid_q[b_set] | ((install_late_set == b_set) ? install_late_row : '0);
+  assign fill_row_valid = valid_q[fill_set] | ((install_late_set == fill_set) ? install_late_row : '0);
 
   // a pin taken in this cycle is not yet in the summary
   always_comb begin
