@@ -14,7 +14,7 @@ include tools/pnr.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab mutants synth synth-units pnr pnr-unit pnr-report pnr-eqcheck pnr-eqcheck-unit pnr-route-checks clean
+.PHONY: all lint lint-verilator lint-slang test soak coverage elab mutants synth synth-units pnr pnr-unit pnr-report pnr-eqcheck pnr-eqcheck-unit pnr-route-checks clean
 
 all: lint test elab
 
@@ -34,6 +34,9 @@ lint-slang:
 
 test:
 	@dv/run_tests.sh
+
+soak:
+	@dv/run_soak.sh
 
 coverage:
 	@COVERAGE_DIR=$(BUILD)/coverage dv/run_coverage.sh

@@ -811,6 +811,49 @@ held. The other passing invalidation tests stayed at or below 566 cycles.
 ``inv_long_b_latency`` reported a worst latency of 17,974 cycles, of which 2
 were beyond the drain, and ``inv_progress_stalled`` 7,002 cycles, of which 168.
 
+Soak runs
+---------
+
+``make soak`` runs the random top-level tests over many seeds, outside CI. It
+builds the top-level testbench of each build once, in the same way as
+``make test``, and runs every test named in ``dv/tests/top/soak.list`` with the
+builds given on its line. A test is placed in that list when its requests or
+the timing of its events are drawn from the seed. These are the random traffic
+and back-pressure tests, the reset and recovery tests under traffic, the random
+invalidation, page-request and power tests, and the mixed and random write-path
+tests. The seed also sets the outside models' latencies and the random initial
+state of every test, but the directed tests draw at most a few requests from it
+and are not in the list.
+
+The lines of the list are run in order, with every seed of one test before the
+next, and the shorter tests are placed first so that whole per-test results
+come early. Seeds are taken from 1,000 upward. A seed that ``tests.list`` or
+``tests_rw.list`` already gives for that test is skipped, so every test gets
+its full number of new seeds.
+
+============== ====================== ==========================================
+Variable       Default                Meaning
+============== ====================== ==========================================
+SEEDS          50                     seeds per test and build
+FIRST_SEED     1000                   first seed tried
+JOBS           the number of CPUs     runs in parallel, and the compile's jobs
+TEST_TIMEOUT   900                    wall-clock limit of one run, in seconds
+SOAK_LIST      dv/tests/top/soak.list the tests and their builds
+BUILD_DIR      build/soak             testbenches and logs
+============== ====================== ==========================================
+
+A line is printed for each failing seed as it ends, with the reason from the
+test's result line, and each build closes with a ``N passed, N failed`` line.
+A run that passes its wall-clock limit or ends without a result line fails.
+The target exits non-zero on any failure, also of a test that is a known
+failure in ``make test``. The log of each run is kept in
+``build/soak/<build>/soak/``.
+
+Every seed that fails in a soak is added to ``tests.list`` or ``tests_rw.list``
+as a fixed-seed test, so that ``make test`` runs it from then on. A failure
+that is not fixed carries the known flag there and a reason under Known issues
+in the README.
+
 Coverage
 --------
 

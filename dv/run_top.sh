@@ -157,6 +157,13 @@ for b in $builds; do
   done < "$list_of"
 done
 
+# builds only, for runners that bring their own tests
+if [ -n "${BUILD_ONLY:-}" ]; then
+  echo "$passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+  exit
+fi
+
 xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"' < "$entries"
 
 for b in "${ready[@]}"; do

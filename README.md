@@ -99,6 +99,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets, on both builds |
 | `make test` | unit testbenches, the reference-model self-test and the top-level tests of both builds, with assertions on, on coverage builds |
+| `make soak` | the random top-level tests of `dv/tests/top/soak.list` in both builds over 50 seeds each (outside CI) |
 | `make coverage` | line, branch and cover-point coverage of the RTL from the data of the last `make test`, against 90% (test plan, section Cover points) |
 | `make formal` | SymbiYosys proofs of `dv/formal`, described in the Formal proofs document |
 | `make formal-sim` | the concurrent forms of the formal properties on the project's simulator (outside CI) |
