@@ -1173,7 +1173,7 @@ because the power tests were not run.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 55 one-line RTL faults. They
+The mutant table ``dv/mutants/mutants.tsv`` holds 53 one-line RTL faults. They
 are deliberate test bugs, and the table header says so. Each row gives the unit,
 file, line, old and new text, operator, line kind and the test that must catch
 the fault, which is the unit's own testbench ``dv/unit/<unit>/run.sh``. The test
@@ -1213,7 +1213,7 @@ swap-bitwise-and-or a bitwise or reduction ``&`` and ``|`` are swapped
 The table was drawn in the steps below, each recorded in the table by its
 command line and commit. Every draw used ``--commit HEAD``. The first draw took
 the inbound router's rows from its decode and counter files only, because the
-staging buffer was being added. Rows m8, m13 and m17 later left the table
+staging buffer was being added. Rows m8, m13, m17, m1 and m38 later left the table
 because their lines were gone.
 
 ==== ================================================================ ======== ====
