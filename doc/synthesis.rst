@@ -192,6 +192,37 @@ the page-number bits and page size that each staging slot kept to place the
 ATC's answer. The splitter met the clock in this run (+177 ps read-only, +225 ps
 read-write) without a change, within the spread between runs.
 
+Merged design
+-------------
+
+``make synth`` (``SYNTH_THREADS=4``) on the merged design before the ATC's late
+install (commit ``7fd1b0c``, the commit the flop tables name) met the clock in
+the read-only build and missed it in the read-write build:
+
+================ ============== ==============
+Figure           Read-only      Read-write
+================ ============== ==============
+cells            757,514        922,089
+area (um2)       286,427.6      323,163.7
+flop bits        156,973        189,039
+worst slack      +90 (ring)     -128 (ATC)
+write path       none           -38
+estimate         +10            +15
+================ ============== ==============
+
+The ATC's failing path runs from the lookup's set register through the victim
+choice into the way valid flags (53 cells), and the write path's from the
+memory port's returned ID into the reorder buffer's response flags (17 cells).
+The ATC's install now sets its valid flag a cycle after the victim choice and
+after each row select. A read-write run with that change, and with a reorder
+buffer that registers its fill results before decoding them, met the clock with
++79 ps (ATC, second-stage set into the epoch counters) and +290 ps on the write
+path. The reorder buffer change was not merged, because the progress proof of
+the reorder buffer did not finish within 1,500 s after it, so the write path's
+-38 ps stands. A read-only run after the valid-flag change but before the row
+select change missed by 13 ps (ATC, second-stage set into the SRAM enables, 47
+cells). Neither build was synthesized on the current RTL.
+
 Flop bits per unit
 ------------------
 

@@ -124,7 +124,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | invalidation latency | 1,000 cycles plus drain | worst 762 cycles with 32 outstanding; 845 cycles under random WRITE and READ traffic (read-write build) | `make test` (inv_32_in_flight, write_random) |
 | idle gating after 2,000 idle cycles, each build against its own flop table | 95% of flop bits | read-only 99.9% of 159,828 flop bits, read-write 99.9% of 192,131 | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
-| clock at the slow corner, static timing before layout, flattened | 3,000 ps | read-only: paths from registers, macros and data inputs met (worst +70 ps, ring), paths from `rst_n` -387 ps (splitter), -121 ps (inbound router), -49 ps (completion engine); read-write: -169 ps (ATC), paths from `rst_n` -202 ps (inbound router), -189 ps (splitter), -80 ps (completion engine); the synthesis estimate with layout buffering meets the clock in both (+4 ps, +21 ps) | `make synth` |
+| clock at the slow corner, static timing before layout, flattened | 3,000 ps | not run on the current RTL; the last runs are in the known issues (read-only -13 ps and read-write -38 ps, write path) | `make synth` |
 | unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues) | `make pnr-unit`, `make pnr-report` |
 | routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
 | formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
@@ -178,15 +178,22 @@ Each line names the issue and its reason. Tests marked known-failing in
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
-- Timing in the flattened `make synth`: the splitter's path from its context RAM
-  into the cutter's block count missed by 36 ps read-write and 1 ps read-only in
-  an earlier run and met in the latest one (splitter worst +225 ps read-write,
-  +177 ps read-only). The ATC's merge now writes its waiter link a cycle after
-  the miss-table match, so the path from a staged miss through the match into
-  the link RAM's write address is gone; the ATC's worst paths in that run were
-  +42 ps read-only (second-stage set into the valid bits) and +197 ps read-write
-  (miss-table match into an entry's list head), and the whole design met the
-  clock with +42 ps read-only and +30 ps read-write.
+- Timing in the flattened `make synth`. On the merged design before the ATC's
+  late install (commit 7fd1b0c) the read-only build met the clock (worst +90 ps,
+  ring) and the read-write build missed in two places: the ATC by 128 ps (its
+  lookup set register through the victim choice into the way valid flags) and
+  the write path by 38 ps (the memory port's returned ID into the reorder
+  buffer's response flags). The ATC's install now sets its valid flag a cycle
+  after the victim choice and after each row select. A read-write run with that
+  change and a reorder buffer that registers its fill results met the clock with
+  +79 ps (ATC, second-stage set into the epoch counters) and +290 ps on the
+  write path. The reorder buffer change is not merged, because its
+  progress proof (rob_progress) did not finish within 1,500 s after it, so the
+  write path's -38 ps stands. The read-only build was last synthesized before
+  the ATC's row-select change and then missed by 13 ps (ATC, second-stage set
+  into the SRAM enables). Neither build was synthesized on the current RTL,
+  and the ATC's margin is below the 150 ps that the spread between runs calls
+  for.
 - Paths from `rst_n` are excluded from synthesis timing by the constraints'
   false path, because the reset net is unbuffered until placement, and are timed
   in layout from the clock tree on. A `make synth` run without that exception
