@@ -130,7 +130,43 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.6% (972 of 976 points), branch 99.7% (1,509 of 1,514); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason | `make coverage` |
 | mutants killed, proved equivalent or waived | every row | 55 of 55: 52 killed, 1 proved equivalent by eqy (m53), 2 waived; the 13 rows of the fifth draw (m46 to m58) were run with the script of `make mutants` and `--ids`, the other 42 are from the last full run | `make mutants` |
+| random top-level tests over new seeds, both builds | 50 seeds of every test in `dv/tests/top/soak.list`, none failing | on commit 24f4695, before the ATC page-size and re-send fixes: 21 of 29 test and build pairs reached 50 seeds, one more ran 2, 7 were not run; 50 of 1,052 runs failed (49 in `inv_latency_random`, 1 in `write_random`); not run on the current design | `make soak` |
 | CI run, wall clock | 30 min on eight cores, under 120 min on two | 39.5 min on two cores (61 CPU-minutes); 33.2 min on eight shared cores (63 CPU-minutes) | `.ci/run` |
+
+The soak ran with seeds 1000 to 1049 at low priority on a shared machine
+(`JOBS=3`), on commit 24f4695, and was stopped after 84 minutes:
+
+| Test | Build | Seeds run | Seeds failed |
+|---|---|---|---|
+| prq_random | read-only | 50 | 0 |
+| power_random_quiesce | read-only | 50 | 0 |
+| power_wake_random | read-only | 50 | 0 |
+| power_random_traffic | read-only | 50 | 0 |
+| power_random_traffic | read-write | 50 | 0 |
+| random_traffic_backpressure | read-only | 50 | 0 |
+| random_traffic_backpressure | read-write | 50 | 0 |
+| random_traffic | read-only | 50 | 0 |
+| random_traffic | read-write | 50 | 0 |
+| inv_latency_random | read-only | 50 | 49 |
+| write_random | read-write | 50 | 1 |
+| random_recovery | read-only | 50 | 0 |
+| write_reset_mid_transfer | read-write | 50 | 0 |
+| inv_remap_in_flight | read-only | 50 | 0 |
+| inv_remap_in_flight | read-write | 50 | 0 |
+| write_backpressure_s_axi_r | read-write | 50 | 0 |
+| inv_reset_outstanding | read-only | 50 | 0 |
+| backpressure_s_axil_and_agent | read-only | 50 | 0 |
+| reset_mid_traffic | read-only | 50 | 0 |
+| reset_mid_traffic | read-write | 50 | 0 |
+| write_backpressure_m_mem_r | read-write | 50 | 0 |
+| write_read_mixed | read-write | 2 | 0 |
+| write_read_sizes_and_ids | read-write | 0 | not run |
+| write_backpressure_m_up_r | read-write | 0 | not run |
+| backpressure_s_axi_responses | read-only | 0 | not run |
+| inv_long_b_latency | read-only | 0 | not run |
+| backpressure_s_axi_b | read-only | 0 | not run |
+| backpressure_m_up | read-only | 0 | not run |
+| backpressure_m_mem | read-only | 0 | not run |
 
 The throughput figures come from a 30,000-cycle window with 100 us drive latency;
 the link offered 84.5 bytes per cycle. Synthesis figures per unit are in the
@@ -340,5 +376,15 @@ Each line names the issue and its reason. Tests marked known-failing in
   splitter. The proofs of blocks sized by the package use a copy of the package
   with small sizes (the outstanding-write counters at 32 tags, the least their
   done pick allows).
+- `make soak` has not been run on the current design. Its run on commit 24f4695,
+  before the ATC's page-size, re-send and re-request changes, failed 49 of the
+  50 seeds of `inv_latency_random` on the re-send bound (the defect those
+  changes fixed) and seed 1022 of `write_random`, whose READ request 36 ended
+  REPLAY_EXHAUSTED where the reference model predicts SUCCESS. Seed 1022 passes
+  on a later build that holds the ATC's page-size and re-send fix, and it joined
+  `tests_rw.list`. The 49 seeds of `inv_latency_random` were not run again on the
+  current design and did not join `tests.list`, because as known failures of
+  the earlier design they would add about an hour of CPU time to every CI run.
+  Seven test and build pairs of the soak list were not run at all.
 - In the read-only build the splitter still elaborates its opcode compare for
   WRITE commands, which no READ uses.
