@@ -121,17 +121,17 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | inbound throughput, one page in 16 cold, 800 ns translations | 24 GB/s | 28.14 GB/s | `make test` (throughput_cold) |
 | inbound throughput, one page in 16 invalidated while in flight | none set | 28.14 GB/s, 39 commands replayed, REPLAY_LIMIT 15 | `make test` (throughput_invalidate) |
 | write-path throughput, warm ATC, eight drives, 256-byte drive reads (read-write build) | none set | 39.66 GB/s | `make test` (write_throughput) |
-| invalidation latency | 1,000 cycles plus drain | worst 762 cycles with 32 outstanding; 845 cycles under random WRITE and READ traffic (read-write build) | `make test` (inv_32_in_flight, write_random) |
-| idle gating after 2,000 idle cycles, each build against its own flop table | 95% of flop bits | read-only 99.9% of 159,828 flop bits, read-write 99.9% of 192,131 | `make test` (power_idle_gating) |
+| invalidation latency | 1,000 cycles plus drain | worst 767 cycles with 32 outstanding; 832 cycles under random WRITE and READ traffic (read-write build) | `make test` (inv_32_in_flight, write_random) |
+| idle gating after 2,000 idle cycles, each build against its own flop table | 95% of flop bits | read-only 99.9% of 156,973 flop bits, read-write 99.9% of 189,039 | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | not run on the current RTL; the last runs are in the known issues (read-only -13 ps and read-write -38 ps, write path) | `make synth` |
 | unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues) | `make pnr-unit`, `make pnr-report` |
 | routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
 | formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
-| RTL line and branch coverage, both builds | 90% | line 99.6% (972 of 976 points), branch 99.7% (1,509 of 1,514); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason | `make coverage` |
-| mutants killed, proved equivalent or waived | every row | 55 of 55: 52 killed, 1 proved equivalent by eqy (m53), 2 waived; the 13 rows of the fifth draw (m46 to m58) were run with the script of `make mutants` and `--ids`, the other 42 are from the last full run | `make mutants` |
+| RTL line and branch coverage, both builds | 90% | line 99.6% (986 of 990 points), branch 99.7% (1,519 of 1,524); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason | `make coverage` |
+| mutants killed, proved equivalent or waived | every row | 53 of 53: 50 killed, 1 proved equivalent by eqy (m53), 2 waived | `make mutants` |
 | random top-level tests over new seeds, both builds | 50 seeds of every test in `dv/tests/top/soak.list`, none failing | on commit 24f4695, before the ATC page-size and re-send fixes: 21 of 29 test and build pairs reached 50 seeds, one more ran 2, 7 were not run; 50 of 1,052 runs failed (49 in `inv_latency_random`, 1 in `write_random`); not run on the current design | `make soak` |
-| CI run, wall clock | 30 min on eight cores, under 120 min on two | 39.5 min on two cores (61 CPU-minutes); 33.2 min on eight shared cores (63 CPU-minutes) | `.ci/run` |
+| CI run, wall clock | 30 min on eight cores, under 120 min on two | 16.2 min on six cores (`taskset -c 2-7`, 70 CPU-minutes); 34.4 min on two cores (`taskset -c 0,1`, 66 CPU-minutes, on an earlier commit, see the known issues) | `.ci/run` |
 
 The soak ran with seeds 1000 to 1049 at low priority on a shared machine
 (`JOBS=3`), on commit 24f4695, and was stopped after 84 minutes:
@@ -333,16 +333,18 @@ Each line names the issue and its reason. Tests marked known-failing in
 - Mutants m24 (an idle read channel's AxUSER) and m37 (a two-bit count compared
   only for equality) are waived as equivalent, by reading the RTL; no equivalence
   proof was run.
-- `.ci/run` took 39.5 minutes on two cores (`taskset -c 0,1`, `nproc` 2): 23.4
-  minutes for `make test` (607 tests), 13.0 for `make mutants` and 3 for lint,
-  elaboration, proofs and the coverage report. Another test run used all eight
-  cores during its first 14 minutes, so the figure is pessimistic. On all eight
-  cores it took 33.2 minutes (19.3 for `make test`, 12.8 for `make mutants`),
-  over the half hour it aims at, while other jobs kept six of the eight cores
-  busy, so that figure is pessimistic too. On both machines the compiles of
-  the two top-level coverage testbenches (12 to 14 minutes) are the longest
-  part of `make test`, and in `make mutants` the cold build of the write-path
-  baseline holds back the four write-path mutants, which start only after it.
+- `.ci/run` passed on a clean clone of commit 00e9f7d in 16.2 minutes on six
+  CPUs (`taskset -c 2-7`, 70 CPU-minutes): 8.1 minutes for `make test` (661
+  tests and the unit suites), 6.9 for `make mutants` (53 rows) and 1.1 for lint,
+  elaboration, 15 proofs and the coverage report. On two CPUs (`taskset -c 0,1`,
+  `nproc` 2) it passed on commit 9ceb9dc in 34.4 minutes (66 CPU-minutes): 17.4
+  for `make test`, 15.7 for `make mutants`. That commit lacks the cover
+  properties, the three stall and wake tests and the ATC's late install that
+  came after it. Both runs shared the machine with other jobs on the other
+  CPUs. No run on all eight CPUs alone was made. The compiles of the two
+  top-level coverage testbenches are the longest part of `make test`, and in
+  `make mutants` the cold build of the write-path baseline holds back the
+  write-path mutants, which start only after it.
 - A mutant changes the generated header of its module, which most generated
   files of a unit testbench include, so a unit mutant gains little from the
   compiler cache (6 of 56 compiles of an ATC mutant came from it). A top-level
