@@ -23,27 +23,41 @@ The block has one clock, ``clk``, the accelerator fabric clock at 333 MHz, and o
 synchronous active-low reset, ``rst_n``. There is no second clock or reset domain,
 so a reset of the clock domain is a reset of the whole block.
 
-``rst_n`` must be held low for at least 16 cycles. While it is low, from the
-second rising edge of ``clk`` onward (registers and clock-gate latches start from
-unknown values, so the first edge may not yet have reset them):
+``rst_n`` must be held low for at least 16 cycles. It is registered once at the
+block's port and once more at the boundary of every unit, so that no output
+depends on ``rst_n`` through logic and every reset tree starts at a flop. In what
+follows, R0 is the first rising edge of ``clk`` at which ``rst_n`` is sampled low,
+R1 the next, and so on, and D0 is the first rising edge at which it is sampled
+high again, followed by D1 and D2.
+
+The registers of a unit whose clock runs take their reset values at R2. A unit
+whose clock is gated when reset begins is reset at R4, because every clock gate
+is opened at R2 and the unit's boundary register first samples the reset at R3.
+Registers and clock-gate latches that start from unknown values at power-up
+reach their reset values by the same edges. Until R4 the ports therefore behave
+as they did before reset: a transfer may still be offered or taken in those
+cycles, and whatever is taken is then forgotten. From R4 until D2:
 
 * every valid and ready output is low, including ``m_mem_bready``,
   ``m_mem_rready``, ``m_up_bready`` and ``m_up_rready``;
-* ``irq_group`` is zero;
+* ``irq_group`` is zero, ``qacceptn`` and ``qactive`` are high and ``qdeny`` is
+  low;
 * every transfer offered on an input port is ignored.
 
 Reset returns every register to its reset value and forgets every request,
 command, translation and queue. Transfers in flight on any port when reset is
 asserted are abandoned; the environment must abandon its side of them too.
 
-In the first cycle after ``rst_n`` rises, the AXI4-Lite port accepts an access,
-the translation-completion port holds ready low (from the second cycle on it
-accepts, and drops a completion for a request it never sent), and the inbound port answers any access according to
-the register values, which are at reset (aperture base zero, no drive enabled), so
-an access is refused with SLVERR or DECERR. The tag and request free lists are
-filled during the first 1,024 cycles after reset; descriptors are not fetched
-before then, which is invisible to software because the driver must first program
-the rings.
+Reset ends at D2. The first cycle after reset is the cycle that follows D2, the
+third cycle with ``rst_n`` high, and every count of cycles after reset in this
+document starts there. In the first cycle after reset the AXI4-Lite port accepts
+an access, the translation-completion port holds ready low (from the second cycle
+on it accepts, and drops a completion for a request it never sent), and the
+inbound port answers any access according to the register values, which are at
+reset (aperture base zero, no drive enabled), so an access is refused with SLVERR
+or DECERR. The tag and request free lists are filled during the first 1,024
+cycles after reset; descriptors are not fetched before then, which is invisible
+to software because the driver must first program the rings.
 
 Two builds ship from one source. The read-only build (``rtl/vgd_ro.f``) accepts
 READ descriptors only. The read-write build (``rtl/vgd_rw.f``, top parameter
@@ -957,8 +971,8 @@ idle for POWER_POLICY[31:16] consecutive cycles, counting a sender whose clock r
 as busy while one of its own senders is busy.
 The enables of the clock gates and ``qactive`` come from flops, so a clock opens
 in the cycle after the sign of work that needs it: a valid at an input port or a
-busy unit upstream. Every clock runs from the first rising edge of ``clk`` with
-``rst_n`` low until reset ends.
+busy unit upstream. Every clock runs from R3 of a reset until reset ends (see
+`Clock, reset and builds`_).
 
 A valid at any of the nine wake inputs (AXI4-Lite AW, W and AR; inbound AW, W and
 AR; ``ats_inv``, ``ats_tcpl`` and ``ats_prgrsp``) opens every unit clock from the
@@ -1022,7 +1036,7 @@ reset.
 ``qactive`` is high in the cycle after any cycle in which a unit is busy or an
 input valid is offered (AXI4-Lite AW, W or AR; inbound AW, W or AR; ``ats_inv``,
 ``ats_tcpl`` or ``ats_prgrsp``), in every state, and low otherwise. It comes from
-a flop and never glitches. It is high during reset.
+a flop and never glitches. It is high from R4 of a reset until reset ends.
 
 A quiesce request racing a doorbell, an inbound write or an invalidation is
 decided by the cycle in which ``qreqn`` is seen low: if the valid is offered in

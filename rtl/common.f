@@ -13,6 +13,7 @@ if/vgd_stats_if.sv
 if/vgd_contain_if.sv
 if/vgd_read_xlate_if.sv
 lib/vgd_clock_gate.sv
+lib/vgd_reset_reg.sv
 lib/vgd_fifo.sv
 lib/vgd_skid.sv
 lib/vgd_rr_arbiter.sv

@@ -15,6 +15,7 @@
 ../rtl/if/vgd_contain_if.sv
 ../rtl/if/vgd_read_xlate_if.sv
 vgd_clock_gate_asap7.sv
+../rtl/lib/vgd_reset_reg.sv
 ../rtl/lib/vgd_fifo.sv
 ../rtl/lib/vgd_skid.sv
 ../rtl/lib/vgd_rr_arbiter.sv

@@ -371,6 +371,7 @@ module vgd_regs
     assign cfg.ring[r].credit = ring_credit[r];
     assign cfg.ring[r].enable = ring_enable[r];
     assign cfg.ring[r].irq_enable = ring_irq_enable[r];
+    assign cfg.ring_irq_enable[r] = ring_irq_enable[r];
   end
 
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive_cfg
@@ -387,6 +388,20 @@ module vgd_regs
     assign cfg.drive[d].mdts = drive_mdts[d];
     assign cfg.drive[d].acl = drive_acl[d];
     assign cfg.drive[d].timeout = drive_timeout[d];
+
+    assign cfg.drive_enable[d] = drive_enable[d];
+    assign cfg.drive_requester[d] = drive_requester[d];
+    assign cfg.drive_sq_doorbell[d] = drive_sq_db[d];
+    assign cfg.drive_cq_doorbell[d] = drive_cq_db[d];
+    assign cfg.drive_asq_doorbell[d] = drive_asq_db[d];
+    assign cfg.drive_acq_doorbell[d] = drive_acq_db[d];
+    assign cfg.drive_queue_id[d] = drive_queue_id[d];
+    assign cfg.drive_depth_m1[d] = drive_depth_m1[d];
+    assign cfg.drive_ns_count[d] = drive_ns_count[d];
+    assign cfg.drive_lba_shift[d] = drive_lba_shift[d];
+    assign cfg.drive_mdts[d] = drive_mdts[d];
+    assign cfg.drive_acl[d] = drive_acl[d];
+    assign cfg.drive_timeout[d] = drive_timeout[d];
   end
 
   // read channel

@@ -189,6 +189,15 @@ module vgd_top
   logic clk_cpl;
   logic clk_port;
 
+  // reset, taken in once here and again at each unit's boundary
+  logic block_rst_n;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(block_rst_n)
+  );
+
   // channels
   vgd_cfg_if cfg ();
   vgd_ring_ctrl_if ring_ctrl ();
@@ -338,7 +347,7 @@ module vgd_top
       .WRITE_PATH(WRITE_PATH)
   ) u_pwr (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .flush_on_quiesce(cfg.flush_on_quiesce),
       .hysteresis(cfg.hysteresis),
       .unit_idle(idle_all[UNITS-1:0]),
@@ -464,7 +473,7 @@ module vgd_top
       .WRITE_PATH(WRITE_PATH)
   ) u_regs (
       .clk(clk_regs),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_awready(unit_s_axil_awready),
       .s_axil_awaddr(s_axil_awaddr),
@@ -499,7 +508,7 @@ module vgd_top
       .WRITE_PATH(WRITE_PATH)
   ) u_ring (
       .clk(clk_ring),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .cfg(cfg),
       .ring_ctrl(ring_ctrl),
       .mem_rd(ring_rd),
@@ -515,7 +524,7 @@ module vgd_top
       .WRITE_PATH(WRITE_PATH)
   ) u_split (
       .clk(clk_split),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .cfg(cfg),
       .request(request),
       .xlate(pre_xlate),
@@ -537,7 +546,7 @@ module vgd_top
       .WRITE_PATH(WRITE_PATH)
   ) u_atc (
       .clk(clk_atc),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .cfg(cfg),
       .pre(pre_xlate),
       .record(record_xlate),
@@ -564,7 +573,7 @@ module vgd_top
 
   vgd_ats u_ats (
       .clk(clk_ats),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .cfg(cfg),
       .inv(inv),
       .page_req(page_req),
@@ -587,7 +596,7 @@ module vgd_top
 
   vgd_sub u_sub (
       .clk(clk_sub),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .cfg(cfg),
       .sq_reserve(sq_reserve),
       .command(command),
@@ -603,7 +612,7 @@ module vgd_top
       .WRITE_PATH(WRITE_PATH)
   ) u_inb (
       .clk(clk_inb),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(unit_s_axi_awready),
       .s_axi_awid(s_axi_awid),
@@ -658,7 +667,7 @@ module vgd_top
 
   vgd_cpl u_cpl (
       .clk(clk_cpl),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .cfg(cfg),
       .open(open),
       .cut(cut),
@@ -688,7 +697,7 @@ module vgd_top
 
   vgd_rcv u_rcv (
       .clk(clk_rcv),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .cfg(cfg),
       .command(command),
       .tag_free(tag_free),
@@ -707,7 +716,7 @@ module vgd_top
       .WRITE_PATH(WRITE_PATH)
   ) u_mem_port (
       .clk(clk_port),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .ring_rd(ring_rd),
       .wrp_rd(wrp_mem_rd),
       .inb_wr(inb_mem_wr),
@@ -748,7 +757,7 @@ module vgd_top
       .WRITE_PATH(WRITE_PATH)
   ) u_up_port (
       .clk(clk_port),
-      .rst_n(rst_n),
+      .rst_n(block_rst_n),
       .wrp_rd(wrp_up_rd),
       .inb_wr(inb_up_wr),
       .cpl_wr(cpl_up_wr),
@@ -800,7 +809,7 @@ module vgd_top
 
     vgd_wrp u_wrp (
         .clk(clk_wrp),
-        .rst_n(rst_n),
+        .rst_n(block_rst_n),
         .cfg(cfg),
         .tag_write(tag_write),
         .wrp_read(wrp_read),

@@ -1,0 +1,11 @@
+module vgd_reset_reg (
+    input  logic clk,
+    input  logic rst_in_n,
+    output logic rst_out_n
+);
+  // the flop is the reset itself, so it has no reset of its own; a held rst_in_n clears it
+  // within one edge
+  always_ff @(posedge clk) begin
+    rst_out_n <= rst_in_n;
+  end
+endmodule
