@@ -192,8 +192,24 @@ module vgd_formal_rob
   endfunction
 
   logic [FLIGHT_W-1:0] in_flight;
+  logic [BEATS-1:0] pending;
+  logic [1:0] head_stage;
 
   assign in_flight = FLIGHT_W'(u_rob.u_out.used) + FLIGHT_W'(u_rob.read_valid);
+
+  always_comb begin
+    pending = '0;
+    for (int p = 0; p < FILL_PORTS; p++) begin
+      if (u_rob.pending_valid[p]) pending[u_rob.pending_index[p]] = 1'b1;
+    end
+  end
+
+  // cycles left until a filled head beat is offered, while the output fifo is empty
+  always_comb begin
+    if (u_rob.read_valid) head_stage = 2'd1;
+    else if (u_rob.filled[model_head]) head_stage = 2'd2;
+    else head_stage = 2'd3;
+  end
 
   always_comb begin
     if (started && rst_n) begin
@@ -224,16 +240,31 @@ module vgd_formal_rob
         if (offset >= (INDEX_W + 1)'(model_used)) begin
           assert (!filled[e]);
           assert (!u_rob.filled[e]);
+          assert (!pending[e]);
         end else if (offset < (INDEX_W + 1)'(in_flight)) begin
           assert (filled[e]);
           assert (!u_rob.filled[e]);
+          assert (!pending[e]);
         end else begin
-          assert (u_rob.filled[e] == filled[e]);
+          assert ((u_rob.filled[e] || pending[e]) == filled[e]);
+          assert (!(u_rob.filled[e] && pending[e]));
           assert (u_rob.id[e] == model_id[e]);
           assert (u_rob.last[e] == model_last[e]);
           assert (u_rob.refused[e] == model_refused[e]);
-          if (filled[e]) assert (u_rob.resp[e] == model_resp[e]);
+          if (u_rob.filled[e]) assert (u_rob.resp[e] == model_resp[e]);
         end
+      end
+      for (int p = 0; p < FILL_PORTS; p++) begin
+        if (u_rob.pending_valid[p]) begin
+          assert (u_rob.pending_resp[p] == model_resp[u_rob.pending_index[p]]);
+          for (int q = p + 1; q < FILL_PORTS; q++) begin
+            if (u_rob.pending_valid[q]) assert (u_rob.pending_index[p] != u_rob.pending_index[q]);
+          end
+        end
+      end
+      if (model_used != '0 && head_filled && !beat_valid) begin
+        assert (u_rob.u_out.used == '0);
+        assert ((STALL_W + 1)'(stall_cycles) + (STALL_W + 1)'(head_stage) <= (STALL_W + 1)'(STALL_LIMIT - 1));
       end
       for (int j = 0; j < OUT_DEPTH; j++) begin
         if (OUT_PTR_W'(j) < OUT_PTR_W'(u_rob.u_out.used) || u_rob.u_out.used == OUT_PTR_W'(OUT_DEPTH)) begin

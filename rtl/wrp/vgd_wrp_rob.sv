@@ -56,6 +56,11 @@ module vgd_wrp_rob
   logic last[BEATS];
   logic refused[BEATS];
 
+  // fill register
+  logic pending_valid[FILL_PORTS];
+  logic [INDEX_W-1:0] pending_index[FILL_PORTS];
+  logic [1:0] pending_resp[FILL_PORTS];
+
   // allocation
   logic [INDEX_W-1:0] tail;
   logic [COUNT_W-1:0] used;
@@ -124,7 +129,28 @@ module vgd_wrp_rob
     end
   end
 
-  // allocation fields and fill results
+  // the fill index comes from the returned ID late in the cycle, so the beat flags are set from
+  // this register a cycle after the fill, while the banks are written in the fill cycle
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < FILL_PORTS; p++) begin
+      if (!rst_n) begin
+        pending_valid[p] <= 1'b0;
+      end else begin
+        pending_valid[p] <= fill_valid[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < FILL_PORTS; p++) begin
+      if (fill_valid[p]) begin
+        pending_index[p] <= fill_index[p];
+        pending_resp[p] <= fill_resp[p];
+      end
+    end
+  end
+
+  // allocation fields and beat flags
   for (genvar e = 0; e < BEATS; e++) begin : g_beat
     logic [READ_BEATS-1:0] alloc_hit;
     logic [FILL_PORTS-1:0] fill_hit;
@@ -134,7 +160,7 @@ module vgd_wrp_rob
     end
 
     for (genvar p = 0; p < FILL_PORTS; p++) begin : g_fill_hit
-      assign fill_hit[p] = fill_valid[p] && (fill_index[p] == INDEX_W'(e));
+      assign fill_hit[p] = pending_valid[p] && (pending_index[p] == INDEX_W'(e));
     end
 
     always_ff @(posedge clk) begin
@@ -158,7 +184,7 @@ module vgd_wrp_rob
       for (int unsigned p = 0; p < FILL_PORTS; p++) begin
         if (fill_hit[p]) begin
           source[e] <= source_e'(p);
-          resp[e] <= fill_resp[p];
+          resp[e] <= pending_resp[p];
         end
       end
     end
