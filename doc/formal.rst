@@ -53,7 +53,7 @@ property itself. The page-request bound fails at the earliest 66 cycles after a
 page request, deeper than pdr reaches within the limit, so the copies of
 ``prq.sby`` run bmc to depth 72 instead (the ``bounded`` list of the script). A
 bug counts as found only when the engine reports a counterexample. The line names the failed assertion when the trace could be
-written. For some jobs (test bugs 1, 2, 7, 8 and 17 in the last run) the conversion
+written. For some jobs (test bugs 1, 2, 7, 8, 10, 17 and 18 in the last run) the conversion
 of the trace stops on an internal error of the witness tool, so the job ends as
 ERROR after the engine's FAIL, and the line names no assertion.
 
@@ -95,8 +95,8 @@ rob_order      ``vgd_wrp_rob``,         beats leave in allocation order, each on
                                         ``empty`` agrees; a beat not taken is held
 rob_fill       ``vgd_wrp_rob``,         no beat leaves before it is filled               k-induction,
                BEATS 8                                                                   depth 1
-rob_progress   ``vgd_wrp_rob``,         a read that fits is accepted, and a filled head  pdr
-               BEATS 8                  beat is offered within four cycles
+rob_progress   ``vgd_wrp_rob``,         a read that fits is accepted, and a filled head  k-induction,
+               BEATS 8                  beat is offered within four cycles               depth 1
 rid_ownership  ``vgd_ring_rid_pool``,   a RID is given out only while no one holds it,   k-induction,
                package NUM_RIDS 8       and a free RID is given out in its turn: the     depth 1
                                         fill order after reset, then behind every RID
@@ -137,12 +137,22 @@ epoch in wider counters from the count and release inputs.
 
 The reorder-buffer model holds, per beat, its allocation, fill, ID, ``last``,
 ``refused`` and response, and the head, tail and used count, as the unit's own
-checker does. rob_order and rob_fill are closed by k-induction with invariants
-that tie the buffer's registers to the model (``ROB_INVARIANTS``): tail, used
-count and free-space flags, the read pointer and its one-hot copy, the filled
-flag and fields of every beat not yet read, and the fields of the read in flight
-and of each output FIFO entry. These invariants are asserted and proven in both
-tasks, not assumed.
+checker does. The three reorder-buffer proofs are closed by k-induction with
+invariants that tie the buffer's registers to the model (``ROB_INVARIANTS``):
+tail, used count and free-space flags, the read pointer and its one-hot copy, the
+filled flag and fields of every beat not yet read, the fill register, and the
+fields of the read in flight and of each output FIFO entry. A beat not yet read is
+filled in the model exactly when its own filled flag is set or a valid entry of
+the fill register holds its index, and never both. No entry of the fill register
+holds a beat that is free or already read, no two valid entries hold the same
+beat, and each holds the response the model recorded for it.
+
+One more invariant bounds the stall count of rob_progress. While the model's head
+beat is filled and no beat is offered, the output FIFO is empty, and the stall
+count plus the cycles the head beat still needs is at most three. The head beat
+needs one cycle from the read in flight, two from its filled flag and three from
+the fill register. All these invariants are asserted and proven in each of the
+three tasks, not assumed.
 
 The RID pool and tag models count, for the followed element, the free elements
 ahead of it (``ahead``). A take must then be that element exactly when
@@ -308,26 +318,28 @@ and applied only to copies of the RTL. Each must make its property fail.
                                              previous cycle's count write
 17 rcv_window     ``vgd_rcv_age.sv``         the low half of the age compare is taken as
                                              always reached
+18 rob_progress   ``vgd_wrp_rob.sv``         the fill register drops the fills of port 2, so
+                                             their beats are never offered
 == ============== ========================== ==================================================
 
 Results
 -------
 
-The figures below are from the last runs on this machine, with three proofs at
-a time on six shared cores. Times vary with the load. Before the seven proofs of
-the RID pool, tags, splitter outputs, slot queue, page requests, counters and
-recovery unit were added, the eight proofs took 2 min 5 s on the same cores. On
-one core (``JOBS=1``) ``make formal`` took 3 min 8 s, against 2 min 8 s before,
-and each new proof took 15 s or less.
+The figures below are from the last runs on this machine, with two proofs at a
+time (``JOBS=2``) on shared cores, after the reorder buffer's fill register was
+added. Times vary with the load. Before that change, with three proofs at a time
+on six shared cores, the 15 proofs took 2 min 20 s, and the longest were rob_fill
+(109 s) and rob_order (99 s). On one core (``JOBS=1``) ``make formal`` took
+3 min 8 s before that change, and was not run after it.
 
 ========================================= ========================================= ======================
 Run                                       Result                                    Target
 ========================================= ========================================= ======================
-proofs                                    15 passed, 0 failed in 2 min 20 s; the    ``make formal``
-                                          longest were rob_fill (109 s) and
-                                          rob_order (99 s), and of the new proofs
-                                          prq_bound (37 s)
-deliberate test bugs                      17 of 17 found, in 2 min 10 s             ``dv/formal/run.sh
+proofs                                    15 passed, 0 failed in 2 min 31 s; the    ``make formal``
+                                          longest were rob_fill (69 s), rob_order
+                                          (53 s), rob_progress (49 s) and
+                                          prq_bound (40 s)
+deliberate test bugs                      18 of 18 found, in 3 min 16 s             ``dv/formal/run.sh
                                                                                     --mutants``
 simulation, 200,000 cycles, seed 1        15 passed, 0 failed                       ``make formal-sim``
 ========================================= ========================================= ======================
@@ -336,7 +348,7 @@ The simulation was also run by hand on the copies with test bugs 2, 4, 5, 7 and
 9. Each run stopped at a concurrent assertion of the wrappers' checkers:
 ``fifo_order_count``, ``arb_wait_bound``, ``epoch_count_exact``, and
 ``rob_order_head`` for both 7 and 9. Bugs 1, 3, 6, 8 and 10 were not run in
-simulation. The copies with test bugs 11 to 17 stopped at
+simulation. The copies with test bugs 11 to 18 stopped at
 ``rid_ownership_count``, ``tag_ownership_turn``, ``cut_order_after``,
-``slot_order_head``, ``prq_bound_wait``, ``count_fence_done`` and
-``rcv_window_early``.
+``slot_order_head``, ``prq_bound_wait``, ``count_fence_done``,
+``rcv_window_early`` and ``rob_progress_offer``.

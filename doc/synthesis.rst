@@ -217,9 +217,16 @@ The ATC's install now sets its valid flag a cycle after the victim choice and
 after each row select. A read-write run with that change, and with a reorder
 buffer that registers its fill results before decoding them, met the clock with
 +79 ps (ATC, second-stage set into the epoch counters) and +290 ps on the write
-path. The reorder buffer change was not merged, because the progress proof of
-the reorder buffer did not finish within 1,500 s after it, so the write path's
--38 ps stands. A read-only run after the valid-flag change but before the row
+path. The reorder buffer now registers its fill results in that way, but neither
+flattened build was synthesized with it. The write path synthesized alone in the
+read-write build (``make pnr-unit PNR_BUILD=vgd_rw PNR_UNIT=vgd_wrp
+PNR_STOP=synth``) has a worst slack of +401 ps, from the read pointer of the
+translation answer queue into a ``last`` flag of the reorder buffer (29 cells).
+Before the change the same run gave +104 ps, from the upstream port's returned
+ID into a response flag of the reorder buffer (19 cells). A unit run times the
+returned ID from an input port with the 900 ps input delay of the constraints,
+not from the memory port's registers, so the cross-unit path needs the flattened
+run. A read-only run after the valid-flag change but before the row
 select change missed by 13 ps (ATC, second-stage set into the SRAM enables, 47
 cells). Neither build was synthesized on the current RTL.
 

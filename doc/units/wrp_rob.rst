@@ -57,9 +57,28 @@ its ID, ``last`` and ``refused``. These 14 bits per beat are held in flops. The
 three fill ports can write three different beats in one cycle, and a beat can be
 filled in the cycle it is allocated.
 
+The write path looks up the fill index of a memory or upstream beat from its
+returned AXI ID late in the cycle, so the fill ports are registered before they
+are decoded against the beats. The filled flag, source and response of a beat are
+written from the fill register one cycle after the fill.
+
+============== ============= ===========================================
+Register       Width         Content
+============== ============= ===========================================
+pending_valid  3 x 1         a fill on the port in the previous cycle
+pending_index  3 x INDEX_W   index of that fill's beat
+pending_resp   3 x 2         AXI response of that fill
+============== ============= ===========================================
+
+A beat stays allocated until it has left, and it is not read before its filled
+flag is set, so the register changes neither the free-space rule nor the order of
+a fill and the read of its beat. It adds a cycle to the time each beat is held,
+which at one beat per cycle takes one beat of the buffer's capacity.
+
 Beat data is held in two banks, one per data fill port, each a ``vgd_ram_1r1w``
 of BEATS x DATA_W. Both data ports can write in the same cycle and a fill is never
-refused, because each port writes its own bank. The recorded source of a beat
+refused, because each port writes its own bank. The data is written in the cycle
+of the fill, not from the fill register. The recorded source of a beat
 selects the bank its data is taken from. A beat filled on port 2 takes zero data
 instead. At BEATS = 128 each bank maps to 16 register-file macros of 128 x
 64 bits.
@@ -77,9 +96,9 @@ and ``beat``. A free entry is one that is neither occupied nor owed to the read 
 flight, so the read decision depends on registers only and not on ``beat_ready``,
 and the macro enables do not wait for the multiplexer on the read pointer. With
 ``beat_ready`` held high and the head beats filled, one beat leaves every cycle.
-The filled flag, the bank read and the FIFO push each take one cycle, so when the
-beat at the head of an otherwise empty buffer is filled in cycle n,
-``beat_valid`` rises in cycle n + 3.
+The fill register, the filled flag, the bank read and the FIFO push each take one
+cycle, so when the beat at the head of an otherwise empty buffer is filled in
+cycle n, ``beat_valid`` rises in cycle n + 4.
 
 ``beat`` stays stable and ``beat_valid`` stays high until the beat is taken,
 because they come from the FIFO.
@@ -88,8 +107,9 @@ Reset
 -----
 
 The tail, the read pointer and its one-hot copy, the used count, the free-space
-register, the filled flags, the read in flight and the FIFO are reset
-synchronously. The per-beat fields, the registered fields of the read and the data
+register, the filled flags, the valid bits of the fill register, the read in
+flight and the FIFO are reset synchronously. The per-beat fields, the index and
+response of the fill register, the registered fields of the read and the data
 banks are not reset, because they are used only after a fill.
 ``alloc_ready`` and ``beat_valid`` are combined with ``rst_n`` and are low in
 every cycle of reset.

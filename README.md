@@ -120,7 +120,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | inbound throughput, warm ATC, eight drives, 256-byte writes | 28 GB/s with ready low under 1% of cycles | 28.14 GB/s, ready low 0.00% | `make test` (throughput_warm) |
 | inbound throughput, one page in 16 cold, 800 ns translations | 24 GB/s | 28.14 GB/s | `make test` (throughput_cold) |
 | inbound throughput, one page in 16 invalidated while in flight | none set | 28.14 GB/s, 39 commands replayed, REPLAY_LIMIT 15 | `make test` (throughput_invalidate) |
-| write-path throughput, warm ATC, eight drives, 256-byte drive reads (read-write build) | none set | 39.66 GB/s | `make test` (write_throughput) |
+| write-path throughput, warm ATC, eight drives, 256-byte drive reads (read-write build) | none set | 39.60 GB/s | `make test` (write_throughput) |
 | invalidation latency | 1,000 cycles plus drain | worst 767 cycles with 32 outstanding; 832 cycles under random WRITE and READ traffic (read-write build) | `make test` (inv_32_in_flight, write_random) |
 | idle gating after 2,000 idle cycles, each build against its own flop table | 95% of flop bits | read-only 99.9% of 156,973 flop bits, read-write 99.9% of 189,039 | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
@@ -223,13 +223,14 @@ Each line names the issue and its reason. Tests marked known-failing in
   after the victim choice and after each row select. A read-write run with that
   change and a reorder buffer that registers its fill results met the clock with
   +79 ps (ATC, second-stage set into the epoch counters) and +290 ps on the
-  write path. The reorder buffer change is not merged, because its
-  progress proof (rob_progress) did not finish within 1,500 s after it, so the
-  write path's -38 ps stands. The read-only build was last synthesized before
-  the ATC's row-select change and then missed by 13 ps (ATC, second-stage set
-  into the SRAM enables). Neither build was synthesized on the current RTL,
-  and the ATC's margin is below the 150 ps that the spread between runs calls
-  for.
+  write path. The reorder buffer now registers its fill results, but the
+  flattened read-write build was not synthesized with it, so the cross-unit
+  path from the returned ID is not timed on the current RTL. The write path
+  synthesized alone (`make pnr-unit`, PNR_STOP=synth) has +401 ps. The
+  read-only build was last synthesized before the ATC's row-select change and
+  then missed by 13 ps (ATC, second-stage set into the SRAM enables). Neither
+  build was synthesized on the current RTL, and the ATC's margin is below the
+  150 ps that the spread between runs calls for.
 - Paths from `rst_n` are excluded from synthesis timing by the constraints'
   false path, because the reset net is unbuffered until placement, and are timed
   in layout from the clock tree on. A `make synth` run without that exception
