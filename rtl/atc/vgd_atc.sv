@@ -103,6 +103,7 @@ module vgd_atc
   page_size_e walk_size;
   logic [SLOT_W-1:0] walk_slot;
   logic walk_pin;
+  logic walk_pin_early;
   logic [PASID_W-1:0] walk_pasid;
   logic [VPN_W-1:0] walk_vpn;
   logic [DRIVE_W-1:0] walk_stream;
@@ -254,6 +255,10 @@ module vgd_atc
       .busy(lookup_busy)
   );
 
+  // a walk's pin counts for the victim choice even in a cycle where the walk yields, so the
+  // choice waits on no second-stage answer
+  assign walk_pin_early = walk_valid && walk_pin;
+
   vgd_atc_victim u_victim (
       .clk(clk),
       .rst_n(rst_n),
@@ -270,8 +275,8 @@ module vgd_atc
       .fill_prefer_valid(fill_prefer_valid),
       .fill_prefer_way(fill_prefer_way),
       .pinned(pinned),
-      .pin_valid(pin_valid),
-      .pin_slot(pin_slot),
+      .pin_valid(walk_pin_early),
+      .pin_slot(walk_slot),
       .fill_row_orphan(fill_row_orphan),
       .fill_install(fill_install),
       .fill_way(fill_way),

@@ -57,7 +57,8 @@ module vgd_atc_victim
   assign b_row_valid = valid_q[b_set] | ((install_late_set == b_set) ? install_late_row : '0);
   assign fill_row_valid = valid_q[fill_set] | ((install_late_set == fill_set) ? install_late_row : '0);
 
-  // a pin taken in this cycle is not yet in the summary
+  // a walk's pin taken in this cycle is not yet in the summary; a probe's pin holds the install
+  // back instead (see the lookup)
   always_comb begin
     fill_row_pinned = pinned[fill_set*ATC_WAYS+:ATC_WAYS];
     if (pin_valid && (pin_slot[SLOT_W-1:WAY_W] == fill_set)) fill_row_pinned[pin_slot[WAY_W-1:0]] = 1'b1;
