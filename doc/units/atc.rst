@@ -136,8 +136,12 @@ Fills and replacement
 A fill is installed only if the completion grants read or write permission. The
 way is chosen in the write cycle from flops: the entry for the same page found by
 the fill read, else the first invalid way not marked for a re-request, else the
-pseudo-LRU way among valid unpinned ways. A pin taken in the same cycle counts as
-pinned. A lookup hit updates the pseudo-LRU state of its set one cycle after the
+pseudo-LRU way among valid unpinned ways. A pin that the waiter walk takes in the
+same cycle counts as pinned, whether or not the walk yields its answer port in
+that cycle. A pin from a second-stage probe is not looked at: the fill write waits
+for one cycle while a probe of its own set is in the second stage, and the pin is
+in the pin summary by the next cycle. This keeps the tag compare of the second
+stage off the victim choice and the SRAM enables. A lookup hit updates the pseudo-LRU state of its set one cycle after the
 second stage (a register stage keeps the way compare off the update), so a fill
 written in that cycle can still choose the way just hit. The valid bits and pins
 are never delayed as their readers see them. An install registers its set and
