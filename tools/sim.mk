@@ -10,3 +10,12 @@ sim-top:
 # concurrent forms of the formal properties
 formal-sim:
 	@POPPY=$(POPPY) BUILD_DIR=$(BUILD)/formal_sim tools/run_formal_sim.sh
+
+# gate-level checks of the read-only netlist of make synth or make synth-ro
+.PHONY: gate-sim gate-reset
+
+gate-sim:
+	@POPPY=$(POPPY) tools/run_gate_sim.sh $(SIM_TEST) $(SIM_SEED)
+
+gate-reset:
+	@POPPY=$(POPPY) tools/run_gate_reset.sh

@@ -1,0 +1,80 @@
+#!/usr/bin/env bash
+# top-level testbench on the synthesized read-only netlist, through the
+# simulator's Verilator front end: build into build/gate_sim and run one test
+# (example_descriptor, seed 1, unless given)
+set -u
+root=$(cd "$(dirname "$0")/.." && pwd)
+build=${GATE_BUILD:-$root/build/gate_sim}
+test=${1:-example_descriptor}
+seed=${2:-1}
+netlist=${GATE_NETLIST:-$root/build/synth/vgd_ro/vgd_top.v}
+cells=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/stdcell
+mkdir -p "$build"
+cd "$root"
+
+export JOBS=${JOBS:-2}
+# shellcheck source=../dv/common/verilator_flags.sh
+source "$root/dv/common/verilator_flags.sh"
+POPPY=${POPPY:-poppy}
+
+fail() {
+  echo "FAIL $*"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+[ -e "$netlist" ] || fail "netlist ${netlist#"$root"/} is missing (make synth-ro)"
+models=("$cells"/asap7sc7p5t_*_RVT_TT_*.v)
+[ "${#models[@]}" -eq 5 ] && [ -e "${models[0]}" ] || fail "cell models not found in $cells"
+
+# tests that read internal signals of the RTL (the root header) cannot build on a netlist
+sources=()
+left_out=()
+for dir in env drive mem agent ref; do
+  for file in "$root"/dv/tb/$dir/*.cpp; do
+    [ -e "$file" ] || continue
+    grep -q 'int main(' "$file" && [ "$dir" != env ] && continue
+    sources+=("$file")
+  done
+done
+for file in "$root"/dv/tests/top/*.cpp; do
+  [ -e "$file" ] || continue
+  if grep -q '___024root.h' "$file"; then
+    left_out+=("${file#"$root"/}")
+    continue
+  fi
+  sources+=("$file")
+done
+[ "${#left_out[@]}" -eq 0 ] || echo "left out of the gate-level build: ${left_out[*]}"
+
+includes=""
+for dir in env drive mem agent ref common; do
+  includes="$includes -I$root/dv/tb/$dir"
+done
+
+# the netlist's own lint findings are not the testbench's
+VERILATOR_FLAGS="$VERILATOR_FLAGS -Wno-lint -Wno-style"
+
+echo "poppy verilate: building the gate-level testbench from ${netlist#"$root"/}"
+# shellcheck disable=SC2086
+if ! "$POPPY" verilate $VERILATOR_FLAGS --top-module vgd_top "$netlist" "${models[@]}" \
+    -F "$root/dv/macros/macros.f" -f "$root/dv/gate/checkers.f" \
+    -CFLAGS "-std=c++17 -DVGD_WRITE_PATH=0 $includes" \
+    --Mdir "$build/obj" -o vgd_top_tb "${sources[@]}" > "$build/build.log" 2>&1; then
+  tail -n 40 "$build/build.log"
+  fail "build, see ${build#"$root"/}/build.log"
+fi
+
+log=$build/$test.$seed.log
+"$build/obj/vgd_top_tb" --test "$test" --seed "$seed" > "$log" 2>&1
+rc=$?
+result=$(grep -E '^(PASS|FAIL) ' "$log" | tail -n 1)
+[ -n "$result" ] || result="FAIL $test $seed exit $rc with no result line"
+echo "$result"
+if [ "$rc" -eq 0 ] && [ "${result%% *}" = PASS ]; then
+  echo "1 passed, 0 failed"
+  exit 0
+fi
+tail -n 20 "$log"
+echo "0 passed, 1 failed"
+exit 1
