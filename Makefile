@@ -14,7 +14,7 @@ include tools/pnr.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang test soak coverage elab mutants synth synth-units pnr pnr-unit pnr-report pnr-eqcheck pnr-eqcheck-unit pnr-route-checks clean
+.PHONY: all lint lint-verilator lint-slang test soak coverage elab mutants synth synth-ro synth-units pnr pnr-unit pnr-report pnr-eqcheck pnr-eqcheck-unit pnr-route-checks clean
 
 all: lint test elab
 
@@ -60,6 +60,10 @@ formal:
 synth:
 	$(SYNTH_CMD_RO)
 	$(SYNTH_CMD_RW)
+
+# the read-only build alone, for the gate-level checks
+synth-ro:
+	$(SYNTH_CMD_RO)
 
 synth-units:
 	$(SYNTH_CMD_UNITS)

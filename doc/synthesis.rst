@@ -385,6 +385,85 @@ vgd_atc        -76 ps
 vgd_inb        -239 ps
 ============== ==============
 
+Gate-level checks
+-----------------
+
+Two targets run the flattened read-only netlist that ``make synth`` writes to
+``build/synth/vgd_ro/vgd_top.v``. ``make synth-ro`` synthesizes that build alone.
+Both read the platform's RVT cell models of ASAP7 and the macro models of
+``dv/macros``. The bound checkers of ``rtl/checkers.f`` name signals inside the
+units, so neither target reads them.
+
+===================== ====================================== ===============================================
+Target                Testbench                              Run
+===================== ====================================== ===============================================
+``make gate-sim``     the top-level C++ environment of       one test, ``example_descriptor`` with seed 1
+                      ``dv/tb``                              unless ``SIM_TEST`` and ``SIM_SEED`` are given,
+                                                             in two states from random register values
+``make gate-reset``   ``dv/gate/vgd_gate_reset_tb.sv``       a reset from unknown values in four states,
+                                                             with the cell models' timing paths and checks off
+===================== ====================================== ===============================================
+
+In ``make gate-sim`` the scoreboard, the reference model and the environment's
+protocol checks run as they do on the RTL. The port checker ``vgd_top_checker``
+is bound to the netlist through ``dv/gate/checkers.f``, with ``WRITE_PATH`` given
+as 0 because a netlist has no parameters. The power monitor of ``dv/checkers``
+reads the clock-gate enables inside the design and is left out, and so are the
+test files that read its signals (``power.cpp``, ``power_ports.cpp`` and
+``wakes.cpp``). Their tests cannot run on a netlist.
+
+``make gate-reset`` holds every input at an idle value (valids, addresses and
+data at zero, every ready input and ``qreqn`` high) and ``rst_n`` low for 16
+cycles, and samples the outputs at each falling clock edge. The reset edges R0
+to R4 and D0 to D2 are those of the interface specification, section Clock,
+reset and builds. The 30 control outputs checked are the 13 valid outputs, the 13
+ready outputs, ``irq_group``, ``qacceptn``, ``qdeny`` and ``qactive``:
+
+* from R4 to the 24th cycle after reset, every one of them must be known (not x
+  or z);
+* from R4 until D2, the valids, readys, ``irq_group`` and ``qdeny`` must be low and
+  ``qacceptn`` and ``qactive`` high.
+
+The testbench prints each cycle with an unknown output or an output off its
+reset value, names the outputs, and ends with a fatal error. It also fails when
+no control output is unknown before the first clock edge, because the run would
+then not have started from unknown values. The ready inputs are high so that an
+unknown valid output meets a ready during the first reset cycles.
+
+Measured on the netlist of commit 7be5f41, the RTL on which these targets were
+added, synthesized with ``SYNTH_THREADS=2`` (771,269 cells, 156,970 flops, 6.7
+minutes). That RTL
+registers the reset once at the block's port and not yet at each unit's
+boundary, so the targets must be run again on the netlist of the final RTL.
+
+===================== ======================================================================
+Target                Result
+===================== ======================================================================
+``make gate-sim``     passed: ``example_descriptor`` seed 1, 6,423 cycles, 394,742 checks
+``make gate-reset``   failed: no control output unknown in any of the 39 cycles from R4 to
+                      the 24th cycle after reset (29 of 30 unknown before R0); readys high
+                      before D2, nine after D0 and twelve after D1
+===================== ======================================================================
+
+The readys that rise early are ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready``, ``s_axi_awready``, ``s_axi_arready``, ``m_mem_bready``,
+``m_mem_rready``, ``m_up_bready`` and ``m_up_rready`` after D0, joined by
+``ats_tcpl_ready``, ``ats_inv_ready`` and ``ats_prgrsp_ready`` after D1. The RTL
+of the same commit gives the same cycles in the same testbench. The units drive
+these readys from their reset input through logic (``s_axil_awready`` is
+``rst_n && !aw_held`` in the registers unit), and that input rises after D0
+while only the block's port register is in place. A second register at each
+unit's boundary delays each rise by one cycle, so by reading the RTL the first
+nine would still rise before D2 unless the readys change with it. This was not
+run.
+
+Two probes show that the checks can fail. A copy of the netlist in which the
+inverter driving ``m_mem_wdata[5]`` was replaced by a buffer (a deliberate test
+fault, not committed) failed ``example_descriptor`` on the scoreboard's data check
+(byte 0xc9 written where 0xe9 was due). The reset testbench run with its first
+checked edge at R0 (parameter ``FIRST_CHECKED`` at 0) reported ten unknown
+control outputs after R0 and nine after R1, and none from R2 on.
+
 What was not run
 ----------------
 
@@ -392,5 +471,6 @@ The synthesis targets time setup at the slow corner only, and their static
 timing figures are not sign-off figures, because no buffering, placement or
 propagated clock is applied. ``make synth-units`` was not run on the read-write
 build. Hold and the fast corner were timed only in the unit layouts, and the whole
-block was not laid out. No gate-level simulation of the synthesized netlist, and
-no check of the outputs after a reset from unknown state, was run.
+block was not laid out. The gate-level checks ran on the read-only netlist only,
+one test on it, with the cell models' timing off and no SDF, and the
+read-write netlist was not simulated.

@@ -106,8 +106,11 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test, which may be one variant of a unit testbench |
 | `make model` | the Murphi protocol models (outside CI; needs the Debian package rumur) |
 | `make synth` | synthesis of both builds, flattened, at the slow corner (outside CI) |
+| `make synth-ro` | synthesis of the read-only build alone, flattened, for the gate-level checks (outside CI) |
 | `make synth-units` | synthesis of the read-only build with each unit kept as a module (outside CI) |
 | `make sim-top` | one top-level test on the project's simulator (outside CI) |
+| `make gate-sim` | one top-level test (`example_descriptor`, seed 1) on the synthesized read-only netlist with the cell and macro models (outside CI) |
+| `make gate-reset` | a reset of the synthesized read-only netlist from unknown values, checking that every control output is known from R4 and at its reset value until D2 (outside CI) |
 | `make pnr` | synthesis, placement and routing of every unit of both builds at two corners, then `make pnr-report` (outside CI) |
 | `make pnr-unit` | one unit: `make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_pwr`; `PNR_STOP=resume` keeps its netlist and finished stages |
 | `make pnr-report` | the per-unit layout table from the flow's reports; fails on a missing or unreadable report |
@@ -127,6 +130,8 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | not run on the current RTL; the last runs are in the known issues (read-only -13 ps and read-write -38 ps, write path) | `make synth` |
 | unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues) | `make pnr-unit`, `make pnr-report` |
 | routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
+| top-level test on the synthesized read-only netlist | pass | `example_descriptor` seed 1 passed, 6,423 cycles, on the netlist of the RTL before the reset register at each unit | `make gate-sim` |
+| control outputs after a reset from unknown values, read-only netlist | known from R4 to 20 cycles after reset, at their reset values until D2 | known in all 39 cycles checked (R4 to 24 cycles after reset); 9 readys high after D0 and 12 after D1, so the check fails; same netlist | `make gate-reset` |
 | formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.6% (986 of 990 points), branch 99.7% (1,519 of 1,524); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason | `make coverage` |
 | mutants killed, proved equivalent or waived | every row | 53 of 53: 50 killed, 1 proved equivalent by eqy (m53), 2 waived | `make mutants` |
@@ -293,9 +298,18 @@ Each line names the issue and its reason. Tests marked known-failing in
 - The unrouted-net count of the layout checks counts nets without wires; an open
   net with wires is caught only by the router's own routed check, which was
   added to the checks after the ATC had run.
-- No gate-level test of the synthesized read-only netlist, and no check that its
-  control outputs are known after a reset from unknown state, was run, and there
-  are no targets for them yet.
+- `make gate-reset` fails on the read-only netlist of the RTL that registers
+  the reset only at the block's port: nine ready outputs are high after D0 and
+  twelve after D1, where the interface specification holds every ready low
+  until D2. No control output was unknown from R4 on. The units gate these
+  readys with their reset input in logic. Both gate-level targets must be run
+  again on the netlist of the RTL with a reset register at each unit's
+  boundary; the case and the outputs are in the Synthesis document, section
+  Gate-level checks.
+- `make gate-sim` leaves out the power monitor and the tests that read its
+  signals inside the design (`power.cpp`, `power_ports.cpp`, `wakes.cpp`),
+  and runs one test only. The gate-level checks run the cell models without
+  timing.
 - The clock-gate enables and `qactive` come from flops, so a valid that finds
   the clock behind its port gated waits one cycle for ready. Because the enables
   follow the unit idles by a cycle, a clocked sender with a busy sender of its
