@@ -16,13 +16,14 @@ Structure
 ================ ================================================ ======================
 Submodule        Contents                                         Flops
 ================ ================================================ ======================
-vgd_pwr          wake OR, port idle, quiet terms, gate enables,   one per unit, 1
-                 qactive, ready gating                            qactive
+vgd_pwr          reset register, wake OR, port idle, quiet        one per unit, 1
+                 terms, gate enables, qactive, ready gating       qactive, 1 running,
+                                                                  1 reset
 vgd_pwr_hold     quiet-cycle counter of one unit (one per unit)   16 each
 vgd_pwr_qchan    Q-channel state, handshake outputs, ATC flush    3 state, 4 outputs
 ================ ================================================ ======================
 
-The slice holds 178 flops in the read-only build and 195 in the read-write build.
+The slice holds 180 flops in the read-only build and 197 in the read-write build.
 The last unit synthesis (``make synth-units``) predates the registered enables. It
 kept the slice as the unit ``u_pwr`` with 167 of the bridge's 158,521 flops (about
 0.11%) and 1,384 ps of slack on its worst path at the 3,000 ps clock, which ran
@@ -36,7 +37,8 @@ Ports
 Port                 Direction Use
 ==================== ========= =====================================================
 clk                  in        ungated clock
-rst_n                in        synchronous active-low reset
+rst_n                in        synchronous active-low reset, registered in
+                               ``u_reset`` before use
 flush_on_quiesce     in        POWER_POLICY[0]
 hysteresis           in        POWER_POLICY[31:16], quiet cycles before a gate closes
 unit_idle[9:0]       in        registered idle of each unit, in the unit order
@@ -61,8 +63,8 @@ stopped              out       high in the stopped state, from a flop
 atc_flush            out       one-cycle request to clear the ATC
 atc_flush_done       in        one-cycle answer to ``atc_flush``
 unit_<ready>         in        ready of the unit behind each port in the table below
-<ready>              out       ``unit_<ready>`` while the gate of that unit is open,
-                               else low
+<ready>              out       ``unit_<ready>`` while the gate of that unit is open
+                               and the slice is out of reset, else low
 ==================== ========= =====================================================
 
 Each output of the ready pairs below is the top-level port of that name, and each
@@ -226,17 +228,31 @@ that one cycle and withdrawn in the next, as after a normal exit or deny.
 Reset
 -----
 
-The enable flops are set by the first edge of reset, so every gate is open from
-the second edge on and the gated units see at least 15 edges of their synchronous
-reset. From the second edge of reset ``qacceptn`` and ``qactive`` are high,
-``qdeny``, ``stopped`` and ``atc_flush`` are low, the state is run and the counters
-are zero. ``qreqn`` must be high when reset ends.
+``rst_n`` is registered once more in ``u_reset``, and every flop of the slice is
+reset from that register, so the slice takes its reset values at the second edge
+with ``rst_n`` low at its port. At the top level, whose port register adds one
+more edge, that is R2 in the terms of the interface specification (section Clock,
+reset and builds). The enable flops are set then, so every gate is open from R2
+on. The reset register of a gated unit then samples the reset at R3, and the
+unit's flops are reset at R4 and see at least 14 edges of reset. From R2
+``qacceptn`` and ``qactive`` are high, ``qdeny``, ``stopped`` and ``atc_flush``
+are low, the state is run and the counters are zero.
+
+The flop ``running`` is cleared in reset and set at the first edge after it, and
+every ready output is gated by it. The gates are open throughout reset, so without
+it the ready of a unit that has not yet taken its reset would pass to the port.
+The ready outputs are therefore low from R2 until the first cycle after reset,
+whatever the units behind them drive, and in that cycle they follow the units'
+readies and gates again. ``qreqn`` must be high when reset ends.
 
 Verification
 ------------
 
-The checker (``vgd_pwr_checker``, bound by ``vgd_pwr_bind``) asserts that every
-gate is open and ``qactive`` high after an edge of reset, that ``qreqn`` rises
+The checker (``vgd_pwr_checker``, bound by ``vgd_pwr_bind``) takes the registered
+reset ``unit_rst_n`` as its reset. It asserts that after every edge of that reset,
+up to and including the first edge after it rises, every gate is open,
+``qacceptn`` and ``qactive`` are high, ``qdeny``, ``stopped``, ``atc_flush`` and
+every ready output are low, that ``qreqn`` rises
 only after an answer (the controller error), that ``qacceptn`` and ``qdeny`` are
 never asserted together and change only in the phases the handshake allows, that
 the bridge stops only on idle units and after the flush answer, that ``stopped``
@@ -259,6 +275,16 @@ that differs from the unit's ready and gate, a gate closed on a unit holding wor
 a handshake change outside its phase, and a checker assertion at any edge other
 than that of a rise of ``qreqn`` it provokes, where it requires one. Each test has
 a fixed seed and a cycle watchdog.
+
+A reset of the testbench holds ``rst_n`` low and then high for two more cycles that
+it still counts as reset, because the slice's reset register ends the reset one
+edge later and the flops leave their reset values at the edge after that. From the
+second edge of a reset the testbench checks that every gate is open, the
+Q-channel outputs are at their reset values and every ready output is low. While
+``rst_n`` is low every unit shows idle, so that only the reset holds the gates
+open, and in the two cycles after it every unit shows busy, as the idle flops of
+the real units do until their reset ends. The controller raises ``qreqn`` from
+the second cycle of a reset, once the slice is in reset.
 
 ================== ==============================================================
 Test               Stimulus

@@ -85,6 +85,14 @@ module vgd_pwr
     output logic m_up_bready,
     output logic m_up_rready
 );
+  logic unit_rst_n;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   // unit order
   localparam int unsigned UNIT_REGS = 0;
   localparam int unsigned UNIT_ATC = 3;
@@ -106,6 +114,7 @@ module vgd_pwr
   logic [UNITS-1:0] enable_next;
   logic             stop_next;
   logic             flush_next;
+  logic             running;
 
   // both master ports share one gate
   always_comb begin
@@ -128,7 +137,7 @@ module vgd_pwr
 
     vgd_pwr_hold u_hold (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .quiet(quiet[unit]),
         .restart(stopped),
         .hysteresis(hysteresis),
@@ -139,7 +148,7 @@ module vgd_pwr
   // q-channel
   vgd_pwr_qchan u_qchan (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .flush_on_quiesce(flush_on_quiesce),
       .all_idle(&idle),
       .any_wake(any_wake),
@@ -163,7 +172,7 @@ module vgd_pwr
   // reset opens every gate from its first edge, so the gated units see the later edges of
   // their synchronous reset
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       unit_enable <= '1;
       qactive     <= 1'b1;
     end else begin
@@ -172,18 +181,24 @@ module vgd_pwr
     end
   end
 
+  // the gates are open in reset, so the readies are held low until the first cycle after it
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
   // input readies, low while the unit behind the port is gated
-  assign s_axil_awready = unit_s_axil_awready && unit_enable[UNIT_REGS];
-  assign s_axil_wready = unit_s_axil_wready && unit_enable[UNIT_REGS];
-  assign s_axil_arready = unit_s_axil_arready && unit_enable[UNIT_REGS];
-  assign s_axi_awready = unit_s_axi_awready && unit_enable[UNIT_INB];
-  assign s_axi_wready = unit_s_axi_wready && unit_enable[UNIT_INB];
-  assign s_axi_arready = unit_s_axi_arready && unit_enable[UNIT_INB];
-  assign ats_tcpl_ready = unit_ats_tcpl_ready && unit_enable[UNIT_ATC];
-  assign ats_inv_ready = unit_ats_inv_ready && unit_enable[UNIT_ATS];
-  assign ats_prgrsp_ready = unit_ats_prgrsp_ready && unit_enable[UNIT_ATS];
-  assign m_mem_bready = unit_m_mem_bready && unit_enable[UNIT_PORT];
-  assign m_mem_rready = unit_m_mem_rready && unit_enable[UNIT_PORT];
-  assign m_up_bready = unit_m_up_bready && unit_enable[UNIT_PORT];
-  assign m_up_rready = unit_m_up_rready && unit_enable[UNIT_PORT];
+  assign s_axil_awready = unit_s_axil_awready && unit_enable[UNIT_REGS] && running;
+  assign s_axil_wready = unit_s_axil_wready && unit_enable[UNIT_REGS] && running;
+  assign s_axil_arready = unit_s_axil_arready && unit_enable[UNIT_REGS] && running;
+  assign s_axi_awready = unit_s_axi_awready && unit_enable[UNIT_INB] && running;
+  assign s_axi_wready = unit_s_axi_wready && unit_enable[UNIT_INB] && running;
+  assign s_axi_arready = unit_s_axi_arready && unit_enable[UNIT_INB] && running;
+  assign ats_tcpl_ready = unit_ats_tcpl_ready && unit_enable[UNIT_ATC] && running;
+  assign ats_inv_ready = unit_ats_inv_ready && unit_enable[UNIT_ATS] && running;
+  assign ats_prgrsp_ready = unit_ats_prgrsp_ready && unit_enable[UNIT_ATS] && running;
+  assign m_mem_bready = unit_m_mem_bready && unit_enable[UNIT_PORT] && running;
+  assign m_mem_rready = unit_m_mem_rready && unit_enable[UNIT_PORT] && running;
+  assign m_up_bready = unit_m_up_bready && unit_enable[UNIT_PORT] && running;
+  assign m_up_rready = unit_m_up_rready && unit_enable[UNIT_PORT] && running;
 endmodule

@@ -3,7 +3,7 @@ bind vgd_pwr vgd_pwr_checker #(
     .FEEDS(FEEDS)
 ) u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .unit_idle(idle),
     .woken(woken),
     .qreqn(qreqn),

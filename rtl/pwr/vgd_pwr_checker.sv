@@ -20,7 +20,8 @@ module vgd_pwr_checker #(
     input logic [READIES-1:0] ready_out,
     input logic [READIES-1:0] ready_gate
 );
-  // reset opens every gate from its first edge
+  // rst_n is the unit's registered reset, so every cycle after one of its edges is in reset, up to
+  // and including the cycle after it rises
   logic reset_edge_seen;
 
   initial reset_edge_seen = 1'b0;
@@ -29,6 +30,12 @@ module vgd_pwr_checker #(
 
   assert property (@(posedge clk) reset_edge_seen |-> &unit_enable && qactive)
   else $error("a clock gate is closed or qactive low after a reset edge");
+
+  assert property (@(posedge clk) reset_edge_seen |-> qacceptn && !qdeny && !stopped && !atc_flush)
+  else $error("q-channel outputs not at their reset values after a reset edge");
+
+  assert property (@(posedge clk) reset_edge_seen |-> ready_out == '0)
+  else $error("a ready output is high after a reset edge");
 
   // controller
   assert property (@(posedge clk) disable iff (!rst_n) $rose(qreqn) |-> $past(!qacceptn || qdeny))

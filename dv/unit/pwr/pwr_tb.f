@@ -1,4 +1,5 @@
 ../../../rtl/pkg/vgd_pkg.sv
+../../../rtl/lib/vgd_reset_reg.sv
 -F ../../../rtl/pwr/pwr.f
 ../../../rtl/pwr/vgd_pwr_checker.sv
 ../../../rtl/pwr/vgd_pwr_bind.sv

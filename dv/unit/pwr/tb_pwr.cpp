@@ -129,6 +129,11 @@ class Bench {
   // reset for a number of cycles, from whatever state the bench is in
   void reset(int cycles) {
     for (int i = 0; i < cycles; i++) step(true);
+    // the unit registers rst_n once more, so reset ends two edges after it rises
+    releasing_ = true;
+    step(true);
+    step(true);
+    releasing_ = false;
     for (auto& unit : units_) unit = Unit{};
     pending.fill(false);
     qreqn = true;
@@ -188,12 +193,14 @@ class Bench {
     auto* d = top_.get();
 
     // drive inputs
-    d->rst_n = !in_reset;
+    d->rst_n = !in_reset || releasing_;
     d->hysteresis = hysteresis;
     d->flush_on_quiesce = flush_on_quiesce;
     unsigned idle_bits = 0;
+    // units show busy from their idle flops until reset ends, and idle while rst_n is low tests
+    // that reset alone holds the gates open
     for (int u = 0; u < UNITS; u++)
-      if (in_reset || units_[u].idle) idle_bits |= 1u << u;
+      if ((in_reset && !releasing_) || (!in_reset && units_[u].idle)) idle_bits |= 1u << u;
     // a busy port shows as either master port or both
     bool up_port_idle = true;
     if (!in_reset && !units_[PORT].idle) {
@@ -216,7 +223,9 @@ class Bench {
     d->ats_inv_valid = wake[6];
     d->ats_tcpl_valid = wake[7];
     d->ats_prgrsp_valid = wake[8];
-    d->qreqn = in_reset ? 1 : qreqn;
+    // the controller raises qreqn only once the unit's own reset has taken hold, since an earlier
+    // rise breaks the handshake of a unit that is not yet in reset
+    d->qreqn = in_reset && reset_edges_ >= 1 ? 1 : qreqn;
     d->atc_flush_done = !in_reset && done_now_;
     d->clk = 0;
     d->eval();
@@ -225,13 +234,15 @@ class Bench {
     for (int u = 0; u < UNITS; u++) enable[u] = (d->unit_enable >> u) & 1;
     bool stopped = d->stopped;
 
-    // the enables are flops, so the gates are checked from the first reset edge
+    // the enables are flops behind the unit's reset register, so the gates are checked from the
+    // second reset edge
     if (in_reset) {
-      if (reset_edges_ >= 1) {
+      if (reset_edges_ >= 2) {
         for (int u = 0; u < UNITS; u++)
           if (!enable[u]) fail(std::string("gate of ") + UNIT_NAMES[u] + " closed during reset");
         if (!d->qacceptn || d->qdeny || d->atc_flush || stopped || !d->qactive)
           fail("q-channel outputs not at their reset values during reset");
+        if (d->ready_out != 0) fail("a ready output high during reset");
       }
       tick();
       reset_edges_++;
@@ -366,6 +377,7 @@ class Bench {
   int flush_countdown_ = -1;
   bool done_now_ = false;
   int reset_edges_ = 0;
+  bool releasing_ = false;
   int hold_ = 0;
   unsigned last_hysteresis_ = 0;
 
