@@ -22,10 +22,6 @@ The write and read channels are independent. Each holds at most one access.
   registers ``rdata`` and ``rresp`` together with ``rvalid``. The data stays until
   ``rready``.
 
-All ready outputs are ``rst_n`` combined with the holding flag, so they are low
-during reset and high in the first cycle after it. A transfer offered in that
-cycle is accepted.
-
 Both channels share one decoder that maps a byte address to a field code and a
 ring, drive or dword index. The decoder answers "unmapped" for an address with
 bits [1:0] non-zero, for any offset that the map does not list, and for ring,
@@ -46,6 +42,18 @@ busy
 ============================ ===================================================
 
 Reads of the mailbox SUBMIT offset return zero with OKAY.
+
+Reset
+-----
+
+``rst_n`` is registered once in ``u_reset``, and every flop of the unit and of the
+mailboxes is reset from that register. ``rst_n`` reaches no other logic. The flop
+``running`` is cleared in reset and set at the first edge after it. Every ready
+output is ``running`` combined with the holding flag where there is one, so the
+readies are low from the unit's first reset edge and high in the first cycle after
+reset (as defined in the interface specification, section Clock, reset and
+builds). A transfer offered in that cycle is accepted. The valids and
+``irq_group`` come from flops that are cleared in reset.
 
 Storage
 -------
@@ -90,7 +98,7 @@ Interrupts and events
 ---------------------
 
 IRQ_STATUS has one bit per ring. A bit is set by an ``irq`` transfer from the
-completion engine (the sink is always ready out of reset) or by
+completion engine (the sink is always ready outside reset) or by
 ``halt_event_valid`` from the ring front end. EVENT_STATUS bits are set by the
 four ``vgd_stats_if`` pulses. Both are cleared by writing one. A set and a clear
 of the same bit in one cycle leave the bit set, so no event is lost.
@@ -112,7 +120,7 @@ dwords. One output register feeds ``admin_sqe``.
    busy and clears done. The entry sent is the one present at SUBMIT. Later
    writes to the SQE dwords do not change it.
 2. ``admin_sqe.valid`` stays high until the submission engine accepts the entry.
-3. An ``admin_cqe`` transfer (always accepted out of reset) copies the entry into
+3. An ``admin_cqe`` transfer (always accepted outside reset) copies the entry into
    the drive's CQE dwords, clears busy and sets done.
 4. While a drive's CTRL enable is low, its busy flag is cleared and done is left
    unchanged. A disabled drive answers nothing, and its admin queue starts empty
@@ -151,7 +159,9 @@ Assertions
 ----------
 
 ``vgd_regs_checker`` is bound to every ``vgd_regs`` instance by
-``vgd_regs_bind.sv`` and watches the following.
+``vgd_regs_bind.sv`` and watches the following. Its reset is the unit's
+registered reset ``unit_rst_n``, and a cycle counts as reset from the first edge
+that samples it low up to and including the cycle after it rises.
 
 ===================== ==========================================================
 Property              Meaning
@@ -175,7 +185,15 @@ Unit testbench
 ``dv/unit/regs/run.sh`` builds the unit with its checker under Verilator and runs
 twelve tests on fixed seeds. Expected values come from a table of the register
 map written from the interface specification and from a model of the
-configuration fields, not from the RTL.
+configuration fields, not from the RTL. The drive fields are read from the
+per-field arrays of the configuration interface and the ring interrupt enables
+from ``ring_irq_enable`` as well as from the ring records.
+
+A reset of the testbench holds ``rst_n`` low and then high for two more cycles,
+because the unit's reset register ends the reset one edge after ``rst_n`` rises
+and the flops leave their reset values at the next edge. Every cycle the
+testbench requires the readies low when ``rst_n`` was low two edges before, and
+``irq`` and ``admin_cqe`` ready otherwise.
 
 ====================== =========================================================
 Test                   What is checked

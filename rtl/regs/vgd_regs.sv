@@ -39,6 +39,14 @@ module vgd_regs
 
     output logic idle
 );
+  logic unit_rst_n;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   localparam int unsigned RINGS_PER_GROUP = NUM_RINGS / NUM_GROUPS;
   localparam int unsigned EVENTS = 8;
 
@@ -104,14 +112,21 @@ module vgd_regs
   logic write_apply;
   logic [RING_W-1:0] write_ring;
   logic [DRIVE_W-1:0] write_drive;
+  logic running;
 
-  assign s_axil_awready = rst_n && !aw_held;
-  assign s_axil_wready  = rst_n && !w_held;
+  // readies are held low until the first cycle after reset
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
+  assign s_axil_awready = running && !aw_held;
+  assign s_axil_wready  = running && !w_held;
   assign s_axil_bvalid  = b_valid;
   assign s_axil_bresp   = b_resp;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       aw_held <= 1'b0;
       w_held  <= 1'b0;
       b_valid <= 1'b0;
@@ -159,7 +174,7 @@ module vgd_regs
 
   // global register writes
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       ctrl_enable <= 1'b0;
       aperture_base <= '0;
       hbm_base <= '0;
@@ -217,10 +232,10 @@ module vgd_regs
     if (write_apply && write_decode.field == FIELD_EVENT_STATUS) event_clear = write_data[EVENTS-1:0];
   end
 
-  assign irq.ready = rst_n;
+  assign irq.ready = running;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       irq_status <= '0;
       event_status <= '0;
       irq_group <= '0;
@@ -239,7 +254,7 @@ module vgd_regs
   endfunction
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       stale_cqe_count <= '0;
       dup_cqe_count <= '0;
       reject_count <= '0;
@@ -258,7 +273,7 @@ module vgd_regs
 
   // ring register writes
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int r = 0; r < NUM_RINGS; r++) begin
         ring_base[r] <= '0;
         ring_size[r] <= '0;
@@ -287,7 +302,7 @@ module vgd_regs
 
   // ring control pulses
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       ring_ctrl.doorbell_valid   <= 1'b0;
       ring_ctrl.head_write_valid <= 1'b0;
       ring_ctrl.halt_clear_valid <= 1'b0;
@@ -308,7 +323,7 @@ module vgd_regs
 
   // drive register writes
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int d = 0; d < NUM_DRIVES; d++) begin
         drive_enable[d] <= 1'b0;
         drive_requester[d] <= '0;
@@ -416,7 +431,7 @@ module vgd_regs
   logic [RING_W-1:0] read_ring;
   logic [DRIVE_W-1:0] read_drive;
 
-  assign s_axil_arready = rst_n && !ar_held;
+  assign s_axil_arready = running && !ar_held;
   assign s_axil_rvalid = r_valid;
   assign s_axil_rdata = r_data;
   assign s_axil_rresp = r_resp;
@@ -438,7 +453,8 @@ module vgd_regs
 
   vgd_regs_mailbox u_mailbox (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
+      .running(running),
       .write_drive(write_drive),
       .write_word(write_decode.word),
       .write_data(write_data),
@@ -532,7 +548,7 @@ module vgd_regs
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       ar_held <= 1'b0;
       r_valid <= 1'b0;
     end else begin
@@ -575,7 +591,7 @@ module vgd_regs
   assign work_now = lite_busy || channel_busy || stats_busy;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       work_last <= 1'b1;
       idle <= 1'b0;
     end else begin

@@ -1,6 +1,6 @@
 bind vgd_regs vgd_regs_checker u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .awvalid(s_axil_awvalid),
     .awready(s_axil_awready),
     .wvalid(s_axil_wvalid),

@@ -31,11 +31,12 @@ module vgd_regs_checker
     input logic [   DRIVE_W-1:0] mailbox_drive
 );
 
-  // outputs settle from the second edge of a reset, because the clock gate latches and
-  // the registers start from random values
-  int unsigned reset_edges;
-  initial reset_edges = 0;
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+  // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
+  // low up to and including the cycle after it rises
+  logic in_reset;
+  initial in_reset = 1'b0;
+  always @(posedge clk) in_reset <= !rst_n;
+
   logic [1:0] writes_accepted;
   logic reads_accepted;
 
@@ -67,9 +68,7 @@ module vgd_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> reads_accepted);
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) $past(
-      !rst_n
-  ) && !rst_n && reset_edges >= 2 |-> !awready && !wready && !arready && !bvalid && !rvalid &&
+  assert property (@(posedge clk) in_reset |-> !awready && !wready && !arready && !bvalid && !rvalid &&
       !admin_sqe_valid && !irq_ready && !admin_cqe_ready && irq_group == '0);
 
   always_ff @(posedge clk) begin

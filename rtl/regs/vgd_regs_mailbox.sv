@@ -3,6 +3,7 @@ module vgd_regs_mailbox
 (
     input logic clk,
     input logic rst_n,
+    input logic running,
 
     input logic [    DRIVE_W-1:0] write_drive,
     input logic [            3:0] write_word,
@@ -60,7 +61,7 @@ module vgd_regs_mailbox
     submit_entry[31:16] = MAILBOX_CID;
   end
 
-  assign admin_cqe.ready = rst_n;
+  assign admin_cqe.ready = running;
   assign admin_sqe.valid = sqe_valid;
   assign admin_sqe.data = sqe_data;
   assign pending = sqe_valid;

@@ -159,7 +159,11 @@ class Bench {
     fires.b = top_->bvalid && top_->bready;
     fires.ar = top_->arvalid && top_->arready;
     fires.r = top_->rvalid && top_->rready;
-    if (top_->rst_n) {
+    // the unit registers rst_n, so a cycle is in its reset when rst_n was low two edges before
+    bool settled = cycles_ >= 2;
+    bool in_reset = settled && !rst_n_at_[1];
+    bool running = settled && rst_n_at_[1];
+    if (running) {
       if (top_->doorbell_valid) doorbells.push_back({top_->doorbell_ring, top_->doorbell_tail});
       if (top_->head_write_valid) head_writes.push_back({top_->head_write_ring, top_->head_write_value});
       if (top_->halt_clear_valid) halt_clears.push_back(top_->halt_clear_ring);
@@ -168,9 +172,11 @@ class Bench {
         admin_sqes.push_back({top_->admin_sqe_drive, entry});
       }
       if (!top_->irq_ready || !top_->admin_cqe_ready) fail("irq or admin_cqe not always ready out of reset");
-    } else if (top_->awready || top_->wready || top_->arready || top_->irq_ready || top_->admin_cqe_ready) {
+    } else if (in_reset && (top_->awready || top_->wready || top_->arready || top_->irq_ready || top_->admin_cqe_ready)) {
       fail("ready high during reset");
     }
+    rst_n_at_[1] = rst_n_at_[0];
+    rst_n_at_[0] = top_->rst_n;
     top_->clk = 1;
     top_->eval();
     cycles_++;
@@ -185,11 +191,14 @@ class Bench {
     clear_inputs();
     top_->rst_n = 0;
     for (int i = 0; i < cycles; i++) step();
+    // the unit's reset ends two edges after rst_n rises
+    top_->rst_n = 1;
+    step();
     if (top_->bvalid || top_->rvalid || top_->admin_sqe_valid || top_->irq_group != 0 || top_->doorbell_valid ||
         top_->head_write_valid || top_->halt_clear_valid) {
       fail("output not idle in reset");
     }
-    top_->rst_n = 1;
+    step();
     doorbells.clear();
     head_writes.clear();
     halt_clears.clear();
@@ -286,6 +295,7 @@ class Bench {
   Vtb_regs_top* top_;
   std::mt19937 rng_;
   uint64_t cycles_ = 0;
+  bool rst_n_at_[2] = {false, false};
   std::string error_;
 };
 
@@ -325,6 +335,7 @@ void check_cfg(Bench& bench, const Model& m) {
     const uint32_t* w = top->cfg_ring[r].m_storage;
     std::string n = "ring" + std::to_string(r);
     expect(bits(w, 0, 1), (m.at(ring_reg(r, 0x18)) >> 1) & 1, n + ".irq_enable");
+    expect((top->cfg_ring_irq_enable >> r) & 1, (m.at(ring_reg(r, 0x18)) >> 1) & 1, n + " ring_irq_enable");
     expect(bits(w, 1, 1), m.at(ring_reg(r, 0x18)) & 1, n + ".enable");
     expect(bits(w, 2, 11), m.at(ring_reg(r, 0x14)), n + ".credit");
     expect(bits(w, 13, 8), m.at(ring_reg(r, 0x10)), n + ".weight");

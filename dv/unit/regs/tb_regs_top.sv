@@ -34,6 +34,7 @@ module tb_regs_top
     output logic       [        15:0] cfg_hysteresis,
     output ring_cfg_t                 cfg_ring        [ NUM_RINGS],
     output drive_cfg_t                cfg_drive       [NUM_DRIVES],
+    output logic       [ NUM_RINGS-1:0] cfg_ring_irq_enable,
 
     output logic                  doorbell_valid,
     output logic [    RING_W-1:0] doorbell_ring,
@@ -90,7 +91,26 @@ module tb_regs_top
   assign cfg_flush = cfg.flush_on_quiesce;
   assign cfg_hysteresis = cfg.hysteresis;
   assign cfg_ring = cfg.ring;
-  assign cfg_drive = cfg.drive;
+  assign cfg_ring_irq_enable = cfg.ring_irq_enable;
+
+  // drive fields, packed into the record the bench decodes
+  for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
+    assign cfg_drive[d] = '{
+        enable: cfg.drive_enable[d],
+        requester: cfg.drive_requester[d],
+        sq_doorbell: cfg.drive_sq_doorbell[d],
+        cq_doorbell: cfg.drive_cq_doorbell[d],
+        asq_doorbell: cfg.drive_asq_doorbell[d],
+        acq_doorbell: cfg.drive_acq_doorbell[d],
+        queue_id: cfg.drive_queue_id[d],
+        depth_m1: cfg.drive_depth_m1[d],
+        ns_count: cfg.drive_ns_count[d],
+        lba_shift: cfg.drive_lba_shift[d],
+        mdts: cfg.drive_mdts[d],
+        acl: cfg.drive_acl[d],
+        timeout: cfg.drive_timeout[d]
+    };
+  end
 
   assign doorbell_valid = ring_ctrl.doorbell_valid;
   assign doorbell_ring = ring_ctrl.doorbell_ring;
