@@ -20,6 +20,9 @@ bind vgd_regs vgd_regs_checker u_checker (
     .irq_ready(irq.ready),
     .admin_cqe_ready(admin_cqe.ready),
     .irq_group(irq_group),
+    .doorbell_valid(ring_ctrl.doorbell_valid),
+    .head_write_valid(ring_ctrl.head_write_valid),
+    .halt_clear_valid(ring_ctrl.halt_clear_valid),
     .drive_enable({
       drive_enable[7],
       drive_enable[6],

@@ -24,6 +24,9 @@ module vgd_regs_checker
     input logic                        irq_ready,
     input logic                        admin_cqe_ready,
     input logic       [NUM_GROUPS-1:0] irq_group,
+    input logic                        doorbell_valid,
+    input logic                        head_write_valid,
+    input logic                        halt_clear_valid,
 
     input logic [NUM_DRIVES-1:0] drive_enable,
     input logic [NUM_DRIVES-1:0] mailbox_busy,
@@ -69,7 +72,8 @@ module vgd_regs_checker
 
   a_quiet_in_reset :
   assert property (@(posedge clk) in_reset |-> !awready && !wready && !arready && !bvalid && !rvalid &&
-      !admin_sqe_valid && !irq_ready && !admin_cqe_ready && irq_group == '0);
+      !admin_sqe_valid && !irq_ready && !admin_cqe_ready && irq_group == '0 && !doorbell_valid &&
+      !head_write_valid && !halt_clear_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
