@@ -118,7 +118,25 @@ RID free list        1,024 x 10 bits            write on init and release,
 ==================== ========================== ========================
 
 The RID free list is written with 0 to 1,023 during the first 1,024 cycles after
-reset. ``release_rid.ready`` stays low and no ring is a candidate until that ends.
+reset. ``release_rid.ready`` is the pool's ``init_done`` and stays low, and no ring
+is a candidate, until that ends.
+
+Reset
+-----
+
+``rst_n`` is registered once in ``u_reset``, and every flop of the unit and its
+submodules is reset from that register. ``rst_n`` reaches no other logic. The
+flop ``running`` is cleared in reset and set at the first edge after it, and
+``halt.ready`` is ``running``, so the halt sink is ready from the first cycle
+after reset (as defined in the interface specification, section Clock, reset and
+builds). Every valid output comes from a FIFO or a flop that is cleared in reset.
+
+Configuration
+-------------
+
+The unit reads the ``ring_unit`` view of the configuration interface: the global
+enable, the ring records, ``ring_irq_enable`` and the drive fields enable,
+namespace size and LBA shift.
 
 Check pipeline
 --------------
@@ -252,7 +270,9 @@ hold the unit awake; the release that restores its credit comes from the complet
 Assertions
 ----------
 
-``vgd_ring_checker`` is bound by ``vgd_ring_bind.sv``.
+``vgd_ring_checker`` is bound by ``vgd_ring_bind.sv``. Its reset is the unit's
+registered reset ``unit_rst_n``, and a cycle counts as reset from the first edge
+that samples it low up to and including the cycle after it rises.
 
 =================== ====================================================
 Property            Meaning
@@ -271,7 +291,8 @@ a_rid_count         never more than 1,024 free RIDs
 a_buffer_count      the slot count equals the number of busy slots
 a_retire_copy       the copied ring and last position match the oldest slot
                     whenever that slot is complete
-a_quiet_in_reset    AR, open and request valid and both readies low in reset
+a_quiet_in_reset    AR, open, request and halt-event valid and both readies
+                    low in reset
 =================== ====================================================
 
 Unit testbench
@@ -287,6 +308,11 @@ acceptance, random latency with interleaved R beats and injected error beats, th
 completion engine (random open and request ready, RID release after a random
 delay, random halts) and the registers (doorbells, head writes, halt clears).
 An independent model of the validation rules classifies each descriptor.
+
+A reset of the testbench holds ``rst_n`` low and then high for two more cycles,
+because the unit's reset register ends the reset one edge after ``rst_n`` rises
+and the flops leave their reset values at the next edge. The outputs are checked
+to be quiet after every edge of the reset but the first and the last.
 
 Every test checks continuously:
 

@@ -215,7 +215,7 @@ write       0 for a data page of a WRITE in the read-write build,
 =========== ================================================
 
 After the handshake the entry is parked until ``page_rsp`` names it. A replay
-asks with waiter {1'b1, tag}. ``page_rsp.ready`` is high from the second cycle
+asks with waiter {1'b1, tag}. ``page_rsp.ready`` is high from the first cycle
 after reset. Responses wait in a 32-entry queue, which cannot overflow
 because the ATS engine holds at most 32 page requests. The engine reads the
 lookup row of a response in the cycle after taking it and acts in the next. On
@@ -333,8 +333,26 @@ translation slot, the answer queue or the engine holds an entry, while any wait 
 (the wake timers run only then), while a page request or response is queued, and while an output
 queue, a command waiting for its cut or a cut credit is held.
 
+Reset
+-----
+
+``rst_n`` is registered once in ``u_reset``, and every flop of the unit and its
+submodules is reset from that register. ``rst_n`` reaches no other logic. The
+flop ``running`` is cleared in reset and set at the first edge after it, so it is
+high from the first cycle after reset (as defined in the interface
+specification, section Clock, reset and builds). ``request.ready`` and
+``page_rsp.ready`` are gated by it, ``tag_free.ready`` follows the free-list fill
+count, and every valid output comes from a flop or FIFO that is cleared in reset.
+
+The unit reads the ``split`` view of the configuration interface, which holds the
+LBA shift and MDTS of each drive.
+
 Assertions
 ----------
+
+The checker's reset is the unit's registered reset ``unit_rst_n``, and a cycle
+counts as reset from the first edge that samples it low up to and including the
+cycle after it rises.
 
 ============================= ===================================================
 Property                      Meaning
@@ -371,7 +389,8 @@ a_page_req_stable,            ``page_req`` stays stable until taken and asks
 a_page_req_shape              for write access in the read-only build
 a_read_only_lookup            a lookup without ``need_write`` is pinned and
                               occurs only in the read-write build
-a_page_rsp_ready              ``page_rsp.ready`` is high after the first cycle
+a_page_rsp_ready              ``page_rsp.ready`` is high outside reset
+a_quiet_in_reset              every valid and ready output low in reset
 a_response_room               a page response always finds room in its queue
 ============================= ===================================================
 
@@ -380,7 +399,9 @@ Unit testbench
 
 ``dv/unit/split/run.sh`` builds the unit with its checker twice, as the read-only
 build and as the read-write build (``WRITE_PATH`` = 1), and runs nineteen tests
-on fixed seeds in each. The read-write build reports its results with the suffix
+on fixed seeds in each. A reset of the testbench holds ``rst_n`` high for two
+more cycles after it rises, because the unit's reset register ends the reset one
+edge later and the flops leave their reset values at the next edge. The read-write build reports its results with the suffix
 ``_rw``. The harness models the ATC (random latency, page sizes of 4 KiB,
 64 KiB and 2 MiB per 2 MiB region, NOPIN, NOT_PRESENT and FAULT), the ATS engine's
 page requests (a credit limit, random ready, responses after a random delay),

@@ -44,7 +44,7 @@ interface vgd_cfg_if;
   );
 
   modport ring_unit(
-      input enable, ring, drive_enable, drive_ns_count, drive_lba_shift
+      input enable, ring, ring_irq_enable, drive_enable, drive_ns_count, drive_lba_shift
   );
 
   modport split(

@@ -6,7 +6,7 @@ module vgd_ring
     input logic clk,
     input logic rst_n,
 
-    vgd_cfg_if.unit       cfg,
+    vgd_cfg_if.ring_unit  cfg,
     vgd_ring_ctrl_if.ring ring_ctrl,
     vgd_axi_rd_if.master  mem_rd,
     vgd_stream_if.source  request,
@@ -17,6 +17,14 @@ module vgd_ring
 
     output logic idle
 );
+  logic unit_rst_n;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   localparam int unsigned BUFFERS = 2 * DESC_READS;
   localparam int unsigned BUFFER_W = $clog2(BUFFERS);
   localparam int unsigned BEATS_PER_BATCH = DESC_BATCH / 2;
@@ -50,6 +58,14 @@ module vgd_ring
   logic [NUM_RINGS-1:0] rewind;
   logic [NUM_RINGS-1:0] halt_set;
 
+  // halt sink, ready from the first cycle after reset
+  logic running;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
   // rid pool
   logic init_done;
   logic rid_valid;
@@ -59,7 +75,7 @@ module vgd_ring
 
   vgd_ring_rid_pool u_rid_pool (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .init_done(init_done),
       .take_valid(rid_valid),
       .take(rid_take),
@@ -69,8 +85,8 @@ module vgd_ring
       .free_count(rid_free_count)
   );
 
-  assign halt.ready = rst_n;
-  assign release_rid.ready = rst_n && init_done;
+  assign halt.ready = running;
+  assign release_rid.ready = init_done;
   assign cpl_halt = halt.valid && halt.ready;
   assign release_fire = release_rid.valid && release_rid.ready;
 
@@ -110,7 +126,7 @@ module vgd_ring
 
   vgd_ring_fetch u_fetch (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .cfg(cfg),
       .eligible(eligible),
       .grant_head(head[grant_ring]),
@@ -237,7 +253,7 @@ module vgd_ring
   assign read_row = {retire_ptr, stream_offset[BEAT_W:1]};
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       stream_pos <= '0;
     end else if (retire_free) begin
       stream_pos <= '0;
@@ -248,7 +264,7 @@ module vgd_ring
 
   // buffer bookkeeping
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       alloc_ptr <= '0;
       retire_ptr <= '0;
       buffers_held <= '0;
@@ -295,7 +311,7 @@ module vgd_ring
 
   // check pipeline: row read, operand select, checks, accept
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       p1_valid <= 1'b0;
       p2_valid <= 1'b0;
       p3_valid <= 1'b0;
@@ -320,11 +336,11 @@ module vgd_ring
     p2_index <= p1_index;
     p2_desc <= p1_desc;
     p2_ring_pasid <= cfg.ring[p1_ring].pasid;
-    p2_irq_enable <= cfg.ring[p1_ring].irq_enable;
-    p2_drive_enable <= cfg.drive[p1_desc.drive[DRIVE_W-1:0]].enable;
+    p2_irq_enable <= cfg.ring_irq_enable[p1_ring];
+    p2_drive_enable <= cfg.drive_enable[p1_desc.drive[DRIVE_W-1:0]];
     p2_drive_contained <= contain.contained[p1_desc.drive[DRIVE_W-1:0]];
-    p2_ns_count <= cfg.drive[p1_desc.drive[DRIVE_W-1:0]].ns_count;
-    p2_lba_shift <= cfg.drive[p1_desc.drive[DRIVE_W-1:0]].lba_shift;
+    p2_ns_count <= cfg.drive_ns_count[p1_desc.drive[DRIVE_W-1:0]];
+    p2_lba_shift <= cfg.drive_lba_shift[p1_desc.drive[DRIVE_W-1:0]];
 
     p3_ring <= p2_ring;
     p3_index <= p2_index;
@@ -396,7 +412,7 @@ module vgd_ring
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int r = 0; r < NUM_RINGS; r++) begin
         head[r] <= '0;
         tail[r] <= '0;
@@ -444,7 +460,7 @@ module vgd_ring
 
   // arbitration candidates, one cycle behind the state
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       eligible <= '0;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
@@ -469,7 +485,7 @@ module vgd_ring
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       halt_pending <= '0;
       ring_ctrl.halt_event_valid <= 1'b0;
       ring_ctrl.halt_event_ring <= '0;
@@ -498,7 +514,7 @@ module vgd_ring
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .push(consume),
       .push_ready(out_push_ready),
       .push_ring(p3_ring),
@@ -547,7 +563,7 @@ module vgd_ring
       release_rid.valid || halt.valid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       work_last <= 1'b1;
       idle <= 1'b0;
     end else begin

@@ -1,6 +1,6 @@
 bind vgd_ring vgd_ring_checker u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .ar_valid(mem_rd.ar_valid),
     .ar_ready(mem_rd.ar_ready),
     .ar_id(mem_rd.ar_id),
@@ -32,5 +32,6 @@ bind vgd_ring vgd_ring_checker u_checker (
     .fetch_ptr(fetch_ptr),
     .outstanding(outstanding),
     .halted(halted),
+    .halt_event_valid(ring_ctrl.halt_event_valid),
     .ring_cfg(cfg.ring)
 );

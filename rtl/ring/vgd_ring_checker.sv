@@ -38,14 +38,16 @@ module vgd_ring_checker
     input logic                     [   RING_IDX_W-1:0] fetch_ptr  [NUM_RINGS],
     input logic                     [OUTSTANDING_W-1:0] outstanding[NUM_RINGS],
     input logic                                         halted     [NUM_RINGS],
+    input logic                                         halt_event_valid,
     input ring_cfg_t                                    ring_cfg   [NUM_RINGS]
 );
 
-  // outputs settle from the second edge of a reset, because the clock gate latches and
-  // the registers start from random values
-  int unsigned reset_edges;
-  initial reset_edges = 0;
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+  // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
+  // low up to and including the cycle after it rises
+  logic in_reset;
+  initial in_reset = 1'b0;
+  always @(posedge clk) in_reset <= !rst_n;
+
   logic [NUM_RIDS-1:0] opened;
 
   // descriptor reads
@@ -96,9 +98,8 @@ module vgd_ring_checker
   assert property (@(posedge clk) disable iff (!rst_n) rid_free_count <= (RID_W + 1)'(NUM_RIDS));
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) $past(
-      !rst_n
-  ) && !rst_n && reset_edges >= 2 |-> !ar_valid && !open_valid && !request_valid && !release_ready && !halt_ready);
+  assert property (@(posedge clk) in_reset |-> !ar_valid && !open_valid && !request_valid && !release_ready && !halt_ready &&
+      !halt_event_valid);
 
   // a request follows the accepted open of its rid
   a_request_opened :

@@ -6,7 +6,7 @@ module vgd_ring_fetch
     input logic clk,
     input logic rst_n,
 
-    vgd_cfg_if.unit cfg,
+    vgd_cfg_if.ring_unit cfg,
 
     input logic [NUM_RINGS-1:0] eligible,
 

@@ -7,7 +7,7 @@ module vgd_split
     input logic clk,
     input logic rst_n,
 
-    vgd_cfg_if.unit      cfg,
+    vgd_cfg_if.split     cfg,
     vgd_stream_if.sink   request,
     vgd_xlate_if.client  xlate,
     vgd_stream_if.source unpin,
@@ -24,12 +24,20 @@ module vgd_split
 
     output logic idle
 );
+  logic unit_rst_n;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   logic running;
   logic tags_ready;
   engine_e state;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) running <= 1'b0;
+    if (!unit_rst_n) running <= 1'b0;
     else running <= 1'b1;
   end
 
@@ -63,7 +71,7 @@ module vgd_split
       .WRITE_PATH(WRITE_PATH)
   ) u_store (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .context_write(context_write),
       .context_write_rid(context_write_rid),
       .context_write_data(context_write_data),
@@ -103,7 +111,7 @@ module vgd_split
       .DEPTH(NUM_ENTRIES)
   ) u_run (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .push(run_push),
       .push_data(run_push_entry),
       .out_valid(run_valid),
@@ -121,7 +129,7 @@ module vgd_split
   assign incoming = request.data;
   assign request.ready = running && tags_ready && state == ENGINE_IDLE;
   assign intake = request.valid && request.ready;
-  assign incoming_bytes = (REMAIN_W'(incoming.nlb) + 1'b1) << cfg.drive[incoming.drive].lba_shift;
+  assign incoming_bytes = (REMAIN_W'(incoming.nlb) + 1'b1) << cfg.drive_lba_shift[incoming.drive];
 
   // translation slots
   answer_t answer;
@@ -136,7 +144,7 @@ module vgd_split
 
   vgd_split_xlate u_xlate (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .run_valid(run_valid),
       .run_entry(run_entry),
       .hold(engine_lookup),
@@ -168,7 +176,7 @@ module vgd_split
 
   vgd_split_tags u_tags (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .ready(tags_ready),
       .free_valid(tag_free.valid),
       .free_ready(tag_free.ready),
@@ -212,7 +220,7 @@ module vgd_split
 
   vgd_split_lists u_lists (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .push(push_list),
       .push_list(push_list_index),
       .push_entry(event_entry),
@@ -237,7 +245,7 @@ module vgd_split
 
   vgd_split_pages u_pages (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .running(running),
       .load(page_wake),
       .load_waiter(event_entry),
@@ -294,7 +302,7 @@ module vgd_split
   logic [3:0] event_lba_shift;
 
   assign event_va = event_replay ? range_data.va : context_data.va;
-  assign event_lba_shift = cfg.drive[context_data.drive].lba_shift;
+  assign event_lba_shift = cfg.drive_lba_shift[context_data.drive];
   assign renewed_generation = range_data.generation + 1'b1;
 
   logic [63:0] advance_va;
@@ -314,7 +322,7 @@ module vgd_split
       .va(context_data.va),
       .slba(context_data.slba),
       .remaining(context_data.remaining),
-      .mdts(cfg.drive[context_data.drive].mdts),
+      .mdts(cfg.drive_mdts[context_data.drive]),
       .lba_shift(event_lba_shift),
       .cut_bytes(cut_bytes),
       .blocks(blocks),
@@ -440,7 +448,7 @@ module vgd_split
 
   vgd_split_out u_out (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .cut_push(cut_push),
       .cut_data(cut_data),
       .cut_room(cut_room),
@@ -471,7 +479,7 @@ module vgd_split
 
   vgd_split_events u_events (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .response_valid(response_valid),
       .response(response),
       .answer_valid(answer_valid),
@@ -516,7 +524,7 @@ module vgd_split
       xlate.rsp_valid || sq_reserve.valid || command.valid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       work_last <= 1'b1;
       idle <= 1'b0;
     end else begin

@@ -2,7 +2,7 @@ bind vgd_split vgd_split_checker #(
     .WRITE_PATH(WRITE_PATH)
 ) u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .request_ready(request.ready),
     .tags_ready(tags_ready),
     .xlate_req_valid(xlate.req_valid),
@@ -26,8 +26,8 @@ bind vgd_split vgd_split_checker #(
     .tag_free_valid(tag_free.valid),
     .tag_free_ready(tag_free.ready),
     .tag_free_data(tag_free.data),
-    .write_lba_shift(cfg.drive[tag_write.data.entry.drive].lba_shift),
-    .command_lba_shift(cfg.drive[command.data.drive].lba_shift),
+    .write_lba_shift(cfg.drive_lba_shift[tag_write.data.entry.drive]),
+    .command_lba_shift(cfg.drive_lba_shift[command.data.drive]),
     .command_valid(command.valid),
     .command_ready(command.ready),
     .command_data(command.data),
@@ -37,6 +37,7 @@ bind vgd_split vgd_split_checker #(
     .unpin_valid(unpin.valid),
     .unpin_ready(unpin.ready),
     .unpin_data(unpin.data),
+    .sq_reserve_valid(sq_reserve.valid),
     .page_req_valid(page_req.valid),
     .page_req_ready(page_req.ready),
     .page_req_data(page_req.data),

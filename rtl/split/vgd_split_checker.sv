@@ -42,6 +42,7 @@ module vgd_split_checker
     input logic                  unpin_valid,
     input logic                  unpin_ready,
     input logic     [SLOT_W-1:0] unpin_data,
+    input logic                  sq_reserve_valid,
 
     input logic      page_req_valid,
     input logic      page_req_ready,
@@ -58,6 +59,17 @@ module vgd_split_checker
     input replay_end_t               replay_end_data,
     input logic     [NUM_DRIVES-1:0] contained
 );
+  // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
+  // low up to and including the cycle after it rises
+  logic in_reset;
+  initial in_reset = 1'b0;
+  always @(posedge clk) in_reset <= !rst_n;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) in_reset |-> !request_ready && !xlate_req_valid && !tag_write_valid &&
+      !tag_free_ready && !command_valid && !cut_valid && !unpin_valid && !sq_reserve_valid &&
+      !page_req_valid && !page_rsp_ready && !replay_ready && !replay_end_valid);
+
   // handshakes
   a_request_held_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !tags_ready |-> !request_ready);

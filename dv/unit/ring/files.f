@@ -7,6 +7,7 @@
 ../../../rtl/if/vgd_contain_if.sv
 ../../../rtl/lib/vgd_fifo.sv
 ../../../rtl/lib/vgd_ram_1r1w.sv
+../../../rtl/lib/vgd_reset_reg.sv
 -F ../../../rtl/ring/ring.f
 ../../../rtl/ring/vgd_ring_checker.sv
 ../../../rtl/ring/vgd_ring_bind.sv

@@ -269,16 +269,19 @@ class Bench {
     }
   }
 
+  // the unit registers rst_n, so its reset ends two edges after rst_n rises and the outputs are
+  // checked after every edge but the first and the last
   void reset(int cycles = 5) {
     clear_inputs();
-    for (int i = 0; i < cycles; i++) {
+    for (int i = 0; i < cycles + 2; i++) {
+      top_->rst_n = i >= cycles;
       apply_cfg();
       top_->clk = 0;
       top_->eval();
       top_->clk = 1;
       top_->eval();
       cycles_++;
-      if (i > 0 && (top_->ar_valid || top_->open_valid || top_->request_valid || top_->release_ready ||
+      if (i > 0 && i <= cycles && (top_->ar_valid || top_->open_valid || top_->request_valid || top_->release_ready ||
                     top_->halt_ready || top_->halt_event_valid)) {
         fail("output active in reset");
       }

@@ -115,6 +115,7 @@ module tb_ring_top
     assign cfg.ring[r].credit = ring_credit[r];
     assign cfg.ring[r].enable = ring_enable[r];
     assign cfg.ring[r].irq_enable = ring_irq_enable[r];
+    assign cfg.ring_irq_enable[r] = ring_irq_enable[r];
     assign state_head[r] = ring_ctrl.head[r];
     assign state_tail[r] = ring_ctrl.tail[r];
     assign state_halted[r] = ring_ctrl.halted[r];
@@ -123,12 +124,9 @@ module tb_ring_top
   end
 
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
-    always_comb begin
-      cfg.drive[d] = '0;
-      cfg.drive[d].enable = drive_enable[d];
-      cfg.drive[d].ns_count = drive_ns_count[d];
-      cfg.drive[d].lba_shift = drive_lba_shift[d];
-    end
+    assign cfg.drive_enable[d] = drive_enable[d];
+    assign cfg.drive_ns_count[d] = drive_ns_count[d];
+    assign cfg.drive_lba_shift[d] = drive_lba_shift[d];
   end
 
   // ring control

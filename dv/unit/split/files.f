@@ -8,6 +8,7 @@
 ../../../rtl/lib/vgd_fifo.sv
 ../../../rtl/lib/vgd_skid.sv
 ../../../rtl/lib/vgd_ram_1r1w.sv
+../../../rtl/lib/vgd_reset_reg.sv
 -F ../../../rtl/split/split.f
 ../../../rtl/split/vgd_split_checker.sv
 ../../../rtl/split/vgd_split_bind.sv

@@ -186,7 +186,6 @@ class Bench {
     apply_config();
   }
   void apply_config() {
-    top_->drive_enable = 0xff;
     for (int d = 0; d < kDrives; d++) {
       top_->drive_lba_shift[d] = lba_shift[d];
       top_->drive_mdts[d] = mdts[d];
@@ -269,14 +268,15 @@ class Bench {
     top_->replay_valid = 0;
     top_->replay_end_ready = 0;
     top_->contained = 0;
-    for (int i = 0; i < cycles; i++) {
+    // the unit registers rst_n, so its reset ends two edges after rst_n rises
+    for (int i = 0; i < cycles + 2; i++) {
+      top_->rst_n = i >= cycles;
       top_->clk = 0;
       top_->eval();
       top_->clk = 1;
       top_->eval();
       cycle++;
     }
-    top_->rst_n = 1;
     live.clear();
     pasid_rid.clear();
     request_busy = false;

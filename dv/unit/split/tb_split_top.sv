@@ -8,7 +8,6 @@ module tb_split_top
 
     output logic write_path,
 
-    input logic [NUM_DRIVES-1:0] drive_enable,
     input logic [           3:0] drive_lba_shift[NUM_DRIVES],
     input logic [           3:0] drive_mdts     [NUM_DRIVES],
 
@@ -90,11 +89,8 @@ module tb_split_top
     cfg.hysteresis = HYSTERESIS_RESET;
     for (int r = 0; r < NUM_RINGS; r++) cfg.ring[r] = '0;
     for (int d = 0; d < NUM_DRIVES; d++) begin
-      cfg.drive[d] = '0;
-      cfg.drive[d].enable = drive_enable[d];
-      cfg.drive[d].lba_shift = drive_lba_shift[d];
-      cfg.drive[d].mdts = drive_mdts[d];
-      cfg.drive[d].depth_m1 = 7'd127;
+      cfg.drive_lba_shift[d] = drive_lba_shift[d];
+      cfg.drive_mdts[d] = drive_mdts[d];
     end
   end
 
