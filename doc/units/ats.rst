@@ -28,23 +28,27 @@ Ports
 ================== ========= ===================================================
 Port               Direction Use
 ================== ========= ===================================================
-cfg                in        ``prg_credits`` and ``prg_timeout``
+cfg                in        ``ats`` view: ``prg_credits`` and ``prg_timeout``
 inv                ats       work items, ``work_done``, ``advance``, ``epoch``,
                              ``epoch_idle``
 page_req           sink      page requests from the splitter (``page_req_t``)
 page_rsp           source    answers to the splitter (``page_rsp_t``)
 stats              ats       ``prg_timeout`` and ``prg_drop`` pulses
-ats_inv            in        invalidation requests, ready from the second cycle
+ats_inv            in        invalidation requests, ready from the first cycle
                              after reset
 ats_invcpl         out       mask of completed itags, registered
 ats_prq            out       page requests, registered
-ats_prgrsp         in        page-group responses, ready from the second cycle
+ats_prgrsp         in        page-group responses, ready from the first cycle
                              after reset
 ================== ========= ===================================================
 
-``ats_inv_ready`` and ``ats_prgrsp_ready`` come from one flop each, set in the
-first cycle out of reset. Every valid output is low from the second edge of a
-reset, and every control flop is reset.
+``rst_n`` is registered once in ``u_reset``, and every flop of the unit is reset
+from that register. ``rst_n`` reaches no other logic. ``ats_inv_ready`` and
+``ats_prgrsp_ready`` come from one flop each, cleared in reset and set at the
+first edge after it, so they are high from the first cycle after reset (as
+defined in the interface specification, section Clock, reset and builds). Every
+valid and ready output is low from the unit's first reset edge, and every
+control flop is reset.
 
 Invalidation
 ------------
@@ -222,7 +226,8 @@ an advance request, a done pulse or a statistics pulse is on a channel.
 Assertions
 ----------
 
-``vgd_ats_checker`` is bound to ``vgd_ats`` by ``vgd_ats_bind.sv``:
+``vgd_ats_checker`` is bound to ``vgd_ats`` by ``vgd_ats_bind.sv``, with the
+unit's registered reset ``unit_rst_n`` as its reset:
 
 * ``inv.work``, ``ats_invcpl``, ``ats_prq`` and ``page_rsp`` hold valid and data
   until ready;
@@ -233,9 +238,9 @@ Assertions
   ``work_done`` finds an item in the owner queue;
 * the held groups never exceed 32 and a page request is accepted only below
   the PRG_CREDITS value of the previous cycle;
-* every valid and ready output is low in the cycle after a reset cycle, and
-  ``ats_inv_ready`` and ``ats_prgrsp_ready`` are high from the second cycle after
-  reset.
+* every valid and ready output is low in the cycle after each edge that samples
+  the registered reset low, and ``ats_inv_ready`` and ``ats_prgrsp_ready`` are
+  high from the second cycle in which it is high.
 
 Deviations and limits
 ---------------------
@@ -246,7 +251,10 @@ Deviations and limits
 Verification
 ------------
 
-The unit testbench is ``dv/unit/ats/run.sh``. Its C++ harness drives the ATC side
+The unit testbench is ``dv/unit/ats/run.sh``. A reset of the harness holds
+``rst_n`` high for two more quiet cycles after it rises, because the unit's reset
+register ends the reset one edge later and the flops leave their reset values at
+the next edge. Its C++ harness drives the ATC side
 of ``vgd_inv_if`` (random ``work_ready`` except in the cycle after an acceptance,
 ``work_done`` one or two cycles after acceptance in order, four epoch counters
 fed by accesses that start in the current epoch and end after a random latency,

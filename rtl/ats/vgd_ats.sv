@@ -4,7 +4,7 @@ module vgd_ats
     input logic clk,
     input logic rst_n,
 
-    vgd_cfg_if.unit      cfg,
+    vgd_cfg_if.ats       cfg,
     vgd_inv_if.ats       inv,
     vgd_stream_if.sink   page_req,
     vgd_stream_if.source page_rsp,
@@ -28,6 +28,14 @@ module vgd_ats
 
     output logic idle
 );
+  logic unit_rst_n;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   logic prg_timeout;
   logic prg_drop;
   logic inv_pending;
@@ -35,7 +43,7 @@ module vgd_ats
 
   vgd_ats_inv u_inv (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .inv(inv),
       .ats_inv_valid(ats_inv_valid),
       .ats_inv_ready(ats_inv_ready),
@@ -48,7 +56,7 @@ module vgd_ats
 
   vgd_ats_prq u_prq (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .prg_credits(cfg.prg_credits),
       .prg_timeout(cfg.prg_timeout),
       .page_req(page_req),
@@ -77,7 +85,7 @@ module vgd_ats
       ats_prgrsp_valid || prg_timeout || prg_drop;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       work_last <= 1'b1;
       idle <= 1'b0;
     end else begin

@@ -1,6 +1,6 @@
 bind vgd_ats vgd_ats_checker u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .work_valid(inv.work_valid),
     .work_ready(inv.work_ready),
     .work(inv.work),

@@ -33,6 +33,8 @@ module vgd_ats_checker
     input ats_prq_t            ats_prq,
     input logic                ats_prgrsp_ready
 );
+  // rst_n is the unit's registered reset, so a count above zero marks every cycle of reset up to
+  // and including the cycle after it rises
   int unsigned reset_edges;
   initial reset_edges = 0;
   always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;

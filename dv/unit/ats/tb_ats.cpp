@@ -512,9 +512,11 @@ class Bench {
   }
 
   // one clock cycle
+  bool releasing = false;
+
   void step(bool reset = false) {
     auto* d = dut();
-    d->rst_n = reset ? 0 : 1;
+    d->rst_n = reset && !releasing ? 0 : 1;
     // groups answered without a send also advance a slot's generation
     if (applied_credits != driven_credits) {
       credits_serial = next_serial;
@@ -739,9 +741,14 @@ class Bench {
     cycle++;
   }
 
+  // the unit registers rst_n, so its reset ends two edges after rst_n rises
   void reset(int cycles) {
     clear_model();
     for (int i = 0; i < cycles; i++) step(true);
+    releasing = true;
+    step(true);
+    step(true);
+    releasing = false;
   }
 
   bool quiet() const {
