@@ -25,6 +25,15 @@ channel. ``admin_sqe.ready`` is likewise a function of the presented drive and i
 low while that drive's admin SQ holds seven entries. ``command`` and ``sq_head``
 are always accepted once out of reset.
 
+``rst_n`` is registered once in ``u_reset``, and every flop of the unit and its
+submodules is reset from that register. ``rst_n`` reaches no other logic. Every
+ready output is gated by a flop ``running`` (the aperture reader has its own),
+which is cleared in reset and set at the first edge after it, so the readies are
+low from the unit's first reset edge and high from the first cycle after reset
+(as defined in the interface specification, section Clock, reset and builds).
+The unit reads the ``sub`` view of the configuration interface: the aperture
+base and each drive's enable, queue depth and doorbell addresses.
+
 Entry build
 -----------
 
@@ -115,7 +124,9 @@ inbound port, which wakes the bridge.
 Assertions
 ----------
 
-The checker ``vgd_sub_checker`` is bound to the unit in simulation:
+The checker ``vgd_sub_checker`` is bound to the unit in simulation, with the
+unit's registered reset ``unit_rst_n`` as its reset. A cycle counts as reset from
+the first edge that samples it low up to and including the cycle after it rises.
 
 ============================= ===================================================
 Property                      Meaning
@@ -131,13 +142,16 @@ a_rdata_stable                read beats stay stable until taken
 a_aw_stable, a_w_stable       doorbell channels stay stable until taken
 a_one_doorbell_per_queue      at most one doorbell per queue is outstanding
 a_doorbell_id                 doorbell IDs name one of the sixteen queues
+a_quiet_in_reset              every valid and ready output low in reset
 ============================= ===================================================
 
 Unit testbench
 --------------
 
 ``dv/unit/sub/run.sh`` builds the unit with its checker and runs six tests on
-fixed seeds. The harness plays the splitter, the completion engine, the drives'
+fixed seeds. A reset of the harness holds ``rst_n`` high for two more cycles after
+it rises, because the unit's reset register ends the reset one edge later and the
+flops leave their reset values at the next edge. The harness plays the splitter, the completion engine, the drives'
 queue reads and the upstream port. It checks every reservation against its own
 occupancy model (granted exactly while occupied + reserved < depth - 1), every
 entry and list entry read back through the aperture against entries it builds

@@ -4,7 +4,7 @@ module vgd_sub
     input logic clk,
     input logic rst_n,
 
-    vgd_cfg_if.unit      cfg,
+    vgd_cfg_if.sub       cfg,
     vgd_stream_if.sink   sq_reserve,
     vgd_stream_if.sink   command,
     vgd_stream_if.sink   sq_head,
@@ -15,6 +15,14 @@ module vgd_sub
 
     output logic idle
 );
+  logic unit_rst_n;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   localparam int unsigned SQ_ROWS = NUM_DRIVES * SQ_DEPTH / 2;
   localparam int unsigned ADMIN_ROWS = NUM_DRIVES * ADMIN_DEPTH / 2;
   localparam int unsigned SQ_ROW_W = $clog2(SQ_ROWS);
@@ -43,7 +51,7 @@ module vgd_sub
   admin_sqe_t admin_msg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) running <= 1'b0;
+    if (!unit_rst_n) running <= 1'b0;
     else running <= 1'b1;
   end
 
@@ -52,7 +60,7 @@ module vgd_sub
   // one cycle and takes it back when it is not granted.
   logic [DRIVE_W-1:0] reserve_drive;
   assign reserve_drive = sq_reserve.data;
-  assign sq_reserve.ready = running && cfg.drive[reserve_drive].enable
+  assign sq_reserve.ready = running && cfg.drive_enable[reserve_drive]
       && (held[reserve_drive] < HELD_W'(depth_m1[reserve_drive]));
   assign reserve_fire = sq_reserve.valid && sq_reserve.ready;
 
@@ -63,13 +71,13 @@ module vgd_sub
   assign head_fire = sq_head.valid && sq_head.ready;
 
   assign admin_msg = admin_sqe.data;
-  assign admin_sqe.ready = running && cfg.drive[admin_msg.drive].enable
+  assign admin_sqe.ready = running && cfg.drive_enable[admin_msg.drive]
       && ((admin_tail[admin_msg.drive] - admin_head[admin_msg.drive]) != ADMIN_IDX_W'(ADMIN_DEPTH - 1));
   assign admin_fire = admin_sqe.valid && admin_sqe.ready;
 
   // command stage at the input
   always_ff @(posedge clk) begin
-    if (!rst_n) cmd_valid <= 1'b0;
+    if (!unit_rst_n) cmd_valid <= 1'b0;
     else cmd_valid <= command_fire;
   end
 
@@ -85,7 +93,7 @@ module vgd_sub
   endfunction
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int d = 0; d < NUM_DRIVES; d++) begin
         sq_tail[d] <= '0;
         sq_head_index[d] <= '0;
@@ -95,7 +103,7 @@ module vgd_sub
       end
     end else begin
       for (int d = 0; d < NUM_DRIVES; d++) begin
-        if (!cfg.drive[d].enable) begin
+        if (!cfg.drive_enable[d]) begin
           sq_tail[d] <= '0;
           sq_head_index[d] <= '0;
           held[d] <= '0;
@@ -182,7 +190,7 @@ module vgd_sub
   logic [2*PAGE_INDEX_W-1:0] pages_write_data;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       sq_write_even <= 1'b0;
       sq_write_odd  <= 1'b0;
     end else begin
@@ -283,7 +291,7 @@ module vgd_sub
 
   vgd_sub_reader u_reader (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .aperture_base(cfg.aperture_base),
       .read_valid(aperture_read.valid),
       .read_ready(aperture_read.ready),
@@ -312,7 +320,7 @@ module vgd_sub
 
   // the tail moves a cycle ahead of the queue write, so the doorbell takes a delayed copy
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int d = 0; d < NUM_DRIVES; d++) written_tail[d] <= '0;
     end else begin
       for (int d = 0; d < NUM_DRIVES; d++) written_tail[d] <= sq_tail[d];
@@ -324,18 +332,18 @@ module vgd_sub
 
   always_comb begin
     for (int d = 0; d < NUM_DRIVES; d++) begin
-      drive_enable[d] = cfg.drive[d].enable;
-      depth_m1[d] = cfg.drive[d].depth_m1;
+      drive_enable[d] = cfg.drive_enable[d];
+      depth_m1[d] = cfg.drive_depth_m1[d];
       doorbell_sq_tail[d] = written_tail[d];
       doorbell_admin_tail[d] = admin_tail[d];
-      sq_doorbell_address[d] = cfg.drive[d].sq_doorbell;
-      admin_doorbell_address[d] = cfg.drive[d].asq_doorbell;
+      sq_doorbell_address[d] = cfg.drive_sq_doorbell[d];
+      admin_doorbell_address[d] = cfg.drive_asq_doorbell[d];
     end
   end
 
   vgd_sub_doorbell u_doorbell (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .drive_enable(drive_enable),
       .sq_tail(doorbell_sq_tail),
       .admin_tail(doorbell_admin_tail),
@@ -368,7 +376,7 @@ module vgd_sub
       up_wr.b_valid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       work_last <= 1'b1;
       idle <= 1'b0;
     end else begin

@@ -1,6 +1,6 @@
 bind vgd_sub vgd_sub_checker u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .drive_enable(drive_enable),
     .depth_m1(depth_m1),
     .sq_tail(sq_tail),
@@ -28,5 +28,8 @@ bind vgd_sub vgd_sub_checker u_checker (
     .w_ready(up_wr.w_ready),
     .w_data(up_wr.w_data),
     .b_valid(up_wr.b_valid),
-    .b_id(up_wr.b_id)
+    .b_id(up_wr.b_id),
+    .command_in_ready(command.ready),
+    .sq_head_ready(sq_head.ready),
+    .read_ready(aperture_read.ready)
 );

@@ -34,8 +34,22 @@ module vgd_sub_checker
     input logic                   w_ready,
     input logic [     DATA_W-1:0] w_data,
     input logic                   b_valid,
-    input logic [CLIENT_ID_W-1:0] b_id
+    input logic [CLIENT_ID_W-1:0] b_id,
+
+    input logic command_in_ready,
+    input logic sq_head_ready,
+    input logic read_ready
 );
+  // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
+  // low up to and including the cycle after it rises
+  logic in_reset;
+  initial in_reset = 1'b0;
+  always @(posedge clk) in_reset <= !rst_n;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) in_reset |-> !reserve_ready && !command_in_ready && !sq_head_ready &&
+      !admin_ready && !read_ready && !rdata_valid && !aw_valid && !w_valid);
+
   localparam int unsigned QUEUES = 2 * NUM_DRIVES;
 
   function automatic logic [SQ_IDX_W:0] occupied(logic [DRIVE_W-1:0] d);

@@ -202,7 +202,10 @@ class Bench {
     top_->rst_n = 0;
     clear_inputs();
     for (int i = 0; i < cycles; i++) step_clock();
+    // the unit registers rst_n, so its reset ends two edges after rst_n rises
     top_->rst_n = 1;
+    step_clock();
+    step_clock();
     reset_models();
   }
 

@@ -70,12 +70,10 @@ module tb_sub_top
     cfg.hysteresis = HYSTERESIS_RESET;
     for (int r = 0; r < NUM_RINGS; r++) cfg.ring[r] = '0;
     for (int d = 0; d < NUM_DRIVES; d++) begin
-      cfg.drive[d] = '0;
-      cfg.drive[d].enable = drive_enable[d];
-      cfg.drive[d].depth_m1 = drive_depth_m1[d];
-      cfg.drive[d].sq_doorbell = drive_sq_doorbell[d];
-      cfg.drive[d].asq_doorbell = drive_asq_doorbell[d];
-      cfg.drive[d].lba_shift = 4'd9;
+      cfg.drive_enable[d] = drive_enable[d];
+      cfg.drive_depth_m1[d] = drive_depth_m1[d];
+      cfg.drive_sq_doorbell[d] = drive_sq_doorbell[d];
+      cfg.drive_asq_doorbell[d] = drive_asq_doorbell[d];
     end
   end
 
