@@ -16,11 +16,12 @@ Ports
 =============== ============ ========================= ===========================================
 Port            Direction    Type                      Use
 =============== ============ ========================= ===========================================
-cfg             input        ``vgd_cfg_if.unit``       drive TIMEOUT, Abort Command Limit, queue ID
+cfg             input        ``vgd_cfg_if.rcv``        drive enable, TIMEOUT, Abort Command Limit,
+                                                       queue ID
 command         monitor      ``command_t``             arms a tag on each handshake
 tag_free        monitor      tag                       ends a tag's command
-cqe_seen        sink         tag                       disarms a tag, ready in every cycle
-abort_cqe       sink         ``admin_cqe_t``           Abort completions, ready in every cycle
+cqe_seen        sink         tag                       disarms a tag, ready outside reset
+abort_cqe       sink         ``admin_cqe_t``           Abort completions, ready outside reset
 mailbox_sqe     sink         ``admin_sqe_t``           mailbox entries from the registers
 admin_sqe       source       ``admin_sqe_t``           mailbox entries and Aborts to the SQ
 recovery        source       ``recovery_event_t``      timeout (cancel 0) and cancel (cancel 1)
@@ -28,6 +29,15 @@ abort_mark      source       ``cid_t``                 command whose later data 
 contain         output       ``vgd_contain_if``        one contained bit per drive
 stats           output       ``vgd_stats_if``          timeout, contained and stale_admin pulses
 =============== ============ ========================= ===========================================
+
+``rst_n`` is registered once in ``u_reset``, and every flop of the unit and its
+submodules is reset from that register. ``rst_n`` reaches no other logic. The
+flop ``running`` is cleared in reset and set at the first edge after it, so it is
+high from the first cycle after reset (as defined in the interface specification,
+section Clock, reset and builds). ``cqe_seen.ready`` and ``abort_cqe.ready`` are
+``running``, and the room of the output queue, which is also
+``mailbox_sqe.ready``, is gated by it, because the queue is empty and would show
+room in reset. Every valid output comes from a flop or FIFO cleared in reset.
 
 Tag state
 ---------
@@ -165,11 +175,15 @@ statistics pulse is queued.
 Assertions
 ----------
 
-The checker ``vgd_rcv_checker`` is bound to the unit in simulation:
+The checker ``vgd_rcv_checker`` is bound to the unit in simulation, with the
+unit's registered reset ``unit_rst_n`` as its reset. A cycle counts as reset from
+the first edge that samples it low up to and including the cycle after it rises.
 
 ===================== ==============================================================
 Property              Meaning
 ===================== ==============================================================
+a_quiet_in_reset      every valid and ready output and ``stats.contained`` low in
+                      reset
 a_cqe_seen_ready      ``cqe_seen.ready`` is high in every cycle out of reset
 a_abort_cqe_ready     ``abort_cqe.ready`` is high in every cycle out of reset
 a_admin_sqe_stable    ``admin_sqe`` stays stable until taken, unless its drive is
@@ -187,7 +201,9 @@ Unit testbench
 --------------
 
 ``dv/unit/rcv/run.sh`` builds the unit with its checker and runs thirteen tests
-on fixed seeds. The harness plays the splitter (commands held until their
+on fixed seeds. A reset of the harness holds ``rst_n`` high for two more cycles
+after it rises, because the unit's reset register ends the reset one edge later
+and the flops leave their reset values at the next edge. The harness plays the splitter (commands held until their
 handshake, with random ready), the completion engine (``cqe_seen``, tag frees
 and the end of cancelled commands), the submission engine (admin ready only for
 an enabled drive), the drives and the driver. Each drive can answer commands or

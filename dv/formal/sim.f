@@ -19,6 +19,7 @@
 ../../rtl/if/vgd_cfg_if.sv
 ../../rtl/if/vgd_contain_if.sv
 ../../rtl/if/vgd_stats_if.sv
+../../rtl/lib/vgd_reset_reg.sv
 ../../rtl/rcv/vgd_rcv_age.sv
 ../../rtl/rcv/vgd_rcv_abort.sv
 ../../rtl/rcv/vgd_rcv.sv

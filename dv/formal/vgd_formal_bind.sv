@@ -180,7 +180,7 @@ bind vgd_formal_rcv vgd_formal_rcv_checker #(
     .SLACK(SLACK)
 ) u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .drive_enable(drive_enable),
     .drive_acl(drive_acl),
     .drive_timeout(drive_timeout),

@@ -62,6 +62,11 @@ module vgd_formal_rcv
   logic placed;
   logic ended;
 
+  // the model follows the unit's registered reset, so that both leave reset at the same edge
+  logic unit_rst_n;
+
+  assign unit_rst_n = u_rcv.unit_rst_n;
+
   always_comb begin
     cfg.enable = 1'b1;
     cfg.aperture_base = '0;
@@ -74,10 +79,10 @@ module vgd_formal_rcv
     cfg.hysteresis = '0;
     for (int r = 0; r < NUM_RINGS; r++) cfg.ring[r] = '0;
     for (int d = 0; d < NUM_DRIVES; d++) begin
-      cfg.drive[d] = '0;
-      cfg.drive[d].enable = drive_enable[d];
-      cfg.drive[d].acl = drive_acl[d];
-      cfg.drive[d].timeout = drive_timeout[d];
+      cfg.drive_enable[d] = drive_enable[d];
+      cfg.drive_acl[d] = drive_acl[d];
+      cfg.drive_timeout[d] = drive_timeout[d];
+      cfg.drive_queue_id[d] = '0;
     end
   end
 
@@ -124,7 +129,7 @@ module vgd_formal_rcv
   assign watched_timeout = drive_timeout[watched_drive];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       watched <= watch_tag;
       live_model <= 1'b0;
       watching <= 1'b0;
@@ -165,13 +170,13 @@ module vgd_formal_rcv
   end
 
   always_comb begin
-    if (!started) assume (!rst_n);
+    if (!started) assume (!rst_n && !unit_rst_n);
   end
 
   // the drive settings are held, and a tag is placed again only after it was freed
   always_comb begin
     if (started) assume (drive_enable == first_enable && drive_acl == first_acl && drive_timeout == first_timeout);
-    if (rst_n && placed) assume (!live_model);
+    if (unit_rst_n && placed) assume (!live_model);
   end
 
   // the scan against the model, so that the proof closes by induction
@@ -184,7 +189,7 @@ module vgd_formal_rcv
   assign distance = watched - (u_rcv.scan_tag - TAG_W'(SCAN_DEPTH));
 
   always_comb begin
-    if (started && rst_n) begin
+    if (started && unit_rst_n) begin
 `ifdef RCV_INVARIANTS
       for (int s = 1; s < SCAN_DEPTH; s++) begin
         if (u_rcv.stage_valid[s]) assert (u_rcv.stage_valid[s-1]);
@@ -249,7 +254,7 @@ module vgd_formal_rcv
   // a command that times out is found no earlier than its expiry, and within one scan lap and the
   // slack after it
   always_comb begin
-    if (started && rst_n) begin
+    if (started && unit_rst_n) begin
 `ifdef PROP_RCV_WINDOW
       if (found) assert (watching);
       if (found && clean) assert (elapsed >= limit);

@@ -4,7 +4,7 @@ module vgd_rcv
     input logic clk,
     input logic rst_n,
 
-    vgd_cfg_if.unit         cfg,
+    vgd_cfg_if.rcv          cfg,
     vgd_stream_if.monitor   command,
     vgd_stream_if.monitor   tag_free,
     vgd_stream_if.sink      cqe_seen,
@@ -18,6 +18,14 @@ module vgd_rcv
 
     output logic idle
 );
+  logic unit_rst_n;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   // one bit above the 32-bit timeout, so an age is never read before it wraps
   localparam int unsigned TIME_W = 33;
   localparam int unsigned EVENT_DEPTH = 4;
@@ -41,8 +49,16 @@ module vgd_rcv
 
   // time base
   always_ff @(posedge clk) begin
-    if (!rst_n) now <= '0;
+    if (!unit_rst_n) now <= '0;
     else now <= now + 1'b1;
+  end
+
+  // the sinks are always ready outside reset
+  logic running;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) running <= 1'b0;
+    else running <= 1'b1;
   end
 
   // monitored events
@@ -59,7 +75,7 @@ module vgd_rcv
   assign command_fire = command.valid && command.ready;
   assign free_fire = tag_free.valid && tag_free.ready;
   assign seen_fire = cqe_seen.valid;
-  assign cqe_seen.ready = 1'b1;
+  assign cqe_seen.ready = running;
 
   // per-tag flags
   logic [NUM_TAGS-1:0] armed;
@@ -119,7 +135,7 @@ module vgd_rcv
       .read_data(read_abort_stamp)
   );
 
-  assign read_timeout = cfg.drive[read_issue.drive].timeout;
+  assign read_timeout = cfg.drive_timeout[read_issue.drive];
 
   logic act_command_aged;
   logic act_abort_aged;
@@ -189,7 +205,7 @@ module vgd_rcv
   assign lap_end = act_valid && (act_tag == TAG_W'(NUM_TAGS - 1));
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       scan_tag <= '0;
       stage_valid <= '0;
     end else begin
@@ -200,7 +216,7 @@ module vgd_rcv
 
   // a command written while its row is in flight leaves stale data in the stage
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       stage_fresh <= '0;
     end else begin
       stage_fresh[0] <= command_fire && command_data.tag == scan_tag;
@@ -229,7 +245,7 @@ module vgd_rcv
 
   // tag flags
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       armed <= '0;
       live <= '0;
       for (int t = 0; t < NUM_TAGS; t++) abort_state[t] <= ABORT_NONE;
@@ -267,7 +283,7 @@ module vgd_rcv
       .DEPTH(EVENT_DEPTH)
   ) u_recovery (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .push_valid(do_cancel || do_send),
       .push_ready(recovery_room),
       .push_data(recovery_entry),
@@ -282,7 +298,7 @@ module vgd_rcv
       .DEPTH(EVENT_DEPTH)
   ) u_mark (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .push_valid(do_send),
       .push_ready(mark_room),
       .push_data(mark_entry),
@@ -304,7 +320,8 @@ module vgd_rcv
       .TIME_W(TIME_W)
   ) u_abort (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
+      .running(running),
       .cfg(cfg),
       .now(now),
       .contained(contained),
@@ -337,7 +354,7 @@ module vgd_rcv
     contain_pick = contain_request & (~contain_request + 1'b1);
 
     drive_busy = '0;
-    for (int d = 0; d < NUM_DRIVES; d++) drive_busy[d] = cfg.drive[d].enable;
+    for (int d = 0; d < NUM_DRIVES; d++) drive_busy[d] = cfg.drive_enable[d];
     if (act_valid && live[act_tag]) drive_busy[act_drive] = 1'b1;
     if (command_fire) drive_busy[command_data.drive] = 1'b1;
 
@@ -345,7 +362,7 @@ module vgd_rcv
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       contained <= '0;
       contain_wait <= '0;
       lap_clean <= '1;
@@ -360,7 +377,7 @@ module vgd_rcv
 
   // statistics
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       stats.timeout <= 1'b0;
       stats.contained <= 1'b0;
       stats.stale_admin <= 1'b0;
@@ -382,7 +399,7 @@ module vgd_rcv
   logic work_last;
 
   always_comb begin
-    for (int d = 0; d < NUM_DRIVES; d++) drive_disabled[d] = !cfg.drive[d].enable;
+    for (int d = 0; d < NUM_DRIVES; d++) drive_disabled[d] = !cfg.drive_enable[d];
   end
 
   assign work_now = armed != '0 || abort_pending || (contained & drive_disabled) != '0 || contain_wait != '0 ||
@@ -391,7 +408,7 @@ module vgd_rcv
       stats.stale_admin;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       work_last <= 1'b1;
       idle <= 1'b0;
     end else begin

@@ -5,8 +5,9 @@ module vgd_rcv_abort
 ) (
     input logic clk,
     input logic rst_n,
+    input logic running,
 
-          vgd_cfg_if.unit              cfg,
+          vgd_cfg_if.rcv               cfg,
     input logic           [TIME_W-1:0] now,
 
     input logic [NUM_DRIVES-1:0] contained,
@@ -82,7 +83,7 @@ module vgd_rcv_abort
 
   // an Abort still outstanding for the same CID blocks a second one until it completes
   assign place_count = slot_count(place_busy);
-  assign place_limit = slot_limit(cfg.drive[place_drive].acl);
+  assign place_limit = slot_limit(cfg.drive_acl[place_drive]);
   assign place_ready = queue_room && !place_duplicate && (place_count < place_limit);
   assign place_fire  = place_valid && place_ready;
 
@@ -95,7 +96,7 @@ module vgd_rcv_abort
   assign cqe = abort_cqe.data;
   assign cqe_cid = cqe.entry[CQE_CID_LSB+:CID_W];
   assign cqe_in_range = cqe_cid[CID_W-1:TAG_W] == ABORT_CID_BASE[CID_W-1:TAG_W];
-  assign abort_cqe.ready = 1'b1;
+  assign abort_cqe.ready = running;
 
   always_comb begin
     for (int s = 0; s < ABORTS_MAX; s++) begin
@@ -174,14 +175,14 @@ module vgd_rcv_abort
       check_valid <= '0;
     end else begin
       scan_slot   <= scan_slot + 1'b1;
-      row_valid   <= slot_busy[scan_drive][scan_index] && (cfg.drive[scan_drive].timeout != '0);
+      row_valid   <= slot_busy[scan_drive][scan_index] && (cfg.drive_timeout[scan_drive] != '0);
       check_valid <= {check_valid[CHECK_DEPTH-2:0], row_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     row_stamp <= slot_stamp[scan_drive][scan_index];
-    row_timeout <= cfg.drive[scan_drive].timeout;
+    row_timeout <= cfg.drive_timeout[scan_drive];
     check_slot[0] <= {scan_drive, scan_index};
     check_round[0] <= slot_round[scan_drive][scan_index];
     for (int c = 1; c <= CHECK_DEPTH; c++) begin
@@ -239,12 +240,13 @@ module vgd_rcv_abort
   );
 
   // an Abort for a drive contained or disabled meanwhile is dropped, so it cannot wait on that drive
-  assign head_drop = head_valid && (contained[head.drive] || !cfg.drive[head.drive].enable);
+  assign head_drop = head_valid && (contained[head.drive] || !cfg.drive_enable[head.drive]);
 
   // merge of mailbox entries and Aborts
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
+  logic out_room;
   logic out_load;
   logic abort_request;
   logic prefer_abort;
@@ -254,6 +256,8 @@ module vgd_rcv_abort
   admin_sqe_t out_entry;
   logic [OUT_COUNT_W-1:0] out_count;
 
+  // the output queue is empty in reset, so its room is held off until the first cycle after it
+  assign out_load = out_room && running;
   assign abort_request = head_valid && !head_drop;
   assign grant_abort = out_load && abort_request && (prefer_abort || !mailbox_sqe.valid);
   assign grant_mailbox = out_load && mailbox_sqe.valid && !grant_abort;
@@ -265,7 +269,7 @@ module vgd_rcv_abort
     abort_entry.entry = '0;
     abort_entry.entry[7:0] = NVME_OPCODE_ABORT;
     abort_entry.entry[SQE_CID_LSB+:CID_W] = ABORT_CID_BASE | CID_W'(head.tag);
-    abort_entry.entry[SQE_CDW10_LSB+:32] = {head.command_cid, cfg.drive[head.drive].queue_id};
+    abort_entry.entry[SQE_CDW10_LSB+:32] = {head.command_cid, cfg.drive_queue_id[head.drive]};
     out_entry = grant_abort ? abort_entry : mailbox_sqe.data;
   end
 
@@ -287,7 +291,7 @@ module vgd_rcv_abort
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(grant_abort || grant_mailbox),
-      .push_ready(out_load),
+      .push_ready(out_room),
       .push_data(out_entry),
       .pop_valid(out_valid),
       .pop_ready(admin_sqe.ready || out_drop),
@@ -296,7 +300,7 @@ module vgd_rcv_abort
   );
 
   // the submission engine never takes an entry of a disabled drive, so such an entry is dropped here
-  assign out_drop = out_valid && !cfg.drive[out_head.drive].enable;
+  assign out_drop = out_valid && !cfg.drive_enable[out_head.drive];
   assign admin_sqe.valid = out_valid && !out_drop;
   assign admin_sqe.data = out_head;
 

@@ -1,9 +1,10 @@
 bind vgd_rcv vgd_rcv_checker u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .cqe_seen_ready(cqe_seen.ready),
     .abort_cqe_valid(abort_cqe.valid),
     .abort_cqe_ready(abort_cqe.ready),
+    .mailbox_sqe_ready(mailbox_sqe.ready),
     .timeout_found(do_find),
     .admin_sqe_valid(admin_sqe.valid),
     .admin_sqe_ready(admin_sqe.ready),
@@ -17,26 +18,6 @@ bind vgd_rcv vgd_rcv_checker u_checker (
     .contained(contained),
     .stats_contained(stats.contained),
     .slot_busy(u_abort.slot_busy),
-    .drive_acl(
-    '{
-        cfg.drive[0].acl,
-        cfg.drive[1].acl,
-        cfg.drive[2].acl,
-        cfg.drive[3].acl,
-        cfg.drive[4].acl,
-        cfg.drive[5].acl,
-        cfg.drive[6].acl,
-        cfg.drive[7].acl
-    }
-    ),
-    .drive_enable({
-      cfg.drive[7].enable,
-      cfg.drive[6].enable,
-      cfg.drive[5].enable,
-      cfg.drive[4].enable,
-      cfg.drive[3].enable,
-      cfg.drive[2].enable,
-      cfg.drive[1].enable,
-      cfg.drive[0].enable
-    })
+    .drive_acl(cfg.drive_acl),
+    .drive_enable(cfg.drive_enable)
 );

@@ -7,6 +7,7 @@ module vgd_rcv_checker
     input logic                             cqe_seen_ready,
     input logic                             abort_cqe_valid,
     input logic                             abort_cqe_ready,
+    input logic                             mailbox_sqe_ready,
     input logic                             timeout_found,
     input logic                             admin_sqe_valid,
     input logic                             admin_sqe_ready,
@@ -23,12 +24,29 @@ module vgd_rcv_checker
     input logic            [           3:0] drive_acl       [NUM_DRIVES],
     input logic            [NUM_DRIVES-1:0] drive_enable
 );
+  // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
+  // low up to and including the cycle after it rises
+  logic in_reset;
+  logic reset_seen;
+  initial begin
+    in_reset = 1'b0;
+    reset_seen = 1'b0;
+  end
+  always @(posedge clk) begin
+    in_reset <= !rst_n;
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) in_reset |-> !cqe_seen_ready && !abort_cqe_ready && !mailbox_sqe_ready &&
+      !admin_sqe_valid && !recovery_valid && !abort_mark_valid && !stats_contained);
+
   // completions are taken in every cycle out of reset
   a_cqe_seen_ready :
-  assert property (@(posedge clk) rst_n |-> cqe_seen_ready);
+  assert property (@(posedge clk) reset_seen && !in_reset |-> cqe_seen_ready);
 
   a_abort_cqe_ready :
-  assert property (@(posedge clk) rst_n |-> abort_cqe_ready);
+  assert property (@(posedge clk) reset_seen && !in_reset |-> abort_cqe_ready);
 
   // outputs hold until taken; an admin entry is withdrawn only when its drive is disabled
   logic [DRIVE_W-1:0] offered_drive;

@@ -6,6 +6,7 @@
 ../../../rtl/if/vgd_contain_if.sv
 ../../../rtl/lib/vgd_fifo.sv
 ../../../rtl/lib/vgd_ram_1r1w.sv
+../../../rtl/lib/vgd_reset_reg.sv
 -F ../../../rtl/rcv/rcv.f
 ../../../rtl/rcv/vgd_rcv_checker.sv
 ../../../rtl/rcv/vgd_rcv_bind.sv

@@ -216,13 +216,14 @@ class Bench {
     top_->rst_n = 0;
     clear_inputs();
     drive_config();
-    for (int i = 0; i < cycles; i++) {
+    // the unit registers rst_n, so its reset ends two edges after rst_n rises
+    for (int i = 0; i < cycles + 2; i++) {
+      top_->rst_n = i >= cycles;
       top_->clk = 0;
       top_->eval();
       top_->clk = 1;
       top_->eval();
     }
-    top_->rst_n = 1;
     top_->clk = 0;
     top_->eval();
     reset_model();

@@ -74,11 +74,10 @@ module tb_rcv_top
     cfg.hysteresis = HYSTERESIS_RESET;
     for (int r = 0; r < NUM_RINGS; r++) cfg.ring[r] = '0;
     for (int d = 0; d < NUM_DRIVES; d++) begin
-      cfg.drive[d] = '0;
-      cfg.drive[d].enable = drive_enable[d];
-      cfg.drive[d].timeout = drive_timeout[d];
-      cfg.drive[d].acl = drive_acl[d];
-      cfg.drive[d].queue_id = drive_queue_id[d];
+      cfg.drive_enable[d] = drive_enable[d];
+      cfg.drive_timeout[d] = drive_timeout[d];
+      cfg.drive_acl[d] = drive_acl[d];
+      cfg.drive_queue_id[d] = drive_queue_id[d];
     end
   end
 
