@@ -382,6 +382,23 @@ re-requested as after any global invalidation. ``flush_done`` is a one-cycle pul
 after the clears are visible, at the time ``work_done`` would be, and the flush sends no
 ``work_done``.
 
+Reset
+-----
+
+``rst_n`` is registered once in ``u_reset``, and every flop of the unit and its
+submodules is reset from that register. ``rst_n`` reaches no other logic. The
+flop ``active`` is cleared in reset and set at the first edge after it, so it is
+high from the first cycle after reset (as defined in the interface specification,
+section Clock, reset and builds). The readies of the request, unpin and release
+channels are gated by it, as are the release readies of the write path, which the
+read-only build ties to ``active``. ``ats_tcpl_ready`` comes from a second flop,
+``tcpl_open``, that follows ``active`` one cycle later, so the completion port is
+closed in the first cycle after reset and open from the second, as the interface
+specification requires. Every valid output comes from a flop or FIFO cleared in
+reset.
+
+The ATC reads no configuration and has no ``cfg`` port.
+
 Idle
 ----
 
@@ -401,7 +418,9 @@ because the unit holding the pin or the counted access is busy until it sends th
 Assertions
 ----------
 
-``vgd_atc_checker`` is bound to ``vgd_atc`` by ``vgd_atc_bind.sv``:
+``vgd_atc_checker`` is bound to ``vgd_atc`` by ``vgd_atc_bind.sv``, with the
+unit's registered reset ``unit_rst_n`` as its reset. A cycle counts as reset from
+the first edge that samples it low up to and including the cycle after it rises.
 
 * a miss never finds the miss table full, and its free count stays in range;
 * a fill never writes a way marked for a re-request;
@@ -413,7 +432,10 @@ Assertions
 * a micro-TLB hit only answers a lookup;
 * every micro-TLB entry that matches a lookup maps it to the page that the inbound
   router forms from the answer;
-* every valid and ready output is low in the cycle after a reset cycle;
+* every valid and ready output, ``work_done`` and ``flush_done`` are low in every
+  cycle of reset;
+* ``ats_tcpl_ready`` is low in the first cycle after reset and high in every
+  cycle after that;
 * in the read-write build, a write-path micro-TLB hit only answers a lookup, no
   write-path entry that matches a lookup maps it elsewhere, and every write-path
   answer has an outstanding miss of its id;
@@ -439,7 +461,11 @@ Deviations and limits
 Verification
 ------------
 
-The unit testbench is ``dv/unit/atc/run.sh``. Its C++ harness keeps an agent page
+The unit testbench is ``dv/unit/atc/run.sh``. A reset of the harness holds
+``rst_n`` high for two more cycles after it rises, because the unit's reset
+register ends the reset one edge later and the flops leave their reset values at
+the next edge, and it requires every valid and ready output low from the second
+edge of the reset to its end. Its C++ harness keeps an agent page
 table in 2 MiB regions of 4 KiB, 64 KiB or 2 MiB pages, answers requests after a
 random latency with back-pressure on ``ats_treq_ready`` (without write permission
 when ``no_write`` is set), and acts as the ATS engine

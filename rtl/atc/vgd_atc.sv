@@ -7,7 +7,6 @@ module vgd_atc
     input logic clk,
     input logic rst_n,
 
-    vgd_cfg_if.unit     cfg,
     vgd_xlate_if.server pre,
     vgd_xlate_if.server record,
     vgd_utlb_if.atc     utlb,
@@ -33,6 +32,14 @@ module vgd_atc
     output logic flush_done,
     output logic idle
 );
+  logic unit_rst_n;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
   localparam int unsigned COUNT_W = 16;
 
   logic active;
@@ -168,7 +175,7 @@ module vgd_atc
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
-    if (!rst_n) active <= 1'b0;
+    if (!unit_rst_n) active <= 1'b0;
     else active <= 1'b1;
   end
 
@@ -183,7 +190,7 @@ module vgd_atc
   assign lookup_work = flush ? '{kind: INV_GLOBAL, default: '0} : inv.work;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) flush_pending <= 1'b0;
+    if (!unit_rst_n) flush_pending <= 1'b0;
     else if (flush) flush_pending <= 1'b1;
     else if (b_inv) flush_pending <= 1'b0;
   end
@@ -192,7 +199,7 @@ module vgd_atc
       .WRITE_PATH(WRITE_PATH)
   ) u_lookup (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .active(active),
       .inv_valid(inv.work_valid || flush),
       .inv_accept((inv.work_valid && inv.work_ready) || flush),
@@ -256,7 +263,7 @@ module vgd_atc
 
   vgd_atc_victim u_victim (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .b_set(b_set),
       .b_inv(b_inv),
       .b_global(b_global),
@@ -282,7 +289,7 @@ module vgd_atc
       .WRITE_PATH(WRITE_PATH)
   ) u_agent (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .b_inv(b_inv),
       .b_global(b_global),
       .b_set(b_set),
@@ -348,13 +355,21 @@ module vgd_atc
       .walk_node_vpn(walk_node_vpn)
   );
 
-  assign ats_tcpl_ready = active;
+  // the completion port opens a cycle after the rest of the unit, in the second cycle after reset
+  logic tcpl_open;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) tcpl_open <= 1'b0;
+    else tcpl_open <= active;
+  end
+
+  assign ats_tcpl_ready = tcpl_open;
 
   vgd_atc_answer #(
       .WRITE_PATH(WRITE_PATH)
   ) u_answer (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .epoch(epoch),
       .b_fill_answer(b_fill_answer),
       .b_pre_answer(b_pre_answer),
@@ -400,7 +415,7 @@ module vgd_atc
 
   vgd_atc_pin u_pin (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .pin(pin_valid),
       .pin_slot(pin_slot),
       .unpin_split_valid(unpin_split.valid),
@@ -421,7 +436,7 @@ module vgd_atc
   for (genvar stream = 0; stream < NUM_DRIVES; stream++) begin : g_utlb
     vgd_atc_utlb u_utlb (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .lookup_pasid(utlb.lookup.pasid),
         .lookup_vpn(utlb.lookup.vpn),
         .lookup_hit(utlb_hit[stream]),
@@ -458,7 +473,7 @@ module vgd_atc
       .WRITE_PATH(WRITE_PATH)
   ) u_epoch (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .count_lookup(count_lookup),
       .count_fill(count_fill),
       .count_record(count_record),
@@ -490,7 +505,7 @@ module vgd_atc
   if (WRITE_PATH) begin : g_read
     vgd_atc_read u_read (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .active(active),
         .epoch(epoch),
         .read_xlate(read_xlate),
@@ -534,8 +549,8 @@ module vgd_atc
     assign read_xlate.lookup_epoch = '0;
     assign read_xlate.answer_valid = 1'b0;
     assign read_xlate.answer = '0;
-    assign release_read_mem.ready = 1'b1;
-    assign release_read_up.ready = 1'b1;
+    assign release_read_mem.ready = active;
+    assign release_read_up.ready = active;
     assign count_read_lookup = 1'b0;
     assign count_read_answer = 1'b0;
     assign read_release_mem_valid = 1'b0;
@@ -547,7 +562,7 @@ module vgd_atc
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       inv.work_done <= 1'b0;
       flush_done <= 1'b0;
     end else begin
@@ -571,7 +586,7 @@ module vgd_atc
       ats_treq_valid || ats_tcpl_valid || flush || read_busy;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) idle <= 1'b0;
+    if (!unit_rst_n) idle <= 1'b0;
     else idle <= !work_now;
   end
 endmodule

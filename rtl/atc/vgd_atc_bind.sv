@@ -3,7 +3,7 @@ bind vgd_atc vgd_atc_checker #(
     .WRITE_PATH(WRITE_PATH)
 ) u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .alloc_lost(alloc_lost),
     .fill_install(fill_install),
     .fill_way(fill_way),
@@ -40,5 +40,15 @@ bind vgd_atc vgd_atc_checker #(
     .read_miss_ready(read_xlate.miss_ready),
     .read_miss(read_xlate.miss),
     .read_answer_valid(read_xlate.answer_valid),
-    .read_answer(read_xlate.answer)
+    .read_answer(read_xlate.answer),
+    .work_done(inv.work_done),
+    .tcpl_ready(ats_tcpl_ready),
+    .unpin_split_ready(unpin_split.ready),
+    .unpin_cpl_ready(unpin_cpl.ready),
+    .release_mem_ready(release_mem.ready),
+    .release_up_ready(release_up.ready),
+    .release_record_ready(release_record.ready),
+    .release_read_mem_ready(release_read_mem.ready),
+    .release_read_up_ready(release_read_up.ready),
+    .flush_done(flush_done)
 );

@@ -46,14 +46,33 @@ module vgd_atc_checker
     input logic                          read_miss_ready,
     input read_miss_t                    read_miss,
     input logic                          read_answer_valid,
-    input read_answer_t                  read_answer
+    input read_answer_t                  read_answer,
+
+    input logic work_done,
+    input logic tcpl_ready,
+    input logic unpin_split_ready,
+    input logic unpin_cpl_ready,
+    input logic release_mem_ready,
+    input logic release_up_ready,
+    input logic release_record_ready,
+    input logic release_read_mem_ready,
+    input logic release_read_up_ready,
+    input logic flush_done
 );
 
-  // outputs settle from the second edge of a reset, because the clock gate latches and
-  // the registers start from random values
-  int unsigned reset_edges;
-  initial reset_edges = 0;
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+  // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
+  // low up to and including the cycle after it rises
+  logic in_reset;
+  logic reset_seen;
+  initial begin
+    in_reset = 1'b0;
+    reset_seen = 1'b0;
+  end
+  always @(posedge clk) begin
+    in_reset <= !rst_n;
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam logic [EPOCH_W-1:0] EPOCH_ONE = 1;
 
   // miss table
@@ -143,8 +162,21 @@ module vgd_atc_checker
   end
 
   // valid and ready low in reset
-
-  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> ##1 (rst_n || !(ats_treq_valid || fill_valid || pre_rsp_valid
-      || record_rsp_valid || pre_req_ready || record_req_ready || miss_ready || work_ready)))
+  assert property (@(posedge clk) in_reset |-> !(ats_treq_valid || fill_valid || pre_rsp_valid ||
+      record_rsp_valid || pre_req_ready || record_req_ready || miss_ready || work_ready || work_done ||
+      tcpl_ready || unpin_split_ready || unpin_cpl_ready || release_mem_ready || release_up_ready ||
+      release_record_ready || release_read_mem_ready || release_read_up_ready || read_miss_ready ||
+      read_answer_valid || flush_done))
   else $error("valid or ready high in reset");
+
+  // the completion port is closed in the first cycle after reset and open from the second
+  logic [1:0] out_cycles;
+  initial out_cycles = '0;
+  always @(posedge clk) out_cycles <= in_reset ? 2'd0 : out_cycles == 2'd2 ? 2'd2 : out_cycles + 2'd1;
+
+  assert property (@(posedge clk) reset_seen && !in_reset && out_cycles == 2'd0 |-> !tcpl_ready)
+  else $error("ats_tcpl_ready high in the first cycle after reset");
+
+  assert property (@(posedge clk) reset_seen && !in_reset && out_cycles != 2'd0 |-> tcpl_ready)
+  else $error("ats_tcpl_ready low after the first cycle after reset");
 endmodule

@@ -547,7 +547,6 @@ module vgd_top
   ) u_atc (
       .clk(clk_atc),
       .rst_n(block_rst_n),
-      .cfg(cfg),
       .pre(pre_xlate),
       .record(record_xlate),
       .utlb(utlb),

@@ -9,6 +9,7 @@
 ../../../rtl/lib/vgd_fifo.sv
 ../../../rtl/lib/vgd_ram_1p.sv
 ../../../rtl/lib/vgd_ram_1r1w.sv
+../../../rtl/lib/vgd_reset_reg.sv
 -F ../../../rtl/atc/atc.f
 ../../../rtl/atc/vgd_atc_checker.sv
 ../../../rtl/atc/vgd_atc_bind.sv

@@ -483,19 +483,20 @@ class Bench {
 
   void reset(int cycles) {
     clear_inputs();
-    top_->rst_n = 0;
-    for (int i = 0; i < cycles; i++) {
+    // the unit registers rst_n, so its flops are reset from the second edge and its reset ends
+    // two edges after rst_n rises
+    for (int i = 0; i < cycles + 2; i++) {
+      top_->rst_n = i >= cycles;
       eval_low();
       if (top_->pre_req_ready || top_->record_req_ready || top_->miss_ready || top_->work_ready ||
           top_->treq_valid || top_->fill_valid || top_->pre_rsp_valid || top_->record_rsp_valid ||
           top_->tcpl_ready || top_->release_ready || top_->unpin_split_ready || top_->unpin_cpl_ready ||
           top_->read_miss_ready || top_->read_answer_valid || (top_->write_path && top_->release_read_ready)) {
-        if (i > 0) fail("valid or ready high during reset");
+        if (i > 1) fail("valid or ready high during reset");
       }
       posedge();
     }
     forget_traffic();
-    top_->rst_n = 1;
   }
 
   // requests from the tests

@@ -134,7 +134,6 @@ module tb_atc_top
     input  logic                 tcpl_read,
     input  logic                 tcpl_write
 );
-  vgd_cfg_if cfg ();
   vgd_xlate_if pre ();
   vgd_xlate_if record ();
   vgd_utlb_if utlb ();
@@ -150,22 +149,6 @@ module tb_atc_top
   ats_treq_t treq;
   ats_tcpl_t tcpl;
   logic ats_treq_valid_w;
-
-  // configuration is not read by the ATC
-  assign cfg.enable = 1'b1;
-  assign cfg.aperture_base = '0;
-  assign cfg.hbm_base = '0;
-  assign cfg.hbm_limit = '0;
-  assign cfg.replay_limit = '0;
-  assign cfg.prg_credits = '0;
-  assign cfg.flush_on_quiesce = 1'b0;
-  assign cfg.hysteresis = '0;
-  for (genvar i = 0; i < NUM_RINGS; i++) begin : g_ring
-    assign cfg.ring[i] = '0;
-  end
-  for (genvar i = 0; i < NUM_DRIVES; i++) begin : g_drive
-    assign cfg.drive[i] = '0;
-  end
 
   // pre-translation port
   assign pre.req_valid = pre_req_valid;
@@ -299,7 +282,6 @@ module tb_atc_top
   ) u_atc (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg(cfg),
       .pre(pre),
       .record(record),
       .utlb(utlb),
