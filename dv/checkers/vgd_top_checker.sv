@@ -182,13 +182,33 @@ module vgd_top_checker
     input logic [NUM_GROUPS-1:0] irq_group
 );
 
-  // outputs settle from the second edge of a reset, because the clock gate latches and
-  // the registers start from random values
-  int unsigned reset_edges;
-  initial reset_edges = 0;
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+  // reset edges: R0 is the first edge with rst_n sampled low, D0 the first one high again
+  localparam int unsigned QUIET_FROM_EDGE = 4;
+  localparam int unsigned RELEASE_EDGES = 3;
 
-  // every valid and ready output low in reset, from the first cycle
+  int unsigned low_edges;
+  int unsigned high_edges;
+  logic reset_window;
+
+  initial begin
+    low_edges  = 0;
+    high_edges = RELEASE_EDGES;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (high_edges != 0) low_edges <= 1;
+      else if (low_edges < 1024) low_edges <= low_edges + 1;
+      high_edges <= 0;
+    end else if (high_edges < RELEASE_EDGES) begin
+      high_edges <= high_edges + 1;
+    end
+  end
+
+  // the cycles after R4 up to D2, rst_n high in the last three of them
+  assign reset_window = low_edges > QUIET_FROM_EDGE && high_edges < RELEASE_EDGES;
+
+  // every valid and ready output
   logic [29:0] handshake_outputs;
 
   assign handshake_outputs = {
@@ -222,12 +242,19 @@ module vgd_top_checker
   };
 
   reset_quiet_a :
-  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> handshake_outputs == '0)
+  assert property (@(posedge clk) reset_window |-> handshake_outputs == '0)
   else $error("valid or ready output high in reset: %b", handshake_outputs);
 
   reset_irq_a :
-  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> irq_group == '0)
+  assert property (@(posedge clk) reset_window |-> irq_group == '0)
   else $error("irq_group %b in reset", irq_group);
+
+  reset_qchannel_a :
+  assert property (@(posedge clk) reset_window |-> qacceptn && qactive && !qdeny)
+  else $error("Q-channel in reset: qacceptn %b qactive %b qdeny %b", qacceptn, qactive, qdeny);
+
+  reset_released_c :
+  cover property (@(posedge clk) reset_window && rst_n ##1 reset_window ##1 reset_window ##1 !reset_window);
 
   irq_known_a :
   assert property (@(posedge clk) !$isunknown(irq_group))
@@ -279,7 +306,7 @@ module vgd_top_checker
   ) u_m_mem (
       .clk    (clk),
       .rst_n  (rst_n),
-      .stopped(!qacceptn),
+      .stopped(!qacceptn || reset_window),
       .awvalid(m_mem_awvalid),
       .awready(m_mem_awready),
       .awid   (m_mem_awid),
@@ -320,7 +347,7 @@ module vgd_top_checker
   ) u_m_up (
       .clk    (clk),
       .rst_n  (rst_n),
-      .stopped(!qacceptn),
+      .stopped(!qacceptn || reset_window),
       .awvalid(m_up_awvalid),
       .awready(m_up_awready),
       .awid   (m_up_awid),
@@ -465,7 +492,7 @@ module vgd_top_checker
   else $error("s_axil: R with no read outstanding");
 
   lite_first_cycle_c :
-  cover property (@(posedge clk) !rst_n ##1 rst_n && s_axil_awvalid && s_axil_awready);
+  cover property (@(posedge clk) reset_window ##1 !reset_window && s_axil_awvalid && s_axil_awready);
 
   // translation requests and completions
   vgd_handshake_checker #(

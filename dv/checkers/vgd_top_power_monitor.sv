@@ -69,13 +69,30 @@ module vgd_top_power_monitor #(
       s_axi_wready || s_axi_arready || ats_tcpl_ready || ats_inv_ready || ats_prgrsp_ready ||
       m_mem_bready || m_mem_rready || m_up_bready || m_up_rready;
 
-  // the gate latches start unknown, so the clocks are checked from the second reset edge
-  int unsigned reset_edges;
-  initial reset_edges = 0;
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+  // every gate is opened at R2, so the gated clocks run from R3 until reset ends at D2
+  localparam int unsigned OPEN_FROM_EDGE = 2;
+  localparam int unsigned RELEASE_EDGES = 3;
+
+  int unsigned low_edges;
+  int unsigned high_edges;
+
+  initial begin
+    low_edges  = 0;
+    high_edges = RELEASE_EDGES;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (high_edges != 0) low_edges <= 1;
+      else if (low_edges < 1024) low_edges <= low_edges + 1;
+      high_edges <= 0;
+    end else if (high_edges < RELEASE_EDGES) begin
+      high_edges <= high_edges + 1;
+    end
+  end
 
   clocks_run_in_reset_a :
-  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> &gate_enable)
+  assert property (@(posedge clk) low_edges > OPEN_FROM_EDGE && high_edges < RELEASE_EDGES |-> &gate_enable)
   else $error("clock gate closed in reset: enables %b", gate_enable);
 
   // q-channel outputs

@@ -338,8 +338,8 @@ void Env::step(uint64_t cycles) {
     // transfers offered in reset are ignored, so the models see none of them
     if (!in_reset_) check_ready_out_of_reset();
     if (in_reset_) {
-      // registers and clock-gate latches start unknown, so outputs are checked
-      // from the second rising edge with rst_n low
+      // the ports act as before reset until R4, and stay quiet from there to D2
+      // even though rst_n is already high for the last three cycles
       if (reset_edges_ >= reset_settle_edges) check_quiet_in_reset();
     } else {
       for (ClockedModel* model : models_) model->sample(*dut_);
@@ -357,7 +357,10 @@ void Env::step(uint64_t cycles) {
     if (trace_) static_cast<VerilatedFstC*>(trace_)->dump(cycle_ * 10 + 5);
 #endif
     ++cycle_;
-    if (in_reset_) ++reset_edges_;
+    if (in_reset_) {
+      ++reset_edges_;
+      if (dut_->rst_n && ++release_edges_ == reset_release_edges) in_reset_ = false;
+    }
     context_->time(cycle_ * 10);
     collect_model_errors();
   }
@@ -416,10 +419,12 @@ void Env::check_quiet_in_reset() {
       {"ats_treq_valid", d.ats_treq_valid}, {"ats_tcpl_ready", d.ats_tcpl_ready},
       {"ats_inv_ready", d.ats_inv_ready},   {"ats_invcpl_valid", d.ats_invcpl_valid},
       {"ats_prq_valid", d.ats_prq_valid},   {"ats_prgrsp_ready", d.ats_prgrsp_ready},
-      {"irq_group", d.irq_group != 0},
+      {"irq_group", d.irq_group != 0},     {"qdeny", d.qdeny},
+      {"qacceptn low", !d.qacceptn},       {"qactive low", !d.qactive},
   };
+  const std::string when = dut_->rst_n ? " in reset after rst_n rose" : " in reset";
   for (const auto& output : outputs)
-    if (output.second) fail(std::string(output.first) + " high while rst_n is low");
+    if (output.second) fail(std::string(output.first) + when);
 }
 
 void Env::collect_model_errors() {
@@ -439,16 +444,25 @@ void Env::assert_reset() {
   tcpl_valid_last_ = false;
   in_reset_ = true;
   reset_edges_ = 0;
+  release_edges_ = 0;
   for (ClockedModel* model : models_) model->reset();
 }
 
-void Env::release_reset() {
+void Env::raise_rst_n() {
+  if (!in_reset_ || dut_->rst_n) fail("rst_n raised outside a reset");
+  if (reset_edges_ < reset_min_cycles)
+    fail("rst_n held low for " + std::to_string(reset_edges_) + " cycles, fewer than " +
+         std::to_string(reset_min_cycles));
   dut_->rst_n = 1;
-  in_reset_ = false;
+}
+
+void Env::release_reset() {
+  raise_rst_n();
+  while (in_reset_) step();
 }
 
 void Env::reset(unsigned cycles) {
-  if (cycles < 16) cycles = 16;
+  if (cycles < reset_min_cycles) cycles = reset_min_cycles;
   assert_reset();
   step(cycles);
   release_reset();

@@ -66,11 +66,15 @@ class Env {
   void step(uint64_t cycles = 1);
 
   // rst_n low for at least 16 cycles; every model's reset() is called on the
-  // first low cycle. Returns with rst_n high and no cycle run after it.
+  // first low cycle. release_reset() raises rst_n and runs the cycles up to D2,
+  // so it returns in the first cycle after reset with no step of it run yet.
+  // raise_rst_n() only raises the pin, and step() ends the reset at D2.
   void reset(unsigned cycles = 16);
   void assert_reset();
   void release_reset();
+  void raise_rst_n();
   bool in_reset() const { return in_reset_; }
+  unsigned release_edges() const { return release_edges_; }
 
   // steps until pred() holds; on max_cycles the test fails with what
   void run_until(const std::function<bool()>& pred, uint64_t max_cycles, const std::string& what);
@@ -107,8 +111,10 @@ class Env {
 
   struct Hooks;
 
-  // valid and ready outputs are checked low in reset from this rising edge on
-  static constexpr unsigned reset_settle_edges = 2;
+  // R0 to R4 pass before the outputs are quiet, and D0 to D2 before reset ends
+  static constexpr unsigned reset_settle_edges = 5;
+  static constexpr unsigned reset_release_edges = 3;
+  static constexpr unsigned reset_min_cycles = 16;
 
   // irq_group samples go to the scoreboard; off for events it does not predict
   bool irq_to_scoreboard = true;
@@ -162,6 +168,7 @@ class Env {
   bool qacceptn_last_ = true;
   bool tcpl_valid_last_ = false;
   unsigned reset_edges_ = 0;
+  unsigned release_edges_ = 0;
   std::mt19937_64 rng_;
   std::vector<ClockedModel*> models_;
   std::vector<std::unique_ptr<ClockedModel>> owned_;
