@@ -24,6 +24,9 @@ module vgd_regs_checker
     input logic                        irq_ready,
     input logic                        admin_cqe_ready,
     input logic       [NUM_GROUPS-1:0] irq_group,
+    input logic                        doorbell_valid,
+    input logic                        head_write_valid,
+    input logic                        halt_clear_valid,
 
     input logic [NUM_DRIVES-1:0] drive_enable,
     input logic [NUM_DRIVES-1:0] mailbox_busy,
@@ -31,11 +34,12 @@ module vgd_regs_checker
     input logic [   DRIVE_W-1:0] mailbox_drive
 );
 
-  // outputs settle from the second edge of a reset, because the clock gate latches and
-  // the registers start from random values
-  int unsigned reset_edges;
-  initial reset_edges = 0;
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+  // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
+  // low up to and including the cycle after it rises
+  logic in_reset;
+  initial in_reset = 1'b0;
+  always @(posedge clk) in_reset <= !rst_n;
+
   logic [1:0] writes_accepted;
   logic reads_accepted;
 
@@ -67,10 +71,9 @@ module vgd_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> reads_accepted);
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) $past(
-      !rst_n
-  ) && !rst_n && reset_edges >= 2 |-> !awready && !wready && !arready && !bvalid && !rvalid &&
-      !admin_sqe_valid && !irq_ready && !admin_cqe_ready && irq_group == '0);
+  assert property (@(posedge clk) in_reset |-> !awready && !wready && !arready && !bvalid && !rvalid &&
+      !admin_sqe_valid && !irq_ready && !admin_cqe_ready && irq_group == '0 && !doorbell_valid &&
+      !head_write_valid && !halt_clear_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
