@@ -11,6 +11,7 @@ atc/vgd_atc_bind.sv
 cpl/vgd_cpl_checker.sv
 cpl/vgd_cpl_bind.sv
 port/vgd_port_checker.sv
+port/vgd_port_reset_checker.sv
 port/vgd_port_bind.sv
 inb/vgd_inb_checker.sv
 inb/vgd_inb_bind.sv

@@ -44,9 +44,9 @@ carries the PCIe address type.
 Responses
 ---------
 
-``m_*_bready`` and ``m_*_rready`` equal ``rst_n``. B and R are registered for
-one cycle and delivered to the client named by the ID prefix, which must take
-them in that cycle. R is never refused.
+``m_*_bready`` and ``m_*_rready`` are high whenever the arbiter is out of reset
+(see Reset). B and R are registered for one cycle and delivered to the client
+named by the ID prefix, which must take them in that cycle. R is never refused.
 
 Reads
 -----
@@ -69,9 +69,29 @@ the master keeps ``arready`` high.
 Reset
 -----
 
-The skid buffers, the order FIFO and the arbiter pointers are reset. Every
-valid and ready output is combined with ``rst_n``, so all are low in every
-cycle of reset.
+Each arbiter registers its ``rst_n`` port in its own vgd_reset_reg, and every
+register and submodule takes the registered reset. The skid buffers, the order
+FIFO and the arbiter pointers are reset.
+
+A ``running`` flop is cleared in reset and set at the first edge at which the
+registered reset is high. It gates every ready that would otherwise be high in
+reset (``m_*_bready``, ``m_*_rready``, the AW grant and the AR inputs) and the
+capture of B and R beats, so that a beat offered while the ready is low is not
+taken. The valid outputs come from the skid buffers and the B and R holding
+flops, which are low in reset. No output depends on a reset net through logic.
+
+=================== ====================================================
+Edge of the port    State
+=================== ====================================================
+first low sample    registered reset falls
+second              registers and ``running`` cleared, outputs low
+first high sample   registered reset rises, ``running`` still low
+second              ``running`` set, ports open from the next cycle
+=================== ====================================================
+
+In the block the arbiters' ``rst_n`` is the block's registered reset, so the
+ports open in the first cycle after reset as the interface specification
+defines it.
 
 Idle
 ----
@@ -89,9 +109,15 @@ Assertions
 vgd_port_checker is bound to vgd_port_write by vgd_port_bind. It checks that
 the master holds AW and W until ready, that ``aw_ready``, ``w_ready`` and the
 client B valids are one-hot, that no client is granted without a valid, that
-the order FIFO never overflows or underflows, and that nothing is offered or
-accepted in reset. The read paths have no bound assertions. The read bench
-below checks them.
+the order FIFO never overflows or underflows.
+
+vgd_port_reset_checker is bound to vgd_mem_port and vgd_up_port. It takes the
+arbiter's registered reset and checks that every valid and ready output of the
+arbiter, on the master port and toward every client, is low in each cycle that
+follows an edge with the registered reset low. This covers every cycle of the
+reset from the arbiter's first reset edge up to the edge at which ``running``
+rises. The read paths have no other bound assertions. The read bench below
+checks them.
 
 Synthesis
 ---------
@@ -134,7 +160,10 @@ and data. The memory models apply random ready, pair each master AW with its W
 beats in order, check every field and beat against the client's own record, and
 answer with random latency and response. The harness checks the routing of
 every B and R, that ``m_*_bready`` and ``m_*_rready`` follow reset and that
-``m_up_arvalid`` stays low.
+``m_up_arvalid`` stays low. The bench follows the registered reset. It checks
+that every valid and ready is low from the second edge with ``rst_n`` low until
+the second edge with ``rst_n`` high and counts transfers only from the cycle
+after that edge, and the read bench does the same.
 
 =================== ===========================================================
 Test                Content

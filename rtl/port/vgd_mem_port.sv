@@ -78,6 +78,22 @@ module vgd_mem_port
   logic [1:0] r_hold_resp;
   logic r_hold_last;
 
+  // reset, registered at the unit boundary
+  logic unit_rst_n;
+  logic running;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
+  // set at the first edge out of reset, so that no ready is high until then
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
   // write clients
   assign aw_valid = {cpl_wr.aw_valid, inb_wr.aw_valid};
   assign aw_id = {cpl_wr.aw_id, inb_wr.aw_id};
@@ -107,7 +123,8 @@ module vgd_mem_port
       .CLIENT_NUMBER({CLIENT_CPL, CLIENT_INB})
   ) u_write (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
+      .running(running),
       .aw_valid(aw_valid),
       .aw_ready(aw_ready),
       .aw_id(aw_id),
@@ -142,7 +159,7 @@ module vgd_mem_port
   );
 
   assign m_mem_awburst = BURST_INCR;
-  assign m_mem_bready  = rst_n;
+  assign m_mem_bready  = running;
 
   // reads: the ring alone, or the ring and the write path in turn
   logic ar_in_valid;
@@ -153,7 +170,7 @@ module vgd_mem_port
       .WIDTH(AR_W)
   ) u_ar_skid (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .in_valid(ar_in_valid),
       .in_ready(ar_skid_ready),
       .in_data(ar_in),
@@ -162,10 +179,10 @@ module vgd_mem_port
       .out_data(ar_out)
   );
 
-  assign m_mem_arvalid = ar_out_valid && rst_n;
+  assign m_mem_arvalid = ar_out_valid;
   assign {m_mem_arid, m_mem_araddr, m_mem_arlen, m_mem_arsize} = ar_out;
   assign m_mem_arburst = BURST_INCR;
-  assign m_mem_rready = rst_n;
+  assign m_mem_rready = running;
 
   always_ff @(posedge clk) begin
     r_hold_id   <= m_mem_rid;
@@ -174,7 +191,7 @@ module vgd_mem_port
     r_hold_last <= m_mem_rlast;
   end
 
-  assign ring_rd.r_valid = r_hold_valid && rst_n;
+  assign ring_rd.r_valid = r_hold_valid;
   assign ring_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
   assign ring_rd.r_data = r_hold_data;
   assign ring_rd.r_resp = r_hold_resp;
@@ -188,13 +205,13 @@ module vgd_mem_port
     logic wrp_hold_valid;
 
     // the client number in the top ID bits routes R back
-    assign ar_request = {wrp_rd.ar_valid, ring_rd.ar_valid} & {2{ar_skid_ready && rst_n}};
+    assign ar_request = {wrp_rd.ar_valid, ring_rd.ar_valid} & {2{ar_skid_ready && running}};
 
     vgd_rr_arbiter #(
         .WIDTH(2)
     ) u_ar_arbiter (
         .clk(clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n),
         .request(ar_request),
         .advance(1'b1),
         .grant(ar_grant),
@@ -209,16 +226,16 @@ module vgd_mem_port
     assign wrp_rd.ar_ready = ar_grant[1];
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!unit_rst_n) begin
         r_hold_valid   <= 1'b0;
         wrp_hold_valid <= 1'b0;
       end else begin
-        r_hold_valid   <= m_mem_rvalid && (m_mem_rid[M_ID_W-1-:2] == CLIENT_RING);
-        wrp_hold_valid <= m_mem_rvalid && (m_mem_rid[M_ID_W-1-:2] == CLIENT_WRP);
+        r_hold_valid   <= m_mem_rvalid && m_mem_rready && (m_mem_rid[M_ID_W-1-:2] == CLIENT_RING);
+        wrp_hold_valid <= m_mem_rvalid && m_mem_rready && (m_mem_rid[M_ID_W-1-:2] == CLIENT_WRP);
       end
     end
 
-    assign wrp_rd.r_valid = wrp_hold_valid && rst_n;
+    assign wrp_rd.r_valid = wrp_hold_valid;
     assign wrp_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
     assign wrp_rd.r_data = r_hold_data;
     assign wrp_rd.r_resp = r_hold_resp;
@@ -231,15 +248,15 @@ module vgd_mem_port
     assign unused_user = ^wrp_rd.ar_user;
     /* verilator lint_on UNUSEDSIGNAL */
   end else begin : g_ring_read
-    assign ar_in_valid = ring_rd.ar_valid && rst_n;
+    assign ar_in_valid = ring_rd.ar_valid && running;
     assign ar_in = {CLIENT_RING, ring_rd.ar_id, ring_rd.ar_addr, ring_rd.ar_len, ring_rd.ar_size};
-    assign ring_rd.ar_ready = ar_skid_ready && rst_n;
+    assign ring_rd.ar_ready = ar_skid_ready && running;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!unit_rst_n) begin
         r_hold_valid <= 1'b0;
       end else begin
-        r_hold_valid <= m_mem_rvalid && (m_mem_rid[M_ID_W-1-:2] == CLIENT_RING);
+        r_hold_valid <= m_mem_rvalid && m_mem_rready && (m_mem_rid[M_ID_W-1-:2] == CLIENT_RING);
       end
     end
 
@@ -272,7 +289,7 @@ module vgd_mem_port
       || read_busy;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       work_last <= 1'b1;
       idle <= 1'b0;
     end else begin

@@ -26,3 +26,31 @@ bind vgd_port_write vgd_port_checker #(
     .m_wstrb(m_wstrb),
     .m_wlast(m_wlast)
 );
+
+bind vgd_mem_port vgd_port_reset_checker #(
+    .WIDTH(15)
+) u_reset_checker (
+    .clk(clk),
+    .rst_n(unit_rst_n),
+    .handshake({
+      m_mem_awvalid, m_mem_wvalid, m_mem_bready, m_mem_arvalid, m_mem_rready,
+      inb_wr.aw_ready, inb_wr.w_ready, inb_wr.b_valid,
+      cpl_wr.aw_ready, cpl_wr.w_ready, cpl_wr.b_valid,
+      ring_rd.ar_ready, ring_rd.r_valid,
+      wrp_rd.ar_ready, wrp_rd.r_valid
+    })
+);
+
+bind vgd_up_port vgd_port_reset_checker #(
+    .WIDTH(16)
+) u_reset_checker (
+    .clk(clk),
+    .rst_n(unit_rst_n),
+    .handshake({
+      m_up_awvalid, m_up_wvalid, m_up_bready, m_up_arvalid, m_up_rready,
+      inb_wr.aw_ready, inb_wr.w_ready, inb_wr.b_valid,
+      cpl_wr.aw_ready, cpl_wr.w_ready, cpl_wr.b_valid,
+      sub_wr.aw_ready, sub_wr.w_ready, sub_wr.b_valid,
+      wrp_rd.ar_ready, wrp_rd.r_valid
+    })
+);

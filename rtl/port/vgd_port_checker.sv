@@ -31,11 +31,6 @@ module vgd_port_checker
     input logic              m_wlast
 );
 
-  // outputs settle from the second edge of a reset, because the clock gate latches and
-  // the registers start from random values
-  int unsigned reset_edges;
-  initial reset_edges = 0;
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
   // master side holds its offer
   assert property (@(posedge clk) disable iff (!rst_n) m_awvalid && !m_awready |=> m_awvalid && $stable(
       {m_awid, m_awaddr, m_awlen, m_awsize, m_awuser}
@@ -54,9 +49,6 @@ module vgd_port_checker
   // write order fifo
   assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_push_ready);
   assert property (@(posedge clk) disable iff (!rst_n) order_pop |-> order_valid);
-
-  // nothing offered or accepted in reset
-  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !m_awvalid && !m_wvalid && aw_ready == '0 && w_ready == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_valid;

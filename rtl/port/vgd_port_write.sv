@@ -9,6 +9,7 @@ module vgd_port_write
 ) (
     input logic clk,
     input logic rst_n,
+    input logic running,
 
     input  logic [    CLIENTS-1:0]                  aw_valid,
     output logic [    CLIENTS-1:0]                  aw_ready,
@@ -75,7 +76,7 @@ module vgd_port_write
   logic [1:0] b_hold_resp;
 
   // address arbitration
-  assign aw_space   = aw_skid_ready && order_push_ready && rst_n;
+  assign aw_space   = aw_skid_ready && order_push_ready && running;
   assign aw_request = aw_valid & {CLIENTS{aw_space}};
   assign aw_ready   = aw_grant & {CLIENTS{aw_space}};
 
@@ -114,7 +115,7 @@ module vgd_port_write
       .out_data(aw_out)
   );
 
-  assign m_awvalid = aw_out_valid && rst_n;
+  assign m_awvalid = aw_out_valid;
   assign {m_awid, m_awaddr, m_awlen, m_awsize, m_awuser} = aw_out;
 
   // write data follows the order of address grants
@@ -136,7 +137,7 @@ module vgd_port_write
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign w_take = order_valid && w_skid_ready && rst_n;
+  assign w_take = order_valid && w_skid_ready;
   assign w_skid_valid = w_take && w_valid[order_head];
   assign w_skid_data = {w_data[order_head], w_strb[order_head], w_last[order_head]};
   assign order_pop = w_skid_valid && w_last[order_head];
@@ -159,7 +160,7 @@ module vgd_port_write
       .out_data(w_out)
   );
 
-  assign m_wvalid = w_out_valid && rst_n;
+  assign m_wvalid = w_out_valid;
   assign {m_wdata, m_wstrb, m_wlast} = w_out;
 
   // responses routed back by the client number in the top bits of the id
@@ -167,7 +168,7 @@ module vgd_port_write
     if (!rst_n) begin
       b_hold_valid <= 1'b0;
     end else begin
-      b_hold_valid <= m_bvalid;
+      b_hold_valid <= m_bvalid && running;
     end
   end
 
@@ -178,7 +179,7 @@ module vgd_port_write
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
-      b_valid[c] = b_hold_valid && rst_n && (b_hold_id[M_ID_W-1-:2] == CLIENT_NUMBER[c]);
+      b_valid[c] = b_hold_valid && (b_hold_id[M_ID_W-1-:2] == CLIENT_NUMBER[c]);
     end
   end
 

@@ -69,6 +69,22 @@ module vgd_up_port
   logic [1:0] b_resp;
   logic write_busy;
 
+  // reset, registered at the unit boundary
+  logic unit_rst_n;
+  logic running;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
+  // set at the first edge out of reset, so that no ready is high until then
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
   // write clients
   assign aw_valid = {sub_wr.aw_valid, cpl_wr.aw_valid, inb_wr.aw_valid};
   assign aw_id = {sub_wr.aw_id, cpl_wr.aw_id, inb_wr.aw_id};
@@ -103,7 +119,8 @@ module vgd_up_port
       .CLIENT_NUMBER({CLIENT_SUB, CLIENT_CPL, CLIENT_INB})
   ) u_write (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
+      .running(running),
       .aw_valid(aw_valid),
       .aw_ready(aw_ready),
       .aw_id(aw_id),
@@ -138,7 +155,7 @@ module vgd_up_port
   );
 
   assign m_up_awburst = BURST_INCR;
-  assign m_up_bready = rst_n;
+  assign m_up_bready = running;
 
   // source reads of the write path, the only reader here
   logic read_busy;
@@ -159,8 +176,8 @@ module vgd_up_port
         .WIDTH(AR_W)
     ) u_ar_skid (
         .clk(clk),
-        .rst_n(rst_n),
-        .in_valid(wrp_rd.ar_valid && rst_n),
+        .rst_n(unit_rst_n),
+        .in_valid(wrp_rd.ar_valid && running),
         .in_ready(ar_skid_ready),
         .in_data({CLIENT_WRP, wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size, wrp_rd.ar_user}),
         .out_valid(ar_out_valid),
@@ -168,13 +185,13 @@ module vgd_up_port
         .out_data(ar_out)
     );
 
-    assign wrp_rd.ar_ready = ar_skid_ready && rst_n;
-    assign m_up_arvalid = ar_out_valid && rst_n;
+    assign wrp_rd.ar_ready = ar_skid_ready && running;
+    assign m_up_arvalid = ar_out_valid;
     assign {m_up_arid, m_up_araddr, m_up_arlen, m_up_arsize, m_up_aruser} = ar_out;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) r_hold_valid <= 1'b0;
-      else r_hold_valid <= m_up_rvalid;
+      if (!unit_rst_n) r_hold_valid <= 1'b0;
+      else r_hold_valid <= m_up_rvalid && m_up_rready;
     end
 
     always_ff @(posedge clk) begin
@@ -184,7 +201,7 @@ module vgd_up_port
       r_hold_last <= m_up_rlast;
     end
 
-    assign wrp_rd.r_valid = r_hold_valid && rst_n;
+    assign wrp_rd.r_valid = r_hold_valid;
     assign wrp_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
     assign wrp_rd.r_data = r_hold_data;
     assign wrp_rd.r_resp = r_hold_resp;
@@ -219,7 +236,7 @@ module vgd_up_port
   end
 
   assign m_up_arburst = BURST_INCR;
-  assign m_up_rready = rst_n;
+  assign m_up_rready = running;
 
   // power manager idle
   logic work_now;
@@ -228,7 +245,7 @@ module vgd_up_port
   assign work_now = write_busy || read_busy;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       work_last <= 1'b1;
       idle <= 1'b0;
     end else begin

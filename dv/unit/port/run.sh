@@ -11,6 +11,7 @@ files=(
   "$rtl/pkg/vgd_pkg.sv"
   "$rtl/if/vgd_axi_wr_if.sv"
   "$rtl/if/vgd_axi_rd_if.sv"
+  "$rtl/lib/vgd_reset_reg.sv"
   "$rtl/lib/vgd_fifo.sv"
   "$rtl/lib/vgd_skid.sv"
   "$rtl/lib/vgd_rr_arbiter.sv"
@@ -18,6 +19,7 @@ files=(
   "$rtl/port/vgd_mem_port.sv"
   "$rtl/port/vgd_up_port.sv"
   "$rtl/port/vgd_port_checker.sv"
+  "$rtl/port/vgd_port_reset_checker.sv"
   "$rtl/port/vgd_port_bind.sv"
 )
 

@@ -116,6 +116,10 @@ class Bench {
   std::vector<Client> mem;
   std::string error;
   uint64_t cycle = 0;
+  // rst_n as sampled at the last edges, newest in bit 0. The unit registers rst_n, so it is
+  // quiet while bit 1 is low, and a cycle with bit 0 low is forgotten at the next edge.
+  unsigned rst_history = 0;
+  unsigned edges = 0;
   uint64_t serial = 1;
   unsigned offer_percent = 60;
   unsigned ready_percent = 70;
@@ -384,17 +388,20 @@ class Bench {
     t.clk = 0;
     t.eval();
 
-    // sample before the edge
-    bool ready_ok = reset ? (!t.m_up_bready && !t.m_up_rready && !t.m_mem_bready && !t.m_mem_rready)
-                          : (t.m_up_bready && t.m_up_rready && t.m_mem_bready && t.m_mem_rready);
-    if (!ready_ok) fail("bready/rready do not follow reset");
-    if (reset && (t.m_up_awvalid || t.m_up_wvalid || t.m_mem_awvalid || t.m_mem_wvalid || t.m_mem_arvalid ||
+    // sample before the edge; the first two edges may not have reset the unit yet
+    bool live = edges >= 2 && (rst_history & 3) == 3;
+    bool quiet = edges >= 2 && !(rst_history & 2);
+    bool any_ready = t.m_up_bready || t.m_up_rready || t.m_mem_bready || t.m_mem_rready;
+    bool all_ready = t.m_up_bready && t.m_up_rready && t.m_mem_bready && t.m_mem_rready;
+    if ((quiet && any_ready) || (live && !all_ready)) fail("bready/rready do not follow reset");
+    if (quiet && (t.m_up_awvalid || t.m_up_wvalid || t.m_mem_awvalid || t.m_mem_wvalid || t.m_mem_arvalid ||
                   t.up_aw_ready || t.up_w_ready || t.mem_aw_ready || t.mem_w_ready || t.ring_ar_ready)) {
       fail("handshake signal high in reset");
     }
+    if (quiet && (t.up_b_valid || t.mem_b_valid || t.ring_r_valid)) fail("response valid in reset");
     if (t.m_up_arvalid) fail("m_up_arvalid raised");
 
-    if (!reset) {
+    if (live && !reset) {
       unsigned up_aw_ready = t.up_aw_ready, up_w_ready = t.up_w_ready;
       unsigned mem_aw_ready = t.mem_aw_ready, mem_w_ready = t.mem_w_ready;
       check_b(up, t.up_b_valid, t.up_b_id, t.up_b_resp);
@@ -477,6 +484,8 @@ class Bench {
     t.clk = 1;
     t.eval();
     cycle++;
+    rst_history = (rst_history << 1) | (reset ? 0u : 1u);
+    edges++;
     if (reset) reset_models();
   }
 
@@ -595,6 +604,8 @@ std::string run_reset(uint64_t seed) {
     for (unsigned i = 0; i < run && b.error.empty(); i++) b.step(false);
     unsigned hold = 1 + b.rng.below(3);
     for (unsigned i = 0; i < hold; i++) b.step(true);
+    // the unit leaves reset at the second edge with rst_n high, and refuses everything until then
+    for (int i = 0; i < 2; i++) b.step(false);
     // the first cycle after reset offers on every client at once
     std::vector<uint64_t> sent;
     for (auto& c : b.up) sent.push_back(c.sent);

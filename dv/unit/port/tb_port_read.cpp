@@ -91,6 +91,10 @@ class Bench {
   Memory mem, up;
   std::string error;
   uint64_t cycle = 0, serial = 1;
+  // rst_n as sampled at the last edges, newest in bit 0. The unit registers rst_n, so it is
+  // quiet while bit 1 is low, and a cycle with bit 0 low is forgotten at the next edge.
+  unsigned rst_history = 0;
+  unsigned edges = 0;
   unsigned offer_pct = 60, ar_ready_pct = 70, r_pct = 60;
   std::deque<Beat> expect_next;  // beats sent to a master in the last cycle, due at their client now
   uint64_t mem_ar = 0, up_ar = 0;
@@ -234,12 +238,14 @@ class Bench {
 
   void sample(bool reset) {
     auto& t = *top;
-    if (reset) {
+    // the first two edges may not have reset the unit yet
+    bool live = edges >= 2 && (rst_history & 3) == 3;
+    if (edges >= 2 && !(rst_history & 2)) {
       if (t.ring_ar_ready || t.wmem_ar_ready || t.wup_ar_ready || t.m_mem_arvalid || t.m_up_arvalid ||
           t.ring_r_valid || t.wmem_r_valid || t.wup_r_valid || t.m_mem_rready || t.m_up_rready)
         fail("valid or ready high in reset");
-      return;
     }
+    if (reset || !live) return;
     if (!t.m_mem_rready || !t.m_up_rready) fail("R refused");
     if (!kWritePath && (t.wmem_ar_ready || t.wup_ar_ready || t.m_up_arvalid || t.wmem_r_valid || t.wup_r_valid))
       fail("write-path reader active in the read-only build");
@@ -282,8 +288,9 @@ class Bench {
     drive(reset);
     t.clk = 0;
     t.eval();
+    bool live = edges >= 2 && (rst_history & 3) == 3;
     sample(reset);
-    if (!reset) {
+    if (!reset && live) {
       check_client(0, t.ring_r_valid, t.ring_r_id, t.ring_r_data, t.ring_r_resp, t.ring_r_last, due);
       check_client(1, t.wmem_r_valid, t.wmem_r_id, t.wmem_r_data, t.wmem_r_resp, t.wmem_r_last, due);
       check_client(2, t.wup_r_valid, t.wup_r_id, t.wup_r_data, t.wup_r_resp, t.wup_r_last, due);
@@ -291,6 +298,8 @@ class Bench {
     t.clk = 1;
     t.eval();
     cycle++;
+    rst_history = (rst_history << 1) | (reset ? 0u : 1u);
+    edges++;
   }
 
   void reset_all() {
