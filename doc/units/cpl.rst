@@ -88,7 +88,7 @@ The next head of every queue is formed before the pick, and the grant only selec
 it. A queue is picked only while the four-entry output FIFO has room for its entry
 and for the two reads already in flight.
 
-A rising ``cfg.drive[d].enable`` clears the drive's phase flops, sets both heads
+A rising ``cfg.drive_enable[d]`` clears the drive's phase flops, sets both heads
 to zero and the expected phases to one, and clears pending doorbells. Clearing
 the phase flops is what keeps entries left in the memory from an earlier use of
 the queue from being taken as new.
@@ -257,7 +257,7 @@ translation faults) takes turns into a single retirement register.
 Outcome                     Messages, in order
 =========================== ==================================================
 record B OKAY               ``release_record``, ``irq`` when the descriptor
-                            asked for it and ``cfg.ring[r].irq_enable`` is
+                            asked for it and ``cfg.ring_irq_enable[r]`` is
                             set, then ``release_rid``
 record B not OKAY           ``release_record``, ``halt`` RECORD_ERROR, then
                             ``release_rid``
@@ -285,10 +285,26 @@ upstream write slot alternates between doorbells and records when both wait.
 Reset and handshakes
 --------------------
 
-Every control flop is reset, including the phase flops and the record slot
-states. Every valid output and every ready is combined with ``rst_n``, so all
-are low in every cycle of reset. ``open`` and ``cut`` enter through skid
-buffers, so their ready is registered.
+The unit registers its ``rst_n`` port in vgd_reset_reg, and every control flop
+and submodule takes the registered reset, including the phase flops and the
+record slot states. The unit reads the ``cpl`` view of the configuration
+channel.
+
+Every valid output comes from a FIFO or a register that is cleared in reset. The
+readys that would be high in an empty unit (``open``, ``cut``, ``replay_end``,
+``recovery``, ``cqe`` and ``fence_done``) are gated by a ``running`` flop, which
+is cleared in reset and set at the first edge at which the registered reset is
+high, and the matching input valids are gated by it as well. Every valid and
+ready output is therefore low from the second edge with ``rst_n`` low until
+``running`` rises, and no output depends on a reset net through logic. In the
+block the unit's ``rst_n`` is the block's registered reset, so ``running`` rises
+at the edge that ends the reset as the interface specification defines it.
+``open``, ``cut``, ``replay_end`` and ``recovery`` enter through skid buffers,
+so their ready is registered apart from the ``running`` gate.
+
+The inputs without a ready (``tag_write``, ``record`` answers and the B
+channels) are not gated, because their sources are units that are quiet until
+the same edge.
 
 Idle
 ----
@@ -310,7 +326,8 @@ underflows or overflows and no cut follows the last one, that translation
 answers and write responses match a slot in the right state, that
 ``release_rid`` is never offered beside ``irq`` or ``halt``, the shape of
 record and doorbell writes, that ``abort_cqe`` carries only Abort CIDs, that the
-replay queue never overflows, and that nothing is offered or accepted in reset.
+replay queue never overflows, and that nothing is offered or accepted in any
+cycle that follows an edge with the registered reset low.
 
 Timing
 ------
@@ -339,6 +356,11 @@ Abort and other admin entries, doorbell-limited queue space), the inbound router
 live commands, and events for stale generations and ended commands), the ATC
 record port (random result, page size, epoch and latency) and both memories
 (random B latency and errors).
+
+The harness follows the registered reset. It checks that every valid and ready
+is low from the second edge with ``rst_n`` low until the second edge with
+``rst_n`` high, and it offers and counts transfers only from the cycle after
+that edge, which it takes as the first cycle after reset.
 
 An independent model checks each request: one record after every command is
 done, the record bytes and address, a status that no other recorded failure

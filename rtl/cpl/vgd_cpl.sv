@@ -4,7 +4,7 @@ module vgd_cpl
     input logic clk,
     input logic rst_n,
 
-    vgd_cfg_if.unit         cfg,
+    vgd_cfg_if.cpl          cfg,
     vgd_stream_if.sink      open,
     vgd_stream_if.sink      cut,
     vgd_tag_if.reader       tag_write,
@@ -132,20 +132,37 @@ module vgd_cpl
 
   always_comb begin
     for (int d = 0; d < NUM_DRIVES; d++) begin
-      drive_enable[d] = cfg.drive[d].enable;
-      drive_depth_m1[d] = cfg.drive[d].depth_m1;
-      cq_doorbell[d] = cfg.drive[d].cq_doorbell;
-      acq_doorbell[d] = cfg.drive[d].acq_doorbell;
+      drive_enable[d] = cfg.drive_enable[d];
+      drive_depth_m1[d] = cfg.drive_depth_m1[d];
+      cq_doorbell[d] = cfg.drive_cq_doorbell[d];
+      acq_doorbell[d] = cfg.drive_acq_doorbell[d];
     end
-    for (int r = 0; r < NUM_RINGS; r++) ring_irq_enable[r] = cfg.ring[r].irq_enable;
+  end
+
+  assign ring_irq_enable = cfg.ring_irq_enable;
+
+  // reset, registered at the unit boundary
+  logic unit_rst_n;
+  logic running;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
+  // set at the first edge out of reset, so that no ready is high until then
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) running <= 1'b0;
+    else running <= 1'b1;
   end
 
   vgd_skid #(
       .WIDTH($bits(request_open_t))
   ) u_open_skid (
       .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(open.valid && rst_n),
+      .rst_n(unit_rst_n),
+      .in_valid(open.valid && running),
       .in_ready(open_in_ready),
       .in_data(open.data),
       .out_valid(open_valid),
@@ -157,8 +174,8 @@ module vgd_cpl
       .WIDTH($bits(cut_t))
   ) u_cut_skid (
       .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(cut.valid && rst_n),
+      .rst_n(unit_rst_n),
+      .in_valid(cut.valid && running),
       .in_ready(cut_in_ready),
       .in_data(cut.data),
       .out_valid(cut_valid),
@@ -170,8 +187,8 @@ module vgd_cpl
       .WIDTH($bits(replay_end_t))
   ) u_end_skid (
       .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(replay_end.valid && rst_n),
+      .rst_n(unit_rst_n),
+      .in_valid(replay_end.valid && running),
       .in_ready(end_in_ready),
       .in_data(replay_end.data),
       .out_valid(end_valid),
@@ -183,8 +200,8 @@ module vgd_cpl
       .WIDTH($bits(recovery_event_t))
   ) u_event_skid (
       .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(recovery.valid && rst_n),
+      .rst_n(unit_rst_n),
+      .in_valid(recovery.valid && running),
       .in_ready(event_in_ready),
       .in_data(recovery.data),
       .out_valid(event_valid),
@@ -192,11 +209,11 @@ module vgd_cpl
       .out_data(event_data)
   );
 
-  assign open.ready = open_in_ready && rst_n;
-  assign cut.ready = cut_in_ready && rst_n;
-  assign replay_end.ready = end_in_ready && rst_n;
-  assign recovery.ready = event_in_ready && rst_n;
-  assign cqe.ready = rst_n;
+  assign open.ready = open_in_ready && running;
+  assign cut.ready = cut_in_ready && running;
+  assign replay_end.ready = end_in_ready && running;
+  assign recovery.ready = event_in_ready && running;
+  assign cqe.ready = running;
 
   logic cq_pending;
   logic tag_busy;
@@ -205,10 +222,10 @@ module vgd_cpl
 
   vgd_cpl_cq u_cq (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .drive_enable(drive_enable),
       .drive_depth_m1(drive_depth_m1),
-      .write_valid(cqe.valid && rst_n),
+      .write_valid(cqe.valid && running),
       .write_entry(cqe.data),
       .entry_valid(entry_valid),
       .entry_ready(entry_ready),
@@ -226,8 +243,9 @@ module vgd_cpl
 
   vgd_cpl_tag u_tag (
       .clk(clk),
-      .rst_n(rst_n),
-      .tag_write_valid(tag_write.valid && rst_n),
+      .rst_n(unit_rst_n),
+      .running(running),
+      .tag_write_valid(tag_write.valid),
       .tag_write(tag_write.data),
       .entry_valid(entry_valid),
       .entry_ready(entry_ready),
@@ -256,7 +274,7 @@ module vgd_cpl
       .status_field(status_field),
       .stale_cqe(stats.stale_cqe),
       .duplicate_cqe(stats.duplicate_cqe),
-      .fence_valid(fence_done.valid && rst_n),
+      .fence_valid(fence_done.valid),
       .fence_ready(fence_done.ready),
       .fence(fence_done.data),
       .unpin_valid(unpin_valid),
@@ -275,7 +293,7 @@ module vgd_cpl
 
   vgd_cpl_req u_req (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .replay_limit(cfg.replay_limit),
       .open_valid(open_valid),
       .open_ready(open_ready),
@@ -326,7 +344,7 @@ module vgd_cpl
 
   vgd_cpl_replay u_replay (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .push_valid(replay_push_valid),
       .push(replay_push),
       .replay_valid(replay_valid),
@@ -337,7 +355,7 @@ module vgd_cpl
 
   vgd_cpl_record u_record (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .hbm_base(cfg.hbm_base),
       .hbm_limit(cfg.hbm_limit),
       .ring_irq_enable(ring_irq_enable),
@@ -364,7 +382,7 @@ module vgd_cpl
       .xlate_valid(xlate_valid),
       .xlate_ready(record.req_ready),
       .xlate(record.req),
-      .answer_valid(record.rsp_valid && rst_n),
+      .answer_valid(record.rsp_valid),
       .answer(record.rsp),
       .mem_aw_valid(mem_aw_valid),
       .mem_aw_ready(mem_wr.aw_ready),
@@ -374,7 +392,7 @@ module vgd_cpl
       .mem_w_ready(mem_wr.w_ready),
       .mem_w_word(mem_w_word),
       .mem_w_strb(mem_wr.w_strb),
-      .mem_b_valid(mem_wr.b_valid && rst_n),
+      .mem_b_valid(mem_wr.b_valid),
       .mem_b_id(mem_wr.b_id),
       .mem_b_resp(mem_wr.b_resp),
       .up_aw_valid(up_aw_valid),
@@ -387,7 +405,7 @@ module vgd_cpl
       .up_w_ready(up_wr.w_ready),
       .up_w_word(up_w_word),
       .up_w_strb(up_wr.w_strb),
-      .up_b_valid(up_wr.b_valid && rst_n),
+      .up_b_valid(up_wr.b_valid),
       .up_b_id(up_wr.b_id),
       .up_b_resp(up_wr.b_resp),
       .release_record_valid(release_record_valid),
@@ -424,24 +442,24 @@ module vgd_cpl
   assign up_wr.w_data = {(DATA_W / RECORD_W) {up_w_word}};
   assign up_wr.w_last = 1'b1;
 
-  // valid outputs are held low through the first cycle of reset as well
-  assign fence_arm.valid = fence_arm_valid && rst_n;
-  assign tag_free.valid = tag_free_valid && rst_n;
-  assign unpin.valid = unpin_valid && rst_n;
-  assign sq_head.valid = sq_head_valid && rst_n;
-  assign admin_cqe.valid = admin_cqe_valid && rst_n;
-  assign abort_cqe.valid = abort_cqe_valid && rst_n;
-  assign cqe_seen.valid = cqe_seen_valid && rst_n;
-  assign replay.valid = replay_valid && rst_n;
-  assign record.req_valid = xlate_valid && rst_n;
-  assign release_record.valid = release_record_valid && rst_n;
-  assign irq.valid = irq_valid && rst_n;
-  assign halt.valid = halt_valid && rst_n;
-  assign release_rid.valid = release_rid_valid && rst_n;
-  assign mem_wr.aw_valid = mem_aw_valid && rst_n;
-  assign mem_wr.w_valid = mem_w_valid && rst_n;
-  assign up_wr.aw_valid = up_aw_valid && rst_n;
-  assign up_wr.w_valid = up_w_valid && rst_n;
+  // valid outputs, every one from a queue or a register that is cleared in reset
+  assign fence_arm.valid = fence_arm_valid;
+  assign tag_free.valid = tag_free_valid;
+  assign unpin.valid = unpin_valid;
+  assign sq_head.valid = sq_head_valid;
+  assign admin_cqe.valid = admin_cqe_valid;
+  assign abort_cqe.valid = abort_cqe_valid;
+  assign cqe_seen.valid = cqe_seen_valid;
+  assign replay.valid = replay_valid;
+  assign record.req_valid = xlate_valid;
+  assign release_record.valid = release_record_valid;
+  assign irq.valid = irq_valid;
+  assign halt.valid = halt_valid;
+  assign release_rid.valid = release_rid_valid;
+  assign mem_wr.aw_valid = mem_aw_valid;
+  assign mem_wr.w_valid = mem_w_valid;
+  assign up_wr.aw_valid = up_aw_valid;
+  assign up_wr.w_valid = up_w_valid;
 
   // power manager idle
   logic work_now;
@@ -456,7 +474,7 @@ module vgd_cpl
       cqe_seen.valid || abort_cqe.valid;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       work_last <= 1'b1;
       idle <= 1'b0;
     end else begin

@@ -1,6 +1,6 @@
 bind vgd_cpl vgd_cpl_checker u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .fence_arm_valid(fence_arm.valid),
     .fence_arm_ready(fence_arm.ready),
     .fence_arm_data(fence_arm.data),

@@ -85,11 +85,12 @@ module vgd_cpl_checker
     input logic update_aborted
 );
 
-  // outputs settle from the second edge of a reset, because the clock gate latches and
-  // the registers start from random values
-  int unsigned reset_edges;
-  initial reset_edges = 0;
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+  // quiet in every cycle after an edge with the registered reset low, up to the edge at
+  // which running rises
+  logic in_reset;
+  initial in_reset = 1'b0;
+  always @(posedge clk) in_reset <= !rst_n;
+
   // sources hold valid and data until the transfer
   assert property (@(posedge clk) disable iff (!rst_n)
       fence_arm_valid && !fence_arm_ready |=> fence_arm_valid && $stable(
@@ -193,10 +194,10 @@ module vgd_cpl_checker
   ) == RECORD_BYTES);
 
   // nothing offered or accepted in reset
-  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !(fence_arm_valid || tag_free_valid || unpin_valid
+  assert property (@(posedge clk) in_reset |-> !(fence_arm_valid || tag_free_valid || unpin_valid
       || sq_head_valid || admin_cqe_valid || release_record_valid || irq_valid || halt_valid
       || release_rid_valid || xlate_valid || mem_aw_valid || mem_w_valid || up_aw_valid || up_w_valid
       || replay_valid || cqe_seen_valid || abort_cqe_valid));
-  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !(open_ready || cut_ready || cqe_ready || fence_done_ready
+  assert property (@(posedge clk) in_reset |-> !(open_ready || cut_ready || cqe_ready || fence_done_ready
       || replay_end_ready || recovery_ready));
 endmodule

@@ -218,7 +218,7 @@ module vgd_cpl_record
 
   // a free slot is reserved a cycle ahead, so that the arbiter does not feed the slot writes
   assign reserve = free_any && !reserved_valid;
-  assign allocate = finish_valid && !finish_drop && reserved_valid && (!xlate_valid || xlate_ready) && rst_n;
+  assign allocate = finish_valid && !finish_drop && reserved_valid && (!xlate_valid || xlate_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -487,7 +487,7 @@ module vgd_cpl_record
 
   // retirement: dropped requests, record faults and written records take turns
   assign retire_request = {stage_valid, write_valid && !write_hit, finish_valid && finish_drop};
-  assign retire_load = !retire_busy && retire_any && rst_n;
+  assign retire_load = !retire_busy && retire_any;
 
   vgd_rr_arbiter #(
       .WIDTH(3)

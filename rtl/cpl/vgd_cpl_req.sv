@@ -134,8 +134,7 @@ module vgd_cpl_req
   row_t finish_row;
 
   // one event per cycle, chosen round robin
-  assign space = rst_n
-      && ((fence_arm_count + COUNT_W'(update_valid) + COUNT_W'(last_arm)) < COUNT_W'(FIFO_DEPTH))
+  assign space = ((fence_arm_count + COUNT_W'(update_valid) + COUNT_W'(last_arm)) < COUNT_W'(FIFO_DEPTH))
       && ((finish_count + COUNT_W'(update_valid) + COUNT_W'(last_done)) < COUNT_W'(FIFO_DEPTH))
       && ((tag_free_count + COUNT_W'(update_valid) + COUNT_W'(last_free)) < COUNT_W'(FIFO_DEPTH));
   // an accepted open goes first, because the cuts of its request can follow it closely

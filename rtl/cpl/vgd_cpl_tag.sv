@@ -5,6 +5,7 @@ module vgd_cpl_tag
 ) (
     input logic clk,
     input logic rst_n,
+    input logic running,
 
     input logic       tag_write_valid,
     input tag_write_t tag_write,
@@ -190,8 +191,7 @@ module vgd_cpl_tag
 
   // entries and recovery events take turns into the check stage
   assign entry_cid = entry_data[CID_LSB+:CID_W];
-  assign check_space = rst_n
-      && ((sq_head_count + COUNT_W'(check_valid)) < COUNT_W'(FIFO_DEPTH))
+  assign check_space = ((sq_head_count + COUNT_W'(check_valid)) < COUNT_W'(FIFO_DEPTH))
       && ((admin_cqe_count + COUNT_W'(check_valid)) < COUNT_W'(FIFO_DEPTH))
       && ((abort_cqe_count + COUNT_W'(check_valid)) < COUNT_W'(FIFO_DEPTH))
       && ((cqe_seen_count + COUNT_W'(check_valid)) < COUNT_W'(FIFO_DEPTH))
@@ -328,7 +328,7 @@ module vgd_cpl_tag
   );
 
   // fence stage
-  assign fence_ready = rst_n
+  assign fence_ready = running
       && ((unpin_count + COUNT_W'(retire_valid)) < COUNT_W'(FIFO_DEPTH))
       && ((done_count + COUNT_W'(retire_valid)) < COUNT_W'(FIFO_DEPTH));
 

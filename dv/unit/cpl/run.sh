@@ -15,6 +15,7 @@ files=(
   "$rtl/if/vgd_xlate_if.sv"
   "$rtl/if/vgd_axi_wr_if.sv"
   "$rtl/if/vgd_stats_if.sv"
+  "$rtl/lib/vgd_reset_reg.sv"
   "$rtl/lib/vgd_fifo.sv"
   "$rtl/lib/vgd_skid.sv"
   "$rtl/lib/vgd_ram_1r1w.sv"

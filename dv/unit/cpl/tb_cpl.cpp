@@ -201,6 +201,10 @@ class Bench {
   std::unique_ptr<Vtb_cpl_top> top;
   uint64_t cycle = 0;
   std::string error;
+  // rst_n as sampled at the last edges, newest in bit 0. The unit registers rst_n, so it is
+  // quiet while bit 1 is low, and a cycle with bit 0 low is forgotten at the next edge.
+  unsigned rst_history = 0;
+  unsigned edges = 0;
 
   std::map<unsigned, Request> live;  // by rid
   std::vector<unsigned> free_rids;
@@ -866,8 +870,10 @@ class Bench {
   void step(bool reset) {
     auto& t = *top;
     t.rst_n = !reset;
+    bool quiet = edges >= 2 && !(rst_history & 2);
+    bool running = !reset && edges >= 2 && (rst_history & 3) == 3;
 
-    if (!reset) {
+    if (running) {
       make_open();
       make_cut();
       schedule_drive_work();
@@ -973,7 +979,7 @@ class Bench {
     t.clk = 0;
     t.eval();
 
-    if (reset) {
+    if (quiet) {
       if (t.open_ready || t.cut_ready || t.cqe_ready || t.fence_done_ready || t.fence_arm_valid ||
           t.tag_free_valid || t.unpin_valid || t.xreq_valid || t.release_record_valid || t.sq_head_valid ||
           t.admin_cqe_valid || t.irq_valid || t.release_rid_valid || t.halt_valid || t.mem_aw_valid ||
@@ -981,13 +987,14 @@ class Bench {
           t.seen_valid || t.abort_cqe_valid) {
         fail("valid or ready high in reset");
       }
-    } else {
-      sample();
     }
+    if (running) sample();
 
     t.clk = 1;
     t.eval();
     cycle++;
+    rst_history = (rst_history << 1) | (reset ? 0u : 1u);
+    edges++;
     if (reset) reset_models();
   }
 
@@ -1350,8 +1357,10 @@ class Bench {
     final_checks();
   }
 
-  // an open and a mailbox completion offered in the very first cycle out of reset
+  // an open and a mailbox completion offered in the very first cycle out of reset, which
+  // follows the second edge with rst_n high
   void first_cycle_after_reset() {
+    for (int i = 0; i < 2; i++) step(false);
     unsigned rid = free_rids.back();
     free_rids.pop_back();
     Request r;
@@ -1522,7 +1531,8 @@ class Directed {
       t.eval();
     }
     t.rst_n = 1;
-    step();
+    // the unit leaves reset at the second edge with rst_n high
+    for (int i = 0; i < 3; i++) step();
   }
 
   // one clock; the inputs set before the call are seen at this edge

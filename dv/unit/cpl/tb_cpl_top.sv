@@ -191,25 +191,16 @@ module tb_cpl_top
   assign cfg.prg_credits = '0;
   assign cfg.flush_on_quiesce = 1'b0;
   assign cfg.hysteresis = '0;
-  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
-    always_comb begin
-      cfg.ring[r] = '0;
-      cfg.ring[r].irq_enable = ring_irq_enable[r];
-      cfg.ring[r].enable = 1'b1;
-    end
-  end
+  assign cfg.ring_irq_enable = ring_irq_enable;
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
     logic [63:0] cq_address;
     logic [63:0] acq_address;
     assign cq_address  = doorbell_base + 64'(d * 16);
     assign acq_address = doorbell_base + 64'(d * 16 + 8);
-    always_comb begin
-      cfg.drive[d] = '0;
-      cfg.drive[d].enable = drive_enable[d];
-      cfg.drive[d].depth_m1 = drive_depth_m1[d*SQ_IDX_W+:SQ_IDX_W];
-      cfg.drive[d].cq_doorbell = cq_address[63:2];
-      cfg.drive[d].acq_doorbell = acq_address[63:2];
-    end
+    assign cfg.drive_enable[d] = drive_enable[d];
+    assign cfg.drive_depth_m1[d] = drive_depth_m1[d*SQ_IDX_W+:SQ_IDX_W];
+    assign cfg.drive_cq_doorbell[d] = cq_address[63:2];
+    assign cfg.drive_acq_doorbell[d] = acq_address[63:2];
   end
 
   // streams in
