@@ -21,7 +21,7 @@ Ports
 Port                 Type (modport)                          Use
 ==================== ======================================= =========================================
 ``clk``, ``rst_n``   logic                                   gated unit clock, synchronous reset
-``cfg``              ``vgd_cfg_if`` (unit)                   ``hbm_base`` and ``hbm_limit`` for the route
+``cfg``              ``vgd_cfg_if`` (wrp)                    ``hbm_base`` and ``hbm_limit`` for the route
 ``tag_write``        ``vgd_tag_if`` (reader)                 tag-table writes of the splitter
 ``wrp_read``         ``vgd_stream_if`` of ``wrp_read_t``     forwarded reads (sink)
 ``wrp_rdata``        ``vgd_stream_if`` of ``wrp_beat_t``     read beats in read order (source)
@@ -181,9 +181,14 @@ two never meet on that port.
 Reset and idle
 --------------
 
-Every control flop has a synchronous active-low reset. ``wrp_read.ready`` is
-low while ``rst_n`` is low, and every valid output is low from the first reset
-edge. ``idle`` is high when the decode stages, lookup, route and hold stages, miss
+The unit registers its ``rst_n`` port in vgd_reset_reg, and every control flop
+and submodule takes the registered reset synchronously. A ``running`` flop is
+cleared in reset and set at the first edge at which the registered reset is high.
+``wrp_read.ready`` is gated by it, because the decoder would otherwise be ready
+in reset with its check stage empty. Every valid output comes from a queue or a
+register that is cleared in reset, so every valid and ready output is low from
+the second edge with ``rst_n`` low until ``running`` rises, and no output
+depends on a reset net through logic. ``idle`` is high when the decode stages, lookup, route and hold stages, miss
 table, both ports (queues, AR registers, IDs, owed releases) and the reorder
 buffer are empty and no mark is waiting.
 
@@ -191,7 +196,8 @@ Checker
 -------
 
 ``vgd_wrp_checker`` is bound to ``vgd_wrp``. It asserts that every source holds
-its offer until the handshake, that nothing is offered or accepted during reset,
+its offer until the handshake, that nothing is offered or accepted in any cycle
+that follows an edge with the registered reset low,
 that the reads on both ports are one beat of 128 bytes and upstream reads carry
 ``AT_TRANSLATED``, that internal queues never refuse a push, that miss and read
 IDs are unique until answered, that every allocated beat is filled exactly once,

@@ -91,8 +91,10 @@ The tail, the read pointer and its one-hot copy, the used count, the free-space
 register, the filled flags, the read in flight and the FIFO are reset
 synchronously. The per-beat fields, the registered fields of the read and the data
 banks are not reset, because they are used only after a fill.
-``alloc_ready`` and ``beat_valid`` are combined with ``rst_n`` and are low in
-every cycle of reset.
+``beat_valid`` comes from the output FIFO and is low from the first reset edge.
+``alloc_ready`` follows the free-space register, which is all ones in reset, so
+it is high in reset. The decoder offers no allocation until the write path
+leaves reset, and the write path gates its own ready toward its source.
 
 Assertions
 ----------
@@ -100,7 +102,7 @@ Assertions
 ``vgd_wrp_rob_checker`` is bound to the module by ``vgd_wrp_rob_bind``. It keeps a
 model of the allocated and filled beats and checks:
 
-* that ``alloc_ready`` and ``beat_valid`` are low in reset;
+* that ``beat_valid`` is low in every cycle that follows an edge with ``rst_n`` low;
 * that ``beat_valid`` is held and ``beat`` is stable until the beat is taken;
 * that no allocation goes past BEATS beats, that ``alloc_index`` follows the model
   tail, and that a read that fits is accepted;

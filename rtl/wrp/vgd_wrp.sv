@@ -5,7 +5,7 @@ module vgd_wrp
     input logic clk,
     input logic rst_n,
 
-    vgd_cfg_if.unit          cfg,
+    vgd_cfg_if.wrp           cfg,
     vgd_tag_if.reader        tag_write,
     vgd_stream_if.sink       wrp_read,
     vgd_stream_if.source     wrp_rdata,
@@ -26,6 +26,22 @@ module vgd_wrp
   localparam int unsigned FILL_UP = 1;
   localparam int unsigned FILL_EMPTY = 2;
 
+  // reset, registered at the unit boundary
+  logic unit_rst_n;
+  logic running;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
+  // set at the first edge out of reset, so that no ready is high until then
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
   // reorder buffer
   logic alloc_valid;
   logic alloc_ready;
@@ -43,7 +59,7 @@ module vgd_wrp
       .BEATS(ROB_BEATS)
   ) u_rob (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .alloc_valid(alloc_valid),
       .alloc_ready(alloc_ready),
       .alloc_id(alloc_id),
@@ -74,7 +90,8 @@ module vgd_wrp
 
   vgd_wrp_decode u_decode (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
+      .running(running),
       .tag_write_valid(tag_write.valid),
       .tag_write(tag_write.data),
       .read_valid(wrp_read.valid),
@@ -111,7 +128,7 @@ module vgd_wrp
 
   vgd_wrp_xlate u_xlate (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .piece_valid(piece_valid),
       .piece_ready(piece_ready),
       .piece(piece),
@@ -145,7 +162,7 @@ module vgd_wrp
 
   vgd_wrp_issue u_mem (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .push_valid(mem_push_valid),
       .push(push),
       .count(mem_count),
@@ -175,7 +192,7 @@ module vgd_wrp
 
   vgd_wrp_issue u_up (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .push_valid(up_push_valid),
       .push(push),
       .count(up_count),
@@ -231,7 +248,7 @@ module vgd_wrp
       .WIDTH(MARK_SOURCES)
   ) u_mark_arbiter (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .request(mark_request),
       .advance(mark_load),
       .grant(mark_grant),
@@ -244,7 +261,7 @@ module vgd_wrp
   assign up_mark_take = mark_load && mark_grant[MARK_UP];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) read_mark.valid <= 1'b0;
+    if (!unit_rst_n) read_mark.valid <= 1'b0;
     else if (mark_load) read_mark.valid <= 1'b1;
     else if (read_mark.ready) read_mark.valid <= 1'b0;
   end

@@ -1,6 +1,6 @@
 bind vgd_wrp vgd_wrp_checker u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .read_valid(wrp_read.valid),
     .read_ready(wrp_read.ready),
     .read(wrp_read.data),

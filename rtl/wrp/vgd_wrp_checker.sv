@@ -72,12 +72,13 @@ module vgd_wrp_checker
   localparam int unsigned READS = ROB_BEATS;
   localparam int unsigned READ_W = $clog2(READS);
 
-  // outputs settle from the second edge of a reset
-  int unsigned reset_edges;
-  initial reset_edges = 0;
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+  // quiet in every cycle after an edge with the registered reset low, up to the edge at
+  // which running rises
+  logic in_reset;
+  initial in_reset = 1'b0;
+  always @(posedge clk) in_reset <= !rst_n;
 
-  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !read_ready && !beat_valid && !mark_valid
+  assert property (@(posedge clk) in_reset |-> !read_ready && !beat_valid && !mark_valid
       && !lookup_valid && !miss_valid && !release_mem_valid && !release_up_valid && !mem_ar_valid
       && !up_ar_valid);
 

@@ -4,6 +4,7 @@ module vgd_wrp_decode
 (
     input logic clk,
     input logic rst_n,
+    input logic running,
 
     input logic       tag_write_valid,
     input tag_write_t tag_write,
@@ -128,7 +129,7 @@ module vgd_wrp_decode
   assign alloc_refused = refused;
   assign check_go = alloc_valid && alloc_ready;
 
-  assign read_ready = rst_n && (!check_valid || check_go);
+  assign read_ready = running && (!check_valid || check_go);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

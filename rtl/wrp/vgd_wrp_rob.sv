@@ -84,11 +84,11 @@ module vgd_wrp_rob
   wrp_beat_t out_push;
 
   assign alloc_index = tail;
-  assign alloc_ready = rst_n && room[alloc_len];
+  assign alloc_ready = room[alloc_len];
   assign alloc_fire = alloc_valid && alloc_ready;
   assign beat_fire = beat_valid && beat_ready;
   assign empty = (used == '0);
-  assign beat_valid = rst_n && out_valid;
+  assign beat_valid = out_valid;
 
   for (genvar k = 0; k < READ_BEATS; k++) begin : g_alloc_slot
     assign alloc_slot[k] = index_add(tail, 3'(k));
@@ -186,7 +186,7 @@ module vgd_wrp_rob
 
   // the banks and beat fields are read at read_ptr in every cycle with space, to keep the read_ptr
   // mux off the macro enables; only the filled flag, picked by the one-hot read_select, gates the issue
-  assign read_issue = rst_n && read_space && ((filled & read_select) != '0);
+  assign read_issue = read_space && ((filled & read_select) != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

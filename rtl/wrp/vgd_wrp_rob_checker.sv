@@ -107,8 +107,13 @@ module vgd_wrp_rob_checker
     end
   end
 
-  // quiet in reset
-  assert property (@(posedge clk) !rst_n |-> !beat_valid && !alloc_ready);
+  // no beat in reset; alloc_ready follows the free space even then, because the decoder
+  // offers nothing until its unit leaves reset
+  logic in_reset;
+  initial in_reset = 1'b0;
+  always @(posedge clk) in_reset <= !rst_n;
+
+  assert property (@(posedge clk) in_reset |-> !beat_valid);
 
   // beat handshake
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid && $stable(
