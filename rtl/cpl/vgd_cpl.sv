@@ -35,6 +35,22 @@ module vgd_cpl
   localparam int unsigned QUEUES = 2 * NUM_DRIVES;
   localparam int unsigned QUEUE_W = $clog2(QUEUES);
 
+  // reset, registered at the unit boundary
+  logic unit_rst_n;
+  logic running;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
+  // set at the first edge out of reset, so that no ready is high until then
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
   // configuration
   logic [NUM_DRIVES-1:0] drive_enable;
   logic [NUM_DRIVES-1:0][SQ_IDX_W-1:0] drive_depth_m1;
@@ -140,22 +156,6 @@ module vgd_cpl
   end
 
   assign ring_irq_enable = cfg.ring_irq_enable;
-
-  // reset, registered at the unit boundary
-  logic unit_rst_n;
-  logic running;
-
-  vgd_reset_reg u_reset (
-      .clk(clk),
-      .rst_in_n(rst_n),
-      .rst_out_n(unit_rst_n)
-  );
-
-  // set at the first edge out of reset, so that no ready is high until then
-  always_ff @(posedge clk) begin
-    if (!unit_rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
 
   vgd_skid #(
       .WIDTH($bits(request_open_t))
