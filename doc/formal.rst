@@ -172,6 +172,12 @@ tie the scan pipeline's tags, the issue RAM, the row registers and the three
 stages of the age compare to the placement time, and bound the cycles until the
 scan next reaches the tag.
 
+``vgd_rcv`` registers its reset once more at its boundary, so the recovery wrapper
+resets its model from that register (``u_rcv.unit_rst_n``) rather than from
+``rst_n``, and the model and the unit leave reset at the same edge. The wrapper
+also holds that register low in the first cycle, because it has no reset of its
+own, and the checker bound to the wrapper takes it as its reset.
+
 Assumptions
 -----------
 
