@@ -363,6 +363,32 @@ read order queue           4 x 19 bits       flops
 write-path request queue   4 x 41 bits       flops (read-write build)
 ========================== ================= ==============================
 
+Reset
+-----
+
+The unit registers its ``rst_n`` port in vgd_reset_reg, and every control flop
+and submodule takes the registered reset. The unit reads the ``inb`` view of the
+configuration channel (aperture base, HBM window, and the enable, requester and
+depth of each drive).
+
+Every valid output comes from a queue or a register that is cleared in reset. A
+``running`` flop is cleared in reset and set at the first edge at which the
+registered reset is high. It gates the readys that would be high in an empty
+unit: ``s_axi_awready``, ``s_axi_arready``, ``fence_arm.ready``,
+``abort_mark.ready`` and ``read_mark.ready``. The valids of ``fence_arm`` and
+``read_mark`` are gated by it on their way into the counters, so that the
+counters see only transfers that took place. The other readys (``s_axi_wready``
+and ``wrp_rdata.ready``) follow a burst or read that was accepted after
+``running`` rose. Every valid and ready output is therefore low from the second
+edge with ``rst_n`` low until ``running`` rises, and no output depends on a reset
+net through logic. In the block the unit's ``rst_n`` is the block's registered
+reset, so the inbound port accepts an access in the first cycle after reset as
+the interface specification defines it.
+
+The inputs without a ready (``tag_write``, micro-TLB fills and the B channels)
+are not gated, because their sources are units that are quiet until the same
+edge.
+
 Idle
 ----
 
@@ -379,7 +405,9 @@ through the order queue.
 Assertions
 ----------
 
-The bound checker asserts that every valid and ready output is low in reset,
+The bound checker takes the registered reset. It asserts that every valid and
+ready output is low in each cycle that follows an edge with the registered reset
+low,
 that every source output holds its valid and payload until accepted, that epoch
 releases are never refused, and that none of the internal queues (decided
 bursts, B, both decrement queues, miss queue, both beat queues, read requests
@@ -397,8 +425,8 @@ in the cycles without an abort mark and, from its own copy of each tag's opcode,
 that a data write to a WRITE command is never forwarded. In the read-only build
 it asserts that the three channels are never valid or ready.
 
-For recovery it asserts that ``abort_mark`` is ready in every cycle out of
-reset. It keeps its own generation and aborted bit per tag and asserts that a
+For recovery it asserts that ``abort_mark`` is ready in every cycle after the
+end of the first reset. It keeps its own generation and aborted bit per tag and asserts that a
 data burst of an aborted command is never forwarded and that the
 ``fence_done`` of an aborted command reports a replay. It asserts that a write
 or read taken in the cycle after its requester's contained bit was high is
@@ -420,6 +448,9 @@ order after random delays, refused reads, error beats, read marks), and checks
 every outcome against a model of the port rules above. Every test of the
 read-only build also checks that the write-path channels stay idle. A test ends
 in the cycle after its first failed check, so that a faulty design fails quickly.
+The bench follows the registered reset. It checks that every valid and ready is
+low from the second edge with ``rst_n`` low until the second edge with ``rst_n``
+high, and it starts traffic in the cycle after that edge.
 All 98 tests pass.
 
 =================== ============================================================

@@ -38,7 +38,7 @@ module vgd_inb
     output logic [         1:0] s_axi_rresp,
     output logic                s_axi_rlast,
 
-    vgd_cfg_if.unit      cfg,
+    vgd_cfg_if.inb       cfg,
     vgd_tag_if.reader    tag_write,
     vgd_utlb_if.inbound  utlb,
     vgd_stream_if.source release_mem,
@@ -59,6 +59,22 @@ module vgd_inb
 
     output logic idle
 );
+  // reset, registered at the unit boundary
+  logic unit_rst_n;
+  logic running;
+
+  vgd_reset_reg u_reset (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(unit_rst_n)
+  );
+
+  // set at the first edge out of reset, so that no ready is high until then
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) running <= 1'b0;
+    else running <= 1'b1;
+  end
+
   // configuration
   logic [NUM_DRIVES-1:0] drive_enable;
   logic [15:0] drive_requester[NUM_DRIVES];
@@ -66,9 +82,9 @@ module vgd_inb
 
   always_comb begin
     for (int d = 0; d < NUM_DRIVES; d++) begin
-      drive_enable[d] = cfg.drive[d].enable;
-      drive_requester[d] = cfg.drive[d].requester;
-      drive_depth_m1[d] = cfg.drive[d].depth_m1;
+      drive_enable[d] = cfg.drive_enable[d];
+      drive_requester[d] = cfg.drive_requester[d];
+      drive_depth_m1[d] = cfg.drive_depth_m1[d];
     end
   end
 
@@ -76,7 +92,7 @@ module vgd_inb
   logic [NUM_DRIVES-1:0] contained;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) contained <= '0;
+    if (!unit_rst_n) contained <= '0;
     else contained <= contain.contained;
   end
 
@@ -106,7 +122,8 @@ module vgd_inb
       .WRITE_PATH(WRITE_PATH)
   ) u_decode (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
+      .running(running),
       .aw_valid(s_axi_awvalid),
       .aw_ready(s_axi_awready),
       .aw_id(s_axi_awid),
@@ -122,7 +139,7 @@ module vgd_inb
       .drive_requester(drive_requester),
       .drive_depth_m1(drive_depth_m1),
       .contained(contained),
-      .tag_write_valid(tag_write.valid && rst_n),
+      .tag_write_valid(tag_write.valid),
       .tag_write(tag_write.data),
       .lookup_tag(write_lookup_tag),
       .lookup_live(write_lookup_live),
@@ -153,7 +170,7 @@ module vgd_inb
 
   vgd_inb_write u_write (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .decided_valid(decided_valid),
       .decided_ready(decided_ready),
       .decided(decided),
@@ -198,7 +215,7 @@ module vgd_inb
 
   vgd_inb_stage u_stage (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .hbm_base(cfg.hbm_base),
       .hbm_limit(cfg.hbm_limit),
       .beat_valid(stage_valid),
@@ -211,7 +228,7 @@ module vgd_inb
       .miss_valid(utlb.miss_valid),
       .miss_ready(utlb.miss_ready),
       .miss(utlb.miss),
-      .fill_valid(utlb.fill_valid && rst_n),
+      .fill_valid(utlb.fill_valid),
       .fill(utlb.fill),
       .late_release_valid(late_release_valid),
       .late_release_ready(late_release_ready),
@@ -233,7 +250,7 @@ module vgd_inb
       .busy(stage_busy)
   );
 
-  assign s_axi_bvalid = b_valid && rst_n;
+  assign s_axi_bvalid = b_valid;
   assign dec_mark[2]  = 1'b1;
 
   // output masters
@@ -251,7 +268,7 @@ module vgd_inb
       .USER  (1'b0)
   ) u_mem (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .start_valid(start_valid[0]),
       .start_ready(start_ready[0]),
       .start_addr(start_addr),
@@ -275,7 +292,7 @@ module vgd_inb
       .w_data(mem_wr.w_data),
       .w_strb(mem_wr.w_strb),
       .w_last(mem_wr.w_last),
-      .b_valid(mem_wr.b_valid && rst_n),
+      .b_valid(mem_wr.b_valid),
       .b_id(mem_wr.b_id),
       .b_resp(mem_wr.b_resp),
       .release_valid(mem_release_valid),
@@ -292,7 +309,7 @@ module vgd_inb
       .USER  (AT_TRANSLATED)
   ) u_up (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
       .start_valid(start_valid[1]),
       .start_ready(start_ready[1]),
       .start_addr(start_addr),
@@ -316,7 +333,7 @@ module vgd_inb
       .w_data(up_wr.w_data),
       .w_strb(up_wr.w_strb),
       .w_last(up_wr.w_last),
-      .b_valid(up_wr.b_valid && rst_n),
+      .b_valid(up_wr.b_valid),
       .b_id(up_wr.b_id),
       .b_resp(up_wr.b_resp),
       .release_valid(up_release_valid),
@@ -328,16 +345,16 @@ module vgd_inb
       .busy(up_busy)
   );
 
-  assign mem_wr.aw_valid = mem_aw_valid && rst_n;
-  assign mem_wr.w_valid  = mem_w_valid && rst_n;
-  assign up_wr.aw_valid  = up_aw_valid && rst_n;
-  assign up_wr.w_valid   = up_w_valid && rst_n;
+  assign mem_wr.aw_valid = mem_aw_valid;
+  assign mem_wr.w_valid  = mem_w_valid;
+  assign up_wr.aw_valid  = up_aw_valid;
+  assign up_wr.w_valid   = up_w_valid;
 
   // epoch releases; a late release takes whichever port is idle
   always_comb begin
-    release_mem.valid = rst_n && (mem_release_valid || late_release_valid);
+    release_mem.valid = mem_release_valid || late_release_valid;
     release_mem.data = mem_release_valid ? mem_release_epoch : late_release_epoch;
-    release_up.valid = rst_n && (up_release_valid || (late_release_valid && mem_release_valid));
+    release_up.valid = up_release_valid || (late_release_valid && mem_release_valid);
     release_up.data = up_release_valid ? up_release_epoch : late_release_epoch;
     late_release_ready = !mem_release_valid || !up_release_valid;
   end
@@ -351,13 +368,14 @@ module vgd_inb
   logic replay_mark;
   logic read_mark_valid;
   logic read_mark_ready;
+  logic fence_arm_ready;
 
   vgd_inb_count #(
       .WRITE_PATH(WRITE_PATH)
   ) u_count (
       .clk(clk),
-      .rst_n(rst_n),
-      .tag_write_valid(tag_write.valid && rst_n),
+      .rst_n(unit_rst_n),
+      .tag_write_valid(tag_write.valid),
       .tag_write_tag(tag_write.data.tag),
       .tag_write_drive(tag_write.data.entry.drive),
       .tag_write_generation(tag_write.data.entry.generation),
@@ -372,8 +390,8 @@ module vgd_inb
       .fence_lookup_tag(fence_lookup_tag),
       .fence_lookup_fenced(fence_lookup_fenced),
       .fence_waiting(fence_waiting),
-      .fence_arm_valid(fence_arm.valid),
-      .fence_arm_ready(fence_arm.ready),
+      .fence_arm_valid(fence_arm.valid && running),
+      .fence_arm_ready(fence_arm_ready),
       .fence_arm_tag(fence_arm.data),
       .dec_valid(dec_valid),
       .dec_ready(dec_ready),
@@ -394,8 +412,10 @@ module vgd_inb
       .busy(count_busy)
   );
 
-  assign fence_done.valid = fence_done_valid && rst_n;
-  assign abort_mark.ready = rst_n;
+  // the counters are ready in reset, so the input handshakes wait for running
+  assign fence_arm.ready = fence_arm_ready && running;
+  assign fence_done.valid = fence_done_valid;
+  assign abort_mark.ready = running;
 
   // aperture reads
   logic read_reject;
@@ -408,7 +428,8 @@ module vgd_inb
       .WRITE_PATH(WRITE_PATH)
   ) u_read (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n),
+      .running(running),
       .ar_valid(s_axi_arvalid),
       .ar_ready(s_axi_arready),
       .ar_id(s_axi_arid),
@@ -457,7 +478,7 @@ module vgd_inb
 
   if (WRITE_PATH) begin : g_reject_stage
     always_ff @(posedge clk) begin
-      if (!rst_n) begin
+      if (!unit_rst_n) begin
         read_reject_count <= 1'b0;
         read_refuse_count <= 1'b0;
       end else begin
@@ -477,7 +498,7 @@ module vgd_inb
   logic [15:0] rejects_pending;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       rejects_pending <= '0;
       stats.reject <= 1'b0;
     end else begin
@@ -493,11 +514,11 @@ module vgd_inb
   logic source_work;
 
   if (WRITE_PATH) begin : g_source
-    assign wrp_read.valid = source_valid && rst_n;
-    assign source_beat_valid = wrp_rdata.valid && rst_n;
+    assign wrp_read.valid = source_valid;
+    assign source_beat_valid = wrp_rdata.valid;
     assign wrp_rdata.ready = source_beat_ready;
-    assign read_mark_valid = read_mark.valid && rst_n;
-    assign read_mark.ready = read_mark_ready;
+    assign read_mark_valid = read_mark.valid && running;
+    assign read_mark.ready = read_mark_ready && running;
     assign source_work = wrp_read.valid || wrp_rdata.valid || read_mark.valid;
   end else begin : g_no_source
     assign wrp_read.valid = 1'b0;
@@ -528,7 +549,7 @@ module vgd_inb
       reject_work;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       work_last <= 1'b1;
       idle <= 1'b0;
     end else begin

@@ -2,7 +2,7 @@ bind vgd_inb vgd_inb_checker #(
     .WRITE_PATH(WRITE_PATH)
 ) u_checker (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(unit_rst_n),
     .s_axi_awvalid(s_axi_awvalid),
     .s_axi_awready(s_axi_awready),
     .s_axi_wready(s_axi_wready),
@@ -80,7 +80,7 @@ bind vgd_inb vgd_inb_checker #(
     .request_push_ready(u_read.request_push_ready),
     .order_push_valid(u_read.r1_valid),
     .order_push_ready(u_read.order_push_ready),
-    .tag_write_valid(tag_write.valid && rst_n),
+    .tag_write_valid(tag_write.valid),
     .tag_write_tag(tag_write.data.tag),
     .tag_write_generation(tag_write.data.entry.generation),
     .live(u_count.live),

@@ -124,26 +124,32 @@ module vgd_inb_checker
     input logic [                     TAG_W-1:0] read_list_tag
 );
 
-  // outputs settle from the second edge of a reset, because the clock gate latches and
-  // the registers start from random values
-  int unsigned reset_edges;
-  initial reset_edges = 0;
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
-  // quiet in reset
-  assert property (@(posedge clk) !rst_n && reset_edges >= 2 |-> !(s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid
+  // the reset register starts from a random value at power-up, so nothing is checked
+  // before the first reset
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // quiet in every cycle after an edge with the registered reset low, up to the edge at
+  // which running rises
+  logic in_reset;
+  initial in_reset = 1'b0;
+  always @(posedge clk) in_reset <= !rst_n;
+
+  assert property (@(posedge clk) in_reset |-> !(s_axi_awready || s_axi_wready || s_axi_arready || s_axi_bvalid
       || s_axi_rvalid || miss_valid || lookup_valid || release_mem_valid || release_up_valid || fence_arm_ready
       || fence_done_valid || cqe_valid || read_valid || rdata_ready || mem_aw_valid || mem_w_valid
       || up_aw_valid || up_w_valid || abort_mark_ready || source_valid || source_rdata_ready
       || read_mark_ready));
 
   // sources hold their offer
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid && $stable(
       s_axi_bid
   ) && $stable(
       s_axi_bresp
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid && $stable(
       s_axi_rid
   ) && $stable(
@@ -151,31 +157,31 @@ module vgd_inb_checker
   ) && $stable(
       s_axi_rlast
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) miss_valid && !miss_ready |=> miss_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) miss_valid && !miss_ready |=> miss_valid && $stable(
       miss
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       fence_done_valid && !fence_done_ready |=> fence_done_valid && $stable(
       fence_done
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) cqe_valid && !cqe_ready |=> cqe_valid && $stable(cqe));
-  assert property (@(posedge clk) disable iff (!rst_n) source_valid && !source_ready |=> source_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cqe_valid && !cqe_ready |=> cqe_valid && $stable(cqe));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) source_valid && !source_ready |=> source_valid && $stable(
       source
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_valid && !read_ready |=> read_valid && $stable(
       read
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_aw_valid && !mem_aw_ready |=> mem_aw_valid && $stable(
       mem_aw_addr
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) up_aw_valid && !up_aw_ready |=> up_aw_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_aw_valid && !up_aw_ready |=> up_aw_valid && $stable(
       up_aw_addr
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) mem_w_valid && !mem_w_ready |=> mem_w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_w_valid && !mem_w_ready |=> mem_w_valid && $stable(
       mem_w_last
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) up_w_valid && !up_w_ready |=> up_w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_w_valid && !up_w_ready |=> up_w_valid && $stable(
       up_w_last
   ));
 
@@ -188,37 +194,37 @@ module vgd_inb_checker
       if (fence_arm_valid && fence_arm_ready) armed[fence_arm] <= 1'b1;
     end
   end
-  assert property (@(posedge clk) disable iff (!rst_n) fence_done_valid |-> armed[fence_done.tag]);
-  assert property (@(posedge clk) disable iff (!rst_n) fence_arm_valid && fence_arm_ready |-> !armed[fence_arm]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fence_done_valid |-> armed[fence_done.tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fence_arm_valid && fence_arm_ready |-> !armed[fence_arm]);
 
   // the registered fenced bit of stage two matches a direct read
-  assert property (@(posedge clk) disable iff (!rst_n) stage_two_valid |-> stage_two_fenced == fenced[stage_two_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stage_two_valid |-> stage_two_fenced == fenced[stage_two_tag]);
 
   // epoch releases are never refused
-  assert property (@(posedge clk) disable iff (!rst_n) release_mem_valid |-> release_mem_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) release_up_valid |-> release_up_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_mem_valid |-> release_mem_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_up_valid |-> release_up_ready);
 
   // internal queues are sized so that no push is ever refused
-  assert property (@(posedge clk) disable iff (!rst_n) decided_push_valid |-> decided_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) b_push_valid |-> b_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) mem_dec_push_valid |-> mem_dec_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) up_dec_push_valid |-> up_dec_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) stage_miss_push_valid |-> stage_miss_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) mem_beat_push_valid |-> mem_beat_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) up_beat_push_valid |-> up_beat_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) decided_push_valid |-> decided_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) b_push_valid |-> b_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_dec_push_valid |-> mem_dec_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_dec_push_valid |-> up_dec_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stage_miss_push_valid |-> stage_miss_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_beat_push_valid |-> mem_beat_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_beat_push_valid |-> up_beat_push_ready);
 
   // tickets: never reused before their fill, and every fill answers an owed ticket
-  assert property (@(posedge clk) disable iff (!rst_n) stage_miss_fire |-> !stage_miss_owed);
-  assert property (@(posedge clk) disable iff (!rst_n) stage_fill_valid |-> stage_fill_owed);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stage_miss_fire |-> !stage_miss_owed);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stage_fill_valid |-> stage_fill_owed);
 
   // staging beats: written only when free, read only when in use
-  assert property (@(posedge clk) disable iff (!rst_n) stage_write |-> stage_write_free);
-  assert property (@(posedge clk) disable iff (!rst_n) stage_read_fire |-> !stage_read_free);
-  assert property (@(posedge clk) disable iff (!rst_n) request_push_valid |-> request_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) order_push_valid |-> order_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stage_write |-> stage_write_free);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stage_read_fire |-> !stage_read_free);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) request_push_valid |-> request_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) order_push_valid |-> order_push_ready);
 
   // abort marks are taken in every cycle out of reset
-  assert property (@(posedge clk) rst_n |-> abort_mark_ready);
+  assert property (@(posedge clk) reset_seen && !in_reset |-> abort_mark_ready);
 
   // own copy of the abort rule: a mark naming the live command's generation takes effect in the
   // cycle after its handshake, and a tag_write in that cycle wins
@@ -244,9 +250,9 @@ module vgd_inb_checker
   end
 
   // data for an aborted command is never forwarded, and its fence reports a replay
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       write_decode_valid && aborted[write_decode_tag] |-> !write_decode_data);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       fence_done_valid && aborted[fence_done.tag] |-> fence_done.replay);
 
   // an access handshaked in the cycle after its requester's contained bit is refused
@@ -261,10 +267,10 @@ module vgd_inb_checker
     if (s_axi_arvalid && s_axi_arready) read_contained <= contained_before;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       write_decode_valid && write_decode_found && write_contained[write_decode_requester]
       |-> write_decode_resp != RESP_OKAY);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       read_decode_valid && read_decode_found && read_contained[read_decode_requester] |-> !read_decode_forward);
 
   // corner cases and limits
@@ -283,16 +289,16 @@ module vgd_inb_checker
   end
 
   inv_before_issue_c :
-  cover property (@(posedge clk) disable iff (!rst_n) issue_start && issue_epoch != atc_epoch);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) issue_start && issue_epoch != atc_epoch);
 
   cqe_while_staged_c :
-  cover property (@(posedge clk) disable iff (!rst_n) fence_arm_valid && fence_arm_ready && arm_tag_staged);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fence_arm_valid && fence_arm_ready && arm_tag_staged);
 
   staging_full_c :
-  cover property (@(posedge clk) disable iff (!rst_n) !stage_slot_any);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) !stage_slot_any);
 
   aborted_list_read_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       read_decode_valid && read_list && read_decode_forward && aborted[read_list_tag]);
 
   // write-path channels: idle in the read-only build; read marks give way to abort marks
@@ -303,9 +309,10 @@ module vgd_inb_checker
       if (tag_write_valid) source_command[tag_write_tag] <= tag_write_source;
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n) abort_mark_valid |-> !read_mark_ready);
-    assert property (@(posedge clk) disable iff (!rst_n) !abort_mark_valid |-> read_mark_ready);
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) abort_mark_valid |-> !read_mark_ready);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !in_reset && !abort_mark_valid |-> read_mark_ready);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         write_decode_valid && source_command[write_decode_tag] |-> !write_decode_data);
   end else begin : g_no_source
     assert property (@(posedge clk) !(source_valid || source_rdata_ready || read_mark_ready));

@@ -94,7 +94,7 @@ module vgd_inb_count
 
   // A fence waits until no burst that passed the fenced check is still uncounted, so every write to
   // the tag is either counted before the fence or refused after it. Admission stops while it waits.
-  assign fence_arm_ready = rst_n && !inc_valid && !count_pending;
+  assign fence_arm_ready = !inc_valid && !count_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) fence_waiting <= 1'b0;
@@ -133,7 +133,7 @@ module vgd_inb_count
       end
     end
     for (int s = 0; s < DEC_SOURCES; s++) begin
-      dec_ready[s] = rst_n && pick_valid && (pick == SOURCE_W'(s));
+      dec_ready[s] = pick_valid && (pick == SOURCE_W'(s));
     end
     pick_tag  = dec_tag[pick];
     pick_mark = dec_mark[pick];
@@ -384,7 +384,7 @@ module vgd_inb_count
   if (WRITE_PATH) begin : g_read_mark
     logic mark_take;
 
-    assign read_mark_ready = rst_n && !abort_valid;
+    assign read_mark_ready = !abort_valid;
     assign mark_take = read_mark_valid && read_mark_ready;
     assign generation_read_valid = abort_valid || mark_take;
     assign generation_request = abort_valid ? abort : read_mark;

@@ -6,6 +6,7 @@ module vgd_inb_decode
 ) (
     input logic clk,
     input logic rst_n,
+    input logic running,
 
     input  logic                aw_valid,
     output logic                aw_ready,
@@ -88,7 +89,7 @@ module vgd_inb_decode
 
   assign in_flight = (IN_FLIGHT_W + 2)'(decided_count) + (IN_FLIGHT_W + 2)'(s1_valid)
       + (IN_FLIGHT_W + 2)'(s2_valid) + (IN_FLIGHT_W + 2)'(s3_valid);
-  assign aw_ready = rst_n && !fence_waiting && (in_flight < (IN_FLIGHT_W + 2)'(DECIDED_DEPTH));
+  assign aw_ready = running && !fence_waiting && (in_flight < (IN_FLIGHT_W + 2)'(DECIDED_DEPTH));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -251,7 +252,7 @@ module vgd_inb_decode
   end
 
   // micro-TLB lookup, counted by the ATC in this cycle on a hit
-  assign utlb_valid = rst_n && count_pending;
+  assign utlb_valid = count_pending;
   assign utlb_request.stream = s2.stream;
   assign utlb_request.pasid = s2.pasid;
   assign utlb_request.vpn = s2.address[ADDR_W-1:PAGE_SHIFT];

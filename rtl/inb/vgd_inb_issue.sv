@@ -70,7 +70,7 @@ module vgd_inb_issue
   end
 
   assign any_free = |free_ids;
-  assign start_ready = rst_n && any_free && aw_push_ready;
+  assign start_ready = any_free && aw_push_ready;
   assign start = start_valid && start_ready;
 
   logic [CLIENT_ID_W-1:0] dec_id;
@@ -159,7 +159,7 @@ module vgd_inb_issue
   ) u_dec (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(b_valid && rst_n),
+      .push_valid(b_valid),
       .push_ready(dec_push_ready),
       .push_data({b_id, b_owner.tag, b_resp != RESP_OKAY}),
       .pop_valid(dec_valid),

@@ -6,6 +6,7 @@ module vgd_inb_read
 ) (
     input logic clk,
     input logic rst_n,
+    input logic running,
 
     input  logic                ar_valid,
     output logic                ar_ready,
@@ -91,7 +92,7 @@ module vgd_inb_read
   logic [REQUEST_COUNT_W-1:0] request_count;
   logic [REQUEST_COUNT_W-1:0] source_count;
 
-  assign ar_ready = rst_n && (32'(order_count) + 32'(r1_valid) < ORDER_DEPTH)
+  assign ar_ready = running && (32'(order_count) + 32'(r1_valid) < ORDER_DEPTH)
       && (32'(request_count) + 32'(r1_valid) < REQUEST_DEPTH)
       && (32'(source_count) + 32'(r1_valid) < REQUEST_DEPTH);
 
@@ -240,7 +241,7 @@ module vgd_inb_read
       .count(request_count)
   );
 
-  assign request_valid = request_pop_valid && rst_n;
+  assign request_valid = request_pop_valid;
 
   // requests to the write path, and the source of every queued read
   logic head_source;
@@ -281,7 +282,7 @@ module vgd_inb_read
         .count(source_count)
     );
 
-    assign source_valid = source_pop_valid && rst_n;
+    assign source_valid = source_pop_valid;
 
     vgd_fifo #(
         .WIDTH(1),
@@ -332,7 +333,7 @@ module vgd_inb_read
     r_last = beat_count == head.len;
     beat_ready = 1'b0;
     source_beat_ready = 1'b0;
-    if (rst_n && head_valid) begin
+    if (head_valid) begin
       if (head.forward) begin
         r_valid = beat_valid;
         r_data = beat.data;

@@ -110,7 +110,7 @@ module vgd_inb_stage
     write_room = bank_any[write_bank];
   end
 
-  assign beat_ready = rst_n && write_room && (!beat_first || slot_any)
+  assign beat_ready = write_room && (!beat_first || slot_any)
       && (burst.translated || miss_push_ready);
   assign write = beat_valid && beat_ready;
   assign write_slot = beat_first ? slot_pick : cur_slot;
@@ -366,7 +366,7 @@ module vgd_inb_stage
   end
 
   for (genvar r = 0; r < 2; r++) begin : g_start
-    assign start_valid[r] = rst_n && read_fire && read_lane == 1'(r) && view[r].index == '0;
+    assign start_valid[r] = read_fire && read_lane == 1'(r) && view[r].index == '0;
   end
 
   assign start_addr  = view[read_lane].address;
@@ -492,7 +492,7 @@ module vgd_inb_stage
   end
 
   for (genvar r = 0; r < 2; r++) begin : g_out
-    assign out_valid[r] = rst_n && beat_landing && beat_landing_lane == 1'(r);
+    assign out_valid[r] = beat_landing && beat_landing_lane == 1'(r);
   end
 
   assign {out_strb, out_data} = bank_read[beat_landing_bank];
@@ -510,7 +510,7 @@ module vgd_inb_stage
       .index  (late_pick)
   );
 
-  assign late_release_valid = rst_n && late_any;
+  assign late_release_valid = late_any;
   assign late_release_epoch = late_epoch[late_pick];
 
   // slot and beat state

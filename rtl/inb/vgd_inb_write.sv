@@ -49,7 +49,7 @@ module vgd_inb_write
   // write data routing; data beats go to staging, refused bursts are dropped
   always_comb begin
     w_ready = 1'b0;
-    if (rst_n && decided_valid && b_push_ready) begin
+    if (decided_valid && b_push_ready) begin
       unique case (decided.kind)
         BURST_CQ: w_ready = !cq_busy;
         BURST_DATA: w_ready = stage_ready;
@@ -61,7 +61,7 @@ module vgd_inb_write
   assign accept = w_valid && w_ready;
   assign finish = accept && w_last;
   assign decided_ready = finish;
-  assign stage_valid = w_valid && rst_n && decided_valid && b_push_ready && decided.kind == BURST_DATA;
+  assign stage_valid = w_valid && decided_valid && b_push_ready && decided.kind == BURST_DATA;
   assign stage_first = beat_index == '0;
 
   always_ff @(posedge clk) begin
@@ -121,7 +121,7 @@ module vgd_inb_write
 
   assign cqe_beat  = cqe_pick[$clog2(CQ_ENTRIES)-1:$clog2(CQE_PER_BEAT)];
   assign cqe_lane  = cqe_pick[$clog2(CQE_PER_BEAT)-1:0];
-  assign cqe_valid = rst_n && cq_busy;
+  assign cqe_valid = cq_busy;
   assign cqe.drive = cqe_drive;
   assign cqe.admin = cq_admin_beat[cqe_beat];
   assign cqe.slot  = cq_base[cqe_beat] + SQ_IDX_W'(cqe_lane);

@@ -7,6 +7,7 @@
 ../../../rtl/if/vgd_axi_wr_if.sv
 ../../../rtl/if/vgd_stats_if.sv
 ../../../rtl/if/vgd_contain_if.sv
+../../../rtl/lib/vgd_reset_reg.sv
 ../../../rtl/lib/vgd_fifo.sv
 ../../../rtl/lib/vgd_skid.sv
 ../../../rtl/lib/vgd_ram_1r1w.sv

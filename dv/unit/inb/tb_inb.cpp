@@ -372,15 +372,17 @@ class Bench {
     dut->rst_n = 0;
     contained = contained_prev = 0;
     dut->contained = 0;
-    for (int i = 0; i < cycles; i++) {
+    // the unit registers rst_n, so it is quiet from the second edge with rst_n low until the
+    // second edge with rst_n high, and the next cycle is the first cycle after reset
+    for (int i = 0; i < cycles + 2; i++) {
+      if (i == cycles) dut->rst_n = 1;
       dut->clk = 0;
       dut->eval();
-      if (i > 0) check_quiet();
+      if (i > 1) check_quiet();
       dut->clk = 1;
       dut->eval();
       cycle++;
     }
-    dut->rst_n = 1;
   }
 
   void check_quiet() {

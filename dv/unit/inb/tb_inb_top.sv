@@ -201,13 +201,10 @@ module tb_inb_top
     cfg.prg_credits = PRG_CREDITS_RESET;
     cfg.flush_on_quiesce = 1'b0;
     cfg.hysteresis = HYSTERESIS_RESET;
-    for (int r = 0; r < NUM_RINGS; r++) cfg.ring[r] = '0;
     for (int d = 0; d < NUM_DRIVES; d++) begin
-      cfg.drive[d] = '0;
-      cfg.drive[d].enable = drive_enable[d];
-      cfg.drive[d].requester = drive_requester[16*d+:16];
-      cfg.drive[d].depth_m1 = drive_depth_m1[8*d+:SQ_IDX_W];
-      cfg.drive[d].lba_shift = 4'd9;
+      cfg.drive_enable[d] = drive_enable[d];
+      cfg.drive_requester[d] = drive_requester[16*d+:16];
+      cfg.drive_depth_m1[d] = drive_depth_m1[8*d+:SQ_IDX_W];
     end
   end
 
