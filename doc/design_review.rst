@@ -225,10 +225,10 @@ RTL defects
 -----------
 
 The defects below were found in the RTL after the reviews. The tests of the
-first four fail while the defect is present. The test of the fifth passes on the
-RTL with the defect, because with four host pieces waiting, the most the
-specification allows before HBM pieces may be held, the upstream queue still
-has room.
+first four and the sixth fail while the defect is present. The test of the fifth
+passes on the RTL with the defect, because with four host pieces waiting, the
+most the specification allows before HBM pieces may be held, the upstream queue
+still has room.
 
 .. list-table::
    :header-rows: 1
@@ -286,6 +286,24 @@ has room.
      - A piece waits only for the queue of the port it is read from.
      - ``write_hbm_reads_m_up_stalled``: every HBM piece of the accepted reads
        is read while four host pieces wait for ``m_up``
+   * - 6
+     - ``rst_n`` reaches the units without a flop, so a ready output such as
+       ``s_axil_awready`` rises in the same cycle as the reset input of its
+       unit, and every reset tree starts at an input pin.
+     - medium
+     - ``rst_n`` is registered once at the block's port and again at the
+       boundary of each unit. The ports are quiet from R4 until D2, reset ends
+       at D2, and a unit whose clock is gated is reset at R4.
+     - the harness's reset check and ``reset_quiet_a``, ``reset_irq_a``,
+       ``reset_qchannel_a`` and ``clocks_run_in_reset_a`` in every top-level
+       test; ``reset_idle``, ``reset_power_up``, ``reset_first_cycle_idle``,
+       ``reset_first_cycle_traffic``, ``reset_offer_in_release``,
+       ``reset_clocks_gated``, ``reset_minimum_length``, ``reset_mid_traffic``,
+       ``reset_mid_recovery``, ``inv_reset_outstanding``,
+       ``power_reset_quiesced`` and, in the read-write build,
+       ``write_reset_mid_transfer``. With the port register alone,
+       ``example_descriptor`` and ``inv_reset_outstanding`` fail on
+       ``s_axil_awready`` high in the cycle after D0
 
 Recovery and testbench cases
 ----------------------------

@@ -23,6 +23,19 @@ raises the clock. A model sets inputs only in ``drive()`` and sees a transfer in
 harness has a cycle watchdog per test, so a hang fails the test by cycle count,
 not by wall clock.
 
+Reset follows the edges of the interface specification (Clock, reset and
+builds). ``Env::reset()`` holds ``rst_n`` low for at least 16 cycles, raises it
+and runs the cycles up to D2, so a test continues in the first cycle after
+reset. Every model's ``reset()`` is called in the first cycle with ``rst_n`` low,
+and no model samples until reset ends. From the cycle after R4 to the cycle
+after D1, the harness fails the test if any valid or ready output is high, if
+``irq_group`` is non-zero, if ``qacceptn`` or ``qactive`` is low or if ``qdeny``
+is high. The readys that the harness requires, such as the response readys of
+the masters and ``ats_tcpl_ready`` in the second cycle of a completion, are
+checked from the first cycle after reset. A test that offers transfers in the
+cycles after D0 and D1 raises the pin with ``raise_rst_n()`` and steps those
+cycles itself. A reset shorter than 16 cycles fails the test.
+
 ================================= =============================================
 Part                              Role
 ================================= =============================================
@@ -289,16 +302,24 @@ Boundary checkers
 -----------------
 
 ``vgd_top_checker`` is bound to ``vgd_top`` by ``dv/checkers/vgd_top_bind.sv``,
-and the file list is ``dv/checkers/checkers.f``. Traffic rules are disabled in
-reset. The reset rules have no disable.
+and the file list is ``dv/checkers/checkers.f``. Traffic rules are disabled
+while ``rst_n`` is low. The reset rules have no disable. They count the edges at
+which ``rst_n`` is sampled low and then high, and hold from R4 until D2, which
+includes the three cycles with ``rst_n`` already high.
 
 ============================ ==================================================
 Group                        Properties
 ============================ ==================================================
-reset                        every valid and ready output low and irq_group
-                             zero in every cycle rst_n is low
+reset                        every valid and ready output low, irq_group
+                             zero, qacceptn and qactive high and qdeny low in
+                             every cycle from R4 until D2
+                             (``reset_quiet_a``, ``reset_irq_a``,
+                             ``reset_qchannel_a``)
+reset clocks                 every clock-gate enable high from R2 until D2, so
+                             that every clock runs from R3 (power monitor,
+                             ``clocks_run_in_reset_a``)
 response readiness           m_mem and m_up bready and rready high in every
-                             cycle rst_n is high
+                             cycle from the first cycle after reset
 every channel                valid held until ready, payload held while
                              waiting, valid and ready known
 s_axi                        one B per burst after its last W, in AW order
@@ -364,7 +385,41 @@ backpressure_m_mem, _m_up,       back-pressure on each port and on the agent
 _s_axi_responses, _s_axi_b,
 _s_axil_and_agent
 reset_mid_traffic (three seeds)  reset at a random cycle in traffic, then an
-                                 access on every port in the first cycle after
+                                 access on every port in the first cycle after;
+                                 the completion for no request is taken in the
+                                 second cycle after reset
+reset_idle (two seeds)           registers away from their reset values and a
+                                 refused access counted, then a reset of 16 to
+                                 63 cycles at an idle bridge; a register write
+                                 taken in the first cycle after reset, every
+                                 other register of the register map at its
+                                 reset value, then 20 requests
+reset_power_up (three seeds)     the reset at power-up from random initial state,
+                                 16 to 95 cycles long; an ID read taken in the
+                                 first cycle after reset, every register at its
+                                 reset value, then 20 requests
+reset_first_cycle_idle,          after an idle bridge or abandoned traffic, an
+reset_first_cycle_traffic        access on every input port in the first cycle
+                                 after reset: the AXI4-Lite write taken in that
+                                 cycle, the inbound write and read refused with
+                                 SLVERR or DECERR and zero data, the completion
+                                 for no request taken in the second cycle, the
+                                 invalidation and the page response for no group
+                                 taken by the second cycle; REJECT_COUNT 2 and
+                                 EVENT_STATUS[2] and [5] alone set
+reset_offer_in_release (two      the same accesses offered from the cycle after
+seeds)                           D0 (even seed) or D1 (odd seed) and held; none
+                                 taken before the first cycle after reset, the
+                                 AXI4-Lite write taken in that cycle and the
+                                 completion in the next, and the same outcomes
+reset_clocks_gated (two seeds)   traffic, registers away from reset, hysteresis
+                                 4, then every unit clock closed before a reset
+                                 of 16 to 31 cycles; the clocks run from R3, the
+                                 ports are quiet from R4, and every register is
+                                 at its reset value afterwards
+reset_minimum_length             a reset of exactly 16 cycles in traffic; the
+                                 register write in the first cycle after, every
+                                 register at its reset value, then 40 requests
 commands_in_flight_1024          1,024 commands in flight, never more
 request_over_1024_commands       one request of 1,025 commands
 concurrent_large_requests        32 concurrent 256 KiB requests
@@ -711,6 +766,11 @@ The scoreboard checks every source beat against the memory under the
 translation of its time, and every block of a successful WRITE request on the
 drive against the source.
 
+The reset tests run on this build too, because its inbound port serves reads of
+the aperture and its power manager has one more clock. Their traffic is READ
+requests only, and a reset with source reads in flight is the case of
+``write_reset_mid_transfer``.
+
 ================================ ================================================
 Test                             Stimulus and checks
 ================================ ================================================
@@ -810,6 +870,21 @@ The worst invalidation latency beyond the drain was 674 cycles, in
 held. The other passing invalidation tests stayed at or below 566 cycles.
 ``inv_long_b_latency`` reported a worst latency of 17,974 cycles, of which 2
 were beyond the drain, and ``inv_progress_stalled`` 7,002 cycles, of which 168.
+
+Reset results
+~~~~~~~~~~~~~
+
+The reset tests of both builds were run with ``dv/run_top.sh``, given a list of
+them and ``JOBS=2``, on the merge ``eeece96`` with these tests added. The
+read-only list also held ``reset_mid_recovery``, ``inv_reset_outstanding``,
+``power_reset_quiesced``, ``power_idle_after_bring_up``,
+``power_policy_register`` and ``example_descriptor`` (21 runs), and the
+read-write list ``write_reset_mid_transfer`` with two seeds and
+``example_descriptor`` (10 runs). Every run failed at R0 or R1 on a unit
+checker under ``rtl/``, which is case RS1 of the findings from the top-level
+tests. The same 31 runs from all-zero initial state
+(``+verilator+rand+reset+0``, started by hand with the testbench) all passed.
+No other top-level test was run on this merge.
 
 Soak runs
 ---------
@@ -943,6 +1018,7 @@ Q-channel request, accepted        ``stopped_c`` of the power monitor    all
 Q-channel request, denied          ``denied_c`` of the power monitor     all
 register write in the first cycle  ``lite_first_cycle_c``                all
 after reset
+reset released through D0 to D2    ``reset_released_c``                  all
 invalidation between the ATC       ``inv_before_issue_c`` of the inbound all
 lookup and the write issue         checker
 completion entry while its data    ``cqe_while_staged_c`` of the inbound all

@@ -662,3 +662,63 @@ test. `write_read_only_requests` and `write_prq_source` check the counts.
 - Not covered: the round-robin arbitration between descriptor reads and source
   reads on `m_mem` is not measured, only exercised; `m_up` and `m_mem` R are
   delayed by holding RVALID, never by the bridge, which may not drop RREADY.
+
+## Reset edges
+
+These cases come from the reset checks of the harness and of
+`vgd_top_checker`, which follow the edges R0 to R4 and D0 to D2 of Clock,
+reset and builds, and from the tests in `dv/tests/top/reset.cpp`. They were
+seen while the units' reset registers were being merged, so each names the
+commit it was seen on.
+
+### RS1. Unit checkers fail in the first two edges from random initial state
+
+- Stimulus: any top-level test from random initial state, for example
+  `vgd_top_tb --test example_descriptor --seed 1`, on eeece96 (both builds).
+- Expected: no assertion fails. The specification lets registers start unknown
+  and reach their reset values at R2, or at R4 in a unit whose clock is gated,
+  and it specifies the ports only from R4.
+- Seen: checkers under `rtl/` fail at R0 or R1 (simulation time 0 or 10), for
+  example `vgd_pwr_checker.sv:65` (stopped does not match qacceptn),
+  `vgd_pwr_checker.sv:136`, `vgd_rcv_checker.sv:93`, `vgd_atc_checker.sv:80`
+  and `vgd_split_checker.sv:119`. Every one of the 21 read-only and 10
+  read-write runs of the reset tests and their neighbours listed under Results
+  in the test plan fails this way. The same runs from all-zero initial state
+  (`+verilator+rand+reset+0`) all pass.
+- Note: this fits checkers that are enabled by their unit's registered reset,
+  which holds a random value until it has sampled the reset low. The RTL was not
+  read.
+
+### RS2. A translation completion taken in the first cycle after reset
+
+- Stimulus: `vgd_top_tb --test reset_first_cycle_idle --seed 803
+  +verilator+rand+reset+0` on 9331a92. A completion for a request never sent is
+  offered from the first cycle after reset. `reset_first_cycle_traffic 804` and
+  `reset_mid_traffic` 20, 120 and 220 are the same case.
+- Expected: `ats_tcpl_ready` is low in the first cycle after reset and the
+  completion is taken in the second.
+- Seen: taken in the first cycle after reset (cycle 585).
+- Closed: passes on eeece96, which has the ATC's reset register.
+
+### RS3. An R beat with no read outstanding after a read offered in reset
+
+- Stimulus: `vgd_top_tb --test reset_offer_in_release --seed 805
+  +verilator+rand+reset+0` on 9331a92, and seed 806. A two-beat inbound read of
+  the aperture is offered from the cycle after D1 (D0 for seed 806) and taken
+  in the first cycle after reset (cycle 3,381).
+- Expected: one two-beat response, SLVERR or DECERR.
+- Seen: `r_after_ar_a` of the `s_axi` slave checker fails in cycle 3,384, an
+  R beat with no read outstanding by the checker's count. The cause was not
+  traced. The same read offered in the first cycle after reset
+  (`reset_first_cycle_traffic 804`) is answered correctly.
+- Closed: passes on eeece96, which has the inbound router's reset register.
+
+### RS4. The first cycle after reset is counted two ways (specification)
+
+- Clock, reset and builds calls the first cycle after reset both "the cycle
+  that follows D2" and "the third cycle with `rst_n` high". Counting the cycles
+  in which `rst_n` is high at the port, the cycle that follows D2 is the fourth,
+  because the cycle before D0 already has `rst_n` high.
+- The harness and the checkers follow "the cycle that follows D2". The second
+  phrase would read correctly as "the third cycle after the first edge at
+  which `rst_n` is sampled high".
