@@ -327,7 +327,9 @@ answers and write responses match a slot in the right state, that
 ``release_rid`` is never offered beside ``irq`` or ``halt``, the shape of
 record and doorbell writes, that ``abort_cqe`` carries only Abort CIDs, that the
 replay queue never overflows, and that nothing is offered or accepted in any
-cycle that follows an edge with the registered reset low.
+cycle that follows an edge with the registered reset low. The checker takes the
+registered reset and checks nothing before its first low sample, because the
+reset register starts from a random value at power-up.
 
 Timing
 ------

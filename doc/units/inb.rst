@@ -405,7 +405,9 @@ through the order queue.
 Assertions
 ----------
 
-The bound checker takes the registered reset. It asserts that every valid and
+The bound checker takes the registered reset and checks nothing before its first
+low sample, because the reset register starts from a random value at power-up.
+It asserts that every valid and
 ready output is low in each cycle that follows an edge with the registered reset
 low,
 that every source output holds its valid and payload until accepted, that epoch

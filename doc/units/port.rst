@@ -109,7 +109,9 @@ Assertions
 vgd_port_checker is bound to vgd_port_write by vgd_port_bind. It checks that
 the master holds AW and W until ready, that ``aw_ready``, ``w_ready`` and the
 client B valids are one-hot, that no client is granted without a valid, that
-the order FIFO never overflows or underflows.
+the order FIFO never overflows or underflows. It checks nothing before the first
+low sample of the arbiter's registered reset, which starts from a random value
+at power-up.
 
 vgd_port_reset_checker is bound to vgd_mem_port and vgd_up_port. It takes the
 arbiter's registered reset and checks that every valid and ready output of the

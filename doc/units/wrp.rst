@@ -197,11 +197,13 @@ Checker
 
 ``vgd_wrp_checker`` is bound to ``vgd_wrp``. It asserts that every source holds
 its offer until the handshake, that nothing is offered or accepted in any cycle
-that follows an edge with the registered reset low,
-that the reads on both ports are one beat of 128 bytes and upstream reads carry
-``AT_TRANSLATED``, that internal queues never refuse a push, that miss and read
-IDs are unique until answered, that every allocated beat is filled exactly once,
-that beats leave in read order with ``last`` and ``refused`` as allocated and
-zero data on errors, that every counted piece is released once in its own
-epoch, and that nothing is in flight while ``idle`` is high.
+that follows an edge with the registered reset low, that the reads on both ports
+are one beat of 128 bytes and upstream reads carry ``AT_TRANSLATED``, that
+internal queues never refuse a push, that miss and read IDs are unique until
+answered, that every allocated beat is filled exactly once, that beats leave in
+read order with ``last`` and ``refused`` as allocated and zero data on errors,
+that every counted piece is released once in its own epoch, and that nothing is
+in flight while ``idle`` is high. It takes the registered reset and checks
+nothing before its first low sample, because the reset register starts from a
+random value at power-up.
 

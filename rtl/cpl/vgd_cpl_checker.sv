@@ -85,6 +85,12 @@ module vgd_cpl_checker
     input logic update_aborted
 );
 
+  // the reset register starts from a random value at power-up, so nothing is checked
+  // before the first reset
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // quiet in every cycle after an edge with the registered reset low, up to the edge at
   // which running rises
   logic in_reset;
@@ -92,104 +98,104 @@ module vgd_cpl_checker
   always @(posedge clk) in_reset <= !rst_n;
 
   // sources hold valid and data until the transfer
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       fence_arm_valid && !fence_arm_ready |=> fence_arm_valid && $stable(
       fence_arm_data
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tag_free_valid && !tag_free_ready |=> tag_free_valid && $stable(
       tag_free_data
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) unpin_valid && !unpin_ready |=> unpin_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) unpin_valid && !unpin_ready |=> unpin_valid && $stable(
       unpin_data
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       sq_head_valid && !sq_head_ready |=> sq_head_valid && $stable(
       sq_head_data
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       admin_cqe_valid && !admin_cqe_ready |=> admin_cqe_valid && $stable(
       admin_cqe_data
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_record_valid && !release_record_ready |=> release_record_valid
       && $stable(
       release_record_data
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) irq_valid && !irq_ready |=> irq_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) irq_valid && !irq_ready |=> irq_valid && $stable(
       irq_data
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) halt_valid && !halt_ready |=> halt_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) halt_valid && !halt_ready |=> halt_valid && $stable(
       halt_data
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_rid_valid && !release_rid_ready |=> release_rid_valid && $stable(
       release_rid_data
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) xlate_valid && !xlate_ready |=> xlate_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) xlate_valid && !xlate_ready |=> xlate_valid && $stable(
       xlate_data
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       replay_valid && !replay_ready |=> replay_valid && $stable(
       replay_data
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cqe_seen_valid && !cqe_seen_ready |=> cqe_seen_valid && $stable(
       cqe_seen_data
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       abort_cqe_valid && !abort_cqe_ready |=> abort_cqe_valid && $stable(
       abort_cqe_data
   ));
 
   // abort completions carry an Abort CID
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       abort_cqe_valid |-> abort_cqe_data.entry[3*32+TAG_W+:CID_W-TAG_W] == ABORT_CID_BASE[CID_W-1:TAG_W]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_aw_valid && !mem_aw_ready |=> mem_aw_valid && $stable(
       {mem_aw_addr, mem_aw_id}
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) mem_w_valid && !mem_w_ready |=> mem_w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_w_valid && !mem_w_ready |=> mem_w_valid && $stable(
       mem_w_strb
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) up_aw_valid && !up_aw_ready |=> up_aw_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_aw_valid && !up_aw_ready |=> up_aw_valid && $stable(
       {up_aw_addr, up_aw_id, up_aw_size}
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) up_w_valid && !up_w_ready |=> up_w_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_w_valid && !up_w_ready |=> up_w_valid && $stable(
       up_w_strb
   ));
 
   // request pass and record state
-  assert property (@(posedge clk) disable iff (!rst_n) !table_underflow);
-  assert property (@(posedge clk) disable iff (!rst_n) !table_overflow);
-  assert property (@(posedge clk) disable iff (!rst_n) !unexpected_answer);
-  assert property (@(posedge clk) disable iff (!rst_n) !unexpected_response);
-  assert property (@(posedge clk) disable iff (!rst_n) !replay_overflow);
-  assert property (@(posedge clk) disable iff (!rst_n) release_rid_valid |-> !halt_valid && !irq_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !table_underflow);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !table_overflow);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !unexpected_answer);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !unexpected_response);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !replay_overflow);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_rid_valid |-> !halt_valid && !irq_valid);
 
   // replays by cause, and a cause met at the replay limit
   replay_discarded_c :
-  cover property (@(posedge clk) disable iff (!rst_n) update_valid && update_again && update_discarded);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) update_valid && update_again && update_discarded);
 
   replay_retryable_c :
-  cover property (@(posedge clk) disable iff (!rst_n) update_valid && update_again && update_retryable);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) update_valid && update_again && update_retryable);
 
   replay_timeout_c :
-  cover property (@(posedge clk) disable iff (!rst_n) update_valid && update_again && update_aborted);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) update_valid && update_again && update_aborted);
 
   replay_limit_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       update_valid && update_cause && !update_contained && !update_again);
 
   // write shapes
-  assert property (@(posedge clk) disable iff (!rst_n) mem_aw_valid |-> mem_aw_len == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) up_aw_valid |-> up_aw_len == '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_aw_valid |-> mem_aw_len == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_aw_valid |-> up_aw_len == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       up_aw_valid && up_aw_id[CLIENT_ID_W-1] |-> up_aw_size == 3'd2 && up_aw_user == AT_UNTRANSLATED);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       up_aw_valid && !up_aw_id[CLIENT_ID_W-1] |-> up_aw_user == AT_TRANSLATED && up_aw_addr[3:0] == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) mem_aw_valid |-> mem_aw_addr[3:0] == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) mem_w_valid |-> $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_aw_valid |-> mem_aw_addr[3:0] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_w_valid |-> $countones(
       mem_w_strb
   ) == RECORD_BYTES);
 

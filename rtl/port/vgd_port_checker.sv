@@ -31,24 +31,30 @@ module vgd_port_checker
     input logic              m_wlast
 );
 
+  // the reset register starts from a random value at power-up, so nothing is checked
+  // before the first reset
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // master side holds its offer
-  assert property (@(posedge clk) disable iff (!rst_n) m_awvalid && !m_awready |=> m_awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_awvalid && !m_awready |=> m_awvalid && $stable(
       {m_awid, m_awaddr, m_awlen, m_awsize, m_awuser}
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) m_wvalid && !m_wready |=> m_wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_wvalid && !m_wready |=> m_wvalid && $stable(
       {m_wdata, m_wstrb, m_wlast}
   ));
 
   // grants
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(aw_ready));
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(w_ready));
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(b_valid));
-  assert property (@(posedge clk) disable iff (!rst_n) (aw_ready & ~aw_valid) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) w_ready != '0 |-> order_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(aw_ready));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(w_ready));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(b_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (aw_ready & ~aw_valid) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) w_ready != '0 |-> order_valid);
 
   // write order fifo
-  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) order_pop |-> order_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) order_push |-> order_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) order_pop |-> order_valid);
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_valid;

@@ -72,6 +72,12 @@ module vgd_wrp_checker
   localparam int unsigned READS = ROB_BEATS;
   localparam int unsigned READ_W = $clog2(READS);
 
+  // the reset register starts from a random value at power-up, so nothing is checked
+  // before the first reset
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // quiet in every cycle after an edge with the registered reset low, up to the edge at
   // which running rises
   logic in_reset;
@@ -83,45 +89,45 @@ module vgd_wrp_checker
       && !up_ar_valid);
 
   // both sides hold their offer
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_valid && !read_ready |=> read_valid && $stable(
       read
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_valid && !beat_ready |=> beat_valid && $stable(
       beat
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) mark_valid && !mark_ready |=> mark_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mark_valid && !mark_ready |=> mark_valid && $stable(
       mark
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) miss_valid && !miss_ready |=> miss_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) miss_valid && !miss_ready |=> miss_valid && $stable(
       miss
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_mem_valid && !release_mem_ready |=> release_mem_valid && $stable(
       release_mem_epoch
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_up_valid && !release_up_ready |=> release_up_valid && $stable(
       release_up_epoch
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_ar_valid && !mem_ar_ready |=> mem_ar_valid && $stable(
       {mem_ar_id, mem_ar_addr, mem_ar_len, mem_ar_size}
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) up_ar_valid && !up_ar_ready |=> up_ar_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_ar_valid && !up_ar_ready |=> up_ar_valid && $stable(
       {up_ar_id, up_ar_addr, up_ar_len, up_ar_size, up_ar_user}
   ));
 
   // one-beat reads of 128 bytes, translated upstream
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_ar_valid |-> mem_ar_len == '0 && mem_ar_size == SIZE_W'(BEAT_SHIFT) && mem_ar_addr[BEAT_SHIFT-1:0] == '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       up_ar_valid |-> up_ar_len == '0 && up_ar_size == SIZE_W'(BEAT_SHIFT) && up_ar_addr[BEAT_SHIFT-1:0] == '0
       && up_ar_user == AT_TRANSLATED);
 
   // internal queues never refuse a push
-  assert property (@(posedge clk) disable iff (!rst_n) mem_push_valid |-> mem_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) up_push_valid |-> up_push_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) miss_push_valid |-> miss_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_push_valid |-> mem_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_push_valid |-> up_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) miss_push_valid |-> miss_push_ready);
 
   // miss ids unique until answered
   logic [MISS_IDS-1:0] miss_open;
@@ -132,8 +138,8 @@ module vgd_wrp_checker
       if (miss_valid && miss_ready) miss_open[miss.id] <= 1'b1;
     end
   end
-  assert property (@(posedge clk) disable iff (!rst_n) miss_valid && miss_ready |-> !miss_open[miss.id]);
-  assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> miss_open[answer.id]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) miss_valid && miss_ready |-> !miss_open[miss.id]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) answer_valid |-> miss_open[answer.id]);
 
   // read ids unique per port until R
   logic [PORT_IDS-1:0] mem_open;
@@ -149,10 +155,10 @@ module vgd_wrp_checker
       if (up_ar_valid && up_ar_ready) up_open[up_ar_id] <= 1'b1;
     end
   end
-  assert property (@(posedge clk) disable iff (!rst_n) mem_ar_valid && mem_ar_ready |-> !mem_open[mem_ar_id]);
-  assert property (@(posedge clk) disable iff (!rst_n) up_ar_valid && up_ar_ready |-> !up_open[up_ar_id]);
-  assert property (@(posedge clk) disable iff (!rst_n) mem_r_valid |-> mem_open[mem_r_id]);
-  assert property (@(posedge clk) disable iff (!rst_n) up_r_valid |-> up_open[up_r_id]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_ar_valid && mem_ar_ready |-> !mem_open[mem_ar_id]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_ar_valid && up_ar_ready |-> !up_open[up_ar_id]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_r_valid |-> mem_open[mem_r_id]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_r_valid |-> up_open[up_r_id]);
 
   // each allocated beat is filled exactly once
   logic [ROB_BEATS-1:0] unfilled;
@@ -178,13 +184,13 @@ module vgd_wrp_checker
   end
 
   for (genvar p = 0; p < 3; p++) begin : g_fill
-    assert property (@(posedge clk) disable iff (!rst_n) fill_valid[p] |-> unfilled[fill_index[p]]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_valid[p] |-> unfilled[fill_index[p]]);
     for (genvar q = p + 1; q < 3; q++) begin : g_pair
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           fill_valid[p] && fill_valid[q] |-> fill_index[p] != fill_index[q]);
     end
   end
-  assert property (@(posedge clk) disable iff (!rst_n) (alloc_mask & unfilled) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (alloc_mask & unfilled) == '0);
 
   // beats leave in read order, with last and refused as allocated
   logic [S_ID_W-1:0] order_id[READS];
@@ -224,12 +230,12 @@ module vgd_wrp_checker
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> order_count != '0);
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat.id == order_id[order_head]
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_valid |-> order_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_valid |-> beat.id == order_id[order_head]
       && beat.last == (beat_number == order_len[order_head]) && beat.refused == order_refused[order_head]);
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat.refused |-> beat.resp == RESP_SLVERR
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_valid && beat.refused |-> beat.resp == RESP_SLVERR
       && beat.data == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat.resp != RESP_OKAY |-> beat.data == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_valid && beat.resp != RESP_OKAY |-> beat.data == '0);
 
   // every counted piece released exactly once, in its epoch
   int counted[NUM_EPOCHS];
@@ -247,12 +253,12 @@ module vgd_wrp_checker
   end
 
   for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_epoch
-    assert property (@(posedge clk) disable iff (!rst_n) counted[e] >= 0);
-    assert property (@(posedge clk) disable iff (!rst_n) idle |-> counted[e] == 0);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) counted[e] >= 0);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) idle |-> counted[e] == 0);
   end
 
   // idle means nothing in flight
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       idle |-> miss_open == '0 && mem_open == '0 && up_open == '0 && unfilled == '0 && order_count == '0
       && !beat_valid && !mark_valid && !miss_valid && !mem_ar_valid && !up_ar_valid);
 

@@ -107,6 +107,12 @@ module vgd_wrp_rob_checker
     end
   end
 
+  // the reset register starts from a random value at power-up, so nothing is checked
+  // before the first reset
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // no beat in reset; alloc_ready follows the free space even then, because the decoder
   // offers nothing until its unit leaves reset
   logic in_reset;
@@ -116,40 +122,40 @@ module vgd_wrp_rob_checker
   assert property (@(posedge clk) in_reset |-> !beat_valid);
 
   // beat handshake
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_valid && !beat_ready |=> beat_valid && $stable(
       beat
   ));
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({beat_valid, empty}));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown({beat_valid, empty}));
 
   // allocation within capacity, at the model tail, never refused with room
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> alloc_fits);
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> alloc_index == model_tail);
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid && alloc_fits |-> alloc_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) alloc_fire |-> alloc_fits);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) alloc_fire |-> alloc_index == model_tail);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) alloc_valid && alloc_fits |-> alloc_ready);
 
   // fills only of allocated beats, once each, at different indexes
   for (genvar p = 0; p < FILL_PORTS; p++) begin : g_fill
-    assert property (@(posedge clk) disable iff (!rst_n) fill_valid[p] |-> fill_allocated[p]);
-    assert property (@(posedge clk) disable iff (!rst_n) fill_valid[p] |-> !fill_again[p]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_valid[p] |-> fill_allocated[p]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_valid[p] |-> !fill_again[p]);
     for (genvar q = p + 1; q < FILL_PORTS; q++) begin : g_pair
-      assert property (@(posedge clk) disable iff (!rst_n) fill_valid[p] && fill_valid[q] |-> fill_index[p] != fill_index[q]);
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_valid[p] && fill_valid[q] |-> fill_index[p] != fill_index[q]);
     end
   end
 
   // beats leave in allocation order with their fill
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> model_used != '0 && head_filled);
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat.id == model_id[model_head]
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_valid |-> model_used != '0 && head_filled);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_valid |-> beat.id == model_id[model_head]
       && beat.last == model_last[model_head] && beat.refused == model_refused[model_head]);
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> beat.resp == model_resp[model_head]
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_valid |-> beat.resp == model_resp[model_head]
       && beat.data == model_data[model_head]);
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (model_used == '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) empty == (model_used == '0));
 
   // a filled head beat is offered within a few cycles
-  assert property (@(posedge clk) disable iff (!rst_n) stall_cycles < STALL_LIMIT);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stall_cycles < STALL_LIMIT);
 
   // output fifo
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_push |-> out_push_ready);
 
-  cover property (@(posedge clk) disable iff (!rst_n) fill_valid[0] && fill_valid[1] && fill_valid[2]);
-  cover property (@(posedge clk) disable iff (!rst_n) alloc_valid && !alloc_ready);
-  cover property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_valid[0] && fill_valid[1] && fill_valid[2]);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) alloc_valid && !alloc_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_valid && !beat_ready);
 endmodule
