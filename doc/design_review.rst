@@ -298,7 +298,8 @@ still has room.
        ``reset_qchannel_a`` and ``clocks_run_in_reset_a`` in every top-level
        test; ``reset_idle``, ``reset_power_up``, ``reset_first_cycle_idle``,
        ``reset_first_cycle_traffic``, ``reset_offer_in_release``,
-       ``reset_clocks_gated``, ``reset_minimum_length``, ``reset_mid_traffic``,
+       ``reset_clocks_gated``, ``reset_minimum_length``,
+       ``reset_page_groups_open``, ``reset_mid_traffic``,
        ``reset_mid_recovery``, ``inv_reset_outstanding``,
        ``power_reset_quiesced`` and, in the read-write build,
        ``write_reset_mid_transfer``. With the port register alone,

@@ -420,6 +420,13 @@ reset_clocks_gated (two seeds)   traffic, registers away from reset, hysteresis
 reset_minimum_length             a reset of exactly 16 cycles in traffic; the
                                  register write in the first cycle after, every
                                  register at its reset value, then 40 requests
+reset_page_groups_open (two      reset with three or more page-request groups
+seeds)                           open; a response for the last group, offered
+                                 in the first cycle after reset, is taken by the
+                                 second cycle, dropped and counted
+                                 (EVENT_STATUS[5] alone), no page request
+                                 follows, every register is at its reset value,
+                                 and six faulting requests then complete
 commands_in_flight_1024          1,024 commands in flight, never more
 request_over_1024_commands       one request of 1,025 commands
 concurrent_large_requests        32 concurrent 256 KiB requests

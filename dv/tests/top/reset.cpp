@@ -51,12 +51,14 @@ class PrgrspPoke : public ClockedModel {
   using ClockedModel::ClockedModel;
   bool armed = false;
   uint64_t accepted_at = kNever;
+  uint32_t prg_index = 0x1a5;
+  uint32_t pasid = kPasid;
 
   void drive(Vvgd_top& dut) override {
     if (!armed) return;
     dut.ats_prgrsp_valid = 1;
-    dut.ats_prgrsp_prg_index = 0x1a5;
-    dut.ats_prgrsp_pasid = kPasid;
+    dut.ats_prgrsp_prg_index = prg_index;
+    dut.ats_prgrsp_pasid = pasid;
     dut.ats_prgrsp_code = 0;
   }
   void sample(Vvgd_top& dut) override {
@@ -66,6 +68,23 @@ class PrgrspPoke : public ClockedModel {
     }
   }
   void reset() override { armed = false; }
+};
+
+// the page requests taken, and the group of the last one
+class PrqWatch : public ClockedModel {
+ public:
+  using ClockedModel::ClockedModel;
+  uint64_t taken = 0;
+  uint32_t prg_index = 0;
+  uint32_t pasid = 0;
+
+  void drive(Vvgd_top&) override {}
+  void sample(Vvgd_top& dut) override {
+    if (!dut.ats_prq_valid || !dut.ats_prq_ready) return;
+    ++taken;
+    prg_index = dut.ats_prq_prg_index;
+    pasid = dut.ats_prq_pasid;
+  }
 };
 
 // first offer and first transfer on every input port; owned after the other
@@ -572,6 +591,73 @@ void minimum_reset(Env& env) {
   second_phase(env, 40);
 }
 
+// the page is taken from the table, and its page request answered success
+void absent_page(Env& env, uint64_t va) {
+  env.agent().unmap(kPasid, va);
+  FaultPlan plan;
+  plan.pa = env.agent().fresh_frame(4096, true);
+  env.agent().pages().plan_fault(kPasid, va, plan);
+}
+
+// requests on ring 20 of four 4 KiB pages, one of them absent
+std::vector<unsigned> faulting_requests(Env& env, Driver& driver, Buffers& buffers, unsigned count) {
+  std::vector<unsigned> ids;
+  for (unsigned i = 0; i < count; ++i) {
+    const uint64_t dst = buffers.destination(4 * 4096, PageSize::k4K, false);
+    absent_page(env, dst + 4096 * (i % 4));
+    ids.push_back(driver.post(20, read_descriptor(i % 8, 1, 0x1000 * i, 31, dst, buffers.completion(),
+                                                  static_cast<uint16_t>(i), kPasid, true)));
+  }
+  driver.doorbell(20);
+  return ids;
+}
+
+// reset with page-request groups open, then a response for one of them
+void reset_with_page_groups_open(Env& env) {
+  PrqWatch& prq = env.own<PrqWatch>();
+  PrgrspPoke& stale = env.own<PrgrspPoke>();
+  env.reset();
+  follow_invalidations(env);
+  set_drive_latency(env, 200, 200);
+  env.agent().options().prgrsp_latency = 100'000;
+  Driver driver(env);
+  bring_up_rings(env, driver);
+  Buffers buffers(driver, kPasid);
+  faulting_requests(env, driver, buffers, 6);
+  env.run_until([&] { return env.agent().groups_outstanding() >= 3; }, 100'000, "three page-request groups open");
+  env.step(random_below(env, 200));
+  env.note(std::to_string(env.agent().groups_outstanding()) + " page-request groups open at the reset");
+
+  env.assert_reset();
+  env.step(16 + random_below(env, 16));
+  env.release_reset();
+  const uint64_t first = env.cycle();
+  const uint64_t requests_before = prq.taken;
+  stale.prg_index = prq.prg_index;
+  stale.pasid = prq.pasid;
+  stale.armed = true;
+  env.run_until([&] { return !stale.armed; }, 10, "response for a group from before the reset to be taken");
+  env.check(stale.accepted_at <= first + 1, "page response offered in the first cycle after reset taken in cycle " +
+                                                std::to_string(stale.accepted_at) + ", first cycle " +
+                                                std::to_string(first));
+  env.step(2000);
+  env.check(prq.taken == requests_before, "page request sent after reset with no request in flight");
+  check_reset_values(env, {{kRegEventStatus, kEventPrgDrop}});
+
+  // page requests work again with PRG_CREDITS at its reset value
+  env.restart_scoreboard();
+  env.agent().options().prgrsp_latency = 600;
+  Driver again(env);
+  bring_up_rings(env, again);
+  Buffers fresh(again, kPasid, 1);
+  const uint64_t groups_before = env.agent().stats().page_groups;
+  auto ids = faulting_requests(env, again, fresh, 6);
+  again.wait(ids, 400'000);
+  check_all(env, again, ids);
+  env.check(env.agent().stats().page_groups == groups_before + 6,
+            std::to_string(env.agent().stats().page_groups - groups_before) + " page-request groups after reset, want 6");
+}
+
 }  // namespace
 
 VGD_TEST(reset_mid_traffic) { reset_under_traffic(env); }
@@ -582,5 +668,6 @@ VGD_TEST(reset_first_cycle_traffic) { first_cycle_accesses(env, true); }
 VGD_TEST(reset_offer_in_release) { offered_during_release(env); }
 VGD_TEST(reset_clocks_gated) { reset_with_clocks_gated(env); }
 VGD_TEST(reset_minimum_length) { minimum_reset(env); }
+VGD_TEST(reset_page_groups_open) { reset_with_page_groups_open(env); }
 
 }  // namespace vgd
