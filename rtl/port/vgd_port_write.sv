@@ -163,7 +163,8 @@ module vgd_port_write
   assign m_wvalid = w_out_valid;
   assign {m_wdata, m_wstrb, m_wlast} = w_out;
 
-  // responses routed back by the client number in the top bits of the id
+  // responses routed back by the client number in the top bits of the id; m_*_bready follows
+  // running, so a response is taken only while it is set
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b_hold_valid <= 1'b0;
