@@ -340,9 +340,11 @@ Reset
 submodules is reset from that register. ``rst_n`` reaches no other logic. The
 flop ``running`` is cleared in reset and set at the first edge after it, so it is
 high from the first cycle after reset (as defined in the interface
-specification, section Clock, reset and builds). ``request.ready`` and
-``page_rsp.ready`` are gated by it, ``tag_free.ready`` follows the free-list fill
-count, and every valid output comes from a flop or FIFO that is cleared in reset.
+specification, section Clock, reset and builds). ``request.ready``,
+``page_rsp.ready`` and the take of a replay, which is ``replay.ready``, are gated
+by it, because the engine's reset state would otherwise take a replay offered in
+reset. ``tag_free.ready`` follows the free-list fill count, and every valid output
+comes from a flop or FIFO that is cleared in reset.
 
 The unit reads the ``split`` view of the configuration interface, which holds the
 LBA shift and MDTS of each drive.

@@ -76,60 +76,60 @@ module vgd_atc_checker
   localparam logic [EPOCH_W-1:0] EPOCH_ONE = 1;
 
   // miss table
-  assert property (@(posedge clk) disable iff (!rst_n) !alloc_lost)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !alloc_lost)
   else $error("miss dropped with the miss table full");
 
-  assert property (@(posedge clk) disable iff (!rst_n) free_count <= (MISS_ID_W + 1)'(MISS_ENTRIES))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) free_count <= (MISS_ID_W + 1)'(MISS_ENTRIES))
   else $error("miss table free count out of range");
 
   miss_table_full_c :
-  cover property (@(posedge clk) disable iff (!rst_n) free_count == '0);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) free_count == '0);
 
   // re-requests
-  assert property (@(posedge clk) disable iff (!rst_n) fill_install |-> !fill_row_orphan[fill_way])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_install |-> !fill_row_orphan[fill_way])
   else $error("fill overwrote a way waiting for its re-request");
 
   // pin counts
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pin_update_valid && !pin_update_increment |-> pin_update_old != '0)
   else $error("unpin of a slot with no pin");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pin_update_valid && pin_update_increment |-> pin_update_old != '1)
   else $error("pin count wraps");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !pin_queue_overflow)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !pin_queue_overflow)
   else $error("pin queue overflow");
 
   // epochs
-  assert property (@(posedge clk) disable iff (!rst_n) advance |-> epoch_idle[epoch+EPOCH_ONE])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) advance |-> epoch_idle[epoch+EPOCH_ONE])
   else $error("epoch advance into a busy epoch");
 
   for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_epoch
-    assert property (@(posedge clk) disable iff (!rst_n) epoch_count[e] != '1)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) epoch_count[e] != '1)
     else $error("epoch counter wraps");
 
-    assert property (@(posedge clk) disable iff (!rst_n) epoch_read_count[e] != '1)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) epoch_read_count[e] != '1)
     else $error("write-path epoch counter wraps");
   end
 
   // handshakes
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ats_treq_valid && !ats_treq_ready |=> ats_treq_valid && $stable(
       ats_treq
   ))
   else $error("translation request dropped or changed before ready");
 
-  assert property (@(posedge clk) disable iff (!rst_n) work_valid && !work_ready |=> work_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) work_valid && !work_ready |=> work_valid && $stable(
       work
   ))
   else $error("invalidation work dropped or changed before ready");
 
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_hit |-> lookup_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lookup_hit |-> lookup_valid)
   else $error("micro-TLB hit without a lookup");
 
   // micro-TLB answers
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> utlb_conflict == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lookup_valid |-> utlb_conflict == '0)
   else $error("micro-TLB entry matched a lookup at a page it does not translate to");
 
   // write-path port
@@ -147,16 +147,16 @@ module vgd_atc_checker
   end
 
   if (WRITE_PATH) begin : g_read
-    assert property (@(posedge clk) disable iff (!rst_n) read_lookup_hit |-> read_lookup_valid)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_lookup_hit |-> read_lookup_valid)
     else $error("write-path micro-TLB hit without a lookup");
 
-    assert property (@(posedge clk) disable iff (!rst_n) read_lookup_valid |-> read_conflict == '0)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_lookup_valid |-> read_conflict == '0)
     else $error("write-path micro-TLB entry matched a lookup at a page it does not translate to");
 
-    assert property (@(posedge clk) disable iff (!rst_n) read_answer_valid |-> read_outstanding[read_answer.id])
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_answer_valid |-> read_outstanding[read_answer.id])
     else $error("write-path answer for an id without a miss");
   end else begin : g_no_read
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !read_lookup_hit && !read_miss_ready && !read_answer_valid)
     else $error("write-path output active in the read-only build");
   end

@@ -33,6 +33,11 @@ module vgd_ats_checker
     input ats_prq_t            ats_prq,
     input logic                ats_prgrsp_ready
 );
+  // the registered reset starts from a random value, so nothing is checked before it has been low
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // rst_n is the unit's registered reset, so a count above zero marks every cycle of reset up to
   // and including the cycle after it rises
   int unsigned reset_edges;
@@ -40,53 +45,53 @@ module vgd_ats_checker
   always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
 
   // handshakes hold
-  assert property (@(posedge clk) disable iff (!rst_n) work_valid && !work_ready |=> work_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) work_valid && !work_ready |=> work_valid && $stable(
       work
   ))
   else $error("invalidation work dropped or changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ats_invcpl_valid && !ats_invcpl_ready |=> ats_invcpl_valid && $stable(
       ats_invcpl_itags
   ))
   else $error("ats_invcpl dropped or changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ats_prq_valid && !ats_prq_ready |=> ats_prq_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ats_prq_valid && !ats_prq_ready |=> ats_prq_valid && $stable(
       ats_prq
   ))
   else $error("ats_prq dropped or changed before it was taken");
 
-  assert property (@(posedge clk) disable iff (!rst_n) page_rsp_valid && !page_rsp_ready |=> page_rsp_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) page_rsp_valid && !page_rsp_ready |=> page_rsp_valid && $stable(
       page_rsp
   ))
   else $error("page_rsp dropped or changed before it was taken");
 
   // itags
-  assert property (@(posedge clk) disable iff (!rst_n) ats_inv_valid && ats_inv_ready |-> !busy[ats_inv_itag])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ats_inv_valid && ats_inv_ready |-> !busy[ats_inv_itag])
   else $error("invalidation accepted for an itag still outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ats_invcpl_valid |-> ats_invcpl_itags != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ats_invcpl_valid |-> ats_invcpl_itags != '0)
   else $error("empty invalidation completion");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ats_invcpl_valid |-> (ats_invcpl_itags & ~busy) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ats_invcpl_valid |-> (ats_invcpl_itags & ~busy) == '0)
   else $error("completion of an itag that is not outstanding");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (open_batch & ~busy) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (open_batch & ~busy) == '0)
   else $error("applied slot without an outstanding itag");
 
   // epochs
-  assert property (@(posedge clk) disable iff (!rst_n) advance |-> open_batch != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) advance |-> open_batch != '0)
   else $error("advance without applied work");
 
-  assert property (@(posedge clk) disable iff (!rst_n) work_done |-> owner_count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) work_done |-> owner_count != '0)
   else $error("work_done with no work item in the ATC");
 
   // page-request credits
-  assert property (@(posedge clk) disable iff (!rst_n) used <= 6'(PRG_SLOTS))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) used <= 6'(PRG_SLOTS))
   else $error("page-request groups above the slot count");
 
   // the limit follows PRG_CREDITS one cycle late
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && page_req_valid && page_req_ready && ($past(
       prg_credits
@@ -102,13 +107,13 @@ module vgd_ats_checker
   assert property (@(posedge clk) reset_edges >= 1 |-> !ats_inv_ready && !ats_prgrsp_ready && !page_req_ready && !page_rsp_valid)
   else $error("ready or valid output high after a reset cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> ats_inv_ready && ats_prgrsp_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(rst_n) |-> ats_inv_ready && ats_prgrsp_ready)
   else $error("ats_inv_ready or ats_prgrsp_ready low after the first cycle out of reset");
 
   // limits
   inv_all_slots_c :
-  cover property (@(posedge clk) disable iff (!rst_n) busy == '1);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) busy == '1);
 
   prg_credits_used_c :
-  cover property (@(posedge clk) disable iff (!rst_n) page_req_valid && !page_req_ready && used >= credit_limit);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) page_req_valid && !page_req_ready && used >= credit_limit);
 endmodule

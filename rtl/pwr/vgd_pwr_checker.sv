@@ -20,6 +20,11 @@ module vgd_pwr_checker #(
     input logic [READIES-1:0] ready_out,
     input logic [READIES-1:0] ready_gate
 );
+  // the registered reset starts from a random value, so nothing is checked before it has been low
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // rst_n is the unit's registered reset, so every cycle after one of its edges is in reset, up to
   // and including the cycle after it rises
   logic reset_edge_seen;
@@ -38,33 +43,33 @@ module vgd_pwr_checker #(
   else $error("a ready output is high after a reset edge");
 
   // controller
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(qreqn) |-> $past(!qacceptn || qdeny))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(qreqn) |-> $past(!qacceptn || qdeny))
   else $error("controller error: qreqn rose before qacceptn fell or qdeny rose");
 
   // handshake order
-  assert property (@(posedge clk) disable iff (!rst_n) !(!qacceptn && qdeny))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(!qacceptn && qdeny))
   else $error("qacceptn and qdeny asserted together");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) |-> $past(!qreqn))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(qacceptn) |-> $past(!qreqn))
   else $error("qacceptn fell outside a request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(qacceptn) |-> $past(qreqn))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(qacceptn) |-> $past(qreqn))
   else $error("qacceptn rose before qreqn");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(qdeny) |-> $past(!qreqn))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(qdeny) |-> $past(!qreqn))
   else $error("qdeny rose outside a request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(qdeny) |-> $past(qreqn))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(qdeny) |-> $past(qreqn))
   else $error("qdeny fell before qreqn rose");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) |-> $past(&unit_idle))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(qacceptn) |-> $past(&unit_idle))
   else $error("stopped with a unit busy");
 
   // stopped state
-  assert property (@(posedge clk) disable iff (!rst_n) stopped == !qacceptn)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stopped == !qacceptn)
   else $error("stopped does not match qacceptn");
 
-  assert property (@(posedge clk) disable iff (!rst_n) stopped |-> unit_enable == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stopped |-> unit_enable == '0)
   else $error("a clock gate is open while stopped");
 
   // flush
@@ -76,7 +81,7 @@ module vgd_pwr_checker #(
     else if (atc_flush) flush_pending <= 1'b1;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(
       qacceptn
   ) |-> !$past(
       flush_pending
@@ -85,10 +90,10 @@ module vgd_pwr_checker #(
   ))
   else $error("stopped before the ATC flush finished");
 
-  assert property (@(posedge clk) disable iff (!rst_n) atc_flush |=> !atc_flush)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) atc_flush |=> !atc_flush)
   else $error("atc_flush longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) atc_flush |-> qacceptn && !qdeny && !$past(qreqn))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) atc_flush |-> qacceptn && !qdeny && !$past(qreqn))
   else $error("atc_flush outside a request");
 
   // gates close only on units quiet in the cycle before, and a wake opens all of them
@@ -97,7 +102,7 @@ module vgd_pwr_checker #(
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
     assign relaying[unit] = unit_enable[unit] && (unit_idle & FEEDS[unit]) != FEEDS[unit];
 
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         !unit_enable[unit] && !stopped |-> $past(
         unit_idle[unit] && (unit_idle & FEEDS[unit]) == FEEDS[unit] && (relaying & FEEDS[unit]) == '0 &&
         !woken[unit]
@@ -105,10 +110,10 @@ module vgd_pwr_checker #(
     else $error("clock gate %0d closed after a busy, relaying or woken cycle", unit);
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) woken != '0 |=> stopped || unit_enable == '1)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) woken != '0 |=> stopped || unit_enable == '1)
   else $error("a wake valid did not open every gate in the next cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> qactive == $past(woken != '0 || unit_idle != '1))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(rst_n) |-> qactive == $past(woken != '0 || unit_idle != '1))
   else $error("qactive does not follow the wakes and busy units of the cycle before");
 
   // gates closed by the hysteresis, and stops with the ATC kept or flushed
@@ -122,17 +127,17 @@ module vgd_pwr_checker #(
   end
 
   gate_closed_c :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       $past(rst_n) && $past(qreqn) && qreqn && !stopped && (enable_before & ~unit_enable) != '0);
 
   atc_retained_c :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) && !flushed);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(qacceptn) && !flushed);
 
   atc_flushed_c :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(qacceptn) && flushed);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) $fell(qacceptn) && flushed);
 
   // input readies
-  assert property (@(posedge clk) disable iff (!rst_n) stopped |-> ready_out == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) stopped |-> ready_out == '0)
   else $error("a ready output is high while stopped");
 
   assert property (@(posedge clk) (ready_out & ~ready_in) == '0)

@@ -54,35 +54,35 @@ module vgd_rcv_checker
   always_ff @(posedge clk) offered_drive <= admin_sqe_data.drive;
 
   a_admin_sqe_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     admin_sqe_valid && !admin_sqe_ready |=> !drive_enable[offered_drive] || (admin_sqe_valid && $stable(
       admin_sqe_data
   )));
 
   a_admin_sqe_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) admin_sqe_valid |-> drive_enable[admin_sqe_data.drive]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) admin_sqe_valid |-> drive_enable[admin_sqe_data.drive]);
 
   a_recovery_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     recovery_valid && !recovery_ready |=> recovery_valid && $stable(
       recovery_data
   ));
 
   a_abort_mark_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     abort_mark_valid && !abort_mark_ready |=> abort_mark_valid && $stable(
       abort_mark_data
   ));
 
   // an Abort carries its own tag in the CID and names the aborted command in CDW10
   a_abort_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     admin_sqe_valid && admin_sqe_data.entry[7:0] == NVME_OPCODE_ABORT && admin_sqe_data.entry[31:26] == 6'b010000
       |-> admin_sqe_data.entry[319:32] == '0 && admin_sqe_data.entry[SQE_W-1:352] == '0);
 
   // a new containment is announced once, in the cycle its bit rises
   a_contained_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) |-> stats_contained == ((contained & ~$past(
       contained
@@ -90,7 +90,7 @@ module vgd_rcv_checker
 
   // containments are taken one per cycle
   a_contain_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) |-> $onehot0(
       contained & ~$past(
@@ -116,7 +116,7 @@ module vgd_rcv_checker
 
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
     a_abort_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(
         busy_now[d]
     ) > $countones(
         busy_before[d]
@@ -151,23 +151,23 @@ module vgd_rcv_checker
   end
 
   timeout_c :
-  cover property (@(posedge clk) disable iff (!rst_n) timeout_found);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) timeout_found);
 
   abort_sent_c :
-  cover property (@(posedge clk) disable iff (!rst_n) admin_sqe_valid && admin_sqe_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) admin_sqe_valid && admin_sqe_ready);
 
   abort_completed_c :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_cqe_valid && abort_cqe_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) abort_cqe_valid && abort_cqe_ready);
 
   abort_limit_c :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_limit_reached);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) abort_limit_reached);
 
   contained_c :
-  cover property (@(posedge clk) disable iff (!rst_n) stats_contained);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) stats_contained);
 
   contain_released_c :
-  cover property (@(posedge clk) disable iff (!rst_n) (contained_before & ~contained) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) (contained_before & ~contained) != '0);
 
   reenabled_c :
-  cover property (@(posedge clk) disable iff (!rst_n) (released & drive_enable & ~enable_before) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) (released & drive_enable & ~enable_before) != '0);
 endmodule

@@ -33,6 +33,10 @@ module vgd_regs_checker
     input logic                  mailbox_submit,
     input logic [   DRIVE_W-1:0] mailbox_drive
 );
+  // the registered reset starts from a random value, so nothing is checked before it has been low
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
   // low up to and including the cycle after it rises
@@ -45,30 +49,30 @@ module vgd_regs_checker
 
   // responses hold until taken
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(bresp));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bvalid && !bready |=> bvalid && $stable(bresp));
 
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rvalid && !rready |=> rvalid && $stable(
       rdata
   ) && $stable(
       rresp
   ));
 
   a_admin_sqe_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     admin_sqe_valid && !admin_sqe_ready |=> admin_sqe_valid && $stable(
       admin_sqe_data
   ));
 
   a_bresp_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bresp == RESP_OKAY || bresp == RESP_SLVERR);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bvalid |-> bresp == RESP_OKAY || bresp == RESP_SLVERR);
 
   // one write and one read at a time
   a_b_after_aw_and_w :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> writes_accepted == 2'b11);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bvalid |-> writes_accepted == 2'b11);
 
   a_r_after_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> reads_accepted);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rvalid |-> reads_accepted);
 
   a_quiet_in_reset :
   assert property (@(posedge clk) in_reset |-> !awready && !wready && !arready && !bvalid && !rvalid &&
@@ -89,15 +93,15 @@ module vgd_regs_checker
   end
 
   a_no_second_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_accepted[0] |-> !awready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) writes_accepted[0] |-> !awready);
 
   a_no_second_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_accepted |-> !arready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reads_accepted |-> !arready);
 
   // a mailbox command of a disabled drive ends in the next cycle
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_abandon
     a_mailbox_abandon :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !drive_enable[d] && !(mailbox_submit && mailbox_drive == DRIVE_W'(d)) |=> !mailbox_busy[d]);
   end
 endmodule

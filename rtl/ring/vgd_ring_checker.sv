@@ -41,6 +41,10 @@ module vgd_ring_checker
     input logic                                         halt_event_valid,
     input ring_cfg_t                                    ring_cfg   [NUM_RINGS]
 );
+  // the registered reset starts from a random value, so nothing is checked before it has been low
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
   // low up to and including the cycle after it rises
@@ -52,7 +56,7 @@ module vgd_ring_checker
 
   // descriptor reads
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid && !ar_ready |=> ar_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ar_valid && !ar_ready |=> ar_valid && $stable(
       ar_id
   ) && $stable(
       ar_addr
@@ -61,41 +65,41 @@ module vgd_ring_checker
   ));
 
   a_ar_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ar_valid |-> ar_size == SIZE_W'(BEAT_SHIFT) && ar_len <= 8'd3 && ar_addr[6:0] == 7'h00 &&
         ({1'b0, ar_addr[8:7]} + ar_len[2:0]) <= 3'd3);
 
   a_r_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     r_valid |-> buffer_busy[r_id[2:0]] && !buffer_done[r_id[2:0]]);
 
   // buffer slots
   a_buffer_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(buffers_used) == $countones(buffer_busy));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(buffers_used) == $countones(buffer_busy));
 
   a_retire_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) !retire_copy_stale);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !retire_copy_stale);
 
   // output handshakes
   a_open_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) open_valid && !open_ready |=> open_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) open_valid && !open_ready |=> open_valid && $stable(
       open_data
   ));
 
   a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     request_valid && !request_ready |=> request_valid && $stable(
       request_data
   ));
 
   a_accepted_room :
-  assert property (@(posedge clk) disable iff (!rst_n) consume |-> accepted_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) consume |-> accepted_push_ready);
 
   a_release_count :
-  assert property (@(posedge clk) disable iff (!rst_n) !release_underflow);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !release_underflow);
 
   a_rid_count :
-  assert property (@(posedge clk) disable iff (!rst_n) rid_free_count <= (RID_W + 1)'(NUM_RIDS));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rid_free_count <= (RID_W + 1)'(NUM_RIDS));
 
   a_quiet_in_reset :
   assert property (@(posedge clk) in_reset |-> !ar_valid && !open_valid && !request_valid && !release_ready && !halt_ready &&
@@ -103,7 +107,7 @@ module vgd_ring_checker
 
   // a request follows the accepted open of its rid
   a_request_opened :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     request_valid && request_ready |-> opened[request_data.rid]);
 
   always_ff @(posedge clk) begin
@@ -128,7 +132,7 @@ module vgd_ring_checker
   end
 
   credit_limit_c :
-  cover property (@(posedge clk) disable iff (!rst_n) credit_limit_reached);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) credit_limit_reached);
 
   logic unused_release;
   assign unused_release = ^{release_valid, release_data, r_id[CLIENT_ID_W-1:3]};

@@ -480,6 +480,7 @@ module vgd_split
   vgd_split_events u_events (
       .clk(clk),
       .rst_n(unit_rst_n),
+      .running(running),
       .response_valid(response_valid),
       .response(response),
       .answer_valid(answer_valid),

@@ -59,6 +59,11 @@ module vgd_split_checker
     input replay_end_t               replay_end_data,
     input logic     [NUM_DRIVES-1:0] contained
 );
+  // the registered reset starts from a random value, so nothing is checked before it has been low
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
   // low up to and including the cycle after it rises
   logic in_reset;
@@ -72,63 +77,63 @@ module vgd_split_checker
 
   // handshakes
   a_request_held_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !tags_ready |-> !request_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !tags_ready |-> !request_ready);
   a_xlate_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       xlate_req_valid && !xlate_req_ready |=> xlate_req_valid && $stable(
       xlate_req
   ));
   a_command_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       command_valid && !command_ready |=> command_valid && $stable(
       command_data
   ));
   a_cut_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_valid && !cut_ready |=> cut_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cut_valid && !cut_ready |=> cut_valid && $stable(
       cut_data
   ));
   a_unpin_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) unpin_valid && !unpin_ready |=> unpin_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) unpin_valid && !unpin_ready |=> unpin_valid && $stable(
       unpin_data
   ));
 
   a_page_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       page_req_valid && !page_req_ready |=> page_req_valid && $stable(
       page_req_data
   ));
   // read permission alone is asked only for the data pages of a WRITE in the read-write build
   a_page_req_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) page_req_valid |-> page_req_data.write || WRITE_PATH);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) page_req_valid |-> page_req_data.write || WRITE_PATH);
   a_read_only_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       xlate_req_valid && !xlate_req.need_write |-> WRITE_PATH && xlate_req.pin);
 
   // page responses are taken in every cycle after the first and always find room
   a_page_rsp_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> page_rsp_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(rst_n) |-> page_rsp_ready);
   a_response_room :
-  assert property (@(posedge clk) disable iff (!rst_n) page_rsp_valid && page_rsp_ready |-> response_room);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) page_rsp_valid && page_rsp_ready |-> response_room);
 
   // answers never lost and the run queue never overflows
   a_answer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) xlate_rsp_valid |-> answer_room);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) xlate_rsp_valid |-> answer_room);
   a_answer_for_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) xlate_rsp_valid |-> slot_busy != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) xlate_rsp_valid |-> slot_busy != '0);
   a_run_room :
-  assert property (@(posedge clk) disable iff (!rst_n) run_push |-> !run_full);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) run_push |-> !run_full);
   a_xlate_slot_held :
-  assert property (@(posedge clk) disable iff (!rst_n) xlate_req_valid |-> slot_busy[xlate_req.id]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) xlate_req_valid |-> slot_busy[xlate_req.id]);
 
   // table writes land a cycle late, so no row is read in the cycle after its write
   a_context_write_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) context_read && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) context_read && $past(
       context_write
   ) |-> $past(
       context_write_rid
   ) != context_read_rid);
   a_lookup_write_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_read && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lookup_read && $past(
       lookup_write
   ) |-> $past(
       lookup_write_entry
@@ -161,20 +166,20 @@ module vgd_split_checker
   end
 
   a_tag_unique :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tag_write_valid |-> !in_use[tag_write_data.tag] || (replay_pending[tag_write_data.tag]
       && tag_write_data.entry.generation == written_generation[tag_write_data.tag] + 1'b1));
   a_replay_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_valid && replay_ready |-> in_use[replay_data.tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) replay_valid && replay_ready |-> in_use[replay_data.tag]);
   a_replay_end_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       replay_end_valid && replay_end_ready |-> replay_pending[replay_end_data.tag]);
   a_replay_end_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       replay_end_valid |-> replay_end_data.status == STATUS_TRANSLATION_FAULT
       || replay_end_data.status == STATUS_DRIVE_CONTAINED);
   a_replay_end_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       replay_end_valid && !replay_end_ready |=> replay_end_valid && $stable(
       replay_end_data
   ));
@@ -183,15 +188,15 @@ module vgd_split_checker
   always_ff @(posedge clk) contained_before <= contained;
 
   a_contained_no_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tag_write_valid |-> !contained_before[tag_write_data.entry.drive]);
   tags_all_in_use_c :
-  cover property (@(posedge clk) disable iff (!rst_n) in_use == '1);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_use == '1);
 
   a_tag_free_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_free_valid && tag_free_ready |-> in_use[tag_free_data]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tag_free_valid && tag_free_ready |-> in_use[tag_free_data]);
   a_control_tag_low_half :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tag_write_valid && tag_write_data.tag >= CONTROL_TAG_FIRST
       |-> 32'(tag_write_data.entry.va[WINDOW_SHIFT-1:0]) + 32'(tag_write_data.entry.length) <= HALF_WINDOW_BYTES);
 
@@ -208,7 +213,7 @@ module vgd_split_checker
   end
 
   a_tag_write_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       command_valid && !command_waiting
       |-> (in_use[command_data.tag] && written_generation[command_data.tag] == command_data.generation)
       || (tag_write_valid && tag_write_data.tag == command_data.tag
@@ -235,24 +240,24 @@ module vgd_split_checker
   end
 
   a_cut_before_command :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       command_first && !command_replay |-> cuts_taken > plain_offered);
 
   // cut shape
   a_length_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tag_write_valid |-> tag_write_data.entry.length != '0 && 32'(tag_write_data.entry.length) <= WINDOW_BYTES);
   a_inside_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tag_write_valid |-> 32'(tag_write_data.entry.va[WINDOW_SHIFT-1:0]) + 32'(tag_write_data.entry.length)
       <= WINDOW_BYTES);
   a_lba_boundary :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tag_write_valid |-> ((32'(tag_write_data.entry.length) | 32'(tag_write_data.entry.va[WINDOW_SHIFT-1:0]))
       & ((32'd1 << write_lba_shift) - 1)) == 0);
   a_command_nlb :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       command_valid |-> (32'(command_data.nlb) + 1) << command_lba_shift == 32'(command_data.length));
   a_cut_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_valid && cut_data.halt |-> !cut_data.command && cut_data.last);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cut_valid && cut_data.halt |-> !cut_data.command && cut_data.last);
 endmodule

@@ -4,6 +4,7 @@ module vgd_split_events
 (
     input logic clk,
     input logic rst_n,
+    input logic running,
 
     input logic               response_valid,
     input page_rsp_t          response,
@@ -74,8 +75,9 @@ module vgd_split_events
   assign take_response = state == ENGINE_IDLE && response_valid;
   assign take_answer = state == ENGINE_IDLE && !response_valid && answer_first;
   assign take_wake = state == ENGINE_IDLE && !response_valid && wake_first;
-  assign take_replay = state == ENGINE_IDLE && !response_valid && replay_valid && !answer_first && !wake_first
-      && !context_settling;
+  // a replay is the one event taken straight from a port, so it waits for the first cycle after reset
+  assign take_replay = running && state == ENGINE_IDLE && !response_valid && replay_valid && !answer_first &&
+      !wake_first && !context_settling;
 
   // engine sequencing
   always_ff @(posedge clk) begin

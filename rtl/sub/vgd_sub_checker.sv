@@ -40,6 +40,11 @@ module vgd_sub_checker
     input logic sq_head_ready,
     input logic read_ready
 );
+  // the registered reset starts from a random value, so nothing is checked before it has been low
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
   // low up to and including the cycle after it rises
   logic in_reset;
@@ -63,42 +68,42 @@ module vgd_sub_checker
   // queue limits
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
     a_held_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) drive_enable[d] |-> held[d] <= (SQ_IDX_W + 1)'(depth_m1[d]));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drive_enable[d] |-> held[d] <= (SQ_IDX_W + 1)'(depth_m1[d]));
     a_occupied_within_held :
-    assert property (@(posedge clk) disable iff (!rst_n) drive_enable[d] |-> occupied(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drive_enable[d] |-> occupied(
         DRIVE_W'(d)
     ) <= held[d]);
     a_tail_in_depth :
-    assert property (@(posedge clk) disable iff (!rst_n) drive_enable[d] |-> sq_tail[d] <= depth_m1[d]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drive_enable[d] |-> sq_tail[d] <= depth_m1[d]);
     a_command_reserved :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         command_valid && command_ready && command_drive == DRIVE_W'(d) |-> occupied(
         DRIVE_W'(d)
     ) < held[d]);
     a_admin_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         admin_valid && admin_ready && admin_drive == DRIVE_W'(d)
         |-> (admin_tail[d] - admin_head[d]) != ADMIN_IDX_W'(ADMIN_DEPTH - 1));
   end
 
   a_reserve_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid && reserve_ready |-> drive_enable[reserve_drive]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reserve_valid && reserve_ready |-> drive_enable[reserve_drive]);
 
   // read beats held until taken
   a_rdata_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rdata_valid && !rdata_ready |=> rdata_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rdata_valid && !rdata_ready |=> rdata_valid && $stable(
       rdata
   ));
 
   // doorbell handshakes and coalescing
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && !aw_ready |=> aw_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) aw_valid && !aw_ready |=> aw_valid && $stable(
       aw_addr
   ) && $stable(
       aw_id
   ));
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(w_data));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) w_valid && !w_ready |=> w_valid && $stable(w_data));
 
   logic [QUEUES-1:0] in_flight;
   always_ff @(posedge clk) begin
@@ -112,7 +117,7 @@ module vgd_sub_checker
   end
 
   a_one_doorbell_per_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && aw_ready |-> !in_flight[aw_id[3:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) aw_valid && aw_ready |-> !in_flight[aw_id[3:0]]);
   a_doorbell_id :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> aw_id < CLIENT_ID_W'(QUEUES));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) aw_valid |-> aw_id < CLIENT_ID_W'(QUEUES));
 endmodule
