@@ -249,10 +249,11 @@ Verification
 ------------
 
 The checker (``vgd_pwr_checker``, bound by ``vgd_pwr_bind``) takes the registered
-reset ``unit_rst_n`` as its reset. It asserts that after every edge of that reset,
-up to and including the first edge after it rises, every gate is open,
-``qacceptn`` and ``qactive`` are high, ``qdeny``, ``stopped``, ``atc_flush`` and
-every ready output are low, that ``qreqn`` rises
+reset ``unit_rst_n`` as its reset. No check is armed before that reset has been
+low once, because its register starts from a random value at power-up. It asserts
+that after every edge of that reset, up to and including the first edge after it
+rises, every gate is open, ``qacceptn`` and ``qactive`` are high, ``qdeny``,
+``stopped``, ``atc_flush`` and every ready output are low, that ``qreqn`` rises
 only after an answer (the controller error), that ``qacceptn`` and ``qdeny`` are
 never asserted together and change only in the phases the handshake allows, that
 the bridge stops only on idle units and after the flush answer, that ``stopped``

@@ -161,7 +161,9 @@ Assertions
 ``vgd_regs_checker`` is bound to every ``vgd_regs`` instance by
 ``vgd_regs_bind.sv`` and watches the following. Its reset is the unit's
 registered reset ``unit_rst_n``, and a cycle counts as reset from the first edge
-that samples it low up to and including the cycle after it rises.
+that samples it low up to and including the cycle after it rises. No check is
+armed before that reset has been low once, because its register starts from a
+random value at power-up.
 
 ===================== ==========================================================
 Property              Meaning

@@ -272,7 +272,9 @@ Assertions
 
 ``vgd_ring_checker`` is bound by ``vgd_ring_bind.sv``. Its reset is the unit's
 registered reset ``unit_rst_n``, and a cycle counts as reset from the first edge
-that samples it low up to and including the cycle after it rises.
+that samples it low up to and including the cycle after it rises. No check is
+armed before that reset has been low once, because its register starts from a
+random value at power-up.
 
 =================== ====================================================
 Property            Meaning

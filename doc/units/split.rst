@@ -354,7 +354,8 @@ Assertions
 
 The checker's reset is the unit's registered reset ``unit_rst_n``, and a cycle
 counts as reset from the first edge that samples it low up to and including the
-cycle after it rises.
+cycle after it rises. No check is armed before that reset has been low once,
+because its register starts from a random value at power-up.
 
 ============================= ===================================================
 Property                      Meaning

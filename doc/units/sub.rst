@@ -127,6 +127,8 @@ Assertions
 The checker ``vgd_sub_checker`` is bound to the unit in simulation, with the
 unit's registered reset ``unit_rst_n`` as its reset. A cycle counts as reset from
 the first edge that samples it low up to and including the cycle after it rises.
+No check is armed before that reset has been low once, because its register
+starts from a random value at power-up.
 
 ============================= ===================================================
 Property                      Meaning
