@@ -421,8 +421,9 @@ Assertions
 ``vgd_atc_checker`` is bound to ``vgd_atc`` by ``vgd_atc_bind.sv``, with the
 unit's registered reset ``unit_rst_n`` as its reset. A cycle counts as reset from
 the first edge that samples it low up to and including the cycle after it rises.
-No check is armed before that reset has been low once, because its register
-starts from a random value at power-up.
+The checks outside reset are armed only once that reset has been sampled low at
+two edges in a row, because it and the register ahead of it start from random
+values at power-up.
 
 * a miss never finds the miss table full, and its free count stays in range;
 * a fill never writes a way marked for a re-request;

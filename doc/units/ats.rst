@@ -227,9 +227,10 @@ Assertions
 ----------
 
 ``vgd_ats_checker`` is bound to ``vgd_ats`` by ``vgd_ats_bind.sv``, with the
-unit's registered reset ``unit_rst_n`` as its reset. No check is armed before that
-reset has been low once, because its register starts from a random value at
-power-up. The checker asserts that:
+unit's registered reset ``unit_rst_n`` as its reset. The checks outside reset are
+armed only once that reset has been sampled low at two edges in a row, because it
+and the register ahead of it start from random values at power-up. The checker
+asserts that:
 
 * ``inv.work``, ``ats_invcpl``, ``ats_prq`` and ``page_rsp`` hold valid and data
   until ready;

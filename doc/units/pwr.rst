@@ -249,19 +249,19 @@ Verification
 ------------
 
 The checker (``vgd_pwr_checker``, bound by ``vgd_pwr_bind``) takes the registered
-reset ``unit_rst_n`` as its reset. No check is armed before that reset has been
-low once, because its register starts from a random value at power-up. It asserts
-that after every edge of that reset, up to and including the first edge after it
-rises, every gate is open, ``qacceptn`` and ``qactive`` are high, ``qdeny``,
-``stopped``, ``atc_flush`` and every ready output are low, that ``qreqn`` rises
-only after an answer (the controller error), that ``qacceptn`` and ``qdeny`` are
-never asserted together and change only in the phases the handshake allows, that
-the bridge stops only on idle units and after the flush answer, that ``stopped``
-matches ``qacceptn`` and closes every gate, that ``atc_flush`` lasts one cycle,
-that a gate is closed only after a quiet cycle, that a wake valid opens every gate
-in the next cycle, that ``qactive`` follows the cycle before, and that no ready
-output is high while stopped, without the unit's own ready or while the gate
-behind it is closed.
+reset ``unit_rst_n`` as its reset. The checks outside reset are armed only once
+that reset has been sampled low at two edges in a row, because it and the register
+ahead of it start from random values at power-up. It asserts that after every edge
+of that reset, up to and including the first edge after it rises, every gate is
+open, ``qacceptn`` and ``qactive`` are high, ``qdeny``, ``stopped``, ``atc_flush``
+and every ready output are low, that ``qreqn`` rises only after an answer (the
+controller error), that ``qacceptn`` and ``qdeny`` are never asserted together and
+change only in the phases the handshake allows, that the bridge stops only on idle
+units and after the flush answer, that ``stopped`` matches ``qacceptn`` and closes
+every gate, that ``atc_flush`` lasts one cycle, that a gate is closed only after a
+quiet cycle, that a wake valid opens every gate in the next cycle, that
+``qactive`` follows the cycle before, and that no ready output is high while
+stopped, without the unit's own ready or while the gate behind it is closed.
 
 The unit testbench (``dv/unit/pwr/run.sh``) models each unit as a source of work
 with a registered idle that follows the rules above. Finished work is passed to a

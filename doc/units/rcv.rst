@@ -178,8 +178,9 @@ Assertions
 The checker ``vgd_rcv_checker`` is bound to the unit in simulation, with the
 unit's registered reset ``unit_rst_n`` as its reset. A cycle counts as reset from
 the first edge that samples it low up to and including the cycle after it rises.
-No check is armed before that reset has been low once, because its register
-starts from a random value at power-up.
+The checks outside reset are armed only once that reset has been sampled low at
+two edges in a row, because it and the register ahead of it start from random
+values at power-up.
 
 ===================== ==============================================================
 Property              Meaning

@@ -161,9 +161,10 @@ Assertions
 ``vgd_regs_checker`` is bound to every ``vgd_regs`` instance by
 ``vgd_regs_bind.sv`` and watches the following. Its reset is the unit's
 registered reset ``unit_rst_n``, and a cycle counts as reset from the first edge
-that samples it low up to and including the cycle after it rises. No check is
-armed before that reset has been low once, because its register starts from a
-random value at power-up.
+that samples it low up to and including the cycle after it rises. The checks
+outside reset are armed only once that reset has been sampled low at two edges
+in a row, because it and the register ahead of it start from random values at
+power-up.
 
 ===================== ==========================================================
 Property              Meaning

@@ -20,10 +20,19 @@ module vgd_pwr_checker #(
     input logic [READIES-1:0] ready_out,
     input logic [READIES-1:0] ready_gate
 );
-  // the registered reset starts from a random value, so nothing is checked before it has been low
+  // the registered reset and the reset register ahead of it start from random values, so a single
+  // low sample at power-up can be followed by a high one; nothing is checked before two low
+  // samples in a row
+  logic reset_low;
   logic reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  initial begin
+    reset_low  = 1'b0;
+    reset_seen = 1'b0;
+  end
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
 
   // rst_n is the unit's registered reset, so every cycle after one of its edges is in reset, up to
   // and including the cycle after it rises

@@ -25,16 +25,18 @@ module vgd_rcv_checker
     input logic            [NUM_DRIVES-1:0] drive_enable
 );
   // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
-  // low up to and including the cycle after it rises
+  // low up to and including the cycle after it rises. It and the register ahead of it start from
+  // random values, so a single low sample at power-up can be followed by a high one, and the other
+  // checks wait for two low samples in a row
   logic in_reset;
   logic reset_seen;
   initial begin
-    in_reset = 1'b0;
+    in_reset   = 1'b0;
     reset_seen = 1'b0;
   end
   always @(posedge clk) begin
     in_reset <= !rst_n;
-    if (!rst_n) reset_seen <= 1'b1;
+    if (!rst_n && in_reset) reset_seen <= 1'b1;
   end
 
   a_quiet_in_reset :
