@@ -111,8 +111,10 @@ register, the filled flags, the valid bits of the fill register, the read in
 flight and the FIFO are reset synchronously. The per-beat fields, the index and
 response of the fill register, the registered fields of the read and the data
 banks are not reset, because they are used only after a fill.
-``alloc_ready`` and ``beat_valid`` are combined with ``rst_n`` and are low in
-every cycle of reset.
+``beat_valid`` comes from the output FIFO and is low from the first reset edge.
+``alloc_ready`` follows the free-space register, which is all ones in reset, so
+it is high in reset. The decoder offers no allocation until the write path
+leaves reset, and the write path gates its own ready toward its source.
 
 Assertions
 ----------
@@ -120,7 +122,7 @@ Assertions
 ``vgd_wrp_rob_checker`` is bound to the module by ``vgd_wrp_rob_bind``. It keeps a
 model of the allocated and filled beats and checks:
 
-* that ``alloc_ready`` and ``beat_valid`` are low in reset;
+* that ``beat_valid`` is low in every cycle that follows an edge with ``rst_n`` low;
 * that ``beat_valid`` is held and ``beat`` is stable until the beat is taken;
 * that no allocation goes past BEATS beats, that ``alloc_index`` follows the model
   tail, and that a read that fits is accepted;

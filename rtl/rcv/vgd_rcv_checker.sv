@@ -7,6 +7,7 @@ module vgd_rcv_checker
     input logic                             cqe_seen_ready,
     input logic                             abort_cqe_valid,
     input logic                             abort_cqe_ready,
+    input logic                             mailbox_sqe_ready,
     input logic                             timeout_found,
     input logic                             admin_sqe_valid,
     input logic                             admin_sqe_ready,
@@ -23,12 +24,31 @@ module vgd_rcv_checker
     input logic            [           3:0] drive_acl       [NUM_DRIVES],
     input logic            [NUM_DRIVES-1:0] drive_enable
 );
+  // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
+  // low up to and including the cycle after it rises. It and the register ahead of it start from
+  // random values, so a single low sample at power-up can be followed by a high one, and the other
+  // checks wait for two low samples in a row
+  logic in_reset;
+  logic reset_seen;
+  initial begin
+    in_reset   = 1'b0;
+    reset_seen = 1'b0;
+  end
+  always @(posedge clk) begin
+    in_reset <= !rst_n;
+    if (!rst_n && in_reset) reset_seen <= 1'b1;
+  end
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) in_reset |-> !cqe_seen_ready && !abort_cqe_ready && !mailbox_sqe_ready &&
+      !admin_sqe_valid && !recovery_valid && !abort_mark_valid && !stats_contained);
+
   // completions are taken in every cycle out of reset
   a_cqe_seen_ready :
-  assert property (@(posedge clk) rst_n |-> cqe_seen_ready);
+  assert property (@(posedge clk) reset_seen && !in_reset |-> cqe_seen_ready);
 
   a_abort_cqe_ready :
-  assert property (@(posedge clk) rst_n |-> abort_cqe_ready);
+  assert property (@(posedge clk) reset_seen && !in_reset |-> abort_cqe_ready);
 
   // outputs hold until taken; an admin entry is withdrawn only when its drive is disabled
   logic [DRIVE_W-1:0] offered_drive;
@@ -36,35 +56,35 @@ module vgd_rcv_checker
   always_ff @(posedge clk) offered_drive <= admin_sqe_data.drive;
 
   a_admin_sqe_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     admin_sqe_valid && !admin_sqe_ready |=> !drive_enable[offered_drive] || (admin_sqe_valid && $stable(
       admin_sqe_data
   )));
 
   a_admin_sqe_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) admin_sqe_valid |-> drive_enable[admin_sqe_data.drive]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) admin_sqe_valid |-> drive_enable[admin_sqe_data.drive]);
 
   a_recovery_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     recovery_valid && !recovery_ready |=> recovery_valid && $stable(
       recovery_data
   ));
 
   a_abort_mark_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     abort_mark_valid && !abort_mark_ready |=> abort_mark_valid && $stable(
       abort_mark_data
   ));
 
   // an Abort carries its own tag in the CID and names the aborted command in CDW10
   a_abort_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     admin_sqe_valid && admin_sqe_data.entry[7:0] == NVME_OPCODE_ABORT && admin_sqe_data.entry[31:26] == 6'b010000
       |-> admin_sqe_data.entry[319:32] == '0 && admin_sqe_data.entry[SQE_W-1:352] == '0);
 
   // a new containment is announced once, in the cycle its bit rises
   a_contained_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) |-> stats_contained == ((contained & ~$past(
       contained
@@ -72,7 +92,7 @@ module vgd_rcv_checker
 
   // containments are taken one per cycle
   a_contain_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) |-> $onehot0(
       contained & ~$past(
@@ -98,7 +118,7 @@ module vgd_rcv_checker
 
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
     a_abort_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(
         busy_now[d]
     ) > $countones(
         busy_before[d]
@@ -133,23 +153,23 @@ module vgd_rcv_checker
   end
 
   timeout_c :
-  cover property (@(posedge clk) disable iff (!rst_n) timeout_found);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) timeout_found);
 
   abort_sent_c :
-  cover property (@(posedge clk) disable iff (!rst_n) admin_sqe_valid && admin_sqe_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) admin_sqe_valid && admin_sqe_ready);
 
   abort_completed_c :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_cqe_valid && abort_cqe_ready);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) abort_cqe_valid && abort_cqe_ready);
 
   abort_limit_c :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_limit_reached);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) abort_limit_reached);
 
   contained_c :
-  cover property (@(posedge clk) disable iff (!rst_n) stats_contained);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) stats_contained);
 
   contain_released_c :
-  cover property (@(posedge clk) disable iff (!rst_n) (contained_before & ~contained) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) (contained_before & ~contained) != '0);
 
   reenabled_c :
-  cover property (@(posedge clk) disable iff (!rst_n) (released & drive_enable & ~enable_before) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) (released & drive_enable & ~enable_before) != '0);
 endmodule

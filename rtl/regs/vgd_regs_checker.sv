@@ -24,53 +24,69 @@ module vgd_regs_checker
     input logic                        irq_ready,
     input logic                        admin_cqe_ready,
     input logic       [NUM_GROUPS-1:0] irq_group,
+    input logic                        doorbell_valid,
+    input logic                        head_write_valid,
+    input logic                        halt_clear_valid,
 
     input logic [NUM_DRIVES-1:0] drive_enable,
     input logic [NUM_DRIVES-1:0] mailbox_busy,
     input logic                  mailbox_submit,
     input logic [   DRIVE_W-1:0] mailbox_drive
 );
+  // the registered reset and the reset register ahead of it start from random values, so a single
+  // low sample at power-up can be followed by a high one; nothing is checked before two low
+  // samples in a row
+  logic reset_low;
+  logic reset_seen;
+  initial begin
+    reset_low  = 1'b0;
+    reset_seen = 1'b0;
+  end
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
 
-  // outputs settle from the second edge of a reset, because the clock gate latches and
-  // the registers start from random values
-  int unsigned reset_edges;
-  initial reset_edges = 0;
-  always @(posedge clk) reset_edges <= rst_n ? 0 : reset_edges + 1;
+  // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
+  // low up to and including the cycle after it rises
+  logic in_reset;
+  initial in_reset = 1'b0;
+  always @(posedge clk) in_reset <= !rst_n;
+
   logic [1:0] writes_accepted;
   logic reads_accepted;
 
   // responses hold until taken
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(bresp));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bvalid && !bready |=> bvalid && $stable(bresp));
 
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rvalid && !rready |=> rvalid && $stable(
       rdata
   ) && $stable(
       rresp
   ));
 
   a_admin_sqe_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     admin_sqe_valid && !admin_sqe_ready |=> admin_sqe_valid && $stable(
       admin_sqe_data
   ));
 
   a_bresp_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bresp == RESP_OKAY || bresp == RESP_SLVERR);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bvalid |-> bresp == RESP_OKAY || bresp == RESP_SLVERR);
 
   // one write and one read at a time
   a_b_after_aw_and_w :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> writes_accepted == 2'b11);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bvalid |-> writes_accepted == 2'b11);
 
   a_r_after_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> reads_accepted);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rvalid |-> reads_accepted);
 
   a_quiet_in_reset :
-  assert property (@(posedge clk) $past(
-      !rst_n
-  ) && !rst_n && reset_edges >= 2 |-> !awready && !wready && !arready && !bvalid && !rvalid &&
-      !admin_sqe_valid && !irq_ready && !admin_cqe_ready && irq_group == '0);
+  assert property (@(posedge clk) in_reset |-> !awready && !wready && !arready && !bvalid && !rvalid &&
+      !admin_sqe_valid && !irq_ready && !admin_cqe_ready && irq_group == '0 && !doorbell_valid &&
+      !head_write_valid && !halt_clear_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -86,15 +102,15 @@ module vgd_regs_checker
   end
 
   a_no_second_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_accepted[0] |-> !awready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) writes_accepted[0] |-> !awready);
 
   a_no_second_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_accepted |-> !arready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reads_accepted |-> !arready);
 
   // a mailbox command of a disabled drive ends in the next cycle
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_abandon
     a_mailbox_abandon :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !drive_enable[d] && !(mailbox_submit && mailbox_drive == DRIVE_W'(d)) |=> !mailbox_busy[d]);
   end
 endmodule

@@ -34,8 +34,36 @@ module vgd_sub_checker
     input logic                   w_ready,
     input logic [     DATA_W-1:0] w_data,
     input logic                   b_valid,
-    input logic [CLIENT_ID_W-1:0] b_id
+    input logic [CLIENT_ID_W-1:0] b_id,
+
+    input logic command_in_ready,
+    input logic sq_head_ready,
+    input logic read_ready
 );
+  // the registered reset and the reset register ahead of it start from random values, so a single
+  // low sample at power-up can be followed by a high one; nothing is checked before two low
+  // samples in a row
+  logic reset_low;
+  logic reset_seen;
+  initial begin
+    reset_low  = 1'b0;
+    reset_seen = 1'b0;
+  end
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
+
+  // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
+  // low up to and including the cycle after it rises
+  logic in_reset;
+  initial in_reset = 1'b0;
+  always @(posedge clk) in_reset <= !rst_n;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) in_reset |-> !reserve_ready && !command_in_ready && !sq_head_ready &&
+      !admin_ready && !read_ready && !rdata_valid && !aw_valid && !w_valid);
+
   localparam int unsigned QUEUES = 2 * NUM_DRIVES;
 
   function automatic logic [SQ_IDX_W:0] occupied(logic [DRIVE_W-1:0] d);
@@ -49,42 +77,42 @@ module vgd_sub_checker
   // queue limits
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
     a_held_limit :
-    assert property (@(posedge clk) disable iff (!rst_n) drive_enable[d] |-> held[d] <= (SQ_IDX_W + 1)'(depth_m1[d]));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drive_enable[d] |-> held[d] <= (SQ_IDX_W + 1)'(depth_m1[d]));
     a_occupied_within_held :
-    assert property (@(posedge clk) disable iff (!rst_n) drive_enable[d] |-> occupied(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drive_enable[d] |-> occupied(
         DRIVE_W'(d)
     ) <= held[d]);
     a_tail_in_depth :
-    assert property (@(posedge clk) disable iff (!rst_n) drive_enable[d] |-> sq_tail[d] <= depth_m1[d]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drive_enable[d] |-> sq_tail[d] <= depth_m1[d]);
     a_command_reserved :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         command_valid && command_ready && command_drive == DRIVE_W'(d) |-> occupied(
         DRIVE_W'(d)
     ) < held[d]);
     a_admin_room :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         admin_valid && admin_ready && admin_drive == DRIVE_W'(d)
         |-> (admin_tail[d] - admin_head[d]) != ADMIN_IDX_W'(ADMIN_DEPTH - 1));
   end
 
   a_reserve_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) reserve_valid && reserve_ready |-> drive_enable[reserve_drive]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reserve_valid && reserve_ready |-> drive_enable[reserve_drive]);
 
   // read beats held until taken
   a_rdata_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rdata_valid && !rdata_ready |=> rdata_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rdata_valid && !rdata_ready |=> rdata_valid && $stable(
       rdata
   ));
 
   // doorbell handshakes and coalescing
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && !aw_ready |=> aw_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) aw_valid && !aw_ready |=> aw_valid && $stable(
       aw_addr
   ) && $stable(
       aw_id
   ));
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid && !w_ready |=> w_valid && $stable(w_data));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) w_valid && !w_ready |=> w_valid && $stable(w_data));
 
   logic [QUEUES-1:0] in_flight;
   always_ff @(posedge clk) begin
@@ -98,7 +126,7 @@ module vgd_sub_checker
   end
 
   a_one_doorbell_per_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid && aw_ready |-> !in_flight[aw_id[3:0]]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) aw_valid && aw_ready |-> !in_flight[aw_id[3:0]]);
   a_doorbell_id :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> aw_id < CLIENT_ID_W'(QUEUES));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) aw_valid |-> aw_id < CLIENT_ID_W'(QUEUES));
 endmodule
