@@ -287,9 +287,11 @@ still has room.
      - ``write_hbm_reads_m_up_stalled``: every HBM piece of the accepted reads
        is read while four host pieces wait for ``m_up``
    * - 6
-     - ``rst_n`` reaches the units without a flop, so a ready output such as
+     - ``rst_n`` reaches the units without a flop and gates valids and readys
+       in logic. Outputs such as ``s_axi_wready`` then depend on ``rst_n``
+       combinationally and carry the port's input delay, and
        ``s_axil_awready`` rises in the same cycle as the reset input of its
-       unit, and every reset tree starts at an input pin.
+       unit.
      - medium
      - ``rst_n`` is registered once at the block's port and again at the
        boundary of each unit. The ports are quiet from R4 until D2, reset ends

@@ -882,16 +882,20 @@ Reset results
 ~~~~~~~~~~~~~
 
 The reset tests of both builds were run with ``dv/run_top.sh``, given a list of
-them and ``JOBS=2``, on the merge ``eeece96`` with these tests added. The
-read-only list also held ``reset_mid_recovery``, ``inv_reset_outstanding``,
-``power_reset_quiesced``, ``power_idle_after_bring_up``,
-``power_policy_register`` and ``example_descriptor`` (21 runs), and the
-read-write list ``write_reset_mid_transfer`` with two seeds and
-``example_descriptor`` (10 runs). Every run failed at R0 or R1 on a unit
-checker under ``rtl/``, which is case RS1 of the findings from the top-level
-tests. The same 31 runs from all-zero initial state
-(``+verilator+rand+reset+0``, started by hand with the testbench) all passed.
-No other top-level test was run on this merge.
+them and ``JOBS=2``, on the merge ``2452abf``. The read-only list also held
+``reset_mid_recovery``, ``inv_reset_outstanding``, ``power_reset_quiesced``,
+``power_idle_after_bring_up``, ``power_policy_register`` and
+``example_descriptor`` (23 runs), and the read-write list
+``write_reset_mid_transfer`` with two seeds and ``example_descriptor`` (10
+runs). All 23 read-only runs passed. In the read-write build 9 passed and
+``reset_power_up 802`` failed at R1 in the write path's checkers, which is case
+RS1 of the findings from the top-level tests.
+
+On earlier merges the same checks failed where the design did not yet meet the
+reset edges (cases RS2 and RS3 of those findings). With the reset registered at
+the port alone, the harness failed ``example_descriptor`` on ``s_axil_awready``
+high in the cycle after D0, and in a copy of the testbench without the
+harness's check, ``reset_quiet_a`` failed in the same cycle.
 
 Soak runs
 ---------

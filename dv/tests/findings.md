@@ -688,6 +688,12 @@ commit it was seen on.
 - Note: this fits checkers that are enabled by their unit's registered reset,
   which holds a random value until it has sampled the reset low. The RTL was not
   read.
+- Partly closed: on 2452abf, which holds the unit checkers off until their
+  registered reset has been low, the 23 read-only runs and 9 of the 10
+  read-write runs pass from random initial state. `reset_power_up 802` of the
+  read-write build still fails at R1 (simulation time 10) in the write path's
+  checkers, `vgd_wrp_rob_checker.sv:137` first, then `vgd_wrp_checker.sv` lines
+  142, 161 and 187. It is listed as a known failure in `tests_rw.list`.
 
 ### RS2. A translation completion taken in the first cycle after reset
 
