@@ -891,6 +891,14 @@ runs). All 23 read-only runs passed. In the read-write build 9 passed and
 ``reset_power_up 802`` failed at R1 in the write path's checkers, which is case
 RS1 of the findings from the top-level tests.
 
+Because the harness's reset handling is shared by every test, the whole of both
+lists was then run the same way on that merge. In the read-only build 114 runs
+passed, ``power_wake_translation 312`` failed as its known failure, and
+``request_over_1024_commands 24``, ``prq_invalid_request 61`` and
+``power_random_quiesce 310`` failed at R1 in unit checkers, again case RS1. In
+the read-write build 45 runs passed and ``reset_power_up 802`` failed as its
+known failure.
+
 On earlier merges the same checks failed where the design did not yet meet the
 reset edges (cases RS2 and RS3 of those findings). With the reset registered at
 the port alone, the harness failed ``example_descriptor`` on ``s_axil_awready``

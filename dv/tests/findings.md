@@ -693,7 +693,11 @@ commit it was seen on.
   read-write runs pass from random initial state. `reset_power_up 802` of the
   read-write build still fails at R1 (simulation time 10) in the write path's
   checkers, `vgd_wrp_rob_checker.sv:137` first, then `vgd_wrp_checker.sv` lines
-  142, 161 and 187. It is listed as a known failure in `tests_rw.list`.
+  142, 161 and 187. It is listed as a known failure in `tests_rw.list`. In
+  the whole read-only list on the same merge, `request_over_1024_commands 24`
+  fails at R1 in `vgd_ats_checker.sv:87` (work_done with no work item in the
+  ATC), and `prq_invalid_request 61` and `power_random_quiesce 310` at R1 in
+  `vgd_ring_checker.sv:73` (`a_r_allocated`).
 
 ### RS2. A translation completion taken in the first cycle after reset
 
