@@ -899,6 +899,12 @@ passed, ``power_wake_translation 312`` failed as its known failure, and
 the read-write build 45 runs passed and ``reset_power_up 802`` failed as its
 known failure.
 
+Seeds 1100 to 1109 of ``reset_power_up``, ``reset_offer_in_release``,
+``reset_first_cycle_traffic``, ``reset_clocks_gated``, ``reset_idle`` and
+``reset_minimum_length`` in both builds, and of ``reset_page_groups_open`` and
+``reset_first_cycle_idle`` in the read-only build, were also run with the
+testbench on that merge. All 140 runs passed.
+
 On earlier merges the same checks failed where the design did not yet meet the
 reset edges (cases RS2 and RS3 of those findings). With the reset registered at
 the port alone, the harness failed ``example_descriptor`` on ``s_axil_awready``
