@@ -11,7 +11,6 @@ interface vgd_cfg_if;
   logic                          flush_on_quiesce;
   logic [15:0]                   hysteresis;
 
-  /* verilator lint_off UNUSEDSIGNAL */
   // rings
   ring_cfg_t                     ring              [NUM_RINGS];
   logic [NUM_RINGS-1:0]          ring_irq_enable;
@@ -31,16 +30,12 @@ interface vgd_cfg_if;
   logic [3:0]                    drive_acl         [NUM_DRIVES];
   logic [31:0]                   drive_timeout     [NUM_DRIVES];
 
-  // whole drive records, until every unit reads the field arrays
-  drive_cfg_t                    drive             [NUM_DRIVES];
-  /* verilator lint_on UNUSEDSIGNAL */
-
   modport regs(
       output enable, aperture_base, hbm_base, hbm_limit, replay_limit, prg_credits, prg_timeout,
       output flush_on_quiesce, hysteresis, ring, ring_irq_enable,
       output drive_enable, drive_requester, drive_sq_doorbell, drive_cq_doorbell,
       output drive_asq_doorbell, drive_acq_doorbell, drive_queue_id, drive_depth_m1,
-      output drive_ns_count, drive_lba_shift, drive_mdts, drive_acl, drive_timeout, drive
+      output drive_ns_count, drive_lba_shift, drive_mdts, drive_acl, drive_timeout
   );
 
   modport ring_unit(
@@ -74,10 +69,5 @@ interface vgd_cfg_if;
 
   modport wrp(
       input hbm_base, hbm_limit
-  );
-
-  modport unit(
-      input enable, aperture_base, hbm_base, hbm_limit, replay_limit, prg_credits, prg_timeout,
-      input flush_on_quiesce, hysteresis, ring, drive
   );
 endinterface

@@ -390,20 +390,6 @@ module vgd_regs
   end
 
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive_cfg
-    assign cfg.drive[d].enable = drive_enable[d];
-    assign cfg.drive[d].requester = drive_requester[d];
-    assign cfg.drive[d].sq_doorbell = drive_sq_db[d];
-    assign cfg.drive[d].cq_doorbell = drive_cq_db[d];
-    assign cfg.drive[d].asq_doorbell = drive_asq_db[d];
-    assign cfg.drive[d].acq_doorbell = drive_acq_db[d];
-    assign cfg.drive[d].queue_id = drive_queue_id[d];
-    assign cfg.drive[d].depth_m1 = drive_depth_m1[d];
-    assign cfg.drive[d].ns_count = drive_ns_count[d];
-    assign cfg.drive[d].lba_shift = drive_lba_shift[d];
-    assign cfg.drive[d].mdts = drive_mdts[d];
-    assign cfg.drive[d].acl = drive_acl[d];
-    assign cfg.drive[d].timeout = drive_timeout[d];
-
     assign cfg.drive_enable[d] = drive_enable[d];
     assign cfg.drive_requester[d] = drive_requester[d];
     assign cfg.drive_sq_doorbell[d] = drive_sq_db[d];

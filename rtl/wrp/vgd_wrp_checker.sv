@@ -72,11 +72,19 @@ module vgd_wrp_checker
   localparam int unsigned READS = ROB_BEATS;
   localparam int unsigned READ_W = $clog2(READS);
 
-  // the reset register starts from a random value at power-up, so nothing is checked
-  // before the first reset
+  // the registered reset and the reset register ahead of it start from random values, so a single
+  // low sample at power-up can be followed by a high one; nothing is checked before two low
+  // samples in a row
+  logic reset_low;
   logic reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  initial begin
+    reset_low  = 1'b0;
+    reset_seen = 1'b0;
+  end
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
 
   // quiet in every cycle after an edge with the registered reset low, up to the edge at
   // which running rises

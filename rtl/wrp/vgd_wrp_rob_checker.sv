@@ -107,11 +107,19 @@ module vgd_wrp_rob_checker
     end
   end
 
-  // the reset register starts from a random value at power-up, so nothing is checked
-  // before the first reset
+  // the registered reset and the reset register ahead of it start from random values, so a single
+  // low sample at power-up can be followed by a high one; nothing is checked before two low
+  // samples in a row
+  logic reset_low;
   logic reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  initial begin
+    reset_low  = 1'b0;
+    reset_seen = 1'b0;
+  end
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
 
   // no beat in reset; alloc_ready follows the free space even then, because the decoder
   // offers nothing until its unit leaves reset
