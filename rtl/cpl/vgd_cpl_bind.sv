@@ -75,5 +75,7 @@ bind vgd_cpl vgd_cpl_checker u_checker (
     .update_contained(u_req.update_contained),
     .update_discarded(u_req.update_replay),
     .update_retryable(u_req.update_retry != '0),
-    .update_aborted(u_req.update_aborted)
+    .update_aborted(u_req.update_aborted),
+    .abort_meets_done(u_tag.check_valid && u_tag.check_event && !u_tag.check_cancel && u_tag.retire_valid &&
+                      u_tag.check_cid.tag == u_tag.retire_tag)
 );

@@ -82,7 +82,9 @@ module vgd_cpl_checker
     input logic update_contained,
     input logic update_discarded,
     input logic update_retryable,
-    input logic update_aborted
+    input logic update_aborted,
+
+    input logic abort_meets_done
 );
 
   // outputs settle from the second edge of a reset, because the clock gate latches and
@@ -179,6 +181,14 @@ module vgd_cpl_checker
   replay_limit_c :
   cover property (@(posedge clk) disable iff (!rst_n)
       update_valid && update_cause && !update_contained && !update_again);
+
+  // an abort in the cycle its command's fence completion retires, also read by the top-level tests
+  logic abort_at_done  /*verilator public_flat_rd*/;
+
+  assign abort_at_done = abort_meets_done;
+
+  abort_at_done_c :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_at_done);
 
   // write shapes
   assert property (@(posedge clk) disable iff (!rst_n) mem_aw_valid |-> mem_aw_len == '0);

@@ -38,5 +38,6 @@ bind vgd_rcv vgd_rcv_checker u_checker (
       cfg.drive[2].enable,
       cfg.drive[1].enable,
       cfg.drive[0].enable
-    })
+    }),
+    .contain_set(contain_set)
 );

@@ -21,7 +21,8 @@ module vgd_rcv_checker
     input logic                             stats_contained,
     input logic            [ABORTS_MAX-1:0] slot_busy       [NUM_DRIVES],
     input logic            [           3:0] drive_acl       [NUM_DRIVES],
-    input logic            [NUM_DRIVES-1:0] drive_enable
+    input logic            [NUM_DRIVES-1:0] drive_enable,
+    input logic            [NUM_DRIVES-1:0] contain_set
 );
   // completions are taken in every cycle out of reset
   a_cqe_seen_ready :
@@ -152,4 +153,12 @@ module vgd_rcv_checker
 
   reenabled_c :
   cover property (@(posedge clk) disable iff (!rst_n) (released & drive_enable & ~enable_before) != '0);
+
+  // cases of the recovery fixes
+  found_while_events_wait_c :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      timeout_found && ((recovery_valid && !recovery_ready) || (abort_mark_valid && !abort_mark_ready)));
+
+  contain_same_cycle_c :
+  cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(contain_set));
 endmodule
