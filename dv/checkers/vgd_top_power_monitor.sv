@@ -198,31 +198,29 @@ module vgd_top_power_monitor #(
   wake_while_stopped_c :
   cover property (@(posedge clk) disable iff (!rst_n) !qacceptn && input_valid);
 
-  // wakes of gated units, each from one port alone
+  // wakes, each from one port alone while the clock of the unit behind it is closed
   logic lite_valid;
   logic inbound_valid;
   logic [4:0] port_valid;
-  logic gated;
 
   assign lite_valid = s_axil_awvalid || s_axil_wvalid || s_axil_arvalid;
   assign inbound_valid = s_axi_awvalid || s_axi_wvalid || s_axi_arvalid;
   assign port_valid = {lite_valid, inbound_valid, ats_inv_valid, ats_tcpl_valid, ats_prgrsp_valid};
-  assign gated = qacceptn && unit_enable != '1;
 
   wake_lite_c :
-  cover property (@(posedge clk) disable iff (!rst_n) gated && port_valid == 5'b10000);
+  cover property (@(posedge clk) disable iff (!rst_n) qacceptn && !gate_enable[GATE_REGS] && port_valid == 5'b10000);
 
   wake_inbound_c :
-  cover property (@(posedge clk) disable iff (!rst_n) gated && port_valid == 5'b01000);
+  cover property (@(posedge clk) disable iff (!rst_n) qacceptn && !gate_enable[GATE_INB] && port_valid == 5'b01000);
 
   wake_inv_c :
-  cover property (@(posedge clk) disable iff (!rst_n) gated && port_valid == 5'b00100);
+  cover property (@(posedge clk) disable iff (!rst_n) qacceptn && !gate_enable[GATE_ATS] && port_valid == 5'b00100);
 
   wake_tcpl_c :
-  cover property (@(posedge clk) disable iff (!rst_n) gated && port_valid == 5'b00010);
+  cover property (@(posedge clk) disable iff (!rst_n) qacceptn && !gate_enable[GATE_ATC] && port_valid == 5'b00010);
 
   wake_prgrsp_c :
-  cover property (@(posedge clk) disable iff (!rst_n) gated && port_valid == 5'b00001);
+  cover property (@(posedge clk) disable iff (!rst_n) qacceptn && !gate_enable[GATE_ATS] && port_valid == 5'b00001);
 
   // quiesce requests racing a doorbell or an invalidation, in each order and in the same cycle
   logic doorbell_valid;

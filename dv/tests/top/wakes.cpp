@@ -8,10 +8,10 @@ namespace {
 constexpr uint32_t kPasid = 17;
 constexpr unsigned kRing = 3;
 constexpr uint32_t kRegPowerPolicy = 0x0030;
-constexpr unsigned kAllGates = 0x3ff;
+constexpr unsigned kAtcGate = 1u << 3;
 
 // counts the cycles in which a translation completion is the only input valid
-// while the bridge runs with a clock gate closed
+// while the bridge runs with the ATC clock gate closed
 struct TcplWakeProbe : ClockedModel {
   using ClockedModel::ClockedModel;
   uint64_t wakes = 0;
@@ -22,7 +22,7 @@ struct TcplWakeProbe : ClockedModel {
     const unsigned open = dut.rootp->vgd_top__DOT__u_power_monitor__DOT__gates_open;
     const bool others = dut.s_axil_awvalid || dut.s_axil_wvalid || dut.s_axil_arvalid || dut.s_axi_awvalid ||
                         dut.s_axi_wvalid || dut.s_axi_arvalid || dut.ats_inv_valid || dut.ats_prgrsp_valid;
-    if (dut.ats_tcpl_valid && !others && dut.qacceptn && (open & kAllGates) != kAllGates) ++wakes;
+    if (dut.ats_tcpl_valid && !others && dut.qacceptn && !(open & kAtcGate)) ++wakes;
   }
 };
 
@@ -53,8 +53,8 @@ VGD_TEST(power_wake_translation) {
   }
   check_all(env, driver, ids);
 
-  env.check(probe.wakes > 0, "no translation completion met a closed clock gate with no other valid offered");
-  env.note(std::to_string(probe.wakes) + " cycles with ats_tcpl_valid alone and a clock gate closed");
+  env.check(probe.wakes > 0, "no translation completion met a closed ATC clock gate with no other valid offered");
+  env.note(std::to_string(probe.wakes) + " cycles with ats_tcpl_valid alone and the ATC clock gate closed");
 }
 
 }  // namespace vgd
