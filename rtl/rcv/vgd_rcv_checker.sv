@@ -159,6 +159,11 @@ module vgd_rcv_checker
   cover property (@(posedge clk) disable iff (!rst_n)
       timeout_found && ((recovery_valid && !recovery_ready) || (abort_mark_valid && !abort_mark_ready)));
 
+  // the drives that meet a containment condition in a cycle, also read by the top-level tests
+  logic [NUM_DRIVES-1:0] contain_met  /*verilator public_flat_rd*/;
+
+  assign contain_met = contain_set;
+
   contain_same_cycle_c :
-  cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(contain_set));
+  cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(contain_met));
 endmodule
