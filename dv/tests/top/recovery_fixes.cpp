@@ -1,6 +1,8 @@
 #include <array>
 #include <map>
+#include <set>
 
+#include "Vvgd_top___024root.h"
 #include "recovery.h"
 
 namespace vgd {
@@ -49,6 +51,48 @@ void steady(Env& env) {
   env.agent().options().latency_jitter = 0;
   env.agent().options().in_order = true;
 }
+
+// cycles in which the completion checker sees an abort meet its command's fence completion
+struct AbortAtDone : ClockedModel {
+  using ClockedModel::ClockedModel;
+  uint64_t cycles = 0;
+
+  void drive(Vvgd_top&) override {}
+  void sample(Vvgd_top& dut) override {
+    if (dut.rootp->vgd_top__DOT__u_cpl__DOT__u_checker__DOT__abort_at_done) ++cycles;
+  }
+};
+
+// cycles in which the recovery checker sees two or more drives meet a containment condition
+struct ContainMeet : ClockedModel {
+  using ClockedModel::ClockedModel;
+  std::vector<std::pair<uint64_t, uint32_t>> meets;
+
+  void drive(Vvgd_top&) override {}
+  void sample(Vvgd_top& dut) override {
+    const uint32_t met = dut.rootp->vgd_top__DOT__u_rcv__DOT__u_checker__DOT__contain_met;
+    if (dut.rst_n && (met & (met - 1))) meets.push_back({cycle, met});
+  }
+};
+
+// holds every inbound W beat of the link until a given cycle
+struct WHold : ClockedModel {
+  WHold(const uint64_t& cycle, Link& link) : ClockedModel(cycle), link(link) {}
+  Link& link;
+  uint64_t until = 0;
+
+  void hold_until(uint64_t cycle_to_release) {
+    until = cycle_to_release;
+    link.w_gap = 1.0;
+  }
+  void drive(Vvgd_top&) override {
+    if (until && cycle >= until) {
+      link.w_gap = 0.0;
+      until = 0;
+    }
+  }
+  void sample(Vvgd_top&) override {}
+};
 
 }  // namespace
 
@@ -292,13 +336,24 @@ VGD_TEST(containment_same_cycle_sweep) {
   timeouts.fill(kDriveTimeout);
   std::array<uint64_t, kNumDrives> calibrated{};
 
-  // returns the cycle into the phase at which each drive's bit was first read set
-  auto phase = [&](unsigned fillers, const std::string& name) {
-    std::array<uint64_t, kNumDrives> contained{};
+  // the address cycle into the phase of the read that first saw each drive's
+  // bit set and of the last read that saw it clear. With probe set, one read
+  // of CONTAINED is made at that cycle before the others.
+  struct Reads {
+    std::array<uint64_t, kNumDrives> set{};
+    int64_t probe_cycle = -1;
+    uint32_t probe_value = 0;
+    std::vector<std::pair<uint64_t, uint32_t>> meets;  // cycle into the phase, drives
+  };
+  ContainMeet& meet = env.own<ContainMeet>();
+  auto phase_reads = [&](unsigned fillers, const std::string& name, int64_t probe) {
+    Reads reads;
+    std::array<uint64_t, kNumDrives>& contained = reads.set;
     Bench b(env);
     steady(env);
     set_drive_latency(env, 300, 0);
     const uint64_t start = env.cycle();
+    meet.meets.clear();
     for (unsigned d = 1; d < kNumDrives; ++d) {
       b.tune(d, {128, 3, timeouts[d]});
       env.drive(d).config().answer_aborts = d != kScanned;
@@ -333,6 +388,12 @@ VGD_TEST(containment_same_cycle_sweep) {
     for (unsigned id : ids) b.outcomes.expect(id, kDriveContained);
     b.driver.doorbell(0);
 
+    if (probe >= 0) {
+      while (static_cast<int64_t>(env.cycle() - start) < probe - 1) env.step();
+      reads.probe_value = env.reg_read(kContainedRegister);
+      reads.probe_cycle = static_cast<int64_t>(env.lite().address_cycle - start);
+    }
+
     // a bit that rises after EVENT_STATUS[7] was cleared must set it again.
     // Bits read after the clear's own read are checked, as one that rose while
     // the clear was written may have had its event cleared with it.
@@ -364,8 +425,10 @@ VGD_TEST(containment_same_cycle_sweep) {
     for (unsigned d = 0; d < kNumDrives; ++d) env.drive(d).stop();
     b.outcomes.wait(ids, 20'000);
     b.outcomes.finish(50'000);
-    return contained;
+    for (const auto& [cycle, drives] : meet.meets) reads.meets.push_back({cycle - start, drives});
+    return reads;
   };
+  auto phase = [&](unsigned fillers, const std::string& name) { return phase_reads(fillers, name, -1).set; };
 
   // drive 2's containment moves with its TIMEOUT until its command is first
   // found a scan lap later; the silent drives' move in whole laps. The lap is
@@ -394,14 +457,59 @@ VGD_TEST(containment_same_cycle_sweep) {
   env.check(reference == repeat, "a phase run twice gave different containment cycles, so the sweep is not exact");
 
   unsigned close = 0;
+  unsigned met = 0;
   for (unsigned fillers = 1; fillers < kPhases; ++fillers) {
-    const auto cycles = phase(fillers, std::to_string(fillers) + " fillers: ");
+    const std::string name = std::to_string(fillers) + " fillers: ";
+    const Reads first = phase_reads(fillers, name, -1);
     for (unsigned d : silent)
-      if (cycles[d] == cycles[kScanned]) ++close;
-  }
-  env.note(std::to_string(close) + " containments of a silent drive read first in the same read as drive 2's");
-}
+      if (first.set[d] == first.set[kScanned]) ++close;
+    if (first.meets.empty()) continue;
 
+    // Drives that meet their conditions in one cycle, as the recovery checker
+    // sees it, must show in CONTAINED in cycles of their own, lowest drive
+    // first. A repeat of the phase with one CONTAINED read placed at each cycle
+    // around the meeting finds the cycle in which each bit rose.
+    const auto [cycle, drives] = first.meets.front();
+    ++met;
+    std::array<int64_t, kNumDrives> rose;
+    rose.fill(-1);
+    int64_t last_clear = -1;
+    std::set<int64_t> read_at;
+    for (int64_t at = static_cast<int64_t>(cycle) - 4; at <= static_cast<int64_t>(cycle) + 24; ++at) {
+      const Reads probe = phase_reads(fillers, name + "read at " + std::to_string(at) + ": ", at);
+      env.check(!probe.meets.empty() && probe.meets.front() == first.meets.front(),
+                name + "a phase with a read at " + std::to_string(at) + " moved the containment conditions");
+      read_at.insert(probe.probe_cycle);
+      for (unsigned d = 1; d < kNumDrives; ++d) {
+        if (!(drives >> d & 1)) continue;
+        if (probe.probe_value >> d & 1) {
+          if (rose[d] < 0) rose[d] = probe.probe_cycle;
+        } else {
+          env.check(rose[d] < 0, name + "CONTAINED[" + std::to_string(d) + "] read clear after it was read set");
+          last_clear = std::max(last_clear, probe.probe_cycle);
+        }
+      }
+    }
+    std::string list;
+    int64_t previous = -1;
+    for (unsigned d = 1; d < kNumDrives; ++d) {
+      if (!(drives >> d & 1)) continue;
+      env.check(rose[d] >= 0 && read_at.count(rose[d] - 1),
+                name + "the probes did not read CONTAINED[" + std::to_string(d) + "] in the cycle before it rose");
+      list += " " + std::to_string(d) + "@" + std::to_string(rose[d]);
+      env.check(rose[d] > previous, name + "drives" + list + " met their containment conditions in cycle " +
+                                        std::to_string(cycle) + ", want their CONTAINED bits to rise one per cycle, " +
+                                        "lowest drive first");
+      previous = rose[d];
+    }
+    env.check(last_clear >= 0, name + "the probes did not start before the first CONTAINED bit rose");
+    env.note(name + "drives met their containment conditions in cycle " + std::to_string(cycle) +
+             "; CONTAINED bits first read set (drive@cycle):" + list);
+  }
+  env.note(std::to_string(close) + " containments of a silent drive read first in the same read as drive 2's; " +
+           std::to_string(met) + " phases with two drives meeting their conditions in one cycle");
+  env.check(met > 0, "no phase made two drives meet their containment conditions in one cycle");
+}
 // a completion entry for a command that containment ended is stale, even
 // while the command still waits for its writes. Drive 4 is contained through
 // an Abort it never answers. A second command has written its data, with
@@ -428,8 +536,10 @@ VGD_TEST(stale_cqe_after_containment) {
     uint32_t duplicate = 0;
     uint32_t events = 0;
   };
-  // the burst goes lead cycles before the calibrated containment, or never for lead < 0
-  auto phase = [&](int64_t lead, uint64_t containment, const std::string& name) {
+  // the burst goes lead cycles before the calibrated containment, or never for
+  // lead < 0. With hold set its W beats wait until that many cycles after it.
+  WHold& w_hold = env.own<WHold>(env.link());
+  auto phase = [&](int64_t lead, uint64_t containment, const std::string& name, int64_t hold = -1) {
     Result result;
     Bench b(env);
     steady(env);
@@ -486,6 +596,7 @@ VGD_TEST(stale_cqe_after_containment) {
         if (env.drive(kDrive).on_cqe) env.drive(kDrive).on_cqe(last);
       };
       result.sent = env.cycle() - start;
+      if (hold >= 0) w_hold.hold_until(start + containment + static_cast<uint64_t>(hold));
       env.link().post_write(kDrive, std::move(write));
     }
 
@@ -538,6 +649,32 @@ VGD_TEST(stale_cqe_after_containment) {
   env.note(std::to_string(before) + " phases took the entry as the completion, " + std::to_string(stale) +
            " counted it stale, " + std::to_string(refused) + " refused the burst");
   env.check(before > 0 && refused > 0, "the sweep did not cross the containment");
+
+  // the same bursts with their W beats held until 100 cycles after the
+  // containment, so that the entries reach the bridge after it. A burst whose
+  // AW was taken before the containment is handled wholly as before it, so the
+  // last entry is still the second command's completion, and a later one is
+  // refused. The entry of a command already ended by containment is thereby
+  // never seen at the ports.
+  unsigned after = 0;
+  for (int64_t lead = 12; lead >= 0; --lead) {
+    const std::string name = "W held, AW sent " + std::to_string(lead) + " cycles before the containment: ";
+    const Result r = phase(lead, calibration.contained, name, 100);
+    env.check(r.duplicate == 0 && !(r.events & 2),
+              name + "DUP_CQE_COUNT " + std::to_string(r.duplicate) + ", EVENT_STATUS " + std::to_string(r.events) +
+                  ", want no duplicate");
+    if (r.resp != kRespOkay) {
+      env.check(r.stale == 0, name + "refused entries counted in STALE_CQE_COUNT");
+      continue;
+    }
+    env.check(r.answered > r.contained, name + "the burst was answered before the containment was read");
+    env.check(r.stale == kEntries - 1, name + "STALE_CQE_COUNT " + std::to_string(r.stale) + ", EVENT_STATUS " +
+                                           std::to_string(r.events) + ", want " + std::to_string(kEntries - 1) +
+                                           " stale, as the burst was taken before the containment");
+    ++after;
+  }
+  env.note(std::to_string(after) + " bursts taken before the containment delivered their entries after it");
+  env.check(after > 0, "no burst with held W beats was taken before the containment");
 }
 
 // an abort that reaches the completion engine in the cycle in which its
@@ -564,7 +701,9 @@ VGD_TEST(abort_at_fence_completion_sweep) {
     uint8_t resp = 0xff;
     uint64_t fetched = 0;
     std::vector<Sample> counts;  // TIMEOUT_COUNT while polled
+    uint64_t meets = 0;          // cycles of the completion checker's abort_at_done
   };
+  AbortAtDone& at_done = env.own<AbortAtDone>();
   // entry and release are cycles into the phase; poll reads TIMEOUT_COUNT until the entry is sent
   auto phase = [&](int64_t entry, int64_t release, bool poll, const std::string& name) {
     Result result;
@@ -579,6 +718,7 @@ VGD_TEST(abort_at_fence_completion_sweep) {
     config.max_burst = 512;
     config.random_split = false;
 
+    at_done.cycles = 0;
     const unsigned id = b.submit(0, b.read(kDrive, 0x300, 1));
     b.outcomes.expect(id, kSuccess);
     b.outcomes.allow(id, kTimeout);
@@ -635,6 +775,7 @@ VGD_TEST(abort_at_fence_completion_sweep) {
     result.found = env.reg_read(kTimeoutCountRegister);
     b.outcomes.finish(50'000);
     result.status = b.outcomes.request(id).record.status;
+    result.meets = at_done.cycles;
     env.check(result.resp == kRespOkay, name + "the completion entry was refused");
     return result;
   };
@@ -669,8 +810,11 @@ VGD_TEST(abort_at_fence_completion_sweep) {
   }
   env.check(unseen > 0 && first != kNever, "the entry times did not cross the finding");
 
-  // the B released around the abort's arrival
+  // the B released around the abort's arrival. The release whose fence
+  // completion meets the abort is not visible at the ports, so the completion
+  // checker's abort_at_done names it, and such a release must end TIMEOUT.
   std::vector<uint8_t> statuses;
+  unsigned met = 0;
   for (int64_t release = first - 4; release <= first + 40; ++release) {
     const std::string name = "B released at " + std::to_string(release) + ", entry at " + std::to_string(first) + ": ";
     const Result r = phase(first, release, false, name);
@@ -679,11 +823,16 @@ VGD_TEST(abort_at_fence_completion_sweep) {
               name + "record status " + std::to_string(r.status) + ", want TIMEOUT or SUCCESS");
     if (!statuses.empty() && statuses.back() == kTimeout)
       env.check(r.status == kTimeout, name + "SUCCESS after an earlier release ended TIMEOUT");
+    if (r.meets) {
+      ++met;
+      env.check(r.status == kTimeout, name + "the command became done in its abort's cycle, yet ended SUCCESS");
+    }
     statuses.push_back(r.status);
   }
   const auto successes = std::count(statuses.begin(), statuses.end(), kSuccess);
   env.note("entry first found at " + std::to_string(first) + "; " + std::to_string(successes) +
-           " releases ended SUCCESS, " + std::to_string(statuses.size() - successes) + " TIMEOUT");
+           " releases ended SUCCESS, " + std::to_string(statuses.size() - successes) + " TIMEOUT; " +
+           std::to_string(met) + " met the abort in its cycle");
 }
 
 }  // namespace vgd
