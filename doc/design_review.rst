@@ -224,11 +224,8 @@ Second review
 RTL defects
 -----------
 
-The defects below were found in the RTL after the reviews. The tests of the
-first four fail while the defect is present. The test of the fifth passes on the
-RTL with the defect, because with four host pieces waiting, the most the
-specification allows before HBM pieces may be held, the upstream queue still
-has room.
+The defects below were found in the RTL after the reviews. The tests of all
+five fail while the defect is present.
 
 .. list-table::
    :header-rows: 1
@@ -285,7 +282,11 @@ has room.
      - medium
      - A piece waits only for the queue of the port it is read from.
      - ``write_hbm_reads_m_up_stalled``: every HBM piece of the accepted reads
-       is read while four host pieces wait for ``m_up``
+       is read while seven host pieces wait for ``m_up``, which fills its queue
+       at the ports; it fails on the design before the fix, where no HBM piece
+       is read. ``write_hbm_reads_m_up_stalled_limit``: with eight host pieces,
+       the HBM pieces held behind them are read once ``m_up`` takes reads
+       again
 
 Recovery and testbench cases
 ----------------------------
@@ -293,7 +294,7 @@ Recovery and testbench cases
 The first five cases below were found in the recovery unit and the completion
 engine after their RTL was written, and their fixes are stated in the
 Viborg-GDS interface specification (sections Admin mailbox, Completion queues,
-Replay, Timeouts and Abort, and Containment). The last two are limits of the
+Replay, Timeouts and Abort, and Containment). The last five are limits of the
 top-level testbench.
 
 .. list-table::
@@ -323,18 +324,23 @@ top-level testbench.
      - Finding a command (TIMEOUT_COUNT) no longer waits for its abort, and a
        command whose entry arrives before its abort ends by that entry.
      - top-level ``timeout_bound_events_stalled``, three stalls of the
-       consumers at the ports; it passes on the design before the fix, as no
-       stall tried delayed the scan; recovery unit test
-       ``rcv_detection_stalled`` fails on that design
+       consumers at the ports, in which the recovery checker's
+       ``found_while_events_wait_c`` was hit once; it passes on the design
+       before the fix, as no stall tried held an event long enough to delay
+       the scan past the bound; recovery unit test ``rcv_detection_stalled``
+       fails on that design
    * - 3
      - Two drives meet a containment condition in the same cycle and only one
        event is reported.
      - medium
      - Containments are reported one per cycle, lowest drive first, each with
        its CONTAINED bit and EVENT_STATUS[7].
-     - top-level ``containment_same_cycle_sweep``; it passes on the design
-       before the fix, as register reads cannot tell the cases apart;
-       recovery unit test ``rcv_contain_same_cycle`` fails on that design
+     - top-level ``containment_same_cycle_sweep``, which repeats each phase in
+       which the recovery checker's ``contain_same_cycle_c`` sees two drives
+       meet their conditions, with one CONTAINED read at each cycle around
+       the meeting; it fails on the design before the fix (drives 2 and 5,
+       with two fillers, rise in the same cycle); recovery unit test
+       ``rcv_contain_same_cycle``
    * - 4
      - An abort reaches the completion engine in the cycle in which its
        command's last write is acknowledged. The abort is ignored, the inbound
@@ -343,9 +349,10 @@ top-level testbench.
      - medium
      - An abort that arrives in or before the cycle the command becomes done
        counts, and a later one is ignored.
-     - top-level ``abort_at_fence_completion_sweep``; it passes on the design
-       before the fix, as no entry sent after the finding reached the
-       completion engine before the abort; completion unit test
+     - top-level ``abort_at_fence_completion_sweep``, which requires TIMEOUT at
+       any release that the completion checker's ``abort_at_done_c`` sees meet
+       the abort; none of its 45 releases met it, so it passes on the design
+       before the fix (test plan, Known gaps); completion unit test
        ``abort_meets_fence`` fails on that design
    * - 5
      - A completion entry for a command already ended by containment is
@@ -353,10 +360,12 @@ top-level testbench.
      - low
      - Such an entry is stale, even while the command's tag waits for its
        writes.
-     - top-level ``stale_cqe_after_containment``; it passes on the design
-       before the fix, as an entry is either taken before the containment or
-       refused; completion unit test ``contained_entry_stale`` fails on that
-       design
+     - top-level ``stale_cqe_after_containment``, also with the W beats of
+       each burst held until after the containment; it passes on the design
+       before the fix, as a burst taken before the containment is handled as
+       before it and a later one is refused, so the case is not seen at the
+       ports (test plan, Known gaps); completion unit test
+       ``contained_entry_stale`` fails on that design
    * - 6
      - The scoreboard had no prediction for FETCH_ERROR and RECORD_ERROR
        halts, so those tests checked them by hand and dropped the scoreboard.
@@ -374,3 +383,36 @@ top-level testbench.
        a READ from the blocks stored when it is predicted.
      - read-write build ``write_read_back_random`` (two seeds); reference-model
        self-test case for a written block
+   * - 8
+     - ``write_hbm_reads_m_up_stalled`` kept four host pieces waiting for a
+       stalled ``m_up``. The design whose pieces waited for both read ports
+       still read HBM pieces with up to six waiting, so the test passed on it.
+       With HBM reads started first, the reads outstanding on ``s_axi`` left
+       no room for more host pieces.
+     - medium
+     - The HBM commands are fetched first and their source reads held back,
+       so that seven host pieces wait before any HBM read. A limit test adds
+       an eighth.
+     - read-write build ``write_hbm_reads_m_up_stalled``, which fails on the
+       design before the port-wait fix, and
+       ``write_hbm_reads_m_up_stalled_limit``
+   * - 9
+     - The wake cover points counted a valid at a port while any clock gate
+       was closed, so a valid that found its own unit running counted as a
+       wake.
+     - low
+     - Each wake point requires the clock of the unit behind its port to be
+       closed, as in the table of the Power section of the specification.
+     - ``power_wake_ports`` hits all five wake points; the wake from
+       ``ats_tcpl`` is no longer a known shortfall
+   * - 10
+     - The top-level tests of same-cycle containment and of the completion
+       entry after containment could not tell the designs before and after
+       their fixes apart.
+     - medium
+     - Phases with a meeting are repeated with a CONTAINED read at each cycle
+       around it, and the entry bursts are sent again with their W beats held
+       past the containment.
+     - ``containment_same_cycle_sweep`` fails on the design before its fix;
+       ``stale_cqe_after_containment`` shows that the entry case is not
+       reached at the ports (test plan, Known gaps)

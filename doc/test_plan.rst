@@ -480,7 +480,14 @@ containment_same_cycle_sweep          drive 2 answers its Abort without ending
                                       few dozen cycles, over 32 phases that move
                                       drive 2's tag by one; every CONTAINED bit,
                                       CTRL, EVENT_STATUS[7] for each new bit and
-                                      every request DRIVE_CONTAINED
+                                      every request DRIVE_CONTAINED. A phase in
+                                      which the recovery checker sees two drives
+                                      meet their conditions in one cycle is run
+                                      again with one CONTAINED read at each cycle
+                                      from 4 before to 24 after that cycle; their
+                                      bits must rise in cycles of their own,
+                                      lowest drive first, and some phase must
+                                      meet
 abort_at_fence_completion_sweep       a one-burst command with its B held and its
                                       entry sent by the test, REPLAY_LIMIT 0; the
                                       entry sent at each cycle across the finding,
@@ -488,13 +495,19 @@ abort_at_fence_completion_sweep       a one-burst command with its B held and it
                                       before to 40 after that entry; not found
                                       gives SUCCESS, and a found command TIMEOUT
                                       or SUCCESS, never SUCCESS at a later
-                                      release than a TIMEOUT
+                                      release than a TIMEOUT; a release in which
+                                      the completion checker sees the abort meet
+                                      the command's fence completion must end
+                                      TIMEOUT
 stale_cqe_after_containment           drive 4 contained through an unanswered
                                       Abort while another command's data B is
                                       held and its entry ends a burst of 32, sent
                                       at each cycle from 12 before the containment;
                                       the burst is refused or its entries counted,
-                                      31 or 32 stale, never a duplicate
+                                      31 or 32 stale, never a duplicate; then the
+                                      same bursts with W held until 100 cycles
+                                      after the containment, where a burst taken
+                                      before it counts 31 stale
 ===================================== ===========================================
 
 The three sweep tests run phases of their own after a reset each, with drive,
@@ -502,6 +515,24 @@ memory and agent timing made fixed, so that a phase run again repeats every
 handshake in the same cycle. A calibration phase measures the cycle of the
 event to meet, and each later phase moves one stimulus by one cycle. Each test
 checks that its phases repeat the calibration where they should.
+
+The recovery and completion checkers give two of these tests the cycle that
+the ports do not show. ``containment_same_cycle_sweep`` reads which drives meet
+a containment condition in a cycle, and ``abort_at_fence_completion_sweep``
+reads whether an abort reaches the completion engine in the cycle its command
+becomes done. Each test judges only what it reads at the ports in those
+phases.
+
+These tests were run with ``dv/run_top.sh`` on coverage builds of the current
+design and on copies of the design before each fix (the RTL of the parent of
+the fixing commit, 8546311 for the recovery unit and df4e6c0 for the
+completion engine, with the probe of the current checkers added). On the
+current design ``containment_same_cycle_sweep`` met in five phases, each with
+the lower drive's CONTAINED bit one cycle before the other's, and on the design
+before the fix it failed with drives 2 and 5 rising in the same cycle.
+``timeout_bound_events_stalled``, ``abort_at_fence_completion_sweep`` and
+``stale_cqe_after_containment`` passed on both designs, for the reasons given
+under Known gaps.
 
 Invalidation
 ~~~~~~~~~~~~
@@ -649,8 +680,8 @@ power_wake                       inbound writes at a closed inbound clock and
                                  AWVALID or of the rise of qreqn
 power_wake_translation           hysteresis 4 and 1,500-cycle translations;
                                  a translation completion is offered alone with
-                                 a clock gate closed, and each request ends as
-                                 predicted
+                                 the ATC clock gate closed, and each request
+                                 ends as predicted (known failure)
 power_qchannel                   accept in the cycle after qreqn falls at an idle
                                  bridge, every clock closed; deny under traffic,
                                  which goes on; accept once it has drained
@@ -711,65 +742,71 @@ The scoreboard checks every source beat against the memory under the
 translation of its time, and every block of a successful WRITE request on the
 drive against the source.
 
-================================ ================================================
-Test                             Stimulus and checks
-================================ ================================================
-write_example, write_example_    the example descriptor as a WRITE from HBM, from
-host, write_example_2m           host memory and from a 2 MiB page
-write_read_only_requests         sources mapped with read permission only;
-                                 translation requests with no_write set
-write_read_mixed                 READ and WRITE requests interleaved on one
-                                 drive, then across every drive
-write_read_sizes_and_ids         source reads of 128, 256 and 512 bytes, with
-                                 distinct IDs and with one ID for all
-write_backpressure_s_axi_r,      the drive stalls R; memory and the link stall
-write_backpressure_m_mem_r,      their R beats
+================================== ================================================
+Test                               Stimulus and checks
+================================== ================================================
+write_example, write_example_      the example descriptor as a WRITE from HBM, from
+host, write_example_2m             host memory and from a 2 MiB page
+write_read_only_requests           sources mapped with read permission only;
+                                   translation requests with no_write set
+write_read_mixed                   READ and WRITE requests interleaved on one
+                                   drive, then across every drive
+write_read_sizes_and_ids           source reads of 128, 256 and 512 bytes, with
+                                   distinct IDs and with one ID for all
+write_backpressure_s_axi_r,        the drive stalls R; memory and the link stall
+write_backpressure_m_mem_r,        their R beats
 write_backpressure_m_up_r
-write_backpressure_m_up_ar       24 WRITE requests from host memory while m_up
-                                 refuses AR on three cycles in five; every
-                                 request ends as predicted
-write_read_error                 one SLVERR and one DECERR beat; each command is
-                                 replayed once and succeeds
-write_read_error_limit           every issue of a command meets an error; the
-                                 request fails once its replays are used up
-write_inv_in_flight              a source page moved while its reads are in
-                                 flight; the invalidation completes only after
-                                 they return, and no read reaches the old frame
-write_source_not_present         a source page removed after pre-translation;
-                                 the command replays and its page request maps
-                                 the page again
-write_prq_source                 a source not present at pre-translation, mapped
-                                 by a read-only page request, and one whose page
-                                 request fails (TRANSLATION_FAULT)
-write_refused_reads              every row of the Source reads table that
-                                 refuses, each SLVERR with zero data and one
-                                 REJECT_COUNT, beside an allowed read
-write_window_write_refused       an inbound write to a WRITE command's window is
-                                 refused and never lands
-write_reset_mid_transfer (two    reset with source reads in flight, a read in the
-seeds)                           first cycle after it, then a clean second phase
-write_read_back_random (two      24 ranges of 1 to 48 blocks on six drives,
-seeds)                           each written, read back into other buffers once
-                                 the WRITE's record is seen, rewritten in part
-                                 and read back again; the scoreboard checks
-                                 every byte, and each byte read back is also
-                                 compared with the source of its last WRITE
-write_random (two seeds)         mixed traffic while the agent invalidates, moves
-                                 and clears pages at random; every request ends
-                                 as predicted
-write_throughput                 eight drives read 4 KiB commands as 256-byte
-                                 reads from warm HBM; the rate over a
-                                 30,000-cycle window, with no target
-write_hbm_reads_m_up_stalled     seven drives read HBM sources at full rate
-                                 while m_up refuses every read and the four
-                                 pieces of an eighth drive's host source wait
-                                 for it; every HBM piece of the reads accepted
-                                 on s_axi up to 500 cycles before the end of a
-                                 2,000-cycle window is read, and the pieces read
-                                 in the window are printed as a figure
-write_refused_read_only          read-only build: a WRITE descriptor completes
-                                 INVALID with detail OPCODE and is never read
-================================ ================================================
+write_backpressure_m_up_ar         24 WRITE requests from host memory while m_up
+                                   refuses AR on three cycles in five; every
+                                   request ends as predicted
+write_read_error                   one SLVERR and one DECERR beat; each command is
+                                   replayed once and succeeds
+write_read_error_limit             every issue of a command meets an error; the
+                                   request fails once its replays are used up
+write_inv_in_flight                a source page moved while its reads are in
+                                   flight; the invalidation completes only after
+                                   they return, and no read reaches the old frame
+write_source_not_present           a source page removed after pre-translation;
+                                   the command replays and its page request maps
+                                   the page again
+write_prq_source                   a source not present at pre-translation, mapped
+                                   by a read-only page request, and one whose page
+                                   request fails (TRANSLATION_FAULT)
+write_refused_reads                every row of the Source reads table that
+                                   refuses, each SLVERR with zero data and one
+                                   REJECT_COUNT, beside an allowed read
+write_window_write_refused         an inbound write to a WRITE command's window is
+                                   refused and never lands
+write_reset_mid_transfer (two      reset with source reads in flight, a read in the
+seeds)                             first cycle after it, then a clean second phase
+write_read_back_random (two        24 ranges of 1 to 48 blocks on six drives,
+seeds)                             each written, read back into other buffers once
+                                   the WRITE's record is seen, rewritten in part
+                                   and read back again; the scoreboard checks
+                                   every byte, and each byte read back is also
+                                   compared with the source of its last WRITE
+write_random (two seeds)           mixed traffic while the agent invalidates, moves
+                                   and clears pages at random; every request ends
+                                   as predicted
+write_throughput                   eight drives read 4 KiB commands as 256-byte
+                                   reads from warm HBM; the rate over a
+                                   30,000-cycle window, with no target
+write_hbm_reads_m_up_stalled       m_up refuses every read and an eighth drive
+                                   keeps seven one-piece reads of a host source
+                                   waiting for it, then seven drives whose
+                                   commands were fetched before read HBM
+                                   sources; every HBM piece of the reads
+                                   accepted on s_axi up to 500 cycles before the
+                                   end of a 2,000-cycle window is read on m_mem,
+                                   with m_up ARVALID high to the end
+write_hbm_reads_m_up_stalled_limit the same with eight host pieces waiting; once
+                                   m_up takes reads again, every HBM piece
+                                   accepted on s_axi is read within 500 cycles
+                                   and every request ends as predicted; the HBM
+                                   pieces read during the stall are printed
+write_refused_read_only            read-only build: a WRITE descriptor completes
+                                   INVALID with detail OPCODE and is never read
+================================== ================================================
 
 The reorder buffer of the write path has its own testbench (``dv/unit/wrp_rob``),
 written from its port description in its unit document, and its ordering properties are also proved in
@@ -982,10 +1019,16 @@ Abort completed                    ``abort_completed_c``                 all
 drive contained                    ``contained_c``                       all
 containment released               ``contain_released_c``                all
 drive enabled after containment    ``reenabled_c``                       all
+command found while a recovery     ``found_while_events_wait_c``         all
+event waits for its consumer
+two drives meeting a containment   ``contain_same_cycle_c``              all
+condition in one cycle
 replay of discarded data           ``replay_discarded_c`` of the         all
                                    completion checker
 replay of a retryable status       ``replay_retryable_c``                all
 replay of a timed-out command      ``replay_timeout_c``                  all
+abort in the cycle its command's   ``abort_at_done_c`` of the            all
+fence completion retires           completion checker
 wake from the register port        ``wake_lite_c`` of the power monitor  all
 wake from the inbound port         ``wake_inbound_c``                    all
 wake from ``ats_inv``              ``wake_inv_c``                        all
@@ -1011,8 +1054,11 @@ cycle a checker can see:
 * A race of a quiesce request counts a valid offered in the cycle before
   ``qreqn`` falls, rising in the same cycle, or rising while ``qreqn`` has been
   low for a cycle. A doorbell is an AXI4-Lite AW to a ring doorbell.
-* A wake is a valid offered at one input port alone while the bridge runs with
-  at least one clock gate closed.
+* A wake is a valid offered at one input port alone while the bridge runs and
+  the clock of the unit behind that port is closed. The units are those of the
+  table in the Power section of the specification (registers for ``s_axil``,
+  inbound router for ``s_axi``, ATC for ``ats_tcpl``, ATS engine for
+  ``ats_inv`` and ``ats_prgrsp``).
 * A gate closed after the hysteresis is a fall of a unit enable while ``qreqn``
   was high in this cycle and the one before, so that a stop does not count.
 
@@ -1025,13 +1071,14 @@ there for a single instance as ``cover:NAME@INSTANCE``.
 The stall of ``ats_prq`` is reached by ``prq_backpressure``, and the stall of
 ``m_up`` AR by ``write_backpressure_m_up_ar`` in the read-write build.
 
-A wake from ``ats_tcpl`` is not reached, and is listed as a known shortfall. A
-translation completion is due only while the ATC is busy with its request, and
-the relaying term of the power manager (Power manager document, Clock gating)
-then keeps every gate open. The interface specification requires only the ATC
-clock to run at that time, so this follows from the design.
-``power_wake_translation`` was written to reach the point and fails, as listed
-in the README.
+Each wake point requires the clock of the unit behind its own port to be
+closed. A translation completion that is due never meets a closed ATC clock,
+because the interface specification keeps that clock running while a
+translation request is outstanding. The wake from ``ats_tcpl`` is therefore
+reached by the completion for no request that ``power_wake_ports`` offers to a
+fully gated bridge. ``power_wake_translation`` asks for a due completion at a
+closed ATC clock, which the specification rules out, and stays listed as a
+known failure in the README.
 
 The top-level checker's own Q-channel cover, ``qreq_seen_c``, exists only
 where the checker is bound for a build without the power manager. Both builds
@@ -1126,6 +1173,16 @@ hysteresis
 stop with the ATC retained         726
 stop with the ATC flushed          383
 ================================== =========
+
+After the wake points were narrowed to the clock of the unit behind each port,
+the power tests of both builds were run again on coverage builds with
+``dv/run_top.sh`` (a list of the 16 power tests of ``tests.list`` and
+``power_idle_gating`` and ``power_random_traffic`` of ``tests_rw.list``), and the
+cover points were read from that data with ``dv/coverage/report.py``. Every
+power test passed but ``power_wake_translation``. The wakes from the register
+port, the inbound port, ``ats_inv``, ``ats_tcpl`` and ``ats_prgrsp`` were hit
+29, 16, 6, 3 and 3 times. ``power_wake_ports`` alone hit each of the five three
+times. The whole of ``make coverage`` was not run again.
 
 The stalls of ``ats_prq`` and ``m_up`` AR were hit 12 and 2,203 times. The race
 points and the PRP-list point were hit one to three times. They are reached by
@@ -1449,32 +1506,53 @@ Known gaps
   bound on staging timeouts applies only when every chain of requests ended
   within 256 cycles and never 32 requests were outstanding, because time spent
   in the bridge before a request is sent is not visible.
-* ``write_hbm_reads_m_up_stalled`` keeps four host pieces waiting, the number
-  the specification allows before HBM pieces may be held. Beats return to the
-  drives in AR order, so the HBM rate behind a stuck host read is bounded by the
-  reads outstanding, and the test checks that those reads are served rather
-  than a rate. The current RTL passes it, so the defect it covers is not seen
-  at the ports in this case.
+* The interface specification (Write path, Source reads) lets four pieces queue
+  for a stalled ``m_up``, after which a further translated piece for it holds
+  the pieces behind it. At the ports the design lets seven host pieces wait
+  while HBM pieces are still read, and the eighth holds them. The count of
+  seven in ``write_hbm_reads_m_up_stalled`` was therefore found by runs of the
+  design (4 to 8, 12, 16 and 24 host pieces), not taken from the
+  specification. With five host pieces (the one offered on ``m_up`` and four
+  behind it) the design before the fix that lets a piece wait only for its own
+  port passed too, and it first held the HBM pieces with seven. Beats return to
+  the drives in AR order, so the HBM rate behind a stuck host read is bounded by
+  the reads outstanding, and the test checks that those reads are served rather
+  than a rate. ``write_hbm_reads_m_up_stalled_limit`` checks only that held
+  pieces go once ``m_up`` takes reads again, not that they are held.
 * The interrupt check allows 16 cycles from a record's B to its group bit. The
   specification says the output is registered but gives no bound.
 * The scoreboard cannot tell which of several failing commands the bridge saw
   first when a translation fault and a drive error meet in one request, so it
   accepts either status.
-* Four recovery cases were not brought about at the ports, so their tests pass
-  on the design before the recovery fixes. With every stall tried, every
-  command was found within TIMEOUT + 1,100 cycles: the three that
-  ``timeout_bound_events_stalled`` keeps, and in development runs of it one-beat
-  inbound bursts at full rate, m_mem W or B held, m_up B after 4,000 cycles,
-  back-to-back register writes, Aborts answered after 3,000 or 5,000 cycles
-  under an Abort Command Limit of 0, an idle hysteresis of one cycle, and one
-  run with writes refused, s_axi B and R held and translation requests refused
-  at once under one-beat inbound bursts.
-  Drive 2's containment and other drives' containments fell into the same
-  register reads, but every CONTAINED bit and EVENT_STATUS[7] were seen, and
-  register reads cannot tell one event for two drives from two. A
-  completion entry sent one cycle before the containment was taken as the
-  completion and one at the containment was refused, so no entry reached a
-  command already ended by containment. A found command's abort always reached
-  the completion engine no later than an entry sent after the finding, so no
-  last B could meet it. The order of two containments in one cycle (lowest
-  drive first) is not checked, because a register read spans several cycles.
+* Three recovery cases are not brought about at the ports in a way that tells
+  the design before their fixes from the design after them, so their tests pass
+  on both. The recovery and completion unit tests show these fixes.
+
+  A command found while an event of the recovery unit waits for its consumer
+  was seen once, in ``timeout_bound_events_stalled``, but no stall at the ports
+  held an event long enough to push a finding past TIMEOUT + 1,100 cycles. With
+  every stall tried, every command was found within that bound: the three that
+  ``timeout_bound_events_stalled`` keeps, and in development runs of it
+  one-beat inbound bursts at full rate, m_mem W or B held, m_up B after 4,000
+  cycles, back-to-back register writes, Aborts answered after 3,000 or 5,000
+  cycles under an Abort Command Limit of 0, an idle hysteresis of one cycle, and
+  one run with writes refused, s_axi B and R held and translation requests
+  refused at once under one-beat inbound bursts.
+
+  An abort that meets its command's fence completion needs the command to
+  become done in the abort's own cycle. At the ports only the entry and the
+  write acknowledgement can be moved. An entry that arrives before the command
+  is found keeps it from being found, and for every entry from the first cycle
+  at which the command is found, the abort reached the completion engine before
+  the command became done, at each of 45 B releases from 4 cycles before the
+  entry to 40 after it (all TIMEOUT, none seen by the completion checker). The
+  specification lets an abort trail its finding by more than a few cycles only
+  when the other units take the recovery unit's events slowly, and no stimulus
+  at the ports was found that does so.
+
+  A completion entry for a command that containment has ended is not seen at
+  the ports. The drive's accesses are refused from the cycle CONTAINED reads one, and an
+  inbound write racing a containment is handled wholly before or after it
+  (Ordering). A burst of entries whose AW was taken before the containment,
+  with its W beats held until 100 cycles after it, was still handled as before
+  it, so its last entry completed its command.

@@ -128,7 +128,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues) | `make pnr-unit`, `make pnr-report` |
 | routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
 | formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
-| RTL line and branch coverage, both builds | 90% | line 99.6% (986 of 990 points), branch 99.7% (1,519 of 1,524); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason | `make coverage` |
+| RTL line and branch coverage, both builds | 90% | line 99.6% (986 of 990 points), branch 99.7% (1,519 of 1,524); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason; the wake from `ats_tcpl` was hit in a later coverage run of the power tests alone, not in a whole `make coverage` | `make coverage` |
 | mutants killed, proved equivalent or waived | every row | 53 of 53: 50 killed, 1 proved equivalent by eqy (m53), 2 waived | `make mutants` |
 | random top-level tests over new seeds, both builds | 50 seeds of every test in `dv/tests/top/soak.list`, none failing | on commit 24f4695, before the ATC page-size and re-send fixes: 21 of 29 test and build pairs reached 50 seeds, one more ran 2, 7 were not run; 50 of 1,052 runs failed (49 in `inv_latency_random`, 1 in `write_random`); not run on the current design | `make soak` |
 | CI run, wall clock | 30 min on eight cores, under 120 min on two | 16.2 min on six cores (`taskset -c 2-7`, 70 CPU-minutes); 34.4 min on two cores (`taskset -c 0,1`, 66 CPU-minutes, on an earlier commit, see the known issues) | `.ci/run` |
@@ -306,19 +306,21 @@ Each line names the issue and its reason. Tests marked known-failing in
   the gate enables come from registers of the same edge, because it reads the
   clock-gate wrapper as a black box; the wrapper's latch holds the enable while
   the clock is high.
-- The top-level tests of the slow event consumer, same-cycle containment, the
-  abort that meets its command's fence completion and the completion entry after
-  containment passed on the design before their fixes too. Their stimulus (test plan, section Known
-  gaps) did not bring the bridge into those cases at the ports. Those four fixes are shown by the recovery and completion
-  unit tests (test plan, unit testbenches).
-- `power_wake_translation` is listed as a known failure. It was written to
-  reach the cover point of a wake from `ats_tcpl`, and no translation
-  completion met a closed clock gate in its 14,410 cycles with hysteresis 4.
-  A completion is due only while the ATC is busy with its request, and the
-  relaying rule above then keeps every gate open, so the point is listed in
-  `dv/coverage/known_shortfalls` as unreachable in this design. The interface
-  specification requires only the ATC clock to run while a translation is
-  outstanding.
+- The top-level tests of the slow event consumer, the abort that meets its
+  command's fence completion and the completion entry after containment pass on
+  the designs before their fixes too, because their stimulus does not bring the
+  bridge into those cases in a way the ports can tell apart (test plan, section
+  Known gaps). Those three fixes are shown by the recovery and completion unit
+  tests. `containment_same_cycle_sweep` reads CONTAINED in every cycle around
+  the phases in which two drives meet their conditions, and fails on the design
+  before its fix.
+- `power_wake_translation` is listed as a known failure. It asks for a
+  translation completion offered alone while the ATC clock gate is closed, and
+  none was in its 14,410 cycles with hysteresis 4. The interface specification
+  keeps the ATC clock running while a translation is outstanding, so a due
+  completion cannot meet a closed ATC gate in a design that meets it. The wake
+  from `ats_tcpl` cover point, which now requires the ATC gate closed, is hit by
+  the completion for no request of `power_wake_ports`.
 - Staging holds 256 bursts, so one-beat bursts at full rate with every
   translation near 256 cycles would stall the link briefly.
 - The Murphi message model is cut to one miss-table entry, and its issue and write
@@ -358,9 +360,15 @@ Each line names the issue and its reason. Tests marked known-failing in
   the seeds of the later contexts are not used. This was found by reading the
   simulator's runtime and by a trial in the ATS testbench that was not kept; the
   reorder buffer's test itself was not run to confirm it.
-- Write path: pieces are routed in translation order. Once four pieces wait for
-  a stalled upstream port, a further translated piece for it holds the pieces
-  behind it, also those bound for HBM. The reorder buffer reads both of its
+- Write path: pieces are routed in translation order. The interface
+  specification lets four pieces queue for a stalled upstream port, after which
+  a further translated piece for it holds the pieces behind it, also those bound
+  for HBM. At the ports seven host pieces wait while HBM pieces are still read,
+  and the eighth holds them (`write_hbm_reads_m_up_stalled` and its `_limit`
+  test), so the specification's count is below the design's. The design before
+  the port-wait fix passed with five host pieces and held the HBM pieces from
+  seven, so the test keeps seven waiting, a count found by runs of the design.
+  The reorder buffer reads both of its
   banks in every cycle in which it holds beats. The write
   path has no unit testbench of its own apart from its reorder buffer, so its
   mutants are run against top-level write tests. The throughput run peaked at
