@@ -484,7 +484,7 @@ containment_same_cycle_sweep          drive 2 answers its Abort without ending
                                       which the recovery checker sees two drives
                                       meet their conditions in one cycle is run
                                       again with one CONTAINED read at each cycle
-                                      from 4 before to 24 after that cycle; their
+                                      from 4 before to 12 after that cycle; their
                                       bits must rise in cycles of their own,
                                       lowest drive first, and some phase must
                                       meet

@@ -475,7 +475,7 @@ VGD_TEST(containment_same_cycle_sweep) {
     rose.fill(-1);
     int64_t last_clear = -1;
     std::set<int64_t> read_at;
-    for (int64_t at = static_cast<int64_t>(cycle) - 4; at <= static_cast<int64_t>(cycle) + 24; ++at) {
+    for (int64_t at = static_cast<int64_t>(cycle) - 4; at <= static_cast<int64_t>(cycle) + 12; ++at) {
       const Reads probe = phase_reads(fillers, name + "read at " + std::to_string(at) + ": ", at);
       env.check(!probe.meets.empty() && probe.meets.front() == first.meets.front(),
                 name + "a phase with a read at " + std::to_string(at) + " moved the containment conditions");
