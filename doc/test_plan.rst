@@ -1548,7 +1548,11 @@ Known gaps
   entry to 40 after it (all TIMEOUT, none seen by the completion checker). The
   specification lets an abort trail its finding by more than a few cycles only
   when the other units take the recovery unit's events slowly, and no stimulus
-  at the ports was found that does so.
+  at the ports was found that does so. A development run that also sent a burst
+  of 32 stale entries from another drive, at one of seven cycles from 12 before
+  to 2 after the first entry cycle at which the command is found, with the
+  entry at each of the 11 cycles from that one on, ended TIMEOUT in all 77
+  phases with no meeting.
 
   A completion entry for a command that containment has ended is not seen at
   the ports. The drive's accesses are refused from the cycle CONTAINED reads one, and an
