@@ -19,5 +19,6 @@ bind vgd_rcv vgd_rcv_checker u_checker (
     .stats_contained(stats.contained),
     .slot_busy(u_abort.slot_busy),
     .drive_acl(cfg.drive_acl),
-    .drive_enable(cfg.drive_enable)
+    .drive_enable(cfg.drive_enable),
+    .contain_set(contain_set)
 );

@@ -22,7 +22,8 @@ module vgd_rcv_checker
     input logic                             stats_contained,
     input logic            [ABORTS_MAX-1:0] slot_busy       [NUM_DRIVES],
     input logic            [           3:0] drive_acl       [NUM_DRIVES],
-    input logic            [NUM_DRIVES-1:0] drive_enable
+    input logic            [NUM_DRIVES-1:0] drive_enable,
+    input logic            [NUM_DRIVES-1:0] contain_set
 );
   // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
   // low up to and including the cycle after it rises. It and the register ahead of it start from
@@ -172,4 +173,17 @@ module vgd_rcv_checker
 
   reenabled_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) (released & drive_enable & ~enable_before) != '0);
+
+  // cases of the recovery fixes
+  found_while_events_wait_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      timeout_found && ((recovery_valid && !recovery_ready) || (abort_mark_valid && !abort_mark_ready)));
+
+  // the drives that meet a containment condition in a cycle, also read by the top-level tests
+  logic [NUM_DRIVES-1:0] contain_met  /*verilator public_flat_rd*/;
+
+  assign contain_met = contain_set;
+
+  contain_same_cycle_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$onehot0(contain_met));
 endmodule
