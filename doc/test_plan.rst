@@ -905,6 +905,11 @@ Seeds 1100 to 1109 of ``reset_power_up``, ``reset_offer_in_release``,
 ``reset_first_cycle_idle`` in the read-only build, were also run with the
 testbench on that merge. All 140 runs passed.
 
+On the later merge ``97e43b0`` the reset lists were run again, with the three
+read-only runs that had failed in unit checkers. All 26 read-only runs passed,
+and in the read-write build 9 passed and ``reset_power_up 802`` still failed at
+R1 in the write path's checkers.
+
 On earlier merges the same checks failed where the design did not yet meet the
 reset edges (cases RS2 and RS3 of those findings). With the reset registered at
 the port alone, the harness failed ``example_descriptor`` on ``s_axil_awready``

@@ -698,6 +698,10 @@ commit it was seen on.
   fails at R1 in `vgd_ats_checker.sv:87` (work_done with no work item in the
   ATC), and `prq_invalid_request 61` and `power_random_quiesce 310` at R1 in
   `vgd_ring_checker.sv:73` (`a_r_allocated`).
+- On 97e43b0, whose unit checkers wait for two low samples of their registered
+  reset, those three runs and every reset run of the read-only build pass.
+  `reset_power_up 802` of the read-write build still fails in the same write
+  path checkers at R1.
 
 ### RS2. A translation completion taken in the first cycle after reset
 
