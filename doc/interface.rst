@@ -48,9 +48,8 @@ Reset returns every register to its reset value and forgets every request,
 command, translation and queue. Transfers in flight on any port when reset is
 asserted are abandoned; the environment must abandon its side of them too.
 
-Reset ends at D2. The first cycle after reset is the cycle that follows D2, the
-third cycle with ``rst_n`` high, and every count of cycles after reset in this
-document starts there. In the first cycle after reset the AXI4-Lite port accepts
+Reset ends at D2. The first cycle after reset is the cycle that follows D2, and
+every count of cycles after reset in this document starts there. In the first cycle after reset the AXI4-Lite port accepts
 an access, the translation-completion port holds ready low (from the second cycle
 on it accepts, and drops a completion for a request it never sent), and the
 inbound port answers any access according to the register values, which are at

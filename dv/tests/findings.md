@@ -736,3 +736,4 @@ commit it was seen on.
 - The harness and the checkers follow "the cycle that follows D2". The second
   phrase would read correctly as "the third cycle after the first edge at
   which `rst_n` is sampled high".
+- Closed: the specification now names only "the cycle that follows D2".
