@@ -216,15 +216,17 @@ module vgd_inb_stage
     else fill_stage_valid <= fill_valid;
   end
 
+  // the fill carries the 4 KiB page, so the route needs no slot read; it is decided as the fill
+  // is registered, to keep the window compares off the ready queues' write enables
   always_ff @(posedge clk) begin
-    if (fill_valid) fill_stage <= fill;
+    if (fill_valid) begin
+      fill_stage <= fill;
+      fill_route <= !((fill.ppn >= hbm_base) && (fill.ppn < hbm_limit));
+    end
   end
 
   assign fill_slot = fill_stage.ticket[STAGE_SLOT_W-1:0];
   assign fill_physical = fill_stage.ppn;
-
-  // the fill carries the 4 KiB page, so the route needs no slot read
-  assign fill_route = !((fill_physical >= hbm_base) && (fill_physical < hbm_limit));
   assign fill_in_time = fill_stage_valid && waiting[fill_slot];
   assign fill_hit = fill_stage.result == XLATE_HIT;
 
