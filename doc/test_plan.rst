@@ -958,7 +958,9 @@ testbench on that merge. All 140 runs passed.
 On the later merge ``97e43b0`` the reset lists were run again, with the three
 read-only runs that had failed in unit checkers. All 26 read-only runs passed,
 and in the read-write build 9 passed and ``reset_power_up 802`` still failed at
-R1 in the write path's checkers.
+R1 in the write path's checkers. Once every unit checker waited for two low
+samples of its registered reset, it passed in ``make test`` and is no longer
+listed as a known failure.
 
 On earlier merges the same checks failed where the design did not yet meet the
 reset edges (cases RS2 and RS3 of those findings). With the reset registered at

@@ -702,6 +702,10 @@ commit it was seen on.
   reset, those three runs and every reset run of the read-only build pass.
   `reset_power_up 802` of the read-write build still fails in the same write
   path checkers at R1.
+- Closed: the checkers of the write path, the reorder buffer, the completion
+  engine, the inbound router and the master ports now wait for two low samples
+  as well, and `reset_power_up 802` of the read-write build passes in
+  `make test`.
 
 ### RS2. A translation completion taken in the first cycle after reset
 
