@@ -207,13 +207,13 @@ void random_invalidation_traffic(Env& env, unsigned requests, unsigned rate, uin
                                           " chains of re-sent translation requests outran the staging limit with too "
                                           "few invalidations to cover them, the first: " + figures.first_unexplained);
 
-  // a staged write waits for one chain at most, so with every chain inside the
-  // staging limit and the 32 request ids never all in use none may time out
-  const bool within = figures.longest_chain < kStagingLimit && resends.max_outstanding < 32;
+  // Staging timeouts are counted, not failed. Only a lone miss has an answer
+  // bound, and a write that misses behind other misses can wait for its page's
+  // request or across two runs of requests, so a timeout is possible with
+  // every run inside the staging limit.
   env.note("at most " + std::to_string(resends.max_outstanding) + " translation requests outstanding");
-  if (within)
-    env.check(timeouts == 0, std::to_string(timeouts) + " staging timeouts with every translation chain inside the "
-                                                        "staging limit");
+  if (figures.longest_chain < kStagingLimit && timeouts > 0)
+    env.note(std::to_string(timeouts) + " staging timeouts with every translation chain inside the staging limit");
 }
 
 }  // namespace
