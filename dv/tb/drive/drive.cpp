@@ -510,9 +510,12 @@ bool Drive::post_cqe(Command& command) {
     write.payload = false;
     watch(write, epoch_);
     if (!admin) {
-      // the entry counts as seen once the bridge has taken it, after the data ahead of it
-      auto acknowledged = std::move(write.done);
+      // the entry counts as taken at its last beat and as posted at its B, after the data ahead of it
       uint64_t epoch = epoch_;
+      write.taken = [this, entry, epoch] {
+        if (epoch == epoch_ && on_cqe_taken) on_cqe_taken(entry);
+      };
+      auto acknowledged = std::move(write.done);
       write.done = [this, entry, epoch, acknowledged](uint8_t resp) {
         acknowledged(resp);
         if (epoch == epoch_ && on_cqe) on_cqe(entry);

@@ -157,6 +157,7 @@ class Drive : public ClockedModel {
   std::function<void(uint64_t address, const uint8_t* data, unsigned bytes)> on_list_read;
   // every I/O completion entry written, duplicates and stale ones included
   std::function<void(const Cqe&)> on_cqe;
+  std::function<void(const Cqe&)> on_cqe_taken;
   // every write burst with the B it got, flattened from its first strobed byte
   std::function<void(uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes, uint8_t resp)>
       on_write_response;

@@ -162,6 +162,13 @@ void Link::drive(Vvgd_top& dut) {
   dut.s_axi_rready = r_ready_;
 }
 
+void Link::check_taken(WaitB& wait) {
+  if (!wait.address_done || !wait.data_done || !wait.write.taken) return;
+  auto taken = std::move(wait.write.taken);
+  wait.write.taken = nullptr;
+  taken();
+}
+
 void Link::sample(Vvgd_top& dut) {
   ++cycles;
   if (!dut.s_axi_wready) ++wready_low_cycles;
@@ -169,6 +176,7 @@ void Link::sample(Vvgd_top& dut) {
   if (aw_valid_ && !dut.s_axi_awready) ++aw_blocked_cycles;
   if (aw_valid_ && dut.s_axi_awready) {
     aw_->address_done = true;
+    check_taken(*aw_);
     aw_valid_ = false;
     ++writes_issued;
   }
@@ -187,6 +195,7 @@ void Link::sample(Vvgd_top& dut) {
     w_valid_ = false;
     if (++w_beat_ == wait->write.beats.size()) {
       wait->data_done = true;
+      check_taken(*wait);
       w_beat_ = 0;
       w_queue_.pop_front();
     }

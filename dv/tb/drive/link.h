@@ -21,6 +21,7 @@ struct LinkWrite {
   uint16_t user = 0;  // requester ID
   bool payload = true;  // data, as opposed to a completion entry
   std::vector<Beat> beats;
+  std::function<void()> taken;  // AW and last W beat accepted, B not yet seen
   std::function<void(uint8_t resp)> done;
 };
 
@@ -107,6 +108,7 @@ class Link : public ClockedModel {
 
   void error(const std::string& what);
   bool chance(double probability);
+  static void check_taken(WaitB& wait);
   int next_source(const std::vector<std::deque<LinkWrite>>& queues, unsigned& pointer);
   int next_read_source();
 

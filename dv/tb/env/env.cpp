@@ -285,6 +285,9 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
     drive.on_cqe = [this, d](const Cqe& cqe) {
       if (scoreboard_attached_) scoreboard_->cqe_posted(d, cqe.cid, cqe.status, cycle_);
     };
+    drive.on_cqe_taken = [this, d](const Cqe& cqe) {
+      if (scoreboard_attached_) scoreboard_->cqe_taken(d, cqe.cid, cqe.status, cycle_);
+    };
     drive.on_write_response = [this, d](uint64_t address, const uint8_t* data, const uint8_t* enables,
                                         unsigned bytes, uint8_t resp) {
       if (scoreboard_attached_) scoreboard_->inbound_write(d, address, data, enables, bytes, resp, cycle_);

@@ -185,7 +185,7 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
   auto live = live_.find(tag);
   if (live != live_.end()) {
     const CommandState& old = requests_[live->second.request].commands[live->second.command];
-    check(old.cqe, where + "tag reused before its command's completion entry");
+    check(old.cqe || old.cqe_taken, where + "tag reused before its command's completion entry");
   }
   live_[tag] = Live{id, index, generation};
 
@@ -209,7 +209,7 @@ bool Scoreboard::bind_replay(unsigned drive, uint32_t nsid, uint64_t slba, unsig
     CommandState& state = request.commands[index];
     if (request.completed || state.tag != tag) continue;
     const std::string at = where + "replay of request " + std::to_string(id) + " command " + std::to_string(index) + ": ";
-    check(state.cqe, at + "re-issued before its completion entry");
+    check(state.cqe || state.cqe_taken, at + "re-issued before its completion entry");
 
     // replay causes seen from outside: a retryable status, or accepted bytes
     // that never landed (discarded for a mark or answered with an error B)
@@ -235,6 +235,7 @@ bool Scoreboard::bind_replay(unsigned drive, uint32_t nsid, uint64_t slba, unsig
     }
     state.generation = generation;
     state.cqe = false;
+    state.cqe_taken = false;
     state.status = 0;
     state.discarded = false;
     if (request.prediction.write)
@@ -303,6 +304,22 @@ void Scoreboard::prp_list_read(unsigned drive, uint64_t address, const uint8_t* 
   }
 }
 
+// The record and the tag's next command may come before the entry's B when
+// the drive holds BREADY low, so they are checked against the taken entry.
+// Data writes are checked at their own B, which comes before the entry's B,
+// so the command stays open for them until the entry is posted.
+void Scoreboard::cqe_taken(unsigned drive, uint16_t cid, uint16_t status_field, uint64_t cycle) {
+  (void)drive;
+  (void)cycle;
+  auto live = live_.find(cid & (kNumTags - 1));
+  if (live == live_.end() || live->second.generation != static_cast<unsigned>(cid >> 10)) return;  // stale
+  CommandState& state = requests_[live->second.request].commands[live->second.command];
+  if (state.cqe || state.cqe_taken) return;  // duplicate
+  state.cqe_taken = true;
+  state.status = status_field;
+  state.cqe_order = ++cqe_order_;
+}
+
 void Scoreboard::cqe_posted(unsigned drive, uint16_t cid, uint16_t status_field, uint64_t cycle) {
   (void)cycle;
   ++cq_entries_[drive];
@@ -311,6 +328,7 @@ void Scoreboard::cqe_posted(unsigned drive, uint16_t cid, uint16_t status_field,
   CommandState& state = requests_[live->second.request].commands[live->second.command];
   if (state.cqe) return;  // duplicate
   state.cqe = true;
+  if (state.cqe_taken) return;
   state.status = status_field;
   state.cqe_order = ++cqe_order_;
 }
@@ -544,7 +562,7 @@ Record Scoreboard::expected_record(const Request& request) const {
 
   const CommandState* first_failure = nullptr;
   for (const CommandState& state : request.commands)
-    if (state.cqe && state.status != 0 && (first_failure == nullptr || state.cqe_order < first_failure->cqe_order))
+    if ((state.cqe || state.cqe_taken) && state.status != 0 && (first_failure == nullptr || state.cqe_order < first_failure->cqe_order))
       first_failure = &state;
   if (first_failure != nullptr) {
     record.status = kDriveError;
@@ -579,7 +597,8 @@ void Scoreboard::check_record(Request& request, const Record& record, RequestId 
 
   for (size_t i = 0; i < request.commands.size(); ++i) {
     check(request.commands[i].bound, where + "written with command " + std::to_string(i) + " never submitted");
-    check(request.commands[i].cqe, where + "written before command " + std::to_string(i) + "'s completion entry");
+    check(request.commands[i].cqe || request.commands[i].cqe_taken,
+          where + "written before command " + std::to_string(i) + "'s completion entry");
   }
 
   request.success = record.status == kSuccess;

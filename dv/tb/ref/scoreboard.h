@@ -43,7 +43,9 @@ class Scoreboard {
   // drive side, reported by the drive models
   void sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle);
   void prp_list_read(unsigned drive, uint64_t address, const uint8_t* data, unsigned bytes, uint64_t cycle);
-  // I/O CQ entries only; status_field is dword 3 bits [31:17]
+  // I/O CQ entries only; status_field is dword 3 bits [31:17]. An entry is
+  // taken when the bridge accepts its last beat and posted at its B.
+  void cqe_taken(unsigned drive, uint16_t cid, uint16_t status_field, uint64_t cycle);
   void cqe_posted(unsigned drive, uint16_t cid, uint16_t status_field, uint64_t cycle);
 
   // one inbound write burst as the drive sent it, flattened; enables[i] != 0 for
@@ -111,6 +113,7 @@ class Scoreboard {
     unsigned tag = 0;
     unsigned generation = 0;
     bool cqe = false;
+    bool cqe_taken = false;  // the bridge has the entry, its B may not have arrived
     uint16_t status = 0;
     uint64_t cqe_order = 0;
     unsigned issues = 0;
