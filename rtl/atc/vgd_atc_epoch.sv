@@ -35,6 +35,8 @@ module vgd_atc_epoch
     output logic [NUM_EPOCHS-1:0][COUNT_W-1:0] read_count
 );
   logic [EPOCH_W-1:0] next_epoch;
+  logic [NUM_EPOCHS-1:0][1:0] arriving;
+  logic [NUM_EPOCHS-1:0][COUNT_W-1:0] held;
   logic release_mem_late;
   logic [EPOCH_W-1:0] release_mem_late_epoch;
   logic release_up_late;
@@ -66,7 +68,7 @@ module vgd_atc_epoch
   assign next_epoch = epoch + 1'b1;
 
   for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_idle
-    assign epoch_idle[e] = (count[e] == '0) && (read_count[e] == '0);
+    assign epoch_idle[e] = (held[e] == '0) && (arriving[e] == '0) && (read_count[e] == '0);
   end
 
   // current epoch
@@ -79,25 +81,29 @@ module vgd_atc_epoch
   end
 
   // outstanding accesses per epoch
+  // The counts come from the tag compare late in the cycle, so they are registered before they
+  // reach the adders. The idle test and the count seen outside add the registered counts back,
+  // so an access is visible there from the cycle after its read, as if it had been added then.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count <= '0;
+      arriving <= '0;
+      held <= '0;
     end else begin
       for (int e = 0; e < NUM_EPOCHS; e++) begin
-        logic [1:0] increments;
         logic [1:0] decrements;
 
-        increments = '0;
-        decrements = '0;
-        if (epoch == EPOCH_W'(e)) begin
-          increments = 2'(count_lookup) + 2'(count_fill) + 2'(count_record);
-        end
+        arriving[e] <= (epoch == EPOCH_W'(e))
+            ? 2'(count_lookup) + 2'(count_fill) + 2'(count_record) : 2'd0;
         decrements = 2'(release_mem_late && (release_mem_late_epoch == EPOCH_W'(e)))
             + 2'(release_up_late && (release_up_late_epoch == EPOCH_W'(e)))
             + 2'(release_record_late && (release_record_late_epoch == EPOCH_W'(e)));
-        count[e] <= count[e] + COUNT_W'(increments) - COUNT_W'(decrements);
+        held[e] <= held[e] + COUNT_W'(arriving[e]) - COUNT_W'(decrements);
       end
     end
+  end
+
+  for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_count
+    assign count[e] = held[e] + COUNT_W'(arriving[e]);
   end
 
   // write-path accesses have counters of their own, which keeps the inbound counters' adders as
