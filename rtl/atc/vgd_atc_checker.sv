@@ -103,9 +103,13 @@ module vgd_atc_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !pin_queue_overflow)
   else $error("pin queue overflow");
 
-  // epochs
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) advance |-> epoch_idle[epoch+EPOCH_ONE])
+  // epochs; an advance is asked for while the next epoch drains, and the epoch waits for it
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !epoch_idle[epoch+EPOCH_ONE] |=> epoch == $past(epoch))
   else $error("epoch advance into a busy epoch");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !advance |=> epoch == $past(epoch))
+  else $error("epoch advance not asked for");
 
   for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_epoch
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) epoch_count[e] != '1)
