@@ -1,14 +1,14 @@
 Formal proofs
 =============
 
-Eleven blocks are proven with SymbiYosys at small sizes: the library FIFO
+Twelve blocks are proven with SymbiYosys at small sizes: the library FIFO
 (``vgd_fifo``), the round-robin arbiter (``vgd_rr_arbiter``), the ATC epoch
 counters (``vgd_atc_epoch``), the write-path reorder buffer (``vgd_wrp_rob``),
 the ring's RID pool (``vgd_ring_rid_pool``), the splitter's tag lists
 (``vgd_split_tags``) and output queues (``vgd_split_out``), the inbound router's
-slot queue (``vgd_inb_slot_fifo``) and outstanding-write counters
-(``vgd_inb_count``), the page-request unit (``vgd_ats_prq``) and the recovery
-unit (``vgd_rcv``). These are the properties that random simulation misses most
+slot queue (``vgd_inb_slot_fifo``), staging buffer (``vgd_inb_stage``) and
+outstanding-write counters (``vgd_inb_count``), the page-request unit
+(``vgd_ats_prq``) and the recovery unit (``vgd_rcv``). These are the properties that random simulation misses most
 easily: ordering, exclusive ownership with nothing lost or duplicated, a bound
 on waiting, and counters that stay exact.
 
@@ -33,8 +33,8 @@ Running
 
 ``make formal`` runs ``dv/formal/run.sh``. Each property is one task of a job
 file (``fifo.sby``, ``arbiter.sby``, ``epoch.sby``, ``rob.sby``, ``rid.sby``,
-``tags.sby``, ``cut.sby``, ``slots.sby``, ``prq.sby``, ``count.sby`` and
-``rcv.sby``) and is proven on its own, with only its own assertions compiled in
+``tags.sby``, ``cut.sby``, ``slots.sby``, ``stage.sby``, ``prq.sby``,
+``count.sby`` and ``rcv.sby``) and is proven on its own, with only its own assertions compiled in
 (and, for the proofs by k-induction, the induction invariants described below). The script prints one PASS or
 FAIL line per property and a final ``N passed, N failed`` line, and exits
 non-zero on any failure. A proof passes only when the engine proves it, the job
@@ -51,7 +51,9 @@ induction step is no such trace, so the copies of the jobs proven by k-induction
 run pdr instead, without the induction invariants, and the bug must then fail the
 property itself. The page-request bound fails at the earliest 66 cycles after a
 page request, deeper than pdr reaches within the limit, so the copies of
-``prq.sby`` run bmc to depth 72 instead (the ``bounded`` list of the script). A
+``prq.sby`` run bmc to depth 72 instead (the ``bounded`` list of the script).
+The copies of ``stage.sby`` run bmc to depth 16, which covers a miss, its
+timeout after STAGE_TIMEOUT 4 cycles and the discard that follows. A
 bug counts as found only when the engine reports a counterexample. The line names the failed assertion when the trace could be
 written. For some jobs (test bugs 1, 2, 7, 8 and 17 in the last run) the conversion
 of the trace stops on an internal error of the witness tool, so the job ends as
@@ -66,7 +68,8 @@ Properties
 ----------
 
 All proofs are unbounded. The engine is ``abc pdr`` or k-induction with
-``smtbmc`` and yices, as listed. Sizes marked "package" are set in the job's copy
+``smtbmc`` and yices, as listed, except the staging proofs, which use bitwuzla
+because yices did not finish their induction steps within the limit. Sizes marked "package" are set in the job's copy
 of ``vgd_pkg``.
 
 ============== ======================== ================================================ ===================
@@ -116,6 +119,31 @@ slot_order     ``vgd_inb_slot_fifo``,   with two pushes a cycle, every entry lea
                                         first push of a cycle ahead of the second), with
                                         its data; ``count`` and ``pop_valid`` follow
                                         the pushes and pops
+stage_take     ``vgd_inb_stage``,       a slot is taken only while not held, owed or     k-induction,
+               package STAGE_SLOTS 64,  late, and then sits in no place; it is pushed    depth 1
+               STAGE_BEATS 128,         into a queue only while held (or taken in the
+               WHEEL_W 3,               same cycle), once, and never while already in a
+               STAGE_TIMEOUT 4,         queue; a held slot sits in exactly one place and
+               DATA_W 8                 a free one in none; only a held slot is freed,
+                                        and never by both frees of a cycle; a held slot
+                                        that is owed or late and no longer waiting is in
+                                        the discard queue or its descriptor read
+stage_free     ``vgd_inb_stage``, as    the slots taken on the beat port less those      k-induction,
+               above                    given back (a last beat on an out port, a new    depth 1
+                                        discard offer) equal the held slots plus the
+                                        give-backs of this cycle; no miss push is
+                                        dropped
+stage_count    ``vgd_inb_stage``, as    the held slots are the bursts being written,     k-induction,
+               above                    the queued slots (ready, discard and miss        depth 1
+                                        queues and the waits for a fill) and the slots
+                                        being read (descriptor read and lanes)
+stage_flags    ``vgd_inb_stage``, as    a waiting slot is owed and held; a late slot is  k-induction,
+               above                    neither owed nor waiting, and a slot is never    depth 1
+                                        owed and late unless held; the owed slots are
+                                        the tickets out at the ATC and the fill in the
+                                        stage register, and a fill is resolved only
+                                        against an owed slot; no ready or discard
+                                        queue passes STAGE_SLOTS
 prq_bound      ``vgd_ats_prq``,         a group waits for its response only after its    k-induction,
                package PRG_SLOTS 4      page request was sent, and leaves the wait       depth 8
                                         within PRG_TIMEOUT + 64 cycles of it
@@ -165,6 +193,40 @@ The invariants (``COUNT_INVARIANTS``) tie the two copies of each count RAM, the
 values read by the increment, fence and decrement stages with their forwarding,
 and the armed, done and update state of the tag to that count.
 
+The staging wrapper reads the slot flags (``held``, ``owed``, ``waiting`` and
+``late``), the queue storage and pointers, the descriptor read and the reader
+lanes from inside ``vgd_inb_stage``. A slot is in one of these places from its
+take to its free: the burst being written, the miss queue, the wait for its fill
+(``waiting``), a ready queue, the discard queue, the descriptor read and a reader
+lane. The wrapper follows one slot, chosen freely in reset, through these places,
+and keeps from the ports the tickets out at the ATC (misses accepted less fills)
+and the slots taken on the beat port less those given back, seen as a last beat
+on an out port or a new discard offer. A slot owed to the ATC but no longer held
+stays out of the free list until its fill, and a HIT fill after the timeout
+keeps it out (``late``) until its epoch is released.
+
+The four staging jobs share one set of invariants, and each job proves its own
+group while it assumes all groups one cycle earlier, through registers. A cycle's
+proof so rests on earlier cycles only, and the four jobs together are an
+induction over time: they stand or fall together, and a FAIL of any one of them
+leaves the others unproven. stage_take proves the places and flags of the
+followed slot (``STAGE_PLACE_INVARIANTS``), with the facts about every slot that
+the counts need (a freed slot is held and not waiting, a missed slot is held and
+neither waiting, owed nor late, and the slots of one cycle's frees and miss
+differ). These are proven for the followed slot, which is free, so they hold for
+every slot. stage_free proves the counts of held and waiting slots per group of
+eight, kept from the takes, frees, misses, fills and timeouts, and the port model
+(``STAGE_COUNT_INVARIANTS``). stage_count proves that the held slots are those
+written, queued and read (``STAGE_PLACE_COUNT_INVARIANTS``). stage_flags proves
+the queues, whose live entries are kept as marks set by a push and cleared by a
+pop and tied to the pointers and count, the registers of the descriptor read and
+lanes, and the flags of all slots (``STAGE_QUEUE_INVARIANTS``). Room in the
+queues follows from the counts of the same cycle, so stage_flags assumes the two
+count groups in the same cycle, which is sound because their jobs do not rest on
+stage_flags in that cycle. The counts are kept per group of eight slots and by
+place because bitwuzla proves each small step quickly but not one count over all
+64 slots.
+
 The recovery model follows one tag from its placement (the ``command`` handshake)
 until its completion entry is seen, its tag is freed or it is found, and records
 whether its drive was contained meanwhile. The invariants (``RCV_INVARIANTS``)
@@ -205,6 +267,9 @@ count          a tag is written again only after its fence completion was taken;
                writes; one fence is armed per command
 rcv            the drive settings do not change after reset, and a tag is placed
                again only after it was freed
+stage          ``beat_first`` is set exactly on the first beat of a burst, as the
+               writer sets it; a fill names a ticket (a slot) that was sent on
+               ``miss`` and not yet filled, with the upper ticket bits zero
 ============== ==================================================================
 
 Limits
@@ -231,11 +296,21 @@ copy. ``vgd_inb_count`` is proven at 32 tags, because its done pick works in
 groups of 32. The count proof covers the read-only configuration (WRITE_PATH 0),
 whose write-path replay marks are tied off.
 
-The staging slot ownership of ``vgd_inb_stage`` (the held, owed and late flags
-behind the slot pick) is not proven. The stage holds the staging banks, the
-descriptor and fill RAMs and the miss wheel, and no wrapper at a small size was
-written for it. slot_order assumes what that ownership would give, that a slot is
-never queued twice, and proves the queues under it.
+The staging proofs run at 64 slots, the fewest that the slot and beat picks
+allow, because they work in groups of 32. The read data of the descriptor, fill,
+wheel and bank RAMs is left free (a cut point), since slot ownership needs none
+of it. A burst's length, its beat references and the slot that the wheel names
+when a miss is due are then free in the proof, so the timeout of a miss may come
+early for any waiting slot, and the beat free lists are not proven. The timeout
+itself and the order of the wheel are not proven. The slot queues inside the
+stage are the proven ``vgd_inb_slot_fifo``, and staging shows that its
+assumption holds there: no slot is queued twice and no queue passes its depth.
+The count of free, held, owed and late slots is proven as a partition of the
+slots (a slot is never owed and late without being held), and the counted form
+(their sum is STAGE_SLOTS) is checked in simulation only. The staging jobs use
+bitwuzla. With yices, and with one induction over all the invariants, the jobs
+did not finish within the limit, and pdr did not finish stage_take in the two
+minutes it was given.
 
 cut_order covers ``vgd_split_out`` only. The pairing of a cut with its command is
 an assumption taken from ``vgd_split_actions``, and is not proven on the
@@ -271,6 +346,12 @@ tags, and the followed tag is chosen among them, so that the followed command is
 often busy. The recovery stimulus takes its events slowly (5% ready) and answers
 no Abort, so drives are contained and the bound no longer applies to them until
 the next reset.
+
+The staging stimulus writes bursts of one to four beats, 60% of them translated,
+and answers each miss after 1 to 40 cycles or, for one miss in ten, after 250 to
+300 cycles, past the 256-cycle timeout, so that timeouts and late fills occur.
+One fill in five is not a HIT. The followed slot is chosen among the lowest
+eight, which the lowest-first pick hands out most often.
 
 Deliberate test bugs
 --------------------
@@ -308,6 +389,12 @@ and applied only to copies of the RTL. Each must make its property fail.
                                              previous cycle's count write
 17 rcv_window     ``vgd_rcv_age.sv``         the low half of the age compare is taken as
                                              always reached
+18 stage_take     ``vgd_inb_stage.sv``       the slot pick leaves out the late flag, so a
+                                             slot whose late fill is not yet released is
+                                             taken
+19 stage_free     ``vgd_inb_stage.sv``       a discarded burst keeps its slot held
+20 stage_flags    ``vgd_inb_stage.sv``       a fill clears the owed flag only when it comes
+                                             in time
 == ============== ========================== ==================================================
 
 Results

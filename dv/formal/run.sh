@@ -24,12 +24,19 @@ proofs=(
   "prq_bound prq"
   "count_fence count"
   "rcv_window rcv"
+  "stage_take stage"
+  "stage_free stage"
+  "stage_count stage"
+  "stage_flags stage"
 )
 
 # jobs whose deliberate test bugs are found by bmc, and its depth: PRG_TIMEOUT
-# of 1 and 64 more cycles, after the page request of the earliest trace
+# of 1 and 64 more cycles, after the page request of the earliest trace for prq;
+# a timeout of STAGE_TIMEOUT 4 and the discard that follows it for stage, whose
+# jobs pdr did not finish in the time tried
 bounded=(
   "prq 72"
+  "stage 16"
 )
 
 run_proof() {

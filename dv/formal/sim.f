@@ -1,8 +1,17 @@
 ../../rtl/pkg/vgd_pkg.sv
+../../rtl/inb/vgd_inb_pkg.sv
 ../../dv/macros/fakeregfile_64x64.sv
 ../../dv/macros/fakeregfile_128x64.sv
 ../../dv/macros/fakeregfile_32x46.sv
+../../dv/macros/fakeram7_256x256.sv
+../../dv/macros/fakeram7_64x256.sv
+../../dv/macros/fakeram_256x128.sv
+../../dv/macros/fakeram_256x64.sv
+../../dv/macros/fakeram7_256x32.sv
+../../dv/macros/fakeram7_2048x39.sv
+../../dv/macros/fakeram7_128x64.sv
 ../../rtl/lib/vgd_ram_1r1w.sv
+../../rtl/lib/vgd_ram_1p.sv
 ../../rtl/lib/vgd_fifo.sv
 ../../rtl/lib/vgd_rr_arbiter.sv
 ../../rtl/atc/vgd_atc_epoch.sv
@@ -22,6 +31,9 @@
 ../../rtl/rcv/vgd_rcv_age.sv
 ../../rtl/rcv/vgd_rcv_abort.sv
 ../../rtl/rcv/vgd_rcv.sv
+../../rtl/inb/vgd_inb_pick.sv
+../../rtl/inb/vgd_inb_wheel.sv
+../../rtl/inb/vgd_inb_stage.sv
 vgd_formal_fifo.sv
 vgd_formal_arbiter.sv
 vgd_formal_epoch.sv
@@ -33,6 +45,7 @@ vgd_formal_slots.sv
 vgd_formal_prq.sv
 vgd_formal_count.sv
 vgd_formal_rcv.sv
+vgd_formal_stage.sv
 vgd_formal_fifo_checker.sv
 vgd_formal_arbiter_checker.sv
 vgd_formal_epoch_checker.sv
@@ -44,5 +57,6 @@ vgd_formal_slots_checker.sv
 vgd_formal_prq_checker.sv
 vgd_formal_count_checker.sv
 vgd_formal_rcv_checker.sv
+vgd_formal_stage_checker.sv
 vgd_formal_bind.sv
 vgd_formal_tb.sv

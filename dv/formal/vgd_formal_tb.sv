@@ -46,6 +46,9 @@ module vgd_formal_tb
   int unsigned prq_timeouts;
   int unsigned count_fences;
   int unsigned rcv_finds;
+  int unsigned stage_takes;
+  int unsigned stage_frees;
+  int unsigned stage_late_releases;
 
   // reset at the start and now and then
   always @(posedge clk) begin
@@ -953,6 +956,193 @@ module vgd_formal_tb
       .found(rcv_found)
   );
 
+  // inbound staging: bursts of one to four beats, and an ATC that answers each miss after 1 to
+  // 40 cycles or, for one miss in ten, after 250 to 300 cycles, past the staging timeout
+  localparam int unsigned STAGE_SLOTS = vgd_inb_pkg::STAGE_SLOTS;
+  localparam int unsigned STAGE_SLOT_W = vgd_inb_pkg::STAGE_SLOT_W;
+  localparam int unsigned STAGE_COUNT_W = $clog2(STAGE_SLOTS + 1);
+  localparam int unsigned STAGE_OUT_W = $clog2(vgd_inb_pkg::OUT_BEATS + 1);
+  localparam int unsigned STAGE_WATCHED = 8;
+
+  logic stage_beat_valid;
+  logic stage_beat_ready;
+  logic stage_beat_first;
+  logic stage_beat_last;
+  logic [DATA_W-1:0] stage_beat_data;
+  vgd_inb_pkg::decided_t stage_burst;
+  logic [1:0] stage_beat_number;
+  logic stage_miss_valid;
+  logic stage_miss_ready;
+  inbound_miss_t stage_miss;
+  logic stage_fill_valid;
+  inbound_fill_t stage_fill;
+  logic stage_late_valid;
+  logic stage_late_ready;
+  logic [EPOCH_W-1:0] stage_late_epoch;
+  logic stage_start_valid[2];
+  logic stage_start_ready[2];
+  logic [ADDR_W-1:0] stage_start_addr;
+  logic [LEN_W-1:0] stage_start_len;
+  logic [TAG_W-1:0] stage_start_tag;
+  logic [EPOCH_W-1:0] stage_start_epoch;
+  logic stage_out_valid[2];
+  logic [STAGE_OUT_W-1:0] stage_out_count[2];
+  logic [DATA_W-1:0] stage_out_data;
+  logic [STRB_W-1:0] stage_out_strb;
+  logic stage_out_last;
+  logic stage_discard_valid;
+  logic stage_discard_ready;
+  logic [TAG_W-1:0] stage_discard_tag;
+  logic stage_busy;
+  logic [STAGE_SLOT_W-1:0] stage_watch;
+  logic [STAGE_SLOTS-1:0] stage_held;
+  logic [STAGE_SLOTS-1:0] stage_owed;
+  logic [STAGE_SLOTS-1:0] stage_waiting;
+  logic [STAGE_SLOTS-1:0] stage_late;
+  logic stage_taken;
+  logic [STAGE_SLOT_W-1:0] stage_taken_slot;
+  logic [STAGE_COUNT_W:0] stage_queue_next[3];
+  logic stage_miss_push_valid;
+  logic stage_miss_push_ready;
+  logic stage_lane_free;
+  logic [STAGE_SLOT_W-1:0] stage_lane_free_slot;
+  logic stage_discard_free;
+  logic [STAGE_SLOT_W-1:0] stage_discard_free_slot;
+  logic stage_fill_owing;
+  logic [STAGE_SLOT_W-1:0] stage_fill_slot;
+  logic [STAGE_SLOT_W-1:0] stage_watched;
+  logic [STAGE_COUNT_W+1:0] stage_watched_places;
+  logic [STAGE_COUNT_W+1:0] stage_watched_queued;
+  logic [2:0] stage_watched_pushes;
+  logic stage_watched_discarding;
+  logic [STAGE_COUNT_W-1:0] stage_held_count;
+  logic [STAGE_COUNT_W-1:0] stage_free_count;
+  logic [STAGE_COUNT_W-1:0] stage_owed_count;
+  logic [STAGE_COUNT_W-1:0] stage_late_count;
+  logic [STAGE_COUNT_W+1:0] stage_placed;
+  logic stage_in_burst;
+  logic [STAGE_SLOTS-1:0] stage_tickets;
+  logic [STAGE_COUNT_W+1:0] stage_holding;
+  logic [1:0] stage_returning;
+  logic [STAGE_SLOTS-1:0] stage_asked;
+  int unsigned stage_due[STAGE_SLOTS];
+
+  always @(negedge clk) begin
+    int pick;
+    logic [1:0] len;
+
+    len = stage_in_burst ? stage_burst.len[1:0] : 2'($urandom_range(3));
+    if (!stage_in_burst) begin
+      stage_burst <= vgd_inb_pkg::decided_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      stage_burst.len <= LEN_W'(len);
+      stage_burst.translated <= $urandom_range(99) < 60;
+    end
+    stage_beat_valid <= $urandom_range(99) < 60;
+    stage_beat_first <= !stage_in_burst;
+    stage_beat_last <= (stage_in_burst ? stage_beat_number : 2'd0) == len;
+    stage_beat_data <= DATA_W'({32{$urandom}});
+    stage_miss_ready <= $urandom_range(99) < 50;
+    stage_late_ready <= $urandom_range(99) < 50;
+    stage_discard_ready <= $urandom_range(99) < 50;
+    stage_start_ready[0] <= $urandom_range(99) < 70;
+    stage_start_ready[1] <= $urandom_range(99) < 70;
+    stage_out_count[0] <= STAGE_OUT_W'($urandom_range(vgd_inb_pkg::OUT_BEATS));
+    stage_out_count[1] <= STAGE_OUT_W'($urandom_range(vgd_inb_pkg::OUT_BEATS));
+    stage_watch <= STAGE_SLOT_W'($urandom_range(STAGE_WATCHED - 1));
+
+    pick = -1;
+    for (int t = 0; t < STAGE_SLOTS; t++) begin
+      if (pick < 0 && stage_asked[t] && stage_due[t] <= cycle) pick = t;
+    end
+    stage_fill_valid <= pick >= 0;
+    stage_fill.ticket <= TICKET_W'(pick);
+    stage_fill.result <= ($urandom_range(99) < 80) ? XLATE_HIT : xlate_result_e'($urandom_range(1, 3));
+    stage_fill.ppn <= VPN_W'({$urandom, $urandom});
+    stage_fill.epoch <= EPOCH_W'($urandom);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_beat_number <= '0;
+      stage_asked <= '0;
+    end else begin
+      if (stage_beat_valid && stage_beat_ready) stage_beat_number <= stage_beat_last ? 2'd0 : stage_beat_number + 1'b1;
+      if (stage_fill_valid) stage_asked[stage_fill.ticket[STAGE_SLOT_W-1:0]] <= 1'b0;
+      if (stage_miss_valid && stage_miss_ready) begin
+        stage_asked[stage_miss.ticket[STAGE_SLOT_W-1:0]] <= 1'b1;
+        stage_due[stage_miss.ticket[STAGE_SLOT_W-1:0]] <= cycle
+            + (($urandom_range(99) < 10) ? $urandom_range(250, 300) : $urandom_range(1, 40));
+      end
+    end
+  end
+
+  vgd_formal_stage u_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hbm_base(52'h0_0000_0008_0000),
+      .hbm_limit(52'h0_0000_0010_0000),
+      .beat_valid(stage_beat_valid),
+      .beat_ready(stage_beat_ready),
+      .beat_first(stage_beat_first),
+      .beat_last(stage_beat_last),
+      .beat_data(stage_beat_data),
+      .beat_strb('1),
+      .burst(stage_burst),
+      .miss_valid(stage_miss_valid),
+      .miss_ready(stage_miss_ready),
+      .miss(stage_miss),
+      .fill_valid(stage_fill_valid),
+      .fill(stage_fill),
+      .late_release_valid(stage_late_valid),
+      .late_release_ready(stage_late_ready),
+      .late_release_epoch(stage_late_epoch),
+      .start_valid(stage_start_valid),
+      .start_ready(stage_start_ready),
+      .start_addr(stage_start_addr),
+      .start_len(stage_start_len),
+      .start_tag(stage_start_tag),
+      .start_epoch(stage_start_epoch),
+      .out_valid(stage_out_valid),
+      .out_count(stage_out_count),
+      .out_data(stage_out_data),
+      .out_strb(stage_out_strb),
+      .out_last(stage_out_last),
+      .discard_valid(stage_discard_valid),
+      .discard_ready(stage_discard_ready),
+      .discard_tag(stage_discard_tag),
+      .busy(stage_busy),
+      .watch_slot(stage_watch),
+      .held(stage_held),
+      .owed(stage_owed),
+      .waiting(stage_waiting),
+      .late(stage_late),
+      .taken(stage_taken),
+      .taken_slot(stage_taken_slot),
+      .queue_next(stage_queue_next),
+      .miss_push_valid(stage_miss_push_valid),
+      .miss_push_ready(stage_miss_push_ready),
+      .lane_free(stage_lane_free),
+      .lane_free_slot(stage_lane_free_slot),
+      .discard_free(stage_discard_free),
+      .discard_free_slot(stage_discard_free_slot),
+      .fill_owing(stage_fill_owing),
+      .fill_slot(stage_fill_slot),
+      .watched(stage_watched),
+      .watched_places(stage_watched_places),
+      .watched_queued(stage_watched_queued),
+      .watched_pushes(stage_watched_pushes),
+      .watched_discarding(stage_watched_discarding),
+      .held_count(stage_held_count),
+      .free_count(stage_free_count),
+      .owed_count(stage_owed_count),
+      .late_count(stage_late_count),
+      .placed(stage_placed),
+      .in_burst(stage_in_burst),
+      .tickets(stage_tickets),
+      .holding(stage_holding),
+      .returning(stage_returning)
+  );
+
   // event counts
   always @(posedge clk) begin
     if (rst_n) begin
@@ -976,6 +1166,12 @@ module vgd_formal_tb
       if (prq_timeout_event) prq_timeouts <= prq_timeouts + 1;
       if (count_done_valid && count_done_ready && count_done_tag == count_watched) count_fences <= count_fences + 1;
       if (rcv_found && rcv_clean) rcv_finds <= rcv_finds + 1;
+      if (stage_taken && stage_taken_slot == stage_watched) stage_takes <= stage_takes + 1;
+      if ((stage_lane_free && stage_lane_free_slot == stage_watched)
+          || (stage_discard_free && stage_discard_free_slot == stage_watched)) begin
+        stage_frees <= stage_frees + 1;
+      end
+      if (stage_late_valid && stage_late_ready) stage_late_releases <= stage_late_releases + 1;
     end
   end
 
@@ -994,6 +1190,9 @@ module vgd_formal_tb
     prq_timeouts = 0;
     count_fences = 0;
     rcv_finds = 0;
+    stage_takes = 0;
+    stage_frees = 0;
+    stage_late_releases = 0;
   end
 
   final begin
@@ -1006,6 +1205,8 @@ module vgd_formal_tb
     $display("events cut_orders %0d slot_heads %0d", cut_orders, slot_heads);
     $display("events prq_timeouts %0d count_fences %0d", prq_timeouts, count_fences);
     $display("events rcv_finds %0d", rcv_finds);
+    $display("events stage_takes %0d stage_frees %0d stage_late_releases %0d", stage_takes, stage_frees,
+             stage_late_releases);
   end
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule

@@ -371,9 +371,11 @@ Each line names the issue and its reason. Tests marked known-failing in
   so beat data is checked only in simulation, and two of its proofs rely on
   invariants that name internal signals.
 - The ownership of the inbound router's staging slots (the held, owed and late
-  flags of `vgd_inb_stage`) has no formal proof, because no small wrapper of the
-  stage with its banks, RAMs and miss wheel was written. Its slot queues are
-  proven under the assumption that a slot is never queued twice. The order of
+  flags of `vgd_inb_stage`) is proven at 64 slots with the RAM contents left free,
+  so the miss timeout and the beat free lists are not proven. Its four proofs rest
+  on each other's invariants one cycle earlier and stand only together. They were
+  run on their own, and the results line above, from the last whole `make formal`,
+  does not include them. The order of
   cuts and commands is proven on the splitter's output block, not on the whole
   splitter. The proofs of blocks sized by the package use a copy of the package
   with small sizes (the outstanding-write counters at 32 tags, the least their
