@@ -47,6 +47,10 @@ properties=(
   "prq_bound prq_timeouts"
   "count_fence count_fences"
   "rcv_window rcv_finds"
+  "stage_take stage_takes"
+  "stage_free stage_frees"
+  "stage_count stage_takes"
+  "stage_flags stage_late_releases"
 )
 finished=0
 grep -qE '^ran [0-9]+ cycles' "$log" && [ "$rc" -eq 0 ] && finished=1
