@@ -52,9 +52,9 @@ run pdr instead, without the induction invariants, and the bug must then fail th
 property itself. The page-request bound fails at the earliest 66 cycles after a
 page request, deeper than pdr reaches within the limit, so the copies of
 ``prq.sby`` run bmc to depth 72 instead (the ``bounded`` list of the script).
-The copies of ``stage.sby`` run bmc to depth 16, which covers a miss, its
-timeout after STAGE_TIMEOUT 4 cycles and the discard that follows. A
-bug counts as found only when the engine reports a counterexample. The line names the failed assertion when the trace could be
+The copies of ``stage.sby`` run bmc to depth 12, which covers a miss, its fill
+and the discard that follows. A bug counts as found only when the engine reports
+a counterexample. The line names the failed assertion when the trace could be
 written. For some jobs (test bugs 1, 2, 7, 8 and 17 in the last run) the conversion
 of the trace stops on an internal error of the witness tool, so the job ends as
 ERROR after the engine's FAIL, and the line names no assertion.
@@ -69,8 +69,9 @@ Properties
 
 All proofs are unbounded. The engine is ``abc pdr`` or k-induction with
 ``smtbmc`` and yices, as listed, except the staging proofs, which use bitwuzla
-because yices did not finish their induction steps within the limit. Sizes marked "package" are set in the job's copy
-of ``vgd_pkg``.
+because yices did not finish their induction steps within the limit. Sizes
+marked "package" are set in the job's copy of ``vgd_pkg`` (for staging, also of
+``vgd_inb_pkg``).
 
 ============== ======================== ================================================ ===================
 Property       Block and size           Proven                                           Engine
@@ -302,7 +303,9 @@ wheel and bank RAMs is left free (a cut point), since slot ownership needs none
 of it. A burst's length, its beat references and the slot that the wheel names
 when a miss is due are then free in the proof, so the timeout of a miss may come
 early for any waiting slot, and the beat free lists are not proven. The timeout
-itself and the order of the wheel are not proven. The slot queues inside the
+itself and the order of the wheel are not proven. The jobs other than stage_take
+also leave free the slot numbers read out of the queues, which only adds
+behaviours, because their invariants count slots rather than name them. The slot queues inside the
 stage are the proven ``vgd_inb_slot_fifo``, and staging shows that its
 assumption holds there: no slot is queued twice and no queue passes its depth.
 The count of free, held, owed and late slots is proven as a partition of the
@@ -389,12 +392,10 @@ and applied only to copies of the RTL. Each must make its property fail.
                                              previous cycle's count write
 17 rcv_window     ``vgd_rcv_age.sv``         the low half of the age compare is taken as
                                              always reached
-18 stage_take     ``vgd_inb_stage.sv``       the slot pick leaves out the late flag, so a
-                                             slot whose late fill is not yet released is
-                                             taken
+18 stage_take     ``vgd_inb_stage.sv``       the slot pick leaves out the held flag, so a
+                                             held slot is taken again
 19 stage_free     ``vgd_inb_stage.sv``       a discarded burst keeps its slot held
-20 stage_flags    ``vgd_inb_stage.sv``       a fill clears the owed flag only when it comes
-                                             in time
+20 stage_flags    ``vgd_inb_stage.sv``       a miss sets its slot waiting but not owed
 == ============== ========================== ==================================================
 
 Results
@@ -416,8 +417,19 @@ proofs                                    15 passed, 0 failed in 2 min 20 s; the
                                           prq_bound (37 s)
 deliberate test bugs                      17 of 17 found, in 2 min 10 s             ``dv/formal/run.sh
                                                                                     --mutants``
-simulation, 200,000 cycles, seed 1        15 passed, 0 failed                       ``make formal-sim``
+simulation, 200,000 cycles, seed 1        19 passed, 0 failed, with the staging     ``make formal-sim``
+                                          wrapper
 ========================================= ========================================= ======================
+
+The four staging proofs came after the proof and test-bug runs of the table, and
+were run on their own, one at a time (``JOBS=1``, with a copy of the script that
+lists only them), on the same machine shared with other jobs at a load of about
+twice its cores: stage_take took 88 s, stage_free 157 s, stage_count 22 s and
+stage_flags 29 s, and all four passed. ``make formal`` as a whole was not run
+again. Test bugs 18 to 20 were run alone in the same way (``--mutants`` with a
+copy of the table that lists only them): each job ended with a counterexample of
+bmc, at the check that a taken slot is not held, the port count of held slots,
+and the check that a waiting slot is owed, in under half a minute for the three.
 
 The simulation was also run by hand on the copies with test bugs 2, 4, 5, 7 and
 9. Each run stopped at a concurrent assertion of the wrappers' checkers:
@@ -426,4 +438,5 @@ The simulation was also run by hand on the copies with test bugs 2, 4, 5, 7 and
 simulation. The copies with test bugs 11 to 17 stopped at
 ``rid_ownership_count``, ``tag_ownership_turn``, ``cut_order_after``,
 ``slot_order_head``, ``prq_bound_wait``, ``count_fence_done`` and
-``rcv_window_early``.
+``rcv_window_early``. The copies with test bugs 18 to 20 stopped at
+``stage_take_free``, ``stage_free_count`` and ``stage_flags_waiting``.

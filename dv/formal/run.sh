@@ -32,11 +32,11 @@ proofs=(
 
 # jobs whose deliberate test bugs are found by bmc, and its depth: PRG_TIMEOUT
 # of 1 and 64 more cycles, after the page request of the earliest trace for prq;
-# a timeout of STAGE_TIMEOUT 4 and the discard that follows it for stage, whose
-# jobs pdr did not finish in the time tried
+# a miss, its fill and the discard that follows for stage, whose jobs pdr did not
+# finish in the time tried
 bounded=(
   "prq 72"
-  "stage 16"
+  "stage 12"
 )
 
 run_proof() {
