@@ -425,8 +425,10 @@ The four staging proofs came after the proof and test-bug runs of the table, and
 were run on their own, one at a time (``JOBS=1``, with a copy of the script that
 lists only them), on the same machine shared with other jobs at a load of about
 twice its cores: stage_take took 88 s, stage_free 157 s, stage_count 22 s and
-stage_flags 29 s, and all four passed. ``make formal`` as a whole was not run
-again. Test bugs 18 to 20 were run alone in the same way (``--mutants`` with a
+stage_flags 29 s, and all four passed. ``make formal`` was then run as a whole
+with ``JOBS=1`` on the same loaded machine: 19 passed, 0 failed in 6 min 20 s,
+with stage_take at 63 s, stage_free at 156 s, stage_count at 22 s and
+stage_flags at 23 s. Test bugs 18 to 20 were run alone in the same way (``--mutants`` with a
 copy of the table that lists only them): each job ended with a counterexample of
 bmc, at the check that a taken slot is not held, the port count of held slots,
 and the check that a waiting slot is owed, in under half a minute for the three.

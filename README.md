@@ -127,7 +127,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | not run on the current RTL; the last runs are in the known issues (read-only -13 ps and read-write -38 ps, write path) | `make synth` |
 | unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues) | `make pnr-unit`, `make pnr-report` |
 | routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
-| formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
+| formal proofs | every property | 19 of 19 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.6% (986 of 990 points), branch 99.7% (1,519 of 1,524); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason | `make coverage` |
 | mutants killed, proved equivalent or waived | every row | 53 of 53: 50 killed, 1 proved equivalent by eqy (m53), 2 waived | `make mutants` |
 | random top-level tests over new seeds, both builds | 50 seeds of every test in `dv/tests/top/soak.list`, none failing | on commit 24f4695, before the ATC page-size and re-send fixes: 21 of 29 test and build pairs reached 50 seeds, one more ran 2, 7 were not run; 50 of 1,052 runs failed (49 in `inv_latency_random`, 1 in `write_random`); not run on the current design | `make soak` |
@@ -373,9 +373,7 @@ Each line names the issue and its reason. Tests marked known-failing in
 - The ownership of the inbound router's staging slots (the held, owed and late
   flags of `vgd_inb_stage`) is proven at 64 slots with the RAM contents left free,
   so the miss timeout and the beat free lists are not proven. Its four proofs rest
-  on each other's invariants one cycle earlier and stand only together. They were
-  run on their own, and the results line above, from the last whole `make formal`,
-  does not include them. The order of
+  on each other's invariants one cycle earlier and stand only together. The order of
   cuts and commands is proven on the splitter's output block, not on the whole
   splitter. The proofs of blocks sized by the package use a copy of the package
   with small sizes (the outstanding-write counters at 32 tags, the least their
