@@ -132,7 +132,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
 | top-level test on the synthesized read-only netlist | pass | `example_descriptor` seed 1 passed, 6,423 cycles, on the netlist of the RTL before the reset register at each unit | `make gate-sim` |
 | control outputs after a reset from unknown values, read-only netlist | known from R4 to 20 cycles after reset, at their reset values until D2 | known in all 39 cycles checked (R4 to 24 cycles after reset); 9 readys high after D0 and 12 after D1, so the check fails; same netlist | `make gate-reset` |
-| formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
+| formal proofs | every property | 19 of 19 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.6% (986 of 990 points), branch 99.7% (1,519 of 1,524); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason; the wake from `ats_tcpl` was hit in a later coverage run of the power tests alone, not in a whole `make coverage` | `make coverage` |
 | mutants killed, proved equivalent or waived | every row | 53 of 53: 50 killed, 1 proved equivalent by eqy (m53), 2 waived | `make mutants` |
 | random top-level tests over new seeds, both builds | 50 seeds of every test in `dv/tests/top/soak.list`, none failing | on commit d0f8bf9: all 29 test and build pairs ran 50 seeds; 10 of 1,450 runs failed, all in the read-only build (3 in `inv_latency_random`, 1 in `inv_reset_outstanding`, 6 in `backpressure_s_axi_b`). 8 were testbench faults, fixed since; 2 are design faults listed in the known issues | `make soak` |
@@ -396,9 +396,9 @@ Each line names the issue and its reason. Tests marked known-failing in
   so beat data is checked only in simulation, and two of its proofs rely on
   invariants that name internal signals.
 - The ownership of the inbound router's staging slots (the held, owed and late
-  flags of `vgd_inb_stage`) has no formal proof, because no small wrapper of the
-  stage with its banks, RAMs and miss wheel was written. Its slot queues are
-  proven under the assumption that a slot is never queued twice. The order of
+  flags of `vgd_inb_stage`) is proven at 64 slots with the RAM contents left free,
+  so the miss timeout and the beat free lists are not proven. Its four proofs rest
+  on each other's invariants one cycle earlier and stand only together. The order of
   cuts and commands is proven on the splitter's output block, not on the whole
   splitter. The proofs of blocks sized by the package use a copy of the package
   with small sizes (the outstanding-write counters at 32 tags, the least their
