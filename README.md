@@ -423,17 +423,26 @@ Each line names the issue and its reason. Tests marked known-failing in
   reports such timeouts instead of failing, and both seeds joined `tests.list`.
   Why the write in seed 1003 waited 83 cycles for its request cannot be seen at
   the ports and was not looked into further.
-- `inv_latency_random` seed 1010 is listed as a known failure. Page
-  0x7f0001a18000 of PASID 17 was requested five times in a row, from cycle 48093
-  to 48477, with one covering invalidation open (a whole-PASID invalidation
-  accepted in cycle 48166), where the interface specification allows four
-  (Translation). Every write to the page in that time came from one drive, so the
-  rule for a completion whose set is all held, under which writes from other
-  drives each make a request, does not apply.
-- `inv_reset_outstanding` seed 1007 is listed as a known failure. The ATC's own
-  checker reports an epoch advance into a busy epoch (interface specification,
-  Invalidation rules, rule 7) in cycle 2827, before the test's reset, while the
-  first inbound data writes were being forwarded and invalidations were open.
+- `inv_latency_random` runs of requests for one page can exceed the bound of
+  the interface specification (Translation) of two requests plus two per
+  covering invalidation. On d0f8bf9, seed 1010 requested page 0x7f0001a18000 of
+  PASID 17 five times in a row, from cycle 48093 to 48477, with one covering
+  invalidation open, where four are allowed. Every write to the page in that
+  time came from one drive, so the rule for a completion whose set is all held
+  does not apply. On the current RTL (registered resets and the ATC's install
+  that waits behind a probe of its set) seed 1010 passes and seed 1003 fails the
+  same check instead: page 0x7f0004e7b000 of PASID 17 requested four times from
+  cycle 54372 to 54628 with no covering invalidation. Seed 1003 also fails with
+  the install change taken back, so the change did not cause it. Seed 1003 is
+  listed as a known failure. The extra requests cost translation bandwidth and
+  can cause replays; no data or completion is wrong in these runs.
+- `inv_reset_outstanding` seed 1007 failed on d0f8bf9 at the ATC's own checker,
+  which reported an epoch advance into a busy epoch in cycle 2827. The checker
+  asserted that the ATS engine never asks for an advance while the next epoch
+  drains, but the engine asks whenever it has an open batch, and the epoch
+  itself waits until the next epoch is idle (Invalidation rules, rule 7), which
+  the formal proof epoch_advance covers. The checker now asserts that the epoch
+  does not move while the next epoch drains, and seed 1007 passes.
 - The soak's run on commit 24f4695 failed 49 of the 50 seeds of
   `inv_latency_random` on the re-send bound, which the ATC's later page-size and
   re-send changes fixed, and seed 1022 of `write_random`, which passes since
