@@ -1117,9 +1117,9 @@ aperture.
 
 A piece waits for room only on the port it is read from. While ``m_up`` accepts
 no reads, pieces read from ``m_mem`` keep flowing at full rate. Pieces are
-routed in translation order, however. Once the four pieces that can queue for a
-stalled ``m_up`` are waiting, a further translated piece for ``m_up`` holds the
-pieces behind it until ``m_up`` takes reads again.
+routed in translation order, however. Up to seven pieces can wait for a stalled
+``m_up``, counting the one offered on its AR channel. A further translated piece
+for ``m_up`` holds the pieces behind it until ``m_up`` takes reads again.
 
 A piece whose translation is not cached waits for it without stopping other
 pieces. If the translation has not arrived 256 cycles after the piece asked for

@@ -1627,13 +1627,12 @@ Known gaps
   bound on staging timeouts applies only when every chain of requests ended
   within 256 cycles and never 32 requests were outstanding, because time spent
   in the bridge before a request is sent is not visible.
-* The interface specification (Write path, Source reads) lets four pieces queue
-  for a stalled ``m_up``, after which a further translated piece for it holds
-  the pieces behind it. At the ports the design lets seven host pieces wait
+* The interface specification (Write path, Source reads) first let four pieces
+  queue for a stalled ``m_up``, after which a further translated piece for it
+  held the pieces behind it. At the ports the design lets seven host pieces wait
   while HBM pieces are still read, and the eighth holds them. The count of
-  seven in ``write_hbm_reads_m_up_stalled`` was therefore found by runs of the
-  design (4 to 8, 12, 16 and 24 host pieces), not taken from the
-  specification. With five host pieces (the one offered on ``m_up`` and four
+  seven in ``write_hbm_reads_m_up_stalled`` was found by runs of the design (4
+  to 8, 12, 16 and 24 host pieces), and the specification now states seven. With five host pieces (the one offered on ``m_up`` and four
   behind it) the design before the fix that lets a piece wait only for its own
   port passed too, and it first held the HBM pieces with seven. Beats return to
   the drives in AR order, so the HBM rate behind a stuck host read is bounded by

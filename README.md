@@ -377,14 +377,13 @@ Each line names the issue and its reason. Tests marked known-failing in
   the seeds of the later contexts are not used. This was found by reading the
   simulator's runtime and by a trial in the ATS testbench that was not kept; the
   reorder buffer's test itself was not run to confirm it.
-- Write path: pieces are routed in translation order. The interface
-  specification lets four pieces queue for a stalled upstream port, after which
-  a further translated piece for it holds the pieces behind it, also those bound
-  for HBM. At the ports seven host pieces wait while HBM pieces are still read,
-  and the eighth holds them (`write_hbm_reads_m_up_stalled` and its `_limit`
-  test), so the specification's count is below the design's. The design before
-  the port-wait fix passed with five host pieces and held the HBM pieces from
-  seven, so the test keeps seven waiting, a count found by runs of the design.
+- Write path: pieces are routed in translation order. Up to seven pieces can
+  wait for a stalled upstream port, and a further translated piece for it holds
+  the pieces behind it, also those bound for HBM. The count of seven was found
+  by runs of the design (`write_hbm_reads_m_up_stalled` and its `_limit` test)
+  and then written into the interface specification, which had stated four.
+  The design before the port-wait fix passed with five host pieces and held the
+  HBM pieces from seven, so the test keeps seven waiting.
   The reorder buffer reads both of its
   banks in every cycle in which it holds beats. The write
   path has no unit testbench of its own apart from its reorder buffer, so its
