@@ -22,7 +22,9 @@ re-enabled drive starts with empty queues.
 splitter offers a reservation for one cycle and takes the offer back when it is
 not granted. This differs from the generic stream rule and is used only on this
 channel. ``admin_sqe.ready`` is likewise a function of the presented drive and is
-low while that drive's admin SQ holds seven entries. ``command`` and ``sq_head``
+low while that drive's admin SQ holds seven entries. Whether each admin SQ is
+full is kept in a flop, computed from the indices of the next cycle, so the
+presented drive only selects one of eight flags. ``command`` and ``sq_head``
 are always accepted once out of reset.
 
 ``rst_n`` is registered once in ``u_reset``, and every flop of the unit and its

@@ -40,6 +40,9 @@ module vgd_sub
   logic [HELD_W-1:0] held[NUM_DRIVES];
   logic [ADMIN_IDX_W-1:0] admin_tail[NUM_DRIVES];
   logic [ADMIN_IDX_W-1:0] admin_head[NUM_DRIVES];
+  logic [ADMIN_IDX_W-1:0] admin_tail_next[NUM_DRIVES];
+  logic [ADMIN_IDX_W-1:0] admin_head_next[NUM_DRIVES];
+  logic [NUM_DRIVES-1:0] admin_full;
 
   logic reserve_fire;
   logic command_fire;
@@ -70,10 +73,43 @@ module vgd_sub
   assign command_fire = command.valid && command.ready;
   assign head_fire = sq_head.valid && sq_head.ready;
 
+  // the admin entry arrives late from the recovery unit's queue, so the fullness of every admin
+  // queue is kept in a flop and the entry only selects it
   assign admin_msg = admin_sqe.data;
-  assign admin_sqe.ready = running && cfg.drive_enable[admin_msg.drive]
-      && ((admin_tail[admin_msg.drive] - admin_head[admin_msg.drive]) != ADMIN_IDX_W'(ADMIN_DEPTH - 1));
+  assign admin_sqe.ready = running && cfg.drive_enable[admin_msg.drive] && !admin_full[admin_msg.drive];
   assign admin_fire = admin_sqe.valid && admin_sqe.ready;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DRIVES; d++) begin
+      admin_tail_next[d] = admin_tail[d];
+      admin_head_next[d] = admin_head[d];
+      if (!cfg.drive_enable[d]) begin
+        admin_tail_next[d] = '0;
+        admin_head_next[d] = '0;
+      end else begin
+        if (head_fire && head_msg.admin && head_msg.drive == DRIVE_W'(d)) begin
+          admin_head_next[d] = head_msg.head[ADMIN_IDX_W-1:0];
+        end
+        if (admin_fire && admin_msg.drive == DRIVE_W'(d)) admin_tail_next[d] = admin_tail[d] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      for (int d = 0; d < NUM_DRIVES; d++) begin
+        admin_tail[d] <= '0;
+        admin_head[d] <= '0;
+      end
+      admin_full <= '0;
+    end else begin
+      for (int d = 0; d < NUM_DRIVES; d++) begin
+        admin_tail[d] <= admin_tail_next[d];
+        admin_head[d] <= admin_head_next[d];
+        admin_full[d] <= (admin_tail_next[d] - admin_head_next[d]) == ADMIN_IDX_W'(ADMIN_DEPTH - 1);
+      end
+    end
+  end
 
   // command stage at the input
   always_ff @(posedge clk) begin
@@ -98,8 +134,6 @@ module vgd_sub
         sq_tail[d] <= '0;
         sq_head_index[d] <= '0;
         held[d] <= '0;
-        admin_tail[d] <= '0;
-        admin_head[d] <= '0;
       end
     end else begin
       for (int d = 0; d < NUM_DRIVES; d++) begin
@@ -107,8 +141,6 @@ module vgd_sub
           sq_tail[d] <= '0;
           sq_head_index[d] <= '0;
           held[d] <= '0;
-          admin_tail[d] <= '0;
-          admin_head[d] <= '0;
         end else begin
           logic [HELD_W-1:0] freed;
           freed = '0;
@@ -116,16 +148,10 @@ module vgd_sub
             freed = freed_entries(head_msg.head, sq_head_index[d], depth_m1[d]);
             sq_head_index[d] <= head_msg.head;
           end
-          if (head_fire && head_msg.admin && head_msg.drive == DRIVE_W'(d)) begin
-            admin_head[d] <= head_msg.head[ADMIN_IDX_W-1:0];
-          end
           held[d] <= held[d] + HELD_W'(reserve_fire && reserve_drive == DRIVE_W'(d)) - freed;
           if (cmd_valid && cmd.drive == DRIVE_W'(d)) begin
             if (sq_tail[d] == depth_m1[d]) sq_tail[d] <= '0;
             else sq_tail[d] <= sq_tail[d] + 1'b1;
-          end
-          if (admin_fire && admin_msg.drive == DRIVE_W'(d)) begin
-            admin_tail[d] <= admin_tail[d] + 1'b1;
           end
         end
       end
