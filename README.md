@@ -238,17 +238,16 @@ Each line names the issue and its reason. Tests marked known-failing in
   then missed by 13 ps (ATC, second-stage set into the SRAM enables). Neither
   build was synthesized on the current RTL, and the ATC's margin is below the
   150 ps that the spread between runs calls for.
-- Paths from `rst_n` are excluded from synthesis timing by the constraints'
-  false path, because the reset net is unbuffered until placement, and are timed
-  in layout from the clock tree on. A `make synth` run without that exception
-  found them missing, because the reset gates valids and readys in logic and
-  carries the 900 ps input delay of every port: the splitter by 387 ps
-  (read-only) and 189 ps (read-write), the inbound router by 121 ps and 202 ps,
-  and the completion engine by 49 ps and 80 ps, in the static report that leaves
-  the reset net unbuffered. The synthesis estimate with layout buffering met the
-  clock in both builds, with the latest path from `rst_n` to `s_axi_wready`.
-  Registering the reset at each unit's boundary would take these paths off the
-  port delay; it is not done yet.
+- `rst_n` is registered once at the block's port and again at each unit's
+  boundary, and no output depends on it through logic (interface
+  specification, Clock, reset and builds). The constraints keep a false path
+  from `rst_n` until placement, which now covers only the D input of the
+  block's reset register, or of a unit's own register in a unit layout; from
+  the clock tree on, the layout times it like any input. Before this change a
+  `make synth` run without the exception found paths from `rst_n` through
+  valids and readys missing by up to 387 ps. The reset now takes effect up to
+  four cycles after `rst_n` falls and ends two cycles after it rises, within
+  the 16-cycle minimum reset.
 - Timing: figures move by up to about 300 ps between synthesis runs of
   unchanged RTL, so a path with little slack may miss in another run. That the
   read-only build is unchanged by the write path was checked by flop counts and
@@ -300,14 +299,6 @@ Each line names the issue and its reason. Tests marked known-failing in
 - The unrouted-net count of the layout checks counts nets without wires; an open
   net with wires is caught only by the router's own routed check, which was
   added to the checks after the ATC had run.
-- `make gate-reset` fails on the read-only netlist of the RTL that registers
-  the reset only at the block's port: nine ready outputs are high after D0 and
-  twelve after D1, where the interface specification holds every ready low
-  until D2. No control output was unknown from R4 on. The units gate these
-  readys with their reset input in logic. Both gate-level targets must be run
-  again on the netlist of the RTL with a reset register at each unit's
-  boundary; the case and the outputs are in the Synthesis document, section
-  Gate-level checks.
 - `make gate-sim` leaves out the power monitor and the tests that read its
   signals inside the design (`power.cpp`, `power_ports.cpp`, `wakes.cpp`),
   and runs one test only. The gate-level checks run the cell models without
