@@ -30,12 +30,13 @@ names only ``clk``, ``rst_n``, ``all_inputs`` and ``all_outputs``, so the layout
 flow applies it unchanged to any unit taken as its own top. The platform's
 dont-use list applies. Cells of every library are RVT.
 
-The one timing exception is a false path from ``rst_n``. The reset net is left
-unbuffered until placement, so its paths are timed only from the clock tree on.
-The layout flow lifts the exception at that stage and keeps the port delays of
-``rst_n``. The reset is synchronous and also gates valids and readys outside the
-registers (every ready output is low in reset, for example), so those paths are
-real and are timed in layout like those of any input.
+The one timing exception is a false path from ``rst_n``. The port feeds only the
+D input of the block's reset register (in a unit layout, of the unit's own
+register), and that net is left unbuffered until placement, so its path is timed
+only from the clock tree on. The layout flow lifts the exception at that stage
+and keeps the port delays of ``rst_n``. Every other reset net starts at a reset
+register and is timed as data. No valid or ready depends on a reset net through
+logic.
 
 Targets
 -------
@@ -229,6 +230,73 @@ not from the memory port's registers, so the cross-unit path needs the flattened
 run. A read-only run after the valid-flag change but before the row
 select change missed by 13 ps (ATC, second-stage set into the SRAM enables, 47
 cells). Neither build was synthesized on the current RTL.
+
+Registered reset
+----------------
+
+``make synth`` (``SYNTH_THREADS=2``, on a machine shared with other jobs) on
+commit e46e6e3, which registers the reset at the block's port and at every
+unit's boundary, gives every unit only its own configuration view, and holds the
+changes below, met the clock in both builds. The reset has no path through
+logic any more, so the reset column of the earlier tables is empty (``none``).
+
+============== ========= ======= ========= =======
+Unit           Read-only         Read-write
+-------------- ----------------- -----------------
+\              Flop bits Data    Flop bits Data
+============== ========= ======= ========= =======
+vgd_regs       15,433    +603    15,433    +412
+vgd_ring       7,892     +263    7,892     +243
+vgd_split      7,809     +299    7,820     +203
+vgd_atc        34,687    +348    51,640    +186
+vgd_ats        12,783    +378    12,816    +260
+vgd_rcv        8,574     +366    8,574     +504
+vgd_sub        4,071     +641    4,071     +610
+vgd_inb        45,647    +153    46,989    +6
+vgd_cpl        13,814    +334    13,814    +237
+vgd_mem_port   3,652     +1,249  3,666     +1,506
+vgd_up_port    2,504     +1,397  3,665     +1,261
+vgd_pwr        179       +1,511  196       +1,516
+vgd_wrp        none      none    12,566    +650
+whole build    157,046   +153    189,143   +6
+============== ========= ======= ========= =======
+
+==================================== ================ ================
+Figure                               Read-only        Read-write
+==================================== ================ ================
+cells, macros included               790,005          968,975
+area (um2), macros included          289,251          326,881
+latches                              0                0
+synthesis estimate with layout       +4 ps            +12 ps
+buffering, worst path
+==================================== ================ ================
+
+The RTL changes that these runs measure, each made for a path that missed or
+came within a few picoseconds in a run before it:
+
+* ATC: an install into the SRAM waits a cycle while a probe of its own set is in
+  the second stage, so the victim choice and the SRAM enables no longer wait on
+  the tag compare and the pin it produces (-31 ps before, from the second-stage
+  set into the SRAM enables, read-only).
+* ATC: the epoch counts are registered before the counter adders, and the idle
+  test adds them back (+15 ps before, second-stage set into the epoch counters,
+  read-write).
+* Inbound router: a staged fill's route is decided as the fill is registered
+  (+12 ps before, from the fill register through the window compares into the
+  ready queues, read-only).
+* Submission engine: the fullness of each admin queue is a flop (-32 ps before,
+  from the recovery unit's admin queue through the queue indices into the admin
+  SQ's write enable, read-only).
+
+The worst path of the read-write build, +6 ps, runs from the read pointer of
+the inbound decode's queue into the counter of refused accesses (48 cells), and
+of the read-only build, +153 ps, from the upstream write ID list into the
+staging ready queues (37 cells). A change that registered the write refusal
+before the counter delayed REJECT_COUNT by a cycle and failed
+``inbound_refused_accesses``, whose check reads the count right after the
+responses, so it was taken back; the specification gives no bound on when the
+count is seen. The read-write build's margin is therefore far below the spread
+between runs.
 
 Flop bits per unit
 ------------------
@@ -430,32 +498,22 @@ no control output is unknown before the first clock edge, because the run would
 then not have started from unknown values. The ready inputs are high so that an
 unknown valid output meets a ready during the first reset cycles.
 
-Measured on the netlist of commit 7be5f41, the RTL on which these targets were
-added, synthesized with ``SYNTH_THREADS=2`` (771,269 cells, 156,970 flops, 6.7
-minutes). That RTL
-registers the reset once at the block's port and not yet at each unit's
-boundary, so the targets must be run again on the netlist of the final RTL.
+The targets were first run on the netlist of commit 7be5f41, whose RTL
+registered the reset at the block's port only. There ``make gate-sim`` passed and
+``make gate-reset`` failed: no control output was unknown from R4 on, but nine
+readys rose after D0 and twelve after D1, because the units gated them with their
+reset input in logic. With the reset registered at each unit's boundary and every
+ready gated by a reset flop, both pass on the netlist of commit e46e6e3
+(``SYNTH_THREADS=2``, 790,005 cells, 157,046 flops):
 
 ===================== ======================================================================
 Target                Result
 ===================== ======================================================================
-``make gate-sim``     passed: ``example_descriptor`` seed 1, 6,423 cycles, 394,742 checks
-``make gate-reset``   failed: no control output unknown in any of the 39 cycles from R4 to
-                      the 24th cycle after reset (29 of 30 unknown before R0); readys high
-                      before D2, nine after D0 and twelve after D1
+``make gate-sim``     passed: ``example_descriptor`` seed 1, 6,424 cycles, 394,742 checks
+``make gate-reset``   passed: 29 of 30 control outputs unknown before R0, and none unknown
+                      or off its reset value in the 39 cycles from R4 to the 24th cycle
+                      after reset
 ===================== ======================================================================
-
-The readys that rise early are ``s_axil_awready``, ``s_axil_wready``,
-``s_axil_arready``, ``s_axi_awready``, ``s_axi_arready``, ``m_mem_bready``,
-``m_mem_rready``, ``m_up_bready`` and ``m_up_rready`` after D0, joined by
-``ats_tcpl_ready``, ``ats_inv_ready`` and ``ats_prgrsp_ready`` after D1. The RTL
-of the same commit gives the same cycles in the same testbench. The units drive
-these readys from their reset input through logic (``s_axil_awready`` is
-``rst_n && !aw_held`` in the registers unit), and that input rises after D0
-while only the block's port register is in place. A second register at each
-unit's boundary delays each rise by one cycle, so by reading the RTL the first
-nine would still rise before D2 unless the readys change with it. This was not
-run.
 
 Two probes show that the checks can fail. A copy of the netlist in which the
 inverter driving ``m_mem_wdata[5]`` was replaced by a buffer (a deliberate test

@@ -127,11 +127,11 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | invalidation latency | 1,000 cycles plus drain | worst 767 cycles with 32 outstanding; 832 cycles under random WRITE and READ traffic (read-write build) | `make test` (inv_32_in_flight, write_random) |
 | idle gating after 2,000 idle cycles, each build against its own flop table | 95% of flop bits | read-only 99.9% of 156,973 flop bits, read-write 99.9% of 189,039 | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
-| clock at the slow corner, static timing before layout, flattened | 3,000 ps | not run on the current RTL; the last runs are in the known issues (read-only -13 ps and read-write -38 ps, write path) | `make synth` |
+| clock at the slow corner, static timing before layout, flattened | 3,000 ps | met in both builds on commit e46e6e3: read-only +153 ps, read-write +6 ps (inbound router); synthesis estimate with layout buffering +4 ps and +12 ps | `make synth` |
 | unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues) | `make pnr-unit`, `make pnr-report` |
 | routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
-| top-level test on the synthesized read-only netlist | pass | `example_descriptor` seed 1 passed, 6,423 cycles, on the netlist of the RTL before the reset register at each unit | `make gate-sim` |
-| control outputs after a reset from unknown values, read-only netlist | known from R4 to 20 cycles after reset, at their reset values until D2 | known in all 39 cycles checked (R4 to 24 cycles after reset); 9 readys high after D0 and 12 after D1, so the check fails; same netlist | `make gate-reset` |
+| top-level test on the synthesized read-only netlist | pass | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks, on the netlist of commit e46e6e3 | `make gate-sim` |
+| control outputs after a reset from unknown values, read-only netlist | known from R4 to 20 cycles after reset, at their reset values until D2 | passed: 29 of 30 control outputs unknown before R0, none unknown and none off its reset value in the 39 cycles from R4 to 24 cycles after reset; netlist of commit e46e6e3 | `make gate-reset` |
 | formal proofs | every property | 19 of 19 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.6% (986 of 990 points), branch 99.7% (1,519 of 1,524); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason; the wake from `ats_tcpl` was hit in a later coverage run of the power tests alone, not in a whole `make coverage` | `make coverage` |
 | mutants killed, proved equivalent or waived | every row | 53 of 53: 50 killed, 1 proved equivalent by eqy (m53), 2 waived | `make mutants` |
@@ -221,23 +221,18 @@ Each line names the issue and its reason. Tests marked known-failing in
 - With `m_mem` stalled, the inbound port stops accepting once all 256 staging
   slots are held. The drives' bursts average under two beats, so about 460 of
   1,024 beats are in use (seen in `backpressure_m_mem`).
-- Timing in the flattened `make synth`. On the merged design before the ATC's
-  late install (commit 7fd1b0c) the read-only build met the clock (worst +90 ps,
-  ring) and the read-write build missed in two places: the ATC by 128 ps (its
-  lookup set register through the victim choice into the way valid flags) and
-  the write path by 38 ps (the memory port's returned ID into the reorder
-  buffer's response flags). The ATC's install now sets its valid flag a cycle
-  after the victim choice and after each row select. A read-write run with that
-  change and a reorder buffer that registers its fill results met the clock with
-  +79 ps (ATC, second-stage set into the epoch counters) and +290 ps on the
-  write path. The reorder buffer now registers its fill results, but the
-  flattened read-write build was not synthesized with it, so the cross-unit
-  path from the returned ID is not timed on the current RTL. The write path
-  synthesized alone (`make pnr-unit`, PNR_STOP=synth) has +401 ps. The
-  read-only build was last synthesized before the ATC's row-select change and
-  then missed by 13 ps (ATC, second-stage set into the SRAM enables). Neither
-  build was synthesized on the current RTL, and the ATC's margin is below the
-  150 ps that the spread between runs calls for.
+- Timing in the flattened `make synth` (Synthesis document, Registered reset).
+  Both builds meet the clock on commit e46e6e3, the read-only build by 153 ps
+  and the read-write build by 6 ps, from the read pointer of the inbound
+  decode's queue into the counter of refused accesses. That margin is far below
+  the spread of up to about 300 ps between runs of unchanged RTL, so the
+  read-write build may miss in another run. Registering the refusal before the
+  counter took the path away but delayed REJECT_COUNT by a cycle and failed
+  `inbound_refused_accesses`, which reads the count right after the responses;
+  the interface specification gives no bound on when a count is seen, and the
+  change was taken back. Earlier runs of this session's RTL missed by 31 ps
+  (ATC, read-only) and 32 ps (submission engine, read-only), and those paths
+  were fixed in the RTL.
 - `rst_n` is registered once at the block's port and again at each unit's
   boundary, and no output depends on it through logic (interface
   specification, Clock, reset and builds). The constraints keep a false path
