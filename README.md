@@ -133,8 +133,8 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | top-level test on the synthesized read-only netlist | pass | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks, on the netlist of commit e46e6e3 | `make gate-sim` |
 | control outputs after a reset from unknown values, read-only netlist | known from R4 to 20 cycles after reset, at their reset values until D2 | passed: 29 of 30 control outputs unknown before R0, none unknown and none off its reset value in the 39 cycles from R4 to 24 cycles after reset; netlist of commit e46e6e3 | `make gate-reset` |
 | formal proofs | every property | 19 of 19 proved, unbounded | `make formal` |
-| RTL line and branch coverage, both builds | 90% | line 99.6% (986 of 990 points), branch 99.7% (1,519 of 1,524); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason; the wake from `ats_tcpl` was hit in a later coverage run of the power tests alone, not in a whole `make coverage` | `make coverage` |
-| mutants killed, proved equivalent or waived | every row | 53 of 53: 50 killed, 1 proved equivalent by eqy (m53), 2 waived | `make mutants` |
+| RTL line and branch coverage, both builds | 90% | line 99.8% (1,008 of 1,010 points), branch 99.8% (1,549 of 1,552); every cover point hit or listed with its reason in `dv/coverage/known_shortfalls` | `make coverage` |
+| mutants killed, proved equivalent or waived | every row | 51 of 51: 48 killed, 1 proved equivalent by eqy (m53), 2 waived; m9 and m40 left the table because the registered reset removed their lines | `make mutants` |
 | random top-level tests over new seeds, both builds | 50 seeds of every test in `dv/tests/top/soak.list`, none failing | on commit d0f8bf9: all 29 test and build pairs ran 50 seeds; 10 of 1,450 runs failed, all in the read-only build (3 in `inv_latency_random`, 1 in `inv_reset_outstanding`, 6 in `backpressure_s_axi_b`). 8 were testbench faults, fixed since; 2 are design faults listed in the known issues | `make soak` |
 | CI run, wall clock | 30 min on eight cores, under 120 min on two | 16.2 min on six cores (`taskset -c 2-7`, 70 CPU-minutes); 34.4 min on two cores (`taskset -c 0,1`, 66 CPU-minutes, on an earlier commit, see the known issues) | `.ci/run` |
 
