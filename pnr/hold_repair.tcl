@@ -1,3 +1,3 @@
-# the wide input ports of a unit meet a propagated clock of about 200 ps with a 50 ps minimum
-# input delay, which takes more hold buffers than the share that the flow's repair allows
+# the flow's hold repair stops at a share of the cells and leaves the rest of the violations
+# (vgd_mem_port stopped at 4,146 buffers under the earlier port constraints), so the cap is lifted
 repair_timing -hold -max_buffer_percent 100
