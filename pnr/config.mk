@@ -7,10 +7,17 @@ export SDC_FILE = $(PNR_ROOT)/syn/vgd.sdc
 
 # macros
 PNR_MACROS = fakeram_256x128 fakeram7_256x256 fakeregfile_64x64 fakeregfile_128x64
-export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+PNR_REGISTER_FILES = fakeregfile_64x64 fakeregfile_128x64
+PNR_MACRO_VIEWS = $(WORK_HOME)/macro_views
+export ADDITIONAL_LEFS = $(foreach macro,$(filter-out $(PNR_REGISTER_FILES),$(PNR_MACROS)),$(PLATFORM_DIR)/lef/$(macro).lef) \
+  $(foreach macro,$(PNR_REGISTER_FILES),$(PNR_MACRO_VIEWS)/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# register-file views with M4 obstructed up to their edges, written into the build folder
+$(PNR_MACRO_VIEWS)/%.lef: $(PNR_ROOT)/pnr/macro_views.py
+	python3 $< $(PLATFORM_DIR)/lef/$*.lef $@
 
 # corners
 export CORNER = WC
@@ -33,10 +40,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# routing: the router stalls on the register-file macros' pin violations, which it cannot clear,
-# so it stops after 12 iterations rather than 64
-export DETAILED_ROUTE_END_ITERATION = 12
-
+# hooks
 export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/route_checks.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_checks.tcl
 export PRE_CTS_TCL = $(PNR_ROOT)/pnr/reset_timing.tcl
