@@ -27,13 +27,16 @@ The constraints are those of ``syn/vgd.sdc``: a 3,000 ps clock on ``clk`` and
 separate minimum and maximum delays on every other port, ``rst_n`` included.
 Input and output delays are 900 ps (maximum) and 50 ps (minimum). The file
 names only ``clk``, ``rst_n``, ``all_inputs`` and ``all_outputs``, so the layout
-flow applies it unchanged to any unit taken as its own top. The platform's
-dont-use list applies. Cells of every library are RVT.
+flow applies it unchanged to any unit taken as its own top. For such a unit (a
+top whose name ends in ``_unit``) the same delays count from virtual clocks, as
+described under Layout, and the block's constraints are unchanged. The
+platform's dont-use list applies. Cells of every library are RVT.
 
 The one timing exception is a false path from ``rst_n``. The reset net is left
 unbuffered until placement, so its paths are timed only from the clock tree on.
-The layout flow lifts the exception at that stage and keeps the port delays of
-``rst_n``. The reset is synchronous and also gates valids and readys outside the
+The layout flow lifts the exception at that stage (``pnr/reset_timing.tcl``),
+and ``rst_n`` keeps the port delays and clock of every other input. The hook
+stops the run if no timed path from ``rst_n`` is left. The reset is synchronous and also gates valids and readys outside the
 registers (every ready output is low in reset, for example), so those paths are
 real and are timed in layout like those of any input.
 
@@ -266,24 +269,121 @@ Setting                     Value                                               
 =========================== =================================================== ==============================================
 corners                     WC (SS, 0.63 V, 100 C) for the flow, WC and BC      both corners are reported
                             (FF, 0.77 V, 25 C) timed
+port clocks                 ``clk_in`` for inputs at 440 ps, ``clk_out`` for    neighbours on the same clock tree (Port
+                            outputs at 210 ps (source latency); ``clk`` at      constraints below)
+                            440 ps until the clock tree
 pin layers                  M4 and M6 across, M5 and M7 up                      every unit carries the 9,184 configuration
                                                                                 bits of the rings and drives as ports
 core utilization            40%; ``vgd_up_port`` 10%,                           the die edge must hold the unit's pins
                             ``vgd_mem_port`` 12%, ``vgd_regs`` 20%,
                             ``vgd_ring`` 25%, ``vgd_ats`` and ``vgd_rcv`` 30%
 macro halo                  2 um
+register-file views         copies with M4 obstructed up to the edges           router faults at the macro pins (Register-file
+                                                                                macros below)
 reset input                 false path until placement, then timed with the     ``pnr/reset_timing.tcl`` before the clock tree
-                            data inputs' port delays
+                            data inputs' port delays and clock
 hold repair                 ``repair_timing -hold`` with no cap on buffers,     ``pnr/hold_repair.tcl``; the flow's cap stopped
-                            after the clock tree                                at 4,146 buffers on ``vgd_mem_port``
-detailed routing            12 iterations                                       the router stalls on the macro pin faults
-                                                                                below, at one to two minutes an iteration
+                            after the clock tree                                at 4,146 buffers on ``vgd_mem_port`` under the
+                                                                                earlier port constraints
 =========================== =================================================== ==============================================
 
-The minimum input delay of 50 ps meets a propagated clock of about 200 ps at each
-unit's registers, so the wide data ports take several thousand hold buffers per
-unit. Inside the whole block the senders are clocked by the same tree, and most of
-these buffers would not be needed.
+Port constraints
+~~~~~~~~~~~~~~~~
+
+In the block, every port of a unit is driven or captured by a register of a
+neighbouring unit on the same clock tree. A unit laid out alone models these
+registers with two virtual clocks of the 3,000 ps period, whose source latency
+stands for the insertion delay of the tree, and the block's port delays (900 ps
+and 50 ps) count from them. The constraints set these clocks only where the
+top's name ends in ``_unit``, so ``make synth`` reads the block's constraints as
+before. A read of the read-only block's RTL and constraints by the synthesis
+tool printed the same messages with the new file as with the old one, and the
+unit wrapper of ``vgd_rcv`` gave none about the constraints (``make synth``
+itself was not run again).
+
+The figures are the clock arrival at the registers after the clock trees of
+two units of the read-only build, taken from their CTS reports and from the
+clock pins of every register:
+
+============ ============================ ============================
+Unit         WC (SS), ps                  BC (FF), ps
+============ ============================ ============================
+``vgd_rcv``  391 to 420, median 402       203 to 237, median 212
+``vgd_ring`` 431 to 452, median 440       229 to 260, median 238
+============ ============================ ============================
+
+One latency cannot follow the tree across both corners. Inputs count from
+``clk_in`` at 440 ps, the WC figure, at which their setup and hold checks bind.
+Outputs count from ``clk_out`` at 210 ps, the BC figure, which makes their setup
+at WC 230 ps pessimistic. With 440 ps on the outputs too, their hold at BC was
+checked against a capture about 230 ps late: ``vgd_ring`` took 30,497 hold
+buffers and still missed hold at BC by 22 ps on ``mem_rd_ar_addr[21]``. Early and
+late latencies of 210 and 440 ps on one output clock gave no relief, because the
+timer takes the larger at a capture for hold and the smaller for setup. The
+hold of the inputs at BC and of the outputs at WC is checked against a latency
+that is too large or too small for that corner, and is met more easily than in
+the block. Between two registers of one tree these checks are met as long as
+the skew between them stays below the 50 ps minimum delay, so nothing is lost
+by that.
+
+Until the clock tree is built, ``clk`` carries 440 ps as an ideal latency, so
+that ports and registers are aligned during placement. The virtual clocks take
+source latencies because the flow propagates every clock after the tree, and a
+virtual clock's network latency is then dropped. The figures stand for the
+block's tree. A small unit's own tree is shallower, so its inputs are timed
+pessimistically and its outputs optimistically by the difference.
+
+On ``vgd_rcv`` the earlier constraints, which timed the ports from an ideal
+clock, took 18,146 hold buffers (9,709 and 7,588 after the clock tree, 849 after
+global routing). With the port clocks it took none after the clock tree and 25
+after global routing (Trials below).
+
+Register-file macros
+~~~~~~~~~~~~~~~~~~~~
+
+The register-file views (``fakeregfile_64x64`` and ``fakeregfile_128x64``) have
+their signal pins on M4 along one side edge, 0.024 um deep, and obstruct M4 only
+from 0.1 um inside their side edges, while the fakeram7 views obstruct M4 over
+the whole macro. The M4 power straps of ``fakeregfile_128x64`` end 0.048 um from
+the edge. On ``vgd_rcv``, 1,191 of the 1,213 router violations of the first
+trial lay within 0.5 um of a macro's pin column, most of them at four of its 16
+macros, between 0.1 and 0.034 um inside the pin edge: the router ran pin wires
+inward into the free strip, where they met the strap ends and the obstruction
+(a count of the DRC report against the macro placements of the global-route
+database, made for these trials and not kept as a script).
+
+The attempts, in order, each on the current RTL of the read-only build:
+
+===== ===================================================== ============ ============ ========
+Step  Attempt                                               Unit         Violations   Kept
+===== ===================================================== ============ ============ ========
+\-    none, earlier port constraints                        ``vgd_rcv``  1,213        \-
+\-    none, port clocks at 440 ps                           ``vgd_rcv``  1,693        \-
+a     copies of the register-file views with M4             ``vgd_rcv``  0            yes
+      obstructed up to the edges                            ``vgd_ring`` 0
+b     macros with the pin edge toward the core and a        not run      \-           no
+      routing channel in front of it
+c     M5 straps of the macro grid over the pin column       look only    \-           no change
+===== ===================================================== ============ ============ ========
+
+The copies are written by ``pnr/macro_views.py`` into ``flow/macro_views`` of
+the unit's build folder, where the flow's make rules build them before the
+first stage that reads LEF, and ``ADDITIONAL_LEFS`` names them in place of the
+platform's views. They are not committed. With them the router ended at 0
+violations on both units, so step b was not needed and was not run.
+
+For step c, the platform's PDN script gives macros no straps of their own. Its
+macro grids only connect the macros' M4 straps to the core grid's M5 straps
+(5.4 um pitch), which cross each macro wherever they fall. In the two trials
+before step a, the four macros with an M5 strap over their pin column had no
+violations, and the others had from 0 to 383. With the copies, an M5 strap lay
+over the pin column of 3 of the 16 macros of ``vgd_rcv`` and of 4 of the 24 of
+``vgd_ring``, and the routes were clean either way, so the grid is unchanged.
+
+Detailed routing had been stopped after 12 iterations, because the router
+stalled on these faults. The cap is removed, and the flow's default (64
+iterations) applies: with the copies, ``vgd_rcv`` reached 0 violations and
+stopped after 7.
 
 Checks
 ~~~~~~
@@ -308,7 +408,9 @@ Results
 ~~~~~~~
 
 Measured by ``make pnr-unit`` (one unit at a time, two at once, on three
-cores of a shared machine), ``make pnr-report`` and ``make pnr-eqcheck-unit``.
+cores of a shared machine), ``make pnr-report`` and ``make pnr-eqcheck-unit``,
+on earlier RTL and before the port clocks and the register-file view copies
+described above. The trials with them follow the table.
 Cells and area are those of the layout, with buffers, clock tree and taps but
 without fillers, and area is in square micrometres. Slacks are in picoseconds,
 from the worst path of each check at each corner. Parasitics are ``extracted``
@@ -338,12 +440,12 @@ vgd_rw  vgd_ring      90,439   15,904  24      467       28       821       8   
 vgd_rw  vgd_wrp       120,548  26,543  48      -50       -11      768       -48      0 open    7735  route       no netlist      21
 ======  ============  =======  ======  ======  ========  =======  ========  =======  ========  ====  ==========  ==============  ==========
 
-No unit that uses register-file macros met: every one ends with router DRC
-violations, and in ``vgd_rcv`` 1,056 of 1,059 lay on M4 within 0.5 um of a
-macro's pin edge (a count of the DRC report against the macro placements of
-the routed database, made once and not kept as a script). The macro views put the
-signal pins 0.024 um from the ends of their M4 power straps, and the router finds
-no legal access to many of them. ``vgd_cpl`` and ``vgd_wrp`` were also left with
+In this run no unit that uses register-file macros met: every one ended with
+router DRC violations, and in ``vgd_rcv`` 1,056 of 1,059 lay on M4 within 0.5 um
+of a macro's pin edge (a count of the DRC report against the macro placements of
+the routed database, made once and not kept as a script). Register-file macros,
+above, gives the cause and the copies of the views that removed these
+violations in the later trials. ``vgd_cpl`` and ``vgd_wrp`` were also left with
 open nets, so the flow stopped after detailed routing and they have no routed
 netlist to check. The setup and hold figures of these units are from global-route
 parasitics and are estimates.
@@ -377,6 +479,44 @@ vgd_cpl        -97 ps
 vgd_atc        -76 ps
 vgd_inb        -239 ps
 ============== ==============
+
+Trials on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each trial is one ``make pnr-unit`` run of the read-only build on three cores
+(``PNR_CORES=3``), reported by ``python3 pnr/report.py`` on its build folder.
+The port clocks are those of Port constraints: none (the earlier constraints,
+ports timed from an ideal clock), one clock at 440 ps for all ports, one output
+clock with early and late latencies of 210 and 440 ps, or the kept pair of 440
+and 210 ps. Views are the platform's register-file views or the copies of
+Register-file macros. The first two trials ran with the router capped at 12
+iterations, the later ones to the default. Hold buffers are those inserted
+after the clock tree and after global routing, and minutes are those of layout
+without synthesis.
+
+========  ===========  ========  ======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
+Unit      Port clocks  Views     Cells   Setup  Hold  Setup  Hold  Unrouted  DRC    Parasitics  Result  Hold     Layout
+                                         WC     WC    BC     BC                                         buffers  min
+========  ===========  ========  ======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
+vgd_rcv   none         platform  66,732  432    24    874    1     0 open    1,213  route       missed  18,146   3.6
+vgd_rcv   one, 440     platform  54,138  640    47    932    18    0         1,693  route       missed  5,036    5.4
+vgd_rcv   one, 440     copies    54,313  676    42    943    -2    0         0      extracted   missed  5,290    3.4
+vgd_ring  one, 440     copies    98,433  604    49    968    -22   0         0      extracted   missed  30,497   6.5
+vgd_rcv   early, late  copies    53,416  468    49    725    -8    0         0      extracted   missed  4,548    3.7
+vgd_rcv   440 and 210  copies    48,894  707    49    845    20    0         0      extracted   met     25       3.8
+vgd_ring  440 and 210  copies    68,245  460    52    691    11    0         0      extracted   met     969      4.9
+========  ===========  ========  ======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
+
+Parasitics ``route`` are global-route estimates after detailed routing, where
+the router stopped with open nets (the first trial) or extraction refused 139
+faults of the layout (the second). With the kept settings the worst setup path
+of both units is at an output (``mailbox_sqe_ready`` of ``vgd_rcv``,
+``release_rid_ready`` of ``vgd_ring``), where the output clock's BC figure
+takes 230 ps, and the router reached 0 violations after 7 iterations (23 and 33
+seconds). The routed netlists of these trials were not checked for
+equivalence. The other units with register-file macros (``vgd_sub``,
+``vgd_cpl``, ``vgd_atc``, ``vgd_ring`` of the read-write build and
+``vgd_wrp``) and the units without macros were not laid out again.
 
 What was not run
 ----------------

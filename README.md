@@ -79,6 +79,10 @@ tool flow notes in `tools/`.
 | pnr/ | layout configuration of the units, its hooks and the results table script |
 | tools/ | flow tool commands |
 
+Unit layouts time each unit's ports against virtual clocks that arrive with the
+clock tree's insertion delay, as if the registers of the neighbouring units on
+the same tree drove and captured them (Synthesis document, section Layout).
+
 ## Building and testing
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
@@ -125,7 +129,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | idle gating after 2,000 idle cycles, each build against its own flop table | 95% of flop bits | read-only 99.9% of 156,973 flop bits, read-write 99.9% of 189,039 | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | not run on the current RTL; the last runs are in the known issues (read-only -13 ps and read-write -38 ps, write path) | `make synth` |
-| unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues) | `make pnr-unit`, `make pnr-report` |
+| unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues). With the port clocks and the register-file view copies, on the current RTL: `vgd_rcv` and `vgd_ring` of the read-only build met, the others were not run again | `make pnr-unit`, `make pnr-report` |
 | routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
 | formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.6% (986 of 990 points), branch 99.7% (1,519 of 1,524); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason | `make coverage` |
@@ -246,20 +250,20 @@ Each line names the issue and its reason. Tests marked known-failing in
   read-only build is unchanged by the write path was checked by flop counts and
   timing only; an equivalence check of the ATC's read-only build did not decide
   within 1,318 s.
-- Unit layout (`make pnr`): every unit that uses the register-file macros
-  (`fakeregfile_128x64`, `fakeregfile_64x64`) ends with router DRC violations,
-  nearly all of them on M4 within 0.5 um of a macro's pin edge. The macro views
-  put signal pins 0.024 um from the ends of their M4 power straps, and the router
-  finds no legal access to many of them. In `vgd_rcv` 1,056 of its 1,059
-  violations lay there. An M4 blockage along the macros' pin-free edge left the
-  count of `vgd_sub` nearly unchanged (4,433 against 4,446 at the fifth router
-  iteration) and was taken out. The router is stopped after 12 iterations, so
-  other violations, and the shorts that make extraction refuse a layout, can
-  remain where it had not converged. Such units are timed with global-route
-  parasitics and counted as missed. `vgd_cpl`, `vgd_wrp` and `vgd_atc` were also
-  left with open nets, so they have no routed netlist for the equivalence check.
-  The units and their best figures are listed in the Synthesis document, section
-  Layout.
+- Unit layout (`make pnr`): in the run of the Synthesis document's results
+  table, every unit that uses the register-file macros (`fakeregfile_128x64`,
+  `fakeregfile_64x64`) ended with router DRC violations, nearly all of them on
+  M4 within 0.5 um of a macro's pin edge, where the router ran pin wires into
+  the strip that the views leave free of their M4 obstruction. The layout now
+  reads copies of these views with M4 obstructed up to their edges, and the
+  router's iteration cap of 12 is removed. With both, and the port clocks
+  below, `vgd_rcv` and `vgd_ring` of the read-only build routed with no
+  violation and met timing at WC and BC on the current RTL (`make pnr-unit`).
+  `vgd_sub`, `vgd_cpl`, `vgd_atc`, and `vgd_ring` and `vgd_wrp` of the
+  read-write build were not laid out again, so their figures in the table,
+  with violations, global-route parasitics and, for `vgd_cpl`, `vgd_wrp` and
+  `vgd_atc`, open nets, are those of the earlier setup. The attempts and their
+  counts are listed in the Synthesis document, section Layout.
 - Unit layout was not finished for `vgd_split` and `vgd_inb` of the read-only
   build, which were stopped in detailed routing (7,451 violations after nine
   iterations) and in the timing repair of global routing when the time given to
@@ -279,12 +283,17 @@ Each line names the issue and its reason. Tests marked known-failing in
   second, once hold repair was no longer capped.
 - Unit layout applies the block's port delays (900 ps, 50 ps minimum) to every
   unit's own ports, so a path between two units is budgeted at each end rather
-  than timed as in the whole block. The 50 ps minimum input delay against a
-  propagated clock of about 200 ps makes each unit take thousands of hold buffers
-  on its input ports that the whole block would not need.
+  than timed as in the whole block. The delays count from virtual clocks at
+  fixed insertion delays measured on `vgd_rcv` and `vgd_ring`: 440 ps for the
+  inputs (WC) and 210 ps for the outputs (BC). One latency cannot follow the
+  tree at both corners, so output setup at WC is 230 ps pessimistic, and the
+  hold of inputs at BC and of outputs at WC is checked against a latency that
+  is too large or too small for that corner. A unit with a shallower tree of
+  its own is still timed against these figures, which were not measured on the
+  other units.
 - Unit layout times the reset input from the clock tree on with the data inputs'
-  port delays (layout hook `pnr/reset_timing.tcl`), because the constraints keep
-  their false path from `rst_n` for every stage.
+  port delays and clock (layout hook `pnr/reset_timing.tcl`), because the
+  constraints keep their false path from `rst_n` for every stage.
 - The equivalence check of a routed unit uses `golden_x: dont_care` where the
   reference reads past the end of an array whose size is not a power of two
   (message SV-276 above), so the netlist may give any value where the RTL gives
