@@ -312,6 +312,10 @@ Unit         WC (SS), ps                  BC (FF), ps
 ``vgd_ring`` 431 to 452, median 440       229 to 260, median 238
 ============ ============================ ============================
 
+These trees were built under one port clock at 440 ps. The trees of the kept
+runs differ by up to 40 ps: their CTS reports give 437 to 445 ps for
+``vgd_rcv`` and 393 to 409 ps for ``vgd_ring`` at WC.
+
 One latency cannot follow the tree across both corners. Inputs count from
 ``clk_in`` at 440 ps, the WC figure, at which their setup and hold checks bind.
 Outputs count from ``clk_out`` at 210 ps, the BC figure, which makes their setup
@@ -323,15 +327,17 @@ timer takes the larger at a capture for hold and the smaller for setup. The
 hold of the inputs at BC and of the outputs at WC is checked against a latency
 that is too large or too small for that corner, and is met more easily than in
 the block. Between two registers of one tree these checks are met as long as
-the skew between them stays below the 50 ps minimum delay, so nothing is lost
-by that.
+the skew between them stays below the 50 ps minimum delay plus the path. The
+whole block was not laid out, so that skew is not known.
 
 Until the clock tree is built, ``clk`` carries 440 ps as an ideal latency, so
 that ports and registers are aligned during placement. The virtual clocks take
 source latencies because the flow propagates every clock after the tree, and a
 virtual clock's network latency is then dropped. The figures stand for the
-block's tree. A small unit's own tree is shallower, so its inputs are timed
-pessimistically and its outputs optimistically by the difference.
+block's tree. A unit whose own tree is shallower has its inputs timed more
+pessimistically than the two units above and its outputs less so, and where its
+tree at BC arrives before 210 ps, its outputs take hold buffers that the block
+would not need.
 
 On ``vgd_rcv`` the earlier constraints, which timed the ports from an ideal
 clock, took 18,146 hold buffers (9,709 and 7,588 after the clock tree, 849 after
@@ -361,6 +367,9 @@ Step  Attempt                                               Unit         Violati
 \-    none, port clocks at 440 ps                           ``vgd_rcv``  1,693        \-
 a     copies of the register-file views with M4             ``vgd_rcv``  0            yes
       obstructed up to the edges                            ``vgd_ring`` 0
+                                                            ``vgd_sub``  0
+                                                            ``vgd_cpl``  0
+                                                            ``vgd_atc``  0
 b     macros with the pin edge toward the core and a        not run      \-           no
       routing channel in front of it
 c     M5 straps of the macro grid over the pin column       look only    \-           no change
@@ -370,7 +379,9 @@ The copies are written by ``pnr/macro_views.py`` into ``flow/macro_views`` of
 the unit's build folder, where the flow's make rules build them before the
 first stage that reads LEF, and ``ADDITIONAL_LEFS`` names them in place of the
 platform's views. They are not committed. With them the router ended at 0
-violations on both units, so step b was not needed and was not run.
+violations on ``vgd_rcv`` and ``vgd_ring``, so step b was not needed and was
+not run. The same held on the three other units of the read-only build with
+these macros, which had ended with 2,110 to 5,393 violations before.
 
 For step c, the platform's PDN script gives macros no straps of their own. Its
 macro grids only connect the macros' M4 straps to the core grid's M5 straps
@@ -382,8 +393,8 @@ over the pin column of 3 of the 16 macros of ``vgd_rcv`` and of 4 of the 24 of
 
 Detailed routing had been stopped after 12 iterations, because the router
 stalled on these faults. The cap is removed, and the flow's default (64
-iterations) applies: with the copies, ``vgd_rcv`` reached 0 violations and
-stopped after 7.
+iterations) applies: with the copies, every unit reached 0 violations and
+stopped after 7 to 10.
 
 Checks
 ~~~~~~
@@ -494,29 +505,35 @@ iterations, the later ones to the default. Hold buffers are those inserted
 after the clock tree and after global routing, and minutes are those of layout
 without synthesis.
 
-========  ===========  ========  ======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
-Unit      Port clocks  Views     Cells   Setup  Hold  Setup  Hold  Unrouted  DRC    Parasitics  Result  Hold     Layout
-                                         WC     WC    BC     BC                                         buffers  min
-========  ===========  ========  ======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
-vgd_rcv   none         platform  66,732  432    24    874    1     0 open    1,213  route       missed  18,146   3.6
-vgd_rcv   one, 440     platform  54,138  640    47    932    18    0         1,693  route       missed  5,036    5.4
-vgd_rcv   one, 440     copies    54,313  676    42    943    -2    0         0      extracted   missed  5,290    3.4
-vgd_ring  one, 440     copies    98,433  604    49    968    -22   0         0      extracted   missed  30,497   6.5
-vgd_rcv   early, late  copies    53,416  468    49    725    -8    0         0      extracted   missed  4,548    3.7
-vgd_rcv   440 and 210  copies    48,894  707    49    845    20    0         0      extracted   met     25       3.8
-vgd_ring  440 and 210  copies    68,245  460    52    691    11    0         0      extracted   met     969      4.9
-========  ===========  ========  ======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
+========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
+Unit      Port clocks  Views     Cells    Setup  Hold  Setup  Hold  Unrouted  DRC    Parasitics  Result  Hold     Layout
+                                          WC     WC    BC     BC                                         buffers  min
+========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
+vgd_rcv   none         platform  66,732   432    24    874    1     0 open    1,213  route       missed  18,146   3.6
+vgd_rcv   one, 440     platform  54,138   640    47    932    18    0         1,693  route       missed  5,036    5.4
+vgd_rcv   one, 440     copies    54,313   676    42    943    -2    0         0      extracted   missed  5,290    3.4
+vgd_ring  one, 440     copies    98,433   604    49    968    -22   0         0      extracted   missed  30,497   6.5
+vgd_rcv   early, late  copies    53,416   468    49    725    -8    0         0      extracted   missed  4,548    3.7
+vgd_rcv   440 and 210  copies    48,894   707    49    845    20    0         0      extracted   met     25       3.8
+vgd_ring  440 and 210  copies    68,245   460    52    691    11    0         0      extracted   met     969      4.9
+vgd_sub   440 and 210  copies    48,086   481    65    721    8     0         0      extracted   met     1,730    4.0
+vgd_cpl   440 and 210  copies    89,016   265    68    697    14    0         0      extracted   met     180      5.7
+vgd_atc   440 and 210  copies    264,385  103    52    529    12    0         0      extracted   met     42       11.5
+========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
 
 Parasitics ``route`` are global-route estimates after detailed routing, where
 the router stopped with open nets (the first trial) or extraction refused 139
-faults of the layout (the second). With the kept settings the worst setup path
-of both units is at an output (``mailbox_sqe_ready`` of ``vgd_rcv``,
-``release_rid_ready`` of ``vgd_ring``), where the output clock's BC figure
-takes 230 ps, and the router reached 0 violations after 7 iterations (23 and 33
-seconds). The routed netlists of these trials were not checked for
-equivalence. The other units with register-file macros (``vgd_sub``,
-``vgd_cpl``, ``vgd_atc``, ``vgd_ring`` of the read-write build and
-``vgd_wrp``) and the units without macros were not laid out again.
+faults of the layout (the second). With the kept settings the router reached 0
+violations on every unit, after 7 iterations (10 on ``vgd_atc``, 23 to 88
+seconds), and no hold buffer was needed after the clock tree. The worst setup
+path at WC is at an output on ``vgd_rcv`` (``mailbox_sqe_ready``), ``vgd_ring``
+(``release_rid_ready``), ``vgd_sub`` (``admin_sqe_ready``) and ``vgd_atc``
+(``utlb_lookup_ppn[1]``, 103 ps), where the output clock's BC figure takes
+230 ps, and between registers on ``vgd_cpl``. ``make pnr-eqcheck-unit`` proved
+the routed netlists of ``vgd_rcv``, ``vgd_ring``, ``vgd_sub`` and ``vgd_cpl``
+of the kept runs equal to their references, with ``golden_x: dont_care``, and
+was not run on the other trials or on ``vgd_atc``. The units without macros
+were not laid out again.
 
 What was not run
 ----------------
