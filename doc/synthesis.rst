@@ -36,9 +36,10 @@ The one timing exception is a false path from ``rst_n``. The reset net is left
 unbuffered until placement, so its paths are timed only from the clock tree on.
 The layout flow lifts the exception at that stage (``pnr/reset_timing.tcl``),
 and ``rst_n`` keeps the port delays and clock of every other input. The hook
-stops the run if no timed path from ``rst_n`` is left. The reset is synchronous and also gates valids and readys outside the
-registers (every ready output is low in reset, for example), so those paths are
-real and are timed in layout like those of any input.
+stops the run if no timed path from ``rst_n`` is left. The reset is synchronous
+and also gates valids and readys outside the registers (every ready output is
+low in reset, for example), so those paths are real and are timed in layout like
+those of any input.
 
 Targets
 -------
@@ -358,30 +359,35 @@ inward into the free strip, where they met the strap ends and the obstruction
 (a count of the DRC report against the macro placements of the global-route
 database, made for these trials and not kept as a script).
 
-The attempts, in order, each on the current RTL of the read-only build:
+The attempts, in order, on the RTL of commit d0f8bf9 (read-only build unless
+marked), with the violations left by the router:
 
-===== ===================================================== ============ ============ ========
-Step  Attempt                                               Unit         Violations   Kept
-===== ===================================================== ============ ============ ========
-\-    none, earlier port constraints                        ``vgd_rcv``  1,213        \-
-\-    none, port clocks at 440 ps                           ``vgd_rcv``  1,693        \-
-a     copies of the register-file views with M4             ``vgd_rcv``  0            yes
-      obstructed up to the edges                            ``vgd_ring`` 0
-                                                            ``vgd_sub``  0
-                                                            ``vgd_cpl``  0
-                                                            ``vgd_atc``  0
-b     macros with the pin edge toward the core and a        not run      \-           no
+===== ================================================= ======================== ========== =========
+Step  Attempt                                           Unit                     Violations Kept
+===== ================================================= ======================== ========== =========
+\-    none, earlier port constraints                    ``vgd_rcv``              1,213      \-
+\-    none, port clocks at 440 ps                       ``vgd_rcv``              1,693      \-
+a     copies of the register-file views with M4         ``vgd_rcv``              0          yes
+      obstructed up to the edges                        ``vgd_ring``             0
+                                                        ``vgd_sub``              0
+                                                        ``vgd_cpl``              0
+                                                        ``vgd_atc``              0
+                                                        ``vgd_ring`` read-write  0
+                                                        ``vgd_wrp`` read-write   0
+b     macros with the pin edge toward the core and a    not run                  \-         no
       routing channel in front of it
-c     M5 straps of the macro grid over the pin column       look only    \-           no change
-===== ===================================================== ============ ============ ========
+c     M5 straps of the macro grid over the pin column   look only                \-         no change
+===== ================================================= ======================== ========== =========
 
 The copies are written by ``pnr/macro_views.py`` into ``flow/macro_views`` of
 the unit's build folder, where the flow's make rules build them before the
 first stage that reads LEF, and ``ADDITIONAL_LEFS`` names them in place of the
 platform's views. They are not committed. With them the router ended at 0
 violations on ``vgd_rcv`` and ``vgd_ring``, so step b was not needed and was
-not run. The same held on the three other units of the read-only build with
-these macros, which had ended with 2,110 to 5,393 violations before.
+not run. The same held on the other five units with these macros (``vgd_sub``,
+``vgd_cpl`` and ``vgd_atc`` of the read-only build, ``vgd_ring`` and ``vgd_wrp``
+of the read-write build), which had ended with 396 to 7,735 violations in the
+run of the results table.
 
 For step c, the platform's PDN script gives macros no straps of their own. Its
 macro grids only connect the macros' M4 straps to the core grid's M5 straps
@@ -494,46 +500,47 @@ vgd_inb        -239 ps
 Trials on the current RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each trial is one ``make pnr-unit`` run of the read-only build on three cores
-(``PNR_CORES=3``), reported by ``python3 pnr/report.py`` on its build folder.
+Each trial is one ``make pnr-unit`` run, on the RTL of commit d0f8bf9 and three
+cores (``PNR_CORES=3``), reported by ``python3 pnr/report.py`` on its build folder.
 The port clocks are those of Port constraints: none (the earlier constraints,
 ports timed from an ideal clock), one clock at 440 ps for all ports, one output
 clock with early and late latencies of 210 and 440 ps, or the kept pair of 440
 and 210 ps. Views are the platform's register-file views or the copies of
-Register-file macros. The first two trials ran with the router capped at 12
+Register-file macros. The first four trials ran with the router capped at 12
 iterations, the later ones to the default. Hold buffers are those inserted
 after the clock tree and after global routing, and minutes are those of layout
 without synthesis.
 
-========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
-Unit      Port clocks  Views     Cells    Setup  Hold  Setup  Hold  Unrouted  DRC    Parasitics  Result  Hold     Layout
-                                          WC     WC    BC     BC                                         buffers  min
-========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
-vgd_rcv   none         platform  66,732   432    24    874    1     0 open    1,213  route       missed  18,146   3.6
-vgd_rcv   one, 440     platform  54,138   640    47    932    18    0         1,693  route       missed  5,036    5.4
-vgd_rcv   one, 440     copies    54,313   676    42    943    -2    0         0      extracted   missed  5,290    3.4
-vgd_ring  one, 440     copies    98,433   604    49    968    -22   0         0      extracted   missed  30,497   6.5
-vgd_rcv   early, late  copies    53,416   468    49    725    -8    0         0      extracted   missed  4,548    3.7
-vgd_rcv   440 and 210  copies    48,894   707    49    845    20    0         0      extracted   met     25       3.8
-vgd_ring  440 and 210  copies    68,245   460    52    691    11    0         0      extracted   met     969      4.9
-vgd_sub   440 and 210  copies    48,086   481    65    721    8     0         0      extracted   met     1,730    4.0
-vgd_cpl   440 and 210  copies    89,016   265    68    697    14    0         0      extracted   met     180      5.7
-vgd_atc   440 and 210  copies    264,385  103    52    529    12    0         0      extracted   met     42       11.5
-========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
+======  ========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
+Build   Unit      Port clocks  Views     Cells    Setup  Hold  Setup  Hold  Unrouted  DRC    Parasitics  Result  Hold     Layout
+                                                  WC     WC    BC     BC                                         buffers  min
+======  ========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
+vgd_ro  vgd_rcv   none         platform  66,732   432    24    874    1     0 open    1,213  route       missed  18,146   3.6
+vgd_ro  vgd_rcv   one, 440     platform  54,138   640    47    932    18    0         1,693  route       missed  5,036    5.4
+vgd_ro  vgd_rcv   one, 440     copies    54,313   676    42    943    -2    0         0      extracted   missed  5,290    3.4
+vgd_ro  vgd_ring  one, 440     copies    98,433   604    49    968    -22   0         0      extracted   missed  30,497   6.5
+vgd_ro  vgd_rcv   early, late  copies    53,416   468    49    725    -8    0         0      extracted   missed  4,548    3.7
+vgd_ro  vgd_rcv   440 and 210  copies    48,894   707    49    845    20    0         0      extracted   met     25       3.8
+vgd_ro  vgd_ring  440 and 210  copies    68,245   460    52    691    11    0         0      extracted   met     969      4.9
+vgd_ro  vgd_sub   440 and 210  copies    48,086   481    65    721    8     0         0      extracted   met     1,730    4.0
+vgd_ro  vgd_cpl   440 and 210  copies    89,016   265    68    697    14    0         0      extracted   met     180      5.7
+vgd_ro  vgd_atc   440 and 210  copies    264,385  103    52    529    12    0         0      extracted   met     42       11.5
+vgd_rw  vgd_ring  440 and 210  copies    69,605   700    55    851    14    0         0      extracted   met     975      3.2
+vgd_rw  vgd_wrp   440 and 210  copies    76,208   593    72    879    31    0         0      extracted   met     3        3.0
+======  ========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
 
 Parasitics ``route`` are global-route estimates after detailed routing, where
 the router stopped with open nets (the first trial) or extraction refused 139
 faults of the layout (the second). With the kept settings the router reached 0
-violations on every unit, after 7 iterations (10 on ``vgd_atc``, 23 to 88
+violations on every unit, after 7 iterations (10 on ``vgd_atc``, 15 to 88
 seconds), and no hold buffer was needed after the clock tree. The worst setup
 path at WC is at an output on ``vgd_rcv`` (``mailbox_sqe_ready``), ``vgd_ring``
-(``release_rid_ready``), ``vgd_sub`` (``admin_sqe_ready``) and ``vgd_atc``
-(``utlb_lookup_ppn[1]``, 103 ps), where the output clock's BC figure takes
-230 ps, and between registers on ``vgd_cpl``. ``make pnr-eqcheck-unit`` proved
-the routed netlists of ``vgd_rcv``, ``vgd_ring``, ``vgd_sub`` and ``vgd_cpl``
-of the kept runs equal to their references, with ``golden_x: dont_care``, and
-was not run on the other trials or on ``vgd_atc``. The units without macros
-were not laid out again.
+of the read-only build (``release_rid_ready``), ``vgd_sub``
+(``admin_sqe_ready``) and ``vgd_atc`` (``utlb_lookup_ppn[1]``, 103 ps), where
+the output clock's BC figure takes 230 ps, and between registers on the other
+three. ``make pnr-eqcheck-unit`` proved the routed netlists of the kept runs
+equal to their references, with ``golden_x: dont_care``, for every unit but
+``vgd_atc``, and was not run on the other trials. The units without macros were not laid out again.
 
 What was not run
 ----------------

@@ -129,8 +129,8 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | idle gating after 2,000 idle cycles, each build against its own flop table | 95% of flop bits | read-only 99.9% of 156,973 flop bits, read-write 99.9% of 189,039 | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | not run on the current RTL; the last runs are in the known issues (read-only -13 ps and read-write -38 ps, write path) | `make synth` |
-| unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues). With the port clocks and the register-file view copies, on the current RTL: `vgd_rcv`, `vgd_ring`, `vgd_sub`, `vgd_cpl` and `vgd_atc` of the read-only build met, the others were not run again | `make pnr-unit`, `make pnr-report` |
-| routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist. On the current RTL with the port clocks and view copies, `vgd_rcv`, `vgd_ring`, `vgd_sub` and `vgd_cpl` of the read-only build proved equal with `golden_x: dont_care`; `vgd_atc` was not checked | `make pnr-eqcheck-unit` |
+| unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues). With the port clocks and the register-file view copies, on the RTL of commit d0f8bf9: the 7 with register-file macros met, the others were not run again | `make pnr-unit`, `make pnr-report` |
+| routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist. On the RTL of commit d0f8bf9 with the port clocks and view copies, `vgd_rcv`, `vgd_ring`, `vgd_sub` and `vgd_cpl` of the read-only build and `vgd_ring` and `vgd_wrp` of the read-write build proved equal with `golden_x: dont_care`; `vgd_atc` was not checked | `make pnr-eqcheck-unit` |
 | formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
 | RTL line and branch coverage, both builds | 90% | line 99.6% (986 of 990 points), branch 99.7% (1,519 of 1,524); every cover point hit except six channel stalls and the wake from `ats_tcpl`, which are listed with a reason | `make coverage` |
 | mutants killed, proved equivalent or waived | every row | 53 of 53: 50 killed, 1 proved equivalent by eqy (m53), 2 waived | `make mutants` |
@@ -257,13 +257,12 @@ Each line names the issue and its reason. Tests marked known-failing in
   the strip that the views leave free of their M4 obstruction. The layout now
   reads copies of these views with M4 obstructed up to their edges, and the
   router's iteration cap of 12 is removed. With both, and the port clocks
-  below, `vgd_rcv`, `vgd_ring`, `vgd_sub`, `vgd_cpl` and `vgd_atc` of the
-  read-only build routed with no violation and met timing at WC and BC on the
-  current RTL (`make pnr-unit`). `vgd_ring` and `vgd_wrp` of the read-write
-  build were not laid out again, so their figures in the table, with
-  violations, global-route parasitics and, for `vgd_wrp`, open nets, are those
-  of the earlier setup. The attempts and their counts are listed in the
-  Synthesis document, section Layout.
+  below, all seven (`vgd_rcv`, `vgd_ring`, `vgd_sub`, `vgd_cpl` and `vgd_atc`
+  of the read-only build, `vgd_ring` and `vgd_wrp` of the read-write build)
+  routed with no violation and met timing at WC and BC on the RTL of commit
+  d0f8bf9 (`make pnr-unit`). The attempts and their counts are listed in the
+  Synthesis document, section Layout. The units without these macros, and
+  `vgd_split` and `vgd_inb`, were not laid out again.
 - Unit layout was not finished for `vgd_split` and `vgd_inb` of the read-only
   build, which were stopped in detailed routing (7,451 violations after nine
   iterations) and in the timing repair of global routing when the time given to
