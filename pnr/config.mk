@@ -25,16 +25,15 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan: the configuration and stream ports of a unit need pins on two layers each way
+# floorplan: the stream ports of a unit need pins on two layers each way
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 # a unit with many ports and few cells gets a larger die, so that its pins fit on the edge
+# (the pin placer takes every second track, about 18 pins per um of perimeter)
 UTILIZATION_vgd_up_port = 10
 UTILIZATION_vgd_mem_port = 12
 UTILIZATION_vgd_regs = 20
-UTILIZATION_vgd_ring = 25
-UTILIZATION_vgd_ats = 30
-UTILIZATION_vgd_rcv = 30
+UTILIZATION_vgd_ring = 30
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
