@@ -280,11 +280,11 @@ corners                     WC (SS, 0.63 V, 100 C) for the flow, WC and BC      
 port clocks                 ``clk_in`` for inputs at 440 ps, ``clk_out`` for    neighbours on the same clock tree (Port
                             outputs at 210 ps (source latency); ``clk`` at      constraints below)
                             440 ps until the clock tree
-pin layers                  M4 and M6 across, M5 and M7 up                      every unit carries the 9,184 configuration
-                                                                                bits of the rings and drives as ports
-core utilization            40%; ``vgd_up_port`` 10%,                           the die edge must hold the unit's pins
-                            ``vgd_mem_port`` 12%, ``vgd_regs`` 20%,
-                            ``vgd_ring`` 25%, ``vgd_ats`` and ``vgd_rcv`` 30%
+pin layers                  M4 and M6 across, M5 and M7 up                      the stream ports of the port units, the
+                                                                                registers and the ring (7,113 to 13,647 pins)
+core utilization            40%; ``vgd_up_port`` 10%,                           the die edge must hold the unit's pins, at
+                            ``vgd_mem_port`` 12%, ``vgd_regs`` 20%,             about 18 per micrometre of perimeter
+                            ``vgd_ring`` 30%
 macro halo                  2 um
 register-file views         copies with M4 obstructed up to the edges           router faults at the macro pins (Register-file
                                                                                 macros below)
@@ -350,7 +350,7 @@ would not need.
 On ``vgd_rcv`` the earlier constraints, which timed the ports from an ideal
 clock, took 18,146 hold buffers (9,709 and 7,588 after the clock tree, 849 after
 global routing). With the port clocks it took none after the clock tree and 25
-after global routing (Trials below).
+after global routing (Trials of the port clocks and views, below).
 
 Register-file macros
 ~~~~~~~~~~~~~~~~~~~~
@@ -394,7 +394,7 @@ violations on ``vgd_rcv`` and ``vgd_ring``, so step b was not needed and was
 not run. The same held on the other five units with these macros (``vgd_sub``,
 ``vgd_cpl`` and ``vgd_atc`` of the read-only build, ``vgd_ring`` and ``vgd_wrp``
 of the read-write build), which had ended with 396 to 7,735 violations in the
-run of the results table.
+earlier runs (Earlier runs below).
 
 For step c, the platform's PDN script gives macros no straps of their own. Its
 macro grids only connect the macros' M4 straps to the core grid's M5 straps
@@ -431,17 +431,83 @@ check that does not end with a proof is a failure.
 Results
 ~~~~~~~
 
-Measured by ``make pnr-unit`` (one unit at a time, two at once, on three
-cores of a shared machine), ``make pnr-report`` and ``make pnr-eqcheck-unit``,
-on earlier RTL and before the port clocks and the register-file view copies
-described above. The trials with them follow the table.
-Cells and area are those of the layout, with buffers, clock tree and taps but
-without fillers, and area is in square micrometres. Slacks are in picoseconds,
-from the worst path of each check at each corner. Parasitics are ``extracted``
-where the final report ran, and ``route`` (global-route estimates after detailed
-routing) where extraction refused the layout's shorts or the router stopped with
-open nets (``open``). Equivalence ``equal (x free)`` was proved with
-``golden_x: dont_care``. Layout minutes are wall-clock, summed over resumed runs.
+Measured on commit 5cc1f66, the final RTL with a registered reset at the
+block's port and at every unit and a configuration view per unit, by ``make
+pnr-unit`` (``PNR_CORES=3``), ``make pnr-report`` and ``make
+pnr-eqcheck-unit``. The units ran one at a time on CPUs 2 to 4 of a shared
+machine, and from ``vgd_atc`` and ``vgd_inb`` on, two at a time on CPUs 2 to 4
+and 5 to 7. Pins are those placed on the die edge. Cells and area are those of
+the layout, with buffers, clock tree and taps but without fillers, and area is
+in square micrometres. Slacks are in picoseconds, from the worst path of each
+check at each corner, with extracted parasitics. Hold buffers are those
+inserted after the clock tree and after global routing. Equivalence ``equal (x
+free)`` was proved with ``golden_x: dont_care``. Layout minutes are wall-clock
+without synthesis, except for ``vgd_atc`` of the read-write build, whose run had
+not written its time when this table was made and is given from the start and
+end of the run.
+
+======  ============  ======  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==========  ============  ==============  ==========
+Build   Unit          Pins    Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Parasitics  Hold buffers  Equivalence     Layout min
+======  ============  ======  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==========  ============  ==============  ==========
+vgd_ro  vgd_pwr       82      1,215    140      0       889       83       930       38       0         0    extracted   3             equal           1.0
+vgd_ro  vgd_up_port   7,251   17,515   1,937    0       737       80       855       36       0         0    extracted   38            equal (x free)  1.3
+vgd_ro  vgd_mem_port  7,113   20,812   2,366    0       789       84       881       37       0         0    extracted   122           equal (x free)  1.4
+vgd_ro  vgd_ats       489     53,492   7,421    0       356       72       1032      32       0         0    extracted   0             equal (x free)  1.9
+vgd_ro  vgd_regs      13,647  84,659   10,471   0       914       82       1308      36       0         0    extracted   203           equal           3.3
+vgd_ro  vgd_rcv       1,842   46,868   10,349   16      710       52       846       19       0         0    extracted   7             equal (x free)  1.7
+vgd_ro  vgd_ring      11,609  66,708   13,780   24      767       50       1273      17       0         0    extracted   971           equal (x free)  2.4
+vgd_ro  vgd_sub       4,141   46,082   28,143   88      449       68       712       10       0         0    extracted   1,417         equal (x free)  1.8
+vgd_ro  vgd_split     1,056   68,195   44,609   136     581       52       774       7        0         0    extracted   337           equal (x free)  3.4
+vgd_ro  vgd_cpl       4,799   88,621   30,836   74      398       52       1069      13       0         0    extracted   42            equal (x free)  2.6
+vgd_ro  vgd_atc       1,177   263,189  51,199   34      99        58       522       12       0         0    extracted   124           equal (x free)  12.3
+vgd_ro  vgd_inb       8,070   288,821  107,909  82      261       74       874       25       0         0    extracted   9,224         equal (x free)  10.8
+vgd_rw  vgd_pwr       84      1,305    152      0       869       85       931       40       0         0    extracted   4             equal           0.6
+vgd_rw  vgd_up_port   7,251   21,691   2,504    0       717       83       846       36       0         0    extracted   0             equal (x free)  1.3
+vgd_rw  vgd_mem_port  7,113   20,916   2,409    0       747       76       862       31       0         0    extracted   0             equal (x free)  1.1
+vgd_rw  vgd_regs      13,647  85,058   10,487   0       1087      79       1399      36       0         0    extracted   0             equal           2.1
+vgd_rw  vgd_ring      11,609  67,036   13,830   24      788       53       1278      19       0         0    extracted   929           equal (x free)  2.4
+vgd_rw  vgd_wrp       3,884   75,416   22,486   48      666       70       1183      30       0         0    extracted   0             equal (x free)  2.9
+vgd_rw  vgd_split     1,056   68,139   44,674   136     553       62       742       7        0         0    extracted   638           equal (x free)  3.6
+vgd_rw  vgd_atc       1,177   403,005  68,792   34      61        50       480       9        0         0    extracted   5,137         not checked     about 19
+vgd_rw  vgd_inb       8,070   316,250  110,367  82      208       66       851       23       0         0    extracted   10,505        equal (x free)  12.2
+======  ============  ======  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==========  ============  ==============  ==========
+
+Every unit of both builds finished and met: every net routed, no router violation, and no
+negative setup or hold slack at WC or BC. ``vgd_split`` and ``vgd_inb``, which
+had never finished under the earlier port constraints, took 3 to 4 and 11 to 12
+minutes. The check of ``vgd_atc`` of the read-only build was stopped
+once without a verdict after about 2.5 minutes, so that the read-write layouts
+could start, and proved equal in a second run with a budget of 480 s.
+
+The smallest margins are those of hold at BC on units with register-file
+macros, from 7 ps (``vgd_split``, into a macro's write data) to 25 ps. The worst setup slack at WC is 61 ps, on
+``vgd_atc`` of the read-write build. Its equivalence check was started after
+the layout and had not ended when the time given to the layouts ran out, so it
+is listed as not checked.
+
+The utilizations of the earlier runs were set for pin counts that included the
+configuration of every unit. At the default 40%, the pin placer refused
+``vgd_up_port`` (7,251 pins against 4,620 positions on a 260 um perimeter) and
+``vgd_mem_port`` (7,113 against 5,116 on 288 um), so these two keep their
+smaller utilization. Those two refused runs are not in the table. ``vgd_ats``
+and ``vgd_rcv`` now take the default, and ``vgd_ring`` 30% (14,956 positions
+for its 11,609 pins). ``vgd_regs`` stays at 20% (15,428 positions for 13,647
+pins).
+
+The machine's disk filled while ``vgd_atc``, ``vgd_inb`` and ``vgd_split`` were
+first started, and their database writes failed at the floorplan. They were
+started again once space was free, and the table gives those runs.
+
+Earlier runs
+~~~~~~~~~~~~
+
+These runs were made on earlier RTL, in which every unit carried the
+configuration of every ring and drive as ports, and before the port clocks and
+the register-file view copies described above. They are superseded by the
+results above and kept as the record of the register-file faults that led to
+the view copies. They were measured by ``make pnr-unit`` (one unit at a time,
+two at once, on three cores of a shared machine), ``make pnr-report`` and
+``make pnr-eqcheck-unit``. The columns are those of the results above.
 
 ======  ============  =======  ======  ======  ========  =======  ========  =======  ========  ====  ==========  ==============  ==========
 Build   Unit          Cells    Area    Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC   Parasitics  Equivalence     Layout min
@@ -503,6 +569,53 @@ vgd_cpl        -97 ps
 vgd_atc        -76 ps
 vgd_inb        -239 ps
 ============== ==============
+
+Trials of the port clocks and views
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These trials chose the port clocks and the register-file views. They ran on the
+RTL of commit d0f8bf9, before each unit had its own configuration view, and are
+superseded by the results above. Each trial is one ``make pnr-unit`` run on three
+cores (``PNR_CORES=3``), reported by ``python3 pnr/report.py`` on its build folder.
+The port clocks are those of Port constraints: none (the earlier constraints,
+ports timed from an ideal clock), one clock at 440 ps for all ports, one output
+clock with early and late latencies of 210 and 440 ps, or the kept pair of 440
+and 210 ps. Views are the platform's register-file views or the copies of
+Register-file macros. The first four trials ran with the router capped at 12
+iterations, the later ones to the default. Hold buffers are those inserted
+after the clock tree and after global routing, and minutes are those of layout
+without synthesis.
+
+======  ========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
+Build   Unit      Port clocks  Views     Cells    Setup  Hold  Setup  Hold  Unrouted  DRC    Parasitics  Result  Hold     Layout
+                                                  WC     WC    BC     BC                                         buffers  min
+======  ========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
+vgd_ro  vgd_rcv   none         platform  66,732   432    24    874    1     0 open    1,213  route       missed  18,146   3.6
+vgd_ro  vgd_rcv   one, 440     platform  54,138   640    47    932    18    0         1,693  route       missed  5,036    5.4
+vgd_ro  vgd_rcv   one, 440     copies    54,313   676    42    943    -2    0         0      extracted   missed  5,290    3.4
+vgd_ro  vgd_ring  one, 440     copies    98,433   604    49    968    -22   0         0      extracted   missed  30,497   6.5
+vgd_ro  vgd_rcv   early, late  copies    53,416   468    49    725    -8    0         0      extracted   missed  4,548    3.7
+vgd_ro  vgd_rcv   440 and 210  copies    48,894   707    49    845    20    0         0      extracted   met     25       3.8
+vgd_ro  vgd_ring  440 and 210  copies    68,245   460    52    691    11    0         0      extracted   met     969      4.9
+vgd_ro  vgd_sub   440 and 210  copies    48,086   481    65    721    8     0         0      extracted   met     1,730    4.0
+vgd_ro  vgd_cpl   440 and 210  copies    89,016   265    68    697    14    0         0      extracted   met     180      5.7
+vgd_ro  vgd_atc   440 and 210  copies    264,385  103    52    529    12    0         0      extracted   met     42       11.5
+vgd_rw  vgd_ring  440 and 210  copies    69,605   700    55    851    14    0         0      extracted   met     975      3.2
+vgd_rw  vgd_wrp   440 and 210  copies    76,208   593    72    879    31    0         0      extracted   met     3        3.0
+======  ========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
+
+Parasitics ``route`` are global-route estimates after detailed routing, where
+the router stopped with open nets (the first trial) or extraction refused 139
+faults of the layout (the second). With the kept settings the router reached 0
+violations on every unit, after 7 iterations (10 on ``vgd_atc``, 15 to 88
+seconds), and no hold buffer was needed after the clock tree. The worst setup
+path at WC is at an output on ``vgd_rcv`` (``mailbox_sqe_ready``), ``vgd_ring``
+of the read-only build (``release_rid_ready``), ``vgd_sub``
+(``admin_sqe_ready``) and ``vgd_atc`` (``utlb_lookup_ppn[1]``, 103 ps), where
+the output clock's BC figure takes 230 ps, and between registers on the other
+three. ``make pnr-eqcheck-unit`` proved the routed netlists of the kept runs
+equal to their references, with ``golden_x: dont_care``, for every unit but
+``vgd_atc``, and was not run on the other trials. The units without macros were not laid out again.
 
 Gate-level checks
 -----------------
@@ -583,50 +696,6 @@ fault, not committed) failed ``example_descriptor`` on the scoreboard's data che
 checked edge at R0 (parameter ``FIRST_CHECKED`` at 0) reported ten unknown
 control outputs after R0 and nine after R1, and none from R2 on.
 =======
-Trials on the current RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Each trial is one ``make pnr-unit`` run, on the RTL of commit d0f8bf9 and three
-cores (``PNR_CORES=3``), reported by ``python3 pnr/report.py`` on its build folder.
-The port clocks are those of Port constraints: none (the earlier constraints,
-ports timed from an ideal clock), one clock at 440 ps for all ports, one output
-clock with early and late latencies of 210 and 440 ps, or the kept pair of 440
-and 210 ps. Views are the platform's register-file views or the copies of
-Register-file macros. The first four trials ran with the router capped at 12
-iterations, the later ones to the default. Hold buffers are those inserted
-after the clock tree and after global routing, and minutes are those of layout
-without synthesis.
-
-======  ========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
-Build   Unit      Port clocks  Views     Cells    Setup  Hold  Setup  Hold  Unrouted  DRC    Parasitics  Result  Hold     Layout
-                                                  WC     WC    BC     BC                                         buffers  min
-======  ========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
-vgd_ro  vgd_rcv   none         platform  66,732   432    24    874    1     0 open    1,213  route       missed  18,146   3.6
-vgd_ro  vgd_rcv   one, 440     platform  54,138   640    47    932    18    0         1,693  route       missed  5,036    5.4
-vgd_ro  vgd_rcv   one, 440     copies    54,313   676    42    943    -2    0         0      extracted   missed  5,290    3.4
-vgd_ro  vgd_ring  one, 440     copies    98,433   604    49    968    -22   0         0      extracted   missed  30,497   6.5
-vgd_ro  vgd_rcv   early, late  copies    53,416   468    49    725    -8    0         0      extracted   missed  4,548    3.7
-vgd_ro  vgd_rcv   440 and 210  copies    48,894   707    49    845    20    0         0      extracted   met     25       3.8
-vgd_ro  vgd_ring  440 and 210  copies    68,245   460    52    691    11    0         0      extracted   met     969      4.9
-vgd_ro  vgd_sub   440 and 210  copies    48,086   481    65    721    8     0         0      extracted   met     1,730    4.0
-vgd_ro  vgd_cpl   440 and 210  copies    89,016   265    68    697    14    0         0      extracted   met     180      5.7
-vgd_ro  vgd_atc   440 and 210  copies    264,385  103    52    529    12    0         0      extracted   met     42       11.5
-vgd_rw  vgd_ring  440 and 210  copies    69,605   700    55    851    14    0         0      extracted   met     975      3.2
-vgd_rw  vgd_wrp   440 and 210  copies    76,208   593    72    879    31    0         0      extracted   met     3        3.0
-======  ========  ===========  ========  =======  =====  ====  =====  ====  ========  =====  ==========  ======  =======  ======
-
-Parasitics ``route`` are global-route estimates after detailed routing, where
-the router stopped with open nets (the first trial) or extraction refused 139
-faults of the layout (the second). With the kept settings the router reached 0
-violations on every unit, after 7 iterations (10 on ``vgd_atc``, 15 to 88
-seconds), and no hold buffer was needed after the clock tree. The worst setup
-path at WC is at an output on ``vgd_rcv`` (``mailbox_sqe_ready``), ``vgd_ring``
-of the read-only build (``release_rid_ready``), ``vgd_sub``
-(``admin_sqe_ready``) and ``vgd_atc`` (``utlb_lookup_ppn[1]``, 103 ps), where
-the output clock's BC figure takes 230 ps, and between registers on the other
-three. ``make pnr-eqcheck-unit`` proved the routed netlists of the kept runs
-equal to their references, with ``golden_x: dont_care``, for every unit but
-``vgd_atc``, and was not run on the other trials. The units without macros were not laid out again.
 
 What was not run
 ----------------

@@ -132,8 +132,8 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | idle gating after 2,000 idle cycles, each build against its own flop table | 95% of flop bits | read-only 99.9% of 156,973 flop bits, read-write 99.9% of 189,039 | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | not run on the current RTL; the last runs are in the known issues (read-only -13 ps and read-write -38 ps, write path) | `make synth` |
-| unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues). With the port clocks and the register-file view copies, on the RTL of commit d0f8bf9: the 7 with register-file macros met, the others were not run again | `make pnr-unit`, `make pnr-report` |
-| routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist. On the RTL of commit d0f8bf9 with the port clocks and view copies, `vgd_rcv`, `vgd_ring`, `vgd_sub` and `vgd_cpl` of the read-only build and `vgd_ring` and `vgd_wrp` of the read-write build proved equal with `golden_x: dont_care`; `vgd_atc` was not checked | `make pnr-eqcheck-unit` |
+| unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 21 of 21 met on commit 5cc1f66; worst setup slack 61 ps (`vgd_atc` read-write, WC), worst hold slack 7 ps (`vgd_split`, BC) | `make pnr-unit`, `make pnr-report` |
+| routed unit netlist equal to its RTL | every unit | 20 of 21 proved equal on commit 5cc1f66, 16 of them with `golden_x: dont_care`; `vgd_atc` of the read-write build was not checked to its end | `make pnr-eqcheck-unit` |
 | top-level test on the synthesized read-only netlist | pass | `example_descriptor` seed 1 passed, 6,423 cycles, on the netlist of the RTL before the reset register at each unit | `make gate-sim` |
 | control outputs after a reset from unknown values, read-only netlist | known from R4 to 20 cycles after reset, at their reset values until D2 | known in all 39 cycles checked (R4 to 24 cycles after reset); 9 readys high after D0 and 12 after D1, so the check fails; same netlist | `make gate-reset` |
 | formal proofs | every property | 15 of 15 proved, unbounded | `make formal` |
@@ -256,36 +256,24 @@ Each line names the issue and its reason. Tests marked known-failing in
   read-only build is unchanged by the write path was checked by flop counts and
   timing only; an equivalence check of the ATC's read-only build did not decide
   within 1,318 s.
-- Unit layout (`make pnr`): in the run of the Synthesis document's results
-  table, every unit that uses the register-file macros (`fakeregfile_128x64`,
-  `fakeregfile_64x64`) ended with router DRC violations, nearly all of them on
-  M4 within 0.5 um of a macro's pin edge, where the router ran pin wires into
-  the strip that the views leave free of their M4 obstruction. The layout now
-  reads copies of these views with M4 obstructed up to their edges, and the
-  router's iteration cap of 12 is removed. With both, and the port clocks
-  below, all seven (`vgd_rcv`, `vgd_ring`, `vgd_sub`, `vgd_cpl` and `vgd_atc`
-  of the read-only build, `vgd_ring` and `vgd_wrp` of the read-write build)
-  routed with no violation and met timing at WC and BC on the RTL of commit
-  d0f8bf9 (`make pnr-unit`). The attempts and their counts are listed in the
-  Synthesis document, section Layout. The units without these macros, and
-  `vgd_split` and `vgd_inb`, were not laid out again.
-- Unit layout was not finished for `vgd_split` and `vgd_inb` of the read-only
-  build, which were stopped in detailed routing (7,451 violations after nine
-  iterations) and in the timing repair of global routing when the time given to
-  the layouts ran out, nor for `vgd_split`,
-  `vgd_atc` and `vgd_inb` of the read-write build, which were not started. The
-  inbound router had taken about 138,000 hold buffers by then. The ATC, the
-  largest unit finished, took 21 minutes and about 4 GB. The units have no size
-  parameters (their sizes are constants of `vgd_pkg`), so none was taken at a
-  reduced size. `vgd_ats`, `vgd_sub`, `vgd_cpl` and `vgd_rcv` have no
-  `WRITE_PATH` parameter, and their read-only layouts stand for both builds.
-- The units that missed (`vgd_rcv`, `vgd_ring` of both builds, `vgd_sub`,
-  `vgd_cpl`, `vgd_atc` and `vgd_wrp`) were taken through routing once, and
-  `vgd_sub` twice (its first route was stopped to cap the router's iterations),
-  because the violations at the macro pins do not depend on the run. Their
-  figures are in the Synthesis document, section Layout. `vgd_mem_port` of the
-  read-only build missed hold (-141 ps) at its first attempt and met at its
-  second, once hold repair was no longer capped.
+- Unit layout (`make pnr-unit`, `make pnr-report`) on commit 5cc1f66: all 21 unit layouts of both builds
+  finished and met, with every net routed, no router violation and no negative
+  setup or hold slack at WC and BC with extracted parasitics. The worst setup
+  slack is 61 ps (`vgd_atc`, read-write, WC) and the worst hold slack 7 ps
+  (`vgd_split`, BC). The equivalence check (`make pnr-eqcheck-unit`) proved 20
+  routed netlists equal to their RTL, and was not run to its end on `vgd_atc`
+  of the read-write build in the time given to the layouts. The
+  figures are in the Synthesis document, section Layout. `vgd_ats`, `vgd_sub`,
+  `vgd_cpl` and `vgd_rcv` have no `WRITE_PATH` parameter, and their read-only
+  layouts stand for both builds.
+- Hold at BC has the least margin on the units with register-file macros, down
+  to 7 ps on `vgd_split` (read-only and read-write) at a macro's write data.
+  The whole block was not laid out, so these margins are those of each unit
+  alone.
+- `vgd_up_port`, `vgd_mem_port`, `vgd_regs` and `vgd_ring` keep a die larger
+  than the default utilization gives (10%, 12%, 20% and 30%), because their
+  7,113 to 13,647 pins do not fit on the edge of a 40% die. The pin placer
+  refused `vgd_up_port` and `vgd_mem_port` at 40%.
 - Unit layout applies the block's port delays (900 ps, 50 ps minimum) to every
   unit's own ports, so a path between two units is budgeted at each end rather
   than timed as in the whole block. The delays count from virtual clocks at
@@ -304,8 +292,8 @@ Each line names the issue and its reason. Tests marked known-failing in
   (message SV-276 above), so the netlist may give any value where the RTL gives
   x. Every check that ran used it except those of `vgd_regs` and `vgd_pwr`.
 - The unrouted-net count of the layout checks counts nets without wires; an open
-  net with wires is caught only by the router's own routed check, which was
-  added to the checks after the ATC had run.
+  net with wires is caught only by the router's own routed check, which the
+  checks file also reports.
 - `make gate-reset` fails on the read-only netlist of the RTL that registers
   the reset only at the block's port: nine ready outputs are high after D0 and
   twelve after D1, where the interface specification holds every ready low
