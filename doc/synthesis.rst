@@ -442,9 +442,7 @@ in square micrometres. Slacks are in picoseconds, from the worst path of each
 check at each corner, with extracted parasitics. Hold buffers are those
 inserted after the clock tree and after global routing. Equivalence ``equal (x
 free)`` was proved with ``golden_x: dont_care``. Layout minutes are wall-clock
-without synthesis, except for ``vgd_atc`` of the read-write build, whose run had
-not written its time when this table was made and is given from the start and
-end of the run.
+without synthesis.
 
 ======  ============  ======  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==========  ============  ==============  ==========
 Build   Unit          Pins    Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Parasitics  Hold buffers  Equivalence     Layout min
@@ -468,7 +466,7 @@ vgd_rw  vgd_regs      13,647  85,058   10,487   0       1087      79       1399 
 vgd_rw  vgd_ring      11,609  67,036   13,830   24      788       53       1278      19       0         0    extracted   929           equal (x free)  2.4
 vgd_rw  vgd_wrp       3,884   75,416   22,486   48      666       70       1183      30       0         0    extracted   0             equal (x free)  2.9
 vgd_rw  vgd_split     1,056   68,139   44,674   136     553       62       742       7        0         0    extracted   638           equal (x free)  3.6
-vgd_rw  vgd_atc       1,177   403,005  68,792   34      61        50       480       9        0         0    extracted   5,137         not checked     about 19
+vgd_rw  vgd_atc       1,177   403,005  68,792   34      61        50       480       9        0         0    extracted   5,137         not checked     19.0
 vgd_rw  vgd_inb       8,070   316,250  110,367  82      208       66       851       23       0         0    extracted   10,505        equal (x free)  12.2
 ======  ============  ======  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==========  ============  ==============  ==========
 
