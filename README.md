@@ -79,6 +79,10 @@ tool flow notes in `tools/`.
 | pnr/ | layout configuration of the units, its hooks and the results table script |
 | tools/ | flow tool commands |
 
+Unit layouts time each unit's ports against virtual clocks that arrive with the
+clock tree's insertion delay, as if the registers of the neighbouring units on
+the same tree drove and captured them (Synthesis document, section Layout).
+
 ## Building and testing
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
@@ -128,8 +132,8 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | idle gating after 2,000 idle cycles, each build against its own flop table | 95% of flop bits | read-only 99.9% of 156,973 flop bits, read-write 99.9% of 189,039 | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | met in both builds on commit e46e6e3: read-only +153 ps, read-write +6 ps (inbound router); synthesis estimate with layout buffering +4 ps and +12 ps | `make synth` |
-| unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of the 16 units laid out met: `vgd_pwr`, `vgd_up_port`, `vgd_mem_port` and `vgd_regs` of both builds and `vgd_ats`; the 7 with register-file macros missed, all on router DRC violations; 5 were not finished (known issues) | `make pnr-unit`, `make pnr-report` |
-| routed unit netlist equal to its RTL | every unit | 13 of 16 proved equal, 9 of them with `golden_x: dont_care`; `vgd_cpl`, `vgd_atc` and `vgd_wrp` have no routed netlist | `make pnr-eqcheck-unit` |
+| unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 21 of 21 met on commit 5cc1f66; worst setup slack 61 ps (`vgd_atc` read-write, WC), worst hold slack 7 ps (`vgd_split`, BC) | `make pnr-unit`, `make pnr-report` |
+| routed unit netlist equal to its RTL | every unit | 20 of 21 proved equal on commit 5cc1f66, 16 of them with `golden_x: dont_care`; `vgd_atc` of the read-write build was not checked to its end | `make pnr-eqcheck-unit` |
 | top-level test on the synthesized read-only netlist | pass | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks, on the netlist of commit e46e6e3 | `make gate-sim` |
 | control outputs after a reset from unknown values, read-only netlist | known from R4 to 20 cycles after reset, at their reset values until D2 | passed: 29 of 30 control outputs unknown before R0, none unknown and none off its reset value in the 39 cycles from R4 to 24 cycles after reset; netlist of commit e46e6e3 | `make gate-reset` |
 | formal proofs | every property | 19 of 19 proved, unbounded | `make formal` |
@@ -248,52 +252,44 @@ Each line names the issue and its reason. Tests marked known-failing in
   read-only build is unchanged by the write path was checked by flop counts and
   timing only; an equivalence check of the ATC's read-only build did not decide
   within 1,318 s.
-- Unit layout (`make pnr`): every unit that uses the register-file macros
-  (`fakeregfile_128x64`, `fakeregfile_64x64`) ends with router DRC violations,
-  nearly all of them on M4 within 0.5 um of a macro's pin edge. The macro views
-  put signal pins 0.024 um from the ends of their M4 power straps, and the router
-  finds no legal access to many of them. In `vgd_rcv` 1,056 of its 1,059
-  violations lay there. An M4 blockage along the macros' pin-free edge left the
-  count of `vgd_sub` nearly unchanged (4,433 against 4,446 at the fifth router
-  iteration) and was taken out. The router is stopped after 12 iterations, so
-  other violations, and the shorts that make extraction refuse a layout, can
-  remain where it had not converged. Such units are timed with global-route
-  parasitics and counted as missed. `vgd_cpl`, `vgd_wrp` and `vgd_atc` were also
-  left with open nets, so they have no routed netlist for the equivalence check.
-  The units and their best figures are listed in the Synthesis document, section
-  Layout.
-- Unit layout was not finished for `vgd_split` and `vgd_inb` of the read-only
-  build, which were stopped in detailed routing (7,451 violations after nine
-  iterations) and in the timing repair of global routing when the time given to
-  the layouts ran out, nor for `vgd_split`,
-  `vgd_atc` and `vgd_inb` of the read-write build, which were not started. The
-  inbound router had taken about 138,000 hold buffers by then. The ATC, the
-  largest unit finished, took 21 minutes and about 4 GB. The units have no size
-  parameters (their sizes are constants of `vgd_pkg`), so none was taken at a
-  reduced size. `vgd_ats`, `vgd_sub`, `vgd_cpl` and `vgd_rcv` have no
-  `WRITE_PATH` parameter, and their read-only layouts stand for both builds.
-- The units that missed (`vgd_rcv`, `vgd_ring` of both builds, `vgd_sub`,
-  `vgd_cpl`, `vgd_atc` and `vgd_wrp`) were taken through routing once, and
-  `vgd_sub` twice (its first route was stopped to cap the router's iterations),
-  because the violations at the macro pins do not depend on the run. Their
-  figures are in the Synthesis document, section Layout. `vgd_mem_port` of the
-  read-only build missed hold (-141 ps) at its first attempt and met at its
-  second, once hold repair was no longer capped.
+- Unit layout (`make pnr-unit`, `make pnr-report`) on commit 5cc1f66: all 21 unit layouts of both builds
+  finished and met, with every net routed, no router violation and no negative
+  setup or hold slack at WC and BC with extracted parasitics. The worst setup
+  slack is 61 ps (`vgd_atc`, read-write, WC) and the worst hold slack 7 ps
+  (`vgd_split`, BC). The equivalence check (`make pnr-eqcheck-unit`) proved 20
+  routed netlists equal to their RTL, and was not run to its end on `vgd_atc`
+  of the read-write build in the time given to the layouts. The
+  figures are in the Synthesis document, section Layout. `vgd_ats`, `vgd_sub`,
+  `vgd_cpl` and `vgd_rcv` have no `WRITE_PATH` parameter, and their read-only
+  layouts stand for both builds.
+- Hold at BC has the least margin on the units with register-file macros, down
+  to 7 ps on `vgd_split` (read-only and read-write) at a macro's write data.
+  The whole block was not laid out, so these margins are those of each unit
+  alone.
+- `vgd_up_port`, `vgd_mem_port`, `vgd_regs` and `vgd_ring` keep a die larger
+  than the default utilization gives (10%, 12%, 20% and 30%), because their
+  7,113 to 13,647 pins do not fit on the edge of a 40% die. The pin placer
+  refused `vgd_up_port` and `vgd_mem_port` at 40%.
 - Unit layout applies the block's port delays (900 ps, 50 ps minimum) to every
   unit's own ports, so a path between two units is budgeted at each end rather
-  than timed as in the whole block. The 50 ps minimum input delay against a
-  propagated clock of about 200 ps makes each unit take thousands of hold buffers
-  on its input ports that the whole block would not need.
+  than timed as in the whole block. The delays count from virtual clocks at
+  fixed insertion delays measured on `vgd_rcv` and `vgd_ring`: 440 ps for the
+  inputs (WC) and 210 ps for the outputs (BC). One latency cannot follow the
+  tree at both corners, so output setup at WC is 230 ps pessimistic, and the
+  hold of inputs at BC and of outputs at WC is checked against a latency that
+  is too large or too small for that corner. A unit with a shallower tree of
+  its own is still timed against these figures, which were not measured on the
+  other units.
 - Unit layout times the reset input from the clock tree on with the data inputs'
-  port delays (layout hook `pnr/reset_timing.tcl`), because the constraints keep
-  their false path from `rst_n` for every stage.
+  port delays and clock (layout hook `pnr/reset_timing.tcl`), because the
+  constraints keep their false path from `rst_n` for every stage.
 - The equivalence check of a routed unit uses `golden_x: dont_care` where the
   reference reads past the end of an array whose size is not a power of two
   (message SV-276 above), so the netlist may give any value where the RTL gives
   x. Every check that ran used it except those of `vgd_regs` and `vgd_pwr`.
 - The unrouted-net count of the layout checks counts nets without wires; an open
-  net with wires is caught only by the router's own routed check, which was
-  added to the checks after the ATC had run.
+  net with wires is caught only by the router's own routed check, which the
+  checks file also reports.
 - `make gate-sim` leaves out the power monitor and the tests that read its
   signals inside the design (`power.cpp`, `power_ports.cpp`, `wakes.cpp`),
   and runs one test only. The gate-level checks run the cell models without
