@@ -533,7 +533,7 @@ vgd_rw  vgd_regs      13,647  85,058   10,487   0       1087      79       1399 
 vgd_rw  vgd_ring      11,609  67,036   13,830   24      788       53       1278      19       0         0    extracted   929           equal (x free)  2.4
 vgd_rw  vgd_wrp       3,884   75,416   22,486   48      666       70       1183      30       0         0    extracted   0             equal (x free)  2.9
 vgd_rw  vgd_split     1,056   68,139   44,674   136     553       62       742       7        0         0    extracted   638           equal (x free)  3.6
-vgd_rw  vgd_atc       1,177   403,005  68,792   34      61        50       480       9        0         0    extracted   5,137         not checked     19.0
+vgd_rw  vgd_atc       1,177   403,005  68,792   34      61        50       480       9        0         0    extracted   5,137         equal (x free)  19.0
 vgd_rw  vgd_inb       8,070   316,250  110,367  82      208       66       851       23       0         0    extracted   10,505        equal (x free)  12.2
 ======  ============  ======  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==========  ============  ==============  ==========
 
@@ -547,8 +547,12 @@ could start, and proved equal in a second run with a budget of 480 s.
 The smallest margins are those of hold at BC on units with register-file
 macros, from 7 ps (``vgd_split``, into a macro's write data) to 25 ps. The worst setup slack at WC is 61 ps, on
 ``vgd_atc`` of the read-write build. Its equivalence check was started after
-the layout and had not ended when the time given to the layouts ran out, so it
-is listed as not checked.
+the layouts and proved it equal in 350 s, with ``golden_x: dont_care``.
+
+The runs are on commit 5cc1f66. Three timing changes of the RTL came after it
+(section Registered reset): the ATC's epoch counts, the inbound router's staged
+fill route and the submission engine's admin queue flags. The layouts of
+``vgd_atc``, ``vgd_inb`` and ``vgd_sub`` are therefore of the RTL before them.
 
 The utilizations of the earlier runs were set for pin counts that included the
 configuration of every unit. At the default 40%, the pin placer refused
