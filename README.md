@@ -140,7 +140,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | RTL line and branch coverage, both builds | 90% | line 99.8% (1,008 of 1,010 points), branch 99.8% (1,549 of 1,552); every cover point hit or listed with its reason in `dv/coverage/known_shortfalls` | `make coverage` |
 | mutants killed, proved equivalent or waived | every row | 51 of 51: 48 killed, 1 proved equivalent by eqy (m53), 2 waived; m9 and m40 left the table because the registered reset removed their lines | `make mutants` |
 | random top-level tests over new seeds, both builds | 50 seeds of every test in `dv/tests/top/soak.list`, none failing | on commit d0f8bf9: all 29 test and build pairs ran 50 seeds; 10 of 1,450 runs failed, all in the read-only build (3 in `inv_latency_random`, 1 in `inv_reset_outstanding`, 6 in `backpressure_s_axi_b`). 8 were testbench faults, fixed since; 2 are design faults listed in the known issues | `make soak` |
-| CI run, wall clock | 30 min on eight cores, under 120 min on two | 16.2 min on six cores (`taskset -c 2-7`, 70 CPU-minutes); 34.4 min on two cores (`taskset -c 0,1`, 66 CPU-minutes, on an earlier commit, see the known issues) | `.ci/run` |
+| CI run, wall clock | 30 min on eight cores, under 120 min on two | 19.6 min on eight cores shared with two unit layouts of three cores each (76 CPU-minutes user, 6 system), on commit 8e5b6c4; 34.4 min on two cores (`taskset -c 0,1`, 66 CPU-minutes) on an earlier commit, see the known issues | `.ci/run` |
 
 The soak ran with seeds 1000 to 1049 (`write_random` 1000 to 1050 without
 1022, which is in `tests_rw.list`) at low priority on a shared machine
@@ -338,18 +338,20 @@ Each line names the issue and its reason. Tests marked known-failing in
 - Mutants m24 (an idle read channel's AxUSER) and m37 (a two-bit count compared
   only for equality) are waived as equivalent, by reading the RTL; no equivalence
   proof was run.
-- `.ci/run` passed on a clean clone of commit 00e9f7d in 16.2 minutes on six
-  CPUs (`taskset -c 2-7`, 70 CPU-minutes): 8.1 minutes for `make test` (661
-  tests and the unit suites), 6.9 for `make mutants` (53 rows) and 1.1 for lint,
-  elaboration, 15 proofs and the coverage report. On two CPUs (`taskset -c 0,1`,
-  `nproc` 2) it passed on commit 9ceb9dc in 34.4 minutes (66 CPU-minutes): 17.4
-  for `make test`, 15.7 for `make mutants`. That commit lacks the cover
-  properties, the three stall and wake tests and the ATC's late install that
-  came after it. Both runs shared the machine with other jobs on the other
-  CPUs. No run on all eight CPUs alone was made. The compiles of the two
-  top-level coverage testbenches are the longest part of `make test`, and in
-  `make mutants` the cold build of the write-path baseline holds back the
-  write-path mutants, which start only after it.
+- `.ci/run` passed on a clean clone of commit 8e5b6c4 in 19.6 minutes on the
+  eight CPUs of a machine that ran two unit layouts of three CPUs each at the
+  same time (76 CPU-minutes user and 6 system): 7.6 minutes for `make test`
+  (687 tests and the unit suites), 8.6 for `make mutants` (51 rows), 2.9 for
+  the 19 proofs and under a minute for lint, elaboration and the coverage
+  report. Later commits change documents, the layout settings and a comment
+  of the constraints only. On two CPUs (`taskset -c 0,1`, `nproc` 2) `.ci/run`
+  last passed on commit 9ceb9dc, in 34.4 minutes (66 CPU-minutes); the current
+  suite, with four more proofs and about 25 more tests, was not run on two
+  CPUs, and at the CPU time above it is expected near 45 minutes there. No run
+  on all eight CPUs alone was made. The compiles of the two top-level coverage
+  testbenches are the longest part of `make test`, and in `make mutants` the
+  cold build of the write-path baseline holds back the write-path mutants,
+  which start only after it.
 - A mutant changes the generated header of its module, which most generated
   files of a unit testbench include, so a unit mutant gains little from the
   compiler cache (6 of 56 compiles of an ATC mutant came from it). A top-level
