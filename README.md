@@ -347,7 +347,7 @@ Each line names the issue and its reason. Tests marked known-failing in
   of the constraints only. On two CPUs (`taskset -c 0,1`, `nproc` 2) `.ci/run`
   last passed on commit 9ceb9dc, in 34.4 minutes (66 CPU-minutes); the current
   suite, with four more proofs and about 25 more tests, was not run on two
-  CPUs, and at the CPU time above it is expected near 45 minutes there. No run
+  CPUs. No run
   on all eight CPUs alone was made. The compiles of the two top-level coverage
   testbenches are the longest part of `make test`, and in `make mutants` the
   cold build of the write-path baseline holds back the write-path mutants,
