@@ -309,6 +309,81 @@ six fail while the defect is present.
        ``example_descriptor`` and ``inv_reset_outstanding`` fail on
        ``s_axil_awready`` high in the cycle after D0
 
+Timing and layout cases
+-----------------------
+
+These cases held back timing or layout. Each was found in a synthesis or layout
+run, and each fix is covered as listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The write path's reorder buffer set its response flags from the memory
+       port's returned ID in the same cycle, -38 ps in the read-write build.
+     - medium
+     - The fill results are registered and the flags are set a cycle later;
+       the banks are still written in the fill cycle.
+     - ``make synth`` (read-write); reorder buffer unit testbench;
+       ``rob_order``, ``rob_fill`` and ``rob_progress`` in ``make formal``,
+       with invariants over the new register; ``write_throughput``
+   * - 2
+     - An ATC install chose its victim with a pin taken in the same cycle by a
+       second-stage probe, which put the tag compare before the SRAM enables,
+       -31 ps in the read-only build.
+     - medium
+     - The install waits a cycle while a probe of its own set is in the second
+       stage; only the waiter walk's pin is looked at in the victim choice.
+     - ``make synth``; ATC unit testbench; ``inv_latency_random``,
+       ``throughput_cold`` and ``inv_32_in_flight``
+   * - 3
+     - The ATC's epoch counters added the tag compare's counts in the same
+       cycle, +15 ps in the read-write build.
+     - low
+     - The counts are registered before the adders, and the idle test and the
+       count seen outside add them back.
+     - ``epoch_count`` and ``epoch_advance`` in ``make formal``; ATC unit
+       testbench; the invalidation tests
+   * - 4
+     - The submission engine compared the admin queue indices of the drive
+       named by the recovery unit's queue head, -32 ps in the read-only build.
+     - low
+     - Each admin queue's fullness is a flop, formed from the next cycle's
+       indices.
+     - ``make synth``; submission unit testbench; the recovery top-level tests
+   * - 5
+     - Unit layouts timed their ports from an ideal clock against a clock tree
+       of about 440 ps, so units took thousands of hold buffers (138,000 in the
+       inbound router), and every unit carried all 9,184 configuration bits as
+       pins.
+     - medium
+     - Ports of a unit laid out alone count from virtual clocks with the tree's
+       insertion delay as source latency, and each unit takes its own view of
+       the configuration channel.
+     - ``make pnr-unit`` and ``make pnr-report`` on every unit of both builds
+   * - 6
+     - Units with register-file macros ended with router violations at the
+       macros' M4 pins, where the views leave a strip free of obstruction.
+     - medium
+     - The layout reads copies of the register-file views with M4 obstructed
+       to the edges, as the fakeram7 views are.
+     - ``make pnr-unit`` on the seven units with register-file macros: no
+       router violation
+   * - 7
+     - The ATC's checker asserted that no epoch advance is asked for while the
+       next epoch drains, which the ATS engine does by design, and failed
+       seed 1007 of ``inv_reset_outstanding``.
+     - low
+     - The checker asserts that the epoch does not move while the next epoch
+       drains.
+     - ``inv_reset_outstanding 1007``; ``epoch_advance`` in ``make formal``
+
 Recovery and testbench cases
 ----------------------------
 
