@@ -234,7 +234,7 @@ Each line names the issue and its reason. Tests marked known-failing in
   counter took the path away but delayed REJECT_COUNT by a cycle and failed
   `inbound_refused_accesses`, which reads the count right after the responses;
   the interface specification gives no bound on when a count is seen, and the
-  change was taken back. Earlier runs of this session's RTL missed by 31 ps
+  change was taken back. Earlier runs of the registered-reset RTL missed by 31 ps
   (ATC, read-only) and 32 ps (submission engine, read-only), and those paths
   were fixed in the RTL.
 - `rst_n` is registered once at the block's port and again at each unit's
