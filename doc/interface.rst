@@ -866,6 +866,11 @@ more than a few cycles. A found command whose completion entry arrives before
 it has been aborted ends by that entry, and no Abort is sent for it. It stays
 counted in TIMEOUT_COUNT.
 
+How fast the other units take these events is not visible at the ports, and no
+stimulus at the ports is known that makes them slow. A finding held back by a
+slow consumer, and an abort that meets its command's done cycle, are therefore
+rules for the units inside the bridge that a test at the ports cannot force.
+
 ====== ====================================================================
 Dwords Contents
 ====== ====================================================================
@@ -919,6 +924,11 @@ within 1,100 cycles once enable is low and every command of the drive has ended.
 No Abort is sent to a contained drive, and its commands are not timed. Setting enable again
 starts its queues empty. A mailbox command outstanding to the drive ends when
 the drive is disabled (see `Admin mailbox`_).
+
+A completion entry for a command that containment has ended cannot reach the
+bridge: from the cycle CONTAINED[d] reads one the drive's accesses are refused,
+and a write that races the containment is handled either wholly before it or
+refused with the drive's other accesses (see `Ordering`_).
 
 Invalidation rules
 ~~~~~~~~~~~~~~~~~~
