@@ -553,6 +553,20 @@ The runs are on commit 5cc1f66. Three timing changes of the RTL came after it
 (section Registered reset): the ATC's epoch counts, the inbound router's staged
 fill route and the submission engine's admin queue flags. The layouts of
 ``vgd_atc``, ``vgd_inb`` and ``vgd_sub`` are therefore of the RTL before them.
+They were laid out again on commit 9a1bc7e, whose RTL is that of e46e6e3, one
+run each on three CPUs of the shared machine:
+
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==============  ==========
+Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence     Layout min
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==============  ==========
+vgd_ro  vgd_sub       45,398   28,149   88      464       75       724       15       0         0    equal (x free)  4.2
+vgd_ro  vgd_inb       294,583  108,303  82      299       47       838       20       0         0    equal (x free)  9.0
+vgd_ro  vgd_atc       262,996  51,107   34      96        57       522       12       0         0    equal (x free)  7.8
+vgd_rw  vgd_inb       316,750  110,735  82      262       58       816       20       0         0    equal (x free)  9.5
+vgd_rw  vgd_atc       398,068  68,185   34      88       57       504       25       0         0    equal (x free)  12.4
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==============  ==========
+
+All five met with extracted parasitics.
 
 The utilizations of the earlier runs were set for pin counts that included the
 configuration of every unit. At the default 40%, the pin placer refused

@@ -132,8 +132,8 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | idle gating after 2,000 idle cycles, each build against its own flop table | 95% of flop bits | read-only 99.9% of 156,973 flop bits, read-write 99.9% of 189,039 | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | met in both builds on commit e46e6e3: read-only +153 ps, read-write +6 ps (inbound router); synthesis estimate with layout buffering +4 ps and +12 ps | `make synth` |
-| unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 21 of 21 met on commit 5cc1f66; worst setup slack 61 ps (`vgd_atc` read-write, WC), worst hold slack 7 ps (`vgd_split`, BC) | `make pnr-unit`, `make pnr-report` |
-| routed unit netlist equal to its RTL | every unit | 21 of 21 proved equal on commit 5cc1f66, 17 of them with `golden_x: dont_care` (all but `vgd_pwr` and `vgd_regs` of both builds) | `make pnr-eqcheck-unit` |
+| unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 21 of 21 met on commit 5cc1f66, and the five units with later RTL changes met again on commit 9a1bc7e; worst setup slack 61 ps (`vgd_atc` read-write, WC), worst hold slack 7 ps (`vgd_split`, BC) | `make pnr-unit`, `make pnr-report` |
+| routed unit netlist equal to its RTL | every unit | 21 of 21 proved equal on commit 5cc1f66, 17 of them with `golden_x: dont_care` (all but `vgd_pwr` and `vgd_regs` of both builds); the five layouts of commit 9a1bc7e also proved equal, with `golden_x: dont_care` | `make pnr-eqcheck-unit` |
 | top-level test on the synthesized read-only netlist | pass | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks, on the netlist of commit e46e6e3 | `make gate-sim` |
 | control outputs after a reset from unknown values, read-only netlist | known from R4 to 20 cycles after reset, at their reset values until D2 | passed: 29 of 30 control outputs unknown before R0, none unknown and none off its reset value in the 39 cycles from R4 to 24 cycles after reset; netlist of commit e46e6e3 | `make gate-reset` |
 | formal proofs | every property | 19 of 19 proved, unbounded | `make formal` |
@@ -261,9 +261,11 @@ Each line names the issue and its reason. Tests marked known-failing in
   350 s in a run after the others. Commit 5cc1f66 comes before three timing
   changes of the RTL (the ATC's epoch counts, the inbound router's staged fill
   route and the submission engine's admin queue flags; Synthesis document,
-  Registered reset), so the layouts of `vgd_atc`, `vgd_inb` and `vgd_sub` are
-  of the RTL before them. The figures are in the Synthesis document, section
-  Layout. `vgd_ats`, `vgd_sub`,
+  Registered reset). `vgd_sub`, `vgd_inb` and `vgd_atc` of the read-only build
+  and `vgd_inb` and `vgd_atc` of the read-write build were laid out again on
+  the final RTL (commit 9a1bc7e) and met, with the worst setup slack 88 ps
+  (`vgd_atc`, read-write, WC); their equivalence results are in the Synthesis
+  document, section Layout, with the other figures. `vgd_ats`, `vgd_sub`,
   `vgd_cpl` and `vgd_rcv` have no `WRITE_PATH` parameter, and their read-only
   layouts stand for both builds.
 - Hold at BC has the least margin on the units with register-file macros, down
