@@ -419,9 +419,10 @@ and applied only to copies of the RTL. Each must make its property fail.
 Results
 -------
 
-The figures below are from the last runs on this machine, with two proofs at a
-time (``JOBS=2``) on shared cores, after the reorder buffer's fill register was
-added. Times vary with the load. Before that change, with three proofs at a time
+The figures below are a record of the commits named. The table was measured
+after the reorder buffer's fill register was added (commit ``d99d8c4``), before
+the staging proofs existed, with two proofs at a time (``JOBS=2``) on shared
+cores. Times vary with the load. Before that change, with three proofs at a time
 on six shared cores, the 15 proofs took 2 min 20 s, and the longest were rob_fill
 (109 s) and rob_order (99 s). On one core (``JOBS=1``) ``make formal`` took
 3 min 8 s before that change, and was not run after it.
@@ -444,12 +445,20 @@ were run on their own, one at a time (``JOBS=1``, with a copy of the script that
 lists only them), on the same machine shared with other jobs at a load of about
 twice its cores: stage_take took 88 s, stage_free 157 s, stage_count 22 s and
 stage_flags 29 s, and all four passed. ``make formal`` was then run as a whole
-with ``JOBS=1`` on the same loaded machine: 19 passed, 0 failed in 6 min 20 s,
+with ``JOBS=1`` on the same loaded machine, on the branch of the staging proofs
+(commit ``595d8a5``): 19 passed, 0 failed in 6 min 20 s,
 with stage_take at 63 s, stage_free at 156 s, stage_count at 22 s and
 stage_flags at 23 s. Test bugs 19 to 21 were run alone in the same way (``--mutants`` with a
 copy of the table that lists only them): each job ended with a counterexample of
 bmc, at the check that a taken slot is not held, the port count of held slots,
 and the check that a waiting slot is owed, in under half a minute for the three.
+
+Two proven blocks changed after these runs: ``vgd_inb_stage`` decides a staged
+fill's route as the fill is registered (commit ``b7bc5e7``), and
+``vgd_atc_epoch`` registers its counts before the counter adders (commit
+``0ee5ac3``). The CI run of commit ``8e5b6c4``, which holds both changes, passed
+``make formal`` with its 19 proofs, and its times are not broken down here. The
+deliberate test bugs and ``make formal-sim`` were not run on the changed blocks.
 
 The simulation was also run by hand on the copies with test bugs 2, 4, 5, 7 and
 9. Each run stopped at a concurrent assertion of the wrappers' checkers:
