@@ -102,8 +102,9 @@ First review
      - top-level ``inv_32_in_flight``, which holds 32 itags outstanding at
        once under traffic (31 single pages and one 64 KiB sweep, then 32 single
        pages) and checks each against the agent's bound; ATS unit test
-       ``inv_latency``, three rounds of 32 invalidations (probes, then mixed,
-       then sweeps of up to 2^32 bytes), each within 1,000 cycles
+       ``inv_latency``, three rounds of 32 invalidations (31 probes and one
+       sweep, then half sweeps, then all sweeps of up to 2^32 bytes), each
+       within 1,000 cycles
    * - 8
      - At 800 ns translation latency an inbound burst that needs the agent waits
        longer than the 256-cycle staging limit and is replayed; evicting pinned
@@ -115,9 +116,10 @@ First review
        ``throughput_cold``, which must reach 24 GB/s with one page in sixteen
        cold at 267-cycle translations, and ``throughput_invalidate``, which
        also moves one page in sixteen at its first burst and prints the rate
-       and the replays without a rate check. ``throughput_invalidate`` fails
-       at present because a request ends REPLAY_EXHAUSTED (Viborg-GDS test
-       plan, section Results).
+       and the replays without a rate check. ``throughput_invalidate`` runs
+       with REPLAY_LIMIT 15, because seed 51 moves 13 pages of one request
+       and each move costs a replay (Viborg-GDS test plan, section Known
+       gaps).
    * - 9
      - One beat in and one beat out of staging per cycle needs two accesses on a
        one-port macro.
@@ -219,7 +221,9 @@ Second review
      - medium
      - A hit without the needed permission is treated as a miss, and a
        completion with the permission replaces the entry.
-     - message model (make model); ATC unit test ``case5_permission_upgrade``
+     - message model (make model); ATC unit test ``case5_permission_upgrade``;
+       top-level ``prq_permission_upgrade``, in which one page request makes a
+       read-only page writable in place
 
 RTL defects
 -----------
