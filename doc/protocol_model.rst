@@ -54,7 +54,7 @@ translation requests at any later time with the mapping current at that time, an
 answers page requests with Success (after granting write permission) or Response
 Failure. It gives the same answer for every page request of one run. Invalid Request is
 not modelled, because the bridge fails the page for it exactly as for Response Failure
-(interface document, section Page requests).
+(Viborg-GDS interface specification, section Page requests).
 
 The bridge side holds:
 
@@ -134,7 +134,8 @@ Restrictions
 13. The drive posts its CQE in the step of its last data write (see State-space
     reductions).
 
-The page-request rule follows item 9 of the interface document's Invalidation rules.
+The page-request rule follows item 9 of the Invalidation rules of the Viborg-GDS
+interface specification.
 In the design the page request for a not-present inbound write is sent by the
 pre-translation of the command's replay, as the Translation section states. The model
 lets the not-present write send it and holds the replay until the response, which gives
@@ -286,8 +287,8 @@ Restrictions
    probe stands for the three probes of one request. A request therefore has one set,
    and the RTL's rule of marking it at the first of its three sets that the lap reaches
    is modelled only for that set. That a completion installed in a set the lap has
-   already passed is always marked rests on the argument in the ATC document (Miss
-   table), not on this model.
+   already passed is always marked rests on the argument in the ATC document, section
+   Miss table, not on this model.
 3. The translation agent is a ghost. It returns translations of the current generation,
    and a translation is revoked once the completion of a later overlapping invalidation
    has been sent.
@@ -321,7 +322,9 @@ Results
 The figures below were measured by ``make model`` under ``taskset -c 2-7`` on an
 8-core machine loaded by other work (load average near 30), with rumur 2025.02.02, after
 the state-space reductions. The verifiers were generated with ``--pack-state off`` and
-one checker thread. CEX means the variant failed with its expected property.
+one checker thread, on the models of commit ``5eb77b9``, which have not changed
+since. The models describe the protocol, not the RTL, so later RTL changes do not
+touch these figures. CEX means the variant failed with its expected property.
 
 ================ ======================= ======= =========== =======
 model            variant                 result  states      seconds
@@ -355,22 +358,22 @@ default is the fixed rule.
    * - variant (constant)
      - failing property
      - case and closing rule
-   * - ``STALE_BY_REGION``
+   * - ``stale_by_address`` (``STALE_BY_REGION``)
      - no cached translation survives its invalidation completion
      - A 2 MiB page and a pre-translation miss on page 0. The agent answers with the 2 MiB page, then remaps page 1 and invalidates 4 KiB at page 1. The invalidation arrives first. The miss address does not overlap it, so the miss is not marked stale, and the late completion installs the 2 MiB entry after the invalidation was applied. The invalidation completes with that entry still cached, and the entry maps the freed frame of page 1. Closed by marking a miss stale when an invalidation overlaps the 2 MiB-aligned region of its address.
-   * - ``RELEASE_COVERED_ONLY``
+   * - ``release_all_waiters`` (``RELEASE_COVERED_ONLY``)
      - write lands in another page
      - Pre-translation finds the 2 MiB page. The agent splits it and the invalidation clears the entry. Both writes miss at 2 MiB and merge. The completion returns the 4 KiB page of page 0, and the write to page 1 takes it. Closed by releasing only the waiters inside the returned page and requesting again for the others.
-   * - ``COUNT_AT_TAKE``
+   * - ``count_at_fill`` (``COUNT_AT_TAKE``)
      - no write holds a translation after its invalidation completion
      - Pre-translation pins a 4 KiB entry of page 0 in the only way. The write to page 1 misses. Its completion finds the way valid and pinned, and it is handed to the write without being installed or counted. The agent remaps page 1, and the invalidation completes while the write is held. Closed by keeping the miss entry subject to invalidation until its last waiter leaves, counting each waiter in the current epoch when it takes the translation, and requesting again when the entry is invalidated first.
-   * - ``PERM_HIT_IS_MISS``
+   * - ``retry_read_only_hit`` (``PERM_HIT_IS_MISS``)
      - every request completes (liveness)
      - A read-only page. Pre-translation installs the read-only entry and sends a page request. After Success the retry hits the same read-only entry and sends another page request, forever. Closed by treating a hit without the needed permission as a miss, and by forcing a new translation request, which replaces the entry, after every successful page response.
-   * - ``COUNT_AT_READ`` (pipeline)
+   * - ``count_at_issue`` (``COUNT_AT_READ``, pipeline)
      - no write in flight under a translation whose invalidation has completed
      - A burst hits the micro-TLB in stage 2 just before a probe clears its page. Counted only at issue, it is missed by the epoch advance, and the completion is sent while the write is in flight. Closed by counting in the cycle of the read that gives the translation.
-   * - ``DROP_STALE_INSTALL`` (pipeline)
+   * - ``keep_stale_install`` (``DROP_STALE_INSTALL``, pipeline)
      - no cached translation survives its invalidation completion
      - A staged burst reads page 1 from the SRAM. A probe of page 1 clears the set in the next cycle, and the refill installs page 1 in the micro-TLB a cycle later. Closed by dropping an install when a covering clear fell between its read and its install.
 
