@@ -37,7 +37,8 @@ vgd_atc_fill       install queues and fill engine                   two queues o
 vgd_atc_pin        pin and unpin queues, read-modify-write of       vgd_ram_1r1w 2,048 x 11
                    counts
 vgd_atc_epoch      current epoch, four access counters (eight       4 x 16-bit counters
-                   read-write) and the release registers            (8 read-write)
+                   read-write), their registered increments and     (8 read-write)
+                   the release registers
 ================== ================================================ ==========================
 
 An SRAM entry holds the PASID, the virtual page at its own size, the physical page,
@@ -366,15 +367,22 @@ The counters take up to three increments (micro-TLB hit, inbound fill HIT, recor
 HIT, all in the current epoch) and three releases per cycle. Releases are
 registered at the ports, because they arrive late in the cycle from the inbound
 router, and reach the counters one cycle after their handshake. ``advance`` moves
-to the next epoch only if that epoch is idle, and is ignored otherwise.
+to the next epoch only if that epoch is idle, and is ignored otherwise. The
+ATS engine asks for an advance whenever it has an open batch, so the epoch waits
+while the next epoch drains.
+
+The inbound increments come from the tag compare late in the cycle, so they are
+registered before they reach the counter adders. The idle test and the count
+seen outside (``count``) add the registered increments back, so an access
+counts there from the cycle after its read, as if it had been added then.
 
 The read-write build adds a second set of four counters for the write path. They
 take two increments (write-path micro-TLB hit and write-path HIT answer) and two
 releases (``release_read_mem`` and ``release_read_up``, registered like the
 others). Separate counters leave the adders of the inbound counters, which end the
 inbound router's lookup path, as they are in the read-only build.
-``epoch_idle[e]`` is asserted when counter e is zero, and in the read-write build
-also its write-path counter.
+``epoch_idle[e]`` is asserted when counter e and its registered increments are
+zero, and in the read-write build also its write-path counter.
 
 Flush
 -----
@@ -433,8 +441,9 @@ values at power-up.
 * a fill never writes a way marked for a re-request;
 * an unpin never finds a count of zero and a pin never wraps a count;
 * the pin queue never overflows;
-* ``advance`` is asserted only when the next epoch is idle, and no epoch counter
-  (inbound or write-path) wraps;
+* the epoch does not move while the next epoch is not idle, nor in a cycle
+  after one without ``advance``, and no epoch counter (inbound or write-path)
+  wraps;
 * ``ats_treq`` and ``inv.work`` hold valid and data until ready;
 * a micro-TLB hit only answers a lookup;
 * every micro-TLB entry that matches a lookup maps it to the page that the inbound
