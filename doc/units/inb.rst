@@ -103,8 +103,10 @@ master therefore holds only its own lane.
 Misses and timeout
 ------------------
 
-Fills are registered and resolved one cycle later against the slot. Let M be the
-cycle of the ``miss`` handshake and F the cycle of its fill.
+Fills are registered and resolved one cycle later against the slot. The route of
+a fill is decided from its 4 KiB page against the HBM window as the fill is
+registered, so the window compares stay off the ready queues' write enables. Let
+M be the cycle of the ``miss`` handshake and F the cycle of its fill.
 
 =============================== ============================================
 Fill                            Outcome
@@ -453,7 +455,10 @@ in the cycle after its first failed check, so that a faulty design fails quickly
 The bench follows the registered reset. It checks that every valid and ready is
 low from the second edge with ``rst_n`` low until the second edge with ``rst_n``
 high, and it starts traffic in the cycle after that edge.
-All 98 tests pass.
+
+All 98 tests passed under ``make test`` on commit ``24d5d5b``, which added the
+last of them. Later commits registered the unit's reset and changed its
+staging, and that count and result are not given here for the current RTL.
 
 =================== ============================================================
 Test                Checks
