@@ -38,7 +38,7 @@ client may offer W before its AW is granted. Its ``w_ready`` depends only on
 the FIFO head and the skid buffer state, and one client can send a beat every
 cycle.
 
-AWBURST and ARBURST are INCR. ``m_up_aw_user`` is the client's aw_user, which
+AWBURST and ARBURST are INCR. ``m_up_awuser`` is the client's aw_user, which
 carries the PCIe address type.
 
 Responses
@@ -203,4 +203,6 @@ read_saturated      every reader always offering and every ready high: at least
 read_reset          four resets under traffic, then drained
 =================== ===========================================================
 
-All 16 tests pass.
+All 16 tests passed under ``make test`` on commit ``b363613``. Later commits
+registered the reset at each arbiter, and that result is not given here for the
+current RTL.
