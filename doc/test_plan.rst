@@ -379,6 +379,28 @@ drive_error_status               NVMe errors with and without DNR; record status
 translation_fault                error completions for a destination page
 data_write_error                 an error B on a data write
 inbound_refused_accesses         the rows of the inbound access rules
+inbound_burst_type               FIXED and WRAP bursts on s_axi for an SQ read
+                                 that INCR makes legal and for a CQ entry write,
+                                 refused with SLVERR and zero data, counted, and
+                                 no entry consumed
+register_access_rules            ID and CAPS, the field widths of the global,
+                                 ring, drive and mailbox registers, writes to
+                                 read-only and unmapped offsets, strobes other
+                                 than 4'hf and unaligned accesses refused with
+                                 SLVERR and changing nothing, W1C of EVENT_STATUS
+                                 and IRQ_STATUS, HEAD refused on an enabled ring,
+                                 and a mailbox entry for a disabled drive
+                                 discarded
+register_lite_channels           AW before W, W before AW and a read beside a
+                                 write, with AxPROT 7
+register_ring_settings           ring SIZE 0 and 31 acting as 3 and 15 across a
+                                 wrap, WEIGHT 0, a doorbell to a disabled ring,
+                                 IRQ_STATUS cleared bit by bit under traffic,
+                                 STATUS[26:16] up to CREDIT, pages on each side
+                                 of HBM_BASE and HBM_LIMIT, no descriptor read in
+                                 the first 1,024 cycles after reset, and
+                                 ats_tcpl_ready in every cycle with a translation
+                                 open
 random_traffic (two seeds),      random requests over rings, drives, page sizes
 random_traffic_backpressure      and frames, with and without back-pressure
 backpressure_m_mem, _m_up,       back-pressure on each port and on the agent

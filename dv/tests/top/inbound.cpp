@@ -13,6 +13,25 @@ struct Outcome {
   bool zero = true;
 };
 
+// replaces AxBURST of the link's next write and next read with its own values
+class BurstOverride : public ClockedModel {
+ public:
+  using ClockedModel::ClockedModel;
+  bool write_armed = false;
+  bool read_armed = false;
+  uint8_t burst = 0;
+
+  void drive(Vvgd_top& dut) override {
+    if (write_armed && dut.s_axi_awvalid) dut.s_axi_awburst = burst;
+    if (read_armed && dut.s_axi_arvalid) dut.s_axi_arburst = burst;
+  }
+  void sample(Vvgd_top& dut) override {
+    if (dut.s_axi_awvalid && dut.s_axi_awready) write_armed = false;
+    if (dut.s_axi_arvalid && dut.s_axi_arready) read_armed = false;
+  }
+  void reset() override { write_armed = read_armed = false; }
+};
+
 }  // namespace
 
 // accesses the inbound rules refuse, each from an idle bridge with drives
@@ -97,6 +116,60 @@ VGD_TEST(inbound_refused_accesses) {
   unsigned id = driver.submit(9, read_descriptor(1, 1, 0x99, 15, dst, buffers.completion(), 1, kPasid, true));
   driver.wait({id}, 50'000);
   check_all(env, driver, {id});
+}
+
+// FIXED and WRAP bursts are refused on s_axi, for an SQ read that INCR makes
+// legal and for a completion entry write
+VGD_TEST(inbound_burst_type) {
+  BurstOverride& override = env.own<BurstOverride>();
+  env.reset();
+  Driver driver(env);
+  driver.bring_up();
+  const uint16_t drive1 = env.drive(1).config().requester;
+  const uint32_t rejects_before = env.reg_read(kRegRejectCount);
+  const uint32_t stale_before = env.reg_read(kRegStaleCount);
+
+  auto read = [&](uint8_t burst, bool armed) {
+    override.burst = burst;
+    override.read_armed = armed;
+    uint8_t resp = 0xff;
+    bool zero = true;
+    LinkRead r;
+    r.address = driver.chunk(1);
+    r.len = 1;
+    r.user = drive1;
+    r.done = [&](const std::vector<Beat>& beats, uint8_t seen) {
+      resp = seen;
+      for (const Beat& beat : beats)
+        for (uint8_t b : beat.data) zero = zero && b == 0;
+    };
+    env.link().post_read(1, std::move(r));
+    env.run_until([&] { return resp != 0xff; }, 2'000, "SQ read with AxBURST " + std::to_string(burst));
+    return std::make_pair(resp, zero);
+  };
+  env.check(read(1, false).first == kRespOkay, "SQ read with INCR refused");
+  for (uint8_t burst : {0, 2}) {
+    const auto [resp, zero] = read(burst, true);
+    env.check(resp == kRespSlverr, "SQ read with AxBURST " + std::to_string(burst) + " answered " + std::to_string(resp));
+    env.check(zero, "SQ read with AxBURST " + std::to_string(burst) + " returned non-zero data");
+  }
+
+  for (uint8_t burst : {0, 2}) {
+    override.burst = burst;
+    override.write_armed = true;
+    uint8_t resp = 0xff;
+    LinkWrite w = Link::make_write(driver.chunk(1) + 0x2000, 16, drive1, [](unsigned) { return uint8_t{0xff}; });
+    w.done = [&](uint8_t seen) { resp = seen; };
+    env.link().post_write(1, std::move(w));
+    env.run_until([&] { return resp != 0xff; }, 2'000, "CQ write with AxBURST " + std::to_string(burst));
+    env.check(resp == kRespSlverr, "CQ write with AxBURST " + std::to_string(burst) + " answered " + std::to_string(resp));
+  }
+
+  env.step(200);
+  const uint32_t rejects = env.reg_read(kRegRejectCount);
+  env.check(rejects == rejects_before + 4, "REJECT_COUNT went from " + std::to_string(rejects_before) + " to " +
+                                               std::to_string(rejects) + " over four refused bursts");
+  env.check(env.reg_read(kRegStaleCount) == stale_before, "a refused CQ write was taken as a completion entry");
 }
 
 }  // namespace vgd
