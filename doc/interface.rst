@@ -49,14 +49,15 @@ command, translation and queue. Transfers in flight on any port when reset is
 asserted are abandoned; the environment must abandon its side of them too.
 
 Reset ends at D2. The first cycle after reset is the cycle that follows D2, and
-every count of cycles after reset in this document starts there. In the first cycle after reset the AXI4-Lite port accepts
-an access, the translation-completion port holds ready low (from the second cycle
-on it accepts, and drops a completion for a request it never sent), and the
-inbound port answers any access according to the register values, which are at
-reset (aperture base zero, no drive enabled), so an access is refused with SLVERR
-or DECERR. The tag and request free lists are filled during the first 1,024
-cycles after reset; descriptors are not fetched before then, which is invisible
-to software because the driver must first program the rings.
+every count of cycles after reset in this document starts there. In the first
+cycle after reset the AXI4-Lite port accepts an access, the translation-completion
+port holds ready low (from the second cycle on it accepts, and drops a completion
+for a request it never sent), and the inbound port answers any access according to
+the register values, which are at reset (aperture base zero, no drive enabled), so
+an access is refused with SLVERR or DECERR. The tag and request free lists are
+filled during the first 1,024 cycles after reset; descriptors are not fetched
+before then, which is invisible to software because the driver must first program
+the rings.
 
 Two builds ship from one source. The read-only build (``rtl/vgd_ro.f``) accepts
 READ descriptors only. The read-write build (``rtl/vgd_rw.f``, top parameter
@@ -117,17 +118,19 @@ Accelerator memory: AXI4 master ``m_mem``
 Descriptor reads, data writes and completion-record writes to physical addresses
 in the local HBM window. IDs are 8 bits; the bridge may use any ID and may have
 several bursts of one ID outstanding, so the memory must keep AXI ordering within
-an ID. Bursts are INCR with AxSIZE 7, except as noted in `Drive doorbells`_. Write data
-follows AW order. ``m_mem_bready`` and ``m_mem_rready`` are high in every cycle in
-which the block is out of reset, is not stopped and has a request outstanding on
-the port, so responses are never refused. With nothing outstanding they may be
-low while the clock of the master ports is gated (see `Power`_).
+an ID. Bursts are INCR with AxSIZE 7. Write data follows AW order.
+``m_mem_bready`` and ``m_mem_rready`` are high in every cycle in which the block
+is out of reset, is not stopped and has a request outstanding on the port, so
+responses are never refused. With nothing outstanding they may be low while the
+clock of the master ports is gated (see `Power`_).
 
 Upstream: AXI4 master ``m_up``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Translated data and record writes to host memory, and drive doorbell writes. The
-signals are those of ``m_mem`` plus AxUSER:
+signals are those of ``m_mem`` plus AxUSER. Bursts are INCR with AxSIZE 7, except
+for the single-dword doorbell writes described in `Drive doorbells`_. AxUSER
+takes these values:
 
 =========== ===== =============================================================
 AxUSER      Value Meaning
@@ -215,10 +218,12 @@ last           1     last request of the group
 code           4     response: 0 success, 1 invalid request, 15 response failure
 ============== ===== ==========================================================
 
-Every group holds one page, so every page request has last 1, and read and write
-are both 1. The slot field names one of 32 group slots and the generation field
-counts its uses. ``ats_prgrsp_ready`` is high in every cycle from the second cycle
-after reset except while the clock of the ATS engine is gated. A response whose prg_index and pasid do not match a group that is
+Every group holds one page, so every page request has last 1. Read and write are
+both 1, except for a source page of the write path, which is requested with read 1
+and write 0 (see `Write path`_). The slot field names one of 32 group slots and
+the generation field counts its uses. ``ats_prgrsp_ready`` is high in every cycle
+from the second cycle after reset except while the clock of the ATS engine is
+gated. A response whose prg_index and pasid do not match a group that is
 outstanding is dropped and counted (EVENT_STATUS[5]). See `Page requests`_.
 
 Q-channel and interrupts
@@ -236,9 +241,10 @@ Register map
 ------------
 
 Addresses are byte offsets on the AXI4-Lite port. Unlisted offsets and bits read
-zero. A read of an unmapped offset returns zero with SLVERR. A write to an unmapped
-or read-only offset, or with ``wstrb`` other than ``4'hf``, changes nothing and is
-answered SLVERR. W1C bits are cleared by writing one.
+zero. A read of an unmapped offset returns zero with SLVERR. A write to an
+unmapped or read-only offset, an unaligned write, and a write with ``wstrb`` other
+than ``4'hf`` change nothing and are answered SLVERR. W1C bits are cleared by
+writing one.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -274,7 +280,8 @@ Offset    Name               Access Reset      Fields
                                                command timed out, [7] drive contained
 0x0054    STALE_CQE_COUNT    RO     0          stale I/O and admin completion entries,
                                                saturating
-0x0058    DUP_CQE_COUNT      RO     0          saturating count
+0x0058    DUP_CQE_COUNT      RO     0          duplicate completion entries,
+                                               saturating
 0x005c    REJECT_COUNT       RO     0          inbound accesses refused (SLVERR or
                                                DECERR), saturating
 0x0060    REPLAY_COUNT       RO     0          commands marked for replay, saturating
@@ -348,9 +355,10 @@ Offset  Name         Access Reset Fields
 0x28    QUEUE        RW     0     [15:0] I/O queue ID, [22:16] I/O queue
                                   depth minus one (1 to 127)
 0x2c    NS_COUNT     RW     0     valid namespace IDs are 1 to NS_COUNT
-0x30    FORMAT       RW     0     [3:0] log2 LBA size (9 to 12), [11:8] MDTS
-                                  (0: no limit below 128 KiB, n: 2^n x 4 KiB),
-                                  [19:16] Abort Command Limit (0-based)
+0x30    FORMAT       RW     0     [3:0] lba_size, log2 of the LBA size (9 to
+                                  12), [11:8] mdts (0: no limit below 128 KiB,
+                                  n: 2^n x 4 KiB), [19:16] Abort Command Limit
+                                  (0-based)
 0x34    TIMEOUT      RW     0     command timeout in cycles, 0 disables
 ======= ============ ====== ===== ============================================
 
