@@ -97,6 +97,28 @@ void Drive::unsolicited_admin_cqe(uint16_t cid) {
   commands_[++serial_] = command;
 }
 
+void Drive::post_extra_cqe(uint16_t cid) {
+  Cqe cqe;
+  cqe.sq_head = static_cast<uint16_t>(sq_head_);
+  cqe.sq_id = config_.io_queue_id;
+  cqe.cid = cid;
+  cqe.phase = cq_phase_;
+  auto bytes = cqe.bytes();
+  LinkWrite write = Link::make_write(config_.cq_base + uint64_t{cq_tail_} * 16, 16, config_.requester,
+                                     [&](unsigned offset) { return bytes[offset]; });
+  write.payload = false;
+  watch(write, epoch_);
+  uint64_t epoch = epoch_;
+  auto acknowledged = std::move(write.done);
+  write.done = [this, cqe, epoch, acknowledged](uint8_t resp) {
+    acknowledged(resp);
+    if (epoch == epoch_ && on_cqe) on_cqe(cqe);
+  };
+  link_.post_write(config_.index, std::move(write));
+  cq_tail_ = (cq_tail_ + 1) % config_.cq_depth;
+  if (cq_tail_ == 0) cq_phase_ = !cq_phase_;
+}
+
 void Drive::inject_status(uint16_t status, unsigned count, bool write_data) {
   for (unsigned i = 0; i < count; ++i) injections_.push_back({status, write_data});
 }

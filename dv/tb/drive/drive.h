@@ -140,6 +140,9 @@ class Drive : public ClockedModel {
   // an admin completion entry that answers no command the drive holds
   void unsolicited_admin_cqe(uint16_t cid);
   void stale_next_cqe(unsigned count = 1) { stale_ += count; }
+  // an I/O completion entry for cid at once, even while entries are held; it
+  // carries the current SQ head and completes no command of the drive
+  void post_extra_cqe(uint16_t cid);
   // hold every I/O CQE while set; data still flows
   void hold_cqes(bool hold) { hold_cqes_ = hold; }
 
