@@ -439,6 +439,32 @@ cqe_before_data_acknowledged     a completion entry before the data's B
 master_stall_no_discard          a stalled master discards nothing
 admin_mailbox,                   the mailbox round trip, and an Abort sent to a
 mailbox_abort_live_command       live command through it
+fetch_batches                    descriptor reads within a 512-byte line, the
+                                 tail and the credit, at most four outstanding
+fetch_stops_on_disable           no descriptor read once CTRL.enable or the
+                                 ring's enable is clear, and a record for every
+                                 descriptor already read
+record_fault_invalid_descriptor  RECORD_FAULT for an invalid descriptor whose
+                                 record page is absent or answered with an error
+cpl_align_first                  CPL_ALIGN ahead of every detail code, with no
+                                 slot taken; the slot of a CPL_FAULT freed
+sq_depth_and_stale_sqhd          an SQ of depth 4 holds three entries, and the
+                                 SQHD of a stale entry frees space
+cq_phase_mismatch_ignored        an entry with the wrong phase at the CQ head is
+                                 not consumed
+doorbell_last_tail_wins          the last ring doorbell value decides the tail
+ring_order_one_drive             two rings' commands reach one drive's SQ in ring
+                                 order
+data_after_cqe_refused           data written after the completion entry is
+                                 refused and discarded
+same_address_writes_ordered      three writes to the same bytes reach memory in
+                                 inbound order
+inbound_window_and_queue_rules   data window and queue rows of the inbound rules
+                                 that inbound_refused_accesses leaves out
+prp_list_whole_slot              all 32 entries of the PRP list slot of commands
+                                 of one, two, three and six pages
+page_request_others_go_on        a request behind one waiting for a page
+                                 response completes first
 throughput_warm, throughput_cold the throughput targets below
 ================================ ================================================
 

@@ -438,3 +438,24 @@ Each line names the issue and its reason. Tests marked known-failing in
   and is in `tests_rw.list`.
 - In the read-only build the splitter still elaborates its opcode compare for
   WRITE commands, which no READ uses.
+- `data_after_cqe_refused` (both builds) fails. A data write that a drive
+  issues after its command's completion entry, right behind the entry, once
+  the entry's last beat is taken, or once the entry's B has returned, is
+  answered OKAY and lands in memory before the record, so the destination no
+  longer holds the command's data. The interface specification (Inbound access
+  rules, Ordering) requires SLVERR and the data discarded. The same write after
+  the record is refused.
+- `same_address_writes_ordered` (both builds) fails. Three writes by a drive
+  to the same bytes of a live command are sent on `m_mem` and `m_up` with
+  different AXI IDs while the earlier ones wait for their B, so the memory may
+  apply them in any order, and the memory model ended holding the second
+  write's data in three of four seeds. The interface specification (Ordering)
+  requires inbound order when the translations were cached.
+- `ring_order_one_drive` fails. Commands of one ring reach the drive's SQ out
+  of ring order when their pre-translations return out of order. The interface
+  specification (Ordering) states ring order, while its Page requests section
+  lets other requests go on while one waits; `page_request_others_go_on`
+  checks the latter and passes.
+- `fetch_batches` fails. A ring issues a fifth descriptor read one or two
+  cycles before the last beat of its oldest read returns, against the four
+  reads outstanding of the interface specification (Fetch and arbitration).
