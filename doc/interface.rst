@@ -506,9 +506,10 @@ Commands
 ~~~~~~~~
 
 A valid request first has its completion address checked: cpl_va must translate
-with write permission. If it does not, the request is dropped without a record,
-its slot is freed and the ring halts with cause CPL_FAULT. HEAD is already past
-the descriptor.
+with write permission, after a page request when the page is not present (see
+`Page requests`_). If it does not, the request is dropped without a record, its
+slot is freed and the ring halts with cause CPL_FAULT. HEAD is already past the
+descriptor.
 
 The destination range is then cut into NVMe commands. Each command starts where
 the previous one ended and ends at the first of:
@@ -661,6 +662,7 @@ write to the drive's own CQ or admin CQ, whole   OKAY, entries consumed
 16-byte entries
 CQ write with a partial entry, or to another     SLVERR, discarded
 drive's chunk or a reserved offset
+any other write in the aperture                  SLVERR, discarded
 read of the drive's own SQ or admin SQ           OKAY, queue contents
 read of a PRP list of a live tag of the drive    OKAY, synthesized entries
 (an aborted command's tag stays live until its
