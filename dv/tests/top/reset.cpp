@@ -401,10 +401,64 @@ void reset_from_power_up(Env& env) {
   second_phase(env, 20);
 }
 
+// a transfer on every input port: a register write, a refused inbound write and read, a
+// translation completion, a page response and an invalidation
+struct PortOffers {
+  TcplPoke& tcpl;
+  PrgrspPoke& prgrsp;
+  InboundProbe inbound;
+  bool lite_done = false;
+  uint8_t lite_resp = 0xff;
+  size_t invalidations = 0;
+
+  explicit PortOffers(Env& env) : tcpl(env.own<TcplPoke>()), prgrsp(env.own<PrgrspPoke>()) {}
+
+  void post(Env& env, uint32_t reg, uint32_t value) {
+    env.lite().post_write(reg, value, [this](uint32_t, uint8_t r) {
+      lite_done = true;
+      lite_resp = r;
+    });
+    inbound.post(env);
+    tcpl.armed = true;
+    prgrsp.armed = true;
+    invalidations = env.agent().invalidations_done().size();
+    env.check(env.agent().invalidate_pasid(kPasid), "invalidation queue full");
+  }
+
+  void finish(Env& env) {
+    env.run_until([&] { return lite_done; }, 100, "register write after reset");
+    inbound.check(env);
+    env.run_until([&] { return tcpl.accepted && prgrsp.accepted_at != kNever; }, 100,
+                  "completion and page response after reset");
+    env.run_until([&] { return env.agent().invalidations_done().size() > invalidations; }, 2000,
+                  "invalidation after reset to complete");
+  }
+
+  // what: how the offers met the reset, for the messages
+  void check_taken(Env& env, const InputWatch& watch, uint64_t first, const std::string& what) {
+    env.check(watch.taken[InputWatch::kLiteAw] == first && watch.taken[InputWatch::kLiteW] == first,
+              "register write " + what + " not accepted in the first cycle after reset");
+    env.check(lite_resp == kRespOkay, "register write " + what + " answered " + std::to_string(lite_resp));
+    env.check(watch.taken[InputWatch::kTcpl] == first + 1, "translation completion " + what + " taken in cycle " +
+                                                               std::to_string(watch.taken[InputWatch::kTcpl]) +
+                                                               ", first cycle " + std::to_string(first));
+    env.check(watch.taken[InputWatch::kInv] <= first + 1,
+              "invalidation " + what + " taken in cycle " + std::to_string(watch.taken[InputWatch::kInv]));
+    env.check(watch.taken[InputWatch::kPrgrsp] <= first + 1,
+              "page response " + what + " taken in cycle " + std::to_string(watch.taken[InputWatch::kPrgrsp]));
+  }
+
+  void check_counts(Env& env) {
+    env.check(env.reg_read(kRegRejectCount) == 2, "REJECT_COUNT not 2 after two refused accesses");
+    const uint32_t events = env.reg_read(kRegEventStatus);
+    env.check(events == (kEventRefused | kEventPrgDrop),
+              "EVENT_STATUS " + hex(events) + " after a refused write and read and a response for no group");
+  }
+};
+
 // an access on every input port in the first cycle after reset
 void first_cycle_accesses(Env& env, bool after_traffic) {
-  TcplPoke& tcpl = env.own<TcplPoke>();
-  PrgrspPoke& prgrsp = env.own<PrgrspPoke>();
+  PortOffers offers(env);
   InputWatch& watch = env.own<InputWatch>(env);
   env.reset();
   Driver driver(env);
@@ -424,56 +478,25 @@ void first_cycle_accesses(Env& env, bool after_traffic) {
   watch.clear();
 
   const uint64_t first = env.cycle();
-  bool lite_done = false;
-  uint8_t lite_resp = 0xff;
-  env.lite().post_write(kRegPrgTimeout, 0x4321, [&](uint32_t, uint8_t r) {
-    lite_done = true;
-    lite_resp = r;
-  });
-  InboundProbe inbound;
-  inbound.post(env);
-  tcpl.armed = true;
-  prgrsp.armed = true;
-  const size_t invalidations = env.agent().invalidations_done().size();
-  env.check(env.agent().invalidate_pasid(kPasid), "invalidation queue full");
-
-  env.run_until([&] { return lite_done; }, 100, "register write after reset");
-  inbound.check(env);
-  env.run_until([&] { return tcpl.accepted && prgrsp.accepted_at != kNever; }, 100,
-                "completion and page response after reset");
-  env.run_until([&] { return env.agent().invalidations_done().size() > invalidations; }, 2000,
-                "invalidation after reset to complete");
+  offers.post(env, kRegPrgTimeout, 0x4321);
+  offers.finish(env);
 
   for (unsigned n = 0; n < InputWatch::kInputs; ++n) {
     if (n == InputWatch::kLiteAr) continue;
     env.check(watch.offered[n] == first, std::string(InputWatch::name(n)) + " not offered in the first cycle after reset");
   }
-  env.check(watch.taken[InputWatch::kLiteAw] == first && watch.taken[InputWatch::kLiteW] == first,
-            "register write not accepted in the first cycle after reset");
-  env.check(lite_resp == kRespOkay, "register write in the first cycle after reset answered " + std::to_string(lite_resp));
-  env.check(watch.taken[InputWatch::kTcpl] == first + 1,
-            "translation completion offered in the first cycle after reset taken in cycle " +
-                std::to_string(watch.taken[InputWatch::kTcpl]) + ", first cycle " + std::to_string(first));
-  env.check(watch.taken[InputWatch::kInv] <= first + 1, "invalidation offered in the first cycle after reset taken in cycle " +
-                                                            std::to_string(watch.taken[InputWatch::kInv]));
-  env.check(watch.taken[InputWatch::kPrgrsp] <= first + 1,
-            "page response offered in the first cycle after reset taken in cycle " +
-                std::to_string(watch.taken[InputWatch::kPrgrsp]));
+  offers.check_taken(env, watch, first, "offered in the first cycle after reset");
   env.note("inbound AW taken in cycle " + std::to_string(watch.taken[InputWatch::kInboundAw] - first) +
            " and AR in cycle " + std::to_string(watch.taken[InputWatch::kInboundAr] - first) + " after reset");
 
   env.check(env.reg_read(kRegPrgTimeout) == 0x4321, "PRG_TIMEOUT write in the first cycle after reset was lost");
-  env.check(env.reg_read(kRegRejectCount) == 2, "REJECT_COUNT not 2 after two refused accesses");
-  const uint32_t events = env.reg_read(kRegEventStatus);
-  env.check(events == (kEventRefused | kEventPrgDrop),
-            "EVENT_STATUS " + hex(events) + " after a refused write and read and a response for no group");
+  offers.check_counts(env);
   second_phase(env, 20);
 }
 
 // transfers offered in the cycles after D0 or D1 wait for the first cycle after reset
 void offered_during_release(Env& env) {
-  TcplPoke& tcpl = env.own<TcplPoke>();
-  PrgrspPoke& prgrsp = env.own<PrgrspPoke>();
+  PortOffers offers(env);
   InputWatch& watch = env.own<InputWatch>(env);
   env.reset();
   set_drive_latency(env, 200, 600);
@@ -491,31 +514,14 @@ void offered_during_release(Env& env) {
   env.check(env.in_reset(), "reset ended before D2");
   watch.clear();
   const uint64_t offered = env.cycle();
-
-  bool lite_done = false;
-  uint8_t lite_resp = 0xff;
-  env.lite().post_write(kRegReplayLimit, 0x2, [&](uint32_t, uint8_t r) {
-    lite_done = true;
-    lite_resp = r;
-  });
-  InboundProbe inbound;
-  inbound.post(env);
-  tcpl.armed = true;
-  prgrsp.armed = true;
-  const size_t invalidations = env.agent().invalidations_done().size();
-  env.check(env.agent().invalidate_pasid(kPasid), "invalidation queue full");
+  offers.post(env, kRegReplayLimit, 0x2);
 
   while (env.in_reset()) env.step();
   const uint64_t first = env.cycle();
   env.check(first - offered == 3 - release_edges, "reset ended " + std::to_string(first - offered) +
                                                        " cycles after the offer, after D" +
                                                        std::to_string(release_edges - 1));
-  env.run_until([&] { return lite_done; }, 100, "register write after reset");
-  inbound.check(env);
-  env.run_until([&] { return tcpl.accepted && prgrsp.accepted_at != kNever; }, 100,
-                "completion and page response after reset");
-  env.run_until([&] { return env.agent().invalidations_done().size() > invalidations; }, 2000,
-                "invalidation after reset to complete");
+  offers.finish(env);
 
   // every ready was low in the reset cycles, which the environment checks;
   // here the offers are seen to have started there and to be taken afterwards
@@ -528,22 +534,10 @@ void offered_during_release(Env& env) {
                                            std::to_string(watch.taken[n]) + ", before reset ended in " +
                                            std::to_string(first));
   }
-  env.check(watch.taken[InputWatch::kLiteAw] == first && watch.taken[InputWatch::kLiteW] == first,
-            "register write held from reset not accepted in the first cycle after reset");
-  env.check(lite_resp == kRespOkay, "register write held from reset answered " + std::to_string(lite_resp));
-  env.check(watch.taken[InputWatch::kTcpl] == first + 1, "translation completion held from reset taken in cycle " +
-                                                             std::to_string(watch.taken[InputWatch::kTcpl]) +
-                                                             ", first cycle " + std::to_string(first));
-  env.check(watch.taken[InputWatch::kInv] <= first + 1,
-            "invalidation held from reset taken in cycle " + std::to_string(watch.taken[InputWatch::kInv]));
-  env.check(watch.taken[InputWatch::kPrgrsp] <= first + 1,
-            "page response held from reset taken in cycle " + std::to_string(watch.taken[InputWatch::kPrgrsp]));
+  offers.check_taken(env, watch, first, "held from reset");
 
   env.check(env.reg_read(kRegReplayLimit) == 0x2, "REPLAY_LIMIT write held from reset was lost");
-  env.check(env.reg_read(kRegRejectCount) == 2, "REJECT_COUNT not 2 after two refused accesses");
-  const uint32_t events = env.reg_read(kRegEventStatus);
-  env.check(events == (kEventRefused | kEventPrgDrop),
-            "EVENT_STATUS " + hex(events) + " after a refused write and read and a response for no group");
+  offers.check_counts(env);
   second_phase(env, 20);
 }
 
