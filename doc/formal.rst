@@ -40,7 +40,9 @@ FAIL line per property and a final ``N passed, N failed`` line, and exits
 non-zero on any failure. A proof passes only when the engine proves it, the job
 was read with the property's define (``PROP_`` and the property name), and the
 elaborated model holds at least one assertion. A counterexample, an undecided
-proof, an error, or a proof that runs past its 280 s limit is a FAIL. ``JOBS``
+proof, an error, or a proof that runs past the limit of its job file is a FAIL.
+The limit is 280 s, and 900 s for the four staging proofs, which took up to
+157 s on a loaded machine and ran past 280 s on two CPUs shared with other work. ``JOBS``
 sets the number of proofs run at once (the number of cores by default), and the
 work folders are placed under ``build/formal``.
 

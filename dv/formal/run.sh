@@ -4,7 +4,6 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 build=${BUILD_DIR:-$root/build/formal}
 jobs=${JOBS:-$(nproc)}
-limit=280
 mkdir -p "$build"
 
 # property and the job file that proves it
@@ -39,13 +38,16 @@ bounded=(
   "stage 12"
 )
 
+# the engine's limit is the job file's; the outer one only catches a hung job
+job_limit() { awk '$1 == "timeout" { print $2; exit }' "$1"; }
+
 run_proof() {
   local property=$1 job=$2
   local dir=$build/$property
   local log=$build/$property.log
   local start=$SECONDS
   rm -rf "$dir"
-  (cd "$here" && timeout "$((limit + 60))" sby -f -d "$dir" "$job.sby" "$property") >"$log" 2>&1
+  (cd "$here" && timeout "$(($(job_limit "$here/$job.sby") + 60))" sby -f -d "$dir" "$job.sby" "$property") >"$log" 2>&1
   local rc=$?
   local seconds=$((SECONDS - start))
   local status
@@ -138,7 +140,7 @@ for line in lines:
     kept.append(line)
 open(path, "w").write("\n".join(kept))' "$copy/dv/formal/$job.sby" "$depth"
     log=$copy/sby.log
-    (cd "$copy/dv/formal" && timeout "$((limit + 60))" sby -f -d "$copy/work" "$job.sby" "$property") >"$log" 2>&1
+    (cd "$copy/dv/formal" && timeout "$(($(job_limit "$copy/dv/formal/$job.sby") + 60))" sby -f -d "$copy/work" "$job.sby" "$property") >"$log" 2>&1
     if grep -qE 'DONE \(FAIL|\(abc pdr\) returned FAIL' "$log"; then
       where=$(grep -oE 'failed assertion [^ ]+ at [^ ]+' "$log" | head -n 1 | sed -E 's/.* at ([^:]+:[0-9]+).*/\1/')
       echo "PASS mutant $number $property (failed at ${where:-an assertion} with the bug in $file)"

@@ -5,7 +5,7 @@ stage_count count
 stage_flags flags
 
 [options]
-timeout 280
+timeout 900
 mode prove
 depth 1
 
