@@ -521,4 +521,250 @@ VGD_TEST(power_qreqn_early_rise) {
   check_registered(env, bench.probe);
 }
 
+
+namespace {
+
+enum Channel : unsigned { kLiteAr, kLiteAw, kLiteW, kInboundAw, kInboundAr, kInvChannel, kPrgrspChannel, kChannels };
+const char* const kChannelNames[kChannels] = {"s_axil AR", "s_axil AW", "s_axil W", "s_axi AW",
+                                              "s_axi AR",  "ats_inv",   "ats_prgrsp"};
+
+// first valid and handshake of each input channel, and the last rise of qacceptn
+class OfferTimes : public ClockedModel {
+ public:
+  using ClockedModel::ClockedModel;
+
+  struct Offer {
+    bool waiting = false;
+    bool taken = false;
+    uint64_t offered = 0;
+    uint64_t handshake = 0;
+  };
+  std::array<Offer, kChannels> offers{};
+  uint64_t qacceptn_rise = 0;
+
+  void clear() { offers = {}; }
+
+  void drive(Vvgd_top&) override {}
+
+  void sample(Vvgd_top& dut) override {
+    const bool valid[kChannels] = {dut.s_axil_arvalid != 0, dut.s_axil_awvalid != 0, dut.s_axil_wvalid != 0,
+                                   dut.s_axi_awvalid != 0,  dut.s_axi_arvalid != 0,  dut.ats_inv_valid != 0,
+                                   dut.ats_prgrsp_valid != 0};
+    const bool ready[kChannels] = {dut.s_axil_arready != 0, dut.s_axil_awready != 0, dut.s_axil_wready != 0,
+                                   dut.s_axi_awready != 0,  dut.s_axi_arready != 0,  dut.ats_inv_ready != 0,
+                                   dut.ats_prgrsp_ready != 0};
+    for (unsigned c = 0; c < kChannels; ++c) {
+      Offer& offer = offers[c];
+      if (valid[c] && !offer.waiting && !offer.taken) {
+        offer.waiting = true;
+        offer.offered = cycle;
+      }
+      if (offer.waiting && valid[c] && ready[c]) {
+        offer.waiting = false;
+        offer.taken = true;
+        offer.handshake = cycle;
+      }
+    }
+    if (dut.qacceptn && !last_qacceptn_) qacceptn_rise = cycle;
+    last_qacceptn_ = dut.qacceptn;
+  }
+
+ private:
+  bool last_qacceptn_ = true;
+};
+
+enum class Mode { kRunning, kGated, kStopped };
+const char* mode_name(Mode mode) {
+  return mode == Mode::kRunning ? "clocks running" : mode == Mode::kGated ? "clocks gated" : "stopped";
+}
+
+// the channels each offer starts
+struct OfferKind {
+  const char* name;
+  std::vector<Channel> channels;
+};
+
+const std::vector<OfferKind>& offer_kinds() {
+  static const std::vector<OfferKind> kinds = {
+      {"register read", {kLiteAr}},          {"register write", {kLiteAw, kLiteW}},
+      {"refused inbound write", {kInboundAw}}, {"refused inbound read", {kInboundAr}},
+      {"invalidation", {kInvChannel}},       {"page response", {kPrgrspChannel}},
+  };
+  return kinds;
+}
+
+std::function<bool()> offer_kind(PowerBench& bench, unsigned kind) {
+  Env& env = bench.env;
+  switch (kind) {
+    case 0:
+      return bench.offer(kLite);
+    case 1: {
+      auto done = std::make_shared<bool>(false);
+      env.lite().post_write(kRegReplayLimit, 4, [&env, done](uint32_t, uint8_t resp) {
+        env.check(resp == kRespOkay, "REPLAY_LIMIT write answered " + std::to_string(resp));
+        *done = true;
+      });
+      return [done] { return *done; };
+    }
+    case 2:
+      return bench.offer(kInbound);
+    case 3: {
+      auto resp = std::make_shared<uint8_t>(0xff);
+      LinkRead read;
+      read.address = bench.driver.config().aperture + (uint64_t{bench.refused_tag++} << 17);
+      read.len = 0;
+      read.size = 7;
+      read.user = env.drive(1).config().requester;
+      read.done = [resp](const std::vector<Beat>&, uint8_t r) { *resp = r; };
+      env.link().post_read(1, std::move(read));
+      return [&env, resp] {
+        if (*resp == 0xff) return false;
+        env.check(*resp == kRespSlverr, "read of a tag with no live command answered " + std::to_string(*resp));
+        return true;
+      };
+    }
+    case 4:
+      return bench.offer(kInvalidation);
+    default:
+      return bench.offer(kPageResponse);
+  }
+}
+
+// cycles from the first valid to the handshake, or from the rise of qacceptn
+// for an offer made while stopped
+void measure(PowerBench& bench, OfferTimes& times, unsigned kind, Mode mode,
+             std::array<std::array<uint64_t, kChannels>, 3>& table) {
+  Env& env = bench.env;
+  const std::string name = std::string(offer_kinds()[kind].name) + ", " + mode_name(mode);
+  if (mode == Mode::kRunning) {
+    env.run_until([&] { return bench.models_idle(); }, 400'000, "outside models to go idle");
+    env.step(50);
+    env.check(bench.probe.gates_at_edge() == kAllGates,
+              name + ": clocks closed before the offer: open " + gate_list(bench.probe.gates_at_edge()));
+  } else {
+    bench.wait_gated();
+  }
+  times.clear();
+  std::function<bool()> done;
+  if (mode == Mode::kStopped) {
+    bench.stop();
+    env.step(10);
+    done = offer_kind(bench, kind);
+    env.step(20);
+    for (Channel c : offer_kinds()[kind].channels)
+      env.check(!times.offers[c].taken, name + ": " + kChannelNames[c] + " taken while stopped");
+    bench.exit_stop();
+  } else {
+    done = offer_kind(bench, kind);
+  }
+  env.run_until(done, 2000, name + " to be answered");
+  for (Channel c : offer_kinds()[kind].channels) {
+    const OfferTimes::Offer& offer = times.offers[c];
+    env.check(offer.taken, name + ": no " + kChannelNames[c] + " handshake seen");
+    const uint64_t from = mode == Mode::kStopped ? times.qacceptn_rise : offer.offered;
+    env.check(offer.handshake >= from, name + ": " + kChannelNames[c] + " taken before qacceptn rose");
+    table[static_cast<unsigned>(mode)][c] = offer.handshake - from;
+  }
+}
+
+}  // namespace
+
+// one offer at each wake input with every clock running, with every clock
+// gated and while stopped; a gated port takes it one cycle later than a running
+// one, never in its first cycle, and a stopped one as a running one would from
+// the cycle qacceptn rises
+VGD_TEST(power_wake_second_cycle) {
+  PowerBench bench(env);
+  OfferTimes& times = env.own<OfferTimes>();
+  std::array<std::array<uint64_t, kChannels>, 3> table{};
+
+  bench.policy(0xffff, false);
+  for (unsigned kind = 0; kind < offer_kinds().size(); ++kind)
+    measure(bench, times, kind, Mode::kRunning, table);
+  bench.policy(8, false);
+  for (Mode mode : {Mode::kGated, Mode::kStopped})
+    for (unsigned kind = 0; kind < offer_kinds().size(); ++kind)
+      measure(bench, times, kind, mode, table);
+
+  std::string text;
+  for (unsigned c = 0; c < kChannels; ++c)
+    text += std::string(c ? "; " : "") + kChannelNames[c] + " " + std::to_string(table[0][c]) + "/" +
+            std::to_string(table[1][c]) + "/" + std::to_string(table[2][c]);
+  env.note("cycles to the handshake, running/gated/from the rise of qacceptn: " + text);
+
+  for (unsigned c = 0; c < kChannels; ++c) {
+    const uint64_t running = table[0][c];
+    const uint64_t want_gated = std::max<uint64_t>(running, 1);
+    env.check(table[1][c] == want_gated, std::string(kChannelNames[c]) + " taken " + std::to_string(table[1][c]) +
+                                             " cycles after its valid at a gated bridge, want " +
+                                             std::to_string(want_gated) + " (" + std::to_string(running) +
+                                             " with every clock running)");
+    env.check(table[2][c] == running, std::string(kChannelNames[c]) + " offered while stopped taken " +
+                                          std::to_string(table[2][c]) + " cycles after qacceptn rose, want " +
+                                          std::to_string(running) + " as with every clock running");
+  }
+  check_registered(env, bench.probe);
+}
+
+// stops asked while the bridge fills its free lists and clears its pin counts
+// after reset are denied, with qactive high throughout
+VGD_TEST(power_busy_after_reset) {
+  WakeProbe& probe = env.own<WakeProbe>();
+  env.dut().qreqn = 1;
+  env.reset();
+  const uint64_t start = env.cycle();
+  constexpr uint64_t kBusyCycles = 2048;
+  constexpr uint64_t kQactiveChecked = 2000;
+
+  uint64_t qactive_low = 0;
+  uint64_t first_low = 0;
+  auto advance = [&] {
+    env.step();
+    // qactive is a flop, so its value after the edge is the next cycle's
+    const uint64_t next = env.cycle() - start;
+    if (next <= kQactiveChecked && !env.dut().qactive && qactive_low++ == 0) first_low = next;
+  };
+  env.check(env.dut().qactive, "qactive low in the first cycle after reset");
+
+  // every offset is tried before any check fails
+  const std::vector<uint64_t> stops = {1, 256, 1024, 1600, 2000};
+  std::string accepted;
+  for (uint64_t at : stops) {
+    while (env.cycle() - start < at) advance();
+    const size_t accepts = probe.accepts.size();
+    const size_t denies = probe.denies.size();
+    probe.qreqn = false;
+    for (unsigned n = 0; probe.accepts.size() == accepts && probe.denies.size() == denies; ++n) {
+      env.check(n < 64, "no answer to a stop asked " + std::to_string(at) + " cycles after reset");
+      advance();
+    }
+    if (probe.accepts.size() > accepts) accepted += (accepted.empty() ? "" : ", ") + std::to_string(at);
+    probe.qreqn = true;
+    for (unsigned n = 0; probe.stopped || env.dut().qdeny; ++n) {
+      env.check(n < 4, "Q-channel not back in run after the rise of qreqn");
+      advance();
+    }
+  }
+  env.note("qactive low in " + std::to_string(qactive_low) + " of the first " + std::to_string(kQactiveChecked) +
+           " cycles after reset" + (qactive_low ? ", first in cycle " + std::to_string(first_low) : ""));
+  env.check(accepted.empty(), "stops asked " + accepted + " cycles after reset were accepted, want a deny while " +
+                                  "the bridge initializes");
+  env.check(qactive_low == 0, "qactive low in cycle " + std::to_string(first_low) +
+                                  " after reset, while the bridge initializes");
+
+  // idle bridge after the clear
+  while (env.cycle() - start < kBusyCycles + 300) advance();
+  const size_t accepts = probe.accepts.size();
+  const size_t denies = probe.denies.size();
+  probe.qreqn = false;
+  env.run_until([&] { return probe.accepts.size() > accepts || probe.denies.size() > denies; }, 64,
+                "an answer to the stop after the clear");
+  env.check(probe.accepts.size() > accepts, "stop denied " + std::to_string(kBusyCycles + 300) +
+                                                " cycles after reset with nothing offered");
+  env.step(10);
+  probe.qreqn = true;
+  env.run_until([&] { return !probe.stopped; }, 4, "run state after qreqn rose");
+  env.step(10);
+}
+
 }  // namespace vgd

@@ -1,3 +1,4 @@
+#include <array>
 #include <cstdio>
 #include <map>
 #include <set>
@@ -831,6 +832,212 @@ VGD_TEST(write_refused_read_only) {
   bench.driver.check_record(id);
   env.check(env.drive(3).commands_fetched == 0, "drive 3 fetched a command for the refused WRITE");
   env.check(env.source_reads().mem + env.source_reads().up == 0, "a source read was issued");
+}
+
+// reads of a WRITE command whose two pieces memory failed: one mark, then OKAY
+// and zero data without a memory read, with the refusing rows still first; the
+// drive stores zeros, so the command replays once and ends as predicted
+VGD_TEST(write_marked_command_reads) {
+  constexpr unsigned kCountSettle = 32;
+  Bench bench(env, {6});
+  set_drive_latency(env, 4000, 0);
+  Fetched fetched;
+  fetched.watch(env, 1);
+  const uint64_t src = bench.source(4096, PageSize::k4K, false);
+  env.hbm().inject_read_error(source_pa(env, src), 128, 1, kRespSlverr);
+  env.hbm().inject_read_error(source_pa(env, src + 128), 128, 1, kRespDecerr);
+  const uint32_t replays_before = env.reg_read(kRegReplayCount);
+  const unsigned id =
+      bench.driver.submit(6, write_descriptor(1, 1, kWriteLba + 0x40, 7, src, bench.buffers.completion(), 1, kPasid));
+  env.run_until([&] { return !fetched.sqes.empty(); }, 20'000, "the command to be fetched");
+  const uint64_t prp1 = fetched.sqes.front().prp1();
+  const uint16_t requester = env.drive(1).config().requester;
+  env.reg_write(kRegEventStatus, 0xff);
+
+  // refused read before the mark
+  const uint32_t rejects_unmarked = env.reg_read(kRegRejectCount);
+  ReadOutcome early;
+  post_aperture_read(env, 1, requester, prp1 + 64, 1, early);
+  env.run_until([&] { return early.done; }, 5000, "the misaligned read before the mark");
+  env.check(early.resp == kRespSlverr && early.zero,
+            "misaligned read of a live command answered " + std::to_string(early.resp) + ", want SLVERR");
+  // REJECT_COUNT moves a few cycles after the refused answer
+  env.step(kCountSettle);
+  env.check(env.reg_read(kRegRejectCount) - rejects_unmarked == 1, "REJECT_COUNT did not count the misaligned read");
+  const uint32_t rejects_before = env.reg_read(kRegRejectCount);
+
+  // both pieces of one burst are issued before either error returns
+  const uint64_t issued_before = env.source_reads().mem;
+  ReadOutcome failing;
+  post_aperture_read(env, 1, requester, prp1, 2, failing);
+  env.run_until([&] { return failing.done; }, 5000, "the read of the failing pieces");
+  env.check(env.source_reads().mem - issued_before == 2,
+            std::to_string(env.source_reads().mem - issued_before) + " memory reads for two pieces, want 2");
+  env.check(failing.resp == kRespSlverr && failing.every_beat_error && failing.zero,
+            "pieces answered with an error by memory: resp " + std::to_string(failing.resp) +
+                ", want SLVERR with zero data on both beats");
+  env.step(kCountSettle);
+  const uint32_t marks = env.reg_read(kRegReplayCount) - replays_before;
+  env.check(marks == 1, "REPLAY_COUNT rose by " + std::to_string(marks) + " for two failing pieces of one command, want 1");
+  env.check(env.reg_read(kRegEventStatus) & kEventReplay, "EVENT_STATUS[3] not set by the mark");
+
+  // marked command
+  const uint64_t issued_marked = env.source_reads().mem;
+  ReadOutcome marked;
+  post_aperture_read(env, 1, requester, prp1 + 512, 2, marked);
+  env.run_until([&] { return marked.done; }, 5000, "the read of the marked command");
+  env.check(marked.resp == kRespOkay && marked.beats.size() == 2 && marked.zero,
+            "read of a marked command answered " + std::to_string(marked.resp) + (marked.zero ? "" : " with data") +
+                ", want OKAY with zero data");
+  for (const Beat& beat : marked.beats)
+    env.check(beat.resp == kRespOkay, "a beat of the marked command answered " + std::to_string(beat.resp));
+  env.check(env.source_reads().mem == issued_marked,
+            std::to_string(env.source_reads().mem - issued_marked) + " memory reads for a marked command, want none");
+
+  // refusing rows come first
+  ReadOutcome misaligned;
+  ReadOutcome outside;
+  post_aperture_read(env, 1, requester, prp1 + 64, 1, misaligned);
+  post_aperture_read(env, 1, requester, prp1 + 4096, 1, outside);
+  env.run_until([&] { return misaligned.done && outside.done; }, 5000, "the refused reads of the marked command");
+  env.check(misaligned.resp == kRespSlverr && misaligned.zero,
+            "misaligned read of a marked command answered " + std::to_string(misaligned.resp) + ", want SLVERR");
+  env.check(outside.resp == kRespSlverr && outside.zero,
+            "read past a marked command's range answered " + std::to_string(outside.resp) + ", want SLVERR");
+  env.step(kCountSettle);
+  const uint32_t rejects = env.reg_read(kRegRejectCount) - rejects_before;
+  env.check(rejects == 2, "REJECT_COUNT rose by " + std::to_string(rejects) + ", want 2 (the two refused reads)");
+
+  // Source reads refuse a write to a WRITE window, while Inbound access rules
+  // answer OKAY for a marked command. Both discard the data, so only that is
+  // checked and the answer is printed.
+  std::vector<uint8_t> before(256);
+  for (unsigned o = 0; o < 256; ++o) before[o] = env.hbm().store().read(source_pa(env, src + 1024 + o));
+  uint8_t write_resp = 0xff;
+  LinkWrite w = Link::make_write(prp1 + 1024, 256, requester, [](unsigned offset) { return static_cast<uint8_t>(~offset); });
+  w.done = [&](uint8_t r) { write_resp = r; };
+  env.link().post_write(1, std::move(w));
+  env.run_until([&] { return write_resp != 0xff; }, 5000, "the write to the marked command's window");
+  env.step(kCountSettle);
+  env.note("write to the window of the marked WRITE command answered " + std::to_string(write_resp) +
+           ", REJECT_COUNT rose by " + std::to_string(env.reg_read(kRegRejectCount) - rejects_before - rejects));
+  unsigned changed = 0;
+  for (unsigned o = 0; o < 256; ++o) changed += env.hbm().store().read(source_pa(env, src + 1024 + o)) != before[o];
+  env.check(changed == 0, std::to_string(changed) + " source bytes changed by a write to the marked command's window");
+
+  bench.driver.wait({id}, 40'000);
+  check_all(env, bench.driver, {id});
+  env.check(env.drive(1).commands_fetched == 2,
+            "command issued " + std::to_string(env.drive(1).commands_fetched) + " times, want 2 (one replay)");
+  env.check(env.reg_read(kRegReplayCount) - replays_before == 1, "REPLAY_COUNT counted the replay's own issue");
+}
+
+namespace {
+
+// translation completions of one page, and the first data-window read of one
+// drive with its first beat
+class PageTranslations : public ClockedModel {
+ public:
+  using ClockedModel::ClockedModel;
+  uint64_t vpn = 0;
+  uint16_t requester = 0;
+  std::vector<uint64_t> completions;
+  uint64_t first_read = 0;
+  uint64_t first_beat = 0;
+  uint8_t first_resp = 0;
+
+  void clear() {
+    completions.clear();
+    first_read = 0;
+    first_beat = 0;
+    asked_ = {};
+  }
+
+  void drive(Vvgd_top&) override {}
+  void sample(Vvgd_top& dut) override {
+    if (first_read == 0 && dut.s_axi_arvalid && dut.s_axi_arready && dut.s_axi_aruser == requester) first_read = cycle;
+    if (first_read != 0 && first_beat == 0 && dut.s_axi_rvalid && dut.s_axi_rready) {
+      first_beat = cycle;
+      first_resp = dut.s_axi_rresp;
+    }
+    if (dut.ats_treq_valid && dut.ats_treq_ready && static_cast<uint64_t>(dut.ats_treq_vpn) == vpn)
+      asked_[dut.ats_treq_id & 31] = true;
+    if (dut.ats_tcpl_valid && dut.ats_tcpl_ready && asked_[dut.ats_tcpl_id & 31]) {
+      completions.push_back(cycle);
+      asked_[dut.ats_tcpl_id & 31] = false;
+    }
+  }
+
+ private:
+  std::array<bool, 32> asked_{};
+};
+
+}  // namespace
+
+// a source page invalidated after pre-translation, its next completion held
+// to about 170 or 330 cycles after the drive's first read; only the second
+// passes the 256-cycle limit, fails its beats and replays the command
+VGD_TEST(write_source_translation_timeout) {
+  Bench bench(env, {2});
+  PageTranslations& translations = env.own<PageTranslations>();
+  constexpr unsigned kDriveLatency = 1500;
+  constexpr uint64_t kLimit = 256;
+  set_drive_latency(env, kDriveLatency, 0);
+  env.agent().options().latency = 30;
+  env.agent().options().latency_jitter = 0;
+  const unsigned drive = 3;
+  translations.requester = env.drive(drive).config().requester;
+
+  struct Case {
+    unsigned after_reads;
+    bool times_out;
+  };
+  uint16_t tag = 1;
+  for (const Case& c : {Case{170, false}, Case{330, true}}) {
+    const std::string name = "completion " + std::to_string(c.after_reads) + " cycles into the reads";
+    const uint64_t src = bench.source(4096, PageSize::k4K, false);
+    translations.vpn = src >> 12;
+    const uint32_t replays = env.reg_read(kRegReplayCount);
+    const uint64_t fetched = env.drive(drive).commands_fetched;
+    const uint64_t errors = env.drive(drive).source_read_errors;
+    const unsigned id = bench.driver.submit(
+        2, write_descriptor(drive, 1, kWriteLba + 0x80 * tag, 7, src, bench.buffers.completion(), tag, kPasid));
+    ++tag;
+    env.run_until([&] { return env.drive(drive).commands_fetched > fetched; }, 20'000, name + ": command fetch");
+    // The hold goes in before the invalidation, because the page was seen
+    // requested again well before the drive's first read.
+    env.agent().hold_translation(kPasid, src, 0, 1, env.cycle() + kDriveLatency + c.after_reads);
+    translations.clear();
+    env.check(env.agent().invalidate_range(kPasid, src, 12), name + ": invalidation not queued");
+    bench.driver.wait({id}, 40'000);
+    check_all(env, bench.driver, {id});
+
+    env.check(translations.first_read != 0 && !translations.completions.empty(),
+              name + ": no data-window read or no new translation of the page");
+    const uint64_t completion = translations.completions.front();
+    const int64_t wait = static_cast<int64_t>(completion) - static_cast<int64_t>(translations.first_read);
+    env.note(name + ": first read accepted in cycle " + std::to_string(translations.first_read) +
+             ", page completion in cycle " + std::to_string(completion) + " (" + std::to_string(wait) +
+             " cycles later), first beat in cycle " + std::to_string(translations.first_beat) + " with resp " +
+             std::to_string(translations.first_resp));
+    if (c.times_out)
+      env.check(wait > static_cast<int64_t>(kLimit) + 40, name + ": completion only " + std::to_string(wait) +
+                                                              " cycles after the first read");
+    else
+      env.check(wait > 0 && wait < static_cast<int64_t>(kLimit) - 40,
+                name + ": completion " + std::to_string(wait) + " cycles after the first read");
+
+    const uint64_t issues = env.drive(drive).commands_fetched - fetched;
+    const uint64_t error_reads = env.drive(drive).source_read_errors - errors;
+    const uint32_t marks = env.reg_read(kRegReplayCount) - replays;
+    const std::string outcome = std::to_string(issues) + " issues, " + std::to_string(error_reads) +
+                                " source reads with an error beat, REPLAY_COUNT +" + std::to_string(marks);
+    if (c.times_out)
+      env.check(issues == 2 && error_reads >= 1 && marks == 1,
+                name + ": " + outcome + ", want 2 issues, error beats and one mark");
+    else
+      env.check(issues == 1 && error_reads == 0 && marks == 0, name + ": " + outcome + ", want one issue and no error");
+  }
 }
 
 }  // namespace vgd
