@@ -1008,11 +1008,11 @@ while a translation request is outstanding, so a response or a completion that i
 due is never held. Apart from this one cycle, gating is invisible at the ports,
 and every transfer is taken and answered as with the clocks running.
 
-An inbound write is accepted within 16 cycles of wake: of its AWVALID while the
-bridge runs with its clocks gated, and of the rise of ``qreqn`` when the bridge
-was stopped. After 2,000 idle cycles at least 95% of the bridge's flop bits,
-counted from the per-unit flop counts of synthesis, are behind a closed clock
-gate.
+An inbound write is accepted within 16 cycles of its AWVALID when the bridge
+runs with its clocks gated, and within 16 cycles of the rise of ``qreqn`` when
+the bridge was stopped. After 2,000 idle cycles at least 95% of the bridge's
+flop bits, counted from the per-unit flop counts of synthesis, are behind a
+closed clock gate.
 
 The Q-channel follows the AMBA rules, and the controller must too: ``qreqn`` is
 high when reset ends, and after a fall it rises again only in a cycle that follows
@@ -1060,10 +1060,10 @@ includes a rise during the ATC flush and a rise in the first cycle in which
 ``qacceptn`` is low or ``qdeny`` is high. The bridge then finishes the step under
 way and answers for the new level of ``qreqn``:
 
-* A request still being decided, during the flush or in the cycle after it, is
-  decided once the flush is done, on the level ``qreqn`` has then. With ``qreqn``
-  high the bridge returns to run with ``qacceptn`` high and ``qdeny`` low, and
-  neither stops nor denies.
+* When ``qreqn`` rises during the flush or in the cycle after the flush, the
+  request is decided once the flush is done, on the level ``qreqn`` has then.
+  With ``qreqn`` high the bridge returns to run with ``qacceptn`` high and
+  ``qdeny`` low, and neither stops nor denies.
 * An answer already registered when ``qreqn`` rises is shown for that one cycle
   and withdrawn in the next, as after a normal exit or deny.
 
@@ -1073,7 +1073,7 @@ Write path
 ----------
 
 The read-write build serves WRITE descriptors (opcode 0x01). A WRITE request
-moves (nlb + 1) x 2^FORMAT.lba_size bytes from dst_va, the source, to drive ssd
+moves (nlb + 1) x 2^FORMAT[3:0] bytes from dst_va, the source, to drive ssd
 starting at slba. It is validated, cut, submitted and completed exactly as a READ
 request, with these differences:
 
