@@ -1040,4 +1040,34 @@ VGD_TEST(write_source_translation_timeout) {
   }
 }
 
+
+// a source page mapped with write permission only: its completion counts as not
+// present, and the page request asks for read alone; the agent then maps it
+// readable at the same frame and the request succeeds
+VGD_TEST(write_source_write_only_page) {
+  Bench bench(env, {4});
+  set_drive_latency(env, 300, 0);
+  env.agent().options().prgrsp_latency = 300;
+  const uint64_t src = bench.source(4096, PageSize::k4K, false);
+  const uint64_t frame = source_pa(env, src);
+  env.check(env.agent().protect(kPasid, src, false, true), "the agent could not protect the source page");
+  env.agent().pages().plan_fault(kPasid, src, FaultPlan{0, true, frame, true, false});
+  const AgentStats before = env.agent().stats();
+  const unsigned id =
+      bench.driver.submit(4, write_descriptor(5, 1, kWriteLba + 0x200, 7, src, bench.buffers.completion(), 1, kPasid));
+  env.check(env.scoreboard().prediction(id).expected.status == kSuccess,
+            "the reference model does not predict SUCCESS");
+  bench.driver.wait({id}, 40'000);
+  check_all(env, bench.driver, {id});
+
+  const AgentStats& after = env.agent().stats();
+  const uint64_t page_requests = after.page_requests - before.page_requests;
+  const uint64_t read_only = after.read_only_page_requests - before.read_only_page_requests;
+  env.check(page_requests >= 1, "no page request for a source page without read permission");
+  env.check(read_only == page_requests && after.source_write_page_requests == before.source_write_page_requests,
+            std::to_string(page_requests) + " page requests, " + std::to_string(read_only) +
+                " of them with write clear, want every one: " + env.agent().first_source_write_request());
+  env.check(env.drive(5).source_read_errors == 0, "the drive saw an error beat");
+}
+
 }  // namespace vgd
