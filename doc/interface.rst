@@ -664,7 +664,10 @@ beats, or crossing 4 KiB
 write to a data window whose tag has no live     SLVERR, data discarded
 command, or of another drive, or outside the
 command's byte range
-write to a command marked for replay or aborted  OKAY, data discarded
+write to the data window of a WRITE command      SLVERR, data discarded
+(read-write build)
+write to a READ command marked for replay or     OKAY, data discarded
+aborted
 write to a data window otherwise                 OKAY, data forwarded
 write to the drive's own CQ or admin CQ, whole   OKAY, entries consumed
 16-byte entries
@@ -1083,7 +1086,7 @@ Write path
 ----------
 
 The read-write build serves WRITE descriptors (opcode 0x01). A WRITE request
-moves (nlb + 1) x 2^FORMAT[3:0] bytes from dst_va, the source, to drive ssd
+moves (nlb + 1) x 2^FORMAT.lba_size bytes from dst_va, the source, to drive ssd
 starting at slba. It is validated, cut, submitted and completed exactly as a READ
 request, with these differences:
 
