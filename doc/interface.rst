@@ -246,11 +246,15 @@ Global registers
 ========= ================== ====== ========== ========================================
 Offset    Name               Access Reset      Fields
 ========= ================== ====== ========== ========================================
-0x0000    ID                 RO     0x56474401
+0x0000    ID                 RO     0x56474401 block identifier, ASCII "VGD" in
+                                               [31:8] and 0x01 in [7:0] (the
+                                               release is given by VERSION)
 0x0004    CAPS               RO                [7:0] rings (64), [15:8] drives (8),
                                                [16] write path present
 0x0008    CTRL               RW     0          [0] enable: descriptors are fetched
                                                only while set
+0x000c    VERSION            RO     0x00010000 [31:16] major version (1), [15:0]
+                                               minor version (0)
 0x0010    APERTURE_LO        RW     0          [31:27] aperture base bits [31:27]
 0x0014    APERTURE_HI        RW     0          aperture base bits [63:32]
 0x0018    HBM_BASE_LO        RW     0          [31:12] local window base [31:12]

@@ -8,6 +8,7 @@
 #define VGD_ID                      0x0000u
 #define VGD_CAPS                    0x0004u
 #define VGD_CTRL                    0x0008u
+#define VGD_VERSION                 0x000cu
 #define VGD_APERTURE_LO             0x0010u
 #define VGD_APERTURE_HI             0x0014u
 #define VGD_HBM_BASE_LO             0x0018u
@@ -30,6 +31,7 @@
 #define VGD_PRG_TIMEOUT_COUNT       0x006cu
 
 #define VGD_ID_VALUE                0x56474401u
+#define VGD_VERSION_VALUE           0x00010000u
 
 #define VGD_CAPS_RINGS_SHIFT        0
 #define VGD_CAPS_RINGS_MASK         0x000000ffu
@@ -37,6 +39,11 @@
 #define VGD_CAPS_DRIVES_MASK        0x0000ff00u
 #define VGD_CAPS_WRITE_PATH_SHIFT   16
 #define VGD_CAPS_WRITE_PATH_MASK    0x00010000u
+
+#define VGD_VERSION_MAJOR_SHIFT     16
+#define VGD_VERSION_MAJOR_MASK      0xffff0000u
+#define VGD_VERSION_MINOR_SHIFT     0
+#define VGD_VERSION_MINOR_MASK      0x0000ffffu
 
 #define VGD_CTRL_ENABLE_SHIFT       0
 #define VGD_CTRL_ENABLE_MASK        0x00000001u

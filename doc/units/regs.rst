@@ -32,8 +32,8 @@ Condition                    Response
 ============================ ===================================================
 unmapped or unaligned read   zero data, SLVERR
 unmapped or unaligned write  SLVERR, nothing changes
-write to a read-only field   SLVERR, nothing changes (ID, CAPS, counters,
-                             CONTAINED, ring TAIL, mailbox CQE)
+write to a read-only field   SLVERR, nothing changes (ID, CAPS, VERSION,
+                             counters, CONTAINED, ring TAIL, mailbox CQE)
 write with ``wstrb != 4'hf`` SLVERR, nothing changes
 ring HEAD write while the    SLVERR, no head write is forwarded
 ring is enabled

@@ -389,6 +389,7 @@ package vgd_pkg;
   localparam logic [LITE_ADDR_W-1:0] REG_ID = 16'h0000;
   localparam logic [LITE_ADDR_W-1:0] REG_CAPS = 16'h0004;
   localparam logic [LITE_ADDR_W-1:0] REG_CTRL = 16'h0008;
+  localparam logic [LITE_ADDR_W-1:0] REG_VERSION = 16'h000c;
   localparam logic [LITE_ADDR_W-1:0] REG_APERTURE_LO = 16'h0010;
   localparam logic [LITE_ADDR_W-1:0] REG_APERTURE_HI = 16'h0014;
   localparam logic [LITE_ADDR_W-1:0] REG_HBM_BASE_LO = 16'h0018;
@@ -450,6 +451,8 @@ package vgd_pkg;
   localparam logic [7:0] MAILBOX_CQE = 8'h50;
 
   localparam logic [31:0] ID_VALUE = 32'h5647_4401;
+  // major version in [31:16], minor in [15:0]
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [REPLAY_W-1:0] REPLAY_LIMIT_RESET = 4'd4;
   localparam logic [PRG_W:0] PRG_CREDITS_RESET = 10'd16;
   localparam logic [15:0] HYSTERESIS_RESET = 16'd256;

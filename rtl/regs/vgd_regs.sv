@@ -157,9 +157,9 @@ module vgd_regs
 
   always_comb begin
     unique case (write_decode.field)
-      FIELD_NONE, FIELD_ID, FIELD_CAPS, FIELD_STALE_CQE_COUNT, FIELD_DUP_CQE_COUNT, FIELD_REJECT_COUNT,
-          FIELD_REPLAY_COUNT, FIELD_CONTAINED, FIELD_TIMEOUT_COUNT, FIELD_PRG_TIMEOUT_COUNT,
-          FIELD_RING_TAIL, FIELD_MAILBOX_CQE:
+      FIELD_NONE, FIELD_ID, FIELD_CAPS, FIELD_VERSION, FIELD_STALE_CQE_COUNT, FIELD_DUP_CQE_COUNT,
+          FIELD_REJECT_COUNT, FIELD_REPLAY_COUNT, FIELD_CONTAINED, FIELD_TIMEOUT_COUNT,
+          FIELD_PRG_TIMEOUT_COUNT, FIELD_RING_TAIL, FIELD_MAILBOX_CQE:
       write_allowed = 1'b0;
       FIELD_RING_HEAD: write_allowed = !ring_enable[write_ring];
       FIELD_MAILBOX_SUBMIT: write_allowed = !mailbox_busy[write_drive];
@@ -469,6 +469,7 @@ module vgd_regs
         read_value[15:8] = 8'(NUM_DRIVES);
         read_value[16]   = WRITE_PATH;
       end
+      FIELD_VERSION: read_value = VERSION_VALUE;
       FIELD_CTRL: read_value[0] = ctrl_enable;
       FIELD_APERTURE_LO: read_value[31:APERTURE_SHIFT] = aperture_base[31:APERTURE_SHIFT];
       FIELD_APERTURE_HI: read_value = aperture_base[63:32];

@@ -6,6 +6,7 @@ package vgd_regs_pkg;
     FIELD_NONE,
     FIELD_ID,
     FIELD_CAPS,
+    FIELD_VERSION,
     FIELD_CTRL,
     FIELD_APERTURE_LO,
     FIELD_APERTURE_HI,
@@ -79,6 +80,7 @@ package vgd_regs_pkg;
             unique case (addr)
               REG_ID: result.field = FIELD_ID;
               REG_CAPS: result.field = FIELD_CAPS;
+              REG_VERSION: result.field = FIELD_VERSION;
               REG_CTRL: result.field = FIELD_CTRL;
               REG_APERTURE_LO: result.field = FIELD_APERTURE_LO;
               REG_APERTURE_HI: result.field = FIELD_APERTURE_HI;

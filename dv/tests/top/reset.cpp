@@ -15,6 +15,7 @@ constexpr uint32_t kRegId = 0x0000;
 constexpr uint32_t kRegCtrl = 0x0008;
 constexpr uint32_t kRegPowerPolicy = 0x0030;
 constexpr uint32_t kIdValue = 0x5647'4401;
+constexpr uint32_t kVersionValue = 0x0001'0000;
 constexpr uint32_t kEventRefused = 1u << 2;
 
 // offers one translation completion for a request that was never sent
@@ -143,13 +144,14 @@ struct Register {
   uint32_t value;
 };
 
-// every register with a reset value in the register map
+// every register with a reset value in the register map, and CAPS of the build under test
 std::vector<Register> reset_image() {
+  const uint32_t caps = 0x0000'0840 | (Env::write_path_build ? 0x0001'0000 : 0);
   std::vector<Register> image = {
-      {0x0000, kIdValue},    {0x0008, 0}, {0x0010, 0}, {0x0014, 0}, {0x0018, 0}, {0x001c, 0},
-      {0x0020, 0},           {0x0024, 0}, {0x0028, 4}, {0x002c, 16}, {0x0030, 0x0100'0000},
-      {0x0034, 0x0010'0000}, {0x0040, 0}, {0x0044, 0}, {0x0050, 0}, {0x0054, 0}, {0x0058, 0},
-      {0x005c, 0},           {0x0060, 0}, {0x0064, 0}, {0x0068, 0}, {0x006c, 0},
+      {0x0000, kIdValue}, {0x0004, caps}, {0x0008, 0}, {0x000c, kVersionValue}, {0x0010, 0}, {0x0014, 0},
+      {0x0018, 0}, {0x001c, 0}, {0x0020, 0}, {0x0024, 0}, {0x0028, 4}, {0x002c, 16}, {0x0030, 0x0100'0000},
+      {0x0034, 0x0010'0000}, {0x0040, 0}, {0x0044, 0}, {0x0050, 0}, {0x0054, 0}, {0x0058, 0}, {0x005c, 0},
+      {0x0060, 0}, {0x0064, 0}, {0x0068, 0}, {0x006c, 0},
   };
   for (uint32_t ring = 0; ring < 64; ++ring) {
     const uint32_t block = 0x1000 + 0x40 * ring;
