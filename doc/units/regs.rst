@@ -139,8 +139,11 @@ codes and address decoder in the package ``vgd_regs_pkg``. The entry leaves on
 Configuration outputs
 ---------------------
 
-``vgd_cfg_if`` is driven straight from the flops. Ring WEIGHT is passed as
-written, and the ring front end treats zero as one. SIZE is passed as written,
+``vgd_cfg_if`` is driven straight from the flops. The ring records carry base,
+size, PASID, weight, credit and enable. The ring interrupt enables travel only as
+the vector ``ring_irq_enable``, which the ring front end and the completion
+engine read. Ring WEIGHT is passed as written, and the ring front end treats zero
+as one. SIZE is passed as written,
 and the ring front end clamps it to 3..15. CONTAINED and drive CTRL[1] read the
 recovery unit's ``contain.contained`` bits directly.
 
@@ -190,7 +193,7 @@ twelve tests on fixed seeds. Expected values come from a table of the register
 map written from the interface specification and from a model of the
 configuration fields, not from the RTL. The drive fields are read from the
 per-field arrays of the configuration interface and the ring interrupt enables
-from ``ring_irq_enable`` as well as from the ring records.
+from ``ring_irq_enable``.
 
 A reset of the testbench holds ``rst_n`` low and then high for two more cycles,
 because the unit's reset register ends the reset one edge after ``rst_n`` rises

@@ -470,7 +470,6 @@ package vgd_pkg;
     logic [7:0] weight;
     logic [CREDIT_W-1:0] credit;
     logic enable;
-    logic irq_enable;
   } ring_cfg_t;
 
   typedef struct packed {

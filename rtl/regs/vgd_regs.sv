@@ -385,7 +385,6 @@ module vgd_regs
     assign cfg.ring[r].weight = ring_weight[r];
     assign cfg.ring[r].credit = ring_credit[r];
     assign cfg.ring[r].enable = ring_enable[r];
-    assign cfg.ring[r].irq_enable = ring_irq_enable[r];
     assign cfg.ring_irq_enable[r] = ring_irq_enable[r];
   end
 

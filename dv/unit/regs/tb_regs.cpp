@@ -335,14 +335,13 @@ void check_cfg(Bench& bench, const Model& m) {
   for (int r = 0; r < kRings; r++) {
     const uint32_t* w = top->cfg_ring[r].m_storage;
     std::string n = "ring" + std::to_string(r);
-    expect(bits(w, 0, 1), (m.at(ring_reg(r, 0x18)) >> 1) & 1, n + ".irq_enable");
     expect((top->cfg_ring_irq_enable >> r) & 1, (m.at(ring_reg(r, 0x18)) >> 1) & 1, n + " ring_irq_enable");
-    expect(bits(w, 1, 1), m.at(ring_reg(r, 0x18)) & 1, n + ".enable");
-    expect(bits(w, 2, 11), m.at(ring_reg(r, 0x14)), n + ".credit");
-    expect(bits(w, 13, 8), m.at(ring_reg(r, 0x10)), n + ".weight");
-    expect(bits(w, 21, 20), m.at(ring_reg(r, 0x0c)), n + ".pasid");
-    expect(bits(w, 41, 5), m.at(ring_reg(r, 0x08)), n + ".size");
-    expect(bits(w, 46, 52), pair(m, ring_reg(r, 0x00)) >> 12, n + ".base");
+    expect(bits(w, 0, 1), m.at(ring_reg(r, 0x18)) & 1, n + ".enable");
+    expect(bits(w, 1, 11), m.at(ring_reg(r, 0x14)), n + ".credit");
+    expect(bits(w, 12, 8), m.at(ring_reg(r, 0x10)), n + ".weight");
+    expect(bits(w, 20, 20), m.at(ring_reg(r, 0x0c)), n + ".pasid");
+    expect(bits(w, 40, 5), m.at(ring_reg(r, 0x08)), n + ".size");
+    expect(bits(w, 45, 52), pair(m, ring_reg(r, 0x00)) >> 12, n + ".base");
   }
   for (int d = 0; d < kDrives; d++) {
     const uint32_t* w = top->cfg_drive[d].m_storage;

@@ -114,7 +114,6 @@ module tb_ring_top
     assign cfg.ring[r].weight = ring_weight[r];
     assign cfg.ring[r].credit = ring_credit[r];
     assign cfg.ring[r].enable = ring_enable[r];
-    assign cfg.ring[r].irq_enable = ring_irq_enable[r];
     assign cfg.ring_irq_enable[r] = ring_irq_enable[r];
     assign state_head[r] = ring_ctrl.head[r];
     assign state_tail[r] = ring_ctrl.tail[r];
