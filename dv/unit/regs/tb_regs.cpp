@@ -69,6 +69,7 @@ std::vector<Reg> ro_registers(bool write_path) {
   std::vector<Reg> regs = {
       {0x0000, 0xffffffff, 0x56474401, Access::kRo},
       {0x0004, 0xffffffff, 0x00000840u | (write_path ? 0x10000u : 0u), Access::kRo},
+      {0x000c, 0xffffffff, 0x00010000, Access::kRo},
       {0x0054, 0xffffffff, 0, Access::kRo},
       {0x0058, 0xffffffff, 0, Access::kRo},
       {0x005c, 0xffffffff, 0, Access::kRo},
@@ -83,9 +84,9 @@ std::vector<Reg> ro_registers(bool write_path) {
   return regs;
 }
 
-const std::vector<uint16_t> kUnmapped = {0x000c, 0x0038, 0x003c, 0x0048, 0x004c, 0x0070, 0x0100, 0x0ffc,
-                                         0x1028, 0x103c, 0x1fe8, 0x2100, 0x2ffc, 0x3038, 0x307c, 0x3400,
-                                         0x3ffc, 0x4048, 0x404c, 0x4060, 0x407c, 0x4400, 0x5000, 0x8000, 0xfffc};
+const std::vector<uint16_t> kUnmapped = {0x0038, 0x003c, 0x0048, 0x004c, 0x0070, 0x0100, 0x0ffc, 0x1028,
+                                         0x103c, 0x1fe8, 0x2100, 0x2ffc, 0x3038, 0x307c, 0x3400, 0x3ffc,
+                                         0x4048, 0x404c, 0x4060, 0x407c, 0x4400, 0x5000, 0x8000, 0xfffc};
 
 uint64_t bits(const uint32_t* words, int lo, int width) {
   uint64_t value = 0;
@@ -334,14 +335,13 @@ void check_cfg(Bench& bench, const Model& m) {
   for (int r = 0; r < kRings; r++) {
     const uint32_t* w = top->cfg_ring[r].m_storage;
     std::string n = "ring" + std::to_string(r);
-    expect(bits(w, 0, 1), (m.at(ring_reg(r, 0x18)) >> 1) & 1, n + ".irq_enable");
     expect((top->cfg_ring_irq_enable >> r) & 1, (m.at(ring_reg(r, 0x18)) >> 1) & 1, n + " ring_irq_enable");
-    expect(bits(w, 1, 1), m.at(ring_reg(r, 0x18)) & 1, n + ".enable");
-    expect(bits(w, 2, 11), m.at(ring_reg(r, 0x14)), n + ".credit");
-    expect(bits(w, 13, 8), m.at(ring_reg(r, 0x10)), n + ".weight");
-    expect(bits(w, 21, 20), m.at(ring_reg(r, 0x0c)), n + ".pasid");
-    expect(bits(w, 41, 5), m.at(ring_reg(r, 0x08)), n + ".size");
-    expect(bits(w, 46, 52), pair(m, ring_reg(r, 0x00)) >> 12, n + ".base");
+    expect(bits(w, 0, 1), m.at(ring_reg(r, 0x18)) & 1, n + ".enable");
+    expect(bits(w, 1, 11), m.at(ring_reg(r, 0x14)), n + ".credit");
+    expect(bits(w, 12, 8), m.at(ring_reg(r, 0x10)), n + ".weight");
+    expect(bits(w, 20, 20), m.at(ring_reg(r, 0x0c)), n + ".pasid");
+    expect(bits(w, 40, 5), m.at(ring_reg(r, 0x08)), n + ".size");
+    expect(bits(w, 45, 52), pair(m, ring_reg(r, 0x00)) >> 12, n + ".base");
   }
   for (int d = 0; d < kDrives; d++) {
     const uint32_t* w = top->cfg_drive[d].m_storage;
