@@ -705,9 +705,10 @@ buffer. If it has waited more than 256 cycles, or its translation comes back not
 present or failed, it is discarded and its command is marked for replay
 (EVENT_STATUS[3], REPLAY_COUNT). Later writes to a marked command are discarded
 and answered OKAY. No page request is made from the inbound path: the replay's
-pre-translation makes it. An inbound write with a translation from the agent that
-arrives within 800 ns (267 cycles) is therefore discarded unless the translation
-was already requested, for example by the pre-translation of its command.
+pre-translation makes it. An inbound write whose translation takes the agent
+800 ns (267 cycles), which is longer than the staging limit, is therefore
+discarded unless the translation was already requested, for example by the
+pre-translation of its command.
 
 A translation completion carries the size of its page, and the ATC caches the
 translation at that size. Inbound writes and pre-translation use any cached entry
@@ -774,7 +775,8 @@ when pasid_valid is 0, or of everything when global is 1) whose page overlaps th
 range. The bridge may clear more than the range, never less. Clearing starts at
 once. Once every covered entry is cleared, the invalidation waits until every
 access that was translated before the clear has been acknowledged (data and
-record writes by their B response), whichever page it used, and then its itag is
+record writes by their B response, source reads of the write path by their read
+beat), whichever page it used, and then its itag is
 completed on ``ats_invcpl``. The bridge counts accesses per translation epoch, not
 per page, so an invalidation also waits for slow accesses to pages it does not
 cover. Invalidations are completed in batches, so several itags often complete in
@@ -803,11 +805,12 @@ With PRG_CREDITS 0 no page request is sent and the page fails at once.
 A response with code 0 (success) is followed by a new translation request for
 the page, which merges with no earlier request and whose completion replaces any
 cached entry. Codes 1 (invalid request) and 15 (response failure) fail the page.
-A group whose response has not arrived PRG_TIMEOUT cycles (plus at most 64) after
-its page request was sent fails as if it had received response failure, is
-counted in PRG_TIMEOUT_COUNT and EVENT_STATUS[4], and its slot is used again; a
-response that arrives for it later is dropped. PRG_TIMEOUT therefore bounds how
-long a missing response can hold a request.
+While PRG_TIMEOUT is non-zero, a group whose response has not arrived PRG_TIMEOUT
+cycles (plus at most 64) after its page request was sent fails as if it had
+received response failure, is counted in PRG_TIMEOUT_COUNT and EVENT_STATUS[4],
+and its slot is used again; a response that arrives for it later is dropped. A
+non-zero PRG_TIMEOUT therefore bounds how long a missing response can hold a
+request. With PRG_TIMEOUT 0 a group waits for its response for ever.
 
 Replay
 ~~~~~~
@@ -870,6 +873,8 @@ How fast the other units take these events is not visible at the ports, and no
 stimulus at the ports is known that makes them slow. A finding held back by a
 slow consumer, and an abort that meets its command's done cycle, are therefore
 rules for the units inside the bridge that a test at the ports cannot force.
+
+An Abort is placed in the admin SQ with the dwords below.
 
 ====== ====================================================================
 Dwords Contents
@@ -938,7 +943,8 @@ its RTL was written (see Protocol models). The checks established the
 rules below, which the design keeps.
 
 1. An access is counted in the current epoch in the cycle of the micro-TLB or
-   SRAM read that gives its translation, and stays counted until its B response.
+   SRAM read that gives its translation, and stays counted until its B response,
+   or for a source read of the write path until its read beat returns.
 2. An install into the micro-TLBs or the SRAM is dropped when a clear that
    covers it was applied between its read and its install. Micro-TLB entries are
    cleared in the same cycle as the SRAM set that holds them.
