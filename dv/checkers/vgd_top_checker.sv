@@ -451,7 +451,9 @@ module vgd_top_checker
   logic [31:0] lite_r_total;
   logic [LITE_ADDR_W-1:0] lite_write_address;
   logic [PRG_W:0] lite_write_data;
+  logic [31:0] lite_write_word;
   logic [PRG_W:0] prg_credits;
+  logic [31:0] prg_timeout;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -462,7 +464,9 @@ module vgd_top_checker
       lite_r_total <= '0;
       lite_write_address <= '0;
       lite_write_data <= '0;
+      lite_write_word <= '0;
       prg_credits <= PRG_CREDITS_RESET;
+      prg_timeout <= PRG_TIMEOUT_RESET;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
         lite_aw_total <= lite_aw_total + 32'd1;
@@ -471,11 +475,14 @@ module vgd_top_checker
       if (s_axil_wvalid && s_axil_wready) begin
         lite_w_total <= lite_w_total + 32'd1;
         lite_write_data <= s_axil_wdata[PRG_W:0];
+        lite_write_word <= s_axil_wdata;
       end
       if (s_axil_bvalid && s_axil_bready) begin
         lite_b_total <= lite_b_total + 32'd1;
         if (s_axil_bresp == RESP_OKAY && lite_write_address == REG_PRG_CREDITS)
           prg_credits <= lite_write_data;
+        if (s_axil_bresp == RESP_OKAY && lite_write_address == REG_PRG_TIMEOUT)
+          prg_timeout <= lite_write_word;
       end
       if (s_axil_arvalid && s_axil_arready) lite_ar_total <= lite_ar_total + 32'd1;
       if (s_axil_rvalid && s_axil_rready) lite_r_total <= lite_r_total + 32'd1;
@@ -632,26 +639,48 @@ module vgd_top_checker
       .payload({ats_prgrsp_prg_index, ats_prgrsp_pasid, ats_prgrsp_code})
   );
 
-  logic [(1 << PRG_W)-1:0] prg_open;
+  // groups by slot. A group with no response gives its credit back at the
+  // earliest cycle PRG_TIMEOUT allows, so that a slot reused too early fails.
+  localparam int PRG_SLOTS = 32;
+  logic [PRG_SLOTS-1:0] prg_open;
+  logic [PRG_SLOTS-1:0] prg_expired;
+  logic [PRG_W-1:0] prg_index[PRG_SLOTS];
+  logic [31:0] prg_sent[PRG_SLOTS];
+  logic [31:0] prg_clock;
   logic [PRG_W:0] prg_open_count;
+  logic [4:0] prq_slot;
+  logic [4:0] prgrsp_slot;
   logic prq_fire;
   logic prgrsp_fire;
   logic prq_new_group;
   logic prgrsp_closes;
 
+  assign prq_slot = ats_prq_prg_index[4:0];
+  assign prgrsp_slot = ats_prgrsp_prg_index[4:0];
   assign prq_fire = ats_prq_valid && ats_prq_ready;
   assign prgrsp_fire = ats_prgrsp_valid && ats_prgrsp_ready;
-  assign prq_new_group = prq_fire && !prg_open[ats_prq_prg_index];
-  assign prgrsp_closes = prgrsp_fire && prg_open[ats_prgrsp_prg_index];
+  assign prq_new_group = prq_fire && !(prg_open[prq_slot] && prg_index[prq_slot] == ats_prq_prg_index);
+  assign prgrsp_closes = prgrsp_fire && prg_open[prgrsp_slot] && prg_index[prgrsp_slot] == ats_prgrsp_prg_index;
+
+  always_comb begin
+    for (int slot = 0; slot < PRG_SLOTS; slot++)
+      prg_expired[slot] = prg_open[slot] && prg_timeout != '0 && prg_clock - prg_sent[slot] >= prg_timeout;
+    prg_open_count = (PRG_W + 1)'($countones(prg_open & ~prg_expired));
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prg_open <= '0;
-      prg_open_count <= '0;
+      prg_clock <= '0;
     end else begin
-      if (prq_new_group) prg_open[ats_prq_prg_index] <= 1'b1;
-      if (prgrsp_closes) prg_open[ats_prgrsp_prg_index] <= 1'b0;
-      prg_open_count <= prg_open_count + (PRG_W + 1)'(prq_new_group) - (PRG_W + 1)'(prgrsp_closes);
+      prg_clock <= prg_clock + 32'd1;
+      prg_open <= prg_open & ~prg_expired;
+      if (prgrsp_closes) prg_open[prgrsp_slot] <= 1'b0;
+      if (prq_new_group) begin
+        prg_open[prq_slot] <= 1'b1;
+        prg_index[prq_slot] <= ats_prq_prg_index;
+        prg_sent[prq_slot] <= prg_clock;
+      end
     end
   end
 
