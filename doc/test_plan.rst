@@ -472,6 +472,12 @@ replay_not_present_inbound       a page unmapped and invalidated after
 replay_staging_timeout           a page invalidated about 450 cycles before its
                                  data, with 1,000-cycle translations; the
                                  command is replayed once, REPLAY_COUNT reads 1
+replay_translation_fails         one page answered unsupported request and one
+                                 unmapped, each invalidated after
+                                 pre-translation; the marked commands are not
+                                 submitted again and end TRANSLATION_FAULT, one
+                                 page request (failed) for the unmapped page,
+                                 REPLAY_COUNT reads 2
 ================================ ================================================
 
 Recovery
@@ -508,6 +514,11 @@ contained_drive_refused_and_reenabled SQ depth 8, Aborts answered but commands
 prp_list_of_aborted_and_freed_tag     while aborted the PRP list is served and
                                       data is answered OKAY; once freed both are
                                       refused, REJECT_COUNT grows by 2
+contained_page_response_waiter        a request of drive 5 waits for a page
+                                      response due 10,000 cycles after its page
+                                      request while the drive is contained; it
+                                      must end DRIVE_CONTAINED, unsubmitted,
+                                      before the response (known failure)
 reset_mid_recovery                    reset with Aborts outstanding, a drive
                                       contained and replays under way; a doorbell
                                       in the first cycle after reset is kept and
@@ -651,6 +662,11 @@ inv_reset_outstanding            reset with invalidations outstanding; one
 throughput_invalidate            throughput_cold with one page in sixteen moved
                                  at its first burst; prints GB/s and replays,
                                  checks every move completed
+inv_kinds_clear                  a cached page moved by the agent without an
+                                 invalidation, then covered by a range in every
+                                 PASID, a whole PASID, a 4 KiB range elsewhere in
+                                 a 2 MiB page, or a global clear; the next
+                                 request lands at the new frame only
 ================================ ================================================
 
 A request counts as sent again when it follows the completion of the previous
@@ -710,6 +726,14 @@ prq_credits_zero                 PRG_CREDITS 0; no page request, each absent pag
                                  fails at once
 prq_stale_response               a response after PRG_TIMEOUT and one for no
                                  group each set EVENT_STATUS[5]
+prq_timeout_window               PRG_CREDITS 1 and PRG_TIMEOUT 1,500;
+                                 PRG_TIMEOUT_COUNT reads 0 before PRG_TIMEOUT
+                                 and 1 after PRG_TIMEOUT plus 64, the next group
+                                 goes out in the freed slot and its response
+                                 100 cycles before its timeout is taken
+cpl_va_translation_error         cpl_va answered unsupported request or
+                                 completer abort; CPL_FAULT, HEAD past the
+                                 descriptor, no record and no page request
 prq_failure_mid_command          page 9 of 16 fails after 2,500 cycles; the
                                  drive keeps writing while the group is open
 prq_cpl_va                       cpl_va absent, granted (record written) and

@@ -326,6 +326,11 @@ Each line names the issue and its reason. Tests marked known-failing in
   completion cannot meet a closed ATC gate in a design that meets it. The wake
   from `ats_tcpl` cover point, which now requires the ATC gate closed, is hit by
   the completion for no request of `power_wake_ports`.
+- `contained_page_response_waiter` (both builds) is listed as a known failure.
+  A request of a drive that waits for a page response when the drive is
+  contained ends DRIVE_CONTAINED only after the response arrives, 5,267 cycles
+  after the containment in seed 354, where the specification (Containment)
+  cancels it from the containment (findings case R7).
 - Staging holds 256 bursts, so one-beat bursts at full rate with every
   translation near 256 cycles would stall the link briefly.
 - The Murphi message model is cut to one miss-table entry, and its issue and write

@@ -193,6 +193,25 @@ design does not yet contain them. Every test of the block is listed as known in
   checks that no entry of a command that was not aborted comes TIMEOUT or more
   after its fetch.
 
+### R7. A request waiting for a page response outlives its drive's containment
+
+- Stimulus: `vgd_top_tb --test contained_page_response_waiter --seed 354`, in
+  both builds. Drive 5 has TIMEOUT 2,000 and never completes one command or
+  answers its Abort. A second request on drive 5 finds its only page not
+  present at pre-translation, and the agent answers its page request 10,000
+  cycles after it was sent.
+- Expected: from the cycle CONTAINED[5] reads one, every part of a request on
+  the drive that was not yet submitted is cancelled, including one waiting for
+  a page response, and the request completes once with DRIVE_CONTAINED
+  (interface specification, Containment).
+- Seen: the page request went out in cycle 2,368 and CONTAINED[5] read one by
+  cycle 7,152. The waiting request's record (DRIVE_CONTAINED, nothing
+  submitted) was written in cycle 12,419, 50 cycles after the page response
+  was taken in cycle 12,369. The request was ended only after its page
+  response, 5,267 cycles after the containment. The hung request and a request
+  on drive 4 end as expected. A response that never comes was not tried, so it
+  is not known whether such a request then waits for PRG_TIMEOUT.
+
 ## Invalidation and page requests
 
 The cases below come from the tests in `dv/tests/top/invalidation.cpp` and
