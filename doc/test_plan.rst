@@ -740,6 +740,11 @@ prq_cpl_va                       cpl_va absent, granted (record written) and
                                  refused (ring halts with CPL_FAULT)
 prq_permission_upgrade           a read-only page made writable in place by one
                                  page request
+atc_permission_miss              read-write build: a WRITE's source page cached
+                                 read-only, then made writable by the agent
+                                 without an invalidation; a READ into it makes
+                                 one translation request with no_write clear and
+                                 no page request, and a second READ none
 prq_random                       70 requests with absent pages answered late,
                                  failed or never, and random invalidations
 prq_backpressure                 16 requests with one absent page each while the

@@ -318,3 +318,83 @@ VGD_TEST(contained_page_response_waiter) {
 }
 
 }  // namespace vgd
+
+namespace vgd {
+
+namespace {
+
+struct TranslationRequest {
+  uint64_t cycle = 0;
+  uint64_t vpn = 0;
+  bool no_write = false;
+};
+
+class TranslationRequestLog : public ClockedModel {
+ public:
+  using ClockedModel::ClockedModel;
+  std::vector<TranslationRequest> requests;
+
+  void drive(Vvgd_top&) override {}
+  void sample(Vvgd_top& dut) override {
+    if (dut.ats_treq_valid && dut.ats_treq_ready)
+      requests.push_back({cycle, static_cast<uint64_t>(dut.ats_treq_vpn), dut.ats_treq_no_write != 0});
+  }
+  void reset() override { requests.clear(); }
+
+  std::vector<TranslationRequest> of(uint64_t va, uint64_t since) const {
+    std::vector<TranslationRequest> found;
+    for (const TranslationRequest& request : requests)
+      if (request.vpn == va >> 12 && request.cycle >= since) found.push_back(request);
+    return found;
+  }
+};
+
+}  // namespace
+
+// Read-write build. A WRITE request leaves its source page cached with read
+// permission only. The agent then grants write too, without an invalidation,
+// as an upgrade needs none. A READ into the page must miss on the cached entry,
+// ask the agent again with no_write clear and make no page request, and the
+// answer replaces the entry, so a second READ makes no request.
+VGD_TEST(atc_permission_miss) {
+  if (!Env::write_path_build) env.fail("needs the read-write build");
+  Rig rig(env);
+  TranslationRequestLog& treq = env.own<TranslationRequestLog>();
+  PageRequestLog& prq = env.own<PageRequestLog>();
+
+  const uint64_t page = rig.buffers.destination(4096, PageSize::k4K, false);
+  rig.driver.fill_source(kPasid, page, 4096, 7);
+  env.agent().protect(kPasid, page, true, false);
+  Descriptor source =
+      read_descriptor(3, 1, 1ULL << 40, 7, page, rig.buffers.completion(), 1, kPasid, true);
+  source.opcode = kOpcodeWrite;
+  const unsigned write = rig.driver.post(kRing, source);
+  rig.driver.doorbell(kRing);
+  rig.driver.wait({write}, 50'000);
+  check_all(env, rig.driver, {write});
+  const auto first = treq.of(page, 0);
+  env.check(!first.empty() && first.front().no_write, "the WRITE's source was not requested with no_write set");
+
+  env.agent().protect(kPasid, page, true, true);
+  const uint64_t upgraded = env.cycle();
+  // each READ fills its own half of the page, so that no byte is written twice
+  auto half = [&](unsigned drive, uint64_t slba, uint64_t va, uint16_t tag) {
+    const unsigned id =
+        rig.driver.post(kRing, read_descriptor(drive, 1, slba, 3, va, rig.buffers.completion(), tag, kPasid, true));
+    rig.driver.doorbell(kRing);
+    rig.driver.wait({id}, 50'000);
+    check_all(env, rig.driver, {id});
+  };
+  half(4, 0x300, page, 2);
+  const auto again = treq.of(page, upgraded);
+  env.check(again.size() == 1 && !again.front().no_write,
+            std::to_string(again.size()) + " translation requests for the page after the upgrade, want one with "
+                                           "no_write clear");
+  env.check(prq.sent.empty(), std::to_string(prq.sent.size()) + " page requests, want none");
+
+  const uint64_t replaced = env.cycle();
+  half(5, 0x400, page + 2048, 3);
+  env.check(treq.of(page, replaced).empty(), "the second READ asked for the page again");
+}
+
+}  // namespace vgd
