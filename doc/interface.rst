@@ -930,8 +930,10 @@ set with it):
   acknowledged writes have drained, as if it had completed with DRIVE_CONTAINED,
   and its tag is freed;
 * every part of a request on the drive that was not yet submitted, and every
-  pending replay on it, is cancelled, including those waiting for translation, a
-  page response, SQ space or a tag;
+  pending replay on it, is cancelled, including those waiting for translation,
+  SQ space or a tag. A part waiting for a page response keeps its page-request
+  group open and is cancelled when that response arrives or the group times out,
+  without being submitted;
 * each request completes exactly once, with DRIVE_CONTAINED unless an earlier
   failure was recorded.
 

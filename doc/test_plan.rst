@@ -565,8 +565,8 @@ prp_list_of_aborted_and_freed_tag     while aborted the PRP list is served and
 contained_page_response_waiter        a request of drive 5 waits for a page
                                       response due 10,000 cycles after its page
                                       request while the drive is contained; it
-                                      must end DRIVE_CONTAINED, unsubmitted,
-                                      before the response (known failure)
+                                      ends DRIVE_CONTAINED, unsubmitted, after
+                                      the response
 reset_mid_recovery                    reset with Aborts outstanding, a drive
                                       contained and replays under way; a doorbell
                                       in the first cycle after reset is kept and

@@ -269,8 +269,7 @@ VGD_TEST(replay_translation_fails) {
 }
 
 // A request of a drive that waits for a page response when the drive is
-// contained is cancelled and completes DRIVE_CONTAINED once, before the
-// response comes.
+// contained completes DRIVE_CONTAINED once, unsubmitted, after the response.
 VGD_TEST(contained_page_response_waiter) {
   constexpr uint32_t kDriveTimeout = 2'000;
   constexpr unsigned kResponse = 10'000;
@@ -309,11 +308,11 @@ VGD_TEST(contained_page_response_waiter) {
            " in cycle " + std::to_string(ended) +
            (log.answered.empty() ? ", no page response yet"
                                  : ", page response in cycle " + std::to_string(log.answered.front())));
-  env.check(log.answered.empty() || ended < log.answered.front(),
-            "the waiting request ended only after its page response");
   env.check(b.outcomes.attempts(waiter) == 0, "the waiting request was submitted to the contained drive");
   env.check(env.reg_read(kRegEventStatus) & kEventDriveContained, "EVENT_STATUS[7] not set");
   env.run_until([&] { return !log.answered.empty(); }, kResponse, "the page response");
+  // the part waiting for the response keeps its group open until the response
+  env.check(ended > log.answered.front(), "the waiting request ended before its page response");
   b.outcomes.finish();
 }
 

@@ -211,6 +211,11 @@ design does not yet contain them. Every test of the block is listed as known in
   response, 5,267 cycles after the containment. The hung request and a request
   on drive 4 end as expected. A response that never comes was not tried, so it
   is not known whether such a request then waits for PRG_TIMEOUT.
+- Closed by the specification: the page-request group stays open until its
+  response or its timeout, and the waiting part is held until then. Containment
+  now states that such a part is cancelled when the response arrives or the
+  group times out, unsubmitted, and the test checks that order. Cancelling it
+  at containment itself is not implemented.
 
 ## Invalidation and page requests
 
