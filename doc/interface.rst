@@ -821,7 +821,8 @@ With PRG_CREDITS 0 no page request is sent and the page fails at once.
 
 A response with code 0 (success) is followed by a new translation request for
 the page, which merges with no earlier request and whose completion replaces any
-cached entry. Codes 1 (invalid request) and 15 (response failure) fail the page.
+cached entry. Every other code fails the page: 1 (invalid request), 15 (response
+failure) and the reserved codes 2 to 14.
 While PRG_TIMEOUT is non-zero, a group whose response has not arrived PRG_TIMEOUT
 cycles (plus at most 64) after its page request was sent fails as if it had
 received response failure, is counted in PRG_TIMEOUT_COUNT and EVENT_STATUS[4],
