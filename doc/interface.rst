@@ -55,9 +55,10 @@ port holds ready low (from the second cycle on it accepts, and drops a completio
 for a request it never sent), and the inbound port answers any access according to
 the register values, which are at reset (aperture base zero, no drive enabled), so
 an access is refused with SLVERR or DECERR. The tag and request free lists are
-filled during the first 1,024 cycles after reset; descriptors are not fetched
+filled during the first 1,024 cycles after reset, and descriptors are not fetched
 before then, which is invisible to software because the driver must first program
-the rings.
+the rings. The translation pin counts are cleared during the first 2,048 cycles
+(see `Power`_).
 
 Two builds ship from one source. The read-only build (``rtl/vgd_ro.f``) accepts
 READ descriptors only. The read-write build (``rtl/vgd_rw.f``, top parameter
@@ -135,14 +136,15 @@ takes these values:
 =========== ===== =============================================================
 AxUSER      Value Meaning
 =========== ===== =============================================================
-``2'b00``   0     untranslated address (drive doorbells)
-``2'b10``   2     translated address (data and completion records)
+``2'b00``   0     untranslated address (drive doorbells, AWUSER only)
+``2'b10``   2     translated address (data and completion records on AWUSER,
+                  the write path's source reads on ARUSER)
 =========== ===== =============================================================
 
 The read channels of ``m_mem`` and ``m_up`` carry the write path's source reads in
-the read-write build. The read channel of ``m_up`` stays idle in the read-only
-build. The upstream link must not make its progress depend on the
-inbound port: the bridge accepts B responses at once, and the link model in the
+the read-write build, and every read on ``m_up`` has ARUSER ``2'b10``. The read
+channel of ``m_up`` stays idle in the read-only build. The upstream link must not
+make its progress depend on the inbound port: the bridge accepts B responses at once, and the link model in the
 testbench never waits on ``s_axi`` to accept an upstream write.
 
 Translation requests and completions
@@ -235,7 +237,11 @@ that causes them, so none of them glitches. A rise of ``qreqn`` before the bridg
 has answered is a controller error. See `Power`_.
 
 ``irq_group[g]`` (out) is a level interrupt for rings 8g to 8g+7. It is high while
-any of those rings' bits in IRQ_STATUS is set, and is registered.
+any of those rings' bits in IRQ_STATUS is set, one cycle late because it is
+registered. It rises 6 cycles after the cycle in which the B response of the
+record that sets the first of those bits is taken, or later when other records
+complete in the same cycles. It falls in the cycle after the one in which
+``s_axil_bvalid`` rises for the write that clears the last of them.
 
 Register map
 ------------
@@ -244,7 +250,10 @@ Addresses are byte offsets on the AXI4-Lite port. Unlisted offsets and bits read
 zero. A read of an unmapped offset returns zero with SLVERR. A write to an
 unmapped or read-only offset, an unaligned write, and a write with ``wstrb`` other
 than ``4'hf`` change nothing and are answered SLVERR. W1C bits are cleared by
-writing one.
+writing one. A field whose values act as others (ring SIZE and WEIGHT,
+PRG_CREDITS, the Abort Command Limit) reads back the value written, not the
+value it acts as. Every counter is 32 bits wide, stops at 0xffffffff and is
+cleared only by reset.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -258,18 +267,19 @@ Offset    Name               Access Reset      Fields
 0x0008    CTRL               RW     0          [0] enable: descriptors are fetched
                                                only while set
 0x0010    APERTURE_LO        RW     0          [31:27] aperture base bits [31:27]
-0x0014    APERTURE_HI        RW     0          aperture base bits [63:32]
+0x0014    APERTURE_HI        RW     0          [31:0] aperture base bits [63:32]
 0x0018    HBM_BASE_LO        RW     0          [31:12] local window base [31:12]
-0x001c    HBM_BASE_HI        RW     0          base [63:32]
+0x001c    HBM_BASE_HI        RW     0          [31:0] base [63:32]
 0x0020    HBM_LIMIT_LO       RW     0          [31:12] local window limit [31:12]
-0x0024    HBM_LIMIT_HI       RW     0          limit [63:32]
+0x0024    HBM_LIMIT_HI       RW     0          [31:0] limit [63:32]
 0x0028    REPLAY_LIMIT       RW     4          [3:0] replays before a request fails
 0x002c    PRG_CREDITS        RW     16         [9:0] page-request groups in flight;
                                                values above 32 act as 32
 0x0030    POWER_POLICY       RW     0x01000000 [0] flush the ATC on quiesce,
                                                [31:16] idle hysteresis in cycles
-0x0034    PRG_TIMEOUT        RW     0x00100000 cycles a page-request group waits for
-                                               its response; 0 waits for ever
+0x0034    PRG_TIMEOUT        RW     0x00100000 [31:0] cycles a page-request group
+                                               waits for its response; 0 waits for
+                                               ever
 0x0040    IRQ_STATUS_LO      W1C    0          bit r for ring r, rings 0 to 31
 0x0044    IRQ_STATUS_HI      W1C    0          bit r-32 for ring r, rings 32 to 63
 0x0050    EVENT_STATUS       W1C    0          [0] stale CQE dropped, [1] duplicate
@@ -278,16 +288,17 @@ Offset    Name               Access Reset      Fields
                                                replay, [4] page-request group timed
                                                out, [5] page response dropped, [6]
                                                command timed out, [7] drive contained
-0x0054    STALE_CQE_COUNT    RO     0          stale I/O and admin completion entries,
+0x0054    STALE_CQE_COUNT    RO     0          [31:0] stale I/O and admin completion
+                                               entries, saturating
+0x0058    DUP_CQE_COUNT      RO     0          [31:0] duplicate completion entries,
                                                saturating
-0x0058    DUP_CQE_COUNT      RO     0          duplicate completion entries,
+0x005c    REJECT_COUNT       RO     0          [31:0] inbound accesses refused (SLVERR
+                                               or DECERR), saturating
+0x0060    REPLAY_COUNT       RO     0          [31:0] commands marked for replay,
                                                saturating
-0x005c    REJECT_COUNT       RO     0          inbound accesses refused (SLVERR or
-                                               DECERR), saturating
-0x0060    REPLAY_COUNT       RO     0          commands marked for replay, saturating
 0x0064    CONTAINED          RO     0          [7:0] one bit per contained drive
-0x0068    TIMEOUT_COUNT      RO     0          commands timed out, saturating
-0x006c    PRG_TIMEOUT_COUNT  RO     0          page-request groups timed out,
+0x0068    TIMEOUT_COUNT      RO     0          [31:0] commands timed out, saturating
+0x006c    PRG_TIMEOUT_COUNT  RO     0          [31:0] page-request groups timed out,
                                                saturating
 ========= ================== ====== ========== ========================================
 
@@ -304,7 +315,7 @@ Ring r has a block at 0x1000 + 0x40 r.
 Offset  Name         Access Reset Fields
 ======= ============ ====== ===== ============================================
 0x00    BASE_LO      RW     0     [31:12] ring base [31:12], 4 KiB aligned
-0x04    BASE_HI      RW     0     ring base [63:32]
+0x04    BASE_HI      RW     0     [31:0] ring base [63:32]
 0x08    SIZE         RW     0     [4:0] log2 of the number of entries; values
                                   outside 3 to 15 act as the nearest bound
 0x0c    PASID        RW     0     [19:0] PASID of every descriptor of the ring
@@ -325,18 +336,33 @@ pending descriptors, at most 2^SIZE. Index i lives at BASE + 64 (i mod 2^SIZE),
 a physical address in accelerator memory read through ``m_mem``. A ring with
 CREDIT zero fetches nothing.
 
+Every ring register except HEAD can be written while the ring is enabled.
+WEIGHT and CREDIT apply from the next fetch decision, and BASE and SIZE from the
+next batch read, although a read already being prepared when the write is
+answered may still use the old values. PASID applies to every descriptor whose
+read data arrives after the write's B response, and a request keeps the PASID it
+was validated with. A request raises its interrupt only when
+the interrupt enable is set both at its validation and at its record's B
+response.
+
 Ring doorbells
 ~~~~~~~~~~~~~~
 
 The doorbell of ring r is at 0x2000 + 4 r. A write of [15:0] sets the ring's tail.
 A read returns the tail. A doorbell to a disabled ring is recorded and acted on
-when the ring is enabled.
+when the ring is enabled. The tail is never checked against SIZE. A tail more
+than 2^SIZE past the head makes the bridge fetch every index up to it, reading
+the same slots again for the later indices.
 
 Drive registers
 ~~~~~~~~~~~~~~~
 
-Drive d has a block at 0x3000 + 0x80 d. Queue and format registers must be
-written while the drive is disabled.
+Drive d has a block at 0x3000 + 0x80 d. REQUESTER, the eight doorbell address
+registers, QUEUE and FORMAT must be written while the drive is disabled. CTRL,
+NS_COUNT and TIMEOUT can be written at any time. NS_COUNT applies to every
+descriptor whose read data arrives after the write's B response. A changed
+TIMEOUT applies to commands already placed as well, but the detection bound of
+`Timeouts and Abort`_ is only given for commands placed after the change.
 
 ======= ============ ====== ===== ============================================
 Offset  Name         Access Reset Fields
@@ -345,21 +371,23 @@ Offset  Name         Access Reset Fields
                                   `Containment`_)
 0x04    REQUESTER    RW     0     [15:0] PCIe requester ID of the drive
 0x08    SQ_DB_LO     RW     0     [31:2] I/O SQ tail doorbell address
-0x0c    SQ_DB_HI     RW     0     doorbell address [63:32]
+0x0c    SQ_DB_HI     RW     0     [31:0] doorbell address [63:32]
 0x10    CQ_DB_LO     RW     0     [31:2] I/O CQ head doorbell address
-0x14    CQ_DB_HI     RW     0
+0x14    CQ_DB_HI     RW     0     [31:0] doorbell address [63:32]
 0x18    ASQ_DB_LO    RW     0     [31:2] admin SQ tail doorbell address
-0x1c    ASQ_DB_HI    RW     0
+0x1c    ASQ_DB_HI    RW     0     [31:0] doorbell address [63:32]
 0x20    ACQ_DB_LO    RW     0     [31:2] admin CQ head doorbell address
-0x24    ACQ_DB_HI    RW     0
+0x24    ACQ_DB_HI    RW     0     [31:0] doorbell address [63:32]
 0x28    QUEUE        RW     0     [15:0] I/O queue ID, [22:16] I/O queue
                                   depth minus one (1 to 127)
-0x2c    NS_COUNT     RW     0     valid namespace IDs are 1 to NS_COUNT
+0x2c    NS_COUNT     RW     0     [31:0] valid namespace IDs are 1 to
+                                  NS_COUNT
 0x30    FORMAT       RW     0     [3:0] lba_size, log2 of the LBA size (9 to
                                   12), [11:8] mdts (0: no limit below 128 KiB,
                                   n: 2^n x 4 KiB), [19:16] Abort Command Limit
                                   (0-based)
-0x34    TIMEOUT      RW     0     command timeout in cycles, 0 disables
+0x34    TIMEOUT      RW     0     [31:0] command timeout in cycles, 0
+                                  disables
 ======= ============ ====== ===== ============================================
 
 Enabling a drive (CTRL[0] from 0 to 1) starts its I/O and admin queues empty:
@@ -927,10 +955,11 @@ that meet a containment condition in the same cycle are contained one per cycle,
 lowest drive number first.
 
 Other drives and rings are not affected. To use the drive again the driver resets
-it, which ends all of its old DMA, and clears CTRL.enable. The contained bit clears
-within 1,100 cycles once enable is low and every command of the drive has ended.
-No Abort is sent to a contained drive, and its commands are not timed. Setting enable again
-starts its queues empty. A mailbox command outstanding to the drive ends when
+it, which ends all of its old DMA, and clears CTRL[0] in the drive's own register
+block. The contained bit clears within 1,100 cycles once that enable is low and
+every command of the drive has ended. No Abort is sent to a contained drive, and
+its commands are not timed. Setting the drive's enable again starts its queues
+empty. A mailbox command outstanding to the drive ends when
 the drive is disabled (see `Admin mailbox`_).
 
 A completion entry for a command that containment has ended cannot reach the
@@ -1047,8 +1076,8 @@ deny       ``qdeny`` rises and stays high until ``qreqn`` rises; it falls in the
 ========== ============================================================================
 
 The bridge is busy, and denies a stop, while it fills its tag and request free
-lists and clears its translation pin counts during the first 2,048 cycles after
-reset.
+lists and clears its translation pin counts, that is during the first 2,048
+cycles after reset (see `Clock, reset and builds`_).
 
 ``qactive`` is high in the cycle after any cycle in which a unit is busy or an
 input valid is offered (AXI4-Lite AW, W or AR; inbound AW, W or AR; ``ats_inv``,
