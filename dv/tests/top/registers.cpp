@@ -171,6 +171,93 @@ class TcplReadyWatch : public ClockedModel {
   std::bitset<32> open_;
 };
 
+// irq_group edges against the B of one record on the master ports and the
+// rise of s_axil_bvalid
+class IrqEdges : public ClockedModel {
+ public:
+  using ClockedModel::ClockedModel;
+
+  uint64_t record_address = kNever;
+  uint64_t record_b = kNever;
+  uint64_t lite_b = kNever;
+  std::vector<uint64_t> rises[8];
+  std::vector<uint64_t> falls[8];
+
+  void drive(Vvgd_top&) override {}
+
+  void sample(Vvgd_top& dut) override {
+    if (dut.m_mem_awvalid && dut.m_mem_awready && dut.m_mem_awaddr == record_address) mem_id_ = dut.m_mem_awid;
+    if (dut.m_up_awvalid && dut.m_up_awready && dut.m_up_awaddr == record_address) up_id_ = dut.m_up_awid;
+    if (dut.m_mem_bvalid && dut.m_mem_bready && int(dut.m_mem_bid) == mem_id_) {
+      record_b = cycle;
+      mem_id_ = -1;
+    }
+    if (dut.m_up_bvalid && dut.m_up_bready && int(dut.m_up_bid) == up_id_) {
+      record_b = cycle;
+      up_id_ = -1;
+    }
+    if (dut.s_axil_bvalid && !lite_bvalid_) lite_b = cycle;
+    lite_bvalid_ = dut.s_axil_bvalid;
+    for (unsigned group = 0; group < 8; ++group) {
+      const bool now = (dut.irq_group >> group) & 1;
+      const bool before = (irq_ >> group) & 1;
+      if (now && !before) rises[group].push_back(cycle);
+      if (!now && before) falls[group].push_back(cycle);
+    }
+    irq_ = dut.irq_group;
+  }
+
+  void reset() override {
+    mem_id_ = up_id_ = -1;
+    lite_bvalid_ = false;
+    irq_ = 0;
+  }
+
+ private:
+  int mem_id_ = -1;
+  int up_id_ = -1;
+  bool lite_bvalid_ = false;
+  unsigned irq_ = 0;
+};
+
+// read bursts on m_up, and those with ARUSER other than translated
+class UpReads : public ClockedModel {
+ public:
+  using ClockedModel::ClockedModel;
+  uint64_t valid_cycles = 0;
+  uint64_t reads = 0;
+  uint64_t untranslated = 0;
+
+  void drive(Vvgd_top&) override {}
+  void sample(Vvgd_top& dut) override {
+    if (!dut.m_up_arvalid) return;
+    ++valid_cycles;
+    if (dut.m_up_aruser != 2) ++untranslated;
+    if (dut.m_up_arready) ++reads;
+  }
+};
+
+// drives qreqn and keeps the cycles of the bridge's answers
+class QuiesceController : public ClockedModel {
+ public:
+  using ClockedModel::ClockedModel;
+  bool qreqn = true;
+  uint64_t accepted = kNever;
+  uint64_t denied = kNever;
+
+  void drive(Vvgd_top& dut) override { dut.qreqn = qreqn; }
+  void sample(Vvgd_top& dut) override {
+    if (!dut.qacceptn && accepted == kNever) accepted = cycle;
+    if (dut.qdeny && denied == kNever) denied = cycle;
+  }
+  void reset() override { qreqn = true; }
+
+  void lower() {
+    qreqn = false;
+    accepted = denied = kNever;
+  }
+};
+
 // the first descriptor read on m_mem
 class FirstRead : public ClockedModel {
  public:
@@ -186,10 +273,30 @@ class FirstRead : public ClockedModel {
 
 }  // namespace
 
-// Register map rules on an idle bridge: identity, field widths, read-only and
-// unmapped offsets, strobes, alignment, W1C and a mailbox entry for a disabled drive
+// Register map rules on an idle bridge: a stop in the first 2,048 cycles, identity,
+// field widths, clamped fields, ring and drive registers written while enabled,
+// read-only and unmapped offsets, strobes, alignment, W1C and a mailbox entry for
+// a disabled drive
 VGD_TEST(register_access_rules) {
+  QuiesceController& quiesce = env.own<QuiesceController>();
   env.reset();
+  const uint64_t start = env.cycle();
+
+  // a stop is denied during the first 2,048 cycles after reset and accepted after them
+  env.step(1500);
+  quiesce.lower();
+  env.run_until([&] { return quiesce.denied != kNever || quiesce.accepted != kNever; }, 64,
+                "an answer to a stop 1,500 cycles after reset");
+  env.check(quiesce.denied != kNever && quiesce.accepted == kNever, "stop 1,500 cycles after reset not denied");
+  quiesce.qreqn = true;
+  env.run_until([&] { return !env.dut().qdeny; }, 8, "qdeny to fall");
+  env.step(start + 2048 + 64 - env.cycle());
+  quiesce.lower();
+  env.run_until([&] { return quiesce.denied != kNever || quiesce.accepted != kNever; }, 64,
+                "an answer to a stop 2,112 cycles after reset");
+  env.check(quiesce.accepted != kNever && quiesce.denied == kNever, "stop 2,112 cycles after reset not accepted");
+  quiesce.qreqn = true;
+  env.run_until([&] { return env.dut().qacceptn != 0; }, 8, "qacceptn to rise");
 
   env.check(env.reg_read(kRegId) == kIdValue, "ID does not read 0x56474401");
   const uint32_t caps = 64u | (8u << 8) | (Env::write_path_build ? 1u << 16 : 0u);
@@ -208,6 +315,7 @@ VGD_TEST(register_access_rules) {
                         {0x0024, 0xffff'ffff, 0xffff'ffff},
                         {0x0028, 0xffff'fff9, 0x9},
                         {0x002c, 0xffff'fc05, 0x5},
+                        {0x002c, 0xffff'ffff, 0x3ff},
                         {0x0034, 0xffff'ffff, 0xffff'ffff},
                     });
   for (uint32_t address = 0x0010; address <= 0x0024; address += 4) env.reg_write(address, 0);
@@ -215,13 +323,17 @@ VGD_TEST(register_access_rules) {
   env.reg_write(0x002c, 16);
   env.reg_write(0x0034, 0x0010'0000);
 
-  // ring fields; HEAD sets the tail too, and a doorbell to a disabled ring moves the tail
+  // ring fields, clamped ones read back as written; HEAD sets the tail too, and a doorbell
+  // to a disabled ring moves the tail even 0x4444 entries past a 512-entry ring's head
   for (unsigned ring : {0u, 63u}) {
     check_fields(env, {
                           {ring_reg(ring, 0x00), 0xffff'ffff, 0xffff'f000},
                           {ring_reg(ring, 0x04), 0xffff'ffff, 0xffff'ffff},
+                          {ring_reg(ring, 0x08), 0xffff'ffff, 0x1f},
+                          {ring_reg(ring, 0x08), 0, 0},
                           {ring_reg(ring, 0x08), 0xffff'ffe9, 0x9},
                           {ring_reg(ring, 0x0c), 0xffff'ffff, 0x000f'ffff},
+                          {ring_reg(ring, 0x10), 0xffff'ff00, 0},
                           {ring_reg(ring, 0x10), 0xffff'ff05, 0x05},
                           {ring_reg(ring, 0x14), 0xffff'ffff, 0x7ff},
                           {ring_reg(ring, 0x18), 0xffff'fffe, 0x2},
@@ -240,6 +352,19 @@ VGD_TEST(register_access_rules) {
     env.reg_write(ring_reg(ring, 0x18), 1);
     check_refused_write(env, ring_reg(ring, 0x1c), 0x0042, 0xf, "HEAD write to an enabled ring");
     env.check(env.reg_read(ring_reg(ring, 0x20)) == 0x5678, "refused HEAD write moved TAIL");
+
+    // the other ring registers are written while it is enabled
+    check_fields(env, {
+                          {ring_reg(ring, 0x00), 0x0004'5000, 0x0004'5000},
+                          {ring_reg(ring, 0x04), 0x17, 0x17},
+                          {ring_reg(ring, 0x08), 6, 6},
+                          {ring_reg(ring, 0x0c), 0x123, 0x123},
+                          {ring_reg(ring, 0x10), 7, 7},
+                          {ring_reg(ring, 0x14), 5, 5},
+                          {ring_reg(ring, 0x14), 0, 0},
+                          {ring_reg(ring, 0x18), 3, 3},
+                          {ring_reg(ring, 0x18), 1, 1},
+                      });
     env.reg_write(ring_reg(ring, 0x18), 0);
 
     for (uint32_t offset = 0; offset <= 0x0c; offset += 4) env.reg_write(ring_reg(ring, offset), 0);
@@ -254,6 +379,7 @@ VGD_TEST(register_access_rules) {
         {drive_reg(drive, 0x04), 0xffff'ffff, 0xffff},
         {drive_reg(drive, 0x28), 0xffff'ffff, 0x007f'ffff},
         {drive_reg(drive, 0x2c), 4, 4},
+        {drive_reg(drive, 0x2c), 0xffff'ffff, 0xffff'ffff},
         {drive_reg(drive, 0x30), 0xffff'ffff, 0x000f'0f0f},
         {drive_reg(drive, 0x34), 0xffff'ffff, 0xffff'ffff},
     };
@@ -262,10 +388,17 @@ VGD_TEST(register_access_rules) {
       fields.push_back({drive_reg(drive, offset + 4), 0xffff'ffff, 0xffff'ffff});
     }
     check_fields(env, fields);
-    env.reg_write(drive_reg(drive, 0x2c), 0xffff'ffff);
-    env.note("drive " + std::to_string(drive) + " NS_COUNT reads " + hex(env.reg_read(drive_reg(drive, 0x2c))) +
-             " after a write of all ones");
     for (uint32_t offset = 0x04; offset <= 0x34; offset += 4) env.reg_write(drive_reg(drive, offset), 0);
+
+    // CTRL, NS_COUNT and TIMEOUT are written while the drive is enabled
+    check_fields(env, {
+                          {drive_reg(drive, 0x00), 1, 1},
+                          {drive_reg(drive, 0x2c), 9, 9},
+                          {drive_reg(drive, 0x34), 0x1000, 0x1000},
+                          {drive_reg(drive, 0x2c), 0, 0},
+                          {drive_reg(drive, 0x34), 0, 0},
+                          {drive_reg(drive, 0x00), 0, 0},
+                      });
   }
 
   // mailbox entry words, STATUS and SUBMIT
@@ -426,11 +559,14 @@ VGD_TEST(register_lite_channels) {
 }
 
 // Ring SIZE and WEIGHT outside their ranges, IRQ_STATUS as W1C under traffic,
-// requests in flight in ring STATUS, the edges of the HBM window, no descriptor
-// read in the first 1,024 cycles, and ats_tcpl_ready while translations are open
+// irq_group timing, requests in flight in ring STATUS, the edges of the HBM window,
+// ARUSER of source reads, no descriptor read in the first 1,024 cycles, NS_COUNT and
+// ring PASID changed while enabled, and ats_tcpl_ready while translations are open
 VGD_TEST(register_ring_settings) {
   TcplReadyWatch& tcpl = env.own<TcplReadyWatch>();
   FirstRead& first_read = env.own<FirstRead>();
+  IrqEdges& edges = env.own<IrqEdges>();
+  UpReads& up_reads = env.own<UpReads>();
   env.reset();
   const uint64_t start = env.cycle();
   set_drive_latency(env, 200, 100);
@@ -504,9 +640,25 @@ VGD_TEST(register_ring_settings) {
                                                  static_cast<uint16_t>(tag), kPasid, true)));
     va += 0x10'0000;
   }
+  // a WRITE request whose source is in host memory reads it on m_up
+  if (Env::write_path_build) {
+    const uint64_t source = buffers.destination(4096, PageSize::k4K, true);
+    driver.fill_source(kPasid, source, 4096, 31);
+    Descriptor write = read_descriptor(3, 1, 1ULL << 40, 7, source, buffers.completion(), static_cast<uint16_t>(++tag),
+                                       kPasid, true);
+    write.opcode = kOpcodeWrite;
+    ids.push_back(driver.post(9, write));
+  }
   driver.doorbell(9);
   driver.wait(ids, 60'000);
   check_all(env, driver, ids);
+  env.note("m_up read bursts " + std::to_string(up_reads.reads));
+  if (Env::write_path_build) {
+    env.check(up_reads.reads > 0, "no source read on m_up for a WRITE request from host memory");
+    env.check(up_reads.untranslated == 0, std::to_string(up_reads.untranslated) + " m_up AR cycles with ARUSER not 2'b10");
+  } else {
+    env.check(up_reads.valid_cycles == 0, "m_up ARVALID high in the read-only build");
+  }
 
   // IRQ_STATUS: ring 3 in LO, ring 44 in HI, ring 9 never
   env.step(32);
@@ -532,6 +684,37 @@ VGD_TEST(register_ring_settings) {
   driver.clear_interrupt(44);
   env.run_until([&] { return env.dut().irq_group == 0; }, 16, "irq_group[5] to fall");
 
+  // irq_group against a lone record's B response, on each master port, and the clearing write's BVALID
+  for (bool host : {false, true}) {
+    const std::string port = host ? "m_up" : "m_mem";
+    const uint64_t cpl = buffers.completion(host);
+    edges.record_address = env.agent().translate(kPasid, cpl).physical(cpl);
+    edges.record_b = kNever;
+    const size_t rises = edges.rises[0].size();
+    const uint64_t dst = buffers.destination(1024, PageSize::k4K, false);
+    ++tag;
+    const unsigned id = driver.submit(3, read_descriptor(2, 1, 0x100 * tag, 1, dst, cpl, static_cast<uint16_t>(tag),
+                                                         kPasid, true));
+    driver.wait({id}, 20'000);
+    env.step(32);
+    check_all(env, driver, {id});
+    env.check(edges.record_b != kNever, "the record's B response not seen on " + port);
+    env.check(edges.rises[0].size() == rises + 1, "irq_group[0] did not rise once for the record on " + port);
+    if (edges.record_b != kNever && edges.rises[0].size() == rises + 1) {
+      const uint64_t after = edges.rises[0].back() - edges.record_b;
+      env.check(after == 6, "irq_group[0] rose " + std::to_string(after) + " cycles after the record's B on " + port +
+                                ", want 6");
+    }
+    const size_t falls = edges.falls[0].size();
+    driver.clear_interrupt(3);
+    env.step(4);
+    env.check(edges.falls[0].size() == falls + 1, "irq_group[0] did not fall once for its W1C write");
+    if (edges.falls[0].size() == falls + 1) {
+      const uint64_t after = edges.falls[0].back() - edges.lite_b;
+      env.check(after == 1, "irq_group[0] fell " + std::to_string(after) + " cycles after BVALID rose, want 1");
+    }
+  }
+
   // ring STATUS[26:16] counts requests in flight up to CREDIT
   RingConfig narrow;
   narrow.pasid = kPasid;
@@ -556,6 +739,43 @@ VGD_TEST(register_ring_settings) {
   const uint32_t status = env.reg_read(ring_reg(20, 0x24));
   env.check(status == 0, "ring 20 STATUS reads " + hex(status) + " with nothing in flight");
   check_all(env, driver, slow);
+
+  // NS_COUNT of an enabled drive and PASID of an enabled ring apply to descriptors read after the write's B
+  {
+    constexpr uint32_t kOtherPasid = kPasid + 5;
+    Buffers other(driver, kOtherPasid, 1);
+    const uint8_t ns_resp = write_resp(env, drive_reg(1, 0x2c), 2);
+    env.check(ns_resp == kRespOkay, "NS_COUNT write to an enabled drive answered " + std::to_string(ns_resp));
+    env.ref().setup().drives[1].ns_count = 2;
+    const uint8_t pasid_resp = write_resp(env, ring_reg(9, 0x0c), kOtherPasid);
+    env.check(pasid_resp == kRespOkay, "PASID write to an enabled ring answered " + std::to_string(pasid_resp));
+    env.ref().setup().rings[9].pasid = kOtherPasid;
+
+    std::vector<unsigned> late;
+    auto post = [&](uint32_t nsid, uint32_t pasid) {
+      ++tag;
+      const uint64_t dst = other.destination(512, PageSize::k4K, false);
+      late.push_back(driver.post(9, read_descriptor(1, nsid, 0x100 * tag, 0, dst, other.completion(),
+                                                    static_cast<uint16_t>(tag), pasid, false)));
+    };
+    post(2, kOtherPasid);
+    post(3, kOtherPasid);
+    post(2, kPasid);
+    driver.doorbell(9);
+    driver.wait(late, 20'000);
+    check_all(env, driver, late);
+    const Record want[] = {
+        Record{static_cast<uint16_t>(tag - 2), 0x00, 1, 0, 9, 0x00, 0},
+        Record{static_cast<uint16_t>(tag - 1), 0x01, 1, 0, 9, 0x04, 0},
+        Record{static_cast<uint16_t>(tag), 0x01, 1, 0, 9, 0x05, 0},
+    };
+    for (unsigned n = 0; n < 3; ++n) driver.check_record(late[n], want[n]);
+
+    env.reg_write(drive_reg(1, 0x2c), 4);
+    env.ref().setup().drives[1].ns_count = 4;
+    env.reg_write(ring_reg(9, 0x0c), kPasid);
+    env.ref().setup().rings[9].pasid = kPasid;
+  }
 
   env.note("ats_tcpl_ready checked in " + std::to_string(tcpl.checked) + " cycles with a translation open");
   env.check(tcpl.checked > 0, "no cycle with a translation request open");
