@@ -3,9 +3,7 @@ module vgd_top_checker
 #(
     parameter bit WRITE_PATH = 1'b0,
     // set for a build without the power manager, whose Q-channel stays in the run state
-    parameter bit QCHANNEL_IDLE = 1'b0,
-    // the specification bounds translation-completion acceptance without a figure
-    parameter int unsigned TCPL_ACCEPT_BOUND = 64
+    parameter bit QCHANNEL_IDLE = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -386,6 +384,10 @@ module vgd_top_checker
     up_read_idle_a :
     assert property (@(posedge clk) disable iff (!rst_n) !m_up_arvalid)
     else $error("m_up read issued by the read-only build");
+  end else begin : g_read_write
+    up_read_user_a :
+    assert property (@(posedge clk) disable iff (!rst_n) m_up_arvalid |-> m_up_aruser == AT_TRANSLATED)
+    else $error("m_up read with ARUSER %0d", m_up_aruser);
   end
 
   // AXI4-Lite
@@ -520,7 +522,6 @@ module vgd_top_checker
   );
 
   logic [MISS_ENTRIES-1:0] treq_open;
-  logic [15:0] tcpl_wait;
   logic treq_fire;
   logic tcpl_fire;
 
@@ -530,13 +531,11 @@ module vgd_top_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       treq_open <= '0;
-      tcpl_wait <= '0;
     end else begin
       for (int unsigned id = 0; id < MISS_ENTRIES; id++) begin
         if (treq_fire && ats_treq_id == MISS_ID_W'(id)) treq_open[id] <= 1'b1;
         else if (tcpl_fire && ats_tcpl_id == MISS_ID_W'(id)) treq_open[id] <= 1'b0;
       end
-      tcpl_wait <= ats_tcpl_valid && !ats_tcpl_ready ? tcpl_wait + 16'd1 : '0;
     end
   end
 
@@ -548,9 +547,9 @@ module vgd_top_checker
   assert property (@(posedge clk) disable iff (!rst_n) treq_fire |-> !treq_open[ats_treq_id])
   else $error("ats_treq id %0d reused while outstanding", ats_treq_id);
 
-  tcpl_accept_a :
-  assert property (@(posedge clk) disable iff (!rst_n) tcpl_wait < 16'(TCPL_ACCEPT_BOUND))
-  else $error("ats_tcpl waited %0d cycles for ready", tcpl_wait);
+  tcpl_ready_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n) |treq_open && qacceptn |-> ats_tcpl_ready)
+  else $error("ats_tcpl_ready low with translation requests %h open", treq_open);
 
   env_tcpl_status_a :
   assert property (@(posedge clk) disable iff (!rst_n) ats_tcpl_valid |-> ats_tcpl_status != 2'd3 && ats_tcpl_page_size != 2'd3)
