@@ -343,7 +343,8 @@ CREDIT zero fetches nothing.
 Every ring register except HEAD can be written while the ring is enabled.
 WEIGHT and CREDIT apply from the next fetch decision, and BASE and SIZE from the
 next batch read, although a read already being prepared when the write is
-answered may still use the old values. PASID applies to every descriptor whose
+answered may still use the old values, so the driver changes BASE and SIZE only
+while the ring holds no pending descriptor. PASID applies to every descriptor whose
 read data arrives after the write's B response, and a request keeps the PASID it
 was validated with. A request raises its interrupt only when
 the interrupt enable is set both at its validation and at its record's B
@@ -355,14 +356,18 @@ Ring doorbells
 The doorbell of ring r is at 0x2000 + 4 r. A write of [15:0] sets the ring's tail.
 A read returns the tail. A doorbell to a disabled ring is recorded and acted on
 when the ring is enabled. The tail is never checked against SIZE. A tail more
-than 2^SIZE past the head makes the bridge fetch every index up to it, reading
-the same slots again for the later indices.
+than 2^SIZE past the head is a driver error: the bridge fetches every index up
+to it, reading the same slots again for the later indices, so their descriptors
+are carried out again.
 
 Drive registers
 ~~~~~~~~~~~~~~~
 
 Drive d has a block at 0x3000 + 0x80 d. REQUESTER, the eight doorbell address
-registers, QUEUE and FORMAT must be written while the drive is disabled. CTRL,
+registers, QUEUE and FORMAT must be written while the drive is disabled. A
+write to them while the drive is enabled is answered OKAY and takes effect at
+once, and commands of the drive in flight are then handled with a mix of old
+and new values, which the bridge does not define. CTRL,
 NS_COUNT and TIMEOUT can be written at any time. NS_COUNT applies to every
 descriptor whose read data arrives after the write's B response. A changed
 TIMEOUT applies to commands already placed as well, but the detection bound of
