@@ -495,16 +495,24 @@ module vgd_inb
   end
 
   // refusals from both channels can meet in one cycle, so the pulses are queued
+  logic        write_reject_held;
   logic [15:0] rejects_pending;
+  logic        reject_sent;
+
+  // The write refusal comes late from the decode queue, so it is registered first. It is sent
+  // straight from that register when nothing waits, which keeps the pulse on its old cycle.
+  assign reject_sent = rejects_pending != '0 || write_reject_held;
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
+      write_reject_held <= 1'b0;
       rejects_pending <= '0;
       stats.reject <= 1'b0;
     end else begin
-      rejects_pending <= rejects_pending + 16'(write_reject) + 16'(read_reject_count)
-          + 16'(read_refuse_count) - 16'(rejects_pending != '0);
-      stats.reject <= rejects_pending != '0;
+      write_reject_held <= write_reject;
+      rejects_pending <= rejects_pending + 16'(write_reject_held) + 16'(read_reject_count)
+          + 16'(read_refuse_count) - 16'(reject_sent);
+      stats.reject <= reject_sent;
     end
   end
 
@@ -540,7 +548,7 @@ module vgd_inb
   logic work_last;
 
   assign work_now = decode_busy || write_busy || stage_busy || mem_busy || up_busy || count_busy ||
-      read_busy || rejects_pending != '0 || stats.reject || replay_mark || s_axi_awvalid ||
+      read_busy || reject_sent || stats.reject || replay_mark || s_axi_awvalid ||
       s_axi_wvalid || s_axi_arvalid || s_axi_bvalid || s_axi_rvalid || tag_write.valid ||
       utlb.lookup_valid || utlb.miss_valid || utlb.fill_valid || release_mem.valid ||
       release_up.valid || fence_arm.valid || fence_done.valid || cqe.valid || aperture_read.valid ||
