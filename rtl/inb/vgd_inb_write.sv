@@ -103,6 +103,7 @@ module vgd_inb_write
   logic [CQ_BEATS-1:0][DATA_W-1:0] cq_data;
   logic [CQ_ENTRIES-1:0] cq_collected;
   logic [CQ_ENTRIES-1:0] cqe_pending;
+  logic [CQ_ENTRIES-1:0] cqe_pending_next;
   logic [SQ_IDX_W-1:0] cq_base[CQ_BEATS];
   logic [CQ_BEATS-1:0] cq_admin_beat;
   logic [DRIVE_W-1:0] cqe_drive;
@@ -114,9 +115,28 @@ module vgd_inb_write
   assign cq_release = finish && decided.kind == BURST_CQ && !cq_failed && !cq_beat_bad;
   assign cq_busy = |cqe_pending;
 
+  logic [$clog2(CQ_ENTRIES)-1:0] cqe_pick_next;
+
   always_comb begin
-    cqe_pick = '0;
-    for (int k = CQ_ENTRIES - 1; k >= 0; k--) if (cqe_pending[k]) cqe_pick = ($clog2(CQ_ENTRIES))'(k);
+    cqe_pending_next = cqe_pending;
+    if (cq_release) begin
+      cqe_pending_next = cq_collected;
+      cqe_pending_next[beat_index*CQE_PER_BEAT+:CQE_PER_BEAT] = cq_entries;
+    end else if (cqe_valid && cqe_ready) begin
+      cqe_pending_next[cqe_pick] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    cqe_pick_next = '0;
+    for (int k = CQ_ENTRIES - 1; k >= 0; k--) if (cqe_pending_next[k]) cqe_pick_next = ($clog2(CQ_ENTRIES))'(k);
+  end
+
+  // The lowest pending entry is picked from the next pending set and registered, so the wide
+  // entry select toward the completion queue starts at a flop.
+  always_ff @(posedge clk) begin
+    if (!rst_n) cqe_pick <= '0;
+    else cqe_pick <= cqe_pick_next;
   end
 
   assign cqe_beat  = cqe_pick[$clog2(CQ_ENTRIES)-1:$clog2(CQE_PER_BEAT)];
@@ -140,12 +160,7 @@ module vgd_inb_write
         if (cq_beat_bad) cq_failed <= 1'b1;
         cq_collected[beat_index*CQE_PER_BEAT+:CQE_PER_BEAT] <= cq_entries;
       end
-      if (cq_release) begin
-        cqe_pending <= cq_collected;
-        cqe_pending[beat_index*CQE_PER_BEAT+:CQE_PER_BEAT] <= cq_entries;
-      end else if (cqe_valid && cqe_ready) begin
-        cqe_pending[cqe_pick] <= 1'b0;
-      end
+      cqe_pending <= cqe_pending_next;
     end
   end
 
