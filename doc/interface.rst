@@ -252,11 +252,15 @@ Global registers
 ========= ================== ====== ========== ========================================
 Offset    Name               Access Reset      Fields
 ========= ================== ====== ========== ========================================
-0x0000    ID                 RO     0x56474401
+0x0000    ID                 RO     0x56474401 block identifier, ASCII "VGD" in
+                                               [31:8] and 0x01 in [7:0] (the
+                                               release is given by VERSION)
 0x0004    CAPS               RO                [7:0] rings (64), [15:8] drives (8),
                                                [16] write path present
 0x0008    CTRL               RW     0          [0] enable: descriptors are fetched
                                                only while set
+0x000c    VERSION            RO     0x00010000 [31:16] major version (1), [15:0]
+                                               minor version (0)
 0x0010    APERTURE_LO        RW     0          [31:27] aperture base bits [31:27]
 0x0014    APERTURE_HI        RW     0          aperture base bits [63:32]
 0x0018    HBM_BASE_LO        RW     0          [31:12] local window base [31:12]
@@ -514,9 +518,10 @@ Commands
 ~~~~~~~~
 
 A valid request first has its completion address checked: cpl_va must translate
-with write permission. If it does not, the request is dropped without a record,
-its slot is freed and the ring halts with cause CPL_FAULT. HEAD is already past
-the descriptor.
+with write permission, after a page request when the page is not present (see
+`Page requests`_). If it does not, the request is dropped without a record, its
+slot is freed and the ring halts with cause CPL_FAULT. HEAD is already past the
+descriptor.
 
 The destination range is then cut into NVMe commands. Each command starts where
 the previous one ended and ends at the first of:
@@ -663,12 +668,16 @@ beats, or crossing 4 KiB
 write to a data window whose tag has no live     SLVERR, data discarded
 command, or of another drive, or outside the
 command's byte range
-write to a command marked for replay or aborted  OKAY, data discarded
+write to the data window of a WRITE command      SLVERR, data discarded
+(read-write build)
+write to a READ command marked for replay or     OKAY, data discarded
+aborted
 write to a data window otherwise                 OKAY, data forwarded
 write to the drive's own CQ or admin CQ, whole   OKAY, entries consumed
 16-byte entries
 CQ write with a partial entry, or to another     SLVERR, discarded
 drive's chunk or a reserved offset
+any other write in the aperture                  SLVERR, discarded
 read of the drive's own SQ or admin SQ           OKAY, queue contents
 read of a PRP list of a live tag of the drive    OKAY, synthesized entries
 (an aborted command's tag stays live until its
@@ -1016,11 +1025,11 @@ while a translation request is outstanding, so a response or a completion that i
 due is never held. Apart from this one cycle, gating is invisible at the ports,
 and every transfer is taken and answered as with the clocks running.
 
-An inbound write is accepted within 16 cycles of wake: of its AWVALID while the
-bridge runs with its clocks gated, and of the rise of ``qreqn`` when the bridge
-was stopped. After 2,000 idle cycles at least 95% of the bridge's flop bits,
-counted from the per-unit flop counts of synthesis, are behind a closed clock
-gate.
+An inbound write is accepted within 16 cycles of its AWVALID when the bridge
+runs with its clocks gated, and within 16 cycles of the rise of ``qreqn`` when
+the bridge was stopped. After 2,000 idle cycles at least 95% of the bridge's
+flop bits, counted from the per-unit flop counts of synthesis, are behind a
+closed clock gate.
 
 The Q-channel follows the AMBA rules, and the controller must too: ``qreqn`` is
 high when reset ends, and after a fall it rises again only in a cycle that follows
@@ -1068,10 +1077,10 @@ includes a rise during the ATC flush and a rise in the first cycle in which
 ``qacceptn`` is low or ``qdeny`` is high. The bridge then finishes the step under
 way and answers for the new level of ``qreqn``:
 
-* A request still being decided, during the flush or in the cycle after it, is
-  decided once the flush is done, on the level ``qreqn`` has then. With ``qreqn``
-  high the bridge returns to run with ``qacceptn`` high and ``qdeny`` low, and
-  neither stops nor denies.
+* When ``qreqn`` rises during the flush or in the cycle after the flush, the
+  request is decided once the flush is done, on the level ``qreqn`` has then.
+  With ``qreqn`` high the bridge returns to run with ``qacceptn`` high and
+  ``qdeny`` low, and neither stops nor denies.
 * An answer already registered when ``qreqn`` rises is shown for that one cycle
   and withdrawn in the next, as after a normal exit or deny.
 
