@@ -14,6 +14,8 @@ constexpr uint32_t kRegId = 0x0000;
 constexpr uint32_t kRegCaps = 0x0004;
 constexpr uint32_t kRegCtrl = 0x0008;
 constexpr uint32_t kIdValue = 0x5647'4401;
+constexpr uint32_t kRegVersion = 0x000c;
+constexpr uint32_t kVersionValue = 0x0001'0000;
 constexpr uint32_t kEventRefused = 1u << 2;
 
 uint32_t ring_reg(unsigned ring, uint32_t offset) { return 0x1000 + 0x40 * ring + offset; }
@@ -299,6 +301,7 @@ VGD_TEST(register_access_rules) {
   env.run_until([&] { return env.dut().qacceptn != 0; }, 8, "qacceptn to rise");
 
   env.check(env.reg_read(kRegId) == kIdValue, "ID does not read 0x56474401");
+  env.check(env.reg_read(kRegVersion) == kVersionValue, "VERSION does not read 0x00010000");
   const uint32_t caps = 64u | (8u << 8) | (Env::write_path_build ? 1u << 16 : 0u);
   const uint32_t caps_seen = env.reg_read(kRegCaps);
   env.check(caps_seen == caps, "CAPS reads " + hex(caps_seen) + ", want " + hex(caps));
@@ -425,7 +428,7 @@ VGD_TEST(register_access_rules) {
   env.check(env.reg_read(kRegEventStatus) == kEventRefused, "EVENT_STATUS not 0x4 after one refused access");
 
   // read-only offsets
-  std::vector<uint32_t> read_only = {kRegId, kRegCaps, 0x0054, 0x0058, 0x005c, 0x0060, 0x0064, 0x0068, 0x006c,
+  std::vector<uint32_t> read_only = {kRegId, kRegCaps, kRegVersion, 0x0054, 0x0058, 0x005c, 0x0060, 0x0064, 0x0068, 0x006c,
                                      ring_reg(5, 0x20), ring_reg(62, 0x20)};
   for (uint32_t word = 0; word < 4; ++word) read_only.push_back(mailbox_reg(3, 0x50 + 4 * word));
   for (uint32_t address : read_only) check_refused_write(env, address, 0xffff'ffff, 0xf, "write to a read-only offset");
