@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -641,7 +642,9 @@ class Bench {
         }
       }
       if (halted && top_->state_head[r] != halt_head_[r]) fail("head moved while halted");
-      if (halted && settings.auto_clear && clear_at_[r] == 0 && model_head_[r] == top_->state_head[r] &&
+      // a clear queued behind another ring's clear leaves the ring halted for a cycle more
+      const bool clear_queued = std::find(clear_queue_.begin(), clear_queue_.end(), r) != clear_queue_.end();
+      if (halted && settings.auto_clear && clear_at_[r] == 0 && !clear_queued && model_head_[r] == top_->state_head[r] &&
           cycles_ > halt_cycle_[r] + static_cast<uint64_t>(settings.clear_delay)) {
         verify_halt(r);
         clear_at_[r] = cycles_ + 1;
