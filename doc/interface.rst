@@ -480,10 +480,11 @@ descriptors is WEIGHT(r) over the sum of weights, within one batch per round.
 Clearing CTRL.enable or a ring's enable stops new reads. Descriptors already read
 are still validated and accepted.
 
-Descriptors are read in batches of up to eight, one read per batch, with up to
-four reads outstanding. A batch never crosses a 512-byte boundary of the ring,
-never goes past the tail, and never holds more descriptors than the ring's
-remaining credit.
+Descriptors are read in batches of up to eight, one read per batch. At most four
+descriptor reads are outstanding over all rings together, a read counting from
+its AR handshake until its last beat. A batch never crosses a 512-byte boundary
+of the ring, never goes past the tail, and never holds more descriptors than the
+ring's remaining credit.
 
 Validation
 ~~~~~~~~~~

@@ -463,6 +463,7 @@ admin_mailbox,                   the mailbox round trip, and an Abort sent to a
 mailbox_abort_live_command       live command through it
 fetch_batches                    descriptor reads within a 512-byte line, the
                                  tail and the credit, at most four outstanding
+                                 over both rings
 fetch_stops_on_disable           no descriptor read once CTRL.enable or the
                                  ring's enable is clear, and a record for every
                                  descriptor already read

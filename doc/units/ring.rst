@@ -101,8 +101,13 @@ values below 3 are treated as 3 and values above 15 as 15. When the first slot i
 odd the read also returns the descriptor before it, and when the batch ends on an
 even slot the read returns the one after it. Both are ignored.
 
-A read needs a free buffer slot. There are eight slots, so up to eight reads are
-outstanding, and the read ID is the slot number. The slot count is registered
+A read needs a free buffer slot, and at most DESC_READS (four) reads are
+outstanding over all rings. A read is outstanding from its AR handshake until
+its last beat arrives, and the count is a register, so a new read is raised in
+the second cycle after a last beat at the earliest. A slot is held longer, until
+its descriptors have entered the check pipeline, so the eight slots let four
+reads be in flight while the batches of four earlier ones are checked. The read
+ID is the slot number. The slot count is registered
 with a one-cycle delay on frees, and the free test subtracts a slot freed in the
 previous cycle, so a freed slot can be reused in the next cycle as before. R beats of different IDs may
 interleave and are written into the buffer as they arrive. The R channel is never
@@ -285,6 +290,9 @@ a_ar_shape          size 7, at most four beats, 128-byte aligned, inside one
                     512-byte group
 a_r_allocated       every R beat belongs to a busy slot that has not seen its
                     last beat
+a_reads_limit       at most four reads between AR handshake and last beat,
+                    counted by the checker from the port
+a_reads_count       the unit's read count equals the checker's
 a_open_stable       ``open`` holds valid and data until ready
 a_request_stable    ``request`` holds valid and data until ready
 a_request_opened    a request's RID was opened (non-immediate) before it
@@ -350,7 +358,7 @@ cpl_align_halt              three misaligned cpl_va, fixed and cleared
 fetch_error                 15% of reads with an error beat
 cpl_halt                    completion-engine halts, one on a halted ring
 credit                      CREDIT 1, 3 and 0, then raised
-batching                    memory latency 150 to 250 cycles, at least four
+batching                    memory latency 150 to 250 cycles, exactly four
                             reads outstanding, 120 descriptors in 15 reads
 wrr_shares                  eight backlogged rings, weights 1, 2, 3, 4, 8, 16,
                             0 and 5, shares checked against the bound above

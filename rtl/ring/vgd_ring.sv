@@ -34,6 +34,7 @@ module vgd_ring
   localparam int unsigned BATCH_W = $clog2(DESC_BATCH + 1);
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned READS_W = $clog2(DESC_READS + 1);
 
   // ring state
   logic [RING_IDX_W-1:0] head[NUM_RINGS];
@@ -118,11 +119,16 @@ module vgd_ring
   logic [BUFFER_W:0] buffers_held;
   logic retire_freed;
   logic buffer_free;
+  logic [READS_W-1:0] reads_open;
+  logic read_ended;
 
   // the count drops a cycle after the slot is freed to keep the retire decode off its input. the freed
   // slot is subtracted here, so the free test is exact.
   assign buffers_used = buffers_held - (BUFFER_W + 1)'(retire_freed);
-  assign buffer_free  = buffers_used != (BUFFER_W + 1)'(BUFFERS);
+
+  // a slot stays held after its last beat until its descriptors are checked, so the slots alone would
+  // let eight reads out. the read count keeps it to DESC_READS.
+  assign buffer_free  = buffers_used != (BUFFER_W + 1)'(BUFFERS) && reads_open != READS_W'(DESC_READS);
 
   vgd_ring_fetch u_fetch (
       .clk(clk),
@@ -149,6 +155,14 @@ module vgd_ring
   );
 
   assign issue_fire = ar_valid && mem_rd.ar_ready;
+  assign read_ended = mem_rd.r_valid && mem_rd.r_last;
+
+  // reads from AR to last beat
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) reads_open <= '0;
+    else if (issue_fire && !read_ended) reads_open <= reads_open + 1'b1;
+    else if (read_ended && !issue_fire) reads_open <= reads_open - 1'b1;
+  end
 
   assign mem_rd.ar_valid = ar_valid;
   assign mem_rd.ar_id = CLIENT_ID_W'(alloc_ptr);

@@ -9,6 +9,8 @@ bind vgd_ring vgd_ring_checker u_checker (
     .ar_size(mem_rd.ar_size),
     .r_valid(mem_rd.r_valid),
     .r_id(mem_rd.r_id),
+    .r_last(mem_rd.r_last),
+    .reads_open(reads_open),
     .buffer_busy(buffer_busy_vector),
     .buffer_done(buffer_done_vector),
     .buffers_used(buffers_used),

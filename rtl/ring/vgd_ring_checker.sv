@@ -12,6 +12,8 @@ module vgd_ring_checker
     input logic [     SIZE_W-1:0] ar_size,
     input logic                   r_valid,
     input logic [CLIENT_ID_W-1:0] r_id,
+    input logic                   r_last,
+    input logic [            2:0] reads_open,
     input logic [            7:0] buffer_busy,
     input logic [            7:0] buffer_done,
     input logic [            3:0] buffers_used,
@@ -81,6 +83,20 @@ module vgd_ring_checker
   a_r_allocated :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     r_valid |-> buffer_busy[r_id[2:0]] && !buffer_done[r_id[2:0]]);
+
+  // reads outstanding, counted here from the port signals
+  logic [3:0] reads_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reads_seen <= '0;
+    else reads_seen <= reads_seen + 4'(ar_valid && ar_ready) - 4'(r_valid && r_last);
+  end
+
+  a_reads_limit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reads_seen <= 4'(DESC_READS));
+
+  a_reads_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 4'(reads_open) == reads_seen);
 
   // buffer slots
   a_buffer_count :

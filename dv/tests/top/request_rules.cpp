@@ -121,9 +121,9 @@ void wait_accesses(Env& env, const std::vector<Access>& accesses, uint64_t cycle
 // A ring with CREDIT 3 behind slow drives, over two postings that wrap its 32
 // entries, and a ring of 200 invalid descriptors with CREDIT 64. No read
 // crosses a 512-byte line, none reaches past the tail or past what the credit
-// allows, and at most four reads are outstanding. Beats are 128 bytes, so a
-// read may carry one descriptor beyond its batch and is only refused a beat
-// that holds no descriptor it may take.
+// allows, and at most four reads are outstanding over both rings together.
+// Beats are 128 bytes, so a read may carry one descriptor beyond its batch and
+// is only refused a beat that holds no descriptor it may take.
 VGD_TEST(fetch_batches) {
   env.reset();
   set_drive_latency(env, 600, 200);
@@ -224,6 +224,7 @@ VGD_TEST(fetch_batches) {
            " outstanding; fast ring: " + std::to_string(watches[fast].reads) + " reads, widest " +
            std::to_string(watches[fast].widest) + " beats, peak " + std::to_string(watches[fast].peak) +
            " outstanding; peak over both rings " + std::to_string(all.peak));
+  env.check(all.peak <= 4, "the two rings had " + std::to_string(all.peak) + " descriptor reads outstanding");
   for (unsigned ring : {slow, fast})
     env.check(watches[ring].peak <= 4, "ring " + std::to_string(ring) + " had " + std::to_string(watches[ring].peak) +
                                            " descriptor reads outstanding:" + watches[ring].widest_set +

@@ -986,8 +986,8 @@ void test_batching(Bench& b) {
   b.run(1100);
   post(b, 0, 120);
   b.run_until_drained(40000);
-  if (b.max_reads_outstanding() < 4) {
-    b.fail("only " + std::to_string(b.max_reads_outstanding()) + " reads outstanding with slow memory");
+  if (b.max_reads_outstanding() != 4) {
+    b.fail(std::to_string(b.max_reads_outstanding()) + " reads outstanding with slow memory, want four");
   }
   // 120 descriptors from index 0 on 512-byte groups need exactly 15 reads
   if (b.reads_seen() != 15) b.fail("expected 15 batched reads, saw " + std::to_string(b.reads_seen()));

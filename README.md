@@ -267,7 +267,9 @@ Each line names the issue and its reason. Tests marked known-failing in
   (`vgd_atc`, read-write, WC); their equivalence results are in the Synthesis
   document, section Layout, with the other figures. `vgd_ats`, `vgd_sub`,
   `vgd_cpl` and `vgd_rcv` have no `WRITE_PATH` parameter, and their read-only
-  layouts stand for both builds.
+  layouts stand for both builds. `vgd_ring` gained a registered count of
+  descriptor reads after these layouts (interface specification, Fetch and
+  arbitration) and was not laid out or synthesized again.
 - Hold at BC has the least margin on the units with register-file macros, down
   to 7 ps on `vgd_split` (read-only and read-write) at a macro's write data.
   The whole block was not laid out, so these margins are those of each unit
@@ -456,6 +458,3 @@ Each line names the issue and its reason. Tests marked known-failing in
   specification (Ordering) states ring order, while its Page requests section
   lets other requests go on while one waits; `page_request_others_go_on`
   checks the latter and passes.
-- `fetch_batches` fails. A ring issues a fifth descriptor read one or two
-  cycles before the last beat of its oldest read returns, against the four
-  reads outstanding of the interface specification (Fetch and arbitration).
