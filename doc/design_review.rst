@@ -225,11 +225,14 @@ Second review
        top-level ``prq_permission_upgrade``, in which one page request makes a
        read-only page writable in place
 
-RTL defects
------------
+Later findings
+--------------
 
-The defects below were found in the RTL after the reviews. The tests of all
-six fail while the defect is present.
+The cases below were found in the RTL after the reviews. Cases 1 to 7 are RTL
+defects, and their tests fail while the defect is present. Cases 8 to 10 are
+rules of the interface specification that the design did not keep and that no
+small change can make it keep. The specification now states what the block
+does, and each test checks that statement.
 
 .. list-table::
    :header-rows: 1
@@ -312,6 +315,66 @@ six fail while the defect is present.
        ``write_reset_mid_transfer``. With the port register alone,
        ``example_descriptor`` and ``inv_reset_outstanding`` fail on
        ``s_axil_awready`` high in the cycle after D0
+   * - 7
+     - A buffer slot is held after its read's last beat until its descriptors
+       have been checked, and reads were limited by the eight slots alone, so
+       a fifth descriptor read could start while four were outstanding.
+     - low
+     - A registered count of reads from AR handshake to last beat holds the
+       next read back at four, over all rings.
+     - ``fetch_batches`` (seed 1101, both builds), which counts the reads of
+       each ring and of both rings together; ring unit test ``batching``,
+       which wants exactly four outstanding, and the checker's
+       ``a_reads_limit`` in every ring unit test
+   * - 8
+     - A drive writes a command's data after posting its completion entry.
+       The write is refused only once the bridge has checked the entry, which
+       needs the CID from the entry's W beats and passes the CQ buffer, the
+       completion queue and the request table. A write whose AW comes earlier
+       is counted and lands. With nothing else queued, every AW up to 8 cycles
+       after the entry's last beat was accepted in a sweep run once. Under
+       load the check comes later.
+     - low
+     - None in the RTL. Refusing such a write at its AW would need the CIDs
+       of entries not yet checked at the inbound decode, or AW admission held
+       while any entry is in flight. A counted write holds the record until
+       its B, so it lands before the record or not at all. The specification
+       (Inbound access rules, Ordering) states this, the 9-cycle bound with
+       nothing queued, and that a write arriving after the tag's next command
+       is placed is taken as a write of that command.
+     - ``data_after_cqe_refused`` (seed 1109, both builds): each write sent
+       behind the entry, at its last beat or at its B lands once before the
+       record or is refused and counted; a write whose AW comes 9 cycles
+       after the last beat with nothing queued is refused; writes after the
+       record are refused
+   * - 9
+     - A drive writes the same bytes of a live command three times. Each
+       output burst takes a free AXI ID of its own, and the B on ``s_axi`` is
+       sent at the last beat, so memory may apply the writes in any order. In
+       five of six cases (seeds 1110, 1201 and 1203, ``m_mem`` and ``m_up``,
+       read-only build) memory did not end with the third write's data.
+     - low
+     - None in the RTL. Keeping inbound order would need a compare of every
+       new output burst against the addresses of all bursts outstanding on
+       its master, or waiting for a B between the bursts of one command,
+       which serializes every command's data. The specification (Ordering)
+       now leaves the order free. Every forwarded byte still lands once at the
+       address its translation gives.
+     - ``same_address_writes_ordered`` (seed 1110, both builds): each of the
+       three writes reaches memory exactly once, memory holds one of them, and
+       the command's data then replaces it
+   * - 10
+     - Requests of one ring reach a drive's SQ out of ring order when their
+       translations return out of order. The splitter translates up to 32
+       entries at once, and a request that waits for a page request must hold
+       back no other (Page requests).
+     - low
+     - None in the RTL. The specification (Ordering) keeps validation in ring
+       order and leaves the order of submission free.
+     - ``ring_order_one_drive`` (seed 1108, read-only build): each of 64
+       commands is placed once and every record is right, and the commands
+       placed ahead of an earlier request of their ring are reported;
+       ``page_request_others_go_on``
 
 Timing and layout cases
 -----------------------

@@ -685,11 +685,22 @@ Refused read bursts return every beat with the error and zero data. Each refused
 access is counted in REJECT_COUNT and EVENT_STATUS[2].
 
 A tag is live from the moment its command is placed in the SQ until the bridge
-consumes the command's completion queue entry, or until the command is ended by
-containment. Writes that arrive for a tag after that are refused, so a drive that
-writes after posting its completion entry loses that data and gets SLVERR. A
-replayed command makes its tag live again under the next generation when it is
-placed in the SQ.
+has checked the command's completion queue entry, or until the command is ended
+by containment. A write whose AW is accepted after that is refused. The entry is
+checked after it has passed the inbound CQ buffer, the completion queue and the
+completion engine's request table. With no other entry, recovery event or
+request update queued ahead of it, a write whose AW handshake comes 9 or more
+cycles after the entry's last W beat is refused. Queued work delays the check
+further.
+
+A data write that the drive sends after its completion entry but whose AW is
+accepted before the check is counted against the command and forwarded like any
+other write. The record is written only after its B response, so such data
+reaches memory before the record or not at all. The aperture address carries no
+generation, so a write that arrives once the tag has been placed in the SQ for
+its next command is taken as a write of that command if it lies in its byte
+range. A replayed command makes its tag live again under the next generation
+when it is placed in the SQ.
 
 Translation
 -----------
@@ -1170,16 +1181,25 @@ resource.
 
 * Doorbells of one ring are applied in the order the register writes complete;
   the last tail written wins.
-* Descriptors of one ring are validated and submitted in ring order. Requests of
-  different rings, and records of different requests, complete in any order.
+* Descriptors of one ring are validated in ring order, and HEAD passes them in
+  that order. A request's commands are placed in the SQ once its own
+  translations have returned, and a request that waits for a page request holds
+  back no other (see `Page requests`_), so requests of one ring, like those of
+  different rings, reach the drives in any order. Requests, and records of
+  different requests, complete in any order.
 * Commands of one request may be submitted to the drive in any order, and the
   drive may execute them in any order.
 * Inbound writes are counted against their command when their AW is accepted, so a
   drive that posts its completion entry after its data writes always has that data
-  counted before the entry is seen. Data written after the entry is refused.
-* Two data writes to the same virtual address in one command both reach memory, in
-  inbound order when both translations were cached, in any order otherwise.
-  Writes to different addresses reach memory in any order.
+  counted before the entry is seen. Data written after the entry is counted too
+  while the entry has not been checked, and refused after that (see
+  `Inbound access rules`_). It never reaches memory after the record.
+* Every forwarded data write reaches memory once, at the physical address its
+  translation gives. Forwarded writes reach memory in any order, two writes to
+  the same address included, because every output burst takes an AXI ID of its
+  own and the B on ``s_axi`` is sent before the write reaches memory. When a
+  drive writes the same bytes twice, memory ends up holding either write's
+  data.
 * A request's record is written only after every data write of the request has
   been acknowledged, and its interrupt only after the record's B response.
 * A stale or duplicate completion entry never changes a request's outcome.

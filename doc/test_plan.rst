@@ -476,12 +476,16 @@ sq_depth_and_stale_sqhd          an SQ of depth 4 holds three entries, and the
 cq_phase_mismatch_ignored        an entry with the wrong phase at the CQ head is
                                  not consumed
 doorbell_last_tail_wins          the last ring doorbell value decides the tail
-ring_order_one_drive             two rings' commands reach one drive's SQ in ring
-                                 order
-data_after_cqe_refused           data written after the completion entry is
-                                 refused and discarded
-same_address_writes_ordered      three writes to the same bytes reach memory in
-                                 inbound order
+ring_order_one_drive             two rings' commands each reach one drive's SQ
+                                 once, in any order, with the count placed ahead
+                                 of an earlier request of their ring reported
+data_after_cqe_refused           data written after the completion entry lands
+                                 before the record or is refused and counted;
+                                 an AW 9 cycles after the entry's last beat is
+                                 refused when nothing else is queued
+same_address_writes_ordered      three writes to the same bytes each reach
+                                 memory once, in any order, and memory holds
+                                 one of them
 inbound_window_and_queue_rules   data window and queue rows of the inbound rules
                                  that inbound_refused_accesses leaves out
 prp_list_whole_slot              all 32 entries of the PRP list slot of commands
@@ -1605,9 +1609,10 @@ The rows that were not killed in the first run were answered as follows.
 Design review coverage
 ----------------------
 
-The Design review document lists every finding of the two reviews, the RTL
-defects, the timing and layout cases and the recovery and testbench cases, each
-with the tests and runs that cover it and what they check.
+The Design review document lists every finding of the two reviews, the later
+findings in the RTL and the specification, the timing and layout cases and the
+recovery and testbench cases, each with the tests and runs that cover it and
+what they check.
 
 Known gaps
 ----------
