@@ -269,7 +269,10 @@ Each line names the issue and its reason. Tests marked known-failing in
   `vgd_cpl` and `vgd_rcv` have no `WRITE_PATH` parameter, and their read-only
   layouts stand for both builds. `vgd_ring` gained a registered count of
   descriptor reads after these layouts (interface specification, Fetch and
-  arbitration) and was not laid out or synthesized again.
+  arbitration) and was not laid out again. Its read-only unit synthesis
+  (`make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_ring PNR_STOP=synth`) met the
+  clock by 291 ps with the count and by 266 ps without it, with 8,268 and 8,265
+  flops, and none of the five worst paths passes through the count.
 - Hold at BC has the least margin on the units with register-file macros, down
   to 7 ps on `vgd_split` (read-only and read-write) at a macro's write data.
   The whole block was not laid out, so these margins are those of each unit
