@@ -150,8 +150,8 @@ ahead of any hit touched in that cycle, so the victim choice stays off the valid
 bit update. Every reader of the valid bits, and the victim choice of the next
 cycle, sees the install already applied. If no way qualifies the fill is not installed. A marked way
 still holds the entry that its re-request needs, which is why it is not reused. A
-fill is dropped if its entry was hit by an invalidation since the completion was
-accepted, including one applied in the write cycle itself.
+fill is dropped if its entry was marked invalidated since the completion was
+accepted (see Miss table), including by an item applied in the write cycle itself.
 
 Miss table
 ----------
@@ -202,29 +202,33 @@ open, sent        an invalidation overlapping the 2 MiB region of the requested
                   address marks the entry stale. A stale completion is discarded and
                   the request is sent again.
 done              completion stored, queued for the engine. No merges. An overlapping
-                  invalidation marks the entry invalidated.
+                  invalidation that started before the request was sent marks the
+                  entry invalidated.
 ================= ===================================================================
 
 A work item carries ``first``, which the ATS engine sets on the first item of a
 probe or global invalidation and on the first sweep item of the lap of each join.
-Such an item, and every global item, notes each sent entry whose region it
-overlaps as owed a mark. An item marks a sent entry stale only when the entry is
-owed a mark or the item notes it in that cycle. A probe or global item marks every
-overlapping entry. A sweep item marks an overlapping entry only when its set is
-one of the three sets that the entry's completion can be installed in (the 4 KiB,
-64 KiB and 2 MiB sets of the requested address, held per entry). The mark clears
-the owed flag, and so does sending the request, because a request sent after the
-item with ``first`` was applied cannot return a translation older than the
-invalidation.
+Such an item, and every global item, notes each sent or done entry whose region
+it overlaps as owed a mark. An item marks a sent entry stale, or a done entry
+invalidated, only when the entry is owed a mark or the item notes it in that
+cycle. A probe or global item marks every overlapping entry. A sweep item marks an
+overlapping entry only when its set is one of the three sets that the entry's
+completion can be installed in (the 4 KiB, 64 KiB and 2 MiB sets of the requested
+address, held per entry). The mark clears the owed flag, and so does sending the
+request, because a request sent after the item with ``first`` was applied cannot
+return a translation older than the invalidation.
 
 An entry still outstanding when the lap reaches the first of its three sets is
 therefore marked, and a completion taken earlier is cleared from the SRAM later in
 the lap and from the micro-TLBs by the next item, which clears by range. Its waiters
-are counted in the epoch that the batch drains. A request is sent again at most
-once for each invalidation that covers it, or each join into a running sweep whose
-merged range covers it. Marking at each of the three sets would send a request
-made during a lap again up to three times, past the 256-cycle staging limit of the
-writes that wait for it.
+are counted in the epoch that the batch drains. A completion of a request sent
+during the lap is never marked by it, also when the lap reaches one of its sets
+while the entry waits for its install or walk. Its fill is installed, and the lap
+clears it from the SRAM only if it has yet to reach the set of the install. A
+request is sent again at most once for each invalidation that covers it, or each
+join into a running sweep whose merged range covers it. Marking at each of the
+three sets would send a request made during a lap again up to three times, past the
+256-cycle staging limit of the writes that wait for it.
 
 A kept completion makes its entry done. In the next cycle the entry is queued for
 the waiter walk if it has waiters or needs no install, and for the install
@@ -551,6 +555,10 @@ sweep_miss                 six misses sent while four 2 MiB sweeps of their regi
 sweep_resend               a request sent before a 2 MiB sweep is sent at most twice, and one
                            sent during its lap once, while the agent holds its answers until
                            the lap passes each of the page's three sets
+sweep_done_entry           a request sent during a 2 MiB sweep is sent once and answered HIT
+                           when its completion is taken 0 to 9 cycles before the lap reaches
+                           the first of the page's sets, with at least one completion taken
+                           at most 2 cycles before that set's item
 miss_overhead              eight lone 2 MiB-hint misses of 4 KiB pages, each answered within
                            20 cycles beyond a 100-cycle agent latency after its handshake
 handover_rate              20 entries with one staged waiter each complete in consecutive
@@ -590,9 +598,9 @@ output moves in the read-only build.
 The random tests also send fresh pre and record lookups (one in eight).
 
 ``dv/unit/atc/plan_rules.sh`` applies an earlier rule to a copy of the RTL and
-checks that the test named for it fails on it. The eight rules are the four review
+checks that the test named for it fails on it. The nine rules are the four review
 cases, a micro-TLB that keeps disagreeing entries, an inbound lookup that reads only
 its hint's set (``larger_page``), a sweep that marks a request at each of its
-three sets (``sweep_resend``) and a re-request keyed at its entry's page size
-(``rerequest_split``). It is not part of ``run.sh`` because it builds eight models
-(about six minutes).
+three sets (``sweep_resend``), a sweep that marks a done entry at each of its
+three sets (``sweep_done_entry``) and a re-request keyed at its entry's page size
+(``rerequest_split``). It is not part of ``run.sh`` because it builds nine models.

@@ -115,7 +115,9 @@ module vgd_atc_miss
 
   logic         [MISS_ENTRIES-1:0] snoop_hit;
   logic         [MISS_ENTRIES-1:0] region_hit;
+  logic         [MISS_ENTRIES-1:0] mark_hit;
   logic         [MISS_ENTRIES-1:0] stale_hit;
+  logic         [MISS_ENTRIES-1:0] done_hit;
   logic                            snoop_start;
   logic         [MISS_ENTRIES-1:0] set_match;
   logic         [MISS_ENTRIES-1:0] alloc_match;
@@ -216,14 +218,17 @@ module vgd_atc_miss
     end
   end
 
-  // An invalidation marks a sent request once, at its first item that reaches it, so a request
-  // sent again during a lap is not marked again at its other two sets. owed holds the mark from
-  // the item that started the invalidation, or the lap of a join, until a later item reaches it.
+  // An invalidation marks a sent or done entry once, at its first item that reaches it, and never
+  // one whose request left after it started, so a lap does not send a request again at each of its
+  // three sets. owed holds the mark from the item that started the invalidation, or the lap of a
+  // join, until a later item reaches it.
   assign snoop_start = snoop_valid && (snoop_first || snoop_global);
 
   always_comb begin
     for (int i = 0; i < MISS_ENTRIES; i++) begin
-      stale_hit[i] = snoop_hit[i] && (state[i] == ENTRY_OPEN) && sent[i] && (owed[i] || snoop_start);
+      mark_hit[i]  = snoop_hit[i] && (owed[i] || snoop_start);
+      stale_hit[i] = mark_hit[i] && (state[i] == ENTRY_OPEN) && sent[i];
+      done_hit[i]  = mark_hit[i] && (state[i] == ENTRY_DONE);
     end
   end
 
@@ -315,7 +320,7 @@ module vgd_atc_miss
       .start_read(entry_read[install_start_index]),
       .start_write(entry_write[install_start_index]),
       .index(install_index),
-      .usable(!invalidated[install_index] && !snoop_hit[install_index]),
+      .usable(!invalidated[install_index] && !mark_hit[install_index]),
       .fill_read_request(fill_read_request),
       .fill_read_grant(fill_read_grant),
       .fill_match_valid(fill_match_valid),
@@ -391,13 +396,14 @@ module vgd_atc_miss
       free_count <= (MISS_ID_W + 1)'(MISS_ENTRIES);
     end else begin
       for (int i = 0; i < MISS_ENTRIES; i++) begin
-        if (stale_hit[i]) begin
-          stale[i] <= 1'b1;
-          owed[i]  <= 1'b0;
-        end else if (snoop_start && region_hit[i] && (state[i] == ENTRY_OPEN) && sent[i]) begin
+        // a done entry has sent its request too
+        if (stale_hit[i] || done_hit[i]) begin
+          owed[i] <= 1'b0;
+        end else if (snoop_start && region_hit[i] && sent[i]) begin
           owed[i] <= 1'b1;
         end
-        if (snoop_hit[i] && (state[i] == ENTRY_DONE)) invalidated[i] <= 1'b1;
+        if (stale_hit[i]) stale[i] <= 1'b1;
+        if (done_hit[i]) invalidated[i] <= 1'b1;
       end
 
       if (request_load) begin
@@ -522,7 +528,7 @@ module vgd_atc_miss
       .done_read(entry_read[done_index]),
       .done_write(entry_write[done_index]),
       .engine_index(engine_index),
-      .engine_usable(!invalidated[engine_index] && !snoop_hit[engine_index]),
+      .engine_usable(!invalidated[engine_index] && !mark_hit[engine_index]),
       .engine_has_waiters(has_waiters[engine_index]),
       .engine_pin_waiter(pin_waiter[engine_index]),
       .engine_fill_owed(fill_owed[engine_index]),

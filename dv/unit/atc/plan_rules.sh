@@ -15,6 +15,7 @@ rules=(
   "hint_set_only@larger_page@vgd_atc_pkg.sv@2'd1: inbound_size = (hint == PAGE_2M) ? PAGE_64K : PAGE_2M;@2'd1: inbound_size = hint;"
   "keep_disagreeing_entries@utlb_disagreeing_entries@vgd_atc_utlb.sv@install_conflict[i] = install_overlap[i] && !install_agrees[i];@install_conflict[i] = 1'b0;"
   "stale_every_set@sweep_resend@vgd_atc_miss.sv@&& (owed[i] || snoop_start)@&& 1'b1"
+  "done_every_set@sweep_done_entry@vgd_atc_miss.sv@snoop_hit[i] && (owed[i] || snoop_start);@snoop_hit[i] && (owed[i] || snoop_start || (state[i] == ENTRY_DONE));"
   "rerequest_entry_size@rerequest_split@vgd_atc_rerequest.sv@assign rerequest_key = PAGE_4K;@assign rerequest_key = held_entry[held_way].size;"
 )
 

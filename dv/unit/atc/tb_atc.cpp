@@ -147,6 +147,7 @@ class Bench {
   bool flush_request = false;
   int flush_dones = 0;
   int tcpl_count = 0;
+  uint64_t tcpl_cycle = 0;
   int lookup_hits = 0;
   int fill_hits = 0;
   int pre_hits = 0;
@@ -173,6 +174,7 @@ class Bench {
 
   std::map<std::pair<uint32_t, uint64_t>, Region> table;
   std::map<int, int> inv_items_left;
+  std::map<unsigned, uint64_t> work_taken;  // cycle the last item of each set was taken
   int next_inv_id = 1;
   std::deque<WorkItem> work_queue;
   std::deque<WorkItem> work_applied;
@@ -927,12 +929,14 @@ class Bench {
     if (d->record_req_valid && d->record_req_ready) record_pending = false;
     if (d->read_miss_valid && d->read_miss_ready) read_pending = false;
     if (d->work_valid && d->work_ready) {
+      work_taken[work_queue.front().set] = cycle;
       work_applied.push_back(work_queue.front());
       work_queue.pop_front();
     }
     if (d->tcpl_valid && d->tcpl_ready) {
       tcpl_pending = false;
       tcpl_count++;
+      tcpl_cycle = cycle;
     }
     if (d->treq_valid && d->treq_ready) {
       treq_count++;
@@ -2228,6 +2232,58 @@ void test_sweep_resend(Bench& b) {
   finish(b);
 }
 
+// A request sent during a lap is never marked by it, also when its completion is taken a few cycles
+// before the lap reaches one of the page's sets and the entry is still waiting for its install and
+// walk there. The agent lets the completion go at several leads on the lap, so the page must be
+// requested once each time and its miss answered HIT.
+void test_sweep_done_entry(Bench& b) {
+  start(b, 54, true);
+  uint64_t base = region_vpn(5);
+  b.set_layout(PASID_A, base, b.make_layout(PAGE_4K, false));
+  b.latency_min = 12;
+  b.latency_max = 12;
+  int close = 0;
+  uint64_t candidate = base;
+  for (int lead = 0; lead < 10 && b.error.empty(); lead++) {
+    // a page whose first set in the lap leaves room to send its request before the lap gets there
+    uint64_t vpn = 0;
+    unsigned first_set = 0;
+    for (; vpn == 0 && candidate < base + 512; candidate++) {
+      first_set = std::min({set_index(PASID_A, candidate, PAGE_2M), set_index(PASID_A, candidate, PAGE_64K),
+                            set_index(PASID_A, candidate, PAGE_4K)});
+      if (first_set >= 40 && first_set < 250) vpn = candidate;
+    }
+    expect(b, vpn != 0, "no page with room before its sets in this region");
+    if (!b.error.empty()) return;
+
+    int id = b.remap_region(PASID_A, base, b.region(PASID_A, base).current);
+    b.run(8);
+    size_t mark = b.treq_vpns.size();
+    int hits = b.fill_hits;
+    b.hold_agent = true;
+    b.issue_miss(lead % 8, PASID_A, vpn, PAGE_4K);
+    wait_for(b, [&] { return b.treq_vpns.size() > mark; }, 100);
+    wait_for(b, [&] { return b.work_queue.empty() || b.work_queue.front().set + 4 >= first_set; }, 2000);
+    b.run(lead);
+    int completions = b.tcpl_count;
+    b.hold_agent = false;
+    wait_for(b, [&] { return b.tcpl_count > completions; }, 100);
+    uint64_t taken = b.tcpl_cycle;
+    wait_for(b, [&] { return b.invalidation_done(id); }, 4000);
+    b.drain(2000);
+
+    int lag = int(b.work_taken[first_set]) - int(taken);
+    if (lag >= 0 && lag <= 2) close++;
+    int sent = 0;
+    for (size_t k = mark; k < b.treq_vpns.size(); k++) sent += b.treq_vpns[k] == vpn;
+    expect(b, sent == 1, "page requested " + std::to_string(sent) + " times with its completion taken " +
+                             std::to_string(lag) + " cycles before the lap reached its set");
+    expect(b, b.fill_hits == hits + 1, "miss not answered HIT");
+  }
+  expect(b, close > 0, "no completion was taken just before the lap reached its page");
+  finish(b);
+}
+
 // A lone inbound miss that misses all three sizes is answered within 20 cycles of the agent's
 // latency after its handshake: three SRAM reads, the alloc stage, the request, and the hand-over.
 void test_miss_overhead(Bench& b) {
@@ -2749,6 +2805,7 @@ int main(int argc, char** argv) {
       {"utlb_probe_keeps_others", test_utlb_probe_keeps_others},
       {"sweep_miss", test_sweep_miss},
       {"sweep_resend", test_sweep_resend},
+      {"sweep_done_entry", test_sweep_done_entry},
       {"miss_overhead", test_miss_overhead},
       {"handover_rate", test_handover_rate},
       {"reset_mid_traffic", test_reset_mid_traffic},
