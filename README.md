@@ -412,19 +412,38 @@ Each line names the issue and its reason. Tests marked known-failing in
   reports such timeouts instead of failing, and both seeds joined `tests.list`.
   Why the write in seed 1003 waited 83 cycles for its request cannot be seen at
   the ports and was not looked into further.
-- `inv_latency_random` runs of requests for one page can exceed the bound of
-  the interface specification (Translation) of two requests plus two per
-  covering invalidation. On d0f8bf9, seed 1010 requested page 0x7f0001a18000 of
-  PASID 17 five times in a row, from cycle 48093 to 48477, with one covering
-  invalidation open, where four are allowed. Every write to the page in that
-  time came from one drive, so the rule for a completion whose set is all held
-  does not apply. On the current RTL (registered resets and the ATC's install
-  that waits behind a probe of its set) seed 1010 passes and seed 1003 fails the
-  same check instead: page 0x7f0004e7b000 of PASID 17 requested four times from
-  cycle 54372 to 54628 with no covering invalidation. Seed 1003 also fails with
-  the install change taken back, so the change did not cause it. Seed 1003 is
-  listed as a known failure. The extra requests cost translation bandwidth and
-  can cause replays; no data or completion is wrong in these runs.
+- `inv_latency_random` runs of requests for one page exceeded the bound of the
+  interface specification (Translation) of two requests plus two per covering
+  invalidation. On d0f8bf9, seed 1010 requested page 0x7f0001a18000 of PASID 17
+  five times in a row, from cycle 48093 to 48477, with one covering invalidation
+  open, where four are allowed. Every write to the page in that time came from
+  one drive, so the rule for a completion whose set is all held does not apply.
+  That run was not traced, and seed 1010 passes since the registered resets and
+  the ATC's install that waits behind a probe of its set. Seed 1003 then failed
+  the same check, with page 0x7f0004e7b000 of PASID 17 requested four times from
+  cycle 54372 to 54628. A copy of the ATC with display statements showed the
+  cause. The first request came from an inbound miss, and the second from an
+  inbound miss whose SRAM reads came before the install of the first completion.
+  A 4 KiB invalidation of every PASID had joined the running sweep in cycle
+  54148, before both were sent. The lap reached the page's 64 KiB set two cycles
+  after the second completion was taken and its 4 KiB set three cycles after the
+  third, each time while the entry waited for its install, and each time it
+  marked the entry invalidated, so the request was sent a third and a fourth
+  time. Invalidation rule 3 of the specification allows neither, because the
+  request was sent after the invalidation started. A done entry is now marked
+  under the rule of an outstanding request, at most once and only if its request
+  was sent before the invalidation started. Seed 1003 passes with no run of
+  requests over 256 cycles, and the ATC unit test `sweep_done_entry` fails on the
+  earlier rule. The pipeline protocol model still marks a fill not yet written
+  whenever the sweep reaches its set, so the narrower rule was not model-checked.
+- The re-send check of `inv_latency_random` counts an invalidation as covering a
+  page when its range overlaps the page's 2 MiB region, or when its fields make
+  it a sweep (a whole PASID, a global invalidation or a range above 4 KiB). A
+  4 KiB range with `pasid_valid` 0 is swept as well, and invalidations that share
+  a sweep cover their merged range (Invalidation rules, rule 3), so the check can
+  count fewer covering invalidations than the specification does. For the run of
+  seed 1003 above it counted none, where the specification counts one. The check
+  was left as it is.
 - `inv_reset_outstanding` seed 1007 failed on d0f8bf9 at the ATC's own checker,
   which reported an epoch advance into a busy epoch in cycle 2827. The checker
   asserted that the ATS engine never asks for an advance while the next epoch
