@@ -253,7 +253,9 @@ set is cleared. A refill is dropped when a clear of its page falls between its S
 and its install. One translation request is outstanding at a time. A probe marks it
 stale when the probe arrives. A sweep marks it when the sweep reaches its page's set,
 and only if the request was sent before the sweep began, so a request sent during the
-lap is not marked. A stale fill is dropped and requested again.
+lap is not marked. A fill not yet written is marked by the same rule, and a fill already
+waiting when the sweep began counts as sent before it. A stale fill is dropped and
+requested again.
 
 An invalidation whose clears are done joins the open batch in the next cycle. The epoch
 advances from the registered counters when the batch is not empty and the next epoch's
@@ -285,9 +287,9 @@ Restrictions
 2. One page size. Page sizes, splits and merging are in the message model, and a 4 KiB
    probe stands for the three probes of one request. A request therefore has one set,
    and the RTL's rule of marking it at the first of its three sets that the lap reaches
-   is modelled only for that set. That a completion installed in a set the lap has
-   already passed is always marked rests on the argument in the ATC document (Miss
-   table), not on this model.
+   is modelled only for that set. That a completion of a request sent before the lap,
+   installed in a set the lap has already passed, is always marked rests on the
+   argument in the ATC document (Miss table), not on this model.
 3. The translation agent is a ghost. It returns translations of the current generation,
    and a translation is revoked once the completion of a later overlapping invalidation
    has been sent.
@@ -321,7 +323,11 @@ Results
 The figures below were measured by ``make model`` under ``taskset -c 2-7`` on an
 8-core machine loaded by other work (load average near 30), with rumur 2025.02.02, after
 the state-space reductions. The verifiers were generated with ``--pack-state off`` and
-one checker thread. CEX means the variant failed with its expected property.
+one checker thread. CEX means the variant failed with its expected property. The
+pipeline model's rows come from a later ``make model`` run, made at low priority on an
+8-core machine shared with other work (load average near 8), after its sweep stopped
+marking a fill whose request was sent during the lap. The message model gave the same
+state counts in that run.
 
 ================ ======================= ======= =========== =======
 model            variant                 result  states      seconds
@@ -331,9 +337,9 @@ vgd_inval_msg    stale_by_address        CEX     2,332       0
 vgd_inval_msg    release_all_waiters     CEX     35,505      1
 vgd_inval_msg    count_at_fill           CEX     16,570      1
 vgd_inval_msg    retry_read_only_hit     CEX     913,709     44
-vgd_inval_pipe   default                 PASS    21,465      6
-vgd_inval_pipe   count_at_issue          CEX     16,845      2
-vgd_inval_pipe   keep_stale_install      CEX     11,681      2
+vgd_inval_pipe   default                 PASS    21,473      6
+vgd_inval_pipe   count_at_issue          CEX     16,853      2
+vgd_inval_pipe   keep_stale_install      CEX     11,689      1
 ================ ======================= ======= =========== =======
 
 Before the reductions the message model's default run explored 5,441,111 states and

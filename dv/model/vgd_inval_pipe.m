@@ -65,6 +65,8 @@ var
   req_owed : boolean;
   fill : line_t;
   fill_stale : boolean;
+  -- taken before a sweep began, or from a request that was owed, and not yet marked
+  fill_owed : boolean;
 
   -- invalidation engine
   inv : array[inval_t] of inval_entry_t;
@@ -145,6 +147,7 @@ begin
   undefine fill;
   fill.valid := false;
   undefine fill_stale;
+  fill_owed := false;
 
   for i : inval_t do
     undefine inv[i];
@@ -312,12 +315,15 @@ begin
     else
       cleared[sweep_ptr] := true;
       -- a sweep marks the outstanding miss and a fill not yet written only in the set that
-      -- they install into, and the miss only if it was sent before the sweep began
+      -- they install into, and only if the request was sent before the sweep began
       if req_valid & req_owed & req_page = sweep_ptr then
         req_stale := true;
         req_owed := false;
       endif;
-      if fill.valid & fill.xl.page = sweep_ptr then fill_stale := true; endif;
+      if fill.valid & fill_owed & fill.xl.page = sweep_ptr then
+        fill_stale := true;
+        fill_owed := false;
+      endif;
       for i : inval_t do
         if inv[i].state = I_SWEEP then
           inv[i].steps := inv[i].steps - 1;
@@ -344,6 +350,7 @@ begin
     undefine fill;
     fill.valid := false;
     undefine fill_stale;
+    fill_owed := false;
   endif;
 
   -- staged lookup, counted in the cycle of the read
@@ -409,6 +416,7 @@ begin
     fill.xl.page := req_page;
     fill.xl.gen := sent;
     fill_stale := req_stale;
+    fill_owed := req_owed;
     req_valid := false;
     undefine req_stale;
     req_owed := false;
@@ -422,6 +430,7 @@ begin
       inv[sent].steps := PAGES;
       inv[sent].state := I_SWEEP;
       if req_valid then req_owed := true; endif;
+      if fill.valid then fill_owed := true; endif;
     else
       inv[sent].whole := false;
       inv[sent].page := inval_in - 1;

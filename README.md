@@ -332,7 +332,7 @@ Each line names the issue and its reason. Tests marked known-failing in
   response, and the drive's last write and CQE, are single steps (see the Protocol
   models document, State-space reductions). Under `make model` on a loaded
   eight-core machine its default run explores 1,368,144 states in 62 s on one
-  thread, and the pipeline model passes with 21,465 states. The model with two
+  thread, and the pipeline model passes with 21,473 states. The model with two
   miss-table entries has not been run since these reductions.
 - The elaboration check warns that some reads of arrays whose size is not a
   power of two can pass their end (message SV-276); the indexes are in range by
@@ -434,8 +434,11 @@ Each line names the issue and its reason. Tests marked known-failing in
   under the rule of an outstanding request, at most once and only if its request
   was sent before the invalidation started. Seed 1003 passes with no run of
   requests over 256 cycles, and the ATC unit test `sweep_done_entry` fails on the
-  earlier rule. The pipeline protocol model still marks a fill not yet written
-  whenever the sweep reaches its set, so the narrower rule was not model-checked.
+  earlier rule. The pipeline protocol model follows the same rule and passes
+  (`make model`). Its agent answers with the translation current at the
+  completion, so it shows that a fill waiting when a sweep begins must be marked
+  (without that mark it fails) but cannot show the mark of a fill whose request
+  was sent before the sweep and answered during it.
 - The re-send check of `inv_latency_random` counts an invalidation as covering a
   page when its range overlaps the page's 2 MiB region, or when its fields make
   it a sweep (a whole PASID, a global invalidation or a range above 4 KiB). A
