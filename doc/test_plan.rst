@@ -683,8 +683,7 @@ seeds)                           invalidates ranges, whole PASIDs and everything
                                  a staging timeout. Staging timeouts
                                  (REPLAY_COUNT, since every page stays mapped)
                                  are reported, not failed, and are printed with
-                                 the replays and re-sends as a figure. Seed 1003
-                                 is a known failure of the chain check
+                                 the replays and re-sends as a figure
 inv_remap_in_flight              every destination page of 24 requests moved
                                  once while its commands are in flight
 inv_32_in_flight                 31 single pages and one 64 KiB sweep, then 32
@@ -730,8 +729,51 @@ inv_kinds_clear                  a cached page moved by the agent without an
 A request counts as sent again when it follows the completion of the previous
 request for the same page within 16 cycles, and a chain is a request with the
 re-sends that follow it. An invalidation covers it when its PASID matches and
-its range overlaps the page's 2 MiB region. Because the agent answers within
-90 cycles, a chain longer than the staging limit holds at least two re-sends.
+its range overlaps the page's 2 MiB region. Every invalidation that the sweep
+applies (a whole PASID, a global invalidation or a range above 4 KiB) and that is
+open during the chain is counted as covering too, because invalidations that
+share a sweep cover their merged range (Invalidation rules, rule 3). Because the
+agent answers within 90 cycles, a chain longer than the staging limit holds at
+least two re-sends.
+
+The bridge also sweeps a 4 KiB range with ``pasid_valid`` 0, which the check
+counts only where it overlaps the page's region, so the check can count fewer
+covering invalidations than the specification does. In the run of seed 1003 on
+``d0f8bf9`` (Soak runs, Results) it counted none where the specification counts
+one. The check was left as it is.
+
+A write whose SRAM lookup comes before the install of its page's completion, and
+which reaches the miss table after that completion was accepted, makes a new
+request for the page (Translation). The ports do not tell such a request from a
+re-send, and the bound of two requests plus two per covering invalidation
+allows for it. In seed 40, page 0x7f0001003000 of PASID 17 was requested four
+times: two requests came from writes that raced an install, and one was the
+re-send after the one covering probe. This was seen in a copy of the miss table
+with display statements. Every install of the page took a way, so no set full
+of held ways was involved. With the earlier rule, which marks a request stale at
+each of a sweep's three sets, applied to a copy of the RTL, the check failed in
+seed 140 (five requests with one covering invalidation) and passed in seed 40,
+which had eight staging timeouts and chains of up to 414 cycles. The ATC unit
+test ``install_race`` shows the race, and ``sweep_resend`` checks the marking
+rule. A miss that finds its request already completed does not take the
+completed translation. These runs used ``dv/run_top.sh`` on the read-only build,
+and the commit was not recorded (the figures were first given with commit
+``b7dccdc``).
+
+Inbound misses are keyed at 4 KiB (ATC, Miss table), so after a 2 MiB page is
+invalidated every 4 KiB page written before the new completion arrives makes a
+request of its own. With the same runs, the earlier keying and the 4 KiB keying
+gave these figures:
+
+=========== ======================== ============= ============
+Seed        Keying                   Translation   REPLAY_COUNT
+                                     requests
+=========== ======================== ============= ============
+40          before                   3,203         8
+40          4 KiB                    3,641         1
+140         before                   3,695         5
+140         4 KiB                    4,073         1
+=========== ======================== ============= ============
 
 Page sizes
 ~~~~~~~~~~
@@ -881,6 +923,14 @@ ready may be high, and no transfer taken, while the clock of the unit behind the
 port was closed at the edge. The units are those of the Power section of the
 specification (registers, inbound router, ATC for ``ats_tcpl``, ATS engine for
 ``ats_inv`` and ``ats_prgrsp``).
+
+Because the clock-gate enables come from flops, a valid that finds the clock
+behind its port gated waits one cycle for ready (Power). In
+``power_random_traffic`` seed 309 no gate closed while requests were in
+flight, where the earlier combinational enables closed three gates for about 1%
+of the run. No inbound write met a closed clock in that test with either
+design, so the 16-cycle wake bound is measured on gated clocks by
+``power_wake`` alone. The commit of these runs was not recorded.
 
 Write path
 ~~~~~~~~~~
@@ -1095,6 +1145,129 @@ as a fixed-seed test, so that ``make test`` runs it from then on. A failure
 that is not fixed carries the known flag there and a reason under Known issues
 in the README.
 
+Results
+~~~~~~~
+
+``make soak`` was run on commit ``d0f8bf9`` with ``JOBS=3``, at low priority on
+a machine shared with other work. Seeds 1000 to 1049 were run, and for
+``write_random`` 1000 to 1050 without 1022, which ``tests_rw.list`` already
+gives. The run finished in 88 minutes, and the run queue was held for about 8 of
+them while failing seeds were run again. All 29 test and build pairs ran 50
+seeds. Ten of the 1,450 runs failed, all in the read-only build, and each failed
+seed failed again when run alone.
+
+=============================== ========== ========= ============
+Test                            Build      Seeds run Seeds failed
+=============================== ========== ========= ============
+prq_random                      read-only  50        0
+power_random_quiesce            read-only  50        0
+power_wake_random               read-only  50        0
+power_random_traffic            read-only  50        0
+power_random_traffic            read-write 50        0
+random_traffic_backpressure     read-only  50        0
+random_traffic_backpressure     read-write 50        0
+random_traffic                  read-only  50        0
+random_traffic                  read-write 50        0
+inv_latency_random              read-only  50        3
+write_random                    read-write 50        0
+random_recovery                 read-only  50        0
+write_reset_mid_transfer        read-write 50        0
+inv_remap_in_flight             read-only  50        0
+inv_remap_in_flight             read-write 50        0
+write_backpressure_s_axi_r      read-write 50        0
+inv_reset_outstanding           read-only  50        1
+backpressure_s_axil_and_agent   read-only  50        0
+reset_mid_traffic               read-only  50        0
+reset_mid_traffic               read-write 50        0
+write_backpressure_m_mem_r      read-write 50        0
+write_read_mixed                read-write 50        0
+write_read_sizes_and_ids        read-write 50        0
+write_backpressure_m_up_r       read-write 50        0
+backpressure_s_axi_responses    read-only  50        0
+inv_long_b_latency              read-only  50        0
+backpressure_s_axi_b            read-only  50        6
+backpressure_m_up               read-only  50        0
+backpressure_m_mem              read-only  50        0
+=============================== ========== ========= ============
+
+The failures and what was changed after them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 35 35
+
+   * - Test
+     - Seeds
+     - Failure and cause
+     - Change
+   * - backpressure_s_axi_b
+     - 1000, 1005, 1006, 1013, 1035, 1049
+     - The drive model reported a completion entry at its B response. With
+       BREADY held low by the link in 80% of cycles, the bridge took the entry,
+       ended the command and wrote its record before that B, which the
+       specification allows (Completion).
+     - The drive model also reports an entry when the bridge takes its last
+       beat. The scoreboard checks the record, the replay and the reuse of the
+       tag against that, and data writes still at their own B. Seeds 1000 and
+       1006 are in ``tests.list``.
+   * - inv_latency_random
+     - 1003, 1006
+     - A check allowed no staging timeout while every run of translation
+       requests stayed inside the 256-cycle staging limit, but the
+       specification bounds the answer only for a lone miss. In seed 1003 a
+       write to page 0x7f00008cc000 of PASID 17 missed while a request for
+       another page was outstanding and four invalidations were open, waited
+       83 cycles before its page was requested, and timed out. In seed 1006
+       writes to page 0x7f1001436000 of PASID 23 waited across two runs of
+       requests.
+     - Such timeouts are reported instead of failed. Both seeds are in
+       ``tests.list``. Why the write of seed 1003 waited 83 cycles for its
+       request cannot be seen at the ports and was not looked into further.
+   * - inv_latency_random
+     - 1010
+     - Page 0x7f0001a18000 of PASID 17 was requested five times in a row, from
+       cycle 48093 to 48477, with one covering invalidation open, where the
+       re-send bound allows four. Every write to the page in that time came
+       from one drive, so the rule for a completion whose set is all held does
+       not apply. The run was not traced.
+     - None for this seed. It passes since the registered resets and the
+       ATC's install that waits behind a probe of its own set, and is in
+       ``tests.list``.
+   * - inv_reset_outstanding
+     - 1007
+     - The ATC's checker reported an epoch advance into a busy epoch in cycle
+       2827. It asserted that the ATS engine never asks for an advance while
+       the next epoch drains, but the engine asks whenever it has an open
+       batch, and the epoch itself waits until the next epoch is idle
+       (Invalidation rules, rule 7), which the proof epoch_advance covers.
+     - The checker asserts that the epoch does not move while the next epoch
+       drains. Seed 1007 passes and is in ``tests.list``.
+
+Once its timeouts were reported rather than failed, seed 1003 of
+``inv_latency_random`` failed the re-send bound, with page 0x7f0004e7b000 of
+PASID 17 requested four times from cycle 54372 to 54628. A copy of the ATC with
+display statements showed the cause. The first request came from an inbound
+miss, and the second from an inbound miss whose SRAM reads came before the
+install of the first completion. A 4 KiB invalidation of every PASID had joined
+the running sweep in cycle 54148, before both were sent. The lap reached the
+page's 64 KiB set two cycles after the second completion was taken and its
+4 KiB set three cycles after the third, each time while the entry waited for
+its install, and each time it marked the entry invalidated, so the request was
+sent a third and a fourth time. Rule 3 of the Invalidation rules allows
+neither, because the request was sent after the invalidation started. A done
+entry is now marked under the rule of an outstanding request, at most once and
+only if its request was sent before the invalidation started. Seed 1003 then
+passes with no run of requests over 256 cycles, and the ATC unit test
+``sweep_done_entry`` fails on the earlier rule. The pipeline protocol model
+follows the same rule (Protocol models, Pipeline model).
+
+An earlier soak on commit ``24f4695``, before the ATC's page-size and re-send
+changes, ran seeds from 1000 with ``JOBS=3`` and was stopped after 84 minutes.
+21 of the 29 pairs reached 50 seeds, one more ran 2, and 7 were not run. 50 of
+its 1,052 runs failed: 49 of the 50 seeds of ``inv_latency_random`` on the
+re-send bound, which those ATC changes fixed, and seed 1022 of ``write_random``,
+which passes since and is in ``tests_rw.list``.
+
 Coverage
 --------
 
@@ -1111,7 +1284,9 @@ is less than running the tests twice.
 ``make coverage`` runs ``dv/run_coverage.sh``, which reports from the data of
 that run. A hash of every file under ``rtl/`` and ``dv/`` is kept with the data
 in ``build/coverage/tree``, and when it no longer matches the sources, or there
-is no data, the tests are run first. ``--report-only`` reports from whatever
+is no data, the tests are run first. A change of the simulator or of the
+Makefile alone therefore does not make the target run the tests again.
+``--report-only`` reports from whatever
 data is there.
 
 ``JOBS`` (default: the number of CPUs) limits the parallel work. The top-level
@@ -1282,8 +1457,9 @@ because the interface specification keeps that clock running while a
 translation request is outstanding. The wake from ``ats_tcpl`` is therefore
 reached by the completion for no request that ``power_wake_ports`` offers to a
 fully gated bridge. ``power_wake_translation`` asks for a due completion at a
-closed ATC clock, which the specification rules out, and stays listed as a
-known failure in the README.
+closed ATC clock, which the specification rules out, and no such completion
+came in its 14,410 cycles with hysteresis 4. It stays listed as a known failure
+in ``tests.list``.
 
 The top-level checker's own Q-channel cover, ``qreq_seen_c``, exists only
 where the checker is bound for a build without the power manager. Both builds
@@ -1551,7 +1727,9 @@ baseline passes. The copies share one compiler cache (ccache, in
 ``build/ccache``), and a mutant is built only after the baseline of its test,
 so that the files its fault leaves unchanged are taken from the cache. A fault
 changes the generated header of its module, which most generated files of a
-unit testbench include, so the cache saves most for the top-level rows. A failing check, a bound checker assertion, a crash of the
+unit testbench include, so the cache saves most for the top-level rows. In
+one count, 6 of the 56 compiles of an ATC mutant and 44 of the 49 compiles of a
+top-level mutant came from the cache (``make mutants``, commit not recorded). A failing check, a bound checker assertion, a crash of the
 simulation or the testbench's own cycle watchdog is a kill. A build error, a
 line that no longer matches, and the wall-clock limit of one build and test
 (``--wall``, 900 s under ``make mutants``) are never kills. A surviving row
@@ -1571,7 +1749,9 @@ Results
 
 The 42 rows that the table held before the fifth draw stood at 40 killed and 2
 waived (m24 and m37) when ``make mutants`` last counted them before that draw,
-on a commit that this document does not record. They were not run again with
+on a commit that this document does not record. m24 (the AxUSER of an idle
+read channel) and m37 (a two-bit count compared only for equality) are waived
+as equivalent by reading the RTL. No equivalence proof was run for them. They were not run again with
 the fifth draw. Four of them (m1, m38, m9 and m40) have left the table since.
 
 The 13 rows of the fifth draw were first run on commit ``c68a46d``, the table's
@@ -1635,6 +1815,32 @@ The rows that were not killed in the first run were answered as follows.
   same script given ``now + 256 + 1`` failed on the partition of
   ``read_index``.
 
+CI run
+------
+
+``.ci/run`` passed on a clean clone of commit ``8e5b6c4`` in 19.6 minutes on
+eight CPUs of a machine that ran two unit layouts of three CPUs each at the
+same time (76 CPU-minutes user and 6 system). Later commits change documents,
+the layout settings and a comment of the constraints only. The target is
+30 minutes on eight cores and under 120 minutes on two.
+
+================================================ ===============
+Part                                             Minutes
+================================================ ===============
+``make test`` (687 tests and the unit suites)    7.6
+``make mutants`` (51 rows)                       8.6
+``make formal`` (19 proofs)                      2.9
+lint, elaboration and the coverage report        under 1
+================================================ ===============
+
+On two CPUs (``taskset -c 0,1``, ``nproc`` 2) ``.ci/run`` last passed on commit
+``9ceb9dc``, in 34.4 minutes (66 CPU-minutes). The current suite, with four
+more proofs and about 25 more tests, was not run on two CPUs, and no run was
+made on eight CPUs alone. The compiles of the two top-level coverage
+testbenches are the longest part of ``make test``. In ``make mutants`` the cold
+build of the write-path baseline holds back the write-path mutants, which start
+only after it.
+
 Design review coverage
 ----------------------
 
@@ -1681,6 +1887,24 @@ Known gaps
   reads are served rather than a rate. ``write_hbm_reads_m_up_stalled_limit``
   checks only that held pieces go once ``m_up`` takes reads again, not that
   they are held.
+* The re-send bound of ``inv_latency_random`` can count fewer covering
+  invalidations than the specification, because it does not count a 4 KiB
+  range with ``pasid_valid`` 0 as a sweep (Invalidation, above).
+* The write-path tests change source memory only by page moves, never by a
+  write during a test.
+* The rule for data written after a completion entry (Inbound access rules) was
+  measured by a sweep of the AW from 0 to 60 cycles after the entry's last
+  beat, with nothing else queued. It was run once and is not in the suite.
+  Every AW up to 8 cycles was accepted, and ``data_after_cqe_refused`` checks
+  the refusal at 9. That a write arriving after the tag has been placed for
+  its next command is taken as a write of that command was read from the RTL,
+  and no test drives it.
+* The random power-up test of the reorder buffer (``random_state``) most likely
+  runs its four states from one start state. Verilator takes a model's
+  reset values from the thread's context, which is fixed by the first model
+  built, so the seeds of the later contexts are not used. This was found by
+  reading the simulator's runtime and by a trial in the ATS testbench that was
+  not kept. The reorder buffer's test itself was not run to confirm it.
 * The interrupt check allows 16 cycles from a record's B to its group bit. The
   specification says the output is registered but gives no bound.
 * The scoreboard cannot tell which of several failing commands the bridge saw
