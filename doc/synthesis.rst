@@ -491,9 +491,16 @@ and fails on a missing file or section or a line that it cannot parse. A unit
 counts as met only with extracted parasitics, no negative slack at either corner,
 no unrouted net and an empty DRC report.
 
+The unrouted-net count finds only nets without wires. An open net that has
+wires is caught by the router's own routed check alone, which the checks file
+also reports.
+
 ``make pnr-eqcheck`` proves each routed netlist (``6_final.v``) equal to the
 reference of its own synthesis run, with the macros compared at their pins. A
-check that does not end with a proof is a failure.
+check that does not end with a proof is a failure. Where the reference reads
+past the end of an array whose size is not a power of two, the check lets the
+netlist take any value where the reference is unknown, and the result is marked
+``equal (x free)``. Every unit but ``vgd_regs`` and ``vgd_pwr`` needed this.
 
 Results
 ~~~~~~~
@@ -563,10 +570,17 @@ vgd_ro  vgd_sub       45,398   28,149   88      464       75       724       15 
 vgd_ro  vgd_inb       294,583  108,303  82      299       47       838       20       0         0    equal (x free)  9.0
 vgd_ro  vgd_atc       262,996  51,107   34      96        57       522       12       0         0    equal (x free)  7.8
 vgd_rw  vgd_inb       316,750  110,735  82      262       58       816       20       0         0    equal (x free)  9.5
-vgd_rw  vgd_atc       398,068  68,185   34      88       57       504       25       0         0    equal (x free)  12.4
+vgd_rw  vgd_atc       398,068  68,185   34      88        57       504       25       0         0    equal (x free)  12.4
 ======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==============  ==========
 
 All five met with extracted parasitics.
+
+``vgd_ring`` gained a registered count of descriptor reads after these layouts
+(interface specification, Fetch and arbitration) and was not laid out again.
+Its read-only unit synthesis (``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_ring
+PNR_STOP=synth``) on commit 3246195 met the clock by 291 ps with the count, with
+8,268 flops, and by 266 ps without it, with 8,265. None of the five worst paths
+passes through the count.
 
 The utilizations of the earlier runs were set for pin counts that included the
 configuration of every unit. At the default 40%, the pin placer refused
@@ -709,7 +723,7 @@ Both read the platform's RVT cell models of ASAP7 and the macro models of
 ``dv/macros``. The bound checkers of ``rtl/checkers.f`` name signals inside the
 units, so neither target reads them.
 
-===================== ====================================== ========================================
+===================== ====================================== ===============================================
 Target                Testbench                              Run
 ===================== ====================================== ===============================================
 ``make gate-sim``     the top-level C++ environment of       one test, ``example_descriptor`` with seed 1
@@ -768,7 +782,6 @@ fault, not committed) failed ``example_descriptor`` on the scoreboard's data che
 (byte 0xc9 written where 0xe9 was due). The reset testbench run with its first
 checked edge at R0 (parameter ``FIRST_CHECKED`` at 0) reported ten unknown
 control outputs after R0 and nine after R1, and none from R2 on.
-=======
 
 What was not run
 ----------------
@@ -777,6 +790,9 @@ The synthesis targets time setup at the slow corner only, and their static
 timing figures are not sign-off figures, because no buffering, placement or
 propagated clock is applied. ``make synth-units`` was not run on the read-write
 build. Hold and the fast corner were timed only in the unit layouts, and the whole
-block was not laid out. The gate-level checks ran on the read-only netlist only,
+block was not laid out. That the read-only build is unchanged by the write
+path was checked by flop counts and timing only. An equivalence check of the
+ATC's read-only build did not decide within 1,318 s (recorded with commit
+bfba24a, before the registered reset). The gate-level checks ran on the read-only netlist only,
 one test on it, with the cell models' timing off and no SDF, and the
 read-write netlist was not simulated.
