@@ -293,7 +293,9 @@ Restrictions
    argument in the ATC document (Miss table), not on this model.
 3. The translation agent is a ghost. It returns translations of the current generation,
    and a translation is revoked once the completion of a later overlapping invalidation
-   has been sent.
+   has been sent. The model therefore shows that a fill already waiting when a sweep
+   begins must be marked (without that mark it fails), but it cannot show the mark of
+   a fill whose request was sent before the sweep and answered during it.
 4. Replay, command completion and the per-tag counters are left out. A discarded burst
    simply finishes.
 5. The staged drain has its own path to the master and is never held.
