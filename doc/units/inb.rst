@@ -566,7 +566,10 @@ Limitations
   bursts only 512 beats are used, and shorter bursts behind a stalled master
   fill the slots with fewer beats still. One-beat bursts at the full rate whose
   fills all take close to 256 cycles would need 257 slots and stall the link
-  briefly.
+  briefly. With ``m_mem`` stalled the port stops accepting once all 256 slots are
+  held, and because the drives' bursts average under two beats, about 460 of the
+  1,024 beats are then in use (``backpressure_m_mem`` in ``make test``, commit not
+  recorded).
 * The miss queue holds 4 bursts. If the ATC holds ``miss_ready`` low longer
   than that, data bursts that missed back-pressure the link.
 * Every data beat is written to and read from staging once, hits included.
