@@ -101,7 +101,8 @@ response and the lookups of a replay. The cpl_va check of a WRITE still asks for
 write permission, because the completion record is written there. Cutting, pins,
 wait lists, replay and the SQ reservation are the same as for a READ, and the
 opcode is passed to the submission engine in ``command``. The read-only build
-stores no read-only bit and always sets ``need_write`` and ``write``.
+stores no read-only bit and always sets ``need_write`` and ``write``. It still
+elaborates the opcode compare for WRITE commands, which no READ uses.
 
 Engine
 ------
