@@ -1023,7 +1023,9 @@ rules below, which the design keeps.
    installed in after the invalidation joined the sweep; a completion taken
    before that visit is cleared later in the same lap. A translation request is
    therefore sent again at most once for each invalidation that covers it, where
-   invalidations that share a sweep cover their merged range.
+   invalidations that share a sweep cover their merged range. Ranges of more than
+   4 KiB, ranges with pasid_valid 0, whole-PASID and global invalidations are
+   applied by the sweep. Other ranges are applied by targeted probes.
 4. A completion is handed only to the waiters whose addresses lie inside the
    returned page. Every other waiter is requested again at its own address.
 5. A request stays subject to invalidation until its last waiter has taken the

@@ -730,17 +730,17 @@ A request counts as sent again when it follows the completion of the previous
 request for the same page within 16 cycles, and a chain is a request with the
 re-sends that follow it. An invalidation covers it when its PASID matches and
 its range overlaps the page's 2 MiB region. Every invalidation that the sweep
-applies (a whole PASID, a global invalidation or a range above 4 KiB) and that is
-open during the chain is counted as covering too, because invalidations that
-share a sweep cover their merged range (Invalidation rules, rule 3). Because the
-agent answers within 90 cycles, a chain longer than the staging limit holds at
-least two re-sends.
+applies (a whole PASID, a global invalidation, a range above 4 KiB or a range
+with ``pasid_valid`` 0) and that is open during the chain is counted as covering
+too, because invalidations that share a sweep cover their merged range
+(Invalidation rules, rule 3). Because the agent answers within 90 cycles, a chain
+longer than the staging limit holds at least two re-sends.
 
-The bridge also sweeps a 4 KiB range with ``pasid_valid`` 0, which the check
-counts only where it overlaps the page's region, so the check can count fewer
-covering invalidations than the specification does. In the run of seed 1003 on
-``d0f8bf9`` (Soak runs, Results) it counted none where the specification counts
-one. The check was left as it is.
+Until the release the check did not count a 4 KiB range with ``pasid_valid`` 0
+as a sweep, so it could count fewer covering invalidations than the
+specification. In the run of seed 1003 on ``d0f8bf9`` (Soak runs, Results) it
+counted none where the specification counts one. Seeds 40, 140, 1003, 1006,
+1010 and 2028 pass with the corrected count on the release RTL.
 
 A write whose SRAM lookup comes before the install of its page's completion, and
 which reaches the miss table after that completion was accepted, makes a new
@@ -1887,9 +1887,6 @@ Known gaps
   reads are served rather than a rate. ``write_hbm_reads_m_up_stalled_limit``
   checks only that held pieces go once ``m_up`` takes reads again, not that
   they are held.
-* The re-send bound of ``inv_latency_random`` can count fewer covering
-  invalidations than the specification, because it does not count a 4 KiB
-  range with ``pasid_valid`` 0 as a sweep (Invalidation, above).
 * The write-path tests change source memory only by page moves, never by a
   write during a test.
 * The rule for data written after a completion entry (Inbound access rules) was

@@ -70,9 +70,9 @@ inline bool covers(const InvalidationRecord& record, uint32_t pasid, uint64_t vp
   return record.va < region + (1ULL << 21) && region < end;
 }
 
-// ranges above 4 KiB, whole PASIDs and global clears are applied by the sweep
+// ranges above 4 KiB or of every PASID, whole PASIDs and global clears are applied by the sweep
 inline bool sweeps(const InvalidationRecord& record) {
-  return record.kind != InvalidationKind::kRange || record.size_log2 > 12;
+  return record.kind != InvalidationKind::kRange || record.size_log2 > 12 || !record.pasid_valid;
 }
 
 struct ResendFigures {
