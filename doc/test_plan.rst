@@ -736,11 +736,11 @@ too, because invalidations that share a sweep cover their merged range
 (Invalidation rules, rule 3). Because the agent answers within 90 cycles, a chain
 longer than the staging limit holds at least two re-sends.
 
-Until the release the check did not count a 4 KiB range with ``pasid_valid`` 0
+An earlier form of the check did not count a 4 KiB range with ``pasid_valid`` 0
 as a sweep, so it could count fewer covering invalidations than the
 specification. In the run of seed 1003 on ``d0f8bf9`` (Soak runs, Results) it
 counted none where the specification counts one. Seeds 40, 140, 1003, 1006,
-1010 and 2028 pass with the corrected count on the release RTL.
+1010 and 2028 pass with the corrected count on commit ``b497b94``.
 
 A write whose SRAM lookup comes before the install of its page's completion, and
 which reaches the miss table after that completion was accepted, makes a new
