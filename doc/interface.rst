@@ -232,8 +232,9 @@ Q-channel and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``qreqn`` (in), ``qacceptn``, ``qdeny`` and ``qactive`` (out) form an AMBA
-Q-channel. All three outputs are registered and change one cycle after the input
-that causes them, so none of them glitches. A rise of ``qreqn`` before the bridge
+Q-channel. All three outputs are registered, so none of them glitches. Each changes
+one cycle after the input that causes it, except that with the ATC flush of
+POWER_POLICY[0] ``qacceptn`` falls once the flush has ended (see `Power`_). A rise of ``qreqn`` before the bridge
 has answered is a controller error. See `Power`_.
 
 ``irq_group[g]`` (out) is a level interrupt for rings 8g to 8g+7. It is high while
