@@ -301,6 +301,65 @@ responses, so it was taken back; the specification gives no bound on when the
 count is seen. The read-write build's margin is therefore far below the spread
 between runs.
 
+Final RTL
+---------
+
+``make synth`` (``SYNTH_THREADS=2``, on a machine shared with other jobs) on
+commit f44da44, whose RTL is that of release 1.0. Against e46e6e3 it holds the
+VERSION register, the ring interrupt enable carried once, the ring's count of
+outstanding descriptor reads, the ATC's mark of a done miss-table entry, and two
+changes of the inbound router made for the path of +6 ps above:
+
+* the write refusal is registered before the refusal queue, and sent straight
+  from that register when nothing waits, so REJECT_COUNT moves in the same cycle
+  as before;
+* the pick of the next completion entry is made from the next pending set and
+  registered, so the 128-bit entry select toward the completion queue starts at a
+  flop. Without it, a run with the first change alone missed by 240 ps on that
+  select, whose net of 37 loads was left unbuffered.
+
+============== ========= ======= ========= =======
+Unit           Read-only         Read-write
+-------------- ----------------- -----------------
+\              Flop bits Data    Flop bits Data
+============== ========= ======= ========= =======
+vgd_regs       15,433    +444    15,433    +337
+vgd_ring       7,895     +342    7,895     +261
+vgd_split      7,809     +162    7,820     +90
+vgd_atc        34,687    +359    51,640    +106
+vgd_ats        12,783    +379    12,816    +211
+vgd_rcv        8,574     +652    8,574     +415
+vgd_sub        4,071     +631    4,071     +620
+vgd_inb        45,653    -143    46,995    +61
+vgd_cpl        13,813    +304    13,814    +447
+vgd_mem_port   3,652     +1,544  3,666     +1,232
+vgd_up_port    2,504     +1,331  3,665     +1,339
+vgd_pwr        179       +1,527  196       +1,521
+vgd_wrp        none      none    12,566    +641
+whole build    157,054   -143    189,152   +61
+============== ========= ======= ========= =======
+
+==================================== ================ ================
+Figure                               Read-only        Read-write
+==================================== ================ ================
+cells, macros included               789,917          969,400
+area (um2), macros included          289,143          326,856
+latches                              0                0
+synthesis estimate with layout       +7 ps            +19 ps
+buffering, worst path
+==================================== ================ ================
+
+The read-write build meets the clock by 61 ps, from the inbound router's list of
+free write IDs into the staging ready queues (34 cells). The read-only build
+misses by 143 ps, from the inbound router's finished-command flags through the
+pick of one among 1,024 and back into the flags (42 cells, with nets of 29 to 39
+loads left unbuffered). That logic is the same in both builds and is unchanged
+since e46e6e3, where it was not among the worst paths of the read-only build
+and met by 108 ps in the read-write run, so the miss is the spread between runs
+described under Results. It is listed among the known issues with the figures of
+this run. Both inbound router layouts of commit f44da44 meet (Layout, Results). The flop counts of this run
+are those of ``dv/tests/cases/flops_ro.tsv`` and ``flops_rw.tsv``.
+
 Flop bits per unit
 ------------------
 
