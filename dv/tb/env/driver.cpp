@@ -11,17 +11,12 @@ namespace vgd {
 
 namespace {
 
-constexpr uint32_t kRegCaps = 0x0004;
-constexpr uint32_t kRegCtrl = 0x0008;
 constexpr uint32_t kRegApertureLo = 0x0010;
 constexpr uint32_t kRegApertureHi = 0x0014;
 constexpr uint32_t kRegHbmBaseLo = 0x0018;
 constexpr uint32_t kRegHbmBaseHi = 0x001c;
 constexpr uint32_t kRegHbmLimitLo = 0x0020;
 constexpr uint32_t kRegHbmLimitHi = 0x0024;
-
-uint32_t ring_reg(unsigned ring, uint32_t offset) { return 0x1000 + 0x40 * ring + offset; }
-uint32_t drive_reg(unsigned drive, uint32_t offset) { return 0x3000 + 0x80 * drive + offset; }
 
 std::string hex(uint64_t value) {
   char text[24];

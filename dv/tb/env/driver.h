@@ -10,6 +10,13 @@
 
 namespace vgd {
 
+// registers the driver programs
+constexpr uint32_t kRegCaps = 0x0004;
+constexpr uint32_t kRegCtrl = 0x0008;
+
+inline uint32_t ring_reg(unsigned ring, uint32_t offset) { return 0x1000 + 0x40 * ring + offset; }
+inline uint32_t drive_reg(unsigned drive, uint32_t offset) { return 0x3000 + 0x80 * drive + offset; }
+
 struct DriverConfig {
   uint64_t aperture = 0x0000'00f0'0000'0000ULL;
   uint64_t hbm_base = 0x0000'0010'0000'0000ULL;

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdint>
+#include <limits>
 #include <string>
 #include <vector>
 
@@ -18,6 +19,11 @@
 
 namespace vgd {
 
+constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
+
+constexpr uint32_t kRegId = 0x0000;
+constexpr uint32_t kRegVersion = 0x000c;
+constexpr uint32_t kRegPowerPolicy = 0x0030;
 constexpr uint32_t kRegEventStatus = 0x0050;
 constexpr uint32_t kRegStaleCount = 0x0054;
 constexpr uint32_t kRegDupCount = 0x0058;
@@ -31,6 +37,10 @@ constexpr uint32_t kRegPrgTimeout = 0x0034;
 constexpr uint32_t kRegTimeoutCount = 0x0068;
 constexpr uint32_t kRegPrgTimeoutCount = 0x006c;
 
+constexpr uint32_t kIdValue = 0x5647'4401;
+constexpr uint32_t kVersionValue = 0x0001'0000;
+
+constexpr uint32_t kEventRefused = 1u << 2;
 constexpr uint32_t kEventReplay = 1u << 3;
 constexpr uint32_t kEventPrgTimeout = 1u << 4;
 constexpr uint32_t kEventPrgDrop = 1u << 5;
@@ -38,6 +48,14 @@ constexpr uint32_t kEventPrgDrop = 1u << 5;
 inline uint32_t ring_status_reg(unsigned ring) { return 0x1000 + 0x40 * ring + 0x24; }
 inline uint32_t ring_head_reg(unsigned ring) { return 0x1000 + 0x40 * ring + 0x1c; }
 inline uint32_t ring_ctrl_reg(unsigned ring) { return 0x1000 + 0x40 * ring + 0x18; }
+inline uint32_t doorbell_reg(unsigned ring) { return 0x2000 + 4 * ring; }
+inline uint32_t mailbox_reg(unsigned drive, uint32_t offset) { return 0x4000 + 0x80 * drive + offset; }
+
+inline std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
 
 inline Descriptor read_descriptor(unsigned drive, uint32_t nsid, uint64_t slba, uint16_t nlb, uint64_t dst,
                                   uint64_t cpl, uint16_t tag, uint32_t pasid, bool irq = false) {

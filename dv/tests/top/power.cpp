@@ -1,6 +1,5 @@
 #include <cstdio>
 #include <fstream>
-#include <limits>
 #include <sstream>
 
 #include "Vvgd_top___024root.h"
@@ -12,12 +11,8 @@ namespace vgd {
 namespace {
 
 constexpr uint32_t kPasid = 17;
-constexpr uint32_t kRegId = 0x0000;
-constexpr uint32_t kRegPowerPolicy = 0x0030;
-constexpr uint32_t kIdValue = 0x5647'4401;
 constexpr uint32_t kPolicyReset = 0x0100'0000;
 constexpr uint32_t kPolicyFields = 0xffff'0001;
-constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
 
 // wake and gating limits
 constexpr uint64_t kWakeBound = 16;

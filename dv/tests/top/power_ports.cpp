@@ -1,6 +1,5 @@
 #include <array>
 #include <cstdio>
-#include <limits>
 
 #include "Vvgd_top___024root.h"
 #include "common.h"
@@ -10,11 +9,6 @@ namespace vgd {
 namespace {
 
 constexpr uint32_t kPasid = 19;
-constexpr uint32_t kRegId = 0x0000;
-constexpr uint32_t kRegPowerPolicy = 0x0030;
-constexpr uint32_t kIdValue = 0x5647'4401;
-constexpr uint32_t kEventPrgDropBit = 1u << 5;
-constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
 constexpr uint64_t kWakeBound = 16;
 constexpr uint64_t kFillCycles = 1100;
 
@@ -360,7 +354,7 @@ VGD_TEST(power_wake_ports) {
   bench.policy(64, false);
   const uint32_t rejects = env.reg_read(kRegRejectCount);
   const uint32_t events = env.reg_read(kRegEventStatus);
-  env.check(!(events & kEventPrgDropBit), "EVENT_STATUS[5] set before any page response");
+  env.check(!(events & kEventPrgDrop), "EVENT_STATUS[5] set before any page response");
 
   constexpr unsigned kRounds = 3;
   for (unsigned round = 0; round < kRounds; ++round) {
@@ -381,7 +375,7 @@ VGD_TEST(power_wake_ports) {
   }
 
   env.check(env.reg_read(kRegRejectCount) == rejects + 2 * kRounds, "REJECT_COUNT did not count the refused writes");
-  env.check(env.reg_read(kRegEventStatus) & kEventPrgDropBit, "stray page responses did not set EVENT_STATUS[5]");
+  env.check(env.reg_read(kRegEventStatus) & kEventPrgDrop, "stray page responses did not set EVENT_STATUS[5]");
 
   // one traffic pass after the wakes
   TrafficShape shape;

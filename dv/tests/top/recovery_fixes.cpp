@@ -9,8 +9,6 @@ namespace vgd {
 
 namespace {
 
-uint32_t mailbox_reg(unsigned drive, uint32_t offset) { return 0x4000 + 0x80 * drive + offset; }
-
 void mailbox_submit(Env& env, unsigned drive, uint32_t dword0) {
   for (unsigned n = 0; n < 16; ++n) env.reg_write(mailbox_reg(drive, 4 * n), n == 0 ? dword0 : 0);
   env.reg_write(mailbox_reg(drive, 0x40), 1);

@@ -1,5 +1,4 @@
 #include <bitset>
-#include <limits>
 
 #include "common.h"
 
@@ -8,26 +7,6 @@ namespace vgd {
 namespace {
 
 constexpr uint32_t kPasid = 23;
-constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
-
-constexpr uint32_t kRegId = 0x0000;
-constexpr uint32_t kRegCaps = 0x0004;
-constexpr uint32_t kRegCtrl = 0x0008;
-constexpr uint32_t kIdValue = 0x5647'4401;
-constexpr uint32_t kRegVersion = 0x000c;
-constexpr uint32_t kVersionValue = 0x0001'0000;
-constexpr uint32_t kEventRefused = 1u << 2;
-
-uint32_t ring_reg(unsigned ring, uint32_t offset) { return 0x1000 + 0x40 * ring + offset; }
-uint32_t doorbell_reg(unsigned ring) { return 0x2000 + 4 * ring; }
-uint32_t drive_reg(unsigned drive, uint32_t offset) { return 0x3000 + 0x80 * drive + offset; }
-uint32_t mailbox_reg(unsigned drive, uint32_t offset) { return 0x4000 + 0x80 * drive + offset; }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
 
 // one AXI4-Lite write with any strobe, returning its response
 uint8_t write_resp(Env& env, uint32_t address, uint32_t data, uint8_t strobe = 0xf) {

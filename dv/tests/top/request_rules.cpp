@@ -9,19 +9,11 @@ namespace vgd {
 namespace {
 
 constexpr uint32_t kPasid = 17;
-constexpr uint32_t kRegCtrl = 0x0008;
 constexpr uint64_t kUnmapped = 0x7e00'0000'0000ULL;
 
-uint32_t doorbell_reg(unsigned ring) { return 0x2000 + 4 * ring; }
 uint32_t ring_tail_reg(unsigned ring) { return 0x1000 + 0x40 * ring + 0x20; }
 
 unsigned in_flight(Env& env, unsigned ring) { return (env.reg_read(ring_status_reg(ring)) >> 16) & 0x7ff; }
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
 
 RingConfig ring_config(unsigned size_log2 = 8, unsigned credit = 64, bool irq = true) {
   RingConfig config;

@@ -1,5 +1,4 @@
 #include <array>
-#include <limits>
 
 #include "Vvgd_top___024root.h"
 #include "common.h"
@@ -9,14 +8,6 @@ namespace vgd {
 namespace {
 
 constexpr uint32_t kPasid = 17;
-constexpr uint64_t kNever = std::numeric_limits<uint64_t>::max();
-
-constexpr uint32_t kRegId = 0x0000;
-constexpr uint32_t kRegCtrl = 0x0008;
-constexpr uint32_t kRegPowerPolicy = 0x0030;
-constexpr uint32_t kIdValue = 0x5647'4401;
-constexpr uint32_t kVersionValue = 0x0001'0000;
-constexpr uint32_t kEventRefused = 1u << 2;
 
 // offers one translation completion for a request that was never sent
 class TcplPoke : public ClockedModel {
@@ -166,12 +157,6 @@ std::vector<Register> reset_image() {
     for (uint32_t offset = 0x50; offset < 0x60; offset += 4) image.push_back({mailbox + offset, 0});
   }
   return image;
-}
-
-std::string hex(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "0x%x", value);
-  return text;
 }
 
 // every register at its reset value, apart from those written since the reset

@@ -7,7 +7,6 @@ namespace {
 
 constexpr uint32_t kPasid = 17;
 constexpr unsigned kRing = 3;
-constexpr uint32_t kRegPowerPolicy = 0x0030;
 constexpr unsigned kAtcGate = 1u << 3;
 
 // counts the cycles in which a translation completion is the only input valid
