@@ -24,6 +24,33 @@ RingConfig ring_config(unsigned size_log2 = 8, unsigned credit = 64, bool irq = 
   return config;
 }
 
+// out of reset with the driver up, and buffers of kPasid
+Buffers start(Env& env, Driver& driver, const DriverConfig& config = {}) {
+  env.reset();
+  driver.bring_up(config);
+  return Buffers(driver, kPasid);
+}
+
+// the same with every drive's latency set before the bring-up
+Buffers start(Env& env, Driver& driver, unsigned latency, unsigned jitter, const DriverConfig& config = {}) {
+  env.reset();
+  set_drive_latency(env, latency, jitter);
+  driver.bring_up(config);
+  return Buffers(driver, kPasid);
+}
+
+// drive 3 is left out of the bring-up and enabled afterwards with queues of depth 4
+Buffers start_with_shallow_drive(Env& env, Driver& driver, unsigned latency, unsigned jitter) {
+  DriverConfig config;
+  config.drive_mask = 0xff & ~(1u << 3);
+  Buffers buffers = start(env, driver, latency, jitter, config);
+  DriveTuning tuning;
+  tuning.depth = 4;
+  driver.tune_drive(3, tuning);
+  driver.enable_drive(3);
+  return buffers;
+}
+
 Descriptor one_page(Buffers& buffers, unsigned drive, uint64_t slba, uint16_t tag, bool host = false) {
   uint64_t dst = buffers.destination(4096, PageSize::k4K, host);
   return read_descriptor(drive, 1, slba, 7, dst, buffers.completion(), tag, kPasid);
@@ -141,11 +168,8 @@ void wait_accesses(Env& env, const std::vector<Access>& accesses, uint64_t cycle
 // Beats are 128 bytes, so a read may carry one descriptor beyond its batch and
 // is only refused a beat that holds no descriptor it may take.
 VGD_TEST(fetch_batches) {
-  env.reset();
-  set_drive_latency(env, 600, 200);
   Driver driver(env);
-  driver.bring_up();
-  Buffers buffers(driver, kPasid);
+  Buffers buffers = start(env, driver, 600, 200);
   const unsigned slow = 6;
   const unsigned fast = 13;
   driver.setup_ring(slow, ring_config(5, 3));
@@ -203,6 +227,17 @@ VGD_TEST(fetch_batches) {
     all.settle(env.cycle());
   };
 
+  auto settle_until_done = [&](const std::vector<unsigned>& wanted, const std::string& what) {
+    env.run_until(
+        [&] {
+          settle();
+          for (unsigned id : wanted)
+            if (!env.scoreboard().done(id)) return false;
+          return true;
+        },
+        200'000, what);
+  };
+
   std::vector<unsigned> ids;
   pending[fast] = {driver.tail(fast), static_cast<uint16_t>(driver.tail(fast) + 200)};
   for (unsigned i = 0; i < 200; ++i) ids.push_back(driver.post(fast, invalid(buffers, static_cast<uint16_t>(1000 + i))));
@@ -214,24 +249,10 @@ VGD_TEST(fetch_batches) {
                                                  static_cast<uint16_t>(20 * phase + i))));
     driver.doorbell(slow);
     if (phase == 0) driver.doorbell(fast);
-    env.run_until(
-        [&] {
-          settle();
-          for (unsigned id : batch)
-            if (!env.scoreboard().done(id)) return false;
-          return true;
-        },
-        200'000, "the slow ring's requests");
+    settle_until_done(batch, "the slow ring's requests");
     ids.insert(ids.end(), batch.begin(), batch.end());
   }
-  env.run_until(
-      [&] {
-        settle();
-        for (unsigned id : ids)
-          if (!env.scoreboard().done(id)) return false;
-        return true;
-      },
-      200'000, "every request");
+  settle_until_done(ids, "every request");
   env.step(2);
   settle();
   check_all(env, driver, ids);
@@ -255,10 +276,8 @@ VGD_TEST(fetch_batches) {
 // before its read. A read still in flight at the B is reported with what
 // became of its descriptors.
 VGD_TEST(fetch_stops_on_disable) {
-  env.reset();
   Driver driver(env);
-  driver.bring_up();
-  Buffers buffers(driver, kPasid);
+  Buffers buffers = start(env, driver);
   const unsigned ring = 20;
   driver.setup_ring(ring, ring_config(8, 128, false));
   FetchWatch watch{driver.ring_base(ring), 256};
@@ -343,11 +362,8 @@ VGD_TEST(fetch_stops_on_disable) {
 // with RECORD_FAULT, HEAD is past the descriptor, and its slot is freed. Once
 // with the page not mapped and once with the agent answering it with an error.
 VGD_TEST(record_fault_invalid_descriptor) {
-  env.reset();
-  set_drive_latency(env, 300, 200);
   Driver driver(env);
-  driver.bring_up();
-  Buffers buffers(driver, kPasid);
+  Buffers buffers = start(env, driver, 300, 200);
   const unsigned ring = 2;
   driver.setup_ring(ring, ring_config());
 
@@ -379,10 +395,8 @@ VGD_TEST(record_fault_invalid_descriptor) {
 // CPL_ALIGN is checked before every detail code and takes no request slot; a
 // CPL_FAULT frees the slot of its request
 VGD_TEST(cpl_align_first) {
-  env.reset();
   Driver driver(env);
-  driver.bring_up();
-  Buffers buffers(driver, kPasid);
+  Buffers buffers = start(env, driver);
   const unsigned ring = 33;
   driver.setup_ring(ring, ring_config());
 
@@ -420,17 +434,8 @@ VGD_TEST(cpl_align_first) {
 // the bridge must use it to place three more. Every SQ doorbell keeps the
 // entries placed within depth - 1 of the last SQHD taken.
 VGD_TEST(sq_depth_and_stale_sqhd) {
-  env.reset();
-  set_drive_latency(env, 100, 50);
   Driver driver(env);
-  DriverConfig config;
-  config.drive_mask = 0xff & ~(1u << 3);
-  driver.bring_up(config);
-  DriveTuning tuning;
-  tuning.depth = 4;
-  driver.tune_drive(3, tuning);
-  driver.enable_drive(3);
-  Buffers buffers(driver, kPasid);
+  Buffers buffers = start_with_shallow_drive(env, driver, 100, 50);
   const unsigned ring = 8;
   driver.setup_ring(ring, ring_config());
 
@@ -489,11 +494,8 @@ VGD_TEST(sq_depth_and_stale_sqhd) {
 // enable) is not new: it completes nothing, is not counted, and moves no CQ
 // doorbell; the drive's real entry at the same slot then completes the command
 VGD_TEST(cq_phase_mismatch_ignored) {
-  env.reset();
-  set_drive_latency(env, 100, 0);
   Driver driver(env);
-  driver.bring_up();
-  Buffers buffers(driver, kPasid);
+  Buffers buffers = start(env, driver, 100, 0);
   const unsigned ring = 5;
   driver.setup_ring(ring, ring_config());
   Drive& drive = env.drive(2);
@@ -542,10 +544,8 @@ VGD_TEST(cq_phase_mismatch_ignored) {
 // Eight descriptors are posted while CTRL.enable is clear, and the doorbell is
 // written with 8 and then with 3: only three are processed until 8 is written again
 VGD_TEST(doorbell_last_tail_wins) {
-  env.reset();
   Driver driver(env);
-  driver.bring_up();
-  Buffers buffers(driver, kPasid);
+  Buffers buffers = start(env, driver);
   const unsigned ring = 41;
   driver.setup_ring(ring, ring_config());
   env.reg_write(kRegCtrl, 0);
@@ -569,11 +569,8 @@ VGD_TEST(doorbell_last_tail_wins) {
 // right. Requests of one ring may reach the SQ in any order, and how many
 // overtook an earlier one of their ring is reported.
 VGD_TEST(ring_order_one_drive) {
-  env.reset();
-  set_drive_latency(env, 200, 200);
   Driver driver(env);
-  driver.bring_up();
-  Buffers buffers(driver, kPasid);
+  Buffers buffers = start(env, driver, 200, 200);
   const unsigned rings[] = {11, 12};
   for (unsigned ring : rings) driver.setup_ring(ring, ring_config(6, 8));
   std::vector<uint64_t> fetched;
@@ -625,11 +622,8 @@ VGD_TEST(ring_order_one_drive) {
 // record, which must be refused too.
 VGD_TEST(data_after_cqe_refused) {
   constexpr uint64_t kCheckCycles = 9;
-  env.reset();
-  set_drive_latency(env, 200, 200);
   Driver driver(env);
-  driver.bring_up();
-  Buffers buffers(driver, kPasid);
+  Buffers buffers = start(env, driver, 200, 200);
   const unsigned ring = 23;
   driver.setup_ring(ring, ring_config());
   env.detach_scoreboard();
@@ -752,11 +746,8 @@ VGD_TEST(data_after_cqe_refused) {
 // reaches memory exactly once, in any order, and memory holds one of the three
 // until the drive's own data replaces it.
 VGD_TEST(same_address_writes_ordered) {
-  env.reset();
-  set_drive_latency(env, 3'000, 0);
   Driver driver(env);
-  driver.bring_up();
-  Buffers buffers(driver, kPasid);
+  Buffers buffers = start(env, driver, 3'000, 0);
   const unsigned ring = 14;
   driver.setup_ring(ring, ring_config());
   env.detach_scoreboard();
@@ -842,17 +833,8 @@ VGD_TEST(same_address_writes_ordered) {
 // drive's PRP list slot read by another drive, and writes to the drive's own
 // SQ, admin SQ and PRP list slot. Taken: a read of the drive's own admin SQ.
 VGD_TEST(inbound_window_and_queue_rules) {
-  env.reset();
-  set_drive_latency(env, 3'000, 0);
   Driver driver(env);
-  DriverConfig config;
-  config.drive_mask = 0xff & ~(1u << 3);
-  driver.bring_up(config);
-  DriveTuning tuning;
-  tuning.depth = 4;
-  driver.tune_drive(3, tuning);
-  driver.enable_drive(3);
-  Buffers buffers(driver, kPasid);
+  Buffers buffers = start_with_shallow_drive(env, driver, 3'000, 0);
   const unsigned ring = 30;
   driver.setup_ring(ring, ring_config());
   const uint64_t aperture = driver.config().aperture;
@@ -908,11 +890,8 @@ VGD_TEST(inbound_window_and_queue_rules) {
 // command's page i + 2 and every later entry is zero, whether or not PRP2
 // points to the list. PRP2 is checked against the address rules.
 VGD_TEST(prp_list_whole_slot) {
-  env.reset();
-  set_drive_latency(env, 3'000, 0);
   Driver driver(env);
-  driver.bring_up();
-  Buffers buffers(driver, kPasid);
+  Buffers buffers = start(env, driver, 3'000, 0);
   const unsigned ring = 44;
   driver.setup_ring(ring, ring_config());
   const uint64_t aperture = driver.config().aperture;
