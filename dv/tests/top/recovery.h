@@ -21,6 +21,21 @@ inline uint32_t drive_ctrl_reg(unsigned drive) { return 0x3000 + 0x80 * drive; }
 
 inline bool retryable(uint16_t status) { return (status & (1u << 14)) == 0; }
 
+// a register sampled by one read, somewhere between start and end
+struct Sample {
+  uint64_t start = 0;
+  uint64_t end = 0;
+  uint32_t value = 0;
+};
+
+inline Sample sample(Env& env, uint32_t address) {
+  Sample s;
+  s.start = env.cycle();
+  s.value = env.reg_read(address);
+  s.end = env.cycle();
+  return s;
+}
+
 // a bridge brought up with every drive enabled, rings 0 to 3 set up and the
 // scoreboard replaced by an outcome tracker
 struct Bench {

@@ -14,21 +14,6 @@ void mailbox_submit(Env& env, unsigned drive, uint32_t dword0) {
   env.reg_write(mailbox_reg(drive, 0x40), 1);
 }
 
-// a register sampled by one read, somewhere between start and end
-struct Sample {
-  uint64_t start = 0;
-  uint64_t end = 0;
-  uint32_t value = 0;
-};
-
-Sample sample(Env& env, uint32_t address) {
-  Sample s;
-  s.start = env.cycle();
-  s.value = env.reg_read(address);
-  s.end = env.cycle();
-  return s;
-}
-
 // outside models without random timing, so that a phase run again after a
 // reset repeats every handshake in the same cycle. Memory is cleared because
 // each phase maps the same buffers again.

@@ -27,21 +27,6 @@ class PageRequestLog : public ClockedModel {
   }
 };
 
-// one register read, whose value was sampled somewhere between start and end
-struct Sample {
-  uint64_t start = 0;
-  uint64_t end = 0;
-  uint32_t value = 0;
-};
-
-Sample sample(Env& env, uint32_t address) {
-  Sample s;
-  s.start = env.cycle();
-  s.value = env.reg_read(address);
-  s.end = env.cycle();
-  return s;
-}
-
 struct Rig {
   Driver driver;
   Buffers buffers;
