@@ -733,8 +733,11 @@ its range overlaps the page's 2 MiB region. Every invalidation that the sweep
 applies (a whole PASID, a global invalidation, a range above 4 KiB or a range
 with ``pasid_valid`` 0) and that is open during the chain is counted as covering
 too, because invalidations that share a sweep cover their merged range
-(Invalidation rules, rule 3). Because the agent answers within 90 cycles, a chain
-longer than the staging limit holds at least two re-sends.
+(Invalidation rules, rule 3). A held entry that an invalidation cleared is
+requested again once no clear is under way (Translation), which can be after that
+invalidation completed, so a covering invalidation that completed since the
+page's previous chain allows one more request. Because the agent answers within
+90 cycles, a chain longer than the staging limit holds at least two re-sends.
 
 An earlier form of the check did not count a 4 KiB range with ``pasid_valid`` 0
 as a sweep, so it could count fewer covering invalidations than the

@@ -92,7 +92,10 @@ struct ResendFigures {
 // re-send (or a request after it cleared the page) and one more race, so a chain
 // holds at most two requests plus two for each covering invalidation open during
 // it. Sweeps that share a lap cover their merged range, which the ports do not
-// show, so every sweep open during the chain is counted as covering.
+// show, so every sweep open during the chain is counted as covering. A held entry
+// that an invalidation cleared is requested again once no clear is under way,
+// which can come after that invalidation completed, so a covering invalidation
+// that completed since the page's previous chain allows one more request.
 inline ResendFigures resend_figures(const ResendMonitor& monitor, const std::vector<InvalidationRecord>& invalidations,
                                     uint64_t chain_limit) {
   constexpr uint64_t kResendGap = 16;
@@ -113,12 +116,17 @@ inline ResendFigures resend_figures(const ResendMonitor& monitor, const std::vec
       figures.longest_chain = std::max(figures.longest_chain, end - start);
       if (end - start < chain_limit) continue;
       ++figures.long_chains;
+      // a held entry cleared by an earlier invalidation is requested again once every clear has
+      // ended, possibly after that invalidation completed, which allows one more request
+      const uint64_t since = first > 0 ? list[first - 1].answered : start;
       uint64_t covering = 0;
-      for (const InvalidationRecord& record : invalidations)
-        if (record.accepted_at <= end && record.completed >= start &&
-            (sweeps(record) || covers(record, key.first, key.second)))
-          ++covering;
-      if (2 * covering + 2 >= i - first + 1) continue;
+      bool cleared_before = false;
+      for (const InvalidationRecord& record : invalidations) {
+        if (!sweeps(record) && !covers(record, key.first, key.second)) continue;
+        if (record.accepted_at <= end && record.completed >= start) ++covering;
+        else if (record.completed >= since && record.completed < start) cleared_before = true;
+      }
+      if (2 * covering + 2 + (cleared_before ? 1 : 0) >= i - first + 1) continue;
       if (figures.unexplained++ == 0)
         figures.first_unexplained = "page " + page_text(key.second << 12) + " of PASID " + std::to_string(key.first) +
                                     " requested " + std::to_string(i - first + 1) + " times in a row from cycle " +
