@@ -1264,6 +1264,61 @@ passes with no run of requests over 256 cycles, and the ATC unit test
 ``sweep_done_entry`` fails on the earlier rule. The pipeline protocol model
 follows the same rule (Protocol models, Pipeline model).
 
+Two later soaks ran on the RTL of release 1.0 and of the commit before its
+changes, both with ``JOBS=3`` at low priority on a machine shared with layouts
+and other tests. The first ran seeds 2000 to 2049 of every pair of
+``soak.list`` on commit ``aba747a``, 1,600 runs in 68 minutes, and one failed:
+seed 2028 of ``inv_latency_random`` requested page 0x7f0005638000 of PASID 17
+five times in a row with one covering invalidation, the fault of the done
+miss-table entry described above. The second ran seeds 3000 to 3019 on commit
+``d369922``, whose RTL is that of the release, 640 runs in 26 minutes, and one failed: seed
+3019 of ``inv_latency_random`` requested page 0x7f0003475000 of PASID 17 three
+times with no covering invalidation open. A copy of the ATC with display
+statements showed that the third request was the re-request of the page's held
+entry, which a sweep of three invalidations had cleared about 1,400 cycles
+earlier and which the re-request drain reached 532 cycles after clearing ended,
+as the specification allows (Translation). The re-send check now allows one
+more request after a covering invalidation that completed since the page's
+previous chain (Top-level tests, Invalidation). Seeds 2028 and 3019 pass on the
+release RTL and are in ``tests.list``.
+
+=============================== ========== ================= =================
+Test                            Build      aba747a run/fail  f44da44 run/fail
+=============================== ========== ================= =================
+backpressure_m_mem              read-only  50 / 0            20 / 0
+backpressure_m_up               read-only  50 / 0            20 / 0
+backpressure_s_axi_b            read-only  50 / 0            20 / 0
+backpressure_s_axi_responses    read-only  50 / 0            20 / 0
+backpressure_s_axil_and_agent   read-only  50 / 0            20 / 0
+inv_latency_random              read-only  50 / 1            20 / 1
+inv_long_b_latency              read-only  50 / 0            20 / 0
+inv_remap_in_flight             read-only  50 / 0            20 / 0
+inv_remap_in_flight             read-write 50 / 0            20 / 0
+inv_reset_outstanding           read-only  50 / 0            20 / 0
+power_random_quiesce            read-only  50 / 0            20 / 0
+power_random_traffic            read-only  50 / 0            20 / 0
+power_random_traffic            read-write 50 / 0            20 / 0
+power_wake_random               read-only  50 / 0            20 / 0
+prq_random                      read-only  50 / 0            20 / 0
+random_recovery                 read-only  50 / 0            20 / 0
+random_traffic                  read-only  50 / 0            20 / 0
+random_traffic                  read-write 50 / 0            20 / 0
+random_traffic_backpressure     read-only  50 / 0            20 / 0
+random_traffic_backpressure     read-write 50 / 0            20 / 0
+reset_mid_traffic               read-only  50 / 0            20 / 0
+reset_mid_traffic               read-write 50 / 0            20 / 0
+reset_offer_in_release          read-only  50 / 0            20 / 0
+reset_offer_in_release          read-write 50 / 0            20 / 0
+reset_power_up                  read-only  50 / 0            20 / 0
+write_backpressure_m_mem_r      read-write 50 / 0            20 / 0
+write_backpressure_m_up_r       read-write 50 / 0            20 / 0
+write_backpressure_s_axi_r      read-write 50 / 0            20 / 0
+write_random                    read-write 50 / 0            20 / 0
+write_read_mixed                read-write 50 / 0            20 / 0
+write_read_sizes_and_ids        read-write 50 / 0            20 / 0
+write_reset_mid_transfer        read-write 50 / 0            20 / 0
+=============================== ========== ================= =================
+
 An earlier soak on commit ``24f4695``, before the ATC's page-size and re-send
 changes, ran seeds from 1000 with ``JOBS=3`` and was stopped after 84 minutes.
 21 of the 29 pairs reached 50 seeds, one more ran 2, and 7 were not run. 50 of
