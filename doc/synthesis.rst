@@ -634,12 +634,39 @@ vgd_rw  vgd_atc       398,068  68,185   34      88        57       504       25 
 
 All five met with extracted parasitics.
 
-``vgd_ring`` gained a registered count of descriptor reads after these layouts
-(interface specification, Fetch and arbitration) and was not laid out again.
-Its read-only unit synthesis (``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_ring
-PNR_STOP=synth``) on commit 3246195 met the clock by 291 ps with the count, with
-8,268 flops, and by 266 ps without it, with 8,265. None of the five worst paths
-passes through the count.
+Final RTL
+^^^^^^^^^
+
+The release RTL changed four units after these layouts: the registers unit
+(VERSION, and the ring interrupt enable carried once), the ring front end (the
+count of outstanding descriptor reads, and the same interface change), the
+inbound router (the two changes of section Final RTL above) and the ATC (the
+mark of a done miss-table entry). All eight of their layouts were run again on
+commit f44da44, whose RTL is that of the release, by ``make pnr-unit`` and
+``make pnr-eqcheck-unit`` (``EQ_BUDGET_S=600``): the inbound router and the ATC
+on three CPUs one at a time, the registers and ring units on two CPUs, all on a
+machine shared with a soak and synthesis runs. Synthesis minutes are not included.
+
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==============  ==========
+Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence     Layout min
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==============  ==========
+vgd_ro  vgd_regs      85,597   10,505   0       859       76       1292      33       0         0    equal           3.2
+vgd_rw  vgd_regs      85,682   10,493   0       835       72       1280      29       0         0    equal           3.2
+vgd_ro  vgd_ring      67,876   13,831   24      801       56       1268      10       0         0    equal (x free)  2.7
+vgd_rw  vgd_ring      68,578   13,856   24      791       57       1262      26       0         0    equal (x free)  3.2
+vgd_ro  vgd_inb       299,151  109,056  82      229       13       775       17       0         0    equal (x free)  9.4
+vgd_rw  vgd_inb       313,494  110,743  82      188       68       568       14       0         0    equal (x free)  11.5
+vgd_ro  vgd_atc       267,372  51,266   34      96        43       506       23       0         0    equal (x free)  13.0
+vgd_rw  vgd_atc       397,431  68,385   34      99        53       505       21       0         0    equal (x free)  15.0
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==============  ==========
+
+All eight met with extracted parasitics, and each routed netlist was proved equal
+to its RTL (36 to 328 s). With them, every unit of both builds has a layout of
+the release RTL that met: the eight above, ``vgd_sub`` of the read-only build
+from commit 9a1bc7e, and the twelve other layouts of commit 5cc1f66, whose units
+have not changed since. The worst setup slack is 96 ps (``vgd_atc``, read-only,
+WC), the worst hold slack at WC 13 ps (``vgd_inb``, read-only) and at BC 7 ps
+(``vgd_split``, both builds, 5cc1f66).
 
 The utilizations of the earlier runs were set for pin counts that included the
 configuration of every unit. At the default 40%, the pin placer refused
