@@ -421,13 +421,51 @@ and applied only to copies of the RTL. Each must make its property fail.
 Results
 -------
 
-The figures below are a record of the commits named. The table was measured
-after the reorder buffer's fill register was added (commit ``d99d8c4``), before
-the staging proofs existed, with two proofs at a time (``JOBS=2``) on shared
-cores. Times vary with the load. Before that change, with three proofs at a time
-on six shared cores, the 15 proofs took 2 min 20 s, and the longest were rob_fill
-(109 s) and rob_order (99 s). On one core (``JOBS=1``) ``make formal`` took
-3 min 8 s before that change, and was not run after it.
+``make formal`` passed all 19 proofs in the CI run of commit ``8000bb8``
+(``19 passed, 0 failed``). The step took 216 s of wall time and 418 s of user
+CPU time. The engine is the one that the job's log reports, the depth is that of
+the induction, and the time is the wall time of the job as ``dv/formal/run.sh``
+prints it.
+
+============== ======================== ===== ========== =======
+Property       Engine                   Depth Assertions Seconds
+============== ======================== ===== ========== =======
+fifo_order     ``abc pdr``              none  5          1
+arb_grant      ``abc pdr``              none  5          0
+arb_wait       ``abc pdr``              none  4          1
+epoch_count    ``abc pdr``              none  12         2
+epoch_advance  ``abc pdr``              none  4          5
+rob_order      ``smtbmc`` with yices    1     153        47
+rob_fill       ``smtbmc`` with yices    1     144        28
+rob_progress   ``smtbmc`` with yices    1     145        43
+rid_ownership  ``smtbmc`` with yices    1     35         7
+tag_ownership  ``smtbmc`` with yices    1     55         5
+cut_order      ``abc pdr``              none  3          1
+slot_order     ``abc pdr``              none  3          11
+prq_bound      ``smtbmc`` with yices    8     12         20
+count_fence    ``smtbmc`` with yices    1     19         6
+rcv_window     ``smtbmc`` with yices    1     50         14
+stage_take     ``smtbmc`` with bitwuzla 1     10         72
+stage_free     ``smtbmc`` with bitwuzla 1     3          119
+stage_count    ``smtbmc`` with bitwuzla 1     2          22
+stage_flags    ``smtbmc`` with bitwuzla 1     9          23
+============== ======================== ===== ========== =======
+
+That run covers the two proven blocks that changed after the runs described
+next: ``vgd_inb_stage`` decides a staged fill's route as the fill is registered
+(commit ``b7bc5e7``), and ``vgd_atc_epoch`` registers its counts before the
+counter adders (commit ``0ee5ac3``). CI runs neither the deliberate test bugs
+nor ``make formal-sim``, so their latest results are the older ones below, made
+before those two changes.
+
+The runs below are older than the CI run of ``8000bb8`` and are a record of the
+commits named. The table was measured after the reorder buffer's fill register
+was added (commit ``d99d8c4``), before the staging proofs existed, with two
+proofs at a time (``JOBS=2``) on shared cores. Times vary with the load. Before
+that change, with three proofs at a time on six shared cores, the 15 proofs took
+2 min 20 s, and the longest were rob_fill (109 s) and rob_order (99 s). On one
+core (``JOBS=1``) ``make formal`` took 3 min 8 s before that change, and was not
+run after it.
 
 ========================================= ========================================= ======================
 Run                                       Result                                    Target
@@ -454,13 +492,6 @@ stage_flags at 23 s. Test bugs 19 to 21 were run alone in the same way (``--muta
 copy of the table that lists only them): each job ended with a counterexample of
 bmc, at the check that a taken slot is not held, the port count of held slots,
 and the check that a waiting slot is owed, in under half a minute for the three.
-
-Two proven blocks changed after these runs: ``vgd_inb_stage`` decides a staged
-fill's route as the fill is registered (commit ``b7bc5e7``), and
-``vgd_atc_epoch`` registers its counts before the counter adders (commit
-``0ee5ac3``). The CI run of commit ``8e5b6c4``, which holds both changes, passed
-``make formal`` with its 19 proofs, and its times are not broken down here. The
-deliberate test bugs and ``make formal-sim`` were not run on the changed blocks.
 
 The simulation was also run by hand on the copies with test bugs 2, 4, 5, 7 and
 9. Each run stopped at a concurrent assertion of the wrappers' checkers:
