@@ -456,9 +456,8 @@ The bench follows the registered reset. It checks that every valid and ready is
 low from the second edge with ``rst_n`` low until the second edge with ``rst_n``
 high, and it starts traffic in the cycle after that edge.
 
-All 98 tests passed under ``make test`` on commit ``24d5d5b``, which added the
-last of them. Later commits registered the unit's reset and changed its
-staging, and that count and result are not given here for the current RTL.
+All 98 tests passed under ``make test`` in the CI run of commit ``8000bb8``, 45
+in the read-only build and 53 in the read-write build.
 
 =================== ============================================================
 Test                Checks
@@ -550,6 +549,10 @@ Every test checks that each forwarded byte lands once at its physical address
 and route, that fence_done follows the last acknowledgment, the replay flag, the
 epoch counts, and the reject and replay-mark pulse counts. The harness decides a
 timeout from the unit interfaces alone (no fill 257 cycles after the miss handshake).
+
+The throughput tests (``throughput_*`` and ``staged_rate_*``) print the share of
+W cycles with ``s_axi_wready`` low. In the ``make test`` run of commit
+``8000bb8`` every one of them gave the figure below in both builds.
 
 ============================================ =======================
 Measurement (``dv/unit/inb/run.sh``)         ``s_axi_wready`` low
