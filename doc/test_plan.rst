@@ -1033,14 +1033,67 @@ inv_cqe_while_staged). The inbound router's unit testbench covers both too.
 Results
 ~~~~~~~
 
-The results below are a record of commit ``21e58d9``. Later commits changed the RTL of most units (the registered reset at the block's port and at every unit, the per-unit configuration views, the reorder buffer's registered fill results, the ATC's install behind a same-set probe and its registered epoch counts, the staged fill's route and the admin queue flags),
-and these runs were not repeated on the current RTL.
+In the CI run of commit ``8000bb8``, ``make test`` ran the top-level tests of
+both lists: 150 runs of the read-only build and 68 of the read-write build.
+217 passed, and ``power_wake_translation 312`` failed as its listed known
+failure (Cover points): no translation completion met a closed ATC clock gate
+with no other valid offered, by cycle 14,412. The target printed
+``1 known failures`` and ``737 passed, 0 failed`` over the unit suites, the
+reference model self-test and the top-level tests.
 
-The replay, recovery, invalidation and page-request tests, with
-``throughput_warm`` and ``throughput_cold``, were run on commit ``21e58d9`` with
-``dv/run_top.sh`` (the top-level part of ``make test``), given a list of these
-tests and ``JOBS=2``. The power tests and the earlier tests were not run. Of 44
-runs, 38 passed and 6 failed:
+Every invalidation test met the agent's bound. The worst latency and the worst
+latency beyond the drain are those that each test prints, and they may belong to
+different invalidations.
+
+============================== ========== ============= ============= ================
+Test and seed                  Build      Invalidations Worst latency Beyond the drain
+============================== ========== ============= ============= ================
+``inv_32_in_flight`` 42        read-only  64            768           313
+``inv_32_in_flight`` 42        read-write 64            768           313
+``inv_hit_pipeline_sweep`` 43  read-only  21            100           13
+``inv_kinds_clear`` 350        read-only  5             522           522
+``inv_kinds_clear`` 350        read-write 5             522           522
+``inv_latency_random`` 40      read-only  236           668           530
+``inv_latency_random`` 140     read-only  244           645           523
+``inv_latency_random`` 1003    read-only  236           639           530
+``inv_latency_random`` 1006    read-only  283           645           535
+``inv_latency_random`` 1010    read-only  270           640           536
+``inv_latency_random`` 2028    read-only  244           641           529
+``inv_latency_random`` 3019    read-only  259           651           530
+``inv_long_b_latency`` 46      read-only  18            17,925        3
+``inv_progress_stalled`` 49    read-only  64            7,006         168
+``inv_record_page`` 44         read-only  4             96            5
+``inv_refill_race`` 45         read-only  24            524           524
+``inv_remap_in_flight`` 41     read-only  24            625           530
+``inv_remap_in_flight`` 41     read-write 24            625           530
+``inv_reset_outstanding`` 50   read-only  55            637           555
+``inv_reset_outstanding`` 1007 read-only  69            626           568
+``prq_random`` 71              read-only  67            624           361
+``write_random`` 517           read-write 218           674           407
+``write_random`` 617           read-write 374           939           542
+``write_random`` 1022          read-write 196           758           532
+============================== ========== ============= ============= ================
+
+The worst latency beyond the drain was 568 cycles, in ``inv_reset_outstanding``
+seed 1007. The longest latency of a test that does not hold writes back was 939
+cycles, in ``write_random`` seed 617. ``inv_long_b_latency`` answers the writes
+of ``m_mem`` after 3,000 cycles and ``inv_progress_stalled`` refuses them for
+6,000 cycles, so their latencies are mostly drain.
+
+``throughput_invalidate`` seed 51 passed at 28.14 GB/s in its window, with 39
+pages moved, 38 commands marked for replay by the end of the window and 39 in
+the whole run, each issued again. The seeds of ``inv_latency_random`` print
+their staging figures rather than fail on them. Seed 1010 had one staging
+timeout, one command replayed and the longest chain of requests (350 cycles).
+The other six seeds had no staging timeout, and their longest chains were 232
+to 294 cycles.
+
+An older run, on commit ``21e58d9``, is kept as a record of the failures that
+led to cases 9 and R6 of the findings from the top-level tests. The run of
+``8000bb8`` above is newer. On ``21e58d9`` the replay, recovery, invalidation
+and page-request tests, with ``throughput_warm`` and ``throughput_cold``, were
+run with ``dv/run_top.sh`` (the top-level part of ``make test``), given a list of
+these tests and ``JOBS=2``. Of 44 runs, 38 passed and 6 failed:
 
 ================================ ================================================
 Run                              Result
@@ -1055,15 +1108,10 @@ random_recovery 52 and 152       a drive was contained, which the test forbids
 
 The first three are case 9 of the findings from the top-level tests. The last
 is the containment that section R6 of the same findings reports for
-``random_recovery``. Both cases have since been closed by changes of the tests:
+``random_recovery``. Both cases were closed by changes of the tests:
 ``throughput_invalidate`` writes REPLAY_LIMIT 15, ``inv_latency_random`` follows
-moved record pages, and ``random_recovery`` sets TIMEOUT to 100,000 cycles.
-
-The worst invalidation latency beyond the drain was 674 cycles, in
-``inv_32_in_flight``, whose latencies include the 40 cycles that completions are
-held. The other passing invalidation tests stayed at or below 566 cycles.
-``inv_long_b_latency`` reported a worst latency of 17,974 cycles, of which 2
-were beyond the drain, and ``inv_progress_stalled`` 7,002 cycles, of which 168.
+moved record pages, and ``random_recovery`` sets TIMEOUT to 100,000 cycles. All
+six runs pass in the run of ``8000bb8``.
 
 Reset results
 ~~~~~~~~~~~~~
@@ -1527,59 +1575,72 @@ power monitor's accept and deny covers.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` (``dv/run_coverage.sh``)
-with ``JOBS=3`` on commit ``fe58824``, on a machine shared with other builds
-(the commit after it changes only comments of two tests). The run took 2,319 s.
-Later commits changed the RTL of most units (the registered reset at the block's port and at every unit, the per-unit configuration views, the reorder buffer's registered fill results, the ATC's install behind a same-set probe and its registered epoch counts, the staged fill's route and the admin queue flags), and three cover points were added after it (a command found while a
-recovery event waits, two drives meeting a containment condition in one cycle,
-and an abort in its command's done cycle), so these figures are a record of that
-commit and not those of the current RTL.
-Every test passed but ``power_wake_translation``, which is listed as a known
-failure.
+The figures below are those of the CI run of commit ``8000bb8``. ``make test``
+collected the data, and ``make coverage`` reported it in 8 s without running the
+tests again, because the sources were unchanged since. Every unit testbench left
+its databases, and the top-level tests left 150 databases in the read-only build
+(149 passing runs and the known failure) and 68 in the read-write build (68
+passing runs). The two listed exclusions, the constant functions of the two RAM
+wrappers with 4 points each, were applied. The target ended with
+``coverage: every figure met or listed``.
 
-====== ===================== =====================
-Unit   Line                  Branch
-====== ===================== =====================
-atc    98.9% (184 of 186)    99.4% (308 of 310)
-ats    100.0% (67 of 67)     100.0% (112 of 112)
-cpl    100.0% (94 of 94)     100.0% (178 of 178)
-inb    100.0% (144 of 144)   100.0% (248 of 248)
-lib    100.0% (16 of 16)     97.5% (39 of 40)
-port   100.0% (12 of 12)     100.0% (14 of 14)
-pwr    100.0% (18 of 18)     100.0% (18 of 18)
-rcv    100.0% (46 of 46)     100.0% (64 of 64)
-regs   100.0% (124 of 124)   100.0% (78 of 78)
-ring   98.5% (64 of 65)      100.0% (118 of 118)
-split  98.9% (87 of 88)      99.4% (175 of 176)
-sub    100.0% (49 of 49)     100.0% (58 of 58)
-wrp    100.0% (67 of 67)     99.0% (99 of 100)
-total  99.6% (972 of 976)    99.7% (1509 of 1514)
-====== ===================== =====================
+====== ======================= =======================
+Unit   Line                    Branch
+====== ======================= =======================
+atc    99.0% (192 of 194)      99.7% (319 of 320)
+ats    100.0% (70 of 70)       100.0% (114 of 114)
+cpl    100.0% (94 of 94)       100.0% (180 of 180)
+inb    100.0% (147 of 147)     100.0% (250 of 250)
+lib    100.0% (17 of 17)       97.5% (39 of 40)
+port   100.0% (14 of 14)       100.0% (18 of 18)
+pwr    100.0% (19 of 19)       100.0% (20 of 20)
+rcv    100.0% (47 of 47)       100.0% (66 of 66)
+regs   100.0% (126 of 126)     100.0% (80 of 80)
+ring   100.0% (70 of 70)       100.0% (122 of 122)
+split  100.0% (88 of 88)       100.0% (176 of 176)
+sub    100.0% (54 of 54)       100.0% (62 of 62)
+wrp    100.0% (76 of 76)       100.0% (110 of 110)
+total  99.8% (1,014 of 1,016)  99.9% (1,556 of 1,558)
+====== ======================= =======================
 
-Every cover point of the plan was hit except six channel stalls, which the
-specification or the bound checkers rule out as described above, and the wake
-from ``ats_tcpl``. The unit testbenches bind the same checkers, so the counts
-below include their hits.
+The two ATC lines not run are the ``default`` arms of the state ``case`` of
+``vgd_atc_fill.sv`` and of ``vgd_atc_walk.sv``, as the annotated sources show.
+The report does not locate the branch points not taken, one in the ATC and one
+in the library.
+
+The report counts 100 cover points of the plan, one for each of the 26
+transfer and 26 stall instances and 48 others. All were hit except the stalls of
+the B and R channels of ``m_mem`` and ``m_up``, which are listed in
+``dv/coverage/known_shortfalls``. The stalls of ``ats_inv`` and ``ats_prgrsp``,
+which that file also lists as unreachable, were hit 19 and 15 times. The
+checker counts a stall from the rise of ``rst_n``, while the specification holds
+these readys high only from the second cycle after reset, so these hits may come
+from the first cycles after reset. The runs that hit them were not traced. Every
+transfer instance was hit at least 147 times (``ats_prq``), and every stall
+that was hit at least twice (``ats_invcpl``). The stalls of ``ats_prq`` and
+``m_up`` AR were hit 11 and 2,196 times. The unit testbenches bind the same
+checkers, so the counts below include their hits.
 
 ================================== =========
 Cover point                        Hits
 ================================== =========
-two-beat inbound write             461,362
-refused inbound write              93
-doorbell                           39,264
-translation-completion             4
+two-beat inbound write             621,512
+refused inbound write              175
+doorbell                           55,448
+translation-completion             113
 back-pressure
-all 32 translation ids outstanding 6,292
-interrupt edge                     84
-Q-channel request, accepted        17
-Q-channel request, denied          77
-register write in the first cycle  121
+all 32 translation ids outstanding 7,734
+interrupt edge                     150
+Q-channel request, accepted        61
+Q-channel request, denied          129
+register write in the first cycle  356
 after reset
-invalidation between the ATC       14,397
+reset released through D0 to D2    392
+invalidation between the ATC       21,212
 lookup and the write issue
-completion entry while its data    462
+completion entry while its data    932
 waits in staging
-page-request failure while the     21
+page-request failure while the     23
 drive writes
 doorbell, then quiesce request     1
 doorbell and quiesce request in    1
@@ -1588,53 +1649,56 @@ quiesce request, then doorbell     3
 invalidation, then quiesce request 1
 invalidation and quiesce request   1
 in the same cycle
-quiesce request, then invalidation 3
+quiesce request, then invalidation 8
 PRP list read of an aborted tag    1
-32 invalidations outstanding       65,598
-miss table full                    12,992
-staging full                       211,614
-all 1,024 tags in use              150,100
-ring at its credit limit           615,911
-page-request credits used up       127,195
-Abort Command Limit reached        122,202
-request at its replay limit        3,574
-command timeout found              22,084
-Abort sent                         32,551
-Abort completed                    22,038
-drive contained                    16
-containment released               4
-drive enabled after containment    3
-replay of discarded data           2,628
-replay of a retryable status       2,530
-replay of a timed-out command      762
-wake from the register port        15
-wake from the inbound port         7
-wake from ``ats_inv``              3
-wake from ``ats_prgrsp``           8
-clock gate closed after the        2,205
+32 invalidations outstanding       65,533
+miss table full                    18,836
+staging full                       215,622
+all 1,024 tags in use              151,127
+ring at its credit limit           710,580
+page-request credits used up       128,605
+Abort Command Limit reached        152,662
+request at its replay limit        3,561
+command timeout found              24,037
+Abort sent                         34,515
+Abort completed                    23,875
+drive contained                    529
+containment released               5
+drive enabled after containment    4
+command found while a recovery     2,852
+event waits for its consumer
+two drives meeting a containment   37
+condition in one cycle
+replay of discarded data           2,712
+replay of a retryable status       2,642
+replay of a timed-out command      922
+abort in the cycle its command's   1
+fence completion retires
+wake from the register port        35
+wake from the inbound port         23
+wake from ``ats_inv``              8
+wake from ``ats_tcpl``             3
+wake from ``ats_prgrsp``           6
+clock gate closed after the        2,446
 hysteresis
-stop with the ATC retained         726
-stop with the ATC flushed          383
+stop with the ATC retained         768
+stop with the ATC flushed          385
 ================================== =========
 
-After the wake points were narrowed to the clock of the unit behind each port,
-the power tests of both builds were run again on coverage builds with
-``dv/run_top.sh`` (a list of the 16 power tests of ``tests.list`` and
-``power_idle_gating`` and ``power_random_traffic`` of ``tests_rw.list``), and the
-cover points were read from that data with ``dv/coverage/report.py``. Every
-power test passed but ``power_wake_translation``. The wakes from the register
-port, the inbound port, ``ats_inv``, ``ats_tcpl`` and ``ats_prgrsp`` were hit
-29, 16, 6, 3 and 3 times. ``power_wake_ports`` alone hit each of the five three
-times. The whole of ``make coverage`` was not run again.
+The race points and the PRP-list point were hit one to eight times, and the
+abort in its command's fence completion cycle once. A change to the tests
+written for them (``power_qchannel_race``, ``prp_list_of_aborted_and_freed_tag``
+and ``abort_at_fence_completion_sweep``) can lose them.
 
-The stalls of ``ats_prq`` and ``m_up`` AR were hit 12 and 2,203 times. The race
-points and the PRP-list point were hit one to three times. They are reached by
-``power_qchannel_race`` and ``prp_list_of_aborted_and_freed_tag``, so a change
-to these tests can lose them.
+The report also lists the cover properties of the checkers that are not points
+of the plan. One of them, line 166 of the reorder buffer's checker, was hit
+3,284 times in the reorder buffer's unit testbench and never in the read-write
+top level.
 
 An earlier run on commit ``94e2288``, before the read-write test list and the
 reorder-buffer testbench existed, left the write path at 89.6% of lines and
-72.0% of branches, with no transfer on ``m_up`` AR and R.
+72.0% of branches, with no transfer on ``m_up`` AR and R. It is older than the
+run of ``8000bb8`` above.
 
 Targets
 -------
@@ -1661,16 +1725,42 @@ cycles of wake                     AWVALID or the rise of qreqn to the AW
                                    handshake
 ================================== ============================================
 
-In the run of commit ``21e58d9`` under Results, measured by ``make test``'s
-top-level tests, ``throughput_warm`` absorbed 28.14 GB/s with inbound ready low
-on 0.00% of the cycles in which data was offered, and ``throughput_cold``
-absorbed 28.14 GB/s. Each measures a 30,000-cycle window with eight drives at
-100 us latency, in which the link offered 84.5 bytes per cycle. Every
-invalidation of its passing tests met the bound, and the worst latency beyond
-the drain was 674 cycles. That run held no power test, so it gave no figure for
-the two power targets. The power tests passed in the coverage run of commit
-``fe58824`` (Coverage, Results), which reports no power figure. These figures
-are not those of the current RTL.
+The results below are those of the CI run of commit ``8000bb8``, measured by
+``make test``. Every figure printed met its target.
+
+================================== ============================================
+Target                             Result
+================================== ============================================
+28 GB/s warm, ready low under 1%   ``throughput_warm`` 32: 28.14 GB/s, WREADY
+                                   low while WVALID high on 0.00% of cycles
+24 GB/s cold                       ``throughput_cold`` 33: 28.14 GB/s, WREADY
+                                   low while WVALID high on 0.26% of cycles
+invalidation within 1,000 cycles   every invalidation of every test met the
+plus the drain                     bound; worst 568 cycles beyond the drain
+                                   (``inv_reset_outstanding`` 1007)
+95% of flop bits gated             ``power_idle_gating`` 301: 99.9% of 157,054
+                                   flop bits in the read-only build and 99.9%
+                                   of 189,152 in the read-write build
+inbound write within 16 cycles of  ``power_wake`` 302: 1 cycle at worst;
+wake                               ``power_wake_random`` 321: 1 cycle over 16
+                                   wakes; ``power_wake_ports`` 320: 1 cycle at
+                                   every port, gated and after a stop
+================================== ============================================
+
+Each throughput test measures a 30,000-cycle window with a drive latency of
+33,300 cycles and a translation latency of 267 cycles. 28.14 GB/s is the rate
+that the test's link offers (84.5 bytes per cycle at 333 MHz), so both tests
+show that the bridge took every byte offered, not the most it can take. The
+printed ready figure counts only WREADY, while the target also counts AWREADY.
+The debug line of the same window reports the link's AW blocked in 6 cycles
+(warm) and 196 cycles (cold) of the 30,000, and the share of cycles with either
+ready low was not printed. The test checks the 1% limit in the warm case only.
+In ``power_idle_gating`` the flop table's row ``top`` has no gate and is counted
+as ungated, and the always-on power manager holds 179 flop bits in the
+read-only build and 196 in the read-write build.
+
+The invalidation latencies of every test are given in the section Top-level
+tests, Results.
 
 Mutants
 -------
@@ -1805,6 +1895,33 @@ CI runs every row through ``make mutants``::
 Results
 ~~~~~~~
 
+In the CI run of commit ``8000bb8``, ``make mutants`` ran all 51 rows of the
+table and printed ``50 passed, 1 failed``, so the target failed and ``.ci/run``
+stopped with it. Every one of the 15 baselines passed, and no row ended with a
+build error, a line that no longer matches or a time-out.
+
+=========== ===== ===========================================================
+Result      Rows  Rows named
+=========== ===== ===========================================================
+killed      47    every row not named below
+equivalent  1     m53, by the eqy proof ``proofs/m53.eqy``
+waived      2     m24 and m37, as listed in ``dv/mutants/waivers.tsv``
+survived    1     m11
+=========== ===== ===========================================================
+
+m11 (ring, ``if (fetch_state == FETCH_LOAD)`` becomes ``!=`` at line 178 of
+``vgd_ring_fetch.sv``) survived ``dv/unit/ring/run.sh ro``, whose 16 tests all
+passed with the fault. It was killed in the earlier counts below, and why the
+ring testbench no longer catches it was not looked into. m47 and m50 were
+counted as killed because the inbound testbench ended without its summary line
+in both builds, after 86 and 10 passing tests. The testbench's own logs were
+removed with the copies, so whether a check, an assertion or a crash ended them
+was not read. The killing line of every other row is in
+``build/mutants/results.tsv``.
+
+The results below are older than the run of ``8000bb8`` and are a record of the
+commits named.
+
 The 42 rows that the table held before the fifth draw stood at 40 killed and 2
 waived (m24 and m37) when ``make mutants`` last counted them before that draw,
 on a commit that this document does not record. m24 (the AxUSER of an idle
@@ -1876,28 +1993,35 @@ The rows that were not killed in the first run were answered as follows.
 CI run
 ------
 
-``.ci/run`` passed on a clean clone of commit ``8e5b6c4`` in 19.6 minutes on
-eight CPUs of a machine that ran two unit layouts of three CPUs each at the
-same time (76 CPU-minutes user and 6 system). Later commits change documents,
-the layout settings and a comment of the constraints only. The target is
-30 minutes on eight cores and under 120 minutes on two.
+``.ci/run`` was run on a clean clone of commit ``8000bb8`` and failed in its
+last step, ``make mutants``, on the surviving row m11 (Mutants, Results). Every
+earlier step passed. The times below are those of the script's ``took`` lines.
+The steps took
+2,090 s (34.8 minutes) of wall time together, 3,785 s of user CPU time and 295 s
+of system CPU time. The number of CPUs and the load from other work are not in
+the log. The target is 30 minutes on eight cores and under 120 minutes on two.
 
-================================================ ===============
-Part                                             Minutes
-================================================ ===============
-``make test`` (687 tests and the unit suites)    7.6
-``make mutants`` (51 rows)                       8.6
-``make formal`` (19 proofs)                      2.9
-lint, elaboration and the coverage report        under 1
-================================================ ===============
+==================================================== ====== ======== ========
+Step                                                 Wall   User CPU System
+                                                                     CPU
+==================================================== ====== ======== ========
+``make lint``                                        17 s   17 s     0 s
+``make elab``                                        3 s    2 s      0 s
+``make formal`` (19 proofs)                          216 s  418 s    7 s
+``make test`` (737 tests and the known failure)      1136 s 2164 s   106 s
+``make coverage`` (report from the data of the test) 8 s    7 s      0 s
+``make mutants`` (51 rows)                           710 s  1177 s   182 s
+==================================================== ====== ======== ========
 
-On two CPUs (``taskset -c 0,1``, ``nproc`` 2) ``.ci/run`` last passed on commit
-``9ceb9dc``, in 34.4 minutes (66 CPU-minutes). The current suite, with four
-more proofs and about 25 more tests, was not run on two CPUs, and no run was
-made on eight CPUs alone. The compiles of the two top-level coverage
-testbenches are the longest part of ``make test``. In ``make mutants`` the cold
-build of the write-path baseline holds back the write-path mutants, which start
-only after it.
+An earlier run, on commit ``8e5b6c4``, passed in 19.6 minutes on eight CPUs of
+a machine that ran two unit layouts of three CPUs each at the same time (76
+CPU-minutes user and 6 system), with ``make test`` at 7.6 minutes for 687 tests
+and ``make mutants`` at 8.6 minutes. On two CPUs (``taskset -c 0,1``, ``nproc``
+2) ``.ci/run`` last passed on commit ``9ceb9dc``, in 34.4 minutes (66
+CPU-minutes). Both are older than the run of ``8000bb8``. In those runs the
+compiles of the two top-level coverage testbenches were the longest part of
+``make test``, and in ``make mutants`` the cold build of the write-path baseline
+held back the write-path mutants, which start only after it.
 
 Design review coverage
 ----------------------
