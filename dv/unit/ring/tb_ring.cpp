@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vtb_ring_top.h"
+#include "Vtb_ring_top___024root.h"
 #include "verilated.h"
 
 namespace {
@@ -187,6 +188,8 @@ class Bench {
   RingCfg rings_[kRings];
   DriveCfg drives_[kDrives];
   bool cfg_enable = true;
+  // called in every cycle before the clock edge, with the cycle's inputs applied
+  std::function<void()> probe;
 
   bool failed() const { return !error_.empty(); }
   const std::string& error() const { return error_; }
@@ -341,6 +344,7 @@ class Bench {
     top_->clk = 0;
     top_->eval();
     sample();
+    if (probe) probe();
     top_->clk = 1;
     top_->eval();
     cycles_++;
@@ -1126,6 +1130,164 @@ void test_reset_mid_traffic(Bench& b) {
   b.run_until_drained(40000);
 }
 
+// fetcher states of vgd_ring_fetch
+constexpr uint8_t kFetchPick = 0;
+constexpr uint8_t kFetchGrant = 1;
+constexpr uint8_t kFetchLoad = 2;
+
+struct RingView {
+  uint16_t head = 0;
+  uint16_t tail = 0;
+  uint16_t fetch = 0;
+  uint32_t outstanding = 0;
+};
+
+struct Batch {
+  uint32_t count = 0;
+  uint64_t addr = 0;
+  uint32_t len = 0;
+};
+
+// batch size, address and length from the ring's state, as the ring unit document gives them
+Batch size_batch(const RingCfg& ring, const RingView& view) {
+  const uint32_t size = std::min(std::max(ring.size, 3u), 15u);
+  const uint32_t slot = view.fetch & ((1u << size) - 1);
+  const int64_t boundary = 8 - slot % 8;
+  const int64_t unfetched = static_cast<uint16_t>(view.tail - view.fetch);
+  const int64_t in_flight = static_cast<uint16_t>(view.fetch - view.head);
+  const int64_t credit = static_cast<int64_t>(ring.credit) - view.outstanding - in_flight;
+  Batch batch;
+  batch.count = static_cast<uint32_t>(std::max<int64_t>(0, std::min({boundary, unfetched, credit})));
+  batch.addr = ring.base + 128ull * (slot / 2);
+  if (batch.count) batch.len = (slot % 2 + batch.count - 1) / 2;
+  return batch;
+}
+
+// every read is sized from the ring's state in the load cycle, with doorbells, consumes and releases
+// landing on that cycle
+void test_load_sizing(Bench& b) {
+  b.reset();
+  enable_rings(b, 4, 4, 8);
+  const uint32_t sizes[4] = {3, 4, 5, 6};
+  const uint32_t credits[4] = {6, 16, 32, 64};
+  for (int r = 0; r < 4; r++) {
+    b.rings_[r].size = sizes[r];
+    b.rings_[r].credit = credits[r];
+  }
+  b.settings.release_delay_max = 30;
+  b.run(1100);
+
+  auto* root = b.top()->rootp;
+  auto view_of = [&](int r) {
+    RingView view;
+    view.head = root->tb_ring_top__DOT__u_ring__DOT__head[r];
+    view.tail = root->tb_ring_top__DOT__u_ring__DOT__tail[r];
+    view.fetch = root->tb_ring_top__DOT__u_ring__DOT__fetch_ptr[r];
+    view.outstanding = root->tb_ring_top__DOT__u_ring__DOT__outstanding[r];
+    return view;
+  };
+
+  RingView before[4];
+  for (int r = 0; r < 4; r++) before[r] = view_of(r);
+  int load_ring = -1;
+  RingView load_view;
+  Batch expected;
+  bool pending = false;
+  bool ar_valid_before = false;
+  int advance_ring = -1;
+  uint16_t advance_to = 0;
+  uint64_t loads = 0;
+  uint64_t reads = 0;
+  uint64_t tail_moved = 0;
+  uint64_t state_sensitive = 0;
+  bool tail_moved_at_load = false;
+  bool sensitive_at_load = false;
+
+  b.probe = [&]() {
+    const uint8_t state = root->tb_ring_top__DOT__u_ring__DOT__u_fetch__DOT__fetch_state;
+    const int grant = root->tb_ring_top__DOT__u_ring__DOT__grant_ring;
+    char text[240];
+
+    // fetch pointer after the last handshake
+    if (advance_ring >= 0) {
+      const uint16_t fetch = root->tb_ring_top__DOT__u_ring__DOT__fetch_ptr[advance_ring];
+      if (fetch != advance_to) {
+        std::snprintf(text, sizeof text, "ring %d fetch pointer %u after the read, expected %u", advance_ring, fetch,
+                      advance_to);
+        b.fail(text);
+      }
+      advance_ring = -1;
+    }
+
+    if (state == kFetchLoad) {
+      if (grant >= 4) b.fail("load for a ring that is not enabled");
+      if (pending) b.fail("batch of " + std::to_string(expected.count) + " was never read");
+      load_ring = grant;
+      load_view = view_of(grant);
+      expected = size_batch(b.rings_[grant], load_view);
+      pending = expected.count != 0;
+      loads++;
+      tail_moved_at_load = load_view.tail != before[grant].tail;
+      Batch earlier = size_batch(b.rings_[grant], before[grant]);
+      sensitive_at_load =
+          earlier.count != expected.count || earlier.len != expected.len || earlier.addr != expected.addr;
+    }
+
+    const bool ar_valid = b.top()->ar_valid;
+    if (ar_valid && !ar_valid_before) {
+      const uint64_t addr = b.top()->ar_addr;
+      const uint32_t len = b.top()->ar_len;
+      if (!pending) {
+        b.fail("read raised with no batch from the last load");
+      } else if (addr != expected.addr || len != expected.len) {
+        std::snprintf(text, sizeof text,
+                      "ring %d read at %llx len %u, expected %llx len %u from head %u tail %u fetch %u outstanding %u",
+                      load_ring, static_cast<unsigned long long>(addr), len,
+                      static_cast<unsigned long long>(expected.addr), expected.len, load_view.head, load_view.tail,
+                      load_view.fetch, load_view.outstanding);
+        b.fail(text);
+      }
+      reads++;
+      if (tail_moved_at_load) tail_moved++;
+      if (sensitive_at_load) state_sensitive++;
+    }
+    if (ar_valid && b.top()->ar_ready && pending) {
+      advance_ring = load_ring;
+      advance_to = static_cast<uint16_t>(load_view.fetch + expected.count);
+      pending = false;
+    }
+    ar_valid_before = ar_valid;
+
+    for (int r = 0; r < 4; r++) before[r] = view_of(r);
+  };
+
+  // a doorbell in the grant cycle moves the tail in the load cycle. doorbells are held back while a ring
+  // has a batch waiting, so the tail is often the bound on the batch.
+  auto waiting = [&](int r) {
+    return static_cast<uint16_t>(root->tb_ring_top__DOT__u_ring__DOT__tail[r] -
+                                 root->tb_ring_top__DOT__u_ring__DOT__fetch_ptr[r]);
+  };
+  for (int i = 0; i < 20000 && !b.failed(); i++) {
+    const uint8_t state = root->tb_ring_top__DOT__u_ring__DOT__u_fetch__DOT__fetch_state;
+    const int grant = root->tb_ring_top__DOT__u_ring__DOT__grant_ring;
+    const int other = static_cast<int>(b.rng()() % 4);
+    if (state == kFetchGrant && grant < 4 && waiting(grant) < 8 && b.rng()() % 8 != 0) {
+      post(b, grant, 1 + static_cast<int>(b.rng()() % 2));
+    } else if (waiting(other) < 4 && b.rng()() % 8 == 0) {
+      post(b, other, 1 + static_cast<int>(b.rng()() % 3));
+    }
+    b.step();
+  }
+  b.run_until_drained(20000);
+  b.probe = nullptr;
+
+  if (loads == 0 || reads == 0) b.fail("no reads checked");
+  if (tail_moved < 20) b.fail("only " + std::to_string(tail_moved) + " reads had a tail change in their load cycle");
+  if (state_sensitive < 20) {
+    b.fail("only " + std::to_string(state_sensitive) + " reads had a size that the load cycle's state changed");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1152,6 +1314,7 @@ int main(int argc, char** argv) {
       {"random_traffic_b", test_random_traffic, 202},
       {"random_traffic_c", test_random_traffic, 303},
       {"reset_mid_traffic", test_reset_mid_traffic, 22},
+      {"load_sizing", test_load_sizing, 24},
   };
   int passed = 0;
   int failed = 0;
