@@ -311,7 +311,7 @@ Unit testbench
 
 ``dv/unit/ring/run.sh`` builds the unit with its checker under Verilator twice, as
 the read-only build and as the read-write build (``WRITE_PATH`` = 1), and runs
-sixteen tests on fixed seeds in each. The read-write build reports its results
+seventeen tests on fixed seeds in each. The read-write build reports its results
 with the suffix ``_rw``. The validation model accepts WRITE only in the
 read-write build. The C++ harness models ring memory (descriptors
 made from a hash of seed, ring and index, with per-index overrides), random AR
@@ -370,6 +370,15 @@ random_traffic_a, _b, _c    64 rings with random size, credit, weight and
                             fetch errors, random halts, back-pressure
 reset_mid_traffic           reset under traffic, doorbell in the first cycle
                             after reset, traffic again
+load_sizing                 four rings of SIZE 3 to 6 and CREDIT 6 to
+                            64, with doorbells in the grant cycle so
+                            that TAIL moves in the load cycle. The
+                            count, address and ``ar_len`` of every read
+                            are computed from HEAD, TAIL, fetch pointer
+                            and outstanding count sampled in the load
+                            cycle (white box). At least 20 reads must
+                            see a TAIL change there and at least 20 a
+                            size that the change alters.
 =========================== ============================================
 
 Known limits
