@@ -80,16 +80,22 @@ First review
        200 to 60,000 cycles, with a failure, or never. ``prq_credits_above_32`` keeps
        more than 16 groups outstanding at once, and
        ``prq_failure_mid_command`` checks that the drive keeps writing while a
-       page request is open. No test checks that other drives go on while a
-       page response is slow.
+       page request is open. ``page_request_others_go_on`` checks that two
+       requests to the same drive, one behind on the same ring, complete while
+       a request waits 8,000 cycles for its page response. No test fills every
+       translation slot with requests waiting for page responses and checks
+       that other drives go on.
    * - 6
      - Four small invalidation batches apply within one slow write's latency and
        the 2-bit epoch returns to the slow write's epoch.
      - high
      - The epoch never advances into an epoch whose counter is non-zero. New
        invalidations join the open batch until it can.
-     - pipeline model (make model); ATC assertion on the advance rule;
-       top-level ``inv_long_b_latency``, in which m_mem answers every write
+     - pipeline model (make model); ``epoch_advance`` in ``make formal``,
+       which proves that the epoch moves only when asked, by one, and only
+       into an epoch with no access counted; the ATC checker's assertion that
+       the epoch does not move while the next epoch drains; top-level
+       ``inv_long_b_latency``, in which m_mem answers every write
        after 3,000 cycles while 18 small invalidations arrive six at a time,
        40 to 80 cycles apart, with the ATC assertions bound and each
        invalidation within the agent's bound
@@ -126,15 +132,25 @@ First review
      - medium
      - Staging is organized so that one beat in and one out proceed every cycle
        from one-port macros without write masks.
-     - inbound router unit tests with every burst staged; top-level
-       ``throughput_warm``
+     - inbound router unit tests ``staged_rate_128B`` and
+       ``staged_rate_256B``, which stage every burst at full rate with fills
+       after 50 to 200 cycles and fail if the W ready is low on 1% or
+       more of the cycles with a W beat offered; top-level
+       ``throughput_warm``, which must reach 28 GB/s with WREADY low while
+       WVALID is high on under 1% of cycles
    * - 10
      - The 1,024 x 11-bit outstanding-write counters exceed 4,096 bits and get up
        to three updates in a cycle.
      - medium
      - The counters sit in a RAM wrapper and updates queue, because B responses
        are never refused.
-     - top-level ``throughput_warm`` with acknowledgments on both masters
+     - the scoreboard of every top-level test, which fails a record whose AW
+       does not follow the B of its request's last data write and data
+       acknowledged after its record; ``random_traffic`` and
+       ``random_traffic_backpressure``, which write data and records to both
+       masters; ``throughput_warm``, which writes at full rate but to
+       ``m_mem`` alone in its measured window, so it does not load both
+       masters
    * - 11
      - A hung drive's hundred timed-out commands need Aborts, but the admin SQ
        holds eight and NVMe limits outstanding Aborts.
@@ -152,8 +168,9 @@ First review
        commands' unpins drive it below zero.
      - medium
      - Pin counts change only by pin and unpin.
-     - ATC unit test ``pinned_rerequest`` and the assertion that pin counts never
-       wrap
+     - ATC unit test ``pinned_rerequest``, which clears and refills a pinned
+       entry and unpins the old pin afterwards; the ATC checker's assertions
+       that no unpin meets a zero pin count and that no pin count wraps
    * - 13
      - A contained drive that was not dead writes into a tag reused after it is
        re-enabled.
@@ -281,8 +298,14 @@ does, and each test checks that statement.
        writes time out.
      - medium
      - An invalidation marks a request at most once.
-     - ``inv_latency_random``: no page sent again more often than
-       invalidations covered it, and the staging timeouts reported
+     - ATC unit test ``sweep_resend``, which answers a request between the
+       sweep's visits to its three sets and fails if a page sent before the
+       sweep is requested more than twice or one sent during it more than
+       once. ``inv_latency_random`` is run but checks only chains of requests
+       for a page that outlast the 256-cycle staging limit, and allows two
+       requests plus two for each covering invalidation, so the chain of four
+       from one invalidation passes. Its staging timeouts are printed, not
+       failed
    * - 5
      - A write-path piece waits for room on both read ports before its lookup,
        so pieces waiting for a stalled ``m_up`` also hold pieces bound for HBM.
