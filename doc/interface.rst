@@ -13,8 +13,9 @@ translated, and forwarded to HBM or upstream. When every command of a request is
 done, the bridge writes a 16-byte completion record and raises the ring group's
 interrupt.
 
-This document specifies what is seen at the ports and registers. Unit internals
-are described in the unit documents.
+This document specifies release 1.0 of the block, whose VERSION register reads
+0x00010000, as seen at its ports and registers. Unit internals are described in
+the unit documents.
 
 Clock, reset and builds
 -----------------------
@@ -35,7 +36,7 @@ whose clock is gated when reset begins is reset at R4, because every clock gate
 is opened at R2 and the unit's boundary register first samples the reset at R3.
 Registers and clock-gate latches that start from unknown values at power-up
 reach their reset values by the same edges. Until R4 the ports therefore behave
-as they did before reset: a transfer may still be offered or taken in those
+as they did before reset. A transfer may still be offered or taken in those
 cycles, and whatever is taken is then forgotten. From R4 until D2:
 
 * every valid and ready output is low, including ``m_mem_bready``,
@@ -46,7 +47,7 @@ cycles, and whatever is taken is then forgotten. From R4 until D2:
 
 Reset returns every register to its reset value and forgets every request,
 command, translation and queue. Transfers in flight on any port when reset is
-asserted are abandoned; the environment must abandon its side of them too.
+asserted are abandoned, and the environment must abandon its side of them too.
 
 Reset ends at D2. The first cycle after reset is the cycle that follows D2, and
 every count of cycles after reset in this document starts there. In the first
@@ -86,7 +87,7 @@ s_axil_r*           out    32 data
 =================== ====== ========= ==========================================
 
 AW and W may arrive in either order. One write and one read are handled at a time.
-Accesses must be 32-bit aligned; an unaligned access is answered SLVERR.
+Accesses must be 32-bit aligned, and an unaligned access is answered SLVERR.
 
 Inbound: AXI4 slave ``s_axi``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -110,14 +111,14 @@ WSTRB        128   any pattern, per beat
 Exactly one B response is returned per write burst, after its last W beat, in the
 order the bursts were accepted on AW, for all IDs together. Read data is returned
 in the order the reads were accepted on AR, a whole burst at a time. The bridge
-answers a data write's B as soon as its last beat is accepted (the write is
-posted); the B does not wait for the write to reach memory.
+answers a data write's B as soon as its last beat is accepted. The write is
+posted, and the B does not wait for it to reach memory.
 
 Accelerator memory: AXI4 master ``m_mem``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Descriptor reads, data writes and completion-record writes to physical addresses
-in the local HBM window. IDs are 8 bits; the bridge may use any ID and may have
+in the local HBM window. IDs are 8 bits. The bridge may use any ID and may have
 several bursts of one ID outstanding, so the memory must keep AXI ordering within
 an ID. Bursts are INCR with AxSIZE 7. Write data follows AW order.
 ``m_mem_bready`` and ``m_mem_rready`` are high in every cycle in which the block
@@ -144,8 +145,9 @@ AxUSER      Value Meaning
 The read channels of ``m_mem`` and ``m_up`` carry the write path's source reads in
 the read-write build, and every read on ``m_up`` has ARUSER ``2'b10``. The read
 channel of ``m_up`` stays idle in the read-only build. The upstream link must not
-make its progress depend on the inbound port: the bridge accepts B responses at once, and the link model in the
-testbench never waits on ``s_axi`` to accept an upstream write.
+make its progress depend on the inbound port. The bridge accepts B responses at
+once, and the link model of the testbench never waits on ``s_axi`` to accept an
+upstream write.
 
 Translation requests and completions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -177,7 +179,7 @@ page_size      2     0 4 KiB, 1 64 KiB, 2 2 MiB
 read, write    1, 1  permissions granted
 ============== ===== ==========================================================
 
-At most 32 requests are outstanding; each id is used by one request at a time and
+At most 32 requests are outstanding. Each id is used by one request at a time and
 every request receives exactly one completion. A completion whose id has no
 request outstanding is dropped. From the second cycle after reset
 ``ats_tcpl_ready`` depends only on the power state of the ATC (see `Power`_) and
@@ -234,8 +236,8 @@ Q-channel and interrupts
 ``qreqn`` (in), ``qacceptn``, ``qdeny`` and ``qactive`` (out) form an AMBA
 Q-channel. All three outputs are registered, so none of them glitches. Each changes
 one cycle after the input that causes it, except that with the ATC flush of
-POWER_POLICY[0] ``qacceptn`` falls once the flush has ended (see `Power`_). A rise of ``qreqn`` before the bridge
-has answered is a controller error. See `Power`_.
+POWER_POLICY[0] ``qacceptn`` falls once the flush has ended. The handshake and
+its states are given in `Power`_.
 
 ``irq_group[g]`` (out) is a level interrupt for rings 8g to 8g+7. It is high while
 any of those rings' bits in IRQ_STATUS is set, one cycle late because it is
@@ -357,7 +359,7 @@ Ring doorbells
 The doorbell of ring r is at 0x2000 + 4 r. A write of [15:0] sets the ring's tail.
 A read returns the tail. A doorbell to a disabled ring is recorded and acted on
 when the ring is enabled. The tail is never checked against SIZE. A tail more
-than 2^SIZE past the head is a driver error: the bridge fetches every index up
+than 2^SIZE past the head is a driver error. The bridge fetches every index up
 to it, reading the same slots again for the later indices, so their descriptors
 are carried out again.
 
@@ -430,7 +432,8 @@ Mailbox entries and the bridge's own Aborts (see `Timeouts and Abort`_) share
 one path into the admin SQs of all drives, and an entry for one drive never
 waits for another drive. An entry whose drive is disabled when it reaches the
 admin SQ is discarded. Disabling a drive ends its mailbox command, whether it is
-still on its way or already in the admin SQ: busy clears and done stays clear.
+still on its way or already in the admin SQ. Its busy bit clears and done stays
+clear.
 A drive's queues start empty when it is enabled again, so no completion can
 come for that command.
 
@@ -532,7 +535,7 @@ The completion address is checked first. A descriptor whose cpl_va is not
 stays at it, it takes no request slot, and no record is written. Descriptors
 fetched after it are discarded and fetched again once the halt is cleared.
 
-Each other descriptor is checked in the order below; the first failure decides.
+Each other descriptor is checked in the order below, and the first failure decides.
 A descriptor that fails takes a request slot and completes with status INVALID
 and the detail code, with no drive access. Its record is translated in the
 ring's PASID, like every record of the ring.
@@ -552,9 +555,9 @@ Detail Name         Check
 Commands
 ~~~~~~~~
 
-A valid request first has its completion address checked: cpl_va must translate
-with write permission, after a page request when the page is not present (see
-`Page requests`_). If it does not, the request is dropped without a record, its
+A valid request first has its completion address checked. The cpl_va must
+translate with write permission, after a page request when the page is not
+present (see `Page requests`_). If it does not, the request is dropped without a record, its
 slot is freed and the ring halts with cause CPL_FAULT. HEAD is already past the
 descriptor.
 
@@ -617,7 +620,7 @@ the drive is enabled and toggles each time the head wraps. The bridge writes the
 new head to the drive's CQ doorbell after consuming entries.
 
 An I/O completion whose CID names a tag with no command, or whose generation does
-not match the tag's current command, is stale: it is dropped, counted in
+not match the tag's current command, is stale. It is dropped and counted in
 STALE_CQE_COUNT and EVENT_STATUS[0]. A command that was ended by the containment
 of its drive (see `Containment`_) before its completion arrived has no
 completion of its own any more, so a completion that arrives for it later is
@@ -684,7 +687,7 @@ address of the second page. When it touches three or more, PRP2 points to the
 command's PRP list at APERTURE + ((1016 + t / 128) << 17) + 0x18000 +
 256 (t mod 128). Entry i of the list (8 bytes) is the aperture address of the
 command's page i + 2, counting its first page as page 1, for every page after
-the first; later entries read zero. Lists are synthesized when read and never
+the first. Later entries read zero. Lists are synthesized when read and never
 stored.
 
 Inbound access rules
@@ -750,7 +753,7 @@ Every destination address and every completion address is translated through the
 ATC, which asks the translation agent on ``ats_treq`` when it has no entry. The
 ATC holds 2,048 entries of 4 KiB, 64 KiB and 2 MiB pages, tagged by PASID. A
 translation completion with read or write permission is cached with its
-permissions. An access never uses an entry without the permission it needs: it
+permissions. An access never uses an entry without the permission it needs. It
 counts as a miss and asks the agent again, and the new completion replaces the
 entry. A completion without the needed permission means the page is not present.
 An error completion fails the access.
@@ -767,8 +770,8 @@ An inbound write whose translation is not cached waits in the 128 KiB staging
 buffer. If it has waited more than 256 cycles, or its translation comes back not
 present or failed, it is discarded and its command is marked for replay
 (EVENT_STATUS[3], REPLAY_COUNT). Later writes to a marked command are discarded
-and answered OKAY. No page request is made from the inbound path: the replay's
-pre-translation makes it. An inbound write whose translation takes the agent
+and answered OKAY. No page request is made from the inbound path, because the
+replay's pre-translation makes it. An inbound write whose translation takes the agent
 800 ns (267 cycles), which is longer than the staging limit, is therefore
 discarded unless the translation was already requested, for example by the
 pre-translation of its command.
@@ -862,7 +865,7 @@ A destination page or a completion address that is not present at
 pre-translation (the completion grants no write permission) is sent as a page
 request in a group of its own, and the request that needs it waits, holding no
 translation slot, SQ entry or tag. Other requests and drives go on. At most
-min(PRG_CREDITS, 32) groups are outstanding; further page requests wait in order.
+min(PRG_CREDITS, 32) groups are outstanding, and further page requests wait in order.
 With PRG_CREDITS 0 no page request is sent and the page fails at once.
 
 A response with code 0 (success) is followed by a new translation request for
@@ -872,7 +875,7 @@ failure) and the reserved codes 2 to 14.
 While PRG_TIMEOUT is non-zero, a group whose response has not arrived PRG_TIMEOUT
 cycles (plus at most 64) after its page request was sent fails as if it had
 received response failure, is counted in PRG_TIMEOUT_COUNT and EVENT_STATUS[4],
-and its slot is used again; a response that arrives for it later is dropped. A
+and its slot is used again. A response that arrives for it later is dropped. A
 non-zero PRG_TIMEOUT therefore bounds how long a missing response can hold a
 request. With PRG_TIMEOUT 0 a group waits for its response for ever.
 
@@ -888,9 +891,9 @@ A command is replayed when:
 * its completion has a non-zero status with DNR clear;
 * it was aborted after a timeout (see `Timeouts and Abort`_).
 
-A command is replayed only when it is done: its completion entry has arrived (or
-it was aborted and then completed) and every data write it was counted for has
-been acknowledged. The same range, SLBA and drive are sent again on the same tag
+A command is replayed only when it is done, that is when its completion entry
+has arrived (or it was aborted and then completed) and every data write it was
+counted for has been acknowledged. The same range, SLBA and drive are sent again on the same tag
 with the next generation, after a new pre-translation (page requests apply). A
 replay needs no tag other than its own and holds no translation slot while it
 waits, so replays cannot deadlock against other requests' tags or slots, and a
@@ -926,7 +929,7 @@ since the command was placed and the drive is not contained (the commands of a
 contained drive are ended by the containment instead). It does not depend on how
 fast the bridge's other units take the recovery unit's events.
 
-A found command is then aborted: every later data write to it is discarded and
+A found command is then aborted. Every later data write to it is discarded and
 answered OKAY, and an Abort is placed in the drive's admin SQ. When the other
 units take the recovery unit's events slowly, the abort follows the finding by
 more than a few cycles. A found command whose completion entry arrives before
@@ -998,7 +1001,7 @@ empty. A mailbox command outstanding to the drive ends when
 the drive is disabled (see `Admin mailbox`_).
 
 A completion entry for a command that containment has ended cannot reach the
-bridge: from the cycle CONTAINED[d] reads one the drive's accesses are refused,
+bridge. From the cycle CONTAINED[d] reads one the drive's accesses are refused,
 and a write that races the containment is handled either wholly before it or
 refused with the drive's other accesses (see `Ordering`_).
 
@@ -1006,8 +1009,8 @@ Invalidation rules
 ~~~~~~~~~~~~~~~~~~
 
 The invalidation, in-flight write and replay protocol was model-checked before
-its RTL was written (see Protocol models). The checks established the
-rules below, which the design keeps.
+its RTL was written (Protocol models, section Counterexamples and the rules that
+close them). The checks established the rules below, which the design keeps.
 
 1. An access is counted in the current epoch in the cycle of the micro-TLB or
    SRAM read that gives its translation, and stays counted until its B response,
@@ -1021,7 +1024,7 @@ rules below, which the design keeps.
    requested again. An invalidation marks a request at most once, and never one
    sent after the invalidation started to be applied. A sweep marks such a
    request when it visits the first of the three sets its completion can be
-   installed in after the invalidation joined the sweep; a completion taken
+   installed in after the invalidation joined the sweep. A completion taken
    before that visit is cleared later in the same lap. A translation request is
    therefore sent again at most once for each invalidation that covers it, where
    invalidations that share a sweep cover their merged range. Ranges of more than
@@ -1054,9 +1057,9 @@ closes a unit's clock once the unit and every unit that sends to it have been
 idle for POWER_POLICY[31:16] consecutive cycles, counting a sender whose clock runs
 as busy while one of its own senders is busy.
 The enables of the clock gates and ``qactive`` come from flops, so a clock opens
-in the cycle after the sign of work that needs it: a valid at an input port or a
-busy unit upstream. Every clock runs from R3 of a reset until reset ends (see
-`Clock, reset and builds`_).
+in the cycle after the sign of work that needs it, such as a valid at an input
+port or a busy unit upstream. Every clock runs from R3 of a reset until reset
+ends (see `Clock, reset and builds`_).
 
 A valid at any of the nine wake inputs (AXI4-Lite AW, W and AR; inbound AW, W and
 AR; ``ats_inv``, ``ats_tcpl`` and ``ats_prgrsp``) opens every unit clock from the
@@ -1101,7 +1104,7 @@ run        ``qacceptn`` high, ``qdeny`` low. When ``qreqn`` falls, the bridge ac
            invalidation, page request or outstanding access) and no valid is offered
            at an input port. Otherwise it denies.
 accept     With POWER_POLICY[0] set the ATC is flushed first, so every cached
-           translation is dropped; with it clear the ATC keeps its entries. Then
+           translation is dropped. With it clear the ATC keeps its entries. Then
            ``qacceptn`` falls and the bridge is stopped.
 stopped    Every unit clock is off and every ready output is low, so no transfer is
            taken. ``qactive`` is high from the cycle after an input valid is
@@ -1109,8 +1112,8 @@ stopped    Every unit clock is off and every ready output is low, so no transfer
 exit       When ``qreqn`` rises, ``qacceptn`` rises in the next cycle and the clocks
            run again. A transfer offered while the bridge was stopped can be taken
            in the cycle in which ``qacceptn`` rises.
-deny       ``qdeny`` rises and stays high until ``qreqn`` rises; it falls in the cycle
-           after. The bridge keeps running throughout.
+deny       ``qdeny`` rises and stays high until ``qreqn`` rises, and falls in the
+           cycle after. The bridge keeps running throughout.
 ========== ============================================================================
 
 The bridge is busy, and denies a stop, while it fills its tag and request free
@@ -1123,8 +1126,8 @@ input valid is offered (AXI4-Lite AW, W or AR; inbound AW, W or AR; ``ats_inv``,
 a flop and never glitches. It is high from R4 of a reset until reset ends.
 
 A quiesce request racing a doorbell, an inbound write or an invalidation is
-decided by the cycle in which ``qreqn`` is seen low: if the valid is offered in
-that cycle or the bridge is still busy with it, the request is denied; if the
+decided by the cycle in which ``qreqn`` is seen low. If the valid is offered in
+that cycle or the bridge is still busy with it, the request is denied. If the
 valid comes later, the bridge is already stopped, ``qactive`` rises in the next
 cycle, and the transfer is taken after the controller raises ``qreqn``. With
 POWER_POLICY[0] set the decision is taken again once the flush is done, a few
@@ -1222,7 +1225,7 @@ translated before its clear has returned, and no source read is issued under a
 translation after the completion of an invalidation that covers it.
 
 At most 64 reads of the aperture are outstanding in the read-write build
-(4 in the read-only build); further reads wait for AR ready. Reads of SQ entries
+(4 in the read-only build), and further reads wait for AR ready. Reads of SQ entries
 and PRP lists share the R channel order with source reads, so they return after
 source reads accepted before them.
 
@@ -1232,8 +1235,8 @@ Ordering
 The rules below fix the outcome wherever two operations meet on one address or
 resource.
 
-* Doorbells of one ring are applied in the order the register writes complete;
-  the last tail written wins.
+* Doorbells of one ring are applied in the order the register writes complete,
+  and the last tail written wins.
 * Descriptors of one ring are validated in ring order, and HEAD passes them in
   that order. A request's commands are placed in the SQ once its own
   translations have returned, and a request that waits for a page request holds
