@@ -1,16 +1,17 @@
 Formal proofs
 =============
 
-Twelve blocks are proven with SymbiYosys at small sizes: the library FIFO
-(``vgd_fifo``), the round-robin arbiter (``vgd_rr_arbiter``), the ATC epoch
-counters (``vgd_atc_epoch``), the write-path reorder buffer (``vgd_wrp_rob``),
-the ring's RID pool (``vgd_ring_rid_pool``), the splitter's tag lists
-(``vgd_split_tags``) and output queues (``vgd_split_out``), the inbound router's
-slot queue (``vgd_inb_slot_fifo``), staging buffer (``vgd_inb_stage``) and
-outstanding-write counters (``vgd_inb_count``), the page-request unit
-(``vgd_ats_prq``) and the recovery unit (``vgd_rcv``). These are the properties that random simulation misses most
-easily: ordering, exclusive ownership with nothing lost or duplicated, a bound
-on waiting, and counters that stay exact.
+Twelve blocks are proven in 19 proofs with SymbiYosys at small sizes: the
+library FIFO (``vgd_fifo``), the round-robin arbiter (``vgd_rr_arbiter``), the
+ATC epoch counters (``vgd_atc_epoch``), the write-path reorder buffer
+(``vgd_wrp_rob``), the ring's RID pool (``vgd_ring_rid_pool``), the splitter's
+tag lists (``vgd_split_tags``) and output queues (``vgd_split_out``), the
+inbound router's slot queue (``vgd_inb_slot_fifo``), staging buffer
+(``vgd_inb_stage``) and outstanding-write counters (``vgd_inb_count``), the
+page-request unit (``vgd_ats_prq``) and the recovery unit (``vgd_rcv``). These
+are the properties that random simulation misses most easily: ordering,
+exclusive ownership with nothing lost or duplicated, a bound on waiting, and
+counters that stay exact.
 
 Each block is instantiated by a wrapper in ``dv/formal`` that fixes its size,
 states the assumptions on its inputs, and keeps a model of the block built only
@@ -34,15 +35,16 @@ Running
 ``make formal`` runs ``dv/formal/run.sh``. Each property is one task of a job
 file (``fifo.sby``, ``arbiter.sby``, ``epoch.sby``, ``rob.sby``, ``rid.sby``,
 ``tags.sby``, ``cut.sby``, ``slots.sby``, ``stage.sby``, ``prq.sby``,
-``count.sby`` and ``rcv.sby``) and is proven on its own, with only its own assertions compiled in
-(and, for the proofs by k-induction, the induction invariants described below). The script prints one PASS or
-FAIL line per property and a final ``N passed, N failed`` line, and exits
-non-zero on any failure. A proof passes only when the engine proves it, the job
-was read with the property's define (``PROP_`` and the property name), and the
-elaborated model holds at least one assertion. A counterexample, an undecided
-proof, an error, or a proof that runs past the limit of its job file is a FAIL.
-The limit is 280 s, and 900 s for the four staging proofs, which took up to
-157 s on a loaded machine and ran past 280 s on two CPUs shared with other work. ``JOBS``
+``count.sby`` and ``rcv.sby``) and is proven on its own, with only its own
+assertions compiled in (and, for the proofs by k-induction, the induction
+invariants described below). The script prints one PASS or FAIL line per
+property and a final ``N passed, N failed`` line, and exits non-zero on any
+failure. A proof passes only when the engine proves it, the job was read with
+the property's define (``PROP_`` and the property name), and the elaborated
+model holds at least one assertion. A counterexample, an undecided proof, an
+error, or a proof that runs past the limit of its job file is a FAIL. The limit
+is 280 s, and 900 s for the four staging proofs, which took up to 157 s on a
+loaded machine and ran past 280 s on two CPUs shared with other work. ``JOBS``
 sets the number of proofs run at once (the number of cores by default), and the
 work folders are placed under ``build/formal``.
 
@@ -50,16 +52,16 @@ work folders are placed under ``build/formal``.
 ``dv/formal/mutants.tsv`` to a copy of the RTL under ``build/formal/mutants`` and
 expects the property named beside it to fail with a trace from reset. A failed
 induction step is no such trace, so the copies of the jobs proven by k-induction
-run pdr instead, without the induction invariants, and the bug must then fail the
-property itself. The page-request bound fails at the earliest 66 cycles after a
-page request, deeper than pdr reaches within the limit, so the copies of
+run pdr instead, without the induction invariants, and the bug must then fail
+the property itself. The page-request bound fails at the earliest 66 cycles
+after a page request, deeper than pdr reaches within the limit, so the copies of
 ``prq.sby`` run bmc to depth 72 instead (the ``bounded`` list of the script).
 The copies of ``stage.sby`` run bmc to depth 12, which covers a miss, its fill
 and the discard that follows. A bug counts as found only when the engine reports
 a counterexample. The line names the failed assertion when the trace could be
-written. For some jobs (test bugs 1, 2, 7, 8, 10, 17 and 18 in the last run) the conversion
-of the trace stops on an internal error of the witness tool, so the job ends as
-ERROR after the engine's FAIL, and the line names no assertion.
+written. For some jobs (test bugs 1, 2, 7, 8, 10, 17 and 18 in the last run) the
+conversion of the trace stops on an internal error of the witness tool, so the
+job ends as ERROR after the engine's FAIL, and the line names no assertion.
 
 ``make formal-sim`` builds the wrappers, their checkers and a random testbench
 (``vgd_formal_tb``) on the simulator and runs 200,000 cycles. The script is kept
@@ -323,30 +325,30 @@ when a miss is due are then free in the proof, so the timeout of a miss may come
 early for any waiting slot, and the beat free lists are not proven. The timeout
 itself and the order of the wheel are not proven. The jobs other than stage_take
 also leave free the slot numbers read out of the queues, which only adds
-behaviours, because their invariants count slots rather than name them. The slot queues inside the
-stage are the proven ``vgd_inb_slot_fifo``, and staging shows that its
-assumption holds there: no slot is queued twice and no queue passes its depth.
-The count of free, held, owed and late slots is proven as a partition of the
-slots (a slot is never owed and late without being held), and the counted form
-(their sum is STAGE_SLOTS) is checked in simulation only. The staging jobs use
-bitwuzla. With yices, and with one induction over all the invariants, the jobs
-did not finish within the limit, and pdr did not finish stage_take in the two
-minutes it was given.
+behaviours, because their invariants count slots rather than name them. The slot
+queues inside the stage are the proven ``vgd_inb_slot_fifo``, and the staging
+proofs show that its assumption holds there, since no slot is queued twice and
+no queue passes its depth. The count of free, held, owed and late slots is
+proven as a partition of the slots (a slot is never owed and late without being
+held), and the counted form (their sum is STAGE_SLOTS) is checked in simulation
+only. The staging jobs use bitwuzla. With yices, and with one induction over all
+the invariants, the jobs did not finish within the limit, and pdr did not finish
+stage_take in the two minutes it was given.
 
 cut_order covers ``vgd_split_out`` only. The pairing of a cut with its command is
 an assumption taken from ``vgd_split_actions``, and is not proven on the
 splitter as a whole.
 
 prq_bound reads the group's wait state, and rcv_window reads the find (the
-strobe that feeds TIMEOUT_COUNT) and the tag of the action stage, from inside the
-unit; neither is visible at a port per group or per tag. The bound of rcv_window
-is the lap of the scan (NUM_TAGS cycles) and 76 cycles more, which is the stated
-1,100 cycles at 1,024 tags. It is proven for commands whose drive was not
-contained since placement and whose TIMEOUT is non-zero, as the specification
-states the bound. The no-earlier check is proven for the same commands. The age
-compare is 33 bits wide and pipelined over three cycles, so for a command that
-waits 2\ :sup:`33` cycles, which only a contained drive can make happen, the age
-can wrap between the compare and the action.
+strobe that feeds TIMEOUT_COUNT) and the tag of the action stage, from inside
+the unit. Neither is visible at a port per group or per tag. The bound of
+rcv_window is the lap of the scan (NUM_TAGS cycles) and 76 cycles more, which is
+the stated 1,100 cycles at 1,024 tags. It is proven for commands whose drive was
+not contained since placement and whose TIMEOUT is non-zero, as the
+specification states the bound. The no-earlier check is proven for the same
+commands. The age compare is 33 bits wide and pipelined over three cycles, so
+for a command that waits 2\ :sup:`33` cycles, which only a contained drive can
+make happen, the age can wrap between the compare and the action.
 
 Simulation
 ----------
@@ -422,10 +424,10 @@ Results
 -------
 
 ``make formal`` passed all 19 proofs in the CI run of commit ``8000bb8``
-(``19 passed, 0 failed``). The step took 216 s of wall time and 418 s of user
-CPU time. The engine is the one that the job's log reports, the depth is that of
-the induction, and the time is the wall time of the job as ``dv/formal/run.sh``
-prints it.
+(``19 passed, 0 failed``), whose RTL is that of release 1.0 (commit
+``f44da44``). The step took 216 s of wall time and 418 s of user CPU time. The engine is the one
+that the job's log reports, the depth is that of the induction, and the time is
+the wall time of the job as ``dv/formal/run.sh`` prints it.
 
 ============== ======================== ===== ========== =======
 Property       Engine                   Depth Assertions Seconds
@@ -451,8 +453,8 @@ stage_count    ``smtbmc`` with bitwuzla 1     2          22
 stage_flags    ``smtbmc`` with bitwuzla 1     9          23
 ============== ======================== ===== ========== =======
 
-That run covers the two proven blocks that changed after the runs described
-next: ``vgd_inb_stage`` decides a staged fill's route as the fill is registered
+That run covers two proven blocks that changed after the runs described next.
+``vgd_inb_stage`` decides a staged fill's route as the fill is registered
 (commit ``b7bc5e7``), and ``vgd_atc_epoch`` registers its counts before the
 counter adders (commit ``0ee5ac3``). CI runs neither the deliberate test bugs
 nor ``make formal-sim``, so their latest results are the older ones below, made
@@ -483,13 +485,13 @@ simulation, 200,000 cycles, seed 1        19 passed, 0 failed, with the staging 
 The four staging proofs came after the proof and test-bug runs of the table, and
 were run on their own, one at a time (``JOBS=1``, with a copy of the script that
 lists only them), on the same machine shared with other jobs at a load of about
-twice its cores: stage_take took 88 s, stage_free 157 s, stage_count 22 s and
-stage_flags 29 s, and all four passed. ``make formal`` was then run as a whole
+twice its cores. All four passed, and stage_take took 88 s, stage_free 157 s,
+stage_count 22 s and stage_flags 29 s. ``make formal`` was then run as a whole
 with ``JOBS=1`` on the same loaded machine, on the branch of the staging proofs
-(commit ``595d8a5``): 19 passed, 0 failed in 6 min 20 s,
-with stage_take at 63 s, stage_free at 156 s, stage_count at 22 s and
-stage_flags at 23 s. Test bugs 19 to 21 were run alone in the same way (``--mutants`` with a
-copy of the table that lists only them): each job ended with a counterexample of
+(commit ``595d8a5``), and gave 19 passed, 0 failed in 6 min 20 s, with
+stage_take at 63 s, stage_free at 156 s, stage_count at 22 s and stage_flags at
+23 s. Test bugs 19 to 21 were run alone in the same way (``--mutants`` with a
+copy of the table that lists only them). Each job ended with a counterexample of
 bmc, at the check that a taken slot is not held, the port count of held slots,
 and the check that a waiting slot is owed, in under half a minute for the three.
 
