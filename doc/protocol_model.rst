@@ -1,8 +1,8 @@
 Protocol models
 ===============
 
-The invalidation, in-flight translated write and replay protocol of the bridge is
-checked in two small Murphi models before its RTL is written. The message model
+The invalidation, in-flight translated write and replay protocol of the bridge was
+checked in two small Murphi models before its RTL was written. The message model
 (``dv/model/vgd_inval_msg.m``) follows the messages between the translation agent, the
 ATC, the inbound write router and the completion engine. The pipeline model
 (``dv/model/vgd_inval_pipe.m``) follows the inbound hit pipeline, the SRAM port and the
@@ -10,7 +10,7 @@ epoch logic cycle by cycle. Both are explicit-state models for rumur.
 
 The method is that of *Formal verification of the TTCAN protocol* (Leen and Heffernan),
 sections "Criteria and restriction used in the verification of the TTCAN protocol" and
-"Verification of the TTCAN protocol model": every restriction of a model is written
+"Verification of the TTCAN protocol model". Every restriction of a model is written
 down, always and never invariants are checked over every reachable state, and the
 models are checked for deadlock. Rumur liveness properties are added. A liveness
 property holds when a state satisfying it can be reached from every reachable state,
@@ -28,14 +28,14 @@ run. Build products go to ``$MODEL_BUILD``
 (default ``$TMPDIR/vgd_model``), and the summary table is written to
 ``summary.txt`` there.
 
-Each model runs once with its default rules, which must report no error. Each earlier
-rule that the models found faulty is kept behind a boolean constant, and the
-script runs every such variant as well. A variant must fail with its own property, so a
-model that stops finding a known fault also fails the target. Every run is stopped after
-300 seconds, and a run stopped that way is a failure. Deadlock detection is
-``stuck``: a state with no enabled rule is a deadlock. The message model has an explicit
-``quiescent`` rule for the state in which the request has completed and every channel is
-empty.
+Each model runs once with its default rules, which must report no error. Each
+earlier rule that the models found faulty is kept behind a boolean constant, and
+the script runs every such variant as well. A variant must fail with its own
+property, so a model that stops finding a known fault also fails the target.
+Every run is stopped after 300 seconds, and a run stopped that way is a failure.
+Deadlock detection runs in its ``stuck`` mode, in which a state with no enabled
+rule is a deadlock. The message model has an explicit ``quiescent`` rule for the
+state in which the request has completed and every channel is empty.
 
 Message model
 -------------
@@ -79,7 +79,7 @@ a translation fault if a page request failed.
 
 A translation carries a ghost field, the number of invalidations the agent had sent when
 it made the translation. A translation is revoked once the completion of an invalidation
-sent after it and overlapping it has been sent. ATS semantics apply: an invalidation of
+sent after it and overlapping it has been sent. As in ATS, an invalidation of
 any part of a translation covers the whole translation.
 
 Sizes
@@ -290,7 +290,7 @@ Restrictions
    and the RTL's rule of marking it at the first of its three sets that the lap reaches
    is modelled only for that set. That a completion of a request sent before the lap,
    installed in a set the lap has already passed, is always marked rests on the
-   argument in the ATC document (Miss table), not on this model.
+   argument of the ATC document, section Miss table, not on this model.
 3. The translation agent is a ghost. It returns translations of the current generation,
    and a translation is revoked once the completion of a later overlapping invalidation
    has been sent. The model therefore shows that a fill already waiting when a sweep
