@@ -4,9 +4,8 @@ Synthesis
 Both builds of the bridge, read-only (``vgd_top`` with ``WRITE_PATH`` at 0) and
 read-write (``WRITE_PATH`` at 1), are synthesized for ASAP7 at the slow corner (SS, RVT, 0.63 V, 100 C) against one
 3,000 ps clock. The synthesis tool, its options and the library list are kept in
-``tools/synth.mk`` and ``tools/synth.tcl``, and ``tools/README.rst`` names the tool
-and its version. The figures below were measured with version 0.19.0 (source
-058d8684d804), as the tool itself reports it.
+``tools/synth.mk`` and ``tools/synth.tcl``, and the Tool flow document names the
+tool and the version with which the figures below were measured.
 
 Inputs
 ------
@@ -68,6 +67,100 @@ deep chain of logic is a real risk at 333 MHz.
 
 Results
 -------
+
+The figures below were measured by ``make synth`` (``SYNTH_THREADS=2``, on a
+machine shared with other jobs) on commit f44da44, whose RTL is that of release
+1.0. A flattened netlist names only registers and macros by their unit, so cells
+and area are given for the whole build only. Slack is that of the static timing
+report, in picoseconds, over the endpoints inside each unit. The reset has no
+path through logic (section Registered reset), so only data paths are given.
+The whole build holds one flop bit outside the units.
+
+Against commit e46e6e3 (section Registered reset) the release RTL holds the
+VERSION register, the ring interrupt enable carried once, the ring's count of
+outstanding descriptor reads, the ATC's mark of a done miss-table entry, and two
+changes of the inbound router made for the path of +6 ps in that run:
+
+* the write refusal is registered before the refusal queue, and sent straight
+  from that register when nothing waits, so REJECT_COUNT moves in the same cycle
+  as before;
+* the pick of the next completion entry is made from the next pending set and
+  registered, so the 128-bit entry select toward the completion queue starts at a
+  flop. Without it, a run with the first change alone missed by 240 ps on that
+  select, whose net of 37 loads was left unbuffered.
+
+============== ========= ======= ========= =======
+Unit           Read-only         Read-write
+-------------- ----------------- -----------------
+\              Flop bits Data    Flop bits Data
+============== ========= ======= ========= =======
+vgd_regs       15,433    +444    15,433    +337
+vgd_ring       7,895     +342    7,895     +261
+vgd_split      7,809     +162    7,820     +90
+vgd_atc        34,687    +359    51,640    +106
+vgd_ats        12,783    +379    12,816    +211
+vgd_rcv        8,574     +652    8,574     +415
+vgd_sub        4,071     +631    4,071     +620
+vgd_inb        45,653    -143    46,995    +61
+vgd_cpl        13,813    +304    13,814    +447
+vgd_mem_port   3,652     +1,544  3,666     +1,232
+vgd_up_port    2,504     +1,331  3,665     +1,339
+vgd_pwr        179       +1,527  196       +1,521
+vgd_wrp        none      none    12,566    +641
+whole build    157,054   -143    189,152   +61
+============== ========= ======= ========= =======
+
+==================================== ================ ================
+Figure                               Read-only        Read-write
+==================================== ================ ================
+cells, macros included               789,917          969,400
+area (um2), macros included          289,143          326,856
+latches                              0                0
+synthesis estimate with layout       +7 ps            +19 ps
+buffering, worst path
+==================================== ================ ================
+
+The read-write build meets the clock by 61 ps, from the inbound router's list of
+free write IDs into the staging ready queues (34 cells). The read-only build
+misses by 143 ps, from the inbound router's finished-command flags through the
+pick of one among 1,024 and back into the flags (42 cells, with nets of 29 to 39
+loads left unbuffered). That logic is the same in both builds and is unchanged
+since e46e6e3, where it was not among the worst paths of the read-only build
+and met by 108 ps in the read-write run, so the miss is the spread between runs
+described below. It is a known timing miss of the release. Both inbound router
+layouts of commit f44da44 meet (section Layout, Final RTL). The flop counts of
+this run are those of ``dv/tests/cases/flops_ro.tsv`` and ``flops_rw.tsv``.
+
+The figures move between runs, because each run synthesizes the whole design.
+Between earlier runs that changed the RTL of one unit only, the worst slack of
+unchanged units moved by up to about 300 ps (the splitter and the ATC) and about
+100 to 130 ps (the ring, the completion engine and the inbound router). A unit
+with a few tens of picoseconds to spare can therefore miss in another run.
+
+Flop bits per unit
+------------------
+
+The idle gating test counts the flop bits behind each unit's clock gate against
+the flop counts of the build under test, taken from ``make synth``.
+``tools/flop_table.sh ro`` and ``tools/flop_table.sh rw`` turn the reports of the
+two flattened builds into ``dv/tests/cases/flops_ro.tsv`` and
+``dv/tests/cases/flops_rw.tsv``, and the first line of each names the commit it
+was made from. The script stops on any line of the report it does not parse,
+and adds a row ``top`` for flop bits outside the units, which the test counts as
+ungated. The read-write table holds the write path (``u_wrp``, behind
+``u_gate_wrp``), and its micro-TLBs are counted in ``u_atc``.
+``vgd_mem_port`` and ``vgd_up_port`` share one clock gate (``u_gate_port``), and
+``vgd_pwr`` runs on the ungated clock.
+
+Earlier synthesis runs
+----------------------
+
+The runs below are a record of older commits, in the order in which they were
+made, and are superseded by Results above. Their RTL differs from that of the
+release.
+
+Splitter context row
+~~~~~~~~~~~~~~~~~~~~
 
 Measured by ``make synth`` (``SYNTH_THREADS=3``) on the commit that registers the
 splitter's context row before its cutter and times the reset input. A flattened
@@ -137,14 +230,8 @@ Paths that still miss in this run:
   -202 ps, 36 and 39 cells) and the completion engine (-49 ps and -80 ps,
   20 and 21 cells).
 
-The figures move between runs, because each run synthesizes the whole design.
-Between earlier runs that changed the RTL of one unit only, the worst slack of
-unchanged units moved by up to about 300 ps (the splitter and the ATC) and about
-100 to 130 ps (the ring, the completion engine and the inbound router). A unit
-with a few tens of picoseconds to spare can therefore miss in another run.
-
 Kept units
-----------
+~~~~~~~~~~
 
 Measured earlier by ``make synth-units`` on the commit that wired the power
 manager into the top level, before the write path and the reset's input delay.
@@ -170,7 +257,7 @@ vgd_top        782,637   288,925    159,134    +1
 ============== ========= ========== ========== ===========
 
 After the ATC's link register
------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` was run again (``SYNTH_THREADS=1``) after the ATC's merge was
 changed to write its waiter link a cycle after the miss-table match, and the
@@ -197,7 +284,7 @@ ATC's answer. The splitter met the clock in this run (+177 ps read-only, +225 ps
 read-write) without a change, within the spread between runs.
 
 Merged design
--------------
+~~~~~~~~~~~~~
 
 ``make synth`` (``SYNTH_THREADS=4``) on the merged design before the ATC's late
 install (commit ``7fd1b0c``, the commit the flop tables name) met the clock in
@@ -232,10 +319,10 @@ returned ID from an input port with the 900 ps input delay of the constraints,
 not from the memory port's registers, so the cross-unit path needs the flattened
 run. A read-only run after the valid-flag change but before the row
 select change missed by 13 ps (ATC, second-stage set into the SRAM enables, 47
-cells). Neither build was synthesized on the current RTL.
+cells). Neither build was synthesized on the RTL with both changes.
 
 Registered reset
-----------------
+~~~~~~~~~~~~~~~~
 
 ``make synth`` (``SYNTH_THREADS=2``, on a machine shared with other jobs) on
 commit e46e6e3, which registers the reset at the block's port and at every
@@ -297,91 +384,17 @@ of the read-only build, +153 ps, from the upstream write ID list into the
 staging ready queues (37 cells). A change that registered the write refusal
 before the counter delayed REJECT_COUNT by a cycle and failed
 ``inbound_refused_accesses``, whose check reads the count right after the
-responses, so it was taken back; the specification gives no bound on when the
-count is seen. The read-write build's margin is therefore far below the spread
+responses, so it was taken back, although the specification gives no bound on
+when the count is seen. The read-write build's margin is therefore far below the spread
 between runs.
-
-Final RTL
----------
-
-``make synth`` (``SYNTH_THREADS=2``, on a machine shared with other jobs) on
-commit f44da44, whose RTL is that of release 1.0. Against e46e6e3 it holds the
-VERSION register, the ring interrupt enable carried once, the ring's count of
-outstanding descriptor reads, the ATC's mark of a done miss-table entry, and two
-changes of the inbound router made for the path of +6 ps above:
-
-* the write refusal is registered before the refusal queue, and sent straight
-  from that register when nothing waits, so REJECT_COUNT moves in the same cycle
-  as before;
-* the pick of the next completion entry is made from the next pending set and
-  registered, so the 128-bit entry select toward the completion queue starts at a
-  flop. Without it, a run with the first change alone missed by 240 ps on that
-  select, whose net of 37 loads was left unbuffered.
-
-============== ========= ======= ========= =======
-Unit           Read-only         Read-write
--------------- ----------------- -----------------
-\              Flop bits Data    Flop bits Data
-============== ========= ======= ========= =======
-vgd_regs       15,433    +444    15,433    +337
-vgd_ring       7,895     +342    7,895     +261
-vgd_split      7,809     +162    7,820     +90
-vgd_atc        34,687    +359    51,640    +106
-vgd_ats        12,783    +379    12,816    +211
-vgd_rcv        8,574     +652    8,574     +415
-vgd_sub        4,071     +631    4,071     +620
-vgd_inb        45,653    -143    46,995    +61
-vgd_cpl        13,813    +304    13,814    +447
-vgd_mem_port   3,652     +1,544  3,666     +1,232
-vgd_up_port    2,504     +1,331  3,665     +1,339
-vgd_pwr        179       +1,527  196       +1,521
-vgd_wrp        none      none    12,566    +641
-whole build    157,054   -143    189,152   +61
-============== ========= ======= ========= =======
-
-==================================== ================ ================
-Figure                               Read-only        Read-write
-==================================== ================ ================
-cells, macros included               789,917          969,400
-area (um2), macros included          289,143          326,856
-latches                              0                0
-synthesis estimate with layout       +7 ps            +19 ps
-buffering, worst path
-==================================== ================ ================
-
-The read-write build meets the clock by 61 ps, from the inbound router's list of
-free write IDs into the staging ready queues (34 cells). The read-only build
-misses by 143 ps, from the inbound router's finished-command flags through the
-pick of one among 1,024 and back into the flags (42 cells, with nets of 29 to 39
-loads left unbuffered). That logic is the same in both builds and is unchanged
-since e46e6e3, where it was not among the worst paths of the read-only build
-and met by 108 ps in the read-write run, so the miss is the spread between runs
-described under Results. It is listed among the known issues with the figures of
-this run. Both inbound router layouts of commit f44da44 meet (Layout, Results). The flop counts of this run
-are those of ``dv/tests/cases/flops_ro.tsv`` and ``flops_rw.tsv``.
-
-Flop bits per unit
-------------------
-
-The idle gating test counts the flop bits behind each unit's clock gate against
-the flop counts of the build under test, taken from ``make synth``.
-``tools/flop_table.sh ro`` and ``tools/flop_table.sh rw`` turn the reports of the
-two flattened builds into ``dv/tests/cases/flops_ro.tsv`` and
-``dv/tests/cases/flops_rw.tsv``, and the first line of each names the commit it
-was made from. The script stops on any line of the report it does not parse,
-and adds a row ``top`` for flop bits outside the units, which the test counts as
-ungated. The read-write table holds the write path (``u_wrp``, behind
-``u_gate_wrp``), and its micro-TLBs are counted in ``u_atc``.
-``vgd_mem_port`` and ``vgd_up_port`` share one clock gate (``u_gate_port``), and
-``vgd_pwr`` runs on the ungated clock.
 
 Layout
 ------
 
 Each unit of both builds is placed and routed on its own, at full size, by the
-OpenROAD flow scripts for ASAP7 with the project's router (tool flow notes,
-section Unit layout). ``make pnr`` runs every unit and then prints the table of
-``make pnr-report``; ``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_pwr`` runs one.
+OpenROAD flow scripts for ASAP7 with the project's router (Tool flow, section
+Unit layout). ``make pnr`` runs every unit and then prints the table of
+``make pnr-report``, and ``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_pwr`` runs one.
 Every file of a run stays in ``build/pnr/BUILD/UNIT`` and is not committed.
 
 A unit is synthesized as the top of a wrapper that ``syn/unit_wrapper.py`` writes
@@ -564,18 +577,20 @@ netlist take any value where the reference is unknown, and the result is marked
 Results
 ~~~~~~~
 
-Measured on commit 5cc1f66, the final RTL with a registered reset at the
-block's port and at every unit and a configuration view per unit, by ``make
-pnr-unit`` (``PNR_CORES=3``), ``make pnr-report`` and ``make
-pnr-eqcheck-unit``. The units ran one at a time on CPUs 2 to 4 of a shared
-machine, and from ``vgd_atc`` and ``vgd_inb`` on, two at a time on CPUs 2 to 4
-and 5 to 7. Pins are those placed on the die edge. Cells and area are those of
-the layout, with buffers, clock tree and taps but without fillers, and area is
-in square micrometres. Slacks are in picoseconds, from the worst path of each
-check at each corner, with extracted parasitics. Hold buffers are those
-inserted after the clock tree and after global routing. Equivalence ``equal (x
-free)`` was proved with ``golden_x: dont_care``. Layout minutes are wall-clock
-without synthesis.
+Every unit of both builds has a layout of the release RTL that met, as Final RTL
+below sums up. The table of this section is a record of commit 5cc1f66, which
+registers the reset at the block's port and at every unit and gives each unit a
+configuration view of its own. Its units that did not change later stand for the
+release. It was measured by ``make pnr-unit`` (``PNR_CORES=3``),
+``make pnr-report`` and ``make pnr-eqcheck-unit``. The units ran one at a time on CPUs
+2 to 4 of a shared machine, and from ``vgd_atc`` and ``vgd_inb`` on, two at a
+time on CPUs 2 to 4 and 5 to 7. Pins are those placed on the die edge. Cells and
+area are those of the layout, with buffers, clock tree and taps but without
+fillers, and area is in square micrometres. Slacks are in picoseconds, from the
+worst path of each check at each corner, with extracted parasitics. Hold buffers
+are those inserted after the clock tree and after global routing. Equivalence
+``equal (x free)`` was proved with the reference's unknown values left free
+(section Checks). Layout minutes are wall-clock without synthesis.
 
 ======  ============  ======  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==========  ============  ==============  ==========
 Build   Unit          Pins    Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Parasitics  Hold buffers  Equivalence     Layout min
@@ -613,7 +628,7 @@ could start, and proved equal in a second run with a budget of 480 s.
 The smallest margins are those of hold at BC on units with register-file
 macros, from 7 ps (``vgd_split``, into a macro's write data) to 25 ps. The worst setup slack at WC is 61 ps, on
 ``vgd_atc`` of the read-write build. Its equivalence check was started after
-the layouts and proved it equal in 350 s, with ``golden_x: dont_care``.
+the layouts and proved it equal (x free) in 350 s.
 
 The runs are on commit 5cc1f66. Three timing changes of the RTL came after it
 (section Registered reset): the ATC's epoch counts, the inbound router's staged
@@ -640,7 +655,7 @@ Final RTL
 The release RTL changed four units after these layouts: the registers unit
 (VERSION, and the ring interrupt enable carried once), the ring front end (the
 count of outstanding descriptor reads, and the same interface change), the
-inbound router (the two changes of section Final RTL above) and the ATC (the
+inbound router (the two changes listed in the first Results section) and the ATC (the
 mark of a done miss-table entry). All eight of their layouts were run again on
 commit f44da44, whose RTL is that of the release, by ``make pnr-unit`` and
 ``make pnr-eqcheck-unit`` (``EQ_BUDGET_S=600``): the inbound router and the ATC
@@ -797,7 +812,7 @@ of the read-only build (``release_rid_ready``), ``vgd_sub``
 (``admin_sqe_ready``) and ``vgd_atc`` (``utlb_lookup_ppn[1]``, 103 ps), where
 the output clock's BC figure takes 230 ps, and between registers on the other
 three. ``make pnr-eqcheck-unit`` proved the routed netlists of the kept runs
-equal to their references, with ``golden_x: dont_care``, for every unit but
+equal to their references, with unknown reference values left free, for every unit but
 ``vgd_atc``, and was not run on the other trials. The units without macros were not laid out again.
 
 Gate-level checks
@@ -845,12 +860,17 @@ no control output is unknown before the first clock edge, because the run would
 then not have started from unknown values. The ready inputs are high so that an
 unknown valid output meets a ready during the first reset cycles.
 
+Both targets passed on the netlist that ``make synth`` made of commit f44da44,
+whose RTL is that of the release. ``make gate-sim`` ran ``example_descriptor``
+with seed 1 for 6,424 cycles and 394,742 checks. The runs below are a record of
+earlier commits.
+
 The targets were first run on the netlist of commit 7be5f41, whose RTL
 registered the reset at the block's port only. There ``make gate-sim`` passed and
 ``make gate-reset`` failed: no control output was unknown from R4 on, but nine
 readys rose after D0 and twelve after D1, because the units gated them with their
 reset input in logic. With the reset registered at each unit's boundary and every
-ready gated by a reset flop, both pass on the netlist of commit e46e6e3
+ready gated by a reset flop, both passed on the netlist of commit e46e6e3
 (``SYNTH_THREADS=2``, 790,005 cells, 157,046 flops):
 
 ===================== ======================================================================
