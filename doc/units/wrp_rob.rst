@@ -53,7 +53,7 @@ Fills and storage
 -----------------
 
 Every beat has a filled flag, its source (memory, upstream or none), its response,
-its ID, ``last`` and ``refused``. These 14 bits per beat are held in flops. The
+its ID, ``last`` and ``refused``. These 15 bits per beat are held in flops. The
 three fill ports can write three different beats in one cycle, and a beat can be
 filled in the cycle it is allocated.
 
