@@ -4,8 +4,8 @@ Reorder buffer tests (vgd_wrp_rob)
 The unit testbench of the write-path reorder buffer (``dv/unit/wrp_rob/run.sh``)
 drives ``vgd_wrp_rob`` with its default of 128 beats on the simulator and checks
 every output against a transaction-level model written from the port list and
-rules of the unit document of the reorder buffer. The testbench does not use
-the design's source. It builds the unit with the package and library files, every
+rules of the Reorder buffer document. The model takes nothing from the design's
+source. The testbench builds the unit with the package and library files, every
 ``rtl/wrp/vgd_wrp_rob*.sv`` file, and the unit's checker and bind when they exist,
 so an assertion that fires in the checker fails the test.
 
@@ -86,8 +86,8 @@ fill_in_alloc_cycle a refused read filled on port 2 in its own allocation cycle
 random_state        the same stimulus from four random power-up states
 =================== ===============================================================
 
-Every test starts from a random power-up state (``+verilator+rand+reset+2`` with
-a fixed seed). The simulator has no X, so random_state stands in for an X check.
+Every test starts from a random power-up state (the simulator's random reset
+values, with a fixed seed). The simulator has no X, so random_state stands in for an X check.
 It runs 3,000 cycles of traffic after two reset cycles from four power-up states
 and fails if the outputs differ in any cycle (``alloc_ready``, ``beat_valid``,
 ``empty``, ``alloc_index`` when taken and the beat when valid).
