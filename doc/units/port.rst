@@ -124,12 +124,16 @@ checks them.
 Synthesis
 ---------
 
-``make synth-units`` with two synthesis threads was run on the read-only build
-with the read clients in place (and a top-level wiring of them kept outside the
-repository) and on the commit before them. Area is in square micrometres.
+The synthesis figures of the release RTL (commit f44da44) are given in the
+Synthesis document, section Final RTL.
+
+The read clients were measured when they were added. ``make synth-units`` with
+two synthesis threads was run on the read-only build at commit 6def17a, before
+the read clients, and at commit 8fcf28f, with them (and a top-level wiring of
+them kept outside the repository). Area is in square micrometres.
 
 ============== ================================ ================================
-Unit           Before (cells, area, flop bits)  With read clients
+Unit           6def17a (cells, area, flop bits) 8fcf28f (cells, area, flop bits)
 ============== ================================ ================================
 vgd_mem_port   11,468, 1,779, 3,705             12,490, 1,854, 3,705
 vgd_up_port    9,051, 1,425, 2,522              10,084, 1,500, 2,522
@@ -137,19 +141,9 @@ vgd_up_port    9,051, 1,425, 2,522              10,084, 1,500, 2,522
 
 Flop bits are unchanged. The added cells are about one per output bit of the
 idle ``wrp_rd`` port (1,035 bits, mostly ``r_data``), which the run keeps because
-it keeps each unit's hierarchy and ports. A trial that wired the idle payload to
-existing nets instead of constants added 1,036 two-input buffers to vgd_up_port
-in the same way, so the constants were kept. The flattened ``make synth`` of the
-read-only build, with two threads, gave the same totals with and without the
-read clients and the inbound router's changes: 752,299 cells, 286,494 square
-micrometres and 158,700 flop bits, with the same flop bits and worst slack for
-every unit. The read-write build was not synthesized with ``make synth``.
-
-``make synth-units SYNTH_LIST=syn/vgd_rw_syn.f SYNTH_LIST_CHECK=true`` with two
-threads, on the read-write build with the write path integrated, gave vgd_mem_port
-12,601 cells, 1,868 square micrometres, 3,710 flop bits and a worst slack of
-+1,554 ps, and vgd_up_port 11,556 cells, 1,847 square micrometres, 3,724 flop
-bits and +1,563 ps.
+it keeps each unit's hierarchy and ports. A trial at commit 281f507 that wired
+the idle payload to existing nets instead of constants added 1,036 two-input
+buffers to vgd_up_port in the same way, so the constants were kept.
 
 Unit testbench
 --------------
