@@ -24,11 +24,10 @@ vgd_pwr_qchan    Q-channel state, handshake outputs, ATC flush    3 state, 4 out
 ================ ================================================ ======================
 
 The slice holds 180 flops in the read-only build and 197 in the read-write build.
-The last unit synthesis (``make synth-units``) predates the registered enables. It
-kept the slice as the unit ``u_pwr`` with 167 of the bridge's 158,521 flops (about
-0.11%) and 1,384 ps of slack on its worst path at the 3,000 ps clock, which ran
-from ``s_axi_arvalid`` to a quiet-cycle counter. The flop table of the idle gating
-test still holds that count.
+``make synth`` of commit f44da44 reports 179 and 196 flop bits for it, one fewer
+than the RTL holds, with a worst slack of +1,527 ps and +1,521 ps (Synthesis,
+section Final RTL). The flop tables of the idle gating test were generated from
+that run.
 
 Ports
 -----
@@ -41,8 +40,8 @@ rst_n                in        synchronous active-low reset, registered in
                                ``u_reset`` before use
 flush_on_quiesce     in        POWER_POLICY[0]
 hysteresis           in        POWER_POLICY[31:16], quiet cycles before a gate closes
-unit_idle[9:0]       in        registered idle of each unit, in the unit order
-                               (bit 8 from ``vgd_mem_port``)
+unit_idle            in        registered idle of each unit (UNITS bits), in the
+                               unit order (bit 8 from ``vgd_mem_port``)
 up_port_idle         in        registered idle of ``vgd_up_port``
 s_axil_awvalid,      in        AXI4-Lite valids, taken from the top-level ports
 s_axil_wvalid,
@@ -57,8 +56,8 @@ qreqn                in        Q-channel request
 qacceptn             out       Q-channel accept, from a flop
 qdeny                out       Q-channel deny, from a flop
 qactive              out       from a flop, high after a wake valid or a busy unit
-unit_enable[9:0]     out       enable of each clock gate, in the unit order, from
-                               flops
+unit_enable          out       enable of each clock gate (UNITS bits), in the unit
+                               order, from flops
 stopped              out       high in the stopped state, from a flop
 atc_flush            out       one-cycle request to clear the ATC
 atc_flush_done       in        one-cycle answer to ``atc_flush``
@@ -263,7 +262,8 @@ quiet cycle, that a wake valid opens every gate in the next cycle, that
 ``qactive`` follows the cycle before, and that no ready output is high while
 stopped, without the unit's own ready or while the gate behind it is closed.
 
-The unit testbench (``dv/unit/pwr/run.sh``) models each unit as a source of work
+The unit testbench (``dv/unit/pwr/run.sh``) builds the slice with its defaults,
+the ten units of the read-only build, and models each unit as a source of work
 with a registered idle that follows the rules above. Finished work is passed to a
 random unit the sender feeds, and a transfer is taken only with both gates open.
 The nine wake valids are held until taken, and a wake is taken only through an
@@ -329,8 +329,8 @@ port). A checker bound into ``vgd_top`` can read these names:
 =============================== ======================================================
 Name in vgd_top                 Meaning
 =============================== ======================================================
-``u_pwr.unit_enable[9:0]``      gate enables in the unit order
-``u_pwr.idle[9:0]``             idles as used, with the two port idles combined
+``u_pwr.unit_enable``           gate enables in the unit order
+``u_pwr.idle``                  idles as used, with the two port idles combined
 ``u_pwr.stopped``               Q-channel stopped state
 ``u_pwr.atc_flush``             flush request to the ATC
 ``u_pwr.atc_flush_done``        flush answer from the ATC
