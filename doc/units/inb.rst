@@ -570,9 +570,8 @@ Limitations
   fill the slots with fewer beats still. One-beat bursts at the full rate whose
   fills all take close to 256 cycles would need 257 slots and stall the link
   briefly. With ``m_mem`` stalled the port stops accepting once all 256 slots are
-  held, and because the drives' bursts average under two beats, about 460 of the
-  1,024 beats are then in use (``backpressure_m_mem`` in ``make test``, commit not
-  recorded).
+  held, and when the drives' bursts average under two beats, fewer than half of
+  the 1,024 beats are then in use.
 * The miss queue holds 4 bursts. If the ATC holds ``miss_ready`` low longer
   than that, data bursts that missed back-pressure the link.
 * Every data beat is written to and read from staging once, hits included.
@@ -584,28 +583,18 @@ Limitations
   drive can see the failed beat and complete the command.
 * The random bench does not compare ``discard``, because a read mark may cross a
   read's decode there. Directed tests compare it.
-* ``make synth-units`` with two synthesis threads, on the read-only build with
-  the write-path changes of this unit and of the master ports and a top-level
-  wiring of the new channels kept outside the repository, gave the unit 235,972
-  cells, 104,106 square micrometres, 48,538 flop bits and a worst slack of
-  +20 ps at the slow corner, before layout. The same run on the commit before
-  these changes gave 235,470 cells, 104,177 square micrometres, 48,538 flop bits
-  and +40 ps. Both differences are within the movement between runs given in the
-  Synthesis document. The flattened ``make synth`` of the read-only build gave
-  identical totals (752,299 cells, 286,494 square micrometres, 158,700 flop bits)
-  and identical per-unit flop bits and slacks before and after. Hold, the fast
-  corner and layout were not run.
-* The read-write build was synthesized by ``make synth-units
-  SYNTH_LIST=syn/vgd_rw_syn.f SYNTH_LIST_CHECK=true`` with two threads, together
-  with the write path and the other units as integrated at the time. The unit
-  had 241,986 cells, 105,113 square micrometres, 49,906 flop bits and a worst
-  slack of -2 ps. That path runs from the decided-burst queue through the CQ
-  beat check and the write refusal into the 16-bit refusal counter, and the
-  read-only build has it as well. An earlier run gave -181 ps from the read
-  decode into the same counter, so the read-write build now registers the read
-  refusals, and the replay-mark pulses, before their counters. Registering the
-  write refusal the same way would remove the remaining path but has not been
-  done.
+* ``make synth`` of commit f44da44, the release RTL, meets the clock by 61 ps in
+  the read-write build and misses it by 143 ps in the read-only build, on the
+  path from the finished-command flags through the pick of one among 1,024 and
+  back into the flags (Synthesis, section Final RTL). The miss is listed among
+  the known issues. Both layouts of the unit at that commit meet (Synthesis,
+  section Layout).
+* The read-write build registers the read refusals and the replay-mark pulses
+  before their counters, because a synthesis run of the read-write build on the
+  RTL before commit a82cca6 gave -181 ps from the read decode into the 16-bit
+  refusal counter. The write refusal is registered
+  in both builds and sent straight from that register when no refusal waits, so
+  REJECT_COUNT moves in the same cycle as it would without the register.
 * In the read-write build ``stats.reject`` pulses one cycle later for read
   refusals, and ``stats.replay_mark`` two cycles later, than in the read-only
   build.
