@@ -272,10 +272,12 @@ rcv_contain_same_cycle   a slot-scan containment of drive 1 and a tag-scan conta
                          the next cycle
 ======================== ====================================================================
 
-The last three tests fail on the unit as it was before the scan stopped waiting
-for the sinks, Aborts and entries of disabled drives were dropped and
-containments were taken one per cycle, and ``rcv_backpressure`` fails there too
-on the window it now checks.
+The last three tests fail on the RTL before commit df4e6c0, in which the scan
+waited for the sinks, Aborts and entries of disabled drives were not dropped and
+containments were not taken one per cycle. ``rcv_backpressure`` fails there too
+on the window it now checks. All thirteen passed under ``make test`` in the CI
+run of commit 8000bb8, whose RTL is that of f44da44 (Viborg-GDS test plan,
+section Top-level tests, Results).
 
 Limitations
 -----------
