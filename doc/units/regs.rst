@@ -5,8 +5,7 @@ Registers (vgd_regs)
 register, drives the configuration interface seen by the other units, forwards
 doorbells, head writes and halt clears to the ring front end, owns the interrupt
 and event status, and runs the eight admin mailboxes. The register map itself is
-specified in the interface specification, section Register map. This page
-describes how the unit implements it.
+specified in the interface specification, section Register map.
 
 Access handling
 ---------------
@@ -99,15 +98,17 @@ Interrupts and events
 
 IRQ_STATUS has one bit per ring. A bit is set by an ``irq`` transfer from the
 completion engine (the sink is always ready outside reset) or by
-``halt_event_valid`` from the ring front end. EVENT_STATUS bits are set by the
-four ``vgd_stats_if`` pulses. Both are cleared by writing one. A set and a clear
+``halt_event_valid`` from the ring front end. The eight EVENT_STATUS bits are set
+by the pulses of ``vgd_stats_if``, bit 0 by ``stale_cqe`` or ``stale_admin``. Both
+registers are cleared by writing one. A set and a clear
 of the same bit in one cycle leave the bit set, so no event is lost.
 
 ``irq_group[g]`` is the OR of IRQ_STATUS bits 8g to 8g+7, registered once. It
 follows IRQ_STATUS by one cycle and is low in reset.
 
-The four event counters increment by one on their pulse and stop at
-0xffffffff. A write to EVENT_STATUS does not clear them.
+The six event counters (STALE_CQE_COUNT, DUP_CQE_COUNT, REJECT_COUNT,
+REPLAY_COUNT, TIMEOUT_COUNT and PRG_TIMEOUT_COUNT) increment by one on their
+pulse and stop at 0xffffffff. A write to EVENT_STATUS does not clear them.
 
 Admin mailbox
 -------------
@@ -211,7 +212,7 @@ read_write             every RW register with random and inverted data through
 slverr                 unmapped, unaligned, read-only and partial-strobe accesses,
                        with no side effect
 w1c_and_counters       IRQ_STATUS from ``irq`` and halt events, W1C, EVENT_STATUS
-                       and the four counters, set winning over clear
+                       [3:0] and their four counters, set winning over clear
 irq_group              group output per ring group, one cycle behind the status
 ring_control           HEAD, TAIL, STATUS and doorbell reads, doorbell, head-write
                        and halt-clear pulses, HEAD refused while enabled
@@ -232,4 +233,10 @@ random_traffic         2,000 random reads, writes, partial writes and refused
 ====================== =========================================================
 
 Counter saturation at 0xffffffff is not exercised, because reaching it takes
-2^32 pulses and the testbench has no access to the counter flops.
+2^32 pulses and the testbench has no access to the counter flops. The testbench
+ties ``stats.prg_drop`` and ``stats.prg_timeout`` low, so EVENT_STATUS[4] and [5]
+and PRG_TIMEOUT_COUNT are checked only at their reset values.
+
+All twelve tests passed under ``make test`` in the CI run of commit 8000bb8,
+whose RTL is that of f44da44 (Viborg-GDS test plan, section Top-level tests,
+Results).
