@@ -239,12 +239,17 @@ descriptors already read be consumed.
 Synthesis
 ---------
 
-Measured by ``make synth-units`` (ASAP7 slow corner, 3,000 ps clock). For the run
-the synthesis file list was brought in step with ``rtl/common.f``, which had
-gained the read-translation interface:
+``make synth`` of commit f44da44, the release RTL, gives the unit 7,895 flop
+bits and a worst slack of +342 ps in the read-only build and +261 ps in the
+read-write build (Synthesis, section Final RTL).
+
+The split of the fetch arbiter and the output queues into their own modules was
+measured by ``make synth-units`` (ASAP7 slow corner, 3,000 ps clock) on the RTL
+of commit e0a0654. For the run the synthesis file list was brought in step with
+``rtl/common.f``, which had gained the read-translation interface.
 
 ============================ ===========================================
-Figure                       Value
+Figure                       e0a0654
 ============================ ===========================================
 worst slack, static timing   +316 ps against 3,000 ps
 worst path                   grant_ring to fetch_ptr (arbitration), 33 cells
@@ -254,10 +259,10 @@ flop bits                    8,263
 macros                       16 fakeregfile_64x64, 8 fakeregfile_128x64
 ============================ ===========================================
 
-The design before the fetch and output modules were split off, run the same way,
+The RTL before the split (the parent of commit 62d652a), run the same way,
 measured +337 ps (worst path from retire_ptr to itself), 47,356 cells, 12,348 um2
-and the same flops and macros. Units that were not changed moved by similar
-amounts between the two runs, so the difference is not attributed to the split.
+and the same flops and macros. Units that were not changed moved by similar amounts between
+the two runs, so the difference is not attributed to the split.
 
 Idle
 ----
@@ -381,6 +386,10 @@ load_sizing                 four rings of SIZE 3 to 6 and CREDIT 6 to
                             size that the change alters.
 =========================== ============================================
 
+The first sixteen tests passed in both builds under ``make test`` in the CI run
+of commit 8000bb8, whose RTL is that of f44da44 (Viborg-GDS test plan, section
+Top-level tests, Results). load_sizing was added after that run.
+
 Known limits
 ------------
 
@@ -390,4 +399,5 @@ Known limits
 * A tail written more than 2^SIZE ahead of HEAD is a driver error. The unit then
   fetches whatever the slots hold.
 * The descriptor buffer (32 x 1,024 bits) and RID free list use the RAM wrapper's
-  macro mapping, and their macros are counted in the synthesis figures above.
+  macro mapping, and their macros are counted in the cells and area of the
+  synthesis figures.
