@@ -337,13 +337,14 @@ Timing
 The record slots' round robins feed registers only. The free slot is reserved
 ahead, the translated and written picks are registered before the slot tables
 are read, and the written pick carries the slot's interrupt flag, OKAY bit,
-ring, RID and epoch, so the slot is freed as it is staged. In ``make
-synth-units`` with the new ports looped back in a local top, vgd_cpl met
-3,000 ps with a worst slack of +194 ps, on the path from the slot states
-through the written-slot arbiter into the staging register. A second run on
-the same RTL gave the same figures. Across four runs that differed only in the
-completion engine's RTL, the worst slack of the splitter and the ATC moved by
-about 300 ps, so the margin is not large against that spread.
+ring, RID and epoch, so the slot is freed as it is staged.
+
+``make synth`` of commit f44da44 gives the unit a worst slack of +304 ps in the
+read-only build and +447 ps in the read-write build (Synthesis, section Final
+RTL). An earlier ``make synth-units`` run on the RTL of commit e7a529c, with the
+new ports looped back in a local top, gave +194 ps on the path from the slot
+states through the written-slot arbiter into the staging register. The slack of
+a unit moves between runs by up to about 130 ps (Synthesis, section Results).
 
 Unit testbench
 --------------
@@ -424,17 +425,22 @@ first eight tests run with REPLAY_LIMIT 0 and no recovery events. The model
 expects a contained command's own entry, and any repeat of it, to be counted as
 stale.
 
-All eighteen pass (``dv/unit/cpl/run.sh``, 3.58 cycles per request in
-completion_rate). On the engine as it was before an abort meeting the fence
-completion was forwarded and contained commands' entries were counted as stale,
-abort_meets_fence, contained_entry_stale, abort_and_cancel and cancel_races
-fail. Nine deliberate test faults were applied, one at a time, to
-copies of the RTL, and each made at least one test fail.
+All eighteen passed under ``make test`` in the CI run of commit 8000bb8, whose
+RTL is that of f44da44 (Viborg-GDS test plan, section Top-level tests, Results).
+``dv/unit/cpl/run.sh`` on commit 264d7ac, whose RTL is also that of f44da44,
+passed all eighteen, with 3.14 cycles per request in completion_rate.
+On the RTL before commit 8f10c55, in which an abort meeting the fence completion
+was not forwarded and contained commands' entries were not counted as stale,
+abort_meets_fence, contained_entry_stale, abort_and_cancel and cancel_races fail.
+
+The deliberate test faults below were applied one at a time to copies of the RTL
+of commit e7a529c, when the testbench held the first sixteen tests, and each
+made at least one test fail.
 
 =================================================== ==========================
 Deliberate test fault                               Failing tests
 =================================================== ==========================
-replay while the count equals the limit             13
+replay while the count equals the limit             13 of 16
 contained commands replayed                         abort_and_cancel,
                                                     cancel_races
 retryable status ahead of abort                     replay_causes,
@@ -446,7 +452,7 @@ cancel applied after the entry                      abort_and_cancel,
 abort applied to any generation                     replay_causes,
                                                     abort_and_cancel,
                                                     cancel_races
-``cqe_seen`` also for duplicates                    14
+``cqe_seen`` also for duplicates                    14 of 16
 replay_end status not recorded                      replay_end
 Abort CIDs counted as stale                         abort_completions
 no request table forwarding                         directed_one_drive,
