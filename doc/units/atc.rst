@@ -507,6 +507,9 @@ probe_sizes                pre and record lookups of each page size, cached afte
 miss_merge                 20 misses to one page make one request
 invalidate_probe           probe clears the SRAM entry and the micro-TLB
 invalidate_global          global clear of SRAM and micro-TLBs
+flush                      ``flush`` empties the micro-TLBs and the SRAM, idle is low
+                           in the cycle after the request and high in the cycle after
+                           the single ``flush_done``
 refill_race                SRAM refill against a probe at eight offsets
 nopin                      ninth pin in a full set is NOPIN, then HIT after unpins
 replacement_keeps_hit      fill of a ninth page in a full set keeps the entry hit last
