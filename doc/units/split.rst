@@ -300,12 +300,17 @@ commands in 58,318 cycles, about one command per 8.6 cycles against the one per
 Synthesis
 ---------
 
-Measured by ``make synth-units`` on the read-only build at the slow corner. For
-the run the synthesis file list was brought in step with ``rtl/common.f``, which
-had gained the read-translation interface:
+``make synth`` of commit f44da44, the release RTL, meets the clock with a worst
+slack of +162 ps in the read-only build and +90 ps in the read-write build, with
+7,809 and 7,820 flop bits (Synthesis, section Final RTL).
+
+The WRITE rule and the module split were measured by ``make synth-units`` on the
+read-only build at the slow corner, on the RTL of commit e0a0654. For the run
+the synthesis file list was brought in step with ``rtl/common.f``, which had
+gained the read-translation interface.
 
 ============================ ==================================================
-Figure                       Value
+Figure                       e0a0654
 ============================ ==================================================
 worst slack, static timing   -98 ps against 3,000 ps (violated)
 worst path                   context memory read to the context write stage,
@@ -316,12 +321,13 @@ flop bits                    7,684
 macros                       136 fakeregfile_128x64
 ============================ ==================================================
 
-The violation is open. The design before the WRITE rule and the module split,
-run the same way, failed on the same path at -81 ps with 34,710 cells, 42,200
-um2 and the same flops and macros. Units that were not changed moved by similar
-amounts between the two runs (1,021 cells in the registers unit), so the
-difference is not attributed to the change. The replay range memory and the
-doubled lookup, run queue and wait-link memories account for 56 of the macros.
+The RTL before the WRITE rule and the module split (the parent of commit
+3f86090), run the same way, failed on the same path at -81 ps with 34,710
+cells, 42,200 um2 and the same flops and macros. Units that were not changed
+moved by similar amounts between the two runs (1,021 cells in the registers
+unit), so the difference is not attributed to the change. The replay range
+memory and the doubled lookup, run queue and wait-link memories account for 56
+of the macros.
 
 Idle
 ----
