@@ -275,7 +275,7 @@ for a fetch, while the fetch state is not pick or a grant is held, while a descr
 outstanding or a buffer is in use, while the check pipeline, the accepted queue or the request queue
 holds a descriptor, and while a halt is pending. Eligibility follows a doorbell by one cycle, which
 the second quiet cycle covers. A ring with descriptors but no credit is not eligible, so it does not
-hold the unit awake; the release that restores its credit comes from the completion engine.
+hold the unit awake. The release that restores its credit comes from the completion engine.
 
 Assertions
 ----------
@@ -388,7 +388,9 @@ load_sizing                 four rings of SIZE 3 to 6 and CREDIT 6 to
 
 The first sixteen tests passed in both builds under ``make test`` in the CI run
 of commit 8000bb8, whose RTL is that of f44da44 (Viborg-GDS test plan, section
-Top-level tests, Results). load_sizing was added after that run.
+Top-level tests, Results). load_sizing was added after that run, and
+``dv/unit/ring/run.sh`` on commit 264d7ac, whose RTL is also that of f44da44,
+passed all seventeen in both builds (34 runs).
 
 Known limits
 ------------
