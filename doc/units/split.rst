@@ -293,9 +293,9 @@ Throughput
 An answer that hits commits in five engine cycles plus one idle cycle. The
 translation path issues a lookup every three cycles. In the
 ``split_32_concurrent_large_requests`` test of ``dv/unit/split/run.sh`` (ATC
-latency up to 40 cycles, tag returns up to 2,000 cycles) the splitter cut 6,762
-commands in 58,318 cycles, about one command per 8.6 cycles against the one per
-49 cycles needed at 28 GB/s of 4 KiB commands.
+latency up to 40 cycles, tag returns up to 2,000 cycles) on the RTL of commit
+df5af38, the splitter cut 6,762 commands in 58,318 cycles, about one command per
+8.6 cycles against the one per 49 cycles needed at 28 GB/s of 4 KiB commands.
 
 Synthesis
 ---------
