@@ -586,9 +586,9 @@ Limitations
 * ``make synth`` of commit f44da44, the release RTL, meets the clock by 61 ps in
   the read-write build and misses it by 143 ps in the read-only build, on the
   path from the finished-command flags through the pick of one among 1,024 and
-  back into the flags (Synthesis, section Final RTL). The miss is listed among
-  the known issues. Both layouts of the unit at that commit meet (Synthesis,
-  section Layout).
+  back into the flags (Synthesis, section Final RTL), where the miss is listed as
+  known. Both layouts of the unit at that commit meet (Synthesis, section
+  Layout).
 * The read-write build registers the read refusals and the replay-mark pulses
   before their counters, because a synthesis run of the read-write build on the
   RTL before commit a82cca6 gave -181 ps from the read decode into the 16-bit
