@@ -140,8 +140,9 @@ when the transfer is taken.
 
 In the unit testbench the worst case tried (31 probe requests and one sweep
 request in 32 cycles, the ATC taking work every other cycle, no access in flight)
-completed every itag within 672 cycles against the limit of 1,000 (``make test``,
-inv_latency).
+completed every itag within 672 cycles against the limit of 1,000 (inv_latency,
+``dv/unit/ats/run.sh`` on commit 264d7ac, whose RTL is that of f44da44). The
+RTL of commit 8599182 gave the same figure.
 
 The unit tests inv_sweep_joined and inv_probe_behind_sweep repeat two top-level
 patterns with the ATC taking work every other cycle. In the first an 8 KiB range
@@ -304,6 +305,9 @@ inv_epochs                 accesses of 100 to 700 cycles holding epochs, 20 adva
 inv_backpressure           ``ats_invcpl_ready`` at 8%, several itags per transfer
 inv_advance_held           an access holds the next epoch busy, and the last request
                            waits for the advance into it
+inv_sweep_joined           a range sweep joined by later ranges and probes, or by a
+                           whole-PASID range, within 552 cycles (see Invalidation)
+inv_probe_behind_sweep     4 KiB probes behind a 2 MiB sweep, each within 40 cycles
 inv_random                 every class with random back-pressure on both sides
 prq_credits                PRG_CREDITS 0, 1, 16 and 40, the limit reached
 prq_responses              every response kind with PRG_TIMEOUT 600
@@ -321,4 +325,5 @@ prq_settings               PRG_CREDITS and PRG_TIMEOUT changed 600 times in traf
                            accepted and sent next to it
 ========================== =============================================================
 
-Set ``ATS_TEST`` to run one test and ``ATS_SEED`` to move every test to other seeds.
+All seventeen tests passed in that run. Set ``ATS_TEST`` to run one test and
+``ATS_SEED`` to move every test to other seeds.
