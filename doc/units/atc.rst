@@ -582,13 +582,13 @@ random_seed_1 to 3         30,000 cycles each of random traffic, remaps and inva
 read_hit_miss              a read-only page is requested with ``no_write``, refills only
                            its stream's write-path micro-TLB, serves another stream from
                            the SRAM, and is not present to the inbound router
-read_sizes                 each page size under each hint; the answer, the lookup and a
+read_sizes                 each page size under each hint, where the answer, the lookup and a
                            neighbour page give the 4 KiB page
 read_results               no read permission is NOT_PRESENT, an error completion is FAULT,
                            neither is installed; a write-only SRAM entry is not used, a
                            readable one is
-read_merge                 ten read misses to one page make one request; a later inbound
-                           miss makes its own; read misses join an inbound one sent ten
+read_merge                 ten read misses to one page make one request, a later inbound
+                           miss makes its own, and read misses join an inbound one sent ten
                            cycles earlier (an inbound miss makes three SRAM reads first)
 read_refill_race           write-path installs from the SRAM and from the agent against a
                            covering probe at twelve offsets each
