@@ -413,7 +413,7 @@ abort_meets_fence    directed, REPLAY_LIMIT 0: one command whose fence
                      retires (a probe must see this). The record must say
                      TIMEOUT for the first three and REPLAY_EXHAUSTED for the
                      last two
-contained_entry_     directed: a cancelled command's entry must pulse
+contained_entry\_    directed: a cancelled command's entry must pulse
 stale                ``stats.stale_cqe`` and not ``cqe_seen``, its record must
                      say DRIVE_CONTAINED, and a repeated entry of a normal
                      command must still count as a duplicate
