@@ -47,13 +47,13 @@ doorbell logic reads a copy of each tail delayed by one cycle, so a doorbell
 never names an entry before it is written. PRP1 is the aperture address of the first byte. PRP2 depends on the 4 KiB
 pages the command touches in its window:
 
-======== ===========================================================
-Pages    PRP2
-======== ===========================================================
-1        zero
-2        aperture address of the second page of the window
+========= ==========================================================
+Pages     PRP2
+========= ==========================================================
+1         zero
+2         aperture address of the second page of the window
 3 or more list pointer, chunk of tag / 128, offset 0x18000 + 256 (tag mod 128)
-======== ===========================================================
+========= ==========================================================
 
 All three are concatenations of the aperture base, the tag and page bits, so no
 adder sits on the write path apart from the last-byte sum and a 5-bit page increment. The first and last
