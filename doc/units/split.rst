@@ -293,9 +293,11 @@ Throughput
 An answer that hits commits in five engine cycles plus one idle cycle. The
 translation path issues a lookup every three cycles. In the
 ``split_32_concurrent_large_requests`` test of ``dv/unit/split/run.sh`` (ATC
-latency up to 40 cycles, tag returns up to 2,000 cycles) on the RTL of commit
-df5af38, the splitter cut 6,762 commands in 58,318 cycles, about one command per
-8.6 cycles against the one per 49 cycles needed at 28 GB/s of 4 KiB commands.
+latency up to 40 cycles, tag returns up to 2,000 cycles), run on the read-only
+build at commit 264d7ac, whose RTL is that of f44da44, the splitter cut 6,762
+commands in 57,568 cycles. That is about one command per 8.5 cycles against the
+one per 49 cycles needed at 28 GB/s of 4 KiB commands. The RTL of commit df5af38
+took 58,318 cycles for the same test.
 
 Synthesis
 ---------
