@@ -441,7 +441,11 @@ module vgd_inb_count
   assign mark_hit = mark_stage_valid && live[abort_stage.tag] && abort_current == abort_stage.generation;
 
   // fence done, picked 32 x 32
+  // The group is chosen a cycle ahead from the done flags as they were, which
+  // keeps the group summary off the path from the flags back into themselves.
+  // A group emptied since then gives a cycle with no pick.
   logic [GROUPS-1:0] group_any;
+  logic [4:0] group_next;
   logic [4:0] group_pick;
   logic [4:0] bit_pick;
   logic [31:0] group_bits;
@@ -451,16 +455,21 @@ module vgd_inb_count
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) group_any[g] = |done[g*32+:32];
-    group_pick = '0;
-    for (int g = GROUPS - 1; g >= 0; g--) if (group_any[g]) group_pick = 5'(g);
+    group_next = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) if (group_any[g]) group_next = 5'(g);
     group_bits = done[32*group_pick+:32];
     bit_pick   = '0;
     for (int b = 31; b >= 0; b--) if (group_bits[b]) bit_pick = 5'(b);
   end
 
-  assign any_done  = |group_any;
+  assign any_done  = |group_bits;
   assign done_pick = {group_pick, bit_pick};
   assign load_done = any_done && (!fence_done_valid || fence_done_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) group_pick <= '0;
+    else group_pick <= group_next;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
