@@ -203,6 +203,7 @@ module vgd_formal_count
       end
       assert (outstanding <= (COUNT_W + 1)'((1 << COUNT_W) - 1));
       assert (u_count.last_source < 2'(DEC_SOURCES));
+      assert (u_count.group_pick < 5'(NUM_TAGS / 32));
       if (!live_model) begin
         assert (outstanding == '0 && !fenced_model);
         assert (!inc_staged && !dec_staged && phases == '0 && !dec_updating);
