@@ -159,6 +159,39 @@ void wait_accesses(Env& env, const std::vector<Access>& accesses, uint64_t cycle
       cycles, "responses to the drive accesses");
 }
 
+// translations answered not present, page requests and page responses
+class PageRequestWatch : public ClockedModel {
+ public:
+  using ClockedModel::ClockedModel;
+
+  void drive(Vvgd_top&) override {}
+  void sample(Vvgd_top& dut) override {
+    if (dut.ats_treq_valid && dut.ats_treq_ready) asked_[dut.ats_treq_id] = dut.ats_treq_vpn;
+    if (dut.ats_tcpl_valid && dut.ats_tcpl_ready && dut.ats_tcpl_status == 0 && !dut.ats_tcpl_write)
+      absent.push_back(asked_[dut.ats_tcpl_id]);
+    if (dut.ats_prq_valid && dut.ats_prq_ready) {
+      if (requested.empty()) first_request = cycle;
+      requested.push_back(dut.ats_prq_vpn);
+    }
+    if (dut.ats_prgrsp_valid && dut.ats_prgrsp_ready) {
+      if (responses++ == 0) {
+        first_response = cycle;
+        if (on_first_response) on_first_response();
+      }
+    }
+  }
+
+  std::vector<uint64_t> absent;     // vpns in answer order
+  std::vector<uint64_t> requested;  // vpns in page request order
+  uint64_t first_request = 0;
+  uint64_t first_response = 0;
+  unsigned responses = 0;
+  std::function<void()> on_first_response;
+
+ private:
+  std::map<unsigned, uint64_t> asked_;
+};
+
 }  // namespace
 
 // A ring with CREDIT 3 behind slow drives, over two postings that wrap its 32
@@ -992,6 +1025,119 @@ VGD_TEST(page_request_others_go_on) {
   std::string order;
   for (uint64_t slba : fetched) order += " " + hex(slba);
   env.note("drive 1 fetched slba" + order + " (A from 0x1000, B 0x2000, C 0x3000)");
+}
+
+// 48 requests on rings 20 to 25, to every drive, each with one destination
+// page absent. Page responses are held 50,000 cycles, so 32 groups are
+// outstanding and 16 page requests wait behind them. Then 80 requests on
+// rings 40 to 47, ten to each drive, must all complete before the first
+// response is sent, and the 48 waiters complete after the responses.
+VGD_TEST(page_request_waiters_fill) {
+  constexpr unsigned kWaiters = 48;
+  constexpr unsigned kOrdinary = 80;
+  constexpr unsigned kHeld = 50'000;
+  env.reset();
+  follow_invalidations(env);
+  set_drive_latency(env, 200, 200);
+  env.agent().options().prgrsp_latency = kHeld;
+  Driver driver(env);
+  driver.bring_up();
+  set_prg_credits(env, 32);
+  set_prg_timeout(env, 0);
+  Buffers buffers(driver, kPasid);
+  for (unsigned ring = 20; ring < 26; ++ring) driver.setup_ring(ring, ring_config());
+  for (unsigned ring = 40; ring < 48; ++ring) driver.setup_ring(ring, ring_config());
+  PageRequestWatch& watch = env.own<PageRequestWatch>();
+
+  // waiters, one absent page each
+  std::vector<unsigned> waiters;
+  std::set<uint64_t> absent_pages;
+  for (unsigned i = 0; i < kWaiters; ++i) {
+    const unsigned pages = 1 + random_below(env, 3);
+    const bool host = random_below(env, 100) < 30;
+    const uint64_t dst = buffers.destination(4096ULL * pages, PageSize::k4K, host);
+    const uint64_t page = dst + 4096ULL * random_below(env, pages);
+    env.agent().unmap(kPasid, page);
+    FaultPlan plan;
+    plan.pa = env.agent().fresh_frame(4096, random_below(env, 2) == 0);
+    env.agent().pages().plan_fault(kPasid, page, plan);
+    absent_pages.insert(page >> 12);
+    Descriptor d = read_descriptor(i % 8, 1, 0x10000 + 0x100 * i, static_cast<uint16_t>(8 * pages - 1), dst,
+                                   buffers.completion(), static_cast<uint16_t>(i), kPasid, true);
+    waiters.push_back(driver.post(20 + i / 8, d));
+    env.check(env.scoreboard().prediction(waiters.back()).expected.status == kSuccess,
+              "waiter " + std::to_string(i) + " is not predicted to succeed");
+  }
+  for (unsigned ring = 20; ring < 26; ++ring) driver.doorbell(ring);
+
+  env.run_until([&] { return env.agent().stats().page_groups == 32; }, 20'000, "32 page-request groups");
+  auto found_absent = [&] {
+    std::set<uint64_t> seen;
+    for (uint64_t vpn : watch.absent)
+      if (absent_pages.count(vpn)) seen.insert(vpn);
+    return seen.size();
+  };
+  env.run_until([&] { return found_absent() == kWaiters; }, 20'000, "every waiter's page answered not present");
+  const uint64_t queued_at = env.cycle();
+
+  // ordinary requests while every group is held
+  const uint64_t first_due = watch.first_request + kHeld;
+  size_t open_at_response = kOrdinary;
+  uint64_t groups_at_response = 0;
+  std::vector<unsigned> ordinary;
+  watch.on_first_response = [&] {
+    open_at_response = 0;
+    for (unsigned id : ordinary) open_at_response += env.scoreboard().done(id) ? 0 : 1;
+    groups_at_response = env.agent().stats().page_groups;
+  };
+  for (unsigned i = 0; i < kOrdinary; ++i) {
+    const unsigned blocks = 1 + random_below(env, 64);
+    const PageSize size = static_cast<PageSize>(random_below(env, 3));
+    const bool host = random_below(env, 100) < 30;
+    const uint64_t dst = buffers.destination(512ULL * blocks, size, host, 512ULL * random_below(env, 16));
+    Descriptor d = read_descriptor((i + i / 8) % 8, 1 + random_below(env, 4), env.rng()() % (1ULL << 32),
+                                   static_cast<uint16_t>(blocks - 1), dst, buffers.completion(),
+                                   static_cast<uint16_t>(0x100 + i), kPasid, true);
+    ordinary.push_back(driver.post(40 + i % 8, d));
+  }
+  for (unsigned ring = 40; ring < 48; ++ring) driver.doorbell(ring);
+  env.check(env.cycle() + 10'000 < first_due, "the waiters were queued too late to leave room for the others");
+  driver.wait(ordinary, first_due - env.cycle());
+  const uint64_t ordinary_done = env.cycle();
+  env.check(watch.responses == 0, "a page response was sent before the ordinary requests completed");
+  env.check(env.agent().groups_outstanding() == 32,
+            std::to_string(env.agent().groups_outstanding()) + " groups outstanding while the others ran, want 32");
+  env.check(env.agent().stats().page_groups == 32,
+            std::to_string(env.agent().stats().page_groups) + " page requests sent before any response, want 32");
+  for (unsigned id : waiters) env.check(!env.scoreboard().done(id), "a waiter completed before its page response");
+
+  // the waiters, after two rounds of responses
+  driver.wait(waiters, 3 * kHeld);
+  env.check(watch.responses > 0 && open_at_response == 0,
+            std::to_string(open_at_response) + " ordinary requests open when the first page response was sent");
+  env.check(groups_at_response == 32, std::to_string(groups_at_response) + " groups sent by the first response, want 32");
+  check_all(env, driver, ordinary);
+  check_all(env, driver, waiters);
+  const AgentStats& stats = env.agent().stats();
+  env.check(stats.max_groups_outstanding == 32,
+            "at most " + std::to_string(stats.max_groups_outstanding) + " groups outstanding, want 32");
+  env.check(stats.page_groups == kWaiters, std::to_string(stats.page_groups) + " page-request groups, want 48");
+  env.check(stats.page_failures == 0 && stats.page_timeouts == 0, "a page request failed or timed out");
+  env.check(env.reg_read(kRegPrgTimeoutCount) == 0, "PRG_TIMEOUT_COUNT is not 0");
+
+  // page requests against the order their pages were answered not present
+  std::vector<uint64_t> answered;
+  std::set<uint64_t> listed;
+  for (uint64_t vpn : watch.absent)
+    if (absent_pages.count(vpn) && listed.insert(vpn).second) answered.push_back(vpn);
+  unsigned moved = 0;
+  for (size_t n = 0; n < answered.size() && n < watch.requested.size(); ++n) moved += answered[n] != watch.requested[n];
+  env.note("first page request in cycle " + std::to_string(watch.first_request) + ", all 48 pages answered not present " +
+           std::to_string(queued_at - watch.first_request) + " cycles after it, " + std::to_string(kOrdinary) +
+           " ordinary requests done " + std::to_string(ordinary_done - watch.first_request) +
+           " cycles after it, first response in cycle " + std::to_string(watch.first_response) + ", waiters done in cycle " +
+           std::to_string(env.cycle()));
+  env.note(std::to_string(moved) + " of 48 page requests out of the order their pages were answered not present");
 }
 
 }  // namespace vgd
