@@ -492,6 +492,10 @@ prp_list_whole_slot              all 32 entries of the PRP list slot of commands
                                  of one, two, three and six pages
 page_request_others_go_on        a request behind one waiting for a page
                                  response completes first
+page_request_waiters_fill        48 requests wait on page responses held for
+                                 50,000 cycles, 32 groups outstanding and the
+                                 rest queued, while 80 requests to all eight
+                                 drives complete before the first response
 throughput_warm, throughput_cold the throughput targets below
 ================================ ================================================
 
