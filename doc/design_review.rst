@@ -82,9 +82,11 @@ First review
        ``prq_failure_mid_command`` checks that the drive keeps writing while a
        page request is open. ``page_request_others_go_on`` checks that two
        requests to the same drive, one behind on the same ring, complete while
-       a request waits 8,000 cycles for its page response. No test fills every
-       translation slot with requests waiting for page responses and checks
-       that other drives go on.
+       a request waits 8,000 cycles for its page response.
+       ``page_request_waiters_fill`` holds 48 requests on all eight drives for
+       their page responses, with 32 groups outstanding and the rest waiting
+       for credit, and checks that 80 other requests on the same drives complete
+       before the first response is sent.
    * - 6
      - Four small invalidation batches apply within one slow write's latency and
        the 2-bit epoch returns to the slow write's epoch.
