@@ -393,8 +393,8 @@ void Env::log_handshakes() {
 // inputs the bridge must take whenever they are offered out of reset
 void Env::check_ready_out_of_reset() {
   Vvgd_top& d = *dut_;
-  // every ready is held low while the bridge is stopped on the Q-channel, and in
-  // the exit cycle in which qacceptn rises
+  // no ready is demanded while the bridge is stopped on the Q-channel, nor in the
+  // cycle in which qacceptn rises, where a transfer can be taken but need not be
   const bool stopped = !d.qacceptn || !qacceptn_last_;
   qacceptn_last_ = d.qacceptn;
   const bool tcpl_offered = tcpl_valid_last_;
