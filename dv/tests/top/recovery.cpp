@@ -92,7 +92,7 @@ VGD_TEST(timeout_window) {
   uint64_t first_count_end = 0;
   while (!first_count_end) {
     uint64_t start = env.cycle();
-    uint32_t count = env.reg_read(kTimeoutCountRegister);
+    uint32_t count = env.reg_read(kRegTimeoutCount);
     if (count == 0) last_zero_start = start;
     if (count != 0) first_count_end = env.cycle();
     if (env.cycle() > fetch + kDriveTimeout + 3'000) env.fail("no timeout counted by TIMEOUT + 3,000 cycles after the fetch");
@@ -111,7 +111,7 @@ VGD_TEST(timeout_window) {
   env.check(b.outcomes.aborts_of(1) == 1, "drive 1 got " + std::to_string(b.outcomes.aborts_of(1)) + " Aborts");
   env.check(b.outcomes.aborts_of(2) == 0, "Abort sent to drive 2, whose TIMEOUT is 0");
   env.check(b.outcomes.aborts().front().cycle >= first_count_end - 64, "Abort fetched before the timeout");
-  env.check(env.reg_read(kTimeoutCountRegister) == 1, "TIMEOUT_COUNT is not 1");
+  env.check(env.reg_read(kRegTimeoutCount) == 1, "TIMEOUT_COUNT is not 1");
   env.check(b.outcomes.attempts(late) == 1 && b.outcomes.attempts(untimed) == 1, "slow command replayed");
 
   // a second answer to the same Abort finds none outstanding: stale
@@ -152,7 +152,7 @@ VGD_TEST(abort_limit) {
   env.check(b.outcomes.aborts_of(3) == 6 && b.outcomes.aborts_of(4) == 8,
             "Aborts for drive 3: " + std::to_string(b.outcomes.aborts_of(3)) + " of 6, drive 4: " +
                 std::to_string(b.outcomes.aborts_of(4)) + " of 8");
-  env.check(env.reg_read(kTimeoutCountRegister) == 14, "TIMEOUT_COUNT is not 14");
+  env.check(env.reg_read(kRegTimeoutCount) == 14, "TIMEOUT_COUNT is not 14");
   env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");
   for (unsigned id : hung)
     env.check(b.outcomes.attempts(id) == 2, "timed-out command not replayed once; " + b.outcomes.summary(id));
@@ -186,12 +186,12 @@ VGD_TEST(hung_drive_100_commands) {
   env.check(env.drive(5).admin_sq_tail() >= 1 && env.drive(5).admin_sq_tail() <= 4,
             "Aborts placed for drive 5: " + std::to_string(env.drive(5).admin_sq_tail()) + ", want 1 to 4");
   env.check(env.reg_read(kContainedRegister) == 1u << 5, "CONTAINED is not drive 5 alone");
-  env.check(env.reg_read(drive_ctrl_reg(5)) == 3, "drive 5 CTRL does not read enabled and contained");
+  env.check(env.reg_read(drive_reg(5, 0x00)) == 3, "drive 5 CTRL does not read enabled and contained");
   env.check(env.reg_read(kRegEventStatus) & kEventDriveContained, "EVENT_STATUS[7] not set");
 
   b.outcomes.wait(hung, 100'000);
   b.outcomes.wait(healthy, 200'000);
-  env.check(env.reg_read(kTimeoutCountRegister) == 100, "TIMEOUT_COUNT is not 100");
+  env.check(env.reg_read(kRegTimeoutCount) == 100, "TIMEOUT_COUNT is not 100");
 
   // a new descriptor for the contained drive completes without touching it
   unsigned sq_tail = env.drive(5).sq_tail();
@@ -228,7 +228,7 @@ VGD_TEST(contained_drive_refused_and_reenabled) {
   // silence the drive so that only the accesses made below reach the bridge
   env.drive(6).stop();
   env.step(500);
-  env.check(env.reg_read(drive_ctrl_reg(6)) == 3, "drive 6 CTRL does not read enabled and contained");
+  env.check(env.reg_read(drive_reg(6, 0x00)) == 3, "drive 6 CTRL does not read enabled and contained");
   env.check(env.reg_read(kRegEventStatus) & kEventDriveContained, "EVENT_STATUS[7] not set");
   b.outcomes.wait(doomed, 50'000);
   env.check(b.outcomes.aborts_of(6) >= 1, "no Abort reached drive 6");
@@ -280,7 +280,7 @@ VGD_TEST(contained_drive_refused_and_reenabled) {
   drive6.refusals_expected = false;
   b.driver.disable_drive(6);
   env.run_until([&] { return !b.contained(6); }, 20'000, "CONTAINED[6] to clear with the drive disabled");
-  env.check(env.reg_read(drive_ctrl_reg(6)) == 0, "drive 6 CTRL not zero after the contained bit cleared");
+  env.check(env.reg_read(drive_reg(6, 0x00)) == 0, "drive 6 CTRL not zero after the contained bit cleared");
   env.check((env.reg_read(mailbox + 0x44) & 3) == 0, "mailbox busy or done after the contained drive was disabled");
   b.driver.enable_drive(6);
   std::vector<unsigned> again;
@@ -416,11 +416,11 @@ VGD_TEST(reset_mid_recovery) {
   Buffers buffers(driver, kRecoveryPasid, 1);
   Outcomes outcomes(env, driver);
   env.check(env.reg_read(kContainedRegister) == 0, "CONTAINED not zero after reset");
-  env.check(env.reg_read(kTimeoutCountRegister) == 0, "TIMEOUT_COUNT not zero after reset");
+  env.check(env.reg_read(kRegTimeoutCount) == 0, "TIMEOUT_COUNT not zero after reset");
   env.check(env.reg_read(kRegReplayCount) == 0, "REPLAY_COUNT not zero after reset");
   env.check(env.reg_read(kRegEventStatus) == 0, "EVENT_STATUS not zero after reset");
-  env.check(env.reg_read(kReplayLimitRegister) == 4, "REPLAY_LIMIT not at its reset value");
-  env.check(env.reg_read(drive_ctrl_reg(2)) == 0, "drive 2 CTRL not zero after reset");
+  env.check(env.reg_read(kRegReplayLimit) == 4, "REPLAY_LIMIT not at its reset value");
+  env.check(env.reg_read(drive_reg(2, 0x00)) == 0, "drive 2 CTRL not zero after reset");
   env.check((env.reg_read(0x2000 + 4 * kRing) & 0xffff) == kCount, "doorbell written after reset not kept");
 
   set_drive_latency(env, 300, 200);

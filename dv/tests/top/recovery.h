@@ -9,15 +9,10 @@
 
 namespace vgd {
 
-constexpr uint32_t kReplayLimitRegister = 0x0028;
 constexpr uint32_t kContainedRegister = 0x0064;
-constexpr uint32_t kTimeoutCountRegister = 0x0068;
-constexpr uint32_t kEventMarked = 1u << 3;
 constexpr uint32_t kEventTimedOut = 1u << 6;
 constexpr uint32_t kEventDriveContained = 1u << 7;
 constexpr uint32_t kRecoveryPasid = 23;
-
-inline uint32_t drive_ctrl_reg(unsigned drive) { return 0x3000 + 0x80 * drive; }
 
 inline bool retryable(uint16_t status) { return (status & (1u << 14)) == 0; }
 
@@ -56,7 +51,7 @@ struct Bench {
   }
 
   void replay_limit(unsigned limit) {
-    env.reg_write(kReplayLimitRegister, limit);
+    env.reg_write(kRegReplayLimit, limit);
     outcomes.set_replay_limit(limit);
   }
 

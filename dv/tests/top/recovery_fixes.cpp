@@ -107,16 +107,16 @@ VGD_TEST(disabled_drive_abort_and_mailbox) {
 
   // a mailbox command that drive 3 holds unanswered
   mailbox_submit(env, 3, 0x06);
-  env.run_until([&] { return env.reg_read(kTimeoutCountRegister) >= 2; }, kDriveTimeout + 4'000,
+  env.run_until([&] { return env.reg_read(kRegTimeoutCount) >= 2; }, kDriveTimeout + 4'000,
                 "the first two commands of drive 3 to time out");
   env.run_until([&] { return b.outcomes.aborts_of(3) == 2; }, 5'000, "drive 3 to fetch two Aborts");
-  env.check(env.reg_read(kTimeoutCountRegister) == 2, "more than two commands timed out before the disable");
+  env.check(env.reg_read(kRegTimeoutCount) == 2, "more than two commands timed out before the disable");
   env.drive(3).stop();
   b.driver.disable_drive(3);
   const uint64_t disabled = env.cycle();
 
   // the last two commands are found with drive 3 disabled, so their Aborts are dropped
-  env.run_until([&] { return env.reg_read(kTimeoutCountRegister) == 4; }, kDriveTimeout,
+  env.run_until([&] { return env.reg_read(kRegTimeoutCount) == 4; }, kDriveTimeout,
                 "the last two commands of drive 3 to time out");
   env.step(200);
 
@@ -230,7 +230,7 @@ VGD_TEST(timeout_bound_events_stalled) {
         fault.hang = hung_ids.count(id) && attempt == 0;
         return fault.hang;
       });
-    const uint32_t count_before = env.reg_read(kTimeoutCountRegister);
+    const uint32_t count_before = env.reg_read(kRegTimeoutCount);
     const uint64_t posted = env.cycle();
     b.driver.doorbell(ring);
     env.run_until([&] { return std::all_of(hung.begin(), hung.end(), [&](unsigned id) { return b.outcomes.attempts(id) == 1; }); },
@@ -251,7 +251,7 @@ VGD_TEST(timeout_bound_events_stalled) {
       env.check(!answered, "register read answered with RREADY low");
       env.lite().ready_stall = 0;
       env.run_until([&] { return answered; }, 100, "the held register read");
-      const Sample s = sample(env, kTimeoutCountRegister);
+      const Sample s = sample(env, kRegTimeoutCount);
       env.check(s.value - count_before == hung.size(),
                 "TIMEOUT_COUNT read " + std::to_string(s.value - count_before) + " commands found " +
                     std::to_string(s.start - deadlines.back()) + " cycles after the last deadline, want " +
@@ -268,7 +268,7 @@ VGD_TEST(timeout_bound_events_stalled) {
         env.link().r_stall = 1.0;
       }
       std::vector<Sample> samples;
-      while (env.cycle() < deadlines.back() + 200) samples.push_back(sample(env, kTimeoutCountRegister));
+      while (env.cycle() < deadlines.back() + 200) samples.push_back(sample(env, kRegTimeoutCount));
       const uint64_t held = (memory ? env.hbm().aw_stall_cycles : env.link().r_stalled_cycles) - held_before;
       env.hbm().config().aw_stall = 0;
       env.host().config().aw_stall = 0;
@@ -400,8 +400,8 @@ VGD_TEST(containment_same_cycle_sweep) {
         env.fail(name + "CONTAINED reads " + std::to_string(seen) + ", want " + std::to_string(all));
     }
     for (unsigned d = 1; d < kNumDrives; ++d)
-      env.check(env.reg_read(drive_ctrl_reg(d)) == 3, name + "drive " + std::to_string(d) +
-                                                          " CTRL does not read enabled and contained");
+      env.check(env.reg_read(drive_reg(d, 0x00)) == 3, name + "drive " + std::to_string(d) +
+                                                           " CTRL does not read enabled and contained");
     std::string list;
     for (unsigned d = 1; d < kNumDrives; ++d) list += " " + std::to_string(contained[d]);
     env.note(name + "CONTAINED bits of drives 1 to 7 first read at" + list);
@@ -744,7 +744,7 @@ VGD_TEST(abort_at_fence_completion_sweep) {
         released = true;
       }
       if (poll && !sent) {
-        Sample read = sample(env, kTimeoutCountRegister);
+        Sample read = sample(env, kRegTimeoutCount);
         read.start -= start;
         read.end -= start;
         result.counts.push_back(read);
@@ -755,7 +755,7 @@ VGD_TEST(abort_at_fence_completion_sweep) {
     }
     env.hbm().config().b_stall = 0;
     b.outcomes.wait({id}, 20'000);
-    result.found = env.reg_read(kTimeoutCountRegister);
+    result.found = env.reg_read(kRegTimeoutCount);
     b.outcomes.finish(50'000);
     result.status = b.outcomes.request(id).record.status;
     result.meets = at_done.cycles;

@@ -21,7 +21,7 @@ VGD_TEST(replay_data_write_error) {
   for (size_t c : {0, 2, 3}) env.check(b.outcomes.attempts(id, c) == 1, "unmarked command replayed");
   env.check(b.outcomes.attempts(clean, 0) == 1, "command of another request replayed");
   env.check(env.reg_read(kRegReplayCount) == 1, "REPLAY_COUNT is not 1");
-  env.check(env.reg_read(kRegEventStatus) & kEventMarked, "EVENT_STATUS[3] not set");
+  env.check(env.reg_read(kRegEventStatus) & kEventReplay, "EVENT_STATUS[3] not set");
   b.outcomes.finish();
 }
 
@@ -85,7 +85,7 @@ VGD_TEST(replay_aborted_command) {
   env.check(b.outcomes.aborts_of(5) == 1, "Aborts sent: " + std::to_string(b.outcomes.aborts_of(5)) + ", want 1");
   for (const Outcomes::Abort& abort : b.outcomes.aborts())
     env.check(abort.request == (abort.drive == 5 ? hung : slow), "Abort names another request's command");
-  env.check(env.reg_read(kTimeoutCountRegister) == 2, "TIMEOUT_COUNT is not 2");
+  env.check(env.reg_read(kRegTimeoutCount) == 2, "TIMEOUT_COUNT is not 2");
   env.check(env.reg_read(kRegEventStatus) & kEventTimedOut, "EVENT_STATUS[6] not set");
   env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");
   (void)other;
@@ -98,7 +98,7 @@ VGD_TEST(replay_limit_exhausted) {
   config.timeout = 3'000;
   Bench b(env, config);
   b.replay_limit(2);
-  env.check(env.reg_read(kReplayLimitRegister) == 2, "REPLAY_LIMIT does not read back 2");
+  env.check(env.reg_read(kRegReplayLimit) == 2, "REPLAY_LIMIT does not read back 2");
 
   unsigned status = b.submit(0, b.read(1, 0x100, 8));
   Descriptor marked = b.read(2, 0x200, 8);
@@ -128,7 +128,7 @@ VGD_TEST(replay_limit_exhausted) {
   env.check(b.outcomes.attempts(timeout) == 3,
             "timed-out command not submitted three times; " + b.outcomes.summary(timeout));
   env.check(b.outcomes.attempts(healthy) == 1, "healthy command replayed");
-  env.check(env.reg_read(kTimeoutCountRegister) == 3, "TIMEOUT_COUNT is not 3");
+  env.check(env.reg_read(kRegTimeoutCount) == 3, "TIMEOUT_COUNT is not 3");
   env.check(env.reg_read(kContainedRegister) == 0, "a drive was contained");
   b.outcomes.finish();
 }
@@ -139,7 +139,7 @@ VGD_TEST(replay_limit_zero) {
   config.timeout = 3'000;
   Bench b(env, config);
   b.replay_limit(0);
-  env.check(env.reg_read(kReplayLimitRegister) == 0, "REPLAY_LIMIT does not read back 0");
+  env.check(env.reg_read(kRegReplayLimit) == 0, "REPLAY_LIMIT does not read back 0");
 
   unsigned status = b.submit(0, b.read(1, 0x100, 8));
   Descriptor marked = b.read(2, 0x200, 8);
@@ -185,7 +185,7 @@ VGD_TEST(replay_staging_timeout) {
 
   env.check(b.outcomes.attempts(id) == 2, "command not replayed once after a staging timeout; " + b.outcomes.summary(id));
   env.check(env.reg_read(kRegReplayCount) == 1, "REPLAY_COUNT is not 1");
-  env.check(env.reg_read(kRegEventStatus) & kEventMarked, "EVENT_STATUS[3] not set");
+  env.check(env.reg_read(kRegEventStatus) & kEventReplay, "EVENT_STATUS[3] not set");
   b.outcomes.finish();
 }
 

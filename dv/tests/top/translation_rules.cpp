@@ -249,7 +249,7 @@ VGD_TEST(replay_translation_fails) {
   env.check(page_requests.size() == 1 && page_requests.front() == absent.dst_va,
             std::to_string(page_requests.size()) + " page requests, want one for the unmapped page");
   env.check(env.reg_read(kRegReplayCount) == 2, "REPLAY_COUNT is not 2");
-  env.check(env.reg_read(kRegEventStatus) & kEventMarked, "EVENT_STATUS[3] not set");
+  env.check(env.reg_read(kRegEventStatus) & kEventReplay, "EVENT_STATUS[3] not set");
   b.outcomes.finish();
 }
 
