@@ -1,6 +1,5 @@
 #pragma once
 
-#include <cstdio>
 #include <map>
 #include <utility>
 
@@ -50,12 +49,6 @@ class ResendMonitor : public ClockedModel {
   std::map<unsigned, std::pair<uint32_t, uint64_t>> open_;
   unsigned outstanding_ = 0;
 };
-
-inline std::string page_text(uint64_t address) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(address));
-  return text;
-}
 
 // An invalidation covers a request when its PASID matches and its range
 // overlaps the request's 2 MiB region, because the completion may return a
@@ -128,7 +121,7 @@ inline ResendFigures resend_figures(const ResendMonitor& monitor, const std::vec
       }
       if (2 * covering + 2 + (cleared_before ? 1 : 0) >= i - first + 1) continue;
       if (figures.unexplained++ == 0)
-        figures.first_unexplained = "page " + page_text(key.second << 12) + " of PASID " + std::to_string(key.first) +
+        figures.first_unexplained = "page " + hex(key.second << 12) + " of PASID " + std::to_string(key.first) +
                                     " requested " + std::to_string(i - first + 1) + " times in a row from cycle " +
                                     std::to_string(start) + " to " + std::to_string(end) + " with " +
                                     std::to_string(covering) + " covering invalidations open";
