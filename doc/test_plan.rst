@@ -83,7 +83,10 @@ at an exact cycle relative to a burst or a translation.
 
 The agent fails the test when a request id is reused while outstanding, when a
 request arrives without a PASID, or when ``ats_inv_ready`` or
-``ats_prgrsp_ready`` is low from the second cycle after reset.
+``ats_prgrsp_ready`` is low in the second cycle of an offer after reset. A valid
+that finds the ATS engine's clock gated waits one cycle for ready (Power), and
+the check is off while the bridge is stopped and in the cycle it leaves the
+stop.
 
 Invalidations
 ~~~~~~~~~~~~~
@@ -1550,9 +1553,12 @@ cycle a checker can see:
 
 A stall cannot occur on a channel whose ready the interface specification or
 the bound checkers hold high out of reset, which are the B and R channels of
-both masters, ``ats_inv`` and ``ats_prgrsp``. These six instances are listed in
+both masters. These four instances are listed in
 ``dv/coverage/known_shortfalls`` with that reason, and a shortfall can be listed
-there for a single instance as ``cover:NAME@INSTANCE``.
+there for a single instance as ``cover:NAME@INSTANCE``. The readys of
+``ats_inv`` and ``ats_prgrsp`` are low while the ATS engine's clock is gated
+(Translation requests and completions), so their stalls are reachable and are
+not listed.
 
 The stall of ``ats_prq`` is reached by ``prq_backpressure``, and the stall of
 ``m_up`` AR by ``write_backpressure_m_up_ar`` in the read-write build.
@@ -1612,10 +1618,11 @@ The report counts 100 cover points of the plan, one for each of the 26
 transfer and 26 stall instances and 48 others. All were hit except the stalls of
 the B and R channels of ``m_mem`` and ``m_up``, which are listed in
 ``dv/coverage/known_shortfalls``. The stalls of ``ats_inv`` and ``ats_prgrsp``,
-which that file also lists as unreachable, were hit 19 and 15 times. The
-checker counts a stall from the rise of ``rst_n``, while the specification holds
-these readys high only from the second cycle after reset, so these hits may come
-from the first cycles after reset. The runs that hit them were not traced. Every
+which that file then also listed as unreachable, were hit 19 and 15 times. The
+specification lets these readys fall while the ATS engine's clock is gated, and
+the checker counts a stall from the rise of ``rst_n``, so the hits can come from
+a gated clock or from the first cycles after reset. The runs that hit them were
+not traced, and both instances have since left the file. Every
 transfer instance was hit at least 147 times (``ats_prq``), and every stall
 that was hit at least twice (``ats_invcpl``). The stalls of ``ats_prq`` and
 ``m_up`` AR were hit 11 and 2,196 times. The unit testbenches bind the same
