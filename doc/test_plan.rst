@@ -902,6 +902,12 @@ power_reset_quiesced             reset while stopped; run state and accesses in
 power_random_traffic (two        80 random requests, hysteresis 4; every wake
 seeds), power_random_quiesce     within 16 cycles; random stops, both accepted
                                  and denied, accepted only with nothing in flight
+power_busy_after_reset           stops asked at five points from 1 to 2,000
+                                 cycles after reset, while the bridge fills its
+                                 free lists and clears its pin counts, are
+                                 denied, and ``qactive`` stays high; a stop
+                                 2,348 cycles after reset at an idle bridge is
+                                 accepted
 power_wake_ports                 three rounds of one offer at each wake port
                                  (an ID read, a refused inbound write, an
                                  invalidation, a completion for no request and a
@@ -919,9 +925,15 @@ power_qreqn_early_rise           qreqn raised 1 to 9 cycles after its fall, with
                                  afterwards. Assertions are off from the cycle
                                  before the rise to the one after it, because
                                  the bound checkers flag the early rise itself
+power_wake_second_cycle          one offer at each wake port with every clock
+                                 running, at a fully gated bridge and while
+                                 stopped; a gated port takes it as a running
+                                 one does but never in the cycle of its valid,
+                                 and a stopped one as a running one does from
+                                 the rise of ``qacceptn``
 ================================ ================================================
 
-The last three tests also check, in every cycle, the rules of registered wake
+The last four tests also check, in every cycle, the rules of registered wake
 that the bound monitor cannot see. ``qactive`` and the clock enables are sampled
 after the rising edge and again after the cycle's inputs are applied, and must
 not differ. ``qactive`` must be high in the cycle after an input valid. No input
@@ -988,9 +1000,26 @@ write_source_not_present           a source page removed after pre-translation;
 write_prq_source                   a source not present at pre-translation, mapped
                                    by a read-only page request, and one whose page
                                    request fails (TRANSLATION_FAULT)
+write_source_write_only_page       a source page mapped with write permission
+                                   only; its completion counts as not present,
+                                   the page request asks for read alone, and the
+                                   request succeeds once the agent maps the page
+                                   readable at the same frame
+write_source_translation_timeout   a source page invalidated after
+                                   pre-translation, its next completion held to
+                                   about 170 or 330 cycles after the drive's
+                                   first read; only the second passes the
+                                   256-cycle staging limit, fails its beats and
+                                   replays the command
 write_refused_reads                every row of the Source reads table that
                                    refuses, each SLVERR with zero data and one
                                    REJECT_COUNT, beside an allowed read
+write_marked_command_reads         reads of a WRITE command whose two source
+                                   pieces memory failed; one mark, then OKAY and
+                                   zero data without a memory read, with the
+                                   refusing rows still applied first; the drive
+                                   stores zeros, so the command replays once and
+                                   ends as predicted
 write_window_write_refused         an inbound write to a WRITE command's window is
                                    refused and never lands
 write_reset_mid_transfer (two      reset with source reads in flight, a read in the
