@@ -1947,13 +1947,59 @@ survived    1     m11
 
 m11 (ring, ``if (fetch_state == FETCH_LOAD)`` becomes ``!=`` at line 178 of
 ``vgd_ring_fetch.sv``) survived ``dv/unit/ring/run.sh ro``, whose 16 tests all
-passed with the fault. It was killed in the earlier counts below, and why the
-ring testbench no longer catches it was not looked into. m47 and m50 were
-counted as killed because the inbound testbench ended without its summary line
-in both builds, after 86 and 10 passing tests. The testbench's own logs were
-removed with the copies, so whether a check, an assertion or a crash ended them
-was not read. The killing line of every other row is in
-``build/mutants/results.tsv``.
+passed with the fault, although the earlier counts below had it killed. m47 and
+m50 were counted as killed because the inbound testbench ended without its
+summary line in both builds, after 86 and 10 passing tests. The testbench's own
+logs were removed with the copies, so what ended it was not read in that run.
+The killing line of every other row was in the ``results.tsv`` of that run.
+
+The ring unit test ``load_sizing`` was then added for m11. It sizes every
+descriptor read from the ring state of the load cycle.
+
+The three rows were run again on commit ``264d7ac``, whose RTL is that of the
+release (``f44da44``), with
+``taskset -c 0,1 dv/mutants/run.sh --ids "m11 m47 m50" --jobs 1 --keep``. The
+run used the script's default wall-clock limit of 300 s and kept the copies, so
+the testbenches' own logs could be read. Both baselines passed, with 98
+inbound tests and 17 ring tests. The script printed ``1 passed, 2 failed``.
+
+===== ===== ========= ==========================================================
+Row   Unit  Result    What ended the test
+===== ===== ========= ==========================================================
+m11   ring  killed    ``load_sizing``, the only one of the 17 ring tests to fail:
+                      ``ring 1 read at 1001000000 len 1, expected 1001000000 len
+                      2 from head 0 tail 5 fetch 0 outstanding 0 (cycle 1127)``
+m47   inb   time-out  read-only build: ``vgd_inb_checker.sv:147: Assertion
+                      failed`` in ``random_power_up_3``, after 43 passing tests;
+                      the limit was then reached while the read-write testbench
+                      was built
+m50   inb   time-out  read-only build: ``vgd_inb_checker.sv:225: Assertion
+                      failed`` in ``miss_fill``, after 5 passing tests; the limit
+                      was then reached while the read-write testbench was built
+===== ===== ========= ==========================================================
+
+m11 is therefore killed by ``load_sizing``. A time-out is no kill, so this run
+does not count m47 and m50 as killed, although each fault fired a bound
+checker assertion of the inbound router in the read-only build. The assertion
+at line 147 requires the unit's outputs to be quiet in every cycle after an
+edge with the registered reset low, which the stage-two valid of m47, left out
+of the reset, breaks from a random power-up state. The assertion at line 225
+forbids a miss ticket to be sent while its fill is owed. The inbound
+``run.sh`` prints only the PASS and FAIL lines of its testbench, so the
+script's detail for these rows is ``FAIL inb_run ended without its summary``
+and the assertion is read in the testbench's log of the kept copy.
+
+m47 and m50 were then run with the same RTL and testbenches and the limit of
+``make mutants``, as
+``taskset -c 0,1 dv/mutants/run.sh --ids "m47 m50" --jobs 1 --wall 900``,
+without keeping the copies. The inbound baseline passed again. m47 was killed.
+The testbench ended without its summary line in both builds, each time after
+``random_power_up_2`` and 43 passing tests, as in the first run and in the run
+of ``8000bb8``. m50 was killed in the same way, each time after ``fence`` and 5
+passing tests. The script printed ``2 passed, 0 failed``. The logs of the testbenches were not
+kept in this run, so what ended them there was not read. In the read-only build
+it was the assertion above in the first run, which stopped in the same test, and
+the read-write build was read in neither run.
 
 The results below are older than the run of ``8000bb8`` and are a record of the
 commits named.
