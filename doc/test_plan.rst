@@ -83,7 +83,10 @@ at an exact cycle relative to a burst or a translation.
 
 The agent fails the test when a request id is reused while outstanding, when a
 request arrives without a PASID, or when ``ats_inv_ready`` or
-``ats_prgrsp_ready`` is low from the second cycle after reset.
+``ats_prgrsp_ready`` is low in the second cycle of an offer after reset. A valid
+that finds the ATS engine's clock gated waits one cycle for ready (Power), and
+the check is off while the bridge is stopped and in the cycle it leaves the
+stop.
 
 Invalidations
 ~~~~~~~~~~~~~
@@ -903,6 +906,12 @@ power_reset_quiesced             reset while stopped; run state and accesses in
 power_random_traffic (two        80 random requests, hysteresis 4; every wake
 seeds), power_random_quiesce     within 16 cycles; random stops, both accepted
                                  and denied, accepted only with nothing in flight
+power_busy_after_reset           stops asked at five points from 1 to 2,000
+                                 cycles after reset, while the bridge fills its
+                                 free lists and clears its pin counts, are
+                                 denied, and ``qactive`` stays high; a stop
+                                 2,348 cycles after reset at an idle bridge is
+                                 accepted
 power_wake_ports                 three rounds of one offer at each wake port
                                  (an ID read, a refused inbound write, an
                                  invalidation, a completion for no request and a
@@ -920,9 +929,15 @@ power_qreqn_early_rise           qreqn raised 1 to 9 cycles after its fall, with
                                  afterwards. Assertions are off from the cycle
                                  before the rise to the one after it, because
                                  the bound checkers flag the early rise itself
+power_wake_second_cycle          one offer at each wake port with every clock
+                                 running, at a fully gated bridge and while
+                                 stopped; a gated port takes it as a running
+                                 one does but never in the cycle of its valid,
+                                 and a stopped one as a running one does from
+                                 the rise of ``qacceptn``
 ================================ ================================================
 
-The last three tests also check, in every cycle, the rules of registered wake
+The last four tests also check, in every cycle, the rules of registered wake
 that the bound monitor cannot see. ``qactive`` and the clock enables are sampled
 after the rising edge and again after the cycle's inputs are applied, and must
 not differ. ``qactive`` must be high in the cycle after an input valid. No input
@@ -989,9 +1004,26 @@ write_source_not_present           a source page removed after pre-translation;
 write_prq_source                   a source not present at pre-translation, mapped
                                    by a read-only page request, and one whose page
                                    request fails (TRANSLATION_FAULT)
+write_source_write_only_page       a source page mapped with write permission
+                                   only; its completion counts as not present,
+                                   the page request asks for read alone, and the
+                                   request succeeds once the agent maps the page
+                                   readable at the same frame
+write_source_translation_timeout   a source page invalidated after
+                                   pre-translation, its next completion held to
+                                   about 170 or 330 cycles after the drive's
+                                   first read; only the second passes the
+                                   256-cycle staging limit, fails its beats and
+                                   replays the command
 write_refused_reads                every row of the Source reads table that
                                    refuses, each SLVERR with zero data and one
                                    REJECT_COUNT, beside an allowed read
+write_marked_command_reads         reads of a WRITE command whose two source
+                                   pieces memory failed; one mark, then OKAY and
+                                   zero data without a memory read, with the
+                                   refusing rows still applied first; the drive
+                                   stores zeros, so the command replays once and
+                                   ends as predicted
 write_window_write_refused         an inbound write to a WRITE command's window is
                                    refused and never lands
 write_reset_mid_transfer (two      reset with source reads in flight, a read in the
@@ -1554,9 +1586,12 @@ cycle a checker can see:
 
 A stall cannot occur on a channel whose ready the interface specification or
 the bound checkers hold high out of reset, which are the B and R channels of
-both masters, ``ats_inv`` and ``ats_prgrsp``. These six instances are listed in
+both masters. These four instances are listed in
 ``dv/coverage/known_shortfalls`` with that reason, and a shortfall can be listed
-there for a single instance as ``cover:NAME@INSTANCE``.
+there for a single instance as ``cover:NAME@INSTANCE``. The readys of
+``ats_inv`` and ``ats_prgrsp`` are low while the ATS engine's clock is gated
+(Translation requests and completions), so their stalls are reachable and are
+not listed.
 
 The stall of ``ats_prq`` is reached by ``prq_backpressure``, and the stall of
 ``m_up`` AR by ``write_backpressure_m_up_ar`` in the read-write build.
@@ -1616,10 +1651,11 @@ The report counts 100 cover points of the plan, one for each of the 26
 transfer and 26 stall instances and 48 others. All were hit except the stalls of
 the B and R channels of ``m_mem`` and ``m_up``, which are listed in
 ``dv/coverage/known_shortfalls``. The stalls of ``ats_inv`` and ``ats_prgrsp``,
-which that file also lists as unreachable, were hit 19 and 15 times. The
-checker counts a stall from the rise of ``rst_n``, while the specification holds
-these readys high only from the second cycle after reset, so these hits may come
-from the first cycles after reset. The runs that hit them were not traced. Every
+which that file then also listed as unreachable, were hit 19 and 15 times. The
+specification lets these readys fall while the ATS engine's clock is gated, and
+the checker counts a stall from the rise of ``rst_n``, so the hits can come from
+a gated clock or from the first cycles after reset. The runs that hit them were
+not traced, and both instances have since left the file. Every
 transfer instance was hit at least 147 times (``ats_prq``), and every stall
 that was hit at least twice (``ats_invcpl``). The stalls of ``ats_prq`` and
 ``m_up`` AR were hit 11 and 2,196 times. The unit testbenches bind the same
@@ -1915,13 +1951,59 @@ survived    1     m11
 
 m11 (ring, ``if (fetch_state == FETCH_LOAD)`` becomes ``!=`` at line 178 of
 ``vgd_ring_fetch.sv``) survived ``dv/unit/ring/run.sh ro``, whose 16 tests all
-passed with the fault. It was killed in the earlier counts below, and why the
-ring testbench no longer catches it was not looked into. m47 and m50 were
-counted as killed because the inbound testbench ended without its summary line
-in both builds, after 86 and 10 passing tests. The testbench's own logs were
-removed with the copies, so whether a check, an assertion or a crash ended them
-was not read. The killing line of every other row is in
-``build/mutants/results.tsv``.
+passed with the fault, although the earlier counts below had it killed. m47 and
+m50 were counted as killed because the inbound testbench ended without its
+summary line in both builds, after 86 and 10 passing tests. The testbench's own
+logs were removed with the copies, so what ended it was not read in that run.
+The killing line of every other row was in the ``results.tsv`` of that run.
+
+The ring unit test ``load_sizing`` was then added for m11. It sizes every
+descriptor read from the ring state of the load cycle.
+
+The three rows were run again on commit ``264d7ac``, whose RTL is that of the
+release (``f44da44``), with
+``taskset -c 0,1 dv/mutants/run.sh --ids "m11 m47 m50" --jobs 1 --keep``. The
+run used the script's default wall-clock limit of 300 s and kept the copies, so
+the testbenches' own logs could be read. Both baselines passed, with 98
+inbound tests and 17 ring tests. The script printed ``1 passed, 2 failed``.
+
+===== ===== ========= ==========================================================
+Row   Unit  Result    What ended the test
+===== ===== ========= ==========================================================
+m11   ring  killed    ``load_sizing``, the only one of the 17 ring tests to fail:
+                      ``ring 1 read at 1001000000 len 1, expected 1001000000 len
+                      2 from head 0 tail 5 fetch 0 outstanding 0 (cycle 1127)``
+m47   inb   time-out  read-only build: ``vgd_inb_checker.sv:147: Assertion
+                      failed`` in ``random_power_up_3``, after 43 passing tests;
+                      the limit was then reached while the read-write testbench
+                      was built
+m50   inb   time-out  read-only build: ``vgd_inb_checker.sv:225: Assertion
+                      failed`` in ``miss_fill``, after 5 passing tests; the limit
+                      was then reached while the read-write testbench was built
+===== ===== ========= ==========================================================
+
+m11 is therefore killed by ``load_sizing``. A time-out is no kill, so this run
+does not count m47 and m50 as killed, although each fault fired a bound
+checker assertion of the inbound router in the read-only build. The assertion
+at line 147 requires the unit's outputs to be quiet in every cycle after an
+edge with the registered reset low, which the stage-two valid of m47, left out
+of the reset, breaks from a random power-up state. The assertion at line 225
+forbids a miss ticket to be sent while its fill is owed. The inbound
+``run.sh`` prints only the PASS and FAIL lines of its testbench, so the
+script's detail for these rows is ``FAIL inb_run ended without its summary``
+and the assertion is read in the testbench's log of the kept copy.
+
+m47 and m50 were then run with the same RTL and testbenches and the limit of
+``make mutants``, as
+``taskset -c 0,1 dv/mutants/run.sh --ids "m47 m50" --jobs 1 --wall 900``,
+without keeping the copies. The inbound baseline passed again. m47 was killed.
+The testbench ended without its summary line in both builds, each time after
+``random_power_up_2`` and 43 passing tests, as in the first run and in the run
+of ``8000bb8``. m50 was killed in the same way, each time after ``fence`` and 5
+passing tests. The script printed ``2 passed, 0 failed``. The logs of the testbenches were not
+kept in this run, so what ended them there was not read. In the read-only build
+it was the assertion above in the first run, which stopped in the same test, and
+the read-write build was read in neither run.
 
 The results below are older than the run of ``8000bb8`` and are a record of the
 commits named.
