@@ -4,3 +4,9 @@ GATESYN ?= gatesyn
 
 # elaboration check: no latch, combinational loop, undriven or multiply driven net
 ELAB_CMD = $(GATESYN) lint --top vgd_top --rules chip --no-latches --blackbox vgd_clock_gate
+
+# the flow tools of the CI targets, checked by .ci/run before it starts
+.PHONY: check-flow-tools
+
+check-flow-tools:
+	@command -v $(GATESYN) >/dev/null 2>&1 || { echo "missing tool: $(GATESYN), see tools/README.rst"; exit 1; }
