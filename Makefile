@@ -14,7 +14,7 @@ include tools/pnr.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang test soak coverage elab mutants synth synth-ro synth-units pnr pnr-unit pnr-report pnr-eqcheck pnr-eqcheck-unit pnr-route-checks clean
+.PHONY: all lint lint-verilator lint-slang test soak coverage elab mutants synth synth-ro synth-units pnr pnr-unit pnr-report pnr-equivalence pnr-equivalence-unit pnr-route-checks clean
 
 all: lint test elab
 
@@ -84,13 +84,13 @@ pnr-report:
 	@python3 pnr/report.py $(BUILD)/pnr $(addprefix vgd_ro/,$(PNR_UNITS_RO)) $(addprefix vgd_rw/,$(PNR_UNITS_RW))
 
 # equivalence of every routed unit with its RTL; a check that does not decide fails
-pnr-eqcheck:
+pnr-equivalence:
 	@failed=""; \
 	for unit in $(PNR_UNITS_RO); do $(call PNR_EQ_CMD,vgd_ro,$$unit) || failed="$$failed vgd_ro/$$unit"; done; \
 	for unit in $(PNR_UNITS_RW); do $(call PNR_EQ_CMD,vgd_rw,$$unit) || failed="$$failed vgd_rw/$$unit"; done; \
 	if [ -n "$$failed" ]; then echo "failed:$$failed"; exit 1; fi
 
-pnr-eqcheck-unit:
+pnr-equivalence-unit:
 	$(call PNR_EQ_CMD,$(PNR_BUILD),$(PNR_UNIT))
 
 pnr-route-checks:

@@ -118,7 +118,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | `make pnr` | synthesis, placement and routing of every unit of both builds at two corners, then `make pnr-report` (outside CI) |
 | `make pnr-unit` | one unit: `make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_pwr`; `PNR_STOP=resume` keeps its netlist and finished stages |
 | `make pnr-report` | the per-unit layout table from the flow's reports; fails on a missing or unreadable report |
-| `make pnr-eqcheck` | the equivalence check of each routed unit netlist against its RTL (outside CI); `make pnr-eqcheck-unit` for one |
+| `make pnr-equivalence` | the equivalence check of each routed unit netlist against its RTL (outside CI); `make pnr-equivalence-unit` for one |
 
 ## Measured results
 
@@ -133,7 +133,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | met in both builds on commit e46e6e3: read-only +153 ps, read-write +6 ps (inbound router); synthesis estimate with layout buffering +4 ps and +12 ps | `make synth` |
 | unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 21 of 21 met on commit 5cc1f66, and the five units with later RTL changes met again on commit 9a1bc7e; worst setup slack 61 ps (`vgd_atc` read-write, WC), worst hold slack 7 ps (`vgd_split`, BC) | `make pnr-unit`, `make pnr-report` |
-| routed unit netlist equal to its RTL | every unit | 21 of 21 proved equal on commit 5cc1f66, 17 of them with `golden_x: dont_care` (all but `vgd_pwr` and `vgd_regs` of both builds); the five layouts of commit 9a1bc7e also proved equal, with `golden_x: dont_care` | `make pnr-eqcheck-unit` |
+| routed unit netlist equal to its RTL | every unit | 21 of 21 proved equal on commit 5cc1f66, 17 of them with `golden_x: dont_care` (all but `vgd_pwr` and `vgd_regs` of both builds); the five layouts of commit 9a1bc7e also proved equal, with `golden_x: dont_care` | `make pnr-equivalence-unit` |
 | top-level test on the synthesized read-only netlist | pass | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks, on the netlist of commit e46e6e3 | `make gate-sim` |
 | control outputs after a reset from unknown values, read-only netlist | known from R4 to 20 cycles after reset, at their reset values until D2 | passed: 29 of 30 control outputs unknown before R0, none unknown and none off its reset value in the 39 cycles from R4 to 24 cycles after reset; netlist of commit e46e6e3 | `make gate-reset` |
 | formal proofs | every property | 19 of 19 proved, unbounded | `make formal` |
@@ -256,7 +256,7 @@ Each line names the issue and its reason. Tests marked known-failing in
   finished and met, with every net routed, no router violation and no negative
   setup or hold slack at WC and BC with extracted parasitics. The worst setup
   slack is 61 ps (`vgd_atc`, read-write, WC) and the worst hold slack 7 ps
-  (`vgd_split`, BC). The equivalence check (`make pnr-eqcheck-unit`) proved all
+  (`vgd_split`, BC). The equivalence check (`make pnr-equivalence-unit`) proved all
   21 routed netlists equal to their RTL, `vgd_atc` of the read-write build in
   350 s in a run after the others. Commit 5cc1f66 comes before three timing
   changes of the RTL (the ATC's epoch counts, the inbound router's staged fill
