@@ -133,7 +133,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | wake to inbound accept | 16 cycles | 1 cycle worst | `make test` (power_wake) |
 | clock at the slow corner, static timing before layout, flattened | 3,000 ps | met in both builds on commit e46e6e3: read-only +153 ps, read-write +6 ps (inbound router); synthesis estimate with layout buffering +4 ps and +12 ps | `make synth` |
 | unit layout of both builds: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 21 of 21 met on commit 5cc1f66, and the five units with later RTL changes met again on commit 9a1bc7e; worst setup slack 61 ps (`vgd_atc` read-write, WC), worst hold slack 7 ps (`vgd_split`, BC) | `make pnr-unit`, `make pnr-report` |
-| routed unit netlist equal to its RTL | every unit | 21 of 21 proved equal on commit 5cc1f66, 17 of them with `golden_x: dont_care` (all but `vgd_pwr` and `vgd_regs` of both builds); the five layouts of commit 9a1bc7e also proved equal, with `golden_x: dont_care` | `make pnr-equivalence-unit` |
+| routed unit netlist equal to its RTL | every unit | 21 of 21 proved equal on commit 5cc1f66, 17 of them with x in the RTL taken as don't care (all but `vgd_pwr` and `vgd_regs` of both builds); the five layouts of commit 9a1bc7e also proved equal, with x taken as don't care | `make pnr-equivalence-unit` |
 | top-level test on the synthesized read-only netlist | pass | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks, on the netlist of commit e46e6e3 | `make gate-sim` |
 | control outputs after a reset from unknown values, read-only netlist | known from R4 to 20 cycles after reset, at their reset values until D2 | passed: 29 of 30 control outputs unknown before R0, none unknown and none off its reset value in the 39 cycles from R4 to 24 cycles after reset; netlist of commit e46e6e3 | `make gate-reset` |
 | formal proofs | every property | 19 of 19 proved, unbounded | `make formal` |
@@ -294,10 +294,11 @@ Each line names the issue and its reason. Tests marked known-failing in
 - Unit layout times the reset input from the clock tree on with the data inputs'
   port delays and clock (layout hook `pnr/reset_timing.tcl`), because the
   constraints keep their false path from `rst_n` for every stage.
-- The equivalence check of a routed unit uses `golden_x: dont_care` where the
-  reference reads past the end of an array whose size is not a power of two
-  (message SV-276 above), so the netlist may give any value where the RTL gives
-  x. Every check that ran used it except those of `vgd_regs` and `vgd_pwr`.
+- The equivalence check of a routed unit takes x in the RTL as don't care
+  where the reference reads past the end of an array whose size is not a power
+  of two (the elaboration check's warning below), so the netlist may give any
+  value where the RTL gives x. Every check that ran used it except those of
+  `vgd_regs` and `vgd_pwr`.
 - The unrouted-net count of the layout checks counts nets without wires; an open
   net with wires is caught only by the router's own routed check, which the
   checks file also reports.
@@ -312,7 +313,7 @@ Each line names the issue and its reason. Tests marked known-failing in
   closed while requests were in flight, where the combinational enables before
   closed three gates for about 1% of the run. No inbound write met a closed clock
   in that test with either design, so the 16-cycle wake bound is measured on
-  gated clocks by `power_wake` only. The elaboration check warns (SV-258) that
+  gated clocks by `power_wake` only. The elaboration check warns that
   the gate enables come from registers of the same edge, because it reads the
   clock-gate wrapper as a black box; the wrapper's latch holds the enable while
   the clock is high.
@@ -345,7 +346,7 @@ Each line names the issue and its reason. Tests marked known-failing in
   thread, and the pipeline model passes with 21,473 states. The model with two
   miss-table entries has not been run since these reductions.
 - The elaboration check warns that some reads of arrays whose size is not a
-  power of two can pass their end (message SV-276); the indexes are in range by
+  power of two can pass their end; the indexes are in range by
   construction, and no latch, loop, undriven or multiply driven net is reported.
 - Mutants m24 (an idle read channel's AxUSER) and m37 (a two-bit count compared
   only for equality) are waived as equivalent, by reading the RTL; no equivalence
