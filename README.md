@@ -87,8 +87,12 @@ the same tree drove and captured them (Synthesis document, section Layout).
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
 `make elab`, `make formal`, `make test`, `make coverage` and `make mutants`, and
-prints the wall and CPU time of each. The tools are Verilator 5.052, slang, a
-C++17 compiler, ccache and the flow tools named in the tool flow notes.
+prints the wall and CPU time of each. The tools are Verilator 5.052 with its
+coverage tool, slang, SymbiYosys and Yosys with the Yices, Bitwuzla and ABC
+solvers, EQY, Python 3, rsync, a C++17 compiler, ccache and the synthesis tool
+of the elaboration check, named in the tool flow notes. `.ci/run` installs
+make, g++, python3, rsync and ccache from Debian's packages when they are
+missing, and stops with the name of any other tool that is not on the path.
 
 `make test` builds every testbench with coverage counters and with assertions
 on, so one run of the tests gives both the verdict and the coverage data.
