@@ -46,6 +46,7 @@ elab:
 	@for b in $(BUILDS); do \
 	  echo "elaboration check: vgd_$$b"; \
 	  $(ELAB_CMD) -F $(RTL)/vgd_$$b.f > $(BUILD)/elab/vgd_$$b.log 2>&1 || { cat $(BUILD)/elab/vgd_$$b.log; exit 1; }; \
+	  if $(call ELAB_OTHER_WARNINGS,$(BUILD)/elab/vgd_$$b.log); then echo "elaboration check: warnings of a kind not accepted"; exit 1; fi; \
 	  tail -n 3 $(BUILD)/elab/vgd_$$b.log; \
 	done
 
