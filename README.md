@@ -105,7 +105,7 @@ through ccache when it is installed, with the cache in `build/ccache`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets, on both builds |
+| `make elab` | the synthesis front end's check for latches, loops, undriven and multiply driven nets, on both builds; a warning of a kind other than the two accepted in the known issues fails it |
 | `make test` | unit testbenches, the reference-model self-test and the top-level tests of both builds, with assertions on, on coverage builds |
 | `make soak` | the random top-level tests of `dv/tests/top/soak.list` in both builds over 50 seeds each (outside CI) |
 | `make coverage` | line, branch and cover-point coverage of the RTL from the data of the last `make test`, against 90% (test plan, section Cover points) |
