@@ -68,18 +68,90 @@ deep chain of logic is a real risk at 333 MHz.
 Results
 -------
 
-The figures below were measured by ``make synth`` (``SYNTH_THREADS=2``, on a
-machine shared with other jobs) on commit f44da44, whose RTL is that of release
-1.0. A flattened netlist names only registers and macros by their unit, so cells
-and area are given for the whole build only. Slack is that of the static timing
-report, in picoseconds, over the endpoints inside each unit. The reset has no
-path through logic (section Registered reset), so only data paths are given.
-The whole build holds one flop bit outside the units.
+Final RTL
+~~~~~~~~~
 
-Against commit e46e6e3 (section Registered reset) the release RTL holds the
-VERSION register, the ring interrupt enable carried once, the ring's count of
-outstanding descriptor reads, the ATC's mark of a done miss-table entry, and two
-changes of the inbound router made for the path of +6 ps in that run:
+The figures below were measured by ``make synth`` (``SYNTH_THREADS=3``, on three
+CPUs of a machine shared with a soak and a unit layout) on commit d39aad5, whose
+RTL is that of release 1.0. A flattened netlist names only registers and macros
+by their unit, so cells and area are given for the whole build only. Slack is
+that of the static timing report, in picoseconds, over the endpoints inside each
+unit. The reset has no path through logic (section Registered reset), so only
+data paths are given. The whole build holds one flop bit outside the units.
+
+Against commit f44da44 the release RTL changes the inbound router's counter
+only. The group of the next finished command is chosen a cycle ahead, from the
+done flags of the previous cycle, and held in a register (``group_pick``), and
+the pick within the group reads that register. The summary of the 32 groups is
+therefore off the path from the flags back into themselves, which missed by
+143 ps in the read-only run of f44da44 (below). A group that has emptied since it
+was chosen gives one cycle without a pick. The register adds five flop bits to
+the unit in each build.
+
+============== ========= ======= ========= =======
+Unit           Read-only         Read-write
+-------------- ----------------- -----------------
+\              Flop bits Data    Flop bits Data
+============== ========= ======= ========= =======
+vgd_regs       15,433    +395    15,433    +346
+vgd_ring       7,895     +264    7,895     +190
+vgd_split      7,809     +225    7,833     +195
+vgd_atc        34,687    +299    51,640    +156
+vgd_ats        12,783    +141    12,816    +112
+vgd_rcv        8,574     +436    8,574     +400
+vgd_sub        4,071     +646    4,071     +515
+vgd_inb        45,658    +186    47,000    +247
+vgd_cpl        13,814    +486    13,814    +338
+vgd_mem_port   3,652     +1,089  3,666     +1,163
+vgd_up_port    2,504     +1,343  3,665     +1,254
+vgd_pwr        179       +1,545  196       +1,474
+vgd_wrp        none      none    12,566    +595
+whole build    157,060   +141    189,170   +112
+============== ========= ======= ========= =======
+
+==================================== ================ ================
+Figure                               Read-only        Read-write
+==================================== ================ ================
+cells, macros included               791,363          968,170
+area (um2), macros included          289,185          326,824
+latches                              0                0
+synthesis estimate with layout       +1 ps            +20 ps
+buffering, worst path
+==================================== ================ ================
+
+Both builds meet the clock. The worst path of each build runs in the ATS
+interface, from the page request group slots into the send queue: +141 ps in
+the read-only build (39 cells) and +112 ps in the read-write build (38 cells).
+In the read-write build the inbound router's worst path is now the done pick,
+from the registered group through the bit pick into the flags (31 cells, +247
+ps). In the read-only build the pick is not among the unit's five worst paths,
+and the worst (+186 ps, 38 cells) runs from the read decode's address register
+into the count of pending refusals. The synthesis estimate's latest path runs
+into ``s_axi_wready`` in the read-only build and into the enable of an ATC
+lookup memory in the read-write build.
+
+The flop counts of this run are those of ``dv/tests/cases/flops_ro.tsv`` and
+``flops_rw.tsv``. Besides the five bits of the inbound router, the read-only
+completion engine holds one bit more and the read-write splitter 13 bits more
+than in the run of f44da44, although their RTL is the same. The cause was not
+looked into.
+
+The figures move between runs, because each run synthesizes the whole design.
+Between earlier runs that changed the RTL of one unit only, the worst slack of
+unchanged units moved by up to about 300 ps (the splitter and the ATC) and about
+100 to 130 ps (the ring, the completion engine and the inbound router). A unit
+with a few tens of picoseconds to spare can therefore miss in another run.
+
+Commit f44da44
+~~~~~~~~~~~~~~
+
+These figures are a record of the release RTL before the registered group
+pick, measured by ``make synth`` (``SYNTH_THREADS=2``, on a machine shared with
+other jobs) on commit f44da44. Against commit e46e6e3 (section Registered reset)
+that RTL holds the VERSION register, the ring interrupt enable carried once,
+the ring's count of outstanding descriptor reads, the ATC's mark of a done
+miss-table entry, and two changes of the inbound router made for the path of
++6 ps in that run:
 
 * the write refusal is registered before the refusal queue, and sent straight
   from that register when nothing waits, so REJECT_COUNT moves in the same cycle
@@ -110,32 +182,14 @@ vgd_wrp        none      none    12,566    +641
 whole build    157,054   -143    189,152   +61
 ============== ========= ======= ========= =======
 
-==================================== ================ ================
-Figure                               Read-only        Read-write
-==================================== ================ ================
-cells, macros included               789,917          969,400
-area (um2), macros included          289,143          326,856
-latches                              0                0
-synthesis estimate with layout       +7 ps            +19 ps
-buffering, worst path
-==================================== ================ ================
-
-The read-write build meets the clock by 61 ps, from the inbound router's list of
-free write IDs into the staging ready queues (34 cells). The read-only build
-misses by 143 ps, from the inbound router's finished-command flags through the
-pick of one among 1,024 and back into the flags (42 cells, with nets of 29 to 39
-loads left unbuffered). That logic is the same in both builds and is unchanged
-since e46e6e3, where it was not among the worst paths of the read-only build
-and met by 108 ps in the read-write run, so the miss is the spread between runs
-described below. It is a known timing miss of the release. Both inbound router
-layouts of commit f44da44 meet (section Layout, Final RTL). The flop counts of
-this run are those of ``dv/tests/cases/flops_ro.tsv`` and ``flops_rw.tsv``.
-
-The figures move between runs, because each run synthesizes the whole design.
-Between earlier runs that changed the RTL of one unit only, the worst slack of
-unchanged units moved by up to about 300 ps (the splitter and the ATC) and about
-100 to 130 ps (the ring, the completion engine and the inbound router). A unit
-with a few tens of picoseconds to spare can therefore miss in another run.
+The read-only build had 789,917 cells and 289,143 um2, the read-write build
+969,400 cells and 326,856 um2, with no latch, and the synthesis estimates were
++7 ps and +19 ps. The read-write build met the clock by 61 ps, from the inbound
+router's list of free write IDs into the staging ready queues (34 cells). The
+read-only build missed by 143 ps, from the inbound router's finished-command
+flags through the pick of one among 1,024 and back into the flags (42 cells,
+with nets of 29 to 39 loads left unbuffered). That miss was listed as a known
+timing miss until the registered group pick of the release RTL removed it.
 
 Flop bits per unit
 ------------------
@@ -577,8 +631,8 @@ netlist take any value where the reference is unknown, and the result is marked
 Results
 ~~~~~~~
 
-Every unit of both builds has a layout of the release RTL that met, as Final RTL
-below sums up. The table of this section is a record of commit 5cc1f66, which
+Every unit of both builds but the inbound router has a layout of the release RTL
+that met, as Final RTL below sums up. The table of this section is a record of commit 5cc1f66, which
 registers the reset at the block's port and at every unit and gives each unit a
 configuration view of its own. Its units that did not change later stand for the
 release. It was measured by ``make pnr-unit`` (``PNR_CORES=3``),
@@ -655,9 +709,10 @@ Final RTL
 The release RTL changed four units after these layouts: the registers unit
 (VERSION, and the ring interrupt enable carried once), the ring front end (the
 count of outstanding descriptor reads, and the same interface change), the
-inbound router (the two changes listed in the first Results section) and the ATC (the
-mark of a done miss-table entry). All eight of their layouts were run again on
-commit f44da44, whose RTL is that of the release, by ``make pnr-unit`` and
+inbound router (the two changes of section Commit f44da44, and the registered
+group pick of section Final RTL) and the ATC (the mark of a done miss-table
+entry). All eight of their layouts were run again on commit f44da44, before the
+registered group pick, by ``make pnr-unit`` and
 ``make pnr-eqcheck-unit`` (``EQ_BUDGET_S=600``): the inbound router and the ATC
 on three CPUs one at a time, the registers and ring units on two CPUs, all on a
 machine shared with a soak and synthesis runs. Synthesis minutes are not included.
@@ -676,12 +731,29 @@ vgd_rw  vgd_atc       397,431  68,385   34      99        53       505       21 
 ======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==============  ==========
 
 All eight met with extracted parasitics, and each routed netlist was proved equal
-to its RTL (36 to 328 s). With them, every unit of both builds has a layout of
-the release RTL that met: the eight above, ``vgd_sub`` of the read-only build
-from commit 9a1bc7e, and the twelve other layouts of commit 5cc1f66, whose units
-have not changed since. The worst setup slack is 96 ps (``vgd_atc``, read-only,
-WC), the worst hold slack at WC 13 ps (``vgd_inb``, read-only) and at BC 7 ps
-(``vgd_split``, both builds, 5cc1f66).
+to its RTL (36 to 328 s). The six layouts of the registers unit, the ring and
+the ATC stand for the release, and so do ``vgd_sub`` of the read-only build from
+commit 9a1bc7e and the twelve other layouts of commit 5cc1f66, whose units have
+not changed since. Among them the worst setup slack is 96 ps (``vgd_atc``,
+read-only, WC), and the worst hold slack at BC 7 ps (``vgd_split``, both builds,
+5cc1f66). The two inbound router layouts of f44da44 are a record of the RTL
+before the registered group pick.
+
+The inbound router of the release RTL was laid out again on commit d39aad5 by
+``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_inb`` (``PNR_CPUS=0-2``,
+``PNR_CORES=3``), on three CPUs shared with the flattened synthesis, the
+gate-level runs and the idle gating test. The read-only layout failed in global
+routing, after 3.1 minutes of synthesis and 18.9 minutes of layout, so it has no
+routed netlist, no equivalence check and no row in the table. After the clock
+tree it had 107,248 um2 at 42% utilization and a worst setup slack of 249 ps,
+with no negative slack. Global routing ended with overflow on 24,632 gcell edges,
+most of them on M6 (19,032), and 1.6% of the die above the routing capacity,
+up to 149% near (35.3, 359.1) um. The crowded area is the die's left edge from
+375 to 512 um, where 2,279 nets cross an edge of 2,664 tracks beside 20
+macros, among them those of the counter's generation memory
+(``u_count.u_generation``). The read-write layout was not started after this
+failure. The release RTL therefore has no inbound router layout that met in
+either build.
 
 The utilizations of the earlier runs were set for pin counts that included the
 configuration of every unit. At the default 40%, the pin placer refused
@@ -839,8 +911,9 @@ protocol checks run as they do on the RTL. The port checker ``vgd_top_checker``
 is bound to the netlist through ``dv/gate/checkers.f``, with ``WRITE_PATH`` given
 as 0 because a netlist has no parameters. The power monitor of ``dv/checkers``
 reads the clock-gate enables inside the design and is left out, and so are the
-test files that read its signals (``power.cpp``, ``power_ports.cpp`` and
-``wakes.cpp``). Their tests cannot run on a netlist.
+test files that read signals inside the design (``power.cpp``,
+``power_ports.cpp``, ``recovery_fixes.cpp``, ``reset.cpp`` and ``wakes.cpp``).
+Their tests cannot run on a netlist.
 
 ``make gate-reset`` holds every input at an idle value (valids, addresses and
 data at zero, every ready input and ``qreqn`` high) and ``rst_n`` low for 16
@@ -860,10 +933,14 @@ no control output is unknown before the first clock edge, because the run would
 then not have started from unknown values. The ready inputs are high so that an
 unknown valid output meets a ready during the first reset cycles.
 
-Both targets passed on the netlist that ``make synth`` made of commit f44da44,
-whose RTL is that of the release. ``make gate-sim`` ran ``example_descriptor``
-with seed 1 for 6,424 cycles and 394,742 checks. The runs below are a record of
-earlier commits.
+Both targets passed on the read-only netlist that ``make synth`` made of commit
+d39aad5, whose RTL is that of the release (section Final RTL, 791,363 cells).
+``make gate-sim`` ran ``example_descriptor`` with seed 1 for 6,424 cycles and
+394,742 checks. ``make gate-reset`` found 29 of the 30 control outputs unknown
+before R0, and none unknown or off its reset value in the 39 cycles it checked
+from R4. The targets had also passed on the netlist of commit f44da44, with the
+same cycle and check counts for ``make gate-sim``. The runs below are a record
+of earlier commits.
 
 The targets were first run on the netlist of commit 7be5f41, whose RTL
 registered the reset at the block's port only. There ``make gate-sim`` passed and
@@ -896,7 +973,9 @@ The synthesis targets time setup at the slow corner only, and their static
 timing figures are not sign-off figures, because no buffering, placement or
 propagated clock is applied. ``make synth-units`` was not run on the read-write
 build. Hold and the fast corner were timed only in the unit layouts, and the whole
-block was not laid out. That the read-only build is unchanged by the write
+block was not laid out. The inbound router of the release RTL has no layout
+that met: its read-only layout failed in global routing, and its read-write
+layout was not started (Layout, section Final RTL). That the read-only build is unchanged by the write
 path was checked by flop counts and timing only. An equivalence check of the
 ATC's read-only build did not decide within 1,318 s (recorded with commit
 bfba24a, before the registered reset). The gate-level checks ran on the read-only netlist only,
