@@ -289,7 +289,12 @@ an idle tag would mark it done twice. If the counts match, the tag is marked
 done. Otherwise it is armed and the decrement that makes them match marks it
 done. Done tags are picked by a 32 x 32 priority search and sent on
 ``fence_done`` with the tag's replay bit or aborted bit, and the tag stops
-being live in the cycle before ``fence_done`` is offered.
+being live in the cycle before ``fence_done`` is offered. The lowest group that
+holds a done tag is chosen from the flags of the previous cycle and registered
+(``group_pick``), and the lowest done tag of that group is picked. The group
+summary is kept out of the path from the done flags back into themselves
+because that path missed the clock in synthesis. A group that has emptied since
+it was chosen gives one cycle without a pick.
 
 Decrements come from the B responses of both masters and from discarded bursts.
 Each master's B is written into a 64-entry queue in the cycle it arrives, and the
@@ -583,12 +588,16 @@ Limitations
   drive can see the failed beat and complete the command.
 * The random bench does not compare ``discard``, because a read mark may cross a
   read's decode there. Directed tests compare it.
-* ``make synth`` of commit f44da44, the release RTL, meets the clock by 61 ps in
-  the read-write build and misses it by 143 ps in the read-only build, on the
-  path from the finished-command flags through the pick of one among 1,024 and
-  back into the flags (Synthesis, section Final RTL), where the miss is listed as
-  known. Both layouts of the unit at that commit meet (Synthesis, section
-  Layout).
+* ``make synth`` of commit d39aad5, the release RTL, meets the clock in both
+  builds, with a worst slack in this unit of +186 ps in the read-only build and
+  +247 ps in the read-write build (Synthesis, section Final RTL). On commit
+  f44da44, before the group of the done pick was registered, the read-only build
+  missed by 143 ps from the finished-command flags through the pick of one among
+  1,024 and back into the flags.
+* The read-only layout of the unit on commit d39aad5 failed in global routing,
+  with the wires crowded at the die's left edge beside the macros of the
+  generation memory, and the read-write layout was not started (Synthesis,
+  section Layout). The layouts of commit f44da44 met in both builds.
 * The read-write build registers the read refusals and the replay-mark pulses
   before their counters, because a synthesis run of the read-write build on the
   RTL before commit a82cca6 gave -181 ps from the read decode into the 16-bit
