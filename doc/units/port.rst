@@ -124,7 +124,7 @@ checks them.
 Synthesis
 ---------
 
-The synthesis figures of the release RTL (commit f44da44) are given in the
+The synthesis figures of the release RTL (commit d39aad5) are given in the
 Synthesis document, section Final RTL.
 
 The read clients were measured when they were added. ``make synth-units`` with

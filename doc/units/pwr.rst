@@ -24,10 +24,10 @@ vgd_pwr_qchan    Q-channel state, handshake outputs, ATC flush    3 state, 4 out
 ================ ================================================ ======================
 
 The slice holds 180 flops in the read-only build and 197 in the read-write build.
-``make synth`` of commit f44da44 reports 179 and 196 flop bits for it, one fewer
-than the RTL holds, with a worst slack of +1,527 ps and +1,521 ps (Synthesis,
-section Final RTL). The flop tables of the idle gating test were generated from
-that run.
+``make synth`` of commit d39aad5, the release RTL, reports 179 and 196 flop bits
+for it, one fewer than the RTL holds, with a worst slack of +1,545 ps and
++1,474 ps (Synthesis, section Final RTL). The flop tables of the idle gating
+test were generated from that run.
 
 Ports
 -----

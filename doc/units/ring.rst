@@ -239,8 +239,8 @@ descriptors already read be consumed.
 Synthesis
 ---------
 
-``make synth`` of commit f44da44, the release RTL, gives the unit 7,895 flop
-bits and a worst slack of +342 ps in the read-only build and +261 ps in the
+``make synth`` of commit d39aad5, the release RTL, gives the unit 7,895 flop
+bits and a worst slack of +264 ps in the read-only build and +190 ps in the
 read-write build (Synthesis, section Final RTL).
 
 The split of the fetch arbiter and the output queues into their own modules was

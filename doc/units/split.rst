@@ -302,9 +302,9 @@ took 58,318 cycles for the same test.
 Synthesis
 ---------
 
-``make synth`` of commit f44da44, the release RTL, meets the clock with a worst
-slack of +162 ps in the read-only build and +90 ps in the read-write build, with
-7,809 and 7,820 flop bits (Synthesis, section Final RTL).
+``make synth`` of commit d39aad5, the release RTL, meets the clock with a worst
+slack of +225 ps in the read-only build and +195 ps in the read-write build, with
+7,809 and 7,833 flop bits (Synthesis, section Final RTL).
 
 The WRITE rule and the module split were measured by ``make synth-units`` on the
 read-only build at the slow corner, on the RTL of commit e0a0654. For the run
