@@ -34,6 +34,8 @@ UTILIZATION_vgd_up_port = 10
 UTILIZATION_vgd_mem_port = 12
 UTILIZATION_vgd_regs = 20
 UTILIZATION_vgd_ring = 30
+# the inbound router's generation RAMs crowd the die's edge at 40%, where global routing overflowed
+UTILIZATION_vgd_inb = 32
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
