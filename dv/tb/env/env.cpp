@@ -449,6 +449,7 @@ void Env::assert_reset() {
   reset_edges_ = 0;
   release_edges_ = 0;
   for (ClockedModel* model : models_) model->reset();
+  if (scoreboard_attached_) scoreboard_->reset_asserted();
 }
 
 void Env::raise_rst_n() {

@@ -721,6 +721,12 @@ void Scoreboard::irq_sampled(uint8_t groups, uint64_t cycle) {
   irq_last_ = groups;
 }
 
+void Scoreboard::reset_asserted() {
+  irq_expected_.clear();
+  irq_status_.fill(false);
+  halts_pending_.fill(0);
+}
+
 void Scoreboard::irq_cleared(unsigned ring, uint64_t cycle) {
   irq_status_[ring] = false;
   irq_cleared_at_[ring / 8] = cycle;

@@ -80,6 +80,8 @@ class Scoreboard {
   // every cycle, the sampled irq_group outputs; IRQ_STATUS clears by the test
   void irq_sampled(uint8_t groups, uint64_t cycle);
   void irq_cleared(unsigned ring, uint64_t cycle);
+  // reset clears IRQ_STATUS, so interrupts still due are not raised
+  void reset_asserted();
 
   // the test read a halt from ring STATUS
   void ring_halted(unsigned ring, uint8_t cause, uint64_t cycle);
