@@ -1366,42 +1366,56 @@ more request after a covering invalidation that completed since the page's
 previous chain (Top-level tests, Invalidation). Seeds 2028 and 3019 pass on the
 release RTL and are in ``tests.list``.
 
-=============================== ========== ================= =================
-Test                            Build      aba747a run/fail  f44da44 run/fail
-=============================== ========== ================= =================
-backpressure_m_mem              read-only  50 / 0            20 / 0
-backpressure_m_up               read-only  50 / 0            20 / 0
-backpressure_s_axi_b            read-only  50 / 0            20 / 0
-backpressure_s_axi_responses    read-only  50 / 0            20 / 0
-backpressure_s_axil_and_agent   read-only  50 / 0            20 / 0
-inv_latency_random              read-only  50 / 1            20 / 1
-inv_long_b_latency              read-only  50 / 0            20 / 0
-inv_remap_in_flight             read-only  50 / 0            20 / 0
-inv_remap_in_flight             read-write 50 / 0            20 / 0
-inv_reset_outstanding           read-only  50 / 0            20 / 0
-power_random_quiesce            read-only  50 / 0            20 / 0
-power_random_traffic            read-only  50 / 0            20 / 0
-power_random_traffic            read-write 50 / 0            20 / 0
-power_wake_random               read-only  50 / 0            20 / 0
-prq_random                      read-only  50 / 0            20 / 0
-random_recovery                 read-only  50 / 0            20 / 0
-random_traffic                  read-only  50 / 0            20 / 0
-random_traffic                  read-write 50 / 0            20 / 0
-random_traffic_backpressure     read-only  50 / 0            20 / 0
-random_traffic_backpressure     read-write 50 / 0            20 / 0
-reset_mid_traffic               read-only  50 / 0            20 / 0
-reset_mid_traffic               read-write 50 / 0            20 / 0
-reset_offer_in_release          read-only  50 / 0            20 / 0
-reset_offer_in_release          read-write 50 / 0            20 / 0
-reset_power_up                  read-only  50 / 0            20 / 0
-write_backpressure_m_mem_r      read-write 50 / 0            20 / 0
-write_backpressure_m_up_r       read-write 50 / 0            20 / 0
-write_backpressure_s_axi_r      read-write 50 / 0            20 / 0
-write_random                    read-write 50 / 0            20 / 0
-write_read_mixed                read-write 50 / 0            20 / 0
-write_read_sizes_and_ids        read-write 50 / 0            20 / 0
-write_reset_mid_transfer        read-write 50 / 0            20 / 0
-=============================== ========== ================= =================
+=============================== ========== ================= ================= =================
+Test                            Build      aba747a run/fail  f44da44 run/fail  d39aad5 run/fail
+=============================== ========== ================= ================= =================
+backpressure_m_mem              read-only  50 / 0            20 / 0             50 / 0
+backpressure_m_up               read-only  50 / 0            20 / 0             50 / 0
+backpressure_s_axi_b            read-only  50 / 0            20 / 0             50 / 0
+backpressure_s_axi_responses    read-only  50 / 0            20 / 0             50 / 0
+backpressure_s_axil_and_agent   read-only  50 / 0            20 / 0             50 / 0
+inv_latency_random              read-only  50 / 1            20 / 1             50 / 0
+inv_long_b_latency              read-only  50 / 0            20 / 0             50 / 0
+inv_remap_in_flight             read-only  50 / 0            20 / 0             50 / 0
+inv_remap_in_flight             read-write 50 / 0            20 / 0             50 / 0
+inv_reset_outstanding           read-only  50 / 0            20 / 0             50 / 0
+power_random_quiesce            read-only  50 / 0            20 / 0             50 / 0
+power_random_traffic            read-only  50 / 0            20 / 0             50 / 0
+power_random_traffic            read-write 50 / 0            20 / 0             50 / 0
+power_wake_random               read-only  50 / 0            20 / 0             50 / 0
+prq_random                      read-only  50 / 0            20 / 0             50 / 0
+random_recovery                 read-only  50 / 0            20 / 0             50 / 0
+random_traffic                  read-only  50 / 0            20 / 0             50 / 0
+random_traffic                  read-write 50 / 0            20 / 0             50 / 0
+random_traffic_backpressure     read-only  50 / 0            20 / 0             50 / 0
+random_traffic_backpressure     read-write 50 / 0            20 / 0             50 / 0
+reset_mid_traffic               read-only  50 / 0            20 / 0             50 / 1
+reset_mid_traffic               read-write 50 / 0            20 / 0             50 / 1
+reset_offer_in_release          read-only  50 / 0            20 / 0             50 / 0
+reset_offer_in_release          read-write 50 / 0            20 / 0             50 / 0
+reset_power_up                  read-only  50 / 0            20 / 0             50 / 0
+write_backpressure_m_mem_r      read-write 50 / 0            20 / 0             50 / 0
+write_backpressure_m_up_r       read-write 50 / 0            20 / 0             50 / 0
+write_backpressure_s_axi_r      read-write 50 / 0            20 / 0             50 / 0
+write_random                    read-write 50 / 0            20 / 0             50 / 0
+write_read_mixed                read-write 50 / 0            20 / 0             50 / 0
+write_read_sizes_and_ids        read-write 50 / 0            20 / 0             50 / 0
+write_reset_mid_transfer        read-write 50 / 0            20 / 0             50 / 0
+=============================== ========== ================= ================= =================
+
+A soak of the release RTL ran seeds 4000 to 4049 of every pair on commit
+``d39aad5`` with ``JOBS=5`` at low priority on five CPUs of a machine shared with
+a layout and other tests. Its 1,600 runs took 43 minutes, and two failed, seed
+4011 of ``reset_mid_traffic`` in the read-only build and seed 4012 in the
+read-write build. In each, a ring's record was acknowledged six cycles before
+the test asserted reset, and the interrupt check of the first phase's
+scoreboard, which still ran after reset ended, reported the group's interrupt
+still low. Reset clears IRQ_STATUS (Clock, reset and builds), so the bridge was
+right not to raise it. Both seeds failed in the same way on the RTL of commit
+``264d7ac``. The scoreboard now drops the interrupts still due when reset is
+asserted, and both seeds pass and are in ``tests.list`` and ``tests_rw.list``.
+An earlier soak of commit ``264d7ac`` with the same seeds was stopped after 527
+passing runs when the inbound router's done pick changed, and is not counted.
 
 An earlier soak on commit ``24f4695``, before the ATC's page-size and re-send
 changes, ran seeds from 1000 with ``JOBS=3`` and was stopped after 84 minutes.
