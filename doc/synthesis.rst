@@ -621,7 +621,7 @@ The unrouted-net count finds only nets without wires. An open net that has
 wires is caught by the router's own routed check alone, which the checks file
 also reports.
 
-``make pnr-eqcheck`` proves each routed netlist (``6_final.v``) equal to the
+``make pnr-equivalence`` proves each routed netlist (``6_final.v``) equal to the
 reference of its own synthesis run, with the macros compared at their pins. A
 check that does not end with a proof is a failure. Where the reference reads
 past the end of an array whose size is not a power of two, the check lets the
@@ -636,7 +636,7 @@ that met, as Final RTL below sums up. The table of this section is a record of c
 registers the reset at the block's port and at every unit and gives each unit a
 configuration view of its own. Its units that did not change later stand for the
 release. It was measured by ``make pnr-unit`` (``PNR_CORES=3``),
-``make pnr-report`` and ``make pnr-eqcheck-unit``. The units ran one at a time on CPUs
+``make pnr-report`` and ``make pnr-equivalence-unit``. The units ran one at a time on CPUs
 2 to 4 of a shared machine, and from ``vgd_atc`` and ``vgd_inb`` on, two at a
 time on CPUs 2 to 4 and 5 to 7. Pins are those placed on the die edge. Cells and
 area are those of the layout, with buffers, clock tree and taps but without
@@ -713,7 +713,7 @@ inbound router (the two changes of section Commit f44da44, and the registered
 group pick of section Final RTL) and the ATC (the mark of a done miss-table
 entry). All eight of their layouts were run again on commit f44da44, before the
 registered group pick, by ``make pnr-unit`` and
-``make pnr-eqcheck-unit`` (``EQ_BUDGET_S=600``): the inbound router and the ATC
+``make pnr-equivalence-unit`` (``EQ_BUDGET_S=600``): the inbound router and the ATC
 on three CPUs one at a time, the registers and ring units on two CPUs, all on a
 machine shared with a soak and synthesis runs. Synthesis minutes are not included.
 
@@ -777,7 +777,7 @@ the register-file view copies described above. They are superseded by the
 results above and kept as the record of the register-file faults that led to
 the view copies. They were measured by ``make pnr-unit`` (one unit at a time,
 two at once, on three cores of a shared machine), ``make pnr-report`` and
-``make pnr-eqcheck-unit``. The columns are those of the results above.
+``make pnr-equivalence-unit``. The columns are those of the results above.
 
 ======  ============  =======  ======  ======  ========  =======  ========  =======  ========  ====  ==========  ==============  ==========
 Build   Unit          Cells    Area    Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC   Parasitics  Equivalence     Layout min
@@ -883,7 +883,7 @@ path at WC is at an output on ``vgd_rcv`` (``mailbox_sqe_ready``), ``vgd_ring``
 of the read-only build (``release_rid_ready``), ``vgd_sub``
 (``admin_sqe_ready``) and ``vgd_atc`` (``utlb_lookup_ppn[1]``, 103 ps), where
 the output clock's BC figure takes 230 ps, and between registers on the other
-three. ``make pnr-eqcheck-unit`` proved the routed netlists of the kept runs
+three. ``make pnr-equivalence-unit`` proved the routed netlists of the kept runs
 equal to their references, with unknown reference values left free, for every unit but
 ``vgd_atc``, and was not run on the other trials. The units without macros were not laid out again.
 
