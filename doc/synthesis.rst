@@ -739,21 +739,40 @@ read-only, WC), and the worst hold slack at BC 7 ps (``vgd_split``, both builds,
 5cc1f66). The two inbound router layouts of f44da44 are a record of the RTL
 before the registered group pick.
 
-The inbound router of the release RTL was laid out again on commit d39aad5 by
-``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_inb`` (``PNR_CPUS=0-2``,
-``PNR_CORES=3``), on three CPUs shared with the flattened synthesis, the
-gate-level runs and the idle gating test. The read-only layout failed in global
-routing, after 3.1 minutes of synthesis and 18.9 minutes of layout, so it has no
-routed netlist, no equivalence check and no row in the table. After the clock
-tree it had 107,248 um2 at 42% utilization and a worst setup slack of 249 ps,
-with no negative slack. Global routing ended with overflow on 24,632 gcell edges,
-most of them on M6 (19,032), and 1.6% of the die above the routing capacity,
-up to 149% near (35.3, 359.1) um. The crowded area is the die's left edge from
-375 to 512 um, where 2,279 nets cross an edge of 2,664 tracks beside 20
-macros, among them those of the counter's generation memory
-(``u_count.u_generation``). The read-write layout was not started after this
-failure. The release RTL therefore has no inbound router layout that met in
-either build.
+The inbound router of the release RTL was first laid out again on commit d39aad5
+by ``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_inb`` (``PNR_CPUS=0-2``,
+``PNR_CORES=3``) at the default 40% utilization, on three CPUs shared with the
+flattened synthesis, the gate-level runs and the idle gating test. It failed in
+global routing after 3.1 minutes of synthesis and 18.9 minutes of layout. After
+the clock tree it had 107,248 um2 at 42% utilization and a worst setup slack of
+249 ps, with no negative slack. Global routing ended with overflow on 24,632
+gcell edges, most of them on M6 (19,032), and 1.6% of the die above the routing
+capacity, up to 149% near (35.3, 359.1) um. The crowded area was the die's left
+edge from 375 to 512 um, where 2,279 nets cross an edge of 2,664 tracks beside
+20 macros, among them those of the counter's generation memory
+(``u_count.u_generation``).
+
+The layout configuration now places the inbound router at 32% utilization. Both
+builds were laid out on commit c912ac1, whose RTL is that of d39aad5, with
+``PNR_CORES=4`` on four CPUs each (``PNR_CPUS=0-3`` and ``4-7``) at the same
+time, and checked by ``make pnr-equivalence-unit`` (``EQ_BUDGET_S=600``):
+
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==============  ==========
+Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence     Layout min
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==============  ==========
+vgd_ro  vgd_inb       300,523  108,501  82      273       60       841       7        0         0    equal (x free)  11.7
+vgd_rw  vgd_inb       320,788  110,573  82      110       42       758       20       0         0    equal (x free)  12.0
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==============  ==========
+
+Both met with extracted parasitics, and the equivalence check proved each routed
+netlist equal to its RTL (209 s and 229 s). Layout minutes leave out the unit's
+synthesis, 85 s and 87 s. With them, every unit of both builds has a
+layout of the release RTL that met: the two above, the six layouts of f44da44
+of the registers unit, the ring and the ATC, ``vgd_sub`` of the read-only build
+from 9a1bc7e and the twelve layouts of 5cc1f66. The worst setup slack among the
+21 is 96 ps (``vgd_atc``, read-only, WC), the worst hold slack at WC 42 ps
+(``vgd_inb``, read-write) and at BC 7 ps (``vgd_inb`` read-only, and
+``vgd_split`` of both builds).
 
 The utilizations of the earlier runs were set for pin counts that included the
 configuration of every unit. At the default 40%, the pin placer refused
@@ -973,9 +992,7 @@ The synthesis targets time setup at the slow corner only, and their static
 timing figures are not sign-off figures, because no buffering, placement or
 propagated clock is applied. ``make synth-units`` was not run on the read-write
 build. Hold and the fast corner were timed only in the unit layouts, and the whole
-block was not laid out. The inbound router of the release RTL has no layout
-that met: its read-only layout failed in global routing, and its read-write
-layout was not started (Layout, section Final RTL). That the read-only build is unchanged by the write
+block was not laid out. That the read-only build is unchanged by the write
 path was checked by flop counts and timing only. An equivalence check of the
 ATC's read-only build did not decide within 1,318 s (recorded with commit
 bfba24a, before the registered reset). The gate-level checks ran on the read-only netlist only,
