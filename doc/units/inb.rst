@@ -594,10 +594,12 @@ Limitations
   f44da44, before the group of the done pick was registered, the read-only build
   missed by 143 ps from the finished-command flags through the pick of one among
   1,024 and back into the flags.
-* The read-only layout of the unit on commit d39aad5 failed in global routing,
-  with the wires crowded at the die's left edge beside the macros of the
-  generation memory, and the read-write layout was not started (Synthesis,
-  section Layout). The layouts of commit f44da44 met in both builds.
+* At the default 40% utilization the read-only layout of the unit on commit
+  d39aad5 failed in global routing, with the wires crowded at the die's left
+  edge beside the macros of the generation memory. At 32% both builds met
+  (commit c912ac1), with a worst setup slack of 273 ps (read-only) and 110 ps
+  (read-write) at WC and a worst hold slack of 7 ps at BC (Synthesis, section
+  Layout).
 * The read-write build registers the read refusals and the replay-mark pulses
   before their counters, because a synthesis run of the read-write build on the
   RTL before commit a82cca6 gave -181 ps from the read decode into the 16-bit
