@@ -347,6 +347,11 @@ vgd_inval_pipe   count_at_issue          CEX     16,853      2
 vgd_inval_pipe   keep_stale_install      CEX     11,689      1
 ================ ======================= ======= =========== =======
 
+``make model`` was run again on commit ``0dd144f``, on three CPUs of a machine
+shared with a soak and unit layouts, with the same rumur version. Every variant
+gave the result and state count of the table, and the default runs of the
+message and pipeline models took 71 s and 7 s.
+
 Before the reductions the message model's default run explored 5,441,111 states and
 took 492 s on its own on the same machine. About a third of a reduced run is the
 liveness pass that follows the search. The variant ``retry_read_only_hit`` fails a liveness
