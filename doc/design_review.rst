@@ -475,6 +475,23 @@ run, and each fix is covered as listed.
      - The checker asserts that the epoch does not move while the next epoch
        drains.
      - ``inv_reset_outstanding 1007``; ``epoch_advance`` in ``make formal``
+   * - 8
+     - The inbound counter picked one finished command among 1,024 from a
+       summary of its 32 groups, and cleared the picked flag in the same
+       cycle, -143 ps in the read-only build.
+     - medium
+     - The group is chosen a cycle ahead from the flags as they were and
+       registered. A group emptied since then gives a cycle with no pick.
+     - ``make synth`` (both builds meet); inbound unit tests ``fence`` and the
+       random power-up tests; ``count_fence`` in ``make formal``, with the
+       registered group bounded among its invariants; the top-level tests
+   * - 9
+     - The inbound router's layout at 40% utilization overflowed in global
+       routing at the die's edge beside the generation RAMs.
+     - medium
+     - The inbound router is laid out at 32% utilization.
+     - ``make pnr-unit`` and ``make pnr-equivalence-unit`` of ``vgd_inb`` in
+       both builds
 
 Recovery and testbench cases
 ----------------------------
