@@ -1069,13 +1069,14 @@ inv_cqe_while_staged). The inbound router's unit testbench covers both too.
 Results
 ~~~~~~~
 
-In the CI run of commit ``8000bb8``, ``make test`` ran the top-level tests of
-both lists: 150 runs of the read-only build and 68 of the read-write build.
-217 passed, and ``power_wake_translation 312`` failed as its listed known
-failure (Cover points): no translation completion met a closed ATC clock gate
-with no other valid offered, by cycle 14,412. The target printed
-``1 known failures`` and ``737 passed, 0 failed`` over the unit suites, the
-reference model self-test and the top-level tests.
+In the CI run of commit ``cf8a2a6``, whose RTL is that of the release,
+``make test`` ran the top-level tests of both lists: 152 runs of the read-only
+build and 69 of the read-write build. 220 passed, and
+``power_wake_translation 312`` failed as its listed known failure (Cover
+points): no translation completion met a closed ATC clock gate with no other
+valid offered, by cycle 14,415. The target printed ``1 known failures`` and
+``742 passed, 0 failed`` over the unit suites, the reference model self-test and
+the top-level tests.
 
 Every invalidation test met the agent's bound. The worst latency and the worst
 latency beyond the drain are those that each test prints, and they may belong to
@@ -1089,13 +1090,13 @@ Test and seed                  Build      Invalidations Worst latency Beyond the
 ``inv_hit_pipeline_sweep`` 43  read-only  21            100           13
 ``inv_kinds_clear`` 350        read-only  5             522           522
 ``inv_kinds_clear`` 350        read-write 5             522           522
-``inv_latency_random`` 40      read-only  236           668           530
-``inv_latency_random`` 140     read-only  244           645           523
-``inv_latency_random`` 1003    read-only  236           639           530
-``inv_latency_random`` 1006    read-only  283           645           535
-``inv_latency_random`` 1010    read-only  270           640           536
-``inv_latency_random`` 2028    read-only  244           641           529
-``inv_latency_random`` 3019    read-only  259           651           530
+``inv_latency_random`` 40      read-only  233           643           530
+``inv_latency_random`` 140     read-only  231           634           523
+``inv_latency_random`` 1003    read-only  239           637           530
+``inv_latency_random`` 1006    read-only  281           658           535
+``inv_latency_random`` 1010    read-only  245           640           536
+``inv_latency_random`` 2028    read-only  252           636           529
+``inv_latency_random`` 3019    read-only  272           637           530
 ``inv_long_b_latency`` 46      read-only  18            17,925        3
 ``inv_progress_stalled`` 49    read-only  64            7,006         168
 ``inv_record_page`` 44         read-only  4             96            5
@@ -1104,14 +1105,14 @@ Test and seed                  Build      Invalidations Worst latency Beyond the
 ``inv_remap_in_flight`` 41     read-write 24            625           530
 ``inv_reset_outstanding`` 50   read-only  55            637           555
 ``inv_reset_outstanding`` 1007 read-only  69            626           568
-``prq_random`` 71              read-only  67            624           361
-``write_random`` 517           read-write 218           674           407
-``write_random`` 617           read-write 374           939           542
-``write_random`` 1022          read-write 196           758           532
+``prq_random`` 71              read-only  61            626           13
+``write_random`` 517           read-write 226           680           53
+``write_random`` 617           read-write 339           882           542
+``write_random`` 1022          read-write 196           723           532
 ============================== ========== ============= ============= ================
 
 The worst latency beyond the drain was 568 cycles, in ``inv_reset_outstanding``
-seed 1007. The longest latency of a test that does not hold writes back was 939
+seed 1007. The longest latency of a test that does not hold writes back was 882
 cycles, in ``write_random`` seed 617. ``inv_long_b_latency`` answers the writes
 of ``m_mem`` after 3,000 cycles and ``inv_progress_stalled`` refuses them for
 6,000 cycles, so their latencies are mostly drain.
@@ -1119,14 +1120,14 @@ of ``m_mem`` after 3,000 cycles and ``inv_progress_stalled`` refuses them for
 ``throughput_invalidate`` seed 51 passed at 28.14 GB/s in its window, with 39
 pages moved, 38 commands marked for replay by the end of the window and 39 in
 the whole run, each issued again. The seeds of ``inv_latency_random`` print
-their staging figures rather than fail on them. Seed 1010 had one staging
-timeout, one command replayed and the longest chain of requests (350 cycles).
-The other six seeds had no staging timeout, and their longest chains were 232
-to 294 cycles.
+their staging figures rather than fail on them. Seeds 40, 1010 and 3019 each had
+one staging timeout and one command replayed, and seed 3019 had the longest
+chain of requests (394 cycles). The other four seeds had no staging timeout, and
+their longest chains were 245 to 336 cycles.
 
 An older run, on commit ``21e58d9``, is kept as a record of the failures that
 led to cases 9 and R6 of the findings from the top-level tests. The run of
-``8000bb8`` above is newer. On ``21e58d9`` the replay, recovery, invalidation
+``cf8a2a6`` above is newer. On ``21e58d9`` the replay, recovery, invalidation
 and page-request tests, with ``throughput_warm`` and ``throughput_cold``, were
 run with ``dv/run_top.sh`` (the top-level part of ``make test``), given a list of
 these tests and ``JOBS=2``. Of 44 runs, 38 passed and 6 failed:
@@ -1147,7 +1148,7 @@ is the containment that section R6 of the same findings reports for
 ``random_recovery``. Both cases were closed by changes of the tests:
 ``throughput_invalidate`` writes REPLAY_LIMIT 15, ``inv_latency_random`` follows
 moved record pages, and ``random_recovery`` sets TIMEOUT to 100,000 cycles. All
-six runs pass in the run of ``8000bb8``.
+six runs pass in the run of ``cf8a2a6``.
 
 Reset results
 ~~~~~~~~~~~~~
@@ -1628,12 +1629,12 @@ power monitor's accept and deny covers.
 Results
 ~~~~~~~
 
-The figures below are those of the CI run of commit ``8000bb8``. ``make test``
-collected the data, and ``make coverage`` reported it in 8 s without running the
-tests again, because the sources were unchanged since. Every unit testbench left
-its databases, and the top-level tests left 150 databases in the read-only build
-(149 passing runs and the known failure) and 68 in the read-write build (68
-passing runs). The two listed exclusions, the constant functions of the two RAM
+The figures below are those of the CI run of commit ``cf8a2a6``, whose RTL is
+that of the release. ``make test`` collected the data, and ``make coverage``
+reported it in 15 s without running the tests again, because the sources were
+unchanged since. Every unit testbench left its databases, and the top-level
+tests left 152 databases in the read-only build (151 passing runs and the known
+failure) and 69 in the read-write build (69 passing runs). The two listed exclusions, the constant functions of the two RAM
 wrappers with 4 points each, were applied. The target ended with
 ``coverage: every figure met or listed``.
 
@@ -1643,7 +1644,7 @@ Unit   Line                    Branch
 atc    99.0% (192 of 194)      99.7% (319 of 320)
 ats    100.0% (70 of 70)       100.0% (114 of 114)
 cpl    100.0% (94 of 94)       100.0% (180 of 180)
-inb    100.0% (147 of 147)     100.0% (250 of 250)
+inb    100.0% (148 of 148)     100.0% (252 of 252)
 lib    100.0% (17 of 17)       97.5% (39 of 40)
 port   100.0% (14 of 14)       100.0% (18 of 18)
 pwr    100.0% (19 of 19)       100.0% (20 of 20)
@@ -1653,7 +1654,7 @@ ring   100.0% (70 of 70)       100.0% (122 of 122)
 split  100.0% (88 of 88)       100.0% (176 of 176)
 sub    100.0% (54 of 54)       100.0% (62 of 62)
 wrp    100.0% (76 of 76)       100.0% (110 of 110)
-total  99.8% (1,014 of 1,016)  99.9% (1,556 of 1,558)
+total  99.8% (1,015 of 1,017)  99.9% (1,558 of 1,560)
 ====== ======================= =======================
 
 The two ATC lines not run are the ``default`` arms of the state ``case`` of
@@ -1662,9 +1663,10 @@ The report does not locate the branch points not taken, one in the ATC and one
 in the library.
 
 The report counts 100 cover points of the plan, one for each of the 26
-transfer and 26 stall instances and 48 others. All were hit except the stalls of
-the B and R channels of ``m_mem`` and ``m_up``, which are listed in
-``dv/coverage/known_shortfalls``. The stalls of ``ats_inv`` and ``ats_prgrsp``,
+transfer and 26 stall instances and 48 others. In the run of ``cf8a2a6`` all were
+hit except the stalls of the B and R channels of ``m_mem`` and ``m_up``, which
+are listed in ``dv/coverage/known_shortfalls``. The hit counts below are those
+of the earlier CI run of commit ``8000bb8``. The stalls of ``ats_inv`` and ``ats_prgrsp``,
 which that file then also listed as unreachable, were hit 19 and 15 times. The
 specification lets these readys fall while the ATS engine's clock is gated, and
 the checker counts a stall from the rise of ``rst_n``, so the hits can come from
@@ -1779,8 +1781,9 @@ cycles of wake                     AWVALID or the rise of qreqn to the AW
                                    handshake
 ================================== ============================================
 
-The results below are those of the CI run of commit ``8000bb8``, measured by
-``make test``. Every figure printed met its target.
+The results below are those of the CI run of commit ``cf8a2a6``, whose RTL is
+that of the release, measured by ``make test``. Every figure printed met its
+target.
 
 ================================== ============================================
 Target                             Result
@@ -1791,10 +1794,12 @@ Target                             Result
                                    low while WVALID high on 0.26% of cycles
 invalidation within 1,000 cycles   every invalidation of every test met the
 plus the drain                     bound; worst 568 cycles beyond the drain
-                                   (``inv_reset_outstanding`` 1007)
-95% of flop bits gated             ``power_idle_gating`` 301: 99.9% of 157,054
+                                   (``inv_reset_outstanding`` 1007); worst 768
+                                   cycles in all with 32 outstanding
+                                   (``inv_32_in_flight`` 42)
+95% of flop bits gated             ``power_idle_gating`` 301: 99.9% of 157,060
                                    flop bits in the read-only build and 99.9%
-                                   of 189,152 in the read-write build
+                                   of 189,170 in the read-write build
 inbound write within 16 cycles of  ``power_wake`` 302: 1 cycle at worst;
 wake                               ``power_wake_random`` 321: 1 cycle over 16
                                    wakes; ``power_wake_ports`` 320: 1 cycle at
@@ -1811,7 +1816,9 @@ The debug line of the same window reports the link's AW blocked in 6 cycles
 ready low was not printed. The test checks the 1% limit in the warm case only.
 In ``power_idle_gating`` the flop table's row ``top`` has no gate and is counted
 as ungated, and the always-on power manager holds 179 flop bits in the
-read-only build and 196 in the read-write build.
+read-only build and 196 in the read-write build. The CI run of commit
+``8000bb8`` gave the same throughput, wake and gating figures on the flop
+tables of commit f44da44 (157,054 and 189,152 bits).
 
 The invalidation latencies of every test are given in the section Top-level
 tests, Results.
@@ -1948,6 +1955,21 @@ CI runs every row through ``make mutants``::
 
 Results
 ~~~~~~~
+
+In the CI run of commit ``cf8a2a6``, whose RTL is that of the release,
+``make mutants`` ran all 51 rows of the table and printed ``51 passed, 0
+failed``. Every baseline passed, and no row ended with a build error, a line
+that no longer matches or a time-out. 48 rows were killed, m53 was proved
+equivalent by ``proofs/m53.eqy``, and m24 and m37 are waived as listed in
+``dv/mutants/waivers.tsv``. m11 was killed by ``load_sizing``, and m47 and m50 by
+the inbound testbench ending without its summary line, as in the runs below. The
+result line of m18 (ATC, read-only build) names a segmentation fault of the ATC
+testbench, which came after ten of its tests had failed on the cycle watchdog,
+so the row counts as killed by the watchdog. m49, whose line moved with the
+registered group of the inbound counter's done pick, was killed by
+``random_power_up_1``.
+
+The runs below are older and a record of the commits named.
 
 In the CI run of commit ``8000bb8``, ``make mutants`` ran all 51 rows of the
 table and printed ``50 passed, 1 failed``, so the target failed and ``.ci/run``
@@ -2093,35 +2115,53 @@ The rows that were not killed in the first run were answered as follows.
 CI run
 ------
 
-``.ci/run`` was run on a clean clone of commit ``8000bb8`` and failed in its
-last step, ``make mutants``, on the surviving row m11 (Mutants, Results). Every
-earlier step passed. The times below are those of the script's ``took`` lines.
-The steps took
-2,090 s (34.8 minutes) of wall time together, 3,785 s of user CPU time and 295 s
-of system CPU time. The number of CPUs and the load from other work are not in
-the log. The target is 30 minutes on eight cores and under 120 minutes on two.
+``.ci/run`` was run on a clean clone of commit ``cf8a2a6``, whose RTL is that of
+the release, with an empty home folder (``env -i PATH=$PATH HOME=$(mktemp -d)``),
+on all eight CPUs of a machine with no other work. It passed. The times below
+are those of the script's ``took`` lines. The steps took 1,296 s (21.6 minutes)
+of wall time together, 6,407 s of user CPU time and 388 s of system CPU time.
+The whole script, with the installation of ccache from Debian's packages, took
+21.7 minutes. The target is 30 minutes on eight cores and under 120 minutes on
+two.
 
 ==================================================== ====== ======== ========
 Step                                                 Wall   User CPU System
                                                                      CPU
 ==================================================== ====== ======== ========
-``make lint``                                        17 s   17 s     0 s
-``make elab``                                        3 s    2 s      0 s
-``make formal`` (19 proofs)                          216 s  418 s    7 s
-``make test`` (737 tests and the known failure)      1136 s 2164 s   106 s
-``make coverage`` (report from the data of the test) 8 s    7 s      0 s
-``make mutants`` (51 rows)                           710 s  1177 s   182 s
+``make lint``                                        19 s   18 s     0 s
+``make elab``                                        5 s    4 s      0 s
+``make formal`` (19 proofs)                          203 s  641 s    7 s
+``make test`` (742 tests and the known failure)      512 s  3292 s   138 s
+``make coverage`` (report from the data of the test) 15 s   14 s     0 s
+``make mutants`` (51 rows)                           542 s  2438 s   243 s
 ==================================================== ====== ======== ========
 
-An earlier run, on commit ``8e5b6c4``, passed in 19.6 minutes on eight CPUs of
-a machine that ran two unit layouts of three CPUs each at the same time (76
-CPU-minutes user and 6 system), with ``make test`` at 7.6 minutes for 687 tests
-and ``make mutants`` at 8.6 minutes. On two CPUs (``taskset -c 0,1``, ``nproc``
-2) ``.ci/run`` last passed on commit ``9ceb9dc``, in 34.4 minutes (66
-CPU-minutes). Both are older than the run of ``8000bb8``. In those runs the
-compiles of the two top-level coverage testbenches were the longest part of
+The same commit was run again on two CPUs (``taskset -c 0,1``, so ``nproc`` and
+the default ``JOBS`` were 2) of the same machine, from its own clean clone with
+a cold compiler cache, while documents were edited. It passed in 50.7 minutes.
+The steps took 3,038 s together, 5,545 s of user CPU time and 335 s of system
+CPU time.
+
+==================================================== ====== ======== ========
+Step                                                 Wall   User CPU System
+                                                                     CPU
+==================================================== ====== ======== ========
+``make lint``                                        23 s   23 s     0 s
+``make elab``                                        5 s    4 s      0 s
+``make formal`` (19 proofs)                          344 s  669 s    7 s
+``make test`` (742 tests and the known failure)      1451 s 2784 s   114 s
+``make coverage`` (report from the data of the test) 12 s   11 s     0 s
+``make mutants`` (51 rows)                           1203 s 2054 s   214 s
+==================================================== ====== ======== ========
+
+An earlier run, on commit ``8000bb8``, was also made on two CPUs (``taskset -c 2,3``)
+of a machine shared with other work. It took 2,090 s (34.8 minutes) of wall time
+over its steps, with ``make test`` at 1,136 s for 737 tests and ``make mutants``
+at 710 s, and failed in ``make mutants`` on the surviving row m11 (Mutants,
+Results), after every earlier step had passed. In the runs on two CPUs the
+compiles of the two top-level coverage testbenches are the longest part of
 ``make test``, and in ``make mutants`` the cold build of the write-path baseline
-held back the write-path mutants, which start only after it.
+holds back the write-path mutants, which start only after it.
 
 Design review coverage
 ----------------------
