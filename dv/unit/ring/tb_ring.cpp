@@ -1264,8 +1264,8 @@ void test_load_sizing(Bench& b) {
   // a doorbell in the grant cycle moves the tail in the load cycle. doorbells are held back while a ring
   // has a batch waiting, so the tail is often the bound on the batch.
   auto waiting = [&](int r) {
-    return static_cast<uint16_t>(root->tb_ring_top__DOT__u_ring__DOT__tail[r] -
-                                 root->tb_ring_top__DOT__u_ring__DOT__fetch_ptr[r]);
+    const RingView view = view_of(r);
+    return static_cast<uint16_t>(view.tail - view.fetch);
   };
   for (int i = 0; i < 20000 && !b.failed(); i++) {
     const uint8_t state = root->tb_ring_top__DOT__u_ring__DOT__u_fetch__DOT__fetch_state;
