@@ -13,8 +13,9 @@ translated, and forwarded to HBM or upstream. When every command of a request is
 done, the bridge writes a 16-byte completion record and raises the ring group's
 interrupt.
 
-This document specifies release 1.0 of the block, whose VERSION register reads
-0x00010000, as seen at its ports and registers. Unit internals are described in
+This document specifies release 1.1 of the block, whose VERSION register reads
+0x00010001, as seen at its ports and registers. Release 1.1 adds scatter-gather
+lists (see `Scatter-gather lists`_). Unit internals are described in
 the unit documents.
 
 Clock, reset and builds
@@ -117,8 +118,8 @@ posted, and the B does not wait for it to reach memory.
 Accelerator memory: AXI4 master ``m_mem``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Descriptor reads, data writes and completion-record writes to physical addresses
-in the local HBM window. IDs are 8 bits. The bridge may use any ID and may have
+Descriptor reads, segment reads of scatter-gather lists, data writes and
+completion-record writes to physical addresses in the local HBM window. IDs are 8 bits. The bridge may use any ID and may have
 several bursts of one ID outstanding, so the memory must keep AXI ordering within
 an ID. Bursts are INCR with AxSIZE 7. Write data follows AW order.
 ``m_mem_bready`` and ``m_mem_rready`` are high in every cycle in which the block
@@ -129,7 +130,8 @@ clock of the master ports is gated (see `Power`_).
 Upstream: AXI4 master ``m_up``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Translated data and record writes to host memory, and drive doorbell writes. The
+Translated data and record writes to host memory, translated segment reads of
+scatter-gather lists, and drive doorbell writes. The
 signals are those of ``m_mem`` plus AxUSER. Bursts are INCR with AxSIZE 7, except
 for the single-dword doorbell writes described in `Drive doorbells`_. AxUSER
 takes these values:
@@ -139,12 +141,12 @@ AxUSER      Value Meaning
 =========== ===== =============================================================
 ``2'b00``   0     untranslated address (drive doorbells, AWUSER only)
 ``2'b10``   2     translated address (data and completion records on AWUSER,
-                  the write path's source reads on ARUSER)
+                  segment reads and the write path's source reads on ARUSER)
 =========== ===== =============================================================
 
-The read channels of ``m_mem`` and ``m_up`` carry the write path's source reads in
-the read-write build, and every read on ``m_up`` has ARUSER ``2'b10``. The read
-channel of ``m_up`` stays idle in the read-only build. The upstream link must not
+The read channels of ``m_mem`` and ``m_up`` carry segment reads in both builds
+and the write path's source reads in the read-write build, and every read on
+``m_up`` has ARUSER ``2'b10``. The upstream link must not
 make its progress depend on the inbound port. The bridge accepts B responses at
 once, and the link model of the testbench never waits on ``s_axi`` to accept an
 upstream write.
@@ -223,8 +225,9 @@ code           4     response: 0 success, 1 invalid request, 15 response failure
 ============== ===== ==========================================================
 
 Every group holds one page, so every page request has last 1. Read and write are
-both 1, except for a source page of the write path, which is requested with read 1
-and write 0 (see `Write path`_). The slot field names one of 32 group slots and
+both 1, except for a source page of the write path and a segment page of a
+scatter-gather list, which are requested with read 1 and write 0 (see
+`Write path`_ and `Scatter-gather lists`_). The slot field names one of 32 group slots and
 the generation field counts its uses. ``ats_prgrsp_ready`` is high in every cycle
 from the second cycle after reset except while the clock of the ATS engine is
 gated. A response whose prg_index and pasid do not match a group that is
@@ -268,11 +271,12 @@ Offset    Name               Access Reset      Fields
                                                [31:8] and 0x01 in [7:0] (the
                                                release is given by VERSION)
 0x0004    CAPS               RO                [7:0] rings (64), [15:8] drives (8),
-                                               [16] write path present
+                                               [16] write path present, [17]
+                                               scatter-gather lists (1)
 0x0008    CTRL               RW     0          [0] enable: descriptors are fetched
                                                only while set
-0x000c    VERSION            RO     0x00010000 [31:16] major version (1), [15:0]
-                                               minor version (0)
+0x000c    VERSION            RO     0x00010001 [31:16] major version (1), [15:0]
+                                               minor version (1)
 0x0010    APERTURE_LO        RW     0          [31:27] aperture base bits [31:27]
 0x0014    APERTURE_HI        RW     0          [31:0] aperture base bits [63:32]
 0x0018    HBM_BASE_LO        RW     0          [31:12] local window base [31:12]
@@ -397,7 +401,8 @@ Offset  Name         Access Reset Fields
 0x30    FORMAT       RW     0     [3:0] lba_size, log2 of the LBA size (9 to
                                   12), [11:8] mdts (0: no limit below 128 KiB,
                                   n: 2^n x 4 KiB), [19:16] Abort Command Limit
-                                  (0-based)
+                                  (0-based), [24] SGL data pointers (see
+                                  `Scatter-gather lists`_)
 0x34    TIMEOUT      RW     0     [31:0] command timeout in cycles, 0
                                   disables
 ======= ============ ====== ===== ============================================
@@ -449,22 +454,26 @@ Descriptors are 64 bytes, little-endian.
 Bytes  Width  Field        Meaning
 ====== ====== ============ ======================================================
 0      8      opcode       0x02 READ; 0x01 WRITE in the read-write build
-1      8      flags        [0] interrupt on completion; other bits reserved
+1      8      flags        [0] interrupt on completion, [1] SGL: dst_va is a
+                            scatter-gather list; other bits reserved
 2      8      ssd          drive index, 0 to 7
 3      8      reserved
 4-7    32     nsid         namespace ID
 8-15   64     slba         first logical block
 16-17  16     nlb          number of logical blocks minus one
-18-19  16     reserved
+18-19  16     sgl_count    with flag SGL, descriptors in the first segment
+                            minus one; otherwise reserved
 20-23  32     pasid        [19:0] PASID, [31:20] reserved
-24-31  64     dst_va       destination virtual address
+24-31  64     dst_va       destination virtual address, or with flag SGL the
+                            first segment of the list
 32-39  64     cpl_va       completion record virtual address
 40-41  16     cpl_tag      copied to the record
 42-63         reserved
 ====== ====== ============ ======================================================
 
 A request transfers (nlb + 1) x 2^FORMAT.lba_size bytes from drive ssd starting at
-slba to dst_va in the address space of pasid.
+slba to dst_va in the address space of pasid, or to the buffers that its
+scatter-gather list gives (see `Scatter-gather lists`_).
 
 Completion record
 ~~~~~~~~~~~~~~~~~
@@ -489,12 +498,17 @@ Bytes  Field        Meaning
 Code   Status                 Meaning
 ====== ====================== =================================================
 0x00   SUCCESS                all data written and acknowledged
-0x01   INVALID                the descriptor failed validation
+0x01   INVALID                the descriptor failed validation, or its
+                              scatter-gather list broke a rule (detail
+                              SGL_FORMAT or SGL_LENGTH) after drive accesses
+                              for the Data Blocks before the broken rule
 0x02   DRIVE_ERROR            a command ended with a non-zero NVMe status
 0x03   TRANSLATION_FAULT      a destination page could not be translated
 0x04   TIMEOUT                a command timed out and was aborted
 0x05   DRIVE_CONTAINED        the drive was contained
 0x06   REPLAY_EXHAUSTED       data was discarded more often than REPLAY_LIMIT
+0x07   SGL_ERROR              a segment read of the scatter-gather list was
+                              answered with an error
 ====== ====================== =================================================
 
 When several commands of a request fail, the status is that of the first failure
@@ -543,13 +557,18 @@ ring's PASID, like every record of the ring.
 ====== ============ ============================================================
 Detail Name         Check
 ====== ============ ============================================================
-0x01   RESERVED     every reserved field and flag bit is zero
+0x01   RESERVED     every reserved field and flag bit is zero (bytes 18-19
+                    are reserved without flag SGL)
 0x02   OPCODE       opcode is READ (or WRITE in the read-write build)
 0x03   DRIVE        ssd is below 8 and the drive is enabled
 0x04   NSID         1 <= nsid <= NS_COUNT of the drive
 0x05   PASID        pasid equals the ring's PASID
-0x06   DST_ALIGN    dst_va is a multiple of the drive's LBA size
-0x07   LENGTH       slba + nlb and dst_va + length - 1 do not overflow 64 bits
+0x06   DST_ALIGN    dst_va is a multiple of the drive's LBA size (without
+                    flag SGL)
+0x08   SGL_SEGMENT  with flag SGL, in place of DST_ALIGN: dst_va is 16-byte
+                    aligned and the first segment does not cross 4 KiB
+0x07   LENGTH       slba + nlb does not overflow 64 bits, nor, without flag
+                    SGL, dst_va + length - 1
 ====== ============ ============================================================
 
 Commands
@@ -561,8 +580,9 @@ present (see `Page requests`_). If it does not, the request is dropped without a
 slot is freed and the ring halts with cause CPL_FAULT. HEAD is already past the
 descriptor.
 
-The destination range is then cut into NVMe commands. Each command starts where
-the previous one ended and ends at the first of:
+The destination range is then cut into NVMe commands (for a request with a
+scatter-gather list, each Data Block in turn, see `Scatter-gather lists`_).
+Each command starts where the previous one ended and ends at the first of:
 
 * the end of the request;
 * the end of the translation page that holds its first byte (4 KiB, 64 KiB or
@@ -578,7 +598,8 @@ as an NVMe Read:
 ====== ====================================================================
 Dwords Contents
 ====== ====================================================================
-0      opcode 0x02 in [7:0], PRP data pointers (PSDT 0), CID in [31:16]
+0      opcode 0x02 in [7:0], PRP data pointers (PSDT 0), CID in [31:16];
+       for a drive with FORMAT[24] set see `Scatter-gather lists`_
 1      NSID
 6-7    PRP1
 8-9    PRP2
@@ -688,7 +709,8 @@ command's PRP list at APERTURE + ((1016 + t / 128) << 17) + 0x18000 +
 256 (t mod 128). Entry i of the list (8 bytes) is the aperture address of the
 command's page i + 2, counting its first page as page 1, for every page after
 the first. Later entries read zero. Lists are synthesized when read and never
-stored.
+stored. A command of a drive with SGL data pointers (FORMAT[24]) has no PRP
+list.
 
 Inbound access rules
 ~~~~~~~~~~~~~~~~~~~~
@@ -718,8 +740,11 @@ drive's chunk or a reserved offset
 any other write in the aperture                  SLVERR, discarded
 read of the drive's own SQ or admin SQ           OKAY, queue contents
 read of a PRP list of a live tag of the drive    OKAY, synthesized entries
-(an aborted command's tag stays live until its
+whose command has PRP data pointers (an
+aborted command's tag stays live until its
 completion entry is consumed)
+read of a PRP list of a command with an SGL      SLVERR
+data pointer
 read of a data window (read-only build)          SLVERR
 read of a data window (read-write build)         see `Write path`_
 any other read in the aperture                   SLVERR
@@ -841,8 +866,8 @@ when pasid_valid is 0, or of everything when global is 1) whose page overlaps th
 range. The bridge may clear more than the range, never less. Clearing starts at
 once. Once every covered entry is cleared, the invalidation waits until every
 access that was translated before the clear has been acknowledged (data and
-record writes by their B response, source reads of the write path by their read
-beat), whichever page it used, and then its itag is
+record writes by their B response, source reads of the write path and segment
+reads by their read beat), whichever page it used, and then its itag is
 completed on ``ats_invcpl``. The bridge counts accesses per translation epoch, not
 per page, so an invalidation also waits for slow accesses to pages it does not
 cover. Invalidations are completed in batches, so several itags often complete in
@@ -1100,7 +1125,7 @@ a cycle with ``qacceptn`` low or ``qdeny`` high.
 State      Behaviour
 ========== ============================================================================
 run        ``qacceptn`` high, ``qdeny`` low. When ``qreqn`` falls, the bridge accepts
-           if nothing is in flight (no request, command, staged write, translation,
+           if nothing is in flight (no request, walk, command, staged write, translation,
            invalidation, page request or outstanding access) and no valid is offered
            at an input port. Otherwise it denies.
 accept     With POWER_POLICY[0] set the ATC is flushed first, so every cached
@@ -1146,6 +1171,213 @@ way and answers for the new level of ``qreqn``:
   and withdrawn in the next, as after a normal exit or deny.
 
 No transfer is lost or taken with a clock gated in either case.
+
+Scatter-gather lists
+--------------------
+
+A descriptor with flag SGL (bit 1) gives its data buffer as an NVMe
+scatter-gather list in the request's own address space instead of one
+contiguous range at dst_va. Such a request still transfers (nlb + 1) x
+2^FORMAT.lba_size bytes from consecutive blocks starting at slba, and the list
+says where each part of them lands (READ) or comes from (WRITE, read-write
+build). dst_va is then the address of the first segment of the list, and bytes
+18-19 of the descriptor hold the number of descriptors in that segment minus
+one. The bridge reads the list while it cuts the request into commands and
+never copies it. SGL requests are allowed in both builds, for READ and, in the
+read-write build, for WRITE.
+
+List format
+~~~~~~~~~~~
+
+A segment is an array of 16-byte SGL descriptors, little-endian:
+
+====== ============ ============================================================
+Bytes  Field        Meaning
+====== ============ ============================================================
+0-7    address      buffer or segment address (ignored for a Bit Bucket)
+8-11   length       length in bytes
+12-14  reserved     ignored
+15     identifier   [7:4] type, [3:0] sub-type, which must be 0 (address)
+====== ============ ============================================================
+
+====== ============== ===========================================================
+Type   Name           Meaning
+====== ============== ===========================================================
+0      Data Block     the next length bytes of the transfer are at address
+1      Bit Bucket     the next length bytes of the transfer are skipped (READ
+                      only)
+2      Segment        the list continues in the segment at address, of length
+                      bytes
+3      Last Segment   as Segment, and that segment is the last of the list
+====== ============== ===========================================================
+
+The first segment is dst_va with 16 x (bytes 18-19 + 1) bytes. A segment ends
+either with a Segment or Last Segment descriptor, which leads to the next
+segment, or without one, in which case the list ends there. Descriptors are used
+in list order, and the blocks of the transfer are assigned to them in that
+order: a Data Block of length L takes the next L / 2^lba_size blocks and a Bit
+Bucket skips them.
+
+The list obeys these rules:
+
+* Every segment, the first included, is 16-byte aligned, 16 to 4,096 bytes long
+  in a multiple of 16, and does not cross a 4 KiB boundary, so one translation
+  covers it.
+* A Segment or Last Segment descriptor is allowed only as the last descriptor of
+  its segment. The segment that a Last Segment descriptor leads to holds none.
+* The address of every Data Block, and the length of every Data Block and Bit
+  Bucket, are multiples of the drive's LBA size. A Data Block's address plus its
+  length does not pass 2^64.
+* A Bit Bucket is not allowed in a WRITE request.
+* Only types 0 to 3 with sub-type 0 are allowed.
+
+A Data Block or Bit Bucket of length zero is skipped. A Data Block may span any
+number of pages.
+
+Length
+~~~~~~
+
+The list is read only as far as the request's length, (nlb + 1) x
+2^FORMAT.lba_size bytes. The walk keeps a running total of the Data Block and Bit
+Bucket lengths it has passed, and the descriptor at which the total reaches the
+request's length is the last descriptor of the walk. Only the part of it up to
+the request's length is used. Nothing after it is read, checked or followed: a
+later descriptor that breaks a rule, and a Segment descriptor after it whose
+page is not mapped, cannot fail the request. The list may therefore be longer
+than the transfer. If the list ends before the total reaches the request's
+length, the request fails with detail SGL_LENGTH.
+
+A request whose list holds no Data Block before its last descriptor (only Bit
+Buckets, or Data Blocks of length zero) completes with SUCCESS and no drive
+access.
+
+Validation and cutting
+~~~~~~~~~~~~~~~~~~~~~~
+
+At validation (see `Validation`_) the first segment is checked in place of
+DST_ALIGN: dst_va must be 16-byte aligned and the 16 x (bytes 18-19 + 1) bytes
+from it must not cross a 4 KiB boundary, otherwise the request completes with
+INVALID and detail SGL_SEGMENT (0x08) and no drive access. Every other rule of
+the list is checked while the list is walked.
+
+After the completion address has been checked, the request's commands are cut as
+in `Commands`_, with one more limit: a command also ends at the end of its Data
+Block. A Bit Bucket makes no command, so the drive never reads the blocks it
+skips, and the next command's SLBA is advanced past them. Every command
+therefore lies inside one Data Block and one 128 KiB-aligned range of virtual
+addresses, and it is submitted, mapped in the aperture, counted, replayed and
+completed like a command of a request without a list. Commands are cut in list
+order, and they may be submitted to the drive and completed in any order, as
+for every request.
+
+The request's commands have been cut when the walk reaches the request's length,
+or when the request ends with an error.
+
+Segment reads and translation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each segment's page is pre-translated with read permission before the segment is
+read, like a destination page: a page that is not present leads to a page
+request with ``read`` 1 and ``write`` 0, a page request that fails or an error
+completion ends the request with TRANSLATION_FAULT, and the request waits for a
+page response without holding a translation slot, tag or SQ entry. The first
+segment is pre-translated after the completion address has been checked, and the
+next segment as soon as the walk has decoded the Segment or Last Segment
+descriptor that leads to it, while the descriptors before it are still being
+cut.
+
+Segments are read in 128-byte beats. Each read is one beat (AxLEN 0, AxSIZE 7,
+INCR) at a 128-byte aligned physical address, and the descriptors of the beat
+that lie outside the segment are ignored. A beat is read only when every
+descriptor of the list before it has been received and the running total of
+those descriptors is still below the request's length. A beat is read from
+``m_mem`` when its page is inside the local window, otherwise from ``m_up`` with
+ARUSER ``2'b10``. Every beat read is translated again through the ATC, with read
+permission, once the read can be issued. It is counted against the
+current translation epoch from that translation until its read beat returns, so
+an invalidation of a segment page completes only after every segment read
+translated before its clear has returned, and no segment read is issued under a
+translation after the completion of an invalidation that covers it. A segment
+page that is not cached is requested from the agent. A segment page that has
+become not present while the list is walked leads to a page request as at
+pre-translation, and the request waits for its response: on success the read is
+translated again, and on failure the request ends with TRANSLATION_FAULT.
+Descriptors already read stay in use after an invalidation of their page,
+because they were read before its completion.
+
+At most 32 requests are walked at once, and at most four of them on one drive. A
+further request with a list waits, holding no translation slot, tag or SQ
+entry, until a walk ends, and requests without a list pass it. A walk ends when
+the request's commands have been cut, on an error, or on the containment of the
+drive, and its place is given to another request once every segment read of the
+walk has returned. The data of such a read is discarded.
+
+Errors of a list
+~~~~~~~~~~~~~~~~
+
+The first descriptor in list order that breaks a rule, or the end of the list
+before the request's length, ends the walk. Every Data Block before it in list
+order is transferred, and no command is cut for it or any later descriptor.
+Commands already cut complete and drain, and the record then carries INVALID
+with detail SGL_FORMAT (0x09) for a broken rule or SGL_LENGTH (0x0a) for a short
+list. A segment read answered with SLVERR or DECERR ends the walk the same way
+at the first descriptor of the segment in that beat, and the record carries SGL_ERROR (0x07).
+Unlike other INVALID records, these follow drive accesses for the Data Blocks
+before the error. An earlier failure of the request, such as a translation fault
+of a data page or a failing NVMe command, keeps its status (see `Completion
+record`_).
+
+Drive-side SGL data pointers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+FORMAT[24] of a drive selects SGL data pointers for that drive's commands,
+whether or not their request has a list. It must be written while the drive is
+disabled, like the rest of FORMAT. A command of such a drive is placed in the SQ
+with PSDT 01 (dword 0 bits [15:14]) and a data pointer that holds one Data Block
+descriptor for the command's whole range in the aperture:
+
+====== ====================================================================
+Dwords Contents
+====== ====================================================================
+0      opcode in [7:0], PSDT 01 in [15:14], CID in [31:16]
+6-7    aperture address of the command's first byte (as PRP1)
+8      length of the command in bytes
+9      zero (SGL identifier 0x00: Data Block, sub-type address)
+====== ====================================================================
+
+Dwords 1 and 10 to 12 are as for PRP data pointers. Such a command has no PRP
+list, and a read of its tag's PRP list address is refused with SLVERR and
+counted like any access outside a live mapping (see `Inbound access rules`_).
+The drive reads and writes the command's data window exactly as for PRPs.
+
+Scatter-gather lists and other operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============================================ =================================
+Operation meeting a walk                     Outcome
+============================================ =================================
+invalidation of a segment page               segment reads translated before
+                                             the clear are counted against
+                                             it, later ones are translated
+                                             again; buffered descriptors stay
+                                             in use
+page request for a segment page              the request waits for the
+                                             response; other requests go on
+replay of a command of an SGL request        the command's own range, SLBA and
+                                             drive are sent again; the list
+                                             is not read again
+timeout and Abort of such a command          as for any command, then replay
+containment of the drive                     the walk ends, no further command
+                                             is cut, the request completes
+                                             with DRIVE_CONTAINED unless an
+                                             earlier failure was recorded
+reset                                        every walk is forgotten, and
+                                             segment reads in flight are
+                                             abandoned like every other
+                                             transfer
+Q-channel request during a walk              denied, because a request is in
+                                             flight
+============================================ =================================
 
 Write path
 ----------
@@ -1279,6 +1511,14 @@ resource.
 * Completion queue writes are never queued behind staged data.
 * Completion records and doorbells share the master ports with data under
   round-robin arbitration, so none of them is starved.
+* Segment reads share the read channels of the master ports with descriptor
+  reads and source reads under round-robin arbitration. They may return in any
+  order, and the walk uses the descriptors in list order.
+* The commands of a request with a scatter-gather list are cut in list order and
+  may be submitted and completed in any order. Requests with a list and
+  requests without one, and walks of different requests, proceed in any order.
+* A segment read translated before an invalidation's clear is counted against
+  that invalidation, which completes only after the read's beat returns.
 
 Errors
 ------
@@ -1309,6 +1549,12 @@ drive stops answering                          drive contained, requests
                                                DRIVE_CONTAINED
 record translation fails                       ring halts, RECORD_FAULT
 record write answered with an error B          ring halts, RECORD_ERROR
+first segment misaligned or crossing 4 KiB     record INVALID, SGL_SEGMENT
+scatter-gather list breaks a rule              record INVALID, SGL_FORMAT,
+                                               after the Data Blocks before it
+scatter-gather list shorter than the request   record INVALID, SGL_LENGTH
+segment page not translatable                  record TRANSLATION_FAULT
+segment read answered with an error            record SGL_ERROR
 stale or duplicate completion entry            dropped and counted
 refused inbound access                         SLVERR or DECERR, counted
 ============================================== ================================

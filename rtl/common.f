@@ -12,6 +12,7 @@ if/vgd_axi_rd_if.sv
 if/vgd_stats_if.sv
 if/vgd_contain_if.sv
 if/vgd_read_xlate_if.sv
+if/vgd_sgl_if.sv
 lib/vgd_clock_gate.sv
 lib/vgd_reset_reg.sv
 lib/vgd_fifo.sv

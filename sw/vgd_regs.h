@@ -31,7 +31,7 @@
 #define VGD_PRG_TIMEOUT_COUNT       0x006cu
 
 #define VGD_ID_VALUE                0x56474401u
-#define VGD_VERSION_VALUE           0x00010000u
+#define VGD_VERSION_VALUE           0x00010001u
 
 #define VGD_CAPS_RINGS_SHIFT        0
 #define VGD_CAPS_RINGS_MASK         0x000000ffu
@@ -39,6 +39,8 @@
 #define VGD_CAPS_DRIVES_MASK        0x0000ff00u
 #define VGD_CAPS_WRITE_PATH_SHIFT   16
 #define VGD_CAPS_WRITE_PATH_MASK    0x00010000u
+#define VGD_CAPS_SGL_SHIFT          17
+#define VGD_CAPS_SGL_MASK           0x00020000u
 
 #define VGD_VERSION_MAJOR_SHIFT     16
 #define VGD_VERSION_MAJOR_MASK      0xffff0000u
@@ -176,6 +178,8 @@
 #define VGD_DRIVE_FORMAT_MDTS_MASK  0x00000f00u
 #define VGD_DRIVE_FORMAT_ACL_SHIFT  16
 #define VGD_DRIVE_FORMAT_ACL_MASK   0x000f0000u
+#define VGD_DRIVE_FORMAT_SGL_SHIFT  24
+#define VGD_DRIVE_FORMAT_SGL_MASK   0x01000000u
 
 /* admin mailboxes */
 #define VGD_MAILBOX_BASE            0x4000u
@@ -199,6 +203,7 @@
 #define VGD_OPCODE_WRITE            0x01u
 #define VGD_OPCODE_READ             0x02u
 #define VGD_FLAG_IRQ                0x01u
+#define VGD_FLAG_SGL                0x02u
 
 struct vgd_descriptor {
   uint8_t opcode;
@@ -208,7 +213,8 @@ struct vgd_descriptor {
   uint32_t nsid;
   uint64_t slba;
   uint16_t nlb;
-  uint16_t reserved_nlb;
+  /* with VGD_FLAG_SGL, descriptors in the first segment minus one */
+  uint16_t sgl_count;
   uint32_t pasid;
   uint64_t dst_va;
   uint64_t cpl_va;
@@ -218,6 +224,21 @@ struct vgd_descriptor {
 };
 
 #define VGD_DESC_PASID_MASK         0x000fffffu
+
+/* scatter-gather list descriptor, 16 bytes, little-endian */
+#define VGD_SGL_TYPE_DATA_BLOCK     0x0u
+#define VGD_SGL_TYPE_BIT_BUCKET     0x1u
+#define VGD_SGL_TYPE_SEGMENT        0x2u
+#define VGD_SGL_TYPE_LAST_SEGMENT   0x3u
+#define VGD_SGL_ID(type)            ((uint8_t)((type) << 4))
+#define VGD_SGL_SEGMENT_MAX_BYTES   4096u
+
+struct vgd_sgl_descriptor {
+  uint64_t address;
+  uint32_t length;
+  uint8_t reserved[3];
+  uint8_t identifier;
+};
 
 /* completion record, 16 bytes, little-endian */
 struct vgd_record {
@@ -240,6 +261,7 @@ VGD_STATIC_ASSERT(sizeof(struct vgd_descriptor) == 64, "descriptor is 64 bytes")
 VGD_STATIC_ASSERT(offsetof(struct vgd_descriptor, pasid) == 20, "pasid at byte 20");
 VGD_STATIC_ASSERT(offsetof(struct vgd_descriptor, cpl_tag) == 40, "cpl_tag at byte 40");
 VGD_STATIC_ASSERT(sizeof(struct vgd_record) == 16, "completion record is 16 bytes");
+VGD_STATIC_ASSERT(sizeof(struct vgd_sgl_descriptor) == 16, "SGL descriptor is 16 bytes");
 VGD_STATIC_ASSERT(offsetof(struct vgd_record, ring) == 6, "ring at byte 6");
 
 /* record status */
@@ -250,6 +272,7 @@ VGD_STATIC_ASSERT(offsetof(struct vgd_record, ring) == 6, "ring at byte 6");
 #define VGD_STATUS_TIMEOUT           0x04u
 #define VGD_STATUS_DRIVE_CONTAINED   0x05u
 #define VGD_STATUS_REPLAY_EXHAUSTED  0x06u
+#define VGD_STATUS_SGL_ERROR         0x07u
 
 /* record detail for VGD_STATUS_INVALID */
 #define VGD_DETAIL_NONE              0x00u
@@ -260,6 +283,9 @@ VGD_STATIC_ASSERT(offsetof(struct vgd_record, ring) == 6, "ring at byte 6");
 #define VGD_DETAIL_PASID             0x05u
 #define VGD_DETAIL_DST_ALIGN         0x06u
 #define VGD_DETAIL_LENGTH            0x07u
+#define VGD_DETAIL_SGL_SEGMENT       0x08u
+#define VGD_DETAIL_SGL_FORMAT        0x09u
+#define VGD_DETAIL_SGL_LENGTH        0x0au
 
 /* ring halt causes */
 #define VGD_HALT_NONE                0x00u

@@ -29,13 +29,14 @@ interface vgd_cfg_if;
   logic [3:0]                    drive_mdts        [NUM_DRIVES];
   logic [3:0]                    drive_acl         [NUM_DRIVES];
   logic [31:0]                   drive_timeout     [NUM_DRIVES];
+  logic [NUM_DRIVES-1:0]         drive_sgl;
 
   modport regs(
       output enable, aperture_base, hbm_base, hbm_limit, replay_limit, prg_credits, prg_timeout,
       output flush_on_quiesce, hysteresis, ring, ring_irq_enable,
       output drive_enable, drive_requester, drive_sq_doorbell, drive_cq_doorbell,
       output drive_asq_doorbell, drive_acq_doorbell, drive_queue_id, drive_depth_m1,
-      output drive_ns_count, drive_lba_shift, drive_mdts, drive_acl, drive_timeout
+      output drive_ns_count, drive_lba_shift, drive_mdts, drive_acl, drive_timeout, drive_sgl
   );
 
   modport ring_unit(
@@ -43,7 +44,7 @@ interface vgd_cfg_if;
   );
 
   modport split(
-      input drive_lba_shift, drive_mdts
+      input drive_lba_shift, drive_mdts, drive_sgl
   );
 
   modport ats(
@@ -68,6 +69,9 @@ interface vgd_cfg_if;
   );
 
   modport wrp(
+      input hbm_base, hbm_limit
+  );
+  modport sgl(
       input hbm_base, hbm_limit
   );
 endinterface

@@ -24,6 +24,9 @@ package vgd_pkg;
   localparam int unsigned DESC_READS = 4;
   localparam int unsigned PRG_SLOTS = 32;
   localparam int unsigned ABORTS_MAX = 4;
+  localparam int unsigned SGL_SLOTS = 32;
+  localparam int unsigned SGL_DRIVE_SLOTS = 4;
+  localparam int unsigned SGL_BUFFER_BEATS = 2;
 
   // widths
   localparam int unsigned ADDR_W = 64;
@@ -73,6 +76,12 @@ package vgd_pkg;
   localparam int unsigned RECORD_W = 128;
   localparam int unsigned RECORD_BYTES = 16;
   localparam int unsigned DESC_BYTES = 64;
+  localparam int unsigned SGL_SLOT_W = 5;
+  localparam int unsigned SGL_DESC_BYTES = 16;
+  // segment length in bytes, 16 to 4,096
+  localparam int unsigned SGL_SEG_BYTES_W = 13;
+  // request length in bytes, up to 65,536 blocks of 4 KiB
+  localparam int unsigned REQ_BYTES_W = 29;
 
   // aperture map
   localparam int unsigned APERTURE_SHIFT = 27;
@@ -99,6 +108,7 @@ package vgd_pkg;
   localparam logic [7:0] OPCODE_WRITE = 8'h01;
   localparam logic [7:0] OPCODE_READ = 8'h02;
   localparam int unsigned FLAG_IRQ = 0;
+  localparam int unsigned FLAG_SGL = 1;
 
   // bridge status codes in the completion record
   typedef enum logic [7:0] {
@@ -108,7 +118,8 @@ package vgd_pkg;
     STATUS_TRANSLATION_FAULT = 8'h03,
     STATUS_TIMEOUT           = 8'h04,
     STATUS_DRIVE_CONTAINED   = 8'h05,
-    STATUS_REPLAY_EXHAUSTED  = 8'h06
+    STATUS_REPLAY_EXHAUSTED  = 8'h06,
+    STATUS_SGL_ERROR         = 8'h07
   } status_e;
 
   // detail byte for invalid descriptors, in check order
@@ -120,7 +131,12 @@ package vgd_pkg;
     DETAIL_NSID          = 8'h04,
     DETAIL_PASID         = 8'h05,
     DETAIL_DST_ALIGN     = 8'h06,
-    DETAIL_LENGTH        = 8'h07
+    DETAIL_LENGTH        = 8'h07,
+    // checked in place of DST_ALIGN for a descriptor with the SGL flag
+    DETAIL_SGL_SEGMENT   = 8'h08,
+    // found while the list is walked
+    DETAIL_SGL_FORMAT    = 8'h09,
+    DETAIL_SGL_LENGTH    = 8'h0a
   } detail_e;
 
   // ring halt causes
@@ -177,7 +193,8 @@ package vgd_pkg;
     logic [63:0] dst_va;
     logic [11:0] reserved_pasid;
     logic [PASID_W-1:0] pasid;
-    logic [15:0] reserved_nlb;
+    // descriptors in the first segment minus one with the SGL flag, else reserved
+    logic [15:0] sgl_count_m1;
     logic [NLB_W-1:0] nlb;
     logic [63:0] slba;
     logic [31:0] nsid;
@@ -198,8 +215,10 @@ package vgd_pkg;
     logic [15:0] cpl_tag;
   } record_t;
 
-  // accepted request, ring front end to splitter
+  // accepted request, ring front end to splitter; with sgl set dst_va is the first segment
   typedef struct packed {
+    logic sgl;
+    logic [SGL_SEG_BYTES_W-1:0] sgl_bytes;
     logic [RID_W-1:0] rid;
     logic [RING_W-1:0] ring;
     logic [7:0] opcode;
@@ -225,8 +244,9 @@ package vgd_pkg;
     logic [7:0] detail;
   } request_open_t;
 
-  // tag table row, written by the splitter
+  // tag table row, written by the splitter; sgl marks a command with an SGL data pointer
   typedef struct packed {
+    logic sgl;
     logic [RID_W-1:0] rid;
     logic [DRIVE_W-1:0] drive;
     logic [7:0] opcode;
@@ -239,8 +259,9 @@ package vgd_pkg;
     logic pinned;
   } tag_entry_t;
 
-  // command for the submission engine
+  // command for the submission engine; sgl selects an SGL data pointer in place of PRPs
   typedef struct packed {
+    logic sgl;
     logic [TAG_W-1:0] tag;
     logic [GEN_W-1:0] generation;
     logic [DRIVE_W-1:0] drive;
@@ -252,8 +273,9 @@ package vgd_pkg;
     logic [CMD_LEN_W-1:0] length;
   } command_t;
 
-  // splitter progress toward the completion engine
+  // splitter progress toward the completion engine; detail goes with STATUS_INVALID
   typedef struct packed {
+    logic [7:0] detail;
     logic [RID_W-1:0] rid;
     logic command;
     logic last;
@@ -452,7 +474,7 @@ package vgd_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h5647_4401;
   // major version in [31:16], minor in [15:0]
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
   localparam logic [REPLAY_W-1:0] REPLAY_LIMIT_RESET = 4'd4;
   localparam logic [PRG_W:0] PRG_CREDITS_RESET = 10'd16;
   localparam logic [15:0] HYSTERESIS_RESET = 16'd256;
@@ -598,6 +620,55 @@ package vgd_pkg;
     logic [VPN_W-1:0] ppn;
     logic [EPOCH_W-1:0] epoch;
   } read_answer_t;
+
+  // SGL walker
+  localparam logic [3:0] SGL_TYPE_DATA = 4'h0;
+  localparam logic [3:0] SGL_TYPE_BUCKET = 4'h1;
+  localparam logic [3:0] SGL_TYPE_SEGMENT = 4'h2;
+  localparam logic [3:0] SGL_TYPE_LAST_SEGMENT = 4'h3;
+  localparam logic [3:0] SGL_SUBTYPE_ADDRESS = 4'h0;
+
+  typedef enum logic [2:0] {
+    SGL_ELEM_DATA        = 3'd0,
+    SGL_ELEM_BUCKET      = 3'd1,
+    SGL_ELEM_SEGMENT     = 3'd2,
+    SGL_ELEM_NOT_PRESENT = 3'd3,
+    SGL_ELEM_ERROR       = 3'd4
+  } sgl_elem_kind_e;
+
+  // a walk given a slot, splitter to walker
+  typedef struct packed {
+    logic [SGL_SLOT_W-1:0] slot;
+    logic [DRIVE_W-1:0] drive;
+    logic [PASID_W-1:0] pasid;
+    logic [REQ_BYTES_W-1:0] length;
+    logic [3:0] lba_shift;
+    // a Bit Bucket is a format error in a WRITE request
+    logic write;
+  } sgl_start_t;
+
+  // a segment whose page was pre-translated, to be read by the walker
+  typedef struct packed {
+    logic [SGL_SLOT_W-1:0] slot;
+    logic [63:0] va;
+    logic [SGL_SEG_BYTES_W-1:0] bytes;
+    // reached through a Last Segment descriptor
+    logic last;
+  } sgl_segment_t;
+
+  // the next element of a walk, walker to splitter
+  typedef struct packed {
+    logic [SGL_SLOT_W-1:0] slot;
+    sgl_elem_kind_e kind;
+    // DATA buffer address, SEGMENT address, or an address on the page found not present
+    logic [63:0] addr;
+    // DATA and BUCKET bytes, cut at the request's length; SEGMENT bytes
+    logic [31:0] length;
+    logic last;
+    // ERROR: STATUS_INVALID with a detail, STATUS_SGL_ERROR or STATUS_TRANSLATION_FAULT
+    logic [7:0] status;
+    logic [7:0] detail;
+  } sgl_elem_t;
 
   // page size helpers
   function automatic logic [VPN_W-1:0] page_mask(page_size_e size);

@@ -27,7 +27,7 @@ module vgd_ring_check
   logic [32:0] dst_low_sum;
 
   assign reserved_bad = (|desc.reserved_tail) || (|desc.reserved_tag) || (|desc.reserved_pasid) ||
-      (|desc.reserved_nlb) || (|desc.reserved_drive) || (|desc.flags[7:1]);
+      (|desc.sgl_count_m1) || (|desc.reserved_drive) || (|desc.flags[7:1]);
   assign opcode_bad = !((desc.opcode == OPCODE_READ) || (WRITE_PATH && desc.opcode == OPCODE_WRITE));
   assign drive_bad = (desc.drive >= 8'(NUM_DRIVES)) || !drive_enable;
   assign nsid_bad = (desc.nsid == '0) || (desc.nsid > drive_ns_count);

@@ -132,7 +132,7 @@ module vgd_split_actions
     finish_unpin_next = 1'b0;
 
     cut_push = 1'b0;
-    cut_data = '{rid: event_rid, command: 1'b0, last: 1'b1, halt: finish_halt, status: finish_status};
+    cut_data = '{rid: event_rid, command: 1'b0, last: 1'b1, halt: finish_halt, status: finish_status, detail: DETAIL_NONE};
     command_push = 1'b0;
     unpin_push = 1'b0;
     replay_end_push = 1'b0;
@@ -188,7 +188,7 @@ module vgd_split_actions
           finish_unpin_next = 1'b1;
         end else if (commit) begin
           cut_push = !event_replay;
-          cut_data = '{rid: event_rid, command: 1'b1, last: cut_last, halt: 1'b0, status: STATUS_SUCCESS};
+          cut_data = '{rid: event_rid, command: 1'b1, last: cut_last, halt: 1'b0, status: STATUS_SUCCESS, detail: DETAIL_NONE};
           command_push = 1'b1;
           range_write = 1'b1;
           if (event_replay) range_write_data = '{va: range_data.va, length: range_data.length,

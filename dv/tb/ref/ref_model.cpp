@@ -32,7 +32,7 @@ std::array<uint8_t, 64> Descriptor::bytes() const {
   put(out.data(), 4, nsid, 4);
   put(out.data(), 8, slba, 8);
   put(out.data(), 16, nlb, 2);
-  put(out.data(), 18, reserved_nlb, 2);
+  put(out.data(), 18, sgl_count, 2);
   put(out.data(), 20, pasid, 4);
   put(out.data(), 24, dst_va, 8);
   put(out.data(), 32, cpl_va, 8);
@@ -50,7 +50,7 @@ Descriptor Descriptor::parse(const uint8_t* bytes) {
   d.nsid = static_cast<uint32_t>(get(bytes, 4, 4));
   d.slba = get(bytes, 8, 8);
   d.nlb = static_cast<uint16_t>(get(bytes, 16, 2));
-  d.reserved_nlb = static_cast<uint16_t>(get(bytes, 18, 2));
+  d.sgl_count = static_cast<uint16_t>(get(bytes, 18, 2));
   d.pasid = static_cast<uint32_t>(get(bytes, 20, 4));
   d.dst_va = get(bytes, 24, 8);
   d.cpl_va = get(bytes, 32, 8);
@@ -175,7 +175,7 @@ Translation RefModel::resolve(uint32_t pasid, uint64_t va, bool need_write) cons
 }
 
 uint8_t RefModel::validate(unsigned ring, const Descriptor& d) const {
-  bool reserved_clear = (d.flags & 0xfe) == 0 && d.reserved_drive == 0 && d.reserved_nlb == 0 && (d.pasid >> 20) == 0;
+  bool reserved_clear = (d.flags & 0xfe) == 0 && d.reserved_drive == 0 && d.sgl_count == 0 && (d.pasid >> 20) == 0;
   for (uint8_t byte : d.reserved_tail) reserved_clear = reserved_clear && byte == 0;
   if (!reserved_clear) return kDetailReserved;
 

@@ -91,7 +91,7 @@ struct Descriptor {
   uint32_t nsid = 1;
   uint64_t slba = 0;
   uint16_t nlb = 0;  // blocks minus one
-  uint16_t reserved_nlb = 0;
+  uint16_t sgl_count = 0;
   uint32_t pasid = 0;  // [31:20] reserved
   uint64_t dst_va = 0;
   uint64_t cpl_va = 0;

@@ -52,7 +52,7 @@ VGD_TEST(descriptor_validation) {
   d.reserved_tail[5] = 0x40;
   add(d);
   d = valid(s, 1, 0x200, 7, tag++);
-  d.reserved_nlb = 1;
+  d.sgl_count = 1;
   add(d);
   d = valid(s, 2, 0x300, 7, tag++);
   d.opcode = kOpcodeWrite;
