@@ -1,6 +1,6 @@
 -- sizes
 const
-  PAGES : 2;
+  PAGES : 3;
   BURSTS : 2;
   INVALS : 2;
   EPOCHS : 4;
@@ -8,6 +8,8 @@ const
 -- false selects the earlier rule, kept to reproduce its counterexample
   COUNT_AT_READ : true;
   DROP_STALE_INSTALL : true;
+  MARK_SENT_ONCE : true;
+  MARK_DONE_ONCE : true;
 
 type
   page_t : 0..PAGES-1;
@@ -45,6 +47,8 @@ type
     xl : xlat_t;
   end;
 
+  inval_set_t : array[inval_t] of boolean;
+
 var
   -- hit pipeline and staging
   burst : array[burst_t] of burst_entry_t;
@@ -61,12 +65,17 @@ var
   req_valid : boolean;
   req_page : page_t;
   req_stale : boolean;
-  -- sent before a sweep that has not yet reached its set
+  -- sent before the first item of a sweep that has not yet reached its set
   req_owed : boolean;
   fill : line_t;
   fill_stale : boolean;
-  -- taken before a sweep began, or from a request that was owed, and not yet marked
+  -- waiting at the first item of a sweep, or from a request that was owed, and not yet marked
   fill_owed : boolean;
+
+  -- ghost: generation when the request was sent, and the invalidations begun by then
+  req_gen : gen_t;
+  req_after : inval_set_t;
+  fill_after : inval_set_t;
 
   -- invalidation engine
   inv : array[inval_t] of inval_entry_t;
@@ -94,6 +103,27 @@ begin
     if inv[i].state = I_DONE & t.gen <= i & in_range(i, t.page) then return true; endif;
   end;
   return false;
+end;
+
+function begun(i : inval_t) : boolean;
+begin
+  return inv[i].state = I_OPEN | inv[i].state = I_SEALED | inv[i].state = I_DONE |
+    (inv[i].state = I_SWEEP & inv[i].steps < PAGES);
+end;
+
+-- some sweep in its lap began after the request was sent
+function owed_by_sweep(after : inval_set_t) : boolean;
+begin
+  return exists i : inval_t do inv[i].state = I_SWEEP & !after[i] end;
+end;
+
+procedure send_request();
+begin
+  req_valid := true;
+  req_stale := false;
+  req_owed := false;
+  req_gen := sent;
+  for i : inval_t do req_after[i] := begun(i); end;
 end;
 
 function at(s : burst_state_t) : boolean;
@@ -148,6 +178,9 @@ begin
   fill.valid := false;
   undefine fill_stale;
   fill_owed := false;
+  undefine req_gen;
+  undefine req_after;
+  undefine fill_after;
 
   for i : inval_t do
     undefine inv[i];
@@ -310,17 +343,36 @@ begin
         if inv[i].state = I_PROBE & !cleared[inv[i].page] then
           cleared[inv[i].page] := true;
           inv[i].state := I_OPEN;
+
+          -- a probe marks the sent miss and the waiting fill of its region when applied
+          if req_valid then
+            req_stale := true;
+            req_owed := false;
+          endif;
+          if fill.valid then
+            fill_stale := true;
+            fill_owed := false;
+          endif;
         endif;
       end;
     else
       cleared[sweep_ptr] := true;
-      -- a sweep marks the outstanding miss and a fill not yet written only in the set that
-      -- they install into, and only if the request was sent before the sweep began
-      if req_valid & req_owed & req_page = sweep_ptr then
+
+      -- the first item of a lap notes the sent miss and the waiting fill as owed a mark
+      if exists i : inval_t do inv[i].state = I_SWEEP & inv[i].steps = PAGES end then
+        if req_valid then req_owed := true; endif;
+        if fill.valid then fill_owed := true; endif;
+      endif;
+
+      -- an owed mark is paid in the set that the miss installs into. A second mark of a miss
+      -- that is already stale sends nothing again, so the checks pass over it.
+      if req_valid & (req_owed | !MARK_SENT_ONCE) & req_page = sweep_ptr then
+        assert req_stale | owed_by_sweep(req_after) "sweep marks a request sent after it began";
         req_stale := true;
         req_owed := false;
       endif;
-      if fill.valid & fill_owed & fill.xl.page = sweep_ptr then
+      if fill.valid & (fill_owed | !MARK_DONE_ONCE) & fill.xl.page = sweep_ptr then
+        assert fill_stale | owed_by_sweep(fill_after) "sweep marks a fill whose request was sent after it began";
         fill_stale := true;
         fill_owed := false;
       endif;
@@ -340,9 +392,7 @@ begin
   if use_fill then
     if fill_stale then
       -- dropped, asked again
-      req_valid := true;
-      req_stale := false;
-      req_owed := false;
+      send_request();
     else
       sram[fill.xl.page] := fill;
       undefine req_page;
@@ -351,6 +401,7 @@ begin
     fill.valid := false;
     undefine fill_stale;
     fill_owed := false;
+    undefine fill_after;
   endif;
 
   -- staged lookup, counted in the cycle of the read
@@ -371,10 +422,8 @@ begin
   if !req_valid & !fill.valid then
     for b : burst_t do
       if burst[b].state = B_STAGED & !sram[burst[b].page].valid & !req_valid then
-        req_valid := true;
         req_page := burst[b].page;
-        req_stale := false;
-        req_owed := false;
+        send_request();
       endif;
     end;
   endif;
@@ -410,16 +459,19 @@ begin
     undefine refill_cleared[0];
   endif;
 
-  -- translation completion from the agent
+  -- translation completion from the agent, as old as the request
   if tcpl then
     fill.valid := true;
     fill.xl.page := req_page;
-    fill.xl.gen := sent;
+    fill.xl.gen := req_gen;
     fill_stale := req_stale;
     fill_owed := req_owed;
+    fill_after := req_after;
     req_valid := false;
     undefine req_stale;
     req_owed := false;
+    undefine req_gen;
+    undefine req_after;
   endif;
 
   -- invalidation request into a slot
@@ -429,18 +481,10 @@ begin
       undefine inv[sent].page;
       inv[sent].steps := PAGES;
       inv[sent].state := I_SWEEP;
-      if req_valid then req_owed := true; endif;
-      if fill.valid then fill_owed := true; endif;
     else
       inv[sent].whole := false;
       inv[sent].page := inval_in - 1;
       inv[sent].state := I_PROBE;
-    endif;
-
-    -- a probe marks the outstanding miss and a fill not yet written on arrival
-    if inval_in != PAGES + 1 then
-      if req_valid then req_stale := true; endif;
-      if fill.valid then fill_stale := true; endif;
     endif;
     sent := sent + 1;
   endif;
