@@ -9,6 +9,9 @@ limit=${MODEL_TIME_LIMIT:-300}
 cc=${CC:-gcc}
 # one checker thread keeps the state count of a failing variant the same from run to run
 threads=${MODEL_THREADS:-1}
+# runs to make (model_variant names, default all) and sizes set in each, as NAME=VALUE
+only=${MODEL_ONLY:-}
+sizes_all=${MODEL_SIZES:-}
 
 for tool in rumur "$cc" timeout; do
   if ! command -v "$tool" >/dev/null 2>&1; then
@@ -19,18 +22,28 @@ done
 mkdir -p "$build" || exit 2
 
 failures=0
+matched=""
 summary="$build/summary.txt"
-printf '%-16s %-28s %-6s %12s %8s\n' model variant result states seconds > "$summary"
+printf '%-16s %-28s %-6s %12s %8s  %s\n' model variant result states seconds sizes > "$summary"
 
-# run MODEL VARIANT EXPECTED [CONSTANT]
+# run MODEL VARIANT EXPECTED [CONSTANT] [SIZES]
 # EXPECTED is empty for a run that must pass, else a line the failing run must print
 run() {
   model=$1
   variant=$2
   expected=$3
   constant=${4:-}
+  sizes="${5:-} $sizes_all"
   name="${model}_${variant}"
   source="$build/$name.m"
+
+  if [ -n "$only" ]; then
+    case " $only " in
+      *" $name "*) ;;
+      *) return ;;
+    esac
+  fi
+  matched="$matched $name"
 
   cp "$here/$model.m" "$source"
   if [ -n "$constant" ]; then
@@ -41,6 +54,16 @@ run() {
       return
     fi
   fi
+  for size in $sizes; do
+    key=${size%%=*}
+    value=${size#*=}
+    sed -i "s/^  $key : [0-9]*;/  $key : $value;/" "$source"
+    if ! grep -q "^  $key : $value;" "$source"; then
+      echo "run_models: $model has no size $key" >&2
+      failures=$((failures + 1))
+      return
+    fi
+  done
 
   if ! rumur --threads "$threads" --deadlock-detection stuck --pack-state off --output "$build/$name.c" "$source" \
        > "$build/$name.gen" 2>&1; then
@@ -75,8 +98,8 @@ run() {
     result=FAIL
   fi
 
-  printf '%-16s %-28s %-6s %12s %8s\n' "$model" "$variant" "$result" "${states:-?}" "$seconds" \
-    >> "$summary"
+  printf '%-16s %-28s %-6s %12s %8s  %s\n' "$model" "$variant" "$result" "${states:-?}" "$seconds" \
+    "$(echo $sizes)" >> "$summary"
   case $result in
     PASS|CEX) ;;
     *)
@@ -99,6 +122,8 @@ run vgd_inval_msg count_at_fill \
 run vgd_inval_msg retry_read_only_hit \
   'liveness property "every request completes" violated' \
   PERM_HIT_IS_MISS
+# the model with two miss-table entries runs past the limit unless the replay is left out
+run vgd_inval_msg two_entries "" "" "MISSES=2 REPLAY_LIMIT=0"
 
 run vgd_inval_pipe default ""
 run vgd_inval_pipe count_at_issue \
@@ -107,6 +132,22 @@ run vgd_inval_pipe count_at_issue \
 run vgd_inval_pipe keep_stale_install \
   'invariant "no cached translation survives its invalidation completion" failed' \
   DROP_STALE_INSTALL
+run vgd_inval_pipe mark_sent_unowed \
+  'sweep marks a request sent after it began' \
+  MARK_SENT_ONCE
+run vgd_inval_pipe mark_done_unowed \
+  'sweep marks a fill whose request was sent after it began' \
+  MARK_DONE_ONCE
+
+for name in $only; do
+  case " $matched " in
+    *" $name "*) ;;
+    *)
+      echo "run_models: no run named $name" >&2
+      failures=$((failures + 1))
+      ;;
+  esac
+done
 
 cat "$summary"
 if [ "$failures" -ne 0 ]; then
