@@ -28,14 +28,23 @@ run. Build products go to ``$MODEL_BUILD``
 (default ``$TMPDIR/vgd_model``), and the summary table is written to
 ``summary.txt`` there.
 
-Each model runs once with its default rules, which must report no error. Each
-earlier rule that the models found faulty is kept behind a boolean constant, and
-the script runs every such variant as well. A variant must fail with its own
-property, so a model that stops finding a known fault also fails the target.
-Every run is stopped after 300 seconds, and a run stopped that way is a failure.
+Each model runs once with its default rules, which must report no error. The
+message model runs a second time with two miss-table entries and without the
+replay (the run ``two_entries``). Each earlier rule found faulty is kept behind
+a boolean constant, and the script runs every such variant as well. A variant
+must fail with its own property, so a model that stops finding a known fault
+also fails the target. Every run is stopped after 300 seconds
+(``MODEL_TIME_LIMIT``, where 0 turns the limit off), and a run stopped that way
+is a failure.
 Deadlock detection runs in its ``stuck`` mode, in which a state with no enabled
 rule is a deadlock. The message model has an explicit ``quiescent`` rule for the
 state in which the request has completed and every channel is empty.
+
+Two more variables serve runs at other sizes. ``MODEL_SIZES`` sets constants of
+the models in every run (for example ``MISSES=2``), and ``MODEL_ONLY`` names
+the runs to make (for example ``vgd_inval_msg_default``). A size or a run name
+that matches nothing fails the target. The summary lists the sizes set in each
+run.
 
 Message model
 -------------
@@ -93,10 +102,10 @@ frames per page            2
 inbound writes             2
 invalidations              2
 epochs                     4
-miss-table entries         1
+miss-table entries         1 (2 in ``two_entries``)
 ATC ways                   1
 micro-TLB entries          1
-replays                    1
+replays                    1 (0 in ``two_entries``)
 ========================== =====
 
 Restrictions
@@ -127,10 +136,13 @@ Restrictions
 11. Inbound misses of a command recorded at 2 MiB merge across its two pages. The RTL
     keys inbound misses at 4 KiB, so it merges fewer of them, but its write-path misses
     still merge at their page size, which this rule stands for.
-12. One miss-table entry. A write that finds the entry busy with another page waits in
-    staging until it frees or the timeout fires. The model with two entries had
-    15.8 million states without the liveness check before the reductions below, and it
-    has not been run with them.
+12. One miss-table entry in the default run. A write that finds the entry busy with
+    another page waits in staging until it frees or the timeout fires. The run
+    ``two_entries`` has two entries, and a write then waits only when both are busy.
+    It has no replay, so a command that lost a write ends with a failed completion
+    once any page response it waits for has arrived, and the replayed writes, their
+    pre-translation and restriction 8 are left out of that run. The sizes of the
+    two-entry model that were tried are given under Results.
 13. The drive posts its CQE in the step of its last data write (see State-space
     reductions).
 
@@ -251,12 +263,18 @@ Fills go before staged lookups. A probe clears its page's set in one cycle. A sw
 clears one set per granted cycle from the shared sweep pointer and completes one lap
 after it joined. The micro-TLB entries of a set are cleared in the cycle that the SRAM
 set is cleared. A refill is dropped when a clear of its page falls between its SRAM read
-and its install. One translation request is outstanding at a time. A probe marks it
-stale when the probe arrives. A sweep marks it when the sweep reaches its page's set,
-and only if the request was sent before the sweep began, so a request sent during the
-lap is not marked. A fill not yet written is marked by the same rule, and a fill already
-waiting when the sweep began counts as sent before it. A stale fill is dropped and
-requested again.
+and its install. One translation request is outstanding at a time. Its completion
+waits as a fill until the port writes it into its set.
+
+The request and the fill are marked stale by the rule of the ATC's miss table. An
+invalidation starts with its first applied item, which is the probe itself or the
+first sweep item after the sweep joined. That item notes a sent request, or a fill
+not yet written, as owed a mark, and a fill keeps the note of its request. A probe
+marks the request and the fill when it is applied. A sweep item marks an owed
+request or fill only in the set that the completion installs into, and the mark
+clears the note. Sending a request clears it as well. An invalidation therefore marks a request
+or a fill at most once, and never one whose request was sent after it started. A
+stale fill is dropped and requested again.
 
 An invalidation whose clears are done joins the open batch in the next cycle. The epoch
 advances from the registered counters when the batch is not empty and the next epoch's
@@ -270,8 +288,8 @@ Sizes
 =========================== =====
 item                        size
 =========================== =====
-pages (4 KiB)               2
-SRAM sets, one way each     2
+pages (4 KiB)               3
+SRAM sets, one way each     3
 micro-TLB entries           1
 bursts                      2
 invalidations               2
@@ -279,6 +297,10 @@ epochs                      4
 outstanding translations    1
 refill pipeline             2 cycles
 =========================== =====
+
+Three sets are the fewest at which a fill can wait for the port while the lap
+reaches its set with its request sent during the lap. At two sets the variant
+``mark_done_unowed`` passes (see Results).
 
 Restrictions
 ~~~~~~~~~~~~
@@ -290,16 +312,26 @@ Restrictions
    and the RTL's rule of marking it at the first of its three sets that the lap reaches
    is modelled only for that set. That a completion of a request sent before the lap,
    installed in a set the lap has already passed, is always marked rests on the
-   argument of the ATC document, section Miss table, not on this model.
-3. The translation agent is a ghost. It returns translations of the current generation,
-   and a translation is revoked once the completion of a later overlapping invalidation
-   has been sent. The model therefore shows that a fill already waiting when a sweep
-   begins must be marked (without that mark it fails), but it cannot show the mark of
-   a fill whose request was sent before the sweep and answered during it.
+   argument of the ATC document, section Miss table, not on this model. For the same
+   reason a sweep reaches the set of a request once per lap, and the model checks the
+   once-per-invalidation rule only as the rule that a request sent after every sweep
+   of the lap began is never marked.
+3. The translation agent is a ghost. A completion carries the translation of the
+   generation at which its request was sent, the oldest the agent could have given,
+   because an invalidation can reach the bridge ahead of an older completion. A
+   translation is revoked once the completion of a later overlapping invalidation
+   has been sent. The model therefore needs the mark of a fill whose request was sent
+   before a sweep began and which was answered during the lap. A copy of the model
+   in which a fill does not keep the note of its request fails the second invariant,
+   and so does a copy whose sweep never marks a fill. The first copy passes with the
+   earlier agent, which answered with the current generation.
 4. Replay, command completion and the per-tag counters are left out. A discarded burst
    simply finishes.
 5. The staged drain has its own path to the master and is never held.
 6. The SRAM holds one way per set. Pins and replacement are in the message model.
+7. The ATS engine's join stages are left out. A sweep joins when it arrives, and its
+   first item is the next sweep item. In the RTL the first item comes later, which
+   only notes more requests as owed.
 
 Properties
 ~~~~~~~~~~
@@ -314,49 +346,87 @@ epoch counters match the counted writes                                    alway
 at most three epochs drain at once                                         always
 write issued under a revoked translation                                   never
 staged write issued under a revoked translation                            never
+sweep marks a request sent after it began                                  never
+sweep marks a fill whose request was sent after it began                   never
 every burst finishes                                                       liveness
 every invalidation completes                                               liveness
 ========================================================================== ==========
 
-The clock rule is always enabled, so deadlock is checked by the two liveness properties.
+The two mark properties read ghost flags, set when a request is sent, that record
+which invalidations had begun by then. A sweep mark of a request or fill that is not
+yet stale must be owed to a sweep of the current lap that began after the request
+was sent. The clock rule is always enabled, so deadlock is checked by the two
+liveness properties.
 
 Results
 -------
 
-The figures below were measured by ``make model`` under ``taskset -c 2-7`` on an
-8-core machine loaded by other work (load average near 30), with rumur 2025.02.02, after
-the state-space reductions. The verifiers were generated with ``--pack-state off`` and
-one checker thread, the message model's rows on the models of commit ``5eb77b9``. The
-models describe the protocol, not the RTL, so later RTL changes do not touch these
-figures unless a model changed with them. CEX means the variant failed with its
-expected property. The pipeline model's rows come from a later ``make model`` run,
-made at low priority on an 8-core machine shared with other work (load average near
-8), after its sweep stopped marking a fill whose request was sent during the lap. The
-message model gave the same state counts in that run.
+The figures below were measured by ``make model`` on commit ``8ce0f28``, on an
+8-core machine shared with other work (load average between 6 and 14), with rumur
+2025.02.02. The verifiers were generated with ``--pack-state off`` and one checker
+thread. The models describe the protocol, not the RTL, so later RTL changes do not
+touch these figures unless a model changed with them. CEX means the variant failed
+with its expected property.
 
 ================ ======================= ======= =========== =======
 model            variant                 result  states      seconds
 ================ ======================= ======= =========== =======
-vgd_inval_msg    default                 PASS    1,368,144   62
+vgd_inval_msg    default                 PASS    1,368,144   56
 vgd_inval_msg    stale_by_address        CEX     2,332       0
 vgd_inval_msg    release_all_waiters     CEX     35,505      1
 vgd_inval_msg    count_at_fill           CEX     16,570      1
-vgd_inval_msg    retry_read_only_hit     CEX     913,709     44
-vgd_inval_pipe   default                 PASS    21,473      6
-vgd_inval_pipe   count_at_issue          CEX     16,853      2
-vgd_inval_pipe   keep_stale_install      CEX     11,689      1
+vgd_inval_msg    retry_read_only_hit     CEX     913,709     37
+vgd_inval_msg    two_entries             PASS    2,120,763   101
+vgd_inval_pipe   default                 PASS    85,996      37
+vgd_inval_pipe   count_at_issue          CEX     62,339      12
+vgd_inval_pipe   keep_stale_install      CEX     43,360      5
+vgd_inval_pipe   mark_sent_unowed        CEX     6,856       0
+vgd_inval_pipe   mark_done_unowed        CEX     30,897      3
 ================ ======================= ======= =========== =======
 
-``make model`` was run again on commit ``0dd144f``, on three CPUs of a machine
-shared with a soak and unit layouts, with the same rumur version. Every variant
-gave the result and state count of the table, and the default runs of the
-message and pipeline models took 71 s and 7 s.
+The message model gave the state counts of its earlier runs, because it has not
+changed. Before the reductions its default run explored 5,441,111 states. About a third of a reduced run is the liveness pass that follows the search.
+The variant ``retry_read_only_hit`` fails a liveness property, which is found only
+after the whole space has been searched, so it takes nearly as long as the default
+run.
 
-Before the reductions the message model's default run explored 5,441,111 states and
-took 492 s on its own on the same machine. About a third of a reduced run is the
-liveness pass that follows the search. The variant ``retry_read_only_hit`` fails a liveness
-property, which is found only after the whole space has been searched, so it takes
-nearly as long as the default run.
+The two-entry message model was tried at the sizes below, on the same commit and
+machine. The size without the replay is the run ``two_entries`` of the table above.
+The other two were run by ``make model`` with ``MODEL_ONLY=vgd_inval_msg_default``
+and the sizes in ``MODEL_SIZES``, the full size with ``MODEL_TIME_LIMIT=0``. The
+full size passes but runs past the five-minute limit, so ``make model`` runs the
+size without the replay. Before the reductions the full size had 15.8 million
+states without the liveness check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 14 9 41
+
+   * - sizes
+     - result
+     - states
+     - seconds
+     - left out, beyond the default run
+   * - ``MISSES=2``
+     - PASS
+     - 6,027,877
+     - 333
+     - nothing
+   * - ``MISSES=2 REPLAY_LIMIT=0``
+     - PASS
+     - 2,120,763
+     - 101
+     - the replay, with its pre-translation and replayed writes
+   * - ``MISSES=2 INVALS=1``
+     - PASS
+     - 141,732
+     - 5
+     - a second invalidation, so no two invalidations meet in one run
+
+The pipeline model was also run at two sets
+(``MODEL_SIZES=PAGES=2``). Its default run passed with 21,158 states in 6 s and
+``mark_sent_unowed`` failed as expected, but ``mark_done_unowed`` passed, which
+is why the model has three sets.
 
 Counterexamples and the rules that close them
 ---------------------------------------------
@@ -389,6 +459,12 @@ default is the fixed rule.
    * - ``keep_stale_install`` (``DROP_STALE_INSTALL``, pipeline)
      - no cached translation survives its invalidation completion
      - A staged burst reads page 1 from the SRAM. A probe of page 1 clears the set in the next cycle, and the refill installs page 1 in the micro-TLB a cycle later. Closed by dropping an install when a covering clear fell between its read and its install.
+   * - ``mark_sent_unowed`` (``MARK_SENT_ONCE``, pipeline)
+     - sweep marks a request sent after it began
+     - A burst to page 1 arrives with a probe of page 1, which clears set 1. A sweep arrives, and its first item clears set 0 while the burst, staged with set 1 empty, sends its request. The next item reaches set 1 and marks that request, which the agent answers with a translation newer than the sweep. In the RTL each of a request's three sets marked it again. Closed by marking only a request that its invalidation's first item found sent, once, and by clearing that note when a request is sent.
+   * - ``mark_done_unowed`` (``MARK_DONE_ONCE``, pipeline)
+     - sweep marks a fill whose request was sent after it began
+     - Bursts to pages 1 and 2 arrive, and a probe of page 1 clears set 1. A sweep arrives and its first item clears set 0. The burst to page 1, staged with set 1 empty, sends its request after that item. A staged lookup of page 2 takes the port in the next cycle, the completion arrives, and the sweep's item for set 1 then marks the fill waiting to be written. Closed by marking a fill only when it was waiting at the sweep's first item or its request was noted as owed.
 
 The counterexample traces are in the ``.log`` file of each variant under
 ``$MODEL_BUILD``.
