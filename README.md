@@ -151,14 +151,14 @@ documents, scripts and the layout settings only.
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,015 of 1,017), branch 99.9% (1,558 of 1,560); 96 of 100 cover points hit, the other four listed | `make coverage` |
 | formal proofs | every property | 19 of 19 proved | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 51 rows: 48 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| protocol models | no invariant or deadlock failure | message model 1,368,144 states, pipeline model 21,473 states, both pass; each earlier rule fails as expected | `make model` |
+| protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
 | soak, both builds | 50 new seeds of every random test, none failing | 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed | `make soak` |
 | CI, wall clock | 30 minutes on eight cores, under 120 on two | 21.7 minutes on eight cores, 50.7 minutes on two | `.ci/run` |
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
 `.ci/run` come from the CI runs of commit cf8a2a6 on clean clones with an empty
 home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis, the gate-level checks and the
-soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 0dd144f. The
+soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 8ce0f28. The
 inbound router was laid out on c912ac1, and every other unit's layout of the
 release RTL comes from an earlier commit whose RTL of that unit is unchanged
 (Synthesis, section Layout). The throughput figures come from a 30,000-cycle
@@ -270,8 +270,14 @@ Verification:
   miss timeout and the beat free lists out, and stand only together. The order
   of cuts is proven on the splitter's output block. Proofs of blocks sized by
   the package use a copy with small sizes (Formal proofs document).
-- The Murphi message model is cut to one miss-table entry, and the model with
-  two entries has not been run since (Protocol models, section State-space reductions).
+- The Murphi message model runs with two miss-table entries in `make model` only
+  without the replay. With the replay it passes with 6,027,877 states but takes
+  333 s (`make model` with `MODEL_SIZES=MISSES=2` and no time limit), past the
+  five-minute limit, so it is not part of the default target (Protocol models,
+  section Results).
+- The pipeline model gives each translation request one set, so the mark at the
+  first of the three sets that a sweep reaches is argued in the ATC document, not
+  model-checked (Protocol models, section Pipeline model).
 - Mutants m24 and m37 are waived as equivalent by reading the RTL, and no
   equivalence proof was run for them.
 - The inbound unit testbench's script prints only result lines, so a mutant that
