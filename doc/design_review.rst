@@ -303,7 +303,11 @@ does, and each test checks that statement.
      - ATC unit test ``sweep_resend``, which answers a request between the
        sweep's visits to its three sets and fails if a page sent before the
        sweep is requested more than twice or one sent during it more than
-       once. ``inv_latency_random`` is run but checks only chains of requests
+       once. Pipeline model (make model), which checks that a sweep never
+       marks a request, or a completion waiting for its install, sent after
+       the sweep began. Its variants ``mark_sent_unowed`` and
+       ``mark_done_unowed`` keep the earlier rules and fail that check.
+       ``inv_latency_random`` is run but checks only chains of requests
        for a page that outlast the 256-cycle staging limit, and allows two
        requests plus two for each covering invalidation, so the chain of four
        from one invalidation passes. Its staging timeouts are printed, not
