@@ -69,12 +69,13 @@ The bridge side holds:
 
 * the ATC as one set of one way, with its pin count;
 * one micro-TLB entry, refilled on an SRAM hit;
-* one miss-table entry with stale marking and miss merging;
+* one miss-table entry (two in the run ``two_entries``) with stale marking and miss
+  merging;
 * invalidation slots, applied on receipt, batched into epochs and completed once the
   older epochs drain;
 * the 2-bit epoch with one counter per epoch;
 * one command of two inbound writes, one to each page, with its per-tag outstanding-write
-  count, its CQE, its replay mark and one replay.
+  count, its CQE, its replay mark and one replay (none in ``two_entries``).
 
 Pre-translation looks up page 0 without a known size. It pins the entry it finds and
 records the page size in the tag table. Inbound lookups take an entry of any size that
