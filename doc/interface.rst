@@ -1050,7 +1050,8 @@ close them). The checks established the rules below, which the design keeps.
    sent after the invalidation started to be applied. A sweep marks such a
    request when it visits the first of the three sets its completion can be
    installed in after the invalidation joined the sweep. A completion taken
-   before that visit is cleared later in the same lap. A translation request is
+   before that visit is cleared later in the same lap if it was installed
+   before the visit, and is not installed if the visit marked it first. A translation request is
    therefore sent again at most once for each invalidation that covers it, where
    invalidations that share a sweep cover their merged range. Ranges of more than
    4 KiB, ranges with pasid_valid 0, whole-PASID and global invalidations are
