@@ -171,21 +171,29 @@ first, because a record cannot be written to a misaligned cpl_va.
 Order Result       Check
 ===== ============ ====================================================
 1     CPL_ALIGN    cpl_va[3:0] is not zero: the ring halts instead
-2     RESERVED     flags[7:1], byte 3, bytes 18-19, pasid[31:20] or bytes 42-63
-                   non-zero
+2     RESERVED     flags[7:2], byte 3, pasid[31:20] or bytes 42-63 non-zero,
+                   or bytes 18-19 non-zero without flag SGL
 3     OPCODE       opcode is not READ (nor WRITE in the read-write build)
 4     DRIVE        ssd >= 8 or the drive is disabled
 4a    (contained)  the drive is contained: status DRIVE_CONTAINED, detail 0
 5     NSID         nsid is 0 or above NS_COUNT
 6     PASID        pasid differs from the ring's PASID
-7     DST_ALIGN    dst_va not a multiple of 2^lba_shift
-8     LENGTH       slba + nlb, or dst_va + (nlb + 1) x 2^lba_shift - 1,
-                   exceeds 2^64 - 1
+7     DST_ALIGN    without flag SGL, dst_va not a multiple of 2^lba_shift
+7     SGL_SEGMENT  with flag SGL, dst_va[3:0] non-zero or dst_va[11:0] +
+                   16 x (sgl_count + 1) above 4,096
+8     LENGTH       slba + nlb exceeds 2^64 - 1, or without flag SGL
+                   dst_va + (nlb + 1) x 2^lba_shift - 1 does
 ===== ============ ====================================================
 
 Both overflow checks look only at a carry out of the low part (16 bits for slba,
 32 bits for dst_va) together with all upper bits set, because nlb is 16 bits and
-the byte span is below 2^32.
+the byte span is below 2^32. The first segment is checked in 16-byte units as
+dst_va[11:4] + sgl_count <= 255, a 17-bit sum, so every 16-bit count is
+covered without overflow.
+
+A valid descriptor with flag SGL reaches the splitter with ``sgl`` set and
+``sgl_bytes`` = 16 x (sgl_count + 1), which is 16 to 4,096. Without the flag
+both fields are zero.
 
 The open carries the ring's PASID rather than the descriptor's, so a record is
 never written into another address space. ``irq`` is flags[0] and the ring's
@@ -301,6 +309,10 @@ a_reads_count       the unit's read count equals the checker's
 a_open_stable       ``open`` holds valid and data until ready
 a_request_stable    ``request`` holds valid and data until ready
 a_request_opened    a request's RID was opened (non-immediate) before it
+a_sgl_segment       a request with ``sgl`` has a 16-byte aligned dst_va and
+                    ``sgl_bytes`` a non-zero multiple of 16 that keeps the
+                    first segment inside its page
+a_sgl_bytes         ``sgl_bytes`` is zero on a request without ``sgl``
 a_accepted_room     the consumed-descriptor queue has room on every push
 a_release_count     no release for a ring with no request outstanding
 a_rid_count         never more than 1,024 free RIDs
@@ -334,8 +346,9 @@ Every test checks continuously:
 
 * opens arrive for each ring in ring order and only for consumed descriptors,
   with the fields, status, detail, PASID and interrupt flag of the model;
-* each valid open is followed by a request with the same RID and fields, no RID
-  is used twice, and requests in flight never exceed a ring's CREDIT;
+* each valid open is followed by a request with the same RID and fields
+  (``sgl`` and ``sgl_bytes`` included), no RID is used twice, and requests in
+  flight never exceed a ring's CREDIT;
 * every read is 128-byte aligned, four beats at most, inside one 512-byte group
   and inside its ring, uses an ID not outstanding, and none starts before 1,024
   cycles after reset;
@@ -351,10 +364,17 @@ Test                        Stimulus
 =========================== ============================================
 basic_flow                  four rings, batches of 1 to 32
 init_window                 doorbell during RID initialization
-validation                  31 edited descriptors reaching every detail code,
+validation                  49 edited descriptors reaching every detail code,
                             priority between checks and boundary values, and
-                            a WRITE that must reach the splitter as a WRITE
-                            in the read-write build only
+                            two WRITEs (one with a list) that must reach the
+                            splitter as WRITEs in the read-write build only.
+                            The 18 list cases cover segments that end exactly
+                            at the page end or 16 bytes past it, 256 and 257
+                            descriptors, counts up to 0xffff, an 8-byte
+                            aligned segment, a dst_va near 2^64, and
+                            SGL_SEGMENT against the checks before and after
+                            it. The number of list requests that reach the
+                            splitter is checked.
 contained_drive             11 descriptors on contained, disabled and other
                             drives, with reserved, opcode, NSID, PASID and
                             alignment errors, six expected DRIVE_CONTAINED
@@ -371,7 +391,9 @@ disable_and_head_write      doorbell to a disabled ring, disable in mid-traffic,
                             head write, restart
 global_enable               CTRL.enable low holds every read
 random_traffic_a, _b, _c    64 rings with random size, credit, weight and
-                            enable, 15% invalid descriptors, misaligned cpl_va,
+                            enable, 20% descriptors with a list (about one in
+                            eight of them with a first segment past its page),
+                            15% invalid descriptors, misaligned cpl_va,
                             fetch errors, random halts, back-pressure
 reset_mid_traffic           reset under traffic, doorbell in the first cycle
                             after reset, traffic again
@@ -391,6 +413,10 @@ of commit 8000bb8, whose RTL is that of f44da44 (Viborg-GDS test plan, section
 Top-level tests, Results). load_sizing was added after that run, and
 ``dv/unit/ring/run.sh`` on commit 264d7ac, whose RTL is also that of f44da44,
 passed all seventeen in both builds (34 runs).
+
+With the list checks, ``dv/unit/ring/run.sh`` passed all seventeen in both
+builds (34 runs). The same run on a copy whose page check allowed segments of
+up to 8 KiB failed validation and the three random traffic tests.
 
 Known limits
 ------------

@@ -135,6 +135,20 @@ module vgd_ring_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     request_valid && request_ready |-> opened[request_data.rid]);
 
+  // a list request names a first segment that fits its page
+  a_sgl_segment :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    request_valid && request_data.sgl |-> request_data.dst_va[3:0] == 4'h0 && request_data.sgl_bytes[3:0] == 4'h0 &&
+      request_data.sgl_bytes != '0 && 32'(request_data.dst_va[11:0]) + 32'(request_data.sgl_bytes) <= 32'd4096);
+
+  a_sgl_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    request_valid && !request_data.sgl |-> request_data.sgl_bytes == '0);
+
+  sgl_request_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    request_valid && request_ready && request_data.sgl && request_data.sgl_bytes == 13'd4096);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       opened <= '0;

@@ -11,7 +11,7 @@ module vgd_ring_out
     input  logic                      push,
     output logic                      push_ready,
     input  logic        [ RING_W-1:0] push_ring,
-    // reserved fields and flags other than the interrupt are checked upstream
+    // reserved fields and flags other than the interrupt and SGL are checked upstream
     /* verilator lint_off UNUSEDSIGNAL */
     input  descriptor_t               push_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -46,6 +46,8 @@ module vgd_ring_out
     logic [63:0] slba;
     logic [NLB_W-1:0] nlb;
     logic [63:0] dst_va;
+    logic sgl;
+    logic [SGL_SEG_BYTES_W-1:0] sgl_bytes;
   } accepted_t;
 
   // accepted descriptors wait here for a rid
@@ -73,6 +75,9 @@ module vgd_ring_out
     accepted.slba = push_desc.slba;
     accepted.nlb = push_desc.nlb;
     accepted.dst_va = push_desc.dst_va;
+    accepted.sgl = push_desc.flags[FLAG_SGL];
+    accepted.sgl_bytes = '0;
+    if (push_desc.flags[FLAG_SGL]) accepted.sgl_bytes = {9'(push_desc.sgl_count_m1[7:0]) + 9'd1, 4'h0};
   end
 
   vgd_fifo #(
@@ -114,6 +119,8 @@ module vgd_ring_out
     request_entry.dst_va = out_head.dst_va;
     request_entry.pasid = out_head.pasid;
     request_entry.cpl_va = out_head.cpl_va;
+    request_entry.sgl = out_head.sgl;
+    request_entry.sgl_bytes = out_head.sgl_bytes;
   end
 
   vgd_fifo #(

@@ -34,6 +34,8 @@ constexpr uint8_t kDetailNsid = 0x04;
 constexpr uint8_t kDetailPasid = 0x05;
 constexpr uint8_t kDetailDstAlign = 0x06;
 constexpr uint8_t kDetailLength = 0x07;
+constexpr uint8_t kDetailSglSegment = 0x08;
+constexpr uint8_t kFlagSgl = 0x02;
 constexpr uint8_t kHaltFetchError = 0x01;
 constexpr uint8_t kHaltCplAlign = 0x02;
 
@@ -57,6 +59,10 @@ struct Desc {
   uint32_t nlb() const { return static_cast<uint32_t>(get(16, 2)); }
   uint32_t pasid() const { return static_cast<uint32_t>(get(20, 4) & 0xfffff); }
   uint64_t dst_va() const { return get(24, 8); }
+  bool sgl() const { return (bytes[1] & kFlagSgl) != 0; }
+  uint32_t sgl_count() const { return static_cast<uint32_t>(get(18, 2)); }
+  // first segment in bytes, 16 to 1 MiB before the page check
+  uint32_t sgl_bytes() const { return 16 * (sgl_count() + 1); }
   uint64_t cpl_va() const { return get(32, 8); }
   uint32_t cpl_tag() const { return static_cast<uint32_t>(get(40, 2)); }
 };
@@ -83,12 +89,13 @@ enum class Outcome { kValid, kInvalid, kContained, kHaltAlign };
 // set from the model's WRITE_PATH parameter; the read-write build also accepts WRITE
 bool write_path = false;
 uint64_t write_requests = 0;
+uint64_t sgl_requests = 0;
 
 // validation as the specification orders it
 Outcome classify(const Desc& d, const RingCfg& ring, const DriveCfg* drives, uint8_t* detail) {
   *detail = kDetailNone;
   if (d.cpl_va() & 0xf) return Outcome::kHaltAlign;
-  bool reserved = (d.flags() & 0xfe) || d.bytes[3] || d.get(18, 2) || (d.get(20, 4) >> 20);
+  bool reserved = (d.flags() & 0xfc) || d.bytes[3] || (!d.sgl() && d.sgl_count()) || (d.get(20, 4) >> 20);
   for (int i = 42; i < 64; i++) reserved = reserved || d.bytes[i];
   if (reserved) {
     *detail = kDetailReserved;
@@ -108,8 +115,10 @@ Outcome classify(const Desc& d, const RingCfg& ring, const DriveCfg* drives, uin
     unsigned __int128 bytes = static_cast<unsigned __int128>(d.nlb() + 1) << shift;
     unsigned __int128 last_byte = static_cast<unsigned __int128>(d.dst_va()) + bytes - 1;
     unsigned __int128 limit = static_cast<unsigned __int128>(1) << 64;
-    if (d.dst_va() % (1ull << shift)) *detail = kDetailDstAlign;
-    else if (last_lba >= limit || last_byte >= limit) *detail = kDetailLength;
+    bool segment_bad = (d.dst_va() % 16) || (d.dst_va() & 0xfff) + d.sgl_bytes() > 4096;
+    if (d.sgl() && segment_bad) *detail = kDetailSglSegment;
+    else if (!d.sgl() && d.dst_va() % (1ull << shift)) *detail = kDetailDstAlign;
+    else if (last_lba >= limit || (!d.sgl() && last_byte >= limit)) *detail = kDetailLength;
   }
   return *detail == kDetailNone ? Outcome::kValid : Outcome::kInvalid;
 }
@@ -153,6 +162,7 @@ struct Settings {
   int release_delay_max = 40;
   int fetch_error_permille = 0;
   int invalid_percent = 0;
+  int sgl_percent = 0;
   int misaligned_permille = 0;
   int cpl_halt_permille = 0;
   int clear_delay = 20;
@@ -220,6 +230,7 @@ class Bench {
     d.set(32, 8, 0x7f0000000000ull + (((h >> 30) & 0xfffff) << 4));
     d.set(40, 2, index);
     uint64_t h2 = mix(h);
+    if (static_cast<int>((h2 >> 40) % 100) < settings.sgl_percent) make_sgl(&d, mix(h2));
     if (static_cast<int>(h2 % 100) < settings.invalid_percent) corrupt(&d, h2 >> 8);
     if (static_cast<int>((h2 >> 20) % 1000) < settings.misaligned_permille) {
       d.set(32, 8, d.cpl_va() | (1 + ((h2 >> 32) % 15)));
@@ -227,10 +238,22 @@ class Bench {
     return d;
   }
 
+  // a first segment anywhere in its page, one in eight of them past the page end, and a few oversized counts
+  static void make_sgl(Desc* d, uint64_t h) {
+    uint32_t offset = static_cast<uint32_t>(h % 256) * 16;
+    uint32_t room = (4096 - offset) / 16;
+    uint32_t count = 1 + static_cast<uint32_t>((h >> 8) % room);
+    if ((h >> 24) % 8 == 0) count = room + 1 + static_cast<uint32_t>((h >> 28) % 4);
+    if ((h >> 32) % 64 == 0) count = 0x10000 - static_cast<uint32_t>((h >> 40) % 300);
+    d->bytes[1] |= kFlagSgl;
+    d->set(18, 2, count - 1);
+    d->set(24, 8, (d->dst_va() & ~0xfffull) | offset | ((h >> 48) % 32 == 0 ? 8 : 0));
+  }
+
   static void corrupt(Desc* d, uint64_t h) {
     switch (h % 9) {
       case 0: d->bytes[42 + (h >> 4) % 22] = 1; break;
-      case 1: d->bytes[1] |= 2; break;
+      case 1: d->bytes[1] |= static_cast<uint8_t>(4 << ((h >> 8) % 6)); break;
       case 2: d->bytes[0] = (h >> 8) & 1 ? 0x01 : 0x7f; break;
       case 3: d->bytes[2] = 8 + ((h >> 8) % 3); break;
       case 4: d->set(4, 4, (h >> 8) & 1 ? 0 : 5); break;
@@ -615,7 +638,12 @@ class Bench {
         top_->request_pasid != d.pasid() || top_->request_cpl_va != d.cpl_va()) {
       fail("request fields differ from the descriptor");
     }
+    if (top_->request_sgl != d.sgl() || top_->request_sgl_bytes != (d.sgl() ? d.sgl_bytes() : 0u)) {
+      fail("request sgl " + std::to_string(top_->request_sgl) + " bytes " + std::to_string(top_->request_sgl_bytes) +
+           ", expected " + std::to_string(d.sgl()) + " " + std::to_string(d.sgl() ? d.sgl_bytes() : 0u));
+    }
     if (d.opcode() == 0x01) write_requests++;
+    if (d.sgl()) sgl_requests++;
     opens_.erase(expected.rid);
     schedule_release(expected.rid, expected.ring);
   }
@@ -815,6 +843,25 @@ void test_validation(Bench& b) {
       [](Desc* d) { d->set(24, 8, 0x7f2000000001ull); d->set(8, 8, 0xffffffffffffffffull); d->set(16, 2, 1); },
       [](Desc* d) { d->bytes[1] = 1; },
       [](Desc* d) { d->bytes[1] = 0; d->set(40, 2, 0xbeef); },
+      // scatter-gather lists: the first segment replaces DST_ALIGN, and LENGTH leaves dst_va out
+      [](Desc* d) { d->bytes[1] = 0x03; d->set(18, 2, 0xff); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(24, 8, 0x7f2000000ff0ull); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(24, 8, 0x7f2000000010ull); d->set(18, 2, 0xfe); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(24, 8, 0x7f2000000010ull); d->set(18, 2, 0xff); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(24, 8, 0x7f2000000ff0ull); d->set(18, 2, 1); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(24, 8, 0x7f2000000008ull); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(18, 2, 0x100); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(18, 2, 0xffff); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(24, 8, 0x7f2000000ff0ull); d->set(18, 2, 0xffff); },
+      [](Desc* d) { d->bytes[1] = 0x06; },
+      [](Desc* d) { d->bytes[1] = 0x02; d->bytes[3] = 1; d->set(18, 2, 0xffff); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(4, 4, 0); d->set(24, 8, 0x7f2000000008ull); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(20, 4, 0x101); d->set(18, 2, 0xffff); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(24, 8, 0xfffffffffffff000ull); d->set(16, 2, 0xffff); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(8, 8, 0xffffffffffffff00ull); d->set(16, 2, 0x100); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->set(8, 8, 0xffffffffffffff00ull); d->set(16, 2, 0x100); d->set(18, 2, 0x100); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->bytes[0] = 0x01; d->set(18, 2, 7); },
+      [](Desc* d) { d->bytes[1] = 0x02; d->bytes[2] = 5; d->set(18, 2, 0xffff); },
   };
   uint16_t index = 0;
   for (const auto& edit : cases) {
@@ -834,23 +881,31 @@ void test_validation(Bench& b) {
     index++;
   }
   uint64_t expected_invalid = 0;
+  uint64_t expected_sgl = 0;
   std::set<uint8_t> details;
   for (const auto& entry : b.overrides) {
     uint8_t detail = 0;
-    if (classify(entry.second, b.rings_[0], b.drives_, &detail) == Outcome::kInvalid) expected_invalid++;
+    Outcome outcome = classify(entry.second, b.rings_[0], b.drives_, &detail);
+    if (outcome == Outcome::kInvalid) expected_invalid++;
+    if (outcome == Outcome::kValid && entry.second.sgl()) expected_sgl++;
     details.insert(detail);
   }
-  if (details.size() != 8) b.fail("validation cases do not reach every detail code");
+  if (details.size() != 9) b.fail("validation cases do not reach every detail code");
   write_requests = 0;
+  sgl_requests = 0;
   b.run(1100);
   b.doorbell(0, index);
   b.run_until_drained(20000);
   if (b.invalid_seen() != expected_invalid) {
     b.fail("invalid count " + std::to_string(b.invalid_seen()) + ", expected " + std::to_string(expected_invalid));
   }
-  // the one WRITE case on an enabled drive reaches the splitter, with its opcode, in the read-write build only
-  if (write_requests != (write_path ? 1u : 0u)) {
+  // the two WRITE cases on an enabled drive reach the splitter, with their opcode, in the read-write build only
+  if (write_requests != (write_path ? 2u : 0u)) {
     b.fail(std::to_string(write_requests) + " WRITE requests passed to the splitter");
+  }
+  if (sgl_requests != expected_sgl) {
+    b.fail(std::to_string(sgl_requests) + " SGL requests passed to the splitter, expected " +
+           std::to_string(expected_sgl));
   }
 }
 
@@ -1084,6 +1139,7 @@ void test_global_enable(Bench& b) {
 
 void test_random_traffic(Bench& b) {
   b.reset();
+  sgl_requests = 0;
   for (int r = 0; r < kRings; r++) {
     b.rings_[r].size = 3 + b.rng()() % 5;
     b.rings_[r].credit = 1 + b.rng()() % 40;
@@ -1093,6 +1149,7 @@ void test_random_traffic(Bench& b) {
   }
   b.drives_[b.rng()() % kDrives].enable = false;
   b.settings.invalid_percent = 15;
+  b.settings.sgl_percent = 20;
   b.settings.misaligned_permille = 8;
   b.settings.fetch_error_permille = 15;
   b.settings.cpl_halt_permille = 2;
@@ -1109,6 +1166,7 @@ void test_random_traffic(Bench& b) {
   uint64_t total = 0;
   for (int r = 0; r < kRings; r++) total += b.open_count(r);
   if (total < 2000) b.fail("random traffic moved too little: " + std::to_string(total));
+  if (sgl_requests < total / 20) b.fail("only " + std::to_string(sgl_requests) + " SGL requests in random traffic");
 }
 
 void test_reset_mid_traffic(Bench& b) {

@@ -73,6 +73,8 @@ module tb_ring_top
     output logic [       63:0] request_dst_va,
     output logic [PASID_W-1:0] request_pasid,
     output logic [       63:0] request_cpl_va,
+    output logic               request_sgl,
+    output logic [       12:0] request_sgl_bytes,
 
     input  logic              release_valid,
     output logic              release_ready,
@@ -178,6 +180,8 @@ module tb_ring_top
   assign request_dst_va = request.data.dst_va;
   assign request_pasid = request.data.pasid;
   assign request_cpl_va = request.data.cpl_va;
+  assign request_sgl = request.data.sgl;
+  assign request_sgl_bytes = request.data.sgl_bytes;
 
   assign release_rid.valid = release_valid;
   assign release_ready = release_rid.ready;
