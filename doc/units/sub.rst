@@ -62,6 +62,22 @@ A list read returns entry i as the page first + 1 + i while that page is at most
 the last page, and zero after it. Entry 0 is therefore the second page of the
 command, as NVMe requires when PRP2 is a list pointer.
 
+A command with ``sgl`` set (its drive has FORMAT[24] set) gets an SGL data
+pointer instead. The entry then differs from a PRP entry in three fields:
+
+====== ===========================================================
+Dwords Contents
+====== ===========================================================
+0      PSDT 01 in bits [15:14]
+8      command length in bytes
+9      zero, the identifier of a Data Block with sub-type address
+====== ===========================================================
+
+Dwords 6 and 7 still carry the aperture address of the first byte, and PRP2 is
+not written. The page memory is written for such a command too. Its list is
+never read because the inbound router refuses list reads of a tag with an SGL
+data pointer.
+
 Admin entries (mailbox commands from the registers and Aborts from the recovery
 unit) are written at the admin tail as they arrive. Their senders set the CID:
 0x8000 for the mailbox, 0x4000 + tag for an Abort.
@@ -160,15 +176,18 @@ flops leave their reset values at the next edge. The harness plays the splitter,
 queue reads and the upstream port. It checks every reservation against its own
 occupancy model (granted exactly while occupied + reserved < depth - 1), every
 entry and list entry read back through the aperture against entries it builds
-from the command, every doorbell's fields and strobes, that no queue has two
+from the command (one command in four has an SGL data pointer), every
+doorbell's fields and strobes, that no queue has two
 doorbells outstanding, and that after traffic stops the last doorbell of every
 queue carries its tail.
 
 ===================================== ==============================================
 Test                                  Content
 ===================================== ==============================================
-sub_random_light_backpressure         random traffic, 90% ready on the outputs
-sub_random_heavy_backpressure         random traffic, 25% ready, long B delays
+sub_random_light_backpressure         random traffic, 90% ready on the outputs,
+                                      at least 50 SGL entries read and compared
+sub_random_heavy_backpressure         random traffic, 25% ready, long B delays,
+                                      at least 50 SGL entries read and compared
 sub_reservation_limits                depths 2 to 128, reserve until refused, free
 sub_admin_mailbox                     fill every admin SQ to seven, entry held
 sub_reenable_restarts_queues          disable and re-enable two drives, new depth
@@ -180,3 +199,7 @@ Entries of the I/O SQ are compared only while they lie between head and tail,
 and a list is compared only for a tag whose command is still in the queue. Both
 are compared only once a doorbell covering the entry has been received, because
 a drive reads no entry before its doorbell.
+
+``dv/unit/sub/run.sh`` passed all six tests with SGL data pointers in the
+random traffic. The same run on a copy whose dword 8 carried the length minus
+one failed five of them on the entries read back.

@@ -189,13 +189,19 @@ module vgd_sub
       };
   end
 
+  // an SGL data pointer is one Data Block over the command's window, identifier 0 in dword 9
   always_comb begin
     sqe = '0;
     sqe[7:0] = cmd.opcode;
     sqe[31:16] = cid;
     sqe[63:32] = cmd.nsid;
     sqe[255:192] = prp1;
-    sqe[319:256] = prp2;
+    if (cmd.sgl) begin
+      sqe[15:14] = 2'b01;
+      sqe[287:256] = 32'(cmd.length);
+    end else begin
+      sqe[319:256] = prp2;
+    end
     sqe[383:320] = cmd.slba;
     sqe[399:384] = cmd.nlb;
   end

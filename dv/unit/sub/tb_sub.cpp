@@ -51,6 +51,7 @@ struct Command {
   uint32_t nsid;
   uint64_t slba;
   int nlb, offset, length;
+  bool sgl = false;
 };
 
 struct ReadExpect {
@@ -131,6 +132,7 @@ class Bench {
   bool rung_any[kQueues] = {};
   uint64_t doorbells = 0;
   uint64_t beats_seen = 0;
+  uint64_t sgl_entries_read = 0;
   uint64_t grants = 0;
 
   bool fail(const std::string& why) {
@@ -242,7 +244,12 @@ class Bench {
     uint64_t prp2 = 0;
     if (pages == 2) prp2 = window + (uint64_t(first + 1) << 12);
     if (pages >= 3) prp2 = (aperture << 27) + (uint64_t(1016 + c.tag / 128) << 17) + 0x10000 + 0x8000 + (c.tag % 128) * 256;
-    put_le(b, 32, 8, prp2);
+    if (c.sgl) {
+      b[1] |= 0x40;
+      put_le(b, 32, 4, uint32_t(c.length));
+    } else {
+      put_le(b, 32, 8, prp2);
+    }
     put_le(b, 40, 8, c.slba);
     put_le(b, 48, 4, uint32_t(c.nlb));
     return b;
@@ -276,6 +283,7 @@ class Bench {
     c.offset = offset;
     c.length = span;
     c.nlb = span / 512 - 1;
+    c.sgl = rnd(4) == 0;
     return c;
   }
 
@@ -290,6 +298,7 @@ class Bench {
     put_bits(w, 155, 3, uint64_t(c.drive));
     put_bits(w, 158, 6, uint64_t(c.generation));
     put_bits(w, 164, 10, uint64_t(c.tag));
+    put_bits(w, 174, 1, uint64_t(c.sgl));
   }
 
   // aperture read of a drive region, expectations taken at acceptance
@@ -323,6 +332,7 @@ class Bench {
           if (e < depth[chunk] && sq_version[chunk][e] && sq_version[chunk][e] <= published[chunk] && e != tail[chunk] && ((e - head[chunk] + depth[chunk]) % depth[chunk]) < occupied(chunk)) {
             for (int i = 0; i < 64; i++) data[h * 64 + i] = sq[chunk][e][i];
             for (int j = 0; j < 8; j++) check[h * 8 + j] = true;
+            if (sq[chunk][e][1] & 0x40) sgl_entries_read++;
           }
         }
       } else if (co >= 0x3000 && co < 0x3200) {
@@ -667,6 +677,7 @@ Result test_random(uint32_t seed, double rdy) {
   b.reset(4);
   bool ok = b.run(20000) && b.drain(4000);
   if (ok && (b.doorbells < 100 || b.beats_seen < 500 || b.grants < 500)) return {false, "too little traffic"};
+  if (ok && b.sgl_entries_read < 50) return {false, "only " + std::to_string(b.sgl_entries_read) + " SGL entries read"};
   return finish(b, ok);
 }
 
