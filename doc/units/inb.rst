@@ -30,8 +30,8 @@ vgd_inb_issue       one per output master: ID pool, AW queue, beat queue, B
                     handling and epoch release
 vgd_inb_count       per-tag counters, fence, live, fenced, replay and aborted
                     bits, command generations, abort and read marks
-vgd_inb_read        AR decode, aperture reads, forwarding to the write path,
-                    R ordering
+vgd_inb_read        AR decode, aperture reads, SGL data pointer bits,
+                    forwarding to the write path, R ordering
 vgd_inb_pick        lowest set bit of a vector, 32-bit groups with a summary
 vgd_inb_slot_fifo   slot-number queue with two push ports
 vgd_inb_checker     bound assertions (simulation only)
@@ -201,7 +201,12 @@ enabled drive that is not contained and one of the following holds.
   is below the depth.
 * Admin SQ of the drive's own chunk, within its 512 bytes.
 * PRP lists, where every list touched (at most three) belongs to a live tag of
-  the reading drive.
+  the reading drive whose command has PRP data pointers.
+
+A command with an SGL data pointer has no PRP list. The read path keeps one bit
+per tag, written from the tag entry's ``sgl`` on every ``tag_write``, and a list
+of a tag with the bit set fails the list check above. Such a read is refused like a read of a list of a free tag. The
+bit is not reset, because it is read only together with the tag's live bit.
 
 In the read-write build a read of a data window (an aperture address outside
 every control chunk) is forwarded to the write path when it is a legal burst of
@@ -364,6 +369,7 @@ live, replay, aborted,     8 x 1,024 bits    flops
 armed, done, fenced,
 fresh bits
 tag drive copy             1,024 x 3 bits    flops
+SGL data pointer bits      1,024 x 1 bit     flops (in ``vgd_inb_read``)
 read order queue           4 x 19 bits       flops
                            (64 x 20 in the
                            read-write build)
@@ -462,7 +468,9 @@ low from the second edge with ``rst_n`` low until the second edge with ``rst_n``
 high, and it starts traffic in the cycle after that edge.
 
 All 98 tests passed under ``make test`` in the CI run of commit ``8000bb8``, 45
-in the read-only build and 53 in the read-write build.
+in the read-only build and 53 in the read-write build. With sgl_list_refused
+added, ``dv/unit/inb/run.sh`` passed all 100 (46 and 54). A copy whose list
+check ignored the bit of the middle list failed sgl_list_refused.
 
 =================== ============================================================
 Test                Checks
@@ -471,6 +479,12 @@ decode_errors       every DECERR and SLVERR case of the write decode
 hit_routes          4 KiB, 64 KiB and 2 MiB pages, both routes, partial strobes
 cqe_forward         I/O and admin CQ entries, partial entry, depth, order
 aperture_reads      SQ, admin SQ and PRP reads, refusals, R order and data
+sgl_list_refused    list reads of commands with an SGL data pointer refused
+                    alone, first, last and in the middle of a three-list
+                    burst, while PRP lists beside them are forwarded; a tag
+                    that changes between the two kinds; 300 random list
+                    reads over 64 tags of which about one in three has an
+                    SGL data pointer
 fence               fence of an idle tag within 12 cycles, fence held by B
 miss_fill           misses filled within the timeout
 miss_fault_replay   NOT_PRESENT or FAULT fill, replay mark, later write dropped

@@ -30,6 +30,10 @@ module vgd_inb_read
     input logic [     SQ_IDX_W-1:0] drive_depth_m1 [NUM_DRIVES],
     input logic [   NUM_DRIVES-1:0] contained,
 
+    input logic             tag_write_valid,
+    input logic [TAG_W-1:0] tag_write_tag,
+    input logic             tag_write_sgl,
+
     output logic [  TAG_W-1:0] lookup_tag    [3],
     input  logic               lookup_live   [3],
     input  logic [DRIVE_W-1:0] lookup_drive  [3],
@@ -171,10 +175,22 @@ module vgd_inb_read
   assign lookup_tag[1] = {chunk_drive, first_beat[7:1] + 7'd1};
   assign lookup_tag[2] = {chunk_drive, last_beat[7:1]};
 
+  // a command with an SGL data pointer has no list. the bit is read only with live, like the drive.
+  logic [NUM_TAGS-1:0] tag_sgl;
+  logic lookup_sgl[3];
+
+  always_ff @(posedge clk) begin
+    if (tag_write_valid) tag_sgl[tag_write_tag] <= tag_write_sgl;
+  end
+
   always_comb begin
-    list_ok = offset[15] && lookup_live[0] && lookup_drive[0] == requester
-        && lookup_live[2] && lookup_drive[2] == requester;
-    if (first_beat[7:1] != last_beat[7:1] && !(lookup_live[1] && lookup_drive[1] == requester)) begin
+    for (int i = 0; i < 3; i++) lookup_sgl[i] = tag_sgl[lookup_tag[i]];
+  end
+
+  always_comb begin
+    list_ok = offset[15] && lookup_live[0] && lookup_drive[0] == requester && !lookup_sgl[0]
+        && lookup_live[2] && lookup_drive[2] == requester && !lookup_sgl[2];
+    if (first_beat[7:1] != last_beat[7:1] && !(lookup_live[1] && lookup_drive[1] == requester && !lookup_sgl[1])) begin
       list_ok = 1'b0;
     end
   end

@@ -96,6 +96,7 @@ struct Command {
   int tag = -1;
   bool live = false;
   bool write = false;  // a WRITE command: the drive reads its data window
+  bool sgl = false;    // an SGL data pointer: the command has no PRP list
   int drive;
   uint64_t va;
   uint32_t length;
@@ -413,6 +414,7 @@ class Bench {
     c.pasid = pasid;
     c.page_size = page_size;
     c.write = open_write;
+    c.sgl = open_sgl;
     by_serial[c.serial] = &c;
     region_owner[{pasid, c.va >> 17}] = c.serial;
     dut->tag_write_valid = 1;
@@ -424,12 +426,20 @@ class Bench {
     dut->tag_write_page_size = page_size;
     dut->tag_write_generation = c.generation;
     dut->tag_write_opcode = open_write ? kOpcodeWrite : kOpcodeRead;
+    dut->tag_write_sgl = open_sgl;
     step();
     dut->tag_write_valid = 0;
     return c;
   }
 
   bool open_write = false;
+  bool open_sgl = false;
+  Command& open_sgl_command(int tag, int drive, uint32_t offset, uint32_t length, int page_size) {
+    open_sgl = true;
+    Command& c = open_command(tag, drive, offset, length, page_size);
+    open_sgl = false;
+    return c;
+  }
   Command& open_write_command(int tag, int drive, uint32_t offset, uint32_t length, int page_size,
                               uint32_t pasid = 17, int generation = -1) {
     open_write = true;
@@ -589,7 +599,9 @@ class Bench {
           for (uint32_t beat = co & ~127u; beat <= last_beat; beat += 128) {
             int t = d * 128 + int((beat - 0x8000) / 256);
             auto it = tags.find(t);
-            if (it == tags.end() || !it->second.live || it->second.drive != requester_drive) forward = false;
+            if (it == tags.end() || !it->second.live || it->second.drive != requester_drive || it->second.sgl) {
+              forward = false;
+            }
           }
         }
       }
@@ -1294,6 +1306,55 @@ void test_reads(Bench& b) {
   b.send_read(1, b.chunk_addr(1, 0x2000), 0);   // CQ is not readable
   b.send_read(1, b.chunk_addr(1, 0x0780), 3, 7, 1);      // runs past depth
   b.run_until_idle(3000);
+  b.final_checks();
+}
+
+// list reads of commands with an SGL data pointer are refused, alone or in a burst with PRP lists
+void test_sgl_lists(Bench& b) {
+  b.reset(4);
+  b.policy.rdata_pct = 50;
+  b.policy.rready_pct = 70;
+  b.open_sgl_command(130, 1, 0, 0x4000, 0);
+  b.open_command(131, 1, 0, 0x4000, 0);
+  b.open_command(132, 1, 0, 0x4000, 0);
+  b.open_sgl_command(133, 1, 0, 0x4000, 0);
+  b.open_command(134, 1, 0, 0x4000, 0);
+  b.open_sgl_command(135, 2, 0, 0x4000, 0);
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 2 * 256), 0);        // SGL list alone
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 2 * 256 + 128), 1);  // SGL list, then PRP list
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 3 * 256), 3);        // two PRP lists
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 4 * 256 + 128), 1);  // PRP list, then SGL list
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 4 * 256 + 128), 3);  // SGL list in the middle
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 6 * 256), 1);        // PRP list alone
+  b.send_read(2, b.chunk_addr(1, 0x8000 + 7 * 256), 0);        // SGL list of its own drive
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 7 * 256), 0);        // SGL list of another drive
+  b.run_until_idle(3000);
+  if (b.expected_rejects != 6) b.fail("expected six refused list reads, model has " + std::to_string(b.expected_rejects));
+
+  // the same tag reused by a command with PRPs has its list again, and the reverse
+  b.arm_fence(130);
+  b.arm_fence(131);
+  b.run_until_idle(3000);
+  b.open_command(130, 1, 0, 0x4000, 0);
+  b.open_sgl_command(131, 1, 0, 0x4000, 0);
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 2 * 256), 1);
+  b.send_read(1, b.chunk_addr(1, 0x8000 + 3 * 256), 1);
+  b.run_until_idle(3000);
+  if (b.expected_rejects != 7) b.fail("expected seven refused list reads, model has " + std::to_string(b.expected_rejects));
+
+  // random list reads over a chunk where one command in three has an SGL data pointer
+  for (int t = 256; t < 320; t++) {
+    if (b.rng.below(3) == 0) b.open_sgl_command(t, int(b.rng.below(3)) + 2, 0, 0x4000, 0);
+    else b.open_command(t, int(b.rng.below(3)) + 2, 0, 0x4000, 0);
+  }
+  for (int i = 0; i < 300; i++) {
+    uint32_t beat = b.rng.below(128);
+    int len = int(b.rng.below(4));
+    if ((beat & 31) + uint32_t(len) > 31) len = 0;
+    b.send_read(int(b.rng.below(3)) + 2, b.chunk_addr(2, 0x8000 + 128 * beat), len);
+    if (b.rng.chance(30)) b.step();
+  }
+  b.run_until_idle(20000);
   b.final_checks();
 }
 
@@ -2335,6 +2396,7 @@ int main(int argc, char** argv) {
   run("hit_routes", test_hit_routes);
   run("cqe_forward", test_cqe);
   run("aperture_reads", test_reads);
+  run("sgl_list_refused", test_sgl_lists);
   run("fence", test_fence);
   run("miss_fill", test_miss_fill);
   run("miss_fault_replay", test_miss_fault);

@@ -136,6 +136,7 @@ module tb_inb_top
     input  logic [       GEN_W-1:0] read_mark_generation,
     input  logic [       TAG_W-1:0] read_mark_tag,
     input  logic [             7:0] tag_write_opcode,
+    input  logic                    tag_write_sgl,
 
     output logic                   mem_aw_valid,
     input  logic                   mem_aw_ready,
@@ -215,6 +216,7 @@ module tb_inb_top
     tag_write.data.tag = tag_write_tag;
     tag_write.data.entry.drive = tag_write_drive;
     tag_write.data.entry.opcode = tag_write_opcode;
+    tag_write.data.entry.sgl = tag_write_sgl;
     tag_write.data.entry.va = tag_write_va;
     tag_write.data.entry.length = tag_write_length;
     tag_write.data.entry.pasid = tag_write_pasid;
