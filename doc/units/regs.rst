@@ -67,7 +67,7 @@ Array                           Entries      Bits
 ring base [63:12]               64           3,328
 ring size, PASID, weight,       64 each      5, 20, 8,
 credit, enable, irq enable                   11, 1, 1
-drive fields (13 arrays)        8 each       2,912 total
+drive fields (14 arrays)        8 each       2,920 total
 mailbox SQE dwords              8 x 16       4,096
 mailbox CQE dwords              8 x 4        1,024
 =============================== ============ ===========
@@ -148,6 +148,12 @@ as one. SIZE is passed as written,
 and the ring front end clamps it to 3..15. CONTAINED and drive CTRL[1] read the
 recovery unit's ``contain.contained`` bits directly.
 
+FORMAT[24] of each drive is one bit of the vector ``drive_sgl`` and selects SGL
+data pointers for the drive's commands. Like the rest of FORMAT it is stored as
+written and takes effect at once. CAPS[17] reads one in both builds, because
+both accept scatter-gather lists, and VERSION reads ``VERSION_VALUE`` of the
+package (0x00010001, release 1.1).
+
 Idle
 ----
 
@@ -189,8 +195,10 @@ a_mailbox_abandon     a mailbox of a disabled drive is not busy in the next cycl
 Unit testbench
 --------------
 
-``dv/unit/regs/run.sh`` builds the unit with its checker under Verilator and runs
-twelve tests on fixed seeds. Expected values come from a table of the register
+``dv/unit/regs/run.sh`` builds the unit with its checker under Verilator twice,
+as the read-only build and as the read-write build (``WRITE_PATH`` = 1), and
+runs twelve tests on fixed seeds in each. The read-write build reports its
+results with the suffix ``_rw`` and expects CAPS[16] set. Expected values come from a table of the register
 map written from the interface specification and from a model of the
 configuration fields, not from the RTL. The drive fields are read from the
 per-field arrays of the configuration interface and the ring interrupt enables
@@ -205,10 +213,12 @@ testbench requires the readies low when ``rst_n`` was low two edges before, and
 ====================== =========================================================
 Test                   What is checked
 ====================== =========================================================
-reset_values           every register's reset value, CAPS, mailbox status,
-                       configuration outputs, ``irq_group``
+reset_values           every register's reset value, CAPS (with [17] set) and
+                       VERSION 0x00010001, mailbox status, configuration
+                       outputs, ``irq_group``
 read_write             every RW register with random and inverted data through
                        its write mask, and the matching configuration field
+                       (FORMAT[24] against ``drive_sgl``)
 slverr                 unmapped, unaligned, read-only and partial-strobe accesses,
                        with no side effect
 w1c_and_counters       IRQ_STATUS from ``irq`` and halt events, W1C, EVENT_STATUS
@@ -239,4 +249,5 @@ and PRG_TIMEOUT_COUNT are checked only at their reset values.
 
 All twelve tests passed under ``make test`` in the CI run of commit 8000bb8,
 whose RTL is that of f44da44 (Viborg-GDS test plan, section Top-level tests,
-Results).
+Results). With FORMAT[24], CAPS[17] and VERSION 0x00010001,
+``dv/unit/regs/run.sh`` passed all twelve in both builds (24 runs).

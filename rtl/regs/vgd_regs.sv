@@ -91,6 +91,7 @@ module vgd_regs
   logic [3:0] drive_lba_shift[NUM_DRIVES];
   logic [3:0] drive_mdts[NUM_DRIVES];
   logic [3:0] drive_acl[NUM_DRIVES];
+  logic [NUM_DRIVES-1:0] drive_sgl;
   logic [31:0] drive_timeout[NUM_DRIVES];
 
   // mailboxes
@@ -339,6 +340,7 @@ module vgd_regs
         drive_acl[d] <= '0;
         drive_timeout[d] <= '0;
       end
+      drive_sgl <= '0;
     end else if (write_apply) begin
       unique case (write_decode.field)
         FIELD_DRIVE_CTRL: drive_enable[write_drive] <= write_data[0];
@@ -360,6 +362,7 @@ module vgd_regs
           drive_lba_shift[write_drive] <= write_data[3:0];
           drive_mdts[write_drive] <= write_data[11:8];
           drive_acl[write_drive] <= write_data[19:16];
+          drive_sgl[write_drive] <= write_data[24];
         end
         FIELD_DRIVE_TIMEOUT: drive_timeout[write_drive] <= write_data;
         default: ;
@@ -403,6 +406,7 @@ module vgd_regs
     assign cfg.drive_acl[d] = drive_acl[d];
     assign cfg.drive_timeout[d] = drive_timeout[d];
   end
+  assign cfg.drive_sgl = drive_sgl;
 
   // read channel
   logic ar_held;
@@ -467,6 +471,7 @@ module vgd_regs
         read_value[7:0]  = 8'(NUM_RINGS);
         read_value[15:8] = 8'(NUM_DRIVES);
         read_value[16]   = WRITE_PATH;
+        read_value[17]   = 1'b1;
       end
       FIELD_VERSION: read_value = VERSION_VALUE;
       FIELD_CTRL: read_value[0] = ctrl_enable;
@@ -523,6 +528,7 @@ module vgd_regs
         read_value[3:0]   = drive_lba_shift[read_drive];
         read_value[11:8]  = drive_mdts[read_drive];
         read_value[19:16] = drive_acl[read_drive];
+        read_value[24]    = drive_sgl[read_drive];
       end
       FIELD_DRIVE_TIMEOUT: read_value = drive_timeout[read_drive];
       FIELD_MAILBOX_SQE: read_value = mailbox_read_sqe;

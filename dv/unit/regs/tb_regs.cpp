@@ -58,18 +58,21 @@ std::vector<Reg> rw_registers() {
     }
     regs.push_back({drive_reg(d, 0x28), 0x007fffff, 0, Access::kRw});
     regs.push_back({drive_reg(d, 0x2c), 0xffffffff, 0, Access::kRw});
-    regs.push_back({drive_reg(d, 0x30), 0x000f0f0f, 0, Access::kRw});
+    regs.push_back({drive_reg(d, 0x30), 0x010f0f0f, 0, Access::kRw});
     regs.push_back({drive_reg(d, 0x34), 0xffffffff, 0, Access::kRw});
     for (int w = 0; w < 16; w++) regs.push_back({mailbox_reg(d, 4 * w), 0xffffffff, 0, Access::kRw});
   }
   return regs;
 }
 
-std::vector<Reg> ro_registers(bool write_path) {
+// set from the model's WRITE_PATH parameter, which CAPS[16] reports
+bool write_path = false;
+
+std::vector<Reg> ro_registers() {
   std::vector<Reg> regs = {
       {0x0000, 0xffffffff, 0x56474401, Access::kRo},
-      {0x0004, 0xffffffff, 0x00000840u | (write_path ? 0x10000u : 0u), Access::kRo},
-      {0x000c, 0xffffffff, 0x00010000, Access::kRo},
+      {0x0004, 0xffffffff, 0x00020840u | (write_path ? 0x10000u : 0u), Access::kRo},
+      {0x000c, 0xffffffff, 0x00010001, Access::kRo},
       {0x0054, 0xffffffff, 0, Access::kRo},
       {0x0058, 0xffffffff, 0, Access::kRo},
       {0x005c, 0xffffffff, 0, Access::kRo},
@@ -115,6 +118,8 @@ class Bench {
  public:
   explicit Bench(uint32_t seed) : rng_(seed) {
     top_ = new Vtb_regs_top;
+    top_->eval();
+    write_path = top_->write_path;
     clear_inputs();
   }
   ~Bench() {
@@ -350,6 +355,7 @@ void check_cfg(Bench& bench, const Model& m) {
     expect(bits(w, 32, 4), (m.at(drive_reg(d, 0x30)) >> 16) & 0xf, n + ".acl");
     expect(bits(w, 36, 4), (m.at(drive_reg(d, 0x30)) >> 8) & 0xf, n + ".mdts");
     expect(bits(w, 40, 4), m.at(drive_reg(d, 0x30)) & 0xf, n + ".lba_shift");
+    expect((top->cfg_drive_sgl >> d) & 1, (m.at(drive_reg(d, 0x30)) >> 24) & 1, n + " drive_sgl");
     expect(bits(w, 44, 32), m.at(drive_reg(d, 0x2c)), n + ".ns_count");
     expect(bits(w, 76, 7), m.at(drive_reg(d, 0x28)) >> 16, n + ".depth_m1");
     expect(bits(w, 83, 16), m.at(drive_reg(d, 0x28)) & 0xffff, n + ".queue_id");
@@ -379,7 +385,7 @@ void test_reset_values(Bench& b) {
   b.reset();
   Model m = reset_model();
   for (const Reg& reg : rw_registers()) b.expect_read(reg.addr, reg.reset, kOkay, "reset value");
-  for (const Reg& reg : ro_registers(false)) b.expect_read(reg.addr, reg.reset, kOkay, "read-only reset value");
+  for (const Reg& reg : ro_registers()) b.expect_read(reg.addr, reg.reset, kOkay, "read-only reset value");
   b.expect_read(0x0040, 0, kOkay, "irq status lo");
   b.expect_read(0x0044, 0, kOkay, "irq status hi");
   b.expect_read(0x0050, 0, kOkay, "event status");
@@ -419,7 +425,7 @@ void test_slverr(Bench& b) {
   }
   b.expect_read(0x0009, 0, kSlverr, "unaligned read");
   b.expect_write(0x000a, 1, kSlverr, "unaligned write");
-  for (const Reg& reg : ro_registers(false)) {
+  for (const Reg& reg : ro_registers()) {
     b.expect_write(reg.addr, 0x12345678, kSlverr, "read-only write");
     b.expect_read(reg.addr, reg.reset, kOkay, "read-only unchanged");
   }
@@ -819,7 +825,7 @@ void test_random_traffic(Bench& b) {
   b.reset();
   Model m = reset_model();
   std::vector<Reg> regs = rw_registers();
-  std::vector<Reg> ro = ro_registers(false);
+  std::vector<Reg> ro = ro_registers();
   for (int i = 0; i < 2000 && !b.failed(); i++) {
     uint32_t pick = b.rng()() % 10;
     WriteShape shape{static_cast<int>(b.rng()() % 3), static_cast<int>(b.rng()() % 3),
@@ -878,10 +884,10 @@ int main(int argc, char** argv) {
     Bench bench(seed++);
     test.body(bench);
     if (bench.failed()) {
-      std::printf("FAIL %s %s\n", test.name, bench.error().c_str());
+      std::printf("FAIL %s%s %s\n", test.name, write_path ? "_rw" : "", bench.error().c_str());
       failed++;
     } else {
-      std::printf("PASS %s\n", test.name);
+      std::printf("PASS %s%s\n", test.name, write_path ? "_rw" : "");
       passed++;
     }
   }

@@ -5,6 +5,7 @@ module tb_regs_top
 ) (
     input logic clk,
     input logic rst_n,
+    output logic write_path,
 
     input  logic                   awvalid,
     output logic                   awready,
@@ -35,6 +36,7 @@ module tb_regs_top
     output ring_cfg_t                 cfg_ring        [ NUM_RINGS],
     output drive_cfg_t                cfg_drive       [NUM_DRIVES],
     output logic       [ NUM_RINGS-1:0] cfg_ring_irq_enable,
+    output logic       [NUM_DRIVES-1:0] cfg_drive_sgl,
 
     output logic                  doorbell_valid,
     output logic [    RING_W-1:0] doorbell_ring,
@@ -92,6 +94,8 @@ module tb_regs_top
   assign cfg_hysteresis = cfg.hysteresis;
   assign cfg_ring = cfg.ring;
   assign cfg_ring_irq_enable = cfg.ring_irq_enable;
+  assign cfg_drive_sgl = cfg.drive_sgl;
+  assign write_path = WRITE_PATH;
 
   // drive fields, packed into the record the bench decodes
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
