@@ -172,8 +172,9 @@ open       row rewritten, replay count cleared. With immediate=1 the status
            and detail are taken from the open, the last flag is set and the
            request is done.
 cut        count plus ``command``, last flag set on ``last``, a non-zero
-           status is kept when no failure is recorded yet, ``halt`` sets the
-           drop flag. Done when ``last`` leaves the count at zero.
+           status is kept when no failure is recorded yet, together with
+           the cut's ``detail`` when that status is INVALID. ``halt`` sets
+           the drop flag. Done when ``last`` leaves the count at zero.
 status     a status field with DNR set records DRIVE_ERROR and the field if
            no failure is recorded yet. ``fence_arm`` is sent from this stage.
 done       the replay decision below.
@@ -201,7 +202,17 @@ no cause                                        count minus one, ``tag_free``
 =============================================== ===============================
 
 Statuses are recorded only when no failure is recorded yet. A request is done
-when a count decrement reaches zero after the last cut. A replayed command comes
+when a count decrement reaches zero after the last cut.
+
+A cut with ``command`` 0 and ``last`` 1 ends a request without a command of its
+own. The splitter sends it at the end of a scatter-gather walk, with SUCCESS
+when the walk's last element was a Bit Bucket, with INVALID and detail
+SGL_FORMAT or SGL_LENGTH for a broken list, or with SGL_ERROR or
+TRANSLATION_FAULT. It is handled like any other last cut, so the record is
+written once every command cut before it is done, or at once when none is
+outstanding. A request whose only cut is such a SUCCESS cut completes with
+SUCCESS. The detail of a cut is used only with INVALID, and the record's detail
+is zero for every other status. A replayed command comes
 back through ``tag_write`` with the next generation and then runs like any
 other command. Its tag stays allocated throughout, and the cut count is not
 touched.
@@ -350,8 +361,10 @@ Unit testbench
 --------------
 
 dv/unit/cpl/run.sh builds tb_cpl_top and tb_cpl.cpp with the checker and runs
-eighteen tests on fixed seeds, sixteen random and two directed. The harness models the ring (opens), the splitter
-(tag writes, cuts, re-issue of replays on the next generation and replay_end
+twenty tests on fixed seeds, seventeen random and three directed. The harness models the ring (opens), the splitter
+(tag writes, cuts, a last cut without a command ending a request with SUCCESS,
+INVALID and a list detail or SGL_ERROR, a random detail on every cut that is
+not INVALID, re-issue of replays on the next generation and replay_end
 with TRANSLATION_FAULT or DRIVE_CONTAINED), the drives (entries in order with
 phase, random status with and without DNR, stale and duplicate entries, mailbox,
 Abort and other admin entries, doorbell-limited queue space), the inbound router
@@ -367,7 +380,8 @@ that edge, which it takes as the first cycle after reset.
 
 An independent model checks each request: one record after every command is
 done, the record bytes and address, a status that no other recorded failure
-provably precedes, and the order of release, interrupt and halt messages. It
+provably precedes with the detail of that failure (zero unless it is an INVALID
+cut), and the order of release, interrupt and halt messages. It
 decides each command from its own state when the outcome appears: a replay must
 have a cause, must not be contained and must keep the request's replays within
 REPLAY_LIMIT, and a request whose command ended with a cause must have used
@@ -417,6 +431,16 @@ contained_entry\_    directed: a cancelled command's entry must pulse
 stale                ``stats.stale_cqe`` and not ``cqe_seen``, its record must
                      say DRIVE_CONTAINED, and a repeated entry of a normal
                      command must still count as a duplicate
+list_end_directed    directed: requests ended by a cut without a command alone
+                     (SUCCESS with a non-zero detail on the cut, INVALID with
+                     SGL_FORMAT and SGL_LENGTH, SGL_ERROR), after a command
+                     whose record must wait for the command to be done, and
+                     after a command that ended REPLAY_EXHAUSTED, which keeps
+                     its status and a zero detail
+list_end_random      40% of requests ended by a cut without a command after 0
+                     to 3 commands, with drive errors and replays. Records of
+                     SUCCESS, INVALID, SGL_ERROR and DRIVE_ERROR must all occur
+                     for them, and at least one SUCCESS with no command
 ==================== ==========================================================
 
 Each of the random replay and recovery tests also fails when its case did not
@@ -432,6 +456,9 @@ passed all eighteen, with 3.14 cycles per request in completion_rate.
 On the RTL before commit 8f10c55, in which an abort meeting the fence completion
 was not forwarded and contained commands' entries were not counted as stale,
 abort_meets_fence, contained_entry_stale, abort_and_cancel and cancel_races fail.
+
+With the cut's detail, ``dv/unit/cpl/run.sh`` passed all twenty. A copy that
+took the cut's detail with every failing status failed sixteen of them.
 
 The deliberate test faults below were applied one at a time to copies of the RTL
 of commit e7a529c, when the testbench held the first sixteen tests, and each

@@ -251,6 +251,7 @@ module vgd_cpl_req
         if (update_cut.halt) new_row.drop = 1'b1;
         if (!update_cut.halt && update_cut.status != STATUS_SUCCESS && old_row.status == STATUS_SUCCESS) begin
           new_row.status = update_cut.status;
+          if (update_cut.status == STATUS_INVALID) new_row.detail = update_cut.detail;
         end
         update_done = update_cut.last && !old_row.last && new_row.outstanding == '0;
         overflow = update_valid && (old_row.last || (update_cut.command && old_row.outstanding == '1));

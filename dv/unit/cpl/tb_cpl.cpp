@@ -17,7 +17,8 @@ namespace {
 // values from the package and the specification
 constexpr unsigned kStatusSuccess = 0x00, kStatusInvalid = 0x01, kStatusDriveError = 0x02;
 constexpr unsigned kStatusTranslationFault = 0x03, kStatusReplayExhausted = 0x06;
-constexpr unsigned kStatusTimeout = 0x04, kStatusContained = 0x05;
+constexpr unsigned kStatusTimeout = 0x04, kStatusContained = 0x05, kStatusSglError = 0x07;
+constexpr unsigned kDetailSglFormat = 0x09, kDetailSglLength = 0x0a;
 constexpr unsigned kAbortCidBase = 0x4000, kDnr = 0x4000;
 constexpr unsigned kAbortHold = 64;  // cycles a fence_done waits after an abort event is taken
 constexpr unsigned kHaltCplFault = 0x03, kHaltRecordFault = 0x04, kHaltRecordError = 0x05;
@@ -67,9 +68,11 @@ struct Failure {
   uint64_t lo, hi;
   unsigned status, nvme;
   bool dropped = false;  // the entry that carried it lost to a cancel
+  unsigned detail = 0;   // with INVALID from a cut
 };
 
-enum class Kind { Normal, Fault, Halt, Immediate };
+// ListEnd: the commands, then a cut without a command that ends the request, as a walk's end does
+enum class Kind { Normal, Fault, Halt, Immediate, ListEnd };
 
 struct Request {
   unsigned rid, ring, cpl_tag, pasid;
@@ -78,6 +81,7 @@ struct Request {
   Kind kind;
   unsigned detail = 0;
   unsigned planned = 0;  // commands to cut
+  unsigned end_status = 0, end_detail = 0;  // ListEnd: the final cut
   unsigned cut = 0;
   unsigned done = 0;
   bool last_cut = false;
@@ -178,7 +182,7 @@ struct Options {
   unsigned error_percent = 10;
   unsigned stale_percent = 4, dup_percent = 4;
   unsigned ready_percent = 70;
-  unsigned immediate_percent = 10, fault_percent = 5, halt_percent = 3;
+  unsigned immediate_percent = 10, fault_percent = 5, halt_percent = 3, list_end_percent = 0;
   unsigned xlate_fault_percent = 6, b_error_percent = 5, replay_percent = 4;
   unsigned admin_percent = 2;
   unsigned resets = 0;
@@ -212,6 +216,8 @@ class Bench {
   std::vector<unsigned> free_tags;
   std::vector<Drive> drives = std::vector<Drive>(8);
   unsigned created = 0, completed = 0, records = 0;
+  std::map<unsigned, unsigned> list_end_records;  // record status -> count, ListEnd requests
+  unsigned list_end_alone = 0;                     // ListEnd with no command, completed SUCCESS
   uint64_t stale_expect = 0, dup_expect = 0, stale_seen = 0, dup_seen = 0;
   uint64_t next_page = 0x7f0000000ULL;
   unsigned enabled_mask = 0;
@@ -223,7 +229,7 @@ class Bench {
   bool cut_offer = false;
   unsigned cut_rid = 0;
   bool cut_command = false, cut_last = false, cut_halt = false;
-  unsigned cut_status = 0;
+  unsigned cut_status = 0, cut_detail = 0;
   bool tw_pending = false;
   unsigned tw_tag = 0;
   std::deque<std::pair<uint64_t, unsigned>> to_drive;  // cycle, tag
@@ -365,6 +371,12 @@ class Bench {
       r.planned = rng.below(o.max_commands);
     } else if (roll < o.immediate_percent + o.fault_percent + o.halt_percent) {
       r.kind = Kind::Halt;
+    } else if (roll < o.immediate_percent + o.fault_percent + o.halt_percent + o.list_end_percent) {
+      r.kind = Kind::ListEnd;
+      r.planned = rng.below(o.max_commands);
+      unsigned end = rng.below(10);
+      r.end_status = end < 4 ? kStatusSuccess : end < 7 ? kStatusInvalid : kStatusSglError;
+      if (r.end_status == kStatusInvalid) r.end_detail = rng.chance(50) ? kDetailSglFormat : kDetailSglLength;
     } else {
       r.kind = Kind::Normal;
       r.planned = 1 + rng.below(o.max_commands);
@@ -400,13 +412,15 @@ class Bench {
     }
     if (ready.empty()) return;
     Request& r = live[ready[rng.below(ready.size())]];
-    if (r.kind == Kind::Halt || (r.cut == r.planned && r.kind == Kind::Fault)) {
+    // the detail of a cut that is not INVALID must not reach the record, so it is random there
+    if (r.kind == Kind::Halt || (r.cut == r.planned && (r.kind == Kind::Fault || r.kind == Kind::ListEnd))) {
       cut_offer = true;
       cut_rid = r.rid;
       cut_command = false;
       cut_last = true;
       cut_halt = (r.kind == Kind::Halt);
-      cut_status = (r.kind == Kind::Fault) ? kStatusTranslationFault : 0;
+      cut_status = (r.kind == Kind::Fault) ? kStatusTranslationFault : (r.kind == Kind::ListEnd) ? r.end_status : 0;
+      cut_detail = cut_status == kStatusInvalid ? r.end_detail : rng.below(256);
       return;
     }
     if (free_tags.empty()) return;
@@ -432,6 +446,7 @@ class Bench {
     cut_last = (r.kind == Kind::Normal && r.cut + 1 == r.planned);
     cut_halt = false;
     cut_status = 0;
+    cut_detail = rng.below(256);
   }
 
   // drives: post completion entries in queue order when there is room
@@ -738,7 +753,9 @@ class Bench {
       if (status != kStatusInvalid || detail != r.detail || nvme != 0) fail("immediate record fields differ");
       return;
     }
-    if (detail != 0) fail("detail set on a non-immediate record");
+    if (detail != 0 && status != kStatusInvalid) fail("detail set on a non-immediate record");
+    if (r.kind == Kind::ListEnd) list_end_records[status]++;
+    if (r.kind == Kind::ListEnd && r.planned == 0 && status == kStatusSuccess) list_end_alone++;
     if (r.failures.empty()) {
       if (status != kStatusSuccess || nvme != 0) fail("record fails a request with no failure, status " +
                                                       std::to_string(status));
@@ -754,6 +771,7 @@ class Bench {
     for (const Failure& x : r.failures) {
       if (x.dropped) continue;
       if (x.status != status || (status == kStatusDriveError ? x.nvme != nvme : nvme != 0)) continue;
+      if (x.detail != detail) continue;
       bool beaten = false;
       for (const Failure& y : r.failures) {
         if (!y.dropped && y.hi != kNever && y.hi < x.lo) beaten = true;
@@ -903,6 +921,7 @@ class Bench {
     t.cut_last = cut_last;
     t.cut_halt = cut_halt;
     t.cut_status = cut_status;
+    t.cut_detail = cut_detail;
     t.tw_valid = tw_pending;
     if (tw_pending) {
       const Tag& tag = tags[tw_tag];
@@ -1030,7 +1049,10 @@ class Bench {
         to_drive.push_back({cycle + 1 + rng.below(o.max_latency), tw_tag});
       }
       if (cut_last) r.last_cut = true;
-      if (cut_status) r.failures.push_back({cycle, cycle + kSlack, cut_status, 0});
+      if (cut_status) {
+        r.failures.push_back({cycle, cycle + kSlack, cut_status, 0});
+        if (cut_status == kStatusInvalid) r.failures.back().detail = cut_detail;
+      }
       cut_offer = false;
     }
     if (cqe_offer && t.cqe_ready) {
@@ -1495,6 +1517,7 @@ class Directed {
   std::string error;
   unsigned stale = 0, duplicate = 0, seen = 0, meets = 0;
   std::map<unsigned, unsigned> records;  // rid -> record status
+  std::map<unsigned, unsigned> details;  // rid -> record detail
   std::deque<std::pair<unsigned, bool>> b_owed;  // id, upstream
   bool xrsp_owed = false;
   unsigned xrsp_id = 0, io_slot = 0;
@@ -1576,6 +1599,7 @@ class Directed {
       unsigned status = (t.mem_w_data[0] >> 16) & 0xff;
       unsigned cpl_tag = t.mem_w_data[0] & 0xffff;
       records[cpl_tag] = status;
+      details[cpl_tag] = t.mem_w_data[1] >> 24;
     }
     if (t.replay_valid) fail("replay with REPLAY_LIMIT 0");
     t.clk = 1;
@@ -1586,6 +1610,58 @@ class Directed {
 
   void run(unsigned n) {
     for (unsigned i = 0; i < n; i++) step();
+  }
+
+  void open_request(unsigned rid) {
+    auto& t = *top;
+    t.open_valid = 1;
+    t.open_rid = rid;
+    t.open_ring = 1;
+    t.open_cpl_tag = rid;
+    t.open_cpl_va = 0x7f0000000ULL << 12 | (rid << 4);
+    t.open_pasid = 7;
+    t.open_irq = 0;
+    t.open_immediate = 0;
+    t.open_status = 0;
+    t.open_detail = 0;
+    if (!t.open_ready) fail("open not ready");
+    step();
+  }
+
+  // a command that does not end its request
+  void command_cut(unsigned rid, unsigned tag, unsigned generation) {
+    auto& t = *top;
+    t.tw_valid = 1;
+    t.tw_tag = tag;
+    t.tw_rid = rid;
+    t.tw_drive = 0;
+    t.tw_generation = generation;
+    t.tw_slot = 0;
+    t.tw_pinned = 0;
+    t.cut_valid = 1;
+    t.cut_rid = rid;
+    t.cut_command = 1;
+    t.cut_last = 0;
+    t.cut_halt = 0;
+    t.cut_status = 0;
+    t.cut_detail = 0;
+    if (!t.cut_ready) fail("cut not ready");
+    step();
+    run(8);
+  }
+
+  // the end of a request without a command, as the splitter sends at the end of a walk
+  void end_cut(unsigned rid, unsigned status, unsigned detail) {
+    auto& t = *top;
+    t.cut_valid = 1;
+    t.cut_rid = rid;
+    t.cut_command = 0;
+    t.cut_last = 1;
+    t.cut_halt = 0;
+    t.cut_status = status;
+    t.cut_detail = detail;
+    if (!t.cut_ready) fail("cut not ready");
+    step();
   }
 
   // a request of one command on tag, cut and written to the drive
@@ -1616,6 +1692,7 @@ class Directed {
     t.cut_last = 1;
     t.cut_halt = 0;
     t.cut_status = 0;
+    t.cut_detail = 0;
     if (!t.cut_ready) fail("cut not ready");
     step();
     run(8);
@@ -1723,6 +1800,70 @@ std::string run_contained_entry() {
   d.step();
   d.run(100);
   if (d.error.empty() && d.records[7] != kStatusSuccess) d.fail("normal command did not succeed");
+  return d.error;
+}
+
+// requests ended by a cut without a command: alone, after commands still in flight, and with
+// each status; the detail is taken only with INVALID and only from the first failure
+std::string run_list_end() {
+  Directed d;
+  d.start(0);
+  auto expect = [&](unsigned rid, unsigned status, unsigned detail) {
+    if (!d.error.empty()) return;
+    if (!d.records.count(rid)) {
+      d.fail("no record for rid " + std::to_string(rid));
+    } else if (d.records[rid] != status || d.details[rid] != detail) {
+      d.fail("rid " + std::to_string(rid) + " record status " + std::to_string(d.records[rid]) + " detail " +
+             std::to_string(d.details[rid]) + ", expected " + std::to_string(status) + " " + std::to_string(detail));
+    }
+  };
+
+  d.open_request(20);
+  d.end_cut(20, kStatusSuccess, 0x5a);
+  d.open_request(21);
+  d.end_cut(21, kStatusInvalid, kDetailSglFormat);
+  d.open_request(22);
+  d.end_cut(22, kStatusSglError, 0x33);
+  d.open_request(23);
+  d.end_cut(23, kStatusInvalid, kDetailSglLength);
+  d.run(100);
+  expect(20, kStatusSuccess, 0);
+  expect(21, kStatusInvalid, kDetailSglFormat);
+  expect(22, kStatusSglError, 0);
+  expect(23, kStatusInvalid, kDetailSglLength);
+
+  // the record waits for the command cut before the end
+  d.open_request(24);
+  d.command_cut(24, 11, 1);
+  d.end_cut(24, kStatusSuccess, 0);
+  d.open_request(25);
+  d.command_cut(25, 12, 1);
+  d.end_cut(25, kStatusInvalid, kDetailSglFormat);
+  d.post(11, 1);
+  d.post(12, 1);
+  d.run(100);
+  if (d.error.empty() && (d.records.count(24) || d.records.count(25))) d.fail("record before its command was done");
+  d.fence(11, false);
+  d.step();
+  d.run(100);
+  expect(24, kStatusSuccess, 0);
+  if (d.error.empty() && d.records.count(25)) d.fail("record before its command was done");
+  d.fence(12, false);
+  d.step();
+  d.run(100);
+  expect(25, kStatusInvalid, kDetailSglFormat);
+
+  // a failure before the end cut keeps its status and a zero detail
+  d.open_request(26);
+  d.command_cut(26, 13, 1);
+  d.post(13, 1);
+  d.run(20);
+  d.fence(13, true);
+  d.step();
+  d.run(20);
+  d.end_cut(26, kStatusInvalid, kDetailSglLength);
+  d.run(100);
+  expect(26, kStatusReplayExhausted, 0);
   return d.error;
 }
 
@@ -1906,6 +2047,27 @@ int main(int argc, char** argv) {
                    }});
   tests.push_back({"abort_meets_fence", run_abort_meets_all});
   tests.push_back({"contained_entry_stale", run_contained_entry});
+  tests.push_back({"list_end_directed", run_list_end});
+  tests.push_back({"list_end_random", [] {
+                     Options o;
+                     o.seed = 31;
+                     o.requests = 1000;
+                     o.list_end_percent = 40;
+                     o.error_percent = 20;
+                     o.replay_percent = 10;
+                     return run_counted(o, 600, [](const Bench& b) {
+                       auto count = [&](unsigned status) {
+                         auto it = b.list_end_records.find(status);
+                         return it == b.list_end_records.end() ? 0u : it->second;
+                       };
+                       std::string missing = need(count(kStatusSuccess) > 0, "list end SUCCESS");
+                       if (missing.empty()) missing = need(count(kStatusInvalid) > 0, "list end INVALID");
+                       if (missing.empty()) missing = need(count(kStatusSglError) > 0, "list end SGL_ERROR");
+                       if (missing.empty()) missing = need(count(kStatusDriveError) > 0, "list end beaten by a drive error");
+                       if (missing.empty()) missing = need(b.list_end_alone > 0, "list end alone, SUCCESS");
+                       return missing;
+                     });
+                   }});
   unsigned passed = 0, failed = 0;
   const char* only = getenv("TB_TEST");
   for (auto& t : tests) {

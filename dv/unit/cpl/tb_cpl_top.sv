@@ -31,6 +31,7 @@ module tb_cpl_top
     input  logic             cut_last,
     input  logic             cut_halt,
     input  logic [      7:0] cut_status,
+    input  logic [      7:0] cut_detail,
 
     input logic               tw_valid,
     input logic [  TAG_W-1:0] tw_tag,
@@ -224,7 +225,8 @@ module tb_cpl_top
           command: cut_command,
           last: cut_last,
           halt: cut_halt,
-          status: cut_status
+          status: cut_status,
+          detail: cut_detail
       };
   assign tag_write.valid = tw_valid;
   always_comb begin
