@@ -388,9 +388,10 @@ module vgd_rcv
     end
   end
 
+  // a command with an SGL data pointer times out and is aborted like any other, so sgl is not read
   logic unused_rcv;
   assign unused_rcv = ^{recovery_count, mark_count, command_data.opcode, command_data.nsid, command_data.slba,
-      command_data.nlb, command_data.offset, command_data.length};
+      command_data.nlb, command_data.offset, command_data.length, command_data.sgl};
 
   // power manager idle
   // the scan and its clock run while any command is armed or a disabled drive is still contained
