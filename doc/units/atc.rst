@@ -2,7 +2,7 @@ ATC
 ===
 
 The ATC (``vgd_atc``) caches ATS translations for the splitter, the completion
-engine and the inbound router. It holds 2,048 entries in 256 sets of 8 ways, a
+engine, the SGL walker and the inbound router. It holds 2,048 entries in 256 sets of 8 ways, a
 16-entry micro-TLB per inbound stream, a 32-entry miss table with merging, the
 pin counts and the epoch counters. In the read-write build (parameter
 ``WRITE_PATH = 1``) it also translates the write path's source reads through a
@@ -19,8 +19,9 @@ vgd_atc_answer     answer routing, pins from answers, micro-TLB     answer and i
                    installs                                         registers
 vgd_atc_agent      miss and re-request selection, holds             none of its own
                    vgd_atc_rerequest and vgd_atc_miss
-vgd_atc_lookup     request registers, port arbiter, two-stage SRAM  inbound queue 4 deep
-                   pipeline, way compares
+vgd_atc_lookup     request registers of pre, record and walk        inbound queue 4 deep
+                   lookups, port arbiter, two-stage SRAM pipeline,
+                   way compares
 vgd_atc_victim     valid bits, tree pseudo-LRU, fill way choice     valid 256 x 8 flops,
                                                                     LRU 256 x 7 flops
 vgd_atc_rerequest  cleared pinned ways, their SRAM reads and        256 x 8 flops, one row
@@ -31,13 +32,13 @@ vgd_atc_read       write-path micro-TLBs, answers, installs and     8 x 16 entri
                    releases (read-write build only)
 vgd_atc_miss       miss table, agent requests                       32 entries in flops
 vgd_atc_walk       waiter lists and waiter walk                     waiters and links in
-                                                                    vgd_ram_1r1w 576 deep
-                                                                    (608 read-write)
+                                                                    vgd_ram_1r1w 608 deep
+                                                                    (640 read-write)
 vgd_atc_fill       install queues and fill engine                   two queues of 32 ids
 vgd_atc_pin        pin and unpin queues, read-modify-write of       vgd_ram_1r1w 2,048 x 11
                    counts
-vgd_atc_epoch      current epoch, four access counters (eight       4 x 16-bit counters
-                   read-write), their registered increments and     (8 read-write)
+vgd_atc_epoch      current epoch, four access counters and four     8 x 16-bit counters
+                   read counters, their registered increments and
                    the release registers
 ================== ================================================ ==========================
 
@@ -52,7 +53,7 @@ SRAM pipeline
 -------------
 
 One operation is granted per cycle, in this order: invalidation work, fill read or
-fill write, inbound or write-path lookup, pre and record lookups, re-request read.
+fill write, inbound or write-path lookup, pre, record and walk lookups, re-request read.
 Invalidation work is held back in a cycle that follows an invalidation grant whenever another
 requester waits, so it gets exactly one cycle in two under load. In the first stage the granted
 operation reads the set (or writes one bank for a fill). In the second stage the
@@ -67,10 +68,11 @@ inbound lookup    tag, size and write permission compare at the hint size. A hit
                   the access. A miss reads the sets of the two other sizes in turn,
                   the larger first, and a hit in either answers the same way. After
                   the third read without a hit the request goes to the miss table.
-pre or record     three reads in turn (2 MiB, 64 KiB, 4 KiB sets). The first read
-                  with a permitted hit answers at once, the later ones are ignored.
-                  A record hit is counted. After the third read without a hit the
-                  request goes to the miss table. A fresh lookup never hits.
+pre, record or    three reads in turn (2 MiB, 64 KiB, 4 KiB sets). The first read
+walk              with a permitted hit answers at once, the later ones are ignored.
+                  A record or walk hit is counted. After the third read without a
+                  hit the request goes to the miss table. A fresh lookup never
+                  hits.
 fill read         finds an entry for the same page to replace in place
 INV_PROBE,        clears the matching ways of the set, the matching micro-TLB entries
 INV_SWEEP         and marks overlapping miss-table entries. Cleared pinned ways are
@@ -89,14 +91,22 @@ after the second stage, when the clears are visible. A hit is answered in the se
 clear applied after the read always finds the answer already counted in the old
 epoch, and a read after the clear sees the cleared valid bit.
 
-An inbound or pre/record lookup is started only while the miss table has a free
+An inbound, pre, record or walk lookup is started only while the miss table has a free
 entry for each lookup still in flight, so a miss never finds the table full.
+
+Pre, record and walk lookups each wait in a one-place request register and share
+one probe register, which holds a lookup for its three SRAM reads. A pre lookup
+takes every other turn when another client waits, and the record and walk lookups
+share the remaining turns between them in alternation. A walk lookup therefore
+has the priority of a record lookup, and once in its register it waits for at most
+one pre and one record lookup after the one in the probe register. The walker
+forces ``need_write`` and ``pin`` to 0 in its register, whatever it is sent.
 
 An inbound lookup costs one SRAM read when the page is cached at its hint size and
 three when it is not. An inbound lookup that misses at its hint waits in a two-place
 queue and takes the inbound slot ahead of new inbound and write-path lookups, so the
-port order is unchanged: invalidation work and fills still go first, pre and record
-lookups and re-request reads after. Invalidation work keeps one cycle in two under
+port order is unchanged: invalidation work and fills still go first, pre, record and
+walk lookups and re-request reads after. Invalidation work keeps one cycle in two under
 load, and the queued lookups keep their miss-table reservations. Two places are
 enough because a second lookup is queued only in a cycle whose grant went to a fill
 or to invalidation work, and the second stage then holds no inbound lookup in the
@@ -161,14 +171,14 @@ Each entry holds the PASID, the requested page, the merge key size, the completi
 and the head and tail of its waiter list. A miss from the second stage, or a
 re-request, is held in a register for one cycle before the table is searched, so
 the search starts from flops. It then merges into an open entry of the same PASID
-whose key region (the write-path request's page size, or 4 KiB for inbound, pre and
-record lookups and re-requests) contains its address. Inbound misses are keyed at 4 KiB whatever
+whose key region (the write-path request's page size, or 4 KiB for inbound, pre,
+record and walk lookups and re-requests) contains its address. Inbound misses are keyed at 4 KiB whatever
 their hint, because a waiter merged on a larger hint whose returned page does not
 hold it would wait for a second request and time out in staging. Otherwise it takes a free entry and a
-request is queued for ``ats_treq`` (id = entry index). ``no_write`` is 0 in the
-read-only build. In the read-write build it is set when the entry was opened by a
-miss that needs read permission only (a write-path miss, or a pre lookup with
-``need_write`` clear). A miss that needs write permission never merges into such an
+request is queued for ``ats_treq`` (id = entry index). ``no_write`` is set when the
+entry was opened by a miss that needs read permission only (a walk lookup, a pre
+lookup with ``need_write`` clear or, in the read-write build, a write-path miss).
+This holds in both builds, because segment pages need read permission only. A miss that needs write permission never merges into such an
 entry and opens its own, because the agent may answer a ``no_write`` request
 without write permission. A fresh lookup merges only into an entry whose request has not yet been loaded for
 ``ats_treq``.
@@ -185,7 +195,8 @@ shows this window. Merging such a miss into the done entry is not done, because 
 walk reads a done entry's list and an entry without waiters is not walked at all.
 
 Waiters are numbered 0 to 511 (inbound tickets), 512 to 543 (pre ids), 544 to
-575 (record ids) and, in the read-write build, 576 to 607 (write-path ids). Their
+575 (record ids), 576 to 607 (walk ids) and, in the read-write build, 608 to 639
+(write-path ids). Their
 address, hint size, permission and pin request are written into a RAM when they
 join, and the lists are linked through a second RAM, so no RAM
 is searched. A merge links its waiter to the entry's old tail in the cycle after the
@@ -279,8 +290,8 @@ otherwise                                      HIT
 
 An inbound HIT returns the 4 KiB physical page that holds the waiter's address,
 whatever the returned size and the hint. It refills the micro-TLB at the returned
-size and is counted in the epoch current at the answer. A record HIT is counted the
-same way. A command whose destination was remapped to a larger page therefore finds
+size and is counted in the epoch current at the answer. A record or walk HIT is
+counted the same way. A command whose destination was remapped to a larger page therefore finds
 its next 4 KiB pages in the micro-TLB or, from another stream, in the SRAM, and a
 command whose destination was remapped to smaller pages takes each of them without
 a replay.
@@ -288,7 +299,7 @@ a replay.
 Fresh lookups
 -------------
 
-A pre or record lookup with ``fresh`` set follows the page request of its page, so
+A pre, record or walk lookup with ``fresh`` set follows the page request of its page, so
 neither a cached entry nor a request already sent may answer it. Its three SRAM
 reads never hit, and its miss merges only into an entry that has not sent its
 request. Otherwise it takes a new entry. Its completion is installed like any fill,
@@ -318,6 +329,36 @@ one page at a time, and later misses of the same pages would open entries of the
 own, so a page would be requested twice. The next set is read when the
 row is empty. A request made while invalidation work is pending would be made stale
 by the rest of the same invalidation, which is why the reads wait.
+
+Walker port
+-----------
+
+The SGL walker translates each segment beat it reads through the port ``walk`` and
+returns the epoch of every beat it read under a HIT on one of two release streams.
+The port and the streams are present and live in both builds.
+
+==================== ====== ==========================================================
+Signal               Dir    Meaning
+==================== ====== ==========================================================
+walk.req_valid,      in/out lookup of ``walk.req`` (id = walk slot). ``need_write``
+req_ready                   and ``pin`` are taken as 0, ``fresh`` as sent
+walk.rsp_valid       out    one per accepted lookup, no ready
+walk.rsp.result      out    HIT, NOT_PRESENT (no read permission) or FAULT
+walk.rsp.ppn,        out    physical page and size of the entry or completion
+page_size
+walk.rsp.epoch       out    epoch a HIT is counted in
+release_walk_mem     in     one transfer per HIT whose read went to ``m_mem``,
+                            carrying its epoch, ready while ``active``
+release_walk_up      in     as ``release_walk_mem``, for reads on ``m_up``
+==================== ====== ==========================================================
+
+A walk lookup is served like a record lookup (see SRAM pipeline and Miss table).
+Its SRAM HIT is answered and counted in the current epoch in the second stage, the
+cycle of the read that gives it, and a waiter HIT in the cycle the walk answers it.
+The epoch of the count is the one in the response. A completion without read
+permission answers NOT_PRESENT and an error completion FAULT, and neither is
+counted. A walk answer waits a cycle when the second stage answers a walk lookup in
+the same cycle, as for the other clients.
 
 Write-path port
 ---------------
@@ -359,7 +400,7 @@ A miss waits in a four-deep queue beside the inbound miss queue. The two take th
 inbound slot of the SRAM port in turn when both are waiting, and both need the same
 miss-table reservation. The second stage compares the row with the read permission
 and the miss's page size. A hit is answered in the next cycle, installed in the
-stream's micro-TLB and counted. A miss enters the miss table as waiter 576 + id with
+stream's micro-TLB and counted. A miss enters the miss table as waiter 608 + id with
 ``need_write`` clear and its page size as the hint. The walk answers it like a record
 waiter (the table in Miss table) and yields to a second-stage write-path answer in
 the same cycle. A walk HIT is installed at the returned size.
@@ -367,8 +408,8 @@ the same cycle. A walk HIT is installed at the returned size.
 Epochs
 ------
 
-The counters take up to three increments (micro-TLB hit, inbound fill HIT, record
-HIT, all in the current epoch) and three releases per cycle. Releases are
+The access counters take up to three increments (micro-TLB hit, inbound fill HIT,
+record HIT, all in the current epoch) and three releases per cycle. Releases are
 registered at the ports, because they arrive late in the cycle from the inbound
 router, and reach the counters one cycle after their handshake. ``advance`` moves
 to the next epoch only if that epoch is idle, and is ignored otherwise. The
@@ -380,13 +421,14 @@ registered before they reach the counter adders. The idle test and the count
 seen outside (``count``) add the registered increments back, so an access
 counts there from the cycle after its read, as if it had been added then.
 
-The read-write build adds a second set of four counters for the write path. They
-take two increments (write-path micro-TLB hit and write-path HIT answer) and two
-releases (``release_read_mem`` and ``release_read_up``, registered like the
-others). Separate counters leave the adders of the inbound counters, which end the
-inbound router's lookup path, as they are in the read-only build.
-``epoch_idle[e]`` is asserted when counter e and its registered increments are
-zero, and in the read-write build also its write-path counter.
+A second set of four read counters counts the walker's segment reads and, in the
+read-write build, the write path's source reads. It takes up to three increments
+(walk HIT, write-path micro-TLB hit and write-path HIT answer) and four releases
+(``release_walk_mem`` and ``release_walk_up``, registered like the others, and
+``release_read_mem`` and ``release_read_up``). Separate counters leave the adders
+of the access counters, which end the inbound router's lookup path, as short as
+they were before the reads were added. ``epoch_idle[e]`` is asserted when access
+counter e, its registered increments and read counter e are zero.
 
 Flush
 -----
@@ -425,8 +467,8 @@ units the ATC needs no second quiet cycle, because every occupancy flop it has i
 after the transfer that fills it. ``flush_done`` goes only to the power manager and does not count,
 so ``idle`` is high again in the cycle after ``flush_done``, where the power manager decides. The
 ATC holds work until its pin counts are cleared after reset, while the lookup pipeline holds an
-invalidation, a flush, an inbound miss, a pre or record request or a probe, while a miss-table entry
-is in use or a walk answer, micro-TLB install or epoch release is registered, and while a pin or
+invalidation, a flush, an inbound miss, a pre, record or walk request or a probe, while a miss-table
+entry is in use or a waiter answer, micro-TLB install or epoch release is registered, and while a pin or
 unpin is queued. In the read-write build a write-path lookup, miss, answer, install or release
 holds it too. Pinned entries and non-zero epoch counts do not by themselves hold the ATC awake,
 because the unit holding the pin or the counted access is busy until it sends the unpin or release.
@@ -456,6 +498,7 @@ values at power-up.
   cycle of reset;
 * ``ats_tcpl_ready`` is low in the first cycle after reset and high in every
   cycle after that;
+* every walk answer has an outstanding walk lookup of its id and is never NOPIN;
 * in the read-write build, a write-path micro-TLB hit only answers a lookup, no
   write-path entry that matches a lookup maps it elsewhere, and every write-path
   answer has an outstanding miss of its id;
@@ -474,7 +517,8 @@ Deviations and limits
   an entry of any size, as the inbound ones do.
 * Re-requests wait while invalidation work keeps arriving, and their SRAM reads
   take only cycles that no other operation wants.
-* In the read-write build a ``no_write`` request may be answered without write
+* A ``no_write`` request (walk lookups, pre lookups without ``need_write`` and,
+  in the read-write build, write-path misses) may be answered without write
   permission. Its fill replaces an SRAM entry of the same page that had write
   permission, and the next inbound lookup of that page asks the agent again.
 
@@ -598,6 +642,26 @@ read_share                 inbound and write-path misses sent every cycle for 60
                            to pages in the SRAM each get at least 250 answers
 read_random_1 and 2        30,000 cycles each of mixed write-path, inbound, pre and record
                            traffic with remaps, invalidations, flushes and epoch turns
+walker_hit_miss            walk lookups of 4 KiB, 64 KiB and 2 MiB pages miss with
+                           ``no_write`` set and are answered HIT, then hit in the SRAM with
+                           the same page, a fresh walk lookup goes to the agent, and an
+                           entry filled for the inbound router serves the walker
+walker_merge               ten walk misses to one page make one request, a pre lookup that
+                           needs write opens its own, and a walk miss joins an inbound miss
+                           sent ten cycles earlier
+walker_results             no read permission is NOT_PRESENT, an error completion is FAULT,
+                           neither is cached, and a write-only SRAM entry is not used
+walker_epochs              a SRAM HIT and an agent HIT hold their epoch through three
+                           advances until released on ``release_walk_mem`` and
+                           ``release_walk_up``
+walker_invalidate          a probe of the page 0 to 11 cycles after a walk lookup, answered
+                           from the SRAM and from the agent, and the next lookup finds the
+                           new page
+walker_share               pre, record and walk lookups sent back to back for 900 cycles:
+                           pre takes every other turn, record and walk differ by at most
+                           two answers
+walker_random_1 and 2      30,000 cycles each of the random traffic with walk lookups (fresh
+                           one in sixteen)
 read_port_ignored          read-only build: the write-path port driven every cycle changes
                            nothing and its outputs stay constant
 ========================== =============================================================

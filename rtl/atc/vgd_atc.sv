@@ -9,6 +9,7 @@ module vgd_atc
 
     vgd_xlate_if.server pre,
     vgd_xlate_if.server record,
+    vgd_xlate_if.server walk,
     vgd_utlb_if.atc     utlb,
     vgd_stream_if.sink  unpin_split,
     vgd_stream_if.sink  unpin_cpl,
@@ -20,6 +21,8 @@ module vgd_atc
     vgd_read_xlate_if.atc read_xlate,
     vgd_stream_if.sink    release_read_mem,
     vgd_stream_if.sink    release_read_up,
+    vgd_stream_if.sink    release_walk_mem,
+    vgd_stream_if.sink    release_walk_up,
 
     output logic      ats_treq_valid,
     input  logic      ats_treq_ready,
@@ -62,7 +65,7 @@ module vgd_atc
   /* verilator lint_on UNUSEDSIGNAL */
   logic [VPN_W-1:0] b_mask;
   inbound_miss_t b_inbound;
-  logic b_probe_record;
+  probe_client_e b_probe_client;
   xlate_req_t b_probe_req;
   logic [ATC_WAYS-1:0] b_row_valid;
   atc_entry_t row[ATC_WAYS];
@@ -78,6 +81,7 @@ module vgd_atc
   logic b_fill_answer;
   logic b_pre_answer;
   logic b_record_answer;
+  logic b_walk_answer;
   logic b_inbound_miss;
   logic b_probe_miss;
   read_miss_t b_read;
@@ -157,6 +161,7 @@ module vgd_atc
   logic count_lookup;
   logic count_fill;
   logic count_record;
+  logic count_walk;
   logic release_pending;
   logic pin_valid;
   logic [SLOT_W-1:0] pin_slot;
@@ -216,6 +221,9 @@ module vgd_atc
       .record_valid(record.req_valid),
       .record_ready(record.req_ready),
       .record_req(record.req),
+      .walk_valid(walk.req_valid),
+      .walk_ready(walk.req_ready),
+      .walk_req(walk.req),
       .read_valid(read_xlate.miss_valid),
       .read_ready(read_miss_ready),
       .read_req(read_xlate.miss),
@@ -238,7 +246,7 @@ module vgd_atc
       .b_work(b_work),
       .b_mask(b_mask),
       .b_inbound(b_inbound),
-      .b_probe_record(b_probe_record),
+      .b_probe_client(b_probe_client),
       .b_probe_req(b_probe_req),
       .b_read(b_read),
       .b_row_valid(b_row_valid),
@@ -252,6 +260,7 @@ module vgd_atc
       .b_fill_answer(b_fill_answer),
       .b_pre_answer(b_pre_answer),
       .b_record_answer(b_record_answer),
+      .b_walk_answer(b_walk_answer),
       .b_inbound_miss(b_inbound_miss),
       .b_probe_miss(b_probe_miss),
       .b_read_answer(b_read_answer),
@@ -273,7 +282,7 @@ module vgd_atc
       .b_inv(b_inv),
       .b_global(b_global),
       .inv_hit(inv_hit),
-      .touch(b_fill_answer || b_pre_answer || b_record_answer || b_read_answer),
+      .touch(b_fill_answer || b_pre_answer || b_record_answer || b_walk_answer || b_read_answer),
       .touch_way(hit_way),
       .b_row_valid(b_row_valid),
       .fill_write_grant(grant_fill_write),
@@ -311,7 +320,7 @@ module vgd_atc
       .b_probe_miss(b_probe_miss),
       .b_read_miss(b_read_miss),
       .b_inbound(b_inbound),
-      .b_probe_record(b_probe_record),
+      .b_probe_client(b_probe_client),
       .b_probe_req(b_probe_req),
       .b_read(b_read),
       .snoop_sweep(b_work.kind == INV_SWEEP),
@@ -379,6 +388,7 @@ module vgd_atc
       .b_fill_answer(b_fill_answer),
       .b_pre_answer(b_pre_answer),
       .b_record_answer(b_record_answer),
+      .b_walk_answer(b_walk_answer),
       .b_read_answer(b_read_answer),
       .b_set(b_set),
       .b_inbound(b_inbound),
@@ -406,6 +416,8 @@ module vgd_atc
       .pre_rsp(pre.rsp),
       .record_rsp_valid(record.rsp_valid),
       .record_rsp(record.rsp),
+      .walk_rsp_valid(walk.rsp_valid),
+      .walk_rsp(walk.rsp),
       .pin_valid(pin_valid),
       .pin_slot(pin_slot),
       .install_valid(install_valid),
@@ -415,7 +427,8 @@ module vgd_atc
       .install_size(install_size),
       .install_ppn(install_ppn),
       .count_fill(count_fill),
-      .count_record(count_record)
+      .count_record(count_record),
+      .count_walk(count_walk)
   );
 
   vgd_atc_pin u_pin (
@@ -472,6 +485,8 @@ module vgd_atc
   assign release_mem.ready = active;
   assign release_up.ready = active;
   assign release_record.ready = active;
+  assign release_walk_mem.ready = active;
+  assign release_walk_up.ready = active;
 
   vgd_atc_epoch #(
       .COUNT_W(COUNT_W),
@@ -484,6 +499,7 @@ module vgd_atc
       .count_record(count_record),
       .count_read_lookup(count_read_lookup),
       .count_read_answer(count_read_answer),
+      .count_walk(count_walk),
       .release_mem(release_mem.valid && active),
       .release_mem_epoch(release_mem.data),
       .release_up(release_up.valid && active),
@@ -495,6 +511,10 @@ module vgd_atc
       .release_read_mem_epoch(read_release_mem_epoch),
       .release_read_up(read_release_up_valid),
       .release_read_up_epoch(read_release_up_epoch),
+      .release_walk_mem(release_walk_mem.valid && active),
+      .release_walk_mem_epoch(release_walk_mem.data),
+      .release_walk_up(release_walk_up.valid && active),
+      .release_walk_up_epoch(release_walk_up.data),
       .advance(inv.advance),
       .epoch(epoch),
       .epoch_idle(inv.epoch_idle),
@@ -585,9 +605,10 @@ module vgd_atc
   assign work_now = !active || !pin_ready || lookup_busy || pin_busy || flush_pending ||
       free_count != (MISS_ID_W + 1)'(MISS_ENTRIES) || alloc_valid || walk_valid || install_valid ||
       release_pending || pre.req_valid ||
-      pre.rsp_valid || record.req_valid || record.rsp_valid || utlb.lookup_valid || utlb.miss_valid ||
-      utlb.fill_valid || unpin_split.valid || unpin_cpl.valid || release_mem.valid ||
-      release_up.valid || release_record.valid || inv.work_valid || inv.advance || inv.work_done ||
+      pre.rsp_valid || record.req_valid || record.rsp_valid || walk.req_valid || walk.rsp_valid ||
+      utlb.lookup_valid || utlb.miss_valid || utlb.fill_valid || unpin_split.valid || unpin_cpl.valid ||
+      release_mem.valid || release_up.valid || release_record.valid || release_walk_mem.valid ||
+      release_walk_up.valid || inv.work_valid || inv.advance || inv.work_done ||
       ats_treq_valid || ats_tcpl_valid || flush || read_busy;
 
   always_ff @(posedge clk) begin

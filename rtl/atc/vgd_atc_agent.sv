@@ -38,7 +38,7 @@ module vgd_atc_agent
     // the hint is not the merge key
     input  inbound_miss_t               b_inbound,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        b_probe_record,
+    input  probe_client_e               b_probe_client,
     input  xlate_req_t                  b_probe_req,
     input  read_miss_t                  b_read,
     input  logic          [        2:0] reservations,
@@ -146,7 +146,11 @@ module vgd_atc_agent
       alloc_pasid = b_probe_req.pasid;
       alloc_vpn = b_probe_req.vpn;
       alloc_size = PAGE_4K;
-      alloc_waiter = WAITER_W'(b_probe_record ? RECORD_BASE : PRE_BASE) + WAITER_W'(b_probe_req.id);
+      unique case (b_probe_client)
+        PROBE_RECORD: alloc_waiter = WAITER_W'(RECORD_BASE) + WAITER_W'(b_probe_req.id);
+        PROBE_WALK: alloc_waiter = WAITER_W'(WALK_BASE) + WAITER_W'(b_probe_req.id);
+        default: alloc_waiter = WAITER_W'(PRE_BASE) + WAITER_W'(b_probe_req.id);
+      endcase
       alloc_need_write = b_probe_req.need_write;
       alloc_pin = b_probe_req.pin;
       alloc_fresh = b_probe_req.fresh;
@@ -167,8 +171,7 @@ module vgd_atc_agent
 
   vgd_atc_miss #(
       .WAITER_W(WAITER_W),
-      .EXTRA_WAITERS(WRITE_PATH ? READ_WAITERS : 0),
-      .READ_REQUESTS(WRITE_PATH)
+      .WAITERS(READ_BASE + (WRITE_PATH ? READ_WAITERS : 0))
   ) u_miss (
       .clk(clk),
       .rst_n(rst_n),

@@ -13,6 +13,7 @@ module vgd_atc_answer
     input logic                          b_fill_answer,
     input logic                          b_pre_answer,
     input logic                          b_record_answer,
+    input logic                          b_walk_answer,
     input logic                          b_read_answer,
     input logic          [    SET_W-1:0] b_set,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -47,6 +48,8 @@ module vgd_atc_answer
     output xlate_rsp_t    pre_rsp,
     output logic          record_rsp_valid,
     output xlate_rsp_t    record_rsp,
+    output logic          walk_rsp_valid,
+    output xlate_rsp_t    walk_rsp,
 
     // pins
     output logic              pin_valid,
@@ -62,26 +65,40 @@ module vgd_atc_answer
 
     // epoch counts
     output logic count_fill,
-    output logic count_record
+    output logic count_record,
+    output logic count_walk
 );
   logic walk_inbound;
   logic walk_pre;
   logic walk_read;
   logic walk_fill;
   logic walk_pre_answer;
+  logic walk_record;
+  logic walk_walk;
   logic walk_record_answer;
+  logic walk_walk_answer;
   logic [VPN_W-1:0] hit_page;
   logic [VPN_W-1:0] walk_page;
 
   // the walk yields to a second-stage answer on the same port
   assign walk_inbound = (walk_waiter < WAITER_W'(PRE_BASE));
   assign walk_pre = !walk_inbound && (walk_waiter < WAITER_W'(RECORD_BASE));
+  assign walk_record = !walk_inbound && !walk_pre && (walk_waiter < WAITER_W'(WALK_BASE));
+  assign walk_walk = !walk_inbound && !walk_pre && !walk_record && (walk_waiter < WAITER_W'(READ_BASE));
   assign walk_read = WRITE_PATH && (walk_waiter >= WAITER_W'(READ_BASE));
-  assign walk_accept = walk_inbound ? !b_fill_answer
-      : (walk_pre ? !b_pre_answer : (walk_read ? !b_read_answer : !b_record_answer));
+
+  always_comb begin
+    if (walk_inbound) walk_accept = !b_fill_answer;
+    else if (walk_pre) walk_accept = !b_pre_answer;
+    else if (walk_record) walk_accept = !b_record_answer;
+    else if (walk_walk) walk_accept = !b_walk_answer;
+    else walk_accept = !b_read_answer;
+  end
+
   assign walk_fill = walk_valid && walk_accept && walk_inbound;
   assign walk_pre_answer = walk_valid && walk_accept && walk_pre;
-  assign walk_record_answer = walk_valid && walk_accept && !walk_inbound && !walk_pre && !walk_read;
+  assign walk_record_answer = walk_valid && walk_accept && walk_record;
+  assign walk_walk_answer = walk_valid && walk_accept && walk_walk;
   assign walk_read_answer = walk_valid && walk_accept && walk_read;
 
   always_ff @(posedge clk) begin
@@ -89,10 +106,12 @@ module vgd_atc_answer
       fill_valid <= 1'b0;
       pre_rsp_valid <= 1'b0;
       record_rsp_valid <= 1'b0;
+      walk_rsp_valid <= 1'b0;
     end else begin
       fill_valid <= b_fill_answer || walk_fill;
       pre_rsp_valid <= b_pre_answer || walk_pre_answer;
       record_rsp_valid <= b_record_answer || walk_record_answer;
+      walk_rsp_valid <= b_walk_answer || walk_walk_answer;
     end
   end
 
@@ -141,6 +160,21 @@ module vgd_atc_answer
       record_rsp.slot <= walk_slot;
     end
     record_rsp.epoch <= epoch;
+
+    if (b_walk_answer) begin
+      walk_rsp.id <= b_probe_id;
+      walk_rsp.result <= XLATE_HIT;
+      walk_rsp.ppn <= hit_ppn;
+      walk_rsp.page_size <= hit_size;
+      walk_rsp.slot <= {b_set, hit_way};
+    end else begin
+      walk_rsp.id <= MISS_ID_W'(walk_waiter);
+      walk_rsp.result <= walk_result;
+      walk_rsp.ppn <= walk_ppn;
+      walk_rsp.page_size <= walk_size;
+      walk_rsp.slot <= walk_slot;
+    end
+    walk_rsp.epoch <= epoch;
   end
 
   // pins
@@ -164,4 +198,5 @@ module vgd_atc_answer
   // epoch counts
   assign count_fill   = b_fill_answer || (walk_fill && (walk_result == XLATE_HIT));
   assign count_record = b_record_answer || (walk_record_answer && (walk_result == XLATE_HIT));
+  assign count_walk   = b_walk_answer || (walk_walk_answer && (walk_result == XLATE_HIT));
 endmodule

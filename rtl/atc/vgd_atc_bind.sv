@@ -26,6 +26,11 @@ bind vgd_atc vgd_atc_checker #(
     .work(inv.work),
     .pre_req_ready(pre.req_ready),
     .record_req_ready(record.req_ready),
+    .walk_req_valid(walk.req_valid),
+    .walk_req_ready(walk.req_ready),
+    .walk_req(walk.req),
+    .walk_rsp_valid(walk.rsp_valid),
+    .walk_rsp(walk.rsp),
     .miss_ready(utlb.miss_ready),
     .fill_valid(utlb.fill_valid),
     .pre_rsp_valid(pre.rsp_valid),
@@ -50,5 +55,7 @@ bind vgd_atc vgd_atc_checker #(
     .release_record_ready(release_record.ready),
     .release_read_mem_ready(release_read_mem.ready),
     .release_read_up_ready(release_read_up.ready),
+    .release_walk_mem_ready(release_walk_mem.ready),
+    .release_walk_up_ready(release_walk_up.ready),
     .flush_done(flush_done)
 );

@@ -31,6 +31,11 @@ module vgd_atc_checker
     input inv_work_t                  work,
     input logic                       pre_req_ready,
     input logic                       record_req_ready,
+    input logic                       walk_req_valid,
+    input logic                       walk_req_ready,
+    input xlate_req_t                 walk_req,
+    input logic                       walk_rsp_valid,
+    input xlate_rsp_t                 walk_rsp,
     input logic                       miss_ready,
     input logic                       fill_valid,
     input logic                       pre_rsp_valid,
@@ -57,6 +62,8 @@ module vgd_atc_checker
     input logic release_record_ready,
     input logic release_read_mem_ready,
     input logic release_read_up_ready,
+    input logic release_walk_mem_ready,
+    input logic release_walk_up_ready,
     input logic flush_done
 );
 
@@ -116,7 +123,7 @@ module vgd_atc_checker
     else $error("epoch counter wraps");
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) epoch_read_count[e] != '1)
-    else $error("write-path epoch counter wraps");
+    else $error("read epoch counter wraps");
   end
 
   // handshakes
@@ -167,12 +174,34 @@ module vgd_atc_checker
     else $error("write-path output active in the read-only build");
   end
 
+  // walker lookups, one per id
+  localparam int unsigned WALK_IDS = 2 ** MISS_ID_W;
+
+  logic [WALK_IDS-1:0] walk_outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_outstanding <= '0;
+    end else begin
+      if (walk_rsp_valid) walk_outstanding[walk_rsp.id] <= 1'b0;
+      if (walk_req_valid && walk_req_ready) walk_outstanding[walk_req.id] <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_rsp_valid |-> walk_outstanding[walk_rsp.id])
+  else $error("walk answer for an id without a lookup");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      walk_rsp_valid |-> walk_rsp.result != XLATE_NOPIN)
+  else $error("walk answer NOPIN");
+
   // valid and ready low in reset
   assert property (@(posedge clk) in_reset |-> !(ats_treq_valid || fill_valid || pre_rsp_valid ||
       record_rsp_valid || pre_req_ready || record_req_ready || miss_ready || work_ready || work_done ||
       tcpl_ready || unpin_split_ready || unpin_cpl_ready || release_mem_ready || release_up_ready ||
       release_record_ready || release_read_mem_ready || release_read_up_ready || read_miss_ready ||
-      read_answer_valid || flush_done))
+      read_answer_valid || walk_req_ready || walk_rsp_valid || release_walk_mem_ready || release_walk_up_ready ||
+      flush_done))
   else $error("valid or ready high in reset");
 
   // the completion port is closed in the first cycle after reset and open from the second

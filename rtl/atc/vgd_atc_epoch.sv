@@ -10,10 +10,9 @@ module vgd_atc_epoch
     input logic count_lookup,
     input logic count_fill,
     input logic count_record,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // write-path counts and releases, not read in the read-only build
     input logic count_read_lookup,
     input logic count_read_answer,
+    input logic count_walk,
 
     input  logic               release_mem,
     input  logic [EPOCH_W-1:0] release_mem_epoch,
@@ -25,7 +24,10 @@ module vgd_atc_epoch
     input  logic [EPOCH_W-1:0] release_read_mem_epoch,
     input  logic               release_read_up,
     input  logic [EPOCH_W-1:0] release_read_up_epoch,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               release_walk_mem,
+    input  logic [EPOCH_W-1:0] release_walk_mem_epoch,
+    input  logic               release_walk_up,
+    input  logic [EPOCH_W-1:0] release_walk_up_epoch,
     output logic               release_pending,
 
     input  logic                               advance,
@@ -43,6 +45,10 @@ module vgd_atc_epoch
   logic [EPOCH_W-1:0] release_up_late_epoch;
   logic release_record_late;
   logic [EPOCH_W-1:0] release_record_late_epoch;
+  logic release_walk_mem_late;
+  logic [EPOCH_W-1:0] release_walk_mem_late_epoch;
+  logic release_walk_up_late;
+  logic [EPOCH_W-1:0] release_walk_up_late_epoch;
 
   // releases arrive late from the inbound router, so they reach the counters a cycle later
   always_ff @(posedge clk) begin
@@ -50,10 +56,14 @@ module vgd_atc_epoch
       release_mem_late <= 1'b0;
       release_up_late <= 1'b0;
       release_record_late <= 1'b0;
+      release_walk_mem_late <= 1'b0;
+      release_walk_up_late <= 1'b0;
     end else begin
       release_mem_late <= release_mem;
       release_up_late <= release_up;
       release_record_late <= release_record;
+      release_walk_mem_late <= release_walk_mem;
+      release_walk_up_late <= release_walk_up;
     end
   end
 
@@ -61,9 +71,12 @@ module vgd_atc_epoch
     release_mem_late_epoch <= release_mem_epoch;
     release_up_late_epoch <= release_up_epoch;
     release_record_late_epoch <= release_record_epoch;
+    release_walk_mem_late_epoch <= release_walk_mem_epoch;
+    release_walk_up_late_epoch <= release_walk_up_epoch;
   end
 
-  assign release_pending = release_mem_late || release_up_late || release_record_late;
+  assign release_pending = release_mem_late || release_up_late || release_record_late || release_walk_mem_late
+      || release_walk_up_late;
 
   assign next_epoch = epoch + 1'b1;
 
@@ -106,26 +119,27 @@ module vgd_atc_epoch
     assign count[e] = held[e] + COUNT_W'(arriving[e]);
   end
 
-  // write-path accesses have counters of their own, which keeps the inbound counters' adders as
-  // they are in the read-only build
-  if (WRITE_PATH) begin : g_read_count
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        read_count <= '0;
-      end else begin
-        for (int e = 0; e < NUM_EPOCHS; e++) begin
-          logic [1:0] increments;
-          logic [1:0] decrements;
+  // Reads (the write path's source reads and the walker's segment reads) have counters of their
+  // own, which keeps the adders of the inbound counters off the longer sum. The write-path terms
+  // are constant in the read-only build.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_count <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EPOCHS; e++) begin
+        logic [1:0] increments;
+        logic [2:0] decrements;
 
-          increments = '0;
-          if (epoch == EPOCH_W'(e)) increments = 2'(count_read_lookup) + 2'(count_read_answer);
-          decrements = 2'(release_read_mem && (release_read_mem_epoch == EPOCH_W'(e)))
-              + 2'(release_read_up && (release_read_up_epoch == EPOCH_W'(e)));
-          read_count[e] <= read_count[e] + COUNT_W'(increments) - COUNT_W'(decrements);
+        increments = '0;
+        if (epoch == EPOCH_W'(e)) begin
+          increments = 2'(WRITE_PATH && count_read_lookup) + 2'(WRITE_PATH && count_read_answer) + 2'(count_walk);
         end
+        decrements = 3'(WRITE_PATH && release_read_mem && (release_read_mem_epoch == EPOCH_W'(e)))
+            + 3'(WRITE_PATH && release_read_up && (release_read_up_epoch == EPOCH_W'(e)))
+            + 3'(release_walk_mem_late && (release_walk_mem_late_epoch == EPOCH_W'(e)))
+            + 3'(release_walk_up_late && (release_walk_up_late_epoch == EPOCH_W'(e)));
+        read_count[e] <= read_count[e] + COUNT_W'(increments) - COUNT_W'(decrements);
       end
     end
-  end else begin : g_no_read_count
-    assign read_count = '0;
   end
 endmodule

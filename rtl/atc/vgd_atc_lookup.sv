@@ -24,6 +24,12 @@ module vgd_atc_lookup
     output logic          record_ready,
     input  xlate_req_t    record_req,
     /* verilator lint_off UNUSEDSIGNAL */
+    // a walk lookup never needs write permission or a pin
+    input  logic          walk_valid,
+    output logic          walk_ready,
+    input  xlate_req_t    walk_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
     // write-path misses, not read in the read-only build
     input  logic          read_valid,
     output logic          read_ready,
@@ -52,7 +58,7 @@ module vgd_atc_lookup
     output inv_work_t                 b_work,
     output logic [         VPN_W-1:0] b_mask,
     output inbound_miss_t             b_inbound,
-    output logic                      b_probe_record,
+    output probe_client_e             b_probe_client,
     output xlate_req_t                b_probe_req,
     output read_miss_t                b_read,
     input  logic [      ATC_WAYS-1:0] b_row_valid,
@@ -66,6 +72,7 @@ module vgd_atc_lookup
     output logic                      b_fill_answer,
     output logic                      b_pre_answer,
     output logic                      b_record_answer,
+    output logic                      b_walk_answer,
     output logic                      b_inbound_miss,
     output logic                      b_probe_miss,
     output logic                      b_read_answer,
@@ -106,13 +113,17 @@ module vgd_atc_lookup
   xlate_req_t pre_q;
   logic record_full;
   xlate_req_t record_q;
+  logic walk_full;
+  xlate_req_t walk_q;
   logic probe_valid;
-  logic probe_record;
+  probe_client_e probe_client;
   xlate_req_t probe_req;
   logic [1:0] probe_step;
   logic probe_load;
-  logic probe_take_record;
+  logic probe_take_other;
+  logic probe_take_walk;
   logic probe_turn;
+  logic walk_turn;
   logic [1:0] probe_reserved;
 
   // arbitration
@@ -248,27 +259,43 @@ module vgd_atc_lookup
     assign read_turn = 1'b0;
   end
 
-  // pre and record requests
+  // pre, record and walk requests
+  // pre lookups alternate with the other two, and record and walk lookups share that turn
+  // between them
   assign pre_ready = active && !pre_full && pin_ready;
   assign record_ready = active && !record_full;
+  assign walk_ready = active && !walk_full;
   assign probe_load = !probe_valid || (grant_probe && (probe_step == 2'd2));
-  assign probe_take_record = record_full && (!pre_full || probe_turn);
+  assign probe_take_other = (record_full || walk_full) && (!pre_full || probe_turn);
+  assign probe_take_walk = probe_take_other && walk_full && (!record_full || walk_turn);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pre_full <= 1'b0;
       record_full <= 1'b0;
+      walk_full <= 1'b0;
       probe_valid <= 1'b0;
+      probe_client <= PROBE_PRE;
       probe_turn <= 1'b0;
+      walk_turn <= 1'b0;
       probe_step <= '0;
     end else begin
-      if (probe_load && (pre_full || record_full)) begin
-        probe_valid  <= 1'b1;
-        probe_record <= probe_take_record;
-        probe_step   <= '0;
-        probe_turn   <= !probe_take_record;
-        if (probe_take_record) record_full <= 1'b0;
-        else pre_full <= 1'b0;
+      if (probe_load && (pre_full || record_full || walk_full)) begin
+        probe_valid <= 1'b1;
+        probe_step  <= '0;
+        probe_turn  <= !probe_take_other;
+        if (probe_take_walk) begin
+          probe_client <= PROBE_WALK;
+          walk_full <= 1'b0;
+          walk_turn <= 1'b0;
+        end else if (probe_take_other) begin
+          probe_client <= PROBE_RECORD;
+          record_full <= 1'b0;
+          walk_turn <= 1'b1;
+        end else begin
+          probe_client <= PROBE_PRE;
+          pre_full <= 1'b0;
+        end
       end else if (probe_load) begin
         probe_valid <= 1'b0;
       end else if (grant_probe) begin
@@ -276,13 +303,23 @@ module vgd_atc_lookup
       end
       if (pre_valid && pre_ready) pre_full <= 1'b1;
       if (record_valid && record_ready) record_full <= 1'b1;
+      if (walk_valid && walk_ready) walk_full <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pre_valid && pre_ready) pre_q <= pre_req;
     if (record_valid && record_ready) record_q <= record_req;
-    if (probe_load) probe_req <= probe_take_record ? record_q : pre_q;
+    if (walk_valid && walk_ready) begin
+      walk_q <= walk_req;
+      walk_q.need_write <= 1'b0;
+      walk_q.pin <= 1'b0;
+    end
+    if (probe_load) begin
+      if (probe_take_walk) probe_req <= walk_q;
+      else if (probe_take_other) probe_req <= record_q;
+      else probe_req <= pre_q;
+    end
   end
 
   // a lookup starts only while the miss table can take its miss
@@ -383,7 +420,7 @@ module vgd_atc_lookup
     b_mask <= inv_mask_q;
     b_inbound <= grant_again ? again_head : inbound_head;
     b_inbound_step <= grant_again ? again_step : 2'd0;
-    b_probe_record <= probe_record;
+    b_probe_client <= probe_client;
     b_probe_req <= probe_req;
     b_read <= read_head;
     b_probe_step <= probe_step;
@@ -448,8 +485,12 @@ module vgd_atc_lookup
   assign b_read_answer = b_valid && (b_op == OP_READ) && (|read_way_hit);
   assign b_read_miss = WRITE_PATH && b_valid && (b_op == OP_READ) && !(|read_way_hit);
   assign probe_earlier = (b_probe_step != 2'd0) && probe_answered;
-  assign b_pre_answer = b_valid && (b_op == OP_PROBE) && !b_probe_record && probe_hit && !probe_earlier;
-  assign b_record_answer = b_valid && (b_op == OP_PROBE) && b_probe_record && probe_hit && !probe_earlier;
+  assign b_pre_answer = b_valid && (b_op == OP_PROBE) && (b_probe_client == PROBE_PRE) && probe_hit
+      && !probe_earlier;
+  assign b_record_answer = b_valid && (b_op == OP_PROBE) && (b_probe_client == PROBE_RECORD) && probe_hit
+      && !probe_earlier;
+  assign b_walk_answer = b_valid && (b_op == OP_PROBE) && (b_probe_client == PROBE_WALK) && probe_hit
+      && !probe_earlier;
   assign b_probe_miss = b_valid && (b_op == OP_PROBE) && (b_probe_step == 2'd2) && !probe_hit && !probe_earlier;
 
   // the three probes of one lookup reach this stage in order, so one flag serves
@@ -461,5 +502,6 @@ module vgd_atc_lookup
     end
   end
 
-  assign busy = inv_pending || inbound_valid || again_valid || read_waiting || pre_full || record_full || probe_valid || b_valid;
+  assign busy = inv_pending || inbound_valid || again_valid || read_waiting || pre_full || record_full || walk_full
+      || probe_valid || b_valid;
 endmodule

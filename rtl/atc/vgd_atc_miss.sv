@@ -3,8 +3,7 @@ module vgd_atc_miss
   import vgd_atc_pkg::waiter_t;
 #(
     parameter int unsigned WAITER_W = 10,
-    parameter int unsigned EXTRA_WAITERS = 0,
-    parameter bit READ_REQUESTS = 1'b0
+    parameter int unsigned WAITERS = 608
 ) (
     input logic clk,
     input logic rst_n,
@@ -78,7 +77,6 @@ module vgd_atc_miss
     // waiter address
     output logic       [VPN_W-1:0] walk_node_vpn
 );
-  localparam int unsigned WAITERS = STAGE_TICKETS + 2 * PRE_SLOTS + EXTRA_WAITERS;
   localparam int unsigned PAGE_SIZES = 3;
 
   typedef enum logic [1:0] {
@@ -565,11 +563,7 @@ module vgd_atc_miss
   );
 
   // a waiter that needs write permission never joins an entry that asks for reading only
-  if (READ_REQUESTS) begin : g_read_requests
-    always_ff @(posedge clk) begin
-      if (alloc_new) write_wanted[free_index] <= staged_node.need_write;
-    end
-  end else begin : g_write_requests
-    assign write_wanted = '1;
+  always_ff @(posedge clk) begin
+    if (alloc_new) write_wanted[free_index] <= staged_node.need_write;
   end
 endmodule

@@ -5,8 +5,17 @@ package vgd_atc_pkg;
   localparam int unsigned WAITER_W = 10;
   localparam int unsigned PRE_BASE = STAGE_TICKETS;
   localparam int unsigned RECORD_BASE = STAGE_TICKETS + PRE_SLOTS;
-  localparam int unsigned READ_BASE = STAGE_TICKETS + 2 * PRE_SLOTS;
+  localparam int unsigned WALK_BASE = STAGE_TICKETS + 2 * PRE_SLOTS;
+  localparam int unsigned WALK_WAITERS = 2 ** MISS_ID_W;
+  localparam int unsigned READ_BASE = WALK_BASE + WALK_WAITERS;
   localparam int unsigned READ_WAITERS = 2 ** RXLATE_ID_W;
+
+  // lookup clients that share the probe register
+  typedef enum logic [1:0] {
+    PROBE_PRE,
+    PROBE_RECORD,
+    PROBE_WALK
+  } probe_client_e;
 
   typedef struct packed {
     logic [PASID_W-1:0] pasid;

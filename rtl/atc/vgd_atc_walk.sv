@@ -3,7 +3,7 @@ module vgd_atc_walk
   import vgd_atc_pkg::waiter_t;
 #(
     parameter int unsigned WAITER_W = 10,
-    parameter int unsigned WAITERS  = 576
+    parameter int unsigned WAITERS  = 608
 ) (
     input logic clk,
     input logic rst_n,

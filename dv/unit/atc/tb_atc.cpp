@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdint>
+#include <cstdlib>
 #include <cstdio>
 #include <deque>
 #include <functional>
@@ -152,6 +153,9 @@ class Bench {
   int fill_hits = 0;
   int pre_hits = 0;
   int record_hits = 0;
+  int walk_hits = 0;
+  int walk_not_presents = 0;
+  int walk_faults = 0;
   int nopins = 0;
   int not_presents = 0;
   int faults = 0;
@@ -171,6 +175,12 @@ class Bench {
   std::vector<uint64_t> read_ppns = std::vector<uint64_t>(READ_IDS, 0);
   std::vector<int> pre_results = std::vector<int>(IDS, -1);
   std::vector<int> record_results = std::vector<int>(IDS, -1);
+  std::vector<int> walk_results = std::vector<int>(IDS, -1);
+  std::vector<uint64_t> walk_ppns = std::vector<uint64_t>(IDS, 0);
+  std::vector<int> walk_epochs = std::vector<int>(IDS, -1);
+  // a walk HIT's release is held back until the test hands it over
+  bool hold_walk_releases = false;
+  std::vector<Release> held_walk_releases;
 
   std::map<std::pair<uint32_t, uint64_t>, Region> table;
   std::map<int, int> inv_items_left;
@@ -181,6 +191,7 @@ class Bench {
   std::vector<Ticket> tickets = std::vector<Ticket>(TICKETS);
   std::vector<Request> pre = std::vector<Request>(IDS);
   std::vector<Request> record = std::vector<Request>(IDS);
+  std::vector<Request> walk = std::vector<Request>(IDS);
   std::map<int, std::pair<uint32_t, uint64_t>> agent_outstanding;
   std::vector<Pending> agent_pending;
   std::deque<Pending> agent_ready;
@@ -204,6 +215,8 @@ class Bench {
   int pre_id = 0;
   bool record_pending = false;
   int record_id = 0;
+  bool walk_pending = false;
+  int walk_id = 0;
   bool tcpl_pending = false;
   Pending tcpl_current;
 
@@ -441,6 +454,7 @@ class Bench {
     auto* d = top_.get();
     d->pre_req_valid = 0;
     d->record_req_valid = 0;
+    d->walk_req_valid = 0;
     d->lookup_valid = 0;
     d->miss_valid = 0;
     d->unpin_split_valid = 0;
@@ -448,6 +462,8 @@ class Bench {
     d->release_mem_valid = 0;
     d->release_up_valid = 0;
     d->release_record_valid = 0;
+    d->release_walk_mem_valid = 0;
+    d->release_walk_up_valid = 0;
     d->read_lookup_valid = 0;
     d->read_miss_valid = 0;
     d->release_read_mem_valid = 0;
@@ -463,6 +479,7 @@ class Bench {
     for (auto& t : tickets) t.busy = false;
     for (auto& r : pre) r.busy = false;
     for (auto& r : record) r.busy = false;
+    for (auto& r : walk) r.busy = false;
     for (auto& r : reads) r.busy = false;
     agent_outstanding.clear();
     agent_pending.clear();
@@ -480,7 +497,8 @@ class Bench {
     work_applied.clear();
     inv_items_left.clear();
     for (auto& [key, r] : table) r.retired.clear();
-    miss_pending = pre_pending = record_pending = tcpl_pending = read_pending = false;
+    miss_pending = pre_pending = record_pending = tcpl_pending = read_pending = walk_pending = false;
+    held_walk_releases.clear();
   }
 
   void reset(int cycles) {
@@ -493,7 +511,8 @@ class Bench {
       if (top_->pre_req_ready || top_->record_req_ready || top_->miss_ready || top_->work_ready ||
           top_->treq_valid || top_->fill_valid || top_->pre_rsp_valid || top_->record_rsp_valid ||
           top_->tcpl_ready || top_->release_ready || top_->unpin_split_ready || top_->unpin_cpl_ready ||
-          top_->read_miss_ready || top_->read_answer_valid || (top_->write_path && top_->release_read_ready)) {
+          top_->read_miss_ready || top_->read_answer_valid || (top_->write_path && top_->release_read_ready) ||
+          top_->walk_req_ready || top_->walk_rsp_valid || top_->release_walk_ready) {
         if (i > 1) fail("valid or ready high during reset");
       }
       posedge();
@@ -536,6 +555,21 @@ class Bench {
         record[i] = {true, pasid, vpn, true, false, fresh};
         record_pending = true;
         record_id = i;
+        return true;
+      }
+    }
+    return false;
+  }
+
+  // a walker lookup: read permission only, never a pin
+  bool issue_walk(uint32_t pasid, uint64_t vpn, bool fresh = false) {
+    if (walk_pending) return false;
+    for (int i = 0; i < IDS; i++) {
+      int id = (i + int(rng() % IDS)) % IDS;
+      if (!walk[id].busy) {
+        walk[id] = {true, pasid, vpn, false, false, fresh};
+        walk_pending = true;
+        walk_id = id;
         return true;
       }
     }
@@ -652,6 +686,14 @@ class Bench {
       d->record_req_need_write = 1;
       d->record_req_fresh = r.fresh;
     }
+    if (walk_pending) {
+      const Request& r = walk[walk_id];
+      d->walk_req_valid = 1;
+      d->walk_req_id = walk_id;
+      d->walk_req_pasid = r.pasid;
+      d->walk_req_vpn = r.vpn;
+      d->walk_req_fresh = r.fresh;
+    }
 
     // the read-only build must ignore the write-path port, so it is driven without a model
     if (poke_read_port) {
@@ -686,7 +728,7 @@ class Bench {
     }
 
     // releases and unpins that are due, one per port
-    bool release_ports_used[5] = {false, false, false, false, false};
+    bool release_ports_used[7] = {false, false, false, false, false, false, false};
     std::vector<Release> later_releases;
     std::vector<Release> offered_releases;
     for (auto& r : releases) {
@@ -705,6 +747,12 @@ class Bench {
         } else if (r.port == 4) {
           d->release_read_up_valid = 1;
           d->release_read_up_epoch = r.epoch;
+        } else if (r.port == 5) {
+          d->release_walk_mem_valid = 1;
+          d->release_walk_mem_epoch = r.epoch;
+        } else if (r.port == 6) {
+          d->release_walk_up_valid = 1;
+          d->release_walk_up_epoch = r.epoch;
         } else {
           d->release_record_valid = 1;
           d->release_record_epoch = r.epoch;
@@ -855,6 +903,35 @@ class Bench {
       }
     }
 
+    if (d->walk_rsp_valid) {
+      Request& r = walk[d->walk_rsp_id];
+      if (!r.busy) {
+        fail("walk answer for an id not outstanding");
+      } else {
+        check_xlate("walk", r, d->walk_rsp_result, d->walk_rsp_ppn, d->walk_rsp_page_size);
+        walk_results[d->walk_rsp_id] = d->walk_rsp_result;
+        walk_ppns[d->walk_rsp_id] = d->walk_rsp_ppn;
+        walk_epochs[d->walk_rsp_id] = d->walk_rsp_epoch;
+        if (d->walk_rsp_result == HIT) {
+          walk_hits++;
+          if (int(d->walk_rsp_epoch) != previous_epoch) fail("walk counted in the wrong epoch");
+          count(d->walk_rsp_epoch);
+          if (hold_walk_releases) {
+            held_walk_releases.push_back({0, 5 + int(rng() % 2), int(d->walk_rsp_epoch)});
+          } else {
+            schedule_release(5 + rng() % 2, d->walk_rsp_epoch);
+          }
+        } else if (d->walk_rsp_result == NOT_PRESENT) {
+          walk_not_presents++;
+        } else if (d->walk_rsp_result == FAULT) {
+          walk_faults++;
+        } else {
+          fail("walk result NOPIN");
+        }
+        r.busy = false;
+      }
+    }
+
     if (d->read_answer_valid) {
       ReadMiss& r = reads[d->read_answer_id];
       if (!write_path) {
@@ -927,6 +1004,7 @@ class Bench {
     if (d->miss_valid && d->miss_ready) miss_pending = false;
     if (d->pre_req_valid && d->pre_req_ready) pre_pending = false;
     if (d->record_req_valid && d->record_req_ready) record_pending = false;
+    if (d->walk_req_valid && d->walk_req_ready) walk_pending = false;
     if (d->read_miss_valid && d->read_miss_ready) read_pending = false;
     if (d->work_valid && d->work_ready) {
       work_taken[work_queue.front().set] = cycle;
@@ -943,7 +1021,6 @@ class Bench {
       int id = d->treq_id;
       if (agent_outstanding.count(id)) fail("translation request id reused while outstanding");
       if (!d->treq_pasid_valid) fail("translation request fields");
-      if (d->treq_no_write && !write_path) fail("no_write set in the read-only build");
       agent_outstanding[id] = {d->treq_pasid, d->treq_vpn};
       Pending p;
       p.id = id;
@@ -959,7 +1036,7 @@ class Bench {
     for (int e : releases_taken) epoch_count[e]--;
     releases_taken.clear();
     for (auto& r : offered_releases) {
-      bool ready = r.port >= 3 ? d->release_read_ready : d->release_ready;
+      bool ready = r.port >= 5 ? d->release_walk_ready : (r.port >= 3 ? d->release_read_ready : d->release_ready);
       if (ready) releases_taken.push_back(r.epoch);
       else later_releases.push_back(r);
     }
@@ -984,7 +1061,10 @@ class Bench {
   }
 
   bool busy() {
-    if (miss_pending || pre_pending || record_pending || tcpl_pending || read_pending) return true;
+    if (miss_pending || pre_pending || record_pending || tcpl_pending || read_pending || walk_pending) return true;
+    for (auto& r : walk) {
+      if (r.busy) return true;
+    }
     for (auto& r : reads) {
       if (r.busy) return true;
     }
@@ -1007,12 +1087,13 @@ class Bench {
       step();
     }
     if (error.empty()) {
-      int t = 0, p = 0, r = 0;
+      int t = 0, p = 0, r = 0, w = 0;
       for (auto& x : tickets) t += x.busy;
       for (auto& x : pre) p += x.busy;
       for (auto& x : record) r += x.busy;
+      for (auto& x : walk) w += x.busy;
       fail("watchdog: traffic did not drain (tickets " + std::to_string(t) + ", pre " + std::to_string(p) +
-           ", record " + std::to_string(r) + ", work " + std::to_string(work_queue.size()) + "/" +
+           ", record " + std::to_string(r) + ", walk " + std::to_string(w) + ", work " + std::to_string(work_queue.size()) + "/" +
            std::to_string(work_applied.size()) + ", agent " + std::to_string(agent_pending.size()) + "/" +
            std::to_string(agent_ready.size()) + (pre_pending ? ", pre held" : "") +
            (record_pending ? ", record held" : "") + (miss_pending ? ", miss held" : "") + ")");
@@ -1080,6 +1161,11 @@ void start(Bench& b, uint64_t seed, bool wait_pins) {
   b.reset(4);
   b.treq_count = b.tcpl_count = 0;
   b.lookup_hits = b.fill_hits = b.pre_hits = b.record_hits = 0;
+  b.walk_hits = b.walk_not_presents = b.walk_faults = 0;
+  b.hold_walk_releases = false;
+  b.held_walk_releases.clear();
+  for (auto& x : b.walk_results) x = -1;
+  for (auto& x : b.walk_epochs) x = -1;
   b.nopins = b.not_presents = b.faults = 0;
   b.treq_vpns.clear();
   b.treq_no_writes.clear();
@@ -2068,7 +2154,7 @@ void test_utlb_probe_keeps_others(Bench& b) {
 }
 
 // random traffic with back-pressure, page-table changes and invalidations
-void random_traffic(Bench& b, int cycles, int reset_at) {
+void random_traffic(Bench& b, int cycles, int reset_at, bool walks = false) {
   b.advance_random = true;
   b.latency_max = 300;
   b.treq_ready_percent = 60;
@@ -2106,6 +2192,7 @@ void random_traffic(Bench& b, int cycles, int reset_at) {
       b.issue_pre(hot_pasid[s], vpn, need_write, pin, b.rng() % 8 == 0);
     }
     if (pick >= 650 && pick < 670) b.issue_record(hot_pasid[s], hot[s], b.rng() % 8 == 0);
+    if (walks && pick >= 670 && pick < 700) b.issue_walk(hot_pasid[s], hot[s] + b.rng() % 3, b.rng() % 16 == 0);
     if (pick == 700 && b.work_queue.size() < 8) {
       uint32_t pasid = (b.rng() & 1) ? PASID_A : PASID_B;
       uint64_t vpn = region_vpn(int(b.rng() % 4)) + b.rng() % 512;
@@ -2134,6 +2221,7 @@ void random_traffic(Bench& b, int cycles, int reset_at) {
   b.advance_random = false;
   finish(b);
   expect(b, b.lookup_hits > 0 && b.fill_hits > 0 && b.pre_hits > 0 && b.record_hits > 0, "traffic too thin");
+  if (walks) expect(b, b.walk_hits > 0 && b.walk_not_presents + b.walk_faults > 0, "walk traffic too thin");
 }
 
 void test_random(Bench& b, uint64_t seed) {
@@ -2742,6 +2830,229 @@ void test_read_random(Bench& b, uint64_t seed) {
          "traffic too thin");
 }
 
+// walker lookups: a miss asks the agent with no_write set and is answered HIT at each page size, and
+// the same page is then found in the SRAM; a fresh lookup skips the SRAM
+void test_walker_hit_miss(Bench& b) {
+  start(b, 61, false);
+  int sizes[3] = {PAGE_4K, PAGE_64K, PAGE_2M};
+  for (int i = 0; i < 3 && b.error.empty(); i++) {
+    uint64_t vpn = region_vpn(i) + 0x47;
+    b.set_layout(PASID_A, vpn, b.make_layout(sizes[i], false));
+    int before = b.treq_count;
+    b.issue_walk(PASID_A, vpn);
+    int first = b.walk_id;
+    b.drain(2000);
+    expect(b, b.treq_count == before + 1, "walk miss not sent to the agent");
+    expect(b, !b.treq_no_writes.empty() && b.treq_no_writes.back(), "walk miss sent without no_write");
+    expect(b, b.walk_results[first] == HIT, "walk miss not answered HIT");
+    uint64_t ppn = b.walk_ppns[first];
+    b.issue_walk(PASID_A, vpn);
+    int second = b.walk_id;
+    b.drain(2000);
+    expect(b, b.treq_count == before + 1, "walk lookup of a cached page went to the agent");
+    expect(b, b.walk_results[second] == HIT && b.walk_ppns[second] == ppn, "walk SRAM hit differs from the fill");
+    b.issue_walk(PASID_A, vpn, true);
+    b.drain(2000);
+    expect(b, b.treq_count == before + 2, "fresh walk lookup answered from the SRAM");
+  }
+  expect(b, b.walk_hits == 9, "walk answers missing");
+  // an entry filled for the inbound router grants read too and serves the walker
+  uint64_t page = region_vpn(3) + 0x12;
+  b.set_layout(PASID_B, page, b.make_layout(PAGE_4K, false));
+  b.issue_miss(2, PASID_B, page, PAGE_4K);
+  b.drain(2000);
+  int before = b.treq_count;
+  b.issue_walk(PASID_B, page);
+  b.drain(2000);
+  expect(b, b.treq_count == before && b.walk_hits == 10, "inbound SRAM entry did not serve the walker");
+  finish(b);
+}
+
+// walker lookups merge into one request, also into an inbound one, and a write miss never joins theirs
+void test_walker_merge(Bench& b) {
+  start(b, 62, true);
+  uint64_t page = region_vpn(1) + 0x33;
+  b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+  b.hold_agent = true;
+  for (int i = 0; i < 10; i++) {
+    b.issue_walk(PASID_A, page);
+    wait_for(b, [&] { return !b.walk_pending; }, 100);
+  }
+  b.run(40);
+  expect(b, b.treq_count == 1, "walk misses to one page not merged");
+  expect(b, !b.treq_no_writes.empty() && b.treq_no_writes.back(), "merged walk misses sent without no_write");
+  b.issue_pre(PASID_A, page, true, false);
+  b.run(40);
+  expect(b, b.treq_count == 2, "write miss joined a read-only request");
+  b.hold_agent = false;
+  b.drain(3000);
+  expect(b, b.walk_hits == 10 && b.pre_hits == 1, "merged waiters not all answered");
+  // a walk miss joins an inbound miss sent earlier
+  uint64_t other = region_vpn(1) + 0x34;
+  b.hold_agent = true;
+  b.issue_miss(3, PASID_A, other, PAGE_4K);
+  b.run(10);
+  b.issue_walk(PASID_A, other);
+  b.run(40);
+  expect(b, b.treq_count == 3, "walk miss did not join an inbound miss");
+  b.hold_agent = false;
+  finish(b);
+  expect(b, b.walk_hits == 11 && b.fill_hits == 1, "joined waiters not answered");
+}
+
+// no read permission is NOT_PRESENT, an error completion is FAULT, and a cached write-only entry is not used
+void test_walker_results(Bench& b) {
+  start(b, 63, true);
+  uint64_t base = region_vpn(2);
+  Layout layout = b.make_layout(PAGE_4K, false);
+  layout.pages[1].read = false;
+  layout.pages[1].write = false;
+  layout.pages[2].fault = true;
+  layout.pages[4].read = false;
+  b.set_layout(PASID_A, base, layout);
+  b.issue_walk(PASID_A, base + 1);
+  int absent = b.walk_id;
+  b.drain(2000);
+  b.issue_walk(PASID_A, base + 2);
+  int failed = b.walk_id;
+  b.drain(2000);
+  b.issue_walk(PASID_A, base + 3);
+  int present = b.walk_id;
+  b.drain(2000);
+  expect(b, b.walk_results[absent] == NOT_PRESENT, "page without read permission not answered not present");
+  expect(b, b.walk_results[failed] == FAULT, "error completion not answered as a fault");
+  expect(b, b.walk_results[present] == HIT, "readable page not answered HIT");
+  // neither answer was cached
+  int before = b.treq_count;
+  b.issue_walk(PASID_A, base + 1);
+  b.drain(2000);
+  b.issue_walk(PASID_A, base + 2);
+  b.drain(2000);
+  expect(b, b.treq_count == before + 2, "a not-present or failed page answered from the SRAM");
+  // a write-only entry from the inbound router is cached but grants no read
+  b.issue_miss(4, PASID_A, base + 4, PAGE_4K);
+  b.drain(2000);
+  before = b.treq_count;
+  b.issue_walk(PASID_A, base + 4);
+  int write_only = b.walk_id;
+  b.drain(2000);
+  expect(b, b.treq_count == before + 1, "SRAM entry without read permission answered the walker");
+  expect(b, b.walk_results[write_only] == NOT_PRESENT, "write-only page not answered not present");
+  finish(b);
+}
+
+// a walk HIT is counted in the epoch of its answer and holds it until released on either port
+void test_walker_epochs(Bench& b) {
+  start(b, 64, true);
+  uint64_t page = region_vpn(0) + 0x52;
+  b.set_layout(PASID_A, page, b.make_layout(PAGE_4K, false));
+  b.issue_walk(PASID_A, page);
+  b.drain(2000);
+  b.settle_releases();
+  // one HIT from the SRAM, one from the agent after a fresh lookup, both held
+  b.hold_walk_releases = true;
+  b.issue_walk(PASID_A, page);
+  b.drain(2000);
+  b.issue_walk(PASID_A, page, true);
+  b.drain(2000);
+  b.hold_walk_releases = false;
+  expect(b, b.held_walk_releases.size() == 2, "walk HITs not counted");
+  if (!b.error.empty()) return;
+  int epoch = b.held_walk_releases[0].epoch;
+  expect(b, b.held_walk_releases[1].epoch == epoch, "walk HITs counted in different epochs");
+  Release held_mem = b.held_walk_releases[0];
+  Release held_up = b.held_walk_releases[1];
+  held_mem.port = 5;
+  held_up.port = 6;
+  b.held_walk_releases.clear();
+  b.advance_random = true;
+  for (int i = 0; i < 300 && b.error.empty(); i++) {
+    if (!b.walk_pending) b.issue_walk(PASID_A, page);
+    b.step();
+  }
+  b.drain(2000);
+  b.settle_releases();
+  b.advance_random = false;
+  expect(b, b.epoch != epoch, "epoch did not advance past the held one");
+  expect(b, !((b.dut()->epoch_idle >> epoch) & 1), "epoch idle while two walk reads are counted in it");
+  held_mem.due = b.cycle;
+  b.releases.push_back(held_mem);
+  b.settle_releases();
+  b.run(3);
+  expect(b, !((b.dut()->epoch_idle >> epoch) & 1), "epoch idle with one walk read still counted");
+  held_up.due = b.cycle;
+  b.releases.push_back(held_up);
+  finish(b);
+  expect(b, b.dut()->epoch_idle == 0xf, "epochs not idle after every release");
+}
+
+// an invalidation applied 0 to 11 cycles after a walk lookup, from the SRAM and from the agent: every
+// answer is one the page table allowed, and the lookup after the invalidation finds the new page
+void test_walker_invalidate(Bench& b) {
+  start(b, 65, true);
+  for (int from_sram = 0; from_sram < 2 && b.error.empty(); from_sram++) {
+    for (int offset = 0; offset < 12 && b.error.empty(); offset++) {
+      uint64_t page = region_vpn(3) + 0x100 + 16 * from_sram + offset;
+      b.set_layout(PASID_B, page, b.make_layout(PAGE_4K, false));
+      if (from_sram) {
+        b.issue_walk(PASID_B, page);
+        b.drain(2000);
+      } else {
+        b.latency_min = b.latency_max = 6;
+      }
+      b.issue_walk(PASID_B, page);
+      Layout changed = b.region(PASID_B, page).current;
+      changed.pages[page & 0x1ff].ppn ^= 0xa000;
+      uint64_t new_ppn = changed.pages[page & 0x1ff].ppn;
+      for (int i = 0; i < offset; i++) b.step();
+      int id = b.remap_page(PASID_B, page, 12, changed);
+      wait_for(b, [&] { return b.invalidation_done(id); }, 300);
+      b.drain(2000);
+      b.issue_walk(PASID_B, page);
+      int after = b.walk_id;
+      b.drain(2000);
+      expect(b, b.walk_results[after] == HIT && b.walk_ppns[after] == new_ppn,
+             "walk lookup after the invalidation did not find the new page");
+      b.latency_min = 5;
+      b.latency_max = 60;
+    }
+  }
+  finish(b);
+}
+
+// pre, record and walk lookups sent back to back: pre takes every other turn and record and walk share
+// the rest
+void test_walker_share(Bench& b) {
+  start(b, 66, true);
+  std::vector<uint64_t> pages;
+  for (int i = 0; i < 8; i++) {
+    uint64_t vpn = region_vpn(4) + 5 * i;
+    if (i == 0) b.set_layout(PASID_A, vpn, b.make_layout(PAGE_4K, false));
+    pages.push_back(vpn);
+    b.issue_pre(PASID_A, vpn, true, false);
+    b.drain(2000);
+  }
+  int requests = b.treq_count;
+  int pres = b.pre_hits, records = b.record_hits, walks = b.walk_hits;
+  for (int c = 0; c < 900 && b.error.empty(); c++) {
+    if (!b.pre_pending) b.issue_pre(PASID_A, pages[c % 8], true, false);
+    if (!b.record_pending) b.issue_record(PASID_A, pages[(c + 3) % 8]);
+    if (!b.walk_pending) b.issue_walk(PASID_A, pages[(c + 5) % 8]);
+    b.step();
+  }
+  finish(b);
+  int pre = b.pre_hits - pres, record = b.record_hits - records, walk = b.walk_hits - walks;
+  expect(b, b.treq_count == requests, "SRAM hits went to the agent");
+  expect(b, pre >= 100 && record >= 50 && walk >= 50 && std::abs(record - walk) <= 2,
+         "probe turns not shared (" + std::to_string(pre) + " pre, " + std::to_string(record) + " record, " +
+             std::to_string(walk) + " walk answers in 900 cycles)");
+}
+
+void test_walker_random(Bench& b, uint64_t seed) {
+  start(b, seed, true);
+  random_traffic(b, 30000, -1, true);
+}
+
 // read-only build: the write-path port is ignored and its outputs stay constant while it is driven
 void test_ro_read_port(Bench& b) {
   start(b, 58, true);
@@ -2812,6 +3123,14 @@ int main(int argc, char** argv) {
       {"random_seed_1", [](Bench& b) { test_random(b, 101); }},
       {"random_seed_2", [](Bench& b) { test_random(b, 202); }},
       {"random_seed_3", [](Bench& b) { test_random(b, 303); }},
+      {"walker_hit_miss", test_walker_hit_miss},
+      {"walker_merge", test_walker_merge},
+      {"walker_results", test_walker_results},
+      {"walker_epochs", test_walker_epochs},
+      {"walker_invalidate", test_walker_invalidate},
+      {"walker_share", test_walker_share},
+      {"walker_random_1", [](Bench& b) { test_walker_random(b, 601); }},
+      {"walker_random_2", [](Bench& b) { test_walker_random(b, 602); }},
       {"read_hit_miss", test_read_hit_miss, READ_WRITE},
       {"read_sizes", test_read_sizes, READ_WRITE},
       {"read_results", test_read_results, READ_WRITE},

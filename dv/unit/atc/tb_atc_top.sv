@@ -36,6 +36,19 @@ module tb_atc_top
     output logic [          1:0] record_rsp_page_size,
     output logic [  EPOCH_W-1:0] record_rsp_epoch,
 
+    input  logic                 walk_req_valid,
+    output logic                 walk_req_ready,
+    input  logic [MISS_ID_W-1:0] walk_req_id,
+    input  logic [  PASID_W-1:0] walk_req_pasid,
+    input  logic [    VPN_W-1:0] walk_req_vpn,
+    input  logic                 walk_req_fresh,
+    output logic                 walk_rsp_valid,
+    output logic [MISS_ID_W-1:0] walk_rsp_id,
+    output logic [          1:0] walk_rsp_result,
+    output logic [    VPN_W-1:0] walk_rsp_ppn,
+    output logic [          1:0] walk_rsp_page_size,
+    output logic [  EPOCH_W-1:0] walk_rsp_epoch,
+
     input  logic               lookup_valid,
     input  logic [DRIVE_W-1:0] lookup_stream,
     input  logic [PASID_W-1:0] lookup_pasid,
@@ -72,6 +85,11 @@ module tb_atc_top
     input  logic               release_record_valid,
     input  logic [EPOCH_W-1:0] release_record_epoch,
     output logic               release_ready,
+    input  logic               release_walk_mem_valid,
+    input  logic [EPOCH_W-1:0] release_walk_mem_epoch,
+    input  logic               release_walk_up_valid,
+    input  logic [EPOCH_W-1:0] release_walk_up_epoch,
+    output logic               release_walk_ready,
 
     input  logic                  work_valid,
     output logic                  work_ready,
@@ -136,6 +154,7 @@ module tb_atc_top
 );
   vgd_xlate_if pre ();
   vgd_xlate_if record ();
+  vgd_xlate_if walk ();
   vgd_utlb_if utlb ();
   vgd_inv_if inv ();
   vgd_stream_if #(.T(logic [SLOT_W-1:0])) unpin_split ();
@@ -146,6 +165,8 @@ module tb_atc_top
   vgd_read_xlate_if read_xlate ();
   vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_read_mem ();
   vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_read_up ();
+  vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_walk_mem ();
+  vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_walk_up ();
   ats_treq_t treq;
   ats_tcpl_t tcpl;
   logic ats_treq_valid_w;
@@ -183,6 +204,22 @@ module tb_atc_top
   assign record_rsp_page_size = record.rsp.page_size;
   assign record_rsp_epoch = record.rsp.epoch;
 
+  // walker port, driven as the walker does: no write permission, no pin
+  assign walk.req_valid = walk_req_valid;
+  assign walk.req.id = walk_req_id;
+  assign walk.req.pasid = walk_req_pasid;
+  assign walk.req.vpn = walk_req_vpn;
+  assign walk.req.need_write = 1'b0;
+  assign walk.req.pin = 1'b0;
+  assign walk.req.fresh = walk_req_fresh;
+  assign walk_req_ready = walk.req_ready;
+  assign walk_rsp_valid = walk.rsp_valid;
+  assign walk_rsp_id = walk.rsp.id;
+  assign walk_rsp_result = walk.rsp.result;
+  assign walk_rsp_ppn = walk.rsp.ppn;
+  assign walk_rsp_page_size = walk.rsp.page_size;
+  assign walk_rsp_epoch = walk.rsp.epoch;
+
   // inbound
   assign utlb.lookup_valid = lookup_valid;
   assign utlb.lookup.stream = lookup_stream;
@@ -219,6 +256,11 @@ module tb_atc_top
   assign release_record.valid = release_record_valid;
   assign release_record.data = release_record_epoch;
   assign release_ready = release_mem.ready && release_up.ready && release_record.ready;
+  assign release_walk_mem.valid = release_walk_mem_valid;
+  assign release_walk_mem.data = release_walk_mem_epoch;
+  assign release_walk_up.valid = release_walk_up_valid;
+  assign release_walk_up.data = release_walk_up_epoch;
+  assign release_walk_ready = release_walk_mem.ready && release_walk_up.ready;
 
   // write path
   assign write_path = WRITE_PATH;
@@ -284,6 +326,7 @@ module tb_atc_top
       .rst_n(rst_n),
       .pre(pre),
       .record(record),
+      .walk(walk),
       .utlb(utlb),
       .unpin_split(unpin_split),
       .unpin_cpl(unpin_cpl),
@@ -294,6 +337,8 @@ module tb_atc_top
       .read_xlate(read_xlate),
       .release_read_mem(release_read_mem),
       .release_read_up(release_read_up),
+      .release_walk_mem(release_walk_mem),
+      .release_walk_up(release_walk_up),
       .ats_treq_valid(ats_treq_valid_w),
       .ats_treq_ready(treq_ready),
       .ats_treq(treq),
