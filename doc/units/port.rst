@@ -2,25 +2,28 @@ Master port arbiters (vgd_mem_port, vgd_up_port)
 ================================================
 
 The two arbiters merge the units' AXI write clients, the ring front end's
-descriptor reads and, in the read-write build, the write path's source reads onto
-the block's master ports. Both are built on one write arbiter, vgd_port_write,
-and a round-robin arbiter, vgd_rr_arbiter. Each has a parameter ``WRITE_PATH``
-(default 0) and a read client ``wrp_rd`` (``vgd_axi_rd_if.slave``, with
-``USER_W = UP_USER_W`` on vgd_up_port) for the write path.
+descriptor reads, the SGL walker's segment reads and, in the read-write build, the
+write path's source reads onto the block's master ports. Both are built on one
+write arbiter, vgd_port_write, and a round-robin arbiter, vgd_rr_arbiter. Each has
+a parameter ``WRITE_PATH`` (default 0) and two read clients
+(``vgd_axi_rd_if.slave``, with ``USER_W = UP_USER_W`` on vgd_up_port): ``sgl_rd``
+for the walker, live in both builds, and ``wrp_rd`` for the write path, live in
+the read-write build only.
 
-======== ===================== =======================
-Number   m_mem client          m_up client
-======== ===================== =======================
-0        ring_rd (AR)          none
-1        inb_wr                inb_wr
-2        cpl_wr                cpl_wr
-3        wrp_rd (AR, read-     sub_wr, and wrp_rd (AR,
-         write build)          read-write build)
-======== ===================== =======================
+====== ========================= =========================
+Number m_mem client              m_up client
+====== ========================= =========================
+0      ring_rd (AR)              none
+1      inb_wr (AW)               inb_wr (AW)
+2      cpl_wr (AW), sgl_rd (AR)  cpl_wr (AW), sgl_rd (AR)
+3      wrp_rd (AR, read-write    sub_wr (AW), wrp_rd (AR,
+       build)                    read-write build)
+====== ========================= =========================
 
-The master ID is {client number, client ID[5:0]}. B and R are routed back by
-the top two bits. Read and write IDs are separate spaces, so number 3 names
-``sub_wr`` on AW and ``wrp_rd`` on AR of ``m_up``.
+The master ID is {client number, client ID[5:0]}, which fills the eight bits of
+``M_ID_W``. B and R are routed back by the top two bits. Read and write IDs are
+separate spaces, so number 2 names ``cpl_wr`` on AW and ``sgl_rd`` on AR, and
+number 3 names ``sub_wr`` on AW and ``wrp_rd`` on AR of ``m_up``.
 
 Write path
 ----------
@@ -51,20 +54,20 @@ named by the ID prefix, which must take them in that cycle. R is never refused.
 Reads
 -----
 
-In the read-only build ``ring_rd`` AR passes through a skid buffer with prefix 0
-and R beats whose ID prefix is 0 are registered and passed to ``ring_rd``.
-``m_up_arvalid`` is held low, ``wrp_rd`` is never ready and never valid, and no
-logic of the write-path readers is elaborated.
+On ``m_mem`` the readers ``ring_rd``, ``sgl_rd`` and ``wrp_rd`` offer AR to a
+three-way round robin, and on ``m_up`` the readers ``sgl_rd`` and ``wrp_rd`` offer
+AR to a two-way round robin. One reader is granted per cycle while the port's AR
+skid buffer has room, and the grant is written into it with the reader's prefix.
+A reader therefore waits through at most one grant to every other reader of its
+port. On ``m_up`` each read carries its reader's own ``ar_user`` (the walker and
+the write path drive ``AT_TRANSLATED``), and ``m_mem`` has no read user. R beats
+are registered once and passed to the reader named by their prefix, and a beat
+with a prefix of no reader is dropped. Both ports take one AR per cycle when the
+master keeps ``arready`` high.
 
-In the read-write build ``ring_rd`` and ``wrp_rd`` offer AR on ``m_mem`` to a
-two-way round robin, one grant per cycle while the skid buffer has room, so a
-reader waits through at most one grant to the other. The grant is written into
-the skid buffer with prefix 0 or 3. R beats are registered once and passed to
-``ring_rd`` or ``wrp_rd`` by their prefix. On ``m_up`` the write path is the
-only reader. Its AR passes through a skid buffer with prefix 3 and its own
-``ar_user`` (the write path drives ``AT_TRANSLATED``), and every R beat is
-registered once and passed to ``wrp_rd``. Both ports take one AR per cycle when
-the master keeps ``arready`` high.
+In the read-only build the write path's request is tied low, so ``wrp_rd`` is
+never ready and never valid and only ``ring_rd`` and ``sgl_rd`` share ``m_mem``.
+The walker is then the only reader of ``m_up``.
 
 Reset
 -----
@@ -174,17 +177,18 @@ reset_mid_traffic   five resets under traffic, every client offering in the
                     first cycle after each
 =================== ===========================================================
 
-tb_port_read_top holds both arbiters with the three readers (ring, write path on
-``m_mem``, write path on ``m_up``) and is built once for each build. The readers
-issue reads with unique IDs, the ring bursts of one to four beats and the write
-path single beats with random ``ar_user`` on ``m_up``. The memory models accept
+tb_port_read_top holds both arbiters with the five readers (ring, walker and
+write path on ``m_mem``, walker and write path on ``m_up``) and is built once for
+each build. The readers issue reads with unique IDs, the ring bursts of one to
+four beats and the walker and the write path single beats with random ``ar_user``
+on ``m_up``. The memory models accept
 AR at a random rate, check that each AR is the client's oldest accepted read
 with its fields, prefix, size and burst type, and return whole bursts in random
 order across IDs with random data and response. The harness checks that every
 beat reaches its reader exactly one cycle after it leaves memory with its ID,
-data, response and last flag, that R is never refused, and in the read-only
-build that the write-path readers are never ready or valid and ``m_up_arvalid``
-stays low. The tests of the read-write build carry the prefix ``rw_``.
+data, response and last flag, that R is never refused, that no port grants two
+readers in one cycle, and in the read-only build that the write-path readers are
+never ready or valid. The tests of the read-write build carry the prefix ``rw_``.
 
 =================== ===========================================================
 Test                Content
@@ -192,9 +196,12 @@ Test                Content
 read_random_seed*   three seeds, offer, ready and response rates changed in
                     four phases, at least 200 reads per active reader
 read_saturated      every reader always offering and every ready high: at least
-                    950 AR in 1,000 cycles on each port in use, neither memory
-                    reader waits through more than one grant to the other
+                    950 AR in 1,000 cycles on each port, no reader waits through
+                    more grants than its port has other live readers, and each
+                    completes at least 100 reads
 read_reset          four resets under traffic, then drained
+read_walker_alone   the walker's two readers with the others silent, at least
+                    500 reads on each port
 =================== ===========================================================
 
 All 16 tests passed under ``make test`` in the CI run of commit ``8000bb8``: 6

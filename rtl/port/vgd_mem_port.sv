@@ -7,6 +7,7 @@ module vgd_mem_port
     input logic rst_n,
 
     vgd_axi_rd_if.slave ring_rd,
+    vgd_axi_rd_if.slave sgl_rd,
     vgd_axi_rd_if.slave wrp_rd,
     vgd_axi_wr_if.slave inb_wr,
     vgd_axi_wr_if.slave cpl_wr,
@@ -47,6 +48,8 @@ module vgd_mem_port
   localparam logic [1:0] CLIENT_INB = 2'd1;
   localparam logic [1:0] CLIENT_CPL = 2'd2;
   localparam logic [1:0] CLIENT_WRP = 2'd3;
+  // read IDs only, the write IDs of the completion engine use the same number
+  localparam logic [1:0] CLIENT_SGL = 2'd2;
   localparam int unsigned WRITERS = 2;
   localparam int unsigned AR_W = M_ID_W + ADDR_W + LEN_W + SIZE_W;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -161,10 +164,16 @@ module vgd_mem_port
   assign m_mem_awburst = BURST_INCR;
   assign m_mem_bready  = running;
 
-  // reads: the ring alone, or the ring and the write path in turn
+  // reads: the ring, the walker and, in the read-write build, the write path, in turn
   logic ar_in_valid;
   logic [AR_W-1:0] ar_in;
-  logic read_busy;
+  logic wrp_ar_valid;
+  logic [2:0] ar_request;
+  logic [2:0] ar_grant;
+  logic [1:0] ar_grant_index;
+  logic ar_grant_valid;
+  logic sgl_hold_valid;
+  logic wrp_hold_valid;
 
   vgd_skid #(
       .WIDTH(AR_W)
@@ -184,11 +193,50 @@ module vgd_mem_port
   assign m_mem_arburst = BURST_INCR;
   assign m_mem_rready = running;
 
+  // the client number in the top ID bits routes R back
+  assign ar_request = {wrp_ar_valid, sgl_rd.ar_valid, ring_rd.ar_valid} & {3{ar_skid_ready && running}};
+
+  vgd_rr_arbiter #(
+      .WIDTH(3)
+  ) u_ar_arbiter (
+      .clk(clk),
+      .rst_n(unit_rst_n),
+      .request(ar_request),
+      .advance(1'b1),
+      .grant(ar_grant),
+      .grant_index(ar_grant_index),
+      .grant_valid(ar_grant_valid)
+  );
+
+  always_comb begin
+    unique case (ar_grant_index)
+      2'd1: ar_in = {CLIENT_SGL, sgl_rd.ar_id, sgl_rd.ar_addr, sgl_rd.ar_len, sgl_rd.ar_size};
+      2'd2: ar_in = {CLIENT_WRP, wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size};
+      default: ar_in = {CLIENT_RING, ring_rd.ar_id, ring_rd.ar_addr, ring_rd.ar_len, ring_rd.ar_size};
+    endcase
+  end
+
+  assign ar_in_valid = ar_grant_valid;
+  assign ring_rd.ar_ready = ar_grant[0];
+  assign sgl_rd.ar_ready = ar_grant[1];
+
   always_ff @(posedge clk) begin
     r_hold_id   <= m_mem_rid;
     r_hold_data <= m_mem_rdata;
     r_hold_resp <= m_mem_rresp;
     r_hold_last <= m_mem_rlast;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      r_hold_valid   <= 1'b0;
+      sgl_hold_valid <= 1'b0;
+      wrp_hold_valid <= 1'b0;
+    end else begin
+      r_hold_valid   <= m_mem_rvalid && m_mem_rready && (m_mem_rid[M_ID_W-1-:2] == CLIENT_RING);
+      sgl_hold_valid <= m_mem_rvalid && m_mem_rready && (m_mem_rid[M_ID_W-1-:2] == CLIENT_SGL);
+      wrp_hold_valid <= WRITE_PATH && m_mem_rvalid && m_mem_rready && (m_mem_rid[M_ID_W-1-:2] == CLIENT_WRP);
+    end
   end
 
   assign ring_rd.r_valid = r_hold_valid;
@@ -197,96 +245,47 @@ module vgd_mem_port
   assign ring_rd.r_resp = r_hold_resp;
   assign ring_rd.r_last = r_hold_last;
 
+  assign sgl_rd.r_valid = sgl_hold_valid;
+  assign sgl_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
+  assign sgl_rd.r_data = r_hold_data;
+  assign sgl_rd.r_resp = r_hold_resp;
+  assign sgl_rd.r_last = r_hold_last;
+
   if (WRITE_PATH) begin : g_wrp_read
-    logic [1:0] ar_request;
-    logic [1:0] ar_grant;
-    logic ar_grant_index;
-    logic ar_grant_valid;
-    logic wrp_hold_valid;
-
-    // the client number in the top ID bits routes R back
-    assign ar_request = {wrp_rd.ar_valid, ring_rd.ar_valid} & {2{ar_skid_ready && running}};
-
-    vgd_rr_arbiter #(
-        .WIDTH(2)
-    ) u_ar_arbiter (
-        .clk(clk),
-        .rst_n(unit_rst_n),
-        .request(ar_request),
-        .advance(1'b1),
-        .grant(ar_grant),
-        .grant_index(ar_grant_index),
-        .grant_valid(ar_grant_valid)
-    );
-
-    assign ar_in_valid = ar_grant_valid;
-    assign ar_in = ar_grant_index ? {CLIENT_WRP, wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size}
-        : {CLIENT_RING, ring_rd.ar_id, ring_rd.ar_addr, ring_rd.ar_len, ring_rd.ar_size};
-    assign ring_rd.ar_ready = ar_grant[0];
-    assign wrp_rd.ar_ready = ar_grant[1];
-
-    always_ff @(posedge clk) begin
-      if (!unit_rst_n) begin
-        r_hold_valid   <= 1'b0;
-        wrp_hold_valid <= 1'b0;
-      end else begin
-        r_hold_valid   <= m_mem_rvalid && m_mem_rready && (m_mem_rid[M_ID_W-1-:2] == CLIENT_RING);
-        wrp_hold_valid <= m_mem_rvalid && m_mem_rready && (m_mem_rid[M_ID_W-1-:2] == CLIENT_WRP);
-      end
-    end
-
+    assign wrp_ar_valid = wrp_rd.ar_valid;
+    assign wrp_rd.ar_ready = ar_grant[2];
     assign wrp_rd.r_valid = wrp_hold_valid;
     assign wrp_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
     assign wrp_rd.r_data = r_hold_data;
     assign wrp_rd.r_resp = r_hold_resp;
     assign wrp_rd.r_last = r_hold_last;
-    assign read_busy = wrp_rd.ar_valid || wrp_hold_valid;
-
-    // write-path reads carry no user bits
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_user;
-    assign unused_user = ^wrp_rd.ar_user;
-    /* verilator lint_on UNUSEDSIGNAL */
-  end else begin : g_ring_read
-    assign ar_in_valid = ring_rd.ar_valid && running;
-    assign ar_in = {CLIENT_RING, ring_rd.ar_id, ring_rd.ar_addr, ring_rd.ar_len, ring_rd.ar_size};
-    assign ring_rd.ar_ready = ar_skid_ready && running;
-
-    always_ff @(posedge clk) begin
-      if (!unit_rst_n) begin
-        r_hold_valid <= 1'b0;
-      end else begin
-        r_hold_valid <= m_mem_rvalid && m_mem_rready && (m_mem_rid[M_ID_W-1-:2] == CLIENT_RING);
-      end
-    end
-
+  end else begin : g_no_wrp_read
+    assign wrp_ar_valid = 1'b0;
     assign wrp_rd.ar_ready = 1'b0;
     assign wrp_rd.r_valid = 1'b0;
     assign wrp_rd.r_id = '0;
     assign wrp_rd.r_data = '0;
     assign wrp_rd.r_resp = '0;
     assign wrp_rd.r_last = 1'b0;
-    assign read_busy = 1'b0;
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_wrp;
-    assign unused_wrp = ^{wrp_rd.ar_valid, wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size,
-        wrp_rd.ar_user};
+    assign unused_wrp = ^{wrp_rd.ar_valid, ar_grant[2], wrp_hold_valid};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // ring reads carry no user bits, and the memory port has no write user
+  // ring, walker and write-path reads carry no user bits, and the memory port has no write user
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{ring_rd.ar_user, m_mem_awuser, r_hold_id[M_ID_W-1-:2]};
+  assign unused_bits = ^{ring_rd.ar_user, sgl_rd.ar_user, wrp_rd.ar_user, m_mem_awuser, r_hold_id[M_ID_W-1-:2]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // power manager idle
   logic work_now;
   logic work_last;
 
-  assign work_now = write_busy || ring_rd.ar_valid || ar_out_valid || m_mem_rvalid || r_hold_valid
-      || read_busy;
+  assign work_now = write_busy || ring_rd.ar_valid || sgl_rd.ar_valid || wrp_ar_valid || ar_out_valid
+      || m_mem_rvalid || r_hold_valid || sgl_hold_valid || wrp_hold_valid;
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin

@@ -28,7 +28,7 @@ bind vgd_port_write vgd_port_checker #(
 );
 
 bind vgd_mem_port vgd_port_reset_checker #(
-    .WIDTH(15)
+    .WIDTH(17)
 ) u_reset_checker (
     .clk(clk),
     .rst_n(unit_rst_n),
@@ -37,12 +37,13 @@ bind vgd_mem_port vgd_port_reset_checker #(
       inb_wr.aw_ready, inb_wr.w_ready, inb_wr.b_valid,
       cpl_wr.aw_ready, cpl_wr.w_ready, cpl_wr.b_valid,
       ring_rd.ar_ready, ring_rd.r_valid,
+      sgl_rd.ar_ready, sgl_rd.r_valid,
       wrp_rd.ar_ready, wrp_rd.r_valid
     })
 );
 
 bind vgd_up_port vgd_port_reset_checker #(
-    .WIDTH(16)
+    .WIDTH(18)
 ) u_reset_checker (
     .clk(clk),
     .rst_n(unit_rst_n),
@@ -51,6 +52,27 @@ bind vgd_up_port vgd_port_reset_checker #(
       inb_wr.aw_ready, inb_wr.w_ready, inb_wr.b_valid,
       cpl_wr.aw_ready, cpl_wr.w_ready, cpl_wr.b_valid,
       sub_wr.aw_ready, sub_wr.w_ready, sub_wr.b_valid,
+      sgl_rd.ar_ready, sgl_rd.r_valid,
       wrp_rd.ar_ready, wrp_rd.r_valid
     })
+);
+
+bind vgd_mem_port vgd_port_read_checker #(
+    .READERS(3)
+) u_read_checker (
+    .clk(clk),
+    .rst_n(unit_rst_n),
+    .request(ar_request),
+    .grant(ar_grant),
+    .hold_valid({wrp_hold_valid, sgl_hold_valid, r_hold_valid})
+);
+
+bind vgd_up_port vgd_port_read_checker #(
+    .READERS(2)
+) u_read_checker (
+    .clk(clk),
+    .rst_n(unit_rst_n),
+    .request(ar_request),
+    .grant(ar_grant),
+    .hold_valid({wrp_hold_valid, sgl_hold_valid})
 );

@@ -69,3 +69,29 @@ module vgd_port_checker
   assign unused_valid = ^w_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule
+
+module vgd_port_read_checker #(
+    parameter int unsigned READERS = 2
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic [READERS-1:0] request,
+    input logic [READERS-1:0] grant,
+    input logic [READERS-1:0] hold_valid
+);
+  logic reset_low;
+  logic reset_seen;
+  initial begin
+    reset_low  = 1'b0;
+    reset_seen = 1'b0;
+  end
+  always @(posedge clk) begin
+    reset_low <= !rst_n;
+    if (!rst_n && reset_low) reset_seen <= 1'b1;
+  end
+
+  // one AR grant per cycle, only to a reader that asks, and each R beat to one reader
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(grant));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (grant & ~request) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(hold_valid));
+endmodule

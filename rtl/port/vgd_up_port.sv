@@ -6,6 +6,7 @@ module vgd_up_port
     input logic clk,
     input logic rst_n,
 
+    vgd_axi_rd_if.slave sgl_rd,
     vgd_axi_rd_if.slave wrp_rd,
     vgd_axi_wr_if.slave inb_wr,
     vgd_axi_wr_if.slave cpl_wr,
@@ -49,6 +50,8 @@ module vgd_up_port
   localparam logic [1:0] CLIENT_CPL = 2'd2;
   localparam logic [1:0] CLIENT_SUB = 2'd3;
   localparam logic [1:0] CLIENT_WRP = 2'd3;
+  // read IDs only
+  localparam logic [1:0] CLIENT_SGL = 2'd2;
   localparam int unsigned WRITERS = 3;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
@@ -157,83 +160,115 @@ module vgd_up_port
   assign m_up_awburst = BURST_INCR;
   assign m_up_bready = running;
 
-  // source reads of the write path, the only reader here
+  // reads: the walker and, in the read-write build, the write path, in turn
+  localparam int unsigned AR_W = M_ID_W + ADDR_W + LEN_W + SIZE_W + UP_USER_W;
+
+  logic ar_skid_ready;
+  logic ar_out_valid;
+  logic [AR_W-1:0] ar_in;
+  logic [AR_W-1:0] ar_out;
+  logic wrp_ar_valid;
+  logic [1:0] ar_request;
+  logic [1:0] ar_grant;
+  logic ar_grant_index;
+  logic ar_grant_valid;
+  logic sgl_hold_valid;
+  logic wrp_hold_valid;
   logic read_busy;
+  logic [M_ID_W-1:0] r_hold_id;
+  logic [DATA_W-1:0] r_hold_data;
+  logic [1:0] r_hold_resp;
+  logic r_hold_last;
+
+  // the client number in the top ID bits routes R back
+  assign ar_request = {wrp_ar_valid, sgl_rd.ar_valid} & {2{ar_skid_ready && running}};
+
+  vgd_rr_arbiter #(
+      .WIDTH(2)
+  ) u_ar_arbiter (
+      .clk(clk),
+      .rst_n(unit_rst_n),
+      .request(ar_request),
+      .advance(1'b1),
+      .grant(ar_grant),
+      .grant_index(ar_grant_index),
+      .grant_valid(ar_grant_valid)
+  );
+
+  assign ar_in = ar_grant_index
+      ? {CLIENT_WRP, wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size, wrp_rd.ar_user}
+      : {CLIENT_SGL, sgl_rd.ar_id, sgl_rd.ar_addr, sgl_rd.ar_len, sgl_rd.ar_size, sgl_rd.ar_user};
+
+  vgd_skid #(
+      .WIDTH(AR_W)
+  ) u_ar_skid (
+      .clk(clk),
+      .rst_n(unit_rst_n),
+      .in_valid(ar_grant_valid),
+      .in_ready(ar_skid_ready),
+      .in_data(ar_in),
+      .out_valid(ar_out_valid),
+      .out_ready(m_up_arready),
+      .out_data(ar_out)
+  );
+
+  assign sgl_rd.ar_ready = ar_grant[0];
+  assign m_up_arvalid = ar_out_valid;
+  assign {m_up_arid, m_up_araddr, m_up_arlen, m_up_arsize, m_up_aruser} = ar_out;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      sgl_hold_valid <= 1'b0;
+      wrp_hold_valid <= 1'b0;
+    end else begin
+      sgl_hold_valid <= m_up_rvalid && m_up_rready && (m_up_rid[M_ID_W-1-:2] == CLIENT_SGL);
+      wrp_hold_valid <= WRITE_PATH && m_up_rvalid && m_up_rready && (m_up_rid[M_ID_W-1-:2] == CLIENT_WRP);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_hold_id   <= m_up_rid;
+    r_hold_data <= m_up_rdata;
+    r_hold_resp <= m_up_rresp;
+    r_hold_last <= m_up_rlast;
+  end
+
+  assign sgl_rd.r_valid = sgl_hold_valid;
+  assign sgl_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
+  assign sgl_rd.r_data = r_hold_data;
+  assign sgl_rd.r_resp = r_hold_resp;
+  assign sgl_rd.r_last = r_hold_last;
 
   if (WRITE_PATH) begin : g_wrp_read
-    localparam int unsigned AR_W = M_ID_W + ADDR_W + LEN_W + SIZE_W + UP_USER_W;
-
-    logic ar_skid_ready;
-    logic ar_out_valid;
-    logic [AR_W-1:0] ar_out;
-    logic r_hold_valid;
-    logic [M_ID_W-1:0] r_hold_id;
-    logic [DATA_W-1:0] r_hold_data;
-    logic [1:0] r_hold_resp;
-    logic r_hold_last;
-
-    vgd_skid #(
-        .WIDTH(AR_W)
-    ) u_ar_skid (
-        .clk(clk),
-        .rst_n(unit_rst_n),
-        .in_valid(wrp_rd.ar_valid && running),
-        .in_ready(ar_skid_ready),
-        .in_data({CLIENT_WRP, wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size, wrp_rd.ar_user}),
-        .out_valid(ar_out_valid),
-        .out_ready(m_up_arready),
-        .out_data(ar_out)
-    );
-
-    assign wrp_rd.ar_ready = ar_skid_ready && running;
-    assign m_up_arvalid = ar_out_valid;
-    assign {m_up_arid, m_up_araddr, m_up_arlen, m_up_arsize, m_up_aruser} = ar_out;
-
-    always_ff @(posedge clk) begin
-      if (!unit_rst_n) r_hold_valid <= 1'b0;
-      else r_hold_valid <= m_up_rvalid && m_up_rready;
-    end
-
-    always_ff @(posedge clk) begin
-      r_hold_id   <= m_up_rid;
-      r_hold_data <= m_up_rdata;
-      r_hold_resp <= m_up_rresp;
-      r_hold_last <= m_up_rlast;
-    end
-
-    assign wrp_rd.r_valid = r_hold_valid;
+    assign wrp_ar_valid = wrp_rd.ar_valid;
+    assign wrp_rd.ar_ready = ar_grant[1];
+    assign wrp_rd.r_valid = wrp_hold_valid;
     assign wrp_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
     assign wrp_rd.r_data = r_hold_data;
     assign wrp_rd.r_resp = r_hold_resp;
     assign wrp_rd.r_last = r_hold_last;
-    assign read_busy = wrp_rd.ar_valid || ar_out_valid || m_up_rvalid || r_hold_valid;
-
-    // every R beat belongs to the write path, so the client number is not checked
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_client;
-    assign unused_client = ^r_hold_id[M_ID_W-1-:2];
-    /* verilator lint_on UNUSEDSIGNAL */
-  end else begin : g_no_read
-    assign m_up_arvalid = 1'b0;
-    assign m_up_arid = '0;
-    assign m_up_araddr = '0;
-    assign m_up_arlen = '0;
-    assign m_up_arsize = '0;
-    assign m_up_aruser = '0;
+  end else begin : g_no_wrp_read
+    assign wrp_ar_valid = 1'b0;
     assign wrp_rd.ar_ready = 1'b0;
     assign wrp_rd.r_valid = 1'b0;
     assign wrp_rd.r_id = '0;
     assign wrp_rd.r_data = '0;
     assign wrp_rd.r_resp = '0;
     assign wrp_rd.r_last = 1'b0;
-    assign read_busy = 1'b0;
 
     /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_read;
-    assign unused_read = ^{m_up_arready, m_up_rvalid, m_up_rid, m_up_rdata, m_up_rresp, m_up_rlast,
-        wrp_rd.ar_valid, wrp_rd.ar_id, wrp_rd.ar_addr, wrp_rd.ar_len, wrp_rd.ar_size, wrp_rd.ar_user};
+    logic unused_wrp;
+    assign unused_wrp = ^{wrp_rd.ar_valid, ar_grant[1], wrp_hold_valid};
     /* verilator lint_on UNUSEDSIGNAL */
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_client;
+  assign unused_client = ^r_hold_id[M_ID_W-1-:2];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign read_busy = sgl_rd.ar_valid || wrp_ar_valid || ar_out_valid || m_up_rvalid || sgl_hold_valid
+      || wrp_hold_valid;
 
   assign m_up_arburst = BURST_INCR;
   assign m_up_rready = running;

@@ -18,7 +18,16 @@ constexpr bool kWritePath = true;
 constexpr bool kWritePath = false;
 #endif
 constexpr int kDataWords = 32;
-constexpr unsigned kRing = 0, kWrp = 3;  // client numbers in the top ID bits
+constexpr unsigned kRing = 0, kSgl = 2, kWrp = 3;  // client numbers in the top ID bits
+constexpr int kReaders = 5;
+enum ReaderIndex { RING, WRP_MEM, WRP_UP, SGL_MEM, SGL_UP };
+// readers of each master
+const std::vector<int> kMemReaders = {RING, WRP_MEM, SGL_MEM};
+const std::vector<int> kUpReaders = {WRP_UP, SGL_UP};
+
+bool reader_live(int c) { return kWritePath || (c != WRP_MEM && c != WRP_UP); }
+bool reader_up(int c) { return c == WRP_UP || c == SGL_UP; }
+unsigned client_number(int c) { return c == RING ? kRing : (c == SGL_MEM || c == SGL_UP) ? kSgl : kWrp; }
 
 struct Rng {
   uint64_t s;
@@ -63,7 +72,7 @@ struct Reader {
 };
 
 struct Beat {
-  unsigned client;  // 0 ring, 1 write path on m_mem, 2 write path on m_up
+  unsigned client;  // reader index
   unsigned id;
   uint32_t data[kDataWords];
   unsigned resp;
@@ -83,11 +92,13 @@ class Bench {
     readers[0].max_len = 3;
     readers[1].name = "write path on m_mem";
     readers[2].name = "write path on m_up";
+    readers[3].name = "walker on m_mem";
+    readers[4].name = "walker on m_up";
   }
 
   Rng rng;
   std::unique_ptr<Vtb_port_read_top> top;
-  Reader readers[3];
+  Reader readers[kReaders];
   Memory mem, up;
   std::string error;
   uint64_t cycle = 0, serial = 1;
@@ -113,14 +124,14 @@ class Bench {
   }
 
   void offer_reads(bool reset) {
-    for (int c = 0; c < 3; c++) {
+    for (int c = 0; c < kReaders; c++) {
       Reader& r = readers[c];
       if (reset || !r.enabled || r.offer.size() >= 2 || !rng.chance(offer_pct)) continue;
       unsigned id = rng.below(64);
       for (int k = 0; k < 64 && !id_free(r, id); k++) id = (id + 1) & 63;
       if (!id_free(r, id)) continue;
       r.offer.push_back({serial++, id, (serial << 7) & 0xffffffffffULL, rng.below(r.max_len + 1),
-                         c == 2 ? (rng.chance(50) ? 2u : 0u) : 0u});
+                         reader_up(c) ? (rng.chance(50) ? 2u : 0u) : 0u});
     }
   }
 
@@ -145,6 +156,17 @@ class Bench {
       t.wup_ar_addr = readers[2].offer.front().addr;
       t.wup_ar_user = readers[2].offer.front().user;
     }
+    t.smem_ar_valid = !readers[3].offer.empty();
+    if (t.smem_ar_valid) {
+      t.smem_ar_id = readers[3].offer.front().id;
+      t.smem_ar_addr = readers[3].offer.front().addr;
+    }
+    t.sup_ar_valid = !readers[4].offer.empty();
+    if (t.sup_ar_valid) {
+      t.sup_ar_id = readers[4].offer.front().id;
+      t.sup_ar_addr = readers[4].offer.front().addr;
+      t.sup_ar_user = readers[4].offer.front().user;
+    }
     t.m_mem_arready = rng.chance(ar_ready_pct);
     t.m_up_arready = rng.chance(ar_ready_pct);
     expect_next.clear();
@@ -167,7 +189,7 @@ class Bench {
     b.last = beat == read.len;
     for (int w = 0; w < kDataWords; w++) b.data[w] = mix(read.serial, beat, w);
     valid = 1;
-    rid = ((client == 0 ? kRing : kWrp) << 6) | read.id;
+    rid = (client_number(int(client)) << 6) | read.id;
     for (int w = 0; w < kDataWords; w++) rdata[w] = b.data[w];
     rresp = b.resp;
     rlast = b.last;
@@ -216,9 +238,11 @@ class Bench {
                 A user) {
     unsigned prefix = arid >> 6, id = arid & 63;
     int client = -1;
-    if (!up_side && prefix == kRing) client = 0;
-    if (!up_side && prefix == kWrp && kWritePath) client = 1;
-    if (up_side && prefix == kWrp && kWritePath) client = 2;
+    if (!up_side && prefix == kRing) client = RING;
+    if (!up_side && prefix == kWrp && kWritePath) client = WRP_MEM;
+    if (!up_side && prefix == kSgl) client = SGL_MEM;
+    if (up_side && prefix == kWrp && kWritePath) client = WRP_UP;
+    if (up_side && prefix == kSgl) client = SGL_UP;
     if (client < 0) {
       fail("AR with client number " + std::to_string(prefix));
       return;
@@ -241,36 +265,36 @@ class Bench {
     // the first two edges may not have reset the unit yet
     bool live = edges >= 2 && (rst_history & 3) == 3;
     if (edges >= 2 && !(rst_history & 2)) {
-      if (t.ring_ar_ready || t.wmem_ar_ready || t.wup_ar_ready || t.m_mem_arvalid || t.m_up_arvalid ||
-          t.ring_r_valid || t.wmem_r_valid || t.wup_r_valid || t.m_mem_rready || t.m_up_rready)
+      if (t.ring_ar_ready || t.wmem_ar_ready || t.wup_ar_ready || t.smem_ar_ready || t.sup_ar_ready ||
+          t.m_mem_arvalid || t.m_up_arvalid || t.ring_r_valid || t.wmem_r_valid || t.wup_r_valid ||
+          t.smem_r_valid || t.sup_r_valid || t.m_mem_rready || t.m_up_rready)
         fail("valid or ready high in reset");
     }
     if (reset || !live) return;
     if (!t.m_mem_rready || !t.m_up_rready) fail("R refused");
-    if (!kWritePath && (t.wmem_ar_ready || t.wup_ar_ready || t.m_up_arvalid || t.wmem_r_valid || t.wup_r_valid))
+    if (!kWritePath && (t.wmem_ar_ready || t.wup_ar_ready || t.wmem_r_valid || t.wup_r_valid))
       fail("write-path reader active in the read-only build");
-    // arbitration: a waiting reader sees at most one grant to the other
-    bool ring_go = t.ring_ar_valid && t.ring_ar_ready, wmem_go = t.wmem_ar_valid && t.wmem_ar_ready;
-    if (ring_go && wmem_go) fail("two AR grants in one cycle");
-    for (int c = 0; c < 2; c++) {
-      bool offered = c ? t.wmem_ar_valid : t.ring_ar_valid;
-      bool granted = c ? wmem_go : ring_go;
-      bool other = c ? ring_go : wmem_go;
-      Reader& r = readers[c];
-      if (!offered || granted) r.waited = 0;
-      else if (other) r.max_waited = std::max(r.max_waited, ++r.waited);
+    // arbitration: at most one grant per master and cycle, and a waiting reader counts the grants to others
+    bool offered[kReaders] = {bool(t.ring_ar_valid), bool(t.wmem_ar_valid), bool(t.wup_ar_valid),
+                              bool(t.smem_ar_valid), bool(t.sup_ar_valid)};
+    bool ready[kReaders] = {bool(t.ring_ar_ready), bool(t.wmem_ar_ready), bool(t.wup_ar_ready),
+                            bool(t.smem_ar_ready), bool(t.sup_ar_ready)};
+    for (const auto* side : {&kMemReaders, &kUpReaders}) {
+      int grants = 0;
+      for (int c : *side) grants += offered[c] && ready[c];
+      if (grants > 1) fail("two AR grants in one cycle on one master");
+      for (int c : *side) {
+        Reader& r = readers[c];
+        bool granted = offered[c] && ready[c];
+        if (!offered[c] || granted) r.waited = 0;
+        else if (grants) r.max_waited = std::max(r.max_waited, ++r.waited);
+      }
     }
-    if (ring_go) {
-      readers[0].to_master.push_back(readers[0].offer.front());
-      readers[0].offer.pop_front();
-    }
-    if (wmem_go) {
-      readers[1].to_master.push_back(readers[1].offer.front());
-      readers[1].offer.pop_front();
-    }
-    if (t.wup_ar_valid && t.wup_ar_ready) {
-      readers[2].to_master.push_back(readers[2].offer.front());
-      readers[2].offer.pop_front();
+    for (int c = 0; c < kReaders; c++) {
+      if (offered[c] && ready[c]) {
+        readers[c].to_master.push_back(readers[c].offer.front());
+        readers[c].offer.pop_front();
+      }
     }
     if (t.m_mem_arvalid && t.m_mem_arready) {
       mem_ar++;
@@ -294,6 +318,8 @@ class Bench {
       check_client(0, t.ring_r_valid, t.ring_r_id, t.ring_r_data, t.ring_r_resp, t.ring_r_last, due);
       check_client(1, t.wmem_r_valid, t.wmem_r_id, t.wmem_r_data, t.wmem_r_resp, t.wmem_r_last, due);
       check_client(2, t.wup_r_valid, t.wup_r_id, t.wup_r_data, t.wup_r_resp, t.wup_r_last, due);
+      check_client(3, t.smem_r_valid, t.smem_r_id, t.smem_r_data, t.smem_r_resp, t.smem_r_last, due);
+      check_client(4, t.sup_r_valid, t.sup_r_id, t.sup_r_data, t.sup_r_resp, t.sup_r_last, due);
     }
     t.clk = 1;
     t.eval();
@@ -316,8 +342,8 @@ class Bench {
   }
 
   bool drained() const {
-    for (int c = 0; c < 3; c++) {
-      if (!kWritePath && c > 0) continue;
+    for (int c = 0; c < kReaders; c++) {
+      if (!reader_live(c)) continue;
       const Reader& r = readers[c];
       if (!r.offer.empty() || !r.to_master.empty() || !r.out.empty()) return false;
     }
@@ -351,11 +377,12 @@ std::string run_random(uint64_t seed) {
   if (b.error.empty() && b.readers[0].completed < wanted) b.fail("few ring reads");
   if (kWritePath && b.error.empty() && (b.readers[1].completed < wanted || b.readers[2].completed < wanted))
     b.fail("few write-path reads");
+  if (b.error.empty() && (b.readers[3].completed < wanted || b.readers[4].completed < wanted)) b.fail("few walker reads");
   return b.error;
 }
 
-// every reader always offering and every ready high: one AR per cycle on each master, and neither
-// memory reader waits through more than one grant to the other
+// every reader always offering and every ready high: one AR per cycle on each master, and no reader waits
+// through more grants than its master has other readers
 std::string run_saturated(uint64_t seed) {
   Bench b(seed);
   b.reset_all();
@@ -370,12 +397,31 @@ std::string run_saturated(uint64_t seed) {
   uint64_t mem_rate = b.mem_ar - mem_start, up_rate = b.up_ar - up_start;
   b.drain();
   if (mem_rate < 950) b.fail("m_mem AR " + std::to_string(mem_rate) + " in 1,000 cycles");
-  if (kWritePath && up_rate < 950) b.fail("m_up AR " + std::to_string(up_rate) + " in 1,000 cycles");
-  if (!kWritePath && up_rate != 0) b.fail("m_up AR in the read-only build");
-  for (int c = 0; c < (kWritePath ? 2 : 1); c++)
-    if (b.readers[c].max_waited > 1)
-      b.fail(b.readers[c].name + " waited through " + std::to_string(b.readers[c].max_waited) + " grants");
-  if (kWritePath && (b.readers[0].completed < 100 || b.readers[1].completed < 100)) b.fail("a memory reader starved");
+  if (up_rate < 950) b.fail("m_up AR " + std::to_string(up_rate) + " in 1,000 cycles");
+  for (const auto* side : {&kMemReaders, &kUpReaders}) {
+    unsigned live = 0;
+    for (int c : *side) live += reader_live(c);
+    for (int c : *side) {
+      if (!reader_live(c)) continue;
+      if (b.readers[c].max_waited > live - 1)
+        b.fail(b.readers[c].name + " waited through " + std::to_string(b.readers[c].max_waited) + " grants");
+      if (b.readers[c].completed < 100) b.fail(b.readers[c].name + " starved");
+    }
+  }
+  return b.error;
+}
+
+// the walker's readers alone, with the others silent, on both masters
+std::string run_walker_alone(uint64_t seed) {
+  Bench b(seed);
+  b.reset_all();
+  for (int c : {RING, WRP_MEM, WRP_UP}) b.readers[c].enabled = false;
+  b.offer_pct = 70;
+  b.r_pct = 70;
+  for (int i = 0; i < 3000 && b.error.empty(); i++) b.step();
+  b.drain();
+  if (b.error.empty() && (b.readers[SGL_MEM].completed < 500 || b.readers[SGL_UP].completed < 500))
+    b.fail("walker reads did not flow alone");
   return b.error;
 }
 
@@ -405,6 +451,7 @@ int main(int argc, char** argv) {
       {"read_random_seed3", [] { return run_random(3); }},
       {"read_saturated", [] { return run_saturated(4); }},
       {"read_reset", [] { return run_reset(5); }},
+      {"read_walker_alone", [] { return run_walker_alone(6); }},
   };
   int passed = 0, failed = 0;
   for (auto& t : tests) {

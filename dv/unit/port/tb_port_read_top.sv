@@ -6,7 +6,7 @@ module tb_port_read_top
     input logic clk,
     input logic rst_n,
 
-    // readers: the ring and the write path on m_mem, the write path on m_up
+    // readers: the ring, the walker and the write path on m_mem, the walker and the write path on m_up
     input  logic                   ring_ar_valid,
     output logic                   ring_ar_ready,
     input  logic [CLIENT_ID_W-1:0] ring_ar_id,
@@ -27,6 +27,27 @@ module tb_port_read_top
     output logic [     DATA_W-1:0] wmem_r_data,
     output logic [            1:0] wmem_r_resp,
     output logic                   wmem_r_last,
+
+    input  logic                   smem_ar_valid,
+    output logic                   smem_ar_ready,
+    input  logic [CLIENT_ID_W-1:0] smem_ar_id,
+    input  logic [     ADDR_W-1:0] smem_ar_addr,
+    output logic                   smem_r_valid,
+    output logic [CLIENT_ID_W-1:0] smem_r_id,
+    output logic [     DATA_W-1:0] smem_r_data,
+    output logic [            1:0] smem_r_resp,
+    output logic                   smem_r_last,
+
+    input  logic                   sup_ar_valid,
+    output logic                   sup_ar_ready,
+    input  logic [CLIENT_ID_W-1:0] sup_ar_id,
+    input  logic [     ADDR_W-1:0] sup_ar_addr,
+    input  logic [  UP_USER_W-1:0] sup_ar_user,
+    output logic                   sup_r_valid,
+    output logic [CLIENT_ID_W-1:0] sup_r_id,
+    output logic [     DATA_W-1:0] sup_r_data,
+    output logic [            1:0] sup_r_resp,
+    output logic                   sup_r_last,
 
     input  logic                   wup_ar_valid,
     output logic                   wup_ar_ready,
@@ -73,6 +94,8 @@ module tb_port_read_top
   vgd_axi_rd_if ring_rd ();
   vgd_axi_rd_if wrp_mem_rd ();
   vgd_axi_rd_if #(.USER_W(UP_USER_W)) wrp_up_rd ();
+  vgd_axi_rd_if sgl_mem_rd ();
+  vgd_axi_rd_if #(.USER_W(UP_USER_W)) sgl_up_rd ();
 
   // writers stay idle here
   for (genvar c = 0; c < 3; c++) begin : g_up
@@ -128,6 +151,32 @@ module tb_port_read_top
   assign wmem_r_resp = wrp_mem_rd.r_resp;
   assign wmem_r_last = wrp_mem_rd.r_last;
 
+  assign sgl_mem_rd.ar_valid = smem_ar_valid;
+  assign smem_ar_ready = sgl_mem_rd.ar_ready;
+  assign sgl_mem_rd.ar_id = smem_ar_id;
+  assign sgl_mem_rd.ar_addr = smem_ar_addr;
+  assign sgl_mem_rd.ar_len = '0;
+  assign sgl_mem_rd.ar_size = SIZE_W'(BEAT_SHIFT);
+  assign sgl_mem_rd.ar_user = '0;
+  assign smem_r_valid = sgl_mem_rd.r_valid;
+  assign smem_r_id = sgl_mem_rd.r_id;
+  assign smem_r_data = sgl_mem_rd.r_data;
+  assign smem_r_resp = sgl_mem_rd.r_resp;
+  assign smem_r_last = sgl_mem_rd.r_last;
+
+  assign sgl_up_rd.ar_valid = sup_ar_valid;
+  assign sup_ar_ready = sgl_up_rd.ar_ready;
+  assign sgl_up_rd.ar_id = sup_ar_id;
+  assign sgl_up_rd.ar_addr = sup_ar_addr;
+  assign sgl_up_rd.ar_len = '0;
+  assign sgl_up_rd.ar_size = SIZE_W'(BEAT_SHIFT);
+  assign sgl_up_rd.ar_user = sup_ar_user;
+  assign sup_r_valid = sgl_up_rd.r_valid;
+  assign sup_r_id = sgl_up_rd.r_id;
+  assign sup_r_data = sgl_up_rd.r_data;
+  assign sup_r_resp = sgl_up_rd.r_resp;
+  assign sup_r_last = sgl_up_rd.r_last;
+
   assign wrp_up_rd.ar_valid = wup_ar_valid;
   assign wup_ar_ready = wrp_up_rd.ar_ready;
   assign wrp_up_rd.ar_id = wup_ar_id;
@@ -171,6 +220,7 @@ module tb_port_read_top
   ) u_up (
       .clk(clk),
       .rst_n(rst_n),
+      .sgl_rd(sgl_up_rd),
       .wrp_rd(wrp_up_rd),
       .inb_wr(up_client[0]),
       .cpl_wr(up_client[1]),
@@ -214,6 +264,7 @@ module tb_port_read_top
       .clk(clk),
       .rst_n(rst_n),
       .ring_rd(ring_rd),
+      .sgl_rd(sgl_mem_rd),
       .wrp_rd(wrp_mem_rd),
       .inb_wr(mem_client[0]),
       .cpl_wr(mem_client[1]),

@@ -102,8 +102,22 @@ module tb_port_top
   vgd_axi_rd_if ring_rd ();
   vgd_axi_rd_if wrp_mem_rd ();
   vgd_axi_rd_if #(.USER_W(UP_USER_W)) wrp_up_rd ();
+  vgd_axi_rd_if sgl_mem_rd ();
+  vgd_axi_rd_if #(.USER_W(UP_USER_W)) sgl_up_rd ();
 
-  // the read-only build leaves the write-path readers idle
+  // the write bench leaves the write-path and walker readers idle
+  assign sgl_mem_rd.ar_valid = 1'b0;
+  assign sgl_mem_rd.ar_id = '0;
+  assign sgl_mem_rd.ar_addr = '0;
+  assign sgl_mem_rd.ar_len = '0;
+  assign sgl_mem_rd.ar_size = '0;
+  assign sgl_mem_rd.ar_user = '0;
+  assign sgl_up_rd.ar_valid = 1'b0;
+  assign sgl_up_rd.ar_id = '0;
+  assign sgl_up_rd.ar_addr = '0;
+  assign sgl_up_rd.ar_len = '0;
+  assign sgl_up_rd.ar_size = '0;
+  assign sgl_up_rd.ar_user = '0;
   assign wrp_mem_rd.ar_valid = 1'b0;
   assign wrp_mem_rd.ar_id = '0;
   assign wrp_mem_rd.ar_addr = '0;
@@ -178,6 +192,7 @@ module tb_port_top
   vgd_up_port u_up (
       .clk(clk),
       .rst_n(rst_n),
+      .sgl_rd(sgl_up_rd),
       .wrp_rd(wrp_up_rd),
       .inb_wr(up_client[0]),
       .cpl_wr(up_client[1]),
@@ -219,6 +234,7 @@ module tb_port_top
       .clk(clk),
       .rst_n(rst_n),
       .ring_rd(ring_rd),
+      .sgl_rd(sgl_mem_rd),
       .wrp_rd(wrp_mem_rd),
       .inb_wr(mem_client[0]),
       .cpl_wr(mem_client[1]),
