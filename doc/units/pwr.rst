@@ -23,11 +23,12 @@ vgd_pwr_hold     quiet-cycle counter of one unit (one per unit)   16 each
 vgd_pwr_qchan    Q-channel state, handshake outputs, ATC flush    3 state, 4 outputs
 ================ ================================================ ======================
 
-The slice holds 180 flops in the read-only build and 197 in the read-write build.
-``make synth`` of commit d39aad5, the release RTL, reports 179 and 196 flop bits
-for it, one fewer than the RTL holds, with a worst slack of +1,545 ps and
-+1,474 ps (Synthesis, section Final RTL). The flop tables of the idle gating
-test were generated from that run.
+The slice holds 197 flops in the read-only build and 214 in the read-write build,
+17 more than release 1.0 for the gate of the SGL walker. ``make synth`` of commit
+d39aad5, the release 1.0 RTL without the walker, reports 179 and 196 flop bits for
+it, one fewer than that RTL holds, with a worst slack of +1,545 ps and +1,474 ps
+(Synthesis, section Final RTL). The flop tables of the idle gating test were
+generated from that run and hold no row for the walker.
 
 Ports
 -----
@@ -41,7 +42,8 @@ rst_n                in        synchronous active-low reset, registered in
 flush_on_quiesce     in        POWER_POLICY[0]
 hysteresis           in        POWER_POLICY[31:16], quiet cycles before a gate closes
 unit_idle            in        registered idle of each unit (UNITS bits), in the
-                               unit order (bit 8 from ``vgd_mem_port``)
+                               unit order (bit 8 from ``vgd_mem_port``, bit 10
+                               from ``vgd_sgl``)
 up_port_idle         in        registered idle of ``vgd_up_port``
 s_axil_awvalid,      in        AXI4-Lite valids, taken from the top-level ports
 s_axil_wvalid,
@@ -87,8 +89,10 @@ two port idles are separate inputs, so the top level connects each one by name a
 computes nothing. For the same reason the
 table of senders is the parameter ``FEEDS`` with the bridge's table as its
 default, and the top level passes only ``WRITE_PATH``. ``UNITS`` follows from it:
-10 in the read-only build and 11 in the read-write build, whose write path
-(``vgd_wrp``) has its own gate.
+11 in the read-only build and 12 in the read-write build. The SGL walker
+(``vgd_sgl``) has its own gate in both builds, and the write path (``vgd_wrp``)
+has one in the read-write build. The walker has no wake input, because no
+top-level input port leads to it.
 
 Unit order
 ----------
@@ -105,18 +109,26 @@ Bit Unit   Senders
 === ====== ========================================================
 0   regs   ring, ats, inb, cpl, rcv
 1   ring   regs, cpl, port, rcv
-2   split  regs, ring, atc, ats, sub, cpl, rcv
-3   atc    regs, split, ats, inb, cpl
+2   split  regs, ring, atc, ats, sub, cpl, rcv, sgl
+3   atc    regs, split, ats, inb, cpl, sgl
 4   ats    regs, split, atc
 5   sub    regs, split, inb, cpl, port, rcv
 6   inb    regs, split, atc, sub, cpl, port, rcv
 7   cpl    regs, ring, split, atc, inb, port, rcv
-8   port   ring, sub, inb, cpl
+8   port   ring, sub, inb, cpl, sgl
 9   rcv    regs, split, cpl
-10  wrp    regs, split, atc, inb, port (read-write build)
+10  sgl    regs, split, atc, port
+11  wrp    regs, split, atc, inb, port (read-write build)
 === ====== ========================================================
 
-In the read-write build the write path is also a sender of atc, inb and port.
+In the read-write build the write path is also a sender of atc, inb and port. The
+walker takes the splitter's walk pulses, the ATC's translation answers and the
+master ports' segment beats, and it sends elements to the splitter, lookups and
+epoch releases to the ATC and segment reads to the master ports. The registers
+count as its sender because it reads the local HBM window from ``cfg``.
+
+The walker's idle enters the quiescence decision like every other unit's, so a
+stop is denied while a walk or a segment read is under way.
 
 Clock gating
 ------------
@@ -262,9 +274,11 @@ quiet cycle, that a wake valid opens every gate in the next cycle, that
 ``qactive`` follows the cycle before, and that no ready output is high while
 stopped, without the unit's own ready or while the gate behind it is closed.
 
-The unit testbench (``dv/unit/pwr/run.sh``) builds the slice with its defaults,
-the ten units of the read-only build, and models each unit as a source of work
-with a registered idle that follows the rules above. Finished work is passed to a
+The unit testbench (``dv/unit/pwr/run.sh``) builds the slice twice with its
+defaults, once with the eleven units of the read-only build and once with the
+twelve of the read-write build, whose tests carry the prefix ``rw_``. Its table of
+senders is the one above, written out separately from ``FEEDS``. It models each
+unit as a source of work with a registered idle that follows the rules above. Finished work is passed to a
 random unit the sender feeds, and a transfer is taken only with both gates open.
 The nine wake valids are held until taken, and a wake is taken only through an
 open gate. A Q-channel controller requests, waits, exits and continues, and a model

@@ -2,32 +2,34 @@ module vgd_pwr
   import vgd_pkg::*;
 #(
     parameter bit WRITE_PATH = 1'b0,
-    parameter int unsigned UNITS = WRITE_PATH ? 11 : 10,
+    parameter int unsigned UNITS = WRITE_PATH ? 12 : 11,
     // rows are receivers and columns senders, unit 0 (regs) in the low bit; the write path,
-    // unit 10, exists in the read-write build only
+    // unit 11, exists in the read-write build only
     parameter logic [UNITS-1:0][UNITS-1:0] FEEDS = WRITE_PATH ? (UNITS * UNITS)'({
-      11'b00101001101,  // wrp
+      12'b000101001101,  // wrp
+      12'b000100001101,  // sgl
+      12'b000010000101,  // rcv
+      12'b110011100010,  // port
+      12'b001101001111,  // cpl
+      12'b101110101101,  // inb
+      12'b001111000101,  // sub
+      12'b000000001101,  // ats
+      12'b110011010101,  // atc
+      12'b011010111011,  // split
+      12'b001110000001,  // ring
+      12'b001011010010  // regs
+    }) : (UNITS * UNITS)'({
+      11'b00100001101,  // sgl
       11'b00010000101,  // rcv
       11'b10011100010,  // port
       11'b01101001111,  // cpl
-      11'b11110101101,  // inb
+      11'b01110101101,  // inb
       11'b01111000101,  // sub
       11'b00000001101,  // ats
       11'b10011010101,  // atc
-      11'b01010111011,  // split
+      11'b11010111011,  // split
       11'b01110000001,  // ring
       11'b01011010010  // regs
-    }) : (UNITS * UNITS)'({
-      10'b0010000101,  // rcv
-      10'b0011100010,  // port
-      10'b1101001111,  // cpl
-      10'b1110101101,  // inb
-      10'b1111000101,  // sub
-      10'b0000001101,  // ats
-      10'b0011010101,  // atc
-      10'b1010111011,  // split
-      10'b1110000001,  // ring
-      10'b1011010010  // regs
     })
 ) (
     input logic clk,
@@ -99,9 +101,9 @@ module vgd_pwr
   localparam int unsigned UNIT_ATS = 4;
   localparam int unsigned UNIT_INB = 6;
   localparam int unsigned UNIT_PORT = 8;
-  localparam int unsigned UNIT_RCV = 9;
+  localparam int unsigned UNIT_SGL = 10;
 
-  if (UNITS <= UNIT_RCV) begin : g_units_check
+  if (UNITS <= UNIT_SGL) begin : g_units_check
     $error("vgd_pwr needs every unit of the unit order");
   end
 

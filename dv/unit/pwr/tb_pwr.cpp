@@ -14,23 +14,42 @@
 
 namespace {
 
-constexpr int UNITS = 10;
-enum UnitIndex { REGS, RING, SPLIT, ATC, ATS, SUB, INB, CPL, PORT, RCV };
-const char* const UNIT_NAMES[UNITS] = {"regs", "ring", "split", "atc", "ats", "sub", "inb", "cpl", "port", "rcv"};
+#ifdef PWR_WRITE_PATH
+constexpr bool WRITE_PATH = true;
+constexpr int UNITS = 12;
+#else
+constexpr bool WRITE_PATH = false;
+constexpr int UNITS = 11;
+#endif
+enum UnitIndex { REGS, RING, SPLIT, ATC, ATS, SUB, INB, CPL, PORT, RCV, SGL, WRP };
+const char* const UNIT_NAMES[12] = {"regs", "ring", "split", "atc", "ats", "sub",
+                                    "inb",  "cpl",  "port",  "rcv", "sgl", "wrp"};
 
 // senders of each unit, from the Power manager document, section Unit order
-const std::vector<int> FEEDS[UNITS] = {
-    {RING, ATS, INB, CPL, RCV},
-    {REGS, CPL, PORT, RCV},
-    {REGS, RING, ATC, ATS, SUB, CPL, RCV},
-    {REGS, SPLIT, ATS, INB, CPL},
-    {REGS, SPLIT, ATC},
-    {REGS, SPLIT, INB, CPL, PORT, RCV},
-    {REGS, SPLIT, ATC, SUB, CPL, PORT, RCV},
-    {REGS, RING, SPLIT, ATC, INB, PORT, RCV},
-    {RING, SUB, INB, CPL},
-    {REGS, SPLIT, CPL},
-};
+std::vector<int> senders(int unit) {
+  static const std::vector<int> table[12] = {
+      {RING, ATS, INB, CPL, RCV},
+      {REGS, CPL, PORT, RCV},
+      {REGS, RING, ATC, ATS, SUB, CPL, RCV, SGL},
+      {REGS, SPLIT, ATS, INB, CPL, SGL, WRP},
+      {REGS, SPLIT, ATC},
+      {REGS, SPLIT, INB, CPL, PORT, RCV},
+      {REGS, SPLIT, ATC, SUB, CPL, PORT, RCV, WRP},
+      {REGS, RING, SPLIT, ATC, INB, PORT, RCV},
+      {RING, SUB, INB, CPL, SGL, WRP},
+      {REGS, SPLIT, CPL},
+      {REGS, SPLIT, ATC, PORT},
+      {REGS, SPLIT, ATC, INB, PORT},
+  };
+  std::vector<int> list;
+  for (int sender : table[unit])
+    if (sender < UNITS) list.push_back(sender);
+  return list;
+}
+
+const std::vector<int> FEEDS[12] = {senders(0), senders(1), senders(2),  senders(3),
+                                    senders(4), senders(5), senders(6),  senders(7),
+                                    senders(8), senders(9), senders(10), senders(11)};
 
 // wake sources, each opening every gate
 struct Source {
@@ -878,21 +897,23 @@ int main(int argc, char** argv) {
   };
 
   const char* only = getenv("PWR_TEST");
+  const std::string prefix = WRITE_PATH ? "rw_" : "";
   int passed = 0;
   int failed = 0;
   for (auto& test : tests) {
-    if (only && std::string(only) != test.name) continue;
+    std::string name = prefix + test.name;
+    if (only && std::string(only) != name) continue;
     Bench bench(context.get());
     bench.rng.seed(test.seed);
     bench.side_rng.seed(test.seed ^ 0x5eedULL);
     test.body(bench);
     if (bench.error.empty()) {
-      printf("PASS %s\n", test.name);
+      printf("PASS %s\n", name.c_str());
       passed++;
     } else if (test.known) {
-      printf("KNOWN-FAIL %s %s (%s)\n", test.name, bench.error.c_str(), test.known);
+      printf("KNOWN-FAIL %s %s (%s)\n", name.c_str(), bench.error.c_str(), test.known);
     } else {
-      printf("FAIL %s %s\n", test.name, bench.error.c_str());
+      printf("FAIL %s %s\n", name.c_str(), bench.error.c_str());
       failed++;
     }
     fflush(stdout);

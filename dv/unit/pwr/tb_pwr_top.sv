@@ -1,10 +1,12 @@
-module tb_pwr_top (
+module tb_pwr_top #(
+    parameter bit WRITE_PATH = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
     input logic        flush_on_quiesce,
     input logic [15:0] hysteresis,
-    input logic [ 9:0] unit_idle,
+    input logic [11:0] unit_idle,
     input logic        up_port_idle,
 
     input logic s_axil_awvalid,
@@ -22,7 +24,7 @@ module tb_pwr_top (
     output logic qdeny,
     output logic qactive,
 
-    output logic [9:0] unit_enable,
+    output logic [11:0] unit_enable,
     output logic       stopped,
     output logic       atc_flush,
     input  logic       atc_flush_done,
@@ -30,12 +32,26 @@ module tb_pwr_top (
     input  logic [12:0] ready_in,
     output logic [12:0] ready_out
 );
-  vgd_pwr u_pwr (
+  // the read-only build has eleven units, the read-write build twelve
+  localparam int unsigned UNITS = WRITE_PATH ? 12 : 11;
+
+  if (!WRITE_PATH) begin : g_no_write_path
+    assign unit_enable[11] = 1'b0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_idle;
+    assign unused_idle = unit_idle[11];
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  vgd_pwr #(
+      .WRITE_PATH(WRITE_PATH)
+  ) u_pwr (
       .clk(clk),
       .rst_n(rst_n),
       .flush_on_quiesce(flush_on_quiesce),
       .hysteresis(hysteresis),
-      .unit_idle(unit_idle),
+      .unit_idle(unit_idle[UNITS-1:0]),
       .up_port_idle(up_port_idle),
       .s_axil_awvalid(s_axil_awvalid),
       .s_axil_wvalid(s_axil_wvalid),
@@ -50,7 +66,7 @@ module tb_pwr_top (
       .qacceptn(qacceptn),
       .qdeny(qdeny),
       .qactive(qactive),
-      .unit_enable(unit_enable),
+      .unit_enable(unit_enable[UNITS-1:0]),
       .stopped(stopped),
       .atc_flush(atc_flush),
       .atc_flush_done(atc_flush_done),
