@@ -336,9 +336,10 @@ Integration
 
 ``vgd_top`` places the power manager as ``u_pwr`` on the ungated ``clk``. Bit u of
 ``u_pwr.unit_enable`` drives the enable of the clock gate ``u_gate_<unit>`` (for
-example bit 3 drives ``u_gate_atc``), and the unit's idle reaches ``u_pwr`` on the
-wire ``idle_<unit>`` of ``vgd_top`` (``idle_mem_port`` and ``idle_up_port`` for the
-port). A checker bound into ``vgd_top`` can read these names:
+example bit 3 drives ``u_gate_atc`` and bit 10 ``u_gate_sgl``, and in the
+read-write build bit 11 drives ``g_write_path.u_gate_wrp``), and the unit's idle
+reaches ``u_pwr`` on the wire ``idle_<unit>`` of ``vgd_top`` (``idle_mem_port``
+and ``idle_up_port`` for the port). A checker bound into ``vgd_top`` can read these names:
 
 =============================== ======================================================
 Name in vgd_top                 Meaning
@@ -354,8 +355,11 @@ Name in vgd_top                 Meaning
 
 The power monitor bound into ``vgd_top`` (``vgd_top_power_monitor``) asserts, for
 the handshake of each of the 13 input channels, that the gate of the unit behind
-it is open, and that every gate is open in the cycle after an input valid unless
-the bridge is stopped.
+it is open, and that the gates of units 0 to 10 are open in the cycle after an
+input valid unless the bridge is stopped, open in reset and closed while stopped.
+It shows the gates of units 0 to 9 to the top-level tests as ``gates_open``, the
+walker's gate as ``walker_gate_open`` and the write path's as
+``write_gate_open``.
 
 The idle gating and wake-to-accept targets of the interface specification are
 measured by the top-level tests ``power_idle_gating``, ``power_wake`` and the

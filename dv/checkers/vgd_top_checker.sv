@@ -1,7 +1,10 @@
 module vgd_top_checker
   import vgd_pkg::*;
 #(
+    // both builds are checked alike since the read-only build reads on m_up too
+    /* verilator lint_off UNUSEDPARAM */
     parameter bit WRITE_PATH = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
     // set for a build without the power manager, whose Q-channel stays in the run state
     parameter bit QCHANNEL_IDLE = 1'b0
 ) (
@@ -379,16 +382,10 @@ module vgd_top_checker
       .rlast  (m_up_rlast)
   );
 
-  // upstream reads belong to the write path
-  if (!WRITE_PATH) begin : g_read_only
-    up_read_idle_a :
-    assert property (@(posedge clk) disable iff (!rst_n) !m_up_arvalid)
-    else $error("m_up read issued by the read-only build");
-  end else begin : g_read_write
-    up_read_user_a :
-    assert property (@(posedge clk) disable iff (!rst_n) m_up_arvalid |-> m_up_aruser == AT_TRANSLATED)
-    else $error("m_up read with ARUSER %0d", m_up_aruser);
-  end
+  // upstream reads (segment reads in both builds, source reads in the read-write build) are translated
+  up_read_user_a :
+  assert property (@(posedge clk) disable iff (!rst_n) m_up_arvalid |-> m_up_aruser == AT_TRANSLATED)
+  else $error("m_up read with ARUSER %0d", m_up_aruser);
 
   // AXI4-Lite
   vgd_handshake_checker #(

@@ -1,5 +1,5 @@
 bind vgd_top vgd_top_power_monitor u_power_monitor (
-    .unit_enable(u_pwr.unit_enable),
+    .unit_enable(u_pwr.unit_enable[9:0]),
     .gate_enable({
       u_gate_rcv.enable,
       u_gate_port.enable,
@@ -12,6 +12,7 @@ bind vgd_top vgd_top_power_monitor u_power_monitor (
       u_gate_ring.enable,
       u_gate_regs.enable
     }),
+    .walker_gate_enable(u_gate_sgl.enable),
     .write_gate_enable(WRITE_PATH && unit_enable[UNITS-1]),
     .*
 );

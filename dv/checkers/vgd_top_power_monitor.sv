@@ -8,6 +8,9 @@ module vgd_top_power_monitor #(
     input logic [GATES-1:0] unit_enable,
     input logic [GATES-1:0] gate_enable,
 
+    // SGL walker gate, in both builds
+    input logic walker_gate_enable,
+
     // write path gate, low in the read-only build
     input logic write_gate_enable,
 
@@ -54,9 +57,11 @@ module vgd_top_power_monitor #(
   logic [GATES-1:0] gates_open  /*verilator public_flat_rd*/;
   logic [GATES-1:0] units_enabled  /*verilator public_flat_rd*/;
 
+  logic walker_gate_open  /*verilator public_flat_rd*/;
   logic write_gate_open  /*verilator public_flat_rd*/;
 
   assign gates_open = gate_enable;
+  assign walker_gate_open = walker_gate_enable;
   assign write_gate_open = write_gate_enable;
   assign units_enabled = unit_enable;
 
@@ -92,8 +97,9 @@ module vgd_top_power_monitor #(
   end
 
   clocks_run_in_reset_a :
-  assert property (@(posedge clk) low_edges > OPEN_FROM_EDGE && high_edges < RELEASE_EDGES |-> &gate_enable)
-  else $error("clock gate closed in reset: enables %b", gate_enable);
+  assert property (@(posedge clk) low_edges > OPEN_FROM_EDGE && high_edges < RELEASE_EDGES |->
+      &gate_enable && walker_gate_enable)
+  else $error("clock gate closed in reset: enables %b, walker %b", gate_enable, walker_gate_enable);
 
   // q-channel outputs
   accept_deny_exclusive_a :
@@ -130,8 +136,8 @@ module vgd_top_power_monitor #(
   else $error("ready output high while qacceptn is low");
 
   stopped_clocks_off_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn && !qreqn |-> gate_enable == '0)
-  else $error("clock gate open while stopped: enables %b", gate_enable);
+  assert property (@(posedge clk) disable iff (!rst_n) !qacceptn && !qreqn |-> gate_enable == '0 && !walker_gate_enable)
+  else $error("clock gate open while stopped: enables %b, walker %b", gate_enable, walker_gate_enable);
 
   qactive_on_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n) input_valid |=> qactive)
@@ -198,8 +204,9 @@ module vgd_top_power_monitor #(
 
   // a valid opens every clock from the next cycle, unless the bridge is stopped
   wake_opens_gates_a :
-  assert property (@(posedge clk) disable iff (!rst_n) input_valid |=> !qacceptn || &gate_enable)
-  else $error("clock gate closed in the cycle after an input valid: enables %b", gate_enable);
+  assert property (@(posedge clk) disable iff (!rst_n) input_valid |=> !qacceptn || (&gate_enable && walker_gate_enable))
+  else $error("clock gate closed in the cycle after an input valid: enables %b, walker %b", gate_enable,
+              walker_gate_enable);
 
   // the testbench as controller: qreqn rises only after an accept or a deny
   controller_rule_a :

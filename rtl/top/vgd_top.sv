@@ -188,6 +188,7 @@ module vgd_top
   logic clk_inb;
   logic clk_cpl;
   logic clk_port;
+  logic clk_sgl;
 
   // reset, taken in once here and again at each unit's boundary
   logic block_rst_n;
@@ -205,6 +206,8 @@ module vgd_top
   vgd_tag_if tag_write ();
   vgd_xlate_if pre_xlate ();
   vgd_xlate_if record_xlate ();
+  vgd_xlate_if walk_xlate ();
+  vgd_sgl_if sgl_walk ();
   vgd_utlb_if utlb ();
   vgd_inv_if inv ();
   vgd_stream_if #(.T(page_req_t)) page_req ();
@@ -234,6 +237,10 @@ module vgd_top
   vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_mem ();
   vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_up ();
   vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_record ();
+  vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_walk_mem ();
+  vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_walk_up ();
+  vgd_axi_rd_if sgl_mem_rd ();
+  vgd_axi_rd_if #(.USER_W(UP_USER_W)) sgl_up_rd ();
   vgd_stream_if #(.T(logic [TAG_W-1:0])) fence_arm ();
   vgd_stream_if #(.T(fence_done_t)) fence_done ();
   vgd_stream_if #(.T(cqe_write_t)) cqe ();
@@ -289,7 +296,7 @@ module vgd_top
   assign ats_prgrsp.code = ats_prgrsp_code;
 
   // power manager, on the ungated clock
-  localparam int unsigned UNITS = WRITE_PATH ? 11 : 10;
+  localparam int unsigned UNITS = WRITE_PATH ? 12 : 11;
 
   logic [UNITS-1:0] unit_enable;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -307,6 +314,7 @@ module vgd_top
   logic idle_mem_port;
   logic idle_up_port;
   logic idle_rcv;
+  logic idle_sgl;
   logic idle_wrp;
   logic atc_flush;
   logic atc_flush_done;
@@ -326,11 +334,12 @@ module vgd_top
 
   // the write path's bit is read in the read-write build only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [10:0] idle_all;
+  logic [11:0] idle_all;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign idle_all = {
     idle_wrp,
+    idle_sgl,
     idle_rcv,
     idle_mem_port,
     idle_cpl,
@@ -468,6 +477,13 @@ module vgd_top
       .clk_out(clk_port)
   );
 
+  vgd_clock_gate u_gate_sgl (
+      .clk_in(clk),
+      .enable(unit_enable[10]),
+      .test_enable(1'b0),
+      .clk_out(clk_sgl)
+  );
+
   // units
   vgd_regs #(
       .WRITE_PATH(WRITE_PATH)
@@ -539,7 +555,21 @@ module vgd_top
       .replay(replay),
       .replay_end(replay_end),
       .contain(contain),
+      .walk(sgl_walk),
       .idle(idle_split)
+  );
+
+  vgd_sgl u_sgl (
+      .clk(clk_sgl),
+      .rst_n(block_rst_n),
+      .cfg(cfg),
+      .walk(sgl_walk),
+      .xlate(walk_xlate),
+      .release_mem(release_walk_mem),
+      .release_up(release_walk_up),
+      .mem_rd(sgl_mem_rd),
+      .up_rd(sgl_up_rd),
+      .idle(idle_sgl)
   );
 
   vgd_atc #(
@@ -549,6 +579,7 @@ module vgd_top
       .rst_n(block_rst_n),
       .pre(pre_xlate),
       .record(record_xlate),
+      .walk(walk_xlate),
       .utlb(utlb),
       .unpin_split(unpin_split),
       .unpin_cpl(unpin_cpl),
@@ -558,6 +589,8 @@ module vgd_top
       .read_xlate(read_xlate),
       .release_read_mem(release_read_mem),
       .release_read_up(release_read_up),
+      .release_walk_mem(release_walk_mem),
+      .release_walk_up(release_walk_up),
       .inv(inv),
       .ats_treq_valid(ats_treq_valid),
       .ats_treq_ready(ats_treq_ready),
@@ -717,6 +750,7 @@ module vgd_top
       .clk(clk_port),
       .rst_n(block_rst_n),
       .ring_rd(ring_rd),
+      .sgl_rd(sgl_mem_rd),
       .wrp_rd(wrp_mem_rd),
       .inb_wr(inb_mem_wr),
       .cpl_wr(cpl_mem_wr),
@@ -757,6 +791,7 @@ module vgd_top
   ) u_up_port (
       .clk(clk_port),
       .rst_n(block_rst_n),
+      .sgl_rd(sgl_up_rd),
       .wrp_rd(wrp_up_rd),
       .inb_wr(inb_up_wr),
       .cpl_wr(cpl_up_wr),
@@ -801,7 +836,7 @@ module vgd_top
 
     vgd_clock_gate u_gate_wrp (
         .clk_in(clk),
-        .enable(unit_enable[10]),
+        .enable(unit_enable[11]),
         .test_enable(1'b0),
         .clk_out(clk_wrp)
     );
