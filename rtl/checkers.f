@@ -21,3 +21,5 @@ rcv/vgd_rcv_checker.sv
 rcv/vgd_rcv_bind.sv
 pwr/vgd_pwr_checker.sv
 pwr/vgd_pwr_bind.sv
+sgl/vgd_sgl_checker.sv
+sgl/vgd_sgl_bind.sv

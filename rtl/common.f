@@ -24,6 +24,7 @@ lib/vgd_ram_1r1w.sv
 -F rcv/rcv.f
 -F ring/ring.f
 -F split/split.f
+-F sgl/sgl.f
 -F atc/atc.f
 -F ats/ats.f
 -F sub/sub.f

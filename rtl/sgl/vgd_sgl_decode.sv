@@ -1,0 +1,225 @@
+module vgd_sgl_decode
+  import vgd_pkg::*;
+  import vgd_sgl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // slots with a full half at the decode position and no element waiting
+    input  logic [SGL_SLOTS-1:0] request,
+    output logic [SGL_SLOTS-1:0] busy,
+
+    // slot fields read at the pick
+    output logic [  SGL_SLOT_W-1:0] pick_slot,
+    input  half_t                   pick_half,
+    input  logic                    pick_half_index,
+    input  logic [DESC_INDEX_W-1:0] pick_index,
+    input  logic                    pick_past_end,
+    input  logic [ REQ_BYTES_W-1:0] pick_remaining,
+    input  logic                    pick_write,
+    input  logic [             3:0] pick_lba_shift,
+    input  logic [            63:0] pick_va,
+
+    // beat buffer read
+    output logic                     buffer_read,
+    output logic [BUFFER_ADDR_W-1:0] buffer_addr,
+    input  logic [       DATA_W-1:0] buffer_mem_data,
+    input  logic [       DATA_W-1:0] buffer_up_data,
+
+    // result of one descriptor
+    output logic                    done_valid,
+    output logic [  SGL_SLOT_W-1:0] done_slot,
+    output logic                    done_elem_valid,
+    output sgl_elem_t               done_elem,
+    output logic                    done_end,
+    output logic                    done_free_half,
+    output logic                    done_past_end,
+    output logic [DESC_INDEX_W-1:0] done_index,
+    output logic [ REQ_BYTES_W-1:0] done_remaining
+);
+  typedef struct packed {
+    logic [SGL_SLOT_W-1:0] slot;
+    half_t half;
+    logic [DESC_INDEX_W-1:0] index;
+    logic past_end;
+    logic [REQ_BYTES_W-1:0] remaining;
+    logic write;
+    logic [3:0] lba_shift;
+    logic [63:0] va;
+  } pass_t;
+
+  // pick
+  logic pick_valid;
+  logic [SGL_SLOTS-1:0] pick_grant;
+
+  vgd_rr_arbiter #(
+      .WIDTH(SGL_SLOTS)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(request),
+      .advance(1'b1),
+      .grant(pick_grant),
+      .grant_index(pick_slot),
+      .grant_valid(pick_valid)
+  );
+
+  assign buffer_read = pick_valid;
+  assign buffer_addr = {pick_slot, pick_half_index};
+
+  // buffer read, descriptor select, decode, result
+  logic read_valid;
+  logic select_valid;
+  logic result_valid;
+  pass_t read_pass;
+  pass_t select_pass;
+  desc_t select_desc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid <= 1'b0;
+      select_valid <= 1'b0;
+      result_valid <= 1'b0;
+    end else begin
+      read_valid <= pick_valid;
+      select_valid <= read_valid;
+      result_valid <= select_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_pass <= '{
+        slot: pick_slot,
+        half: pick_half,
+        index: pick_index,
+        past_end: pick_past_end,
+        remaining: pick_remaining,
+        write: pick_write,
+        lba_shift: pick_lba_shift,
+        va: pick_va
+    };
+    select_pass <= read_pass;
+  end
+
+  logic [DATA_W-1:0] read_data;
+
+  assign read_data = read_pass.half.from_up ? buffer_up_data : buffer_mem_data;
+
+  always_ff @(posedge clk) begin
+    select_desc <= read_data[read_pass.index*ENTRY_W+:ENTRY_W];
+  end
+
+  // decode and cut
+  logic closes;
+  logic ok;
+  logic reaches;
+  sgl_elem_t elem;
+  logic elem_valid;
+  logic ends;
+  logic free_half;
+  logic past_end;
+  logic [DESC_INDEX_W-1:0] next_index;
+  logic [REQ_BYTES_W-1:0] remaining;
+
+  assign closes = select_pass.half.segment_end && select_pass.index == select_pass.half.last;
+  assign ok = desc_ok(select_desc, select_pass.write, select_pass.lba_shift, closes, select_pass.half.segment_last);
+  assign reaches = {3'b000, select_pass.remaining} <= select_desc.length;
+
+  always_comb begin
+    elem = '0;
+    elem.slot = select_pass.slot;
+    elem_valid = 1'b0;
+    ends = 1'b0;
+    free_half = 1'b0;
+    past_end = select_pass.past_end;
+    next_index = select_pass.index;
+    remaining = select_pass.remaining;
+
+    if (select_pass.past_end) begin
+      elem_valid = 1'b1;
+      elem.kind = SGL_ELEM_ERROR;
+      elem.status = STATUS_INVALID;
+      elem.detail = DETAIL_SGL_LENGTH;
+      ends = 1'b1;
+    end else begin
+      unique case (select_pass.half.content)
+        CONTENT_NOT_PRESENT: begin
+          elem_valid = 1'b1;
+          elem.kind = SGL_ELEM_NOT_PRESENT;
+          elem.addr = select_pass.va;
+          free_half = 1'b1;
+        end
+        CONTENT_FAULT: begin
+          elem_valid = 1'b1;
+          elem.kind = SGL_ELEM_ERROR;
+          elem.status = STATUS_TRANSLATION_FAULT;
+          ends = 1'b1;
+        end
+        CONTENT_READ_ERROR: begin
+          elem_valid = 1'b1;
+          elem.kind = SGL_ELEM_ERROR;
+          elem.status = STATUS_SGL_ERROR;
+          ends = 1'b1;
+        end
+        default: begin
+          if (!ok) begin
+            elem_valid = 1'b1;
+            elem.kind = SGL_ELEM_ERROR;
+            elem.status = STATUS_INVALID;
+            elem.detail = DETAIL_SGL_FORMAT;
+            ends = 1'b1;
+          end else if (desc_block(select_desc) && select_desc.length != '0) begin
+            elem_valid = 1'b1;
+            elem.kind = (select_desc.kind == SGL_TYPE_DATA) ? SGL_ELEM_DATA : SGL_ELEM_BUCKET;
+            elem.addr = (select_desc.kind == SGL_TYPE_DATA) ? select_desc.addr : '0;
+            elem.length = reaches ? 32'(select_pass.remaining) : select_desc.length;
+            elem.last = reaches;
+            ends = reaches;
+            remaining = reaches ? '0 : select_pass.remaining - REQ_BYTES_W'(select_desc.length);
+          end
+
+          // a Segment descriptor that passed its checks was presented from the scan
+          if (!ends) begin
+            if (select_pass.index != select_pass.half.last) next_index = select_pass.index + 1'b1;
+            else if (select_pass.half.segment_end && !desc_segment(select_desc)) past_end = 1'b1;
+            else free_half = 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_slot <= select_pass.slot;
+    done_elem_valid <= elem_valid;
+    done_elem <= elem;
+    done_end <= ends;
+    done_free_half <= free_half;
+    done_past_end <= past_end;
+    done_index <= next_index;
+    done_remaining <= remaining;
+  end
+
+  assign done_valid = result_valid;
+
+  // slots in the pipeline
+  logic [SGL_SLOTS-1:0] read_mask;
+  logic [SGL_SLOTS-1:0] select_mask;
+  logic [SGL_SLOTS-1:0] result_mask;
+
+  always_comb begin
+    read_mask = '0;
+    select_mask = '0;
+    result_mask = '0;
+    if (read_valid) read_mask[read_pass.slot] = 1'b1;
+    if (select_valid) select_mask[select_pass.slot] = 1'b1;
+    if (result_valid) result_mask[done_slot] = 1'b1;
+  end
+
+  assign busy = read_mask | select_mask | result_mask;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_grant;
+  assign unused_grant = ^pick_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+endmodule

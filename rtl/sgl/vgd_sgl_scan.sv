@@ -1,0 +1,137 @@
+module vgd_sgl_scan
+  import vgd_pkg::*;
+  import vgd_sgl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // a returned beat and the geometry of its half
+    input logic                     beat_valid,
+    input logic [   SGL_SLOT_W-1:0] beat_slot,
+    input logic                     beat_half,
+    input logic [       DATA_W-1:0] beat_data,
+    input logic [              1:0] beat_resp,
+    input half_t                    beat_geometry,
+    input logic                     beat_write,
+    input logic [              3:0] beat_lba_shift,
+
+    // the slot's bytes left before the beat, read in the last stage
+    output logic [SGL_SLOT_W-1:0] done_slot,
+    input  logic [REQ_BYTES_W-1:0] done_remaining_before,
+
+    output logic                     done_valid,
+    output logic                     done_half,
+    output logic                     done_error,
+    output logic                     done_ok,
+    output logic                     done_segment_end,
+    output logic [REQ_BYTES_W-1:0]   done_remaining,
+    output logic                     done_ahead,
+    output logic [             63:0] done_segment_addr,
+    output logic [SGL_SEG_BYTES_W-1:0] done_segment_bytes,
+    output logic                     done_segment_last,
+
+    output logic busy
+);
+  typedef struct packed {
+    logic [SGL_SLOT_W-1:0] slot;
+    logic half;
+    logic error;
+    logic ok;
+    logic segment_end;
+    logic segment_ok;
+    logic [63:0] segment_addr;
+    logic [SGL_SEG_BYTES_W-1:0] segment_bytes;
+    logic segment_last;
+  } scan_t;
+
+  // descriptor checks on the returned beat
+  desc_t desc[DESC_PER_BEAT];
+  logic [DESC_PER_BEAT-1:0] in_range;
+  logic [DESC_PER_BEAT:0] past_last;
+
+  assign past_last = {(DESC_PER_BEAT + 1) {1'b1}} << ({1'b0, beat_geometry.last} + 1'b1);
+  assign in_range = ({DESC_PER_BEAT{1'b1}} << beat_geometry.first) & ~past_last[DESC_PER_BEAT-1:0];
+  logic [DESC_PER_BEAT-1:0] ok;
+  logic [31:0] block_length[DESC_PER_BEAT];
+  scan_t arrive;
+
+  for (genvar k = 0; k < DESC_PER_BEAT; k++) begin : g_desc
+    assign desc[k] = beat_data[k*ENTRY_W+:ENTRY_W];
+    assign ok[k] = !in_range[k] || desc_ok(
+        desc[k],
+        beat_write,
+        beat_lba_shift,
+        beat_geometry.segment_end && DESC_INDEX_W'(k) == beat_geometry.last,
+        beat_geometry.segment_last
+    );
+    assign block_length[k] = (in_range[k] && desc_block(desc[k])) ? desc[k].length : '0;
+  end
+
+  always_comb begin
+    desc_t closing;
+    closing = desc[beat_geometry.last];
+    arrive.slot = beat_slot;
+    arrive.half = beat_half;
+    arrive.error = beat_resp != RESP_OKAY;
+    arrive.ok = ok == '1;
+    arrive.segment_end = beat_geometry.segment_end;
+    arrive.segment_ok = beat_geometry.segment_end && desc_segment(closing) && ok == '1;
+    arrive.segment_addr = closing.addr;
+    arrive.segment_bytes = closing.length[SGL_SEG_BYTES_W-1:0];
+    arrive.segment_last = closing.kind == SGL_TYPE_LAST_SEGMENT;
+  end
+
+  // three stages: checks, pair sums, beat sum
+  logic stage_valid[3];
+  scan_t stage[3];
+  logic [32:0] pair_sum[DESC_PER_BEAT/2];
+  logic [SUM_W-1:0] beat_sum;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 3; s++) stage_valid[s] <= 1'b0;
+    end else begin
+      stage_valid[0] <= beat_valid;
+      stage_valid[1] <= stage_valid[0];
+      stage_valid[2] <= stage_valid[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage[0] <= arrive;
+    stage[1] <= stage[0];
+    stage[2] <= stage[1];
+  end
+
+  logic [31:0] length_held[DESC_PER_BEAT];
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < DESC_PER_BEAT; k++) length_held[k] <= block_length[k];
+    for (int p = 0; p < DESC_PER_BEAT / 2; p++)
+      pair_sum[p] <= {1'b0, length_held[2*p]} + {1'b0, length_held[2*p+1]};
+    beat_sum <= SUM_W'(pair_sum[0]) + SUM_W'(pair_sum[1]) + SUM_W'(pair_sum[2]) + SUM_W'(pair_sum[3]);
+  end
+
+  // bytes left after the beat
+  logic left;
+
+  assign done_slot = stage[2].slot;
+  assign left = SUM_W'(done_remaining_before) > beat_sum;
+  assign done_remaining = left ? done_remaining_before - REQ_BYTES_W'(beat_sum) : '0;
+  assign done_valid = stage_valid[2];
+  assign done_half = stage[2].half;
+  assign done_error = stage[2].error;
+  assign done_ok = stage[2].ok;
+  assign done_segment_end = stage[2].segment_end;
+  assign done_ahead = !stage[2].error && stage[2].segment_ok && left;
+  assign done_segment_addr = stage[2].segment_addr;
+  assign done_segment_bytes = stage[2].segment_bytes;
+  assign done_segment_last = stage[2].segment_last;
+
+  assign busy = stage_valid[0] || stage_valid[1] || stage_valid[2];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_geometry;
+  assign unused_geometry = ^{beat_geometry.content, beat_geometry.ahead, beat_geometry.from_up, past_last[DESC_PER_BEAT]};
+  /* verilator lint_on UNUSEDSIGNAL */
+endmodule
