@@ -281,9 +281,9 @@ module vgd_atc_lookup
       probe_step <= '0;
     end else begin
       if (probe_load && (pre_full || record_full || walk_full)) begin
-        probe_valid <= 1'b1;
-        probe_step  <= '0;
-        probe_turn  <= !probe_take_other;
+        probe_valid  <= 1'b1;
+        probe_step   <= '0;
+        probe_turn   <= !probe_take_other;
         if (probe_take_walk) begin
           probe_client <= PROBE_WALK;
           walk_full <= 1'b0;
