@@ -148,8 +148,8 @@ idle but clocked can take a transfer at the end of cycle t and drive its own
 output in cycle t + 1. Its idle is still high in cycle t, so only the busy sender
 before it can open the receiver's gate in time. A sender whose gate is closed
 takes nothing, so its own senders do not count. Counting every sender's senders
-instead would cover nine or ten of the ten units for every unit and keep the
-gates open throughout any traffic.
+instead would cover nearly every unit for every unit and keep the gates open
+throughout any traffic.
 
 Any of the nine wake valids opens every gate from the next cycle on. The ready of
 each port is the unit's ready while that unit's gate is open and low otherwise, so
