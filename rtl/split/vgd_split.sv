@@ -21,6 +21,7 @@ module vgd_split
     vgd_stream_if.sink   replay,
     vgd_stream_if.source replay_end,
     vgd_contain_if.unit  contain,
+    vgd_sgl_if.splitter  walk,
 
     output logic idle
 );
@@ -197,6 +198,8 @@ module vgd_split
   );
 
   // wait lists and page requests
+  logic walk_slot_freed;
+  logic walk_slot_open;
   logic response_valid;
   logic response_pop;
   page_rsp_t response;
@@ -238,6 +241,8 @@ module vgd_split
       .tags_coming(main_valid || main_pending),
       .page_room(!page_req_valid),
       .contained(contain.contained),
+      .walk_freed(walk_slot_freed),
+      .walk_open(walk_slot_open),
       .waiting(lists_waiting)
   );
 
@@ -251,7 +256,7 @@ module vgd_split
       .load_waiter(event_entry),
       .load_pasid(lookup_data.pasid),
       .load_vpn(lookup_data.vpn),
-      .load_write(!(lookup_data.checked && lookup_read_only)),
+      .load_write(!(lookup_data.checked && (lookup_read_only || lookup_data.kind != PAGE_DATA))),
       .busy(page_req_valid),
       .response_valid(response_valid),
       .response(response),
@@ -271,6 +276,7 @@ module vgd_split
   logic take_answer;
   logic take_response;
   logic take_replay;
+  logic take_walk;
   logic [CMD_LEN_W-1:0] cut_bytes;
   logic [CMD_LEN_W-1:0] blocks;
   logic cut_last;
@@ -283,8 +289,12 @@ module vgd_split
   assign response_pop = take_response;
   assign answer_pop = take_answer;
 
-  assign context_read = take_answer || take_replay;
-  assign context_read_rid = take_replay ? replay.data.rid : answer.rid;
+  // a parked walk and a woken slot-list entry read their context row from registered state
+  logic walk_row_read;
+
+  assign walk_row_read = state == ENGINE_PICK || (state == ENGINE_WAKE && active_list == LIST_W'(LIST_SGL));
+  assign context_read = take_answer || take_replay || walk_row_read;
+  assign context_read_rid = walk_row_read ? event_rid : take_replay ? replay.data.rid : answer.rid;
   assign range_read = take_answer || take_replay;
   assign range_read_tag = take_replay ? replay.data.tag : answer.entry[TAG_W-1:0];
 
@@ -308,6 +318,8 @@ module vgd_split
   logic [63:0] advance_va;
   logic [63:0] advance_slba;
   logic [REMAIN_W-1:0] advance_remaining;
+  logic [REMAIN_W-1:0] advance_block;
+  logic cut_block_end;
 
   // the sums for the next row are taken while the commit waits and written in the cycle after
   // it, which keeps the adders off the grant path
@@ -322,15 +334,19 @@ module vgd_split
       .va(context_data.va),
       .slba(context_data.slba),
       .remaining(context_data.remaining),
+      .sgl(context_data.sgl),
+      .block(context_data.block),
       .mdts(cfg.drive_mdts[context_data.drive]),
       .lba_shift(event_lba_shift),
       .cut_bytes(cut_bytes),
       .blocks(blocks),
       .cut_last(cut_last),
       .cut_low(cut_low),
+      .cut_block_end(cut_block_end),
       .next_va(advance_va),
       .next_slba(advance_slba),
       .next_remaining(advance_remaining),
+      .next_block(advance_block),
       .replay_blocks(replay_blocks),
       .replay_page(replay_page)
   );
@@ -376,10 +392,43 @@ module vgd_split
   logic [7:0] finish_status_next;
   logic finish_halt_next;
   logic finish_unpin_next;
+  logic finish_walk_next;
+  logic [SGL_SLOT_W-1:0] finish_slot_next;
+  logic [7:0] finish_detail_next;
   logic [7:0] finish_status;
   logic finish_halt;
   logic finish_unpin;
+  logic finish_walk;
+  logic [SGL_SLOT_W-1:0] finish_slot;
+  logic [7:0] finish_detail;
   logic finish_room;
+
+  // walks
+  logic jump;
+  engine_e jump_state;
+  logic walk_start;
+  sgl_start_t walk_start_data;
+  logic walk_segment;
+  sgl_segment_t walk_segment_data;
+  logic walk_take;
+  logic walk_resume;
+  logic walk_finish;
+  logic [SGL_SLOT_W-1:0] walk_finish_slot;
+  logic walk_park;
+  logic row_load;
+  logic [63:0] row_load_slba;
+  logic [REMAIN_W-1:0] row_load_remaining;
+  logic [63:0] row_slba;
+  logic [REMAIN_W-1:0] row_remaining;
+  logic slot_available;
+  logic [SGL_SLOT_W-1:0] chosen_slot;
+  logic event_ready;
+  logic [SGL_SLOT_W-1:0] event_slot;
+  logic elem_valid;
+  sgl_elem_t elem;
+  logic walk_any;
+  logic [RID_W-1:0] walk_rid;
+  logic walk_busy;
   logic out_busy;
   assign finish_room = (event_replay ? replay_end_room : cut_room) && (!finish_unpin || unpin_room);
 
@@ -415,9 +464,23 @@ module vgd_split
       .advance_va(advance_va),
       .advance_slba(advance_slba),
       .advance_remaining(advance_remaining),
+      .cut_block_end(cut_block_end),
+      .advance_block(advance_block),
+      .drive_sgl(cfg.drive_sgl[context_data.drive]),
+      .lba_shift(event_lba_shift),
+      .slot_available(slot_available),
+      .chosen_slot(chosen_slot),
+      .event_ready(event_ready),
+      .elem_valid(elem_valid),
+      .elem(elem),
+      .row_slba(row_slba),
+      .row_remaining(row_remaining),
       .finish_status(finish_status),
       .finish_halt(finish_halt),
       .finish_unpin(finish_unpin),
+      .finish_walk(finish_walk),
+      .finish_slot(finish_slot),
+      .finish_detail(finish_detail),
       .finish_room(finish_room),
       .context_write(context_write),
       .context_write_rid(context_write_rid),
@@ -437,6 +500,23 @@ module vgd_split
       .finish_status_next(finish_status_next),
       .finish_halt_next(finish_halt_next),
       .finish_unpin_next(finish_unpin_next),
+      .finish_walk_next(finish_walk_next),
+      .finish_slot_next(finish_slot_next),
+      .finish_detail_next(finish_detail_next),
+      .jump(jump),
+      .jump_state(jump_state),
+      .walk_start(walk_start),
+      .walk_start_data(walk_start_data),
+      .walk_segment(walk_segment),
+      .walk_segment_data(walk_segment_data),
+      .walk_take(walk_take),
+      .walk_resume(walk_resume),
+      .walk_finish(walk_finish),
+      .walk_finish_slot(walk_finish_slot),
+      .walk_park(walk_park),
+      .row_load(row_load),
+      .row_load_slba(row_load_slba),
+      .row_load_remaining(row_load_remaining),
       .cut_push(cut_push),
       .cut_data(cut_data),
       .command_push(command_push),
@@ -488,6 +568,12 @@ module vgd_split
       .wake_any(wake_any),
       .wake_entry(wake_entry),
       .wake_page(active_list == LIST_W'(LIST_PAGE)),
+      .wake_walk(active_list == LIST_W'(LIST_SGL)),
+      .walk_any(walk_any),
+      .walk_rid(walk_rid),
+      .elem_valid(elem_valid),
+      .jump(jump),
+      .jump_state(jump_state),
       .replay_valid(replay.valid),
       .replay_data(replay.data),
       .lookup_rid(lookup_data.rid),
@@ -496,6 +582,9 @@ module vgd_split
       .finish_status_next(finish_status_next),
       .finish_halt_next(finish_halt_next),
       .finish_unpin_next(finish_unpin_next),
+      .finish_walk_next(finish_walk_next),
+      .finish_slot_next(finish_slot_next),
+      .finish_detail_next(finish_detail_next),
       .finish_room(finish_room),
       .commit(commit),
       .cut_last(cut_last),
@@ -505,13 +594,58 @@ module vgd_split
       .take_answer(take_answer),
       .take_wake(take_wake),
       .take_replay(take_replay),
+      .take_walk(take_walk),
       .event_answer(event_answer),
       .event_entry(event_entry),
       .event_rid(event_rid),
       .event_success(event_success),
       .finish_status(finish_status),
       .finish_halt(finish_halt),
-      .finish_unpin(finish_unpin)
+      .finish_unpin(finish_unpin),
+      .finish_walk(finish_walk),
+      .finish_slot(finish_slot),
+      .finish_detail(finish_detail)
+  );
+
+  // walker channel, parked walks and the position of the walk in the engine
+  // a page response names the walk slot in the lookup row, every other walk state in the context row
+  assign event_slot = state == ENGINE_RESPONSE ? lookup_data.walk_slot : context_data.walk_slot;
+
+  vgd_split_walk u_walk (
+      .clk(clk),
+      .rst_n(unit_rst_n),
+      .walk(walk),
+      .contained(contain.contained),
+      .state(state),
+      .choose_drive(context_data.drive),
+      .slot_available(slot_available),
+      .chosen_slot(chosen_slot),
+      .slot_open(walk_slot_open),
+      .slot_freed(walk_slot_freed),
+      .start(walk_start),
+      .start_data(walk_start_data),
+      .start_rid(event_rid),
+      .segment(walk_segment),
+      .segment_data(walk_segment_data),
+      .take(walk_take),
+      .resume(walk_resume),
+      .finish(walk_finish),
+      .finish_slot(walk_finish_slot),
+      .event_slot(event_slot),
+      .event_ready(event_ready),
+      .park(walk_park),
+      .pick(take_walk),
+      .pick_any(walk_any),
+      .pick_rid(walk_rid),
+      .elem_valid(elem_valid),
+      .elem(elem),
+      .row_load(row_load),
+      .load_slba(row_load_slba),
+      .load_remaining(row_load_remaining),
+      .lba_shift(event_lba_shift),
+      .row_slba(row_slba),
+      .row_remaining(row_remaining),
+      .busy(walk_busy)
   );
 
   // power manager idle
@@ -520,7 +654,7 @@ module vgd_split
   logic work_last;
 
   assign work_now = !tags_ready || run_valid || run_pending || slot_busy != '0 || answer_valid ||
-      state != ENGINE_IDLE || lists_waiting || page_req_valid || response_valid || out_busy ||
+      state != ENGINE_IDLE || lists_waiting || page_req_valid || response_valid || out_busy || walk_busy ||
       request.valid || tag_free.valid || page_rsp.valid || replay.valid || xlate.req_valid ||
       xlate.rsp_valid || sq_reserve.valid || command.valid;
 

@@ -14,6 +14,8 @@ module vgd_split_cutter
     input logic [        63:0] va,
     input logic [        63:0] slba,
     input logic [REMAIN_W-1:0] remaining,
+    input logic                sgl,
+    input logic [REMAIN_W-1:0] block,
     input logic [         3:0] mdts,
     input logic [         3:0] lba_shift,
 
@@ -21,16 +23,18 @@ module vgd_split_cutter
     output logic [CMD_LEN_W-1:0] blocks,
     output logic                 cut_last,
     output logic                 cut_low,
+    output logic                 cut_block_end,
     output logic [         63:0] next_va,
     output logic [         63:0] next_slba,
     output logic [ REMAIN_W-1:0] next_remaining,
+    output logic [ REMAIN_W-1:0] next_block,
     output logic [CMD_LEN_W-1:0] replay_blocks,
     output page_size_e           replay_page
 );
   localparam logic [CMD_LEN_W-1:0] MAX_COMMAND = CMD_LEN_W'(WINDOW_BYTES);
 
-  // command length: the first of request end, page end, 128 KiB boundary and transfer limit
-  // the three limits are registered first and the length is chosen a cycle later
+  // command length: the first of request end, page end, 128 KiB boundary, transfer limit and
+  // Data Block end; the limits are registered first and the length is chosen a cycle later
   logic [21:0] page_bytes;
   logic [21:0] to_page_end;
   logic [CMD_LEN_W-1:0] to_window_end;
@@ -47,6 +51,7 @@ module vgd_split_cutter
   logic [63:0] base_va;
   logic [63:0] base_slba;
   logic [REMAIN_W-1:0] base_remaining;
+  logic [REMAIN_W-1:0] end_limit;
   logic [32:0] low_va;
   logic [32:0] low_slba;
   logic [3:0] held_lba_shift;
@@ -65,7 +70,8 @@ module vgd_split_cutter
     else transfer_limit = CMD_LEN_W'(1) << (PAGE_SHIFT + 32'(mdts));
   end
 
-  assign request_or_page = (page_limit < base_remaining) ? page_limit : base_remaining;
+  // a Data Block never passes the request end, so its end stands in for the request end
+  assign request_or_page = (page_limit < end_limit) ? page_limit : end_limit;
   assign window_or_drive = (drive_limit < window_limit) ? drive_limit : window_limit;
   assign length = CMD_LEN_W'((window_or_drive < request_or_page) ? window_or_drive : request_or_page);
 
@@ -73,7 +79,7 @@ module vgd_split_cutter
   assign va_low = CMD_LEN_W'(base_va[WINDOW_SHIFT-1:0]);
   assign low_room = REMAIN_W'(CMD_LEN_W'(HALF_WINDOW_BYTES) - va_low);
   assign fits_low = va_low <= CMD_LEN_W'(HALF_WINDOW_BYTES)
-      && (base_remaining <= low_room || page_limit <= low_room
+      && (end_limit <= low_room || page_limit <= low_room
       || window_limit <= low_room || drive_limit <= low_room);
 
   // a replay is one command of its old range, in 4 KiB pages when it leaves the new page
@@ -99,6 +105,7 @@ module vgd_split_cutter
       base_va <= va;
       base_slba <= slba;
       base_remaining <= remaining;
+      end_limit <= sgl ? block : remaining;
       held_lba_shift <= lba_shift;
       held_replay_offset <= replay_offset;
       held_replay_length <= replay_length;
@@ -106,7 +113,8 @@ module vgd_split_cutter
     if (size_stage) begin
       cut_bytes <= length;
       cut_last <= base_remaining <= page_limit && base_remaining <= window_limit
-          && base_remaining <= drive_limit;
+          && base_remaining <= drive_limit && base_remaining <= end_limit;
+      cut_block_end <= end_limit <= page_limit && end_limit <= window_limit && end_limit <= drive_limit;
       cut_low <= fits_low;
       blocks <= length >> held_lba_shift;
     end
@@ -114,6 +122,7 @@ module vgd_split_cutter
       low_va <= 33'(base_va[31:0]) + 33'(cut_bytes);
       low_slba <= 33'(base_slba[31:0]) + 33'(blocks);
       next_remaining <= base_remaining - REMAIN_W'(cut_bytes);
+      next_block <= end_limit - REMAIN_W'(cut_bytes);
     end
   end
 

@@ -13,6 +13,12 @@ module vgd_split_events
     input logic               wake_any,
     input logic [ENTRY_W-1:0] wake_entry,
     input logic               wake_page,
+    input logic               wake_walk,
+    input logic               walk_any,
+    input logic [  RID_W-1:0] walk_rid,
+    input logic               elem_valid,
+    input logic               jump,
+    input engine_e            jump_state,
     input logic               replay_valid,
     input replay_t            replay_data,
     input logic [  RID_W-1:0] lookup_rid,
@@ -22,6 +28,9 @@ module vgd_split_events
     input logic [7:0] finish_status_next,
     input logic       finish_halt_next,
     input logic       finish_unpin_next,
+    input logic       finish_walk_next,
+    input logic [SGL_SLOT_W-1:0] finish_slot_next,
+    input logic [7:0] finish_detail_next,
     input logic       finish_room,
     input logic       commit,
     input logic       cut_last,
@@ -32,6 +41,7 @@ module vgd_split_events
     output logic    take_answer,
     output logic    take_wake,
     output logic    take_replay,
+    output logic    take_walk,
 
     output answer_t            event_answer,
     output logic [ENTRY_W-1:0] event_entry,
@@ -39,17 +49,24 @@ module vgd_split_events
     output logic               event_success,
     output logic [        7:0] finish_status,
     output logic               finish_halt,
-    output logic               finish_unpin
+    output logic               finish_unpin,
+    output logic               finish_walk,
+    output logic [SGL_SLOT_W-1:0] finish_slot,
+    output logic [        7:0] finish_detail
 );
   typedef enum logic [1:0] {
     TURN_ANSWER,
     TURN_WAKE,
-    TURN_REPLAY
+    TURN_REPLAY,
+    TURN_WALK
   } turn_e;
 
   turn_e turn;
+  turn_e order;
   logic answer_first;
   logic wake_first;
+  logic replay_first;
+  logic walk_first;
   logic event_replay;
   logic context_settling;
   logic answer_ready;
@@ -65,19 +82,23 @@ module vgd_split_events
 
   assign answer_ready = answer_valid && !(context_settling && answer.entry[ENTRY_W-1]);
 
-  // page responses first, then answers, wakes and replays in turn
+  // page responses first, then answers, wakes, replays and parked walks in turn; without a parked
+  // walk ready the walk turn is the answer turn
   always_comb begin
-    answer_first = answer_ready && (turn == TURN_ANSWER || (turn == TURN_WAKE && !wake_any && !replay_valid)
-        || (turn == TURN_REPLAY && !replay_valid));
-    wake_first = wake_any && !answer_first && (turn != TURN_REPLAY || !replay_valid || !answer_ready);
+    order = turn == TURN_WALK ? TURN_ANSWER : turn;
+    answer_first = answer_ready && (order == TURN_ANSWER || (order == TURN_WAKE && !wake_any && !replay_valid)
+        || (order == TURN_REPLAY && !replay_valid));
+    wake_first = wake_any && !answer_first && (order != TURN_REPLAY || !replay_valid || !answer_ready);
+    replay_first = running && replay_valid && !answer_first && !wake_first && !context_settling;
+    walk_first = walk_any && (turn == TURN_WALK || (!answer_first && !wake_first && !replay_first));
   end
 
   assign take_response = state == ENGINE_IDLE && response_valid;
-  assign take_answer = state == ENGINE_IDLE && !response_valid && answer_first;
-  assign take_wake = state == ENGINE_IDLE && !response_valid && wake_first;
+  assign take_answer = state == ENGINE_IDLE && !response_valid && answer_first && !walk_first;
+  assign take_wake = state == ENGINE_IDLE && !response_valid && wake_first && !walk_first;
   // a replay is the one event taken straight from a port, so it waits for the first cycle after reset
-  assign take_replay = running && state == ENGINE_IDLE && !response_valid && replay_valid && !answer_first &&
-      !wake_first && !context_settling;
+  assign take_replay = state == ENGINE_IDLE && !response_valid && replay_first && !walk_first;
+  assign take_walk = state == ENGINE_IDLE && !response_valid && walk_first;
 
   // engine sequencing
   always_ff @(posedge clk) begin
@@ -97,16 +118,29 @@ module vgd_split_events
             turn  <= TURN_REPLAY;
           end else if (take_replay) begin
             state <= ENGINE_ENTER;
+            turn  <= TURN_WALK;
+          end else if (take_walk) begin
+            state <= ENGINE_PICK;
             turn  <= TURN_ANSWER;
           end
         end
         ENGINE_READ: begin
           if (finish) state <= ENGINE_FINISH;
+          else if (jump) state <= jump_state;
           else if (!event_answer.precheck && event_answer.result == XLATE_HIT) state <= ENGINE_SIZE;
           else state <= ENGINE_IDLE;
         end
         ENGINE_ASK: state <= ENGINE_RESPONSE;
-        ENGINE_WAKE: state <= wake_page ? ENGINE_PAGE : ENGINE_IDLE;
+        ENGINE_WAKE: state <= wake_page ? ENGINE_PAGE : wake_walk ? ENGINE_SLOT : ENGINE_IDLE;
+        ENGINE_WAIT: state <= ENGINE_ELEMENT;
+        ENGINE_ELEMENT: begin
+          if (finish) state <= ENGINE_FINISH;
+          else if (jump) state <= jump_state;
+          else if (elem_valid) state <= ENGINE_IDLE;
+        end
+        ENGINE_BUCKET: state <= ENGINE_CARRY;
+        ENGINE_PICK: state <= ENGINE_LOAD;
+        ENGINE_LOAD: state <= ENGINE_TAKE;
         ENGINE_SIZE: state <= ENGINE_COMMIT;
         ENGINE_COMMIT: begin
           if (finish) state <= ENGINE_FINISH;
@@ -116,7 +150,7 @@ module vgd_split_events
         ENGINE_FINISH: begin
           if (finish_room) state <= ENGINE_IDLE;
         end
-        default: state <= finish ? ENGINE_FINISH : ENGINE_IDLE;
+        default: state <= finish ? ENGINE_FINISH : jump ? jump_state : ENGINE_IDLE;
       endcase
     end
   end
@@ -127,12 +161,18 @@ module vgd_split_events
       finish_status <= '0;
       finish_halt   <= 1'b0;
       finish_unpin  <= 1'b0;
+      finish_walk   <= 1'b0;
+      finish_slot   <= '0;
+      finish_detail <= '0;
     end else begin
       if (take_response) event_success <= response.success;
       if (finish) begin
         finish_status <= finish_status_next;
         finish_halt   <= finish_halt_next;
         finish_unpin  <= finish_unpin_next;
+        finish_walk   <= finish_walk_next;
+        finish_slot   <= finish_slot_next;
+        finish_detail <= finish_detail_next;
       end
     end
   end
@@ -145,7 +185,14 @@ module vgd_split_events
       event_rid    <= answer.rid;
     end
     if (take_response) event_entry <= response.waiter;
-    if (take_wake) event_entry <= wake_entry;
+    if (take_wake) begin
+      event_entry <= wake_entry;
+      event_rid   <= wake_entry[RID_W-1:0];
+    end
+    if (take_walk) begin
+      event_entry <= {1'b0, walk_rid};
+      event_rid   <= walk_rid;
+    end
     if (take_replay) begin
       event_entry <= {1'b1, replay_data.tag};
       event_rid   <= replay_data.rid;

@@ -27,15 +27,18 @@ module vgd_split_lists
 
     input logic [NUM_DRIVES-1:0] contained,
 
+    input logic walk_freed,
+    input logic walk_open,
+
     output logic waiting
 );
   localparam int unsigned DEPTH = NUM_ENTRIES;
   localparam int unsigned CREDIT_MAX = 31;
   localparam int unsigned TIMER_W = 8;
 
-  logic [ENTRY_W-1:0] list_head[LISTS];
-  logic [ENTRY_W-1:0] list_tail[LISTS];
-  logic [LISTS-1:0] list_busy;
+  logic [ENTRY_W-1:0] list_head[LIST_ROWS];
+  logic [ENTRY_W-1:0] list_tail[LIST_ROWS];
+  logic [LIST_ROWS-1:0] list_busy;
   logic waking;
   logic [ENTRY_W-1:0] next_data;
   logic [LIST_W-1:0] wake_list;
@@ -64,7 +67,7 @@ module vgd_split_lists
   logic control_wake;
   logic [4:0] nopin_credit;
   logic [TIMER_W-1:0] timer;
-  logic [LISTS-1:0] wake_ready;
+  logic [LIST_ROWS-1:0] wake_ready;
   logic [LIST_W-1:0] wake_pointer;
 
   // a drive newly contained sweeps the shared lists once, so each of its entries meets the
@@ -78,6 +81,12 @@ module vgd_split_lists
   logic tag_added;
   logic nopin_added;
 
+  // a freed walk slot sweeps the slot list once, because its head may belong to a full drive
+  logic [ENTRY_W:0] walk_count;
+  logic [ENTRY_W:0] walk_sweep;
+  logic [ENTRY_W:0] walk_contain_sweep;
+  logic walk_added;
+
   assign contain_rise = (contained & ~contained_seen) != '0;
 
   always_comb begin
@@ -85,6 +94,8 @@ module vgd_split_lists
     wake_ready[LIST_TAG] = list_busy[LIST_TAG] && (tags_coming || control_wake || tag_sweep != '0);
     wake_ready[LIST_NOPIN] = list_busy[LIST_NOPIN] && (nopin_credit != '0 || nopin_sweep != '0);
     wake_ready[LIST_PAGE] = list_busy[LIST_PAGE] && page_room;
+    wake_ready[LIST_SGL] = list_busy[LIST_SGL] && ((walk_sweep != '0 && walk_open) || walk_contain_sweep != '0);
+    for (int i = LISTS; i < LIST_ROWS; i++) wake_ready[i] = 1'b0;
     wake_any = !waking && wake_ready != '0;
     wake_list = '0;
     for (int i = LISTS - 1; i >= 0; i--) begin
@@ -111,6 +122,10 @@ module vgd_split_lists
       nopin_sweep <= '0;
       tag_added <= 1'b0;
       nopin_added <= 1'b0;
+      walk_count <= '0;
+      walk_sweep <= '0;
+      walk_contain_sweep <= '0;
+      walk_added <= 1'b0;
     end else begin
       contained_seen <= contained;
       timer <= timer + 1'b1;
@@ -143,6 +158,14 @@ module vgd_split_lists
       if (contain_rise) nopin_sweep <= nopin_count + (ENTRY_W + 1)'(nopin_added);
       else if (waking && active_list == LIST_W'(LIST_NOPIN) && nopin_sweep != '0)
         nopin_sweep <= nopin_sweep - 1'b1;
+
+      walk_added <= push && push_list == LIST_W'(LIST_SGL);
+      walk_count <= walk_count + (ENTRY_W + 1)'(walk_added) - (ENTRY_W + 1)'(waking && active_list == LIST_W'(LIST_SGL));
+      if (walk_freed) walk_sweep <= walk_count + (ENTRY_W + 1)'(walk_added);
+      else if (waking && active_list == LIST_W'(LIST_SGL) && walk_sweep != '0) walk_sweep <= walk_sweep - 1'b1;
+      if (contain_rise) walk_contain_sweep <= walk_count + (ENTRY_W + 1)'(walk_added);
+      else if (waking && active_list == LIST_W'(LIST_SGL) && walk_contain_sweep != '0)
+        walk_contain_sweep <= walk_contain_sweep - 1'b1;
     end
   end
 

@@ -98,6 +98,7 @@ module vgd_split_out
   always_ff @(posedge clk) begin
     if (command_push) begin
       tag_write.data.tag <= command_data.tag;
+      tag_write.data.entry.sgl <= command_data.sgl;
       tag_write.data.entry.rid <= entry_rid;
       tag_write.data.entry.drive <= command_data.drive;
       tag_write.data.entry.opcode <= command_data.opcode;

@@ -8,12 +8,23 @@ package vgd_split_pkg;
   localparam int unsigned ENTRY_W = PRQ_WAITER_W;
   localparam int unsigned NUM_ENTRIES = 1 << ENTRY_W;
 
-  // wait lists: one per drive for SQ space, then tags, NOPIN answers and page requests
-  localparam int unsigned LISTS = NUM_DRIVES + 3;
+  // wait lists: one per drive for SQ space, then tags, NOPIN answers, page requests and walk slots
+  localparam int unsigned LISTS = NUM_DRIVES + 4;
   localparam int unsigned LIST_W = $clog2(LISTS);
+  // list state is kept for every list number, so any index is in range
+  localparam int unsigned LIST_ROWS = 1 << LIST_W;
   localparam int unsigned LIST_TAG = NUM_DRIVES;
   localparam int unsigned LIST_NOPIN = NUM_DRIVES + 1;
   localparam int unsigned LIST_PAGE = NUM_DRIVES + 2;
+  localparam int unsigned LIST_SGL = NUM_DRIVES + 3;
+
+  // what the next lookup or page request of an entry is for
+  typedef enum logic [1:0] {
+    PAGE_DATA,
+    PAGE_SEGMENT,
+    // a page the walker found not present; success resumes the walk
+    PAGE_WALKER
+  } page_kind_e;
 
   typedef struct packed {
     logic [7:0] opcode;
@@ -23,6 +34,10 @@ package vgd_split_pkg;
     logic [63:0] va;
     logic [63:0] slba;
     logic [REMAIN_W-1:0] remaining;
+    logic sgl;
+    logic [SGL_SLOT_W-1:0] walk_slot;
+    // bytes left in the Data Block at va, or {last, bytes} of the segment at va before its pulse
+    logic [REMAIN_W-1:0] block;
   } context_t;
 
   typedef struct packed {
@@ -32,6 +47,9 @@ package vgd_split_pkg;
     logic fresh;
     logic [DRIVE_W-1:0] drive;
     logic [RID_W-1:0] rid;
+    logic sgl;
+    page_kind_e kind;
+    logic [SGL_SLOT_W-1:0] walk_slot;
   } lookup_t;
 
   // what a replay needs beyond the request context
@@ -47,12 +65,13 @@ package vgd_split_pkg;
     logic [ENTRY_W-1:0] entry;
     logic [RID_W-1:0] rid;
     logic precheck;
+    logic segment;
     xlate_result_e result;
     page_size_e page_size;
     logic [SLOT_W-1:0] slot;
   } answer_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     ENGINE_IDLE,
     ENGINE_WAKE,
     ENGINE_PAGE,
@@ -63,6 +82,14 @@ package vgd_split_pkg;
     ENGINE_ADVANCE,
     ENGINE_ASK,
     ENGINE_RESPONSE,
-    ENGINE_FINISH
+    ENGINE_FINISH,
+    ENGINE_SLOT,
+    ENGINE_TAKE,
+    ENGINE_WAIT,
+    ENGINE_ELEMENT,
+    ENGINE_BUCKET,
+    ENGINE_CARRY,
+    ENGINE_PICK,
+    ENGINE_LOAD
   } engine_e;
 endpackage

@@ -9,7 +9,7 @@ module vgd_split_xlate
     input  logic [ENTRY_W-1:0] run_entry,
     input  logic             hold,
     output logic             run_pop,
-    // the drive in the row is for the engine
+    // the drive, list flag and walk slot in the row are for the engine
     /* verilator lint_off UNUSEDSIGNAL */
     input  lookup_t          lookup_data,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -26,6 +26,8 @@ module vgd_split_xlate
   logic [ENTRY_W-1:0] slot_entry[PRE_SLOTS];
   logic [RID_W-1:0] slot_rid[PRE_SLOTS];
   logic [PRE_SLOTS-1:0] slot_precheck;
+  logic [PRE_SLOTS-1:0] slot_segment;
+  logic segment_lookup;
   logic [SLOT_ID_W-1:0] free_slot;
   logic lookup_pending;
   logic [SLOT_ID_W-1:0] lookup_slot;
@@ -42,6 +44,9 @@ module vgd_split_xlate
 
   // the lookup row is read on a pop, unless the engine owns the read port this cycle
   assign run_pop = run_valid && !hold && (slot_busy != '1) && !lookup_pending && !lookup_request_valid;
+
+  // a segment page is only read, and its lookup pins nothing
+  assign segment_lookup = lookup_data.checked && lookup_data.kind == PAGE_SEGMENT;
 
   assign xlate.req_valid = lookup_request_valid;
   assign xlate.req = lookup_request;
@@ -70,11 +75,12 @@ module vgd_split_xlate
     if (lookup_pending) begin
       slot_rid[lookup_slot] <= lookup_data.rid;
       slot_precheck[lookup_slot] <= !lookup_data.checked;
+      slot_segment[lookup_slot] <= segment_lookup;
       lookup_request.id <= lookup_slot;
       lookup_request.pasid <= lookup_data.pasid;
       lookup_request.vpn <= lookup_data.vpn;
-      lookup_request.need_write <= !(lookup_data.checked && lookup_read_only);
-      lookup_request.pin <= lookup_data.checked;
+      lookup_request.need_write <= !(lookup_data.checked && (lookup_read_only || segment_lookup));
+      lookup_request.pin <= lookup_data.checked && !segment_lookup;
       lookup_request.fresh <= lookup_data.fresh;
     end
   end
@@ -86,6 +92,7 @@ module vgd_split_xlate
     answer_in.entry = slot_entry[xlate.rsp.id];
     answer_in.rid = slot_rid[xlate.rsp.id];
     answer_in.precheck = slot_precheck[xlate.rsp.id];
+    answer_in.segment = slot_segment[xlate.rsp.id];
     answer_in.result = xlate.rsp.result;
     answer_in.page_size = xlate.rsp.page_size;
     answer_in.slot = xlate.rsp.slot;

@@ -5,6 +5,7 @@
 ../../../rtl/if/vgd_xlate_if.sv
 ../../../rtl/if/vgd_tag_if.sv
 ../../../rtl/if/vgd_contain_if.sv
+../../../rtl/if/vgd_sgl_if.sv
 ../../../rtl/lib/vgd_fifo.sv
 ../../../rtl/lib/vgd_skid.sv
 ../../../rtl/lib/vgd_ram_1r1w.sv

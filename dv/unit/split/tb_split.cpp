@@ -76,7 +76,7 @@ struct Request {
 
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed) {
+  explicit Bench(uint32_t seed) : rng_(seed), seed_(seed) {
     ctx_.randReset(0);
     top_ = new Vtb_split_top(&ctx_);
   }
@@ -86,6 +86,7 @@ class Bench {
   }
 
   std::mt19937_64 rng_;
+  uint32_t seed_;
   std::string failure;
   uint64_t cycle = 0, since_reset = 0;
   Vtb_split_top* top_;
@@ -96,6 +97,8 @@ class Bench {
   double p_unpin_ready = 0.8, p_free_ready = 1.0;
   int atc_latency_max = 30, free_delay_max = 300;
   int lba_shift[kDrives], mdts[kDrives];
+  // drives whose commands carry an SGL data pointer
+  uint32_t drive_sgl = 0;
   int page_salt = 0;
   bool small_pages = false;
   int stalled_drive = -1;
@@ -183,6 +186,8 @@ class Bench {
       lba_shift[d] = 9 + rnd(4);
       mdts[d] = rnd(3) == 0 ? 1 + rnd(6) : 0;
     }
+    // drawn apart from rng_, so the stimulus of each seed stays as it was before the setting existed
+    drive_sgl = uint32_t(mix(seed_ ^ 0x5367u) & 0xff);
     apply_config();
   }
   void apply_config() {
@@ -190,6 +195,7 @@ class Bench {
       top_->drive_lba_shift[d] = lba_shift[d];
       top_->drive_mdts[d] = mdts[d];
     }
+    top_->drive_sgl = drive_sgl;
   }
 
   // independent cutting model
@@ -268,6 +274,10 @@ class Bench {
     top_->replay_valid = 0;
     top_->replay_end_ready = 0;
     top_->contained = 0;
+    top_->walk_slot_free = 0xffffffffu;
+    top_->walk_drive_full = 0;
+    top_->walk_elem_ready = 0;
+    top_->walk_elem_valid = 0;
     // the unit registers rst_n, so its reset ends two edges after rst_n rises
     for (int i = 0; i < cycles + 2; i++) {
       top_->rst_n = i >= cycles;
@@ -420,15 +430,15 @@ class Bench {
     std::vector<uint64_t> tw;
     if (top_->tag_write_valid) {
       auto& w = top_->tag_write_data;
-      tw = {get_bits(w, 143, 10), get_bits(w, 12, 6), get_bits(w, 130, 3), get_bits(w, 58, 64), get_bits(w, 40, 18),
+      tw = {get_bits(w, 144, 10), get_bits(w, 12, 6), get_bits(w, 130, 3), get_bits(w, 58, 64), get_bits(w, 40, 18),
             get_bits(w, 133, 10), get_bits(w, 122, 8), get_bits(w, 20, 20), get_bits(w, 18, 2), get_bits(w, 1, 11),
-            get_bits(w, 0, 1)};
+            get_bits(w, 0, 1), get_bits(w, 143, 1)};
     }
     std::vector<uint64_t> cm;
     if (command_fire) {
       auto& w = top_->command_data;
       cm = {get_bits(w, 164, 10), get_bits(w, 158, 6), get_bits(w, 155, 3), get_bits(w, 147, 8), get_bits(w, 115, 32),
-            get_bits(w, 51, 64), get_bits(w, 35, 16), get_bits(w, 18, 17), get_bits(w, 0, 18)};
+            get_bits(w, 51, 64), get_bits(w, 35, 16), get_bits(w, 18, 17), get_bits(w, 0, 18), get_bits(w, 174, 1)};
     }
     uint64_t cut_word = cut_fire ? uint64_t(top_->cut_data) : 0;
     int free_tag = free_fire ? int(top_->tag_free_data) : 0;
@@ -626,7 +636,7 @@ class Bench {
         int(tw[6]) != live[t.rid].opcode)
       return fail("replay tag entry range");
     Request& r = live[t.rid];
-    if (int(tw[7]) != r.pasid || tw[10] != 1) return fail("replay tag entry fields");
+    if (int(tw[7]) != r.pasid || tw[10] != 1 || tw[11] != (drive_sgl >> t.drive & 1)) return fail("replay tag entry fields");
     int size = replay_size_of(t.va >> 12);
     uint64_t pb = page_bytes(size);
     int expect = (t.va % pb) + t.length > pb ? 0 : size;
@@ -712,7 +722,8 @@ class Bench {
                (unsigned long long)tw[4], (unsigned long long)c.va, (unsigned long long)c.length);
       return fail(m);
     }
-    if (int(tw[2]) != r.drive || int(tw[6]) != r.opcode || int(tw[7]) != r.pasid || int(tw[8]) != c.page_size || tw[10] != 1)
+    if (int(tw[2]) != r.drive || int(tw[6]) != r.opcode || int(tw[7]) != r.pasid || int(tw[8]) != c.page_size || tw[10] != 1 ||
+        tw[11] != (drive_sgl >> r.drive & 1))
       return fail("tag entry fields");
     if (pins[int(tw[9])] <= 0) return fail("tag entry slot not pinned");
     if (tag >= 1016) {
@@ -736,6 +747,7 @@ class Bench {
     if (!live.count(int(w[5]))) return fail("command for a request not live");
     if (int(cm[3]) != live[int(w[5])].opcode || cm[4] != w[7]) return fail("command opcode or nsid");
     if (cm[3] == 1) write_commands++;
+    if (cm[9] != (drive_sgl >> cm[2] & 1)) return fail("command sgl bit");
     if (cm[5] != w[6]) return fail("command slba");
     if (cm[6] != (w[4] >> shift) - 1) return fail("command nlb");
     if (cm[7] != (w[3] % kWindow) || cm[8] != w[4]) return fail("command offset or length");
@@ -751,7 +763,7 @@ class Bench {
 
   bool on_cut(uint64_t word) {
     int status = int(word & 0xff), halt = int((word >> 8) & 1), last = int((word >> 9) & 1), command = int((word >> 10) & 1);
-    int rid = int(word >> 11);
+    int rid = int((word >> 11) & 1023), detail = int((word >> 21) & 0xff);
     if (!live.count(rid)) return fail("cut for a request not live");
     Request& r = live[rid];
     if (r.cut_done) return fail("cut after the last cut");

@@ -10,6 +10,7 @@ module tb_split_top
 
     input logic [           3:0] drive_lba_shift[NUM_DRIVES],
     input logic [           3:0] drive_mdts     [NUM_DRIVES],
+    input logic [NUM_DRIVES-1:0] drive_sgl,
 
     input  logic     request_valid,
     output logic     request_ready,
@@ -60,7 +61,23 @@ module tb_split_top
     input  logic        replay_end_ready,
     output replay_end_t replay_end_data,
 
-    input logic [NUM_DRIVES-1:0] contained
+    input logic [NUM_DRIVES-1:0] contained,
+
+    output logic                  walk_start_valid,
+    output sgl_start_t            walk_start,
+    output logic                  walk_segment_valid,
+    output sgl_segment_t          walk_segment,
+    output logic                  walk_take_valid,
+    output logic [SGL_SLOT_W-1:0] walk_take_slot,
+    output logic                  walk_resume_valid,
+    output logic [SGL_SLOT_W-1:0] walk_resume_slot,
+    output logic                  walk_finish_valid,
+    output logic [SGL_SLOT_W-1:0] walk_finish_slot,
+    input  logic                  walk_elem_valid,
+    input  sgl_elem_t             walk_elem,
+    input  logic [ SGL_SLOTS-1:0] walk_slot_free,
+    input  logic [NUM_DRIVES-1:0] walk_drive_full,
+    input  logic [ SGL_SLOTS-1:0] walk_elem_ready
 );
   vgd_cfg_if cfg ();
   vgd_stream_if #(.T(request_t)) request ();
@@ -76,6 +93,7 @@ module tb_split_top
   vgd_stream_if #(.T(replay_t)) replay ();
   vgd_stream_if #(.T(replay_end_t)) replay_end ();
   vgd_contain_if contain ();
+  vgd_sgl_if walk ();
 
   always_comb begin
     cfg.enable = 1'b1;
@@ -92,6 +110,7 @@ module tb_split_top
       cfg.drive_lba_shift[d] = drive_lba_shift[d];
       cfg.drive_mdts[d] = drive_mdts[d];
     end
+    cfg.drive_sgl = drive_sgl;
   end
 
   assign request.valid = request_valid;
@@ -133,6 +152,21 @@ module tb_split_top
   assign replay_end.ready = replay_end_ready;
   assign contain.contained = contained;
   assign write_path = WRITE_PATH;
+  assign walk_start_valid = walk.start_valid;
+  assign walk_start = walk.start;
+  assign walk_segment_valid = walk.segment_valid;
+  assign walk_segment = walk.segment;
+  assign walk_take_valid = walk.take_valid;
+  assign walk_take_slot = walk.take_slot;
+  assign walk_resume_valid = walk.resume_valid;
+  assign walk_resume_slot = walk.resume_slot;
+  assign walk_finish_valid = walk.finish_valid;
+  assign walk_finish_slot = walk.finish_slot;
+  assign walk.elem_valid = walk_elem_valid;
+  assign walk.elem = walk_elem;
+  assign walk.slot_free = walk_slot_free;
+  assign walk.drive_full = walk_drive_full;
+  assign walk.elem_ready = walk_elem_ready;
 
   vgd_split #(
       .WRITE_PATH(WRITE_PATH)
@@ -152,6 +186,7 @@ module tb_split_top
       .page_rsp(page_rsp),
       .replay(replay),
       .replay_end(replay_end),
-      .contain(contain)
+      .contain(contain),
+      .walk(walk)
   );
 endmodule
