@@ -257,6 +257,7 @@ module vgd_split
       .load_pasid(lookup_data.pasid),
       .load_vpn(lookup_data.vpn),
       .load_write(!(lookup_data.checked && (lookup_read_only || lookup_data.kind != PAGE_DATA))),
+      .load_walk(lookup_data.checked && lookup_data.kind != PAGE_DATA),
       .busy(page_req_valid),
       .response_valid(response_valid),
       .response(response),

@@ -50,5 +50,21 @@ bind vgd_split vgd_split_checker #(
     .replay_end_valid(replay_end.valid),
     .replay_end_ready(replay_end.ready),
     .replay_end_data(replay_end.data),
-    .contained(contain.contained)
+    .contained(contain.contained),
+    .page_req_walk(u_pages.walk),
+    .walk_start_valid(walk.start_valid),
+    .walk_start(walk.start),
+    .walk_segment_valid(walk.segment_valid),
+    .walk_segment(walk.segment),
+    .walk_take_valid(walk.take_valid),
+    .walk_take_slot(walk.take_slot),
+    .walk_resume_valid(walk.resume_valid),
+    .walk_resume_slot(walk.resume_slot),
+    .walk_finish_valid(walk.finish_valid),
+    .walk_finish_slot(walk.finish_slot),
+    .walk_elem_valid(walk.elem_valid),
+    .walk_elem(walk.elem),
+    .walk_slot_free(walk.slot_free),
+    .walk_drive_full(walk.drive_full),
+    .walk_elem_ready(walk.elem_ready)
 );

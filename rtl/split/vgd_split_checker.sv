@@ -57,7 +57,24 @@ module vgd_split_checker
     input logic                      replay_end_valid,
     input logic                      replay_end_ready,
     input replay_end_t               replay_end_data,
-    input logic     [NUM_DRIVES-1:0] contained
+    input logic     [NUM_DRIVES-1:0] contained,
+
+    input logic                     page_req_walk,
+    input logic                     walk_start_valid,
+    input sgl_start_t               walk_start,
+    input logic                     walk_segment_valid,
+    input sgl_segment_t             walk_segment,
+    input logic                     walk_take_valid,
+    input logic    [SGL_SLOT_W-1:0] walk_take_slot,
+    input logic                     walk_resume_valid,
+    input logic    [SGL_SLOT_W-1:0] walk_resume_slot,
+    input logic                     walk_finish_valid,
+    input logic    [SGL_SLOT_W-1:0] walk_finish_slot,
+    input logic                     walk_elem_valid,
+    input sgl_elem_t                walk_elem,
+    input logic    [ SGL_SLOTS-1:0] walk_slot_free,
+    input logic    [NUM_DRIVES-1:0] walk_drive_full,
+    input logic    [ SGL_SLOTS-1:0] walk_elem_ready
 );
   // the registered reset and the reset register ahead of it start from random values, so a single
   // low sample at power-up can be followed by a high one; nothing is checked before two low
@@ -82,7 +99,8 @@ module vgd_split_checker
   a_quiet_in_reset :
   assert property (@(posedge clk) in_reset |-> !request_ready && !xlate_req_valid && !tag_write_valid &&
       !tag_free_ready && !command_valid && !cut_valid && !unpin_valid && !sq_reserve_valid &&
-      !page_req_valid && !page_rsp_ready && !replay_ready && !replay_end_valid);
+      !page_req_valid && !page_rsp_ready && !replay_ready && !replay_end_valid && !walk_start_valid &&
+      !walk_segment_valid && !walk_take_valid && !walk_resume_valid && !walk_finish_valid);
 
   // handshakes
   a_request_held_in_init :
@@ -111,12 +129,14 @@ module vgd_split_checker
       page_req_valid && !page_req_ready |=> page_req_valid && $stable(
       page_req_data
   ));
-  // read permission alone is asked only for the data pages of a WRITE in the read-write build
+  // read permission alone is asked for the data pages of a WRITE in the read-write build, and for
+  // the pages of a list in both builds
   a_page_req_shape :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) page_req_valid |-> page_req_data.write || WRITE_PATH);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      page_req_valid |-> page_req_data.write || WRITE_PATH || page_req_walk);
   a_read_only_lookup :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      xlate_req_valid && !xlate_req.need_write |-> WRITE_PATH && xlate_req.pin);
+      xlate_req_valid && !xlate_req.need_write && xlate_req.pin |-> WRITE_PATH);
 
   // page responses are taken in every cycle after the first and always find room
   a_page_rsp_ready :
@@ -269,4 +289,64 @@ module vgd_split_checker
       command_valid |-> (32'(command_data.nlb) + 1) << command_lba_shift == 32'(command_data.length));
   a_cut_shape :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cut_valid && cut_data.halt |-> !cut_data.command && cut_data.last);
+  a_cut_detail :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      cut_valid && cut_data.detail != DETAIL_NONE |-> cut_data.status == STATUS_INVALID && !cut_data.command);
+
+  // walker channel
+  // walking: a start not yet finished; element_due: a take whose element has not arrived
+  logic [SGL_SLOTS-1:0] walking;
+  logic [SGL_SLOTS-1:0] segment_due;
+  logic element_due;
+  logic [SGL_SLOT_W-1:0] element_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walking <= '0;
+      segment_due <= '0;
+      element_due <= 1'b0;
+    end else begin
+      element_due <= walk_take_valid;
+      for (int i = 0; i < SGL_SLOTS; i++) begin
+        if (walk_start_valid && walk_start.slot == SGL_SLOT_W'(i)) walking[i] <= 1'b1;
+        else if (walk_finish_valid && walk_finish_slot == SGL_SLOT_W'(i)) walking[i] <= 1'b0;
+        if (walk_start_valid && walk_start.slot == SGL_SLOT_W'(i)) segment_due[i] <= 1'b1;
+        else if (walk_elem_valid && walk_elem.slot == SGL_SLOT_W'(i) && walk_elem.kind == SGL_ELEM_SEGMENT)
+          segment_due[i] <= 1'b1;
+        else if (walk_segment_valid && walk_segment.slot == SGL_SLOT_W'(i)) segment_due[i] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_take_valid) element_slot <= walk_take_slot;
+  end
+
+  a_walk_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      walk_start_valid |-> walk_slot_free[walk_start.slot] && !walk_drive_full[walk_start.drive]
+      && !walking[walk_start.slot]);
+  a_walk_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      walk_take_valid |-> walk_elem_ready[walk_take_slot] && walking[walk_take_slot] && !element_due);
+  a_walk_element_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      walk_elem_valid |-> element_due && walk_elem.slot == element_slot);
+  a_walk_element_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) element_due |-> walk_elem_valid);
+  a_walk_finish_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      walk_finish_valid |-> walking[walk_finish_slot] && !(walk_take_valid && walk_take_slot == walk_finish_slot)
+      && !(element_due && element_slot == walk_finish_slot));
+  a_walk_segment_due :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      walk_segment_valid |-> walking[walk_segment.slot] && segment_due[walk_segment.slot]);
+  a_walk_resume_walking :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      walk_resume_valid |-> walking[walk_resume_slot]);
+  a_walk_one_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $onehot0({walk_start_valid, walk_segment_valid, walk_take_valid, walk_resume_valid, walk_finish_valid}));
+  walk_slots_all_busy_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) walking == '1);
 endmodule

@@ -10,6 +10,7 @@ module vgd_split_pages
     input  logic [     PASID_W-1:0] load_pasid,
     input  logic [       VPN_W-1:0] load_vpn,
     input  logic                    load_write,
+    input  logic                    load_walk,
     output logic                    busy,
 
     output logic      response_valid,
@@ -27,8 +28,14 @@ module vgd_split_pages
     else if (page_req.ready) busy <= 1'b0;
   end
 
+  // a page of a list, kept for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic walk;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_ff @(posedge clk) begin
     if (load) begin
+      walk <= load_walk;
       page_req.data.waiter <= load_waiter;
       page_req.data.pasid <= load_pasid;
       page_req.data.vpn <= load_vpn;
