@@ -82,8 +82,19 @@ module vgd_split_walk
   end
 
   // parked walks wake when their element is ready or their drive is contained
+  // the wake set is registered to keep it off the engine's event choice. it can only be a cycle
+  // late in gaining a slot, because a parked slot's elem_ready falls only on its own take
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wakeable <= '0;
+    end else begin
+      for (int i = 0; i < SGL_SLOTS; i++)
+        wakeable[i] <= parked[i] && !(pick && pick_slot == SGL_SLOT_W'(i))
+            && (walk.elem_ready[i] || contained[slot_drive[i]]);
+    end
+  end
+
   always_comb begin
-    for (int i = 0; i < SGL_SLOTS; i++) wakeable[i] = parked[i] && (walk.elem_ready[i] || contained[slot_drive[i]]);
     pick_slot = '0;
     for (int i = SGL_SLOTS - 1; i >= 0; i--) begin
       if (wakeable[i]) pick_slot = SGL_SLOT_W'(i);
