@@ -51,6 +51,27 @@ struct Cmd {
   int page_size;
 };
 
+// walker model: elements of a list in list order, each revealed by the read of one segment
+enum ElemKind { ELEM_DATA = 0, ELEM_BUCKET = 1, ELEM_SEGMENT = 2, ELEM_NOT_PRESENT = 3, ELEM_ERROR = 4 };
+enum WalkEnd { END_NONE, END_DATA, END_BUCKET, END_ERROR, END_PAGE_FAIL, END_FAULT };
+
+struct Desc {
+  int kind = ELEM_DATA;
+  uint64_t addr = 0, length = 0;
+  bool last = false;
+  int status = 0, detail = 0;
+  // a not-present element whose page request succeeds
+  bool success = true;
+  int seg = 0, target = -1;
+};
+
+// outcome of a segment's pre-translation: 0 hit, 1 not present then found, 2 not present and failing, 3 fault
+struct Seg {
+  uint64_t va, bytes;
+  bool last;
+  int outcome;
+};
+
 struct Request {
   int rid, drive, pasid;
   int opcode = 2;
@@ -70,6 +91,15 @@ struct Request {
   int replay_faults_given = 0, replay_faults_seen = 0;
   std::vector<Cmd> expect;
   bool ends_in_fault = false;
+  // scatter-gather list and its walk
+  bool sgl = false;
+  uint64_t sgl_bytes = 0;
+  std::vector<Desc> stream;
+  std::vector<Seg> segs;
+  int end = END_NONE, err_status = 0, err_detail = 0;
+  bool fault_given = false, prefix_end = false, started = false, walk_finished = false, exhausted = false;
+  bool seg_hit = false, resume_owed = false;
+  int slot = -1, seg_wait = -1;
   size_t cut_commands = 0, tag_writes = 0;
   bool done = false;
 };
@@ -128,10 +158,12 @@ class Bench {
     uint64_t vpn;
     bool success;
     int write;
+    bool walker = false;
   };
   struct PageResponse {
     uint64_t at;
     int waiter, success;
+    bool walker = false;
   };
   std::deque<PageResponse> page_responses;
   std::deque<Absent> page_order;  // not-present answers in the order they were given
@@ -165,6 +197,36 @@ class Bench {
   std::deque<std::vector<uint64_t>> tag_write_fifo;  // tag, gen, drive, va, length
   int control_tags_used = 0;
   int outstanding_xlate = 0;
+
+  // walker model
+  struct Item {
+    Desc d;
+    uint64_t ready;
+  };
+  struct Slot {
+    bool busy = false, finished = false, blocked = false, has_seg = false;
+    int rid = -1, drive = 0;
+    uint64_t free_at = 0;
+    std::deque<Item> pending;
+    Item seg;
+  };
+  static constexpr int kSlots = 32;
+  static constexpr int kUnpinnedSlot = 2047;
+  Slot slots[kSlots];
+  uint32_t walk_free_mask = 0, walk_ready_mask = 0;
+  int walk_count[kDrives] = {};
+  bool elem_out = false;
+  Desc elem_desc;
+  int elem_slot = 0;
+  // page requests are matched by request rather than in answer order once walks take part
+  bool sgl_mode = false;
+  int walk_delay_max = 6, walk_first_delay = 20, drain_max = 40;
+  uint64_t slow_delay = 0;
+  uint32_t slow_drives = 0xff;
+  double p_sgl_data_fault = 0;
+  uint64_t walks_started = 0, walks_finished = 0, elements_taken = 0, segment_pulses = 0, resumes = 0;
+  uint64_t cap_cycles = 0, sgl_done = 0, bucket_ends = 0, error_ends = 0;
+  int walks_max = 0;
 
   bool fail(const std::string& why) {
     if (failure.empty()) failure = "cycle " + std::to_string(cycle) + ": " + why;
@@ -257,6 +319,8 @@ class Bench {
     put_bits(w, 263, 8, uint64_t(r.opcode));
     put_bits(w, 271, 6, uint64_t(r.rid % 64));
     put_bits(w, 277, 10, uint64_t(r.rid));
+    put_bits(w, 287, 13, r.sgl ? r.sgl_bytes : 0);
+    put_bits(w, 300, 1, r.sgl ? 1 : 0);
   }
 
   void reset(int cycles) {
@@ -300,6 +364,8 @@ class Bench {
     pages_outstanding = 0;
     replay_queue.clear();
     contained = 0;
+    for (auto& sl : slots) sl = Slot{};
+    elem_out = false;
     for (int t = 0; t < kTags; t++) {
       tag_used[t] = false;
       tag_gen[t] = 0;
@@ -388,6 +454,8 @@ class Bench {
       top_->page_rsp_data = uint32_t(page_responses.front().success) | (uint32_t(page_responses.front().waiter) << 1);
     }
 
+    walker_inputs();
+
     top_->clk = 0;
     top_->eval();
     reserve_drive = int(top_->reserve_drive);
@@ -442,6 +510,7 @@ class Bench {
     }
     uint64_t cut_word = cut_fire ? uint64_t(top_->cut_data) : 0;
     int free_tag = free_fire ? int(top_->tag_free_data) : 0;
+    WalkPulses wp = walker_outputs();
 
     top_->clk = 1;
     top_->eval();
@@ -461,9 +530,11 @@ class Bench {
       if (!(p.waiter >> 10) && !live.count(rid)) return fail("page response for a request not live");
       if (p.waiter >> 10) rid = tag_info[p.waiter & 1023].rid;
       if (!live.count(rid)) return fail("page response for a replay not live");
-      if (p.success) live[rid].fresh_owed++;
+      if (p.success && p.walker) live[rid].resume_owed = true;
+      else if (p.success) live[rid].fresh_owed++;
     }
     if (replay_fire) replay_queue.pop_front();
+    if (!on_walker(wp)) return false;
     if (replay_end_fire && !on_replay_end(replay_end_word)) return false;
     if (page_req_fire && !on_page_request(preq_waiter, preq_pasid, preq_vpn, preq_write)) return false;
     if (request_fire) {
@@ -512,7 +583,15 @@ class Bench {
       page_order.pop_front();
     if (page_order.empty()) return fail("page request without a not-present answer");
     Absent want = page_order.front();
-    page_order.pop_front();
+    if (sgl_mode) {
+      // walker pages join the page list as their elements are handled, not in answer order
+      auto it = std::find_if(page_order.begin(), page_order.end(), [&](const Absent& a) { return a.rid == rid; });
+      if (it == page_order.end()) return fail("page request without a not-present answer or element");
+      want = *it;
+      page_order.erase(it);
+    } else {
+      page_order.pop_front();
+    }
     if (want.rid != rid) return fail("page request out of order");
     if (!live.count(rid)) return fail("page request for a request not live");
     Request& r = live[rid];
@@ -524,8 +603,12 @@ class Bench {
     r.page_requests++;
     if (++pages_outstanding > pages_max) pages_max = pages_outstanding;
     if (!want.success) page_failures++;
+    if (!want.success && r.sgl && !(waiter >> 10)) {
+      r.fault_given = true;
+      if (!want.walker) r.prefix_end = true;
+    }
     if (!want.success && (waiter >> 10)) r.replay_faults_given++;
-    page_responses.push_back({cycle + 1 + uint64_t(rnd(page_delay_max)), int(waiter), want.success ? 1 : 0});
+    page_responses.push_back({cycle + 1 + uint64_t(rnd(page_delay_max)), int(waiter), want.success ? 1 : 0, want.walker});
     std::stable_sort(page_responses.begin(), page_responses.end(),
                      [](const PageResponse& a, const PageResponse& b) { return a.at < b.at; });
     return true;
@@ -563,7 +646,7 @@ class Bench {
       a.result = 0;
       a.page_size = replay_size_of(vpn);
       a.slot = next_slot;
-      next_slot = (next_slot + 1) % 2048;
+      next_slot = (next_slot + 1) % 2000;
       pins[a.slot]++;
     }
     answers.push_back(a);
@@ -584,6 +667,7 @@ class Bench {
       r.fresh_owed--;
     }
     Answer a{cycle + 1 + uint64_t(rnd(atc_latency_max)), id, 0, 0, 0, r.rid, 0, false};
+    if (r.sgl && !r.cut_done && (pin || !need_write)) return sgl_xlate(r, a, vpn, pin, need_write, fresh);
     // only the completion-address check, the one unpinned lookup, needs write permission for a WRITE
     a.write = pin && r.opcode == 1 && top_->write_path ? 0 : 1;
     if (need_write != a.write) return fail("need_write " + std::to_string(need_write) + " for opcode " +
@@ -617,7 +701,7 @@ class Bench {
         a.result = 0;
         a.page_size = page_size_of(va);
         a.slot = next_slot;
-        next_slot = (next_slot + 1) % 2048;
+        next_slot = (next_slot + 1) % 2000;
         pins[a.slot]++;
       }
     }
@@ -695,6 +779,8 @@ class Bench {
   void retire(int rid) {
     Request& r = live[rid];
     if (!r.cut_done || r.outstanding) return;
+    if (r.started && !r.walk_finished) return;
+    if (r.sgl) sgl_done++;
     if (r.fresh_owed && !(contained >> r.drive & 1)) fail("page response success without a fresh lookup");
     if (r.replay_faults_seen != r.replay_faults_given && !(contained >> r.drive & 1)) fail("replay fault without replay_end");
     done_by_drive[r.drive]++;
@@ -726,6 +812,7 @@ class Bench {
         tw[11] != (drive_sgl >> r.drive & 1))
       return fail("tag entry fields");
     if (pins[int(tw[9])] <= 0) return fail("tag entry slot not pinned");
+    if (r.sgl && !in_one_block(r, c.va, c.length)) return fail("command outside one Data Block");
     if (tag >= 1016) {
       control_tags_used++;
       if ((c.va % kWindow) + c.length > kWindow / 2) return fail("control tag given a command in the upper half");
@@ -767,7 +854,11 @@ class Bench {
     if (!live.count(rid)) return fail("cut for a request not live");
     Request& r = live[rid];
     if (r.cut_done) return fail("cut after the last cut");
-    if (status == 5) {
+    if (detail != 0 && !(r.sgl && !command && r.end == END_ERROR && status == 1))
+      return fail("cut detail " + std::to_string(detail) + " without a list error");
+    if (r.sgl && status != 5 && !r.cpl_fault && !halt) {
+      if (!on_sgl_cut(r, status, detail, last, command)) return false;
+    } else if (status == 5) {
       if (!(contained >> r.drive & 1) || command || !last || halt) return fail("contained cut");
       contained_ends++;
     } else if (r.cpl_fault) {
@@ -790,6 +881,415 @@ class Bench {
     return true;
   }
 
+  // walker model
+  struct WalkPulses {
+    bool start = false, segment = false, take = false, resume = false, finish = false;
+    uint64_t start_word = 0;
+    int segment_slot = 0, take_slot = 0, resume_slot = 0, finish_slot = 0;
+    uint64_t segment_va = 0, segment_bytes = 0;
+    bool segment_last = false;
+  };
+
+  // a Segment element goes ahead of the elements before it once decoded, but never past a
+  // page that is not present, which holds back the beats after it
+  bool seg_presentable(const Slot& sl) const {
+    if (!sl.has_seg || sl.blocked || sl.seg.ready > cycle) return false;
+    for (auto& it : sl.pending)
+      if (it.d.kind == ELEM_NOT_PRESENT || it.d.kind == ELEM_ERROR) return false;
+    return true;
+  }
+  bool front_presentable(const Slot& sl) const {
+    return !sl.blocked && !sl.pending.empty() && sl.pending.front().ready <= cycle;
+  }
+
+  // slot_free, drive_full and elem_ready from the state after the pulses of the cycle before
+  void walker_inputs() {
+    walk_free_mask = 0;
+    walk_ready_mask = 0;
+    for (int d = 0; d < kDrives; d++) walk_count[d] = 0;
+    int busy = 0;
+    for (int s = 0; s < kSlots; s++) {
+      Slot& sl = slots[s];
+      if (sl.busy && sl.finished && cycle >= sl.free_at) sl.busy = false;
+      if (!sl.busy) {
+        walk_free_mask |= 1u << s;
+        continue;
+      }
+      busy++;
+      walk_count[sl.drive]++;
+      if (!sl.finished && (seg_presentable(sl) || front_presentable(sl))) walk_ready_mask |= 1u << s;
+    }
+    walks_max = std::max(walks_max, busy);
+    uint32_t full = 0;
+    for (int d = 0; d < kDrives; d++)
+      if (walk_count[d] >= 4) full |= 1u << d;
+    if (full) cap_cycles++;
+    top_->walk_slot_free = walk_free_mask;
+    top_->walk_drive_full = full;
+    top_->walk_elem_ready = walk_ready_mask;
+    top_->walk_elem_valid = elem_out;
+    if (elem_out) {
+      auto& w = top_->walk_elem;
+      put_bits(w, 0, 8, uint64_t(elem_desc.detail));
+      put_bits(w, 8, 8, uint64_t(elem_desc.status));
+      put_bits(w, 16, 1, elem_desc.last ? 1 : 0);
+      put_bits(w, 17, 32, elem_desc.length);
+      put_bits(w, 49, 64, elem_desc.addr);
+      put_bits(w, 113, 3, uint64_t(elem_desc.kind));
+      put_bits(w, 116, 5, uint64_t(elem_slot));
+    }
+  }
+
+  WalkPulses walker_outputs() {
+    WalkPulses p;
+    p.start = top_->walk_start_valid;
+    p.start_word = uint64_t(top_->walk_start);
+    p.segment = top_->walk_segment_valid;
+    if (p.segment) {
+      auto& w = top_->walk_segment;
+      p.segment_last = get_bits(w, 0, 1);
+      p.segment_bytes = get_bits(w, 1, 13);
+      p.segment_va = get_bits(w, 14, 64);
+      p.segment_slot = int(get_bits(w, 78, 5));
+    }
+    p.take = top_->walk_take_valid;
+    p.take_slot = int(top_->walk_take_slot);
+    p.resume = top_->walk_resume_valid;
+    p.resume_slot = int(top_->walk_resume_slot);
+    p.finish = top_->walk_finish_valid;
+    p.finish_slot = int(top_->walk_finish_slot);
+    return p;
+  }
+
+  uint64_t element_delay() { return 1 + uint64_t(rnd(walk_delay_max)); }
+
+  bool on_walker(const WalkPulses& p) {
+    elem_out = false;
+    if (int(p.start) + int(p.segment) + int(p.take) + int(p.resume) + int(p.finish) > 1)
+      return fail("two walker pulses in one cycle");
+    if (p.start) {
+      int slot = int(p.start_word >> 57 & 31), drive = int(p.start_word >> 54 & 7);
+      int pasid = int(p.start_word >> 34 & 0xfffff), shift = int(p.start_word >> 1 & 15), write = int(p.start_word & 1);
+      uint64_t length = p.start_word >> 5 & ((1ull << 29) - 1);
+      if (!(walk_free_mask >> slot & 1)) return fail("walk started on a busy slot");
+      if (walk_count[drive] >= 4) return fail("walk started on a drive at its cap");
+      auto it = pasid_rid.find(pasid);
+      if (it == pasid_rid.end() || !live.count(it->second)) return fail("walk for an unknown request");
+      Request& r = live[it->second];
+      if (!r.sgl || r.started || r.cpl_fault) return fail("walk started for a request without a list or twice");
+      if (drive != r.drive || length != r.bytes || shift != lba_shift[r.drive] || write != (r.opcode == 1 ? 1 : 0))
+        return fail("walk start fields");
+      Slot& sl = slots[slot];
+      sl = Slot{};
+      sl.busy = true;
+      sl.rid = r.rid;
+      sl.drive = drive;
+      r.started = true;
+      r.slot = slot;
+      r.seg_wait = 0;
+      walks_started++;
+    }
+    if (p.segment) {
+      Slot& sl = slots[p.segment_slot];
+      if (!sl.busy || sl.finished) return fail("segment for a slot not walking");
+      Request& r = live[sl.rid];
+      if (r.seg_wait < 0 || r.seg_wait >= int(r.segs.size())) return fail("segment pulse with no segment due");
+      const Seg& g = r.segs[size_t(r.seg_wait)];
+      if (p.segment_va != g.va || p.segment_bytes != g.bytes || p.segment_last != (r.seg_wait > 0 && g.last))
+        return fail("segment pulse fields");
+      if (!r.seg_hit || g.outcome >= 2) return fail("segment pulse without a hit of its page");
+      r.seg_hit = false;
+      uint64_t at = cycle + uint64_t(walk_first_delay) + ((slow_drives >> sl.drive & 1) ? slow_delay : 0) +
+          uint64_t(rnd(walk_first_delay + 1));
+      for (auto& d : r.stream) {
+        if (d.seg != r.seg_wait) continue;
+        at += element_delay();
+        if (d.kind == ELEM_SEGMENT) {
+          sl.has_seg = true;
+          sl.seg = Item{d, at};
+        } else {
+          sl.pending.push_back(Item{d, at});
+        }
+      }
+      r.seg_wait = -1;
+      segment_pulses++;
+    }
+    if (p.take) {
+      Slot& sl = slots[p.take_slot];
+      if (!sl.busy || sl.finished) return fail("take on a slot not walking");
+      if (!(walk_ready_mask >> p.take_slot & 1)) return fail("take without elem_ready");
+      Item it;
+      if (seg_presentable(sl)) {
+        it = sl.seg;
+        sl.has_seg = false;
+      } else {
+        it = sl.pending.front();
+        sl.pending.pop_front();
+      }
+      Request& r = live[sl.rid];
+      switch (it.d.kind) {
+        case ELEM_SEGMENT:
+          r.seg_wait = it.d.target;
+          break;
+        case ELEM_NOT_PRESENT:
+          sl.blocked = true;
+          page_order.push_back({r.rid, it.d.addr >> 12, it.d.success, 0, true});
+          break;
+        case ELEM_ERROR:
+          r.exhausted = true;
+          break;
+        default:
+          if (it.d.last) r.exhausted = true;
+      }
+      elem_out = true;
+      elem_desc = it.d;
+      elem_slot = p.take_slot;
+      elements_taken++;
+    }
+    if (p.resume) {
+      Slot& sl = slots[p.resume_slot];
+      if (!sl.busy || sl.finished || !sl.blocked) return fail("resume of a walk not waiting for a page");
+      Request& r = live[sl.rid];
+      if (!r.resume_owed) return fail("resume without a successful page response");
+      r.resume_owed = false;
+      sl.blocked = false;
+      uint64_t at = cycle + uint64_t(walk_first_delay);
+      for (auto& it : sl.pending) it.ready = std::max(it.ready, at += element_delay());
+      if (sl.has_seg) sl.seg.ready = std::max(sl.seg.ready, at + element_delay());
+      resumes++;
+    }
+    if (p.finish) {
+      Slot& sl = slots[p.finish_slot];
+      if (!sl.busy || sl.finished) return fail("finish of a slot not walking");
+      Request& r = live[sl.rid];
+      if (!r.exhausted && !r.fault_given && !(contained >> r.drive & 1)) return fail("walk finished before its end");
+      sl.finished = true;
+      sl.free_at = cycle + 1 + uint64_t(rnd(drain_max));
+      r.walk_finished = true;
+      walks_finished++;
+      retire(r.rid);
+    }
+    return true;
+  }
+
+  bool in_one_block(const Request& r, uint64_t va, uint64_t length) const {
+    for (auto& d : r.stream)
+      if (d.kind == ELEM_DATA && va >= d.addr && va + length <= d.addr + d.length) return true;
+    return false;
+  }
+
+  // lookups of a request with a list before it is fully cut: segment pages and data pages
+  bool sgl_xlate(Request& r, Answer& a, uint64_t vpn, int pin, int need_write, int fresh) {
+    if (!pin) {
+      // a segment page is looked up for reading, unpinned
+      if (need_write) return fail("segment lookup asks for write permission");
+      if (r.seg_wait < 0 || r.seg_wait >= int(r.segs.size())) return fail("segment lookup with no segment due");
+      const Seg& g = r.segs[size_t(r.seg_wait)];
+      if (vpn != (g.va >> 12)) return fail("segment lookup of another page");
+      a.write = 0;
+      if (g.outcome == 3) {
+        a.result = 3;
+        r.fault_given = true;
+        r.prefix_end = true;
+      } else if (g.outcome == 2) {
+        absent(r, a, vpn, false);
+      } else if (g.outcome == 1 && !fresh) {
+        absent(r, a, vpn, true);
+      } else {
+        a.result = 0;
+        a.slot = kUnpinnedSlot;
+        r.seg_hit = true;
+      }
+      answers.push_back(a);
+      return true;
+    }
+    a.write = r.opcode == 1 && top_->write_path ? 0 : 1;
+    if (need_write != a.write) return fail("need_write of a data page of a list");
+    if (!need_write) read_only_lookups++;
+    bool found = false;
+    for (auto& d : r.stream)
+      found = found || (d.kind == ELEM_DATA && vpn >= (d.addr >> 12) && vpn <= ((d.addr + d.length - 1) >> 12));
+    if (!found) return fail("pinned lookup outside every Data Block");
+    if (!fresh && chance(p_sgl_data_fault)) {
+      a.result = 3;
+      r.fault_given = true;
+      r.prefix_end = true;
+    } else if (chance(p_nopin)) {
+      a.result = 1;
+    } else {
+      a.result = 0;
+      a.page_size = page_size_of(vpn << 12);
+      a.slot = next_slot;
+      next_slot = (next_slot + 1) % 2000;
+      pins[a.slot]++;
+    }
+    answers.push_back(a);
+    return true;
+  }
+
+  bool on_sgl_cut(Request& r, int status, int detail, int last, int command) {
+    if (command) {
+      r.cut_commands++;
+      if (r.cut_commands > r.tag_writes) return fail("cut before its tag_write");
+      bool final_one = r.end == END_DATA && r.cut_commands == r.expect.size();
+      if (last != final_one || status != 0) return fail("command cut of a list, last or status");
+      return true;
+    }
+    if (!last) return fail("cut without command not last");
+    bool all = r.cut_commands == r.expect.size();
+    if (status == 3 && r.prefix_end && r.cut_commands <= r.expect.size()) return true;
+    if (r.end == END_BUCKET && status == 0 && detail == 0 && all) {
+      bucket_ends++;
+      return true;
+    }
+    if (r.end == END_ERROR && status == r.err_status && detail == r.err_detail && all) {
+      error_ends++;
+      return true;
+    }
+    if (r.end == END_PAGE_FAIL && status == 3 && all) return true;
+    char m[160];
+    snprintf(m, sizeof m, "list end cut status %d detail %d after %zu of %zu commands, expected end %d", status, detail,
+             r.cut_commands, r.expect.size(), r.end);
+    return fail(m);
+  }
+
+  // list shapes
+  struct Shape {
+    double p_bucket = 0.15, p_all_bucket = 0, p_error = 0, p_absent = 0, p_absent_fail = 0;
+    double p_seg_absent = 0, p_seg_fail = 0, p_seg_fault = 0;
+    int seg_max = 8, seg_fixed = 0;
+    bool page_blocks = false;
+  };
+
+  Seg new_seg(int descriptors, const Shape& sh) {
+    uint64_t bytes = 16ull * uint64_t(descriptors);
+    uint64_t offset = 16ull * uint64_t(rnd(int((4096 - bytes) / 16) + 1));
+    double x = std::uniform_real_distribution<double>(0, 1)(rng_);
+    int outcome = x < sh.p_seg_fault ? 3 : x < sh.p_seg_fault + sh.p_seg_fail ? 2
+        : x < sh.p_seg_fault + sh.p_seg_fail + sh.p_seg_absent ? 1 : 0;
+    return Seg{((rng_() & 0x7fffffffull) << 12) | offset, bytes, false, outcome};
+  }
+
+  Request make_sgl_request(int drive, uint64_t bytes_hint, const Shape& sh, double p_cpl_fault = 0) {
+    Request r = make_request(drive, bytes_hint, 0, p_cpl_fault);
+    r.sgl = true;
+    uint64_t lba = 1ull << lba_shift[drive];
+    bool all_bucket = r.opcode != 1 && chance(sh.p_all_bucket);
+    auto pick_n = [&] { return sh.seg_fixed ? sh.seg_fixed : 1 + rnd(sh.seg_max); };
+    int n = pick_n();
+    r.segs.push_back(new_seg(n + 1, sh));
+    uint64_t total = 0;
+    for (int k = 0;; k++) {
+      bool done = false;
+      for (int i = 0; i < n && !done; i++) {
+        Desc d;
+        d.seg = k;
+        d.kind = r.opcode != 1 && (all_bucket || chance(sh.p_bucket)) ? ELEM_BUCKET : ELEM_DATA;
+        uint64_t len;
+        int c = rnd(3);
+        if (sh.page_blocks) len = 4096;
+        else if (c == 0) len = lba * uint64_t(1 + rnd(16));
+        else if (c == 1) len = 4096ull * uint64_t(1 + rnd(4));
+        else len = 4096ull * uint64_t(1 + rnd(64));
+        len = std::max(lba, len / lba * lba);
+        if (d.kind == ELEM_DATA)
+          d.addr = sh.page_blocks ? (rng_() & 0x3ffffffull) << 12 : (rng_() & 0x7fffffffffull) & ~(lba - 1);
+        d.length = len;
+        if (total + len >= r.bytes) {
+          d.length = r.bytes - total;
+          d.last = true;
+          done = true;
+        }
+        total += d.length;
+        r.stream.push_back(d);
+      }
+      if (done) break;
+      int next = pick_n();
+      Seg g = new_seg(next + 1, sh);
+      Desc sd;
+      sd.kind = ELEM_SEGMENT;
+      sd.addr = g.va;
+      sd.length = g.bytes;
+      sd.seg = k;
+      sd.target = k + 1;
+      r.stream.push_back(sd);
+      r.segs.push_back(g);
+      n = next;
+    }
+    // the last Segment descriptor of the walk is a Last Segment one
+    for (size_t i = r.stream.size(); i-- > 0;)
+      if (r.stream[i].kind == ELEM_SEGMENT) {
+        r.stream[i].last = true;
+        r.segs[size_t(r.stream[i].target)].last = true;
+        break;
+      }
+    r.dst_va = r.segs[0].va;
+    r.sgl_bytes = r.segs[0].bytes;
+    r.end = r.stream.back().kind == ELEM_DATA ? END_DATA : END_BUCKET;
+    // a segment whose page fails ends the walk before its own elements
+    for (size_t k = 0; k < r.segs.size(); k++)
+      if (r.segs[k].outcome >= 2) {
+        size_t i = 0;
+        while (i < r.stream.size() && r.stream[i].seg < int(k)) i++;
+        r.stream.resize(i);
+        r.end = END_FAULT;
+        break;
+      }
+    if (!r.stream.empty() && chance(sh.p_error)) {
+      size_t i = size_t(rnd(int(r.stream.size())));
+      Desc e;
+      e.kind = ELEM_ERROR;
+      e.seg = r.stream[i].seg;
+      static const int kErrors[4][2] = {{1, 9}, {1, 10}, {7, 0}, {3, 0}};
+      int pick = rnd(4);
+      e.status = kErrors[pick][0];
+      e.detail = kErrors[pick][1];
+      r.stream.resize(i);
+      r.stream.push_back(e);
+      r.end = END_ERROR;
+      r.err_status = e.status;
+      r.err_detail = e.detail;
+    } else if (!r.stream.empty() && chance(sh.p_absent)) {
+      size_t i = size_t(rnd(int(r.stream.size())));
+      Desc e;
+      e.kind = ELEM_NOT_PRESENT;
+      e.seg = r.stream[i].seg;
+      e.addr = r.segs[size_t(e.seg)].va + 128;
+      e.success = !chance(sh.p_absent_fail);
+      r.stream.insert(r.stream.begin() + long(i), e);
+      if (!e.success) {
+        r.stream.resize(i + 1);
+        r.end = END_PAGE_FAIL;
+      }
+    }
+    plan_sgl(r);
+    return r;
+  }
+
+  // independent cutting model of a list: every Data Block cut at page, window and MDTS limits,
+  // Bit Buckets skipping their blocks
+  void plan_sgl(Request& r) {
+    uint64_t slba = r.slba;
+    uint64_t limit = mdts[r.drive] == 0 ? kWindow : std::min<uint64_t>(kWindow, uint64_t(4096) << mdts[r.drive]);
+    r.expect.clear();
+    for (auto& d : r.stream) {
+      if (d.kind == ELEM_BUCKET) slba += d.length >> lba_shift[r.drive];
+      if (d.kind != ELEM_DATA) continue;
+      uint64_t va = d.addr, end = d.addr + d.length;
+      while (va < end) {
+        int ps = page_size_of(va);
+        uint64_t pb = page_bytes(ps);
+        uint64_t n = end - va;
+        n = std::min(n, pb - (va % pb));
+        n = std::min(n, kWindow - (va % kWindow));
+        n = std::min(n, limit);
+        r.expect.push_back({va, n, slba, ps});
+        slba += n >> lba_shift[r.drive];
+        va += n;
+      }
+    }
+  }
+
   bool run_until(std::function<bool()> done, uint64_t limit) {
     for (uint64_t i = 0; i < limit; i++) {
       if (!cycle_once()) return false;
@@ -799,6 +1299,8 @@ class Bench {
   }
 
   bool quiet() const {
+    for (auto& sl : slots)
+      if (sl.busy) return false;
     return live.empty() && pending_requests.empty() && !request_busy && frees.empty() && page_responses.empty() &&
            tag_write_fifo.empty() && replay_queue.empty();
   }
@@ -1101,6 +1603,232 @@ Result test_replay_during_cut(uint32_t seed) {
   return verdict(b, ok);
 }
 
+// scatter-gather lists: requests with a list mixed with requests without
+struct SglRun {
+  int count = 300;
+  double p_list = 0.75, backpressure = 0.8, p_write = 0, p_replay = 0, p_cpl_fault = 0, p_data_fault = 0;
+  Bench::Shape shape;
+  int drives = kDrives;
+};
+
+bool sgl_traffic(Bench& b, const SglRun& run) {
+  bool ok = true;
+  for (int i = 0; i < run.count && ok; i++) {
+    while (b.free_rids.size() < 2 && ok) ok = b.cycle_once();
+    int drive = b.rnd(run.drives);
+    if (b.chance(run.p_list))
+      b.pending_requests.push_back(b.make_sgl_request(drive, random_size(b), run.shape, run.p_cpl_fault));
+    else
+      b.pending_requests.push_back(b.make_request(drive, random_size(b), 0, run.p_cpl_fault));
+    for (int k = 0; k < 20 && ok; k++) ok = b.cycle_once();
+  }
+  return ok && b.run_until([&] { return b.quiet(); }, 3000000) && b.final_checks();
+}
+
+void sgl_setup(Bench& b, const SglRun& run) {
+  b.configure();
+  b.reset(4);
+  b.sgl_mode = true;
+  b.p_write = run.p_write;
+  b.p_sgl_data_fault = run.p_data_fault;
+  b.p_command_ready = b.p_cut_ready = b.p_xlate_ready = b.p_unpin_ready = run.backpressure;
+  if (run.p_replay > 0) {
+    b.p_replay = run.p_replay;
+    b.free_delay_max = 150;
+  }
+}
+
+void sgl_info(const Bench& b) {
+  printf("  info: %llu walks, %llu elements, %llu segment pulses, %llu resumes, %llu list requests done, "
+         "%llu Bit Bucket ends, %llu list error ends, %d walks at most, %llu cycles with a drive at its cap\n",
+         (unsigned long long)b.walks_started, (unsigned long long)b.elements_taken,
+         (unsigned long long)b.segment_pulses, (unsigned long long)b.resumes, (unsigned long long)b.sgl_done,
+         (unsigned long long)b.bucket_ends, (unsigned long long)b.error_ends, b.walks_max,
+         (unsigned long long)b.cap_cycles);
+}
+
+Result sgl_common(Bench& b, bool ok) {
+  if (ok) {
+    sgl_info(b);
+    if (b.walks_started == 0 || b.elements_taken == 0) return {false, "no walk"};
+    if (b.walks_started != b.walks_finished) return {false, "walks started and finished differ"};
+  }
+  return verdict(b, ok);
+}
+
+Result test_sgl_lists(uint32_t seed) {
+  Bench b(seed);
+  SglRun run;
+  run.p_write = 0.3;
+  run.shape.p_all_bucket = 0.05;
+  sgl_setup(b, run);
+  bool ok = sgl_traffic(b, run);
+  if (ok && b.write_commands == 0) return {false, "no WRITE command of a list"};
+  if (ok && b.bucket_ends == 0) return {false, "no list ended on a Bit Bucket"};
+  return sgl_common(b, ok);
+}
+
+Result test_sgl_errors(uint32_t seed) {
+  Bench b(seed);
+  SglRun run;
+  run.p_list = 0.8;
+  run.p_cpl_fault = 0.05;
+  run.p_data_fault = 0.02;
+  run.shape.p_error = 0.2;
+  run.shape.p_absent = 0.25;
+  run.shape.p_absent_fail = 0.3;
+  run.shape.p_seg_absent = 0.1;
+  run.shape.p_seg_fail = 0.04;
+  run.shape.p_seg_fault = 0.04;
+  sgl_setup(b, run);
+  bool ok = sgl_traffic(b, run);
+  if (ok && (b.error_ends == 0 || b.resumes == 0 || b.page_failures == 0 || b.fresh_lookups == 0))
+    return {false, "errors, resumes, failed or fresh page requests not all seen"};
+  return sgl_common(b, ok);
+}
+
+Result test_sgl_buckets(uint32_t seed) {
+  Bench b(seed);
+  SglRun run;
+  run.shape.p_bucket = 0.5;
+  run.shape.p_all_bucket = 0.2;
+  sgl_setup(b, run);
+  bool ok = sgl_traffic(b, run);
+  if (ok && b.bucket_ends < 20) return {false, "too few lists ended on a Bit Bucket"};
+  return sgl_common(b, ok);
+}
+
+// more lists than walk slots on two drives, with slow walks, beside requests without lists
+Result test_sgl_slot_cap(uint32_t seed) {
+  Bench b(seed);
+  SglRun run;
+  sgl_setup(b, run);
+  b.walk_delay_max = 80;
+  b.drain_max = 200;
+  bool ok = true;
+  for (int i = 0; i < 120; i++) b.pending_requests.push_back(b.make_sgl_request(b.rnd(2), random_size(b), run.shape));
+  for (int i = 0; i < 100; i++) b.pending_requests.push_back(b.make_request(2 + b.rnd(6), random_size(b), 0, 0));
+  std::shuffle(b.pending_requests.begin(), b.pending_requests.end(), b.rng_);
+  ok = b.run_until([&] { return b.quiet(); }, 3000000) && b.final_checks();
+  if (ok && (b.cap_cycles == 0 || b.walks_max > 8)) return {false, "drive cap not reached or passed"};
+  return sgl_common(b, ok);
+}
+
+// walks waiting for their elements hold no translation slot: requests without lists complete while
+// every walk slot is parked
+Result test_sgl_parked(uint32_t seed) {
+  Bench b(seed);
+  SglRun run;
+  sgl_setup(b, run);
+  b.slow_delay = 40000;
+  for (int i = 0; i < 40; i++) b.pending_requests.push_back(b.make_sgl_request(i % kDrives, 65536, run.shape));
+  bool ok = b.run_until([&] { return b.walks_started == 32 && b.pending_requests.empty() && !b.request_busy; }, 20000);
+  uint64_t start = b.cycle;
+  for (int i = 0; i < 150; i++) b.pending_requests.push_back(b.make_request(b.rnd(kDrives), random_size(b), 0, 0));
+  uint64_t plain = 0;
+  ok = ok && b.run_until([&] {
+    plain = 0;
+    for (int d = 0; d < kDrives; d++) plain += b.done_by_drive[d];
+    return plain == 150;
+  }, 35000);
+  uint64_t took = b.cycle - start;
+  if (ok && (b.sgl_done != 0 || b.elements_taken != 0)) ok = b.fail("a list request moved before its elements were ready");
+  ok = ok && b.run_until([&] { return b.quiet(); }, 3000000) && b.final_checks();
+  if (ok) printf("  info: 150 requests without lists done in %llu cycles beside 32 parked walks\n", (unsigned long long)took);
+  return sgl_common(b, ok);
+}
+
+Result test_sgl_replay(uint32_t seed) {
+  Bench b(seed);
+  SglRun run;
+  run.count = 250;
+  run.p_replay = 0.4;
+  sgl_setup(b, run);
+  bool ok = sgl_traffic(b, run);
+  if (ok) {
+    printf("  info: %llu replays, %llu re-issued\n", (unsigned long long)b.replays_sent,
+           (unsigned long long)b.replays_issued);
+    if (b.replays_issued == 0 || b.replays_sent != b.replays_issued) return {false, "replays not all re-issued"};
+  }
+  return sgl_common(b, ok);
+}
+
+// containment of a drive with walks parked on their slots and lists waiting for a slot
+Result test_sgl_contain(uint32_t seed) {
+  Bench b(seed);
+  SglRun run;
+  sgl_setup(b, run);
+  // the elements come long after the containment bound, so only the containment wakes can end the walks
+  b.slow_delay = 60000;
+  b.slow_drives = 1;
+  bool ok = true;
+  for (int i = 0; i < 20; i++) b.pending_requests.push_back(b.make_sgl_request(0, 65536ull * (1 + b.rnd(4)), run.shape));
+  for (int i = 0; i < 100; i++) {
+    int drive = 1 + b.rnd(7);
+    if (b.chance(0.5)) b.pending_requests.push_back(b.make_sgl_request(drive, random_size(b), run.shape));
+    else b.pending_requests.push_back(b.make_request(drive, random_size(b), 0, 0));
+  }
+  for (int i = 0; i < 2500 && ok; i++) ok = b.cycle_once();
+  uint64_t waiting = 0, parked = 0;
+  for (auto& e : b.live) {
+    waiting += e.second.drive == 0 && e.second.sgl && !e.second.cut_done;
+    parked += e.second.drive == 0 && e.second.started;
+  }
+  b.contained = 1;
+  b.contain_cycle = b.cycle;
+  ok = ok && b.run_until([&] {
+    for (auto& e : b.live)
+      if (e.second.drive == 0) return false;
+    return true;
+  }, 20000);
+  uint64_t took = b.cycle - b.contain_cycle;
+  ok = ok && b.run_until([&] { return b.quiet(); }, 3000000) && b.final_checks();
+  if (ok) {
+    printf("  info: %llu drive 0 list requests live at containment, %llu of them walking, %llu ended contained, "
+           "all within %llu cycles\n",
+           (unsigned long long)waiting, (unsigned long long)parked, (unsigned long long)b.contained_ends,
+           (unsigned long long)took);
+    if (parked == 0 || waiting <= parked || b.contained_ends == 0)
+      return {false, "no list request parked and waiting at containment"};
+  }
+  return sgl_common(b, ok);
+}
+
+// 4 KiB Data Blocks on separate pages, segments of 32 descriptors, eight drives, hits in the ATC
+Result test_sgl_throughput(uint32_t seed) {
+  Bench b(seed);
+  b.configure();
+  for (int d = 0; d < kDrives; d++) {
+    b.lba_shift[d] = 12;
+    b.mdts[d] = 0;
+  }
+  b.small_pages = true;
+  b.apply_config();
+  b.reset(4);
+  b.sgl_mode = true;
+  b.p_nopin = 0;
+  b.p_reserve = 1;
+  b.p_command_ready = b.p_cut_ready = b.p_xlate_ready = b.p_unpin_ready = 1;
+  b.atc_latency_max = 8;
+  b.free_delay_max = 400;
+  b.walk_delay_max = 2;
+  Bench::Shape sh;
+  sh.p_bucket = 0;
+  sh.page_blocks = true;
+  sh.seg_fixed = 31;
+  for (int i = 0; i < 64; i++) b.pending_requests.push_back(b.make_sgl_request(i % kDrives, 128ull * 4096, sh));
+  uint64_t start = b.cycle;
+  bool ok = b.run_until([&] { return b.quiet(); }, 3000000) && b.final_checks();
+  if (ok) {
+    double per = double(b.cycle - start) / double(b.elements_taken);
+    printf("  info: %llu elements (%llu commands) in %llu cycles, %.1f cycles per element\n",
+           (unsigned long long)b.elements_taken, (unsigned long long)b.commands_done,
+           (unsigned long long)(b.cycle - start), per);
+    if (per > 49) return {false, "slower than one element per 49 cycles"};
+  }
+  return sgl_common(b, ok);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1129,13 +1857,24 @@ int main(int argc, char** argv) {
       {"split_replay_during_cut", [] { return test_replay_during_cut(37); }},
       {"split_write_read_permission", [] { return test_pages(38, 200, 0.1, 0.1, 0.5, 0.2, 16, 0.8, 0.5); }},
       {"split_write_replay", [] { return test_replay(39, 0.1, 0.2, 0.1, false, 0.5); }},
+      {"split_sgl_lists", [] { return test_sgl_lists(40); }},
+      {"split_sgl_errors", [] { return test_sgl_errors(41); }},
+      {"split_sgl_bit_buckets", [] { return test_sgl_buckets(42); }},
+      {"split_sgl_slot_cap", [] { return test_sgl_slot_cap(43); }},
+      {"split_sgl_parked_holds_no_slot", [] { return test_sgl_parked(44); }},
+      {"split_sgl_replay", [] { return test_sgl_replay(45); }},
+      {"split_sgl_contain", [] { return test_sgl_contain(46); }},
+      {"split_sgl_throughput", [] { return test_sgl_throughput(47); }},
   };
   // the read-write build runs the same cases under names of their own
-  std::string suffix;
-  for (int i = 1; i + 1 < argc; i++)
+  std::string suffix, only;
+  for (int i = 1; i + 1 < argc; i++) {
     if (std::string(argv[i]) == "--suffix") suffix = argv[i + 1];
+    if (std::string(argv[i]) == "--only") only = argv[i + 1];
+  }
   int passed = 0, failed = 0;
   for (auto& c : cases) {
+    if (!only.empty() && only != c.name) continue;
     Result r = c.fn();
     if (r.pass) {
       printf("PASS %s%s\n", c.name, suffix.c_str());
