@@ -7,7 +7,8 @@ commands. Every command is translated and pinned in the ATC, given a tag and an
 SQ slot, written to the tag table and passed to the submission engine. Pages that
 are not present are brought in through page requests. A command that the
 completion engine replays is issued again on its own tag, and the work of a
-contained drive is ended.
+contained drive is ended. A request with a scatter-gather list is cut one Data
+Block at a time, with the elements of its list delivered by the SGL walker.
 
 Structure
 ---------
@@ -17,7 +18,7 @@ every request the ring front end can send and a stalled drive never blocks
 intake. Work items are called entries: a request is {1'b0, RID} and a replay is
 {1'b1, tag}, the same encoding as a page-request waiter. An entry is always in
 exactly one place: the run queue, a translation slot, the engine, one wait list,
-or parked on a page request.
+parked on a page request, or parked on its walk slot.
 
 ============================ ======================================================
 Module                       Contents
@@ -33,6 +34,8 @@ Module                       Contents
 ``vgd_split_lists``          wait lists, their links and wake conditions
 ``vgd_split_pages``          ``page_req`` register and page-response queue
 ``vgd_split_out``            output queues, cut-before-command order, ``tag_write``
+``vgd_split_walk``           walker pulses, slot choice, parked walks, SLBA and
+                             bytes left of the walk held by the engine
 ``vgd_split_tags``           tag free list and control-class tags
 ``vgd_split_table``          memory with a registered write stage
 ``vgd_split_fifo``           memory-backed FIFO with the head fetched ahead
@@ -42,11 +45,13 @@ Module                       Contents
 ================ ================= ================================================
 Memory           Size              Contents
 ================ ================= ================================================
-context          1,024 x 220 bits  opcode, drive, nsid, PASID, next VA, next SLBA,
-                                   bytes left
-lookup           2,048 x 87 bits   per entry: PASID, page to look up next, cpl_va
-                                   checked, fresh, drive, RID, and in the
-                                   read-write build a read-only bit (88 bits)
+context          1,024 x 255 bits  opcode, drive, nsid, PASID, next VA, next SLBA,
+                                   bytes left, list flag, walk slot, bytes left
+                                   in the Data Block
+lookup           2,048 x 95 bits   per entry: PASID, page to look up next, cpl_va
+                                   checked, fresh, drive, RID, list flag, page
+                                   kind, walk slot, and in the read-write build a
+                                   read-only bit (96 bits)
 range            1,024 x 152 bits  per tag: VA, length, SLBA and generation of its
                                    last command
 run queue        2,048 x 11 bits   entries waiting for a translation slot
@@ -54,6 +59,7 @@ wait links       2,048 x 11 bits   next entry in the same wait list
 page responses   32 x 12 bits      page responses not yet handled (flops)
 tag free list    1,024 x 16 bits   free tags 0 to 1015 with their generation
 tag generations  1,024 x 6 bits    generation of each main tag as last given out
+walk slots       32 x 13 bits      RID and drive of each walk slot (flops)
 ================ ================= ================================================
 
 Writes to the context, lookup and range memories are registered at the memory
@@ -121,12 +127,20 @@ request or a contained drive) spends one more state that waits for room for its
 last cut or ``replay_end`` and for its ``unpin``.
 
 The command ends at the first of the request end, the end of the translation
-page holding its first byte, the next 128 KiB virtual boundary and the drive's
-MDTS limit (128 KiB when ``mdts`` is zero, otherwise 2^mdts x 4 KiB). The SLBA
-advances by length >> lba_shift, and nlb is that block count minus one. The
-command is the last of its request when no limit is below the bytes left. It
-stays in the lower 64 KiB of its window when any of the four limits is within the
-room left below 64 KiB. Both flags are decided in parallel with the length.
+page holding its first byte, the next 128 KiB virtual boundary, the drive's
+MDTS limit (128 KiB when ``mdts`` is zero, otherwise 2^mdts x 4 KiB) and, for a
+request with a list, the end of the Data Block. The SLBA advances by length >>
+lba_shift, and nlb is that block count minus one. The command is the last of its
+request when no limit is below the bytes left. It stays in the lower 64 KiB of
+its window when any of the limits is within the room left below 64 KiB. Both
+flags are decided in parallel with the length, and so is the flag that the
+command reaches the end of its Data Block.
+
+A Data Block never reaches past the request end, so its bytes left replace the
+request's bytes left as a limit. The limit is chosen from the context row when
+the limits are registered, and the length is still the least of four registers.
+The Data Block's bytes left for the next row are subtracted in the sum stage with
+the other sums.
 
 Commit follows this order:
 
@@ -139,6 +153,9 @@ Commit follows this order:
    two-entry output queues, and the tag's range row is written.
 #. In the next cycle the context and lookup rows advance and the RID returns to
    the run queue, unless this was the final command.
+
+``command.sgl`` and ``tag_entry.sgl`` are the drive's ``drive_sgl`` bit, for
+every command including replays.
 
 ``tag_write`` is valid in the cycle after the grant, which is the first cycle in
 which the command can be offered to sub. Sub holds an accepted command for two
@@ -160,11 +177,13 @@ slot is always used in that cycle and no reservation is ever returned.
 Wait lists
 ----------
 
-Eleven linked lists share the wait-link memory: one per drive for SQ space, one
-for tags, one for NOPIN answers and one for page requests. Waking a list moves
-its head entry to the run queue, except for the page list, whose head is sent on
-``page_req``. Lists are woken in turn, one wake every two cycles at most.
-Replays never wait for a tag.
+Twelve linked lists share the wait-link memory: one per drive for SQ space, one
+for tags, one for NOPIN answers, one for page requests and one for walk slots.
+Waking a list moves its head entry to the run queue, except for the page list,
+whose head is sent on ``page_req``, and the slot list, whose head goes to the
+engine to take a walk slot. Lists are woken in turn, one wake every two cycles at
+most. Replays never wait for a tag. The heads, tails and busy flags are kept for
+all sixteen list numbers, so no list index can pass the end of an array.
 
 =========== ==========================================================================
 List        Woken when
@@ -176,7 +195,13 @@ tag         the main free list is not empty, a control tag has been freed, or a
 NOPIN       once per freed tag and once every 256 cycles (credit counter up to
             31), or a containment sweep is running
 page        the ``page_req`` register is empty
+slot        a walk slot has been freed or a drive has left its cap, for one sweep of
+            the list while some slot is free, or a containment sweep is running
 =========== ==========================================================================
+
+The head of the slot list may belong to a drive that is still at its cap. Such an
+entry goes back to the tail of the list, and each freed slot sweeps the list once,
+so every waiting entry is offered the slot.
 
 The splitter does not see the SQ head, so the freed tag of a drive stands in for
 SQ space on that drive, and the timer covers every other case.
@@ -227,6 +252,85 @@ one lookup is fresh. On failure the entry ends as on a FAULT answer: a halt cut
 for the cpl_va check, a cut with command=0, last=1 and status TRANSLATION_FAULT
 for a data page, and ``replay_end`` with TRANSLATION_FAULT for a replay.
 
+Scatter-gather lists
+--------------------
+
+A request with ``request.sgl`` set has its cpl_va checked as any other. It then
+needs one of the walker's 32 walk slots. The engine takes the lowest free slot
+when ``drive_full`` is clear for the drive. Otherwise the request joins the slot
+list, holding no translation slot, tag or SQ entry. Requests without a list never
+wait for a slot. The ``start`` pulse carries the slot, drive, PASID, request
+length in bytes, LBA shift and the WRITE flag, and the slot, RID and drive are
+kept in flops.
+
+The context row of such a request holds the walk slot and, in its ``block``
+field, either the bytes left in the current Data Block at ``va`` or the length and
+Last Segment flag of a segment at ``va`` whose page is still to be translated. The
+lookup row holds a page kind.
+
+=========== ====================================== ================================
+Page kind   Lookup                                 Page request
+=========== ====================================== ================================
+data        as for any request                     as for any request
+segment     ``need_write`` 0, ``pin`` 0            ``write`` 0, then a fresh lookup
+walker      none                                   ``write`` 0, then ``resume``
+=========== ====================================== ================================
+
+The first segment is pre-translated right after ``start``. A segment answer that
+hits gives the ``segment`` pulse {slot, va, bytes, last}, and so does NOPIN,
+which the unpinned lookup does not expect. NOT_PRESENT puts the
+entry on the page list, and FAULT or a failed page request ends the request with
+TRANSLATION_FAULT. After the pulse, and whenever a command reaches the end of its
+Data Block, the engine asks for the next element. With ``elem_ready`` set for the
+slot it sends ``take`` and handles the element two cycles later. Otherwise the
+request is parked on its slot. Its SLBA and bytes left are written to the context
+row and it holds no translation slot. A parked request is woken when
+``elem_ready`` rises or its drive is contained.
+
+================ ===============================================================
+Element          Action
+================ ===============================================================
+DATA             the Data Block's address and length go to the context row, and
+                 the entry joins the run queue to cut it
+BUCKET           the SLBA advances by length >> lba_shift and the bytes left by
+                 length, then the next element is taken
+SEGMENT          the segment goes to the context row and its page is
+                 pre-translated
+NOT_PRESENT      a page request (``write`` 0) for the page. On success ``resume``
+                 is sent and the next element is taken, and on failure the
+                 request ends with TRANSLATION_FAULT
+ERROR            the request ends with a cut {command 0, last 1, status, detail}
+================ ===============================================================
+
+A request ends in the usual ways, and each end of a request that holds a walk
+slot also sends ``finish``. The last command of the walk is committed with its
+cut's ``last`` set. When the walk ends on a Bit Bucket the request ends with a cut
+{command 0, last 1, status SUCCESS}, which is the only cut of a request whose list
+holds no Data Block.
+
+The walker's pulses leave from registers, one per cycle at most, because the
+engine sends them one state at a time. ``finish_slot`` comes from the context row
+at a commit, and from the engine's finish registers, which also keep the cut's
+detail, in every other end.
+
+=================== ============================================================
+Engine state        Work
+=================== ============================================================
+``ENGINE_SLOT``     take a walk slot and send ``start``, or join the slot list
+``ENGINE_TAKE``     send ``take``, or park the request
+``ENGINE_WAIT``     the take is on its way to the walker
+``ENGINE_ELEMENT``  act on the element
+``ENGINE_BUCKET``   low half of the SLBA sum and the bytes left
+``ENGINE_CARRY``    high half of the SLBA, end of the walk or the next take
+``ENGINE_PICK``     read the context row of a parked request
+``ENGINE_LOAD``     load its SLBA and bytes left
+=================== ============================================================
+
+Parked walks take their turn with answers, wakes and replays. The set of parked
+walks that can be woken is registered, so the event choice sees one more flop
+input. While no parked walk can be woken the events are chosen as without
+lists.
+
 Replay
 ------
 
@@ -241,6 +345,8 @@ is translated, parked and woken like a request, with these differences:
   the tag free list's copy of the generation are updated, so the tag comes back
   with the generation after that.
 * It needs no tag, so it never joins the tag list, and it pushes no cut.
+* A replay of a command of a request with a list uses the range row alone and
+  never meets the walker.
 * The tag entry's page size is the answer's, or 4 KiB when the range does not
   fit in the answered page from its offset.
 * It ends with ``replay_end`` {tag, rid, status} when its translation faults, its
@@ -267,10 +373,15 @@ not seen again.
 The memories are never searched. Instead the lists holding entries of d are
 woken so that each entry reaches a check:
 
+Containment of a drive also ends its walks. ``finish`` is sent for each request
+of the drive that holds a walk slot.
+
 ======================= =============================================================
 Where the entry waits   How it reaches a check
 ======================= =============================================================
 run queue, slot         its answer is read
+slot list               on each newly set contained bit, the list is swept once
+parked on a walk slot   woken while its drive is contained
 SQ list of d            the list is woken whenever it is chosen while d is contained
 tag and NOPIN lists     on each newly set contained bit, each list is swept once:
                         as many wakes as it held entries
@@ -297,10 +408,23 @@ latency up to 40 cycles, tag returns up to 2,000 cycles), run on the read-only
 build at commit 264d7ac, whose RTL is that of f44da44, the splitter cut 6,762
 commands in 57,568 cycles. That is about one command per 8.5 cycles against the
 one per 49 cycles needed at 28 GB/s of 4 KiB commands. The RTL of commit df5af38
-took 58,318 cycles for the same test.
+took 58,318 cycles for the same test, and the RTL of commit 0699e00, which has
+the SGL path, took 57,568 cycles for the same 6,762 commands.
+
+A request with a list costs the engine three states per element beyond those of
+its command (``ENGINE_TAKE``, ``ENGINE_WAIT`` and ``ENGINE_ELEMENT``) when the
+element is ready, and one more lookup per segment. In the ``split_sgl_throughput``
+test (4 KiB Data Blocks on separate 4 KiB pages, segments of 32 descriptors,
+eight drives, ATC latency up to 8 cycles, no back-pressure, elements of a
+segment ready 1 to 2 cycles apart in the harness's walker), run by
+``dv/unit/split/run.sh`` at commit 0699e00 in both builds, the splitter handled
+8,448 elements in 69,796 cycles, about one element per 8.3 cycles against the
+one per 49 cycles needed.
 
 Synthesis
 ---------
+
+The figures below predate the SGL path, which has not been synthesized.
 
 ``make synth`` of commit d39aad5, the release RTL, meets the clock with a worst
 slack of +225 ps in the read-only build and +195 ps in the read-write build, with
@@ -339,8 +463,9 @@ a unit). It is a flop that is set only after two cycles in a row in which the un
 none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer. The
 splitter holds work until its tag free lists are filled after reset, while the run queue, a
 translation slot, the answer queue or the engine holds an entry, while any wait list holds an entry
-(the wake timers run only then), while a page request or response is queued, and while an output
-queue, a command waiting for its cut or a cut credit is held.
+(the wake timers run only then), while a page request or response is queued, while an output
+queue, a command waiting for its cut or a cut credit is held, and while a walk is parked, a walker
+pulse is in its register or an element arrives.
 
 Reset
 -----
@@ -399,19 +524,33 @@ a_tag_write_first             a command is offered no earlier than the
                               ``tag_write`` of its tag and generation
 a_cut_shape                   a halt cut is last and carries no command
 a_page_req_stable,            ``page_req`` stays stable until taken and asks
-a_page_req_shape              for write access in the read-only build
-a_read_only_lookup            a lookup without ``need_write`` is pinned and
-                              occurs only in the read-write build
+a_page_req_shape              for write access in the read-only build, except
+                              for the pages of a list
+a_read_only_lookup            a pinned lookup without ``need_write`` occurs
+                              only in the read-write build
 a_page_rsp_ready              ``page_rsp.ready`` is high outside reset
-a_quiet_in_reset              every valid and ready output low in reset
+a_quiet_in_reset              every valid and ready output and every walker
+                              pulse low in reset
 a_response_room               a page response always finds room in its queue
+a_cut_detail                  a cut with a detail carries INVALID and no command
+a_walk_start_free             ``start`` names a free slot of a drive below its
+                              cap
+a_walk_take_ready             ``take`` names a walking slot with ``elem_ready``
+                              and no element on its way
+a_walk_element_taken,         an element arrives exactly in the cycle after its
+a_walk_element_follows        take, for the slot taken
+a_walk_finish_once            ``finish`` names a walking slot with no take or
+                              element on its way, once per ``start``
+a_walk_segment_due            ``segment`` follows ``start`` or a SEGMENT element
+a_walk_resume_walking         ``resume`` names a walking slot
+a_walk_one_pulse              at most one walker pulse in a cycle
 ============================= ===================================================
 
 Unit testbench
 --------------
 
 ``dv/unit/split/run.sh`` builds the unit with its checker twice, as the read-only
-build and as the read-write build (``WRITE_PATH`` = 1), and runs nineteen tests
+build and as the read-write build (``WRITE_PATH`` = 1), and runs twenty-seven tests
 on fixed seeds in each. A reset of the testbench holds ``rst_n`` high for two
 more cycles after it rises, because the unit's reset register ends the reset one
 edge later and the flops leave their reset values at the next edge. The read-write build reports its results with the suffix
@@ -435,7 +574,40 @@ are checked against the request's opcode, the lookup's kind and the build. A rep
 generation with the tag's, and its page size with the rule above. Every
 ``replay_end`` must follow a fault or failed page request that the harness gave
 to a replay lookup of that request, or a containment. A request's RID is reused
-only after its last cut and the return of all its tags.
+only after its last cut, the return of all its tags and the ``finish`` of its
+walk. The ``sgl`` bit of every command and tag entry must be the drive's
+``drive_sgl`` bit, which is set on a fixed random set of drives in each test.
+
+For lists the harness models the walker from the interface rules alone. A list is
+generated as Data Blocks and Bit Buckets of random LBA multiples, in segments of
+random size joined by Segment descriptors, the last one a Last Segment
+descriptor, and cut at the request length. Some lists are longer than the
+transfer, and some hold only Bit Buckets. Into the list order the harness can put
+an ERROR element (each of the four status and detail pairs), or a NOT_PRESENT
+element whose page request succeeds or fails. Each segment page can hit, be not
+present and then found, be not present and fail, or fault, and a data page can
+fault. The elements of a segment become ready one by one at random delays after
+its ``segment`` pulse, a SEGMENT element goes ahead of the elements before it once
+it is ready, and nothing after a NOT_PRESENT element is ready until ``resume``.
+The model frees a slot at a random delay after ``finish`` and raises
+``drive_full`` at four slots of a drive.
+
+The harness checks every pulse: ``start`` only on a free slot of a drive below its
+cap and with the request's drive, PASID, length, LBA shift and WRITE flag,
+``segment`` only after its page hit and with the segment's fields, ``take`` only
+with ``elem_ready``, ``resume`` only after a successful page response of a
+NOT_PRESENT element, and ``finish`` exactly once per ``start``, only after the
+walk's last element, an ERROR element, a failure given to the request or a
+containment, and never followed by a take. Segment lookups must ask for read
+permission without a pin, and page requests for walker and segment pages must
+have ``write`` clear. The cutting model cuts each Data Block with the four other
+limits and advances the SLBA over Bit Buckets, and every command must lie in one
+Data Block. The request must end with the last command cut, or with one cut
+without a command carrying SUCCESS (a walk ending on a Bit Bucket), the ERROR
+element's status and detail, or TRANSLATION_FAULT, after all commands of the
+elements before it. After a segment or data page failure any prefix of the
+commands is accepted, because a SEGMENT element may be taken before the Data
+Blocks ahead of it.
 
 ===================================== ==============================================
 Test                                  Content
@@ -480,6 +652,34 @@ split_write_read_permission           200 requests, half of them WRITE, with dat
                                       requests in the read-write build only
 split_write_replay                    as split_replay_page_request_and_fault with
                                       half of the requests WRITE
+split_sgl_lists                       300 requests, 75% with lists, 30% WRITE;
+                                      WRITE commands and walks ending on a Bit
+                                      Bucket must occur
+split_sgl_errors                      300 requests, 80% with lists, with ERROR and
+                                      NOT_PRESENT elements, segment pages not
+                                      present, failing or faulting, data page and
+                                      cpl_va faults; each kind of end must occur
+split_sgl_bit_buckets                 half of the descriptors Bit Buckets, a fifth
+                                      of the lists only Bit Buckets; at least 20
+                                      walks end on a Bit Bucket
+split_sgl_slot_cap                    120 lists on two drives with slow walks beside
+                                      100 requests without lists; a drive must
+                                      reach its cap and never pass it
+split_sgl_parked_holds_no_slot        40 lists whose elements come after 40,000
+                                      cycles fill all 32 walk slots, then 150
+                                      requests without lists must complete within
+                                      35,000 cycles before any element is taken
+split_sgl_replay                      250 requests with lists, 40% of commands
+                                      replayed up to twice, all re-issued with
+                                      their own range
+split_sgl_contain                     20 lists on drive 0, whose elements come
+                                      after 60,000 cycles, parked and waiting for a
+                                      slot, then drive 0 contained; all must end
+                                      within 20,000 cycles while other drives go on
+split_sgl_throughput                  64 READ lists of 128 Data Blocks of 4 KiB on
+                                      separate pages, segments of 32 descriptors,
+                                      eight drives; must reach one element per 49
+                                      cycles
 ===================================== ==============================================
 
 Not covered
@@ -491,3 +691,10 @@ tested with HIT and NOPIN answers only (``split_replay_during_cut``), and the
 page requests, faults and page sizes of replays only after the cutting. The
 containment bound above is derived from the design, and only the test figures
 were measured.
+
+The walker model presents a SEGMENT element ahead of earlier elements but never
+ahead of an ERROR element before it in the list, and it puts at most one ERROR
+or NOT_PRESENT element into a list. Walker reads that fail with SLVERR or DECERR
+appear only as the ERROR elements they produce. Data pages of a list are never
+answered NOT_PRESENT, and replays of list commands are tested with HIT and NOPIN
+answers only.
