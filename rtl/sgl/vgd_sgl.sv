@@ -121,6 +121,7 @@ module vgd_sgl
       .answer_slot(answer_slot),
       .answer_result(answer_result),
       .answer_up(answer_up),
+      .answer_vpn(read_va[answer_slot][63:PAGE_SHIFT]),
       .answer_line(read_va[answer_slot][PAGE_SHIFT-1:BEAT_SHIFT]),
       .answer_half(lookup_half[answer_slot]),
       .answer_discard(finished[answer_slot]),
@@ -535,16 +536,25 @@ module vgd_sgl
       walk.slot_free <= running ? ~used_next : '0;
       walk.elem_ready <= order_next | ahead_next;
       for (int d = 0; d < NUM_DRIVES; d++) begin
-        logic [DRIVE_COUNT_W-1:0] count;
-        count = drive_count[d];
-        if (walk.start_valid && walk.start.drive == DRIVE_W'(d)) count = count + 1'b1;
-        for (int s = 0; s < SGL_SLOTS; s++) begin
-          if (release_slot[s] && drive[s] == DRIVE_W'(d)) count = count - 1'b1;
-        end
-        drive_count[d] <= count;
-        walk.drive_full[d] <= count >= DRIVE_COUNT_W'(SGL_DRIVE_SLOTS);
+        drive_count[d] <= drive_next[d];
+        walk.drive_full[d] <= drive_next[d] >= DRIVE_COUNT_W'(SGL_DRIVE_SLOTS);
       end
     end
+  end
+
+  // several slots of a drive can drain in one cycle
+  logic [DRIVE_COUNT_W-1:0] drive_next[NUM_DRIVES];
+
+  for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
+    logic [SGL_SLOTS-1:0] leaving;
+    logic arriving;
+
+    for (genvar s = 0; s < SGL_SLOTS; s++) begin : g_leaving
+      assign leaving[s] = release_slot[s] && drive[s] == DRIVE_W'(d);
+    end
+
+    assign arriving = walk.start_valid && walk.start.drive == DRIVE_W'(d);
+    assign drive_next[d] = drive_count[d] + DRIVE_COUNT_W'(arriving) - DRIVE_COUNT_W'($countones(leaving));
   end
 
   // power manager idle

@@ -56,6 +56,12 @@ module vgd_sgl_checker
     input logic [SGL_SLOTS-1:0] used,
     input logic [SGL_SLOTS-1:0] finished,
     input logic [  DRIVE_W-1:0] drive[SGL_SLOTS],
+    input read_state_e          read_state[SGL_SLOTS],
+    input logic                 decode_valid,
+    input half_t                decode_half,
+    input logic                 decode_past_end,
+    input logic                 decode_ok,
+    input logic [3:0]           decode_kind,
     input logic                 answer_valid,
     input logic                 answer_skip,
     input logic                 answer_up,
@@ -131,6 +137,17 @@ module vgd_sgl_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start_valid |=> !slot_free[$past(start.slot)]);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || in_reset)
       elem_valid == $past(take_valid) && (!elem_valid || elem.slot == $past(take_slot)));
+
+  // a segment only for a slot waiting for one, a resume only after a page found not present
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      segment_valid |-> read_state[segment.slot] == READ_WAIT_SEGMENT);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      resume_valid |-> read_state[resume_slot] == READ_WAIT_RESUME);
+
+  // the in-order decode meets a Segment descriptor that passed its checks only after the scan presented it
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      decode_valid && decode_half.content == CONTENT_BEAT && !decode_past_end && decode_ok
+      && (decode_kind == SGL_TYPE_SEGMENT || decode_kind == SGL_TYPE_LAST_SEGMENT) |-> decode_half.ahead);
 
   // flags from the slots
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running && $past(running) |-> slot_free == ~used);

@@ -27,6 +27,7 @@ module vgd_sgl_read
     output logic [SGL_SLOT_W-1:0] answer_slot,
     output xlate_result_e         answer_result,
     output logic                  answer_up,
+    input  logic [     VPN_W-1:0] answer_vpn,
     input  logic [    LINE_W-1:0] answer_line,
     input  logic                  answer_half,
     input  logic                  answer_discard,
@@ -110,14 +111,8 @@ module vgd_sgl_read
     if (xlate_rsp_valid) rsp <= xlate_rsp;
   end
 
-  // the lookup was for this page, so the answer's page bits below its size are the vpn's own
-  logic [VPN_W-1:0] rsp_vpn[SGL_SLOTS];
-
-  always_ff @(posedge clk) begin
-    if (lookup_go) rsp_vpn[lookup_slot] <= lookup_vpn;
-  end
-
-  assign rsp_page = (rsp.ppn & page_mask(rsp.page_size)) | (rsp_vpn[SGL_SLOT_W'(rsp.id)] & ~page_mask(rsp.page_size));
+  // the page bits below the answer's size come from the address looked up, which stays put until the answer
+  assign rsp_page = (rsp.ppn & page_mask(rsp.page_size)) | (answer_vpn & ~page_mask(rsp.page_size));
   assign rsp_local = rsp_page >= hbm_base && rsp_page < hbm_limit;
 
   assign answer_valid = rsp_valid;

@@ -81,54 +81,57 @@ module vgd_sgl_scan
     arrive.segment_last = closing.kind == SGL_TYPE_LAST_SEGMENT;
   end
 
-  // three stages: checks, pair sums, beat sum
-  logic stage_valid[3];
-  scan_t stage[3];
+  // four stages: checks, pair sums, quad sums, beat sum
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned LAST = STAGES - 1;
+  logic stage_valid[STAGES];
+  scan_t stage[STAGES];
+  logic [31:0] length_held[DESC_PER_BEAT];
   logic [32:0] pair_sum[DESC_PER_BEAT/2];
+  logic [33:0] quad_sum[DESC_PER_BEAT/4];
   logic [SUM_W-1:0] beat_sum;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int s = 0; s < 3; s++) stage_valid[s] <= 1'b0;
+      for (int s = 0; s < STAGES; s++) stage_valid[s] <= 1'b0;
     end else begin
       stage_valid[0] <= beat_valid;
-      stage_valid[1] <= stage_valid[0];
-      stage_valid[2] <= stage_valid[1];
+      for (int s = 1; s < STAGES; s++) stage_valid[s] <= stage_valid[s-1];
     end
   end
 
   always_ff @(posedge clk) begin
     stage[0] <= arrive;
-    stage[1] <= stage[0];
-    stage[2] <= stage[1];
+    for (int s = 1; s < STAGES; s++) stage[s] <= stage[s-1];
   end
-
-  logic [31:0] length_held[DESC_PER_BEAT];
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < DESC_PER_BEAT; k++) length_held[k] <= block_length[k];
-    for (int p = 0; p < DESC_PER_BEAT / 2; p++)
-      pair_sum[p] <= {1'b0, length_held[2*p]} + {1'b0, length_held[2*p+1]};
-    beat_sum <= SUM_W'(pair_sum[0]) + SUM_W'(pair_sum[1]) + SUM_W'(pair_sum[2]) + SUM_W'(pair_sum[3]);
+    for (int p = 0; p < DESC_PER_BEAT / 2; p++) pair_sum[p] <= {1'b0, length_held[2*p]} + {1'b0, length_held[2*p+1]};
+    for (int q = 0; q < DESC_PER_BEAT / 4; q++) quad_sum[q] <= {1'b0, pair_sum[2*q]} + {1'b0, pair_sum[2*q+1]};
+    beat_sum <= {1'b0, quad_sum[0]} + {1'b0, quad_sum[1]};
   end
 
   // bytes left after the beat
   logic left;
 
-  assign done_slot = stage[2].slot;
+  assign done_slot = stage[LAST].slot;
   assign left = SUM_W'(done_remaining_before) > beat_sum;
   assign done_remaining = left ? done_remaining_before - REQ_BYTES_W'(beat_sum) : '0;
-  assign done_valid = stage_valid[2];
-  assign done_half = stage[2].half;
-  assign done_error = stage[2].error;
-  assign done_ok = stage[2].ok;
-  assign done_segment_end = stage[2].segment_end;
-  assign done_ahead = !stage[2].error && stage[2].segment_ok && left;
-  assign done_segment_addr = stage[2].segment_addr;
-  assign done_segment_bytes = stage[2].segment_bytes;
-  assign done_segment_last = stage[2].segment_last;
+  assign done_valid = stage_valid[LAST];
+  assign done_half = stage[LAST].half;
+  assign done_error = stage[LAST].error;
+  assign done_ok = stage[LAST].ok;
+  assign done_segment_end = stage[LAST].segment_end;
+  assign done_ahead = !stage[LAST].error && stage[LAST].segment_ok && left;
+  assign done_segment_addr = stage[LAST].segment_addr;
+  assign done_segment_bytes = stage[LAST].segment_bytes;
+  assign done_segment_last = stage[LAST].segment_last;
 
-  assign busy = stage_valid[0] || stage_valid[1] || stage_valid[2];
+  always_comb begin
+    busy = 1'b0;
+    for (int s = 0; s < STAGES; s++) busy = busy || stage_valid[s];
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_geometry;

@@ -173,6 +173,7 @@ struct Walk {
   int64_t ahead_beat_cycle = -1;
   bool reused_from_drain = false;
   bool ended_by_element = false;
+  int last_beat_presented = -1;
 };
 
 struct Lookup {
@@ -192,6 +193,7 @@ struct Read {
 struct Result {
   bool ok = true;
   std::string why;
+  std::string note;
 };
 
 class Bench {
@@ -1040,7 +1042,7 @@ class Bench {
         return;
       }
       if (consumed_to < w.error_beat) fail(where + "SGL_ERROR ahead of elements of earlier beats");
-      if (consumed_to > w.error_beat) fail(where + "SGL_ERROR after elements of its own beat");
+      if (w.last_beat_presented >= w.error_beat) fail(where + "SGL_ERROR after elements of its own beat");
       read_errors_seen++;
       end_walk(w);
       return;
@@ -1063,6 +1065,7 @@ class Bench {
     }
     e.presented = true;
     w.cursor++;
+    w.last_beat_presented = std::max(w.last_beat_presented, e.beat);
     if (got.kind == KIND_ERROR) {
       if (got.detail == DETAIL_SGL_FORMAT) format_errors++;
       else length_errors++;
@@ -1279,6 +1282,18 @@ Bench::Plan plan_of(std::vector<std::vector<RawDesc>> segments, uint64_t length,
 Result finish(Bench& b) {
   b.drain_and_check();
   Result r;
+  char note[400];
+  snprintf(note, sizeof note,
+           "walks %d, elements %llu, reads %llu, segments ahead %llu, not present %llu, faults %llu, "
+           "read errors %llu, format %llu, length %llu, discarded returns %llu, restarts on drain %llu, "
+           "cycles %llu",
+           b.walks_done, (unsigned long long)b.elements, (unsigned long long)b.reads,
+           (unsigned long long)b.segments_ahead, (unsigned long long)b.not_present_seen,
+           (unsigned long long)b.faults_seen, (unsigned long long)b.read_errors_seen,
+           (unsigned long long)b.format_errors, (unsigned long long)b.length_errors,
+           (unsigned long long)b.discarded_returns, (unsigned long long)b.reuse_after_drain,
+           (unsigned long long)b.cycle);
+  r.note = note;
   if (!b.error.empty()) {
     r.ok = false;
     r.why = b.error;
@@ -1456,12 +1471,13 @@ Result test_late_beats(uint32_t seed) {
   b.mem_max = 800;
   b.up_min = 500;
   b.up_max = 1200;
-  b.early_finish_permille = 20;
+  b.early_finish_permille = 3;
   b.reuse_at_once = true;
   b.finish_delay_max = 0;
   b.reset();
-  run_walks(b, 200, 3000000);
+  run_walks(b, 300, 3000000);
   return expect_counts(b, [&]() -> std::string {
+    if (b.elements == 0) return "no walk got as far as an element";
     if (b.discarded_returns == 0) return "no read returned after its walk's finish";
     if (b.reuse_after_drain == 0) return "no slot was started again right after a drain";
     return "";
@@ -1525,10 +1541,10 @@ int main(int argc, char** argv) {
       {"length_short", [] { return test_length_short(4); }},
       {"format_rules", [] { return test_format(5); }},
       {"buckets_and_zero", [] { return test_buckets(6); }},
-      {"random_1", [] { return test_random(11, 200, [](Bench&) {}); }},
-      {"random_2", [] { return test_random(12, 200, [](Bench& b) { b.corrupt_percent = 40; b.short_percent = 20; }); }},
+      {"random_1", [] { return test_random(11, 1000, [](Bench&) {}); }},
+      {"random_2", [] { return test_random(12, 800, [](Bench& b) { b.corrupt_percent = 40; b.short_percent = 20; }); }},
       {"random_3", [] {
-         return test_random(13, 200, [](Bench& b) {
+         return test_random(13, 800, [](Bench& b) {
            b.corrupt_percent = 20;
            b.absent_percent = 10;
            b.error_percent = 2;
@@ -1537,7 +1553,7 @@ int main(int argc, char** argv) {
          });
        }},
       {"ar_backpressure", [] {
-         return test_random(14, 150, [](Bench& b) {
+         return test_random(14, 400, [](Bench& b) {
            b.ar_ready_percent = 15;
            b.req_ready_percent = 30;
            b.release_ready_percent = 30;
@@ -1556,6 +1572,7 @@ int main(int argc, char** argv) {
     Result r = c.run();
     if (r.ok) {
       printf("PASS %s%s\n", c.name, suffix.c_str());
+      printf("  %s\n", r.note.c_str());
       passed++;
     } else {
       printf("FAIL %s%s %s\n", c.name, suffix.c_str(), r.why.c_str());
