@@ -27,7 +27,8 @@ module vgd_fifo #(
 
   assign push_ready = (used != COUNT_W'(DEPTH));
   assign pop_valid = (used != '0);
-  assign pop_data = storage[read_ptr];
+  // read_ptr wraps at DEPTH - 1, so the zero past the last entry is never popped
+  assign pop_data = (32'(read_ptr) < DEPTH) ? storage[read_ptr] : '0;
   assign push = push_valid && push_ready;
   assign pop = pop_valid && pop_ready;
   assign count = used;
