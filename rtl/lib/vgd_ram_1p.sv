@@ -61,7 +61,6 @@ module vgd_ram_1p #(
     logic [PADDED_W-1:0] padded_write;
     logic [PADDED_W-1:0] row_read[ROWS];
     logic [ROW_W-1:0] row;
-    logic [ROW_W-1:0] read_row;
     logic [MACRO_ADDR_W-1:0] macro_addr;
 
     assign padded_write = PADDED_W'(write_data);
@@ -71,17 +70,21 @@ module vgd_ram_1p #(
       assign macro_addr = MACRO_ADDR_W'(addr);
     end
     if (ROWS > 1) begin : g_row
+      logic [ROW_W-1:0] read_row;
+
       assign row = ROW_W'(addr[ADDR_W-1:MACRO_ADDR_W]);
+
+      // row of the last read selects the output
+      always_ff @(posedge clk) begin
+        if (enable && !write) read_row <= row;
+      end
+
+      // a row number past the last row comes only from an address past DEPTH, which is never read
+      assign read_data = (32'(read_row) < ROWS) ? WIDTH'(row_read[read_row]) : '0;
     end else begin : g_one_row
       assign row = '0;
+      assign read_data = WIDTH'(row_read[0]);
     end
-
-    // row of the last read selects the output
-    always_ff @(posedge clk) begin
-      if (enable && !write) read_row <= row;
-    end
-
-    assign read_data = WIDTH'(row_read[read_row]);
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
       logic select;

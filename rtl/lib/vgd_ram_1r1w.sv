@@ -65,7 +65,6 @@ module vgd_ram_1r1w #(
     logic [PADDED_W-1:0] row_read[ROWS];
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row;
-    logic [ROW_W-1:0] last_read_row;
     logic [MACRO_ADDR_W-1:0] macro_write_addr;
     logic [MACRO_ADDR_W-1:0] macro_read_addr;
 
@@ -78,19 +77,23 @@ module vgd_ram_1r1w #(
       assign macro_read_addr  = MACRO_ADDR_W'(read_addr);
     end
     if (ROWS > 1) begin : g_row
+      logic [ROW_W-1:0] last_read_row;
+
       assign write_row = ROW_W'(write_addr[ADDR_W-1:MACRO_ADDR_W]);
       assign read_row  = ROW_W'(read_addr[ADDR_W-1:MACRO_ADDR_W]);
+
+      // row of the last read selects the output
+      always_ff @(posedge clk) begin
+        if (read) last_read_row <= read_row;
+      end
+
+      // a row number past the last row comes only from an address past DEPTH, which is never read
+      assign read_data = (32'(last_read_row) < ROWS) ? WIDTH'(row_read[last_read_row]) : '0;
     end else begin : g_one_row
       assign write_row = '0;
       assign read_row  = '0;
+      assign read_data = WIDTH'(row_read[0]);
     end
-
-    // row of the last read selects the output
-    always_ff @(posedge clk) begin
-      if (read) last_read_row <= read_row;
-    end
-
-    assign read_data = WIDTH'(row_read[last_read_row]);
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
       logic write_select;
