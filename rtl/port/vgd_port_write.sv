@@ -64,6 +64,8 @@ module vgd_port_write
   logic [INDEX_W-1:0] order_head;
   logic order_pop;
 
+  logic w_head_valid;
+  logic w_head_last;
   logic w_skid_ready;
   logic w_skid_valid;
   logic [W_W-1:0] w_skid_data;
@@ -93,14 +95,16 @@ module vgd_port_write
   );
 
   assign aw_skid_valid = aw_grant_valid;
-  assign aw_skid_data = {
+
+  // the arbiter never gives an index past the last client, so the zero there is never sent
+  assign aw_skid_data = (32'(aw_grant_index) < CLIENTS) ? {
     CLIENT_NUMBER[aw_grant_index],
     aw_id[aw_grant_index],
     aw_addr[aw_grant_index],
     aw_len[aw_grant_index],
     aw_size[aw_grant_index],
     aw_user[aw_grant_index]
-  };
+  } : '0;
 
   vgd_skid #(
       .WIDTH(AW_W)
@@ -137,10 +141,15 @@ module vgd_port_write
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // the order FIFO holds only granted clients, so the zeros past the last client are never taken
+  assign w_head_valid = (32'(order_head) < CLIENTS) && w_valid[order_head];
+  assign w_head_last = (32'(order_head) < CLIENTS) && w_last[order_head];
+  assign w_skid_data = (32'(order_head) < CLIENTS) ?
+      {w_data[order_head], w_strb[order_head], w_head_last} : '0;
+
   assign w_take = order_valid && w_skid_ready;
-  assign w_skid_valid = w_take && w_valid[order_head];
-  assign w_skid_data = {w_data[order_head], w_strb[order_head], w_last[order_head]};
-  assign order_pop = w_skid_valid && w_last[order_head];
+  assign w_skid_valid = w_take && w_head_valid;
+  assign order_pop = w_skid_valid && w_head_last;
 
   always_comb begin
     w_ready = '0;
