@@ -113,7 +113,8 @@ module vgd_inb_count
   assign issue_fence = !inc_valid;
   assign issue_tag   = inc_valid ? inc_tag : fence_arm_tag;
 
-  // decrement issue, round robin over the sources
+  // Decrement issue, round robin over the sources. last_source and pick only ever hold a source
+  // number, so the range tests on source numbers below never fail.
   logic [SOURCE_W-1:0] last_source;
   logic [SOURCE_W-1:0] pick;
   logic pick_valid;
@@ -124,20 +125,23 @@ module vgd_inb_count
     pick = last_source;
     pick_valid = 1'b0;
     for (int k = 1; k <= DEC_SOURCES; k++) begin
-      logic [SOURCE_W:0] source;
+      logic [  SOURCE_W:0] source;
+      logic [SOURCE_W-1:0] candidate;
       source = (SOURCE_W + 1)'(last_source) + (SOURCE_W + 1)'(k);
       if (source >= (SOURCE_W + 1)'(DEC_SOURCES)) source = source - (SOURCE_W + 1)'(DEC_SOURCES);
-      if (!pick_valid && dec_valid[SOURCE_W'(source)]) begin
+      candidate = SOURCE_W'(source);
+      if (!pick_valid && (32'(candidate) < DEC_SOURCES && dec_valid[candidate])) begin
         pick_valid = 1'b1;
-        pick = SOURCE_W'(source);
+        pick = candidate;
       end
     end
     for (int s = 0; s < DEC_SOURCES; s++) begin
       dec_ready[s] = pick_valid && (pick == SOURCE_W'(s));
     end
-    pick_tag  = dec_tag[pick];
-    pick_mark = dec_mark[pick];
   end
+
+  assign pick_tag  = (32'(pick) < DEC_SOURCES) ? dec_tag[pick] : '0;
+  assign pick_mark = (32'(pick) < DEC_SOURCES) && dec_mark[pick];
 
   always_ff @(posedge clk) begin
     if (!rst_n) last_source <= '0;
@@ -281,8 +285,8 @@ module vgd_inb_count
     inc_stage_dec_fresh <= dec_fresh[issue_tag] && !issue_cleared;
     dec_stage_mark <= pick_mark;
     dec_stage_tag <= pick_tag;
-    dec_stage_inc_fresh <= source_inc_fresh[pick];
-    dec_stage_dec_fresh <= source_dec_fresh[pick];
+    dec_stage_inc_fresh <= 32'(pick) < DEC_SOURCES && source_inc_fresh[pick];
+    dec_stage_dec_fresh <= 32'(pick) < DEC_SOURCES && source_dec_fresh[pick];
     inc_last_value <= inc_write_value;
     dec_last_value <= dec_write_value;
   end

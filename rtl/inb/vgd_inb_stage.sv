@@ -421,7 +421,8 @@ module vgd_inb_stage
     for (int k = 2; k >= 0; k--) begin
       logic [1:0] user;
       user = (32'(desc_turn) + 32'(k) >= 3) ? 2'(32'(desc_turn) + 32'(k) - 3) : 2'(32'(desc_turn) + 32'(k));
-      if (desc_want[user]) begin
+      // user is below 3 for every desc_turn; the range test keeps the read of desc_want in range
+      if (32'(user) < 3 && desc_want[user]) begin
         desc_grant = user;
         desc_read_valid = 1'b1;
       end
