@@ -17,15 +17,24 @@ for input in "$folder/synth/ref.v" "$folder/synth/ref.v.boxes" "$folder/synth/re
   [ -f "$input" ] || { echo "$build/$unit: missing $input"; exit 5; }
 done
 
-# an x of the reference (a read past an array's end, an undriven bit or a case without a match)
-# may take any value in the netlist, so such a reference is checked with golden_x: dont_care
 if grep -Eq '^(z|latch) ' "$folder/synth/ref.findings"; then
   echo "$build/$unit: the reference has z or latch findings; see $folder/synth/ref.findings"
   exit 4
 fi
+
+# The netlist must agree with the reference whatever an x of the reference holds (golden_x: free).
+# The units below still read past the end of an array whose size is not a power of two, so there an
+# x may take any value that serves (golden_x: dont_care); each gives its reason in the log.
 golden_x=free
-if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$folder/synth/ref.findings"; then
+dont_care_reason=
+case $unit in
+  vgd_split)
+    dont_care_reason="vgd_split_lists reads list_head, list_tail, wake_ready and list_busy past their 11 entries"
+    ;;
+esac
+if [ -n "$dont_care_reason" ]; then
   golden_x=dont_care
+  echo "$build/$unit: golden_x dont_care, because $dont_care_reason"
 fi
 
 # eqcheck refuses links and inputs in its working folder
@@ -62,4 +71,7 @@ verdict=$(grep -o 'Verdict: [A-Z ]*' "$work/eqcheck.log" | tail -1 || true)
 printf '%s/%s: exit %d, %s, golden_x %s, %d s\n' "$build" "$unit" $status "${verdict:-no verdict}" "$golden_x" \
   $((finished - start)) \
   | tee "$work/result.txt"
+if [ $status -ne 0 ] && [ $golden_x = free ] && grep -Eq '^(x|undriven|full_case|parallel_case) ' "$folder/synth/ref.findings"; then
+  echo "$build/$unit: the reference findings name an x; one that reaches a register or an output fails under golden_x free"
+fi
 exit $status
