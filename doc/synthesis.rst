@@ -623,10 +623,30 @@ also reports.
 
 ``make pnr-equivalence`` proves each routed netlist (``6_final.v``) equal to the
 reference of its own synthesis run, with the macros compared at their pins. A
-check that does not end with a proof is a failure. Where the reference reads
-past the end of an array whose size is not a power of two, the check lets the
-netlist take any value where the reference is unknown, and the result is marked
-``equal (x free)``. Every unit but ``vgd_regs`` and ``vgd_pwr`` needed this.
+check that does not end with a proof is a failure. Under the strict rule the
+netlist must agree with the reference whatever an unknown value of the
+reference holds. The reference still holds unknown values in the arm of a
+guarded array read that the guard never selects, and in the default arm of a
+multiplexer that loads a register only when another arm is selected. Neither
+reaches a register or an output, so neither fails the check. ``vgd_up_port``
+holds both kinds and passed the strict check (section Array reads in range).
+
+``vgd_split`` alone is checked with the looser rule, under which the netlist may
+take any value where the reference is unknown, and its result is marked
+``equal (x free)``. Its wait lists in ``vgd_split_lists.sv`` read ``list_head``,
+``list_tail``, ``wake_ready`` and ``list_busy``, arrays of 11 entries, with
+four-bit indexes that the elaboration check cannot bound. They remain the only
+such reads until the splitter's change to its wait lists, after which the
+splitter takes the strict rule too.
+
+In the release RTL (commit d39aad5) every unit but ``vgd_regs`` and
+``vgd_pwr`` was checked with the looser rule. Reads past the end of an array
+then also came from the FIFO storage, the row select of the RAM wrappers, the
+client arrays of the write port and the per-source arrays of the inbound
+counter and staging buffer. Each of these reads is now guarded by the range of
+its index, and the guarded arm gives zero, which the design never uses because
+the index never leaves its range. A RAM wrapper with a single row of macros
+reads that row without a row select.
 
 Results
 ~~~~~~~
@@ -643,8 +663,9 @@ area are those of the layout, with buffers, clock tree and taps but without
 fillers, and area is in square micrometres. Slacks are in picoseconds, from the
 worst path of each check at each corner, with extracted parasitics. Hold buffers
 are those inserted after the clock tree and after global routing. Equivalence
-``equal (x free)`` was proved with the reference's unknown values left free
-(section Checks). Layout minutes are wall-clock without synthesis.
+``equal (x free)`` was proved under the looser rule, with the netlist free to
+take any value where the reference is unknown (section Checks). Layout minutes
+are wall-clock without synthesis.
 
 ======  ============  ======  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==========  ============  ==============  ==========
 Build   Unit          Pins    Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Parasitics  Hold buffers  Equivalence     Layout min
@@ -786,6 +807,29 @@ pins).
 The machine's disk filled while ``vgd_atc``, ``vgd_inb`` and ``vgd_split`` were
 first started, and their database writes failed at the floorplan. They were
 started again once space was free, and the table gives those runs.
+
+Array reads in range
+^^^^^^^^^^^^^^^^^^^^
+
+After the release, every array read but the four of the splitter's wait lists
+was brought in range (section Checks). Two units whose RTL changed were laid out
+on commit 127fce4 by ``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_up_port`` and
+``PNR_UNIT=vgd_ring`` (``PNR_CORES=2``), one after the other on a machine shared
+with other work, and checked by ``make pnr-equivalence-unit`` under the strict
+rule:
+
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ===========  ==========
+Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout min
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ===========  ==========
+vgd_ro  vgd_up_port   17,468   1,937    0       715       81       844       36       0         0    equal        1.6
+vgd_ro  vgd_ring      66,960   13,803   24      847       52       1298      19       0         0    equal        6.0
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ===========  ==========
+
+Both met with extracted parasitics (``pnr/report.py`` on the two units), and
+each routed netlist was proved equal to its RTL whatever the RTL's unknown
+values hold, in 8 s and 171 s. Synthesis took 2 s and 36 s. The other 19 layouts
+were not run on this RTL, so their figures, and the looser rule of their
+equivalence checks, are those of the release RTL above.
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -998,3 +1042,8 @@ ATC's read-only build did not decide within 1,318 s (recorded with commit
 bfba24a, before the registered reset). The gate-level checks ran on the read-only netlist only,
 one test on it, with the cell models' timing off and no SDF, and the
 read-write netlist was not simulated.
+
+On the RTL with its array reads in range (commit 127fce4), only ``vgd_up_port``
+and ``vgd_ring`` of the read-only build were laid out and checked. ``make synth``,
+``make synth-units``, the gate-level checks and the other 19 unit layouts and
+equivalence checks were not run on it.

@@ -131,8 +131,10 @@ insertion delay (Synthesis, section Layout).
 
 ## Measured results
 
-The RTL of release 1.0 is that of commit d39aad5. Later commits change tests,
-documents, scripts and the layout settings only.
+The RTL of release 1.0 is that of commit d39aad5, and the figures below are of
+that RTL. Later commits change tests, documents, scripts and the layout
+settings, and bring every array read but those of the splitter's wait lists in
+range (Known issues), with no change of behaviour.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -145,7 +147,7 @@ documents, scripts and the layout settings only.
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
 | clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | read-only +141 ps, read-write +112 ps (estimate with layout buffering +1 ps and +20 ps) | `make synth` |
 | unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 21 of 21 met; worst setup slack 96 ps (`vgd_atc` read-only, WC), worst hold slack 42 ps at WC (`vgd_inb` read-write) and 7 ps at BC (`vgd_inb` read-only, `vgd_split`) | `make pnr-unit`, `make pnr-report` |
-| routed unit netlists against their RTL | every unit equal | 21 of 21 equal | `make pnr-equivalence-unit` |
+| routed unit netlists against their RTL | every unit equal | 21 of 21 equal, 19 of them with the netlist free to take any value where the RTL is unknown; on commit 127fce4 `vgd_up_port` and `vgd_ring` (read-only) equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
 | synthesized read-only netlist | one top-level test passes | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks | `make gate-sim` |
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | passed, 29 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,015 of 1,017), branch 99.9% (1,558 of 1,560); 96 of 100 cover points hit, the other four listed | `make coverage` |
@@ -199,14 +201,21 @@ Timing and layout:
   12%, 20% and 30% utilization, because their pins do not fit on the edge of a
   die at the default 40%. `vgd_inb` is laid out at 32%, because at 40% global
   routing overflowed beside its generation RAMs.
-- The elaboration check accepts two kinds of warning. Some reads of arrays whose
-  size is not a power of two can pass their end, but their indexes are in range
-  by construction. The clock-gate enables come from registers of the same edge,
-  which the check flags because it reads the clock-gate wrapper as a black box,
-  whose latch holds the enable while the clock is high.
-- The equivalence checks of routed units, except those of `vgd_regs` and
-  `vgd_pwr`, take an unknown value of the RTL as free, because of those array
-  reads past the end.
+- The elaboration check accepts two kinds of warning. The splitter's wait lists
+  (`vgd_split_lists`) read four arrays of 11 entries (`list_head`, `list_tail`,
+  `wake_ready` and `list_busy`) with four-bit indexes that can pass their end.
+  They are the only such reads left, until the splitter's change to its wait
+  lists, and on commit 127fce4 `make elab` flags no other. The clock-gate
+  enables come from registers of the same edge, which the check flags because
+  it reads the clock-gate wrapper as a black box, whose latch holds the enable
+  while the clock is high.
+- The equivalence check of the routed `vgd_split` lets the netlist take any
+  value where the RTL is unknown, because of those four reads. Every other unit
+  is checked strictly: the netlist must agree with the RTL whatever its unknown
+  values hold (Synthesis, section Checks). The layouts and checks in Measured
+  results are of the release RTL, where 19 of the 21 checks needed the looser
+  rule. On the RTL with its other array reads in range, only `vgd_up_port` and
+  `vgd_ring` of the read-only build have been laid out and checked strictly.
 - Unit layout times `rst_n` from the clock tree on like a data input, because
   the constraints keep a false path from it for every stage before placement.
 - The unrouted-net count of the layout checks counts nets without wires, so an
