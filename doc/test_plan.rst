@@ -1150,6 +1150,44 @@ is the containment that section R6 of the same findings reports for
 moved record pages, and ``random_recovery`` sets TIMEOUT to 100,000 cycles. All
 six runs pass in the run of ``cf8a2a6``.
 
+Commit ``127fce4`` brings the array reads of the FIFO, the RAM wrappers, the
+write port and the inbound counter and staging buffer in range (Synthesis,
+section Checks). On it, the unit testbenches of every unit that holds one of
+these files were run one at a time with ``JOBS=2`` (``dv/unit/UNIT/run.sh``, the
+unit part of ``make test``), and all passed:
+
+======== ======== ====== ========
+Unit     Passed   Failed Seconds
+======== ======== ====== ========
+port     16       0      38
+inb      98       0      111
+wrp_rob  19       0      88
+sub      6        0      38
+ring     34       0      92
+rcv      13       0      32
+cpl      18       0      40
+ats      17       0      12
+atc      87       0      140
+split    38       0      88
+======== ======== ====== ========
+
+``dv/run_top.sh`` then ran nine read-only and eight read-write tests, given as
+lists (``TEST_LIST``, ``TEST_LIST_RW``) with ``JOBS=2``, and all 17 passed. The
+read-only runs were ``example_descriptor`` 1, ``random_traffic`` 13,
+``backpressure_m_mem`` 15, ``backpressure_m_up`` 16, ``reset_mid_traffic`` 20,
+``throughput_warm`` 32, ``replay_data_write_error`` 40, ``timeout_window`` 46
+and ``inv_remap_in_flight`` 41. The read-write runs were ``example_descriptor``
+1, ``random_traffic`` 13, ``reset_mid_traffic`` 4012, ``write_example`` 501,
+``write_reset_mid_transfer`` 516, ``write_random`` 517,
+``write_read_back_random`` 520 and ``write_throughput`` 518. The figures that
+these tests print match those of ``cf8a2a6``: 28.14 GB/s in
+``throughput_warm``, 39.63 GB/s in ``write_throughput``, and the invalidation
+latencies of ``inv_remap_in_flight`` and ``write_random`` in the table above.
+The 19 proofs of ``make formal`` (``dv/formal/run.sh``, ``JOBS=2``) passed on
+it too, and ``dv/mutants/run.sh --ids "m48 m49 m50 m51"``, the rows in the
+changed inbound files, killed all four after a passing baseline. The other
+top-level tests, coverage and the other mutants were not run on ``127fce4``.
+
 Reset results
 ~~~~~~~~~~~~~
 
