@@ -525,6 +525,7 @@ module vgd_sgl
 
   // walker state toward the splitter
   logic [DRIVE_COUNT_W-1:0] drive_count[NUM_DRIVES];
+  logic [DRIVE_COUNT_W-1:0] drive_next[NUM_DRIVES];
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
@@ -543,8 +544,6 @@ module vgd_sgl
   end
 
   // several slots of a drive can drain in one cycle
-  logic [DRIVE_COUNT_W-1:0] drive_next[NUM_DRIVES];
-
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
     logic [SGL_SLOTS-1:0] leaving;
     logic arriving;

@@ -89,70 +89,85 @@ module vgd_sgl_checker
   always @(posedge clk) in_reset <= !rst_n;
 
   // quiet in reset
-  assert property (@(posedge clk) in_reset |-> !elem_valid && !req_valid && !release_mem_valid && !release_up_valid
+  a_quiet_in_reset: assert property (@(posedge clk) in_reset |-> !elem_valid && !req_valid && !release_mem_valid && !release_up_valid
       && !mem_ar_valid && !up_ar_valid && slot_free == '0 && elem_ready == '0 && drive_full == '0);
 
   // offers are held until taken
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) req_valid && !req_ready |=> req_valid && $stable(
+  a_req_stable: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) req_valid && !req_ready |=> req_valid && $stable(
       req
   ));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_release_mem_stable: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_mem_valid && !release_mem_ready |=> release_mem_valid && $stable(
       release_mem_epoch
   ));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_release_up_stable: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_up_valid && !release_up_ready |=> release_up_valid && $stable(
       release_up_epoch
   ));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_mem_ar_stable: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_ar_valid && !mem_ar_ready |=> mem_ar_valid && $stable(
       {mem_ar_id, mem_ar_addr, mem_ar_len, mem_ar_size}
   ));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_ar_valid && !up_ar_ready |=> up_ar_valid && $stable(
+  a_up_ar_stable: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_ar_valid && !up_ar_ready |=> up_ar_valid && $stable(
       {up_ar_id, up_ar_addr, up_ar_len, up_ar_size, up_ar_user}
   ));
 
   // single aligned beats, translated upstream
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_mem_ar_shape: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_ar_valid |-> mem_ar_len == '0 && mem_ar_size == SIZE_W'(BEAT_SHIFT) && mem_ar_addr[BEAT_SHIFT-1:0] == '0);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_up_ar_shape: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       up_ar_valid |-> up_ar_len == '0 && up_ar_size == SIZE_W'(BEAT_SHIFT) && up_ar_addr[BEAT_SHIFT-1:0] == '0
       && up_ar_user == AT_TRANSLATED);
 
   // segment lookups read without a pin
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) req_valid |-> !req.need_write && !req.pin);
+  a_lookup_shape: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) req_valid |-> !req.need_write && !req.pin);
 
   // the splitter's side of the interface
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_start_allowed: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       start_valid |-> slot_free[start.slot] && !drive_full[start.drive]);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take_valid |-> elem_ready[take_slot]);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_take_ready: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take_valid |-> elem_ready[take_slot]);
+  a_segment_live: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       segment_valid |-> used[segment.slot] && !finished[segment.slot]);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_resume_live: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       resume_valid |-> used[resume_slot] && !finished[resume_slot]);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_finish_live: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       finish_valid |-> used[finish_slot] && !finished[finish_slot]);
 
   // a start shows at once, an element follows its take exactly once
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start_valid |=> !slot_free[$past(start.slot)]);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || in_reset)
+  a_start_shown: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start_valid |=> !slot_free[$past(start.slot)]);
+  a_elem_once: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || in_reset)
       elem_valid == $past(take_valid) && (!elem_valid || elem.slot == $past(take_slot)));
 
+  // nothing is offered after a finish, nor after the walk's last element
+  logic [SGL_SLOTS-1:0] ended;
+  always_ff @(posedge clk) begin
+    if (!rst_n) ended <= '0;
+    else begin
+      if (elem_valid && (elem.kind == SGL_ELEM_ERROR
+          || (elem.last && (elem.kind == SGL_ELEM_DATA || elem.kind == SGL_ELEM_BUCKET))))
+        ended[elem.slot] <= 1'b1;
+      if (start_valid) ended[start.slot] <= 1'b0;
+    end
+  end
+  a_finish_quiet: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      finish_valid |=> !elem_ready[$past(finish_slot)]);
+  a_after_last: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (elem_ready & ended) == '0);
+
   // a segment only for a slot waiting for one, a resume only after a page found not present
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_segment_waited: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       segment_valid |-> read_state[segment.slot] == READ_WAIT_SEGMENT);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_resume_waited: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       resume_valid |-> read_state[resume_slot] == READ_WAIT_RESUME);
 
   // the in-order decode meets a Segment descriptor that passed its checks only after the scan presented it
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_segment_ahead: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       decode_valid && decode_half.content == CONTENT_BEAT && !decode_past_end && decode_ok
       && (decode_kind == SGL_TYPE_SEGMENT || decode_kind == SGL_TYPE_LAST_SEGMENT) |-> decode_half.ahead);
 
   // flags from the slots
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running && $past(running) |-> slot_free == ~used);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (elem_ready & finished) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (elem_ready & ~used) == '0);
+  a_slot_free_flops: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running && $past(running) |-> slot_free == ~used);
+  a_ready_finished: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (elem_ready & finished) == '0);
+  a_ready_free: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (elem_ready & ~used) == '0);
 
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
     logic [$clog2(SGL_SLOTS+1)-1:0] held;
@@ -160,9 +175,9 @@ module vgd_sgl_checker
       held = '0;
       for (int s = 0; s < SGL_SLOTS; s++) held = held + ($clog2(SGL_SLOTS + 1))'(used[s] && drive[s] == DRIVE_W'(d));
     end
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    a_drive_full: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         drive_full[d] == (held >= ($clog2(SGL_SLOTS + 1))'(SGL_DRIVE_SLOTS)));
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    a_drive_cap: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         held <= ($clog2(SGL_SLOTS + 1))'(SGL_DRIVE_SLOTS));
   end
 
@@ -175,9 +190,9 @@ module vgd_sgl_checker
       if (req_valid && req_ready) lookup_open[SGL_SLOT_W'(req.id)] <= 1'b1;
     end
   end
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_lookup_unique: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       req_valid && req_ready |-> !lookup_open[SGL_SLOT_W'(req.id)] && used[SGL_SLOT_W'(req.id)]);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rsp_valid |-> lookup_open[SGL_SLOT_W'(rsp.id)]);
+  a_rsp_open: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rsp_valid |-> lookup_open[SGL_SLOT_W'(rsp.id)]);
 
   // read ids unique over both ports until their beat returns; one read per slot
   logic [IDS-1:0] read_open;
@@ -195,21 +210,21 @@ module vgd_sgl_checker
     assign slot_reading[s] = read_open[2*s] || read_open[2*s+1];
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_mem_id_unique: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_ar_valid && mem_ar_ready |-> !read_open[mem_ar_id] && used[mem_ar_id[CLIENT_ID_W-1:1]]);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_up_id_unique: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       up_ar_valid && up_ar_ready |-> !read_open[up_ar_id] && used[up_ar_id[CLIENT_ID_W-1:1]]);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_ids_apart: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_ar_valid && up_ar_valid && mem_ar_ready && up_ar_ready |-> mem_ar_id != up_ar_id);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_r_valid |-> read_open[mem_r_id]);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_r_valid |-> read_open[up_r_id]);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (slot_reading & ~used) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (lookup_open & ~used) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_mem_r_open: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_r_valid |-> read_open[mem_r_id]);
+  a_up_r_open: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_r_valid |-> read_open[up_r_id]);
+  a_read_slot_used: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (slot_reading & ~used) == '0);
+  a_lookup_slot_used: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (lookup_open & ~used) == '0);
+  a_start_quiet: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       start_valid |-> !slot_reading[start.slot] && !lookup_open[start.slot]);
   for (genvar s = 0; s < SGL_SLOTS; s++) begin : g_one_read
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(read_open[2*s] && read_open[2*s+1]));
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(lookup_open[s] && slot_reading[s]));
+    a_one_read: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(read_open[2*s] && read_open[2*s+1]));
+    a_lookup_or_read: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(lookup_open[s] && slot_reading[s]));
   end
 
   // every counted hit is released once: after its beat returns, or at once when it is not read
@@ -226,13 +241,13 @@ module vgd_sgl_checker
           - COUNT_W'(release_up_valid && release_up_ready);
     end
   end
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_release_mem_owed: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_mem_valid && release_mem_ready |-> owed_mem != '0);
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_release_up_owed: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_up_valid && release_up_ready |-> owed_up != '0);
 
   // idle only with nothing in use, owed or offered
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_idle_quiet: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       idle |-> used == '0 && lookup_open == '0 && read_open == '0 && owed_mem == '0 && owed_up == '0
       && !req_valid && !mem_ar_valid && !up_ar_valid && !elem_valid);
 endmodule

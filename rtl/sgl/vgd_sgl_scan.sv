@@ -36,9 +36,9 @@ module vgd_sgl_scan
     logic [SGL_SLOT_W-1:0] slot;
     logic half;
     logic error;
-    logic ok;
+    logic [DESC_PER_BEAT-1:0] ok;
     logic segment_end;
-    logic segment_ok;
+    logic closing_segment;
     logic [63:0] segment_addr;
     logic [SGL_SEG_BYTES_W-1:0] segment_bytes;
     logic segment_last;
@@ -73,9 +73,9 @@ module vgd_sgl_scan
     arrive.slot = beat_slot;
     arrive.half = beat_half;
     arrive.error = beat_resp != RESP_OKAY;
-    arrive.ok = ok == '1;
+    arrive.ok = ok;
     arrive.segment_end = beat_geometry.segment_end;
-    arrive.segment_ok = beat_geometry.segment_end && desc_segment(closing) && ok == '1;
+    arrive.closing_segment = desc_segment(closing);
     arrive.segment_addr = closing.addr;
     arrive.segment_bytes = closing.length[SGL_SEG_BYTES_W-1:0];
     arrive.segment_last = closing.kind == SGL_TYPE_LAST_SEGMENT;
@@ -121,9 +121,9 @@ module vgd_sgl_scan
   assign done_valid = stage_valid[LAST];
   assign done_half = stage[LAST].half;
   assign done_error = stage[LAST].error;
-  assign done_ok = stage[LAST].ok;
+  assign done_ok = stage[LAST].ok == '1;
   assign done_segment_end = stage[LAST].segment_end;
-  assign done_ahead = !stage[LAST].error && stage[LAST].segment_ok && left;
+  assign done_ahead = !stage[LAST].error && stage[LAST].segment_end && stage[LAST].closing_segment && done_ok && left;
   assign done_segment_addr = stage[LAST].segment_addr;
   assign done_segment_bytes = stage[LAST].segment_bytes;
   assign done_segment_last = stage[LAST].segment_last;
