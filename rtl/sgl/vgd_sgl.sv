@@ -146,12 +146,12 @@ module vgd_sgl
       .busy(read_busy)
   );
 
-  assign mem_rd.ar_len = '0;
+  assign mem_rd.ar_len  = '0;
   assign mem_rd.ar_size = SIZE_W'(BEAT_SHIFT);
   assign mem_rd.ar_user = '0;
-  assign up_rd.ar_len = '0;
-  assign up_rd.ar_size = SIZE_W'(BEAT_SHIFT);
-  assign up_rd.ar_user = AT_TRANSLATED;
+  assign up_rd.ar_len   = '0;
+  assign up_rd.ar_size  = SIZE_W'(BEAT_SHIFT);
+  assign up_rd.ar_user  = AT_TRANSLATED;
 
   // beat buffer, one bank per port because both may return a beat in the same cycle
   logic buffer_read;
@@ -204,11 +204,11 @@ module vgd_sgl
   logic scan_busy[SCANS];
 
   assign beat_valid[0] = mem_rd.r_valid;
-  assign beat_slot[0] = mem_rd.r_id[CLIENT_ID_W-1:1];
-  assign beat_half[0] = mem_rd.r_id[0];
+  assign beat_slot[0]  = mem_rd.r_id[CLIENT_ID_W-1:1];
+  assign beat_half[0]  = mem_rd.r_id[0];
   assign beat_valid[1] = up_rd.r_valid;
-  assign beat_slot[1] = up_rd.r_id[CLIENT_ID_W-1:1];
-  assign beat_half[1] = up_rd.r_id[0];
+  assign beat_slot[1]  = up_rd.r_id[CLIENT_ID_W-1:1];
+  assign beat_half[1]  = up_rd.r_id[0];
 
   for (genvar p = 0; p < SCANS; p++) begin : g_scan
     vgd_sgl_scan u_scan (
@@ -430,7 +430,7 @@ module vgd_sgl
         end
 
         if (finish_here) begin
-          finished[s] <= 1'b1;
+          finished[s]   <= 1'b1;
           read_state[s] <= READ_STOP;
           decode_end[s] <= 1'b1;
         end
@@ -485,9 +485,9 @@ module vgd_sgl
           if (scan_error[p]) half[s][scan_half[p]].content <= CONTENT_READ_ERROR;
           half[s][scan_half[p]].ahead <= scan_ahead[p];
           if (scan_ahead[p]) begin
-            ahead_addr[s] <= scan_segment_addr[p];
+            ahead_addr[s]  <= scan_segment_addr[p];
             ahead_bytes[s] <= scan_segment_bytes[p];
-            ahead_last[s] <= scan_segment_last[p];
+            ahead_last[s]  <= scan_segment_last[p];
           end
         end
       end
@@ -525,16 +525,16 @@ module vgd_sgl
 
   // walker state toward the splitter
   logic [DRIVE_COUNT_W-1:0] drive_count[NUM_DRIVES];
-  logic [DRIVE_COUNT_W-1:0] drive_next[NUM_DRIVES];
+  logic [DRIVE_COUNT_W-1:0] drive_next [NUM_DRIVES];
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
-      walk.slot_free <= '0;
+      walk.slot_free  <= '0;
       walk.elem_ready <= '0;
       walk.drive_full <= '0;
       for (int d = 0; d < NUM_DRIVES; d++) drive_count[d] <= '0;
     end else begin
-      walk.slot_free <= running ? ~used_next : '0;
+      walk.slot_free  <= running ? ~used_next : '0;
       walk.elem_ready <= order_next | ahead_next;
       for (int d = 0; d < NUM_DRIVES; d++) begin
         drive_count[d] <= drive_next[d];

@@ -6,21 +6,21 @@ module vgd_sgl_checker
     input logic rst_n,
     input logic running,
 
-    input logic                  start_valid,
-    input sgl_start_t            start,
-    input logic                  segment_valid,
-    input sgl_segment_t          segment,
-    input logic                  take_valid,
-    input logic [SGL_SLOT_W-1:0] take_slot,
-    input logic                  resume_valid,
-    input logic [SGL_SLOT_W-1:0] resume_slot,
-    input logic                  finish_valid,
-    input logic [SGL_SLOT_W-1:0] finish_slot,
-    input logic                  elem_valid,
-    input sgl_elem_t             elem,
-    input logic [ SGL_SLOTS-1:0] slot_free,
-    input logic [NUM_DRIVES-1:0] drive_full,
-    input logic [ SGL_SLOTS-1:0] elem_ready,
+    input logic                          start_valid,
+    input sgl_start_t                    start,
+    input logic                          segment_valid,
+    input sgl_segment_t                  segment,
+    input logic                          take_valid,
+    input logic         [SGL_SLOT_W-1:0] take_slot,
+    input logic                          resume_valid,
+    input logic         [SGL_SLOT_W-1:0] resume_slot,
+    input logic                          finish_valid,
+    input logic         [SGL_SLOT_W-1:0] finish_slot,
+    input logic                          elem_valid,
+    input sgl_elem_t                     elem,
+    input logic         [ SGL_SLOTS-1:0] slot_free,
+    input logic         [NUM_DRIVES-1:0] drive_full,
+    input logic         [ SGL_SLOTS-1:0] elem_ready,
 
     input logic       req_valid,
     input logic       req_ready,
@@ -53,18 +53,18 @@ module vgd_sgl_checker
     input logic                   up_r_valid,
     input logic [CLIENT_ID_W-1:0] up_r_id,
 
-    input logic [SGL_SLOTS-1:0] used,
-    input logic [SGL_SLOTS-1:0] finished,
-    input logic [  DRIVE_W-1:0] drive[SGL_SLOTS],
-    input read_state_e          read_state[SGL_SLOTS],
-    input logic                 decode_valid,
-    input half_t                decode_half,
-    input logic                 decode_past_end,
-    input logic                 decode_ok,
-    input logic [3:0]           decode_kind,
-    input logic                 answer_valid,
-    input logic                 answer_skip,
-    input logic                 answer_up,
+    input logic        [SGL_SLOTS-1:0] used,
+    input logic        [SGL_SLOTS-1:0] finished,
+    input logic        [  DRIVE_W-1:0] drive          [SGL_SLOTS],
+    input read_state_e                 read_state     [SGL_SLOTS],
+    input logic                        decode_valid,
+    input half_t                       decode_half,
+    input logic                        decode_past_end,
+    input logic                        decode_ok,
+    input logic        [          3:0] decode_kind,
+    input logic                        answer_valid,
+    input logic                        answer_skip,
+    input logic                        answer_up,
 
     input logic idle
 );
@@ -89,54 +89,75 @@ module vgd_sgl_checker
   always @(posedge clk) in_reset <= !rst_n;
 
   // quiet in reset
-  a_quiet_in_reset: assert property (@(posedge clk) in_reset |-> !elem_valid && !req_valid && !release_mem_valid && !release_up_valid
+  a_quiet_in_reset :
+  assert property (@(posedge clk) in_reset |-> !elem_valid && !req_valid && !release_mem_valid && !release_up_valid
       && !mem_ar_valid && !up_ar_valid && slot_free == '0 && elem_ready == '0 && drive_full == '0);
 
   // offers are held until taken
-  a_req_stable: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) req_valid && !req_ready |=> req_valid && $stable(
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) req_valid && !req_ready |=> req_valid && $stable(
       req
   ));
-  a_release_mem_stable: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_release_mem_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_mem_valid && !release_mem_ready |=> release_mem_valid && $stable(
       release_mem_epoch
   ));
-  a_release_up_stable: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_release_up_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_up_valid && !release_up_ready |=> release_up_valid && $stable(
       release_up_epoch
   ));
-  a_mem_ar_stable: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_mem_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_ar_valid && !mem_ar_ready |=> mem_ar_valid && $stable(
       {mem_ar_id, mem_ar_addr, mem_ar_len, mem_ar_size}
   ));
-  a_up_ar_stable: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_ar_valid && !up_ar_ready |=> up_ar_valid && $stable(
+  a_up_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_ar_valid && !up_ar_ready |=> up_ar_valid && $stable(
       {up_ar_id, up_ar_addr, up_ar_len, up_ar_size, up_ar_user}
   ));
 
   // single aligned beats, translated upstream
-  a_mem_ar_shape: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_mem_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_ar_valid |-> mem_ar_len == '0 && mem_ar_size == SIZE_W'(BEAT_SHIFT) && mem_ar_addr[BEAT_SHIFT-1:0] == '0);
-  a_up_ar_shape: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_up_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       up_ar_valid |-> up_ar_len == '0 && up_ar_size == SIZE_W'(BEAT_SHIFT) && up_ar_addr[BEAT_SHIFT-1:0] == '0
       && up_ar_user == AT_TRANSLATED);
 
   // segment lookups read without a pin
-  a_lookup_shape: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) req_valid |-> !req.need_write && !req.pin);
+  a_lookup_shape :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) req_valid |-> !req.need_write && !req.pin);
 
   // the splitter's side of the interface
-  a_start_allowed: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_start_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       start_valid |-> slot_free[start.slot] && !drive_full[start.drive]);
-  a_take_ready: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take_valid |-> elem_ready[take_slot]);
-  a_segment_live: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_take_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take_valid |-> elem_ready[take_slot]);
+  a_segment_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       segment_valid |-> used[segment.slot] && !finished[segment.slot]);
-  a_resume_live: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_resume_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       resume_valid |-> used[resume_slot] && !finished[resume_slot]);
-  a_finish_live: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_finish_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       finish_valid |-> used[finish_slot] && !finished[finish_slot]);
 
   // a start shows at once, an element follows its take exactly once
-  a_start_shown: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start_valid |=> !slot_free[$past(start.slot)]);
-  a_elem_once: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || in_reset)
-      elem_valid == $past(take_valid) && (!elem_valid || elem.slot == $past(take_slot)));
+  a_start_shown :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) start_valid |=> !slot_free[$past(
+      start.slot
+  )]);
+  a_elem_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || in_reset) elem_valid == $past(
+      take_valid
+  ) && (!elem_valid || elem.slot == $past(
+      take_slot
+  )));
 
   // nothing is offered after a finish, nor after the walk's last element
   logic [SGL_SLOTS-1:0] ended;
@@ -149,36 +170,52 @@ module vgd_sgl_checker
       if (start_valid) ended[start.slot] <= 1'b0;
     end
   end
-  a_finish_quiet: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      finish_valid |=> !elem_ready[$past(finish_slot)]);
-  a_after_last: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (elem_ready & ended) == '0);
+  a_finish_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) finish_valid |=> !elem_ready[$past(
+      finish_slot
+  )]);
+  a_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (elem_ready & ended) == '0);
 
   // a segment only for a slot waiting for one, a resume only after a page found not present
-  a_segment_waited: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_segment_waited :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       segment_valid |-> read_state[segment.slot] == READ_WAIT_SEGMENT);
-  a_resume_waited: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_resume_waited :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       resume_valid |-> read_state[resume_slot] == READ_WAIT_RESUME);
 
   // the in-order decode meets a Segment descriptor that passed its checks only after the scan presented it
-  a_segment_ahead: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_segment_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       decode_valid && decode_half.content == CONTENT_BEAT && !decode_past_end && decode_ok
       && (decode_kind == SGL_TYPE_SEGMENT || decode_kind == SGL_TYPE_LAST_SEGMENT) |-> decode_half.ahead);
 
   // flags from the slots
-  a_slot_free_flops: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running && $past(running) |-> slot_free == ~used);
-  a_ready_finished: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (elem_ready & finished) == '0);
-  a_ready_free: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (elem_ready & ~used) == '0);
+  a_slot_free_flops :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running && $past(
+      running
+  ) |-> slot_free == ~used);
+  a_ready_finished :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (elem_ready & finished) == '0);
+  a_ready_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (elem_ready & ~used) == '0);
 
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
     logic [$clog2(SGL_SLOTS+1)-1:0] held;
     always_comb begin
       held = '0;
-      for (int s = 0; s < SGL_SLOTS; s++) held = held + ($clog2(SGL_SLOTS + 1))'(used[s] && drive[s] == DRIVE_W'(d));
+      for (int s = 0; s < SGL_SLOTS; s++)
+      held = held + ($clog2(SGL_SLOTS + 1))'(used[s] && drive[s] == DRIVE_W'(d));
     end
-    a_drive_full: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        drive_full[d] == (held >= ($clog2(SGL_SLOTS + 1))'(SGL_DRIVE_SLOTS)));
-    a_drive_cap: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        held <= ($clog2(SGL_SLOTS + 1))'(SGL_DRIVE_SLOTS));
+    a_drive_full :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drive_full[d] == (held >= ($clog2(
+        SGL_SLOTS + 1
+    ))'(SGL_DRIVE_SLOTS)));
+    a_drive_cap :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) held <= ($clog2(
+        SGL_SLOTS + 1
+    ))'(SGL_DRIVE_SLOTS));
   end
 
   // lookups: one per slot, each answered once, none for a free slot
@@ -190,9 +227,11 @@ module vgd_sgl_checker
       if (req_valid && req_ready) lookup_open[SGL_SLOT_W'(req.id)] <= 1'b1;
     end
   end
-  a_lookup_unique: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_lookup_unique :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       req_valid && req_ready |-> !lookup_open[SGL_SLOT_W'(req.id)] && used[SGL_SLOT_W'(req.id)]);
-  a_rsp_open: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rsp_valid |-> lookup_open[SGL_SLOT_W'(rsp.id)]);
+  a_rsp_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rsp_valid |-> lookup_open[SGL_SLOT_W'(rsp.id)]);
 
   // read ids unique over both ports until their beat returns; one read per slot
   logic [IDS-1:0] read_open;
@@ -210,21 +249,31 @@ module vgd_sgl_checker
     assign slot_reading[s] = read_open[2*s] || read_open[2*s+1];
   end
 
-  a_mem_id_unique: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_mem_id_unique :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_ar_valid && mem_ar_ready |-> !read_open[mem_ar_id] && used[mem_ar_id[CLIENT_ID_W-1:1]]);
-  a_up_id_unique: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_up_id_unique :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       up_ar_valid && up_ar_ready |-> !read_open[up_ar_id] && used[up_ar_id[CLIENT_ID_W-1:1]]);
-  a_ids_apart: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_ids_apart :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       mem_ar_valid && up_ar_valid && mem_ar_ready && up_ar_ready |-> mem_ar_id != up_ar_id);
-  a_mem_r_open: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_r_valid |-> read_open[mem_r_id]);
-  a_up_r_open: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_r_valid |-> read_open[up_r_id]);
-  a_read_slot_used: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (slot_reading & ~used) == '0);
-  a_lookup_slot_used: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (lookup_open & ~used) == '0);
-  a_start_quiet: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_mem_r_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mem_r_valid |-> read_open[mem_r_id]);
+  a_up_r_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) up_r_valid |-> read_open[up_r_id]);
+  a_read_slot_used :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (slot_reading & ~used) == '0);
+  a_lookup_slot_used :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (lookup_open & ~used) == '0);
+  a_start_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       start_valid |-> !slot_reading[start.slot] && !lookup_open[start.slot]);
   for (genvar s = 0; s < SGL_SLOTS; s++) begin : g_one_read
-    a_one_read: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(read_open[2*s] && read_open[2*s+1]));
-    a_lookup_or_read: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(lookup_open[s] && slot_reading[s]));
+    a_one_read :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(read_open[2*s] && read_open[2*s+1]));
+    a_lookup_or_read :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(lookup_open[s] && slot_reading[s]));
   end
 
   // every counted hit is released once: after its beat returns, or at once when it is not read
@@ -241,13 +290,16 @@ module vgd_sgl_checker
           - COUNT_W'(release_up_valid && release_up_ready);
     end
   end
-  a_release_mem_owed: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_release_mem_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_mem_valid && release_mem_ready |-> owed_mem != '0);
-  a_release_up_owed: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_release_up_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       release_up_valid && release_up_ready |-> owed_up != '0);
 
   // idle only with nothing in use, owed or offered
-  a_idle_quiet: assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       idle |-> used == '0 && lookup_open == '0 && read_open == '0 && owed_mem == '0 && owed_up == '0
       && !req_valid && !mem_ar_valid && !up_ar_valid && !elem_valid);
 endmodule

@@ -10,15 +10,15 @@ module vgd_sgl_decode
     output logic [SGL_SLOTS-1:0] busy,
 
     // slot fields read at the pick
-    output logic [  SGL_SLOT_W-1:0] pick_slot,
-    input  half_t                   pick_half,
-    input  logic                    pick_half_index,
-    input  logic [DESC_INDEX_W-1:0] pick_index,
-    input  logic                    pick_past_end,
-    input  logic [ REQ_BYTES_W-1:0] pick_remaining,
-    input  logic                    pick_write,
-    input  logic [             3:0] pick_lba_shift,
-    input  logic [            63:0] pick_va,
+    output logic  [  SGL_SLOT_W-1:0] pick_slot,
+    input  half_t                    pick_half,
+    input  logic                     pick_half_index,
+    input  logic  [DESC_INDEX_W-1:0] pick_index,
+    input  logic                     pick_past_end,
+    input  logic  [ REQ_BYTES_W-1:0] pick_remaining,
+    input  logic                     pick_write,
+    input  logic  [             3:0] pick_lba_shift,
+    input  logic  [            63:0] pick_va,
 
     // beat buffer read
     output logic                     buffer_read,
@@ -27,15 +27,15 @@ module vgd_sgl_decode
     input  logic [       DATA_W-1:0] buffer_up_data,
 
     // result of one descriptor
-    output logic                    done_valid,
-    output logic [  SGL_SLOT_W-1:0] done_slot,
-    output logic                    done_elem_valid,
-    output sgl_elem_t               done_elem,
-    output logic                    done_end,
-    output logic                    done_free_half,
-    output logic                    done_past_end,
-    output logic [DESC_INDEX_W-1:0] done_index,
-    output logic [ REQ_BYTES_W-1:0] done_remaining
+    output logic                         done_valid,
+    output logic      [  SGL_SLOT_W-1:0] done_slot,
+    output logic                         done_elem_valid,
+    output sgl_elem_t                    done_elem,
+    output logic                         done_end,
+    output logic                         done_free_half,
+    output logic                         done_past_end,
+    output logic      [DESC_INDEX_W-1:0] done_index,
+    output logic      [ REQ_BYTES_W-1:0] done_remaining
 );
   typedef struct packed {
     logic [SGL_SLOT_W-1:0] slot;
@@ -68,20 +68,20 @@ module vgd_sgl_decode
   assign buffer_addr = {pick_slot, pick_half_index};
 
   // buffer read, descriptor select, decode, result
-  logic read_valid;
-  logic select_valid;
-  logic result_valid;
+  logic  read_valid;
+  logic  select_valid;
+  logic  result_valid;
   pass_t read_pass;
   pass_t select_pass;
   desc_t select_desc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_valid <= 1'b0;
+      read_valid   <= 1'b0;
       select_valid <= 1'b0;
       result_valid <= 1'b0;
     end else begin
-      read_valid <= pick_valid;
+      read_valid   <= pick_valid;
       select_valid <= read_valid;
       result_valid <= select_valid;
     end
@@ -122,7 +122,9 @@ module vgd_sgl_decode
   logic [REQ_BYTES_W-1:0] remaining;
 
   assign closes = select_pass.half.segment_end && select_pass.index == select_pass.half.last;
-  assign ok = desc_ok(select_desc, select_pass.write, select_pass.lba_shift, closes, select_pass.half.segment_last);
+  assign ok = desc_ok(
+      select_desc, select_pass.write, select_pass.lba_shift, closes, select_pass.half.segment_last
+  );
   assign reaches = {3'b000, select_pass.remaining} <= select_desc.length;
 
   always_comb begin
@@ -145,9 +147,9 @@ module vgd_sgl_decode
       unique case (select_pass.half.content)
         CONTENT_NOT_PRESENT: begin
           elem_valid = 1'b1;
-          elem.kind = SGL_ELEM_NOT_PRESENT;
-          elem.addr = select_pass.va;
-          free_half = 1'b1;
+          elem.kind  = SGL_ELEM_NOT_PRESENT;
+          elem.addr  = select_pass.va;
+          free_half  = 1'b1;
         end
         CONTENT_FAULT: begin
           elem_valid = 1'b1;
@@ -208,7 +210,7 @@ module vgd_sgl_decode
   logic [SGL_SLOTS-1:0] result_mask;
 
   always_comb begin
-    read_mask = '0;
+    read_mask   = '0;
     select_mask = '0;
     result_mask = '0;
     if (read_valid) read_mask[read_pass.slot] = 1'b1;

@@ -54,8 +54,8 @@ package vgd_sgl_pkg;
 
   // fields of one 16-byte list descriptor
   typedef struct packed {
-    logic [3:0] kind;
-    logic [3:0] subtype;
+    logic [3:0]  kind;
+    logic [3:0]  subtype;
     logic [23:0] reserved;
     logic [31:0] length;
     logic [63:0] addr;
@@ -63,8 +63,8 @@ package vgd_sgl_pkg;
 
   // rule checks shared by the beat scan and the in-order decode
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic desc_ok(desc_t desc, logic write, logic [3:0] lba_shift,
-                                   logic closes_segment, logic segment_last);
+  function automatic logic desc_ok(desc_t desc, logic write, logic [3:0] lba_shift, logic closes_segment,
+                                   logic segment_last);
     logic [14:0] lba_mask;
     logic [32:0] low_sum;
     logic passes_end;

@@ -9,12 +9,12 @@ module vgd_sgl_read
     input logic [63:12] hbm_limit,
 
     // slots ready to look up their next beat
-    input  logic [    SGL_SLOTS-1:0] request,
-    output logic                     lookup_go,
-    output logic [   SGL_SLOT_W-1:0] lookup_slot,
-    input  logic [        VPN_W-1:0] lookup_vpn,
-    input  logic [      PASID_W-1:0] lookup_pasid,
-    input  logic                     lookup_fresh,
+    input  logic [ SGL_SLOTS-1:0] request,
+    output logic                  lookup_go,
+    output logic [SGL_SLOT_W-1:0] lookup_slot,
+    input  logic [     VPN_W-1:0] lookup_vpn,
+    input  logic [   PASID_W-1:0] lookup_pasid,
+    input  logic                  lookup_fresh,
 
     output logic       xlate_req_valid,
     input  logic       xlate_req_ready,
@@ -23,14 +23,14 @@ module vgd_sgl_read
     input  xlate_rsp_t xlate_rsp,
 
     // answer, resolved a cycle after the response
-    output logic                  answer_valid,
-    output logic [SGL_SLOT_W-1:0] answer_slot,
-    output xlate_result_e         answer_result,
-    output logic                  answer_up,
-    input  logic [     VPN_W-1:0] answer_vpn,
-    input  logic [    LINE_W-1:0] answer_line,
-    input  logic                  answer_half,
-    input  logic                  answer_discard,
+    output logic                           answer_valid,
+    output logic          [SGL_SLOT_W-1:0] answer_slot,
+    output xlate_result_e                  answer_result,
+    output logic                           answer_up,
+    input  logic          [     VPN_W-1:0] answer_vpn,
+    input  logic          [    LINE_W-1:0] answer_line,
+    input  logic                           answer_half,
+    input  logic                           answer_discard,
 
     output logic                   mem_ar_valid,
     input  logic                   mem_ar_ready,
@@ -128,7 +128,7 @@ module vgd_sgl_read
   logic half[SGL_SLOTS];
   logic [SGL_SLOTS-1:0] pending[PORTS];
 
-  assign hit = answer_valid && answer_result == XLATE_HIT;
+  assign hit  = answer_valid && answer_result == XLATE_HIT;
   assign skip = hit && answer_discard;
 
   always_ff @(posedge clk) begin
@@ -150,7 +150,7 @@ module vgd_sgl_read
   logic [ADDR_W-1:0] ar_addr[PORTS];
 
   assign ar_ready[PORT_MEM] = mem_ar_ready;
-  assign ar_ready[PORT_UP] = up_ar_ready;
+  assign ar_ready[PORT_UP]  = up_ar_ready;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     assign ar_load[p] = ar_any[p] && (!ar_valid[p] || ar_ready[p]);
@@ -169,7 +169,7 @@ module vgd_sgl_read
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        pending[p] <= '0;
+        pending[p]  <= '0;
         ar_valid[p] <= 1'b0;
       end else begin
         if (ar_load[p]) pending[p][ar_slot[p]] <= 1'b0;
@@ -181,7 +181,7 @@ module vgd_sgl_read
 
     always_ff @(posedge clk) begin
       if (ar_load[p]) begin
-        ar_id[p] <= {ar_slot[p], half[ar_slot[p]]};
+        ar_id[p]   <= {ar_slot[p], half[ar_slot[p]]};
         ar_addr[p] <= {beat_addr[ar_slot[p]], BEAT_SHIFT'(0)};
       end
     end
@@ -252,8 +252,8 @@ module vgd_sgl_read
 
   assign release_mem_valid = release_valid[PORT_MEM];
   assign release_mem_epoch = release_epoch[PORT_MEM];
-  assign release_up_valid = release_valid[PORT_UP];
-  assign release_up_epoch = release_epoch[PORT_UP];
+  assign release_up_valid  = release_valid[PORT_UP];
+  assign release_up_epoch  = release_epoch[PORT_UP];
 
   always_comb begin
     busy = xlate_req_valid || rsp_valid || ar_valid[PORT_MEM] || ar_valid[PORT_UP] || release_valid[PORT_MEM]

@@ -6,29 +6,29 @@ module vgd_sgl_scan
     input logic rst_n,
 
     // a returned beat and the geometry of its half
-    input logic                     beat_valid,
-    input logic [   SGL_SLOT_W-1:0] beat_slot,
-    input logic                     beat_half,
-    input logic [       DATA_W-1:0] beat_data,
-    input logic [              1:0] beat_resp,
-    input half_t                    beat_geometry,
-    input logic                     beat_write,
-    input logic [              3:0] beat_lba_shift,
+    input logic                   beat_valid,
+    input logic  [SGL_SLOT_W-1:0] beat_slot,
+    input logic                   beat_half,
+    input logic  [    DATA_W-1:0] beat_data,
+    input logic  [           1:0] beat_resp,
+    input half_t                  beat_geometry,
+    input logic                   beat_write,
+    input logic  [           3:0] beat_lba_shift,
 
     // the slot's bytes left before the beat, read in the last stage
-    output logic [SGL_SLOT_W-1:0] done_slot,
+    output logic [ SGL_SLOT_W-1:0] done_slot,
     input  logic [REQ_BYTES_W-1:0] done_remaining_before,
 
-    output logic                     done_valid,
-    output logic                     done_half,
-    output logic                     done_error,
-    output logic                     done_ok,
-    output logic                     done_segment_end,
-    output logic [REQ_BYTES_W-1:0]   done_remaining,
-    output logic                     done_ahead,
-    output logic [             63:0] done_segment_addr,
+    output logic                       done_valid,
+    output logic                       done_half,
+    output logic                       done_error,
+    output logic                       done_ok,
+    output logic                       done_segment_end,
+    output logic [    REQ_BYTES_W-1:0] done_remaining,
+    output logic                       done_ahead,
+    output logic [               63:0] done_segment_addr,
     output logic [SGL_SEG_BYTES_W-1:0] done_segment_bytes,
-    output logic                     done_segment_last,
+    output logic                       done_segment_last,
 
     output logic busy
 );
@@ -50,7 +50,7 @@ module vgd_sgl_scan
   logic [DESC_PER_BEAT:0] past_last;
 
   assign past_last = {(DESC_PER_BEAT + 1) {1'b1}} << ({1'b0, beat_geometry.last} + 1'b1);
-  assign in_range = ({DESC_PER_BEAT{1'b1}} << beat_geometry.first) & ~past_last[DESC_PER_BEAT-1:0];
+  assign in_range  = ({DESC_PER_BEAT{1'b1}} << beat_geometry.first) & ~past_last[DESC_PER_BEAT-1:0];
   logic [DESC_PER_BEAT-1:0] ok;
   logic [31:0] block_length[DESC_PER_BEAT];
   scan_t arrive;
@@ -107,8 +107,10 @@ module vgd_sgl_scan
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < DESC_PER_BEAT; k++) length_held[k] <= block_length[k];
-    for (int p = 0; p < DESC_PER_BEAT / 2; p++) pair_sum[p] <= {1'b0, length_held[2*p]} + {1'b0, length_held[2*p+1]};
-    for (int q = 0; q < DESC_PER_BEAT / 4; q++) quad_sum[q] <= {1'b0, pair_sum[2*q]} + {1'b0, pair_sum[2*q+1]};
+    for (int p = 0; p < DESC_PER_BEAT / 2; p++)
+    pair_sum[p] <= {1'b0, length_held[2*p]} + {1'b0, length_held[2*p+1]};
+    for (int q = 0; q < DESC_PER_BEAT / 4; q++)
+    quad_sum[q] <= {1'b0, pair_sum[2*q]} + {1'b0, pair_sum[2*q+1]};
     beat_sum <= {1'b0, quad_sum[0]} + {1'b0, quad_sum[1]};
   end
 

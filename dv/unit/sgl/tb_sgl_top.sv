@@ -7,22 +7,22 @@ module tb_sgl_top
     input logic [63:12] hbm_base,
     input logic [63:12] hbm_limit,
 
-    input logic         start_valid,
-    input sgl_start_t   start,
-    input logic         segment_valid,
-    input sgl_segment_t segment,
-    input logic                  take_valid,
-    input logic [SGL_SLOT_W-1:0] take_slot,
-    input logic                  resume_valid,
-    input logic [SGL_SLOT_W-1:0] resume_slot,
-    input logic                  finish_valid,
-    input logic [SGL_SLOT_W-1:0] finish_slot,
+    input logic                          start_valid,
+    input sgl_start_t                    start,
+    input logic                          segment_valid,
+    input sgl_segment_t                  segment,
+    input logic                          take_valid,
+    input logic         [SGL_SLOT_W-1:0] take_slot,
+    input logic                          resume_valid,
+    input logic         [SGL_SLOT_W-1:0] resume_slot,
+    input logic                          finish_valid,
+    input logic         [SGL_SLOT_W-1:0] finish_slot,
 
-    output logic                  elem_valid,
-    output sgl_elem_t             elem,
-    output logic [ SGL_SLOTS-1:0] slot_free,
-    output logic [NUM_DRIVES-1:0] drive_full,
-    output logic [ SGL_SLOTS-1:0] elem_ready,
+    output logic                       elem_valid,
+    output sgl_elem_t                  elem,
+    output logic      [ SGL_SLOTS-1:0] slot_free,
+    output logic      [NUM_DRIVES-1:0] drive_full,
+    output logic      [ SGL_SLOTS-1:0] elem_ready,
 
     output logic       xlate_req_valid,
     input  logic       xlate_req_ready,
@@ -67,8 +67,14 @@ module tb_sgl_top
   vgd_xlate_if xlate ();
   vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_mem ();
   vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_up ();
-  vgd_axi_rd_if #(.ID_W(CLIENT_ID_W), .USER_W(1)) mem_rd ();
-  vgd_axi_rd_if #(.ID_W(CLIENT_ID_W), .USER_W(UP_USER_W)) up_rd ();
+  vgd_axi_rd_if #(
+      .ID_W  (CLIENT_ID_W),
+      .USER_W(1)
+  ) mem_rd ();
+  vgd_axi_rd_if #(
+      .ID_W  (CLIENT_ID_W),
+      .USER_W(UP_USER_W)
+  ) up_rd ();
 
   assign cfg.hbm_base = hbm_base;
   assign cfg.hbm_limit = hbm_limit;
