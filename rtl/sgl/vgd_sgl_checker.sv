@@ -302,4 +302,18 @@ module vgd_sgl_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       idle |-> used == '0 && lookup_open == '0 && read_open == '0 && owed_mem == '0 && owed_up == '0
       && !req_valid && !mem_ar_valid && !up_ar_valid && !elem_valid);
+
+  // cases worth seeing
+  c_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) elem_valid && elem.kind == SGL_ELEM_SEGMENT);
+  c_not_present :
+  cover property (@(posedge clk) disable iff (!rst_n) elem_valid && elem.kind == SGL_ELEM_NOT_PRESENT);
+  c_both_returns :
+  cover property (@(posedge clk) disable iff (!rst_n) mem_r_valid && up_r_valid);
+  c_late_return :
+  cover property (@(posedge clk) disable iff (!rst_n) mem_r_valid && finished[mem_r_id[CLIENT_ID_W-1:1]]);
+  c_drive_full :
+  cover property (@(posedge clk) disable iff (!rst_n) drive_full != '0);
+  c_unread_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) answer_valid && answer_skip);
 endmodule
