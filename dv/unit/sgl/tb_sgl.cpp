@@ -45,11 +45,6 @@ constexpr int XLATE_FAULT = 3;
 // cycles allowed from the last return of a finished walk to its slot_free
 constexpr int FREE_LIMIT = 12;
 
-// packed struct fields, first field at the top
-struct Field {
-  int width;
-};
-
 void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
   for (int i = 0; i < width; i++) {
     int bit = lsb + i;
@@ -99,7 +94,7 @@ struct Element {
   bool last = false;
   int status = 0;
   int detail = 0;
-  // position in list order: beat number, and whether this is a Segment descriptor
+  // the list's beat that holds the descriptor
   int beat = 0;
   bool presented = false;
 };
@@ -158,7 +153,6 @@ struct Walk {
   int answered_beat = -1;
   uint64_t hit_ppn = 0;
   int hit_epoch = 0;
-  bool hit_up = false;
   bool hit_waiting = false;
   int reads_open = 0;
   int64_t timer = 0;
@@ -169,7 +163,7 @@ struct Walk {
   bool ended_by_last = false;
   uint64_t quiet_since = 0;
   uint64_t taken = 0;
-  // the beat holding the Segment descriptor ahead of the cursor and the cycle it returned
+  // cycle at which the beat holding the next Segment descriptor returned
   int64_t ahead_beat_cycle = -1;
   bool reused_from_drain = false;
   bool ended_by_element = false;
@@ -350,7 +344,6 @@ class Bench {
 
   std::array<Walk, SLOTS> walks_{};
   std::array<int, SLOTS> slot_drive_{};
-  std::array<bool, SLOTS> slot_seen_busy_{};
   std::vector<Lookup> lookups_;
   std::vector<Read> mem_reads_;
   std::vector<Read> up_reads_;
@@ -362,7 +355,6 @@ class Bench {
   int take_pending_ = -1;
   uint32_t elem_ready_last_ = 0;
   uint32_t slot_free_last_ = 0;
-  bool running_ = false;
   uint64_t activity_cycle_ = 0;
 
   void clear_inputs() {
@@ -405,8 +397,6 @@ class Bench {
     released_.fill(0);
     in_flight_.fill(0);
     take_pending_ = -1;
-    slot_seen_busy_.fill(false);
-    running_ = true;
     activity_cycle_ = cycle;
   }
 
@@ -447,7 +437,7 @@ class Bench {
     return d;
   }
 
-  // the list rules of the specification, section Scatter-gather lists, List format
+  // the rules of the interface specification, section List format
   static bool rule_ok(const RawDesc& d, bool write, int lba_shift, bool closes, bool in_last_segment) {
     uint64_t lba = uint64_t(1) << lba_shift;
     if (d.subtype != 0) return false;
@@ -602,10 +592,8 @@ class Bench {
         break;
       }
     }
-    if (short_list && total >= p.length) {
-      // keep the list short of the length
-      p.segments.back().back().length = 0;
-    }
+    // the block that reached the length is emptied, so the list ends short of it
+    if (short_list && total >= p.length) p.segments.back().back().length = 0;
     for (size_t s = 0; s < p.segments.size(); s++) {
       int bytes = int(p.segments[s].size()) * 16;
       p.offsets.push_back(16 * uniform(0, (4096 - bytes) / 16));
@@ -889,7 +877,6 @@ class Bench {
         w.hit_waiting = true;
         w.hit_ppn = ppn;
         w.hit_epoch = epoch_;
-        w.hit_up = !(ppn >= HBM_BASE && ppn < HBM_LIMIT);
         w.answered_beat = w.next_read;
         if (w.state != WALK_DRAIN) w.next_read++;
       } else {
