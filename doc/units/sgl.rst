@@ -326,6 +326,11 @@ a_release_up_owed          on its port
 a_idle_quiet               nothing in use, open, owed or offered while ``idle``
 ========================== ========================================================
 
+Cover properties mark the rarer cases: a Segment element (c_ahead), a
+NOT_PRESENT element (c_not_present), beats on both ports in one cycle
+(c_both_returns), a beat of a finished walk (c_late_return), a full drive
+(c_drive_full) and a hit that is not read (c_unread_hit).
+
 Unit testbench
 --------------
 

@@ -42,6 +42,9 @@ constexpr int XLATE_HIT = 0;
 constexpr int XLATE_NOT_PRESENT = 2;
 constexpr int XLATE_FAULT = 3;
 
+// added to every test's seed by --seed-offset, for runs beyond the fixed seeds
+uint32_t seed_offset = 0;
+
 // cycles allowed from the last return of a finished walk to its slot_free
 constexpr int FREE_LIMIT = 12;
 
@@ -192,7 +195,7 @@ struct Result {
 
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed) {
+  explicit Bench(uint32_t seed) : rng_(seed + seed_offset) {
     context_ = std::make_unique<VerilatedContext>();
     context_->randReset(2);
     context_->randSeed(int(seed));
@@ -1520,6 +1523,7 @@ int main(int argc, char** argv) {
   for (int i = 1; i + 1 < argc; i++) {
     if (std::string(argv[i]) == "--suffix") suffix = argv[i + 1];
     if (std::string(argv[i]) == "--test") only = argv[i + 1];
+    if (std::string(argv[i]) == "--seed-offset") seed_offset = uint32_t(std::stoul(argv[i + 1]));
   }
   std::vector<Case> cases = {
       {"single", [] { return test_single(1); }},
