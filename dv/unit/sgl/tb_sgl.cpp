@@ -23,6 +23,7 @@ constexpr int DRIVE_SLOTS = 4;
 constexpr int EPOCHS = 4;
 constexpr uint64_t HBM_BASE = 0x100000;
 constexpr uint64_t HBM_LIMIT = 0x200000;
+constexpr uint64_t FAR_BASE = 0x400000;
 
 constexpr int KIND_DATA = 0;
 constexpr int KIND_BUCKET = 1;
@@ -341,8 +342,6 @@ class Bench {
 
   std::map<uint64_t, std::array<uint8_t, 4096>> memory_;
   std::map<uint64_t, Page> pages_;
-  uint64_t next_ppn_local_ = HBM_BASE + 16;
-  uint64_t next_ppn_far_ = 0x300000;
   int next_walk_id_ = 0;
 
   std::array<Walk, SLOTS> walks_{};
@@ -410,8 +409,11 @@ class Bench {
     return &memory_[page->second.ppn][va & 0xfff];
   }
 
-  uint64_t new_page(bool up) {
-    uint64_t ppn = up ? next_ppn_far_++ : next_ppn_local_++;
+  // each walk maps into a 2 MiB region of its own on each side, at the virtual page's offset, so
+  // that an answer of any page size holds it
+  uint64_t new_page(int walk, uint64_t vpn, bool up) {
+    uint64_t region = uint64_t(walk % 1024) * 512;
+    uint64_t ppn = (up ? FAR_BASE : HBM_BASE) + region + (vpn & 0x1ff);
     auto& frame = memory_[ppn];
     for (auto& b : frame) b = uint8_t(rng_());
     return ppn;
@@ -662,7 +664,7 @@ class Bench {
     for (size_t s = 0; s < p.segments.size(); s++) {
       uint64_t vpn = (region >> 12) + uint64_t(s) * 3 + uint64_t(uniform(0, 2));
       Page page;
-      page.ppn = new_page(p.page_up[s]);
+      page.ppn = new_page(w.id, vpn, p.page_up[s]);
       page.state = p.page_states[s];
       pages_[vpn] = page;
       seg_va.push_back((vpn << 12) + uint64_t(p.offsets[s]));
@@ -869,8 +871,12 @@ class Bench {
       uint32_t* words = reinterpret_cast<uint32_t*>(t->xlate_rsp.data());
       put_bits(words, lsb[0], 5, uint64_t(l.slot));
       put_bits(words, lsb[1], 2, uint64_t(result));
-      put_bits(words, lsb[2], 52, result == XLATE_HIT ? ppn : uint64_t(rng_()));
-      put_bits(words, lsb[3], 2, 0);
+      // a larger page answers with its base, and the bits below it are left to the walker
+      int size = chance(60) ? 0 : chance(50) ? 1 : 2;
+      uint64_t below = size == 0 ? 0 : size == 1 ? 0xf : 0x1ff;
+      uint64_t answer = result == XLATE_HIT ? (ppn & ~below) | (uint64_t(rng_()) & below) : uint64_t(rng_());
+      put_bits(words, lsb[2], 52, answer);
+      put_bits(words, lsb[3], 2, uint64_t(size));
       put_bits(words, lsb[4], 11, uint64_t(rng_()));
       put_bits(words, lsb[5], 2, uint64_t(epoch_));
       t->xlate_rsp_valid = 1;
