@@ -6,29 +6,29 @@ module vgd_sgl_scan
     input logic rst_n,
 
     // a returned beat and the geometry of its half
-    input logic                     beat_valid,
-    input logic [   SGL_SLOT_W-1:0] beat_slot,
-    input logic                     beat_half,
-    input logic [       DATA_W-1:0] beat_data,
-    input logic [              1:0] beat_resp,
-    input half_t                    beat_geometry,
-    input logic                     beat_write,
-    input logic [              3:0] beat_lba_shift,
+    input logic                   beat_valid,
+    input logic  [SGL_SLOT_W-1:0] beat_slot,
+    input logic                   beat_half,
+    input logic  [    DATA_W-1:0] beat_data,
+    input logic  [           1:0] beat_resp,
+    input half_t                  beat_geometry,
+    input logic                   beat_write,
+    input logic  [           3:0] beat_lba_shift,
 
     // the slot's bytes left before the beat, read in the last stage
-    output logic [SGL_SLOT_W-1:0] done_slot,
+    output logic [ SGL_SLOT_W-1:0] done_slot,
     input  logic [REQ_BYTES_W-1:0] done_remaining_before,
 
-    output logic                     done_valid,
-    output logic                     done_half,
-    output logic                     done_error,
-    output logic                     done_ok,
-    output logic                     done_segment_end,
-    output logic [REQ_BYTES_W-1:0]   done_remaining,
-    output logic                     done_ahead,
-    output logic [             63:0] done_segment_addr,
+    output logic                       done_valid,
+    output logic                       done_half,
+    output logic                       done_error,
+    output logic                       done_ok,
+    output logic                       done_segment_end,
+    output logic [    REQ_BYTES_W-1:0] done_remaining,
+    output logic                       done_ahead,
+    output logic [               63:0] done_segment_addr,
     output logic [SGL_SEG_BYTES_W-1:0] done_segment_bytes,
-    output logic                     done_segment_last,
+    output logic                       done_segment_last,
 
     output logic busy
 );
@@ -36,9 +36,9 @@ module vgd_sgl_scan
     logic [SGL_SLOT_W-1:0] slot;
     logic half;
     logic error;
-    logic ok;
+    logic [DESC_PER_BEAT-1:0] ok;
     logic segment_end;
-    logic segment_ok;
+    logic closing_segment;
     logic [63:0] segment_addr;
     logic [SGL_SEG_BYTES_W-1:0] segment_bytes;
     logic segment_last;
@@ -50,7 +50,7 @@ module vgd_sgl_scan
   logic [DESC_PER_BEAT:0] past_last;
 
   assign past_last = {(DESC_PER_BEAT + 1) {1'b1}} << ({1'b0, beat_geometry.last} + 1'b1);
-  assign in_range = ({DESC_PER_BEAT{1'b1}} << beat_geometry.first) & ~past_last[DESC_PER_BEAT-1:0];
+  assign in_range  = ({DESC_PER_BEAT{1'b1}} << beat_geometry.first) & ~past_last[DESC_PER_BEAT-1:0];
   logic [DESC_PER_BEAT-1:0] ok;
   logic [31:0] block_length[DESC_PER_BEAT];
   scan_t arrive;
@@ -73,9 +73,9 @@ module vgd_sgl_scan
     arrive.slot = beat_slot;
     arrive.half = beat_half;
     arrive.error = beat_resp != RESP_OKAY;
-    arrive.ok = ok == '1;
+    arrive.ok = ok;
     arrive.segment_end = beat_geometry.segment_end;
-    arrive.segment_ok = beat_geometry.segment_end && desc_segment(closing) && ok == '1;
+    arrive.closing_segment = desc_segment(closing);
     arrive.segment_addr = closing.addr;
     arrive.segment_bytes = closing.length[SGL_SEG_BYTES_W-1:0];
     arrive.segment_last = closing.kind == SGL_TYPE_LAST_SEGMENT;
@@ -107,8 +107,10 @@ module vgd_sgl_scan
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < DESC_PER_BEAT; k++) length_held[k] <= block_length[k];
-    for (int p = 0; p < DESC_PER_BEAT / 2; p++) pair_sum[p] <= {1'b0, length_held[2*p]} + {1'b0, length_held[2*p+1]};
-    for (int q = 0; q < DESC_PER_BEAT / 4; q++) quad_sum[q] <= {1'b0, pair_sum[2*q]} + {1'b0, pair_sum[2*q+1]};
+    for (int p = 0; p < DESC_PER_BEAT / 2; p++)
+    pair_sum[p] <= {1'b0, length_held[2*p]} + {1'b0, length_held[2*p+1]};
+    for (int q = 0; q < DESC_PER_BEAT / 4; q++)
+    quad_sum[q] <= {1'b0, pair_sum[2*q]} + {1'b0, pair_sum[2*q+1]};
     beat_sum <= {1'b0, quad_sum[0]} + {1'b0, quad_sum[1]};
   end
 
@@ -121,9 +123,9 @@ module vgd_sgl_scan
   assign done_valid = stage_valid[LAST];
   assign done_half = stage[LAST].half;
   assign done_error = stage[LAST].error;
-  assign done_ok = stage[LAST].ok;
+  assign done_ok = stage[LAST].ok == '1;
   assign done_segment_end = stage[LAST].segment_end;
-  assign done_ahead = !stage[LAST].error && stage[LAST].segment_ok && left;
+  assign done_ahead = !stage[LAST].error && stage[LAST].segment_end && stage[LAST].closing_segment && done_ok && left;
   assign done_segment_addr = stage[LAST].segment_addr;
   assign done_segment_bytes = stage[LAST].segment_bytes;
   assign done_segment_last = stage[LAST].segment_last;

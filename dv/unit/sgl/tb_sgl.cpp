@@ -23,6 +23,7 @@ constexpr int DRIVE_SLOTS = 4;
 constexpr int EPOCHS = 4;
 constexpr uint64_t HBM_BASE = 0x100000;
 constexpr uint64_t HBM_LIMIT = 0x200000;
+constexpr uint64_t FAR_BASE = 0x400000;
 
 constexpr int KIND_DATA = 0;
 constexpr int KIND_BUCKET = 1;
@@ -42,13 +43,11 @@ constexpr int XLATE_HIT = 0;
 constexpr int XLATE_NOT_PRESENT = 2;
 constexpr int XLATE_FAULT = 3;
 
+// added to every test's seed by --seed-offset, for runs beyond the fixed seeds
+uint32_t seed_offset = 0;
+
 // cycles allowed from the last return of a finished walk to its slot_free
 constexpr int FREE_LIMIT = 12;
-
-// packed struct fields, first field at the top
-struct Field {
-  int width;
-};
 
 void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
   for (int i = 0; i < width; i++) {
@@ -99,7 +98,7 @@ struct Element {
   bool last = false;
   int status = 0;
   int detail = 0;
-  // position in list order: beat number, and whether this is a Segment descriptor
+  // the list's beat that holds the descriptor
   int beat = 0;
   bool presented = false;
 };
@@ -158,7 +157,6 @@ struct Walk {
   int answered_beat = -1;
   uint64_t hit_ppn = 0;
   int hit_epoch = 0;
-  bool hit_up = false;
   bool hit_waiting = false;
   int reads_open = 0;
   int64_t timer = 0;
@@ -169,7 +167,7 @@ struct Walk {
   bool ended_by_last = false;
   uint64_t quiet_since = 0;
   uint64_t taken = 0;
-  // the beat holding the Segment descriptor ahead of the cursor and the cycle it returned
+  // cycle at which the beat holding the next Segment descriptor returned
   int64_t ahead_beat_cycle = -1;
   bool reused_from_drain = false;
   bool ended_by_element = false;
@@ -198,7 +196,7 @@ struct Result {
 
 class Bench {
  public:
-  explicit Bench(uint32_t seed) : rng_(seed) {
+  explicit Bench(uint32_t seed) : rng_(seed + seed_offset) {
     context_ = std::make_unique<VerilatedContext>();
     context_->randReset(2);
     context_->randSeed(int(seed));
@@ -344,13 +342,10 @@ class Bench {
 
   std::map<uint64_t, std::array<uint8_t, 4096>> memory_;
   std::map<uint64_t, Page> pages_;
-  uint64_t next_ppn_local_ = HBM_BASE + 16;
-  uint64_t next_ppn_far_ = 0x300000;
   int next_walk_id_ = 0;
 
   std::array<Walk, SLOTS> walks_{};
   std::array<int, SLOTS> slot_drive_{};
-  std::array<bool, SLOTS> slot_seen_busy_{};
   std::vector<Lookup> lookups_;
   std::vector<Read> mem_reads_;
   std::vector<Read> up_reads_;
@@ -362,7 +357,6 @@ class Bench {
   int take_pending_ = -1;
   uint32_t elem_ready_last_ = 0;
   uint32_t slot_free_last_ = 0;
-  bool running_ = false;
   uint64_t activity_cycle_ = 0;
 
   void clear_inputs() {
@@ -405,8 +399,6 @@ class Bench {
     released_.fill(0);
     in_flight_.fill(0);
     take_pending_ = -1;
-    slot_seen_busy_.fill(false);
-    running_ = true;
     activity_cycle_ = cycle;
   }
 
@@ -417,8 +409,11 @@ class Bench {
     return &memory_[page->second.ppn][va & 0xfff];
   }
 
-  uint64_t new_page(bool up) {
-    uint64_t ppn = up ? next_ppn_far_++ : next_ppn_local_++;
+  // each walk maps into a 2 MiB region of its own on each side, at the virtual page's offset, so
+  // that an answer of any page size holds it
+  uint64_t new_page(int walk, uint64_t vpn, bool up) {
+    uint64_t region = uint64_t(walk % 1024) * 512;
+    uint64_t ppn = (up ? FAR_BASE : HBM_BASE) + region + (vpn & 0x1ff);
     auto& frame = memory_[ppn];
     for (auto& b : frame) b = uint8_t(rng_());
     return ppn;
@@ -447,7 +442,7 @@ class Bench {
     return d;
   }
 
-  // the list rules of the specification, section Scatter-gather lists, List format
+  // the rules of the interface specification, section List format
   static bool rule_ok(const RawDesc& d, bool write, int lba_shift, bool closes, bool in_last_segment) {
     uint64_t lba = uint64_t(1) << lba_shift;
     if (d.subtype != 0) return false;
@@ -602,10 +597,8 @@ class Bench {
         break;
       }
     }
-    if (short_list && total >= p.length) {
-      // keep the list short of the length
-      p.segments.back().back().length = 0;
-    }
+    // the block that reached the length is emptied, so the list ends short of it
+    if (short_list && total >= p.length) p.segments.back().back().length = 0;
     for (size_t s = 0; s < p.segments.size(); s++) {
       int bytes = int(p.segments[s].size()) * 16;
       p.offsets.push_back(16 * uniform(0, (4096 - bytes) / 16));
@@ -671,7 +664,7 @@ class Bench {
     for (size_t s = 0; s < p.segments.size(); s++) {
       uint64_t vpn = (region >> 12) + uint64_t(s) * 3 + uint64_t(uniform(0, 2));
       Page page;
-      page.ppn = new_page(p.page_up[s]);
+      page.ppn = new_page(w.id, vpn, p.page_up[s]);
       page.state = p.page_states[s];
       pages_[vpn] = page;
       seg_va.push_back((vpn << 12) + uint64_t(p.offsets[s]));
@@ -878,8 +871,12 @@ class Bench {
       uint32_t* words = reinterpret_cast<uint32_t*>(t->xlate_rsp.data());
       put_bits(words, lsb[0], 5, uint64_t(l.slot));
       put_bits(words, lsb[1], 2, uint64_t(result));
-      put_bits(words, lsb[2], 52, result == XLATE_HIT ? ppn : uint64_t(rng_()));
-      put_bits(words, lsb[3], 2, 0);
+      // a larger page answers with its base, and the bits below it are left to the walker
+      int size = chance(60) ? 0 : chance(50) ? 1 : 2;
+      uint64_t below = size == 0 ? 0 : size == 1 ? 0xf : 0x1ff;
+      uint64_t answer = result == XLATE_HIT ? (ppn & ~below) | (uint64_t(rng_()) & below) : uint64_t(rng_());
+      put_bits(words, lsb[2], 52, answer);
+      put_bits(words, lsb[3], 2, uint64_t(size));
       put_bits(words, lsb[4], 11, uint64_t(rng_()));
       put_bits(words, lsb[5], 2, uint64_t(epoch_));
       t->xlate_rsp_valid = 1;
@@ -889,7 +886,6 @@ class Bench {
         w.hit_waiting = true;
         w.hit_ppn = ppn;
         w.hit_epoch = epoch_;
-        w.hit_up = !(ppn >= HBM_BASE && ppn < HBM_LIMIT);
         w.answered_beat = w.next_read;
         if (w.state != WALK_DRAIN) w.next_read++;
       } else {
@@ -1533,6 +1529,7 @@ int main(int argc, char** argv) {
   for (int i = 1; i + 1 < argc; i++) {
     if (std::string(argv[i]) == "--suffix") suffix = argv[i + 1];
     if (std::string(argv[i]) == "--test") only = argv[i + 1];
+    if (std::string(argv[i]) == "--seed-offset") seed_offset = uint32_t(std::stoul(argv[i + 1]));
   }
   std::vector<Case> cases = {
       {"single", [] { return test_single(1); }},
