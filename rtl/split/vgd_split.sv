@@ -295,7 +295,8 @@ module vgd_split
 
   assign walk_row_read = state == ENGINE_PICK || (state == ENGINE_WAKE && active_list == LIST_W'(LIST_SGL));
   assign context_read = take_answer || take_replay || walk_row_read;
-  assign context_read_rid = walk_row_read ? event_rid : take_replay ? replay.data.rid : answer.rid;
+  assign context_read_rid = state == ENGINE_PICK ? event_rid : walk_row_read ? event_entry[RID_W-1:0]
+      : take_replay ? replay.data.rid : answer.rid;
   assign range_read = take_answer || take_replay;
   assign range_read_tag = take_replay ? replay.data.tag : answer.entry[TAG_W-1:0];
 

@@ -67,6 +67,7 @@ module vgd_split_events
   logic wake_first;
   logic replay_first;
   logic walk_first;
+  logic wake_any_last;
   logic event_replay;
   logic context_settling;
   logic answer_ready;
@@ -82,22 +83,30 @@ module vgd_split_events
 
   assign answer_ready = answer_valid && !(context_settling && answer.entry[ENTRY_W-1]);
 
-  // page responses first, then answers, wakes, replays and parked walks in turn; without a parked
-  // walk ready the walk turn is the answer turn
+  // page responses first, then answers, wakes, replays and parked walks in turn; a parked walk also
+  // takes an idle replay turn, and without one the walk turn is the answer turn
+  // the walk is decided from flops and the replay port alone, with the wake choice of the cycle
+  // before, because the wake choice already ends late in the cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) wake_any_last <= 1'b0;
+    else wake_any_last <= wake_any;
+  end
+
   always_comb begin
     order = turn == TURN_WALK ? TURN_ANSWER : turn;
-    answer_first = answer_ready && (order == TURN_ANSWER || (order == TURN_WAKE && !wake_any && !replay_valid)
-        || (order == TURN_REPLAY && !replay_valid));
-    wake_first = wake_any && !answer_first && (order != TURN_REPLAY || !replay_valid || !answer_ready);
-    replay_first = running && replay_valid && !answer_first && !wake_first && !context_settling;
-    walk_first = walk_any && (turn == TURN_WALK || (!answer_first && !wake_first && !replay_first));
+    walk_first = walk_any && (turn == TURN_WALK || (turn == TURN_REPLAY && !replay_valid)
+        || (!answer_ready && !replay_valid && !wake_any_last));
+    answer_first = answer_ready && !walk_first && (order == TURN_ANSWER
+        || (order == TURN_WAKE && !wake_any && !replay_valid) || (order == TURN_REPLAY && !replay_valid));
+    wake_first = wake_any && !walk_first && !answer_first && (order != TURN_REPLAY || !replay_valid || !answer_ready);
+    replay_first = running && replay_valid && !walk_first && !answer_first && !wake_first && !context_settling;
   end
 
   assign take_response = state == ENGINE_IDLE && response_valid;
-  assign take_answer = state == ENGINE_IDLE && !response_valid && answer_first && !walk_first;
-  assign take_wake = state == ENGINE_IDLE && !response_valid && wake_first && !walk_first;
+  assign take_answer = state == ENGINE_IDLE && !response_valid && answer_first;
+  assign take_wake = state == ENGINE_IDLE && !response_valid && wake_first;
   // a replay is the one event taken straight from a port, so it waits for the first cycle after reset
-  assign take_replay = state == ENGINE_IDLE && !response_valid && replay_first && !walk_first;
+  assign take_replay = state == ENGINE_IDLE && !response_valid && replay_first;
   assign take_walk = state == ENGINE_IDLE && !response_valid && walk_first;
 
   // engine sequencing
@@ -185,10 +194,7 @@ module vgd_split_events
       event_rid    <= answer.rid;
     end
     if (take_response) event_entry <= response.waiter;
-    if (take_wake) begin
-      event_entry <= wake_entry;
-      event_rid   <= wake_entry[RID_W-1:0];
-    end
+    if (take_wake) event_entry <= wake_entry;
     if (take_walk) begin
       event_entry <= {1'b0, walk_rid};
       event_rid   <= walk_rid;
@@ -198,5 +204,6 @@ module vgd_split_events
       event_rid   <= replay_data.rid;
     end
     if (state == ENGINE_RESPONSE || state == ENGINE_PAGE) event_rid <= lookup_rid;
+    if (state == ENGINE_WAKE) event_rid <= event_entry[RID_W-1:0];
   end
 endmodule

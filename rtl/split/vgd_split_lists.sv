@@ -97,13 +97,28 @@ module vgd_split_lists
     wake_ready[LIST_SGL] = list_busy[LIST_SGL] && ((walk_sweep != '0 && walk_open) || walk_contain_sweep != '0);
     for (int i = LISTS; i < LIST_ROWS; i++) wake_ready[i] = 1'b0;
     wake_any = !waking && wake_ready != '0;
-    wake_list = '0;
-    for (int i = LISTS - 1; i >= 0; i--) begin
-      logic [LIST_W-1:0] candidate;
-      candidate = (32'(wake_pointer) + i >= LISTS) ? LIST_W'(32'(wake_pointer) + i - LISTS)
-          : LIST_W'(32'(wake_pointer) + i);
-      if (wake_ready[candidate]) wake_list = candidate;
+  end
+
+  // the first ready list from the pointer on, else the first ready list: two priority picks in
+  // parallel, each an isolated lowest bit and an OR-tree encoder, in place of a chain over the lists
+  logic [LIST_ROWS-1:0] ready_after;
+  logic [LIST_ROWS-1:0] lowest_after;
+  logic [LIST_ROWS-1:0] lowest_any;
+
+  function automatic logic [LIST_W-1:0] encode(logic [LIST_ROWS-1:0] onehot);
+    encode = '0;
+    for (int b = 0; b < LIST_W; b++) begin
+      for (int i = 0; i < LIST_ROWS; i++) begin
+        if (((i >> b) & 1) == 1) encode[b] = encode[b] | onehot[i];
+      end
     end
+  endfunction
+
+  always_comb begin
+    ready_after = wake_ready & ~((LIST_ROWS'(1) << wake_pointer) - 1'b1);
+    lowest_after = ready_after & (~ready_after + 1'b1);
+    lowest_any = wake_ready & (~wake_ready + 1'b1);
+    wake_list = ready_after != '0 ? encode(lowest_after) : encode(lowest_any);
   end
 
   always_ff @(posedge clk) begin

@@ -53,32 +53,39 @@ module vgd_split_walk
   logic [SGL_SLOTS-1:0] parked;
   logic [SGL_SLOTS-1:0] wakeable;
   logic [SGL_SLOT_W-1:0] pick_slot;
-  logic [SGL_SLOTS-1:0] slot_free_last;
-  logic [NUM_DRIVES-1:0] drive_full_last;
 
   // lowest free slot
-  always_comb begin
-    chosen_slot = '0;
-    for (int i = SGL_SLOTS - 1; i >= 0; i--) begin
-      if (walk.slot_free[i]) chosen_slot = SGL_SLOT_W'(i);
+  // slot_free and drive_full are used a cycle late, to keep the walker's flops off the wake choice.
+  // That is safe because the engine sends starts at least three cycles apart, so a start is in
+  // these copies before the next slot is chosen
+  logic [SGL_SLOTS-1:0] slot_free;
+  logic [NUM_DRIVES-1:0] drive_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_free <= '0;
+      drive_full <= '1;
+    end else begin
+      slot_free <= walk.slot_free;
+      drive_full <= walk.drive_full;
     end
   end
 
-  assign slot_open = walk.slot_free != '0;
-  assign slot_available = slot_open && !walk.drive_full[choose_drive];
+  always_comb begin
+    chosen_slot = '0;
+    for (int i = SGL_SLOTS - 1; i >= 0; i--) begin
+      if (slot_free[i]) chosen_slot = SGL_SLOT_W'(i);
+    end
+  end
+
+  assign slot_open = slot_free != '0;
+  assign slot_available = slot_open && !drive_full[choose_drive];
   assign event_ready = walk.elem_ready[event_slot];
 
   // a slot freed, or a drive below its cap again, is a chance for the slot list
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_free_last <= '0;
-      drive_full_last <= '0;
-      slot_freed <= 1'b0;
-    end else begin
-      slot_free_last <= walk.slot_free;
-      drive_full_last <= walk.drive_full;
-      slot_freed <= (walk.slot_free & ~slot_free_last) != '0 || (drive_full_last & ~walk.drive_full) != '0;
-    end
+    if (!rst_n) slot_freed <= 1'b0;
+    else slot_freed <= (walk.slot_free & ~slot_free) != '0 || (drive_full & ~walk.drive_full) != '0;
   end
 
   // parked walks wake when their element is ready or their drive is contained
