@@ -183,7 +183,11 @@ Waking a list moves its head entry to the run queue, except for the page list,
 whose head is sent on ``page_req``, and the slot list, whose head goes to the
 engine to take a walk slot. Lists are woken in turn, one wake every two cycles at
 most. Replays never wait for a tag. The heads, tails and busy flags are kept for
-all sixteen list numbers, so no list index can pass the end of an array.
+all sixteen list numbers, so no list index can pass the end of an array. The list
+woken is the first ready list from the wake pointer on, or else the first ready
+list. Both are picked in parallel from the ready vector, each by isolating its
+lowest bit and encoding it with OR trees, so the choice has no chain over the
+lists.
 
 =========== ==========================================================================
 List        Woken when
@@ -326,10 +330,17 @@ Engine state        Work
 ``ENGINE_LOAD``     load its SLBA and bytes left
 =================== ============================================================
 
-Parked walks take their turn with answers, wakes and replays. The set of parked
-walks that can be woken is registered, so the event choice sees one more flop
-input. While no parked walk can be woken the events are chosen as without
-lists.
+A parked walk that can be woken is taken in the walk turn after a replay, in a
+replay turn with no replay waiting, and in any cycle in which no answer or replay
+waits and no list could be woken in the cycle before. The set of walks that can
+be woken is registered, and the choice is made from flops and the replay port
+alone, so it stays off the wake choice. While no parked walk can be woken the
+events are chosen as without lists.
+
+The slot choice uses copies of ``slot_free`` and ``drive_full`` registered a cycle
+late, to keep the walker's flops off the wake choice. A start reaches these
+copies before the next slot choice, because the engine makes its slot choices at
+least three cycles apart.
 
 Replay
 ------
@@ -408,7 +419,7 @@ latency up to 40 cycles, tag returns up to 2,000 cycles), run on the read-only
 build at commit 264d7ac, whose RTL is that of f44da44, the splitter cut 6,762
 commands in 57,568 cycles. That is about one command per 8.5 cycles against the
 one per 49 cycles needed at 28 GB/s of 4 KiB commands. The RTL of commit df5af38
-took 58,318 cycles for the same test, and the RTL of commit 0699e00, which has
+took 58,318 cycles for the same test, and the RTL of commit d7a3257, which has
 the SGL path, took 57,568 cycles for the same 6,762 commands.
 
 A request with a list costs the engine three states per element beyond those of
@@ -417,14 +428,16 @@ element is ready, and one more lookup per segment. In the ``split_sgl_throughput
 test (4 KiB Data Blocks on separate 4 KiB pages, segments of 32 descriptors,
 eight drives, ATC latency up to 8 cycles, no back-pressure, elements of a
 segment ready 1 to 2 cycles apart in the harness's walker), run by
-``dv/unit/split/run.sh`` at commit 0699e00 in both builds, the splitter handled
-8,448 elements in 69,796 cycles, about one element per 8.3 cycles against the
+``dv/unit/split/run.sh`` at commit d7a3257 in both builds, the splitter handled
+8,448 elements in 69,010 cycles, about one element per 8.2 cycles against the
 one per 49 cycles needed.
 
 Synthesis
 ---------
 
-The figures below predate the SGL path, which has not been synthesized.
+The figures below predate the SGL path. The SGL path has not been run through
+``make synth`` or ``make synth-units``, because the top does not yet connect the
+splitter's walker port.
 
 ``make synth`` of commit d39aad5, the release RTL, meets the clock with a worst
 slack of +225 ps in the read-only build and +195 ps in the read-write build, with

@@ -99,8 +99,8 @@ module vgd_split_lists
     wake_any = !waking && wake_ready != '0;
   end
 
-  // the first ready list from the pointer on, else the first ready list: two priority picks in
-  // parallel, each an isolated lowest bit and an OR-tree encoder, in place of a chain over the lists
+  // first ready list from the pointer on, else the first ready list; both are picked in parallel
+  // to avoid a priority chain over the lists
   logic [LIST_ROWS-1:0] ready_after;
   logic [LIST_ROWS-1:0] lowest_after;
   logic [LIST_ROWS-1:0] lowest_any;
