@@ -23,19 +23,7 @@ if grep -Eq '^(z|latch) ' "$folder/synth/ref.findings"; then
 fi
 
 # The netlist must agree with the reference whatever an x of the reference holds (golden_x: free).
-# The units below still read past the end of an array whose size is not a power of two, so there an
-# x may take any value that serves (golden_x: dont_care); each gives its reason in the log.
 golden_x=free
-dont_care_reason=
-case $unit in
-  vgd_split)
-    dont_care_reason="vgd_split_lists reads list_head, list_tail, wake_ready and list_busy past their 11 entries"
-    ;;
-esac
-if [ -n "$dont_care_reason" ]; then
-  golden_x=dont_care
-  echo "$build/$unit: golden_x dont_care, because $dont_care_reason"
-fi
 
 # eqcheck refuses links and inputs in its working folder
 rm -rf "$work"

@@ -7,7 +7,7 @@ ELAB_CMD = $(GATESYN) lint --top vgd_top --rules chip --no-latches --blackbox vg
 
 # warning kinds accepted in the check's log, with their reasons in README.rst;
 # prints the warnings of any other kind, and succeeds only when there are some
-ELAB_ACCEPTED := SV-276 SV-258
+ELAB_ACCEPTED := SV-258
 ELAB_OTHER_WARNINGS = grep -E '^Warning: \[' $(1) | grep -vE '^Warning: \[($(subst $(eval) ,|,$(strip $(ELAB_ACCEPTED))))\]'
 
 # the flow tools of the CI targets, checked by .ci/run before it starts
