@@ -631,13 +631,10 @@ multiplexer that loads a register only when another arm is selected. Neither
 reaches a register or an output, so neither fails the check. ``vgd_up_port``
 holds both kinds and passed the strict check (section Array reads in range).
 
-``vgd_split`` alone is checked with the looser rule, under which the netlist may
-take any value where the reference is unknown, and its result is marked
-``equal (x free)``. Its wait lists in ``vgd_split_lists.sv`` read ``list_head``,
-``list_tail``, ``wake_ready`` and ``list_busy``, arrays of 11 entries, with
-four-bit indexes that the elaboration check cannot bound. They remain the only
-such reads until the splitter's change to its wait lists, after which the
-splitter takes the strict rule too.
+Every unit is checked with the strict rule. The splitter's wait lists in
+``vgd_split_lists.sv``, the last reads that could pass the end of their arrays,
+now sit in 16 rows for their twelve lists, and the rows above the last list are
+never woken.
 
 In the release RTL (commit d39aad5) every unit but ``vgd_regs`` and
 ``vgd_pwr`` was checked with the looser rule. Reads past the end of an array

@@ -201,18 +201,14 @@ Timing and layout:
   12%, 20% and 30% utilization, because their pins do not fit on the edge of a
   die at the default 40%. `vgd_inb` is laid out at 32%, because at 40% global
   routing overflowed beside its generation RAMs.
-- The elaboration check accepts two kinds of warning. The splitter's wait lists
-  (`vgd_split_lists`) read four arrays of 11 entries (`list_head`, `list_tail`,
-  `wake_ready` and `list_busy`) with four-bit indexes that can pass their end.
-  They are the only such reads left, until the splitter's change to its wait
-  lists, and on commit 127fce4 `make elab` flags no other. The clock-gate
-  enables come from registers of the same edge, which the check flags because
-  it reads the clock-gate wrapper as a black box, whose latch holds the enable
-  while the clock is high.
-- The equivalence check of the routed `vgd_split` lets the netlist take any
-  value where the RTL is unknown, because of those four reads. Every other unit
-  is checked strictly: the netlist must agree with the RTL whatever its unknown
-  values hold (Synthesis, section Checks). The layouts and checks in Measured
+- The elaboration check accepts one kind of warning. The clock-gate enables
+  come from registers of the same edge, which the check flags because it reads
+  the clock-gate wrapper as a black box, whose latch holds the enable while the
+  clock is high. No array read can pass its end: the splitter's twelve wait
+  lists sit in 16 rows, and every other such read is guarded by its index's
+  range.
+- The equivalence check of every routed unit is strict: the netlist must agree
+  with the RTL whatever its unknown values hold (Synthesis, section Checks). The layouts and checks in Measured
   results are of the release RTL, where 19 of the 21 checks needed the looser
   rule. On the RTL with its other array reads in range, only `vgd_up_port` and
   `vgd_ring` of the read-only build have been laid out and checked strictly.
