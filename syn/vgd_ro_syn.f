@@ -14,6 +14,7 @@
 ../rtl/if/vgd_stats_if.sv
 ../rtl/if/vgd_contain_if.sv
 ../rtl/if/vgd_read_xlate_if.sv
+../rtl/if/vgd_sgl_if.sv
 vgd_clock_gate_asap7.sv
 ../rtl/lib/vgd_reset_reg.sv
 ../rtl/lib/vgd_fifo.sv
@@ -25,6 +26,7 @@ vgd_clock_gate_asap7.sv
 -F ../rtl/rcv/rcv.f
 -F ../rtl/ring/ring.f
 -F ../rtl/split/split.f
+-F ../rtl/sgl/sgl.f
 -F ../rtl/atc/atc.f
 -F ../rtl/ats/ats.f
 -F ../rtl/sub/sub.f
