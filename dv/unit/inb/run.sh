@@ -33,14 +33,35 @@ for variant in $variants; do
   fi
   timeout 900 "$build/obj_$variant/tb_inb" >"$log" 2>&1
   status=$?
-  sed -E -n "s/^(PASS|FAIL) /\1 $prefix/p; /^     /p" "$log"
+
+  # The simulator prints an assertion's message before the result line of the test that it
+  # stopped, so each message is moved under the next result.
+  awk -v prefix="$prefix" '
+    /Verilog \$stop/ { next }
+    /%Error/ { held = held "     " $0 "\n"; next }
+    /^(PASS|FAIL) / { print $1 " " prefix substr($0, 6); printf "%s", held; held = ""; next }
+    /^     / { print }
+  ' "$log"
   passed=$((passed + $(grep -c '^PASS ' "$log")))
   failed=$((failed + $(grep -c '^FAIL ' "$log")))
+
+  # messages after the last result belong to no test
+  trailing=$(awk '
+    /^(PASS|FAIL) / { held = ""; next }
+    /%Error/ && !/Verilog \$stop/ { held = held "     " $0 "\n" }
+    END { printf "%s", held }
+  ' "$log")
+  run_failure=""
   if [ $status -ne 0 ] && [ $status -ne 1 ]; then
-    echo "FAIL ${prefix}inb_run exited with status $status"
-    failed=$((failed + 1))
+    run_failure="exited with status $status"
   elif ! grep -qE '^[0-9]+ passed, [0-9]+ failed$' "$log"; then
-    echo "FAIL ${prefix}inb_run ended without its summary"
+    run_failure="ended without its summary"
+  elif [ -n "$trailing" ]; then
+    run_failure="reported an error after its last result"
+  fi
+  if [ -n "$run_failure" ]; then
+    echo "FAIL ${prefix}inb_run $run_failure"
+    [ -z "$trailing" ] || echo "$trailing"
     failed=$((failed + 1))
   fi
 done

@@ -274,6 +274,19 @@ class Bench {
     if (errors.size() < 8) errors.push_back("cycle " + std::to_string(cycle) + ": " + what);
   }
 
+  // The simulator ignores later assertion failures while gotFinish is set, so both flags are
+  // cleared once the failure is recorded. Its own message names the assertion.
+  void rising_edge() {
+    dut->clk = 1;
+    dut->eval();
+    VerilatedContext* context = Verilated::threadContextp();
+    if (context->gotError()) {
+      fail("assertion failed in the checker");
+      context->gotError(false);
+      context->gotFinish(false);
+    }
+  }
+
   // translation agent view: page base of a virtual page
   static uint64_t page_base(uint32_t pasid, uint64_t vpn, int size) {
     int shift = size == 1 ? 4 : size == 2 ? 9 : 0;
@@ -379,8 +392,7 @@ class Bench {
       dut->clk = 0;
       dut->eval();
       if (i > 1) check_quiet();
-      dut->clk = 1;
-      dut->eval();
+      rising_edge();
       cycle++;
     }
   }
@@ -870,8 +882,7 @@ class Bench {
     dut->eval();
     sample();
     if (on_cycle) on_cycle();
-    dut->clk = 1;
-    dut->eval();
+    rising_edge();
     cycle++;
     contained_prev = contained;
     if (rng.chance(1)) current_epoch = rng.below(4);
@@ -2313,6 +2324,7 @@ void test_power_up(Bench& b) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  Verilated::threadContextp()->fatalOnError(false);
   int passed = 0, failed = 0;
   auto run = [&](const std::string& name, const Test& test, const std::string& note = "") {
     Bench b(0x5eed);
