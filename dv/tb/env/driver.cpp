@@ -1,9 +1,8 @@
 #include "driver.h"
 
-#include <cstdio>
-
 #include "agent_model.h"
 #include "drive.h"
+#include "hex.h"
 #include "mem.h"
 #include "scoreboard.h"
 
@@ -17,12 +16,6 @@ constexpr uint32_t kRegHbmBaseLo = 0x0018;
 constexpr uint32_t kRegHbmBaseHi = 0x001c;
 constexpr uint32_t kRegHbmLimitLo = 0x0020;
 constexpr uint32_t kRegHbmLimitHi = 0x0024;
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
 
 }  // namespace
 

@@ -6,6 +6,7 @@
 #include "Vvgd_top.h"
 #include "agent_model.h"
 #include "drive.h"
+#include "hex.h"
 #include "link.h"
 #include "lite.h"
 #include "mem.h"
@@ -39,12 +40,6 @@ AxiMasterPins up_pins(Vvgd_top& d) {
                        &d.m_up_araddr,  &d.m_up_arlen,   &d.m_up_arsize,  &d.m_up_arburst, &d.m_up_aruser,
                        &d.m_up_rvalid,  &d.m_up_rready,  &d.m_up_rid,     &d.m_up_rdata,   &d.m_up_rresp,
                        &d.m_up_rlast};
-}
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
 }
 
 }  // namespace

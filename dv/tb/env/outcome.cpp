@@ -1,23 +1,17 @@
 #include "outcome.h"
 
 #include <algorithm>
-#include <cstdio>
 
 #include "drive.h"
 #include "driver.h"
 #include "env.h"
+#include "hex.h"
 #include "mem.h"
 #include "scoreboard.h"
 
 namespace vgd {
 
 namespace {
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
 
 constexpr unsigned kGenerations = 64;
 

@@ -1,18 +1,13 @@
 #include "scoreboard.h"
 
 #include <algorithm>
-#include <cstdio>
 #include <stdexcept>
+
+#include "hex.h"
 
 namespace vgd {
 
 namespace {
-
-std::string hex(uint64_t value) {
-  char buffer[24];
-  std::snprintf(buffer, sizeof buffer, "0x%llx", static_cast<unsigned long long>(value));
-  return buffer;
-}
 
 uint64_t little(const uint8_t* bytes, unsigned width) {
   uint64_t value = 0;

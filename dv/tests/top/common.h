@@ -12,6 +12,7 @@
 #include "drive.h"
 #include "driver.h"
 #include "env.h"
+#include "hex.h"
 #include "link.h"
 #include "lite.h"
 #include "mem.h"
@@ -50,12 +51,6 @@ inline uint32_t ring_head_reg(unsigned ring) { return 0x1000 + 0x40 * ring + 0x1
 inline uint32_t ring_ctrl_reg(unsigned ring) { return 0x1000 + 0x40 * ring + 0x18; }
 inline uint32_t doorbell_reg(unsigned ring) { return 0x2000 + 4 * ring; }
 inline uint32_t mailbox_reg(unsigned drive, uint32_t offset) { return 0x4000 + 0x80 * drive + offset; }
-
-inline std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
 
 inline Descriptor read_descriptor(unsigned drive, uint32_t nsid, uint64_t slba, uint16_t nlb, uint64_t dst,
                                   uint64_t cpl, uint16_t tag, uint32_t pasid, bool irq = false) {
