@@ -14,7 +14,7 @@ include tools/pnr.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang test soak coverage elab mutants synth synth-ro synth-units pnr pnr-unit pnr-report pnr-equivalence pnr-equivalence-unit pnr-route-checks clean
+.PHONY: all lint lint-verilator lint-slang test soak coverage elab mutants synth synth-ro synth-rw synth-units pnr pnr-unit pnr-report pnr-equivalence pnr-equivalence-unit pnr-route-checks clean
 
 all: lint test elab
 
@@ -62,9 +62,12 @@ synth:
 	$(SYNTH_CMD_RO)
 	$(SYNTH_CMD_RW)
 
-# the read-only build alone, for the gate-level checks
+# one build alone, for the gate-level checks
 synth-ro:
 	$(SYNTH_CMD_RO)
+
+synth-rw:
+	$(SYNTH_CMD_RW)
 
 synth-units:
 	$(SYNTH_CMD_UNITS)
