@@ -1,13 +1,36 @@
 #!/usr/bin/env bash
-# top-level testbench on the synthesized read-only netlist, through the
-# simulator's Verilator front end: build into build/gate_sim and run one test
-# (example_descriptor, seed 1, unless given)
+# top-level testbench on a synthesized netlist, through the simulator's Verilator front end
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=${GATE_BUILD:-$root/build/gate_sim}
-test=${1:-example_descriptor}
-seed=${2:-1}
-netlist=${GATE_NETLIST:-$root/build/synth/vgd_ro/vgd_top.v}
+gate_build=${GATE_BUILD:-ro}
+
+fail() {
+  echo "FAIL $*"
+  echo "0 passed, 1 failed"
+  exit 1
+}
+
+case "$gate_build" in
+  ro)
+    default_test=example_descriptor
+    default_seed=1
+    write_path=0
+    checkers=$root/dv/gate/checkers.f
+    synth_target=synth-ro
+    ;;
+  rw)
+    default_test=write_example
+    default_seed=501
+    write_path=1
+    checkers=$root/dv/gate/checkers_rw.f
+    synth_target=synth-rw
+    ;;
+  *) fail "GATE_BUILD is $gate_build, not ro or rw" ;;
+esac
+build=${GATE_DIR:-$root/build/gate_sim/$gate_build}
+test=${1:-$default_test}
+seed=${2:-$default_seed}
+netlist=${GATE_NETLIST:-$root/build/synth/vgd_$gate_build/vgd_top.v}
 cells=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/stdcell
 mkdir -p "$build"
 cd "$root"
@@ -17,13 +40,7 @@ export JOBS=${JOBS:-2}
 source "$root/dv/common/verilator_flags.sh"
 POPPY=${POPPY:-poppy}
 
-fail() {
-  echo "FAIL $*"
-  echo "0 passed, 1 failed"
-  exit 1
-}
-
-[ -e "$netlist" ] || fail "netlist ${netlist#"$root"/} is missing (make synth-ro)"
+[ -e "$netlist" ] || fail "netlist ${netlist#"$root"/} is missing (make $synth_target)"
 models=("$cells"/asap7sc7p5t_*_RVT_TT_*.v)
 [ "${#models[@]}" -eq 5 ] && [ -e "${models[0]}" ] || fail "cell models not found in $cells"
 
@@ -55,11 +72,11 @@ done
 # the netlist's own lint findings are not the testbench's
 VERILATOR_FLAGS="$VERILATOR_FLAGS -Wno-lint -Wno-style"
 
-echo "poppy verilate: building the gate-level testbench from ${netlist#"$root"/}"
+echo "poppy verilate: building the $gate_build gate-level testbench from ${netlist#"$root"/}"
 # shellcheck disable=SC2086
 if ! "$POPPY" verilate $VERILATOR_FLAGS --top-module vgd_top "$netlist" "${models[@]}" \
-    -F "$root/dv/macros/macros.f" -f "$root/dv/gate/checkers.f" \
-    -CFLAGS "-std=c++17 -DVGD_WRITE_PATH=0 $includes" \
+    -F "$root/dv/macros/macros.f" -f "$checkers" \
+    -CFLAGS "-std=c++17 -DVGD_WRITE_PATH=$write_path $includes" \
     --Mdir "$build/obj" -o vgd_top_tb "${sources[@]}" > "$build/build.log" 2>&1; then
   tail -n 40 "$build/build.log"
   fail "build, see ${build#"$root"/}/build.log"

@@ -11,11 +11,13 @@ sim-top:
 formal-sim:
 	@POPPY=$(POPPY) BUILD_DIR=$(BUILD)/formal_sim tools/run_formal_sim.sh
 
-# gate-level checks of the read-only netlist of make synth or make synth-ro
+# gate-level checks of the netlist of make synth, read-only unless GATE_BUILD=rw
+GATE_BUILD ?= ro
+
 .PHONY: gate-sim gate-reset
 
 gate-sim:
-	@POPPY=$(POPPY) tools/run_gate_sim.sh $(SIM_TEST) $(SIM_SEED)
+	@POPPY=$(POPPY) GATE_BUILD=$(GATE_BUILD) tools/run_gate_sim.sh $(SIM_TEST) $(SIM_SEED)
 
 gate-reset:
-	@POPPY=$(POPPY) tools/run_gate_reset.sh
+	@POPPY=$(POPPY) GATE_BUILD=$(GATE_BUILD) tools/run_gate_reset.sh
