@@ -2041,6 +2041,19 @@ kept in this run, so what ended them there was not read. In the read-only build
 it was the assertion above in the first run, which stopped in the same test, and
 the read-write build was read in neither run.
 
+The inbound testbench now records a failed assertion of its bound checker as a
+failure of the test that is running, and its ``run.sh`` prints the simulator's
+message under that test's result line. A copy of the tree with an assertion added
+to the checker that fails at the first B response (a deliberate test fault, not
+committed) printed ``FAIL decode_errors cycle 12: assertion failed in the
+checker`` followed by the message, where the script before the change printed
+only ``FAIL inb_run ended without its summary``. m47 and m50 were then run on
+commit ddae7a2 with
+``dv/mutants/run.sh --ids "m47 m50" --jobs 1 --wall 900 --keep``, which printed
+``2 passed, 0 failed``. m47 was killed by ``random_power_up_3`` with the message
+of the assertion at line 147, and m50 by ``miss_fill`` (``ticket reused before
+its fill``, in the cycle in which the assertion at line 225 failed).
+
 The results below are older than the run of ``8000bb8`` and are a record of the
 commits named.
 

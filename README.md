@@ -274,9 +274,6 @@ Verification:
   two entries has not been run since (Protocol models, section State-space reductions).
 - Mutants m24 and m37 are waived as equivalent by reading the RTL, and no
   equivalence proof was run for them.
-- The inbound unit testbench's script prints only result lines, so a mutant that
-  an assertion kills there is reported as a testbench that ended without its
-  summary.
 - The proofs run against a limit of 280 s each (900 s for staging). On two
   CPUs shared with other builds, two reorder buffer proofs reached it in one
   run and passed alone in 75 s and 68 s.
