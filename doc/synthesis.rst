@@ -909,18 +909,22 @@ equal to their references, with unknown reference values left free, for every un
 Gate-level checks
 -----------------
 
-Two targets run the flattened read-only netlist that ``make synth`` writes to
-``build/synth/vgd_ro/vgd_top.v``. ``make synth-ro`` synthesizes that build alone.
-Both read the platform's RVT cell models of ASAP7 and the macro models of
-``dv/macros``. The bound checkers of ``rtl/checkers.f`` name signals inside the
-units, so neither target reads them.
+Two targets run a flattened netlist that ``make synth`` writes, the read-only one
+(``build/synth/vgd_ro/vgd_top.v``) by default and the read-write one
+(``build/synth/vgd_rw/vgd_top.v``) with ``GATE_BUILD=rw``. ``make synth-ro`` and
+``make synth-rw`` synthesize one build alone. Both targets read the platform's RVT
+cell models of ASAP7 and the macro models of ``dv/macros``. The bound checkers of
+``rtl/checkers.f`` and ``rtl/checkers_rw.f`` name signals inside the units, so
+neither target reads them.
 
 ===================== ====================================== ===============================================
 Target                Testbench                              Run
 ===================== ====================================== ===============================================
-``make gate-sim``     the top-level C++ environment of       one test, ``example_descriptor`` with seed 1
-                      ``dv/tb``                              unless ``SIM_TEST`` and ``SIM_SEED`` are given,
-                                                             in two states from random register values
+``make gate-sim``     the top-level C++ environment of       one test, ``example_descriptor`` with seed 1 on
+                      ``dv/tb``                              the read-only netlist and ``write_example`` with
+                                                             seed 501 on the read-write one, unless
+                                                             ``SIM_TEST`` and ``SIM_SEED`` are given, in two
+                                                             states from random register values
 ``make gate-reset``   ``dv/gate/vgd_gate_reset_tb.sv``       a reset from unknown values in four states,
                                                              with the cell models' timing paths and checks off
 ===================== ====================================== ===============================================
@@ -928,11 +932,12 @@ Target                Testbench                              Run
 In ``make gate-sim`` the scoreboard, the reference model and the environment's
 protocol checks run as they do on the RTL. The port checker ``vgd_top_checker``
 is bound to the netlist through ``dv/gate/checkers.f``, with ``WRITE_PATH`` given
-as 0 because a netlist has no parameters. The power monitor of ``dv/checkers``
-reads the clock-gate enables inside the design and is left out, and so are the
-test files that read signals inside the design (``power.cpp``,
-``power_ports.cpp``, ``recovery_fixes.cpp``, ``reset.cpp`` and ``wakes.cpp``).
-Their tests cannot run on a netlist.
+as 0, or through ``dv/gate/checkers_rw.f`` with 1, because a netlist has no
+parameters. The environment is compiled for the build of the netlist. The power
+monitor of ``dv/checkers`` reads the clock-gate enables inside the design and is
+left out, and so are the test files that read signals inside the design
+(``power.cpp``, ``power_ports.cpp``, ``recovery_fixes.cpp``, ``reset.cpp`` and
+``wakes.cpp``). Their tests cannot run on a netlist.
 
 ``make gate-reset`` holds every input at an idle value (valids, addresses and
 data at zero, every ready input and ``qreqn`` high) and ``rst_n`` low for 16
@@ -952,14 +957,32 @@ no control output is unknown before the first clock edge, because the run would
 then not have started from unknown values. The ready inputs are high so that an
 unknown valid output meets a ready during the first reset cycles.
 
-Both targets passed on the read-only netlist that ``make synth`` made of commit
-d39aad5, whose RTL is that of the release (section Final RTL, 791,363 cells).
-``make gate-sim`` ran ``example_descriptor`` with seed 1 for 6,424 cycles and
-394,742 checks. ``make gate-reset`` found 29 of the 30 control outputs unknown
-before R0, and none unknown or off its reset value in the 39 cycles it checked
-from R4. The targets had also passed on the netlist of commit f44da44, with the
-same cycle and check counts for ``make gate-sim``. The runs below are a record
-of earlier commits.
+Both targets passed on both netlists that ``make synth`` (``SYNTH_THREADS=2``,
+8 minutes 14 seconds for the two builds) made of commit cb03746, whose RTL is that
+of d39aad5 and the release. The netlists have the cells, flops and slacks of
+section Final RTL. The testbench was that of commit ddae7a2.
+
+===================== ============================================ ============================================
+Target                Read-only netlist (791,363 cells)            Read-write netlist (968,170 cells)
+===================== ============================================ ============================================
+``make gate-sim``     passed: ``example_descriptor`` seed 1,       passed: ``write_example`` seed 501,
+                      6,424 cycles, 394,742 checks                 8,788 cycles, 569 checks
+``make gate-reset``   passed: 29 of 30 control outputs unknown     passed: 30 of 30 control outputs unknown
+                      before R0, and none unknown or off its       before R0, and none unknown or off its
+                      reset value in the 39 cycles from R4         reset value in the 39 cycles from R4
+===================== ============================================ ============================================
+
+``dv/run_top.sh``, the top-level part of ``make test``, gives the same cycle and
+check counts for both tests on the RTL of cb03746. ``write_example``
+is the example descriptor of the interface specification as a WRITE of 256
+blocks, whose 131,072 bytes the drive model reads through ``s_axi`` and writes to
+its media. The scoreboard counts the comparison of a WRITE request's media with
+its source reads as one check, and three checks for every byte that a READ lands
+in memory, so the WRITE test counts far fewer checks.
+
+The read-only figures are the same as on the netlist that ``make synth`` made of
+commit d39aad5 and, for ``make gate-sim``, of commit f44da44. The runs below are a
+record of earlier commits.
 
 The targets were first run on the netlist of commit 7be5f41, whose RTL
 registered the reset at the block's port only. There ``make gate-sim`` passed and
@@ -985,6 +1008,14 @@ fault, not committed) failed ``example_descriptor`` on the scoreboard's data che
 checked edge at R0 (parameter ``FIRST_CHECKED`` at 0) reported ten unknown
 control outputs after R0 and nine after R1, and none from R2 on.
 
+Two more probes were run on copies of the read-write netlist of commit cb03746,
+each with a deliberate test fault that was not committed. With ``s_axi_rdata[5]``
+inverted, ``write_example`` failed in cycle 2,242, when the drive model read a
+submission entry with bit 5 of its first dword set (``SQE dword 0 low half 0x21,
+want 0x1``). With the D input of the block's reset register ``u_reset`` tied
+high, ``make gate-reset`` found 28 of the 30 control outputs unknown in each of
+the 39 cycles from R4 and failed.
+
 What was not run
 ----------------
 
@@ -995,6 +1026,5 @@ build. Hold and the fast corner were timed only in the unit layouts, and the who
 block was not laid out. That the read-only build is unchanged by the write
 path was checked by flop counts and timing only. An equivalence check of the
 ATC's read-only build did not decide within 1,318 s (recorded with commit
-bfba24a, before the registered reset). The gate-level checks ran on the read-only netlist only,
-one test on it, with the cell models' timing off and no SDF, and the
-read-write netlist was not simulated.
+bfba24a, before the registered reset). The gate-level checks ran one test on each
+netlist, with the cell models' timing off and no SDF.

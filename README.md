@@ -119,8 +119,8 @@ CPUs).
 | `make soak` | the random top-level tests of `dv/tests/top/soak.list` over 50 new seeds each (outside CI) |
 | `make model` | the Murphi protocol models (outside CI; needs the Debian package rumur) |
 | `make formal-sim`, `make sim-top` | the formal properties as concurrent SVA, and one top-level test, on the project's simulator (outside CI) |
-| `make synth`, `make synth-ro`, `make synth-units` | synthesis of both builds, of the read-only build, or of the read-only build unit by unit, at the slow corner (outside CI) |
-| `make gate-sim`, `make gate-reset` | one top-level test, and a reset from unknown values, on the read-only netlist (outside CI) |
+| `make synth`, `make synth-ro`, `make synth-rw`, `make synth-units` | synthesis of both builds, of one of them, or of the read-only build unit by unit, at the slow corner (outside CI) |
+| `make gate-sim`, `make gate-reset` | one top-level test, and a reset from unknown values, on the read-only netlist, or on the read-write one with `GATE_BUILD=rw` (outside CI) |
 | `make pnr`, `make pnr-unit`, `make pnr-report` | placement and routing of every unit of both builds at WC and BC, of one unit, and the results table (outside CI) |
 | `make pnr-equivalence`, `make pnr-equivalence-unit` | the equivalence check of each routed unit netlist, or of one, against its RTL (outside CI) |
 
@@ -148,6 +148,8 @@ documents, scripts and the layout settings only.
 | routed unit netlists against their RTL | every unit equal | 21 of 21 equal | `make pnr-equivalence-unit` |
 | synthesized read-only netlist | one top-level test passes | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks | `make gate-sim` |
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | passed, 29 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
+| synthesized read-write netlist | one top-level test passes | `write_example` seed 501 (a WRITE descriptor) passed, 8,788 cycles, 569 checks | `make gate-sim GATE_BUILD=rw` |
+| reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,015 of 1,017), branch 99.9% (1,558 of 1,560); 96 of 100 cover points hit, the other four listed | `make coverage` |
 | formal proofs | every property | 19 of 19 proved | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 51 rows: 48 killed, 1 proved equivalent, 2 waived | `make mutants` |
@@ -157,8 +159,11 @@ documents, scripts and the layout settings only.
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
 `.ci/run` come from the CI runs of commit cf8a2a6 on clean clones with an empty
-home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis, the gate-level checks and the
+home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis and the
 soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 0dd144f. The
+gate-level checks of both builds ran on the netlists that `make synth` made of
+commit cb03746, whose RTL is that of d39aad5, with the testbench of commit
+ddae7a2. The read-only figures repeat those measured on d39aad5. The
 inbound router was laid out on c912ac1, and every other unit's layout of the
 release RTL comes from an earlier commit whose RTL of that unit is unchanged
 (Synthesis, section Layout). The throughput figures come from a 30,000-cycle
@@ -214,8 +219,10 @@ Timing and layout:
 - That the read-only build is unchanged by the write path was checked by flop
   counts and timing only. An equivalence check of the read-only ATC did not
   decide within 1,318 s.
-- The gate-level checks run the read-only netlist only, without cell timing,
-  and `make gate-sim` runs one test without the power monitor.
+- The gate-level checks run without cell timing, and `make gate-sim` runs one
+  test on each netlist without the power monitor (`example_descriptor` on the
+  read-only one, the WRITE test `write_example` on the read-write one). Both
+  checks passed on both netlists of commit cb03746.
 
 Performance:
 
