@@ -37,7 +37,10 @@ module vgd_atc
   vgd_reset_reg u_reset (
       .clk(clk),
       .rst_in_n(rst_n),
-      .rst_out_n(unit_rst_n)
+      .rst_out_n(unit_rst_n),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .running()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   localparam int unsigned COUNT_W = 16;

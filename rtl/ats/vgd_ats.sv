@@ -33,7 +33,10 @@ module vgd_ats
   vgd_reset_reg u_reset (
       .clk(clk),
       .rst_in_n(rst_n),
-      .rst_out_n(unit_rst_n)
+      .rst_out_n(unit_rst_n),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .running()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   logic prg_timeout;

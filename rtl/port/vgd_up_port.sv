@@ -76,14 +76,9 @@ module vgd_up_port
   vgd_reset_reg u_reset (
       .clk(clk),
       .rst_in_n(rst_n),
-      .rst_out_n(unit_rst_n)
+      .rst_out_n(unit_rst_n),
+      .running(running)
   );
-
-  // set at the first edge out of reset, so that no ready is high until then
-  always_ff @(posedge clk) begin
-    if (!unit_rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
 
   // write clients
   assign aw_valid = {sub_wr.aw_valid, cpl_wr.aw_valid, inb_wr.aw_valid};

@@ -86,11 +86,13 @@ module vgd_pwr
     output logic m_up_rready
 );
   logic unit_rst_n;
+  logic running;
 
   vgd_reset_reg u_reset (
       .clk(clk),
       .rst_in_n(rst_n),
-      .rst_out_n(unit_rst_n)
+      .rst_out_n(unit_rst_n),
+      .running(running)
   );
 
   // unit order
@@ -114,7 +116,6 @@ module vgd_pwr
   logic [UNITS-1:0] enable_next;
   logic             stop_next;
   logic             flush_next;
-  logic             running;
 
   // both master ports share one gate
   always_comb begin
@@ -181,13 +182,8 @@ module vgd_pwr
     end
   end
 
-  // the gates are open in reset, so the readies are held low until the first cycle after it
-  always_ff @(posedge clk) begin
-    if (!unit_rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
-
-  // input readies, low while the unit behind the port is gated
+  // input readies, low while the unit behind the port is gated, and until the first cycle
+  // after reset, because the gates are open in reset
   assign s_axil_awready = unit_s_axil_awready && unit_enable[UNIT_REGS] && running;
   assign s_axil_wready = unit_s_axil_wready && unit_enable[UNIT_REGS] && running;
   assign s_axil_arready = unit_s_axil_arready && unit_enable[UNIT_REGS] && running;

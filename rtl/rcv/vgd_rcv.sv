@@ -19,11 +19,13 @@ module vgd_rcv
     output logic idle
 );
   logic unit_rst_n;
+  logic running;
 
   vgd_reset_reg u_reset (
       .clk(clk),
       .rst_in_n(rst_n),
-      .rst_out_n(unit_rst_n)
+      .rst_out_n(unit_rst_n),
+      .running(running)
   );
 
   // one bit above the 32-bit timeout, so an age is never read before it wraps
@@ -51,14 +53,6 @@ module vgd_rcv
   always_ff @(posedge clk) begin
     if (!unit_rst_n) now <= '0;
     else now <= now + 1'b1;
-  end
-
-  // the sinks are always ready outside reset
-  logic running;
-
-  always_ff @(posedge clk) begin
-    if (!unit_rst_n) running <= 1'b0;
-    else running <= 1'b1;
   end
 
   // monitored events

@@ -40,11 +40,13 @@ module vgd_regs
     output logic idle
 );
   logic unit_rst_n;
+  logic running;
 
   vgd_reset_reg u_reset (
       .clk(clk),
       .rst_in_n(rst_n),
-      .rst_out_n(unit_rst_n)
+      .rst_out_n(unit_rst_n),
+      .running(running)
   );
 
   localparam int unsigned RINGS_PER_GROUP = NUM_RINGS / NUM_GROUPS;
@@ -112,14 +114,8 @@ module vgd_regs
   logic write_apply;
   logic [RING_W-1:0] write_ring;
   logic [DRIVE_W-1:0] write_drive;
-  logic running;
 
   // readies are held low until the first cycle after reset
-  always_ff @(posedge clk) begin
-    if (!unit_rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
-
   assign s_axil_awready = running && !aw_held;
   assign s_axil_wready  = running && !w_held;
   assign s_axil_bvalid  = b_valid;

@@ -18,11 +18,13 @@ module vgd_ring
     output logic idle
 );
   logic unit_rst_n;
+  logic running;
 
   vgd_reset_reg u_reset (
       .clk(clk),
       .rst_in_n(rst_n),
-      .rst_out_n(unit_rst_n)
+      .rst_out_n(unit_rst_n),
+      .running(running)
   );
 
   localparam int unsigned BUFFERS = 2 * DESC_READS;
@@ -58,14 +60,6 @@ module vgd_ring
   logic grant_rewind;
   logic [NUM_RINGS-1:0] rewind;
   logic [NUM_RINGS-1:0] halt_set;
-
-  // halt sink, ready from the first cycle after reset
-  logic running;
-
-  always_ff @(posedge clk) begin
-    if (!unit_rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
 
   // rid pool
   logic init_done;

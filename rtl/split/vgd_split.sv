@@ -25,21 +25,17 @@ module vgd_split
     output logic idle
 );
   logic unit_rst_n;
+  logic running;
 
   vgd_reset_reg u_reset (
       .clk(clk),
       .rst_in_n(rst_n),
-      .rst_out_n(unit_rst_n)
+      .rst_out_n(unit_rst_n),
+      .running(running)
   );
 
-  logic running;
   logic tags_ready;
   engine_e state;
-
-  always_ff @(posedge clk) begin
-    if (!unit_rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
 
   // request context by rid, lookup rows by entry, and the range of every tag
   // writes land a cycle late without forwarding. an entry written here next reaches a read

@@ -16,11 +16,13 @@ module vgd_sub
     output logic idle
 );
   logic unit_rst_n;
+  logic running;
 
   vgd_reset_reg u_reset (
       .clk(clk),
       .rst_in_n(rst_n),
-      .rst_out_n(unit_rst_n)
+      .rst_out_n(unit_rst_n),
+      .running(running)
   );
 
   localparam int unsigned SQ_ROWS = NUM_DRIVES * SQ_DEPTH / 2;
@@ -30,7 +32,6 @@ module vgd_sub
   localparam int unsigned PAGE_INDEX_W = WINDOW_SHIFT - PAGE_SHIFT;
   localparam int unsigned HELD_W = SQ_IDX_W + 1;
 
-  logic running;
   logic [NUM_DRIVES-1:0] drive_enable;
   logic [SQ_IDX_W-1:0] depth_m1[NUM_DRIVES];
 
@@ -52,11 +53,6 @@ module vgd_sub
   command_t cmd;
   sq_head_t head_msg;
   admin_sqe_t admin_msg;
-
-  always_ff @(posedge clk) begin
-    if (!unit_rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
 
   // reservations
   // ready is a function of the presented drive: the splitter offers a reservation for

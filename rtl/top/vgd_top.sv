@@ -195,7 +195,10 @@ module vgd_top
   vgd_reset_reg u_reset (
       .clk(clk),
       .rst_in_n(rst_n),
-      .rst_out_n(block_rst_n)
+      .rst_out_n(block_rst_n),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .running()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // channels
