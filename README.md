@@ -132,7 +132,9 @@ insertion delay (Synthesis, section Layout).
 ## Measured results
 
 The RTL of release 1.0 is that of commit d39aad5. Later commits change tests,
-documents, scripts and the layout settings only.
+documents, scripts and the layout settings, and commit e115f7f moves the flop
+that holds each unit's readies low after reset into the reset register wrapper,
+with the same logic. The figures below were measured before that commit.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
