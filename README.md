@@ -119,8 +119,8 @@ CPUs).
 | `make soak` | the random top-level tests of `dv/tests/top/soak.list` over 50 new seeds each (outside CI) |
 | `make model` | the Murphi protocol models (outside CI; needs the Debian package rumur) |
 | `make formal-sim`, `make sim-top` | the formal properties as concurrent SVA, and one top-level test, on the project's simulator (outside CI) |
-| `make synth`, `make synth-ro`, `make synth-units` | synthesis of both builds, of the read-only build, or of the read-only build unit by unit, at the slow corner (outside CI) |
-| `make gate-sim`, `make gate-reset` | one top-level test, and a reset from unknown values, on the read-only netlist (outside CI) |
+| `make synth`, `make synth-ro`, `make synth-rw`, `make synth-units` | synthesis of both builds, of one of them, or of the read-only build unit by unit, at the slow corner (outside CI) |
+| `make gate-sim`, `make gate-reset` | one top-level test, and a reset from unknown values, on the read-only netlist, or on the read-write one with `GATE_BUILD=rw` (outside CI) |
 | `make pnr`, `make pnr-unit`, `make pnr-report` | placement and routing of every unit of both builds at WC and BC, of one unit, and the results table (outside CI) |
 | `make pnr-equivalence`, `make pnr-equivalence-unit` | the equivalence check of each routed unit netlist, or of one, against its RTL (outside CI) |
 
@@ -133,8 +133,9 @@ insertion delay (Synthesis, section Layout).
 
 The RTL of release 1.0 is that of commit d39aad5, and the figures below are of
 that RTL. Later commits change tests, documents, scripts and the layout
-settings, and bring every array read but those of the splitter's wait lists in
-range (Known issues), with no change of behaviour.
+settings, bring every array read in range (Known issues), and move the flop
+that holds each unit's readies low after reset into the reset register wrapper
+(commit e115f7f), each with no change of behaviour.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -150,6 +151,8 @@ range (Known issues), with no change of behaviour.
 | routed unit netlists against their RTL | every unit equal | 21 of 21 equal, 19 of them with the netlist free to take any value where the RTL is unknown; on commit 127fce4 `vgd_up_port` and `vgd_ring` (read-only) equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
 | synthesized read-only netlist | one top-level test passes | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks | `make gate-sim` |
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | passed, 29 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
+| synthesized read-write netlist | one top-level test passes | `write_example` seed 501 (a WRITE descriptor) passed, 8,788 cycles, 569 checks | `make gate-sim GATE_BUILD=rw` |
+| reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,015 of 1,017), branch 99.9% (1,558 of 1,560); 96 of 100 cover points hit, the other four listed | `make coverage` |
 | formal proofs | every property | 19 of 19 proved | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 51 rows: 48 killed, 1 proved equivalent, 2 waived | `make mutants` |
@@ -159,8 +162,11 @@ range (Known issues), with no change of behaviour.
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
 `.ci/run` come from the CI runs of commit cf8a2a6 on clean clones with an empty
-home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis, the gate-level checks and the
+home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis and the
 soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 8ce0f28. The
+gate-level checks of both builds ran on the netlists that `make synth` made of
+commit cb03746, whose RTL is that of d39aad5, with the testbench of commit
+ddae7a2. The read-only figures repeat those measured on d39aad5. The
 inbound router was laid out on c912ac1, and every other unit's layout of the
 release RTL comes from an earlier commit whose RTL of that unit is unchanged
 (Synthesis, section Layout). The throughput figures come from a 30,000-cycle
@@ -219,8 +225,10 @@ Timing and layout:
 - That the read-only build is unchanged by the write path was checked by flop
   counts and timing only. An equivalence check of the read-only ATC did not
   decide within 1,318 s.
-- The gate-level checks run the read-only netlist only, without cell timing,
-  and `make gate-sim` runs one test without the power monitor.
+- The gate-level checks run without cell timing, and `make gate-sim` runs one
+  test on each netlist without the power monitor (`example_descriptor` on the
+  read-only one, the WRITE test `write_example` on the read-write one). Both
+  checks passed on both netlists of commit cb03746.
 
 Performance:
 
@@ -285,9 +293,6 @@ Verification:
   model-checked (Protocol models, section Pipeline model).
 - Mutants m24 and m37 are waived as equivalent by reading the RTL, and no
   equivalence proof was run for them.
-- The inbound unit testbench's script prints only result lines, so a mutant that
-  an assertion kills there is reported as a testbench that ended without its
-  summary.
 - The proofs run against a limit of 280 s each (900 s for staging). On two
   CPUs shared with other builds, two reorder buffer proofs reached it in one
   run and passed alone in 75 s and 68 s.
