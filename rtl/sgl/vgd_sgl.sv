@@ -22,13 +22,9 @@ module vgd_sgl
   vgd_reset_reg u_reset (
       .clk(clk),
       .rst_in_n(rst_n),
-      .rst_out_n(unit_rst_n)
+      .rst_out_n(unit_rst_n),
+      .running(running)
   );
-
-  always_ff @(posedge clk) begin
-    if (!unit_rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
 
   // slot registers
   logic [SGL_SLOTS-1:0] used;
