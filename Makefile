@@ -51,7 +51,7 @@ elab:
 	done
 
 mutants:
-	@dv/mutants/run.sh --wall 900 --units "regs ring split atc ats sub inb cpl port rcv pwr wrp"
+	@dv/mutants/run.sh --wall 900 --units "regs ring split sgl atc ats sub inb cpl port rcv pwr wrp"
 
 .PHONY: formal
 
