@@ -12,6 +12,7 @@ module vgd_formal_epoch
     input logic count_record,
     input logic count_read_lookup,
     input logic count_read_answer,
+    input logic count_walk,
 
     input logic               release_mem,
     input logic [EPOCH_W-1:0] release_mem_epoch,
@@ -23,6 +24,10 @@ module vgd_formal_epoch
     input logic [EPOCH_W-1:0] release_read_mem_epoch,
     input logic               release_read_up,
     input logic [EPOCH_W-1:0] release_read_up_epoch,
+    input logic               release_walk_mem,
+    input logic [EPOCH_W-1:0] release_walk_mem_epoch,
+    input logic               release_walk_up,
+    input logic [EPOCH_W-1:0] release_walk_up_epoch,
 
     input  logic                               advance,
     output logic [   EPOCH_W-1:0]              epoch,
@@ -36,7 +41,7 @@ module vgd_formal_epoch
     output logic [NUM_EPOCHS-1:0][MODEL_W-1:0] outstanding_next,
     output logic [NUM_EPOCHS-1:0][MODEL_W-1:0] read_outstanding_next,
     output logic [NUM_EPOCHS-1:0][        1:0] released,
-    output logic [NUM_EPOCHS-1:0][        1:0] read_released,
+    output logic [NUM_EPOCHS-1:0][        2:0] read_released,
     output logic [   EPOCH_W-1:0]              last_epoch,
     output logic                               last_advance,
     output logic                               last_running
@@ -52,6 +57,7 @@ module vgd_formal_epoch
       .count_record(count_record),
       .count_read_lookup(count_read_lookup),
       .count_read_answer(count_read_answer),
+      .count_walk(count_walk),
       .release_mem(release_mem),
       .release_mem_epoch(release_mem_epoch),
       .release_up(release_up),
@@ -62,6 +68,10 @@ module vgd_formal_epoch
       .release_read_mem_epoch(release_read_mem_epoch),
       .release_read_up(release_read_up),
       .release_read_up_epoch(release_read_up_epoch),
+      .release_walk_mem(release_walk_mem),
+      .release_walk_mem_epoch(release_walk_mem_epoch),
+      .release_walk_up(release_walk_up),
+      .release_walk_up_epoch(release_walk_up_epoch),
       .advance(advance),
       .epoch(epoch),
       .epoch_idle(epoch_idle),
@@ -78,17 +88,28 @@ module vgd_formal_epoch
   logic               late_record;
   logic [EPOCH_W-1:0] late_record_epoch;
   logic [NUM_EPOCHS-1:0][1:0] arriving;
+  logic               late_walk_mem;
+  logic [EPOCH_W-1:0] late_walk_mem_epoch;
+  logic               late_walk_up;
+  logic [EPOCH_W-1:0] late_walk_up_epoch;
+  logic [NUM_EPOCHS-1:0][1:0] read_arriving;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       late_mem <= 1'b0;
       late_up <= 1'b0;
       late_record <= 1'b0;
+      late_walk_mem <= 1'b0;
+      late_walk_up <= 1'b0;
     end else begin
       late_mem <= release_mem;
       late_up <= release_up;
       late_record <= release_record;
+      late_walk_mem <= release_walk_mem;
+      late_walk_up <= release_walk_up;
     end
+    late_walk_mem_epoch <= release_walk_mem_epoch;
+    late_walk_up_epoch <= release_walk_up_epoch;
     late_mem_epoch <= release_mem_epoch;
     late_up_epoch <= release_up_epoch;
     late_record_epoch <= release_record_epoch;
@@ -104,7 +125,7 @@ module vgd_formal_epoch
       read_added = '0;
       if (epoch == EPOCH_W'(e)) begin
         added = 2'(count_lookup) + 2'(count_fill) + 2'(count_record);
-        read_added = 2'(count_read_lookup) + 2'(count_read_answer);
+        read_added = 2'(count_read_lookup) + 2'(count_read_answer) + 2'(count_walk);
       end
       released[e] = 2'(late_mem && late_mem_epoch == EPOCH_W'(e))
           + 2'(late_up && late_up_epoch == EPOCH_W'(e))
@@ -112,8 +133,12 @@ module vgd_formal_epoch
       arriving[e] = 2'(release_mem && release_mem_epoch == EPOCH_W'(e))
           + 2'(release_up && release_up_epoch == EPOCH_W'(e))
           + 2'(release_record && release_record_epoch == EPOCH_W'(e));
-      read_released[e] = 2'(release_read_mem && release_read_mem_epoch == EPOCH_W'(e))
-          + 2'(release_read_up && release_read_up_epoch == EPOCH_W'(e));
+      read_released[e] = 3'(release_read_mem && release_read_mem_epoch == EPOCH_W'(e))
+          + 3'(release_read_up && release_read_up_epoch == EPOCH_W'(e))
+          + 3'(late_walk_mem && late_walk_mem_epoch == EPOCH_W'(e))
+          + 3'(late_walk_up && late_walk_up_epoch == EPOCH_W'(e));
+      read_arriving[e] = 2'(release_walk_mem && release_walk_mem_epoch == EPOCH_W'(e))
+          + 2'(release_walk_up && release_walk_up_epoch == EPOCH_W'(e));
       outstanding_next[e] = outstanding[e] + MODEL_W'(added) - MODEL_W'(released[e]);
       read_outstanding_next[e] = read_outstanding[e] + MODEL_W'(read_added) - MODEL_W'(read_released[e]);
     end
@@ -149,7 +174,7 @@ module vgd_formal_epoch
     if (rst_n) begin
       for (int e = 0; e < NUM_EPOCHS; e++) begin
         assume (MODEL_W'(released[e]) + MODEL_W'(arriving[e]) <= outstanding[e]);
-        assume (MODEL_W'(read_released[e]) <= read_outstanding[e]);
+        assume (MODEL_W'(read_released[e]) + MODEL_W'(read_arriving[e]) <= read_outstanding[e]);
         assume (outstanding_next[e] <= COUNT_MAX);
         assume (read_outstanding_next[e] <= COUNT_MAX);
       end
