@@ -361,6 +361,7 @@ struct FlopTable {
   std::array<uint64_t, kGates> gated{};
   uint64_t always_on = 0;
   uint64_t write_path = 0;
+  uint64_t walker = 0;
   std::vector<std::string> unknown;
 };
 
@@ -396,6 +397,10 @@ FlopTable load_flops(Env& env) {
       table.write_path += count;
       continue;
     }
+    if (unit == "sgl") {
+      table.walker += count;
+      continue;
+    }
     if (unit == "mem_port" || unit == "up_port") unit = "port";
     bool found = false;
     for (unsigned g = 0; g < kGates && !found; ++g) {
@@ -409,6 +414,7 @@ FlopTable load_flops(Env& env) {
   if (rows == 0 || table.total == 0) env.fail("flop table " + path + " holds no flops");
   if (Env::write_path_build && table.write_path == 0) env.fail("flop table " + path + " has no write path row");
   if (!Env::write_path_build && table.write_path != 0) env.fail("flop table " + path + " has a write path row");
+  if (table.walker == 0) env.fail("flop table " + path + " has no walker row");
   return table;
 }
 
@@ -448,6 +454,10 @@ VGD_TEST(power_idle_gating) {
     env.note(std::string("gate wrp ") + (write_open ? "open, " : "closed, ") + std::to_string(flops.write_path) +
              " flop bits");
   }
+  bool walker_open = walker_gate_open(env.dut());
+  if (!walker_open) gated += flops.walker;
+  env.note(std::string("gate sgl ") + (walker_open ? "open, " : "closed, ") + std::to_string(flops.walker) +
+           " flop bits");
   env.note("always-on power manager " + std::to_string(flops.always_on) + " flop bits");
   for (const std::string& name : flops.unknown) env.note("flop table row " + name + " has no gate, counted ungated");
   double share = 100.0 * static_cast<double>(gated) / static_cast<double>(flops.total);
