@@ -343,8 +343,8 @@ finishes after the last element or an ERROR, after a failed segment
 pre-translation, or at a random point. The ATC model answers after a random
 delay and out of order, with HIT, NOT_PRESENT or FAULT by page, in an epoch
 that advances every 97 cycles. Two answers in five give a 64 KiB or 2 MiB page
-whose base holds the page looked up, with random bits below the base. A page found not present becomes present when the
-page request succeeds. The memory models answer each read after a random
+whose base holds the page looked up, with random bits below the base. A page
+found not present becomes present when the page request succeeds. The memory models answer each read after a random
 latency, in any order among reads, with SLVERR or DECERR at a set rate, and
 ``ar_ready``, ``req_ready`` and the release readies are random.
 
