@@ -335,7 +335,7 @@ Unit testbench
 --------------
 
 ``dv/unit/sgl/run.sh`` builds the unit with its checker once, because both
-builds hold the same walker, and runs fifteen tests on fixed seeds. The harness
+builds hold the same walker, and runs sixteen tests on fixed seeds. The harness
 plays the splitter, the ATC and both memories. The splitter model starts walks
 on the lowest free slot of a drive below its cap, gives each segment after a
 random delay, takes elements at random, resumes or fails after NOT_PRESENT, and
@@ -397,4 +397,8 @@ late_beats             300 walks with memory latencies of 300 to 1,200 cycles an
 drive_cap              60 walks on one drive with slow memory; four slots must be
                        reached and ``drive_full`` set
 reset_mid_walk         four resets under traffic, then 30 more walks
+throughput             96 walks of 125 Data Blocks of 4 KiB in segments of 32
+                       descriptors, local memory latency of 60 to 100 cycles,
+                       and a splitter that takes one element every eight cycles;
+                       fails above 49 cycles per element
 ====================== ===========================================================

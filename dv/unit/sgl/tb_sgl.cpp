@@ -231,6 +231,8 @@ class Bench {
   int max_segment_descs = 12;
   int finish_delay_max = 6;
   bool reuse_at_once = false;
+  // cycles the splitter spends after a take before its next one
+  int take_gap = 0;
   int walks_limit = 100;
   bool fixed_drive = false;
   int drive_choice = 0;
@@ -358,6 +360,7 @@ class Bench {
   uint32_t elem_ready_last_ = 0;
   uint32_t slot_free_last_ = 0;
   uint64_t activity_cycle_ = 0;
+  uint64_t next_take_ = 0;
 
   void clear_inputs() {
     top_->start_valid = 0;
@@ -1117,7 +1120,8 @@ class Bench {
             end_walk(w, false);
             break;
           }
-          if (!take_sent && ((elem_ready >> s) & 1) && chance(take_percent)) {
+          if (!take_sent && cycle >= next_take_ && ((elem_ready >> s) & 1) && chance(take_percent)) {
+            next_take_ = cycle + uint64_t(take_gap);
             t->take_valid = 1;
             t->take_slot = uint8_t(s);
             take_pending_ = s;
@@ -1515,6 +1519,46 @@ Result test_reset(uint32_t seed) {
   return finish(b);
 }
 
+// 32 walks of 4 KiB Data Blocks in segments of 32 descriptors in local memory, eight drives,
+// and a splitter that spends eight cycles on each element
+Result test_throughput(uint32_t seed) {
+  Bench b(seed);
+  b.take_percent = 100;
+  b.take_gap = 8;
+  b.start_percent = 100;
+  b.mem_min = 60;
+  b.mem_max = 100;
+  b.xlate_min = 3;
+  b.xlate_max = 6;
+  b.ar_ready_percent = 100;
+  b.req_ready_percent = 100;
+  b.release_ready_percent = 100;
+  b.reset();
+  for (int w = 0; w < 96; w++) {
+    std::vector<std::vector<RawDesc>> segments(4);
+    for (int s = 0; s < 4; s++) {
+      for (int i = 0; i < 31; i++) segments[size_t(s)].push_back(data_block(0x1000000 * uint64_t(w + 1) + 0x2000 * uint64_t(i), 4096));
+      if (s < 3) segments[size_t(s)].push_back(link(2));
+      else segments[size_t(s)].push_back(data_block(0x3000000, 4096));
+    }
+    Bench::Plan p = plan_of(segments, uint64_t(4 * 32 - 3) * 4096, 12);
+    for (size_t s = 0; s < p.page_up.size(); s++) p.page_up[s] = false;
+    b.plans.push_back(p);
+  }
+  uint64_t begin = b.cycle;
+  run_walks(b, 96, 2000000);
+  Result r = finish(b);
+  double cycles_per_element = b.elements ? double(b.cycle - begin) / double(b.elements) : 0.0;
+  char line[120];
+  snprintf(line, sizeof line, ", %.1f cycles per element", cycles_per_element);
+  r.note += line;
+  if (r.ok && (b.elements == 0 || cycles_per_element > 49.0)) {
+    r.ok = false;
+    r.why = "more than 49 cycles per element" + std::string(line);
+  }
+  return r;
+}
+
 struct Case {
   const char* name;
   std::function<Result()> run;
@@ -1562,6 +1606,7 @@ int main(int argc, char** argv) {
       {"late_beats", [] { return test_late_beats(17); }},
       {"drive_cap", [] { return test_drive_cap(18); }},
       {"reset_mid_walk", [] { return test_reset(19); }},
+      {"throughput", [] { return test_throughput(20); }},
   };
   int passed = 0, failed = 0;
   for (const Case& c : cases) {
