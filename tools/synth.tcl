@@ -4,6 +4,7 @@ set units {
   u_regs vgd_regs
   u_ring vgd_ring
   u_split vgd_split
+  u_sgl vgd_sgl
   u_atc vgd_atc
   u_ats vgd_ats
   u_rcv vgd_rcv
