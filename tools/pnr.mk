@@ -7,7 +7,7 @@ PNR_CPUS ?=
 pnr_pin = $(if $(strip $(PNR_CPUS)),taskset -c $(PNR_CPUS))
 
 # units from small to large; a unit without WRITE_PATH is the same in both builds
-PNR_UNITS_RO ?= vgd_pwr vgd_up_port vgd_mem_port vgd_sub vgd_split vgd_rcv vgd_ring vgd_ats vgd_regs vgd_cpl vgd_atc vgd_inb
+PNR_UNITS_RO ?= vgd_pwr vgd_up_port vgd_mem_port vgd_sub vgd_split vgd_sgl vgd_rcv vgd_ring vgd_ats vgd_regs vgd_cpl vgd_atc vgd_inb
 PNR_UNITS_RW ?= vgd_pwr vgd_up_port vgd_mem_port vgd_wrp vgd_split vgd_ring vgd_regs vgd_atc vgd_inb
 PNR_WRITE_PATH_UNITS := vgd_regs vgd_ring vgd_split vgd_atc vgd_inb vgd_mem_port vgd_up_port vgd_pwr
 
