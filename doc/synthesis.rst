@@ -52,7 +52,7 @@ Target               Build folder           Run
                                             as its own module and reported by instance
 ==================== ====================== ================================================
 
-The units are not synthesized alone. ``make synth-units`` keeps the twelve unit
+The units are not synthesized alone. ``make synth-units`` keeps the thirteen unit
 modules as hierarchy inside the whole design, so each unit is built with the
 timing of its real neighbours and with its ports as written. Each flattened
 build took about seven minutes with three threads. Netlists and reports stay in
@@ -67,6 +67,95 @@ deep chain of logic is a real risk at 333 MHz.
 
 Results
 -------
+
+Scatter-gather list RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Commit ce0411c adds the SGL walker (``vgd_sgl``, behind its own clock gate
+``u_gate_sgl``) and changes most other units. ``make synth``
+(``SYNTH_THREADS=3``) was run on commit d327380, whose RTL and synthesis inputs
+are those of ce0411c and whose synthesis script reports the walker as a unit of
+its own. The machine was shared with other builds and tests, and the two builds
+took 4.4 and 5.2 minutes. Slack is that of the static timing report, in
+picoseconds, as in Final RTL below.
+
+============== ========= ======= ========= =======
+Unit           Read-only         Read-write
+-------------- ----------------- -----------------
+\              Flop bits Data    Flop bits Data
+============== ========= ======= ========= =======
+vgd_regs       15,441    +586    15,441    +572
+vgd_ring       7,968     +155    7,968     +203
+vgd_split      9,025     +35     9,034     +211
+vgd_sgl        17,391    -2,202  17,325    -1,728
+vgd_atc        34,930    +4      51,782    +0
+vgd_ats        12,816    +376    12,816    +185
+vgd_rcv        8,574     +682    8,574     +534
+vgd_sub        4,080     +378    4,080     +557
+vgd_inb        46,682    +134    48,024    +238
+vgd_cpl        13,825    +326    13,825    +341
+vgd_mem_port   3,667     +916    3,670     +1,611
+vgd_up_port    3,669     +1,386  3,672     +1,510
+vgd_pwr        196       +1,436  213       +1,354
+vgd_wrp        none      none    12,564    +80
+whole build    178,265   -2,202  208,989   -1,728
+============== ========= ======= ========= =======
+
+==================================== ================ ================
+Figure                               Read-only        Read-write
+==================================== ================ ================
+cells, macros included               881,435          1,060,233
+area (um2), macros included          309,689          347,102
+latches                              0                0
+synthesis estimate with layout       +11 ps           +10 ps
+buffering, worst path
+==================================== ================ ================
+
+Both builds miss the clock in the walker's decode:
+
+========== ======================================= =================================== ========= =====
+Build      Start                                   End                                 Slack     Cells
+========== ======================================= =================================== ========= =====
+read-only  ``u_sgl.u_decode.read_pass[118]``       ``u_sgl.u_decode.read_pass[101]``   -2,202 ps 31
+read-write ``u_sgl.u_decode.result_valid``         ``u_sgl.u_decode.read_pass[100]``   -1,728 ps 44
+========== ======================================= =================================== ========= =====
+
+Both paths close a loop of the decode pipeline in one cycle. The slot held by a
+stage of the pipeline (the slot of the read stage, bit 4 of ``read_pass``, in the
+read-only build, and the valid of the result stage in the read-write build) sets
+the pipeline's busy mask, which takes that slot out of the decode requests in
+``vgd_sgl``. The round-robin pick over the 32 slots (``u_pick``) then chooses a
+slot, and its number selects the slot's buffer half, descriptor index and other
+fields, which load ``read_pass`` of the read stage. The endpoints of the five
+worst paths of each build are bits of the descriptor index and of the half's
+fields.
+
+In the read-only build the path reaches the pick's select net, of 123 loads,
+after 1,876 ps. Two nets of 50 and 44 loads after it are left unbuffered by the
+static report, with slews of 1.8 and 2.6 ns, and their two inverters take
+2,245 ps of the path. In the read-write build the logic takes 1,856 ps before
+three nets of 43, 126 and 42 loads. The synthesis estimate with layout buffering
+meets the clock in both builds, and its latest path in the read-write build also
+runs in the walker, from its read unit's response register into its count of
+owed beats (``u_sgl.u_read.owed``). The walker was not laid out, so whether
+layout repairs these paths is not known. The depth of logic before the
+unbuffered nets is the kind of path that Targets names as a real risk. The loop
+is to be shortened in the walker's RTL, so the flow was stopped at synthesis for
+both builds.
+
+Other units have little margin in this run. The ATC has +4 ps in the read-only
+build (``u_atc.u_lookup.b_op`` into the enable of a lookup memory, 42 cells) and
++0 ps in the read-write build (``u_atc.u_victim.install_late_way`` into
+``u_atc.u_epoch.read_count``, 38 cells). The read-only splitter has +35 ps, from
+the context memory's read-row register into the write address of a wait-list
+memory (29 cells). Flop counts changed against the release in most units, the
+splitter by 1,216 bits and the upstream port by 1,165 bits in the read-only
+build.
+
+The flop tables were not made again from this run, so they are still those of
+d39aad5 and hold no row for the walker. The idle gating test, the unit layouts,
+their equivalence checks, ``make synth-units`` and the gate-level checks were
+not run on this RTL.
 
 Final RTL
 ~~~~~~~~~
@@ -203,8 +292,16 @@ was made from. The script stops on any line of the report it does not parse,
 and adds a row ``top`` for flop bits outside the units, which the test counts as
 ungated. The read-write table holds the write path (``u_wrp``, behind
 ``u_gate_wrp``), and its micro-TLBs are counted in ``u_atc``.
-``vgd_mem_port`` and ``vgd_up_port`` share one clock gate (``u_gate_port``), and
-``vgd_pwr`` runs on the ungated clock.
+``vgd_mem_port`` and ``vgd_up_port`` share one clock gate (``u_gate_port``), the
+walker (``u_sgl``) has its own (``u_gate_sgl``), and ``vgd_pwr`` runs on the
+ungated clock.
+
+The idle gating test knows the ten unit gates of the release and not
+``u_gate_sgl``, so it counts the flop bits of a ``u_sgl`` row as ungated. With
+the counts of commit ce0411c that caps its figure at 90.1% in the read-only build
+and 91.6% in the read-write build, under the 95% target, until the test counts
+the walker's gate. These shares were worked out from the test's source and the
+synthesis report, and the test was not run with such a table.
 
 Earlier synthesis runs
 ----------------------
@@ -458,8 +555,8 @@ builds each interface of the unit with the parameters that ``vgd_top`` gives it
 and brings the modport's members out as plain ports named
 ``interface_member``. The unit inside is whole and keeps its parameters, and
 ``WRITE_PATH`` is 1 in the read-write build. ``vgd_ats``, ``vgd_sub``,
-``vgd_cpl`` and ``vgd_rcv`` have no ``WRITE_PATH`` parameter and are the same in
-both builds, so they are laid out once.
+``vgd_cpl``, ``vgd_rcv`` and ``vgd_sgl`` have no ``WRITE_PATH`` parameter and are
+the same in both builds, so they are laid out once, with the read-only units.
 
 All units share ``pnr/config.mk`` and the constraints of ``syn/vgd.sdc``, which
 then apply to the wrapper's ports. The settings that differ from the platform's
@@ -828,6 +925,17 @@ values hold, in 8 s and 171 s. Synthesis took 2 s and 36 s. The other 19 layouts
 were not run on this RTL, so their figures, and the looser rule of their
 equivalence checks, are those of the release RTL above.
 
+Scatter-gather list RTL
+^^^^^^^^^^^^^^^^^^^^^^^
+
+No unit was laid out or checked for equivalence on the RTL of commit ce0411c,
+because both flattened builds missed the clock in the walker, as the synthesis
+results above give.
+The walker has never been laid out. The figures of the other units are those
+of the release RTL above, and of commit 127fce4 for ``vgd_up_port`` and
+``vgd_ring`` of the read-only build, although ce0411c changes the RTL of most
+of them.
+
 Earlier runs
 ~~~~~~~~~~~~
 
@@ -1044,3 +1152,8 @@ On the RTL with its array reads in range (commit 127fce4), only ``vgd_up_port``
 and ``vgd_ring`` of the read-only build were laid out and checked. ``make synth``,
 ``make synth-units``, the gate-level checks and the other 19 unit layouts and
 equivalence checks were not run on it.
+
+On the scatter-gather list RTL (commit ce0411c) only ``make synth`` was run, and
+both builds missed the clock. The flop tables, the idle gating test, every unit
+layout and equivalence check, ``make synth-units`` and the gate-level checks
+were not run on it.

@@ -134,7 +134,9 @@ insertion delay (Synthesis, section Layout).
 The RTL of release 1.0 is that of commit d39aad5, and the figures below are of
 that RTL. Later commits change tests, documents, scripts and the layout
 settings, and bring every array read but those of the splitter's wait lists in
-range (Known issues), with no change of behaviour.
+range (Known issues), with no change of behaviour. Commit ce0411c adds the SGL
+walker (`vgd_sgl`) and changes most other units. Where a figure was measured on
+that RTL the row gives it, and the release figure stays as the record of the rest.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -143,11 +145,11 @@ range (Known issues), with no change of behaviour.
 | inbound throughput, one page in 16 moved while in flight | none set | 28.14 GB/s, 39 commands replayed at REPLAY_LIMIT 15 | `make test` (throughput_invalidate) |
 | write-path throughput, eight drives, 256-byte drive reads (read-write build) | none set | 39.63 GB/s | `make test` (write_throughput) |
 | invalidation latency | 1,000 cycles plus the drain of writes accepted under the old translation | every invalidation of every test within the bound; worst 568 cycles beyond the drain (inv_reset_outstanding); worst 768 cycles in all with 32 outstanding (inv_32_in_flight) | `make test` |
-| idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | read-only 99.9% of 157,060 bits, read-write 99.9% of 189,170 | `make test` (power_idle_gating) |
+| idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | release RTL: read-only 99.9% of 157,060 bits, read-write 99.9% of 189,170; not run on ce0411c, whose flop tables were not made again (Known issues) | `make test` (power_idle_gating) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
-| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | read-only +141 ps, read-write +112 ps (estimate with layout buffering +1 ps and +20 ps) | `make synth` |
-| unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 21 of 21 met; worst setup slack 96 ps (`vgd_atc` read-only, WC), worst hold slack 42 ps at WC (`vgd_inb` read-write) and 7 ps at BC (`vgd_inb` read-only, `vgd_split`) | `make pnr-unit`, `make pnr-report` |
-| routed unit netlists against their RTL | every unit equal | 21 of 21 equal, 19 of them with the netlist free to take any value where the RTL is unknown; on commit 127fce4 `vgd_up_port` and `vgd_ring` (read-only) equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
+| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | ce0411c: missed, read-only -2,202 ps and read-write -1,728 ps, both in the walker's decode pick (estimate with layout buffering +11 ps and +10 ps); release RTL: read-only +141 ps, read-write +112 ps (estimate +1 ps and +20 ps) | `make synth` |
+| unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | not run on ce0411c; release RTL: 21 of 21 met; worst setup slack 96 ps (`vgd_atc` read-only, WC), worst hold slack 42 ps at WC (`vgd_inb` read-write) and 7 ps at BC (`vgd_inb` read-only, `vgd_split`) | `make pnr-unit`, `make pnr-report` |
+| routed unit netlists against their RTL | every unit equal | not run on ce0411c; release RTL: 21 of 21 equal, 19 of them with the netlist free to take any value where the RTL is unknown; on commit 127fce4 `vgd_up_port` and `vgd_ring` (read-only) equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
 | synthesized read-only netlist | one top-level test passes | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks | `make gate-sim` |
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | passed, 29 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,015 of 1,017), branch 99.9% (1,558 of 1,560); 96 of 100 cover points hit, the other four listed | `make coverage` |
@@ -160,7 +162,8 @@ range (Known issues), with no change of behaviour.
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
 `.ci/run` come from the CI runs of commit cf8a2a6 on clean clones with an empty
 home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis, the gate-level checks and the
-soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 8ce0f28. The
+soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 8ce0f28. `make
+synth` of the walker's RTL ran on d327380, whose RTL is that of ce0411c. The
 inbound router was laid out on c912ac1, and every other unit's layout of the
 release RTL comes from an earlier commit whose RTL of that unit is unchanged
 (Synthesis, section Layout). The throughput figures come from a 30,000-cycle
@@ -189,6 +192,21 @@ failure in the test lists is `power_wake_translation`.
 
 Timing and layout:
 
+- Both builds of commit ce0411c miss the 3,000 ps clock in synthesis, in the
+  walker's decode: -2,202 ps (read-only, 31 cells, from the slot of the read
+  stage) and -1,728 ps (read-write, 44 cells, from the valid of the result
+  stage), each through the pipeline's busy mask and the 32-slot pick into the
+  fields that load `read_pass`. The loop must be shortened in the walker's RTL,
+  and no later step of the flow was run on this RTL (Synthesis, section
+  Scatter-gather list RTL).
+- No unit has been laid out or checked for equivalence on the RTL of commit
+  ce0411c. That holds for `vgd_regs`, `vgd_ring`, `vgd_split`, `vgd_sgl`,
+  `vgd_atc`, `vgd_ats`, `vgd_rcv`, `vgd_sub`, `vgd_inb`, `vgd_cpl`,
+  `vgd_mem_port`, `vgd_up_port` and `vgd_pwr` of the read-only build, and for
+  `vgd_regs`, `vgd_ring`, `vgd_split`, `vgd_atc`, `vgd_inb`, `vgd_mem_port`,
+  `vgd_up_port`, `vgd_pwr` and `vgd_wrp` of the read-write build. The walker
+  has never been laid out, and the figures of the other units are those of the
+  release RTL.
 - Synthesis figures move by up to about 300 ps between runs of unchanged RTL,
   so a path with little slack can miss in another run.
 - The whole block was not laid out. Each unit is laid out alone, with the
@@ -252,6 +270,13 @@ Performance:
 
 Verification:
 
+- The flop tables of `power_idle_gating` are still those of d39aad5 and hold no
+  row for the walker, so on ce0411c the test leaves its 17,391 (read-only) and
+  17,325 (read-write) flop bits out of the count. The test knows the ten unit gates of the release
+  and not `u_gate_sgl`, so with a new table it would count those bits as
+  ungated, which caps the figure at 90.1% (read-only) and 91.6% (read-write),
+  under the 95% target. These shares come from the synthesis report and the
+  test's source, not from a run.
 - `power_wake_translation` (seed 312) is a known failure. It waits for a
   translation completion offered alone while the ATC's clock gate is closed,
   which the specification rules out by keeping that clock running while a
