@@ -30,6 +30,7 @@ uint32_t policy(unsigned hysteresis, bool flush) { return (uint32_t{hysteresis} 
 unsigned gates_open(Vvgd_top& dut) { return dut.rootp->vgd_top__DOT__u_power_monitor__DOT__gates_open; }
 
 bool write_gate_open(Vvgd_top& dut) { return dut.rootp->vgd_top__DOT__u_power_monitor__DOT__write_gate_open; }
+bool walker_gate_open(Vvgd_top& dut) { return dut.rootp->vgd_top__DOT__u_power_monitor__DOT__walker_gate_open; }
 
 std::string gate_list(unsigned open) {
   std::string text;
