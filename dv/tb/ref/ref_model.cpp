@@ -92,6 +92,38 @@ std::string Record::text() const {
 
 bool Record::operator==(const Record& other) const { return bytes() == other.bytes(); }
 
+std::array<uint8_t, 16> SglEntry::bytes() const {
+  std::array<uint8_t, 16> out{};
+  put(out.data(), 0, address, 8);
+  put(out.data(), 8, length, 4);
+  std::copy(reserved.begin(), reserved.end(), out.begin() + 12);
+  out[15] = identifier;
+  return out;
+}
+
+SglEntry SglEntry::parse(const uint8_t* bytes) {
+  SglEntry e;
+  e.address = get(bytes, 0, 8);
+  e.length = static_cast<uint32_t>(get(bytes, 8, 4));
+  std::copy(bytes + 12, bytes + 15, e.reserved.begin());
+  e.identifier = bytes[15];
+  return e;
+}
+
+const char* sgl_case_name(unsigned index) {
+  static const char* const names[kCaseCount] = {
+      "data_block",        "bit_bucket",         "zero_length",         "segment",
+      "last_segment",      "three_segments",     "out_of_order",        "partial_last",
+      "past_length",       "no_data_block",      "cut_page",            "cut_128k",
+      "cut_mdts",          "beat_offset",        "rule_type",           "rule_subtype",
+      "rule_segment_not_last", "rule_in_last_segment", "rule_segment_align", "rule_segment_size",
+      "rule_segment_cross", "rule_data_align",   "rule_data_length",    "rule_bucket_length",
+      "rule_data_wrap",    "rule_bucket_write",  "short_list",          "read_error",
+      "segment_fault",     "data_fault",         "first_segment",
+  };
+  return index < kCaseCount ? names[index] : "?";
+}
+
 // commands and PRPs
 
 unsigned Command::pages() const {
@@ -174,8 +206,282 @@ Translation RefModel::resolve(uint32_t pasid, uint64_t va, bool need_write) cons
   return granted;
 }
 
+bool RefModel::segment_ok(uint64_t address, uint64_t bytes) {
+  if (address % 16 != 0 || bytes % 16 != 0 || bytes < 16 || bytes > 4096) return false;
+  return (address & 0xfff) + bytes <= 4096;
+}
+
+// appends the commands and placements of [va, va + bytes) at request_offset,
+// up to the first page that fails to translate
+void RefModel::cut(Prediction& p, const Descriptor& d, uint64_t va, uint64_t bytes, uint64_t request_offset,
+                   bool& fault) const {
+  const DriveSetup& drive = setup_.drives[d.drive];
+  const uint64_t end = va + bytes;  // may be 2^64, which wraps to 0
+  const uint64_t mdts = mdts_bytes(d.drive);
+  uint64_t address = va;
+  while (address - va < bytes) {
+    const Translation page = resolve(d.pasid, address, !p.write);
+    if (!(p.write ? page.usable_for_read() : page.usable_for_write())) {
+      fault = true;
+      return;
+    }
+
+    const uint64_t rest = end - address;
+    const uint64_t to_page = page.page_end() - address;
+    const uint64_t to_window = kWindowBytes - (address & (kWindowBytes - 1));
+    uint64_t cut = std::min({rest, to_page, to_window});
+    if (mdts != 0) cut = std::min(cut, mdts);
+    if (cut < rest) {
+      if (cut == to_page) p.cases[kCaseCutPage] = true;
+      if (cut == to_window) p.cases[kCaseCut128k] = true;
+      if (mdts != 0 && cut == mdts) p.cases[kCaseCutMdts] = true;
+    }
+
+    Command command;
+    command.drive = d.drive;
+    command.nsid = d.nsid;
+    command.request_offset = request_offset + (address - va);
+    command.slba = d.slba + (command.request_offset >> drive.lba_shift);
+    command.blocks = static_cast<uint32_t>(cut >> drive.lba_shift);
+    command.va = address;
+    command.length = static_cast<uint32_t>(cut);
+    p.commands.push_back(command);
+
+    Placement placement;
+    placement.va = address;
+    placement.pa = page.physical(address);
+    placement.bytes = static_cast<uint32_t>(cut);
+    placement.request_offset = command.request_offset;
+    placement.port = route(placement.pa);
+    p.placements.push_back(placement);
+
+    p.bytes += cut;
+    p.extent = std::max(p.extent, command.request_offset + cut);
+    address += cut;
+  }
+}
+
+bool RefModel::read_entry(uint32_t pasid, uint64_t va, SglEntry& entry) const {
+  const Translation t = resolve(pasid, va, false);
+  if (!t.usable_for_read() || !memory_byte) return false;
+  uint8_t bytes[16];
+  for (unsigned i = 0; i < 16; ++i) {
+    const uint64_t pa = t.physical(va + i);
+    bytes[i] = memory_byte(route(pa), pa);
+  }
+  entry = SglEntry::parse(bytes);
+  return true;
+}
+
+// The list walk: descriptors in list order, a running total of Data Block and
+// Bit Bucket lengths, and nothing past the descriptor at which the total
+// reaches the request's length.
+void RefModel::walk(Prediction& p, const Descriptor& d) const {
+  p.sgl = true;
+  const uint64_t length = request_bytes(d);
+  const uint64_t lba_bytes = 1ULL << setup_.drives[d.drive].lba_shift;
+  uint64_t total = 0;
+  uint64_t segment = d.dst_va;
+  uint64_t entries = uint64_t{d.sgl_count} + 1;
+  bool in_last = false;
+  bool data_fault = false;
+  bool have_block = false;
+  uint64_t previous_block = 0;
+  unsigned segments = 0;
+  uint64_t stop_segment = 0;   // segment and entry index at which the walk ended
+  uint64_t stop_entries = 0;
+  uint64_t stop_index = 0;
+  WalkEnd end = WalkEnd::kShort;
+  unsigned rule = kCaseCount;
+
+  bool done = false;
+  while (!done) {
+    ++segments;
+    if (segment % 128 != 0) p.cases[kCaseBeatOffset] = true;
+    if (!resolve(d.pasid, segment, false).usable_for_read()) {
+      end = WalkEnd::kSegmentFault;
+      break;
+    }
+
+    bool chained = false;
+    uint64_t last_beat = ~uint64_t{0};
+    for (uint64_t i = 0; i < entries && !done && !chained; ++i) {
+      const uint64_t va = segment + 16 * i;
+      const uint64_t beat = va & ~uint64_t{127};
+      if (beat != last_beat) {
+        p.segment_beats.push_back(beat);
+        last_beat = beat;
+        if (segment_response && segment_response(d.pasid, beat) != 0) {
+          end = WalkEnd::kReadError;
+          done = true;
+          break;
+        }
+      }
+      stop_segment = segment;
+      stop_entries = entries;
+      stop_index = i;
+
+      SglEntry e;
+      if (!read_entry(d.pasid, va, e)) {
+        end = WalkEnd::kSegmentFault;
+        done = true;
+        break;
+      }
+      auto broken = [&](unsigned which) {
+        rule = which;
+        end = WalkEnd::kFormat;
+        done = true;
+      };
+      if (e.subtype() != 0) {
+        broken(kCaseRuleSubtype);
+        break;
+      }
+
+      switch (e.type()) {
+        case kSglSegment:
+        case kSglLastSegment:
+          if (i + 1 != entries) {
+            broken(kCaseRuleSegmentNotLast);
+          } else if (in_last) {
+            broken(kCaseRuleInLastSegment);
+          } else if (e.address % 16 != 0) {
+            broken(kCaseRuleSegmentAlign);
+          } else if (e.length % 16 != 0 || e.length < 16 || e.length > 4096) {
+            broken(kCaseRuleSegmentSize);
+          } else if (!segment_ok(e.address, e.length)) {
+            broken(kCaseRuleSegmentCross);
+          } else {
+            p.cases[e.type() == kSglSegment ? kCaseSegment : kCaseLastSegment] = true;
+            in_last = e.type() == kSglLastSegment;
+            segment = e.address;
+            entries = e.length / 16;
+            chained = true;
+          }
+          break;
+
+        case kSglDataBlock: {
+          if (e.address % lba_bytes != 0) {
+            broken(kCaseRuleDataAlign);
+            break;
+          }
+          if (e.length % lba_bytes != 0) {
+            broken(kCaseRuleDataLength);
+            break;
+          }
+          if (e.length != 0 && e.address + (e.length - 1ULL) < e.address) {
+            broken(kCaseRuleDataWrap);
+            break;
+          }
+          if (e.length == 0) {
+            p.cases[kCaseZeroLength] = true;
+            break;
+          }
+          const uint64_t use = std::min<uint64_t>(e.length, length - total);
+          if (use < e.length) p.cases[kCasePartialLast] = true;
+          p.cases[kCaseDataBlock] = true;
+          if (have_block && e.address < previous_block) p.cases[kCaseOutOfOrder] = true;
+          have_block = true;
+          previous_block = e.address;
+          if (!data_fault) cut(p, d, e.address, use, total, data_fault);
+          total += use;
+          if (total == length) {
+            end = WalkEnd::kLength;
+            done = true;
+          }
+          break;
+        }
+
+        case kSglBitBucket: {
+          if (p.write) {
+            broken(kCaseRuleBucketWrite);
+            break;
+          }
+          if (e.length % lba_bytes != 0) {
+            broken(kCaseRuleBucketLength);
+            break;
+          }
+          if (e.length == 0) {
+            p.cases[kCaseZeroLength] = true;
+            break;
+          }
+          p.cases[kCaseBitBucket] = true;
+          const uint64_t use = std::min<uint64_t>(e.length, length - total);
+          if (use < e.length) p.cases[kCasePartialLast] = true;
+          total += use;
+          if (total == length) {
+            end = WalkEnd::kLength;
+            done = true;
+          }
+          break;
+        }
+
+        default:
+          broken(kCaseRuleType);
+          break;
+      }
+    }
+    if (!done && !chained) {
+      end = WalkEnd::kShort;
+      done = true;
+    }
+  }
+
+  // the list goes on past the length: its rest is never read
+  if (end == WalkEnd::kLength && (stop_index + 1 < stop_entries)) p.cases[kCasePastLength] = true;
+  // after a broken rule the rule of reading allows the rest of that segment
+  if (end == WalkEnd::kFormat) {
+    uint64_t last_beat = p.segment_beats.back();
+    for (uint64_t i = stop_index + 1; i < stop_entries; ++i) {
+      const uint64_t beat = (stop_segment + 16 * i) & ~uint64_t{127};
+      if (beat != last_beat) p.segment_beats.push_back(beat);
+      last_beat = beat;
+    }
+  }
+  if (segments >= 3) p.cases[kCaseMultiSegment] = true;
+  if (rule != kCaseCount) p.cases[rule] = true;
+  if (end == WalkEnd::kLength && !have_block) p.cases[kCaseNoDataBlock] = true;
+
+  Record walk_record = p.expected;
+  switch (end) {
+    case WalkEnd::kLength:
+      break;
+    case WalkEnd::kFormat:
+      walk_record.status = kInvalid;
+      walk_record.detail = kDetailSglFormat;
+      break;
+    case WalkEnd::kShort:
+      p.cases[kCaseShortList] = true;
+      walk_record.status = kInvalid;
+      walk_record.detail = kDetailSglLength;
+      break;
+    case WalkEnd::kReadError:
+      p.cases[kCaseReadError] = true;
+      walk_record.status = kSglError;
+      break;
+    case WalkEnd::kSegmentFault:
+      p.cases[kCaseSegmentFault] = true;
+      walk_record.status = kTranslationFault;
+      break;
+    case WalkEnd::kDataFault:
+      break;
+  }
+  p.walk_end = end;
+  if (data_fault) {
+    // the walker runs ahead of the cutting, so a list error after the faulting
+    // page may be seen first
+    p.cases[kCaseDataFault] = true;
+    p.walk_end = WalkEnd::kDataFault;
+    p.expected.status = kTranslationFault;
+    if (walk_record.status != kSuccess && walk_record.status != kTranslationFault)
+      p.alternatives.push_back(walk_record);
+  } else {
+    p.expected = walk_record;
+  }
+}
+
 uint8_t RefModel::validate(unsigned ring, const Descriptor& d) const {
-  bool reserved_clear = (d.flags & 0xfe) == 0 && d.reserved_drive == 0 && d.sgl_count == 0 && (d.pasid >> 20) == 0;
+  bool reserved_clear = (d.flags & 0xfc) == 0 && d.reserved_drive == 0 && (d.sgl() || d.sgl_count == 0) &&
+                        (d.pasid >> 20) == 0;
   for (uint8_t byte : d.reserved_tail) reserved_clear = reserved_clear && byte == 0;
   if (!reserved_clear) return kDetailReserved;
 
@@ -189,11 +495,15 @@ uint8_t RefModel::validate(unsigned ring, const Descriptor& d) const {
   if (d.pasid != setup_.rings[ring].pasid) return kDetailPasid;
 
   const uint64_t lba_bytes = 1ULL << drive.lba_shift;
-  if ((d.dst_va & (lba_bytes - 1)) != 0) return kDetailDstAlign;
+  if (d.sgl()) {
+    if (!segment_ok(d.dst_va, 16ULL * (uint64_t{d.sgl_count} + 1))) return kDetailSglSegment;
+  } else if ((d.dst_va & (lba_bytes - 1)) != 0) {
+    return kDetailDstAlign;
+  }
 
   const uint64_t length = request_bytes(d);
   const bool lba_overflow = d.slba + d.nlb < d.slba;
-  const bool va_overflow = d.dst_va + (length - 1) < d.dst_va;
+  const bool va_overflow = !d.sgl() && d.dst_va + (length - 1) < d.dst_va;
   if (lba_overflow || va_overflow) return kDetailLength;
   return kDetailNone;
 }
@@ -223,6 +533,10 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
   if (detail != kDetailNone) {
     p.expected.status = kInvalid;
     p.expected.detail = detail;
+    if (detail == kDetailSglSegment) {
+      p.sgl = true;
+      p.cases[kCaseFirstSegment] = true;
+    }
   } else {
     // completion address must translate before anything is cut
     const Translation cpl = resolve(ring_setup.pasid, d.cpl_va);
@@ -232,50 +546,19 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
       return p;
     }
 
-    const DriveSetup& drive = setup_.drives[d.drive];
     p.write = d.opcode == kOpcodeWrite;
-    const uint64_t length = request_bytes(d);
-    const uint64_t end = d.dst_va + length;  // may be 2^64, which wraps to 0
-    const uint64_t mdts = mdts_bytes(d.drive);
-    uint64_t address = d.dst_va;
     p.expected.status = kSuccess;
-
-    while (address - d.dst_va < length) {
-      const Translation page = resolve(d.pasid, address, !p.write);
-      if (!(p.write ? page.usable_for_read() : page.usable_for_write())) {
-        p.expected.status = kTranslationFault;
-        break;
-      }
-
-      uint64_t cut = end - address;
-      cut = std::min(cut, page.page_end() - address);
-      cut = std::min(cut, kWindowBytes - (address & (kWindowBytes - 1)));
-      if (mdts != 0) cut = std::min(cut, mdts);
-
-      Command command;
-      command.drive = d.drive;
-      command.nsid = d.nsid;
-      command.request_offset = address - d.dst_va;
-      command.slba = d.slba + (command.request_offset >> drive.lba_shift);
-      command.blocks = static_cast<uint32_t>(cut >> drive.lba_shift);
-      command.va = address;
-      command.length = static_cast<uint32_t>(cut);
-      p.commands.push_back(command);
-
-      Placement placement;
-      placement.va = address;
-      placement.pa = page.physical(address);
-      placement.bytes = static_cast<uint32_t>(cut);
-      placement.request_offset = command.request_offset;
-      placement.port = route(placement.pa);
-      p.placements.push_back(placement);
-
-      p.bytes += cut;
-      address += cut;
+    if (d.sgl()) {
+      walk(p, d);
+    } else {
+      bool fault = false;
+      cut(p, d, d.dst_va, request_bytes(d), 0, fault);
+      if (fault) p.expected.status = kTranslationFault;
     }
+    const DriveSetup& drive = setup_.drives[d.drive];
 
     if (!p.write && written_block) {
-      for (uint64_t lba = d.slba; lba - d.slba < p.bytes >> drive.lba_shift; ++lba)
+      for (uint64_t lba = d.slba; lba - d.slba < p.extent >> drive.lba_shift; ++lba)
         if (const std::vector<uint8_t>* block = written_block(d.drive, d.nsid, lba)) p.written[lba] = *block;
     }
   }

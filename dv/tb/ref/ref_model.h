@@ -24,6 +24,7 @@ enum Status : uint8_t {
   kTimeout = 0x04,
   kDriveContained = 0x05,
   kReplayExhausted = 0x06,
+  kSglError = 0x07,
 };
 
 enum Detail : uint8_t {
@@ -35,6 +36,9 @@ enum Detail : uint8_t {
   kDetailPasid = 0x05,
   kDetailDstAlign = 0x06,
   kDetailLength = 0x07,
+  kDetailSglSegment = 0x08,
+  kDetailSglFormat = 0x09,
+  kDetailSglLength = 0x0a,
 };
 
 enum HaltCause : uint8_t {
@@ -46,6 +50,8 @@ enum HaltCause : uint8_t {
   kHaltRecordError = 0x05,
 };
 
+constexpr uint8_t kFlagIrq = 0x01;
+constexpr uint8_t kFlagSgl = 0x02;
 constexpr uint8_t kOpcodeWrite = 0x01;
 constexpr uint8_t kOpcodeRead = 0x02;
 constexpr unsigned kNumRings = 64;
@@ -66,6 +72,7 @@ struct DriveSetup {
   uint64_t cq_doorbell = 0;
   uint64_t asq_doorbell = 0;
   uint64_t acq_doorbell = 0;
+  bool sgl_pointers = false;  // FORMAT[24]
 };
 
 struct RingSetup {
@@ -100,7 +107,74 @@ struct Descriptor {
 
   std::array<uint8_t, 64> bytes() const;
   static Descriptor parse(const uint8_t* bytes);
+  bool sgl() const { return (flags & kFlagSgl) != 0; }
 };
+
+// one 16-byte SGL descriptor of a segment
+enum SglType : uint8_t { kSglDataBlock = 0, kSglBitBucket = 1, kSglSegment = 2, kSglLastSegment = 3 };
+
+struct SglEntry {
+  uint64_t address = 0;
+  uint32_t length = 0;
+  std::array<uint8_t, 3> reserved{};
+  uint8_t identifier = 0;  // [7:4] type, [3:0] sub-type
+
+  unsigned type() const { return identifier >> 4; }
+  unsigned subtype() const { return identifier & 0xf; }
+  std::array<uint8_t, 16> bytes() const;
+  static SglEntry parse(const uint8_t* bytes);
+
+  static SglEntry data_block(uint64_t address, uint32_t length) { return make(kSglDataBlock, address, length); }
+  static SglEntry bit_bucket(uint32_t length) { return make(kSglBitBucket, 0, length); }
+  static SglEntry segment(uint64_t address, uint32_t length) { return make(kSglSegment, address, length); }
+  static SglEntry last_segment(uint64_t address, uint32_t length) { return make(kSglLastSegment, address, length); }
+  static SglEntry make(unsigned type, uint64_t address, uint32_t length, unsigned subtype = 0) {
+    SglEntry entry;
+    entry.address = address;
+    entry.length = length;
+    entry.identifier = static_cast<uint8_t>((type << 4) | (subtype & 0xf));
+    return entry;
+  }
+};
+
+// what ended a walk, and the cases it met on the way (cover points)
+enum class WalkEnd : uint8_t { kLength, kFormat, kShort, kReadError, kSegmentFault, kDataFault };
+
+enum SglCase : unsigned {
+  kCaseDataBlock,
+  kCaseBitBucket,
+  kCaseZeroLength,
+  kCaseSegment,
+  kCaseLastSegment,
+  kCaseMultiSegment,
+  kCaseOutOfOrder,
+  kCasePartialLast,
+  kCasePastLength,
+  kCaseNoDataBlock,
+  kCaseCutPage,
+  kCaseCut128k,
+  kCaseCutMdts,
+  kCaseBeatOffset,
+  kCaseRuleType,
+  kCaseRuleSubtype,
+  kCaseRuleSegmentNotLast,
+  kCaseRuleInLastSegment,
+  kCaseRuleSegmentAlign,
+  kCaseRuleSegmentSize,
+  kCaseRuleSegmentCross,
+  kCaseRuleDataAlign,
+  kCaseRuleDataLength,
+  kCaseRuleBucketLength,
+  kCaseRuleDataWrap,
+  kCaseRuleBucketWrite,
+  kCaseShortList,
+  kCaseReadError,
+  kCaseSegmentFault,
+  kCaseDataFault,
+  kCaseFirstSegment,
+  kCaseCount,
+};
+const char* sgl_case_name(unsigned index);
 
 struct Record {
   uint16_t cpl_tag = 0;
@@ -161,6 +235,17 @@ struct Prediction {
   unsigned lba_shift = 9;
   std::map<uint64_t, std::vector<uint8_t>> written;  // READ: blocks the drive holds from earlier Writes, by LBA
 
+  // with a scatter-gather list: the walk, the segment beats it may read in
+  // order (virtual addresses in the request's PASID), and records that timing
+  // allows besides the expected one when two failures race
+  bool sgl = false;
+  WalkEnd walk_end = WalkEnd::kLength;
+  std::vector<uint64_t> segment_beats;
+  size_t beats_needed = 0;  // the first ones hold every descriptor the walk uses
+  std::vector<Record> alternatives;
+  std::array<bool, kCaseCount> cases{};
+  uint64_t extent = 0;  // transfer offset past the last command, bytes covered by Bit Buckets included
+
   uint8_t value(uint64_t request_offset) const;  // drive contents for a destination byte
   const Placement* placement_of(uint64_t request_offset) const;
 };
@@ -179,6 +264,10 @@ class RefModel {
   // the drive's copy of a block an NVMe Write stored, null when none. A READ
   // predicts these blocks as they stand when it is predicted.
   std::function<const std::vector<uint8_t>*(unsigned drive, uint32_t nsid, uint64_t lba)> written_block;
+  // lists are read from memory at prediction, through the page table
+  std::function<uint8_t(Port port, uint64_t pa)> memory_byte;
+  // the response memory will give the segment read of the 128-byte beat at va
+  std::function<uint8_t(uint32_t pasid, uint64_t beat_va)> segment_response;
 
   Prediction predict(unsigned ring, const Descriptor& descriptor) const;
 
@@ -190,8 +279,14 @@ class RefModel {
   uint64_t request_bytes(const Descriptor& descriptor) const;
   uint64_t mdts_bytes(unsigned drive) const;  // 0 for no limit
   static uint64_t prp_list_address(uint64_t aperture, unsigned tag);
+  // the segment rules of the list format: aligned, 16 to 4,096 bytes, within a 4 KiB page
+  static bool segment_ok(uint64_t address, uint64_t bytes);
 
  private:
+  void walk(Prediction& p, const Descriptor& d) const;
+  void cut(Prediction& p, const Descriptor& d, uint64_t va, uint64_t bytes, uint64_t request_offset, bool& fault) const;
+  bool read_entry(uint32_t pasid, uint64_t va, SglEntry& entry) const;
+
   BridgeSetup setup_;
   const PageTable& pages_;
 };

@@ -52,9 +52,12 @@ Scoreboard::RequestId Scoreboard::expect(unsigned ring, const Descriptor& descri
   request.prediction = model_.predict(ring, descriptor);
   request.expected_at = cycle;
   request.commands.resize(request.prediction.commands.size());
-  request.accepted.assign(request.prediction.bytes, 0);
-  request.landed.assign(request.prediction.bytes, 0);
-  if (request.prediction.write) request.source.assign(request.prediction.bytes, -1);
+  request.accepted.assign(request.prediction.extent, 0);
+  request.landed.assign(request.prediction.extent, 0);
+  request.covered.assign(request.prediction.extent, false);
+  for (const Command& command : request.prediction.commands)
+    std::fill_n(request.covered.begin() + static_cast<std::ptrdiff_t>(command.request_offset), command.length, true);
+  if (request.prediction.write) request.source.assign(request.prediction.extent, -1);
   requests_.push_back(std::move(request));
 
   // a WRITE request's placements are its source, which nothing may write
@@ -82,6 +85,7 @@ Scoreboard::RequestId Scoreboard::expect(unsigned ring, const Descriptor& descri
     if (p.record && model_.setup().rings[p.ring].pasid == move.pasid && p.descriptor.cpl_va - move.va < move.bytes)
       record_targets_[move.old_pa + (p.descriptor.cpl_va - move.va)].push_back(id);
   }
+  if (p.sgl && !p.segment_beats.empty() && on_walk) on_walk(id, p);
   return id;
 }
 
@@ -128,7 +132,6 @@ void Scoreboard::remapped(uint32_t pasid, uint64_t va) {
 // drive side
 
 void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle) {
-  (void)cycle;
   const uint32_t dword0 = static_cast<uint32_t>(little(sqe, 4));
   const unsigned cid = dword0 >> 16;
   const unsigned tag = cid & (kNumTags - 1);
@@ -140,11 +143,29 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
   const uint32_t blocks = static_cast<uint32_t>(little(sqe + 48, 2)) + 1;
   const std::string where = "drive " + std::to_string(drive) + " tag " + std::to_string(tag) + ": ";
 
-  // dword 0: opcode as the descriptor's, PRPs, no fused operation
+  // dword 0: opcode as the descriptor's, PSDT by FORMAT[24], no fused operation
+  const bool sgl_pointer = drive < kNumDrives && model_.setup().drives[drive].sgl_pointers;
   auto check_opcode = [&](const Request& request) {
-    const unsigned want = request.prediction.write ? kOpcodeWrite : kOpcodeRead;
+    const unsigned want = (request.prediction.write ? kOpcodeWrite : kOpcodeRead) | (sgl_pointer ? 0x4000u : 0u);
     check((dword0 & 0xffff) == want,
-          where + "SQE dword 0 low half " + hex(dword0 & 0xffff) + ", want " + hex(want));
+          where + "SQE dword 0 low half " + hex(dword0 & 0xffff) + ", want " + hex(want) +
+              (sgl_pointer ? " (PSDT 01, FORMAT[24] set)" : " (PSDT 0)"));
+  };
+  // PRP1 and PRP2, or one Data Block descriptor of the command's whole range
+  auto check_pointer = [&](const Command& command, const std::string& what) {
+    const uint64_t want1 = command.prp1(model_.setup(), tag);
+    check(prp1 == want1, where + what + "PRP1 " + hex(prp1) + ", want " + hex(want1));
+    if (!sgl_pointer) {
+      const uint64_t want2 = command.prp2(model_.setup(), tag);
+      check(prp2 == want2, where + what + "PRP2 " + hex(prp2) + ", want " + hex(want2));
+      return;
+    }
+    ++sgl_pointer_sqes_;
+    const uint32_t length = static_cast<uint32_t>(little(sqe + 32, 4));
+    const uint32_t dword9 = static_cast<uint32_t>(little(sqe + 36, 4));
+    check(length == command.length,
+          where + what + "SGL Data Block length " + std::to_string(length) + ", want " + std::to_string(command.length));
+    check(dword9 == 0, where + what + "SGL dword 9 " + hex(dword9) + ", want zero (Data Block, sub-type address)");
   };
   bool zero = true;
   for (unsigned i = 8; i < 24; ++i) zero = zero && sqe[i] == 0;
@@ -159,8 +180,7 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
       const Command& command = requests_[live.request].prediction.commands[live.command];
       check(blocks == command.blocks, where + "replay SQE blocks " + std::to_string(blocks) + ", want " +
                                           std::to_string(command.blocks));
-      check(prp1 == command.prp1(model_.setup(), tag), where + "replay PRP1 " + hex(prp1));
-      check(prp2 == command.prp2(model_.setup(), tag), where + "replay PRP2 " + hex(prp2));
+      check_pointer(command, "replay ");
       return;
     }
     fail(where + "SQE for nsid " + std::to_string(nsid) + " slba " + hex(slba) + " matches no predicted command");
@@ -176,8 +196,7 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
   check_opcode(request);
   check(blocks == command.blocks,
         where + "SQE blocks " + std::to_string(blocks) + ", want " + std::to_string(command.blocks));
-  check(prp1 == command.prp1(model_.setup(), tag), where + "PRP1 " + hex(prp1) + ", want " + hex(command.prp1(model_.setup(), tag)));
-  check(prp2 == command.prp2(model_.setup(), tag), where + "PRP2 " + hex(prp2) + ", want " + hex(command.prp2(model_.setup(), tag)));
+  check_pointer(command, "");
   if (tag >= kControlTagFirst)
     check(command.window_offset() + command.length <= kWindowBytes / 2,
           where + "control tag given a command reaching the upper half of its window");
@@ -190,6 +209,7 @@ void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle)
   live_[tag] = Live{id, index, generation};
 
   CommandState& state = request.commands[index];
+  if (request.first_fetch == 0) request.first_fetch = cycle;
   state.bound = true;
   state.tag = tag;
   state.generation = generation;
@@ -450,10 +470,10 @@ void Scoreboard::source_read(unsigned drive, uint64_t address, const std::vector
       ++source_beats_discarded_;
       continue;
     }
+    const uint64_t beat_va = command.va + (window_offset + kSourceBeatBytes * n - command.window_offset());
     bool matches = true;
     for (unsigned i = 0; i < kSourceBeatBytes && matches; ++i)
-      matches = source_value(request.prediction.descriptor.pasid, request.prediction.descriptor.dst_va + first + i,
-                             beat.data[i]);
+      matches = source_value(request.prediction.descriptor.pasid, beat_va + i, beat.data[i]);
     if (!matches && zero(beat)) {
       // a beat of a command marked for replay
       state.discarded = true;
@@ -462,7 +482,7 @@ void Scoreboard::source_read(unsigned drive, uint64_t address, const std::vector
     }
     if (!matches) {
       for (unsigned i = 0; i < kSourceBeatBytes; ++i) {
-        const uint64_t va = request.prediction.descriptor.dst_va + first + i;
+        const uint64_t va = beat_va + i;
         if (source_value(request.prediction.descriptor.pasid, va, beat.data[i])) continue;
         fail(at + "byte " + std::to_string(i) + " (va " + hex(va) + ") read as " + hex(beat.data[i]) +
              ", which the source holds under no translation of its page");
@@ -481,7 +501,16 @@ bool Scoreboard::source_page(uint32_t pasid, uint64_t va, uint64_t bytes) const 
     const Prediction& p = request.prediction;
     // a request predicted to fault still asks for its pages, so its whole range counts
     const uint64_t length = p.bytes != 0 ? p.bytes : (uint64_t{p.descriptor.nlb} + 1) << p.lba_shift;
-    if (p.descriptor.pasid != pasid || p.expected.detail != 0 || p.halt == kHaltCplFault || !p.consumed) continue;
+    if (p.descriptor.pasid != pasid || p.halt == kHaltCplFault || !p.consumed) continue;
+    if (p.sgl) {
+      for (const Placement& placement : p.placements) {
+        if (page_end <= (placement.va & ~0xfffULL) || page >= placement.va + placement.bytes) continue;
+        if (!p.write) return false;
+        source = true;
+      }
+      continue;
+    }
+    if (p.expected.detail != 0) continue;
     const uint64_t start = p.descriptor.dst_va & ~0xfffULL;
     const uint64_t end = p.descriptor.dst_va + length;
     if (page_end <= start || page >= end) continue;
@@ -556,17 +585,20 @@ void Scoreboard::memory_write(Port port, bool translated, uint64_t address, cons
   }
 }
 
+const Scoreboard::CommandState* Scoreboard::first_failure(const Request& request) const {
+  const CommandState* first = nullptr;
+  for (const CommandState& state : request.commands)
+    if ((state.cqe || state.cqe_taken) && state.status != 0 && (first == nullptr || state.cqe_order < first->cqe_order))
+      first = &state;
+  return first;
+}
+
 Record Scoreboard::expected_record(const Request& request) const {
   Record record = request.prediction.expected;
-  if (record.status == kInvalid) return record;
-
-  const CommandState* first_failure = nullptr;
-  for (const CommandState& state : request.commands)
-    if ((state.cqe || state.cqe_taken) && state.status != 0 && (first_failure == nullptr || state.cqe_order < first_failure->cqe_order))
-      first_failure = &state;
-  if (first_failure != nullptr) {
+  if (record.status == kInvalid || (request.prediction.sgl && record.status != kSuccess)) return record;
+  if (const CommandState* failure = first_failure(request)) {
     record.status = kDriveError;
-    record.nvme_status = static_cast<uint16_t>(first_failure->status & 0x7fff);
+    record.nvme_status = static_cast<uint16_t>(failure->status & 0x7fff);
   }
   return record;
 }
@@ -587,6 +619,17 @@ void Scoreboard::check_record(Request& request, const Record& record, RequestId 
     fault.nvme_status = 0;
     accepted = record == fault;
   }
+  // a list error and a failing command or a faulting data page race
+  for (const Record& other : p.alternatives) accepted = accepted || record == other;
+  if (!accepted && p.sgl && want.status != kSuccess) {
+    if (const CommandState* failure = first_failure(request)) {
+      Record drive_error = want;
+      drive_error.status = kDriveError;
+      drive_error.detail = 0;
+      drive_error.nvme_status = static_cast<uint16_t>(failure->status & 0x7fff);
+      accepted = record == drive_error;
+    }
+  }
   if (!accepted && request.replay_allowed && want.status != kInvalid) {
     Record replay = want;
     replay.status = kReplayExhausted;
@@ -603,6 +646,8 @@ void Scoreboard::check_record(Request& request, const Record& record, RequestId 
 
   request.success = record.status == kSuccess;
   if (p.write && request.success) check_media(request, id);
+  if (accepted && p.sgl)
+    for (unsigned c = 0; c < kCaseCount; ++c) sgl_cases_[c] += p.cases[c] ? 1 : 0;
 }
 
 void Scoreboard::memory_write_refused(Port port, uint64_t address, const uint8_t* data, const uint8_t* enables,
@@ -795,6 +840,7 @@ void Scoreboard::finish(uint64_t cycle) {
 
     // every byte lands no more often than it was accepted, and exactly so for a success
     for (uint64_t offset = 0; offset < request.landed.size() && !p.write; ++offset) {
+      if (!request.covered[offset]) continue;
       const bool over = request.landed[offset] > request.accepted[offset];
       const bool short_of = request.success &&
                             (request.accepted[offset] == 0 || request.landed[offset] != request.accepted[offset]);
@@ -826,6 +872,12 @@ void Scoreboard::finish(uint64_t cycle) {
                 ", want " + std::to_string(cq_entries_[drive] % depth));
   }
   check(irq_expected_.empty(), std::to_string(irq_expected_.size()) + " interrupts never seen");
+
+  for (unsigned c = 0; c < kCaseCount; ++c)
+    if (sgl_cases_[c] != 0)
+      std::printf("COVER sgl.%s %llu\n", sgl_case_name(c), static_cast<unsigned long long>(sgl_cases_[c]));
+  if (sgl_pointer_sqes_ != 0)
+    std::printf("COVER sgl.pointer_sqe %llu\n", static_cast<unsigned long long>(sgl_pointer_sqes_));
 }
 
 }  // namespace vgd

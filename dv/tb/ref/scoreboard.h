@@ -91,6 +91,14 @@ class Scoreboard {
   // end of test: every request ended as predicted, every byte landed, doorbells caught up
   void finish(uint64_t cycle);
 
+  // told of every request with a scatter-gather list that gets to its walk, so
+  // that the memory models can check its segment reads
+  std::function<void(RequestId id, const Prediction& prediction)> on_walk;
+  // walker cases of the requests whose record matched, counted per case
+  const std::array<uint64_t, kCaseCount>& sgl_cases() const { return sgl_cases_; }
+  // SQEs with an SGL data pointer (PSDT 01) checked
+  uint64_t sgl_pointer_sqes() const { return sgl_pointer_sqes_; }
+
   // a replayed command may write bytes that its first issue already landed
   bool rewrite_expected(uint64_t pa) const;
   uint64_t replays_seen() const { return replays_seen_; }
@@ -102,6 +110,8 @@ class Scoreboard {
   uint64_t inbound_va(uint64_t address) const;
 
   bool done(RequestId id) const { return requests_.at(id).completed; }
+  // cycle in which a drive first fetched a command of the request, 0 for none
+  uint64_t first_fetch(RequestId id) const { return requests_.at(id).first_fetch; }
   size_t open_requests() const;
   uint64_t records_seen() const { return records_seen_; }
   uint64_t bytes_landed() const { return bytes_landed_; }
@@ -134,8 +144,10 @@ class Scoreboard {
     std::vector<CommandState> commands;
     std::vector<uint8_t> accepted;  // per destination byte
     std::vector<uint8_t> landed;
+    std::vector<bool> covered;      // the byte lies in a command, not in a Bit Bucket
     std::vector<int16_t> source;  // WRITE requests: last checked value read per byte, -1 for none
     bool success = false;
+    uint64_t first_fetch = 0;
   };
 
   struct Live {
@@ -182,6 +194,7 @@ class Scoreboard {
   void doorbell_written(uint64_t address, const uint8_t* data, const uint8_t* enables, unsigned bytes);
   void check_record(Request& request, const Record& record, RequestId id);
   Record expected_record(const Request& request) const;
+  const CommandState* first_failure(const Request& request) const;
   bool command_done(const Request& request) const;
   bool bind_replay(unsigned drive, uint32_t nsid, uint64_t slba, unsigned tag, unsigned generation,
                    const std::string& where);
@@ -207,6 +220,8 @@ class Scoreboard {
   uint64_t bytes_landed_ = 0;
   uint64_t source_beats_checked_ = 0;
   uint64_t source_beats_discarded_ = 0;
+  std::array<uint64_t, kCaseCount> sgl_cases_{};
+  uint64_t sgl_pointer_sqes_ = 0;
 
   std::vector<Move> moves_;
   std::vector<IrqEvent> irq_expected_;  // record B or halt not yet seen on irq_group

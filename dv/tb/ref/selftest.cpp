@@ -833,6 +833,137 @@ void test_written_blocks() {
 
 }  // namespace
 
+// scatter-gather lists worked by hand: two segments on their own pages, a
+// Data Block that crosses a page, Bit Buckets, and each way a walk ends
+void test_sgl() {
+  constexpr uint64_t kList = 0x6000'0000'0000ULL;
+  constexpr uint64_t kData = 0x7000'0000'0000ULL;
+  std::map<uint64_t, uint8_t> memory;
+  PageTable pages = example_pages();
+  pages.map(17, kList, kHbmBase + 0x10'0000, PageSize::k4K);
+  pages.map(17, kList + 0x1000, kHostFrame + 0x10'0000, PageSize::k4K);
+  pages.map(17, kData, kHbmBase + 0x20'0000, PageSize::k4K);
+  pages.map(17, kData + 0x1000, kHbmBase + 0x40'0000, PageSize::k4K);
+  pages.map(17, kData + 0x2000, kHostFrame + 0x30'0000, PageSize::k4K);
+  RefModel model(example_setup(), pages);
+  std::map<uint64_t, uint8_t> responses;  // by beat va
+  model.memory_byte = [&](Port, uint64_t pa) {
+    auto it = memory.find(pa);
+    return it == memory.end() ? uint8_t{0} : it->second;
+  };
+  model.segment_response = [&](uint32_t, uint64_t beat) {
+    auto it = responses.find(beat);
+    return it == responses.end() ? uint8_t{0} : it->second;
+  };
+  auto write = [&](uint64_t va, const std::vector<SglEntry>& entries) {
+    for (size_t n = 0; n < entries.size(); ++n) {
+      const auto bytes = entries[n].bytes();
+      for (unsigned i = 0; i < 16; ++i) memory[pages.translate(17, va + 16 * n + i).physical(va + 16 * n + i)] = bytes[i];
+    }
+  };
+  auto request = [&](uint16_t nlb) {
+    Descriptor d = example_descriptor();
+    d.flags = kFlagSgl;
+    d.nlb = nlb;
+    d.dst_va = kList + 0x10;
+    d.sgl_count = 2;
+    return d;
+  };
+  const std::vector<SglEntry> first = {SglEntry::data_block(kData + 0x200, 1024), SglEntry::bit_bucket(512),
+                                       SglEntry::segment(kList + 0x1000, 64)};
+  const std::vector<SglEntry> second = {SglEntry::data_block(kData + 0x1e00, 1024), SglEntry::bit_bucket(512),
+                                        SglEntry::bit_bucket(0), SglEntry::bit_bucket(0)};
+  write(kList + 0x10, first);
+  write(kList + 0x1000, second);
+
+  // 3,072 bytes: three commands, the second block cut at its page
+  Prediction p = model.predict(5, request(5));
+  expect_equal(p.expected.status, kSuccess, "sgl status");
+  expect_equal(p.commands.size(), 3, "sgl commands");
+  if (p.commands.size() == 3) {
+    expect_equal(p.commands[0].slba, 0x40000, "sgl command 0 slba");
+    expect_equal(p.commands[0].length, 1024, "sgl command 0 length");
+    expect_equal(p.commands[1].va, kData + 0x1e00, "sgl command 1 va");
+    expect_equal(p.commands[1].slba, 0x40003, "sgl command 1 slba, past the Bit Bucket");
+    expect_equal(p.commands[1].length, 512, "sgl command 1 cut at the page");
+    expect_equal(p.commands[2].request_offset, 2048, "sgl command 2 offset");
+    expect_equal(p.placements[2].pa, kHostFrame + 0x30'0000, "sgl command 2 frame");
+    expect_true(p.placements[2].port == Port::kUp, "sgl command 2 upstream");
+  }
+  expect_equal(p.segment_beats.size(), 2, "sgl beats");
+  expect_equal(p.extent, 2560, "sgl extent");
+  expect_true(p.cases[kCaseSegment] && p.cases[kCaseBitBucket] && p.cases[kCaseCutPage], "sgl cases");
+
+  // 2,048 bytes end inside the second Data Block; the Bit Bucket after it is never reached
+  p = model.predict(5, request(3));
+  expect_equal(p.commands.size(), 2, "sgl short request commands");
+  expect_true(p.cases[kCasePartialLast] && p.cases[kCasePastLength], "sgl partial last");
+
+  // 8,192 bytes: the list ends first
+  p = model.predict(5, request(15));
+  expect_equal(p.expected.status, kInvalid, "sgl short list status");
+  expect_equal(p.expected.detail, kDetailSglLength, "sgl short list detail");
+  expect_equal(p.commands.size(), 3, "sgl short list commands before the end");
+
+  // a segment read answered with an error, at the second segment
+  responses[kList + 0x1000] = 2;
+  p = model.predict(5, request(5));
+  expect_equal(p.expected.status, kSglError, "sgl read error status");
+  expect_equal(p.commands.size(), 1, "sgl read error commands");
+  expect_equal(p.segment_beats.size(), 2, "sgl read error beats");
+  responses.clear();
+
+  // a Data Block length that is no multiple of the LBA size, in the second segment
+  write(kList + 0x1000, {SglEntry::data_block(kData + 0x1e00, 700)});
+  p = model.predict(5, request(5));
+  expect_equal(p.expected.status, kInvalid, "sgl format status");
+  expect_equal(p.expected.detail, kDetailSglFormat, "sgl format detail");
+  expect_equal(p.commands.size(), 1, "sgl format commands");
+  write(kList + 0x1000, second);
+
+  // the second segment's page unmapped, and a data page that fails before a broken rule
+  PageTable holes = pages;
+  holes.unmap(17, kList + 0x1000);
+  RefModel faulty(example_setup(), holes);
+  faulty.memory_byte = model.memory_byte;
+  p = faulty.predict(5, request(5));
+  expect_equal(p.expected.status, kTranslationFault, "sgl segment fault status");
+  expect_equal(p.commands.size(), 1, "sgl segment fault commands");
+  expect_equal(p.segment_beats.size(), 1, "sgl segment fault beats");
+  holes = pages;
+  holes.unmap(17, kData);
+  RefModel data_fault(example_setup(), holes);
+  data_fault.memory_byte = model.memory_byte;
+  write(kList + 0x1000, {SglEntry::make(9, 0, 0)});
+  p = data_fault.predict(5, request(5));
+  expect_equal(p.expected.status, kTranslationFault, "sgl data fault status");
+  expect_equal(p.commands.size(), 0, "sgl data fault commands");
+  expect_true(p.alternatives.size() == 1 && p.alternatives[0].detail == kDetailSglFormat, "sgl data fault race");
+  write(kList + 0x1000, second);
+
+  // validation: the first segment, and bytes 18-19 without the flag
+  Descriptor d = request(5);
+  d.dst_va = kList + 0x18;
+  expect_equal(model.predict(5, d).expected.detail, kDetailSglSegment, "sgl segment misaligned");
+  d = request(5);
+  d.dst_va = kList + 0xff0;
+  expect_equal(model.predict(5, d).expected.detail, kDetailSglSegment, "sgl segment across 4 KiB");
+  d = example_descriptor();
+  d.sgl_count = 1;
+  expect_equal(model.predict(5, d).expected.detail, kDetailReserved, "sgl count without the flag");
+
+  // no Bit Bucket in a WRITE request
+  BridgeSetup setup = example_setup();
+  setup.write_path = true;
+  RefModel writes(setup, pages);
+  writes.memory_byte = model.memory_byte;
+  d = request(5);
+  d.opcode = kOpcodeWrite;
+  p = writes.predict(5, d);
+  expect_equal(p.expected.detail, kDetailSglFormat, "sgl Bit Bucket in a WRITE");
+  expect_equal(p.commands.size(), 1, "sgl WRITE commands before the Bit Bucket");
+}
+
 int main() {
   test_layouts();
   test_example();
@@ -848,6 +979,7 @@ int main() {
   test_write_path();
   test_seen_halts();
   test_written_blocks();
+  test_sgl();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
