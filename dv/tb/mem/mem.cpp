@@ -363,6 +363,7 @@ void MemModel::sample(Vvgd_top&) {
     pending.ready_cycle = cycle + latency(config_.read_latency);
     uint64_t end = last + (uint64_t{1} << r.size);
     pending.resp = take_injection(read_errors_, r.address, end - r.address);
+    if (pending.resp == kRespOkay && read_response) pending.resp = read_response(r.address);
     if (pending.resp != kRespOkay) ++read_error_bursts;
     if (on_read) on_read(r);
     reads_.push_back(pending);

@@ -124,6 +124,8 @@ class MemModel : public ClockedModel {
   // at the last R beat of a read, with the response it carried
   std::function<void(const MemRead&, uint8_t resp)> on_read_done;
   std::function<void(uint64_t address, uint32_t value)> on_doorbell;
+  // asked at each AR with no injected error, for a response of the test's choosing
+  std::function<uint8_t(uint64_t address)> read_response;
 
   // protocol or content errors found by the model, in order
   const std::vector<std::string>& errors() const { return errors_; }
