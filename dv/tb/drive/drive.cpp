@@ -244,9 +244,36 @@ void Drive::start(Command& command) {
     return;
   }
 
-  // memory pages of the transfer from PRP1 and PRP2
+  // PSDT 01 (dword 0 bits [15:14]) exactly when FORMAT[24] is set
+  const unsigned psdt = (sqe.dword(0) >> 14) & 3;
+  const bool sgl = psdt == 1;
+  if (psdt > 1 || sgl != config_.sgl_pointers) {
+    char text[96];
+    std::snprintf(text, sizeof text, "I/O command CID 0x%04x with PSDT %u, FORMAT[24] %s", sqe.cid(), psdt,
+                  config_.sgl_pointers ? "set" : "clear");
+    error(text);
+  }
   uint64_t total = transfer_bytes(sqe);
   uint64_t page = config_.memory_page;
+  if (sgl) {
+    // one Data Block for the whole range: address, length, identifier 0x00
+    ++sgl_commands;
+    const uint64_t address = sqe.qword(24);
+    const uint32_t length = sqe.dword(8);
+    if (length != total || sqe.dword(9) != 0) {
+      char text[128];
+      std::snprintf(text, sizeof text, "CID 0x%04x SGL Data Block length %u dword 9 0x%08x, want %llu and zero",
+                    sqe.cid(), length, sqe.dword(9), static_cast<unsigned long long>(total));
+      error(text);
+    }
+    command.pages.push_back(address);
+    for (uint64_t next = (address & ~(page - 1)) + page; next < address + total; next += page)
+      command.pages.push_back(next);
+    if (config_.probe_prp_list) probe_list(sqe);
+    return;
+  }
+
+  // memory pages of the transfer from PRP1 and PRP2
   uint64_t first = page - (sqe.prp1() % page);
   command.pages.push_back(sqe.prp1());
   if (total <= first) return;
@@ -257,6 +284,28 @@ void Drive::start(Command& command) {
   }
   if (sqe.prp2() % 8 != 0) error("PRP list pointer is not 8-byte aligned");
   command.stage = Stage::list;
+}
+
+// a command with an SGL data pointer has no PRP list, so its tag's list slot is refused
+void Drive::probe_list(const Sqe& sqe) {
+  const unsigned tag = sqe.cid() & 1023;
+  const uint64_t address = config_.aperture + ((uint64_t{1016} + tag / 128) << 17) + 0x18000 + 256ULL * (tag % 128);
+  uint64_t epoch = epoch_;
+  read_aperture(address, 1, [this, epoch, address](const std::vector<Beat>& beats, uint8_t resp) {
+    if (epoch != epoch_) return;
+    ++list_probes;
+    bool zero = true;
+    for (const Beat& beat : beats)
+      for (uint8_t byte : beat.data) zero = zero && byte == 0;
+    if (resp == kRespSlverr && zero) {
+      ++list_probes_refused;
+      return;
+    }
+    char text[128];
+    std::snprintf(text, sizeof text, "PRP list read 0x%llx of a PSDT 01 command answered %u%s, want SLVERR",
+                  static_cast<unsigned long long>(address), resp, zero ? "" : " with data");
+    error(text);
+  });
 }
 
 void Drive::read_list(uint64_t serial) {

@@ -92,6 +92,12 @@ struct DriveConfig {
   bool answer_aborts = true;      // Aborts fetched and never completed when false
   bool abort_victim = true;       // aborted command left as it was when false
   bool refusals_expected = false; // an SQE read refused is counted, not reported
+
+  // FORMAT[24]: every command carries one SGL Data Block (PSDT 01) in place of PRPs
+  bool sgl_pointers = false;
+  // read the PRP list address of every PSDT 01 command's tag once, which must be refused
+  bool probe_prp_list = false;
+  uint64_t aperture = 0;
 };
 
 // what the drive does with one I/O command instead of a clean completion
@@ -186,6 +192,9 @@ class Drive : public ClockedModel {
   uint64_t source_read_errors = 0;  // reads with at least one error beat
   uint64_t source_bytes = 0;        // bytes of reads answered OKAY
   uint64_t blocks_written = 0;
+  uint64_t sgl_commands = 0;         // PSDT 01 commands fetched
+  uint64_t list_probes = 0;          // PRP list reads of PSDT 01 commands, answered
+  uint64_t list_probes_refused = 0;  // of which SLVERR with zero data
   unsigned max_reads_outstanding = 0;
   unsigned max_aborts_outstanding = 0;
   unsigned aborts_outstanding() const { return aborts_outstanding_; }
@@ -241,6 +250,7 @@ class Drive : public ClockedModel {
   void fetch();
   void start(Command& command);
   void read_list(uint64_t serial);
+  void probe_list(const Sqe& sqe);
   void write_data(Command& command);
   void read_data(uint64_t serial);
   void issue_reads();
