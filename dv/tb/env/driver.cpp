@@ -4,6 +4,7 @@
 
 #include "agent_model.h"
 #include "drive.h"
+#include "list_memory.h"
 #include "mem.h"
 #include "scoreboard.h"
 
@@ -40,6 +41,8 @@ void Driver::bring_up(const DriverConfig& config) {
   env_.reg_write(kRegHbmLimitLo, static_cast<uint32_t>(config.hbm_limit));
   env_.reg_write(kRegHbmLimitHi, static_cast<uint32_t>(config.hbm_limit >> 32));
   env_.set_descriptor_area(config.ring_area, uint64_t{64} * 0x20'0000);
+  env_.lists().set_window(config.hbm_base, config.hbm_limit);
+  sgl_pointers_ = config.sgl_pointer_mask;
 
   // CAPS[16] reports the write path, which the build under test must match
   const bool write_path = (env_.reg_read(kRegCaps) >> 16) & 1;
@@ -63,6 +66,8 @@ void Driver::bring_up(const DriverConfig& config) {
     dc.io_queue_id = 1;
     dc.bar = drive_bar(d);
     dc.abort_limit = config.abort_limit;
+    dc.sgl_pointers = (config.sgl_pointer_mask >> d) & 1;
+    dc.aperture = config.aperture;
 
     uint64_t sq_db = dc.bar + 0x1000 + 8 * dc.io_queue_id;
     uint64_t cq_db = sq_db + 4;
@@ -79,7 +84,7 @@ void Driver::bring_up(const DriverConfig& config) {
     env_.reg_write(drive_reg(d, 0x24), static_cast<uint32_t>(acq_db >> 32));
     env_.reg_write(drive_reg(d, 0x28), dc.io_queue_id | ((config.depth - 1) << 16));
     env_.reg_write(drive_reg(d, 0x2c), config.ns_count);
-    env_.reg_write(drive_reg(d, 0x30), config.lba_shift | (config.mdts << 8) | (config.abort_limit << 16));
+    env_.reg_write(drive_reg(d, 0x30), format_value(d, config.abort_limit));
     env_.reg_write(drive_reg(d, 0x34), config.timeout);
 
     DriveSetup& ds = setup.drives[d];
@@ -92,6 +97,7 @@ void Driver::bring_up(const DriverConfig& config) {
     ds.cq_doorbell = cq_db;
     ds.asq_doorbell = asq_db;
     ds.acq_doorbell = acq_db;
+    ds.sgl_pointers = dc.sgl_pointers;
     ds.enabled = false;
     if (config.drive_mask & (1u << d)) enable_drive(d);
   }
@@ -113,9 +119,22 @@ void Driver::tune_drive(unsigned d, const DriveTuning& tuning) {
   dc.sq_depth = dc.cq_depth = tuning.depth;
   dc.abort_limit = tuning.abort_limit;
   env_.reg_write(drive_reg(d, 0x28), dc.io_queue_id | ((tuning.depth - 1) << 16));
-  env_.reg_write(drive_reg(d, 0x30), config_.lba_shift | (config_.mdts << 8) | (tuning.abort_limit << 16));
+  env_.reg_write(drive_reg(d, 0x30), format_value(d, tuning.abort_limit));
   env_.reg_write(drive_reg(d, 0x34), tuning.timeout);
   env_.ref().setup().drives[d].depth = tuning.depth;
+}
+
+uint32_t Driver::format_value(unsigned d, unsigned abort_limit) const {
+  const uint32_t sgl = ((sgl_pointers_ >> d) & 1) ? 1u << 24 : 0u;
+  return config_.lba_shift | (config_.mdts << 8) | (abort_limit << 16) | sgl;
+}
+
+void Driver::set_sgl_pointers(unsigned d, bool on) {
+  if (env_.ref().setup().drives[d].enabled) env_.fail("FORMAT[24] of drive " + std::to_string(d) + " set while enabled");
+  sgl_pointers_ = static_cast<uint8_t>(on ? sgl_pointers_ | (1u << d) : sgl_pointers_ & ~(1u << d));
+  env_.reg_write(drive_reg(d, 0x30), format_value(d, env_.drive(d).config().abort_limit));
+  env_.drive(d).config().sgl_pointers = on;
+  env_.ref().setup().drives[d].sgl_pointers = on;
 }
 
 void Driver::setup_ring(unsigned ring, const RingConfig& config) {
@@ -232,7 +251,9 @@ void Driver::check_media(unsigned id) {
   uint64_t mismatches = 0;
   std::string first;
   for (uint64_t o = 0; o < bytes; ++o) {
-    uint64_t va = d.dst_va + o;
+    const Placement* placement = d.sgl() ? p.placement_of(o) : nullptr;
+    if (d.sgl() && placement == nullptr) continue;
+    uint64_t va = placement ? placement->va + (o - placement->request_offset) : d.dst_va + o;
     Translation t = env_.agent().translate(d.pasid & 0xfffff, va);
     if (!t.usable_for_read()) env_.fail("source " + hex(va) + " has no read translation after a successful record");
     uint64_t pa = t.physical(va);
@@ -262,7 +283,10 @@ void Driver::check_data(unsigned id, bool once) {
   uint64_t mismatches = 0;
   std::string first;
   for (uint64_t o = 0; o < bytes; ++o) {
-    uint64_t va = d.dst_va + o;
+    // a list's Bit Buckets land nowhere, which the scoreboard checks
+    const Placement* placement = d.sgl() ? p.placement_of(o) : nullptr;
+    if (d.sgl() && placement == nullptr) continue;
+    uint64_t va = placement ? placement->va + (o - placement->request_offset) : d.dst_va + o;
     Translation t = env_.agent().translate(d.pasid & 0xfffff, va);
     if (!t.usable_for_write()) {
       env_.fail("destination " + hex(va) + " has no translation after a successful record");

@@ -31,6 +31,7 @@ struct DriverConfig {
   unsigned abort_limit = 3;
   uint32_t timeout = 0;  // drive TIMEOUT, cycles
   uint16_t requester_base = 0x0100;  // drive d is requester_base + 8 d
+  uint8_t sgl_pointer_mask = 0;      // FORMAT[24]: drives given SGL data pointers
 };
 
 struct RingConfig {
@@ -59,6 +60,9 @@ class Driver {
   void enable_drive(unsigned drive);
   void disable_drive(unsigned drive);
   void tune_drive(unsigned drive, const DriveTuning& tuning);
+  // FORMAT[24] of a disabled drive
+  void set_sgl_pointers(unsigned drive, bool on);
+  uint32_t format_value(unsigned drive, unsigned abort_limit) const;
   void setup_ring(unsigned ring, const RingConfig& config = {});
   // the ring's size and the prediction's view of it, with no register access
   void prepare_ring(unsigned ring, const RingConfig& config = {});
@@ -115,6 +119,7 @@ class Driver {
   DriverConfig config_;
   std::array<uint16_t, 64> tails_{};
   std::array<unsigned, 64> sizes_{};
+  uint8_t sgl_pointers_ = 0;
 };
 
 }  // namespace vgd

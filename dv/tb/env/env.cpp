@@ -7,6 +7,7 @@
 #include "agent_model.h"
 #include "drive.h"
 #include "link.h"
+#include "list_memory.h"
 #include "lite.h"
 #include "mem.h"
 #include "ref_model.h"
@@ -183,12 +184,17 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
   agent_ = std::make_unique<Agent>(cycle_, rng_, agent_options);
   ref_ = std::make_unique<RefModel>(BridgeSetup{}, agent_->pages());
   scoreboard_ = std::make_unique<Scoreboard>(*ref_);
+  lists_ = std::make_unique<ListMemory>(*hbm_, *host_, agent_->pages());
+  lists_->answer_reads();
 
   auto on_failure = [this](const std::string& what) { fail(what); };
   agent_->set_failure_handler(on_failure);
   scoreboard_->set_failure_handler(on_failure);
   connect_scoreboard();
-  agent_->source_page = [this](uint32_t pasid, uint64_t va) { return scoreboard_->source_page(pasid, va); };
+  // segment pages are translated and requested for reading only, like sources
+  agent_->source_page = [this](uint32_t pasid, uint64_t va) {
+    return scoreboard_->source_page(pasid, va) || lists_->list_page(pasid, va);
+  };
 
   // memory side to the scoreboard and the agent
   auto hook_memory = [this](MemModel& memory, bool upstream) {
@@ -222,14 +228,19 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
   hook_memory(*hbm_, false);
   hook_memory(*host_, true);
 
-  // source reads: one 128-byte beat each, AxUSER 2'b10 upstream, and held
-  // against invalidations like writes until the beat returns
+  // segment and source reads: one 128-byte beat each, AxUSER 2'b10 upstream,
+  // and held against invalidations like writes until the beat returns
   auto hook_reads = [this](MemModel& memory, bool upstream) {
     auto source = [this, upstream](const MemRead& r) {
       return upstream || r.address - descriptor_base_ >= descriptor_bytes_;
     };
     memory.on_read = [this, upstream, source](const MemRead& r) {
       if (!source(r)) return;
+      if (lists_->holds(r.address)) {
+        lists_->read_issued(upstream, r, cycle_);
+        agent_->read_issued(upstream, r.address, 128, cycle_);
+        return;
+      }
       const std::string where = std::string(upstream ? "m_up" : "m_mem") + " source read " + hex(r.address) + ": ";
       if (!write_path_build) fail(where + "the read-only build issues no source read");
       if (r.len != 0 || r.size != 7 || r.burst != 1)
@@ -251,6 +262,11 @@ Env::Env(const EnvOptions& options) : options_(options), rng_(options.seed) {
         if (resp != kRespOkay && scoreboard_attached_)
           scoreboard_->descriptor_read_refused(
               static_cast<unsigned>((r.address - descriptor_base_) / (descriptor_bytes_ / kNumRings)), cycle_);
+        return;
+      }
+      if (lists_->holds(r.address)) {
+        lists_->read_returned(upstream, r, resp, cycle_);
+        agent_->read_returned(upstream, r.address, 128, cycle_);
         return;
       }
       ++source_reads_.returned;
@@ -437,6 +453,7 @@ void Env::collect_model_errors() {
   first(hbm_->errors());
   first(host_->errors());
   first(link_->errors());
+  first(lists_->errors());
   for (auto& drive : drives_) first(drive->errors());
 }
 
@@ -449,6 +466,7 @@ void Env::assert_reset() {
   reset_edges_ = 0;
   release_edges_ = 0;
   for (ClockedModel* model : models_) model->reset();
+  lists_->reset();
   if (scoreboard_attached_) scoreboard_->reset_asserted();
 }
 
@@ -553,6 +571,7 @@ void Env::restart_scoreboard() {
   ref_ = std::make_unique<RefModel>(setup, agent_->pages());
   scoreboard_ = std::make_unique<Scoreboard>(*ref_);
   scoreboard_->set_failure_handler([this](const std::string& what) { fail(what); });
+  lists_->clear_walks();
   connect_scoreboard();
 }
 
@@ -565,6 +584,13 @@ void Env::connect_scoreboard() {
   };
   ref_->written_block = [this](unsigned drive, uint32_t nsid, uint64_t lba) -> const std::vector<uint8_t>* {
     return drive < drives_.size() ? drives_[drive]->written_block(nsid, lba) : nullptr;
+  };
+  ref_->memory_byte = [this](Port port, uint64_t pa) {
+    return (port == Port::kMem ? hbm_ : host_)->store().read(pa);
+  };
+  ref_->segment_response = [this](uint32_t pasid, uint64_t beat_va) { return lists_->response(pasid, beat_va); };
+  scoreboard_->on_walk = [this](Scoreboard::RequestId id, const Prediction& p) {
+    lists_->expect(id, p.descriptor.pasid, p.segment_beats);
   };
 }
 

@@ -17,6 +17,7 @@ namespace vgd {
 
 class LiteMaster;
 class MemModel;
+class ListMemory;
 struct MemWrite;
 enum class Port : uint8_t;
 class Link;
@@ -88,6 +89,7 @@ class Env {
   // outside models
   MemModel& hbm() { return *hbm_; }
   MemModel& host() { return *host_; }
+  ListMemory& lists() { return *lists_; }
   Link& link() { return *link_; }
   Drive& drive(unsigned index) { return *drives_.at(index); }
   Agent& agent() { return *agent_; }
@@ -175,6 +177,7 @@ class Env {
   std::unique_ptr<LiteMaster> lite_;
   std::unique_ptr<MemModel> hbm_;
   std::unique_ptr<MemModel> host_;
+  std::unique_ptr<ListMemory> lists_;
   std::unique_ptr<Link> link_;
   std::vector<std::unique_ptr<Drive>> drives_;
   std::unique_ptr<Agent> agent_;

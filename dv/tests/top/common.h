@@ -13,9 +13,11 @@
 #include "driver.h"
 #include "env.h"
 #include "link.h"
+#include "list_memory.h"
 #include "lite.h"
 #include "mem.h"
 #include "scoreboard.h"
+#include "sgl_builder.h"
 
 namespace vgd {
 
@@ -38,7 +40,8 @@ constexpr uint32_t kRegTimeoutCount = 0x0068;
 constexpr uint32_t kRegPrgTimeoutCount = 0x006c;
 
 constexpr uint32_t kIdValue = 0x5647'4401;
-constexpr uint32_t kVersionValue = 0x0001'0000;
+constexpr uint32_t kVersionValue = 0x0001'0001;
+constexpr uint32_t kCapsSgl = 1u << 17;
 
 constexpr uint32_t kEventRefused = 1u << 2;
 constexpr uint32_t kEventReplay = 1u << 3;
@@ -178,6 +181,7 @@ inline std::vector<unsigned> post_random(Env& env, Driver& driver, Buffers& buff
 // commands may be written twice in memory. Call after env.reset().
 inline void follow_invalidations(Env& env) {
   env.agent().set_remap_observer([&env](uint32_t pasid, uint64_t va, uint64_t old_pa, uint64_t bytes) {
+    env.lists().moved(pasid, va, old_pa, bytes);
     env.scoreboard().remapped(pasid, va, old_pa, bytes);
   });
   env.hbm().rewrite_expected = [&env](uint64_t pa) { return env.scoreboard().rewrite_expected(pa); };

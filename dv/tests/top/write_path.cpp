@@ -39,6 +39,7 @@ void follow_sources(Env& env) {
         to.store().fill(now.physical(va + o), &value, 1);
       }
     }
+    env.lists().moved(pasid, va, old_pa, bytes);
     env.scoreboard().remapped(pasid, va, old_pa, bytes);
   });
 }
