@@ -280,8 +280,8 @@ VGD_TEST(register_access_rules) {
   env.run_until([&] { return env.dut().qacceptn != 0; }, 8, "qacceptn to rise");
 
   env.check(env.reg_read(kRegId) == kIdValue, "ID does not read 0x56474401");
-  env.check(env.reg_read(kRegVersion) == kVersionValue, "VERSION does not read 0x00010000");
-  const uint32_t caps = 64u | (8u << 8) | (Env::write_path_build ? 1u << 16 : 0u);
+  env.check(env.reg_read(kRegVersion) == kVersionValue, "VERSION does not read 0x00010001");
+  const uint32_t caps = 64u | (8u << 8) | (Env::write_path_build ? 1u << 16 : 0u) | kCapsSgl;
   const uint32_t caps_seen = env.reg_read(kRegCaps);
   env.check(caps_seen == caps, "CAPS reads " + hex(caps_seen) + ", want " + hex(caps));
 
@@ -362,7 +362,7 @@ VGD_TEST(register_access_rules) {
         {drive_reg(drive, 0x28), 0xffff'ffff, 0x007f'ffff},
         {drive_reg(drive, 0x2c), 4, 4},
         {drive_reg(drive, 0x2c), 0xffff'ffff, 0xffff'ffff},
-        {drive_reg(drive, 0x30), 0xffff'ffff, 0x000f'0f0f},
+        {drive_reg(drive, 0x30), 0xffff'ffff, 0x010f'0f0f},
         {drive_reg(drive, 0x34), 0xffff'ffff, 0xffff'ffff},
     };
     for (uint32_t offset = 0x08; offset <= 0x20; offset += 8) {

@@ -137,7 +137,7 @@ struct Register {
 
 // every register with a reset value in the register map, and CAPS of the build under test
 std::vector<Register> reset_image() {
-  const uint32_t caps = 0x0000'0840 | (Env::write_path_build ? 0x0001'0000 : 0);
+  const uint32_t caps = 0x0000'0840 | (Env::write_path_build ? 0x0001'0000 : 0) | kCapsSgl;
   std::vector<Register> image = {
       {0x0000, kIdValue}, {0x0004, caps}, {0x0008, 0}, {0x000c, kVersionValue}, {0x0010, 0}, {0x0014, 0},
       {0x0018, 0}, {0x001c, 0}, {0x0020, 0}, {0x0024, 0}, {0x0028, 4}, {0x002c, 16}, {0x0030, 0x0100'0000},

@@ -58,7 +58,7 @@ std::vector<Reg> rw_registers() {
     }
     regs.push_back({drive_reg(d, 0x28), 0x007fffff, 0, Access::kRw});
     regs.push_back({drive_reg(d, 0x2c), 0xffffffff, 0, Access::kRw});
-    regs.push_back({drive_reg(d, 0x30), 0x000f0f0f, 0, Access::kRw});
+    regs.push_back({drive_reg(d, 0x30), 0x010f0f0f, 0, Access::kRw});
     regs.push_back({drive_reg(d, 0x34), 0xffffffff, 0, Access::kRw});
     for (int w = 0; w < 16; w++) regs.push_back({mailbox_reg(d, 4 * w), 0xffffffff, 0, Access::kRw});
   }
@@ -68,8 +68,8 @@ std::vector<Reg> rw_registers() {
 std::vector<Reg> ro_registers(bool write_path) {
   std::vector<Reg> regs = {
       {0x0000, 0xffffffff, 0x56474401, Access::kRo},
-      {0x0004, 0xffffffff, 0x00000840u | (write_path ? 0x10000u : 0u), Access::kRo},
-      {0x000c, 0xffffffff, 0x00010000, Access::kRo},
+      {0x0004, 0xffffffff, 0x00020840u | (write_path ? 0x10000u : 0u), Access::kRo},
+      {0x000c, 0xffffffff, 0x00010001, Access::kRo},
       {0x0054, 0xffffffff, 0, Access::kRo},
       {0x0058, 0xffffffff, 0, Access::kRo},
       {0x005c, 0xffffffff, 0, Access::kRo},
