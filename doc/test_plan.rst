@@ -162,6 +162,22 @@ record                               tag, status, done, ring, detail, address
                                      and port
 interrupt                            descriptor flag and ring enable, or any
                                      halt
+first segment (flag SGL)             SGL_SEGMENT in place of DST_ALIGN when
+                                     dst_va is not 16-byte aligned or the
+                                     first segment crosses 4 KiB; bytes 18-19
+                                     RESERVED without the flag
+list walk                            descriptors in list order, read from
+                                     memory through the page table, up to the
+                                     one at which the running total reaches
+                                     the request's length; each Data Block cut
+                                     as a destination range, Bit Buckets
+                                     advance the SLBA, zero lengths skipped
+list errors                          SGL_FORMAT at the first broken rule,
+                                     SGL_LENGTH when the list ends short,
+                                     SGL_ERROR at the first descriptor of a
+                                     beat answered with an error,
+                                     TRANSLATION_FAULT for a segment page; the
+                                     Data Blocks before it cut, none after
 ==================================== ==========================================
 
 The model reads translations at the time of prediction. A test that moves a page
@@ -203,6 +219,9 @@ SQE fetched by a drive         matches an unsubmitted predicted command by
                                entry; tags 1016 to 1023 stay in the lower
                                64 KiB of their window
 PRP list read                  every entry equals the synthesized list
+SQE of a drive with FORMAT[24] PSDT 01, dwords 6-7 the address of the
+                               command's first byte, dword 8 its length,
+                               dword 9 zero; PSDT 0 for every other drive
 inbound write and its B        OKAY exactly when a live command of that drive
                                covers the bytes and its completion entry has
                                not been posted; accepted bytes counted
@@ -1065,6 +1084,192 @@ The staging timeout and a completion entry arriving while its data waits in
 staging are forced at the top level by holding a page's translation after its
 invalidation (replay_staging_timeout, inv_staging_timeout and
 inv_cqe_while_staged). The inbound router's unit testbench covers both too.
+
+Scatter-gather lists
+~~~~~~~~~~~~~~~~~~~~
+
+The reference model walks a request's list when the request is predicted. It
+reads the descriptors from the memory models through the agent's page table,
+so a test writes its lists before it posts the descriptor, and it asks the
+memory models how each segment beat will be answered. The prediction holds the
+commands and placements of every Data Block that is cut, the record, and the
+segment beats that the walk may read, in list order. It also holds the walker
+cases that the request reaches, which the scoreboard counts when the record
+matches (below).
+
+Lists are laid out by ``SglBuilder`` (``dv/tb/env/sgl_builder.h``) on 4 KiB
+pages that hold nothing else. The builder chains segments with Segment
+descriptors and, when asked, a Last Segment descriptor for the last link, places
+segments at random 16-byte offsets within a beat, and scatters a transfer over
+Data Blocks in shuffled address order on 4 KiB, 64 KiB or 2 MiB pages in HBM and
+host memory, with Bit Buckets and zero-length descriptors between them.
+``SglBench`` (``dv/tests/top/sgl_common.h``) brings up a bridge for such tests.
+
+``ListMemory`` (``dv/tb/mem/list_memory.h``) takes every read of a list page on
+either master and fails the test, naming the request, when the read is not
+exactly one INCR beat of 128 bytes at an aligned address, is on the wrong port
+for the local window, has ARUSER other than ``2'b10`` on ``m_up``, or is not the
+next beat that a predicted walk may read. A walk may read its next beat only
+after its previous beat has returned, and never past the beat that holds the
+descriptor at which the request's length is reached. After a broken rule the
+rest of that segment may still be read, because the specification only forbids
+beats after the length. A beat can be answered with SLVERR or DECERR at any
+frame of its page. Segment reads are counted against invalidations like source
+reads, and a list page that the agent moves keeps its contents.
+
+The drive models take PSDT 01 commands and move the data at the Data Block's
+aperture addresses. A drive fails the test when it gets PSDT 01 with
+FORMAT[24] clear or PSDT 0 with it set. When asked, a drive reads the PRP list
+slot of the tag of each PSDT 01 command once, and fails the test unless the
+read is answered SLVERR with zero data.
+
+The rules of the specification that left a choice were decided as follows,
+and the tests that depend on each are named.
+
+* A zero-length Data Block is not translated, and every test gives it an
+  LBA-aligned address, so whether such a block must be aligned is not tested.
+* A zero-length Bit Bucket in a WRITE request breaks the rule that forbids Bit
+  Buckets in WRITE requests (``sgl_write_rules``).
+* After a translation fault of a data page, the walk may still reach a broken
+  rule or the end of the list first, so the scoreboard accepts the status of
+  either, and likewise DRIVE_ERROR from a command that failed before a list
+  error.
+* A segment page that cannot be translated ends the walk with the Data Blocks
+  before its Segment descriptor cut, as for a broken rule.
+
+================================ ================================================
+Test                             Stimulus and checks
+================================ ================================================
+sgl_multi_segment (both builds)  a three-segment list by hand with Segment and
+                                 Last Segment links, Data Blocks out of address
+                                 order across 4 KiB, 64 KiB and 2 MiB pages in
+                                 HBM and host memory, Bit Buckets, a zero-length
+                                 block to an unmapped page, and blocks cut at a
+                                 page and at 128 KiB; then six random lists.
+                                 Every byte, every record and the beats read
+sgl_write_multi_segment          the same as WRITE requests (read-write build),
+                                 without Bit Buckets; the drive's blocks equal
+                                 the Data Blocks' sources
+sgl_mdts_cuts                    MDTS of 8 KiB cuts inside Data Blocks, beside a
+                                 128 KiB cut and a Bit Bucket
+sgl_no_data_block                lists of Bit Buckets only, of zero-length
+                                 descriptors and Bit Buckets, and of three
+                                 segments without a Data Block complete SUCCESS
+                                 with no command; zero-length descriptors between
+                                 Data Blocks are skipped
+sgl_past_length                  lists that go on past the length with a broken
+                                 descriptor in the same beat and in the next
+                                 one, a Segment descriptor to an unmapped page,
+                                 segments on a page without read permission and
+                                 on one answered CA, a Last Segment's target
+                                 that breaks a rule, and a last Data Block used
+                                 in part; each ends SUCCESS and reads exactly
+                                 its beats. The memory model's check is also
+                                 fed a beat read too early and one past the
+                                 length, and must report both
+sgl_validation (both builds)     SGL_SEGMENT for a misaligned first segment and
+                                 for one crossing 4 KiB, 256 descriptors ending
+                                 at the page end accepted, bytes 18-19 and flag
+                                 bit 2 RESERVED, the validation order around
+                                 SGL_SEGMENT, no LENGTH check of dst_va with the
+                                 flag, and a WRITE with a list (OPCODE in the
+                                 read-only build)
+sgl_rules_walk (both builds)     each rule of the list broken in a second
+                                 segment whose translation is held for 1,500
+                                 cycles: type, sub-type, Segment not last, a
+                                 link inside a last segment, segment address,
+                                 three segment lengths, a segment crossing
+                                 4 KiB, Data Block address, Data Block length,
+                                 Bit Bucket length, a block passing 2^64, and
+                                 two short lists. Each ends INVALID with
+                                 SGL_FORMAT or SGL_LENGTH after its first
+                                 segment's commands drain; a command of the
+                                 request was fetched before the walk read the
+                                 beat with the error, and no later Data Block
+                                 is written
+sgl_write_rules                  a Bit Bucket of 512 and of 0 bytes in a WRITE
+                                 request, a bad length and a short list, as
+                                 above (read-write build)
+sgl_segment_errors (both builds) SLVERR and DECERR on the first beat of a second
+                                 segment and on a beat in its middle, a second
+                                 segment page answered UR, CA and not present
+                                 with a failing page request (SGL_ERROR or
+                                 TRANSLATION_FAULT after the first segment's
+                                 Data Blocks), a second segment mapped by its
+                                 page request (SUCCESS), and a first segment
+                                 answered DECERR or not present (no drive
+                                 access); segment page requests have write 0.
+                                 A Data Block on a page answered UR ends the
+                                 request TRANSLATION_FAULT after the block
+                                 before it, and the block after it is not
+                                 written
+sgl_drive_pointers (both         drives 0 to 3 with FORMAT[24]: requests of one,
+builds)                          two and five pages without a list and lists of
+                                 three Data Blocks on every drive, WRITEs in the
+                                 read-write build; PSDT and DPTR of every SQE,
+                                 one refused PRP list read per PSDT 01 command,
+                                 REJECT_COUNT equal to them and EVENT_STATUS[2]
+sgl_random (three seeds, both    80 requests, seven in ten with lists, READ and
+builds)                          in the read-write build WRITE, on drives with
+                                 and without FORMAT[24], with back-pressure on
+                                 every port and the agent, random invalidations
+                                 that move pages (list pages included),
+                                 retryable completions, and one list in five
+                                 broken, short, with a failing segment read or
+                                 a segment page that is never mapped; every
+                                 request ends as predicted
+================================ ================================================
+
+Walker cases
+~~~~~~~~~~~~
+
+The scoreboard counts the walker cases of every request whose record matched
+and prints them at the end of a test as ``COVER sgl.<case> <count>`` lines,
+with ``COVER sgl.pointer_sqe`` for the SQEs with an SGL data pointer that it
+checked. A test also fails when a request it built does not reach the cases it
+was built for. These points are counted by the testbench, not by the bound
+checkers, so ``make coverage`` does not report them.
+
+=================================== ============================= ==============
+Case                                Counted when                  Tests
+=================================== ============================= ==============
+``data_block``, ``bit_bucket``      a Data Block or Bit Bucket is sgl_multi_segment
+                                    used
+``zero_length``                     a zero-length descriptor is   sgl_multi_segment,
+                                    skipped                       sgl_no_data_block
+``segment``, ``last_segment``,      a Segment or Last Segment     sgl_multi_segment
+``three_segments``                  link is followed, three or
+                                    more segments walked
+``out_of_order``                    a Data Block below the one    sgl_multi_segment
+                                    before it
+``beat_offset``                     a segment that does not start sgl_multi_segment
+                                    a beat
+``partial_last``, ``past_length``   the last descriptor used in   sgl_past_length
+                                    part, descriptors after it
+``no_data_block``                   SUCCESS without a Data Block  sgl_no_data_block
+``cut_page``, ``cut_128k``,         a command inside a Data Block sgl_multi_segment,
+``cut_mdts``                        ends at a page, 128 KiB or    sgl_mdts_cuts
+                                    MDTS
+``rule_type``, ``rule_subtype``,    each rule of the list format  sgl_rules_walk,
+``rule_segment_not_last``,          broken                        sgl_write_rules
+``rule_in_last_segment``,
+``rule_segment_align``,
+``rule_segment_size``,
+``rule_segment_cross``,
+``rule_data_align``,
+``rule_data_length``,
+``rule_bucket_length``,
+``rule_data_wrap``,
+``rule_bucket_write``
+``short_list``                      SGL_LENGTH                    sgl_rules_walk
+``read_error``                      SGL_ERROR                     sgl_segment_errors
+``segment_fault``                   a segment page fails to       sgl_segment_errors
+                                    translate
+``data_fault``                      a data page fails to          sgl_segment_errors
+                                    translate in a walk
+``first_segment``                   SGL_SEGMENT at validation     sgl_validation
+``pointer_sqe``                     an SQE with PSDT 01           sgl_drive_pointers
+=================================== ============================= ==============
 
 Results
 ~~~~~~~
