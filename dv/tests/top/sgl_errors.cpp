@@ -84,13 +84,17 @@ class Rules {
     for (const Broken& broken : all_) {
       const Prediction& p = env_.scoreboard().prediction(broken.id);
       const std::string what = "request " + std::to_string(broken.id) + ": ";
-      const size_t index = beat_index(p, broken.error_va, beats_of(broken.first, broken.first_entries));
-      const std::vector<uint64_t> reads = env_.lists().read_cycles(broken.id);
-      env_.check(index < reads.size(), what + "the walk never read the beat that ends it");
       const uint64_t fetch = env_.scoreboard().first_fetch(broken.id);
-      env_.check(fetch != 0 && fetch < reads[index], what + "no command was in flight when the walk read the beat " +
-                                                         hex(broken.error_va & ~uint64_t{127}) + " in cycle " +
-                                                         std::to_string(reads[index]));
+      env_.check(fetch != 0, what + "no command of the first segment was fetched");
+      // a second segment that fails to translate is never read
+      if (p.walk_end != WalkEnd::kSegmentFault) {
+        const size_t index = beat_index(p, broken.error_va, beats_of(broken.first, broken.first_entries));
+        const std::vector<uint64_t> reads = env_.lists().read_cycles(broken.id);
+        env_.check(index < reads.size(), what + "the walk never read the beat that ends it");
+        env_.check(fetch < reads[index], what + "no command was in flight when the walk read the beat " +
+                                             hex(broken.error_va & ~uint64_t{127}) + " in cycle " +
+                                             std::to_string(reads[index]));
+      }
       for (uint64_t va : broken.late) {
         const Translation t = env_.agent().translate(kSglPasid, va);
         if (!t.present) continue;
