@@ -131,8 +131,10 @@ insertion delay (Synthesis, section Layout).
 
 ## Measured results
 
-The RTL of release 1.0 is that of commit d39aad5. Later commits change tests,
-documents, scripts and the layout settings only.
+The RTL of release 1.0 is that of commit d39aad5, and the figures below are of
+that RTL. Later commits change tests, documents, scripts and the layout
+settings, and bring every array read but those of the splitter's wait lists in
+range (Known issues), with no change of behaviour.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -145,20 +147,20 @@ documents, scripts and the layout settings only.
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
 | clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | read-only +141 ps, read-write +112 ps (estimate with layout buffering +1 ps and +20 ps) | `make synth` |
 | unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 21 of 21 met; worst setup slack 96 ps (`vgd_atc` read-only, WC), worst hold slack 42 ps at WC (`vgd_inb` read-write) and 7 ps at BC (`vgd_inb` read-only, `vgd_split`) | `make pnr-unit`, `make pnr-report` |
-| routed unit netlists against their RTL | every unit equal | 21 of 21 equal | `make pnr-equivalence-unit` |
+| routed unit netlists against their RTL | every unit equal | 21 of 21 equal, 19 of them with the netlist free to take any value where the RTL is unknown; on commit 127fce4 `vgd_up_port` and `vgd_ring` (read-only) equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
 | synthesized read-only netlist | one top-level test passes | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks | `make gate-sim` |
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | passed, 29 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,015 of 1,017), branch 99.9% (1,558 of 1,560); 96 of 100 cover points hit, the other four listed | `make coverage` |
 | formal proofs | every property | 19 of 19 proved | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 51 rows: 48 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| protocol models | no invariant or deadlock failure | message model 1,368,144 states, pipeline model 21,473 states, both pass; each earlier rule fails as expected | `make model` |
+| protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
 | soak, both builds | 50 new seeds of every random test, none failing | 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed | `make soak` |
 | CI, wall clock | 30 minutes on eight cores, under 120 on two | 21.7 minutes on eight cores, 50.7 minutes on two | `.ci/run` |
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
 `.ci/run` come from the CI runs of commit cf8a2a6 on clean clones with an empty
 home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis, the gate-level checks and the
-soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 0dd144f. The
+soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 8ce0f28. The
 inbound router was laid out on c912ac1, and every other unit's layout of the
 release RTL comes from an earlier commit whose RTL of that unit is unchanged
 (Synthesis, section Layout). The throughput figures come from a 30,000-cycle
@@ -199,14 +201,17 @@ Timing and layout:
   12%, 20% and 30% utilization, because their pins do not fit on the edge of a
   die at the default 40%. `vgd_inb` is laid out at 32%, because at 40% global
   routing overflowed beside its generation RAMs.
-- The elaboration check accepts two kinds of warning. Some reads of arrays whose
-  size is not a power of two can pass their end, but their indexes are in range
-  by construction. The clock-gate enables come from registers of the same edge,
-  which the check flags because it reads the clock-gate wrapper as a black box,
-  whose latch holds the enable while the clock is high.
-- The equivalence checks of routed units, except those of `vgd_regs` and
-  `vgd_pwr`, take an unknown value of the RTL as free, because of those array
-  reads past the end.
+- The elaboration check accepts one kind of warning. The clock-gate enables
+  come from registers of the same edge, which the check flags because it reads
+  the clock-gate wrapper as a black box, whose latch holds the enable while the
+  clock is high. No array read can pass its end: the splitter's twelve wait
+  lists sit in 16 rows, and every other such read is guarded by its index's
+  range.
+- The equivalence check of every routed unit is strict: the netlist must agree
+  with the RTL whatever its unknown values hold (Synthesis, section Checks). The layouts and checks in Measured
+  results are of the release RTL, where 19 of the 21 checks needed the looser
+  rule. On the RTL with its other array reads in range, only `vgd_up_port` and
+  `vgd_ring` of the read-only build have been laid out and checked strictly.
 - Unit layout times `rst_n` from the clock tree on like a data input, because
   the constraints keep a false path from it for every stage before placement.
 - The unrouted-net count of the layout checks counts nets without wires, so an
@@ -270,8 +275,14 @@ Verification:
   miss timeout and the beat free lists out, and stand only together. The order
   of cuts is proven on the splitter's output block. Proofs of blocks sized by
   the package use a copy with small sizes (Formal proofs document).
-- The Murphi message model is cut to one miss-table entry, and the model with
-  two entries has not been run since (Protocol models, section State-space reductions).
+- The Murphi message model runs with two miss-table entries in `make model` only
+  without the replay. With the replay it passes with 6,027,877 states but takes
+  333 s (`make model` with `MODEL_SIZES=MISSES=2` and no time limit), past the
+  five-minute limit, so it is not part of the default target (Protocol models,
+  section Results).
+- The pipeline model gives each translation request one set, so the mark at the
+  first of the three sets that a sweep reaches is argued in the ATC document, not
+  model-checked (Protocol models, section Pipeline model).
 - Mutants m24 and m37 are waived as equivalent by reading the RTL, and no
   equivalence proof was run for them.
 - The inbound unit testbench's script prints only result lines, so a mutant that
