@@ -1134,8 +1134,11 @@ and the tests that depend on each are named.
   rule or the end of the list first, so the scoreboard accepts the status of
   either, and likewise DRIVE_ERROR from a command that failed before a list
   error.
-* A segment page that cannot be translated ends the walk with the Data Blocks
-  before its Segment descriptor cut, as for a broken rule.
+* A segment page that cannot be translated ends the request with
+  TRANSLATION_FAULT once its submitted commands are done (Translation), so the
+  Data Blocks before its Segment descriptor may or may not be cut. The
+  scoreboard accepts any of them submitted and requires their bytes only as
+  far as they were accepted, and no block after the Segment descriptor.
 
 ================================ ================================================
 Test                             Stimulus and checks
@@ -1175,7 +1178,7 @@ sgl_validation (both builds)     SGL_SEGMENT for a misaligned first segment and
                                  flag, and a WRITE with a list (OPCODE in the
                                  read-only build)
 sgl_rules_walk (both builds)     each rule of the list broken in a second
-                                 segment whose translation is held for 1,500
+                                 segment in host memory whose reads take 2,500
                                  cycles: type, sub-type, Segment not last, a
                                  link inside a last segment, segment address,
                                  three segment lengths, a segment crossing
@@ -1184,9 +1187,9 @@ sgl_rules_walk (both builds)     each rule of the list broken in a second
                                  two short lists. Each ends INVALID with
                                  SGL_FORMAT or SGL_LENGTH after its first
                                  segment's commands drain; a command of the
-                                 request was fetched before the walk read the
-                                 beat with the error, and no later Data Block
-                                 is written
+                                 request was fetched before the beat with the
+                                 error returned, and no later Data Block is
+                                 written
 sgl_write_rules                  a Bit Bucket of 512 and of 0 bytes in a WRITE
                                  request, a bad length and a short list, as
                                  above (read-write build)

@@ -35,15 +35,16 @@ uint64_t SglBuilder::list_page(bool host) {
 uint64_t SglBuilder::room(uint64_t bytes, bool host, bool random_offset) {
   if (bytes == 0 || bytes > 4096) env_.fail("list room of " + std::to_string(bytes) + " bytes");
   const unsigned side = host ? 1 : 0;
-  // without a random offset the room starts a beat
-  uint64_t skip = random_offset ? 16 * (env_.rng()() % 8) : (128 - used_[side] % 128) % 128;
-  if (used_[side] + skip + bytes > 4096) {
+  // every room starts a beat of its own, so that no beat holds two walks' descriptors
+  uint64_t base = (used_[side] + 127) & ~uint64_t{127};
+  uint64_t skip = random_offset ? 16 * (env_.rng()() % 8) : 0;
+  if (base + skip + bytes > 4096) {
     page_[side] = list_page(host);
-    used_[side] = 0;
+    base = 0;
     if (skip + bytes > 4096) skip = 0;
   }
-  const uint64_t va = page_[side] + used_[side] + skip;
-  used_[side] += skip + ((bytes + 15) & ~uint64_t{15});
+  const uint64_t va = page_[side] + base + skip;
+  used_[side] = base + skip + bytes;
   return va;
 }
 

@@ -40,7 +40,8 @@ class SglBuilder {
   // a fresh 4 KiB page that holds lists only
   uint64_t list_page(bool host = false);
   // bytes of list space inside one 4 KiB page, 16-byte aligned, at a random
-  // offset into a beat when asked, else at the start of a beat
+  // offset into a beat when asked, else at the start of a beat. No two rooms
+  // share a beat, because the memory models tell walks apart by their beats.
   uint64_t room(uint64_t bytes, bool host = false, bool random_offset = true);
   void write(uint64_t va, const std::vector<SglEntry>& entries);
 

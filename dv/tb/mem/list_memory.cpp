@@ -1,5 +1,6 @@
 #include "list_memory.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace vgd {
@@ -84,6 +85,17 @@ uint8_t ListMemory::response(uint32_t pasid, uint64_t beat_va) const {
 }
 
 void ListMemory::expect(unsigned request, uint32_t pasid, const std::vector<uint64_t>& beats) {
+  // reads carry no request, so a beat that two open walks may read cannot be told apart
+  for (const auto& [other, walk] : walks_) {
+    if (walk.pasid != pasid || (walk.next == walk.beats.size() && !walk.outstanding)) continue;
+    for (uint64_t beat : beats)
+      if (std::find(walk.beats.begin() + static_cast<std::ptrdiff_t>(walk.next), walk.beats.end(), beat) !=
+          walk.beats.end()) {
+        errors_.push_back("list beat " + hex(beat) + " of request " + std::to_string(request) +
+                          " is also a beat of open request " + std::to_string(other) + "; lay lists out apart");
+        return;
+      }
+  }
   Walk walk;
   walk.pasid = pasid;
   walk.beats = beats;
@@ -98,6 +110,11 @@ unsigned ListMemory::beats_read(unsigned request) const {
 std::vector<uint64_t> ListMemory::read_cycles(unsigned request) const {
   auto it = walks_.find(request);
   return it == walks_.end() ? std::vector<uint64_t>{} : it->second.cycles;
+}
+
+std::vector<uint64_t> ListMemory::return_cycles(unsigned request) const {
+  auto it = walks_.find(request);
+  return it == walks_.end() ? std::vector<uint64_t>{} : it->second.returns;
 }
 
 bool ListMemory::walk_idle(unsigned request) const {
@@ -138,6 +155,7 @@ void ListMemory::read_issued(bool upstream, const MemRead& read, uint64_t cycle)
     walk.outstanding = true;
     ++walk.next;
     walk.cycles.push_back(cycle);
+    walk.returns.push_back(0);
     flight.request = request;
     flight.walk = true;
     in_flight_.push_back(flight);
@@ -169,13 +187,15 @@ void ListMemory::read_issued(bool upstream, const MemRead& read, uint64_t cycle)
 }
 
 void ListMemory::read_returned(bool upstream, const MemRead& read, uint8_t resp, uint64_t cycle) {
-  (void)cycle;
   if (resp != kRespOkay) ++error_reads;
   for (auto it = in_flight_.begin(); it != in_flight_.end(); ++it) {
     if (it->upstream != upstream || it->address != read.address) continue;
     if (it->walk) {
       auto walk = walks_.find(it->request);
-      if (walk != walks_.end()) walk->second.outstanding = false;
+      if (walk != walks_.end()) {
+        walk->second.outstanding = false;
+        walk->second.returns.back() = cycle;
+      }
     }
     in_flight_.erase(it);
     return;

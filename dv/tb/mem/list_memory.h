@@ -59,8 +59,9 @@ class ListMemory {
   void reset();
 
   unsigned beats_read(unsigned request) const;
-  // AR cycle of each beat the walk read, in order
+  // AR cycle of each beat the walk read, and the cycle its data returned (0 while outstanding)
   std::vector<uint64_t> read_cycles(unsigned request) const;
+  std::vector<uint64_t> return_cycles(unsigned request) const;
   // a list page at a frame the page table does not hold yet, such as the
   // frame a page request will map
   void add_frame(uint32_t pasid, uint64_t va, uint64_t pa) { frames_[pa >> 12] = Frame{pasid, va & ~uint64_t{0xfff}}; }
@@ -76,6 +77,7 @@ class ListMemory {
     size_t next = 0;
     bool outstanding = false;
     std::vector<uint64_t> cycles;
+    std::vector<uint64_t> returns;
   };
   struct Frame {
     uint32_t pasid = 0;

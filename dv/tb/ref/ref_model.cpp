@@ -555,6 +555,7 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
       cut(p, d, d.dst_va, request_bytes(d), 0, fault);
       if (fault) p.expected.status = kTranslationFault;
     }
+    p.required_commands = p.sgl && p.walk_end == WalkEnd::kSegmentFault ? 0 : p.commands.size();
     const DriveSetup& drive = setup_.drives[d.drive];
 
     if (!p.write && written_block) {

@@ -243,6 +243,10 @@ struct Prediction {
   std::vector<uint64_t> segment_beats;
   size_t beats_needed = 0;  // the first ones hold every descriptor the walk uses
   std::vector<Record> alternatives;
+  // commands that must be submitted before the record; a walk that ends on a
+  // segment page that fails to translate may end before the Data Blocks ahead
+  // of it are cut, so those may or may not be submitted
+  size_t required_commands = 0;
   std::array<bool, kCaseCount> cases{};
   uint64_t extent = 0;  // transfer offset past the last command, bytes covered by Bit Buckets included
 

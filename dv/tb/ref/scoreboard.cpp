@@ -638,10 +638,24 @@ void Scoreboard::check_record(Request& request, const Record& record, RequestId 
   }
   check(accepted, where + "seen " + record.text() + ", want " + want.text());
 
-  for (size_t i = 0; i < request.commands.size(); ++i) {
-    check(request.commands[i].bound, where + "written with command " + std::to_string(i) + " never submitted");
-    check(request.commands[i].cqe || request.commands[i].cqe_taken,
+  std::string unbound;
+  for (size_t i = 0; i < p.required_commands; ++i)
+    if (!request.commands[i].bound) unbound += (unbound.empty() ? "" : ", ") + std::to_string(i);
+  check(unbound.empty(), where + record.text() + " written with commands " + unbound + " of " +
+                             std::to_string(request.commands.size()) + " never submitted");
+  for (size_t i = 0; i < request.commands.size(); ++i)
+    check(!request.commands[i].bound || request.commands[i].cqe || request.commands[i].cqe_taken,
           where + "written before command " + std::to_string(i) + "'s completion entry");
+
+  // commands that were never submitted may not come after the record
+  for (size_t i = p.required_commands; i < request.commands.size(); ++i) {
+    if (request.commands[i].bound) continue;
+    const Command& command = p.commands[i];
+    auto bucket = unbound_.find({command.drive, command.nsid, command.slba});
+    if (bucket == unbound_.end()) continue;
+    auto& list = bucket->second;
+    list.erase(std::remove(list.begin(), list.end(), std::make_pair(id, i)), list.end());
+    if (list.empty()) unbound_.erase(bucket);
   }
 
   request.success = record.status == kSuccess;

@@ -919,6 +919,7 @@ void test_sgl() {
   expect_equal(p.expected.status, kInvalid, "sgl format status");
   expect_equal(p.expected.detail, kDetailSglFormat, "sgl format detail");
   expect_equal(p.commands.size(), 1, "sgl format commands");
+  expect_equal(p.required_commands, 1, "sgl format commands required");
   write(kList + 0x1000, second);
 
   // the second segment's page unmapped, and a data page that fails before a broken rule
@@ -930,6 +931,7 @@ void test_sgl() {
   expect_equal(p.expected.status, kTranslationFault, "sgl segment fault status");
   expect_equal(p.commands.size(), 1, "sgl segment fault commands");
   expect_equal(p.segment_beats.size(), 1, "sgl segment fault beats");
+  expect_equal(p.required_commands, 0, "sgl segment fault leaves the earlier commands to timing");
   holes = pages;
   holes.unmap(17, kData);
   RefModel data_fault(example_setup(), holes);

@@ -4,7 +4,7 @@ namespace vgd {
 
 namespace {
 
-constexpr unsigned kHold = 1500;
+constexpr unsigned kSlowRead = 2500;
 
 // first index at or after from of the beat holding va in the walk's beats
 size_t beat_index(const Prediction& p, uint64_t va, size_t from) {
@@ -18,8 +18,10 @@ size_t beats_of(uint64_t segment, size_t entries) {
 }
 
 // A request whose first segment makes commands, and whose second segment, on
-// a page of its own with its translation held back, holds the error. The
-// commands of the first segment are then in flight when the walk meets it.
+// a page of its own in host memory whose reads take 2,500 cycles, holds the
+// error. The commands of the first segment are then in flight when the walk
+// meets it. The bridge was seen to cut nothing of a request while its next
+// segment waits for a late translation or a page response, so neither is used.
 struct Broken {
   unsigned id = 0;
   uint64_t first = 0;      // first segment
@@ -30,16 +32,12 @@ struct Broken {
 
 class Rules {
  public:
-  Rules(Env& env, SglBench& bench) : env_(env), bench_(bench) {}
-
-  uint64_t buffer(uint64_t bytes) { return bench_.lists.buffer(bytes, PageSize::k4K, random_below(env_, 3) == 0); }
-
-  // a fresh list page whose first translation is held back
-  uint64_t held_page() {
-    const uint64_t page = bench_.lists.list_page(random_below(env_, 3) == 0);
-    env_.agent().hold_translation(kSglPasid, page, kHold);
-    return page;
+  Rules(Env& env, SglBench& bench) : env_(env), bench_(bench) {
+    env.host().config().read_latency = kSlowRead;
   }
+
+  uint64_t buffer(uint64_t bytes) { return bench_.lists.buffer(bytes); }
+
 
   // second: the entries of the second segment, and index the one that ends
   // the walk; resp answers the beat of that entry with an error, which then
@@ -50,7 +48,7 @@ class Rules {
               const std::function<void(uint64_t page)>& page_setup = nullptr) {
     Broken broken;
     SglBuilder& lists = bench_.lists;
-    const uint64_t page = held_page();
+    const uint64_t page = bench_.lists.list_page(true);
     const uint64_t segment = page + (resp == kRespOkay ? 16 * random_below(env_, 8) : 0);
     lists.write(segment, second);
     broken.error_va = segment + 16 * index;
@@ -60,7 +58,7 @@ class Rules {
     if (write) bench_.fill(second);
     const uint32_t length = static_cast<uint32_t>(16 * second.size());
     first.push_back(last_link ? SglEntry::last_segment(segment, length) : SglEntry::segment(segment, length));
-    broken.first = lists.room(16 * first.size());
+    broken.first = lists.room(16 * first.size(), false);
     broken.first_entries = first.size();
     lists.write(broken.first, first);
     for (size_t i = index + (resp == kRespOkay ? 1 : 0); i < second.size(); ++i)
@@ -78,22 +76,23 @@ class Rules {
     return broken;
   }
 
-  // after the run: the commands of the first segment were fetched before the
-  // walk read the beat that ends it, and no byte went to a later Data Block
+  // after the run: a command of the first segment was fetched before the beat
+  // that ends the walk returned, and no byte went to a later Data Block
   void check() {
     for (const Broken& broken : all_) {
       const Prediction& p = env_.scoreboard().prediction(broken.id);
       const std::string what = "request " + std::to_string(broken.id) + ": ";
-      const uint64_t fetch = env_.scoreboard().first_fetch(broken.id);
-      env_.check(fetch != 0, what + "no command of the first segment was fetched");
       // a second segment that fails to translate is never read
       if (p.walk_end != WalkEnd::kSegmentFault) {
+        const uint64_t fetch = env_.scoreboard().first_fetch(broken.id);
+        env_.check(fetch != 0, what + "no command of the first segment was fetched");
         const size_t index = beat_index(p, broken.error_va, beats_of(broken.first, broken.first_entries));
-        const std::vector<uint64_t> reads = env_.lists().read_cycles(broken.id);
-        env_.check(index < reads.size(), what + "the walk never read the beat that ends it");
-        env_.check(fetch < reads[index], what + "no command was in flight when the walk read the beat " +
-                                             hex(broken.error_va & ~uint64_t{127}) + " in cycle " +
-                                             std::to_string(reads[index]));
+        const std::vector<uint64_t> returns = env_.lists().return_cycles(broken.id);
+        env_.check(index < returns.size() && returns[index] != 0, what + "the walk never received the beat that ends it");
+        env_.check(fetch < returns[index], what + "no command was in flight when the beat " +
+                                               hex(broken.error_va & ~uint64_t{127}) + " that ends the walk returned in cycle " +
+                                               std::to_string(returns[index]) + "; the first was fetched in cycle " +
+                                               std::to_string(fetch));
       }
       for (uint64_t va : broken.late) {
         const Translation t = env_.agent().translate(kSglPasid, va);
