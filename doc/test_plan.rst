@@ -2472,6 +2472,22 @@ Known gaps
   not kept. The reorder buffer's test itself was not run to confirm it.
 * The interrupt check allows 16 cycles from a record's B to its group bit. The
   specification says the output is registered but gives no bound.
+* The walker cases are counted by the scoreboard and printed by each test, but
+  ``make coverage`` neither collects nor judges them.
+* While the next segment of a list waited for a translation held back by the
+  agent, or for a page response, the bridge cut none of the request's earlier
+  Data Blocks, and with a held translation for each of 15 requests hardly any
+  command of any of them. The specification has the request wait for a page
+  response and does not bound the effect of a late translation, so no test
+  fails on it, and the walk-error tests put their commands in flight with slow
+  segment reads instead. No test checks that requests without a list go on
+  while a list waits for a segment's page response.
+* The memory models tell walks apart by their beats, so two open walks may not
+  share a 128-byte beat of list memory. The builder never lays lists out so,
+  and the models fail a test that does.
+* No test gives a zero-length Data Block an address that is not a multiple of
+  the LBA size, because the specification does not say whether the rule for
+  Data Block addresses covers it.
 * The scoreboard cannot tell which of several failing commands the bridge saw
   first when a translation fault and a drive error meet in one request, so it
   accepts either status.
