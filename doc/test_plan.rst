@@ -2474,14 +2474,15 @@ Known gaps
   specification says the output is registered but gives no bound.
 * The walker cases are counted by the scoreboard and printed by each test, but
   ``make coverage`` neither collects nor judges them.
-* While the next segment of a list waited for a translation held back by the
-  agent, or for a page response, the bridge cut none of the request's earlier
-  Data Blocks, and with a held translation for each of 15 requests hardly any
-  command of any of them. The specification has the request wait for a page
-  response and does not bound the effect of a late translation, so no test
-  fails on it, and the walk-error tests put their commands in flight with slow
-  segment reads instead. No test checks that requests without a list go on
-  while a list waits for a segment's page response.
+* In development runs of ``sgl_rules_walk``, the second segment of each of 15
+  requests waited for a translation that the agent held back for 1,500
+  cycles, or in another run for a page response after 2,500 cycles. Until the
+  waits ended, the bridge placed one command for the 30 Data Blocks of their
+  first segments. The specification has the request wait for a page response
+  and does not bound the effect of a late translation, so no test fails on it,
+  and the walk-error tests put their commands in flight with slow segment
+  reads instead. No test checks that requests without a list go on while a
+  list waits for a segment's page response.
 * The memory models tell walks apart by their beats, so two open walks may not
   share a 128-byte beat of list memory. The builder never lays lists out so,
   and the models fail a test that does.
