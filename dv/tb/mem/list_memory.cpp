@@ -3,17 +3,9 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "hex.h"
+
 namespace vgd {
-
-namespace {
-
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
-}  // namespace
 
 ListMemory::ListMemory(MemModel& hbm, MemModel& host, const PageTable& pages)
     : hbm_(hbm), host_(host), pages_(pages) {}
