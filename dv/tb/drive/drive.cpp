@@ -150,6 +150,7 @@ void Drive::doorbell(uint64_t offset, uint32_t value) {
 uint64_t Drive::transfer_bytes(const Sqe& sqe) const { return uint64_t{sqe.nlb() + 1} << config_.lba_shift; }
 
 void Drive::fetch() {
+  if (fetch_paused) return;
   // one read per batch of entries, never past the tail, the queue end or a 512-byte line
   auto issue = [&](bool admin, uint64_t base, unsigned& next, unsigned tail, unsigned depth) {
     unsigned available = (tail + depth - next) % depth;

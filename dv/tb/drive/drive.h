@@ -133,6 +133,8 @@ class Drive : public ClockedModel {
   // asked last for every I/O command fetched, false leaves it alone
   std::function<bool(const Sqe&, Fault&)> fault_hook;
   void set_silent(bool silent) { silent_ = silent; }
+  // no SQE read is started while set; commands already fetched go on
+  bool fetch_paused = false;
   bool silent() const { return silent_; }
   // fetches nothing and writes nothing from now on, including writes not yet on the link
   void stop();
