@@ -1066,6 +1066,104 @@ staging are forced at the top level by holding a page's translation after its
 invalidation (replay_staging_timeout, inv_staging_timeout and
 inv_cqe_while_staged). The inbound router's unit testbench covers both too.
 
+Scatter-gather list scenarios
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests put the walker under slow list reads, faults, replays, reset, the
+Q-channel and full load. Lists are laid out with the list builder on pages that
+hold lists only, so every read of such a page is checked as a list read. The
+tests with replays, faults or containment check outcomes with the outcome
+tracker, and the others with the scoreboard. All of them run in the read-only
+build, and ``sgl_late_beat_list_error``, ``sgl_replay_retryable_status`` and
+``sgl_segment_invalidation_race`` in the read-write build too.
+
+=================================== ================================================
+Test                                Stimulus and checks
+=================================== ================================================
+sgl_late_beat_length,               all 32 walk places are taken, four per drive,
+sgl_late_beat_list_error,           by walks of 16 list beats at 4,000 cycles a
+sgl_late_beat_read_error            read on m_up. The 32nd walk, on drive 2, ends
+                                    by its length, by a broken descriptor at the
+                                    end of its first beat, or by an SLVERR on its
+                                    second beat, and the next walk on drive 2
+                                    waits for its place. The beats the ended walk
+                                    does not use name decoy buffers of no request.
+                                    The next walk must read its list only after
+                                    every list read of the ended walk has
+                                    returned, every holder must still be walking
+                                    then, and every byte and record must be as
+                                    predicted. Whether a read of the ended walk
+                                    came back after its record is printed.
+sgl_late_beat_containment           the same places, with drive 2 contained by an
+                                    unanswered Abort while its four walks wait for
+                                    list reads (4,000 cycles, jitter 600). The
+                                    driver resets, disables and re-enables the
+                                    drive and posts the next walk on it, which may
+                                    read its list only after one of those reads
+                                    has returned. The drive's requests end
+                                    DRIVE_CONTAINED.
+sgl_stalled_drive                   list and PRP requests on eight drives, ring d
+                                    for drive d, at 2,000-cycle drive latency. In
+                                    a second phase after a reset, drive 3 fetches
+                                    no SQ entry until the other seven drives are
+                                    done, with 24 requests queued for it. The
+                                    other drives must reach at least 95% of the
+                                    rate of the first phase, measured from the
+                                    doorbells to their last record and printed.
+sgl_replay_staging_timeout,         one list of eight 4 KiB Data Blocks in a
+sgl_replay_retryable_status,        Segment and a Last Segment, the fourth block
+sgl_replay_timeout_abort            below the three before it in address order.
+                                    Its command is marked by a staging timeout
+                                    (translations of 1,000 cycles after an
+                                    invalidation), completes with a retryable
+                                    status, or hangs and is aborted after
+                                    TIMEOUT 4,000. It must be replayed once with
+                                    its own SLBA, no other command replayed, and
+                                    every LBA must land at its place.
+sgl_segment_not_present_success,    a 2 KiB list page of 128 Data Blocks read at
+sgl_segment_not_present_fault       2,000 cycles a beat is unmapped and
+                                    invalidated after six beats. Exactly one page
+                                    request, for read only, must follow. With
+                                    success the page is mapped at a new frame and
+                                    every byte lands. With response failure the
+                                    record is TRANSLATION_FAULT and some commands
+                                    are never submitted.
+sgl_segment_invalidation_race       24 requests of three segments, list pages
+                                    moved to a new frame and invalidated 0 to 15
+                                    cycles after a list read is offered, at least
+                                    20 moves. The agent fails any list read of a
+                                    retired frame after its invalidation and any
+                                    invalidation beyond 1,000 cycles plus the
+                                    drain, and the worst latency is printed.
+sgl_reset_mid_walk                  reset with at least six list reads in flight
+                                    at 3,000 cycles, then an access on every input
+                                    port in the first cycle after reset, as
+                                    reset_first_cycle_traffic checks, then eight
+                                    list requests that must end as predicted.
+sgl_qchannel_walk                   a stop requested at the first list read,
+                                    during it and as it returns must be denied,
+                                    and so must one requested after the record of
+                                    a walk ended by a broken descriptor while one
+                                    of its list reads is still in flight. Once
+                                    the bridge is idle a stop must be accepted,
+                                    and a list request after the exit must end as
+                                    predicted.
+sgl_throughput_prp,                 the throughput target with lists: 48 requests
+sgl_throughput_sgl_pointers         of one segment of 32 Data Blocks of 4 KiB on
+                                    pages of their own, over eight drives at
+                                    100 us, warm ATC, measured as
+                                    throughput_warm measures, with PRP data
+                                    pointers and with FORMAT[24] set on every
+                                    drive
+=================================== ================================================
+
+The late-beat tests reach a list read in flight at the end of a walk only when
+the walker reads a beat before it has decoded the one before. The
+specification allows that after a broken descriptor, because only receipt is
+required, but not after the length is reached or after a read error, so
+sgl_late_beat_length and sgl_late_beat_read_error check the hand-over of the
+place and the rule that no beat past the length or the error is read.
+
 Results
 ~~~~~~~
 
@@ -1779,6 +1877,9 @@ plus the drain                     later of the acceptance and the last B of a
 inbound write accepted within 16   power_wake and the random power tests, from
 cycles of wake                     AWVALID or the rise of qreqn to the AW
                                    handshake
+28 GB/s of SGL READs, 4 KiB Data   as for PRP requests, by sgl_throughput_prp
+Blocks, 32 per segment, warm ATC,  and sgl_throughput_sgl_pointers
+ready low under 1% of cycles
 ================================== ============================================
 
 The results below are those of the CI run of commit ``cf8a2a6``, whose RTL is
