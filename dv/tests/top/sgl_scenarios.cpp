@@ -323,6 +323,7 @@ PhaseResult stall_phase(Env& env, bool stall, unsigned region) {
   }
   set_drive_latency(env, 2'000, 0);
   env.drive(kStallDrive).fetch_paused = stall;
+  const uint64_t fetched_before = env.drive(kStallDrive).commands_fetched;
   Buffers buffers(driver, kSglPasid, region + 2);
   SglBuilder lists(env, driver, kSglPasid, region + 2);
 
@@ -354,7 +355,7 @@ PhaseResult stall_phase(Env& env, bool stall, unsigned region) {
   result.others_gbps = static_cast<double>(others_bytes) / result.cycles * kClockHz / 1e9;
 
   if (stall) {
-    env.check(env.drive(kStallDrive).commands_fetched == 0, "the stalled drive fetched commands");
+    env.check(env.drive(kStallDrive).commands_fetched == fetched_before, "the stalled drive fetched commands");
     env.drive(kStallDrive).fetch_paused = false;
   }
   driver.wait(stalled, 600'000);
@@ -678,13 +679,16 @@ VGD_TEST(sgl_qchannel_walk) {
   env.check(answer.denied, "stop not denied " + moments.back());
   leave_stop(env, q);
 
-  // a walk ended by a broken descriptor, with the next beat maybe still in flight
+  // a walk ended by a broken descriptor, alone, with its next beat maybe still in flight
+  bench.driver.wait({id}, 200'000);
+  env.run_while_busy(20'000, "the first request to drain");
   std::vector<SglEntry> broken = scattered_blocks(env, bench.lists, 7, 4096);
   broken.push_back(SglEntry::make(6, 0, 4096));
   for (SglEntry entry : scattered_blocks(env, bench.lists, 8, 4096)) broken.push_back(entry);
   const SglList broken_list = page_list(bench.lists, broken, true);
   const unsigned broken_id = bench.driver.submit(0, bench.request(broken_list, 2, 0x900, 16 * 4096, 2));
   bench.driver.wait({broken_id}, 100'000);
+  env.step(100);
   const auto after = reads.of_page(frame_of(env, broken_list.first));
   if (!after.empty() && after.back().returned == kNever) {
     answer = request_stop(env, q, 16);
@@ -693,7 +697,6 @@ VGD_TEST(sgl_qchannel_walk) {
   } else {
     env.note("no list read of the ended walk in flight after its record");
   }
-  bench.driver.wait({id}, 200'000);
 
   // idle: accepted, stopped for a while, then running again
   env.run_while_busy(100'000, "the bridge to go idle");
