@@ -52,7 +52,8 @@ unsigned Outcomes::post(unsigned ring, const Descriptor& descriptor) {
   t.ring = ring;
   t.drive = descriptor.drive;
   t.commands.resize(p.commands.size());
-  t.landed.assign(p.bytes, 0);
+  // offsets run to the extent, because Bit Buckets of a list leave gaps
+  t.landed.assign(std::max<uint64_t>(p.bytes, p.extent), 0);
   for (size_t i = 0; i < p.commands.size(); ++i) {
     const Command& c = p.commands[i];
     by_lba_[{c.drive, c.nsid, c.slba}].push_back({id, i});
@@ -331,7 +332,10 @@ void Outcomes::finish(uint64_t max_cycles) {
       for (size_t c = 0; c < t.commands.size(); ++c)
         env_.check(!t.commands[c].empty() && t.commands[c].back().cqe && t.commands[c].back().status == 0,
                    what + " SUCCESS without a clean completion entry for command " + std::to_string(c));
-      uint64_t missing = std::count(t.landed.begin(), t.landed.end(), 0);
+      uint64_t missing = 0;
+      for (const Command& command : p.commands)
+        missing += std::count(t.landed.begin() + command.request_offset,
+                              t.landed.begin() + command.request_offset + command.length, 0);
       env_.check(missing == 0, what + " SUCCESS with " + std::to_string(missing) + " bytes never landed");
       for (size_t c = 0; c < t.commands.size(); ++c) {
         if (t.commands[c].size() != 1) continue;
