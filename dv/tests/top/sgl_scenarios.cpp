@@ -243,12 +243,16 @@ void late_beat(Env& env, WalkStop stop) {
   }
 
   // what was in flight when the walk ended, as far as the ports show it
-  std::vector<ListReads::Read> pending;
+  std::vector<size_t> pending;
   if (stop == WalkStop::kContainment) {
     const uint64_t contained_at = env.cycle();
-    for (uint64_t page : late_pages)
-      for (const ListReads::Read& read : reads.of_page(frame_of(env, page, kRecoveryPasid)))
-        if (read.returned == kNever || read.returned > contained_at) pending.push_back(read);
+    for (size_t n = 0; n < reads.reads.size(); ++n) {
+      const ListReads::Read& read = reads.reads[n];
+      for (uint64_t page : late_pages)
+        if ((read.pa >> 12) == (frame_of(env, page, kRecoveryPasid) >> 12) &&
+            (read.returned == kNever || read.returned > contained_at))
+          pending.push_back(n);
+    }
     env.note(std::to_string(pending.size()) + " list reads of the four walks on drive 2 in flight at containment");
 
     // the driver resets and re-enables the drive, then starts the next walk on it
@@ -277,9 +281,11 @@ void late_beat(Env& env, WalkStop stop) {
 
   if (stop == WalkStop::kContainment) {
     uint64_t first_back = kNever;
-    for (const ListReads::Read& read : pending) first_back = std::min(first_back, read.returned);
     std::set<uint64_t> waiting;
-    for (const ListReads::Read& read : pending) waiting.insert(read.pa >> 12);
+    for (size_t n : pending) {
+      first_back = std::min(first_back, reads.reads[n].returned);
+      waiting.insert(reads.reads[n].pa >> 12);
+    }
     if (waiting.size() == late_walks.size())
       env.check(next_first > first_back, "the next walk read its list in cycle " + std::to_string(next_first) +
                                              ", before any walk of the contained drive had its reads back (first in " +
@@ -751,6 +757,10 @@ void sgl_throughput(Env& env, const char* name, bool sgl_pointers) {
     for (const SglEntry& block : blocks) pages.push_back(block.address);
     request_lists.push_back(page_list(lists, blocks, false));
   }
+
+  // the warm-up writes the first page of every list twice
+  const auto [lowest, highest] = std::minmax_element(pages.begin(), pages.end());
+  env.hbm().allow_rewrite(frame_of(env, *lowest), frame_of(env, *highest) + 4096 - frame_of(env, *lowest));
 
   // warm-up: one block of every data page, and one block through every list
   set_drive_latency(env, 50, 50);
