@@ -182,11 +182,8 @@ interface specification states.
 
 ## Known issues
 
-Each item gives the issue and its reason. The tests listed as known failures
-in the test lists are `power_wake_translation` and the scatter-gather list
-scenario tests (`sgl_late_beat_*`, `sgl_stalled_drive`, `sgl_replay_*`,
-`sgl_segment_*`, `sgl_reset_mid_walk`, `sgl_qchannel_walk`,
-`sgl_throughput_prp` and `sgl_throughput_sgl_pointers`).
+Each item gives the issue and its reason. The only test listed as a known
+failure in the test lists is `power_wake_translation`.
 
 Timing and layout:
 
@@ -250,10 +247,6 @@ Performance:
 
 Verification:
 
-- The scatter-gather list scenario tests fail on this RTL, which has no list
-  walker and no SGL data pointers. Every descriptor with flag SGL completes
-  INVALID with detail RESERVED, and a drive with FORMAT[24] set still gets PRP
-  data pointers (PSDT 0). They stay listed as known failures until they pass.
 - `power_wake_translation` (seed 312) is a known failure. It waits for a
   translation completion offered alone while the ATC's clock gate is closed,
   which the specification rules out by keeping that clock running while a
