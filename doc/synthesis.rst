@@ -623,10 +623,27 @@ also reports.
 
 ``make pnr-equivalence`` proves each routed netlist (``6_final.v``) equal to the
 reference of its own synthesis run, with the macros compared at their pins. A
-check that does not end with a proof is a failure. Where the reference reads
-past the end of an array whose size is not a power of two, the check lets the
-netlist take any value where the reference is unknown, and the result is marked
-``equal (x free)``. Every unit but ``vgd_regs`` and ``vgd_pwr`` needed this.
+check that does not end with a proof is a failure. Under the strict rule the
+netlist must agree with the reference whatever an unknown value of the
+reference holds. The reference still holds unknown values in the arm of a
+guarded array read that the guard never selects, and in the default arm of a
+multiplexer that loads a register only when another arm is selected. Neither
+reaches a register or an output, so neither fails the check. ``vgd_up_port``
+holds both kinds and passed the strict check (section Array reads in range).
+
+Every unit is checked with the strict rule. The splitter's wait lists in
+``vgd_split_lists.sv``, the last reads that could pass the end of their arrays,
+now sit in 16 rows for their twelve lists, and the rows above the last list are
+never woken.
+
+In the release RTL (commit d39aad5) every unit but ``vgd_regs`` and
+``vgd_pwr`` was checked with the looser rule. Reads past the end of an array
+then also came from the FIFO storage, the row select of the RAM wrappers, the
+client arrays of the write port and the per-source arrays of the inbound
+counter and staging buffer. Each of these reads is now guarded by the range of
+its index, and the guarded arm gives zero, which the design never uses because
+the index never leaves its range. A RAM wrapper with a single row of macros
+reads that row without a row select.
 
 Results
 ~~~~~~~
@@ -643,8 +660,9 @@ area are those of the layout, with buffers, clock tree and taps but without
 fillers, and area is in square micrometres. Slacks are in picoseconds, from the
 worst path of each check at each corner, with extracted parasitics. Hold buffers
 are those inserted after the clock tree and after global routing. Equivalence
-``equal (x free)`` was proved with the reference's unknown values left free
-(section Checks). Layout minutes are wall-clock without synthesis.
+``equal (x free)`` was proved under the looser rule, with the netlist free to
+take any value where the reference is unknown (section Checks). Layout minutes
+are wall-clock without synthesis.
 
 ======  ============  ======  =======  =======  ======  ========  =======  ========  =======  ========  ===  ==========  ============  ==============  ==========
 Build   Unit          Pins    Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Parasitics  Hold buffers  Equivalence     Layout min
@@ -787,6 +805,29 @@ The machine's disk filled while ``vgd_atc``, ``vgd_inb`` and ``vgd_split`` were
 first started, and their database writes failed at the floorplan. They were
 started again once space was free, and the table gives those runs.
 
+Array reads in range
+^^^^^^^^^^^^^^^^^^^^
+
+After the release, every array read but the four of the splitter's wait lists
+was brought in range (section Checks). Two units whose RTL changed were laid out
+on commit 127fce4 by ``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_up_port`` and
+``PNR_UNIT=vgd_ring`` (``PNR_CORES=2``), one after the other on a machine shared
+with other work, and checked by ``make pnr-equivalence-unit`` under the strict
+rule:
+
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ===========  ==========
+Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence  Layout min
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ===========  ==========
+vgd_ro  vgd_up_port   17,468   1,937    0       715       81       844       36       0         0    equal        1.6
+vgd_ro  vgd_ring      66,960   13,803   24      847       52       1298      19       0         0    equal        6.0
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  ===========  ==========
+
+Both met with extracted parasitics (``pnr/report.py`` on the two units), and
+each routed netlist was proved equal to its RTL whatever the RTL's unknown
+values hold, in 8 s and 171 s. Synthesis took 2 s and 36 s. The other 19 layouts
+were not run on this RTL, so their figures, and the looser rule of their
+equivalence checks, are those of the release RTL above.
+
 Earlier runs
 ~~~~~~~~~~~~
 
@@ -909,18 +950,22 @@ equal to their references, with unknown reference values left free, for every un
 Gate-level checks
 -----------------
 
-Two targets run the flattened read-only netlist that ``make synth`` writes to
-``build/synth/vgd_ro/vgd_top.v``. ``make synth-ro`` synthesizes that build alone.
-Both read the platform's RVT cell models of ASAP7 and the macro models of
-``dv/macros``. The bound checkers of ``rtl/checkers.f`` name signals inside the
-units, so neither target reads them.
+Two targets run a flattened netlist that ``make synth`` writes, the read-only one
+(``build/synth/vgd_ro/vgd_top.v``) by default and the read-write one
+(``build/synth/vgd_rw/vgd_top.v``) with ``GATE_BUILD=rw``. ``make synth-ro`` and
+``make synth-rw`` synthesize one build alone. Both targets read the platform's RVT
+cell models of ASAP7 and the macro models of ``dv/macros``. The bound checkers of
+``rtl/checkers.f`` and ``rtl/checkers_rw.f`` name signals inside the units, so
+neither target reads them.
 
 ===================== ====================================== ===============================================
 Target                Testbench                              Run
 ===================== ====================================== ===============================================
-``make gate-sim``     the top-level C++ environment of       one test, ``example_descriptor`` with seed 1
-                      ``dv/tb``                              unless ``SIM_TEST`` and ``SIM_SEED`` are given,
-                                                             in two states from random register values
+``make gate-sim``     the top-level C++ environment of       one test, ``example_descriptor`` with seed 1 on
+                      ``dv/tb``                              the read-only netlist and ``write_example`` with
+                                                             seed 501 on the read-write one, unless
+                                                             ``SIM_TEST`` and ``SIM_SEED`` are given, in two
+                                                             states from random register values
 ``make gate-reset``   ``dv/gate/vgd_gate_reset_tb.sv``       a reset from unknown values in four states,
                                                              with the cell models' timing paths and checks off
 ===================== ====================================== ===============================================
@@ -928,11 +973,12 @@ Target                Testbench                              Run
 In ``make gate-sim`` the scoreboard, the reference model and the environment's
 protocol checks run as they do on the RTL. The port checker ``vgd_top_checker``
 is bound to the netlist through ``dv/gate/checkers.f``, with ``WRITE_PATH`` given
-as 0 because a netlist has no parameters. The power monitor of ``dv/checkers``
-reads the clock-gate enables inside the design and is left out, and so are the
-test files that read signals inside the design (``power.cpp``,
-``power_ports.cpp``, ``recovery_fixes.cpp``, ``reset.cpp`` and ``wakes.cpp``).
-Their tests cannot run on a netlist.
+as 0, or through ``dv/gate/checkers_rw.f`` with 1, because a netlist has no
+parameters. The environment is compiled for the build of the netlist. The power
+monitor of ``dv/checkers`` reads the clock-gate enables inside the design and is
+left out, and so are the test files that read signals inside the design
+(``power.cpp``, ``power_ports.cpp``, ``recovery_fixes.cpp``, ``reset.cpp`` and
+``wakes.cpp``). Their tests cannot run on a netlist.
 
 ``make gate-reset`` holds every input at an idle value (valids, addresses and
 data at zero, every ready input and ``qreqn`` high) and ``rst_n`` low for 16
@@ -952,14 +998,32 @@ no control output is unknown before the first clock edge, because the run would
 then not have started from unknown values. The ready inputs are high so that an
 unknown valid output meets a ready during the first reset cycles.
 
-Both targets passed on the read-only netlist that ``make synth`` made of commit
-d39aad5, whose RTL is that of the release (section Final RTL, 791,363 cells).
-``make gate-sim`` ran ``example_descriptor`` with seed 1 for 6,424 cycles and
-394,742 checks. ``make gate-reset`` found 29 of the 30 control outputs unknown
-before R0, and none unknown or off its reset value in the 39 cycles it checked
-from R4. The targets had also passed on the netlist of commit f44da44, with the
-same cycle and check counts for ``make gate-sim``. The runs below are a record
-of earlier commits.
+Both targets passed on both netlists that ``make synth`` (``SYNTH_THREADS=2``,
+8 minutes 14 seconds for the two builds) made of commit cb03746, whose RTL is that
+of d39aad5 and the release. The netlists have the cells, flops and slacks of
+section Final RTL. The testbench was that of commit ddae7a2.
+
+===================== ============================================ ============================================
+Target                Read-only netlist (791,363 cells)            Read-write netlist (968,170 cells)
+===================== ============================================ ============================================
+``make gate-sim``     passed: ``example_descriptor`` seed 1,       passed: ``write_example`` seed 501,
+                      6,424 cycles, 394,742 checks                 8,788 cycles, 569 checks
+``make gate-reset``   passed: 29 of 30 control outputs unknown     passed: 30 of 30 control outputs unknown
+                      before R0, and none unknown or off its       before R0, and none unknown or off its
+                      reset value in the 39 cycles from R4         reset value in the 39 cycles from R4
+===================== ============================================ ============================================
+
+``dv/run_top.sh``, the top-level part of ``make test``, gives the same cycle and
+check counts for both tests on the RTL of cb03746. ``write_example``
+is the example descriptor of the interface specification as a WRITE of 256
+blocks, whose 131,072 bytes the drive model reads through ``s_axi`` and writes to
+its media. The scoreboard counts the comparison of a WRITE request's media with
+its source reads as one check, and three checks for every byte that a READ lands
+in memory, so the WRITE test counts far fewer checks.
+
+The read-only figures are the same as on the netlist that ``make synth`` made of
+commit d39aad5 and, for ``make gate-sim``, of commit f44da44. The runs below are a
+record of earlier commits.
 
 The targets were first run on the netlist of commit 7be5f41, whose RTL
 registered the reset at the block's port only. There ``make gate-sim`` passed and
@@ -985,6 +1049,14 @@ fault, not committed) failed ``example_descriptor`` on the scoreboard's data che
 checked edge at R0 (parameter ``FIRST_CHECKED`` at 0) reported ten unknown
 control outputs after R0 and nine after R1, and none from R2 on.
 
+Two more probes were run on copies of the read-write netlist of commit cb03746,
+each with a deliberate test fault that was not committed. With ``s_axi_rdata[5]``
+inverted, ``write_example`` failed in cycle 2,242, when the drive model read a
+submission entry with bit 5 of its first dword set (``SQE dword 0 low half 0x21,
+want 0x1``). With the D input of the block's reset register ``u_reset`` tied
+high, ``make gate-reset`` found 28 of the 30 control outputs unknown in each of
+the 39 cycles from R4 and failed.
+
 What was not run
 ----------------
 
@@ -995,6 +1067,10 @@ build. Hold and the fast corner were timed only in the unit layouts, and the who
 block was not laid out. That the read-only build is unchanged by the write
 path was checked by flop counts and timing only. An equivalence check of the
 ATC's read-only build did not decide within 1,318 s (recorded with commit
-bfba24a, before the registered reset). The gate-level checks ran on the read-only netlist only,
-one test on it, with the cell models' timing off and no SDF, and the
-read-write netlist was not simulated.
+bfba24a, before the registered reset). The gate-level checks ran one test on each
+netlist, with the cell models' timing off and no SDF.
+
+On the RTL with its array reads in range (commit 127fce4), only ``vgd_up_port``
+and ``vgd_ring`` of the read-only build were laid out and checked. ``make synth``,
+``make synth-units``, the gate-level checks and the other 19 unit layouts and
+equivalence checks were not run on it.

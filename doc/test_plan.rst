@@ -1453,6 +1453,44 @@ is the containment that section R6 of the same findings reports for
 moved record pages, and ``random_recovery`` sets TIMEOUT to 100,000 cycles. All
 six runs pass in the run of ``cf8a2a6``.
 
+Commit ``127fce4`` brings the array reads of the FIFO, the RAM wrappers, the
+write port and the inbound counter and staging buffer in range (Synthesis,
+section Checks). On it, the unit testbenches of every unit that holds one of
+these files were run one at a time with ``JOBS=2`` (``dv/unit/UNIT/run.sh``, the
+unit part of ``make test``), and all passed:
+
+======== ======== ====== ========
+Unit     Passed   Failed Seconds
+======== ======== ====== ========
+port     16       0      38
+inb      98       0      111
+wrp_rob  19       0      88
+sub      6        0      38
+ring     34       0      92
+rcv      13       0      32
+cpl      18       0      40
+ats      17       0      12
+atc      87       0      140
+split    38       0      88
+======== ======== ====== ========
+
+``dv/run_top.sh`` then ran nine read-only and eight read-write tests, given as
+lists (``TEST_LIST``, ``TEST_LIST_RW``) with ``JOBS=2``, and all 17 passed. The
+read-only runs were ``example_descriptor`` 1, ``random_traffic`` 13,
+``backpressure_m_mem`` 15, ``backpressure_m_up`` 16, ``reset_mid_traffic`` 20,
+``throughput_warm`` 32, ``replay_data_write_error`` 40, ``timeout_window`` 46
+and ``inv_remap_in_flight`` 41. The read-write runs were ``example_descriptor``
+1, ``random_traffic`` 13, ``reset_mid_traffic`` 4012, ``write_example`` 501,
+``write_reset_mid_transfer`` 516, ``write_random`` 517,
+``write_read_back_random`` 520 and ``write_throughput`` 518. The figures that
+these tests print match those of ``cf8a2a6``: 28.14 GB/s in
+``throughput_warm``, 39.63 GB/s in ``write_throughput``, and the invalidation
+latencies of ``inv_remap_in_flight`` and ``write_random`` in the table above.
+The 19 proofs of ``make formal`` (``dv/formal/run.sh``, ``JOBS=2``) passed on
+it too, and ``dv/mutants/run.sh --ids "m48 m49 m50 m51"``, the rows in the
+changed inbound files, killed all four after a passing baseline. The other
+top-level tests, coverage and the other mutants were not run on ``127fce4``.
+
 Reset results
 ~~~~~~~~~~~~~
 
@@ -2346,6 +2384,19 @@ passing tests. The script printed ``2 passed, 0 failed``. The logs of the testbe
 kept in this run, so what ended them there was not read. In the read-only build
 it was the assertion above in the first run, which stopped in the same test, and
 the read-write build was read in neither run.
+
+The inbound testbench now records a failed assertion of its bound checker as a
+failure of the test that is running, and its ``run.sh`` prints the simulator's
+message under that test's result line. A copy of the tree with an assertion added
+to the checker that fails at the first B response (a deliberate test fault, not
+committed) printed ``FAIL decode_errors cycle 12: assertion failed in the
+checker`` followed by the message, where the script before the change printed
+only ``FAIL inb_run ended without its summary``. m47 and m50 were then run on
+commit ddae7a2 with
+``dv/mutants/run.sh --ids "m47 m50" --jobs 1 --wall 900 --keep``, which printed
+``2 passed, 0 failed``. m47 was killed by ``random_power_up_3`` with the message
+of the assertion at line 147, and m50 by ``miss_fill`` (``ticket reused before
+its fill``, in the cycle in which the assertion at line 225 failed).
 
 The results below are older than the run of ``8000bb8`` and are a record of the
 commits named.

@@ -17,16 +17,13 @@ for input in "$folder/synth/ref.v" "$folder/synth/ref.v.boxes" "$folder/synth/re
   [ -f "$input" ] || { echo "$build/$unit: missing $input"; exit 5; }
 done
 
-# an x of the reference (a read past an array's end, an undriven bit or a case without a match)
-# may take any value in the netlist, so such a reference is checked with golden_x: dont_care
 if grep -Eq '^(z|latch) ' "$folder/synth/ref.findings"; then
   echo "$build/$unit: the reference has z or latch findings; see $folder/synth/ref.findings"
   exit 4
 fi
+
+# The netlist must agree with the reference whatever an x of the reference holds (golden_x: free).
 golden_x=free
-if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$folder/synth/ref.findings"; then
-  golden_x=dont_care
-fi
 
 # eqcheck refuses links and inputs in its working folder
 rm -rf "$work"
@@ -62,4 +59,7 @@ verdict=$(grep -o 'Verdict: [A-Z ]*' "$work/eqcheck.log" | tail -1 || true)
 printf '%s/%s: exit %d, %s, golden_x %s, %d s\n' "$build" "$unit" $status "${verdict:-no verdict}" "$golden_x" \
   $((finished - start)) \
   | tee "$work/result.txt"
+if [ $status -ne 0 ] && [ $golden_x = free ] && grep -Eq '^(x|undriven|full_case|parallel_case) ' "$folder/synth/ref.findings"; then
+  echo "$build/$unit: the reference findings name an x; one that reaches a register or an output fails under golden_x free"
+fi
 exit $status

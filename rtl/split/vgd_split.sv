@@ -26,21 +26,17 @@ module vgd_split
     output logic idle
 );
   logic unit_rst_n;
+  logic running;
 
   vgd_reset_reg u_reset (
       .clk(clk),
       .rst_in_n(rst_n),
-      .rst_out_n(unit_rst_n)
+      .rst_out_n(unit_rst_n),
+      .running(running)
   );
 
-  logic running;
   logic tags_ready;
   engine_e state;
-
-  always_ff @(posedge clk) begin
-    if (!unit_rst_n) running <= 1'b0;
-    else running <= 1'b1;
-  end
 
   // request context by rid, lookup rows by entry, and the range of every tag
   // writes land a cycle late without forwarding. an entry written here next reaches a read
@@ -295,7 +291,8 @@ module vgd_split
 
   assign walk_row_read = state == ENGINE_PICK || (state == ENGINE_WAKE && active_list == LIST_W'(LIST_SGL));
   assign context_read = take_answer || take_replay || walk_row_read;
-  assign context_read_rid = walk_row_read ? event_rid : take_replay ? replay.data.rid : answer.rid;
+  assign context_read_rid = state == ENGINE_PICK ? event_rid : walk_row_read ? event_entry[RID_W-1:0]
+      : take_replay ? replay.data.rid : answer.rid;
   assign range_read = take_answer || take_replay;
   assign range_read_tag = take_replay ? replay.data.tag : answer.entry[TAG_W-1:0];
 

@@ -119,8 +119,8 @@ CPUs).
 | `make soak` | the random top-level tests of `dv/tests/top/soak.list` over 50 new seeds each (outside CI) |
 | `make model` | the Murphi protocol models (outside CI; needs the Debian package rumur) |
 | `make formal-sim`, `make sim-top` | the formal properties as concurrent SVA, and one top-level test, on the project's simulator (outside CI) |
-| `make synth`, `make synth-ro`, `make synth-units` | synthesis of both builds, of the read-only build, or of the read-only build unit by unit, at the slow corner (outside CI) |
-| `make gate-sim`, `make gate-reset` | one top-level test, and a reset from unknown values, on the read-only netlist (outside CI) |
+| `make synth`, `make synth-ro`, `make synth-rw`, `make synth-units` | synthesis of both builds, of one of them, or of the read-only build unit by unit, at the slow corner (outside CI) |
+| `make gate-sim`, `make gate-reset` | one top-level test, and a reset from unknown values, on the read-only netlist, or on the read-write one with `GATE_BUILD=rw` (outside CI) |
 | `make pnr`, `make pnr-unit`, `make pnr-report` | placement and routing of every unit of both builds at WC and BC, of one unit, and the results table (outside CI) |
 | `make pnr-equivalence`, `make pnr-equivalence-unit` | the equivalence check of each routed unit netlist, or of one, against its RTL (outside CI) |
 
@@ -131,8 +131,11 @@ insertion delay (Synthesis, section Layout).
 
 ## Measured results
 
-The RTL of release 1.0 is that of commit d39aad5. Later commits change tests,
-documents, scripts and the layout settings only.
+The RTL of release 1.0 is that of commit d39aad5, and the figures below are of
+that RTL. Later commits change tests, documents, scripts and the layout
+settings, bring every array read in range (Known issues), and move the flop
+that holds each unit's readies low after reset into the reset register wrapper
+(commit e115f7f), each with no change of behaviour.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -145,9 +148,11 @@ documents, scripts and the layout settings only.
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
 | clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | read-only +141 ps, read-write +112 ps (estimate with layout buffering +1 ps and +20 ps) | `make synth` |
 | unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | 21 of 21 met; worst setup slack 96 ps (`vgd_atc` read-only, WC), worst hold slack 42 ps at WC (`vgd_inb` read-write) and 7 ps at BC (`vgd_inb` read-only, `vgd_split`) | `make pnr-unit`, `make pnr-report` |
-| routed unit netlists against their RTL | every unit equal | 21 of 21 equal | `make pnr-equivalence-unit` |
+| routed unit netlists against their RTL | every unit equal | 21 of 21 equal, 19 of them with the netlist free to take any value where the RTL is unknown; on commit 127fce4 `vgd_up_port` and `vgd_ring` (read-only) equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
 | synthesized read-only netlist | one top-level test passes | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks | `make gate-sim` |
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | passed, 29 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
+| synthesized read-write netlist | one top-level test passes | `write_example` seed 501 (a WRITE descriptor) passed, 8,788 cycles, 569 checks | `make gate-sim GATE_BUILD=rw` |
+| reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,015 of 1,017), branch 99.9% (1,558 of 1,560); 96 of 100 cover points hit, the other four listed | `make coverage` |
 | formal proofs | every property | 19 of 19 proved | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 51 rows: 48 killed, 1 proved equivalent, 2 waived | `make mutants` |
@@ -157,8 +162,11 @@ documents, scripts and the layout settings only.
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
 `.ci/run` come from the CI runs of commit cf8a2a6 on clean clones with an empty
-home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis, the gate-level checks and the
+home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis and the
 soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 8ce0f28. The
+gate-level checks of both builds ran on the netlists that `make synth` made of
+commit cb03746, whose RTL is that of d39aad5, with the testbench of commit
+ddae7a2. The read-only figures repeat those measured on d39aad5. The
 inbound router was laid out on c912ac1, and every other unit's layout of the
 release RTL comes from an earlier commit whose RTL of that unit is unchanged
 (Synthesis, section Layout). The throughput figures come from a 30,000-cycle
@@ -199,14 +207,17 @@ Timing and layout:
   12%, 20% and 30% utilization, because their pins do not fit on the edge of a
   die at the default 40%. `vgd_inb` is laid out at 32%, because at 40% global
   routing overflowed beside its generation RAMs.
-- The elaboration check accepts two kinds of warning. Some reads of arrays whose
-  size is not a power of two can pass their end, but their indexes are in range
-  by construction. The clock-gate enables come from registers of the same edge,
-  which the check flags because it reads the clock-gate wrapper as a black box,
-  whose latch holds the enable while the clock is high.
-- The equivalence checks of routed units, except those of `vgd_regs` and
-  `vgd_pwr`, take an unknown value of the RTL as free, because of those array
-  reads past the end.
+- The elaboration check accepts one kind of warning. The clock-gate enables
+  come from registers of the same edge, which the check flags because it reads
+  the clock-gate wrapper as a black box, whose latch holds the enable while the
+  clock is high. No array read can pass its end: the splitter's twelve wait
+  lists sit in 16 rows, and every other such read is guarded by its index's
+  range.
+- The equivalence check of every routed unit is strict: the netlist must agree
+  with the RTL whatever its unknown values hold (Synthesis, section Checks). The layouts and checks in Measured
+  results are of the release RTL, where 19 of the 21 checks needed the looser
+  rule. On the RTL with its other array reads in range, only `vgd_up_port` and
+  `vgd_ring` of the read-only build have been laid out and checked strictly.
 - Unit layout times `rst_n` from the clock tree on like a data input, because
   the constraints keep a false path from it for every stage before placement.
 - The unrouted-net count of the layout checks counts nets without wires, so an
@@ -214,8 +225,10 @@ Timing and layout:
 - That the read-only build is unchanged by the write path was checked by flop
   counts and timing only. An equivalence check of the read-only ATC did not
   decide within 1,318 s.
-- The gate-level checks run the read-only netlist only, without cell timing,
-  and `make gate-sim` runs one test without the power monitor.
+- The gate-level checks run without cell timing, and `make gate-sim` runs one
+  test on each netlist without the power monitor (`example_descriptor` on the
+  read-only one, the WRITE test `write_example` on the read-write one). Both
+  checks passed on both netlists of commit cb03746.
 
 Performance:
 
@@ -280,9 +293,6 @@ Verification:
   model-checked (Protocol models, section Pipeline model).
 - Mutants m24 and m37 are waived as equivalent by reading the RTL, and no
   equivalence proof was run for them.
-- The inbound unit testbench's script prints only result lines, so a mutant that
-  an assertion kills there is reported as a testbench that ended without its
-  summary.
 - The proofs run against a limit of 280 s each (900 s for staging). On two
   CPUs shared with other builds, two reorder buffer proofs reached it in one
   run and passed alone in 75 s and 68 s.
