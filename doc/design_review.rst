@@ -625,3 +625,89 @@ top-level testbench.
      - ``containment_same_cycle_sweep`` fails on the design before its fix;
        ``stale_cqe_after_containment`` shows that the entry case is not
        reached at the ports (test plan, Known gaps)
+
+Review of scatter-gather lists
+------------------------------
+
+The plan for scatter-gather lists was reviewed before its RTL was written by a
+reviewer who had only the requirements and the plan, working ordinary traffic,
+limits, errors and mode changes, and the budgets together. The budgets held once
+the ATC port load was corrected to about one lookup in 215 cycles. The cases
+below were shown, and the plan was fixed before design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A request needs 10 Data Blocks of a 32-descriptor segment. The walker
+       reads beat 3, the length is reached at descriptor 10 and the slot is
+       released. A request of another PASID and drive takes the slot, and the
+       late beat 3 is written as its first beat, so it cuts commands to the
+       first request's buffers.
+     - high
+     - A slot is released only once every segment read it issued has returned,
+       and returns after the walk ended are discarded.
+     - walker unit test ``late_beats`` (memory latencies of 300 to 1,200
+       cycles, finishes at random points, each slot started again in the cycle
+       it is freed); walker checker properties ``a_slot_free_flops`` and
+       ``a_start_allowed`` (a slot with a lookup or read outstanding is never
+       free or started); top-level ``sgl_late_beat_length``,
+       ``sgl_late_beat_list_error``, ``sgl_late_beat_read_error`` and
+       ``sgl_late_beat_containment``. The walker reads a beat only after the
+       one before it has been decoded, so at the ports only the containment
+       case ends a walk with reads in flight (test plan, SGL scenario tests)
+   * - S2
+     - An 8 KiB request's segment holds two 4 KiB Data Blocks and a Last
+       Segment descriptor to an unmapped page. The walker passes the Last
+       Segment on early, its page request fails, and a complete transfer ends
+       with TRANSLATION_FAULT.
+     - medium
+     - The walker keeps a running total of decoded lengths per slot, and once
+       it reaches the request's length it reads, checks and follows nothing
+       more. A Segment is presented ahead of the data before it only when
+       the total before it is below the length and every descriptor before it
+       passes its rules.
+     - top-level ``sgl_past_length`` (a broken descriptor, a Segment to an
+       unmapped page and a segment on an unreadable page after the length,
+       each SUCCESS), with the memory model failing any beat read past the
+       length in every SGL test; walker unit test ``length_cut``
+   * - S3
+     - Drive 3 stops fetching SQEs. Forty SGL READs to it each take a walk slot
+       and wait for SQ space, and SGL traffic to the seven healthy drives stops
+       until drive 3 is contained.
+     - medium
+     - At most four slots are held for one drive, and a request over that
+       waits in the splitter's slot list without a slot.
+     - top-level ``sgl_stalled_drive`` (the other seven drives at 23.03 GB/s
+       with drive 3 stalled, 20.38 GB/s without); walker unit test
+       ``drive_cap``; splitter unit tests of the drive cap
+   * - S4
+     - A replay that derived SLBA from the request's dst_va would send a wrong
+       SLBA, because dst_va is the list's address, and the drive would return
+       the wrong blocks into the Data Block with status SUCCESS.
+     - medium
+     - Every command's virtual base, length and SLBA are stored with its tag,
+       and a replay takes them from there and never walks the list again.
+     - top-level ``sgl_replay_staging_timeout``,
+       ``sgl_replay_retryable_status`` and ``sgl_replay_timeout_abort`` on
+       Data Blocks out of address order, each checking every LBA's bytes at
+       its place
+   * - S5
+     - A 256-descriptor segment on a host page is consumed over about 300 µs.
+       The page is migrated and invalidated after beat 2, the walker's lookup
+       for beat 3 finds it not present, and the request ends with
+       TRANSLATION_FAULT, although a data page in the same state would be
+       requested and replayed.
+     - medium
+     - A walker lookup without read permission sends the page to the
+       splitter's page-request path, and the request waits with its slot
+       until the response. Only a failed page request ends it.
+     - top-level ``sgl_segment_not_present_success`` (SUCCESS) and
+       ``sgl_segment_not_present_fault`` (TRANSLATION_FAULT); walker unit test
+       ``not_present``
