@@ -686,7 +686,7 @@ below were shown, and the plan was fixed before design work.
        waits in the splitter's slot list without a slot.
      - top-level ``sgl_stalled_drive`` (the other seven drives at 23.03 GB/s
        with drive 3 stalled, 20.38 GB/s without); walker unit test
-       ``drive_cap``; splitter unit tests of the drive cap
+       ``drive_cap``; splitter unit test ``split_sgl_slot_cap``
    * - S4
      - A replay that derived SLBA from the request's dst_va would send a wrong
        SLBA, because dst_va is the list's address, and the drive would return
