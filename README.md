@@ -8,9 +8,9 @@ data lands in HBM or host memory through a 1,024-bit datapath, with no bounce
 buffer and no host CPU in the I/O path. It is written in SystemVerilog for one
 333 MHz clock on ASAP7.
 
-This is release 1.0. The VERSION register at offset 0x000c reads 0x00010000
-(major 1, minor 0), and `sw/vgd_regs.h` gives the same value as
-`VGD_VERSION_VALUE`. The block is specified in the Viborg-GDS interface
+This is release 1.1, which adds scatter-gather lists to release 1.0. The VERSION
+register at offset 0x000c reads 0x00010001 (major 1, minor 1), and
+`sw/vgd_regs.h` gives the same value as `VGD_VERSION_VALUE`. The block is specified in the Viborg-GDS interface
 specification in `doc/`.
 
 ## Block diagram
@@ -32,6 +32,8 @@ specification in `doc/`.
                           └──► vgd_wrp ──► split reads ──► m_mem / m_up, reorder buffer
                                (read-write build: source reads of NVMe Write, via vgd_atc)
   Q-channel ◄──► vgd_pwr (always on): clock gates of every unit, quiescence, ATC flush
+  vgd_split ◄──► vgd_sgl: walk slots and list elements; segment lookups through vgd_atc,
+                 segment reads on m_mem (HBM) or m_up (host)
 ```
 
 ## Features
@@ -41,6 +43,14 @@ specification in `doc/`.
 - Requests are cut at the translation page, the 128 KiB virtual boundary and
   MDTS. A tag is freed when its own command is done, so requests of any size
   complete.
+- Scatter-gather lists: a descriptor can give its buffer as an NVMe SGL (Data
+  Block, Bit Bucket, Segment and Last Segment descriptors) in the request's own
+  address space. A walker with 32 slots, at most four per drive, reads the list
+  as far as the request's length, checks every list rule, and hands the
+  splitter one element at a time, so commands are cut at Data Block ends and
+  Bit Buckets skip blocks. Segment pages are translated with read permission,
+  with page requests, and their reads count in the invalidation epochs. Drives
+  can be given SGL data pointers in place of PRPs (FORMAT[24]).
 - NVMe I/O and admin queues for eight drives in on-chip SRAM, exposed through a
   128 MiB aperture. PRP lists are synthesized when a drive reads them.
 - PASID-tagged ATC of 2,048 entries (8-way; 4 KiB, 64 KiB and 2 MiB pages) with
@@ -73,8 +83,8 @@ specification in `doc/`.
 
 | Build | File list | Top parameter | Descriptors accepted |
 |---|---|---|---|
-| read-only | `rtl/vgd_ro.f` | `WRITE_PATH` 0 | READ |
-| read-write | `rtl/vgd_rw.f` | `WRITE_PATH` 1 | READ and WRITE |
+| read-only | `rtl/vgd_ro.f` | `WRITE_PATH` 0 | READ, with or without a scatter-gather list |
+| read-write | `rtl/vgd_rw.f` | `WRITE_PATH` 1 | READ and WRITE, with or without a scatter-gather list |
 
 Both builds have the same ports and register map. The read-only build completes a
 WRITE descriptor with status INVALID at validation.
