@@ -236,7 +236,6 @@ module vgd_sgl
 
   // in-order decode
   logic [SGL_SLOTS-1:0] decode_request;
-  logic [SGL_SLOT_W-1:0] pick_slot;
   logic done_valid;
   logic [SGL_SLOT_W-1:0] done_slot;
   logic done_elem_valid;
@@ -246,29 +245,36 @@ module vgd_sgl
   logic done_past_end;
   logic [DESC_INDEX_W-1:0] done_index;
   logic [REQ_BYTES_W-1:0] done_remaining;
-  half_t pick_half;
+  decode_fields_t decode_fields[SGL_SLOTS];
 
   for (genvar s = 0; s < SGL_SLOTS; s++) begin : g_decode_request
     assign decode_request[s] = used[s] && !finished[s] && !decode_end[s] && !order_valid[s] && !decode_busy[s]
         && half_state[s][decode_half[s]] == HALF_FULL;
   end
 
-  assign pick_half = half[pick_slot][decode_half[pick_slot]];
+  // The decode reads these a cycle after its pick. They hold meanwhile, because the slot is busy, and
+  // the address of a NOT_PRESENT half moves only after a resume, which follows the take of its element.
+  for (genvar s = 0; s < SGL_SLOTS; s++) begin : g_decode_fields
+    half_t next_half;
+    assign next_half = half[s][decode_half[s]];
+    assign decode_fields[s] = '{
+            half_index: decode_half[s],
+            half: next_half,
+            index: decode_fresh[s] ? next_half.first : decode_index[s],
+            past_end: past_end[s],
+            remaining: decode_remaining[s],
+            write: write[s],
+            lba_shift: lba_shift[s],
+            va: read_va[s]
+        };
+  end
 
   vgd_sgl_decode u_decode (
       .clk(clk),
       .rst_n(unit_rst_n),
       .request(decode_request),
       .busy(decode_busy),
-      .pick_slot(pick_slot),
-      .pick_half(pick_half),
-      .pick_half_index(decode_half[pick_slot]),
-      .pick_index(decode_fresh[pick_slot] ? pick_half.first : decode_index[pick_slot]),
-      .pick_past_end(past_end[pick_slot]),
-      .pick_remaining(decode_remaining[pick_slot]),
-      .pick_write(write[pick_slot]),
-      .pick_lba_shift(lba_shift[pick_slot]),
-      .pick_va(read_va[pick_slot]),
+      .slot_fields(decode_fields),
       .buffer_read(buffer_read),
       .buffer_addr(buffer_addr),
       .buffer_mem_data(buffer_mem_data),

@@ -9,16 +9,8 @@ module vgd_sgl_decode
     input  logic [SGL_SLOTS-1:0] request,
     output logic [SGL_SLOTS-1:0] busy,
 
-    // slot fields read at the pick
-    output logic  [  SGL_SLOT_W-1:0] pick_slot,
-    input  half_t                    pick_half,
-    input  logic                     pick_half_index,
-    input  logic  [DESC_INDEX_W-1:0] pick_index,
-    input  logic                     pick_past_end,
-    input  logic  [ REQ_BYTES_W-1:0] pick_remaining,
-    input  logic                     pick_write,
-    input  logic  [             3:0] pick_lba_shift,
-    input  logic  [            63:0] pick_va,
+    // slot fields, read in the cycle after the pick
+    input decode_fields_t slot_fields[SGL_SLOTS],
 
     // beat buffer read
     output logic                     buffer_read,
@@ -37,6 +29,10 @@ module vgd_sgl_decode
     output logic      [DESC_INDEX_W-1:0] done_index,
     output logic      [ REQ_BYTES_W-1:0] done_remaining
 );
+  localparam int unsigned FIELDS_W = $bits(decode_fields_t);
+  localparam int unsigned FETCH_GROUP_W = 16;
+  localparam int unsigned FETCH_COPIES = (FIELDS_W + FETCH_GROUP_W - 1) / FETCH_GROUP_W;
+
   typedef struct packed {
     logic [SGL_SLOT_W-1:0] slot;
     half_t half;
@@ -48,9 +44,11 @@ module vgd_sgl_decode
     logic [63:0] va;
   } pass_t;
 
-  // pick
+  // The pick is registered and the slot's fields are selected in the next cycle, to keep the round
+  // robin and the 32-way select out of one cycle.
   logic pick_valid;
   logic [SGL_SLOTS-1:0] pick_grant;
+  logic [SGL_SLOT_W-1:0] pick_slot;
 
   vgd_rr_arbiter #(
       .WIDTH(SGL_SLOTS)
@@ -64,13 +62,52 @@ module vgd_sgl_decode
       .grant_valid(pick_valid)
   );
 
-  assign buffer_read = pick_valid;
-  assign buffer_addr = {pick_slot, pick_half_index};
+  // Each group of sixteen field bits reads its own copy of the grant, to hold the fan-out of a select
+  // near sixteen. The copies are kept, or synthesis would join them again.
+  logic fetch_valid;
+  logic [SGL_SLOT_W-1:0] fetch_slot;
+  logic [SGL_SLOTS-1:0] fetch_mask;
+  (* keep *) logic [SGL_SLOTS-1:0] fetch_grant[FETCH_COPIES];
 
-  // buffer read, descriptor select, decode, result
-  logic  read_valid;
-  logic  select_valid;
-  logic  result_valid;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid <= 1'b0;
+      fetch_mask  <= '0;
+    end else begin
+      fetch_valid <= pick_valid;
+      fetch_mask  <= pick_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fetch_slot <= pick_slot;
+    for (int c = 0; c < FETCH_COPIES; c++) fetch_grant[c] <= pick_grant;
+  end
+
+  // fetch
+  logic [FIELDS_W-1:0] fetch_bits;
+  decode_fields_t fetch_fields;
+
+  always_comb begin
+    fetch_bits = '0;
+    for (int s = 0; s < SGL_SLOTS; s++) begin
+      for (int b = 0; b < FIELDS_W; b++) begin
+        fetch_bits[b] = fetch_bits[b] | (fetch_grant[b/FETCH_GROUP_W][s] & slot_fields[s][b]);
+      end
+    end
+  end
+
+  assign fetch_fields = fetch_bits;
+  assign buffer_read  = fetch_valid;
+  assign buffer_addr  = {fetch_slot, fetch_fields.half_index};
+
+  // read, select, result
+  logic read_valid;
+  logic select_valid;
+  logic result_valid;
+  logic [SGL_SLOTS-1:0] read_mask;
+  logic [SGL_SLOTS-1:0] select_mask;
+  logic [SGL_SLOTS-1:0] result_mask;
   pass_t read_pass;
   pass_t select_pass;
   desc_t select_desc;
@@ -80,23 +117,29 @@ module vgd_sgl_decode
       read_valid   <= 1'b0;
       select_valid <= 1'b0;
       result_valid <= 1'b0;
+      read_mask    <= '0;
+      select_mask  <= '0;
+      result_mask  <= '0;
     end else begin
-      read_valid   <= pick_valid;
+      read_valid   <= fetch_valid;
       select_valid <= read_valid;
       result_valid <= select_valid;
+      read_mask    <= fetch_mask;
+      select_mask  <= read_mask;
+      result_mask  <= select_mask;
     end
   end
 
   always_ff @(posedge clk) begin
     read_pass <= '{
-        slot: pick_slot,
-        half: pick_half,
-        index: pick_index,
-        past_end: pick_past_end,
-        remaining: pick_remaining,
-        write: pick_write,
-        lba_shift: pick_lba_shift,
-        va: pick_va
+        slot: fetch_slot,
+        half: fetch_fields.half,
+        index: fetch_fields.index,
+        past_end: fetch_fields.past_end,
+        remaining: fetch_fields.remaining,
+        write: fetch_fields.write,
+        lba_shift: fetch_fields.lba_shift,
+        va: fetch_fields.va
     };
     select_pass <= read_pass;
   end
@@ -205,23 +248,5 @@ module vgd_sgl_decode
   assign done_valid = result_valid;
 
   // slots in the pipeline
-  logic [SGL_SLOTS-1:0] read_mask;
-  logic [SGL_SLOTS-1:0] select_mask;
-  logic [SGL_SLOTS-1:0] result_mask;
-
-  always_comb begin
-    read_mask   = '0;
-    select_mask = '0;
-    result_mask = '0;
-    if (read_valid) read_mask[read_pass.slot] = 1'b1;
-    if (select_valid) select_mask[select_pass.slot] = 1'b1;
-    if (result_valid) result_mask[done_slot] = 1'b1;
-  end
-
-  assign busy = read_mask | select_mask | result_mask;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_grant;
-  assign unused_grant = ^pick_grant;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign busy = fetch_mask | read_mask | select_mask | result_mask;
 endmodule

@@ -52,6 +52,18 @@ package vgd_sgl_pkg;
     logic from_up;
   } half_t;
 
+  // what the decode reads of a slot
+  typedef struct packed {
+    logic half_index;
+    half_t half;
+    logic [DESC_INDEX_W-1:0] index;
+    logic past_end;
+    logic [REQ_BYTES_W-1:0] remaining;
+    logic write;
+    logic [3:0] lba_shift;
+    logic [63:0] va;
+  } decode_fields_t;
+
   // fields of one 16-byte list descriptor
   typedef struct packed {
     logic [3:0]  kind;
