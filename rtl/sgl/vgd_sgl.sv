@@ -187,6 +187,7 @@ module vgd_sgl
   logic [SGL_SLOT_W-1:0] beat_slot[SCANS];
   logic beat_half[SCANS];
   logic scan_valid[SCANS];
+  logic [SGL_SLOT_W-1:0] remaining_slot[SCANS];
   logic [SGL_SLOT_W-1:0] scan_slot[SCANS];
   logic scan_half[SCANS];
   logic scan_error[SCANS];
@@ -218,9 +219,10 @@ module vgd_sgl
         .beat_geometry(half[beat_slot[p]][beat_half[p]]),
         .beat_write(write[beat_slot[p]]),
         .beat_lba_shift(lba_shift[beat_slot[p]]),
-        .done_slot(scan_slot[p]),
-        .done_remaining_before(read_remaining[scan_slot[p]]),
+        .remaining_slot(remaining_slot[p]),
+        .remaining_before(read_remaining[remaining_slot[p]]),
         .done_valid(scan_valid[p]),
+        .done_slot(scan_slot[p]),
         .done_half(scan_half[p]),
         .done_error(scan_error[p]),
         .done_ok(scan_ok[p]),

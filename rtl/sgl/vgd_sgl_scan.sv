@@ -15,11 +15,12 @@ module vgd_sgl_scan
     input logic                   beat_write,
     input logic  [           3:0] beat_lba_shift,
 
-    // the slot's bytes left before the beat, read in the last stage
-    output logic [ SGL_SLOT_W-1:0] done_slot,
-    input  logic [REQ_BYTES_W-1:0] done_remaining_before,
+    // the slot's bytes left before the beat, read in the stage before the last
+    output logic [ SGL_SLOT_W-1:0] remaining_slot,
+    input  logic [REQ_BYTES_W-1:0] remaining_before,
 
     output logic                       done_valid,
+    output logic [     SGL_SLOT_W-1:0] done_slot,
     output logic                       done_half,
     output logic                       done_error,
     output logic                       done_ok,
@@ -114,12 +115,22 @@ module vgd_sgl_scan
     beat_sum <= {1'b0, quad_sum[0]} + {1'b0, quad_sum[1]};
   end
 
+  // The slot's length left is read a stage early, to keep the 32-way select out of the last stage.
+  // It holds until the last stage, because the slot has no other beat in either scan.
+  logic [REQ_BYTES_W-1:0] remaining_held;
+
+  assign remaining_slot = stage[LAST-1].slot;
+
+  always_ff @(posedge clk) begin
+    remaining_held <= remaining_before;
+  end
+
   // bytes left after the beat
   logic left;
 
   assign done_slot = stage[LAST].slot;
-  assign left = SUM_W'(done_remaining_before) > beat_sum;
-  assign done_remaining = left ? done_remaining_before - REQ_BYTES_W'(beat_sum) : '0;
+  assign left = SUM_W'(remaining_held) > beat_sum;
+  assign done_remaining = left ? remaining_held - REQ_BYTES_W'(beat_sum) : '0;
   assign done_valid = stage_valid[LAST];
   assign done_half = stage[LAST].half;
   assign done_error = stage[LAST].error;
