@@ -212,10 +212,20 @@ module vgd_sgl_read
   assign release_ready[PORT_MEM] = release_mem_ready;
   assign release_ready[PORT_UP] = release_up_ready;
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_release
-    logic skipped;
+  // A hit that is not read is counted a cycle after its answer, to keep the window compare out of the
+  // epoch counts.
+  logic skipped[PORTS];
+  logic [EPOCH_W-1:0] skipped_epoch;
 
-    assign skipped = skip && answer_up == (p == PORT_UP);
+  always_ff @(posedge clk) begin
+    if (skip) skipped_epoch <= rsp.epoch;
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_release
+    always_ff @(posedge clk) begin
+      if (!rst_n) skipped[p] <= 1'b0;
+      else skipped[p] <= skip && answer_up == (p == PORT_UP);
+    end
 
     always_comb begin
       owed_pick[p] = '0;
@@ -233,7 +243,7 @@ module vgd_sgl_read
       end else begin
         for (int e = 0; e < NUM_EPOCHS; e++) begin
           owed[p][e] <= owed[p][e] + RELEASE_W'(returned[p] && returned_epoch[p] == EPOCH_W'(e))
-              + RELEASE_W'(skipped && rsp.epoch == EPOCH_W'(e))
+              + RELEASE_W'(skipped[p] && skipped_epoch == EPOCH_W'(e))
               - RELEASE_W'(release_load[p] && owed_pick[p] == EPOCH_W'(e));
         end
       end
@@ -257,7 +267,8 @@ module vgd_sgl_read
 
   always_comb begin
     busy = xlate_req_valid || rsp_valid || ar_valid[PORT_MEM] || ar_valid[PORT_UP] || release_valid[PORT_MEM]
-        || release_valid[PORT_UP] || pending[PORT_MEM] != '0 || pending[PORT_UP] != '0;
+        || release_valid[PORT_UP] || pending[PORT_MEM] != '0 || pending[PORT_UP] != '0 || skipped[PORT_MEM]
+        || skipped[PORT_UP];
     for (int e = 0; e < NUM_EPOCHS; e++) busy = busy || owed[PORT_MEM][e] != '0 || owed[PORT_UP][e] != '0;
   end
 
