@@ -73,18 +73,34 @@ package vgd_sgl_pkg;
     logic [63:0] addr;
   } desc_t;
 
+  // Carry out of x + y, written as a prefix tree. Synthesis built the sum of the wrap check below as a
+  // ripple of 32 full adders, which missed the clock in the scan's first stage.
+  function automatic logic carry_out(logic [32:0] x, logic [32:0] y);
+    logic [32:0] generate_bits;
+    logic [32:0] propagate_bits;
+    generate_bits  = x & y;
+    propagate_bits = x | y;
+    for (int span = 1; span < 33; span = span * 2) begin
+      for (int i = 32; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+    end
+    return generate_bits[32];
+  endfunction
+
   // rule checks shared by the beat scan and the in-order decode
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic desc_ok(desc_t desc, logic write, logic [3:0] lba_shift, logic closes_segment,
                                    logic segment_last);
     logic [14:0] lba_mask;
-    logic [32:0] low_sum;
     logic passes_end;
     logic [12:0] page_end;
     logic ok;
     lba_mask = 15'((16'd1 << lba_shift) - 16'd1);
-    low_sum = {1'b0, desc.addr[31:0]} + {1'b0, desc.length};
-    passes_end = (desc.addr[63:32] == '1) && low_sum[32] && (low_sum[31:0] != '0);
+    // the low word of address + length passes 2^32 when address + length + 2^32 - 1 reaches 2^33
+    passes_end = (desc.addr[63:32] == '1)
+        && carry_out({1'b0, ~(desc.addr[31:0] ^ desc.length)}, {desc.addr[31:0] | desc.length, 1'b0});
     page_end = {1'b0, desc.addr[11:0]} + desc.length[12:0];
     ok = 1'b0;
     if (desc.subtype == SGL_SUBTYPE_ADDRESS) begin
