@@ -126,7 +126,7 @@ NOT_PRESENT    the half holds a NOT_PRESENT element; the slot waits for
                ``resume`` and then looks up the same beat again
 FAULT          the half holds an ERROR element with TRANSLATION_FAULT; reading
                stops
-HIT after a    epoch released at once on the port of the page, no read
+HIT after a    epoch released on the port of the page, no read
 finish
 ============== ================================================================
 
@@ -134,9 +134,11 @@ Each port has a pending mask, a round-robin arbiter and an AR register. The
 read is one beat (``ar_len`` 0, ``ar_size`` 7) at ``{page, line, 7'b0}`` with ID
 ``{slot, half}``. ``up_rd`` drives ``ar_user`` ``AT_TRANSLATED``. Since a slot
 has at most one read open, its address and epoch are kept per slot. Every hit
-owes one release on its port, when its R beat returns or at once when it is not
-read. Releases are counted per epoch and leave one per cycle from a registered
-output, lowest epoch first.
+owes one release on its port, when its R beat returns or when it is not read.
+A returned beat is counted in the cycle it returns. A hit that is not read is
+counted a cycle after its answer, from a register, to keep the compare against
+``[hbm_base, hbm_limit)`` out of the counters. Releases are counted per epoch
+and leave one per cycle from a registered output, lowest epoch first.
 
 Beat scan
 ---------
@@ -152,10 +154,13 @@ arrival rule check of each descriptor inside the segment, lengths of the Data
         Blocks and Bit Buckets, fields of the beat's last descriptor
 1       registered checks and lengths, four pair sums
 2       two sums of four
-3       beat sum (35 bits)
-4       length left after the beat, from the slot's register; results
-        written into the slot
+3       beat sum (35 bits), the slot's length left read from its register
+4       length left after the beat; results written into the slot
 ======= ======================================================================
+
+The length left is read in stage 3 to keep the 32-way select of the slot's
+register out of stage 4. It cannot change before stage 4, because a slot has
+at most one beat in the two scans.
 
 ========================================== ======================================
 Scan result                                Next for the read side
@@ -177,13 +182,28 @@ Decode
 
 The in-order decode serves the slots whose next half is full and whose
 in-order element register is empty. A round-robin arbiter picks one slot per
-cycle. A slot is not picked again while one of its descriptors is in the
-pipeline, so it advances by at most one descriptor every four cycles.
+cycle, and its grant is registered. The slot's fields (half, descriptor index,
+past-end flag, length left, ``write``, ``lba_shift`` and beat address) are
+selected in the next cycle by the registered one-hot grant, so the request
+logic, the arbiter and the 32-way select never share a cycle. The grant is held
+in eight copies, each of which selects sixteen bits of the fields. The copies
+carry the ``keep`` attribute, because synthesis would otherwise join them.
+
+A slot is not picked again while one of its descriptors is in the pipeline. The
+busy mask is the OR of one-hot slot masks registered along the stages, and no
+slot number is decoded for it. A slot advances by at most one descriptor every
+five cycles, and a descriptor picked in cycle t is written into its slot at the
+end of cycle t + 4. The fields do not change between the pick and the fetch,
+because nothing writes them while the slot is busy. The beat address of a
+NOT_PRESENT half moves only after ``resume``, which the splitter may send only
+after it has taken the element.
 
 ======= ======================================================================
 Stage   Work
 ======= ======================================================================
-pick    arbiter, buffer read at ``{slot, half}`` in both banks
+pick    requests, arbiter, grant registered
+fetch   slot fields selected by the grant, buffer read at ``{slot, half}`` in
+        both banks
 read    bank of the half's port, descriptor at the index selected
 select  rule check, cut against the length left
 result  element, next index and length left written into the slot
@@ -256,10 +276,10 @@ Idle
 ----
 
 ``idle`` is a flop. It rises after two cycles in a row in which no slot is in
-use, the read module holds nothing (lookup, answer, pending or AR read, owed
-or offered release), no scan or decode stage is busy, and no pulse, element,
-translation answer or R beat is seen on any channel. The walker has no wake
-input.
+use, the read module holds nothing (lookup, answer, pending or AR read, unread
+hit not yet counted, owed or offered release), no scan or decode stage is busy,
+and no pulse, element, translation answer or R beat is seen on any channel. The
+walker has no wake input.
 
 Reset
 -----
@@ -402,3 +422,33 @@ throughput             96 walks of 125 Data Blocks of 4 KiB in segments of 32
                        and a splitter that takes one element every eight cycles;
                        fails above 49 cycles per element
 ====================== ===========================================================
+
+Synthesis
+---------
+
+The walker is synthesized for the slow corner of ASAP7 (RVT cells) at the
+3,000 ps clock in two ways. ``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_sgl
+PNR_STOP=synth`` synthesizes it alone, as the top of its own layout, with the
+port delays of a unit laid out alone. ``make synth-units`` synthesizes the
+read-only build with every unit kept as a module and reports the slack of the
+paths that end in each unit. Slacks are those of the static timing report,
+which leaves high fan-out nets unbuffered. Both runs below are on the RTL of
+commit de6eaee, with ``PNR_CORES=2`` and ``SYNTH_THREADS=2``.
+
+======================== ========= =========== ========== =====
+Run                      Flop bits Area (um2)  Slack (ps) Cells
+======================== ========= =========== ========== =====
+``make pnr-unit``        18,008    18,870      +118       43
+``make synth-units``     18,008    18,834      +124       41
+======================== ========= =========== ========== =====
+
+In both runs the worst path runs from the read module's response register
+(``u_read.rsp``), through the window compare of the answered page, into the
+pending mask of the upstream read port (``u_read.pending``). In the unit run
+these are the only walker paths within 200 ps of the clock, 32 endpoints
+between +118 and +200 ps. Up to +400 ps follow paths from the same register
+into both pending masks, the halves and the beat addresses, and from the
+finished flags into the halves. The scan's last stage has +403 ps into the read
+state. The decode, the fetch included, and the scan's first stage, whose inputs
+carry the port delays, are not among the 400 worst endpoints, which end at
++516 ps.
