@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: tools/flop_table.sh ro|rw [units.txt] [output]
+# usage: [SYNTH_COMMIT=commit] tools/flop_table.sh ro|rw [units.txt] [output]
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${1:-}
@@ -17,9 +17,20 @@ if [ ! -s "$report" ]; then
   echo "flop_table: no synthesis report at $report" >&2
   exit 1
 fi
-commit=$(git -C "$root" rev-parse HEAD)
-dirty=""
-git -C "$root" diff --quiet HEAD -- rtl syn || dirty=" with local changes to rtl or syn"
+# the commit that was synthesized, not the one checked out now
+recorded=$(dirname "$report")/commit.txt
+if [ -n "${SYNTH_COMMIT:-}" ]; then
+  commit=$(git -C "$root" rev-parse --verify "$SYNTH_COMMIT^{commit}") || exit 1
+  dirty=""
+elif [ -s "$recorded" ]; then
+  read -r commit dirty < "$recorded"
+  git -C "$root" rev-parse --quiet --verify "$commit^{commit}" > /dev/null \
+    || { echo "flop_table: $recorded names no commit of this repository" >&2; exit 1; }
+  dirty=${dirty:+ with local changes to rtl or syn}
+else
+  echo "flop_table: $recorded is missing; give the synthesized commit as SYNTH_COMMIT" >&2
+  exit 1
+fi
 
 # every line of the report must be understood, so a changed format stops the table
 rows=$(awk -v build="$build" '

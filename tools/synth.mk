@@ -40,6 +40,7 @@ define synth_run
 	@$(SYNTH_LIST_CHECK) || { echo "syn/vgd_ro_syn.f is out of step with rtl/common.f"; exit 1; }
 	@rm -rf $(2) && mkdir -p $(2)
 	@$(GATESYN) --version > $(2)/version.txt
+	@echo "$$(git -C $(ROOT) rev-parse HEAD)$$(git -C $(ROOT) diff --quiet HEAD -- rtl syn || echo ' dirty')" > $(2)/commit.txt
 	cd $(2) && $(GATESYN) $(SYNTH_SCRIPT) $(1) vgd_top $(or $(3),$(SYNTH_LIST)) $(SYNTH_SDC) $(2) > $(2)/synth.log 2>&1 \
 	  || { tail -n 20 $(2)/synth.log; exit 1; }
 	@grep -h 'FLOW-040' $(2)/synth.log
