@@ -152,10 +152,9 @@ memory (29 cells). Flop counts changed against the release in most units, the
 splitter by 1,216 bits and the upstream port by 1,165 bits in the read-only
 build.
 
-The flop tables were not made again from this run, so they are still those of
-d39aad5 and hold no row for the walker. The idle gating test, the unit layouts,
-their equivalence checks, ``make synth-units`` and the gate-level checks were
-not run on this RTL.
+The flop tables of the idle gating test were made from this run (section Flop
+bits per unit). ``make synth-units`` and the gate-level checks were not run on
+this RTL.
 
 Final RTL
 ~~~~~~~~~
@@ -296,12 +295,31 @@ ungated. The read-write table holds the write path (``u_wrp``, behind
 walker (``u_sgl``) has its own (``u_gate_sgl``), and ``vgd_pwr`` runs on the
 ungated clock.
 
-The idle gating test knows the ten unit gates of the release and not
-``u_gate_sgl``, so it counts the flop bits of a ``u_sgl`` row as ungated. With
-the counts of commit ce0411c that caps its figure at 90.1% in the read-only build
-and 91.6% in the read-write build, under the 95% target, until the test counts
-the walker's gate. These shares were worked out from the test's source and the
-synthesis report, and the test was not run with such a table.
+The tables were made again from ``make synth`` of commit d327380, whose RTL is
+that of ce0411c, with ``SYNTH_COMMIT=d327380`` because that build folder holds
+no ``commit.txt``. Each now has a ``u_sgl`` row, which the test counts behind
+``u_gate_sgl``, and the test fails on a table without one. The test
+``power_idle_gating`` (seed 301) was run with these tables on the RTL of commit
+3372a3c, by ``dv/run_top.sh`` with a list of that test alone (``TEST_LIST`` and
+``TEST_LIST_RW``, ``JOBS=2``):
+
+=========== ============== ============== ===================== ======
+Build       Flop bits      Gated          Ungated               Result
+=========== ============== ============== ===================== ======
+read-only   178,265        178,068        196 power manager,    passed
+                           (99.9%)        1 ``top``
+read-write  208,989        208,775        213 power manager,    passed
+                           (99.9%)        1 ``top``
+=========== ============== ============== ===================== ======
+
+Every gate was closed after the 2,000 idle cycles, the walker's included, so
+only the always-on power manager and the bit outside the units count as
+ungated. The target is 95%. The test's traffic is of READ descriptors without
+scatter-gather lists, so it does not show that the walker's gate closes again
+after the walker has worked. The tables count the flops of ce0411c. The
+later RTL on which the test ran moves each unit's running flop into the reset
+register wrapper of the same unit (commits e115f7f and d0238a7), so the counts
+per unit should hold, but that RTL was not synthesized.
 
 Earlier synthesis runs
 ----------------------

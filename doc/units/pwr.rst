@@ -27,8 +27,10 @@ The slice holds 197 flops in the read-only build and 214 in the read-write build
 17 more than release 1.0 for the gate of the SGL walker. ``make synth`` of commit
 d39aad5, the release 1.0 RTL without the walker, reports 179 and 196 flop bits for
 it, one fewer than that RTL holds, with a worst slack of +1,545 ps and +1,474 ps
-(Synthesis, section Final RTL). The flop tables of the idle gating test were
-generated from that run and hold no row for the walker.
+(Synthesis, section Final RTL). The flop tables of the idle gating test come
+from ``make synth`` of commit d327380, whose RTL holds the walker and its gate,
+and give the slice 196 and 213 flop bits (Synthesis, section Flop bits per
+unit).
 
 Ports
 -----

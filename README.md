@@ -147,7 +147,7 @@ figure stays as the record of the rest.
 | inbound throughput, one page in 16 moved while in flight | none set | 28.14 GB/s, 39 commands replayed at REPLAY_LIMIT 15 | `make test` (throughput_invalidate) |
 | write-path throughput, eight drives, 256-byte drive reads (read-write build) | none set | 39.63 GB/s | `make test` (write_throughput) |
 | invalidation latency | 1,000 cycles plus the drain of writes accepted under the old translation | every invalidation of every test within the bound; worst 568 cycles beyond the drain (inv_reset_outstanding); worst 768 cycles in all with 32 outstanding (inv_32_in_flight) | `make test` |
-| idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | release RTL: read-only 99.9% of 157,060 bits, read-write 99.9% of 189,170; not run on ce0411c, whose flop tables were not made again (Known issues) | `make test` (power_idle_gating) |
+| idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 3372a3c with the flop tables of `make synth` of d327380: read-only 99.9% (178,068 of 178,265 bits), read-write 99.9% (208,775 of 208,989), the walker's gate closed in both | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
 | clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | ce0411c: missed, read-only -2,202 ps and read-write -1,728 ps, both in the walker's decode pick (estimate with layout buffering +11 ps and +10 ps); release RTL: read-only +141 ps, read-write +112 ps (estimate +1 ps and +20 ps) | `make synth` |
 | unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | not run on ce0411c; release RTL: 21 of 21 met; worst setup slack 96 ps (`vgd_atc` read-only, WC), worst hold slack 42 ps at WC (`vgd_inb` read-write) and 7 ps at BC (`vgd_inb` read-only, `vgd_split`) | `make pnr-unit`, `make pnr-report` |
@@ -279,13 +279,10 @@ Performance:
 
 Verification:
 
-- The flop tables of `power_idle_gating` are still those of d39aad5 and hold no
-  row for the walker, so on ce0411c the test leaves its 17,391 (read-only) and
-  17,325 (read-write) flop bits out of the count. The test knows the ten unit gates of the release
-  and not `u_gate_sgl`, so with a new table it would count those bits as
-  ungated, which caps the figure at 90.1% (read-only) and 91.6% (read-write),
-  under the 95% target. These shares come from the synthesis report and the
-  test's source, not from a run.
+- The flop tables of `power_idle_gating` come from `make synth` of d327380,
+  whose RTL is that of ce0411c, and the test ran on the later RTL of 3372a3c,
+  which was not synthesized. Its traffic holds no scatter-gather lists, so the
+  walker's gate is seen closed only after a run in which the walker had no work.
 - `power_wake_translation` (seed 312) is a known failure. It waits for a
   translation completion offered alone while the ATC's clock gate is closed,
   which the specification rules out by keeping that clock running while a
