@@ -51,6 +51,9 @@ properties=(
   "stage_free stage_frees"
   "stage_count stage_takes"
   "stage_flags stage_late_releases"
+  "sgl_ownership sgl_restarts"
+  "sgl_order sgl_data_orders"
+  "sgl_length sgl_last_elems"
 )
 finished=0
 grep -qE '^ran [0-9]+ cycles' "$log" && [ "$rc" -eq 0 ] && finished=1
