@@ -27,15 +27,19 @@ proofs=(
   "stage_free stage"
   "stage_count stage"
   "stage_flags stage"
+  "sgl_ownership sgl"
+  "sgl_order sgl"
+  "sgl_length sgl"
 )
 
 # jobs whose deliberate test bugs are found by bmc, and its depth: PRG_TIMEOUT
 # of 1 and 64 more cycles, after the page request of the earliest trace for prq;
 # a miss, its fill and the discard that follows for stage, whose jobs pdr did not
-# finish in the time tried
+# finish in the time tried; the first DATA element of a walk for sgl
 bounded=(
   "prq 72"
   "stage 12"
+  "sgl 24"
 )
 
 # the engine's limit is the job file's; the outer one only catches a hung job
@@ -71,6 +75,8 @@ run_proof() {
     method="k-induction, depth $(sed -nE 's/^depth +([0-9]+).*/\1/p' "$dir/config.sby" | tail -n 1)"
   elif grep -q 'engine_0 (abc pdr) returned PASS' "$log"; then
     method="pdr"
+  elif grep -q 'engine_0 (abc bmc3) returned PASS' "$log"; then
+    method="bounded, bmc to depth $(sed -nE 's/^depth +([0-9]+).*/\1/p' "$dir/config.sby" | tail -n 1)"
   else
     method="no proof"
   fi

@@ -35,6 +35,14 @@
 ../../rtl/inb/vgd_inb_pick.sv
 ../../rtl/inb/vgd_inb_wheel.sv
 ../../rtl/inb/vgd_inb_stage.sv
+../../rtl/if/vgd_sgl_if.sv
+../../rtl/if/vgd_xlate_if.sv
+../../rtl/if/vgd_axi_rd_if.sv
+../../rtl/sgl/vgd_sgl_pkg.sv
+../../rtl/sgl/vgd_sgl_scan.sv
+../../rtl/sgl/vgd_sgl_decode.sv
+../../rtl/sgl/vgd_sgl_read.sv
+../../rtl/sgl/vgd_sgl.sv
 vgd_formal_fifo.sv
 vgd_formal_arbiter.sv
 vgd_formal_epoch.sv
@@ -47,6 +55,7 @@ vgd_formal_prq.sv
 vgd_formal_count.sv
 vgd_formal_rcv.sv
 vgd_formal_stage.sv
+vgd_formal_sgl.sv
 vgd_formal_fifo_checker.sv
 vgd_formal_arbiter_checker.sv
 vgd_formal_epoch_checker.sv
@@ -59,5 +68,6 @@ vgd_formal_prq_checker.sv
 vgd_formal_count_checker.sv
 vgd_formal_rcv_checker.sv
 vgd_formal_stage_checker.sv
+vgd_formal_sgl_checker.sv
 vgd_formal_bind.sv
 vgd_formal_tb.sv

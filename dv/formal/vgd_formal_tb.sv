@@ -49,6 +49,9 @@ module vgd_formal_tb
   int unsigned stage_takes;
   int unsigned stage_frees;
   int unsigned stage_late_releases;
+  int unsigned sgl_restarts;
+  int unsigned sgl_data_orders;
+  int unsigned sgl_last_elems;
 
   // reset at the start and now and then
   always @(posedge clk) begin
@@ -1143,6 +1146,321 @@ module vgd_formal_tb
       .returning(stage_returning)
   );
 
+  // walker, driven by a splitter that keeps to the interface rules, an ATC that answers each lookup
+  // after 1 to 8 cycles and memory ports that return each read after 1 to 12 cycles, in any order
+  localparam int unsigned SGL_IDS = SGL_SLOTS * 2;
+  localparam int unsigned SGL_HELD_W = $clog2(SGL_SLOTS + 1);
+  localparam int unsigned SGL_DESCS = BEAT_BYTES / SGL_DESC_BYTES;
+  localparam int unsigned SGL_POSITION_W = 4 + $clog2(SGL_DESCS);
+
+  logic sgl_start_valid;
+  sgl_start_t sgl_start;
+  logic sgl_segment_valid;
+  sgl_segment_t sgl_segment;
+  logic sgl_take_valid;
+  logic [SGL_SLOT_W-1:0] sgl_take_slot;
+  logic sgl_resume_valid;
+  logic [SGL_SLOT_W-1:0] sgl_resume_slot;
+  logic sgl_finish_valid;
+  logic [SGL_SLOT_W-1:0] sgl_finish_slot;
+  logic sgl_elem_valid;
+  sgl_elem_t sgl_elem;
+  logic [SGL_SLOTS-1:0] sgl_slot_free;
+  logic [NUM_DRIVES-1:0] sgl_drive_full;
+  logic [SGL_SLOTS-1:0] sgl_elem_ready;
+  logic sgl_req_valid;
+  logic sgl_req_ready;
+  xlate_req_t sgl_req;
+  logic sgl_rsp_valid;
+  xlate_rsp_t sgl_rsp;
+  logic sgl_mem_ar_valid;
+  logic sgl_mem_ar_ready;
+  logic [CLIENT_ID_W-1:0] sgl_mem_ar_id;
+  logic sgl_mem_r_valid;
+  logic [CLIENT_ID_W-1:0] sgl_mem_r_id;
+  logic [1:0] sgl_mem_r_resp;
+  logic [SGL_DESCS-1:0][2:0] sgl_mem_r_kind;
+  logic [SGL_DESCS-1:0][11:0] sgl_mem_r_length;
+  logic [SGL_DESCS-1:0][11:0] sgl_mem_r_addr;
+  logic sgl_up_ar_valid;
+  logic sgl_up_ar_ready;
+  logic [CLIENT_ID_W-1:0] sgl_up_ar_id;
+  logic sgl_up_r_valid;
+  logic [CLIENT_ID_W-1:0] sgl_up_r_id;
+  logic [1:0] sgl_up_r_resp;
+  logic [SGL_DESCS-1:0][2:0] sgl_up_r_kind;
+  logic [SGL_DESCS-1:0][11:0] sgl_up_r_length;
+  logic [SGL_DESCS-1:0][11:0] sgl_up_r_addr;
+  logic sgl_release_mem_ready;
+  logic sgl_release_up_ready;
+  logic sgl_idle;
+  logic [SGL_SLOTS-1:0] sgl_live;
+  logic [SGL_SLOTS-1:0] sgl_started;
+  logic [SGL_SLOTS-1:0][DRIVE_W-1:0] sgl_walk_drive;
+  logic [SGL_SLOTS-1:0][REQ_BYTES_W-1:0] sgl_walk_length;
+  logic [SGL_SLOTS-1:0] sgl_walk_generation;
+  logic [SGL_SLOTS-1:0] sgl_segment_owed;
+  logic [SGL_SLOTS-1:0] sgl_resume_owed;
+  logic [SGL_SLOTS-1:0][1:0] sgl_lookups;
+  logic [SGL_IDS-1:0][1:0] sgl_mem_reads;
+  logic [SGL_IDS-1:0][1:0] sgl_up_reads;
+  logic [SGL_SLOTS-1:0][3:0] sgl_beats;
+  logic [SGL_IDS-1:0][SGL_POSITION_W:0] sgl_mem_tag;
+  logic [SGL_IDS-1:0][SGL_POSITION_W:0] sgl_up_tag;
+  logic sgl_shown;
+  logic [NUM_DRIVES-1:0][SGL_HELD_W-1:0] sgl_held;
+  logic sgl_took;
+  logic [SGL_SLOT_W-1:0] sgl_took_slot;
+  logic sgl_took_live;
+  logic [SGL_SLOTS-1:0] sgl_ended;
+  logic [SGL_SLOTS-1:0][REQ_BYTES_W:0] sgl_total;
+  logic [SGL_SLOTS-1:0] sgl_data_seen;
+  logic [SGL_SLOTS-1:0][SGL_POSITION_W-1:0] sgl_data_position;
+  logic [SGL_SLOTS-1:0] sgl_order_seen;
+  logic [SGL_SLOTS-1:0][SGL_POSITION_W-1:0] sgl_order_position;
+
+  // lookups and reads waiting for their answers
+  logic [SGL_SLOTS-1:0] sgl_asked;
+  int unsigned sgl_asked_due[SGL_SLOTS];
+  logic [SGL_SLOTS-1:0][MISS_ID_W-1:0] sgl_asked_id;
+  logic [SGL_IDS-1:0] sgl_mem_asked;
+  logic [SGL_IDS-1:0] sgl_up_asked;
+  int unsigned sgl_mem_due[SGL_IDS];
+  int unsigned sgl_up_due[SGL_IDS];
+
+  function automatic logic [SGL_DESCS-1:0][2:0] sgl_kinds();
+    logic [SGL_DESCS-1:0][2:0] kinds;
+    for (int k = 0; k < SGL_DESCS; k++) begin
+      int roll;
+      roll = $urandom_range(99);
+      kinds[k] = roll < 60 ? 3'(SGL_TYPE_DATA) : roll < 90 ? 3'(SGL_TYPE_BUCKET)
+          : roll < 95 ? 3'(SGL_TYPE_SEGMENT) : roll < 99 ? 3'(SGL_TYPE_LAST_SEGMENT) : 3'($urandom_range(4, 7));
+    end
+    return kinds;
+  endfunction
+
+  function automatic logic [SGL_DESCS-1:0][11:0] sgl_lengths();
+    logic [SGL_DESCS-1:0][11:0] lengths;
+    for (int k = 0; k < SGL_DESCS; k++) begin
+      lengths[k] = ($urandom_range(99) < 10) ? 12'($urandom) : 12'($urandom_range(0, 8) << 9);
+      if ($urandom_range(99) < 20) lengths[k] = 12'($urandom_range(1, 16) << 4);
+    end
+    return lengths;
+  endfunction
+
+  function automatic logic [SGL_DESCS-1:0][11:0] sgl_addresses();
+    logic [SGL_DESCS-1:0][11:0] addresses;
+    for (int k = 0; k < SGL_DESCS; k++) begin
+      addresses[k] = ($urandom_range(99) < 80) ? 12'($urandom_range(0, 7) << 9)
+          : ($urandom_range(99) < 90) ? 12'($urandom_range(0, 255) << 4) : 12'($urandom);
+    end
+    return addresses;
+  endfunction
+
+  always @(negedge clk) begin
+    int pick;
+    int start_pick;
+    int drive_pick;
+    int offset;
+    int bytes;
+
+    sgl_start_valid <= 1'b0;
+    sgl_segment_valid <= 1'b0;
+    sgl_take_valid <= 1'b0;
+    sgl_resume_valid <= 1'b0;
+    sgl_finish_valid <= 1'b0;
+
+    // a new walk in a free slot, for a drive below its cap
+    start_pick = $urandom_range(SGL_SLOTS - 1);
+    drive_pick = $urandom_range(NUM_DRIVES - 1);
+    if ($urandom_range(99) < 20 && sgl_slot_free[start_pick] && !sgl_drive_full[drive_pick]) begin
+      sgl_start_valid <= 1'b1;
+      sgl_start.slot <= SGL_SLOT_W'(start_pick);
+      sgl_start.drive <= DRIVE_W'(drive_pick);
+      sgl_start.pasid <= PASID_W'($urandom);
+      sgl_start.lba_shift <= 4'd9;
+      sgl_start.length <= REQ_BYTES_W'($urandom_range(1, 24) << 9);
+      sgl_start.write <= $urandom_range(99) < 20;
+    end
+
+    // the pulses of the walks already started
+    pick = $urandom_range(SGL_SLOTS - 1);
+    offset = $urandom_range(255) << 4;
+    bytes = $urandom_range(1, (4096 - offset) / 16) * 16;
+    if ($urandom_range(99) < 60 && sgl_segment_owed[pick] && !(sgl_start_valid && sgl_start.slot == SGL_SLOT_W'(pick))) begin
+      sgl_segment_valid <= 1'b1;
+      sgl_segment.slot <= SGL_SLOT_W'(pick);
+      sgl_segment.va <= {40'($urandom), 12'(offset)};
+      sgl_segment.bytes <= SGL_SEG_BYTES_W'(($urandom_range(99) < 70) ? (bytes > 256 ? 256 : bytes) : bytes);
+      sgl_segment.last <= $urandom_range(1);
+    end
+    pick = $urandom_range(SGL_SLOTS - 1);
+    if ($urandom_range(99) < 50 && sgl_elem_ready[pick]) begin
+      sgl_take_valid <= 1'b1;
+      sgl_take_slot <= SGL_SLOT_W'(pick);
+    end
+    pick = $urandom_range(SGL_SLOTS - 1);
+    if ($urandom_range(99) < 30 && sgl_resume_owed[pick]) begin
+      sgl_resume_valid <= 1'b1;
+      sgl_resume_slot <= SGL_SLOT_W'(pick);
+    end
+    pick = $urandom_range(SGL_SLOTS - 1);
+    if (sgl_live[pick] && (($urandom_range(99) < 40 && sgl_ended[pick]) || $urandom_range(999) < 3)) begin
+      sgl_finish_valid <= 1'b1;
+      sgl_finish_slot <= SGL_SLOT_W'(pick);
+    end
+
+    // answers
+    sgl_req_ready <= $urandom_range(99) < 70;
+    pick = -1;
+    for (int s = 0; s < SGL_SLOTS; s++) begin
+      if (pick < 0 && sgl_asked[s] && sgl_asked_due[s] <= cycle) pick = s;
+    end
+    sgl_rsp_valid <= pick >= 0;
+    sgl_rsp.id <= pick >= 0 ? sgl_asked_id[pick] : '0;
+    sgl_rsp.result <= ($urandom_range(99) < 85) ? XLATE_HIT : xlate_result_e'($urandom_range(1, 3));
+    sgl_rsp.ppn <= VPN_W'({$urandom, $urandom});
+    sgl_rsp.page_size <= PAGE_4K;
+    sgl_rsp.slot <= '0;
+    sgl_rsp.epoch <= EPOCH_W'($urandom);
+
+    sgl_mem_ar_ready <= $urandom_range(99) < 70;
+    sgl_up_ar_ready <= $urandom_range(99) < 70;
+    pick = -1;
+    offset = $urandom_range(SGL_IDS - 1);
+    for (int i = 0; i < SGL_IDS; i++) begin
+      if (pick < 0 && sgl_mem_asked[(i + offset) % SGL_IDS] && sgl_mem_due[(i + offset) % SGL_IDS] <= cycle) begin
+        pick = (i + offset) % SGL_IDS;
+      end
+    end
+    sgl_mem_r_valid <= pick >= 0;
+    sgl_mem_r_id <= CLIENT_ID_W'(pick >= 0 ? pick : 0);
+    sgl_mem_r_resp <= ($urandom_range(99) < 2) ? RESP_SLVERR : RESP_OKAY;
+    sgl_mem_r_kind <= sgl_kinds();
+    sgl_mem_r_length <= sgl_lengths();
+    sgl_mem_r_addr <= sgl_addresses();
+    pick = -1;
+    offset = $urandom_range(SGL_IDS - 1);
+    for (int i = 0; i < SGL_IDS; i++) begin
+      if (pick < 0 && sgl_up_asked[(i + offset) % SGL_IDS] && sgl_up_due[(i + offset) % SGL_IDS] <= cycle) begin
+        pick = (i + offset) % SGL_IDS;
+      end
+    end
+    sgl_up_r_valid <= pick >= 0;
+    sgl_up_r_id <= CLIENT_ID_W'(pick >= 0 ? pick : 0);
+    sgl_up_r_resp <= ($urandom_range(99) < 2) ? RESP_DECERR : RESP_OKAY;
+    sgl_up_r_kind <= sgl_kinds();
+    sgl_up_r_length <= sgl_lengths();
+    sgl_up_r_addr <= sgl_addresses();
+    sgl_release_mem_ready <= $urandom_range(99) < 70;
+    sgl_release_up_ready <= $urandom_range(99) < 70;
+  end
+
+  // a walk reads fewer than 16 beats, so that the position tags do not wrap
+  logic sgl_mem_ar_open;
+  logic sgl_up_ar_open;
+
+  assign sgl_mem_ar_open = sgl_mem_ar_ready && sgl_beats[sgl_mem_ar_id[CLIENT_ID_W-1:1]] != '1;
+  assign sgl_up_ar_open = sgl_up_ar_ready && sgl_beats[sgl_up_ar_id[CLIENT_ID_W-1:1]] != '1;
+
+  // the walker leaves reset a cycle after the testbench, through its reset register
+  always @(posedge clk) begin
+    if (!rst_n || !u_sgl.unit_rst_n) begin
+      sgl_asked <= '0;
+      sgl_mem_asked <= '0;
+      sgl_up_asked <= '0;
+    end else begin
+      if (sgl_rsp_valid) sgl_asked[SGL_SLOT_W'(sgl_rsp.id)] <= 1'b0;
+      if (sgl_req_valid && sgl_req_ready) begin
+        sgl_asked[SGL_SLOT_W'(sgl_req.id)] <= 1'b1;
+        sgl_asked_id[SGL_SLOT_W'(sgl_req.id)] <= sgl_req.id;
+        sgl_asked_due[SGL_SLOT_W'(sgl_req.id)] <= cycle + $urandom_range(1, 8);
+      end
+      if (sgl_mem_r_valid) sgl_mem_asked[sgl_mem_r_id] <= 1'b0;
+      if (sgl_mem_ar_valid && sgl_mem_ar_open) begin
+        sgl_mem_asked[sgl_mem_ar_id] <= 1'b1;
+        sgl_mem_due[sgl_mem_ar_id] <= cycle + $urandom_range(1, 12);
+      end
+      if (sgl_up_r_valid) sgl_up_asked[sgl_up_r_id] <= 1'b0;
+      if (sgl_up_ar_valid && sgl_up_ar_open) begin
+        sgl_up_asked[sgl_up_ar_id] <= 1'b1;
+        sgl_up_due[sgl_up_ar_id] <= cycle + $urandom_range(1, 12);
+      end
+    end
+  end
+
+  vgd_formal_sgl u_sgl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hbm_base(52'h0_0000_0008_0000),
+      .hbm_limit(52'h8_0000_0000_0000),
+      .start_valid(sgl_start_valid),
+      .start(sgl_start),
+      .segment_valid(sgl_segment_valid),
+      .segment(sgl_segment),
+      .take_valid(sgl_take_valid),
+      .take_slot(sgl_take_slot),
+      .resume_valid(sgl_resume_valid),
+      .resume_slot(sgl_resume_slot),
+      .finish_valid(sgl_finish_valid),
+      .finish_slot(sgl_finish_slot),
+      .elem_valid(sgl_elem_valid),
+      .elem(sgl_elem),
+      .slot_free(sgl_slot_free),
+      .drive_full(sgl_drive_full),
+      .elem_ready(sgl_elem_ready),
+      .xlate_req_valid(sgl_req_valid),
+      .xlate_req_ready(sgl_req_ready),
+      .xlate_req(sgl_req),
+      .xlate_rsp_valid(sgl_rsp_valid),
+      .xlate_rsp(sgl_rsp),
+      .mem_ar_valid(sgl_mem_ar_valid),
+      .mem_ar_ready(sgl_mem_ar_open),
+      .mem_ar_id(sgl_mem_ar_id),
+      .mem_r_valid(sgl_mem_r_valid),
+      .mem_r_id(sgl_mem_r_id),
+      .mem_r_resp(sgl_mem_r_resp),
+      .mem_r_kind(sgl_mem_r_kind),
+      .mem_r_length(sgl_mem_r_length),
+      .mem_r_addr(sgl_mem_r_addr),
+      .up_ar_valid(sgl_up_ar_valid),
+      .up_ar_ready(sgl_up_ar_open),
+      .up_ar_id(sgl_up_ar_id),
+      .up_r_valid(sgl_up_r_valid),
+      .up_r_id(sgl_up_r_id),
+      .up_r_resp(sgl_up_r_resp),
+      .up_r_kind(sgl_up_r_kind),
+      .up_r_length(sgl_up_r_length),
+      .up_r_addr(sgl_up_r_addr),
+      .release_mem_ready(sgl_release_mem_ready),
+      .release_up_ready(sgl_release_up_ready),
+      .idle(sgl_idle),
+      .live(sgl_live),
+      .started(sgl_started),
+      .walk_drive(sgl_walk_drive),
+      .walk_length(sgl_walk_length),
+      .walk_generation(sgl_walk_generation),
+      .segment_owed(sgl_segment_owed),
+      .resume_owed(sgl_resume_owed),
+      .lookups(sgl_lookups),
+      .mem_reads(sgl_mem_reads),
+      .up_reads(sgl_up_reads),
+      .beats(sgl_beats),
+      .mem_tag(sgl_mem_tag),
+      .up_tag(sgl_up_tag),
+      .shown(sgl_shown),
+      .held(sgl_held),
+      .took(sgl_took),
+      .took_slot(sgl_took_slot),
+      .took_live(sgl_took_live),
+      .ended(sgl_ended),
+      .total(sgl_total),
+      .data_seen(sgl_data_seen),
+      .data_position(sgl_data_position),
+      .order_seen(sgl_order_seen),
+      .order_position(sgl_order_position)
+  );
+
   // event counts
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1172,6 +1490,11 @@ module vgd_formal_tb
         stage_frees <= stage_frees + 1;
       end
       if (stage_late_valid && stage_late_ready) stage_late_releases <= stage_late_releases + 1;
+      if (sgl_start_valid && sgl_started[sgl_start.slot]) sgl_restarts <= sgl_restarts + 1;
+      if (sgl_elem_valid && sgl_elem.kind == SGL_ELEM_DATA && sgl_data_seen[sgl_elem.slot]) sgl_data_orders <= sgl_data_orders + 1;
+      if (sgl_elem_valid && sgl_elem.last && (sgl_elem.kind == SGL_ELEM_DATA || sgl_elem.kind == SGL_ELEM_BUCKET)) begin
+        sgl_last_elems <= sgl_last_elems + 1;
+      end
     end
   end
 
@@ -1193,6 +1516,9 @@ module vgd_formal_tb
     stage_takes = 0;
     stage_frees = 0;
     stage_late_releases = 0;
+    sgl_restarts = 0;
+    sgl_data_orders = 0;
+    sgl_last_elems = 0;
   end
 
   final begin
@@ -1207,6 +1533,8 @@ module vgd_formal_tb
     $display("events rcv_finds %0d", rcv_finds);
     $display("events stage_takes %0d stage_frees %0d stage_late_releases %0d", stage_takes, stage_frees,
              stage_late_releases);
+    $display("events sgl_restarts %0d sgl_data_orders %0d sgl_last_elems %0d", sgl_restarts, sgl_data_orders,
+             sgl_last_elems);
   end
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule
