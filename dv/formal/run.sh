@@ -75,7 +75,7 @@ run_proof() {
     method="k-induction, depth $(sed -nE 's/^depth +([0-9]+).*/\1/p' "$dir/config.sby" | tail -n 1)"
   elif grep -q 'engine_0 (abc pdr) returned PASS' "$log"; then
     method="pdr"
-  elif grep -q 'engine_0 (abc bmc3) returned PASS' "$log"; then
+  elif grep -q '^mode bmc' "$dir/config.sby" && grep -qE 'engine_0 \((abc bmc3|smtbmc[^)]*)\) returned (PASS|pass)$' "$log"; then
     method="bounded, bmc to depth $(sed -nE 's/^depth +([0-9]+).*/\1/p' "$dir/config.sby" | tail -n 1)"
   else
     method="no proof"
