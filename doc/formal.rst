@@ -1,15 +1,17 @@
 Formal proofs
 =============
 
-Twelve blocks are proven in 19 proofs with SymbiYosys at small sizes: the
+Thirteen blocks are checked in 22 jobs with SymbiYosys at small sizes: the
 library FIFO (``vgd_fifo``), the round-robin arbiter (``vgd_rr_arbiter``), the
 ATC epoch counters (``vgd_atc_epoch``), the write-path reorder buffer
 (``vgd_wrp_rob``), the ring's RID pool (``vgd_ring_rid_pool``), the splitter's
 tag lists (``vgd_split_tags``) and output queues (``vgd_split_out``), the
 inbound router's slot queue (``vgd_inb_slot_fifo``), staging buffer
 (``vgd_inb_stage``) and outstanding-write counters (``vgd_inb_count``), the
-page-request unit (``vgd_ats_prq``) and the recovery unit (``vgd_rcv``). These
-are the properties that random simulation misses most easily: ordering,
+page-request unit (``vgd_ats_prq``), the recovery unit (``vgd_rcv``) and the SGL
+walker (``vgd_sgl``). Twenty jobs are unbounded proofs. The walker's element
+order and length sums are checked by bounded model checking only, to the depths
+given in the Properties table. These are the properties that random simulation misses most easily: ordering,
 exclusive ownership with nothing lost or duplicated, a bound on waiting, and
 counters that stay exact.
 
@@ -35,16 +37,20 @@ Running
 ``make formal`` runs ``dv/formal/run.sh``. Each property is one task of a job
 file (``fifo.sby``, ``arbiter.sby``, ``epoch.sby``, ``rob.sby``, ``rid.sby``,
 ``tags.sby``, ``cut.sby``, ``slots.sby``, ``stage.sby``, ``prq.sby``,
-``count.sby`` and ``rcv.sby``) and is proven on its own, with only its own
+``count.sby``, ``rcv.sby`` and ``sgl.sby``) and is proven on its own, with only its own
 assertions compiled in (and, for the proofs by k-induction, the induction
 invariants described below). The script prints one PASS or FAIL line per
 property and a final ``N passed, N failed`` line, and exits non-zero on any
 failure. A proof passes only when the engine proves it, the job was read with
 the property's define (``PROP_`` and the property name), and the elaborated
-model holds at least one assertion. A counterexample, an undecided proof, an
+model holds at least one assertion. A bounded job passes when bmc finds no
+counterexample up to its depth, and its line says ``bounded`` with that depth. A
+counterexample, an undecided proof, an
 error, or a proof that runs past the limit of its job file is a FAIL. The limit
 is 280 s, and 900 s for the four staging proofs, which took up to 157 s on a
-loaded machine and ran past 280 s on two CPUs shared with other work. ``JOBS``
+loaded machine and ran past 280 s on two CPUs shared with other work, and for the
+walker's jobs, whose bmc of sgl_order needs its depth of 28 to reach a second DATA
+element of one walk. ``JOBS``
 sets the number of proofs run at once (the number of cores by default), and the
 work folders are placed under ``build/formal``.
 
@@ -57,7 +63,8 @@ the property itself. The page-request bound fails at the earliest 66 cycles
 after a page request, deeper than pdr reaches within the limit, so the copies of
 ``prq.sby`` run bmc to depth 72 instead (the ``bounded`` list of the script).
 The copies of ``stage.sby`` run bmc to depth 12, which covers a miss, its fill
-and the discard that follows. A bug counts as found only when the engine reports
+and the discard that follows, and the copies of ``sgl.sby`` run bmc to depth 24,
+which covers the first DATA element of a walk. A bug counts as found only when the engine reports
 a counterexample. The line names the failed assertion when the trace could be
 written. For some jobs (test bugs 1, 2, 7, 8, 10, 17 and 18 in the last run) the
 conversion of the trace stops on an internal error of the witness tool, so the
@@ -71,9 +78,10 @@ sized by the package run there at the design's sizes.
 Properties
 ----------
 
-All proofs are unbounded. The engine is ``abc pdr`` or k-induction with
-``smtbmc`` and yices, as listed, except the staging proofs, which use bitwuzla
-because yices did not finish their induction steps within the limit. Sizes
+All proofs are unbounded except sgl_order and sgl_length, which are bounded. The
+engine is ``abc pdr`` or k-induction with ``smtbmc`` and yices, as listed, except
+the staging proofs, which use bitwuzla because yices did not finish their
+induction steps within the limit. Sizes
 marked "package" are set in the job's copy of ``vgd_pkg`` (for staging, also of
 ``vgd_inb_pkg``).
 
@@ -159,6 +167,24 @@ rcv_window     ``vgd_rcv``, package     a command is found (counted in TIMEOUT_C
                NUM_TAGS 8,              only while it is placed and not completed, no    depth 1
                NUM_DRIVES 2             earlier than its expiry, and no later than
                                         NUM_TAGS + 76 cycles after it
+sgl_ownership  ``vgd_sgl``, package     a slot shown free (``slot_free``) has no live    k-induction,
+               SGL_SLOTS 2,             walk, no lookup at the ATC and no read at        depth 1
+               SGL_DRIVE_SLOTS 1,       either port, so a start never meets a lookup or
+               NUM_DRIVES 2,            read of an earlier walk; ``elem_ready`` is set
+               CLIENT_ID_W 2            only for a live walk and every element follows
+                                        the take of a live walk; per drive the slots
+                                        shown taken never pass SGL_DRIVE_SLOTS, and
+                                        ``drive_full`` is set exactly at that count
+sgl_order      ``vgd_sgl``, as above    one element per take, in the next cycle and for  bounded,
+                                        its slot; no element and no ``elem_ready``       bmc to
+                                        after a walk's ERROR or last element; DATA       depth 28
+                                        elements come from the current walk in list
+                                        order, and a SEGMENT element lies after every
+                                        DATA and SEGMENT element presented before it
+sgl_length     ``vgd_sgl``, as above    every DATA and BUCKET element has a non-zero     bounded,
+                                        length, the walk's sum of them never passes the  bmc to
+                                        request length, and ``last`` is set exactly when depth 24
+                                        the sum reaches it
 ============== ======================== ================================================ ===================
 
 The FIFO model follows one entry, chosen freely by the ``watch`` input at its
@@ -249,6 +275,42 @@ tie the scan pipeline's tags, the issue RAM, the row registers and the three
 stages of the age compare to the placement time, and bound the cycles until the
 scan next reaches the tag.
 
+The walker wrapper drives ``vgd_sgl`` through its interface ports and keeps a
+model of each walk from the pulses and handshakes alone: the walk is live from
+its start to its finish, a segment is owed after the start and after a SEGMENT
+element, a resume after a NOT_PRESENT element, and the wrapper counts the
+lookups at the ATC per slot and the reads per port and read ID, the elements
+presented, the walk's sum of DATA and BUCKET lengths and whether the walk has
+ended. The memory answers each beat with eight descriptors built from a free
+kind (three bits, so four valid and four invalid types), a free 12-bit length and
+free low 12 address bits. The wrapper writes a tag into address bits 32 to 47 of
+each descriptor: the walk's generation bit, the number of the read within the
+walk and the descriptor's index in the beat. A walk reads its beats in list
+order, one at a time, so the tag of a DATA or SEGMENT element orders the
+descriptor it came from within the walk.
+
+The ownership proof leaves the read data of the two beat buffers free, and also
+the scan's byte counts, its Segment fields and the window compare, because slot
+ownership needs none of them and a free value only adds behaviours. Its
+invariants (``SGL_INVARIANTS``) tie the slot registers to the model: ``used``,
+``finished``, the read state, the lookup and read flags, the half reserved by
+the lookup, the element registers and the drive counts. Each lookup of a slot
+sits in exactly one place (request register, ATC, response register), and so
+does each read (pending flag, address register, port, scan stage), always for
+the reserved half. A page found not present is one token per slot (its full
+half, its element, the resume owed), and so is a Segment presented ahead. A
+decode in flight reads the full half at its slot's decode position, and at most
+one decode per slot is in flight.
+
+The order and length jobs need the descriptors, so there the beat buffers' read
+data is rebuilt from a narrow copy of each entry kept in the wrapper
+(``SGL_MIRROR``), because the buffers' 8,192 bits made bmc too slow. The
+``sgl_reach`` task of ``sgl.sby`` covers the elements, and is run by hand
+(``sby -f sgl.sby sgl_reach``). In it a slot is started again at step 7, the
+first NOT_PRESENT and ERROR elements appear at step 15, the first SEGMENT element
+at step 18, the first DATA element, which is also the walk's last, at step 22,
+and a second DATA element of one walk at step 27.
+
 ``vgd_rcv`` registers its reset once more at its boundary, so the recovery wrapper
 resets its model from that register (``u_rcv.unit_rst_n``) rather than from
 ``rst_n``, and the model and the unit leave reset at the same edge. The wrapper
@@ -288,6 +350,15 @@ count          a tag is written again only after its fence completion was taken;
                writes; one fence is armed per command
 rcv            the drive settings do not change after reset, and a tag is placed
                again only after it was freed
+sgl            a start only for a slot shown free and a drive not full, with a
+               request length of one or more whole blocks; a segment only while
+               one is owed, 16-byte aligned, not empty and within its 4 KiB page;
+               a take only while ``elem_ready`` is set; a resume only after a
+               NOT_PRESENT element of a live walk; a finish only of a live walk;
+               an ATC answer only for a lookup asked and not answered, and an R
+               beat only for a read issued and not returned; a walk issues at
+               most 15 reads (the address handshake is held back after that), so
+               that the tags do not wrap
 stage          ``beat_first`` is set exactly on the first beat of a burst, as the
                writer sets it; a fill names a ticket (a slot) that was sent on
                ``miss`` and not yet filled, with the upper ticket bits zero
@@ -350,6 +421,22 @@ commands. The age compare is 33 bits wide and pipelined over three cycles, so
 for a command that waits 2\ :sup:`33` cycles, which only a contained drive can
 make happen, the age can wrap between the compare and the action.
 
+The walker is proven at two slots, two drives and a cap of one slot per drive.
+sgl_order and sgl_length are bounded. Their depths cover the first elements of
+each walk (NOT_PRESENT, ERROR, SEGMENT, and DATA up to the walk's last element),
+but sgl_length stops before a second DATA element of one walk, so the sum over
+several elements is checked only in simulation. The descriptors are limited to
+the fields the wrapper leaves free: subtype and reserved bits are zero, lengths
+are below 4 KiB, and the address bits above bit 11 hold zero or the tag, so a
+Data Block that passes the end of the 64-bit space is never tried. BUCKET,
+NOT_PRESENT and ERROR elements carry no tag, so only their count per take, the
+end of the walk and the length sum are checked for them, not their place in the
+list. A descriptor that should be presented but is skipped is not detected by
+these properties. The segment pulses are free within the interface rules rather
+than the echo of the SEGMENT element taken, which only adds behaviours. The slot
+ownership proof reads the walker's slot registers for its invariants only, and
+its properties use the ports and the model.
+
 Simulation
 ----------
 
@@ -375,6 +462,15 @@ and answers each miss after 1 to 40 cycles or, for one miss in ten, after 250 to
 300 cycles, past the 256-cycle timeout, so that timeouts and late fills occur.
 One fill in five is not a HIT. The followed slot is chosen among the lowest
 eight, which the lowest-first pick hands out most often.
+
+The walker runs at its design size (32 slots, a cap of four per drive, eight
+drives). The stimulus starts walks of 1 to 24 blocks of 512 bytes on free slots
+of drives below their cap, pulses segments, takes, resumes and finishes at
+random within the interface rules, and finishes a walk soon after its last
+element or ERROR. The ATC answers each lookup after 1 to 8 cycles, 85% of them
+HIT, and each port returns a read after 1 to 12 cycles in any order, 2% of the
+beats with an error response. Most descriptors are DATA or BUCKET with lengths in
+512-byte steps, so that walks run to their length over several elements.
 
 Deliberate test bugs
 --------------------
@@ -418,10 +514,36 @@ and applied only to copies of the RTL. Each must make its property fail.
                                              held slot is taken again
 20 stage_free     ``vgd_inb_stage.sv``       a discarded burst keeps its slot held
 21 stage_flags    ``vgd_inb_stage.sv``       a miss sets its slot waiting but not owed
+22 sgl_ownership  ``vgd_sgl.sv``             a finished slot is freed while its read is still
+                                             out
+23 sgl_length     ``vgd_sgl_decode.sv``      a DATA or BUCKET element keeps the descriptor's
+                                             length where it reaches the request length
 == ============== ========================== ==================================================
 
 Results
 -------
+
+On the branch of the walker's jobs (commit ``dff55f3``), ``make formal`` was run
+with ``JOBS=2`` on a machine shared with other work and gave ``20 passed, 2
+failed`` in 9 min 42 s. The 17 earlier proofs other than epoch_count and
+epoch_advance passed. Those two end with a counterexample at step 3, because
+``vgd_atc_epoch`` gained the walker's count and release ports (commit
+``330c961``) and ``vgd_formal_epoch`` leaves them undriven, so the proof sees
+releases of accesses that were never counted. Their wrapper was not changed
+with the walker's jobs. The walker's jobs gave:
+
+============== ============================ ===== ========== =======
+Property       Engine                       Depth Assertions Seconds
+============== ============================ ===== ========== =======
+sgl_ownership  ``smtbmc`` with yices        1     113        8
+sgl_order      ``abc bmc3``, bounded        28    9          274
+sgl_length     ``smtbmc`` with bitwuzla,    24    3          101
+               bounded
+============== ============================ ===== ========== =======
+
+Test bugs 22 and 23 were run alone (``--mutants`` with a copy of the table that
+lists only them). Each job ended with a counterexample of bmc, at the check that
+a free slot has no read out (step 12) and at the length sum (step 22).
 
 ``make formal`` passed all 19 proofs in the CI run of commit ``8000bb8``
 (``19 passed, 0 failed``), whose RTL is that of release 1.0 (commit

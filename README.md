@@ -151,15 +151,16 @@ range (Known issues), with no change of behaviour.
 | synthesized read-only netlist | one top-level test passes | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks | `make gate-sim` |
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | passed, 29 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,015 of 1,017), branch 99.9% (1,558 of 1,560); 96 of 100 cover points hit, the other four listed | `make coverage` |
-| formal proofs | every property | 19 of 19 proved | `make formal` |
+| formal proofs | every property | 18 of 20 unbounded proofs proved, epoch_count and epoch_advance failing since the ATC's epoch counters gained the walker's ports (their wrapper leaves them undriven); the walker's element order and length sums bounded, no counterexample to depth 28 and 24 (commit dff55f3, `JOBS=2`) | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 51 rows: 48 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
 | soak, both builds | 50 new seeds of every random test, none failing | 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed | `make soak` |
 | CI, wall clock | 30 minutes on eight cores, under 120 on two | 21.7 minutes on eight cores, 50.7 minutes on two | `.ci/run` |
 
-The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
+The figures of `make test`, `make coverage`, `make mutants` and
 `.ci/run` come from the CI runs of commit cf8a2a6 on clean clones with an empty
-home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis, the gate-level checks and the
+home folder, on all eight CPUs of an otherwise idle machine and on two of them. The formal proofs ran on dff55f3 on two
+CPUs of a shared machine. Synthesis, the gate-level checks and the
 soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 8ce0f28. The
 inbound router was laid out on c912ac1, and every other unit's layout of the
 release RTL comes from an earlier commit whose RTL of that unit is unchanged
@@ -274,7 +275,10 @@ Verification:
   staging ownership proofs run at 64 slots with the RAM contents free, leave the
   miss timeout and the beat free lists out, and stand only together. The order
   of cuts is proven on the splitter's output block. Proofs of blocks sized by
-  the package use a copy with small sizes (Formal proofs document).
+  the package use a copy with small sizes (Formal proofs document). The SGL
+  walker's slot ownership is proven at two slots, but its element order and
+  length sums are checked by bmc only, to 28 and 24 cycles from reset, with
+  descriptors whose subtype, reserved and upper address bits are fixed.
 - The Murphi message model runs with two miss-table entries in `make model` only
   without the replay. With the replay it passes with 6,027,877 states but takes
   333 s (`make model` with `MODEL_SIZES=MISSES=2` and no time limit), past the
