@@ -545,6 +545,11 @@ Test bugs 22 and 23 were run alone (``--mutants`` with a copy of the table that
 lists only them). Each job ended with a counterexample of bmc, at the check that
 a free slot has no read out (step 12) and at the length sum (step 22).
 
+``make formal-sim`` (200,000 cycles, seed 1) on the same commit gave ``22
+passed, 0 failed``. The walker's run started 12,416 walks on slots used before,
+presented 1,557 DATA elements after an earlier DATA element of the same walk and
+1,696 last elements.
+
 ``make formal`` passed all 19 proofs in the CI run of commit ``8000bb8``
 (``19 passed, 0 failed``), whose RTL is that of release 1.0 (commit
 ``f44da44``). The step took 216 s of wall time and 418 s of user CPU time. The engine is the one
