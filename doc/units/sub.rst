@@ -132,8 +132,9 @@ Idle
 ----
 
 ``idle`` is the unit's report to the power manager (see the Power manager document, section Idle of
-a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
-none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer. The
+a unit). It is a flop that is set at the end of the second of two cycles in a row in which the unit holds
+no work and none of its channels carries a valid or a pulse, and at no other time, so it is low in
+the cycle after any transfer. The
 submission engine holds work while a command is being written into its SQ, while a doorbell write is
 due, in progress or waiting for its response, and while an aperture read is being served. Entries
 waiting in an SQ for the drive do not hold the unit awake, because the drive's fetch arrives on the
@@ -169,7 +170,7 @@ a_quiet_in_reset              every valid and ready output low in reset
 Unit testbench
 --------------
 
-``dv/unit/sub/run.sh`` builds the unit with its checker and runs six tests on
+``dv/unit/sub/run.sh`` builds the unit with its checker and runs seven tests on
 fixed seeds. A reset of the harness holds ``rst_n`` high for two more cycles after
 it rises, because the unit's reset register ends the reset one edge later and the
 flops leave their reset values at the next edge. The harness plays the splitter, the completion engine, the drives'
@@ -180,6 +181,14 @@ from the command (one command in four has an SGL data pointer), every
 doorbell's fields and strobes, that no queue has two
 doorbells outstanding, and that after traffic stops the last doorbell of every
 queue carries its tail.
+
+The harness also checks ``idle`` in every cycle. Its model counts a cycle as
+quiet when no channel carries a valid and the unit holds none of the work listed
+under Idle: a command taken in either of the two cycles before, an aperture read
+not yet answered in full, an enabled queue whose tail differs from the tail of
+its last doorbell, or a doorbell not yet taken or not yet answered. Cycles in
+reset are not quiet, and the first cycle after the reset register releases the
+unit is. ``idle`` must be high exactly after two quiet cycles in a row.
 
 ===================================== ==============================================
 Test                                  Content
@@ -193,6 +202,10 @@ sub_admin_mailbox                     fill every admin SQ to seven, entry held
 sub_reenable_restarts_queues          disable and re-enable two drives, new depth
 sub_reset_mid_traffic                 three resets under traffic, accesses in the
                                       first cycle after each
+sub_idle                              six resets, each followed by eight quiet
+                                      cycles, a burst of traffic, a drain and four
+                                      more quiet cycles, with at least 12 rises
+                                      of idle
 ===================================== ==============================================
 
 Entries of the I/O SQ are compared only while they lie between head and tail,

@@ -135,6 +135,12 @@ class Bench {
   uint64_t sgl_entries_read = 0;
   uint64_t grants = 0;
 
+  // idle model: the unit's own view of the last cycle, and commands still in its two-stage write
+  bool quiet_last = false;
+  bool command_taken[2] = {};
+  uint64_t idle_rises = 0;
+  bool idle_seen = false;
+
   bool fail(const std::string& why) {
     if (failure.empty()) failure = "cycle " + std::to_string(cycle) + ": " + why;
     return false;
@@ -157,6 +163,11 @@ class Bench {
     enable[d] = en;
     depth[d] = dep;
     tail[d] = head[d] = reserved[d] = admin_tail[d] = admin_head[d] = 0;
+    // a disabled drive's doorbells restart from zero
+    if (!en) {
+      rung_any[d] = rung_any[d + kDrives] = false;
+      last_rung[d] = last_rung[d + kDrives] = 0;
+    }
     for (int e = 0; e < 128; e++) sq_version[d][e] = 0;
     published[d] = 0;
     for (int e = 0; e < kAdminDepth; e++) asq_version[d][e] = 0;
@@ -198,6 +209,7 @@ class Bench {
       last_rung[q] = 0;
     }
     since_reset = 0;
+    command_taken[0] = command_taken[1] = false;
   }
 
   void reset(int cycles) {
@@ -209,6 +221,23 @@ class Bench {
     step_clock();
     step_clock();
     reset_models();
+
+    // the second edge closes the unit's first cycle out of reset, in which nothing was offered
+    if (top_->idle) fail("idle high after a reset cycle");
+    quiet_last = true;
+    idle_seen = false;
+  }
+
+  // work held at the start of a cycle: a command in its write, an aperture read being served, a
+  // doorbell due, in progress or waiting for its B
+  bool holds_work() const {
+    if (command_taken[0] || command_taken[1] || !reads.empty() || !aw_q.empty() || !w_q.empty()) return true;
+    for (int q = 0; q < kQueues; q++) {
+      int d = q % kDrives;
+      int t = q < kDrives ? tail[d] : admin_tail[d];
+      if (outstanding[q] || (enable[d] && t != (rung_any[q] ? last_rung[q] : 0))) return true;
+    }
+    return false;
   }
 
   void clear_inputs() {
@@ -481,6 +510,9 @@ class Bench {
       if (ready && !room) return fail("reservation granted on drive " + std::to_string(d) + " without room");
       if (!ready && room && since_reset > 2) return fail("reservation refused on drive " + std::to_string(d) + " with room");
     }
+    bool quiet = !holds_work() && !top_->reserve_valid && !top_->command_valid && !top_->head_valid &&
+                 !top_->admin_valid && !top_->read_valid && !top_->b_valid && !top_->rdata_valid &&
+                 !top_->aw_valid && !top_->w_valid;
     bool res_fire = res_drive >= 0 && top_->reserve_ready;
     bool cmd_fire = cmd_busy && top_->command_ready;
     bool head_fire = head_drive >= 0 && top_->head_ready;
@@ -565,6 +597,17 @@ class Bench {
       if (id < kQueues) outstanding[id] = false;
     }
     while (!aw_q.empty() && !w_q.empty() && !check_doorbell()) return false;
+
+    // idle is set at the end of the second quiet cycle in a row, and only then
+    bool idle_due = quiet && quiet_last;
+    if (top_->idle != idle_due)
+      return fail(std::string("idle ") + (top_->idle ? "high" : "low") + " after " +
+                  (idle_due ? "two quiet cycles" : "a cycle with work or a transfer"));
+    if (top_->idle && !idle_seen) idle_rises++;
+    idle_seen = top_->idle;
+    quiet_last = quiet;
+    command_taken[1] = command_taken[0];
+    command_taken[0] = cmd_fire;
     return true;
   }
 
@@ -704,6 +747,9 @@ Result test_reservation_limits(uint32_t seed) {
         b.top_->eval();
         b.cycle++;
         b.top_->reserve_valid = 0;
+        b.quiet_last = false;
+        b.idle_seen = false;
+        if (b.top_->idle) return {false, "idle high while reservations are offered"};
         if (ready) {
           granted++;
           b.reserved[d]++;
@@ -779,6 +825,28 @@ Result test_reenable(uint32_t seed) {
   return finish(b, ok);
 }
 
+// quiet stretches after resets and after bursts of every kind of work
+Result test_idle(uint32_t seed) {
+  Bench b(seed, "idle");
+  b.random_config();
+  b.apply_config();
+  bool ok = true;
+  for (int round = 0; ok && round < 6; round++) {
+    b.reset(2 + round);
+    b.traffic = false;
+    ok = b.run(8);
+    if (ok && !b.top_->idle) ok = b.fail("idle low after eight quiet cycles out of reset");
+    b.traffic = true;
+    ok = ok && b.run(20 + b.rnd(400)) && b.drain(4000);
+    b.traffic = false;
+    ok = ok && b.run(4);
+    if (ok && !b.top_->idle) ok = b.fail("idle low four cycles after the drain");
+    b.traffic = true;
+  }
+  if (ok && b.idle_rises < 12) return {false, "idle rose only " + std::to_string(b.idle_rises) + " times"};
+  return finish(b, ok);
+}
+
 Result test_reset(uint32_t seed) {
   Bench b(seed, "reset");
   b.random_config();
@@ -816,6 +884,7 @@ int main(int argc, char** argv) {
       {"sub_admin_mailbox", [] { return test_admin(14); }},
       {"sub_reenable_restarts_queues", [] { return test_reenable(15); }},
       {"sub_reset_mid_traffic", [] { return test_reset(16); }},
+      {"sub_idle", [] { return test_idle(17); }},
   };
   int passed = 0, failed = 0;
   for (auto& c : cases) {

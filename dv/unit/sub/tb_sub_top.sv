@@ -47,7 +47,9 @@ module tb_sub_top
     output logic [     STRB_W-1:0] w_strb,
     output logic                   w_last,
     input  logic                   b_valid,
-    input  logic [CLIENT_ID_W-1:0] b_id
+    input  logic [CLIENT_ID_W-1:0] b_id,
+
+    output logic idle
 );
   vgd_cfg_if cfg ();
   vgd_stream_if #(.T(logic [DRIVE_W-1:0])) sq_reserve ();
@@ -122,6 +124,7 @@ module tb_sub_top
       .admin_sqe(admin_sqe),
       .aperture_read(aperture_read),
       .aperture_rdata(aperture_rdata),
-      .up_wr(up_wr)
+      .up_wr(up_wr),
+      .idle(idle)
   );
 endmodule
