@@ -1864,7 +1864,7 @@ tests, Results.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 51 one-line RTL faults. They
+The mutant table ``dv/mutants/mutants.tsv`` holds 62 one-line RTL faults. They
 are deliberate test bugs, and the table header says so. Each row gives the unit,
 file, line, old and new text, operator, line kind and the test that must catch
 the fault, which is the unit's own testbench ``dv/unit/<unit>/run.sh``. The test
@@ -1906,7 +1906,11 @@ command line and commit. Every draw used ``--commit HEAD``. The first draw took
 the inbound router's rows from its decode and counter files only, because the
 staging buffer was being added. Rows m8, m13, m17, m1 and m38 later left the table
 because their lines were gone, and m9 (port) and m40 (write path) because the
-registered reset at those units removed their lines.
+registered reset at those units removed their lines. m2 (ATC), m24 (port) and
+m39 (power manager) left when the walker's lookup client in the ATC, its
+segment-read clients on the master ports and its clock gate replaced their lines
+(commits ``330c961``, ``fc3b600`` and ``a664a70``). The waiver of m24 left with
+its row.
 
 ==== ================================================================ ======== ====
 Seed Options                                                          Commit   Rows
@@ -1923,7 +1927,18 @@ Seed Options                                                          Commit   R
 5    ``--count 8 --units inb``                                        24f4695  8
 5    ``--count 2 --units split``                                      24f4695  2
 5    ``--count 3 --units "ats rcv"``                                  24f4695  3
+11   ``--count 6 --units sgl``                                        d0238a7  6
+12   ``--count 4 --units split --only split=vgd_split_walk.sv,        d0238a7  4
+     vgd_split_actions.sv``
+13   ``--count 2 --units atc --only atc=vgd_atc_answer.sv,            d0238a7  2
+     vgd_atc_lookup.sv``
+14   ``--count 2 --units "ring sub" --only ring=vgd_ring_check.sv     d0238a7  2
+     --only sub=vgd_sub.sv``
 ==== ================================================================ ======== ====
+
+The sixth draw (seeds 11 to 14) took the walker's files and, of the splitter,
+ATC, ring and submission engine, only the files that carry scatter-gather lists.
+Both rows of seed 14 fell on the submission engine, so no ring line was drawn.
 
 Shares of the units
 ~~~~~~~~~~~~~~~~~~~
@@ -1957,11 +1972,15 @@ total 14,105          42            55
 
 The table gives the shares at the fifth draw. At that draw the ATC was 5.3
 points below its share of the lines, the completion engine 2.7 points, and the
-port, register and submission units 0.6 to 0.8 points, so they are the
-candidates for the next draw. Since then m1 (ATC), m38 (power manager), m9
-(port) and m40 (write path) have left the table, which now holds 7 ATC rows, 1
-port row, 1 power-manager row and 5 write-path rows, and every other unit as many
-rows as it had after the fifth draw. The lines of the units were not counted again.
+port, register and submission units 0.6 to 0.8 points. The sixth draw was not
+shared over whole units, because it was limited to the files named above. Since
+the fifth draw m1 and m2 (ATC), m38 and m39 (power manager), m9 and m24 (port)
+and m40 (write path) have left the table, and the sixth draw added 6 walker
+rows, 4 splitter rows, 2 ATC rows and 2 submission rows. The table now holds 8
+ATC rows, 10 splitter rows, 4 submission rows, 6 walker rows, 5 write-path rows
+and no port or power-manager row, and every other unit as many rows as it had
+after the fifth draw. The lines of the units were not counted again with the
+walker, so this document gives no shares for the table as it stands.
 
 Running
 ~~~~~~~
@@ -1989,10 +2008,101 @@ and waived rows pass and survivors, time-outs and baseline failures fail.
 
 CI runs every row through ``make mutants``::
 
-   dv/mutants/run.sh --wall 900 --units "regs ring split atc ats sub inb cpl port rcv pwr wrp"
+   dv/mutants/run.sh --wall 900 --units "regs ring split sgl atc ats sub inb cpl port rcv pwr wrp"
 
 Results
 ~~~~~~~
+
+The rows of the sixth draw and the older rows of every unit whose RTL changed
+for scatter-gather lists were run with ``dv/mutants/run.sh`` and ``--wall 900``
+on the RTL of ``d8bf0b5``, the table's own commit, while the table still held
+65 rows. The three runs below ran 53 of them. The 12 rows of the ATS engine,
+recovery and the write path, whose RTL did not change, were not run. Run 3 was
+started with one job, so that it and run 2 together stayed near three CPUs. The
+load of the machine from other jobs was between 11 and 25.
+
+==== ====================================== ======== ==== ==================== ======
+Run  Options                                Commit   Rows Printed              Wall
+==== ====================================== ======== ==== ==================== ======
+1    ``--ids "m59 ... m72" --jobs 3``       d8bf0b5  14   13 passed, 1 failed  931 s
+2    ``--units "split atc ring inb regs     d8bf0b5  43   40 passed, 0 failed  2515 s
+     cpl port pwr" --jobs 3``
+3    ``--units sub --jobs 1``               ac53563  4    4 passed, 0 failed   674 s
+==== ====================================== ======== ==== ==================== ======
+
+Commit ``ac53563`` changes only the submission engine's testbench. Every
+baseline passed, and no row ended with a build error or a time-out. Run 2
+printed ``rows to take out of the table: m2 m24 m39``, and those rows have left
+the table, as said above. m65 to m70 ran in runs 1 and 2 and were killed in
+both, and m71 and m72 ran in runs 1 and 3. Of the 50 rows run that are still in
+the table, 48 are killed and m53 and m62 are proved equivalent. In run 2 m53
+was proved by ``proofs/m53.eqy`` as before, m69 and m18 (ATC) were killed by
+the cycle watchdog before the ATC testbench ended with a segmentation fault,
+and every other older row by a failed check or a bound checker assertion.
+
+===== ===== ======= =================== ========== ============================================
+Row   Unit  Kind    Operator            Result     Caught by
+===== ===== ======= =================== ========== ============================================
+m59   sgl   control constant-by-one     killed     ``segments_ahead``, an element of
+                                                   0x107000 where 0x108000 was due, and
+                                                   time-outs in 12 more tests
+m60   sgl   control swap-state          killed     ``random_3``, ``not_present`` and
+                                                   ``reset_mid_walk``, a translation fault
+                                                   where a page not present was due
+m61   sgl   control constant-by-one     killed     ``random_3``, a slot not freed after its
+                                                   walk drained
+m62   sgl   data    constant-by-one     equivalent eqy proof ``proofs/m62.eqy``
+m63   sgl   data    swap-plus-minus     killed     ``segments_ahead`` time-out and the
+                                                   checker's ``a_segment_ahead``
+m64   sgl   data    constant-by-one     killed     ``segments_ahead``, ``random_1`` and
+                                                   ``random_2``, a decoded Segment
+                                                   descriptor not given priority
+m65   split control constant-by-one     killed     ``split_sgl_lists`` and the other list
+                                                   tests, cycle watchdog
+m66   split control constant-by-one     killed     ``split_page_request_success``, a fresh
+                                                   lookup without a page response, and
+                                                   the cycle watchdog of the random tests
+m67   split data    constant-by-one     killed     ``split_random_light_backpressure``, a
+                                                   pinned lookup outside the request
+m68   split data    constant-by-one     killed     ``split_random_light_backpressure``, an
+                                                   unpinned lookup not of ``cpl_va``
+m69   atc   control constant-by-one     killed     ``inbound_basic``, cycle watchdog, and
+                                                   ``miss_merge``, misses to one page not
+                                                   merged, in both builds
+m70   atc   data    constant-by-one     killed     ``larger_page``, smaller hints not
+                                                   answered from the 2 MiB entry
+m71   sub   control constant-by-one     killed     run 3, ``sub_random_light_backpressure``,
+                                                   idle low after two quiet cycles
+                                                   (survived run 1)
+m72   sub   data    constant-by-one     killed     ``sub_random_light_backpressure``, the
+                                                   reserved SQE bits read back as ones
+===== ===== ======= =================== ========== ============================================
+
+The two rows that survived run 1 were answered as follows.
+
+* m62 (the default of the walker's owed-epoch pick, ``'0`` becomes ``'1``) is
+  equivalent. The pick is read only in a cycle in which some epoch is owed, and
+  then the loop below the default sets it. ``dv/mutants/proofs/m62.eqy`` proves
+  ``vgd_sgl_read`` with the fault equal to the design, with the SAT strategy on
+  each of its 343 partitions. The pick and ``release_load`` are left unmatched,
+  because the pick differs by design while nothing is owed, and a matched
+  ``release_load`` would be cut free of the owed counts. As a check of the proof
+  itself, the same script given a fault that picks the neighbouring epoch
+  (``e ^ 1``) failed on the partitions of ``owed``. The proof was written while
+  run 1 was going, and the script read it when it counted the row.
+* m71 (``sq_write_even`` reset to 1 in the submission engine) writes the even
+  SQ bank and the page RAM of list reads in reset and in the first cycle after
+  it, at the row and tag that the write registers hold. A drive reads only
+  entries behind a doorbell, and after a reset each of those is written again
+  first, so the only effect at the ports is that ``idle`` rises a cycle late
+  after every reset. The submission engine's testbench did not look at
+  ``idle``. It now checks ``idle`` in every cycle against the unit's rule, and
+  the new test ``sub_idle`` adds quiet stretches after resets and drains
+  (Submission engine, section Unit testbench). The unmutated design passed all
+  seven tests of ``dv/unit/sub/run.sh``, and run 3 killed m71 in the first test,
+  at cycle 7.
+
+The runs below are older and a record of the commits named.
 
 In the CI run of commit ``cf8a2a6``, whose RTL is that of the release,
 ``make mutants`` ran all 51 rows of the table and printed ``51 passed, 0
@@ -2007,7 +2117,6 @@ so the row counts as killed by the watchdog. m49, whose line moved with the
 registered group of the inbound counter's done pick, was killed by
 ``random_power_up_1``.
 
-The runs below are older and a record of the commits named.
 
 In the CI run of commit ``8000bb8``, ``make mutants`` ran all 51 rows of the
 table and printed ``50 passed, 1 failed``, so the target failed and ``.ci/run``
@@ -2316,3 +2425,8 @@ Known gaps
   (Ordering). A burst of entries whose AW was taken before the containment,
   with its W beats held until 100 cycles after it, was still handled as before
   it, so its last entry completed its command.
+* The unit testbenches of the completion engine, inbound router, recovery unit,
+  register file, ring and splitter leave the unit's ``idle`` output
+  unconnected, so a fault that changes only ``idle`` in those units is left to
+  the top-level power tests. The submission engine's testbench checks ``idle``
+  in every cycle since mutant m71 (Mutants, Results).

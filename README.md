@@ -155,13 +155,15 @@ that holds each unit's readies low after reset into the reset register wrapper
 | reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,015 of 1,017), branch 99.9% (1,558 of 1,560); 96 of 100 cover points hit, the other four listed | `make coverage` |
 | formal proofs | every property | 19 of 19 proved | `make formal` |
-| mutants | every row killed, or proved equivalent, at most two waived | 51 rows: 48 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| mutants | every row killed, or proved equivalent, at most two waived | 62 rows. Of the 50 rows of the units changed for scatter-gather lists, 48 killed and 2 proved equivalent (m53, m62). The 12 rows of the ATS engine, recovery and write path were not run again, and in the run of cf8a2a6 11 were killed and m37 waived | `dv/mutants/run.sh` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
 | soak, both builds | 50 new seeds of every random test, none failing | 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed | `make soak` |
 | CI, wall clock | 30 minutes on eight cores, under 120 on two | 21.7 minutes on eight cores, 50.7 minutes on two | `.ci/run` |
 
-The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
-`.ci/run` come from the CI runs of commit cf8a2a6 on clean clones with an empty
+The mutant figures come from three runs of `dv/mutants/run.sh` on the RTL of
+d8bf0b5 (Test plan, section Mutants). The figures of `make test`,
+`make coverage`, `make formal` and `.ci/run` come from the CI runs of commit
+cf8a2a6 on clean clones with an empty
 home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis and the
 soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 8ce0f28. The
 gate-level checks of both builds ran on the netlists that `make synth` made of
@@ -291,8 +293,15 @@ Verification:
 - The pipeline model gives each translation request one set, so the mark at the
   first of the three sets that a sweep reaches is argued in the ATC document, not
   model-checked (Protocol models, section Pipeline model).
-- Mutants m24 and m37 are waived as equivalent by reading the RTL, and no
-  equivalence proof was run for them.
+- Mutant m37 is waived as equivalent by reading the RTL, and no equivalence
+  proof was run for it.
+- `make mutants` was not run in full on the RTL with scatter-gather lists. The
+  rows of the ATS engine, recovery and write path, whose RTL did not change,
+  were last run in the CI run of cf8a2a6.
+- The unit testbenches of the completion engine, inbound router, recovery unit,
+  register file, ring and splitter leave the unit's `idle` output unconnected,
+  so a fault that changes only `idle` in those units is left to the top-level
+  power tests.
 - The proofs run against a limit of 280 s each (900 s for staging). On two
   CPUs shared with other builds, two reorder buffer proofs reached it in one
   run and passed alone in 75 s and 68 s.
