@@ -526,7 +526,7 @@ VGD_TEST(register_lite_channels) {
       env.check(lite.rresp == kRespOkay, name + ": R answered " + std::to_string(lite.rresp));
       uint32_t want = 0;
       if (test.read_address == kRegId) want = kIdValue;
-      if (test.read_address == 0x0004) want = 64u | (8u << 8) | (Env::write_path_build ? 1u << 16 : 0u);
+      if (test.read_address == 0x0004) want = 64u | (8u << 8) | (Env::write_path_build ? 1u << 16 : 0u) | kCapsSgl;
       if (test.read_address == kRegPrgTimeout) {
         env.check(lite.rdata == prg_timeout || lite.rdata == test.write_data,
                   name + ": read " + hex(lite.rdata) + ", neither the old nor the new value");
