@@ -1206,6 +1206,11 @@ sgl_segment_errors (both builds) SLVERR and DECERR on the first beat of a second
                                  request TRANSLATION_FAULT after the block
                                  before it, and the block after it is not
                                  written
+sgl_segment_wait_others (both    a list whose second segment waits 6,000 cycles
+builds)                          for its page response; seven requests without a
+                                 list and seven with lists on other drives
+                                 complete within 5,500 cycles of the page
+                                 request, and the list after the response
 sgl_drive_pointers (both         drives 0 to 3 with FORMAT[24]: requests of one,
 builds)                          two and five pages without a list and lists of
                                  three Data Blocks on every drive, WRITEs in the
@@ -2481,8 +2486,8 @@ Known gaps
   first segments. The specification has the request wait for a page response
   and does not bound the effect of a late translation, so no test fails on it,
   and the walk-error tests put their commands in flight with slow segment
-  reads instead. No test checks that requests without a list go on while a
-  list waits for a segment's page response.
+  reads instead. Requests on other drives do go on while a list waits for a
+  segment's page response (``sgl_segment_wait_others``).
 * The memory models tell walks apart by their beats, so two open walks may not
   share a 128-byte beat of list memory. The builder never lays lists out so,
   and the models fail a test that does.

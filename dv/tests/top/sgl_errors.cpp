@@ -377,3 +377,52 @@ VGD_TEST(sgl_segment_errors) {
 }
 
 }  // namespace vgd
+
+namespace vgd {
+
+// While a list waits for the page response of its second segment, requests
+// with and without lists on other drives complete, and so does the list once
+// the response maps the page.
+VGD_TEST(sgl_segment_wait_others) {
+  SglBench bench(env, {}, {3, 4});
+  SglBuilder& lists = bench.lists;
+  constexpr unsigned kResponse = 6000;
+  env.agent().options().prgrsp_latency = kResponse;
+
+  const uint64_t page = lists.list_page();
+  const std::vector<SglEntry> second = {SglEntry::data_block(lists.buffer(4096), 4096)};
+  lists.write(page, second);
+  const uint64_t pa = env.agent().translate(kSglPasid, page).physical(page);
+  env.agent().unmap(kSglPasid, page);
+  FaultPlan plan;
+  plan.pa = pa;
+  plan.read = true;
+  plan.write = false;
+  env.agent().pages().plan_fault(kSglPasid, page, plan);
+  const std::vector<SglEntry> first = {SglEntry::data_block(lists.buffer(4096), 4096), SglEntry::segment(page, 16)};
+  const SglList list = lists.chain({first});
+  const unsigned waiting = bench.driver.post(3, bench.request(list, 0, 0x100, 8192, 1));
+
+  std::vector<unsigned> others;
+  for (unsigned d = 1; d < 8; ++d) {
+    const uint64_t dst = bench.buffers.destination(16 * 1024, PageSize::k4K, d % 2 != 0);
+    others.push_back(bench.driver.post(4, read_descriptor(d, 1, 0x1000 * d, 31, dst, bench.buffers.completion(),
+                                                          static_cast<uint16_t>(10 + d), kSglPasid)));
+    const auto entries = bench.lists.scatter(8 * 1024);
+    others.push_back(bench.driver.post(4, bench.request(bench.lists.chain(SglBuilder::split(entries, 3)), d,
+                                                        0x8000 + 0x1000 * d, 8 * 1024, static_cast<uint16_t>(20 + d))));
+  }
+  bench.doorbells();
+
+  env.run_until([&] { return env.agent().stats().page_requests >= 1; }, 20'000, "the second segment's page request");
+  const uint64_t sent = env.cycle();
+  bench.driver.wait(others, kResponse - 500);
+  env.check(!env.scoreboard().done(waiting), "the waiting list completed before its page response");
+  env.note("other requests done " + std::to_string(env.cycle() - sent) + " cycles after the page request");
+  bench.driver.wait({waiting}, 50'000);
+  std::vector<unsigned> ids = others;
+  ids.push_back(waiting);
+  bench.check(ids);
+}
+
+}  // namespace vgd
