@@ -175,9 +175,10 @@ list walk                            descriptors in list order, read from
 list errors                          SGL_FORMAT at the first broken rule,
                                      SGL_LENGTH when the list ends short,
                                      SGL_ERROR at the first descriptor of a
-                                     beat answered with an error,
-                                     TRANSLATION_FAULT for a segment page; the
-                                     Data Blocks before it cut, none after
+                                     beat answered with an error, with every
+                                     Data Block before it cut and none after;
+                                     TRANSLATION_FAULT for a segment page, with
+                                     none after it
 ==================================== ==========================================
 
 The model reads translations at the time of prediction. A test that moves a page
