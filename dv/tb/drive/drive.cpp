@@ -291,9 +291,16 @@ void Drive::probe_list(const Sqe& sqe) {
   const unsigned tag = sqe.cid() & 1023;
   const uint64_t address = config_.aperture + ((uint64_t{1016} + tag / 128) << 17) + 0x18000 + 256ULL * (tag % 128);
   uint64_t epoch = epoch_;
-  read_aperture(address, 1, [this, epoch, address](const std::vector<Beat>& beats, uint8_t resp) {
+  const uint16_t cid = sqe.cid();
+  read_aperture(address, 1, [this, epoch, address, cid](const std::vector<Beat>& beats, uint8_t resp) {
     if (epoch != epoch_) return;
     ++list_probes;
+    for (const auto& entry : commands_)
+      if (!entry.second.admin && entry.second.sqe.cid() == cid && entry.second.stage != Stage::cqe &&
+          entry.second.stage != Stage::done) {
+        ++list_probes_live;
+        break;
+      }
     bool zero = true;
     for (const Beat& beat : beats)
       for (uint8_t byte : beat.data) zero = zero && byte == 0;

@@ -195,6 +195,7 @@ class Drive : public ClockedModel {
   uint64_t sgl_commands = 0;         // PSDT 01 commands fetched
   uint64_t list_probes = 0;          // PRP list reads of PSDT 01 commands, answered
   uint64_t list_probes_refused = 0;  // of which SLVERR with zero data
+  uint64_t list_probes_live = 0;     // of which answered before the command's completion entry was posted
   unsigned max_reads_outstanding = 0;
   unsigned max_aborts_outstanding = 0;
   unsigned aborts_outstanding() const { return aborts_outstanding_; }
