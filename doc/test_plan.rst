@@ -1217,7 +1217,12 @@ builds)                          two and five pages without a list and lists of
                                  three Data Blocks on every drive, WRITEs in the
                                  read-write build; PSDT and DPTR of every SQE,
                                  one refused PRP list read per PSDT 01 command,
-                                 REJECT_COUNT equal to them and EVENT_STATUS[2]
+                                 REJECT_COUNT equal to them and EVENT_STATUS[2].
+                                 Every list read is answered before its
+                                 command's completion entry in the read-only
+                                 build, and at least one per drive in the
+                                 read-write build, where list reads return
+                                 behind source reads
 sgl_random (three seeds, both    80 requests, seven in ten with lists, READ and
 builds)                          in the read-write build WRITE, on drives with
                                  and without FORMAT[24], with back-pressure on

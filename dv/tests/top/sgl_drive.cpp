@@ -60,6 +60,10 @@ VGD_TEST(sgl_drive_pointers) {
       env.check(drive.list_probes == drive.sgl_commands && drive.list_probes_refused == drive.list_probes,
                 name + std::to_string(drive.list_probes_refused) + " of " + std::to_string(drive.list_probes) +
                     " PRP list reads refused, " + std::to_string(drive.sgl_commands) + " sent");
+      // in the read-write build a list read can return behind source reads, after its command ended
+      env.check(drive.list_probes_live != 0 && (Env::write_path_build || drive.list_probes_live == drive.list_probes),
+                name + std::to_string(drive.list_probes_live) + " of " + std::to_string(drive.list_probes) +
+                    " PRP list reads answered before their command's completion entry");
       probes += drive.list_probes;
     } else {
       env.check(drive.sgl_commands == 0, name + "PSDT 01 with FORMAT[24] clear");
