@@ -8,9 +8,9 @@ data lands in HBM or host memory through a 1,024-bit datapath, with no bounce
 buffer and no host CPU in the I/O path. It is written in SystemVerilog for one
 333 MHz clock on ASAP7.
 
-This is release 1.0. The VERSION register at offset 0x000c reads 0x00010000
-(major 1, minor 0), and `sw/vgd_regs.h` gives the same value as
-`VGD_VERSION_VALUE`. The block is specified in the Viborg-GDS interface
+This is release 1.1, which adds scatter-gather lists to release 1.0. The VERSION
+register at offset 0x000c reads 0x00010001 (major 1, minor 1), and
+`sw/vgd_regs.h` gives the same value as `VGD_VERSION_VALUE`. The block is specified in the Viborg-GDS interface
 specification in `doc/`.
 
 ## Block diagram
@@ -32,6 +32,8 @@ specification in `doc/`.
                           └──► vgd_wrp ──► split reads ──► m_mem / m_up, reorder buffer
                                (read-write build: source reads of NVMe Write, via vgd_atc)
   Q-channel ◄──► vgd_pwr (always on): clock gates of every unit, quiescence, ATC flush
+  vgd_split ◄──► vgd_sgl: walk slots and list elements; segment lookups through vgd_atc,
+                 segment reads on m_mem (HBM) or m_up (host)
 ```
 
 ## Features
@@ -41,6 +43,14 @@ specification in `doc/`.
 - Requests are cut at the translation page, the 128 KiB virtual boundary and
   MDTS. A tag is freed when its own command is done, so requests of any size
   complete.
+- Scatter-gather lists: a descriptor can give its buffer as an NVMe SGL (Data
+  Block, Bit Bucket, Segment and Last Segment descriptors) in the request's own
+  address space. A walker with 32 slots, at most four per drive, reads the list
+  as far as the request's length, checks every list rule, and hands the
+  splitter one element at a time, so commands are cut at Data Block ends and
+  Bit Buckets skip blocks. Segment pages are translated with read permission,
+  with page requests, and their reads count in the invalidation epochs. Drives
+  can be given SGL data pointers in place of PRPs (FORMAT[24]).
 - NVMe I/O and admin queues for eight drives in on-chip SRAM, exposed through a
   128 MiB aperture. PRP lists are synthesized when a drive reads them.
 - PASID-tagged ATC of 2,048 entries (8-way; 4 KiB, 64 KiB and 2 MiB pages) with
@@ -73,8 +83,8 @@ specification in `doc/`.
 
 | Build | File list | Top parameter | Descriptors accepted |
 |---|---|---|---|
-| read-only | `rtl/vgd_ro.f` | `WRITE_PATH` 0 | READ |
-| read-write | `rtl/vgd_rw.f` | `WRITE_PATH` 1 | READ and WRITE |
+| read-only | `rtl/vgd_ro.f` | `WRITE_PATH` 0 | READ, with or without a scatter-gather list |
+| read-write | `rtl/vgd_rw.f` | `WRITE_PATH` 1 | READ and WRITE, with or without a scatter-gather list |
 
 Both builds have the same ports and register map. The read-only build completes a
 WRITE descriptor with status INVALID at validation.
@@ -147,7 +157,7 @@ figure stays as the record of the rest.
 | inbound throughput, one page in 16 moved while in flight | none set | 28.14 GB/s, 39 commands replayed at REPLAY_LIMIT 15 | `make test` (throughput_invalidate) |
 | write-path throughput, eight drives, 256-byte drive reads (read-write build) | none set | 39.63 GB/s | `make test` (write_throughput) |
 | invalidation latency | 1,000 cycles plus the drain of writes accepted under the old translation | every invalidation of every test within the bound; worst 568 cycles beyond the drain (inv_reset_outstanding); worst 768 cycles in all with 32 outstanding (inv_32_in_flight) | `make test` |
-| idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | release RTL: read-only 99.9% of 157,060 bits, read-write 99.9% of 189,170; not run on ce0411c, whose flop tables were not made again (Known issues) | `make test` (power_idle_gating) |
+| idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 3372a3c with the flop tables of `make synth` of d327380: read-only 99.9% (178,068 of 178,265 bits), read-write 99.9% (208,775 of 208,989), the walker's gate closed in both | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
 | clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | ce0411c: missed, read-only -2,202 ps and read-write -1,728 ps, both in the walker's decode pick (estimate with layout buffering +11 ps and +10 ps); release RTL: read-only +141 ps, read-write +112 ps (estimate +1 ps and +20 ps) | `make synth` |
 | unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | not run on ce0411c; release RTL: 21 of 21 met; worst setup slack 96 ps (`vgd_atc` read-only, WC), worst hold slack 42 ps at WC (`vgd_inb` read-write) and 7 ps at BC (`vgd_inb` read-only, `vgd_split`) | `make pnr-unit`, `make pnr-report` |
@@ -157,14 +167,16 @@ figure stays as the record of the rest.
 | synthesized read-write netlist | one top-level test passes | `write_example` seed 501 (a WRITE descriptor) passed, 8,788 cycles, 569 checks | `make gate-sim GATE_BUILD=rw` |
 | reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,015 of 1,017), branch 99.9% (1,558 of 1,560); 96 of 100 cover points hit, the other four listed | `make coverage` |
-| formal proofs | every property | 19 of 19 proved | `make formal` |
-| mutants | every row killed, or proved equivalent, at most two waived | 51 rows: 48 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| formal proofs | every property | 18 of 20 unbounded proofs proved, epoch_count and epoch_advance failing since the ATC's epoch counters gained the walker's ports (their wrapper leaves them undriven); the walker's element order and length sums bounded, no counterexample to depth 28 and 24 (commit dff55f3, `JOBS=2`) | `make formal` |
+| mutants | every row killed, or proved equivalent, at most two waived | 62 rows. Of the 50 rows of the units changed for scatter-gather lists, 48 killed and 2 proved equivalent (m53, m62). The 12 rows of the ATS engine, recovery and write path were not run again, and in the run of cf8a2a6 11 were killed and m37 waived | `dv/mutants/run.sh` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
 | soak, both builds | 50 new seeds of every random test, none failing | 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed | `make soak` |
 | CI, wall clock | 30 minutes on eight cores, under 120 on two | 21.7 minutes on eight cores, 50.7 minutes on two | `.ci/run` |
 
-The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
-`.ci/run` come from the CI runs of commit cf8a2a6 on clean clones with an empty
+The mutant figures come from three runs of `dv/mutants/run.sh` on the RTL of
+d8bf0b5 (Test plan, section Mutants). The figures of `make test`,
+`make coverage` and `.ci/run` come from the CI runs of commit
+cf8a2a6 on clean clones with an empty
 home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis and the
 soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 8ce0f28. The
 gate-level checks of both builds ran on the netlists that `make synth` made of
@@ -279,13 +291,10 @@ Performance:
 
 Verification:
 
-- The flop tables of `power_idle_gating` are still those of d39aad5 and hold no
-  row for the walker, so on ce0411c the test leaves its 17,391 (read-only) and
-  17,325 (read-write) flop bits out of the count. The test knows the ten unit gates of the release
-  and not `u_gate_sgl`, so with a new table it would count those bits as
-  ungated, which caps the figure at 90.1% (read-only) and 91.6% (read-write),
-  under the 95% target. These shares come from the synthesis report and the
-  test's source, not from a run.
+- The flop tables of `power_idle_gating` come from `make synth` of d327380,
+  whose RTL is that of ce0411c, and the test ran on the later RTL of 3372a3c,
+  which was not synthesized. Its traffic holds no scatter-gather lists, so the
+  walker's gate is seen closed only after a run in which the walker had no work.
 - `power_wake_translation` (seed 312) is a known failure. It waits for a
   translation completion offered alone while the ATC's clock gate is closed,
   which the specification rules out by keeping that clock running while a
@@ -308,7 +317,10 @@ Verification:
   staging ownership proofs run at 64 slots with the RAM contents free, leave the
   miss timeout and the beat free lists out, and stand only together. The order
   of cuts is proven on the splitter's output block. Proofs of blocks sized by
-  the package use a copy with small sizes (Formal proofs document).
+  the package use a copy with small sizes (Formal proofs document). The SGL
+  walker's slot ownership is proven at two slots, but its element order and
+  length sums are checked by bmc only, to 28 and 24 cycles from reset, with
+  descriptors whose subtype, reserved and upper address bits are fixed.
 - The Murphi message model runs with two miss-table entries in `make model` only
   without the replay. With the replay it passes with 6,027,877 states but takes
   333 s (`make model` with `MODEL_SIZES=MISSES=2` and no time limit), past the
@@ -317,8 +329,15 @@ Verification:
 - The pipeline model gives each translation request one set, so the mark at the
   first of the three sets that a sweep reaches is argued in the ATC document, not
   model-checked (Protocol models, section Pipeline model).
-- Mutants m24 and m37 are waived as equivalent by reading the RTL, and no
-  equivalence proof was run for them.
+- Mutant m37 is waived as equivalent by reading the RTL, and no equivalence
+  proof was run for it.
+- `make mutants` was not run in full on the RTL with scatter-gather lists. The
+  rows of the ATS engine, recovery and write path, whose RTL did not change,
+  were last run in the CI run of cf8a2a6.
+- The unit testbenches of the completion engine, inbound router, recovery unit,
+  register file, ring and splitter leave the unit's `idle` output unconnected,
+  so a fault that changes only `idle` in those units is left to the top-level
+  power tests.
 - The proofs run against a limit of 280 s each (900 s for staging). On two
   CPUs shared with other builds, two reorder buffer proofs reached it in one
   run and passed alone in 75 s and 68 s.
