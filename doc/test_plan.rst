@@ -175,9 +175,10 @@ list walk                            descriptors in list order, read from
 list errors                          SGL_FORMAT at the first broken rule,
                                      SGL_LENGTH when the list ends short,
                                      SGL_ERROR at the first descriptor of a
-                                     beat answered with an error,
-                                     TRANSLATION_FAULT for a segment page; the
-                                     Data Blocks before it cut, none after
+                                     beat answered with an error, with every
+                                     Data Block before it cut and none after;
+                                     TRANSLATION_FAULT for a segment page, with
+                                     none after it
 ==================================== ==========================================
 
 The model reads translations at the time of prediction. A test that moves a page
@@ -1206,12 +1207,22 @@ sgl_segment_errors (both builds) SLVERR and DECERR on the first beat of a second
                                  request TRANSLATION_FAULT after the block
                                  before it, and the block after it is not
                                  written
+sgl_segment_wait_others (both    a list whose second segment waits 6,000 cycles
+builds)                          for its page response; seven requests without a
+                                 list and seven with lists on other drives
+                                 complete within 5,500 cycles of the page
+                                 request, and the list after the response
 sgl_drive_pointers (both         drives 0 to 3 with FORMAT[24]: requests of one,
 builds)                          two and five pages without a list and lists of
                                  three Data Blocks on every drive, WRITEs in the
                                  read-write build; PSDT and DPTR of every SQE,
                                  one refused PRP list read per PSDT 01 command,
-                                 REJECT_COUNT equal to them and EVENT_STATUS[2]
+                                 REJECT_COUNT equal to them and EVENT_STATUS[2].
+                                 Every list read is answered before its
+                                 command's completion entry in the read-only
+                                 build, and at least one per drive in the
+                                 read-write build, where list reads return
+                                 behind source reads
 sgl_random (three seeds, both    80 requests, seven in ten with lists, READ and
 builds)                          in the read-write build WRITE, on drives with
                                  and without FORMAT[24], with back-pressure on
@@ -2731,8 +2742,8 @@ Known gaps
   first segments. The specification has the request wait for a page response
   and does not bound the effect of a late translation, so no test fails on it,
   and the walk-error tests put their commands in flight with slow segment
-  reads instead. No test checks that requests without a list go on while a
-  list waits for a segment's page response.
+  reads instead. Requests on other drives do go on while a list waits for a
+  segment's page response (``sgl_segment_wait_others``).
 * The memory models tell walks apart by their beats, so two open walks may not
   share a 128-byte beat of list memory. The builder never lays lists out so,
   and the models fail a test that does.
