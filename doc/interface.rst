@@ -1324,7 +1324,10 @@ with detail SGL_FORMAT (0x09) for a broken rule or SGL_LENGTH (0x0a) for a short
 list. A segment read answered with SLVERR or DECERR ends the walk the same way
 at the first descriptor of the segment in that beat, and the record carries SGL_ERROR (0x07).
 Unlike other INVALID records, these follow drive accesses for the Data Blocks
-before the error. An earlier failure of the request, such as a translation fault
+before the error. A segment page that cannot be translated ends the request with
+TRANSLATION_FAULT instead. Because the next segment is pre-translated while the
+Data Blocks before its Segment descriptor are still being cut, any number of
+those Data Blocks, from none to all, may have been transferred when that happens. An earlier failure of the request, such as a translation fault
 of a data page or a failing NVMe command, keeps its status (see `Completion
 record`_).
 
