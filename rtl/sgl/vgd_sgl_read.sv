@@ -140,15 +140,9 @@ module vgd_sgl_read
   end
 
   // address registers, round robin over the waiting slots
-  // The next slot is registered a cycle ahead of the address, so that the round-robin search does not
-  // run into the 32-way address select in the same cycle.
   logic [SGL_SLOTS-1:0] ar_grant[PORTS];
   logic [SGL_SLOT_W-1:0] ar_slot[PORTS];
   logic ar_any[PORTS];
-  logic next_load[PORTS];
-  logic next_valid[PORTS];
-  logic [SGL_SLOT_W-1:0] next_slot[PORTS];
-  logic [SGL_SLOTS-1:0] next_mask[PORTS];
   logic ar_load[PORTS];
   logic ar_valid[PORTS];
   logic ar_ready[PORTS];
@@ -159,17 +153,15 @@ module vgd_sgl_read
   assign ar_ready[PORT_UP]  = up_ar_ready;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    assign ar_load[p] = next_valid[p] && (!ar_valid[p] || ar_ready[p]);
-    assign next_load[p] = ar_any[p] && (!next_valid[p] || ar_load[p]);
-    assign next_mask[p] = next_valid[p] ? SGL_SLOTS'(1) << next_slot[p] : '0;
+    assign ar_load[p] = ar_any[p] && (!ar_valid[p] || ar_ready[p]);
 
     vgd_rr_arbiter #(
         .WIDTH(SGL_SLOTS)
     ) u_ar_pick (
         .clk(clk),
         .rst_n(rst_n),
-        .request(pending[p] & ~next_mask[p]),
-        .advance(next_load[p]),
+        .request(pending[p]),
+        .advance(ar_load[p]),
         .grant(ar_grant[p]),
         .grant_index(ar_slot[p]),
         .grant_valid(ar_any[p])
@@ -177,24 +169,20 @@ module vgd_sgl_read
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        pending[p]    <= '0;
-        next_valid[p] <= 1'b0;
-        ar_valid[p]   <= 1'b0;
+        pending[p]  <= '0;
+        ar_valid[p] <= 1'b0;
       end else begin
-        if (ar_load[p]) pending[p][next_slot[p]] <= 1'b0;
+        if (ar_load[p]) pending[p][ar_slot[p]] <= 1'b0;
         if (hit && !skip && answer_up == (p == PORT_UP)) pending[p][answer_slot] <= 1'b1;
-        if (next_load[p]) next_valid[p] <= 1'b1;
-        else if (ar_load[p]) next_valid[p] <= 1'b0;
         if (ar_load[p]) ar_valid[p] <= 1'b1;
         else if (ar_ready[p]) ar_valid[p] <= 1'b0;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (next_load[p]) next_slot[p] <= ar_slot[p];
       if (ar_load[p]) begin
-        ar_id[p]   <= {next_slot[p], half[next_slot[p]]};
-        ar_addr[p] <= {beat_addr[next_slot[p]], BEAT_SHIFT'(0)};
+        ar_id[p]   <= {ar_slot[p], half[ar_slot[p]]};
+        ar_addr[p] <= {beat_addr[ar_slot[p]], BEAT_SHIFT'(0)};
       end
     end
   end
