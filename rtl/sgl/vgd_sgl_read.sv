@@ -139,10 +139,15 @@ module vgd_sgl_read
     end
   end
 
-  // address registers, round robin over the waiting slots
+  // The round robin over the waiting slots loads a register of the chosen slot, and the address
+  // register reads the slot's address from it in a later cycle. This keeps the arbiter and the
+  // 32-way select of the address out of one cycle.
   logic [SGL_SLOTS-1:0] ar_grant[PORTS];
   logic [SGL_SLOT_W-1:0] ar_slot[PORTS];
   logic ar_any[PORTS];
+  logic ar_pick[PORTS];
+  logic chosen_valid[PORTS];
+  logic [SGL_SLOT_W-1:0] chosen_slot[PORTS];
   logic ar_load[PORTS];
   logic ar_valid[PORTS];
   logic ar_ready[PORTS];
@@ -153,7 +158,8 @@ module vgd_sgl_read
   assign ar_ready[PORT_UP]  = up_ar_ready;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    assign ar_load[p] = ar_any[p] && (!ar_valid[p] || ar_ready[p]);
+    assign ar_load[p] = chosen_valid[p] && (!ar_valid[p] || ar_ready[p]);
+    assign ar_pick[p] = ar_any[p] && (!chosen_valid[p] || ar_load[p]);
 
     vgd_rr_arbiter #(
         .WIDTH(SGL_SLOTS)
@@ -161,7 +167,7 @@ module vgd_sgl_read
         .clk(clk),
         .rst_n(rst_n),
         .request(pending[p]),
-        .advance(ar_load[p]),
+        .advance(ar_pick[p]),
         .grant(ar_grant[p]),
         .grant_index(ar_slot[p]),
         .grant_valid(ar_any[p])
@@ -169,20 +175,27 @@ module vgd_sgl_read
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        pending[p]  <= '0;
+        pending[p] <= '0;
+        chosen_valid[p] <= 1'b0;
         ar_valid[p] <= 1'b0;
       end else begin
-        if (ar_load[p]) pending[p][ar_slot[p]] <= 1'b0;
+        if (ar_pick[p]) pending[p][ar_slot[p]] <= 1'b0;
         if (hit && !skip && answer_up == (p == PORT_UP)) pending[p][answer_slot] <= 1'b1;
+        if (ar_pick[p]) chosen_valid[p] <= 1'b1;
+        else if (ar_load[p]) chosen_valid[p] <= 1'b0;
         if (ar_load[p]) ar_valid[p] <= 1'b1;
         else if (ar_ready[p]) ar_valid[p] <= 1'b0;
       end
     end
 
     always_ff @(posedge clk) begin
+      if (ar_pick[p]) chosen_slot[p] <= ar_slot[p];
+    end
+
+    always_ff @(posedge clk) begin
       if (ar_load[p]) begin
-        ar_id[p]   <= {ar_slot[p], half[ar_slot[p]]};
-        ar_addr[p] <= {beat_addr[ar_slot[p]], BEAT_SHIFT'(0)};
+        ar_id[p]   <= {chosen_slot[p], half[chosen_slot[p]]};
+        ar_addr[p] <= {beat_addr[chosen_slot[p]], BEAT_SHIFT'(0)};
       end
     end
   end
@@ -268,7 +281,7 @@ module vgd_sgl_read
   always_comb begin
     busy = xlate_req_valid || rsp_valid || ar_valid[PORT_MEM] || ar_valid[PORT_UP] || release_valid[PORT_MEM]
         || release_valid[PORT_UP] || pending[PORT_MEM] != '0 || pending[PORT_UP] != '0 || skipped[PORT_MEM]
-        || skipped[PORT_UP];
+        || skipped[PORT_UP] || chosen_valid[PORT_MEM] || chosen_valid[PORT_UP];
     for (int e = 0; e < NUM_EPOCHS; e++) busy = busy || owed[PORT_MEM][e] != '0 || owed[PORT_UP][e] != '0;
   end
 
