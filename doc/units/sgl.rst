@@ -130,8 +130,11 @@ HIT after a    epoch released on the port of the page, no read
 finish
 ============== ================================================================
 
-Each port has a pending mask, a round-robin arbiter and an AR register. The
-read is one beat (``ar_len`` 0, ``ar_size`` 7) at ``{page, line, 7'b0}`` with ID
+Each port has a pending mask, a round-robin arbiter, a register of the chosen
+slot and an AR register. The arbiter loads the chosen slot when that register
+is empty or passes its slot on in the same cycle, and the AR register reads the
+slot's address and half from it, so the pick and the 32-way select of the
+address fall in separate cycles. The read is one beat (``ar_len`` 0, ``ar_size`` 7) at ``{page, line, 7'b0}`` with ID
 ``{slot, half}``. ``up_rd`` drives ``ar_user`` ``AT_TRANSLATED``. Since a slot
 has at most one read open, its address and epoch are kept per slot. Every hit
 owes one release on its port, when its R beat returns or when it is not read.
@@ -427,28 +430,31 @@ Synthesis
 ---------
 
 The walker is synthesized for the slow corner of ASAP7 (RVT cells) at the
-3,000 ps clock in two ways. ``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_sgl
+3,000 ps clock. ``make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_sgl
 PNR_STOP=synth`` synthesizes it alone, as the top of its own layout, with the
 port delays of a unit laid out alone. ``make synth-units`` synthesizes the
-read-only build with every unit kept as a module and reports the slack of the
-paths that end in each unit. Slacks are those of the static timing report,
-which leaves high fan-out nets unbuffered. Both runs below are on the RTL of
-commit de6eaee, with ``PNR_CORES=2`` and ``SYNTH_THREADS=2``.
+read-only build with every unit kept as a module, and ``make synth`` both
+builds flattened. The last two report the slack of the paths that end in each
+unit. Slacks are those of the static timing report, which leaves high fan-out
+nets unbuffered. The runs used ``PNR_CORES=2`` or ``SYNTH_THREADS=2``.
 
-======================== ========= =========== ========== =====
-Run                      Flop bits Area (um2)  Slack (ps) Cells
-======================== ========= =========== ========== =====
-``make pnr-unit``        18,008    18,870      +118       43
-``make synth-units``     18,008    18,834      +124       41
-======================== ========= =========== ========== =====
+==================================== ======= ========= ========== ===== =====
+Run                                  Commit  Flop bits Slack (ps) Cells Start
+==================================== ======= ========= ========== ===== =====
+``make pnr-unit``                    a138a6c 18,020    +84        43    (1)
+``make synth-units``                 de6eaee 18,008    +124       41    (1)
+``make synth``, read-write           de6eaee 17,777    -266       15    (2)
+==================================== ======= ========= ========== ===== =====
 
-In both runs the worst path runs from the read module's response register
-(``u_read.rsp``), through the window compare of the answered page, into the
-pending mask of the upstream read port (``u_read.pending``). In the unit run
-these are the only walker paths within 200 ps of the clock, 32 endpoints
-between +118 and +200 ps. Up to +400 ps follow paths from the same register
-into both pending masks, the halves and the beat addresses, and from the
-finished flags into the halves. The scan's last stage has +403 ps into the read
-state. The decode, the fetch included, and the scan's first stage, whose inputs
-carry the port delays, are not among the 400 worst endpoints, which end at
-+516 ps.
+(1) The read module's response register (``u_read.rsp``), through the window
+compare of the answered page, into the pending mask of the upstream read port
+(``u_read.pending``). In the unit run the walker's other paths within 200 ps of
+the clock also start at that register and end in the halves, the half states
+and the read state. The address registers of both read ports, the decode and
+the scan's first stage are not among its 400 worst endpoints, which end at
++426 ps.
+
+(2) The R ID hold register of the local memory port (``u_mem_port``) into the
+lengths of the first scan stage (``length_held``). The R ID selects the half's
+geometry, and its net of 38 loads is left unbuffered, which takes 1,189 ps of
+the path. This path misses the clock.
