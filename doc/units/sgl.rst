@@ -436,14 +436,16 @@ port delays of a unit laid out alone. ``make synth-units`` synthesizes the
 read-only build with every unit kept as a module, and ``make synth`` both
 builds flattened. The last two report the slack of the paths that end in each
 unit. Slacks are those of the static timing report, which leaves high fan-out
-nets unbuffered. The runs used ``PNR_CORES=2`` or ``SYNTH_THREADS=2``.
+nets unbuffered. The runs used ``PNR_CORES=2`` or ``SYNTH_THREADS=2``, and
+``make synth-rw`` on de6eaee was run as part of ``make synth``.
 
 ==================================== ======= ========= ========== ===== =====
 Run                                  Commit  Flop bits Slack (ps) Cells Start
 ==================================== ======= ========= ========== ===== =====
 ``make pnr-unit``                    a138a6c 18,020    +84        43    (1)
 ``make synth-units``                 de6eaee 18,008    +124       41    (1)
-``make synth``, read-write           de6eaee 17,777    -266       15    (2)
+``make synth-ro``                    a138a6c 17,789    +171       46    (2)
+``make synth-rw``                    de6eaee 17,777    -266       15    (3)
 ==================================== ======= ========= ========== ===== =====
 
 (1) The read module's response register (``u_read.rsp``), through the window
@@ -454,7 +456,11 @@ and the read state. The address registers of both read ports, the decode and
 the scan's first stage are not among its 400 worst endpoints, which end at
 +426 ps.
 
-(2) The R ID hold register of the local memory port (``u_mem_port``) into the
+(2) The decode's requests (from ``decode_half``) through the pick into the
+registered slot number of the fetch stage (``u_decode.fetch_slot``). The whole
+read-only build has +122 ps, in the ATC.
+
+(3) The R ID hold register of the local memory port (``u_mem_port``) into the
 lengths of the first scan stage (``length_held``). The R ID selects the half's
 geometry, and its net of 38 loads is left unbuffered, which takes 1,189 ps of
 the path. This path misses the clock.
