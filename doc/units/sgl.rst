@@ -440,7 +440,7 @@ nets unbuffered. The runs used ``PNR_CORES=2`` or ``SYNTH_THREADS=2``, and
 ``make synth-rw`` on de6eaee was run as part of ``make synth``.
 
 ==================================== ======= ========= ========== ===== =====
-Run                                  Commit  Flop bits Slack (ps) Cells Start
+Run                                  Commit  Flop bits Slack (ps) Cells Path
 ==================================== ======= ========= ========== ===== =====
 ``make pnr-unit``                    a138a6c 18,020    +84        43    (1)
 ``make synth-units``                 de6eaee 18,008    +124       41    (1)
