@@ -436,8 +436,8 @@ port delays of a unit laid out alone. ``make synth-units`` synthesizes the
 read-only build with every unit kept as a module, and ``make synth`` both
 builds flattened. The last two report the slack of the paths that end in each
 unit. Slacks are those of the static timing report, which leaves high fan-out
-nets unbuffered. The runs used ``PNR_CORES=2`` or ``SYNTH_THREADS=2``, and
-``make synth-rw`` on de6eaee was run as part of ``make synth``.
+nets unbuffered. The runs used ``PNR_CORES=2`` or ``SYNTH_THREADS=2``, but
+``make synth-rw``, which used ``SYNTH_THREADS=3``.
 
 ==================================== ======= ========= ========== ===== =====
 Run                                  Commit  Flop bits Slack (ps) Cells Path
@@ -445,7 +445,7 @@ Run                                  Commit  Flop bits Slack (ps) Cells Path
 ``make pnr-unit``                    a138a6c 18,020    +84        43    (1)
 ``make synth-units``                 de6eaee 18,008    +124       41    (1)
 ``make synth-ro``                    a138a6c 17,789    +171       46    (2)
-``make synth-rw``                    de6eaee 17,777    -266       15    (3)
+``make synth-rw``                    a138a6c 17,789    -284       15    (3)
 ==================================== ======= ========= ========== ===== =====
 
 (1) The read module's response register (``u_read.rsp``), through the window
