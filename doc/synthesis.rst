@@ -137,11 +137,12 @@ static report, with slews of 1.8 and 2.6 ns, and their two inverters take
 three nets of 43, 126 and 42 loads. The synthesis estimate with layout buffering
 meets the clock in both builds, and its latest path in the read-write build also
 runs in the walker, from its read unit's response register into its count of
-owed beats (``u_sgl.u_read.owed``). The walker was not laid out, so whether
+owed beats (``u_sgl.u_read.owed``). The walker of this RTL was not laid out, so whether
 layout repairs these paths is not known. The depth of logic before the
-unbuffered nets is the kind of path that Targets names as a real risk. The loop
-is to be shortened in the walker's RTL, so the flow was stopped at synthesis for
-both builds.
+unbuffered nets is the kind of path that Targets names as a real risk. The flow
+was stopped at synthesis for both builds of this RTL. The walker's later RTL
+registers the pick (commit d428d45), and its unit layout on 0dbff44 met
+(section Layout), but the two builds were not synthesized again.
 
 Other units have little margin in this run. The ATC has +4 ps in the read-only
 build (``u_atc.u_lookup.b_op`` into the enable of a lookup memory, 42 cells) and
@@ -319,7 +320,10 @@ scatter-gather lists, so it does not show that the walker's gate closes again
 after the walker has worked. The tables count the flops of ce0411c. The
 later RTL on which the test ran moves each unit's running flop into the reset
 register wrapper of the same unit (commits e115f7f and d0238a7), so the counts
-per unit should hold, but that RTL was not synthesized.
+per unit should hold, but that RTL was not synthesized. The walker changed after the run
+(commits d428d45 to e7042e0), and the unit synthesis of its layout on 0dbff44
+reports 18,020 flop bits against the 17,391 of the read-only table. The tables
+and the test must therefore be run again after ``make synth`` of that RTL.
 
 Earlier synthesis runs
 ----------------------
@@ -946,13 +950,50 @@ equivalence checks, are those of the release RTL above.
 Scatter-gather list RTL
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-No unit was laid out or checked for equivalence on the RTL of commit ce0411c,
-because both flattened builds missed the clock in the walker, as the synthesis
-results above give.
-The walker has never been laid out. The figures of the other units are those
-of the release RTL above, and of commit 127fce4 for ``vgd_up_port`` and
-``vgd_ring`` of the read-only build, although ce0411c changes the RTL of most
-of them.
+The units below were laid out by ``make pnr-unit`` (``PNR_CORES=2``), two at a
+time on a machine shared with other work, checked by ``make
+pnr-equivalence-unit`` (``EQ_BUDGET_S=1200``) under the strict rule, and
+reported by ``make pnr-report`` with the unit lists set to the units that ran.
+Outside the walker, the RTL is the same in every commit from beff0d2 to 0dbff44,
+and the other units were started on commits of that range. Against ce0411c that RTL moves each unit's running
+flop into its reset register wrapper. The walker was laid out on 0dbff44, whose
+walker registers its decode pick (commit d428d45) and its next read slot
+(e7042e0). Layout minutes leave out synthesis, which took 2 to 94 s.
+
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
+Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence    Layout min
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
+vgd_ro  vgd_split     74,760   45,566   136     616       76       789       9        0         0    equal (21 s)   4.3
+vgd_ro  vgd_atc       266,830  51,547   34      95        60       511       17       0         0    equal (588 s)  24.4
+vgd_ro  vgd_mem_port  22,346   2,465    0       707       76       840       34       0         0    equal (7 s)    2.4
+vgd_ro  vgd_up_port   22,726   2,544    0       756       76       867       32       0         0    equal (13 s)   3.1
+vgd_ro  vgd_pwr       1,327    153      0       887       83       931       38       0         0    equal (3 s)    2.0
+vgd_ro  vgd_ring      67,933   13,875   24      591       55       1254      16       0         0    equal (104 s)  6.0
+vgd_ro  vgd_sub       45,643   28,195   88      483       73       731       16       0         0    equal (18 s)   4.0
+vgd_ro  vgd_cpl       88,147   30,852   74      616       66       1196      19       0         0    equal (91 s)   5.5
+vgd_ro  vgd_inb       307,397  109,234  82      271       55       876       13       0         0    equal (226 s)  15.1
+vgd_ro  vgd_regs      85,315   10,489   0       1046      79       1371      36       0         0    equal (75 s)   4.5
+vgd_ro  vgd_sgl       95,691   20,015   32      504       38       1089      19       0         0    equal (38 s)   4.7
+vgd_rw  vgd_split     78,450   45,626   136     535       63       754       6        0         0    equal (27 s)   3.8
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
+
+All twelve met with extracted parasitics, and each routed netlist was proved
+equal to its RTL whatever the RTL's unknown values hold. The worst setup slack
+is 95 ps (``vgd_atc``, WC), the worst hold slack at WC 38 ps (``vgd_sgl``) and
+at BC 6 ps (``vgd_split`` of the read-write build). The walker, laid out here for the
+first time, has 504 ps of setup slack at WC, and its worst endpoint is a bit of
+a buffer half (``half[19][12]``), not the decode that missed by 2,202 ps in
+``make synth`` of ce0411c.
+
+The walker was first laid out on 30a8416, before its next read slot was
+registered, with the same outcome: 95,704 cells, setup 516 ps and hold 48 ps at
+WC, setup 1,100 ps and hold 19 ps at BC, no unrouted net or violation, and
+proved equal in 53 s. The table gives the run on 0dbff44.
+
+The read-write ATC, which comes last in the order of these runs, was not
+started, because the read-only ATC took 24 minutes of layout and ten of
+equivalence on two CPUs and the read-write one is larger. Ten layouts of this
+RTL were not run (section What was not run).
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -1201,7 +1242,11 @@ and ``vgd_ring`` of the read-only build were laid out and checked. ``make synth`
 ``make synth-units``, the gate-level checks and the other 19 unit layouts and
 equivalence checks were not run on it.
 
-On the scatter-gather list RTL (commit ce0411c) only ``make synth`` was run, and
-both builds missed the clock. The flop tables, the idle gating test, every unit
-layout and equivalence check, ``make synth-units`` and the gate-level checks
-were not run on it.
+On the scatter-gather list RTL, ``make synth`` was run on ce0411c only, where
+both builds missed the clock in the walker. The walker's later RTL, which
+registers the decode pick, was not synthesized as a whole build, and
+``make synth-units`` and the gate-level checks were not run on any of it. Ten
+unit layouts and their equivalence checks were not run on it: ``vgd_ats`` and
+``vgd_rcv`` of the read-only build, and ``vgd_regs``, ``vgd_ring``,
+``vgd_atc``, ``vgd_inb``, ``vgd_mem_port``, ``vgd_up_port``, ``vgd_pwr`` and
+``vgd_wrp`` of the read-write build.

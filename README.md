@@ -146,9 +146,10 @@ that RTL. Later commits change tests, documents, scripts and the layout
 settings, bring every array read in range (Known issues), and move the flop
 that holds each unit's readies low after reset into the reset register wrapper
 (commit e115f7f), each with no change of behaviour.
-Commit ce0411c adds the SGL walker (`vgd_sgl`) and changes most other units.
-Where a figure was measured on that RTL the row gives it, and the release
-figure stays as the record of the rest.
+Commit ce0411c adds the SGL walker (`vgd_sgl`) and changes most other units,
+and later commits up to 0dbff44 change the walker alone. Where a figure was
+measured on that RTL the row gives it, and the release figure stays as the
+record of the rest.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -160,8 +161,8 @@ figure stays as the record of the rest.
 | idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 3372a3c with the flop tables of `make synth` of d327380: read-only 99.9% (178,068 of 178,265 bits), read-write 99.9% (208,775 of 208,989), the walker's gate closed in both | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
 | clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | ce0411c: missed, read-only -2,202 ps and read-write -1,728 ps, both in the walker's decode pick (estimate with layout buffering +11 ps and +10 ps); release RTL: read-only +141 ps, read-write +112 ps (estimate +1 ps and +20 ps) | `make synth` |
-| unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | not run on ce0411c; release RTL: 21 of 21 met; worst setup slack 96 ps (`vgd_atc` read-only, WC), worst hold slack 42 ps at WC (`vgd_inb` read-write) and 7 ps at BC (`vgd_inb` read-only, `vgd_split`) | `make pnr-unit`, `make pnr-report` |
-| routed unit netlists against their RTL | every unit equal | not run on ce0411c; release RTL: 21 of 21 equal, 19 of them with the netlist free to take any value where the RTL is unknown; on commit 127fce4 `vgd_up_port` and `vgd_ring` (read-only) equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
+| unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | RTL of 0dbff44: 12 of 12 laid out met (11 read-only units, the walker included, and the read-write `vgd_split`); worst setup slack 95 ps (`vgd_atc` read-only, WC), worst hold slack 38 ps at WC (`vgd_sgl`) and 6 ps at BC (`vgd_split` read-write); the other ten layouts not run on this RTL (Known issues); release RTL: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
+| routed unit netlists against their RTL | every unit equal | RTL of 0dbff44: the 12 routed units equal whatever the RTL's unknown values hold; release RTL: 21 of 21 equal, 19 of them with the netlist free to take any value where the RTL is unknown | `make pnr-equivalence-unit` |
 | synthesized read-only netlist | one top-level test passes | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks | `make gate-sim` |
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | passed, 29 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
 | synthesized read-write netlist | one top-level test passes | `write_example` seed 501 (a WRITE descriptor) passed, 8,788 cycles, 569 checks | `make gate-sim GATE_BUILD=rw` |
@@ -182,10 +183,12 @@ soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 8ce0f28. The
 gate-level checks of both builds ran on the netlists that `make synth` made of
 commit cb03746, whose RTL is that of d39aad5, with the testbench of commit
 ddae7a2. The read-only figures repeat those measured on d39aad5. `make synth`
-of the walker's RTL ran on d327380, whose RTL is that of ce0411c. The
-inbound router was laid out on c912ac1, and every other unit's layout of the
-release RTL comes from an earlier commit whose RTL of that unit is unchanged
-(Synthesis, section Layout). The throughput figures come from a 30,000-cycle
+of the walker's RTL ran on d327380, whose RTL is that of ce0411c, and the
+idle gating test on 3372a3c. The unit layouts of the walker's RTL ran on
+commits from beff0d2 to 0dbff44, whose RTL outside the walker is the same, and
+the walker's own layout on 0dbff44. Of the release RTL, the inbound router was
+laid out on c912ac1, and every other unit's layout comes from an earlier
+commit whose RTL of that unit is unchanged (Synthesis, section Layout). The throughput figures come from a 30,000-cycle
 window with 100 µs drive latency, in which the link offers 28.14 GB/s. The test
 plan and the Synthesis document give each run in full.
 
@@ -215,25 +218,26 @@ Timing and layout:
   walker's decode: -2,202 ps (read-only, 31 cells, from the slot of the read
   stage) and -1,728 ps (read-write, 44 cells, from the valid of the result
   stage), each through the pipeline's busy mask and the 32-slot pick into the
-  fields that load `read_pass`. The loop must be shortened in the walker's RTL,
-  and no later step of the flow was run on this RTL (Synthesis, section
-  Scatter-gather list RTL).
-- No unit has been laid out or checked for equivalence on the RTL of commit
-  ce0411c. That holds for `vgd_regs`, `vgd_ring`, `vgd_split`, `vgd_sgl`,
-  `vgd_atc`, `vgd_ats`, `vgd_rcv`, `vgd_sub`, `vgd_inb`, `vgd_cpl`,
-  `vgd_mem_port`, `vgd_up_port` and `vgd_pwr` of the read-only build, and for
-  `vgd_regs`, `vgd_ring`, `vgd_split`, `vgd_atc`, `vgd_inb`, `vgd_mem_port`,
-  `vgd_up_port`, `vgd_pwr` and `vgd_wrp` of the read-write build. The walker
-  has never been laid out, and the figures of the other units are those of the
-  release RTL.
+  fields that load `read_pass`. The walker has since registered the pick
+  (commit d428d45) and was laid out on 0dbff44 with positive slack, but
+  `make synth` of the two builds, `make synth-units` and the gate-level checks
+  were not run again, so the flattened figures are still those of ce0411c
+  (Synthesis, section Scatter-gather list RTL).
+- Ten units have not been laid out or checked for equivalence on the RTL of
+  0dbff44: `vgd_ats` and `vgd_rcv` of the read-only build, and `vgd_regs`,
+  `vgd_ring`, `vgd_atc`, `vgd_inb`, `vgd_mem_port`, `vgd_up_port`, `vgd_pwr`
+  and `vgd_wrp` of the read-write build. Their figures are those of the release
+  RTL, although the RTL of each of them has changed since. The read-write
+  `vgd_atc` was not started, because its layout takes about half an hour on
+  two CPUs and could not finish in the time given to the layouts.
 - Synthesis figures move by up to about 300 ps between runs of unchanged RTL,
   so a path with little slack can miss in another run.
 - The whole block was not laid out. Each unit is laid out alone, with the
   block's port delays (900 ps, 50 ps minimum) at its own ports, so a path
   between two units is budgeted at each end, and output setup at WC is about
   230 ps pessimistic (Synthesis, section Port constraints).
-- Hold at BC has 7 ps of margin on `vgd_split` and on the read-only `vgd_inb`,
-  each laid out alone.
+- Hold at BC has 6 ps of margin on the read-write `vgd_split` and 9 ps on the
+  read-only one, each laid out alone.
 - `vgd_up_port`, `vgd_mem_port`, `vgd_regs` and `vgd_ring` are laid out at 10%,
   12%, 20% and 30% utilization, because their pins do not fit on the edge of a
   die at the default 40%. `vgd_inb` is laid out at 32%, because at 40% global
@@ -245,10 +249,9 @@ Timing and layout:
   lists sit in 16 rows, and every other such read is guarded by its index's
   range.
 - The equivalence check of every routed unit is strict: the netlist must agree
-  with the RTL whatever its unknown values hold (Synthesis, section Checks). The layouts and checks in Measured
-  results are of the release RTL, where 19 of the 21 checks needed the looser
-  rule. On the RTL with its other array reads in range, only `vgd_up_port` and
-  `vgd_ring` of the read-only build have been laid out and checked strictly.
+  with the RTL whatever its unknown values hold (Synthesis, section Checks).
+  The 12 layouts of 0dbff44 passed it. The other ten units have only their
+  checks of the release RTL, most of which needed the looser rule.
 - Unit layout times `rst_n` from the clock tree on like a data input, because
   the constraints keep a false path from it for every stage before placement.
 - The unrouted-net count of the layout checks counts nets without wires, so an
@@ -293,8 +296,11 @@ Verification:
 
 - The flop tables of `power_idle_gating` come from `make synth` of d327380,
   whose RTL is that of ce0411c, and the test ran on the later RTL of 3372a3c,
-  which was not synthesized. Its traffic holds no scatter-gather lists, so the
-  walker's gate is seen closed only after a run in which the walker had no work.
+  which was not synthesized. The walker has changed since (0dbff44), and its unit
+  synthesis there holds 18,020 flop bits against the table's 17,391, so the
+  tables and the test must be run again after `make synth` of that RTL. The
+  test's traffic holds no scatter-gather lists, so the walker's gate is seen
+  closed only after a run in which the walker had no work.
 - `power_wake_translation` (seed 312) is a known failure. It waits for a
   translation completion offered alone while the ATC's clock gate is closed,
   which the specification rules out by keeping that clock running while a
