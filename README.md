@@ -160,8 +160,8 @@ record of the rest.
 | invalidation latency | 1,000 cycles plus the drain of writes accepted under the old translation | every invalidation of every test within the bound; worst 568 cycles beyond the drain (inv_reset_outstanding); worst 768 cycles in all with 32 outstanding (inv_32_in_flight) | `make test` |
 | idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 3372a3c with the flop tables of `make synth` of d327380: read-only 99.9% (178,068 of 178,265 bits), read-write 99.9% (208,775 of 208,989), the walker's gate closed in both | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
-| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | ce0411c: missed, read-only -2,202 ps and read-write -1,728 ps, both in the walker's decode pick (estimate with layout buffering +11 ps and +10 ps); release RTL: read-only +141 ps, read-write +112 ps (estimate +1 ps and +20 ps) | `make synth` |
-| unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | RTL of 0dbff44: 12 of 12 laid out met (11 read-only units, the walker included, and the read-write `vgd_split`); worst setup slack 95 ps (`vgd_atc` read-only, WC), worst hold slack 38 ps at WC (`vgd_sgl`) and 6 ps at BC (`vgd_split` read-write); the other ten layouts not run on this RTL (Known issues); release RTL: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
+| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of a138a6c: read-only +122 ps (`make synth-ro`); read-write missed, -284 ps from the upstream port's R ID into the walker's beat scan (`make synth-rw`); before the walker's two timing fixes, ce0411c missed by -2,202 ps and -1,728 ps; release RTL: read-only +141 ps, read-write +112 ps | `make synth` |
+| unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | RTL of 0dbff44 (for the walker, its read ports differ from the final RTL, Known issues): 12 of 12 laid out met (11 read-only units, the walker included, and the read-write `vgd_split`); worst setup slack 95 ps (`vgd_atc` read-only, WC), worst hold slack 38 ps at WC (`vgd_sgl`) and 6 ps at BC (`vgd_split` read-write); the other ten layouts not run on this RTL (Known issues); release RTL: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
 | routed unit netlists against their RTL | every unit equal | RTL of 0dbff44: the 12 routed units equal whatever the RTL's unknown values hold; release RTL: 21 of 21 equal, 19 of them with the netlist free to take any value where the RTL is unknown | `make pnr-equivalence-unit` |
 | synthesized read-only netlist | one top-level test passes | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks | `make gate-sim` |
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | passed, 29 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
@@ -214,15 +214,20 @@ failure in the test lists is `power_wake_translation`.
 
 Timing and layout:
 
-- Both builds of commit ce0411c miss the 3,000 ps clock in synthesis, in the
-  walker's decode: -2,202 ps (read-only, 31 cells, from the slot of the read
-  stage) and -1,728 ps (read-write, 44 cells, from the valid of the result
-  stage), each through the pipeline's busy mask and the 32-slot pick into the
-  fields that load `read_pass`. The walker has since registered the pick
-  (commit d428d45) and was laid out on 0dbff44 with positive slack, but
-  `make synth` of the two builds, `make synth-units` and the gate-level checks
-  were not run again, so the flattened figures are still those of ce0411c
-  (Synthesis, section Scatter-gather list RTL).
+- The read-write build misses the 3,000 ps clock in `make synth-rw` of the RTL
+  of a138a6c by -284 ps, from the R ID register of the upstream port
+  (`u_mem_port.r_hold_id`) into the first stage of the walker's beat scan
+  (`length_held`), 15 cells, of which one inverter drives 38 loads unbuffered
+  for 1,191 ps. The read-only build meets at +122 ps (`make synth-ro`). The
+  walker's two earlier misses, its decode pick (-2,202 ps and -1,728 ps on
+  ce0411c) and its read-port pick (-72 ps read-only), were fixed by
+  registering each pick (commits d428d45 and a138a6c). Moving the scan's
+  geometry read a stage later would remove the remaining path, and was not
+  done. The flop tables, `make synth-units` and the gate-level checks were not
+  run on a138a6c (Synthesis, section Scatter-gather list RTL).
+- The walker was laid out on 0dbff44, in which its read-port pick was
+  registered by a change that was later replaced by commit a138a6c, which
+  does the same in another way. The final walker has not been laid out.
 - Ten units have not been laid out or checked for equivalence on the RTL of
   0dbff44: `vgd_ats` and `vgd_rcv` of the read-only build, and `vgd_regs`,
   `vgd_ring`, `vgd_atc`, `vgd_inb`, `vgd_mem_port`, `vgd_up_port`, `vgd_pwr`
