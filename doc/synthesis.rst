@@ -142,7 +142,21 @@ layout repairs these paths is not known. The depth of logic before the
 unbuffered nets is the kind of path that Targets names as a real risk. The flow
 was stopped at synthesis for both builds of this RTL. The walker's later RTL
 registers the pick (commit d428d45), and its unit layout on 0dbff44 met
-(section Layout), but the two builds were not synthesized again.
+(section Layout).
+
+The walker's final RTL (commit a138a6c, which also registers the slot chosen for
+each read port before its address is read) was synthesized by ``make synth-ro``
+and ``make synth-rw``. The read-only build met the clock with +122 ps, the walker
+with +171 ps (from ``decode_half`` into ``u_decode.fetch_slot``, 46 cells). A
+``make synth`` of the merged RTL before that commit had missed by -72 ps in the
+read-only build, from the pending mask of a read port into its address register
+through the round-robin pick. The read-write build missed with -284 ps, from the
+R ID register of the upstream port (``u_mem_port.r_hold_id``) into the first
+stage of the walker's beat scan (``length_held``), 15 cells. The R ID selects the
+geometry of the beat's buffer half, and one inverter drives its 38 loads
+unbuffered for 1,191 ps of the path. Moving that geometry read a stage later in
+the scan would remove the path, and was not done. The flop tables were not made
+again from these runs.
 
 Other units have little margin in this run. The ATC has +4 ps in the read-only
 build (``u_atc.u_lookup.b_op`` into the enable of a lookup memory, 42 cells) and
