@@ -396,16 +396,39 @@ module vgd_formal_sgl
 
   // the walker's slot registers against the model, so that the proof closes by induction
   localparam int unsigned STAGES = 4;
+  localparam int unsigned DECODE_STAGES = 4;
   localparam int unsigned PLACES_W = 6;
 
   logic [DRIVE_COUNT_W-1:0] owned[NUM_DRIVES];
+  logic decode_valid[DECODE_STAGES];
+  logic [SGL_SLOT_W-1:0] decode_slot[DECODE_STAGES];
+  logic [SGL_SLOTS-1:0] decode_mask[DECODE_STAGES];
   logic [SGL_SLOT_W-1:0] read_slot;
   logic [SGL_SLOT_W-1:0] select_slot;
   logic [SGL_SLOT_W-1:0] result_slot;
 
-  assign read_slot = u_sgl.u_decode.read_pass.slot;
-  assign select_slot = u_sgl.u_decode.select_pass.slot;
-  assign result_slot = u_sgl.u_decode.done_slot;
+  // decode stages: fetch, read, select, result
+  assign decode_valid = '{
+          u_sgl.u_decode.fetch_valid,
+          u_sgl.u_decode.read_valid,
+          u_sgl.u_decode.select_valid,
+          u_sgl.u_decode.result_valid
+      };
+  assign decode_slot = '{
+          u_sgl.u_decode.fetch_slot,
+          u_sgl.u_decode.read_pass.slot,
+          u_sgl.u_decode.select_pass.slot,
+          u_sgl.u_decode.done_slot
+      };
+  assign decode_mask = '{
+          u_sgl.u_decode.fetch_mask,
+          u_sgl.u_decode.read_mask,
+          u_sgl.u_decode.select_mask,
+          u_sgl.u_decode.result_mask
+      };
+  assign read_slot = decode_slot[1];
+  assign select_slot = decode_slot[2];
+  assign result_slot = decode_slot[3];
 
   always_comb begin
     for (int d = 0; d < NUM_DRIVES; d++) begin
@@ -436,25 +459,30 @@ module vgd_formal_sgl
       // a decode in flight reads the full half at its slot's decode position, which stays put
       assert (u_sgl.u_decode.done_elem.slot == u_sgl.u_decode.done_slot);
       assert (u_sgl.u_decode.done_elem.kind != SGL_ELEM_SEGMENT && u_sgl.u_decode.done_elem.kind <= SGL_ELEM_ERROR);
-      if (u_sgl.u_decode.read_valid && u_sgl.u_decode.select_valid) assert (read_slot != select_slot);
-      if (u_sgl.u_decode.read_valid && u_sgl.u_decode.result_valid) assert (read_slot != result_slot);
-      if (u_sgl.u_decode.select_valid && u_sgl.u_decode.result_valid) assert (select_slot != result_slot);
-      if (u_sgl.u_decode.read_valid) assert (!u_sgl.order_valid[read_slot]);
-      if (u_sgl.u_decode.select_valid) assert (!u_sgl.order_valid[select_slot]);
-      if (u_sgl.u_decode.result_valid) assert (!u_sgl.order_valid[result_slot]);
-      assert (u_sgl.decode_busy == ((SGL_SLOTS'(u_sgl.u_decode.read_valid) << read_slot)
-          | (SGL_SLOTS'(u_sgl.u_decode.select_valid) << select_slot)
-          | (SGL_SLOTS'(u_sgl.u_decode.result_valid) << result_slot)));
+      for (int k = 0; k < DECODE_STAGES; k++) begin
+        assert (decode_mask[k] == SGL_SLOTS'(decode_valid[k]) << decode_slot[k]);
+        for (int j = k + 1; j < DECODE_STAGES; j++) begin
+          if (decode_valid[k] && decode_valid[j]) assert (decode_slot[k] != decode_slot[j]);
+        end
+        if (decode_valid[k]) begin
+          assert (!u_sgl.order_valid[decode_slot[k]]);
+          assert (u_sgl.half_state[decode_slot[k]][u_sgl.decode_half[decode_slot[k]]] == HALF_FULL);
+        end
+      end
+
+      // every copy of the registered grant selects the same slot's fields
+      if (u_sgl.u_decode.fetch_valid) begin
+        for (int c = 0; c < u_sgl.u_decode.FETCH_COPIES; c++) begin
+          assert (u_sgl.u_decode.fetch_grant[c] == u_sgl.u_decode.fetch_mask);
+        end
+      end
       if (u_sgl.u_decode.read_valid) begin
-        assert (u_sgl.half_state[read_slot][u_sgl.decode_half[read_slot]] == HALF_FULL);
         assert (u_sgl.u_decode.read_pass.half == u_sgl.half[read_slot][u_sgl.decode_half[read_slot]]);
       end
       if (u_sgl.u_decode.select_valid) begin
-        assert (u_sgl.half_state[select_slot][u_sgl.decode_half[select_slot]] == HALF_FULL);
         assert (u_sgl.u_decode.select_pass.half == u_sgl.half[select_slot][u_sgl.decode_half[select_slot]]);
       end
       if (u_sgl.u_decode.result_valid) begin
-        assert (u_sgl.half_state[result_slot][u_sgl.decode_half[result_slot]] == HALF_FULL);
         if (u_sgl.u_decode.done_elem_valid && u_sgl.u_decode.done_elem.kind == SGL_ELEM_NOT_PRESENT) begin
           assert (u_sgl.half[result_slot][u_sgl.decode_half[result_slot]].content == CONTENT_NOT_PRESENT);
           assert (u_sgl.u_decode.done_free_half && !u_sgl.u_decode.done_end);
