@@ -49,8 +49,8 @@ counterexample, an undecided proof, an
 error, or a proof that runs past the limit of its job file is a FAIL. The limit
 is 280 s, and 900 s for the four staging proofs, which took up to 157 s on a
 loaded machine and ran past 280 s on two CPUs shared with other work, and for the
-walker's jobs, whose bmc of sgl_order needs its depth of 28 to reach a second DATA
-element of one walk. ``JOBS``
+walker's jobs, whose bmc of sgl_order was given its depth of 28 to reach a second
+DATA element of one walk. ``JOBS``
 sets the number of proofs run at once (the number of cores by default), and the
 work folders are placed under ``build/formal``.
 
@@ -298,18 +298,28 @@ the lookup, the element registers and the drive counts. Each lookup of a slot
 sits in exactly one place (request register, ATC, response register), and so
 does each read (pending flag, address register, port, scan stage), always for
 the reserved half. A page found not present is one token per slot (its full
-half, its element, the resume owed), and so is a Segment presented ahead. A
-decode in flight reads the full half at its slot's decode position, and at most
-one decode per slot is in flight.
+half, its element, the resume owed), and so is a Segment presented ahead.
+
+The decode carries a slot through four stages (fetch, read, select and result),
+each with its own valid flag, slot number and one-hot busy mask. The invariants
+require each mask to be the one-hot of its stage's slot, a slot to be in at most
+one stage, and a slot in any stage to have no element waiting and a full half at
+its decode position. In the fetch stage every copy of the registered grant must
+equal the stage's mask, because the slot's fields are selected by those copies.
+The read and select stages carry the fields of that half unchanged.
 
 The order and length jobs need the descriptors, so there the beat buffers' read
 data is rebuilt from a narrow copy of each entry kept in the wrapper
 (``SGL_MIRROR``), because the buffers' 8,192 bits made bmc too slow. The
 ``sgl_reach`` task of ``sgl.sby`` covers the elements, and is run by hand
-(``sby -f sgl.sby sgl_reach``). In it a slot is started again at step 7, the
-first NOT_PRESENT and ERROR elements appear at step 15, the first SEGMENT element
-at step 18, the first DATA element, which is also the walk's last, at step 22,
-and a second DATA element of one walk at step 27.
+(``sby -f sgl.sby sgl_reach``). On the RTL with the registered decode pick
+(commit ``d428d45``) a slot is started again at step 7, the first NOT_PRESENT
+and ERROR elements appear at step 16, the first SEGMENT element at step 18, the
+first DATA element, which is also the walk's last, at step 23, and a second DATA
+element of one walk at step 29. Before that change these steps were 7, 15, 18,
+22 and 27. Note that sgl_order at its depth of 28 therefore no longer reaches a
+second DATA element of one walk, so the order of two DATA elements of a walk is
+not checked by bmc on this RTL.
 
 ``vgd_rcv`` registers its reset once more at its boundary, so the recovery wrapper
 resets its model from that register (``u_rcv.unit_rst_n``) rather than from
@@ -549,6 +559,33 @@ a free slot has no read out (step 12) and at the length sum (step 22).
 passed, 0 failed``. The walker's run started 12,416 walks on slots used before,
 presented 1,557 DATA elements after an earlier DATA element of the same walk and
 1,696 last elements.
+
+The walker's decode pick was then registered, with its fields selected a cycle
+later (commit ``d428d45``), the scan reads the slot's length left a stage early
+(commit ``bd1e0d8``) and unread hits are counted a cycle after their answer
+(commit ``ec2dc18``). On that RTL the induction step of sgl_ownership failed at
+the check that the read stage carries its slot's half, because the invariants
+knew no fetch stage. With the invariants of the four decode stages described
+above, ``dv/formal/run.sh`` was run with ``JOBS=2`` with a copy of the script
+that lists only the walker's jobs, and gave ``3 passed, 0 failed`` in 4 min 14 s:
+
+============== ============================ ===== ========== =======
+Property       Engine                       Depth Assertions Seconds
+============== ============================ ===== ========== =======
+sgl_ownership  ``smtbmc`` with yices        1     129        8
+sgl_order      ``abc bmc3``, bounded        28    9          254
+sgl_length     ``smtbmc`` with bitwuzla,    24    3          60
+               bounded
+============== ============================ ===== ========== =======
+
+Test bugs 22 and 23 were run alone again on that RTL and ended with a
+counterexample of bmc at step 12 and at step 23.
+
+``make formal-sim`` (200,000 cycles, seed 1, ``JOBS=1``) and its script with seed
+2 were run on the same RTL, and each gave ``0 passed, 22 failed``. Both runs stopped in cycle 20 or 21 at the assumption
+check ``env_epoch_release`` of the epoch wrapper, with none of the walker's
+counted events seen, so the walker's concurrent properties were not exercised
+in simulation on this RTL.
 
 ``make formal`` passed all 19 proofs in the CI run of commit ``8000bb8``
 (``19 passed, 0 failed``), whose RTL is that of release 1.0 (commit
