@@ -505,6 +505,8 @@ module vgd_formal_sgl
             + PLACES_W'(lookups[s]) + PLACES_W'(u_sgl.u_read.rsp_valid
             && SGL_SLOT_W'(u_sgl.u_read.rsp.id) == SGL_SLOT_W'(s));
         read_places = PLACES_W'(u_sgl.u_read.pending[0][s]) + PLACES_W'(u_sgl.u_read.pending[1][s])
+            + PLACES_W'(u_sgl.u_read.chosen_valid[0] && u_sgl.u_read.chosen_slot[0] == SGL_SLOT_W'(s))
+            + PLACES_W'(u_sgl.u_read.chosen_valid[1] && u_sgl.u_read.chosen_slot[1] == SGL_SLOT_W'(s))
             + PLACES_W'(mem_ar_valid && mem_ar_slot == SGL_SLOT_W'(s))
             + PLACES_W'(up_ar_valid && up_ar_slot == SGL_SLOT_W'(s));
         for (int h = 0; h < HALVES; h++) begin
@@ -525,6 +527,11 @@ module vgd_formal_sgl
           assert (u_sgl.half_state[s][u_sgl.lookup_half[s]] == HALF_BUSY);
         end
         if (u_sgl.u_read.pending[0][s] || u_sgl.u_read.pending[1][s]) assert (u_sgl.u_read.half[s] == u_sgl.lookup_half[s]);
+        for (int p = 0; p < 2; p++) begin
+          if (u_sgl.u_read.chosen_valid[p] && u_sgl.u_read.chosen_slot[p] == SGL_SLOT_W'(s)) begin
+            assert (u_sgl.u_read.half[s] == u_sgl.lookup_half[s]);
+          end
+        end
         if (mem_ar_valid && mem_ar_slot == SGL_SLOT_W'(s)) assert (mem_ar_id[0] == u_sgl.lookup_half[s]);
         if (up_ar_valid && up_ar_slot == SGL_SLOT_W'(s)) assert (up_ar_id[0] == u_sgl.lookup_half[s]);
         assert (mem_reads[s*HALVES+32'(!u_sgl.lookup_half[s])] == '0 && up_reads[s*HALVES+32'(!u_sgl.lookup_half[s])] == '0);
