@@ -162,7 +162,7 @@ module vgd_formal_tb
   logic [NUM_EPOCHS-1:0][EPOCH_MODEL_W-1:0] outstanding_next;
   logic [NUM_EPOCHS-1:0][EPOCH_MODEL_W-1:0] read_outstanding_next;
   logic [NUM_EPOCHS-1:0][1:0] released;
-  logic [NUM_EPOCHS-1:0][1:0] read_released;
+  logic [NUM_EPOCHS-1:0][2:0] read_released;
   logic [EPOCH_W-1:0] last_epoch;
   logic last_advance;
   logic last_running;
@@ -219,6 +219,8 @@ module vgd_formal_tb
       .count_record(count_record),
       .count_read_lookup(count_read_lookup),
       .count_read_answer(count_read_answer),
+      // the walker's counts and releases stay idle here; the epoch proofs take them free
+      .count_walk(1'b0),
       .release_mem(release_valid[0]),
       .release_mem_epoch(release_epoch[0]),
       .release_up(release_valid[1]),
@@ -229,6 +231,10 @@ module vgd_formal_tb
       .release_read_mem_epoch(release_epoch[3]),
       .release_read_up(release_valid[4]),
       .release_read_up_epoch(release_epoch[4]),
+      .release_walk_mem(1'b0),
+      .release_walk_mem_epoch('0),
+      .release_walk_up(1'b0),
+      .release_walk_up_epoch('0),
       .advance(epoch_advance),
       .epoch(epoch),
       .epoch_idle(epoch_idle),
