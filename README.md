@@ -157,6 +157,8 @@ record of the rest.
 | inbound throughput, one page in 16 cold, 800 ns translations | 24 GB/s | 28.14 GB/s, WREADY low on 0.26% | `make test` (throughput_cold) |
 | inbound throughput, one page in 16 moved while in flight | none set | 28.14 GB/s, 39 commands replayed at REPLAY_LIMIT 15 | `make test` (throughput_invalidate) |
 | write-path throughput, eight drives, 256-byte drive reads (read-write build) | none set | 39.63 GB/s | `make test` (write_throughput) |
+| SGL READs, 4 KiB Data Blocks on separate pages, segments of 32 descriptors, eight drives, warm ATC | 28 GB/s, inbound ready low on under 1% of cycles, with PRP and with SGL data pointers to the drives | 28.14 GB/s, WREADY low on 0.26% of cycles, with PRP and with SGL data pointers | `make test` (sgl_throughput_prp, sgl_throughput_sgl_pointers) |
+| SGL traffic with drive 3 stalled | none set | the other seven drives at 23.03 GB/s, 20.38 GB/s without the stall | `make test` (sgl_stalled_drive) |
 | invalidation latency | 1,000 cycles plus the drain of writes accepted under the old translation | every invalidation of every test within the bound; worst 568 cycles beyond the drain (inv_reset_outstanding); worst 768 cycles in all with 32 outstanding (inv_32_in_flight) | `make test` |
 | idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 3372a3c with the flop tables of `make synth` of d327380: read-only 99.9% (178,068 of 178,265 bits), read-write 99.9% (208,775 of 208,989), the walker's gate closed in both | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
@@ -171,7 +173,7 @@ record of the rest.
 | formal proofs | every property | 18 of 20 unbounded proofs proved, epoch_count and epoch_advance failing since the ATC's epoch counters gained the walker's ports (their wrapper leaves them undriven); the walker's element order and length sums bounded, no counterexample to depth 28 and 24 (commit dff55f3, `JOBS=2`) | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 62 rows. Of the 50 rows of the units changed for scatter-gather lists, 48 killed and 2 proved equivalent (m53, m62). The 12 rows of the ATS engine, recovery and write path were not run again, and in the run of cf8a2a6 11 were killed and m37 waived | `dv/mutants/run.sh` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
-| soak, both builds | 50 new seeds of every random test, none failing | 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed | `make soak` |
+| soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed | `make soak` (`SOAK_LIST` with `sgl_random` alone for the new test) |
 | CI, wall clock | 30 minutes on eight cores, under 120 on two | 21.7 minutes on eight cores, 50.7 minutes on two | `.ci/run` |
 
 The mutant figures come from three runs of `dv/mutants/run.sh` on the RTL of
