@@ -42,7 +42,8 @@ bind vgd_formal_epoch vgd_formal_epoch_checker #(
     .read_outstanding_next(read_outstanding_next),
     .released(released),
     .arriving(arriving),
-    .read_released(read_released)
+    .read_released(read_released),
+    .read_arriving(read_arriving)
 );
 
 bind vgd_formal_rob vgd_formal_rob_checker #(

@@ -19,7 +19,8 @@ module vgd_formal_epoch_checker
     input logic [NUM_EPOCHS-1:0][MODEL_W-1:0] read_outstanding_next,
     input logic [NUM_EPOCHS-1:0][        1:0] released,
     input logic [NUM_EPOCHS-1:0][        1:0] arriving,
-    input logic [NUM_EPOCHS-1:0][        1:0] read_released
+    input logic [NUM_EPOCHS-1:0][        2:0] read_released,
+    input logic [NUM_EPOCHS-1:0][        1:0] read_arriving
 );
   localparam logic [MODEL_W-1:0] COUNT_MAX = MODEL_W'((1 << COUNT_W) - 1);
 
@@ -28,7 +29,7 @@ module vgd_formal_epoch_checker
     env_epoch_release :
     assume property (@(posedge clk) disable iff (!rst_n)
         MODEL_W'(released[e]) + MODEL_W'(arriving[e]) <= outstanding[e]
-        && MODEL_W'(read_released[e]) <= read_outstanding[e]);
+        && MODEL_W'(read_released[e]) + MODEL_W'(read_arriving[e]) <= read_outstanding[e]);
 
     env_epoch_range :
     assume property (@(posedge clk) disable iff (!rst_n)
