@@ -587,6 +587,19 @@ check ``env_epoch_release`` of the epoch wrapper, with none of the walker's
 counted events seen, so the walker's concurrent properties were not exercised
 in simulation on this RTL.
 
+The walker's read ports were then changed to register the slot chosen for each
+port before its address is read (commit ``a138a6c``). The ownership invariants
+now count that chosen slot among the places of a read, and require it to carry
+the half reserved at its lookup. sgl_ownership was then proved again by
+k-induction at depth 1, and sgl_length passed its bound, each run alone by
+SymbiYosys on commit ``5b8c003``. The formal simulation failed because the
+epoch wrapper's testbench and checker had not been given the walker's ports and
+the wider count of read releases. With both given (the walker's counts held idle
+in that testbench), ``make formal-sim`` (200,000 cycles, seed 1) on ``5b8c003``
+gave ``22 passed, 0 failed``, with 12,532 walks started on slots used before,
+1,606 DATA elements after an earlier DATA element of the same walk and 1,718
+last elements.
+
 ``make formal`` passed all 19 proofs in the CI run of commit ``8000bb8``
 (``19 passed, 0 failed``), whose RTL is that of release 1.0 (commit
 ``f44da44``). The step took 216 s of wall time and 418 s of user CPU time. The engine is the one
