@@ -496,6 +496,32 @@ run, and each fix is covered as listed.
      - The inbound router is laid out at 32% utilization.
      - ``make pnr-unit`` and ``make pnr-equivalence-unit`` of ``vgd_inb`` in
        both builds
+   * - 10
+     - Reads that could pass the end of an array (the FIFO storage, the row
+       select of the RAM wrappers, the write port's client arrays, the
+       inbound counter's and staging buffer's per-source arrays, the
+       splitter's wait lists) left unknown values in the RTL, so the
+       equivalence checks of 19 routed units let the netlist take any value
+       there.
+     - medium
+     - Every such read is guarded by its index's range or reads an array of
+       2^n entries. The elaboration check accepts only the clock-gate
+       warning, and every routed unit is checked with the netlist required
+       to agree whatever an unknown value of the RTL holds.
+     - ``make elab`` (both builds); ``make pnr-equivalence-unit`` of the 12
+       units laid out on the scatter-gather list RTL, each equal under that
+       rule (Synthesis, section Layout)
+   * - 11
+     - The SGL walker's decode picked a slot among 32 and selected its fields
+       in one cycle (-2,202 ps read-only, -1,728 ps read-write), and a read
+       port's round-robin pick ran into the address select (-72 ps
+       read-only).
+     - high
+     - Both picks are registered and the selected fields are read a cycle
+       later.
+     - ``make synth-ro`` (+122 ps); ``make synth-rw`` still misses by -284 ps
+       on the path from the upstream port's R ID into the walker's beat scan,
+       a listed known issue; walker unit tests and the top-level SGL tests
 
 Recovery and testbench cases
 ----------------------------
