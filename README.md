@@ -169,8 +169,8 @@ record of the rest.
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | passed, 29 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
 | synthesized read-write netlist | one top-level test passes | `write_example` seed 501 (a WRITE descriptor) passed, 8,788 cycles, 569 checks | `make gate-sim GATE_BUILD=rw` |
 | reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
-| RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,015 of 1,017), branch 99.9% (1,558 of 1,560); 96 of 100 cover points hit, the other four listed | `make coverage` |
-| formal proofs | every property | 18 of 20 unbounded proofs proved, epoch_count and epoch_advance failing since the ATC's epoch counters gained the walker's ports (their wrapper leaves them undriven); the walker's element order and length sums bounded, no counterexample to depth 28 and 24 (commit dff55f3, `JOBS=2`) | `make formal` |
+| RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,158 of 1,160), branch 99.7% (1,751 of 1,756); 96 of 100 cover points of the test plan hit, the other four listed; the walker's six cover properties hit, but they are not among the test plan's points that `make coverage` judges (Known issues) | `make coverage` |
+| formal proofs | every property | 22 of 22 passed: 20 proofs (the walker's slot ownership among them) and the walker's element order and length sums bounded, bmc to depth 28 and 24 | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 62 rows. Of the 50 rows of the units changed for scatter-gather lists, 48 killed and 2 proved equivalent (m53, m62). The 12 rows of the ATS engine, recovery and write path were not run again, and in the run of cf8a2a6 11 were killed and m37 waived | `dv/mutants/run.sh` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
 | soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed | `make soak` (`SOAK_LIST` with `sgl_random` alone for the new test) |
@@ -298,6 +298,11 @@ Performance:
   both banks in every cycle in which it holds beats.
 - In the read-only build the splitter still elaborates its opcode compare for
   WRITE commands.
+- A request with a scatter-gather list takes the next segment's page as soon as
+  the walker presents it. If that page must come from the agent or from a page
+  request, the request cuts none of its buffered Data Blocks until the
+  translation returns, because one lookup per request is in flight. With a
+  warm ATC, as in the SGL throughput target, this costs nothing.
 
 Verification:
 
@@ -308,6 +313,17 @@ Verification:
   tables and the test must be run again after `make synth` of that RTL. The
   test's traffic holds no scatter-gather lists, so the walker's gate is seen
   closed only after a run in which the walker had no work.
+- The walker's six cover properties are hit in the top-level and unit tests,
+  and the test plan lists the walker's cases, but `make coverage` judges only
+  the test plan's earlier cover points, so a walker case that stopped being
+  reached would not fail it.
+- Review case S1 (a late segment beat after a walk ends) is reached at the
+  ports only through containment, because the walker reads a beat only after
+  it has decoded the beat before. Its walker unit test `late_beats` ends walks
+  at random points with reads outstanding.
+- The memory model of the top-level tests attributes each segment read to one
+  walk, so the tests never let two open walks share a 128-byte beat of list
+  memory.
 - `power_wake_translation` (seed 312) is a known failure. It waits for a
   translation completion offered alone while the ATC's clock gate is closed,
   which the specification rules out by keeping that clock running while a
