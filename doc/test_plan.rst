@@ -2670,6 +2670,25 @@ compiles of the two top-level coverage testbenches are the longest part of
 ``make test``, and in ``make mutants`` the cold build of the write-path baseline
 holds back the write-path mutants, which start only after it.
 
+The RTL with scatter-gather lists was run the same way, on a clean clone of
+commit ``bc3ec77`` with an empty home folder on all eight CPUs of a machine
+with no other work. It passed in 30.9 minutes, including the installation of
+ccache from Debian's packages. The steps took 1,800 s of wall time together,
+9,195 s of user CPU time and 598 s of system CPU time. It was not run on two
+CPUs.
+
+==================================================== ====== ======== ========
+Step                                                 Wall   User CPU System
+                                                                     CPU
+==================================================== ====== ======== ========
+``make lint``                                        29 s   28 s     0 s
+``make elab``                                        4 s    4 s      0 s
+``make formal`` (20 proofs and 2 bounded checks)     316 s  777 s    10 s
+``make test`` (899 tests and the known failure)      663 s  4294 s   213 s
+``make coverage`` (report from the data of the test) 10 s   10 s     0 s
+``make mutants`` (62 rows)                           778 s  3082 s   375 s
+==================================================== ====== ======== ========
+
 Design review coverage
 ----------------------
 

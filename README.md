@@ -8,7 +8,8 @@ data lands in HBM or host memory through a 1,024-bit datapath, with no bounce
 buffer and no host CPU in the I/O path. It is written in SystemVerilog for one
 333 MHz clock on ASAP7.
 
-This is release 1.1, which adds scatter-gather lists to release 1.0. The VERSION
+This is release 1.1, which adds scatter-gather lists to release 1.0. Its timing
+and layout closure is not complete yet (Known issues). The VERSION
 register at offset 0x000c reads 0x00010001 (major 1, minor 1), and
 `sw/vgd_regs.h` gives the same value as `VGD_VERSION_VALUE`. The block is specified in the Viborg-GDS interface
 specification in `doc/`.
@@ -141,15 +142,14 @@ insertion delay (Synthesis, section Layout).
 
 ## Measured results
 
-The RTL of release 1.0 is that of commit d39aad5, and the figures below are of
-that RTL. Later commits change tests, documents, scripts and the layout
-settings, bring every array read in range (Known issues), and move the flop
-that holds each unit's readies low after reset into the reset register wrapper
-(commit e115f7f), each with no change of behaviour.
-Commit ce0411c adds the SGL walker (`vgd_sgl`) and changes most other units,
-and later commits up to 0dbff44 change the walker alone. Where a figure was
-measured on that RTL the row gives it, and the release figure stays as the
-record of the rest.
+The RTL of release 1.1 is that of commit bc3ec77. The figures of `make test`,
+`make coverage`, `make formal`, `make mutants` and `.ci/run` come from the CI
+run of that commit on a clean clone with an empty home folder, on all eight
+CPUs of a machine with no other work. Later commits change documents and the
+testbench of the formal simulation only. Figures of other targets name the
+commit they were measured on. Where a figure was not measured again on the
+release 1.1 RTL, the row gives the release 1.0 figure (RTL of commit d39aad5)
+as the record.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -171,26 +171,18 @@ record of the rest.
 | reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,158 of 1,160), branch 99.7% (1,751 of 1,756); 96 of 100 cover points of the test plan hit, the other four listed; the walker's six cover properties hit, but they are not among the test plan's points that `make coverage` judges (Known issues) | `make coverage` |
 | formal proofs | every property | 22 of 22 passed: 20 proofs (the walker's slot ownership among them) and the walker's element order and length sums bounded, bmc to depth 28 and 24 | `make formal` |
-| mutants | every row killed, or proved equivalent, at most two waived | 62 rows. Of the 50 rows of the units changed for scatter-gather lists, 48 killed and 2 proved equivalent (m53, m62). The 12 rows of the ATS engine, recovery and write path were not run again, and in the run of cf8a2a6 11 were killed and m37 waived | `dv/mutants/run.sh` |
+| mutants | every row killed, or proved equivalent, at most two waived | 62 rows: 59 killed, 2 proved equivalent (m53, m62), 1 waived (m37) | `make mutants` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
 | soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed | `make soak` (`SOAK_LIST` with `sgl_random` alone for the new test) |
-| CI, wall clock | 30 minutes on eight cores, under 120 on two | 21.7 minutes on eight cores, 50.7 minutes on two | `.ci/run` |
+| CI, wall clock | 30 minutes on eight cores, under 120 on two | 30.9 minutes on eight cores (steps 1,800 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
 
-The mutant figures come from three runs of `dv/mutants/run.sh` on the RTL of
-d8bf0b5 (Test plan, section Mutants). The figures of `make test`,
-`make coverage` and `.ci/run` come from the CI runs of commit
-cf8a2a6 on clean clones with an empty
-home folder, on all eight CPUs of an otherwise idle machine and on two of them. Synthesis and the
-soak (seeds 4000 to 4049) ran on d39aad5, the protocol models on 8ce0f28. The
-gate-level checks of both builds ran on the netlists that `make synth` made of
-commit cb03746, whose RTL is that of d39aad5, with the testbench of commit
-ddae7a2. The read-only figures repeat those measured on d39aad5. `make synth`
-of the walker's RTL ran on d327380, whose RTL is that of ce0411c, and the
-idle gating test on 3372a3c. The unit layouts of the walker's RTL ran on
-commits from beff0d2 to 0dbff44, whose RTL outside the walker is the same, and
-the walker's own layout on 0dbff44. Of the release RTL, the inbound router was
-laid out on c912ac1, and every other unit's layout comes from an earlier
-commit whose RTL of that unit is unchanged (Synthesis, section Layout). The throughput figures come from a 30,000-cycle
+Synthesis, the gate-level checks and the release soak ran on the release 1.0
+RTL (d39aad5 and cb03746), `make synth-ro` and `make synth-rw` of the walker's
+final RTL on a138a6c, the protocol models on 8ce0f28, and the soak of
+`sgl_random` on d25532c. The unit layouts of the scatter-gather list RTL ran on
+commits from beff0d2 to 0dbff44, whose RTL outside the walker is that of the
+release 1.1, and the layouts of the other units are those of the release 1.0 RTL
+(Synthesis, section Layout). The throughput figures come from a 30,000-cycle
 window with 100 µs drive latency, in which the link offers 28.14 GB/s. The test
 plan and the Synthesis document give each run in full.
 
@@ -360,9 +352,8 @@ Verification:
   model-checked (Protocol models, section Pipeline model).
 - Mutant m37 is waived as equivalent by reading the RTL, and no equivalence
   proof was run for it.
-- `make mutants` was not run in full on the RTL with scatter-gather lists. The
-  rows of the ATS engine, recovery and write path, whose RTL did not change,
-  were last run in the CI run of cf8a2a6.
+- Mutant m69 is counted as killed because the ATC unit testbench crashed
+  (segmentation fault) under it, not because a check failed.
 - The unit testbenches of the completion engine, inbound router, recovery unit,
   register file, ring and splitter leave the unit's `idle` output unconnected,
   so a fault that changes only `idle` in those units is left to the top-level
