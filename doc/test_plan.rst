@@ -2674,7 +2674,7 @@ The RTL with scatter-gather lists was run the same way, on a clean clone of
 commit ``bc3ec77`` with an empty home folder on all eight CPUs of a machine
 with no other work. It passed in 30.9 minutes, including the installation of
 ccache from Debian's packages. The steps took 1,800 s of wall time together,
-9,195 s of user CPU time and 598 s of system CPU time. It was not run on two
+8,195 s of user CPU time and 598 s of system CPU time. It was not run on two
 CPUs.
 
 ==================================================== ====== ======== ========
