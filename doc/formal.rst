@@ -578,6 +578,10 @@ sgl_length     ``smtbmc`` with bitwuzla,    24    3          60
                bounded
 ============== ============================ ===== ========== =======
 
+The same copy of the script was also run with sgl_order at depth 30, which
+reaches the second DATA element of one walk. It passed, but sgl_order took 723 s
+of its 900 s limit on the loaded machine, so ``sgl.sby`` keeps the depth of 28.
+
 Test bugs 22 and 23 were run alone again on that RTL and ended with a
 counterexample of bmc at step 12 and at step 23.
 
