@@ -99,8 +99,8 @@ one probe register, which holds a lookup for its three SRAM reads. A pre lookup
 takes every other turn when another client waits, and the record and walk lookups
 share the remaining turns between them in alternation. A walk lookup therefore
 has the priority of a record lookup, and once in its register it waits for at most
-one pre and one record lookup after the one in the probe register. The walker
-forces ``need_write`` and ``pin`` to 0 in its register, whatever it is sent.
+one pre and one record lookup after the one in the probe register. The walk
+request register takes ``need_write`` and ``pin`` as 0, whatever the walker sends.
 
 An inbound lookup costs one SRAM read when the page is cached at its hint size and
 three when it is not. An inbound lookup that misses at its hint waits in a two-place
