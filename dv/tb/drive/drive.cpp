@@ -450,6 +450,7 @@ void Drive::read_data(uint64_t serial) {
       uint64_t a = address + o;
       uint64_t size = config_.read_bytes;
       if (config_.mixed_reads) size = 128u << (rng_() % 3);
+      if (config_.any_read_beats) size = 128u * (1 + rng_() % 4);
       uint64_t bytes = std::min<uint64_t>({segment - o, size, 4096 - (a & 4095)});
       pieces.push_back({serial, a, static_cast<unsigned>(bytes), done + o});
       o += bytes;
@@ -480,6 +481,7 @@ void Drive::issue_reads() {
       source_done(piece.serial, piece, data);
     };
     link_.post_read(config_.index, std::move(read));
+    if (on_source_issue) on_source_issue(piece.address, beats);
     ++reads_out_;
     ++source_reads;
     max_reads_outstanding = std::max(max_reads_outstanding, reads_out_);
@@ -648,7 +650,7 @@ void Drive::drive(Vvgd_top&) {
 
   for (auto it = commands_.begin(); it != commands_.end();) {
     Command& command = it->second;
-    if (command.stage == Stage::wait && cycle >= command.due) {
+    if (command.stage == Stage::wait && cycle >= command.due && !(hold_data && !command.admin)) {
       if (command.admin) {
         if (command.sqe.opcode() == kAdminAbort && command.status == 0) {
           uint32_t target = command.sqe.dword(10);

@@ -84,6 +84,7 @@ struct DriveConfig {
   unsigned max_burst = 256;
   unsigned read_bytes = 256;      // NVMe Write source reads: 128, 256 or 512 bytes
   bool mixed_reads = false;       // each source read 128, 256 or 512 bytes at random
+  bool any_read_beats = false;    // each source read 1 to 4 beats at random
   unsigned max_reads = 8;         // source reads outstanding
   bool random_split = true;       // random burst sizes in 32-byte steps
   bool reorder = true;            // bursts of a command in random order
@@ -135,6 +136,8 @@ class Drive : public ClockedModel {
   void set_silent(bool silent) { silent_ = silent; }
   // no SQE read is started while set; commands already fetched go on
   bool fetch_paused = false;
+  // I/O commands fetched while set wait, without data or completion, until it clears
+  bool hold_data = false;
   bool silent() const { return silent_; }
   // fetches nothing and writes nothing from now on, including writes not yet on the link
   void stop();
@@ -174,6 +177,8 @@ class Drive : public ClockedModel {
       on_write_response;
   // every source read of an NVMe Write with its beats, each with its own resp
   std::function<void(uint64_t address, const std::vector<Beat>& beats)> on_source_read;
+  // every source read when it is handed to the link
+  std::function<void(uint64_t address, unsigned beats)> on_source_issue;
 
   // media written by NVMe Writes; false for a block never written
   bool media_byte(uint32_t nsid, uint64_t lba, uint32_t offset, uint8_t& value) const;

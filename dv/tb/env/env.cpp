@@ -63,6 +63,7 @@ struct Env::Hooks {
     std::function<void(uint64_t, const uint8_t*, const uint8_t*, unsigned, uint8_t)> write_response;
     std::function<bool(const Sqe&, uint16_t&, bool&)> status;
     std::function<void(uint64_t, const std::vector<Beat>&)> source_read;
+    std::function<void(uint64_t, unsigned)> source_issue;
   };
   Memory hbm, host;
   std::vector<DriveHooks> drives;
@@ -97,7 +98,7 @@ void Env::save_hooks() {
   for (auto& drive : drives_)
     hooks_->drives.push_back({drive->on_fetch, drive->on_complete, drive->on_admin, drive->on_list_read,
                               drive->on_cqe, drive->on_write_response, drive->status_hook,
-                              drive->on_source_read});
+                              drive->on_source_read, drive->on_source_issue});
 }
 
 void Env::restore_hooks() {
@@ -114,6 +115,7 @@ void Env::restore_hooks() {
     drive.on_write_response = saved.write_response;
     drive.status_hook = saved.status;
     drive.on_source_read = saved.source_read;
+    drive.on_source_issue = saved.source_issue;
     drive.fault_hook = nullptr;
     drive.on_admin_fetch = nullptr;
   }
