@@ -160,6 +160,12 @@ data placement                       physical address and port of every
                                      stored, else the drive's pattern)
 record                               tag, status, done, ring, detail, address
                                      and port
+record page not present              translated again when the record is due,
+                                     for valid and invalid descriptors alike;
+                                     a page request grants the record's frame,
+                                     and RECORD_FAULT follows when it fails,
+                                     with PRG_CREDITS 0 or on an error
+                                     completion
 interrupt                            descriptor flag and ring enable, or any
                                      halt
 first segment (flag SGL)             SGL_SEGMENT in place of DST_ALIGN when
@@ -183,6 +189,10 @@ list errors                          SGL_FORMAT at the first broken rule,
 
 The model reads translations at the time of prediction. A test that moves a page
 while the request is open tells the scoreboard, which then accepts either frame.
+A test that pages out a record page after prediction tells the scoreboard once
+the page's invalidation has completed, and the record is predicted again from
+the page table and the page's fault plan. A record at the frame the page left is
+then refused.
 It also copies, at that time, every block of a READ request that an NVMe Write
 has stored on the drive, so a READ must be predicted after the records of the
 WRITEs it reads back.
@@ -202,7 +212,9 @@ faulty one to be caught. Further cases check that a refused record and a
 refused descriptor read predict RECORD_ERROR and FETCH_ERROR with their
 interrupt and IRQ_STATUS bit, that a missing halt, a wrong cause, a missing
 interrupt and a clear IRQ_STATUS bit are caught, and that a READ of a written
-block predicts the stored bytes.
+block predicts the stored bytes. A record page paged out after prediction moves
+the record to the frame its page request grants, or predicts RECORD_FAULT when
+the request fails, and a record at the old frame is caught.
 
 Scoreboard
 ----------

@@ -515,7 +515,6 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
   p.group = ring / 8;
   p.lba_shift = d.drive < kNumDrives ? setup_.drives[d.drive].lba_shift : 9;
   const RingSetup& ring_setup = setup_.rings[ring];
-  const bool irq_wanted = (d.flags & 1) != 0 && ring_setup.irq_enable;
 
   // a misaligned record address halts the ring before any other check
   if ((d.cpl_va & 0xf) != 0) {
@@ -564,20 +563,27 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
     }
   }
 
-  // the record address is translated again when the record is written
-  // only the precheck of a valid descriptor makes a page request for the record page
-  const Translation record =
-      detail == kDetailNone ? resolve(ring_setup.pasid, d.cpl_va) : pages_.translate(ring_setup.pasid, d.cpl_va);
+  place_record(p);
+  return p;
+}
+
+// The record address is translated again when the record is due, and a page
+// that is not present then is brought in by a page request, as at the check
+// before the first command.
+void RefModel::place_record(Prediction& p) const {
+  const RingSetup& ring_setup = setup_.rings[p.ring];
+  const Translation record = resolve(ring_setup.pasid, p.descriptor.cpl_va);
   if (!record.usable_for_write()) {
+    p.record = false;
     p.halt = kHaltRecordFault;
     p.interrupt = true;
-    return p;
+    return;
   }
   p.record = true;
-  p.record_pa = record.physical(d.cpl_va);
+  p.halt = kHaltNone;
+  p.record_pa = record.physical(p.descriptor.cpl_va);
   p.record_port = route(p.record_pa);
-  p.interrupt = irq_wanted;
-  return p;
+  p.interrupt = (p.descriptor.flags & 1) != 0 && ring_setup.irq_enable;
 }
 
 }  // namespace vgd

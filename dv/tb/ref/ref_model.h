@@ -274,6 +274,8 @@ class RefModel {
   std::function<uint8_t(uint32_t pasid, uint64_t beat_va)> segment_response;
 
   Prediction predict(unsigned ring, const Descriptor& descriptor) const;
+  // the record's address, or its RECORD_FAULT halt, from the page table as it stands
+  void place_record(Prediction& p) const;
 
   uint8_t validate(unsigned ring, const Descriptor& descriptor) const;  // detail code, 0 when valid
   Port route(uint64_t pa) const;

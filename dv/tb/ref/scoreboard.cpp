@@ -124,6 +124,22 @@ void Scoreboard::remapped(uint32_t pasid, uint64_t va) {
   }
 }
 
+void Scoreboard::record_page_changed(uint32_t pasid, uint64_t va) {
+  for (RequestId id = 0; id < requests_.size(); ++id) {
+    Request& request = requests_[id];
+    Prediction& p = request.prediction;
+    if (request.completed || !p.consumed || (p.halt != kHaltNone && p.halt != kHaltRecordFault)) continue;
+    if (model_.setup().rings[p.ring].pasid != pasid || (p.descriptor.cpl_va >> 12) != (va >> 12)) continue;
+
+    for (auto& [address, targets] : record_targets_)
+      targets.erase(std::remove(targets.begin(), targets.end(), id), targets.end());
+    if (p.halt != kHaltNone) --halts_pending_[p.group];
+    model_.place_record(p);
+    if (p.record) record_targets_[p.record_pa].push_back(id);
+    if (p.halt != kHaltNone) ++halts_pending_[p.group];
+  }
+}
+
 // drive side
 
 void Scoreboard::sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle) {

@@ -39,6 +39,10 @@ class Scoreboard {
   // completes (the agent fails any write to the old frame after that)
   void remapped(uint32_t pasid, uint64_t va);
   void remapped(uint32_t pasid, uint64_t va, uint64_t old_pa, uint64_t bytes);
+  // the host changed the 4 KiB page holding va and its invalidation has
+  // completed: records still due on that page are predicted again from the
+  // page table and its page-request answers, and earlier frames are dropped
+  void record_page_changed(uint32_t pasid, uint64_t va);
 
   // drive side, reported by the drive models
   void sqe_fetched(unsigned drive, const uint8_t* sqe, uint64_t cycle);

@@ -628,7 +628,14 @@ void test_page_request_prediction() {
   Descriptor invalid = example_descriptor();
   invalid.nsid = 0;
   p = model.predict(5, invalid);
-  expect_equal(p.halt, kHaltRecordFault, "record of an invalid descriptor makes no page request");
+  expect_true(p.halt == kHaltNone && p.record && p.record_pa == kHostFrame + 0x9000,
+              "absent record page of an invalid descriptor granted by its page response");
+  plan.code = 1;
+  pages.plan_fault(17, 0x7f2000fff000ULL, plan);
+  p = model.predict(5, invalid);
+  expect_equal(p.halt, kHaltRecordFault, "refused page request of the record page halts RECORD_FAULT");
+  p = model.predict(5, example_descriptor());
+  expect_equal(p.halt, kHaltCplFault, "refused page request of a valid request's record page halts CPL_FAULT");
 }
 
 // a request predicted after its page moved may still land at the old frame
@@ -651,6 +658,57 @@ void test_scoreboard_move() {
   t.board.memory_write(Port::kMem, true, old_pa + (1ULL << 21), data.data(), enables.data(), 256, t.cycle + 3,
                        t.cycle + 4);
   expect_true(!t.caught.empty(), "data past the moved page is still refused");
+}
+
+// the record page is paged out after the check before the first command: the
+// record goes to the frame its page request grants, or the ring halts
+void test_record_page_changed() {
+  const uint64_t cpl = example_descriptor().cpl_va;
+  for (const unsigned code : {0u, 15u}) {
+    Trace t;
+    const auto id = t.board.expect(5, example_descriptor(), t.cycle);
+    const uint64_t old_pa = t.board.prediction(id).record_pa;
+    t.pages.unmap(17, cpl);
+    FaultPlan plan;
+    plan.code = code;
+    plan.pa = kHostFrame + 0x5000;
+    t.pages.plan_fault(17, cpl, plan);
+    t.board.record_page_changed(17, cpl);
+    const Prediction p = t.board.prediction(id);
+    t.fetch(3, p.commands[0], 300, 1);
+    t.move(p, p.commands[0], 300);
+    t.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++t.cycle);
+    t.doorbells(1, 1);
+    if (code == 0) {
+      expect_true(p.record && p.record_pa == kHostFrame + 0x5000 && p.record_port == Port::kUp,
+                  "granted record page moves the record to its new frame");
+      t.complete(p);
+      t.irq(1, 2);
+    } else {
+      expect_true(!p.record && p.halt == kHaltRecordFault, "refused record page halts RECORD_FAULT");
+      t.board.ring_halted(5, kHaltRecordFault, ++t.cycle);
+      t.irq(1, 2);
+    }
+    t.board.finish(t.cycle);
+    for (const auto& what : t.caught) std::printf("  unexpected: %s\n", what.c_str());
+    expect_true(t.caught.empty(), code == 0 ? "record at the granted frame is accepted" : "RECORD_FAULT halt is accepted");
+
+    if (code == 0) {
+      Trace stale;
+      const auto again = stale.board.expect(5, example_descriptor(), stale.cycle);
+      stale.pages.unmap(17, cpl);
+      stale.pages.plan_fault(17, cpl, plan);
+      stale.board.record_page_changed(17, cpl);
+      Prediction at_old = stale.board.prediction(again);
+      at_old.record_pa = old_pa;
+      at_old.record_port = Port::kMem;
+      stale.fetch(3, at_old.commands[0], 300, 1);
+      stale.move(at_old, at_old.commands[0], 300);
+      stale.board.cqe_posted(3, static_cast<uint16_t>(1 << 10 | 300), 0, ++stale.cycle);
+      stale.complete(at_old);
+      expect_true(!stale.caught.empty(), "record at the frame the page left is refused");
+    }
+  }
 }
 
 // WRITE requests: read permission is enough, the drive's reads are checked
@@ -978,6 +1036,7 @@ int main() {
   test_scoreboard_replay();
   test_page_request_prediction();
   test_scoreboard_move();
+  test_record_page_changed();
   test_write_path();
   test_seen_halts();
   test_written_blocks();
