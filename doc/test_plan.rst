@@ -1087,6 +1087,30 @@ write_hbm_reads_m_up_stalled_limit the same with eight host pieces waiting; once
                                    pieces read during the stall are printed
 write_refused_read_only            read-only build: a WRITE descriptor completes
                                    INVALID with detail OPCODE and is never read
+write_split_64k_4k                 eight rounds of a 48 KiB WRITE from a 64 KiB
+                                   page that is split into sixteen 4 KiB pages
+                                   while the drive holds the command, each at
+                                   another slot of its own fresh 64 KiB block,
+                                   with one invalidation of the 64 KiB range and
+                                   translations answered after 150 to 180 and
+                                   150 to 700 cycles in turn; the drive reads
+                                   one beat at a time front to back in every
+                                   fourth round and 1 to 4 beats at a time,
+                                   front to back or in random order, in the
+                                   others; every source read at memory must
+                                   map back through the page table to the
+                                   virtual address of a piece in flight, and
+                                   each record is SUCCESS with the drive
+                                   holding the source
+write_split_2m_4k,                 the same in four rounds, for 64 KiB of a
+write_split_2m_64k                 2 MiB page split into 4 KiB pages in host
+                                   memory and into 64 KiB pages in HBM
+write_split_other_tenant           the 64 KiB case beside a READ of another
+                                   PASID on the same drive at the same window
+                                   offset of another tag, whose pages sit at
+                                   the frames a piece would read with the old
+                                   page size applied; no source read maps back
+                                   to them
 ================================== ================================================
 
 The reorder buffer of the write path has its own testbench (``dv/unit/wrp_rob``),
