@@ -893,6 +893,22 @@ prq_backpressure                 16 requests with one absent page each while the
                                  agent takes ats_prq on one cycle in four; one
                                  group per request, every record and its data
                                  as predicted
+record_page_request_success      both builds: a 2 KiB READ whose record page is
+                                 paged out and invalidated while the drive holds
+                                 the command; one page request (read 1, write 1)
+                                 when the record is due, answered with success
+                                 after 50 cycles, and the record written once at
+                                 the new frame and never at the old one
+record_page_request_failure      both builds: the same page request answered
+                                 with code 15; STATUS 0x0401 (RECORD_FAULT), the
+                                 IRQ_STATUS bit, the slot freed and no record
+record_page_request_timeout      both builds: no response and PRG_TIMEOUT 3,000;
+                                 RECORD_FAULT after the group times out and
+                                 PRG_TIMEOUT_COUNT 1
+record_page_request_others       both builds: the response comes 8,000 cycles
+                                 after the page request, and eight requests on
+                                 two other rings posted once it is out all
+                                 write their records before it
 ================================ ================================================
 
 Power
