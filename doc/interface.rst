@@ -295,18 +295,23 @@ Offset    Name               Access Reset      Fields
 0x0044    IRQ_STATUS_HI      W1C    0          bit r-32 for ring r, rings 32 to 63
 0x0050    EVENT_STATUS       W1C    0          [0] stale CQE dropped, [1] duplicate
                                                CQE dropped, [2] inbound access
-                                               refused, [3] command marked for
-                                               replay, [4] page-request group timed
-                                               out, [5] page response dropped, [6]
-                                               command timed out, [7] drive contained
+                                               refused, [3] replay mark counted in
+                                               REPLAY_COUNT, [4] page-request group
+                                               timed out, [5] page response
+                                               dropped, [6] command timed out, [7]
+                                               drive contained
 0x0054    STALE_CQE_COUNT    RO     0          [31:0] stale I/O and admin completion
                                                entries, saturating
 0x0058    DUP_CQE_COUNT      RO     0          [31:0] duplicate completion entries,
                                                saturating
 0x005c    REJECT_COUNT       RO     0          [31:0] inbound accesses refused (SLVERR
                                                or DECERR), saturating
-0x0060    REPLAY_COUNT       RO     0          [31:0] commands marked for replay,
-                                               saturating
+0x0060    REPLAY_COUNT       RO     0          [31:0] commands marked for replay by
+                                               the inbound router or the write path,
+                                               once per placement in the SQ however
+                                               often marked, saturating. Retryable
+                                               statuses and timeouts are not
+                                               counted.
 0x0064    CONTAINED          RO     0          [7:0] one bit per contained drive
 0x0068    TIMEOUT_COUNT      RO     0          [31:0] commands timed out, saturating
 0x006c    PRG_TIMEOUT_COUNT  RO     0          [31:0] page-request groups timed out,
@@ -1452,7 +1457,8 @@ answered SLVERR with zero data and the command is marked for replay (see
 `Replay`_). The replay's pre-translation makes the page request. A piece that
 memory answers with SLVERR or DECERR is answered SLVERR with zero data, and its
 command is marked for replay too. A marked command is counted in REPLAY_COUNT
-and EVENT_STATUS[3] once per mark, as for the inbound router.
+and EVENT_STATUS[3] once per placement in the SQ, however often it is marked,
+as for the inbound router.
 
 Every source read is counted against the translation epoch of the translation
 it used, in the cycle of the micro-TLB or ATC read that gave it, until its read
