@@ -166,7 +166,8 @@ id             5     request identifier, echoed by the completion
 pasid_valid    1     always 1
 pasid          20    process address space ID
 vpn            52    untranslated address bits [63:12]
-no_write       1     1 if only read permission is needed
+no_write       1     1 if only read permission is needed, 0 for the re-request
+                     of a cleared held entry
 ============== ===== ==========================================================
 
 ``ats_tcpl`` (in), a translation completion:
@@ -237,10 +238,12 @@ Q-channel and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``qreqn`` (in), ``qacceptn``, ``qdeny`` and ``qactive`` (out) form an AMBA
-Q-channel. All three outputs are registered, so none of them glitches. Each changes
-one cycle after the input that causes it, except that with the ATC flush of
-POWER_POLICY[0] ``qacceptn`` falls once the flush has ended. The handshake and
-its states are given in `Power`_.
+Q-channel. The bridge samples ``qreqn`` without a synchronizer, and the
+controller must drive it from a register clocked by ``clk``. All three outputs
+are registered, so none of them glitches. Each changes one cycle after the input
+that causes it, except that with the ATC flush of POWER_POLICY[0] ``qacceptn``
+falls once the flush has ended. The handshake and its states are given in
+`Power`_.
 
 ``irq_group[g]`` (out) is a level interrupt for rings 8g to 8g+7. It is high while
 any of those rings' bits in IRQ_STATUS is set, one cycle late because it is
@@ -441,9 +444,9 @@ clears and done is set. Only one mailbox command per drive is in flight.
 Mailbox entries and the bridge's own Aborts (see `Timeouts and Abort`_) share
 one path into the admin SQs of all drives, and an entry for one drive never
 waits for another drive. An entry whose drive is disabled when it reaches the
-admin SQ is discarded. Disabling a drive ends its mailbox command, whether it is
-still on its way or already in the admin SQ. Its busy bit clears and done stays
-clear.
+admin SQ is discarded, a SUBMIT to a disabled drive included. Disabling a drive
+ends its mailbox command, whether it is still on its way or already in the admin
+SQ. In both cases busy clears and done stays clear.
 A drive's queues start empty when it is enabled again, so no completion can
 come for that command.
 
@@ -493,7 +496,9 @@ Bytes  Field        Meaning
 2      status       bridge status, below
 3      done         always 1
 4-5    nvme_status  [14:0] the status field (CQE dword 3 bits [31:17]) of the
-                    first failing NVMe command, else zero
+                    first failing NVMe command, else zero. A command whose
+                    retryable status is followed by a successful replay is
+                    not failing, and a SUCCESS record carries zero.
 6      ring         ring index
 7      detail       validation failure code for status INVALID, else zero
 8-15   reserved     zero
@@ -575,6 +580,9 @@ Detail Name         Check
 0x07   LENGTH       slba + nlb does not overflow 64 bits, nor, without flag
                     SGL, dst_va + length - 1
 ====== ============ ============================================================
+
+A descriptor for a contained drive that passes RESERVED, OPCODE and DRIVE
+completes with status DRIVE_CONTAINED and detail zero, without the later checks.
 
 Commands
 ~~~~~~~~
@@ -702,7 +710,9 @@ offset
 ========= ========= ================================ ==========================
 
 Entries at or beyond the configured depth, and every other chunk offset, are
-reserved.
+reserved. With an odd I/O SQ depth the 128-byte beat that holds the last entry
+also holds the reserved entry past the depth. Such a beat is answered OKAY, and
+the entry past the depth reads as any value.
 
 PRP entries
 ~~~~~~~~~~~
@@ -902,6 +912,8 @@ A response with code 0 (success) is followed by a new translation request for
 the page, which merges with no earlier request and whose completion replaces any
 cached entry. Every other code fails the page: 1 (invalid request), 15 (response
 failure) and the reserved codes 2 to 14.
+When the translation after a successful response again grants too little (the
+page is gone again, or the permission is missing), another page request is sent.
 While PRG_TIMEOUT is non-zero, a group whose response has not arrived PRG_TIMEOUT
 cycles (plus at most 64) after its page request was sent fails as if it had
 received response failure, is counted in PRG_TIMEOUT_COUNT and EVENT_STATUS[4],
@@ -1133,7 +1145,9 @@ State      Behaviour
 run        ``qacceptn`` high, ``qdeny`` low. When ``qreqn`` falls, the bridge accepts
            if nothing is in flight (no request, walk, command, staged write, translation,
            invalidation, page request or outstanding access) and no valid is offered
-           at an input port. Otherwise it denies.
+           at an input port. Otherwise it denies. Pending descriptors are in flight
+           from their doorbell on while their ring may fetch them, and not while the
+           ring's enable or CTRL.enable is clear, its CREDIT is zero or it is halted.
 accept     With POWER_POLICY[0] set the ATC is flushed first, so every cached
            translation is dropped. With it clear the ATC keeps its entries. Then
            ``qacceptn`` falls and the bridge is stopped.
@@ -1237,8 +1251,9 @@ The list obeys these rules:
 * A Bit Bucket is not allowed in a WRITE request.
 * Only types 0 to 3 with sub-type 0 are allowed.
 
-A Data Block or Bit Bucket of length zero is skipped. A Data Block may span any
-number of pages.
+A Data Block or Bit Bucket of length zero transfers nothing, and the address
+rule still applies to such a Data Block. A Data Block may span any number of
+pages.
 
 Length
 ~~~~~~
@@ -1456,9 +1471,10 @@ it, or it comes back not present (no read permission) or failed, the beat is
 answered SLVERR with zero data and the command is marked for replay (see
 `Replay`_). The replay's pre-translation makes the page request. A piece that
 memory answers with SLVERR or DECERR is answered SLVERR with zero data, and its
-command is marked for replay too. A marked command is counted in REPLAY_COUNT
-and EVENT_STATUS[3] once per placement in the SQ, however often it is marked,
-as for the inbound router.
+command is marked for replay too. Such a faulted piece is not counted as
+refused in REJECT_COUNT or EVENT_STATUS[2]. A marked command is counted in
+REPLAY_COUNT and EVENT_STATUS[3] once per placement in the SQ, however often it
+is marked, as for the inbound router.
 
 Every source read is counted against the translation epoch of the translation
 it used, in the cycle of the micro-TLB or ATC read that gave it, until its read
@@ -1569,9 +1585,11 @@ stale or duplicate completion entry            dropped and counted
 refused inbound access                         SLVERR or DECERR, counted
 ============================================== ================================
 
-A halted ring sets its IRQ_STATUS bit whether or not its interrupt enable is set,
-and fetches nothing until the halt is cleared. Requests already accepted complete
-normally.
+A ring sets its IRQ_STATUS bit once, at the halt, whether or not its interrupt
+enable is set, and does not hold it while it stays halted. A request already
+accepted that meets CPL_FAULT, RECORD_FAULT or RECORD_ERROR while the ring is
+halted sets the bit again. A halted ring fetches nothing until the halt is
+cleared. Requests already accepted complete normally.
 
 Halt causes in the ring STATUS register:
 
