@@ -200,6 +200,9 @@ interface specification states.
   because forwarded writes reach memory in any order (Ordering).
 - The driver resets a contained drive before it enables the drive again, so that
   none of its old DMA reaches a reused tag (Containment).
+- The Q-channel controller drives `qreqn` from a register clocked by `clk`,
+  because the bridge samples it without a synchronizer (Q-channel and
+  interrupts).
 
 ## Known issues
 
