@@ -173,7 +173,6 @@ module vgd_rcv
   logic do_cancel;
   logic do_send;
   logic place_ready;
-  logic lap_end;
 
   assign act_valid = stage_valid[ACT];
   assign act_tag = stage_tag[ACT];
@@ -196,7 +195,6 @@ module vgd_rcv
   assign want_place = act_active && !act_contained && (do_send || act_state == ABORT_SENT);
   assign want_contain = act_active && !act_contained && act_timeout_on && act_state == ABORT_PLACED && act_abort_aged;
   assign place_fire = want_place && place_ready;
-  assign lap_end = act_valid && (act_tag == TAG_W'(NUM_TAGS - 1));
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
@@ -334,7 +332,15 @@ module vgd_rcv
   );
 
   // containment and release
-  logic [NUM_DRIVES-1:0] lap_clean;
+  // A lap runs SCAN_DEPTH + 1 cycles past NUM_TAGS because a row written while in flight is not
+  // counted busy, and its tag is next seen up to that much later than the write that reset the lap.
+  localparam int unsigned RELEASE_LAP = NUM_TAGS + SCAN_DEPTH + 1;
+  localparam int unsigned RELEASE_W = $clog2(RELEASE_LAP);
+
+  logic [NUM_DRIVES-1:0] release_armed;
+  logic [NUM_DRIVES-1:0] release_open;
+  logic [RELEASE_W-1:0] release_count[NUM_DRIVES];
+  logic [NUM_DRIVES-1:0] lap_done;
   logic [NUM_DRIVES-1:0] drive_busy;
   logic [NUM_DRIVES-1:0] contain_wait;
   logic [NUM_DRIVES-1:0] contain_request;
@@ -346,24 +352,35 @@ module vgd_rcv
     if (want_contain) contain_set[act_drive] = 1'b1;
     contain_request = (contain_set | contain_wait) & ~contained;
     contain_pick = contain_request & (~contain_request + 1'b1);
+  end
 
+  // a disable seen while contained opens the release, and enabling the drive again does not close it
+  always_comb begin
     drive_busy = '0;
-    for (int d = 0; d < NUM_DRIVES; d++) drive_busy[d] = cfg.drive_enable[d];
-    if (act_valid && live[act_tag]) drive_busy[act_drive] = 1'b1;
+    if (act_valid && !act_fresh && live[act_tag]) drive_busy[act_drive] = 1'b1;
     if (command_fire) drive_busy[command_data.drive] = 1'b1;
 
-    contain_clear = lap_end ? (contained & lap_clean & ~drive_busy) : '0;
+    for (int d = 0; d < NUM_DRIVES; d++) begin
+      release_open[d] = contained[d] && (release_armed[d] || !cfg.drive_enable[d]);
+      lap_done[d] = release_count[d] == RELEASE_W'(RELEASE_LAP - 1);
+    end
+    contain_clear = act_valid ? (release_open & ~drive_busy & lap_done) : '0;
   end
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
       contained <= '0;
       contain_wait <= '0;
-      lap_clean <= '1;
+      release_armed <= '0;
+      for (int d = 0; d < NUM_DRIVES; d++) release_count[d] <= '0;
     end else begin
       contained <= (contained | contain_pick) & ~contain_clear;
       contain_wait <= contain_request & ~contain_pick;
-      lap_clean <= lap_end ? '1 : (lap_clean & ~drive_busy);
+      release_armed <= release_open & ~contain_clear;
+      for (int d = 0; d < NUM_DRIVES; d++) begin
+        if (!release_open[d] || drive_busy[d] || contain_clear[d]) release_count[d] <= '0;
+        else if (act_valid) release_count[d] <= release_count[d] + 1'b1;
+      end
     end
   end
 
@@ -388,16 +405,11 @@ module vgd_rcv
       command_data.nlb, command_data.offset, command_data.length, command_data.sgl};
 
   // power manager idle
-  // the scan and its clock run while any command is armed or a disabled drive is still contained
-  logic [NUM_DRIVES-1:0] drive_disabled;
+  // the scan and its clock run while any command is armed or a contained drive waits for its release
   logic work_now;
   logic work_last;
 
-  always_comb begin
-    for (int d = 0; d < NUM_DRIVES; d++) drive_disabled[d] = !cfg.drive_enable[d];
-  end
-
-  assign work_now = armed != '0 || abort_pending || (contained & drive_disabled) != '0 || contain_wait != '0 ||
+  assign work_now = armed != '0 || abort_pending || release_open != '0 || contain_wait != '0 ||
       command.valid || tag_free.valid || cqe_seen.valid || abort_cqe.valid || mailbox_sqe.valid ||
       admin_sqe.valid || recovery.valid || abort_mark.valid || stats.timeout || stats.contained ||
       stats.stale_admin;
