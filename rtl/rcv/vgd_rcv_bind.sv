@@ -20,5 +20,10 @@ bind vgd_rcv vgd_rcv_checker u_checker (
     .slot_busy(u_abort.slot_busy),
     .drive_acl(cfg.drive_acl),
     .drive_enable(cfg.drive_enable),
-    .contain_set(contain_set)
+    .contain_set(contain_set),
+    .command_fire(command_fire),
+    .command_drive(command_data.drive),
+    .command_tag(command_data.tag),
+    .free_fire(free_fire),
+    .free_tag(free_tag)
 );

@@ -20,10 +20,15 @@ module vgd_rcv_checker
     input cid_t                             abort_mark_data,
     input logic            [NUM_DRIVES-1:0] contained,
     input logic                             stats_contained,
-    input logic            [ABORTS_MAX-1:0] slot_busy       [NUM_DRIVES],
-    input logic            [           3:0] drive_acl       [NUM_DRIVES],
+    input logic            [ABORTS_MAX-1:0] slot_busy        [NUM_DRIVES],
+    input logic            [           3:0] drive_acl        [NUM_DRIVES],
     input logic            [NUM_DRIVES-1:0] drive_enable,
-    input logic            [NUM_DRIVES-1:0] contain_set
+    input logic            [NUM_DRIVES-1:0] contain_set,
+    input logic                             command_fire,
+    input logic            [   DRIVE_W-1:0] command_drive,
+    input logic            [     TAG_W-1:0] command_tag,
+    input logic                             free_fire,
+    input logic            [     TAG_W-1:0] free_tag
 );
   // rst_n is the unit's registered reset; a cycle is in reset from the first edge that samples it
   // low up to and including the cycle after it rises. It and the register ahead of it start from
@@ -151,6 +156,74 @@ module vgd_rcv_checker
       if ($countones(busy_now[d]) == ((drive_acl[d] >= 4'(ABORTS_MAX - 1)) ? ABORTS_MAX : int'(drive_acl[d]) + 1))
         abort_limit_reached = 1'b1;
     end
+  end
+
+  // release of a contained drive
+  localparam int unsigned RELEASE_LIMIT = 1100;
+  localparam int unsigned LIVE_COUNT_W = $clog2(NUM_TAGS + 1);
+  localparam int unsigned QUIET_W = $clog2(RELEASE_LIMIT + 1);
+
+  logic [NUM_TAGS-1:0] tag_live;
+  logic [NUM_TAGS-1:0] tag_live_after_free;
+  logic [DRIVE_W-1:0] tag_drive[NUM_TAGS];
+  logic [LIVE_COUNT_W-1:0] live_count[NUM_DRIVES];
+  logic [LIVE_COUNT_W-1:0] live_next[NUM_DRIVES];
+  logic [NUM_DRIVES-1:0] disable_seen;
+  logic [NUM_DRIVES-1:0] quiet;
+  logic [QUIET_W-1:0] quiet_cycles[NUM_DRIVES];
+
+  always_comb begin
+    for (int d = 0; d < NUM_DRIVES; d++) live_next[d] = live_count[d];
+    tag_live_after_free = tag_live;
+    if (free_fire && tag_live[free_tag]) begin
+      live_next[tag_drive[free_tag]] = live_next[tag_drive[free_tag]] - 1'b1;
+      tag_live_after_free[free_tag]  = 1'b0;
+    end
+    if (command_fire) begin
+      if (tag_live_after_free[command_tag])
+        live_next[tag_drive[command_tag]] = live_next[tag_drive[command_tag]] - 1'b1;
+      live_next[command_drive] = live_next[command_drive] + 1'b1;
+    end
+
+    // contained, disabled at some cycle since, and without a command
+    for (int d = 0; d < NUM_DRIVES; d++) begin
+      quiet[d] = contained[d] && (disable_seen[d] || !drive_enable[d]) && live_count[d] == '0 &&
+          !(command_fire && command_drive == DRIVE_W'(d));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_live <= '0;
+      disable_seen <= '0;
+      for (int d = 0; d < NUM_DRIVES; d++) begin
+        live_count[d]   <= '0;
+        quiet_cycles[d] <= '0;
+      end
+    end else begin
+      tag_live <= tag_live_after_free;
+      if (command_fire) tag_live[command_tag] <= 1'b1;
+      disable_seen <= contained & (disable_seen | ~drive_enable);
+      for (int d = 0; d < NUM_DRIVES; d++) begin
+        live_count[d] <= live_next[d];
+        if (!quiet[d]) quiet_cycles[d] <= '0;
+        else if (quiet_cycles[d] != QUIET_W'(RELEASE_LIMIT)) quiet_cycles[d] <= quiet_cycles[d] + 1'b1;
+      end
+    end
+    if (command_fire) tag_drive[command_tag] <= command_drive;
+  end
+
+  for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_release
+    a_release_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) quiet[d] |-> quiet_cycles[d] < QUIET_W'(RELEASE_LIMIT));
+
+    a_release_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) contained_before[d] && !contained[d] |-> $past(
+        quiet[d]
+    ));
+
+    reenabled_while_contained_c :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) contained[d] && disable_seen[d] && drive_enable[d]);
   end
 
   timeout_c :
