@@ -120,6 +120,7 @@ class Bench {
   int timeouts = 0, cancels = 0, aborts = 0, stale_sent = 0, stale_seen = 0, mailboxes = 0;
   int containments[kDrives] = {};
   int releases[kDrives] = {};
+  uint64_t release_delay_max = 0;  // from the later of the disable and the last command end
   int max_outstanding[kDrives] = {};
   std::vector<int> contain_order;
 
@@ -130,6 +131,9 @@ class Bench {
   uint64_t contained_at[kDrives] = {};
   uint64_t disabled_at[kDrives] = {};  // last cycle the drive was disabled, plus one
   uint64_t released_at[kDrives] = {};
+  bool disable_seen[kDrives] = {};       // the enable was low at some cycle since the containment
+  uint64_t disable_seen_at[kDrives] = {};
+  uint64_t last_end[kDrives] = {};       // cycle the drive's last tag was freed
   uint64_t contain_rises_last = ~uint64_t(0);
   std::vector<Outstanding> outstanding[kDrives];
   std::map<std::pair<int, int>, int> timeout_events;  // (tag, generation)
@@ -192,6 +196,7 @@ class Bench {
     std::shuffle(free_tags.begin(), free_tags.end(), rng_);
     for (int d = 0; d < kDrives; d++) {
       contained[d] = false;
+      disable_seen[d] = false;
       outstanding[d].clear();
       abort_times[d].clear();
     }
@@ -230,6 +235,12 @@ class Bench {
   }
 
   uint64_t age(int tag) const { return cycle - tags[tag].issued; }
+
+  bool drive_live(int d) const {
+    for (const TagState& t : tags)
+      if (t.live && t.drive == d) return true;
+    return false;
+  }
 
   // the cpl side: a CQE reported, then the tag freed a little later
   void report_cqe(int tag, int generation) {
@@ -530,24 +541,41 @@ class Bench {
     // containment flags
     for (int d = 0; d < kDrives; d++) {
       bool now = (top_->contained >> d) & 1;
+      if (contained[d] && !enable[d] && !disable_seen[d]) {
+        disable_seen[d] = true;
+        disable_seen_at[d] = cycle;
+      }
       if (now && !contained[d]) {
         check_containment(d, true);
         contained[d] = true;
         contained_at[d] = cycle;
+        disable_seen[d] = !enable[d];
+        disable_seen_at[d] = cycle;
         containments[d]++;
         contain_order.push_back(d);
         if (!top_->stat_contained) fail("containment without its statistics pulse");
       } else if (!now && contained[d]) {
-        if (enable[d]) fail("containment released while the drive is enabled");
+        if (!disable_seen[d]) fail("containment released with no disable since it rose");
         for (int tag = 0; tag < kTags; tag++)
           if (tags[tag].live && tags[tag].drive == d) return fail("containment released with a live command");
         contained[d] = false;
         released_at[d] = cycle;
+        release_delay_max = std::max(release_delay_max, cycle - std::max(disable_seen_at[d], last_end[d]));
         releases[d]++;
         outstanding[d].clear();
         abort_times[d].clear();
       } else if (!now) {
         check_containment(d, false);
+      }
+      // the release follows the later of the disable and the drive's last command end
+      if (contained[d] && disable_seen[d] && !drive_live(d)) {
+        uint64_t quiet = std::max(disable_seen_at[d], last_end[d]);
+        if (cycle - quiet > kWindow) {
+          char buf[112];
+          std::snprintf(buf, sizeof(buf), "drive %d still contained %llu cycles after its disable and last command", d,
+                        (unsigned long long)(cycle - quiet));
+          return fail(buf);
+        }
       }
       // every armed command of a contained drive is cancelled within a lap
       if (contained[d]) {
@@ -616,6 +644,7 @@ class Bench {
       free_queue.pop_front();
       tags[tag].live = false;
       tags[tag].armed = false;
+      last_end[tags[tag].drive] = cycle;
       free_tags.push_back(tag);
     }
     if (top_->cqe_seen_valid && !seen_queue.empty()) {
@@ -826,6 +855,147 @@ void test_release_waits(Bench& b) {
   b.run(12000);
   require(b, !b.contained[1], "released once every command ended");
   b.finish();
+}
+
+// contained drives whose last command ends late, disabled in the cycle after that end; the drives
+// are contained at different times, so the disables fall at different points of the scan
+void test_release_after_last_end(Bench& b) {
+  const std::vector<int> slow = {1, 2, 3};
+  for (int d : slow) {
+    b.behaviour[d].stopped = true;
+    b.timeout[d] = 1200 + 300 * d;
+  }
+  b.free_min = 2500;
+  b.free_max = 3500;
+  b.p_command = 0.1;
+  b.reset();
+  b.run(2000);
+  b.traffic = false;
+  bool disabled[kDrives] = {};
+  for (int i = 0; i < 16000 && b.failure.empty(); i++) {
+    for (int d : slow) {
+      if (b.contained[d] && !disabled[d] && !b.drive_live(d) && b.last_end[d] + 1 == b.cycle) {
+        b.enable[d] = false;
+        disabled[d] = true;
+      }
+    }
+    b.run(1);
+  }
+  b.finish();
+  for (int d : slow) {
+    require(b, disabled[d], "drive disabled in the cycle after its last command ended");
+    require(b, b.releases[d] == 1, "drive released");
+  }
+}
+
+// contained drives idle for thousands of cycles before their disables
+void test_release_idle(Bench& b) {
+  const std::vector<int> slow = {4, 5, 6};
+  for (int d : slow) {
+    b.behaviour[d].stopped = true;
+    b.timeout[d] = 1500;
+  }
+  b.p_command = 0.1;
+  b.reset();
+  b.run(1000);
+  b.traffic = false;
+  b.run(5000);
+  for (int d : slow) require(b, b.contained[d] && !b.drive_live(d), "drive contained with every command ended");
+  b.run(6000);
+  uint64_t disabled_at[kDrives] = {};
+  for (int d : slow) {
+    b.enable[d] = false;
+    disabled_at[d] = b.cycle;
+    b.run(337);
+  }
+  b.run(3000);
+  b.finish();
+  for (int d : slow) {
+    require(b, b.last_end[d] + 5000 < disabled_at[d], "drive idle long before its disable");
+    require(b, b.releases[d] == 1, "drive released");
+  }
+}
+
+// the drives answer their Aborts but never the aborted commands, and are contained by the tag scan
+void test_release_aborts_answered(Bench& b) {
+  for (int d : {2, 5}) {
+    b.timeout[d] = 1500;
+    b.behaviour[d].p_answer = 0.0;
+    b.behaviour[d].cqe_after_abort = false;
+  }
+  b.free_min = 1500;
+  b.free_max = 2500;
+  b.drives = {2, 5};
+  b.p_command = 0.05;
+  b.reset();
+  b.run(600);
+  b.traffic = false;
+  for (int i = 0; i < 8000 && !(b.contained[2] && b.contained[5]) && b.failure.empty(); i++) b.run(1);
+  require(b, b.contained[2] && b.contained[5], "both drives contained");
+  b.run(100);
+  require(b, b.aborts > 0 && b.outstanding[2].empty() && b.outstanding[5].empty(), "every Abort answered");
+  require(b, b.drive_live(2), "drive 2 commands live at its disable");
+  b.enable[2] = false;
+  for (int i = 0; i < 4000 && b.drive_live(5) && b.failure.empty(); i++) b.run(1);
+  b.run(1500);
+  b.enable[5] = false;
+  b.run(4000);
+  b.finish();
+  for (int d : {2, 5}) require(b, b.releases[d] == 1, "drive released");
+}
+
+// enabled again before the contained bit clears: the bit still clears in time, and the drive then
+// takes commands, answers them and times out as any other. Drive 3 is enabled again after its
+// commands ended, drive 6 while they are still live.
+void test_reenable_before_release(Bench& b) {
+  for (int d = 0; d < kDrives; d++) {
+    b.timeout[d] = 2000;
+    b.behaviour[d].answer_max = 800;
+  }
+  b.behaviour[3].stopped = true;
+  b.behaviour[6].stopped = true;
+  b.free_min = 200;
+  b.free_max = 3000;
+  b.p_command = 0.1;
+  b.reset();
+  const int gap[kDrives] = {0, 0, 0, 200, 0, 0, 100, 0};
+  bool disabled[kDrives] = {}, early[kDrives] = {};
+  uint64_t disabled_at[kDrives] = {}, reenabled_at[kDrives] = {};
+  for (int i = 0; i < 14000 && b.failure.empty(); i++) {
+    for (int d : {3, 6}) {
+      bool ready = d == 3 ? !b.drive_live(d) : b.drive_live(d);
+      if (b.contained[d] && !disabled[d] && ready) {
+        b.enable[d] = false;
+        disabled[d] = true;
+        disabled_at[d] = b.cycle;
+      } else if (disabled[d] && reenabled_at[d] == 0 && b.cycle == disabled_at[d] + gap[d]) {
+        b.enable[d] = true;
+        b.behaviour[d].stopped = false;
+        b.behaviour[d].p_answer = 0.8;
+        reenabled_at[d] = b.cycle;
+        early[d] = b.contained[d];
+      }
+    }
+    b.run(1);
+  }
+  b.run(16000);
+  b.traffic = false;
+  b.run(6000);
+  b.finish();
+  for (int d : {3, 6}) {
+    require(b, early[d], "drive enabled again before its release");
+    require(b, b.releases[d] == 1 && !b.contained[d], "drive released");
+    require(b, b.containments[d] == 1, "no second containment");
+    int answered = 0, late = 0;
+    for (int tag = 0; tag < kTags; tag++) {
+      const TagState& t = b.tags[tag];
+      if (t.drive != d || t.issued <= reenabled_at[d]) continue;
+      if (t.seen) answered++;
+      if (t.timed_out) late++;
+    }
+    require(b, answered > 0, "commands answered on the drive enabled again");
+    require(b, late > 0, "timeouts on the drive enabled again");
+  }
 }
 
 // Abort completions for nothing outstanding are counted as stale
@@ -1059,6 +1229,10 @@ int main(int argc, char** argv) {
       {"rcv_containment", test_containment, 14},
       {"rcv_reenable", test_reenable, 15},
       {"rcv_release_waits", test_release_waits, 16},
+      {"rcv_release_after_last_end", test_release_after_last_end, 24},
+      {"rcv_release_idle", test_release_idle, 25},
+      {"rcv_release_aborts_answered", test_release_aborts_answered, 26},
+      {"rcv_reenable_before_release", test_reenable_before_release, 27},
       {"rcv_stale", test_stale, 17},
       {"rcv_mailbox_merge", test_mailbox_merge, 18},
       {"rcv_backpressure", test_backpressure, 19},
@@ -1071,6 +1245,9 @@ int main(int argc, char** argv) {
   for (auto& t : tests) {
     Bench b(t.seed, t.name);
     t.test(b);
+    if (b.release_delay_max > 0)
+      std::printf("release %s: %llu cycles after the later of the disable and the last command end\n", t.name,
+                  (unsigned long long)b.release_delay_max);
     if (b.failure.empty()) {
       std::printf("PASS %s\n", t.name);
       passed++;
