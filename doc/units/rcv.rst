@@ -156,10 +156,22 @@ taken one per cycle, lowest drive first. The drive's bit in
 ``contain.contained`` is set in the cycle after it is taken, together with one
 pulse of ``stats.contained``, so every containment has its own pulse. A waiting
 request is taken even if the Abort completion that would have prevented it
-arrives while it waits, at most seven cycles. The containment is released at the end of a full tag lap
-in which the drive's enable was low in every cycle, no live tag of the drive was
-visited and no command for the drive was seen. The drive's Abort slots are
-cleared at the release, so a late Abort completion is then counted as stale.
+arrives while it waits, at most seven cycles.
+
+The release of a contained drive opens in the first cycle of the containment in
+which the drive's enable is low, which is its first cycle if the drive was
+already disabled. It stays open if the driver sets
+the enable again, so a drive enabled before its bit has cleared is still
+released. While the release is open, a counter of the drive runs once per scan
+row. It restarts on every row that shows a live tag of the drive and on every
+command handshake for the drive, and the containment is released when it reaches
+NUM_TAGS + SCAN_DEPTH + 1 (1,030) clean rows. A row whose tag was written while
+it was in flight is not counted against the drive that held the tag before. The
+SCAN_DEPTH + 1 rows beyond the lap cover that tag, which is next seen at most
+that much later than the write that restarted the counter. The bit therefore
+falls at most 1,031 cycles after the later of the disable and the tag free of
+the drive's last command. The drive's Abort slots are cleared at the release,
+so a late Abort completion is then counted as stale.
 
 Idle
 ----
@@ -168,7 +180,7 @@ Idle
 a unit). It is a flop that is set only after two cycles in a row in which the unit holds no work and
 none of its channels carries a valid or a pulse, so it is low in the cycle after any transfer.
 Recovery holds work while any command is armed (the scan and the time base run only then), while an
-Abort is outstanding or queued, while a contained drive is disabled and waits for its bit to clear,
+Abort is outstanding or queued, while the release of a contained drive is open,
 while a containment waits to be taken, and while a recovery event, an abort mark, an admin entry or a
 statistics pulse is queued.
 
@@ -198,12 +210,18 @@ a_abort_entry         an Abort entry has only dwords 0 and 10 non-zero
 a_contained_pulse     ``stats.contained`` pulses exactly when a contained bit rises
 a_contain_one         at most one contained bit rises in a cycle
 a_abort_limit         a slot is taken only below the drive's Abort limit
+a_release_bound       a contained drive that has been disabled since its containment
+                      and has no live tag, by the checker's own count from the
+                      command and tag-free handshakes, is released within 1,100
+                      cycles
+a_release_quiet       a contained bit falls only after a cycle in which the drive
+                      was in that state
 ===================== ==============================================================
 
 Unit testbench
 --------------
 
-``dv/unit/rcv/run.sh`` builds the unit with its checker and runs thirteen tests
+``dv/unit/rcv/run.sh`` builds the unit with its checker and runs seventeen tests
 on fixed seeds. A reset of the harness holds ``rst_n`` high for two more cycles
 after it rises, because the unit's reset register ends the reset one edge later
 and the flops leave their reset values at the next edge. The harness plays the splitter (commands held until their
@@ -233,44 +251,56 @@ harness checks the following from its own model:
   ``stats.contained`` pulse;
 * a cancel event for every armed command of a contained drive within 1,164
   cycles (11,000 cycles when the sinks are slow) and for no other command;
-* every release against the enable bit and the live commands of the drive;
+* every release against the live commands of the drive, and that the drive's
+  enable was low at some cycle since its containment;
+* that a contained drive is released within 1,100 cycles of the later of its
+  first disable since the containment and the tag free of its last command;
 * every ``stats.stale_admin`` pulse against the Abort completions sent;
 * every mailbox entry, in order and unchanged, except that an entry whose drive
   was disabled after it was taken may be missing;
 * that every timeout has its abort mark and every Abort its timeout, and that a
   found command still armed at the end had its events sent.
 
-======================== ====================================================================
-Test                     Content
-======================== ====================================================================
-rcv_timeout_window       eight drives, TIMEOUT 2,000 to 5,500 or zero, 30% of commands never
-                         answered
-rcv_cqe_race             CQEs spread from TIMEOUT to TIMEOUT + 1,100, so some arrive in the
-                         cycle their tag is checked
-rcv_abort_limit          drives that never answer commands and answer Aborts late, ACL 0 to 7,
-                         each drive's limit must be reached
-rcv_containment          an Abort never answered, an Abort answered without the CQE and a
-                         stopped drive, with five healthy drives
-rcv_reenable             contain, disable, drain, release and enable a drive, which then
-                         times out normally
-rcv_release_waits        the release waits for tag frees that come 9,000 cycles late
-rcv_stale                random Abort completions with CIDs in and out of the Abort range
-rcv_mailbox_merge        mailbox entries and Aborts with the admin SQ ready half the time
-rcv_backpressure         recovery and abort_mark ready 30% of the time
-rcv_reset_mid_recovery   reset with Aborts outstanding, then a command in the first cycle
-                         after reset that must time out
-rcv_detection_stalled    recovery and abort_mark ready held low for 20,000 cycles under
-                         traffic, at least 1,000 timeouts must be found meanwhile, then the
-                         owed events must follow
-rcv_disabled_drive_abort an Abort of drive 3 waits at the admin output when the drive is
-                         disabled; mailbox entries of the other drives must leave within 64
-                         cycles, the Abort must never reach drive 3, and drive 3 must be
-                         contained, released and used again
-rcv_contain_same_cycle   a slot-scan containment of drive 1 and a tag-scan containment of
-                         drive 2 requested in one cycle (the tag of drive 2 is moved until
-                         the probe sees it); drive 1 must be contained first and drive 2 in
-                         the next cycle
-======================== ====================================================================
+============================ ====================================================================
+Test                         Content
+============================ ====================================================================
+rcv_timeout_window           eight drives, TIMEOUT 2,000 to 5,500 or zero, 30% of commands never
+                             answered
+rcv_cqe_race                 CQEs spread from TIMEOUT to TIMEOUT + 1,100, so some arrive in the
+                             cycle their tag is checked
+rcv_abort_limit              drives that never answer commands and answer Aborts late, ACL 0 to 7,
+                             each drive's limit must be reached
+rcv_containment              an Abort never answered, an Abort answered without the CQE and a
+                             stopped drive, with five healthy drives
+rcv_reenable                 contain, disable, drain, release and enable a drive, which then
+                             times out normally
+rcv_release_waits            the release waits for tag frees that come 9,000 cycles late
+rcv_release_after_last_end   three stopped drives, each disabled in the cycle after the tag free
+                             of its last command, at different points of the scan
+rcv_release_idle             three stopped drives idle for 6,000 cycles, then disabled 337
+                             cycles apart
+rcv_release_aborts_answered  two drives that answer their Aborts but never the aborted commands,
+                             one disabled while its commands are live, one after they ended
+rcv_reenable_before_release  two stopped drives enabled again 100 and 200 cycles after the
+                             disable, one with its commands live; both must be released and
+                             then answer and time out commands
+rcv_stale                    random Abort completions with CIDs in and out of the Abort range
+rcv_mailbox_merge            mailbox entries and Aborts with the admin SQ ready half the time
+rcv_backpressure             recovery and abort_mark ready 30% of the time
+rcv_reset_mid_recovery       reset with Aborts outstanding, then a command in the first cycle
+                             after reset that must time out
+rcv_detection_stalled        recovery and abort_mark ready held low for 20,000 cycles under
+                             traffic, at least 1,000 timeouts must be found meanwhile, then the
+                             owed events must follow
+rcv_disabled_drive_abort     an Abort of drive 3 waits at the admin output when the drive is
+                             disabled; mailbox entries of the other drives must leave within 64
+                             cycles, the Abort must never reach drive 3, and drive 3 must be
+                             contained, released and used again
+rcv_contain_same_cycle       a slot-scan containment of drive 1 and a tag-scan containment of
+                             drive 2 requested in one cycle (the tag of drive 2 is moved until
+                             the probe sees it); drive 1 must be contained first and drive 2 in
+                             the next cycle
+============================ ====================================================================
 
 The last three tests fail on the RTL before commit df4e6c0, in which the scan
 waited for the sinks, Aborts and entries of disabled drives were not dropped and
@@ -278,6 +308,15 @@ containments were not taken one per cycle. ``rcv_backpressure`` fails there too
 on the window it now checks. All thirteen passed under ``make test`` in the CI
 run of commit 8000bb8, whose RTL is that of f44da44 (Viborg-GDS test plan,
 section Top-level tests, Results).
+
+``rcv_release_after_last_end``, ``rcv_release_idle``,
+``rcv_release_aborts_answered``, ``rcv_reenable_before_release`` and
+``rcv_reenable`` fail on the release logic before commit c8996b7, which cleared
+a bit only at the end of a whole lap with the enable low. Those releases took
+more than 1,100 cycles, and a drive enabled again was never released. Each test
+prints the longest release it saw. Run with ``dv/unit/rcv/run.sh``, every
+release came 1,030 cycles after its disable or earlier, and all seventeen tests
+passed. They have not been part of a CI run.
 
 Limitations
 -----------
