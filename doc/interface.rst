@@ -1037,8 +1037,11 @@ lowest drive number first.
 Other drives and rings are not affected. To use the drive again the driver resets
 it, which ends all of its old DMA, and clears CTRL[0] in the drive's own register
 block. The contained bit clears within 1,100 cycles once that enable is low and
-every command of the drive has ended. No Abort is sent to a contained drive, and
-its commands are not timed. Setting the drive's enable again starts its queues
+every command of the drive has ended. Setting the enable again before the bit
+clears does not stop the release. The bit still clears within that bound, and
+until it does the drive's new descriptors complete with DRIVE_CONTAINED and its
+accesses are refused. No Abort is sent to a contained drive, and its commands
+are not timed. Setting the drive's enable again starts its queues
 empty. A mailbox command outstanding to the drive ends when
 the drive is disabled (see `Admin mailbox`_).
 
@@ -1148,6 +1151,8 @@ run        ``qacceptn`` high, ``qdeny`` low. When ``qreqn`` falls, the bridge ac
            at an input port. Otherwise it denies. Pending descriptors are in flight
            from their doorbell on while their ring may fetch them, and not while the
            ring's enable or CTRL.enable is clear, its CREDIT is zero or it is halted.
+           An Abort that a contained drive has not answered is in flight until the
+           drive's contained bit clears, and so is the drive once it has been disabled.
 accept     With POWER_POLICY[0] set the ATC is flushed first, so every cached
            translation is dropped. With it clear the ATC keeps its entries. Then
            ``qacceptn`` falls and the bridge is stopped.
