@@ -8,6 +8,8 @@ module vgd_ats
     vgd_inv_if.ats       inv,
     vgd_stream_if.sink   page_req,
     vgd_stream_if.source page_rsp,
+    vgd_stream_if.sink   record_page_req,
+    vgd_stream_if.source record_page_rsp,
     vgd_stats_if.ats     stats,
 
     input  logic     ats_inv_valid,
@@ -64,6 +66,8 @@ module vgd_ats
       .prg_timeout(cfg.prg_timeout),
       .page_req(page_req),
       .page_rsp(page_rsp),
+      .record_page_req(record_page_req),
+      .record_page_rsp(record_page_rsp),
       .ats_prq_valid(ats_prq_valid),
       .ats_prq_ready(ats_prq_ready),
       .ats_prq(ats_prq),
@@ -84,8 +88,8 @@ module vgd_ats
   logic work_last;
 
   assign work_now = inv_pending || prq_pending || ats_inv_valid || inv.work_valid || inv.advance ||
-      inv.work_done || ats_invcpl_valid || page_req.valid || page_rsp.valid || ats_prq_valid ||
-      ats_prgrsp_valid || prg_timeout || prg_drop;
+      inv.work_done || ats_invcpl_valid || page_req.valid || page_rsp.valid || record_page_req.valid ||
+      record_page_rsp.valid || ats_prq_valid || ats_prgrsp_valid || prg_timeout || prg_drop;
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin

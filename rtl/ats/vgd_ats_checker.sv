@@ -20,18 +20,26 @@ module vgd_ats_checker
     input logic                 ats_invcpl_ready,
     input logic [INV_SLOTS-1:0] ats_invcpl_itags,
 
-    input logic                page_req_valid,
-    input logic                page_req_ready,
-    input logic                page_rsp_valid,
-    input logic                page_rsp_ready,
-    input page_rsp_t           page_rsp,
-    input logic      [PRG_W:0] prg_credits,
-    input logic      [    5:0] used,
-    input logic      [    5:0] credit_limit,
-    input logic                ats_prq_valid,
-    input logic                ats_prq_ready,
-    input ats_prq_t            ats_prq,
-    input logic                ats_prgrsp_ready
+    input logic                              page_req_valid,
+    input logic                              page_req_ready,
+    input logic                              page_rsp_valid,
+    input logic                              page_rsp_ready,
+    input page_rsp_t                         page_rsp,
+    input logic                              record_page_req_valid,
+    input logic                              record_page_req_ready,
+    input logic                              record_page_rsp_valid,
+    input logic                              record_page_rsp_ready,
+    input page_rsp_t                         record_page_rsp,
+    input logic      [        PRG_SLOTS-1:0] from_record,
+    input logic      [$clog2(PRG_SLOTS)-1:0] rsp_index,
+    input logic      [$clog2(PRG_SLOTS)-1:0] record_rsp_index,
+    input logic      [              PRG_W:0] prg_credits,
+    input logic      [                  5:0] used,
+    input logic      [                  5:0] credit_limit,
+    input logic                              ats_prq_valid,
+    input logic                              ats_prq_ready,
+    input ats_prq_t                          ats_prq,
+    input logic                              ats_prgrsp_ready
 );
   // the registered reset and the reset register ahead of it start from random values, so a single
   // low sample at power-up can be followed by a high one; nothing is checked before two low
@@ -75,6 +83,32 @@ module vgd_ats_checker
   ))
   else $error("page_rsp dropped or changed before it was taken");
 
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      record_page_rsp_valid && !record_page_rsp_ready |=> record_page_rsp_valid && $stable(
+      record_page_rsp
+  ))
+  else $error("record_page_rsp dropped or changed before it was taken");
+
+  // two page-request sources, one taken per cycle and neither passed over twice
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(page_req_ready && record_page_req_ready))
+  else $error("both page-request sources ready in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      page_req_valid && page_req_ready && record_page_req_valid |=> !(page_req_valid && page_req_ready))
+  else $error("a waiting record page request passed over twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      record_page_req_valid && record_page_req_ready && page_req_valid |=> !(record_page_req_valid && record_page_req_ready))
+  else $error("a waiting splitter page request passed over twice");
+
+  // each answer leaves on the channel of its group's source
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) page_rsp_valid |-> !from_record[rsp_index])
+  else $error("answer of a record group on page_rsp");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      record_page_rsp_valid |-> from_record[record_rsp_index])
+  else $error("answer of a splitter group on record_page_rsp");
+
   // itags
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ats_inv_valid && ats_inv_ready |-> !busy[ats_inv_itag])
   else $error("invalidation accepted for an itag still outstanding");
@@ -102,7 +136,7 @@ module vgd_ats_checker
   // the limit follows PRG_CREDITS one cycle late
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
-  ) && page_req_valid && page_req_ready && ($past(
+  ) && ((page_req_valid && page_req_ready) || (record_page_req_valid && record_page_req_ready)) && ($past(
       prg_credits
   ) != '0) |-> (PRG_W + 1)'(used) < $past(
       prg_credits
@@ -116,12 +150,18 @@ module vgd_ats_checker
   assert property (@(posedge clk) reset_edges >= 1 |-> !ats_inv_ready && !ats_prgrsp_ready && !page_req_ready && !page_rsp_valid)
   else $error("ready or valid output high after a reset cycle");
 
+  assert property (@(posedge clk) reset_edges >= 1 |-> !record_page_req_ready && !record_page_rsp_valid)
+  else $error("record page-request ready or answer valid high after a reset cycle");
+
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(rst_n) |-> ats_inv_ready && ats_prgrsp_ready)
   else $error("ats_inv_ready or ats_prgrsp_ready low after the first cycle out of reset");
 
   // limits
   inv_all_slots_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) busy == '1);
+
+  record_page_req_contended_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) page_req_valid && record_page_req_valid);
 
   prg_credits_used_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) page_req_valid && !page_req_ready && used >= credit_limit);

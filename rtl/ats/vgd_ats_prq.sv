@@ -9,6 +9,8 @@ module vgd_ats_prq
 
     vgd_stream_if.sink   page_req,
     vgd_stream_if.source page_rsp,
+    vgd_stream_if.sink   record_page_req,
+    vgd_stream_if.source record_page_rsp,
 
     output logic     ats_prq_valid,
     input  logic     ats_prq_ready,
@@ -46,6 +48,9 @@ module vgd_ats_prq
   } send_entry_t;
 
   page_req_t request;
+  logic room;
+  logic pick_record;
+  logic prefer_record;
   logic active;
   logic [COUNT_W-1:0] limit;
   logic no_credit;
@@ -67,6 +72,7 @@ module vgd_ats_prq
   logic [PRG_SLOTS-1:0] timed;
   logic [PRG_SLOTS-1:0] expired;
   logic [PRG_SLOTS-1:0] waiting;
+  logic [PRG_SLOTS-1:0] from_record;
   logic [COUNT_W-1:0] used;
 
   logic [PRG_SLOTS-1:0] free_mask;
@@ -104,6 +110,13 @@ module vgd_ats_prq
   page_rsp_t rsp_q;
   logic [INDEX_W-1:0] rsp_index_q;
   logic released;
+  logic [INDEX_W-1:0] record_answer_index;
+  logic record_answer_valid;
+  logic record_answer_load;
+  logic record_rsp_valid_q;
+  page_rsp_t record_rsp_q;
+  logic [INDEX_W-1:0] record_rsp_index_q;
+  logic record_released;
 
   // deadline sum in halves, the upper one picked by the lower carry
   assign deadline_lower = (HALF_W + 1)'(now[HALF_W-1:0]) + (HALF_W + 1)'(prg_timeout[HALF_W-1:0]);
@@ -156,9 +169,18 @@ module vgd_ats_prq
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign request = page_req.data;
-  assign page_req.ready = active && (used < limit);
-  assign accept = page_req.valid && page_req.ready;
+  // the two sources take turns when both wait
+  assign room = active && (used < limit);
+  assign pick_record = record_page_req.valid && (!page_req.valid || prefer_record);
+  assign page_req.ready = room && !pick_record;
+  assign record_page_req.ready = room && pick_record;
+  assign request = pick_record ? record_page_req.data : page_req.data;
+  assign accept = room && (page_req.valid || record_page_req.valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) prefer_record <= 1'b0;
+    else if (accept) prefer_record <= !pick_record;
+  end
 
   assign send_push.index = free_index;
   assign send_push.generation = generation[free_index];
@@ -275,7 +297,7 @@ module vgd_ats_prq
       .grant_valid(time_out)
   );
 
-  // answers to the splitter
+  // answers, each on the channel of its group's source
   always_comb begin
     for (int g = 0; g < PRG_SLOTS; g++) ready_mask[g] = (state[g] == GROUP_READY);
   end
@@ -285,7 +307,7 @@ module vgd_ats_prq
   ) u_answer_arbiter (
       .clk(clk),
       .rst_n(rst_n),
-      .request(ready_mask),
+      .request(ready_mask & ~from_record),
       .advance(answer_load),
       /* verilator lint_off PINCONNECTEMPTY */
       .grant(),
@@ -314,6 +336,40 @@ module vgd_ats_prq
   assign page_rsp.valid = rsp_valid_q;
   assign page_rsp.data  = rsp_q;
 
+  vgd_rr_arbiter #(
+      .WIDTH(PRG_SLOTS)
+  ) u_record_answer_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(ready_mask & from_record),
+      .advance(record_answer_load),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_index(record_answer_index),
+      .grant_valid(record_answer_valid)
+  );
+
+  assign record_released = record_rsp_valid_q && record_page_rsp.ready;
+  assign record_answer_load = record_answer_valid && (!record_rsp_valid_q || record_page_rsp.ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) record_rsp_valid_q <= 1'b0;
+    else if (record_answer_load) record_rsp_valid_q <= 1'b1;
+    else if (record_released) record_rsp_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_answer_load) begin
+      record_rsp_q.waiter  <= waiter[record_answer_index];
+      record_rsp_q.success <= success[record_answer_index];
+      record_rsp_index_q   <= record_answer_index;
+    end
+  end
+
+  assign record_page_rsp.valid = record_rsp_valid_q;
+  assign record_page_rsp.data  = record_rsp_q;
+
   // group slots
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -326,7 +382,7 @@ module vgd_ats_prq
         timed[g] <= 1'b0;
       end
     end else begin
-      used <= used + COUNT_W'(accept) - COUNT_W'(released);
+      used <= used + COUNT_W'(accept) - COUNT_W'(released) - COUNT_W'(record_released);
 
       for (int g = 0; g < PRG_SLOTS; g++) begin
         // the deadline is one short, so it is compared with the previous count
@@ -357,10 +413,15 @@ module vgd_ats_prq
       end
 
       if (answer_load) state[answer_index] <= GROUP_ANSWER;
+      if (record_answer_load) state[record_answer_index] <= GROUP_ANSWER;
 
       if (released) begin
         state[rsp_index_q] <= GROUP_FREE;
         generation[rsp_index_q] <= generation[rsp_index_q] + 1'b1;
+      end
+      if (record_released) begin
+        state[record_rsp_index_q] <= GROUP_FREE;
+        generation[record_rsp_index_q] <= generation[record_rsp_index_q] + 1'b1;
       end
     end
   end
@@ -375,6 +436,7 @@ module vgd_ats_prq
     if (accept) begin
       waiter[free_index] <= request.waiter;
       group_pasid[free_index] <= request.pasid;
+      from_record[free_index] <= pick_record;
     end
   end
 

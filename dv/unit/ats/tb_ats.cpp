@@ -23,6 +23,9 @@ constexpr int INV_PROBE = 0;
 constexpr int INV_SWEEP = 1;
 constexpr int INV_GLOBAL = 2;
 constexpr int WAITERS = 2048;
+// groups of the record source are kept under their waiter plus this offset
+constexpr int RECORD_KEY = 4096;
+constexpr int RECORD_WAITERS = 1024;
 constexpr int LATENCY_LIMIT = 1000;
 constexpr uint64_t VPN_MASK = (uint64_t(1) << 52) - 1;
 
@@ -97,6 +100,7 @@ struct InvRequest {
 };
 
 struct Group {
+  bool record = false;
   uint64_t serial;
   uint32_t pasid;
   uint64_t vpn;
@@ -119,6 +123,7 @@ struct AgentResponse {
 };
 
 struct PageRequest {
+  bool record = false;
   int waiter;
   uint32_t pasid;
   uint64_t vpn;
@@ -149,6 +154,8 @@ class Bench {
 
   // page requests
   int prq_rate = 0;
+  int record_prq_rate = 0;
+  int record_rsp_ready_percent = 100;
   int credits = 16;
   uint32_t timeout = 0x100000;
   int prq_ready_percent = 100;
@@ -203,6 +210,13 @@ class Bench {
   std::vector<AgentResponse> agent;
   bool prq_pending = false;
   PageRequest prq_current;
+  bool record_pending = false;
+  PageRequest record_current;
+  int next_record_waiter = 0;
+  long record_answers = 0;
+  long split_answers = 0;
+  long contended_takes = 0;
+  int passed_over[2] = {0, 0};
   int next_waiter = 0;
   uint64_t next_serial = 1;
   uint64_t last_release = 0;
@@ -259,6 +273,8 @@ class Bench {
     active_index.clear();
     agent.clear();
     prq_pending = false;
+    record_pending = false;
+    passed_over[0] = passed_over[1] = 0;
     expected_drops = drop_pulses = 0;
     timeout_pulses = possible_timeouts = must_timeouts = 0;
     timeout_possible_at.clear();
@@ -400,13 +416,31 @@ class Bench {
   // page requests
   int limit() const { return applied_credits == 0 ? SLOTS : std::min(applied_credits, SLOTS); }
 
+  static int key_of(const PageRequest& request) {
+    return request.record ? RECORD_KEY + request.waiter : request.waiter;
+  }
+
   void make_prq(PageRequest& request) {
+    request.record = false;
     while (groups.count(next_waiter)) next_waiter = (next_waiter + 1) % WAITERS;
     request.waiter = next_waiter;
     next_waiter = (next_waiter + 1) % WAITERS;
     request.pasid = 1 + pick(pasids);
     request.vpn = rng() & VPN_MASK;
     request.write = chance(80);
+  }
+
+  // a record's page request: waiter {0, rid}, read and write
+  void make_record_prq(PageRequest& request) {
+    request.record = true;
+    while (groups.count(RECORD_KEY + next_record_waiter)) {
+      next_record_waiter = (next_record_waiter + 1) % RECORD_WAITERS;
+    }
+    request.waiter = next_record_waiter;
+    next_record_waiter = (next_record_waiter + 1) % RECORD_WAITERS;
+    request.pasid = 1 + pick(pasids);
+    request.vpn = rng() & VPN_MASK;
+    request.write = true;
   }
 
   void plan_responses(const Group& group) {
@@ -456,16 +490,19 @@ class Bench {
     expected_drops++;
   }
 
-  void answer(int waiter, bool success) {
-    auto found = groups.find(waiter);
+  void answer(bool record, int waiter, bool success) {
+    auto found = groups.find(record ? RECORD_KEY + waiter : waiter);
     char text[160];
     if (found == groups.end()) {
-      snprintf(text, sizeof text, "page_rsp for waiter %d that has no request", waiter);
+      snprintf(text, sizeof text, "%s for waiter %d that has no request from that source",
+               record ? "record_page_rsp" : "page_rsp", waiter);
       fail(text);
       return;
     }
     Group& group = found->second;
     answers++;
+    if (record) record_answers++;
+    else split_answers++;
     if (success) successes++;
     if (group.no_send) {
       if (success) fail("success with PRG_CREDITS 0");
@@ -574,6 +611,18 @@ class Bench {
     d->page_req_write = prq_current.write;
     d->page_rsp_ready = chance(page_rsp_ready_percent);
 
+    // completion engine side
+    if (!reset && !record_pending && record_prq_rate && chance(record_prq_rate)) {
+      make_record_prq(record_current);
+      record_pending = true;
+    }
+    d->record_page_req_valid = record_pending;
+    d->record_page_req_waiter = unsigned(record_current.waiter);
+    d->record_page_req_pasid = record_current.pasid;
+    d->record_page_req_vpn = record_current.vpn;
+    d->record_page_req_write = record_current.write;
+    d->record_page_rsp_ready = chance(record_rsp_ready_percent);
+
     d->clk = 0;
     d->eval();
 
@@ -584,6 +633,11 @@ class Bench {
     uint32_t cpl_mask = d->ats_invcpl_itags;
     bool advance = d->advance;
     bool prq_take = d->page_req_valid && d->page_req_ready;
+    bool record_take = d->record_page_req_valid && d->record_page_req_ready;
+    bool record_answer_take = d->record_page_rsp_valid && d->record_page_rsp_ready;
+    int record_answer_waiter = int(d->record_page_rsp_waiter);
+    bool record_answer_success = d->record_page_rsp_success;
+    bool both_offered = d->page_req_valid && d->record_page_req_valid;
     bool sent = d->ats_prq_valid && d->ats_prq_ready;
     bool rsp_take = d->ats_prgrsp_valid && d->ats_prgrsp_ready;
     bool answer_take = d->page_rsp_valid && d->page_rsp_ready;
@@ -610,10 +664,17 @@ class Bench {
       if (since_release >= 2 && (!d->ats_inv_ready || !d->ats_prgrsp_ready)) {
         fail("ats_inv_ready or ats_prgrsp_ready low after reset");
       }
-      if (d->page_req_valid && !d->page_req_ready && int(groups.size()) < limit() && cycle > last_release + 3 &&
-          cycle > cfg_changed + 3 && since_release > 3) {
+      if ((d->page_req_valid || d->record_page_req_valid) && !prq_take && !record_take &&
+          int(groups.size()) < limit() && cycle > last_release + 3 && cycle > cfg_changed + 3 && since_release > 3) {
         fail("page_req refused with a credit and a slot free");
       }
+      if (prq_take && record_take) fail("page requests of both sources accepted in one cycle");
+      // a waiting source is passed over at most once
+      if (prq_take && d->record_page_req_valid && ++passed_over[1] > 1) fail("record page request passed over twice");
+      if (record_take && d->page_req_valid && ++passed_over[0] > 1) fail("splitter page request passed over twice");
+      if (prq_take) passed_over[0] = 0;
+      if (record_take) passed_over[1] = 0;
+      if (both_offered && (prq_take || record_take)) contended_takes++;
     }
 
     d->clk = 1;
@@ -672,7 +733,8 @@ class Bench {
         agent_response(agent.front());
         agent.erase(agent.begin());
       }
-      if (answer_take) answer(answer_waiter, answer_success);
+      if (answer_take) answer(false, answer_waiter, answer_success);
+      if (record_answer_take) answer(true, record_answer_waiter, record_answer_success);
       if (sent) {
         if (send_order.empty()) {
           fail("page request sent with none waiting");
@@ -717,19 +779,22 @@ class Bench {
           }
         }
       }
-      if (prq_take) {
+      if (prq_take || record_take) {
+        const PageRequest& taken = record_take ? record_current : prq_current;
         if (int(groups.size()) >= limit()) fail("page_req accepted beyond the credit limit");
         Group group;
+        group.record = taken.record;
         group.serial = next_serial++;
-        group.pasid = prq_current.pasid;
-        group.vpn = prq_current.vpn & VPN_MASK;
-        group.write = prq_current.write;
+        group.pasid = taken.pasid;
+        group.vpn = taken.vpn & VPN_MASK;
+        group.write = taken.write;
         group.no_send = applied_credits == 0;
         if (cycle == cfg_changed || cycle == cfg_changed + 1) boundary_accepts++;
-        groups[prq_current.waiter] = group;
-        if (!group.no_send) send_order.push_back(prq_current.waiter);
+        groups[key_of(taken)] = group;
+        if (!group.no_send) send_order.push_back(key_of(taken));
         max_groups = std::max(max_groups, groups.size());
-        prq_pending = false;
+        if (record_take) record_pending = false;
+        else prq_pending = false;
       }
       if (drop_pulse) drop_pulses++;
       if (timeout_pulse) timeout_pulses++;
@@ -753,7 +818,7 @@ class Bench {
 
   bool quiet() const {
     return !inv_outstanding() && atc_items.empty() && groups.empty() && agent.empty() && !prq_pending &&
-           !timeout_owed();
+           !record_pending && !timeout_owed();
   }
 
   // a group that timed out or may still time out has its deadline ahead
@@ -770,6 +835,7 @@ class Bench {
   void drain(int limit_cycles = 20000) {
     inv_rate = 0;
     prq_rate = 0;
+    record_prq_rate = 0;
     access_rate = 0;
     int waited = 0;
     while (!quiet() && waited < limit_cycles && error.empty()) {
@@ -1218,6 +1284,58 @@ void test_prq_settings(Bench& b) {
   expect(b, b.boundary_accepts > 50, "too few page requests accepted next to a settings change");
 }
 
+// page requests of completion records beside the splitter's: shared credits and slots, turns
+// taken when both wait, every answer on the channel of its source
+void test_prq_record_source(Bench& b) {
+  b.timeout = 400;
+  b.respond_min = 2;
+  b.mix_fail = 10;
+  b.mix_invalid = 5;
+  b.mix_silent = 10;
+  b.mix_late = 5;
+  b.mix_duplicate = 10;
+  b.prq_ready_percent = 60;
+  b.page_rsp_ready_percent = 60;
+  b.record_rsp_ready_percent = 40;
+  b.respond_max = 60;
+  for (int credits : {0, 2, 5, 32}) {
+    b.credits = credits;
+    b.prq_rate = 50;
+    b.record_prq_rate = 50;
+    b.max_groups = 0;
+    b.record_answers = b.split_answers = b.contended_takes = 0;
+    b.reset(4);
+    b.run(15000);
+    b.drain();
+    std::string name = "PRG_CREDITS " + std::to_string(credits) + ": ";
+    expect(b, b.record_answers > 100, name + "too few record page requests answered");
+    expect(b, b.split_answers > 100, name + "too few splitter page requests answered");
+    expect(b, b.contended_takes > 50, name + "too few page requests taken while both sources waited");
+    int limit = credits == 0 ? SLOTS : std::min(credits, SLOTS);
+    if (credits != 0) expect(b, int(b.max_groups) == limit, name + "most groups outstanding " + std::to_string(b.max_groups));
+  }
+
+  // record requests alone fill every slot the credits allow
+  b.credits = 8;
+  b.mix_silent = 100;
+  b.timeout = 0;
+  b.reset(4);
+  b.record_prq_rate = 100;
+  b.run(300);
+  b.record_prq_rate = 0;
+  b.run(100);
+  expect(b, b.groups.size() == 8, "record page requests did not take the eight credits");
+  b.prq_rate = 100;
+  b.run(200);
+  b.prq_rate = 0;
+  expect(b, b.groups.size() == 8 && b.prq_pending, "splitter page request accepted beyond the shared credits");
+  for (auto& [index, key] : b.active_index) {
+    b.agent.push_back({b.cycle + 1 + uint64_t(b.pick(50)), index, b.groups[key].pasid, 0});
+  }
+  b.mix_silent = 0;
+  b.drain(3000);
+}
+
 struct Test {
   const char* name;
   std::function<void(Bench&)> body;
@@ -1250,6 +1368,7 @@ int main(int argc, char** argv) {
       {"whole_space", test_whole_space, 22, nullptr},
       {"prq_round_robin", test_prq_round_robin, 24, nullptr},
       {"prq_settings", test_prq_settings, 25, nullptr},
+      {"prq_record_source", test_prq_record_source, 28, nullptr},
   };
 
   const char* only = getenv("ATS_TEST");

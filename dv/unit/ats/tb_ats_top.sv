@@ -44,6 +44,17 @@ module tb_ats_top
     output logic [PRQ_WAITER_W-1:0] page_rsp_waiter,
     output logic                    page_rsp_success,
 
+    input  logic                    record_page_req_valid,
+    output logic                    record_page_req_ready,
+    input  logic [PRQ_WAITER_W-1:0] record_page_req_waiter,
+    input  logic [     PASID_W-1:0] record_page_req_pasid,
+    input  logic [       VPN_W-1:0] record_page_req_vpn,
+    input  logic                    record_page_req_write,
+    output logic                    record_page_rsp_valid,
+    input  logic                    record_page_rsp_ready,
+    output logic [PRQ_WAITER_W-1:0] record_page_rsp_waiter,
+    output logic                    record_page_rsp_success,
+
     output logic               ats_prq_valid,
     input  logic               ats_prq_ready,
     output logic [  PRG_W-1:0] ats_prq_prg_index,
@@ -67,6 +78,8 @@ module tb_ats_top
   vgd_stats_if stats ();
   vgd_stream_if #(.T(page_req_t)) page_req ();
   vgd_stream_if #(.T(page_rsp_t)) page_rsp ();
+  vgd_stream_if #(.T(page_req_t)) record_page_req ();
+  vgd_stream_if #(.T(page_rsp_t)) record_page_rsp ();
   ats_inv_t ats_inv;
   ats_prq_t ats_prq;
   ats_prgrsp_t ats_prgrsp;
@@ -105,6 +118,17 @@ module tb_ats_top
   assign page_rsp_success = page_rsp.data.success;
   assign page_rsp.ready = page_rsp_ready;
 
+  assign record_page_req.valid = record_page_req_valid;
+  assign record_page_req.data.waiter = record_page_req_waiter;
+  assign record_page_req.data.pasid = record_page_req_pasid;
+  assign record_page_req.data.vpn = record_page_req_vpn;
+  assign record_page_req.data.write = record_page_req_write;
+  assign record_page_req_ready = record_page_req.ready;
+  assign record_page_rsp_valid = record_page_rsp.valid;
+  assign record_page_rsp_waiter = record_page_rsp.data.waiter;
+  assign record_page_rsp_success = record_page_rsp.data.success;
+  assign record_page_rsp.ready = record_page_rsp_ready;
+
   assign ats_prq_prg_index = ats_prq.prg_index;
   assign ats_prq_pasid = ats_prq.pasid;
   assign ats_prq_vpn = ats_prq.vpn;
@@ -125,6 +149,8 @@ module tb_ats_top
       .inv(inv),
       .page_req(page_req),
       .page_rsp(page_rsp),
+      .record_page_req(record_page_req),
+      .record_page_rsp(record_page_rsp),
       .stats(stats),
       .ats_inv_valid(ats_inv_valid),
       .ats_inv_ready(ats_inv_ready),
