@@ -14,6 +14,8 @@ module vgd_cpl
     vgd_stream_if.source    tag_free,
     vgd_stream_if.source    unpin,
     vgd_xlate_if.client     record,
+    vgd_stream_if.source    record_page_req,
+    vgd_stream_if.sink      record_page_rsp,
     vgd_stream_if.source    release_record,
     vgd_stream_if.source    sq_head,
     vgd_stream_if.source    admin_cqe,
@@ -140,6 +142,7 @@ module vgd_cpl
   logic release_rid_valid;
   logic unexpected_answer;
   logic unexpected_response;
+  logic unexpected_page_response;
 
   always_comb begin
     for (int d = 0; d < NUM_DRIVES; d++) begin
@@ -351,6 +354,7 @@ module vgd_cpl
   vgd_cpl_record u_record (
       .clk(clk),
       .rst_n(unit_rst_n),
+      .running(running),
       .hbm_base(cfg.hbm_base),
       .hbm_limit(cfg.hbm_limit),
       .ring_irq_enable(ring_irq_enable),
@@ -379,6 +383,8 @@ module vgd_cpl
       .xlate(record.req),
       .answer_valid(record.rsp_valid),
       .answer(record.rsp),
+      .page_req(record_page_req),
+      .page_rsp(record_page_rsp),
       .mem_aw_valid(mem_aw_valid),
       .mem_aw_ready(mem_wr.aw_ready),
       .mem_aw_id(mem_wr.aw_id),
@@ -417,6 +423,7 @@ module vgd_cpl
       .release_rid(release_rid.data),
       .unexpected_answer(unexpected_answer),
       .unexpected_response(unexpected_response),
+      .unexpected_page_response(unexpected_page_response),
       .busy(record_busy)
   );
 
@@ -424,7 +431,7 @@ module vgd_cpl
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_flags;
   assign unused_flags = ^{table_underflow, table_overflow, unexpected_answer, unexpected_response,
-                          replay_overflow};
+                          unexpected_page_response, replay_overflow};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // single-beat writes, the word repeated in every lane and picked by the strobes
@@ -466,7 +473,7 @@ module vgd_cpl
       admin_cqe.valid || irq.valid || release_rid.valid || halt.valid || mem_wr.aw_valid ||
       mem_wr.w_valid || mem_wr.b_valid || up_wr.aw_valid || up_wr.w_valid || up_wr.b_valid ||
       stats.stale_cqe || stats.duplicate_cqe || replay.valid || replay_end.valid || recovery.valid ||
-      cqe_seen.valid || abort_cqe.valid;
+      cqe_seen.valid || abort_cqe.valid || record_page_req.valid || record_page_rsp.valid;
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin

@@ -1,6 +1,8 @@
 module vgd_cpl_checker
   import vgd_pkg::*;
-(
+#(
+    localparam int unsigned RECORDS = 1 << MISS_ID_W
+) (
     input logic clk,
     input logic rst_n,
 
@@ -34,6 +36,10 @@ module vgd_cpl_checker
     input logic                       xlate_valid,
     input logic                       xlate_ready,
     input xlate_req_t                 xlate_data,
+    input logic                       page_req_valid,
+    input logic                       page_req_ready,
+    input page_req_t                  page_req_data,
+    input logic                       page_rsp_ready,
     input logic                       replay_valid,
     input logic                       replay_ready,
     input replay_t                    replay_data,
@@ -43,6 +49,9 @@ module vgd_cpl_checker
     input logic                       abort_cqe_valid,
     input logic                       abort_cqe_ready,
     input admin_cqe_t                 abort_cqe_data,
+
+    input logic [RECORDS-1:0]            page_wait_slots,
+    input logic [RECORDS-1:0][RID_W-1:0] slot_rid,
 
     input logic                   mem_aw_valid,
     input logic                   mem_aw_ready,
@@ -74,6 +83,7 @@ module vgd_cpl_checker
     input logic table_overflow,
     input logic unexpected_answer,
     input logic unexpected_response,
+    input logic unexpected_page_response,
     input logic replay_overflow,
 
     input logic update_valid,
@@ -146,6 +156,10 @@ module vgd_cpl_checker
       xlate_data
   ));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      page_req_valid && !page_req_ready |=> page_req_valid && $stable(
+      page_req_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       replay_valid && !replay_ready |=> replay_valid && $stable(
       replay_data
   ));
@@ -180,6 +194,27 @@ module vgd_cpl_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !table_overflow);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !unexpected_answer);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !unexpected_response);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !unexpected_page_response);
+
+  // a record page request asks for read and write under the RID of a waiting slot
+  logic [RECORDS-1:0] page_req_owner;
+
+  always_comb begin
+    for (int i = 0; i < RECORDS; i++) begin
+      page_req_owner[i] = page_wait_slots[i] && ({1'b0, slot_rid[i]} == page_req_data.waiter);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      page_req_valid |-> page_req_data.write && $onehot(
+      page_req_owner
+  ));
+
+  record_page_req_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) page_req_valid && page_req_ready);
+
+  fresh_record_xlate_c :
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) xlate_valid && xlate_ready && xlate_data.fresh);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !replay_overflow);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) release_rid_valid |-> !halt_valid && !irq_valid);
 
@@ -221,7 +256,7 @@ module vgd_cpl_checker
   assert property (@(posedge clk) in_reset |-> !(fence_arm_valid || tag_free_valid || unpin_valid
       || sq_head_valid || admin_cqe_valid || release_record_valid || irq_valid || halt_valid
       || release_rid_valid || xlate_valid || mem_aw_valid || mem_w_valid || up_aw_valid || up_w_valid
-      || replay_valid || cqe_seen_valid || abort_cqe_valid));
+      || replay_valid || cqe_seen_valid || abort_cqe_valid || page_req_valid));
   assert property (@(posedge clk) in_reset |-> !(open_ready || cut_ready || cqe_ready || fence_done_ready
-      || replay_end_ready || recovery_ready));
+      || replay_end_ready || recovery_ready || page_rsp_ready));
 endmodule

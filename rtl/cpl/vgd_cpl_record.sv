@@ -7,6 +7,7 @@ module vgd_cpl_record
 ) (
     input logic clk,
     input logic rst_n,
+    input logic running,
 
     input logic [         63:12]       hbm_base,
     input logic [         63:12]       hbm_limit,
@@ -39,6 +40,9 @@ module vgd_cpl_record
     output xlate_req_t xlate,
     input  logic       answer_valid,
     input  xlate_rsp_t answer,
+
+    vgd_stream_if.source page_req,
+    vgd_stream_if.sink   page_rsp,
 
     output logic                   mem_aw_valid,
     input  logic                   mem_aw_ready,
@@ -81,21 +85,26 @@ module vgd_cpl_record
 
     output logic unexpected_answer,
     output logic unexpected_response,
+    output logic unexpected_page_response,
 
     output logic busy
 );
   localparam int unsigned RECORDS = 1 << MISS_ID_W;
   localparam int unsigned LOW_W = 17;
+  localparam int unsigned HIGH_W = 43;
   localparam logic [SIZE_W-1:0] SIZE_BEAT = SIZE_W'(BEAT_SHIFT);
   localparam logic [SIZE_W-1:0] SIZE_WORD = SIZE_W'(2);
 
-  typedef enum logic [2:0] {
-    SLOT_FREE       = 3'd0,
-    SLOT_XLATE      = 3'd1,
-    SLOT_TRANSLATED = 3'd2,
-    SLOT_WRITE      = 3'd3,
-    SLOT_WRITTEN    = 3'd4,
-    SLOT_RESERVED   = 3'd5
+  typedef enum logic [3:0] {
+    SLOT_FREE       = 4'd0,
+    SLOT_XLATE      = 4'd1,
+    SLOT_TRANSLATED = 4'd2,
+    SLOT_WRITE      = 4'd3,
+    SLOT_WRITTEN    = 4'd4,
+    SLOT_RESERVED   = 4'd5,
+    SLOT_PAGE       = 4'd6,
+    SLOT_PAGE_WAIT  = 4'd7,
+    SLOT_REFRESH    = 4'd8
   } slot_state_e;
 
   typedef struct packed {
@@ -115,6 +124,11 @@ module vgd_cpl_record
     logic [EPOCH_W-1:0] epoch;
   } answer_t;
 
+  typedef struct packed {
+    logic [PASID_W-1:0] pasid;
+    logic [HIGH_W-1:0]  va_high;
+  } address_t;
+
   typedef enum logic [1:0] {
     RETIRE_DROP    = 2'd0,
     RETIRE_FAULT   = 2'd1,
@@ -124,6 +138,7 @@ module vgd_cpl_record
   slot_state_e state[RECORDS];
   context_t context_table[RECORDS];
   answer_t answer_table[RECORDS];
+  address_t address_table[RECORDS];
   logic [RECORDS-1:0] okay;
 
   logic [RECORDS-1:0] free_slots;
@@ -138,6 +153,24 @@ module vgd_cpl_record
   logic reserved_valid;
   logic [MISS_ID_W-1:0] reserved_id;
   logic allocate;
+
+  logic [RECORDS-1:0] page_slots;
+  logic [RECORDS-1:0] page_wait_slots;
+  logic [RECORDS-1:0] refresh_slots;
+  logic [RECORDS-1:0][RID_W-1:0] slot_rid;
+  logic page_pick;
+  logic [MISS_ID_W-1:0] page_pick_id;
+  logic [MISS_ID_W-1:0] page_send_id;
+  logic [RECORDS-1:0] page_answered;
+  logic page_success;
+  logic page_busy;
+  logic [RECORDS-1:0] refresh_grant;
+  logic refresh_any;
+  logic [MISS_ID_W-1:0] refresh_pick_id;
+  logic refresh_take;
+  logic refresh_valid;
+  logic [MISS_ID_W-1:0] refresh_id;
+  logic refresh_load;
 
   logic pick_valid;
   logic [MISS_ID_W-1:0] pick_id;
@@ -200,6 +233,10 @@ module vgd_cpl_record
       free_slots[i] = (state[i] == SLOT_FREE);
       translated_slots[i] = (state[i] == SLOT_TRANSLATED);
       written_slots[i] = (state[i] == SLOT_WRITTEN);
+      page_slots[i] = (state[i] == SLOT_PAGE);
+      page_wait_slots[i] = (state[i] == SLOT_PAGE_WAIT);
+      refresh_slots[i] = (state[i] == SLOT_REFRESH);
+      slot_rid[i] = context_table[i].rid;
     end
   end
 
@@ -218,7 +255,8 @@ module vgd_cpl_record
 
   // a free slot is reserved a cycle ahead, so that the arbiter does not feed the slot writes
   assign reserve = free_any && !reserved_valid;
-  assign allocate = finish_valid && !finish_drop && reserved_valid && (!xlate_valid || xlate_ready);
+  assign allocate = finish_valid && !finish_drop && reserved_valid && (!xlate_valid || xlate_ready)
+      && !refresh_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -238,7 +276,7 @@ module vgd_cpl_record
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       xlate_valid <= 1'b0;
-    end else if (allocate) begin
+    end else if (allocate || refresh_load) begin
       xlate_valid <= 1'b1;
     end else if (xlate_ready) begin
       xlate_valid <= 1'b0;
@@ -263,6 +301,16 @@ module vgd_cpl_record
           irq: finish_irq,
           va_low: finish_cpl_va[20:4]
       };
+      address_table[reserved_id] <= '{pasid: finish_pasid, va_high: finish_cpl_va[63:21]};
+    end else if (refresh_load) begin
+      xlate <= '{
+          id: refresh_id,
+          pasid: address_table[refresh_id].pasid,
+          vpn: {address_table[refresh_id].va_high, context_table[refresh_id].va_low[LOW_W-1-:9]},
+          need_write: 1'b1,
+          pin: 1'b0,
+          fresh: 1'b1
+      };
     end
     if (answer_valid && state[answer.id] == SLOT_XLATE)
       answer_table[answer.id] <= '{
@@ -278,6 +326,57 @@ module vgd_cpl_record
   )) | (VPN_W'(context_table[answer.id].va_low[LOW_W-1-:9]) & ~page_mask(
       answer.page_size
   ));
+
+  // page requests for records whose page is not present
+  vgd_cpl_page u_page (
+      .clk(clk),
+      .rst_n(rst_n),
+      .running(running),
+      .request_slots(page_slots),
+      .waiting_slots(page_wait_slots),
+      .slot_rid(slot_rid),
+      .pick(page_pick),
+      .pick_id(page_pick_id),
+      .send_id(page_send_id),
+      .send_pasid(address_table[page_send_id].pasid),
+      .send_vpn({address_table[page_send_id].va_high, context_table[page_send_id].va_low[LOW_W-1-:9]}),
+      .answered(page_answered),
+      .answer_success(page_success),
+      .unexpected_response(unexpected_page_response),
+      .busy(page_busy),
+      .page_req(page_req),
+      .page_rsp(page_rsp)
+  );
+
+  // a successful page response asks for the translation again, ahead of new records
+  vgd_rr_arbiter #(
+      .WIDTH(RECORDS)
+  ) u_refresh (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(refresh_slots),
+      .advance(refresh_take),
+      .grant(refresh_grant),
+      .grant_index(refresh_pick_id),
+      .grant_valid(refresh_any)
+  );
+
+  assign refresh_take = refresh_any && !refresh_valid;
+  assign refresh_load = refresh_valid && (!xlate_valid || xlate_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refresh_valid <= 1'b0;
+    end else if (refresh_take) begin
+      refresh_valid <= 1'b1;
+    end else if (refresh_load) begin
+      refresh_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refresh_take) refresh_id <= refresh_pick_id;
+  end
 
   // translated slots, one at a time into the write stage
   vgd_rr_arbiter #(
@@ -466,7 +565,13 @@ module vgd_cpl_record
     end else begin
       if (reserve) state[free_id] <= SLOT_RESERVED;
       if (allocate) state[reserved_id] <= SLOT_XLATE;
-      if (answer_valid && state[answer.id] == SLOT_XLATE) state[answer.id] <= SLOT_TRANSLATED;
+      if (answer_valid && state[answer.id] == SLOT_XLATE)
+        state[answer.id] <= (answer.result == XLATE_NOT_PRESENT) ? SLOT_PAGE : SLOT_TRANSLATED;
+      if (page_pick) state[page_pick_id] <= SLOT_PAGE_WAIT;
+      for (int i = 0; i < RECORDS; i++) begin
+        if (page_answered[i]) state[i] <= page_success ? SLOT_REFRESH : SLOT_TRANSLATED;
+      end
+      if (refresh_take) state[refresh_pick_id] <= SLOT_XLATE;
       if (pick_take) state[pick_id] <= SLOT_WRITE;
       if (write_take && !write_hit) state[write_id] <= SLOT_FREE;
       if (mem_b_valid) begin
@@ -568,13 +673,14 @@ module vgd_cpl_record
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{free_grant, pick_grant, written_grant, doorbell_grant, retire_grant, answer.slot,
-                         finish_cpl_va[11:4], mem_b_id, up_b_id, picked_answer.epoch, write_context.irq};
+  assign unused_bits = ^{free_grant, pick_grant, written_grant, doorbell_grant, retire_grant, refresh_grant,
+                         answer.slot, finish_cpl_va[11:4], mem_b_id, up_b_id, picked_answer.epoch,
+                         write_context.irq};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // the slot reserved ahead of the next finish is not work
   always_comb begin
-    busy = picked_valid || write_valid || written_valid;
+    busy = picked_valid || write_valid || written_valid || refresh_valid || page_busy;
     for (int i = 0; i < RECORDS; i++) busy = busy || (state[i] != SLOT_FREE && state[i] != SLOT_RESERVED);
   end
 endmodule

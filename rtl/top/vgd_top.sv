@@ -215,6 +215,8 @@ module vgd_top
   vgd_inv_if inv ();
   vgd_stream_if #(.T(page_req_t)) page_req ();
   vgd_stream_if #(.T(page_rsp_t)) page_rsp ();
+  vgd_stream_if #(.T(page_req_t)) record_page_req ();
+  vgd_stream_if #(.T(page_rsp_t)) record_page_rsp ();
   vgd_stream_if #(.T(replay_t)) replay ();
   vgd_stream_if #(.T(replay_end_t)) replay_end ();
   vgd_stream_if #(.T(recovery_event_t)) recovery ();
@@ -613,6 +615,8 @@ module vgd_top
       .inv(inv),
       .page_req(page_req),
       .page_rsp(page_rsp),
+      .record_page_req(record_page_req),
+      .record_page_rsp(record_page_rsp),
       .stats(stats),
       .ats_inv_valid(ats_inv_valid),
       .ats_inv_ready(unit_ats_inv_ready),
@@ -713,6 +717,8 @@ module vgd_top
       .tag_free(tag_free),
       .unpin(unpin_cpl),
       .record(record_xlate),
+      .record_page_req(record_page_req),
+      .record_page_rsp(record_page_rsp),
       .release_record(release_record),
       .sq_head(sq_head),
       .admin_cqe(admin_cqe),

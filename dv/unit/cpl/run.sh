@@ -24,6 +24,7 @@ files=(
   "$rtl/cpl/vgd_cpl_tag.sv"
   "$rtl/cpl/vgd_cpl_req.sv"
   "$rtl/cpl/vgd_cpl_replay.sv"
+  "$rtl/cpl/vgd_cpl_page.sv"
   "$rtl/cpl/vgd_cpl_record.sv"
   "$rtl/cpl/vgd_cpl.sv"
   "$rtl/cpl/vgd_cpl_checker.sv"

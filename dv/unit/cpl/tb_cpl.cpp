@@ -88,6 +88,7 @@ struct Request {
   bool opened = false;
   std::vector<Failure> failures;
   bool xlate_sent = false, answered = false, hit = false;
+  bool page_wanted = false, page_sent = false, fresh_expected = false;
   unsigned epoch = 0;
   uint64_t pa = 0;
   bool record_seen = false, b_seen = false, b_ok = false;
@@ -184,6 +185,7 @@ struct Options {
   unsigned ready_percent = 70;
   unsigned immediate_percent = 10, fault_percent = 5, halt_percent = 3, list_end_percent = 0;
   unsigned xlate_fault_percent = 6, b_error_percent = 5, replay_percent = 4;
+  unsigned page_success_percent = 70, page_latency = 80;
   unsigned admin_percent = 2;
   unsigned resets = 0;
   bool reenable = false;
@@ -261,6 +263,13 @@ class Bench {
   uint64_t events_ignored = 0, abort_cqes = 0, consumed_in_stall = 0, races = 0;
   std::map<unsigned, unsigned> xlate_out;  // id -> rid
   std::vector<Answer> answers;
+  struct PageAnswer {
+    uint64_t cycle;
+    unsigned rid;
+    bool success;
+  };
+  std::vector<PageAnswer> page_answers;
+  uint64_t page_requests = 0, page_successes = 0, page_failures = 0;
   std::vector<unsigned> epoch_count = std::vector<unsigned>(4);
   Write mem, up;
   std::map<unsigned, std::pair<bool, unsigned>> doorbell_ids;  // not used for matching
@@ -339,6 +348,7 @@ class Bench {
     unpin_expect.clear();
     xlate_out.clear();
     answers.clear();
+    page_answers.clear();
     std::fill(epoch_count.begin(), epoch_count.end(), 0);
     std::fill(rr_unclaimed.begin(), rr_unclaimed.end(), 0);
     std::fill(irq_unclaimed.begin(), irq_unclaimed.end(), 0);
@@ -982,6 +992,17 @@ class Bench {
         break;
       }
     }
+    // drawn only with a page request offered, so runs without one keep their random sequence
+    t.page_req_ready = t.page_req_valid ? rng.chance(rp) : 1;
+    t.page_rsp_valid = 0;
+    for (const PageAnswer& a : page_answers) {
+      if (a.cycle <= cycle) {
+        t.page_rsp_valid = 1;
+        t.page_rsp_waiter = a.rid;
+        t.page_rsp_success = a.success;
+        break;
+      }
+    }
     t.mem_b_valid = 0;
     if (!mem.b.empty() && std::get<0>(mem.b.front()) <= cycle) {
       t.mem_b_valid = 1;
@@ -1003,7 +1024,7 @@ class Bench {
           t.tag_free_valid || t.unpin_valid || t.xreq_valid || t.release_record_valid || t.sq_head_valid ||
           t.admin_cqe_valid || t.irq_valid || t.release_rid_valid || t.halt_valid || t.mem_aw_valid ||
           t.mem_w_valid || t.up_aw_valid || t.up_w_valid || t.replay_valid || t.end_ready || t.recovery_ready ||
-          t.seen_valid || t.abort_cqe_valid) {
+          t.seen_valid || t.abort_cqe_valid || t.page_req_valid || t.page_rsp_ready) {
         fail("valid or ready high in reset");
       }
     }
@@ -1171,6 +1192,11 @@ class Bench {
         }
         if (r.kind == Kind::Halt) fail("translation for a dropped request");
         if (!t.xreq_need_write || t.xreq_pin) fail("record translation flags wrong");
+        if (t.xreq_fresh != r.fresh_expected) {
+          fail(r.fresh_expected ? "record translation after a page response without fresh"
+                                : "fresh record translation without a page response");
+        }
+        r.fresh_expected = false;
         r.xlate_sent = true;
         xlate_out[t.xreq_id] = r.rid;
         Answer a{};
@@ -1191,15 +1217,58 @@ class Bench {
           answers.erase(answers.begin() + i);
           Request& r = live[xlate_out[a.id]];
           xlate_out.erase(a.id);
+          r.epoch = a.epoch;
+          if (a.result == kNotPresent) {
+            r.page_wanted = true;
+            break;
+          }
           r.answered = true;
           r.hit = a.result == kHit;
-          r.epoch = a.epoch;
           if (r.hit) {
             uint64_t page = (a.ppn & page_mask(a.page_size)) | ((r.cpl_va >> 12) & ~page_mask(a.page_size));
             r.pa = (page << 12) | (r.cpl_va & 0xfff);
             epoch_count[a.epoch]++;
           } else {
             r.halt_expected = kHaltRecordFault;
+          }
+          break;
+        }
+      }
+    }
+
+    // page requests of records whose page was not present
+    if (t.page_req_valid && t.page_req_ready) {
+      unsigned rid = t.page_req_waiter & 0x3ff;
+      auto it = live.find(rid);
+      if ((t.page_req_waiter >> 10) != 0 || it == live.end()) {
+        fail("page request for waiter " + std::to_string(t.page_req_waiter) + " with no open request");
+      } else {
+        Request& r = it->second;
+        if (!r.page_wanted || r.page_sent) fail("page request for rid " + std::to_string(rid) + " that needs none");
+        if (t.page_req_vpn != (r.cpl_va >> 12) || t.page_req_pasid != r.pasid || !t.page_req_write) {
+          fail("page request fields differ from the record address of rid " + std::to_string(rid));
+        }
+        r.page_sent = true;
+        page_requests++;
+        page_answers.push_back({cycle + 1 + rng.below(o.page_latency), rid, rng.chance(o.page_success_percent)});
+      }
+    }
+    if (t.page_rsp_valid && t.page_rsp_ready) {
+      for (size_t i = 0; i < page_answers.size(); i++) {
+        if (page_answers[i].cycle <= cycle) {
+          PageAnswer a = page_answers[i];
+          page_answers.erase(page_answers.begin() + i);
+          Request& r = live[a.rid];
+          r.page_wanted = r.page_sent = false;
+          if (a.success) {
+            r.xlate_sent = false;
+            r.fresh_expected = true;
+            page_successes++;
+          } else {
+            r.answered = true;
+            r.hit = false;
+            r.halt_expected = kHaltRecordFault;
+            page_failures++;
           }
           break;
         }
@@ -1521,6 +1590,28 @@ class Directed {
   std::deque<std::pair<unsigned, bool>> b_owed;  // id, upstream
   bool xrsp_owed = false;
   unsigned xrsp_id = 0, io_slot = 0;
+  // record translations: results to give in turn (a hit once empty), and what was asked
+  std::deque<unsigned> results;
+  uint64_t hit_ppn = kHbmBase + 5;
+  unsigned xrsp_result = kHit;
+  struct Lookup {
+    uint64_t vpn;
+    bool fresh;
+  };
+  std::vector<Lookup> lookups;
+  struct PageRequest {
+    uint64_t cycle;
+    unsigned waiter, pasid;
+    uint64_t vpn;
+    bool write;
+  };
+  std::vector<PageRequest> page_requests;
+  std::map<unsigned, uint64_t> addresses;            // cpl_tag -> record address
+  std::vector<std::pair<unsigned, unsigned>> halts;  // ring, cause
+  std::vector<std::pair<uint64_t, unsigned>> releases;  // cycle, rid
+  bool page_answer = false, page_success = false;
+  unsigned page_waiter = 0;
+  bool idle_seen = false;
 
   void fail(const std::string& text) {
     if (error.empty()) error = "cycle " + std::to_string(cycle) + ": " + text;
@@ -1534,6 +1625,8 @@ class Directed {
     t.sq_head_ready = t.admin_cqe_ready = t.abort_cqe_ready = t.irq_ready = t.release_rid_ready = 1;
     t.halt_ready = t.mem_aw_ready = t.mem_w_ready = t.up_aw_ready = t.up_w_ready = 1;
     t.replay_ready = t.seen_ready = 1;
+    t.page_req_ready = 1;
+    t.page_rsp_valid = 0;
   }
 
   void start(unsigned replay_limit) {
@@ -1561,11 +1654,17 @@ class Directed {
   // one clock; the inputs set before the call are seen at this edge
   void step() {
     auto& t = *top;
+    if (page_answer) {
+      t.page_rsp_valid = 1;
+      t.page_rsp_waiter = page_waiter;
+      t.page_rsp_success = page_success;
+      page_answer = false;
+    }
     if (xrsp_owed) {
       t.xrsp_valid = 1;
       t.xrsp_id = xrsp_id;
-      t.xrsp_result = kHit;
-      t.xrsp_ppn = kHbmBase + 5;
+      t.xrsp_result = xrsp_result;
+      t.xrsp_ppn = hit_ppn;
       t.xrsp_page_size = 0;
       t.xrsp_epoch = 0;
       xrsp_owed = false;
@@ -1592,7 +1691,22 @@ class Directed {
     if (t.xreq_valid) {
       xrsp_owed = true;
       xrsp_id = t.xreq_id;
+      xrsp_result = kHit;
+      if (!results.empty()) {
+        xrsp_result = results.front();
+        results.pop_front();
+      }
+      lookups.push_back({t.xreq_vpn, static_cast<bool>(t.xreq_fresh)});
     }
+    if (t.page_rsp_valid && !t.page_rsp_ready) fail("record page response not taken");
+    if (t.page_req_valid && t.page_req_ready) {
+      page_requests.push_back({cycle, t.page_req_waiter, t.page_req_pasid, t.page_req_vpn,
+                               static_cast<bool>(t.page_req_write)});
+    }
+    if (t.halt_valid) halts.push_back({t.halt_ring, t.halt_cause});
+    if (t.release_rid_valid) releases.push_back({cycle, t.release_rid_rid});
+    if (t.idle) idle_seen = true;
+    if (t.mem_aw_valid) addresses[t.mem_w_data[0] & 0xffff] = t.mem_aw_addr;
     if (t.mem_aw_valid) b_owed.push_back({t.mem_aw_id, false});
     if (t.up_aw_valid) b_owed.push_back({t.up_aw_id, true});
     if (t.mem_w_valid) {
@@ -1869,6 +1983,110 @@ std::string run_list_end() {
 
 }  // namespace
 
+// a record whose page is not present when it is translated: a page request for it, then a fresh
+// translation and the record at the new page, or RECORD_FAULT when the response fails
+std::string run_record_page() {
+  Directed d;
+  d.start(0);
+  const uint64_t new_ppn = kHbmBase + 9;
+  auto cpl_va = [](unsigned rid) { return 0x7f0000000ULL << 12 | (rid << 4); };
+  auto released = [&](unsigned rid) {
+    for (auto& [when, r] : d.releases) {
+      if (r == rid) return true;
+    }
+    return false;
+  };
+  auto wait_page = [&](size_t count) {
+    for (int i = 0; i < 200 && d.page_requests.size() < count; i++) d.step();
+    if (d.page_requests.size() < count) {
+      d.fail("no page request for the record (" + std::to_string(d.halts.size()) + " halts)");
+      return;
+    }
+    const auto& request = d.page_requests.back();
+    if ((request.waiter >> 10) != 0 || request.pasid != 7 || !request.write) {
+      d.fail("page request fields wrong");
+    }
+  };
+  auto answer = [&](unsigned rid, bool success) {
+    d.page_answer = true;
+    d.page_waiter = rid;
+    d.page_success = success;
+    d.step();
+  };
+
+  // the page comes in, and another record is written while the first one waits
+  d.hit_ppn = new_ppn;
+  d.results = {kNotPresent};
+  d.open_request(5);
+  d.end_cut(5, kStatusSuccess, 0);
+  wait_page(1);
+  if (!d.error.empty()) return d.error;
+  if (d.page_requests[0].waiter != 5 || d.page_requests[0].vpn != (cpl_va(5) >> 12)) {
+    d.fail("page request not for the record page of rid 5");
+  }
+  d.idle_seen = false;
+  d.open_request(6);
+  d.end_cut(6, kStatusSuccess, 0);
+  d.run(80);
+  if (!d.records.count(6) || !released(6)) d.fail("record of rid 6 held back behind a page request");
+  if (d.records.count(5) || released(5) || !d.halts.empty()) d.fail("record of rid 5 ended before its page response");
+  if (d.idle_seen) d.fail("unit idle while a record waits for its page response");
+  size_t before = d.lookups.size();
+  answer(5, true);
+  d.run(80);
+  if (d.lookups.size() != before + 1 || !d.lookups.back().fresh || d.lookups.back().vpn != (cpl_va(5) >> 12)) {
+    d.fail("no fresh translation of the record page after a successful page response");
+  }
+  if (!d.records.count(5) || d.records[5] != kStatusSuccess) d.fail("record of rid 5 not written after its page came in");
+  if (d.addresses[5] != ((new_ppn << 12) | (cpl_va(5) & 0xfff))) d.fail("record of rid 5 not at its new page");
+  if (!released(5) || !d.halts.empty()) d.fail("rid 5 not released, or a halt");
+
+  // a failed response ends the record with RECORD_FAULT
+  d.results = {kNotPresent};
+  d.open_request(7);
+  d.end_cut(7, kStatusSuccess, 0);
+  wait_page(2);
+  if (!d.error.empty()) return d.error;
+  d.run(40);
+  if (!d.halts.empty() || released(7)) d.fail("rid 7 ended before its page response");
+  before = d.lookups.size();
+  answer(7, false);
+  d.run(80);
+  if (d.halts.size() != 1 || d.halts[0].second != kHaltRecordFault || d.records.count(7) || !released(7)) {
+    d.fail("failed page response did not end rid 7 with RECORD_FAULT and no record");
+  }
+  if (d.lookups.size() != before) d.fail("translation after a failed page response");
+
+  // the page is still not present after the first response, so a second request follows
+  d.results = {kNotPresent, kNotPresent};
+  d.open_request(8);
+  d.end_cut(8, kStatusSuccess, 0);
+  wait_page(3);
+  answer(8, true);
+  wait_page(4);
+  if (!d.error.empty()) return d.error;
+  if (!d.lookups.back().fresh) d.fail("second translation of rid 8 not fresh");
+  answer(8, true);
+  d.run(80);
+  if (!d.records.count(8) || d.addresses[8] != ((new_ppn << 12) | (cpl_va(8) & 0xfff)) || d.halts.size() != 1) {
+    d.fail("record of rid 8 not written after its second page request");
+  }
+
+  // an error completion still faults at once
+  d.results = {kFault};
+  size_t pages = d.page_requests.size();
+  d.open_request(9);
+  d.end_cut(9, kStatusSuccess, 0);
+  d.run(80);
+  if (d.halts.size() != 2 || d.halts[1].second != kHaltRecordFault || d.records.count(9) || !released(9)) {
+    d.fail("translation fault of rid 9 did not end with RECORD_FAULT");
+  }
+  if (d.page_requests.size() != pages) d.fail("page request after a translation fault");
+  d.run(40);
+  if (!d.idle_seen) d.fail("unit never idle at the end");
+  return d.error;
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   struct Entry {
@@ -2065,6 +2283,20 @@ int main(int argc, char** argv) {
                        if (missing.empty()) missing = need(count(kStatusSglError) > 0, "list end SGL_ERROR");
                        if (missing.empty()) missing = need(count(kStatusDriveError) > 0, "list end beaten by a drive error");
                        if (missing.empty()) missing = need(b.list_end_alone > 0, "list end alone, SUCCESS");
+                       return missing;
+                     });
+                   }});
+  tests.push_back({"record_page_directed", run_record_page});
+  tests.push_back({"record_page_random", [] {
+                     Options o;
+                     o.seed = 32;
+                     o.requests = 1000;
+                     o.xlate_fault_percent = 50;
+                     o.page_success_percent = 75;
+                     o.page_latency = 300;
+                     return run_counted(o, 300, [](const Bench& b) {
+                       std::string missing = need(b.page_successes > 100, "successful record page responses");
+                       if (missing.empty()) missing = need(b.page_failures > 30, "failed record page responses");
                        return missing;
                      });
                    }});

@@ -69,12 +69,24 @@ module tb_cpl_top
     output logic [    VPN_W-1:0] xreq_vpn,
     output logic                 xreq_need_write,
     output logic                 xreq_pin,
+    output logic                 xreq_fresh,
     input  logic                 xrsp_valid,
     input  logic [MISS_ID_W-1:0] xrsp_id,
     input  logic [          1:0] xrsp_result,
     input  logic [    VPN_W-1:0] xrsp_ppn,
     input  logic [          1:0] xrsp_page_size,
     input  logic [  EPOCH_W-1:0] xrsp_epoch,
+
+    output logic                    page_req_valid,
+    input  logic                    page_req_ready,
+    output logic [PRQ_WAITER_W-1:0] page_req_waiter,
+    output logic [     PASID_W-1:0] page_req_pasid,
+    output logic [       VPN_W-1:0] page_req_vpn,
+    output logic                    page_req_write,
+    input  logic                    page_rsp_valid,
+    output logic                    page_rsp_ready,
+    input  logic [PRQ_WAITER_W-1:0] page_rsp_waiter,
+    input  logic                    page_rsp_success,
 
     output logic                release_record_valid,
     input  logic                release_record_ready,
@@ -156,7 +168,8 @@ module tb_cpl_top
     output logic stale_cqe,
     output logic duplicate_cqe,
 
-    output logic probe_abort_meets
+    output logic probe_abort_meets,
+    output logic idle
 );
   vgd_cfg_if cfg ();
   vgd_stream_if #(.T(request_open_t)) open ();
@@ -168,6 +181,8 @@ module tb_cpl_top
   vgd_stream_if #(.T(logic [TAG_W-1:0])) tag_free ();
   vgd_stream_if #(.T(logic [SLOT_W-1:0])) unpin ();
   vgd_xlate_if record ();
+  vgd_stream_if #(.T(page_req_t)) record_page_req ();
+  vgd_stream_if #(.T(page_rsp_t)) record_page_rsp ();
   vgd_stream_if #(.T(logic [EPOCH_W-1:0])) release_record ();
   vgd_stream_if #(.T(sq_head_t)) sq_head ();
   vgd_stream_if #(.T(admin_cqe_t)) admin_cqe ();
@@ -287,6 +302,7 @@ module tb_cpl_top
   assign xreq_vpn = record.req.vpn;
   assign xreq_need_write = record.req.need_write;
   assign xreq_pin = record.req.pin;
+  assign xreq_fresh = record.req.fresh;
   assign record.rsp_valid = xrsp_valid;
   assign record.rsp = '{
           id: xrsp_id,
@@ -296,6 +312,17 @@ module tb_cpl_top
           slot: '0,
           epoch: xrsp_epoch
       };
+
+  // record page requests
+  assign page_req_valid = record_page_req.valid;
+  assign record_page_req.ready = page_req_ready;
+  assign page_req_waiter = record_page_req.data.waiter;
+  assign page_req_pasid = record_page_req.data.pasid;
+  assign page_req_vpn = record_page_req.data.vpn;
+  assign page_req_write = record_page_req.data.write;
+  assign record_page_rsp.valid = page_rsp_valid;
+  assign page_rsp_ready = record_page_rsp.ready;
+  assign record_page_rsp.data = '{waiter: page_rsp_waiter, success: page_rsp_success};
 
   // write masters
   assign mem_aw_valid = mem_wr.aw_valid;
@@ -367,6 +394,8 @@ module tb_cpl_top
       .tag_free(tag_free),
       .unpin(unpin),
       .record(record),
+      .record_page_req(record_page_req),
+      .record_page_rsp(record_page_rsp),
       .release_record(release_record),
       .sq_head(sq_head),
       .admin_cqe(admin_cqe),
@@ -380,6 +409,7 @@ module tb_cpl_top
       .replay_end(replay_end),
       .recovery(recovery),
       .cqe_seen(cqe_seen),
-      .abort_cqe(abort_cqe)
+      .abort_cqe(abort_cqe),
+      .idle(idle)
   );
 endmodule
