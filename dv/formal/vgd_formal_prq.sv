@@ -17,6 +17,13 @@ module vgd_formal_prq
     input  logic      page_rsp_ready,
     output page_rsp_t page_rsp_data,
 
+    input  logic      record_page_req_valid,
+    output logic      record_page_req_ready,
+    input  page_req_t record_page_req_data,
+    output logic      record_page_rsp_valid,
+    input  logic      record_page_rsp_ready,
+    output page_rsp_t record_page_rsp_data,
+
     output logic     ats_prq_valid,
     input  logic     ats_prq_ready,
     output ats_prq_t ats_prq,
@@ -42,6 +49,8 @@ module vgd_formal_prq
 
   vgd_stream_if #(.T(page_req_t)) page_req ();
   vgd_stream_if #(.T(page_rsp_t)) page_rsp ();
+  vgd_stream_if #(.T(page_req_t)) record_page_req ();
+  vgd_stream_if #(.T(page_rsp_t)) record_page_rsp ();
 
   logic sent;
 
@@ -51,6 +60,12 @@ module vgd_formal_prq
   assign page_rsp_valid = page_rsp.valid;
   assign page_rsp_data = page_rsp.data;
   assign page_rsp.ready = page_rsp_ready;
+  assign record_page_req.valid = record_page_req_valid;
+  assign record_page_req.data = record_page_req_data;
+  assign record_page_req_ready = record_page_req.ready;
+  assign record_page_rsp_valid = record_page_rsp.valid;
+  assign record_page_rsp_data = record_page_rsp.data;
+  assign record_page_rsp.ready = record_page_rsp_ready;
 
   vgd_ats_prq u_prq (
       .clk(clk),
@@ -59,6 +74,8 @@ module vgd_formal_prq
       .prg_timeout(prg_timeout),
       .page_req(page_req),
       .page_rsp(page_rsp),
+      .record_page_req(record_page_req),
+      .record_page_rsp(record_page_rsp),
       .ats_prq_valid(ats_prq_valid),
       .ats_prq_ready(ats_prq_ready),
       .ats_prq(ats_prq),

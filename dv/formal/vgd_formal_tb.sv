@@ -616,6 +616,12 @@ module vgd_formal_tb
   logic prq_rsp_valid;
   logic prq_rsp_ready;
   page_rsp_t prq_rsp_data;
+  logic prq_record_req_valid;
+  logic prq_record_req_ready;
+  page_req_t prq_record_req_data;
+  logic prq_record_rsp_valid;
+  logic prq_record_rsp_ready;
+  page_rsp_t prq_record_rsp_data;
   logic prq_valid;
   logic prq_ready;
   ats_prq_t prq;
@@ -640,6 +646,9 @@ module vgd_formal_tb
     prq_req_data <= page_req_t'({$urandom, $urandom, $urandom});
     prq_ready <= $urandom_range(99) < 70;
     prq_rsp_ready <= $urandom_range(99) < 60;
+    prq_record_req_valid <= $urandom_range(99) < 20;
+    prq_record_req_data <= page_req_t'({$urandom, $urandom, $urandom});
+    prq_record_rsp_ready <= $urandom_range(99) < 60;
     prq_watch <= PRQ_INDEX_W'($urandom);
     answer_pick = -1;
     for (int a = 0; a < PRQ_PENDING; a++) begin
@@ -687,6 +696,12 @@ module vgd_formal_tb
       .page_rsp_valid(prq_rsp_valid),
       .page_rsp_ready(prq_rsp_ready),
       .page_rsp_data(prq_rsp_data),
+      .record_page_req_valid(prq_record_req_valid),
+      .record_page_req_ready(prq_record_req_ready),
+      .record_page_req_data(prq_record_req_data),
+      .record_page_rsp_valid(prq_record_rsp_valid),
+      .record_page_rsp_ready(prq_record_rsp_ready),
+      .record_page_rsp_data(prq_record_rsp_data),
       .ats_prq_valid(prq_valid),
       .ats_prq_ready(prq_ready),
       .ats_prq(prq),
