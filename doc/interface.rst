@@ -627,9 +627,12 @@ IRQ_STATUS is set if the descriptor's interrupt flag and the ring's interrupt
 enable are both set, and the request slot is freed (the ring's credit is returned).
 Records of different requests are written in any order.
 
-If the record's address cannot be translated, or its B response is not OKAY, no
-interrupt is raised for it, the slot is freed, and the ring halts with cause
-RECORD_FAULT or RECORD_ERROR.
+When the record's page is not present (the completion grants no write
+permission), a page request is sent for it (see `Page requests`_), and after a
+successful response the page is translated again. If that page request fails,
+the translation ends in an error completion, or the record's B response is not
+OKAY, no interrupt is raised for it, the slot is freed, and the ring halts with
+cause RECORD_FAULT or RECORD_ERROR.
 
 Completion queues
 ~~~~~~~~~~~~~~~~~
@@ -889,7 +892,10 @@ Page requests
 A destination page or a completion address that is not present at
 pre-translation (the completion grants no write permission) is sent as a page
 request in a group of its own, and the request that needs it waits, holding no
-translation slot, SQ entry or tag. Other requests and drives go on. At most
+translation slot, SQ entry or tag. A completion record whose page is not present
+when the record is written is requested the same way, and its request keeps its
+slot until the record is written or the ring halts. Other requests and drives go
+on. At most
 min(PRG_CREDITS, 32) groups are outstanding, and further page requests wait in order.
 With PRG_CREDITS 0 no page request is sent and the page fails at once.
 
@@ -1551,7 +1557,7 @@ command timeout                                Abort, command replayed; past
                                                the limit TIMEOUT
 drive stops answering                          drive contained, requests
                                                DRIVE_CONTAINED
-record translation fails                       ring halts, RECORD_FAULT
+record page request fails or error completion  ring halts, RECORD_FAULT
 record write answered with an error B          ring halts, RECORD_ERROR
 first segment misaligned or crossing 4 KiB     record INVALID, SGL_SEGMENT
 scatter-gather list breaks a rule              record INVALID, SGL_FORMAT,

@@ -2,7 +2,8 @@ ATS engine (vgd_ats)
 ====================
 
 The ATS engine (``vgd_ats``) carries out the translation agent's invalidation
-requests against the ATC and sends the splitter's page requests to the agent. It
+requests against the ATC and sends the page requests of the splitter and of the
+completion engine to the agent. It
 turns each invalidation into work items for the ATC, waits until every access
 that may still use an old translation has ended, and reports the itags on
 ``ats_invcpl``. Page requests are held in 32 group slots until their response,
@@ -19,7 +20,7 @@ vgd_ats_inv      intake, probe and join queues, sweep, work issue,  probe queue 
                  batches, epoch advance, completions                join queue 32 x 85,
                                                                     owner queue 8 x 16 flops
 vgd_ats_prq      group slots, send queue, responses, timers,        send queue 32 x 82 flops,
-                 answers to the splitter                            32 group slots in flops
+                 answers to the splitter and the completion engine  32 group slots in flops
 ================ ================================================== ==========================
 
 Ports
@@ -33,6 +34,9 @@ inv                ats       work items, ``work_done``, ``advance``, ``epoch``,
                              ``epoch_idle``
 page_req           sink      page requests from the splitter (``page_req_t``)
 page_rsp           source    answers to the splitter (``page_rsp_t``)
+record_page_req    sink      page requests for completion records, waiter
+                             {0, RID} (``page_req_t``)
+record_page_rsp    source    answers to the completion engine (``page_rsp_t``)
 stats              ats       ``prg_timeout`` and ``prg_drop`` pulses
 ats_inv            in        invalidation requests, ready from the first cycle
                              after reset
@@ -154,10 +158,13 @@ within one lap of two-cycle grants plus 40 cycles (552 cycles). In the second,
 Page requests
 -------------
 
-``page_req.ready`` is high while fewer groups are held than the credit limit,
-min(PRG_CREDITS, 32), or 32 when PRG_CREDITS is 0. A group is held from
-``page_req`` to the ``page_rsp`` handshake, so a slot is always free when ready
-is high. With PRG_CREDITS = 0 the slot is marked answered with ``success`` = 0
+``page_req`` and ``record_page_req`` share the group slots and the credit limit.
+One request is accepted per cycle while fewer groups are held than the credit
+limit, min(PRG_CREDITS, 32), or 32 when PRG_CREDITS is 0. When both sources
+offer, the one not accepted last goes first, so neither is passed over twice. A
+group is held from its acceptance to the handshake of its answer, so a slot is
+always free when a ready is high. Each slot keeps a bit for its source, and
+credits, timeouts, response codes and counters treat both sources alike. With PRG_CREDITS = 0 the slot is marked answered with ``success`` = 0
 and nothing is sent. Otherwise the slot's number, generation, PASID and page
 enter the send queue, and ``ats_prq`` is sent in acceptance order with
 ``prg_index`` = {generation, slot}, ``read`` = 1, ``last`` = 1 and ``write`` from
@@ -183,7 +190,7 @@ free             slot available, generation kept
 queued           accepted, ``ats_prq`` not yet sent
 wait             sent, timer running
 ready            response or timeout recorded, ``success`` set
-answer           held in the ``page_rsp`` register
+answer           held in the ``page_rsp`` or ``record_page_rsp`` register
 ================ ================================================================
 
 A response is registered, then compared in the next cycle with the slot given by
@@ -211,8 +218,10 @@ With a constant PRG_TIMEOUT no two groups expire in the same cycle, so every
 PRG_TIMEOUT, groups sent with different timeouts may expire together and wait at
 most 31 further cycles.
 
-Answers go out one at a time from the ready slots in round-robin order. Answers
-are not kept in request order.
+Each answer goes out on the channel of its source. Each channel has its own
+round robin over the ready slots of that source and its own output register, so
+a channel whose taker holds ready low never delays the other. Answers are not
+kept in request order.
 
 Idle
 ----
@@ -233,8 +242,13 @@ armed only once that reset has been sampled low at two edges in a row, because i
 and the register ahead of it start from random values at power-up. The checker
 asserts that:
 
-* ``inv.work``, ``ats_invcpl``, ``ats_prq`` and ``page_rsp`` hold valid and data
-  until ready;
+* ``inv.work``, ``ats_invcpl``, ``ats_prq``, ``page_rsp`` and ``record_page_rsp``
+  hold valid and data until ready;
+* at most one of ``page_req`` and ``record_page_req`` is ready in a cycle, and
+  neither source is passed over twice in a row while it waits;
+* ``page_rsp`` carries only groups of the splitter and ``record_page_rsp`` only
+  groups of the completion engine, by the source bit of the slot in the answer
+  register;
 * no invalidation is accepted for a busy itag;
 * a completion transfer is not empty and carries only busy itags, and every
   applied slot is busy;
@@ -250,7 +264,7 @@ Deviations and limits
 ---------------------
 
 * ``ats_prq.write`` repeats the request's ``write`` bit (1 for every data page
-  the splitter sends).
+  the splitter sends and for every record page).
 
 Verification
 ------------
@@ -265,7 +279,8 @@ fed by accesses that start in the current epoch and end after a random latency,
 advance taken only when the next epoch is idle). It also plays the agent
 (random ``ats_invcpl_ready`` and ``ats_prq_ready``, responses early, late, failed,
 invalid, with odd codes, missing, duplicated, with a wrong generation or PASID)
-and the splitter (random ``page_rsp_ready``). Every check comes from the
+the splitter (random ``page_rsp_ready``) and the completion engine (page
+requests with waiters below 1,024, random ``record_page_rsp_ready``). Every check comes from the
 harness's own model of the rules above.
 
 * Each itag completes once, only after every set it needs was visited by an item
@@ -289,7 +304,9 @@ harness's own model of the rules above.
   counts equal the model's, and every timeout comes within PRG_TIMEOUT + 4
   cycles (PRG_TIMEOUT + 36 in prq_settings).
 * ``page_req`` is accepted only below the credit limit and is not refused for
-  more than three cycles while a credit is free. The model applies PRG_CREDITS
+  more than three cycles while a credit is free. With both sources, at most one
+  request is accepted per cycle, neither source is passed over twice, and an
+  answer found on the channel of the other source fails the test. The model applies PRG_CREDITS
   and PRG_TIMEOUT one cycle after it drives them on ``cfg``.
 
 ========================== =============================================================
@@ -323,7 +340,14 @@ prq_round_robin            PRG_CREDITS 1, 8, 16 and 31 with silent groups, then 
 prq_settings               PRG_CREDITS and PRG_TIMEOUT changed 600 times in traffic,
                            with groups waiting across each change and page requests
                            accepted and sent next to it
+prq_record_source          both sources at once with PRG_CREDITS 0, 2, 5 and 32, mixed
+                           codes, timeouts and duplicates, and slow takers of both
+                           answer channels. At least 100 answers per source and 50
+                           acceptances with both offering. Then record requests take
+                           all eight credits and hold back a splitter request
 ========================== =============================================================
 
-All seventeen tests passed in that run. Set ``ATS_TEST`` to run one test and
+All seventeen tests passed in that run. With the record page requests
+``dv/unit/ats/run.sh`` passed all eighteen. On the RTL before them, with the record ports tied off,
+prq_record_source fails (a record page request passed over twice). Set ``ATS_TEST`` to run one test and
 ``ATS_SEED`` to move every test to other seeds.

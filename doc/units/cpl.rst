@@ -5,7 +5,7 @@ The completion engine consumes the drives' completion queues, fences each
 command on its outstanding data writes, decides whether a finished command is
 replayed, keeps the request table, writes the 16-byte completion records and the
 CQ head doorbells, and releases request slots to the ring front end. It is built
-from five blocks behind the unit's port list.
+from six blocks behind the unit's port list.
 
 ============== ================================================================
 Module         Contents
@@ -20,6 +20,8 @@ vgd_cpl_req    request table and its read-modify-write pipeline, replay
 vgd_cpl_replay replay queue in front of the ``replay`` source
 vgd_cpl_record record translation, record and doorbell writes, responses,
                retirement of requests
+vgd_cpl_page   page requests for record pages that are not present, and the
+               match of their answers to the waiting slots
 ============== ================================================================
 
 Memories and tables
@@ -39,7 +41,8 @@ contained per tag
 Request table                   1,024 x 151    vgd_ram_1r1w
 Replay queue                    1,024 x 20     vgd_ram_1r1w
 Record slots                    32 x 81, 32 x  flops, indexed by translation
-                                55, 32 x 3     id
+                                55, 32 x 63,   id
+                                32 x 4
 =============================== ============== ===============================
 
 A request table row holds the ring, cpl_tag, cpl_va[63:4], PASID, interrupt
@@ -51,21 +54,24 @@ is searched.
 Channels
 --------
 
-The channels below were added for replay and recovery. The others are listed in
-the interface specification.
+The channels below were added for replay, recovery and record page requests.
+The others are listed in the interface specification.
 
-============== ======== ==================== =====================================
-Port           Kind     Type                 Use
-============== ======== ==================== =====================================
-``replay``     source   replay_t             a done command to re-issue on its tag
-``replay_end`` sink     replay_end_t         a replay the splitter could not place
-``recovery``   sink     recovery_event_t     abort (cancel=0) or cancel (cancel=1)
-                                             of one command generation
-``cqe_seen``   source   logic [TAG_W-1:0]    one transfer per I/O entry accepted
-                                             for its live command
-``abort_cqe``  source   admin_cqe_t          admin entries with CIDs 0x4000 to
-                                             0x43ff
-============== ======== ==================== =====================================
+=================== ======== ================= =====================================
+Port                Kind     Type              Use
+=================== ======== ================= =====================================
+``replay``          source   replay_t          a done command to re-issue on its tag
+``replay_end``      sink     replay_end_t      a replay the splitter could not place
+``recovery``        sink     recovery_event_t  abort (cancel=0) or cancel (cancel=1)
+                                               of one command generation
+``cqe_seen``        source   logic [TAG_W-1:0] one transfer per I/O entry accepted
+                                               for its live command
+``abort_cqe``       source   admin_cqe_t       admin entries with CIDs 0x4000 to
+                                               0x43ff
+``record_page_req`` source   page_req_t        page request for a record page that
+                                               is not present, waiter {0, RID}
+``record_page_rsp`` sink     page_rsp_t        its answer from the ATS engine
+=================== ======== ================= =====================================
 
 ``replay_end`` and ``recovery`` enter through skid buffers, so their ready is
 registered. ``cqe_seen`` and ``abort_cqe`` leave from four-entry FIFOs and
@@ -259,6 +265,20 @@ aw_user AT_TRANSLATED. The write is one beat with AxSIZE 7, the 16-byte
 record repeated in every lane and the strobes selecting its 16 bytes. The
 AXI id is the slot number with bit 5 clear. NOPIN is treated as a hit.
 
+A NOT_PRESENT answer puts the slot in the page state instead. A round robin
+picks one such slot into a register, the slot's PASID and page are read from
+that register, and ``record_page_req`` is sent with waiter {0, RID} and write=1.
+The slot then waits, and every other slot goes on. ``record_page_rsp`` is taken
+in every cycle once ``running`` is set and registered, and in the next cycle its
+RID is compared with the RID of every waiting slot. At most one matches, because
+a RID belongs to one request until its ``release_rid``. A successful answer
+marks the slot for a new translation with fresh=1. A round robin picks these
+slots into a register, and the register goes to ``record`` ahead of the next
+finished request, so a new record waits at most one translation request. A
+translation that is again NOT_PRESENT sends another page request. A failed
+answer makes the slot translated with no hit, so it leaves as a record fault.
+With PRG_CREDITS 0 the ATS engine answers failure at once.
+
 A response records OKAY or not in the slot. A round robin picks one written
 slot into a staging register, which frees the slot. The staging register and
 two other sources (dropped requests from the finish FIFO and record
@@ -272,7 +292,7 @@ record B OKAY               ``release_record``, ``irq`` when the descriptor
                             set, then ``release_rid``
 record B not OKAY           ``release_record``, ``halt`` RECORD_ERROR, then
                             ``release_rid``
-NOT_PRESENT or FAULT        ``halt`` RECORD_FAULT, then ``release_rid``
+FAULT or failed page answer ``halt`` RECORD_FAULT, then ``release_rid``
 cut with halt=1             ``halt`` CPL_FAULT, then ``release_rid``, no
                             translation and no record
 =========================== ==================================================
@@ -326,7 +346,9 @@ none of its channels carries a valid or a pulse, so it is low in the cycle after
 completion engine holds work while any tag is submitted and not yet retired, while its
 completion-queue, check, request-table, fence or record stages hold an entry, while a record slot is
 in use (the slot reserved ahead of the next finished request does not count), and while a
-completion-queue doorbell is owed or in progress.
+completion-queue doorbell is owed or in progress. A record that waits for its page response holds
+its slot, so the unit is busy and a Q-channel request is denied until the record is written or
+its ring halts.
 
 Assertions
 ----------
@@ -335,9 +357,10 @@ vgd_cpl_checker is bound to vgd_cpl by vgd_cpl_bind. It checks that every
 source holds valid and data until ready, that the request count never
 underflows or overflows and no cut follows the last one, that translation
 answers and write responses match a slot in the right state, that
-``release_rid`` is never offered beside ``irq`` or ``halt``, the shape of
-record and doorbell writes, that ``abort_cqe`` carries only Abort CIDs, that the
-replay queue never overflows, and that nothing is offered or accepted in any
+``release_rid`` is never offered beside ``irq`` or ``halt``, that every
+``record_page_req`` asks for write under the RID of exactly one waiting slot and
+every ``record_page_rsp`` matches one, the shape of record and doorbell writes,
+that ``abort_cqe`` carries only Abort CIDs, that the replay queue never overflows, and that nothing is offered or accepted in any
 cycle that follows an edge with the registered reset low. The checker takes the
 registered reset and checks nothing before its first low sample, because the
 reset register starts from a random value at power-up.
@@ -348,7 +371,10 @@ Timing
 The record slots' round robins feed registers only. The free slot is reserved
 ahead, the translated and written picks are registered before the slot tables
 are read, and the written pick carries the slot's interrupt flag, OKAY bit,
-ring, RID and epoch, so the slot is freed as it is staged.
+ring, RID and epoch, so the slot is freed as it is staged. The page-request and
+fresh-translation picks are registered in the same way before the slot's PASID
+and page are read, and an answer on ``record_page_rsp`` is registered before its
+RID is compared with the 32 slots.
 
 ``make synth`` of commit f44da44 gives the unit a worst slack of +304 ps in the
 read-only build and +447 ps in the read-write build (Synthesis, section Final
@@ -361,7 +387,8 @@ Unit testbench
 --------------
 
 dv/unit/cpl/run.sh builds tb_cpl_top and tb_cpl.cpp with the checker and runs
-twenty tests on fixed seeds, seventeen random and three directed. The harness models the ring (opens), the splitter
+twenty-two tests on fixed seeds, eighteen random and four directed. The harness
+models the ring (opens), the splitter
 (tag writes, cuts, a last cut without a command ending a request with SUCCESS,
 INVALID and a list detail or SGL_ERROR, a random detail on every cut that is
 not INVALID, re-issue of replays on the next generation and replay_end
@@ -370,8 +397,9 @@ phase, random status with and without DNR, stale and duplicate entries, mailbox,
 Abort and other admin entries, doorbell-limited queue space), the inbound router
 (fence with random delay and mark), the recovery unit (aborts and cancels of
 live commands, and events for stale generations and ended commands), the ATC
-record port (random result, page size, epoch and latency) and both memories
-(random B latency and errors).
+record port (random result, page size, epoch and latency), the ATS engine's
+record page port (random ready, latency and success) and both memories (random
+B latency and errors).
 
 The harness follows the registered reset. It checks that every valid and ready
 is low from the second edge with ``rst_n`` low until the second edge with
@@ -385,9 +413,13 @@ cut), and the order of release, interrupt and halt messages. It
 decides each command from its own state when the outcome appears: a replay must
 have a cause, must not be contained and must keep the request's replays within
 REPLAY_LIMIT, and a request whose command ended with a cause must have used
-exactly REPLAY_LIMIT replays. It also checks SQHD, mailbox and Abort entries per
-queue, ``cqe_seen`` against the accepted entries, stale and duplicate counts,
-doorbell values and coalescing, unpins, tag frees and epoch releases.
+exactly REPLAY_LIMIT replays. A NOT_PRESENT record translation must be followed
+by one page request with the record's page, PASID, write=1 and waiter {0, RID},
+a successful answer by one translation with fresh=1 (and no other translation
+may have it), and a failed answer by RECORD_FAULT and no record. It also checks
+SQHD, mailbox and Abort entries per queue, ``cqe_seen`` against the accepted
+entries, stale and duplicate counts, doorbell values and coalescing, unpins, tag
+frees and epoch releases.
 
 The model knows when an event is taken, not when it takes effect, so the
 harness avoids the two orders it cannot see. It holds a command's
@@ -441,6 +473,17 @@ list_end_random      40% of requests ended by a cut without a command after 0
                      to 3 commands, with drive errors and replays. Records of
                      SUCCESS, INVALID, SGL_ERROR and DRIVE_ERROR must all occur
                      for them, and at least one SUCCESS with no command
+record_page\_        directed: a NOT_PRESENT record translation must send a
+directed             page request and wait while the record of another request
+                     is written and released and the unit reports busy, then a
+                     successful answer must lead to a fresh translation and
+                     the record at the new page. A failed answer must end with
+                     RECORD_FAULT and no record, a second NOT_PRESENT must send
+                     a second page request, and a FAULT answer must halt at
+                     once without one
+record_page_random   25% of record translations NOT_PRESENT and 25% FAULT,
+                     75% of page answers successful after up to 300 cycles.
+                     At least 100 successful and 30 failed answers must occur
 ==================== ==========================================================
 
 Each of the random replay and recovery tests also fails when its case did not
@@ -459,6 +502,13 @@ abort_meets_fence, contained_entry_stale, abort_and_cancel and cancel_races fail
 
 With the cut's detail, ``dv/unit/cpl/run.sh`` passed all twenty. A copy that
 took the cut's detail with every failing status failed sixteen of them.
+
+With the record page requests, ``dv/unit/cpl/run.sh`` passed all twenty-two,
+with 3.14 cycles per request in completion_rate. On the RTL before them, with
+the two record page ports tied off, record_page_directed fails (no page
+request, RECORD_FAULT instead) and so does record_page_random, together with
+fifteen of the older random tests, whose model now expects a page request for
+every NOT_PRESENT answer.
 
 The deliberate test faults below were applied one at a time to copies of the RTL
 of commit e7a529c, when the testbench held the first sixteen tests, and each
