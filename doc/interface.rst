@@ -894,8 +894,8 @@ pre-translation (the completion grants no write permission) is sent as a page
 request in a group of its own, and the request that needs it waits, holding no
 translation slot, SQ entry or tag. A completion record whose page is not present
 when the record is written is requested the same way, and its request keeps its
-slot until the record is written or the ring halts. Other requests and drives go
-on. At most
+slot until the record is written or the ring halts. Other requests and
+drives go on. At most
 min(PRG_CREDITS, 32) groups are outstanding, and further page requests wait in order.
 With PRG_CREDITS 0 no page request is sent and the page fails at once.
 

@@ -223,6 +223,12 @@ round robin over the ready slots of that source and its own output register, so
 a channel whose taker holds ready low never delays the other. Answers are not
 kept in request order.
 
+``make synth-ro`` of commit d117f9c gives the unit 12,899 flop bits and a worst
+slack of +91 ps in the read-only build, on the path from the slot states through
+the free-slot round robin and the generation of the granted slot into the send
+queue. The same path gave +141 ps in an earlier run (Synthesis, section Final
+RTL), and the slack of a unit moves between runs by up to about 130 ps.
+
 Idle
 ----
 

@@ -374,7 +374,10 @@ are read, and the written pick carries the slot's interrupt flag, OKAY bit,
 ring, RID and epoch, so the slot is freed as it is staged. The page-request and
 fresh-translation picks are registered in the same way before the slot's PASID
 and page are read, and an answer on ``record_page_rsp`` is registered before its
-RID is compared with the 32 slots.
+RID is compared with the 32 slots. ``make synth-ro`` of commit d117f9c, which
+adds the record page requests, gives the unit 16,046 flop bits and a worst slack
+of +420 ps in the read-only build, on a path from the slot states back into
+them. The read-write build was not synthesized with these changes.
 
 ``make synth`` of commit f44da44 gives the unit a worst slack of +304 ps in the
 read-only build and +447 ps in the read-write build (Synthesis, section Final
