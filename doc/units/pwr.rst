@@ -113,10 +113,10 @@ Bit Unit   Senders
 1   ring   regs, cpl, port, rcv
 2   split  regs, ring, atc, ats, sub, cpl, rcv, sgl
 3   atc    regs, split, ats, inb, cpl, sgl
-4   ats    regs, split, atc
+4   ats    regs, split, atc, cpl
 5   sub    regs, split, inb, cpl, port, rcv
 6   inb    regs, split, atc, sub, cpl, port, rcv
-7   cpl    regs, ring, split, atc, inb, port, rcv
+7   cpl    regs, ring, split, atc, ats, inb, port, rcv
 8   port   ring, sub, inb, cpl, sgl
 9   rcv    regs, split, cpl
 10  sgl    regs, split, atc, port
