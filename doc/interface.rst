@@ -166,7 +166,8 @@ id             5     request identifier, echoed by the completion
 pasid_valid    1     always 1
 pasid          20    process address space ID
 vpn            52    untranslated address bits [63:12]
-no_write       1     1 if only read permission is needed
+no_write       1     1 if only read permission is needed, 0 for the re-request
+                     of a cleared held entry
 ============== ===== ==========================================================
 
 ``ats_tcpl`` (in), a translation completion:
@@ -237,10 +238,12 @@ Q-channel and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``qreqn`` (in), ``qacceptn``, ``qdeny`` and ``qactive`` (out) form an AMBA
-Q-channel. All three outputs are registered, so none of them glitches. Each changes
-one cycle after the input that causes it, except that with the ATC flush of
-POWER_POLICY[0] ``qacceptn`` falls once the flush has ended. The handshake and
-its states are given in `Power`_.
+Q-channel. The bridge samples ``qreqn`` without a synchronizer, and the
+controller must drive it from a register clocked by ``clk``. All three outputs
+are registered, so none of them glitches. Each changes one cycle after the input
+that causes it, except that with the ATC flush of POWER_POLICY[0] ``qacceptn``
+falls once the flush has ended. The handshake and its states are given in
+`Power`_.
 
 ``irq_group[g]`` (out) is a level interrupt for rings 8g to 8g+7. It is high while
 any of those rings' bits in IRQ_STATUS is set, one cycle late because it is
@@ -295,18 +298,23 @@ Offset    Name               Access Reset      Fields
 0x0044    IRQ_STATUS_HI      W1C    0          bit r-32 for ring r, rings 32 to 63
 0x0050    EVENT_STATUS       W1C    0          [0] stale CQE dropped, [1] duplicate
                                                CQE dropped, [2] inbound access
-                                               refused, [3] command marked for
-                                               replay, [4] page-request group timed
-                                               out, [5] page response dropped, [6]
-                                               command timed out, [7] drive contained
+                                               refused, [3] replay mark counted in
+                                               REPLAY_COUNT, [4] page-request group
+                                               timed out, [5] page response
+                                               dropped, [6] command timed out, [7]
+                                               drive contained
 0x0054    STALE_CQE_COUNT    RO     0          [31:0] stale I/O and admin completion
                                                entries, saturating
 0x0058    DUP_CQE_COUNT      RO     0          [31:0] duplicate completion entries,
                                                saturating
 0x005c    REJECT_COUNT       RO     0          [31:0] inbound accesses refused (SLVERR
                                                or DECERR), saturating
-0x0060    REPLAY_COUNT       RO     0          [31:0] commands marked for replay,
-                                               saturating
+0x0060    REPLAY_COUNT       RO     0          [31:0] commands marked for replay by
+                                               the inbound router or the write path,
+                                               once per placement in the SQ however
+                                               often marked, saturating. Retryable
+                                               statuses and timeouts are not
+                                               counted.
 0x0064    CONTAINED          RO     0          [7:0] one bit per contained drive
 0x0068    TIMEOUT_COUNT      RO     0          [31:0] commands timed out, saturating
 0x006c    PRG_TIMEOUT_COUNT  RO     0          [31:0] page-request groups timed out,
@@ -436,9 +444,9 @@ clears and done is set. Only one mailbox command per drive is in flight.
 Mailbox entries and the bridge's own Aborts (see `Timeouts and Abort`_) share
 one path into the admin SQs of all drives, and an entry for one drive never
 waits for another drive. An entry whose drive is disabled when it reaches the
-admin SQ is discarded. Disabling a drive ends its mailbox command, whether it is
-still on its way or already in the admin SQ. Its busy bit clears and done stays
-clear.
+admin SQ is discarded, a SUBMIT to a disabled drive included. Disabling a drive
+ends its mailbox command, whether it is still on its way or already in the admin
+SQ. In both cases busy clears and done stays clear.
 A drive's queues start empty when it is enabled again, so no completion can
 come for that command.
 
@@ -488,7 +496,9 @@ Bytes  Field        Meaning
 2      status       bridge status, below
 3      done         always 1
 4-5    nvme_status  [14:0] the status field (CQE dword 3 bits [31:17]) of the
-                    first failing NVMe command, else zero
+                    first failing NVMe command, else zero. A command whose
+                    retryable status is followed by a successful replay is
+                    not failing, and a SUCCESS record carries zero.
 6      ring         ring index
 7      detail       validation failure code for status INVALID, else zero
 8-15   reserved     zero
@@ -571,6 +581,9 @@ Detail Name         Check
                     SGL, dst_va + length - 1
 ====== ============ ============================================================
 
+A descriptor for a contained drive that passes RESERVED, OPCODE and DRIVE
+completes with status DRIVE_CONTAINED and detail zero, without the later checks.
+
 Commands
 ~~~~~~~~
 
@@ -627,9 +640,12 @@ IRQ_STATUS is set if the descriptor's interrupt flag and the ring's interrupt
 enable are both set, and the request slot is freed (the ring's credit is returned).
 Records of different requests are written in any order.
 
-If the record's address cannot be translated, or its B response is not OKAY, no
-interrupt is raised for it, the slot is freed, and the ring halts with cause
-RECORD_FAULT or RECORD_ERROR.
+When the record's page is not present (the completion grants no write
+permission), a page request is sent for it (see `Page requests`_), and after a
+successful response the page is translated again. If that page request fails,
+the translation ends in an error completion, or the record's B response is not
+OKAY, no interrupt is raised for it, the slot is freed, and the ring halts with
+cause RECORD_FAULT or RECORD_ERROR.
 
 Completion queues
 ~~~~~~~~~~~~~~~~~
@@ -697,7 +713,9 @@ offset
 ========= ========= ================================ ==========================
 
 Entries at or beyond the configured depth, and every other chunk offset, are
-reserved.
+reserved. With an odd I/O SQ depth the 128-byte beat that holds the last entry
+also holds the reserved entry past the depth. Such a beat is answered OKAY, and
+the entry past the depth reads as any value.
 
 PRP entries
 ~~~~~~~~~~~
@@ -889,7 +907,10 @@ Page requests
 A destination page or a completion address that is not present at
 pre-translation (the completion grants no write permission) is sent as a page
 request in a group of its own, and the request that needs it waits, holding no
-translation slot, SQ entry or tag. Other requests and drives go on. At most
+translation slot, SQ entry or tag. A completion record whose page is not present
+when the record is written is requested the same way, and its request keeps its
+slot until the record is written or the ring halts. Other requests and
+drives go on. At most
 min(PRG_CREDITS, 32) groups are outstanding, and further page requests wait in order.
 With PRG_CREDITS 0 no page request is sent and the page fails at once.
 
@@ -897,6 +918,8 @@ A response with code 0 (success) is followed by a new translation request for
 the page, which merges with no earlier request and whose completion replaces any
 cached entry. Every other code fails the page: 1 (invalid request), 15 (response
 failure) and the reserved codes 2 to 14.
+When the translation after a successful response again grants too little (the
+page is gone again, or the permission is missing), another page request is sent.
 While PRG_TIMEOUT is non-zero, a group whose response has not arrived PRG_TIMEOUT
 cycles (plus at most 64) after its page request was sent fails as if it had
 received response failure, is counted in PRG_TIMEOUT_COUNT and EVENT_STATUS[4],
@@ -1020,8 +1043,11 @@ lowest drive number first.
 Other drives and rings are not affected. To use the drive again the driver resets
 it, which ends all of its old DMA, and clears CTRL[0] in the drive's own register
 block. The contained bit clears within 1,100 cycles once that enable is low and
-every command of the drive has ended. No Abort is sent to a contained drive, and
-its commands are not timed. Setting the drive's enable again starts its queues
+every command of the drive has ended. Setting the enable again before the bit
+clears does not stop the release. The bit still clears within that bound, and
+until it does the drive's new descriptors complete with DRIVE_CONTAINED and its
+accesses are refused. No Abort is sent to a contained drive, and its commands
+are not timed. Setting the drive's enable again starts its queues
 empty. A mailbox command outstanding to the drive ends when
 the drive is disabled (see `Admin mailbox`_).
 
@@ -1128,7 +1154,11 @@ State      Behaviour
 run        ``qacceptn`` high, ``qdeny`` low. When ``qreqn`` falls, the bridge accepts
            if nothing is in flight (no request, walk, command, staged write, translation,
            invalidation, page request or outstanding access) and no valid is offered
-           at an input port. Otherwise it denies.
+           at an input port. Otherwise it denies. Pending descriptors are in flight
+           from their doorbell on while their ring may fetch them, and not while the
+           ring's enable or CTRL.enable is clear, its CREDIT is zero or it is halted.
+           An Abort that a contained drive has not answered is in flight until the
+           drive's contained bit clears, and so is the drive once it has been disabled.
 accept     With POWER_POLICY[0] set the ATC is flushed first, so every cached
            translation is dropped. With it clear the ATC keeps its entries. Then
            ``qacceptn`` falls and the bridge is stopped.
@@ -1232,8 +1262,9 @@ The list obeys these rules:
 * A Bit Bucket is not allowed in a WRITE request.
 * Only types 0 to 3 with sub-type 0 are allowed.
 
-A Data Block or Bit Bucket of length zero is skipped. A Data Block may span any
-number of pages.
+A Data Block or Bit Bucket of length zero transfers nothing, and the address
+rule still applies to such a Data Block. A Data Block may span any number of
+pages.
 
 Length
 ~~~~~~
@@ -1451,8 +1482,10 @@ it, or it comes back not present (no read permission) or failed, the beat is
 answered SLVERR with zero data and the command is marked for replay (see
 `Replay`_). The replay's pre-translation makes the page request. A piece that
 memory answers with SLVERR or DECERR is answered SLVERR with zero data, and its
-command is marked for replay too. A marked command is counted in REPLAY_COUNT
-and EVENT_STATUS[3] once per mark, as for the inbound router.
+command is marked for replay too. Such a faulted piece is not counted as
+refused in REJECT_COUNT or EVENT_STATUS[2]. A marked command is counted in
+REPLAY_COUNT and EVENT_STATUS[3] once per placement in the SQ, however often it
+is marked, as for the inbound router.
 
 Every source read is counted against the translation epoch of the translation
 it used, in the cycle of the micro-TLB or ATC read that gave it, until its read
@@ -1551,7 +1584,7 @@ command timeout                                Abort, command replayed; past
                                                the limit TIMEOUT
 drive stops answering                          drive contained, requests
                                                DRIVE_CONTAINED
-record translation fails                       ring halts, RECORD_FAULT
+record page request fails or error completion  ring halts, RECORD_FAULT
 record write answered with an error B          ring halts, RECORD_ERROR
 first segment misaligned or crossing 4 KiB     record INVALID, SGL_SEGMENT
 scatter-gather list breaks a rule              record INVALID, SGL_FORMAT,
@@ -1563,9 +1596,11 @@ stale or duplicate completion entry            dropped and counted
 refused inbound access                         SLVERR or DECERR, counted
 ============================================== ================================
 
-A halted ring sets its IRQ_STATUS bit whether or not its interrupt enable is set,
-and fetches nothing until the halt is cleared. Requests already accepted complete
-normally.
+A ring sets its IRQ_STATUS bit once, at the halt, whether or not its interrupt
+enable is set, and does not hold it while it stays halted. A request already
+accepted that meets CPL_FAULT, RECORD_FAULT or RECORD_ERROR while the ring is
+halted sets the bit again. A halted ring fetches nothing until the halt is
+cleared. Requests already accepted complete normally.
 
 Halt causes in the ring STATUS register:
 
