@@ -149,10 +149,15 @@ way is chosen in the write cycle from flops: the entry for the same page found b
 the fill read, else the first invalid way not marked for a re-request, else the
 pseudo-LRU way among valid unpinned ways. A pin that the waiter walk takes in the
 same cycle counts as pinned, whether or not the walk yields its answer port in
-that cycle. A pin from a second-stage probe is not looked at: the fill write waits
-for one cycle while a probe of its own set is in the second stage, and the pin is
-in the pin summary by the next cycle. This keeps the tag compare of the second
-stage off the victim choice and the SRAM enables. A lookup hit updates the pseudo-LRU state of its set one cycle after the
+that cycle. A pin from a second-stage probe and a clear from second-stage
+invalidation work are not looked at. Instead the fill write waits for one cycle
+while a probe or invalidation work of its own set, or a global invalidation, is in
+the second stage. By the next cycle the pin is in the pin summary, and a way that
+the invalidation cleared reads invalid and, if it was pinned, is marked for a
+re-request. The entry for the same page found by the fill read is therefore never
+replaced in the cycle of its clear, and a fill for that page goes to another way
+while the marked way keeps the old entry for its re-request. This keeps the tag
+compare of the second stage off the victim choice and the SRAM enables. A lookup hit updates the pseudo-LRU state of its set one cycle after the
 second stage (a register stage keeps the way compare off the update), so a fill
 written in that cycle can still choose the way just hit. The valid bits and pins
 are never delayed as their readers see them. An install registers its set and
@@ -600,6 +605,11 @@ install_race               a second miss of a page presented 0 to 15 cycles afte
                            completion is accepted makes a new request at some offsets (its
                            SRAM read came before the install and the entry was done) and
                            none after the install, and every miss is answered HIT
+sweep_pinned_fill          a pinned page is fetched twice by fresh record lookups during a
+                           2 MiB sweep that remaps it, the second completion taken at 16
+                           cycles around the lap's item for its set: no fill is written into
+                           the cleared pinned way, the page is requested once after the lap,
+                           and the new translation is then cached
 utlb_disagreeing_entries   agreeing 4 KiB and 64 KiB entries both answer, and a 64 KiB
                            install clears a 4 KiB entry that maps its page elsewhere
 utlb_probe_keeps_others    a 4 KiB probe of one of six pages in a stream's micro-TLB

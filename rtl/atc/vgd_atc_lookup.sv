@@ -139,7 +139,7 @@ module vgd_atc_lookup
   logic grant_inbound;
   logic grant_read;
   logic grant_probe;
-  logic probe_same_set;
+  logic fill_hold;
 
   // SRAM access
   logic array_read;
@@ -343,16 +343,18 @@ module vgd_atc_lookup
   assign want_slot = !again_valid && (want_inbound || want_read);
   assign want_probe = probe_valid && ((probe_step != 2'd0) || reserve_ok);
 
-  // A probe of the fill's set in the second stage may pin a way in this cycle. The install
-  // waits a cycle for that pin to reach the summary, which keeps the tag compare and the pin
-  // off the victim choice and the SRAM enables.
-  assign probe_same_set = b_valid && (b_op == OP_PROBE) && (b_set == fill_set);
+  // A probe of the fill's set in the second stage may pin a way in this cycle, and invalidation
+  // work of that set, or a global one, may clear the way that the fill found for its page and mark
+  // it for a re-request. The install waits a cycle until the pin, the clear and the mark are in
+  // flops, which keeps the tag compare off the victim choice and the SRAM enables.
+  assign fill_hold = b_valid && ((((b_op == OP_PROBE) || (b_op == OP_INV)) && (b_set == fill_set))
+      || ((b_op == OP_INV) && (b_work.kind == INV_GLOBAL)));
 
   // invalidation is held back every other cycle so lookups keep half of the port
   assign grant_inv = want_inv && !(inv_last && (fill_read_request || fill_write_request || again_valid
       || want_slot || want_probe || drain_request));
   assign fill_read_grant = !grant_inv && fill_read_request;
-  assign fill_write_grant = !grant_inv && fill_write_request && !probe_same_set;
+  assign fill_write_grant = !grant_inv && fill_write_request && !fill_hold;
   assign grant_again = !grant_inv && !fill_read_request && !fill_write_request && again_valid;
   assign grant_slot = !grant_inv && !fill_read_request && !fill_write_request && want_slot;
   assign grant_inbound = grant_slot && want_inbound && !(want_read && read_turn);

@@ -2058,6 +2058,86 @@ void test_install_race(Bench& b) {
   finish(b);
 }
 
+// A pinned page is fetched again twice while a 2 MiB sweep runs, each fresh record lookup making its
+// own request. The second completion is let go at a different cycle in each round, so that in one
+// round its fill is written while the lap's item for the page's set clears the pinned way. The way
+// must keep the old entry for its re-request, so neither fill may be written into it, the page is
+// requested once more after the lap, and a later lookup finds the new translation without a request.
+void test_sweep_pinned_fill(Bench& b) {
+  uint64_t base = region_vpn(6);
+  std::set<int> lags;
+  for (int lead = 0; lead < 16 && b.error.empty(); lead++) {
+    start(b, 64, true);
+    b.set_layout(PASID_A, base, b.make_layout(PAGE_4K, false));
+    b.latency_min = 12;
+    b.latency_max = 12;
+    uint64_t page = 0;
+    for (uint64_t offset = 0; offset < 512 && page == 0; offset++) {
+      unsigned set = set_index(PASID_A, base + offset, PAGE_4K);
+      if (set >= 60 && set <= 160) page = base + offset;
+    }
+    expect(b, page != 0, "no page with its set inside the lap in this region");
+    if (!b.error.empty()) return;
+    unsigned set = set_index(PASID_A, page, PAGE_4K);
+
+    b.hold_pins = true;
+    b.issue_pre(PASID_A, page, true, true);
+    b.drain(2000);
+    expect(b, b.pre_hits == 1 && b.held_pins.size() == 1, "pin not granted");
+
+    Layout moved = b.region(PASID_A, base).current;
+    moved.pages[page & 0x1ff].ppn ^= 0x5000;
+    size_t mark = b.treq_vpns.size();
+    int id = b.remap_region(PASID_A, base, moved);
+    b.run(8);
+
+    // second request, sent during the lap and held until the lap nears the page's set
+    b.hold_agent = true;
+    b.issue_record(PASID_A, page, true);
+    wait_for(b, [&] { return b.treq_vpns.size() > mark; }, 100);
+    wait_for(b, [&] { return b.work_queue.empty() || b.work_queue.front().set + 6 >= set; }, 2000);
+    b.run(lead);
+    int completions = b.tcpl_count;
+    b.hold_agent = false;
+    wait_for(b, [&] { return b.tcpl_count > completions; }, 100);
+    uint64_t taken = b.tcpl_cycle;
+    wait_for(b, [&] { return !b.record[b.record_id].busy; }, 200);
+    b.run(10);
+
+    // third request, installed while the lap still runs
+    completions = b.tcpl_count;
+    b.issue_record(PASID_A, page, true);
+    wait_for(b, [&] { return b.tcpl_count > completions && !b.record[b.record_id].busy; }, 200);
+    b.run(10);
+    expect(b, !b.work_queue.empty(), "lap over before the third fill");
+    expect(b, b.record_hits == 2, "fresh record lookups not answered HIT");
+
+    wait_for(b, [&] { return b.invalidation_done(id); }, 4000);
+    lags.insert(int(b.work_taken[set]) - int(taken));
+    size_t lap_end = b.treq_vpns.size();
+    b.run(40);
+    b.drain(2000);
+    int during = 0;
+    int after = 0;
+    for (size_t k = mark; k < b.treq_vpns.size(); k++) {
+      if (b.treq_vpns[k] == page) (k < lap_end ? during : after)++;
+    }
+    expect(b, during == 2, "page requested " + std::to_string(during) + " times during the lap");
+    expect(b, after == 1, "pinned page requested " + std::to_string(after) + " times after the lap");
+
+    size_t settled = b.treq_vpns.size();
+    b.issue_pre(PASID_A, page, true, false);
+    b.drain(2000);
+    expect(b, b.treq_vpns.size() == settled && b.pre_hits == 2, "new translation not cached after the lap");
+    release_pins(b);
+    finish(b);
+  }
+
+  // the completions straddle the lap's item for the set, so the fill write meets its clear in some round
+  expect(b, lags.size() == 16 && *lags.begin() <= 0 && *lags.rbegin() >= 10,
+         "completions do not straddle the lap's item for the page's set");
+}
+
 // entries that translate one page differently never both answer a lookup
 void test_utlb_disagreeing_entries(Bench& b) {
   start(b, 49, true);
@@ -3112,6 +3192,7 @@ int main(int argc, char** argv) {
       {"rerequest_count", test_rerequest_count},
       {"rerequest_split", test_rerequest_split},
       {"install_race", test_install_race},
+      {"sweep_pinned_fill", test_sweep_pinned_fill},
       {"utlb_disagreeing_entries", test_utlb_disagreeing_entries},
       {"utlb_probe_keeps_others", test_utlb_probe_keeps_others},
       {"sweep_miss", test_sweep_miss},
