@@ -489,7 +489,8 @@ two edges in a row, because it and the register ahead of it start from random
 values at power-up.
 
 * a miss never finds the miss table full, and its free count stays in range;
-* a fill never writes a way marked for a re-request;
+* a fill never writes a way marked for a re-request, and no way of the fill's set
+  is both valid and marked;
 * an unpin never finds a count of zero and a pin never wraps a count;
 * the pin queue never overflows;
 * the epoch does not move while the next epoch is not idle, nor in a cycle

@@ -8,6 +8,7 @@ bind vgd_atc vgd_atc_checker #(
     .fill_install(fill_install),
     .fill_way(fill_way),
     .fill_row_orphan(fill_row_orphan),
+    .fill_row_valid(valid[fill_set]),
     .free_count(free_count),
     .pin_queue_overflow(pin_queue_overflow),
     .pin_update_valid(pin_update_valid),

@@ -11,6 +11,7 @@ module vgd_atc_checker
     input logic                fill_install,
     input logic [   WAY_W-1:0] fill_way,
     input logic [ATC_WAYS-1:0] fill_row_orphan,
+    input logic [ATC_WAYS-1:0] fill_row_valid,
     input logic [ MISS_ID_W:0] free_count,
     input logic                pin_queue_overflow,
     input logic                pin_update_valid,
@@ -97,6 +98,9 @@ module vgd_atc_checker
   // re-requests
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fill_install |-> !fill_row_orphan[fill_way])
   else $error("fill overwrote a way waiting for its re-request");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (fill_row_orphan & fill_row_valid) == '0)
+  else $error("way waiting for its re-request reads valid");
 
   // pin counts
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
