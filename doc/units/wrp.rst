@@ -101,7 +101,8 @@ Translation
 -----------
 
 A piece is registered in the lookup stage and looked up in the micro-TLB of its
-drive with the page size from the tag table. ``lookup_valid`` is raised only in
+drive, which answers from an entry of any size. The page size from the tag table
+goes with a miss to the ATC. ``lookup_valid`` is raised only in
 a cycle in which the piece moves on whether it hits or misses: the route stage
 is empty or moving on, the miss queue has room, a miss ID is free, no hit answer
 takes the route stage in that cycle, and neither port owes 128 or more epoch
@@ -133,9 +134,10 @@ The timeout is kept per ID by comparing its handshake cycle with a free-running
 9-bit cycle count, so the bound is exact. An answer arriving in cycle M + 256
 takes priority over the timeout.
 
-The route stage forms the physical page. A micro-TLB hit gives the page base,
-which is merged with the virtual page under the page size, as in the inbound
-router. An answer gives the 4 KiB page directly. Pages in
+The route stage registers the physical page. A micro-TLB hit and an answer both
+give the 4 KiB page that holds the piece's address, whatever the size of the
+entry or completion behind them, so the page size recorded for the command is
+not applied to either. Pages in
 ``[hbm_base, hbm_limit)`` go to ``mem_rd``, all others to ``up_rd``. The
 page and its port are registered in the hold stage, which passes the piece to
 its port's piece queue once that queue has room. A hit answer after the timeout

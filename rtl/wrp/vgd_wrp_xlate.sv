@@ -35,7 +35,6 @@ module vgd_wrp_xlate
   localparam int unsigned MISS_W = RXLATE_ID_W;
   localparam int unsigned TIMER_W = $clog2(STAGE_TIMEOUT) + 1;
   localparam int unsigned MISS_DEPTH = 4;
-  localparam int unsigned LOW_W = 9;
 
   // miss table
   logic [MISS_IDS-1:0] open;
@@ -215,10 +214,7 @@ module vgd_wrp_xlate
 
   // route stage
   beat_ref_t r_beat;
-  logic [VPN_W-1:0] r_ppn;
-  logic [LOW_W-1:0] r_low;
-  page_size_e r_size;
-  logic r_direct;
+  logic [VPN_W-1:0] r_page;
   logic [LINE_W-1:0] r_line;
   logic [EPOCH_W-1:0] r_epoch;
   logic r_skip;
@@ -228,35 +224,26 @@ module vgd_wrp_xlate
     else if (room) r_valid <= l_hit || answer_take;
   end
 
-  // answers carry the 4 KiB page, micro-TLB hits the page base
+  // Answers and micro-TLB hits both carry the 4 KiB page of the piece. The entry behind a hit can
+  // be smaller than the size recorded for the command, so that size must not be applied here.
   always_ff @(posedge clk) begin
     if (answer_take) begin
-      r_beat <= entry_beat[answer.id];
-      r_ppn <= answer.ppn;
-      r_low <= '0;
-      r_size <= PAGE_4K;
-      r_direct <= 1'b1;
-      r_line <= entry_line[answer.id];
+      r_beat  <= entry_beat[answer.id];
+      r_page  <= answer.ppn;
+      r_line  <= entry_line[answer.id];
       r_epoch <= answer.epoch;
-      r_skip <= dead[answer.id];
+      r_skip  <= dead[answer.id];
     end else if (l_hit) begin
-      r_beat <= l_piece.beat;
-      r_ppn <= read_xlate.lookup_ppn;
-      r_low <= l_piece.vpn[LOW_W-1:0];
-      r_size <= l_piece.page_size;
-      r_direct <= 1'b0;
-      r_line <= l_piece.line;
+      r_beat  <= l_piece.beat;
+      r_page  <= read_xlate.lookup_ppn;
+      r_line  <= l_piece.line;
       r_epoch <= read_xlate.lookup_epoch;
-      r_skip <= 1'b0;
+      r_skip  <= 1'b0;
     end
   end
 
-  logic [VPN_W-1:0] r_mask;
-  logic [VPN_W-1:0] r_page;
   logic r_local;
 
-  assign r_mask = r_direct ? {VPN_W{1'b1}} : page_mask(r_size);
-  assign r_page = (r_ppn & r_mask) | (VPN_W'(r_low) & ~r_mask);
   assign r_local = (r_page >= hbm_base) && (r_page < hbm_limit);
 
   // hold stage
