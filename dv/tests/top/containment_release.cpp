@@ -1,0 +1,234 @@
+#include "recovery.h"
+
+namespace vgd {
+
+namespace {
+
+constexpr unsigned kDrive = 2;
+constexpr uint32_t kDriveTimeout = 1'500;
+constexpr uint64_t kReleaseBound = 1'100;
+constexpr uint64_t kWatch = 10'000;
+
+// one CONTAINED read, with the cycle of its AR handshake
+struct ContainedRead {
+  uint64_t address_cycle = 0;
+  bool set = false;
+};
+
+ContainedRead read_contained(Env& env, unsigned drive) {
+  ContainedRead read;
+  read.set = (env.reg_read(kContainedRegister) >> drive) & 1;
+  read.address_cycle = env.lite().address_cycle;
+  return read;
+}
+
+// first read that saw the bit clear, polling back to back from now on
+struct Release {
+  bool cleared = false;
+  uint64_t last_set = 0;     // AR cycle of the last read that saw the bit set
+  uint64_t first_clear = 0;  // AR cycle of the first read that saw it clear
+};
+
+Release poll_release(Env& env, unsigned drive, uint64_t until) {
+  Release release;
+  while (env.cycle() < until) {
+    const ContainedRead read = read_contained(env, drive);
+    if (!read.set) {
+      release.cleared = true;
+      release.first_clear = read.address_cycle;
+      return release;
+    }
+    release.last_set = read.address_cycle;
+  }
+  return release;
+}
+
+std::string after(uint64_t cycle, uint64_t t) { return "t + " + std::to_string(cycle - t); }
+
+struct Case {
+  bool answer_aborts = false;
+};
+
+// each drive with TIMEOUT 1,500 fetches its requests and never completes them;
+// rings 1 and 2 keep drives 0 and 1 busy meanwhile
+void contain(Bench& b, const Case& test_case, const std::vector<unsigned>& drives, std::vector<unsigned>& others) {
+  Env& env = b.env;
+  std::vector<unsigned> doomed;
+  uint32_t mask = 0;
+  for (unsigned drive : drives) {
+    b.tune(drive, {128, 3, kDriveTimeout});
+    DriveConfig& config = env.drive(drive).config();
+    config.answer_aborts = test_case.answer_aborts;
+    config.abort_victim = false;
+    for (unsigned i = 0; i < 6; ++i) {
+      doomed.push_back(b.outcomes.post(0, b.read(drive, 0x200 + 0x40 * i, 8 + 8 * i)));
+      b.outcomes.expect(doomed.back(), kDriveContained);
+    }
+    b.faults(drive, [](unsigned, size_t, unsigned, Fault& fault) {
+      fault.hang = true;
+      return true;
+    });
+    mask |= 1u << drive;
+  }
+  b.driver.doorbell(0);
+  for (unsigned i = 0; i < 16; ++i) others.push_back(b.outcomes.post(1 + i % 2, b.read(i % 2, 0x4000 + 0x80 * i, 16)));
+  b.driver.doorbell(1);
+  b.driver.doorbell(2);
+
+  env.run_until([&] { return env.reg_read(kContainedRegister) == mask; }, 20'000, "the hung drives to be contained");
+  env.check(env.reg_read(kRegEventStatus) & kEventDriveContained, "EVENT_STATUS[7] not set");
+  b.outcomes.wait(doomed, 40'000);
+  for (unsigned drive : drives)
+    env.check(b.outcomes.aborts_of(drive) >= 1, "no Abort reached drive " + std::to_string(drive));
+}
+
+// the driver resets the drive and clears CTRL[0]; returns t, the cycle in
+// which the write's B response was taken
+uint64_t disable(Bench& b, unsigned drive = kDrive) {
+  Env& env = b.env;
+  env.drive(drive).controller_reset();
+  b.faults(drive, [](unsigned, size_t, unsigned, Fault&) { return false; });
+  env.drive(drive).config().answer_aborts = true;
+  env.drive(drive).config().abort_victim = true;
+  b.driver.disable_drive(drive);
+  return env.cycle();
+}
+
+// new requests on the drive complete SUCCESS through the drive
+void use_again(Bench& b, const std::vector<unsigned>& drives = {kDrive}) {
+  Env& env = b.env;
+  std::vector<uint64_t> fetched;
+  std::vector<unsigned> again;
+  for (unsigned drive : drives) {
+    fetched.push_back(env.drive(drive).commands_fetched);
+    for (unsigned i = 0; i < 4; ++i) again.push_back(b.outcomes.post(3, b.read(drive, 0x8000 + 0x40 * i, 24)));
+  }
+  b.driver.doorbell(3);
+  b.outcomes.wait(again, 40'000);
+  for (size_t n = 0; n < drives.size(); ++n) {
+    const uint64_t count = env.drive(drives[n]).commands_fetched - fetched[n];
+    env.check(count >= 4, "drive " + std::to_string(drives[n]) + " fetched " + std::to_string(count) +
+                              " commands after it was enabled again, want at least 4");
+  }
+  env.check(env.reg_read(kContainedRegister) == 0, "CONTAINED not zero after the requests on the enabled drives");
+}
+
+void release_case(Env& env, const Case& test_case) {
+  Bench b(env);
+  std::vector<unsigned> others;
+  contain(b, test_case, {kDrive}, others);
+  const uint64_t t = disable(b);
+  env.note("drive 2 disabled, t = " + std::to_string(t));
+
+  const Release release = poll_release(env, kDrive, t + kWatch);
+  env.check(release.cleared, "CONTAINED[2] still set at " + after(release.last_set, t));
+  env.note("CONTAINED[2] last read set at " + after(release.last_set, t) + ", first read clear at " +
+           after(release.first_clear, t));
+  env.check(release.last_set < t + kReleaseBound, "CONTAINED[2] still set in the read at " +
+                                                      after(release.last_set, t) + ", clear from the read at " +
+                                                      after(release.first_clear, t));
+  env.check(env.reg_read(drive_reg(kDrive, 0x00)) == 0, "drive 2 CTRL not zero once the contained bit cleared");
+
+  b.driver.enable_drive(kDrive);
+  use_again(b);
+  b.outcomes.wait(others, 40'000);
+  b.outcomes.finish();
+}
+
+// the enable is set again at t + delay, before the bit has been seen clear.
+// Nothing in the specification allows the bit to stay set for good, so the
+// test waits for it and then uses the drive.
+void reenable_case(Env& env, uint64_t delay) {
+  Bench b(env);
+  std::vector<unsigned> others;
+  contain(b, Case{}, {kDrive}, others);
+  const uint64_t t = disable(b);
+  env.note("drive 2 disabled, t = " + std::to_string(t));
+  env.step(t + delay - env.cycle());
+  b.driver.enable_drive(kDrive);
+  env.note("drive 2 enabled again at " + after(env.cycle(), t));
+
+  const Release release = poll_release(env, kDrive, t + kWatch);
+  env.check(release.cleared, "CONTAINED[2] still set at " + after(release.last_set, t) +
+                                 " with the drive enabled again at " + after(t + delay, t));
+  env.note("CONTAINED[2] first read clear at " + after(release.first_clear, t) +
+           (release.last_set ? ", last read set at " + after(release.last_set, t) : std::string(", never read set")));
+  if (delay >= kReleaseBound)
+    env.check(release.last_set == 0, "CONTAINED[2] read set at " + after(release.last_set, t) +
+                                         ", after the bound, with the drive enabled again at " + after(t + delay, t));
+  env.check(env.reg_read(drive_reg(kDrive, 0x00)) == 1, "drive 2 CTRL does not read enabled and not contained");
+  use_again(b);
+  b.outcomes.wait(others, 40'000);
+  b.outcomes.finish();
+}
+
+// four drives contained together and left idle, then disabled 256 cycles
+// apart. The bridge visits one tag per cycle, so the disables meet that visit
+// at different tags. Each drive is read once at its own t + 1,100.
+void idle_case(Env& env) {
+  Bench b(env);
+  std::vector<unsigned> others;
+  const std::vector<unsigned> drives = {2, 3, 4, 5};
+  contain(b, Case{}, drives, others);
+  env.step(5'000);
+  env.check(env.reg_read(kContainedRegister) == 0x3c, "a CONTAINED bit cleared with its drive still enabled");
+
+  const uint64_t start = env.cycle();
+  std::vector<uint64_t> t;
+  for (size_t n = 0; n < drives.size(); ++n) {
+    env.step(start + 256 * n - env.cycle());
+    t.push_back(disable(b, drives[n]));
+  }
+  std::vector<ContainedRead> reads;
+  for (size_t n = 0; n < drives.size(); ++n) {
+    env.step(t[n] + kReleaseBound - env.cycle());
+    reads.push_back(read_contained(env, drives[n]));
+  }
+
+  // late bits are followed to their clear for the failure line
+  std::vector<uint64_t> clear(drives.size(), 0);
+  while (env.cycle() < t[0] + kWatch) {
+    const uint32_t contained = env.reg_read(kContainedRegister);
+    bool all = true;
+    for (size_t n = 0; n < drives.size(); ++n) {
+      if (clear[n] == 0 && !((contained >> drives[n]) & 1)) clear[n] = env.lite().address_cycle;
+      all = all && clear[n] != 0;
+    }
+    if (all) break;
+  }
+  std::string late;
+  for (size_t n = 0; n < drives.size(); ++n) {
+    if (!reads[n].set) continue;
+    late += (late.empty() ? "" : "; ") + std::string("CONTAINED[") + std::to_string(drives[n]) +
+            "] still set in the read at " + after(reads[n].address_cycle, t[n]) + ", " +
+            (clear[n] ? "clear from the read at " + after(clear[n], t[n]) : "never clear");
+  }
+  env.check(late.empty(), late);
+  for (unsigned drive : drives) b.driver.enable_drive(drive);
+  use_again(b, drives);
+  b.outcomes.wait(others, 40'000);
+  b.outcomes.finish();
+}
+
+}  // namespace
+
+// disabled in the cycles after the last record of the drive
+VGD_TEST(containment_release_at_last_end) { release_case(env, Case{}); }
+
+// disabled 5,000 cycles after the last record, one read at t + 1,100
+VGD_TEST(containment_release_after_idle) { idle_case(env); }
+
+// the drive answers its Aborts and leaves the aborted commands hung
+VGD_TEST(containment_release_aborts_answered) {
+  Case test_case;
+  test_case.answer_aborts = true;
+  release_case(env, test_case);
+}
+
+// enabled again at t + 1,104, past the bound, without reading CONTAINED first
+VGD_TEST(containment_reenable_past_bound) { reenable_case(env, 1'104); }
+
+// enabled again at t + 300, well inside the bound
+VGD_TEST(containment_reenable_early) { reenable_case(env, 300); }
+
+}  // namespace vgd
