@@ -661,6 +661,30 @@ stale_cqe_after_containment           drive 4 contained through an unanswered
                                       same bursts with W held until 100 cycles
                                       after the containment, where a burst taken
                                       before it counts 31 stale
+containment_release_at_last_end       drive 2, TIMEOUT 1,500, hangs six requests
+                                      and never answers its Aborts; all end
+                                      DRIVE_CONTAINED, the drive is reset and
+                                      disabled right after the last record, and
+                                      CONTAINED polled back to back must read
+                                      clear from 1,100 cycles after the disable's
+                                      B; enabled again, four new requests
+                                      complete SUCCESS through the drive
+containment_release_after_idle        drives 2 to 5 contained together and idle
+                                      for 5,000 cycles, then disabled 256 cycles
+                                      apart; each CONTAINED bit read once 1,100
+                                      cycles after its own disable must be clear,
+                                      then all four drives complete new requests
+containment_release_aborts_answered   as containment_release_at_last_end, with
+                                      the Aborts answered and the aborted
+                                      commands never completed
+containment_reenable_past_bound       CTRL[0] written 1 again 1,104 cycles after
+                                      the disable without reading CONTAINED; no
+                                      later read may see the bit set, and new
+                                      requests complete SUCCESS
+containment_reenable_early            CTRL[0] written 1 again 300 cycles after
+                                      the disable; the bit must clear within
+                                      10,000 cycles of the disable, after which
+                                      new requests complete SUCCESS
 ===================================== ===========================================
 
 The three sweep tests run phases of their own after a reset each, with drive,
@@ -751,6 +775,16 @@ inv_kinds_clear                  a cached page moved by the agent without an
                                  PASID, a whole PASID, a 4 KiB range elsewhere in
                                  a 2 MiB page, or a global clear; the next
                                  request lands at the new frame only
+atc_split_sweep_random           read-write build, five 2 MiB pages each split
+                                 into 4 KiB pages while READ commands on four
+                                 drives hold it, then swept by 2 MiB ranges,
+                                 ranges in every PASID, whole PASIDs and global
+                                 clears that keep joining, with 64 KiB and
+                                 4 KiB ranges and moved pages among them, while
+                                 up to eight requests write one 4 KiB page of
+                                 each in slices under quick or slow
+                                 translations; no assertion fires, every record
+                                 and byte as predicted, REPLAY_LIMIT 15
 ================================ ================================================
 
 A request counts as sent again when it follows the completion of the previous
