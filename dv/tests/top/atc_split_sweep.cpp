@@ -128,7 +128,7 @@ class SplitSweep {
 
     // answers either quick or close to the staging limit, offered in bursts or one by one
     AgentOptions& agent = env_.agent().options();
-    agent.latency = random(3) == 0 ? 20 + random(60) : 110 + random(90);
+    agent.latency = random(2) == 0 ? 4 + random(40) : 110 + random(90);
     agent.latency_jitter = random(40);
     agent.tcpl_valid_percent = 40 + random(61);
     agent.in_order = random(2) == 0;
@@ -141,6 +141,7 @@ class SplitSweep {
     std::vector<unsigned> round_ids;
     const unsigned slice = 1u << random(3);
     for (unsigned offset = 0; offset < 8; offset += slice) round_ids.push_back(post(region.hot + 512 * offset, slice));
+    const std::vector<unsigned> hot_ids = round_ids;
     if (region.hot != region.va) round_ids.push_back(post(region.va, 8));
     // one command each, so that a first fetch means the whole request was cut
     uint64_t cursor = region.va + 0x1'0000;
@@ -173,10 +174,16 @@ class SplitSweep {
     }
     if (random(2)) agent_model.hold_translation(kPasid, region.hot, 20 + random(40), 1 + random(3));
 
-    // a run of sweep-class invalidations, with the odd probe and moved page
-    const uint64_t end = env_.cycle() + 600 + random(1'400);
-    const unsigned gap = 6 + random(50);
-    while (env_.cycle() < end) {
+    // a run of sweep-class invalidations, with the odd probe and moved page,
+    // until the hot page's requests have ended
+    const uint64_t end = env_.cycle() + 8'000;
+    const unsigned gap = 2 + random(40);
+    auto hot_open = [&] {
+      for (unsigned id : hot_ids)
+        if (!env_.scoreboard().done(id)) return true;
+      return false;
+    };
+    while (env_.cycle() < end && hot_open()) {
       env_.step(1 + random(2 * gap));
       queued_ += sweep_step(region, round) ? 1 : 0;
     }
