@@ -682,9 +682,12 @@ containment_reenable_past_bound       CTRL[0] written 1 again 1,104 cycles after
                                       later read may see the bit set, and new
                                       requests complete SUCCESS
 containment_reenable_early            CTRL[0] written 1 again 300 cycles after
-                                      the disable; the bit must clear within
-                                      10,000 cycles of the disable, after which
-                                      new requests complete SUCCESS
+                                      the disable and a request posted at once;
+                                      the bit must still read clear from 1,100
+                                      cycles after the disable, the request must
+                                      end DRIVE_CONTAINED without an SQ entry if a
+                                      read after its record sees the bit set, and
+                                      new requests then complete SUCCESS
 ===================================== ===========================================
 
 The three sweep tests run phases of their own after a reset each, with drive,

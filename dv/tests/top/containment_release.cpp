@@ -136,8 +136,8 @@ void release_case(Env& env, const Case& test_case) {
 }
 
 // the enable is set again at t + delay, before the bit has been seen clear.
-// Nothing in the specification allows the bit to stay set for good, so the
-// test waits for it and then uses the drive.
+// The release goes on and keeps its bound, and a descriptor taken while the bit
+// is still set ends DRIVE_CONTAINED without reaching the drive.
 void reenable_case(Env& env, uint64_t delay) {
   Bench b(env);
   std::vector<unsigned> others;
@@ -148,14 +148,38 @@ void reenable_case(Env& env, uint64_t delay) {
   b.driver.enable_drive(kDrive);
   env.note("drive 2 enabled again at " + after(env.cycle(), t));
 
-  const Release release = poll_release(env, kDrive, t + kWatch);
+  // a probe request while the bit may still be set; its record must be
+  // DRIVE_CONTAINED when a read after the record still sees the bit
+  const unsigned probe = b.outcomes.submit(3, b.read(kDrive, 0x7000, 8));
+  b.outcomes.allow(probe, kSuccess);
+  b.outcomes.allow(probe, kDriveContained);
+  bool recorded_while_set = false;
+  Release release;
+  while (env.cycle() < t + kWatch) {
+    const bool recorded = b.outcomes.done(probe);
+    const ContainedRead read = read_contained(env, kDrive);
+    if (!read.set) {
+      release.cleared = true;
+      release.first_clear = read.address_cycle;
+      break;
+    }
+    release.last_set = read.address_cycle;
+    recorded_while_set = recorded_while_set || recorded;
+  }
   env.check(release.cleared, "CONTAINED[2] still set at " + after(release.last_set, t) +
                                  " with the drive enabled again at " + after(t + delay, t));
   env.note("CONTAINED[2] first read clear at " + after(release.first_clear, t) +
            (release.last_set ? ", last read set at " + after(release.last_set, t) : std::string(", never read set")));
-  if (delay >= kReleaseBound)
-    env.check(release.last_set == 0, "CONTAINED[2] read set at " + after(release.last_set, t) +
-                                         ", after the bound, with the drive enabled again at " + after(t + delay, t));
+  env.check(release.last_set < t + kReleaseBound, "CONTAINED[2] read set at " + after(release.last_set, t) +
+                                                      " with the drive enabled again at " + after(t + delay, t) +
+                                                      ", clear from the read at " + after(release.first_clear, t));
+  b.outcomes.wait({probe}, 20'000);
+  if (recorded_while_set) {
+    const Outcomes::Tracked& tracked = b.outcomes.request(probe);
+    env.check(tracked.record.status == kDriveContained,
+              "request taken while CONTAINED[2] was set ended " + tracked.record.text());
+    env.check(tracked.commands[0].empty(), "request taken while CONTAINED[2] was set reached the drive");
+  }
   env.check(env.reg_read(drive_reg(kDrive, 0x00)) == 1, "drive 2 CTRL does not read enabled and not contained");
   use_again(b);
   b.outcomes.wait(others, 40'000);
@@ -225,7 +249,7 @@ VGD_TEST(containment_release_aborts_answered) {
   release_case(env, test_case);
 }
 
-// enabled again at t + 1,104, past the bound, without reading CONTAINED first
+// enabled again at t + 1,104, just past the bound, without reading CONTAINED first
 VGD_TEST(containment_reenable_past_bound) { reenable_case(env, 1'104); }
 
 // enabled again at t + 300, well inside the bound
