@@ -717,6 +717,16 @@ under Known gaps. Later commits registered the reset at the block's port and at
 every unit and changed the ATC, the inbound router's staging and the submission
 engine, and these comparisons were not repeated on them.
 
+The five containment release tests were run with ``dv/run_top.sh`` in both
+builds on the design of ``26f7173``, before the per-drive release of
+``c8996b7``, and on the merge ``cf8d3cf`` that holds it. Before it, every
+release came between 1,232 and 2,000 cycles after the disable, the four drives
+of ``containment_release_after_idle`` all cleared in the same cycle, and a
+drive enabled again 300 or 1,104 cycles after the disable was still contained
+10,000 cycles after it. On ``cf8d3cf`` all ten runs passed. The polling tests
+first read the bit clear 1,029 cycles after the disable, and the request posted
+at the early re-enable ended DRIVE_CONTAINED without an SQ entry.
+
 Invalidation
 ~~~~~~~~~~~~
 
@@ -789,6 +799,17 @@ atc_split_sweep_random           read-write build, five 2 MiB pages each split
                                  translations; no assertion fires, every record
                                  and byte as predicted, REPLAY_LIMIT 15
 ================================ ================================================
+
+``atc_split_sweep_random`` is listed with seeds 2005 and 2120, found by running
+seeds 2000 to 2292 on the design of ``26f7173``. Five of them (2005, 2120,
+2217, 2231 and 2247) fired the ATC checker's assertion that a fill overwrote a
+way waiting for its re-request, and all five passed on ``cf8d3cf``, which holds
+a fill behind a clear of its set (``e129ad1``). Seeds 2189 and 2282 ended one
+request REPLAY_EXHAUSTED after 16 issues of its command on ``26f7173`` and
+passed on ``cf8d3cf``. The test predicts SUCCESS for every request, although
+sweeps that keep clearing a page could legally exhaust REPLAY_LIMIT 15, so a
+new seed that ends REPLAY_EXHAUSTED must be examined before it is called a
+design failure.
 
 A request counts as sent again when it follows the completion of the previous
 request for the same page within 16 cycles, and a chain is a request with the

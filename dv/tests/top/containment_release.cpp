@@ -174,6 +174,8 @@ void reenable_case(Env& env, uint64_t delay) {
                                                       " with the drive enabled again at " + after(t + delay, t) +
                                                       ", clear from the read at " + after(release.first_clear, t));
   b.outcomes.wait({probe}, 20'000);
+  env.note("request posted at the re-enable ended " + b.outcomes.request(probe).record.text() +
+           (recorded_while_set ? ", recorded while the bit was set" : ", bit clear by its record"));
   if (recorded_while_set) {
     const Outcomes::Tracked& tracked = b.outcomes.request(probe);
     env.check(tracked.record.status == kDriveContained,
