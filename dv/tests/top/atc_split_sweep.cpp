@@ -72,7 +72,7 @@ class SplitSweep {
       config.credit = 64;
       driver_.setup_ring(ring, config);
     }
-    // staging timeouts are expected under this load, and a replay must never run out
+    // REPLAY_LIMIT at its largest, because staging timeouts are expected under this load
     env_.reg_write(kRegReplayLimit, 15);
 
     AgentOptions& agent = env_.agent().options();
