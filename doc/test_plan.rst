@@ -661,6 +661,33 @@ stale_cqe_after_containment           drive 4 contained through an unanswered
                                       same bursts with W held until 100 cycles
                                       after the containment, where a burst taken
                                       before it counts 31 stale
+containment_release_at_last_end       drive 2, TIMEOUT 1,500, hangs six requests
+                                      and never answers its Aborts; all end
+                                      DRIVE_CONTAINED, the drive is reset and
+                                      disabled right after the last record, and
+                                      CONTAINED polled back to back must read
+                                      clear from 1,100 cycles after the disable's
+                                      B; enabled again, four new requests
+                                      complete SUCCESS through the drive
+containment_release_after_idle        drives 2 to 5 contained together and idle
+                                      for 5,000 cycles, then disabled 256 cycles
+                                      apart; each CONTAINED bit read once 1,100
+                                      cycles after its own disable must be clear,
+                                      then all four drives complete new requests
+containment_release_aborts_answered   as containment_release_at_last_end, with
+                                      the Aborts answered and the aborted
+                                      commands never completed
+containment_reenable_past_bound       CTRL[0] written 1 again 1,104 cycles after
+                                      the disable without reading CONTAINED; no
+                                      later read may see the bit set, and new
+                                      requests complete SUCCESS
+containment_reenable_early            CTRL[0] written 1 again 300 cycles after
+                                      the disable and a request posted at once;
+                                      the bit must still read clear from 1,100
+                                      cycles after the disable, the request must
+                                      end DRIVE_CONTAINED without an SQ entry if a
+                                      read after its record sees the bit set, and
+                                      new requests then complete SUCCESS
 ===================================== ===========================================
 
 The three sweep tests run phases of their own after a reset each, with drive,
@@ -689,6 +716,16 @@ before the fix it failed with drives 2 and 5 rising in the same cycle.
 under Known gaps. Later commits registered the reset at the block's port and at
 every unit and changed the ATC, the inbound router's staging and the submission
 engine, and these comparisons were not repeated on them.
+
+The five containment release tests were run with ``dv/run_top.sh`` in both
+builds on the design of ``26f7173``, before the per-drive release of
+``c8996b7``, and on the merge ``cf8d3cf`` that holds it. Before it, every
+release came between 1,232 and 2,000 cycles after the disable, the four drives
+of ``containment_release_after_idle`` all cleared in the same cycle, and a
+drive enabled again 300 or 1,104 cycles after the disable was still contained
+10,000 cycles after it. On ``cf8d3cf`` all ten runs passed. The polling tests
+first read the bit clear 1,029 cycles after the disable, and the request posted
+at the early re-enable ended DRIVE_CONTAINED without an SQ entry.
 
 Invalidation
 ~~~~~~~~~~~~
@@ -751,7 +788,28 @@ inv_kinds_clear                  a cached page moved by the agent without an
                                  PASID, a whole PASID, a 4 KiB range elsewhere in
                                  a 2 MiB page, or a global clear; the next
                                  request lands at the new frame only
+atc_split_sweep_random           read-write build, five 2 MiB pages each split
+                                 into 4 KiB pages while READ commands on four
+                                 drives hold it, then swept by 2 MiB ranges,
+                                 ranges in every PASID, whole PASIDs and global
+                                 clears that keep joining, with 64 KiB and
+                                 4 KiB ranges and moved pages among them, while
+                                 up to eight requests write one 4 KiB page of
+                                 each in slices under quick or slow
+                                 translations; no assertion fires, every record
+                                 and byte as predicted, REPLAY_LIMIT 15
 ================================ ================================================
+
+``atc_split_sweep_random`` is listed with seeds 2005 and 2120, found by running
+seeds 2000 to 2292 on the design of ``26f7173``. Five of them (2005, 2120,
+2217, 2231 and 2247) fired the ATC checker's assertion that a fill overwrote a
+way waiting for its re-request, and all five passed on ``cf8d3cf``, which holds
+a fill behind a clear of its set (``e129ad1``). Seeds 2189 and 2282 ended one
+request REPLAY_EXHAUSTED after 16 issues of its command on ``26f7173`` and
+passed on ``cf8d3cf``. The test predicts SUCCESS for every request, although
+sweeps that keep clearing a page could legally exhaust REPLAY_LIMIT 15, so a
+new seed that ends REPLAY_EXHAUSTED must be examined before it is called a
+design failure.
 
 A request counts as sent again when it follows the completion of the previous
 request for the same page within 16 cycles, and a chain is a request with the
