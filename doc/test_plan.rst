@@ -963,6 +963,11 @@ record_page_request_failure      both builds: the same page request answered
 record_page_request_timeout      both builds: no response and PRG_TIMEOUT 3,000;
                                  RECORD_FAULT after the group times out and
                                  PRG_TIMEOUT_COUNT 1
+record_page_invalid_granted,     both builds: a descriptor that fails NSID with
+record_page_invalid_refused      its record page not mapped; one page request
+                                 when the record is due, then the INVALID record
+                                 at the granted frame, or RECORD_FAULT after a
+                                 response with code 1
 record_page_request_others       both builds: the response comes 8,000 cycles
                                  after the page request, and eight requests on
                                  two other rings posted once it is out all

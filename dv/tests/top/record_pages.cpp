@@ -10,6 +10,7 @@ constexpr uint32_t kPasid = 17;
 constexpr unsigned kRing = 6;
 constexpr unsigned kOtherRings[] = {13, 40};
 constexpr unsigned kDrive = 1;
+constexpr uint64_t kAbsentRecord = 0x7e00'0000'0000ULL;
 
 // page requests for one page, as the agent takes them
 struct PageRequestWatch : ClockedModel {
@@ -169,7 +170,50 @@ void run_record_page(Env& env, const RecordCase& c) {
   check_all(env, driver, others);
 }
 
+// A descriptor that fails validation has no check before a first command, so
+// its record page is first translated when the record is due.
+void run_invalid_record_page(Env& env, unsigned code) {
+  env.reset();
+  follow_invalidations(env);
+  Driver driver(env);
+  driver.bring_up();
+  env.agent().options().prgrsp_latency = 50;
+  RingConfig config;
+  config.pasid = kPasid;
+  driver.setup_ring(kRing, config);
+  Buffers buffers(driver, kPasid);
+  auto& watch = env.own<PageRequestWatch>(kPasid, kAbsentRecord);
+
+  FaultPlan plan;
+  plan.code = code;
+  plan.pa = env.agent().fresh_frame(4096, true);
+  env.agent().pages().plan_fault(kPasid, kAbsentRecord, plan);
+  Descriptor invalid = read_descriptor(kDrive, 0, 0x800, 3, buffers.destination(2048, PageSize::k4K, false),
+                                       kAbsentRecord + 0x80, 78, kPasid, true);
+  const unsigned id = driver.submit(kRing, invalid);
+  const Prediction& p = env.scoreboard().prediction(id);
+  env.check(p.expected.status == kInvalid && p.expected.detail == kDetailNsid, "reference model does not predict NSID");
+
+  if (code == 0) {
+    driver.wait({id}, 20'000);
+    env.check(watch.count == 1 && watch.read_write,
+              std::to_string(watch.count) + " page requests for the record page " + hex(kAbsentRecord) +
+                  " of an invalid descriptor, want one with read 1 and write 1");
+    driver.check_record(id);
+    env.check(env.hbm().store().write_count(plan.pa + 0x80) == 1, "record not at the granted frame " + hex(plan.pa));
+  } else {
+    env.check(driver.wait_halt(kRing, 20'000) == kHaltRecordFault, "halt cause is not RECORD_FAULT");
+    env.check(watch.count == 1, std::to_string(watch.count) + " page requests for the record page " +
+                                    hex(kAbsentRecord) + " of an invalid descriptor before RECORD_FAULT, want one");
+    driver.clear_interrupt(kRing);
+    driver.clear_halt(kRing);
+  }
+}
+
 }  // namespace
+
+VGD_TEST(record_page_invalid_granted) { run_invalid_record_page(env, 0); }
+VGD_TEST(record_page_invalid_refused) { run_invalid_record_page(env, 1); }
 
 VGD_TEST(record_page_request_success) { run_record_page(env, RecordCase{}); }
 
