@@ -160,6 +160,12 @@ data placement                       physical address and port of every
                                      stored, else the drive's pattern)
 record                               tag, status, done, ring, detail, address
                                      and port
+record page not present              translated again when the record is due,
+                                     for valid and invalid descriptors alike;
+                                     a page request grants the record's frame,
+                                     and RECORD_FAULT follows when it fails,
+                                     with PRG_CREDITS 0 or on an error
+                                     completion
 interrupt                            descriptor flag and ring enable, or any
                                      halt
 first segment (flag SGL)             SGL_SEGMENT in place of DST_ALIGN when
@@ -183,6 +189,10 @@ list errors                          SGL_FORMAT at the first broken rule,
 
 The model reads translations at the time of prediction. A test that moves a page
 while the request is open tells the scoreboard, which then accepts either frame.
+A test that pages out a record page after prediction tells the scoreboard once
+the page's invalidation has completed, and the record is predicted again from
+the page table and the page's fault plan. A record at the frame the page left is
+then refused.
 It also copies, at that time, every block of a READ request that an NVMe Write
 has stored on the drive, so a READ must be predicted after the records of the
 WRITEs it reads back.
@@ -202,7 +212,9 @@ faulty one to be caught. Further cases check that a refused record and a
 refused descriptor read predict RECORD_ERROR and FETCH_ERROR with their
 interrupt and IRQ_STATUS bit, that a missing halt, a wrong cause, a missing
 interrupt and a clear IRQ_STATUS bit are caught, and that a READ of a written
-block predicts the stored bytes.
+block predicts the stored bytes. A record page paged out after prediction moves
+the record to the frame its page request grants, or predicts RECORD_FAULT when
+the request fails, and a record at the old frame is caught.
 
 Scoreboard
 ----------
@@ -939,6 +951,27 @@ prq_backpressure                 16 requests with one absent page each while the
                                  agent takes ats_prq on one cycle in four; one
                                  group per request, every record and its data
                                  as predicted
+record_page_request_success      both builds: a 2 KiB READ whose record page is
+                                 paged out and invalidated while the drive holds
+                                 the command; one page request (read 1, write 1)
+                                 when the record is due, answered with success
+                                 after 50 cycles, and the record written once at
+                                 the new frame and never at the old one
+record_page_request_failure      both builds: the same page request answered
+                                 with code 15; STATUS 0x0401 (RECORD_FAULT), the
+                                 IRQ_STATUS bit, the slot freed and no record
+record_page_request_timeout      both builds: no response and PRG_TIMEOUT 3,000;
+                                 RECORD_FAULT after the group times out and
+                                 PRG_TIMEOUT_COUNT 1
+record_page_invalid_granted,     both builds: a descriptor that fails NSID with
+record_page_invalid_refused      its record page not mapped; one page request
+                                 when the record is due, then the INVALID record
+                                 at the granted frame, or RECORD_FAULT after a
+                                 response with code 1
+record_page_request_others       both builds: the response comes 8,000 cycles
+                                 after the page request, and eight requests on
+                                 two other rings posted once it is out all
+                                 write their records before it
 ================================ ================================================
 
 Power
@@ -1133,6 +1166,30 @@ write_hbm_reads_m_up_stalled_limit the same with eight host pieces waiting; once
                                    pieces read during the stall are printed
 write_refused_read_only            read-only build: a WRITE descriptor completes
                                    INVALID with detail OPCODE and is never read
+write_split_64k_4k                 eight rounds of a 48 KiB WRITE from a 64 KiB
+                                   page that is split into sixteen 4 KiB pages
+                                   while the drive holds the command, each at
+                                   another slot of its own fresh 64 KiB block,
+                                   with one invalidation of the 64 KiB range and
+                                   translations answered after 150 to 180 and
+                                   150 to 700 cycles in turn; the drive reads
+                                   one beat at a time front to back in every
+                                   fourth round and 1 to 4 beats at a time,
+                                   front to back or in random order, in the
+                                   others; every source read at memory must
+                                   map back through the page table to the
+                                   virtual address of a piece in flight, and
+                                   each record is SUCCESS with the drive
+                                   holding the source
+write_split_2m_4k,                 the same in four rounds, for 64 KiB of a
+write_split_2m_64k                 2 MiB page split into 4 KiB pages in host
+                                   memory and into 64 KiB pages in HBM
+write_split_other_tenant           the 64 KiB case beside a READ of another
+                                   PASID on the same drive at the same window
+                                   offset of another tag, whose pages sit at
+                                   the frames a piece would read with the old
+                                   page size applied; no source read maps back
+                                   to them
 ================================== ================================================
 
 The reorder buffer of the write path has its own testbench (``dv/unit/wrp_rob``),
