@@ -247,11 +247,11 @@ Second review
 Later findings
 --------------
 
-The cases below were found in the RTL after the reviews. Cases 1 to 7 are RTL
-defects, and their tests fail while the defect is present. Cases 8 to 10 are
-rules of the interface specification that the design did not keep and that no
-small change can make it keep. The specification now states what the block
-does, and each test checks that statement.
+The cases below were found in the RTL after the reviews. Cases 1 to 7 and 11
+to 14 are RTL defects, and their tests fail while the defect is present. Cases 8
+to 10 are rules of the interface specification that the design did not keep and
+that no small change can make it keep. The specification now states what the
+block does, and each test checks that statement.
 
 .. list-table::
    :header-rows: 1
@@ -404,6 +404,69 @@ does, and each test checks that statement.
        commands is placed once and every record is right, and the commands
        placed ahead of an earlier request of their ring are reported;
        ``page_request_others_go_on``
+
+   * - 11
+     - A WRITE's 64 KiB source page is remapped as sixteen 4 KiB pages while
+       the drive holds the command. Once a 4 KiB page is in the write path's
+       micro-TLB, a piece of it is read from a page whose number takes bits
+       [15:12] from the virtual address, as if the page were still 64 KiB, so
+       the drive gets another page's bytes (another tenant's, where one is
+       mapped there) with OKAY.
+     - high
+     - A micro-TLB hit gives the 4 KiB page of the piece, like an ATC answer,
+       and the recorded page size is no longer applied to it.
+     - read-write build ``write_split_64k_4k``, ``write_split_2m_4k``,
+       ``write_split_2m_64k`` and ``write_split_other_tenant``, with every
+       source read checked against the agent's page table
+   * - 12
+     - A contained drive is disabled in mid-lap of the tag scan. Its contained
+       bit clears 1,270 to 1,910 cycles later, past the 1,100 of the
+       specification, and if the driver enables the drive again before that,
+       the bit never clears.
+     - medium
+     - Each drive counts its own lap of clean scan rows from the first cycle
+       in which it is contained, disabled and without a command. Enabling the
+       drive again does not stop the count. The bit clears at most 1,031
+       cycles after the later of the disable and the drive's last command.
+     - ``containment_release_at_last_end``,
+       ``containment_release_after_idle``,
+       ``containment_release_aborts_answered``,
+       ``containment_reenable_past_bound`` and
+       ``containment_reenable_early`` (both builds); recovery unit tests
+       ``rcv_release_after_last_end``, ``rcv_release_idle``,
+       ``rcv_release_aborts_answered`` and ``rcv_reenable_before_release``;
+       checker property ``a_release_bound``
+   * - 13
+     - A completion address's page is paged out and invalidated after the
+       check before the first command. When the record is due its
+       translation is not present, no page request is sent, no record is
+       written and the ring halts with RECORD_FAULT.
+     - high
+     - A record whose translation is not present sends a page request
+       (read and write) through the ATS engine, which takes record page
+       requests beside the splitter's and shares its groups and credits. The
+       record waits without holding back other records and is translated
+       again after a successful response. Only a failed page request or an
+       error completion halts the ring.
+     - ``record_page_request_success``, ``record_page_request_failure``,
+       ``record_page_request_timeout``, ``record_page_request_others``,
+       ``record_page_invalid_granted`` and ``record_page_invalid_refused``
+       (both builds); completion unit tests ``record_page_directed`` and
+       ``record_page_random``; ATS unit test ``prq_record_source``
+   * - 14
+     - A sweep's second stage clears a pinned way and marks it for a
+       re-request while a fill of the same page is installed into that way
+       through the same-page victim choice, which still sees the way valid.
+       The way is then valid and marked, and the ATC checker fires under
+       legal traffic. Once the pin drops, the way could go to another page
+       and the re-request would ask for the wrong one.
+     - medium
+     - A fill write waits a cycle while invalidation work of its own set, or
+       a global clear, is in the second stage, so the victim choice sees the
+       clear and the mark.
+     - read-write build ``atc_split_sweep_random`` (seeds 2005 and 2120);
+       ATC unit test ``sweep_pinned_fill``; checker property that no way of a
+       fill's set is both valid and marked
 
 Timing and layout cases
 -----------------------
