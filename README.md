@@ -66,7 +66,8 @@ specification in `doc/`.
   marking for a write that waits more than 256 cycles.
 - Completion engine with phase tags, stale and duplicate CQE filtering,
   coalesced doorbells, status mapping, and a completion record written only
-  after all of the request's data is acknowledged. One interrupt per group of
+  after all of the request's data is acknowledged. A record whose page has
+  been paged out is brought in by a page request. One interrupt per group of
   eight rings.
 - Replay of commands whose data was discarded, that end with a retryable NVMe
   status or that timed out, up to the replay limit.
@@ -299,6 +300,19 @@ Performance:
   translation returns, because one lookup per request is in flight. With a
   warm ATC, as in the SGL throughput target, this costs nothing.
 
+- An ATC fill write waits a cycle while invalidation work of its own set is in
+  its second stage, so a run of probes to one set can hold a fill back more
+  than once. This was not measured.
+- A pre-translation answered by the ATC's waiter walk takes its pin a few
+  cycles after the install. A probe or sweep that clears the way in between
+  does not see the pin, so the page is not requested again at once and the
+  command's later writes request it themselves. This was found by reading the
+  RTL and is not tested.
+- While a drive that was enabled again is still contained, a mailbox entry for
+  it is placed in its admin SQ, and it cannot complete before the drive is
+  disabled again, because the drive's accesses are refused until the release.
+  This was found by reading the RTL and is not tested.
+
 Verification:
 
 - The flop tables of `power_idle_gating` come from `make synth` of d327380,
@@ -367,3 +381,19 @@ Verification:
 - `make coverage` reuses the data of `make test` while no file under `rtl/` or
   `dv/` has changed, so a change of the simulator or the Makefile alone does not
   rerun the tests.
+- A contained drive's bit clears at most 1,031 cycles after the later of its
+  disable and its last command, 69 cycles inside the specified 1,100. The
+  top-level release tests each take one disable time relative to the tag scan,
+  and the idle case reads each bit once.
+- The split-page tests of the write path match each source read to any piece
+  in flight with its virtual address, not to its own burst, so two pieces that
+  swapped pages would be caught only by the data check. The defect they cover
+  was seen only in rounds whose translations returned within 150 to 180
+  cycles.
+- The record page tests do not drive PRG_CREDITS 0 for a record page (the
+  reference-model self-test does), an error completion after a granted
+  response, or a page that is gone again after a successful response.
+- `atc_split_sweep_random` reaches the fill into a cleared way by random
+  invalidations (five of the 293 seeds searched fired the assertion on the
+  earlier design, and two of them are listed), not by a directed sequence. The
+  ATC unit test `sweep_pinned_fill` drives it directly.
