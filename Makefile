@@ -14,7 +14,7 @@ include tools/pnr.mk
 
 .DEFAULT_GOAL := all
 
-.PHONY: all lint lint-verilator lint-slang test soak coverage elab mutants synth synth-ro synth-rw synth-units pnr pnr-unit pnr-report pnr-equivalence pnr-equivalence-unit pnr-route-checks clean
+.PHONY: all lint lint-verilator lint-slang test soak coverage elab mutants synth synth-ro synth-rw synth-units pnr pnr-unit pnr-port-budgets pnr-report pnr-equivalence pnr-equivalence-unit pnr-route-checks clean
 
 all: lint test elab
 
@@ -83,6 +83,22 @@ pnr:
 # one unit: make pnr-unit PNR_BUILD=vgd_ro PNR_UNIT=vgd_pwr
 pnr-unit:
 	$(call PNR_UNIT_CMD,$(PNR_BUILD),$(PNR_UNIT))
+
+# per-port budgets of the unit layouts from the through paths of each unit's synthesized
+# netlist; the synthesis of each unit replaces its layout folder
+define pnr_through
+	$(call PNR_UNIT_CMD,$(1),$(2))
+	NETLIST=$(BUILD)/pnr/$(1)/$(2)/synth/$(2)_unit.v TOP=$(2)_unit OUTPUT=$(BUILD)/through/$(1).$(2).txt \
+	  FLOW_HOME=$(FLOW_HOME) sta -no_splash -exit syn/through_paths.tcl > $(BUILD)/through/$(1).$(2).log 2>&1
+
+endef
+
+pnr-port-budgets: PNR_STOP = synth
+pnr-port-budgets:
+	rm -rf $(BUILD)/through && mkdir -p $(BUILD)/through
+	$(foreach unit,$(PNR_UNITS_RO),$(call pnr_through,vgd_ro,$(unit)))
+	$(foreach unit,$(PNR_UNITS_RW),$(call pnr_through,vgd_rw,$(unit)))
+	python3 syn/port_budgets.py $(RTL) $(BUILD)/through syn/vgd.sdc
 
 pnr-report:
 	@python3 pnr/report.py $(BUILD)/pnr $(addprefix vgd_ro/,$(PNR_UNITS_RO)) $(addprefix vgd_rw/,$(PNR_UNITS_RW))

@@ -1,6 +1,6 @@
 # paths from a unit's inputs to its outputs that pass no register, at the slow corner:
 # one line per input, output and bit with the largest delay, for syn/port_budgets.py
-# run: NETLIST=... TOP=... sta -no_splash -exit syn/through_paths.tcl
+# run: NETLIST=... TOP=... OUTPUT=... sta -no_splash -exit syn/through_paths.tcl
 set library_folder $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 foreach library [concat \
     [glob $library_folder/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_2*.lib.gz] \
@@ -28,6 +28,8 @@ foreach path [find_timing_paths -from $inputs -to [all_outputs] -path_delay max 
     dict set worst $key $delay
   }
 }
+set channel [open $::env(OUTPUT) w]
 foreach key [lsort [dict keys $worst]] {
-  puts "$key [format %.0f [dict get $worst $key]]"
+  puts $channel "$key [format %.0f [dict get $worst $key]]"
 }
+close $channel
