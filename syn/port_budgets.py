@@ -3,11 +3,13 @@
 
 Every connection between two units gets one boundary time, counted from the
 clock at the unit's reference register: the driving unit must have its output
-settled by then, and the receiving unit counts its input from then. A
-connection that passes through a unit without a register (a ready that follows
-a valid, a lookup that answers in the same cycle) moves the boundary of the
-connection before it earlier and the one after it later, by the path's delay
-in the unit's synthesized netlist.
+settled by then, and the receiving unit counts its input from then. A path
+through a unit without a register (a ready that follows a valid, a lookup that
+answers in the same cycle) moves the boundary of the connection before it
+earlier and the one after it later, by the path's delay in the unit's
+synthesized netlist, and raises the earliest change that the unit may assume
+at its input, so that its output still holds through the skew budget. Ports
+of the block take the block's own port delays.
 
 usage: port_budgets.py RTL_FOLDER THROUGH_FOLDER SDC
 THROUGH_FOLDER holds one file per build and unit (BUILD.UNIT.txt), as
@@ -28,9 +30,19 @@ UNITS = ("vgd_pwr", "vgd_regs", "vgd_ring", "vgd_split", "vgd_sgl", "vgd_atc", "
 PERIOD = 3000
 SKEW = 60
 SETUP_UNCERTAINTY = 50
+HOLD_UNCERTAINTY = 10
 BOUNDARY = 1530
 EARLIEST = 600
 LATEST = PERIOD + SKEW - EARLIEST
+HOLD_STEP = SKEW - HOLD_UNCERTAINTY
+
+# The block's ports are timed from its clock port with 900 ps each way. The reference clock
+# arrives 203 to 452 ps after it (the unit trees' range), so a block input is settled 700 ps
+# after the earliest reference clock, and a block output meets its 900 ps at a boundary of
+# 1,750 ps after the latest. A block output may change 50 ps before the clock.
+BLOCK_INPUT = 700
+BLOCK_OUTPUT = 1750
+BLOCK_OUTPUT_HOLD = -50 - HOLD_STEP
 
 # a through path grows in layout (wires, repair buffers), and the port's driving cell and load
 # add to it; the synthesized delay is scaled and the port's share added
@@ -76,6 +88,13 @@ def main():
     _, _, top_ports = module_header(top_text, "vgd_top")
     block_ports = {port.split()[-1] for port in top_ports}
 
+    # signals that the top assigns to or from a block port, member by member
+    for left, right in re.findall(r"\bassign\s+([\w.]+)\s*=\s*(?:\w+'\()?([\w.]+)\)?\s*;", top_text):
+        if left in block_ports:
+            block_ports.add(right.split(".")[0])
+        elif right in block_ports:
+            block_ports.add(left.split(".")[0])
+
     ports = {unit: unit_ports(sources, top_text, unit) for unit in UNITS}
     drivers = {}
     readers = {}
@@ -83,12 +102,23 @@ def main():
         for name, (connection, direction) in table.items():
             (drivers if direction == "output" else readers).setdefault(connection, set()).add(unit)
 
-    # a connection is free when one unit drives it and units read it; the block's ports and
-    # the top's own signals keep the default boundary
+    def base(connection):
+        return connection.split(".")[0].split("[")[0]
+
+    # a connection is free when one unit drives it and units read it; a port of the block takes
+    # the block's delays, and the top's own signals keep the default boundary
     def free(connection):
-        base = connection.split(".")[0].split("[")[0]
-        return (connection in drivers and connection in readers and base not in block_ports
+        return (connection in drivers and connection in readers and base(connection) not in block_ports
                 and re.fullmatch(r"[\w.]+", connection) is not None)
+
+    boundary = {}
+    hold = {}
+    for connection in set(drivers) | set(readers):
+        if base(connection) in block_ports and connection not in drivers:
+            boundary[connection] = BLOCK_INPUT
+        elif base(connection) in block_ports and connection not in readers:
+            boundary[connection] = BLOCK_OUTPUT
+            hold[connection] = BLOCK_OUTPUT_HOLD
 
     # through paths, largest delay per port pair over the builds
     needs = {}
@@ -111,7 +141,6 @@ def main():
         constraints.append((unit, start, end, ports[unit][start][0], ports[unit][end][0], need, delay))
 
     # spread each path's excess over its two connections, within the earliest and latest boundary
-    boundary = {}
     for _ in range(200):
         moved = False
         for unit, start, end, before, after, need, _ in constraints:
@@ -141,12 +170,24 @@ def main():
         if room < need:
             misses.append(f"#   {unit} {start} -> {end}: {delay:.0f} ps in synthesis, room {room} of {need} ps")
 
-    lines = [BEGIN, "# direction, port and boundary in ps after the reference register's clock, by unit", "set port_budgets {"]
+    # the unit's input may change no earlier than its through output must hold
+    for _ in range(200):
+        moved = False
+        for unit, start, end, before, after, _, _ in constraints:
+            if free(before) and hold.get(before, 0) < hold.get(after, 0) + HOLD_STEP:
+                hold[before] = hold.get(after, 0) + HOLD_STEP
+                moved = True
+        if not moved:
+            break
+
+    lines = [BEGIN, "# direction, port, boundary and earliest input change in ps after the reference register's",
+             "# clock, by unit", "set port_budgets {"]
     for unit in UNITS:
         entries = []
         for name, (connection, direction) in sorted(ports[unit].items()):
-            if connection in boundary and boundary[connection] != BOUNDARY:
-                entries.append(f"{direction} {name} {boundary[connection]}")
+            figures = (boundary.get(connection, BOUNDARY), hold.get(connection, 0))
+            if figures != (BOUNDARY, 0):
+                entries.append(f"{direction} {name} {figures[0]} {figures[1]}")
         if entries:
             lines.append(f"  {unit} {{")
             lines += [f"    {entry}" for entry in entries]

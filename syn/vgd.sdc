@@ -46,160 +46,273 @@ if {![string match *_unit $design_name]} {
   set output_hold [expr {$input_hold + $unit_skew - $hold_uncertainty}]
 
   # per-port budgets, written by syn/port_budgets.py
-  # direction, port and boundary in ps after the reference register's clock, by unit
+  # direction, port, boundary and earliest input change in ps after the reference register's
+  # clock, by unit
   set port_budgets {
     vgd_pwr {
-      output atc_flush 1406
-      input unit_ats_inv_ready 1347
-      input unit_ats_prgrsp_ready 1347
-      input unit_ats_tcpl_ready 1344
-      input unit_m_mem_bready 1351
-      input unit_m_mem_rready 1351
-      input unit_m_up_bready 1351
-      input unit_m_up_rready 1351
-      input unit_s_axi_arready 1351
-      input unit_s_axi_awready 1351
-      input unit_s_axi_wready 1351
-      input unit_s_axil_arready 1351
-      input unit_s_axil_awready 1351
-      input unit_s_axil_wready 1351
+      output atc_flush 1406 50
+      output ats_inv_ready 1750 -100
+      input ats_inv_valid 700 0
+      output ats_prgrsp_ready 1750 -100
+      input ats_prgrsp_valid 700 0
+      output ats_tcpl_ready 1750 -100
+      input ats_tcpl_valid 700 0
+      output m_mem_bready 1750 -100
+      output m_mem_rready 1750 -100
+      output m_up_bready 1750 -100
+      output m_up_rready 1750 -100
+      output qacceptn 1750 -100
+      output qactive 1750 -100
+      output qdeny 1750 -100
+      input qreqn 700 0
+      output s_axi_arready 1750 -100
+      input s_axi_arvalid 700 0
+      output s_axi_awready 1750 -100
+      input s_axi_awvalid 700 0
+      output s_axi_wready 1750 -100
+      input s_axi_wvalid 700 0
+      output s_axil_arready 1750 -100
+      input s_axil_arvalid 700 0
+      output s_axil_awready 1750 -100
+      input s_axil_awvalid 700 0
+      output s_axil_wready 1750 -100
+      input s_axil_wvalid 700 0
     }
     vgd_regs {
-      input admin_sqe_ready 1643
-      output cfg_drive_enable 1230
-      input contain_contained 950
-      output s_axil_arready 1351
-      output s_axil_awready 1351
-      output s_axil_wready 1351
+      input admin_sqe_ready 1643 0
+      output cfg_drive_enable 1230 50
+      input contain_contained 950 50
+      output irq_group 1750 -100
+      input s_axil_araddr 700 0
+      input s_axil_arprot 700 0
+      input s_axil_arvalid 700 0
+      input s_axil_awaddr 700 0
+      input s_axil_awprot 700 0
+      input s_axil_awvalid 700 0
+      input s_axil_bready 700 0
+      output s_axil_bresp 1750 -100
+      output s_axil_bvalid 1750 -100
+      output s_axil_rdata 1750 -100
+      input s_axil_rready 700 0
+      output s_axil_rresp 1750 -100
+      output s_axil_rvalid 1750 -100
+      input s_axil_wdata 700 0
+      input s_axil_wstrb 700 0
+      input s_axil_wvalid 700 0
     }
     vgd_ring {
-      input cfg_drive_enable 1230
-      input contain_contained 950
-      input mem_rd_ar_ready 1743
-      output mem_rd_ar_valid 1043
+      input cfg_drive_enable 1230 50
+      input contain_contained 950 50
+      input mem_rd_ar_ready 1743 0
+      output mem_rd_ar_valid 1043 50
     }
     vgd_split {
-      input contain_contained 950
-      output replay_ready 2006
-      input replay_valid 1458
-      output sq_reserve_data 1131
-      input sq_reserve_ready 1929
-      output sq_reserve_valid 1706
+      input contain_contained 950 50
+      output replay_ready 2006 0
+      input replay_valid 1458 50
+      output sq_reserve_data 1131 50
+      input sq_reserve_ready 1929 0
+      output sq_reserve_valid 1706 0
     }
     vgd_sgl {
-      input mem_rd_ar_ready 1907
-      output mem_rd_ar_valid 1178
-      input up_rd_ar_ready 2070
-      output up_rd_ar_valid 1152
+      input mem_rd_ar_ready 1907 0
+      output mem_rd_ar_valid 1178 50
+      input up_rd_ar_ready 2070 0
+      output up_rd_ar_valid 1152 50
     }
     vgd_atc {
-      output ats_tcpl_ready 1344
-      input flush 1406
-      output inv_work_ready 1654
-      input read_xlate_lookup 799
-      output read_xlate_lookup_hit 1999
-      output read_xlate_lookup_ppn 1792
-      input utlb_lookup 728
-      output utlb_lookup_hit 2050
-      output utlb_lookup_ppn 1812
+      input ats_tcpl 700 0
+      input ats_tcpl_valid 700 0
+      output ats_treq 1750 -100
+      input ats_treq_ready 700 0
+      output ats_treq_valid 1750 -100
+      input flush 1406 50
+      output inv_work_ready 1654 0
+      input read_xlate_lookup 799 50
+      output read_xlate_lookup_hit 1999 0
+      output read_xlate_lookup_ppn 1792 0
+      input utlb_lookup 728 50
+      output utlb_lookup_hit 2050 0
+      output utlb_lookup_ppn 1812 0
     }
     vgd_ats {
-      output ats_inv_ready 1347
-      output ats_prgrsp_ready 1347
-      input inv_work_ready 1654
+      input ats_inv 700 0
+      input ats_inv_valid 700 0
+      output ats_invcpl_itags 1750 -100
+      input ats_invcpl_ready 700 0
+      output ats_invcpl_valid 1750 -100
+      input ats_prgrsp 700 0
+      input ats_prgrsp_valid 700 0
+      output ats_prq 1750 -100
+      input ats_prq_ready 700 0
+      output ats_prq_valid 1750 -100
+      input inv_work_ready 1654 0
     }
     vgd_sub {
-      input admin_sqe_data 1265
-      output admin_sqe_ready 1795
-      input admin_sqe_valid 1717
-      output aperture_rdata_data 1281
-      input aperture_rdata_ready 1709
-      output aperture_rdata_valid 1292
-      input cfg_drive_enable 1230
-      input sq_reserve_data 1131
-      output sq_reserve_ready 1929
-      input sq_reserve_valid 1706
-      input up_wr_aw_ready 1854
-      output up_wr_aw_valid 1259
+      input admin_sqe_data 1265 50
+      output admin_sqe_ready 1795 0
+      input admin_sqe_valid 1717 0
+      output aperture_rdata_data 1501 0
+      output aperture_rdata_valid 1512 0
+      input cfg_drive_enable 1230 50
+      input sq_reserve_data 1131 50
+      output sq_reserve_ready 1929 0
+      input sq_reserve_valid 1706 0
+      input up_wr_aw_ready 1854 0
+      output up_wr_aw_valid 1259 50
     }
     vgd_inb {
-      input abort_mark_valid 1346
-      input aperture_rdata_data 1281
-      output aperture_rdata_ready 1709
-      input aperture_rdata_valid 1292
-      input cfg_drive_enable 1230
-      input contain_contained 950
-      output mem_wr_aw_valid 1335
-      output read_mark_ready 1714
-      output s_axi_arready 1351
-      output s_axi_awready 1351
-      output s_axi_wready 1351
-      input up_wr_aw_ready 1697
-      output up_wr_aw_valid 1254
-      output utlb_lookup 728
-      input utlb_lookup_hit 2050
-      input utlb_lookup_ppn 1812
-      input wrp_rdata_data 1305
-      output wrp_rdata_ready 1709
-      input wrp_rdata_valid 1285
+      input abort_mark_valid 1346 50
+      input aperture_rdata_data 1501 0
+      input aperture_rdata_valid 1512 0
+      input cfg_drive_enable 1230 50
+      input contain_contained 950 50
+      output mem_wr_aw_valid 1335 50
+      output read_mark_ready 1714 0
+      input s_axi_araddr 700 0
+      input s_axi_arburst 700 0
+      input s_axi_arid 700 0
+      input s_axi_arlen 700 0
+      input s_axi_arsize 700 0
+      input s_axi_aruser 700 0
+      input s_axi_arvalid 700 0
+      input s_axi_awaddr 700 0
+      input s_axi_awburst 700 0
+      input s_axi_awid 700 0
+      input s_axi_awlen 700 0
+      input s_axi_awsize 700 0
+      input s_axi_awuser 700 0
+      input s_axi_awvalid 700 0
+      output s_axi_bid 1750 -100
+      input s_axi_bready 700 0
+      output s_axi_bresp 1750 -100
+      output s_axi_bvalid 1750 -100
+      output s_axi_rdata 1750 -100
+      output s_axi_rid 1750 -100
+      output s_axi_rlast 1750 -100
+      input s_axi_rready 700 0
+      output s_axi_rresp 1750 -100
+      output s_axi_rvalid 1750 -100
+      input s_axi_wdata 700 0
+      input s_axi_wlast 700 0
+      input s_axi_wstrb 700 0
+      input s_axi_wvalid 700 0
+      input up_wr_aw_ready 1697 0
+      output up_wr_aw_valid 1254 50
+      output utlb_lookup 728 50
+      input utlb_lookup_hit 2050 0
+      input utlb_lookup_ppn 1812 0
+      input wrp_rdata_data 1525 0
+      input wrp_rdata_valid 1505 0
     }
     vgd_cpl {
-      input cfg_drive_enable 1230
-      input mem_wr_aw_ready 2115
-      output mem_wr_aw_valid 1140
-      input replay_ready 2006
-      output replay_valid 1458
-      input up_wr_aw_ready 1991
-      output up_wr_aw_valid 1125
+      input cfg_drive_enable 1230 50
+      input mem_wr_aw_ready 2115 0
+      output mem_wr_aw_valid 1140 50
+      input replay_ready 2006 0
+      output replay_valid 1458 50
+      input up_wr_aw_ready 1991 0
+      output up_wr_aw_valid 1125 50
     }
     vgd_rcv {
-      output abort_mark_valid 1346
-      output admin_sqe_data 1265
-      input admin_sqe_ready 1795
-      output admin_sqe_valid 1717
-      input cfg_drive_enable 1230
-      output contain_contained 950
-      output mailbox_sqe_ready 1643
+      output abort_mark_valid 1346 50
+      output admin_sqe_data 1265 50
+      input admin_sqe_ready 1795 0
+      output admin_sqe_valid 1717 0
+      input cfg_drive_enable 1230 50
+      output contain_contained 950 50
+      output mailbox_sqe_ready 1643 0
     }
     vgd_mem_port {
-      output cpl_wr_aw_ready 2115
-      input cpl_wr_aw_valid 1140
-      input inb_wr_aw_valid 1335
-      output m_mem_bready 1351
-      output m_mem_rready 1351
-      output ring_rd_ar_ready 1743
-      input ring_rd_ar_valid 1043
-      output sgl_rd_ar_ready 1907
-      input sgl_rd_ar_valid 1178
-      output wrp_rd_ar_ready 2005
-      input wrp_rd_ar_valid 1304
+      output cpl_wr_aw_ready 2115 0
+      input cpl_wr_aw_valid 1140 50
+      input inb_wr_aw_valid 1335 50
+      output m_mem_araddr 1750 -100
+      output m_mem_arburst 1750 -100
+      output m_mem_arid 1750 -100
+      output m_mem_arlen 1750 -100
+      input m_mem_arready 700 0
+      output m_mem_arsize 1750 -100
+      output m_mem_arvalid 1750 -100
+      output m_mem_awaddr 1750 -100
+      output m_mem_awburst 1750 -100
+      output m_mem_awid 1750 -100
+      output m_mem_awlen 1750 -100
+      input m_mem_awready 700 0
+      output m_mem_awsize 1750 -100
+      output m_mem_awvalid 1750 -100
+      input m_mem_bid 700 0
+      input m_mem_bresp 700 0
+      input m_mem_bvalid 700 0
+      input m_mem_rdata 700 0
+      input m_mem_rid 700 0
+      input m_mem_rlast 700 0
+      input m_mem_rresp 700 0
+      input m_mem_rvalid 700 0
+      output m_mem_wdata 1750 -100
+      output m_mem_wlast 1750 -100
+      input m_mem_wready 700 0
+      output m_mem_wstrb 1750 -100
+      output m_mem_wvalid 1750 -100
+      output ring_rd_ar_ready 1743 0
+      input ring_rd_ar_valid 1043 50
+      output sgl_rd_ar_ready 1907 0
+      input sgl_rd_ar_valid 1178 50
+      output wrp_rd_ar_ready 2005 0
+      input wrp_rd_ar_valid 1304 50
     }
     vgd_up_port {
-      output cpl_wr_aw_ready 1991
-      input cpl_wr_aw_valid 1125
-      output inb_wr_aw_ready 1697
-      input inb_wr_aw_valid 1254
-      output m_up_bready 1351
-      output m_up_rready 1351
-      output sgl_rd_ar_ready 2070
-      input sgl_rd_ar_valid 1152
-      output sub_wr_aw_ready 1854
-      input sub_wr_aw_valid 1259
-      output wrp_rd_ar_ready 1647
-      input wrp_rd_ar_valid 1251
+      output cpl_wr_aw_ready 1991 0
+      input cpl_wr_aw_valid 1125 50
+      output inb_wr_aw_ready 1697 0
+      input inb_wr_aw_valid 1254 50
+      output m_up_araddr 1750 -100
+      output m_up_arburst 1750 -100
+      output m_up_arid 1750 -100
+      output m_up_arlen 1750 -100
+      input m_up_arready 700 0
+      output m_up_arsize 1750 -100
+      output m_up_aruser 1750 -100
+      output m_up_arvalid 1750 -100
+      output m_up_awaddr 1750 -100
+      output m_up_awburst 1750 -100
+      output m_up_awid 1750 -100
+      output m_up_awlen 1750 -100
+      input m_up_awready 700 0
+      output m_up_awsize 1750 -100
+      output m_up_awuser 1750 -100
+      output m_up_awvalid 1750 -100
+      input m_up_bid 700 0
+      input m_up_bresp 700 0
+      input m_up_bvalid 700 0
+      input m_up_rdata 700 0
+      input m_up_rid 700 0
+      input m_up_rlast 700 0
+      input m_up_rresp 700 0
+      input m_up_rvalid 700 0
+      output m_up_wdata 1750 -100
+      output m_up_wlast 1750 -100
+      input m_up_wready 700 0
+      output m_up_wstrb 1750 -100
+      output m_up_wvalid 1750 -100
+      output sgl_rd_ar_ready 2070 0
+      input sgl_rd_ar_valid 1152 50
+      output sub_wr_aw_ready 1854 0
+      input sub_wr_aw_valid 1259 50
+      output wrp_rd_ar_ready 1647 0
+      input wrp_rd_ar_valid 1251 50
     }
     vgd_wrp {
-      input mem_rd_ar_ready 2005
-      output mem_rd_ar_valid 1304
-      input read_mark_ready 1714
-      output read_xlate_lookup 799
-      input read_xlate_lookup_hit 1999
-      input read_xlate_lookup_ppn 1792
-      input up_rd_ar_ready 1647
-      output up_rd_ar_valid 1251
-      output wrp_rdata_data 1305
-      input wrp_rdata_ready 1709
-      output wrp_rdata_valid 1285
+      input mem_rd_ar_ready 2005 0
+      output mem_rd_ar_valid 1304 50
+      input read_mark_ready 1714 0
+      output read_xlate_lookup 799 50
+      input read_xlate_lookup_hit 1999 0
+      input read_xlate_lookup_ppn 1792 0
+      input up_rd_ar_ready 1647 0
+      output up_rd_ar_valid 1251 50
+      output wrp_rdata_data 1525 0
+      output wrp_rdata_valid 1505 0
     }
   }
   # end of per-port budgets
@@ -217,15 +330,17 @@ if {![string match *_unit $design_name]} {
 
   set unit [string range $design_name 0 end-5]
   if {[dict exists $port_budgets $unit]} {
-    foreach {direction port port_boundary} [dict get $port_budgets $unit] {
+    foreach {direction port port_boundary port_hold} [dict get $port_budgets $unit] {
       set bits [get_ports -quiet $port]
       if {[llength $bits] == 0} {
         error "$design_name has no port $port for its budget"
       }
       if {$direction eq "input"} {
         set_input_delay -max $port_boundary {*}$port_timing $bits
+        set_input_delay -min $port_hold {*}$port_timing $bits
       } else {
         set_output_delay -max [expr {$clock_period + $unit_skew - $port_boundary}] {*}$port_timing $bits
+        set_output_delay -min [expr {-($port_hold + $unit_skew - $hold_uncertainty)}] {*}$port_timing $bits
       }
     }
   }
