@@ -47,7 +47,7 @@ BLOCK_OUTPUT_HOLD = -50 - HOLD_STEP
 # a through path grows in layout (wires, repair buffers), and the port's driving cell and load
 # add to it; the synthesized delay is scaled and the port's share added
 LAYOUT_GROWTH = 1.3
-PORT_DELAY = 40
+PORT_DELAY = 90
 
 BEGIN = "# per-port budgets, written by syn/port_budgets.py"
 END = "# end of per-port budgets"

@@ -50,7 +50,7 @@ if {![string match *_unit $design_name]} {
   # clock, by unit
   set port_budgets {
     vgd_pwr {
-      output atc_flush 1406 50
+      output atc_flush 1381 50
       output ats_inv_ready 1750 -100
       input ats_inv_valid 700 0
       output ats_prgrsp_ready 1750 -100
@@ -77,17 +77,32 @@ if {![string match *_unit $design_name]} {
       input s_axil_awvalid 700 0
       output s_axil_wready 1750 -100
       input s_axil_wvalid 700 0
+      input unit_ats_inv_ready 1517 0
+      input unit_ats_prgrsp_ready 1517 0
+      input unit_ats_tcpl_ready 1514 0
+      input unit_m_mem_bready 1521 0
+      input unit_m_mem_rready 1521 0
+      input unit_m_up_bready 1521 0
+      input unit_m_up_rready 1521 0
+      input unit_s_axi_arready 1521 0
+      input unit_s_axi_awready 1521 0
+      input unit_s_axi_wready 1521 0
+      input unit_s_axil_arready 1521 0
+      input unit_s_axil_awready 1521 0
+      input unit_s_axil_wready 1521 0
     }
     vgd_regs {
-      input admin_sqe_ready 1643 0
-      output cfg_drive_enable 1230 50
-      input contain_contained 950 50
+      input admin_sqe_ready 1656 0
+      output cfg_drive_enable 1192 50
+      input contain_contained 913 50
       output irq_group 1750 -100
       input s_axil_araddr 700 0
       input s_axil_arprot 700 0
+      output s_axil_arready 1521 0
       input s_axil_arvalid 700 0
       input s_axil_awaddr 700 0
       input s_axil_awprot 700 0
+      output s_axil_awready 1521 0
       input s_axil_awvalid 700 0
       input s_axil_bready 700 0
       output s_axil_bresp 1750 -100
@@ -97,82 +112,88 @@ if {![string match *_unit $design_name]} {
       output s_axil_rresp 1750 -100
       output s_axil_rvalid 1750 -100
       input s_axil_wdata 700 0
+      output s_axil_wready 1521 0
       input s_axil_wstrb 700 0
       input s_axil_wvalid 700 0
     }
     vgd_ring {
-      input cfg_drive_enable 1230 50
-      input contain_contained 950 50
-      input mem_rd_ar_ready 1743 0
-      output mem_rd_ar_valid 1043 50
+      input cfg_drive_enable 1192 50
+      input contain_contained 913 50
+      input mem_rd_ar_ready 1787 0
+      output mem_rd_ar_valid 999 50
     }
     vgd_split {
-      input contain_contained 950 50
-      output replay_ready 2006 0
-      input replay_valid 1458 50
-      output sq_reserve_data 1131 50
-      input sq_reserve_ready 1929 0
-      output sq_reserve_valid 1706 0
+      input contain_contained 913 50
+      output replay_ready 2043 0
+      input replay_valid 1446 50
+      output sq_reserve_data 1106 50
+      input sq_reserve_ready 1954 0
+      output sq_reserve_valid 1718 0
     }
     vgd_sgl {
-      input mem_rd_ar_ready 1907 0
-      output mem_rd_ar_valid 1178 50
-      input up_rd_ar_ready 2070 0
-      output up_rd_ar_valid 1152 50
+      input mem_rd_ar_ready 1941 0
+      output mem_rd_ar_valid 1143 50
+      input up_rd_ar_ready 2108 0
+      output up_rd_ar_valid 1114 50
     }
     vgd_atc {
       input ats_tcpl 700 0
+      output ats_tcpl_ready 1514 0
       input ats_tcpl_valid 700 0
       output ats_treq 1750 -100
       input ats_treq_ready 700 0
       output ats_treq_valid 1750 -100
-      input flush 1406 50
-      output inv_work_ready 1654 0
-      input read_xlate_lookup 799 50
-      output read_xlate_lookup_hit 1999 0
-      output read_xlate_lookup_ppn 1792 0
-      input utlb_lookup 728 50
-      output utlb_lookup_hit 2050 0
-      output utlb_lookup_ppn 1812 0
+      input flush 1381 50
+      output inv_work_ready 1679 0
+      input read_xlate_lookup 762 50
+      output read_xlate_lookup_hit 2024 0
+      output read_xlate_lookup_ppn 1804 0
+      input utlb_lookup 690 50
+      output utlb_lookup_hit 2075 0
+      output utlb_lookup_ppn 1825 0
     }
     vgd_ats {
       input ats_inv 700 0
+      output ats_inv_ready 1517 0
       input ats_inv_valid 700 0
       output ats_invcpl_itags 1750 -100
       input ats_invcpl_ready 700 0
       output ats_invcpl_valid 1750 -100
       input ats_prgrsp 700 0
+      output ats_prgrsp_ready 1517 0
       input ats_prgrsp_valid 700 0
       output ats_prq 1750 -100
       input ats_prq_ready 700 0
       output ats_prq_valid 1750 -100
-      input inv_work_ready 1654 0
+      input inv_work_ready 1679 0
     }
     vgd_sub {
-      input admin_sqe_data 1265 50
-      output admin_sqe_ready 1795 0
-      input admin_sqe_valid 1717 0
-      output aperture_rdata_data 1501 0
-      output aperture_rdata_valid 1512 0
-      input cfg_drive_enable 1230 50
-      input sq_reserve_data 1131 50
-      output sq_reserve_ready 1929 0
-      input sq_reserve_valid 1706 0
-      input up_wr_aw_ready 1854 0
-      output up_wr_aw_valid 1259 50
+      input admin_sqe_data 1240 50
+      output admin_sqe_ready 1820 0
+      input admin_sqe_valid 1742 0
+      output aperture_rdata_data 1451 0
+      output aperture_rdata_valid 1462 0
+      input cfg_drive_enable 1192 50
+      input sq_reserve_data 1106 50
+      output sq_reserve_ready 1954 0
+      input sq_reserve_valid 1718 0
+      input up_wr_aw_ready 1878 0
+      output up_wr_aw_valid 1234 50
     }
     vgd_inb {
-      input abort_mark_valid 1346 50
-      input aperture_rdata_data 1501 0
-      input aperture_rdata_valid 1512 0
-      input cfg_drive_enable 1230 50
-      input contain_contained 950 50
-      output mem_wr_aw_valid 1335 50
-      output read_mark_ready 1714 0
+      input abort_mark_valid 1321 50
+      input aperture_rdata_data 1451 0
+      input aperture_rdata_valid 1462 0
+      input cfg_drive_enable 1192 50
+      input contain_contained 913 50
+      input mem_wr_aw_ready 1543 0
+      output mem_wr_aw_valid 1309 50
+      output read_mark_ready 1739 0
       input s_axi_araddr 700 0
       input s_axi_arburst 700 0
       input s_axi_arid 700 0
       input s_axi_arlen 700 0
+      output s_axi_arready 1521 0
       input s_axi_arsize 700 0
       input s_axi_aruser 700 0
       input s_axi_arvalid 700 0
@@ -180,6 +201,7 @@ if {![string match *_unit $design_name]} {
       input s_axi_awburst 700 0
       input s_axi_awid 700 0
       input s_axi_awlen 700 0
+      output s_axi_awready 1521 0
       input s_axi_awsize 700 0
       input s_axi_awuser 700 0
       input s_axi_awvalid 700 0
@@ -195,38 +217,40 @@ if {![string match *_unit $design_name]} {
       output s_axi_rvalid 1750 -100
       input s_axi_wdata 700 0
       input s_axi_wlast 700 0
+      output s_axi_wready 1521 0
       input s_axi_wstrb 700 0
       input s_axi_wvalid 700 0
-      input up_wr_aw_ready 1697 0
-      output up_wr_aw_valid 1254 50
-      output utlb_lookup 728 50
-      input utlb_lookup_hit 2050 0
-      input utlb_lookup_ppn 1812 0
-      input wrp_rdata_data 1525 0
-      input wrp_rdata_valid 1505 0
+      input up_wr_aw_ready 1731 0
+      output up_wr_aw_valid 1220 50
+      output utlb_lookup 690 50
+      input utlb_lookup_hit 2075 0
+      input utlb_lookup_ppn 1825 0
+      input wrp_rdata_data 1475 0
+      input wrp_rdata_valid 1455 0
     }
     vgd_cpl {
-      input cfg_drive_enable 1230 50
-      input mem_wr_aw_ready 2115 0
-      output mem_wr_aw_valid 1140 50
-      input replay_ready 2006 0
-      output replay_valid 1458 50
-      input up_wr_aw_ready 1991 0
-      output up_wr_aw_valid 1125 50
+      input cfg_drive_enable 1192 50
+      input mem_wr_aw_ready 2153 0
+      output mem_wr_aw_valid 1115 50
+      input replay_ready 2043 0
+      output replay_valid 1446 50
+      input up_wr_aw_ready 2035 0
+      output up_wr_aw_valid 1082 50
     }
     vgd_rcv {
-      output abort_mark_valid 1346 50
-      output admin_sqe_data 1265 50
-      input admin_sqe_ready 1795 0
-      output admin_sqe_valid 1717 0
-      input cfg_drive_enable 1230 50
-      output contain_contained 950 50
-      output mailbox_sqe_ready 1643 0
+      output abort_mark_valid 1321 50
+      output admin_sqe_data 1240 50
+      input admin_sqe_ready 1820 0
+      output admin_sqe_valid 1742 0
+      input cfg_drive_enable 1192 50
+      output contain_contained 913 50
+      output mailbox_sqe_ready 1656 0
     }
     vgd_mem_port {
-      output cpl_wr_aw_ready 2115 0
-      input cpl_wr_aw_valid 1140 50
-      input inb_wr_aw_valid 1335 50
+      output cpl_wr_aw_ready 2153 0
+      input cpl_wr_aw_valid 1115 50
+      output inb_wr_aw_ready 1543 0
+      input inb_wr_aw_valid 1309 50
       output m_mem_araddr 1750 -100
       output m_mem_arburst 1750 -100
       output m_mem_arid 1750 -100
@@ -242,11 +266,13 @@ if {![string match *_unit $design_name]} {
       output m_mem_awsize 1750 -100
       output m_mem_awvalid 1750 -100
       input m_mem_bid 700 0
+      output m_mem_bready 1521 0
       input m_mem_bresp 700 0
       input m_mem_bvalid 700 0
       input m_mem_rdata 700 0
       input m_mem_rid 700 0
       input m_mem_rlast 700 0
+      output m_mem_rready 1521 0
       input m_mem_rresp 700 0
       input m_mem_rvalid 700 0
       output m_mem_wdata 1750 -100
@@ -254,18 +280,18 @@ if {![string match *_unit $design_name]} {
       input m_mem_wready 700 0
       output m_mem_wstrb 1750 -100
       output m_mem_wvalid 1750 -100
-      output ring_rd_ar_ready 1743 0
-      input ring_rd_ar_valid 1043 50
-      output sgl_rd_ar_ready 1907 0
-      input sgl_rd_ar_valid 1178 50
-      output wrp_rd_ar_ready 2005 0
-      input wrp_rd_ar_valid 1304 50
+      output ring_rd_ar_ready 1787 0
+      input ring_rd_ar_valid 999 50
+      output sgl_rd_ar_ready 1941 0
+      input sgl_rd_ar_valid 1143 50
+      output wrp_rd_ar_ready 2030 0
+      input wrp_rd_ar_valid 1280 50
     }
     vgd_up_port {
-      output cpl_wr_aw_ready 1991 0
-      input cpl_wr_aw_valid 1125 50
-      output inb_wr_aw_ready 1697 0
-      input inb_wr_aw_valid 1254 50
+      output cpl_wr_aw_ready 2035 0
+      input cpl_wr_aw_valid 1082 50
+      output inb_wr_aw_ready 1731 0
+      input inb_wr_aw_valid 1220 50
       output m_up_araddr 1750 -100
       output m_up_arburst 1750 -100
       output m_up_arid 1750 -100
@@ -283,11 +309,13 @@ if {![string match *_unit $design_name]} {
       output m_up_awuser 1750 -100
       output m_up_awvalid 1750 -100
       input m_up_bid 700 0
+      output m_up_bready 1521 0
       input m_up_bresp 700 0
       input m_up_bvalid 700 0
       input m_up_rdata 700 0
       input m_up_rid 700 0
       input m_up_rlast 700 0
+      output m_up_rready 1521 0
       input m_up_rresp 700 0
       input m_up_rvalid 700 0
       output m_up_wdata 1750 -100
@@ -295,24 +323,24 @@ if {![string match *_unit $design_name]} {
       input m_up_wready 700 0
       output m_up_wstrb 1750 -100
       output m_up_wvalid 1750 -100
-      output sgl_rd_ar_ready 2070 0
-      input sgl_rd_ar_valid 1152 50
-      output sub_wr_aw_ready 1854 0
-      input sub_wr_aw_valid 1259 50
-      output wrp_rd_ar_ready 1647 0
-      input wrp_rd_ar_valid 1251 50
+      output sgl_rd_ar_ready 2108 0
+      input sgl_rd_ar_valid 1114 50
+      output sub_wr_aw_ready 1878 0
+      input sub_wr_aw_valid 1234 50
+      output wrp_rd_ar_ready 1672 0
+      input wrp_rd_ar_valid 1226 50
     }
     vgd_wrp {
-      input mem_rd_ar_ready 2005 0
-      output mem_rd_ar_valid 1304 50
-      input read_mark_ready 1714 0
-      output read_xlate_lookup 799 50
-      input read_xlate_lookup_hit 1999 0
-      input read_xlate_lookup_ppn 1792 0
-      input up_rd_ar_ready 1647 0
-      output up_rd_ar_valid 1251 50
-      output wrp_rdata_data 1525 0
-      output wrp_rdata_valid 1505 0
+      input mem_rd_ar_ready 2030 0
+      output mem_rd_ar_valid 1280 50
+      input read_mark_ready 1739 0
+      output read_xlate_lookup 762 50
+      input read_xlate_lookup_hit 2024 0
+      input read_xlate_lookup_ppn 1804 0
+      input up_rd_ar_ready 1672 0
+      output up_rd_ar_valid 1226 50
+      output wrp_rdata_data 1475 0
+      output wrp_rdata_valid 1455 0
     }
   }
   # end of per-port budgets
