@@ -24,11 +24,10 @@ line ``-GWRITE_PATH=1``, which the synthesis script turns into the top parameter
 
 The constraints are those of ``syn/vgd.sdc``: a 3,000 ps clock on ``clk`` and
 separate minimum and maximum delays on every other port, ``rst_n`` included.
-Input and output delays are 900 ps (maximum) and 50 ps (minimum). The file
-names only ``clk``, ``rst_n``, ``all_inputs`` and ``all_outputs``, so the layout
-flow applies it unchanged to any unit taken as its own top. For such a unit (a
-top whose name ends in ``_unit``) the same delays count from virtual clocks, as
-described under Layout, and the block's constraints are unchanged. The
+For the block, input and output delays are 900 ps (maximum) and 50 ps
+(minimum). The layout flow applies the same file to any unit taken as its own
+top (a top whose name ends in ``_unit``), which then gets port budgets of its
+own, described under Layout, section Port constraints. The
 platform's dont-use list applies. Cells of every library are RVT.
 
 The one timing exception is a false path from ``rst_n``. The port feeds only the
@@ -603,9 +602,10 @@ Setting                     Value                                               
 =========================== =================================================== ==============================================
 corners                     WC (SS, 0.63 V, 100 C) for the flow, WC and BC      both corners are reported
                             (FF, 0.77 V, 25 C) timed
-port clocks                 ``clk_in`` for inputs at 440 ps, ``clk_out`` for    neighbours on the same clock tree (Port
-                            outputs at 210 ps (source latency); ``clk`` at      constraints below)
-                            440 ps until the clock tree
+port delays                 a boundary per connection, counted from the clock   budgets that add up between units at
+                            at the unit's reset register                        every corner (Port constraints below)
+port drive and load         ``BUFx2_ASAP7_75t_R`` on inputs, 4 fF on outputs    a neighbour's buffer and pin
+clock uncertainty           50 ps setup, 10 ps hold                             jitter and variation outside the corners
 pin layers                  M4 and M6 across, M5 and M7 up                      the stream ports of the port units, the
                                                                                 registers and the ring (7,113 to 13,647 pins)
 core utilization            40%; ``vgd_up_port`` 10%,                           the die edge must hold the unit's pins, at
@@ -624,20 +624,49 @@ hold repair                 ``repair_timing -hold`` with no cap on buffers,     
 Port constraints
 ~~~~~~~~~~~~~~~~
 
-In the block, every port of a unit is driven or captured by a register of a
-neighbouring unit on the same clock tree. A unit laid out alone models these
-registers with two virtual clocks of the 3,000 ps period, whose source latency
-stands for the insertion delay of the tree, and the block's port delays (900 ps
-and 50 ps) count from them. The constraints set these clocks only where the
-top's name ends in ``_unit``, so ``make synth`` reads the block's constraints as
-before. A read of the read-only block's RTL and constraints by the synthesis
-tool printed the same messages with the new file as with the old one, and the
-unit wrapper of ``vgd_rcv`` gave none about the constraints (``make synth``
-itself was not run again).
+In the block, every port of a unit meets a port of another unit or a port of
+the block. A unit laid out alone counts its port delays from the clock at its
+own reset register (``u_unit.u_reset``, through ``-reference_pin``), so that
+they follow the unit's clock tree at each corner. The constraints do this only
+where the top's name ends in ``_unit``, and ``make synth`` reads the block's
+constraints of section Inputs. Until the clock tree is built every clock pin,
+the reference included, arrives at 0 ps. ``make synth`` was not run again on
+these constraints.
 
-The figures are the clock arrival at the registers after the clock trees of
-two units of the read-only build, taken from their CTS reports and from the
-clock pins of every register:
+Every connection between two units has one boundary time, counted from the
+reference clock. The unit that reads the connection takes the boundary as its
+maximum input delay, and the unit that drives it takes the period plus the skew
+budget less the boundary as its maximum output delay, so the two budgets of a
+connection always add up to 3,060 ps. The figures are these:
+
+======================= ================ ===============================================
+Figure                  Value            Reason
+======================= ================ ===============================================
+period                  3,000 ps         the clock
+skew budget             60 ps            the spread of register clocks over the trees of
+                                         two units (table below); the reference registers
+                                         of two units must arrive within it in the block
+default boundary        1,530 ps         half of the period and the skew budget
+setup uncertainty       50 ps            jitter and variation outside the corners
+hold uncertainty        10 ps            variation only, because a hold check compares
+                                         one edge with itself
+earliest input change   0 ps             an input may change from its reference clock on
+output hold             50 ps            the skew budget less the hold uncertainty
+port driver             ``BUFx2_ASAP7_75t_R`` a neighbour's output buffer
+port load               4 fF             a neighbour's pin and about 20 um of wire
+                                         between the units (0.17 fF/um on the platform's
+                                         layers)
+block input boundary    700 ps           the block's 900 ps, less the earliest reference
+                                         clock (203 ps)
+block output boundary   1,750 ps         the block's 900 ps before the edge, with the
+                                         latest reference clock (452 ps)
+block output hold       -50 ps           the block's 50 ps minimum output delay
+======================= ================ ===============================================
+
+The skew budget and the block figures rest on the clock arrival at the
+registers after the clock trees of two units of the read-only build, taken from
+their CTS reports and from the clock pins of every register (the trees of runs
+under the earlier port constraints, on the RTL of commit d0f8bf9):
 
 ============ ============================ ============================
 Unit         WC (SS), ps                  BC (FF), ps
@@ -646,37 +675,79 @@ Unit         WC (SS), ps                  BC (FF), ps
 ``vgd_ring`` 431 to 452, median 440       229 to 260, median 238
 ============ ============================ ============================
 
-These trees were built under one port clock at 440 ps. The trees of the kept
-runs differ by up to 40 ps: their CTS reports give 437 to 445 ps for
-``vgd_rcv`` and 393 to 409 ps for ``vgd_ring`` at WC.
+Setup adds up at every corner. Take a path from a register of unit A through
+A's output and B's input to a register of B, with reference clocks RA and RB, a
+boundary of b and a wire of w between the units. A's layout has the path
+settled at its port by RA + b - 60 - 50. B's layout checks the rest of the path
+from RB + b against its register's clock one period later, less 50 ps. The
+real path therefore meets setup with the 50 ps uncertainty as long as
+RA - RB + w is no more than 110 ps: the two reference clocks within the 60 ps
+skew budget and the wire between the units within 50 ps.
 
-One latency cannot follow the tree across both corners. Inputs count from
-``clk_in`` at 440 ps, the WC figure, at which their setup and hold checks bind.
-Outputs count from ``clk_out`` at 210 ps, the BC figure, which makes their setup
-at WC 230 ps pessimistic. With 440 ps on the outputs too, their hold at BC was
-checked against a capture about 230 ps late: ``vgd_ring`` took 30,497 hold
-buffers and still missed hold at BC by 22 ps on ``mem_rd_ar_addr[21]``. Early and
-late latencies of 210 and 440 ps on one output clock gave no relief, because the
-timer takes the larger at a capture for hold and the smaller for setup. The
-hold of the inputs at BC and of the outputs at WC is checked against a latency
-that is too large or too small for that corner, and is met more easily than in
-the block. Between two registers of one tree these checks are met as long as
-the skew between them stays below the 50 ps minimum delay plus the path. The
-whole block was not laid out, so that skew is not known.
+Hold adds up at every corner in the same way. A's layout checks that its
+output changes no earlier than RA + 60 (the 50 ps output hold and the 10 ps
+uncertainty), and B's layout checks its own path against an input change at
+RB. With RA no more than 60 ps before RB, every change that B's register sees
+comes after the one that B's layout assumed, so the hold of each connection
+between two units is checked by the reading unit, at WC and at BC.
 
-Until the clock tree is built, ``clk`` carries 440 ps as an ideal latency, so
-that ports and registers are aligned during placement. The virtual clocks take
-source latencies because the flow propagates every clock after the tree, and a
-virtual clock's network latency is then dropped. The figures stand for the
-block's tree. A unit whose own tree is shallower has its inputs timed more
-pessimistically than the two units above and its outputs less so, and where its
-tree at BC arrives before 210 ps, its outputs take hold buffers that the block
-would not need.
+A path that passes through a unit without a register, such as a ready that
+follows a valid or a lookup that answers in the same cycle, needs the
+boundary after it to lie later than the one before it. ``syn/port_budgets.py``
+lists the connections of every unit from ``vgd_top``, reads the through paths
+of each unit's synthesized netlist at WC (``syn/through_paths.tcl``), and asks
+for 1.3 times the path's delay, 90 ps for the port buffers, driver and load,
+and the skew budget and setup uncertainty between the two boundaries. It
+spreads the excess evenly over the two connections, keeps every boundary
+between 600 and 2,460 ps, and writes the figures into the per-port section of
+the constraints. The input of a through path is taken to change 50 ps after
+its reference clock, and its driver holds it until 110 ps, so that the
+through output still holds through the skew budget. ``make pnr-port-budgets``
+runs the synthesis of every unit of both builds, the path list and the script,
+and replaces each unit's layout folder on the way. The committed budgets come
+from the unit netlists that ``make pnr-unit`` (``PNR_STOP=synth``) wrote on
+commit 26f7173, whose RTL is that of the units laid out below, with the
+commands that the target now runs. The longest through path of each unit, at
+the largest delay of the two builds:
 
-On ``vgd_rcv`` the earlier constraints, which timed the ports from an ideal
-clock, took 18,146 hold buffers (9,709 and 7,588 after the clock tree, 849 after
-global routing). With the port clocks it took none after the clock tree and 25
-after global routing (Trials of the port clocks and views, below).
+================ ========================================= ========== ========== ==========
+Unit             Path                                      Delay, ps  Before, ps After, ps
+================ ========================================= ========== ========== ==========
+``vgd_atc``      ``utlb_lookup`` to ``utlb_lookup_ppn``    718        690        1,825
+``vgd_split``    ``contain_contained`` to ``replay_ready`` 505        913        2,043
+``vgd_sub``      ``sq_reserve_data`` to                    497        1,106      1,954
+                 ``sq_reserve_ready``
+``vgd_mem_port`` ``cpl_wr_aw_valid`` to                    484        1,115      2,153
+                 ``cpl_wr_aw_ready``
+``vgd_up_port``  ``sgl_rd_ar_valid`` to                    438        1,114      2,108
+                 ``sgl_rd_ar_ready``
+``vgd_rcv``      ``cfg_drive_enable`` to                   202        1,192      1,656
+                 ``mailbox_sqe_ready``
+``vgd_inb``      ``abort_mark_valid`` to                   167        1,321      1,739
+                 ``read_mark_ready``
+``vgd_pwr``      ``unit_ats_tcpl_ready`` to                27         1,514      1,750
+                 ``ats_tcpl_ready``
+================ ========================================= ========== ========== ==========
+
+``vgd_regs``, ``vgd_ring``, ``vgd_sgl``, ``vgd_ats``, ``vgd_cpl`` and
+``vgd_wrp`` have no through path. A change to the RTL of any unit can change
+these paths, and with them the budgets of its neighbours, so the target must be
+run again after it and every unit whose budgets changed laid out again.
+
+These cases are not covered:
+
+* Hold at the block's inputs. The block's constraints let an input change
+  50 ps after the clock at the block's port, and a unit takes it to change no
+  earlier than its reference clock, 203 ps or more later. No layout checks it,
+  because the block's constraints give no clock insertion delay.
+* The skew budget and the 50 ps between units are requirements on the block's
+  clock tree and wiring. The block was not laid out, so neither was measured.
+* Paths that end outside the units: the clock-gate enables from ``vgd_pwr`` to
+  the top's clock gates and the idle and reset signals keep the default boundary
+  at the unit, and no layout times the top's own cells.
+* The through paths are those of the synthesized netlists. A layout that grows
+  one past its allowance fails its own setup check at that port, so the miss
+  shows in the results, but the budgets do not follow it.
 
 Register-file macros
 ~~~~~~~~~~~~~~~~~~~~
@@ -1088,10 +1159,11 @@ These trials chose the port clocks and the register-file views. They ran on the
 RTL of commit d0f8bf9, before each unit had its own configuration view, and are
 superseded by the results above. Each trial is one ``make pnr-unit`` run on three
 cores (``PNR_CORES=3``), reported by ``python3 pnr/report.py`` on its build folder.
-The port clocks are those of Port constraints: none (the earlier constraints,
-ports timed from an ideal clock), one clock at 440 ps for all ports, one output
-clock with early and late latencies of 210 and 440 ps, or the kept pair of 440
-and 210 ps. Views are the platform's register-file views or the copies of
+The port clocks are those of the constraints before the present budgets, in
+which every unit port had 900 ps maximum and 50 ps minimum: none (ports timed
+from an ideal clock), one virtual clock at 440 ps for all ports, one output
+clock with early and late latencies of 210 and 440 ps, or the pair then kept,
+inputs at 440 ps and outputs at 210 ps. Views are the platform's register-file views or the copies of
 Register-file macros. The first four trials ran with the router capped at 12
 iterations, the later ones to the default. Hold buffers are those inserted
 after the clock tree and after global routing, and minutes are those of layout

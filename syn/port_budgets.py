@@ -206,6 +206,16 @@ def main():
     for line in misses:
         print(line[4:])
 
+    # the longest through path of each unit, with its boundaries
+    longest = {}
+    for unit, start, end, before, after, need, delay in constraints:
+        if unit not in longest or delay > longest[unit][2]:
+            longest[unit] = (start, end, delay, boundary.get(before, BOUNDARY), boundary.get(after, BOUNDARY))
+    for unit in UNITS:
+        if unit in longest:
+            start, end, delay, early, late = longest[unit]
+            print(f"{unit} {start} {end} {delay:.0f} {early} {late}")
+
 
 if __name__ == "__main__":
     main()
