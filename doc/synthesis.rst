@@ -501,8 +501,8 @@ PNR_STOP=synth``) has a worst slack of +401 ps, from the read pointer of the
 translation answer queue into a ``last`` flag of the reorder buffer (29 cells).
 Before the change the same run gave +104 ps, from the upstream port's returned
 ID into a response flag of the reorder buffer (19 cells). A unit run times the
-returned ID from an input port with the 900 ps input delay of the constraints,
-not from the memory port's registers, so the cross-unit path needs the flattened
+returned ID from an input port with the 900 ps input delay that the unit
+constraints then gave, not from the memory port's registers, so the cross-unit path needs the flattened
 run. A read-only run after the valid-flag change but before the row
 select change missed by 13 ps (ATC, second-stage set into the SRAM enables, 47
 cells). Neither build was synthesized on the RTL with both changes.
