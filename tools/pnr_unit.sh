@@ -10,7 +10,7 @@ stop=${4:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 cores=${NUM_CORES:-3}
-folder=$root/build/pnr/$build/$unit
+folder=${PNR_UNIT_FOLDER:-$root/build/pnr/$build/$unit}
 
 case $build in
   vgd_ro) file_list=$root/syn/vgd_ro_syn.f ;;
