@@ -84,11 +84,10 @@ pnr:
 pnr-unit:
 	$(call PNR_UNIT_CMD,$(PNR_BUILD),$(PNR_UNIT))
 
-# per-port budgets of the unit layouts from the through paths of each unit's synthesized
-# netlist; the synthesis of each unit replaces its layout folder
+# per-port budgets of the unit layouts from the through paths of each unit's synthesized netlist
 define pnr_through
-	$(call PNR_UNIT_CMD,$(1),$(2))
-	NETLIST=$(BUILD)/pnr/$(1)/$(2)/synth/$(2)_unit.v TOP=$(2)_unit OUTPUT=$(BUILD)/through/$(1).$(2).txt \
+	PNR_UNIT_FOLDER=$(BUILD)/through/$(1)/$(2) $(call PNR_UNIT_CMD,$(1),$(2))
+	NETLIST=$(BUILD)/through/$(1)/$(2)/synth/$(2)_unit.v TOP=$(2)_unit OUTPUT=$(BUILD)/through/$(1).$(2).txt \
 	  FLOW_HOME=$(FLOW_HOME) sta -no_splash -exit syn/through_paths.tcl > $(BUILD)/through/$(1).$(2).log 2>&1
 
 endef
