@@ -41,6 +41,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# Detailed routing moved the clock arrival of vgd_sub by up to 20 ps after the last hold repair
+# and left input ports short of hold at both corners, so its repairs keep that margin.
+HOLD_MARGIN_vgd_sub = 20
+export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(PNR_UNIT)),0)
+
 # hooks
 export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/route_checks.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_checks.tcl
