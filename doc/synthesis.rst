@@ -852,6 +852,81 @@ reads that row without a row select.
 Results
 ~~~~~~~
 
+Port budgets
+^^^^^^^^^^^^
+
+The units whose RTL is not changing were laid out against the port budgets of
+section Port constraints by ``make pnr-unit`` (``PNR_CORES=2``), two at a time
+on a machine shared with other work, checked by ``make pnr-equivalence-unit``
+(``EQ_BUDGET_S=1200``) under the strict rule, and reported by ``pnr/report.py``
+on the units that ran. The RTL is that of commit 26f7173. The constraints are
+those of commit 1d3ce8c, and the runs started on commits 1d3ce8c to 60efbaf,
+which change no constraint and no layout setting of these units. ``vgd_sub``
+was laid out on 60efbaf, with the 20 ps hold margin that commit gives it.
+Layout minutes leave out synthesis, which took 1 to 16 s.
+
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
+Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence    Layout min
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
+vgd_ro  vgd_pwr       1,277    154      0       23        26       74        4        0         0    equal (3 s)    0.8
+vgd_ro  vgd_up_port   26,622   2,877    0       211       20       309       2        0         0    equal (5 s)    1.8
+vgd_ro  vgd_mem_port  26,259   2,778    0       28        21       78        1        0         0    equal (4 s)    1.3
+vgd_ro  vgd_sub       48,059   28,429   88      24        16       171       0        0         0    equal (6 s)    2.1
+vgd_ro  vgd_ring      72,103   14,187   24      273       31       697       8        0         0    equal (86 s)   2.8
+vgd_ro  vgd_split     78,781   45,816   136     185       25       352       9        0         0    equal (14 s)   3.8
+vgd_ro  vgd_regs      88,008   10,737   0       506       22       930       1        0         0    equal (32 s)   2.6
+vgd_rw  vgd_pwr       1,391    167      0       24        28       75        6        0         0    equal (2 s)    0.9
+vgd_rw  vgd_up_port   27,087   2,925    0       176       18       258       5        0         0    equal (4 s)    1.8
+vgd_rw  vgd_mem_port  26,667   2,834    0       20        20       72        4        0         0    equal (5 s)    1.4
+vgd_rw  vgd_ring      69,800   14,042   24      155       30       719       6        0         0    equal (50 s)   3.0
+vgd_rw  vgd_split     78,925   45,860   136     181       22       328       4        0         0    equal (29 s)   4.4
+vgd_rw  vgd_regs      87,969   10,748   0       611       15       886       1        0         0    equal (33 s)   2.7
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
+
+All 13 met with extracted parasitics, and each routed netlist was proved equal
+to its RTL whatever the RTL's unknown values hold. The worst setup slack is
+20 ps (``vgd_mem_port``, read-write, at the output ``inb_wr_aw_ready``, which
+follows the valid of the inbound router's write port), and the worst hold
+slacks are 15 ps at WC (``vgd_regs``, read-write) and 0.2 ps at BC
+(``vgd_sub``, ``sq_reserve_ready``). The port units and the registers unit
+took 3,400 to 4,200 hold buffers each, ``vgd_sub`` 5,017, and the ring and the
+splitter 1,800 to 3,800, mostly at inputs whose register clock arrives after
+the reference clock. The utilization of ``pnr/config.mk`` (10% for
+``vgd_up_port``, 12% for ``vgd_mem_port``, 20% for ``vgd_regs`` and 30% for
+``vgd_ring``) placed every pin and routed with the port drivers and loads.
+
+The runs before these, each on the constraints of its commit:
+
+======  ============  =======  ==================================================================
+Build   Unit          Commit   Outcome
+======  ============  =======  ==================================================================
+both    vgd_pwr       8a43a3b  missed: setup -24 and -23 ps at WC on the ready gates to the
+                               block's ports, hold -25 and -24 ps at BC
+both    vgd_up_port   8a43a3b  met (setup 76 and 45 ps at WC)
+both    vgd_mem_port  8a43a3b  missed: setup -12 and -18 ps at WC on ``inb_wr_aw_ready``
+both    vgd_pwr       0478220  met (setup 11 and 10 ps at WC)
+vgd_ro  vgd_sub       1d3ce8c  missed: hold -20 ps at WC and -13 ps at BC on ``command_data``
+                               inputs, after detailed routing moved the clock arrival
+======  ============  =======  ==================================================================
+
+Each miss led to the change of the commit after it (section Port constraints,
+and the hold margin of ``vgd_sub`` in ``pnr/config.mk``).
+
+Run again on commit 4153a2e, whose unit netlists are synthesized under the
+budgets themselves, ``make pnr-port-budgets`` came out with shorter through
+paths and moved 97 of the 265 per-port boundaries, by up to 349 ps (the
+walker's upstream read ready). The committed budgets are those of commit
+26f7173's netlists, against which the units above were laid out.
+
+Earlier constraints
+^^^^^^^^^^^^^^^^^^^
+
+The layouts from here to the end of Results ran under the earlier unit
+constraints, which gave every port 900 ps maximum and 50 ps minimum against
+virtual clocks at 440 ps (inputs) and 210 ps (outputs). ``vgd_wrp``,
+``vgd_rcv``, ``vgd_cpl``, ``vgd_ats``, ``vgd_atc``, ``vgd_inb`` and ``vgd_sgl``
+have layouts only under those constraints.
+
 Every unit of both builds but the inbound router has a layout of the release RTL
 that met, as Final RTL below sums up. The table of this section is a record of commit 5cc1f66, which
 registers the reset at the block's port and at every unit and gives each unit a
@@ -1312,6 +1387,17 @@ the 39 cycles from R4 and failed.
 
 What was not run
 ----------------
+
+Against the port budgets, ``vgd_wrp``, ``vgd_rcv``, ``vgd_cpl``, ``vgd_ats``,
+``vgd_atc``, ``vgd_inb`` (both builds) and ``vgd_sgl`` were not laid out,
+because their RTL is changing. Their layouts are those of the earlier unit
+constraints, so a connection between one of them and a unit of section Port
+budgets is checked by the budgets at that unit's end only. The utilization of
+``vgd_inb`` (32%) was not tried with the port drivers and loads. ``make synth``
+and the gate-level checks were not run on the budgets, which leave the block's
+constraints as they were. The block was not laid out, so the skew budget
+between the units' reference registers and the 50 ps allowed for the wires
+between units are requirements that no run has measured.
 
 The synthesis targets time setup at the slow corner only, and their static
 timing figures are not sign-off figures, because no buffering, placement or
