@@ -639,29 +639,29 @@ maximum input delay, and the unit that drives it takes the period plus the skew
 budget less the boundary as its maximum output delay, so the two budgets of a
 connection always add up to 3,060 ps. The figures are these:
 
-======================= ================ ===============================================
-Figure                  Value            Reason
-======================= ================ ===============================================
-period                  3,000 ps         the clock
-skew budget             60 ps            the spread of register clocks over the trees of
-                                         two units (table below); the reference registers
-                                         of two units must arrive within it in the block
-default boundary        1,530 ps         half of the period and the skew budget
-setup uncertainty       50 ps            jitter and variation outside the corners
-hold uncertainty        10 ps            variation only, because a hold check compares
-                                         one edge with itself
-earliest input change   0 ps             an input may change from its reference clock on
-output hold             50 ps            the skew budget less the hold uncertainty
+======================= ===================== ===============================================
+Figure                  Value                 Reason
+======================= ===================== ===============================================
+period                  3,000 ps              the clock
+skew budget             60 ps                 the spread of register clocks over the trees of
+                                              two units (table below); the reference registers
+                                              of two units must arrive within it in the block
+default boundary        1,530 ps              half of the period and the skew budget
+setup uncertainty       50 ps                 jitter and variation outside the corners
+hold uncertainty        10 ps                 variation only, because a hold check compares
+                                              one edge with itself
+earliest input change   0 ps                  an input may change from its reference clock on
+output hold             50 ps                 the skew budget less the hold uncertainty
 port driver             ``BUFx2_ASAP7_75t_R`` a neighbour's output buffer
-port load               4 fF             a neighbour's pin and about 20 um of wire
-                                         between the units (0.17 fF/um on the platform's
-                                         layers)
-block input boundary    700 ps           the block's 900 ps, less the earliest reference
-                                         clock (203 ps)
-block output boundary   1,750 ps         the block's 900 ps before the edge, with the
-                                         latest reference clock (452 ps)
-block output hold       -50 ps           the block's 50 ps minimum output delay
-======================= ================ ===============================================
+port load               4 fF                  a neighbour's pin and about 20 um of wire
+                                              between the units (0.17 fF/um on the platform's
+                                              layers)
+block input boundary    700 ps                the block's 900 ps, less the earliest reference
+                                              clock (203 ps)
+block output boundary   1,750 ps              the block's 900 ps before the edge, with the
+                                              latest reference clock (452 ps)
+block output hold       -50 ps                the block's 50 ps minimum output delay
+======================= ===================== ===============================================
 
 The skew budget and the block figures rest on the clock arrival at the
 registers after the clock trees of two units of the read-only build, taken from
