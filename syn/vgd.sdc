@@ -41,7 +41,7 @@ if {![string match *_unit $design_name]} {
   set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
 
   # An input may change from its unit's reference clock on, so every output must hold its
-  # value until the skew budget has passed; its own check adds the hold uncertainty.
+  # value until the skew budget has passed. The output's own check adds the hold uncertainty.
   set input_hold 0
   set output_hold [expr {$input_hold + $unit_skew - $hold_uncertainty}]
 
