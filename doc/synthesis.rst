@@ -630,8 +630,9 @@ own reset register (``u_unit.u_reset``, through ``-reference_pin``), so that
 they follow the unit's clock tree at each corner. The constraints do this only
 where the top's name ends in ``_unit``, and ``make synth`` reads the block's
 constraints of section Inputs. Until the clock tree is built every clock pin,
-the reference included, arrives at 0 ps. ``make synth`` was not run again on
-these constraints.
+the reference included, arrives at 0 ps. ``make synth-ro`` on commit 95f9068
+(``SYNTH_THREADS=3``) printed no message about the constraints and gave the
+read-only block a worst slack of +122 ps, as before them.
 
 Every connection between two units has one boundary time, counted from the
 reference clock. The unit that reads the connection takes the boundary as its
@@ -1393,7 +1394,7 @@ Against the port budgets, ``vgd_wrp``, ``vgd_rcv``, ``vgd_cpl``, ``vgd_ats``,
 because their RTL is changing. Their layouts are those of the earlier unit
 constraints, so a connection between one of them and a unit of section Port
 budgets is checked by the budgets at that unit's end only. The utilization of
-``vgd_inb`` (32%) was not tried with the port drivers and loads. ``make synth``
+``vgd_inb`` (32%) was not tried with the port drivers and loads. ``make synth-rw``
 and the gate-level checks were not run on the budgets, which leave the block's
 constraints as they were. The block was not laid out, so the skew budget
 between the units' reference registers and the 50 ps allowed for the wires
