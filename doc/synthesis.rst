@@ -704,8 +704,8 @@ between 600 and 2,460 ps, and writes the figures into the per-port section of
 the constraints. The input of a through path is taken to change 50 ps after
 its reference clock, and its driver holds it until 110 ps, so that the
 through output still holds through the skew budget. ``make pnr-port-budgets``
-runs the synthesis of every unit of both builds, the path list and the script,
-and replaces each unit's layout folder on the way. The committed budgets come
+runs the synthesis of every unit of both builds in ``build/through``, the path
+list and the script. The committed budgets come
 from the unit netlists that ``make pnr-unit`` (``PNR_STOP=synth``) wrote on
 commit 26f7173, whose RTL is that of the units laid out below, with the
 commands that the target now runs. The longest through path of each unit, at
