@@ -50,6 +50,9 @@ Responses
 ``m_*_bready`` and ``m_*_rready`` are high whenever the arbiter is out of reset
 (see Reset). B and R are registered for one cycle and delivered to the client
 named by the ID prefix, which must take them in that cycle. R is never refused.
+On ``m_mem`` the walker and the write path each read the R ID from a register
+of their own, kept apart in synthesis, because each of them selects per-slot
+state with it, which gives a shared ID register too large a fan-out.
 
 Reads
 -----

@@ -80,6 +80,7 @@ module vgd_mem_port
   logic [DATA_W-1:0] r_hold_data;
   logic [1:0] r_hold_resp;
   logic r_hold_last;
+  (* keep *) logic [CLIENT_ID_W-1:0] sgl_hold_id;
 
   // reset, registered at the unit boundary
   logic unit_rst_n;
@@ -217,6 +218,7 @@ module vgd_mem_port
 
   always_ff @(posedge clk) begin
     r_hold_id   <= m_mem_rid;
+    sgl_hold_id <= m_mem_rid[CLIENT_ID_W-1:0];
     r_hold_data <= m_mem_rdata;
     r_hold_resp <= m_mem_rresp;
     r_hold_last <= m_mem_rlast;
@@ -241,16 +243,22 @@ module vgd_mem_port
   assign ring_rd.r_last = r_hold_last;
 
   assign sgl_rd.r_valid = sgl_hold_valid;
-  assign sgl_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
+  assign sgl_rd.r_id = sgl_hold_id;
   assign sgl_rd.r_data = r_hold_data;
   assign sgl_rd.r_resp = r_hold_resp;
   assign sgl_rd.r_last = r_hold_last;
 
   if (WRITE_PATH) begin : g_wrp_read
+    (* keep *) logic [CLIENT_ID_W-1:0] wrp_hold_id;
+
+    always_ff @(posedge clk) begin
+      wrp_hold_id <= m_mem_rid[CLIENT_ID_W-1:0];
+    end
+
     assign wrp_ar_valid = wrp_rd.ar_valid;
     assign wrp_rd.ar_ready = ar_grant[2];
     assign wrp_rd.r_valid = wrp_hold_valid;
-    assign wrp_rd.r_id = r_hold_id[CLIENT_ID_W-1:0];
+    assign wrp_rd.r_id = wrp_hold_id;
     assign wrp_rd.r_data = r_hold_data;
     assign wrp_rd.r_resp = r_hold_resp;
     assign wrp_rd.r_last = r_hold_last;
