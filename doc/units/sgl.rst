@@ -153,13 +153,21 @@ t + 4, and its results are written into the slot at the end of that cycle.
 ======= ======================================================================
 Stage   Work
 ======= ======================================================================
-arrival rule check of each descriptor inside the segment, lengths of the Data
-        Blocks and Bit Buckets, fields of the beat's last descriptor
-1       registered checks and lengths, four pair sums
+arrival the beat, its half's geometry and the slot's ``write`` and ``lba_shift``
+        registered
+1       rule check of each descriptor inside the segment, four pair sums of the
+        lengths of the Data Blocks and Bit Buckets, fields of the beat's last
+        descriptor
 2       two sums of four
 3       beat sum (35 bits), the slot's length left read from its register
 4       length left after the beat; results written into the slot
 ======= ======================================================================
+
+The R ID selects the geometry, ``write`` and ``lba_shift`` through a 32-way
+select, so these are registered with the beat before any check uses them. In
+stage 1 each pair of lengths is summed whole while the mask of the segment's
+Data Blocks and Bit Buckets is formed, and the mask then picks the sum, one
+length or zero.
 
 The length left is read in stage 3 to keep the 32-way select of the slot's
 register out of stage 4. It cannot change before stage 4, because a slot has

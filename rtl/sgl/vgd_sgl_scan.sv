@@ -5,7 +5,7 @@ module vgd_sgl_scan
     input logic clk,
     input logic rst_n,
 
-    // a returned beat and the geometry of its half
+    // a returned beat and the geometry of its half, both registered on arrival
     input logic                   beat_valid,
     input logic  [SGL_SLOT_W-1:0] beat_slot,
     input logic                   beat_half,
@@ -45,52 +45,23 @@ module vgd_sgl_scan
     logic segment_last;
   } scan_t;
 
-  // descriptor checks on the returned beat
-  desc_t desc[DESC_PER_BEAT];
-  logic [DESC_PER_BEAT-1:0] in_range;
-  logic [DESC_PER_BEAT:0] past_last;
-
-  assign past_last = {(DESC_PER_BEAT + 1) {1'b1}} << ({1'b0, beat_geometry.last} + 1'b1);
-  assign in_range  = ({DESC_PER_BEAT{1'b1}} << beat_geometry.first) & ~past_last[DESC_PER_BEAT-1:0];
-  logic [DESC_PER_BEAT-1:0] ok;
-  logic [31:0] block_length[DESC_PER_BEAT];
-  scan_t arrive;
-
-  for (genvar k = 0; k < DESC_PER_BEAT; k++) begin : g_desc
-    assign desc[k] = beat_data[k*ENTRY_W+:ENTRY_W];
-    assign ok[k] = !in_range[k] || desc_ok(
-        desc[k],
-        beat_write,
-        beat_lba_shift,
-        beat_geometry.segment_end && DESC_INDEX_W'(k) == beat_geometry.last,
-        beat_geometry.segment_last
-    );
-    assign block_length[k] = (in_range[k] && desc_block(desc[k])) ? desc[k].length : '0;
-  end
-
-  always_comb begin
-    desc_t closing;
-    closing = desc[beat_geometry.last];
-    arrive.slot = beat_slot;
-    arrive.half = beat_half;
-    arrive.error = beat_resp != RESP_OKAY;
-    arrive.ok = ok;
-    arrive.segment_end = beat_geometry.segment_end;
-    arrive.closing_segment = desc_segment(closing);
-    arrive.segment_addr = closing.addr;
-    arrive.segment_bytes = closing.length[SGL_SEG_BYTES_W-1:0];
-    arrive.segment_last = closing.kind == SGL_TYPE_LAST_SEGMENT;
-  end
-
-  // four stages: checks, pair sums, quad sums, beat sum
+  // arrival: the beat, its half's geometry and the slot's list fields
   localparam int unsigned STAGES = 4;
   localparam int unsigned LAST = STAGES - 1;
   logic stage_valid[STAGES];
   scan_t stage[STAGES];
-  logic [31:0] length_held[DESC_PER_BEAT];
-  logic [32:0] pair_sum[DESC_PER_BEAT/2];
-  logic [33:0] quad_sum[DESC_PER_BEAT/4];
-  logic [SUM_W-1:0] beat_sum;
+  scan_t arrive;
+  desc_t desc_held[DESC_PER_BEAT];
+  half_t geometry_held;
+  logic write_held;
+  logic [3:0] lba_shift_held;
+
+  always_comb begin
+    arrive = '0;
+    arrive.slot = beat_slot;
+    arrive.half = beat_half;
+    arrive.error = beat_resp != RESP_OKAY;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,15 +72,77 @@ module vgd_sgl_scan
     end
   end
 
+  // The R ID selects the geometry and list fields through a 32-way mux, so they are registered
+  // before any check. The checks and the pair sums then share the first stage after arrival.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < DESC_PER_BEAT; k++) desc_held[k] <= beat_data[k*ENTRY_W+:ENTRY_W];
+    geometry_held <= beat_geometry;
+    write_held <= beat_write;
+    lba_shift_held <= beat_lba_shift;
+  end
+
+  // descriptor checks inside the segment
+  logic [DESC_PER_BEAT-1:0] in_range;
+  logic [DESC_PER_BEAT-1:0] counted;
+  logic [DESC_PER_BEAT-1:0] ok;
+  scan_t checked;
+
+  // bits from the first descriptor up, and bits up to the last, where 7 - last is ~last
+  assign in_range = ({DESC_PER_BEAT{1'b1}} << geometry_held.first) & ({DESC_PER_BEAT{1'b1}} >> ~geometry_held.last);
+
+  for (genvar k = 0; k < DESC_PER_BEAT; k++) begin : g_desc
+    assign counted[k] = in_range[k] && desc_block(desc_held[k]);
+    assign ok[k] = !in_range[k] || desc_ok(
+        desc_held[k],
+        write_held,
+        lba_shift_held,
+        geometry_held.segment_end && DESC_INDEX_W'(k) == geometry_held.last,
+        geometry_held.segment_last
+    );
+  end
+
+  always_comb begin
+    desc_t closing;
+    closing = desc_held[geometry_held.last];
+    checked = stage[0];
+    checked.ok = ok;
+    checked.segment_end = geometry_held.segment_end;
+    checked.closing_segment = desc_segment(closing);
+    checked.segment_addr = closing.addr;
+    checked.segment_bytes = closing.length[SGL_SEG_BYTES_W-1:0];
+    checked.segment_last = closing.kind == SGL_TYPE_LAST_SEGMENT;
+  end
+
+  // four stages: arrival, checks and pair sums, quad sums, beat sum
+  logic [32:0] pair_sum[DESC_PER_BEAT/2];
+  logic [33:0] quad_sum[DESC_PER_BEAT/4];
+  logic [SUM_W-1:0] beat_sum;
+
   always_ff @(posedge clk) begin
     stage[0] <= arrive;
-    for (int s = 1; s < STAGES; s++) stage[s] <= stage[s-1];
+    stage[1] <= checked;
+    for (int s = 2; s < STAGES; s++) stage[s] <= stage[s-1];
+  end
+
+  // Each pair is summed whole while the mask is formed, and the mask then picks the sum, one length
+  // or zero. This keeps the mask out of the adder's inputs, which left too little of the cycle.
+  logic [32:0] pair_both[DESC_PER_BEAT/2];
+
+  always_comb begin
+    for (int p = 0; p < DESC_PER_BEAT / 2; p++) begin
+      pair_both[p] = {1'b0, desc_held[2*p].length} + {1'b0, desc_held[2*p+1].length};
+    end
   end
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < DESC_PER_BEAT; k++) length_held[k] <= block_length[k];
-    for (int p = 0; p < DESC_PER_BEAT / 2; p++)
-    pair_sum[p] <= {1'b0, length_held[2*p]} + {1'b0, length_held[2*p+1]};
+    for (int p = 0; p < DESC_PER_BEAT / 2; p++) begin
+      unique case (counted[2*p+:2])
+        2'b11:   pair_sum[p] <= pair_both[p];
+        2'b01:   pair_sum[p] <= {1'b0, desc_held[2*p].length};
+        2'b10:   pair_sum[p] <= {1'b0, desc_held[2*p+1].length};
+        default: pair_sum[p] <= '0;
+      endcase
+    end
     for (int q = 0; q < DESC_PER_BEAT / 4; q++)
     quad_sum[q] <= {1'b0, pair_sum[2*q]} + {1'b0, pair_sum[2*q+1]};
     beat_sum <= {1'b0, quad_sum[0]} + {1'b0, quad_sum[1]};
@@ -148,6 +181,6 @@ module vgd_sgl_scan
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_geometry;
-  assign unused_geometry = ^{beat_geometry.content, beat_geometry.ahead, beat_geometry.from_up, past_last[DESC_PER_BEAT]};
+  assign unused_geometry = ^{geometry_held.content, geometry_held.ahead, geometry_held.from_up};
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule
