@@ -519,9 +519,10 @@ run, and each fix is covered as listed.
      - high
      - Both picks are registered and the selected fields are read a cycle
        later.
-     - ``make synth-ro`` (+122 ps); ``make synth-rw`` still misses by -284 ps
-       on the path from the upstream port's R ID into the walker's beat scan,
-       a listed known issue; walker unit tests and the top-level SGL tests
+     - ``make synth-ro`` (+16 ps) and ``make synth-rw`` (+49 ps) of 3da66f0,
+       after the beat scan also registers its geometry and the memory port
+       gives the walker its own R ID register; walker unit tests, the walker
+       proofs and the top-level SGL tests
 
 Recovery and testbench cases
 ----------------------------

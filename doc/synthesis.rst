@@ -144,18 +144,21 @@ was stopped at synthesis for both builds of this RTL. The walker's later RTL
 registers the pick (commit d428d45), and its unit layout on 0dbff44 met
 (section Layout).
 
-The walker's final RTL (commit a138a6c, which also registers the slot chosen for
+The walker's RTL of commit a138a6c (which also registers the slot chosen for
 each read port before its address is read) was synthesized by ``make synth-ro``
 and ``make synth-rw``. The read-only build met the clock with +122 ps, the walker
 with +171 ps (from ``decode_half`` into ``u_decode.fetch_slot``, 46 cells). A
 ``make synth`` of the merged RTL before that commit had missed by -72 ps in the
 read-only build, from the pending mask of a read port into its address register
-through the round-robin pick. The read-write build missed with -284 ps, from the
-R ID register of the upstream port (``u_mem_port.r_hold_id``) into the first
-stage of the walker's beat scan (``length_held``), 15 cells. The R ID selects the
-geometry of the beat's buffer half, and one inverter drives its 38 loads
-unbuffered for 1,191 ps of the path. Moving that geometry read a stage later in
-the scan would remove the path, and was not done. The flop tables were not made
+through the round-robin pick.
+
+The walker's beat scan now registers the beat's geometry before its checks,
+and the memory port gives the walker and the write path their own R ID
+register (commit 3da66f0). ``make synth-ro`` and ``make synth-rw`` of that RTL
+met the clock with +16 ps and +49 ps, both from the ATC's staged miss
+(``u_atc.u_agent.u_miss.staged_node``) into its waiter heads (``entry_head``),
+29 and 26 cells. The walker has +118 ps and +159 ps, from the scan's length
+left into a slot's read state, 43 and 44 cells. The flop tables were not made
 again from these runs.
 
 Other units have little margin in this run. The ATC has +4 ps in the read-only

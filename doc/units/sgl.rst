@@ -445,15 +445,15 @@ read-only build with every unit kept as a module, and ``make synth`` both
 builds flattened. The last two report the slack of the paths that end in each
 unit. Slacks are those of the static timing report, which leaves high fan-out
 nets unbuffered. The runs used ``PNR_CORES=2`` or ``SYNTH_THREADS=2``, but
-``make synth-rw``, which used ``SYNTH_THREADS=3``.
+``make synth-ro`` and ``make synth-rw``, which used ``SYNTH_THREADS=3``.
 
 ==================================== ======= ========= ========== ===== =====
 Run                                  Commit  Flop bits Slack (ps) Cells Path
 ==================================== ======= ========= ========== ===== =====
 ``make pnr-unit``                    a138a6c 18,020    +84        43    (1)
 ``make synth-units``                 de6eaee 18,008    +124       41    (1)
-``make synth-ro``                    a138a6c 17,789    +171       46    (2)
-``make synth-rw``                    a138a6c 17,789    -284       15    (3)
+``make synth-ro``                    3da66f0 18,791    +118       43    (2)
+``make synth-rw``                    3da66f0 18,791    +159       44    (2)
 ==================================== ======= ========= ========== ===== =====
 
 (1) The read module's response register (``u_read.rsp``), through the window
@@ -464,11 +464,6 @@ and the read state. The address registers of both read ports, the decode and
 the scan's first stage are not among its 400 worst endpoints, which end at
 +426 ps.
 
-(2) The decode's requests (from ``decode_half``) through the pick into the
-registered slot number of the fetch stage (``u_decode.fetch_slot``). The whole
-read-only build has +122 ps, in the ATC.
-
-(3) The R ID hold register of the local memory port (``u_mem_port``) into the
-lengths of the first scan stage (``length_held``). The R ID selects the half's
-geometry, and its net of 38 loads is left unbuffered, which takes 1,189 ps of
-the path. This path misses the clock.
+(2) The length left read in the scan's stage 3 (``remaining_held``), through
+the scan result, into the read state of a slot (``read_state``). The whole
+read-only build has +16 ps and the read-write build +49 ps, both in the ATC.

@@ -162,7 +162,7 @@ as the record.
 | invalidation latency | 1,000 cycles plus the drain of writes accepted under the old translation | every invalidation of every test within the bound; worst 568 cycles beyond the drain (inv_reset_outstanding); worst 768 cycles in all with 32 outstanding (inv_32_in_flight) | `make test` |
 | idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 3372a3c with the flop tables of `make synth` of d327380: read-only 99.9% (178,068 of 178,265 bits), read-write 99.9% (208,775 of 208,989), the walker's gate closed in both | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
-| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of a138a6c: read-only +122 ps (`make synth-ro`); read-write missed, -284 ps from the upstream port's R ID into the walker's beat scan (`make synth-rw`); before the walker's two timing fixes, ce0411c missed by -2,202 ps and -1,728 ps; release RTL: read-only +141 ps, read-write +112 ps | `make synth` |
+| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of 3da66f0: read-only +16 ps (`make synth-ro`), read-write +49 ps (`make synth-rw`); before the walker's timing fixes, ce0411c missed by -2,202 ps and -1,728 ps; release RTL: read-only +141 ps, read-write +112 ps | `make synth` |
 | unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | RTL of 0dbff44 (for the walker, its read ports differ from the final RTL, Known issues): 12 of 12 laid out met (11 read-only units, the walker included, and the read-write `vgd_split`); worst setup slack 95 ps (`vgd_atc` read-only, WC), worst hold slack 38 ps at WC (`vgd_sgl`) and 6 ps at BC (`vgd_split` read-write); the other ten layouts not run on this RTL (Known issues); release RTL: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
 | routed unit netlists against their RTL | every unit equal | RTL of 0dbff44: the 12 routed units equal whatever the RTL's unknown values hold; release RTL: 21 of 21 equal, 19 of them with the netlist free to take any value where the RTL is unknown | `make pnr-equivalence-unit` |
 | synthesized read-only netlist | one top-level test passes | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks | `make gate-sim` |
@@ -208,17 +208,15 @@ failure in the test lists is `power_wake_translation`.
 
 Timing and layout:
 
-- The read-write build misses the 3,000 ps clock in `make synth-rw` of the RTL
-  of a138a6c by -284 ps, from the R ID register of the upstream port
-  (`u_mem_port.r_hold_id`) into the first stage of the walker's beat scan
-  (`length_held`), 15 cells, of which one inverter drives 38 loads unbuffered
-  for 1,191 ps. The read-only build meets at +122 ps (`make synth-ro`). The
-  walker's two earlier misses, its decode pick (-2,202 ps and -1,728 ps on
-  ce0411c) and its read-port pick (-72 ps read-only), were fixed by
-  registering each pick (commits d428d45 and a138a6c). Moving the scan's
-  geometry read a stage later would remove the remaining path, and was not
-  done. The flop tables, `make synth-units` and the gate-level checks were not
-  run on a138a6c (Synthesis, section Scatter-gather list RTL).
+- Both builds meet the 3,000 ps clock in flat synthesis of the RTL of
+  3da66f0 with little margin: +16 ps read-only (`make synth-ro`) and +49 ps
+  read-write (`make synth-rw`), both in the ATC's miss table. These are
+  slacks of the static report, which leaves nets of 30 to 50 loads
+  unbuffered, and they move by up to hundreds of picoseconds with changes to
+  other units. The read-only ATC path went from +122 ps on 7df2472 to +16 ps
+  on 3da66f0, which changes no ATC file. The flop tables,
+  `make synth-units` and the gate-level checks were not run on 3da66f0
+  (Synthesis, section Scatter-gather list RTL).
 - The walker was laid out on 0dbff44, in which its read-port pick was
   registered by a change that was later replaced by commit a138a6c, which
   does the same in another way. The final walker has not been laid out.
