@@ -50,7 +50,7 @@ if {![string match *_unit $design_name]} {
   # clock, by unit
   set port_budgets {
     vgd_pwr {
-      output atc_flush 1381 50
+      output atc_flush 1424 50
       output ats_inv_ready 1750 -100
       input ats_inv_valid 700 0
       output ats_prgrsp_ready 1750 -100
@@ -79,7 +79,7 @@ if {![string match *_unit $design_name]} {
       input s_axil_wvalid 700 0
       input unit_ats_inv_ready 1517 0
       input unit_ats_prgrsp_ready 1517 0
-      input unit_ats_tcpl_ready 1514 0
+      input unit_ats_tcpl_ready 1517 0
       input unit_m_mem_bready 1521 0
       input unit_m_mem_rready 1521 0
       input unit_m_up_bready 1521 0
@@ -92,9 +92,9 @@ if {![string match *_unit $design_name]} {
       input unit_s_axil_wready 1521 0
     }
     vgd_regs {
-      input admin_sqe_ready 1656 0
-      output cfg_drive_enable 1192 50
-      input contain_contained 913 50
+      input admin_sqe_ready 1630 0
+      output cfg_drive_enable 1184 50
+      input contain_contained 911 50
       output irq_group 1750 -100
       input s_axil_araddr 700 0
       input s_axil_arprot 700 0
@@ -117,40 +117,42 @@ if {![string match *_unit $design_name]} {
       input s_axil_wvalid 700 0
     }
     vgd_ring {
-      input cfg_drive_enable 1192 50
-      input contain_contained 913 50
-      input mem_rd_ar_ready 1787 0
-      output mem_rd_ar_valid 999 50
+      input cfg_drive_enable 1184 50
+      input contain_contained 911 50
+      input mem_rd_ar_ready 1867 0
+      output mem_rd_ar_valid 1027 50
     }
     vgd_split {
-      input contain_contained 913 50
-      output replay_ready 2043 0
-      input replay_valid 1446 50
-      output sq_reserve_data 1106 50
-      input sq_reserve_ready 1954 0
-      output sq_reserve_valid 1718 0
+      input contain_contained 911 50
+      input page_req_ready 1693 0
+      output page_req_valid 1347 50
+      output replay_ready 2069 0
+      input replay_valid 1504 50
+      output sq_reserve_data 1157 50
+      input sq_reserve_ready 1903 0
+      output sq_reserve_valid 1636 0
     }
     vgd_sgl {
-      input mem_rd_ar_ready 1941 0
-      output mem_rd_ar_valid 1143 50
-      input up_rd_ar_ready 2108 0
-      output up_rd_ar_valid 1114 50
+      input mem_rd_ar_ready 1938 0
+      output mem_rd_ar_valid 1160 50
+      input up_rd_ar_ready 1759 0
+      output up_rd_ar_valid 1227 50
     }
     vgd_atc {
       input ats_tcpl 700 0
-      output ats_tcpl_ready 1514 0
+      output ats_tcpl_ready 1517 0
       input ats_tcpl_valid 700 0
       output ats_treq 1750 -100
       input ats_treq_ready 700 0
       output ats_treq_valid 1750 -100
-      input flush 1381 50
-      output inv_work_ready 1679 0
-      input read_xlate_lookup 762 50
-      output read_xlate_lookup_hit 2024 0
-      output read_xlate_lookup_ppn 1804 0
-      input utlb_lookup 690 50
-      output utlb_lookup_hit 2075 0
-      output utlb_lookup_ppn 1825 0
+      input flush 1424 50
+      output inv_work_ready 1636 0
+      input read_xlate_lookup 731 50
+      output read_xlate_lookup_hit 2087 0
+      output read_xlate_lookup_ppn 1772 0
+      input utlb_lookup 663 50
+      output utlb_lookup_hit 2108 0
+      output utlb_lookup_ppn 1819 0
     }
     vgd_ats {
       input ats_inv 700 0
@@ -165,30 +167,34 @@ if {![string match *_unit $design_name]} {
       output ats_prq 1750 -100
       input ats_prq_ready 700 0
       output ats_prq_valid 1750 -100
-      input inv_work_ready 1679 0
+      input inv_work_ready 1636 0
+      output page_req_ready 1693 0
+      input page_req_valid 1347 50
+      output record_page_req_ready 1671 0
+      input record_page_req_valid 1409 50
     }
     vgd_sub {
-      input admin_sqe_data 1240 50
-      output admin_sqe_ready 1820 0
-      input admin_sqe_valid 1742 0
-      output aperture_rdata_data 1451 0
-      output aperture_rdata_valid 1462 0
-      input cfg_drive_enable 1192 50
-      input sq_reserve_data 1106 50
-      output sq_reserve_ready 1954 0
-      input sq_reserve_valid 1718 0
-      input up_wr_aw_ready 1878 0
-      output up_wr_aw_valid 1234 50
+      input admin_sqe_data 1295 50
+      output admin_sqe_ready 1765 0
+      input admin_sqe_valid 1776 0
+      output aperture_rdata_data 1466 0
+      output aperture_rdata_valid 1491 0
+      input cfg_drive_enable 1184 50
+      input sq_reserve_data 1157 50
+      output sq_reserve_ready 1903 0
+      input sq_reserve_valid 1636 0
+      input up_wr_aw_ready 1809 0
+      output up_wr_aw_valid 1293 50
     }
     vgd_inb {
-      input abort_mark_valid 1321 50
-      input aperture_rdata_data 1451 0
-      input aperture_rdata_valid 1462 0
-      input cfg_drive_enable 1192 50
-      input contain_contained 913 50
-      input mem_wr_aw_ready 1543 0
-      output mem_wr_aw_valid 1309 50
-      output read_mark_ready 1739 0
+      input abort_mark_valid 1424 50
+      input aperture_rdata_data 1466 0
+      input aperture_rdata_valid 1491 0
+      input cfg_drive_enable 1184 50
+      input contain_contained 911 50
+      input mem_wr_aw_ready 1618 0
+      output mem_wr_aw_valid 1388 50
+      output read_mark_ready 1636 0
       input s_axi_araddr 700 0
       input s_axi_arburst 700 0
       input s_axi_arid 700 0
@@ -220,37 +226,39 @@ if {![string match *_unit $design_name]} {
       output s_axi_wready 1521 0
       input s_axi_wstrb 700 0
       input s_axi_wvalid 700 0
-      input up_wr_aw_ready 1731 0
-      output up_wr_aw_valid 1220 50
-      output utlb_lookup 690 50
-      input utlb_lookup_hit 2075 0
-      input utlb_lookup_ppn 1825 0
-      input wrp_rdata_data 1475 0
-      input wrp_rdata_valid 1455 0
+      input up_wr_aw_ready 1699 0
+      output up_wr_aw_valid 1192 50
+      output utlb_lookup 663 50
+      input utlb_lookup_hit 2108 0
+      input utlb_lookup_ppn 1819 0
+      input wrp_rdata_data 1508 0
+      input wrp_rdata_valid 1485 0
     }
     vgd_cpl {
-      input cfg_drive_enable 1192 50
-      input mem_wr_aw_ready 2153 0
-      output mem_wr_aw_valid 1115 50
-      input replay_ready 2043 0
-      output replay_valid 1446 50
-      input up_wr_aw_ready 2035 0
-      output up_wr_aw_valid 1082 50
+      input cfg_drive_enable 1184 50
+      input mem_wr_aw_ready 1896 0
+      output mem_wr_aw_valid 1218 50
+      input record_page_req_ready 1671 0
+      output record_page_req_valid 1409 50
+      input replay_ready 2069 0
+      output replay_valid 1504 50
+      input up_wr_aw_ready 2110 0
+      output up_wr_aw_valid 1077 50
     }
     vgd_rcv {
-      output abort_mark_valid 1321 50
-      output admin_sqe_data 1240 50
-      input admin_sqe_ready 1820 0
-      output admin_sqe_valid 1742 0
-      input cfg_drive_enable 1192 50
-      output contain_contained 913 50
-      output mailbox_sqe_ready 1656 0
+      output abort_mark_valid 1424 50
+      output admin_sqe_data 1295 50
+      input admin_sqe_ready 1765 0
+      output admin_sqe_valid 1776 0
+      input cfg_drive_enable 1184 50
+      output contain_contained 911 50
+      output mailbox_sqe_ready 1630 0
     }
     vgd_mem_port {
-      output cpl_wr_aw_ready 2153 0
-      input cpl_wr_aw_valid 1115 50
-      output inb_wr_aw_ready 1543 0
-      input inb_wr_aw_valid 1309 50
+      output cpl_wr_aw_ready 1896 0
+      input cpl_wr_aw_valid 1218 50
+      output inb_wr_aw_ready 1618 0
+      input inb_wr_aw_valid 1388 50
       output m_mem_araddr 1750 -100
       output m_mem_arburst 1750 -100
       output m_mem_arid 1750 -100
@@ -280,18 +288,18 @@ if {![string match *_unit $design_name]} {
       input m_mem_wready 700 0
       output m_mem_wstrb 1750 -100
       output m_mem_wvalid 1750 -100
-      output ring_rd_ar_ready 1787 0
-      input ring_rd_ar_valid 999 50
-      output sgl_rd_ar_ready 1941 0
-      input sgl_rd_ar_valid 1143 50
-      output wrp_rd_ar_ready 2030 0
-      input wrp_rd_ar_valid 1280 50
+      output ring_rd_ar_ready 1867 0
+      input ring_rd_ar_valid 1027 50
+      output sgl_rd_ar_ready 1938 0
+      input sgl_rd_ar_valid 1160 50
+      output wrp_rd_ar_ready 1914 0
+      input wrp_rd_ar_valid 1274 50
     }
     vgd_up_port {
-      output cpl_wr_aw_ready 2035 0
-      input cpl_wr_aw_valid 1082 50
-      output inb_wr_aw_ready 1731 0
-      input inb_wr_aw_valid 1220 50
+      output cpl_wr_aw_ready 2110 0
+      input cpl_wr_aw_valid 1077 50
+      output inb_wr_aw_ready 1699 0
+      input inb_wr_aw_valid 1192 50
       output m_up_araddr 1750 -100
       output m_up_arburst 1750 -100
       output m_up_arid 1750 -100
@@ -323,24 +331,24 @@ if {![string match *_unit $design_name]} {
       input m_up_wready 700 0
       output m_up_wstrb 1750 -100
       output m_up_wvalid 1750 -100
-      output sgl_rd_ar_ready 2108 0
-      input sgl_rd_ar_valid 1114 50
-      output sub_wr_aw_ready 1878 0
-      input sub_wr_aw_valid 1234 50
-      output wrp_rd_ar_ready 1672 0
-      input wrp_rd_ar_valid 1226 50
+      output sgl_rd_ar_ready 1759 0
+      input sgl_rd_ar_valid 1227 50
+      output sub_wr_aw_ready 1809 0
+      input sub_wr_aw_valid 1293 50
+      output wrp_rd_ar_ready 1749 0
+      input wrp_rd_ar_valid 1385 50
     }
     vgd_wrp {
-      input mem_rd_ar_ready 2030 0
-      output mem_rd_ar_valid 1280 50
-      input read_mark_ready 1739 0
-      output read_xlate_lookup 762 50
-      input read_xlate_lookup_hit 2024 0
-      input read_xlate_lookup_ppn 1804 0
-      input up_rd_ar_ready 1672 0
-      output up_rd_ar_valid 1226 50
-      output wrp_rdata_data 1475 0
-      output wrp_rdata_valid 1455 0
+      input mem_rd_ar_ready 1914 0
+      output mem_rd_ar_valid 1274 50
+      input read_mark_ready 1636 0
+      output read_xlate_lookup 731 50
+      input read_xlate_lookup_hit 2087 0
+      input read_xlate_lookup_ppn 1772 0
+      input up_rd_ar_ready 1749 0
+      output up_rd_ar_valid 1385 50
+      output wrp_rdata_data 1508 0
+      output wrp_rdata_valid 1485 0
     }
   }
   # end of per-port budgets
