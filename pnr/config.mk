@@ -41,9 +41,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Detailed routing moved the clock arrival of vgd_sub by up to 20 ps after the last hold repair
-# and left input ports short of hold at both corners, so its repairs keep that margin.
-HOLD_MARGIN_vgd_sub = 20
+# Detailed routing moves clock arrival after the last hold repair, by up to 34 ps in vgd_sub, and
+# left ports of these units short of hold at BC, so their repairs keep a margin.
+HOLD_MARGIN_vgd_sub = 40
+HOLD_MARGIN_vgd_split = 30
+HOLD_MARGIN_vgd_regs = 30
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(PNR_UNIT)),0)
 
 # hooks
