@@ -43,7 +43,7 @@ export PLACE_DENSITY ?= 0.60
 
 # Detailed routing moves clock arrival after the last hold repair, by up to 34 ps in vgd_sub, and
 # left ports of these units short of hold at BC, so their repairs keep a margin.
-HOLD_MARGIN_vgd_sub = 40
+HOLD_MARGIN_vgd_sub = 30
 HOLD_MARGIN_vgd_split = 30
 HOLD_MARGIN_vgd_regs = 30
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(PNR_UNIT)),0)
