@@ -44,6 +44,8 @@ export PLACE_DENSITY ?= 0.60
 # Detailed routing moved the clock arrival of vgd_sub by up to 20 ps after the last hold repair
 # and left input ports short of hold at both corners, so its repairs keep that margin.
 HOLD_MARGIN_vgd_sub = 20
+# routing left the completion engine's mem_wr_aw_valid output 0.3 ps short of hold at BC
+HOLD_MARGIN_vgd_cpl = 20
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(PNR_UNIT)),0)
 
 # hooks
