@@ -44,8 +44,12 @@ export PLACE_DENSITY ?= 0.60
 # Detailed routing moved the clock arrival of vgd_sub by up to 20 ps after the last hold repair
 # and left input ports short of hold at both corners, so its repairs keep that margin.
 HOLD_MARGIN_vgd_sub = 20
-# routing left the completion engine's mem_wr_aw_valid output 0.3 ps short of hold at BC
+# routing left ports of these units short of hold at BC in the same way, by 0.3 ps
+# (vgd_cpl, mem_wr_aw_valid), 1.6 ps (vgd_wrp, read_xlate_lookup_ppn) and 6.2 ps (vgd_inb,
+# mem_wr_w_data)
 HOLD_MARGIN_vgd_cpl = 20
+HOLD_MARGIN_vgd_wrp = 20
+HOLD_MARGIN_vgd_inb = 20
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(PNR_UNIT)),0)
 
 # hooks
