@@ -918,6 +918,31 @@ paths and moved 97 of the 265 per-port boundaries, by up to 349 ps (the
 walker's upstream read ready). The committed budgets are those of commit
 26f7173's netlists, against which the units above were laid out.
 
+The units whose RTL changed were laid out on commits 8d6811c to 9bc650b, which
+differ only in the hold margins of ``pnr/config.mk``, against the budgets that
+``make pnr-port-budgets`` derived again from their RTL (commit 421ec69), by
+``make pnr-unit`` (``PNR_CORES=3`` for the ATC and the inbound router, 2 for the
+others) and ``make pnr-equivalence-unit`` (``EQ_BUDGET_S=1200``), and the second
+row of a unit is its run with the 20 ps hold margin of 9bc650b.
+
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
+Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence    Layout min
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
+vgd_ro  vgd_pwr       1,264    154      0       24        26       75        4        0         0    equal (1 s)    0.8
+vgd_ro  vgd_rcv       51,920   10,768   16      41        33       190       9        0         0    equal (50 s)   1.8
+vgd_ro  vgd_ats       55,748   7,645    0       40        43       96        10       0         0    equal (18 s)   2.0
+vgd_ro  vgd_cpl       101,032  32,688   74      282       34       755       -0.3     0         0    equal (59 s)   3.5
+vgd_ro  vgd_cpl       101,619  32,746   74      281       39       750       9        0         0    equal (40 s)   3.2
+vgd_ro  vgd_atc       269,652  51,393   34      4         34       51        9        0         0    equal (340 s)  11.1
+vgd_ro  vgd_inb       301,598  108,555  82      -119      4        62        -6       0         0    equal (140 s)  13.7
+vgd_ro  vgd_inb       310,197  109,158  82      -228      19       61        8        0         0    equal (137 s)  9.0
+vgd_rw  vgd_pwr       1,369    167      0       23        26       74        4        0         0    equal (1 s)    0.8
+vgd_rw  vgd_wrp       78,992   22,809   48      38        10       410       -2       0         0    equal (20 s)   2.9
+vgd_rw  vgd_wrp       80,654   22,945   48      38        30       411       9        0         0    equal (13 s)   2.3
+vgd_rw  vgd_atc       401,296  68,602   34      -4        25       47        3        0         0    equal (264 s)  20.4
+vgd_rw  vgd_inb       314,673  111,039  82      -214      28       -57       6        0         0    equal (200 s)  12.0
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
+
 Earlier constraints
 ^^^^^^^^^^^^^^^^^^^
 
