@@ -160,6 +160,17 @@ met the clock with +16 ps and +49 ps, both from the ATC's staged miss
 left into a slot's read state, 43 and 44 cells. The flop tables were not made
 again from these runs.
 
+Commit 5089167 adds, over 3da66f0, the page requests of completion records, the
+release of contained drives, the ATC's fill hold and the write path's use of the
+micro-TLB page, and its RTL is that of the unit layouts. There ``make synth-ro``
+missed with -142 ps, from the remaining length of the walker's second beat scan
+(``u_sgl.g_scan[1].u_scan.remaining_held``) into a slot's read state, 60 cells,
+and has the ATC's staged miss at -38 ps. ``make synth-rw`` missed with -22 ps,
+from the ATC lookup's set register (``u_atc.u_lookup.b_set``) into the epoch
+read counts, 47 cells, and has the walker at +114 ps. The same paths met in the
+unit layouts of section Layout. Neither miss was worked on, and the flop tables
+were not made again.
+
 Other units have little margin in this run. The ATC has +4 ps in the read-only
 build (``u_atc.u_lookup.b_op`` into the enable of a lookup memory, 42 cells) and
 +0 ps in the read-write build (``u_atc.u_victim.install_late_way`` into
@@ -708,11 +719,11 @@ the constraints. The input of a through path is taken to change 50 ps after
 its reference clock, and its driver holds it until 110 ps, so that the
 through output still holds through the skew budget. ``make pnr-port-budgets``
 runs the synthesis of every unit of both builds in ``build/through``, the path
-list and the script. The committed budgets come
-from the unit netlists that ``make pnr-unit`` (``PNR_STOP=synth``) wrote on
-commit 26f7173, whose RTL is that of the units laid out below, with the
-commands that the target now runs. The longest through path of each unit, at
-the largest delay of the two builds:
+list and the script. The committed budgets (commit 421ec69) come from the target
+run on the RTL of commit 137315a, whose units are those of the layouts below but
+for the walker's beat scan and the memory port's read IDs. The longest through
+path of each unit, at the largest delay of the two builds, in the first
+derivation on the RTL of commit 26f7173:
 
 ================ ========================================= ========== ========== ==========
 Unit             Path                                      Delay, ps  Before, ps After, ps
@@ -859,47 +870,67 @@ Results
 Port budgets
 ^^^^^^^^^^^^
 
-The units whose RTL is not changing were laid out against the port budgets of
-section Port constraints by ``make pnr-unit`` (``PNR_CORES=2``), two at a time
-on a machine shared with other work, checked by ``make pnr-equivalence-unit``
-(``EQ_BUDGET_S=1200``) under the strict rule, and reported by ``pnr/report.py``
-on the units that ran. The RTL is that of commit 26f7173. The constraints are
-those of commit 1d3ce8c, and the runs started on commits 1d3ce8c to 60efbaf,
-which change no constraint and no layout setting of these units. ``vgd_sub``
-was laid out on 60efbaf, with the 20 ps hold margin that commit gives it.
-Layout minutes leave out synthesis, which took 1 to 16 s.
+Every unit of both builds was laid out against the port budgets of commit
+421ec69 (section Port constraints) by ``make pnr-unit`` (``PNR_CORES=3`` for the
+ATC and the inbound router, 2 for the others), up to four at a time on a machine
+shared with other work, checked by ``make pnr-equivalence-unit``
+(``EQ_BUDGET_S=1200``) under the strict rule, and reported by ``pnr/report.py``.
+The RTL is that of commit bbd3677, and each unit ran with the hold margin that
+``pnr/config.mk`` gives it on commit 3d547aa, except the read-write
+``vgd_inb``, which ran without its 20 ps. Slacks are in picoseconds with
+extracted parasitics, and layout minutes leave out synthesis.
 
 ======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
 Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence    Layout min
 ======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
-vgd_ro  vgd_pwr       1,277    154      0       23        26       74        4        0         0    equal (3 s)    0.8
-vgd_ro  vgd_up_port   26,622   2,877    0       211       20       309       2        0         0    equal (5 s)    1.8
-vgd_ro  vgd_mem_port  26,259   2,778    0       28        21       78        1        0         0    equal (4 s)    1.3
-vgd_ro  vgd_sub       48,059   28,429   88      24        16       171       0        0         0    equal (6 s)    2.1
-vgd_ro  vgd_ring      72,103   14,187   24      273       31       697       8        0         0    equal (86 s)   2.8
-vgd_ro  vgd_split     78,781   45,816   136     185       25       352       9        0         0    equal (14 s)   3.8
-vgd_ro  vgd_regs      88,008   10,737   0       506       22       930       1        0         0    equal (32 s)   2.6
-vgd_rw  vgd_pwr       1,391    167      0       24        28       75        6        0         0    equal (2 s)    0.9
-vgd_rw  vgd_up_port   27,087   2,925    0       176       18       258       5        0         0    equal (4 s)    1.8
-vgd_rw  vgd_mem_port  26,667   2,834    0       20        20       72        4        0         0    equal (5 s)    1.4
-vgd_rw  vgd_ring      69,800   14,042   24      155       30       719       6        0         0    equal (50 s)   3.0
-vgd_rw  vgd_split     78,925   45,860   136     181       22       328       4        0         0    equal (29 s)   4.4
-vgd_rw  vgd_regs      87,969   10,748   0       611       15       886       1        0         0    equal (33 s)   2.7
+vgd_ro  vgd_pwr       1,264    154      0       24        26       75        4        0         0    equal (1 s)    0.8
+vgd_ro  vgd_up_port   27,321   2,928    0       121       26       210       4        0         0    equal (3 s)    1.2
+vgd_ro  vgd_mem_port  27,199   2,867    0       14        29       67        4        0         0    equal (6 s)    1.8
+vgd_ro  vgd_sub       49,222   28,441   88      -9        51       127       -2       0         0    equal (10 s)   4.0
+vgd_ro  vgd_split     83,038   46,102   136     124       31       293       7        0         0    equal (41 s)   4.5
+vgd_ro  vgd_sgl       100,149  20,553   32      79        16       735       4        0         0    equal (50 s)   6.9
+vgd_ro  vgd_rcv       51,920   10,768   16      41        33       190       9        0         0    equal (50 s)   1.8
+vgd_ro  vgd_ring      72,757   14,227   24      284       35       743       7        0         0    equal (101 s)  4.0
+vgd_ro  vgd_ats       55,748   7,645    0       40        43       96        10       0         0    equal (18 s)   2.0
+vgd_ro  vgd_regs      105,041  12,296   0       460       68       865       22       0         0    equal (48 s)   5.3
+vgd_ro  vgd_cpl       101,619  32,746   74      281       39       750       9        0         0    equal (40 s)   3.2
+vgd_ro  vgd_atc       269,652  51,393   34      4         34       51        9        0         0    equal (340 s)  11.1
+vgd_ro  vgd_inb       310,197  109,158  82      -228      19       61        8        0         0    equal (137 s)  9.0
+vgd_rw  vgd_pwr       1,369    167      0       23        26       74        4        0         0    equal (1 s)    0.8
+vgd_rw  vgd_up_port   26,548   2,895    0       73        22       165       2        0         0    equal (4 s)    1.1
+vgd_rw  vgd_mem_port  27,177   2,938    0       14        31       65        5        0         0    equal (3 s)    1.3
+vgd_rw  vgd_wrp       80,654   22,945   48      38        30       411       9        0         0    equal (13 s)   2.3
+vgd_rw  vgd_split     79,411   45,878   136     162       35       311       21       0         0    equal (14 s)   2.6
+vgd_rw  vgd_ring      71,927   14,190   24      275       41       709       12       0         0    equal (84 s)   4.4
+vgd_rw  vgd_regs      104,987  12,328   0       501       75       872       20       0         0    equal (58 s)   5.0
+vgd_rw  vgd_atc       401,296  68,602   34      -4        25       47        3        0         0    equal (264 s)  20.4
+vgd_rw  vgd_inb       314,673  111,039  82      -214      28       -57       6        0         0    equal (200 s)  12.0
 ======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
 
-All 13 met with extracted parasitics, and each routed netlist was proved equal
-to its RTL whatever the RTL's unknown values hold. The worst setup slack is
-20 ps (``vgd_mem_port``, read-write, at the output ``inb_wr_aw_ready``, which
-follows the valid of the inbound router's write port), and the worst hold
-slacks are 15 ps at WC (``vgd_regs``, read-write) and 0.2 ps at BC
-(``vgd_sub``, ``sq_reserve_ready``). The port units and the registers unit
-took 3,400 to 4,200 hold buffers each, ``vgd_sub`` 5,017, and the ring and the
-splitter 1,800 to 3,800, mostly at inputs whose register clock arrives after
-the reference clock. The utilization of ``pnr/config.mk`` (10% for
-``vgd_up_port``, 12% for ``vgd_mem_port``, 20% for ``vgd_regs`` and 30% for
-``vgd_ring``) placed every pin and routed with the port drivers and loads.
+18 of the 22 layouts met, and every routed netlist was proved equal to its RTL
+whatever the RTL's unknown values hold. Four missed:
 
-The runs before these, each on the constraints of its commit:
+* ``vgd_inb``, both builds. Paths from the inputs ``utlb_fill``,
+  ``cfg_hbm_base`` and ``cfg_hbm_limit`` into ``u_stage.fill_route`` take 1,450
+  to 1,560 ps and miss by up to -228 ps read-only and -178 ps read-write. These
+  ports have no through path, so they keep the default boundary of 1,530 ps,
+  and the budget script never gives a long path from an input to a register
+  more room. They need a boundary of about 1,300 ps. In the read-write build
+  the paths through the unit to the block's read data also miss
+  (``wrp_rdata_data`` to ``s_axi_rdata`` -214 ps at WC and -57 ps at BC, 281 ps
+  after routing against 32 ps in synthesis, and ``aperture_rdata_data`` to
+  ``s_axi_rdata`` -174 ps).
+* ``vgd_atc``, read-write, -4 ps at WC from ``flush`` to ``inv_work_ready``, a
+  75 ps path through the unit. The two boundaries leave it 212 ps, and the
+  reference clock arrives 31 ps later at launch than at capture, which no term
+  of the budget covers. The same path has 4 ps in the read-only build.
+* ``vgd_sub``, read-only, on the output ``sq_reserve_ready``, which follows
+  ``sq_reserve_data`` within the cycle. The hold repair for BC lengthens the
+  path beyond its setup budget at WC: with hold margins of 20, 30 and 40 ps it
+  gave -14 ps hold at BC with 8 ps setup, -2 ps hold with -9 ps setup, and 4 ps
+  hold with -30 ps setup. The table gives the 30 ps run.
+
+The earlier tries, each against the budgets of its commit:
 
 ======  ============  =======  ==================================================================
 Build   Unit          Commit   Outcome
@@ -911,50 +942,35 @@ both    vgd_mem_port  8a43a3b  missed: setup -12 and -18 ps at WC on ``inb_wr_aw
 both    vgd_pwr       0478220  met (setup 11 and 10 ps at WC)
 vgd_ro  vgd_sub       1d3ce8c  missed: hold -20 ps at WC and -13 ps at BC on ``command_data``
                                inputs, after detailed routing moved the clock arrival
+all 13  unchanged     1d3ce8c  every unit whose RTL did not change met on the RTL of 26f7173
+                               (worst setup 20 ps, worst hold 0.2 ps at BC); these budgets
+                               were then derived again for the new RTL
+vgd_ro  vgd_split,    421ec69  hold -3 ps, -4 ps and -2 ps at BC and -14 ps for ``vgd_sub``
+        vgd_regs,              (20 ps margin), before the hold margins of ``pnr/config.mk``
+        vgd_sub                on 3d547aa; read-write ``vgd_regs`` -2 ps
+vgd_ro  vgd_cpl       421ec69  hold -0.3 ps at BC without a margin
+vgd_rw  vgd_wrp       421ec69  hold -2 ps at BC without a margin
+vgd_ro  vgd_inb       421ec69  setup -119 ps at WC and hold -6 ps at BC without a margin
+vgd_ro  vgd_sub       421ec69  40 ps margin: setup -30 ps at WC
 ======  ============  =======  ==================================================================
 
-Each miss led to the change of the commit after it (section Port constraints,
-and the hold margin of ``vgd_sub`` in ``pnr/config.mk``).
-
-Run again on commit 4153a2e, whose unit netlists are synthesized under the
-budgets themselves, ``make pnr-port-budgets`` came out with shorter through
-paths and moved 97 of the 265 per-port boundaries, by up to 349 ps (the
-walker's upstream read ready). The committed budgets are those of commit
-26f7173's netlists, against which the units above were laid out.
-
-The units whose RTL changed were laid out on commits 8d6811c to 9bc650b, which
-differ only in the hold margins of ``pnr/config.mk``, against the budgets that
-``make pnr-port-budgets`` derived again from their RTL (commit 421ec69), by
-``make pnr-unit`` (``PNR_CORES=3`` for the ATC and the inbound router, 2 for the
-others) and ``make pnr-equivalence-unit`` (``EQ_BUDGET_S=1200``), and the second
-row of a unit is its run with the 20 ps hold margin of 9bc650b.
-
-======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
-Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence    Layout min
-======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
-vgd_ro  vgd_pwr       1,264    154      0       24        26       75        4        0         0    equal (1 s)    0.8
-vgd_ro  vgd_rcv       51,920   10,768   16      41        33       190       9        0         0    equal (50 s)   1.8
-vgd_ro  vgd_ats       55,748   7,645    0       40        43       96        10       0         0    equal (18 s)   2.0
-vgd_ro  vgd_cpl       101,032  32,688   74      282       34       755       -0.3     0         0    equal (59 s)   3.5
-vgd_ro  vgd_cpl       101,619  32,746   74      281       39       750       9        0         0    equal (40 s)   3.2
-vgd_ro  vgd_atc       269,652  51,393   34      4         34       51        9        0         0    equal (340 s)  11.1
-vgd_ro  vgd_inb       301,598  108,555  82      -119      4        62        -6       0         0    equal (140 s)  13.7
-vgd_ro  vgd_inb       310,197  109,158  82      -228      19       61        8        0         0    equal (137 s)  9.0
-vgd_rw  vgd_pwr       1,369    167      0       23        26       74        4        0         0    equal (1 s)    0.8
-vgd_rw  vgd_wrp       78,992   22,809   48      38        10       410       -2       0         0    equal (20 s)   2.9
-vgd_rw  vgd_wrp       80,654   22,945   48      38        30       411       9        0         0    equal (13 s)   2.3
-vgd_rw  vgd_atc       401,296  68,602   34      -4        25       47        3        0         0    equal (264 s)  20.4
-vgd_rw  vgd_inb       314,673  111,039  82      -214      28       -57       6        0         0    equal (200 s)  12.0
-======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
+Derived again on the RTL that the table's units share, ``make pnr-port-budgets``
+(10.5 minutes) added the page-request channels of the ATS engine, the
+completion engine and the splitter, whose valids reach the ATS engine's readies
+within the cycle (47 ps and 25 ps), and moved 99 of the 265 boundaries. 26 of
+the moves follow the new RTL of ``vgd_atc``, ``vgd_ats`` and ``vgd_rcv``, and 73
+follow only from synthesizing the units under the budgets themselves, by up to
+349 ps (the walker's upstream read ready). The budgets are therefore not a
+fixed point of the target. Those of commit 421ec69 are the ones every layout of
+the table used.
 
 Earlier constraints
 ^^^^^^^^^^^^^^^^^^^
 
 The layouts from here to the end of Results ran under the earlier unit
 constraints, which gave every port 900 ps maximum and 50 ps minimum against
-virtual clocks at 440 ps (inputs) and 210 ps (outputs). ``vgd_wrp``,
-``vgd_rcv``, ``vgd_cpl``, ``vgd_ats``, ``vgd_atc``, ``vgd_inb`` and ``vgd_sgl``
-have layouts only under those constraints.
+virtual clocks at 440 ps (inputs) and 210 ps (outputs). They are a record of
+earlier RTL and are not the figures of the present units.
 
 Every unit of both builds but the inbound router has a layout of the release RTL
 that met, as Final RTL below sums up. The table of this section is a record of commit 5cc1f66, which
@@ -1378,6 +1394,15 @@ its media. The scoreboard counts the comparison of a WRITE request's media with
 its source reads as one check, and three checks for every byte that a READ lands
 in memory, so the WRITE test counts far fewer checks.
 
+Both targets passed again on the netlists that ``make synth-ro`` and ``make
+synth-rw`` made of commit 5089167 (923,960 and 1,071,512 cells), whose RTL is
+that of the present units: ``example_descriptor`` seed 1 ran 6,424 cycles with
+394,711 checks and ``write_example`` seed 501 ran 8,788 cycles with 538 checks,
+and ``make gate-reset`` found 30 of 30 control outputs unknown before R0 and none
+unknown or off its reset value in the 39 cycles from R4, in both builds. The
+check counts are lower than on cb03746 (394,742 and 569), and why was not
+looked into.
+
 The read-only figures are the same as on the netlist that ``make synth`` made of
 commit d39aad5 and, for ``make gate-sim``, of commit f44da44. The runs below are a
 record of earlier commits.
@@ -1417,16 +1442,11 @@ the 39 cycles from R4 and failed.
 What was not run
 ----------------
 
-Against the port budgets, ``vgd_wrp``, ``vgd_rcv``, ``vgd_cpl``, ``vgd_ats``,
-``vgd_atc``, ``vgd_inb`` (both builds) and ``vgd_sgl`` were not laid out,
-because their RTL is changing. Their layouts are those of the earlier unit
-constraints, so a connection between one of them and a unit of section Port
-budgets is checked by the budgets at that unit's end only. The utilization of
-``vgd_inb`` (32%) was not tried with the port drivers and loads. ``make synth-rw``
-and the gate-level checks were not run on the budgets, which leave the block's
-constraints as they were. The block was not laid out, so the skew budget
-between the units' reference registers and the 50 ps allowed for the wires
-between units are requirements that no run has measured.
+The four layouts that missed against the port budgets were not run again with
+budgets changed for their failing ports, because every neighbour of a changed
+port would have to be laid out again with it. The block was not laid out, so
+the skew budget between the units' reference registers and the 50 ps allowed
+for the wires between units are requirements that no run has measured.
 
 The synthesis targets time setup at the slow corner only, and their static
 timing figures are not sign-off figures, because no buffering, placement or
