@@ -163,13 +163,13 @@ as the record.
 | invalidation latency | 1,000 cycles plus the drain of writes accepted under the old translation | every invalidation of every test within the bound; worst 568 cycles beyond the drain (inv_reset_outstanding); worst 768 cycles in all with 32 outstanding (inv_32_in_flight) | `make test` |
 | idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 3372a3c with the flop tables of `make synth` of d327380: read-only 99.9% (178,068 of 178,265 bits), read-write 99.9% (208,775 of 208,989), the walker's gate closed in both | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
-| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of 3da66f0: read-only +16 ps (`make synth-ro`), read-write +49 ps (`make synth-rw`); before the walker's timing fixes, ce0411c missed by -2,202 ps and -1,728 ps; release RTL: read-only +141 ps, read-write +112 ps | `make synth` |
-| unit layouts of both builds at WC and BC | every net routed, no router DRC violation, no negative setup or hold slack | RTL of 0dbff44 (for the walker, its read ports differ from the final RTL, Known issues): 12 of 12 laid out met (11 read-only units, the walker included, and the read-write `vgd_split`); worst setup slack 95 ps (`vgd_atc` read-only, WC), worst hold slack 38 ps at WC (`vgd_sgl`) and 6 ps at BC (`vgd_split` read-write); the other ten layouts not run on this RTL (Known issues); release RTL: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
-| routed unit netlists against their RTL | every unit equal | RTL of 0dbff44: the 12 routed units equal whatever the RTL's unknown values hold; release RTL: 21 of 21 equal, 19 of them with the netlist free to take any value where the RTL is unknown | `make pnr-equivalence-unit` |
-| synthesized read-only netlist | one top-level test passes | `example_descriptor` seed 1 passed, 6,424 cycles, 394,742 checks | `make gate-sim` |
-| reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | passed, 29 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
-| synthesized read-write netlist | one top-level test passes | `write_example` seed 501 (a WRITE descriptor) passed, 8,788 cycles, 569 checks | `make gate-sim GATE_BUILD=rw` |
-| reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
+| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of 5089167 (the present RTL): read-only missed, -142 ps in the walker's beat scan (`make synth-ro`); read-write missed, -22 ps in the ATC's epoch counts (`make synth-rw`); RTL of 3da66f0: +16 ps and +49 ps; release RTL: +141 ps and +112 ps | `make synth` |
+| unit layouts of both builds at WC and BC, against port budgets that add up between units | every net routed, no router DRC violation, no negative setup or hold slack | RTL of bbd3677 (the present RTL), budgets of 421ec69: 18 of 22 met, every net routed and no DRC violation in all 22; missed: `vgd_inb` -228 ps (read-only) and -214 ps (read-write) setup at WC, -57 ps setup at BC (read-write), `vgd_atc` read-write -4 ps setup at WC, `vgd_sub` -9 ps setup at WC and -2 ps hold at BC (Known issues); release RTL under the earlier constraints: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
+| routed unit netlists against their RTL | every unit equal | RTL of bbd3677: 22 of 22 routed units equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
+| synthesized read-only netlist | one top-level test passes | netlist of 5089167: `example_descriptor` seed 1 passed, 6,424 cycles, 394,711 checks | `make gate-sim` |
+| reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | netlist of 5089167: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
+| synthesized read-write netlist | one top-level test passes | netlist of 5089167: `write_example` seed 501 (a WRITE descriptor) passed, 8,788 cycles, 538 checks | `make gate-sim GATE_BUILD=rw` |
+| reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | netlist of 5089167: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,158 of 1,160), branch 99.7% (1,751 of 1,756); 96 of 100 cover points of the test plan hit, the other four listed; the walker's six cover properties hit, but they are not among the test plan's points that `make coverage` judges (Known issues) | `make coverage` |
 | formal proofs | every property | 22 of 22 passed: 20 proofs (the walker's slot ownership among them) and the walker's element order and length sums bounded, bmc to depth 28 and 24 | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 62 rows: 59 killed, 2 proved equivalent (m53, m62), 1 waived (m37) | `make mutants` |
@@ -177,15 +177,14 @@ as the record.
 | soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed | `make soak` (`SOAK_LIST` with `sgl_random` alone for the new test) |
 | CI, wall clock | 30 minutes on eight cores, under 120 on two | 30.9 minutes on eight cores (steps 1,800 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
 
-Synthesis, the gate-level checks and the release soak ran on the release 1.0
-RTL (d39aad5 and cb03746), `make synth-ro` and `make synth-rw` of the walker's
-final RTL on a138a6c, the protocol models on 8ce0f28, and the soak of
-`sgl_random` on d25532c. The unit layouts of the scatter-gather list RTL ran on
-commits from beff0d2 to 0dbff44, whose RTL outside the walker is that of the
-release 1.1, and the layouts of the other units are those of the release 1.0 RTL
-(Synthesis, section Layout). The throughput figures come from a 30,000-cycle
-window with 100 µs drive latency, in which the link offers 28.14 GB/s. The test
-plan and the Synthesis document give each run in full.
+The flattened synthesis and the gate-level checks ran on 5089167, whose RTL
+is the present one, and the unit layouts on bbd3677 with the same RTL and the
+port budgets of 421ec69 (Synthesis, section Layout). The release soak ran on
+the release 1.0 RTL (d39aad5 and cb03746), the protocol models on 8ce0f28, and
+the soak of `sgl_random` on d25532c, and none of them was run again on the
+present RTL. The throughput figures come from a 30,000-cycle window with 100 µs
+drive latency, in which the link offers 28.14 GB/s. The test plan and the
+Synthesis document give each run in full.
 
 ## Conditions of use
 
@@ -212,33 +211,45 @@ failure in the test lists is `power_wake_translation`.
 
 Timing and layout:
 
-- Both builds meet the 3,000 ps clock in flat synthesis of the RTL of
-  3da66f0 with little margin: +16 ps read-only (`make synth-ro`) and +49 ps
-  read-write (`make synth-rw`), both in the ATC's miss table. These are
-  slacks of the static report, which leaves nets of 30 to 50 loads
-  unbuffered, and they move by up to hundreds of picoseconds with changes to
-  other units. The read-only ATC path went from +122 ps on 7df2472 to +16 ps
-  on 3da66f0, which changes no ATC file. The flop tables,
-  `make synth-units` and the gate-level checks were not run on 3da66f0
-  (Synthesis, section Scatter-gather list RTL).
-- The walker was laid out on 0dbff44, in which its read-port pick was
-  registered by a change that was later replaced by commit a138a6c, which
-  does the same in another way. The final walker has not been laid out.
-- Ten units have not been laid out or checked for equivalence on the RTL of
-  0dbff44: `vgd_ats` and `vgd_rcv` of the read-only build, and `vgd_regs`,
-  `vgd_ring`, `vgd_atc`, `vgd_inb`, `vgd_mem_port`, `vgd_up_port`, `vgd_pwr`
-  and `vgd_wrp` of the read-write build. Their figures are those of the release
-  RTL, although the RTL of each of them has changed since. The read-write
-  `vgd_atc` was not started, because its layout takes about half an hour on
-  two CPUs and could not finish in the time given to the layouts.
+- Four unit layouts miss against the port budgets (Synthesis, section Layout).
+  `vgd_inb` misses setup at WC by -228 ps (read-only) and -214 ps
+  (read-write), and at BC by -57 ps (read-write). Its paths from `utlb_fill`,
+  `cfg_hbm_base` and `cfg_hbm_limit` into the staged fill route take 1,450 to
+  1,560 ps against the 1,530 ps default boundary, because the budget script
+  gives more room only to paths through a unit, and in the read-write build
+  the paths through it to `s_axi_rdata` grow from 32 ps in synthesis to 281 ps
+  after routing. The read-write `vgd_atc` misses by -4 ps at WC on a 75 ps path
+  from `flush` to `inv_work_ready`, whose reference clock arrives 31 ps later at
+  launch than at capture. `vgd_sub` misses by -9 ps setup at WC and -2 ps hold
+  at BC on `sq_reserve_ready`, which follows `sq_reserve_data` within the cycle.
+  Its hold repair trades one against the other: hold margins of 20, 30 and
+  40 ps gave 8 ps setup and -14 ps hold, -9 ps and -2 ps, and -30 ps and 4 ps.
+  No run
+  changed the budgets of those ports, because every neighbour on them would
+  have to be laid out again. The read-write `vgd_inb` ran without the 20 ps
+  hold margin that the layout configuration now gives it.
+- The port budgets are derived from each unit's synthesized through paths, and
+  deriving them again under the budgets themselves moved 99 of 265 boundaries,
+  by up to 349 ps, so they are not a fixed point of `make pnr-port-budgets`.
+  The walker's beat scan and the memory port changed after the derivation.
+- The whole block was not laid out. The budgets require the reference
+  registers of two units to be clocked within 60 ps and the wires between units
+  to take at most 50 ps, which no run has measured. Hold at the block's inputs
+  and the paths from `vgd_pwr` to the top's clock gates are checked by no
+  layout (Synthesis, section Port constraints).
+- Both builds miss the 3,000 ps clock in flat synthesis of the RTL of
+  5089167: -142 ps read-only (`make synth-ro`), from the walker's second beat
+  scan into a slot's read state, 60 cells, and -22 ps read-write
+  (`make synth-rw`), from the ATC lookup's set register into the epoch read
+  counts. The walker's unit layout meets, and the ATC's misses on another
+  path (above). The same RTL without the record
+  page requests, the containment release and the ATC fill hold (3da66f0) met
+  at +16 ps and +49 ps, and the flop tables and `make synth-units` were not
+  run on either.
 - Synthesis figures move by up to about 300 ps between runs of unchanged RTL,
   so a path with little slack can miss in another run.
-- The whole block was not laid out. Each unit is laid out alone, with the
-  block's port delays (900 ps, 50 ps minimum) at its own ports, so a path
-  between two units is budgeted at each end, and output setup at WC is about
-  230 ps pessimistic (Synthesis, section Port constraints).
-- Hold at BC has 6 ps of margin on the read-write `vgd_split` and 9 ps on the
-  read-only one, each laid out alone.
+- Hold at BC has 2 ps of margin on the read-write `vgd_up_port` and 3 to 4 ps
+  on several other units, each laid out alone.
 - `vgd_up_port`, `vgd_mem_port`, `vgd_regs` and `vgd_ring` are laid out at 10%,
   12%, 20% and 30% utilization, because their pins do not fit on the edge of a
   die at the default 40%. `vgd_inb` is laid out at 32%, because at 40% global
@@ -251,8 +262,7 @@ Timing and layout:
   range.
 - The equivalence check of every routed unit is strict: the netlist must agree
   with the RTL whatever its unknown values hold (Synthesis, section Checks).
-  The 12 layouts of 0dbff44 passed it. The other ten units have only their
-  checks of the release RTL, most of which needed the looser rule.
+  All 22 routed units of bbd3677 passed it.
 - Unit layout times `rst_n` from the clock tree on like a data input, because
   the constraints keep a false path from it for every stage before placement.
 - The unrouted-net count of the layout checks counts nets without wires, so an
@@ -263,7 +273,7 @@ Timing and layout:
 - The gate-level checks run without cell timing, and `make gate-sim` runs one
   test on each netlist without the power monitor (`example_descriptor` on the
   read-only one, the WRITE test `write_example` on the read-write one). Both
-  checks passed on both netlists of commit cb03746.
+  checks passed on both netlists of commit 5089167.
 
 Performance:
 
