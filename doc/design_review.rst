@@ -585,7 +585,26 @@ run, and each fix is covered as listed.
      - ``make synth-ro`` (+16 ps) and ``make synth-rw`` (+49 ps) of 3da66f0,
        after the beat scan also registers its geometry and the memory port
        gives the walker its own R ID register; walker unit tests, the walker
-       proofs and the top-level SGL tests
+       proofs and the top-level SGL tests. The present RTL (5089167) misses in
+       flat synthesis by -142 ps read-only in the walker's scan and -22 ps
+       read-write in the ATC, listed among the known issues
+   * - 12
+     - Every unit port had 900 ps maximum and 50 ps minimum against virtual
+       clocks at 440 ps and 210 ps, so the two ends of a path between units
+       could take about 3,970 ps of the 3,000 ps period with both layouts met,
+       and no layout checked hold between units at BC. Ports had no driver or
+       load and the clock no uncertainty.
+     - high
+     - Port delays count from the clock at each unit's reset register. Each
+       connection has one boundary, the reader's input delay, and the driver's
+       output delay is the period plus a 60 ps skew budget less it, so both
+       ends add up. Outputs hold 50 ps past the reference clock. Paths through
+       a unit get boundaries from their synthesized delay. Ports have a
+       ``BUFx2`` driver and 4 fF, and the clock 50 ps setup and 10 ps hold
+       uncertainty.
+     - ``make pnr-unit`` of all 22 units against the budgets (Synthesis,
+       section Layout): 18 met, and ``vgd_inb``, the read-write ``vgd_atc`` and
+       ``vgd_sub`` miss, listed among the known issues
 
 Recovery and testbench cases
 ----------------------------
