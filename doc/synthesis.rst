@@ -923,7 +923,8 @@ whatever the RTL's unknown values hold. Four missed:
 * ``vgd_atc``, read-write, -4 ps at WC from ``flush`` to ``inv_work_ready``, a
   75 ps path through the unit. The two boundaries leave it 212 ps, and the
   reference clock arrives 31 ps later at launch than at capture, which no term
-  of the budget covers. The same path has 4 ps in the read-only build.
+  of the budget covers. The same path has 4 ps in the read-only build. A
+  second run of both ATC layouts at 35% utilization gave -58 ps read-write.
 * ``vgd_sub``, read-only, on the output ``sq_reserve_ready``, which follows
   ``sq_reserve_data`` within the cycle. The hold repair for BC lengthens the
   path beyond its setup budget at WC: with hold margins of 20, 30 and 40 ps it
@@ -952,6 +953,8 @@ vgd_ro  vgd_cpl       421ec69  hold -0.3 ps at BC without a margin
 vgd_rw  vgd_wrp       421ec69  hold -2 ps at BC without a margin
 vgd_ro  vgd_inb       421ec69  setup -119 ps at WC and hold -6 ps at BC without a margin
 vgd_ro  vgd_sub       421ec69  40 ps margin: setup -30 ps at WC
+both    vgd_atc       421ec69  35% utilization: read-only met (setup 5 ps, hold 5 ps at BC),
+                               read-write -58 ps setup at WC, so both stay at 40%
 ======  ============  =======  ==================================================================
 
 Derived again on the RTL that the table's units share, ``make pnr-port-budgets``

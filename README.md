@@ -143,14 +143,13 @@ insertion delay (Synthesis, section Layout).
 
 ## Measured results
 
-The RTL of release 1.1 is that of commit bc3ec77. The figures of `make test`,
-`make coverage`, `make formal`, `make mutants` and `.ci/run` come from the CI
-run of that commit on a clean clone with an empty home folder, on all eight
-CPUs of a machine with no other work. Later commits change documents and the
-testbench of the formal simulation only. Figures of other targets name the
-commit they were measured on. Where a figure was not measured again on the
-release 1.1 RTL, the row gives the release 1.0 figure (RTL of commit d39aad5)
-as the record.
+The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
+`.ci/run` come from the CI run of commit 3d547aa, whose RTL is the present
+one, on a clean clone with an empty home folder, on eight CPUs that two unit
+layouts and a soak also used. Later commits change documents only. Figures of
+other targets name the commit they were measured on. Where a figure was not
+measured again on the present RTL, the row gives an earlier figure and its
+commit, or the release 1.0 figure (RTL of commit d39aad5) as the record.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -158,8 +157,8 @@ as the record.
 | inbound throughput, one page in 16 cold, 800 ns translations | 24 GB/s | 28.14 GB/s, WREADY low on 0.26% | `make test` (throughput_cold) |
 | inbound throughput, one page in 16 moved while in flight | none set | 28.14 GB/s, 39 commands replayed at REPLAY_LIMIT 15 | `make test` (throughput_invalidate) |
 | write-path throughput, eight drives, 256-byte drive reads (read-write build) | none set | 39.63 GB/s | `make test` (write_throughput) |
-| SGL READs, 4 KiB Data Blocks on separate pages, segments of 32 descriptors, eight drives, warm ATC | 28 GB/s, inbound ready low on under 1% of cycles, with PRP and with SGL data pointers to the drives | 28.14 GB/s, WREADY low on 0.26% of cycles, with PRP and with SGL data pointers | `make test` (sgl_throughput_prp, sgl_throughput_sgl_pointers) |
-| SGL traffic with drive 3 stalled | none set | the other seven drives at 23.03 GB/s, 20.38 GB/s without the stall | `make test` (sgl_stalled_drive) |
+| SGL READs, 4 KiB Data Blocks on separate pages, segments of 32 descriptors, eight drives, warm ATC | 28 GB/s, inbound ready low on under 1% of cycles, with PRP and with SGL data pointers to the drives | 28.14 GB/s with PRP and with SGL data pointers, WREADY low on 0.26% and 0.00% of cycles | `make test` (sgl_throughput_prp, sgl_throughput_sgl_pointers) |
+| SGL traffic with drive 3 stalled | none set | the other seven drives at 23.02 GB/s, 20.38 GB/s without the stall | `make test` (sgl_stalled_drive) |
 | invalidation latency | 1,000 cycles plus the drain of writes accepted under the old translation | every invalidation of every test within the bound; worst 568 cycles beyond the drain (inv_reset_outstanding); worst 768 cycles in all with 32 outstanding (inv_32_in_flight) | `make test` |
 | idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 3372a3c with the flop tables of `make synth` of d327380: read-only 99.9% (178,068 of 178,265 bits), read-write 99.9% (208,775 of 208,989), the walker's gate closed in both | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
@@ -170,12 +169,12 @@ as the record.
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | netlist of 5089167: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
 | synthesized read-write netlist | one top-level test passes | netlist of 5089167: `write_example` seed 501 (a WRITE descriptor) passed, 8,788 cycles, 538 checks | `make gate-sim GATE_BUILD=rw` |
 | reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | netlist of 5089167: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
-| RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,158 of 1,160), branch 99.7% (1,751 of 1,756); 96 of 100 cover points of the test plan hit, the other four listed; the walker's six cover properties hit, but they are not among the test plan's points that `make coverage` judges (Known issues) | `make coverage` |
+| RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,193 of 1,195), branch 99.7% (1,785 of 1,790); every cover point of the test plan hit but four listed ones; the walker's six cover properties hit, but they are not among the test plan's points that `make coverage` judges (Known issues) | `make coverage` |
 | formal proofs | every property | 22 of 22 passed: 20 proofs (the walker's slot ownership among them) and the walker's element order and length sums bounded, bmc to depth 28 and 24 | `make formal` |
-| mutants | every row killed, or proved equivalent, at most two waived | 62 rows: 59 killed, 2 proved equivalent (m53, m62), 1 waived (m37) | `make mutants` |
+| mutants | every row killed, or proved equivalent, at most two waived | 61 rows: 58 killed, 2 proved equivalent (m53, m62), 1 waived (m37); m45 left the table when its line left the write path's route stage | `make mutants` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
 | soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed | `make soak` (`SOAK_LIST` with `sgl_random` alone for the new test) |
-| CI, wall clock | 30 minutes on eight cores, under 120 on two | 30.9 minutes on eight cores (steps 1,800 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
+| CI, wall clock | 30 minutes on eight cores, under 120 on two | 20.4 minutes on eight cores shared with two unit layouts and a soak (`make test` 562 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
 
 The flattened synthesis and the gate-level checks ran on 5089167, whose RTL
 is the present one, and the unit layouts on bbd3677 with the same RTL and the
@@ -220,7 +219,7 @@ Timing and layout:
   the paths through it to `s_axi_rdata` grow from 32 ps in synthesis to 281 ps
   after routing. The read-write `vgd_atc` misses by -4 ps at WC on a 75 ps path
   from `flush` to `inv_work_ready`, whose reference clock arrives 31 ps later at
-  launch than at capture. `vgd_sub` misses by -9 ps setup at WC and -2 ps hold
+  launch than at capture, and a second run at 35% utilization gave -58 ps. `vgd_sub` misses by -9 ps setup at WC and -2 ps hold
   at BC on `sq_reserve_ready`, which follows `sq_reserve_data` within the cycle.
   Its hold repair trades one against the other: hold margins of 20, 30 and
   40 ps gave 8 ps setup and -14 ps hold, -9 ps and -2 ps, and -30 ps and 4 ps.
