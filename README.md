@@ -173,7 +173,7 @@ commit, or the release 1.0 figure (RTL of commit d39aad5) as the record.
 | formal proofs | every property | 22 of 22 passed: 20 proofs (the walker's slot ownership among them) and the walker's element order and length sums bounded, bmc to depth 28 and 24 | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 61 rows: 58 killed, 2 proved equivalent (m53, m62), 1 waived (m37); m45 left the table when its line left the write path's route stage | `make mutants` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
-| soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed | `make soak` (`SOAK_LIST` with `sgl_random` alone for the new test) |
+| soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed; `atc_split_sweep_random` and ten tests of split pages, record pages and the containment release on 3d547aa, seeds 4100 to 4104 only: 85 runs, none failed (50 seeds not run) | `make soak` (`SOAK_LIST` naming the tests run) |
 | CI, wall clock | 30 minutes on eight cores, under 120 on two | 20.4 minutes on eight cores shared with two unit layouts and a soak (`make test` 562 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
 
 The flattened synthesis and the gate-level checks ran on 5089167, whose RTL
