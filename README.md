@@ -146,10 +146,11 @@ insertion delay (Synthesis, section Layout).
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
 `.ci/run` come from the CI run of commit 3d547aa, whose RTL is the present
 one, on a clean clone with an empty home folder, on eight CPUs that two unit
-layouts and a soak also used. Later commits change documents only. Figures of
-other targets name the commit they were measured on. Where a figure was not
-measured again on the present RTL, the row gives an earlier figure and its
-commit, or the release 1.0 figure (RTL of commit d39aad5) as the record.
+layouts and a soak also used. Later commits change documents and the soak
+list only. Figures of other targets name the commit they were measured on.
+Where a figure was not measured again on the present RTL, the row gives an
+earlier figure and its commit, or the release 1.0 figure (RTL of commit
+d39aad5) as the record.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
