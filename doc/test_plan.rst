@@ -2804,6 +2804,24 @@ Step                                                 Wall   User CPU System
 ``make mutants`` (62 rows)                           778 s  3082 s   375 s
 ==================================================== ====== ======== ========
 
+The present RTL (split source pages, record page requests, the containment
+release and the ATC fill hold) was run the same way on a clean clone of commit
+``3d547aa`` with an empty home folder, on eight CPUs that two unit layouts and a
+soak were also using. It passed in 20.4 minutes of wall time, with 4,711 s of
+user CPU time and 339 s of system CPU time. It was not run on two CPUs.
+
+==================================================== ====== ======== ========
+Step                                                 Wall   User CPU System
+                                                                     CPU
+==================================================== ====== ======== ========
+``make lint``                                        21 s   21 s     0 s
+``make elab``                                        2 s    2 s      0 s
+``make formal`` (20 proofs and 2 bounded checks)     170 s  500 s    8 s
+``make test`` (943 tests and the known failure)      562 s  2754 s   121 s
+``make coverage`` (report from the data of the test) 10 s   7 s      0 s
+``make mutants`` (61 rows)                           453 s  1422 s   206 s
+==================================================== ====== ======== ========
+
 Design review coverage
 ----------------------
 
