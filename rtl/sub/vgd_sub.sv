@@ -56,11 +56,14 @@ module vgd_sub
 
   // reservations
   // ready is a function of the presented drive: the splitter offers a reservation for
-  // one cycle and takes it back when it is not granted.
+  // one cycle and takes it back when it is not granted. The drive arrives late, so the room of
+  // every SQ is kept in a flop, set from the next held count, and the drive only selects it.
+  // The flop sees the depth a cycle late, which matters only for a QUEUE write to an enabled drive.
   logic [DRIVE_W-1:0] reserve_drive;
+  logic [NUM_DRIVES-1:0] sq_room;
+
   assign reserve_drive = sq_reserve.data;
-  assign sq_reserve.ready = running && cfg.drive_enable[reserve_drive]
-      && (held[reserve_drive] < HELD_W'(depth_m1[reserve_drive]));
+  assign sq_reserve.ready = running && cfg.drive_enable[reserve_drive] && sq_room[reserve_drive];
   assign reserve_fire = sq_reserve.valid && sq_reserve.ready;
 
   assign command.ready = running;
@@ -130,6 +133,7 @@ module vgd_sub
         sq_tail[d] <= '0;
         sq_head_index[d] <= '0;
         held[d] <= '0;
+        sq_room[d] <= depth_m1[d] != '0;
       end
     end else begin
       for (int d = 0; d < NUM_DRIVES; d++) begin
@@ -137,14 +141,18 @@ module vgd_sub
           sq_tail[d] <= '0;
           sq_head_index[d] <= '0;
           held[d] <= '0;
+          sq_room[d] <= depth_m1[d] != '0;
         end else begin
           logic [HELD_W-1:0] freed;
+          logic [HELD_W-1:0] held_next;
           freed = '0;
           if (head_fire && !head_msg.admin && head_msg.drive == DRIVE_W'(d)) begin
             freed = freed_entries(head_msg.head, sq_head_index[d], depth_m1[d]);
             sq_head_index[d] <= head_msg.head;
           end
-          held[d] <= held[d] + HELD_W'(reserve_fire && reserve_drive == DRIVE_W'(d)) - freed;
+          held_next = held[d] + HELD_W'(reserve_fire && reserve_drive == DRIVE_W'(d)) - freed;
+          held[d] <= held_next;
+          sq_room[d] <= held_next < HELD_W'(depth_m1[d]);
           if (cmd_valid && cmd.drive == DRIVE_W'(d)) begin
             if (sq_tail[d] == depth_m1[d]) sq_tail[d] <= '0;
             else sq_tail[d] <= sq_tail[d] + 1'b1;

@@ -6,6 +6,7 @@ bind vgd_sub vgd_sub_checker u_checker (
     .sq_tail(sq_tail),
     .sq_head_index(sq_head_index),
     .held(held),
+    .sq_room(sq_room),
     .admin_tail(admin_tail),
     .admin_head(admin_head),
     .reserve_valid(sq_reserve.valid),

@@ -9,6 +9,7 @@ module vgd_sub_checker
     input logic [   SQ_IDX_W-1:0] sq_tail      [NUM_DRIVES],
     input logic [   SQ_IDX_W-1:0] sq_head_index[NUM_DRIVES],
     input logic [     SQ_IDX_W:0] held         [NUM_DRIVES],
+    input logic [ NUM_DRIVES-1:0] sq_room,
     input logic [ADMIN_IDX_W-1:0] admin_tail   [NUM_DRIVES],
     input logic [ADMIN_IDX_W-1:0] admin_head   [NUM_DRIVES],
 
@@ -74,6 +75,12 @@ module vgd_sub_checker
         - (SQ_IDX_W + 1)'(sq_head_index[d]);
   endfunction
 
+  // the room flags follow a depth change a cycle late
+  logic [SQ_IDX_W-1:0] depth_last[NUM_DRIVES];
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < NUM_DRIVES; d++) depth_last[d] <= depth_m1[d];
+  end
+
   // queue limits
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_drive
     a_held_limit :
@@ -82,6 +89,9 @@ module vgd_sub_checker
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drive_enable[d] |-> occupied(
         DRIVE_W'(d)
     ) <= held[d]);
+    a_room_exact :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) depth_m1[d] == depth_last[d] |->
+        sq_room[d] == (held[d] < (SQ_IDX_W + 1)'(depth_m1[d])));
     a_tail_in_depth :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) drive_enable[d] |-> sq_tail[d] <= depth_m1[d]);
     a_command_reserved :
