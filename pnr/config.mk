@@ -42,8 +42,7 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # Detailed routing moves clock arrival after the last hold repair, by up to 34 ps in vgd_sub, and
-# left ports of these units short of hold at BC, so their repairs keep a margin. vgd_sub is set
-# between its setup and hold misses at 20 and 40 ps on the output sq_reserve_ready.
+# left ports of these units short of hold at BC, so their repairs keep a margin.
 HOLD_MARGIN_vgd_sub = 30
 HOLD_MARGIN_vgd_split = 30
 HOLD_MARGIN_vgd_regs = 30
