@@ -206,6 +206,14 @@ Translation RefModel::resolve(uint32_t pasid, uint64_t va, bool need_write) cons
   return granted;
 }
 
+bool RefModel::page_requests_repeat(uint32_t pasid, uint64_t va, bool need_write) const {
+  const Translation t = pages_.translate(pasid, va);
+  const bool usable = need_write ? t.usable_for_write() : t.usable_for_read();
+  if (usable || t.status != TcplStatus::kSuccess || setup_.prg_credits == 0) return false;
+  const FaultPlan* plan = pages_.fault_plan(pasid, va);
+  return plan != nullptr && plan->respond && plan->code == 0 && !(need_write ? plan->write : plan->read);
+}
+
 bool RefModel::segment_ok(uint64_t address, uint64_t bytes) {
   if (address % 16 != 0 || bytes % 16 != 0 || bytes < 16 || bytes > 4096) return false;
   return (address & 0xfff) + bytes <= 4096;
@@ -222,6 +230,7 @@ void RefModel::cut(Prediction& p, const Descriptor& d, uint64_t va, uint64_t byt
   while (address - va < bytes) {
     const Translation page = resolve(d.pasid, address, !p.write);
     if (!(p.write ? page.usable_for_read() : page.usable_for_write())) {
+      if (page_requests_repeat(d.pasid, address, !p.write)) p.data_waits = true;
       fault = true;
       return;
     }
@@ -299,6 +308,7 @@ void RefModel::walk(Prediction& p, const Descriptor& d) const {
     ++segments;
     if (segment % 128 != 0) p.cases[kCaseBeatOffset] = true;
     if (!resolve(d.pasid, segment, false).usable_for_read()) {
+      if (page_requests_repeat(d.pasid, segment, false)) p.data_waits = true;
       end = WalkEnd::kSegmentFault;
       break;
     }
@@ -528,8 +538,13 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
   p.expected.done = 1;
   p.expected.ring = static_cast<uint8_t>(ring);
 
+  // a contained drive ends the checks after DRIVE
   const uint8_t detail = validate(ring, d);
-  if (detail != kDetailNone) {
+  const bool past_drive = detail == kDetailNone || detail >= kDetailNsid;
+  if (past_drive && setup_.drives[d.drive].contained) {
+    p.expected.status = kDriveContained;
+    p.expected.detail = kDetailNone;
+  } else if (detail != kDetailNone) {
     p.expected.status = kInvalid;
     p.expected.detail = detail;
     if (detail == kDetailSglSegment) {
@@ -539,6 +554,11 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
   } else {
     // completion address must translate before anything is cut
     const Translation cpl = resolve(ring_setup.pasid, d.cpl_va);
+    if (!cpl.usable_for_write() && page_requests_repeat(ring_setup.pasid, d.cpl_va)) {
+      p.data_waits = true;
+      p.waits_for_page = true;
+      return p;
+    }
     if (!cpl.usable_for_write()) {
       p.halt = kHaltCplFault;
       p.interrupt = true;
@@ -573,6 +593,14 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
 void RefModel::place_record(Prediction& p) const {
   const RingSetup& ring_setup = setup_.rings[p.ring];
   const Translation record = resolve(ring_setup.pasid, p.descriptor.cpl_va);
+  p.waits_for_page = p.data_waits;
+  if (p.data_waits || (!record.usable_for_write() && page_requests_repeat(ring_setup.pasid, p.descriptor.cpl_va))) {
+    p.record = false;
+    p.halt = kHaltNone;
+    p.interrupt = false;
+    p.waits_for_page = true;
+    return;
+  }
   if (!record.usable_for_write()) {
     p.record = false;
     p.halt = kHaltRecordFault;

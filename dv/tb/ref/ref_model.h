@@ -73,6 +73,7 @@ struct DriveSetup {
   uint64_t asq_doorbell = 0;
   uint64_t acq_doorbell = 0;
   bool sgl_pointers = false;  // FORMAT[24]
+  bool contained = false;     // CONTAINED[d] as the test last read it
 };
 
 struct RingSetup {
@@ -226,6 +227,10 @@ struct Prediction {
   uint64_t record_pa = 0;
   Port record_port = Port::kMem;
   uint8_t halt = kHaltNone;
+  // a page the agent answers with success but too little permission is asked
+  // for again and again, so no record, halt or fault ends the request
+  bool waits_for_page = false;
+  bool data_waits = false;  // the completion address check or a data page, not the record page
   bool interrupt = false;  // the group's bit rises after the record's B (or the halt)
   unsigned group = 0;
   bool write = false;  // a WRITE request: placements are the source, read by the drive
@@ -282,6 +287,8 @@ class RefModel {
   // the translation a pre-translation ends with, after a page request when one
   // is sent; a WRITE request's source needs read permission only
   Translation resolve(uint32_t pasid, uint64_t va, bool need_write = true) const;
+  // the page is not usable and its page requests succeed without granting it
+  bool page_requests_repeat(uint32_t pasid, uint64_t va, bool need_write = true) const;
   uint64_t request_bytes(const Descriptor& descriptor) const;
   uint64_t mdts_bytes(unsigned drive) const;  // 0 for no limit
   static uint64_t prp_list_address(uint64_t aperture, unsigned tag);

@@ -858,7 +858,11 @@ void Scoreboard::finish(uint64_t cycle) {
     const Prediction& p = request.prediction;
     const std::string what = "request " + std::to_string(id) + " (ring " + std::to_string(p.ring) + ", cpl_tag " +
                              std::to_string(p.descriptor.cpl_tag) + ")";
-    if (p.halt != kHaltNone)
+    if (p.waits_for_page)
+      check(!request.completed && !request.halted,
+            what + " ended, but a page it needs is answered with success and too little permission, so its page "
+                   "requests should go on");
+    else if (p.halt != kHaltNone)
       check(request.halted, what + " should have halted its ring with cause " + std::to_string(p.halt));
     else
       check(request.completed, what + " never wrote its record");

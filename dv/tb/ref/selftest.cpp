@@ -245,6 +245,30 @@ void test_validation() {
   Prediction p = model.predict(5, d);
   expect_true(p.record && p.commands.empty() && p.bytes == 0, "invalid descriptor has no drive access");
   expect_equal(p.record_pa, kHostFrame + 0x5000, "invalid record still goes to cpl_va");
+
+  // a contained drive: RESERVED, OPCODE and DRIVE still decide, later checks do not
+  BridgeSetup contained_setup = setup;
+  contained_setup.drives[3].contained = true;
+  contained_setup.drives[4].contained = true;
+  const RefModel contained(contained_setup, pages);
+  auto outcome = [&](const std::function<void(Descriptor&)>& edit) {
+    Descriptor c = example_descriptor();
+    edit(c);
+    const Prediction q = contained.predict(5, c);
+    return q.record && q.commands.empty() ? (q.expected.status << 8) | q.expected.detail : 0xffff;
+  };
+  const unsigned want = kDriveContained << 8;
+  expect_equal(outcome([](Descriptor&) {}), want, "valid descriptor for a contained drive");
+  expect_equal(outcome([](Descriptor& c) { c.nsid = 0; }), want, "NSID not checked for a contained drive");
+  expect_equal(outcome([](Descriptor& c) { c.pasid = 18; }), want, "PASID not checked for a contained drive");
+  expect_equal(outcome([](Descriptor& c) { c.dst_va += 0x100; }), want, "DST_ALIGN not checked for a contained drive");
+  expect_equal(outcome([](Descriptor& c) { c.slba = ~0ULL - 3; }), want, "LENGTH not checked for a contained drive");
+  expect_equal(outcome([](Descriptor& c) { c.flags = 0x80; }), (kInvalid << 8) | kDetailReserved,
+               "RESERVED still checked for a contained drive");
+  expect_equal(outcome([](Descriptor& c) { c.opcode = 7; }), (kInvalid << 8) | kDetailOpcode,
+               "OPCODE still checked for a contained drive");
+  expect_equal(outcome([](Descriptor& c) { c.drive = 4; }), (kInvalid << 8) | kDetailDrive,
+               "DRIVE still checked for a contained drive that is disabled");
 }
 
 void test_errors() {
@@ -636,6 +660,24 @@ void test_page_request_prediction() {
   expect_equal(p.halt, kHaltRecordFault, "refused page request of the record page halts RECORD_FAULT");
   p = model.predict(5, example_descriptor());
   expect_equal(p.halt, kHaltCplFault, "refused page request of a valid request's record page halts CPL_FAULT");
+
+  // success without write permission: the page is asked for again, so nothing ends
+  plan.code = 0;
+  plan.write = false;
+  pages.plan_fault(17, 0x7f2000fff000ULL, plan);
+  p = model.predict(5, invalid);
+  expect_true(p.waits_for_page && !p.record && p.halt == kHaltNone,
+              "record page granted read only waits on further page requests");
+  p = model.predict(5, example_descriptor());
+  expect_true(p.waits_for_page && !p.record && p.halt == kHaltNone,
+              "completion address granted read only waits on further page requests");
+  plan.write = true;
+  pages.plan_fault(17, 0x7f2000fff000ULL, plan);
+  plan.write = false;
+  pages.plan_fault(17, 0x7f2000003000ULL, plan);
+  p = model.predict(5, example_descriptor());
+  expect_true(p.waits_for_page && !p.record && p.halt == kHaltNone,
+              "destination page granted read only waits on further page requests");
 }
 
 // a request predicted after its page moved may still land at the old frame
