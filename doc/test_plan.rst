@@ -409,6 +409,12 @@ halt_fetch_error,                interrupt; the scoreboard predicts the
 halt_record_error                FETCH_ERROR and RECORD_ERROR halts from the
                                  error responses, and the tests check HEAD, the
                                  freed slot and the fetch after the clear
+halt_irq_set_once                both builds: a CPL_FAULT halt with the ring's
+                                 interrupt enable clear sets its IRQ_STATUS bit;
+                                 cleared while the ring stays halted, the bit
+                                 and irq_group stay clear for 4,000 cycles, and
+                                 the request behind the halt completes after
+                                 the clear without setting the bit
 drive_error_status               NVMe errors with and without DNR; record status
                                  and nvme_status
 translation_fault                error completions for a destination page
@@ -502,8 +508,9 @@ fetch_batches                    descriptor reads within a 512-byte line, the
 fetch_stops_on_disable           no descriptor read once CTRL.enable or the
                                  ring's enable is clear, and a record for every
                                  descriptor already read
-record_fault_invalid_descriptor  RECORD_FAULT for an invalid descriptor whose
-                                 record page is absent or answered with an error
+record_fault_invalid_descriptor  both builds: RECORD_FAULT for an invalid
+                                 descriptor whose record page is absent or
+                                 answered with an error
 cpl_align_first                  CPL_ALIGN ahead of every detail code, with no
                                  slot taken; the slot of a CPL_FAULT freed
 sq_depth_and_stale_sqhd          an SQ of depth 4 holds three entries, and the
@@ -553,8 +560,10 @@ replay_limit_exhausted           REPLAY_LIMIT 2; a retryable status, refused
                                  writes and a hang are each submitted three
                                  times and end DRIVE_ERROR, REPLAY_EXHAUSTED and
                                  TIMEOUT; a healthy request is not replayed
-replay_limit_zero                REPLAY_LIMIT 0; the same causes end their
-                                 requests with their own status and no replay
+replay_limit_zero                both builds: REPLAY_LIMIT 0; the same causes
+                                 end their requests with their own status and
+                                 no replay, and REPLAY_COUNT reads 1, for the
+                                 command marked by the refused write alone
 replay_whole_drive               every command of drive 2 (48 requests) fails
                                  once, the entries released together; each is
                                  submitted exactly twice while four drives run
@@ -628,7 +637,7 @@ disabled_drive_abort_and_mailbox      drive 3 never answers its Aborts and is
                                       within TIMEOUT + 1,100 of its fetch plus
                                       500, drive 3 is contained, its requests end
                                       DRIVE_CONTAINED, and once enabled again it
-                                      fetches no dropped Abort
+                                      fetches no dropped Abort; both builds
 timeout_bound_events_stalled          60 hung commands on three drives, TIMEOUT
                                       6,000, found while m_mem and m_up refuse
                                       writes with inbound data filling staging,
@@ -700,6 +709,18 @@ containment_reenable_early            CTRL[0] written 1 again 300 cycles after
                                       end DRIVE_CONTAINED without an SQ entry if a
                                       read after its record sees the bit set, and
                                       new requests then complete SUCCESS
+contained_drive_skips_checks          drive 2 contained and still enabled; six
+                                      descriptors that pass DRIVE (one valid, and
+                                      one each failing NSID twice, PASID, DST_ALIGN
+                                      and LENGTH) end DRIVE_CONTAINED with detail
+                                      zero and no SQ entry, and RESERVED and OPCODE
+                                      still end INVALID with their detail; the
+                                      reference model is told of the bit
+contained_aborts_hold_stop            drive 2 contained with its Aborts unanswered
+                                      and the other drives idle; a stop is denied
+                                      twice, 2,000 cycles apart, with no input
+                                      valid offered, and accepted once the bit has
+                                      cleared after the disable
 ===================================== ===========================================
 
 The three sweep tests run phases of their own after a reset each, with drive,
@@ -972,6 +993,12 @@ record_page_request_others       both builds: the response comes 8,000 cycles
                                  after the page request, and eight requests on
                                  two other rings posted once it is out all
                                  write their records before it
+record_page_granted_read_only    both builds: as record_page_request_success,
+                                 with the first response mapping the page read
+                                 only at a host frame; a second page request
+                                 (read 1, write 1) follows, its response maps
+                                 the page writable at an HBM frame, and the
+                                 record is written there once, with no halt
 ================================ ================================================
 
 Power
@@ -1023,6 +1050,12 @@ power_busy_after_reset           stops asked at five points from 1 to 2,000
                                  denied, and ``qactive`` stays high; a stop
                                  2,348 cycles after reset at an idle bridge is
                                  accepted
+power_pending_descriptors        both builds: four descriptors behind the tail
+                                 of ring 3 with its enable clear, CTRL.enable
+                                 clear, CREDIT zero, and the ring halted by
+                                 CPL_ALIGN; each time a stop at the otherwise
+                                 idle bridge is accepted, and the descriptors
+                                 complete once the ring may fetch again
 power_wake_ports                 three rounds of one offer at each wake port
                                  (an ID read, a refused inbound write, an
                                  invalidation, a completion for no request and a

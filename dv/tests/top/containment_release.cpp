@@ -1,3 +1,5 @@
+#include <functional>
+
 #include "recovery.h"
 
 namespace vgd {
@@ -236,7 +238,125 @@ void idle_case(Env& env) {
   b.outcomes.finish();
 }
 
+// descriptors for drive 2 while it is contained and still enabled; the model
+// is told of the bit, so it predicts DRIVE_CONTAINED past the DRIVE check
+void contained_checks_case(Env& env) {
+  Bench b(env);
+  std::vector<unsigned> others;
+  contain(b, Case{}, {kDrive}, others);
+  env.ref().setup().drives[kDrive].contained = true;
+  const uint64_t fetched = env.drive(kDrive).commands_fetched;
+
+  struct Probe {
+    const char* name;
+    std::function<void(Descriptor&)> edit;
+    uint8_t status;
+    uint8_t detail;
+  };
+  const std::vector<Probe> probes = {
+      {"valid", [](Descriptor&) {}, kDriveContained, kDetailNone},
+      {"nsid 0", [](Descriptor& d) { d.nsid = 0; }, kDriveContained, kDetailNone},
+      {"nsid above NS_COUNT", [](Descriptor& d) { d.nsid = 9; }, kDriveContained, kDetailNone},
+      {"pasid of another ring", [](Descriptor& d) { d.pasid = kRecoveryPasid + 1; }, kDriveContained, kDetailNone},
+      {"dst_va off the LBA size", [](Descriptor& d) { d.dst_va += 0x100; }, kDriveContained, kDetailNone},
+      {"slba + nlb overflows", [](Descriptor& d) { d.slba = ~0ULL - 3; }, kDriveContained, kDetailNone},
+      {"reserved flag bit", [](Descriptor& d) { d.flags |= 0x80; }, kInvalid, kDetailReserved},
+      {"opcode 0x07", [](Descriptor& d) { d.opcode = 0x07; }, kInvalid, kDetailOpcode},
+  };
+  std::vector<unsigned> ids;
+  for (size_t i = 0; i < probes.size(); ++i) {
+    Descriptor d = b.read(kDrive, 0x6000 + 0x40 * i, 8);
+    probes[i].edit(d);
+    ids.push_back(b.outcomes.post(3, d));
+    const Record& want = env.scoreboard().prediction(ids.back()).expected;
+    env.check(want.status == probes[i].status && want.detail == probes[i].detail,
+              std::string("reference model predicts ") + want.text() + " for the " + probes[i].name + " descriptor");
+  }
+  b.driver.doorbell(3);
+  b.outcomes.wait(ids, 40'000);
+  env.check(b.contained(kDrive), "CONTAINED[2] cleared with the drive still enabled");
+  for (size_t i = 0; i < probes.size(); ++i)
+    env.note(std::string(probes[i].name) + " descriptor ended " + b.outcomes.request(ids[i]).record.text());
+  env.check(env.drive(kDrive).commands_fetched == fetched, "drive 2 fetched a command while contained");
+
+  disable(b);
+  env.run_until([&] { return !b.contained(kDrive); }, kReleaseBound + 200, "CONTAINED[2] to clear after the disable");
+  env.ref().setup().drives[kDrive].contained = false;
+  b.driver.enable_drive(kDrive);
+  use_again(b);
+  b.outcomes.wait(others, 40'000);
+  b.outcomes.finish();
+}
+
+// the testbench side of the Q-channel
+struct StopController : ClockedModel {
+  using ClockedModel::ClockedModel;
+  bool qreqn = true;
+  uint64_t accepted = kNever;
+  uint64_t denied = kNever;
+  unsigned valids = 0;  // cycles with an input valid while qreqn was low
+
+  void drive(Vvgd_top& dut) override { dut.qreqn = qreqn; }
+  void sample(Vvgd_top& dut) override {
+    if (qreqn) return;
+    if (dut.s_axil_awvalid || dut.s_axil_wvalid || dut.s_axil_arvalid || dut.s_axi_awvalid || dut.s_axi_wvalid ||
+        dut.s_axi_arvalid || dut.ats_inv_valid || dut.ats_tcpl_valid || dut.ats_prgrsp_valid)
+      ++valids;
+    if (!dut.qacceptn && accepted == kNever) accepted = cycle;
+    if (dut.qdeny && denied == kNever) denied = cycle;
+  }
+  void reset() override { qreqn = true; }
+};
+
+// asks for a stop, returns true when accepted, and leaves the bridge running again
+bool ask_stop(Env& env, StopController& stop) {
+  stop.accepted = stop.denied = kNever;
+  stop.valids = 0;
+  stop.qreqn = false;
+  env.run_until([&] { return stop.accepted != kNever || stop.denied != kNever; }, 200, "an answer to qreqn");
+  const bool accepted = stop.accepted != kNever;
+  env.check(stop.valids == 0, "an input valid was offered while qreqn was low, so the answer tells nothing");
+  stop.qreqn = true;
+  env.run_until([&] { return env.dut().qacceptn && !env.dut().qdeny; }, 8, "the run state after qreqn rose");
+  return accepted;
+}
+
+// drive 2 leaves its Aborts unanswered and is contained. Its Aborts keep a
+// stop from being accepted until the bit clears after the disable.
+void contained_stop_case(Env& env) {
+  StopController& stop = env.own<StopController>();
+  Bench b(env);
+  std::vector<unsigned> others;
+  contain(b, Case{}, {kDrive}, others);
+  b.outcomes.wait(others, 40'000);
+  env.run_until([&] { return env.link().idle() && env.hbm().idle() && env.host().idle() && env.agent().idle(); },
+                20'000, "the other drives' traffic to drain");
+  env.step(500);
+
+  env.check(b.contained(kDrive), "CONTAINED[2] cleared with the drive still enabled");
+  env.check(!ask_stop(env, stop), "stop accepted while contained drive 2 holds unanswered Aborts");
+  env.step(2'000);
+  env.check(!ask_stop(env, stop), "stop accepted 2,000 cycles later with the Aborts still unanswered");
+
+  const uint64_t t = disable(b);
+  const Release release = poll_release(env, kDrive, t + kWatch);
+  env.check(release.cleared, "CONTAINED[2] still set at " + after(release.last_set, t));
+  env.step(64);
+  env.check(ask_stop(env, stop), "stop denied once CONTAINED[2] cleared with the drive disabled and idle, clear from " +
+                                     after(release.first_clear, t));
+
+  b.driver.enable_drive(kDrive);
+  use_again(b);
+  b.outcomes.finish();
+}
+
 }  // namespace
+
+// a contained drive's descriptors skip the checks after DRIVE
+VGD_TEST(contained_drive_skips_checks) { contained_checks_case(env); }
+
+// unanswered Aborts of a contained drive are in flight until its bit clears
+VGD_TEST(contained_aborts_hold_stop) { contained_stop_case(env); }
 
 // disabled in the cycles after the last record of the drive
 VGD_TEST(containment_release_at_last_end) { release_case(env, Case{}); }

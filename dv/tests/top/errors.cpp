@@ -210,6 +210,39 @@ VGD_TEST(halt_record_error) {
   s.driver.read_irq_status();
 }
 
+// A CPL_FAULT halt sets the ring's IRQ_STATUS bit once with the interrupt
+// enable clear. Cleared while the ring stays halted, the bit stays clear, and
+// the request accepted behind the halt completes without setting it.
+VGD_TEST(halt_irq_set_once) {
+  Setup s(env, 0xff, false);
+  Descriptor bad = valid(s, 1, 0x20, 7, 2);
+  bad.cpl_va = 0x7e00'0000'0000ULL;
+  s.driver.post(2, bad);
+  const unsigned after = s.driver.post(2, valid(s, 2, 0x30, 7, 3));
+  s.driver.doorbell(2);
+  env.check(s.driver.wait_halt(2, 100'000) == kHaltCplFault, "halt cause is not CPL_FAULT");
+  env.check(env.reg_read(kRegIrqStatusLo) & (1u << 2), "CPL_FAULT halt did not set IRQ_STATUS with interrupts disabled");
+  env.check(ring_interrupt(env, 2), "irq_group[0] low with the halt's IRQ_STATUS bit set");
+
+  s.driver.clear_interrupt(2);
+  env.run_until([&] { return !ring_interrupt(env, 2); }, 64, "irq_group[0] to clear");
+  const uint64_t cleared = env.cycle();
+  while (env.cycle() < cleared + 4'000) {
+    env.check(!ring_interrupt(env, 2), "irq_group[0] rose again " + std::to_string(env.cycle() - cleared) +
+                                           " cycles after IRQ_STATUS was cleared, with ring 2 still halted");
+    env.step();
+  }
+  env.check((env.reg_read(kRegIrqStatusLo) & (1u << 2)) == 0, "IRQ_STATUS bit of halted ring 2 set again");
+  const uint32_t status = env.reg_read(ring_status_reg(2));
+  env.check((status & 0xffff) == 0x0301, "ring 2 STATUS " + hex(status) + ", want 0x0301 (halted, CPL_FAULT)");
+
+  s.driver.clear_halt(2);
+  s.driver.wait({after}, 100'000);
+  check_all(env, s.driver, {after});
+  env.step(64);
+  env.check((env.reg_read(kRegIrqStatusLo) & (1u << 2)) == 0, "IRQ_STATUS bit set by a record with interrupts disabled");
+}
+
 // a retryable NVMe status is replayed up to REPLAY_LIMIT times, one with DNR set ends the request at once
 VGD_TEST(drive_error_status) {
   Setup s(env);

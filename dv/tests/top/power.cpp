@@ -607,6 +607,74 @@ VGD_TEST(power_qchannel) {
             "qactive high in " + std::to_string(probe.qactive_idle_high) + " stopped cycles with nothing offered");
 }
 
+// Pending descriptors are in flight only while their ring may fetch them. Four
+// wait behind the tail of ring 3 while it cannot fetch, and a stop is asked
+// for once the bridge is otherwise idle.
+VGD_TEST(power_pending_descriptors) {
+  PowerProbe& probe = start(env);
+  set_drive_latency(env, 100, 50);
+  Driver driver(env);
+  bring_up(env, driver, {3});
+  Buffers buffers(driver, kPasid);
+  run(env, probe, kTableInitCycles);
+
+  uint16_t tag = 1;
+  auto descriptor = [&]() {
+    const uint64_t dst = buffers.destination(4096, PageSize::k4K, false);
+    const Descriptor d = read_descriptor(tag % 8, 1, 0x100 * tag, 7, dst, buffers.completion(), tag, kPasid, true);
+    ++tag;
+    return d;
+  };
+  auto ask = [&](const std::string& name, const std::vector<unsigned>& ids) {
+    settle(env, probe, 300);
+    for (unsigned id : ids) env.check(!env.scoreboard().done(id), name + ": a pending descriptor was carried out");
+    env.check(request_stop(env, probe) == Answer::kAccept,
+              name + ": stop denied with descriptors pending that the ring may not fetch" + bridge_state(env.dut()));
+    run(env, probe, 20);
+    raise_qreqn(env, probe);
+  };
+
+  struct Hold {
+    const char* name;
+    uint32_t address;
+    uint32_t held;
+    uint32_t released;
+  };
+  const Hold holds[] = {
+      {"ring enable clear", ring_ctrl_reg(3), 2, 3},
+      {"CTRL.enable clear", kRegCtrl, 0, 1},
+      {"CREDIT zero", ring_reg(3, 0x14), 0, 16},
+  };
+  for (const Hold& hold : holds) {
+    env.reg_write(hold.address, hold.held);
+    std::vector<unsigned> ids;
+    for (unsigned i = 0; i < 4; ++i) ids.push_back(driver.post(3, descriptor()));
+    driver.doorbell(3);
+    ask(hold.name, ids);
+    env.reg_write(hold.address, hold.released);
+    wait_done(env, probe, ids, 200'000);
+    check_all(env, driver, ids);
+  }
+
+  // halted by CPL_ALIGN, with the descriptors behind it waiting
+  const uint16_t bad_index = driver.tail(3);
+  Descriptor bad = descriptor();
+  bad.cpl_va += 8;
+  driver.post(3, bad);
+  std::vector<unsigned> ids;
+  for (unsigned i = 0; i < 3; ++i) ids.push_back(driver.post(3, descriptor()));
+  driver.doorbell(3);
+  env.check(driver.wait_halt(3, 50'000) == kHaltCplAlign, "halt cause is not CPL_ALIGN");
+  ask("ring halted", ids);
+  Descriptor fixed = bad;
+  fixed.cpl_va -= 8;
+  ids.push_back(driver.replace(3, bad_index, fixed));
+  driver.clear_interrupt(3);
+  driver.clear_halt(3);
+  wait_done(env, probe, ids, 200'000);
+  check_all(env, driver, ids);
+}
+
 // a stop racing a doorbell, an inbound write and an invalidation, the valid
 // one cycle before, in the same cycle and after the fall of qreqn
 VGD_TEST(power_qchannel_race) {

@@ -210,7 +210,94 @@ void run_invalid_record_page(Env& env, unsigned code) {
   }
 }
 
+// The record page is paged out while the drive holds the data. The first page
+// response maps it readable only, so the translation after it grants too
+// little and the page is asked for again. The second maps it writable at
+// another frame, where the record goes.
+void run_record_page_read_only(Env& env) {
+  env.reset();
+  follow_invalidations(env);
+  Driver driver(env);
+  driver.bring_up();
+  env.agent().options().prgrsp_latency = 50;
+  env.agent().options().prgrsp_latency_jitter = 0;
+  RingConfig config;
+  config.pasid = kPasid;
+  driver.setup_ring(kRing, config);
+  Buffers buffers(driver, kPasid);
+  set_drive_latency(env, 150, 100);
+
+  const uint64_t destination = buffers.destination(2048, PageSize::k4K, false);
+  const uint64_t cpl = buffers.destination(4096, PageSize::k4K, false) + 0x40;
+  const uint64_t old_pa = env.agent().translate(kPasid, cpl).physical(cpl);
+  auto& watch = env.own<PageRequestWatch>(kPasid, cpl);
+
+  env.drive(kDrive).hold_data = true;
+  const unsigned id = driver.submit(kRing, read_descriptor(kDrive, 1, 0x900, 3, destination, cpl, 79, kPasid, false));
+  env.run_until([&] { return env.drive(kDrive).commands_fetched >= 1; }, 50'000, "the drive to fetch the command");
+
+  env.agent().unmap(kPasid, cpl);
+  const uint64_t read_only_frame = env.agent().fresh_frame(4096, false);
+  const uint64_t writable_frame = env.agent().fresh_frame(4096, true);
+  FaultPlan plan;
+  plan.pa = read_only_frame;
+  plan.write = false;
+  env.agent().pages().plan_fault(kPasid, cpl, plan);
+  env.check(env.agent().invalidate_range(kPasid, cpl, 12), "the invalidation could not be queued");
+  env.run_until([&] { return env.agent().invalidations_open() == 0; }, 5'000, "the record page's invalidation");
+  env.scoreboard().record_page_changed(kPasid, cpl);
+  env.check(env.scoreboard().prediction(id).waits_for_page,
+            "reference model does not predict further page requests for a page granted read only");
+
+  unsigned answers = 0;
+  env.agent().set_page_fault_handler([&](uint32_t pasid, const std::vector<uint64_t>& vpns) -> unsigned {
+    if (pasid != kPasid || vpns.size() != 1 || vpns[0] != cpl >> 12) env.fail("page request for a page other than the record's");
+    ++answers;
+    if (answers == 1) {
+      env.agent().map(kPasid, cpl & ~0xfffULL, read_only_frame, PageSize::k4K, true, false);
+    } else {
+      plan.pa = writable_frame;
+      plan.write = true;
+      env.agent().pages().plan_fault(kPasid, cpl, plan);
+      env.agent().map(kPasid, cpl & ~0xfffULL, writable_frame, PageSize::k4K, true, true);
+      env.scoreboard().record_page_changed(kPasid, cpl);
+    }
+    return 0;
+  });
+  env.drive(kDrive).hold_data = false;
+
+  // a halt raises the ring's interrupt, as the descriptor asks for none
+  env.irq_to_scoreboard = false;
+  uint32_t status = 0;
+  const uint64_t start = env.cycle();
+  while (!env.scoreboard().done(id)) {
+    if (ring_interrupt(env, kRing)) {
+      status = ring_status(env);
+      break;
+    }
+    if (env.cycle() - start > 50'000) env.fail("watchdog: no record or halt of ring 6 within 50,000 cycles");
+    env.step();
+  }
+  env.irq_to_scoreboard = true;
+  const std::string requests = std::to_string(watch.count) + " page requests for the record page " +
+                               hex(cpl & ~0xfffULL) + " and " + std::to_string(answers) + " answers";
+  env.check(!(status & 1), "ring 6 halted with STATUS " + hex(status) + " after " + requests +
+                               "; want a second page request after the read-only grant, then the record");
+  env.check(watch.count == 2 && watch.read_write, requests + ", want two, each with read 1 and write 1");
+  driver.check_record(id);
+  driver.check_data(id);
+  const uint64_t new_pa = writable_frame + (cpl & 0xfff);
+  env.check(env.hbm().store().write_count(new_pa) == 1, "record not written once at the writable frame " + hex(new_pa));
+  env.check(env.host().store().write_count(read_only_frame + (cpl & 0xfff)) == 0,
+            "record written at the read-only frame " + hex(read_only_frame));
+  env.check(env.hbm().store().write_count(old_pa) == 0, "record written at the frame the page left, " + hex(old_pa));
+  env.agent().set_page_fault_handler(nullptr);
+}
+
 }  // namespace
+
+// the first page response for the record page grants read only
+VGD_TEST(record_page_granted_read_only) { run_record_page_read_only(env); }
 
 VGD_TEST(record_page_invalid_granted) { run_invalid_record_page(env, 0); }
 VGD_TEST(record_page_invalid_refused) { run_invalid_record_page(env, 1); }
