@@ -26,6 +26,7 @@ void Driver::bring_up(const DriverConfig& config) {
   setup.aperture = config.aperture;
   setup.hbm_base = config.hbm_base;
   setup.hbm_limit = config.hbm_limit;
+  setup.prg_timeout = 0x0010'0000;  // reset value, until set_prg_timeout
 
   env_.reg_write(kRegApertureLo, static_cast<uint32_t>(config.aperture));
   env_.reg_write(kRegApertureHi, static_cast<uint32_t>(config.aperture >> 32));

@@ -206,12 +206,14 @@ Translation RefModel::resolve(uint32_t pasid, uint64_t va, bool need_write) cons
   return granted;
 }
 
-bool RefModel::page_requests_repeat(uint32_t pasid, uint64_t va, bool need_write) const {
+bool RefModel::page_wait_never_ends(uint32_t pasid, uint64_t va, bool need_write) const {
   const Translation t = pages_.translate(pasid, va);
   const bool usable = need_write ? t.usable_for_write() : t.usable_for_read();
   if (usable || t.status != TcplStatus::kSuccess || setup_.prg_credits == 0) return false;
   const FaultPlan* plan = pages_.fault_plan(pasid, va);
-  return plan != nullptr && plan->respond && plan->code == 0 && !(need_write ? plan->write : plan->read);
+  if (plan == nullptr) return false;
+  if (!plan->respond) return setup_.prg_timeout == 0;
+  return plan->code == 0 && !(need_write ? plan->write : plan->read);
 }
 
 bool RefModel::segment_ok(uint64_t address, uint64_t bytes) {
@@ -230,7 +232,7 @@ void RefModel::cut(Prediction& p, const Descriptor& d, uint64_t va, uint64_t byt
   while (address - va < bytes) {
     const Translation page = resolve(d.pasid, address, !p.write);
     if (!(p.write ? page.usable_for_read() : page.usable_for_write())) {
-      if (page_requests_repeat(d.pasid, address, !p.write)) p.data_waits = true;
+      if (page_wait_never_ends(d.pasid, address, !p.write)) p.data_waits = true;
       fault = true;
       return;
     }
@@ -308,7 +310,7 @@ void RefModel::walk(Prediction& p, const Descriptor& d) const {
     ++segments;
     if (segment % 128 != 0) p.cases[kCaseBeatOffset] = true;
     if (!resolve(d.pasid, segment, false).usable_for_read()) {
-      if (page_requests_repeat(d.pasid, segment, false)) p.data_waits = true;
+      if (page_wait_never_ends(d.pasid, segment, false)) p.data_waits = true;
       end = WalkEnd::kSegmentFault;
       break;
     }
@@ -554,7 +556,7 @@ Prediction RefModel::predict(unsigned ring, const Descriptor& d) const {
   } else {
     // completion address must translate before anything is cut
     const Translation cpl = resolve(ring_setup.pasid, d.cpl_va);
-    if (!cpl.usable_for_write() && page_requests_repeat(ring_setup.pasid, d.cpl_va)) {
+    if (!cpl.usable_for_write() && page_wait_never_ends(ring_setup.pasid, d.cpl_va)) {
       p.data_waits = true;
       p.waits_for_page = true;
       return p;
@@ -594,7 +596,7 @@ void RefModel::place_record(Prediction& p) const {
   const RingSetup& ring_setup = setup_.rings[p.ring];
   const Translation record = resolve(ring_setup.pasid, p.descriptor.cpl_va);
   p.waits_for_page = p.data_waits;
-  if (p.data_waits || (!record.usable_for_write() && page_requests_repeat(ring_setup.pasid, p.descriptor.cpl_va))) {
+  if (p.data_waits || (!record.usable_for_write() && page_wait_never_ends(ring_setup.pasid, p.descriptor.cpl_va))) {
     p.record = false;
     p.halt = kHaltNone;
     p.interrupt = false;

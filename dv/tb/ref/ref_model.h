@@ -87,6 +87,7 @@ struct BridgeSetup {
   uint64_t hbm_limit = 0;
   bool write_path = false;
   unsigned prg_credits = 16;  // PRG_CREDITS; 0 sends no page request
+  uint32_t prg_timeout = 0x0010'0000;  // PRG_TIMEOUT; 0 waits for a response for ever
   std::array<DriveSetup, kNumDrives> drives{};
   std::array<RingSetup, kNumRings> rings{};
 };
@@ -228,7 +229,8 @@ struct Prediction {
   Port record_port = Port::kMem;
   uint8_t halt = kHaltNone;
   // a page the agent answers with success but too little permission is asked
-  // for again and again, so no record, halt or fault ends the request
+  // for again and again, and one it never answers waits for ever with
+  // PRG_TIMEOUT 0, so no record, halt or fault ends the request
   bool waits_for_page = false;
   bool data_waits = false;  // the completion address check or a data page, not the record page
   bool interrupt = false;  // the group's bit rises after the record's B (or the halt)
@@ -287,8 +289,9 @@ class RefModel {
   // the translation a pre-translation ends with, after a page request when one
   // is sent; a WRITE request's source needs read permission only
   Translation resolve(uint32_t pasid, uint64_t va, bool need_write = true) const;
-  // the page is not usable and its page requests succeed without granting it
-  bool page_requests_repeat(uint32_t pasid, uint64_t va, bool need_write = true) const;
+  // the page is not usable and its page requests never end the wait: they
+  // succeed without granting it, or go unanswered with PRG_TIMEOUT 0
+  bool page_wait_never_ends(uint32_t pasid, uint64_t va, bool need_write = true) const;
   uint64_t request_bytes(const Descriptor& descriptor) const;
   uint64_t mdts_bytes(unsigned drive) const;  // 0 for no limit
   static uint64_t prp_list_address(uint64_t aperture, unsigned tag);

@@ -860,8 +860,8 @@ void Scoreboard::finish(uint64_t cycle) {
                              std::to_string(p.descriptor.cpl_tag) + ")";
     if (p.waits_for_page)
       check(!request.completed && !request.halted,
-            what + " ended, but a page it needs is answered with success and too little permission, so its page "
-                   "requests should go on");
+            what + " ended, but a page it needs is answered with success and too little permission, or not at "
+                   "all with PRG_TIMEOUT 0, so it should still wait");
     else if (p.halt != kHaltNone)
       check(request.halted, what + " should have halted its ring with cause " + std::to_string(p.halt));
     else

@@ -678,6 +678,16 @@ void test_page_request_prediction() {
   p = model.predict(5, example_descriptor());
   expect_true(p.waits_for_page && !p.record && p.halt == kHaltNone,
               "destination page granted read only waits on further page requests");
+
+  // an unanswered page request fails by PRG_TIMEOUT, or waits for ever without it
+  plan.write = true;
+  plan.respond = false;
+  pages.plan_fault(17, 0x7f2000003000ULL, plan);
+  p = model.predict(5, example_descriptor());
+  expect_true(!p.waits_for_page && p.expected.status == kTranslationFault, "unanswered page times out and faults");
+  model.setup().prg_timeout = 0;
+  p = model.predict(5, example_descriptor());
+  expect_true(p.waits_for_page && !p.record, "unanswered page with PRG_TIMEOUT 0 waits for ever");
 }
 
 // a request predicted after its page moved may still land at the old frame

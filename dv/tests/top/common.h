@@ -193,6 +193,7 @@ inline void set_prg_credits(Env& env, unsigned credits) {
 inline void set_prg_timeout(Env& env, uint32_t cycles) {
   env.reg_write(kRegPrgTimeout, cycles);
   env.agent().options().prg_timeout = cycles;
+  env.ref().setup().prg_timeout = cycles;
 }
 
 // the worst invalidation latency of the test, on the result line
