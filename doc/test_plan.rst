@@ -147,6 +147,9 @@ cpl_va not 16-byte aligned           ring halts with CPL_ALIGN, descriptor not
 validation order                     first failing check gives INVALID and its
                                      detail (RESERVED, OPCODE, DRIVE, NSID,
                                      PASID, DST_ALIGN, LENGTH)
+contained drive                      past DRIVE, DRIVE_CONTAINED with detail
+                                     zero and no drive access, when the test
+                                     has marked the drive contained
 cpl_va without write translation     ring halts with CPL_FAULT, no record
 command cuts                         first of request end, translation page
                                      end, next 128 KiB virtual boundary, MDTS
@@ -166,6 +169,11 @@ record page not present              translated again when the record is due,
                                      and RECORD_FAULT follows when it fails,
                                      with PRG_CREDITS 0 or on an error
                                      completion
+page granted too little              no record, halt or fault while a page is
+                                     answered with success and without the
+                                     permission it needs, or not answered
+                                     with PRG_TIMEOUT 0, because the wait
+                                     never ends
 interrupt                            descriptor flag and ring enable, or any
                                      halt
 first segment (flag SGL)             SGL_SEGMENT in place of DST_ALIGN when
