@@ -1171,8 +1171,10 @@ write_refused_reads                every row of the Source reads table that
                                    refuses, each SLVERR with zero data and one
                                    REJECT_COUNT, beside an allowed read
 write_marked_command_reads         reads of a WRITE command whose two source
-                                   pieces memory failed; one mark, then OKAY and
-                                   zero data without a memory read, with the
+                                   pieces memory failed; one mark, the pieces
+                                   counted in neither REJECT_COUNT nor
+                                   EVENT_STATUS[2], then OKAY and zero data
+                                   without a memory read, with the
                                    refusing rows still applied first; the drive
                                    stores zeros, so the command replays once and
                                    ends as predicted

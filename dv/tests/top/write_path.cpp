@@ -866,6 +866,7 @@ VGD_TEST(write_marked_command_reads) {
   env.step(kCountSettle);
   env.check(env.reg_read(kRegRejectCount) - rejects_unmarked == 1, "REJECT_COUNT did not count the misaligned read");
   const uint32_t rejects_before = env.reg_read(kRegRejectCount);
+  env.reg_write(kRegEventStatus, kEventRefused);
 
   // both pieces of one burst are issued before either error returns
   const uint64_t issued_before = env.source_reads().mem;
@@ -881,6 +882,8 @@ VGD_TEST(write_marked_command_reads) {
   const uint32_t marks = env.reg_read(kRegReplayCount) - replays_before;
   env.check(marks == 1, "REPLAY_COUNT rose by " + std::to_string(marks) + " for two failing pieces of one command, want 1");
   env.check(env.reg_read(kRegEventStatus) & kEventReplay, "EVENT_STATUS[3] not set by the mark");
+  env.check((env.reg_read(kRegEventStatus) & kEventRefused) == 0,
+            "EVENT_STATUS[2] set by the pieces that memory answered with an error");
 
   // marked command
   const uint64_t issued_marked = env.source_reads().mem;
