@@ -191,16 +191,29 @@ module vgd_atc
   // a flush enters the lookup as one global invalidation, answered on flush_done instead of
   // work_done
   inv_work_t lookup_work;
+  logic work_accept;
+  logic flush_wait;
+  logic flush_take;
   logic flush_pending;
   logic lookup_busy;
   logic pin_busy;
 
-  assign inv.work_ready = active && inv_idle && !flush;
-  assign lookup_work = flush ? '{kind: INV_GLOBAL, default: '0} : inv.work;
+  // The work ready comes from flops alone, so the flush port does not reach it in the same
+  // cycle. Work taken in the cycle of a flush goes first, and the flush waits until the lookup
+  // is free of invalidation work.
+  assign inv.work_ready = active && inv_idle && !flush_wait;
+  assign work_accept = inv.work_valid && inv.work_ready;
+  assign flush_take = (flush || flush_wait) && inv_idle && !work_accept;
+  assign lookup_work = flush_take ? '{kind: INV_GLOBAL, default: '0} : inv.work;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) flush_wait <= 1'b0;
+    else flush_wait <= (flush || flush_wait) && !flush_take;
+  end
 
   always_ff @(posedge clk) begin
     if (!unit_rst_n) flush_pending <= 1'b0;
-    else if (flush) flush_pending <= 1'b1;
+    else if (flush_take) flush_pending <= 1'b1;
     else if (b_inv) flush_pending <= 1'b0;
   end
 
@@ -210,8 +223,8 @@ module vgd_atc
       .clk(clk),
       .rst_n(unit_rst_n),
       .active(active),
-      .inv_valid(inv.work_valid || flush),
-      .inv_accept((inv.work_valid && inv.work_ready) || flush),
+      .inv_valid(inv.work_valid || flush || flush_wait),
+      .inv_accept(work_accept || flush_take),
       .inv_idle(inv_idle),
       .inv_work(lookup_work),
       .inv_busy(inv_busy),
@@ -605,7 +618,7 @@ module vgd_atc
   // where the power manager decides
   logic work_now;
 
-  assign work_now = !active || !pin_ready || lookup_busy || pin_busy || flush_pending ||
+  assign work_now = !active || !pin_ready || lookup_busy || pin_busy || flush_wait || flush_pending ||
       free_count != (MISS_ID_W + 1)'(MISS_ENTRIES) || alloc_valid || walk_valid || install_valid ||
       release_pending || pre.req_valid ||
       pre.rsp_valid || record.req_valid || record.rsp_valid || walk.req_valid || walk.rsp_valid ||

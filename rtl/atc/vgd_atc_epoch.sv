@@ -39,6 +39,8 @@ module vgd_atc_epoch
   logic [EPOCH_W-1:0] next_epoch;
   logic [NUM_EPOCHS-1:0][1:0] arriving;
   logic [NUM_EPOCHS-1:0][COUNT_W-1:0] held;
+  logic [NUM_EPOCHS-1:0][1:0] read_arriving;
+  logic [NUM_EPOCHS-1:0][COUNT_W-1:0] read_held;
   logic release_mem_late;
   logic [EPOCH_W-1:0] release_mem_late_epoch;
   logic release_up_late;
@@ -81,7 +83,8 @@ module vgd_atc_epoch
   assign next_epoch = epoch + 1'b1;
 
   for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_idle
-    assign epoch_idle[e] = (held[e] == '0) && (arriving[e] == '0) && (read_count[e] == '0);
+    assign epoch_idle[e] = (held[e] == '0) && (arriving[e] == '0) && (read_held[e] == '0)
+        && (read_arriving[e] == '0);
   end
 
   // current epoch
@@ -121,25 +124,28 @@ module vgd_atc_epoch
 
   // Reads (the write path's source reads and the walker's segment reads) have counters of their
   // own, which keeps the adders of the inbound counters off the longer sum. The write-path terms
-  // are constant in the read-only build.
+  // are constant in the read-only build. Their counts come from the second-stage compare and are
+  // registered as the inbound ones are.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_count <= '0;
+      read_arriving <= '0;
+      read_held <= '0;
     end else begin
       for (int e = 0; e < NUM_EPOCHS; e++) begin
-        logic [1:0] increments;
         logic [2:0] decrements;
 
-        increments = '0;
-        if (epoch == EPOCH_W'(e)) begin
-          increments = 2'(WRITE_PATH && count_read_lookup) + 2'(WRITE_PATH && count_read_answer) + 2'(count_walk);
-        end
+        read_arriving[e] <= (epoch == EPOCH_W'(e))
+            ? 2'(WRITE_PATH && count_read_lookup) + 2'(WRITE_PATH && count_read_answer) + 2'(count_walk) : 2'd0;
         decrements = 3'(WRITE_PATH && release_read_mem && (release_read_mem_epoch == EPOCH_W'(e)))
             + 3'(WRITE_PATH && release_read_up && (release_read_up_epoch == EPOCH_W'(e)))
             + 3'(release_walk_mem_late && (release_walk_mem_late_epoch == EPOCH_W'(e)))
             + 3'(release_walk_up_late && (release_walk_up_late_epoch == EPOCH_W'(e)));
-        read_count[e] <= read_count[e] + COUNT_W'(increments) - COUNT_W'(decrements);
+        read_held[e] <= read_held[e] + COUNT_W'(read_arriving[e]) - COUNT_W'(decrements);
       end
     end
+  end
+
+  for (genvar e = 0; e < NUM_EPOCHS; e++) begin : g_read_count
+    assign read_count[e] = read_held[e] + COUNT_W'(read_arriving[e]);
   end
 endmodule

@@ -149,6 +149,9 @@ module vgd_atc_lookup
   // second stage
   logic b_valid;
   sram_op_e b_op;
+  logic b_reserve;
+  logic b_set_clear;
+  logic b_global_clear;
   logic [1:0] b_probe_step;
   logic probe_answered;
   logic probe_earlier;
@@ -323,8 +326,7 @@ module vgd_atc_lookup
   end
 
   // a lookup starts only while the miss table can take its miss
-  assign reservations = 3'(probe_reserved) + 3'(again_count)
-      + 3'(b_valid && ((b_op == OP_INBOUND) || (WRITE_PATH && (b_op == OP_READ))));
+  assign reservations = 3'(probe_reserved) + 3'(again_count) + 3'(b_reserve);
   assign reserve_ok   = free_count > (MISS_ID_W + 1)'(reservations);
 
   always_ff @(posedge clk) begin
@@ -347,8 +349,7 @@ module vgd_atc_lookup
   // work of that set, or a global one, may clear the way that the fill found for its page and mark
   // it for a re-request. The install waits a cycle until the pin, the clear and the mark are in
   // flops, which keeps the tag compare off the victim choice and the SRAM enables.
-  assign fill_hold = b_valid && ((((b_op == OP_PROBE) || (b_op == OP_INV)) && (b_set == fill_set))
-      || ((b_op == OP_INV) && (b_work.kind == INV_GLOBAL)));
+  assign fill_hold = (b_set_clear && (b_set == fill_set)) || b_global_clear;
 
   // invalidation is held back every other cycle so lookups keep half of the port
   assign grant_inv = want_inv && !(inv_last && (fill_read_request || fill_write_request || again_valid
@@ -402,11 +403,19 @@ module vgd_atc_lookup
   end
 
   // second stage registers
+  // The kinds that the reservations and the fill hold read are decoded ahead of their flops,
+  // because both lie on the path to the SRAM enables.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b_valid <= 1'b0;
+      b_reserve <= 1'b0;
+      b_set_clear <= 1'b0;
+      b_global_clear <= 1'b0;
     end else begin
       b_valid <= grant_inv || fill_read_grant || grant_again || grant_slot || grant_probe || drain_grant;
+      b_reserve <= grant_again || grant_inbound || (WRITE_PATH && grant_read);
+      b_set_clear <= grant_inv || grant_probe;
+      b_global_clear <= grant_inv && (inv_work_q.kind == INV_GLOBAL);
     end
   end
 

@@ -121,9 +121,11 @@ module vgd_atc_miss
   logic         [MISS_ENTRIES-1:0] alloc_match;
   logic         [MISS_ENTRIES-1:0] free_vector;
   logic                            match_found;
-  logic         [   MISS_ID_W-1:0] match_index;
+  logic         [MISS_ENTRIES-1:0] match_pick;
   logic                            free_found;
-  logic         [   MISS_ID_W-1:0] free_index;
+  logic         [MISS_ENTRIES-1:0] free_pick;
+  logic         [MISS_ENTRIES-1:0] merge_write;
+  logic         [MISS_ENTRIES-1:0] new_write;
   logic                            alloc_new;
   logic                            alloc_merge;
 
@@ -240,19 +242,33 @@ module vgd_atc_miss
     end
     match_found = |alloc_match;
     free_found  = |free_vector;
-    match_index = '0;
-    free_index  = '0;
-    for (int i = MISS_ENTRIES - 1; i >= 0; i--) begin
-      if (alloc_match[i]) match_index = MISS_ID_W'(i);
-      if (free_vector[i]) free_index = MISS_ID_W'(i);
+  end
+
+  // The lowest matching and the lowest free entry are picked as one-hot vectors, which keeps
+  // an index encoder and its decoder off the path from the table match to the entry enables.
+  always_comb begin
+    for (int i = 0; i < MISS_ENTRIES; i++) begin
+      logic [MISS_ENTRIES-1:0] below;
+
+      below = (MISS_ENTRIES'(1) << i) - 1'b1;
+      match_pick[i] = alloc_match[i] && ((alloc_match & below) == '0);
+      free_pick[i] = free_vector[i] && ((free_vector & below) == '0);
     end
   end
 
   assign alloc_merge = staged_valid && match_found;
   assign alloc_new = staged_valid && !match_found && free_found;
   assign alloc_lost = staged_valid && !match_found && !free_found;
-  assign append_link = alloc_merge && staged_waiter_valid && has_waiters[match_index];
-  assign append_after = entry_tail[match_index];
+  assign merge_write = (staged_valid && staged_waiter_valid) ? match_pick : '0;
+  assign new_write = alloc_new ? free_pick : '0;
+  assign append_link = alloc_merge && staged_waiter_valid && ((match_pick & has_waiters) != '0);
+
+  always_comb begin
+    append_after = '0;
+    for (int i = 0; i < MISS_ENTRIES; i++) begin
+      if (match_pick[i]) append_after |= entry_tail[i];
+    end
+  end
 
   // A merge links its waiter to the old tail one cycle later, so the table match ends at flops and
   // not at the link RAM's write address. The walk reads only the lists of done entries, and an entry
@@ -421,19 +437,21 @@ module vgd_atc_miss
         end
       end
 
-      if (alloc_merge && staged_waiter_valid) begin
-        has_waiters[match_index] <= 1'b1;
-        if (staged_node.pin) pin_waiter[match_index] <= 1'b1;
-      end
+      for (int i = 0; i < MISS_ENTRIES; i++) begin
+        if (merge_write[i]) begin
+          has_waiters[i] <= 1'b1;
+          if (staged_node.pin) pin_waiter[i] <= 1'b1;
+        end
 
-      if (alloc_new) begin
-        state[free_index] <= ENTRY_OPEN;
-        pending[free_index] <= 1'b1;
-        sent[free_index] <= 1'b0;
-        stale[free_index] <= 1'b0;
-        invalidated[free_index] <= 1'b0;
-        has_waiters[free_index] <= staged_waiter_valid;
-        pin_waiter[free_index] <= staged_waiter_valid && staged_node.pin;
+        if (new_write[i]) begin
+          state[i] <= ENTRY_OPEN;
+          pending[i] <= 1'b1;
+          sent[i] <= 1'b0;
+          stale[i] <= 1'b0;
+          invalidated[i] <= 1'b0;
+          has_waiters[i] <= staged_waiter_valid;
+          pin_waiter[i] <= staged_waiter_valid && staged_node.pin;
+        end
       end
 
       if (complete_valid) begin
@@ -469,19 +487,21 @@ module vgd_atc_miss
 
   // entry contents
   always_ff @(posedge clk) begin
-    if (alloc_merge && staged_waiter_valid) begin
-      entry_tail[match_index] <= staged_waiter;
-      if (!has_waiters[match_index]) entry_head[match_index] <= staged_waiter;
-    end
-    if (alloc_new) begin
-      entry_pasid[free_index] <= staged_pasid;
-      entry_vpn[free_index]   <= staged_node.vpn;
-      entry_key[free_index]   <= staged_node.hint;
-      entry_head[free_index]  <= staged_waiter;
-      entry_tail[free_index]  <= staged_waiter;
-      for (int k = 0; k < PAGE_SIZES; k++) begin
-        entry_sets[free_index][k] <=
-            atc_set_index(staged_pasid, staged_node.vpn & page_mask(page_size_e'(k)), page_size_e'(k));
+    for (int i = 0; i < MISS_ENTRIES; i++) begin
+      if (merge_write[i]) begin
+        entry_tail[i] <= staged_waiter;
+        if (!has_waiters[i]) entry_head[i] <= staged_waiter;
+      end
+      if (new_write[i]) begin
+        entry_pasid[i] <= staged_pasid;
+        entry_vpn[i]   <= staged_node.vpn;
+        entry_key[i]   <= staged_node.hint;
+        entry_head[i]  <= staged_waiter;
+        entry_tail[i]  <= staged_waiter;
+        for (int k = 0; k < PAGE_SIZES; k++) begin
+          entry_sets[i][k] <=
+              atc_set_index(staged_pasid, staged_node.vpn & page_mask(page_size_e'(k)), page_size_e'(k));
+        end
       end
     end
     if (tcpl_accept && tcpl_expected && !tcpl_discard) begin
@@ -564,6 +584,8 @@ module vgd_atc_miss
 
   // a waiter that needs write permission never joins an entry that asks for reading only
   always_ff @(posedge clk) begin
-    if (alloc_new) write_wanted[free_index] <= staged_node.need_write;
+    for (int i = 0; i < MISS_ENTRIES; i++) begin
+      if (new_write[i]) write_wanted[i] <= staged_node.need_write;
+    end
   end
 endmodule
