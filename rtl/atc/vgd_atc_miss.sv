@@ -121,11 +121,14 @@ module vgd_atc_miss
   logic         [MISS_ENTRIES-1:0] alloc_match;
   logic         [MISS_ENTRIES-1:0] free_vector;
   logic                            match_found;
+  logic         [MISS_ENTRIES-1:0] match_below;
   logic         [MISS_ENTRIES-1:0] match_pick;
   logic                            free_found;
+  logic         [MISS_ENTRIES-1:0] free_below;
   logic         [MISS_ENTRIES-1:0] free_pick;
   logic         [MISS_ENTRIES-1:0] merge_write;
   logic         [MISS_ENTRIES-1:0] new_write;
+  logic         [MISS_ENTRIES-1:0] new_contents;
   logic                            alloc_new;
   logic                            alloc_merge;
 
@@ -240,27 +243,32 @@ module vgd_atc_miss
           && (((entry_vpn[i] ^ staged_node.vpn) & page_mask(entry_key[i])) == '0);
       free_vector[i] = (state[i] == ENTRY_FREE);
     end
-    match_found = |alloc_match;
-    free_found  = |free_vector;
   end
 
-  // The lowest matching and the lowest free entry are picked as one-hot vectors, which keeps
-  // an index encoder and its decoder off the path from the table match to the entry enables.
-  always_comb begin
-    for (int i = 0; i < MISS_ENTRIES; i++) begin
-      logic [MISS_ENTRIES-1:0] below;
+  // The lowest matching and the lowest free entry are picked as one-hot vectors through a
+  // prefix OR of five levels, which keeps an index encoder and its decoder off the path from the
+  // table match to the entry enables.
+  function automatic logic [MISS_ENTRIES-1:0] any_below(logic [MISS_ENTRIES-1:0] bits);
+    any_below = bits << 1;
+    for (int span = 1; span < MISS_ENTRIES; span *= 2) any_below = any_below | (any_below << span);
+  endfunction
 
-      below = (MISS_ENTRIES'(1) << i) - 1'b1;
-      match_pick[i] = alloc_match[i] && ((alloc_match & below) == '0);
-      free_pick[i] = free_vector[i] && ((free_vector & below) == '0);
-    end
-  end
+  assign match_below = any_below(alloc_match);
+  assign free_below = any_below(free_vector);
+  assign match_pick = alloc_match & ~match_below;
+  assign free_pick = free_vector & ~free_below;
+  assign match_found = alloc_match[MISS_ENTRIES-1] || match_below[MISS_ENTRIES-1];
+  assign free_found = free_vector[MISS_ENTRIES-1] || free_below[MISS_ENTRIES-1];
 
   assign alloc_merge = staged_valid && match_found;
   assign alloc_new = staged_valid && !match_found && free_found;
   assign alloc_lost = staged_valid && !match_found && !free_found;
   assign merge_write = (staged_valid && staged_waiter_valid) ? match_pick : '0;
   assign new_write = alloc_new ? free_pick : '0;
+
+  // The contents of the lowest free entry are written by every staged alloc, also by one that
+  // merges. Nothing reads the contents of a free entry, and their enables then wait on no match.
+  assign new_contents = staged_valid ? free_pick : '0;
   assign append_link = alloc_merge && staged_waiter_valid && ((match_pick & has_waiters) != '0);
 
   always_comb begin
@@ -492,7 +500,7 @@ module vgd_atc_miss
         entry_tail[i] <= staged_waiter;
         if (!has_waiters[i]) entry_head[i] <= staged_waiter;
       end
-      if (new_write[i]) begin
+      if (new_contents[i]) begin
         entry_pasid[i] <= staged_pasid;
         entry_vpn[i]   <= staged_node.vpn;
         entry_key[i]   <= staged_node.hint;
@@ -585,7 +593,7 @@ module vgd_atc_miss
   // a waiter that needs write permission never joins an entry that asks for reading only
   always_ff @(posedge clk) begin
     for (int i = 0; i < MISS_ENTRIES; i++) begin
-      if (new_write[i]) write_wanted[i] <= staged_node.need_write;
+      if (new_contents[i]) write_wanted[i] <= staged_node.need_write;
     end
   end
 endmodule

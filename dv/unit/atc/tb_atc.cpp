@@ -1314,6 +1314,32 @@ void test_flush(Bench& b) {
   finish(b);
 }
 
+// a flush that meets invalidation work, offered in the same cycle or already taken, leaves every
+// item its own work_done and answers the flush once on flush_done
+void test_flush_with_work(Bench& b) {
+  start(b, 17, true);
+  for (int offset = 0; offset < 8 && b.error.empty(); offset++) {
+    uint64_t vpn = region_vpn(offset % 3) + 5 * offset;
+    b.issue_miss(offset, PASID_A, vpn, b.hint_for(PASID_A, vpn));
+    b.drain(2000);
+    b.settle_releases();
+    wait_for(b, [&] { return b.dut()->idle; }, 200);
+    int id = b.invalidate(PASID_A, vpn, 12);
+    b.run(offset);
+    b.flush_dones = 0;
+    b.flush_request = true;
+    wait_for(b, [&] { return b.invalidation_done(id) && b.flush_dones > 0; }, 500);
+    expect(b, b.invalidation_done(id), "invalidation work lost to a flush");
+    expect(b, b.flush_dones > 0, "flush not answered while invalidation work was under way");
+    b.run(50);
+    expect(b, b.flush_dones == 1, "flush_done not exactly once");
+    b.present_lookup(offset, PASID_A, vpn, b.hint_for(PASID_A, vpn));
+    b.step();
+    expect(b, !b.last_lookup_hit, "micro-TLB entry survived the flush");
+  }
+  finish(b);
+}
+
 // an SRAM refill read before a probe must not install after it, at every offset between the two
 void test_refill_race(Bench& b) {
   start(b, 16, true);
@@ -3171,6 +3197,7 @@ int main(int argc, char** argv) {
       {"invalidate_probe", test_invalidate_probe},
       {"invalidate_global", test_invalidate_global},
       {"flush", test_flush},
+      {"flush_with_work", test_flush_with_work},
       {"refill_race", test_refill_race},
       {"nopin", test_nopin},
       {"replacement_keeps_hit", test_replacement_keeps_hit},
