@@ -194,6 +194,7 @@ module vgd_sgl
   logic scan_ok[SCANS];
   logic scan_segment_end[SCANS];
   logic [REQ_BYTES_W-1:0] scan_remaining[SCANS];
+  logic scan_left[SCANS];
   logic scan_ahead[SCANS];
   logic [63:0] scan_segment_addr[SCANS];
   logic [SGL_SEG_BYTES_W-1:0] scan_segment_bytes[SCANS];
@@ -228,6 +229,7 @@ module vgd_sgl
         .done_ok(scan_ok[p]),
         .done_segment_end(scan_segment_end[p]),
         .done_remaining(scan_remaining[p]),
+        .done_left(scan_left[p]),
         .done_ahead(scan_ahead[p]),
         .done_segment_addr(scan_segment_addr[p]),
         .done_segment_bytes(scan_segment_bytes[p]),
@@ -414,7 +416,7 @@ module vgd_sgl
             read_open[s] <= 1'b0;
             if (!finished[s]) begin
               half_state[s][scan_half[p]] <= HALF_FULL;
-              if (scan_error[p] || !scan_ok[p] || scan_remaining[p] == '0) read_state[s] <= READ_STOP;
+              if (scan_error[p] || !scan_ok[p] || !scan_left[p]) read_state[s] <= READ_STOP;
               else if (!scan_segment_end[p]) read_state[s] <= READ_READY;
               else if (scan_ahead[p]) read_state[s] <= READ_WAIT_SEGMENT;
               else read_state[s] <= READ_STOP;

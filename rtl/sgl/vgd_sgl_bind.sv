@@ -57,5 +57,9 @@ bind vgd_sgl vgd_sgl_checker u_checker (
     .answer_valid(answer_valid),
     .answer_skip(u_read.skip),
     .answer_up(answer_up),
+    .read_remaining(read_remaining),
+    .scan_valid(scan_valid),
+    .scan_slot(scan_slot),
+    .scan_length('{g_scan[0].u_scan.remaining_last, g_scan[1].u_scan.remaining_last}),
     .idle(idle)
 );

@@ -65,11 +65,16 @@ module vgd_sgl_checker
     input logic                        answer_valid,
     input logic                        answer_skip,
     input logic                        answer_up,
+    input logic        [REQ_BYTES_W-1:0] read_remaining [SGL_SLOTS],
+    input logic                        scan_valid     [2],
+    input logic        [ SGL_SLOT_W-1:0] scan_slot      [2],
+    input logic        [REQ_BYTES_W-1:0] scan_length    [2],
 
     input logic idle
 );
   localparam int unsigned IDS = 1 << CLIENT_ID_W;
   localparam int unsigned COUNT_W = 32;
+  localparam int unsigned SCANS = 2;
 
   // nothing is checked before two low samples of the reset in a row, because the reset registers
   // start from random values
@@ -190,6 +195,13 @@ module vgd_sgl_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       decode_valid && decode_half.content == CONTENT_BEAT && !decode_past_end && decode_ok
       && (decode_kind == SGL_TYPE_SEGMENT || decode_kind == SGL_TYPE_LAST_SEGMENT) |-> decode_half.ahead);
+
+  // a scan reads the slot's length two stages before its result, so the length must hold until then
+  for (genvar p = 0; p < SCANS; p++) begin : g_scan
+    a_scan_length_held :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        scan_valid[p] |-> scan_length[p] == read_remaining[scan_slot[p]]);
+  end
 
   // flags from the slots
   a_slot_free_flops :

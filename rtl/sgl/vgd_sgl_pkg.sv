@@ -89,6 +89,40 @@ package vgd_sgl_pkg;
     return generate_bits[32];
   endfunction
 
+  // x > y + z, as the sign of x - y - z - 1 taken from a carry-save sum and a prefix carry. A compare
+  // with the sum written out was built as two ripple chains, one after the other.
+  localparam int unsigned EXCEEDS_W = SUM_W + 2;
+
+  function automatic logic exceeds(logic [SUM_W-1:0] x, logic [SUM_W-1:0] y, logic [SUM_W-1:0] z);
+    logic [EXCEEDS_W-1:0] a;
+    logic [EXCEEDS_W-1:0] b;
+    logic [EXCEEDS_W-1:0] c;
+    logic [EXCEEDS_W-2:0] majority;
+    logic [EXCEEDS_W-1:0] sum_bits;
+    logic [EXCEEDS_W-1:0] carry_bits;
+    logic [EXCEEDS_W-2:0] generate_bits;
+    logic [EXCEEDS_W-2:0] propagate_bits;
+    a = EXCEEDS_W'(x);
+    b = ~EXCEEDS_W'(y);
+    c = ~EXCEEDS_W'(z);
+    sum_bits = a ^ b ^ c;
+    majority = (a[EXCEEDS_W-2:0] & b[EXCEEDS_W-2:0]) | (a[EXCEEDS_W-2:0] & c[EXCEEDS_W-2:0])
+        | (b[EXCEEDS_W-2:0] & c[EXCEEDS_W-2:0]);
+
+    // ~y and ~z each stand one below their negation, and x - y - z - 1 takes one of those two back as
+    // the carry in at bit 0
+    carry_bits = {majority, 1'b1};
+    generate_bits = sum_bits[EXCEEDS_W-2:0] & carry_bits[EXCEEDS_W-2:0];
+    propagate_bits = sum_bits[EXCEEDS_W-2:0] | carry_bits[EXCEEDS_W-2:0];
+    for (int span = 1; span < EXCEEDS_W - 1; span = span * 2) begin
+      for (int i = EXCEEDS_W - 2; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+    end
+    return !(sum_bits[EXCEEDS_W-1] ^ carry_bits[EXCEEDS_W-1] ^ generate_bits[EXCEEDS_W-2]);
+  endfunction
+
   // rule checks shared by the beat scan and the in-order decode
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic desc_ok(desc_t desc, logic write, logic [3:0] lba_shift, logic closes_segment,

@@ -15,7 +15,7 @@ module vgd_sgl_scan
     input logic                   beat_write,
     input logic  [           3:0] beat_lba_shift,
 
-    // the slot's bytes left before the beat, read in the stage before the last
+    // the slot's bytes left before the beat, read two stages before the last
     output logic [ SGL_SLOT_W-1:0] remaining_slot,
     input  logic [REQ_BYTES_W-1:0] remaining_before,
 
@@ -26,6 +26,7 @@ module vgd_sgl_scan
     output logic                       done_ok,
     output logic                       done_segment_end,
     output logic [    REQ_BYTES_W-1:0] done_remaining,
+    output logic                       done_left,
     output logic                       done_ahead,
     output logic [               63:0] done_segment_addr,
     output logic [SGL_SEG_BYTES_W-1:0] done_segment_bytes,
@@ -148,22 +149,25 @@ module vgd_sgl_scan
     beat_sum <= {1'b0, quad_sum[0]} + {1'b0, quad_sum[1]};
   end
 
-  // The slot's length left is read a stage early, to keep the 32-way select out of the last stage.
-  // It holds until the last stage, because the slot has no other beat in either scan.
+  // The slot's length left is read two stages early, and its compare with the beat's sum is made
+  // from the quad sums in the stage before the last, so the read state of the slot sees only a flop.
+  // The length holds meanwhile, because the slot has no other beat in either scan.
   logic [REQ_BYTES_W-1:0] remaining_held;
+  logic [REQ_BYTES_W-1:0] remaining_last;
+  logic left;
 
-  assign remaining_slot = stage[LAST-1].slot;
+  assign remaining_slot = stage[LAST-2].slot;
 
   always_ff @(posedge clk) begin
     remaining_held <= remaining_before;
+    remaining_last <= remaining_held;
+    left <= exceeds(SUM_W'(remaining_held), SUM_W'(quad_sum[0]), SUM_W'(quad_sum[1]));
   end
 
   // bytes left after the beat
-  logic left;
-
   assign done_slot = stage[LAST].slot;
-  assign left = SUM_W'(remaining_held) > beat_sum;
-  assign done_remaining = left ? remaining_held - REQ_BYTES_W'(beat_sum) : '0;
+  assign done_left = left;
+  assign done_remaining = left ? remaining_last - REQ_BYTES_W'(beat_sum) : '0;
   assign done_valid = stage_valid[LAST];
   assign done_half = stage[LAST].half;
   assign done_error = stage[LAST].error;
@@ -182,5 +186,9 @@ module vgd_sgl_scan
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_geometry;
   assign unused_geometry = ^{geometry_held.content, geometry_held.ahead, geometry_held.from_up};
+
+  // the beat's sum is below the length left wherever its difference is used
+  logic unused_sum;
+  assign unused_sum = ^beat_sum[SUM_W-1:REQ_BYTES_W];
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule
