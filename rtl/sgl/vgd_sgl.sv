@@ -85,6 +85,7 @@ module vgd_sgl
   // lookups and reads
   logic [SGL_SLOTS-1:0] lookup_request;
   logic lookup_go;
+  logic [SGL_SLOTS-1:0] lookup_grant;
   logic [SGL_SLOT_W-1:0] lookup_slot;
   logic answer_valid;
   logic [SGL_SLOT_W-1:0] answer_slot;
@@ -104,6 +105,7 @@ module vgd_sgl
       .hbm_limit(cfg.hbm_limit),
       .request(lookup_request),
       .lookup_go(lookup_go),
+      .lookup_grant(lookup_grant),
       .lookup_slot(lookup_slot),
       .lookup_vpn(read_va[lookup_slot][63:PAGE_SHIFT]),
       .lookup_pasid(pasid[lookup_slot]),
@@ -316,7 +318,8 @@ module vgd_sgl
     assign take_here = walk.take_valid && walk.take_slot == SGL_SLOT_W'(s);
     assign resume_here = walk.resume_valid && walk.resume_slot == SGL_SLOT_W'(s);
     assign finish_here = walk.finish_valid && walk.finish_slot == SGL_SLOT_W'(s);
-    assign lookup_here = lookup_go && lookup_slot == SGL_SLOT_W'(s);
+    // the pick's one-hot grant, to keep its index encoder and a compare out of the slot's updates
+    assign lookup_here = lookup_go && lookup_grant[s];
     assign answer_here = answer_valid && answer_slot == SGL_SLOT_W'(s);
     assign decode_here = done_valid && done_slot == SGL_SLOT_W'(s) && !finished[s];
     for (genvar p = 0; p < SCANS; p++) begin : g_scan_here

@@ -123,6 +123,22 @@ package vgd_sgl_pkg;
     return !(sum_bits[EXCEEDS_W-1] ^ carry_bits[EXCEEDS_W-1] ^ generate_bits[EXCEEDS_W-2]);
   endfunction
 
+  // x >= y, as the carry out of x + ~y + 1 written as a prefix tree. The window compares of the read
+  // unit were built as ripple chains after the page select.
+  function automatic logic at_least(logic [VPN_W-1:0] x, logic [VPN_W-1:0] y);
+    logic [VPN_W-1:0] generate_bits;
+    logic [VPN_W-1:0] propagate_bits;
+    generate_bits  = x & ~y;
+    propagate_bits = x | ~y;
+    for (int span = 1; span < VPN_W; span = span * 2) begin
+      for (int i = VPN_W - 1; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+    end
+    return generate_bits[VPN_W-1] | propagate_bits[VPN_W-1];
+  endfunction
+
   // rule checks shared by the beat scan and the in-order decode
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic desc_ok(desc_t desc, logic write, logic [3:0] lba_shift, logic closes_segment,

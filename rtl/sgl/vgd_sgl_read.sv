@@ -11,6 +11,7 @@ module vgd_sgl_read
     // slots ready to look up their next beat
     input  logic [ SGL_SLOTS-1:0] request,
     output logic                  lookup_go,
+    output logic [ SGL_SLOTS-1:0] lookup_grant,
     output logic [SGL_SLOT_W-1:0] lookup_slot,
     input  logic [     VPN_W-1:0] lookup_vpn,
     input  logic [   PASID_W-1:0] lookup_pasid,
@@ -61,7 +62,6 @@ module vgd_sgl_read
 
   // lookup register
   logic pick_valid;
-  logic [SGL_SLOTS-1:0] pick_grant;
 
   assign lookup_go = pick_valid && (!xlate_req_valid || xlate_req_ready);
 
@@ -72,7 +72,7 @@ module vgd_sgl_read
       .rst_n(rst_n),
       .request(request),
       .advance(lookup_go),
-      .grant(pick_grant),
+      .grant(lookup_grant),
       .grant_index(lookup_slot),
       .grant_valid(pick_valid)
   );
@@ -113,7 +113,7 @@ module vgd_sgl_read
 
   // the page bits below the answer's size come from the address looked up, which stays put until the answer
   assign rsp_page = (rsp.ppn & page_mask(rsp.page_size)) | (answer_vpn & ~page_mask(rsp.page_size));
-  assign rsp_local = rsp_page >= hbm_base && rsp_page < hbm_limit;
+  assign rsp_local = at_least(rsp_page, hbm_base) && !at_least(rsp_page, hbm_limit);
 
   assign answer_valid = rsp_valid;
   assign answer_slot = SGL_SLOT_W'(rsp.id);
@@ -287,6 +287,6 @@ module vgd_sgl_read
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_read;
-  assign unused_read = ^{rsp.slot, pick_grant, ar_grant[PORT_MEM], ar_grant[PORT_UP], mem_r_id[0], up_r_id[0]};
+  assign unused_read = ^{rsp.slot, ar_grant[PORT_MEM], ar_grant[PORT_UP], mem_r_id[0], up_r_id[0]};
   /* verilator lint_on UNUSEDSIGNAL */
 endmodule
