@@ -39,6 +39,7 @@
 ../../rtl/if/vgd_xlate_if.sv
 ../../rtl/if/vgd_axi_rd_if.sv
 ../../rtl/sgl/vgd_sgl_pkg.sv
+../../rtl/sgl/vgd_sgl_pick.sv
 ../../rtl/sgl/vgd_sgl_scan.sv
 ../../rtl/sgl/vgd_sgl_decode.sv
 ../../rtl/sgl/vgd_sgl_read.sv

@@ -50,7 +50,7 @@ module vgd_sgl_decode
   logic [SGL_SLOTS-1:0] pick_grant;
   logic [SGL_SLOT_W-1:0] pick_slot;
 
-  vgd_rr_arbiter #(
+  vgd_sgl_pick #(
       .WIDTH(SGL_SLOTS)
   ) u_pick (
       .clk(clk),

@@ -65,7 +65,7 @@ module vgd_sgl_read
 
   assign lookup_go = pick_valid && (!xlate_req_valid || xlate_req_ready);
 
-  vgd_rr_arbiter #(
+  vgd_sgl_pick #(
       .WIDTH(SGL_SLOTS)
   ) u_lookup_pick (
       .clk(clk),
@@ -161,7 +161,7 @@ module vgd_sgl_read
     assign ar_load[p] = chosen_valid[p] && (!ar_valid[p] || ar_ready[p]);
     assign ar_pick[p] = ar_any[p] && (!chosen_valid[p] || ar_load[p]);
 
-    vgd_rr_arbiter #(
+    vgd_sgl_pick #(
         .WIDTH(SGL_SLOTS)
     ) u_ar_pick (
         .clk(clk),

@@ -1,11 +1,11 @@
 # m62: the pick of a port's owed epoch is read only when some epoch is owed, and then the loop sets it
 [gold]
-read_slang --top vgd_sgl_read gold/rtl/pkg/vgd_pkg.sv gold/rtl/sgl/vgd_sgl_pkg.sv gold/rtl/lib/vgd_rr_arbiter.sv gold/rtl/sgl/vgd_sgl_read.sv
+read_slang --top vgd_sgl_read gold/rtl/pkg/vgd_pkg.sv gold/rtl/sgl/vgd_sgl_pkg.sv gold/rtl/sgl/vgd_sgl_pick.sv gold/rtl/sgl/vgd_sgl_read.sv
 prep -top vgd_sgl_read
 memory_map
 
 [gate]
-read_slang --top vgd_sgl_read gate/rtl/pkg/vgd_pkg.sv gate/rtl/sgl/vgd_sgl_pkg.sv gate/rtl/lib/vgd_rr_arbiter.sv gate/rtl/sgl/vgd_sgl_read.sv
+read_slang --top vgd_sgl_read gate/rtl/pkg/vgd_pkg.sv gate/rtl/sgl/vgd_sgl_pkg.sv gate/rtl/sgl/vgd_sgl_pick.sv gate/rtl/sgl/vgd_sgl_read.sv
 prep -top vgd_sgl_read
 memory_map
 
