@@ -280,7 +280,7 @@ module vgd_inb_decode
       s3_decided.translated = 1'b1;
       s3_decided.address = {physical, s3.address[PAGE_SHIFT-1:0]};
       s3_decided.epoch = s3_epoch;
-      s3_decided.local_route = (physical >= hbm_base) && (physical < hbm_limit);
+      s3_decided.local_route = page_local(physical, hbm_base, hbm_limit);
     end
   end
 

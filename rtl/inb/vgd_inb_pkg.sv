@@ -66,4 +66,31 @@ package vgd_inb_pkg;
     page_size_e page_size;
   } stage_miss_t;
 
+  // Page compares of the HBM window are built as a tree, a pair of bits per level. Left as an
+  // operator they were mapped to a carry chain of some 30 cells, too slow for a port path.
+  localparam int unsigned PAGE_TREE_W = 1 << $clog2(VPN_W);
+
+  function automatic logic page_below(logic [VPN_W-1:0] page, logic [VPN_W-1:0] bound);
+    logic [PAGE_TREE_W-1:0] below;
+    logic [PAGE_TREE_W-1:0] equal;
+    below = '0;
+    equal = '1;
+    for (int i = 0; i < VPN_W; i++) begin
+      below[i] = !page[i] && bound[i];
+      equal[i] = page[i] == bound[i];
+    end
+    for (int span = 1; span < PAGE_TREE_W; span *= 2) begin
+      for (int i = 0; i + span < PAGE_TREE_W; i += 2 * span) begin
+        below[i] = below[i+span] || (equal[i+span] && below[i]);
+        equal[i] = equal[i+span] && equal[i];
+      end
+    end
+    return below[0];
+  endfunction
+
+  function automatic logic page_local(logic [VPN_W-1:0] page, logic [VPN_W-1:0] base,
+                                      logic [VPN_W-1:0] limit);
+    return !page_below(page, base) && page_below(page, limit);
+  endfunction
+
 endpackage

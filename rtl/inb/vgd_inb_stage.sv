@@ -221,7 +221,7 @@ module vgd_inb_stage
   always_ff @(posedge clk) begin
     if (fill_valid) begin
       fill_stage <= fill;
-      fill_route <= !((fill.ppn >= hbm_base) && (fill.ppn < hbm_limit));
+      fill_route <= !page_local(fill.ppn, hbm_base, hbm_limit);
     end
   end
 
