@@ -341,34 +341,41 @@ module vgd_inb_read
       .count(order_count)
   );
 
+  logic              beat_out_valid;
+  logic [S_ID_W-1:0] beat_out_id;
+  logic [DATA_W-1:0] beat_out_data;
+  logic [       1:0] beat_out_resp;
+  logic              beat_out_last;
+  logic              slice_ready;
+
   always_comb begin
-    r_valid = 1'b0;
-    r_id = head.id;
-    r_data = '0;
-    r_resp = head.resp;
-    r_last = beat_count == head.len;
+    beat_out_valid = 1'b0;
+    beat_out_id = head.id;
+    beat_out_data = '0;
+    beat_out_resp = head.resp;
+    beat_out_last = beat_count == head.len;
     beat_ready = 1'b0;
     source_beat_ready = 1'b0;
     if (head_valid) begin
       if (head.forward) begin
-        r_valid = beat_valid;
-        r_data = beat.data;
-        r_resp = beat.resp;
-        r_last = beat.last;
-        beat_ready = r_ready;
+        beat_out_valid = beat_valid;
+        beat_out_data = beat.data;
+        beat_out_resp = beat.resp;
+        beat_out_last = beat.last;
+        beat_ready = slice_ready;
       end else if (head_source) begin
-        r_valid = source_beat_valid;
-        r_data = source_beat.data;
-        r_resp = source_beat.resp;
-        r_last = source_beat.last;
-        source_beat_ready = r_ready;
+        beat_out_valid = source_beat_valid;
+        beat_out_data = source_beat.data;
+        beat_out_resp = source_beat.resp;
+        beat_out_last = source_beat.last;
+        source_beat_ready = slice_ready;
       end else begin
-        r_valid = 1'b1;
+        beat_out_valid = 1'b1;
       end
     end
   end
 
-  assign head_done = r_valid && r_ready && r_last;
+  assign head_done = beat_out_valid && slice_ready && beat_out_last;
 
   // a read the write path refused counts once, on its last beat
   assign refuse = head_done && head_source && source_beat.refused;
@@ -376,8 +383,28 @@ module vgd_inb_read
   always_ff @(posedge clk) begin
     if (!rst_n) beat_count <= '0;
     else if (head_done) beat_count <= '0;
-    else if (r_valid && r_ready) beat_count <= beat_count + 1'b1;
+    else if (beat_out_valid && slice_ready) beat_count <= beat_count + 1'b1;
   end
 
-  assign busy = r1_valid || order_count != '0 || request_count != '0 || source_count != '0;
+  // The R channel leaves from a register slice. The data inputs of the submission engine and
+  // the write path otherwise run through the unit to the block's read data in the same cycle,
+  // a path that the port budgets leave no room for.
+  assign slice_ready = !r_valid || r_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) r_valid <= 1'b0;
+    else if (slice_ready) r_valid <= beat_out_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_out_valid && slice_ready) begin
+      r_id <= beat_out_id;
+      r_data <= beat_out_data;
+      r_resp <= beat_out_resp;
+      r_last <= beat_out_last;
+    end
+  end
+
+  assign busy = r1_valid || order_count != '0 || request_count != '0 || source_count != '0
+      || r_valid;
 endmodule
