@@ -96,7 +96,11 @@ module vgd_inb_read
   logic [REQUEST_COUNT_W-1:0] request_count;
   logic [REQUEST_COUNT_W-1:0] source_count;
 
-  assign ar_ready = running && (32'(order_count) + 32'(r1_valid) < ORDER_DEPTH)
+  // the last beat of a read still counts while it waits in the R slice
+  logic slice_last;
+
+  assign slice_last = r_valid && r_last;
+  assign ar_ready = running && (32'(order_count) + 32'(r1_valid) + 32'(slice_last) < ORDER_DEPTH)
       && (32'(request_count) + 32'(r1_valid) < REQUEST_DEPTH)
       && (32'(source_count) + 32'(r1_valid) < REQUEST_DEPTH);
 
