@@ -30,6 +30,8 @@ proofs=(
   "sgl_ownership sgl"
   "sgl_order sgl"
   "sgl_length sgl"
+  "pick_grant pick"
+  "pick_wait pick"
 )
 
 # jobs whose deliberate test bugs are found by bmc, and its depth: PRG_TIMEOUT

@@ -1,7 +1,16 @@
+// the walker's pick is proven with the arbiter's properties
+`ifdef PROP_PICK_GRANT
+`define PROP_ARB_GRANT
+`endif
+`ifdef PROP_PICK_WAIT
+`define PROP_ARB_WAIT
+`endif
+
 module vgd_formal_arbiter #(
-    parameter  int unsigned WIDTH   = 4,
-    localparam int unsigned INDEX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1,
-    localparam int unsigned WAIT_W  = $clog2(WIDTH + 1)
+    parameter  int unsigned WIDTH    = 4,
+    parameter  bit          SGL_PICK = 1'b0,
+    localparam int unsigned INDEX_W  = (WIDTH > 1) ? $clog2(WIDTH) : 1,
+    localparam int unsigned WAIT_W   = $clog2(WIDTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,17 +26,31 @@ module vgd_formal_arbiter #(
 );
   logic taken;
 
-  vgd_rr_arbiter #(
-      .WIDTH(WIDTH)
-  ) u_arbiter (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(request),
-      .advance(advance),
-      .grant(grant),
-      .grant_index(grant_index),
-      .grant_valid(grant_valid)
-  );
+  if (SGL_PICK) begin : g_pick
+    vgd_sgl_pick #(
+        .WIDTH(WIDTH)
+    ) u_pick (
+        .clk(clk),
+        .rst_n(rst_n),
+        .request(request),
+        .advance(advance),
+        .grant(grant),
+        .grant_index(grant_index),
+        .grant_valid(grant_valid)
+    );
+  end else begin : g_arbiter
+    vgd_rr_arbiter #(
+        .WIDTH(WIDTH)
+    ) u_arbiter (
+        .clk(clk),
+        .rst_n(rst_n),
+        .request(request),
+        .advance(advance),
+        .grant(grant),
+        .grant_index(grant_index),
+        .grant_valid(grant_valid)
+    );
+  end
 
   assign taken = advance && grant_valid;
 
