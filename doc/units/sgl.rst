@@ -44,10 +44,18 @@ Module              Contents
                     epoch releases
 ``vgd_sgl_scan``    one per read port: checks and sums of a returned beat
 ``vgd_sgl_decode``  in-order decode of one descriptor per cycle over all slots
+``vgd_sgl_pick``    round-robin pick of one slot, used for the lookup, both AR
+                    ports and the decode
 ``vgd_sgl_pkg``     sizes, half and read states, descriptor fields and the rule
                     check shared by scan and decode
 ``vgd_sgl_checker`` bound assertions (simulation only)
 =================== ===============================================================
+
+``vgd_sgl_pick`` is written to give the same grants as the library arbiter
+(``vgd_rr_arbiter``) in every cycle from reset. It finds the lowest request and
+forms the mask of the next turn with prefix ORs, and encodes the index as an OR,
+because synthesis built the arbiter's increment and index loop as ripple chains
+of up to 32 cells in the walker's picks.
 
 Each slot is read strictly one beat at a time. A slot has two buffer halves,
 used in turn. While the splitter takes the elements of the beat in one half, the
@@ -108,7 +116,7 @@ Reading
 -------
 
 A slot asks for a lookup when it is reading, its next half is free, and no
-lookup or read of it is open. A round-robin arbiter loads one request per cycle
+lookup or read of it is open. A round-robin pick loads one request per cycle
 into the lookup register (``need_write`` 0, ``pin`` 0, ``fresh`` set on the
 first lookup after a ``resume``). Loading the register reserves the half and
 records the beat's first and last descriptor within the segment.
@@ -130,8 +138,8 @@ HIT after a    epoch released on the port of the page, no read
 finish
 ============== ================================================================
 
-Each port has a pending mask, a round-robin arbiter, a register of the chosen
-slot and an AR register. The arbiter loads the chosen slot when that register
+Each port has a pending mask, a round-robin pick, a register of the chosen
+slot and an AR register. The pick loads the chosen slot when that register
 is empty or passes its slot on in the same cycle, and the AR register reads the
 slot's address and half from it, so the pick and the 32-way select of the
 address fall in separate cycles. The read is one beat (``ar_len`` 0, ``ar_size`` 7) at ``{page, line, 7'b0}`` with ID
@@ -158,8 +166,8 @@ arrival the beat, its half's geometry and the slot's ``write`` and ``lba_shift``
 1       rule check of each descriptor inside the segment, four pair sums of the
         lengths of the Data Blocks and Bit Buckets, fields of the beat's last
         descriptor
-2       two sums of four
-3       beat sum (35 bits), the slot's length left read from its register
+2       two sums of four, the slot's length left read from its register
+3       beat sum (35 bits), the length left compared with the two sums of four
 4       length left after the beat; results written into the slot
 ======= ======================================================================
 
@@ -169,9 +177,11 @@ stage 1 each pair of lengths is summed whole while the mask of the segment's
 Data Blocks and Bit Buckets is formed, and the mask then picks the sum, one
 length or zero.
 
-The length left is read in stage 3 to keep the 32-way select of the slot's
-register out of stage 4. It cannot change before stage 4, because a slot has
-at most one beat in the two scans.
+The length left is read in stage 2 and compared with the beat in stage 3, and
+the result of the compare is registered. The 32-way select of the slot's
+register and the compare are then kept out of stage 4, which loads the slot's
+read state from that flop. The length left cannot change before stage 4,
+because a slot has at most one beat in the two scans.
 
 ========================================== ======================================
 Scan result                                Next for the read side
@@ -192,11 +202,11 @@ Decode
 ------
 
 The in-order decode serves the slots whose next half is full and whose
-in-order element register is empty. A round-robin arbiter picks one slot per
+in-order element register is empty. A round-robin pick chooses one slot per
 cycle, and its grant is registered. The slot's fields (half, descriptor index,
 past-end flag, length left, ``write``, ``lba_shift`` and beat address) are
 selected in the next cycle by the registered one-hot grant, so the request
-logic, the arbiter and the 32-way select never share a cycle. The grant is held
+logic, the pick and the 32-way select never share a cycle. The grant is held
 in eight copies, each of which selects sixteen bits of the fields. The copies
 carry the ``keep`` attribute, because synthesis would otherwise join them.
 
@@ -212,7 +222,7 @@ after it has taken the element.
 ======= ======================================================================
 Stage   Work
 ======= ======================================================================
-pick    requests, arbiter, grant registered
+pick    requests, round-robin pick, grant registered
 fetch   slot fields selected by the grant, buffer read at ``{slot, half}`` in
         both banks
 read    bank of the half's port, descriptor at the index selected
@@ -336,6 +346,8 @@ a_segment_waited           a segment only for a slot waiting for one
 a_resume_waited            a resume only for a slot waiting for one
 a_segment_ahead            the decode meets a Segment descriptor that passes its
                            rule only after it was presented
+a_scan_length_held         the length left that a scan read in stage 2 is still
+                           the slot's when the scan's result is written
 a_slot_free_flops          ``slot_free`` is the inverse of the slots in use
 a_ready_finished,          no ``elem_ready`` on a finished or free slot
 a_ready_free
@@ -444,16 +456,16 @@ port delays of a unit laid out alone. ``make synth-units`` synthesizes the
 read-only build with every unit kept as a module, and ``make synth`` both
 builds flattened. The last two report the slack of the paths that end in each
 unit. Slacks are those of the static timing report, which leaves high fan-out
-nets unbuffered. The runs used ``PNR_CORES=2`` or ``SYNTH_THREADS=2``, but
-``make synth-ro`` and ``make synth-rw``, which used ``SYNTH_THREADS=3``.
+nets unbuffered. The runs on a138a6c and de6eaee used ``PNR_CORES=2`` or
+``SYNTH_THREADS=2``.
 
 ==================================== ======= ========= ========== ===== =====
 Run                                  Commit  Flop bits Slack (ps) Cells Path
 ==================================== ======= ========= ========== ===== =====
 ``make pnr-unit``                    a138a6c 18,020    +84        43    (1)
 ``make synth-units``                 de6eaee 18,008    +124       41    (1)
-``make synth-ro``                    3da66f0 18,791    +118       43    (2)
-``make synth-rw``                    3da66f0 18,791    +159       44    (2)
+``make synth-ro``                    3c24cf9           +317
+``make synth-rw``                    3c24cf9           +336
 ==================================== ======= ========= ========== ===== =====
 
 (1) The read module's response register (``u_read.rsp``), through the window
@@ -464,6 +476,12 @@ and the read state. The address registers of both read ports, the decode and
 the scan's first stage are not among its 400 worst endpoints, which end at
 +426 ps.
 
-(2) The length left read in the scan's stage 3 (``remaining_held``), through
-the scan result, into the read state of a slot (``read_state``). The whole
-read-only build has +16 ps and the read-write build +49 ps, both in the ATC.
+The flop bits, depth and endpoints of the worst paths of the flattened runs on
+3c24cf9 are not given here. On 3da66f0 the flattened runs gave +118 ps and
++159 ps, on a path from the length left read in the scan, through the scan
+result, into the read state of a slot. Since b212305 the read state is loaded
+from the registered compare of stage 3 instead.
+
+The unit layout of 3c24cf9 (``make pnr-unit PNR_BUILD=vgd_ro
+PNR_UNIT=vgd_sgl``) met timing with a worst setup slack of 501 ps at WC and a
+worst hold slack of 6 ps at BC.
