@@ -37,11 +37,11 @@ proofs=(
 # jobs whose deliberate test bugs are found by bmc, and its depth: PRG_TIMEOUT
 # of 1 and 64 more cycles, after the page request of the earliest trace for prq;
 # a miss, its fill and the discard that follows for stage, whose jobs pdr did not
-# finish in the time tried; the first DATA element of a walk for sgl
+# finish in the time tried; the second DATA element of a walk for sgl
 bounded=(
   "prq 72"
   "stage 12"
-  "sgl 24"
+  "sgl 31"
 )
 
 # the engine's limit is the job file's; the outer one only catches a hung job

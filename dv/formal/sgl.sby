@@ -11,9 +11,9 @@ ownership: depth 1
 order: mode bmc
 order: depth 28
 length: mode bmc
-length: depth 24
+length: depth 31
 reach: mode cover
-reach: depth 30
+reach: depth 31
 
 [engines]
 ownership: smtbmc --nomem yices
