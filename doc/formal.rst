@@ -1,15 +1,16 @@
 Formal proofs
 =============
 
-Thirteen blocks are checked in 22 jobs with SymbiYosys at small sizes: the
+Fourteen blocks are checked in 24 jobs with SymbiYosys at small sizes: the
 library FIFO (``vgd_fifo``), the round-robin arbiter (``vgd_rr_arbiter``), the
 ATC epoch counters (``vgd_atc_epoch``), the write-path reorder buffer
 (``vgd_wrp_rob``), the ring's RID pool (``vgd_ring_rid_pool``), the splitter's
 tag lists (``vgd_split_tags``) and output queues (``vgd_split_out``), the
 inbound router's slot queue (``vgd_inb_slot_fifo``), staging buffer
 (``vgd_inb_stage``) and outstanding-write counters (``vgd_inb_count``), the
-page-request unit (``vgd_ats_prq``), the recovery unit (``vgd_rcv``) and the SGL
-walker (``vgd_sgl``). Twenty jobs are unbounded proofs. The walker's element
+page-request unit (``vgd_ats_prq``), the recovery unit (``vgd_rcv``), the SGL
+walker (``vgd_sgl``) and its slot pick (``vgd_sgl_pick``). Twenty-two jobs are
+unbounded proofs. The walker's element
 order and length sums are checked by bounded model checking only, to the depths
 given in the Properties table. These are the properties that random simulation misses most easily: ordering,
 exclusive ownership with nothing lost or duplicated, a bound on waiting, and
@@ -37,7 +38,7 @@ Running
 ``make formal`` runs ``dv/formal/run.sh``. Each property is one task of a job
 file (``fifo.sby``, ``arbiter.sby``, ``epoch.sby``, ``rob.sby``, ``rid.sby``,
 ``tags.sby``, ``cut.sby``, ``slots.sby``, ``stage.sby``, ``prq.sby``,
-``count.sby``, ``rcv.sby`` and ``sgl.sby``) and is proven on its own, with only its own
+``count.sby``, ``rcv.sby``, ``sgl.sby`` and ``pick.sby``) and is proven on its own, with only its own
 assertions compiled in (and, for the proofs by k-induction, the induction
 invariants described below). The script prints one PASS or FAIL line per
 property and a final ``N passed, N failed`` line, and exits non-zero on any
@@ -49,8 +50,7 @@ counterexample, an undecided proof, an
 error, or a proof that runs past the limit of its job file is a FAIL. The limit
 is 280 s, and 900 s for the four staging proofs, which took up to 157 s on a
 loaded machine and ran past 280 s on two CPUs shared with other work, and for the
-walker's jobs, whose bmc of sgl_order was given its depth of 28 to reach a second
-DATA element of one walk. ``JOBS``
+walker's jobs, whose bmc runs are the longest of the set. ``JOBS``
 sets the number of proofs run at once (the number of cores by default), and the
 work folders are placed under ``build/formal``.
 
@@ -63,8 +63,8 @@ the property itself. The page-request bound fails at the earliest 66 cycles
 after a page request, deeper than pdr reaches within the limit, so the copies of
 ``prq.sby`` run bmc to depth 72 instead (the ``bounded`` list of the script).
 The copies of ``stage.sby`` run bmc to depth 12, which covers a miss, its fill
-and the discard that follows, and the copies of ``sgl.sby`` run bmc to depth 24,
-which covers the first DATA element of a walk. A bug counts as found only when the engine reports
+and the discard that follows, and the copies of ``sgl.sby`` run bmc to depth 31,
+the depth of sgl_length, which covers the second DATA element of a walk. A bug counts as found only when the engine reports
 a counterexample. The line names the failed assertion when the trace could be
 written. For some jobs (test bugs 1, 2, 7, 8, 10, 17 and 18 in the last run) the
 conversion of the trace stops on an internal error of the witness tool, so the
@@ -97,6 +97,10 @@ arb_grant      ``vgd_rr_arbiter``,      the grant is one-hot and goes to a reque
                                         ``grant_index`` points at the grant
 arb_wait       ``vgd_rr_arbiter``,      a held request sees at most WIDTH - 1 grants to  pdr
                WIDTH 4                  others taken (``advance``) before its own
+pick_grant     ``vgd_sgl_pick``,        as arb_grant                                     pdr
+               WIDTH 32
+pick_wait      ``vgd_sgl_pick``,        as arb_wait                                      pdr
+               WIDTH 32
 epoch_count    ``vgd_atc_epoch``,       each inbound and write-path counter equals the   pdr
                COUNT_W 3, WRITE_PATH 1  accesses counted in its epoch and not yet
                                         released, so no counter wraps; ``epoch_idle``
@@ -181,10 +185,13 @@ sgl_order      ``vgd_sgl``, as above    one element per take, in the next cycle 
                                         elements come from the current walk in list
                                         order, and a SEGMENT element lies after every
                                         DATA and SEGMENT element presented before it
+                                        (the depth reaches the first DATA element, but
+                                        not a second one of the same walk)
 sgl_length     ``vgd_sgl``, as above    every DATA and BUCKET element has a non-zero     bounded,
                                         length, the walk's sum of them never passes the  bmc to
-                                        request length, and ``last`` is set exactly when depth 24
-                                        the sum reaches it
+                                        request length, and ``last`` is set exactly when depth 31
+                                        the sum reaches it (the depth reaches a second
+                                        DATA element of one walk)
 ============== ======================== ================================================ ===================
 
 The FIFO model follows one entry, chosen freely by the ``watch`` input at its
@@ -312,14 +319,27 @@ The order and length jobs need the descriptors, so there the beat buffers' read
 data is rebuilt from a narrow copy of each entry kept in the wrapper
 (``SGL_MIRROR``), because the buffers' 8,192 bits made bmc too slow. The
 ``sgl_reach`` task of ``sgl.sby`` covers the elements, and is run by hand
-(``sby -f sgl.sby sgl_reach``). On the RTL with the registered decode pick
-(commit ``d428d45``) a slot is started again at step 7, the first NOT_PRESENT
-and ERROR elements appear at step 16, the first SEGMENT element at step 18, the
-first DATA element, which is also the walk's last, at step 23, and a second DATA
-element of one walk at step 29. Before that change these steps were 7, 15, 18,
-22 and 27. Note that sgl_order at its depth of 28 therefore no longer reaches a
-second DATA element of one walk, so the order of two DATA elements of a walk is
-not checked by bmc on this RTL.
+(``sby -f sgl.sby sgl_reach``, at depth 31). Changes of the walker's pipeline
+have moved the elements to later steps, so the cover is run again after such a
+change, and the bounded depths must stay past the steps it gives.
+
+================================ ================== =========== ===========
+Element first reached            before ``d428d45`` ``d428d45`` ``3c24cf9``
+================================ ================== =========== ===========
+slot started again               7                  7           7
+NOT_PRESENT and ERROR            15                 16          16
+SEGMENT                          18                 18          19
+first DATA, also the walk's last 22                 23          24
+second DATA of one walk          27                 29          30
+================================ ================== =========== ===========
+
+A bmc depth of N checks steps 0 to N - 1, so a step S needs a depth of at least
+S + 1. sgl_length at depth 31 reaches every row of the table. sgl_order at depth
+28 reaches the first DATA element and three steps after it, but not a second
+DATA element of one walk, so the list order of two DATA elements of a walk is
+not checked by bmc. At depth 31, which would reach it, sgl_order took 564 s of
+its 900 s limit with three jobs on the shared machine, which is too slow for
+``make formal``.
 
 ``vgd_rcv`` registers its reset once more at its boundary, so the recovery wrapper
 resets its model from that register (``u_rcv.unit_rst_n``) rather than from
@@ -336,7 +356,7 @@ that, so resets at any time are covered.
 ============== ==================================================================
 Wrapper        Assumption on the inputs
 ============== ==================================================================
-fifo, arbiter  none
+fifo, arbiter  none (the arbiter wrapper also serves the pick jobs)
 epoch          a release never exceeds the accesses outstanding in its epoch, and
                no more than 2\ :sup:`COUNT_W` - 1 accesses are outstanding in an
                epoch
@@ -390,6 +410,10 @@ check compares the whole beat, data included, but no check here compares beat
 data with the data of its fill.
 
 The arbiter bound counts grants, not cycles, because ``advance`` is an input.
+The walker's pick is proven with the arbiter's wrapper and properties
+(``SGL_PICK`` set), at the walker's 32 slots. Its grants are not compared with
+those of ``vgd_rr_arbiter`` here, and ``make formal-sim`` runs the arbiter
+wrapper with the library arbiter only.
 The four-cycle bound of rob_progress needs no assumption on ``beat_ready``,
 because it counts only cycles in which no beat is offered.
 
@@ -528,6 +552,10 @@ and applied only to copies of the RTL. Each must make its property fail.
                                              out
 23 sgl_length     ``vgd_sgl_decode.sv``      a DATA or BUCKET element keeps the descriptor's
                                              length where it reaches the request length
+24 pick_grant     ``vgd_sgl_pick.sv``        the search for the first request above the last
+                                             grant skips a bit, so two requests are granted
+25 pick_wait      ``vgd_sgl_pick.sv``        the last grant stays first in the next turn, so
+                                             its requester is granted again
 == ============== ========================== ==================================================
 
 Results
@@ -603,6 +631,42 @@ in that testbench), ``make formal-sim`` (200,000 cycles, seed 1) on ``5b8c003``
 gave ``22 passed, 0 failed``, with 12,532 walks started on slots used before,
 1,606 DATA elements after an earlier DATA element of the same walk and 1,718
 last elements.
+
+The walker's scan then registered its length compare a stage earlier (commit
+``b212305``), its window compares were built as prefix trees (commit
+``ea7d7cf``) and its four picks were given ``vgd_sgl_pick`` (commit
+``3c24cf9``). On that RTL test bug 23 passed bmc at depth 24, because the first
+DATA element had moved to step 24 (see the cover table above). sgl_length and
+the test-bug copies of ``sgl.sby`` were then given depth 31, and the pick jobs
+were added. On commit ``065cf84``, whose RTL is that of ``3c24cf9``, a copy of
+``dv/formal/run.sh`` that lists only the walker's jobs and the pick jobs was run
+with ``JOBS=2``, beside the test-bug run below, and gave ``5 passed, 0 failed``
+in 146 s:
+
+============== ============================ ===== ========== =======
+Property       Engine                       Depth Assertions Seconds
+============== ============================ ===== ========== =======
+sgl_ownership  ``smtbmc`` with yices        1     133        4
+sgl_order      ``abc bmc3``, bounded        28    9          117
+sgl_length     ``smtbmc`` with bitwuzla,    31    3          141
+               bounded
+pick_grant     ``abc pdr``                  none  5          1
+pick_wait      ``abc pdr``                  none  32         28
+============== ============================ ===== ========== =======
+
+Test bugs 22 to 25 were run alone on the same commit (``--mutants`` with a copy
+of the table that lists only them) and gave ``4 passed, 0 failed`` in 193 s.
+Bugs 22 and 23 ended with a counterexample of bmc, at the check that a free
+slot has no read out (step 13) and at the length sum (step 24). Bugs 24 and 25
+ended with a counterexample of pdr, at the one-hot check of the grant (step 1)
+and at the wait bound (step 56).
+
+``dv/formal/run.sh`` was then run in full on ``065cf84`` with ``JOBS=3`` on the
+shared machine and gave ``24 passed, 0 failed`` in 4 min 9 s of wall time and
+683 s of user CPU time. The longest proofs were sgl_length (162 s), sgl_order
+(159 s) and stage_free (95 s), and pick_wait took 37 s. The 19 proofs other
+than the walker's and the pick's ran with the engines and assertion counts of
+the CI run below, except count_fence, which has 20 assertions.
 
 ``make formal`` passed all 19 proofs in the CI run of commit ``8000bb8``
 (``19 passed, 0 failed``), whose RTL is that of release 1.0 (commit
