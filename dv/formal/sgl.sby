@@ -9,7 +9,7 @@ timeout 900
 ownership: mode prove
 ownership: depth 1
 order: mode bmc
-order: depth 28
+order: depth 29
 length: mode bmc
 length: depth 31
 reach: mode cover
