@@ -181,7 +181,7 @@ sgl_ownership  ``vgd_sgl``, package     a slot shown free (``slot_free``) has no
                                         ``drive_full`` is set exactly at that count
 sgl_order      ``vgd_sgl``, as above    one element per take, in the next cycle and for  bounded,
                                         its slot; no element and no ``elem_ready``       bmc to
-                                        after a walk's ERROR or last element; DATA       depth 28
+                                        after a walk's ERROR or last element; DATA       depth 29
                                         elements come from the current walk in list
                                         order, and a SEGMENT element lies after every
                                         DATA and SEGMENT element presented before it
@@ -335,11 +335,12 @@ second DATA of one walk          27                 29          30
 
 A bmc depth of N checks steps 0 to N - 1, so a step S needs a depth of at least
 S + 1. sgl_length at depth 31 reaches every row of the table. sgl_order at depth
-28 reaches the first DATA element and three steps after it, but not a second
+29 reaches the first DATA element and four steps after it, but not a second
 DATA element of one walk, so the list order of two DATA elements of a walk is
 not checked by bmc. At depth 31, which would reach it, sgl_order took 564 s of
 its 900 s limit with three jobs on the shared machine, which is too slow for
-``make formal``.
+``make formal``. Beside one other job, depth 29 took 234 s and depth 30 took
+391 s.
 
 ``vgd_rcv`` registers its reset once more at its boundary, so the recovery wrapper
 resets its model from that register (``u_rcv.unit_rst_n``) rather than from
@@ -638,33 +639,35 @@ The walker's scan then registered its length compare a stage earlier (commit
 ``3c24cf9``). On that RTL test bug 23 passed bmc at depth 24, because the first
 DATA element had moved to step 24 (see the cover table above). sgl_length and
 the test-bug copies of ``sgl.sby`` were then given depth 31, and the pick jobs
-were added. On commit ``065cf84``, whose RTL is that of ``3c24cf9``, a copy of
-``dv/formal/run.sh`` that lists only the walker's jobs and the pick jobs was run
-with ``JOBS=2``, beside the test-bug run below, and gave ``5 passed, 0 failed``
-in 146 s:
+were added, and sgl_order was given depth 29. On commit ``0a53e8f``, whose RTL
+is that of ``3c24cf9``, a copy of ``dv/formal/run.sh`` that lists only the
+walker's jobs and the pick jobs was run with ``JOBS=2`` and gave ``5 passed, 0
+failed`` in 284 s:
 
 ============== ============================ ===== ========== =======
 Property       Engine                       Depth Assertions Seconds
 ============== ============================ ===== ========== =======
-sgl_ownership  ``smtbmc`` with yices        1     133        4
-sgl_order      ``abc bmc3``, bounded        28    9          117
-sgl_length     ``smtbmc`` with bitwuzla,    31    3          141
+sgl_ownership  ``smtbmc`` with yices        1     133        5
+sgl_order      ``abc bmc3``, bounded        29    9          284
+sgl_length     ``smtbmc`` with bitwuzla,    31    3          182
                bounded
 pick_grant     ``abc pdr``                  none  5          1
-pick_wait      ``abc pdr``                  none  32         28
+pick_wait      ``abc pdr``                  none  32         33
 ============== ============================ ===== ========== =======
 
-Test bugs 22 to 25 were run alone on the same commit (``--mutants`` with a copy
-of the table that lists only them) and gave ``4 passed, 0 failed`` in 193 s.
+Test bugs 22 to 25 were run alone on commit ``065cf84`` (``--mutants`` with a
+copy of the table that lists only them), which differs from ``0a53e8f`` only in
+the depth of sgl_order, a depth that the test-bug copies replace. They gave ``4
+passed, 0 failed`` in 193 s.
 Bugs 22 and 23 ended with a counterexample of bmc, at the check that a free
 slot has no read out (step 13) and at the length sum (step 24). Bugs 24 and 25
 ended with a counterexample of pdr, at the one-hot check of the grant (step 1)
 and at the wait bound (step 56).
 
-``dv/formal/run.sh`` was then run in full on ``065cf84`` with ``JOBS=3`` on the
-shared machine and gave ``24 passed, 0 failed`` in 4 min 9 s of wall time and
-683 s of user CPU time. The longest proofs were sgl_length (162 s), sgl_order
-(159 s) and stage_free (95 s), and pick_wait took 37 s. The 19 proofs other
+``dv/formal/run.sh`` was then run in full on ``0a53e8f`` with ``JOBS=3`` on the
+shared machine and gave ``24 passed, 0 failed`` in 5 min 44 s of wall time and
+809 s of user CPU time. The longest proofs were sgl_order (252 s), sgl_length
+(173 s) and stage_free (103 s), and pick_wait took 27 s. The 19 proofs other
 than the walker's and the pick's ran with the engines and assertion counts of
 the CI run below, except count_fence, which has 20 assertions.
 
