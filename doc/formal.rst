@@ -638,8 +638,8 @@ The walker's scan then registered its length compare a stage earlier (commit
 ``ea7d7cf``) and its four picks were given ``vgd_sgl_pick`` (commit
 ``3c24cf9``). On that RTL test bug 23 passed bmc at depth 24, because the first
 DATA element had moved to step 24 (see the cover table above). sgl_length and
-the test-bug copies of ``sgl.sby`` were then given depth 31, and the pick jobs
-were added, and sgl_order was given depth 29. On commit ``0a53e8f``, whose RTL
+the test-bug copies of ``sgl.sby`` were then given depth 31 and sgl_order depth
+29, and the pick jobs were added. On commit ``0a53e8f``, whose RTL
 is that of ``3c24cf9``, a copy of ``dv/formal/run.sh`` that lists only the
 walker's jobs and the pick jobs was run with ``JOBS=2`` and gave ``5 passed, 0
 failed`` in 284 s:
