@@ -1460,6 +1460,8 @@ void test_epochs(Bench& b) {
   b.settle_releases();
   b.present_lookup(0, PASID_A, page, PAGE_4K);
   b.step();
+  expect(b, b.last_lookup_hit && !b.releases.empty(), "lookup to hold in epoch 0 not counted");
+  if (!b.error.empty()) return;
   Release held = b.releases.back();
   b.releases.pop_back();
   b.advance_random = true;
