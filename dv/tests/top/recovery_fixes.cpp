@@ -1,4 +1,5 @@
 #include <array>
+#include <limits>
 #include <map>
 #include <set>
 
@@ -500,7 +501,9 @@ VGD_TEST(containment_same_cycle_sweep) {
 // drive writes in one four-beat burst. The 31 before it name a tag with no
 // command and are stale in any case, and the second command's entry is the
 // last the bridge takes. The burst is sent at each cycle from 12 before
-// the containment to the containment itself. Each phase must count the entry
+// the containment to 4 after it, because the calibrated cycle is the address
+// cycle of the first read that shows the bit, and that read samples the bit
+// a few cycles later. Each phase must count the entry
 // as the completion or as stale, or refuse the whole burst, and none may count
 // a duplicate. The outside models have no random timing, and a calibration
 // phase gives the containment cycle.
@@ -519,8 +522,10 @@ VGD_TEST(stale_cqe_after_containment) {
     uint32_t duplicate = 0;
     uint32_t events = 0;
   };
-  // the burst goes lead cycles before the calibrated containment, or never for
-  // lead < 0. With hold set its W beats wait until that many cycles after it.
+  // the burst goes lead cycles before the calibrated containment (after it for
+  // a negative lead), or never for kNoBurst. With hold set its W beats wait until
+  // that many cycles after it.
+  constexpr int64_t kNoBurst = std::numeric_limits<int64_t>::min();
   WHold& w_hold = env.own<WHold>(env.link());
   auto phase = [&](int64_t lead, uint64_t containment, const std::string& name, int64_t hold = -1) {
     Result result;
@@ -554,8 +559,9 @@ VGD_TEST(stale_cqe_after_containment) {
     const Outcomes::Attempt& attempt = b.outcomes.request(late).commands[0][0];
     const uint16_t cid = static_cast<uint16_t>(attempt.generation * kNumTags + attempt.tag);
 
-    if (lead >= 0) {
-      env.run_until([&] { return env.cycle() - start + lead >= containment; }, 4 * kDriveTimeout,
+    if (lead != kNoBurst) {
+      env.run_until([&] { return static_cast<int64_t>(env.cycle() - start) + lead >= static_cast<int64_t>(containment); },
+                    4 * kDriveTimeout,
                     name + "the cycle to send the entries");
       std::vector<uint8_t> entries;
       Cqe last;
@@ -588,7 +594,7 @@ VGD_TEST(stale_cqe_after_containment) {
       if (env.cycle() - start > 4 * kDriveTimeout + 10'000) env.fail(name + "drive 4 never contained");
     result.contained = env.lite().address_cycle - start;
     env.check(value == 1u << kDrive, name + "CONTAINED reads " + std::to_string(value));
-    if (lead >= 0) env.run_until([&] { return result.resp != 0xff; }, 5'000, name + "the entries to be answered");
+    if (lead != kNoBurst) env.run_until([&] { return result.resp != 0xff; }, 5'000, name + "the entries to be answered");
     env.step(500);
     result.stale = env.reg_read(kRegStaleCount);
     result.duplicate = env.reg_read(kRegDupCount);
@@ -603,12 +609,14 @@ VGD_TEST(stale_cqe_after_containment) {
     return result;
   };
 
-  const Result calibration = phase(-1, 0, "calibration: ");
+  const Result calibration = phase(kNoBurst, 0, "calibration: ");
   unsigned refused = 0;
   unsigned before = 0;
   unsigned stale = 0;
-  for (int64_t lead = 12; lead >= 0; --lead) {
-    const std::string name = "entries sent " + std::to_string(lead) + " cycles before the containment: ";
+  for (int64_t lead = 12; lead >= -4; --lead) {
+    const std::string name = lead >= 0
+                                 ? "entries sent " + std::to_string(lead) + " cycles before the containment: "
+                                 : "entries sent " + std::to_string(-lead) + " cycles after the containment: ";
     const Result r = phase(lead, calibration.contained, name);
     // the read that first shows the bit depends on where the polling loop starts
     env.check(r.contained + 4 >= calibration.contained && r.contained <= calibration.contained + 4,
