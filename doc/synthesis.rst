@@ -168,8 +168,35 @@ missed with -142 ps, from the remaining length of the walker's second beat scan
 and has the ATC's staged miss at -38 ps. ``make synth-rw`` missed with -22 ps,
 from the ATC lookup's set register (``u_atc.u_lookup.b_set``) into the epoch
 read counts, 47 cells, and has the walker at +114 ps. The same paths met in the
-unit layouts of section Layout. Neither miss was worked on, and the flop tables
-were not made again.
+unit layouts of section Layout. The flop tables were not made again.
+
+The present RTL repairs both misses and the thin ATC paths (section Layout,
+Port budgets, lists the changes). The flattened builds were synthesized only on
+the commits of the separate repairs, each of which holds one or two of them,
+and not on the present RTL:
+
+========  ========== ============ ==============================================================
+Commit    Holds      Target       Worst path (static timing report)
+========  ========== ============ ==============================================================
+3c24cf9   walker     synth-ro     +119 ps, ``u_rcv.now[1]`` into ``u_rcv.now[32]``, 24 cells;
+                                  walker +317 ps (``u_sgl.read_va`` increment, 55 cells)
+3c24cf9   walker     synth-rw     +5 ps, ``u_ats.u_prq.state`` into itself, 53 cells; walker
+                                  +336 ps
+cb1971a   ATC        synth-rw     +101 ps, ``u_inb.u_decode.u_decided.read_ptr`` into
+                                  ``u_inb.u_write.cqe_pick``, 42 cells; ATC +264 ps
+cb1971a   ATC        synth-ro     -4 ps, ``u_inb.u_stage.landing`` into the staging ready
+                                  storage, 36 cells; ATC +381 ps; the walker, not yet
+                                  repaired there, +114 ps
+4a9a3eb   SQ room    synth-ro     -124 ps in the walker, not yet repaired there
+4a9a3eb   SQ room    synth-rw     +39 ps in the walker; ``vgd_sub`` +528 ps and +613 ps
+========  ========== ============ ==============================================================
+
+The inbound router's tree compares and R slice (cab731d) were synthesized only
+inside its unit layouts. Its worst paths in the runs above (-4 ps and
++101 ps) lie in the inbound router, and the ATS engine's page-request state has
++5 ps in one run, so the present RTL is not known to meet the clock in
+flattened synthesis. ``make synth``, the flop tables and the gate-level checks
+were not run on it.
 
 Other units have little margin in this run. The ATC has +4 ps in the read-only
 build (``u_atc.u_lookup.b_op`` into the enable of a lookup memory, 42 cells) and
@@ -875,10 +902,13 @@ Every unit of both builds was laid out against the port budgets of commit
 ATC and the inbound router, 2 for the others), up to four at a time on a machine
 shared with other work, checked by ``make pnr-equivalence-unit``
 (``EQ_BUDGET_S=1200``) under the strict rule, and reported by ``pnr/report.py``.
-The RTL is that of commit bbd3677, and each unit ran with the hold margin that
-``pnr/config.mk`` gives it on commit 3d547aa, except the read-write
-``vgd_inb``, which ran without its 20 ps. Slacks are in picoseconds with
-extracted parasitics, and layout minutes leave out synthesis.
+The RTL of 16 of the layouts is that of commit bbd3677, which the present RTL
+keeps for those units. The walker (commit 3c24cf9), the ATC (cb1971a), the
+inbound router (cab731d) and the submission engine (4a9a3eb) were laid out
+again on the commits that repair their timing, whose unit RTL is the present
+one. Each unit ran with the hold margin that ``pnr/config.mk`` gives it. Slacks
+are in picoseconds with extracted parasitics, and layout minutes leave out
+synthesis.
 
 ======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
 Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence    Layout min
@@ -886,16 +916,16 @@ Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hol
 vgd_ro  vgd_pwr       1,264    154      0       24        26       75        4        0         0    equal (1 s)    0.8
 vgd_ro  vgd_up_port   27,321   2,928    0       121       26       210       4        0         0    equal (3 s)    1.2
 vgd_ro  vgd_mem_port  27,199   2,867    0       14        29       67        4        0         0    equal (6 s)    1.8
-vgd_ro  vgd_sub       49,222   28,441   88      -9        51       127       -2       0         0    equal (10 s)   4.0
+vgd_ro  vgd_sub       51,121   28,596   88      81        33       222       15       0         0    equal (19 s)   4.7
 vgd_ro  vgd_split     83,038   46,102   136     124       31       293       7        0         0    equal (41 s)   4.5
-vgd_ro  vgd_sgl       100,149  20,553   32      79        16       735       4        0         0    equal (50 s)   6.9
+vgd_ro  vgd_sgl       100,941  20,639   32      501       29       808       6        0         0    equal (39 s)   3.5
 vgd_ro  vgd_rcv       51,920   10,768   16      41        33       190       9        0         0    equal (50 s)   1.8
 vgd_ro  vgd_ring      72,757   14,227   24      284       35       743       7        0         0    equal (101 s)  4.0
 vgd_ro  vgd_ats       55,748   7,645    0       40        43       96        10       0         0    equal (18 s)   2.0
 vgd_ro  vgd_regs      105,041  12,296   0       460       68       865       22       0         0    equal (48 s)   5.3
 vgd_ro  vgd_cpl       101,619  32,746   74      281       39       750       9        0         0    equal (40 s)   3.2
-vgd_ro  vgd_atc       269,652  51,393   34      4         34       51        9        0         0    equal (340 s)  11.1
-vgd_ro  vgd_inb       310,197  109,158  82      -228      19       61        8        0         0    equal (137 s)  9.0
+vgd_ro  vgd_atc       265,644  51,385   34      115       31       310       11       0         0    equal (179 s)  16.5
+vgd_ro  vgd_inb       306,075  109,898  82      105       15       288       7        0         0    equal (133 s)  12.9
 vgd_rw  vgd_pwr       1,369    167      0       23        26       74        4        0         0    equal (1 s)    0.8
 vgd_rw  vgd_up_port   26,548   2,895    0       73        22       165       2        0         0    equal (4 s)    1.1
 vgd_rw  vgd_mem_port  27,177   2,938    0       14        31       65        5        0         0    equal (3 s)    1.3
@@ -903,33 +933,63 @@ vgd_rw  vgd_wrp       80,654   22,945   48      38        30       411       9  
 vgd_rw  vgd_split     79,411   45,878   136     162       35       311       21       0         0    equal (14 s)   2.6
 vgd_rw  vgd_ring      71,927   14,190   24      275       41       709       12       0         0    equal (84 s)   4.4
 vgd_rw  vgd_regs      104,987  12,328   0       501       75       872       20       0         0    equal (58 s)   5.0
-vgd_rw  vgd_atc       401,296  68,602   34      -4        25       47        3        0         0    equal (264 s)  20.4
-vgd_rw  vgd_inb       314,673  111,039  82      -214      28       -57       6        0         0    equal (200 s)  12.0
+vgd_rw  vgd_atc       398,831  68,731   34      23        37       255       6        0         0    equal (127 s)  13.3
+vgd_rw  vgd_inb       329,663  112,139  82      -67       20       11        6        0         0    equal (148 s)  12.6
 ======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
 
-18 of the 22 layouts met, and every routed netlist was proved equal to its RTL
-whatever the RTL's unknown values hold. Four missed:
+21 of the 22 layouts met, and every routed netlist was proved equal to its RTL
+whatever the RTL's unknown values hold. The read-write ``vgd_inb`` missed by
+-67 ps at WC on the output ``read_mark_ready``, which follows the input
+``abort_mark_valid`` through one gate within the cycle. The two boundaries
+leave the path 212 ps, of which about 47 ps go to the reference clock arriving
+later at launch than at capture, and the hold repair at BC lengthened it. A run
+of the previous commit (ff8a4b7) gave -21 ps setup and -4 ps hold on the same
+path. A change that holds a read mark meeting an abort in a register for a
+cycle, so that the ready comes from flops, met in a trial layout (93 ps setup
+at WC, 7 ps hold at BC), but it changes when a mark is taken, which the unit
+testbench and checker fix, and it is not in the RTL.
 
-* ``vgd_inb``, both builds. Paths from the inputs ``utlb_fill``,
-  ``cfg_hbm_base`` and ``cfg_hbm_limit`` into ``u_stage.fill_route`` take 1,450
-  to 1,560 ps and miss by up to -228 ps read-only and -178 ps read-write. These
-  ports have no through path, so they keep the default boundary of 1,530 ps,
-  and the budget script never gives a long path from an input to a register
-  more room. They need a boundary of about 1,300 ps. In the read-write build
-  the paths through the unit to the block's read data also miss
-  (``wrp_rdata_data`` to ``s_axi_rdata`` -214 ps at WC and -57 ps at BC, 281 ps
-  after routing against 32 ps in synthesis, and ``aperture_rdata_data`` to
-  ``s_axi_rdata`` -174 ps).
-* ``vgd_atc``, read-write, -4 ps at WC from ``flush`` to ``inv_work_ready``, a
-  75 ps path through the unit. The two boundaries leave it 212 ps, and the
-  reference clock arrives 31 ps later at launch than at capture, which no term
-  of the budget covers. The same path has 4 ps in the read-only build. A
-  second run of both ATC layouts at 35% utilization gave -58 ps read-write.
-* ``vgd_sub``, read-only, on the output ``sq_reserve_ready``, which follows
-  ``sq_reserve_data`` within the cycle. The hold repair for BC lengthens the
-  path beyond its setup budget at WC: with hold margins of 20, 30 and 40 ps it
-  gave -14 ps hold at BC with 8 ps setup, -2 ps hold with -9 ps setup, and 4 ps
-  hold with -30 ps setup. The table gives the 30 ps run.
+The repairs of the four units that were laid out again:
+
+* ``vgd_inb``. The HBM window compares of the decode and the staged fill
+  (``u_stage.fill_route``) are built as trees of bit pairs instead of carry
+  chains, which took about 1,500 ps after routing. The R channel leaves the
+  unit from a register slice, so every R beat reaches ``s_axi`` one cycle later
+  and the through paths from the aperture and the write path to ``s_axi_rdata``
+  are gone. The slice takes a beat in every cycle, and the read limit counts a
+  read whose last beat waits in it.
+* ``vgd_atc``. The epoch read counts are registered ahead of their adder, the
+  miss table picks its merging and free entries as one-hot vectors and writes a
+  free entry's contents on every staged allocation, the fill hold and the
+  reservation come from flops decoded a cycle early, and ``inv_work_ready`` no
+  longer depends on ``flush`` within the cycle. A flush that meets invalidation
+  work waits until the lookup is free of it.
+* ``vgd_sgl``. The beat scan reads the slot's length two stages before its
+  result and registers the compare, the window compares are prefix trees, and
+  the four slot picks use ``vgd_sgl_pick``, a round robin built from prefix ORs.
+* ``vgd_sub``. The room of each SQ is kept in a flop set from the next held
+  count, so ``sq_reserve_ready`` only selects it by the drive field.
+
+The layouts of these units before the repairs, on bbd3677:
+
+======  ============  ========  ========  ========  ========
+Build   Unit          Setup WC  Hold WC   Setup BC  Hold BC
+======  ============  ========  ========  ========  ========
+vgd_ro  vgd_sub       -9        51        127       -2
+vgd_ro  vgd_sgl       79        16        735       4
+vgd_ro  vgd_atc       4         34        51        9
+vgd_ro  vgd_inb       -228      19        61        8
+vgd_rw  vgd_atc       -4        25        47        3
+vgd_rw  vgd_inb       -214      28        -57       6
+======  ============  ========  ========  ========  ========
+
+In the read-write ``vgd_atc`` the worst setup path is now the same-cycle
+micro-TLB lookup of the write path (``read_xlate_lookup`` to
+``read_xlate_lookup_ppn``), and in the read-only one that of the inbound
+router (``utlb_lookup`` to ``utlb_lookup_ppn``). The through paths of the
+repaired units are shorter than those from which the budgets were derived
+(``sq_reserve_data`` to ``sq_reserve_ready`` is 216 ps in the unit's
+synthesis, against 497 ps), and the budgets were not derived again.
 
 The earlier tries, each against the budgets of its commit:
 
