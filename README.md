@@ -163,9 +163,9 @@ d39aad5) as the record.
 | invalidation latency | 1,000 cycles plus the drain of writes accepted under the old translation | every invalidation of every test within the bound; worst 568 cycles beyond the drain (inv_reset_outstanding); worst 768 cycles in all with 32 outstanding (inv_32_in_flight) | `make test` |
 | idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 3372a3c with the flop tables of `make synth` of d327380: read-only 99.9% (178,068 of 178,265 bits), read-write 99.9% (208,775 of 208,989), the walker's gate closed in both | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
-| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of 5089167 (the present RTL): read-only missed, -142 ps in the walker's beat scan (`make synth-ro`); read-write missed, -22 ps in the ATC's epoch counts (`make synth-rw`); RTL of 3da66f0: +16 ps and +49 ps; release RTL: +141 ps and +112 ps | `make synth` |
-| unit layouts of both builds at WC and BC, against port budgets that add up between units | every net routed, no router DRC violation, no negative setup or hold slack | RTL of bbd3677 (the present RTL), budgets of 421ec69: 18 of 22 met, every net routed and no DRC violation in all 22; missed: `vgd_inb` -228 ps (read-only) and -214 ps (read-write) setup at WC, -57 ps setup at BC (read-write), `vgd_atc` read-write -4 ps setup at WC, `vgd_sub` -9 ps setup at WC and -2 ps hold at BC (Known issues); release RTL under the earlier constraints: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
-| routed unit netlists against their RTL | every unit equal | RTL of bbd3677: 22 of 22 routed units equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
+| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | not run on the present RTL; commits of the separate timing repairs: walker repaired (3c24cf9) +119 ps read-only and +5 ps read-write, ATC repaired (cb1971a) -4 ps read-only in the inbound router and +101 ps read-write (Synthesis, Results); RTL of 5089167: -142 ps and -22 ps; release RTL: +141 ps and +112 ps | `make synth-ro`, `make synth-rw` |
+| unit layouts of both builds at WC and BC, against port budgets that add up between units | every net routed, no router DRC violation, no negative setup or hold slack | present unit RTL (bbd3677, and 3c24cf9, cb1971a, cab731d and 4a9a3eb for the four repaired units), budgets of 421ec69: 21 of 22 met, every net routed and no DRC violation in all 22; missed: read-write `vgd_inb` -67 ps setup at WC (Known issues); release RTL under the earlier constraints: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
+| routed unit netlists against their RTL | every unit equal | the same 22 layouts: 22 of 22 routed units equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
 | synthesized read-only netlist | one top-level test passes | netlist of 5089167: `example_descriptor` seed 1 passed, 6,424 cycles, 394,711 checks | `make gate-sim` |
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | netlist of 5089167: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
 | synthesized read-write netlist | one top-level test passes | netlist of 5089167: `write_example` seed 501 (a WRITE descriptor) passed, 8,788 cycles, 538 checks | `make gate-sim GATE_BUILD=rw` |
@@ -174,12 +174,13 @@ d39aad5) as the record.
 | formal proofs | every property | 22 of 22 passed: 20 proofs (the walker's slot ownership among them) and the walker's element order and length sums bounded, bmc to depth 28 and 24 | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 61 rows: 58 killed, 2 proved equivalent (m53, m62), 1 waived (m37); m45 left the table when its line left the write path's route stage | `make mutants` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
-| soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed; `atc_split_sweep_random` and ten tests of split pages, record pages and the containment release on 3d547aa, seeds 4100 to 4104 only: 85 runs, none failed (50 seeds not run) | `make soak` (`SOAK_LIST` naming the tests run) |
+| soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed; `atc_split_sweep_random` and fifteen tests of split pages, record pages and the containment release on 8935530 (RTL of 3d547aa), seeds 5000 to 5049: 1,350 runs, none failed | `make soak` (`SOAK_LIST` naming the tests run) |
 | CI, wall clock | 30 minutes on eight cores, under 120 on two | 20.4 minutes on eight cores shared with two unit layouts and a soak (`make test` 562 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
 
-The flattened synthesis and the gate-level checks ran on 5089167, whose RTL
-is the present one, and the unit layouts on bbd3677 with the same RTL and the
-port budgets of 421ec69 (Synthesis, section Layout). The release soak ran on
+The gate-level checks ran on 5089167, whose RTL is earlier than the present
+one, and were not run again. The flattened synthesis ran on the commits of the
+separate timing repairs only, and the unit layouts on commits whose unit RTL is
+the present one, with the port budgets of 421ec69 (Synthesis, section Layout). The release soak ran on
 the release 1.0 RTL (d39aad5 and cb03746), the protocol models on 8ce0f28, and
 the soak of `sgl_random` on d25532c, and none of them was run again on the
 present RTL. The throughput figures come from a 30,000-cycle window with 100 µs
@@ -211,23 +212,16 @@ failure in the test lists is `power_wake_translation`.
 
 Timing and layout:
 
-- Four unit layouts miss against the port budgets (Synthesis, section Layout).
-  `vgd_inb` misses setup at WC by -228 ps (read-only) and -214 ps
-  (read-write), and at BC by -57 ps (read-write). Its paths from `utlb_fill`,
-  `cfg_hbm_base` and `cfg_hbm_limit` into the staged fill route take 1,450 to
-  1,560 ps against the 1,530 ps default boundary, because the budget script
-  gives more room only to paths through a unit, and in the read-write build
-  the paths through it to `s_axi_rdata` grow from 32 ps in synthesis to 281 ps
-  after routing. The read-write `vgd_atc` misses by -4 ps at WC on a 75 ps path
-  from `flush` to `inv_work_ready`, whose reference clock arrives 31 ps later at
-  launch than at capture, and a second run at 35% utilization gave -58 ps. `vgd_sub` misses by -9 ps setup at WC and -2 ps hold
-  at BC on `sq_reserve_ready`, which follows `sq_reserve_data` within the cycle.
-  Its hold repair trades one against the other: hold margins of 20, 30 and
-  40 ps gave 8 ps setup and -14 ps hold, -9 ps and -2 ps, and -30 ps and 4 ps.
-  No run
-  changed the budgets of those ports, because every neighbour on them would
-  have to be laid out again. The read-write `vgd_inb` ran without the 20 ps
-  hold margin that the layout configuration now gives it.
+- The read-write `vgd_inb` layout misses setup at WC by -67 ps on the output
+  `read_mark_ready`, which follows `abort_mark_valid` through one gate within
+  the cycle. Its budget leaves 212 ps, less the 47 ps by which the reference
+  clock arrives later at launch than at capture, and the hold repair at BC
+  lengthened the path. A change that registers a read mark meeting an abort
+  met in a trial layout but changes when a mark is taken, and is not in the
+  RTL (Synthesis, section Layout). The read-only `vgd_inb` and the other 20
+  layouts met.
+- The inbound router's R channel leaves from a register slice, so every R beat
+  on `s_axi` comes one cycle later than in release 1.0.
 - The port budgets are derived from each unit's synthesized through paths, and
   deriving them again under the budgets themselves moved 99 of 265 boundaries,
   by up to 349 ps, so they are not a fixed point of `make pnr-port-budgets`.
@@ -237,15 +231,12 @@ Timing and layout:
   to take at most 50 ps, which no run has measured. Hold at the block's inputs
   and the paths from `vgd_pwr` to the top's clock gates are checked by no
   layout (Synthesis, section Port constraints).
-- Both builds miss the 3,000 ps clock in flat synthesis of the RTL of
-  5089167: -142 ps read-only (`make synth-ro`), from the walker's second beat
-  scan into a slot's read state, 60 cells, and -22 ps read-write
-  (`make synth-rw`), from the ATC lookup's set register into the epoch read
-  counts. The walker's unit layout meets, and the ATC's misses on another
-  path (above). The same RTL without the record
-  page requests, the containment release and the ATC fill hold (3da66f0) met
-  at +16 ps and +49 ps, and the flop tables and `make synth-units` were not
-  run on either.
+- The present RTL was not synthesized flattened, and the flop tables, `make
+  synth-units` and the gate-level checks were not run on it. Of the runs on the
+  commits of the separate repairs, the one with the ATC's repair but not the
+  inbound router's missed by -4 ps read-only in the inbound router's staging,
+  and the one with the walker's repair has +5 ps read-write in the ATS engine's
+  page-request state (Synthesis, Results).
 - Synthesis figures move by up to about 300 ps between runs of unchanged RTL,
   so a path with little slack can miss in another run.
 - Hold at BC has 2 ps of margin on the read-write `vgd_up_port` and 3 to 4 ps
@@ -262,7 +253,7 @@ Timing and layout:
   range.
 - The equivalence check of every routed unit is strict: the netlist must agree
   with the RTL whatever its unknown values hold (Synthesis, section Checks).
-  All 22 routed units of bbd3677 passed it.
+  All 22 routed units of the present layouts passed it.
 - Unit layout times `rst_n` from the clock tree on like a data input, because
   the constraints keep a false path from it for every stage before placement.
 - The unrouted-net count of the layout checks counts nets without wires, so an
