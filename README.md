@@ -144,10 +144,13 @@ insertion delay (Synthesis, section Layout).
 ## Measured results
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
-`.ci/run` come from the CI run of commit 3d547aa, whose RTL is the present
-one, on a clean clone with an empty home folder, on eight CPUs that two unit
-layouts and a soak also used. Later commits change documents and the soak
-list only. Figures of other targets name the commit they were measured on.
+`.ci/run` come from the CI run of commit 39b488c, whose RTL and tests are the
+present ones, on a clean clone with an empty home folder, on eight CPUs
+(`make test` 971 passed, 0 failed, `power_wake_translation` a listed known
+failure; coverage line 99.8% (1,210 of 1,212) and branch 99.7% (1,799 of
+1,804); `make formal` 24 of 24; `make mutants` 61 rows passed; 21 minutes).
+Later commits change documents only. Rows below that give other CI figures
+come from the run of 3d547aa. Figures of other targets name the commit they were measured on.
 Where a figure was not measured again on the present RTL, the row gives an
 earlier figure and its commit, or the release 1.0 figure (RTL of commit
 d39aad5) as the record.
