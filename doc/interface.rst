@@ -443,12 +443,19 @@ clears and done is set. Only one mailbox command per drive is in flight.
 
 Mailbox entries and the bridge's own Aborts (see `Timeouts and Abort`_) share
 one path into the admin SQs of all drives, and an entry for one drive never
-waits for another drive. An entry whose drive is disabled when it reaches the
-admin SQ is discarded, a SUBMIT to a disabled drive included. Disabling a drive
-ends its mailbox command, whether it is still on its way or already in the admin
-SQ. In both cases busy clears and done stays clear.
-A drive's queues start empty when it is enabled again, so no completion can
-come for that command.
+waits for another drive. An entry whose drive is disabled or contained when it
+reaches the admin SQ is discarded, a SUBMIT to such a drive included. Disabling
+a drive ends its mailbox command, whether it is still on its way or already in
+the admin SQ, and so does the drive's containment, because a contained drive's
+accesses are refused. In every case busy clears and done stays clear within
+two cycles of the SUBMIT, the write of CTRL[0] or the rise of CONTAINED[d],
+whichever is last. A drive's queues start empty when it is enabled again, so no
+completion can come for that command.
+
+A contained drive is not reachable until CONTAINED[d] clears, even when it has
+been enabled again (see `Containment`_). A SUBMIT to it in that time ends as
+above and sends nothing to the drive, so the driver waits for the bit to clear
+before it submits the drive's first admin command.
 
 Descriptor and completion record
 --------------------------------
@@ -1046,10 +1053,11 @@ block. The contained bit clears within 1,100 cycles once that enable is low and
 every command of the drive has ended. Setting the enable again before the bit
 clears does not stop the release. The bit still clears within that bound, and
 until it does the drive's new descriptors complete with DRIVE_CONTAINED and its
-accesses are refused. No Abort is sent to a contained drive, and its commands
-are not timed. Setting the drive's enable again starts its queues
-empty. A mailbox command outstanding to the drive ends when
-the drive is disabled (see `Admin mailbox`_).
+accesses are refused. No Abort and no mailbox entry is sent to a contained
+drive, and its commands are not timed. Setting the drive's enable again starts
+its queues empty. A mailbox command outstanding to the drive ends when the
+drive is contained, and a SUBMIT ends at once until the bit clears (see
+`Admin mailbox`_).
 
 A completion entry for a command that containment has ended cannot reach the
 bridge. From the cycle CONTAINED[d] reads one the drive's accesses are refused,

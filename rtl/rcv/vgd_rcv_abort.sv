@@ -299,8 +299,9 @@ module vgd_rcv_abort
       .count(out_count)
   );
 
-  // the submission engine never takes an entry of a disabled drive, so such an entry is dropped here
-  assign out_drop = out_valid && !cfg.drive_enable[out_head.drive];
+  // the submission engine never takes an entry of a disabled drive, and a contained drive stays
+  // unreachable after it is enabled again until its release ends, so both entries are dropped here
+  assign out_drop = out_valid && (!cfg.drive_enable[out_head.drive] || contained[out_head.drive]);
   assign admin_sqe.valid = out_valid && !out_drop;
   assign admin_sqe.data = out_head;
 

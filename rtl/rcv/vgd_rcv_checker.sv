@@ -56,19 +56,21 @@ module vgd_rcv_checker
   a_abort_cqe_ready :
   assert property (@(posedge clk) reset_seen && !in_reset |-> abort_cqe_ready);
 
-  // outputs hold until taken; an admin entry is withdrawn only when its drive is disabled
+  // outputs hold until taken; an admin entry is withdrawn only when its drive is disabled or contained
   logic [DRIVE_W-1:0] offered_drive;
 
   always_ff @(posedge clk) offered_drive <= admin_sqe_data.drive;
 
   a_admin_sqe_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    admin_sqe_valid && !admin_sqe_ready |=> !drive_enable[offered_drive] || (admin_sqe_valid && $stable(
+    admin_sqe_valid && !admin_sqe_ready |=> !drive_enable[offered_drive] || contained[offered_drive] ||
+      (admin_sqe_valid && $stable(
       admin_sqe_data
   )));
 
   a_admin_sqe_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) admin_sqe_valid |-> drive_enable[admin_sqe_data.drive]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) admin_sqe_valid |->
+    drive_enable[admin_sqe_data.drive] && !contained[admin_sqe_data.drive]);
 
   a_recovery_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -431,9 +431,10 @@ module vgd_regs
   logic [31:0] mailbox_read_cqe;
   logic [1:0] mailbox_read_status;
 
-  // a mailbox command ends when its drive is disabled, because the drive's queues restart empty
+  // a mailbox command ends when its drive is disabled, because the drive's queues restart empty, and
+  // while it is contained, because every access of the drive is refused until its release ends
   always_comb begin
-    for (int d = 0; d < NUM_DRIVES; d++) mailbox_abandon[d] = !drive_enable[d];
+    for (int d = 0; d < NUM_DRIVES; d++) mailbox_abandon[d] = !drive_enable[d] || contain.contained[d];
   end
 
   vgd_regs_mailbox u_mailbox (

@@ -33,6 +33,7 @@ bind vgd_regs vgd_regs_checker u_checker (
       drive_enable[1],
       drive_enable[0]
     }),
+    .contained(contain.contained),
     .mailbox_busy(mailbox_busy),
     .mailbox_submit(u_mailbox.submit),
     .mailbox_drive(u_mailbox.write_drive)

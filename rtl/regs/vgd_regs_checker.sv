@@ -29,6 +29,7 @@ module vgd_regs_checker
     input logic                        halt_clear_valid,
 
     input logic [NUM_DRIVES-1:0] drive_enable,
+    input logic [NUM_DRIVES-1:0] contained,
     input logic [NUM_DRIVES-1:0] mailbox_busy,
     input logic                  mailbox_submit,
     input logic [   DRIVE_W-1:0] mailbox_drive
@@ -107,10 +108,11 @@ module vgd_regs_checker
   a_no_second_ar :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) reads_accepted |-> !arready);
 
-  // a mailbox command of a disabled drive ends in the next cycle
+  // a mailbox command of a disabled or contained drive ends in the next cycle
   for (genvar d = 0; d < NUM_DRIVES; d++) begin : g_abandon
     a_mailbox_abandon :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !drive_enable[d] && !(mailbox_submit && mailbox_drive == DRIVE_W'(d)) |=> !mailbox_busy[d]);
+      (!drive_enable[d] || contained[d]) && !(mailbox_submit && mailbox_drive == DRIVE_W'(d)) |=>
+      !mailbox_busy[d]);
   end
 endmodule
