@@ -450,7 +450,9 @@ the admin SQ, and so does the drive's containment, because a contained drive's
 accesses are refused. In every case busy clears and done stays clear within
 two cycles of the SUBMIT, the write of CTRL[0] or the rise of CONTAINED[d],
 whichever is last. A drive's queues start empty when it is enabled again, so no
-completion can come for that command.
+completion can come for that command. A mailbox completion that arrives while
+its drive's busy is clear is discarded, and CQE0..CQE3 and done keep their
+values.
 
 A contained drive is not reachable until CONTAINED[d] clears, even when it has
 been enabled again (see `Containment`_). A SUBMIT to it in that time ends as

@@ -35,10 +35,18 @@ module vgd_regs_mailbox
   admin_sqe_t sqe_data;
   admin_cqe_t cqe_data;
   logic cqe_fire;
+  logic cqe_take;
+  logic submit_send;
   logic [SQE_W-1:0] submit_entry;
 
+  // a completion that arrives after its command was ended is not taken, so it cannot end a later one
   assign cqe_data = admin_cqe.data;
   assign cqe_fire = admin_cqe.valid && admin_cqe.ready;
+  assign cqe_take = cqe_fire && busy[cqe_data.drive];
+
+  // an entry leaves only for a drive that can fetch it, so the command ended here and the entry
+  // dropped later are always the same command
+  assign submit_send = submit && !abandon[write_drive];
 
   // entries
   always_ff @(posedge clk) begin
@@ -49,7 +57,7 @@ module vgd_regs_mailbox
       end
     end else begin
       if (sqe_write) sqe[write_drive][write_word] <= write_data;
-      if (cqe_fire) begin
+      if (cqe_take) begin
         for (int w = 0; w < CQE_WORDS; w++) cqe[cqe_data.drive][w] <= cqe_data.entry[w*32+:32];
       end
     end
@@ -73,22 +81,22 @@ module vgd_regs_mailbox
       sqe_valid <= 1'b0;
     end else begin
       if (admin_sqe.valid && admin_sqe.ready) sqe_valid <= 1'b0;
-      if (submit) sqe_valid <= 1'b1;
+      if (submit_send) sqe_valid <= 1'b1;
       busy <= busy & ~abandon;
       if (done_clear) done[write_drive] <= 1'b0;
-      if (cqe_fire) begin
+      if (cqe_take) begin
         busy[cqe_data.drive] <= 1'b0;
         done[cqe_data.drive] <= 1'b1;
       end
       if (submit) begin
-        busy[write_drive] <= 1'b1;
+        busy[write_drive] <= submit_send;
         done[write_drive] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (submit) begin
+    if (submit_send) begin
       sqe_data.drive <= write_drive;
       sqe_data.entry <= submit_entry;
     end
