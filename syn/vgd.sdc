@@ -50,7 +50,6 @@ if {![string match *_unit $design_name]} {
   # clock, by unit
   set port_budgets {
     vgd_pwr {
-      output atc_flush 1424 50
       output ats_inv_ready 1750 -100
       input ats_inv_valid 700 0
       output ats_prgrsp_ready 1750 -100
@@ -92,9 +91,9 @@ if {![string match *_unit $design_name]} {
       input unit_s_axil_wready 1521 0
     }
     vgd_regs {
-      input admin_sqe_ready 1630 0
-      output cfg_drive_enable 1184 50
-      input contain_contained 911 50
+      input admin_sqe_ready 1607 0
+      output cfg_drive_enable 1134 50
+      input contain_contained 920 50
       output irq_group 1750 -100
       input s_axil_araddr 700 0
       input s_axil_arprot 700 0
@@ -117,26 +116,26 @@ if {![string match *_unit $design_name]} {
       input s_axil_wvalid 700 0
     }
     vgd_ring {
-      input cfg_drive_enable 1184 50
-      input contain_contained 911 50
-      input mem_rd_ar_ready 1867 0
-      output mem_rd_ar_valid 1027 50
+      input cfg_drive_enable 1134 50
+      input contain_contained 920 50
+      input mem_rd_ar_ready 1833 0
+      output mem_rd_ar_valid 1141 50
     }
     vgd_split {
-      input contain_contained 911 50
-      input page_req_ready 1693 0
-      output page_req_valid 1347 50
-      output replay_ready 2069 0
-      input replay_valid 1504 50
-      output sq_reserve_data 1157 50
-      input sq_reserve_ready 1903 0
-      output sq_reserve_valid 1636 0
+      input contain_contained 920 50
+      input page_req_ready 1726 0
+      output page_req_valid 1314 50
+      output replay_ready 2079 0
+      input replay_valid 1530 50
+      output sq_reserve_data 1315 50
+      input sq_reserve_ready 1797 0
+      output sq_reserve_valid 1591 0
     }
     vgd_sgl {
-      input mem_rd_ar_ready 1938 0
-      output mem_rd_ar_valid 1160 50
-      input up_rd_ar_ready 1759 0
-      output up_rd_ar_valid 1227 50
+      input mem_rd_ar_ready 1939 0
+      output mem_rd_ar_valid 1168 50
+      input up_rd_ar_ready 1831 0
+      output up_rd_ar_valid 1232 50
     }
     vgd_atc {
       input ats_tcpl 700 0
@@ -145,14 +144,12 @@ if {![string match *_unit $design_name]} {
       output ats_treq 1750 -100
       input ats_treq_ready 700 0
       output ats_treq_valid 1750 -100
-      input flush 1424 50
-      output inv_work_ready 1636 0
-      input read_xlate_lookup 731 50
-      output read_xlate_lookup_hit 2087 0
-      output read_xlate_lookup_ppn 1772 0
-      input utlb_lookup 663 50
-      output utlb_lookup_hit 2108 0
-      output utlb_lookup_ppn 1819 0
+      input read_xlate_lookup 715 50
+      output read_xlate_lookup_hit 2098 0
+      output read_xlate_lookup_ppn 1777 0
+      input utlb_lookup 689 50
+      output utlb_lookup_hit 2092 0
+      output utlb_lookup_ppn 1809 0
     }
     vgd_ats {
       input ats_inv 700 0
@@ -167,33 +164,28 @@ if {![string match *_unit $design_name]} {
       output ats_prq 1750 -100
       input ats_prq_ready 700 0
       output ats_prq_valid 1750 -100
-      input inv_work_ready 1636 0
-      output page_req_ready 1693 0
-      input page_req_valid 1347 50
-      output record_page_req_ready 1671 0
-      input record_page_req_valid 1409 50
+      output page_req_ready 1726 0
+      input page_req_valid 1314 50
+      output record_page_req_ready 1657 0
+      input record_page_req_valid 1423 50
     }
     vgd_sub {
-      input admin_sqe_data 1295 50
-      output admin_sqe_ready 1765 0
-      input admin_sqe_valid 1776 0
-      output aperture_rdata_data 1466 0
-      output aperture_rdata_valid 1491 0
-      input cfg_drive_enable 1184 50
-      input sq_reserve_data 1157 50
-      output sq_reserve_ready 1903 0
-      input sq_reserve_valid 1636 0
-      input up_wr_aw_ready 1809 0
-      output up_wr_aw_valid 1293 50
+      input admin_sqe_data 1315 50
+      output admin_sqe_ready 1745 0
+      input admin_sqe_valid 1797 0
+      input cfg_drive_enable 1134 50
+      input sq_reserve_data 1315 50
+      output sq_reserve_ready 1797 0
+      input sq_reserve_valid 1591 0
+      input up_wr_aw_ready 1802 0
+      output up_wr_aw_valid 1302 50
     }
     vgd_inb {
       input abort_mark_valid 1424 50
-      input aperture_rdata_data 1466 0
-      input aperture_rdata_valid 1491 0
-      input cfg_drive_enable 1184 50
-      input contain_contained 911 50
-      input mem_wr_aw_ready 1618 0
-      output mem_wr_aw_valid 1388 50
+      input cfg_drive_enable 1134 50
+      input contain_contained 920 50
+      input mem_wr_aw_ready 1632 0
+      output mem_wr_aw_valid 1403 50
       output read_mark_ready 1636 0
       input s_axi_araddr 700 0
       input s_axi_arburst 700 0
@@ -226,39 +218,37 @@ if {![string match *_unit $design_name]} {
       output s_axi_wready 1521 0
       input s_axi_wstrb 700 0
       input s_axi_wvalid 700 0
-      input up_wr_aw_ready 1699 0
-      output up_wr_aw_valid 1192 50
-      output utlb_lookup 663 50
-      input utlb_lookup_hit 2108 0
-      input utlb_lookup_ppn 1819 0
-      input wrp_rdata_data 1508 0
-      input wrp_rdata_valid 1485 0
+      input up_wr_aw_ready 1715 0
+      output up_wr_aw_valid 1180 50
+      output utlb_lookup 689 50
+      input utlb_lookup_hit 2092 0
+      input utlb_lookup_ppn 1809 0
     }
     vgd_cpl {
-      input cfg_drive_enable 1184 50
-      input mem_wr_aw_ready 1896 0
-      output mem_wr_aw_valid 1218 50
-      input record_page_req_ready 1671 0
-      output record_page_req_valid 1409 50
-      input replay_ready 2069 0
-      output replay_valid 1504 50
-      input up_wr_aw_ready 2110 0
-      output up_wr_aw_valid 1077 50
+      input cfg_drive_enable 1134 50
+      input mem_wr_aw_ready 1828 0
+      output mem_wr_aw_valid 1257 50
+      input record_page_req_ready 1657 0
+      output record_page_req_valid 1423 50
+      input replay_ready 2079 0
+      output replay_valid 1530 50
+      input up_wr_aw_ready 2094 0
+      output up_wr_aw_valid 1087 50
     }
     vgd_rcv {
       output abort_mark_valid 1424 50
-      output admin_sqe_data 1295 50
-      input admin_sqe_ready 1765 0
-      output admin_sqe_valid 1776 0
-      input cfg_drive_enable 1184 50
-      output contain_contained 911 50
-      output mailbox_sqe_ready 1630 0
+      output admin_sqe_data 1315 50
+      input admin_sqe_ready 1745 0
+      output admin_sqe_valid 1797 0
+      input cfg_drive_enable 1134 50
+      output contain_contained 920 50
+      output mailbox_sqe_ready 1607 0
     }
     vgd_mem_port {
-      output cpl_wr_aw_ready 1896 0
-      input cpl_wr_aw_valid 1218 50
-      output inb_wr_aw_ready 1618 0
-      input inb_wr_aw_valid 1388 50
+      output cpl_wr_aw_ready 1828 0
+      input cpl_wr_aw_valid 1257 50
+      output inb_wr_aw_ready 1632 0
+      input inb_wr_aw_valid 1403 50
       output m_mem_araddr 1750 -100
       output m_mem_arburst 1750 -100
       output m_mem_arid 1750 -100
@@ -288,18 +278,18 @@ if {![string match *_unit $design_name]} {
       input m_mem_wready 700 0
       output m_mem_wstrb 1750 -100
       output m_mem_wvalid 1750 -100
-      output ring_rd_ar_ready 1867 0
-      input ring_rd_ar_valid 1027 50
-      output sgl_rd_ar_ready 1938 0
-      input sgl_rd_ar_valid 1160 50
-      output wrp_rd_ar_ready 1914 0
-      input wrp_rd_ar_valid 1274 50
+      output ring_rd_ar_ready 1833 0
+      input ring_rd_ar_valid 1141 50
+      output sgl_rd_ar_ready 1939 0
+      input sgl_rd_ar_valid 1168 50
+      output wrp_rd_ar_ready 1822 0
+      input wrp_rd_ar_valid 1277 50
     }
     vgd_up_port {
-      output cpl_wr_aw_ready 2110 0
-      input cpl_wr_aw_valid 1077 50
-      output inb_wr_aw_ready 1699 0
-      input inb_wr_aw_valid 1192 50
+      output cpl_wr_aw_ready 2094 0
+      input cpl_wr_aw_valid 1087 50
+      output inb_wr_aw_ready 1715 0
+      input inb_wr_aw_valid 1180 50
       output m_up_araddr 1750 -100
       output m_up_arburst 1750 -100
       output m_up_arid 1750 -100
@@ -331,24 +321,22 @@ if {![string match *_unit $design_name]} {
       input m_up_wready 700 0
       output m_up_wstrb 1750 -100
       output m_up_wvalid 1750 -100
-      output sgl_rd_ar_ready 1759 0
-      input sgl_rd_ar_valid 1227 50
-      output sub_wr_aw_ready 1809 0
-      input sub_wr_aw_valid 1293 50
-      output wrp_rd_ar_ready 1749 0
-      input wrp_rd_ar_valid 1385 50
+      output sgl_rd_ar_ready 1831 0
+      input sgl_rd_ar_valid 1232 50
+      output sub_wr_aw_ready 1802 0
+      input sub_wr_aw_valid 1302 50
+      output wrp_rd_ar_ready 1669 0
+      input wrp_rd_ar_valid 1388 50
     }
     vgd_wrp {
-      input mem_rd_ar_ready 1914 0
-      output mem_rd_ar_valid 1274 50
+      input mem_rd_ar_ready 1822 0
+      output mem_rd_ar_valid 1277 50
       input read_mark_ready 1636 0
-      output read_xlate_lookup 731 50
-      input read_xlate_lookup_hit 2087 0
-      input read_xlate_lookup_ppn 1772 0
-      input up_rd_ar_ready 1749 0
-      output up_rd_ar_valid 1385 50
-      output wrp_rdata_data 1508 0
-      output wrp_rdata_valid 1485 0
+      output read_xlate_lookup 715 50
+      input read_xlate_lookup_hit 2098 0
+      input read_xlate_lookup_ppn 1777 0
+      input up_rd_ar_ready 1669 0
+      output up_rd_ar_valid 1388 50
     }
   }
   # end of per-port budgets
