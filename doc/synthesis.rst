@@ -53,9 +53,9 @@ Target               Build folder           Run
 
 The units are not synthesized alone. ``make synth-units`` keeps the thirteen unit
 modules as hierarchy inside the whole design, so each unit is built with the
-timing of its real neighbours and with its ports as written. Each flattened
-build took about seven minutes with three threads. Netlists and reports stay in
-the build folder and are not committed.
+timing of its real neighbours and with its ports as written. With three
+threads, ``make synth`` of commit 750e4e9 took 4.6 minutes for both builds.
+Netlists and reports stay in the build folder and are not committed.
 
 Timing is reported in two ways. The synthesis estimate includes the buffers,
 wires and clock tree that layout will add, and is the figure the netlist was built
@@ -67,272 +67,74 @@ deep chain of logic is a real risk at 333 MHz.
 Results
 -------
 
-Scatter-gather list RTL
-~~~~~~~~~~~~~~~~~~~~~~~
-
-Commit ce0411c adds the SGL walker (``vgd_sgl``, behind its own clock gate
-``u_gate_sgl``) and changes most other units. ``make synth``
-(``SYNTH_THREADS=3``) was run on commit d327380, whose RTL and synthesis inputs
-are those of ce0411c and whose synthesis script reports the walker as a unit of
-its own. The machine was shared with other builds and tests, and the two builds
-took 4.4 and 5.2 minutes. Slack is that of the static timing report, in
-picoseconds, as in Final RTL below.
+The figures below were measured by ``make synth`` (``SYNTH_THREADS=3``, on a
+machine shared with other jobs) on commit 750e4e9, and replace those of every
+earlier run. A flattened netlist names only registers and macros by their unit,
+so cells and area are given for the whole build only. Slack is that of the
+static timing report, in picoseconds, over the data paths that end inside each
+unit. In both netlists ``rst_n`` drives only the D input of the block's reset
+register ``u_reset``, and its false path leaves no timed path from it. The whole
+build holds one flop bit outside the units.
 
 ============== ========= ======= ========= =======
 Unit           Read-only         Read-write
 -------------- ----------------- -----------------
 \              Flop bits Data    Flop bits Data
 ============== ========= ======= ========= =======
-vgd_regs       15,441    +586    15,441    +572
-vgd_ring       7,968     +155    7,968     +203
-vgd_split      9,025     +35     9,034     +211
-vgd_sgl        17,391    -2,202  17,325    -1,728
-vgd_atc        34,930    +4      51,782    +0
-vgd_ats        12,816    +376    12,816    +185
-vgd_rcv        8,574     +682    8,574     +534
-vgd_sub        4,080     +378    4,080     +557
-vgd_inb        46,682    +134    48,024    +238
-vgd_cpl        13,825    +326    13,825    +341
-vgd_mem_port   3,667     +916    3,670     +1,611
-vgd_up_port    3,669     +1,386  3,672     +1,510
-vgd_pwr        196       +1,436  213       +1,354
-vgd_wrp        none      none    12,564    +80
-whole build    178,265   -2,202  208,989   -1,728
+vgd_regs       15,441    +797    15,441    +560
+vgd_ring       7,965     +341    7,965     +247
+vgd_split      9,038     +494    9,034     +213
+vgd_sgl        18,839    +358    18,839    +364
+vgd_atc        34,940    +332    51,796    +255
+vgd_ats        12,899    +156    12,899    +212
+vgd_rcv        8,662     +228    8,662     +352
+vgd_sub        4,088     +451    4,088     +363
+vgd_inb        47,718    +237    49,060    +319
+vgd_cpl        16,046    +371    16,046    +352
+vgd_mem_port   3,670     +1,132  3,677     +1,546
+vgd_up_port    3,669     +1,251  3,672     +1,573
+vgd_pwr        196       +1,429  213       +1,441
+vgd_wrp        none      none    12,552    +450
+whole build    183,172   +156    213,945   +212
 ============== ========= ======= ========= =======
 
 ==================================== ================ ================
 Figure                               Read-only        Read-write
 ==================================== ================ ================
-cells, macros included               881,435          1,060,233
-area (um2), macros included          309,689          347,102
+cells, macros included               894,029          1,075,618
+area (um2), macros included          312,046          349,434
+``fakeregfile_128x64``               392              440
+``fakeregfile_64x64``                66               66
+``fakeram_256x128``                  8                8
+``fakeram7_256x256``                 20               20
 latches                              0                0
-synthesis estimate with layout       +11 ps           +10 ps
+total negative slack                 0                0
+synthesis estimate with layout       +30 ps           +31 ps
 buffering, worst path
 ==================================== ================ ================
 
-Both builds miss the clock in the walker's decode:
+Both builds meet the 3,000 ps clock. The worst path of each build runs in the
+ATS interface's page request state (``u_ats.u_prq``):
 
-========== ======================================= =================================== ========= =====
-Build      Start                                   End                                 Slack     Cells
-========== ======================================= =================================== ========= =====
-read-only  ``u_sgl.u_decode.read_pass[118]``       ``u_sgl.u_decode.read_pass[101]``   -2,202 ps 31
-read-write ``u_sgl.u_decode.result_valid``         ``u_sgl.u_decode.read_pass[100]``   -1,728 ps 44
-========== ======================================= =================================== ========= =====
+========== ================================ ============================================ ======= =====
+Build      Start                            End                                          Slack   Cells
+========== ================================ ============================================ ======= =====
+read-only  ``u_ats.u_prq.state[10][0]``     ``u_ats.u_prq.u_send_queue.storage[1][75]``  +156 ps 38
+read-write ``u_ats.u_prq.state[30][0]``     ``u_ats.u_prq.state[15][1]``                 +212 ps 52
+========== ================================ ============================================ ======= =====
 
-Both paths close a loop of the decode pipeline in one cycle. The slot held by a
-stage of the pipeline (the slot of the read stage, bit 4 of ``read_pass``, in the
-read-only build, and the valid of the result stage in the read-write build) sets
-the pipeline's busy mask, which takes that slot out of the decode requests in
-``vgd_sgl``. The round-robin pick over the 32 slots (``u_pick``) then chooses a
-slot, and its number selects the slot's buffer half, descriptor index and other
-fields, which load ``read_pass`` of the read stage. The endpoints of the five
-worst paths of each build are bits of the descriptor index and of the half's
-fields.
-
-In the read-only build the path reaches the pick's select net, of 123 loads,
-after 1,876 ps. Two nets of 50 and 44 loads after it are left unbuffered by the
-static report, with slews of 1.8 and 2.6 ns, and their two inverters take
-2,245 ps of the path. In the read-write build the logic takes 1,856 ps before
-three nets of 43, 126 and 42 loads. The synthesis estimate with layout buffering
-meets the clock in both builds, and its latest path in the read-write build also
-runs in the walker, from its read unit's response register into its count of
-owed beats (``u_sgl.u_read.owed``). The walker of this RTL was not laid out, so whether
-layout repairs these paths is not known. The depth of logic before the
-unbuffered nets is the kind of path that Targets names as a real risk. The flow
-was stopped at synthesis for both builds of this RTL. The walker's later RTL
-registers the pick (commit d428d45), and its unit layout on 0dbff44 met
-(section Layout).
-
-The walker's RTL of commit a138a6c (which also registers the slot chosen for
-each read port before its address is read) was synthesized by ``make synth-ro``
-and ``make synth-rw``. The read-only build met the clock with +122 ps, the walker
-with +171 ps (from ``decode_half`` into ``u_decode.fetch_slot``, 46 cells). A
-``make synth`` of the merged RTL before that commit had missed by -72 ps in the
-read-only build, from the pending mask of a read port into its address register
-through the round-robin pick.
-
-The walker's beat scan now registers the beat's geometry before its checks,
-and the memory port gives the walker and the write path their own R ID
-register (commit 3da66f0). ``make synth-ro`` and ``make synth-rw`` of that RTL
-met the clock with +16 ps and +49 ps, both from the ATC's staged miss
-(``u_atc.u_agent.u_miss.staged_node``) into its waiter heads (``entry_head``),
-29 and 26 cells. The walker has +118 ps and +159 ps, from the scan's length
-left into a slot's read state, 43 and 44 cells. The flop tables were not made
-again from these runs.
-
-Commit 5089167 adds, over 3da66f0, the page requests of completion records, the
-release of contained drives, the ATC's fill hold and the write path's use of the
-micro-TLB page, and its RTL is that of the unit layouts. There ``make synth-ro``
-missed with -142 ps, from the remaining length of the walker's second beat scan
-(``u_sgl.g_scan[1].u_scan.remaining_held``) into a slot's read state, 60 cells,
-and has the ATC's staged miss at -38 ps. ``make synth-rw`` missed with -22 ps,
-from the ATC lookup's set register (``u_atc.u_lookup.b_set``) into the epoch
-read counts, 47 cells, and has the walker at +114 ps. The same paths met in the
-unit layouts of section Layout. The flop tables were not made again.
-
-The present RTL repairs both misses and the thin ATC paths (section Layout,
-Port budgets, lists the changes). The flattened builds were synthesized only on
-the commits of the separate repairs, each of which holds one or two of them,
-and not on the present RTL:
-
-========  ========== ============ ==============================================================
-Commit    Holds      Target       Worst path (static timing report)
-========  ========== ============ ==============================================================
-3c24cf9   walker     synth-ro     +119 ps, ``u_rcv.now[1]`` into ``u_rcv.now[32]``, 24 cells;
-                                  walker +317 ps (``u_sgl.read_va`` increment, 55 cells)
-3c24cf9   walker     synth-rw     +5 ps, ``u_ats.u_prq.state`` into itself, 53 cells; walker
-                                  +336 ps
-cb1971a   ATC        synth-rw     +101 ps, ``u_inb.u_decode.u_decided.read_ptr`` into
-                                  ``u_inb.u_write.cqe_pick``, 42 cells; ATC +264 ps
-cb1971a   ATC        synth-ro     -4 ps, ``u_inb.u_stage.landing`` into the staging ready
-                                  storage, 36 cells; ATC +381 ps; the walker, not yet
-                                  repaired there, +114 ps
-4a9a3eb   SQ room    synth-ro     -124 ps in the walker, not yet repaired there
-4a9a3eb   SQ room    synth-rw     +39 ps in the walker; ``vgd_sub`` +528 ps and +613 ps
-========  ========== ============ ==============================================================
-
-The inbound router's tree compares and R slice (cab731d) were synthesized only
-inside its unit layouts. Its worst paths in the runs above (-4 ps and
-+101 ps) lie in the inbound router, and the ATS engine's page-request state has
-+5 ps in one run, so the present RTL is not known to meet the clock in
-flattened synthesis. ``make synth``, the flop tables and the gate-level checks
-were not run on it.
-
-Other units have little margin in this run. The ATC has +4 ps in the read-only
-build (``u_atc.u_lookup.b_op`` into the enable of a lookup memory, 42 cells) and
-+0 ps in the read-write build (``u_atc.u_victim.install_late_way`` into
-``u_atc.u_epoch.read_count``, 38 cells). The read-only splitter has +35 ps, from
-the context memory's read-row register into the write address of a wait-list
-memory (29 cells). Flop counts changed against the release in most units, the
-splitter by 1,216 bits and the upstream port by 1,165 bits in the read-only
-build.
-
-The flop tables of the idle gating test were made from this run (section Flop
-bits per unit). ``make synth-units`` and the gate-level checks were not run on
-this RTL.
-
-Final RTL
-~~~~~~~~~
-
-The figures below were measured by ``make synth`` (``SYNTH_THREADS=3``, on three
-CPUs of a machine shared with a soak and a unit layout) on commit d39aad5, whose
-RTL is that of release 1.0. A flattened netlist names only registers and macros
-by their unit, so cells and area are given for the whole build only. Slack is
-that of the static timing report, in picoseconds, over the endpoints inside each
-unit. The reset has no path through logic (section Registered reset), so only
-data paths are given. The whole build holds one flop bit outside the units.
-
-Against commit f44da44 the release RTL changes the inbound router's counter
-only. The group of the next finished command is chosen a cycle ahead, from the
-done flags of the previous cycle, and held in a register (``group_pick``), and
-the pick within the group reads that register. The summary of the 32 groups is
-therefore off the path from the flags back into themselves, which missed by
-143 ps in the read-only run of f44da44 (below). A group that has emptied since it
-was chosen gives one cycle without a pick. The register adds five flop bits to
-the unit in each build.
-
-============== ========= ======= ========= =======
-Unit           Read-only         Read-write
--------------- ----------------- -----------------
-\              Flop bits Data    Flop bits Data
-============== ========= ======= ========= =======
-vgd_regs       15,433    +395    15,433    +346
-vgd_ring       7,895     +264    7,895     +190
-vgd_split      7,809     +225    7,833     +195
-vgd_atc        34,687    +299    51,640    +156
-vgd_ats        12,783    +141    12,816    +112
-vgd_rcv        8,574     +436    8,574     +400
-vgd_sub        4,071     +646    4,071     +515
-vgd_inb        45,658    +186    47,000    +247
-vgd_cpl        13,814    +486    13,814    +338
-vgd_mem_port   3,652     +1,089  3,666     +1,163
-vgd_up_port    2,504     +1,343  3,665     +1,254
-vgd_pwr        179       +1,545  196       +1,474
-vgd_wrp        none      none    12,566    +595
-whole build    157,060   +141    189,170   +112
-============== ========= ======= ========= =======
-
-==================================== ================ ================
-Figure                               Read-only        Read-write
-==================================== ================ ================
-cells, macros included               791,363          968,170
-area (um2), macros included          289,185          326,824
-latches                              0                0
-synthesis estimate with layout       +1 ps            +20 ps
-buffering, worst path
-==================================== ================ ================
-
-Both builds meet the clock. The worst path of each build runs in the ATS
-interface, from the page request group slots into the send queue: +141 ps in
-the read-only build (39 cells) and +112 ps in the read-write build (38 cells).
-In the read-write build the inbound router's worst path is now the done pick,
-from the registered group through the bit pick into the flags (31 cells, +247
-ps). In the read-only build the pick is not among the unit's five worst paths,
-and the worst (+186 ps, 38 cells) runs from the read decode's address register
-into the count of pending refusals. The synthesis estimate's latest path runs
-into ``s_axi_wready`` in the read-only build and into the enable of an ATC
-lookup memory in the read-write build.
-
-The flop counts of this run are those of ``dv/tests/cases/flops_ro.tsv`` and
-``flops_rw.tsv``. Besides the five bits of the inbound router, the read-only
-completion engine holds one bit more and the read-write splitter 13 bits more
-than in the run of f44da44, although their RTL is the same. The cause was not
-looked into.
+In the read-write build the splitter follows within 1 ps, from the context
+memory's read-row register into the write address of a wait-list memory
+(27 cells). The synthesis estimate's latest path runs from the ATC lookup's work
+register (``u_atc.u_lookup.b_work``) into the enable of a lookup memory in the
+read-only build, and from the inbound router's staging register
+(``u_inb.u_stage.landing``) into ``s_axi_wready`` in the read-write build.
 
 The figures move between runs, because each run synthesizes the whole design.
-Between earlier runs that changed the RTL of one unit only, the worst slack of
-unchanged units moved by up to about 300 ps (the splitter and the ATC) and about
-100 to 130 ps (the ring, the completion engine and the inbound router). A unit
-with a few tens of picoseconds to spare can therefore miss in another run.
-
-Commit f44da44
-~~~~~~~~~~~~~~
-
-These figures are a record of the release RTL before the registered group
-pick, measured by ``make synth`` (``SYNTH_THREADS=2``, on a machine shared with
-other jobs) on commit f44da44. Against commit e46e6e3 (section Registered reset)
-that RTL holds the VERSION register, the ring interrupt enable carried once,
-the ring's count of outstanding descriptor reads, the ATC's mark of a done
-miss-table entry, and two changes of the inbound router made for the path of
-+6 ps in that run:
-
-* the write refusal is registered before the refusal queue, and sent straight
-  from that register when nothing waits, so REJECT_COUNT moves in the same cycle
-  as before;
-* the pick of the next completion entry is made from the next pending set and
-  registered, so the 128-bit entry select toward the completion queue starts at a
-  flop. Without it, a run with the first change alone missed by 240 ps on that
-  select, whose net of 37 loads was left unbuffered.
-
-============== ========= ======= ========= =======
-Unit           Read-only         Read-write
--------------- ----------------- -----------------
-\              Flop bits Data    Flop bits Data
-============== ========= ======= ========= =======
-vgd_regs       15,433    +444    15,433    +337
-vgd_ring       7,895     +342    7,895     +261
-vgd_split      7,809     +162    7,820     +90
-vgd_atc        34,687    +359    51,640    +106
-vgd_ats        12,783    +379    12,816    +211
-vgd_rcv        8,574     +652    8,574     +415
-vgd_sub        4,071     +631    4,071     +620
-vgd_inb        45,653    -143    46,995    +61
-vgd_cpl        13,813    +304    13,814    +447
-vgd_mem_port   3,652     +1,544  3,666     +1,232
-vgd_up_port    2,504     +1,331  3,665     +1,339
-vgd_pwr        179       +1,527  196       +1,521
-vgd_wrp        none      none    12,566    +641
-whole build    157,054   -143    189,152   +61
-============== ========= ======= ========= =======
-
-The read-only build had 789,917 cells and 289,143 um2, the read-write build
-969,400 cells and 326,856 um2, with no latch, and the synthesis estimates were
-+7 ps and +19 ps. The read-write build met the clock by 61 ps, from the inbound
-router's list of free write IDs into the staging ready queues (34 cells). The
-read-only build missed by 143 ps, from the inbound router's finished-command
-flags through the pick of one among 1,024 and back into the flags (42 cells,
-with nets of 29 to 39 loads left unbuffered). That miss was listed as a known
-timing miss until the registered group pick of the release RTL removed it.
+Between runs that changed the RTL of one unit only, the worst slack of unchanged
+units has moved by up to about 300 ps (the splitter and the ATC) and about 100 to
+130 ps (the ring, the completion engine and the inbound router). A unit with a
+few tens of picoseconds to spare can therefore miss in another run.
 
 Flop bits per unit
 ------------------
@@ -350,41 +152,31 @@ ungated. The read-write table holds the write path (``u_wrp``, behind
 walker (``u_sgl``) has its own (``u_gate_sgl``), and ``vgd_pwr`` runs on the
 ungated clock.
 
-The tables were made again from ``make synth`` of commit d327380, whose RTL is
-that of ce0411c, with ``SYNTH_COMMIT=d327380`` because that build folder holds
-no ``commit.txt``. Each now has a ``u_sgl`` row, which the test counts behind
-``u_gate_sgl``, and the test fails on a table without one. The test
-``power_idle_gating`` (seed 301) was run with these tables on the RTL of commit
-3372a3c, by ``dv/run_top.sh`` with a list of that test alone (``TEST_LIST`` and
-``TEST_LIST_RW``, ``JOBS=2``):
+The present tables were made from ``make synth`` of commit 750e4e9 (section
+Results). ``power_idle_gating`` (seed 301) was run with them on the same commit
+by ``dv/run_top.sh``, the top-level part of ``make test``, with a list of that
+test alone (``TEST_LIST`` and ``TEST_LIST_RW``, ``JOBS=2``):
 
 =========== ============== ============== ===================== ======
 Build       Flop bits      Gated          Ungated               Result
 =========== ============== ============== ===================== ======
-read-only   178,265        178,068        196 power manager,    passed
+read-only   183,172        182,975        196 power manager,    passed
                            (99.9%)        1 ``top``
-read-write  208,989        208,775        213 power manager,    passed
+read-write  213,945        213,731        213 power manager,    passed
                            (99.9%)        1 ``top``
 =========== ============== ============== ===================== ======
 
 Every gate was closed after the 2,000 idle cycles, the walker's included, so
 only the always-on power manager and the bit outside the units count as
-ungated. The target is 95%. The test's traffic is of READ descriptors without
-scatter-gather lists, so it does not show that the walker's gate closes again
-after the walker has worked. The tables count the flops of ce0411c. The
-later RTL on which the test ran moves each unit's running flop into the reset
-register wrapper of the same unit (commits e115f7f and d0238a7), so the counts
-per unit should hold, but that RTL was not synthesized. The walker changed after the run
-(commits d428d45 to e7042e0), and the unit synthesis of its layout on 0dbff44
-reports 18,020 flop bits against the 17,391 of the read-only table. The tables
-and the test must therefore be run again after ``make synth`` of that RTL.
+ungated. The target is 95%. The test's traffic holds no scatter-gather lists,
+so it does not show that the walker's gate closes again after the walker has
+worked.
 
 Earlier synthesis runs
 ----------------------
 
 The runs below are a record of older commits, in the order in which they were
-made, and are superseded by Results above. Their RTL differs from that of the
-release.
+made.
 
 Splitter context row
 ~~~~~~~~~~~~~~~~~~~~
@@ -614,6 +406,255 @@ before the counter delayed REJECT_COUNT by a cycle and failed
 responses, so it was taken back, although the specification gives no bound on
 when the count is seen. The read-write build's margin is therefore far below the spread
 between runs.
+
+Commit f44da44
+~~~~~~~~~~~~~~
+
+These figures are a record of the release RTL before the registered group
+pick, measured by ``make synth`` (``SYNTH_THREADS=2``, on a machine shared with
+other jobs) on commit f44da44. Against commit e46e6e3 (section Registered reset)
+that RTL holds the VERSION register, the ring interrupt enable carried once,
+the ring's count of outstanding descriptor reads, the ATC's mark of a done
+miss-table entry, and two changes of the inbound router made for the path of
++6 ps in that run:
+
+* the write refusal is registered before the refusal queue, and sent straight
+  from that register when nothing waits, so REJECT_COUNT moves in the same cycle
+  as before;
+* the pick of the next completion entry is made from the next pending set and
+  registered, so the 128-bit entry select toward the completion queue starts at a
+  flop. Without it, a run with the first change alone missed by 240 ps on that
+  select, whose net of 37 loads was left unbuffered.
+
+============== ========= ======= ========= =======
+Unit           Read-only         Read-write
+-------------- ----------------- -----------------
+\              Flop bits Data    Flop bits Data
+============== ========= ======= ========= =======
+vgd_regs       15,433    +444    15,433    +337
+vgd_ring       7,895     +342    7,895     +261
+vgd_split      7,809     +162    7,820     +90
+vgd_atc        34,687    +359    51,640    +106
+vgd_ats        12,783    +379    12,816    +211
+vgd_rcv        8,574     +652    8,574     +415
+vgd_sub        4,071     +631    4,071     +620
+vgd_inb        45,653    -143    46,995    +61
+vgd_cpl        13,813    +304    13,814    +447
+vgd_mem_port   3,652     +1,544  3,666     +1,232
+vgd_up_port    2,504     +1,331  3,665     +1,339
+vgd_pwr        179       +1,527  196       +1,521
+vgd_wrp        none      none    12,566    +641
+whole build    157,054   -143    189,152   +61
+============== ========= ======= ========= =======
+
+The read-only build had 789,917 cells and 289,143 um2, the read-write build
+969,400 cells and 326,856 um2, with no latch, and the synthesis estimates were
++7 ps and +19 ps. The read-write build met the clock by 61 ps, from the inbound
+router's list of free write IDs into the staging ready queues (34 cells). The
+read-only build missed by 143 ps, from the inbound router's finished-command
+flags through the pick of one among 1,024 and back into the flags (42 cells,
+with nets of 29 to 39 loads left unbuffered). That miss was listed as a known
+timing miss until the registered group pick of the release RTL removed it.
+
+Final RTL
+~~~~~~~~~
+
+The figures below were measured by ``make synth`` (``SYNTH_THREADS=3``, on three
+CPUs of a machine shared with a soak and a unit layout) on commit d39aad5, whose
+RTL is that of release 1.0. A flattened netlist names only registers and macros
+by their unit, so cells and area are given for the whole build only. Slack is
+that of the static timing report, in picoseconds, over the endpoints inside each
+unit. The reset has no path through logic (section Registered reset), so only
+data paths are given. The whole build holds one flop bit outside the units.
+
+Against commit f44da44 the release RTL changes the inbound router's counter
+only. The group of the next finished command is chosen a cycle ahead, from the
+done flags of the previous cycle, and held in a register (``group_pick``), and
+the pick within the group reads that register. The summary of the 32 groups is
+therefore off the path from the flags back into themselves, which missed by
+143 ps in the read-only run of f44da44 (above). A group that has emptied since it
+was chosen gives one cycle without a pick. The register adds five flop bits to
+the unit in each build.
+
+============== ========= ======= ========= =======
+Unit           Read-only         Read-write
+-------------- ----------------- -----------------
+\              Flop bits Data    Flop bits Data
+============== ========= ======= ========= =======
+vgd_regs       15,433    +395    15,433    +346
+vgd_ring       7,895     +264    7,895     +190
+vgd_split      7,809     +225    7,833     +195
+vgd_atc        34,687    +299    51,640    +156
+vgd_ats        12,783    +141    12,816    +112
+vgd_rcv        8,574     +436    8,574     +400
+vgd_sub        4,071     +646    4,071     +515
+vgd_inb        45,658    +186    47,000    +247
+vgd_cpl        13,814    +486    13,814    +338
+vgd_mem_port   3,652     +1,089  3,666     +1,163
+vgd_up_port    2,504     +1,343  3,665     +1,254
+vgd_pwr        179       +1,545  196       +1,474
+vgd_wrp        none      none    12,566    +595
+whole build    157,060   +141    189,170   +112
+============== ========= ======= ========= =======
+
+==================================== ================ ================
+Figure                               Read-only        Read-write
+==================================== ================ ================
+cells, macros included               791,363          968,170
+area (um2), macros included          289,185          326,824
+latches                              0                0
+synthesis estimate with layout       +1 ps            +20 ps
+buffering, worst path
+==================================== ================ ================
+
+Both builds meet the clock. The worst path of each build runs in the ATS
+interface, from the page request group slots into the send queue: +141 ps in
+the read-only build (39 cells) and +112 ps in the read-write build (38 cells).
+In the read-write build the inbound router's worst path is now the done pick,
+from the registered group through the bit pick into the flags (31 cells, +247
+ps). In the read-only build the pick is not among the unit's five worst paths,
+and the worst (+186 ps, 38 cells) runs from the read decode's address register
+into the count of pending refusals. The synthesis estimate's latest path runs
+into ``s_axi_wready`` in the read-only build and into the enable of an ATC
+lookup memory in the read-write build.
+
+Besides the five bits of the inbound router, the read-only completion engine
+holds one bit more and the read-write splitter 13 bits more than in the run of
+f44da44, although their RTL is the same. The cause was not looked into.
+
+Scatter-gather list RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Commit ce0411c adds the SGL walker (``vgd_sgl``, behind its own clock gate
+``u_gate_sgl``) and changes most other units. ``make synth``
+(``SYNTH_THREADS=3``) was run on commit d327380, whose RTL and synthesis inputs
+are those of ce0411c and whose synthesis script reports the walker as a unit of
+its own. The machine was shared with other builds and tests, and the two builds
+took 4.4 and 5.2 minutes. Slack is that of the static timing report, in
+picoseconds, as in Final RTL above.
+
+============== ========= ======= ========= =======
+Unit           Read-only         Read-write
+-------------- ----------------- -----------------
+\              Flop bits Data    Flop bits Data
+============== ========= ======= ========= =======
+vgd_regs       15,441    +586    15,441    +572
+vgd_ring       7,968     +155    7,968     +203
+vgd_split      9,025     +35     9,034     +211
+vgd_sgl        17,391    -2,202  17,325    -1,728
+vgd_atc        34,930    +4      51,782    +0
+vgd_ats        12,816    +376    12,816    +185
+vgd_rcv        8,574     +682    8,574     +534
+vgd_sub        4,080     +378    4,080     +557
+vgd_inb        46,682    +134    48,024    +238
+vgd_cpl        13,825    +326    13,825    +341
+vgd_mem_port   3,667     +916    3,670     +1,611
+vgd_up_port    3,669     +1,386  3,672     +1,510
+vgd_pwr        196       +1,436  213       +1,354
+vgd_wrp        none      none    12,564    +80
+whole build    178,265   -2,202  208,989   -1,728
+============== ========= ======= ========= =======
+
+==================================== ================ ================
+Figure                               Read-only        Read-write
+==================================== ================ ================
+cells, macros included               881,435          1,060,233
+area (um2), macros included          309,689          347,102
+latches                              0                0
+synthesis estimate with layout       +11 ps           +10 ps
+buffering, worst path
+==================================== ================ ================
+
+Both builds miss the clock in the walker's decode:
+
+========== ======================================= =================================== ========= =====
+Build      Start                                   End                                 Slack     Cells
+========== ======================================= =================================== ========= =====
+read-only  ``u_sgl.u_decode.read_pass[118]``       ``u_sgl.u_decode.read_pass[101]``   -2,202 ps 31
+read-write ``u_sgl.u_decode.result_valid``         ``u_sgl.u_decode.read_pass[100]``   -1,728 ps 44
+========== ======================================= =================================== ========= =====
+
+Both paths close a loop of the decode pipeline in one cycle. The slot held by a
+stage of the pipeline (the slot of the read stage, bit 4 of ``read_pass``, in the
+read-only build, and the valid of the result stage in the read-write build) sets
+the pipeline's busy mask, which takes that slot out of the decode requests in
+``vgd_sgl``. The round-robin pick over the 32 slots (``u_pick``) then chooses a
+slot, and its number selects the slot's buffer half, descriptor index and other
+fields, which load ``read_pass`` of the read stage. The endpoints of the five
+worst paths of each build are bits of the descriptor index and of the half's
+fields.
+
+In the read-only build the path reaches the pick's select net, of 123 loads,
+after 1,876 ps. Two nets of 50 and 44 loads after it are left unbuffered by the
+static report, with slews of 1.8 and 2.6 ns, and their two inverters take
+2,245 ps of the path. In the read-write build the logic takes 1,856 ps before
+three nets of 43, 126 and 42 loads. The synthesis estimate with layout buffering
+meets the clock in both builds, and its latest path in the read-write build also
+runs in the walker, from its read unit's response register into its count of
+owed beats (``u_sgl.u_read.owed``). The walker of this RTL was not laid out, so whether
+layout repairs these paths is not known. The depth of logic before the
+unbuffered nets is the kind of path that Targets names as a real risk. The flow
+was stopped at synthesis for both builds of this RTL. The walker's later RTL
+registers the pick (commit d428d45), and its unit layout on 0dbff44 met
+(section Layout).
+
+The walker's RTL of commit a138a6c (which also registers the slot chosen for
+each read port before its address is read) was synthesized by ``make synth-ro``
+and ``make synth-rw``. The read-only build met the clock with +122 ps, the walker
+with +171 ps (from ``decode_half`` into ``u_decode.fetch_slot``, 46 cells). A
+``make synth`` of the merged RTL before that commit had missed by -72 ps in the
+read-only build, from the pending mask of a read port into its address register
+through the round-robin pick.
+
+The walker's beat scan now registers the beat's geometry before its checks,
+and the memory port gives the walker and the write path their own R ID
+register (commit 3da66f0). ``make synth-ro`` and ``make synth-rw`` of that RTL
+met the clock with +16 ps and +49 ps, both from the ATC's staged miss
+(``u_atc.u_agent.u_miss.staged_node``) into its waiter heads (``entry_head``),
+29 and 26 cells. The walker has +118 ps and +159 ps, from the scan's length
+left into a slot's read state, 43 and 44 cells. The flop tables were not made
+again from these runs.
+
+Commit 5089167 adds, over 3da66f0, the page requests of completion records, the
+release of contained drives, the ATC's fill hold and the write path's use of the
+micro-TLB page, and its RTL is that of the unit layouts. There ``make synth-ro``
+missed with -142 ps, from the remaining length of the walker's second beat scan
+(``u_sgl.g_scan[1].u_scan.remaining_held``) into a slot's read state, 60 cells,
+and has the ATC's staged miss at -38 ps. ``make synth-rw`` missed with -22 ps,
+from the ATC lookup's set register (``u_atc.u_lookup.b_set``) into the epoch
+read counts, 47 cells, and has the walker at +114 ps. The same paths met in the
+unit layouts of section Layout. The flop tables were not made again.
+
+The repairs of both misses and of the thin ATC paths (section Layout, Port
+budgets, lists the changes) were first synthesized as flattened builds on the
+commits of the separate repairs, each of which holds one or two of them:
+
+========  ========== ============ ==============================================================
+Commit    Holds      Target       Worst path (static timing report)
+========  ========== ============ ==============================================================
+3c24cf9   walker     synth-ro     +119 ps, ``u_rcv.now[1]`` into ``u_rcv.now[32]``, 24 cells;
+                                  walker +317 ps (``u_sgl.read_va`` increment, 55 cells)
+3c24cf9   walker     synth-rw     +5 ps, ``u_ats.u_prq.state`` into itself, 53 cells; walker
+                                  +336 ps
+cb1971a   ATC        synth-rw     +101 ps, ``u_inb.u_decode.u_decided.read_ptr`` into
+                                  ``u_inb.u_write.cqe_pick``, 42 cells; ATC +264 ps
+cb1971a   ATC        synth-ro     -4 ps, ``u_inb.u_stage.landing`` into the staging ready
+                                  storage, 36 cells; ATC +381 ps; the walker, not yet
+                                  repaired there, +114 ps
+4a9a3eb   SQ room    synth-ro     -124 ps in the walker, not yet repaired there
+4a9a3eb   SQ room    synth-rw     +39 ps in the walker; ``vgd_sub`` +528 ps and +613 ps
+========  ========== ============ ==============================================================
+
+Other units have little margin in the run of ce0411c. The ATC has +4 ps in the read-only
+build (``u_atc.u_lookup.b_op`` into the enable of a lookup memory, 42 cells) and
++0 ps in the read-write build (``u_atc.u_victim.install_late_way`` into
+``u_atc.u_epoch.read_count``, 38 cells). The read-only splitter has +35 ps, from
+the context memory's read-row register into the write address of a wait-list
+memory (29 cells). Flop counts changed against the release in most units, the
+splitter by 1,216 bits and the upstream port by 1,165 bits in the read-only
+build.
+
+``make synth-units`` and the gate-level checks were not run on this RTL.
 
 Layout
 ------
@@ -1434,73 +1475,36 @@ no control output is unknown before the first clock edge, because the run would
 then not have started from unknown values. The ready inputs are high so that an
 unknown valid output meets a ready during the first reset cycles.
 
-Both targets passed on both netlists that ``make synth`` (``SYNTH_THREADS=2``,
-8 minutes 14 seconds for the two builds) made of commit cb03746, whose RTL is that
-of d39aad5 and the release. The netlists have the cells, flops and slacks of
-section Final RTL. The testbench was that of commit ddae7a2.
+Both targets passed on both netlists that ``make synth`` made of commit 750e4e9
+(section Results), with the testbench of the same commit. The read-only runs are
+``make gate-sim`` and ``make gate-reset``, the read-write runs the same targets
+with ``GATE_BUILD=rw``. These results replace those of earlier netlists.
 
 ===================== ============================================ ============================================
-Target                Read-only netlist (791,363 cells)            Read-write netlist (968,170 cells)
+Target                Read-only netlist (894,029 cells)            Read-write netlist (1,075,618 cells)
 ===================== ============================================ ============================================
 ``make gate-sim``     passed: ``example_descriptor`` seed 1,       passed: ``write_example`` seed 501,
-                      6,424 cycles, 394,742 checks                 8,788 cycles, 569 checks
-``make gate-reset``   passed: 29 of 30 control outputs unknown     passed: 30 of 30 control outputs unknown
+                      6,447 cycles, 394,713 checks                 8,871 cycles, 536 checks
+``make gate-reset``   passed: 30 of 30 control outputs unknown     passed: 30 of 30 control outputs unknown
                       before R0, and none unknown or off its       before R0, and none unknown or off its
                       reset value in the 39 cycles from R4         reset value in the 39 cycles from R4
 ===================== ============================================ ============================================
 
-``dv/run_top.sh``, the top-level part of ``make test``, gives the same cycle and
-check counts for both tests on the RTL of cb03746. ``write_example``
-is the example descriptor of the interface specification as a WRITE of 256
-blocks, whose 131,072 bytes the drive model reads through ``s_axi`` and writes to
-its media. The scoreboard counts the comparison of a WRITE request's media with
-its source reads as one check, and three checks for every byte that a READ lands
-in memory, so the WRITE test counts far fewer checks.
+The RTL testbench that ``dv/run_top.sh`` builds gives the same cycle and check
+counts for both tests on 750e4e9. ``write_example`` is the example descriptor
+of the interface specification as a WRITE of 256 blocks, whose 131,072 bytes the
+drive model reads through ``s_axi`` and writes to its media. The scoreboard
+counts the comparison of a WRITE request's media with its source reads as one
+check, and three checks for every byte that a READ lands in memory, so the WRITE
+test counts far fewer checks.
 
-Both targets passed again on the netlists that ``make synth-ro`` and ``make
-synth-rw`` made of commit 5089167 (923,960 and 1,071,512 cells), whose RTL is
-that of the present units: ``example_descriptor`` seed 1 ran 6,424 cycles with
-394,711 checks and ``write_example`` seed 501 ran 8,788 cycles with 538 checks,
-and ``make gate-reset`` found 30 of 30 control outputs unknown before R0 and none
-unknown or off its reset value in the 39 cycles from R4, in both builds. The
-check counts are lower than on cb03746 (394,742 and 569), and why was not
-looked into.
-
-The read-only figures are the same as on the netlist that ``make synth`` made of
-commit d39aad5 and, for ``make gate-sim``, of commit f44da44. The runs below are a
-record of earlier commits.
-
-The targets were first run on the netlist of commit 7be5f41, whose RTL
-registered the reset at the block's port only. There ``make gate-sim`` passed and
-``make gate-reset`` failed: no control output was unknown from R4 on, but nine
-readys rose after D0 and twelve after D1, because the units gated them with their
-reset input in logic. With the reset registered at each unit's boundary and every
-ready gated by a reset flop, both passed on the netlist of commit e46e6e3
-(``SYNTH_THREADS=2``, 790,005 cells, 157,046 flops):
-
-===================== ======================================================================
-Target                Result
-===================== ======================================================================
-``make gate-sim``     passed: ``example_descriptor`` seed 1, 6,424 cycles, 394,742 checks
-``make gate-reset``   passed: 29 of 30 control outputs unknown before R0, and none unknown
-                      or off its reset value in the 39 cycles from R4 to the 24th cycle
-                      after reset
-===================== ======================================================================
-
-Two probes show that the checks can fail. A copy of the netlist in which the
-inverter driving ``m_mem_wdata[5]`` was replaced by a buffer (a deliberate test
-fault, not committed) failed ``example_descriptor`` on the scoreboard's data check
-(byte 0xc9 written where 0xe9 was due). The reset testbench run with its first
-checked edge at R0 (parameter ``FIRST_CHECKED`` at 0) reported ten unknown
-control outputs after R0 and nine after R1, and none from R2 on.
-
-Two more probes were run on copies of the read-write netlist of commit cb03746,
-each with a deliberate test fault that was not committed. With ``s_axi_rdata[5]``
-inverted, ``write_example`` failed in cycle 2,242, when the drive model read a
-submission entry with bit 5 of its first dword set (``SQE dword 0 low half 0x21,
-want 0x1``). With the D input of the block's reset register ``u_reset`` tied
-high, ``make gate-reset`` found 28 of the 30 control outputs unknown in each of
-the 39 cycles from R4 and failed.
+Two probes on copies of the read-only netlist of 750e4e9, each with a
+deliberate test fault that was not committed, show that the checks can fail.
+With the inverter driving ``m_mem_wdata[5]`` replaced by a buffer,
+``example_descriptor`` failed on the scoreboard's data check (byte 0xc9 written
+where 0xe9 was due). With the D input of the block's reset register ``u_reset``
+tied high, the reset testbench found 28 of the 30 control outputs unknown in
+each of the 39 cycles from R4 and failed.
 
 What was not run
 ----------------
@@ -1526,10 +1530,10 @@ and ``vgd_ring`` of the read-only build were laid out and checked. ``make synth`
 ``make synth-units``, the gate-level checks and the other 19 unit layouts and
 equivalence checks were not run on it.
 
-On the scatter-gather list RTL, ``make synth`` was run on ce0411c only, where
-both builds missed the clock in the walker. The walker's later RTL, which
-registers the decode pick, was not synthesized as a whole build, and
-``make synth-units`` and the gate-level checks were not run on any of it. Ten
+The scatter-gather list RTL was synthesized as a whole build by ``make synth``
+on ce0411c, where both builds missed the clock in the walker, and on 750e4e9,
+where both met it (section Results). The gate-level checks ran on 750e4e9 only,
+and ``make synth-units`` was not run on any of the walker's RTL. Ten
 unit layouts and their equivalence checks were not run on it: ``vgd_ats`` and
 ``vgd_rcv`` of the read-only build, and ``vgd_regs``, ``vgd_ring``,
 ``vgd_atc``, ``vgd_inb``, ``vgd_mem_port``, ``vgd_up_port``, ``vgd_pwr`` and
