@@ -665,14 +665,15 @@ void test_mailbox(Bench& b) {
   }
 }
 
-// contained bits read through CONTAINED and DRIVE CTRL, and disabling a contained drive ends its mailbox command
+// contained bits read through CONTAINED and DRIVE CTRL, and containment or a disable ends a mailbox command
 void test_containment(Bench& b) {
   b.reset();
   Vtb_regs_top* top = b.top();
   top->admin_sqe_ready = 1;
-  for (int d : {3, 5}) b.expect_write(drive_reg(d, 0x00), 1, kOkay, "drive enable");
-  for (int d : {3, 5}) b.expect_write(mailbox_reg(d, 0x40), 0, kOkay, "submit");
+  for (int d : {3, 5, 6}) b.expect_write(drive_reg(d, 0x00), 1, kOkay, "drive enable");
+  for (int d : {3, 5, 6}) b.expect_write(mailbox_reg(d, 0x40), 0, kOkay, "submit");
   b.idle(4);
+  for (int d : {3, 5, 6}) b.expect_read(mailbox_reg(d, 0x44), 1, kOkay, "busy before the containment");
   top->contained = 0x28;
   b.idle(1);
   b.expect_read(0x0064, 0x28, kOkay, "CONTAINED");
@@ -680,12 +681,41 @@ void test_containment(Bench& b) {
   b.expect_read(drive_reg(4, 0x00), 0x0, kOkay, "drive 4 CTRL");
   b.expect_write(drive_reg(4, 0x00), 0x2, kOkay, "CTRL contained bit write");
   b.expect_read(drive_reg(4, 0x00), 0x0, kOkay, "CTRL contained bit is read-only");
-  b.expect_read(mailbox_reg(3, 0x44), 1, kOkay, "busy while the contained drive is enabled");
+  for (int d : {3, 5}) {
+    b.expect_read(mailbox_reg(d, 0x44), 0, kOkay, "mailbox of a contained enabled drive ended without done");
+  }
+  b.expect_read(mailbox_reg(6, 0x44), 1, kOkay, "mailbox of a drive that is not contained still busy");
   b.expect_write(drive_reg(3, 0x00), 0, kOkay, "drive 3 disable");
-  b.expect_read(mailbox_reg(3, 0x44), 0, kOkay, "mailbox ended without done");
   b.expect_read(drive_reg(3, 0x00), 0x2, kOkay, "drive 3 CTRL contained and disabled");
-  b.expect_read(mailbox_reg(5, 0x44), 1, kOkay, "other mailbox still busy");
+  b.expect_write(drive_reg(3, 0x00), 1, kOkay, "drive 3 enable while contained");
+  b.expect_read(drive_reg(3, 0x00), 0x3, kOkay, "drive 3 CTRL contained and enabled again");
+
+  // a SUBMIT to a contained enabled drive ends at once; the registers still send the entry, and the
+  // recovery unit drops it, so exactly one unchanged entry must leave and the path must not stall
+  for (int d : {3, 5}) {
+    std::vector<uint32_t> sqe(16);
+    for (int w = 0; w < 16; w++) {
+      sqe[w] = b.rng()();
+      b.expect_write(mailbox_reg(d, 4 * w), sqe[w], kOkay, "sqe write");
+    }
+    b.admin_sqes.clear();
+    b.expect_write(mailbox_reg(d, 0x40), 0, kOkay, "submit to a contained enabled drive");
+    b.expect_read(mailbox_reg(d, 0x44), 0, kOkay, "submit to a contained enabled drive ended without done");
+    b.idle(2);
+    std::vector<uint32_t> expected = sqe;
+    expected[0] = (expected[0] & 0xffff) | (0x8000u << 16);
+    if (b.admin_sqes.size() != 1 || b.admin_sqes[0].drive != static_cast<uint32_t>(d) ||
+        b.admin_sqes[0].entry != expected) {
+      b.fail("entry of a submit to a contained drive not sent once unchanged");
+    }
+    b.expect_write(mailbox_reg(d, 0x40), 0, kOkay, "second submit to a contained enabled drive");
+    b.expect_read(mailbox_reg(d, 0x44), 0, kOkay, "second submit ended without done");
+  }
+  b.expect_read(mailbox_reg(6, 0x44), 1, kOkay, "other mailbox still busy");
+
   // disabling a drive that is not contained ends its mailbox command too
+  b.expect_write(drive_reg(6, 0x00), 0, kOkay, "drive 6 disable");
+  b.expect_read(mailbox_reg(6, 0x44), 0, kOkay, "mailbox of the disabled drive 6 ended without done");
   b.expect_write(drive_reg(1, 0x00), 1, kOkay, "drive 1 enable");
   b.expect_write(mailbox_reg(1, 0x40), 0, kOkay, "submit drive 1");
   b.expect_read(mailbox_reg(1, 0x44), 1, kOkay, "mailbox busy while drive 1 is enabled");
@@ -721,6 +751,8 @@ void test_containment(Bench& b) {
   b.expect_write(drive_reg(3, 0x00), 1, kOkay, "drive 3 enable after release");
   b.expect_write(mailbox_reg(3, 0x40), 0, kOkay, "submit after release");
   b.expect_read(mailbox_reg(3, 0x44), 1, kOkay, "busy after release");
+  b.expect_write(mailbox_reg(5, 0x40), 0, kOkay, "submit to drive 5 after release");
+  b.expect_read(mailbox_reg(5, 0x44), 1, kOkay, "drive 5 busy after release");
 }
 
 void test_channel_order(Bench& b) {
