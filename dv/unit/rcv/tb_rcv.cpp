@@ -118,6 +118,7 @@ class Bench {
 
   // observations
   int timeouts = 0, cancels = 0, aborts = 0, stale_sent = 0, stale_seen = 0, mailboxes = 0;
+  int drive_mailboxes[kDrives] = {};
   int containments[kDrives] = {};
   int releases[kDrives] = {};
   uint64_t release_delay_max = 0;  // from the later of the disable and the last command end
@@ -129,7 +130,7 @@ class Bench {
   std::vector<int> free_tags;
   bool contained[kDrives] = {};
   uint64_t contained_at[kDrives] = {};
-  uint64_t disabled_at[kDrives] = {};  // last cycle the drive was disabled, plus one
+  uint64_t unreachable_at[kDrives] = {};  // last cycle the drive was disabled or contained, plus one
   uint64_t released_at[kDrives] = {};
   bool disable_seen[kDrives] = {};       // the enable was low at some cycle since the containment
   uint64_t disable_seen_at[kDrives] = {};
@@ -318,27 +319,29 @@ class Bench {
     }
 
     // mailbox entries
-    if (!mailbox_busy && p_mailbox > 0 && chance(p_mailbox)) {
-      mailbox_busy = true;
-      mailbox_drive = range(0, kDrives - 1);
-      mailbox_words.assign(16, 0);
-      for (auto& w : mailbox_words) w = uint32_t(rng_());
-      mailbox_words[0] = (kMailboxCid << 16) | (mailbox_words[0] & 0xffff);
-    }
+    if (!mailbox_busy && p_mailbox > 0 && chance(p_mailbox)) new_mailbox(range(0, kDrives - 1));
     top_->mailbox_valid = mailbox_busy;
     for (int w = 0; w < 16; w++) top_->mailbox_data[w] = mailbox_words.empty() ? 0 : mailbox_words[w];
     put_bits(top_->mailbox_data, kSqeDrive, 3, mailbox_drive);
 
     // the submission engine never takes an entry of a disabled drive
     for (int d = 0; d < kDrives; d++)
-      if (!enable[d]) disabled_at[d] = cycle + 1;
+      if (!enable[d] || contained[d]) unreachable_at[d] = cycle + 1;
     top_->admin_ready = chance(p_admin_ready) && enable[get_bits(top_->admin_data, kSqeDrive, 3)];
     top_->recovery_ready = chance(p_recovery_ready);
     top_->mark_ready = chance(p_mark_ready);
   }
 
   // a mailbox entry is words 0 to 15, then its drive and the cycle it was taken
-  bool droppable(const std::vector<uint32_t>& expect) const { return disabled_at[expect[16]] > expect[17]; }
+  bool droppable(const std::vector<uint32_t>& expect) const { return unreachable_at[expect[16]] > expect[17]; }
+
+  void new_mailbox(int drive) {
+    mailbox_busy = true;
+    mailbox_drive = drive;
+    mailbox_words.assign(16, 0);
+    for (auto& w : mailbox_words) w = uint32_t(rng_());
+    mailbox_words[0] = (kMailboxCid << 16) | (mailbox_words[0] & 0xffff);
+  }
 
   static bool mailbox_matches(const std::vector<uint32_t>& expect, const std::vector<uint32_t>& words, int drive) {
     return std::equal(words.begin(), words.end(), expect.begin()) && int(expect[16]) == drive;
@@ -589,6 +592,8 @@ class Bench {
     }
 
     // outputs
+    if (top_->admin_valid && contained[get_bits(top_->admin_data, kSqeDrive, 3)])
+      fail("admin entry offered for a contained drive");
     if (top_->recovery_valid && top_->recovery_ready) {
       uint32_t r = top_->recovery_data;
       int tag = (r >> 7) & 0x3ff, gen = (r >> 1) & 63;
@@ -624,6 +629,7 @@ class Bench {
           expect.pop_back();
           if (expect != words || expect_drive != drive) fail("mailbox entry changed on its way");
           mailboxes++;
+          drive_mailboxes[drive]++;
         }
       } else if (((words[0] >> 16) & 0xfc00) == kAbortCidBase) {
         int tag = (words[0] >> 16) & 0x3ff;
@@ -1146,6 +1152,76 @@ void test_disabled_drive_abort(Bench& b) {
   }
 }
 
+// Aborts of drive 2 wait at the admin output until the drive is contained, still enabled; they must be
+// dropped there and never offered, and a mailbox entry of drive 5 must then leave at once
+void test_contained_abort_drop(Bench& b) {
+  for (int d = 0; d < kDrives; d++) b.timeout[d] = 1000;
+  b.behaviour[2].p_answer = 0.0;
+  b.drives = {2};
+  b.p_command = 0.01;
+  b.p_admin_ready = 0.0;
+  b.reset();
+  b.run(300);
+  b.traffic = false;
+  bool waiting = false;
+  for (int i = 0; i < 4000 && !waiting && b.failure.empty(); i++) {
+    b.run(1);
+    waiting = b.top_->admin_valid && get_bits(b.top_->admin_data, kSqeDrive, 3) == 2;
+  }
+  require(b, waiting, "an Abort of drive 2 waiting at the admin output");
+  int aborts_before = b.aborts;
+  for (int i = 0; i < 4000 && !b.contained[2] && b.failure.empty(); i++) b.run(1);
+  require(b, b.contained[2] && b.enable[2], "drive 2 contained while enabled");
+  b.p_admin_ready = 1.0;
+  b.mailbox_wait_limit = 16;
+  b.new_mailbox(5);
+  b.run(100);
+  require(b, b.drive_mailboxes[5] == 1, "mailbox entry of drive 5 sent");
+  require(b, b.aborts == aborts_before, "no Abort reaches the contained drive");
+  b.finish();
+}
+
+// drive 2 is contained, disabled for 50 cycles and enabled again while its release waits for tag
+// frees; its mailbox entries must be dropped at the admin output and never offered, drive 5's entries
+// behind them must leave, and after the release drive 2's entries must leave again
+void test_contained_mailbox_drop(Bench& b) {
+  for (int d = 0; d < kDrives; d++) b.timeout[d] = 1500;
+  b.behaviour[2].stopped = true;
+  b.behaviour[5].answer_max = 800;
+  b.drives = {2, 5};
+  b.free_min = 4000;
+  b.free_max = 5000;
+  b.p_command = 0.05;
+  b.reset();
+  b.run(500);
+  b.traffic = false;
+  for (int i = 0; i < 6000 && !b.contained[2] && b.failure.empty(); i++) b.run(1);
+  require(b, b.contained[2], "drive 2 contained");
+  b.enable[2] = false;
+  b.run(50);
+  b.enable[2] = true;
+  require(b, b.contained[2] && b.drive_live(2), "drive 2 enabled again while contained with commands live");
+  b.mailbox_wait_limit = 16;
+  auto send = [&](int drive) {
+    b.new_mailbox(drive);
+    for (int i = 0; i < 100 && b.mailbox_busy && b.failure.empty(); i++) b.run(1);
+    require(b, !b.mailbox_busy, "mailbox entry taken by the unit");
+  };
+  for (int round = 0; round < 4; round++) {
+    send(2);
+    send(5);
+    b.run(20);
+  }
+  require(b, b.contained[2], "drive 2 still contained after its mailbox entries");
+  require(b, b.drive_mailboxes[2] == 0 && b.drive_mailboxes[5] == 4, "drive 2 entries dropped, drive 5 entries sent");
+  for (int i = 0; i < 8000 && b.contained[2] && b.failure.empty(); i++) b.run(1);
+  require(b, b.releases[2] == 1, "drive 2 released");
+  send(2);
+  b.run(20);
+  require(b, b.drive_mailboxes[2] == 1, "mailbox entry of drive 2 sent after its release");
+  b.finish();
+}
+
 // a containment by the slot scan and one by the tag scan in the same cycle; each must be reported
 // on its own, lowest drive first. The second drive's tag is moved until the two meet.
 struct ContainTrial {
@@ -1240,6 +1316,8 @@ int main(int argc, char** argv) {
       {"rcv_detection_stalled", test_detection_stalled, 21},
       {"rcv_disabled_drive_abort", test_disabled_drive_abort, 22},
       {"rcv_contain_same_cycle", test_contain_same_cycle, 23},
+      {"rcv_contained_abort_drop", test_contained_abort_drop, 28},
+      {"rcv_contained_mailbox_drop", test_contained_mailbox_drop, 29},
   };
   int passed = 0, failed = 0;
   for (auto& t : tests) {
