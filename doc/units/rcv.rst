@@ -136,11 +136,14 @@ A queued Abort whose drive has been contained or disabled meanwhile is dropped
 at the head of the Abort queue. The mailbox entries and the Aborts take turns
 for a two-entry output queue. Its room depends only on its own count, because
 the submission engine's ready depends on the drive of the entry it is offered.
-The submission engine never takes an entry of a disabled drive, so an entry at
-the head of the output queue whose drive is disabled is dropped there, with
-``admin_sqe.valid`` held low. Neither drop frees the Abort's slot, so the slot
-ages and contains the drive as an unanswered Abort would, unless the drive is
-released first.
+The submission engine never takes an entry of a disabled drive, and a contained
+drive refuses every access until its release ends, also after it is enabled
+again. An entry at the head of the output queue whose drive is disabled or
+contained is therefore dropped there, with ``admin_sqe.valid`` held low. This
+covers mailbox entries sent to a contained drive and Aborts that were already in
+the output queue when their drive was contained. Neither drop frees the Abort's
+slot, so the slot ages and contains the drive as an unanswered Abort would,
+unless the drive is released first.
 
 A second scan visits one slot per cycle and contains the drive when a busy
 slot is older than the drive's TIMEOUT. Its age is compared over the same three
@@ -202,8 +205,9 @@ a_quiet_in_reset      every valid and ready output and ``stats.contained`` low i
 a_cqe_seen_ready      ``cqe_seen.ready`` is high in every cycle out of reset
 a_abort_cqe_ready     ``abort_cqe.ready`` is high in every cycle out of reset
 a_admin_sqe_stable    ``admin_sqe`` stays stable until taken, unless its drive is
-                      disabled
-a_admin_sqe_enabled   ``admin_sqe`` is offered only for an enabled drive
+                      disabled or contained
+a_admin_sqe_enabled   ``admin_sqe`` is offered only for an enabled drive that is
+                      not contained
 a_recovery_stable     ``recovery`` stays stable until taken
 a_abort_mark_stable   ``abort_mark`` stays stable until taken
 a_abort_entry         an Abort entry has only dwords 0 and 10 non-zero
@@ -221,7 +225,7 @@ a_release_quiet       a contained bit falls only after a cycle in which the driv
 Unit testbench
 --------------
 
-``dv/unit/rcv/run.sh`` builds the unit with its checker and runs seventeen tests
+``dv/unit/rcv/run.sh`` builds the unit with its checker and runs nineteen tests
 on fixed seeds. A reset of the harness holds ``rst_n`` high for two more cycles
 after it rises, because the unit's reset register ends the reset one edge later
 and the flops leave their reset values at the next edge. The harness plays the splitter (commands held until their
@@ -257,7 +261,8 @@ harness checks the following from its own model:
   first disable since the containment and the tag free of its last command;
 * every ``stats.stale_admin`` pulse against the Abort completions sent;
 * every mailbox entry, in order and unchanged, except that an entry whose drive
-  was disabled after it was taken may be missing;
+  was disabled or contained after it was taken may be missing;
+* that no admin entry is offered while its drive's contained bit is set;
 * that every timeout has its abort mark and every Abort its timeout, and that a
   found command still armed at the end had its events sent.
 
@@ -300,6 +305,15 @@ rcv_contain_same_cycle       a slot-scan containment of drive 1 and a tag-scan c
                              drive 2 requested in one cycle (the tag of drive 2 is moved until
                              the probe sees it); drive 1 must be contained first and drive 2 in
                              the next cycle
+rcv_contained_abort_drop     Aborts of drive 2 wait at the admin output, with the admin SQ not
+                             ready, until drive 2 is contained while enabled; they must be
+                             dropped and never offered, and a mailbox entry of drive 5 must
+                             then leave within 16 cycles
+rcv_contained_mailbox_drop   drive 2 is contained, disabled for 50 cycles and enabled again
+                             while its release waits for late tag frees; four mailbox entries
+                             of drive 2 must be dropped and never offered, while an entry of
+                             drive 5 behind each must leave within 16 cycles, and after the
+                             release an entry of drive 2 must leave again
 ============================ ====================================================================
 
 The last three tests fail on the RTL before commit df4e6c0, in which the scan
@@ -317,6 +331,17 @@ more than 1,100 cycles, and a drive enabled again was never released. Each test
 prints the longest release it saw. Run with ``dv/unit/rcv/run.sh``, every
 release came 1,030 cycles after its disable or earlier, and all seventeen tests
 passed. They have not been part of a CI run.
+
+``rcv_contained_abort_drop`` and ``rcv_contained_mailbox_drop`` check the drop of
+admin entries of a contained drive added in commit 750e4e9. Run with
+``dv/unit/rcv/run.sh`` on that RTL, all nineteen tests passed. On the RTL of
+9811803, before the change, both new tests failed with an admin entry offered
+for a contained drive, the first in the cycle drive 2 was contained and the
+second in the cycle after drive 2 was enabled again, when its mailbox entry
+reached the output. The other seventeen passed there. An Abort cannot reach the
+output queue after its drive is contained, because the Abort queue drops it
+first, so the Abort case is checked only for a drive contained while enabled.
+These runs have not been part of a CI run.
 
 Limitations
 -----------

@@ -123,10 +123,16 @@ dwords. One output register feeds ``admin_sqe``.
 2. ``admin_sqe.valid`` stays high until the submission engine accepts the entry.
 3. An ``admin_cqe`` transfer (always accepted outside reset) copies the entry into
    the drive's CQE dwords, clears busy and sets done.
-4. While a drive's CTRL enable is low, its busy flag is cleared and done is left
-   unchanged. A disabled drive answers nothing, and its admin queue starts empty
-   when it is enabled again, so its mailbox command ends when the driver
-   disables the drive. The recovery unit drops an entry of a disabled drive.
+4. While a drive's CTRL enable is low or its ``contain.contained`` bit is set,
+   its busy flag is cleared and done is left unchanged. A disabled drive answers
+   nothing, and its admin queue starts empty when it is enabled again, so its
+   mailbox command ends when the driver disables the drive. A contained drive
+   refuses every access until its bit clears, also after it is enabled again,
+   so its command ends at the containment. A SUBMIT in either state sets busy for
+   one cycle only and ends with done clear.
+5. The entry of such a SUBMIT still leaves on ``admin_sqe``. The recovery unit
+   drops an entry whose drive is disabled or contained when it reaches the head
+   of its output queue, so the entry never reaches the drive.
 
 Only one entry can wait in the output register. A SUBMIT to another idle mailbox
 while it is occupied is held, with its B response delayed, until the register
@@ -188,8 +194,8 @@ a_r_after_ar          R only after AR was accepted
 a_no_second_aw        no second AW while a write is held
 a_no_second_ar        no second AR while a read is held
 a_quiet_in_reset      every ready and valid output and ``irq_group`` low in reset
-a_mailbox_abandon     a mailbox of a disabled drive is not busy in the next cycle
-                      unless it was just submitted
+a_mailbox_abandon     a mailbox of a disabled or contained drive is not busy in
+                      the next cycle unless it was just submitted
 ===================== ==========================================================
 
 Unit testbench
@@ -230,10 +236,15 @@ mailbox                SQE round trip with CID replacement, busy, SUBMIT refused
                        while busy, CQE capture, done W1C, two back-to-back
                        submits
 containment            CONTAINED and CTRL[1] follow ``contain``, CTRL[1] is
-                       read-only, disabling a drive, contained or not, ends its
-                       mailbox command with done clear, TIMEOUT_COUNT,
-                       STALE_CQE_COUNT and EVENT_STATUS[0], [6] and [7] from
-                       the recovery pulses
+                       read-only, a containment ends the mailbox commands of
+                       two enabled drives with done clear while a drive that is
+                       not contained stays busy, a SUBMIT to a contained drive
+                       (enabled throughout, or disabled and enabled again) ends
+                       with done clear and sends its entry on ``admin_sqe``
+                       once and unchanged, disabling a drive that is not
+                       contained ends its command, SUBMIT sets busy again once
+                       the bit clears, TIMEOUT_COUNT, STALE_CQE_COUNT and
+                       EVENT_STATUS[0], [6] and [7] from the recovery pulses
 channel_order          AW before W, W before AW, same cycle
 backpressure           random B and R ready delays on random registers
 reset_mid_access       reset with AW held and R pending, an access in the first
@@ -251,3 +262,10 @@ All twelve tests passed under ``make test`` in the CI run of commit 8000bb8,
 whose RTL is that of f44da44 (Viborg-GDS test plan, section Top-level tests,
 Results). With FORMAT[24], CAPS[17] and VERSION 0x00010001,
 ``dv/unit/regs/run.sh`` passed all twelve in both builds (24 runs).
+
+Since commit 750e4e9 a containment ends the mailbox command of an enabled
+drive, and ``containment`` checks that rule. Run with ``dv/unit/regs/run.sh``
+on that RTL, all twelve tests passed in both builds (24 runs). On the RTL of
+9811803, before the change, ``containment`` failed in both builds on the
+mailbox of a contained enabled drive, which still read busy. The changed test
+has not been part of a CI run.
