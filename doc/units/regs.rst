@@ -121,18 +121,21 @@ dwords. One output register feeds ``admin_sqe``.
    busy and clears done. The entry sent is the one present at SUBMIT. Later
    writes to the SQE dwords do not change it.
 2. ``admin_sqe.valid`` stays high until the submission engine accepts the entry.
-3. An ``admin_cqe`` transfer (always accepted outside reset) copies the entry into
-   the drive's CQE dwords, clears busy and sets done.
+3. An ``admin_cqe`` transfer (always accepted outside reset) of a busy mailbox
+   copies the entry into the drive's CQE dwords, clears busy and sets done. A
+   completion for a mailbox that is not busy belongs to a command already ended
+   and is discarded.
 4. While a drive's CTRL enable is low or its ``contain.contained`` bit is set,
    its busy flag is cleared and done is left unchanged. A disabled drive answers
    nothing, and its admin queue starts empty when it is enabled again, so its
    mailbox command ends when the driver disables the drive. A contained drive
    refuses every access until its bit clears, also after it is enabled again,
-   so its command ends at the containment. A SUBMIT in either state sets busy for
-   one cycle only and ends with done clear.
-5. The entry of such a SUBMIT still leaves on ``admin_sqe``. The recovery unit
-   drops an entry whose drive is disabled or contained when it reaches the head
-   of its output queue, so the entry never reaches the drive.
+   so its command ends at the containment.
+5. A SUBMIT in either state clears done, leaves busy clear and sends nothing on
+   ``admin_sqe``, so a command ended here never reaches the drive. An entry sent
+   before a containment is dropped by the recovery unit, which drops every entry
+   whose drive is disabled or contained when it reaches the head of its output
+   queue.
 
 Only one entry can wait in the output register. A SUBMIT to another idle mailbox
 while it is occupied is held, with its B response delayed, until the register
@@ -234,14 +237,14 @@ ring_control           HEAD, TAIL, STATUS and doorbell reads, doorbell, head-wri
                        and halt-clear pulses, HEAD refused while enabled
 mailbox                SQE round trip with CID replacement, busy, SUBMIT refused
                        while busy, CQE capture, done W1C, two back-to-back
-                       submits
+                       submits, a completion while idle discarded
 containment            CONTAINED and CTRL[1] follow ``contain``, CTRL[1] is
                        read-only, a containment ends the mailbox commands of
                        two enabled drives with done clear while a drive that is
                        not contained stays busy, a SUBMIT to a contained drive
                        (enabled throughout, or disabled and enabled again) ends
-                       with done clear and sends its entry on ``admin_sqe``
-                       once and unchanged, disabling a drive that is not
+                       with done clear and sends nothing on ``admin_sqe``,
+                       disabling a drive that is not
                        contained ends its command, SUBMIT sets busy again once
                        the bit clears, TIMEOUT_COUNT, STALE_CQE_COUNT and
                        EVENT_STATUS[0], [6] and [7] from the recovery pulses
@@ -263,9 +266,9 @@ whose RTL is that of f44da44 (Viborg-GDS test plan, section Top-level tests,
 Results). With FORMAT[24], CAPS[17] and VERSION 0x00010001,
 ``dv/unit/regs/run.sh`` passed all twelve in both builds (24 runs).
 
-Since commit 750e4e9 a containment ends the mailbox command of an enabled
-drive, and ``containment`` checks that rule. Run with ``dv/unit/regs/run.sh``
-on that RTL, all twelve tests passed in both builds (24 runs). On the RTL of
-9811803, before the change, ``containment`` failed in both builds on the
-mailbox of a contained enabled drive, which still read busy. The changed test
-has not been part of a CI run.
+On the RTL of commit b09c4b4, ``dv/unit/regs/run.sh`` passed all twelve tests
+in both builds (24 runs). On the RTL of 750e4e9, which sent the entry of a
+SUBMIT to a contained drive and took a completion while idle, ``containment``
+and ``mailbox`` failed in both builds on those two checks, and on the RTL of
+9811803 ``containment`` failed on the mailbox of a contained enabled drive,
+which still read busy.

@@ -623,6 +623,16 @@ void test_mailbox(Bench& b) {
     b.expect_read(mailbox_reg(drive, 0x44), 2, kOkay, "busy is read-only");
     b.expect_write(mailbox_reg(drive, 0x44), 0x2, kOkay, "done w1c");
     b.expect_read(mailbox_reg(drive, 0x44), 0, kOkay, "done cleared");
+    // a completion with no command outstanding is discarded
+    top->admin_cqe_valid = 1;
+    top->admin_cqe_drive = drive;
+    for (int w = 0; w < 4; w++) top->admin_cqe_entry[w] = ~cqe[w];
+    b.step();
+    top->admin_cqe_valid = 0;
+    b.expect_read(mailbox_reg(drive, 0x44), 0, kOkay, "no done from a completion while idle");
+    for (int w = 0; w < 4; w++) {
+      b.expect_read(mailbox_reg(drive, 0x50 + 4 * w), cqe[w], kOkay, "cqe kept while idle");
+    }
   }
   // two drives submit back to back; the second waits for the first to leave
   top->admin_sqe_ready = 0;
@@ -690,8 +700,8 @@ void test_containment(Bench& b) {
   b.expect_write(drive_reg(3, 0x00), 1, kOkay, "drive 3 enable while contained");
   b.expect_read(drive_reg(3, 0x00), 0x3, kOkay, "drive 3 CTRL contained and enabled again");
 
-  // a SUBMIT to a contained enabled drive ends at once; the registers still send the entry, and the
-  // recovery unit drops it, so exactly one unchanged entry must leave and the path must not stall
+  // a SUBMIT to a contained enabled drive ends at once and sends nothing, so a command that the
+  // registers have ended can never reach the drive
   for (int d : {3, 5}) {
     std::vector<uint32_t> sqe(16);
     for (int w = 0; w < 16; w++) {
@@ -702,12 +712,7 @@ void test_containment(Bench& b) {
     b.expect_write(mailbox_reg(d, 0x40), 0, kOkay, "submit to a contained enabled drive");
     b.expect_read(mailbox_reg(d, 0x44), 0, kOkay, "submit to a contained enabled drive ended without done");
     b.idle(2);
-    std::vector<uint32_t> expected = sqe;
-    expected[0] = (expected[0] & 0xffff) | (0x8000u << 16);
-    if (b.admin_sqes.size() != 1 || b.admin_sqes[0].drive != static_cast<uint32_t>(d) ||
-        b.admin_sqes[0].entry != expected) {
-      b.fail("entry of a submit to a contained drive not sent once unchanged");
-    }
+    if (!b.admin_sqes.empty()) b.fail("entry of a submit to a contained drive sent");
     b.expect_write(mailbox_reg(d, 0x40), 0, kOkay, "second submit to a contained enabled drive");
     b.expect_read(mailbox_reg(d, 0x44), 0, kOkay, "second submit ended without done");
   }
