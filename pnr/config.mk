@@ -49,6 +49,8 @@ HOLD_MARGIN_vgd_regs = 30
 HOLD_MARGIN_vgd_cpl = 20
 HOLD_MARGIN_vgd_wrp = 20
 HOLD_MARGIN_vgd_inb = 20
+HOLD_MARGIN_vgd_ring = 20
+HOLD_MARGIN_vgd_mem_port = 20
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(PNR_UNIT)),0)
 
 # hooks
