@@ -310,10 +310,26 @@ Performance:
   does not see the pin, so the page is not requested again at once and the
   command's later writes request it themselves. This was found by reading the
   RTL and is not tested.
-- While a drive that was enabled again is still contained, a mailbox entry for
-  it is placed in its admin SQ, and it cannot complete before the drive is
-  disabled again, because the drive's accesses are refused until the release.
-  This was found by reading the RTL and is not tested.
+- The release of a contained drive waits for the drive's commands, not for
+  parts of its requests that wait in the splitter for a page response or a
+  translation. Such a part checks the contained bit when its answer arrives, so
+  an answer that comes after the bit has cleared submits the part to the drive
+  if it is enabled again, against the rule that the part is cancelled, or, while
+  the drive stays disabled, leaves it waiting for SQ space and its request
+  incomplete until the drive is enabled. This was found by reading the RTL and
+  is not tested.
+- The completion engine restarts a drive's CQ phase when the drive is enabled.
+  A CQ write whose address was accepted before the drive's containment and
+  whose data beats arrive only after the drive has been enabled again, more than
+  1,000 cycles later, would be taken as a new entry. Found by reading the RTL,
+  not tested.
+- A disable shorter than the few cycles that the recovery unit's admin queue or
+  the splitter's output take to drain can leave an Abort, a mailbox entry sent
+  before the disable, or a command waiting for its cut credit to be placed in
+  the restarted queues. Found by reading the RTL, not tested.
+- SQ tail, admin SQ tail and CQ head doorbells for work placed or taken just
+  before a containment are still written to the contained drive. Its fetches
+  are refused, so nothing waits on them.
 
 Verification:
 
