@@ -54,8 +54,9 @@ Target               Build folder           Run
 The units are not synthesized alone. ``make synth-units`` keeps the thirteen unit
 modules as hierarchy inside the whole design, so each unit is built with the
 timing of its real neighbours and with its ports as written. With three
-threads, ``make synth`` of commit 750e4e9 took 4.6 minutes for both builds.
-Netlists and reports stay in the build folder and are not committed.
+threads, ``make synth`` of commit b09c4b4 took 7.6 minutes for both builds on a
+loaded machine. Netlists and reports stay in the build folder and are not
+committed.
 
 Timing is reported in two ways. The synthesis estimate includes the buffers,
 wires and clock tree that layout will add, and is the figure the netlist was built
@@ -68,73 +69,81 @@ Results
 -------
 
 The figures below were measured by ``make synth`` (``SYNTH_THREADS=3``, on a
-machine shared with other jobs) on commit 750e4e9, and replace those of every
-earlier run. A flattened netlist names only registers and macros by their unit,
-so cells and area are given for the whole build only. Slack is that of the
-static timing report, in picoseconds, over the data paths that end inside each
-unit. In both netlists ``rst_n`` drives only the D input of the block's reset
-register ``u_reset``, and its false path leaves no timed path from it. The whole
-build holds one flop bit outside the units.
+machine shared with other jobs) on commit b09c4b4, and replace those of every
+earlier run. The checkout synthesized was commit 5900de3, whose RTL is that of
+b09c4b4 and whose constraints differ only in the per-port budgets of the unit
+layouts, which a flattened build does not read. A flattened netlist names only
+registers and macros by their unit, so cells and area are given for the whole
+build only. Slack is that of the static timing report, in picoseconds, over the
+data paths that end inside each unit. In both netlists ``rst_n`` drives only
+the D input of the block's reset register ``u_reset``, and its false path leaves
+no timed path from it. The whole build holds one flop bit outside the units.
 
 ============== ========= ======= ========= =======
 Unit           Read-only         Read-write
 -------------- ----------------- -----------------
 \              Flop bits Data    Flop bits Data
 ============== ========= ======= ========= =======
-vgd_regs       15,441    +797    15,441    +560
-vgd_ring       7,965     +341    7,965     +247
-vgd_split      9,038     +494    9,034     +213
-vgd_sgl        18,839    +358    18,839    +364
-vgd_atc        34,940    +332    51,796    +255
-vgd_ats        12,899    +156    12,899    +212
-vgd_rcv        8,662     +228    8,662     +352
-vgd_sub        4,088     +451    4,088     +363
-vgd_inb        47,718    +237    49,060    +319
-vgd_cpl        16,046    +371    16,046    +352
-vgd_mem_port   3,670     +1,132  3,677     +1,546
-vgd_up_port    3,669     +1,251  3,672     +1,573
-vgd_pwr        196       +1,429  213       +1,441
-vgd_wrp        none      none    12,552    +450
-whole build    183,172   +156    213,945   +212
+vgd_regs       15,441    +587    15,441    +406
+vgd_ring       7,965     +131    7,965     +551
+vgd_split      9,038     +479    9,034     +442
+vgd_sgl        18,839    +327    18,839    +341
+vgd_atc        34,940    +331    51,796    +138
+vgd_ats        12,899    +245    12,899    +260
+vgd_rcv        8,662     +457    8,662     +568
+vgd_sub        4,088     +507    4,088     +594
+vgd_inb        47,718    +16     49,060    +223
+vgd_cpl        16,046    +242    16,046    +321
+vgd_mem_port   3,670     +1,367  3,677     +1,585
+vgd_up_port    3,669     +1,161  3,672     +1,303
+vgd_pwr        196       +1,496  213       +1,412
+vgd_wrp        none      none    12,552    +558
+whole build    183,172   +16     213,945   +138
 ============== ========= ======= ========= =======
 
 ==================================== ================ ================
 Figure                               Read-only        Read-write
 ==================================== ================ ================
-cells, macros included               894,029          1,075,618
-area (um2), macros included          312,046          349,434
+cells, macros included               892,964          1,076,624
+area (um2), macros included          312,122          349,537
 ``fakeregfile_128x64``               392              440
 ``fakeregfile_64x64``                66               66
 ``fakeram_256x128``                  8                8
 ``fakeram7_256x256``                 20               20
 latches                              0                0
 total negative slack                 0                0
-synthesis estimate with layout       +30 ps           +31 ps
+synthesis estimate with layout       +14 ps           +25 ps
 buffering, worst path
 ==================================== ================ ================
 
-Both builds meet the 3,000 ps clock. The worst path of each build runs in the
-ATS interface's page request state (``u_ats.u_prq``):
+Both builds meet the 3,000 ps clock. The worst paths are:
 
-========== ================================ ============================================ ======= =====
-Build      Start                            End                                          Slack   Cells
-========== ================================ ============================================ ======= =====
-read-only  ``u_ats.u_prq.state[10][0]``     ``u_ats.u_prq.u_send_queue.storage[1][75]``  +156 ps 38
-read-write ``u_ats.u_prq.state[30][0]``     ``u_ats.u_prq.state[15][1]``                 +212 ps 52
-========== ================================ ============================================ ======= =====
+========== ==================================== ======================================================== ======= =====
+Build      Start                                End                                                      Slack   Cells
+========== ==================================== ======================================================== ======= =====
+read-only  ``u_inb.u_mem.free_ids[8]``          ``u_inb.u_stage.g_ready[1].u_ready.storage[87][1]``      +16 ps  38
+read-write ``u_atc.u_answer.install_size[1]``   ``u_atc.g_utlb[2].u_utlb.entry_vpn[9][9]``               +138 ps 32
+========== ==================================== ======================================================== ======= =====
 
-In the read-write build the splitter follows within 1 ps, from the context
-memory's read-row register into the write address of a wait-list memory
-(27 cells). The synthesis estimate's latest path runs from the ATC lookup's work
-register (``u_atc.u_lookup.b_work``) into the enable of a lookup memory in the
-read-only build, and from the inbound router's staging register
-(``u_inb.u_stage.landing``) into ``s_axi_wready`` in the read-write build.
+The read-only path runs from the inbound router's free ID list into the ready
+storage of its staging buffer, and the next unit of that build is the ring with
++131 ps. The read-write path runs from the ATC's answer register into the page
+number of a micro-TLB entry. ``make synth`` of commit 750e4e9 gave the inbound
+router +237 ps and +319 ps, and b09c4b4 changes only the mailbox of the register
+unit. The read-only figure of +16 ps is therefore taken as the spread between
+runs described below, not as an effect of the change.
+
+The synthesis estimate's latest path runs from the ATC lookup's mask register
+(``u_atc.u_lookup.b_mask``) into the enable of a lookup memory in the read-only
+build, and from the read-row register of the inbound router's descriptor memory
+(``u_inb.u_stage.u_desc``) into ``s_axi_wready`` in the read-write build.
 
 The figures move between runs, because each run synthesizes the whole design.
 Between runs that changed the RTL of one unit only, the worst slack of unchanged
-units has moved by up to about 300 ps (the splitter and the ATC) and about 100 to
-130 ps (the ring, the completion engine and the inbound router). A unit with a
-few tens of picoseconds to spare can therefore miss in another run.
+units has moved by up to about 300 ps. From 750e4e9 to b09c4b4 the ring moved by
+304 ps in the read-write build and the inbound router by 221 ps in the read-only
+build. A unit with a few tens of picoseconds to spare can therefore miss in
+another run, and the read-only inbound router is such a unit on b09c4b4.
 
 Flop bits per unit
 ------------------
@@ -152,10 +161,11 @@ ungated. The read-write table holds the write path (``u_wrp``, behind
 walker (``u_sgl``) has its own (``u_gate_sgl``), and ``vgd_pwr`` runs on the
 ungated clock.
 
-The present tables were made from ``make synth`` of commit 750e4e9 (section
-Results). ``power_idle_gating`` (seed 301) was run with them on the same commit
-by ``dv/run_top.sh``, the top-level part of ``make test``, with a list of that
-test alone (``TEST_LIST`` and ``TEST_LIST_RW``, ``JOBS=2``):
+The present tables were made from ``make synth`` of commit b09c4b4 (section
+Results). ``power_idle_gating`` (seed 301) was run with them on the RTL of the
+same commit by ``dv/run_top.sh``, the top-level part of ``make test``, with a list
+of that test alone (``TEST_LIST`` for the read-only build and ``TEST_LIST_RW`` for
+the read-write build, ``JOBS=2``):
 
 =========== ============== ============== ===================== ======
 Build       Flop bits      Gated          Ungated               Result
@@ -1475,13 +1485,13 @@ no control output is unknown before the first clock edge, because the run would
 then not have started from unknown values. The ready inputs are high so that an
 unknown valid output meets a ready during the first reset cycles.
 
-Both targets passed on both netlists that ``make synth`` made of commit 750e4e9
+Both targets passed on both netlists that ``make synth`` made of commit b09c4b4
 (section Results), with the testbench of the same commit. The read-only runs are
 ``make gate-sim`` and ``make gate-reset``, the read-write runs the same targets
 with ``GATE_BUILD=rw``. These results replace those of earlier netlists.
 
 ===================== ============================================ ============================================
-Target                Read-only netlist (894,029 cells)            Read-write netlist (1,075,618 cells)
+Target                Read-only netlist (892,964 cells)            Read-write netlist (1,076,624 cells)
 ===================== ============================================ ============================================
 ``make gate-sim``     passed: ``example_descriptor`` seed 1,       passed: ``write_example`` seed 501,
                       6,447 cycles, 394,713 checks                 8,871 cycles, 536 checks
@@ -1491,20 +1501,21 @@ Target                Read-only netlist (894,029 cells)            Read-write ne
 ===================== ============================================ ============================================
 
 The RTL testbench that ``dv/run_top.sh`` builds gives the same cycle and check
-counts for both tests on 750e4e9. ``write_example`` is the example descriptor
+counts for both tests on b09c4b4. ``write_example`` is the example descriptor
 of the interface specification as a WRITE of 256 blocks, whose 131,072 bytes the
 drive model reads through ``s_axi`` and writes to its media. The scoreboard
 counts the comparison of a WRITE request's media with its source reads as one
 check, and three checks for every byte that a READ lands in memory, so the WRITE
 test counts far fewer checks.
 
-Two probes on copies of the read-only netlist of 750e4e9, each with a
-deliberate test fault that was not committed, show that the checks can fail.
-With the inverter driving ``m_mem_wdata[5]`` replaced by a buffer,
-``example_descriptor`` failed on the scoreboard's data check (byte 0xc9 written
-where 0xe9 was due). With the D input of the block's reset register ``u_reset``
-tied high, the reset testbench found 28 of the 30 control outputs unknown in
-each of the 39 cycles from R4 and failed.
+Two probes on copies of the read-only netlist of b09c4b4 (``GATE_NETLIST``
+naming the copy), each with a deliberate test fault that was not committed, show
+that the checks can fail. With the inverter driving ``m_mem_wdata[5]`` replaced
+by a buffer, ``make gate-sim`` failed ``example_descriptor`` on the scoreboard's
+data check in cycle 2,469 (byte 0xc9 written where 0xe9 was due). With the D
+input of the block's reset register ``u_reset`` tied high, ``make gate-reset``
+found 28 of the 30 control outputs unknown in each of the 39 cycles from R4 and
+failed.
 
 What was not run
 ----------------
@@ -1531,9 +1542,10 @@ and ``vgd_ring`` of the read-only build were laid out and checked. ``make synth`
 equivalence checks were not run on it.
 
 The scatter-gather list RTL was synthesized as a whole build by ``make synth``
-on ce0411c, where both builds missed the clock in the walker, and on 750e4e9,
-where both met it (section Results). The gate-level checks ran on 750e4e9 only,
-and ``make synth-units`` was not run on any of the walker's RTL. Ten
+on ce0411c, where both builds missed the clock in the walker, and on 750e4e9
+and b09c4b4, where both met it (section Results gives b09c4b4). The gate-level
+checks ran on 750e4e9 and b09c4b4 only, and ``make synth-units`` was not run on
+any of the walker's RTL. Ten
 unit layouts and their equivalence checks were not run on it: ``vgd_ats`` and
 ``vgd_rcv`` of the read-only build, and ``vgd_regs``, ``vgd_ring``,
 ``vgd_atc``, ``vgd_inb``, ``vgd_mem_port``, ``vgd_up_port``, ``vgd_pwr`` and

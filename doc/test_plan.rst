@@ -2340,9 +2340,11 @@ plus the drain                     bound; worst 568 cycles beyond the drain
                                    (``inv_reset_outstanding`` 1007); worst 768
                                    cycles in all with 32 outstanding
                                    (``inv_32_in_flight`` 42)
-95% of flop bits gated             ``power_idle_gating`` 301: 99.9% of 157,060
-                                   flop bits in the read-only build and 99.9%
-                                   of 189,170 in the read-write build
+95% of flop bits gated             ``power_idle_gating`` 301 on the RTL and
+                                   flop tables of ``b09c4b4``: 99.9% of
+                                   183,172 flop bits in the read-only build
+                                   and 99.9% of 213,945 in the read-write
+                                   build
 inbound write within 16 cycles of  ``power_wake`` 302: 1 cycle at worst;
 wake                               ``power_wake_random`` 321: 1 cycle over 16
                                    wakes; ``power_wake_ports`` 320: 1 cycle at
@@ -2357,11 +2359,14 @@ printed ready figure counts only WREADY, while the target also counts AWREADY.
 The debug line of the same window reports the link's AW blocked in 6 cycles
 (warm) and 196 cycles (cold) of the 30,000, and the share of cycles with either
 ready low was not printed. The test checks the 1% limit in the warm case only.
-In ``power_idle_gating`` the flop table's row ``top`` has no gate and is counted
-as ungated, and the always-on power manager holds 179 flop bits in the
-read-only build and 196 in the read-write build. The CI run of commit
-``8000bb8`` gave the same throughput, wake and gating figures on the flop
-tables of commit f44da44 (157,054 and 189,152 bits).
+The gating figure is not from the CI run of ``cf8a2a6``. It was measured by
+the top-level part of ``make test`` (``dv/run_top.sh`` with a list of that test
+alone) on the RTL of ``b09c4b4``, with the flop tables of ``make synth`` of the
+same commit. In ``power_idle_gating`` the flop table's row ``top`` (1 bit) has
+no gate and is counted as ungated, and the always-on power manager holds 196
+flop bits in the read-only build and 213 in the read-write build. The CI run of
+commit ``8000bb8`` gave the same throughput and wake figures as that of
+``cf8a2a6``.
 
 The invalidation latencies of every test are given in the section Top-level
 tests, Results.

@@ -28,9 +28,9 @@ The slice holds 197 flops in the read-only build and 214 in the read-write build
 d39aad5, the release 1.0 RTL without the walker, reports 179 and 196 flop bits for
 it, one fewer than that RTL holds, with a worst slack of +1,545 ps and +1,474 ps
 (Synthesis, section Final RTL). The flop tables of the idle gating test come
-from ``make synth`` of commit d327380, whose RTL holds the walker and its gate,
-and give the slice 196 and 213 flop bits (Synthesis, section Flop bits per
-unit).
+from ``make synth`` of commit b09c4b4, whose RTL holds the walker and its gate,
+and give the slice 196 and 213 flop bits with a worst slack of +1,496 ps and
++1,412 ps (Synthesis, sections Results and Flop bits per unit).
 
 Ports
 -----
