@@ -131,10 +131,12 @@ void Drive::doorbell(uint64_t offset, uint32_t value) {
   if (qid == 0) {
     unsigned depth = head ? config_.acq_depth : config_.asq_depth;
     if (value >= depth) error("admin doorbell value " + std::to_string(value) + " out of range");
-    if (head)
+    if (head) {
       acq_head_ = value % depth;
-    else
+    } else {
+      ++admin_sq_doorbells;
       asq_tail_ = value % depth;
+    }
   } else if (qid == config_.io_queue_id) {
     unsigned depth = head ? config_.cq_depth : config_.sq_depth;
     if (value >= depth) error("doorbell value " + std::to_string(value) + " out of range");
@@ -158,7 +160,10 @@ void Drive::fetch() {
     uint64_t address = base + uint64_t{next} * 64;
     next = (next + count) % depth;
     ++fetches_;
-    if (!admin) fetches_in_io_ += count;
+    if (admin)
+      ++admin_sq_reads;
+    else
+      fetches_in_io_ += count;
     LinkRead read;
     read.address = address;
     read.len = static_cast<uint8_t>(((address % kBeatBytes) + 64 * count - 1) / kBeatBytes);
@@ -171,6 +176,7 @@ void Drive::fetch() {
       if (!admin) fetches_in_io_ -= count;
       if (resp != kRespOkay) {
         ++slverr_responses;
+        if (admin) ++admin_sq_reads_refused;
         if (config_.refusals_expected) return;
         char text[80];
         std::snprintf(text, sizeof text, "SQE read at 0x%llx answered %u", static_cast<unsigned long long>(address), resp);

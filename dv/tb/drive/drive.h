@@ -224,6 +224,10 @@ class Drive : public ClockedModel {
            (sq_tail_ + config_.sq_depth - sq_fetch_) % config_.sq_depth + fetches_in_io_;
   }
   uint64_t doorbell_writes = 0;
+  // admin SQ tail doorbells taken, and the drive's reads of its admin SQ
+  uint64_t admin_sq_doorbells = 0;
+  uint64_t admin_sq_reads = 0;
+  uint64_t admin_sq_reads_refused = 0;
 
  private:
   enum class Stage { list, wait, data, reading, cqe, done };
