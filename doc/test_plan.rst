@@ -619,7 +619,9 @@ contained_drive_refused_and_reenabled SQ depth 8, Aborts answered but commands
                                       SQ and reused-tag accesses from the drive
                                       are refused and counted exactly; after reset
                                       and disable CONTAINED clears and the drive
-                                      completes new requests
+                                      completes new requests; a SUBMIT to it
+                                      while contained ends at once with no admin
+                                      SQ doorbell
 prp_list_of_aborted_and_freed_tag     while aborted the PRP list is served and
                                       data is answered OKAY; once freed both are
                                       refused, REJECT_COUNT grows by 2

@@ -233,10 +233,12 @@ VGD_TEST(contained_drive_refused_and_reenabled) {
   b.outcomes.wait(doomed, 50'000);
   env.check(b.outcomes.aborts_of(6) >= 1, "no Abort reached drive 6");
 
-  // a mailbox command to the contained drive stays busy until the drive is disabled
+  // a SUBMIT to the contained drive ends at once and sends nothing to it
   const uint32_t mailbox = 0x4000 + 0x80 * 6;
+  const uint64_t admin_doorbells = env.drive(6).admin_sq_doorbells;
   env.reg_write(mailbox + 0x00, 0x06);
   env.reg_write(mailbox + 0x40, 1);
+  env.check((env.reg_read(mailbox + 0x44) & 3) == 0, "mailbox busy or done after a SUBMIT to the contained drive");
 
   // every access from the contained drive is refused and counted
   uint32_t rejects = env.reg_read(kRegRejectCount);
@@ -272,7 +274,8 @@ VGD_TEST(contained_drive_refused_and_reenabled) {
   refused += stray;
   uint32_t counted = env.reg_read(kRegRejectCount) - rejects;
   env.check(counted == refused, "REJECT_COUNT grew by " + std::to_string(counted) + ", want " + std::to_string(refused));
-  env.check((env.reg_read(mailbox + 0x44) & 3) == 1, "mailbox to the contained drive not busy");
+  env.check((env.reg_read(mailbox + 0x44) & 3) == 0, "mailbox to the contained drive busy or done");
+  env.check(env.drive(6).admin_sq_doorbells == admin_doorbells, "admin SQ doorbell written to the contained drive");
 
   // the driver resets the drive, disables it, waits for the contained bit, re-enables
   env.drive(6).controller_reset();
