@@ -731,6 +731,41 @@ contained_aborts_hold_stop            drive 2 contained with its Aborts unanswer
                                       twice, 2,000 cycles apart, with no input
                                       valid offered, and accepted once the bit has
                                       cleared after the disable
+mailbox_contained_reenabled           drives 2 and 5 only; drive 2, TIMEOUT 1,200
+                                      to 2,000, hangs six requests with its
+                                      Aborts ignored or answered and is
+                                      contained, then reset and disabled at t and
+                                      enabled again at eight points from t + 43
+                                      to t + 366 while CONTAINED[2] reads one; a
+                                      SUBMIT then (t + 97 to t + 420, one at
+                                      t + 288) must read busy and done clear at
+                                      its first STATUS read, every STATUS read
+                                      until the bit clears must be zero, and no
+                                      admin SQ doorbell or admin SQ read may
+                                      reach the drive until 500 cycles after the
+                                      release; the next SUBMIT is fetched once
+                                      with CID 0x8000, completes with done and
+                                      CQE0..CQE3 equal to the drive's entry, and
+                                      a READ on the drive ends SUCCESS with its
+                                      data
+mailbox_ended_by_containment          TIMEOUT 1,200 and 2,000; drive 2 hangs four
+                                      requests and fetches a mailbox command it
+                                      never answers, while drive 5 holds its own
+                                      mailbox command unfetched; CONTAINED and
+                                      drive 2's STATUS read in turn must show
+                                      busy before the rise and busy and done
+                                      clear from two cycles after the first read
+                                      that sees the bit, with no disable; drive
+                                      5 stays busy, then completes with its CQE,
+                                      and drive 2's mailbox works after the
+                                      release
+mailbox_contained_never_disabled      drive 2 contained and left enabled; three
+                                      SUBMITs 300 cycles apart each read busy and
+                                      done clear at the first STATUS read, and in
+                                      3,000 more cycles no admin SQ doorbell or
+                                      read reaches the drive; after the disable
+                                      and release the first SUBMIT is the only
+                                      admin entry fetched
 ===================================== ===========================================
 
 The three sweep tests run phases of their own after a reset each, with drive,
@@ -769,6 +804,23 @@ drive enabled again 300 or 1,104 cycles after the disable was still contained
 10,000 cycles after it. On ``cf8d3cf`` all ten runs passed. The polling tests
 first read the bit clear 1,029 cycles after the disable, and the request posted
 at the early re-enable ended DRIVE_CONTAINED without an SQ entry.
+
+The three mailbox tests of a contained drive were run with ``dv/run_top.sh`` in
+both builds on the design of ``9811803``, before the mailbox of a contained
+drive was ended, and on ``750e4e9``, which ends it. On ``9811803`` all six runs
+failed, with STATUS read busy three cycles after the SUBMIT or after the rise of
+CONTAINED[2]. The failure of ``mailbox_contained_reenabled`` also showed that
+an admin SQ doorbell reached the drive enabled again, that the drive's read of
+its admin SQ was refused, and that busy stayed set past the release. A copy of
+the tests that went on past a failure showed the same at all eight points and
+for a SUBMIT to the drive never disabled. On ``750e4e9`` all six runs passed,
+and so did ``contained_drive_refused_and_reenabled`` once its mailbox check was
+changed from busy until the disable to the SUBMIT ending at once.
+
+A STATUS read on the register port is answered no earlier than three cycles
+after the SUBMIT or the CONTAINED read that it follows, so these tests show
+that the command has ended by then. They cannot tell an end two cycles after
+the SUBMIT or the rise from an end three cycles after it.
 
 Invalidation
 ~~~~~~~~~~~~
