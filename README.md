@@ -164,15 +164,15 @@ d39aad5) as the record.
 | SGL READs, 4 KiB Data Blocks on separate pages, segments of 32 descriptors, eight drives, warm ATC | 28 GB/s, inbound ready low on under 1% of cycles, with PRP and with SGL data pointers to the drives | 28.14 GB/s with PRP and with SGL data pointers, WREADY low on 0.26% and 0.00% of cycles | `make test` (sgl_throughput_prp, sgl_throughput_sgl_pointers) |
 | SGL traffic with drive 3 stalled | none set | the other seven drives at 23.02 GB/s, 20.38 GB/s without the stall | `make test` (sgl_stalled_drive) |
 | invalidation latency | 1,000 cycles plus the drain of writes accepted under the old translation | every invalidation of every test within the bound; worst 568 cycles beyond the drain (inv_reset_outstanding); worst 768 cycles in all with 32 outstanding (inv_32_in_flight) | `make test` |
-| idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 3372a3c with the flop tables of `make synth` of d327380: read-only 99.9% (178,068 of 178,265 bits), read-write 99.9% (208,775 of 208,989), the walker's gate closed in both | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
+| idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of b09c4b4 with the flop tables of its `make synth`: read-only 99.9% (182,975 of 183,172 bits), read-write 99.9% (213,731 of 213,945), every gate closed, the walker's included | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
-| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | not run on the present RTL; commits of the separate timing repairs: walker repaired (3c24cf9) +119 ps read-only and +5 ps read-write, ATC repaired (cb1971a) -4 ps read-only in the inbound router and +101 ps read-write (Synthesis, Results); RTL of 5089167: -142 ps and -22 ps; release RTL: +141 ps and +112 ps | `make synth-ro`, `make synth-rw` |
+| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of b09c4b4: read-only +16 ps (inbound router, staging ready), read-write +138 ps (ATC, micro-TLB install), no latch | `make synth` |
 | unit layouts of both builds at WC and BC, against port budgets that add up between units | every net routed, no router DRC violation, no negative setup or hold slack | present unit RTL (bbd3677, and 3c24cf9, cb1971a, cab731d and 4a9a3eb for the four repaired units), budgets of 421ec69: 21 of 22 met, every net routed and no DRC violation in all 22; missed: read-write `vgd_inb` -67 ps setup at WC (Known issues); release RTL under the earlier constraints: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
 | routed unit netlists against their RTL | every unit equal | the same 22 layouts: 22 of 22 routed units equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
-| synthesized read-only netlist | one top-level test passes | netlist of 5089167: `example_descriptor` seed 1 passed, 6,424 cycles, 394,711 checks | `make gate-sim` |
-| reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | netlist of 5089167: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
-| synthesized read-write netlist | one top-level test passes | netlist of 5089167: `write_example` seed 501 (a WRITE descriptor) passed, 8,788 cycles, 538 checks | `make gate-sim GATE_BUILD=rw` |
-| reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | netlist of 5089167: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
+| synthesized read-only netlist | one top-level test passes | netlist of b09c4b4: `example_descriptor` seed 1 passed, 6,447 cycles, 394,713 checks | `make gate-sim` |
+| reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | netlist of b09c4b4: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
+| synthesized read-write netlist | one top-level test passes | netlist of b09c4b4: `write_example` seed 501 (a WRITE descriptor) passed, 8,871 cycles, 536 checks | `make gate-sim GATE_BUILD=rw` |
+| reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | netlist of b09c4b4: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,193 of 1,195), branch 99.7% (1,785 of 1,790); every cover point of the test plan hit but four listed ones; the walker's six cover properties hit, but they are not among the test plan's points that `make coverage` judges (Known issues) | `make coverage` |
 | formal proofs | every property | 22 of 22 passed: 20 proofs (the walker's slot ownership among them) and the walker's element order and length sums bounded, bmc to depth 28 and 24 | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 61 rows: 58 killed, 2 proved equivalent (m53, m62), 1 waived (m37); m45 left the table when its line left the write path's route stage | `make mutants` |
@@ -234,12 +234,11 @@ Timing and layout:
   to take at most 50 ps, which no run has measured. Hold at the block's inputs
   and the paths from `vgd_pwr` to the top's clock gates are checked by no
   layout (Synthesis, section Port constraints).
-- The present RTL was not synthesized flattened, and the flop tables, `make
-  synth-units` and the gate-level checks were not run on it. Of the runs on the
-  commits of the separate repairs, the one with the ATC's repair but not the
-  inbound router's missed by -4 ps read-only in the inbound router's staging,
-  and the one with the walker's repair has +5 ps read-write in the ATS engine's
-  page-request state (Synthesis, Results).
+- The flattened read-only build meets the clock in synthesis by only 16 ps, in
+  the inbound router's staging ready (`make synth` of b09c4b4). A run of
+  750e4e9, whose RTL differs only in the registers' mailbox, gave +156 ps with
+  the worst path in the ATS engine. `make synth-units` was not run on the
+  present RTL.
 - Synthesis figures move by up to about 300 ps between runs of unchanged RTL,
   so a path with little slack can miss in another run.
 - Hold at BC has 2 ps of margin on the read-write `vgd_up_port` and 3 to 4 ps
@@ -267,7 +266,7 @@ Timing and layout:
 - The gate-level checks run without cell timing, and `make gate-sim` runs one
   test on each netlist without the power monitor (`example_descriptor` on the
   read-only one, the WRITE test `write_example` on the read-write one). Both
-  checks passed on both netlists of commit 5089167.
+  checks passed on both netlists of commit b09c4b4.
 
 Performance:
 
@@ -333,13 +332,9 @@ Performance:
 
 Verification:
 
-- The flop tables of `power_idle_gating` come from `make synth` of d327380,
-  whose RTL is that of ce0411c, and the test ran on the later RTL of 3372a3c,
-  which was not synthesized. The walker has changed since (0dbff44), and its unit
-  synthesis there holds 18,020 flop bits against the table's 17,391, so the
-  tables and the test must be run again after `make synth` of that RTL. The
-  test's traffic holds no scatter-gather lists, so the walker's gate is seen
-  closed only after a run in which the walker had no work.
+- The test's traffic of `power_idle_gating` holds no scatter-gather lists, so
+  the walker's gate is seen closed only after a run in which the walker had no
+  work.
 - The walker's six cover properties are hit in the top-level and unit tests,
   and the test plan lists the walker's cases, but `make coverage` judges only
   the test plan's earlier cover points, so a walker case that stopped being
