@@ -797,9 +797,9 @@ the constraints. The input of a through path is taken to change 50 ps after
 its reference clock, and its driver holds it until 110 ps, so that the
 through output still holds through the skew budget. ``make pnr-port-budgets``
 runs the synthesis of every unit of both builds in ``build/through``, the path
-list and the script. The committed budgets (commit 421ec69) come from the target
-run on the RTL of commit 137315a, whose units are those of the layouts below but
-for the walker's beat scan and the memory port's read IDs. The longest through
+list and the script. The committed budgets (commit 6ef74c6) come from the target
+run on the RTL of commit 750e4e9, whose units are those of the layouts below
+(the registers' mailbox change of b09c4b4 adds no through path). The longest through
 path of each unit, at the largest delay of the two builds, in the first
 derivation on the RTL of commit 26f7173:
 
@@ -948,67 +948,69 @@ Results
 Port budgets
 ^^^^^^^^^^^^
 
-Every unit of both builds was laid out against the port budgets of commit
-421ec69 (section Port constraints) by ``make pnr-unit`` (``PNR_CORES=3`` for the
-ATC and the inbound router, 2 for the others), up to four at a time on a machine
-shared with other work, checked by ``make pnr-equivalence-unit``
-(``EQ_BUDGET_S=1200``) under the strict rule, and reported by ``pnr/report.py``.
-The RTL of 16 of the layouts is that of commit bbd3677, which the present RTL
-keeps for those units. The walker (commit 3c24cf9), the ATC (cb1971a), the
-inbound router (cab731d) and the submission engine (4a9a3eb) were laid out
-again on the commits that repair their timing, whose unit RTL is the present
-one. Each unit ran with the hold margin that ``pnr/config.mk`` gives it. Slacks
-are in picoseconds with extracted parasitics, and layout minutes leave out
-synthesis.
+Every unit of both builds was laid out on the RTL of commit b09c4b4 against the
+port budgets of commit 6ef74c6 (section Port constraints) by ``make pnr-unit``
+(``PNR_CORES=2``), up to four at a time on a machine shared with other work,
+checked by ``make pnr-equivalence-unit`` (``EQ_BUDGET_S=1200``) under the
+strict rule, and reported by ``pnr/report.py``. Each unit ran with the hold
+margin that ``pnr/config.mk`` of commit 1659d8f gives it. Slacks are in
+picoseconds with extracted parasitics, and minutes are those of synthesis and
+layout together.
 
-======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
-Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence    Layout min
-======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
-vgd_ro  vgd_pwr       1,264    154      0       24        26       75        4        0         0    equal (1 s)    0.8
-vgd_ro  vgd_up_port   27,321   2,928    0       121       26       210       4        0         0    equal (3 s)    1.2
-vgd_ro  vgd_mem_port  27,199   2,867    0       14        29       67        4        0         0    equal (6 s)    1.8
-vgd_ro  vgd_sub       51,121   28,596   88      81        33       222       15       0         0    equal (19 s)   4.7
-vgd_ro  vgd_split     83,038   46,102   136     124       31       293       7        0         0    equal (41 s)   4.5
-vgd_ro  vgd_sgl       100,941  20,639   32      501       29       808       6        0         0    equal (39 s)   3.5
-vgd_ro  vgd_rcv       51,920   10,768   16      41        33       190       9        0         0    equal (50 s)   1.8
-vgd_ro  vgd_ring      72,757   14,227   24      284       35       743       7        0         0    equal (101 s)  4.0
-vgd_ro  vgd_ats       55,748   7,645    0       40        43       96        10       0         0    equal (18 s)   2.0
-vgd_ro  vgd_regs      105,041  12,296   0       460       68       865       22       0         0    equal (48 s)   5.3
-vgd_ro  vgd_cpl       101,619  32,746   74      281       39       750       9        0         0    equal (40 s)   3.2
-vgd_ro  vgd_atc       265,644  51,385   34      115       31       310       11       0         0    equal (179 s)  16.5
-vgd_ro  vgd_inb       306,075  109,898  82      105       15       288       7        0         0    equal (133 s)  12.9
-vgd_rw  vgd_pwr       1,369    167      0       23        26       74        4        0         0    equal (1 s)    0.8
-vgd_rw  vgd_up_port   26,548   2,895    0       73        22       165       2        0         0    equal (4 s)    1.1
-vgd_rw  vgd_mem_port  27,177   2,938    0       14        31       65        5        0         0    equal (3 s)    1.3
-vgd_rw  vgd_wrp       80,654   22,945   48      38        30       411       9        0         0    equal (13 s)   2.3
-vgd_rw  vgd_split     79,411   45,878   136     162       35       311       21       0         0    equal (14 s)   2.6
-vgd_rw  vgd_ring      71,927   14,190   24      275       41       709       12       0         0    equal (84 s)   4.4
-vgd_rw  vgd_regs      104,987  12,328   0       501       75       872       20       0         0    equal (58 s)   5.0
-vgd_rw  vgd_atc       398,831  68,731   34      23        37       255       6        0         0    equal (127 s)  13.3
-vgd_rw  vgd_inb       329,663  112,139  82      -67       20       11        6        0         0    equal (148 s)  12.6
-======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  ==========
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  =======
+Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence    Minutes
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  =======
+vgd_ro  vgd_pwr       1,263    153      0       23        25       75        4        0         0    equal (1 s)    0.5
+vgd_ro  vgd_up_port   27,186   2,901    0       129       20       217       2        0         0    equal (4 s)    1.0
+vgd_ro  vgd_mem_port  29,108   3,076    0       22        52       72        19       0         0    equal (3 s)    1.3
+vgd_ro  vgd_sub       49,389   28,524   88      44        41       184       21       0         0    equal (23 s)   2.6
+vgd_ro  vgd_split     76,810   45,742   136     182       50       313       25       0         0    equal (25 s)   3.2
+vgd_ro  vgd_sgl       100,023  20,476   32      484       13       804       4        0         0    equal (53 s)   7.0
+vgd_ro  vgd_rcv       52,465   10,780   16      67        30       217       6        0         0    equal (80 s)   4.3
+vgd_ro  vgd_ring      71,669   14,166   24      281       54       821       17       0         0    equal (41 s)   2.7
+vgd_ro  vgd_ats       55,815   7,656    0       21        42       73        14       0         0    equal (22 s)   2.7
+vgd_ro  vgd_regs      108,048  12,612   0       311       77       811       23       0         0    equal (39 s)   4.6
+vgd_ro  vgd_cpl       104,609  32,827   74      245       35       748       14       0         0    equal (44 s)   4.7
+vgd_ro  vgd_atc       264,822  51,368   34      101       40       295       6        0         0    equal (317 s)  9.9
+vgd_ro  vgd_inb       324,568  110,713  82      206       27       373       13       0         0    equal (139 s)  8.5
+vgd_rw  vgd_pwr       1,369    166      0       23        26       75        5        0         0    equal (2 s)    1.0
+vgd_rw  vgd_up_port   26,898   2,934    0       56        22       113       1        0         0    equal (12 s)   2.0
+vgd_rw  vgd_mem_port  28,242   3,016    0       22        43       72        13       0         0    equal (3 s)    1.3
+vgd_rw  vgd_wrp       81,307   22,975   48      4         26       392       5        0         0    equal (15 s)   2.9
+vgd_rw  vgd_split     79,467   45,914   136     175       40       308       23       0         0    equal (13 s)   2.8
+vgd_rw  vgd_ring      71,532   14,160   24      412       34       831       8        0         0    equal (43 s)   2.7
+vgd_rw  vgd_regs      102,479  11,902   0       447       79       823       24       0         0    equal (33 s)   2.4
+vgd_rw  vgd_atc       400,952  68,600   34      79        50       300       15       0         0    equal (236 s)  18.0
+vgd_rw  vgd_inb       333,376  111,820  82      -35       19       32        6        0         0    equal (289 s)  15.3
+======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  =======
 
 21 of the 22 layouts met, and every routed netlist was proved equal to its RTL
 whatever the RTL's unknown values hold. The read-write ``vgd_inb`` missed by
--67 ps at WC on the output ``read_mark_ready``, which follows the input
+-35 ps at WC on the output ``read_mark_ready``, which follows the input
 ``abort_mark_valid`` through one gate within the cycle. The two boundaries
-leave the path 212 ps, of which about 47 ps go to the reference clock arriving
-later at launch than at capture, and the hold repair at BC lengthened it. A run
-of the previous commit (ff8a4b7) gave -21 ps setup and -4 ps hold on the same
-path. A change that holds a read mark meeting an abort in a register for a
-cycle, so that the ready comes from flops, met in a trial layout (93 ps setup
-at WC, 7 ps hold at BC), but it changes when a mark is taken, which the unit
-testbench and checker fix, and it is not in the RTL.
+leave the path about 212 ps, of which about 47 ps go to the reference clock
+arriving later at launch than at capture. The same path meets at BC. Earlier
+layouts of the unit missed on the same path by -214 ps (bbd3677), -21 ps
+(ff8a4b7) and -67 ps (cab731d, budgets of 421ec69). A change that holds a read
+mark meeting an abort in a register for a cycle, so that the ready comes from
+flops, met in a trial layout (93 ps setup at WC, 7 ps hold at BC), but it
+changes when a mark is taken, which the unit testbench and checker fix, and it
+is not in the RTL.
 
-The repairs of the four units that were laid out again:
+The first layouts of the read-only ``vgd_ring`` and the read-write
+``vgd_mem_port`` under these budgets, without a hold margin, missed hold at BC
+by -2 ps (``rst_n`` into the unit's reset register, and ``m_mem_rdata[56]``
+into its read holding register), after 1 ps of slack at global routing. Both
+units of both builds were laid out again with the 20 ps margin of the table.
+
+The repairs of timing in the present RTL:
 
 * ``vgd_inb``. The HBM window compares of the decode and the staged fill
   (``u_stage.fill_route``) are built as trees of bit pairs instead of carry
-  chains, which took about 1,500 ps after routing. The R channel leaves the
-  unit from a register slice, so every R beat reaches ``s_axi`` one cycle later
-  and the through paths from the aperture and the write path to ``s_axi_rdata``
-  are gone. The slice takes a beat in every cycle, and the read limit counts a
-  read whose last beat waits in it.
+  chains. The R channel leaves the unit from a register slice, so every R beat
+  reaches ``s_axi`` one cycle later and the through paths from the aperture
+  and the write path to ``s_axi_rdata`` are gone. The slice takes a beat in
+  every cycle, and the read limit counts a read whose last beat waits in it.
 * ``vgd_atc``. The epoch read counts are registered ahead of their adder, the
   miss table picks its merging and free entries as one-hot vectors and writes a
   free entry's contents on every staged allocation, the fill hold and the
@@ -1021,62 +1023,14 @@ The repairs of the four units that were laid out again:
 * ``vgd_sub``. The room of each SQ is kept in a flop set from the next held
   count, so ``sq_reserve_ready`` only selects it by the drive field.
 
-The layouts of these units before the repairs, on bbd3677:
-
-======  ============  ========  ========  ========  ========
-Build   Unit          Setup WC  Hold WC   Setup BC  Hold BC
-======  ============  ========  ========  ========  ========
-vgd_ro  vgd_sub       -9        51        127       -2
-vgd_ro  vgd_sgl       79        16        735       4
-vgd_ro  vgd_atc       4         34        51        9
-vgd_ro  vgd_inb       -228      19        61        8
-vgd_rw  vgd_atc       -4        25        47        3
-vgd_rw  vgd_inb       -214      28        -57       6
-======  ============  ========  ========  ========  ========
-
-In the read-write ``vgd_atc`` the worst setup path is now the same-cycle
-micro-TLB lookup of the write path (``read_xlate_lookup`` to
-``read_xlate_lookup_ppn``), and in the read-only one that of the inbound
-router (``utlb_lookup`` to ``utlb_lookup_ppn``). The through paths of the
-repaired units are shorter than those from which the budgets were derived
-(``sq_reserve_data`` to ``sq_reserve_ready`` is 216 ps in the unit's
-synthesis, against 497 ps), and the budgets were not derived again.
-
-The earlier tries, each against the budgets of its commit:
-
-======  ============  =======  ==================================================================
-Build   Unit          Commit   Outcome
-======  ============  =======  ==================================================================
-both    vgd_pwr       8a43a3b  missed: setup -24 and -23 ps at WC on the ready gates to the
-                               block's ports, hold -25 and -24 ps at BC
-both    vgd_up_port   8a43a3b  met (setup 76 and 45 ps at WC)
-both    vgd_mem_port  8a43a3b  missed: setup -12 and -18 ps at WC on ``inb_wr_aw_ready``
-both    vgd_pwr       0478220  met (setup 11 and 10 ps at WC)
-vgd_ro  vgd_sub       1d3ce8c  missed: hold -20 ps at WC and -13 ps at BC on ``command_data``
-                               inputs, after detailed routing moved the clock arrival
-all 13  unchanged     1d3ce8c  every unit whose RTL did not change met on the RTL of 26f7173
-                               (worst setup 20 ps, worst hold 0.2 ps at BC); these budgets
-                               were then derived again for the new RTL
-vgd_ro  vgd_split,    421ec69  hold -3 ps, -4 ps and -2 ps at BC and -14 ps for ``vgd_sub``
-        vgd_regs,              (20 ps margin), before the hold margins of ``pnr/config.mk``
-        vgd_sub                on 3d547aa; read-write ``vgd_regs`` -2 ps
-vgd_ro  vgd_cpl       421ec69  hold -0.3 ps at BC without a margin
-vgd_rw  vgd_wrp       421ec69  hold -2 ps at BC without a margin
-vgd_ro  vgd_inb       421ec69  setup -119 ps at WC and hold -6 ps at BC without a margin
-vgd_ro  vgd_sub       421ec69  40 ps margin: setup -30 ps at WC
-both    vgd_atc       421ec69  35% utilization: read-only met (setup 5 ps, hold 5 ps at BC),
-                               read-write -58 ps setup at WC, so both stay at 40%
-======  ============  =======  ==================================================================
-
-Derived again on the RTL that the table's units share, ``make pnr-port-budgets``
-(10.5 minutes) added the page-request channels of the ATS engine, the
-completion engine and the splitter, whose valids reach the ATS engine's readies
-within the cycle (47 ps and 25 ps), and moved 99 of the 265 boundaries. 26 of
-the moves follow the new RTL of ``vgd_atc``, ``vgd_ats`` and ``vgd_rcv``, and 73
-follow only from synthesizing the units under the budgets themselves, by up to
-349 ps (the walker's upstream read ready). The budgets are therefore not a
-fixed point of the target. Those of commit 421ec69 are the ones every layout of
-the table used.
+The budgets of 6ef74c6 were derived by ``make pnr-port-budgets`` on 750e4e9
+from units synthesized under the budgets of 421ec69 (8 minutes, three units at
+a time). 101 port lines of all 14 units moved, by up to 158 ps at a boundary
+(``sq_reserve_data``, later) and 50 ps in hold (``atc_flush``), and twelve
+lines returned to the default because the repairs removed their through paths.
+The budgets are not a fixed point of the target, because each derivation
+synthesizes the units under the budgets before it, and the target was not run
+again under these.
 
 Earlier constraints
 ^^^^^^^^^^^^^^^^^^^
@@ -1520,33 +1474,23 @@ failed.
 What was not run
 ----------------
 
-The four layouts that missed against the port budgets were not run again with
-budgets changed for their failing ports, because every neighbour of a changed
-port would have to be laid out again with it. The block was not laid out, so
-the skew budget between the units' reference registers and the 50 ps allowed
-for the wires between units are requirements that no run has measured.
+The read-write ``vgd_inb`` layout that missed was not run again with budgets
+changed for its failing port, because every neighbour of a changed port would
+have to be laid out again with it. The block was not laid out, so the skew
+budget between the units' reference registers and the 50 ps allowed for the
+wires between units are requirements that no run has measured.
 
 The synthesis targets time setup at the slow corner only, and their static
 timing figures are not sign-off figures, because no buffering, placement or
-propagated clock is applied. ``make synth-units`` was not run on the read-write
-build. Hold and the fast corner were timed only in the unit layouts, and the whole
-block was not laid out. That the read-only build is unchanged by the write
-path was checked by flop counts and timing only. An equivalence check of the
-ATC's read-only build did not decide within 1,318 s (recorded with commit
-bfba24a, before the registered reset). The gate-level checks ran one test on each
-netlist, with the cell models' timing off and no SDF.
+propagated clock is applied. ``make synth-units`` was not run on the present
+RTL. Hold and the fast corner were timed only in the unit layouts. That the
+read-only build is unchanged by the write path was checked by flop counts and
+timing only. An equivalence check of the ATC's read-only build did not decide
+within 1,318 s (recorded with commit bfba24a, before the registered reset). The
+gate-level checks ran one test on each netlist, with the cell models' timing
+off and no SDF.
 
-On the RTL with its array reads in range (commit 127fce4), only ``vgd_up_port``
-and ``vgd_ring`` of the read-only build were laid out and checked. ``make synth``,
-``make synth-units``, the gate-level checks and the other 19 unit layouts and
-equivalence checks were not run on it.
+The port budgets were derived once on the present RTL and not again under
+themselves, so they are not shown to be a fixed point of
+``make pnr-port-budgets``.
 
-The scatter-gather list RTL was synthesized as a whole build by ``make synth``
-on ce0411c, where both builds missed the clock in the walker, and on 750e4e9
-and b09c4b4, where both met it (section Results gives b09c4b4). The gate-level
-checks ran on 750e4e9 and b09c4b4 only, and ``make synth-units`` was not run on
-any of the walker's RTL. Ten
-unit layouts and their equivalence checks were not run on it: ``vgd_ats`` and
-``vgd_rcv`` of the read-only build, and ``vgd_regs``, ``vgd_ring``,
-``vgd_atc``, ``vgd_inb``, ``vgd_mem_port``, ``vgd_up_port``, ``vgd_pwr`` and
-``vgd_wrp`` of the read-write build.

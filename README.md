@@ -167,8 +167,8 @@ d39aad5) as the record.
 | idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of b09c4b4 with the flop tables of its `make synth`: read-only 99.9% (182,975 of 183,172 bits), read-write 99.9% (213,731 of 213,945), every gate closed, the walker's included | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
 | clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of b09c4b4: read-only +16 ps (inbound router, staging ready), read-write +138 ps (ATC, micro-TLB install), no latch | `make synth` |
-| unit layouts of both builds at WC and BC, against port budgets that add up between units | every net routed, no router DRC violation, no negative setup or hold slack | present unit RTL (bbd3677, and 3c24cf9, cb1971a, cab731d and 4a9a3eb for the four repaired units), budgets of 421ec69: 21 of 22 met, every net routed and no DRC violation in all 22; missed: read-write `vgd_inb` -67 ps setup at WC (Known issues); release RTL under the earlier constraints: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
-| routed unit netlists against their RTL | every unit equal | the same 22 layouts: 22 of 22 routed units equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
+| unit layouts of both builds at WC and BC, against port budgets that add up between units | every net routed, no router DRC violation, no negative setup or hold slack | RTL of b09c4b4, budgets of 6ef74c6: 21 of 22 met, every net routed and no DRC violation in all 22, worst setup 4 ps at WC and worst hold 1 ps at BC among those that met; missed: read-write `vgd_inb` -35 ps setup at WC (Known issues); release RTL under the earlier constraints: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
+| routed unit netlists against their RTL | every unit equal | the same 22 layouts on b09c4b4: 22 of 22 routed units equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
 | synthesized read-only netlist | one top-level test passes | netlist of b09c4b4: `example_descriptor` seed 1 passed, 6,447 cycles, 394,713 checks | `make gate-sim` |
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | netlist of b09c4b4: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
 | synthesized read-write netlist | one top-level test passes | netlist of b09c4b4: `write_example` seed 501 (a WRITE descriptor) passed, 8,871 cycles, 536 checks | `make gate-sim GATE_BUILD=rw` |
@@ -180,10 +180,9 @@ d39aad5) as the record.
 | soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed; `atc_split_sweep_random` and fifteen tests of split pages, record pages and the containment release on 8935530 (RTL of 3d547aa), seeds 5000 to 5049: 1,350 runs, none failed | `make soak` (`SOAK_LIST` naming the tests run) |
 | CI, wall clock | 30 minutes on eight cores, under 120 on two | 20.4 minutes on eight cores shared with two unit layouts and a soak (`make test` 562 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
 
-The gate-level checks ran on 5089167, whose RTL is earlier than the present
-one, and were not run again. The flattened synthesis ran on the commits of the
-separate timing repairs only, and the unit layouts on commits whose unit RTL is
-the present one, with the port budgets of 421ec69 (Synthesis, section Layout). The release soak ran on
+The flattened synthesis, the gate-level checks and all 22 unit layouts ran on
+the RTL of b09c4b4, which is the present RTL, the layouts with the port budgets
+of 6ef74c6 derived on it (Synthesis, section Layout). The release soak ran on
 the release 1.0 RTL (d39aad5 and cb03746), the protocol models on 8ce0f28, and
 the soak of `sgl_random` on d25532c, and none of them was run again on the
 present RTL. The throughput figures come from a 30,000-cycle window with 100 µs
@@ -215,20 +214,21 @@ failure in the test lists is `power_wake_translation`.
 
 Timing and layout:
 
-- The read-write `vgd_inb` layout misses setup at WC by -67 ps on the output
+- The read-write `vgd_inb` layout misses setup at WC by -35 ps on the output
   `read_mark_ready`, which follows `abort_mark_valid` through one gate within
-  the cycle. Its budget leaves 212 ps, less the 47 ps by which the reference
-  clock arrives later at launch than at capture, and the hold repair at BC
-  lengthened the path. A change that registers a read mark meeting an abort
-  met in a trial layout but changes when a mark is taken, and is not in the
-  RTL (Synthesis, section Layout). The read-only `vgd_inb` and the other 20
-  layouts met.
+  the cycle (earlier layouts: -214, -21 and -67 ps). Its budget leaves about
+  212 ps, less the 47 ps by which the reference clock arrives later at launch
+  than at capture. A change that registers a read mark meeting an abort met in
+  a trial layout but changes when a mark is taken, and is not in the RTL
+  (Synthesis, section Layout). The read-only `vgd_inb` and the other 20 layouts
+  met.
 - The inbound router's R channel leaves from a register slice, so every R beat
   on `s_axi` comes one cycle later than in release 1.0.
 - The port budgets are derived from each unit's synthesized through paths, and
-  deriving them again under the budgets themselves moved 99 of 265 boundaries,
-  by up to 349 ps, so they are not a fixed point of `make pnr-port-budgets`.
-  The walker's beat scan and the memory port changed after the derivation.
+  each derivation synthesizes the units under the budgets before it. Derived
+  on the present RTL under the previous budgets, they moved 101 port lines by
+  up to 158 ps, and they were not derived again under themselves, so they are
+  not shown to be a fixed point of `make pnr-port-budgets`.
 - The whole block was not laid out. The budgets require the reference
   registers of two units to be clocked within 60 ps and the wires between units
   to take at most 50 ps, which no run has measured. Hold at the block's inputs
@@ -241,8 +241,9 @@ Timing and layout:
   present RTL.
 - Synthesis figures move by up to about 300 ps between runs of unchanged RTL,
   so a path with little slack can miss in another run.
-- Hold at BC has 2 ps of margin on the read-write `vgd_up_port` and 3 to 4 ps
-  on several other units, each laid out alone.
+- Hold at BC has 1 ps of margin on the read-write `vgd_up_port`, 2 ps on the
+  read-only one and 4 ps on the read-only `vgd_pwr` and `vgd_sgl`, and setup at
+  WC 4 ps on `vgd_wrp`, each unit laid out alone.
 - `vgd_up_port`, `vgd_mem_port`, `vgd_regs` and `vgd_ring` are laid out at 10%,
   12%, 20% and 30% utilization, because their pins do not fit on the edge of a
   die at the default 40%. `vgd_inb` is laid out at 32%, because at 40% global
