@@ -248,7 +248,7 @@ Later findings
 --------------
 
 The cases below were found in the RTL after the reviews. Cases 1 to 7 and 11
-to 14 are RTL defects, and their tests fail while the defect is present. Cases 8
+to 15 are RTL defects, and their tests fail while the defect is present. Cases 8
 to 10 are rules of the interface specification that the design did not keep and
 that no small change can make it keep. The specification now states what the
 block does, and each test checks that statement.
@@ -467,6 +467,24 @@ block does, and each test checks that statement.
      - read-write build ``atc_split_sweep_random`` (seeds 2005 and 2120);
        ATC unit test ``sweep_pinned_fill``; checker property that no way of a
        fill's set is both valid and marked
+   * - 15
+     - A contained drive is disabled and enabled again before its contained
+       bit clears, and the driver submits an admin command through the
+       mailbox at once. The entry is placed in the admin SQ and the doorbell
+       written, the drive's read of it is refused, and the mailbox stays busy
+       after the release until the drive is disabled again.
+     - medium
+     - A contained drive is taken as unreachable until its bit clears. A
+       SUBMIT to a disabled or contained drive ends at once and sends
+       nothing, a containment ends the mailbox command outstanding, the
+       recovery unit drops an admin entry of a contained drive, and a
+       completion for a mailbox that is not busy is discarded.
+     - ``mailbox_contained_reenabled``, ``mailbox_ended_by_containment``,
+       ``mailbox_contained_never_disabled`` and the changed
+       ``contained_drive_refused_and_reenabled`` (both builds); register unit
+       tests ``mailbox`` and ``containment``; recovery unit tests
+       ``rcv_contained_abort_drop`` and ``rcv_contained_mailbox_drop``;
+       checker properties ``a_mailbox_abandon`` and ``a_admin_sqe_enabled``
 
 Timing and layout cases
 -----------------------
