@@ -162,6 +162,33 @@ DriverConfig two_drives() {
   return config;
 }
 
+struct HungTraffic {
+  unsigned doomed;
+  unsigned doomed_growth;
+  unsigned others;
+  unsigned other_blocks;
+};
+
+// requests of kDrive that it fetches and never completes, each expected to end
+// DRIVE_CONTAINED, and requests of kOther beside them; returns kDrive's
+std::vector<unsigned> post_hung(Bench& b, const HungTraffic& traffic, std::vector<unsigned>& others) {
+  std::vector<unsigned> doomed;
+  for (unsigned i = 0; i < traffic.doomed; ++i) {
+    doomed.push_back(b.outcomes.post(0, b.read(kDrive, 0x200 + 0x40 * i, 8 + traffic.doomed_growth * i)));
+    b.outcomes.expect(doomed.back(), kDriveContained);
+  }
+  b.faults(kDrive, [](unsigned, size_t, unsigned, Fault& fault) {
+    fault.hang = true;
+    return true;
+  });
+  b.driver.doorbell(0);
+  for (unsigned i = 0; i < traffic.others; ++i) {
+    others.push_back(b.outcomes.post(1, b.read(kOther, 0x4000 + 0x80 * i, traffic.other_blocks)));
+  }
+  b.driver.doorbell(1);
+  return doomed;
+}
+
 // kDrive fetches its requests and never completes them; kOther carries
 // requests of its own meanwhile. Returns once the drive is contained and
 // its requests have ended.
@@ -172,18 +199,7 @@ void contain(Bench& b, uint32_t timeout, bool answer_aborts, std::vector<unsigne
   config.answer_aborts = answer_aborts;
   config.abort_victim = false;
   config.refusals_expected = true;
-  std::vector<unsigned> doomed;
-  for (unsigned i = 0; i < 6; ++i) {
-    doomed.push_back(b.outcomes.post(0, b.read(kDrive, 0x200 + 0x40 * i, 8 + 8 * i)));
-    b.outcomes.expect(doomed.back(), kDriveContained);
-  }
-  b.faults(kDrive, [](unsigned, size_t, unsigned, Fault& fault) {
-    fault.hang = true;
-    return true;
-  });
-  b.driver.doorbell(0);
-  for (unsigned i = 0; i < 8; ++i) others.push_back(b.outcomes.post(1, b.read(kOther, 0x4000 + 0x80 * i, 16)));
-  b.driver.doorbell(1);
+  const std::vector<unsigned> doomed = post_hung(b, {6, 8, 8, 16}, others);
 
   env.run_until([&] { return b.contained(kDrive); }, 8 * timeout + 10'000, "drive 2 to be contained");
   env.check(env.reg_read(kContainedRegister) == 1u << kDrive, "CONTAINED is not drive 2 alone");
@@ -329,18 +345,7 @@ VGD_TEST(mailbox_ended_by_containment) {
     config.answer_aborts = false;
     config.abort_latency = 1'000'000;
     config.refusals_expected = true;
-    std::vector<unsigned> doomed;
-    for (unsigned i = 0; i < 4; ++i) {
-      doomed.push_back(b.outcomes.post(0, b.read(kDrive, 0x200 + 0x40 * i, 8)));
-      b.outcomes.expect(doomed.back(), kDriveContained);
-    }
-    b.faults(kDrive, [](unsigned, size_t, unsigned, Fault& fault) {
-      fault.hang = true;
-      return true;
-    });
-    b.driver.doorbell(0);
-    for (unsigned i = 0; i < 4; ++i) others.push_back(b.outcomes.post(1, b.read(kOther, 0x4000 + 0x80 * i, 8)));
-    b.driver.doorbell(1);
+    const std::vector<unsigned> doomed = post_hung(b, {4, 0, 4, 8}, others);
     AdminWatch watch(env.drive(kDrive));
     AdminWatch other(env.drive(kOther));
 

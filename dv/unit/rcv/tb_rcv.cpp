@@ -1106,12 +1106,12 @@ void test_detection_stalled(Bench& b) {
   require(b, b.timeouts > 100, "events sent once the sinks resumed");
 }
 
-// an Abort waits at the admin output when its drive is disabled; other drives' mailbox entries must
-// pass it, it never reaches the drive, and the drive is contained as for an unanswered Abort
-void test_disabled_drive_abort(Bench& b) {
+// an unanswering drive times out a command, and its Abort waits at the admin output with the
+// queue not ready; other traffic stops
+void hold_abort_at_output(Bench& b, int drive) {
   for (int d = 0; d < kDrives; d++) b.timeout[d] = 1000;
-  b.behaviour[3].p_answer = 0.0;
-  b.drives = {3};
+  b.behaviour[drive].p_answer = 0.0;
+  b.drives = {drive};
   b.p_command = 0.01;
   b.p_admin_ready = 0.0;
   b.reset();
@@ -1120,9 +1120,15 @@ void test_disabled_drive_abort(Bench& b) {
   bool waiting = false;
   for (int i = 0; i < 4000 && !waiting && b.failure.empty(); i++) {
     b.run(1);
-    waiting = b.top_->admin_valid && get_bits(b.top_->admin_data, kSqeDrive, 3) == 3;
+    waiting = b.top_->admin_valid && get_bits(b.top_->admin_data, kSqeDrive, 3) == static_cast<uint64_t>(drive);
   }
-  require(b, waiting, "an Abort of drive 3 waiting at the admin output");
+  require(b, waiting, ("an Abort of drive " + std::to_string(drive) + " waiting at the admin output").c_str());
+}
+
+// an Abort waits at the admin output when its drive is disabled; other drives' mailbox entries must
+// pass it, it never reaches the drive, and the drive is contained as for an unanswered Abort
+void test_disabled_drive_abort(Bench& b) {
+  hold_abort_at_output(b, 3);
   uint64_t disabled = b.cycle;
   int aborts_before = b.aborts;
   b.enable[3] = false;
@@ -1155,20 +1161,7 @@ void test_disabled_drive_abort(Bench& b) {
 // Aborts of drive 2 wait at the admin output until the drive is contained, still enabled; they must be
 // dropped there and never offered, and a mailbox entry of drive 5 must then leave at once
 void test_contained_abort_drop(Bench& b) {
-  for (int d = 0; d < kDrives; d++) b.timeout[d] = 1000;
-  b.behaviour[2].p_answer = 0.0;
-  b.drives = {2};
-  b.p_command = 0.01;
-  b.p_admin_ready = 0.0;
-  b.reset();
-  b.run(300);
-  b.traffic = false;
-  bool waiting = false;
-  for (int i = 0; i < 4000 && !waiting && b.failure.empty(); i++) {
-    b.run(1);
-    waiting = b.top_->admin_valid && get_bits(b.top_->admin_data, kSqeDrive, 3) == 2;
-  }
-  require(b, waiting, "an Abort of drive 2 waiting at the admin output");
+  hold_abort_at_output(b, 2);
   int aborts_before = b.aborts;
   for (int i = 0; i < 4000 && !b.contained[2] && b.failure.empty(); i++) b.run(1);
   require(b, b.contained[2] && b.enable[2], "drive 2 contained while enabled");
