@@ -815,7 +815,9 @@ its admin SQ was refused, and that busy stayed set past the release. A copy of
 the tests that went on past a failure showed the same at all eight points and
 for a SUBMIT to the drive never disabled. On ``750e4e9`` all six runs passed,
 and so did ``contained_drive_refused_and_reenabled`` once its mailbox check was
-changed from busy until the disable to the SUBMIT ending at once.
+changed from busy until the disable to the SUBMIT ending at once. All of them
+passed on ``b09c4b4``, which also keeps the entry of such a SUBMIT from leaving
+the registers, in ``make test`` of the CI run of commit 7481c3e.
 
 A STATUS read on the register port is answered no earlier than three cycles
 after the SUBMIT or the CONTAINED read that it follows, so these tests show
