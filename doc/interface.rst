@@ -444,7 +444,8 @@ clears and done is set. Only one mailbox command per drive is in flight.
 Mailbox entries and the bridge's own Aborts (see `Timeouts and Abort`_) share
 one path into the admin SQs of all drives, and an entry for one drive never
 waits for another drive. An entry whose drive is disabled or contained when it
-reaches the admin SQ is discarded, a SUBMIT to such a drive included. Disabling
+reaches the admin SQ is discarded, and a SUBMIT to such a drive sends nothing.
+Disabling
 a drive ends its mailbox command, whether it is still on its way or already in
 the admin SQ, and so does the drive's containment, because a contained drive's
 accesses are refused. In every case busy clears and done stays clear within
