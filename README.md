@@ -144,12 +144,12 @@ insertion delay (Synthesis, section Layout).
 ## Measured results
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
-`.ci/run` come from the CI run of commit 7481c3e, whose RTL is the present
-one, on a clean clone with an empty home folder, on eight CPUs (`make test` 979
-passed, 0 failed, `power_wake_translation` a listed known failure; coverage
-line 99.8% (1,210 of 1,212) and branch 99.7% (1,799 of 1,804); `make formal`
-24 of 24; `make mutants` 61 rows passed; 23 minutes). Later commits change
-documents, a layout setting and two tests' shared setup. Rows below that give other CI figures
+`.ci/run` come from the CI run of commit 8b0b878, whose RTL and tests are the
+present ones, on a clean clone with an empty home folder, on eight CPUs
+(`make test` 979 passed, 0 failed, `power_wake_translation` a listed known
+failure; coverage line 99.8% (1,210 of 1,212) and branch 99.7% (1,799 of
+1,804); `make formal` 24 of 24; `make mutants` 61 rows passed; the six targets
+took 23 minutes). Later commits change documents only. Rows below that give other CI figures
 come from the run of 3d547aa. Figures of other targets name the commit they were measured on.
 Where a figure was not measured again on the present RTL, the row gives an
 earlier figure and its commit, or the release 1.0 figure (RTL of commit
@@ -178,7 +178,7 @@ d39aad5) as the record.
 | mutants | every row killed, or proved equivalent, at most two waived | 61 rows: 58 killed, 2 proved equivalent (m53, m62), 1 waived (m37); m45 left the table when its line left the write path's route stage | `make mutants` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
 | soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed; `atc_split_sweep_random` and fifteen tests of split pages, record pages and the containment release on 8935530 (RTL of 3d547aa), seeds 5000 to 5049: 1,350 runs, none failed | `make soak` (`SOAK_LIST` naming the tests run) |
-| CI, wall clock | 30 minutes on eight cores, under 120 on two | 22.7 minutes on eight cores of an otherwise idle machine (`make test` 456 s, `make mutants` 512 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
+| CI, wall clock | 30 minutes on eight cores, under 120 on two | 23 minutes for the six targets on eight cores of an otherwise idle machine (`make test` 492 s, `make mutants` 562 s, `make formal` 297 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
 
 The flattened synthesis, the gate-level checks and all 22 unit layouts ran on
 the RTL of b09c4b4, which is the present RTL, the layouts with the port budgets
