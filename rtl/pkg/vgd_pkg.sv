@@ -217,6 +217,8 @@ package vgd_pkg;
 
   // accepted request, ring front end to splitter; with sgl set dst_va is the first segment
   typedef struct packed {
+    // the drive's containment phase when the descriptor was validated
+    logic contain_phase;
     logic sgl;
     logic [SGL_SEG_BYTES_W-1:0] sgl_bytes;
     logic [RID_W-1:0] rid;

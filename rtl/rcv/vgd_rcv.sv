@@ -48,6 +48,7 @@ module vgd_rcv
 
   logic [TIME_W-1:0] now;
   logic [NUM_DRIVES-1:0] contained;
+  logic [NUM_DRIVES-1:0] phase;
 
   // time base
   always_ff @(posedge clk) begin
@@ -370,11 +371,13 @@ module vgd_rcv
   always_ff @(posedge clk) begin
     if (!unit_rst_n) begin
       contained <= '0;
+      phase <= '0;
       contain_wait <= '0;
       release_armed <= '0;
       for (int d = 0; d < NUM_DRIVES; d++) release_count[d] <= '0;
     end else begin
       contained <= (contained | contain_pick) & ~contain_clear;
+      phase <= phase ^ contain_pick;
       contain_wait <= contain_request & ~contain_pick;
       release_armed <= release_open & ~contain_clear;
       for (int d = 0; d < NUM_DRIVES; d++) begin
@@ -385,6 +388,7 @@ module vgd_rcv
   end
 
   assign contain.contained = contained;
+  assign contain.phase = phase;
 
   // statistics
   always_ff @(posedge clk) begin

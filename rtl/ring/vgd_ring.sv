@@ -13,7 +13,7 @@ module vgd_ring
     vgd_stream_if.source  open,
     vgd_stream_if.sink    release_rid,
     vgd_stream_if.sink    halt,
-    vgd_contain_if.unit   contain,
+    vgd_contain_if.intake contain,
 
     output logic idle
 );
@@ -215,6 +215,7 @@ module vgd_ring
   logic p2_irq_enable;
   logic p2_drive_enable;
   logic p2_drive_contained;
+  logic p2_drive_phase;
   logic [31:0] p2_ns_count;
   logic [3:0] p2_lba_shift;
   logic p3_valid;
@@ -226,6 +227,7 @@ module vgd_ring
   detail_e p3_detail;
   logic p3_cpl_misaligned;
   logic p3_contained;
+  logic p3_phase;
   logic check_contained;
   detail_e check_detail;
   logic check_cpl_misaligned;
@@ -347,6 +349,7 @@ module vgd_ring
     p2_irq_enable <= cfg.ring_irq_enable[p1_ring];
     p2_drive_enable <= cfg.drive_enable[p1_desc.drive[DRIVE_W-1:0]];
     p2_drive_contained <= contain.contained[p1_desc.drive[DRIVE_W-1:0]];
+    p2_drive_phase <= contain.phase[p1_desc.drive[DRIVE_W-1:0]];
     p2_ns_count <= cfg.drive_ns_count[p1_desc.drive[DRIVE_W-1:0]];
     p2_lba_shift <= cfg.drive_lba_shift[p1_desc.drive[DRIVE_W-1:0]];
 
@@ -357,6 +360,7 @@ module vgd_ring
     p3_irq_enable <= p2_irq_enable;
     p3_detail <= check_detail;
     p3_contained <= check_contained;
+    p3_phase <= p2_drive_phase;
     p3_cpl_misaligned <= check_cpl_misaligned;
   end
 
@@ -531,6 +535,7 @@ module vgd_ring
       .push_irq_enable(p3_irq_enable),
       .push_detail(p3_detail),
       .push_contained(p3_contained),
+      .push_phase(p3_phase),
       .count(out_count),
       .pending(out_valid),
       .rid_valid(rid_valid),

@@ -19,6 +19,7 @@ module vgd_ring_out
     input  logic                      push_irq_enable,
     input  detail_e                   push_detail,
     input  logic                      push_contained,
+    input  logic                      push_phase,
     output logic        [COUNT_W-1:0] count,
     output logic                      pending,
 
@@ -48,6 +49,7 @@ module vgd_ring_out
     logic [63:0] dst_va;
     logic sgl;
     logic [SGL_SEG_BYTES_W-1:0] sgl_bytes;
+    logic phase;
   } accepted_t;
 
   // accepted descriptors wait here for a rid
@@ -77,6 +79,7 @@ module vgd_ring_out
     accepted.dst_va = push_desc.dst_va;
     accepted.sgl = push_desc.flags[FLAG_SGL];
     accepted.sgl_bytes = '0;
+    accepted.phase = push_phase;
     if (push_desc.flags[FLAG_SGL]) accepted.sgl_bytes = {9'(push_desc.sgl_count_m1[7:0]) + 9'd1, 4'h0};
   end
 
@@ -121,6 +124,7 @@ module vgd_ring_out
     request_entry.cpl_va = out_head.cpl_va;
     request_entry.sgl = out_head.sgl;
     request_entry.sgl_bytes = out_head.sgl_bytes;
+    request_entry.contain_phase = out_head.phase;
   end
 
   vgd_fifo #(
