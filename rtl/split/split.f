@@ -9,6 +9,7 @@ vgd_split_lists.sv
 vgd_split_pages.sv
 vgd_split_out.sv
 vgd_split_actions.sv
+vgd_split_cancel.sv
 vgd_split_walk.sv
 vgd_split_events.sv
 vgd_split.sv

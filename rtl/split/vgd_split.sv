@@ -20,7 +20,7 @@ module vgd_split
     vgd_stream_if.sink   page_rsp,
     vgd_stream_if.sink   replay,
     vgd_stream_if.source replay_end,
-    vgd_contain_if.unit  contain,
+    vgd_contain_if.intake contain,
     vgd_sgl_if.splitter  walk,
 
     output logic idle
@@ -349,8 +349,24 @@ module vgd_split
       .replay_page(replay_page)
   );
 
+  // requests cancelled by a containment since their validation
+  logic event_cancelled;
+
+  vgd_split_cancel u_cancel (
+      .clk(clk),
+      .rst_n(unit_rst_n),
+      .contained(contain.contained),
+      .phase(contain.phase),
+      .intake(intake),
+      .intake_rid(incoming.rid),
+      .intake_drive(incoming.drive),
+      .intake_phase(incoming.contain_phase),
+      .entry(take_answer ? answer.entry : take_replay ? {1'b1, replay.data.tag} : event_entry),
+      .cancelled(event_cancelled)
+  );
+
   // commit decision
-  // a replay keeps its tag, and nothing of a contained drive is committed
+  // a replay keeps its tag, and nothing of a contained drive or a cancelled request is committed
   logic cut_room;
   logic command_room;
   logic unpin_room;
@@ -359,9 +375,11 @@ module vgd_split
   logic use_control;
   logic outputs_room;
   logic event_contained;
+  logic lookup_contained;
   logic commit_try;
 
-  assign event_contained = contain.contained[context_data.drive];
+  assign event_contained = contain.contained[context_data.drive] || event_cancelled;
+  assign lookup_contained = contain.contained[lookup_data.drive] || event_cancelled;
   assign use_control = cut_low && control_valid;
   assign tag_available = event_replay || use_control || main_valid;
   assign outputs_room = cut_room && command_room && unpin_room;
@@ -444,8 +462,8 @@ module vgd_split
       .event_answer(event_answer),
       .event_va(event_va),
       .event_contained(event_contained),
+      .lookup_contained(lookup_contained),
       .event_success(event_success),
-      .contained(contain.contained),
       .active_list(active_list),
       .active_entry(active_entry),
       .commit(commit),
@@ -553,7 +571,7 @@ module vgd_split
       .busy(out_busy)
   );
 
-  assign page_wake = state == ENGINE_PAGE && !contain.contained[lookup_data.drive];
+  assign page_wake = state == ENGINE_PAGE && !lookup_contained;
 
   vgd_split_events u_events (
       .clk(clk),

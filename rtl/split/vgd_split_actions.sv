@@ -28,8 +28,8 @@ module vgd_split_actions
     /* verilator lint_on UNUSEDSIGNAL */
     input logic    [          63:0] event_va,
     input logic                     event_contained,
+    input logic                     lookup_contained,
     input logic                     event_success,
-    input logic    [NUM_DRIVES-1:0] contained,
     input logic    [    LIST_W-1:0] active_list,
     input logic    [   ENTRY_W-1:0] active_entry,
 
@@ -131,7 +131,6 @@ module vgd_split_actions
   logic event_sgl;
   logic answer_walk;
   logic lookup_walk;
-  logic walk_contained;
   lookup_t checked_row;
   lookup_t walk_lookup_row;
   context_t walk_context_row;
@@ -146,7 +145,6 @@ module vgd_split_actions
   assign event_sgl = context_data.sgl && !event_replay;
   assign answer_walk = event_sgl && !event_answer.precheck;
   assign lookup_walk = lookup_data.sgl && lookup_data.checked && !event_replay;
-  assign walk_contained = contained[context_data.drive];
 
   assign checked_row = '{pasid: context_data.pasid, vpn: event_va[63:PAGE_SHIFT], checked: 1'b1, fresh: 1'b0,
                          drive: context_data.drive, rid: event_rid, sgl: event_sgl, kind: PAGE_DATA,
@@ -230,7 +228,7 @@ module vgd_split_actions
         run_push_entry = active_entry;
       end
       ENGINE_PAGE: begin
-        finish = contained[lookup_data.drive];
+        finish = lookup_contained;
         finish_walk_next = lookup_walk;
         finish_slot_next = lookup_data.walk_slot;
       end
@@ -282,7 +280,7 @@ module vgd_split_actions
         end
       end
       ENGINE_SLOT: begin
-        if (walk_contained) begin
+        if (event_contained) begin
           finish = 1'b1;
         end else if (slot_available) begin
           walk_start = 1'b1;
@@ -354,7 +352,7 @@ module vgd_split_actions
       end
       ENGINE_TAKE: begin
         finish_walk_next = 1'b1;
-        if (walk_contained) begin
+        if (event_contained) begin
           finish = 1'b1;
         end else if (event_ready) begin
           walk_take = 1'b1;
@@ -425,7 +423,7 @@ module vgd_split_actions
       ENGINE_RESPONSE: begin
         finish_walk_next = lookup_walk;
         finish_slot_next = lookup_data.walk_slot;
-        if (contained[lookup_data.drive]) begin
+        if (lookup_contained) begin
           finish = 1'b1;
         end else if (event_success && lookup_data.checked && lookup_data.kind == PAGE_WALKER) begin
           walk_resume = 1'b1;

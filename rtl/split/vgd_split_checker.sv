@@ -58,6 +58,9 @@ module vgd_split_checker
     input logic                      replay_end_ready,
     input replay_end_t               replay_end_data,
     input logic     [NUM_DRIVES-1:0] contained,
+    input logic     [NUM_DRIVES-1:0] phase,
+    input logic                      request_valid,
+    input request_t                  request_data,
 
     input logic                     page_req_walk,
     input logic                     walk_start_valid,
@@ -219,6 +222,34 @@ module vgd_split_checker
   a_contained_no_commit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       tag_write_valid |-> !contained_before[tag_write_data.entry.drive]);
+
+  // nor is anything of a request whose drive was contained after its validation, also after the
+  // release; containments are counted per drive and the count at validation is kept per rid
+  int unsigned rises[NUM_DRIVES];
+  int unsigned rises_at_validation[NUM_RIDS];
+  logic [NUM_DRIVES-1:0] phase_before;
+  logic [DRIVE_W-1:0] intake_drive;
+
+  initial begin
+    phase_before = '0;
+    for (int d = 0; d < NUM_DRIVES; d++) rises[d] = 0;
+    for (int r = 0; r < NUM_RIDS; r++) rises_at_validation[r] = 0;
+  end
+
+  assign intake_drive = request_data.drive;
+
+  always_ff @(posedge clk) begin
+    phase_before <= phase;
+    for (int d = 0; d < NUM_DRIVES; d++) rises[d] <= rises[d] + 32'(phase[d] != phase_before[d]);
+    if (request_valid && request_ready) begin
+      rises_at_validation[request_data.rid] <= rises[intake_drive] + 32'(phase[intake_drive] != phase_before[intake_drive])
+          - 32'(request_data.contain_phase != phase[intake_drive]);
+    end
+  end
+
+  a_cancelled_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      tag_write_valid |-> rises[tag_write_data.entry.drive] == rises_at_validation[tag_write_data.entry.rid]);
   tags_all_in_use_c :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_use == '1);
 
