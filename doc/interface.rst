@@ -1062,6 +1062,17 @@ its queues empty. A mailbox command outstanding to the drive ends when the
 drive is contained, and a SUBMIT ends at once until the bit clears (see
 `Admin mailbox`_).
 
+The release does not wait for parts of requests, and it does not end their
+cancellation. A part of a request that was accepted before the drive was
+contained is never sent to the drive, whether its answer arrives before or
+after the bit clears and whether or not the drive is enabled again. Its
+request completes with DRIVE_CONTAINED (or its earlier failure) once the
+part's translation, page response or group timeout arrives, or, for a part
+waiting for SQ space or a tag, once the part is next woken. This holds for a
+request that was still queued between validation and the splitter when the
+drive was contained. A command whose replay is pending has not ended, so the
+release waits until that replay has been cancelled.
+
 A completion entry for a command that containment has ended cannot reach the
 bridge. From the cycle CONTAINED[d] reads one the drive's accesses are refused,
 and a write that races the containment is handled either wholly before it or
