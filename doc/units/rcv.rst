@@ -26,7 +26,7 @@ mailbox_sqe     sink         ``admin_sqe_t``           mailbox entries from the 
 admin_sqe       source       ``admin_sqe_t``           mailbox entries and Aborts to the SQ
 recovery        source       ``recovery_event_t``      timeout (cancel 0) and cancel (cancel 1)
 abort_mark      source       ``cid_t``                 command whose later data is discarded
-contain         output       ``vgd_contain_if``        one contained bit per drive
+contain         output       ``vgd_contain_if``        contained bit and phase per drive
 stats           output       ``vgd_stats_if``          timeout, contained and stale_admin pulses
 =============== ============ ========================= ===========================================
 
@@ -157,7 +157,10 @@ A drive is contained by either scan, as described above. Both scans can ask in
 the same cycle for different drives, so requests are kept in a wait vector and
 taken one per cycle, lowest drive first. The drive's bit in
 ``contain.contained`` is set in the cycle after it is taken, together with one
-pulse of ``stats.contained``, so every containment has its own pulse. A waiting
+pulse of ``stats.contained``, so every containment has its own pulse. The
+drive's bit of ``contain.phase`` toggles in the same cycle and at no other time,
+so the ring front end and the splitter can tell whether a containment has
+happened since a request was validated. A waiting
 request is taken even if the Abort completion that would have prevented it
 arrives while it waits, at most seven cycles.
 

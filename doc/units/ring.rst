@@ -158,8 +158,8 @@ every descriptor already in the pipeline, so the pipeline never stalls.
 Stage        Work
 ============ =========================================================
 P1           buffer row read, half select
-P2           ring PASID and interrupt enable, drive enable, contained bit,
-             NS_COUNT and LBA size of the descriptor's drive
+P2           ring PASID and interrupt enable, drive enable, contained bit and
+             phase, NS_COUNT and LBA size of the descriptor's drive
 P3           validation checks and their priority
 accept       consume, mark invalid, or halt
 ============ =========================================================
@@ -203,7 +203,10 @@ INVALID with ``immediate`` set and is not sent to the splitter.
 A descriptor that passes the first four checks on a drive whose bit in
 ``contain.contained`` is set is completed the same way, with status
 DRIVE_CONTAINED and detail 0, and the later checks are not applied to it. The
-drive is never accessed for it.
+drive is never accessed for it. Every request sent to the splitter carries in
+``contain_phase`` the drive's bit of ``contain.phase`` sampled in P2 with the
+contained bit, so the splitter can cancel a request validated before a
+containment that it takes only after the release.
 
 Rewind
 ------

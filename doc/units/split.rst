@@ -37,6 +37,7 @@ Module                       Contents
 ``vgd_split_walk``           walker pulses, slot choice, parked walks, SLBA and
                              bytes left of the walk held by the engine
 ``vgd_split_tags``           tag free list and control-class tags
+``vgd_split_cancel``         per-RID flag of requests cancelled by a containment
 ``vgd_split_table``          memory with a registered write stage
 ``vgd_split_fifo``           memory-backed FIFO with the head fetched ahead
 ``vgd_split_pkg``            row and answer types shared by these modules
@@ -57,6 +58,7 @@ range            1,024 x 152 bits  per tag: VA, length, SLBA and generation of i
 run queue        2,048 x 11 bits   entries waiting for a translation slot
 wait links       2,048 x 11 bits   next entry in the same wait list
 page responses   32 x 12 bits      page responses not yet handled (flops)
+cancel flags     1,024 x 4 bits    per RID: drive and cancelled flag (flops)
 tag free list    1,024 x 16 bits   free tags 0 to 1015 with their generation
 tag generations  1,024 x 6 bits    generation of each main tag as last given out
 walk slots       32 x 13 bits      RID and drive of each walk slot (flops)
@@ -372,14 +374,33 @@ read the context row of a request that may still be cutting.
 Containment
 -----------
 
-``contain.contained[d]`` is read wherever an entry passes the engine. An entry
-of drive d then ends with a cut command=0, last=1 and status DRIVE_CONTAINED, or
-with ``replay_end`` DRIVE_CONTAINED for a replay, and a pin it holds is dropped
-on ``unpin``. The checks are made when a replay is taken, when an answer is read,
-at the commit (so no command of d is committed once the bit is seen), when a
-page response is taken and when the page list is woken (no page request is sent
-for d). Earlier failures keep their status, because an entry that has ended is
-not seen again.
+An entry is ended as contained when ``contain.contained`` is set for its drive,
+or when it is a request whose cancelled flag is set. The entry then ends with a
+cut command=0, last=1 and status DRIVE_CONTAINED, or with ``replay_end``
+DRIVE_CONTAINED for a replay, and a pin it holds is dropped on ``unpin``. The
+checks are made when a replay is taken, when an answer is read, at the commit
+(so no command of d is committed once the bit is seen), when a page response is
+taken, when the page list is woken (no page request is sent for d), and when a
+walk slot is chosen or a parked walk is taken. Earlier failures keep their
+status, because an entry that has ended is not seen again.
+
+The cancelled flag keeps a request ended after the release, because a part can
+wait for a translation or a page response far longer than a containment lasts.
+``vgd_split_cancel`` holds the drive of every RID, written at intake, and a
+flag per RID. The recovery unit toggles ``contain.phase[d]`` when the bit of d
+rises. The unit compares the phase with a copy from the cycle before, not the
+contained bit, so a containment and release while the clock is gated is still
+seen, and on a change it sets the flag of every RID whose drive is d. At intake
+the flag is set if the drive is contained or if the request's
+``contain_phase``, which the ring front end samples at validation, differs from
+the drive's phase now. A request waiting between validation and intake sees at
+most one change, because the drive gets no new command until every request
+ahead of it in that queue has been taken. The flag of the event's entry is
+registered, from the answer when one is taken and from the event's entry
+otherwise, and it includes a change of that cycle, so it is never late. Replays
+need no flag, because a replay keeps its tag live in the recovery unit, so the
+release waits until the replay has ended, which it does while the contained bit
+is still set.
 
 The memories are never searched. Instead the lists holding entries of d are
 woken so that each entry reaches a check:
@@ -522,6 +543,9 @@ a_replay_end_pending,         ``replay_end`` names a replay taken, with
 a_replay_end_status,          TRANSLATION_FAULT or DRIVE_CONTAINED, and stays
 a_replay_end_stable           stable until taken
 a_contained_no_commit         no commit of a drive whose contained bit was set
+a_cancelled_no_commit         no tag is written for a request whose drive was
+                              contained after its validation, counted by
+                              phase changes per drive
 a_cut_before_command          a command with a cut is first offered only after
                               more command cuts were taken than such commands
                               offered
