@@ -310,14 +310,6 @@ Performance:
   does not see the pin, so the page is not requested again at once and the
   command's later writes request it themselves. This was found by reading the
   RTL and is not tested.
-- The release of a contained drive waits for the drive's commands, not for
-  parts of its requests that wait in the splitter for a page response or a
-  translation. Such a part checks the contained bit when its answer arrives, so
-  an answer that comes after the bit has cleared submits the part to the drive
-  if it is enabled again, against the rule that the part is cancelled, or, while
-  the drive stays disabled, leaves it waiting for SQ space and its request
-  incomplete until the drive is enabled. This was found by reading the RTL and
-  is not tested.
 - The completion engine restarts a drive's CQ phase when the drive is enabled.
   A CQ write whose address was accepted before the drive's containment and
   whose data beats arrive only after the drive has been enabled again, more than
