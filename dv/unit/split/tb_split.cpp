@@ -102,6 +102,11 @@ struct Request {
   int slot = -1, seg_wait = -1;
   size_t cut_commands = 0, tag_writes = 0;
   bool done = false;
+  // phase of the drive at validation, and whether a containment of the drive came after it
+  int contain_phase = 0;
+  bool cancelled = false;
+  uint64_t cancel_from = 0;
+  int end_status = -1;
 };
 
 class Bench {
@@ -193,7 +198,8 @@ class Bench {
   uint64_t replays_during = 0;
   uint64_t replays_sent = 0, replays_issued = 0, replay_ends = 0, replays_shrunk = 0, replays_kept = 0;
   uint64_t contained_ends = 0, contain_cycle = 0;
-  uint32_t contained = 0, contained_last = 0;
+  uint64_t reserve_offers[kDrives] = {};
+  uint32_t contained = 0, contained_last = 0, phase = 0;
   std::deque<std::vector<uint64_t>> tag_write_fifo;  // tag, gen, drive, va, length
   int control_tags_used = 0;
   int outstanding_xlate = 0;
@@ -227,6 +233,22 @@ class Bench {
   uint64_t walks_started = 0, walks_finished = 0, elements_taken = 0, segment_pulses = 0, resumes = 0;
   uint64_t cap_cycles = 0, sgl_done = 0, bucket_ends = 0, error_ends = 0;
   int walks_max = 0;
+
+  // recovery unit: the phase toggles in the cycle the contained bit rises and stays at the release
+  void contain_drive(int d) {
+    if (contained >> d & 1) return;
+    contained |= 1u << d;
+    phase ^= 1u << d;
+    auto cancel = [&](Request& r) {
+      if (r.drive != d || r.cancelled) return;
+      r.cancelled = true;
+      r.cancel_from = cycle;
+    };
+    for (auto& e : live) cancel(e.second);
+    for (auto& r : pending_requests) cancel(r);
+    if (request_busy) cancel(current);
+  }
+  void release_drive(int d) { contained &= ~(1u << d); }
 
   bool fail(const std::string& why) {
     if (failure.empty()) failure = "cycle " + std::to_string(cycle) + ": " + why;
@@ -303,6 +325,7 @@ class Bench {
     if (chance(p_absent)) r.absent_vpn = (r.dst_va + (rng_() % r.bytes)) >> 12;
     r.cpl_absent = !r.cpl_fault && chance(p_cpl_absent);
     if (p_write > 0 && chance(p_write)) r.opcode = 1;
+    r.contain_phase = int(phase >> drive & 1);
     plan(r);
     return r;
   }
@@ -321,6 +344,7 @@ class Bench {
     put_bits(w, 277, 10, uint64_t(r.rid));
     put_bits(w, 287, 13, r.sgl ? r.sgl_bytes : 0);
     put_bits(w, 300, 1, r.sgl ? 1 : 0);
+    put_bits(w, 301, 1, uint64_t(r.contain_phase));
   }
 
   void reset(int cycles) {
@@ -338,6 +362,7 @@ class Bench {
     top_->replay_valid = 0;
     top_->replay_end_ready = 0;
     top_->contained = 0;
+    top_->phase = 0;
     top_->walk_slot_free = 0xffffffffu;
     top_->walk_drive_full = 0;
     top_->walk_elem_ready = 0;
@@ -364,6 +389,7 @@ class Bench {
     pages_outstanding = 0;
     replay_queue.clear();
     contained = 0;
+    phase = 0;
     for (auto& sl : slots) sl = Slot{};
     elem_out = false;
     for (int t = 0; t < kTags; t++) {
@@ -445,6 +471,7 @@ class Bench {
     top_->replay_end_ready = chance(p_replay_end_ready);
     contained_last = uint32_t(top_->contained);
     top_->contained = contained;
+    top_->phase = phase;
 
     // page requests: a credit limit as in the ATS engine, then a delayed response
     top_->page_req_ready = pages_outstanding < page_credits && chance(p_page_ready);
@@ -461,6 +488,7 @@ class Bench {
     reserve_drive = int(top_->reserve_drive);
     top_->reserve_ready = top_->reserve_valid && reserve_drive != stalled_drive && chance(p_reserve);
     top_->eval();
+    if (top_->reserve_valid) reserve_offers[reserve_drive & 7]++;
 
     bool request_fire = top_->request_valid && top_->request_ready;
     bool xlate_fire = top_->xlate_req_valid && top_->xlate_req_ready;
@@ -577,8 +605,7 @@ class Bench {
       rid = t.rid;
     }
     // entries of a contained drive leave the page list without a page request
-    while (!page_order.empty() && (!live.count(page_order.front().rid) ||
-                                   (contained >> live[page_order.front().rid].drive & 1)) &&
+    while (!page_order.empty() && (!live.count(page_order.front().rid) || live[page_order.front().rid].cancelled) &&
            page_order.front().rid != rid)
       page_order.pop_front();
     if (page_order.empty()) return fail("page request without a not-present answer");
@@ -716,6 +743,8 @@ class Bench {
     tag_gen[tag] = (tag_gen[tag] + 1) & 63;
     if (int(tw[1]) != tag_gen[tag]) return fail("replay generation");
     if (contained_last >> t.drive & 1) return fail("replay committed on a contained drive");
+    if (live.count(t.rid) && live[t.rid].cancelled && live[t.rid].cancel_from + 2 <= cycle)
+      return fail("replay of rid " + std::to_string(t.rid) + " committed after its drive was contained");
     if (int(tw[5]) != t.rid || tw[3] != t.va || tw[4] != t.length || int(tw[2]) != t.drive ||
         int(tw[6]) != live[t.rid].opcode)
       return fail("replay tag entry range");
@@ -747,7 +776,7 @@ class Bench {
     if (!live.count(rid)) return fail("replay_end for a request not live");
     Request& r = live[rid];
     if (status == 5) {
-      if (!(contained >> r.drive & 1)) return fail("replay_end contained on a drive not contained");
+      if (!r.cancelled) return fail("replay_end contained for a request whose drive was not contained");
       contained_ends++;
     } else if (status == 3) {
       if (++r.replay_faults_seen > r.replay_faults_given) return fail("replay_end fault without a fault");
@@ -781,8 +810,8 @@ class Bench {
     if (!r.cut_done || r.outstanding) return;
     if (r.started && !r.walk_finished) return;
     if (r.sgl) sgl_done++;
-    if (r.fresh_owed && !(contained >> r.drive & 1)) fail("page response success without a fresh lookup");
-    if (r.replay_faults_seen != r.replay_faults_given && !(contained >> r.drive & 1)) fail("replay fault without replay_end");
+    if (r.fresh_owed && !r.cancelled) fail("page response success without a fresh lookup");
+    if (r.replay_faults_seen != r.replay_faults_given && !r.cancelled) fail("replay fault without replay_end");
     done_by_drive[r.drive]++;
     requests_done++;
     pasid_rid.erase(r.pasid);
@@ -799,6 +828,8 @@ class Bench {
     int rid = int(tw[5]);
     if (!live.count(rid)) return fail("tag_write for a request not live");
     Request& r = live[rid];
+    if (r.cancelled && r.cancel_from + 2 <= cycle)
+      return fail("command committed for rid " + std::to_string(rid) + " after its drive was contained");
     size_t k = r.tag_writes++;
     if (k >= r.expect.size()) return fail("more commands than the cutting model");
     const Cmd& c = r.expect[k];
@@ -859,7 +890,7 @@ class Bench {
     if (r.sgl && status != 5 && !r.cpl_fault && !halt) {
       if (!on_sgl_cut(r, status, detail, last, command)) return false;
     } else if (status == 5) {
-      if (!(contained >> r.drive & 1) || command || !last || halt) return fail("contained cut");
+      if (!r.cancelled || command || !last || halt) return fail("contained cut");
       contained_ends++;
     } else if (r.cpl_fault) {
       if (!halt || command || !last || r.tag_writes) return fail("cpl fault cut");
@@ -874,6 +905,7 @@ class Bench {
       if (!r.ends_in_fault || !last || status != 3 || r.cut_commands != r.expect.size()) return fail("fault cut");
     }
     if (last) {
+      r.end_status = status;
       r.done = true;
       r.cut_done = true;
       retire(rid);
@@ -1062,7 +1094,7 @@ class Bench {
       Slot& sl = slots[p.finish_slot];
       if (!sl.busy || sl.finished) return fail("finish of a slot not walking");
       Request& r = live[sl.rid];
-      if (!r.exhausted && !r.fault_given && !(contained >> r.drive & 1)) return fail("walk finished before its end");
+      if (!r.exhausted && !r.fault_given && !r.cancelled) return fail("walk finished before its end");
       sl.finished = true;
       sl.free_at = cycle + 1 + uint64_t(rnd(drain_max));
       r.walk_finished = true;
@@ -1512,7 +1544,7 @@ Result test_contain(uint32_t seed) {
   for (int i = 0; i < 3000 && ok; i++) ok = b.cycle_once();
   uint64_t waiting = 0;
   for (auto& e : b.live) waiting += e.second.drive == 0;
-  b.contained = 1;
+  b.contain_drive(0);
   b.contain_cycle = b.cycle;
   // drive 0 ends everything within the bound; the other drives carry on
   ok = ok && b.run_until([&] {
@@ -1562,7 +1594,7 @@ Result test_contain_tag_list(uint32_t seed) {
                    400000);
   uint64_t waiting = 0;
   for (auto& e : b.live) waiting += e.second.drive == 0 && !e.second.cut_done;
-  b.contained = 1;
+  b.contain_drive(0);
   b.contain_cycle = b.cycle;
   ok = ok && b.run_until([&] {
     for (auto& e : b.live)
@@ -1774,7 +1806,7 @@ Result test_sgl_contain(uint32_t seed) {
     waiting += e.second.drive == 0 && e.second.sgl && !e.second.cut_done;
     parked += e.second.drive == 0 && e.second.started;
   }
-  b.contained = 1;
+  b.contain_drive(0);
   b.contain_cycle = b.cycle;
   ok = ok && b.run_until([&] {
     for (auto& e : b.live)

@@ -62,6 +62,7 @@ module tb_split_top
     output replay_end_t replay_end_data,
 
     input logic [NUM_DRIVES-1:0] contained,
+    input logic [NUM_DRIVES-1:0] phase,
 
     output logic                  walk_start_valid,
     output sgl_start_t            walk_start,
@@ -151,6 +152,7 @@ module tb_split_top
   assign replay_end_data = replay_end.data;
   assign replay_end.ready = replay_end_ready;
   assign contain.contained = contained;
+  assign contain.phase = phase;
   assign write_path = WRITE_PATH;
   assign walk_start_valid = walk.start_valid;
   assign walk_start = walk.start;
