@@ -107,6 +107,10 @@ struct Request {
   bool cancelled = false;
   uint64_t cancel_from = 0;
   int end_status = -1;
+  // answers from this lookup on and page responses are held by the testbench until let go
+  int hold_lookup = -1, lookups = 0;
+  bool hold_pages = false, absent_fail = false;
+  int serial = 0;
 };
 
 class Bench {
@@ -150,6 +154,12 @@ class Bench {
   uint64_t requests_done = 0, commands_done = 0;
   uint64_t done_by_drive[kDrives] = {};
   std::map<int, int> pasid_rid;
+  // requests are kept after they retire, by serial, for tests that check how each ended
+  bool keep_finished = false, source_held = false;
+  // no failure comes before a containment in the release tests, so every cancelled request must end contained
+  bool strict_cancel = false;
+  int next_serial = 0;
+  std::map<int, Request> finished;
 
   struct Answer {
     uint64_t at;
@@ -157,6 +167,7 @@ class Bench {
     uint64_t vpn;
     bool page_success;
     int write = 1;
+    bool held = false;
   };
   struct Absent {
     int rid;
@@ -169,6 +180,8 @@ class Bench {
     uint64_t at;
     int waiter, success;
     bool walker = false;
+    int rid = -1;
+    bool held = false;
   };
   std::deque<PageResponse> page_responses;
   std::deque<Absent> page_order;  // not-present answers in the order they were given
@@ -250,6 +263,38 @@ class Bench {
   }
   void release_drive(int d) { contained &= ~(1u << d); }
 
+  // let go of the answers and page responses held for a request
+  void let_go(int serial) {
+    for (auto& e : live) {
+      if (e.second.serial != serial) continue;
+      e.second.hold_lookup = -1;
+      e.second.hold_pages = false;
+      for (auto& a : answers)
+        if (a.rid == e.first) a.held = false;
+      for (auto& p : page_responses)
+        if (p.rid == e.first) p.held = false;
+    }
+  }
+  bool answer_held(int serial) {
+    for (auto& e : live)
+      if (e.second.serial == serial)
+        for (auto& a : answers)
+          if (a.rid == e.first && a.held) return true;
+    return false;
+  }
+  bool page_response_held(int serial) {
+    for (auto& e : live)
+      if (e.second.serial == serial)
+        for (auto& p : page_responses)
+          if (p.rid == e.first && p.held) return true;
+    return false;
+  }
+  Request* find_live(int serial) {
+    for (auto& e : live)
+      if (e.second.serial == serial) return &e.second;
+    return nullptr;
+  }
+
   bool fail(const std::string& why) {
     if (failure.empty()) failure = "cycle " + std::to_string(cycle) + ": " + why;
     return false;
@@ -307,6 +352,7 @@ class Bench {
   Request make_request(int drive, uint64_t bytes_hint, double p_fault, double p_cpl_fault, double p_absent = 0,
                        double p_cpl_absent = 0) {
     Request r{};
+    r.serial = next_serial++;
     r.rid = free_rids.back();
     free_rids.pop_back();
     r.drive = drive;
@@ -407,7 +453,7 @@ class Bench {
     since_reset++;
 
     // request source
-    if (!request_busy && !pending_requests.empty()) {
+    if (!request_busy && !pending_requests.empty() && !source_held) {
       current = pending_requests.front();
       pending_requests.pop_front();
       request_busy = true;
@@ -420,7 +466,7 @@ class Bench {
     top_->xlate_rsp_valid = 0;
     int answer_index = -1;
     for (size_t i = 0; i < answers.size(); i++) {
-      if (answers[i].at <= cycle) {
+      if (answers[i].at <= cycle && !answers[i].held) {
         answer_index = int(i);
         break;
       }
@@ -476,9 +522,16 @@ class Bench {
     // page requests: a credit limit as in the ATS engine, then a delayed response
     top_->page_req_ready = pages_outstanding < page_credits && chance(p_page_ready);
     top_->page_rsp_valid = 0;
-    if (!page_responses.empty() && page_responses.front().at <= cycle) {
+    int page_index = -1;
+    for (size_t i = 0; i < page_responses.size() && page_responses[i].at <= cycle; i++)
+      if (!page_responses[i].held) {
+        page_index = int(i);
+        break;
+      }
+    if (page_index >= 0) {
+      const PageResponse& p = page_responses[size_t(page_index)];
       top_->page_rsp_valid = 1;
-      top_->page_rsp_data = uint32_t(page_responses.front().success) | (uint32_t(page_responses.front().waiter) << 1);
+      top_->page_rsp_data = uint32_t(p.success) | (uint32_t(p.waiter) << 1);
     }
 
     walker_inputs();
@@ -551,8 +604,8 @@ class Bench {
       outstanding_xlate--;
     }
     if (page_rsp_fire) {
-      PageResponse p = page_responses.front();
-      page_responses.pop_front();
+      PageResponse p = page_responses[size_t(page_index)];
+      page_responses.erase(page_responses.begin() + page_index);
       pages_outstanding--;
       int rid = p.waiter & 1023;
       if (!(p.waiter >> 10) && !live.count(rid)) return fail("page response for a request not live");
@@ -635,7 +688,8 @@ class Bench {
       if (!want.walker) r.prefix_end = true;
     }
     if (!want.success && (waiter >> 10)) r.replay_faults_given++;
-    page_responses.push_back({cycle + 1 + uint64_t(rnd(page_delay_max)), int(waiter), want.success ? 1 : 0, want.walker});
+    page_responses.push_back({cycle + 1 + uint64_t(rnd(page_delay_max)), int(waiter), want.success ? 1 : 0, want.walker,
+                              rid, r.hold_pages});
     std::stable_sort(page_responses.begin(), page_responses.end(),
                      [](const PageResponse& a, const PageResponse& b) { return a.at < b.at; });
     return true;
@@ -694,6 +748,8 @@ class Bench {
       r.fresh_owed--;
     }
     Answer a{cycle + 1 + uint64_t(rnd(atc_latency_max)), id, 0, 0, 0, r.rid, 0, false};
+    a.held = r.hold_lookup >= 0 && r.lookups >= r.hold_lookup;
+    r.lookups++;
     if (r.sgl && !r.cut_done && (pin || !need_write)) return sgl_xlate(r, a, vpn, pin, need_write, fresh);
     // only the completion-address check, the one unpinned lookup, needs write permission for a WRITE
     a.write = pin && r.opcode == 1 && top_->write_path ? 0 : 1;
@@ -710,7 +766,7 @@ class Bench {
         if (rnd(2)) absent(r, a, vpn, false);
         else a.result = 3;
       } else if (r.cpl_absent && !fresh) {
-        absent(r, a, vpn, true);
+        absent(r, a, vpn, !r.absent_fail);
       } else {
         a.result = chance(0.2) ? 1 : 0;
       }
@@ -721,7 +777,7 @@ class Bench {
         if (rnd(2)) absent(r, a, vpn, false);
         else a.result = 3;
       } else if (vpn >= r.absent_vpn && !fresh) {
-        absent(r, a, vpn, true);
+        absent(r, a, vpn, !r.absent_fail);
         r.absent_vpn = ~0ull;
       } else if (chance(p_nopin)) a.result = 1;
       else {
@@ -814,6 +870,7 @@ class Bench {
     if (r.replay_faults_seen != r.replay_faults_given && !r.cancelled) fail("replay fault without replay_end");
     done_by_drive[r.drive]++;
     requests_done++;
+    if (keep_finished) finished[r.serial] = r;
     pasid_rid.erase(r.pasid);
     free_rids.push_back(rid);
     live.erase(rid);
@@ -885,6 +942,9 @@ class Bench {
     if (!live.count(rid)) return fail("cut for a request not live");
     Request& r = live[rid];
     if (r.cut_done) return fail("cut after the last cut");
+    if (strict_cancel && r.cancelled && last && status != 5)
+      return fail("rid " + std::to_string(rid) + " ended with status " + std::to_string(status) +
+                  " after its drive was contained, not DRIVE_CONTAINED");
     if (detail != 0 && !(r.sgl && !command && r.end == END_ERROR && status == 1))
       return fail("cut detail " + std::to_string(detail) + " without a list error");
     if (r.sgl && status != 5 && !r.cpl_fault && !halt) {
@@ -1861,6 +1921,332 @@ Result test_sgl_throughput(uint32_t seed) {
   return sgl_common(b, ok);
 }
 
+
+// containment and release while parts of drive 0 wait; every answer after the release must end its request
+bool run_for(Bench& b, int cycles) {
+  for (int i = 0; i < cycles; i++)
+    if (!b.cycle_once()) return false;
+  return true;
+}
+
+void release_setup(Bench& b) {
+  b.configure();
+  b.reset(4);
+  b.keep_finished = true;
+  b.strict_cancel = true;
+  b.p_nopin = 0;
+}
+
+// requests on the other drives, all of which must complete as usual
+std::vector<int> others(Bench& b, int count) {
+  std::vector<int> serials;
+  for (int i = 0; i < count; i++) {
+    Request r = b.make_request(1 + b.rnd(kDrives - 1), random_size(b), 0, 0);
+    serials.push_back(r.serial);
+    b.pending_requests.push_back(r);
+  }
+  return serials;
+}
+
+bool ended_contained(Bench& b, const std::vector<int>& serials) {
+  for (int s : serials) {
+    auto it = b.finished.find(s);
+    if (it == b.finished.end()) return b.fail("request " + std::to_string(s) + " never ended");
+    const Request& r = it->second;
+    if (!r.cancelled || r.end_status != 5)
+      return b.fail("request " + std::to_string(s) + " of drive " + std::to_string(r.drive) + " ended with status " +
+                    std::to_string(r.end_status) + ", not DRIVE_CONTAINED");
+  }
+  return true;
+}
+
+bool ended_normally(Bench& b, const std::vector<int>& serials) {
+  for (int s : serials) {
+    auto it = b.finished.find(s);
+    if (it == b.finished.end()) return b.fail("request " + std::to_string(s) + " never ended");
+    const Request& r = it->second;
+    if (r.cancelled || r.end_status != 0 || r.cut_commands != r.expect.size())
+      return b.fail("request " + std::to_string(s) + " of drive " + std::to_string(r.drive) + " ended with status " +
+                    std::to_string(r.end_status) + " after " + std::to_string(r.cut_commands) + " of " +
+                    std::to_string(r.expect.size()) + " commands");
+  }
+  return true;
+}
+
+// contain drive 0 for a while and release it; returns the reservations of drive 0 counted after the rise
+uint64_t contain_pulse(Bench& b, int cycles, bool& ok) {
+  b.contain_drive(0);
+  ok = ok && b.cycle_once();
+  uint64_t offers = b.reserve_offers[0];
+  ok = ok && run_for(b, cycles - 1);
+  b.release_drive(0);
+  return offers;
+}
+
+bool no_reservation(Bench& b, uint64_t offers_at_rise) {
+  if (b.reserve_offers[0] != offers_at_rise)
+    return b.fail(std::to_string(b.reserve_offers[0] - offers_at_rise) +
+                  " SQ reservations offered for drive 0 after its containment");
+  return true;
+}
+
+// a fresh request on drive 0, validated after the release, goes through
+bool fresh_request(Bench& b, std::vector<int>& serials) {
+  Request r = b.make_request(0, 65536ull * (1 + b.rnd(4)), 0, 0);
+  serials.push_back(r.serial);
+  b.pending_requests.push_back(r);
+  return b.run_until([&] { return b.quiet(); }, 400000) && b.final_checks();
+}
+
+Result test_release_translation(uint32_t seed) {
+  Bench b(seed);
+  release_setup(b);
+  b.small_pages = true;
+  // a refused reservation would repeat a lookup and move the hold to an earlier command
+  b.p_reserve = 1;
+  std::vector<int> background = others(b, 40), targets, fresh;
+  // cpl_va check, first data page, and a data page after two commands were sent
+  for (int hold : {0, 1, 3}) {
+    Request r = b.make_request(0, 65536ull * 4, 0, 0);
+    r.hold_lookup = hold;
+    targets.push_back(r.serial);
+    b.pending_requests.push_back(r);
+  }
+  bool ok = b.run_until([&] {
+    for (int s : targets)
+      if (!b.answer_held(s)) return false;
+    return true;
+  }, 20000);
+  Request* third = ok ? b.find_live(targets[2]) : nullptr;
+  if (ok && (!third || third->tag_writes != 2))
+    ok = b.fail("third request sent " + std::to_string(third ? third->tag_writes : 0) + " commands before its hold, not 2");
+  uint64_t offers = contain_pulse(b, 40, ok);
+  ok = ok && run_for(b, 300);
+  for (int s : targets) b.let_go(s);
+  ok = ok && b.run_until([&] {
+    for (int s : targets)
+      if (!b.finished.count(s)) return false;
+    return true;
+  }, 20000);
+  ok = ok && no_reservation(b, offers) && ended_contained(b, targets);
+  ok = ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+  return verdict(b, ok);
+}
+
+Result test_release_page(uint32_t seed, bool success) {
+  Bench b(seed);
+  release_setup(b);
+  std::vector<int> background = others(b, 40), targets, fresh;
+  // a data page and the cpl_va page, each not present, with the page response held
+  for (int kind = 0; kind < 2; kind++) {
+    Request r = b.make_request(0, 65536ull * 2, 0, 0);
+    if (kind == 0) r.absent_vpn = r.dst_va >> 12;
+    else r.cpl_absent = true;
+    r.absent_fail = !success;
+    r.hold_pages = true;
+    targets.push_back(r.serial);
+    b.pending_requests.push_back(r);
+  }
+  bool ok = b.run_until([&] {
+    for (int s : targets)
+      if (!b.page_response_held(s)) return false;
+    return true;
+  }, 20000);
+  uint64_t offers = contain_pulse(b, 40, ok);
+  ok = ok && run_for(b, 300);
+  for (int s : targets) b.let_go(s);
+  ok = ok && b.run_until([&] {
+    for (int s : targets)
+      if (!b.finished.count(s)) return false;
+    return true;
+  }, 20000);
+  ok = ok && no_reservation(b, offers) && ended_contained(b, targets);
+  ok = ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+  return verdict(b, ok);
+}
+
+Result test_release_sq_wait(uint32_t seed) {
+  Bench b(seed);
+  release_setup(b);
+  b.stalled_drive = 0;
+  std::vector<int> background = others(b, 40), targets, fresh;
+  for (int i = 0; i < 8; i++) {
+    Request r = b.make_request(0, 4096ull * (1 + b.rnd(16)), 0, 0);
+    targets.push_back(r.serial);
+    b.pending_requests.push_back(r);
+  }
+  uint64_t refused = 0;
+  bool ok = b.run_until([&] { return b.reserve_offers[0] >= 16 && b.since_reset > 3000; }, 40000);
+  refused = b.reserve_offers[0];
+  // two cycles are too few for the sweep of the SQ list to reach every entry, so most are woken after the release
+  uint64_t offers = contain_pulse(b, 2, ok);
+  size_t waiting = 0;
+  for (int s : targets) waiting += b.find_live(s) && !b.find_live(s)->cut_done;
+  ok = ok && run_for(b, 600);
+  b.stalled_drive = -1;
+  ok = ok && b.run_until([&] {
+    for (int s : targets)
+      if (!b.finished.count(s)) return false;
+    return true;
+  }, 20000);
+  ok = ok && no_reservation(b, offers) && ended_contained(b, targets);
+  ok = ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+  if (ok) printf("  info: %llu reservations refused before the containment, %zu of 8 requests waiting at the release\n",
+                 (unsigned long long)refused, waiting);
+  if (ok && waiting == 0) return {false, "no request waited for SQ space at the release"};
+  return verdict(b, ok);
+}
+
+Result test_release_tag_wait(uint32_t seed) {
+  Bench b(seed);
+  release_setup(b);
+  b.p_free_ready = 0;
+  std::vector<int> targets, background, fresh;
+  for (int i = 0; i < 80; i++) {
+    Request r = b.make_request(i % 2 ? 0 : 1 + b.rnd(7), 65536ull * (4 + b.rnd(8)), 0, 0);
+    (r.drive == 0 ? targets : background).push_back(r.serial);
+    b.pending_requests.push_back(r);
+  }
+  bool ok = b.run_until([&] { return b.pending_requests.empty() && !b.request_busy && b.tag_write_fifo.empty() && b.cycle > 20000; },
+                        400000);
+  // only the requests of drive 0 still being cut wait for tags; the others have ended before the containment
+  std::vector<int> waiting;
+  for (int s : targets) {
+    Request* r = b.find_live(s);
+    if (r && !r->cut_done) waiting.push_back(s);
+  }
+  uint64_t offers = contain_pulse(b, 2, ok);
+  ok = ok && run_for(b, 600);
+  b.p_free_ready = 1.0;
+  ok = ok && b.run_until([&] {
+    for (int s : waiting)
+      if (!b.finished.count(s)) return false;
+    return true;
+  }, 400000);
+  ok = ok && no_reservation(b, offers) && ended_contained(b, waiting);
+  ok = ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+  if (ok) printf("  info: %zu requests of drive 0 waiting for tags at the containment\n", waiting.size());
+  if (ok && waiting.empty()) return {false, "no request of drive 0 waited for a tag"};
+  return verdict(b, ok);
+}
+
+Result test_release_queued(uint32_t seed) {
+  Bench b(seed);
+  release_setup(b);
+  bool ok = run_for(b, 1200);
+  std::vector<int> background = others(b, 20), targets, fresh;
+  // validated before the containment, held between the ring front end and the splitter until after the release
+  b.source_held = true;
+  for (int i = 0; i < 3; i++) {
+    Request r = b.make_request(0, 65536ull * (1 + b.rnd(4)), 0, 0);
+    targets.push_back(r.serial);
+    b.pending_requests.push_back(r);
+  }
+  uint64_t offers = contain_pulse(b, 40, ok);
+  ok = ok && run_for(b, 40);
+  if (ok && !b.live.empty()) ok = b.fail("request taken while the source was held");
+  b.source_held = false;
+  ok = ok && b.run_until([&] {
+    for (int s : targets)
+      if (!b.finished.count(s)) return false;
+    return true;
+  }, 20000);
+  ok = ok && no_reservation(b, offers) && ended_contained(b, targets);
+  ok = ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+  return verdict(b, ok);
+}
+
+Result test_release_twice(uint32_t seed) {
+  Bench b(seed);
+  release_setup(b);
+  std::vector<int> background = others(b, 40), targets, fresh;
+  Request waiter = b.make_request(0, 65536ull * 2, 0, 0);
+  waiter.absent_vpn = waiter.dst_va >> 12;
+  waiter.hold_pages = true;
+  targets.push_back(waiter.serial);
+  b.pending_requests.push_back(waiter);
+  bool ok = b.run_until([&] { return b.page_response_held(waiter.serial); }, 20000);
+  uint64_t offers = contain_pulse(b, 40, ok);
+  ok = ok && run_for(b, 200);
+  // validated between the two containments, so it carries the phase of the first and is taken after the second
+  b.source_held = true;
+  Request between = b.make_request(0, 65536, 0, 0);
+  targets.push_back(between.serial);
+  b.pending_requests.push_back(between);
+  contain_pulse(b, 40, ok);
+  ok = ok && run_for(b, 200);
+  if (ok && b.phase != 0) ok = b.fail("phase of drive 0 not back after two containments");
+  b.source_held = false;
+  b.let_go(waiter.serial);
+  ok = ok && b.run_until([&] {
+    for (int s : targets)
+      if (!b.finished.count(s)) return false;
+    return true;
+  }, 20000);
+  ok = ok && no_reservation(b, offers) && ended_contained(b, targets);
+  // the fresh request carries the same phase as the waiter had
+  ok = ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+  return verdict(b, ok);
+}
+
+Result test_release_sgl(uint32_t seed) {
+  Bench b(seed);
+  SglRun run;
+  run.shape.p_bucket = 0;
+  sgl_setup(b, run);
+  b.keep_finished = true;
+  b.strict_cancel = true;
+  b.p_nopin = 0;
+  b.slow_delay = 3000;
+  b.slow_drives = 1;
+  std::vector<int> targets, background, fresh;
+  // the first segment's lookup held, and walks parked on their slots until their elements come
+  Request seg = b.make_sgl_request(0, 65536ull * 2, run.shape);
+  seg.hold_lookup = 1;
+  targets.push_back(seg.serial);
+  b.pending_requests.push_back(seg);
+  for (int i = 0; i < 3; i++) {
+    Request r = b.make_sgl_request(0, 65536ull * (1 + b.rnd(3)), run.shape);
+    targets.push_back(r.serial);
+    b.pending_requests.push_back(r);
+  }
+  for (int i = 0; i < 30; i++) {
+    int drive = 1 + b.rnd(7);
+    Request r = b.chance(0.5) ? b.make_sgl_request(drive, random_size(b), run.shape) : b.make_request(drive, random_size(b), 0, 0);
+    background.push_back(r.serial);
+    b.pending_requests.push_back(r);
+  }
+  bool ok = b.run_until([&] {
+    if (!b.answer_held(seg.serial)) return false;
+    for (size_t i = 1; i < targets.size(); i++) {
+      Request* r = b.find_live(targets[i]);
+      if (!r || !r->started || r->seg_wait >= 0) return false;
+    }
+    return true;
+  }, 20000);
+  uint64_t offers = contain_pulse(b, 2, ok);
+  size_t parked = 0;
+  for (size_t i = 1; i < targets.size(); i++) parked += b.find_live(targets[i]) && !b.find_live(targets[i])->walk_finished;
+  ok = ok && run_for(b, 300);
+  b.let_go(seg.serial);
+  ok = ok && b.run_until([&] {
+    for (int s : targets)
+      if (!b.finished.count(s)) return false;
+    return true;
+  }, 20000);
+  ok = ok && no_reservation(b, offers) && ended_contained(b, targets);
+  if (ok) {
+    Request r = b.make_sgl_request(0, 65536ull * 2, run.shape);
+    fresh.push_back(r.serial);
+    b.pending_requests.push_back(r);
+    ok = b.run_until([&] { return b.quiet(); }, 400000) && b.final_checks();
+  }
+  ok = ok && ended_normally(b, fresh) && ended_normally(b, background);
+  if (ok) printf("  info: %zu of 3 walks still parked at the release\n", parked);
+  if (ok && parked == 0) return {false, "no walk was parked at the release"};
+  return sgl_common(b, ok);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1897,6 +2283,14 @@ int main(int argc, char** argv) {
       {"split_sgl_replay", [] { return test_sgl_replay(45); }},
       {"split_sgl_contain", [] { return test_sgl_contain(46); }},
       {"split_sgl_throughput", [] { return test_sgl_throughput(47); }},
+      {"split_release_translation_answer", [] { return test_release_translation(48); }},
+      {"split_release_page_response_success", [] { return test_release_page(49, true); }},
+      {"split_release_page_response_failure", [] { return test_release_page(50, false); }},
+      {"split_release_sq_wait", [] { return test_release_sq_wait(51); }},
+      {"split_release_tag_wait", [] { return test_release_tag_wait(52); }},
+      {"split_release_queued_request", [] { return test_release_queued(53); }},
+      {"split_release_twice_page_wait", [] { return test_release_twice(54); }},
+      {"split_release_sgl_walk", [] { return test_release_sgl(55); }},
   };
   // the read-write build runs the same cases under names of their own
   std::string suffix, only;
