@@ -563,7 +563,7 @@ Unit testbench
 --------------
 
 ``dv/unit/split/run.sh`` builds the unit with its checker twice, as the read-only
-build and as the read-write build (``WRITE_PATH`` = 1), and runs twenty-seven tests
+build and as the read-write build (``WRITE_PATH`` = 1), and runs thirty-five tests
 on fixed seeds in each. A reset of the testbench holds ``rst_n`` high for two
 more cycles after it rises, because the unit's reset register ends the reset one
 edge later and the flops leave their reset values at the next edge. The read-write build reports its results with the suffix
@@ -590,6 +590,26 @@ to a replay lookup of that request, or a containment. A request's RID is reused
 only after its last cut, the return of all its tags and the ``finish`` of its
 walk. The ``sgl`` bit of every command and tag entry must be the drive's
 ``drive_sgl`` bit, which is set on a fixed random set of drives in each test.
+
+The harness models the recovery unit. It raises a drive's contained bit and
+toggles the drive's phase in the same cycle, and at the release it lowers the
+contained bit alone. A request carries the phase of its drive from the cycle it
+is made, which stands for its validation, and it is cancelled by the first
+containment of its drive after that, whether it is still queued, in the
+splitter or waiting. A DRIVE_CONTAINED cut or ``replay_end`` is accepted only
+for a cancelled request, and a ``tag_write`` of a cancelled request whose grant
+came in or after the cycle of the rise fails the test.
+
+The release tests hold a part of a drive 0 request where it waits, contain the
+drive, release it, and only then let the part go on. The harness can hold the
+translation answers of a request from a given lookup on, its page responses,
+or the request itself ahead of the splitter, and the tests refuse the drive's
+reservations or hold every tag for the other places. In these tests every
+cancelled request must end with a cut {command 0, last 1, status
+DRIVE_CONTAINED}, and no reservation may be offered for drive 0 from the cycle
+after the rise until a new request is offered. A request of drive 0 made after
+the release and the requests of the other drives must complete with all their
+commands and status SUCCESS.
 
 For lists the harness models the walker from the interface rules alone. A list is
 generated as Data Blocks and Bit Buckets of random LBA multiples, in segments of
@@ -693,6 +713,33 @@ split_sgl_throughput                  64 READ lists of 128 Data Blocks of 4 KiB 
                                       separate pages, segments of 32 descriptors,
                                       eight drives; must reach one element per 49
                                       cycles
+split_release_translation_answer      answers held for the cpl_va check, the first
+                                      data page, and the third data page after two
+                                      commands were sent; contained for 40 cycles,
+                                      released, answered 300 cycles later
+split_release_page_response_success   a data page and a cpl_va page not present,
+                                      their page responses held over a
+                                      containment of 40 cycles, then successful
+split_release_page_response_failure   as above with failing page responses
+split_release_sq_wait                 drive 0 refuses reservations to 8 requests,
+                                      is contained for 2 cycles, and takes
+                                      reservations again 600 cycles after the
+                                      release; a request must still wait at the
+                                      release
+split_release_tag_wait                every tag held, drive 0 contained for 2
+                                      cycles, tags returned 600 cycles after the
+                                      release
+split_release_queued_request          3 requests of drive 0 made before a
+                                      containment and offered 40 cycles after
+                                      its release
+split_release_twice_page_wait         a page response held over two containments,
+                                      and a request made between them offered
+                                      after the second release; the new request
+                                      carries the waiting request's phase
+split_release_sgl_walk                the first segment lookup of one list held and
+                                      3 walks parked on their slots over a
+                                      containment of 2 cycles; a walk must still be
+                                      parked at the release
 ===================================== ==============================================
 
 Not covered
@@ -711,3 +758,11 @@ or NOT_PRESENT element into a list. Walker reads that fail with SLVERR or DECERR
 appear only as the ERROR elements they produce. Data pages of a list are never
 answered NOT_PRESENT, and replays of list commands are tested with HIT and NOPIN
 answers only.
+
+The harness has no page-request group timeout, so a cancelled part that waits
+for a page response always ends on that response. A request still queued ahead
+of the splitter over two containments of its drive carries the drive's phase
+again, and the splitter cannot tell it from a new request. No test holds a
+queued request over more than one containment. A drive never blocks the
+splitter's intake, so such a wait is not expected, but that was not checked at
+the top level.

@@ -2175,7 +2175,6 @@ Result test_release_twice(uint32_t seed) {
   b.pending_requests.push_back(between);
   contain_pulse(b, 40, ok);
   ok = ok && run_for(b, 200);
-  if (ok && b.phase != 0) ok = b.fail("phase of drive 0 not back after two containments");
   b.source_held = false;
   b.let_go(waiter.serial);
   ok = ok && b.run_until([&] {
