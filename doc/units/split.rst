@@ -785,8 +785,7 @@ answers only.
 
 The harness has no page-request group timeout, so a cancelled part that waits
 for a page response always ends on that response. A request still queued ahead
-of the splitter over two containments of its drive carries the drive's phase
-again, and the splitter cannot tell it from a new request. No test holds a
-queued request over more than one containment. A drive never blocks the
-splitter's intake, so such a wait is not expected, but that was not checked at
-the top level.
+of the splitter over two containments of its drive would carry the drive's
+phase again. Section Containment explains why a second containment cannot come
+before that request is taken, and no test holds a queued request over more
+than one containment.
