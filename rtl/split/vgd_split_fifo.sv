@@ -20,6 +20,8 @@ module vgd_split_fifo #(
   logic [PTR_W-1:0] write_ptr;
   logic [PTR_W-1:0] read_ptr;
   logic [PTR_W:0] stored;
+  logic [PTR_W:0] stored_pushed;
+  logic [PTR_W:0] stored_kept;
   logic fetch;
   logic fetched;
   logic [WIDTH-1:0] read_data;
@@ -28,6 +30,10 @@ module vgd_split_fifo #(
   assign fetch = (stored != '0) && !fetched && (!out_valid || pop);
   assign pending = (stored != '0) || fetched;
   assign full = (32'(stored) + 32'(fetched) + 32'(out_valid)) >= DEPTH;
+
+  // push settles late in the engine's cycle, so both sums are formed ahead and push picks one
+  assign stored_pushed = fetch ? stored : stored + 1'b1;
+  assign stored_kept = fetch ? stored - 1'b1 : stored;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -39,7 +45,7 @@ module vgd_split_fifo #(
     end else begin
       if (push) write_ptr <= write_ptr + 1'b1;
       if (fetch) read_ptr <= read_ptr + 1'b1;
-      stored  <= stored + (PTR_W + 1)'(push) - (PTR_W + 1)'(fetch);
+      stored  <= push ? stored_pushed : stored_kept;
       fetched <= fetch;
       if (fetched) out_valid <= 1'b1;
       else if (pop) out_valid <= 1'b0;
