@@ -105,6 +105,18 @@ void Agent::hold_translation(uint32_t pasid, uint64_t va, unsigned extra, unsign
   holds_.push_back(Hold{pasid, va & ~(bytes - 1), bytes, extra, count, not_before});
 }
 
+unsigned Agent::release_translations(uint32_t pasid, uint64_t va, uint64_t at) {
+  for (Hold& hold : holds_)
+    if (hold.pasid == pasid && va - hold.page < hold.bytes) hold.count = 0;
+  unsigned released = 0;
+  for (PendingTranslation& pending : pending_) {
+    if (!pending.busy || pending.pasid != pasid || (pending.vpn << 12) != (va & ~uint64_t{0xfff})) continue;
+    pending.due = at;
+    ++released;
+  }
+  return released;
+}
+
 // invalidations
 
 unsigned Agent::invalidations_open() const {

@@ -145,6 +145,9 @@ class Agent : public ClockedModel, public WriteObserver {
   // delays the next count translation completions for the page holding va by
   // extra cycles, and until cycle not_before at the earliest
   void hold_translation(uint32_t pasid, uint64_t va, unsigned extra, unsigned count = 1, uint64_t not_before = 0);
+  // ends the holds on the page holding va and answers its outstanding
+  // translation requests from cycle at; returns how many were outstanding
+  unsigned release_translations(uint32_t pasid, uint64_t va, uint64_t at);
 
   // decides the response code of a page-request group (0, 1 or 15, or
   // kNoResponse); the default follows the page table's fault plans and maps

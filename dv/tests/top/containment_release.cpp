@@ -1,6 +1,6 @@
 #include <functional>
 
-#include "recovery.h"
+#include "containment.h"
 
 namespace vgd {
 
@@ -8,44 +8,7 @@ namespace {
 
 constexpr unsigned kDrive = 2;
 constexpr uint32_t kDriveTimeout = 1'500;
-constexpr uint64_t kReleaseBound = 1'100;
 constexpr uint64_t kWatch = 10'000;
-
-// one CONTAINED read, with the cycle of its AR handshake
-struct ContainedRead {
-  uint64_t address_cycle = 0;
-  bool set = false;
-};
-
-ContainedRead read_contained(Env& env, unsigned drive) {
-  ContainedRead read;
-  read.set = (env.reg_read(kContainedRegister) >> drive) & 1;
-  read.address_cycle = env.lite().address_cycle;
-  return read;
-}
-
-// first read that saw the bit clear, polling back to back from now on
-struct Release {
-  bool cleared = false;
-  uint64_t last_set = 0;     // AR cycle of the last read that saw the bit set
-  uint64_t first_clear = 0;  // AR cycle of the first read that saw it clear
-};
-
-Release poll_release(Env& env, unsigned drive, uint64_t until) {
-  Release release;
-  while (env.cycle() < until) {
-    const ContainedRead read = read_contained(env, drive);
-    if (!read.set) {
-      release.cleared = true;
-      release.first_clear = read.address_cycle;
-      return release;
-    }
-    release.last_set = read.address_cycle;
-  }
-  return release;
-}
-
-std::string after(uint64_t cycle, uint64_t t) { return "t + " + std::to_string(cycle - t); }
 
 struct Case {
   bool answer_aborts = false;
@@ -84,42 +47,11 @@ void contain(Bench& b, const Case& test_case, const std::vector<unsigned>& drive
     env.check(b.outcomes.aborts_of(drive) >= 1, "no Abort reached drive " + std::to_string(drive));
 }
 
-// the driver resets the drive and clears CTRL[0]; returns t, the cycle in
-// which the write's B response was taken
-uint64_t disable(Bench& b, unsigned drive = kDrive) {
-  Env& env = b.env;
-  env.drive(drive).controller_reset();
-  b.faults(drive, [](unsigned, size_t, unsigned, Fault&) { return false; });
-  env.drive(drive).config().answer_aborts = true;
-  env.drive(drive).config().abort_victim = true;
-  b.driver.disable_drive(drive);
-  return env.cycle();
-}
-
-// new requests on the drive complete SUCCESS through the drive
-void use_again(Bench& b, const std::vector<unsigned>& drives = {kDrive}) {
-  Env& env = b.env;
-  std::vector<uint64_t> fetched;
-  std::vector<unsigned> again;
-  for (unsigned drive : drives) {
-    fetched.push_back(env.drive(drive).commands_fetched);
-    for (unsigned i = 0; i < 4; ++i) again.push_back(b.outcomes.post(3, b.read(drive, 0x8000 + 0x40 * i, 24)));
-  }
-  b.driver.doorbell(3);
-  b.outcomes.wait(again, 40'000);
-  for (size_t n = 0; n < drives.size(); ++n) {
-    const uint64_t count = env.drive(drives[n]).commands_fetched - fetched[n];
-    env.check(count >= 4, "drive " + std::to_string(drives[n]) + " fetched " + std::to_string(count) +
-                              " commands after it was enabled again, want at least 4");
-  }
-  env.check(env.reg_read(kContainedRegister) == 0, "CONTAINED not zero after the requests on the enabled drives");
-}
-
 void release_case(Env& env, const Case& test_case) {
   Bench b(env);
   std::vector<unsigned> others;
   contain(b, test_case, {kDrive}, others);
-  const uint64_t t = disable(b);
+  const uint64_t t = disable(b, kDrive);
   env.note("drive 2 disabled, t = " + std::to_string(t));
 
   const Release release = poll_release(env, kDrive, t + kWatch);
@@ -132,7 +64,7 @@ void release_case(Env& env, const Case& test_case) {
   env.check(env.reg_read(drive_reg(kDrive, 0x00)) == 0, "drive 2 CTRL not zero once the contained bit cleared");
 
   b.driver.enable_drive(kDrive);
-  use_again(b);
+  use_again(b, {kDrive});
   b.outcomes.wait(others, 40'000);
   b.outcomes.finish();
 }
@@ -144,7 +76,7 @@ void reenable_case(Env& env, uint64_t delay) {
   Bench b(env);
   std::vector<unsigned> others;
   contain(b, Case{}, {kDrive}, others);
-  const uint64_t t = disable(b);
+  const uint64_t t = disable(b, kDrive);
   env.note("drive 2 disabled, t = " + std::to_string(t));
   env.step(t + delay - env.cycle());
   b.driver.enable_drive(kDrive);
@@ -185,7 +117,7 @@ void reenable_case(Env& env, uint64_t delay) {
     env.check(tracked.commands[0].empty(), "request taken while CONTAINED[2] was set reached the drive");
   }
   env.check(env.reg_read(drive_reg(kDrive, 0x00)) == 1, "drive 2 CTRL does not read enabled and not contained");
-  use_again(b);
+  use_again(b, {kDrive});
   b.outcomes.wait(others, 40'000);
   b.outcomes.finish();
 }
@@ -279,11 +211,11 @@ void contained_checks_case(Env& env) {
     env.note(std::string(probes[i].name) + " descriptor ended " + b.outcomes.request(ids[i]).record.text());
   env.check(env.drive(kDrive).commands_fetched == fetched, "drive 2 fetched a command while contained");
 
-  disable(b);
+  disable(b, kDrive);
   env.run_until([&] { return !b.contained(kDrive); }, kReleaseBound + 200, "CONTAINED[2] to clear after the disable");
   env.ref().setup().drives[kDrive].contained = false;
   b.driver.enable_drive(kDrive);
-  use_again(b);
+  use_again(b, {kDrive});
   b.outcomes.wait(others, 40'000);
   b.outcomes.finish();
 }
@@ -338,7 +270,7 @@ void contained_stop_case(Env& env) {
   env.step(2'000);
   env.check(!ask_stop(env, stop), "stop accepted 2,000 cycles later with the Aborts still unanswered");
 
-  const uint64_t t = disable(b);
+  const uint64_t t = disable(b, kDrive);
   const Release release = poll_release(env, kDrive, t + kWatch);
   env.check(release.cleared, "CONTAINED[2] still set at " + after(release.last_set, t));
   env.step(64);
@@ -346,7 +278,7 @@ void contained_stop_case(Env& env) {
                                      after(release.first_clear, t));
 
   b.driver.enable_drive(kDrive);
-  use_again(b);
+  use_again(b, {kDrive});
   b.outcomes.finish();
 }
 
