@@ -2,6 +2,7 @@
 #include <functional>
 
 #include "containment.h"
+#include "sgl_builder.h"
 
 namespace vgd {
 
@@ -298,11 +299,176 @@ void sweep(Env& env, Held held, bool enable_again) {
   }
 }
 
+// Drive 2 writes into a page taken away after its command's pre-translation,
+// so the command is marked for replay, and the replay's page request is held.
+// Hung commands then contain the drive. The pending replay keeps the bit set
+// after the disable until its response arrives, and the bit must clear within
+// the bound after that response.
+void replay_wait_point(Env& env, AgentPorts& ports, uint64_t hold, unsigned region) {
+  const uint32_t timeout = 1'200 + random_below(env, 801);
+  const std::string name = "replay waiting, TIMEOUT " + std::to_string(timeout) + ", response at t + " +
+                           std::to_string(hold) + ": ";
+  Bench b(env, two_drives(), region);
+  hang_drive(b, timeout);
+  DriveConfig& config = env.drive(kDrive).config();
+  // the data comes well after the invalidation and well before TIMEOUT, so
+  // the command is marked by its writes and not found timed out
+  config.latency = 600;
+  config.latency_jitter = 0;
+
+  const Descriptor d = b.read(kDrive, 0x100, 8);
+  const uint64_t pa = env.agent().translate(kRecoveryPasid, d.dst_va).physical(d.dst_va);
+  const unsigned marked = b.outcomes.post(0, d);
+  b.outcomes.expect(marked, kDriveContained);
+  b.faults(kDrive, [marked](unsigned id, size_t, unsigned attempt, Fault& fault) {
+    fault.hang = id != marked || attempt != 0;
+    return fault.hang;
+  });
+  b.driver.doorbell(0);
+  env.run_until([&] { return b.outcomes.attempts(marked) == 1; }, 20'000, name + "the command to be fetched");
+  absent_until_answered(env, d.dst_va);
+  env.check(env.agent().invalidate_range(kRecoveryPasid, d.dst_va, 12), name + "invalidation not queued");
+  env.run_until([&] { return ports.page_request(d.dst_va) != nullptr; }, 40'000, name + "the replay's page request");
+  env.check(b.outcomes.request(marked).commands[0][0].cqe, name + "page request before the completion entry");
+  const uint32_t replays = env.reg_read(kRegReplayCount);
+  env.check(replays == 1, name + "REPLAY_COUNT " + std::to_string(replays) + ", want 1");
+  env.check((env.reg_read(kRegEventStatus) & kEventTimedOut) == 0, name + "a command timed out before the others were posted");
+
+  const std::vector<unsigned> doomed = post_doomed(b);
+  b.driver.doorbell(0);
+  const std::vector<unsigned> others = post_others(b);
+  wait_contained(b, timeout, name);
+  b.outcomes.wait(doomed, 40'000);
+  env.check(!b.outcomes.done(marked), name + "the marked request ended before its page response; " +
+                                          b.outcomes.summary(marked));
+
+  // the pending replay holds the bit
+  const uint64_t t = disable(b, kDrive);
+  while (env.cycle() < t + hold) {
+    const ContainedRead read = read_contained(env, kDrive);
+    env.check(read.set, name + "CONTAINED[2] read clear at " + after(read.address_cycle, t) +
+                            " with the replay still waiting for its page response");
+  }
+  answer_page(env, ports, name, d.dst_va, pa);
+  env.run_until([&] { return ports.response_cycle(ports.page_request(d.dst_va)->index) != kNever; }, 1'000,
+                name + "the page response to be taken");
+  const uint64_t answered = ports.response_cycle(ports.page_request(d.dst_va)->index);
+  const Release release = poll_release(env, kDrive, answered + kWatch);
+  env.check(release.cleared, name + "CONTAINED[2] still set at " + after(release.last_set, t) +
+                                 ", response at " + after(answered, t));
+  env.check(release.last_set < answered + kReleaseBound,
+            name + "CONTAINED[2] read set " + std::to_string(release.last_set - answered) +
+                " cycles after the page response, clear from " + std::to_string(release.first_clear - answered));
+
+  env.check(wait_records(b, {marked}, kAnswerWatch),
+            name + "no record " + std::to_string(kAnswerWatch) + " cycles after the response; " +
+                b.outcomes.summary(marked));
+  const Outcomes::Tracked& tracked = b.outcomes.request(marked);
+  env.check(tracked.record.status == kDriveContained, name + "the marked request ended " + tracked.record.text());
+  env.check(b.outcomes.attempts(marked) == 1, name + "the replay was sent; " + b.outcomes.summary(marked));
+  env.check(tracked.record_cycle > answered, name + "record before the page response");
+  env.note(name + "response at " + after(answered, t) + ", CONTAINED[2] clear from " +
+           after(release.first_clear, t) + ", record " + std::to_string(tracked.record_cycle - answered) +
+           " cycles after the response");
+
+  b.driver.enable_drive(kDrive);
+  use_again(b, {kDrive});
+  b.outcomes.wait(others, 40'000);
+  b.outcomes.finish();
+}
+
+// A list request on drive 2 whose first segment holds only a Last Segment
+// descriptor, so no command is cut before the next segment. That segment's
+// page is absent and its page response is held over the containment and the
+// release. The request must end DRIVE_CONTAINED with nothing sent.
+void segment_wait_point(Env& env, AgentPorts& ports, bool enable_again, unsigned region) {
+  const uint32_t timeout = 1'200 + random_below(env, 801);
+  const unsigned blocks = 1 + random_below(env, 4);
+  const unsigned delay = 10 + random_below(env, 391);
+  const std::string name = "next segment waiting, " + std::to_string(blocks) + " Data Blocks, TIMEOUT " +
+                           std::to_string(timeout) + ", response " + std::to_string(delay) + " cycles after " +
+                           (enable_again ? "the enable: " : "the release, drive left disabled: ");
+  Bench b(env, two_drives(), region);
+  SglBuilder lists(env, b.driver, kRecoveryPasid, 1 + region);
+  hang_drive(b, timeout);
+  const std::vector<unsigned> doomed = post_doomed(b);
+
+  std::vector<SglEntry> data;
+  for (unsigned n = 0; n < blocks; ++n) data.push_back(SglEntry::data_block(lists.buffer(4096), 4096));
+  const uint64_t first = lists.list_page();
+  const uint64_t next = lists.list_page();
+  lists.write(next, data);
+  lists.write(first, {SglEntry::last_segment(next, 16 * blocks)});
+  const Descriptor d = lists.descriptor(lists.at(first, 1), kDrive, 1, 0x3000, static_cast<uint16_t>(8 * blocks - 1),
+                                        b.buffers.completion(), 0x3000, false);
+  const unsigned id = b.outcomes.post(0, d);
+  b.outcomes.expect(id, kDriveContained);
+  env.check(env.scoreboard().prediction(id).commands.size() == blocks,
+            name + "the reference model does not cut one command per Data Block");
+  const uint64_t pa = env.agent().translate(kRecoveryPasid, next).physical(next);
+  absent_until_answered(env, next);
+  b.driver.doorbell(0);
+  const std::vector<unsigned> others = post_others(b);
+
+  env.run_until([&] { return ports.page_request(next) != nullptr; }, 20'000, name + "the next segment's page request");
+  env.check(!ports.page_request(next)->write, name + "the segment page was requested with write set");
+  wait_contained(b, timeout, name);
+  const uint64_t fetched = env.drive(kDrive).commands_fetched;
+  b.outcomes.wait(doomed, 40'000);
+  env.note(name + (b.outcomes.done(id) ? "the list request had its record before the release"
+                                       : "the list request was open at the release"));
+
+  const uint64_t t = disable(b, kDrive);
+  const Release release = poll_release(env, kDrive, t + kWatch);
+  env.check(release.cleared, name + "CONTAINED[2] still set at " + after(release.last_set, t));
+  env.check(release.last_set < t + kReleaseBound, name + "CONTAINED[2] read set at " + after(release.last_set, t) +
+                                                      ", clear from the read at " + after(release.first_clear, t));
+  if (enable_again) b.driver.enable_drive(kDrive);
+  env.step(delay);
+  answer_page(env, ports, name, next, pa);
+  env.check(wait_records(b, {id}, kAnswerWatch),
+            name + "no record " + std::to_string(kAnswerWatch) + " cycles after the response; " + b.outcomes.summary(id));
+  env.step(2'000);
+  const uint64_t answered = ports.response_cycle(ports.page_request(next)->index);
+  env.check(answered != kNever, name + "the page response was not taken");
+
+  const Outcomes::Tracked& tracked = b.outcomes.request(id);
+  env.check(tracked.record.status == kDriveContained, name + "the list request ended " + tracked.record.text());
+  for (size_t c = 0; c < tracked.commands.size(); ++c)
+    env.check(tracked.commands[c].empty(), name + "command " + std::to_string(c) + " was sent; " + b.outcomes.summary(id));
+  env.check(env.drive(kDrive).commands_fetched == fetched,
+            name + "drive 2 fetched " + std::to_string(env.drive(kDrive).commands_fetched - fetched) +
+                " commands after the containment");
+  env.check((env.reg_read(kRegEventStatus) & kEventPrgDrop) == 0,
+            name + "EVENT_STATUS[5] set, so the held response found its group closed");
+  env.check(in_flight(env, 0) == 0, name + "ring 0 holds " + std::to_string(in_flight(env, 0)) +
+                                        " requests in flight after every record");
+  env.note(name + "response in cycle " + std::to_string(answered) + ", record in cycle " +
+           std::to_string(tracked.record_cycle));
+
+  if (!enable_again) b.driver.enable_drive(kDrive);
+  use_again(b, {kDrive});
+  b.outcomes.wait(others, 40'000);
+  b.outcomes.finish();
+}
+
 }  // namespace
 
 VGD_TEST(contained_page_wait_reenabled) { sweep(env, Held::kPageResponse, true); }
 VGD_TEST(contained_page_wait_disabled) { sweep(env, Held::kPageResponse, false); }
 VGD_TEST(contained_translation_wait_reenabled) { sweep(env, Held::kTranslation, true); }
 VGD_TEST(contained_translation_wait_disabled) { sweep(env, Held::kTranslation, false); }
+
+VGD_TEST(contained_replay_wait) {
+  AgentPorts& ports = env.own<AgentPorts>();
+  replay_wait_point(env, ports, 1'500 + random_below(env, 1'000), 0);
+  replay_wait_point(env, ports, 3'000 + random_below(env, 1'000), 1);
+}
+
+VGD_TEST(contained_segment_wait) {
+  AgentPorts& ports = env.own<AgentPorts>();
+  segment_wait_point(env, ports, true, 0);
+  segment_wait_point(env, ports, false, 1);
+}
 
 }  // namespace vgd
