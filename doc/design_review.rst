@@ -248,7 +248,7 @@ Later findings
 --------------
 
 The cases below were found in the RTL after the reviews. Cases 1 to 7 and 11
-to 15 are RTL defects, and their tests fail while the defect is present. Cases 8
+to 16 are RTL defects, and their tests fail while the defect is present. Cases 8
 to 10 are rules of the interface specification that the design did not keep and
 that no small change can make it keep. The specification now states what the
 block does, and each test checks that statement.
@@ -485,6 +485,26 @@ block does, and each test checks that statement.
        tests ``mailbox`` and ``containment``; recovery unit tests
        ``rcv_contained_abort_drop`` and ``rcv_contained_mailbox_drop``;
        checker properties ``a_mailbox_abandon`` and ``a_admin_sqe_enabled``
+   * - 16
+     - A drive is contained while one of its requests waits for a page
+       response or a translation. The driver resets and disables the drive,
+       the contained bit clears, and the answer arrives later. The splitter
+       checked the live contained bit, so the part was placed in the SQ of the
+       drive enabled again and completed SUCCESS, or, with the drive left
+       disabled, waited for SQ space and never completed.
+     - high
+     - Each request has a cancelled flag in the splitter, set when its drive
+       is contained after its validation and kept until its RID is reused,
+       and every check of the contained bit also checks it. The recovery unit
+       toggles a per-drive phase at each containment, which the ring front
+       end samples at validation, so a request still queued for the splitter
+       is caught as well.
+     - ``contained_page_wait_reenabled``, ``contained_page_wait_disabled``,
+       ``contained_translation_wait_reenabled``,
+       ``contained_translation_wait_disabled`` and ``contained_segment_wait``
+       (both builds); ``contained_replay_wait`` for the release waiting on a
+       pending replay; splitter unit tests ``split_release_*`` (eight);
+       checker property ``a_cancelled_no_commit``
 
 Timing and layout cases
 -----------------------

@@ -766,6 +766,40 @@ mailbox_contained_never_disabled      drive 2 contained and left enabled; three
                                       read reaches the drive; after the disable
                                       and release the first SUBMIT is the only
                                       admin entry fetched
+contained_page_wait_reenabled         drives 2 and 5; drive 2, TIMEOUT 1,200 to
+                                      2,000, Abort Command Limit 0, hangs four
+                                      requests and ignores their Aborts, then one
+                                      to three one-page requests wait for page
+                                      responses that the agent holds; after the
+                                      rise the drive is reset, disabled (the bit
+                                      must clear within 1,100 cycles) and enabled
+                                      again, and the responses come 10 to 400
+                                      cycles later in four cases; each waiting
+                                      request must complete DRIVE_CONTAINED once,
+                                      after its response, with no command and no
+                                      fetch by drive 2, and four fresh requests
+                                      to drive 2 then end SUCCESS with their data
+contained_page_wait_disabled          as above with the drive left disabled until
+                                      the answers; the I/O SQ tail of drive 2
+                                      must stay at zero
+contained_translation_wait_reenabled  as contained_page_wait_reenabled, with the
+                                      destination page's translation completion
+                                      held instead of a page response
+contained_translation_wait_disabled   as above with the drive left disabled
+contained_replay_wait                 a write to a page removed after the fetch
+                                      marks the command for replay, and the
+                                      replay's page response is held over the
+                                      containment; the bit must read one until
+                                      the response (1,500 to 4,000 cycles after
+                                      the disable) and clear within 1,100 cycles
+                                      of it, and the request ends DRIVE_CONTAINED
+                                      with no second submission
+contained_segment_wait                a list whose next segment page is absent,
+                                      its page response held over the
+                                      containment and the release, with the drive
+                                      enabled again and left disabled; the
+                                      request ends DRIVE_CONTAINED, nothing is
+                                      sent, and EVENT_STATUS[5] stays clear
 ===================================== ===========================================
 
 The three sweep tests run phases of their own after a reset each, with drive,
@@ -818,6 +852,21 @@ and so did ``contained_drive_refused_and_reenabled`` once its mailbox check was
 changed from busy until the disable to the SUBMIT ending at once. All of them
 passed on ``b09c4b4``, which also keeps the entry of such a SUBMIT from leaving
 the registers, in ``make test`` of the CI run of commit 7481c3e.
+
+The six tests of waiting parts were run with ``dv/run_top.sh`` in both builds
+on the design of ``74c527d``, before the splitter kept a cancelled request
+ended after the release, and on ``43e084f``, which keeps it, where all twelve
+runs passed. On ``74c527d`` every
+one failed but ``contained_replay_wait``. A request answered after the release
+completed SUCCESS with a command fetched by the drive enabled again, and with
+the drive left disabled it had no record 8,000 cycles after its answer. Each
+test stops at its first failing case, so only the first case of each was seen
+failing. ``contained_replay_wait`` passed on both designs, because a pending
+replay keeps its tag live and the release waits for it. It guards that rule
+and does not show the repair. For a held translation the record must follow
+the completion. For the list case the order of record and response is logged
+only, and EVENT_STATUS[5] staying clear shows that the group was still open
+when the response came.
 
 A STATUS read on the register port is answered no earlier than three cycles
 after the SUBMIT or the CONTAINED read that it follows, so these tests show
