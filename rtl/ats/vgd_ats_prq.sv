@@ -103,14 +103,18 @@ module vgd_ats_prq
   logic time_out;
 
   logic [PRG_SLOTS-1:0] ready_mask;
+  logic [PRG_SLOTS-1:0] answer_grant;
   logic [INDEX_W-1:0] answer_index;
+  page_rsp_t answer_pick;
   logic answer_valid;
   logic answer_load;
   logic rsp_valid_q;
   page_rsp_t rsp_q;
   logic [INDEX_W-1:0] rsp_index_q;
   logic released;
+  logic [PRG_SLOTS-1:0] record_answer_grant;
   logic [INDEX_W-1:0] record_answer_index;
+  page_rsp_t record_answer_pick;
   logic record_answer_valid;
   logic record_answer_load;
   logic record_rsp_valid_q;
@@ -298,8 +302,33 @@ module vgd_ats_prq
   );
 
   // answers, each on the channel of its group's source
+  // the answer and its index are taken from the one-hot grant by and-or trees, because the
+  // arbiter's own index encoder is a priority chain too slow to feed the answer mux
   always_comb begin
     for (int g = 0; g < PRG_SLOTS; g++) ready_mask[g] = (state[g] == GROUP_READY);
+  end
+
+  function automatic logic [INDEX_W-1:0] index_of(logic [PRG_SLOTS-1:0] onehot);
+    index_of = '0;
+    for (int b = 0; b < INDEX_W; b++) begin
+      for (int g = 0; g < PRG_SLOTS; g++) begin
+        if (((g >> b) & 1) == 1) index_of[b] = index_of[b] | onehot[g];
+      end
+    end
+  endfunction
+
+  assign answer_index = index_of(answer_grant);
+  assign record_answer_index = index_of(record_answer_grant);
+
+  always_comb begin
+    answer_pick = '0;
+    record_answer_pick = '0;
+    for (int g = 0; g < PRG_SLOTS; g++) begin
+      answer_pick.waiter = answer_pick.waiter | ({PRQ_WAITER_W{answer_grant[g]}} & waiter[g]);
+      answer_pick.success = answer_pick.success | (answer_grant[g] & success[g]);
+      record_answer_pick.waiter = record_answer_pick.waiter | ({PRQ_WAITER_W{record_answer_grant[g]}} & waiter[g]);
+      record_answer_pick.success = record_answer_pick.success | (record_answer_grant[g] & success[g]);
+    end
   end
 
   vgd_rr_arbiter #(
@@ -309,10 +338,10 @@ module vgd_ats_prq
       .rst_n(rst_n),
       .request(ready_mask & ~from_record),
       .advance(answer_load),
+      .grant(answer_grant),
       /* verilator lint_off PINCONNECTEMPTY */
-      .grant(),
+      .grant_index(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .grant_index(answer_index),
       .grant_valid(answer_valid)
   );
 
@@ -327,8 +356,7 @@ module vgd_ats_prq
 
   always_ff @(posedge clk) begin
     if (answer_load) begin
-      rsp_q.waiter  <= waiter[answer_index];
-      rsp_q.success <= success[answer_index];
+      rsp_q <= answer_pick;
       rsp_index_q   <= answer_index;
     end
   end
@@ -343,10 +371,10 @@ module vgd_ats_prq
       .rst_n(rst_n),
       .request(ready_mask & from_record),
       .advance(record_answer_load),
+      .grant(record_answer_grant),
       /* verilator lint_off PINCONNECTEMPTY */
-      .grant(),
+      .grant_index(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .grant_index(record_answer_index),
       .grant_valid(record_answer_valid)
   );
 
@@ -361,8 +389,7 @@ module vgd_ats_prq
 
   always_ff @(posedge clk) begin
     if (record_answer_load) begin
-      record_rsp_q.waiter  <= waiter[record_answer_index];
-      record_rsp_q.success <= success[record_answer_index];
+      record_rsp_q <= record_answer_pick;
       record_rsp_index_q   <= record_answer_index;
     end
   end
@@ -412,8 +439,10 @@ module vgd_ats_prq
         success[time_out_index] <= 1'b0;
       end
 
-      if (answer_load) state[answer_index] <= GROUP_ANSWER;
-      if (record_answer_load) state[record_answer_index] <= GROUP_ANSWER;
+      for (int g = 0; g < PRG_SLOTS; g++) begin
+        if (answer_load && answer_grant[g]) state[g] <= GROUP_ANSWER;
+        if (record_answer_load && record_answer_grant[g]) state[g] <= GROUP_ANSWER;
+      end
 
       if (released) begin
         state[rsp_index_q] <= GROUP_FREE;
