@@ -129,6 +129,7 @@ class Bench {
   TagState tags[kTags];
   std::vector<int> free_tags;
   bool contained[kDrives] = {};
+  bool phase[kDrives] = {};
   uint64_t contained_at[kDrives] = {};
   uint64_t unreachable_at[kDrives] = {};  // last cycle the drive was disabled or contained, plus one
   uint64_t released_at[kDrives] = {};
@@ -197,6 +198,7 @@ class Bench {
     std::shuffle(free_tags.begin(), free_tags.end(), rng_);
     for (int d = 0; d < kDrives; d++) {
       contained[d] = false;
+      phase[d] = false;
       disable_seen[d] = false;
       outstanding[d].clear();
       abort_times[d].clear();
@@ -540,6 +542,20 @@ class Bench {
     for (int d = 0; d < kDrives; d++)
       if (((top_->contained >> d) & 1) && !contained[d]) rises++;
     if (rises > 1) fail("two contained bits rose in one cycle");
+
+    // containment phase, toggled only in the cycle its contained bit rises
+    for (int d = 0; d < kDrives; d++) {
+      bool now = (top_->contained >> d) & 1;
+      bool rose = now && !contained[d];
+      bool seen = (top_->phase >> d) & 1;
+      if (rose) phase[d] = !phase[d];
+      if (seen != phase[d]) {
+        char buf[128];
+        std::snprintf(buf, sizeof(buf), "drive %d phase %d, expected %d (contained %d, was %d)", d, int(seen),
+                      int(phase[d]), int(now), int(contained[d]));
+        return fail(buf);
+      }
+    }
 
     // containment flags
     for (int d = 0; d < kDrives; d++) {
@@ -1253,31 +1269,78 @@ ContainTrial contain_trial(Bench& b, int tag_b) {
   return r;
 }
 
-void test_contain_same_cycle(Bench& b) {
+// drives 1 and 2 meet their containment conditions in one cycle; the second drive's tag is moved until
+// they do, and the first trial that meets is left running
+bool meet_same_cycle(Bench& b) {
   for (int d = 0; d < kDrives; d++) b.timeout[d] = 2000;
   b.behaviour[1].stopped = true;
   b.behaviour[2].p_answer = 0.0;
   b.behaviour[2].cqe_after_abort = false;
   ContainTrial probe = contain_trial(b, 512);
   require(b, probe.first[1] >= 0 && probe.first[2] >= 0, "both drives contained in the calibration trial");
-  if (!b.failure.empty()) return;
+  if (!b.failure.empty()) return false;
   int64_t shift = probe.first[1] - probe.first[2];
-  bool met = false;
   for (int64_t step : {0, 1, -1, 2, -2}) {
     int tag = int((512 + shift + step) % kTags + kTags) % kTags;
     if (tag == 0) continue;
     ContainTrial r = contain_trial(b, tag);
-    if (!b.failure.empty()) return;
-    if (!r.met) continue;
-    met = true;
+    if (!b.failure.empty()) return false;
+    if (r.met) return true;
+  }
+  return false;
+}
+
+void test_contain_same_cycle(Bench& b) {
+  bool met = meet_same_cycle(b);
+  require(b, met, "two containments requested in one cycle");
+  if (met) {
     require(b, b.contain_order.size() >= 2, "two containments");
     if (!b.failure.empty()) return;
     size_t n = b.contain_order.size();
     if (b.contain_order[n - 2] != 1 || b.contain_order[n - 1] != 2) b.fail("drives contained out of order");
     if (b.contained_at[2] != b.contained_at[1] + 1) b.fail("second containment not in the next cycle");
-    break;
   }
+  b.finish();
+}
+
+// the phase is checked against the model in every cycle of every test; here drives 1 and 2 are
+// contained in consecutive cycles, released, enabled again, and drive 1 is contained a second time
+void test_contain_phase(Bench& b) {
+  bool met = meet_same_cycle(b);
   require(b, met, "two containments requested in one cycle");
+  if (!b.failure.empty()) return;
+  require(b, b.contained_at[2] == b.contained_at[1] + 1, "drive 2 contained in the cycle after drive 1");
+  require(b, b.top_->phase == 0x6, "phases of drives 1 and 2 set, others clear");
+  int containments[kDrives], releases[kDrives];
+  for (int d = 0; d < kDrives; d++) {
+    containments[d] = b.containments[d];
+    releases[d] = b.releases[d];
+  }
+
+  // release both
+  b.enable[1] = false;
+  b.enable[2] = false;
+  for (int i = 0; i < 6000 && (b.contained[1] || b.contained[2]) && b.failure.empty(); i++) b.run(1);
+  require(b, b.releases[1] == releases[1] + 1 && b.releases[2] == releases[2] + 1, "drives 1 and 2 released");
+  require(b, b.top_->phase == 0x6, "phases kept through the release");
+
+  // enable again, with drive 2 answering and drive 1 still stopped
+  b.enable[1] = true;
+  b.enable[2] = true;
+  b.behaviour[2] = DriveBehaviour{};
+  b.run(200);
+  require(b, b.top_->phase == 0x6, "phases kept when the enables are set again");
+
+  // second containment of drive 1
+  b.drives = {1, 2};
+  b.traffic = true;
+  b.p_command = 0.05;
+  for (int i = 0; i < 12000 && !b.contained[1] && b.failure.empty(); i++) b.run(1);
+  require(b, b.containments[1] == containments[1] + 1, "drive 1 contained a second time");
+  b.traffic = false;
+  b.run(50);
+  require(b, b.top_->phase == 0x4, "drive 1 phase back to zero, drive 2 phase kept");
+  for (int d : {0, 2, 3, 4, 5, 6, 7}) require(b, b.containments[d] == containments[d], "no other containment");
   b.finish();
 }
 
@@ -1309,6 +1372,7 @@ int main(int argc, char** argv) {
       {"rcv_detection_stalled", test_detection_stalled, 21},
       {"rcv_disabled_drive_abort", test_disabled_drive_abort, 22},
       {"rcv_contain_same_cycle", test_contain_same_cycle, 23},
+      {"rcv_contain_phase", test_contain_phase, 30},
       {"rcv_contained_abort_drop", test_contained_abort_drop, 28},
       {"rcv_contained_mailbox_drop", test_contained_mailbox_drop, 29},
   };

@@ -42,6 +42,7 @@ module tb_rcv_top
     output cid_t mark_data,
 
     output logic [NUM_DRIVES-1:0] contained,
+    output logic [NUM_DRIVES-1:0] phase,
     output logic                  stat_timeout,
     output logic                  stat_contained,
     output logic                  stat_stale_admin,
@@ -107,6 +108,7 @@ module tb_rcv_top
   assign mark_data = abort_mark.data;
   assign abort_mark.ready = mark_ready;
   assign contained = contain.contained;
+  assign phase = contain.phase;
   assign stat_timeout = stats.timeout;
   assign stat_contained = stats.contained;
   assign stat_stale_admin = stats.stale_admin;
