@@ -82,6 +82,7 @@ struct DriveCfg {
   uint32_t ns_count = 0;
   uint32_t lba_shift = 9;
   bool contained = false;
+  bool phase = false;
 };
 
 enum class Outcome { kValid, kInvalid, kContained, kHaltAlign };
@@ -150,6 +151,35 @@ struct Open {
   bool immediate;
   uint16_t index;
   Desc desc;
+  size_t record;
+};
+
+// one open, with what bounds the cycle in which its drive's contained bit and phase were sampled
+struct PhaseRecord {
+  int ring = 0;
+  uint16_t index = 0;
+  int drive = 0;
+  uint64_t arrival = 0;
+  uint64_t opened = 0;
+  int contained = -1;  // bit the outcome shows was sampled, -1 when the outcome does not depend on it
+  bool request = false;
+  bool phase = false;
+  uint64_t requested = 0;
+};
+
+struct PhaseStats {
+  uint64_t exact = 0;
+  uint64_t ones = 0;
+  uint64_t held = 0;
+  uint64_t ambiguous = 0;
+
+  PhaseStats& operator+=(const PhaseStats& other) {
+    exact += other.exact;
+    ones += other.ones;
+    held += other.held;
+    ambiguous += other.ambiguous;
+    return *this;
+  }
 };
 
 struct Settings {
@@ -291,10 +321,22 @@ class Bench {
     for (int d = 0; d < kDrives; d++) {
       top_->drive_enable[d] = drives_[d].enable;
       top_->drive_contained[d] = drives_[d].contained;
+      top_->drive_phase[d] = drives_[d].phase;
       top_->drive_ns_count[d] = drives_[d].ns_count;
       top_->drive_lba_shift[d] = drives_[d].lba_shift;
     }
+    record_drives();
   }
+
+  void record_drives() {
+    uint16_t bits = 0;
+    for (int d = 0; d < kDrives; d++) bits |= (drives_[d].contained << d) | (drives_[d].phase << (8 + d));
+    if (history_.size() <= cycles_) history_.resize(cycles_ + 1, bits);
+    history_[cycles_] = bits;
+  }
+
+  bool contained_at(int d, uint64_t cycle) const { return (history_[cycle] >> d) & 1; }
+  bool phase_at(int d, uint64_t cycle) const { return (history_[cycle] >> (8 + d)) & 1; }
 
   // the unit registers rst_n, so its reset ends two edges after rst_n rises and the outputs are
   // checked after every edge but the first and the last
@@ -313,6 +355,9 @@ class Bench {
         fail("output active in reset");
       }
     }
+    phase_totals_ += check_phases();
+    records_.clear();
+    arrivals_.clear();
     reads_.clear();
     opens_.clear();
     pending_requests_.clear();
@@ -353,6 +398,19 @@ class Bench {
   uint64_t invalid_seen() const { return invalid_count_; }
   uint64_t contained_seen() const { return contained_count_; }
   uint64_t reads_seen() const { return read_count_; }
+
+  // as the recovery unit does it, the phase toggles in the cycle the contained bit rises
+  void contain(int d) {
+    drives_[d].contained = true;
+    drives_[d].phase = !drives_[d].phase;
+  }
+  void release(int d) { drives_[d].contained = false; }
+
+  PhaseStats phase_stats() {
+    PhaseStats stats = phase_totals_;
+    stats += check_phases();
+    return stats;
+  }
 
   // producer: keep at most 2^size entries between the consumed head and the tail
   uint16_t room(int r) const {
@@ -512,6 +570,10 @@ class Bench {
     if (top_->r_valid) {
       for (size_t i = 0; i < reads_.size(); i++) {
         if (reads_[i].id == top_->r_id && reads_[i].ready_cycle <= cycles_) {
+          // the first arrival bounds the validation, whatever rewinds follow
+          for (int half = 0; half < 2; half++) {
+            arrivals_.emplace(std::make_pair(reads_[i].ring, reads_[i].indices[2 * reads_[i].sent + half]), cycles_);
+          }
           reads_[i].sent++;
           if (reads_[i].sent == reads_[i].beats) reads_.erase(reads_.begin() + static_cast<long>(i));
           break;
@@ -590,19 +652,50 @@ class Bench {
       fail("open for a descriptor the ring has not consumed");
     }
     Desc d = generated(static_cast<int>(r), index);
-    uint8_t detail = 0;
-    Outcome outcome = classify(d, rings_[r], drives_, &detail);
+    PhaseRecord record;
+    record.ring = static_cast<int>(r);
+    record.index = index;
+    record.drive = d.drive();
+    record.opened = cycles_;
+    auto arrived = arrivals_.find({static_cast<int>(r), index});
+    record.arrival = arrived == arrivals_.end() ? reset_cycle_ : arrived->second;
+    if (arrived != arrivals_.end()) arrivals_.erase(arrived);
+
+    // the contained bit may change between the descriptor's arrival and its open, so either value
+    // seen in that window is allowed, and the outcome then tells which one was sampled
+    bool seen[2] = {false, false};
+    if (record.drive < kDrives) {
+      for (uint64_t t = record.arrival + 1; t < cycles_; t++) seen[contained_at(record.drive, t)] = true;
+    }
+    if (!seen[0] && !seen[1]) seen[record.drive < kDrives && drives_[record.drive].contained] = true;
+    DriveCfg variant[kDrives];
+    std::copy(drives_, drives_ + kDrives, variant);
+    uint8_t details[2] = {0, 0};
+    Outcome outcomes[2];
+    for (int v = 0; v < 2; v++) {
+      if (record.drive < kDrives) variant[record.drive].contained = v;
+      outcomes[v] = classify(d, rings_[r], variant, &details[v]);
+    }
+    bool irq = (d.flags() & 1) && rings_[r].irq_enable;
+    auto fits = [&](Outcome outcome, uint8_t detail) {
+      bool immediate = outcome == Outcome::kInvalid || outcome == Outcome::kContained;
+      uint8_t status = outcome == Outcome::kContained ? kStatusDriveContained : kStatusInvalid;
+      return top_->open_immediate == immediate && top_->open_detail == detail &&
+             (!immediate || top_->open_status == status) && top_->open_cpl_tag == d.cpl_tag() &&
+             top_->open_cpl_va == d.cpl_va() && top_->open_pasid == rings_[r].pasid && top_->open_irq == irq;
+    };
+    int chosen = seen[0] ? 0 : 1;
+    if (seen[0] && seen[1] && !fits(outcomes[0], details[0]) && fits(outcomes[1], details[1])) chosen = 1;
+    Outcome outcome = outcomes[chosen];
+    uint8_t detail = details[chosen];
+    if (outcomes[0] != outcomes[1] || details[0] != details[1]) record.contained = chosen;
     char text[200];
     if (outcome == Outcome::kHaltAlign) {
       std::snprintf(text, sizeof text, "ring %u index %u has a misaligned cpl_va but was opened", r, index);
       fail(text);
     }
     bool immediate = outcome == Outcome::kInvalid || outcome == Outcome::kContained;
-    uint8_t status = outcome == Outcome::kContained ? kStatusDriveContained : kStatusInvalid;
-    bool irq = (d.flags() & 1) && rings_[r].irq_enable;
-    if (top_->open_immediate != immediate || top_->open_detail != detail ||
-        (immediate && top_->open_status != status) || top_->open_cpl_tag != d.cpl_tag() ||
-        top_->open_cpl_va != d.cpl_va() || top_->open_pasid != rings_[r].pasid || top_->open_irq != irq) {
+    if (!fits(outcome, detail)) {
       std::snprintf(text, sizeof text,
                     "open ring %u index %u: immediate %u detail %u tag %x irq %u, expected %u %u %x %u", r, index,
                     top_->open_immediate, top_->open_detail, top_->open_cpl_tag, top_->open_irq, immediate, detail,
@@ -618,10 +711,11 @@ class Bench {
       invalid_count_++;
       schedule_release(rid, r);
     } else {
-      pending_requests_.push_back({rid, r, false, index, d});
+      pending_requests_.push_back({rid, r, false, index, d, records_.size()});
     }
     opens_.insert(rid);
     if (immediate) opens_.erase(rid);
+    records_.push_back(record);
   }
 
   void accept_request() {
@@ -642,10 +736,92 @@ class Bench {
       fail("request sgl " + std::to_string(top_->request_sgl) + " bytes " + std::to_string(top_->request_sgl_bytes) +
            ", expected " + std::to_string(d.sgl()) + " " + std::to_string(d.sgl() ? d.sgl_bytes() : 0u));
     }
+    PhaseRecord& record = records_[expected.record];
+    record.request = true;
+    record.phase = top_->request_contain_phase;
+    record.requested = cycles_;
     if (d.opcode() == 0x01) write_requests++;
     if (d.sgl()) sgl_requests++;
     opens_.erase(expected.rid);
     schedule_release(expected.rid, expected.ring);
+  }
+
+  // Opens leave in the order the descriptors were validated, one per cycle, each after its first read
+  // beat and before its open. The contained bit that an outcome shows narrows the cycle further. A
+  // request must carry its drive's phase of every cycle that remains. Where the phase differs
+  // between those cycles the request is counted as ambiguous and not checked.
+  PhaseStats check_phases() {
+    PhaseStats stats;
+    const size_t n = records_.size();
+    if (n == 0) return stats;
+    std::vector<uint64_t> lo(n), hi(n);
+    for (size_t k = 0; k < n; k++) {
+      lo[k] = records_[k].arrival + 1;
+      hi[k] = records_[k].opened - 1;
+    }
+    for (bool changed = true; changed;) {
+      changed = false;
+      for (size_t k = 1; k < n; k++) {
+        if (lo[k] < lo[k - 1] + 1) {
+          lo[k] = lo[k - 1] + 1;
+          changed = true;
+        }
+      }
+      for (size_t k = n - 1; k-- > 0;) {
+        if (hi[k] > hi[k + 1] - 1) {
+          hi[k] = hi[k + 1] - 1;
+          changed = true;
+        }
+      }
+      for (size_t k = 0; k < n; k++) {
+        const PhaseRecord& record = records_[k];
+        if (lo[k] > hi[k]) {
+          fail("no validation cycle fits the open of ring " + std::to_string(record.ring) + " index " +
+               std::to_string(record.index));
+          return stats;
+        }
+        if (record.contained < 0) continue;
+        const bool bit = record.contained;
+        while (lo[k] <= hi[k] && contained_at(record.drive, lo[k]) != bit) {
+          lo[k]++;
+          changed = true;
+        }
+        while (hi[k] > lo[k] && contained_at(record.drive, hi[k]) != bit) {
+          hi[k]--;
+          changed = true;
+        }
+      }
+    }
+    for (size_t k = 0; k < n; k++) {
+      const PhaseRecord& record = records_[k];
+      if (!record.request) continue;
+      bool seen[2] = {false, false};
+      for (uint64_t t = lo[k]; t <= hi[k]; t++) {
+        if (!contained_at(record.drive, t)) seen[phase_at(record.drive, t)] = true;
+      }
+      if (seen[0] && seen[1]) {
+        stats.ambiguous++;
+        continue;
+      }
+      const bool expected = seen[1];
+      if (record.phase != expected) {
+        char text[200];
+        std::snprintf(text, sizeof text,
+                      "ring %d index %u drive %d: contain_phase %d, expected %d (validated in cycles %llu to %llu)",
+                      record.ring, record.index, record.drive, record.phase, expected,
+                      static_cast<unsigned long long>(lo[k]), static_cast<unsigned long long>(hi[k]));
+        fail(text);
+      }
+      stats.exact++;
+      if (expected) stats.ones++;
+      for (uint64_t t = record.opened + 1; t <= record.requested; t++) {
+        if (phase_at(record.drive, t) != expected) {
+          stats.held++;
+          break;
+        }
+      }
+    }
+    return stats;
   }
 
   void schedule_release(uint32_t rid, uint32_t ring) {
@@ -755,6 +931,10 @@ class Bench {
   uint64_t invalid_count_ = 0;
   uint64_t contained_count_ = 0;
   uint64_t read_count_ = 0;
+  std::vector<uint16_t> history_;
+  std::map<std::pair<int, uint16_t>, uint64_t> arrivals_;
+  std::vector<PhaseRecord> records_;
+  PhaseStats phase_totals_;
 };
 
 void enable_rings(Bench& b, int count, uint32_t size, uint32_t credit) {
@@ -1346,6 +1526,92 @@ void test_load_sizing(Bench& b) {
   }
 }
 
+void report_phases(Bench& b, const char* name, const PhaseStats& stats) {
+  std::printf("%s%s: %llu requests with an exact contain_phase (%llu of them one, %llu held across a change), "
+              "%llu ambiguous\n",
+              name, write_path ? "_rw" : "", static_cast<unsigned long long>(stats.exact),
+              static_cast<unsigned long long>(stats.ones), static_cast<unsigned long long>(stats.held),
+              static_cast<unsigned long long>(stats.ambiguous));
+  if (stats.exact == 0 || stats.ones == 0) b.fail("no request checked with each phase");
+}
+
+// requests wait at the output with ready low while the drive of the first one, and in half of the
+// rounds another drive in the next cycle, is contained and released; in every third round the
+// output drains while the drives are still contained
+void test_contain_phase_hold(Bench& b) {
+  b.reset();
+  enable_rings(b, 4, 6, 64);
+  b.run(1100);
+  int rounds = 0;
+  for (int round = 0; round < 24 && !b.failed(); round++) {
+    b.settings.request_ready_percent = 0;
+    for (int r = 0; r < 4; r++) post(b, r, 16);
+    b.run(200);
+    if (!b.top()->request_valid) break;
+    rounds++;
+    const int held = b.top()->request_drive;
+    const int other = static_cast<int>((held + 1 + b.rng()() % (kDrives - 1)) % kDrives);
+    b.contain(held);
+    if (round % 2 == 0) {
+      b.step();
+      b.contain(other);
+    }
+    b.run(1 + static_cast<int>(b.rng()() % 40));
+    if (round % 3 == 1) {
+      b.settings.request_ready_percent = 80;
+      b.run(20 + static_cast<int>(b.rng()() % 40));
+    }
+    b.release(held);
+    b.run(static_cast<int>(b.rng()() % 3));
+    b.release(other);
+    b.run(static_cast<int>(b.rng()() % 20));
+    b.settings.request_ready_percent = 80;
+    b.run(300);
+  }
+  if (rounds != 24) b.fail("no request waiting at the output with ready low");
+  b.run_until_drained(20000);
+  PhaseStats stats = b.phase_stats();
+  report_phases(b, "contain_phase_hold", stats);
+  if (stats.held < 24) b.fail("only " + std::to_string(stats.held) + " requests held across a phase change");
+  if (b.contained_seen() == 0) b.fail("no descriptor validated on a contained drive");
+}
+
+// random traffic on 16 rings while drives are contained at random, one rise per cycle at most, for
+// 1 to 8 or up to 300 cycles, with stalls of the splitter
+void test_contain_phase_random(Bench& b) {
+  b.reset();
+  enable_rings(b, 16, 6, 32);
+  b.settings.latency_max = 40;
+  b.settings.open_ready_percent = 70;
+  b.settings.request_ready_percent = 50;
+  b.run(1100);
+  uint64_t release_at[kDrives] = {};
+  uint64_t stall_until = 0;
+  for (int i = 0; i < 30000 && !b.failed(); i++) {
+    const uint64_t now = b.cycles();
+    if (b.rng()() % 4 == 0) post(b, static_cast<int>(b.rng()() % 16), 1 + static_cast<int>(b.rng()() % 8));
+    for (int d = 0; d < kDrives; d++) {
+      if (b.drives_[d].contained && now >= release_at[d]) b.release(d);
+    }
+    const int d = static_cast<int>(b.rng()() % kDrives);
+    if (!b.drives_[d].contained && b.rng()() % 100 == 0) {
+      b.contain(d);
+      const uint32_t length = b.rng()() % 2 ? 8 : 300;
+      release_at[d] = now + 1 + b.rng()() % length;
+    }
+    if (now >= stall_until && b.rng()() % 500 == 0) stall_until = now + 100 + b.rng()() % 400;
+    b.settings.request_ready_percent = now < stall_until ? 0 : 50;
+    b.step();
+  }
+  for (int d = 0; d < kDrives; d++) b.release(d);
+  b.settings.request_ready_percent = 80;
+  b.run_until_drained(40000);
+  PhaseStats stats = b.phase_stats();
+  report_phases(b, "contain_phase_random", stats);
+  if (stats.held < 50) b.fail("only " + std::to_string(stats.held) + " requests held across a phase change");
+  if (b.contained_seen() == 0) b.fail("no descriptor validated on a contained drive");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1373,6 +1639,8 @@ int main(int argc, char** argv) {
       {"random_traffic_c", test_random_traffic, 303},
       {"reset_mid_traffic", test_reset_mid_traffic, 22},
       {"load_sizing", test_load_sizing, 24},
+      {"contain_phase_hold", test_contain_phase_hold, 25},
+      {"contain_phase_random", test_contain_phase_random, 26},
   };
   int passed = 0;
   int failed = 0;
@@ -1381,6 +1649,7 @@ int main(int argc, char** argv) {
     if (only && std::string(only) != test.name) continue;
     Bench bench(test.seed);
     test.body(bench);
+    bench.phase_stats();
     if (bench.failed()) {
       std::printf("FAIL %s%s %s\n", test.name, write_path ? "_rw" : "", bench.error().c_str());
       failed++;

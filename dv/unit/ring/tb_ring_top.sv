@@ -18,6 +18,7 @@ module tb_ring_top
     input logic                ring_irq_enable[ NUM_RINGS],
     input logic                drive_enable   [NUM_DRIVES],
     input logic                drive_contained[NUM_DRIVES],
+    input logic                drive_phase    [NUM_DRIVES],
     input logic [        31:0] drive_ns_count [NUM_DRIVES],
     input logic [         3:0] drive_lba_shift[NUM_DRIVES],
 
@@ -75,6 +76,7 @@ module tb_ring_top
     output logic [       63:0] request_cpl_va,
     output logic               request_sgl,
     output logic [       12:0] request_sgl_bytes,
+    output logic               request_contain_phase,
 
     input  logic              release_valid,
     output logic              release_ready,
@@ -90,7 +92,10 @@ module tb_ring_top
   vgd_contain_if contain ();
 
   always_comb begin
-    for (int d = 0; d < NUM_DRIVES; d++) contain.contained[d] = drive_contained[d];
+    for (int d = 0; d < NUM_DRIVES; d++) begin
+      contain.contained[d] = drive_contained[d];
+      contain.phase[d] = drive_phase[d];
+    end
   end
   vgd_ring_ctrl_if ring_ctrl ();
   vgd_axi_rd_if mem_rd ();
@@ -182,6 +187,7 @@ module tb_ring_top
   assign request_cpl_va = request.data.cpl_va;
   assign request_sgl = request.data.sgl;
   assign request_sgl_bytes = request.data.sgl_bytes;
+  assign request_contain_phase = request.data.contain_phase;
 
   assign release_rid.valid = release_valid;
   assign release_ready = release_rid.ready;
