@@ -1612,6 +1612,43 @@ void test_contain_phase_random(Bench& b) {
   if (b.contained_seen() == 0) b.fail("no descriptor validated on a contained drive");
 }
 
+// eight backlogged rings stream through the check pipeline with every ready high, while a random drive
+// is contained every 40 to 80 cycles for 20 to 60 cycles, so that many rises meet a descriptor of
+// their drive in the cycle before
+void test_contain_phase_stream(Bench& b) {
+  b.reset();
+  enable_rings(b, 8, 7, 128);
+  b.settings.latency_min = 2;
+  b.settings.latency_max = 6;
+  b.settings.ar_ready_percent = 100;
+  b.settings.r_percent = 100;
+  b.settings.open_ready_percent = 100;
+  b.settings.request_ready_percent = 100;
+  b.settings.release_delay_max = 3;
+  b.run(1100);
+  uint64_t release_at[kDrives] = {};
+  uint64_t next_rise = b.cycles() + 40;
+  for (int i = 0; i < 20000 && !b.failed(); i++) {
+    const uint64_t now = b.cycles();
+    if (b.room(i % 8) > 64) post(b, i % 8, 32);
+    for (int d = 0; d < kDrives; d++) {
+      if (b.drives_[d].contained && now >= release_at[d]) b.release(d);
+    }
+    const int d = static_cast<int>(b.rng()() % kDrives);
+    if (now >= next_rise && !b.drives_[d].contained) {
+      b.contain(d);
+      release_at[d] = now + 20 + b.rng()() % 41;
+      next_rise = now + 40 + b.rng()() % 41;
+    }
+    b.step();
+  }
+  for (int d = 0; d < kDrives; d++) b.release(d);
+  b.run_until_drained(40000);
+  PhaseStats stats = b.phase_stats();
+  report_phases(b, "contain_phase_stream", stats);
+  if (b.contained_seen() == 0) b.fail("no descriptor validated on a contained drive");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1641,6 +1678,7 @@ int main(int argc, char** argv) {
       {"load_sizing", test_load_sizing, 24},
       {"contain_phase_hold", test_contain_phase_hold, 25},
       {"contain_phase_random", test_contain_phase_random, 26},
+      {"contain_phase_stream", test_contain_phase_stream, 27},
   };
   int passed = 0;
   int failed = 0;
