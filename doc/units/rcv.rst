@@ -225,7 +225,7 @@ a_release_quiet       a contained bit falls only after a cycle in which the driv
 Unit testbench
 --------------
 
-``dv/unit/rcv/run.sh`` builds the unit with its checker and runs nineteen tests
+``dv/unit/rcv/run.sh`` builds the unit with its checker and runs twenty tests
 on fixed seeds. A reset of the harness holds ``rst_n`` high for two more cycles
 after it rises, because the unit's reset register ends the reset one edge later
 and the flops leave their reset values at the next edge. The harness plays the splitter (commands held until their
@@ -253,6 +253,8 @@ harness checks the following from its own model:
   TIMEOUT + 1,164 cycles after an Abort left the unit);
 * that at most one contained bit rises in a cycle, each with its own
   ``stats.contained`` pulse;
+* in every cycle, each bit of ``contain.phase`` against a model that starts at
+  zero after reset and toggles the bit only in the cycle its contained bit rises;
 * a cancel event for every armed command of a contained drive within 1,164
   cycles (11,000 cycles when the sinks are slow) and for no other command;
 * every release against the live commands of the drive, and that the drive's
@@ -305,6 +307,11 @@ rcv_contain_same_cycle       a slot-scan containment of drive 1 and a tag-scan c
                              drive 2 requested in one cycle (the tag of drive 2 is moved until
                              the probe sees it); drive 1 must be contained first and drive 2 in
                              the next cycle
+rcv_contain_phase            drives 1 and 2 contained in consecutive cycles as in
+                             rcv_contain_same_cycle, both released and enabled again, then
+                             drive 1 contained a second time; the phase bits must read 0x6
+                             after the pair, through the release and the new enable, and 0x4
+                             after the second containment
 rcv_contained_abort_drop     Aborts of drive 2 wait at the admin output, with the admin SQ not
                              ready, until drive 2 is contained while enabled; they must be
                              dropped and never offered, and a mailbox entry of drive 5 must
@@ -342,6 +349,25 @@ reached the output. The other seventeen passed there. An Abort cannot reach the
 output queue after its drive is contained, because the Abort queue drops it
 first, so the Abort case is checked only for a drive contained while enabled.
 All nineteen tests passed in ``make test`` of the CI run of commit 7481c3e.
+
+The phase check was added with commit cefdc9a, which gave ``vgd_contain_if`` the
+phase bits. ``dv/unit/rcv/run.sh`` passed all twenty tests. The testbench was
+also run on copies of the RTL with deliberate test bugs, each in a wrapper around
+a renamed copy of ``vgd_rcv`` that changes the phase at the unit's boundary. The
+copies were deleted after the runs. A wrapper without a bug passed all twenty
+tests.
+
+=================================== ===========================================
+Deliberate test bug                 Tests that failed
+=================================== ===========================================
+phase always zero                   14, every test with a containment
+phase toggled one cycle after the   14, every test with a containment
+rise
+phase toggled at the release too    9, every test with a release, among them
+                                    rcv_contain_phase
+drive d shows the phase of drive    14, every test with a containment
+d + 1
+=================================== ===========================================
 
 Limitations
 -----------

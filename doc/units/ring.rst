@@ -328,13 +328,14 @@ Unit testbench
 
 ``dv/unit/ring/run.sh`` builds the unit with its checker under Verilator twice, as
 the read-only build and as the read-write build (``WRITE_PATH`` = 1), and runs
-seventeen tests on fixed seeds in each. The read-write build reports its results
+twenty tests on fixed seeds in each. The read-write build reports its results
 with the suffix ``_rw``. The validation model accepts WRITE only in the
 read-write build. The C++ harness models ring memory (descriptors
 made from a hash of seed, ring and index, with per-index overrides), random AR
 acceptance, random latency with interleaved R beats and injected error beats, the
 completion engine (random open and request ready, RID release after a random
-delay, random halts) and the registers (doorbells, head writes, halt clears).
+delay, random halts), the registers (doorbells, head writes, halt clears) and
+the recovery unit (``contain.contained`` and ``contain.phase`` of each drive).
 An independent model of the validation rules classifies each descriptor.
 
 A reset of the testbench holds ``rst_n`` low and then high for two more cycles,
@@ -357,7 +358,24 @@ Every test checks continuously:
   own halt is either CPL_ALIGN on a misaligned cpl_va at HEAD or FETCH_ERROR with
   a failed read that covered HEAD;
 * at the end every descriptor written was consumed exactly once and every RID
-  came back.
+  came back;
+* every request's ``contain_phase`` against the phase of its drive in the cycle
+  the descriptor was validated (see below).
+
+The validation cycle is not visible at the ports, so the harness bounds it. A
+descriptor is validated after the first read beat that carried it and before
+its open, and opens leave in validation order at one descriptor per cycle. The
+outcome of the open shows which contained bit was sampled whenever the drive
+check was reached, so the bound also excludes the cycles with the other value.
+The harness records both inputs of every drive in every cycle. A request is
+checked against the phase of the cycles left in its bound. When the phase
+differs between those cycles the request is counted as ambiguous and its phase
+is not checked. The three phase tests print how many requests were checked
+and how many were ambiguous, and each fails when no request was checked with
+a phase of zero, none with a phase of one, or no descriptor ended with
+DRIVE_CONTAINED. An open is checked against DRIVE_CONTAINED or
+against the other rules according to the contained bit of those cycles, and
+either is accepted when the bit changed within them.
 
 =========================== ============================================
 Test                        Stimulus
@@ -406,6 +424,26 @@ load_sizing                 four rings of SIZE 3 to 6 and CREDIT 6 to
                             cycle (white box). At least 20 reads must
                             see a TAIL change there and at least 20 a
                             size that the change alters.
+contain_phase_hold          24 rounds in which requests wait at the output
+                            with ``request.ready`` low while the drive of
+                            the first one is contained and released, in
+                            half of them with another drive contained in
+                            the next cycle, and in every third round with
+                            the output drained before the release. At
+                            least 24 checked requests must have waited
+                            across a phase change of their drive.
+contain_phase_random        16 rings of random traffic for 30,000 cycles
+                            while drives are contained at random for 1 to
+                            8 or 1 to 300 cycles, at most one rise per
+                            cycle, with splitter stalls of 100 to 500
+                            cycles. At least 50 checked requests must have
+                            waited across a phase change of their drive.
+contain_phase_stream        eight backlogged rings with every ready high,
+                            so that the check pipeline streams, while a
+                            random drive is contained every 40 to 80
+                            cycles for 20 to 60 cycles. Many rises then
+                            meet a descriptor of their drive validated in
+                            the cycle before.
 =========================== ============================================
 
 The first sixteen tests passed in both builds under ``make test`` in the CI run
@@ -418,12 +456,56 @@ With the list checks, ``dv/unit/ring/run.sh`` passed all seventeen in both
 builds (34 runs). The same run on a copy whose page check allowed segments of
 up to 8 KiB failed validation and the three random traffic tests.
 
+The phase checks were added with commit cefdc9a, which gave ``request_t`` the
+field ``contain_phase``. ``dv/unit/ring/run.sh`` passed all twenty tests in both
+builds (40 runs). The table gives, for each phase test in either build, the
+requests whose phase was checked, those of them expected with a phase of one,
+those that waited at the output across a phase change of their drive, and the
+ambiguous requests.
+
+==================== ======= ========= ====== =========
+Test                 checked phase one waited ambiguous
+==================== ======= ========= ====== =========
+contain_phase_hold   1,304   589       37     198
+contain_phase_random 8,286   3,480     73     427
+contain_phase_stream 8,026   4,064     69     0
+==================== ======= ========= ====== =========
+
+The read-only build of the same testbench was also run on copies of the RTL
+with deliberate test bugs. Each bug sits in a wrapper around a renamed copy of
+``vgd_ring`` that changes the phase at the unit's boundary. The copies were
+deleted after the runs. A wrapper without a bug passed all twenty tests in both
+builds.
+
+================================ ==============================================
+Deliberate test bug              Tests that failed
+================================ ==============================================
+``contain_phase`` of a request   contain_phase_hold, contain_phase_random,
+taken from the live phase at the contain_phase_stream
+output
+``contain_phase`` always zero    contain_phase_hold, contain_phase_random,
+                                 contain_phase_stream
+phase sampled one cycle after    contain_phase_random, contain_phase_stream
+the contained bit
+phase sampled one cycle before   none
+the contained bit
+================================ ==============================================
+
+The last bug cannot be seen while the phase follows the recovery unit's rule.
+The phase then changes only in the cycle its contained bit rises, and a
+descriptor validated in that cycle completes with DRIVE_CONTAINED and never
+becomes a request. So a phase sampled one cycle early always has the value of
+the cycle the contained bit was sampled.
+
 Known limits
 ------------
 
 * The accept stage can consume a descriptor and push it to the RID queue whose
   RID grant then waits on the completion engine, so HEAD may lead the opens seen
   by the completion engine by up to four descriptors plus the request queue.
+* A request whose bound on the validation cycle holds both phases of its
+  drive is not checked. These are mostly descriptors that waited in a buffer
+  through a whole containment while the splitter held ``request.ready`` low.
 * A tail written more than 2^SIZE ahead of HEAD is a driver error. The unit then
   fetches whatever the slots hold.
 * The descriptor buffer (32 x 1,024 bits) and RID free list use the RAM wrapper's
