@@ -545,7 +545,9 @@ a_replay_end_stable           stable until taken
 a_contained_no_commit         no commit of a drive whose contained bit was set
 a_cancelled_no_commit         no tag is written for a request whose drive was
                               contained after its validation, counted by
-                              phase changes per drive
+                              phase changes per drive; it takes the ring front
+                              end's sample on trust and assumes at most one
+                              change before intake, as the design does
 a_cut_before_command          a command with a cut is first offered only after
                               more command cuts were taken than such commands
                               offered
