@@ -75,8 +75,15 @@ module vgd_inb_stage
   end
 
   // slot free list
+  // held and filled are set from the lowest free slot in one-hot form, which keeps the
+  // pick's encoder and the decoder of its index off their path; it is the slot that slot_pick names
   logic slot_any;
   logic [STAGE_SLOT_W-1:0] slot_pick;
+  logic [STAGE_SLOTS-1:0] slot_free;
+  logic [STAGE_SLOTS-1:0] slot_first;
+
+  assign slot_free = ~(held | owed | late);
+  assign slot_first = slot_free & (~slot_free + 1'b1);
 
   vgd_inb_pick #(
       .GROUPS(STAGE_SLOTS / 32)
@@ -529,9 +536,11 @@ module vgd_inb_stage
     end else begin
       if (write) begin
         beat_free[write_bank][bank_pick[write_bank]] <= 1'b0;
-        if (beat_first) begin
-          held[write_slot]   <= 1'b1;
-          filled[write_slot] <= 1'b0;
+        for (int k = 0; k < STAGE_SLOTS; k++) begin
+          if (beat_first && slot_first[k]) begin
+            held[k]   <= 1'b1;
+            filled[k] <= 1'b0;
+          end
         end
       end
       if (read_fire) begin
