@@ -75,15 +75,23 @@ module vgd_inb_stage
   end
 
   // slot free list
-  // held and filled are set from the lowest free slot in one-hot form, which keeps the
-  // pick's encoder and the decoder of its index off their path; it is the slot that slot_pick names
+  // held and filled take the lowest free slot, the one slot_pick names, in one-hot form to keep
+  // the pick's encoder and the index decoder off their path. a prefix or of log depth finds it,
+  // because synthesis builds x & -x as a ripple across all slots
   logic slot_any;
   logic [STAGE_SLOT_W-1:0] slot_pick;
   logic [STAGE_SLOTS-1:0] slot_free;
+  logic [STAGE_SLOTS-1:0] slot_free_upto;
   logic [STAGE_SLOTS-1:0] slot_first;
 
   assign slot_free = ~(held | owed | late);
-  assign slot_first = slot_free & (~slot_free + 1'b1);
+
+  always_comb begin
+    slot_free_upto = slot_free;
+    for (int span = 1; span < STAGE_SLOTS; span = span * 2) slot_free_upto = slot_free_upto | (slot_free_upto << span);
+  end
+
+  assign slot_first = slot_free & ~(slot_free_upto << 1);
 
   vgd_inb_pick #(
       .GROUPS(STAGE_SLOTS / 32)
