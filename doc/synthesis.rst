@@ -54,7 +54,7 @@ Target               Build folder           Run
 The units are not synthesized alone. ``make synth-units`` keeps the thirteen unit
 modules as hierarchy inside the whole design, so each unit is built with the
 timing of its real neighbours and with its ports as written. With three
-threads, ``make synth`` of commit b09c4b4 took 7.6 minutes for both builds on a
+threads, ``make synth`` of commit 8c6847f took 6.8 minutes for both builds on a
 loaded machine. Netlists and reports stay in the build folder and are not
 committed.
 
@@ -69,81 +69,41 @@ Results
 -------
 
 The figures below were measured by ``make synth`` (``SYNTH_THREADS=3``, on a
-machine shared with other jobs) on commit b09c4b4, and replace those of every
-earlier run. The checkout synthesized was commit 5900de3, whose RTL is that of
-b09c4b4 and whose constraints differ only in the per-port budgets of the unit
-layouts, which a flattened build does not read. A flattened netlist names only
-registers and macros by their unit, so cells and area are given for the whole
-build only. Slack is that of the static timing report, in picoseconds, over the
-data paths that end inside each unit. In both netlists ``rst_n`` drives only
-the D input of the block's reset register ``u_reset``, and its false path leaves
-no timed path from it. The whole build holds one flop bit outside the units.
-
-============== ========= ======= ========= =======
-Unit           Read-only         Read-write
--------------- ----------------- -----------------
-\              Flop bits Data    Flop bits Data
-============== ========= ======= ========= =======
-vgd_regs       15,441    +587    15,441    +406
-vgd_ring       7,965     +131    7,965     +551
-vgd_split      9,038     +479    9,034     +442
-vgd_sgl        18,839    +327    18,839    +341
-vgd_atc        34,940    +331    51,796    +138
-vgd_ats        12,899    +245    12,899    +260
-vgd_rcv        8,662     +457    8,662     +568
-vgd_sub        4,088     +507    4,088     +594
-vgd_inb        47,718    +16     49,060    +223
-vgd_cpl        16,046    +242    16,046    +321
-vgd_mem_port   3,670     +1,367  3,677     +1,585
-vgd_up_port    3,669     +1,161  3,672     +1,303
-vgd_pwr        196       +1,496  213       +1,412
-vgd_wrp        none      none    12,552    +558
-whole build    183,172   +16     213,945   +138
-============== ========= ======= ========= =======
-
-==================================== ================ ================
-Figure                               Read-only        Read-write
-==================================== ================ ================
-cells, macros included               892,964          1,076,624
-area (um2), macros included          312,122          349,537
-``fakeregfile_128x64``               392              440
-``fakeregfile_64x64``                66               66
-``fakeram_256x128``                  8                8
-``fakeram7_256x256``                 20               20
-latches                              0                0
-total negative slack                 0                0
-synthesis estimate with layout       +14 ps           +25 ps
-buffering, worst path
-==================================== ================ ================
-
-Both builds meet the 3,000 ps clock. The worst paths are:
+machine shared with other jobs) on commit 8c6847f, and replace those of every
+earlier run. A flattened netlist names only registers and macros by their
+unit, so cells and area are given for the whole build only. Slack is that of
+the static timing report, in picoseconds, over the data paths that end inside
+each unit. In both netlists ``rst_n`` drives only the D input of the block's
+reset register ``u_reset``, and its false path leaves no timed path from it.
+The whole build holds one flop bit outside the units.
 
 ========== ==================================== ======================================================== ======= =====
 Build      Start                                End                                                      Slack   Cells
 ========== ==================================== ======================================================== ======= =====
-read-only  ``u_inb.u_mem.free_ids[8]``          ``u_inb.u_stage.g_ready[1].u_ready.storage[87][1]``      +16 ps  38
-read-write ``u_atc.u_answer.install_size[1]``   ``u_atc.g_utlb[2].u_utlb.entry_vpn[9][9]``               +138 ps 32
+read-only  ``u_inb.u_count.inc_own_last``       ``u_inb.u_count.dec_update``                             +67 ps  13
+read-write ``u_ats.u_prq.state[21][1]``         ``u_ats.u_prq.state[15][1]``                             +53 ps  52
 ========== ==================================== ======================================================== ======= =====
 
-The read-only path runs from the inbound router's free ID list into the ready
-storage of its staging buffer, and the next unit of that build is the ring with
-+131 ps. The read-write path runs from the ATC's answer register into the page
-number of a micro-TLB entry. ``make synth`` of commit 750e4e9 gave the inbound
-router +237 ps and +319 ps, and b09c4b4 changes only the mailbox of the register
-unit. The read-only figure of +16 ps is therefore taken as the spread between
-runs described below, not as an effect of the change.
+The read-only netlist has 918,019 cells and the read-write one 1,099,599, with
+187,280 and 218,066 flop bits. The read-only path runs within the inbound
+router's write counters, and the next unit of that build is the completion
+engine with +157 ps. The read-write path runs from a page-request group's state
+through the engine's response check into another group's state, and the next
+unit of that build is the inbound router with +120 ps.
 
-The synthesis estimate's latest path runs from the ATC lookup's mask register
-(``u_atc.u_lookup.b_mask``) into the enable of a lookup memory in the read-only
-build, and from the read-row register of the inbound router's descriptor memory
-(``u_inb.u_stage.u_desc``) into ``s_axi_wready`` in the read-write build.
+Four earlier runs of this RTL's ancestors led to three repairs (section Layout,
+the repairs of timing). On 83812d1 the read-write build missed by
+-32 ps in the splitter (the run queue's count) and by -33 ps in the inbound
+router's staging. On af80a78, with the splitter repaired, it missed by -39 ps
+in the ATS engine's page-request answers. On 24f2a03, with those repaired, it
+missed by -5 ps in the staging slot's flags, and the first repair of that path
+(e0f4cea) was built by synthesis as a ripple across the 256 slots and missed by
+-259 ps. The read-only build met in every run, by +49 ps to +182 ps.
 
 The figures move between runs, because each run synthesizes the whole design.
 Between runs that changed the RTL of one unit only, the worst slack of unchanged
-units has moved by up to about 300 ps. From 750e4e9 to b09c4b4 the ring moved by
-304 ps in the read-write build and the inbound router by 221 ps in the read-only
-build. A unit with a few tens of picoseconds to spare can therefore miss in
-another run, and the read-only inbound router is such a unit on b09c4b4.
+units has moved by up to about 300 ps. A unit with a few tens of picoseconds to
+spare can therefore miss in another run.
 
 Flop bits per unit
 ------------------
@@ -161,7 +121,7 @@ ungated. The read-write table holds the write path (``u_wrp``, behind
 walker (``u_sgl``) has its own (``u_gate_sgl``), and ``vgd_pwr`` runs on the
 ungated clock.
 
-The present tables were made from ``make synth`` of commit b09c4b4 (section
+The present tables were made from ``make synth`` of commit 8c6847f (section
 Results). ``power_idle_gating`` (seed 301) was run with them on the RTL of the
 same commit by ``dv/run_top.sh``, the top-level part of ``make test``, with a list
 of that test alone (``TEST_LIST`` for the read-only build and ``TEST_LIST_RW`` for
@@ -170,9 +130,9 @@ the read-write build, ``JOBS=2``):
 =========== ============== ============== ===================== ======
 Build       Flop bits      Gated          Ungated               Result
 =========== ============== ============== ===================== ======
-read-only   183,172        182,975        196 power manager,    passed
+read-only   187,280        187,083        196 power manager,    passed
                            (99.9%)        1 ``top``
-read-write  213,945        213,731        213 power manager,    passed
+read-write  218,066        217,852        213 power manager,    passed
                            (99.9%)        1 ``top``
 =========== ============== ============== ===================== ======
 
@@ -1011,6 +971,8 @@ The repairs of timing in the present RTL:
   reaches ``s_axi`` one cycle later and the through paths from the aperture
   and the write path to ``s_axi_rdata`` are gone. The slice takes a beat in
   every cycle, and the read limit counts a read whose last beat waits in it.
+  The held and filled flags of a burst's first beat are set from the lowest
+  free staging slot in one-hot form, not through the pick's index.
 * ``vgd_atc``. The epoch read counts are registered ahead of their adder, the
   miss table picks its merging and free entries as one-hot vectors and writes a
   free entry's contents on every staged allocation, the fill hold and the
@@ -1022,6 +984,11 @@ The repairs of timing in the present RTL:
   the four slot picks use ``vgd_sgl_pick``, a round robin built from prefix ORs.
 * ``vgd_sub``. The room of each SQ is kept in a flop set from the next held
   count, so ``sq_reserve_ready`` only selects it by the drive field.
+* ``vgd_split``. The run queue's count is chosen by push from two sums formed
+  before push settles.
+* ``vgd_ats``. Page-request answers, their group index and the group's state
+  update come from the one-hot grant of the answer arbiters through and-or
+  trees, not from the arbiter's index, whose encoder is a priority chain.
 
 The budgets of 6ef74c6 were derived by ``make pnr-port-budgets`` on 750e4e9
 from units synthesized under the budgets of 421ec69 (8 minutes, three units at
@@ -1439,13 +1406,14 @@ no control output is unknown before the first clock edge, because the run would
 then not have started from unknown values. The ready inputs are high so that an
 unknown valid output meets a ready during the first reset cycles.
 
-Both targets passed on both netlists that ``make synth`` made of commit b09c4b4
-(section Results), with the testbench of the same commit. The read-only runs are
+Both targets passed on both netlists that ``make synth`` made of commit 8c6847f
+(section Results), with the testbench of the same commit, each netlist named by
+``GATE_NETLIST``. The read-only runs are
 ``make gate-sim`` and ``make gate-reset``, the read-write runs the same targets
 with ``GATE_BUILD=rw``. These results replace those of earlier netlists.
 
 ===================== ============================================ ============================================
-Target                Read-only netlist (892,964 cells)            Read-write netlist (1,076,624 cells)
+Target                Read-only netlist (918,019 cells)            Read-write netlist (1,099,599 cells)
 ===================== ============================================ ============================================
 ``make gate-sim``     passed: ``example_descriptor`` seed 1,       passed: ``write_example`` seed 501,
                       6,447 cycles, 394,713 checks                 8,871 cycles, 536 checks
@@ -1455,7 +1423,7 @@ Target                Read-only netlist (892,964 cells)            Read-write ne
 ===================== ============================================ ============================================
 
 The RTL testbench that ``dv/run_top.sh`` builds gives the same cycle and check
-counts for both tests on b09c4b4. ``write_example`` is the example descriptor
+counts for both tests on 8c6847f. ``write_example`` is the example descriptor
 of the interface specification as a WRITE of 256 blocks, whose 131,072 bytes the
 drive model reads through ``s_axi`` and writes to its media. The scoreboard
 counts the comparison of a WRITE request's media with its source reads as one
@@ -1464,7 +1432,7 @@ test counts far fewer checks.
 
 Two probes on copies of the read-only netlist of b09c4b4 (``GATE_NETLIST``
 naming the copy), each with a deliberate test fault that was not committed, show
-that the checks can fail. With the inverter driving ``m_mem_wdata[5]`` replaced
+that the checks can fail. They were not repeated on the netlists of 8c6847f. With the inverter driving ``m_mem_wdata[5]`` replaced
 by a buffer, ``make gate-sim`` failed ``example_descriptor`` on the scoreboard's
 data check in cycle 2,469 (byte 0xc9 written where 0xe9 was due). With the D
 input of the block's reset register ``u_reset`` tied high, ``make gate-reset``
