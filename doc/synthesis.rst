@@ -94,7 +94,8 @@ unit of that build is the inbound router with +120 ps.
 Four earlier runs of this RTL's ancestors led to three repairs (section Layout,
 the repairs of timing). On 83812d1 the read-write build missed by
 -32 ps in the splitter (the run queue's count) and by -33 ps in the inbound
-router's staging. On af80a78, with the splitter repaired, it missed by -39 ps
+router's staging ready (``u_inb.u_up.free_ids`` into the ready storage), a path
+that met in every later run. On af80a78, with the splitter repaired, it missed by -39 ps
 in the ATS engine's page-request answers. On 24f2a03, with those repaired, it
 missed by -5 ps in the staging slot's flags, and the first repair of that path
 (e0f4cea) was built by synthesis as a ripple across the 256 slots and missed by
@@ -908,14 +909,32 @@ Results
 Port budgets
 ^^^^^^^^^^^^
 
-Every unit of both builds was laid out on the RTL of commit b09c4b4 against the
-port budgets of commit 6ef74c6 (section Port constraints) by ``make pnr-unit``
-(``PNR_CORES=2``), up to four at a time on a machine shared with other work,
-checked by ``make pnr-equivalence-unit`` (``EQ_BUDGET_S=1200``) under the
-strict rule, and reported by ``pnr/report.py``. Each unit ran with the hold
-margin that ``pnr/config.mk`` of commit 1659d8f gives it. Slacks are in
-picoseconds with extracted parasitics, and minutes are those of synthesis and
-layout together.
+Every unit of both builds was laid out against the port budgets of commit
+6ef74c6 (section Port constraints) by ``make pnr-unit`` (``PNR_CORES=2``), up to
+four at a time on a machine shared with other work, checked by ``make
+pnr-equivalence-unit`` (``EQ_BUDGET_S=1200``) under the strict rule, and
+reported by ``pnr/report.py``. Each unit ran with the hold margin that
+``pnr/config.mk`` gives it. The units whose RTL changed after commit b09c4b4
+were laid out on their present RTL: the read-only ``vgd_ring`` and ``vgd_rcv``
+on 83812d1, the read-write ``vgd_ring`` and both ``vgd_split`` on af80a78, the
+read-only ``vgd_ats`` on 24f2a03 and both ``vgd_inb`` on 8c6847f, where the RTL
+of each is that of the present commit. The RTL of every other unit is
+unchanged since b09c4b4, and its row is that of its layout on b09c4b4. Slacks
+are in picoseconds with extracted parasitics, and minutes are those of
+synthesis and layout together.
+
+The budgets were not derived again for these changes. The new ports
+(``contain_phase`` into the ring front end and the splitter, out of the
+recovery unit) start or end at registers and take the default boundary. The
+through paths of the changed ring front end, splitter and recovery unit were
+extracted by the synthesis step of ``make pnr-port-budgets`` on 83812d1. The
+ring front end has none, the recovery unit keeps its two from ``cfg_drive_enable``
+(up to 270 ps), and the splitter keeps its three, from ``contain_contained`` to
+``replay_ready`` and ``sq_reserve_valid`` and from ``replay_valid`` to
+``replay_ready``, up to 544, 320 and 183 ps. Each fits the window that the
+budgets of 6ef74c6 leave between its two ports, with the growth and port delay
+that the derivation adds. The repairs in the ATS engine and the inbound router
+run between registers and add no through path.
 
 ======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  =======
 Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence    Minutes
@@ -924,21 +943,21 @@ vgd_ro  vgd_pwr       1,263    153      0       23        25       75        4  
 vgd_ro  vgd_up_port   27,186   2,901    0       129       20       217       2        0         0    equal (4 s)    1.0
 vgd_ro  vgd_mem_port  29,108   3,076    0       22        52       72        19       0         0    equal (3 s)    1.3
 vgd_ro  vgd_sub       49,389   28,524   88      44        41       184       21       0         0    equal (23 s)   2.6
-vgd_ro  vgd_split     76,810   45,742   136     182       50       313       25       0         0    equal (25 s)   3.2
+vgd_ro  vgd_split     104,521  49,224   136     98        52       270       24       0         0    equal (52 s)   5.4
 vgd_ro  vgd_sgl       100,023  20,476   32      484       13       804       4        0         0    equal (53 s)   7.0
-vgd_ro  vgd_rcv       52,465   10,780   16      67        30       217       6        0         0    equal (80 s)   4.3
-vgd_ro  vgd_ring      71,669   14,166   24      281       54       821       17       0         0    equal (41 s)   2.7
-vgd_ro  vgd_ats       55,815   7,656    0       21        42       73        14       0         0    equal (22 s)   2.7
+vgd_ro  vgd_rcv       51,157   10,772   16      53        29       211       3        0         0    equal (55 s)   2.0
+vgd_ro  vgd_ring      73,195   14,289   24      240       48       809       15       0         0    equal (118 s)  3.1
+vgd_ro  vgd_ats       55,347   7,635    0       20        31       72        7        0         0    equal (12 s)   3.1
 vgd_ro  vgd_regs      108,048  12,612   0       311       77       811       23       0         0    equal (39 s)   4.6
 vgd_ro  vgd_cpl       104,609  32,827   74      245       35       748       14       0         0    equal (44 s)   4.7
 vgd_ro  vgd_atc       264,822  51,368   34      101       40       295       6        0         0    equal (317 s)  9.9
-vgd_ro  vgd_inb       324,568  110,713  82      206       27       373       13       0         0    equal (139 s)  8.5
+vgd_ro  vgd_inb       313,693  109,900  82      135       16       370       8        0         0    equal (161 s)  10.6
 vgd_rw  vgd_pwr       1,369    166      0       23        26       75        5        0         0    equal (2 s)    1.0
 vgd_rw  vgd_up_port   26,898   2,934    0       56        22       113       1        0         0    equal (12 s)   2.0
 vgd_rw  vgd_mem_port  28,242   3,016    0       22        43       72        13       0         0    equal (3 s)    1.3
 vgd_rw  vgd_wrp       81,307   22,975   48      4         26       392       5        0         0    equal (15 s)   2.9
-vgd_rw  vgd_split     79,467   45,914   136     175       40       308       23       0         0    equal (13 s)   2.8
-vgd_rw  vgd_ring      71,532   14,160   24      412       34       831       8        0         0    equal (43 s)   2.7
+vgd_rw  vgd_split     107,177  49,369   136     146       35       279       18       0         0    equal (37 s)   5.7
+vgd_rw  vgd_ring      75,427   14,491   24      257       20       804       12       0         0    equal (93 s)   4.3
 vgd_rw  vgd_regs      102,479  11,902   0       447       79       823       24       0         0    equal (33 s)   2.4
 vgd_rw  vgd_atc       400,952  68,600   34      79        50       300       15       0         0    equal (236 s)  18.0
 vgd_rw  vgd_inb       333,376  111,820  82      -35       19       32        6        0         0    equal (289 s)  15.3

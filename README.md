@@ -164,25 +164,27 @@ d39aad5) as the record.
 | SGL READs, 4 KiB Data Blocks on separate pages, segments of 32 descriptors, eight drives, warm ATC | 28 GB/s, inbound ready low on under 1% of cycles, with PRP and with SGL data pointers to the drives | 28.14 GB/s with PRP and with SGL data pointers, WREADY low on 0.26% and 0.00% of cycles | `make test` (sgl_throughput_prp, sgl_throughput_sgl_pointers) |
 | SGL traffic with drive 3 stalled | none set | the other seven drives at 23.02 GB/s, 20.38 GB/s without the stall | `make test` (sgl_stalled_drive) |
 | invalidation latency | 1,000 cycles plus the drain of writes accepted under the old translation | every invalidation of every test within the bound; worst 568 cycles beyond the drain (inv_reset_outstanding); worst 768 cycles in all with 32 outstanding (inv_32_in_flight) | `make test` |
-| idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of b09c4b4 with the flop tables of its `make synth`: read-only 99.9% (182,975 of 183,172 bits), read-write 99.9% (213,731 of 213,945), every gate closed, the walker's included | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
+| idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 8c6847f with the flop tables of its `make synth`: read-only 99.9% (187,083 of 187,280 bits), read-write 99.9% (217,852 of 218,066), every gate closed, the walker's included | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
-| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of b09c4b4: read-only +16 ps (inbound router, staging ready), read-write +138 ps (ATC, micro-TLB install), no latch | `make synth` |
+| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of 8c6847f: read-only +67 ps (inbound router, write counters), read-write +53 ps (ATS engine, page-request groups), no latch | `make synth` |
 | unit layouts of both builds at WC and BC, against port budgets that add up between units | every net routed, no router DRC violation, no negative setup or hold slack | RTL of b09c4b4, budgets of 6ef74c6: 21 of 22 met, every net routed and no DRC violation in all 22, worst setup 4 ps at WC and worst hold 1 ps at BC among those that met; missed: read-write `vgd_inb` -35 ps setup at WC (Known issues); release RTL under the earlier constraints: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
 | routed unit netlists against their RTL | every unit equal | the same 22 layouts on b09c4b4: 22 of 22 routed units equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
-| synthesized read-only netlist | one top-level test passes | netlist of b09c4b4: `example_descriptor` seed 1 passed, 6,447 cycles, 394,713 checks | `make gate-sim` |
-| reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | netlist of b09c4b4: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
-| synthesized read-write netlist | one top-level test passes | netlist of b09c4b4: `write_example` seed 501 (a WRITE descriptor) passed, 8,871 cycles, 536 checks | `make gate-sim GATE_BUILD=rw` |
-| reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | netlist of b09c4b4: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
+| synthesized read-only netlist | one top-level test passes | netlist of 8c6847f: `example_descriptor` seed 1 passed, 6,447 cycles, 394,713 checks | `make gate-sim` |
+| reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | netlist of 8c6847f: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
+| synthesized read-write netlist | one top-level test passes | netlist of 8c6847f: `write_example` seed 501 (a WRITE descriptor) passed, 8,871 cycles, 536 checks | `make gate-sim GATE_BUILD=rw` |
+| reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | netlist of 8c6847f: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,193 of 1,195), branch 99.7% (1,785 of 1,790); every cover point of the test plan hit but four listed ones; the walker's six cover properties hit, but they are not among the test plan's points that `make coverage` judges (Known issues) | `make coverage` |
 | formal proofs | every property | 22 of 22 passed: 20 proofs (the walker's slot ownership among them) and the walker's element order and length sums bounded, bmc to depth 28 and 24 | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 61 rows: 58 killed, 2 proved equivalent (m53, m62), 1 waived (m37); m45 left the table when its line left the write path's route stage | `make mutants` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
-| soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed; `atc_split_sweep_random` and fifteen tests of split pages, record pages and the containment release on 8935530 (RTL of 3d547aa), seeds 5000 to 5049: 1,350 runs, none failed | `make soak` (`SOAK_LIST` naming the tests run) |
+| soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed; `atc_split_sweep_random` and fifteen tests of split pages, record pages and the containment release on 8935530 (RTL of 3d547aa), seeds 5000 to 5049: 1,350 runs, none failed; the six tests of parts waiting over a containment and six earlier containment tests on 6dab728, whose RTL differs from the present one only in the inbound router's staging flags, seeds 6000 to 6019: 480 runs, none failed | `make soak` (`SOAK_LIST` naming the tests run) |
 | CI, wall clock | 30 minutes on eight cores, under 120 on two | 23 minutes for the six targets on eight cores of an otherwise idle machine (`make test` 492 s, `make mutants` 562 s, `make formal` 297 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
 
-The flattened synthesis, the gate-level checks and all 22 unit layouts ran on
-the RTL of b09c4b4, which is the present RTL, the layouts with the port budgets
-of 6ef74c6 derived on it (Synthesis, section Layout). The release soak ran on
+The flattened synthesis and the gate-level checks ran on the RTL of 8c6847f,
+which is the present RTL. Every unit layout ran on RTL equal to the present RTL
+of its unit, the eight layouts of units changed since b09c4b4 on the commits
+that the Synthesis document names and the others on b09c4b4, all with the port
+budgets of 6ef74c6 (Synthesis, section Layout). The release soak ran on
 the release 1.0 RTL (d39aad5 and cb03746), the protocol models on 8ce0f28, and
 the soak of `sgl_random` on d25532c, and none of them was run again on the
 present RTL. The throughput figures come from a 30,000-cycle window with 100 µs
@@ -226,24 +228,28 @@ Timing and layout:
   on `s_axi` comes one cycle later than in release 1.0.
 - The port budgets are derived from each unit's synthesized through paths, and
   each derivation synthesizes the units under the budgets before it. Derived
-  on the present RTL under the previous budgets, they moved 101 port lines by
-  up to 158 ps, and they were not derived again under themselves, so they are
-  not shown to be a fixed point of `make pnr-port-budgets`.
+  on 750e4e9 under the previous budgets, they moved 101 port lines by up to
+  158 ps, and they were not derived again under themselves, so they are not
+  shown to be a fixed point of `make pnr-port-budgets`. The later changes add
+  no through path, and the through paths of the changed units were checked
+  against these budgets rather than derived again (Synthesis, section
+  Results).
 - The whole block was not laid out. The budgets require the reference
   registers of two units to be clocked within 60 ps and the wires between units
   to take at most 50 ps, which no run has measured. Hold at the block's inputs
   and the paths from `vgd_pwr` to the top's clock gates are checked by no
   layout (Synthesis, section Port constraints).
-- The flattened read-only build meets the clock in synthesis by only 16 ps, in
-  the inbound router's staging ready (`make synth` of b09c4b4). A run of
-  750e4e9, whose RTL differs only in the registers' mailbox, gave +156 ps with
-  the worst path in the ATS engine. `make synth-units` was not run on the
-  present RTL.
+- The flattened builds meet the clock in synthesis by 67 ps (read-only) and
+  53 ps (read-write) (`make synth` of 8c6847f). Earlier runs of this change
+  missed in the read-write build by up to 39 ps, in the splitter, the ATS
+  engine and the inbound router. Three of those paths were repaired, and the
+  fourth, the inbound router's staging ready, met in the later runs (Synthesis,
+  section Results). `make synth-units` was not run on the present RTL.
 - Synthesis figures move by up to about 300 ps between runs of unchanged RTL,
   so a path with little slack can miss in another run.
 - Hold at BC has 1 ps of margin on the read-write `vgd_up_port`, 2 ps on the
-  read-only one and 4 ps on the read-only `vgd_pwr` and `vgd_sgl`, and setup at
-  WC 4 ps on `vgd_wrp`, each unit laid out alone.
+  read-only one, 3 ps on `vgd_rcv` and 4 ps on the read-only `vgd_pwr` and
+  `vgd_sgl`, and setup at WC 4 ps on `vgd_wrp`, each unit laid out alone.
 - `vgd_up_port`, `vgd_mem_port`, `vgd_regs` and `vgd_ring` are laid out at 10%,
   12%, 20% and 30% utilization, because their pins do not fit on the edge of a
   die at the default 40%. `vgd_inb` is laid out at 32%, because at 40% global
