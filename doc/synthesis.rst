@@ -960,17 +960,22 @@ vgd_rw  vgd_split     107,177  49,369   136     146       35       279       18 
 vgd_rw  vgd_ring      75,427   14,491   24      257       20       804       12       0         0    equal (93 s)   4.3
 vgd_rw  vgd_regs      102,479  11,902   0       447       79       823       24       0         0    equal (33 s)   2.4
 vgd_rw  vgd_atc       400,952  68,600   34      79        50       300       15       0         0    equal (236 s)  18.0
-vgd_rw  vgd_inb       333,376  111,820  82      -35       19       32        6        0         0    equal (289 s)  15.3
+vgd_rw  vgd_inb       333,560  112,585  82      -33       7        31        -7       0         0    equal (186 s)  16.1
 ======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  =======
 
 21 of the 22 layouts met, and every routed netlist was proved equal to its RTL
-whatever the RTL's unknown values hold. The read-write ``vgd_inb`` missed by
--35 ps at WC on the output ``read_mark_ready``, which follows the input
-``abort_mark_valid`` through one gate within the cycle. The two boundaries
-leave the path about 212 ps, of which about 47 ps go to the reference clock
-arriving later at launch than at capture. The same path meets at BC. Earlier
-layouts of the unit missed on the same path by -214 ps (bbd3677), -21 ps
-(ff8a4b7) and -67 ps (cab731d, budgets of 421ec69). A change that holds a read
+whatever the RTL's unknown values hold. The read-write ``vgd_inb`` missed setup
+at WC by -33 ps and hold at BC by -7 ps, both on the output
+``read_mark_ready``, which follows the input ``abort_mark_valid`` through one
+gate within the cycle. The two boundaries leave the path about 212 ps at WC,
+of which about 47 ps go to the reference clock arriving later at launch than at
+capture, and the hold budget asks the same path to take a minimum delay at BC,
+so a delay added for hold costs setup. The layout groups the two pins
+(``pnr/inb_pins.tcl``), because in the first layout of 8c6847f, without the
+group, they were placed apart and the path missed by -65 ps at WC and -12 ps
+at BC. Earlier layouts of the unit missed setup on the same path by -214 ps
+(bbd3677), -21 ps (ff8a4b7), -67 ps (cab731d, budgets of 421ec69) and -35 ps
+(b09c4b4), and met hold. A change that holds a read
 mark meeting an abort in a register for a cycle, so that the ready comes from
 flops, met in a trial layout (93 ps setup at WC, 7 ps hold at BC), but it
 changes when a mark is taken, which the unit testbench and checker fix, and it

@@ -144,12 +144,12 @@ insertion delay (Synthesis, section Layout).
 ## Measured results
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
-`.ci/run` come from the CI run of commit 8b0b878, whose RTL and tests are the
-present ones, on a clean clone with an empty home folder, on eight CPUs
-(`make test` 979 passed, 0 failed, `power_wake_translation` a listed known
-failure; coverage line 99.8% (1,210 of 1,212) and branch 99.7% (1,799 of
-1,804); `make formal` 24 of 24; `make mutants` 61 rows passed; the six targets
-took 23 minutes). Later commits change documents only. Rows below that give other CI figures
+`.ci/run` come from the CI run of commit d98b16b, whose RTL and tests are the
+present ones, on a clean clone with an empty home folder, on eight CPUs shared
+with a unit layout for part of the run (`make test` 1,014 passed, 0 failed,
+`power_wake_translation` a listed known failure; coverage line 99.8% (1,224 of
+1,226) and branch 99.7% (1,815 of 1,820); `make formal` 24 of 24; `make
+mutants` 62 rows passed; the six targets took 28 minutes). Later commits change documents only. Rows below that give other CI figures
 come from the run of 3d547aa. Figures of other targets name the commit they were measured on.
 Where a figure was not measured again on the present RTL, the row gives an
 earlier figure and its commit, or the release 1.0 figure (RTL of commit
@@ -167,18 +167,18 @@ d39aad5) as the record.
 | idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 8c6847f with the flop tables of its `make synth`: read-only 99.9% (187,083 of 187,280 bits), read-write 99.9% (217,852 of 218,066), every gate closed, the walker's included | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
 | clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of 8c6847f: read-only +67 ps (inbound router, write counters), read-write +53 ps (ATS engine, page-request groups), no latch | `make synth` |
-| unit layouts of both builds at WC and BC, against port budgets that add up between units | every net routed, no router DRC violation, no negative setup or hold slack | RTL of b09c4b4, budgets of 6ef74c6: 21 of 22 met, every net routed and no DRC violation in all 22, worst setup 4 ps at WC and worst hold 1 ps at BC among those that met; missed: read-write `vgd_inb` -35 ps setup at WC (Known issues); release RTL under the earlier constraints: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
-| routed unit netlists against their RTL | every unit equal | the same 22 layouts on b09c4b4: 22 of 22 routed units equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
+| unit layouts of both builds at WC and BC, against port budgets that add up between units | every net routed, no router DRC violation, no negative setup or hold slack | present RTL of each unit (Synthesis, section Layout), budgets of 6ef74c6: 21 of 22 met, every net routed and no DRC violation in all 22, worst setup 4 ps at WC and worst hold 1 ps at BC among those that met; missed: read-write `vgd_inb` -33 ps setup at WC and -7 ps hold at BC (Known issues); release RTL under the earlier constraints: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
+| routed unit netlists against their RTL | every unit equal | the same 22 layouts, each against the present RTL of its unit: 22 of 22 routed units equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
 | synthesized read-only netlist | one top-level test passes | netlist of 8c6847f: `example_descriptor` seed 1 passed, 6,447 cycles, 394,713 checks | `make gate-sim` |
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | netlist of 8c6847f: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
 | synthesized read-write netlist | one top-level test passes | netlist of 8c6847f: `write_example` seed 501 (a WRITE descriptor) passed, 8,871 cycles, 536 checks | `make gate-sim GATE_BUILD=rw` |
 | reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | netlist of 8c6847f: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
-| RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,193 of 1,195), branch 99.7% (1,785 of 1,790); every cover point of the test plan hit but four listed ones; the walker's six cover properties hit, but they are not among the test plan's points that `make coverage` judges (Known issues) | `make coverage` |
-| formal proofs | every property | 22 of 22 passed: 20 proofs (the walker's slot ownership among them) and the walker's element order and length sums bounded, bmc to depth 28 and 24 | `make formal` |
-| mutants | every row killed, or proved equivalent, at most two waived | 61 rows: 58 killed, 2 proved equivalent (m53, m62), 1 waived (m37); m45 left the table when its line left the write path's route stage | `make mutants` |
+| RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,224 of 1,226), branch 99.7% (1,815 of 1,820); every cover point of the test plan hit but four listed ones; the walker's six cover properties hit, but they are not among the test plan's points that `make coverage` judges (Known issues) | `make coverage` |
+| formal proofs | every property | 24 of 24 passed: 22 proofs (the walker's slot ownership among them) and the walker's element order and length sums bounded, bmc to depth 29 and 31 | `make formal` |
+| mutants | every row killed, or proved equivalent, at most two waived | 62 rows: 59 killed, 2 proved equivalent (m53, m62), 1 waived (m37); m45 left the table when its line left the write path's route stage | `make mutants` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
 | soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed; `atc_split_sweep_random` and fifteen tests of split pages, record pages and the containment release on 8935530 (RTL of 3d547aa), seeds 5000 to 5049: 1,350 runs, none failed; the six tests of parts waiting over a containment and six earlier containment tests on 6dab728, whose RTL differs from the present one only in the inbound router's staging flags, seeds 6000 to 6019: 480 runs, none failed | `make soak` (`SOAK_LIST` naming the tests run) |
-| CI, wall clock | 30 minutes on eight cores, under 120 on two | 23 minutes for the six targets on eight cores of an otherwise idle machine (`make test` 492 s, `make mutants` 562 s, `make formal` 297 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
+| CI, wall clock | 30 minutes on eight cores, under 120 on two | 28 minutes for the six targets on eight cores shared with a unit layout for part of the run (`make test` 573 s, `make mutants` 708 s, `make formal` 348 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
 
 The flattened synthesis and the gate-level checks ran on the RTL of 8c6847f,
 which is the present RTL. Every unit layout ran on RTL equal to the present RTL
@@ -216,12 +216,14 @@ failure in the test lists is `power_wake_translation`.
 
 Timing and layout:
 
-- The read-write `vgd_inb` layout misses setup at WC by -35 ps on the output
-  `read_mark_ready`, which follows `abort_mark_valid` through one gate within
-  the cycle (earlier layouts: -214, -21 and -67 ps). Its budget leaves about
-  212 ps, less the 47 ps by which the reference clock arrives later at launch
-  than at capture. A change that registers a read mark meeting an abort met in
-  a trial layout but changes when a mark is taken, and is not in the RTL
+- The read-write `vgd_inb` layout misses setup at WC by -33 ps and hold at BC
+  by -7 ps, both on the output `read_mark_ready`, which follows
+  `abort_mark_valid` through one gate within the cycle, with the two pins
+  grouped by the layout (best earlier figure -21 ps setup, with hold met). Its
+  budget leaves about 212 ps at WC, less the 47 ps by which the reference clock
+  arrives later at launch than at capture, and a delay added for hold at BC
+  costs setup at WC. A change that registers a read mark meeting an abort met
+  in a trial layout but changes when a mark is taken, and is not in the RTL
   (Synthesis, section Layout). The read-only `vgd_inb` and the other 20 layouts
   met.
 - The inbound router's R channel leaves from a register slice, so every R beat
@@ -369,7 +371,7 @@ Verification:
   of cuts is proven on the splitter's output block. Proofs of blocks sized by
   the package use a copy with small sizes (Formal proofs document). The SGL
   walker's slot ownership is proven at two slots, but its element order and
-  length sums are checked by bmc only, to 28 and 24 cycles from reset, with
+  length sums are checked by bmc only, to 29 and 31 cycles from reset, with
   descriptors whose subtype, reserved and upper address bits are fixed.
 - The Murphi message model runs with two miss-table entries in `make model` only
   without the replay. With the replay it passes with 6,027,877 states but takes
