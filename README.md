@@ -333,6 +333,15 @@ Performance:
 
 Verification:
 
+- Of the tests of parts that wait over a containment, `contained_replay_wait`
+  passes on the design before the repair too, because a pending replay keeps
+  its tag and the release already waited for it. A request still queued
+  between validation and the splitter when its drive is contained is tested in
+  the splitter and ring testbenches only, not at the top level, and over two
+  containments nowhere, which the design rules out. The checker property
+  `a_cancelled_no_commit` shares that assumption. The ring testbench leaves
+  unchecked the phase of a request whose validation cycle it cannot place
+  before or after a change.
 - The test's traffic of `power_idle_gating` holds no scatter-gather lists, so
   the walker's gate is seen closed only after a run in which the walker had no
   work.
