@@ -357,7 +357,7 @@ module vgd_ats_prq
   always_ff @(posedge clk) begin
     if (answer_load) begin
       rsp_q <= answer_pick;
-      rsp_index_q   <= answer_index;
+      rsp_index_q <= answer_index;
     end
   end
 
@@ -390,7 +390,7 @@ module vgd_ats_prq
   always_ff @(posedge clk) begin
     if (record_answer_load) begin
       record_rsp_q <= record_answer_pick;
-      record_rsp_index_q   <= record_answer_index;
+      record_rsp_index_q <= record_answer_index;
     end
   end
 
