@@ -241,12 +241,9 @@ Timing and layout:
   to take at most 50 ps, which no run has measured. Hold at the block's inputs
   and the paths from `vgd_pwr` to the top's clock gates are checked by no
   layout (Synthesis, section Port constraints).
-- The flattened builds meet the clock in synthesis by 67 ps (read-only) and
-  53 ps (read-write) (`make synth` of 8c6847f). Earlier runs of this change
-  missed in the read-write build by up to 39 ps, in the splitter, the ATS
-  engine and the inbound router. Three of those paths were repaired, and the
-  fourth, the inbound router's staging ready, met in the later runs (Synthesis,
-  section Results). `make synth-units` was not run on the present RTL.
+- The flattened builds meet the clock in synthesis by only 67 ps (read-only)
+  and 53 ps (read-write) (`make synth` of 8c6847f), less than the spread
+  between runs given below. `make synth-units` was not run on the present RTL.
 - Synthesis figures move by up to about 300 ps between runs of unchanged RTL,
   so a path with little slack can miss in another run.
 - Hold at BC has 1 ps of margin on the read-write `vgd_up_port`, 2 ps on the
