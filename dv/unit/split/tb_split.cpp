@@ -1998,6 +1998,20 @@ bool fresh_request(Bench& b, std::vector<int>& serials) {
   return b.run_until([&] { return b.quiet(); }, 400000) && b.final_checks();
 }
 
+bool all_finished(Bench& b, const std::vector<int>& serials) {
+  for (int s : serials)
+    if (!b.finished.count(s)) return false;
+  return true;
+}
+
+// the cancelled requests end once let go, then a fresh request of drive 0 and the others complete
+bool release_ends(Bench& b, uint64_t offers, const std::vector<int>& cancelled, std::vector<int>& fresh,
+                  const std::vector<int>& background, int limit = 20000) {
+  bool ok = b.run_until([&] { return all_finished(b, cancelled); }, limit);
+  ok = ok && no_reservation(b, offers) && ended_contained(b, cancelled);
+  return ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+}
+
 Result test_release_translation(uint32_t seed) {
   Bench b(seed);
   release_setup(b);
@@ -2023,13 +2037,7 @@ Result test_release_translation(uint32_t seed) {
   uint64_t offers = contain_pulse(b, 40, ok);
   ok = ok && run_for(b, 300);
   for (int s : targets) b.let_go(s);
-  ok = ok && b.run_until([&] {
-    for (int s : targets)
-      if (!b.finished.count(s)) return false;
-    return true;
-  }, 20000);
-  ok = ok && no_reservation(b, offers) && ended_contained(b, targets);
-  ok = ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+  ok = ok && release_ends(b, offers, targets, fresh, background);
   return verdict(b, ok);
 }
 
@@ -2055,13 +2063,7 @@ Result test_release_page(uint32_t seed, bool success) {
   uint64_t offers = contain_pulse(b, 40, ok);
   ok = ok && run_for(b, 300);
   for (int s : targets) b.let_go(s);
-  ok = ok && b.run_until([&] {
-    for (int s : targets)
-      if (!b.finished.count(s)) return false;
-    return true;
-  }, 20000);
-  ok = ok && no_reservation(b, offers) && ended_contained(b, targets);
-  ok = ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+  ok = ok && release_ends(b, offers, targets, fresh, background);
   return verdict(b, ok);
 }
 
@@ -2084,13 +2086,7 @@ Result test_release_sq_wait(uint32_t seed) {
   for (int s : targets) waiting += b.find_live(s) && !b.find_live(s)->cut_done;
   ok = ok && run_for(b, 600);
   b.stalled_drive = -1;
-  ok = ok && b.run_until([&] {
-    for (int s : targets)
-      if (!b.finished.count(s)) return false;
-    return true;
-  }, 20000);
-  ok = ok && no_reservation(b, offers) && ended_contained(b, targets);
-  ok = ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+  ok = ok && release_ends(b, offers, targets, fresh, background);
   if (ok) printf("  info: %llu reservations refused before the containment, %zu of 8 requests waiting at the release\n",
                  (unsigned long long)refused, waiting);
   if (ok && waiting == 0) return {false, "no request waited for SQ space at the release"};
@@ -2118,13 +2114,7 @@ Result test_release_tag_wait(uint32_t seed) {
   uint64_t offers = contain_pulse(b, 2, ok);
   ok = ok && run_for(b, 600);
   b.p_free_ready = 1.0;
-  ok = ok && b.run_until([&] {
-    for (int s : waiting)
-      if (!b.finished.count(s)) return false;
-    return true;
-  }, 400000);
-  ok = ok && no_reservation(b, offers) && ended_contained(b, waiting);
-  ok = ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+  ok = ok && release_ends(b, offers, waiting, fresh, background, 400000);
   if (ok) printf("  info: %zu requests of drive 0 waiting for tags at the containment\n", waiting.size());
   if (ok && waiting.empty()) return {false, "no request of drive 0 waited for a tag"};
   return verdict(b, ok);
@@ -2146,13 +2136,7 @@ Result test_release_queued(uint32_t seed) {
   ok = ok && run_for(b, 40);
   if (ok && !b.live.empty()) ok = b.fail("request taken while the source was held");
   b.source_held = false;
-  ok = ok && b.run_until([&] {
-    for (int s : targets)
-      if (!b.finished.count(s)) return false;
-    return true;
-  }, 20000);
-  ok = ok && no_reservation(b, offers) && ended_contained(b, targets);
-  ok = ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+  ok = ok && release_ends(b, offers, targets, fresh, background);
   return verdict(b, ok);
 }
 
@@ -2177,14 +2161,8 @@ Result test_release_twice(uint32_t seed) {
   ok = ok && run_for(b, 200);
   b.source_held = false;
   b.let_go(waiter.serial);
-  ok = ok && b.run_until([&] {
-    for (int s : targets)
-      if (!b.finished.count(s)) return false;
-    return true;
-  }, 20000);
-  ok = ok && no_reservation(b, offers) && ended_contained(b, targets);
   // the fresh request carries the same phase as the waiter had
-  ok = ok && fresh_request(b, fresh) && ended_normally(b, fresh) && ended_normally(b, background);
+  ok = ok && release_ends(b, offers, targets, fresh, background);
   return verdict(b, ok);
 }
 
@@ -2228,11 +2206,7 @@ Result test_release_sgl(uint32_t seed) {
   for (size_t i = 1; i < targets.size(); i++) parked += b.find_live(targets[i]) && !b.find_live(targets[i])->walk_finished;
   ok = ok && run_for(b, 300);
   b.let_go(seg.serial);
-  ok = ok && b.run_until([&] {
-    for (int s : targets)
-      if (!b.finished.count(s)) return false;
-    return true;
-  }, 20000);
+  ok = ok && b.run_until([&] { return all_finished(b, targets); }, 20000);
   ok = ok && no_reservation(b, offers) && ended_contained(b, targets);
   if (ok) {
     Request r = b.make_sgl_request(0, 65536ull * 2, run.shape);
