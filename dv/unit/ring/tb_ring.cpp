@@ -1526,13 +1526,19 @@ void test_load_sizing(Bench& b) {
   }
 }
 
-void report_phases(Bench& b, const char* name, const PhaseStats& stats) {
+// drains the output, then checks that both phases were seen, that enough requests waited across a
+// change and that some descriptor met a contained drive
+void finish_phases(Bench& b, const char* name, int drain, uint64_t min_held) {
+  b.run_until_drained(drain);
+  const PhaseStats stats = b.phase_stats();
   std::printf("%s%s: %llu requests with an exact contain_phase (%llu of them one, %llu held across a change), "
               "%llu ambiguous\n",
               name, write_path ? "_rw" : "", static_cast<unsigned long long>(stats.exact),
               static_cast<unsigned long long>(stats.ones), static_cast<unsigned long long>(stats.held),
               static_cast<unsigned long long>(stats.ambiguous));
   if (stats.exact == 0 || stats.ones == 0) b.fail("no request checked with each phase");
+  if (stats.held < min_held) b.fail("only " + std::to_string(stats.held) + " requests held across a phase change");
+  if (b.contained_seen() == 0) b.fail("no descriptor validated on a contained drive");
 }
 
 // requests wait at the output with ready low while the drive of the first one, and in half of the
@@ -1569,11 +1575,7 @@ void test_contain_phase_hold(Bench& b) {
     b.run(300);
   }
   if (rounds != 24) b.fail("no request waiting at the output with ready low");
-  b.run_until_drained(20000);
-  PhaseStats stats = b.phase_stats();
-  report_phases(b, "contain_phase_hold", stats);
-  if (stats.held < 24) b.fail("only " + std::to_string(stats.held) + " requests held across a phase change");
-  if (b.contained_seen() == 0) b.fail("no descriptor validated on a contained drive");
+  finish_phases(b, "contain_phase_hold", 20000, 24);
 }
 
 // random traffic on 16 rings while drives are contained at random, one rise per cycle at most, for
@@ -1605,11 +1607,7 @@ void test_contain_phase_random(Bench& b) {
   }
   for (int d = 0; d < kDrives; d++) b.release(d);
   b.settings.request_ready_percent = 80;
-  b.run_until_drained(40000);
-  PhaseStats stats = b.phase_stats();
-  report_phases(b, "contain_phase_random", stats);
-  if (stats.held < 50) b.fail("only " + std::to_string(stats.held) + " requests held across a phase change");
-  if (b.contained_seen() == 0) b.fail("no descriptor validated on a contained drive");
+  finish_phases(b, "contain_phase_random", 40000, 50);
 }
 
 // eight backlogged rings stream through the check pipeline with every ready high, while a random drive
@@ -1643,10 +1641,7 @@ void test_contain_phase_stream(Bench& b) {
     b.step();
   }
   for (int d = 0; d < kDrives; d++) b.release(d);
-  b.run_until_drained(40000);
-  PhaseStats stats = b.phase_stats();
-  report_phases(b, "contain_phase_stream", stats);
-  if (b.contained_seen() == 0) b.fail("no descriptor validated on a contained drive");
+  finish_phases(b, "contain_phase_stream", 40000, 0);
 }
 
 }  // namespace
