@@ -856,8 +856,8 @@ the registers, in ``make test`` of the CI run of commit 7481c3e.
 The six tests of waiting parts were run with ``dv/run_top.sh`` in both builds
 on the design of ``74c527d``, before the splitter kept a cancelled request
 ended after the release, and on ``43e084f``, which keeps it, where all twelve
-runs passed. They passed again in ``make test`` of the CI run of commit
-fdaadda. On ``74c527d`` every
+runs passed. They passed again in ``make test`` of the CI runs of commits
+fdaadda and 7306b80. On ``74c527d`` every
 one failed but ``contained_replay_wait``. A request answered after the release
 completed SUCCESS with a command fetched by the drive enabled again, and with
 the drive left disabled it had no record 8,000 cycles after its answer. Each

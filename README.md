@@ -144,7 +144,7 @@ insertion delay (Synthesis, section Layout).
 ## Measured results
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
-`.ci/run` come from the CI run of commit fdaadda, whose RTL and tests are the
+`.ci/run` come from the CI run of commit 7306b80, whose RTL and tests are the
 present ones, on a clean clone with an empty home folder, on eight CPUs of an
 otherwise idle machine (`make test` 1,014 passed, 0 failed,
 `power_wake_translation` a listed known failure; coverage line 99.8% (1,224 of
@@ -178,7 +178,7 @@ d39aad5) as the record.
 | mutants | every row killed, or proved equivalent, at most two waived | 62 rows: 59 killed, 2 proved equivalent (m53, m62), 1 waived (m37); m45 left the table when its line left the write path's route stage | `make mutants` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
 | soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed; `atc_split_sweep_random` and fifteen tests of split pages, record pages and the containment release on 8935530 (RTL of 3d547aa), seeds 5000 to 5049: 1,350 runs, none failed; the six tests of parts waiting over a containment and six earlier containment tests on 6dab728, whose RTL differs from the present one only in the inbound router's staging flags, seeds 6000 to 6019: 480 runs, none failed | `make soak` (`SOAK_LIST` naming the tests run) |
-| CI, wall clock | 30 minutes on eight cores, under 120 on two | 24 minutes for the six targets on eight cores of an otherwise idle machine (`make test` 483 s, `make mutants` 639 s, `make formal` 251 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
+| CI, wall clock | 30 minutes on eight cores, under 120 on two | 24 minutes for the six targets on eight cores of an otherwise idle machine (`make test` 500 s, `make mutants` 629 s, `make formal` 244 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
 
 The flattened synthesis and the gate-level checks ran on the RTL of 8c6847f,
 which is the present RTL. Every unit layout ran on RTL equal to the present RTL
