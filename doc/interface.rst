@@ -867,6 +867,12 @@ again (or a write's request after the invalidation cleared the page) and one fro
 a write that races the caching of the next completion. Such a run therefore holds
 at most two requests plus two for each covering invalidation.
 
+The ATC places each translation in one of 256 sets of eight entries. A
+completion for a page that is not cached takes an unused entry of its set when
+there is one, and otherwise replaces an entry that is not held. No translation
+is therefore replaced while at most eight are cached, unless a held entry has
+been cleared (see below).
+
 The translation that pre-translation finds for a command's destination is held
 in the ATC until the command is done. A completion whose set of eight entries is
 all held is not cached except in the answering drive's micro-TLB, so writes from
@@ -891,7 +897,7 @@ Invalidation
 
 An invalidation covers every cached translation of its PASID (or of every PASID
 when pasid_valid is 0, or of everything when global is 1) whose page overlaps the
-range. The bridge may clear more than the range, never less. Clearing starts at
+range. Clearing starts at
 once. Once every covered entry is cleared, the invalidation waits until every
 access that was translated before the clear has been acknowledged (data and
 record writes by their B response, source reads of the write path and segment
@@ -903,6 +909,18 @@ one transfer.
 
 No write is issued under a translation after the completion of an invalidation
 that covers it. Accesses translated after the clear use a new translation.
+
+Global invalidations and ranges of at most 4 KiB with pasid_valid 1 clear exactly
+the translations they cover. Every other invalidation is applied by a sweep over
+every set of the ATC. An invalidation that is accepted when no earlier
+invalidation applied by the sweep is still open has the sweep to itself and also
+clears exactly what it covers. One accepted while such an invalidation is open
+can join its sweep. A sweep with several invalidations clears, until it has none
+left to apply, every translation whose page overlaps the smallest naturally
+aligned range that holds the ranges of all invalidations that joined it since it
+last had none, in every PASID unless all of them have pasid_valid 1 and the same
+PASID. No other translation is cleared, so a cached translation outside these
+ranges stays cached and writes within its page make no request.
 
 Every invalidation completes within 1,000 cycles of its acceptance, or within
 1,000 cycles of the acknowledgement of the last access translated before its
