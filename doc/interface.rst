@@ -807,9 +807,9 @@ ATC, which asks the translation agent on ``ats_treq`` when it has no entry. The
 ATC holds 2,048 entries of 4 KiB, 64 KiB and 2 MiB pages, tagged by PASID. A
 translation completion with read or write permission is cached with its
 permissions. An access never uses an entry without the permission it needs. It
-counts as a miss and asks the agent again, and the new completion replaces the
-entry. A completion without the needed permission means the page is not present.
-An error completion fails the access.
+counts as a miss and asks the agent again, and a new completion of the same
+page size replaces the entry. A completion without the needed permission means
+the page is not present. An error completion fails the access.
 
 Each command is translated before it is placed in the SQ (pre-translation), and
 the completion address is checked once before the request's first command. A
@@ -857,26 +857,35 @@ translation is cached a few cycles later, or later still when other completions
 wait to be cached. A write whose lookup is made before the translation is
 cached and finds the request already completed joins nothing and makes a new
 request for its page. This is a new request, not the same request sent again.
-Once the translation is cached, writes within its page make no request until an
-invalidation clears it. Without an invalidation, such a write therefore adds at
-most one request for its 4 KiB page, sent after the first request's completion
-was accepted, to the counts above.
+Once the translation is cached with write permission, writes within its page
+make no request until an invalidation, a flush or a replacement removes it, or a
+completion of the same page and size without write permission replaces it.
+Without an invalidation, such a write therefore adds at most one request for its
+4 KiB page, sent after the first request's completion was accepted, to the
+counts above.
 Each invalidation that covers the page adds at most two more requests to a run
 of requests for it that follow each other's completions: the same request sent
 again (or a write's request after the invalidation cleared the page) and one from
 a write that races the caching of the next completion. Such a run therefore holds
 at most two requests plus two for each covering invalidation.
 
-The ATC places each translation in one of 256 sets of eight entries. A
-completion for a page that is not cached takes an unused entry of its set when
-there is one, and otherwise replaces an entry that is not held. No translation
-is therefore replaced while at most eight are cached, unless a held entry has
-been cleared (see below).
+The ATC places each translation in one of 256 sets of eight entries, chosen
+from the PASID, the page number and the page size, so translations of one
+address at different sizes are separate entries. A completion for a page that is
+cached at the same size replaces that entry with the completion's permissions,
+even when the entry is held or the completion grants less. Any other completion
+takes an unused entry of its set when there is one, and otherwise replaces an
+entry that is not held. A held entry that an invalidation cleared stays in use
+until its new request has been made (see below). A translation is therefore
+never replaced while at most seven others are cached and no cleared held entry
+waits for its request.
 
 The translation that pre-translation finds for a command's destination is held
-in the ATC until the command is done. A completion whose set of eight entries is
-all held is not cached except in the answering drive's micro-TLB, so writes from
-other drives to its page each make a request. When an invalidation clears a held entry,
+in the ATC until the command is done. When an invalidation clears it first, its
+entry stays held until then, and a translation later cached in that entry is
+held with it. A completion whose set of eight entries is all held is not cached
+except in the answering drive's micro-TLB, so writes from other drives to its
+page each make a request. When an invalidation clears a held entry,
 the bridge requests it again at once, without waiting for a write, so that the
 command's later writes find the new translation cached or on its way. One
 translation request is sent for the first 4 KiB page of each held entry cleared
@@ -895,32 +904,34 @@ other 4 KiB page written.
 Invalidation
 ~~~~~~~~~~~~
 
-An invalidation covers every cached translation of its PASID (or of every PASID
-when pasid_valid is 0, or of everything when global is 1) whose page overlaps the
-range. Clearing starts at
-once. Once every covered entry is cleared, the invalidation waits until every
-access that was translated before the clear has been acknowledged (data and
-record writes by their B response, source reads of the write path and segment
-reads by their read beat), whichever page it used, and then its itag is
-completed on ``ats_invcpl``. The bridge counts accesses per translation epoch, not
-per page, so an invalidation also waits for slow accesses to pages it does not
-cover. Invalidations are completed in batches, so several itags often complete in
-one transfer.
+An invalidation covers every cached translation of its PASID (or of every PASID when
+pasid_valid is 0, or of everything when global is 1) whose page overlaps the range.
+Clearing starts at once. Once every covered entry is cleared, the invalidation waits
+until every access that was translated before the clear has been acknowledged (data
+and record writes by their B response, source reads of the write path and segment
+reads by their read beat), whichever page it used, and then its itag is completed on
+``ats_invcpl``. The bridge counts accesses per translation epoch, not per page, so
+an invalidation also waits for slow accesses to pages it does not cover.
+Invalidations are completed in batches, so several itags often complete in one
+transfer.
 
 No write is issued under a translation after the completion of an invalidation
 that covers it. Accesses translated after the clear use a new translation.
 
 Global invalidations and ranges of at most 4 KiB with pasid_valid 1 clear exactly
 the translations they cover. Every other invalidation is applied by a sweep over
-every set of the ATC. An invalidation that is accepted when no earlier
-invalidation applied by the sweep is still open has the sweep to itself and also
-clears exactly what it covers. One accepted while such an invalidation is open
-can join its sweep. A sweep with several invalidations clears, until it has none
-left to apply, every translation whose page overlaps the smallest naturally
-aligned range that holds the ranges of all invalidations that joined it since it
-last had none, in every PASID unless all of them have pasid_valid 1 and the same
-PASID. No other translation is cleared, so a cached translation outside these
-ranges stays cached and writes within its page make no request.
+every set of the ATC. One that is accepted when no earlier invalidation applied
+by the sweep is still open starts a sweep of its own, which clears exactly what
+it covers while no other invalidation joins it. One accepted while an earlier
+invalidation applied by the sweep is still open can join that sweep. A sweep
+with several invalidations clears, until it has none left to apply, every
+translation whose page overlaps the smallest naturally aligned range that holds
+the ranges of all invalidations that joined it since it last had none, in every
+PASID unless all of them have pasid_valid 1 and the same PASID. An invalidation
+clears no other translation, so a translation cached outside these ranges stays
+cached and writes within its page make no request. A completion that has not yet
+been installed when an invalidation is applied can still be dropped
+(`Invalidation rules`_, rule 3).
 
 Every invalidation completes within 1,000 cycles of its acceptance, or within
 1,000 cycles of the acknowledgement of the last access translated before its
@@ -1108,24 +1119,31 @@ close them). The checks established the rules below, which the design keeps.
    or for a source read of the write path until its read beat returns.
 2. An install into the micro-TLBs or the SRAM is dropped when a clear that
    covers it was applied between its read and its install. Micro-TLB entries are
-   cleared in the same cycle as the SRAM set that holds them.
+   cleared no later than the SRAM set that holds them.
 3. An invalidation marks stale every outstanding translation request whose
    2 MiB-aligned region overlaps the invalidated range, because its completion
    may return a 2 MiB page. A stale completion is discarded and the translation
-   requested again. An invalidation marks a request at most once, and never one
+   requested again. A request whose completion has been accepted but not yet
+   installed is marked by the same rule, whatever the size of the page that it
+   returned. That completion is not installed, and only the waiters that have not
+   yet taken it are requested again, so a later access to its page can make a
+   request even when the page lies outside the invalidated range. An
+   invalidation marks a request at most once, and never one
    sent after the invalidation started to be applied. A sweep marks such a
    request when it visits the first of the three sets its completion can be
    installed in after the invalidation joined the sweep. A completion taken
    before that visit is cleared later in the same lap if it was installed
-   before the visit, and is not installed if the visit marked it first. A translation request is
-   therefore sent again at most once for each invalidation that covers it, where
-   invalidations that share a sweep cover their merged range. Ranges of more than
-   4 KiB, ranges with pasid_valid 0, whole-PASID and global invalidations are
-   applied by the sweep. Other ranges are applied by targeted probes.
+   before the visit, and is not installed if the visit marked it first. A
+   translation request is therefore sent again at most once for each
+   invalidation that covers it, where invalidations that share a sweep cover
+   their merged range. Ranges of more than 4 KiB, ranges with pasid_valid 0 and
+   whole-PASID invalidations are applied by the sweep. A global invalidation
+   clears every entry and marks every request at once, and other ranges are
+   applied by targeted probes.
 4. A completion is handed only to the waiters whose addresses lie inside the
    returned page. Every other waiter is requested again at its own address.
 5. A request stays subject to invalidation until its last waiter has taken the
-   translation, and each waiter is counted in the current epoch when it takes
+   translation and its completion has been installed or dropped, and each waiter is counted in the current epoch when it takes
    it, whether or not the translation could be cached.
 6. An entry without the permission an access needs counts as a miss.
 7. The epoch advances from registered counters at least one cycle after the last
