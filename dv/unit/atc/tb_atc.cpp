@@ -1796,6 +1796,159 @@ void test_pasid_rerequest(Bench& b) {
   finish(b);
 }
 
+// a translation placed at one edge of an invalidation range
+struct RangeEntry {
+  const char* place;
+  uint32_t pasid;
+  uint64_t page;
+  bool cleared;
+};
+
+// the range in 4 KiB pages; size_log2 0 is the whole 64-bit address space
+uint64_t range_pages(unsigned size_log2) { return size_log2 == 0 ? VPN_MASK + 1 : uint64_t(1) << (size_log2 - 12); }
+
+// high bits set, and the sibling block above the range for even sizes and below it for odd ones
+uint64_t range_base(unsigned size_log2) {
+  if (size_log2 == 0) return 0;
+  uint64_t pages = range_pages(size_log2);
+  uint64_t base = 0x9a5c3e1f7b2d4ull & ~(pages - 1);
+  return (size_log2 % 2) ? (base | pages) : (base & ~pages);
+}
+
+bool page_overlaps(uint64_t page, int size, uint64_t base, uint64_t pages) {
+  uint64_t span = uint64_t(1) << size_shift(size);
+  return page < base + pages && base < page + span;
+}
+
+// PASID_A and PASID_ALIAS give every page the same set, so only the PASID compare tells them apart
+constexpr uint32_t PASID_ALIAS = PASID_A ^ 0x101;
+
+// pages of one size at the first and last page of the range, next to them outside it, in the sibling
+// block and in the first page's set, in the work's PASID (PASID_A) and in PASID_ALIAS
+std::vector<RangeEntry> range_entries(unsigned size_log2, bool pasid_valid, int size) {
+  uint64_t pages = range_pages(size_log2);
+  uint64_t base = range_base(size_log2);
+  uint64_t end = base + pages;
+  uint64_t mask = page_mask(size);
+  uint64_t span = uint64_t(1) << size_shift(size);
+  uint64_t first = base & mask;
+  uint64_t last = (end - 1) & mask;
+  std::vector<std::pair<const char*, uint64_t>> places = {{"first page", first}, {"last page", last}};
+
+  // a page larger than the range holds it, so its neighbours are the pages of that size beside it
+  if (first > 0) places.push_back({"below the range", first - span});
+  if (last + span <= VPN_MASK) places.push_back({"above the range", last + span});
+  if (size_log2 != 0) places.push_back({"sibling block", ((base ^ pages) + pages / 2) & mask});
+  places.push_back({"first page's set", first ^ (uint64_t(0x101) << size_shift(size))});
+
+  std::vector<RangeEntry> entries;
+  for (uint32_t pasid : {PASID_A, PASID_ALIAS}) {
+    std::set<uint64_t> seen;
+    for (auto& [place, page] : places) {
+      if (!seen.insert(page).second) continue;
+      bool cleared = (!pasid_valid || pasid == PASID_A) && page_overlaps(page, size, base, pages);
+      entries.push_back({place, pasid, page, cleared});
+    }
+  }
+  return entries;
+}
+
+// sweep work as the ATS engine issues it, one item per set from set 0, or the three probes of a 4 KiB range
+int apply_range(Bench& b, int kind, unsigned size_log2, bool pasid_valid) {
+  int id = b.next_inv_id++;
+  uint64_t base = range_base(size_log2);
+  std::vector<unsigned> sets;
+  if (kind == INV_PROBE) {
+    sets = {set_index(PASID_A, base, PAGE_4K), set_index(PASID_A, base, PAGE_64K), set_index(PASID_A, base, PAGE_2M)};
+  } else {
+    for (unsigned s = 0; s < 256; s++) sets.push_back(s);
+  }
+  for (size_t i = 0; i < sets.size(); i++) {
+    b.work_queue.push_back({kind, sets[i], pasid_valid, PASID_A, base, size_log2, id, i == 0});
+  }
+  b.inv_items_left[id] = int(sets.size());
+  return id;
+}
+
+// every work size, with and without a PASID, clears exactly the 4 KiB, 64 KiB and 2 MiB pages that overlap
+// its range, and so does the probe work of a 4 KiB range
+void test_inv_range_sizes(Bench& b) {
+  start(b, 67, true);
+  b.latency_min = 5;
+  b.latency_max = 5;
+  struct Pass {
+    int kind;
+    unsigned size_log2;
+    bool pasid_valid;
+  };
+  std::vector<unsigned> sizes = {0};
+  for (unsigned size_log2 = 12; size_log2 <= 63; size_log2++) sizes.push_back(size_log2);
+  std::vector<Pass> passes;
+  for (unsigned size_log2 : sizes) {
+    passes.push_back({INV_SWEEP, size_log2, true});
+    passes.push_back({INV_SWEEP, size_log2, false});
+  }
+  passes.push_back({INV_PROBE, 12, true});
+
+  int cleared = 0;
+  int kept = 0;
+  for (auto& pass : passes) {
+    for (int size : {PAGE_4K, PAGE_64K, PAGE_2M}) {
+      if (!b.error.empty()) return;
+      std::vector<RangeEntry> entries = range_entries(pass.size_log2, pass.pasid_valid, size);
+      char label[80];
+      snprintf(label, sizeof label, "%s of size_log2 %u with pasid_valid %d",
+               pass.kind == INV_PROBE ? "probe" : "sweep", pass.size_log2, int(pass.pasid_valid));
+
+      // a ninth entry in a set would replace one
+      std::map<unsigned, int> occupancy;
+      for (auto& e : entries) {
+        if (++occupancy[set_index(e.pasid, e.page, size)] > 8) {
+          b.fail(std::string(label) + ": nine test pages in one set");
+        }
+      }
+
+      // install
+      for (auto& e : entries) b.set_layout(e.pasid, e.page, b.make_layout(size, false));
+      int requests = b.treq_count;
+      for (auto& e : entries) {
+        b.issue_pre(e.pasid, e.page, true, false);
+        wait_for(b, [&] { return !b.pre_pending; }, 100);
+      }
+      b.drain(2000);
+      expect(b, b.treq_count == requests + int(entries.size()), std::string(label) + ": test pages not installed");
+
+      int id = apply_range(b, pass.kind, pass.size_log2, pass.pasid_valid);
+      wait_for(b, [&] { return b.invalidation_done(id); }, 4000);
+
+      // a cleared page goes to the agent, a kept one hits
+      for (auto& e : entries) {
+        if (!b.error.empty()) return;
+        int before = b.treq_count;
+        b.issue_pre(e.pasid, e.page, true, false);
+        b.drain(2000);
+        bool gone = b.treq_count > before;
+        if (gone != e.cleared) {
+          char text[240];
+          snprintf(text, sizeof text, "%s: %s page %llx of PASID %u (%s) %s", label,
+                   size == PAGE_2M ? "2 MiB" : (size == PAGE_64K ? "64 KiB" : "4 KiB"), (unsigned long long)e.page,
+                   e.pasid, e.place, gone ? "cleared, must stay cached" : "still cached, must be cleared");
+          b.fail(text);
+        }
+        (e.cleared ? cleared : kept)++;
+      }
+
+      // empty the ATC and the page table for the next pass
+      int global = b.invalidate_global();
+      wait_for(b, [&] { return b.invalidation_done(global); }, 200);
+      b.drain(2000);
+      b.table.clear();
+    }
+  }
+  expect(b, cleared > 0 && kept > 0, "no page cleared or none kept");
+  finish(b);
+}
+
 // a page smaller than the hint is taken by its waiter wherever it lies, and installed at its size
 void test_smaller_page(Bench& b) {
   start(b, 46, true);
@@ -3214,6 +3367,7 @@ int main(int argc, char** argv) {
       {"rerequest_bursts", test_rerequest_bursts},
       {"global_rerequest", test_global_rerequest},
       {"pasid_rerequest", test_pasid_rerequest},
+      {"inv_range_sizes", test_inv_range_sizes},
       {"smaller_page", test_smaller_page},
       {"smaller_page_utlb", test_smaller_page_utlb},
       {"smaller_page_sram", test_smaller_page_sram},
