@@ -935,6 +935,39 @@ inv_kinds_clear                  a cached page moved by the agent without an
                                  PASID, a whole PASID, a 4 KiB range elsewhere in
                                  a 2 MiB page, or a global clear; the next
                                  request lands at the new frame only
+inv_clear_exact                  from an empty ATC, at most eight 4 KiB pages and
+                                 their record pages cached by one READ each, then
+                                 one invalidation alone (64 KiB in either half of
+                                 its 128 KiB block, also with the same drive;
+                                 8 KiB; 2 MiB; 1 GiB; 64 KiB in every PASID; one
+                                 page by probes; whole PASID); a second READ per
+                                 page from another drive makes a translation
+                                 request for every page inside the range and for
+                                 none outside, sibling blocks and the other
+                                 PASID included, and the counts are printed
+inv_clear_shared_sweep           five cases from an empty ATC with at most eight
+                                 translations cached: sweep ranges accepted four
+                                 cycles apart while the first is open (two 64 KiB
+                                 ranges 256 KiB apart in one PASID, in two PASIDs
+                                 and in every PASID; 64 KiB, 8 KiB and an
+                                 every-PASID 4 KiB range together; a chain whose
+                                 third range comes after the first completed and
+                                 while the second is open); read again from
+                                 another drive, every page inside a range makes a
+                                 request and every page outside the smallest
+                                 aligned range holding the case's ranges none,
+                                 in the other PASID too when all name one; pages
+                                 in between are printed, not checked, and no
+                                 request is made while the sweep clears
+inv_clear_probe_neighbours       60 rounds in random 2 MiB-aligned regions, each
+                                 from an empty ATC: a 4 KiB range with
+                                 ``pasid_valid`` 1 on a target cached with three to
+                                 five others (the pages beside it, pages of its
+                                 64 KiB and 2 MiB blocks, the same address in
+                                 another PASID); the target is requested again and
+                                 no other page or record page is; every fourth
+                                 round maps the target in a 64 KiB or 2 MiB page
+                                 beside separate 4 KiB pages
 atc_split_sweep_random           read-write build, five 2 MiB pages each split
                                  into 4 KiB pages while READ commands on four
                                  drives hold it, then swept by 2 MiB ranges,
@@ -961,11 +994,11 @@ design failure.
 A request counts as sent again when it follows the completion of the previous
 request for the same page within 16 cycles, and a chain is a request with the
 re-sends that follow it. An invalidation covers it when its PASID matches and
-its range overlaps the page's 2 MiB region. Every invalidation that the sweep
-applies (a whole PASID, a global invalidation, a range above 4 KiB or a range
-with ``pasid_valid`` 0) and that is open during the chain is counted as covering
-too, because invalidations that share a sweep cover their merged range
-(Invalidation rules, rule 3). A held entry that an invalidation cleared is
+its range overlaps the page's 2 MiB region. Every global invalidation and every
+invalidation that the sweep applies (a whole PASID, a range above 4 KiB or a
+range with ``pasid_valid`` 0) that is open during the chain is counted as
+covering too, because a global invalidation covers every page and invalidations
+that share a sweep cover their merged range (Invalidation rules, rule 3). A held entry that an invalidation cleared is
 requested again once no clear is under way (Translation), which can be after that
 invalidation completed, so a covering invalidation that completed since the
 page's previous chain allows one more request. Because the agent answers within
@@ -2501,6 +2534,16 @@ lines. The rows of each kind are shared out over the drawn units in proportion
 to the lines of their files (all lines, as ``wc -l`` counts them) and drawn with
 ``shuf``. The operator of each row is picked with a seed of its own from those
 that apply to its line. Lines already in the table are never drawn again.
+
+Package lines are never drawn, so a fault in a package function is caught only
+where a test was written for it. A fault in the ATC's clear mask (``range_mask``
+in ``rtl/atc/vgd_atc_pkg.sv``, with ``>`` made ``>=``, which doubles every range
+that the ATC clears) was applied by hand to a copy of commit ``139bdf3``. It is
+caught by ``inv_clear_exact`` and ``inv_clear_shared_sweep`` in both builds and
+by the ATC unit test ``inv_range_sizes`` in both variants, and passes
+``inv_clear_probe_neighbours``, because a probe reads only the three sets that
+can hold its page and the doubled range reaches a neighbouring 4 KiB page only
+in those sets. It is not a row of the table, because rows come from draws only.
 
 =================== ===========================================================
 Operator            Fault

@@ -580,6 +580,13 @@ global_rerequest           a global invalidation requests its pinned pages again
                            others
 pasid_rerequest            a whole-PASID sweep (``size_log2`` 0) clears only its PASID and
                            requests its pinned pages again
+inv_range_sizes            sweep work of every ``size_log2`` (12 to 63, and 0 for the whole
+                           address space) with ``pasid_valid`` 1 and 0, and the three
+                           probes of a 4 KiB range, clear exactly the 4 KiB, 64 KiB and
+                           2 MiB pages that overlap the range, among pages at its first and
+                           last page, beside it, in its sibling block and in the first
+                           page's set, in the work's PASID and in another PASID with the
+                           same set index
 smaller_page               a 4 KiB page returned for a 2 MiB or 64 KiB hint is taken and
                            installed at 4 KiB, also when it is off its offset in the hint
 smaller_page_utlb          after a 64 KiB range is remapped to 4 KiB pages off their

@@ -289,6 +289,18 @@ Performance:
 - Inbound misses merge only within their 4 KiB page, and a write whose lookup
   races the install of its page's completion requests the page again, as the
   specification allows (Translation).
+- A completion without write permission replaces a cached entry of the same
+  page and size that has it, so after a read-only lookup (a segment page, or a
+  WRITE command's source page) whose request is answered after a write's request
+  for the same page, the page's writes request it again. Found by reading the
+  RTL and shown by a probe in a copy of the ATC unit testbench, and tested
+  nowhere in the suite.
+- An invalidation marks a completion that has been accepted but not yet
+  installed by its 2 MiB region, so such a completion for a page outside the
+  range is dropped, and its page is requested again by the next access that
+  misses. For the re-request of a cleared held entry this can make the command's
+  next write wait for the agent and be replayed. Found by reading the RTL, not
+  tested.
 - Staging holds 256 bursts. With `m_mem` stalled the inbound port stops once
   they are held, and one-beat bursts at full rate with translations near 256
   cycles would stall the link briefly.
@@ -387,6 +399,13 @@ Verification:
 - The pipeline model gives each translation request one set, so the mark at the
   first of the three sets that a sweep reaches is argued in the ATC document, not
   model-checked (Protocol models, section Pipeline model).
+- Mutant draws take no package lines, so a fault in a package function is
+  caught only where a test was written for it, as `inv_clear_exact` and the
+  ATC unit test `inv_range_sizes` were for the ATC's clear mask.
+- `inv_clear_exact` and `inv_clear_shared_sweep` check only pages that at most
+  eight translations leave in place, because the set of a translation is not
+  given at the ports, and the pages inside a range for at least one request,
+  not for a number of requests.
 - Mutant m37 is waived as equivalent by reading the RTL, and no equivalence
   proof was run for it.
 - Mutant m69 is counted as killed because the ATC unit testbench crashed
