@@ -97,7 +97,8 @@ std::string describe(const Target& target) {
 // translations with one READ per page, then applies one invalidation. A second
 // READ per page, from another drive in all but one case, must ask for every
 // page inside the range and for none outside it, sibling halves of the range's
-// aligned block and record pages included.
+// aligned block, record pages and the other PASID's pages at addresses inside
+// the range included.
 VGD_TEST(inv_clear_exact) {
   Driver driver(env);
   env.reset();
@@ -121,7 +122,8 @@ VGD_TEST(inv_clear_exact) {
         {false, r + 124 * kKiB}}},
       {"64 KiB range, upper half of its 128 KiB block",
        {InvalidationKind::kRange, true, kPasid, r + 64 * kKiB, 16},
-       {{false, r}, {false, r + 60 * kKiB}, {false, r + 64 * kKiB}, {false, r + 124 * kKiB}, {false, r + 128 * kKiB}}},
+       {{false, r}, {false, r + 60 * kKiB}, {false, r + 64 * kKiB}, {false, r + 124 * kKiB}, {false, r + 128 * kKiB},
+        {true, r + 96 * kKiB}}},
       {"64 KiB range, second reads on the same drive",
        {InvalidationKind::kRange, true, kPasid, r, 16},
        {{false, r - 4 * kKiB}, {false, r}, {false, r + 60 * kKiB}, {false, r + 64 * kKiB}, {false, r + 124 * kKiB}},

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <set>
 
 #include "common.h"
@@ -109,6 +110,7 @@ struct Rig {
   };
   Records records;
   Records other_records;
+  uint64_t emptied = 0;
 
   explicit Rig(Env& e) : env(e), driver(e), log(e.own<PortLog>()) {
     env.reset();
@@ -137,26 +139,40 @@ struct Rig {
     env.agent().map(page.pasid, page.base(), env.agent().fresh_frame(bytes, true), page.size);
   }
 
-  // fresh record pages, each alone in a window of its own
-  void new_records() {
-    records = {window() + 4 * kMiB, 0};
+  // fresh record pages, each alone in a window of its own unless the case
+  // places the first one
+  void new_records(uint64_t record = 0) {
+    records = {record ? record : window() + 4 * kMiB, 0};
     other_records = {window() + 4 * kMiB, 0};
     env.agent().map(kPasid, records.va, env.agent().fresh_frame(kPage, true), PageSize::k4K);
     env.agent().map(kOtherPasid, other_records.va, env.agent().fresh_frame(kPage, true), PageSize::k4K);
   }
 
-  std::vector<Page> record_pages() const {
-    std::vector<Page> pages;
-    pages.push_back(Page{"record page", kPasid, records.va, PageSize::k4K, 0, Expect::kKept, 0});
-    if (other_records.used)
-      pages.push_back(Page{"record page", kOtherPasid, other_records.va, PageSize::k4K, 0, Expect::kKept, 0});
-    return pages;
+  // the pages with the record page of each PASID they use
+  std::vector<Page> with_records(const std::vector<Page>& pages) const {
+    std::vector<Page> all = pages;
+    for (const uint32_t pasid : {kPasid, kOtherPasid}) {
+      if (std::none_of(pages.begin(), pages.end(), [&](const Page& page) { return page.pasid == pasid; })) continue;
+      const uint64_t va = pasid == kPasid ? records.va : other_records.va;
+      all.push_back(Page{"record page", pasid, va, PageSize::k4K, 0, Expect::kKept, 0});
+    }
+    return all;
   }
 
   // every translation cleared, and nothing requested or in flight
   void empty_atc() {
     env.check(env.agent().invalidate_all(), "global invalidation not queued");
     settle();
+    emptied = env.cycle();
+  }
+
+  // a page never requested since the ATC was emptied was never cached, so its
+  // count after the invalidations would prove nothing
+  void check_cached(const std::string& label, const std::vector<Page>& pages) const {
+    for (const Page& page : pages)
+      env.check(log.count(page.pasid, page.base(), page_bytes(page.size), emptied) > 0,
+                label + ": " + page.name + ", PASID " + std::to_string(page.pasid) + " " + hex(page.base()) +
+                    ", was not requested after the global invalidation");
   }
 
   void settle() {
@@ -252,25 +268,30 @@ bool queue(Env& env, const Range& range) {
 // Sweep-applied invalidations accepted a few cycles apart share a sweep. Each
 // case starts from an empty ATC, caches at most eight 4 KiB pages with one
 // READ each, invalidates two 64 KiB ranges 256 KiB apart in one PASID, in two
-// PASIDs and in every PASID, and reads every page again from another drive.
-// A page inside a range must be requested again, and a page outside the
-// smallest aligned range holding both (the sibling block below, the page just
-// above, another PASID where both name one) must not. A last case chains a
-// third range, accepted after the first completed while the second is open.
+// PASIDs or in every PASID, or a 64 KiB, an 8 KiB and an every-PASID 4 KiB
+// range together, and reads every page again from another drive. A page
+// inside a range must be requested again, and a page outside the smallest
+// aligned range holding them all (the sibling block below, the page just above,
+// another PASID where all name one) must not. With two ranges the pages in
+// between are either all requested, when the second joined the first one's
+// sweep, or none. A last case chains a third range, accepted after the first
+// completed while the second is open.
 VGD_TEST(inv_clear_shared_sweep) {
   Rig rig(env);
-  Agent& agent = env.agent();
 
   struct Case {
     std::string name;
     std::vector<Range> ranges;
     std::vector<Page> pages;
     bool chain = false;
+    uint64_t record = 0;
   };
-  auto shared = [&](const std::string& name, Range first, Range second, std::vector<Page> pages) {
-    return Case{name, {first, second}, std::move(pages), false};
+  auto shared = [&](const std::string& name, Range first, Range second, std::vector<Page> pages, uint64_t record) {
+    return Case{name, {first, second}, std::move(pages), false, record};
   };
 
+  // the record page of one PASID goes between the ranges where the pages
+  // leave only one page there
   std::vector<Case> cases;
   {
     const uint64_t x = rig.window() + 2 * kMiB + 512 * kKiB;
@@ -280,7 +301,8 @@ VGD_TEST(inv_clear_shared_sweep) {
                             {"between the ranges", kPasid, x + 128 * kKiB},
                             {"just below, sibling block", kPasid, x - kPage},
                             {"just above", kPasid, x + 512 * kKiB},
-                            {"first range, other PASID", kOtherPasid, x + 0x3000}}));
+                            {"first range, other PASID", kOtherPasid, x + 0x3000}},
+                           x + 192 * kKiB));
   }
   {
     const uint64_t x = rig.window() + 2 * kMiB + 512 * kKiB;
@@ -290,7 +312,8 @@ VGD_TEST(inv_clear_shared_sweep) {
                             {"first range's addresses, other PASID", kOtherPasid, x + 0x1000},
                             {"second range's addresses, other PASID", kPasid, x + 256 * kKiB + 0x2000},
                             {"just below, sibling block", kPasid, x - kPage},
-                            {"just above", kOtherPasid, x + 512 * kKiB}}));
+                            {"just above", kOtherPasid, x + 512 * kKiB}},
+                           0));
   }
   {
     const uint64_t x = rig.window() + 2 * kMiB + 512 * kKiB;
@@ -300,7 +323,8 @@ VGD_TEST(inv_clear_shared_sweep) {
                             {"second range", kOtherPasid, x + 256 * kKiB},
                             {"between the ranges", kPasid, x + 384 * kKiB},
                             {"just below, sibling block", kOtherPasid, x - kPage},
-                            {"just above", kPasid, x + 512 * kKiB}}));
+                            {"just above", kPasid, x + 512 * kKiB}},
+                           x + 448 * kKiB));
   }
   {
     const uint64_t x = rig.window() + 2 * kMiB + 512 * kKiB;
@@ -313,7 +337,8 @@ VGD_TEST(inv_clear_shared_sweep) {
                           {"64 KiB range's addresses, other PASID", kOtherPasid, x + 0xa000},
                           {"just below, sibling block", kOtherPasid, x - kPage},
                           {"just above", kPasid, x + 512 * kKiB}},
-                         false});
+                         false,
+                         0});
   }
   {
     const uint64_t y = rig.window() + 3 * kMiB;
@@ -327,23 +352,32 @@ VGD_TEST(inv_clear_shared_sweep) {
                 {"between the second and third", kPasid, y + 640 * kKiB},
                 {"just below, sibling block", kPasid, y - kPage},
                 {"just above", kPasid, y + kMiB}},
-               true};
+               true,
+               0};
     cases.push_back(chain);
   }
 
+  unsigned pairs = 0;
+  unsigned joined = 0;
   for (Case& c : cases) {
     rig.empty_atc();
-    rig.new_records();
+    rig.new_records(c.record);
     for (unsigned i = 0; i < c.pages.size(); ++i) {
       c.pages[i].reread = c.pages[i].va;
       c.pages[i].drive = i % 8;
       rig.map(c.pages[i]);
     }
-    rig.read(c.pages, false);
-    std::vector<Page> pages = c.pages;
-    for (const Page& page : rig.record_pages()) pages.push_back(page);
-    env.check(pages.size() <= 8, c.name + ": more than eight translations cached");
+    std::vector<Page> pages = rig.with_records(c.pages);
     classify(pages, c.ranges);
+    const unsigned between = static_cast<unsigned>(
+        std::count_if(pages.begin(), pages.end(), [](const Page& page) { return page.expect == Expect::kEither; }));
+    env.check(pages.size() <= 8, c.name + ": the case table gives " + std::to_string(pages.size()) +
+                                     " translations, more than eight");
+    env.check(c.ranges.size() != 2 || between >= 2,
+              c.name + ": the case table puts fewer than two pages between the ranges");
+
+    rig.read(c.pages, false);
+    rig.check_cached(c.name, pages);
 
     // invalidations a few cycles apart
     std::vector<PortLog::Invalidation>& seen = rig.log.invalidations;
@@ -352,19 +386,23 @@ VGD_TEST(inv_clear_shared_sweep) {
       env.check(queue(env, c.ranges[index]), c.name + ": invalidation not queued");
       env.run_until([&] { return seen.size() > first + index; }, 100, c.name + ": acceptance");
     };
+    auto set_up = [&](bool reached, const std::string& what) {
+      env.check(reached, c.name + ": set-up not reached, " + what +
+                             ". The specification allows this timing, so the case must be timed again");
+    };
     accept(0);
     const uint64_t since = seen[first].accepted;
     for (size_t i = 1; i < (c.chain ? 2 : c.ranges.size()); ++i) {
       env.step(c.chain ? 40 : 3);
       accept(i);
-      env.check(rig.log.open(first), c.name + ": the first invalidation completed before another was accepted");
+      set_up(rig.log.open(first), "the first invalidation completed before invalidation " + std::to_string(i + 1) +
+                                      " was accepted");
     }
     if (c.chain) {
       env.run_until([&] { return !rig.log.open(first); }, 5'000, c.name + ": first completion");
-      env.check(rig.log.open(first + 1),
-                c.name + ": the second invalidation completed with the first, so no chain was formed");
+      set_up(rig.log.open(first + 1), "the second invalidation completed with the first, so no chain formed");
       accept(2);
-      env.check(rig.log.open(first + 1), c.name + ": the second invalidation completed before the third was accepted");
+      set_up(rig.log.open(first + 1), "the second invalidation completed before the third was accepted");
     }
     rig.settle();
     std::string timing;
@@ -372,14 +410,35 @@ VGD_TEST(inv_clear_shared_sweep) {
       timing += " accepted " + std::to_string(seen[i].accepted - since) + ", completed " +
                 std::to_string(seen[i].completed - since) + ";";
     env.note(c.name + ", cycles after the first acceptance:" + timing + " merged " + range_text(merged(c.ranges)));
-    env.check(agent.outstanding_translations() == 0 && rig.log.count(kPasid, 0, ~uint64_t{0}, since) == 0 &&
+    env.check(rig.log.count(kPasid, 0, ~uint64_t{0}, since) == 0 &&
                   rig.log.count(kOtherPasid, 0, ~uint64_t{0}, since) == 0,
               c.name + ": translation requests while the invalidations were applied");
 
     rig.read(c.pages, true);
     rig.judge(c.name, pages, since);
+
+    // pages between two ranges
+    if (c.ranges.size() != 2) continue;
+    unsigned requested = 0;
+    for (const Page& page : pages)
+      if (page.expect == Expect::kEither && rig.log.count(page.pasid, page.base(), page_bytes(page.size), since) > 0)
+        ++requested;
+    ++pairs;
+    if (requested > 0) ++joined;
+    env.check(requested == 0 || requested == between,
+              c.name + ": " + std::to_string(requested) + " of " + std::to_string(between) +
+                  " pages between the ranges requested again, want all if the second range joined the first "
+                  "one's sweep and none if it did not");
   }
-  invalidation_figure(env, 5 + 12);
+
+  // a global clear per case and its ranges
+  uint64_t invalidations = 0;
+  for (const Case& c : cases) invalidations += 1 + c.ranges.size();
+  invalidation_figure(env, invalidations);
+  std::printf("FIGURE inv_clear_shared_sweep: %u of %u two-range cases shared one sweep "
+              "(pages between the ranges requested again)\n",
+              joined, pairs);
+  std::fflush(stdout);
 }
 
 // Ranges of one 4 KiB page with pasid_valid 1 are applied by targeted probes
@@ -446,11 +505,13 @@ VGD_TEST(inv_clear_probe_neighbours) {
       rig.map(pages[i]);
     }
 
-    rig.read(pages, false);
-    std::vector<Page> checked = pages;
-    for (const Page& page : rig.record_pages()) checked.push_back(page);
-    env.check(checked.size() <= 8, label + ": more than eight translations cached");
+    std::vector<Page> checked = rig.with_records(pages);
     classify(checked, {Range{true, kPasid, probe, 12}});
+    env.check(checked.size() <= 8, label + ": the round's pages give " + std::to_string(checked.size()) +
+                                       " translations, more than eight");
+
+    rig.read(pages, false);
+    rig.check_cached(label, checked);
 
     const size_t first = rig.log.invalidations.size();
     env.check(env.agent().invalidate_range(kPasid, probe, 12), label + ": invalidation not queued");
