@@ -936,38 +936,40 @@ inv_kinds_clear                  a cached page moved by the agent without an
                                  a 2 MiB page, or a global clear; the next
                                  request lands at the new frame only
 inv_clear_exact                  from an empty ATC, at most eight 4 KiB pages and
-                                 their record pages cached by one READ each, then
-                                 one invalidation alone (64 KiB in either half of
-                                 its 128 KiB block, also with the same drive;
+                                 their record pages cached by one READ each, every
+                                 one requested after the global clear, then one
+                                 invalidation alone (64 KiB in either half of its
+                                 128 KiB block, the upper one with a page of the
+                                 other PASID inside, also with the same drive;
                                  8 KiB; 2 MiB; 1 GiB; 64 KiB in every PASID; one
                                  page by probes; whole PASID); a second READ per
-                                 page from another drive makes a translation
-                                 request for every page inside the range and for
-                                 none outside, sibling blocks and the other
-                                 PASID included, and the counts are printed
+                                 page from another drive makes a request for every
+                                 page inside the range and none outside, and the
+                                 counts are printed
 inv_clear_shared_sweep           five cases from an empty ATC with at most eight
-                                 translations cached: sweep ranges accepted four
-                                 cycles apart while the first is open (two 64 KiB
-                                 ranges 256 KiB apart in one PASID, in two PASIDs
-                                 and in every PASID; 64 KiB, 8 KiB and an
-                                 every-PASID 4 KiB range together; a chain whose
+                                 translations, each requested before the clear:
+                                 sweep ranges accepted four cycles apart while the
+                                 first is open (two 64 KiB ranges 256 KiB apart in
+                                 one PASID, two PASIDs, every PASID; 64 KiB, 8 KiB
+                                 and an every-PASID 4 KiB range; a chain whose
                                  third range comes after the first completed and
                                  while the second is open); read again from
-                                 another drive, every page inside a range makes a
-                                 request and every page outside the smallest
-                                 aligned range holding the case's ranges none,
-                                 in the other PASID too when all name one; pages
-                                 in between are printed, not checked, and no
-                                 request is made while the sweep clears
+                                 another drive, pages inside a range are
+                                 requested and pages outside the smallest aligned
+                                 range holding the case's ranges are not; with two
+                                 ranges the pages between them are all requested
+                                 or none, and the cases that shared a sweep are
+                                 printed; a set-up whose timing is not reached
+                                 fails as needing new timing
 inv_clear_probe_neighbours       60 rounds in random 2 MiB-aligned regions, each
-                                 from an empty ATC: a 4 KiB range with
+                                 from an empty ATC with every page requested
+                                 before the probe: a 4 KiB range with
                                  ``pasid_valid`` 1 on a target cached with three to
                                  five others (the pages beside it, pages of its
                                  64 KiB and 2 MiB blocks, the same address in
                                  another PASID); the target is requested again and
                                  no other page or record page is; every fourth
                                  round maps the target in a 64 KiB or 2 MiB page
-                                 beside separate 4 KiB pages
 atc_split_sweep_random           read-write build, five 2 MiB pages each split
                                  into 4 KiB pages while READ commands on four
                                  drives hold it, then swept by 2 MiB ranges,

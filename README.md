@@ -402,10 +402,18 @@ Verification:
 - Mutant draws take no package lines, so a fault in a package function is
   caught only where a test was written for it, as `inv_clear_exact` and the
   ATC unit test `inv_range_sizes` were for the ATC's clear mask.
-- `inv_clear_exact` and `inv_clear_shared_sweep` check only pages that at most
-  eight translations leave in place, because the set of a translation is not
-  given at the ports, and the pages inside a range for at least one request,
-  not for a number of requests.
+- The top-level tests of the clear range (`inv_clear_exact`,
+  `inv_clear_shared_sweep`, `inv_clear_probe_neighbours`) cache at most eight
+  translations at a time, because the set of a translation is not given at the
+  ports, so each range has only a few pages checked beside it. A page inside a
+  range is checked for at least one request, not for a number of requests, and
+  no 64 KiB or 2 MiB translation is cached under a sweep's range. The chain case
+  of `inv_clear_shared_sweep` cannot tell whether a sweep's range holds every
+  invalidation since the sweep last had none or only the open ones, and it
+  needs the first completion to come alone, which the specification does not
+  require. Its two-range cases shared one sweep in every run, so its check that
+  the pages between two ranges are all requested or none has seen only the
+  first outcome.
 - Mutant m37 is waived as equivalent by reading the RTL, and no equivalence
   proof was run for it.
 - Mutant m69 is counted as killed because the ATC unit testbench crashed
