@@ -2540,7 +2540,7 @@ that apply to its line. Lines already in the table are never drawn again.
 Package lines are never drawn, so a fault in a package function is caught only
 where a test was written for it. A fault in the ATC's clear mask (``range_mask``
 in ``rtl/atc/vgd_atc_pkg.sv``, with ``>`` made ``>=``, which doubles every range
-that the ATC clears) was applied by hand to a copy of commit ``139bdf3``. It is
+that the ATC clears) was applied by hand to a copy of commit ``528ca3f``. It is
 caught by ``inv_clear_exact`` and ``inv_clear_shared_sweep`` in both builds and
 by the ATC unit test ``inv_range_sizes`` in both variants, and passes
 ``inv_clear_probe_neighbours``, because a probe reads only the three sets that
@@ -3019,6 +3019,24 @@ Step                                                 Wall   User CPU System
 ``make test`` (943 tests and the known failure)      562 s  2754 s   121 s
 ``make coverage`` (report from the data of the test) 10 s   7 s      0 s
 ``make mutants`` (61 rows)                           453 s  1422 s   206 s
+==================================================== ====== ======== ========
+
+With the tests of the clear range, a clean clone of commit ``50f5eeb`` was run
+the same way with an empty home folder on eight CPUs, which a run of three
+top-level tests on another copy also used during ``make formal``. It passed in
+27.3 minutes of wall time over its steps, with 7,169 s of user CPU time and
+467 s of system CPU time. It was not run on two CPUs.
+
+==================================================== ====== ======== ========
+Step                                                 Wall   User CPU System
+                                                                     CPU
+==================================================== ====== ======== ========
+``make lint``                                        21 s   20 s     0 s
+``make elab``                                        3 s    2 s      0 s
+``make formal`` (24 checks)                          332 s  912 s    11 s
+``make test`` (1,022 tests and the known failure)    528 s  3654 s   151 s
+``make coverage`` (report from the data of the test) 11 s   11 s     0 s
+``make mutants`` (62 rows)                           744 s  2570 s   305 s
 ==================================================== ====== ======== ========
 
 Design review coverage
