@@ -212,6 +212,33 @@ inline void invalidation_figure(Env& env, uint64_t minimum) {
 }
 
 // every request has ended as predicted, with data and records checked directly too
+// ats_treq handshakes, by cycle
+class TranslationRequests : public ClockedModel {
+ public:
+  using ClockedModel::ClockedModel;
+  struct Request {
+    uint64_t cycle = 0;
+    uint32_t pasid = 0;
+    uint64_t vpn = 0;
+  };
+  std::vector<Request> requests;
+
+  void drive(Vvgd_top&) override {}
+  void sample(Vvgd_top& dut) override {
+    if (dut.ats_treq_valid && dut.ats_treq_ready)
+      requests.push_back({cycle, static_cast<uint32_t>(dut.ats_treq_pasid), static_cast<uint64_t>(dut.ats_treq_vpn)});
+  }
+  void reset() override { requests.clear(); }
+
+  // requests for any 4 KiB page of [va, va + bytes) in pasid, from cycle since on
+  unsigned count(uint32_t pasid, uint64_t va, uint64_t bytes, uint64_t since) const {
+    unsigned found = 0;
+    for (const Request& request : requests)
+      if (request.cycle >= since && request.pasid == pasid && (request.vpn << 12) - va < bytes) ++found;
+    return found;
+  }
+};
+
 inline void check_all(Env& env, Driver& driver, const std::vector<unsigned>& ids) {
   for (unsigned id : ids) {
     driver.check_data(id);

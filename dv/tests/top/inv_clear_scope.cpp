@@ -23,31 +23,6 @@ constexpr uint64_t kCaseSpan = 16 * kGiB;
 constexpr uint64_t kRangeBase = 4 * kGiB;
 constexpr uint64_t kRecordOffset = 12 * kGiB;
 
-// ats_treq handshakes, by cycle
-class TranslationLog : public ClockedModel {
- public:
-  using ClockedModel::ClockedModel;
-  struct Entry {
-    uint64_t cycle = 0;
-    uint32_t pasid = 0;
-    uint64_t vpn = 0;
-  };
-  std::vector<Entry> entries;
-
-  void drive(Vvgd_top&) override {}
-  void sample(Vvgd_top& dut) override {
-    if (dut.ats_treq_valid && dut.ats_treq_ready)
-      entries.push_back({cycle, static_cast<uint32_t>(dut.ats_treq_pasid), static_cast<uint64_t>(dut.ats_treq_vpn)});
-  }
-  void reset() override { entries.clear(); }
-
-  unsigned count(uint32_t pasid, uint64_t va, uint64_t since) const {
-    return static_cast<unsigned>(std::count_if(entries.begin(), entries.end(), [&](const Entry& entry) {
-      return entry.cycle >= since && entry.pasid == pasid && entry.vpn == va >> 12;
-    }));
-  }
-};
-
 struct Scope {
   InvalidationKind kind = InvalidationKind::kRange;
   bool pasid_valid = true;
@@ -112,7 +87,7 @@ VGD_TEST(inv_clear_exact) {
   driver.setup_ring(kRing, ring);
   ring.pasid = kOtherPasid;
   driver.setup_ring(kOtherRing, ring);
-  TranslationLog& log = env.own<TranslationLog>();
+  TranslationRequests& log = env.own<TranslationRequests>();
 
   const uint64_t r = kRangeBase;
   const std::vector<Case> cases = {
@@ -236,7 +211,7 @@ VGD_TEST(inv_clear_exact) {
     read_all(false);
     settle(name + ": first translations to complete");
     for (const Target& target : targets)
-      env.check(log.count(target.pasid, target.va, emptied) > 0,
+      env.check(log.count(target.pasid, target.va, 4096, emptied) > 0,
                 name + ": " + describe(target) + " was not requested after the global invalidation");
 
     // the invalidation alone
@@ -255,7 +230,7 @@ VGD_TEST(inv_clear_exact) {
     std::string inside = "inside";
     std::string outside = "outside";
     for (const Target& target : targets) {
-      const unsigned requests = log.count(target.pasid, target.va, accepted);
+      const unsigned requests = log.count(target.pasid, target.va, 4096, accepted);
       std::string& list = target.inside ? inside : outside;
       list += " " + std::to_string(target.pasid) + ":" + hex(target.va - base) + (target.record ? "r" : "") + "=" +
               std::to_string(requests);

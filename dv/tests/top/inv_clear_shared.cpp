@@ -17,27 +17,19 @@ constexpr uint64_t kMiB = 0x10'0000;
 constexpr uint64_t kWindow = 8 * kMiB;
 
 // ats_treq, ats_inv and ats_invcpl handshakes
-class PortLog : public ClockedModel {
+class PortLog : public TranslationRequests {
  public:
-  using ClockedModel::ClockedModel;
+  using TranslationRequests::TranslationRequests;
 
-  struct Request {
-    uint64_t cycle = 0;
-    uint32_t pasid = 0;
-    uint64_t vpn = 0;
-  };
   struct Invalidation {
     uint64_t accepted = 0;
     unsigned itag = 0;
     uint64_t completed = 0;
   };
-  std::vector<Request> requests;
   std::vector<Invalidation> invalidations;
 
-  void drive(Vvgd_top&) override {}
   void sample(Vvgd_top& dut) override {
-    if (dut.ats_treq_valid && dut.ats_treq_ready)
-      requests.push_back({cycle, static_cast<uint32_t>(dut.ats_treq_pasid), static_cast<uint64_t>(dut.ats_treq_vpn)});
+    TranslationRequests::sample(dut);
     if (dut.ats_invcpl_valid && dut.ats_invcpl_ready)
       for (Invalidation& invalidation : invalidations)
         if (invalidation.completed == 0 && ((dut.ats_invcpl_itags >> invalidation.itag) & 1))
@@ -45,19 +37,11 @@ class PortLog : public ClockedModel {
     if (dut.ats_inv_valid && dut.ats_inv_ready) invalidations.push_back({cycle, dut.ats_inv_itag, 0});
   }
   void reset() override {
-    requests.clear();
+    TranslationRequests::reset();
     invalidations.clear();
   }
 
   bool open(size_t index) const { return invalidations[index].completed == 0; }
-
-  // requests for any 4 KiB page of [va, va + bytes) in pasid
-  unsigned count(uint32_t pasid, uint64_t va, uint64_t bytes, uint64_t since) const {
-    unsigned found = 0;
-    for (const Request& request : requests)
-      if (request.cycle >= since && request.pasid == pasid && (request.vpn << 12) - va < bytes) ++found;
-    return found;
-  }
 };
 
 enum class Expect : uint8_t { kRequested, kKept, kEither };
