@@ -2540,7 +2540,7 @@ that apply to its line. Lines already in the table are never drawn again.
 Package lines are never drawn, so a fault in a package function is caught only
 where a test was written for it. A fault in the ATC's clear mask (``range_mask``
 in ``rtl/atc/vgd_atc_pkg.sv``, with ``>`` made ``>=``, which doubles every range
-that the ATC clears) was applied by hand to a copy of commit ``528ca3f``. It is
+that the ATC clears) was applied by hand to a copy of commit ``5c4c1cb``. It is
 caught by ``inv_clear_exact`` and ``inv_clear_shared_sweep`` in both builds and
 by the ATC unit test ``inv_range_sizes`` in both variants, and passes
 ``inv_clear_probe_neighbours``, because a probe reads only the three sets that
