@@ -904,16 +904,16 @@ other 4 KiB page written.
 Invalidation
 ~~~~~~~~~~~~
 
-An invalidation covers every cached translation of its PASID (or of every PASID when
-pasid_valid is 0, or of everything when global is 1) whose page overlaps the range.
-Clearing starts at once. Once every covered entry is cleared, the invalidation waits
-until every access that was translated before the clear has been acknowledged (data
-and record writes by their B response, source reads of the write path and segment
-reads by their read beat), whichever page it used, and then its itag is completed on
-``ats_invcpl``. The bridge counts accesses per translation epoch, not per page, so
-an invalidation also waits for slow accesses to pages it does not cover.
-Invalidations are completed in batches, so several itags often complete in one
-transfer.
+An invalidation covers every cached translation of its PASID (or of every PASID
+when pasid_valid is 0, or of everything when global is 1) whose page overlaps
+the range. Clearing starts at once. Once every covered entry is cleared, the
+invalidation waits until every access that was translated before the clear has
+been acknowledged (data and record writes by their B response, source reads of
+the write path and segment reads by their read beat), whichever page it used,
+and then its itag is completed on ``ats_invcpl``. The bridge counts accesses per
+translation epoch, not per page, so an invalidation also waits for slow accesses
+to pages it does not cover. Invalidations are completed in batches, so several
+itags often complete in one transfer.
 
 No write is issued under a translation after the completion of an invalidation
 that covers it. Accesses translated after the clear use a new translation.
@@ -1125,26 +1125,26 @@ close them). The checks established the rules below, which the design keeps.
    may return a 2 MiB page. A stale completion is discarded and the translation
    requested again. A request whose completion has been accepted but not yet
    installed is marked by the same rule, whatever the size of the page that it
-   returned. That completion is not installed, and only the waiters that have not
-   yet taken it are requested again, so a later access to its page can make a
-   request even when the page lies outside the invalidated range. An
-   invalidation marks a request at most once, and never one
-   sent after the invalidation started to be applied. A sweep marks such a
-   request when it visits the first of the three sets its completion can be
-   installed in after the invalidation joined the sweep. A completion taken
-   before that visit is cleared later in the same lap if it was installed
-   before the visit, and is not installed if the visit marked it first. A
-   translation request is therefore sent again at most once for each
-   invalidation that covers it, where invalidations that share a sweep cover
-   their merged range. Ranges of more than 4 KiB, ranges with pasid_valid 0 and
-   whole-PASID invalidations are applied by the sweep. A global invalidation
-   clears every entry and marks every request at once, and other ranges are
-   applied by targeted probes.
+   returned. That completion is not installed, and only the waiters that have
+   not yet taken it are requested again, so a later access to its page can make
+   a request even when the page lies outside the invalidated range. An
+   invalidation marks a request at most once, and never one sent after the
+   invalidation started to be applied. A sweep marks such a request when it
+   visits the first of the three sets its completion can be installed in after
+   the invalidation joined the sweep. A completion taken before that visit is
+   cleared later in the same lap if it was installed before the visit, and is
+   not installed if the visit marked it first. A translation request is
+   therefore sent again at most once for each invalidation that covers it, where
+   invalidations that share a sweep cover their merged range. Ranges of more
+   than 4 KiB, ranges with pasid_valid 0 and whole-PASID invalidations are
+   applied by the sweep. A global invalidation clears every entry and marks
+   every request at once, and other ranges are applied by targeted probes.
 4. A completion is handed only to the waiters whose addresses lie inside the
    returned page. Every other waiter is requested again at its own address.
 5. A request stays subject to invalidation until its last waiter has taken the
-   translation and its completion has been installed or dropped, and each waiter is counted in the current epoch when it takes
-   it, whether or not the translation could be cached.
+   translation and its completion has been installed or dropped, and each waiter
+   is counted in the current epoch when it takes it, whether or not the
+   translation could be cached.
 6. An entry without the permission an access needs counts as a miss.
 7. The epoch advances from registered counters at least one cycle after the last
    clear of a batch, and never into an epoch whose counter is non-zero. A batch's
