@@ -3025,7 +3025,11 @@ With the tests of the clear range, a clean clone of commit ``50f5eeb`` was run
 the same way with an empty home folder on eight CPUs, which a run of three
 top-level tests on another copy also used during ``make formal``. It passed in
 27.3 minutes of wall time over its steps, with 7,169 s of user CPU time and
-467 s of system CPU time. It was not run on two CPUs.
+467 s of system CPU time. A clean clone of commit ``6d52581``, whose tests share
+one request log, passed the same way on eight otherwise idle CPUs in 28.5
+minutes (lint 23 s, elab 4 s, formal 314 s, test 611 s with 1,022 tests and the
+known failure, coverage 15 s, mutants 740 s), with 7,878 s of user CPU time and
+489 s of system CPU time. Neither was run on two CPUs.
 
 ==================================================== ====== ======== ========
 Step                                                 Wall   User CPU System

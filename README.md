@@ -144,13 +144,13 @@ insertion delay (Synthesis, section Layout).
 ## Measured results
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
-`.ci/run` come from the CI run of commit 50f5eeb, whose RTL and tests are the
-present ones, on a clean clone with an empty home folder, on eight CPUs that a
-run of three tests on another copy also used for its first minutes (`make test`
-1,022 passed, 0 failed, `power_wake_translation` a listed known failure;
-coverage line 99.8% (1,224 of 1,226) and branch 99.7% (1,815 of 1,820); `make
-formal` 24 of 24; `make mutants` 62 rows passed; the six targets took 27
-minutes). Later commits change documents only. Rows below that give other CI figures
+`.ci/run` come from the CI run of commit 6d52581, whose RTL and tests are the
+present ones, on a clean clone with an empty home folder, on eight CPUs of an
+otherwise idle machine (`make test` 1,022 passed, 0 failed,
+`power_wake_translation` a listed known failure; coverage line 99.8% (1,224 of
+1,226) and branch 99.7% (1,815 of 1,820); `make formal` 24 of 24; `make
+mutants` 62 rows passed; the six targets took 28.5 minutes). Later commits
+change documents only. Rows below that give other CI figures
 come from the run of 3d547aa. Figures of other targets name the commit they were measured on.
 Where a figure was not measured again on the present RTL, the row gives an
 earlier figure and its commit, or the release 1.0 figure (RTL of commit
