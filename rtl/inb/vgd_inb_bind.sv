@@ -103,6 +103,7 @@ bind vgd_inb vgd_inb_checker #(
     .source_ready(wrp_read.ready),
     .source(wrp_read.data),
     .source_rdata_ready(wrp_rdata.ready),
+    .read_mark_valid(read_mark.valid),
     .read_mark_ready(read_mark.ready),
     .issue_start((start_valid[0] && start_ready[0]) || (start_valid[1] && start_ready[1])),
     .issue_epoch(start_epoch),

@@ -110,6 +110,7 @@ module vgd_inb_checker
     input logic                  source_ready,
     input wrp_read_t             source,
     input logic                  source_rdata_ready,
+    input logic                  read_mark_valid,
     input logic                  read_mark_ready,
 
     input logic                                  issue_start,
@@ -309,25 +310,41 @@ module vgd_inb_checker
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       read_decode_valid && read_list && read_decode_forward && aborted[read_list_tag]);
 
-  // write-path channels: idle in the read-only build; read marks give way to abort marks
+  // write-path channels: idle in the read-only build; a read mark taken beside an abort mark
+  // waits until a cycle without one, and no read mark is taken while it waits
   if (WRITE_PATH) begin : g_source_rules
     logic [NUM_TAGS-1:0] source_command;
+    logic read_mark_waiting;
 
     always_ff @(posedge clk) begin
       if (tag_write_valid) source_command[tag_write_tag] <= tag_write_source;
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) abort_mark_valid |-> !read_mark_ready);
+    always_ff @(posedge clk) begin
+      if (!rst_n) read_mark_waiting <= 1'b0;
+      else read_mark_waiting <= abort_mark_valid && abort_mark_ready
+          && (read_mark_waiting || (read_mark_valid && read_mark_ready));
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_mark_waiting |-> !read_mark_ready);
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        !in_reset && !abort_mark_valid |-> read_mark_ready);
+        !in_reset && !read_mark_waiting |-> read_mark_ready);
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         write_decode_valid && source_command[write_decode_tag] |-> !write_decode_data);
+
+    read_mark_beside_abort_c :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        read_mark_valid && read_mark_ready && abort_mark_valid && abort_mark_ready);
+
+    read_mark_waits_c :
+    cover property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        read_mark_waiting && abort_mark_valid && read_mark_valid);
   end else begin : g_no_source
     assert property (@(posedge clk) !(source_valid || source_rdata_ready || read_mark_ready));
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_source;
-    assign unused_source = tag_write_source;
+    assign unused_source = ^{tag_write_source, read_mark_valid};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 endmodule

@@ -15,7 +15,7 @@ module vgd_inb_count
     input logic abort_valid,
     input cid_t abort,
 
-    // replay marks of the write path, taken when no abort mark is
+    // replay marks of the write path, applied in a cycle without an abort mark
     input  logic read_mark_valid,
     output logic read_mark_ready,
     input  cid_t read_mark,
@@ -375,6 +375,7 @@ module vgd_inb_count
   logic generation_read_valid;
   cid_t generation_request;
   logic abort_stage_valid;
+  logic mark_waiting;
   logic mark_stage_valid;
   cid_t abort_stage;
   logic [GEN_W-1:0] generation_read;
@@ -386,22 +387,37 @@ module vgd_inb_count
   logic mark_hit;
 
   if (WRITE_PATH) begin : g_read_mark
+    // A read mark taken beside an abort mark waits in a register until a cycle without one, so
+    // the ready comes from a flop and not through the abort valid of another unit.
     logic mark_take;
+    logic mark_read;
+    cid_t mark_held;
 
-    assign read_mark_ready = !abort_valid;
+    assign read_mark_ready = !mark_waiting;
     assign mark_take = read_mark_valid && read_mark_ready;
-    assign generation_read_valid = abort_valid || mark_take;
-    assign generation_request = abort_valid ? abort : read_mark;
+    assign mark_read = !abort_valid && (mark_waiting || mark_take);
+    assign generation_read_valid = abort_valid || mark_read;
+    assign generation_request = abort_valid ? abort : mark_waiting ? mark_held : read_mark;
 
     always_ff @(posedge clk) begin
-      if (!rst_n) mark_stage_valid <= 1'b0;
-      else mark_stage_valid <= mark_take;
+      if (!rst_n) begin
+        mark_waiting <= 1'b0;
+        mark_stage_valid <= 1'b0;
+      end else begin
+        mark_waiting <= abort_valid && (mark_waiting || mark_take);
+        mark_stage_valid <= mark_read;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (mark_take) mark_held <= read_mark;
     end
   end else begin : g_no_read_mark
     assign read_mark_ready = 1'b0;
     assign generation_read_valid = abort_valid;
     assign generation_request = abort;
     assign mark_stage_valid = 1'b0;
+    assign mark_waiting = 1'b0;
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_mark;
@@ -579,5 +595,5 @@ module vgd_inb_count
   end
 
   assign busy = armed != '0 || done != '0 || inc_stage_valid || dec_stage_valid || fence_update ||
-      abort_stage_valid || mark_stage_valid || marks_pending || fence_done_valid;
+      abort_stage_valid || mark_waiting || mark_stage_valid || marks_pending || fence_done_valid;
 endmodule
