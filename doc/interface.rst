@@ -1023,10 +1023,11 @@ more than a few cycles. A found command whose completion entry arrives before
 it has been aborted ends by that entry, and no Abort is sent for it. It stays
 counted in TIMEOUT_COUNT.
 
-How fast the other units take these events is not visible at the ports, and no
-stimulus at the ports is known that makes them slow. A finding held back by a
-slow consumer, and an abort that meets its command's done cycle, are therefore
-rules for the units inside the bridge that a test at the ports cannot force.
+How fast the other units take these events is not visible at the ports. They
+take them slowly while the commands of a contained drive are being ended (see
+`Containment`_), and no other stimulus at the ports is known that makes them
+slow. An abort that meets its command's done cycle is a rule for the units
+inside the bridge that a test at the ports cannot force.
 
 An Abort is placed in the admin SQ with the dwords below.
 
@@ -1063,9 +1064,17 @@ set with it):
 * new descriptors for the drive complete with status DRIVE_CONTAINED and no
   drive access;
 * every access from the drive's requester is refused with SLVERR and counted;
-* every command of the drive whose completion has not arrived ends once its
-  acknowledged writes have drained, as if it had completed with DRIVE_CONTAINED,
-  and its tag is freed;
+* every command of the drive whose completion has not arrived ends as if it had
+  completed with DRIVE_CONTAINED, and its tag is freed. It ends no earlier than
+  its acknowledged writes have drained. The bridge visits one tag per cycle, so
+  it reaches each of these commands within 1,024 cycles of the rise. It ends the
+  command at that visit if its queues toward the completion records have room,
+  and otherwise at a later visit, 1,024 cycles on for each visit without room.
+  One such command, with no other completion record under way, ends within
+  1,100 cycles of the later of the rise and the drain. Where several end at
+  once, their completion records fill those queues, and some of the commands
+  wait one or more further laps, as many as the memory's latency for the records
+  requires. No bound on the end is given that holds for every memory latency;
 * every part of a request on the drive that was not yet submitted, and every
   pending replay on it, is cancelled, including those waiting for translation,
   SQ space or a tag. A part waiting for a page response keeps its page-request

@@ -433,6 +433,15 @@ Verification:
   disable and its last command, 69 cycles inside the specified 1,100. The
   top-level release tests each take one disable time relative to the tag scan,
   and the idle case reads each bit once.
+- The commands of a contained drive end only as fast as the completion engine
+  takes their ends and writes their records, and the specification gives no
+  bound on their end that holds for every memory latency (Containment). In a
+  probe that is not in the suite (read-only build on the RTL of b5930be, the
+  test memory's latencies, one request of 4 KiB per command, no data written),
+  the records of one drive's 8 hung commands were written 591 to 613 cycles
+  after the rise of its contained bit, of 32 commands up to 1,650 cycles after
+  it, and of 127 up to 2,765, in three laps of the tag scan. No top-level test
+  checks when these commands end.
 - The split-page tests of the write path match each source read to any piece
   in flight with its virtual address, not to its own burst, so two pieces that
   swapped pages would be caught only by the data check. The defect they cover
