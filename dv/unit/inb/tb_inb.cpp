@@ -233,7 +233,8 @@ class Bench {
   std::deque<std::shared_ptr<SourceRead>> source_pending;  // taken, beats to return
   bool source_offering = false;
   std::deque<std::pair<int, int>> read_mark_queue;  // tag, generation
-  std::vector<PendingAbort> pending_read_marks;
+  std::vector<PendingAbort> waiting_read_marks;  // taken beside an abort mark, handshake cycle
+  std::vector<PendingAbort> pending_read_marks;  // cycle of the generation read
   uint64_t source_reads = 0, read_marks_taken = 0;
   std::deque<std::vector<std::array<uint32_t, 32>>> r_data_expect;
   std::deque<std::tuple<uint8_t, uint64_t, int, int>> sub_pending;  // accepted reads: id offset len next
@@ -356,6 +357,7 @@ class Bench {
     source_pending.clear();
     source_offering = false;
     read_mark_queue.clear();
+    waiting_read_marks.clear();
     pending_read_marks.clear();
     r_data_expect.clear();
     sub_pending.clear();
@@ -645,7 +647,9 @@ class Bench {
   }
   void send_read_mark(int tag, int generation) { read_mark_queue.push_back({tag, generation & 63}); }
 
-  // a read mark for the live generation marks the command for replay, as a taint does
+  // A read mark reads the generation in the first cycle from its handshake on without an abort
+  // mark handshake and is compared in the next. For the live generation it marks the command for
+  // replay, as a taint does.
   void resolve_read_marks() {
     for (size_t i = 0; i < pending_read_marks.size();) {
       PendingAbort a = pending_read_marks[i];
@@ -843,7 +847,10 @@ class Bench {
       dut->read_mark_tag = read_mark_queue.front().first;
       dut->read_mark_generation = read_mark_queue.front().second;
     } else {
+      // payload changes while invalid, so a mark that waits must come from the unit's own copy
       dut->read_mark_valid = 0;
+      dut->read_mark_tag = uint32_t(pattern(cycle, 1, 2)) << 2 | (cycle & 3);
+      dut->read_mark_generation = pattern(cycle, 2, 1) & 63;
     }
     // write responses from the masters
     for (int m = 0; m < 2; m++) {
@@ -932,15 +939,24 @@ class Bench {
       source_offering = false;
       if (int(source_pending.front()->resp.size()) > source_pending.front()->len) source_pending.pop_front();
     }
+    // read_mark is ready out of reset unless a mark taken beside an abort mark still waits
+    if (kWritePath && bool(dut->read_mark_ready) == !waiting_read_marks.empty())
+      fail(waiting_read_marks.empty() ? "read_mark not ready with no mark waiting"
+                                      : "read_mark ready while a mark waits");
     if (dut->read_mark_valid && dut->read_mark_ready) {
-      pending_read_marks.push_back({read_mark_queue.front().first, read_mark_queue.front().second, cycle});
+      waiting_read_marks.push_back({read_mark_queue.front().first, read_mark_queue.front().second, cycle});
       read_mark_queue.pop_front();
     }
     if (!dut->abort_mark_ready) fail("abort_mark refused out of reset");
-    if (dut->abort_mark_valid && dut->abort_mark_ready) {
+    bool abort_now = dut->abort_mark_valid && dut->abort_mark_ready;
+    if (abort_now) {
       pending_aborts.push_back({int(dut->abort_mark_tag), int(dut->abort_mark_generation), cycle});
       abort_queue.pop_front();
       aborts_sent++;
+    }
+    if (!abort_now) {
+      for (PendingAbort m : waiting_read_marks) pending_read_marks.push_back({m.tag, m.generation, cycle});
+      waiting_read_marks.clear();
     }
     if (dut->fence_done_valid) {
       auto it = tags.find(int(dut->fence_done_tag));
@@ -1188,7 +1204,7 @@ class Bench {
            cqe_expect.empty() && fence_queue.empty() && abort_queue.empty() && fills.empty() && pending_b[0].empty() &&
            pending_b[1].empty() && out_aw[0].empty() && out_aw[1].empty() && sub_pending.empty() &&
            source_expect.empty() && source_pending.empty() && read_mark_queue.empty() &&
-           pending_read_marks.empty();
+           waiting_read_marks.empty() && pending_read_marks.empty();
   }
 
   bool run_until_idle(int limit) {
@@ -2293,23 +2309,248 @@ void test_read_marks(Bench& b) {
   b.final_checks();
 }
 
-// read marks wait while abort marks stream in, then take effect
+// handshakes and read_mark ready seen by the mark tests
+struct MarkTrace {
+  std::set<uint64_t> aborts;
+  std::vector<std::pair<uint64_t, int>> marks;  // handshake cycle, tag
+  std::set<uint64_t> not_ready;
+  std::map<int, uint64_t> reads;   // data-window AR handshake by tag
+  std::map<int, int> discard;      // wrp_read discard by tag
+  std::map<int, std::vector<uint64_t>> writes;  // data-window AW handshakes by tag
+
+  void watch(Bench& b) {
+    b.on_cycle = [this, &b] {
+      Vtb_inb_top* d = b.dut.get();
+      if (d->abort_mark_valid && d->abort_mark_ready) aborts.insert(b.cycle);
+      if (d->read_mark_valid && d->read_mark_ready) marks.push_back({b.cycle, int(d->read_mark_tag)});
+      if (!d->read_mark_ready) not_ready.insert(b.cycle);
+      if (d->s_axi_arvalid && d->s_axi_arready) reads[int((d->s_axi_araddr - b.aperture) >> 17) & 1023] = b.cycle;
+      if (d->wrp_read_valid && d->wrp_read_ready) discard[int(d->wrp_read_tag)] = d->wrp_read_discard;
+      if (d->s_axi_awvalid && d->s_axi_awready)
+        writes[int((d->s_axi_awaddr - b.aperture) >> 17) & 1023].push_back(b.cycle);
+    };
+  }
+
+  // the mark reads the generation in the first cycle from its handshake on without an abort mark
+  uint64_t generation_read(uint64_t taken) const {
+    uint64_t c = taken;
+    while (aborts.count(c)) c++;
+    return c;
+  }
+
+  uint64_t taken(int tag) const {
+    for (auto& [c, t] : marks)
+      if (t == tag) return c;
+    return 0;
+  }
+
+  // read_mark must be low in exactly the cycles of [from, to] within the given window
+  void check_ready(Bench& b, uint64_t window_from, uint64_t window_to, uint64_t from, uint64_t to) const {
+    for (uint64_t c = window_from; c <= window_to; c++)
+      if (not_ready.count(c) != (c >= from && c <= to)) {
+        b.fail("read_mark ready " + std::to_string(!not_ready.count(c)) + " in cycle " + std::to_string(c) +
+               ", expected low from " + std::to_string(from) + " to " + std::to_string(to));
+        return;
+      }
+  }
+};
+
+// a read mark taken beside an abort mark waits until the aborts stop, holds read_mark low while
+// it waits, and is then applied
 void test_read_marks_with_aborts(Bench& b) {
   b.reset(4);
+  MarkTrace trace;
+  trace.watch(b);
   b.open_write_command(260, 4, 0, 0x8000, 0, 17, 1);
   b.open_write_command(261, 4, 0, 0x8000, 0, 17, 2);
+  b.open_write_command(262, 5, 0, 0x8000, 0, 17, 3);
   for (int i = 0; i < 20; i++) b.send_abort(261, 9);  // stale, ignored
   b.send_read_mark(260, 1);
-  b.on_cycle = [&] {
-    if (b.dut->abort_mark_valid && b.dut->read_mark_ready) b.fail("read mark taken beside an abort mark");
-  };
+  b.send_read_mark(262, 3);
   b.run_until_idle(2000);
-  b.on_cycle = nullptr;
-  b.arm_fence(260);
-  b.arm_fence(261);
+
+  // first mark beside the first abort, second once the first has read its generation
+  uint64_t first = *trace.aborts.begin(), last = *trace.aborts.rbegin();
+  if (trace.aborts.size() != 20 || last != first + 19) b.fail("abort marks not taken back to back");
+  if (trace.marks.size() != 2) b.fail("read marks taken " + std::to_string(trace.marks.size()) + ", expected 2");
+  if (trace.taken(260) != first) b.fail("first read mark not taken beside the first abort mark");
+  if (trace.generation_read(first) != last + 1) b.fail("abort marks not contiguous");
+  if (trace.taken(262) != last + 2)
+    b.fail("second read mark taken in cycle " + std::to_string(trace.taken(262)) + ", expected " +
+           std::to_string(last + 2));
+  trace.check_ready(b, first, last + 4, first + 1, last + 1);
+
+  // a data-window read swept over the compare cycle of a waiting mark: discard from the read
+  // whose decode follows the compare
+  bool before_seen = false, after_seen = false;
+  for (int lead = 0; lead < 5; lead++) {
+    int tag = 264 + lead;
+    b.open_write_command(tag, 4, 0, 0x8000, 0, 17, 20 + lead);
+    for (int i = 0; i < 6; i++) b.send_abort(261, 9);
+    b.send_read_mark(tag, 20 + lead);
+    for (int i = 0; i < 5 + lead; i++) b.step();
+    b.send_read(4, b.data_addr(tag, 0x200), 0);
+    b.run_until_idle(2000);
+    uint64_t compare = trace.generation_read(trace.taken(tag)) + 1;
+    if (!trace.reads.count(tag) || !trace.discard.count(tag)) {
+      b.fail("read of tag " + std::to_string(tag) + " not forwarded");
+      continue;
+    }
+    uint64_t read = trace.reads[tag];
+    bool expected = read >= compare;
+    if (trace.discard[tag] != int(expected))
+      b.fail("discard " + std::to_string(trace.discard[tag]) + " for a read " +
+             std::to_string(int64_t(read - compare)) + " cycles from the mark's compare");
+    before_seen = before_seen || read + 1 == compare;
+    after_seen = after_seen || read == compare;
+  }
+  if (!before_seen || !after_seen) b.fail("read sweep missed the compare cycle");
+
+  for (int tag = 260; tag <= 268; tag++)
+    if (tag != 263) b.arm_fence(tag);
   b.run_until_idle(2000);
   b.final_checks();
-  if (!b.tags[260].tainted || b.tags[261].aborted) b.fail("marks with aborts");
+  if (!b.tags[260].tainted || !b.tags[262].tainted || b.tags[261].aborted || b.tags[261].tainted)
+    b.fail("marks with aborts");
+  if (b.tags[260].replay_seen != 1 || b.tags[262].replay_seen != 1 || b.tags[261].replay_seen != 0)
+    b.fail("fence replay flags");
+  if (b.replay_marks != 7) b.fail("replay marks " + std::to_string(b.replay_marks) + ", expected 7");
+}
+
+// read and abort marks of one command, and a waiting mark against tag_write and fence_done
+void test_read_mark_meets_abort(Bench& b) {
+  b.reset(4);
+  b.policy.b_min = 2;
+  b.policy.b_max = 4;
+  MarkTrace trace;
+  trace.watch(b);
+
+  // both marks of one command in one cycle
+  b.open_command(700, 2, 0, 0x8000, 0, 17, 5);
+  b.open_command(701, 2, 0, 0x8000, 0, 17, 6);
+  for (int i = 0; i < 2; i++) b.send_write(b.make_write(2, b.data_addr(700, 0x400 * i), 1));
+  b.run_until_idle(2000);
+  uint64_t marks_before = b.replay_marks;
+  size_t outputs_before = b.bursts_out.size();
+  b.send_abort(700, 5);
+  b.send_read_mark(700, 5);
+  b.step();
+  for (int i = 2; i < 6; i++) b.send_write(b.make_write(2, b.data_addr(700, 0x400 * i), i % 2));
+  b.run_until_idle(2000);
+  uint64_t abort = *trace.aborts.rbegin();
+  if (trace.taken(700) != abort) b.fail("read mark not taken beside the abort mark of its command");
+  trace.check_ready(b, abort, abort + 3, abort + 1, abort + 1);
+  if (trace.writes[700].size() != 6 || trace.writes[700][2] != abort + 1)
+    b.fail("first write after the abort not in the cycle after it");
+  if (b.bursts_out.size() != outputs_before) b.fail("write after the abort forwarded");
+  if (!b.tags[700].aborted || !b.tags[700].tainted) b.fail("command of both marks not aborted and marked");
+  if (b.replay_marks - marks_before != 1)
+    b.fail("replay marks for both marks of one command " + std::to_string(b.replay_marks - marks_before));
+  b.send_write(b.make_write(2, b.data_addr(701, 0x400), 1));  // another command still lands
+  b.arm_fence(700);
+  b.arm_fence(701);
+  b.run_until_idle(2000);
+  if (b.tags[700].replay_seen != 1 || b.tags[701].replay_seen != 0) b.fail("fence replay after both marks");
+
+  // read mark in the cycle after the abort mark of its command
+  b.open_command(702, 3, 0, 0x8000, 0, 17, 7);
+  marks_before = b.replay_marks;
+  b.send_abort(702, 7);
+  b.step();
+  b.send_read_mark(702, 7);
+  b.step();
+  for (int i = 0; i < 3; i++) b.send_write(b.make_write(3, b.data_addr(702, 0x400 * i), 0));
+  b.run_until_idle(2000);
+  abort = *trace.aborts.rbegin();
+  if (trace.taken(702) != abort + 1) b.fail("read mark after the abort mark not taken at once");
+  for (uint64_t c = abort; c <= abort + 3; c++)
+    if (trace.not_ready.count(c)) b.fail("read_mark low with no mark waiting");
+  if (!b.tags[702].aborted || !b.tags[702].tainted) b.fail("command not aborted and marked");
+  if (b.replay_marks - marks_before != 1) b.fail("replay marks for a read mark after an abort");
+  b.arm_fence(702);
+  b.run_until_idle(2000);
+  if (b.tags[702].replay_seen != 1) b.fail("fence replay after an abort and a read mark");
+
+  // a mark waiting across abort marks of its own command and others
+  b.open_command(704, 4, 0, 0x8000, 0, 17, 2);
+  b.open_command(705, 4, 0, 0x8000, 0, 17, 3);
+  b.open_command(706, 5, 0, 0x8000, 0, 17, 4);
+  marks_before = b.replay_marks;
+  const std::pair<int, int> aborts[] = {{705, 3}, {704, 9}, {704, 2}, {799, 0}, {705, 3}, {704, 2}};
+  for (auto& [tag, generation] : aborts) b.send_abort(tag, generation);
+  b.send_read_mark(704, 2);
+  b.send_read_mark(706, 4);
+  b.run_until_idle(2000);
+  uint64_t last = *trace.aborts.rbegin();
+  uint64_t first = last - 5;
+  if (trace.generation_read(first) != last + 1) b.fail("abort marks not taken back to back");
+  if (trace.taken(704) != first) b.fail("waiting mark not taken beside the first abort mark");
+  if (trace.taken(706) != last + 2) b.fail("mark behind the waiting one not taken once it read its generation");
+  trace.check_ready(b, first, last + 4, first + 1, last + 1);
+  if (!b.tags[704].aborted || !b.tags[704].tainted || !b.tags[705].aborted || b.tags[705].tainted ||
+      b.tags[706].aborted || !b.tags[706].tainted)
+    b.fail("marks across abort marks taken by the wrong commands");
+  if (b.replay_marks - marks_before != 2) b.fail("replay marks across abort marks");
+  for (int tag = 704; tag <= 706; tag++) b.arm_fence(tag);
+  b.run_until_idle(2000);
+  if (b.tags[704].replay_seen != 1 || b.tags[705].replay_seen != 1 || b.tags[706].replay_seen != 1)
+    b.fail("fence replay after marks across abort marks");
+
+  // tag_write from the waiting mark's handshake to its generation read, then one without it
+  for (int lead = 0; lead <= 5; lead++) {
+    int tag = 710 + lead;
+    b.open_command(tag, 6, 0, 0x8000, 0, 17, 10);
+    marks_before = b.replay_marks;
+    for (int i = 0; i < 4; i++) b.send_abort(799, 0);
+    b.send_read_mark(tag, 10);
+    for (int i = 0; i < lead; i++) b.step();
+    uint64_t written = b.cycle;
+    if (lead < 5) b.open_command(tag, 6, 0, 0x8000, 0, 17, 11);
+    b.run_until_idle(2000);
+    uint64_t taken = trace.taken(tag);
+    uint64_t read = trace.generation_read(taken);
+    if (read != taken + 4) b.fail("mark of tag " + std::to_string(tag) + " did not wait for four abort marks");
+    if (lead < 5) {
+      if (written < taken || written > read) b.fail("tag_write outside the wait, lead " + std::to_string(lead));
+      if (b.tags[tag].tainted || b.replay_marks != marks_before)
+        b.fail("mark for a rewritten tag taken, tag_write " + std::to_string(int64_t(written - taken)) +
+               " cycles after the handshake");
+    } else if (!b.tags[tag].tainted || b.replay_marks != marks_before + 1) {
+      b.fail("waiting mark without a tag_write not taken");
+    }
+    b.arm_fence(tag);
+    b.run_until_idle(2000);
+    if (b.tags[tag].replay_seen != (lead < 5 ? 0 : 1)) b.fail("fence replay after a rewritten tag");
+  }
+
+  // fence_done loaded around the waiting mark's compare cycle: reported from the compare on
+  bool before_seen = false, at_seen = false;
+  for (int lead = -4; lead <= 2; lead++) {
+    int tag = 728 + lead;
+    b.open_command(tag, 7, 0, 0x8000, 0, 17, 30);
+    if (lead < 0) b.arm_fence(tag);
+    for (int i = 0; i < -lead; i++) b.step();
+    for (int i = 0; i < 3; i++) b.send_abort(799, 0);
+    b.send_read_mark(tag, 30);
+    for (int i = 0; i < lead; i++) b.step();
+    if (lead >= 0) b.arm_fence(tag);
+    b.run_until_idle(2000);
+    Command& c = b.tags[tag];
+    uint64_t compare = trace.generation_read(trace.taken(tag)) + 1;
+    if (!c.done || c.offered == 0) {
+      b.fail("no fence_done for tag " + std::to_string(tag));
+      continue;
+    }
+    uint64_t loaded = c.offered - 1;
+    if (c.replay_seen != int(loaded >= compare))
+      b.fail("fence replay " + std::to_string(c.replay_seen) + " for a fence_done loaded " +
+             std::to_string(int64_t(loaded - compare)) + " cycles from the mark's compare");
+    before_seen = before_seen || loaded + 1 == compare;
+    at_seen = at_seen || loaded == compare;
+  }
+  if (!before_seen || !at_seen) b.fail("fence sweep missed the compare cycle");
+
+  b.final_checks();
 }
 
 // mixed reads and writes with a slow, refusing and failing write path
@@ -2489,6 +2730,7 @@ int main(int argc, char** argv) {
     run("write_window_refused", test_write_window);
     run("read_marks", test_read_marks);
     run("read_marks_with_aborts", test_read_marks_with_aborts);
+    run("read_mark_meets_abort", test_read_mark_meets_abort);
     for (uint64_t seed : {21, 22}) run("source_random_seed" + std::to_string(seed), [&](Bench& b) { test_source_random(b, seed); });
   }
   printf("%d passed, %d failed\n", passed, failed);
