@@ -249,17 +249,41 @@ the decode cycle. The write path checks the rest of the source-read rules
 (alignment, opcode, byte range). The ID of ``wrp_rdata`` beats is not used,
 because R takes its ID from the order queue.
 
-A read mark is applied like the router's own replay marks. It shares the read
-port of the generation RAM with abort marks, which keep priority, so
-``read_mark`` is ready out of reset in every cycle without an abort mark. The
-generation is compared in the cycle after the handshake, as for an abort mark.
-If the tag is live with that generation, its replay bit is set, so later reads
-of the command are forwarded with ``discard`` set and its ``fence_done``
-reports ``replay = 1``, including a ``fence_done`` loaded in the compare cycle.
-``stats.replay_mark`` pulses only for the first replay mark of a command, own or
-read. The router's own mark and a read mark can both be new in one cycle
-for different commands, so in the read-write build the pulses are registered and
+A read mark is applied like the router's own replay marks. Its tag's
+generation is read from the generation RAM in the cycle of the handshake and
+compared in the next cycle, as for an abort mark. If the tag is live with that
+generation, its replay bit is set, so later reads of the command are forwarded
+with ``discard`` set and its ``fence_done`` reports ``replay = 1``, including a
+``fence_done`` loaded in the compare cycle. ``stats.replay_mark`` pulses only
+for the first replay mark of a command, own or read, and never for an abort
+mark. The router's own mark and a read mark can both be new in one cycle for
+different commands, so in the read-write build the pulses are registered and
 pass through a counter, and come two cycles later than in the read-only build.
+
+Abort marks have priority on the read port of the generation RAM and are always
+accepted. A read mark taken in the cycle of an abort mark handshake is held in a
+one-entry register and reads the generation in the first later cycle without an
+abort mark handshake. ``read_mark`` is ready out of reset in every cycle except
+while a mark is held, which is from the cycle after its handshake up to and
+including its generation read, so no second mark is taken while one waits. The
+ready comes from that register and not from the recovery unit's valid. Let H be
+the cycle of the read-mark handshake, with abort marks taken in cycles H to
+H + n - 1 and none in H + n.
+
+============= =============== ============ ================================
+Abort marks   Generation read Compare      ``read_mark`` low
+============= =============== ============ ================================
+none in H     H               H + 1        never
+n >= 1        H + n           H + n + 1    H + 1 to H + n
+============= =============== ============ ================================
+
+The generation read of a held mark forwards a ``tag_write`` of the same cycle,
+as for an abort mark. A ``tag_write`` of the tag while the mark is held
+therefore gives the new command's generation, and a mark for the earlier
+command is ignored. A read mark and an abort mark of one command in one cycle
+both take effect. The command is aborted and marked for replay, its later
+writes are discarded as for any abort mark, its ``fence_done`` reports
+``replay = 1``, and ``stats.replay_mark`` pulses once, for the read mark.
 
 In the read-only build none of this logic is elaborated. ``wrp_read`` stays
 invalid, ``wrp_rdata`` and ``read_mark`` are never ready, and the order queue,
@@ -411,9 +435,9 @@ none of its channels carries a valid or a pulse, so it is low in the cycle after
 inbound router holds work while a burst is in the decode pipeline or waiting for its write data,
 while a staging slot is held or a late release is owed, while a write response, a read or a
 completion-queue burst is in progress, while a write is queued or outstanding on either master port,
-while a fence is armed or its answer pending, while an abort or read mark is being compared, and
-while a refusal or replay-mark pulse is queued. A read waiting for the write path's beats holds work
-through the order queue.
+while a fence is armed or its answer pending, while a read mark is held for its generation read,
+while an abort or read mark is being compared, and while a refusal or replay-mark pulse is queued.
+A read waiting for the write path's beats holds work through the order queue.
 
 Assertions
 ----------
@@ -435,10 +459,11 @@ of stage two equals a direct read of the tag's fenced bit.
 
 For the write path it asserts that ``wrp_read`` holds its valid and payload
 until accepted and that ``wrp_read``, ``wrp_rdata`` and ``read_mark`` are quiet
-in reset. In the read-write build it asserts that ``read_mark`` is ready exactly
-in the cycles without an abort mark and, from its own copy of each tag's opcode,
-that a data write to a WRITE command is never forwarded. In the read-only build
-it asserts that the three channels are never valid or ready.
+in reset. In the read-write build it keeps its own flag for a held read mark
+and asserts that ``read_mark`` is ready out of reset exactly when no mark is
+held. From its own copy of each tag's opcode it asserts that a data write to a
+WRITE command is never forwarded. In the read-only build it asserts that the
+three channels are never valid or ready.
 
 For recovery it asserts that ``abort_mark`` is ready in every cycle after the
 end of the first reset. It keeps its own generation and aborted bit per tag and asserts that a
@@ -452,7 +477,7 @@ Verification
 
 ``dv/unit/inb/run.sh`` builds the unit with its checker under Verilator twice,
 in the read-only and in the read-write build, and runs the same bench on each.
-The read-only build runs 45 tests and the read-write build the same 45 and 8
+The read-only build runs 46 tests and the read-write build the same 46 and 9
 more, all on fixed seeds. Tests of the read-write build carry the prefix
 ``rw_``. The harness models the ATC (same-cycle micro-TLB answers, miss latency
 and results, epoch counts), both output masters (random ready, B latency and
@@ -461,16 +486,38 @@ order between IDs, error responses), the completion engine (``fence_arm``,
 ``contain``) and the write path (random ``wrp_read`` ready, beats returned in
 order after random delays, refused reads, error beats, read marks), and checks
 every outcome against a model of the port rules above. Every test of the
-read-only build also checks that the write-path channels stay idle. A test ends
-in the cycle after its first failed check, so that a faulty design fails quickly.
+read-only build also checks that the write-path channels stay idle. In the
+read-write build every test checks ``read_mark`` ready in each cycle against
+the bench's own model of the held mark, and the bench changes the ``read_mark``
+payload while its valid is low. A test ends in the cycle after its first failed
+check, so that a faulty design fails quickly.
 The bench follows the registered reset. It checks that every valid and ready is
 low from the second edge with ``rst_n`` low until the second edge with ``rst_n``
 high, and it starts traffic in the cycle after that edge.
 
 All 98 tests passed under ``make test`` in the CI run of commit ``8000bb8``, 45
-in the read-only build and 53 in the read-write build. With sgl_list_refused
-added, ``dv/unit/inb/run.sh`` passed all 100 (46 and 54). A copy whose list
-check ignored the bit of the middle list failed sgl_list_refused.
+in the read-only build and 53 in the read-write build. On the current tests
+``dv/unit/inb/run.sh`` passed all 101, 46 in the read-only build and 55 in the
+read-write build.
+
+Copies of the unit with deliberate test faults were run with the same bench.
+They are not part of the design.
+
+=============================================== ================================
+Fault in the copy                               Result of ``dv/unit/inb/run.sh``
+=============================================== ================================
+list check ignores the bit of the middle list   sgl_list_refused fails
+``read_mark`` ready in exactly the cycles       nine tests of the read-write
+without an abort mark, with the checker of      build fail at the bench's check
+that rule                                       of ``read_mark`` ready,
+                                                read_marks_with_aborts and
+                                                read_mark_meets_abort among them
+the same, with the bench's check of             read_marks_with_aborts and
+``read_mark`` ready taken out                   read_mark_meets_abort fail at
+                                                their own checks of the
+                                                handshake cycle, the other 53
+                                                tests pass
+=============================================== ================================
 
 =================== ============================================================
 Test                Checks
@@ -557,8 +604,19 @@ read_marks              generation compare, second mark, tag not live, mark of a
                         command the router marked, mark after fence_done, and a
                         read mark swept over ten cycles around the router's own
                         mark of one command, each command counted once
-read_marks_with_aborts  a read mark waits while abort marks stream in and is
-                        never taken beside one
+read_marks_with_aborts  a read mark taken beside the first of 20 stale abort
+                        marks is held with ``read_mark`` low until its
+                        generation read, the next mark is taken in the cycle
+                        after, and a data-window read swept over the compare
+                        cycle gets ``discard`` from the read decoded after it
+read_mark_meets_abort   a read mark and an abort mark of one command in one
+                        cycle (aborted and marked, later writes discarded with
+                        OKAY, ``replay = 1``, one replay-mark pulse), a read
+                        mark in the cycle after the abort mark, a mark held
+                        across six abort marks of its own and other commands,
+                        a ``tag_write`` of the tag in each cycle of the wait,
+                        and ``fence_done`` loaded from four cycles before to
+                        two after the compare
 source_random_seed*     two seeds of data-window, SQ, illegal and write traffic
                         with a slow write path that refuses reads, returns error
                         beats and sends read marks
@@ -597,9 +655,15 @@ Limitations
 * ``discard`` is taken in the read's decode cycle. A mark compared after that
   does not change a read already forwarded, and the write path answers that read
   from memory.
-* A read mark taken after the command's ``fence_done`` was loaded is ignored,
-  as the tag is no longer live. The write path must send the mark before the
-  drive can see the failed beat and complete the command.
+* A read mark compared after the command's ``fence_done`` was loaded is
+  ignored, as the tag is no longer live. This includes a mark taken before the
+  load and held beside abort marks past it. The write path must send the mark
+  before the drive can see the failed beat and complete the command.
+* A read mark compared in the cycle of a ``tag_write`` to its tag sets no
+  replay bit, because the ``tag_write`` wins, but it still pulses
+  ``stats.replay_mark``, so REPLAY_COUNT counts a mark that no command keeps.
+  A probe test run outside the suite showed this. No test of the suite covers
+  the case.
 * The random bench does not compare ``discard``, because a read mark may cross a
   read's decode there. Directed tests compare it.
 * ``make synth`` of commit d39aad5, the release RTL, meets the clock in both
