@@ -53,12 +53,6 @@ HOLD_MARGIN_vgd_ring = 20
 HOLD_MARGIN_vgd_mem_port = 20
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(PNR_UNIT)),0)
 
-# pin groups of units with a through path of one gate; the read-only inbound router meets without one
-IO_CONSTRAINTS_vgd_rw_vgd_inb = $(PNR_ROOT)/pnr/inb_pins.tcl
-ifneq ($(IO_CONSTRAINTS_$(PNR_BUILD)_$(PNR_UNIT)),)
-export IO_CONSTRAINTS = $(IO_CONSTRAINTS_$(PNR_BUILD)_$(PNR_UNIT))
-endif
-
 # hooks
 export POST_DETAIL_ROUTE_TCL = $(PNR_ROOT)/pnr/route_checks.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_ROOT)/pnr/final_checks.tcl
