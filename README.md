@@ -433,6 +433,12 @@ Verification:
   disable and its last command, 69 cycles inside the specified 1,100. The
   top-level release tests each take one disable time relative to the tag scan,
   and the idle case reads each bit once.
+- A read mark of the write path compared in the cycle of a `tag_write` to its
+  tag sets no replay bit, because the new command wins, but still pulses the
+  inbound router's replay-mark count, so REPLAY_COUNT counts one mark that no
+  command keeps. A probe of the router's unit testbench, not in the suite, shows
+  it on the present RTL and on the RTL before the read mark was registered. No
+  test of the suite covers it.
 - The commands of a contained drive end only as fast as the completion engine
   takes their ends and writes their records, and the specification gives no
   bound on their end that holds for every memory latency (Containment). In a
