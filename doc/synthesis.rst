@@ -54,7 +54,7 @@ Target               Build folder           Run
 The units are not synthesized alone. ``make synth-units`` keeps the thirteen unit
 modules as hierarchy inside the whole design, so each unit is built with the
 timing of its real neighbours and with its ports as written. With three
-threads, ``make synth`` of commit 8c6847f took 6.8 minutes for both builds on a
+threads, ``make synth`` of commit 9020ac0 took 6.1 minutes for both builds on a
 loaded machine. Netlists and reports stay in the build folder and are not
 committed.
 
@@ -69,7 +69,7 @@ Results
 -------
 
 The figures below were measured by ``make synth`` (``SYNTH_THREADS=3``, on a
-machine shared with other jobs) on commit 8c6847f, and replace those of every
+machine shared with other jobs) on commit 9020ac0, and replace those of every
 earlier run. A flattened netlist names only registers and macros by their
 unit, so cells and area are given for the whole build only. Slack is that of
 the static timing report, in picoseconds, over the data paths that end inside
@@ -81,15 +81,19 @@ The whole build holds one flop bit outside the units.
 Build      Start                                End                                                      Slack   Cells
 ========== ==================================== ======================================================== ======= =====
 read-only  ``u_inb.u_count.inc_own_last``       ``u_inb.u_count.dec_update``                             +67 ps  13
-read-write ``u_ats.u_prq.state[21][1]``         ``u_ats.u_prq.state[15][1]``                             +53 ps  52
+read-write ``u_ats.u_prq.state[25][0]``         ``u_ats.u_prq.u_send_queue.storage[1][74]``              +5 ps   39
 ========== ==================================== ======================================================== ======= =====
 
-The read-only netlist has 918,019 cells and the read-write one 1,099,599, with
-187,280 and 218,066 flop bits. The read-only path runs within the inbound
+The read-only netlist has 918,019 cells and the read-write one 1,101,295, with
+187,280 and 218,083 flop bits. The read-only path runs within the inbound
 router's write counters, and the next unit of that build is the completion
 engine with +157 ps. The read-write path runs from a page-request group's state
-through the engine's response check into another group's state, and the next
-unit of that build is the inbound router with +120 ps.
+through the engine's response check into the queue of page requests to send,
+and the next unit of that build is the ring front end with +268 ps. The
+read-only netlist has the same cells, flop bits and worst path as that of
+8c6847f, whose read-only RTL is the same. The ATS engine is unchanged since
+8c6847f as well, and its worst path in the read-write build met by +53 ps in
+that run, which shows how far the figures move between runs (below).
 
 Four earlier runs of this RTL's ancestors led to three repairs (section Layout,
 the repairs of timing). On 83812d1 the read-write build missed by
@@ -122,7 +126,7 @@ ungated. The read-write table holds the write path (``u_wrp``, behind
 walker (``u_sgl``) has its own (``u_gate_sgl``), and ``vgd_pwr`` runs on the
 ungated clock.
 
-The present tables were made from ``make synth`` of commit 8c6847f (section
+The present tables were made from ``make synth`` of commit 9020ac0 (section
 Results). ``power_idle_gating`` (seed 301) was run with them on the RTL of the
 same commit by ``dv/run_top.sh``, the top-level part of ``make test``, with a list
 of that test alone (``TEST_LIST`` for the read-only build and ``TEST_LIST_RW`` for
@@ -133,7 +137,7 @@ Build       Flop bits      Gated          Ungated               Result
 =========== ============== ============== ===================== ======
 read-only   187,280        187,083        196 power manager,    passed
                            (99.9%)        1 ``top``
-read-write  218,066        217,852        213 power manager,    passed
+read-write  218,083        217,869        213 power manager,    passed
                            (99.9%)        1 ``top``
 =========== ============== ============== ===================== ======
 
@@ -918,10 +922,14 @@ reported by ``pnr/report.py``. Each unit ran with the hold margin that
 were laid out on their present RTL: the read-only ``vgd_ring`` and ``vgd_rcv``
 on 83812d1, the read-write ``vgd_ring`` and both ``vgd_split`` on af80a78, the
 read-only ``vgd_ats`` on 24f2a03 and both ``vgd_inb`` on 8c6847f, where the RTL
-of each is that of the present commit. The RTL of every other unit is
-unchanged since b09c4b4, and its row is that of its layout on b09c4b4. Slacks
-are in picoseconds with extracted parasitics, and minutes are those of
-synthesis and layout together.
+of each is that of the present commit. Both ``vgd_inb`` were laid out again on
+the present RTL of the unit, the read-only build on b5930be with
+``PNR_CORES=3`` and the read-write build on 9020ac0 with ``PNR_CORES=4``, on a
+machine shared with other work. The read-only ``vgd_inb`` of b5930be
+elaborates to the same logic as that of 8c6847f and gave the same figures. The
+RTL of every other unit is unchanged since b09c4b4, and its row is that of its
+layout on b09c4b4. Slacks are in picoseconds with extracted parasitics, and
+minutes are those of synthesis and layout together.
 
 The budgets were not derived again for these changes. The new ports
 (``contain_phase`` into the ring front end and the splitter, out of the
@@ -934,7 +942,17 @@ ring front end has none, the recovery unit keeps its two from ``cfg_drive_enable
 ``replay_ready``, up to 544, 320 and 183 ps. Each fits the window that the
 budgets of 6ef74c6 leave between its two ports, with the growth and port delay
 that the derivation adds. The repairs in the ATS engine and the inbound router
-run between registers and add no through path.
+run between registers and add no through path, and the last repair of the
+inbound router removes its path from ``abort_mark_valid`` to
+``read_mark_ready``. ``syn/through_paths.tcl`` on the synthesized netlists of
+the two new ``vgd_inb`` layouts finds no path from ``abort_mark_valid``
+in either build. The only through paths left in the unit run from the block
+input ``s_axi_rready`` to ``aperture_rdata_ready`` (read-only 62 ps, read-write
+94 ps) and to ``wrp_rdata_ready`` (read-write 91 ps), whose ports keep the
+block input boundary and the default boundary. The connections of
+``abort_mark`` and ``read_mark.ready`` keep their boundaries of 6ef74c6, which
+still add up between the units, so no budget of a neighbour moved and no other
+unit was laid out again.
 
 ======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  =======
 Build   Unit          Cells    Area     Macros  Setup WC  Hold WC  Setup BC  Hold BC  Unrouted  DRC  Equivalence    Minutes
@@ -951,7 +969,7 @@ vgd_ro  vgd_ats       55,347   7,635    0       20        31       72        7  
 vgd_ro  vgd_regs      108,048  12,612   0       311       77       811       23       0         0    equal (39 s)   4.6
 vgd_ro  vgd_cpl       104,609  32,827   74      245       35       748       14       0         0    equal (44 s)   4.7
 vgd_ro  vgd_atc       264,822  51,368   34      101       40       295       6        0         0    equal (317 s)  9.9
-vgd_ro  vgd_inb       313,693  109,900  82      135       16       370       8        0         0    equal (161 s)  10.6
+vgd_ro  vgd_inb       313,693  109,900  82      135       16       370       8        0         0    equal (121 s)  9.6
 vgd_rw  vgd_pwr       1,369    166      0       23        26       75        5        0         0    equal (2 s)    1.0
 vgd_rw  vgd_up_port   26,898   2,934    0       56        22       113       1        0         0    equal (12 s)   2.0
 vgd_rw  vgd_mem_port  28,242   3,016    0       22        43       72        13       0         0    equal (3 s)    1.3
@@ -960,26 +978,15 @@ vgd_rw  vgd_split     107,177  49,369   136     146       35       279       18 
 vgd_rw  vgd_ring      75,427   14,491   24      257       20       804       12       0         0    equal (93 s)   4.3
 vgd_rw  vgd_regs      102,479  11,902   0       447       79       823       24       0         0    equal (33 s)   2.4
 vgd_rw  vgd_atc       400,952  68,600   34      79        50       300       15       0         0    equal (236 s)  18.0
-vgd_rw  vgd_inb       333,560  112,585  82      -33       7        31        -7       0         0    equal (186 s)  16.1
+vgd_rw  vgd_inb       332,698  111,941  82      138       35       372       12       0         0    equal (108 s)  7.1
 ======  ============  =======  =======  ======  ========  =======  ========  =======  ========  ===  =============  =======
 
-21 of the 22 layouts met, and every routed netlist was proved equal to its RTL
-whatever the RTL's unknown values hold. The read-write ``vgd_inb`` missed setup
-at WC by -33 ps and hold at BC by -7 ps, both on the output
-``read_mark_ready``, which follows the input ``abort_mark_valid`` through one
-gate within the cycle. The two boundaries leave the path about 212 ps at WC,
-of which about 47 ps go to the reference clock arriving later at launch than at
-capture, and the hold budget asks the same path to take a minimum delay at BC,
-so a delay added for hold costs setup. The layout groups the two pins
-(``pnr/inb_pins.tcl``), because in the first layout of 8c6847f, without the
-group, they were placed apart and the path missed by -65 ps at WC and -12 ps
-at BC. Earlier layouts of the unit missed setup on the same path by -214 ps
-(bbd3677), -21 ps (ff8a4b7), -67 ps (cab731d, budgets of 421ec69) and -35 ps
-(b09c4b4), and met hold. A change that holds a read
-mark meeting an abort in a register for a cycle, so that the ready comes from
-flops, met in a trial layout (93 ps setup at WC, 7 ps hold at BC), but it
-changes when a mark is taken, which the unit testbench and checker fix, and it
-is not in the RTL.
+All 22 layouts met, and every routed netlist was proved equal to its RTL
+whatever the RTL's unknown values hold. In the read-write ``vgd_inb`` the worst
+setup path at both corners ends at the output ``utlb_lookup``, and the worst
+hold path at BC at the output ``up_wr_w_data``. A layout of the same RTL on
+b5930be, with ``abort_mark_valid`` and ``read_mark_ready`` still kept side by
+side on the die edge, also met (139 ps setup at WC, 20 ps hold at BC).
 
 The first layouts of the read-only ``vgd_ring`` and the read-write
 ``vgd_mem_port`` under these budgets, without a hold margin, missed hold at BC
@@ -989,9 +996,14 @@ units of both builds were laid out again with the 20 ps margin of the table.
 
 The repairs of timing in the present RTL:
 
-* ``vgd_inb``. The HBM window compares of the decode and the staged fill
-  (``u_stage.fill_route``) are built as trees of bit pairs instead of carry
-  chains. The R channel leaves the unit from a register slice, so every R beat
+* ``vgd_inb``. A read mark taken beside an abort mark waits in a register for
+  the first cycle without one, so ``read_mark.ready`` comes from that register
+  and no longer follows ``abort_mark_valid`` within the cycle. The mark reads
+  the generation RAM in the cycle in which it was read before. The boundaries
+  of that through path left it about 212 ps at WC and asked a minimum delay of
+  it at BC, so no layout met both corners on it. The HBM window compares
+  of the decode and the staged fill (``u_stage.fill_route``) are built as trees
+  of bit pairs instead of carry chains. The R channel leaves the unit from a register slice, so every R beat
   reaches ``s_axi`` one cycle later and the through paths from the aperture
   and the write path to ``s_axi_rdata`` are gone. The slice takes a beat in
   every cycle, and the read limit counts a read whose last beat waits in it.
@@ -1430,14 +1442,13 @@ no control output is unknown before the first clock edge, because the run would
 then not have started from unknown values. The ready inputs are high so that an
 unknown valid output meets a ready during the first reset cycles.
 
-Both targets passed on both netlists that ``make synth`` made of commit 8c6847f
-(section Results), with the testbench of the same commit, each netlist named by
-``GATE_NETLIST``. The read-only runs are
+Both targets passed on both netlists that ``make synth`` made of commit 9020ac0
+(section Results), with the testbench of the same commit. The read-only runs are
 ``make gate-sim`` and ``make gate-reset``, the read-write runs the same targets
 with ``GATE_BUILD=rw``. These results replace those of earlier netlists.
 
 ===================== ============================================ ============================================
-Target                Read-only netlist (918,019 cells)            Read-write netlist (1,099,599 cells)
+Target                Read-only netlist (918,019 cells)            Read-write netlist (1,101,295 cells)
 ===================== ============================================ ============================================
 ``make gate-sim``     passed: ``example_descriptor`` seed 1,       passed: ``write_example`` seed 501,
                       6,447 cycles, 394,713 checks                 8,871 cycles, 536 checks
@@ -1447,7 +1458,8 @@ Target                Read-only netlist (918,019 cells)            Read-write ne
 ===================== ============================================ ============================================
 
 The RTL testbench that ``dv/run_top.sh`` builds gives the same cycle and check
-counts for both tests on 8c6847f. ``write_example`` is the example descriptor
+counts for both tests on the same RTL (``write_example`` on b5930be and
+``example_descriptor`` on 9020ac0). ``write_example`` is the example descriptor
 of the interface specification as a WRITE of 256 blocks, whose 131,072 bytes the
 drive model reads through ``s_axi`` and writes to its media. The scoreboard
 counts the comparison of a WRITE request's media with its source reads as one
@@ -1456,7 +1468,7 @@ test counts far fewer checks.
 
 Two probes on copies of the read-only netlist of b09c4b4 (``GATE_NETLIST``
 naming the copy), each with a deliberate test fault that was not committed, show
-that the checks can fail. They were not repeated on the netlists of 8c6847f. With the inverter driving ``m_mem_wdata[5]`` replaced
+that the checks can fail. They were not repeated on later netlists. With the inverter driving ``m_mem_wdata[5]`` replaced
 by a buffer, ``make gate-sim`` failed ``example_descriptor`` on the scoreboard's
 data check in cycle 2,469 (byte 0xc9 written where 0xe9 was due). With the D
 input of the block's reset register ``u_reset`` tied high, ``make gate-reset``
@@ -1466,11 +1478,12 @@ failed.
 What was not run
 ----------------
 
-The read-write ``vgd_inb`` layout that missed was not run again with budgets
-changed for its failing port, because every neighbour of a changed port would
-have to be laid out again with it. The block was not laid out, so the skew
-budget between the units' reference registers and the 50 ps allowed for the
-wires between units are requirements that no run has measured.
+The port budgets were not derived again after the read mark was registered,
+so the connections of ``abort_mark`` and ``read_mark.ready`` keep the
+boundaries that the removed through path gave them (section Port budgets). The
+block was not laid out, so the skew budget between the units' reference
+registers and the 50 ps allowed for the wires between units are requirements
+that no run has measured.
 
 The synthesis targets time setup at the slow corner only, and their static
 timing figures are not sign-off figures, because no buffering, placement or

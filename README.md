@@ -8,9 +8,9 @@ data lands in HBM or host memory through a 1,024-bit datapath, with no bounce
 buffer and no host CPU in the I/O path. It is written in SystemVerilog for one
 333 MHz clock on ASAP7.
 
-This is release 1.1, which adds scatter-gather lists to release 1.0. Its timing
-and layout closure is not complete yet (Known issues). The VERSION
-register at offset 0x000c reads 0x00010001 (major 1, minor 1), and
+This is release 1.1, which adds scatter-gather lists to release 1.0. Every unit
+layout of both builds meets setup and hold at both corners (Measured results).
+The VERSION register at offset 0x000c reads 0x00010001 (major 1, minor 1), and
 `sw/vgd_regs.h` gives the same value as `VGD_VERSION_VALUE`. The block is specified in the Viborg-GDS interface
 specification in `doc/`.
 
@@ -165,15 +165,15 @@ d39aad5) as the record.
 | SGL READs, 4 KiB Data Blocks on separate pages, segments of 32 descriptors, eight drives, warm ATC | 28 GB/s, inbound ready low on under 1% of cycles, with PRP and with SGL data pointers to the drives | 28.14 GB/s with PRP and with SGL data pointers, WREADY low on 0.26% and 0.00% of cycles | `make test` (sgl_throughput_prp, sgl_throughput_sgl_pointers) |
 | SGL traffic with drive 3 stalled | none set | the other seven drives at 23.02 GB/s, 20.38 GB/s without the stall | `make test` (sgl_stalled_drive) |
 | invalidation latency | 1,000 cycles plus the drain of writes accepted under the old translation | every invalidation of every test within the bound; worst 568 cycles beyond the drain (inv_reset_outstanding); worst 768 cycles in all with 32 outstanding (inv_32_in_flight) | `make test` |
-| idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 8c6847f with the flop tables of its `make synth`: read-only 99.9% (187,083 of 187,280 bits), read-write 99.9% (217,852 of 218,066), every gate closed, the walker's included | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
+| idle gating after 2,000 idle cycles | 95% of flop bits of the build's `make synth` | RTL of 9020ac0 with the flop tables of its `make synth`: read-only 99.9% (187,083 of 187,280 bits), read-write 99.9% (217,869 of 218,083), every gate closed, the walker's included | `make test` (power_idle_gating, run alone by `dv/run_top.sh`) |
 | wake to inbound accept | 16 cycles | 1 cycle at worst, at every wake port, gated and after a stop | `make test` (power_wake, power_wake_ports, power_wake_random) |
-| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of 8c6847f: read-only +67 ps (inbound router, write counters), read-write +53 ps (ATS engine, page-request groups), no latch | `make synth` |
-| unit layouts of both builds at WC and BC, against port budgets that add up between units | every net routed, no router DRC violation, no negative setup or hold slack | present RTL of each unit (Synthesis, section Layout), budgets of 6ef74c6: 21 of 22 met, every net routed and no DRC violation in all 22, worst setup 4 ps at WC and worst hold 1 ps at BC among those that met; missed: read-write `vgd_inb` -33 ps setup at WC and -7 ps hold at BC (Known issues); release RTL under the earlier constraints: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
+| clock in synthesis, slow corner, flattened | 3,000 ps with no negative slack | RTL of 9020ac0: read-only +67 ps (inbound router, write counters), read-write +5 ps (ATS engine, page-request groups), no latch | `make synth` |
+| unit layouts of both builds at WC and BC, against port budgets that add up between units | every net routed, no router DRC violation, no negative setup or hold slack | present RTL of each unit (Synthesis, section Layout), budgets of 6ef74c6: 22 of 22 met, every net routed and no DRC violation, worst setup 4 ps at WC and worst hold 1 ps at BC; release RTL under the earlier constraints: 21 of 21 met | `make pnr-unit`, `make pnr-report` |
 | routed unit netlists against their RTL | every unit equal | the same 22 layouts, each against the present RTL of its unit: 22 of 22 routed units equal whatever the RTL's unknown values hold | `make pnr-equivalence-unit` |
-| synthesized read-only netlist | one top-level test passes | netlist of 8c6847f: `example_descriptor` seed 1 passed, 6,447 cycles, 394,713 checks | `make gate-sim` |
-| reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | netlist of 8c6847f: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
-| synthesized read-write netlist | one top-level test passes | netlist of 8c6847f: `write_example` seed 501 (a WRITE descriptor) passed, 8,871 cycles, 536 checks | `make gate-sim GATE_BUILD=rw` |
-| reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | netlist of 8c6847f: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
+| synthesized read-only netlist | one top-level test passes | netlist of 9020ac0: `example_descriptor` seed 1 passed, 6,447 cycles, 394,713 checks | `make gate-sim` |
+| reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | netlist of 9020ac0: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
+| synthesized read-write netlist | one top-level test passes | netlist of 9020ac0: `write_example` seed 501 (a WRITE descriptor) passed, 8,871 cycles, 536 checks | `make gate-sim GATE_BUILD=rw` |
+| reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | netlist of 9020ac0: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
 | RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,224 of 1,226), branch 99.7% (1,815 of 1,820); every cover point of the test plan hit but four listed ones; the walker's six cover properties hit, but they are not among the test plan's points that `make coverage` judges (Known issues) | `make coverage` |
 | formal proofs | every property | 24 of 24 passed: 22 proofs (the walker's slot ownership among them) and the walker's element order and length sums bounded, bmc to depth 29 and 31 | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 62 rows: 59 killed, 2 proved equivalent (m53, m62), 1 waived (m37); m45 left the table when its line left the write path's route stage | `make mutants` |
@@ -181,10 +181,10 @@ d39aad5) as the record.
 | soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed; `atc_split_sweep_random` and fifteen tests of split pages, record pages and the containment release on 8935530 (RTL of 3d547aa), seeds 5000 to 5049: 1,350 runs, none failed; the six tests of parts waiting over a containment and six earlier containment tests on 6dab728, whose RTL differs from the present one only in the inbound router's staging flags, seeds 6000 to 6019: 480 runs, none failed | `make soak` (`SOAK_LIST` naming the tests run) |
 | CI, wall clock | 30 minutes on eight cores, under 120 on two | 24 minutes for the six targets on eight cores of an otherwise idle machine (`make test` 500 s, `make mutants` 629 s, `make formal` 244 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
 
-The flattened synthesis and the gate-level checks ran on the RTL of 8c6847f,
-which is the present RTL. Every unit layout ran on RTL equal to the present RTL
-of its unit, the eight layouts of units changed since b09c4b4 on the commits
-that the Synthesis document names and the others on b09c4b4, all with the port
+The flattened synthesis and the gate-level checks ran on 9020ac0, whose RTL is
+the present RTL. Every unit layout ran on RTL equal to the present RTL of its
+unit, the eight layouts of units changed since b09c4b4 on the commits that the
+Synthesis document names and the others on b09c4b4, all with the port
 budgets of 6ef74c6 (Synthesis, section Layout). The release soak ran on
 the release 1.0 RTL (d39aad5 and cb03746), the protocol models on 8ce0f28, and
 the soak of `sgl_random` on d25532c, and none of them was run again on the
@@ -217,16 +217,6 @@ failure in the test lists is `power_wake_translation`.
 
 Timing and layout:
 
-- The read-write `vgd_inb` layout misses setup at WC by -33 ps and hold at BC
-  by -7 ps, both on the output `read_mark_ready`, which follows
-  `abort_mark_valid` through one gate within the cycle, with the two pins
-  grouped by the layout (best earlier figure -21 ps setup, with hold met). Its
-  budget leaves about 212 ps at WC, less the 47 ps by which the reference clock
-  arrives later at launch than at capture, and a delay added for hold at BC
-  costs setup at WC. A change that registers a read mark meeting an abort met
-  in a trial layout but changes when a mark is taken, and is not in the RTL
-  (Synthesis, section Layout). The read-only `vgd_inb` and the other 20 layouts
-  met.
 - The inbound router's R channel leaves from a register slice, so every R beat
   on `s_axi` comes one cycle later than in release 1.0.
 - The port budgets are derived from each unit's synthesized through paths, and
@@ -236,15 +226,19 @@ Timing and layout:
   shown to be a fixed point of `make pnr-port-budgets`. The later changes add
   no through path, and the through paths of the changed units were checked
   against these budgets rather than derived again (Synthesis, section
-  Results).
+  Results). The connections of `abort_mark` and `read_mark.ready` keep the
+  boundaries of the inbound router's through path between them, which the
+  registered read mark removed.
 - The whole block was not laid out. The budgets require the reference
   registers of two units to be clocked within 60 ps and the wires between units
   to take at most 50 ps, which no run has measured. Hold at the block's inputs
   and the paths from `vgd_pwr` to the top's clock gates are checked by no
   layout (Synthesis, section Port constraints).
 - The flattened builds meet the clock in synthesis by only 67 ps (read-only)
-  and 53 ps (read-write) (`make synth` of 8c6847f), less than the spread
-  between runs given below. `make synth-units` was not run on the present RTL.
+  and 5 ps (read-write) (`make synth` of 9020ac0), less than the spread
+  between runs given below. The read-write path lies in the ATS engine, whose
+  RTL is unchanged since the run of 8c6847f, in which it met by 53 ps.
+  `make synth-units` was not run on the present RTL.
 - Synthesis figures move by up to about 300 ps between runs of unchanged RTL,
   so a path with little slack can miss in another run.
 - Hold at BC has 1 ps of margin on the read-write `vgd_up_port`, 2 ps on the
