@@ -3149,8 +3149,9 @@ Known gaps
   the command became done, at each of 45 B releases from 4 cycles before the
   entry to 40 after it (all TIMEOUT, none seen by the completion checker). The
   specification lets an abort trail its finding by more than a few cycles only
-  when the other units take the recovery unit's events slowly, and no stimulus
-  at the ports was found that does so. A development run that also sent a burst
+  when the other units take the recovery unit's events slowly, and none of
+  these stimuli did so. The ends of many commands of a contained drive do
+  (Containment), and no test combines them with a finding. A development run that also sent a burst
   of 32 stale entries from another drive, at one of seven cycles from 12 before
   to 2 after the first entry cycle at which the command is found, with the
   entry at each of the 11 cycles from that one on, ended TIMEOUT in all 77
