@@ -88,8 +88,8 @@ The read-only netlist has 918,019 cells and the read-write one 1,101,295, with
 187,280 and 218,083 flop bits. The read-only path runs within the inbound
 router's write counters, and the next unit of that build is the completion
 engine with +157 ps. The read-write path runs from a page-request group's state
-through the engine's response check into the queue of page requests to send,
-and the next unit of that build is the ring front end with +268 ps. The
+through 39 cells into the ATS engine's queue of page requests to send, and the
+next unit of that build is the ring front end with +268 ps. The
 read-only netlist has the same cells, flop bits and worst path as that of
 8c6847f, whose read-only RTL is the same. The ATS engine is unchanged since
 8c6847f as well, and its worst path in the read-write build met by +53 ps in
