@@ -3029,7 +3029,12 @@ top-level tests on another copy also used during ``make formal``. It passed in
 one request log, passed the same way on eight otherwise idle CPUs in 28.5
 minutes (lint 23 s, elab 4 s, formal 314 s, test 611 s with 1,022 tests and the
 known failure, coverage 15 s, mutants 740 s), with 7,878 s of user CPU time and
-489 s of system CPU time. Neither was run on two CPUs.
+489 s of system CPU time. Neither was run on two CPUs. With the registered
+read mark of the inbound router, a clean clone of commit ``ee22c21`` passed the
+same way on eight otherwise idle CPUs in 26.7 minutes (lint 22 s, elab 3 s,
+formal 269 s, test 553 s with 1,023 tests and the known failure, coverage 13 s,
+mutants 742 s), with 7,305 s of user CPU time and 470 s of system CPU time. It
+was not run on two CPUs.
 
 ==================================================== ====== ======== ========
 Step                                                 Wall   User CPU System

@@ -144,12 +144,12 @@ insertion delay (Synthesis, section Layout).
 ## Measured results
 
 The figures of `make test`, `make coverage`, `make formal`, `make mutants` and
-`.ci/run` come from the CI run of commit 6d52581, whose RTL and tests are the
+`.ci/run` come from the CI run of commit ee22c21, whose RTL and tests are the
 present ones, on a clean clone with an empty home folder, on eight CPUs of an
-otherwise idle machine (`make test` 1,022 passed, 0 failed,
-`power_wake_translation` a listed known failure; coverage line 99.8% (1,224 of
-1,226) and branch 99.7% (1,815 of 1,820); `make formal` 24 of 24; `make
-mutants` 62 rows passed; the six targets took 28.5 minutes). Later commits
+otherwise idle machine (`make test` 1,023 passed, 0 failed,
+`power_wake_translation` a listed known failure; coverage line 99.8% (1,225 of
+1,227) and branch 99.7% (1,819 of 1,824); `make formal` 24 of 24; `make
+mutants` 62 rows passed; the six targets took 26.7 minutes). Later commits
 change documents only. Rows below that give other CI figures
 come from the run of 3d547aa. Figures of other targets name the commit they were measured on.
 Where a figure was not measured again on the present RTL, the row gives an
@@ -174,12 +174,12 @@ d39aad5) as the record.
 | reset of the read-only netlist from unknown values | every control output known and at its reset value from R4 | netlist of 9020ac0: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset` |
 | synthesized read-write netlist | one top-level test passes | netlist of 9020ac0: `write_example` seed 501 (a WRITE descriptor) passed, 8,871 cycles, 536 checks | `make gate-sim GATE_BUILD=rw` |
 | reset of the read-write netlist from unknown values | every control output known and at its reset value from R4 | netlist of 9020ac0: passed, 30 of 30 outputs unknown before R0 and none unknown or off its reset value in the 39 cycles from R4 | `make gate-reset GATE_BUILD=rw` |
-| RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,224 of 1,226), branch 99.7% (1,815 of 1,820); every cover point of the test plan hit but four listed ones; the walker's six cover properties hit, but they are not among the test plan's points that `make coverage` judges (Known issues) | `make coverage` |
+| RTL coverage, both builds | 90% of lines and branches, every cover point of the test plan | line 99.8% (1,225 of 1,227), branch 99.7% (1,819 of 1,824); every cover point of the test plan hit but four listed ones; the walker's six cover properties hit, but they are not among the test plan's points that `make coverage` judges (Known issues) | `make coverage` |
 | formal proofs | every property | 24 of 24 passed: 22 proofs (the walker's slot ownership among them) and the walker's element order and length sums bounded, bmc to depth 29 and 31 | `make formal` |
 | mutants | every row killed, or proved equivalent, at most two waived | 62 rows: 59 killed, 2 proved equivalent (m53, m62), 1 waived (m37); m45 left the table when its line left the write path's route stage | `make mutants` |
 | protocol models | no invariant or deadlock failure | message model 1,368,144 states, with two miss-table entries and no replay 2,120,763 states, pipeline model 85,996 states, all pass; each earlier rule fails as expected | `make model` |
 | soak, both builds | 50 new seeds of every random test, none failing | `sgl_random` on d25532c, seeds 1000 to 1049: 100 runs, none failed; the other tests on the release RTL: 1,600 runs, 2 failed on a testbench fault in the interrupt check at reset, since fixed; `atc_split_sweep_random` and fifteen tests of split pages, record pages and the containment release on 8935530 (RTL of 3d547aa), seeds 5000 to 5049: 1,350 runs, none failed; the six tests of parts waiting over a containment and six earlier containment tests on 6dab728, whose RTL differs from the present one only in the inbound router's staging flags, seeds 6000 to 6019: 480 runs, none failed; the sixteen tests of the soak list that run in the read-write build, in that build on 7dcd1de (registered read mark), seeds 7000 to 7007: 128 runs, none failed | `make soak` (`SOAK_LIST` naming the tests run) |
-| CI, wall clock | 30 minutes on eight cores, under 120 on two | 24 minutes for the six targets on eight cores of an otherwise idle machine (`make test` 500 s, `make mutants` 629 s, `make formal` 244 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
+| CI, wall clock | 30 minutes on eight cores, under 120 on two | 26.7 minutes for the six targets on eight cores of an otherwise idle machine (`make test` 553 s, `make mutants` 742 s, `make formal` 269 s); not measured on two cores for this RTL (release RTL: 50.7 minutes) | `.ci/run` |
 
 The flattened synthesis and the gate-level checks ran on 9020ac0, whose RTL is
 the present RTL. Every unit layout ran on RTL equal to the present RTL of its
