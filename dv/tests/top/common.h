@@ -211,7 +211,6 @@ inline void invalidation_figure(Env& env, uint64_t minimum) {
                                   std::to_string(minimum));
 }
 
-// every request has ended as predicted, with data and records checked directly too
 // ats_treq handshakes, by cycle
 class TranslationRequests : public ClockedModel {
  public:
@@ -239,6 +238,7 @@ class TranslationRequests : public ClockedModel {
   }
 };
 
+// every request has ended as predicted, with data and records checked directly too
 inline void check_all(Env& env, Driver& driver, const std::vector<unsigned>& ids) {
   for (unsigned id : ids) {
     driver.check_data(id);
